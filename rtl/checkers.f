@@ -1,0 +1,4 @@
+rtl/checkers/rk_valid_ready_checker.sv
+rtl/checkers/rk_fifo_checker.sv
+rtl/checkers/rk_credit_checker.sv
+rtl/checkers/rk_common_binds.sv

@@ -1,0 +1,146 @@
+// One-read one-write RAM built from PDK register-file tiles
+//
+// We pick the register-file shape whose tiling of WIDTH x DEPTH has the
+// smallest footprint. The write and the read each enable only the row of
+// tiles they address, so both can go to different rows in one cycle. The
+// last read is held in hold_reg because a tile's read port is undefined in a
+// cycle without a read.
+module rk_ram_1r1w_tiles #(
+    parameter WIDTH = 64,
+    parameter DEPTH = 128
+) (
+    input  wire                     clk,
+    input  wire                     wr_en,
+    input  wire [$clog2(DEPTH)-1:0] wr_addr,
+    input  wire [        WIDTH-1:0] wr_data,
+    input  wire                     rd_en,
+    input  wire [$clog2(DEPTH)-1:0] rd_addr,
+    output wire [        WIDTH-1:0] rd_data
+);
+
+  // Register-file shapes
+  localparam SHAPE_COUNT = 3;
+
+  function integer shape_depth(input integer shape);
+    case (shape)
+      0: shape_depth = 128;
+      1: shape_depth = 64;
+      default: shape_depth = 32;
+    endcase
+  endfunction
+
+  function integer shape_width(input integer shape);
+    case (shape)
+      0: shape_width = 64;
+      1: shape_width = 64;
+      default: shape_width = 46;
+    endcase
+  endfunction
+
+  // Footprint in units of 0.01 um^2, from the macro LEF sizes
+  function integer shape_area(input integer shape);
+    case (shape)
+      0: shape_area = 28090;
+      1: shape_area = 23408;
+      default: shape_area = 10214;
+    endcase
+  endfunction
+
+  function integer best_shape(input integer width, input integer depth);
+    integer shape;
+    integer cost;
+    integer best_cost;
+    begin
+      best_shape = 0;
+      best_cost  = 0;
+      for (shape = 0; shape < SHAPE_COUNT; shape = shape + 1) begin
+        cost = ((depth + shape_depth(shape) - 1) / shape_depth(shape)) *
+            ((width + shape_width(shape) - 1) / shape_width(shape)) * shape_area(shape);
+        if (shape == 0 || cost < best_cost) begin
+          best_shape = shape;
+          best_cost  = cost;
+        end
+      end
+    end
+  endfunction
+
+  // Tiling
+  localparam SHAPE = best_shape(WIDTH, DEPTH);
+  localparam MACRO_DEPTH = shape_depth(SHAPE);
+  localparam MACRO_WIDTH = shape_width(SHAPE);
+  localparam MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
+  localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam ADDR_WIDTH = $clog2(DEPTH);
+  localparam FULL_ADDR_WIDTH = MACRO_ADDR_WIDTH + ROW_WIDTH;
+  localparam PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+
+  reg  [    FULL_ADDR_WIDTH-1:0] full_wr_addr;
+  reg  [    FULL_ADDR_WIDTH-1:0] full_rd_addr;
+  reg  [       PADDED_WIDTH-1:0] padded_wr_data;
+  wire [          ROW_WIDTH-1:0] wr_row;
+  wire [          ROW_WIDTH-1:0] rd_row;
+  wire [ROWS * PADDED_WIDTH-1:0] tile_rd_data;
+  wire [              WIDTH-1:0] selected_rd_data;
+  reg                            read_reg;
+  reg  [          ROW_WIDTH-1:0] read_row_reg;
+  reg  [              WIDTH-1:0] hold_reg;
+
+  always @(*) begin
+    full_wr_addr = {FULL_ADDR_WIDTH{1'b0}};
+    full_wr_addr[ADDR_WIDTH-1:0] = wr_addr;
+    full_rd_addr = {FULL_ADDR_WIDTH{1'b0}};
+    full_rd_addr[ADDR_WIDTH-1:0] = rd_addr;
+    padded_wr_data = {PADDED_WIDTH{1'b0}};
+    padded_wr_data[WIDTH-1:0] = wr_data;
+  end
+
+  assign wr_row = full_wr_addr[FULL_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
+  assign rd_row = full_rd_addr[FULL_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
+
+  genvar row_index;
+  genvar column_index;
+  generate
+    for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_row
+      wire wr_select;
+      wire rd_select;
+
+      assign wr_select = (wr_row == row_index);
+      assign rd_select = (rd_row == row_index);
+
+      for (
+          column_index = 0; column_index < COLUMNS; column_index = column_index + 1
+      ) begin : g_column
+        rk_ram_1r1w_macro #(
+            .WIDTH(MACRO_WIDTH),
+            .DEPTH(MACRO_DEPTH)
+        ) u_macro (
+            .clk    (clk),
+            .wr_en  (wr_en && wr_select),
+            .wr_addr(full_wr_addr[MACRO_ADDR_WIDTH-1:0]),
+            .wr_data(padded_wr_data[column_index*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_en  (rd_en && rd_select),
+            .rd_addr(full_rd_addr[MACRO_ADDR_WIDTH-1:0]),
+            .rd_data(tile_rd_data[(row_index*COLUMNS+column_index)*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+  endgenerate
+
+  // Read data hold
+  assign selected_rd_data = tile_rd_data[read_row_reg*PADDED_WIDTH+:WIDTH];
+
+  always @(posedge clk) begin
+    read_reg <= rd_en;
+    if (rd_en) begin
+      read_row_reg <= rd_row;
+    end
+    if (read_reg) begin
+      hold_reg <= selected_rd_data;
+    end
+  end
+
+  assign rd_data = read_reg ? selected_rd_data : hold_reg;
+
+endmodule

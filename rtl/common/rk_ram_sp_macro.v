@@ -1,0 +1,81 @@
+// One single-port PDK macro of the given shape
+module rk_ram_sp_macro #(
+    parameter WIDTH = 256,
+    parameter DEPTH = 256
+) (
+    input  wire                     clk,
+    input  wire                     en,
+    input  wire                     we,
+    input  wire [$clog2(DEPTH)-1:0] addr,
+    input  wire [        WIDTH-1:0] wdata,
+    output wire [        WIDTH-1:0] rdata
+);
+
+  generate
+    if (DEPTH == 256 && WIDTH == 256) begin : g_256x256
+      fakeram7_256x256 u_ram (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 64 && WIDTH == 256) begin : g_64x256
+      fakeram7_64x256 u_ram (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 256 && WIDTH == 128) begin : g_256x128
+      fakeram_256x128 u_ram (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 256 && WIDTH == 64) begin : g_256x64
+      fakeram_256x64 u_ram (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 128 && WIDTH == 64) begin : g_128x64
+      fakeram7_128x64 u_ram (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 256 && WIDTH == 32) begin : g_256x32
+      fakeram7_256x32 u_ram (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else begin : g_2048x39
+      fakeram7_2048x39 u_ram (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+  endgenerate
+
+endmodule

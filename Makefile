@@ -1,0 +1,100 @@
+# Rapakivi-C2C build, lint and test targets, run from the repository root.
+# Tool commands live in tools/tools.mk.
+
+SHELL := /bin/bash
+PYTHON ?= python3
+BUILD := build
+SIM_WALL_SECONDS ?= 300
+
+MACRO_MODELS := $(sort $(wildcard dv/macros/*.v))
+MACRO_NAMES := $(basename $(notdir $(wildcard dv/macros/fake*.v)))
+
+include tools/tools.mk
+
+# Shipped builds
+BUILDS := device_agent host_agent
+device_agent_TOP := rk_device_agent
+host_agent_TOP := rk_host_agent
+
+.PHONY: all ci lint lint-common test elab model mutants synth pnr clean
+all: ci
+
+ci: lint test elab mutants
+
+# Test groups
+TEST_GROUPS :=
+include $(sort $(shell find dv -name tests.mk -not -path '*/build/*'))
+
+file_args = $(foreach item,$(1),$(if $(filter %.f,$(item)),-f $(item),$(item)))
+
+define group_rules
+.PHONY: run-$(1) test-$(1)
+run-$(1):
+	@rm -rf $(BUILD)/test/$(1)
+	@mkdir -p $(BUILD)/test/$(1)
+	@echo "test $(1)"
+	@timeout $(SIM_WALL_SECONDS) $(call sim_cocotb,$($(1)_TOP),$(call file_args,rtl/checkers.f $($(1)_FILES)),$($(1)_SEED),$($(1)_MODULE),$(CURDIR)/$($(1)_DIR):$(CURDIR)/dv/scripts,$(BUILD)/test/$(1)/results.xml) \
+		> $(BUILD)/test/$(1)/sim.log 2>&1; echo $$$$? > $(BUILD)/test/$(1)/sim.rc
+
+test-$(1): run-$(1)
+	@$(PYTHON) dv/scripts/results.py $(BUILD)/test/$(1)
+endef
+
+$(foreach group,$(TEST_GROUPS),$(eval $(call group_rules,$(group))))
+
+test: $(addprefix run-,$(TEST_GROUPS))
+	@$(PYTHON) dv/scripts/results.py --summary $(addprefix $(BUILD)/test/,$(TEST_GROUPS))
+
+# Lint
+VERILATOR_LINT := verilator --lint-only --quiet -Wall --assert rtl/lint/waivers.vlt
+COMMON_CHECKERS := rtl/checkers/rk_valid_ready_checker.sv rtl/checkers/rk_fifo_checker.sv \
+	rtl/checkers/rk_credit_checker.sv rtl/checkers/rk_common_binds.sv
+COMMON_TOPS := rk_ram_sp rk_ram_1r1w rk_fifo rk_fifo_ram rk_arb_rr rk_credit_counter rk_popcount8
+
+lint-common:
+	@set -e; for top in $(COMMON_TOPS); do \
+		echo "lint $$top"; \
+		$(VERILATOR_LINT) -f rtl/common.f -f rtl/checkers.f --top-module $$top; \
+		$(VERILATOR_LINT) +define+SYNTHESIS -f rtl/common.f -f dv/macros/macros.f --top-module $$top; \
+		slang -q -f rtl/common.f $(COMMON_CHECKERS) --top $$top; \
+	done
+
+define lint_rules
+.PHONY: lint-$(1)
+lint-$(1):
+	@echo "lint $(1)"
+	$(VERILATOR_LINT) -f rtl/$(1).f --top-module $($(1)_TOP)
+	$(VERILATOR_LINT) -f rtl/$(1).f -f rtl/checkers.f --top-module $($(1)_TOP)
+	slang -q -f rtl/$(1).f --top $($(1)_TOP)
+endef
+
+$(foreach build,$(BUILDS),$(eval $(call lint_rules,$(build))))
+
+# Checkers are linted once over both builds, so every bind finds its target
+lint-checkers:
+	@mkdir -p $(BUILD)/lint
+	@awk '!seen[$$0]++' $(foreach build,$(BUILDS),rtl/$(build).f) rtl/checkers.f > $(BUILD)/lint/all.f
+	slang -q -f $(BUILD)/lint/all.f $(foreach build,$(BUILDS),--top $($(build)_TOP))
+
+lint: $(addprefix lint-,$(BUILDS)) lint-checkers
+
+# Elaboration in synthesis
+define elab_rules
+.PHONY: elab-$(1)
+elab-$(1):
+	@echo "elab $(1)"
+	$(call elab_build,$($(1)_TOP),rtl/$(1).f)
+endef
+
+$(foreach build,$(BUILDS),$(eval $(call elab_rules,$(build))))
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-common:
+	@set -e; for top in $(COMMON_TOPS); do echo "elab $$top"; $(call elab_build,$$top,rtl/common.f); done
+
+model:
+	$(MAKE) -C dv/protocol
+
+clean:
+	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr

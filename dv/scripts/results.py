@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Read cocotb results files and give each test group a verdict."""
+
+import argparse
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+# Exit code of coreutils timeout when the wall-clock limit ends a run
+TIMEOUT_EXIT = 124
+
+
+def read_group(folder):
+    """Return (status, passed, failed, lines) for one group's build folder.
+
+    status is one of: passed, failed, timeout, not-built.
+    """
+    folder = Path(folder)
+    lines = []
+    rc_file = folder / "sim.rc"
+    results_file = folder / "results.xml"
+    log_file = folder / "sim.log"
+    if not rc_file.exists():
+        return "not-built", 0, 1, [f"{folder.name}: no simulator exit code, the group did not run"]
+    rc_text = rc_file.read_text().strip()
+    try:
+        rc = int(rc_text)
+    except ValueError:
+        return "not-built", 0, 1, [f"{folder.name}: unreadable simulator exit code {rc_text!r}"]
+    if rc == TIMEOUT_EXIT:
+        return "timeout", 0, 1, [f"{folder.name}: wall-clock time-out"]
+    started = log_file.exists() and "cocotb" in log_file.read_text(errors="replace")
+    if not results_file.exists():
+        status = "failed" if started else "not-built"
+        return status, 0, 1, [f"{folder.name}: no results.xml (simulator exit {rc}), see {log_file}"]
+    try:
+        root = ElementTree.parse(results_file).getroot()
+    except ElementTree.ParseError as error:
+        return "failed", 0, 1, [f"{folder.name}: results.xml does not parse: {error}"]
+
+    passed = 0
+    failed = 0
+    for case in root.iter("testcase"):
+        name = case.get("name", "?")
+        problems = [child for child in case if child.tag in ("failure", "error")]
+        skipped = [child for child in case if child.tag == "skipped"]
+        if problems:
+            failed += 1
+            message = problems[0].get("message", "") or (problems[0].text or "").strip()
+            lines.append(f"FAIL {folder.name}.{name}: {message.splitlines()[0] if message else problems[0].tag}")
+        elif skipped:
+            failed += 1
+            lines.append(f"FAIL {folder.name}.{name}: skipped")
+        else:
+            passed += 1
+            lines.append(f"pass {folder.name}.{name}")
+
+    if passed + failed == 0:
+        lines.append(f"FAIL {folder.name}: results.xml lists no test")
+        return "failed", 0, 1, lines
+    if rc != 0:
+        lines.append(f"FAIL {folder.name}: simulator exit {rc}, see {log_file}")
+        errors = [line for line in log_file.read_text(errors="replace").splitlines() if line.startswith("ERROR")]
+        lines.extend("  " + line for line in errors[:5])
+        failed += 1
+    status = "passed" if failed == 0 else "failed"
+    return status, passed, failed, lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folders", nargs="+", help="build folders of test groups")
+    parser.add_argument("--summary", action="store_true", help="print the closing count over all groups")
+    parser.add_argument("--status", action="store_true", help="print only the status word of one group")
+    args = parser.parse_args()
+
+    if args.status:
+        print(read_group(args.folders[0])[0])
+        return 0
+
+    total_passed = 0
+    total_failed = 0
+    bad_groups = []
+    for folder in args.folders:
+        status, passed, failed, lines = read_group(folder)
+        for line in lines:
+            print(line)
+        total_passed += passed
+        total_failed += failed
+        if status != "passed":
+            bad_groups.append(f"{Path(folder).name} ({status})")
+    if bad_groups:
+        print("failing groups: " + ", ".join(bad_groups))
+    if args.summary or len(args.folders) > 1:
+        print(f"{total_passed} passed, {total_failed} failed")
+    return 1 if bad_groups else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1 @@
+dv/unit/common/rk_common_tb.sv

@@ -75,17 +75,18 @@ module rk_ram_1r1w_tiles #(
   localparam ADDR_WIDTH = $clog2(DEPTH);
   localparam FULL_ADDR_WIDTH = MACRO_ADDR_WIDTH + ROW_WIDTH;
   localparam PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+  localparam ROW_SLOTS = 1 << ROW_WIDTH;
 
-  reg  [    FULL_ADDR_WIDTH-1:0] full_wr_addr;
-  reg  [    FULL_ADDR_WIDTH-1:0] full_rd_addr;
-  reg  [       PADDED_WIDTH-1:0] padded_wr_data;
-  wire [          ROW_WIDTH-1:0] wr_row;
-  wire [          ROW_WIDTH-1:0] rd_row;
-  wire [ROWS * PADDED_WIDTH-1:0] tile_rd_data;
-  wire [              WIDTH-1:0] selected_rd_data;
-  reg                            read_reg;
-  reg  [          ROW_WIDTH-1:0] read_row_reg;
-  reg  [              WIDTH-1:0] hold_reg;
+  reg  [       FULL_ADDR_WIDTH-1:0] full_wr_addr;
+  reg  [       FULL_ADDR_WIDTH-1:0] full_rd_addr;
+  reg  [          PADDED_WIDTH-1:0] padded_wr_data;
+  wire [             ROW_WIDTH-1:0] wr_row;
+  wire [             ROW_WIDTH-1:0] rd_row;
+  wire [ROW_SLOTS*PADDED_WIDTH-1:0] tile_rd_data;
+  wire [                 WIDTH-1:0] selected_rd_data;
+  reg                               read_reg;
+  reg  [             ROW_WIDTH-1:0] read_row_reg;
+  reg  [                 WIDTH-1:0] hold_reg;
 
   always @(*) begin
     full_wr_addr = {FULL_ADDR_WIDTH{1'b0}};
@@ -125,6 +126,11 @@ module rk_ram_1r1w_tiles #(
             .rd_data(tile_rd_data[(row_index*COLUMNS+column_index)*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
+    end
+
+    // Row numbers past the last row read zero
+    if (ROW_SLOTS > ROWS) begin : g_unused_rows
+      assign tile_rd_data[ROW_SLOTS*PADDED_WIDTH-1:ROWS*PADDED_WIDTH] = {(ROW_SLOTS - ROWS) * PADDED_WIDTH{1'b0}};
     end
   endgenerate
 

@@ -85,16 +85,17 @@ module rk_ram_sp_tiles #(
   localparam ADDR_WIDTH = $clog2(DEPTH);
   localparam FULL_ADDR_WIDTH = MACRO_ADDR_WIDTH + ROW_WIDTH;
   localparam PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+  localparam ROW_SLOTS = 1 << ROW_WIDTH;
 
-  reg  [    FULL_ADDR_WIDTH-1:0] full_addr;
-  reg  [       PADDED_WIDTH-1:0] padded_wdata;
-  wire [          ROW_WIDTH-1:0] row;
-  wire [   MACRO_ADDR_WIDTH-1:0] macro_addr;
-  wire [ROWS * PADDED_WIDTH-1:0] tile_rdata;
-  wire [              WIDTH-1:0] selected_rdata;
-  reg                            read_reg;
-  reg  [          ROW_WIDTH-1:0] read_row_reg;
-  reg  [              WIDTH-1:0] hold_reg;
+  reg  [       FULL_ADDR_WIDTH-1:0] full_addr;
+  reg  [          PADDED_WIDTH-1:0] padded_wdata;
+  wire [             ROW_WIDTH-1:0] row;
+  wire [      MACRO_ADDR_WIDTH-1:0] macro_addr;
+  wire [ROW_SLOTS*PADDED_WIDTH-1:0] tile_rdata;
+  wire [                 WIDTH-1:0] selected_rdata;
+  reg                               read_reg;
+  reg  [             ROW_WIDTH-1:0] read_row_reg;
+  reg  [                 WIDTH-1:0] hold_reg;
 
   always @(*) begin
     full_addr = {FULL_ADDR_WIDTH{1'b0}};
@@ -129,6 +130,11 @@ module rk_ram_sp_tiles #(
             .rdata(tile_rdata[(row_index*COLUMNS+column_index)*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
+    end
+
+    // Row numbers past the last row read zero
+    if (ROW_SLOTS > ROWS) begin : g_unused_rows
+      assign tile_rdata[ROW_SLOTS*PADDED_WIDTH-1:ROWS*PADDED_WIDTH] = {(ROW_SLOTS - ROWS) * PADDED_WIDTH{1'b0}};
     end
   endgenerate
 

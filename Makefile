@@ -98,3 +98,8 @@ model:
 
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr
+
+# Mutants of the enabled units, each run in a copy under build/mutants
+MUTANT_JOBS ?= 2
+mutants:
+	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS)

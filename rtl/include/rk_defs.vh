@@ -118,6 +118,12 @@
 `define RK_REPLAY_TIMEOUT    256
 `define RK_PHY_MAX_DELAY     24
 
+// Link bring-up states
+`define RK_LINK_STATE_W      2
+`define RK_LINK_TRAIN        2'd0
+`define RK_LINK_INIT_SEEN    2'd1
+`define RK_LINK_UP           2'd2
+
 // Packet header (one 128-bit slot)
 `define RK_HDR_OPCODE        4:0
 `define RK_HDR_ERR           7:5
@@ -185,6 +191,9 @@
 `define RK_FAB_DATA_W        512
 `define RK_FAB_HALF_SECTORS  4
 `define RK_FAB_CREDIT_INIT   8
+// Tracker numbers on the fabric: client MSHRs from 0, writeback entries, recall trackers
+`define RK_FAB_TXN_WB_BASE     8'h80
+`define RK_FAB_TXN_RECALL_BASE 8'hA0
 
 // Fabric requests, agent to home (class normal unless noted)
 `define RK_FAB_RD_SHARED     4'h1

@@ -10,3 +10,7 @@ rtl/common/rk_fifo_ram.v
 rtl/common/rk_arb_rr.v
 rtl/common/rk_credit_counter.v
 rtl/common/rk_popcount8.v
+rtl/link/rk_crc32.v
+rtl/link/rk_link_rx.v
+rtl/link/rk_link_tx.v
+rtl/link/rk_link.v

@@ -12,3 +12,7 @@ rtl/common/rk_credit_counter.v
 rtl/common/rk_popcount8.v
 rtl/host/rk_fabric_credit_return.v
 rtl/host/rk_fabric_port.v
+rtl/link/rk_crc32.v
+rtl/link/rk_link_rx.v
+rtl/link/rk_link_tx.v
+rtl/link/rk_link.v

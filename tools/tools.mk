@@ -22,3 +22,46 @@ sim_cocotb = env COCOTB_TEST_MODULES=$(4) COCOTB_TOPLEVEL=$(1) COCOTB_RANDOM_SEE
 # $(call elab_build,top,file list)
 elab_build = gatesyn lint --top $(1) --rules chip --no-latches \
 	$(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACRO_NAMES)) -f $(2)
+
+# Synthesis (gatesyn) of one build into a gate netlist
+# $(call synth_build,top,file list,sdc,top parameters NAME=VALUE,libraries,dont-use patterns,output folder)
+# Libraries go slow corner first and macros last, since the first one sets the
+# units. The macro libraries give the RAM tiles, so their models are not read.
+SYNTH_THREADS ?= 2
+synth_build = gatesyn --top $(1) $(addprefix --lib ,$(5)) --sdc $(3) $(addprefix -G ,$(4)) \
+	$(foreach pattern,$(6),--dont-use '$(pattern)') --reset rst_n --same-polarity \
+	--threads $(SYNTH_THREADS) --stages $(7)/stages --stat $(7)/stat.txt -o $(7)/netlist.v -f $(2)
+
+# Layout: the stock OpenROAD flow, with laypnr as its OpenROAD and the
+# synthesized netlist in place of the flow's own synthesis
+# $(call pnr_build,config.mk,work folder,netlist)
+PNR_CORES ?= 2
+ROUTER := $(shell command -v laypnr 2>/dev/null)
+pnr_build = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) WORK_HOME=$(2) \
+	OPENROAD_EXE=$(ROUTER) SYNTH_NETLIST_FILES=$(3) NUM_CORES=$(PNR_CORES)
+
+tools_comma := ,
+tools_empty :=
+tools_space := $(tools_empty) $(tools_empty)
+
+# Equivalence (eqcheck) of a netlist against the RTL. The checker refuses
+# inputs in its working folder, so they sit one folder below it.
+# $(call equiv_build,top,file list,top parameters,netlist,stages folder,work folder,liberty files)
+equiv_build = rm -rf $(6) && mkdir -p $(6)/in && \
+	gatesyn ref --top $(1) $(addprefix -G ,$(3)) $(addprefix --lib ,$(7)) \
+	--findings $(6)/in/ref.findings -o $(6)/in/ref.v -f $(2) && \
+	touch $(6)/in/ref.v.boxes && \
+	cp $(4) $(6)/in/net.v && cp -r $(5) $(6)/in/stages && \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(1)'"; \
+	  echo "verilog_design2_top: '$(1)'"; \
+	  echo "liberty_files: ['$(subst $(tools_space),'$(tools_comma) ',$(strip $(7)))']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "budget_wall_s: 1200"; } > $(6)/job.yaml && \
+	cd $(6) && eqcheck --config job.yaml

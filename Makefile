@@ -16,7 +16,7 @@ BUILDS := device_agent host_agent
 device_agent_TOP := rk_device_agent
 host_agent_TOP := rk_host_agent
 
-.PHONY: all ci lint lint-common test elab model mutants synth pnr clean
+.PHONY: all ci lint lint-common lint-checkers test elab elab-common model mutants synth pnr clean
 all: ci
 
 ci: lint test elab mutants
@@ -76,7 +76,7 @@ lint-checkers:
 	@awk '!seen[$$0]++' $(foreach build,$(BUILDS),rtl/$(build).f) rtl/checkers.f > $(BUILD)/lint/all.f
 	slang -q -f $(BUILD)/lint/all.f $(foreach build,$(BUILDS),--top $($(build)_TOP))
 
-lint: $(addprefix lint-,$(BUILDS)) lint-checkers
+lint: lint-common $(addprefix lint-,$(BUILDS)) lint-checkers
 
 # Elaboration in synthesis
 define elab_rules
@@ -88,13 +88,41 @@ endef
 
 $(foreach build,$(BUILDS),$(eval $(call elab_rules,$(build))))
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: elab-common $(addprefix elab-,$(BUILDS))
 
 elab-common:
 	@set -e; for top in $(COMMON_TOPS); do echo "elab $$top"; $(call elab_build,$$top,rtl/common.f); done
 
 model:
 	$(MAKE) -C dv/protocol
+
+# Synthesis at full size, layout at the pnr size of each build's config.mk
+FLOW_HOME ?= /opt/orfs/flow
+flow_var = $(shell $(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/$(1)/config.mk print-$(2) 2>/dev/null | sed -n 's/^$(2): //p')
+pnr_params = $(shell echo $(call flow_var,$(1),VERILOG_TOP_PARAMS) | \
+	awk '{ for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1) }')
+
+define layout_rules
+.PHONY: synth-$(1) pnr-$(1)
+synth-$(1):
+	@rm -rf $(BUILD)/synth/$(1)
+	@mkdir -p $(BUILD)/synth/$(1)
+	$$(call synth_build,$($(1)_TOP),rtl/$(1).f,syn/rk_agent.sdc,,$$(call flow_var,$(1),LIB_FILES),$$(call flow_var,$(1),DONT_USE_CELLS),$(BUILD)/synth/$(1))
+
+pnr-$(1):
+	@rm -rf $(BUILD)/pnr/$(1)
+	@mkdir -p $(BUILD)/pnr/$(1)/synth
+	$$(call synth_build,$($(1)_TOP),rtl/$(1).f,syn/rk_agent.sdc,$$(call pnr_params,$(1)),$$(call flow_var,$(1),LIB_FILES),$$(call flow_var,$(1),DONT_USE_CELLS),$(BUILD)/pnr/$(1)/synth)
+	$$(call pnr_build,$(CURDIR)/syn/$(1)/config.mk,$(CURDIR)/$(BUILD)/pnr/$(1)/flow,$(CURDIR)/$(BUILD)/pnr/$(1)/synth/netlist.v)
+	$(PYTHON) syn/report.py $(BUILD)/pnr/$(1)/flow $($(1)_TOP)
+	$$(call equiv_build,$($(1)_TOP),rtl/$(1).f,$$(call pnr_params,$(1)),$(BUILD)/pnr/$(1)/flow/results/asap7/$($(1)_TOP)/base/6_final.v,$(BUILD)/pnr/$(1)/synth/stages,$(BUILD)/pnr/$(1)/equiv,$$(call flow_var,$(1),LIB_FILES))
+endef
+
+$(foreach build,$(BUILDS),$(eval $(call layout_rules,$(build))))
+
+synth: $(addprefix synth-,$(BUILDS))
+pnr: $(addprefix pnr-,$(BUILDS))
 
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr

@@ -126,10 +126,12 @@ class MemoryModel:
     def poison(self, line):
         self.order(line).poisoned = True
 
-    def bound_now(self, line):
+    def bound_now(self, line, include_pending=True):
+        """Bound of a read that starts now. A GPU read must see every write whose
+        AW is already accepted; a copy held in the fabric need not."""
         entry = self.order(line)
-        return ReadBound(line=line, low_index=entry.latest,
-                         must_include=entry.pending[-1] if entry.pending else None)
+        must_include = entry.pending[-1] if include_pending and entry.pending else None
+        return ReadBound(line=line, low_index=entry.latest, must_include=must_include)
 
     def candidates(self, bound):
         """Line images a read with this bound may return, oldest first."""

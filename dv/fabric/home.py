@@ -1,0 +1,491 @@
+"""Home agent with a directory, four CPU caches and DDR, on the host agent's fabric ports."""
+
+import random
+from collections import defaultdict, deque
+from dataclasses import dataclass, field
+
+from dv.model import defs
+from dv.model.memory import initial_image
+
+from .sched import Event
+
+I, S, E, O, M = defs.MOESI_I, defs.MOESI_S, defs.MOESI_E, defs.MOESI_O, defs.MOESI_M
+OWNER_STATES = (E, O, M)
+CLIENT = "client"
+
+
+class FabricError(AssertionError):
+    pass
+
+
+@dataclass
+class AgentReq:
+    op: int
+    txn: int
+    line: int
+    mask: int
+    recall: int = 0
+
+
+@dataclass
+class AgentRsp:
+    op: int
+    txn: int
+    line: int
+    state: int
+    data: int
+    err: int
+
+
+@dataclass
+class DataBeat:
+    kind: int
+    txn: int
+    line: int
+    half: int
+    sectors: int
+    dirty: int
+    data: int
+
+
+@dataclass
+class HomeSnp:
+    op: int
+    txn: int
+    line: int
+
+
+@dataclass
+class HomeRsp:
+    op: int
+    txn: int
+    state: int
+    mask: int
+    err: int
+
+
+@dataclass
+class DirEntry:
+    holders: dict = field(default_factory=dict)
+    queue: deque = field(default_factory=deque)
+    busy: bool = False
+    poisoned: bool = False
+
+
+def sector_bytes(image, sector):
+    return bytes(image[16 * sector:16 * sector + 16])
+
+
+def beats_for(kind, txn, line, image, sectors, dirty_mask=0):
+    """Data beats of a message: one per half with a sector, in half order."""
+    beats = []
+    for half in (0, 1):
+        present = (sectors >> (4 * half)) & 0xF
+        if not present:
+            continue
+        data = 0
+        for index in range(4):
+            if (present >> index) & 1:
+                sector = 4 * half + index
+                data |= int.from_bytes(sector_bytes(image, sector), "little") << (128 * index)
+        beats.append(DataBeat(kind, txn, line, half, present, (dirty_mask >> (4 * half)) & 0xF, data))
+    return beats
+
+
+class CpuCache:
+    """One CPU cache: whole lines, per-sector dirty bits, random loads, stores and evictions."""
+
+    def __init__(self, name, home, rng):
+        self.name = name
+        self.home = home
+        self.rng = rng
+        self.lines = {}
+        self.loads = 0
+        self.stores = 0
+        self.misses = 0
+
+    def state(self, line):
+        entry = self.lines.get(line)
+        return entry[0] if entry else I
+
+    def snoop(self, invalidate):
+        """Called by the home. Returns (new state, {sector: bytes} of dirty data)."""
+        raise NotImplementedError
+
+    def take_snoop(self, line, invalidate):
+        entry = self.lines.get(line)
+        if entry is None:
+            return I, {}
+        state, image, dirty = entry
+        data = {s: sector_bytes(image, s) for s in dirty} if state in (M, O) else {}
+        if invalidate:
+            del self.lines[line]
+            return I, data
+        new_state = {M: O, E: S, O: O, S: S}[state]
+        self.lines[line] = [new_state, image, set() if new_state == S else dirty]
+        return new_state, data
+
+    def fill(self, line, state, image, dirty):
+        self.lines[line] = [state, bytearray(image), set(dirty)]
+
+    def run(self, lines, operations, store_lines, think):
+        model = self.home.model
+        for _ in range(operations):
+            yield self.rng.randint(1, think)
+            line = self.rng.choice(lines)
+            store = bool(store_lines) and line in store_lines and self.rng.random() < 0.5
+            if self.rng.random() < 0.1 and line in self.lines and not self.home.entry(line).busy:
+                self.home.cpu_evict(self, line)
+                continue
+            state = self.state(line)
+            if store and state not in (M, E):
+                self.misses += 1
+                done = self.home.request(self.name, defs.FAB_RD_UNIQUE, line, defs.FULL_MASK)
+                yield done
+            elif not store and state == I:
+                self.misses += 1
+                done = self.home.request(self.name, defs.FAB_RD_SHARED, line, defs.FULL_MASK)
+                yield done
+            entry = self.lines.get(line)
+            if entry is None or (store and entry[0] not in (M, E)):
+                continue
+            if store:
+                offset = self.rng.randrange(defs.LINE_BYTES)
+                length = self.rng.randint(1, min(16, defs.LINE_BYTES - offset))
+                written = {offset + i: self.rng.getrandbits(8) for i in range(length)}
+                for position, value in written.items():
+                    entry[1][position] = value
+                    entry[2].add(position // 16)
+                entry[0] = M
+                model.store(line, written)
+                self.stores += 1
+            else:
+                observed = {i: entry[1][i] for i in range(defs.LINE_BYTES)}
+                model.check(model.bound_now(line, include_pending=False), observed, f"{self.name} load of line {line:#x}")
+                self.loads += 1
+
+
+class Home:
+    """Directory home for CPU memory, serializing each line.
+
+    Requests from the host agent and from the CPU caches queue per line. A
+    transaction with the host agent holds its line from the first snoop until
+    the agent's CompAck, so no snoop of that line reaches the agent between
+    Comp and CompAck.
+    """
+
+    def __init__(self, scheduler, model, seed, ddr_latency=20, cpu_count=4, extra_sector_rate=0.25):
+        self.sched = scheduler
+        self.model = model
+        self.seed = seed
+        self.rng = random.Random(seed + 17)
+        self.ddr_latency = ddr_latency
+        self.extra_sector_rate = extra_sector_rate
+        self.entries = {}
+        self.memory = {}
+        self.cpus = [CpuCache(f"cpu{i}", self, random.Random(seed * 31 + i)) for i in range(cpu_count)]
+        self.cpu_by_name = {cpu.name: cpu for cpu in self.cpus}
+        self.snp_out = deque()
+        self.rsp_out = deque()
+        self.dat_out = deque()
+        self.req_out = deque()
+        self.comp_acks = {}
+        self.snoop_answers = {}
+        self.data_in = defaultdict(list)
+        self.snoop_txn = 0
+        self.stats = defaultdict(int)
+        self.client_reset_count = 0
+        self.device_lines = None
+
+    # state
+
+    def entry(self, line):
+        entry = self.entries.get(line)
+        if entry is None:
+            entry = DirEntry()
+            self.entries[line] = entry
+        return entry
+
+    def image(self, line):
+        image = self.memory.get(line)
+        if image is None:
+            image = bytearray(initial_image(self.model.seed, line))
+            self.memory[line] = image
+        return image
+
+    def client_state(self, line):
+        return self.entry(line).holders.get(CLIENT, I)
+
+    # inbound from the host agent
+
+    def on_req(self, req):
+        self.stats[f"req_op{req.op}"] += 1
+        if req.op in (defs.FAB_RD_SHARED, defs.FAB_RD_UNIQUE, defs.FAB_WRITE_BACK, defs.FAB_EVICT):
+            if req.recall:
+                raise FabricError(f"request op {req.op} in the recall class")
+            self.request(CLIENT, req.op, req.line, req.mask, req.txn)
+        elif req.op == defs.FAB_RECALL_LINE:
+            if not req.recall:
+                raise FabricError("RecallLine outside the recall class")
+            self.request(CLIENT, req.op, req.line, req.mask, req.txn)
+        else:
+            raise FabricError(f"undefined request op {req.op}")
+
+    def on_rsp(self, rsp):
+        if rsp.op == defs.FAB_COMP_ACK:
+            event = self.comp_acks.pop(rsp.txn, None)
+            if event is None:
+                raise FabricError(f"CompAck for txn {rsp.txn} with no Comp outstanding")
+            event.set(rsp)
+        elif rsp.op == defs.FAB_SNP_RESP:
+            pending = self.snoop_answers.get(rsp.txn)
+            if pending is None:
+                raise FabricError(f"SnpResp for txn {rsp.txn} with no snoop outstanding")
+            if pending["line"] != rsp.line:
+                raise FabricError(f"SnpResp txn {rsp.txn} names line {rsp.line:#x}, snoop was {pending['line']:#x}")
+            pending["rsp"] = rsp
+        else:
+            self.stats[f"rsp_op{rsp.op}"] += 1
+
+    def on_dat(self, beat):
+        if beat.sectors == 0:
+            raise FabricError(f"data beat kind {beat.kind} txn {beat.txn} with no sector")
+        if beat.dirty & ~beat.sectors:
+            raise FabricError(f"data beat kind {beat.kind} txn {beat.txn} marks absent sectors dirty")
+        self.data_in[(beat.kind, beat.txn)].append((self.sched.cycle, beat))
+
+    # requests
+
+    def request(self, requester, op, line, mask, txn=None):
+        done = Event()
+        entry = self.entry(line)
+        entry.queue.append((requester, op, line, mask, txn, done))
+        if not entry.busy:
+            entry.busy = True
+            self.sched.spawn(self._serve_line(line))
+        return done
+
+    def _serve_line(self, line):
+        entry = self.entry(line)
+        while entry.queue:
+            requester, op, _, mask, txn, done = entry.queue.popleft()
+            if op in (defs.FAB_RD_SHARED, defs.FAB_RD_UNIQUE):
+                yield from self._read(requester, op, line, mask, txn)
+            elif op == defs.FAB_WRITE_BACK:
+                yield from self._write_back(line, mask, txn)
+            elif op == defs.FAB_EVICT:
+                if entry.holders.get(CLIENT, I) in (S, E):
+                    entry.holders.pop(CLIENT, None)
+                self.rsp_out.append(HomeRsp(defs.FAB_WB_ACK, txn, I, 0, 0))
+            elif op == defs.FAB_RECALL_LINE:
+                yield from self._recall(line, txn)
+            done.set()
+        entry.busy = False
+
+    def _snoop_client(self, line, invalidate):
+        self.snoop_txn = (self.snoop_txn + 1) % 256
+        txn = self.snoop_txn
+        while txn in self.snoop_answers:
+            txn = (txn + 1) % 256
+        pending = {"line": line, "rsp": None}
+        self.snoop_answers[txn] = pending
+        self.snp_out.append(HomeSnp(defs.FAB_SNP_INVALID if invalidate else defs.FAB_SNP_SHARED, txn, line))
+        self.stats["snoops"] += 1
+        reset_count = self.client_reset_count
+        yield lambda: pending["rsp"] is not None or self.client_reset_count != reset_count
+        del self.snoop_answers[txn]
+        if pending["rsp"] is None:
+            return I, {}
+        rsp = pending["rsp"]
+        data = {}
+        if rsp.data:
+            # The response does not say which halves follow: take beats until
+            # half 1 arrives or the data channel has been quiet for a while.
+            key = (defs.FAB_DAT_SNP, txn)
+            start = self.sched.cycle
+            yield lambda: any(b.half == 1 for _, b in self.data_in[key]) or (
+                self.data_in[key] and self.sched.cycle - max(c for c, _ in self.data_in[key]) > 16) or (
+                self.sched.cycle - start > 2000)
+            beats = self.data_in.pop(key, [])
+            if not beats:
+                raise FabricError(f"SnpResp txn {txn} line {line:#x} promised data and none came")
+            for _, beat in beats:
+                if beat.line != line:
+                    raise FabricError(f"snoop data txn {txn} names line {beat.line:#x}, snoop was {line:#x}")
+                for index in range(4):
+                    if (beat.sectors >> index) & 1:
+                        sector = 4 * beat.half + index
+                        data[sector] = ((beat.data >> (128 * index)) & ((1 << 128) - 1)).to_bytes(16, "little")
+        if invalidate and rsp.state != I:
+            raise FabricError(f"SnpInvalid of line {line:#x} answered with state {rsp.state}")
+        if not invalidate and rsp.state in (M, E):
+            raise FabricError(f"SnpShared of line {line:#x} answered with state {defs.MOESI_NAMES[rsp.state]}")
+        return rsp.state, data
+
+    def _collect_from(self, holder, line, invalidate):
+        if holder == CLIENT:
+            result = yield from self._snoop_client(line, invalidate)
+            return result
+        return self.cpu_by_name[holder].take_snoop(line, invalidate)
+
+    def _merge(self, line, dirty, source):
+        image = self.image(line)
+        for sector, data in dirty.items():
+            image[16 * sector:16 * sector + 16] = data
+        if dirty:
+            observed = {}
+            for sector, data in dirty.items():
+                for index, value in enumerate(data):
+                    observed[16 * sector + index] = value
+            self.model.check(self.model.bound_now(line, include_pending=False), observed,
+                             f"dirty data of line {line:#x} from {source}")
+
+    def _read(self, requester, op, line, mask, txn):
+        entry = self.entry(line)
+        unique = op == defs.FAB_RD_UNIQUE
+        own_state = entry.holders.get(requester, I)
+        from_owner = False
+        dirty_moved = {}
+        for holder, state in list(entry.holders.items()):
+            if holder == requester or state == I:
+                continue
+            if unique:
+                new_state, dirty = yield from self._collect_from(holder, line, True)
+                entry.holders.pop(holder, None)
+                dirty_moved.update(dirty)
+            elif state in OWNER_STATES:
+                new_state, dirty = yield from self._collect_from(holder, line, False)
+                entry.holders[holder] = new_state
+                if new_state == I:
+                    entry.holders.pop(holder, None)
+                if dirty:
+                    from_owner = True
+                    if new_state in (O, M):
+                        # the owner keeps its dirty data, memory takes a copy
+                        pass
+            else:
+                continue
+            self._merge(line, dirty, holder)
+            if dirty:
+                from_owner = True
+        if not from_owner:
+            yield self.ddr_latency
+        others = any(h != requester and s != I for h, s in entry.holders.items())
+        if unique:
+            new_state = M if (dirty_moved or own_state in (M, O)) else E
+        elif own_state in (M, O):
+            new_state = O if others else own_state
+            if new_state == M:
+                new_state = O
+        elif own_state == E:
+            new_state = E if not others else S
+        else:
+            new_state = S if others else E
+        if requester == CLIENT:
+            image = bytes(self.image(line))
+            sectors = mask
+            if unique:
+                sectors |= self._sector_mask(dirty_moved)
+            elif self.rng.random() < self.extra_sector_rate:
+                sectors |= self.rng.getrandbits(8)
+            dirty_mask = self._sector_mask(dirty_moved) if unique else 0
+            err = defs.ERR_POISON if entry.poisoned else defs.ERR_OK
+            entry.holders[CLIENT] = new_state
+            ack = Event()
+            self.comp_acks[txn] = ack
+            self.rsp_out.append(HomeRsp(defs.FAB_COMP, txn, new_state, sectors, err))
+            for beat in beats_for(defs.FAB_DAT_FILL, txn, line, image, sectors, dirty_mask):
+                self.dat_out.append(beat)
+            self.stats["comp_unique" if unique else "comp_shared"] += 1
+            reset_count = self.client_reset_count
+            yield lambda: ack.fired or self.client_reset_count != reset_count
+            if not ack.fired:
+                self.comp_acks.pop(txn, None)
+                entry.holders.pop(CLIENT, None)
+        else:
+            cpu = self.cpu_by_name[requester]
+            existing = cpu.lines.get(line)
+            if existing is not None and own_state in (M, O):
+                image = existing[1]
+                dirty = existing[2] | set(dirty_moved)
+            else:
+                image = self.image(line)
+                dirty = set(dirty_moved)
+            cpu.fill(line, new_state, image, dirty)
+            entry.holders[requester] = new_state
+
+    def _write_back(self, line, mask, txn):
+        entry = self.entry(line)
+        key = (defs.FAB_DAT_WRITE_BACK, txn)
+        halves = {h for h in (0, 1) if (mask >> (4 * h)) & 0xF}
+        start = self.sched.cycle
+        yield lambda: {b.half for _, b in self.data_in[key]} >= halves or self.sched.cycle - start > 4000
+        beats = self.data_in.pop(key, [])
+        if {b.half for _, b in beats} != halves:
+            raise FabricError(f"WriteBack txn {txn} line {line:#x}: data halves {sorted(b.half for _, b in beats)} for mask {mask:#04x}")
+        data = {}
+        for _, beat in beats:
+            if beat.line != line:
+                raise FabricError(f"WriteBack txn {txn} data names line {beat.line:#x}")
+            for index in range(4):
+                sector = 4 * beat.half + index
+                if (beat.sectors >> index) & 1:
+                    data[sector] = ((beat.data >> (128 * index)) & ((1 << 128) - 1)).to_bytes(16, "little")
+        if self._sector_mask(data) != mask:
+            raise FabricError(f"WriteBack txn {txn} line {line:#x}: sectors {self._sector_mask(data):#04x}, mask {mask:#04x}")
+        if entry.holders.get(CLIENT, I) in (M, O, E):
+            self._merge(line, data, "client write-back")
+            entry.holders.pop(CLIENT, None)
+            self.stats["writebacks"] += 1
+        else:
+            self.stats["writebacks_stale"] += 1
+        self.rsp_out.append(HomeRsp(defs.FAB_WB_ACK, txn, I, 0, 0))
+
+    def _recall(self, line, txn):
+        entry = self.entry(line)
+        for holder, state in list(entry.holders.items()):
+            if holder == CLIENT or state == I:
+                continue
+            _, dirty = yield from self._collect_from(holder, line, True)
+            entry.holders.pop(holder, None)
+            self._merge(line, dirty, holder)
+        self.rsp_out.append(HomeRsp(defs.FAB_RECALL_DONE, txn, I, 0, 0))
+
+    def cpu_evict(self, cpu, line):
+        state, image, dirty = cpu.lines.pop(line)
+        entry = self.entry(line)
+        if state in (M, O):
+            self._merge(line, {s: sector_bytes(image, s) for s in dirty}, cpu.name)
+        entry.holders.pop(cpu.name, None)
+
+    @staticmethod
+    def _sector_mask(sectors):
+        mask = 0
+        for sector in sectors:
+            mask |= 1 << sector
+        return mask
+
+    # host-agent reset
+
+    def client_reset(self):
+        """The host agent was reset: its lines are lost, and those it owned are poisoned."""
+        self.client_reset_count += 1
+        for line, entry in self.entries.items():
+            state = entry.holders.pop(CLIENT, I)
+            if state in (M, O, E):
+                entry.poisoned = True
+                self.model.poison(line)
+        self.snp_out.clear()
+        self.rsp_out.clear()
+        self.dat_out.clear()
+        self.data_in.clear()
+        for txn in list(self.comp_acks):
+            self.comp_acks.pop(txn)
+        for entry in self.entries.values():
+            entry.queue = deque(item for item in entry.queue if item[0] != CLIENT)
+        self.stats["client_resets"] += 1
+
+    def start_cpus(self, lines, operations, store_lines=(), think=20):
+        store_lines = set(store_lines)
+        for cpu in self.cpus:
+            self.sched.spawn(cpu.run(list(lines), operations, store_lines, think))

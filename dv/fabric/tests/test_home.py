@@ -1,0 +1,67 @@
+"""Self-tests of the home and CPU caches against the memory model, with a simple client."""
+
+from dv.fabric.home import CLIENT, AgentReq, AgentRsp, DataBeat, Home
+from dv.fabric.sched import Scheduler
+from dv.model import defs
+from dv.model.memory import MemoryModel
+
+
+class SimpleClient:
+    """A whole-line client that reads, writes and answers snoops at once."""
+
+    def __init__(self, home):
+        self.home = home
+        self.lines = {}
+        self.fills = 0
+
+    def step(self):
+        home = self.home
+        while home.snp_out:
+            snoop = home.snp_out.popleft()
+            state, image = self.lines.get(snoop.line, (defs.MOESI_I, None))
+            dirty = state in (defs.MOESI_M, defs.MOESI_O)
+            if snoop.op == defs.FAB_SNP_INVALID:
+                new_state = defs.MOESI_I
+                self.lines.pop(snoop.line, None)
+            else:
+                new_state = {defs.MOESI_M: defs.MOESI_O, defs.MOESI_E: defs.MOESI_S}.get(state, state)
+                if state != defs.MOESI_I:
+                    self.lines[snoop.line] = (new_state, image)
+            home.on_rsp(AgentRsp(defs.FAB_SNP_RESP, snoop.txn, snoop.line, new_state, int(dirty), 0))
+            if dirty:
+                for half in (0, 1):
+                    data = int.from_bytes(bytes(image[64 * half:64 * half + 64]), "little")
+                    home.on_dat(DataBeat(defs.FAB_DAT_SNP, snoop.txn, snoop.line, half, 0xF, 0xF, data))
+        while home.rsp_out:
+            rsp = home.rsp_out.popleft()
+            if rsp.op == defs.FAB_COMP:
+                beats = [home.dat_out.popleft() for _ in range(sum(1 for h in (0, 1) if (rsp.mask >> (4 * h)) & 0xF))]
+                line = beats[0].line
+                image = bytearray(128)
+                for beat in beats:
+                    image[64 * beat.half:64 * beat.half + 64] = beat.data.to_bytes(64, "little")
+                self.lines[line] = (rsp.state, image)
+                observed = {i: image[i] for i in range(128)}
+                home.model.check(home.model.bound_now(line, include_pending=False), observed, "client fill")
+                self.fills += 1
+                home.on_rsp(AgentRsp(defs.FAB_COMP_ACK, rsp.txn, line, 0, 0, 0))
+
+
+def test_cpu_caches_and_client_stay_coherent():
+    sched = Scheduler()
+    model = MemoryModel(seed=9)
+    home = Home(sched, model, seed=9, ddr_latency=5, extra_sector_rate=0.0)
+    lines = list(range(0x100, 0x108))
+    home.start_cpus(lines, operations=300, store_lines=lines, think=4)
+    client = SimpleClient(home)
+    txn = 0
+    for cycle in range(20000):
+        if cycle % 37 == 0:
+            txn = (txn + 1) % 128
+            home.on_req(AgentReq(defs.FAB_RD_SHARED, txn, lines[cycle % len(lines)], 0xFF))
+        sched.step()
+        client.step()
+    assert client.fills > 100
+    assert sum(cpu.stores for cpu in home.cpus) > 100
+    assert sum(cpu.loads for cpu in home.cpus) > 100
+    assert home.stats["snoops"] > 0

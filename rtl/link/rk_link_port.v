@@ -1,0 +1,252 @@
+// Link port: link layer, packer, unpacker and receive buffers
+`include "rk_defs.vh"
+
+module rk_link_port #(
+    parameter REQ_RX_DEPTH = `RK_RX_DEPTH_REQ,
+    parameter WRT_RX_DEPTH = `RK_RX_DEPTH_WRT,
+    parameter SNP_RX_DEPTH = `RK_RX_DEPTH_SNP,
+    parameter RSP_RX_DEPTH = `RK_RX_DEPTH_RSP,
+    parameter DAT_RX_DEPTH = `RK_RX_DEPTH_DAT,
+    parameter REPLAY_DEPTH = `RK_REPLAY_DEPTH
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    // PHY
+    output wire [      `RK_FLIT_W-1:0] m_phy_flit,
+    output wire                        m_phy_valid,
+    input  wire [      `RK_FLIT_W-1:0] s_phy_flit,
+    input  wire                        s_phy_valid,
+    // Transmit channels
+    input  wire                        s_req_valid,
+    output wire                        s_req_ready,
+    input  wire [      `RK_SLOT_W-1:0] s_req_header,
+    input  wire                        s_snp_valid,
+    output wire                        s_snp_ready,
+    input  wire [      `RK_SLOT_W-1:0] s_snp_header,
+    input  wire                        s_rsp_valid,
+    output wire                        s_rsp_ready,
+    input  wire [      `RK_SLOT_W-1:0] s_rsp_header,
+    input  wire                        s_wrt_valid,
+    output wire                        s_wrt_ready,
+    input  wire [      `RK_SLOT_W-1:0] s_wrt_header,
+    input  wire [   `RK_PAYLOAD_W-1:0] s_wrt_data,
+    input  wire [`RK_SLOT_COUNT_W-1:0] s_wrt_count,
+    input  wire                        s_wrt_last,
+    input  wire                        s_dat_valid,
+    output wire                        s_dat_ready,
+    input  wire [      `RK_SLOT_W-1:0] s_dat_header,
+    input  wire [   `RK_PAYLOAD_W-1:0] s_dat_data,
+    input  wire [`RK_SLOT_COUNT_W-1:0] s_dat_count,
+    input  wire                        s_dat_last,
+    // Receive channels
+    output wire                        m_req_valid,
+    input  wire                        m_req_ready,
+    output wire [      `RK_SLOT_W-1:0] m_req_header,
+    output wire                        m_snp_valid,
+    input  wire                        m_snp_ready,
+    output wire [      `RK_SLOT_W-1:0] m_snp_header,
+    output wire                        m_rsp_valid,
+    input  wire                        m_rsp_ready,
+    output wire [      `RK_SLOT_W-1:0] m_rsp_header,
+    output wire                        m_wrt_valid,
+    input  wire                        m_wrt_ready,
+    output wire [      `RK_SLOT_W-1:0] m_wrt_header,
+    output wire [   `RK_PAYLOAD_W-1:0] m_wrt_data,
+    output wire [`RK_SLOT_COUNT_W-1:0] m_wrt_count,
+    output wire                        m_wrt_last,
+    output wire                        m_dat_valid,
+    input  wire                        m_dat_ready,
+    output wire [      `RK_SLOT_W-1:0] m_dat_header,
+    output wire [   `RK_PAYLOAD_W-1:0] m_dat_data,
+    output wire [`RK_SLOT_COUNT_W-1:0] m_dat_count,
+    output wire                        m_dat_last,
+    // Link state
+    output wire                        link_up,
+    output wire                        link_down,
+    // Statistics
+    output wire                        stat_flit_tx,
+    output wire [`RK_SLOT_COUNT_W-1:0] stat_slots_tx,
+    output wire [`RK_SLOT_COUNT_W-1:0] stat_data_slots_tx,
+    output wire                        stat_flit_rx,
+    output wire                        stat_crc_error,
+    output wire                        stat_replay
+);
+
+  localparam CHANNELS = `RK_CHANNELS;
+
+  wire                                 pk_flit_valid;
+  wire                                 pk_flit_ready;
+  wire [            `RK_PAYLOAD_W-1:0] pk_flit_payload;
+  wire [              `RK_KINDS_W-1:0] pk_flit_kinds;
+  wire                                 rx_flit_valid;
+  wire [            `RK_PAYLOAD_W-1:0] rx_flit_payload;
+  wire [              `RK_KINDS_W-1:0] rx_flit_kinds;
+  wire                                 rx_credit_valid;
+  wire [CHANNELS*`RK_CRD_RETURN_W-1:0] rx_credit_return;
+  wire                                 rx_credit_init;
+  wire [  CHANNELS*`RK_INIT_CRD_W-1:0] rx_credit_init_value;
+  wire [CHANNELS*`RK_SLOT_COUNT_W-1:0] rx_release;
+  wire [CHANNELS*`RK_SLOT_COUNT_W-1:0] channel_count;
+  wire [   CHANNELS*`RK_PAYLOAD_W-1:0] channel_slots;
+
+  rk_link #(
+      .REQ_RX_DEPTH(REQ_RX_DEPTH),
+      .WRT_RX_DEPTH(WRT_RX_DEPTH),
+      .SNP_RX_DEPTH(SNP_RX_DEPTH),
+      .RSP_RX_DEPTH(RSP_RX_DEPTH),
+      .DAT_RX_DEPTH(DAT_RX_DEPTH),
+      .REPLAY_DEPTH(REPLAY_DEPTH)
+  ) u_link (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .m_phy_flit          (m_phy_flit),
+      .m_phy_valid         (m_phy_valid),
+      .s_phy_flit          (s_phy_flit),
+      .s_phy_valid         (s_phy_valid),
+      .pk_flit_valid       (pk_flit_valid),
+      .pk_flit_ready       (pk_flit_ready),
+      .pk_flit_payload     (pk_flit_payload),
+      .pk_flit_kinds       (pk_flit_kinds),
+      .rx_flit_valid       (rx_flit_valid),
+      .rx_flit_payload     (rx_flit_payload),
+      .rx_flit_kinds       (rx_flit_kinds),
+      .rx_credit_valid     (rx_credit_valid),
+      .rx_credit_return    (rx_credit_return),
+      .rx_credit_init      (rx_credit_init),
+      .rx_credit_init_value(rx_credit_init_value),
+      .rx_release          (rx_release),
+      .link_up             (link_up),
+      .link_down           (link_down),
+      .stat_flit_tx        (stat_flit_tx),
+      .stat_slots_tx       (stat_slots_tx),
+      .stat_data_slots_tx  (stat_data_slots_tx),
+      .stat_flit_rx        (stat_flit_rx),
+      .stat_crc_error      (stat_crc_error),
+      .stat_replay         (stat_replay)
+  );
+
+  // Transmit
+  rk_packer u_packer (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .link_up             (link_up),
+      .s_req_valid         (s_req_valid),
+      .s_req_ready         (s_req_ready),
+      .s_req_header        (s_req_header),
+      .s_snp_valid         (s_snp_valid),
+      .s_snp_ready         (s_snp_ready),
+      .s_snp_header        (s_snp_header),
+      .s_rsp_valid         (s_rsp_valid),
+      .s_rsp_ready         (s_rsp_ready),
+      .s_rsp_header        (s_rsp_header),
+      .s_wrt_valid         (s_wrt_valid),
+      .s_wrt_ready         (s_wrt_ready),
+      .s_wrt_header        (s_wrt_header),
+      .s_wrt_data          (s_wrt_data),
+      .s_wrt_count         (s_wrt_count),
+      .s_wrt_last          (s_wrt_last),
+      .s_dat_valid         (s_dat_valid),
+      .s_dat_ready         (s_dat_ready),
+      .s_dat_header        (s_dat_header),
+      .s_dat_data          (s_dat_data),
+      .s_dat_count         (s_dat_count),
+      .s_dat_last          (s_dat_last),
+      .rx_credit_valid     (rx_credit_valid),
+      .rx_credit_return    (rx_credit_return),
+      .rx_credit_init      (rx_credit_init),
+      .rx_credit_init_value(rx_credit_init_value),
+      .pk_flit_valid       (pk_flit_valid),
+      .pk_flit_ready       (pk_flit_ready),
+      .pk_flit_payload     (pk_flit_payload),
+      .pk_flit_kinds       (pk_flit_kinds)
+  );
+
+  // Receive
+  rk_unpacker u_unpacker (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (link_down),
+      .rx_flit_valid  (rx_flit_valid),
+      .rx_flit_payload(rx_flit_payload),
+      .rx_flit_kinds  (rx_flit_kinds),
+      .channel_count  (channel_count),
+      .channel_slots  (channel_slots)
+  );
+
+  rk_rx_header_buffer #(
+      .DEPTH(REQ_RX_DEPTH)
+  ) u_req_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (link_down),
+      .in_count     (channel_count[0*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[0*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .m_valid      (m_req_valid),
+      .m_ready      (m_req_ready),
+      .m_header     (m_req_header),
+      .release_count(rx_release[0*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+  );
+
+  rk_rx_header_buffer #(
+      .DEPTH(SNP_RX_DEPTH)
+  ) u_snp_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (link_down),
+      .in_count     (channel_count[2*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[2*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .m_valid      (m_snp_valid),
+      .m_ready      (m_snp_ready),
+      .m_header     (m_snp_header),
+      .release_count(rx_release[2*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+  );
+
+  rk_rx_header_buffer #(
+      .DEPTH(RSP_RX_DEPTH)
+  ) u_rsp_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (link_down),
+      .in_count     (channel_count[3*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[3*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .m_valid      (m_rsp_valid),
+      .m_ready      (m_rsp_ready),
+      .m_header     (m_rsp_header),
+      .release_count(rx_release[3*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+  );
+
+  rk_rx_data_buffer #(
+      .DEPTH(WRT_RX_DEPTH)
+  ) u_wrt_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (link_down),
+      .in_count     (channel_count[1*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[1*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .m_valid      (m_wrt_valid),
+      .m_ready      (m_wrt_ready),
+      .m_header     (m_wrt_header),
+      .m_data       (m_wrt_data),
+      .m_count      (m_wrt_count),
+      .m_last       (m_wrt_last),
+      .release_count(rx_release[1*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+  );
+
+  rk_rx_data_buffer #(
+      .DEPTH(DAT_RX_DEPTH)
+  ) u_dat_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (link_down),
+      .in_count     (channel_count[4*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[4*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .m_valid      (m_dat_valid),
+      .m_ready      (m_dat_ready),
+      .m_header     (m_dat_header),
+      .m_data       (m_dat_data),
+      .m_count      (m_dat_count),
+      .m_last       (m_dat_last),
+      .release_count(rx_release[4*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+  );
+
+endmodule

@@ -13,11 +13,13 @@ module rk_fifo_checker #(
     input logic [$clog2(DEPTH+1)-1:0] count
 );
 
-  logic push;
-  logic pop;
+  logic                       push;
+  logic                       pop;
+  logic [$clog2(DEPTH+1)-1:0] expected_count;
 
   assign push = s_valid && s_ready;
-  assign pop  = m_valid && m_ready;
+  assign pop = m_valid && m_ready;
+  assign expected_count = count + push - pop;
 
   count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH)
@@ -32,13 +34,7 @@ module rk_fifo_checker #(
   else $error("m_valid while empty");
 
   count_tracks :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(
-      count
-  ) + $past(
-      push
-  ) - $past(
-      pop
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> count == $past(expected_count))
   else $error("count does not follow pushes and pops");
 
   ready_when_room :

@@ -1,4 +1,7 @@
 // Valid/ready handshake rules for one channel
+// The antecedents also test rst_n, because an attempt that starts in a reset
+// cycle must not judge the cycle after it, whatever the simulator does with
+// disable iff at that edge.
 module rk_valid_ready_checker #(
     parameter WIDTH = 32
 ) (
@@ -18,11 +21,11 @@ module rk_valid_ready_checker #(
   else $error("ready is unknown while valid is asserted");
 
   valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && valid && !ready |=> valid)
   else $error("valid dropped before ready");
 
   data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(data))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && valid && !ready |=> $stable(data))
   else $error("data changed while valid waited for ready");
 
 endmodule

@@ -239,3 +239,45 @@ async def rams_random_access(dut):
             tp_expected = two_port[tp_rd_addr]
         if tp_wr_en:
             two_port[tp_wr_addr] = tp_wr_data
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def reset_in_mid_traffic(dut):
+    """A reset in mid-traffic empties both FIFOs, and a push in the first cycle after it goes through."""
+    await start(dut)
+    for prefix in ("fifo", "fifo_ram"):
+        getattr(dut, prefix + "_s_valid").value = 1
+        getattr(dut, prefix + "_m_ready").value = 0
+    dut.credit_add.value = 5
+    dut.arb_request.value = 0b110
+    dut.arb_advance.value = 1
+    for cycle in range(3):
+        dut.fifo_s_data.value = cycle
+        dut.fifo_ram_s_data.value = cycle
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.credit_add.value = 0
+    dut.arb_advance.value = 0
+    dut.fifo_s_data.value = 0x1234
+    dut.fifo_ram_s_data.value = 0x1234
+    await ReadOnly()
+    for prefix in ("fifo", "fifo_ram"):
+        assert int(getattr(dut, prefix + "_count").value) == 0, f"{prefix} count survives reset"
+        assert int(getattr(dut, prefix + "_m_valid").value) == 0, f"{prefix} m_valid survives reset"
+        assert int(getattr(dut, prefix + "_s_ready").value) == 1, f"{prefix} not ready after reset"
+    assert int(dut.credit_count.value) == 0, "credits survive reset"
+    assert int(dut.arb_grant.value) == 0b010, "arbiter pointer survives reset"
+    await RisingEdge(dut.clk)
+    for prefix in ("fifo", "fifo_ram"):
+        getattr(dut, prefix + "_s_valid").value = 0
+        getattr(dut, prefix + "_m_ready").value = 1
+    await ReadOnly()
+    for prefix in ("fifo", "fifo_ram"):
+        assert int(getattr(dut, prefix + "_m_valid").value) == 1, f"{prefix} lost the first push after reset"
+        assert int(getattr(dut, prefix + "_m_data").value) == 0x1234, f"{prefix} first word after reset is wrong"
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    for prefix in ("fifo", "fifo_ram"):
+        assert int(getattr(dut, prefix + "_count").value) == 0, f"{prefix} holds more than the one word"

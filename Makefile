@@ -33,7 +33,7 @@ run-$(1):
 	@rm -rf $(BUILD)/test/$(1)
 	@mkdir -p $(BUILD)/test/$(1)
 	@echo "test $(1)"
-	@timeout $(SIM_WALL_SECONDS) $(call sim_cocotb,$($(1)_TOP),$(call file_args,rtl/checkers.f $($(1)_FILES)),$($(1)_SEED),$($(1)_MODULE),$(CURDIR)/$($(1)_DIR):$(CURDIR)/dv/scripts,$(BUILD)/test/$(1)/results.xml) \
+	@timeout $(SIM_WALL_SECONDS) $(call sim_cocotb,$($(1)_TOP),$(call file_args,rtl/checkers.f $($(1)_FILES)),$(or $($(1)_SEED),1),$($(1)_MODULE),$(CURDIR)/$($(1)_DIR):$(CURDIR)/dv:$(CURDIR)/dv/scripts:$(CURDIR),$(BUILD)/test/$(1)/results.xml) \
 		> $(BUILD)/test/$(1)/sim.log 2>&1; echo $$$$? > $(BUILD)/test/$(1)/sim.rc
 
 test-$(1): run-$(1)

@@ -20,7 +20,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "group", "state", "reason"]
-COPIED = ["Makefile", "rtl", "dv", "tools"]
+COPIED = ["Makefile", "rtl", "dv", "tools", "sw"]
 WAIVER_LIMIT = 2
 MAKE_WALL_SECONDS = 900
 

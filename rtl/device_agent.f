@@ -22,3 +22,9 @@ rtl/link/rk_rx_slot_queue.v
 rtl/link/rk_rx_header_buffer.v
 rtl/link/rk_rx_data_buffer.v
 rtl/link/rk_link_port.v
+rtl/device/rk_axi_burst_decode.v
+rtl/device/rk_mshr_table.v
+rtl/device/rk_req_issue.v
+rtl/device/rk_write_buffer.v
+rtl/device/rk_coalescer.v
+rtl/device/rk_gpu_port.v

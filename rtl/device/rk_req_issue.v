@@ -1,0 +1,128 @@
+// ReadSectors issue: picks an MSHR with a pending mask and sends it on REQ
+`include "rk_defs.vh"
+
+module rk_req_issue (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         enable,
+    input  wire [        `RK_MSHRS-1:0] ready_vector,
+    output wire                         pick_valid,
+    output wire [       `RK_MSHR_W-1:0] pick_index,
+    input  wire [       `RK_MASK_W-1:0] pick_pending,
+    input  wire [  `RK_LINE_ADDR_W-1:0] pick_line,
+    input  wire                         pick_sent,
+    output wire                         issue_valid,
+    output wire                         m_req_valid,
+    input  wire                         m_req_ready,
+    output wire [      `RK_SLOT_W-1:0] m_req_header,
+    output wire                         busy,
+    output wire                         stat_followup
+);
+
+  localparam MSHRS = `RK_MSHRS;
+  localparam INDEX_W = `RK_MSHR_W;
+  localparam MASK_W = `RK_MASK_W;
+
+  reg                     pick_valid_reg;
+  reg  [     INDEX_W-1:0] pick_index_reg;
+  reg                     pick_valid_next;
+  reg  [     INDEX_W-1:0] pick_index_next;
+  reg                     req_valid_reg;
+  reg  [  `RK_SLOT_W-1:0] req_header_reg;
+  reg                     followup_reg;
+  reg  [       MSHRS-1:0] picked_mask;
+  reg  [     INDEX_W-1:0] grant_index;
+  wire [       MSHRS-1:0] candidates;
+  wire [       MSHRS-1:0] grant;
+  wire                    out_free;
+  wire                    consume;
+  wire                    load;
+  wire                    advance;
+  wire [  `RK_SLOT_W-1:0] header;
+
+  integer entry;
+
+  // Candidate MSHRs
+  always @(*) begin
+    picked_mask = {MSHRS{1'b0}};
+    picked_mask[pick_index_reg] = pick_valid_reg;
+  end
+
+  assign candidates = ready_vector & ~picked_mask;
+
+  rk_arb_rr #(
+      .N(MSHRS)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(candidates),
+      .advance(advance),
+      .grant  (grant)
+  );
+
+  always @(*) begin
+    grant_index = {INDEX_W{1'b0}};
+    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
+      grant_index = grant_index | (grant[entry] ? entry[INDEX_W-1:0] : {INDEX_W{1'b0}});
+    end
+  end
+
+  // Pick register, then load into the REQ output
+  assign out_free = !req_valid_reg || m_req_ready;
+  assign consume  = pick_valid_reg && enable && out_free;
+  assign load     = consume && (pick_pending != {MASK_W{1'b0}});
+  assign advance  = !pick_valid_reg || consume;
+
+  always @(*) begin
+    pick_valid_next = pick_valid_reg;
+    pick_index_next = pick_index_reg;
+    if (advance) begin
+      pick_valid_next = (candidates != {MSHRS{1'b0}});
+      pick_index_next = grant_index;
+    end
+  end
+
+  assign header = {
+    {(`RK_SLOT_W - 77) {1'b0}},
+    pick_line,
+    {(32 - 28) {1'b0}},
+    {(`RK_TAG_W - INDEX_W) {1'b0}},
+    pick_index_reg,
+    pick_pending,
+    `RK_ERR_OK,
+    `RK_OP_READ_SECTORS
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+      pick_index_reg <= {INDEX_W{1'b0}};
+      req_valid_reg  <= 1'b0;
+      followup_reg   <= 1'b0;
+    end else begin
+      pick_valid_reg <= pick_valid_next;
+      pick_index_reg <= pick_index_next;
+      followup_reg   <= load && pick_sent;
+      if (load) begin
+        req_valid_reg <= 1'b1;
+      end else if (m_req_ready) begin
+        req_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      req_header_reg <= header;
+    end
+  end
+
+  assign pick_valid    = pick_valid_reg;
+  assign pick_index    = pick_index_reg;
+  assign issue_valid   = load;
+  assign m_req_valid   = req_valid_reg;
+  assign m_req_header  = req_header_reg;
+  assign busy          = req_valid_reg;
+  assign stat_followup = followup_reg;
+
+endmodule

@@ -1,0 +1,275 @@
+// Response distributor: the answer side of the GPU port
+//
+// ReadData sectors are written into a per-MSHR line slot, and ReadError,
+// WriteDone and abort mark the MSHR's sectors as answered. Waiters attached
+// by the coalescer become ready as their answers land and leave in per-ID
+// order, reads as R bursts at one beat per cycle and writes as B responses.
+// Every served waiter is reported back so the coalescer can free its slot.
+`include "rk_defs.vh"
+
+module rk_distributor (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    // GPU AXI4 slave, R and B
+    output wire [     `RK_AXI_ID_W-1:0] s_axi_rid,
+    output wire [   `RK_AXI_DATA_W-1:0] s_axi_rdata,
+    output wire [   `RK_AXI_RESP_W-1:0] s_axi_rresp,
+    output wire                         s_axi_rlast,
+    output wire                         s_axi_rvalid,
+    input  wire                         s_axi_rready,
+    output wire [     `RK_AXI_ID_W-1:0] s_axi_bid,
+    output wire [   `RK_AXI_RESP_W-1:0] s_axi_bresp,
+    output wire                         s_axi_bvalid,
+    input  wire                         s_axi_bready,
+    // ReadData in
+    input  wire                         s_dat_valid,
+    output wire                         s_dat_ready,
+    input  wire [       `RK_SLOT_W-1:0] s_dat_header,
+    input  wire [    `RK_PAYLOAD_W-1:0] s_dat_data,
+    input  wire [ `RK_SLOT_COUNT_W-1:0] s_dat_count,
+    input  wire                         s_dat_last,
+    // ReadError and WriteDone in
+    input  wire                         s_rsp_valid,
+    output wire                         s_rsp_ready,
+    input  wire [       `RK_SLOT_W-1:0] s_rsp_header,
+    // Link state
+    input  wire                         link_up,
+    input  wire                         link_down,
+    // Waiters from the coalescer
+    input  wire                         wt_valid,
+    input  wire [     `RK_WAITER_W-1:0] wt_waiter,
+    input  wire                         wt_write,
+    input  wire [       `RK_MSHR_W-1:0] wt_mshr,
+    input  wire [     `RK_AXI_ID_W-1:0] wt_id,
+    input  wire [       `RK_MASK_W-1:0] wt_sectors,
+    input  wire [`RK_LINE_OFFSET_W-1:0] wt_addr,
+    input  wire [    `RK_AXI_LEN_W-1:0] wt_len,
+    input  wire [   `RK_AXI_SIZE_W-1:0] wt_size,
+    input  wire [  `RK_AXI_BURST_W-1:0] wt_burst,
+    input  wire                         wt_error,
+    input  wire                         abort_valid,
+    input  wire [       `RK_MSHR_W-1:0] abort_mshr,
+    // Answers and served waiters to the coalescer
+    output wire                         ans_valid,
+    output wire [       `RK_MSHR_W-1:0] ans_mshr,
+    output wire [       `RK_MASK_W-1:0] ans_mask,
+    output wire                         ans_error,
+    output wire                         wdone_valid,
+    output wire [       `RK_MSHR_W-1:0] wdone_mshr,
+    output wire                         wdone_error,
+    output wire                         srv_valid,
+    output wire [     `RK_WAITER_W-1:0] srv_waiter,
+    output wire [       `RK_MSHR_W-1:0] srv_mshr,
+    output wire                         srv_write
+);
+
+  localparam WAITER_W = `RK_WAITER_W;
+  localparam MSHR_W = `RK_MSHR_W;
+  localparam MASK_W = `RK_MASK_W;
+  localparam SECTORS = `RK_SECTORS;
+  localparam SECTOR_W = `RK_SECTOR_W;
+  localparam SERVE_W = WAITER_W + MSHR_W + 1;
+  localparam SERVE_DEPTH = 4;
+  localparam SERVE_COUNT_W = $clog2(SERVE_DEPTH + 1);
+  localparam [SERVE_COUNT_W-1:0] SERVE_ROOM_LIMIT = SERVE_DEPTH - 3;
+
+  // Buffer to arrival state
+  wire                        beat_valid;
+  wire [          MSHR_W-1:0] beat_mshr;
+  wire [          MASK_W-1:0] beat_sectors;
+  wire [          MASK_W-1:0] beat_mask;
+  wire                        beat_error;
+  wire                        beat_last;
+  wire [         SECTORS-1:0] bank_read_enable;
+  wire [          MSHR_W-1:0] bank_read_mshr;
+  wire [SECTORS*SECTOR_W-1:0] bank_read_data;
+
+  // Arrival state lookups and walks
+  wire [          MASK_W-1:0] attach_arrived;
+  wire                        walk_valid;
+  wire [          MSHR_W-1:0] walk_mshr;
+  wire                        walk_ready;
+  wire [          MSHR_W-1:0] check_mshr;
+  wire [          MASK_W-1:0] check_arrived;
+  wire [          MSHR_W-1:0] read_query_mshr;
+  wire [          MASK_W-1:0] read_query_errored;
+  wire [          MSHR_W-1:0] write_query_mshr;
+  wire [          MASK_W-1:0] write_query_errored;
+
+  // Dispatch and service
+  wire                        read_push_valid;
+  wire [        WAITER_W-1:0] read_push_waiter;
+  wire                        write_push_valid;
+  wire [        WAITER_W-1:0] write_push_waiter;
+  wire                        read_serve_valid;
+  wire [        WAITER_W-1:0] read_serve_waiter;
+  wire [          MSHR_W-1:0] read_serve_mshr;
+  wire                        read_serve_counted;
+  wire                        write_serve_valid;
+  wire [        WAITER_W-1:0] write_serve_waiter;
+  wire [          MSHR_W-1:0] write_serve_mshr;
+  wire                        write_serve_counted;
+  wire                        serve_room;
+  wire [   SERVE_COUNT_W-1:0] serve_count;
+
+  rk_distributor_buffer u_buffer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .link_up     (link_up),
+      .link_down   (link_down),
+      .s_dat_valid (s_dat_valid),
+      .s_dat_ready (s_dat_ready),
+      .s_dat_header(s_dat_header),
+      .s_dat_data  (s_dat_data),
+      .s_dat_count (s_dat_count),
+      .s_dat_last  (s_dat_last),
+      .beat_valid  (beat_valid),
+      .beat_mshr   (beat_mshr),
+      .beat_sectors(beat_sectors),
+      .beat_mask   (beat_mask),
+      .beat_error  (beat_error),
+      .beat_last   (beat_last),
+      .read_enable (bank_read_enable),
+      .read_mshr   (bank_read_mshr),
+      .read_data   (bank_read_data)
+  );
+
+  rk_distributor_arrival u_arrival (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .beat_valid         (beat_valid),
+      .beat_mshr          (beat_mshr),
+      .beat_sectors       (beat_sectors),
+      .beat_mask          (beat_mask),
+      .beat_error         (beat_error),
+      .beat_last          (beat_last),
+      .s_rsp_valid        (s_rsp_valid),
+      .s_rsp_ready        (s_rsp_ready),
+      .s_rsp_header       (s_rsp_header),
+      .abort_valid        (abort_valid),
+      .abort_mshr         (abort_mshr),
+      .ans_valid          (ans_valid),
+      .ans_mshr           (ans_mshr),
+      .ans_mask           (ans_mask),
+      .ans_error          (ans_error),
+      .wdone_valid        (wdone_valid),
+      .wdone_mshr         (wdone_mshr),
+      .wdone_error        (wdone_error),
+      .attach_valid       (wt_valid && !wt_error),
+      .attach_mshr        (wt_mshr),
+      .attach_arrived     (attach_arrived),
+      .serve_read_valid   (read_serve_valid && read_serve_counted),
+      .serve_read_mshr    (read_serve_mshr),
+      .serve_write_valid  (write_serve_valid && write_serve_counted),
+      .serve_write_mshr   (write_serve_mshr),
+      .walk_valid         (walk_valid),
+      .walk_mshr          (walk_mshr),
+      .walk_ready         (walk_ready),
+      .check_mshr         (check_mshr),
+      .check_arrived      (check_arrived),
+      .read_query_mshr    (read_query_mshr),
+      .read_query_errored (read_query_errored),
+      .write_query_mshr   (write_query_mshr),
+      .write_query_errored(write_query_errored)
+  );
+
+  rk_distributor_order u_order (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wt_valid         (wt_valid),
+      .wt_waiter        (wt_waiter),
+      .wt_write         (wt_write),
+      .wt_mshr          (wt_mshr),
+      .wt_id            (wt_id),
+      .wt_sectors       (wt_sectors),
+      .wt_error         (wt_error),
+      .attach_arrived   (attach_arrived),
+      .walk_valid       (walk_valid),
+      .walk_mshr        (walk_mshr),
+      .walk_ready       (walk_ready),
+      .check_mshr       (check_mshr),
+      .check_arrived    (check_arrived),
+      .read_push_valid  (read_push_valid),
+      .read_push_waiter (read_push_waiter),
+      .write_push_valid (write_push_valid),
+      .write_push_waiter(write_push_waiter)
+  );
+
+  rk_distributor_read u_read (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push_valid      (read_push_valid),
+      .push_waiter     (read_push_waiter),
+      .attach_valid    (wt_valid && !wt_write),
+      .attach_waiter   (wt_waiter),
+      .attach_id       (wt_id),
+      .attach_mshr     (wt_mshr),
+      .attach_sectors  (wt_sectors),
+      .attach_addr     (wt_addr),
+      .attach_len      (wt_len),
+      .attach_size     (wt_size),
+      .attach_burst    (wt_burst),
+      .attach_error    (wt_error),
+      .query_mshr      (read_query_mshr),
+      .query_errored   (read_query_errored),
+      .bank_read_enable(bank_read_enable),
+      .bank_read_mshr  (bank_read_mshr),
+      .bank_read_data  (bank_read_data),
+      .s_axi_rid       (s_axi_rid),
+      .s_axi_rdata     (s_axi_rdata),
+      .s_axi_rresp     (s_axi_rresp),
+      .s_axi_rlast     (s_axi_rlast),
+      .s_axi_rvalid    (s_axi_rvalid),
+      .s_axi_rready    (s_axi_rready),
+      .serve_valid     (read_serve_valid),
+      .serve_waiter    (read_serve_waiter),
+      .serve_mshr      (read_serve_mshr),
+      .serve_counted   (read_serve_counted)
+  );
+
+  rk_distributor_write u_write (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (write_push_valid),
+      .push_waiter  (write_push_waiter),
+      .attach_valid (wt_valid && wt_write),
+      .attach_waiter(wt_waiter),
+      .attach_id    (wt_id),
+      .attach_mshr  (wt_mshr),
+      .attach_error (wt_error),
+      .query_mshr   (write_query_mshr),
+      .query_errored(write_query_errored),
+      .serve_room   (serve_room),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .serve_valid  (write_serve_valid),
+      .serve_waiter (write_serve_waiter),
+      .serve_mshr   (write_serve_mshr),
+      .serve_counted(write_serve_counted)
+  );
+
+  // Served waiters
+  //
+  // An R burst and a B can both finish in one cycle. R cannot be held, so a
+  // B is raised only while the queue has room for both, which bounds it.
+  assign serve_room = (serve_count <= SERVE_ROOM_LIMIT);
+
+  rk_distributor_queue #(
+      .WIDTH(SERVE_W),
+      .DEPTH(SERVE_DEPTH)
+  ) u_served (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (read_serve_valid),
+      .first_data  ({read_serve_waiter, read_serve_mshr, 1'b0}),
+      .second_valid(write_serve_valid),
+      .second_data ({write_serve_waiter, write_serve_mshr, 1'b1}),
+      .m_valid     (srv_valid),
+      .m_ready     (1'b1),
+      .m_data      ({srv_waiter, srv_mshr, srv_write}),
+      .count       (serve_count)
+  );
+
+endmodule

@@ -1,0 +1,301 @@
+// Per-MSHR answer state: arrived and failed sectors, waiter counts, walks
+//
+// Every MSHR has an arrived mask and an error mask, set by ReadData beats as
+// they are written, by ReadError and WriteDone, and by abort. A complete
+// answer marks its MSHR for a walk of the waiters that still wait on it, and
+// a round-robin pick hands one marked MSHR per cycle to the walker. The masks
+// of an MSHR are cleared when a waiter attaches while the MSHR has no waiter
+// left, because only then can the coalescer have reused its tag.
+`include "rk_defs.vh"
+
+module rk_distributor_arrival (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    // ReadData beats as written
+    input  wire                  beat_valid,
+    input  wire [`RK_MSHR_W-1:0] beat_mshr,
+    input  wire [`RK_MASK_W-1:0] beat_sectors,
+    input  wire [`RK_MASK_W-1:0] beat_mask,
+    input  wire                  beat_error,
+    input  wire                  beat_last,
+    // ReadError and WriteDone in
+    input  wire                  s_rsp_valid,
+    output wire                  s_rsp_ready,
+    input  wire [`RK_SLOT_W-1:0] s_rsp_header,
+    // Coalescer side
+    input  wire                  abort_valid,
+    input  wire [`RK_MSHR_W-1:0] abort_mshr,
+    output wire                  ans_valid,
+    output wire [`RK_MSHR_W-1:0] ans_mshr,
+    output wire [`RK_MASK_W-1:0] ans_mask,
+    output wire                  ans_error,
+    output wire                  wdone_valid,
+    output wire [`RK_MSHR_W-1:0] wdone_mshr,
+    output wire                  wdone_error,
+    // Waiters attached and served
+    input  wire                  attach_valid,
+    input  wire [`RK_MSHR_W-1:0] attach_mshr,
+    output wire [`RK_MASK_W-1:0] attach_arrived,
+    input  wire                  serve_read_valid,
+    input  wire [`RK_MSHR_W-1:0] serve_read_mshr,
+    input  wire                  serve_write_valid,
+    input  wire [`RK_MSHR_W-1:0] serve_write_mshr,
+    // Walk requests and lookups
+    output wire                  walk_valid,
+    output wire [`RK_MSHR_W-1:0] walk_mshr,
+    input  wire                  walk_ready,
+    input  wire [`RK_MSHR_W-1:0] check_mshr,
+    output wire [`RK_MASK_W-1:0] check_arrived,
+    input  wire [`RK_MSHR_W-1:0] read_query_mshr,
+    output wire [`RK_MASK_W-1:0] read_query_errored,
+    input  wire [`RK_MSHR_W-1:0] write_query_mshr,
+    output wire [`RK_MASK_W-1:0] write_query_errored
+);
+
+  localparam MSHRS = `RK_MSHRS;
+  localparam MSHR_W = `RK_MSHR_W;
+  localparam MASK_W = `RK_MASK_W;
+  localparam TAG_W = `RK_TAG_W;
+  localparam COUNT_W = `RK_WAITER_W + 1;
+  localparam TAG_TOP = 27;
+  localparam ANSWER_W = MSHR_W + MASK_W + 1;
+  localparam ANSWER_DEPTH = 4;
+  localparam ANSWER_COUNT_W = $clog2(ANSWER_DEPTH + 1);
+  localparam [ANSWER_COUNT_W-1:0] ANSWER_ONE = 1;
+  localparam [MASK_W-1:0] ALL_SECTORS = {MASK_W{1'b1}};
+
+  reg  [        MASK_W-1:0] arrived_reg         [0:MSHRS-1];
+  reg  [        MASK_W-1:0] errored_reg         [0:MSHRS-1];
+  reg  [       COUNT_W-1:0] waiter_count_reg    [0:MSHRS-1];
+  reg  [         MSHRS-1:0] pending_reg;
+  reg  [         MSHRS-1:0] pending_next;
+
+  reg                       enable_reg;
+  reg                       response_valid_reg;
+  reg  [  `RK_OPCODE_W-1:0] response_opcode_reg;
+  reg  [        MSHR_W-1:0] response_mshr_reg;
+  reg  [        MASK_W-1:0] response_mask_reg;
+  reg                       response_error_reg;
+  reg                       wdone_valid_reg;
+  reg  [        MSHR_W-1:0] wdone_mshr_reg;
+  reg                       wdone_error_reg;
+  reg                       walk_valid_reg;
+  reg  [        MSHR_W-1:0] walk_mshr_reg;
+
+  wire [         TAG_W-1:0] response_tag;
+  wire                      response_accept;
+  wire                      read_error;
+  wire                      write_done;
+  wire                      attach_fresh;
+  wire [ANSWER_COUNT_W-1:0] answer_count;
+  wire                      answer_from_data;
+
+  // Intake enable, low in reset and the cycle after
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg <= 1'b0;
+    end else begin
+      enable_reg <= 1'b1;
+    end
+  end
+
+  // Response intake
+  //
+  // A ReadData answer can enter the answer queue every cycle without a
+  // ready, so a response is taken only while the queue holds at most one
+  // word, which keeps the queue within its depth.
+  assign s_rsp_ready = enable_reg && ((answer_count == {ANSWER_COUNT_W{1'b0}}) ||
+      ((answer_count == ANSWER_ONE) && !response_valid_reg));
+  assign response_accept = s_rsp_valid && s_rsp_ready;
+  assign response_tag = s_rsp_header[`RK_HDR_TAG];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      response_valid_reg <= 1'b0;
+    end else begin
+      response_valid_reg <= response_accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (response_accept) begin
+      response_opcode_reg <= s_rsp_header[`RK_HDR_OPCODE];
+      response_mshr_reg   <= response_tag[MSHR_W-1:0];
+      response_mask_reg   <= s_rsp_header[`RK_HDR_MASK];
+      response_error_reg  <= (s_rsp_header[`RK_HDR_ERR] != `RK_ERR_OK);
+    end
+  end
+
+  assign read_error = response_valid_reg && (response_opcode_reg == `RK_OP_READ_ERROR);
+  assign write_done = response_valid_reg && (response_opcode_reg == `RK_OP_WRITE_DONE);
+
+  // Answers to the coalescer
+  assign answer_from_data = beat_valid && beat_last;
+
+  rk_distributor_queue #(
+      .WIDTH(ANSWER_W),
+      .DEPTH(ANSWER_DEPTH)
+  ) u_answers (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (answer_from_data),
+      .first_data  ({beat_mshr, beat_mask, beat_error}),
+      .second_valid(read_error),
+      .second_data ({response_mshr_reg, response_mask_reg, 1'b1}),
+      .m_valid     (ans_valid),
+      .m_ready     (1'b1),
+      .m_data      ({ans_mshr, ans_mask, ans_error}),
+      .count       (answer_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wdone_valid_reg <= 1'b0;
+    end else begin
+      wdone_valid_reg <= write_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_done) begin
+      wdone_mshr_reg  <= response_mshr_reg;
+      wdone_error_reg <= response_error_reg;
+    end
+  end
+
+  assign wdone_valid = wdone_valid_reg;
+  assign wdone_mshr = wdone_mshr_reg;
+  assign wdone_error = wdone_error_reg;
+
+  // Arrived and error masks
+  assign attach_fresh = attach_valid && (waiter_count_reg[attach_mshr] == {COUNT_W{1'b0}});
+  assign attach_arrived = attach_fresh ? {MASK_W{1'b0}} : arrived_reg[attach_mshr];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < MSHRS; entry = entry + 1) begin : g_entry
+      localparam [MSHR_W-1:0] INDEX = entry;
+      reg [ MASK_W-1:0] arrived;
+      reg [ MASK_W-1:0] errored;
+      reg [COUNT_W-1:0] count;
+
+      always @(*) begin
+        arrived = arrived_reg[entry];
+        errored = errored_reg[entry];
+        if (attach_fresh && (attach_mshr == INDEX)) begin
+          arrived = {MASK_W{1'b0}};
+          errored = {MASK_W{1'b0}};
+        end
+        if (beat_valid && (beat_mshr == INDEX)) begin
+          arrived = arrived | beat_sectors;
+          errored = errored | (beat_error ? beat_sectors : {MASK_W{1'b0}});
+        end
+        if (read_error && (response_mshr_reg == INDEX)) begin
+          arrived = arrived | response_mask_reg;
+          errored = errored | response_mask_reg;
+        end
+        if (write_done && (response_mshr_reg == INDEX)) begin
+          arrived = ALL_SECTORS;
+          errored = errored | (response_error_reg ? ALL_SECTORS : {MASK_W{1'b0}});
+        end
+        if (abort_valid && (abort_mshr == INDEX)) begin
+          errored = errored | ~arrived;
+          arrived = ALL_SECTORS;
+        end
+
+        // Waiters not yet served
+        count = waiter_count_reg[entry] +
+            {{(COUNT_W - 1) {1'b0}}, attach_valid && (attach_mshr == INDEX)} -
+            {{(COUNT_W - 1) {1'b0}}, serve_read_valid && (serve_read_mshr == INDEX)} -
+            {{(COUNT_W - 1) {1'b0}}, serve_write_valid && (serve_write_mshr == INDEX)};
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          arrived_reg[entry]      <= {MASK_W{1'b0}};
+          errored_reg[entry]      <= {MASK_W{1'b0}};
+          waiter_count_reg[entry] <= {COUNT_W{1'b0}};
+        end else begin
+          arrived_reg[entry]      <= arrived;
+          errored_reg[entry]      <= errored;
+          waiter_count_reg[entry] <= count;
+        end
+      end
+    end
+  endgenerate
+
+  assign check_arrived       = arrived_reg[check_mshr];
+  assign read_query_errored  = errored_reg[read_query_mshr];
+  assign write_query_errored = errored_reg[write_query_mshr];
+
+  // Walk requests
+  wire [ MSHRS-1:0] walk_grant;
+  wire              walk_load;
+  reg  [MSHR_W-1:0] walk_pick;
+
+  assign walk_load = (!walk_valid_reg || walk_ready) && (pending_reg != {MSHRS{1'b0}});
+
+  rk_arb_rr #(
+      .N(MSHRS)
+  ) u_walk_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(pending_reg),
+      .advance(walk_load),
+      .grant  (walk_grant)
+  );
+
+  integer g;
+  always @(*) begin
+    walk_pick = {MSHR_W{1'b0}};
+    for (g = 0; g < MSHRS; g = g + 1) begin
+      if (walk_grant[g]) begin
+        walk_pick = walk_pick | g[MSHR_W-1:0];
+      end
+    end
+  end
+
+  // A new event sets the bit after the pick clears it, so a walk is never lost
+  always @(*) begin
+    pending_next = pending_reg;
+    if (walk_load) begin
+      pending_next = pending_next & ~walk_grant;
+    end
+    if (answer_from_data) begin
+      pending_next[beat_mshr] = 1'b1;
+    end
+    if (read_error || write_done) begin
+      pending_next[response_mshr_reg] = 1'b1;
+    end
+    if (abort_valid) begin
+      pending_next[abort_mshr] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg    <= {MSHRS{1'b0}};
+      walk_valid_reg <= 1'b0;
+    end else begin
+      pending_reg <= pending_next;
+      if (walk_load) begin
+        walk_valid_reg <= 1'b1;
+      end else if (walk_ready) begin
+        walk_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_load) begin
+      walk_mshr_reg <= walk_pick;
+    end
+  end
+
+  assign walk_valid = walk_valid_reg;
+  assign walk_mshr  = walk_mshr_reg;
+
+  // Header fields a response does not use here
+  wire unused_response = &{1'b0, s_rsp_header[`RK_SLOT_W-1:TAG_TOP+1], response_tag[TAG_W-1:MSHR_W]};
+
+endmodule

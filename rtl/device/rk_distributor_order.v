@@ -1,0 +1,358 @@
+// Waiter readiness and per-ID order
+//
+// A waiter is dispatched to the R or B ready queue once it is data-ready and
+// the head of its ID list, which holds the waiters of one AXI ID and channel
+// not yet dispatched. Readiness is event-driven: a waiter that still lacks
+// sectors at attach joins its MSHR's wait list, and when an answer lands, the
+// walker detaches that list and checks one waiter per cycle, putting back the
+// ones that still wait. When a waiter is dispatched, its successor in the ID
+// list is checked next through the promotion queue. List pointers and tails
+// are flops, so attach, walk step and promotion each cost no RAM access
+// beyond the walker's read of the waiter's needed sectors.
+`include "rk_defs.vh"
+
+module rk_distributor_order (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // Attach
+    input  wire                    wt_valid,
+    input  wire [`RK_WAITER_W-1:0] wt_waiter,
+    input  wire                    wt_write,
+    input  wire [  `RK_MSHR_W-1:0] wt_mshr,
+    input  wire [`RK_AXI_ID_W-1:0] wt_id,
+    input  wire [  `RK_MASK_W-1:0] wt_sectors,
+    input  wire                    wt_error,
+    input  wire [  `RK_MASK_W-1:0] attach_arrived,
+    // Walks
+    input  wire                    walk_valid,
+    input  wire [  `RK_MSHR_W-1:0] walk_mshr,
+    output wire                    walk_ready,
+    output wire [  `RK_MSHR_W-1:0] check_mshr,
+    input  wire [  `RK_MASK_W-1:0] check_arrived,
+    // Ready queues
+    output wire                    read_push_valid,
+    output wire [`RK_WAITER_W-1:0] read_push_waiter,
+    output wire                    write_push_valid,
+    output wire [`RK_WAITER_W-1:0] write_push_waiter
+);
+
+  localparam WAITERS = `RK_WAITERS;
+  localparam WAITER_W = `RK_WAITER_W;
+  localparam MSHRS = `RK_MSHRS;
+  localparam MSHR_W = `RK_MSHR_W;
+  localparam MASK_W = `RK_MASK_W;
+  localparam ID_W = `RK_AXI_ID_W;
+  localparam LIST_W = ID_W + 1;
+  localparam LISTS = 2 * `RK_AXI_IDS;
+  localparam CHECK_W = MASK_W + 1 + ID_W;
+  localparam PROMOTION_W = WAITER_W + 1 + ID_W;
+  localparam PROMOTION_DEPTH = 4;
+  localparam PROMOTION_COUNT_W = $clog2(PROMOTION_DEPTH + 1);
+  localparam [PROMOTION_COUNT_W-1:0] PROMOTION_FULL = PROMOTION_DEPTH;
+
+  // Per-waiter state
+  reg  [ WAITERS-1:0] data_ready_reg;
+  reg  [ WAITERS-1:0] head_reg;
+  reg  [ WAITERS-1:0] has_next_reg;
+  reg  [WAITER_W-1:0] id_next_reg        [0:WAITERS-1];
+  reg  [WAITER_W-1:0] wait_next_reg      [0:WAITERS-1];
+
+  // ID lists, one per AXI ID and channel
+  reg  [   LISTS-1:0] id_tail_valid_reg;
+  reg  [WAITER_W-1:0] id_tail_reg        [  0:LISTS-1];
+
+  // MSHR wait lists
+  reg  [   MSHRS-1:0] wait_nonempty_reg;
+  reg  [WAITER_W-1:0] wait_head_reg      [  0:MSHRS-1];
+  reg  [WAITER_W-1:0] wait_tail_reg      [  0:MSHRS-1];
+
+  // Walker
+  reg                 step_active_reg;
+  reg  [WAITER_W-1:0] step_waiter_reg;
+  reg  [WAITER_W-1:0] step_last_reg;
+  reg  [  MSHR_W-1:0] step_mshr_reg;
+  reg                 check_valid_reg;
+  reg  [WAITER_W-1:0] check_waiter_reg;
+  reg  [  MSHR_W-1:0] check_mshr_reg;
+  wire [ CHECK_W-1:0] check_data;
+  wire [  MASK_W-1:0] check_need;
+  wire                check_write;
+  wire [    ID_W-1:0] check_id;
+
+  wire                check_stall;
+  wire                step_advance;
+  wire                step_final;
+  wire                walker_free;
+  wire                detach;
+  wire                detach_nonempty;
+
+  // Attach decisions
+  wire [  MASK_W-1:0] attach_need;
+  wire                attach_ready;
+  wire [  LIST_W-1:0] attach_list;
+  wire                attach_list_busy;
+  wire [WAITER_W-1:0] attach_list_tail;
+  wire                attach_dispatch;
+  wire                attach_id_append;
+  wire                attach_wait_append;
+  wire                attach_read;
+  wire                attach_write;
+
+  assign attach_need = wt_write ? {MASK_W{1'b1}} : wt_sectors;
+  assign attach_ready = wt_error || ((attach_need & ~attach_arrived) == {MASK_W{1'b0}});
+  assign attach_list = {wt_write, wt_id};
+  assign attach_list_busy = id_tail_valid_reg[attach_list];
+  assign attach_list_tail = id_tail_reg[attach_list];
+  assign attach_dispatch = wt_valid && attach_ready && !attach_list_busy;
+  assign attach_id_append = wt_valid && !attach_dispatch;
+  assign attach_wait_append = wt_valid && !attach_ready;
+  assign attach_read = attach_dispatch && !wt_write;
+  assign attach_write = attach_dispatch && wt_write;
+
+  // Needed sectors, channel and ID of each waiter, read by the walker
+  rk_ram_1r1w #(
+      .WIDTH(CHECK_W),
+      .DEPTH(WAITERS)
+  ) u_check (
+      .clk    (clk),
+      .wr_en  (wt_valid),
+      .wr_addr(wt_waiter),
+      .wr_data({attach_need, wt_write, wt_id}),
+      .rd_en  (step_advance),
+      .rd_addr(step_waiter_reg),
+      .rd_data(check_data)
+  );
+
+  assign {check_need, check_write, check_id} = check_data;
+
+  // Walker steps
+  assign step_advance = step_active_reg && !check_stall;
+  assign step_final = (step_waiter_reg == step_last_reg);
+  assign walker_free = !step_active_reg || (step_advance && step_final);
+  assign walk_ready = walker_free;
+  assign detach = walk_valid && walker_free;
+  assign detach_nonempty = wait_nonempty_reg[walk_mshr];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_active_reg <= 1'b0;
+      check_valid_reg <= 1'b0;
+    end else begin
+      if (detach) begin
+        step_active_reg <= detach_nonempty;
+      end else if (step_advance && step_final) begin
+        step_active_reg <= 1'b0;
+      end
+      if (!check_stall) begin
+        check_valid_reg <= step_advance;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (detach) begin
+      step_waiter_reg <= wait_head_reg[walk_mshr];
+      step_last_reg   <= wait_tail_reg[walk_mshr];
+      step_mshr_reg   <= walk_mshr;
+    end else if (step_advance) begin
+      step_waiter_reg <= wait_next_reg[step_waiter_reg];
+    end
+    if (!check_stall) begin
+      check_waiter_reg <= step_waiter_reg;
+      check_mshr_reg   <= step_mshr_reg;
+    end
+  end
+
+  assign check_mshr = check_mshr_reg;
+
+  // Promotion queue: successors that just became the head of their ID
+  wire                         promotion_valid;
+  wire [         WAITER_W-1:0] promotion_waiter;
+  wire                         promotion_write;
+  wire [             ID_W-1:0] promotion_id;
+  wire [PROMOTION_COUNT_W-1:0] promotion_count;
+  wire                         promotion_pop;
+  wire                         promotion_room;
+
+  // Check of a walked waiter
+  wire                         check_ready;
+  wire                         check_reappend;
+  wire                         check_wants_dispatch;
+  wire                         check_port_free;
+  wire                         check_dispatch;
+  wire                         check_mark;
+  wire                         check_append_same;
+  wire                         check_has_successor;
+  wire [         WAITER_W-1:0] check_successor;
+
+  // Check of a promoted waiter
+  wire                         promotion_ready;
+  wire                         promotion_dispatch;
+  wire                         promotion_park;
+  wire                         promotion_port_free;
+  wire                         promotion_append_same;
+  wire                         promotion_has_successor;
+  wire [         WAITER_W-1:0] promotion_successor;
+  wire                         promotion_read;
+  wire                         promotion_written;
+
+  assign check_ready = check_valid_reg && ((check_need & ~check_arrived) == {MASK_W{1'b0}});
+  assign check_reappend = check_valid_reg && !check_ready;
+  assign check_wants_dispatch = check_ready && head_reg[check_waiter_reg];
+
+  // A waiter being promoted is never yet a head, so only the promotion path
+  // can dispatch it when the walker marks it ready in the same cycle
+  assign promotion_ready = data_ready_reg[promotion_waiter] ||
+      (check_ready && (check_waiter_reg == promotion_waiter));
+  assign promotion_port_free = promotion_write ? !attach_write : !attach_read;
+  assign promotion_dispatch = promotion_valid && promotion_ready && promotion_port_free;
+  assign promotion_park = promotion_valid && !promotion_ready;
+  assign promotion_pop = promotion_dispatch || promotion_park;
+  assign promotion_read = promotion_dispatch && !promotion_write;
+  assign promotion_written = promotion_dispatch && promotion_write;
+
+  assign promotion_room = (promotion_count != PROMOTION_FULL);
+  assign check_port_free = check_write ? !(attach_write || promotion_written) :
+      !(attach_read || promotion_read);
+  assign check_dispatch = check_wants_dispatch && check_port_free && promotion_room;
+  assign check_stall = check_wants_dispatch && !check_dispatch;
+  assign check_mark = check_ready && !check_stall;
+
+  // Successors, including a waiter that attaches to the same list this cycle
+  assign promotion_append_same = attach_id_append && (attach_list == {promotion_write, promotion_id});
+  assign promotion_has_successor = has_next_reg[promotion_waiter] || promotion_append_same;
+  assign promotion_successor = has_next_reg[promotion_waiter] ? id_next_reg[promotion_waiter] :
+      wt_waiter;
+
+  assign check_append_same = attach_id_append && (attach_list == {check_write, check_id});
+  assign check_has_successor = has_next_reg[check_waiter_reg] || check_append_same;
+  assign check_successor = has_next_reg[check_waiter_reg] ? id_next_reg[check_waiter_reg] :
+      wt_waiter;
+
+  rk_distributor_queue #(
+      .WIDTH(PROMOTION_W),
+      .DEPTH(PROMOTION_DEPTH)
+  ) u_promotion (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (promotion_dispatch && promotion_has_successor),
+      .first_data  ({promotion_successor, promotion_write, promotion_id}),
+      .second_valid(check_dispatch && check_has_successor),
+      .second_data ({check_successor, check_write, check_id}),
+      .m_valid     (promotion_valid),
+      .m_ready     (promotion_pop),
+      .m_data      ({promotion_waiter, promotion_write, promotion_id}),
+      .count       (promotion_count)
+  );
+
+  // Ready queue pushes, attach first
+  assign read_push_valid = attach_read || promotion_read || (check_dispatch && !check_write);
+  assign read_push_waiter = attach_read ? wt_waiter :
+      promotion_read ? promotion_waiter : check_waiter_reg;
+  assign write_push_valid = attach_write || promotion_written || (check_dispatch && check_write);
+  assign write_push_waiter = attach_write ? wt_waiter :
+      promotion_written ? promotion_waiter : check_waiter_reg;
+
+  // Per-waiter flags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      data_ready_reg <= {WAITERS{1'b0}};
+      head_reg       <= {WAITERS{1'b0}};
+      has_next_reg   <= {WAITERS{1'b0}};
+    end else begin
+      if (check_mark) begin
+        data_ready_reg[check_waiter_reg] <= 1'b1;
+      end
+      if (promotion_park) begin
+        head_reg[promotion_waiter] <= 1'b1;
+      end
+      if (wt_valid) begin
+        data_ready_reg[wt_waiter] <= attach_ready;
+        head_reg[wt_waiter]       <= !attach_list_busy;
+        has_next_reg[wt_waiter]   <= 1'b0;
+      end
+      if (attach_id_append && attach_list_busy) begin
+        has_next_reg[attach_list_tail] <= 1'b1;
+      end
+    end
+  end
+
+  // ID lists
+  always @(posedge clk) begin
+    if (attach_id_append && attach_list_busy) begin
+      id_next_reg[attach_list_tail] <= wt_waiter;
+    end
+    if (attach_id_append) begin
+      id_tail_reg[attach_list] <= wt_waiter;
+    end
+  end
+
+  // The attach comes last so that it wins over an emptying dispatch
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      id_tail_valid_reg <= {LISTS{1'b0}};
+    end else begin
+      if (promotion_dispatch && !promotion_has_successor) begin
+        id_tail_valid_reg[{promotion_write, promotion_id}] <= 1'b0;
+      end
+      if (check_dispatch && !check_has_successor) begin
+        id_tail_valid_reg[{check_write, check_id}] <= 1'b0;
+      end
+      if (attach_id_append) begin
+        id_tail_valid_reg[attach_list] <= 1'b1;
+      end
+    end
+  end
+
+  // MSHR wait lists
+  //
+  // A detached list starts again empty in the same cycle, and a walked
+  // waiter that still waits goes back ahead of a waiter attached in that
+  // cycle to the same MSHR.
+  wire check_base_nonempty;
+  wire attach_base_nonempty;
+  wire append_same_mshr;
+
+  assign check_base_nonempty = wait_nonempty_reg[check_mshr_reg] &&
+      !(detach && (walk_mshr == check_mshr_reg));
+  assign attach_base_nonempty = wait_nonempty_reg[wt_mshr] && !(detach && (walk_mshr == wt_mshr));
+  assign append_same_mshr = check_reappend && attach_wait_append && (check_mshr_reg == wt_mshr);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_nonempty_reg <= {MSHRS{1'b0}};
+    end else begin
+      if (detach) begin
+        wait_nonempty_reg[walk_mshr] <= 1'b0;
+      end
+      if (check_reappend) begin
+        wait_nonempty_reg[check_mshr_reg] <= 1'b1;
+      end
+      if (attach_wait_append) begin
+        wait_nonempty_reg[wt_mshr] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (check_reappend) begin
+      if (check_base_nonempty) begin
+        wait_next_reg[wait_tail_reg[check_mshr_reg]] <= check_waiter_reg;
+      end else begin
+        wait_head_reg[check_mshr_reg] <= check_waiter_reg;
+      end
+      wait_tail_reg[check_mshr_reg] <= check_waiter_reg;
+    end
+    if (attach_wait_append) begin
+      if (append_same_mshr) begin
+        wait_next_reg[check_waiter_reg] <= wt_waiter;
+      end else if (attach_base_nonempty) begin
+        wait_next_reg[wait_tail_reg[wt_mshr]] <= wt_waiter;
+      end else begin
+        wait_head_reg[wt_mshr] <= wt_waiter;
+      end
+      wait_tail_reg[wt_mshr] <= wt_waiter;
+    end
+  end
+
+endmodule

@@ -1,3 +1,4 @@
++incdir+rtl/include
 rtl/checkers/rk_valid_ready_checker.sv
 rtl/checkers/rk_fifo_checker.sv
 rtl/checkers/rk_credit_checker.sv

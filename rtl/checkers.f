@@ -3,3 +3,6 @@ rtl/checkers/rk_valid_ready_checker.sv
 rtl/checkers/rk_fifo_checker.sv
 rtl/checkers/rk_credit_checker.sv
 rtl/checkers/rk_common_binds.sv
+rtl/checkers/rk_link_tx_checker.sv
+rtl/checkers/rk_link_rx_checker.sv
+rtl/checkers/rk_link_binds.sv

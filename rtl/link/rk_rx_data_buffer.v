@@ -112,7 +112,10 @@ module rk_rx_data_buffer #(
         end
       end
     end
-    form = load && (needed != 3'd0) && (stage_count >= {{(STAGE_COUNT_W - 3) {1'b0}}, needed});
+    form = 1'b0;
+    if (load && (stage_count != {STAGE_COUNT_W{1'b0}})) begin
+      form = (needed != 3'd0) && (stage_count >= {{(STAGE_COUNT_W - 3) {1'b0}}, needed});
+    end
     pop_count = form ? needed : 3'd0;
   end
 

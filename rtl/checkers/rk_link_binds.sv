@@ -1,0 +1,57 @@
+// Checkers of the link layer
+`include "rk_defs.vh"
+bind rk_link_tx rk_link_tx_checker #(
+    .REPLAY_DEPTH(REPLAY_DEPTH),
+    .COUNT_W     (COUNT_W)
+) u_link_tx_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .link_up(link_up),
+    .pk_flit_ready(pk_flit_ready),
+    .accept_new(accept_new),
+    .replay_active_reg(replay_active_reg),
+    .read_valid_reg(read_valid_reg),
+    .stage_new_reg(stage_new_reg),
+    .read_issue(read_issue),
+    .next_seq_reg(next_seq_reg),
+    .tail_seq_reg(tail_seq_reg),
+    .occupancy_reg(occupancy_reg),
+    .m_phy_valid(m_phy_valid),
+    .rx_release(rx_release),
+    .credit_take(credit_take),
+    .credit_counts({
+      g_channel[4].count_reg,
+      g_channel[3].count_reg,
+      g_channel[2].count_reg,
+      g_channel[1].count_reg,
+      g_channel[0].count_reg
+    })
+);
+
+// The packer may withdraw its flit when the link goes down, so the handshake
+// is checked only while the link is up.
+bind rk_link_tx rk_valid_ready_checker #(
+    .WIDTH(`RK_PAYLOAD_W + `RK_KINDS_W)
+) u_pk_flit_checker (
+    .clk  (clk),
+    .rst_n(rst_n && link_up),
+    .valid(pk_flit_valid),
+    .ready(pk_flit_ready),
+    .data ({pk_flit_kinds, pk_flit_payload})
+);
+
+bind rk_link_rx rk_link_rx_checker u_link_rx_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .state_reg          (state_reg),
+    .link_up            (link_up),
+    .link_down          (link_down),
+    .init_good          (init_good),
+    .counters_clear     (counters_clear),
+    .deliver            (deliver),
+    .word_seq           (word_seq),
+    .rx_flit_valid      (rx_flit_valid),
+    .rx_credit_init     (rx_credit_init),
+    .error_pending_reg  (error_pending_reg),
+    .request_pending_reg(request_pending_reg)
+);

@@ -1,0 +1,72 @@
+// Delivery order and bring-up rules, bound into rk_link_rx
+`include "rk_defs.vh"
+
+module rk_link_rx_checker (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [`RK_LINK_STATE_W-1:0] state_reg,
+    input logic                        link_up,
+    input logic                        link_down,
+    input logic                        init_good,
+    input logic                        counters_clear,
+    input logic                        deliver,
+    input logic [       `RK_SEQ_W-1:0] word_seq,
+    input logic                        rx_flit_valid,
+    input logic                        rx_credit_init,
+    input logic                        error_pending_reg,
+    input logic                        request_pending_reg
+);
+
+  // Delivered flits count up from zero after every INIT
+  logic [`RK_SEQ_W-1:0] delivered_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || counters_clear) begin
+      delivered_count <= '0;
+    end else if (deliver) begin
+      delivered_count <= delivered_count + 1'b1;
+    end
+  end
+
+  delivery_in_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n) deliver |-> word_seq == delivered_count)
+  else $error("flit %0d delivered where %0d was due", word_seq, delivered_count);
+
+  delivery_only_up :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_flit_valid |-> link_up)
+  else $error("flit delivered while the link is not up");
+
+  // Bring-up states
+  state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg inside {`RK_LINK_TRAIN, `RK_LINK_INIT_SEEN, `RK_LINK_UP})
+  else $error("undefined link state %0d", state_reg);
+
+  train_leaves_on_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg == `RK_LINK_TRAIN && !init_good |=> state_reg == `RK_LINK_TRAIN)
+  else $error("bring-up left TRAIN without an INIT");
+
+  up_never_to_train :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg == `RK_LINK_UP |=> state_reg != `RK_LINK_TRAIN)
+  else $error("link fell back to TRAIN without a reset");
+
+  down_is_pulsed :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(link_up) |-> link_down)
+  else $error("link went down without a link_down pulse");
+
+  down_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) link_down |=> !link_down)
+  else $error("link_down held for more than one cycle");
+
+  init_after_down :
+  assert property (@(posedge clk) disable iff (!rst_n) !(link_down && rx_credit_init))
+  else $error("INIT credits handed over in the link_down cycle");
+
+  // Replay requests
+  request_needs_error :
+  assert property (@(posedge clk) disable iff (!rst_n) request_pending_reg |-> error_pending_reg)
+  else $error("replay request without a pending error");
+
+endmodule

@@ -1,0 +1,101 @@
+// Replay-buffer, intake and credit-return rules, bound into rk_link_tx
+`include "rk_defs.vh"
+
+module rk_link_tx_checker #(
+    parameter REPLAY_DEPTH = `RK_REPLAY_DEPTH,
+    parameter COUNT_W = 9
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     link_up,
+    input logic                                     pk_flit_ready,
+    input logic                                     accept_new,
+    input logic                                     replay_active_reg,
+    input logic                                     read_valid_reg,
+    input logic                                     stage_new_reg,
+    input logic                                     read_issue,
+    input logic [                    `RK_SEQ_W-1:0] next_seq_reg,
+    input logic [                    `RK_SEQ_W-1:0] tail_seq_reg,
+    input logic [                    `RK_SEQ_W-1:0] occupancy_reg,
+    input logic                                     m_phy_valid,
+    input logic [               `RK_CHANNELS*3-1:0] rx_release,
+    input logic [`RK_CHANNELS*`RK_CRD_RETURN_W-1:0] credit_take,
+    input logic [         `RK_CHANNELS*COUNT_W-1:0] credit_counts
+);
+
+  localparam TOTAL_W = 32;
+
+  // Replay buffer occupancy
+  occupancy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy_reg <= REPLAY_DEPTH)
+  else $error("replay buffer holds more than %0d flits", REPLAY_DEPTH);
+
+  occupancy_matches_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occupancy_reg == `RK_SEQ_W'(next_seq_reg - tail_seq_reg))
+  else $error("occupancy differs from the unacknowledged window");
+
+  ready_needs_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_flit_ready |-> link_up && occupancy_reg < REPLAY_DEPTH && !replay_active_reg)
+  else $error("packer flit accepted while full, replaying or down");
+
+  full_stops_intake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occupancy_reg == REPLAY_DEPTH |-> !accept_new)
+  else $error("new sequenced flit taken with a full replay buffer");
+
+  // Stage register and RAM port
+  stage_single_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_valid_reg && accept_new))
+  else $error("replay data and a new flit meet at the stage register");
+
+  port_single_use :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stage_new_reg && read_issue))
+  else $error("replay RAM read and write in one cycle");
+
+  // Idle flits keep flowing
+  phy_always_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_phy_valid)
+  else $error("m_phy_valid low out of reset");
+
+  // Credit returns: what was released and not yet sent is exactly the count
+  genvar channel;
+  generate
+    for (channel = 0; channel < `RK_CHANNELS; channel = channel + 1) begin : g_channel
+      logic [TOTAL_W-1:0] released_total;
+      logic [TOTAL_W-1:0] returned_total;
+      logic [COUNT_W-1:0] count;
+      logic [        2:0] released;
+      logic [        3:0] taken;
+
+      assign count = credit_counts[COUNT_W*channel+:COUNT_W];
+      assign released = rx_release[3*channel+:3];
+      assign taken = accept_new ? credit_take[4*channel+:4] : 4'd0;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !link_up) begin
+          released_total <= '0;
+          returned_total <= '0;
+        end else begin
+          released_total <= released_total + TOTAL_W'(released);
+          returned_total <= returned_total + TOTAL_W'(taken);
+        end
+      end
+
+      release_range :
+      assert property (@(posedge clk) disable iff (!rst_n) released <= `RK_SLOTS)
+      else $error("more than four entries released in one cycle on channel %0d", channel);
+
+      take_within_count :
+      assert property (@(posedge clk) disable iff (!rst_n) TOTAL_W'(taken) <= TOTAL_W'(count))
+      else $error("credits returned beyond those released on channel %0d", channel);
+
+      credits_accounted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          link_up |-> TOTAL_W'(count) == released_total - returned_total)
+      else $error("credit count lost track of releases on channel %0d", channel);
+    end
+  endgenerate
+
+endmodule

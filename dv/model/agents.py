@@ -179,8 +179,6 @@ class GpuPortModel:
                 record.may_fail = True
         self.writes[awid].append(record)
         self.write_data_queue.append(record)
-        if self.coverage:
-            self.coverage.write(burst, record.accepted)
         return record
 
     def w(self, cycle, wdata, wstrb, wlast):
@@ -190,8 +188,11 @@ class GpuPortModel:
         record.beats.append((wdata, wstrb))
         if len(record.beats) == record.burst.beats:
             self.write_data_queue.popleft()
+            written = write_bytes(record.burst, record.beats)
             if record.handle is not None:
-                self.memory.write_data(record.handle, write_bytes(record.burst, record.beats))
+                self.memory.write_data(record.handle, written)
+            if self.coverage:
+                self.coverage.write(record.burst, record.accepted, written)
 
     def b(self, cycle, bid, bresp):
         self.last_progress = cycle

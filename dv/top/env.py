@@ -1,0 +1,272 @@
+"""Loopback environment: clocks, resets, drivers, monitors, models and watchdog."""
+
+import os
+import random
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+if str(ROOT) not in sys.path:
+    sys.path.insert(0, str(ROOT))
+
+import cocotb  # noqa: E402
+from cocotb.clock import Clock  # noqa: E402
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge  # noqa: E402
+from cocotbext.apb import ApbBus, ApbMaster  # noqa: E402
+from cocotbext.axi import AxiBus, AxiMaster, AxiRam  # noqa: E402
+
+from dv.fabric.home import Home  # noqa: E402
+from dv.fabric.l1 import GpuL1  # noqa: E402
+from dv.fabric.port import FabricPort  # noqa: E402
+from dv.fabric.sched import Scheduler  # noqa: E402
+from dv.model import defs  # noqa: E402
+from dv.model.agents import GpuPortModel, LinkScoreboard  # noqa: E402
+from dv.model.axi import Burst  # noqa: E402
+from dv.model.flit import Flit, LinkReceiver, crc_good, LinkTransmitLog, PacketAssembler  # noqa: E402
+from dv.model.memory import MemoryModel  # noqa: E402
+
+from cover import Coverage  # noqa: E402
+
+CLOCK_NS = 2.5
+CPU_BASE_LINE = 0x10000
+GPU_BASE_LINE = 1 << 40
+INJECT_OFF, INJECT_INDEX, INJECT_RATE, INJECT_PREDICATE = 0, 1, 2, 3
+PRED_THREE_DATA_PACKETS, PRED_SEQUENCED, PRED_INIT, PRED_IDLE, PRED_DATA_HEADER = 1, 2, 3, 4, 5
+
+
+def test_seed():
+    return int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+
+def scale():
+    """Multiplier on transaction counts, for longer runs outside CI."""
+    return float(os.environ.get("RK_TEST_SCALE", "1"))
+
+
+def pause_generator(rng, rate):
+    while True:
+        yield rng.random() < rate
+
+
+class Loopback:
+    def __init__(self, dut, seed=None, link_monitor=True, transmit_logs=False, backpressure=0.2,
+                 ddr_latency=20, to_host_delay=6, to_device_delay=6, watchdog_cycles=6000,
+                 fabric_hold=0.2):
+        self.dut = dut
+        self.seed = test_seed() if seed is None else seed
+        self.rng = random.Random(self.seed)
+        self.coverage = Coverage()
+        self.memory = MemoryModel(self.seed)
+        self.gpu = GpuPortModel(self.memory, self.coverage)
+        self.link = LinkScoreboard(self.memory, self.coverage)
+        self.sched = Scheduler()
+        self.home = Home(self.sched, self.memory, self.seed, ddr_latency=ddr_latency)
+        self.fabric = FabricPort(dut, self.home, self.sched, self.seed, hold_rate=fabric_hold)
+        self.l1 = GpuL1(dut, self.seed, [GPU_BASE_LINE + i for i in range(64)])
+        self.link_monitor = link_monitor
+        self.transmit_logs = transmit_logs
+        self.backpressure = backpressure
+        self.to_host_delay = to_host_delay
+        self.to_device_delay = to_device_delay
+        self.watchdog_cycles = watchdog_cycles
+        self.cycle = 0
+        self.progress_cycle = 0
+        self.receivers = {"to_host": LinkReceiver("to_host"), "to_device": LinkReceiver("to_device")}
+        self.assemblers = {"to_host": PacketAssembler("to_host"), "to_device": PacketAssembler("to_device")}
+        self.tx_logs = {"to_host": LinkTransmitLog("device_tx"), "to_device": LinkTransmitLog("host_tx")}
+        self.dev_in_reset = True
+        self.host_in_reset = True
+        self.next_id = 0
+
+    # bring-up
+
+    def idle_inputs(self):
+        dut = self.dut
+        for name in ("to_host", "to_device"):
+            getattr(dut, f"{name}_inject_mode").value = INJECT_OFF
+            getattr(dut, f"{name}_inject_index").value = 0
+            getattr(dut, f"{name}_inject_rate").value = 0
+            getattr(dut, f"{name}_inject_seed").value = self.seed & 0xFFFFFFFF
+            getattr(dut, f"{name}_inject_predicate").value = 0
+            getattr(dut, f"{name}_inject_limit").value = 0
+            getattr(dut, f"{name}_inject_bit").value = 0
+        dut.to_host_delay.value = self.to_host_delay
+        dut.to_device_delay.value = self.to_device_delay
+        dut.meter_enable.value = 0
+        dut.rtt_arm.value = 0
+        for prefix in ("dev_apb", "host_apb"):
+            for field in ("psel", "penable", "pwrite", "paddr", "pwdata"):
+                getattr(dut, f"{prefix}_{field}").value = 0
+
+    async def start(self, reset_cycles=8):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        self.idle_inputs()
+        dut.phy_rst_n.value = 0
+        dut.dev_rst_n.value = 0
+        dut.host_rst_n.value = 0
+        self.axi = AxiMaster(AxiBus.from_prefix(dut, "s_axi"), dut.clk, dut.dev_rst_n, reset_active_level=False)
+        self.gddr = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.dev_rst_n, reset_active_level=False,
+                           size=2 ** 52)
+        if self.backpressure:
+            for channel in (self.axi.read_if.ar_channel, self.axi.read_if.r_channel, self.axi.write_if.aw_channel,
+                            self.axi.write_if.w_channel, self.axi.write_if.b_channel,
+                            self.gddr.read_if.ar_channel, self.gddr.read_if.r_channel,
+                            self.gddr.write_if.aw_channel, self.gddr.write_if.w_channel,
+                            self.gddr.write_if.b_channel):
+                channel.set_pause_generator(pause_generator(random.Random(self.rng.random()), self.backpressure))
+        self.dev_apb = ApbMaster(ApbBus.from_prefix(dut, "dev_apb"), dut.clk)
+        self.host_apb = ApbMaster(ApbBus.from_prefix(dut, "host_apb"), dut.clk)
+        cocotb.start_soon(self.fabric.run())
+        cocotb.start_soon(self.l1.run())
+        cocotb.start_soon(self.monitor())
+        await ClockCycles(dut.clk, reset_cycles)
+        dut.phy_rst_n.value = 1
+        await ClockCycles(dut.clk, 2)
+        dut.dev_rst_n.value = 1
+        dut.host_rst_n.value = 1
+        cocotb.start_soon(self.watchdog())
+        await self.wait_link_up()
+
+    async def wait_link_up(self, limit=4000):
+        """The link is up once both directions carry flits other than INIT."""
+        dut = self.dut
+        seen = {"dev": False, "host": False}
+        for _ in range(limit):
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            for side, name in (("dev", "device_tx"), ("host", "host_tx")):
+                if int(getattr(dut, f"{name}_valid").value):
+                    flit = Flit.decode(int(getattr(dut, f"{name}_flit").value))
+                    seen[side] = not flit.word.init
+            if all(seen.values()):
+                await RisingEdge(dut.clk)
+                self.gpu.link_restored()
+                return
+        raise AssertionError(f"link not up {limit} cycles after reset")
+
+    # monitors
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if int(dut.dev_rst_n.value):
+                self.sample_axi()
+            if self.link_monitor:
+                self.sample_link()
+
+    def sample_axi(self):
+        dut = self.dut
+        cycle = self.cycle
+        if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
+            burst = Burst(int(dut.s_axi_araddr.value), int(dut.s_axi_arlen.value), int(dut.s_axi_arsize.value),
+                          int(dut.s_axi_arburst.value))
+            line = burst.line
+            self.coverage.epoch(bool(self.memory.order(line).pending))
+            self.gpu.ar(cycle, int(dut.s_axi_arid.value), burst)
+        if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
+            burst = Burst(int(dut.s_axi_awaddr.value), int(dut.s_axi_awlen.value), int(dut.s_axi_awsize.value),
+                          int(dut.s_axi_awburst.value))
+            self.gpu.aw(cycle, int(dut.s_axi_awid.value), burst)
+        if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value):
+            self.gpu.w(cycle, int(dut.s_axi_wdata.value), int(dut.s_axi_wstrb.value), int(dut.s_axi_wlast.value))
+        if int(dut.s_axi_rvalid.value) and int(dut.s_axi_rready.value):
+            self.gpu.r(cycle, int(dut.s_axi_rid.value), int(dut.s_axi_rdata.value), int(dut.s_axi_rresp.value),
+                       int(dut.s_axi_rlast.value))
+            self.progress_cycle = cycle
+        if int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value):
+            self.gpu.b(cycle, int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value))
+            self.progress_cycle = cycle
+
+    def sample_link(self):
+        dut = self.dut
+        for direction, tap, tx in (("to_host", "host_rx", "device_tx"), ("to_device", "device_rx", "host_tx")):
+            if self.transmit_logs and int(getattr(dut, f"{tx}_valid").value):
+                self.tx_logs[direction].take(int(getattr(dut, f"{tx}_flit").value))
+            if not int(getattr(dut, f"{tap}_valid").value):
+                continue
+            raw = int(getattr(dut, f"{tap}_flit").value)
+            receiver = self.receivers[direction]
+            was_up = receiver.up
+            flit = receiver.take(raw)
+            if not int(getattr(dut, f"{tap}_corrupted").value) and not crc_good(raw):
+                raise AssertionError(f"cycle {self.cycle}: {direction} flit left its sender with a bad CRC")
+            if was_up and not receiver.up:
+                self.assemblers[direction].reset()
+                self.link.link_down()
+            if flit is None:
+                continue
+            for packet in self.assemblers[direction].take(flit):
+                if direction == "to_host":
+                    self.link.to_host(self.cycle, packet)
+                else:
+                    self.link.to_device(self.cycle, packet)
+
+    async def watchdog(self):
+        dut = self.dut
+        while True:
+            await ClockCycles(dut.clk, 256)
+            busy = self.gpu.outstanding() > 0 or not self.axi.idle()
+            if not busy:
+                self.progress_cycle = self.cycle
+                continue
+            if self.cycle - self.progress_cycle > self.watchdog_cycles:
+                raise AssertionError(
+                    f"watchdog: no AXI response for {self.cycle - self.progress_cycle} cycles with "
+                    f"{self.gpu.outstanding()} transactions outstanding (link outstanding {self.link.outstanding()}, "
+                    f"fabric queues snp {len(self.home.snp_out)} rsp {len(self.home.rsp_out)} dat {len(self.home.dat_out)}, "
+                    f"fabric credits {self.fabric.credits})")
+
+    # traffic
+
+    def new_id(self):
+        self.next_id = (self.next_id + 1) % (1 << defs.AXI_ID_W)
+        return self.next_id
+
+    def read(self, address, beats, size, burst=defs.BURST_INCR, arid=None):
+        arid = self.new_id() if arid is None else arid
+        length = (beats << size) - (address % (1 << size))
+        return self.axi.init_read(address, length, arid=arid, burst=burst, size=size)
+
+    async def wait_cycles(self, cycles):
+        await ClockCycles(self.dut.clk, cycles)
+
+    def write(self, address, data, size=6, arid=None, strobes=None):
+        awid = self.new_id() if arid is None else arid
+        return self.axi.init_write(address, data, awid=awid, size=size)
+
+    async def drain(self, limit=20000):
+        dut = self.dut
+        for _ in range(limit // 16):
+            await ClockCycles(dut.clk, 16)
+            if self.axi.idle() and self.gpu.outstanding() == 0:
+                return
+        raise AssertionError(f"traffic not drained after {limit} cycles: {self.gpu.outstanding()} outstanding")
+
+    async def set_granule(self, granule):
+        await self.dev_apb.write(defs.REG_CONTROL, granule.to_bytes(4, "little"))
+        self.coverage.granule = granule
+
+    def inject(self, direction, mode, index=0, rate=0, predicate=0, limit=0, bit=0, seed=None):
+        dut = self.dut
+        getattr(dut, f"{direction}_inject_index").value = index
+        getattr(dut, f"{direction}_inject_rate").value = rate
+        getattr(dut, f"{direction}_inject_predicate").value = predicate
+        getattr(dut, f"{direction}_inject_limit").value = limit
+        getattr(dut, f"{direction}_inject_bit").value = bit
+        if seed is not None:
+            getattr(dut, f"{direction}_inject_seed").value = seed
+        getattr(dut, f"{direction}_inject_mode").value = mode
+
+    def cpu_lines(self, count, base=0):
+        return [CPU_BASE_LINE + base + i for i in range(count)]
+
+    def summary(self):
+        gpu = self.gpu
+        return (f"reads {gpu.reads_done}/{gpu.read_count}, writes {gpu.writes_done}/{gpu.write_count}, "
+                f"SLVERR reads {gpu.slverr_reads} writes {gpu.slverr_writes}, link requests {self.link.read_requests} "
+                f"answers {self.link.read_answers}, CPU loads {sum(c.loads for c in self.home.cpus)} stores "
+                f"{sum(c.stores for c in self.home.cpus)}, home {dict(self.home.stats)}")

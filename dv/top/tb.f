@@ -1,0 +1,4 @@
++incdir+rtl/include
+dv/top/rk_tb_phy.sv
+dv/top/rk_tb_link_meter.sv
+dv/top/tb_loopback.sv

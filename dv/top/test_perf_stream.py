@@ -1,0 +1,59 @@
+"""Target (a): full-line read streaming keeps the device-bound link busy at a 320-cycle round trip."""
+
+import cocotb
+
+from env import Loopback, scale
+from dv.model import defs
+
+TIMEOUT_US = 3000
+ROUND_TRIP = 320
+TARGET_BUSY = 0.90
+
+
+async def measure_round_trip(env, line):
+    """Cycles from the request flit leaving the device to the first answer flit reaching it."""
+    dut = env.dut
+    dut.rtt_arm.value = 1
+    env.read(line << defs.LINE_SHIFT, 2, 6)
+    await env.drain(limit=4000)
+    await env.wait_cycles(2)
+    assert int(dut.rtt_done.value), "round trip not measured"
+    cycles = int(dut.rtt_cycles.value)
+    dut.rtt_arm.value = 0
+    await env.wait_cycles(2)
+    return cycles
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def full_line_stream(dut):
+    """Both PHY delays at 24 cycles; the DDR latency is set so that the measured round trip is 320."""
+    env = Loopback(dut, link_monitor=False, backpressure=0, ddr_latency=1, to_host_delay=24,
+                   to_device_delay=24, fabric_hold=0.0)
+    env.home.extra_sector_rate = 0.0
+    await env.start()
+    await env.set_granule(3)
+    base = 0x40000
+    unloaded = await measure_round_trip(env, base)
+    env.home.ddr_latency = 1 + ROUND_TRIP - unloaded
+    measured = await measure_round_trip(env, base + 1)
+    dut._log.info(f"round trip with DDR latency 1: {unloaded} cycles; DDR latency set to {env.home.ddr_latency}")
+    print(f"FIGURE round_trip_cycles {measured} target {ROUND_TRIP}", flush=True)
+    assert abs(measured - ROUND_TRIP) <= 2, f"round trip {measured} cycles, not {ROUND_TRIP}"
+
+    count = int(1600 * scale())
+    lines = [base + 16 + i for i in range(count)]
+    for line in lines:
+        env.read(line << defs.LINE_SHIFT, 2, 6)
+    while env.gpu.reads_done < 2 + 250:
+        await env.wait_cycles(8)
+    dut.meter_enable.value = 1
+    while env.gpu.reads_done < 2 + count - 250:
+        await env.wait_cycles(8)
+    dut.meter_enable.value = 0
+    await env.drain(limit=40000)
+    cycles = int(dut.to_device_cycles.value)
+    busy = int(dut.to_device_busy_flits.value) / max(cycles, 1)
+    dut._log.info(f"{cycles} cycles measured, {int(dut.to_device_busy_flits.value)} busy flits, "
+                  f"{int(dut.to_device_data_slots.value)} data slots; {env.summary()}")
+    print(f"FIGURE device_bound_link_busy {busy:.3f} target {TARGET_BUSY:.2f}", flush=True)
+    assert busy >= TARGET_BUSY, f"device-bound link busy {busy:.3f}, target {TARGET_BUSY}"

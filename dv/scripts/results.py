@@ -29,7 +29,8 @@ def read_group(folder):
         return "not-built", 0, 1, [f"{folder.name}: unreadable simulator exit code {rc_text!r}"]
     if rc == TIMEOUT_EXIT:
         return "timeout", 0, 1, [f"{folder.name}: wall-clock time-out"]
-    started = log_file.exists() and "cocotb" in log_file.read_text(errors="replace")
+    # cocotb initializes only once the design has elaborated
+    started = log_file.exists() and "Initialized cocotb" in log_file.read_text(errors="replace")
     if not results_file.exists():
         status = "failed" if started else "not-built"
         return status, 0, 1, [f"{folder.name}: no results.xml (simulator exit {rc}), see {log_file}"]

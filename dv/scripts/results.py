@@ -33,7 +33,11 @@ def read_group(folder):
     started = log_file.exists() and "Initialized cocotb" in log_file.read_text(errors="replace")
     if not results_file.exists():
         status = "failed" if started else "not-built"
-        return status, 0, 1, [f"{folder.name}: no results.xml (simulator exit {rc}), see {log_file}"]
+        lines = [f"FAIL {folder.name}: no results.xml (simulator exit {rc}), see {log_file}"]
+        if log_file.exists():
+            errors = [line for line in log_file.read_text(errors="replace").splitlines() if "error" in line.lower()]
+            lines.extend("  " + line.strip() for line in errors[:3])
+        return status, 0, 1, lines
     try:
         root = ElementTree.parse(results_file).getroot()
     except ElementTree.ParseError as error:

@@ -12,6 +12,12 @@ rtl/common/rk_credit_counter.v
 rtl/common/rk_popcount8.v
 rtl/host/rk_fabric_credit_return.v
 rtl/host/rk_fabric_port.v
+rtl/host/rk_client_write_intake.v
+rtl/host/rk_client_mshr.v
+rtl/host/rk_client_wbuf.v
+rtl/host/rk_client_answer.v
+rtl/host/rk_client_pipe.v
+rtl/host/rk_client.v
 rtl/link/rk_crc32.v
 rtl/link/rk_link_rx.v
 rtl/link/rk_link_tx.v

@@ -1,0 +1,505 @@
+// Client miss table
+//
+// Each of the 128 entries follows one line from its miss to its completion:
+// the fabric read it issues, the Comp and fill beats that come back, and the
+// waiting requests it serves. The line CAM is compared in the pipeline's
+// second stage and its result registered for the third. Fill beats are
+// written into the data banks here, skipping every sector the line holds
+// valid, and an entry whose Comp and fill beats are all in is offered to the
+// pipeline as a completion.
+`include "rk_defs.vh"
+
+module rk_client_mshr #(
+    parameter SET_W = 9
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Line CAM, compared in stage 1 and read in stage 2
+    input  wire                         cam_valid,
+    input  wire [  `RK_LINE_ADDR_W-1:0] cam_line,
+    output wire                         match_any,
+    output reg  [`RK_CLIENT_MSHR_W-1:0] match_index,
+    output wire                         match_write,
+    output wire                         match_issued,
+    output wire                         match_full,
+    output wire [       `RK_MASK_W-1:0] match_fetch,
+
+    // Allocation and attach from stage 2
+    output wire                         free_any,
+    output wire [`RK_CLIENT_MSHR_W-1:0] free_index,
+    input  wire                         alloc_valid,
+    input  wire                         alloc_write,
+    input  wire [  `RK_LINE_ADDR_W-1:0] alloc_line,
+    input  wire [                  2:0] alloc_way,
+    input  wire                         alloc_present,
+    input  wire [       `RK_MASK_W-1:0] alloc_fetch,
+    input  wire [       `RK_MASK_W-1:0] alloc_held_valid,
+    input  wire [       `RK_MASK_W-1:0] alloc_held_dirty,
+    input  wire [                  2:0] alloc_slot,
+    input  wire                         attach_valid,
+    input  wire [       `RK_MASK_W-1:0] attach_fetch,
+    input  wire [        `RK_TAG_W-1:0] waiter_tag,
+    input  wire [       `RK_MASK_W-1:0] waiter_mask,
+    input  wire [                  3:0] waiter_epoch,
+
+    // Snoop changes to the held sectors, from stage 2
+    input wire snoop_update_valid,
+    input wire snoop_update_invalid,
+
+    // Completion offered to stage 0, and the entry's fields for the op
+    output wire                         complete_valid,
+    input  wire                         complete_take,
+    output wire [`RK_CLIENT_MSHR_W-1:0] complete_index,
+    output wire [  `RK_LINE_ADDR_W-1:0] complete_line,
+    output wire [                  2:0] complete_way,
+    output wire                         complete_write,
+    output wire                         complete_present,
+    output wire                         complete_error,
+    output wire [      `RK_MOESI_W-1:0] complete_state,
+    output wire [                  2:0] complete_slot,
+    output wire [      4*`RK_TAG_W-1:0] complete_waiter_tags,
+    output wire [     4*`RK_MASK_W-1:0] complete_waiter_masks,
+    output wire [                 15:0] complete_waiter_epochs,
+    output wire [                  3:0] complete_waiter_valid,
+
+    // Held and filled sectors of the completing entry, read in stage 2
+    input  wire [`RK_CLIENT_MSHR_W-1:0] retire_index,
+    output wire [       `RK_MASK_W-1:0] retire_held_valid,
+    output wire [       `RK_MASK_W-1:0] retire_held_dirty,
+    output wire [       `RK_MASK_W-1:0] retire_fill_written,
+    output wire [       `RK_MASK_W-1:0] retire_fill_dirty,
+    input  wire                         retire_valid,
+
+    // Fabric requests
+    output wire                         issue_valid,
+    input  wire                         issue_ready,
+    output wire [     `RK_FAB_OP_W-1:0] issue_op,
+    output wire [`RK_CLIENT_MSHR_W-1:0] issue_index,
+    output wire [  `RK_LINE_ADDR_W-1:0] issue_line,
+    output wire [       `RK_MASK_W-1:0] issue_mask,
+
+    // Comp and errors from the home
+    input wire                         comp_valid,
+    input wire [`RK_CLIENT_MSHR_W-1:0] comp_index,
+    input wire                         comp_error,
+    input wire [      `RK_MOESI_W-1:0] comp_state,
+    input wire [       `RK_MASK_W-1:0] comp_mask,
+
+    // Fill beats from the home
+    input  wire                            fill_in_valid,
+    output wire                            fill_in_ready,
+    input  wire [   `RK_CLIENT_MSHR_W-1:0] fill_in_index,
+    input  wire                            fill_in_half,
+    input  wire [`RK_FAB_HALF_SECTORS-1:0] fill_in_sectors,
+    input  wire [`RK_FAB_HALF_SECTORS-1:0] fill_in_dirty,
+    input  wire [      `RK_FAB_DATA_W-1:0] fill_in_data,
+
+    // Fill writes into the data banks
+    output wire                      fill_write_valid,
+    input  wire                      fill_write_grant,
+    output wire [         SET_W-1:0] fill_write_set,
+    output wire [               2:0] fill_write_way,
+    output wire [    `RK_MASK_W-1:0] fill_write_banks,
+    output wire [`RK_FAB_DATA_W-1:0] fill_write_data,
+
+    output wire retire_event
+);
+
+  localparam ENTRIES = `RK_CLIENT_MSHRS;
+  localparam INDEX_W = `RK_CLIENT_MSHR_W;
+  localparam WAITERS = 4;
+  localparam WAITER_W = `RK_TAG_W + `RK_MASK_W + 4;
+  localparam HALF = `RK_FAB_HALF_SECTORS;
+
+  // Entry flags
+  reg     [        ENTRIES-1:0] valid_reg;
+  reg     [        ENTRIES-1:0] write_reg;
+  reg     [        ENTRIES-1:0] present_reg;
+  reg     [        ENTRIES-1:0] issued_reg;
+  reg     [        ENTRIES-1:0] comp_reg;
+  reg     [        ENTRIES-1:0] error_reg;
+  reg     [        ENTRIES-1:0] offered_reg;
+  reg     [        ENTRIES-1:0] half_got_reg    [        0:1];
+
+  // Entry fields
+  reg     [`RK_LINE_ADDR_W-1:0] line_reg        [0:ENTRIES-1];
+  reg     [                2:0] way_reg         [0:ENTRIES-1];
+  reg     [                2:0] slot_reg        [0:ENTRIES-1];
+  reg     [     `RK_MASK_W-1:0] fetch_reg       [0:ENTRIES-1];
+  reg     [     `RK_MASK_W-1:0] held_valid_reg  [0:ENTRIES-1];
+  reg     [     `RK_MASK_W-1:0] held_dirty_reg  [0:ENTRIES-1];
+  reg     [     `RK_MASK_W-1:0] written_reg     [0:ENTRIES-1];
+  reg     [     `RK_MASK_W-1:0] fill_dirty_reg  [0:ENTRIES-1];
+  reg     [     `RK_MASK_W-1:0] comp_mask_reg   [0:ENTRIES-1];
+  reg     [    `RK_MOESI_W-1:0] comp_state_reg  [0:ENTRIES-1];
+  reg     [                2:0] waiter_count_reg[0:ENTRIES-1];
+
+  integer                       entry;
+
+  // CAM, one stage
+  reg     [        ENTRIES-1:0] match_reg;
+  wire    [        ENTRIES-1:0] line_equal;
+
+  genvar cam_entry;
+  generate
+    for (cam_entry = 0; cam_entry < ENTRIES; cam_entry = cam_entry + 1) begin : g_cam
+      assign line_equal[cam_entry] = valid_reg[cam_entry] && (line_reg[cam_entry] == cam_line);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      match_reg <= {ENTRIES{1'b0}};
+    end else begin
+      match_reg <= cam_valid ? line_equal : {ENTRIES{1'b0}};
+    end
+  end
+
+  // Issue queue
+  wire                         issue_push;
+  wire                         issue_fire;
+  wire                         issue_queue_ready_unused;
+  wire [          INDEX_W-1:0] issue_head;
+  wire [$clog2(ENTRIES+1)-1:0] issue_count_unused;
+
+  // Matched entry fields
+  reg  [       `RK_MASK_W-1:0] match_fetch_or;
+  reg                          match_write_or;
+  reg                          match_issued_or;
+  reg                          match_full_or;
+
+  always @(*) begin
+    match_index     = {INDEX_W{1'b0}};
+    match_fetch_or  = {`RK_MASK_W{1'b0}};
+    match_write_or  = 1'b0;
+    match_issued_or = 1'b0;
+    match_full_or   = 1'b0;
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      if (match_reg[entry]) begin
+        match_index     = match_index | entry[INDEX_W-1:0];
+        match_fetch_or  = match_fetch_or | fetch_reg[entry];
+        match_write_or  = match_write_or | write_reg[entry];
+        match_issued_or = match_issued_or | issued_reg[entry] | offered_reg[entry];
+        match_full_or   = match_full_or | (waiter_count_reg[entry] == WAITERS[2:0]);
+      end
+    end
+  end
+
+  // An entry leaving on the fabric this cycle counts as issued, so a merge
+  // never widens a mask that is already on its way.
+  assign match_any    = |match_reg;
+  assign match_fetch  = match_fetch_or;
+  assign match_write  = match_write_or;
+  assign match_issued = match_issued_or || (issue_fire && match_reg[issue_head]);
+  assign match_full   = match_full_or;
+
+  // Free entries: the first two, so back-to-back allocations need no wait
+  reg [INDEX_W-1:0] first_free;
+  reg               first_found;
+  reg [INDEX_W-1:0] second_free;
+  reg               second_found;
+  reg [INDEX_W-1:0] free_index_reg;
+  reg               free_any_reg;
+
+  always @(*) begin
+    first_free   = {INDEX_W{1'b0}};
+    first_found  = 1'b0;
+    second_free  = {INDEX_W{1'b0}};
+    second_found = 1'b0;
+    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
+      if (!valid_reg[entry]) begin
+        second_free  = first_free;
+        second_found = first_found;
+        first_free   = entry[INDEX_W-1:0];
+        first_found  = 1'b1;
+      end
+    end
+  end
+
+  // The registered pick skips the entry allocated this cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_index_reg <= {INDEX_W{1'b0}};
+      free_any_reg   <= 1'b0;
+    end else if (alloc_valid) begin
+      if (first_free == free_index_reg) begin
+        free_index_reg <= second_free;
+        free_any_reg   <= second_found;
+      end else begin
+        free_index_reg <= first_free;
+        free_any_reg   <= first_found;
+      end
+    end else begin
+      free_index_reg <= first_free;
+      free_any_reg   <= first_found;
+    end
+  end
+
+  assign free_any   = free_any_reg;
+  assign free_index = free_index_reg;
+
+  // Waiter slots, one RAM per slot position
+  wire [WAITER_W-1:0] waiter_read_data   [0:WAITERS-1];
+  wire [ INDEX_W-1:0] waiter_write_index;
+  wire [         2:0] waiter_write_slot;
+  wire                waiter_write;
+
+  assign waiter_write       = (alloc_valid && !alloc_write) || attach_valid;
+  assign waiter_write_index = alloc_valid ? free_index_reg : match_index;
+  assign waiter_write_slot  = alloc_valid ? 3'd0 : waiter_count_reg[match_index];
+
+  genvar waiter;
+  generate
+    for (waiter = 0; waiter < WAITERS; waiter = waiter + 1) begin : g_waiter
+      rk_ram_1r1w #(
+          .WIDTH(WAITER_W),
+          .DEPTH(ENTRIES)
+      ) u_waiter_ram (
+          .clk    (clk),
+          .wr_en  (waiter_write && (waiter_write_slot == waiter)),
+          .wr_addr(waiter_write_index),
+          .wr_data({waiter_tag, waiter_mask, waiter_epoch}),
+          .rd_en  (complete_take),
+          .rd_addr(complete_index),
+          .rd_data(waiter_read_data[waiter])
+      );
+    end
+  endgenerate
+
+  // Completion picker
+  reg  [ENTRIES-1:0] ready_vector;
+  reg  [INDEX_W-1:0] pick;
+  reg                pick_found;
+  reg                complete_valid_reg;
+  reg  [INDEX_W-1:0] complete_index_reg;
+  reg  [        2:0] complete_count_reg;
+  wire [ENTRIES-1:0] needed_half_0;
+  wire [ENTRIES-1:0] needed_half_1;
+
+  genvar ready_entry;
+  generate
+    for (ready_entry = 0; ready_entry < ENTRIES; ready_entry = ready_entry + 1) begin : g_ready
+      assign needed_half_0[ready_entry] = |comp_mask_reg[ready_entry][HALF-1:0];
+      assign needed_half_1[ready_entry] = |comp_mask_reg[ready_entry][2*HALF-1:HALF];
+    end
+  endgenerate
+
+  always @(*) begin
+    ready_vector = valid_reg & comp_reg & ~offered_reg &
+        (error_reg | ((half_got_reg[0] | ~needed_half_0) & (half_got_reg[1] | ~needed_half_1)));
+    if (complete_valid_reg) begin
+      ready_vector[complete_index_reg] = 1'b0;
+    end
+    pick = {INDEX_W{1'b0}};
+    pick_found = 1'b0;
+    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
+      if (ready_vector[entry]) begin
+        pick = entry[INDEX_W-1:0];
+        pick_found = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      complete_valid_reg <= 1'b0;
+      complete_index_reg <= {INDEX_W{1'b0}};
+    end else if (!complete_valid_reg || complete_take) begin
+      complete_valid_reg <= pick_found;
+      complete_index_reg <= pick;
+    end
+  end
+
+  // Waiter count of the taken entry, for the slots read in stage 1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      complete_count_reg <= 3'd0;
+    end else if (complete_take) begin
+      complete_count_reg <= waiter_count_reg[complete_index_reg];
+    end
+  end
+
+  assign complete_valid   = complete_valid_reg;
+  assign complete_index   = complete_index_reg;
+  assign complete_line    = line_reg[complete_index_reg];
+  assign complete_way     = way_reg[complete_index_reg];
+  assign complete_write   = write_reg[complete_index_reg];
+  assign complete_present = present_reg[complete_index_reg];
+  assign complete_error   = error_reg[complete_index_reg];
+  assign complete_state   = comp_state_reg[complete_index_reg];
+  assign complete_slot    = slot_reg[complete_index_reg];
+
+  genvar out_waiter;
+  generate
+    for (out_waiter = 0; out_waiter < WAITERS; out_waiter = out_waiter + 1) begin : g_out_waiter
+      assign {complete_waiter_tags[out_waiter*`RK_TAG_W+:`RK_TAG_W],
+              complete_waiter_masks[out_waiter*`RK_MASK_W+:`RK_MASK_W],
+              complete_waiter_epochs[out_waiter*4+:4]} = waiter_read_data[out_waiter];
+      assign complete_waiter_valid[out_waiter] = (complete_count_reg > out_waiter);
+    end
+  endgenerate
+
+  assign retire_held_valid   = held_valid_reg[retire_index];
+  assign retire_held_dirty   = held_dirty_reg[retire_index];
+  assign retire_fill_written = written_reg[retire_index];
+  assign retire_fill_dirty   = fill_dirty_reg[retire_index];
+  assign retire_event        = retire_valid;
+
+  // Issue queue of allocated entries
+  assign issue_push          = alloc_valid;
+
+  rk_fifo_ram #(
+      .WIDTH(INDEX_W),
+      .DEPTH(ENTRIES)
+  ) u_issue_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(issue_push),
+      .s_ready(issue_queue_ready_unused),
+      .s_data (free_index_reg),
+      .m_valid(issue_valid),
+      .m_ready(issue_ready),
+      .m_data (issue_head),
+      .count  (issue_count_unused)
+  );
+
+  assign issue_fire  = issue_valid && issue_ready;
+  assign issue_index = issue_head;
+  assign issue_op    = write_reg[issue_head] ? `RK_FAB_RD_UNIQUE : `RK_FAB_RD_SHARED;
+  assign issue_line  = line_reg[issue_head];
+  assign issue_mask  = fetch_reg[issue_head];
+
+  // Fill stage: one beat held while it waits for its banks
+  reg                       fill_valid_reg;
+  reg  [       INDEX_W-1:0] fill_index_reg;
+  reg                       fill_half_reg;
+  reg  [          HALF-1:0] fill_sectors_reg;
+  reg  [          HALF-1:0] fill_dirty_in_reg;
+  reg  [`RK_FAB_DATA_W-1:0] fill_data_reg;
+  wire [    `RK_MASK_W-1:0] fill_sector_mask;
+  wire [    `RK_MASK_W-1:0] fill_dirty_mask;
+  wire [    `RK_MASK_W-1:0] fill_banks;
+  wire                      fill_done;
+
+  assign fill_in_ready = !fill_valid_reg || fill_done;
+  assign fill_sector_mask = fill_half_reg ? {fill_sectors_reg, {HALF{1'b0}}} :
+      {{HALF{1'b0}}, fill_sectors_reg};
+  assign fill_dirty_mask = fill_half_reg ? {fill_dirty_in_reg, {HALF{1'b0}}} :
+      {{HALF{1'b0}}, fill_dirty_in_reg};
+
+  // Sectors the line already holds valid are never overwritten
+  assign fill_banks = fill_sector_mask & ~held_valid_reg[fill_index_reg];
+  assign fill_write_valid = fill_valid_reg;
+  assign fill_done = fill_valid_reg && fill_write_grant;
+  assign fill_write_set = line_reg[fill_index_reg][SET_W-1:0];
+  assign fill_write_way = way_reg[fill_index_reg];
+  assign fill_write_banks = fill_banks;
+  assign fill_write_data = fill_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_valid_reg <= 1'b0;
+    end else if (fill_in_ready) begin
+      fill_valid_reg <= fill_in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_in_ready && fill_in_valid) begin
+      fill_index_reg    <= fill_in_index;
+      fill_half_reg     <= fill_in_half;
+      fill_sectors_reg  <= fill_in_sectors;
+      fill_dirty_in_reg <= fill_in_dirty;
+      fill_data_reg     <= fill_in_data;
+    end
+  end
+
+  // Flags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg       <= {ENTRIES{1'b0}};
+      issued_reg      <= {ENTRIES{1'b0}};
+      comp_reg        <= {ENTRIES{1'b0}};
+      error_reg       <= {ENTRIES{1'b0}};
+      offered_reg     <= {ENTRIES{1'b0}};
+      write_reg       <= {ENTRIES{1'b0}};
+      present_reg     <= {ENTRIES{1'b0}};
+      half_got_reg[0] <= {ENTRIES{1'b0}};
+      half_got_reg[1] <= {ENTRIES{1'b0}};
+    end else begin
+      if (alloc_valid) begin
+        valid_reg[free_index_reg]       <= 1'b1;
+        write_reg[free_index_reg]       <= alloc_write;
+        present_reg[free_index_reg]     <= alloc_present;
+        issued_reg[free_index_reg]      <= 1'b0;
+        comp_reg[free_index_reg]        <= 1'b0;
+        error_reg[free_index_reg]       <= 1'b0;
+        offered_reg[free_index_reg]     <= 1'b0;
+        half_got_reg[0][free_index_reg] <= 1'b0;
+        half_got_reg[1][free_index_reg] <= 1'b0;
+      end
+      if (issue_fire) begin
+        issued_reg[issue_head] <= 1'b1;
+      end
+      if (comp_valid) begin
+        comp_reg[comp_index]  <= 1'b1;
+        error_reg[comp_index] <= comp_error;
+      end
+      if (fill_done) begin
+        half_got_reg[fill_half_reg][fill_index_reg] <= 1'b1;
+      end
+      if (complete_take) begin
+        offered_reg[complete_index_reg] <= 1'b1;
+      end
+      if (retire_valid) begin
+        valid_reg[retire_index] <= 1'b0;
+      end
+    end
+  end
+
+  // Fields
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      line_reg[free_index_reg]       <= alloc_line;
+      way_reg[free_index_reg]        <= alloc_way;
+      slot_reg[free_index_reg]       <= alloc_slot;
+      fetch_reg[free_index_reg]      <= alloc_fetch;
+      held_valid_reg[free_index_reg] <= alloc_held_valid;
+      held_dirty_reg[free_index_reg] <= alloc_held_dirty;
+      written_reg[free_index_reg]    <= {`RK_MASK_W{1'b0}};
+      fill_dirty_reg[free_index_reg] <= {`RK_MASK_W{1'b0}};
+    end
+    if (attach_valid) begin
+      fetch_reg[match_index] <= fetch_reg[match_index] | attach_fetch;
+    end
+    if (snoop_update_valid && snoop_update_invalid) begin
+      held_valid_reg[match_index] <= {`RK_MASK_W{1'b0}};
+      held_dirty_reg[match_index] <= {`RK_MASK_W{1'b0}};
+    end
+    if (comp_valid) begin
+      comp_mask_reg[comp_index]  <= comp_error ? {`RK_MASK_W{1'b0}} : comp_mask;
+      comp_state_reg[comp_index] <= comp_state;
+    end
+    if (fill_done) begin
+      written_reg[fill_index_reg] <= written_reg[fill_index_reg] | fill_banks;
+      fill_dirty_reg[fill_index_reg] <= fill_dirty_reg[fill_index_reg] | (fill_banks & fill_dirty_mask);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        waiter_count_reg[entry] <= 3'd0;
+      end
+    end else begin
+      if (alloc_valid) begin
+        waiter_count_reg[free_index_reg] <= alloc_write ? 3'd0 : 3'd1;
+      end
+      if (attach_valid) begin
+        waiter_count_reg[match_index] <= waiter_count_reg[match_index] + 3'd1;
+      end
+    end
+  end
+
+endmodule

@@ -46,7 +46,8 @@ Link port (``rk_link_port``, units 1 and 2)
     ``pk_flit_payload[511:0]``        the four slots
     ``pk_flit_kinds[11:0]``           kind of each slot
     ``rx_flit_valid``                 a good, in-order sequenced flit (no back-pressure)
-    ``rx_flit_payload, rx_flit_kinds`` its slots
+    ``rx_flit_payload[511:0]``        its slots
+    ``rx_flit_kinds[11:0]``           kind of each slot
     ``rx_credit_valid``               with ``rx_flit_valid``: returned credits
     ``rx_credit_return[19:0]``        four bits per channel, channel *c* at ``[4c+3:4c]``
     ``rx_credit_init``                pulse: a good INIT arrived
@@ -127,3 +128,170 @@ An MSHR retires when it has no waiter left and every request it sent has been
 answered, so an answer can never land on a reused tag. A write MSHR retires at
 ``srv`` of its waiter, after WriteDone and B. After link down the coalescer
 walks its MSHRs, one per cycle, and aborts each one with requests outstanding.
+
+Link layer (``rk_link``)
+------------------------
+
+The link layer is ``rk_link_tx`` and ``rk_link_rx`` side by side, each with its
+own ``rk_crc32``. The CRC is a plain XOR tree, one reduction per CRC bit over
+the 576 covered bits, with the taps worked out by a constant function from the
+polynomial. Both directions run one flit per cycle with no back-pressure
+towards the PHY. ``dv/common/rk_crc.py`` is the Python reference of the CRC
+that testbenches share.
+
+Transmit pipeline
+~~~~~~~~~~~~~~~~~
+
+A new sequenced flit moves through three registers. We take it from the packer
+(or make a credit-only flit) in the intake cycle, hold it one cycle in the
+stage register while it is written to the replay RAM, and seal it in the
+output register, where the acknowledgement, replay request and CRC are added.
+
+=====  ==================================================================
+cycle  work
+=====  ==================================================================
+0      transfer from the packer; sequence number, replay slot and credit
+       returns attached; stage register loaded
+1      replay RAM written from the stage register; INIT, idle or sequenced
+       link word selected, ACK and replay fields added, CRC computed, output
+       register loaded
+2      flit on ``m_phy_flit``
+=====  ==================================================================
+
+So a packer flit reaches ``m_phy_flit`` two cycles after its transfer. An
+idle flit is sent whenever the stage register is empty, and it carries the
+next new sequence number in ``SEQ``. While the link is not up, INIT flits are
+sent instead, with ``JUST_RESET`` set only in the TRAIN state below.
+
+``pk_flit_ready`` comes from a register and is high when the link is up, no
+replay is running and the replay buffer holds fewer than ``REPLAY_DEPTH``
+flits. Credit-only flits obey the same rule, so a full buffer stops every new
+sequenced flit while idle flits keep the acknowledgements flowing.
+
+Replay buffer
+~~~~~~~~~~~~~
+
+The buffer is one ``rk_ram_sp`` of ``REPLAY_DEPTH`` (192) entries of
+``RK_REPLAY_ENTRY_W`` bits, the payload with the 42-bit sequenced part of the
+link word. Sequence numbers wrap at 256 and slots at 192, so we keep the slot
+of the next new flit beside its sequence number and find the slot of number
+*R* as ``write_slot - (next_seq - R)``, adding 192 when that goes negative.
+
+The RAM port is either writing the stage register's new flit or reading for a
+replay. Intake stops as soon as a replay starts, so the only write that can
+meet a replay is the flit taken in the cycle the request arrived, and it
+delays the first read by one cycle. After that a read is issued every cycle,
+its data enters the stage register the next cycle, and the replay runs at one
+flit per cycle. Intake reopens the cycle after the last read data has entered
+the stage register. A second request restarts the replay and drops the read
+issued in the same cycle.
+
+An acknowledgement or replay request from the peer is used only when it falls
+inside the window of unacknowledged flits (``tail_seq`` to ``next_seq``).
+Anything outside is stale and ignored, which is safe because 192 leaves 64
+numbers of margin against the 8-bit wrap. A request naming ``next_seq`` frees
+the buffer and starts nothing.
+
+==================================================  ======
+step                                                cycles
+==================================================  ======
+replay request at ``s_phy_flit`` to replay start    2
+replay start to first RAM read                      1
+RAM read to the flit at ``m_phy_flit``              3
+==================================================  ======
+
+The first resent flit therefore leaves six cycles after the request arrives,
+or seven when the flit taken in the request's cycle holds the RAM port. From
+intake to the release of its entry a flit takes 2 + 24 + 3 + 24 + 3 = 56 cycles
+at the largest PHY delay, so 192 entries never limit a full-rate stream.
+
+Credit returns
+~~~~~~~~~~~~~~
+
+Each channel has a counter that adds ``rx_release`` every cycle and gives up
+to 15 entries to every new sequenced flit. The counter is at most the
+channel's receive-buffer size, because an entry cannot be released twice. When
+the packer has nothing to send and a counter is not zero, a credit-only flit is
+made. The returns live in the sequenced part of the word, so a replayed flit
+carries them again and a CRC error loses no credit. The counters are cleared
+and ``rx_release`` is ignored while the link is down, because the receive
+buffers are discarded and the next INIT advertises their full size.
+
+Receive pipeline
+~~~~~~~~~~~~~~~~
+
+The flit from the PHY is registered, the CRC and the sequence number are
+checked in the next cycle, and the unpacker outputs come from registers, so
+``rx_flit_valid`` follows ``s_phy_flit`` by two cycles. A good flit is taken
+(its ``ACK`` and ``REPLAY`` fields passed to the transmitter) once an INIT has
+been seen, whether or not its number is the expected one. That is what lets
+errors in both directions within one round trip recover.
+
+====================================  ===========================================
+flit                                  action
+====================================  ===========================================
+bad CRC, no error pending             error pending, replay request in our next flit
+bad CRC, error pending                none, the timer runs
+sequenced, expected number            delivered, expected number advances, wait over
+sequenced, other number               dropped (duplicate or after an error)
+idle, ``SEQ`` equals expected         wait over, because nothing was lost
+====================================  ===========================================
+
+The replay request goes out in exactly one flit. If the expected flit has not
+arrived 256 cycles after that flit, the request is raised again.
+``rx_credit_valid`` is asserted with ``rx_flit_valid`` when the flit returns
+any credit, and a credit-only flit is delivered with every slot empty.
+
+Bring-up
+~~~~~~~~
+
+================  ==============================================================
+state             meaning and exits
+================  ==============================================================
+TRAIN             after reset, INIT flits sent with ``JUST_RESET`` = 1, every
+                  non-INIT flit ignored. A good INIT goes to INIT_SEEN, or to UP
+                  when its ``JUST_RESET`` is 0.
+INIT_SEEN         INIT flits sent with ``JUST_RESET`` = 0. A good INIT with
+                  ``JUST_RESET`` = 0 or any good non-INIT flit goes to UP.
+UP                link up. A good INIT with ``JUST_RESET`` = 1 goes to
+                  INIT_SEEN and pulses ``link_down``. Other INIT flits are ignored.
+================  ==============================================================
+
+Every good INIT outside UP clears the sequence counters and hands the peer's
+buffer sizes to the packer with ``rx_credit_init``. The INIT that takes the
+link down counts as the first INIT of the new bring-up, which is why we
+answer it with ``JUST_RESET`` = 0. Its credits are handed over one cycle after
+the ``link_down`` pulse, so a unit that clears on ``link_down`` keeps them. A
+CRC error in INIT_SEEN also starts an error wait, because the bad flit may have
+been the peer's first sequenced flit. The transmitter holds its counters,
+stage register and credit counters cleared whenever the link is not up.
+
+Statistics
+~~~~~~~~~~
+
+``stat_flit_tx``, ``stat_slots_tx`` and ``stat_data_slots_tx`` count new
+sequenced flits and their non-empty and data slots at their first
+transmission, so resent flits are counted only by ``stat_replay`` (one pulse per
+replay started or restarted). ``stat_flit_rx`` pulses with every delivered
+flit and ``stat_crc_error`` with every flit that fails its CRC.
+
+Checkers
+~~~~~~~~
+
+``rk_link_tx_checker`` checks the replay-buffer occupancy against 192 and
+against the unacknowledged window, that no flit is taken while full, replaying
+or down, that the RAM port and stage register have one user per cycle, that
+``m_phy_valid`` stays high out of reset, and that every channel's credit
+counter equals the entries released minus those returned. The packer handshake
+has the common valid/ready checker, disabled while the link is down because the
+packer may withdraw its flit then. ``rk_link_rx_checker`` checks that delivered
+flits count up from zero after every INIT, that delivery happens only while up,
+the legal states and their exits, a one-cycle ``link_down`` with every fall of
+``link_up``, and that a replay request exists only with an error pending.
+
+Timing
+~~~~~~
+
+At the slow corner the synthesis estimate of ``rk_link`` alone meets 2.5 ns.
+The longest path runs from the bring-up state through the INIT, idle or
+sequenced word select and the CRC tree into ``m_phy_flit``.

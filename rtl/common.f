@@ -1,3 +1,4 @@
++incdir+rtl/include
 rtl/common/rk_ram_sp.v
 rtl/common/rk_ram_sp_tiles.v
 rtl/common/rk_ram_sp_macro.v
@@ -9,3 +10,4 @@ rtl/common/rk_fifo_ram.v
 rtl/common/rk_arb_rr.v
 rtl/common/rk_credit_counter.v
 rtl/common/rk_popcount8.v
+rtl/common/rk_agent_regs.v

@@ -10,6 +10,7 @@ rtl/common/rk_fifo_ram.v
 rtl/common/rk_arb_rr.v
 rtl/common/rk_credit_counter.v
 rtl/common/rk_popcount8.v
+rtl/common/rk_agent_regs.v
 rtl/link/rk_crc32.v
 rtl/link/rk_link_rx.v
 rtl/link/rk_link_tx.v
@@ -35,3 +36,4 @@ rtl/device/rk_distributor_read.v
 rtl/device/rk_distributor_write.v
 rtl/device/rk_distributor.v
 rtl/device/rk_gpu_port.v
+rtl/device/rk_device_agent.v

@@ -295,6 +295,8 @@ class Home:
         self.snoop_answers[txn] = pending
         self.snp_out.append(HomeSnp(defs.FAB_SNP_INVALID if invalidate else defs.FAB_SNP_SHARED, txn, line))
         self.stats["snoops"] += 1
+        if any(item[0] == CLIENT for item in self.entry(line).queue):
+            self.stats["snoops_with_client_request_queued"] += 1
         reset_count = self.client_reset_count
         yield lambda: pending["rsp"] is not None or self.client_reset_count != reset_count
         del self.snoop_answers[txn]

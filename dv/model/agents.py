@@ -4,7 +4,7 @@ from collections import defaultdict, deque
 from dataclasses import dataclass, field
 
 from . import defs
-from .axi import Burst, beat_lane_mask, read_beat_data, write_bytes
+from .axi import Burst, beat_lane_mask, granule_mask, read_beat_data, write_bytes
 from .flit import Header
 from .memory import CheckError
 
@@ -62,6 +62,8 @@ class GpuPortModel:
         self.r_burst_id = None
         self.link_state = "up"
         self.last_progress = 0
+        self.granule = 0
+        self.sectors_beyond_need = 0
 
     # link state as the test sees it
 
@@ -104,6 +106,8 @@ class GpuPortModel:
                     bound.low_index = min(bound.low_index, other.bound.low_index)
             record.bound = bound
             self.open_reads[line].append(record)
+            if granule_mask(burst.sector_mask(), self.granule) != burst.sector_mask():
+                self.sectors_beyond_need += 1
             if self.link_state != "up":
                 record.may_fail = True
         self.reads[arid].append(record)

@@ -25,7 +25,7 @@ from dv.model.axi import Burst  # noqa: E402
 from dv.model.flit import Flit, LinkReceiver, crc_good, LinkTransmitLog, PacketAssembler  # noqa: E402
 from dv.model.memory import MemoryModel  # noqa: E402
 
-from cover import Coverage  # noqa: E402
+from cover import Coverage, export  # noqa: E402
 
 CLOCK_NS = 2.5
 CPU_BASE_LINE = 0x10000
@@ -249,6 +249,7 @@ class Loopback:
     async def set_granule(self, granule):
         await self.dev_apb.write(defs.REG_CONTROL, granule.to_bytes(4, "little"))
         self.coverage.granule = granule
+        self.gpu.granule = granule
 
     def inject(self, direction, mode, index=0, rate=0, predicate=0, limit=0, bit=0, seed=None):
         dut = self.dut
@@ -263,6 +264,19 @@ class Loopback:
 
     def cpu_lines(self, count, base=0):
         return [CPU_BASE_LINE + base + i for i in range(count)]
+
+    def finish(self, name):
+        """Sample the cover points kept as counts, and write the coverage file."""
+        stats = self.home.stats
+        if stats["snoops_with_client_request_queued"]:
+            self.coverage.event("snoop_with_client_request_queued")
+        if stats["writebacks_stale"]:
+            self.coverage.event("stale_writeback")
+        if self.gpu.slverr_writes:
+            self.coverage.event("write_slverr_link_down")
+        if self.gpu.sectors_beyond_need:
+            self.coverage.event("sectors_discarded_granule")
+        export(name)
 
     def summary(self):
         gpu = self.gpu

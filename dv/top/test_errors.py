@@ -3,7 +3,6 @@
 import cocotb
 
 from env import (INJECT_PREDICATE, INJECT_RATE, Loopback, PRED_THREE_DATA_PACKETS, scale)
-from cover import export
 from dv.model import defs
 from test_reads import random_read
 
@@ -42,7 +41,7 @@ async def random_crc_errors(dut):
     env.coverage.event("crc_error_to_host")
     env.coverage.event("crc_error_to_device")
     assert env.tx_logs["to_host"].resends > 0 and env.tx_logs["to_device"].resends > 0, "no replay happened"
-    export("random_crc_errors")
+    env.finish("random_crc_errors")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -62,4 +61,4 @@ async def error_on_three_packet_flit(dut):
     dut._log.info(f"three-packet flits corrupted: {hits}; {env.summary()}")
     assert hits > 0, "no device-bound flit carried data of three packets"
     env.coverage.event("crc_error_three_packets")
-    export("error_on_three_packet_flit")
+    env.finish("error_on_three_packet_flit")

@@ -3,7 +3,6 @@
 import cocotb
 
 from env import Loopback, scale
-from cover import export
 from dv.model import defs
 
 TIMEOUT_US = 2000
@@ -59,7 +58,7 @@ async def single_sector_reads(dut):
     dut._log.info(env.summary())
     assert env.gpu.reads_done == env.gpu.read_count
     assert env.link.read_answers == env.link.read_requests
-    export("single_sector_reads")
+    env.finish("single_sector_reads")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -82,4 +81,4 @@ async def every_size_and_granule(dut):
         await env.drain()
     dut._log.info(env.summary())
     assert env.gpu.slverr_reads >= 8
-    export("every_size_and_granule")
+    env.finish("every_size_and_granule")

@@ -4,7 +4,6 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from env import Loopback, scale
-from cover import export
 from dv.model import defs
 from test_reads import random_read
 
@@ -72,7 +71,7 @@ async def host_reset_in_traffic(dut):
         random_read(env, env.rng, lines)
     await env.drain()
     assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
-    export("host_reset_in_traffic")
+    env.finish("host_reset_in_traffic")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -104,4 +103,4 @@ async def device_reset_in_traffic(dut):
     await env.drain()
     dut._log.info(f"after device reset: {env.summary()}")
     assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
-    export("device_reset_in_traffic")
+    env.finish("device_reset_in_traffic")

@@ -3,7 +3,6 @@
 import cocotb
 
 from env import Loopback, scale
-from cover import export
 from dv.model import defs
 
 TIMEOUT_US = 2000
@@ -42,7 +41,7 @@ async def masked_writes_and_reads(dut):
     await env.drain()
     dut._log.info(env.summary())
     assert env.gpu.writes_done == env.gpu.write_count
-    export("masked_writes_and_reads")
+    env.finish("masked_writes_and_reads")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -63,4 +62,4 @@ async def write_between_reads(dut):
             await env.wait_cycles(rng.randint(1, 20))
     await env.drain()
     dut._log.info(env.summary())
-    export("write_between_reads")
+    env.finish("write_between_reads")

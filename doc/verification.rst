@@ -1,0 +1,178 @@
+Verification
+============
+
+The top-level tests run both agents in one loopback testbench
+(``dv/top/tb_loopback.sv``). The device agent and the host agent share one
+clock and have separate resets. Their PHY ports meet in a PHY model with a
+programmable delay per direction (0 to 24 cycles) and flit corruption. Around
+them sit the Python host fabric, a GDDR model, GPU L1 models, cocotbext-axi
+and cocotbext-apb drivers, and one transaction-level reference model that
+gives every expected value. The tests are written from the interface
+specification and never from the RTL.
+
+Testbench
+---------
+
+=======================  =================================================================
+part                     contents
+=======================  =================================================================
+``dv/top/``              loopback top, PHY lane (``rk_tb_phy``), link meter
+                         (``rk_tb_link_meter``), environment, test groups, ``tests.mk``
+``dv/model/``            reference model: flits, CRC, link receiver, packets, AXI burst
+                         arithmetic, per-line write order, GPU slave and link scoreboards
+``dv/fabric/``           home with directory and per-line serialization, four CPU caches,
+                         DDR latency, fabric port driver with credits, GPU L1 models
+=======================  =================================================================
+
+Per-cycle work stays in SystemVerilog: the PHY delay line, corruption and the
+slot counters. Python drives transactions and samples handshakes once per
+cycle. The top keeps to plain SystemVerilog (no classes), so it also builds
+under Verilator for coverage.
+
+PHY model
+~~~~~~~~~
+
+Each direction has its own lane. ``<dir>_delay`` sets the delay, and
+``<dir>_inject_mode`` selects which flits get one bit flipped:
+
+====  ==========  ================================================================
+mode  name        corrupted flits
+====  ==========  ================================================================
+0     off         none
+1     index       the flit whose count since PHY reset equals ``inject_index``
+2     rate        each flit with probability ``inject_rate`` / 65536, from an LFSR
+                  seeded by ``inject_seed``; the bit is drawn too
+3     predicate   flits matching ``inject_predicate``, at most ``inject_limit``
+====  ==========  ================================================================
+
+The predicates are 1 (the slot kinds show data of three packets, that is the
+tail of one and two data headers), 2 (any sequenced flit), 3 (INIT), 4 (idle)
+and 5 (any data header). The lane marks each corrupted flit, so the monitor can
+also check that every flit it did not corrupt left its sender with a good CRC.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The memory model keeps the write order of every CPU-memory line. A CPU store
+adds a version when it is performed at its cache. A GPU write enters a pending
+list at AW and is placed in the order at its B. Because the host performs two
+writes to one line in AW order, the writes already performed at any moment are
+a prefix of that list. A read may return any version from its lower bound to
+the newest, with any prefix of the pending writes. Its lower bound is the
+newest version when it was accepted, lowered to that of any older read of the
+line still unanswered and accepted after the last AW of the line (it may share
+that read's request), and it must include every write whose AW was accepted
+before it. All bytes of one AXI read must come from one version.
+
+The GPU slave scoreboard checks every R beat: per-ID order, no interleaving
+inside a burst, RLAST, zero lanes outside the beat, and the response code
+(SLVERR exactly for rejected bursts, and only around a link down otherwise).
+The link scoreboard decodes the flits that a correct receiver accepts (good
+CRC, expected sequence number) and pairs every ReadSectors with exactly one
+ReadData or ReadError of the same tag and mask. Follow-ups of one tag must have
+disjoint masks, and ReadData must hold one version of the line no older than
+the request. A transmit log checks that every resent flit repeats its first
+transmission.
+
+The home checks every CPU load, every fill it gives the client and every
+dirty sector the client returns against the same memory model. A test that
+makes no AXI progress for 6,000 cycles with transactions outstanding fails on
+the watchdog.
+
+Host fabric
+~~~~~~~~~~~
+
+The home serializes each line. A transaction with the client holds its line
+until CompAck, so no snoop of that line reaches the agent between Comp and
+CompAck. RdShared is answered from memory after the DDR latency, or from the
+owner after a SnpShared, and sometimes carries extra sectors. RdUnique
+invalidates every other copy and returns every sector the previous owner held
+dirty, marked dirty. A WriteBack whose line a snoop took first is dropped and
+still acknowledged. CPU caches hold whole lines with per-sector dirty bits and
+issue random loads, stores and evictions. Each channel into the agent sends
+only with a credit, and the credits of each channel out of the agent are
+returned after a random hold.
+
+Test groups
+-----------
+
+Every group runs on a fixed seed from a random initial state, with random
+back-pressure on every AXI channel and on the fabric credits, except the two
+target groups, which measure the design at full rate.
+
+================  =====================================================================
+group             tests
+================  =====================================================================
+``top_reads``     16-byte reads of lines the CPU caches keep storing to; then reads of
+                  every size (16 to 128 bytes), INCR and WRAP, aligned and not, at each
+                  granule, with rejected bursts (line crossing, FIXED)
+``top_writes``    byte-masked writes, each followed by a read on the same ID and line,
+                  with CPU loads that snoop the client cache; read, write, read of one
+                  line at a 128-byte granule (write epoch)
+``top_errors``    random CRC errors in both directions under mixed traffic; errors on
+                  device-bound flits that carry data of three responses
+``top_reset``     host agent reset under traffic (SLVERR for transactions on the link,
+                  success after bring-up); device agent reset under traffic with an AR
+                  offered in its first cycle out of reset
+``perf_stream``   target (a), full-line read streaming
+``perf_pack``     target (b), packed data efficiency for n = 16 to 128
+================  =====================================================================
+
+``RK_TEST_SCALE`` multiplies the transaction counts for longer runs outside CI.
+
+Targets
+~~~~~~~
+
+``perf_stream`` sets both PHY delays to 24 cycles. It measures the round trip
+at the device with the DDR latency at one cycle, from the request flit leaving
+the device's PHY output to the first flit with a data header at its PHY input,
+and then raises the DDR latency by the difference to 320 cycles. A second
+measurement must give 320 cycles within two. A stream of full-line reads to
+distinct lines then runs, and the device-bound link must carry a non-empty
+flit in at least 90% of the cycles between the 250th read and the 250th from
+last.
+
+``perf_pack`` streams reads of n bytes (granule 16 bytes) for each n. The
+packed efficiency is the data slots divided by the data, header and in-packet
+empty slots, and must be within one point of n/(n+16). Any idle or empty slot
+inside a data packet fails the test. Below 64 bytes the host produces at most
+one answer per cycle, so the link is not full and only the packing is
+measured. For n = 64 and 128 the answers outrun the link, and the data slots
+must also fill the link to within one point of n/(n+16).
+
+Each target prints ``FIGURE <name> <value> target <value>``.
+
+Cover points
+------------
+
+The cover points are recorded with cocotb-coverage and written next to each
+group's results file as ``coverage_<test>.yml``.
+
+==================================  ==============================================================
+cover point                         bins
+==================================  ==============================================================
+``top.read.bytes``                  16, 32, ..., 128 bytes of sectors touched
+``top.read.burst``                  FIXED, INCR, WRAP
+``top.read.accepted``               taken to the link, rejected with SLVERR
+``top.read.granule``                16, 32, 64, 128 bytes
+``top.read.bytes_x_granule``        every size at every granule
+``top.read.after_write_same_line``  read accepted while a write of its line is pending, or not
+``top.write.bytes``                 16 to 128 bytes of sectors touched
+``top.write.partial``               a touched sector not fully written, or none
+``top.write.accepted``              taken to the link, rejected
+``top.link.followup``               ReadSectors while its tag has another outstanding, or not
+``top.event``                       SLVERR read and write at link down, CRC error in each
+                                    direction, error on a three-packet flit, replay in each
+                                    direction, snoop against a queued client miss, stale
+                                    write-back, each agent reset in traffic, access in the first
+                                    cycle after each reset, sectors discarded at a granule
+==================================  ==============================================================
+
+Not yet covered
+---------------
+
+The remote filter, the host-request handler, the maintenance engine and the
+device-range proxy have no top-level test yet. Without them, lookups answer
+host-held, the host returns no credits on ``s_fab_req`` and no recall runs, so
+the filter-coverage invariant, recalls with the filter cut to 64 entries,
+page flushes and CPU access to GPU memory are not run.

@@ -1,0 +1,66 @@
+// Checkers of the request coalescer
+bind rk_coalescer rk_coalescer_checker u_coalescer_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .arvalid        (s_axi_arvalid),
+    .arready        (s_axi_arready),
+    .ar_payload     ({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, 5'd0}),
+    .awvalid        (s_axi_awvalid),
+    .awready        (s_axi_awready),
+    .aw_payload     ({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst, 5'd0}),
+    .wvalid         (s_axi_wvalid),
+    .wready         (s_axi_wready),
+    .w_payload      ({s_axi_wdata, s_axi_wstrb, s_axi_wlast}),
+    .req_valid      (m_req_valid),
+    .req_ready      (m_req_ready),
+    .req_header     (m_req_header),
+    .wrt_valid      (m_wrt_valid),
+    .wrt_ready      (m_wrt_ready),
+    .wrt_payload    ({m_wrt_header, m_wrt_data, m_wrt_count, m_wrt_last}),
+    .enable         (enable_reg),
+    .alloc          (alloc),
+    .alloc_ready    (alloc_valid_reg),
+    .take_waiter    (take_waiter),
+    .fresh_left     (fresh_left),
+    .free_valid     (free_m_valid),
+    .free_push      (srv_valid),
+    .free_push_ready(free_s_ready),
+    .mshr_free      (mshr_free_reg),
+    .waiter_free    (waiter_free_reg)
+);
+
+bind rk_mshr_table rk_mshr_table_checker u_mshr_table_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .valid       (valid_reg),
+    .open        (open_reg),
+    .line        (line_reg),
+    .waiters     (waiters_reg),
+    .outstanding (outstanding_reg),
+    .alloc_valid (alloc_valid),
+    .alloc_index (alloc_index),
+    .alloc_write (alloc_write),
+    .alloc_line  (alloc_line),
+    .attach_valid(attach_valid),
+    .attach_index(attach_index),
+    .issue_valid (issue_valid),
+    .issue_index (issue_index),
+    .answer_valid(answer_valid),
+    .answer_index(answer_index),
+    .done_valid  (done_valid),
+    .done_index  (done_index),
+    .serve_valid (serve_valid),
+    .serve_index (serve_index)
+);
+
+bind rk_write_buffer rk_write_buffer_checker u_write_buffer_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .order_valid     (order_valid),
+    .order_ready     (order_s_ready),
+    .image_push      (image_push),
+    .image_ready     (image_s_ready),
+    .load            (load),
+    .image_valid     (image_m_valid || sending_reg),
+    .order_head_valid(order_m_valid || sending_reg)
+);

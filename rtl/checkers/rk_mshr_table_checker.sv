@@ -1,0 +1,90 @@
+// MSHR table invariants, bound into rk_mshr_table
+`include "rk_defs.vh"
+
+module rk_mshr_table_checker (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [        `RK_MSHRS-1:0] valid,
+    input logic [        `RK_MSHRS-1:0] open,
+    input logic [  `RK_LINE_ADDR_W-1:0] line                [`RK_MSHRS],
+    input logic [     `RK_WAITER_W:0] waiters             [`RK_MSHRS],
+    input logic [                  3:0] outstanding         [`RK_MSHRS],
+    input logic                         alloc_valid,
+    input logic [       `RK_MSHR_W-1:0] alloc_index,
+    input logic                         alloc_write,
+    input logic [  `RK_LINE_ADDR_W-1:0] alloc_line,
+    input logic                         attach_valid,
+    input logic [       `RK_MSHR_W-1:0] attach_index,
+    input logic                         issue_valid,
+    input logic [       `RK_MSHR_W-1:0] issue_index,
+    input logic                         answer_valid,
+    input logic [       `RK_MSHR_W-1:0] answer_index,
+    input logic                         done_valid,
+    input logic [       `RK_MSHR_W-1:0] done_index,
+    input logic                         serve_valid,
+    input logic [       `RK_MSHR_W-1:0] serve_index
+);
+
+  localparam MSHRS = `RK_MSHRS;
+  localparam [3:0] MAX_REQUESTS = `RK_SECTORS;
+
+  logic                        opened_reg;
+  logic [      `RK_MSHR_W-1:0] opened_index_reg;
+  logic [ `RK_LINE_ADDR_W-1:0] opened_line_reg;
+  logic                        duplicate;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      opened_reg <= 1'b0;
+    end else begin
+      opened_reg <= alloc_valid && !alloc_write;
+    end
+    opened_index_reg <= alloc_index;
+    opened_line_reg  <= alloc_line;
+  end
+
+  always_comb begin
+    duplicate = 1'b0;
+    for (int entry = 0; entry < MSHRS; entry++) begin
+      if (entry != int'(opened_index_reg) && valid[entry] && open[entry] &&
+          line[entry] == opened_line_reg) begin
+        duplicate = 1'b1;
+      end
+    end
+  end
+
+  one_open_read_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) opened_reg |-> !duplicate)
+  else $error("two open read MSHRs for line %h", opened_line_reg);
+
+  alloc_only_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> !valid[alloc_index] && outstanding[alloc_index] == 4'd0)
+  else $error("MSHR %0d reused while busy", alloc_index);
+
+  attach_only_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attach_valid |-> valid[attach_index] && open[attach_index] && waiters[attach_index] != 0)
+  else $error("waiter attached to MSHR %0d, which is not open", attach_index);
+
+  waiters_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      serve_valid |-> valid[serve_index] && waiters[serve_index] != 0)
+  else $error("waiter count of MSHR %0d underflows", serve_index);
+
+  answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_valid |-> valid[answer_index] && outstanding[answer_index] != 4'd0)
+  else $error("answer for MSHR %0d with nothing outstanding", answer_index);
+
+  done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> valid[done_index] && outstanding[done_index] != 4'd0)
+  else $error("WriteDone for MSHR %0d with nothing outstanding", done_index);
+
+  requests_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid |-> valid[issue_index] && outstanding[issue_index] < MAX_REQUESTS)
+  else $error("MSHR %0d issues a ninth request", issue_index);
+
+endmodule

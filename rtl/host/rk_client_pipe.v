@@ -334,37 +334,31 @@ module rk_client_pipe #(
   wire retry_room = (retry_count + {2'd0, s1_read} + {2'd0, s2_read}) < RETRY_DEPTH;
 
   // Stage 0: set interlock
-  function automatic set_busy;
-    input [SET_W-1:0] set;
-    begin
-      set_busy = (s1_valid_reg && (s1_set == set)) || (s2_valid_reg && (s2_set == set));
-    end
-  endfunction
-
   wire [`RK_LINE_ADDR_W-1:0] req_line = s_req_header[`RK_HDR_LINE];
+  wire set_busy_complete = (s1_valid_reg && (s1_set == mshr_complete_line[SET_W-1:0])) ||
+      (s2_valid_reg && (s2_set == mshr_complete_line[SET_W-1:0]));
+  wire set_busy_snoop = (s1_valid_reg && (s1_set == s_csnp_line[SET_W-1:0])) ||
+      (s2_valid_reg && (s2_set == s_csnp_line[SET_W-1:0]));
+  wire set_busy_retry = (s1_valid_reg && (s1_set == retry_line[SET_W-1:0])) ||
+      (s2_valid_reg && (s2_set == retry_line[SET_W-1:0]));
+  wire set_busy_write = (s1_valid_reg && (s1_set == wr_line[SET_W-1:0])) ||
+      (s2_valid_reg && (s2_set == wr_line[SET_W-1:0]));
+  wire set_busy_read = (s1_valid_reg && (s1_set == req_line[SET_W-1:0])) ||
+      (s2_valid_reg && (s2_set == req_line[SET_W-1:0]));
+
   wire unused_req_fields = &{1'b0, s_req_header[`RK_SLOT_W-1:`RK_HDR_PARTIAL], s_req_header[31:28],
                              s_req_header[`RK_HDR_ERR], s_req_header[`RK_HDR_OPCODE]};
   wire open_slot = !init_active_reg && !s2_merge_op;
 
-  wire complete_ok = open_slot && mshr_complete_valid && ans_room && crsp_room && !set_busy(
-      mshr_complete_line[SET_W-1:0]
-  );
-  wire snoop_ok = open_slot && s_csnp_valid && crsp_room && sdat_room && !set_busy(
-      s_csnp_line[SET_W-1:0]
-  );
+  wire complete_ok = open_slot && mshr_complete_valid && ans_room && crsp_room && !set_busy_complete;
+  wire snoop_ok = open_slot && s_csnp_valid && crsp_room && sdat_room && !set_busy_snoop;
   // A retried read frees its own entry, so it needs one place less
   wire retry_ok = open_slot && retry_valid && (retry_budget_reg != 4'd0) && ans_room &&
       ((retry_count + {2'd0, s1_read} + {2'd0, s2_read}) <= RETRY_DEPTH) &&
-      !set_busy(
-      retry_line[SET_W-1:0]
-  );
+      !set_busy_retry;
   wire write_ok = open_slot && wr_valid && !write_busy_reg && !write_wait_reg && ans_room &&
-      !set_busy(
-      wr_line[SET_W-1:0]
-  );
-  wire read_ok = open_slot && s_req_valid && ans_room && retry_room && !set_busy(
-      req_line[SET_W-1:0]
-  );
+      !set_busy_write;
+  wire read_ok = open_slot && s_req_valid && ans_room && retry_room && !set_busy_read;
 
   // Writes and reads take turns when both can go
   reg write_turn_reg;

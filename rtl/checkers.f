@@ -10,3 +10,8 @@ rtl/checkers/rk_coalescer_checker.sv
 rtl/checkers/rk_mshr_table_checker.sv
 rtl/checkers/rk_write_buffer_checker.sv
 rtl/checkers/rk_coalescer_binds.sv
+rtl/checkers/rk_distributor_checker.sv
+rtl/checkers/rk_distributor_queue_checker.sv
+rtl/checkers/rk_distributor_bank_checker.sv
+rtl/checkers/rk_distributor_ready_checker.sv
+rtl/checkers/rk_distributor_binds.sv

@@ -1,0 +1,61 @@
+// Checkers of the response distributor
+bind rk_distributor rk_distributor_checker u_distributor_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_axi_rid   (s_axi_rid),
+    .s_axi_rdata (s_axi_rdata),
+    .s_axi_rresp (s_axi_rresp),
+    .s_axi_rlast (s_axi_rlast),
+    .s_axi_rvalid(s_axi_rvalid),
+    .s_axi_rready(s_axi_rready),
+    .s_axi_bid   (s_axi_bid),
+    .s_axi_bresp (s_axi_bresp),
+    .s_axi_bvalid(s_axi_bvalid),
+    .s_axi_bready(s_axi_bready),
+    .s_dat_ready (s_dat_ready),
+    .s_rsp_ready (s_rsp_ready),
+    .wt_valid    (wt_valid),
+    .wt_waiter   (wt_waiter),
+    .wt_write    (wt_write),
+    .wt_id       (wt_id),
+    .srv_valid   (srv_valid),
+    .srv_waiter  (srv_waiter),
+    .srv_write   (srv_write)
+);
+
+bind rk_distributor_queue rk_distributor_queue_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_queue_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .first_valid (first_valid),
+    .second_valid(second_valid),
+    .m_valid     (m_valid),
+    .m_ready     (m_ready),
+    .m_data      (m_data),
+    .count       (count)
+);
+
+bind rk_distributor_buffer rk_distributor_bank_checker u_bank_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .beat_valid  (stage_valid_reg),
+    .beat_sectors(sectors_here),
+    .beat_mask   (stage_mask_reg),
+    .beat_count  (stage_count_reg)
+);
+
+bind rk_distributor_read rk_distributor_ready_checker u_ready_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .push_valid (push_valid),
+    .queue_ready(queue_ready)
+);
+
+bind rk_distributor_write rk_distributor_ready_checker u_ready_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .push_valid (push_valid),
+    .queue_ready(queue_ready)
+);

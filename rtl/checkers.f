@@ -15,3 +15,9 @@ rtl/checkers/rk_distributor_queue_checker.sv
 rtl/checkers/rk_distributor_bank_checker.sv
 rtl/checkers/rk_distributor_ready_checker.sv
 rtl/checkers/rk_distributor_binds.sv
+rtl/checkers/rk_packer_checker.sv
+rtl/checkers/rk_packer_queue_checker.sv
+rtl/checkers/rk_unpacker_checker.sv
+rtl/checkers/rk_rx_slot_queue_checker.sv
+rtl/checkers/rk_rx_buffer_checker.sv
+rtl/checkers/rk_link_port_binds.sv

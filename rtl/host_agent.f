@@ -31,3 +31,4 @@ rtl/link/rk_rx_slot_queue.v
 rtl/link/rk_rx_header_buffer.v
 rtl/link/rk_rx_data_buffer.v
 rtl/link/rk_link_port.v
+rtl/host/rk_host_agent.v

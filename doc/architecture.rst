@@ -295,3 +295,157 @@ Timing
 At the slow corner the synthesis estimate of ``rk_link`` alone meets 2.5 ns.
 The longest path runs from the bring-up state through the INIT, idle or
 sequenced word select and the CRC tree into ``m_phy_flit``.
+
+Packer, unpacker and receive buffers
+------------------------------------
+
+``rk_link_port`` wraps the link layer with the packer (``rk_packer``) on the
+transmit side and the unpacker (``rk_unpacker``) with five receive buffers on
+the other. Both sides move four slots per cycle and keep packets contiguous.
+
+Packer
+~~~~~~
+
+Every transmit channel enters a small flop queue. A header queue
+(``rk_packer_header_queue``, 8 headers) takes one header per cycle and gives up
+to four. A data queue (``rk_packer_data_queue``, 4 beats) takes one beat per
+cycle and shows the first three pending beats to the packer, each with its slot
+count and, for a first beat, the packet length. A header or beat that arrives
+in a cycle can be chosen in that same cycle.
+
+The packer has two stages.
+
+============  ==================================================================
+stage         work
+============  ==================================================================
+select        finish the data packet in progress, start new packets in
+              round-robin order, take credits, pop the queues, register the
+              slot kinds and a one-hot source per slot
+flit          read the chosen headers and beats out of the queues through the
+              one-hot slot mux and offer them as ``pk_flit_*``
+============  ==================================================================
+
+A packet whose first transfer is in cycle *t* is therefore offered in cycle
+*t* + 1 when nothing is ahead of it. The select stage runs only when the flit
+stage is empty or its flit is taken, so an offered flit stays unchanged until
+the link takes it.
+
+The select stage fills a flit in this order:
+
+1. The data packet in progress, from its oldest beat at the slot offset where
+   the last flit stopped, then from its next beat. It may finish the packet or
+   fill the flit.
+2. If it finished (or none was in progress), the five channels in round-robin
+   order, each at the slot after the previous one. A header channel places
+   ``min(headers waiting, credits, 4)`` headers. A data channel places the
+   header and the first data slots of one packet, and only when its credits
+   cover the whole length, 1 + ``PARTIAL`` + popcount(``MASK``) slots. Four
+   REQ headers therefore fit in one flit, and a channel without credits is
+   skipped while the others go on.
+3. The last packet placed may run past slot 3. It becomes the packet in
+   progress, and the flit has no empty slot.
+
+Slot offsets are prefix sums of what each channel could place, taken in
+round-robin order, so the stage has no chain longer than five three-bit adds.
+The round-robin pointer moves to the channel after the last one that started a
+packet in the flit, so a busy channel gets the flit head at most once in five
+flits. For a stream of full lines the flits are ``[H d d d] [d d d d]
+[d H d d] ...``: a line takes 2.25 flits and every slot is used.
+
+There is no separate slot staging register. The packer keeps the beat that a
+packet left half used at the head of its queue, with the offset of its first
+unused slot (``offset_reg``), and reads it again in the next flit. A beat is
+popped only when all its slots have left.
+
+A data channel starts at most one new packet per flit. On the channel of the
+packet in progress that packet is the one right after it, at beat index 1 or
+2. Since a channel delivers one beat per cycle, this limit only shows after the
+channel has been held back, for example two single-sector packets queued on
+one channel behind a stalled link. If the next beat of the packet in progress
+has not arrived, the flit leaves with what it has and the packet continues in
+the next flit.
+
+While ``link_up`` is low every queue is flushed, the packet in progress is
+abandoned and every transmit channel is ready and drops what it takes. A data
+channel caught in the middle of a packet keeps dropping until that packet's
+last beat, so a packet never starts halfway through. Credit counters are
+loaded by ``rx_credit_init``, raised by ``rx_credit_return`` and lowered by
+the whole length of each packet when it starts.
+
+Unpacker
+~~~~~~~~
+
+The unpacker is combinational and takes one flit per cycle. Each header slot
+goes to the buffer of its kind, and a data slot goes to the data channel of the
+last WRT or DAT header, which is remembered across flits. The slots of each
+channel are packed to the low positions in flit order, so every buffer takes up
+to four slots per cycle as one run. Empty slots, and credit-only flits whose
+slots are all empty, are ignored.
+
+Receive buffers
+~~~~~~~~~~~~~~~
+
+Both buffer kinds are built on ``rk_rx_slot_queue``, a ring of slot entries in
+four banks, one slot wide, where slot address modulo four picks the bank. A
+cycle writes up to four consecutive slots and reads up to four consecutive
+slots, so every bank sees at most one write and one read.
+
+We use one-read-one-write banks rather than single-port banks. Design-review
+finding R14 asks for single-port banks wide enough for four slots in and out
+per cycle. That means rows of four slots, a write staging row, because the
+macros have no write mask, and a fixed read and write schedule between two
+banks. The staging row would also need a bypass to the reader to keep the
+two-cycle budget. With one-slot-wide 1R1W banks, reads and writes never meet,
+and each bank of a 256-entry buffer is 64 x 128 bits, two of the PDK's 64 x 64
+register files.
+
+In front of the reader sits a flop stage (8 slots for header buffers, 16 for
+data buffers). While the banks hold nothing and no read is landing, incoming
+slots go straight into the stage. Otherwise they go to the banks, and the
+queue reads four slots ahead whenever the stage has room for them counting the
+read already landing. Slots keep their order because the stage is bypassed
+only while the banks are empty.
+
+=========  =======  ==========  ==============================  =====================
+buffer     entries  stage       banks                           read side
+=========  =======  ==========  ==============================  =====================
+REQ, RSP   256      8 slots     4 x 64 x 128, register files    one header per cycle
+SNP        64       8 slots     4 x 16 x 128, flops             one header per cycle
+WRT, DAT   256      16 slots    4 x 64 x 128, register files    one beat per cycle
+=========  =======  ==========  ==============================  =====================
+
+A header buffer (``rk_rx_header_buffer``) offers the head of its stage. A data
+buffer (``rk_rx_data_buffer``) has a beat former that takes the header slot and
+then the data slots, four to a beat, into an output register, and holds the
+header for every beat of the packet. The beat former waits until all slots of
+the next beat are in the stage.
+
+From ``rx_flit_valid`` in cycle *t* to the receive channel's valid, a header
+takes one cycle and a data beat two when the buffer is empty. A buffer returns
+entries in ``rx_release`` when the receiving unit takes them. A header buffer
+frees one per header. A data buffer frees the data slots of every beat and the
+header slot with the first beat, so a beat can free five. It reports at most
+four per cycle and carries the rest, which the next cycles drain because the
+link fills a buffer at no more than four slots per cycle. A ``link_down``
+pulse empties all five buffers and the unpacker.
+
+Checkers
+~~~~~~~~
+
+============================  ===================================================
+checker                       rules
+============================  ===================================================
+``rk_packer_checker``         data beats match their header's slot count; each
+                              offered flit has no gap and no data slot outside a
+                              packet; an offered flit is held until taken; every
+                              start is covered by credits; no flit leaves the
+                              select stage with an empty slot while a packet with
+                              credits waits at the head of a queue
+``rk_packer_queue_checker``   queue occupancy, no push when full, no pop of more
+                              than is pending
+``rk_unpacker_checker``       received flits keep packets contiguous
+``rk_rx_slot_queue_checker``  bank and stage bounds
+``rk_rx_buffer_checker``      entries held never exceed the buffer size (the peer
+                              respects credits), release bounds, output beats held
+                              until taken and of 1 to 4 slots
+============================  ===================================================

@@ -21,3 +21,9 @@ rtl/checkers/rk_unpacker_checker.sv
 rtl/checkers/rk_rx_slot_queue_checker.sv
 rtl/checkers/rk_rx_buffer_checker.sv
 rtl/checkers/rk_link_port_binds.sv
+rtl/checkers/rk_client_checker.sv
+rtl/checkers/rk_client_pipe_checker.sv
+rtl/checkers/rk_client_mshr_checker.sv
+rtl/checkers/rk_client_wbuf_checker.sv
+rtl/checkers/rk_fabric_port_checker.sv
+rtl/checkers/rk_client_binds.sv

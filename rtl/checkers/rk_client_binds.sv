@@ -1,0 +1,111 @@
+// Checkers of the client and the fabric port
+bind rk_client rk_client_checker u_client_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid(s_req_valid),
+    .req_ready(s_req_ready),
+    .req_header(s_req_header),
+    .wrt_valid(s_wrt_valid),
+    .wrt_ready(s_wrt_ready),
+    .wrt_payload({s_wrt_header, s_wrt_data, s_wrt_count, s_wrt_last}),
+    .dat_valid(m_dat_valid),
+    .dat_ready(m_dat_ready),
+    .dat_payload({m_dat_header, m_dat_last, m_dat_count, m_dat_data}),
+    .rsp_valid(m_rsp_valid),
+    .rsp_ready(m_rsp_ready),
+    .rsp_header(m_rsp_header),
+    .creq_valid(m_creq_valid),
+    .creq_ready(m_creq_ready),
+    .creq_payload({m_creq_op, m_creq_txn, m_creq_line, m_creq_mask}),
+    .crsp_valid(m_crsp_valid),
+    .crsp_ready(m_crsp_ready),
+    .crsp_payload({m_crsp_op, m_crsp_txn, m_crsp_line, m_crsp_state, m_crsp_data, m_crsp_err}),
+    .cdat_valid(m_cdat_valid),
+    .cdat_ready(m_cdat_ready),
+    .cdat_payload({
+      m_cdat_kind, m_cdat_txn, m_cdat_line, m_cdat_half, m_cdat_sectors, m_cdat_dirty, m_cdat_data
+    }),
+    .csnp_valid(s_csnp_valid),
+    .csnp_ready(s_csnp_ready),
+    .csnp_payload({s_csnp_op, s_csnp_txn, s_csnp_line}),
+    .link_up(link_up)
+);
+
+bind rk_client_pipe rk_client_pipe_checker u_pipe_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s1_lookup      (s1_valid_reg && (s1_op_reg != 3'd4)),
+    .hit_vector     (hit_vector),
+    .ans_push       (ans_push_valid),
+    .ans_count      (ans_count),
+    .crsp_push      (crsp_push_valid),
+    .crsp_count     (crsp_count),
+    .sdat_push      (sdat_push_valid),
+    .sdat_count     (sdat_count),
+    .retry_push     (retry_push),
+    .retry_count    (retry_count),
+    .mshr_alloc     (mshr_alloc_valid),
+    .mshr_free_any  (mshr_free_any),
+    .wb_alloc       (wb_alloc_valid),
+    .wb_free_any    (wb_free_any),
+    .write_alloc    (write_alloc),
+    .slot_free_found(slot_free_found),
+    .bank_read      (bank_read),
+    .s4_banks       (s4_banks),
+    .s2_set_match_s1(s1_valid_reg && s2_valid_reg && (s1_set == s2_set))
+);
+
+bind rk_client_mshr rk_client_mshr_checker u_mshr_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .valid       (valid_reg),
+    .lines       (line_reg),
+    .alloc_valid (alloc_valid),
+    .alloc_line  (alloc_line),
+    .attach_valid(attach_valid),
+    .match_any   (match_any),
+    .match_full  (match_full),
+    .comp_valid  (comp_valid),
+    .comp_index  (comp_index),
+    .fill_take   (fill_in_valid && fill_in_ready),
+    .fill_index  (fill_in_index),
+    .retire_valid(retire_valid),
+    .retire_index(retire_index),
+    .issue_valid (issue_valid),
+    .issue_index (issue_index)
+);
+
+bind rk_client_wbuf rk_client_wbuf_checker u_wbuf_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .valid      (valid_reg),
+    .lines      (line_reg),
+    .alloc_valid(alloc_valid),
+    .alloc_line (alloc_line),
+    .alloc_index(free_index_reg),
+    .ack_valid  (ack_valid),
+    .ack_index  (ack_index),
+    .snoop_read (snoop_read_valid),
+    .match_any  (match_any)
+);
+
+bind rk_fabric_port rk_fabric_port_checker #(
+    .RECALL_TRACKERS(RECALL_TRACKERS)
+) u_fabric_port_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .snp_in      (s_fab_snp_valid),
+    .snp_room    (snp_ready_unused),
+    .rsp_in      (s_fab_rsp_valid),
+    .rsp_room    (rsp_in_ready_unused),
+    .dat_in      (s_fab_dat_valid),
+    .dat_room    (dat_in_ready_unused),
+    .req_out     (m_fab_req_valid),
+    .req_recall  (m_fab_req_recall),
+    .req_op      (m_fab_req_op),
+    .recall_done (m_recall_done_valid),
+    .tracker_busy(tracker_busy_reg),
+    .done_tracker(rsp_in_tracker),
+    .recall_send (recall_send),
+    .normal_send (req_send)
+);

@@ -1,0 +1,120 @@
+// Client channel handshakes, bound into rk_client
+`include "rk_defs.vh"
+
+module rk_client_checker (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  req_valid,
+    input logic                  req_ready,
+    input logic [`RK_SLOT_W-1:0] req_header,
+    input logic                  wrt_valid,
+    input logic                  wrt_ready,
+    input logic [         643:0] wrt_payload,
+    input logic                  dat_valid,
+    input logic                  dat_ready,
+    input logic [         643:0] dat_payload,
+    input logic                  rsp_valid,
+    input logic                  rsp_ready,
+    input logic [`RK_SLOT_W-1:0] rsp_header,
+    input logic                  creq_valid,
+    input logic                  creq_ready,
+    input logic [          64:0] creq_payload,
+    input logic                  crsp_valid,
+    input logic                  crsp_ready,
+    input logic [          63:0] crsp_payload,
+    input logic                  cdat_valid,
+    input logic                  cdat_ready,
+    input logic [         577:0] cdat_payload,
+    input logic                  csnp_valid,
+    input logic                  csnp_ready,
+    input logic [          56:0] csnp_payload,
+    input logic                  link_up
+);
+
+  rk_valid_ready_checker #(
+      .WIDTH(`RK_SLOT_W)
+  ) u_req (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(req_valid),
+      .ready(req_ready),
+      .data (req_header)
+  );
+
+  rk_valid_ready_checker #(
+      .WIDTH(644)
+  ) u_wrt (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(wrt_valid),
+      .ready(wrt_ready),
+      .data (wrt_payload)
+  );
+
+  rk_valid_ready_checker #(
+      .WIDTH(644)
+  ) u_dat (
+      .clk  (clk),
+      .rst_n(rst_n && link_up),
+      .valid(dat_valid),
+      .ready(dat_ready),
+      .data (dat_payload)
+  );
+
+  rk_valid_ready_checker #(
+      .WIDTH(`RK_SLOT_W)
+  ) u_rsp (
+      .clk  (clk),
+      .rst_n(rst_n && link_up),
+      .valid(rsp_valid),
+      .ready(rsp_ready),
+      .data (rsp_header)
+  );
+
+  rk_valid_ready_checker #(
+      .WIDTH(65)
+  ) u_creq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(creq_valid),
+      .ready(creq_ready),
+      .data (creq_payload)
+  );
+
+  rk_valid_ready_checker #(
+      .WIDTH(64)
+  ) u_crsp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(crsp_valid),
+      .ready(crsp_ready),
+      .data (crsp_payload)
+  );
+
+  rk_valid_ready_checker #(
+      .WIDTH(578)
+  ) u_cdat (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cdat_valid),
+      .ready(cdat_ready),
+      .data (cdat_payload)
+  );
+
+  rk_valid_ready_checker #(
+      .WIDTH(57)
+  ) u_csnp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(csnp_valid),
+      .ready(csnp_ready),
+      .data (csnp_payload)
+  );
+
+  // A data packet is one to four slots a beat, and at most three beats
+  dat_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_valid |-> dat_payload[514:512] >= 3'd1 && dat_payload[514:512] <= 3'd4)
+  else $error("ReadData beat with %0d slots", dat_payload[514:512]);
+
+endmodule

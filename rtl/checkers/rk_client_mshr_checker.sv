@@ -1,0 +1,58 @@
+// Client miss table invariants, bound into rk_client_mshr
+`include "rk_defs.vh"
+
+module rk_client_mshr_checker (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [                127:0] valid,
+    input logic [  `RK_LINE_ADDR_W-1:0] lines       [0:127],
+    input logic                         alloc_valid,
+    input logic [  `RK_LINE_ADDR_W-1:0] alloc_line,
+    input logic                         attach_valid,
+    input logic                         match_any,
+    input logic                         match_full,
+    input logic                         comp_valid,
+    input logic [`RK_CLIENT_MSHR_W-1:0] comp_index,
+    input logic                         fill_take,
+    input logic [`RK_CLIENT_MSHR_W-1:0] fill_index,
+    input logic                         retire_valid,
+    input logic [`RK_CLIENT_MSHR_W-1:0] retire_index,
+    input logic                         issue_valid,
+    input logic [`RK_CLIENT_MSHR_W-1:0] issue_index
+);
+
+  logic [127:0] duplicate;
+
+  always_comb begin
+    for (int entry = 0; entry < 128; entry++) begin
+      duplicate[entry] = valid[entry] && (lines[entry] == alloc_line);
+    end
+  end
+
+  // At most one entry per line: a new entry's line is in no valid entry
+  one_entry_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> duplicate == 128'd0)
+  else $error("second miss entry for one line");
+
+  attach_matched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attach_valid |-> match_any && !match_full && !alloc_valid)
+  else $error("waiter attached without a matching entry with room");
+
+  comp_to_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_valid |-> valid[comp_index])
+  else $error("Comp for idle entry %0d", comp_index);
+
+  fill_to_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> valid[fill_index])
+  else $error("fill beat for idle entry %0d", fill_index);
+
+  retire_valid_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> valid[retire_index])
+  else $error("retire of idle entry %0d", retire_index);
+
+  issue_valid_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> valid[issue_index])
+  else $error("request issued for idle entry %0d", issue_index);
+
+endmodule

@@ -1,0 +1,71 @@
+// Client pipeline invariants, bound into rk_client_pipe
+`include "rk_defs.vh"
+
+module rk_client_pipe_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s1_lookup,
+    input logic [7:0] hit_vector,
+    input logic       ans_push,
+    input logic [3:0] ans_count,
+    input logic       crsp_push,
+    input logic [2:0] crsp_count,
+    input logic       sdat_push,
+    input logic [1:0] sdat_count,
+    input logic       retry_push,
+    input logic [2:0] retry_count,
+    input logic       mshr_alloc,
+    input logic       mshr_free_any,
+    input logic       wb_alloc,
+    input logic       wb_free_any,
+    input logic       write_alloc,
+    input logic       slot_free_found,
+    input logic [7:0] bank_read,
+    input logic [7:0] s4_banks,
+    input logic       s2_set_match_s1
+);
+
+  // No line sits valid in two ways of its set
+  single_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_lookup |-> $onehot0(hit_vector))
+  else $error("line valid in two ways: %b", hit_vector);
+
+  answer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ans_push |-> ans_count < 4'd8)
+  else $error("answer pushed into a full queue");
+
+  response_room :
+  assert property (@(posedge clk) disable iff (!rst_n) crsp_push |-> crsp_count < 3'd4)
+  else $error("fabric response pushed into a full queue");
+
+  snoop_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sdat_push |-> sdat_count < 2'd2)
+  else $error("snoop data pushed into a full queue");
+
+  retry_room :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_push |-> retry_count < 3'd4)
+  else $error("read retried into a full queue");
+
+  miss_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_alloc |-> mshr_free_any)
+  else $error("miss allocated with no free entry");
+
+  writeback_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_alloc |-> wb_free_any)
+  else $error("victim moved to a full writeback buffer");
+
+  write_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) write_alloc |-> slot_free_found)
+  else $error("write miss with no free write slot");
+
+  // A merge write in stage 4 never meets a stage 2 read of the same bank
+  bank_port_single :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_read & s4_banks) == 8'd0)
+  else $error("data bank read and written in one cycle");
+
+  // Two operations on one set are never in stages 1 and 2 together
+  set_interlock :
+  assert property (@(posedge clk) disable iff (!rst_n) !s2_set_match_s1)
+  else $error("two operations on one set in stages 1 and 2");
+
+endmodule

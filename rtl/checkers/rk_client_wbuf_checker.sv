@@ -1,0 +1,42 @@
+// Writeback buffer bounds, bound into rk_client_wbuf
+`include "rk_defs.vh"
+
+module rk_client_wbuf_checker (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [               31:0] valid,
+    input logic [`RK_LINE_ADDR_W-1:0] lines      [0:31],
+    input logic                       alloc_valid,
+    input logic [`RK_LINE_ADDR_W-1:0] alloc_line,
+    input logic [                4:0] alloc_index,
+    input logic                       ack_valid,
+    input logic [                4:0] ack_index,
+    input logic                       snoop_read,
+    input logic                       match_any
+);
+
+  logic [31:0] duplicate;
+
+  always_comb begin
+    for (int entry = 0; entry < 32; entry++) begin
+      duplicate[entry] = valid[entry] && (lines[entry] == alloc_line);
+    end
+  end
+
+  alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !valid[alloc_index])
+  else $error("writeback entry %0d allocated twice", alloc_index);
+
+  one_entry_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> duplicate == 32'd0)
+  else $error("line already waiting in the writeback buffer");
+
+  ack_valid_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_valid |-> valid[ack_index])
+  else $error("WbAck for idle entry %0d", ack_index);
+
+  snoop_read_matched :
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_read |-> match_any)
+  else $error("snoop read of the buffer without a match");
+
+endmodule

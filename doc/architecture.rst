@@ -449,3 +449,196 @@ checker                       rules
                               respects credits), release bounds, output beats held
                               until taken and of 1 to 4 slots
 ============================  ===================================================
+
+Request coalescer (``rk_coalescer``)
+------------------------------------
+
+The coalescer turns AXI reads and writes into ReadSectors and WriteSectors. It
+is built from ``rk_mshr_table`` (the 256 MSHRs in flops), ``rk_req_issue``
+(the REQ side), ``rk_write_buffer`` (W intake and the WRT side) and
+``rk_axi_burst_decode``, which checks a burst and works out the sectors it
+covers. AR and AW share one intake, so the order in which they enter it is the
+order that write epochs follow. When both are offered they take turns.
+
+Intake pipeline
+~~~~~~~~~~~~~~~
+
+An accepted AR or AW moves through three stages, one per cycle, and never
+stalls once inside. The intake accepts only while every operation in flight
+could still get an MSHR and a waiter slot, so the last stage always has both.
+
+=====  ===========================================================================
+stage  work
+=====  ===========================================================================
+1      decode the burst (reject, sector mask, granule rounding) and compare the
+       line with all 256 MSHR lines, giving one match bit per MSHR for the open
+       read MSHR and one for the latest write of the line
+2      drop match bits of MSHRs that retired meanwhile, encode the hits, and
+       compare the line with the two operations ahead (in stage 3 and just
+       committed)
+3      take the line's state from the newest of those two operations on the
+       same line, or else from the CAM; read the MSHR, apply the merge rule,
+       write the table and take a waiter slot
+=====  ===========================================================================
+
+The CAM in stage 1 cannot see what the two operations ahead are deciding, so
+each operation leaves its result (the open read MSHR of its line and the
+latest write) in a two-deep history that stage 3 uses in place of the CAM when
+the lines match. Stage 3 rechecks that the chosen MSHR is still valid and open,
+because a retirement, a link-down abort or an answer may have changed it. An
+MSHR freed by a retirement cannot be handed out again before an operation
+that matched it has passed stage 3, since the free-MSHR finder runs one cycle
+ahead of the allocation.
+
+The waiter goes to the distributor (``wt_*``) the cycle after stage 3. A
+ReadSectors for a new MSHR is on ``m_req_valid`` six cycles after the AR
+handshake (three intake stages, the pick and the output register), and the
+intake takes one AR per cycle, so full-line streaming issues one ReadSectors
+per cycle.
+
+MSHR states
+~~~~~~~~~~~
+
+==========  =====================================================================
+state       meaning and exits
+==========  =====================================================================
+free        ``valid`` low. Stage 3 allocates it for a write or for a read that
+            cannot merge.
+open        a read MSHR that new reads may join. At most one per line. It is
+            closed by a write to its line, by a read that cannot merge, and by a
+            link-down abort.
+closed      no new waiters. It keeps sending its pending request and waits for
+            its answers and for its waiters to be served.
+write       a write MSHR, never open. It sends its WriteSectors once the line
+            is complete, and waits for WriteDone (or an abort) and for B.
+==========  =====================================================================
+
+Every MSHR, open or not, retires on its own in the cycle after it has no
+waiter, no outstanding request and nothing pending. A read MSHR with a write to
+its line still unanswered is allocated *held*, and it stays out of the issue
+picker until that write's WriteDone (or its abort) arrives.
+
+===================  ==========================================================
+field                use
+===================  ==========================================================
+``line``             line address, compared by the CAM
+``requested``        sectors asked for so far, sent or pending
+``pending``          sectors of the request not yet sent
+``last``             sectors of the most recent ReadSectors sent
+``answered``         sectors whose answer has arrived (or was aborted)
+``needed``           sectors some waiter needs, for the discard statistic
+``waiters``          waiters attached and not yet served (0 to 1,024)
+``outstanding``      ReadSectors or WriteSectors sent and not answered (0 to 8)
+``held``, ``hold``   waiting for the WriteDone of write MSHR ``hold``
+``latest``           this write is the newest one of its line
+===================  ==========================================================
+
+Merge rule
+~~~~~~~~~~
+
+Let *S* be the sectors a read needs and *G* the same mask rounded out to the
+granule. The read joins the open MSHR of its line when the MSHR has at least
+one waiter and one of these holds:
+
+* no sector of *S* has been requested (it becomes a follow-up, or widens the
+  pending request);
+* every sector of *S* is in the pending request;
+* every sector of *S* is either in the pending request or unrequested, and the
+  pending request is not being sent in this cycle;
+* every sector of *S* is in the most recent ReadSectors sent, and that request
+  has not been answered.
+
+The sectors of *G* not yet requested are added to the pending request. In any
+other case the open MSHR is closed and a new one opens with *S* as its needs
+and *G* as its request. This is stricter than the rule of the specification,
+which would also let a read join an older unanswered request: we track only
+the most recent one, so a read is always served from exactly one ReadSectors.
+
+For example, with a 16-byte granule, a read of sectors 0 and 1 opens MSHR 5
+and a read of sector 2 widens the pending mask to 0x07. Once ReadSectors(5,
+0x07) has gone to the REQ output, a read of sectors 3 and 4 becomes a pending
+follow-up of mask 0x18, and a read of sector 1 joins the request sent. A read
+of sectors 2 and 3 at that point would need both requests, so MSHR 5 closes
+and a new MSHR asks for 0x0C.
+
+Issue
+~~~~~
+
+A round-robin picker chooses among MSHRs that have a pending mask and are not
+held, and the next cycle copies the MSHR's pending mask into the REQ output
+register. The mask widens until then and is frozen from then on, because the
+header must not change while it waits for ``m_req_ready``. Stage 3 treats the
+picked MSHR as if its request were already sent. A pick whose MSHR has
+nothing pending any more (it was aborted) is dropped.
+
+Write data buffer
+~~~~~~~~~~~~~~~~~
+
+AW puts its burst fields in an 8-entry queue, and W beats are merged into a
+line image of data and byte enables at one beat per cycle. The byte lanes of a
+beat follow its address, so a beat fills part of one half of the line. At
+``wlast`` the image moves to a two-entry queue, and W goes on with the next
+burst. Stage 3 queues the write MSHRs in AW order, and the WRT side pairs the
+heads of the two queues. The packet carries every sector with a byte enable
+set, and the byte-enable slot when one of those sectors is only partly written
+(or when no byte is written at all). A full line is two WRT beats and a partial
+write three. A rejected write, or one accepted while the link is down, is
+taken from W and dropped, and never gets an MSHR.
+
+Link down
+~~~~~~~~~
+
+While the link is down, new reads and writes get ``wt_error``, and neither
+ReadSectors nor WriteSectors are started. After ``link_down`` we wait until
+the REQ and WRT outputs are empty, then walk the 256 MSHRs one per cycle. A
+read MSHR with a request outstanding or pending, or a write MSHR whose
+WriteSectors was sent, gets ``abort_valid``. Its pending request is dropped,
+everything requested counts as answered, and it is closed, so the distributor
+fails every waiter of it that is not yet ready. A write whose WriteSectors was
+not yet sent keeps its MSHR and goes out once the link is up and the walk is
+over.
+
+Distributor timing
+~~~~~~~~~~~~~~~~~~
+
+A waiter never attaches to a request whose ``ans_valid`` came before its
+``wt_valid``, because stage 3 sees answers in the cycle they arrive. The two
+can come in the same cycle, and the distributor must then count the waiter as
+attached before the answer. Every waiter of a ReadSectors needs only sectors of
+that request, so the answer mask alone tells whether a waiter is ready. An
+``srv`` for a waiter that got ``wt_error`` is recognized from a one-bit RAM
+written at attach time, so ``srv_mshr`` is ignored for it.
+
+Statistics
+~~~~~~~~~~
+
+==========================  ======================================================
+pulse                       meaning
+==========================  ======================================================
+``stat_read``               a read that is not an error passed stage 3
+``stat_read_merged``        that read joined an existing MSHR
+``stat_followup``           a ReadSectors for an MSHR that had sent one before
+``stat_write``              a write that is not an error took an MSHR
+``stat_sectors_discarded``  sectors of a good ReadData that no waiter needed
+``mshr_count``              MSHRs in use, late by up to three cycles on release
+==========================  ======================================================
+
+Checkers
+~~~~~~~~
+
+============================  ===================================================
+checker                       rules
+============================  ===================================================
+``rk_coalescer_checker``      AR, AW, W, REQ and WRT held until taken with a
+                              stable payload; no ready in the first cycle after
+                              reset; allocation only with a free MSHR; waiter
+                              slots never taken from an empty queue and never
+                              lost; free counts within the pool
+``rk_mshr_table_checker``     at most one open read MSHR per line; an MSHR is
+                              allocated only when free with nothing outstanding;
+                              attach only to an open MSHR; waiter and
+                              outstanding counts never underflow; at most eight
+                              requests outstanding
+``rk_write_buffer_checker``   the MSHR order queue never overflows; a line is
+                              sent only with its MSHR
+============================  ===================================================

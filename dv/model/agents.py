@@ -64,6 +64,7 @@ class GpuPortModel:
         self.last_progress = 0
         self.granule = 0
         self.sectors_beyond_need = 0
+        self.rejected_reads = 0
 
     # link state as the test sees it
 
@@ -110,6 +111,8 @@ class GpuPortModel:
                 self.sectors_beyond_need += 1
             if self.link_state != "up":
                 record.may_fail = True
+        else:
+            self.rejected_reads += 1
         self.reads[arid].append(record)
         if self.coverage:
             self.coverage.read(burst, record.accepted)
@@ -273,7 +276,9 @@ class LinkScoreboard:
                     raise CheckError(f"cycle {cycle}: tag {header.tag} reused for line {header.line:#x} while line {request.line:#x} is outstanding")
                 if request.mask & header.mask:
                     raise CheckError(f"cycle {cycle}: tag {header.tag} asks sectors {request.mask & header.mask:#04x} twice")
-            outstanding.append(LinkRequest(header.line, header.mask, self.memory.bound_now(header.line), cycle))
+            # a request may belong to a read accepted before a pending write, so it need not see it
+            bound = self.memory.bound_now(header.line, include_pending=False)
+            outstanding.append(LinkRequest(header.line, header.mask, bound, cycle))
             self.read_requests += 1
             if self.coverage:
                 self.coverage.link_request(header, bool(outstanding[:-1]))

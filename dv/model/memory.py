@@ -94,6 +94,8 @@ class MemoryModel:
     def commit_write(self, write):
         """B OKAY: the write and every earlier pending write of its line are performed."""
         entry = self.order(write.line)
+        if write.committed_index is not None:
+            return
         if write not in entry.pending:
             raise CheckError(f"line {write.line:#x}: B for a write that is not pending")
         while entry.pending:

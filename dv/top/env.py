@@ -1,5 +1,6 @@
 """Loopback environment: clocks, resets, drivers, monitors, models and watchdog."""
 
+import logging
 import os
 import random
 import sys
@@ -105,6 +106,8 @@ class Loopback:
         dut.phy_rst_n.value = 0
         dut.dev_rst_n.value = 0
         dut.host_rst_n.value = 0
+        for name in ("s_axi", "m_axi", "dev_apb", "host_apb"):
+            logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
         self.axi = AxiMaster(AxiBus.from_prefix(dut, "s_axi"), dut.clk, dut.dev_rst_n, reset_active_level=False)
         self.gddr = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.dev_rst_n, reset_active_level=False,
                            size=2 ** 52)

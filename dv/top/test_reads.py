@@ -80,5 +80,6 @@ async def every_size_and_granule(dut):
         env.read(line_address(line, 0), 2, 4, burst=defs.BURST_FIXED)
         await env.drain()
     dut._log.info(env.summary())
-    assert env.gpu.slverr_reads >= 8
+    assert env.gpu.rejected_reads >= 4, "too few rejected bursts reached the slave"
+    assert env.gpu.slverr_reads == env.gpu.rejected_reads
     env.finish("every_size_and_granule")

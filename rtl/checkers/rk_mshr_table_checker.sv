@@ -2,36 +2,36 @@
 `include "rk_defs.vh"
 
 module rk_mshr_table_checker (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic [        `RK_MSHRS-1:0] valid,
-    input logic [        `RK_MSHRS-1:0] open,
-    input logic [  `RK_LINE_ADDR_W-1:0] line                [`RK_MSHRS],
-    input logic [     `RK_WAITER_W:0] waiters             [`RK_MSHRS],
-    input logic [                  3:0] outstanding         [`RK_MSHRS],
-    input logic                         alloc_valid,
-    input logic [       `RK_MSHR_W-1:0] alloc_index,
-    input logic                         alloc_write,
-    input logic [  `RK_LINE_ADDR_W-1:0] alloc_line,
-    input logic                         attach_valid,
-    input logic [       `RK_MSHR_W-1:0] attach_index,
-    input logic                         issue_valid,
-    input logic [       `RK_MSHR_W-1:0] issue_index,
-    input logic                         answer_valid,
-    input logic [       `RK_MSHR_W-1:0] answer_index,
-    input logic                         done_valid,
-    input logic [       `RK_MSHR_W-1:0] done_index,
-    input logic                         serve_valid,
-    input logic [       `RK_MSHR_W-1:0] serve_index
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [      `RK_MSHRS-1:0] valid,
+    input logic [      `RK_MSHRS-1:0] open,
+    input logic [`RK_LINE_ADDR_W-1:0] line        [`RK_MSHRS],
+    input logic [     `RK_WAITER_W:0] waiters     [`RK_MSHRS],
+    input logic [                3:0] outstanding [`RK_MSHRS],
+    input logic                       alloc_valid,
+    input logic [     `RK_MSHR_W-1:0] alloc_index,
+    input logic                       alloc_write,
+    input logic [`RK_LINE_ADDR_W-1:0] alloc_line,
+    input logic                       attach_valid,
+    input logic [     `RK_MSHR_W-1:0] attach_index,
+    input logic                       issue_valid,
+    input logic [     `RK_MSHR_W-1:0] issue_index,
+    input logic                       answer_valid,
+    input logic [     `RK_MSHR_W-1:0] answer_index,
+    input logic                       done_valid,
+    input logic [     `RK_MSHR_W-1:0] done_index,
+    input logic                       serve_valid,
+    input logic [     `RK_MSHR_W-1:0] serve_index
 );
 
   localparam MSHRS = `RK_MSHRS;
   localparam [3:0] MAX_REQUESTS = `RK_SECTORS;
 
-  logic                        opened_reg;
-  logic [      `RK_MSHR_W-1:0] opened_index_reg;
-  logic [ `RK_LINE_ADDR_W-1:0] opened_line_reg;
-  logic                        duplicate;
+  logic                       opened_reg;
+  logic [     `RK_MSHR_W-1:0] opened_index_reg;
+  logic [`RK_LINE_ADDR_W-1:0] opened_line_reg;
+  logic                       duplicate;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -10,84 +10,84 @@
 `include "rk_defs.vh"
 
 module rk_coalescer (
-    input  wire                         clk,
-    input  wire                         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // AXI AR
-    input  wire [      `RK_AXI_ID_W-1:0] s_axi_arid,
-    input  wire [    `RK_AXI_ADDR_W-1:0] s_axi_araddr,
-    input  wire [     `RK_AXI_LEN_W-1:0] s_axi_arlen,
-    input  wire [    `RK_AXI_SIZE_W-1:0] s_axi_arsize,
-    input  wire [   `RK_AXI_BURST_W-1:0] s_axi_arburst,
-    input  wire                         s_axi_arvalid,
-    output wire                         s_axi_arready,
+    input  wire [   `RK_AXI_ID_W-1:0] s_axi_arid,
+    input  wire [ `RK_AXI_ADDR_W-1:0] s_axi_araddr,
+    input  wire [  `RK_AXI_LEN_W-1:0] s_axi_arlen,
+    input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_arsize,
+    input  wire [`RK_AXI_BURST_W-1:0] s_axi_arburst,
+    input  wire                       s_axi_arvalid,
+    output wire                       s_axi_arready,
 
     // AXI AW
-    input  wire [      `RK_AXI_ID_W-1:0] s_axi_awid,
-    input  wire [    `RK_AXI_ADDR_W-1:0] s_axi_awaddr,
-    input  wire [     `RK_AXI_LEN_W-1:0] s_axi_awlen,
-    input  wire [    `RK_AXI_SIZE_W-1:0] s_axi_awsize,
-    input  wire [   `RK_AXI_BURST_W-1:0] s_axi_awburst,
-    input  wire                         s_axi_awvalid,
-    output wire                         s_axi_awready,
+    input  wire [   `RK_AXI_ID_W-1:0] s_axi_awid,
+    input  wire [ `RK_AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  wire [  `RK_AXI_LEN_W-1:0] s_axi_awlen,
+    input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_awsize,
+    input  wire [`RK_AXI_BURST_W-1:0] s_axi_awburst,
+    input  wire                       s_axi_awvalid,
+    output wire                       s_axi_awready,
 
     // AXI W
-    input  wire [    `RK_AXI_DATA_W-1:0] s_axi_wdata,
-    input  wire [    `RK_AXI_STRB_W-1:0] s_axi_wstrb,
-    input  wire                         s_axi_wlast,
-    input  wire                         s_axi_wvalid,
-    output wire                         s_axi_wready,
+    input  wire [`RK_AXI_DATA_W-1:0] s_axi_wdata,
+    input  wire [`RK_AXI_STRB_W-1:0] s_axi_wstrb,
+    input  wire                      s_axi_wlast,
+    input  wire                      s_axi_wvalid,
+    output wire                      s_axi_wready,
 
     // ReadSectors and WriteSectors
-    output wire                         m_req_valid,
-    input  wire                         m_req_ready,
-    output wire [       `RK_SLOT_W-1:0] m_req_header,
-    output wire                         m_wrt_valid,
-    input  wire                         m_wrt_ready,
-    output wire [       `RK_SLOT_W-1:0] m_wrt_header,
-    output wire [    `RK_PAYLOAD_W-1:0] m_wrt_data,
-    output wire [ `RK_SLOT_COUNT_W-1:0] m_wrt_count,
-    output wire                         m_wrt_last,
+    output wire                        m_req_valid,
+    input  wire                        m_req_ready,
+    output wire [      `RK_SLOT_W-1:0] m_req_header,
+    output wire                        m_wrt_valid,
+    input  wire                        m_wrt_ready,
+    output wire [      `RK_SLOT_W-1:0] m_wrt_header,
+    output wire [   `RK_PAYLOAD_W-1:0] m_wrt_data,
+    output wire [`RK_SLOT_COUNT_W-1:0] m_wrt_count,
+    output wire                        m_wrt_last,
 
-    input  wire                         link_up,
-    input  wire                         link_down,
-    input  wire [    `RK_GRANULE_W-1:0] cfg_granule,
+    input wire                     link_up,
+    input wire                     link_down,
+    input wire [`RK_GRANULE_W-1:0] cfg_granule,
 
     // Waiters to the distributor
     output wire                         wt_valid,
     output wire [     `RK_WAITER_W-1:0] wt_waiter,
     output wire                         wt_write,
     output wire [       `RK_MSHR_W-1:0] wt_mshr,
-    output wire [      `RK_AXI_ID_W-1:0] wt_id,
+    output wire [     `RK_AXI_ID_W-1:0] wt_id,
     output wire [       `RK_MASK_W-1:0] wt_sectors,
     output wire [`RK_LINE_OFFSET_W-1:0] wt_addr,
-    output wire [     `RK_AXI_LEN_W-1:0] wt_len,
-    output wire [    `RK_AXI_SIZE_W-1:0] wt_size,
-    output wire [   `RK_AXI_BURST_W-1:0] wt_burst,
+    output wire [    `RK_AXI_LEN_W-1:0] wt_len,
+    output wire [   `RK_AXI_SIZE_W-1:0] wt_size,
+    output wire [  `RK_AXI_BURST_W-1:0] wt_burst,
     output wire                         wt_error,
 
     // Answers and service from the distributor
-    input  wire                         ans_valid,
-    input  wire [       `RK_MSHR_W-1:0] ans_mshr,
-    input  wire [       `RK_MASK_W-1:0] ans_mask,
-    input  wire                         ans_error,
-    input  wire                         wdone_valid,
-    input  wire [       `RK_MSHR_W-1:0] wdone_mshr,
-    input  wire                         wdone_error,
-    input  wire                         srv_valid,
-    input  wire [     `RK_WAITER_W-1:0] srv_waiter,
-    input  wire [       `RK_MSHR_W-1:0] srv_mshr,
-    input  wire                         srv_write,
-    output wire                         abort_valid,
-    output wire [       `RK_MSHR_W-1:0] abort_mshr,
+    input  wire                    ans_valid,
+    input  wire [  `RK_MSHR_W-1:0] ans_mshr,
+    input  wire [  `RK_MASK_W-1:0] ans_mask,
+    input  wire                    ans_error,
+    input  wire                    wdone_valid,
+    input  wire [  `RK_MSHR_W-1:0] wdone_mshr,
+    input  wire                    wdone_error,
+    input  wire                    srv_valid,
+    input  wire [`RK_WAITER_W-1:0] srv_waiter,
+    input  wire [  `RK_MSHR_W-1:0] srv_mshr,
+    input  wire                    srv_write,
+    output wire                    abort_valid,
+    output wire [  `RK_MSHR_W-1:0] abort_mshr,
 
     // Statistics
-    output wire                         stat_read,
-    output wire                         stat_read_merged,
-    output wire                         stat_followup,
-    output wire                         stat_write,
-    output wire [                  3:0] stat_sectors_discarded,
-    output wire [         `RK_MSHR_W:0] mshr_count
+    output wire                stat_read,
+    output wire                stat_read_merged,
+    output wire                stat_followup,
+    output wire                stat_write,
+    output wire [         3:0] stat_sectors_discarded,
+    output wire [`RK_MSHR_W:0] mshr_count
 );
 
   localparam MSHRS = `RK_MSHRS;
@@ -152,61 +152,61 @@ module rk_coalescer (
   endfunction
 
   // Table ports
-  wire [        MSHRS-1:0] open_match;
-  wire [        MSHRS-1:0] write_match;
-  wire [        MSHRS-1:0] valid_vector;
-  wire [        MSHRS-1:0] issue_ready;
-  wire [        MSHRS-1:0] retire_vector;
-  wire                     open_valid;
-  wire                     open_open;
-  wire                     open_has_waiter;
-  wire [       MASK_W-1:0] open_requested;
-  wire [       MASK_W-1:0] open_pending;
-  wire [       MASK_W-1:0] open_last;
-  wire [       MASK_W-1:0] open_answered;
-  wire                     write_valid;
-  wire                     write_latest;
-  wire                     write_done;
-  wire                     pick_valid;
-  wire [      INDEX_W-1:0] pick_index;
-  wire [       MASK_W-1:0] pick_pending;
-  wire [       LINE_W-1:0] pick_line;
-  wire                     pick_sent;
-  wire [      INDEX_W-1:0] send_index;
-  wire [       LINE_W-1:0] send_line;
-  wire                     send_valid;
-  wire                     walk_valid;
-  wire                     walk_write;
-  wire                     walk_busy;
-  wire [       MASK_W-1:0] answer_needed;
-  wire                     issue_valid;
-  wire                     req_busy;
-  wire                     wrt_busy;
+  wire [         MSHRS-1:0] open_match;
+  wire [         MSHRS-1:0] write_match;
+  wire [         MSHRS-1:0] valid_vector;
+  wire [         MSHRS-1:0] issue_ready;
+  wire [         MSHRS-1:0] retire_vector;
+  wire                      open_valid;
+  wire                      open_open;
+  wire                      open_has_waiter;
+  wire [        MASK_W-1:0] open_requested;
+  wire [        MASK_W-1:0] open_pending;
+  wire [        MASK_W-1:0] open_last;
+  wire [        MASK_W-1:0] open_answered;
+  wire                      write_valid;
+  wire                      write_latest;
+  wire                      write_done;
+  wire                      pick_valid;
+  wire [       INDEX_W-1:0] pick_index;
+  wire [        MASK_W-1:0] pick_pending;
+  wire [        LINE_W-1:0] pick_line;
+  wire                      pick_sent;
+  wire [       INDEX_W-1:0] send_index;
+  wire [        LINE_W-1:0] send_line;
+  wire                      send_valid;
+  wire                      walk_valid;
+  wire                      walk_write;
+  wire                      walk_busy;
+  wire [        MASK_W-1:0] answer_needed;
+  wire                      issue_valid;
+  wire                      req_busy;
+  wire                      wrt_busy;
 
   // Intake
-  reg                      b_valid_reg;
-  reg                      c_valid_reg;
-  reg                      enable_reg;
-  reg                      prefer_write_reg;
-  reg  [MSHR_COUNT_W-1:0]  mshr_free_reg;
+  reg                       b_valid_reg;
+  reg                       c_valid_reg;
+  reg                       enable_reg;
+  reg                       prefer_write_reg;
+  reg  [  MSHR_COUNT_W-1:0] mshr_free_reg;
   reg  [WAITER_COUNT_W-1:0] waiter_free_reg;
-  reg                      in_valid_reg;
-  reg                      in_write_reg;
-  reg                      in_down_reg;
-  reg  [         ID_W-1:0] in_id_reg;
-  reg  [       LINE_W-1:0] in_line_reg;
-  reg  [     OFFSET_W-1:0] in_offset_reg;
-  reg  [        LEN_W-1:0] in_len_reg;
-  reg  [       SIZE_W-1:0] in_size_reg;
-  reg  [      BURST_W-1:0] in_burst_reg;
-  wire [              1:0] in_flight;
-  wire                     room;
-  wire                     intake_open;
-  wire                     desc_ready;
-  wire                     write_wants;
-  wire                     read_wants;
-  wire                     ar_take;
-  wire                     aw_take;
+  reg                       in_valid_reg;
+  reg                       in_write_reg;
+  reg                       in_down_reg;
+  reg  [          ID_W-1:0] in_id_reg;
+  reg  [        LINE_W-1:0] in_line_reg;
+  reg  [      OFFSET_W-1:0] in_offset_reg;
+  reg  [         LEN_W-1:0] in_len_reg;
+  reg  [        SIZE_W-1:0] in_size_reg;
+  reg  [       BURST_W-1:0] in_burst_reg;
+  wire [               1:0] in_flight;
+  wire                      room;
+  wire                      intake_open;
+  wire                      desc_ready;
+  wire                      write_wants;
+  wire                      read_wants;
+  wire                      ar_take;
+  wire                      aw_take;
 
   assign in_flight = {1'b0, in_valid_reg} + {1'b0, b_valid_reg} + {1'b0, c_valid_reg};
   assign room = (mshr_free_reg > {{(MSHR_COUNT_W - 2) {1'b0}}, in_flight}) &&
@@ -237,21 +237,21 @@ module rk_coalescer (
 
   always @(posedge clk) begin
     if (ar_take || aw_take) begin
-      in_write_reg  <= aw_take;
-      in_down_reg   <= !link_up;
-      in_id_reg     <= aw_take ? s_axi_awid : s_axi_arid;
+      in_write_reg <= aw_take;
+      in_down_reg <= !link_up;
+      in_id_reg <= aw_take ? s_axi_awid : s_axi_arid;
       in_line_reg   <= aw_take ? s_axi_awaddr[`RK_AXI_ADDR_W-1:OFFSET_W] :
           s_axi_araddr[`RK_AXI_ADDR_W-1:OFFSET_W];
       in_offset_reg <= aw_take ? s_axi_awaddr[OFFSET_W-1:0] : s_axi_araddr[OFFSET_W-1:0];
-      in_len_reg    <= aw_take ? s_axi_awlen : s_axi_arlen;
-      in_size_reg   <= aw_take ? s_axi_awsize : s_axi_arsize;
-      in_burst_reg  <= aw_take ? s_axi_awburst : s_axi_arburst;
+      in_len_reg <= aw_take ? s_axi_awlen : s_axi_arlen;
+      in_size_reg <= aw_take ? s_axi_awsize : s_axi_arsize;
+      in_burst_reg <= aw_take ? s_axi_awburst : s_axi_arburst;
     end
   end
 
   // Stage 1: decode and CAM compare
-  wire              in_reject;
-  wire [MASK_W-1:0] in_sectors;
+  wire                in_reject;
+  wire [  MASK_W-1:0] in_sectors;
   wire [OFFSET_W-1:0] in_wrap_mask;
 
   rk_axi_burst_decode u_decode (
@@ -266,16 +266,16 @@ module rk_coalescer (
 
   reg                b_write_reg;
   reg                b_error_reg;
-  reg  [   ID_W-1:0] b_id_reg;
-  reg  [ LINE_W-1:0] b_line_reg;
-  reg  [OFFSET_W-1:0] b_offset_reg;
-  reg  [  LEN_W-1:0] b_len_reg;
-  reg  [ SIZE_W-1:0] b_size_reg;
-  reg  [BURST_W-1:0] b_burst_reg;
-  reg  [ MASK_W-1:0] b_need_reg;
-  reg  [ MASK_W-1:0] b_round_reg;
-  reg  [  MSHRS-1:0] b_open_match_reg;
-  reg  [  MSHRS-1:0] b_write_match_reg;
+  reg [    ID_W-1:0] b_id_reg;
+  reg [  LINE_W-1:0] b_line_reg;
+  reg [OFFSET_W-1:0] b_offset_reg;
+  reg [   LEN_W-1:0] b_len_reg;
+  reg [  SIZE_W-1:0] b_size_reg;
+  reg [ BURST_W-1:0] b_burst_reg;
+  reg [  MASK_W-1:0] b_need_reg;
+  reg [  MASK_W-1:0] b_round_reg;
+  reg [   MSHRS-1:0] b_open_match_reg;
+  reg [   MSHRS-1:0] b_write_match_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -301,34 +301,34 @@ module rk_coalescer (
   end
 
   // Stage 2: encode, compare with the operations ahead
-  reg                c_write_reg;
-  reg                c_error_reg;
-  reg  [   ID_W-1:0] c_id_reg;
-  reg  [ LINE_W-1:0] c_line_reg;
+  reg                 c_write_reg;
+  reg                 c_error_reg;
+  reg  [    ID_W-1:0] c_id_reg;
+  reg  [  LINE_W-1:0] c_line_reg;
   reg  [OFFSET_W-1:0] c_offset_reg;
-  reg  [  LEN_W-1:0] c_len_reg;
-  reg  [ SIZE_W-1:0] c_size_reg;
-  reg  [BURST_W-1:0] c_burst_reg;
-  reg  [ MASK_W-1:0] c_need_reg;
-  reg  [ MASK_W-1:0] c_round_reg;
-  reg                c_cam_open_hit_reg;
-  reg  [INDEX_W-1:0] c_cam_open_index_reg;
-  reg                c_cam_write_hit_reg;
-  reg  [INDEX_W-1:0] c_cam_write_index_reg;
-  reg                c_after_first_reg;
-  reg                c_after_second_reg;
-  reg                first_valid_reg;
-  reg  [ LINE_W-1:0] first_line_reg;
-  reg                first_open_valid_reg;
-  reg  [INDEX_W-1:0] first_open_index_reg;
-  reg                first_write_valid_reg;
-  reg  [INDEX_W-1:0] first_write_index_reg;
-  reg                second_open_valid_reg;
-  reg  [INDEX_W-1:0] second_open_index_reg;
-  reg                second_write_valid_reg;
-  reg  [INDEX_W-1:0] second_write_index_reg;
-  wire [  MSHRS-1:0] b_open_live;
-  wire [  MSHRS-1:0] b_write_live;
+  reg  [   LEN_W-1:0] c_len_reg;
+  reg  [  SIZE_W-1:0] c_size_reg;
+  reg  [ BURST_W-1:0] c_burst_reg;
+  reg  [  MASK_W-1:0] c_need_reg;
+  reg  [  MASK_W-1:0] c_round_reg;
+  reg                 c_cam_open_hit_reg;
+  reg  [ INDEX_W-1:0] c_cam_open_index_reg;
+  reg                 c_cam_write_hit_reg;
+  reg  [ INDEX_W-1:0] c_cam_write_index_reg;
+  reg                 c_after_first_reg;
+  reg                 c_after_second_reg;
+  reg                 first_valid_reg;
+  reg  [  LINE_W-1:0] first_line_reg;
+  reg                 first_open_valid_reg;
+  reg  [ INDEX_W-1:0] first_open_index_reg;
+  reg                 first_write_valid_reg;
+  reg  [ INDEX_W-1:0] first_write_index_reg;
+  reg                 second_open_valid_reg;
+  reg  [ INDEX_W-1:0] second_open_index_reg;
+  reg                 second_write_valid_reg;
+  reg  [ INDEX_W-1:0] second_write_index_reg;
+  wire [   MSHRS-1:0] b_open_live;
+  wire [   MSHRS-1:0] b_write_live;
 
   assign b_open_live  = b_open_match_reg & valid_vector;
   assign b_write_live = b_write_match_reg & valid_vector;
@@ -361,10 +361,10 @@ module rk_coalescer (
   end
 
   // Stage 3: line state, forwarded from the two operations ahead
-  reg                resolved_open_hit;
-  reg  [INDEX_W-1:0] resolved_open_index;
-  reg                resolved_write_hit;
-  reg  [INDEX_W-1:0] resolved_write_index;
+  reg               resolved_open_hit;
+  reg [INDEX_W-1:0] resolved_open_index;
+  reg               resolved_write_hit;
+  reg [INDEX_W-1:0] resolved_write_index;
 
   always @(*) begin
     if (c_after_first_reg) begin
@@ -386,26 +386,26 @@ module rk_coalescer (
   end
 
   // Merge rule
-  reg                 walk_active_reg;
-  reg  [ INDEX_W-1:0] walk_index_reg;
-  reg                 alloc_valid_reg;
-  reg  [ INDEX_W-1:0] alloc_index_reg;
-  wire                abort_now;
-  wire                op_read;
-  wire                op_write;
-  wire                open_ok;
-  wire                write_ok;
-  wire                write_pending;
-  wire [  MASK_W-1:0] answered_now;
-  wire                frozen;
-  wire                attachable;
-  wire                fits_followup;
-  wire                fits_pending;
-  wire                fits_widen;
-  wire                fits_last;
-  wire                attach;
-  wire [  MASK_W-1:0] added;
-  wire                alloc;
+  reg                walk_active_reg;
+  reg  [INDEX_W-1:0] walk_index_reg;
+  reg                alloc_valid_reg;
+  reg  [INDEX_W-1:0] alloc_index_reg;
+  wire               abort_now;
+  wire               op_read;
+  wire               op_write;
+  wire               open_ok;
+  wire               write_ok;
+  wire               write_pending;
+  wire [ MASK_W-1:0] answered_now;
+  wire               frozen;
+  wire               attachable;
+  wire               fits_followup;
+  wire               fits_pending;
+  wire               fits_widen;
+  wire               fits_last;
+  wire               attach;
+  wire [ MASK_W-1:0] added;
+  wire               alloc;
 
   assign op_read = c_valid_reg && !c_error_reg && !c_write_reg;
   assign op_write = c_valid_reg && !c_error_reg && c_write_reg;
@@ -426,14 +426,12 @@ module rk_coalescer (
   // new follow-up, so it is always served by exactly one ReadSectors.
   assign fits_followup = ((c_need_reg & open_requested) == {MASK_W{1'b0}});
   assign fits_pending = ((c_need_reg & ~open_pending) == {MASK_W{1'b0}});
-  assign fits_widen = !frozen &&
-      ((c_need_reg & open_requested & ~open_pending) == {MASK_W{1'b0}});
+  assign fits_widen = !frozen && ((c_need_reg & open_requested & ~open_pending) == {MASK_W{1'b0}});
   assign fits_last = ((c_need_reg & ~open_last) == {MASK_W{1'b0}}) &&
       ((c_need_reg & answered_now) == {MASK_W{1'b0}});
   assign attach = op_read && attachable &&
       (fits_followup || fits_pending || fits_widen || fits_last);
-  assign added = (fits_followup || fits_widen) ? (c_round_reg & ~open_requested) :
-      {MASK_W{1'b0}};
+  assign added = (fits_followup || fits_widen) ? (c_round_reg & ~open_requested) : {MASK_W{1'b0}};
   assign alloc = op_write || (op_read && !attach);
 
   // Operations ahead, for forwarding
@@ -486,11 +484,11 @@ module rk_coalescer (
   wire                      free_m_valid;
   wire [      WAITER_W-1:0] free_m_data;
   wire                      free_s_ready;
-  wire [  WAITER_COUNT_W-1:0] free_count;
+  wire [WAITER_COUNT_W-1:0] free_count;
   wire                      take_waiter;
   wire [      WAITER_W-1:0] waiter_slot;
 
-  assign fresh_left = !fresh_reg[WAITER_W];
+  assign fresh_left  = !fresh_reg[WAITER_W];
   assign take_waiter = c_valid_reg;
   assign waiter_slot = fresh_left ? fresh_reg[WAITER_W-1:0] : free_m_data;
 
@@ -519,8 +517,8 @@ module rk_coalescer (
 
   // Waiters with an MSHR, looked up when served
   wire attached_data;
-  reg  serve_valid_reg;
-  reg  [INDEX_W-1:0] serve_index_reg;
+  reg serve_valid_reg;
+  reg [INDEX_W-1:0] serve_index_reg;
 
   rk_ram_1r1w #(
       .WIDTH(1),
@@ -548,17 +546,17 @@ module rk_coalescer (
   end
 
   // Waiter output
-  reg                  wt_valid_reg;
-  reg  [ WAITER_W-1:0] wt_waiter_reg;
-  reg                  wt_write_reg;
-  reg  [  INDEX_W-1:0] wt_mshr_reg;
-  reg  [     ID_W-1:0] wt_id_reg;
-  reg  [   MASK_W-1:0] wt_sectors_reg;
-  reg  [ OFFSET_W-1:0] wt_addr_reg;
-  reg  [    LEN_W-1:0] wt_len_reg;
-  reg  [   SIZE_W-1:0] wt_size_reg;
-  reg  [  BURST_W-1:0] wt_burst_reg;
-  reg                  wt_error_reg;
+  reg                wt_valid_reg;
+  reg [WAITER_W-1:0] wt_waiter_reg;
+  reg                wt_write_reg;
+  reg [ INDEX_W-1:0] wt_mshr_reg;
+  reg [    ID_W-1:0] wt_id_reg;
+  reg [  MASK_W-1:0] wt_sectors_reg;
+  reg [OFFSET_W-1:0] wt_addr_reg;
+  reg [   LEN_W-1:0] wt_len_reg;
+  reg [  SIZE_W-1:0] wt_size_reg;
+  reg [ BURST_W-1:0] wt_burst_reg;
+  reg                wt_error_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -636,9 +634,9 @@ module rk_coalescer (
   end
 
   // Link-down walk
-  reg  walk_pending_reg;
-  reg  abort_valid_reg;
-  reg  [INDEX_W-1:0] abort_mshr_reg;
+  reg walk_pending_reg;
+  reg abort_valid_reg;
+  reg [INDEX_W-1:0] abort_mshr_reg;
   wire walk_start;
   wire issue_enable;
 

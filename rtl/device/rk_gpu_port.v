@@ -2,89 +2,89 @@
 `include "rk_defs.vh"
 
 module rk_gpu_port (
-    input  wire                         clk,
-    input  wire                         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // GPU AXI4 slave
-    input  wire [      `RK_AXI_ID_W-1:0] s_axi_awid,
-    input  wire [    `RK_AXI_ADDR_W-1:0] s_axi_awaddr,
-    input  wire [     `RK_AXI_LEN_W-1:0] s_axi_awlen,
-    input  wire [    `RK_AXI_SIZE_W-1:0] s_axi_awsize,
-    input  wire [   `RK_AXI_BURST_W-1:0] s_axi_awburst,
-    input  wire                         s_axi_awvalid,
-    output wire                         s_axi_awready,
-    input  wire [    `RK_AXI_DATA_W-1:0] s_axi_wdata,
-    input  wire [    `RK_AXI_STRB_W-1:0] s_axi_wstrb,
-    input  wire                         s_axi_wlast,
-    input  wire                         s_axi_wvalid,
-    output wire                         s_axi_wready,
-    output wire [      `RK_AXI_ID_W-1:0] s_axi_bid,
-    output wire [    `RK_AXI_RESP_W-1:0] s_axi_bresp,
-    output wire                         s_axi_bvalid,
-    input  wire                         s_axi_bready,
-    input  wire [      `RK_AXI_ID_W-1:0] s_axi_arid,
-    input  wire [    `RK_AXI_ADDR_W-1:0] s_axi_araddr,
-    input  wire [     `RK_AXI_LEN_W-1:0] s_axi_arlen,
-    input  wire [    `RK_AXI_SIZE_W-1:0] s_axi_arsize,
-    input  wire [   `RK_AXI_BURST_W-1:0] s_axi_arburst,
-    input  wire                         s_axi_arvalid,
-    output wire                         s_axi_arready,
-    output wire [      `RK_AXI_ID_W-1:0] s_axi_rid,
-    output wire [    `RK_AXI_DATA_W-1:0] s_axi_rdata,
-    output wire [    `RK_AXI_RESP_W-1:0] s_axi_rresp,
-    output wire                         s_axi_rlast,
-    output wire                         s_axi_rvalid,
-    input  wire                         s_axi_rready,
+    input  wire [   `RK_AXI_ID_W-1:0] s_axi_awid,
+    input  wire [ `RK_AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  wire [  `RK_AXI_LEN_W-1:0] s_axi_awlen,
+    input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_awsize,
+    input  wire [`RK_AXI_BURST_W-1:0] s_axi_awburst,
+    input  wire                       s_axi_awvalid,
+    output wire                       s_axi_awready,
+    input  wire [ `RK_AXI_DATA_W-1:0] s_axi_wdata,
+    input  wire [ `RK_AXI_STRB_W-1:0] s_axi_wstrb,
+    input  wire                       s_axi_wlast,
+    input  wire                       s_axi_wvalid,
+    output wire                       s_axi_wready,
+    output wire [   `RK_AXI_ID_W-1:0] s_axi_bid,
+    output wire [ `RK_AXI_RESP_W-1:0] s_axi_bresp,
+    output wire                       s_axi_bvalid,
+    input  wire                       s_axi_bready,
+    input  wire [   `RK_AXI_ID_W-1:0] s_axi_arid,
+    input  wire [ `RK_AXI_ADDR_W-1:0] s_axi_araddr,
+    input  wire [  `RK_AXI_LEN_W-1:0] s_axi_arlen,
+    input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_arsize,
+    input  wire [`RK_AXI_BURST_W-1:0] s_axi_arburst,
+    input  wire                       s_axi_arvalid,
+    output wire                       s_axi_arready,
+    output wire [   `RK_AXI_ID_W-1:0] s_axi_rid,
+    output wire [ `RK_AXI_DATA_W-1:0] s_axi_rdata,
+    output wire [ `RK_AXI_RESP_W-1:0] s_axi_rresp,
+    output wire                       s_axi_rlast,
+    output wire                       s_axi_rvalid,
+    input  wire                       s_axi_rready,
 
     // ReadSectors out
-    output wire                         m_req_valid,
-    input  wire                         m_req_ready,
-    output wire [       `RK_SLOT_W-1:0] m_req_header,
+    output wire                  m_req_valid,
+    input  wire                  m_req_ready,
+    output wire [`RK_SLOT_W-1:0] m_req_header,
 
     // WriteSectors out
-    output wire                         m_wrt_valid,
-    input  wire                         m_wrt_ready,
-    output wire [       `RK_SLOT_W-1:0] m_wrt_header,
-    output wire [    `RK_PAYLOAD_W-1:0] m_wrt_data,
-    output wire [ `RK_SLOT_COUNT_W-1:0] m_wrt_count,
-    output wire                         m_wrt_last,
+    output wire                        m_wrt_valid,
+    input  wire                        m_wrt_ready,
+    output wire [      `RK_SLOT_W-1:0] m_wrt_header,
+    output wire [   `RK_PAYLOAD_W-1:0] m_wrt_data,
+    output wire [`RK_SLOT_COUNT_W-1:0] m_wrt_count,
+    output wire                        m_wrt_last,
 
     // ReadData in
-    input  wire                         s_dat_valid,
-    output wire                         s_dat_ready,
-    input  wire [       `RK_SLOT_W-1:0] s_dat_header,
-    input  wire [    `RK_PAYLOAD_W-1:0] s_dat_data,
-    input  wire [ `RK_SLOT_COUNT_W-1:0] s_dat_count,
-    input  wire                         s_dat_last,
+    input  wire                        s_dat_valid,
+    output wire                        s_dat_ready,
+    input  wire [      `RK_SLOT_W-1:0] s_dat_header,
+    input  wire [   `RK_PAYLOAD_W-1:0] s_dat_data,
+    input  wire [`RK_SLOT_COUNT_W-1:0] s_dat_count,
+    input  wire                        s_dat_last,
 
     // ReadError and WriteDone in
-    input  wire                         s_rsp_valid,
-    output wire                         s_rsp_ready,
-    input  wire [       `RK_SLOT_W-1:0] s_rsp_header,
+    input  wire                  s_rsp_valid,
+    output wire                  s_rsp_ready,
+    input  wire [`RK_SLOT_W-1:0] s_rsp_header,
 
-    input  wire                         link_up,
-    input  wire                         link_down,
-    input  wire [    `RK_GRANULE_W-1:0] cfg_granule,
+    input wire                     link_up,
+    input wire                     link_down,
+    input wire [`RK_GRANULE_W-1:0] cfg_granule,
 
     // Statistics
-    output wire                         stat_read,
-    output wire                         stat_read_merged,
-    output wire                         stat_followup,
-    output wire                         stat_write,
-    output wire [                  3:0] stat_sectors_discarded,
-    output wire [         `RK_MSHR_W:0] mshr_count
+    output wire                stat_read,
+    output wire                stat_read_merged,
+    output wire                stat_followup,
+    output wire                stat_write,
+    output wire [         3:0] stat_sectors_discarded,
+    output wire [`RK_MSHR_W:0] mshr_count
 );
 
   wire                         wt_valid;
   wire [     `RK_WAITER_W-1:0] wt_waiter;
   wire                         wt_write;
   wire [       `RK_MSHR_W-1:0] wt_mshr;
-  wire [      `RK_AXI_ID_W-1:0] wt_id;
+  wire [     `RK_AXI_ID_W-1:0] wt_id;
   wire [       `RK_MASK_W-1:0] wt_sectors;
   wire [`RK_LINE_OFFSET_W-1:0] wt_addr;
-  wire [     `RK_AXI_LEN_W-1:0] wt_len;
-  wire [    `RK_AXI_SIZE_W-1:0] wt_size;
-  wire [   `RK_AXI_BURST_W-1:0] wt_burst;
+  wire [    `RK_AXI_LEN_W-1:0] wt_len;
+  wire [   `RK_AXI_SIZE_W-1:0] wt_size;
+  wire [  `RK_AXI_BURST_W-1:0] wt_burst;
   wire                         wt_error;
   wire                         ans_valid;
   wire [       `RK_MSHR_W-1:0] ans_mshr;

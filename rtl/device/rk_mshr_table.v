@@ -8,81 +8,81 @@
 `include "rk_defs.vh"
 
 module rk_mshr_table (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Line lookup
-    input  wire [   `RK_LINE_ADDR_W-1:0] lookup_line,
-    output wire [        `RK_MSHRS-1:0] open_match,
-    output wire [        `RK_MSHRS-1:0] write_match,
-    output wire [        `RK_MSHRS-1:0] valid_vector,
-    output wire [        `RK_MSHRS-1:0] issue_ready,
-    output wire [        `RK_MSHRS-1:0] retire_vector,
+    input  wire [`RK_LINE_ADDR_W-1:0] lookup_line,
+    output wire [      `RK_MSHRS-1:0] open_match,
+    output wire [      `RK_MSHRS-1:0] write_match,
+    output wire [      `RK_MSHRS-1:0] valid_vector,
+    output wire [      `RK_MSHRS-1:0] issue_ready,
+    output wire [      `RK_MSHRS-1:0] retire_vector,
 
     // Open read MSHR port
-    input  wire [       `RK_MSHR_W-1:0] open_index,
-    output wire                          open_valid,
-    output wire                          open_open,
-    output wire                          open_has_waiter,
-    output wire [       `RK_MASK_W-1:0] open_requested,
-    output wire [       `RK_MASK_W-1:0] open_pending,
-    output wire [       `RK_MASK_W-1:0] open_last,
-    output wire [       `RK_MASK_W-1:0] open_answered,
+    input  wire [`RK_MSHR_W-1:0] open_index,
+    output wire                  open_valid,
+    output wire                  open_open,
+    output wire                  open_has_waiter,
+    output wire [`RK_MASK_W-1:0] open_requested,
+    output wire [`RK_MASK_W-1:0] open_pending,
+    output wire [`RK_MASK_W-1:0] open_last,
+    output wire [`RK_MASK_W-1:0] open_answered,
 
     // Latest write port
-    input  wire [       `RK_MSHR_W-1:0] write_index,
-    output wire                          write_valid,
-    output wire                          write_latest,
-    output wire                          write_done,
+    input  wire [`RK_MSHR_W-1:0] write_index,
+    output wire                  write_valid,
+    output wire                  write_latest,
+    output wire                  write_done,
 
     // Request issue port
-    input  wire [       `RK_MSHR_W-1:0] pick_index,
-    output wire [       `RK_MASK_W-1:0] pick_pending,
-    output wire [  `RK_LINE_ADDR_W-1:0] pick_line,
-    output wire                          pick_sent,
+    input  wire [     `RK_MSHR_W-1:0] pick_index,
+    output wire [     `RK_MASK_W-1:0] pick_pending,
+    output wire [`RK_LINE_ADDR_W-1:0] pick_line,
+    output wire                       pick_sent,
 
     // Write issue port
-    input  wire [       `RK_MSHR_W-1:0] send_index,
-    output wire [  `RK_LINE_ADDR_W-1:0] send_line,
+    input  wire [     `RK_MSHR_W-1:0] send_index,
+    output wire [`RK_LINE_ADDR_W-1:0] send_line,
 
     // Link-down walk port
-    input  wire [       `RK_MSHR_W-1:0] walk_index,
-    output wire                          walk_valid,
-    output wire                          walk_write,
-    output wire                          walk_busy,
+    input  wire [`RK_MSHR_W-1:0] walk_index,
+    output wire                  walk_valid,
+    output wire                  walk_write,
+    output wire                  walk_busy,
 
     // Answer port
-    input  wire [       `RK_MSHR_W-1:0] answer_index,
-    output wire [       `RK_MASK_W-1:0] answer_needed,
+    input  wire [`RK_MSHR_W-1:0] answer_index,
+    output wire [`RK_MASK_W-1:0] answer_needed,
 
     // Commands
-    input  wire                          alloc_valid,
-    input  wire [       `RK_MSHR_W-1:0] alloc_index,
-    input  wire                          alloc_write,
-    input  wire [  `RK_LINE_ADDR_W-1:0] alloc_line,
-    input  wire [       `RK_MASK_W-1:0] alloc_request,
-    input  wire [       `RK_MASK_W-1:0] alloc_need,
-    input  wire                          alloc_held,
-    input  wire [       `RK_MSHR_W-1:0] alloc_hold_index,
-    input  wire                          attach_valid,
-    input  wire [       `RK_MSHR_W-1:0] attach_index,
-    input  wire [       `RK_MASK_W-1:0] attach_add,
-    input  wire [       `RK_MASK_W-1:0] attach_need,
-    input  wire                          close_valid,
-    input  wire [       `RK_MSHR_W-1:0] close_index,
-    input  wire                          unlatest_valid,
-    input  wire [       `RK_MSHR_W-1:0] unlatest_index,
-    input  wire                          issue_valid,
-    input  wire [       `RK_MSHR_W-1:0] issue_index,
-    input  wire                          send_valid,
-    input  wire                          answer_valid,
-    input  wire [       `RK_MASK_W-1:0] answer_mask,
-    input  wire                          done_valid,
-    input  wire [       `RK_MSHR_W-1:0] done_index,
-    input  wire                          serve_valid,
-    input  wire [       `RK_MSHR_W-1:0] serve_index,
-    input  wire                          abort_valid,
-    input  wire                          abort_write
+    input wire                       alloc_valid,
+    input wire [     `RK_MSHR_W-1:0] alloc_index,
+    input wire                       alloc_write,
+    input wire [`RK_LINE_ADDR_W-1:0] alloc_line,
+    input wire [     `RK_MASK_W-1:0] alloc_request,
+    input wire [     `RK_MASK_W-1:0] alloc_need,
+    input wire                       alloc_held,
+    input wire [     `RK_MSHR_W-1:0] alloc_hold_index,
+    input wire                       attach_valid,
+    input wire [     `RK_MSHR_W-1:0] attach_index,
+    input wire [     `RK_MASK_W-1:0] attach_add,
+    input wire [     `RK_MASK_W-1:0] attach_need,
+    input wire                       close_valid,
+    input wire [     `RK_MSHR_W-1:0] close_index,
+    input wire                       unlatest_valid,
+    input wire [     `RK_MSHR_W-1:0] unlatest_index,
+    input wire                       issue_valid,
+    input wire [     `RK_MSHR_W-1:0] issue_index,
+    input wire                       send_valid,
+    input wire                       answer_valid,
+    input wire [     `RK_MASK_W-1:0] answer_mask,
+    input wire                       done_valid,
+    input wire [     `RK_MSHR_W-1:0] done_index,
+    input wire                       serve_valid,
+    input wire [     `RK_MSHR_W-1:0] serve_index,
+    input wire                       abort_valid,
+    input wire                       abort_write
 );
 
   localparam MSHRS = `RK_MSHRS;
@@ -92,43 +92,43 @@ module rk_mshr_table (
   localparam WAITER_COUNT_W = `RK_WAITER_W + 1;
   localparam OUTSTANDING_W = 4;
 
-  reg  [             MSHRS-1:0] valid_reg;
-  reg  [             MSHRS-1:0] valid_next;
-  reg  [             MSHRS-1:0] open_reg;
-  reg  [             MSHRS-1:0] open_next;
-  reg  [             MSHRS-1:0] write_reg;
-  reg  [             MSHRS-1:0] write_next;
-  reg  [             MSHRS-1:0] latest_reg;
-  reg  [             MSHRS-1:0] latest_next;
-  reg  [             MSHRS-1:0] done_reg;
-  reg  [             MSHRS-1:0] done_next;
-  reg  [             MSHRS-1:0] held_reg;
-  reg  [             MSHRS-1:0] held_next;
-  reg  [             MSHRS-1:0] sent_reg;
-  reg  [             MSHRS-1:0] sent_next;
-  reg  [            LINE_W-1:0] line_reg        [0:MSHRS-1];
-  reg  [            LINE_W-1:0] line_next       [0:MSHRS-1];
-  reg  [            MASK_W-1:0] requested_reg   [0:MSHRS-1];
-  reg  [            MASK_W-1:0] requested_next  [0:MSHRS-1];
-  reg  [            MASK_W-1:0] pending_reg     [0:MSHRS-1];
-  reg  [            MASK_W-1:0] pending_next    [0:MSHRS-1];
-  reg  [            MASK_W-1:0] last_reg        [0:MSHRS-1];
-  reg  [            MASK_W-1:0] last_next       [0:MSHRS-1];
-  reg  [            MASK_W-1:0] answered_reg    [0:MSHRS-1];
-  reg  [            MASK_W-1:0] answered_next   [0:MSHRS-1];
-  reg  [            MASK_W-1:0] needed_reg      [0:MSHRS-1];
-  reg  [            MASK_W-1:0] needed_next     [0:MSHRS-1];
-  reg  [    WAITER_COUNT_W-1:0] waiters_reg     [0:MSHRS-1];
-  reg  [    WAITER_COUNT_W-1:0] waiters_next    [0:MSHRS-1];
-  reg  [     OUTSTANDING_W-1:0] outstanding_reg [0:MSHRS-1];
-  reg  [     OUTSTANDING_W-1:0] outstanding_next[0:MSHRS-1];
-  reg  [           INDEX_W-1:0] hold_reg        [0:MSHRS-1];
-  reg  [           INDEX_W-1:0] hold_next       [0:MSHRS-1];
-  reg  [             MSHRS-1:0] line_equal;
-  reg  [             MSHRS-1:0] ready_vector;
-  reg  [             MSHRS-1:0] retiring;
+  reg     [         MSHRS-1:0] valid_reg;
+  reg     [         MSHRS-1:0] valid_next;
+  reg     [         MSHRS-1:0] open_reg;
+  reg     [         MSHRS-1:0] open_next;
+  reg     [         MSHRS-1:0] write_reg;
+  reg     [         MSHRS-1:0] write_next;
+  reg     [         MSHRS-1:0] latest_reg;
+  reg     [         MSHRS-1:0] latest_next;
+  reg     [         MSHRS-1:0] done_reg;
+  reg     [         MSHRS-1:0] done_next;
+  reg     [         MSHRS-1:0] held_reg;
+  reg     [         MSHRS-1:0] held_next;
+  reg     [         MSHRS-1:0] sent_reg;
+  reg     [         MSHRS-1:0] sent_next;
+  reg     [        LINE_W-1:0] line_reg        [0:MSHRS-1];
+  reg     [        LINE_W-1:0] line_next       [0:MSHRS-1];
+  reg     [        MASK_W-1:0] requested_reg   [0:MSHRS-1];
+  reg     [        MASK_W-1:0] requested_next  [0:MSHRS-1];
+  reg     [        MASK_W-1:0] pending_reg     [0:MSHRS-1];
+  reg     [        MASK_W-1:0] pending_next    [0:MSHRS-1];
+  reg     [        MASK_W-1:0] last_reg        [0:MSHRS-1];
+  reg     [        MASK_W-1:0] last_next       [0:MSHRS-1];
+  reg     [        MASK_W-1:0] answered_reg    [0:MSHRS-1];
+  reg     [        MASK_W-1:0] answered_next   [0:MSHRS-1];
+  reg     [        MASK_W-1:0] needed_reg      [0:MSHRS-1];
+  reg     [        MASK_W-1:0] needed_next     [0:MSHRS-1];
+  reg     [WAITER_COUNT_W-1:0] waiters_reg     [0:MSHRS-1];
+  reg     [WAITER_COUNT_W-1:0] waiters_next    [0:MSHRS-1];
+  reg     [ OUTSTANDING_W-1:0] outstanding_reg [0:MSHRS-1];
+  reg     [ OUTSTANDING_W-1:0] outstanding_next[0:MSHRS-1];
+  reg     [       INDEX_W-1:0] hold_reg        [0:MSHRS-1];
+  reg     [       INDEX_W-1:0] hold_next       [0:MSHRS-1];
+  reg     [         MSHRS-1:0] line_equal;
+  reg     [         MSHRS-1:0] ready_vector;
+  reg     [         MSHRS-1:0] retiring;
 
-  integer entry;
+  integer                      entry;
 
   // Lookup and status vectors
   always @(*) begin
@@ -238,8 +238,7 @@ module rk_mshr_table (
           outstanding_next[entry] = {OUTSTANDING_W{1'b0}};
         end else begin
           pending_next[entry] = (issue_hit ? {MASK_W{1'b0}} : pending_reg[entry]) | added;
-          answered_next[entry] = answered_reg[entry] |
-              (answer_hit ? answer_mask : {MASK_W{1'b0}});
+          answered_next[entry] = answered_reg[entry] | (answer_hit ? answer_mask : {MASK_W{1'b0}});
           outstanding_next[entry] = outstanding_reg[entry] +
               {{(OUTSTANDING_W - 1) {1'b0}}, issue_hit || send_hit} -
               {{(OUTSTANDING_W - 1) {1'b0}}, answer_hit || done_hit};

@@ -2,45 +2,45 @@
 `include "rk_defs.vh"
 
 module rk_req_issue (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         enable,
-    input  wire [        `RK_MSHRS-1:0] ready_vector,
-    output wire                         pick_valid,
-    output wire [       `RK_MSHR_W-1:0] pick_index,
-    input  wire [       `RK_MASK_W-1:0] pick_pending,
-    input  wire [  `RK_LINE_ADDR_W-1:0] pick_line,
-    input  wire                         pick_sent,
-    output wire                         issue_valid,
-    output wire                         m_req_valid,
-    input  wire                         m_req_ready,
-    output wire [      `RK_SLOT_W-1:0] m_req_header,
-    output wire                         busy,
-    output wire                         stat_followup
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       enable,
+    input  wire [      `RK_MSHRS-1:0] ready_vector,
+    output wire                       pick_valid,
+    output wire [     `RK_MSHR_W-1:0] pick_index,
+    input  wire [     `RK_MASK_W-1:0] pick_pending,
+    input  wire [`RK_LINE_ADDR_W-1:0] pick_line,
+    input  wire                       pick_sent,
+    output wire                       issue_valid,
+    output wire                       m_req_valid,
+    input  wire                       m_req_ready,
+    output wire [     `RK_SLOT_W-1:0] m_req_header,
+    output wire                       busy,
+    output wire                       stat_followup
 );
 
   localparam MSHRS = `RK_MSHRS;
   localparam INDEX_W = `RK_MSHR_W;
   localparam MASK_W = `RK_MASK_W;
 
-  reg                     pick_valid_reg;
-  reg  [     INDEX_W-1:0] pick_index_reg;
-  reg                     pick_valid_next;
-  reg  [     INDEX_W-1:0] pick_index_next;
-  reg                     req_valid_reg;
-  reg  [  `RK_SLOT_W-1:0] req_header_reg;
-  reg                     followup_reg;
-  reg  [       MSHRS-1:0] picked_mask;
-  reg  [     INDEX_W-1:0] grant_index;
-  wire [       MSHRS-1:0] candidates;
-  wire [       MSHRS-1:0] grant;
-  wire                    out_free;
-  wire                    consume;
-  wire                    load;
-  wire                    advance;
-  wire [  `RK_SLOT_W-1:0] header;
+  reg                      pick_valid_reg;
+  reg     [   INDEX_W-1:0] pick_index_reg;
+  reg                      pick_valid_next;
+  reg     [   INDEX_W-1:0] pick_index_next;
+  reg                      req_valid_reg;
+  reg     [`RK_SLOT_W-1:0] req_header_reg;
+  reg                      followup_reg;
+  reg     [     MSHRS-1:0] picked_mask;
+  reg     [   INDEX_W-1:0] grant_index;
+  wire    [     MSHRS-1:0] candidates;
+  wire    [     MSHRS-1:0] grant;
+  wire                     out_free;
+  wire                     consume;
+  wire                     load;
+  wire                     advance;
+  wire    [`RK_SLOT_W-1:0] header;
 
-  integer entry;
+  integer                  entry;
 
   // Candidate MSHRs
   always @(*) begin

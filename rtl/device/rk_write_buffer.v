@@ -9,10 +9,10 @@
 `include "rk_defs.vh"
 
 module rk_write_buffer (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         intake_enable,
-    input  wire                         send_enable,
+    input wire clk,
+    input wire rst_n,
+    input wire intake_enable,
+    input wire send_enable,
 
     // Burst fields queued at AW
     input  wire                         desc_valid,
@@ -24,27 +24,27 @@ module rk_write_buffer (
     input  wire                         desc_drop,
 
     // AXI W
-    input  wire [    `RK_AXI_DATA_W-1:0] s_axi_wdata,
-    input  wire [    `RK_AXI_STRB_W-1:0] s_axi_wstrb,
-    input  wire                         s_axi_wlast,
-    input  wire                         s_axi_wvalid,
-    output wire                         s_axi_wready,
+    input  wire [`RK_AXI_DATA_W-1:0] s_axi_wdata,
+    input  wire [`RK_AXI_STRB_W-1:0] s_axi_wstrb,
+    input  wire                      s_axi_wlast,
+    input  wire                      s_axi_wvalid,
+    output wire                      s_axi_wready,
 
     // Write MSHRs in AW order
-    input  wire                         order_valid,
-    input  wire [       `RK_MSHR_W-1:0] order_index,
+    input wire                  order_valid,
+    input wire [`RK_MSHR_W-1:0] order_index,
 
     // WriteSectors out
-    output wire [       `RK_MSHR_W-1:0] send_index,
-    input  wire [  `RK_LINE_ADDR_W-1:0] send_line,
-    output wire                         send_valid,
-    output wire                         m_wrt_valid,
-    input  wire                         m_wrt_ready,
-    output wire [       `RK_SLOT_W-1:0] m_wrt_header,
-    output wire [     `RK_PAYLOAD_W-1:0] m_wrt_data,
-    output wire [  `RK_SLOT_COUNT_W-1:0] m_wrt_count,
-    output wire                         m_wrt_last,
-    output wire                         busy
+    output wire [      `RK_MSHR_W-1:0] send_index,
+    input  wire [ `RK_LINE_ADDR_W-1:0] send_line,
+    output wire                        send_valid,
+    output wire                        m_wrt_valid,
+    input  wire                        m_wrt_ready,
+    output wire [      `RK_SLOT_W-1:0] m_wrt_header,
+    output wire [   `RK_PAYLOAD_W-1:0] m_wrt_data,
+    output wire [`RK_SLOT_COUNT_W-1:0] m_wrt_count,
+    output wire                        m_wrt_last,
+    output wire                        busy
 );
 
   localparam LINE_W = `RK_LINE_W;
@@ -68,20 +68,20 @@ module rk_write_buffer (
   localparam BEAT_W = 2;
 
   // Burst descriptor queue
-  wire [$clog2(DESC_DEPTH+1)-1:0] desc_count;
+  wire [ $clog2(DESC_DEPTH+1)-1:0] desc_count;
   wire [$clog2(IMAGE_DEPTH+1)-1:0] image_count;
   wire [$clog2(ORDER_DEPTH+1)-1:0] order_count;
-  wire                   desc_m_valid;
-  wire                   desc_m_ready;
-  wire [     DESC_W-1:0] desc_m_data;
-  wire [   OFFSET_W-1:0] head_offset;
-  wire [`RK_AXI_LEN_W-1:0] head_len;
-  wire [`RK_AXI_SIZE_W-1:0] head_size;
-  wire [`RK_AXI_BURST_W-1:0] head_burst;
-  wire                   head_drop;
-  wire                   head_reject;
-  wire [     MASK_W-1:0] head_sectors;
-  wire [   OFFSET_W-1:0] head_wrap_mask;
+  wire                             desc_m_valid;
+  wire                             desc_m_ready;
+  wire [               DESC_W-1:0] desc_m_data;
+  wire [             OFFSET_W-1:0] head_offset;
+  wire [        `RK_AXI_LEN_W-1:0] head_len;
+  wire [       `RK_AXI_SIZE_W-1:0] head_size;
+  wire [      `RK_AXI_BURST_W-1:0] head_burst;
+  wire                             head_drop;
+  wire                             head_reject;
+  wire [               MASK_W-1:0] head_sectors;
+  wire [             OFFSET_W-1:0] head_wrap_mask;
 
   rk_fifo #(
       .WIDTH(DESC_W),
@@ -111,26 +111,26 @@ module rk_write_buffer (
   );
 
   // Line assembly
-  reg                   first_beat_reg;
-  reg  [   OFFSET_W-1:0] beat_offset_reg;
-  reg  [     LINE_W-1:0] image_data_reg;
-  reg  [ LINE_BYTES-1:0] image_strobe_reg;
-  reg  [     LINE_W-1:0] merged_data;
-  reg  [ LINE_BYTES-1:0] merged_strobe;
-  wire [   OFFSET_W-1:0] beat_offset;
-  wire [   OFFSET_W-1:0] size_bytes;
-  wire [   OFFSET_W-1:0] size_mask;
-  wire [   OFFSET_W-1:0] incr_next;
-  wire [   OFFSET_W-1:0] wrap_next;
-  wire [   OFFSET_W-1:0] next_offset;
-  wire                   beat_half;
-  wire [     LINE_W-1:0] base_data;
-  wire [ LINE_BYTES-1:0] base_strobe;
-  wire                   image_s_ready;
-  wire                   image_push;
-  wire                   w_take;
+  reg                      first_beat_reg;
+  reg     [  OFFSET_W-1:0] beat_offset_reg;
+  reg     [    LINE_W-1:0] image_data_reg;
+  reg     [LINE_BYTES-1:0] image_strobe_reg;
+  reg     [    LINE_W-1:0] merged_data;
+  reg     [LINE_BYTES-1:0] merged_strobe;
+  wire    [  OFFSET_W-1:0] beat_offset;
+  wire    [  OFFSET_W-1:0] size_bytes;
+  wire    [  OFFSET_W-1:0] size_mask;
+  wire    [  OFFSET_W-1:0] incr_next;
+  wire    [  OFFSET_W-1:0] wrap_next;
+  wire    [  OFFSET_W-1:0] next_offset;
+  wire                     beat_half;
+  wire    [    LINE_W-1:0] base_data;
+  wire    [LINE_BYTES-1:0] base_strobe;
+  wire                     image_s_ready;
+  wire                     image_push;
+  wire                     w_take;
 
-  integer byte_index;
+  integer                  byte_index;
 
   assign s_axi_wready = intake_enable && desc_m_valid && image_s_ready;
   assign w_take = s_axi_wvalid && s_axi_wready;
@@ -155,7 +155,7 @@ module rk_write_buffer (
     for (byte_index = 0; byte_index < HALF_BYTES; byte_index = byte_index + 1) begin
       if (s_axi_wstrb[byte_index]) begin
         if (beat_half) begin
-          merged_data[HALF_W+8*byte_index+:8] = s_axi_wdata[8*byte_index+:8];
+          merged_data[HALF_W+8*byte_index+:8]  = s_axi_wdata[8*byte_index+:8];
           merged_strobe[HALF_BYTES+byte_index] = 1'b1;
         end else begin
           merged_data[8*byte_index+:8] = s_axi_wdata[8*byte_index+:8];
@@ -183,10 +183,10 @@ module rk_write_buffer (
   end
 
   // Finished lines
-  wire               image_m_valid;
-  wire               image_m_ready;
-  wire [IMAGE_W-1:0] image_m_data;
-  wire [ LINE_W-1:0] head_data;
+  wire                  image_m_valid;
+  wire                  image_m_ready;
+  wire [   IMAGE_W-1:0] image_m_data;
+  wire [    LINE_W-1:0] head_data;
   wire [LINE_BYTES-1:0] head_strobe;
 
   rk_fifo #(
@@ -228,14 +228,14 @@ module rk_write_buffer (
   );
 
   // Packet layout: byte-enable slot when partial, then touched sectors
-  reg  [       MASK_W-1:0] touched;
-  reg  [       MASK_W-1:0] full;
-  reg  [PACKET_SLOT_W-1:0] position     [0:SECTORS-1];
-  wire                     partial;
-  wire [PACKET_SLOT_W-1:0] slot_total;
-  wire [              3:0] touched_count;
+  reg     [       MASK_W-1:0] touched;
+  reg     [       MASK_W-1:0] full;
+  reg     [PACKET_SLOT_W-1:0] position      [0:SECTORS-1];
+  wire                        partial;
+  wire    [PACKET_SLOT_W-1:0] slot_total;
+  wire    [              3:0] touched_count;
 
-  integer sector;
+  integer                     sector;
 
   always @(*) begin
     for (sector = 0; sector < SECTORS; sector = sector + 1) begin
@@ -261,29 +261,29 @@ module rk_write_buffer (
   end
 
   // Beat builder
-  reg                       sending_reg;
-  reg  [        BEAT_W-1:0] beat_reg;
-  reg                       wrt_valid_reg;
-  reg  [        SLOT_W-1:0] wrt_header_reg;
-  reg  [ `RK_PAYLOAD_W-1:0] wrt_data_reg;
-  reg  [`RK_SLOT_COUNT_W-1:0] wrt_count_reg;
-  reg                       wrt_last_reg;
-  reg  [ `RK_PAYLOAD_W-1:0] beat_data;
-  wire [ PACKET_SLOT_W-1:0] beat_base;
-  wire [ PACKET_SLOT_W-1:0] remaining;
-  wire                      beat_last;
-  wire [`RK_SLOT_COUNT_W-1:0] beat_count;
-  wire                      out_free;
-  wire                      start;
-  wire                      load;
-  wire [        SLOT_W-1:0] header;
+  reg                            sending_reg;
+  reg     [          BEAT_W-1:0] beat_reg;
+  reg                            wrt_valid_reg;
+  reg     [          SLOT_W-1:0] wrt_header_reg;
+  reg     [   `RK_PAYLOAD_W-1:0] wrt_data_reg;
+  reg     [`RK_SLOT_COUNT_W-1:0] wrt_count_reg;
+  reg                            wrt_last_reg;
+  reg     [   `RK_PAYLOAD_W-1:0] beat_data;
+  wire    [   PACKET_SLOT_W-1:0] beat_base;
+  wire    [   PACKET_SLOT_W-1:0] remaining;
+  wire                           beat_last;
+  wire    [`RK_SLOT_COUNT_W-1:0] beat_count;
+  wire                           out_free;
+  wire                           start;
+  wire                           load;
+  wire    [          SLOT_W-1:0] header;
 
-  integer slot;
-  reg [PACKET_SLOT_W-1:0] slot_position;
+  integer                        slot;
+  reg     [   PACKET_SLOT_W-1:0] slot_position;
 
-  assign beat_base = {beat_reg, 2'b00};
-  assign remaining = slot_total - beat_base;
-  assign beat_last = (remaining <= SLOTS);
+  assign beat_base  = {beat_reg, 2'b00};
+  assign remaining  = slot_total - beat_base;
+  assign beat_last  = (remaining <= SLOTS);
   assign beat_count = beat_last ? remaining[`RK_SLOT_COUNT_W-1:0] : SLOTS;
 
   always @(*) begin

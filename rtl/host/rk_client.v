@@ -110,7 +110,21 @@ module rk_client #(
   localparam SDAT_W = `RK_FAB_TXN_W + `RK_LINE_ADDR_W + `RK_MASK_W + `RK_LINE_W;
   localparam [`RK_FAB_TXN_W-1:0] WB_BASE = `RK_FAB_TXN_WB_BASE;
 
-  wire [                3:0] epoch;
+  wire [3:0] epoch;
+
+  // No input is taken in reset or in the cycle it ends
+  reg        running_reg;
+  wire       wrt_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      running_reg <= 1'b0;
+    end else begin
+      running_reg <= 1'b1;
+    end
+  end
+
+  assign s_wrt_ready = wrt_ready && running_reg;
 
   // Write intake
   wire                       wr_valid;
@@ -127,8 +141,8 @@ module rk_client #(
       .clk         (clk),
       .rst_n       (rst_n),
       .epoch       (epoch),
-      .s_wrt_valid (s_wrt_valid),
-      .s_wrt_ready (s_wrt_ready),
+      .s_wrt_valid (s_wrt_valid && running_reg),
+      .s_wrt_ready (wrt_ready),
       .s_wrt_header(s_wrt_header),
       .s_wrt_data  (s_wrt_data),
       .s_wrt_count (s_wrt_count),
@@ -198,30 +212,30 @@ module rk_client #(
   wire [MSHR_W-1:0] issue_index;
   wire [`RK_LINE_ADDR_W-1:0] issue_line;
   wire [`RK_MASK_W-1:0] issue_mask;
-  wire fill_write_valid;
-  wire fill_write_grant;
-  wire [SET_W-1:0] fill_write_set;
-  wire [2:0] fill_write_way;
+  wire [1:0] fill_write_valid;
+  wire [1:0] fill_write_grant;
+  wire [2*SET_W-1:0] fill_write_set;
+  wire [5:0] fill_write_way;
   wire [`RK_MASK_W-1:0] fill_write_banks;
-  wire [`RK_FAB_DATA_W-1:0] fill_write_data;
+  wire [`RK_LINE_W-1:0] fill_write_data;
   wire fill_in_ready;
 
   // Home responses: Comp and errors to the miss table, WbAck to the buffer
   wire crsp_for_buffer = (s_crsp_txn[`RK_FAB_TXN_W-1:`RK_FAB_TXN_W-3] == WB_BASE[`RK_FAB_TXN_W-1:`RK_FAB_TXN_W-3]);
   wire crsp_for_mshr = !s_crsp_txn[`RK_FAB_TXN_W-1];
-  wire comp_valid = s_crsp_valid && crsp_for_mshr &&
+  wire comp_valid = s_crsp_valid && running_reg && crsp_for_mshr &&
       ((s_crsp_op == `RK_FAB_COMP) || (s_crsp_op == `RK_FAB_ERROR));
   wire comp_error = (s_crsp_op == `RK_FAB_ERROR) || (s_crsp_err != `RK_ERR_OK);
-  wire ack_valid = s_crsp_valid && crsp_for_buffer &&
+  wire ack_valid = s_crsp_valid && running_reg && crsp_for_buffer &&
       ((s_crsp_op == `RK_FAB_WB_ACK) || (s_crsp_op == `RK_FAB_ERROR));
 
-  assign s_crsp_ready = 1'b1;
+  assign s_crsp_ready = running_reg;
 
   // Fill beats; any other data kind is not for the client and is dropped
   wire fill_beat = (s_cdat_kind == `RK_FAB_DAT_FILL) && !s_cdat_txn[`RK_FAB_TXN_W-1];
   wire unused_fill_line = &{1'b0, s_cdat_line};
 
-  assign s_cdat_ready = fill_beat ? fill_in_ready : 1'b1;
+  assign s_cdat_ready = running_reg && (fill_beat ? fill_in_ready : 1'b1);
 
   rk_client_mshr #(
       .SET_W(SET_W)
@@ -285,7 +299,7 @@ module rk_client #(
       .comp_error            (comp_error),
       .comp_state            (comp_error ? s_crsp_err : s_crsp_state),
       .comp_mask             (s_crsp_mask),
-      .fill_in_valid         (s_cdat_valid && fill_beat),
+      .fill_in_valid         (s_cdat_valid && running_reg && fill_beat),
       .fill_in_ready         (fill_in_ready),
       .fill_in_index         (s_cdat_txn[MSHR_W-1:0]),
       .fill_in_half          (s_cdat_half),

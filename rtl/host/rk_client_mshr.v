@@ -95,13 +95,13 @@ module rk_client_mshr #(
     input  wire [`RK_FAB_HALF_SECTORS-1:0] fill_in_dirty,
     input  wire [      `RK_FAB_DATA_W-1:0] fill_in_data,
 
-    // Fill writes into the data banks
-    output wire                      fill_write_valid,
-    input  wire                      fill_write_grant,
-    output wire [         SET_W-1:0] fill_write_set,
-    output wire [               2:0] fill_write_way,
-    output wire [    `RK_MASK_W-1:0] fill_write_banks,
-    output wire [`RK_FAB_DATA_W-1:0] fill_write_data,
+    // Fill writes into the data banks, one lane per half
+    output wire [           1:0] fill_write_valid,
+    input  wire [           1:0] fill_write_grant,
+    output wire [   2*SET_W-1:0] fill_write_set,
+    output wire [           5:0] fill_write_way,
+    output wire [`RK_MASK_W-1:0] fill_write_banks,
+    output wire [`RK_LINE_W-1:0] fill_write_data,
 
     output wire retire_event
 );
@@ -370,50 +370,54 @@ module rk_client_mshr #(
   assign issue_line  = line_reg[issue_head];
   assign issue_mask  = fetch_reg[issue_head];
 
-  // Fill stage: one beat held while it waits for its banks
-  reg                       fill_valid_reg;
-  reg  [       INDEX_W-1:0] fill_index_reg;
-  reg                       fill_half_reg;
-  reg  [          HALF-1:0] fill_sectors_reg;
-  reg  [          HALF-1:0] fill_dirty_in_reg;
-  reg  [`RK_FAB_DATA_W-1:0] fill_data_reg;
-  wire [    `RK_MASK_W-1:0] fill_sector_mask;
-  wire [    `RK_MASK_W-1:0] fill_dirty_mask;
-  wire [    `RK_MASK_W-1:0] fill_banks;
-  wire                      fill_done;
+  // Fill lanes, one per half, so both halves of a line can land in one cycle
+  reg  [               1:0] lane_valid_reg;
+  reg  [       INDEX_W-1:0] lane_index_reg  [0:1];
+  reg  [          HALF-1:0] lane_sectors_reg[0:1];
+  reg  [          HALF-1:0] lane_dirty_reg  [0:1];
+  reg  [`RK_FAB_DATA_W-1:0] lane_data_reg   [0:1];
+  wire [          HALF-1:0] lane_banks      [0:1];
+  wire [               1:0] lane_done;
+  wire [               1:0] lane_free;
+  wire                      same_entry;
 
-  assign fill_in_ready = !fill_valid_reg || fill_done;
-  assign fill_sector_mask = fill_half_reg ? {fill_sectors_reg, {HALF{1'b0}}} :
-      {{HALF{1'b0}}, fill_sectors_reg};
-  assign fill_dirty_mask = fill_half_reg ? {fill_dirty_in_reg, {HALF{1'b0}}} :
-      {{HALF{1'b0}}, fill_dirty_in_reg};
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
+      // Sectors the line already holds valid are never overwritten
+      assign lane_banks[lane] = lane_sectors_reg[lane] &
+          ~held_valid_reg[lane_index_reg[lane]][lane*HALF+:HALF];
+      assign lane_done[lane] = lane_valid_reg[lane] && fill_write_grant[lane];
+      assign lane_free[lane] = !lane_valid_reg[lane] || lane_done[lane];
+      assign fill_write_valid[lane] = lane_valid_reg[lane];
+      assign fill_write_set[lane*SET_W+:SET_W] = line_reg[lane_index_reg[lane]][SET_W-1:0];
+      assign fill_write_way[lane*3+:3] = way_reg[lane_index_reg[lane]];
+      assign fill_write_banks[lane*HALF+:HALF] = lane_banks[lane];
+      assign fill_write_data[lane*`RK_FAB_DATA_W+:`RK_FAB_DATA_W] = lane_data_reg[lane];
 
-  // Sectors the line already holds valid are never overwritten
-  assign fill_banks = fill_sector_mask & ~held_valid_reg[fill_index_reg];
-  assign fill_write_valid = fill_valid_reg;
-  assign fill_done = fill_valid_reg && fill_write_grant;
-  assign fill_write_set = line_reg[fill_index_reg][SET_W-1:0];
-  assign fill_write_way = way_reg[fill_index_reg];
-  assign fill_write_banks = fill_banks;
-  assign fill_write_data = fill_data_reg;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          lane_valid_reg[lane] <= 1'b0;
+        end else if (fill_in_valid && fill_in_ready && (fill_in_half == lane)) begin
+          lane_valid_reg[lane] <= 1'b1;
+        end else if (lane_done[lane]) begin
+          lane_valid_reg[lane] <= 1'b0;
+        end
+      end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fill_valid_reg <= 1'b0;
-    end else if (fill_in_ready) begin
-      fill_valid_reg <= fill_in_valid;
+      always @(posedge clk) begin
+        if (fill_in_valid && fill_in_ready && (fill_in_half == lane)) begin
+          lane_index_reg[lane]   <= fill_in_index;
+          lane_sectors_reg[lane] <= fill_in_sectors;
+          lane_dirty_reg[lane]   <= fill_in_dirty;
+          lane_data_reg[lane]    <= fill_in_data;
+        end
+      end
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (fill_in_ready && fill_in_valid) begin
-      fill_index_reg    <= fill_in_index;
-      fill_half_reg     <= fill_in_half;
-      fill_sectors_reg  <= fill_in_sectors;
-      fill_dirty_in_reg <= fill_in_dirty;
-      fill_data_reg     <= fill_in_data;
-    end
-  end
+  assign fill_in_ready = fill_in_half ? lane_free[1] : lane_free[0];
+  assign same_entry = (lane_index_reg[0] == lane_index_reg[1]);
 
   // Flags
   always @(posedge clk) begin
@@ -446,8 +450,11 @@ module rk_client_mshr #(
         comp_reg[comp_index]  <= 1'b1;
         error_reg[comp_index] <= comp_error;
       end
-      if (fill_done) begin
-        half_got_reg[fill_half_reg][fill_index_reg] <= 1'b1;
+      if (lane_done[0]) begin
+        half_got_reg[0][lane_index_reg[0]] <= 1'b1;
+      end
+      if (lane_done[1]) begin
+        half_got_reg[1][lane_index_reg[1]] <= 1'b1;
       end
       if (complete_take) begin
         offered_reg[complete_index_reg] <= 1'b1;
@@ -481,9 +488,25 @@ module rk_client_mshr #(
       comp_mask_reg[comp_index]  <= comp_error ? {`RK_MASK_W{1'b0}} : comp_mask;
       comp_state_reg[comp_index] <= comp_state;
     end
-    if (fill_done) begin
-      written_reg[fill_index_reg] <= written_reg[fill_index_reg] | fill_banks;
-      fill_dirty_reg[fill_index_reg] <= fill_dirty_reg[fill_index_reg] | (fill_banks & fill_dirty_mask);
+    // Both lanes may finish on one entry in the same cycle
+    if (lane_done[0] && lane_done[1] && same_entry) begin
+      written_reg[lane_index_reg[0]] <= written_reg[lane_index_reg[0]] |
+          {lane_banks[1], lane_banks[0]};
+      fill_dirty_reg[lane_index_reg[0]] <= fill_dirty_reg[lane_index_reg[0]] |
+          {lane_banks[1] & lane_dirty_reg[1], lane_banks[0] & lane_dirty_reg[0]};
+    end else begin
+      if (lane_done[0]) begin
+        written_reg[lane_index_reg[0]] <= written_reg[lane_index_reg[0]] |
+            {{HALF{1'b0}}, lane_banks[0]};
+        fill_dirty_reg[lane_index_reg[0]] <= fill_dirty_reg[lane_index_reg[0]] |
+            {{HALF{1'b0}}, lane_banks[0] & lane_dirty_reg[0]};
+      end
+      if (lane_done[1]) begin
+        written_reg[lane_index_reg[1]] <= written_reg[lane_index_reg[1]] |
+            {lane_banks[1], {HALF{1'b0}}};
+        fill_dirty_reg[lane_index_reg[1]] <= fill_dirty_reg[lane_index_reg[1]] |
+            {lane_banks[1] & lane_dirty_reg[1], {HALF{1'b0}}};
+      end
     end
   end
 

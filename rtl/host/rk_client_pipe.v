@@ -88,12 +88,12 @@ module rk_client_pipe #(
     input  wire                         mshr_retire_event,
 
     // Fill writes into the data banks
-    input  wire                      fill_write_valid,
-    output wire                      fill_write_grant,
-    input  wire [  $clog2(SETS)-1:0] fill_write_set,
-    input  wire [               2:0] fill_write_way,
+    input  wire [               1:0] fill_write_valid,
+    output wire [               1:0] fill_write_grant,
+    input  wire [2*$clog2(SETS)-1:0] fill_write_set,
+    input  wire [               5:0] fill_write_way,
     input  wire [    `RK_MASK_W-1:0] fill_write_banks,
-    input  wire [`RK_FAB_DATA_W-1:0] fill_write_data,
+    input  wire [    `RK_LINE_W-1:0] fill_write_data,
 
     // Writeback buffer
     output wire                       wb_cam_valid,
@@ -933,12 +933,16 @@ module rk_client_pipe #(
   wire [  SECTOR_W-1:0] bank_read_data                                             [0:SECTORS-1];
   wire [`RK_LINE_W-1:0] line_read_data;
 
-  assign fill_write_grant = fill_write_valid &&
-      ((fill_write_banks & banks_taken) == {`RK_MASK_W{1'b0}});
+  // Each fill lane waits only for its own four banks
+  assign fill_write_grant[0] = fill_write_valid[0] &&
+      ((fill_write_banks[HALF-1:0] & banks_taken[HALF-1:0]) == {HALF{1'b0}});
+  assign fill_write_grant[1] = fill_write_valid[1] &&
+      ((fill_write_banks[2*HALF-1:HALF] & banks_taken[2*HALF-1:HALF]) == {HALF{1'b0}});
 
   generate
     for (bank = 0; bank < SECTORS; bank = bank + 1) begin : g_data
-      wire fill_here = fill_write_grant && fill_write_banks[bank];
+      localparam LANE = bank / HALF;
+      wire fill_here = fill_write_grant[LANE] && fill_write_banks[bank];
       rk_ram_sp #(
           .WIDTH(SECTOR_W),
           .DEPTH(SETS * WAYS)
@@ -947,9 +951,10 @@ module rk_client_pipe #(
           .en(bank_read[bank] || s4_banks[bank] || fill_here),
           .we(s4_banks[bank] || fill_here),
           .addr (s4_banks[bank] ? {s4_set_reg, s4_way_reg} :
-                 (fill_here ? {fill_write_set, fill_write_way} : {s2_set, s2_way_reg})),
+                 (fill_here ? {fill_write_set[LANE*SET_W+:SET_W], fill_write_way[LANE*3+:3]} :
+                  {s2_set, s2_way_reg})),
           .wdata(s4_banks[bank] ? s4_data_reg[bank*SECTOR_W+:SECTOR_W] :
-                 fill_write_data[(bank%HALF)*SECTOR_W+:SECTOR_W]),
+                 fill_write_data[bank*SECTOR_W+:SECTOR_W]),
           .rdata(bank_read_data[bank])
       );
       assign line_read_data[bank*SECTOR_W+:SECTOR_W] = bank_read_data[bank];

@@ -642,3 +642,231 @@ checker                       rules
 ``rk_write_buffer_checker``   the MSHR order queue never overflows; a line is
                               sent only with its MSHR
 ============================  ===================================================
+
+Client cache and miss controller (``rk_client``)
+------------------------------------------------
+
+The client is the host agent's caching member of the fabric. GPU reads and
+writes, snoops from the home and the completions of misses all pass through
+one lookup pipeline, ``rk_client_pipe``, which takes one operation a cycle.
+Around it sit the miss table (``rk_client_mshr``, 128 entries), the
+writeback buffer (``rk_client_wbuf``, 32 entries), the WriteSectors intake
+(``rk_client_write_intake``) and the answer queue (``rk_client_answer``),
+which packs ReadData for the device.
+
+Arrays
+~~~~~~
+
+A line sits in one of eight ways of a set, 512 sets at 512 KB and 64 at the
+64 KB layout size (``CACHE_BYTES``). Every array is split so that no access
+needs a write mask.
+
+============  ==============  ==========================  =========================================
+array         wrapper         shape                       access
+============  ==============  ==========================  =========================================
+tags          ``rk_ram_sp``   one bank per way, sets x    read by every lookup in stage 0; a bank
+                              tag bits                    is written only by a completion, in the
+                                                          completion's own stage 0 slot
+state         ``rk_ram_1r1w`` one bank per way, sets x    read in stage 0, written in stage 2 beside
+                              20 bits                     the next lookup; walked to zero after reset
+data          ``rk_ram_sp``   one bank per sector, (sets  stage 2 reads, stage 4 writes merged write
+                              x ways) x 128 bits          data, fills write in between
+============  ==============  ==========================  =========================================
+
+A state entry holds ``busy`` (the way belongs to a miss in flight), the MOESI
+state, and a valid and a dirty bit per sector. A line is present when its tag
+matches and its state is not I. The tag of a way taken for a miss is written
+only when the miss completes, so until then the old tag stays, with state I,
+and no lookup can hit it.
+
+Pipeline
+~~~~~~~~
+
+=====  ====================================================================
+stage  work
+=====  ====================================================================
+0      pick an operation: completion, snoop, retried read, write, read (writes
+       and reads take turns); read the tag and state banks of its set
+1      compare the eight tags, pick the hit way or a victim (first way in I
+       and not busy, else the first way not busy from a rotating pointer);
+       compare the line with the 128 miss entries and the 32 writeback
+       entries
+2      decide; write the state bank of the way; update the miss table or the
+       writeback buffer; read the data banks the operation needs
+3      push ReadData, WriteDone, SnpResp, CompAck or snoop data; copy a
+       dirty victim into the writeback buffer; merge write bytes
+4      write merged sectors back to the data banks
+=====  ====================================================================
+
+A ReadSectors that hits is on ``m_dat_valid`` four cycles after its transfer
+on ``s_req`` (the transfer cycle counts as cycle 0), one cycle inside the
+client's budget of five. The answer queue head drives ``m_dat`` directly, so
+the sector packing (the k-th sector of the mask into slot k) sits between the
+queue and the output.
+
+Two operations on one set are never in stages 1 and 2 together: stage 0 holds
+an operation whose set matches either of them. Every decision in stage 2 then
+sees the state banks, the miss table and the writeback buffer as the
+operation before it left them, with no bypass. Reads of different sets, as in
+streaming, never wait. A write, and the completion of a write miss, write
+merged data in stage 4, so stage 0 leaves an empty slot two cycles after
+issuing one, and the stage 4 write never meets a stage 2 read. An operation
+enters stage 0 only if the queue it may push into in stage 3 has room for it
+and for every operation ahead of it.
+
+A snoop takes one slot, so snoops at one per 8 cycles cost 12.5% of lookup
+slots, within the 15% budget. State writes use the write port of the state
+banks and never take a slot.
+
+Misses
+~~~~~~
+
+A read that finds every requested sector valid is a hit, whatever the line's
+state and even while a miss on the line is in flight. Otherwise:
+
+* If a miss entry for the line exists, is a read, has fewer than four waiters,
+  and either has not sent its request or asked for every sector the read
+  needs, the read attaches as a waiter. Before the request leaves, the read's
+  sectors widen its mask.
+* If no entry exists and the line is not in the writeback buffer, a new entry
+  is allocated, provided an entry, a way and (for a dirty victim) a writeback
+  entry are free. A present line keeps its way and is marked busy. A victim
+  with dirty sectors moves to the writeback buffer in stages 2 and 3. A clean
+  victim is dropped silently.
+* Anything else goes to a four-entry retry queue. Each miss completion or
+  WbAck lets the queued reads try again, six issues' worth.
+
+RdShared asks for every sector the read needs, even those the line holds
+valid. The fill never overwrites a valid sector, so the answer is the line
+after the fill, and the sectors it holds are exactly those the home gave or
+those we kept while we held the line. This is what makes every sector of one
+answer come from one copy of the line, even when a snoop invalidates part of
+the line while the miss is in flight.
+
+A write hits when the line is present in M or E and every sector it writes in
+part is valid. Its byte enables merge into the sectors in stage 3 and the line
+becomes M with those sectors valid and dirty. Otherwise it takes a miss entry
+and one of eight write slots, its data waits in the slot RAM, and RdUnique asks
+for every sector the write covers only in part (a zero mask is an upgrade).
+Writes are handled one at a time, and a write to a line with a miss or a
+writeback in flight waits for the next completion or WbAck. WriteDone is sent
+once the bytes are merged.
+
+Fill beats go through two lanes, one per half, so both halves of a line can
+be written in the same cycle. A lane writes its four banks in any cycle where
+stages 2 and 4 leave them free, and writes only sectors the entry does not
+hold valid. The entry records the sectors written and those that came dirty.
+Once Comp and every beat of the halves in Comp's mask are in, the entry offers
+a completion. The completion writes the tag, writes the state (below), reads
+the line for its waiters, pushes CompAck and frees the entry.
+
+=================  ===========================================================
+completion         new state entry
+=================  ===========================================================
+read               Comp's state; valid = held | filled; dirty = held dirty |
+                   filled dirty
+write              M; the write's sectors also valid and dirty; the merged
+                   bytes are written in stage 4
+error              no CompAck; answers are ReadError or WriteDone with the
+                   home's error code; a way taken for the miss goes back to I
+=================  ===========================================================
+
+Snoops
+~~~~~~
+
+=====================================  =========================================
+snoop finds                            answer
+=====================================  =========================================
+the line present                       SnpResp with the new state, and the dirty
+                                       sectors as snoop data. SnpShared turns M
+                                       into O and E into S; SnpInvalid leaves I
+the line present with a miss in        as above; a SnpInvalid also clears the
+flight                                 sectors the miss entry holds, so the fill
+                                       writes them
+a miss in flight and no copy           SnpResp I, no data
+the line in the writeback buffer       SnpResp I with the buffered dirty
+                                       sectors; the WriteBack still goes out and
+                                       the home drops it as stale
+nothing                                SnpResp I, no data
+=====================================  =========================================
+
+The home sends no snoop of a line between Comp and CompAck, and finishes a
+snoop's transaction only after our SnpResp, so a fill never arrives before a
+snoop that the home ordered ahead of our request.
+
+Writeback buffer
+~~~~~~~~~~~~~~~~
+
+An entry holds the line address and dirty mask in flops and the line in a
+one-read one-write RAM. The sender takes entries in allocation order: the
+WriteBack request, then the dirty halves as WRITE_BACK data. The entry stays
+until WbAck, and while it is there a read or write of the line waits in the
+retry queue or the write intake.
+
+Link down
+~~~~~~~~~
+
+Every request carries the link epoch, a 4-bit count of ``link_down`` pulses.
+A request from before a link down finishes its local work (its miss
+completes and fills the cache), and the answer queue drops its answer. A
+request would be answered wrongly only if it lived through sixteen link downs.
+
+Fabric port (``rk_fabric_port``)
+--------------------------------
+
+The fabric port turns the client's valid/ready streams into the fabric's
+credited channels. Each outbound channel (requests, recall-class requests,
+responses, data) has a credit counter that starts at zero and counts the
+home's credit pulses, and a beat leaves from an output register only with a
+credit. Inbound snoops, responses and data land in 16-entry buffers; after
+reset we return 16 credits on each, one pulse a cycle, and then one per entry
+taken. RecallDone and DeviceFlushDone are routed to the recall path and
+always taken. ``s_fab_req`` belongs to the device-range proxy, and the top
+returns no credit on it.
+
+RecallLine has its own credit class and 32 trackers of its own, which hold the
+recall tag and line while the request is outstanding. A recall goes ahead of a
+client request in the same cycle, and a client request stalled for normal
+credits never holds a recall back. The recall path's ports are tied off in
+``rk_host_agent`` until that path is built.
+
+==================  ============  ===========================================
+``txn`` range       owner         echoed in
+==================  ============  ===========================================
+0x00 to 0x7F        miss entry    Comp, fill data, errors
+0x80 to 0x9F        writeback     WbAck
+0xA0 to 0xBF        recall        RecallDone
+==================  ============  ===========================================
+
+Checkers
+~~~~~~~~
+
+==============================  =============================================
+checker                         rules
+==============================  =============================================
+``rk_client_checker``           every client channel held until taken with a
+                                stable payload; ReadData beats of 1 to 4 slots
+``rk_client_pipe_checker``      no line valid in two ways of a set; no push
+                                into a full queue; allocation only with a free
+                                entry, way slot and writeback entry; no data
+                                bank read and written in one cycle; no two
+                                operations on one set in stages 1 and 2
+``rk_client_mshr_checker``      at most one miss entry per line; waiters
+                                attach only to a matching entry with room;
+                                Comp, fill, issue and retire only for valid
+                                entries
+``rk_client_wbuf_checker``      one entry per line, allocation only of a free
+                                entry, WbAck only for a valid entry
+``rk_fabric_port_checker``      the home stays within the credits returned;
+                                RecallLine only in the recall class; one
+                                request a cycle; RecallDone only for a busy
+                                tracker
+==============================  =============================================
+
+Not built yet
+~~~~~~~~~~~~~
+
+The recall path behind the fabric port's recall ports, and the device-range
+proxy behind ``s_fab_req``. Reads that cannot attach to a miss in flight wait
+for it to complete instead of sending a follow-up request, and writes pass the
+pipeline one at a time.

@@ -870,3 +870,186 @@ The recall path behind the fabric port's recall ports, and the device-range
 proxy behind ``s_fab_req``. Reads that cannot attach to a miss in flight wait
 for it to complete instead of sending a follow-up request, and writes pass the
 pipeline one at a time.
+
+Response distributor (``rk_distributor``)
+------------------------------------------
+
+The distributor writes answer data into a slot per MSHR, works out which
+waiters each answer makes ready, and returns them in per-ID order as R bursts
+and B responses. Readiness is driven by events, so no cycle searches the 1,024
+waiters: an answer wakes only the waiters listed under its MSHR, and a
+dispatched waiter wakes only its successor on the same ID. The unit is split
+into the read data buffer (``rk_distributor_buffer``), the per-MSHR answer
+state (``rk_distributor_arrival``), readiness and order
+(``rk_distributor_order``), and the two response channels
+(``rk_distributor_read``, ``rk_distributor_write``).
+
+Read data buffer
+~~~~~~~~~~~~~~~~
+
+Each MSHR owns one 128-byte slot, spread over eight ``rk_ram_1r1w`` banks of
+256 rows. Bank *k* holds sector *k* of every slot. A ReadData beat is
+registered on intake, and in the next cycle each of its slots is written to
+the bank of its sector, which is found from the sector's rank among the set
+bits of ``MASK``. For ``MASK`` = 0xB6 (sectors 1, 2, 4, 5 and 7), beat 0
+writes sectors 1, 2, 4 and 5 from slots 0 to 3, and beat 1 writes sector 7
+from slot 0.
+
+A data-channel beat belongs to one packet and never carries a sector twice, so
+no bank sees two writes in a cycle and ``s_dat_ready`` stays high. The R side
+uses the separate read ports, so reads and writes never compete. The per-bank
+write queues of the plan are therefore not built. Two sectors for one bank in
+one flit arrive here as two beats on consecutive cycles.
+
+Answer state
+~~~~~~~~~~~~
+
+=====================  ==========  ================================================
+table                  size        contents
+=====================  ==========  ================================================
+arrived                256 x 8     sectors written, answered by ReadError or
+                                   WriteDone, or given up by abort
+errored                256 x 8     those of them that failed
+waiter count           256 x 11    attached waiters not yet served
+walk pending           256 x 1     an answer landed since the last walk
+=====================  ==========  ================================================
+
+A beat sets its sectors in ``arrived`` in the cycle it is written, and in
+``errored`` too when the header's ``ERR`` is not zero. The last beat of a
+packet completes the answer, which raises ``ans_valid`` one cycle later and
+marks the MSHR for a walk. A ReadError sets its ``MASK`` in both tables and
+gives ``ans_valid`` with ``ans_error``. A WriteDone sets all eight sectors
+arrived, and all eight failed on an error, and gives ``wdone_valid``. An abort
+fails every sector not yet arrived and then marks all eight arrived. Other RSP
+opcodes are taken and ignored. ``ans_valid`` leaves through a four-entry
+queue, and ``s_rsp_ready`` is held low while that queue holds more than one
+answer, because ReadData answers enter it without back-pressure.
+
+Both masks of an MSHR are cleared when a waiter attaches to it while its
+waiter count is zero. Each request keeps at least one waiter until it is
+answered, so a count of zero means the tag is free to be reused. This relies
+on the first waiter of an MSHR attaching before any answer for it can arrive,
+which holds because the request leaves after the attach.
+
+Readiness and per-ID order
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=======================  =============  ==========================================
+state                    size           meaning
+=======================  =============  ==========================================
+data ready, head         1,024 x 2      the waiter's sectors have arrived; it is the
+                                        oldest undispatched waiter of its ID
+ID-list link             1,024 x 11     next waiter of the same ID and channel
+ID-list tail             2,048 x 11     last undispatched waiter, per ID, with R
+                                        and B lists apart
+wait-list link           1,024 x 10     next waiter still waiting on the same MSHR
+wait-list head, tail     256 x 21       per MSHR
+needed sectors           1,024 x 19     RAM: sectors, channel and ID, read by the
+                                        walker
+=======================  =============  ==========================================
+
+Everything except the needed-sector RAM is in flops, so an attach, a walk step
+and a promotion each finish in one cycle.
+
+Attach
+    The waiter is compared with its MSHR's ``arrived`` mask (writes need all
+    eight sectors, and ``wt_error`` counts as ready). A ready waiter whose ID
+    list is empty is dispatched at once. Otherwise it is appended to its ID
+    list, and a waiter that is not ready also joins its MSHR's wait list.
+
+Walk
+    A round-robin pick hands one marked MSHR per cycle to the walker, which
+    detaches the MSHR's whole wait list and steps through it, one waiter per
+    cycle. Each step reads the waiter's needed sectors and compares them with
+    ``arrived`` in the next cycle. A ready waiter is marked data ready, and
+    dispatched if it is the head of its ID. A waiter that still waits (its
+    sectors belong to another request of the MSHR) is appended again.
+
+Promotion
+    Dispatching a waiter from its ID list puts its successor in a four-entry
+    promotion queue. In the next cycle the successor is dispatched if it is
+    data ready, or marked as head so that the walker dispatches it later.
+
+Each ready queue takes one waiter per cycle, from the attach first, then
+promotion, then the walker, and the loser holds. The R and B ready queues are
+``rk_fifo_ram`` of 1,024 entries, so a dispatch never waits for room. The walk
+bit is set in the same edge as the ``arrived`` mask, and a detach comes at
+least one cycle later, so a waiter that compared against an older mask is
+always already in the list it detaches.
+
+Some operations meet on one list in one cycle, and each has a fixed outcome:
+
+* A waiter attaches to an ID list while its tail is dispatched. The new waiter
+  is taken as the successor, and the list stays busy.
+* The walker marks ready the waiter that promotion is checking. Promotion
+  dispatches it.
+* The walker appends a waiter to a wait list that an attach also appends to.
+  The walked waiter goes first.
+* A wait list is detached while a waiter is appended to it. The waiter starts
+  the new, empty list.
+
+R channel
+~~~~~~~~~
+
+A dispatched read leaves the R ready queue, reads its burst fields from the
+read payload RAM (written at attach) and waits in a four-entry burst queue.
+Its error state is settled there from ``wt_error`` and ``errored``. The beat
+generator works on the head burst one beat per cycle, reading the four banks of
+the beat's half-line at the MSHR's row. It keeps only the burst's lanes, from
+the beat address up to the end of its size container, and zeroes the rest.
+The next address is the aligned address plus the size, wrapped at
+``(len + 1) << size`` for WRAP. A failed waiter reads no bank and gives zero
+data with SLVERR on every beat. Beats are issued only against free places in
+the four-entry output queue that drives R, so back-pressure never loses a bank
+read in flight.
+
+Cycles from the last ReadData beat of an answer, for a waiter that is already
+the head of its ID:
+
+=====  ====================================================================
+cycle  work
+=====  ====================================================================
+0      last beat taken on ``s_dat``
+1      sectors written to the banks, ``arrived`` and walk bit set
+2      ``ans_valid``; the walk pick is registered
+3      the wait list is detached
+4      walk step reads the needed sectors
+5      compare and dispatch into the R ready queue
+6      ready queue head, burst fields read
+7      burst queue written
+8      first beat issued, bank read
+9      beat assembled into the output queue
+10     ``s_axi_rvalid``
+=====  ====================================================================
+
+Every stage after the first overlaps with the next answer, so R runs at one
+beat per cycle. With 64-byte reads on one ID, answered one per cycle, the
+smoke test saw 200 beats in 200 cycles. A walk of an MSHR with *n* waiters
+takes *n* cycles, because the next detach shares the cycle of the last step.
+
+B channel and service
+~~~~~~~~~~~~~~~~~~~~~
+
+A dispatched write reads its ID and MSHR from the write payload RAM, settles
+SLVERR from ``wt_error`` or the MSHR's ``errored`` mask, and moves into the B
+register. A waiter is served when its last R beat or its B is taken, and
+``srv_*`` reports it through a four-entry queue. R and B can both finish in one
+cycle while ``srv`` carries one, and R cannot be held, so a B is raised only
+while that queue holds at most one entry.
+
+Checkers
+~~~~~~~~
+
+=================================  ==============================================
+checker                            rules
+=================================  ==============================================
+``rk_distributor_checker``         R and B held until taken with a stable payload;
+                                   no valid or ready in reset or in the cycle
+                                   after; a burst keeps its ID to its last beat;
+                                   every waiter served once, on its own channel,
+                                   in attach order per ID
+``rk_distributor_queue_checker``   the two-push queues never overflow
+``rk_distributor_bank_checker``    each beat writes exactly its slots, inside
+                                   ``MASK``
+``rk_distributor_ready_checker``   the R and B ready queues always have room
+=================================  ==============================================

@@ -275,16 +275,13 @@ class LinkReceiver:
         flit = Flit.decode(raw)
         word = flit.word
         if word.init:
-            if word.just_reset and self.up:
+            # every good INIT restarts the sequence; one that finds the link up ends it
+            if self.up:
                 self.peer_reset_seen += 1
-                self.up = False
-                self.got_init = False
-            if not self.got_init:
-                self.expected = 0
-                self.error_pending = False
+            self.up = not word.just_reset
             self.got_init = True
-            if not word.just_reset:
-                self.up = True
+            self.expected = 0
+            self.error_pending = False
             return None
         if not self.got_init:
             return None

@@ -18,7 +18,8 @@ module rk_tb_phy (
     output logic                 m_valid,
     output logic                 m_corrupted,
     output logic [        31:0]  flit_count,
-    output logic [        15:0]  corrupted_count
+    output logic [        15:0]  corrupted_count,
+    output logic [        15:0]  three_packet_count
 );
 
   localparam int STAGES = `RK_PHY_MAX_DELAY + 1;
@@ -33,6 +34,7 @@ module rk_tb_phy (
   localparam logic [2:0] PRED_INIT = 3'd3;
   localparam logic [2:0] PRED_IDLE = 3'd4;
   localparam logic [2:0] PRED_DATA_HEADER = 3'd5;
+  localparam logic [2:0] PRED_THREE_OR_RATE = 3'd6;
 
   logic [`RK_FLIT_W-1:0] stage_flit[STAGES];
   logic stage_valid[STAGES];
@@ -76,6 +78,8 @@ module rk_tb_phy (
           PRED_INIT: hit = is_init;
           PRED_IDLE: hit = !sequenced && !is_init;
           PRED_DATA_HEADER: hit = (data_packets != 3'd0);
+          // random errors build a backlog, whose dense drain gives three-packet flits
+          PRED_THREE_OR_RATE: hit = (data_packets >= 3'd3) || (lfsr_reg[15:0] < inject_rate);
           default: hit = 1'b0;
         endcase
         hit = hit && (corrupted_count < inject_limit);
@@ -92,6 +96,7 @@ module rk_tb_phy (
       lfsr_reg <= inject_seed | 32'd1;
       flit_count <= '0;
       corrupted_count <= '0;
+      three_packet_count <= '0;
       for (int i = 0; i < STAGES; i++) begin
         stage_valid[i] <= 1'b0;
         stage_corrupted[i] <= 1'b0;
@@ -101,6 +106,7 @@ module rk_tb_phy (
       lfsr_reg <= {lfsr_reg[30:0], lfsr_reg[31] ^ lfsr_reg[21] ^ lfsr_reg[1] ^ lfsr_reg[0]};
       if (s_valid) flit_count <= flit_count + 32'd1;
       if (hit) corrupted_count <= corrupted_count + 16'd1;
+      if (hit && data_packets >= 3'd3) three_packet_count <= three_packet_count + 16'd1;
       stage_flit[0] <= flit_in;
       stage_valid[0] <= s_valid;
       stage_corrupted[0] <= hit;

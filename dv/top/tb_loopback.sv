@@ -199,6 +199,7 @@ module tb_loopback #(
     output logic                        host_rx_corrupted,
     output logic [                15:0] to_host_corrupted_count,
     output logic [                15:0] to_device_corrupted_count,
+    output logic [                15:0] to_device_three_packet_count,
     input  logic                        meter_enable,
     output logic [                31:0] to_device_cycles,
     output logic [                31:0] to_device_busy_flits,
@@ -401,7 +402,8 @@ module tb_loopback #(
       .m_valid(host_rx_valid),
       .m_corrupted(host_rx_corrupted),
       .flit_count(to_host_flit_count),
-      .corrupted_count(to_host_corrupted_count)
+      .corrupted_count(to_host_corrupted_count),
+      .three_packet_count()
   );
 
   rk_tb_phy u_to_device (
@@ -421,7 +423,8 @@ module tb_loopback #(
       .m_valid(device_rx_valid),
       .m_corrupted(device_rx_corrupted),
       .flit_count(to_device_flit_count),
-      .corrupted_count(to_device_corrupted_count)
+      .corrupted_count(to_device_corrupted_count),
+      .three_packet_count(to_device_three_packet_count)
   );
 
   // device-bound traffic, counted where the host sends it

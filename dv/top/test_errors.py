@@ -2,7 +2,7 @@
 
 import cocotb
 
-from env import (INJECT_PREDICATE, INJECT_RATE, Loopback, PRED_THREE_DATA_PACKETS, scale)
+from env import INJECT_PREDICATE, INJECT_RATE, PRED_THREE_OR_RATE, Loopback, scale
 from dv.model import defs
 from test_reads import random_read
 
@@ -49,15 +49,22 @@ async def error_on_three_packet_flit(dut):
     """A corrupted device-bound flit that carries sectors of three responses."""
     env = Loopback(dut, transmit_logs=True)
     await env.start()
-    env.inject("to_device", INJECT_PREDICATE, predicate=PRED_THREE_DATA_PACKETS, limit=3, bit=200)
+    env.inject("to_device", INJECT_PREDICATE, predicate=PRED_THREE_OR_RATE, rate=400, limit=40, bit=200)
     lines = env.cpu_lines(64, base=0xA00)
     rng = env.rng
-    # short answers back to back, so flits hold the tail of one, a whole one and the head of a third
-    for _ in range(int(400 * scale())):
+    # fill the client cache first, so that the measured answers are hits and leave back to back
+    for line in lines:
+        env.read(line << defs.LINE_SHIFT, 2, 6)
+    await env.drain()
+    env.inject("to_device", INJECT_PREDICATE, predicate=PRED_THREE_OR_RATE, rate=400, limit=40, bit=200)
+    for _ in range(int(800 * scale())):
         line = rng.choice(lines)
-        env.read((line << defs.LINE_SHIFT) + 16 * rng.randrange(7), rng.choice((1, 2)), 4)
+        if rng.random() < 0.7:
+            env.read((line << defs.LINE_SHIFT) + 64 * rng.randrange(2), 1, 6)
+        else:
+            env.read((line << defs.LINE_SHIFT) + 16 * rng.randrange(8), 1, 4)
     await env.drain(limit=40000)
-    hits = int(dut.to_device_corrupted_count.value)
+    hits = int(dut.to_device_three_packet_count.value)
     dut._log.info(f"three-packet flits corrupted: {hits}; {env.summary()}")
     assert hits > 0, "no device-bound flit carried data of three packets"
     env.coverage.event("crc_error_three_packets")

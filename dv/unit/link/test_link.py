@@ -1,0 +1,208 @@
+"""Link port tests: traffic, back-pressure, credits and reset."""
+
+import os
+
+import cocotb
+
+import link_cover
+from link_env import LinkEnv, TestbenchError, random_traffic
+from link_model import BUFFER_ENTRIES, CHANNELS, DAT, REQ, RSP, SNP, WRT
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+SCALE = int(os.environ.get("RK_TEST_SCALE", "1"))
+
+
+async def settle_and_check(env, name):
+    await env.drain()
+    env.assert_credits_balanced()
+    env.assert_statistics()
+    link_cover.export(name)
+    env.dut._log.info(env.summary())
+
+
+async def count_until_blocked(env, sender, channel, quiet=300):
+    """Send on one channel towards a stalled receiver; return the slots that crossed the link."""
+    lane = env.lanes["ab" if sender == "a" else "ba"]
+    before = lane.monitor.consumed[channel]
+    still = 0
+    last = before
+    while still < quiet:
+        await env.cycles(1)
+        now = lane.monitor.consumed[channel]
+        still = still + 1 if now == last else 0
+        last = now
+    return last - before
+
+
+async def check_buffer_fill(env, sender, channels):
+    """Stall the receivers of `channels` and fill them from `sender`.
+
+    The link must carry exactly the receive buffer's entries before it stops,
+    and nothing may be lost once the receivers drain.
+    """
+    receiver = env.sides["b" if sender == "a" else "a"]
+    for channel in channels:
+        receiver.rx[channel].stalled = True
+    queued = {}
+    for channel in channels:
+        entries = 0
+        packets = []
+        while entries < BUFFER_ENTRIES[channel] + 40:
+            packet = env.send_random(sender, channel)
+            packets.append(packet)
+            entries += packet.link_slots
+        queued[channel] = packets
+    lane = env.lanes["ab" if sender == "a" else "ba"]
+    start = list(lane.monitor.consumed)
+    still = 0
+    last = list(start)
+    while still < 400:
+        await env.cycles(1)
+        now = list(lane.monitor.consumed)
+        still = still + 1 if now == last else 0
+        last = now
+    for channel in channels:
+        crossed = last[channel] - start[channel]
+        buffer = BUFFER_ENTRIES[channel]
+        # slots of the whole packets that fit, in order
+        fits = 0
+        for packet in queued[channel]:
+            if fits + packet.link_slots > buffer:
+                break
+            fits += packet.link_slots
+        if crossed != fits:
+            raise TestbenchError(f"{sender}>{CHANNELS[channel]}: {crossed} slots crossed the link into a stalled "
+                                 f"receiver, expected {fits} of a {buffer}-entry buffer")
+    for channel in channels:
+        receiver.rx[channel].stalled = False
+    link_cover.event("credit_balance")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def random_traffic_backpressure(dut):
+    """Random packets on all five channels both ways, random gaps and back-pressure."""
+    env = LinkEnv(dut, SEED)
+    await env.start(delay_ab=7, delay_ba=19)
+    env.set_rx_ready(0.6)
+    env.set_tx_gap(0.3)
+    random_traffic(env, 1500 * SCALE)
+    await env.drain()
+    env.set_rx_ready(0.25)
+    random_traffic(env, 800 * SCALE, sizes=[1, 8])
+    await settle_and_check(env, "random_traffic_backpressure")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def data_beat_gaps(dut):
+    """Sources that pause between the beats of a data packet; the packet must still be contiguous on the link."""
+    env = LinkEnv(dut, SEED + 5)
+    await env.start(delay_ab=2, delay_ba=5)
+    env.set_rx_ready(0.8)
+    env.set_tx_gap(0.2, beat_gap=0.5)
+    random_traffic(env, 200 * SCALE, channels=[WRT, DAT], sizes=[5, 6, 7, 8])
+    await settle_and_check(env, "data_beat_gaps")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def credits_balance_at_quiescence(dut):
+    """After traffic, a stalled receiver takes exactly its buffer's worth on every channel, both ways."""
+    env = LinkEnv(dut, SEED + 1)
+    await env.start(delay_ab=24, delay_ba=3)
+    env.set_rx_ready(0.5)
+    random_traffic(env, 300 * SCALE)
+    await env.drain()
+    env.assert_credits_balanced()
+    env.set_rx_ready(1.0)
+    await check_buffer_fill(env, "a", range(5))
+    await env.drain()
+    await check_buffer_fill(env, "b", range(5))
+    await settle_and_check(env, "credits_balance_at_quiescence")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def full_req_while_snp_progresses(dut):
+    """REQ credits run out at a receiver that never drains; SNP, RSP and DAT keep flowing."""
+    env = LinkEnv(dut, SEED + 2)
+    await env.start(delay_ab=12, delay_ba=12)
+    receiver = env.sides["b"]
+    receiver.rx[REQ].stalled = True
+    for _ in range(BUFFER_ENTRIES[REQ] + 64):
+        env.send_random("a", REQ)
+    crossed = await count_until_blocked(env, "a", REQ)
+    if crossed != BUFFER_ENTRIES[REQ]:
+        raise TestbenchError(f"{crossed} REQ headers crossed towards a stalled receiver of {BUFFER_ENTRIES[REQ]}")
+    link_cover.event("credits_exhausted")
+
+    # other channels must still get through while REQ waits
+    delivered = [env.boards["a"][channel].delivered for channel in (SNP, RSP, DAT)]
+    for _ in range(150):
+        env.send_random("a", SNP)
+        env.send_random("a", RSP)
+        env.send_random("a", DAT, sectors=env.rng.randint(1, 8))
+    senders = env.sides["a"].tx
+    await env.wait_for(lambda: all(not senders[channel].queue and env.boards["a"][channel].outstanding() == 0
+                                   for channel in (SNP, RSP, DAT)),
+                       6000, "SNP, RSP and DAT delivery while REQ is full")
+    after = [env.boards["a"][channel].delivered for channel in (SNP, RSP, DAT)]
+    if any(a - b != 150 for a, b in zip(after, delivered)):
+        raise TestbenchError(f"other channels delivered {after} from {delivered}")
+    if env.boards["a"][REQ].delivered != 0:
+        raise TestbenchError("a REQ packet was delivered to a stalled receiver")
+    link_cover.event("other_channel_progress")
+
+    receiver.rx[REQ].stalled = False
+    await settle_and_check(env, "full_req_while_snp_progresses")
+
+
+async def reset_in_traffic(dut, seed, victim):
+    env = LinkEnv(dut, seed)
+    await env.start(delay_ab=9, delay_ba=15)
+    survivor = env.sides["b" if victim == "a" else "a"]
+    target = env.sides[victim]
+    env.set_rx_ready(0.7)
+    env.set_tx_gap(0.2)
+    random_traffic(env, 400)
+    await env.cycles(150)
+
+    # reset in mid-traffic, with packets offered on every channel in the first cycle after it
+    pulses_survivor = survivor.link_down_pulses
+    pulses_target = target.link_down_pulses
+    env.reset(victim, 12)
+    await env.cycles(6)
+    for channel in range(5):
+        if not target.tx[channel].queue:
+            env.send_random(victim, channel)
+    await env.wait_for(lambda: target.reset_cycles == 0, 50, "end of reset")
+    await env.cycles(2)
+    if not target.taken_first_cycle and not target.dropped_while_down:
+        raise TestbenchError(f"port {victim}: nothing offered after reset was taken while the link was down")
+    await env.wait_for(lambda: survivor.link_down_pulses > pulses_survivor, 400,
+                       f"link_down pulse at the surviving port")
+    await env.wait_for(lambda: target.link_down_pulses > pulses_target, 400,
+                       f"link_down pulse at port {victim} after its reset")
+    await env.wait_up()
+    env.close_lossy_window()
+
+    # after bring-up everything must get through again
+    random_traffic(env, 300)
+    await env.drain()
+    if not target.dropped_while_down:
+        raise TestbenchError(f"port {victim}: no packet was taken and dropped while the link was down")
+    for name in ("a", "b"):
+        for board in env.boards[name]:
+            board.drop_lossy()
+    env.assert_credits_balanced()
+    link_cover.export(f"reset_{victim}_in_traffic")
+    dut._log.info(env.summary())
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def reset_a_in_traffic(dut):
+    """Port A reset under traffic: link down, retrain, link_down pulses, drop while down."""
+    await reset_in_traffic(dut, SEED + 3, "a")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def reset_b_in_traffic(dut):
+    """Port B reset under traffic, the same from the other side."""
+    await reset_in_traffic(dut, SEED + 4, "b")

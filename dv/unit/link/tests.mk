@@ -1,0 +1,9 @@
+LINK_FILES := rtl/common.f dv/macros/macros.f dv/unit/link/tb.f
+
+TEST_GROUPS += link
+
+link_TOP    := rk_link_tb
+link_FILES  := $(LINK_FILES)
+link_MODULE := test_link
+link_DIR    := dv/unit/link
+link_SEED   := 21

@@ -51,58 +51,58 @@ module rk_distributor_order (
   localparam [PROMOTION_COUNT_W-1:0] PROMOTION_FULL = PROMOTION_DEPTH;
 
   // Per-waiter state
-  reg  [ WAITERS-1:0] data_ready_reg;
-  reg  [ WAITERS-1:0] head_reg;
-  reg  [ WAITERS-1:0] has_next_reg;
-  reg  [WAITER_W-1:0] id_next_reg        [0:WAITERS-1];
-  reg  [WAITER_W-1:0] wait_next_reg      [0:WAITERS-1];
+  reg  [         WAITERS-1:0] data_ready_reg;
+  reg  [         WAITERS-1:0] head_reg;
+  reg  [         WAITERS-1:0] has_next_reg;
+  reg  [WAITERS*WAITER_W-1:0] id_next_reg;
+  reg  [WAITERS*WAITER_W-1:0] wait_next_reg;
 
   // ID lists, one per AXI ID and channel
-  reg  [   LISTS-1:0] id_tail_valid_reg;
-  reg  [WAITER_W-1:0] id_tail_reg        [  0:LISTS-1];
+  reg  [           LISTS-1:0] id_tail_valid_reg;
+  reg  [  LISTS*WAITER_W-1:0] id_tail_reg;
 
   // MSHR wait lists
-  reg  [   MSHRS-1:0] wait_nonempty_reg;
-  reg  [WAITER_W-1:0] wait_head_reg      [  0:MSHRS-1];
-  reg  [WAITER_W-1:0] wait_tail_reg      [  0:MSHRS-1];
+  reg  [           MSHRS-1:0] wait_nonempty_reg;
+  reg  [        WAITER_W-1:0] wait_head_reg      [0:MSHRS-1];
+  reg  [        WAITER_W-1:0] wait_tail_reg      [0:MSHRS-1];
 
   // Walker
-  reg                 step_active_reg;
-  reg  [WAITER_W-1:0] step_waiter_reg;
-  reg  [WAITER_W-1:0] step_last_reg;
-  reg  [  MSHR_W-1:0] step_mshr_reg;
-  reg                 check_valid_reg;
-  reg  [WAITER_W-1:0] check_waiter_reg;
-  reg  [  MSHR_W-1:0] check_mshr_reg;
-  wire [ CHECK_W-1:0] check_data;
-  wire [  MASK_W-1:0] check_need;
-  wire                check_write;
-  wire [    ID_W-1:0] check_id;
+  reg                         step_active_reg;
+  reg  [        WAITER_W-1:0] step_waiter_reg;
+  reg  [        WAITER_W-1:0] step_last_reg;
+  reg  [          MSHR_W-1:0] step_mshr_reg;
+  reg                         check_valid_reg;
+  reg  [        WAITER_W-1:0] check_waiter_reg;
+  reg  [          MSHR_W-1:0] check_mshr_reg;
+  wire [         CHECK_W-1:0] check_data;
+  wire [          MASK_W-1:0] check_need;
+  wire                        check_write;
+  wire [            ID_W-1:0] check_id;
 
-  wire                check_stall;
-  wire                step_advance;
-  wire                step_final;
-  wire                walker_free;
-  wire                detach;
-  wire                detach_nonempty;
+  wire                        check_stall;
+  wire                        step_advance;
+  wire                        step_final;
+  wire                        walker_free;
+  wire                        detach;
+  wire                        detach_nonempty;
 
   // Attach decisions
-  wire [  MASK_W-1:0] attach_need;
-  wire                attach_ready;
-  wire [  LIST_W-1:0] attach_list;
-  wire                attach_list_busy;
-  wire [WAITER_W-1:0] attach_list_tail;
-  wire                attach_dispatch;
-  wire                attach_id_append;
-  wire                attach_wait_append;
-  wire                attach_read;
-  wire                attach_write;
+  wire [          MASK_W-1:0] attach_need;
+  wire                        attach_ready;
+  wire [          LIST_W-1:0] attach_list;
+  wire                        attach_list_busy;
+  wire [        WAITER_W-1:0] attach_list_tail;
+  wire                        attach_dispatch;
+  wire                        attach_id_append;
+  wire                        attach_wait_append;
+  wire                        attach_read;
+  wire                        attach_write;
 
   assign attach_need = wt_write ? {MASK_W{1'b1}} : wt_sectors;
   assign attach_ready = wt_error || ((attach_need & ~attach_arrived) == {MASK_W{1'b0}});
   assign attach_list = {wt_write, wt_id};
   assign attach_list_busy = id_tail_valid_reg[attach_list];
-  assign attach_list_tail = id_tail_reg[attach_list];
+  assign attach_list_tail = id_tail_reg[attach_list*WAITER_W+:WAITER_W];
   assign attach_dispatch = wt_valid && attach_ready && !attach_list_busy;
   assign attach_id_append = wt_valid && !attach_dispatch;
   assign attach_wait_append = wt_valid && !attach_ready;
@@ -155,7 +155,7 @@ module rk_distributor_order (
       step_last_reg   <= wait_tail_reg[walk_mshr];
       step_mshr_reg   <= walk_mshr;
     end else if (step_advance) begin
-      step_waiter_reg <= wait_next_reg[step_waiter_reg];
+      step_waiter_reg <= wait_next_reg[step_waiter_reg*WAITER_W+:WAITER_W];
     end
     if (!check_stall) begin
       check_waiter_reg <= step_waiter_reg;
@@ -221,12 +221,12 @@ module rk_distributor_order (
   // Successors, including a waiter that attaches to the same list this cycle
   assign promotion_append_same = attach_id_append && (attach_list == {promotion_write, promotion_id});
   assign promotion_has_successor = has_next_reg[promotion_waiter] || promotion_append_same;
-  assign promotion_successor = has_next_reg[promotion_waiter] ? id_next_reg[promotion_waiter] :
+  assign promotion_successor = has_next_reg[promotion_waiter] ? id_next_reg[promotion_waiter*WAITER_W+:WAITER_W] :
       wt_waiter;
 
   assign check_append_same = attach_id_append && (attach_list == {check_write, check_id});
   assign check_has_successor = has_next_reg[check_waiter_reg] || check_append_same;
-  assign check_successor = has_next_reg[check_waiter_reg] ? id_next_reg[check_waiter_reg] :
+  assign check_successor = has_next_reg[check_waiter_reg] ? id_next_reg[check_waiter_reg*WAITER_W+:WAITER_W] :
       wt_waiter;
 
   rk_distributor_queue #(
@@ -280,10 +280,10 @@ module rk_distributor_order (
   // ID lists
   always @(posedge clk) begin
     if (attach_id_append && attach_list_busy) begin
-      id_next_reg[attach_list_tail] <= wt_waiter;
+      id_next_reg[attach_list_tail*WAITER_W+:WAITER_W] <= wt_waiter;
     end
     if (attach_id_append) begin
-      id_tail_reg[attach_list] <= wt_waiter;
+      id_tail_reg[attach_list*WAITER_W+:WAITER_W] <= wt_waiter;
     end
   end
 
@@ -337,7 +337,7 @@ module rk_distributor_order (
   always @(posedge clk) begin
     if (check_reappend) begin
       if (check_base_nonempty) begin
-        wait_next_reg[wait_tail_reg[check_mshr_reg]] <= check_waiter_reg;
+        wait_next_reg[(wait_tail_reg[check_mshr_reg])*WAITER_W+:WAITER_W] <= check_waiter_reg;
       end else begin
         wait_head_reg[check_mshr_reg] <= check_waiter_reg;
       end
@@ -345,9 +345,9 @@ module rk_distributor_order (
     end
     if (attach_wait_append) begin
       if (append_same_mshr) begin
-        wait_next_reg[check_waiter_reg] <= wt_waiter;
+        wait_next_reg[check_waiter_reg*WAITER_W+:WAITER_W] <= wt_waiter;
       end else if (attach_base_nonempty) begin
-        wait_next_reg[wait_tail_reg[wt_mshr]] <= wt_waiter;
+        wait_next_reg[(wait_tail_reg[wt_mshr])*WAITER_W+:WAITER_W] <= wt_waiter;
       end else begin
         wait_head_reg[wt_mshr] <= wt_waiter;
       end

@@ -57,7 +57,7 @@ module rk_client_answer #(
   wire [               15:0] head_epochs;
   wire [                3:0] head_waiters;
 
-  rk_fifo #(
+  rk_fifo_ram #(
       .WIDTH(ENTRY_W),
       .DEPTH(DEPTH)
   ) u_queue (

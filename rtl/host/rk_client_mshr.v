@@ -379,7 +379,6 @@ module rk_client_mshr #(
   wire [          HALF-1:0] lane_banks      [0:1];
   wire [               1:0] lane_done;
   wire [               1:0] lane_free;
-  wire                      same_entry;
 
   genvar lane;
   generate
@@ -417,7 +416,6 @@ module rk_client_mshr #(
   endgenerate
 
   assign fill_in_ready = fill_in_half ? lane_free[1] : lane_free[0];
-  assign same_entry = (lane_index_reg[0] == lane_index_reg[1]);
 
   // Flags
   always @(posedge clk) begin
@@ -465,62 +463,61 @@ module rk_client_mshr #(
     end
   end
 
-  // Fields
+  // Fields, written entry by entry so that the table stays in flops
+  reg [`RK_MASK_W-1:0] lane_written[0:1];
+  reg [`RK_MASK_W-1:0] lane_dirty_written[0:1];
+
+  always @(*) begin
+    lane_written[0] = {{HALF{1'b0}}, lane_banks[0]};
+    lane_written[1] = {lane_banks[1], {HALF{1'b0}}};
+    lane_dirty_written[0] = {{HALF{1'b0}}, lane_banks[0] & lane_dirty_reg[0]};
+    lane_dirty_written[1] = {lane_banks[1] & lane_dirty_reg[1], {HALF{1'b0}}};
+  end
+
   always @(posedge clk) begin
-    if (alloc_valid) begin
-      line_reg[free_index_reg]       <= alloc_line;
-      way_reg[free_index_reg]        <= alloc_way;
-      slot_reg[free_index_reg]       <= alloc_slot;
-      fetch_reg[free_index_reg]      <= alloc_fetch;
-      held_valid_reg[free_index_reg] <= alloc_held_valid;
-      held_dirty_reg[free_index_reg] <= alloc_held_dirty;
-      written_reg[free_index_reg]    <= {`RK_MASK_W{1'b0}};
-      fill_dirty_reg[free_index_reg] <= {`RK_MASK_W{1'b0}};
-    end
-    if (attach_valid) begin
-      fetch_reg[match_index] <= fetch_reg[match_index] | attach_fetch;
-    end
-    if (snoop_update_valid && snoop_update_invalid) begin
-      held_valid_reg[match_index] <= {`RK_MASK_W{1'b0}};
-      held_dirty_reg[match_index] <= {`RK_MASK_W{1'b0}};
-    end
-    if (comp_valid) begin
-      comp_mask_reg[comp_index]  <= comp_error ? {`RK_MASK_W{1'b0}} : comp_mask;
-      comp_state_reg[comp_index] <= comp_state;
-    end
-    // Both lanes may finish on one entry in the same cycle
-    if (lane_done[0] && lane_done[1] && same_entry) begin
-      written_reg[lane_index_reg[0]] <= written_reg[lane_index_reg[0]] |
-          {lane_banks[1], lane_banks[0]};
-      fill_dirty_reg[lane_index_reg[0]] <= fill_dirty_reg[lane_index_reg[0]] |
-          {lane_banks[1] & lane_dirty_reg[1], lane_banks[0] & lane_dirty_reg[0]};
-    end else begin
-      if (lane_done[0]) begin
-        written_reg[lane_index_reg[0]] <= written_reg[lane_index_reg[0]] |
-            {{HALF{1'b0}}, lane_banks[0]};
-        fill_dirty_reg[lane_index_reg[0]] <= fill_dirty_reg[lane_index_reg[0]] |
-            {{HALF{1'b0}}, lane_banks[0] & lane_dirty_reg[0]};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      if (alloc_valid && (free_index_reg == entry[INDEX_W-1:0])) begin
+        line_reg[entry]       <= alloc_line;
+        way_reg[entry]        <= alloc_way;
+        slot_reg[entry]       <= alloc_slot;
+        fetch_reg[entry]      <= alloc_fetch;
+        held_valid_reg[entry] <= alloc_held_valid;
+        held_dirty_reg[entry] <= alloc_held_dirty;
+        written_reg[entry]    <= {`RK_MASK_W{1'b0}};
+        fill_dirty_reg[entry] <= {`RK_MASK_W{1'b0}};
+      end else begin
+        if (attach_valid && match_reg[entry]) begin
+          fetch_reg[entry] <= fetch_reg[entry] | attach_fetch;
+        end
+        if (snoop_update_valid && snoop_update_invalid && match_reg[entry]) begin
+          held_valid_reg[entry] <= {`RK_MASK_W{1'b0}};
+          held_dirty_reg[entry] <= {`RK_MASK_W{1'b0}};
+        end
+        // Both lanes may finish on one entry in the same cycle
+        written_reg[entry] <= written_reg[entry] |
+            ((lane_done[0] && (lane_index_reg[0] == entry[INDEX_W-1:0])) ? lane_written[0] : {`RK_MASK_W{1'b0}}) |
+            ((lane_done[1] && (lane_index_reg[1] == entry[INDEX_W-1:0])) ? lane_written[1] : {`RK_MASK_W{1'b0}});
+        fill_dirty_reg[entry] <= fill_dirty_reg[entry] |
+            ((lane_done[0] && (lane_index_reg[0] == entry[INDEX_W-1:0])) ? lane_dirty_written[0] :
+             {`RK_MASK_W{1'b0}}) |
+            ((lane_done[1] && (lane_index_reg[1] == entry[INDEX_W-1:0])) ? lane_dirty_written[1] :
+             {`RK_MASK_W{1'b0}});
       end
-      if (lane_done[1]) begin
-        written_reg[lane_index_reg[1]] <= written_reg[lane_index_reg[1]] |
-            {lane_banks[1], {HALF{1'b0}}};
-        fill_dirty_reg[lane_index_reg[1]] <= fill_dirty_reg[lane_index_reg[1]] |
-            {lane_banks[1] & lane_dirty_reg[1], {HALF{1'b0}}};
+      if (comp_valid && (comp_index == entry[INDEX_W-1:0])) begin
+        comp_mask_reg[entry]  <= comp_error ? {`RK_MASK_W{1'b0}} : comp_mask;
+        comp_state_reg[entry] <= comp_state;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      if (!rst_n) begin
         waiter_count_reg[entry] <= 3'd0;
-      end
-    end else begin
-      if (alloc_valid) begin
-        waiter_count_reg[free_index_reg] <= alloc_write ? 3'd0 : 3'd1;
-      end
-      if (attach_valid) begin
-        waiter_count_reg[match_index] <= waiter_count_reg[match_index] + 3'd1;
+      end else if (alloc_valid && (free_index_reg == entry[INDEX_W-1:0])) begin
+        waiter_count_reg[entry] <= alloc_write ? 3'd0 : 3'd1;
+      end else if (attach_valid && match_reg[entry]) begin
+        waiter_count_reg[entry] <= waiter_count_reg[entry] + 3'd1;
       end
     end
   end

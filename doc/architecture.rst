@@ -190,8 +190,8 @@ An acknowledgement or replay request from the peer is used only when it falls
 inside the window of unacknowledged flits (``tail_seq`` to ``next_seq``).
 Anything outside is stale and ignored, which is safe because 192 leaves 64
 numbers of margin against the 8-bit wrap. For the same reason
-``REPLAY_DEPTH`` must stay well below 256 when it is changed. A request naming ``next_seq`` frees
-the buffer and starts nothing.
+``REPLAY_DEPTH`` must stay well below 256 when it is changed. A request
+naming ``next_seq`` frees the buffer and starts nothing.
 
 ==================================================  ======
 step                                                cycles

@@ -499,4 +499,45 @@ def random_traffic(env, packets_per_side, channels=range(5), sizes=None):
             env.send_random(name, channel, sectors=sectors)
 
 
-__all__ = ["LinkEnv", "random_traffic", "BUFFER_ENTRIES", "TestbenchError"]
+async def check_buffer_fill(env, sender, channels):
+    """Stall the receivers of `channels` and fill them from `sender`.
+
+    The link must carry exactly the receive buffer's entries before it stops,
+    and nothing may be lost once the receivers drain.
+    """
+    receiver = env.sides["b" if sender == "a" else "a"]
+    for channel in channels:
+        receiver.rx[channel].stalled = True
+    queued = {}
+    for channel in channels:
+        entries = 0
+        packets = []
+        while entries < BUFFER_ENTRIES[channel] + 40:
+            packet = env.send_random(sender, channel)
+            packets.append(packet)
+            entries += packet.link_slots
+        queued[channel] = packets
+    lane = env.lanes["ab" if sender == "a" else "ba"]
+    start = list(lane.monitor.consumed)
+    still = 0
+    last = list(start)
+    while still < 400:
+        await env.cycles(1)
+        now = list(lane.monitor.consumed)
+        still = still + 1 if now == last else 0
+        last = now
+    for channel in channels:
+        crossed = last[channel] - start[channel]
+        buffer = BUFFER_ENTRIES[channel]
+        # slots of the whole packets that fit, in order
+        fits = 0
+        for packet in queued[channel]:
+            if fits + packet.link_slots > buffer:
+                break
+            fits += packet.link_slots
+        if crossed != fits:
+            raise TestbenchError(f"{sender}>{CHANNELS[channel]}: {crossed} slots crossed the link into a stalled "
+                                 f"receiver, expected {fits} of a {buffer}-entry buffer")
+    for channel in channels:
+        receiver.rx[channel].stalled = False
+    link_cover.event("credit_balance")

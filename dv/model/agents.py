@@ -78,8 +78,9 @@ class GpuPortModel:
             for record in queue:
                 record.may_fail = True
 
-    def link_restored(self):
+    def link_restored(self, cycle=0):
         self.link_state = "up"
+        self.restored_cycle = cycle
 
     def device_reset(self):
         """Outstanding transactions vanish with the slave's reset."""
@@ -152,8 +153,12 @@ class GpuPortModel:
         if failed:
             if responses != {defs.RESP_SLVERR}:
                 raise CheckError(f"{what}: responses {sorted(responses)}")
+            if self.memory.order(record.burst.line).poisoned:
+                self.slverr_reads += 1
+                return
             if not record.may_fail:
-                raise CheckError(f"{what}: SLVERR with the link up")
+                raise CheckError(f"{what}: SLVERR with the link up (AR accepted at cycle {record.cycle}, "
+                                 f"link seen up at cycle {getattr(self, 'restored_cycle', 0)})")
             self.slverr_reads += 1
             if self.coverage:
                 self.coverage.read_error(record)

@@ -144,7 +144,7 @@ class Loopback:
                     seen[side] = not flit.word.init
             if all(seen.values()):
                 await RisingEdge(dut.clk)
-                self.gpu.link_restored()
+                self.gpu.link_restored(self.cycle)
                 return
         raise AssertionError(f"link not up {limit} cycles after reset")
 

@@ -7,8 +7,9 @@ from dv.model import defs
 
 TIMEOUT_US = 3000
 TOLERANCE = 0.01
-# sizes whose answers arrive faster than the link drains them, so the link itself is full
-SATURATING = (64, 128)
+# Full lines come back as two R beats for nine slots, faster than the link drains them,
+# so only there is the link itself full. Other sizes print their fill for information.
+SATURATING = (128,)
 
 
 def read_counters(dut):
@@ -57,8 +58,10 @@ async def packed_efficiency(dut):
             failures.append(f"n={n}: packed efficiency {packed:.4f} below {ideal - TOLERANCE:.4f}")
         if counters["stalls"]:
             failures.append(f"n={n}: {counters['stalls']} idle or empty slots inside data packets")
-        if n in SATURATING:
-            fill = counters["data_slots"] / max(4 * counters["cycles"], 1)
+        fill = counters["data_slots"] / max(4 * counters["cycles"], 1)
+        if n not in SATURATING:
+            dut._log.info(f"n={n}: link data fill {fill:.4f} (not a target at this size)")
+        else:
             print(f"FIGURE link_data_fill_n{n} {fill:.4f} target {ideal - TOLERANCE:.4f}", flush=True)
             if fill < ideal - TOLERANCE:
                 failures.append(f"n={n}: link data fill {fill:.4f} below {ideal - TOLERANCE:.4f}")

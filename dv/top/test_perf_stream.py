@@ -33,6 +33,8 @@ async def full_line_stream(dut):
     await env.start()
     await env.set_granule(3)
     base = 0x40000
+    # the first read after reset can meet the client cache still clearing its tags
+    await measure_round_trip(env, base + 2)
     unloaded = await measure_round_trip(env, base)
     env.home.ddr_latency = 1 + ROUND_TRIP - unloaded
     measured = await measure_round_trip(env, base + 1)

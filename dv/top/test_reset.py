@@ -51,9 +51,11 @@ async def host_reset_in_traffic(dut):
     assert env.gpu.slverr_reads + env.gpu.slverr_writes > 0, "no transaction failed across the host reset"
     env.coverage.event("read_slverr_link_down")
     # traffic after bring-up must succeed
+    # traffic after bring-up must succeed, except on lines the home poisoned
+    clean = [line for line in lines if not env.memory.order(line).poisoned]
     before = env.gpu.slverr_reads
     for _ in range(int(60 * scale())):
-        random_read(env, env.rng, lines)
+        random_read(env, env.rng, clean)
     await env.drain()
     assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
     env.finish("host_reset_in_traffic")

@@ -47,7 +47,9 @@ mode  name        corrupted flits
 
 The predicates are 1 (the slot kinds show data of three packets, that is the
 tail of one and two data headers), 2 (any sequenced flit), 3 (INIT), 4 (idle)
-and 5 (any data header). The lane marks each corrupted flit, so the monitor can
+5 (any data header) and 6 (three data packets, or a random flit at the rate
+setting, whose replays build the backlog that packs three answers into one
+flit). The lane marks each corrupted flit, so the monitor can
 also check that every flit it did not corrupt left its sender with a good CRC.
 
 Reference model
@@ -137,8 +139,9 @@ packed efficiency is the data slots divided by the data, header and in-packet
 empty slots, and must be within one point of n/(n+16). Any idle or empty slot
 inside a data packet fails the test. Below 64 bytes the host produces at most
 one answer per cycle, so the link is not full and only the packing is
-measured. For n = 64 and 128 the answers outrun the link, and the data slots
-must also fill the link to within one point of n/(n+16).
+measured. Full lines come back as two R beats for nine slots, faster than the
+link drains them, so for n = 128 the data slots must also fill the link to
+within one point of 128/144. The other sizes log their fill for information.
 
 Each target prints ``FIGURE <name> <value> target <value>``.
 

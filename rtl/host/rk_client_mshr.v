@@ -463,15 +463,17 @@ module rk_client_mshr #(
     end
   end
 
-  // Fields, written entry by entry so that the table stays in flops
+  // Fields, written entry by entry so that the table stays in flops. A sector
+  // that comes dirty stays dirty even where we kept our own valid copy, because
+  // the previous owner's dirty data now has no other home.
   reg [`RK_MASK_W-1:0] lane_written[0:1];
   reg [`RK_MASK_W-1:0] lane_dirty_written[0:1];
 
   always @(*) begin
     lane_written[0] = {{HALF{1'b0}}, lane_banks[0]};
     lane_written[1] = {lane_banks[1], {HALF{1'b0}}};
-    lane_dirty_written[0] = {{HALF{1'b0}}, lane_banks[0] & lane_dirty_reg[0]};
-    lane_dirty_written[1] = {lane_banks[1] & lane_dirty_reg[1], {HALF{1'b0}}};
+    lane_dirty_written[0] = {{HALF{1'b0}}, lane_sectors_reg[0] & lane_dirty_reg[0]};
+    lane_dirty_written[1] = {lane_sectors_reg[1] & lane_dirty_reg[1], {HALF{1'b0}}};
   end
 
   always @(posedge clk) begin

@@ -20,7 +20,7 @@ module rk_link_tb_lane (
     output logic [          15:0] corrupted_count
 );
 
-  localparam int STAGES = `RK_PHY_MAX_DELAY + 1;
+  localparam int STAGES = `RK_PHY_MAX_DELAY;
 
   localparam logic [1:0] MODE_OFF = 2'd0;
   localparam logic [1:0] MODE_RATE = 2'd1;
@@ -111,10 +111,19 @@ module rk_link_tb_lane (
     end
   end
 
-  // A delay of zero still registers the flit once
-  assign m_flit = stage_flit[delay];
-  assign m_valid = stage_valid[delay];
-  assign m_corrupted = stage_corrupted[delay];
-  assign m_features = stage_features[delay];
+  // A delay of d cycles reads stage d-1; zero is a plain wire
+  always_comb begin
+    if (delay == 5'd0) begin
+      m_flit = flit_in;
+      m_valid = s_valid && rst_n;
+      m_corrupted = hit;
+      m_features = features;
+    end else begin
+      m_flit = stage_flit[delay-5'd1];
+      m_valid = stage_valid[delay-5'd1];
+      m_corrupted = stage_corrupted[delay-5'd1];
+      m_features = stage_features[delay-5'd1];
+    end
+  end
 
 endmodule

@@ -1,0 +1,101 @@
+"""Packed data efficiency of the link port, and full rate at the largest PHY delay."""
+
+import os
+from pathlib import Path
+
+import cocotb
+
+import link_cover
+from link_env import LinkEnv, TestbenchError
+from link_model import DAT, KIND_EMPTY, KIND_OF_CHANNEL, SLOTS, WRT, efficiency_target
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+PACKETS = 240
+TOLERANCE = 0.01
+
+
+def figures_file():
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    return (Path(results).parent if results else Path(".")) / "figures.txt"
+
+
+def measure_span(monitor, packets, channels):
+    """Flits from the first header of the stream to its last data slot, counted at the PHY.
+
+    Only the stream crosses the lane while it is measured, so the span runs
+    from the first flit with a slot to the last. Returns (flits, flits before
+    the last one that are idle or have an empty slot).
+    """
+    header_kinds = {KIND_OF_CHANNEL[channel] for channel in channels}
+    busy = [(cycle, flit) for cycle, flit in monitor.first_log
+            if any(flit.kind(i) != KIND_EMPTY for i in range(SLOTS))]
+    headers = sum(1 for _, flit in busy for i in range(SLOTS) if flit.kind(i) in header_kinds)
+    if headers != packets:
+        raise TestbenchError(f"{headers} stream headers crossed the link, {packets} sent")
+    start_cycle = busy[0][0]
+    end_cycle = busy[-1][0]
+    sequenced = dict(busy)
+    gaps = 0
+    for cycle in range(start_cycle, end_cycle):
+        flit = sequenced.get(cycle)
+        if flit is None or any(flit.kind(i) == KIND_EMPTY for i in range(SLOTS)):
+            gaps += 1
+    return end_cycle - start_cycle + 1, gaps
+
+
+async def stream(env, requested_bytes, channels, packets):
+    """Queue the stream at port A and wait for its delivery."""
+    env.lanes["ab"].monitor.first_log.clear()
+    for index in range(packets):
+        env.send_random("a", channels[index % len(channels)], sectors=requested_bytes // 16, partial=False)
+    await env.drain()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def pack_efficiency(dut):
+    """Streams of n-byte data packets with every credit available; the link must pack them densely.
+
+    One data channel takes one beat per cycle, which holds fewer than four
+    slots for n below 48, so the stream alternates over both data channels
+    to keep a packet waiting at the packer in every cycle.
+    """
+    env = LinkEnv(dut, SEED)
+    await env.start(delay_ab=0, delay_ba=0)
+    monitor = env.lanes["ab"].monitor
+    lines = []
+    failures = []
+    for requested in range(16, 129, 16):
+        await stream(env, requested, [DAT, WRT], PACKETS)
+        flits, gaps = measure_span(monitor, PACKETS, [DAT, WRT])
+        value = PACKETS * requested / (flits * 64)
+        target = efficiency_target(requested)
+        line = f"FIGURE pack_efficiency_{requested} {value:.4f} target {target:.4f}"
+        print(line, flush=True)
+        dut._log.info(f"{line} ({flits} flits, {gaps} with an empty slot before the last)")
+        lines.append(line)
+        if abs(value - target) > TOLERANCE:
+            failures.append(f"n={requested}: efficiency {value:.4f}, target {target:.4f}")
+        if gaps:
+            failures.append(f"n={requested}: {gaps} flits with an empty slot while data waited")
+    figures_file().write_text("\n".join(lines) + "\n")
+    env.assert_credits_balanced()
+    link_cover.export("pack_efficiency")
+    if failures:
+        raise TestbenchError("; ".join(failures))
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def full_rate_at_max_delay(dut):
+    """Full-line DAT packets at a 24-cycle PHY delay each way: the credit loop must not starve the link."""
+    env = LinkEnv(dut, SEED + 1)
+    await env.start(delay_ab=24, delay_ba=24)
+    monitor = env.lanes["ab"].monitor
+    await stream(env, 128, [DAT], 300)
+    flits, gaps = measure_span(monitor, 300, [DAT])
+    value = 300 * 128 / (flits * 64)
+    dut._log.info(f"DAT alone at delay 24: efficiency {value:.4f} over {flits} flits, {gaps} with an empty slot")
+    env.assert_credits_balanced()
+    link_cover.export("full_rate_at_max_delay")
+    if gaps:
+        raise TestbenchError(f"{gaps} of {flits} flits had an empty slot while DAT packets waited with a "
+                             f"24-cycle PHY delay")

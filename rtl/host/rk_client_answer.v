@@ -80,6 +80,7 @@ module rk_client_answer #(
   // Waiter walk
   reg  [3:0] sent_reg;
   reg        beat_reg;
+  reg  [3:0] hold_reg;
   wire [3:0] fresh;
   wire [3:0] live;
   wire [3:0] current;
@@ -95,7 +96,10 @@ module rk_client_answer #(
   endgenerate
 
   assign live = fresh & ~sent_reg;
-  assign current = live & (~live + 4'd1);
+
+  // A packet whose first beat has left is finished even if a link down made
+  // it stale, so the link port never sees half a packet.
+  assign current = beat_reg ? hold_reg : (live & (~live + 4'd1));
   assign current_index = {current[3] | current[2], current[3] | current[1]};
 
   wire [`RK_TAG_W-1:0] current_tag = head_tags[current_index*`RK_TAG_W+:`RK_TAG_W];
@@ -134,7 +138,7 @@ module rk_client_answer #(
 
   // Outputs
   wire is_data = (head_kind == KIND_DATA);
-  wire offer = head_valid && (live != 4'd0);
+  wire offer = head_valid && (current != 4'd0);
   wire [`RK_OPCODE_W-1:0] opcode = (head_kind == KIND_WRITE_DONE) ? `RK_OP_WRITE_DONE :
       ((head_kind == KIND_READ_ERROR) ? `RK_OP_READ_ERROR : `RK_OP_READ_DATA);
   wire [`RK_SLOT_W-1:0] header = {
@@ -162,7 +166,7 @@ module rk_client_answer #(
   assign packet_done = send_fire && (!is_data || m_dat_last);
 
   // An entry leaves after its last live packet, or at once when none is left
-  assign pop = head_valid && ((live == 4'd0) || (packet_done && ((live & ~current) == 4'd0)));
+  assign pop = head_valid && ((current == 4'd0) || (packet_done && ((live & ~current) == 4'd0)));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -178,6 +182,14 @@ module rk_client_answer #(
       end else if (send_fire) begin
         beat_reg <= 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg <= 4'd0;
+    end else if (send_fire && !packet_done) begin
+      hold_reg <= current;
     end
   end
 

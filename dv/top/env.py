@@ -158,7 +158,7 @@ class Loopback:
             self.cycle += 1
             if int(dut.dev_rst_n.value):
                 self.sample_axi()
-            if self.link_monitor:
+            if self.link_monitor and int(dut.phy_rst_n.value):
                 self.sample_link()
 
     def sample_axi(self):

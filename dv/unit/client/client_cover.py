@@ -1,0 +1,84 @@
+"""Cover points of the client tests."""
+
+import os
+from pathlib import Path
+
+from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db, coverage_section
+
+from dv.model import defs
+
+EVENTS = [
+    "snp_shared_vs_rd_shared_in_flight", "snp_shared_vs_rd_unique_in_flight",
+    "snp_invalid_vs_rd_shared_in_flight", "snp_invalid_vs_rd_unique_in_flight",
+    "snp_shared_vs_writeback_in_flight", "snp_invalid_vs_writeback_in_flight",
+    "stale_writeback", "fill_with_dirty_sectors", "fill_with_extra_sectors", "data_loss_case",
+    "mshrs_full", "writeback_buffer_full", "dat_backpressure", "rsp_backpressure",
+    "credits_used_up_req", "credits_used_up_rsp", "credits_used_up_dat",
+    "no_credit_snp_in", "no_credit_rsp_in", "no_credit_dat_in",
+    "read_error", "write_done", "comp", "partial_hit", "follow_up_same_tag",
+    "reset_in_traffic", "access_first_cycle_after_reset",
+]
+REQUESTS = ["rd_shared", "rd_unique", "rd_unique_upgrade", "write_back"]
+SNOOPS = ["snp_shared", "snp_invalid"]
+STATES = list(defs.MOESI_NAMES)
+
+event_cover = coverage_section(
+    CoverPoint("client.event", xf=lambda name: name, bins=EVENTS),
+)
+
+request_cover = coverage_section(
+    CoverPoint("client.fabric.request", xf=lambda name: name, bins=REQUESTS),
+)
+
+snoop_cover = coverage_section(
+    CoverPoint("client.fabric.snoop", xf=lambda kind, state: kind, bins=SNOOPS),
+    CoverPoint("client.fabric.snoop_directory_state", xf=lambda kind, state: defs.MOESI_NAMES[state], bins=STATES),
+    CoverCross("client.fabric.snoop_x_state",
+               items=["client.fabric.snoop", "client.fabric.snoop_directory_state"]),
+)
+
+read_cover = coverage_section(
+    CoverPoint("client.read.sectors", xf=lambda mask: bin(mask).count("1"), bins=list(range(1, 9))),
+)
+
+
+def _write_kind(packet):
+    return "partial" if packet.partial else "full"
+
+
+write_cover = coverage_section(
+    CoverPoint("client.write.sectors", xf=lambda packet: bin(packet.mask).count("1"), bins=list(range(1, 9))),
+    CoverPoint("client.write.kind", xf=_write_kind, bins=["full", "partial"]),
+    CoverCross("client.write.sectors_x_kind", items=["client.write.sectors", "client.write.kind"]),
+)
+
+
+@event_cover
+def event(name):
+    pass
+
+
+@request_cover
+def request(name):
+    pass
+
+
+@snoop_cover
+def snoop(kind, state):
+    pass
+
+
+@read_cover
+def read(mask):
+    pass
+
+
+@write_cover
+def write(packet):
+    pass
+
+
+def export(name):
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    folder = Path(results).parent if results else Path(".")
+    coverage_db.export_to_yaml(str(folder / f"coverage_{name}.yml"))

@@ -1,0 +1,1 @@
++define+RK_CLIENT_TB_CACHE_BYTES=65536

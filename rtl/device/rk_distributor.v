@@ -68,6 +68,11 @@ module rk_distributor (
   localparam MASK_W = `RK_MASK_W;
   localparam SECTORS = `RK_SECTORS;
   localparam SECTOR_W = `RK_SECTOR_W;
+  localparam ID_W = `RK_AXI_ID_W;
+  localparam ADDR_W = `RK_LINE_OFFSET_W;
+  localparam LEN_W = `RK_AXI_LEN_W;
+  localparam SIZE_W = `RK_AXI_SIZE_W;
+  localparam BURST_W = `RK_AXI_BURST_W;
   localparam SERVE_W = WAITER_W + MSHR_W + 1;
   localparam SERVE_DEPTH = 4;
   localparam SERVE_COUNT_W = $clog2(SERVE_DEPTH + 1);
@@ -112,6 +117,53 @@ module rk_distributor (
   wire                        serve_room;
   wire [   SERVE_COUNT_W-1:0] serve_count;
 
+  // Attach and abort stage
+  //
+  // The waiter fields fan out to every list and table decoder, so we take
+  // them from flops. Delaying an attach by a cycle is safe, because it then
+  // only sees a newer arrived mask, and an answer never comes this soon.
+  reg                         attach_valid_reg;
+  reg  [        WAITER_W-1:0] attach_waiter_reg;
+  reg                         attach_write_reg;
+  reg  [          MSHR_W-1:0] attach_mshr_reg;
+  reg  [            ID_W-1:0] attach_id_reg;
+  reg  [          MASK_W-1:0] attach_sectors_reg;
+  reg  [          ADDR_W-1:0] attach_addr_reg;
+  reg  [           LEN_W-1:0] attach_len_reg;
+  reg  [          SIZE_W-1:0] attach_size_reg;
+  reg  [         BURST_W-1:0] attach_burst_reg;
+  reg                         attach_error_reg;
+  reg                         abort_valid_reg;
+  reg  [          MSHR_W-1:0] abort_mshr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      attach_valid_reg <= 1'b0;
+      abort_valid_reg  <= 1'b0;
+    end else begin
+      attach_valid_reg <= wt_valid;
+      abort_valid_reg  <= abort_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wt_valid) begin
+      attach_waiter_reg  <= wt_waiter;
+      attach_write_reg   <= wt_write;
+      attach_mshr_reg    <= wt_mshr;
+      attach_id_reg      <= wt_id;
+      attach_sectors_reg <= wt_sectors;
+      attach_addr_reg    <= wt_addr;
+      attach_len_reg     <= wt_len;
+      attach_size_reg    <= wt_size;
+      attach_burst_reg   <= wt_burst;
+      attach_error_reg   <= wt_error;
+    end
+    if (abort_valid) begin
+      abort_mshr_reg <= abort_mshr;
+    end
+  end
+
   rk_distributor_buffer u_buffer (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -146,8 +198,8 @@ module rk_distributor (
       .s_rsp_valid        (s_rsp_valid),
       .s_rsp_ready        (s_rsp_ready),
       .s_rsp_header       (s_rsp_header),
-      .abort_valid        (abort_valid),
-      .abort_mshr         (abort_mshr),
+      .abort_valid        (abort_valid_reg),
+      .abort_mshr         (abort_mshr_reg),
       .ans_valid          (ans_valid),
       .ans_mshr           (ans_mshr),
       .ans_mask           (ans_mask),
@@ -155,8 +207,8 @@ module rk_distributor (
       .wdone_valid        (wdone_valid),
       .wdone_mshr         (wdone_mshr),
       .wdone_error        (wdone_error),
-      .attach_valid       (wt_valid && !wt_error),
-      .attach_mshr        (wt_mshr),
+      .attach_valid       (attach_valid_reg && !attach_error_reg),
+      .attach_mshr        (attach_mshr_reg),
       .attach_arrived     (attach_arrived),
       .serve_read_valid   (read_serve_valid && read_serve_counted),
       .serve_read_mshr    (read_serve_mshr),
@@ -176,13 +228,13 @@ module rk_distributor (
   rk_distributor_order u_order (
       .clk              (clk),
       .rst_n            (rst_n),
-      .wt_valid         (wt_valid),
-      .wt_waiter        (wt_waiter),
-      .wt_write         (wt_write),
-      .wt_mshr          (wt_mshr),
-      .wt_id            (wt_id),
-      .wt_sectors       (wt_sectors),
-      .wt_error         (wt_error),
+      .wt_valid         (attach_valid_reg),
+      .wt_waiter        (attach_waiter_reg),
+      .wt_write         (attach_write_reg),
+      .wt_mshr          (attach_mshr_reg),
+      .wt_id            (attach_id_reg),
+      .wt_sectors       (attach_sectors_reg),
+      .wt_error         (attach_error_reg),
       .attach_arrived   (attach_arrived),
       .walk_valid       (walk_valid),
       .walk_mshr        (walk_mshr),
@@ -200,16 +252,16 @@ module rk_distributor (
       .rst_n           (rst_n),
       .push_valid      (read_push_valid),
       .push_waiter     (read_push_waiter),
-      .attach_valid    (wt_valid && !wt_write),
-      .attach_waiter   (wt_waiter),
-      .attach_id       (wt_id),
-      .attach_mshr     (wt_mshr),
-      .attach_sectors  (wt_sectors),
-      .attach_addr     (wt_addr),
-      .attach_len      (wt_len),
-      .attach_size     (wt_size),
-      .attach_burst    (wt_burst),
-      .attach_error    (wt_error),
+      .attach_valid    (attach_valid_reg && !attach_write_reg),
+      .attach_waiter   (attach_waiter_reg),
+      .attach_id       (attach_id_reg),
+      .attach_mshr     (attach_mshr_reg),
+      .attach_sectors  (attach_sectors_reg),
+      .attach_addr     (attach_addr_reg),
+      .attach_len      (attach_len_reg),
+      .attach_size     (attach_size_reg),
+      .attach_burst    (attach_burst_reg),
+      .attach_error    (attach_error_reg),
       .query_mshr      (read_query_mshr),
       .query_errored   (read_query_errored),
       .bank_read_enable(bank_read_enable),
@@ -232,11 +284,11 @@ module rk_distributor (
       .rst_n        (rst_n),
       .push_valid   (write_push_valid),
       .push_waiter  (write_push_waiter),
-      .attach_valid (wt_valid && wt_write),
-      .attach_waiter(wt_waiter),
-      .attach_id    (wt_id),
-      .attach_mshr  (wt_mshr),
-      .attach_error (wt_error),
+      .attach_valid (attach_valid_reg && attach_write_reg),
+      .attach_waiter(attach_waiter_reg),
+      .attach_id    (attach_id_reg),
+      .attach_mshr  (attach_mshr_reg),
+      .attach_error (attach_error_reg),
       .query_mshr   (write_query_mshr),
       .query_errored(write_query_errored),
       .serve_room   (serve_room),

@@ -11,7 +11,7 @@ EVENTS = [
     "crc_error_ab", "crc_error_ba", "crc_error_both_directions", "crc_error_three_packets",
     "crc_error_credit_return", "crc_error_ack", "crc_error_replay_request", "replay_buffer_full",
     "credits_exhausted", "other_channel_progress", "rx_backpressure", "link_down_a", "link_down_b",
-    "taken_first_cycle_a", "taken_first_cycle_b", "dropped_while_down", "credit_balance",
+    "offered_first_cycle_a", "offered_first_cycle_b", "dropped_while_down", "credit_balance",
 ]
 
 packet_cover = coverage_section(

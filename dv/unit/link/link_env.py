@@ -173,7 +173,8 @@ class Side:
         self.flits_rx = 0
         self.replays = 0
         self.dropped_while_down = 0
-        self.taken_first_cycle = 0
+        self.offered_first_cycle = []
+        self.dropped = set()
         self.rst_seen_low = False
         self.released = False
 
@@ -403,6 +404,11 @@ class LinkEnv:
         elif not in_reset and not first_cycle and not int(side.phy_valid.value):
             raise TestbenchError(f"port {name}: m_phy_valid low out of reset")
 
+        if first_cycle:
+            for driver in side.tx:
+                if driver.offering:
+                    side.offered_first_cycle.append(driver.queue[0])
+                    link_cover.event(f"offered_first_cycle_{name}")
         for driver in side.tx:
             if settled_reset and driver.offering and int(driver.ready.value):
                 raise TestbenchError(f"port {name}: s_{CHANNELS[driver.channel]}_ready high in reset")
@@ -411,11 +417,9 @@ class LinkEnv:
                 continue
             progress = True
             link_cover.packet(packet)
-            if first_cycle:
-                side.taken_first_cycle += 1
-                link_cover.event(f"taken_first_cycle_{name}")
             if in_reset or not up:
                 side.dropped_while_down += 1
+                side.dropped.add(id(packet))
                 link_cover.event("dropped_while_down")
                 continue
             board = self.boards[name][packet.channel]

@@ -72,6 +72,7 @@ module rk_link_tb_lane (
   // Corruption decision
   always_comb begin
     case (inject_mode)
+      MODE_OFF: hit = 1'b0;
       MODE_RATE: hit = (lfsr_reg[15:0] < inject_rate);
       MODE_PREDICATE: hit = ((features & inject_predicate) != '0);
       default: hit = 1'b0;

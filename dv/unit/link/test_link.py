@@ -129,9 +129,6 @@ async def reset_in_traffic(dut, seed, victim):
         if not target.tx[channel].queue:
             env.send_random(victim, channel)
     await env.wait_for(lambda: target.reset_cycles == 0, 50, "end of reset")
-    await env.cycles(2)
-    if not target.taken_first_cycle and not target.dropped_while_down:
-        raise TestbenchError(f"port {victim}: nothing offered after reset was taken while the link was down")
     await env.wait_for(lambda: survivor.link_down_pulses > pulses_survivor, 400,
                        f"link_down pulse at the surviving port")
     await env.wait_for(lambda: target.link_down_pulses > pulses_target, 400,
@@ -142,8 +139,12 @@ async def reset_in_traffic(dut, seed, victim):
     # after bring-up everything must get through again
     random_traffic(env, 300)
     await env.drain()
-    if not target.dropped_while_down:
-        raise TestbenchError(f"port {victim}: no packet was taken and dropped while the link was down")
+    offered = target.offered_first_cycle
+    if not offered:
+        raise TestbenchError(f"port {victim}: no packet was offered in the first cycle after reset")
+    if not all(id(packet) in target.dropped for packet in offered):
+        raise TestbenchError(f"port {victim}: a packet offered in the first cycle after reset was not taken and "
+                             f"dropped while the link was down")
     for name in ("a", "b"):
         for board in env.boards[name]:
             board.drop_lossy()

@@ -179,3 +179,131 @@ device-range proxy have no top-level test yet. Without them, lookups answer
 host-held, the host returns no credits on ``s_fab_req`` and no recall runs, so
 the filter-coverage invariant, recalls with the filter cut to 64 entries,
 page flushes and CPU access to GPU memory are not run.
+
+Link port unit testbench
+------------------------
+
+The link port has a testbench of its own in ``dv/unit/link/``. Two
+``rk_link_port`` instances, A and B, are joined back to back through two PHY
+lanes in ``rk_link_tb``, one per direction, and each port has its own reset.
+Python drives every transmit channel and every receive ready once per cycle,
+and reads the flits on both lanes. The tests come from the interface
+specification alone. The same wrapper builds under Verilator.
+
+Each lane delays flits by 0 to 24 cycles (``<lane>_delay``, a delay of *d*
+cycles is exact and 0 is a wire) and flips one bit, chosen by an LFSR, in the
+flits it is told to corrupt. ``<lane>_inject_limit`` caps the number of
+corrupted flits since the lane's reset, so the tests arm a lane for a few more
+flits at a time.
+
+====  =========  ==============================================================
+mode  name       corrupted flits
+====  =========  ==============================================================
+0     off        none
+1     rate       each flit with probability ``inject_rate`` / 65536
+2     predicate  flits with any feature bit of ``inject_predicate`` set
+====  =========  ==============================================================
+
+The feature bits are sequenced (0), data of three packets, that is a data slot
+in slot 0 and two data headers (1), a non-zero credit return (2),
+``ACK_VALID`` (3), ``REPLAY_REQ`` (4), INIT (5), idle (6) and any data header
+(7).
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model (``link_model.py``) keeps one queue of expected packets per channel
+and direction. Every packet taken while the sending port's ``link_up`` is high
+must arrive once, unchanged and in order on its channel. A packet taken while
+the link is down is dropped and must never arrive. When a reset starts, every
+packet in flight and every packet taken before both ports are up again may be
+lost, but only whole and never out of order.
+
+A lane monitor checks each flit at the sender's PHY output: the CRC (our own
+table-driven CRC-32, checked against a bit-serial one), that an INIT carries
+the buffer sizes of the specification, that an idle flit's ``SEQ`` is the next
+number, that a resent flit repeats its first transmission, that no data packet
+has a gap and that at most 192 sequenced flits are unacknowledged. It also
+counts the slots of first transmissions per channel and the credits returned,
+so a test can see the credit balance on the link itself. The receive monitors
+check the data channel beat format (four slots per beat except the last,
+``header`` stable, ``last`` on the final beat), and that no receive channel
+offers a packet while the link is down. A test fails when nothing moves for
+2,000 cycles while packets are outstanding.
+
+Test groups
+~~~~~~~~~~~
+
+===============  ====================================  ============================================
+group            test                                  checks
+===============  ====================================  ============================================
+``link``         ``random_traffic_backpressure``       all five channels both ways, 1 to 9 data
+                                                       slots with byte-enable slots, random gaps
+                                                       and back-pressure, delays 7 and 19
+                 ``data_beat_gaps``                    sources that pause between beats of a data
+                                                       packet
+                 ``credits_balance_at_quiescence``     after traffic, credits returned equal slots
+                                                       sent, and a stalled receiver takes exactly
+                                                       the whole packets that fit its buffer, on
+                                                       every channel both ways
+                 ``full_req_while_snp_progresses``     REQ fills a receiver that never drains
+                                                       (exactly 256 headers cross), and SNP, RSP
+                                                       and DAT still get through
+                 ``reset_a_in_traffic``,               one port reset under traffic: link_down
+                 ``reset_b_in_traffic``                pulses on both ports, retrain, ready and
+                                                       valid low in reset, packets offered in the
+                                                       first cycle after reset taken and dropped,
+                                                       then full delivery
+``link_errors``  ``random_crc_errors``                 random errors both ways under traffic, a
+                                                       replay started on each side
+                 ``crc_error_three_packets``           errors on flits carrying data of three
+                                                       packets
+                 ``crc_error_credit_returns``          errors on flits with credit returns, then
+                                                       the buffer fill check of ``link``
+                 ``crc_error_ack_and_replay_request``  errors on acknowledgements, then on the one
+                                                       flit carrying a replay request
+                 ``crc_error_both_directions``         one error each way within a round trip,
+                                                       four times
+                 ``replay_buffer_full``                delays of 24, the replay request lost: the
+                                                       sender holds at 192 unacknowledged flits
+                                                       until the request is repeated
+``link_pack``    ``pack_efficiency``                   target (b), below
+                 ``full_rate_at_max_delay``            128-byte DAT packets at delays of 24 leave
+                                                       no flit with an empty slot
+===============  ====================================  ============================================
+
+Every test without a reset also checks, at the end, that ``stat_crc_error``
+pulsed once per corrupted flit that arrived and ``stat_flit_rx`` once per
+sequenced flit sent to the port.
+
+Packing efficiency
+~~~~~~~~~~~~~~~~~~
+
+``make figures-link-pack`` runs ``link_pack`` and prints
+``FIGURE pack_efficiency_<n> <value> target <value>`` for n = 16 to 128
+requested bytes. Port A sends 240 packets of a header and n/16 sectors with
+every credit available and a PHY delay of 0. The efficiency is the data bytes
+divided by 64 bytes per flit, over the flits from the first header to the last
+data slot, and must be within 0.01 of n/(n+16). Any flit in that span before
+the last that is idle or has an empty slot fails the test. A data channel
+takes one beat per cycle, which holds fewer than four slots for n below 48,
+so the packets alternate between DAT and WRT to keep one waiting at the packer
+in every cycle.
+
+Cover points
+~~~~~~~~~~~~
+
+===============================  ===================================================================
+cover point                      bins
+===============================  ===================================================================
+``link.packet.channel``          REQ, WRT, SNP, RSP, DAT
+``link.packet.data_slots``       0 to 9 slots after the header
+``link.packet.channel_x_slots``  every data channel with every legal slot count
+``link.packet.partial``          WRT with and without a byte-enable slot
+``link.event``                   CRC error on each lane, in both within a round trip, on a
+                                 three-packet flit, a credit return, an acknowledgement and a
+                                 replay request; full replay buffer; credits exhausted with another
+                                 channel moving; receive back-pressure; link_down on each port;
+                                 an offer in the first cycle after each reset; a packet dropped
+                                 while down; buffer fill checked
+===============================  ===================================================================

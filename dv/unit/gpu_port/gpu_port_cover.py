@@ -1,0 +1,106 @@
+"""Cover points of the GPU port unit tests."""
+
+import os
+from pathlib import Path
+
+from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db, coverage_section
+
+from dv.model import defs
+
+SIZE_BINS = [16, 32, 48, 64, 80, 96, 112, 128]
+EVENTS = [
+    "read_merged", "read_followup", "mshrs_full", "waiters_full", "read_error_answer",
+    "answer_held_others_arrived", "rejected_read", "rejected_write", "read_slverr_link_down",
+    "write_slverr_link_down", "read_while_link_down", "reset_in_traffic", "access_first_cycle_after_reset",
+    "r_backpressure", "b_backpressure", "req_backpressure", "wrt_backpressure", "read_after_write_same_id_line",
+    "sectors_discarded",
+]
+
+read_cover = coverage_section(
+    CoverPoint("gpu_port.read.bytes", xf=lambda burst, accepted, granule: 16 * defs.popcount(burst.sector_mask()),
+               bins=SIZE_BINS),
+    CoverPoint("gpu_port.read.burst", xf=lambda burst, accepted, granule: burst.burst, bins=[0, 1, 2]),
+    CoverPoint("gpu_port.read.size", xf=lambda burst, accepted, granule: burst.size, bins=list(range(8))),
+    CoverPoint("gpu_port.read.accepted", xf=lambda burst, accepted, granule: accepted, bins=[True, False]),
+    CoverPoint("gpu_port.read.granule", xf=lambda burst, accepted, granule: granule, bins=[0, 1, 2, 3]),
+    CoverCross("gpu_port.read.bytes_x_granule", items=["gpu_port.read.bytes", "gpu_port.read.granule"]),
+)
+
+write_cover = coverage_section(
+    CoverPoint("gpu_port.write.bytes", xf=lambda burst, accepted, partial: 16 * defs.popcount(burst.sector_mask()),
+               bins=SIZE_BINS),
+    CoverPoint("gpu_port.write.partial", xf=lambda burst, accepted, partial: partial, bins=[True, False]),
+    CoverPoint("gpu_port.write.accepted", xf=lambda burst, accepted, partial: accepted, bins=[True, False]),
+)
+
+link_cover = coverage_section(
+    CoverPoint("gpu_port.link.followup", xf=lambda followup: followup, bins=[True, False]),
+)
+
+epoch_cover = coverage_section(
+    CoverPoint("gpu_port.read.after_write_same_line", xf=lambda pending: pending, bins=[True, False]),
+)
+
+event_cover = coverage_section(
+    CoverPoint("gpu_port.event", xf=lambda name: name, bins=EVENTS),
+)
+
+
+@read_cover
+def sample_read(burst, accepted, granule):
+    pass
+
+
+@write_cover
+def sample_write(burst, accepted, partial):
+    pass
+
+
+@link_cover
+def sample_link_request(followup):
+    pass
+
+
+@epoch_cover
+def sample_epoch(pending):
+    pass
+
+
+@event_cover
+def sample_event(name):
+    pass
+
+
+class Coverage:
+    """Hooks that the shared model and the testbench call as transactions pass."""
+
+    def __init__(self):
+        self.granule = 0
+
+    def read(self, burst, accepted):
+        sample_read(burst, accepted, self.granule)
+
+    def write(self, burst, accepted, written):
+        sectors = {offset // defs.SECTOR_BYTES for offset in written}
+        partial = any(sum(1 for o in written if o // defs.SECTOR_BYTES == s) < defs.SECTOR_BYTES for s in sectors)
+        sample_write(burst, accepted, partial)
+
+    def read_error(self, record):
+        sample_event("read_slverr_link_down")
+
+    def link_request(self, header, followup):
+        sample_link_request(followup)
+        if followup:
+            sample_event("read_followup")
+
+    def event(self, name):
+        sample_event(name)
+
+    def epoch(self, pending):
+        sample_epoch(pending)
+
+
+def export(name):
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    folder = Path(results).parent if results else Path(".")
+    coverage_db.export_to_yaml(str(folder / f"coverage_{name}.yml"))

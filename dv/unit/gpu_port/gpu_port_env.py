@@ -1,0 +1,550 @@
+"""GPU port testbench: AXI master, link-side host, monitors, scoreboards and watchdog."""
+
+import logging
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge
+from cocotbext.axi import AxiBurstType, AxiBus, AxiMaster
+from cocotbext.axi.axi_master import AxiReadRespCmd
+
+from dv.model import defs
+from dv.model.agents import GpuPortModel, LinkScoreboard
+from dv.model.axi import Burst
+from dv.model.flit import Header, Packet
+from dv.model.memory import CheckError, MemoryModel
+
+from gpu_port_cover import Coverage
+from gpu_port_host import LinkHost, data_beats
+
+CLOCK_NS = 2.5
+MSHRS = 256
+WAITERS = 1024
+# A link_up edge may take this many cycles to reach the intake
+LINK_SETTLE_CYCLES = 3
+
+
+def test_seed():
+    return int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+
+def pauses(rng, rate):
+    while True:
+        yield rng.random() < rate
+
+
+def value(signal):
+    return int(signal.value)
+
+
+class InboundChannel:
+    """Offers packets to one of the port's inbound channels (s_dat, s_rsp)."""
+
+    def __init__(self, dut, prefix, data):
+        self.valid = getattr(dut, prefix + "valid")
+        self.ready = getattr(dut, prefix + "ready")
+        self.header = getattr(dut, prefix + "header")
+        self.is_data = data
+        if data:
+            self.data = getattr(dut, prefix + "data")
+            self.count = getattr(dut, prefix + "count")
+            self.last = getattr(dut, prefix + "last")
+        self.gap = 0.0
+        self.clear()
+
+    def clear(self):
+        self.current = None
+        self.beats = None
+        self.beat = 0
+        self.offering = False
+        self.valid.value = 0
+
+    def drive(self, rng, queue, hold):
+        if self.offering:
+            return
+        if self.current is None:
+            if hold or not queue or (self.gap and rng.random() < self.gap):
+                self.valid.value = 0
+                return
+            self.current = queue.pop(0)
+            self.beat = 0
+            if self.is_data:
+                self.beats = data_beats(self.current[2])
+        elif self.gap and rng.random() < self.gap:
+            self.valid.value = 0
+            return
+        self.header.value = self.current[0].encode()
+        if self.is_data:
+            count, data, last = self.beats[self.beat]
+            self.count.value = count
+            self.data.value = data
+            self.last.value = int(last)
+        self.valid.value = 1
+        self.offering = True
+
+    def taken(self):
+        """In the read-only phase: the finished packet once its last beat is taken."""
+        if not self.offering or not value(self.ready):
+            return None
+        self.offering = False
+        if self.is_data and self.beat + 1 < len(self.beats):
+            self.beat += 1
+            return None
+        done = self.current
+        self.current = None
+        return done
+
+    @property
+    def busy(self):
+        return self.current is not None
+
+
+class HeldValid:
+    """Checks the valid/ready rule on one of the port's outputs."""
+
+    def __init__(self, name, valid, ready, payload):
+        self.name = name
+        self.valid = valid
+        self.ready = ready
+        self.payload = payload
+        self.waiting = None
+
+    def sample(self, cycle):
+        valid = value(self.valid)
+        if self.waiting is not None:
+            if not valid:
+                raise CheckError(f"cycle {cycle}: {self.name} valid dropped before the transfer")
+            now = tuple(value(signal) for signal in self.payload)
+            if now != self.waiting:
+                raise CheckError(f"cycle {cycle}: {self.name} payload changed while valid waited")
+        if valid and not value(self.ready):
+            self.waiting = tuple(value(signal) for signal in self.payload)
+        else:
+            self.waiting = None
+        return valid and value(self.ready)
+
+    def reset(self):
+        self.waiting = None
+
+
+class GpuPortEnv:
+    def __init__(self, dut, seed=None, watchdog_cycles=3000):
+        self.dut = dut
+        self.log = logging.getLogger("cocotb.gpu_port_tb")
+        self.seed = test_seed() if seed is None else seed
+        self.rng = random.Random(self.seed)
+        self.coverage = Coverage()
+        self.memory = MemoryModel(self.seed)
+        self.model = GpuPortModel(self.memory, self.coverage)
+        self.links = LinkScoreboard(self.memory, self.coverage)
+        self.host = LinkHost(self.seed, self.rng)
+        self.watchdog_cycles = watchdog_cycles
+        self.cycle = 0
+        self.progress_cycle = 0
+        self.error = None
+        self.in_reset = True
+        self.reset_cycles = 0
+        self.link_up = 0
+        self.link_up_changed = 0
+        self.link_down_pulse = False
+        self.quiesce = False
+        self.granule = 0
+        self.req_ready_rate = 1.0
+        self.wrt_ready_rate = 1.0
+        self.ar_accepted = 0
+        self.aw_accepted = 0
+        self.r_beats = []
+        self.b_stalls = 0
+        self.r_stalls = 0
+        self.req_stalls = 0
+        self.wrt_stalls = 0
+        self.peak_mshrs = 0
+        self.peak_reads = 0
+        self.w_early = deque()
+        self.wrt_slots = []
+        self.wrt_header = None
+        self.ar_first_valid = None
+        self.reset_release_cycle = None
+        self.dat = InboundChannel(dut, "s_dat_", True)
+        self.rsp = InboundChannel(dut, "s_rsp_", False)
+
+        bus = AxiBus.from_prefix(dut, "s_axi")
+        self.axi = AxiMaster(bus, dut.clk, dut.rst_n, reset_active_level=False)
+        for name in ("cocotb.rk_gpu_port.s_axi", "cocotb.rk_gpu_port"):
+            logging.getLogger(name).setLevel(logging.WARNING)
+        self.axi.read_if.log.setLevel(logging.WARNING)
+        self.axi.write_if.log.setLevel(logging.WARNING)
+
+        self.outputs = {
+            "ar": HeldValid("s_axi_ar", dut.s_axi_arvalid, dut.s_axi_arready, []),
+            "r": HeldValid("s_axi_r", dut.s_axi_rvalid, dut.s_axi_rready,
+                           [dut.s_axi_rid, dut.s_axi_rdata, dut.s_axi_rresp, dut.s_axi_rlast]),
+            "b": HeldValid("s_axi_b", dut.s_axi_bvalid, dut.s_axi_bready, [dut.s_axi_bid, dut.s_axi_bresp]),
+            "req": HeldValid("m_req", dut.m_req_valid, dut.m_req_ready, [dut.m_req_header]),
+            "wrt": HeldValid("m_wrt", dut.m_wrt_valid, dut.m_wrt_ready,
+                             [dut.m_wrt_header, dut.m_wrt_data, dut.m_wrt_count, dut.m_wrt_last]),
+        }
+
+    # set-up
+
+    async def start(self, link=True):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.link_up.value = 0
+        dut.link_down.value = 0
+        dut.cfg_granule.value = 0
+        dut.m_req_ready.value = 0
+        dut.m_wrt_ready.value = 0
+        self.dat.clear()
+        self.rsp.clear()
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(self._cycles())
+        await self.reset()
+        if link:
+            await self.bring_up()
+
+    async def reset(self, cycles=6):
+        """Hold the port in reset; every model forgets what was outstanding."""
+        self.dut.rst_n.value = 0
+        self.in_reset = True
+        self.link_up = 0
+        await ClockCycles(self.dut.clk, cycles)
+        self.model.device_reset()
+        self.model.link_state = "down"
+        self.links.reset()
+        self.host.reset()
+        self.dat.clear()
+        self.rsp.clear()
+        self.w_early.clear()
+        self.wrt_slots = []
+        self.wrt_header = None
+        for output in self.outputs.values():
+            output.reset()
+        self.dut.rst_n.value = 1
+        self.link_down_pulse = True
+        self.reset_release_cycle = self.cycle + 1
+
+    async def bring_up(self, cycles=8):
+        await ClockCycles(self.dut.clk, cycles)
+        self.link_up = 1
+        self.link_up_changed = self.cycle
+        self.model.link_restored()
+        await ClockCycles(self.dut.clk, LINK_SETTLE_CYCLES)
+
+    async def take_link_down(self):
+        """Peer reset: wait for a packet boundary on the inbound channels, then drop the link."""
+        self.quiesce = True
+        while self.dat.busy or self.rsp.busy:
+            await RisingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
+        self.link_up = 0
+        self.link_up_changed = self.cycle
+        self.link_down_pulse = True
+        self.model.link_disrupted()
+        self.model.link_state = "down"
+        self.links.link_down()
+        self.host.link_down()
+        self.quiesce = False
+
+    def set_granule(self, code):
+        self.granule = code
+        self.dut.cfg_granule.value = code
+        self.model.granule = code
+        self.coverage.granule = code
+        self.host.granule_check = code
+
+    def axi_pauses(self, ar=0.0, aw=0.0, w=0.0, r=0.0, b=0.0):
+        self.axi.read_if.ar_channel.set_pause_generator(pauses(self.rng, ar) if ar else None)
+        self.axi.write_if.aw_channel.set_pause_generator(pauses(self.rng, aw) if aw else None)
+        self.axi.write_if.w_channel.set_pause_generator(pauses(self.rng, w) if w else None)
+        self.axi.read_if.r_channel.set_pause_generator(pauses(self.rng, r) if r else None)
+        self.axi.write_if.b_channel.set_pause_generator(pauses(self.rng, b) if b else None)
+
+    # stimulus
+
+    def read(self, address, length, arid, burst=AxiBurstType.INCR, size=6):
+        return self.axi.init_read(address, length, arid=arid, burst=burst, size=size)
+
+    def write(self, address, data, awid, burst=AxiBurstType.INCR, size=6):
+        return self.axi.init_write(address, bytes(data), awid=awid, burst=burst, size=size)
+
+    def raw_read(self, arid, address, arlen, arsize, burst):
+        """An AR that the AXI master refuses to form (size over the bus width); its beats are still collected."""
+        reader = self.axi.read_if
+        ar = reader.ar_channel._transaction_obj()
+        ar.arid = arid
+        ar.araddr = address
+        ar.arlen = arlen
+        ar.arsize = arsize
+        ar.arburst = int(burst)
+        reader.active_id[arid] += 1
+        reader.in_flight_operations += 1
+        reader._idle.clear()
+        event = Event()
+        command = AxiReadRespCmd(address, (arlen + 1) << min(arsize, 6), min(arsize, 6), arlen + 1, 0, [arlen + 1], event)
+        reader.tag_context_manager.start_cmd(arid, command)
+        cocotb.start_soon(reader.ar_channel.send(ar))
+        return event
+
+    # completion
+
+    def check(self):
+        if self.error is not None:
+            raise self.error
+
+    async def wait_cycles(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+            self.check()
+
+    async def wait_for(self, condition, limit, what):
+        start = self.cycle
+        while not condition():
+            await RisingEdge(self.dut.clk)
+            self.check()
+            if self.cycle - start > limit:
+                raise CheckError(f"cycle {self.cycle}: {what} not reached within {limit} cycles")
+
+    async def drain(self, issued_reads, issued_writes, limit=20000):
+        """Wait until every issued burst has been accepted and answered, then for the MSHRs to retire."""
+        await self.wait_for(lambda: self.ar_accepted >= issued_reads and self.aw_accepted >= issued_writes
+                            and self.model.outstanding() == 0 and self.axi.read_if.idle()
+                            and self.axi.write_if.idle(), limit, "drain")
+        if self.host.held:
+            raise CheckError(f"{len(self.host.held)} held answers were never released")
+        await self.wait_cycles(20)
+        if self.host.outstanding():
+            raise CheckError(f"cycle {self.cycle}: {self.host.outstanding()} link requests still outstanding at idle")
+        mshrs = value(self.dut.mshr_count)
+        if mshrs != 0:
+            raise CheckError(f"cycle {self.cycle}: mshr_count {mshrs} with nothing outstanding")
+        if self.ar_accepted != issued_reads or self.aw_accepted != issued_writes:
+            raise CheckError(f"accepted {self.ar_accepted} AR and {self.aw_accepted} AW for "
+                             f"{issued_reads} and {issued_writes} issued")
+        self.summary()
+
+    def summary(self):
+        model = self.model
+        self.log.info(
+            f"cycle {self.cycle}: {model.reads_done} reads ({model.slverr_reads} SLVERR, {model.rejected_reads} rejected), "
+            f"{model.writes_done} writes ({model.slverr_writes} SLVERR), {self.host.read_requests} ReadSectors, "
+            f"{self.host.write_requests} WriteSectors, {self.links.read_answers} read answers, "
+            f"{self.links.sectors_delivered} sectors, peak {self.peak_mshrs} MSHRs and {self.peak_reads} open reads")
+
+    # per-cycle loop
+
+    async def _cycles(self):
+        clk = self.dut.clk
+        while True:
+            await RisingEdge(clk)
+            self.cycle += 1
+            try:
+                self._drive()
+                await ReadOnly()
+                self._sample()
+            except CheckError as error:
+                if self.error is None:
+                    self.error = error
+                    self.log.error(str(error))
+                return
+            except Exception as error:
+                if self.error is None:
+                    self.error = CheckError(f"cycle {self.cycle}: testbench fault {error!r}")
+                    self.log.exception("testbench fault")
+                return
+
+    def _drive(self):
+        dut = self.dut
+        dut.link_up.value = self.link_up
+        dut.link_down.value = int(self.link_down_pulse)
+        self.link_down_pulse = False
+        dut.m_req_ready.value = int(self.req_ready_rate >= 1.0 or self.rng.random() < self.req_ready_rate)
+        dut.m_wrt_ready.value = int(self.wrt_ready_rate >= 1.0 or self.rng.random() < self.wrt_ready_rate)
+        if self.in_reset:
+            return
+        self.host.due(self.cycle)
+        self.dat.drive(self.rng, self.host.dat_queue, self.quiesce)
+        self.rsp.drive(self.rng, self.host.rsp_queue, self.quiesce)
+
+    def _sample(self):
+        dut = self.dut
+        cycle = self.cycle
+        if not value(dut.rst_n):
+            self.in_reset = True
+            self.reset_cycles += 1
+            if self.reset_cycles > 1:
+                for name in ("s_axi_awready", "s_axi_wready", "s_axi_bvalid", "s_axi_arready", "s_axi_rvalid",
+                             "m_req_valid", "m_wrt_valid", "s_dat_ready", "s_rsp_ready"):
+                    if value(getattr(dut, name)):
+                        raise CheckError(f"cycle {cycle}: {name} high in reset")
+            return
+        self.in_reset = False
+        self.reset_cycles = 0
+        progress = False
+
+        if value(dut.stat_sectors_discarded):
+            self.coverage.event("sectors_discarded")
+        mshrs = value(dut.mshr_count)
+        if mshrs > MSHRS:
+            raise CheckError(f"cycle {cycle}: mshr_count {mshrs} over {MSHRS}")
+        self.peak_mshrs = max(self.peak_mshrs, mshrs)
+
+        # AXI address channels
+        if value(dut.s_axi_arvalid) and self.ar_first_valid is None:
+            self.ar_first_valid = cycle
+        if self.outputs["ar"].sample(cycle):
+            progress = True
+            self._ar(cycle)
+        if value(dut.s_axi_awvalid) and value(dut.s_axi_awready):
+            progress = True
+            self._aw(cycle)
+        if value(dut.s_axi_wvalid) and value(dut.s_axi_wready):
+            progress = True
+            self.w_early.append((value(dut.s_axi_wdata), value(dut.s_axi_wstrb), value(dut.s_axi_wlast)))
+        while self.w_early and self.model.write_data_queue:
+            self.model.w(cycle, *self.w_early.popleft())
+
+        # AXI responses
+        if value(dut.s_axi_rvalid) and not value(dut.s_axi_rready):
+            self.r_stalls += 1
+            if self.r_stalls == 1:
+                self.coverage.event("r_backpressure")
+        if self.outputs["r"].sample(cycle):
+            progress = True
+            self.r_beats.append(cycle)
+            self.model.r(cycle, value(dut.s_axi_rid), value(dut.s_axi_rdata), value(dut.s_axi_rresp),
+                         value(dut.s_axi_rlast))
+        if value(dut.s_axi_bvalid) and not value(dut.s_axi_bready):
+            self.b_stalls += 1
+            if self.b_stalls == 1:
+                self.coverage.event("b_backpressure")
+        if self.outputs["b"].sample(cycle):
+            progress = True
+            self.model.b(cycle, value(dut.s_axi_bid), value(dut.s_axi_bresp))
+
+        # link requests
+        if value(dut.m_req_valid) and not value(dut.m_req_ready):
+            self.req_stalls += 1
+            if self.req_stalls == 1:
+                self.coverage.event("req_backpressure")
+        if self.outputs["req"].sample(cycle):
+            progress = True
+            header = Header.decode(value(dut.m_req_header))
+            if self.link_up and header.opcode == defs.OP_READ_SECTORS:
+                self.links.to_host(cycle, Packet(header, kind=defs.KIND_REQ))
+            self.host.read_sectors(cycle, header, self.link_up)
+        if value(dut.m_wrt_valid) and not value(dut.m_wrt_ready):
+            self.wrt_stalls += 1
+            if self.wrt_stalls == 1:
+                self.coverage.event("wrt_backpressure")
+        if self.outputs["wrt"].sample(cycle):
+            progress = True
+            self._wrt_beat(cycle)
+
+        # link answers
+        done = self.dat.taken()
+        if done is not None:
+            header, request, slots = done
+            self.host.answered(request)
+            self.links.to_device(cycle, Packet(header, list(slots), kind=defs.KIND_DAT))
+            progress = True
+        done = self.rsp.taken()
+        if done is not None:
+            header, request = done
+            self.host.answered(request)
+            self.links.to_device(cycle, Packet(header, kind=defs.KIND_RSP))
+            if header.opcode == defs.OP_READ_ERROR:
+                self._read_error(cycle, request)
+            progress = True
+
+        reads_open = sum(len(q) for q in self.model.reads.values())
+        self.peak_reads = max(self.peak_reads, reads_open)
+        if progress:
+            self.progress_cycle = cycle
+        elif cycle - self.progress_cycle > self.watchdog_cycles and (
+                self.model.outstanding() or self.host.outstanding()):
+            raise CheckError(f"cycle {cycle}: watchdog, no progress for {self.watchdog_cycles} cycles with "
+                             f"{self.model.outstanding()} AXI bursts and {self.host.outstanding()} link requests open")
+
+    def _link_state_at_accept(self):
+        """(may_fail, must_fail) of a burst accepted now, from the link_up the port sees."""
+        settled = self.cycle - self.link_up_changed > LINK_SETTLE_CYCLES
+        if self.link_up:
+            return (not settled, False)
+        return (True, settled)
+
+    def _ar(self, cycle):
+        dut = self.dut
+        burst = Burst(value(dut.s_axi_araddr), value(dut.s_axi_arlen), value(dut.s_axi_arsize),
+                      value(dut.s_axi_arburst))
+        self.ar_accepted += 1
+        arid = value(dut.s_axi_arid)
+        if burst.accepted():
+            pending = bool(self.memory.order(burst.line).pending)
+            self.coverage.epoch(pending)
+            if any(request.line == burst.line for requests in self.host.read_tags.values() for request in requests):
+                self.coverage.event("read_merged")
+            if any(record.burst.line == burst.line for record in self.model.writes.get(arid, [])):
+                self.coverage.event("read_after_write_same_id_line")
+        else:
+            self.coverage.event("rejected_read")
+        record = self.model.ar(cycle, arid, burst)
+        may_fail, must_fail = self._link_state_at_accept()
+        if burst.accepted():
+            record.may_fail = record.may_fail or may_fail
+            record.must_fail = must_fail
+            if must_fail:
+                self.coverage.event("read_while_link_down")
+            if burst.line in self.host.error_lines:
+                record.may_fail = True
+                record.must_fail = True
+        if self.reset_release_cycle is not None and self.ar_first_valid == self.reset_release_cycle:
+            self.coverage.event("access_first_cycle_after_reset")
+
+    def _aw(self, cycle):
+        dut = self.dut
+        burst = Burst(value(dut.s_axi_awaddr), value(dut.s_axi_awlen), value(dut.s_axi_awsize),
+                      value(dut.s_axi_awburst))
+        self.aw_accepted += 1
+        record = self.model.aw(cycle, value(dut.s_axi_awid), burst)
+        if not burst.accepted():
+            self.coverage.event("rejected_write")
+            return
+        may_fail, must_fail = self._link_state_at_accept()
+        record.may_fail = record.may_fail or may_fail
+        record.must_fail = must_fail
+
+    def _wrt_beat(self, cycle):
+        dut = self.dut
+        header = value(dut.m_wrt_header)
+        count = value(dut.m_wrt_count)
+        last = value(dut.m_wrt_last)
+        if self.wrt_header is not None and header != self.wrt_header:
+            raise CheckError(f"cycle {cycle}: m_wrt header changed inside a packet")
+        if count < 1 or count > defs.SLOTS:
+            raise CheckError(f"cycle {cycle}: m_wrt count {count}")
+        if not last and count != defs.SLOTS:
+            raise CheckError(f"cycle {cycle}: m_wrt beat of {count} slots before the last")
+        self.wrt_header = header
+        data = value(dut.m_wrt_data)
+        for index in range(count):
+            self.wrt_slots.append((data >> (defs.SLOT_W * index)) & ((1 << defs.SLOT_W) - 1))
+        if not last:
+            return
+        decoded = Header.decode(header)
+        slots = self.wrt_slots
+        self.wrt_header = None
+        self.wrt_slots = []
+        request = self.host.write_sectors(cycle, decoded, slots, self.link_up)
+        if request is not None:
+            self.links.to_host(cycle, Packet(decoded, slots, kind=defs.KIND_WRT))
+
+    def _read_error(self, cycle, request):
+        """Every open read of the line that needs a sector of the failed request may now fail."""
+        self.coverage.event("read_error_answer")
+        for record in self.model.open_reads.get(request.line, []):
+            if record.burst.sector_mask() & request.mask:
+                record.may_fail = True

@@ -1,0 +1,204 @@
+"""GPU port: random reads, merging, granules, writes and back-pressure."""
+
+import cocotb
+
+from dv.model import defs
+from dv.model.memory import CheckError
+
+from gpu_port_cover import export
+from gpu_port_env import GpuPortEnv
+from gpu_port_traffic import CPU_BASE_LINE, line_address, random_read, random_write, sector_read
+
+TIMEOUT_US = 400
+
+
+async def read_stream(env, count, lines, ids, pause=0.3):
+    rng = env.rng
+    for _ in range(count):
+        line = rng.choice(lines)
+        address, length, burst, size = random_read(rng, line)
+        env.read(address, length, rng.choice(ids), burst, size)
+        if rng.random() < pause:
+            await env.wait_cycles(rng.randint(1, 6))
+    return count
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def reads_few_ids(dut):
+    """Random 16- to 128-byte reads on four IDs over a few lines, so that many merge."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    env.req_ready_rate = 0.7
+    lines = [CPU_BASE_LINE + i for i in range(24)]
+    issued = await read_stream(env, 300, lines, range(4))
+    await env.drain(issued, 0)
+    export("reads_few_ids")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def reads_many_ids(dut):
+    """Random reads on many IDs over many lines, answered out of order."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    env.host.delay = (2, 120)
+    lines = [CPU_BASE_LINE + 40 * i for i in range(200)]
+    issued = await read_stream(env, 300, lines, range(0, 1024, 7), pause=0.1)
+    await env.drain(issued, 0)
+    export("reads_many_ids")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def merge_queued_and_followup(dut):
+    """Reads to one line while its request is queued merge into it; after it is sent they go out as follow-ups."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    env.host.hold_all = True
+    issued = 0
+    attach_failures = []
+    # The port sends no request for about 260 cycles after reset
+    await env.wait_cycles(300)
+    for index in range(8):
+        line = CPU_BASE_LINE + 0x100 + index
+
+        # merge while queued
+        env.req_ready_rate = 0.0
+        for sector in (0, 1):
+            env.read(*sector_read(line, sector)[:2], arid=index, size=4)
+            issued += 1
+        await env.wait_for(lambda: env.ar_accepted == issued, 200, "reads accepted")
+        await env.wait_cycles(8)
+        before = len(env.host.log)
+        env.req_ready_rate = 1.0
+
+        def asked():
+            union = 0
+            for request in env.host.log[before:]:
+                union |= request.mask
+            return union
+
+        try:
+            await env.wait_for(lambda: asked() == 0x03, 1000, "requests of the two queued reads")
+        except CheckError as error:
+            raise CheckError(f"{error}: requests seen {[(r.tag, hex(r.line), hex(r.mask)) for r in env.host.log[before:]]}")
+        await env.wait_cycles(10)
+        first = env.host.log[before:]
+        shape = [(r.line, r.mask) for r in first]
+        # A request already offered on m_req must hold its mask, so the second read may follow up instead
+        if shape == [(line, 0x03)]:
+            env.coverage.event("read_merged")
+        elif shape != [(line, 0x01), (line, 0x02)] or first[0].tag != first[1].tag:
+            raise CheckError(f"line {line:#x}: two reads queued together gave requests "
+                             f"{[(r.tag, hex(r.line), hex(r.mask)) for r in first]}, expected one with mask 0x03 "
+                             f"or a follow-up on the first tag")
+        before += len(first) - 1
+
+        # a read inside the first request attaches without a request
+        env.read(*sector_read(line, 1)[:2], arid=index + 200, size=4)
+        issued += 1
+        await env.wait_cycles(30)
+        if len(env.host.log) != before + 1:
+            raise CheckError(f"line {line:#x}: a read of sector 1 inside an outstanding request sent "
+                             f"{[(r.tag, hex(r.line), hex(r.mask)) for r in env.host.log[before + 1:]]}")
+
+        # follow-up after the request was sent
+        sector = 2 + index % 6
+        env.read(*sector_read(line, sector)[:2], arid=index + 100, size=4)
+        issued += 1
+        await env.wait_for(lambda: len(env.host.log) > before + 1, 1000, "follow-up request")
+        await env.wait_cycles(4)
+        follow = env.host.log[before + 1:]
+        expected = [(first[0].tag, line, 1 << sector)]
+        if [(r.tag, r.line, r.mask) for r in follow] != expected:
+            raise CheckError(f"line {line:#x}: read of unrequested sector gave {[(r.tag, hex(r.line), hex(r.mask)) for r in follow]}, "
+                             f"expected a follow-up {[(t, hex(lin), hex(m)) for t, lin, m in expected]}")
+
+        # reads inside the first request and inside the follow-up, both unanswered, still attach
+        for inside in (0, sector):
+            count = len(env.host.log)
+            env.read(*sector_read(line, inside)[:2], arid=index + 300, size=4)
+            issued += 1
+            await env.wait_cycles(30)
+            if len(env.host.log) != count:
+                attach_failures.append(f"line {line:#x}: a read of sector {inside}, inside unanswered requests "
+                                       f"{[(r.tag, hex(r.mask)) for r in env.host.log[before - len(first) + 1:before + 2]]}, sent "
+                                       f"{[(r.tag, hex(r.line), hex(r.mask)) for r in env.host.log[count:]]}")
+    env.host.hold_all = False
+    env.host.release(env.cycle)
+    await env.drain(issued, 0)
+    if attach_failures:
+        raise CheckError(f"{len(attach_failures)} reads opened an MSHR instead of attaching, first: {attach_failures[0]}")
+    export("merge_queued_and_followup")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def every_granule(dut):
+    """Each granule rounds requests out to whole granules; extra sectors are discarded."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    issued = 0
+    for granule in range(4):
+        env.set_granule(granule)
+        lines = [CPU_BASE_LINE + 0x400 * (granule + 1) + i for i in range(16)]
+        issued += await read_stream(env, 120, lines, range(16), pause=0.2)
+        await env.drain(issued, 0)
+    export("every_granule")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def writes_and_epochs(dut):
+    """Writes mixed with reads on few lines; reads after a write's AW must see it, also on the same ID."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    rng = env.rng
+    env.set_granule(3)
+    lines = [CPU_BASE_LINE + 0x2000 + i for i in range(6)]
+    reads = writes = 0
+    for _ in range(240):
+        line = rng.choice(lines)
+        arid = rng.randrange(8)
+        if rng.random() < 0.35:
+            address, data, size = random_write(rng, line)
+            env.write(address, data, arid, size=size)
+            writes += 1
+            if rng.random() < 0.5:
+                # read after write on the same ID and line
+                address, length, burst, size = random_read(rng, line)
+                env.read(address, length, arid, burst, size)
+                reads += 1
+        else:
+            address, length, burst, size = random_read(rng, line)
+            env.read(address, length, arid, burst, size)
+            reads += 1
+        if rng.random() < 0.4:
+            await env.wait_cycles(rng.randint(1, 10))
+    await env.drain(reads, writes)
+    export("writes_and_epochs")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def back_pressure(dut):
+    """Random stalls on every AXI channel, on the request and write channels and on the answers."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    rng = env.rng
+    env.axi_pauses(ar=0.3, aw=0.3, w=0.3, r=0.6, b=0.6)
+    env.req_ready_rate = 0.4
+    env.wrt_ready_rate = 0.4
+    env.dat.gap = 0.3
+    env.rsp.gap = 0.3
+    lines = [CPU_BASE_LINE + 0x3000 + i for i in range(32)]
+    reads = writes = 0
+    for _ in range(250):
+        line = rng.choice(lines)
+        if rng.random() < 0.2:
+            address, data, size = random_write(rng, line)
+            env.write(address, data, rng.randrange(16), size=size)
+            writes += 1
+        else:
+            address, length, burst, size = random_read(rng, line)
+            env.read(address, length, rng.randrange(16), burst, size)
+            reads += 1
+    await env.drain(reads, writes, limit=40000)
+    if not env.r_stalls or not env.b_stalls:
+        raise CheckError("R or B was never stalled")
+    export("back_pressure")

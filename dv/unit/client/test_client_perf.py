@@ -1,0 +1,111 @@
+"""Target (c), the client's share: hit latency and hit throughput under snoops."""
+
+import os
+from pathlib import Path
+
+import cocotb
+
+import client_cover
+from client_env import ClientEnv, TestbenchError
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+HIT_LATENCY_TARGET = 5
+SNOOP_COST_TARGET = 15
+SNOOP_INTERVAL = 8
+BASE = 0x3000
+LINES = [BASE + index for index in range(32)]
+WINDOW_SKIP = 100
+WINDOW = 1000
+
+
+def figure(dut, name, value, target):
+    line = f"FIGURE {name} {value} target {target}"
+    dut._log.info(line)
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    folder = Path(results).parent if results else Path(".")
+    with open(folder / "figures.txt", "a") as handle:
+        handle.write(line + "\n")
+
+
+async def prefill(env):
+    for line in LINES:
+        env.read(line, 0xFF)
+    await env.drain()
+
+
+async def hit_stream(env, snoops, round_robin=False):
+    """Single-sector hits offered every cycle; returns answers per cycle in the measured window."""
+    answers = []
+    env.hooks.append(lambda e: answers.append(e.cycle) if e.board.answered_reads > len(answers) + base else None)
+    base = env.board.answered_reads
+    rng = env.rng
+    probing = True
+
+    def prober():
+        while probing:
+            env.home.probe(rng.choice(LINES), False)
+            yield SNOOP_INTERVAL
+
+    if snoops:
+        env.sched.spawn(prober())
+    total = WINDOW_SKIP * 2 + WINDOW
+    sent = 0
+    while sent < total:
+        while sent < total and env.link_outstanding() < 64:
+            line = LINES[sent % len(LINES)] if round_robin else rng.choice(LINES)
+            env.read(line, 1 << rng.randrange(8), hit_candidate=True)
+            sent += 1
+        await env.cycles(1)
+    probing = False
+    await env.drain()
+    env.hooks.pop()
+    first = answers[WINDOW_SKIP]
+    last = answers[WINDOW_SKIP + WINDOW]
+    return WINDOW / (last - first)
+
+
+@cocotb.test()
+async def hit_latency(dut):
+    """Cycles from a ReadSectors transfer to ReadData valid, for hits into an idle client."""
+    env = ClientEnv(dut, SEED, extra_sector_rate=0.0)
+    await env.start()
+    await prefill(env)
+    env.board.latencies.clear()
+    for index in range(24):
+        env.read(LINES[index % len(LINES)], 1 << (index % 8), hit_candidate=True)
+        await env.drain()
+        await env.cycles(4)
+    worst = max(latency for _, latency in env.board.latencies)
+    figure(dut, "client_hit_latency", worst, HIT_LATENCY_TARGET)
+    client_cover.export("hit_latency")
+    if worst > HIT_LATENCY_TARGET:
+        raise TestbenchError(f"hit latency {worst} cycles, target {HIT_LATENCY_TARGET}")
+
+
+@cocotb.test()
+async def snoop_hit_cost(dut):
+    """Hit throughput with a SnpShared every 8 cycles, against none."""
+    env = ClientEnv(dut, SEED + 1, extra_sector_rate=0.0)
+    await env.start()
+    await prefill(env)
+    spread = await hit_stream(env, snoops=False, round_robin=True)
+    spread_snooped = await hit_stream(env, snoops=True, round_robin=True)
+    dut._log.info(f"hits per cycle over the lines in turn: {spread:.3f} without snoops, {spread_snooped:.3f} with")
+    quiet = await hit_stream(env, snoops=False)
+    before = env.home.stats["snoops"]
+    snooped = await hit_stream(env, snoops=True)
+    snoops = env.home.stats["snoops"] - before
+    peak_cost = round(100.0 * (spread - spread_snooped) / spread, 1)
+    random_cost = round(100.0 * (quiet - snooped) / quiet, 1)
+    dut._log.info(f"hits per cycle over random lines: {quiet:.3f} without snoops, {snooped:.3f} with {snoops} snoops")
+    # Hits in turn over the lines run at the full lookup rate, so they give the cost; random lines
+    # meet in a set now and then, and those stalls hide part of it.
+    figure(dut, "snoop_hit_cost_percent", peak_cost, SNOOP_COST_TARGET)
+    figure(dut, "snoop_hit_cost_random_lines_percent", random_cost, SNOOP_COST_TARGET)
+    figure(dut, "client_hit_rate_per_cycle", round(spread, 3), 1)
+    client_cover.export("snoop_hit_cost")
+    if snoops < (WINDOW // SNOOP_INTERVAL):
+        raise TestbenchError(f"only {snoops} snoops reached the client during the stream")
+    for name, cost in (("in turn", peak_cost), ("random", random_cost)):
+        if cost > SNOOP_COST_TARGET:
+            raise TestbenchError(f"snoops cost {cost}% of hit throughput ({name} lines), target {SNOOP_COST_TARGET}%")

@@ -517,23 +517,41 @@ module rk_client #(
       owner_reg     <= OWNER_NONE;
       sdat_half_reg <= 1'b0;
     end else begin
+      // A beat offered and not yet taken keeps its source
       if (grant_snoop && cdat_fire) begin
         sdat_half_reg <= !sdat_last;
         owner_reg     <= sdat_last ? OWNER_NONE : OWNER_SNOOP;
       end else if (grant_buffer && cdat_fire) begin
         owner_reg <= wb_dat_last ? OWNER_NONE : OWNER_BUFFER;
+      end else if (m_cdat_valid) begin
+        owner_reg <= grant_snoop ? OWNER_SNOOP : OWNER_BUFFER;
       end
     end
   end
 
   // Requests: writebacks first, then misses
-  assign m_creq_valid = wb_req_valid || issue_valid;
-  assign m_creq_op = wb_req_valid ? `RK_FAB_WRITE_BACK : issue_op;
-  assign m_creq_txn = wb_req_valid ? wb_req_txn : {1'b0, issue_index};
-  assign m_creq_line = wb_req_valid ? wb_req_line : issue_line;
-  assign m_creq_mask = wb_req_valid ? wb_req_mask : issue_mask;
-  assign wb_req_ready = m_creq_ready;
-  assign issue_ready = m_creq_ready && !wb_req_valid;
+  // A request offered and not yet taken keeps its source
+  reg  creq_hold_reg;
+  reg  creq_hold_buffer_reg;
+  wire creq_buffer = creq_hold_reg ? creq_hold_buffer_reg : wb_req_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      creq_hold_reg        <= 1'b0;
+      creq_hold_buffer_reg <= 1'b0;
+    end else begin
+      creq_hold_reg        <= m_creq_valid && !m_creq_ready;
+      creq_hold_buffer_reg <= creq_buffer;
+    end
+  end
+
+  assign m_creq_valid = creq_buffer ? wb_req_valid : issue_valid;
+  assign m_creq_op = creq_buffer ? `RK_FAB_WRITE_BACK : issue_op;
+  assign m_creq_txn = creq_buffer ? wb_req_txn : {1'b0, issue_index};
+  assign m_creq_line = creq_buffer ? wb_req_line : issue_line;
+  assign m_creq_mask = creq_buffer ? wb_req_mask : issue_mask;
+  assign wb_req_ready = m_creq_ready && creq_buffer;
+  assign issue_ready = m_creq_ready && !creq_buffer;
 
   rk_client_pipe #(
       .SETS(SETS)

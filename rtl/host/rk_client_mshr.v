@@ -186,12 +186,12 @@ module rk_client_mshr #(
     end
   end
 
-  // An entry leaving on the fabric this cycle counts as issued, so a merge
-  // never widens a mask that is already on its way.
+  // An entry offered on the fabric counts as issued, so a merge never widens a
+  // mask that is already on its way.
   assign match_any    = |match_reg;
   assign match_fetch  = match_fetch_or;
   assign match_write  = match_write_or;
-  assign match_issued = match_issued_or || (issue_fire && match_reg[issue_head]);
+  assign match_issued = match_issued_or || (issue_valid && match_reg[issue_head]);
   assign match_full   = match_full_or;
 
   // Free entries: the first two, so back-to-back allocations need no wait
@@ -378,14 +378,18 @@ module rk_client_mshr #(
   reg  [`RK_FAB_DATA_W-1:0] lane_data_reg   [0:1];
   wire [          HALF-1:0] lane_banks      [0:1];
   wire [               1:0] lane_done;
+  wire [               1:0] lane_live;
   wire [               1:0] lane_free;
 
   genvar lane;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
       // Sectors the line already holds valid are never overwritten
-      assign lane_banks[lane] = lane_sectors_reg[lane] &
-          ~held_valid_reg[lane_index_reg[lane]][lane*HALF+:HALF];
+      // Sectors the line already holds valid are never overwritten, and a beat
+      // for an idle entry is dropped
+      assign lane_live[lane] = valid_reg[lane_index_reg[lane]];
+      assign lane_banks[lane] = lane_live[lane] ? (lane_sectors_reg[lane] &
+          ~held_valid_reg[lane_index_reg[lane]][lane*HALF+:HALF]) : {HALF{1'b0}};
       assign lane_done[lane] = lane_valid_reg[lane] && fill_write_grant[lane];
       assign lane_free[lane] = !lane_valid_reg[lane] || lane_done[lane];
       assign fill_write_valid[lane] = lane_valid_reg[lane];
@@ -417,6 +421,9 @@ module rk_client_mshr #(
 
   assign fill_in_ready = fill_in_half ? lane_free[1] : lane_free[0];
 
+  // A Comp for an idle entry is dropped
+  wire comp_taken = comp_valid && valid_reg[comp_index];
+
   // Flags
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -444,7 +451,7 @@ module rk_client_mshr #(
       if (issue_fire) begin
         issued_reg[issue_head] <= 1'b1;
       end
-      if (comp_valid) begin
+      if (comp_taken) begin
         comp_reg[comp_index]  <= 1'b1;
         error_reg[comp_index] <= comp_error;
       end
@@ -472,8 +479,12 @@ module rk_client_mshr #(
   always @(*) begin
     lane_written[0] = {{HALF{1'b0}}, lane_banks[0]};
     lane_written[1] = {lane_banks[1], {HALF{1'b0}}};
-    lane_dirty_written[0] = {{HALF{1'b0}}, lane_sectors_reg[0] & lane_dirty_reg[0]};
-    lane_dirty_written[1] = {lane_sectors_reg[1] & lane_dirty_reg[1], {HALF{1'b0}}};
+    lane_dirty_written[0] = {
+      {HALF{1'b0}}, lane_sectors_reg[0] & lane_dirty_reg[0] & {HALF{lane_live[0]}}
+    };
+    lane_dirty_written[1] = {
+      lane_sectors_reg[1] & lane_dirty_reg[1] & {HALF{lane_live[1]}}, {HALF{1'b0}}
+    };
   end
 
   always @(posedge clk) begin
@@ -505,7 +516,7 @@ module rk_client_mshr #(
             ((lane_done[1] && (lane_index_reg[1] == entry[INDEX_W-1:0])) ? lane_dirty_written[1] :
              {`RK_MASK_W{1'b0}});
       end
-      if (comp_valid && (comp_index == entry[INDEX_W-1:0])) begin
+      if (comp_taken && (comp_index == entry[INDEX_W-1:0])) begin
         comp_mask_reg[entry]  <= comp_error ? {`RK_MASK_W{1'b0}} : comp_mask;
         comp_state_reg[entry] <= comp_state;
       end

@@ -72,8 +72,10 @@ no older than any write to the line whose AW was accepted before that AR (the
 write epoch below).
 
 Writes. One AW is accepted per cycle when a write MSHR is free; W beats follow
-in AW order. Each write becomes one WriteSectors of the sectors it touches,
-with a byte-enable slot when any touched sector is not fully written. Writes
+in AW order. Each write becomes one WriteSectors of the sectors it touches (a
+sector is touched when any of its strobe bits is set), with a byte-enable slot
+when any touched sector is not fully written. A write with no strobe bit set
+is sent with ``PARTIAL`` set, ``MASK`` zero and only the byte-enable slot. Writes
 never merge with each other or with reads. B of one ID come in AW order, and a
 B is given only after the host agent has reported the write done (WriteDone),
 at which point every later read of those bytes from any agent sees it.
@@ -89,9 +91,13 @@ Request granule. ``CONTROL.GRANULE`` (16, 32, 64 or 128 bytes) rounds each
 read request outwards to whole granules of the line. Sectors that arrive with
 no waiter for them are discarded.
 
-Link down. When the link goes down (peer reset), every read and write whose
-request had been sent gets SLVERR, and every new one gets SLVERR without using
-the link until the link is up again. Per-ID order is kept.
+Link down. When the link goes down (peer reset), every read whose request
+had been sent or was waiting to be sent gets SLVERR, and so does every write
+whose WriteSectors had been sent. A write accepted but not yet sent is held and
+sent once the link is up again. Reads accepted while the link is down get
+SLVERR without using the link. Reads and writes accepted after the link is up
+again are served normally, whatever the state of the earlier ones. Per-ID order
+is kept.
 
 Back-pressure. Full MSHRs or waiter slots hold ``arready``/``awready`` low.
 Nothing is dropped.
@@ -276,7 +282,12 @@ An up link goes down when a good INIT with ``JUST_RESET`` = 1 arrives (the peer
 was reset). The agent discards its transmit and replay state and its receive
 buffers, pulses ``link_down`` to every unit, and starts bring-up again. While
 the link is down the transmit channels take and drop every packet, and the
-receive channels offer none, so units need no flush logic of their own.
+receive channels offer none, so units need no flush logic of their own. A
+receive channel's valid may therefore fall without a transfer in the cycle of
+``link_down``; the packet it offered is dropped. This is the only exception to
+the valid-hold rule inside an agent. A unit that must not lose a packet across
+a link down (an unsent write, for example) holds it back while ``link_up`` is
+low instead of offering it.
 
 Packets
 -------
@@ -362,7 +373,12 @@ channel            fields (each prefixed by the channel name)
 
 A data beat carries one half of a line (``half`` = 0 for sectors 0 to 3), with
 ``sectors`` marking the sectors present and ``dirty`` those that are dirty.
-A message's data beats follow in half order, only for halves with a sector.
+A message's data beats follow in half order. Fill data (kind FILL) and
+WriteBack data have a beat for each half with a sector of the mask that the
+Comp or the WriteBack gives. Snoop data (kind SNP) has no mask to go by, so it
+always ends with a half-1 beat, sent with ``sectors`` zero when the agent has
+no dirty sector in that half. The device's ``m_axi`` has no lock, cache or
+protection signals.
 
 Requests from the agent
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -406,7 +422,8 @@ Snoops to the agent
 ~~~~~~~~~~~~~~~~~~~
 
 SnpShared leaves the agent with a readable copy at most: M becomes O, E becomes
-S, O and S stay. SnpInvalid leaves it with nothing. The agent answers every
+S, O and S stay. RdShared from an agent that holds the line in M or O leaves it
+in O. SnpInvalid leaves it with nothing. The agent answers every
 snoop with SnpResp (``state`` = its new state, ``data`` = 1 when data follows),
 sending its dirty sectors as kind SNP data. A snoop may find the line in the
 cache, in a client MSHR with sectors in flight, or in the writeback buffer; it

@@ -105,7 +105,8 @@ Nothing is dropped.
 GPU memory AXI4 master
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``m_axi_*`` has the same channels with 8-bit IDs (``RK_MEM_ID_W``). It issues
+``m_axi_*`` has the same channels with 8-bit IDs (``RK_MEM_ID_W``), without
+the lock, cache and protection signals. It issues
 only full-line INCR bursts of two 64-byte beats (reads), or of two beats with
 byte strobes (writes), plus 32-byte command fetches of the maintenance engine.
 Responses may come in any order across IDs.
@@ -377,8 +378,7 @@ A message's data beats follow in half order. Fill data (kind FILL) and
 WriteBack data have a beat for each half with a sector of the mask that the
 Comp or the WriteBack gives. Snoop data (kind SNP) has no mask to go by, so it
 always ends with a half-1 beat, sent with ``sectors`` zero when the agent has
-no dirty sector in that half. The device's ``m_axi`` has no lock, cache or
-protection signals.
+no dirty sector in that half.
 
 Requests from the agent
 ~~~~~~~~~~~~~~~~~~~~~~~

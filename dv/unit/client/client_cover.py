@@ -16,7 +16,7 @@ EVENTS = [
     "credits_used_up_req", "credits_used_up_rsp", "credits_used_up_dat",
     "no_credit_snp_in", "no_credit_rsp_in", "no_credit_dat_in",
     "read_error", "write_done", "comp", "partial_hit", "follow_up_same_tag",
-    "reset_in_traffic", "access_first_cycle_after_reset",
+    "reset_in_traffic", "access_first_cycle_after_reset", "link_down_in_traffic",
 ]
 REQUESTS = ["rd_shared", "rd_unique", "rd_unique_upgrade", "write_back"]
 SNOOPS = ["snp_shared", "snp_invalid"]

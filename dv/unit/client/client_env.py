@@ -327,6 +327,16 @@ class LinkSide:
 
     def drive(self, rng):
         dut = self.dut
+        if not self.env.link_is_up:
+            # a down link delivers nothing; an offer already made waits for the link
+            dut.s_req_valid.value = 0
+            dut.s_wrt_valid.value = 0
+            self.wrt_driving = False
+            dut.m_dat_ready.value = 1
+            dut.m_rsp_ready.value = 1
+            self.dat_ready = 1
+            self.rsp_ready = 1
+            return
         if self.req_offer is None and self.req_queue and not (self.req_gap and rng.random() < self.req_gap):
             self.req_offer = self.req_queue.popleft()
             tag, line, mask, _ = self.req_offer
@@ -445,6 +455,8 @@ class ClientEnv:
         self.released = False
         self.link_up_delay = 0
         self.link_down_pulse = False
+        self.link_drop_request = 0
+        self.link_is_up = False
         self.released_next = False
         self.first_cycle_taken = 0
         self.hooks = []
@@ -653,10 +665,20 @@ class ClientEnv:
         elif self.link_down_pulse:
             dut.link_down.value = 0
             self.link_down_pulse = False
+        elif self.link_drop_request and value:
+            dut.link_up.value = 0
+            dut.link_down.value = 1
+            self.link_is_up = False
+            self.link_down_pulse = True
+            self.link_up_delay = self.link_drop_request
+            self.link_drop_request = 0
+            self.board.orphan_all()
+            client_cover.event("link_down_in_traffic")
         if self.link_up_delay:
             self.link_up_delay -= 1
             if not self.link_up_delay:
                 dut.link_up.value = 1
+                self.link_is_up = True
         if value == 0:
             self.link.idle()
             self.fabric.idle()
@@ -664,9 +686,14 @@ class ClientEnv:
         self.link.drive(self.rng)
         self.fabric.drive()
 
+    def link_drop(self, cycles):
+        """The peer was reset: link_up falls with a link_down pulse, and rises `cycles` later."""
+        self.link_drop_request = cycles
+
     def _enter_reset(self):
         dut = self.dut
         dut.link_up.value = 0
+        self.link_is_up = False
         if self.cycle > 2:
             self.home.client_reset()
             client_cover.event("reset_in_traffic" if self.board.outstanding() else "reset_idle")

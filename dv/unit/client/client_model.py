@@ -118,12 +118,32 @@ class LinkBoard:
     answered_writes: int = 0
     read_errors: int = 0
     latencies: list = field(default_factory=list)
+    orphan_reads: set = field(default_factory=set)
+    orphan_writes: set = field(default_factory=set)
 
     def outstanding(self):
         return sum(len(records) for records in self.reads.values()) + len(self.writes)
 
     def tag_busy(self, tag):
-        return bool(self.reads.get(tag)) or tag in self.writes
+        return bool(self.reads.get(tag)) or tag in self.writes or tag in self.orphan_writes or any(
+            orphan[0] == tag for orphan in self.orphan_reads)
+
+    def orphan_all(self):
+        """Link down: requests taken before it are finished locally and never answered."""
+        for tag, records in self.reads.items():
+            for record in records:
+                self.orphan_reads.add((tag, record.mask))
+        for tag, record in self.writes.items():
+            self.orphan_writes.add(tag)
+            self.memory.fail_write(record.pending)
+        self.reads.clear()
+        self.writes.clear()
+
+    def _check_orphan(self, header, what):
+        if (header.tag, header.mask) in self.orphan_reads or (
+                header.opcode == defs.OP_WRITE_DONE and header.tag in self.orphan_writes):
+            raise ScoreboardError(f"{what} tag {header.tag} mask {header.mask:#04x} answers a request "
+                                  f"taken before the link went down")
 
     def read_sent(self, cycle, tag, line, mask, hit_candidate=False):
         records = self.reads.setdefault(tag, [])
@@ -162,6 +182,7 @@ class LinkBoard:
             raise ScoreboardError(f"m_dat carries opcode {header.opcode:#x}, expected ReadData")
         if header.rest or header.partial:
             raise ScoreboardError(f"ReadData tag {header.tag}: PARTIAL or reserved header bits set")
+        self._check_orphan(header, "ReadData")
         record = self._take_read(header, "ReadData")
         if header.err != defs.ERR_OK:
             raise ScoreboardError(f"ReadData tag {header.tag} with ERR {header.err}")
@@ -181,6 +202,7 @@ class LinkBoard:
         header = Header.decode(header_value)
         if header.rest or header.partial:
             raise ScoreboardError(f"m_rsp opcode {header.opcode:#x} tag {header.tag}: reserved header bits set")
+        self._check_orphan(header, "ReadError" if header.opcode == defs.OP_READ_ERROR else "WriteDone")
         if header.opcode == defs.OP_READ_ERROR:
             record = self._take_read(header, "ReadError")
             entry = self.memory.order(record.line)

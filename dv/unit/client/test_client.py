@@ -47,6 +47,10 @@ async def hits_misses_partial(dut):
     """Misses, hits and partial hits, single sectors to whole lines, and follow-ups on one tag."""
     env = ClientEnv(dut, SEED, extra_sector_rate=0.0)
     await env.start()
+    await env.cycles(40)
+    for name, count in env.fabric.credit_seen.items():
+        if count < 1:
+            raise TestbenchError(f"no {name} credit returned within 40 cycles of reset")
     lines = [BASE + index for index in range(24)]
     for line in lines:
         await read_wait(env, line, 0x03)
@@ -286,3 +290,29 @@ async def reset_in_traffic(dut):
     for line in lines[20:]:
         env.read(line, 0xFF)
     await finish(env, "reset_in_traffic")
+
+
+@cocotb.test()
+async def link_down_orphans(dut):
+    """Requests taken before a link down are finished locally and never answered; new ones are served."""
+    env = ClientEnv(dut, SEED + 9, ddr_latency=200)
+    await env.start()
+    lines = [BASE + 0x1600 + index for index in range(32)]
+    for line in lines[:16]:
+        env.read(line, env.rng.randint(1, 255))
+        env.write(lines[16 + line % 16], env.random_write(line))
+    await env.cycles(60)
+    env.link_drop(30)
+    await env.cycles(5)
+    await env.wait_for(lambda: env.link_is_up, 100, "link up again")
+    env.home.ddr_latency = 20
+    await env.cycles(400)
+    for line in lines:
+        env.read(line, 0xFF)
+    await env.drain()
+    for line in lines:
+        env.write(line, env.random_write(line))
+    await env.drain()
+    for line in lines:
+        env.read(line, 0xFF)
+    await finish(env, "link_down_orphans")

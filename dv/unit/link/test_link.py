@@ -6,7 +6,7 @@ import cocotb
 
 import link_cover
 from link_env import LinkEnv, TestbenchError, check_buffer_fill, random_traffic
-from link_model import BUFFER_ENTRIES, CHANNELS, DAT, REQ, RSP, SNP, WRT
+from link_model import BUFFER_ENTRIES, DAT, REQ, RSP, SNP, WRT
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 SCALE = int(os.environ.get("RK_TEST_SCALE", "1"))
@@ -130,7 +130,7 @@ async def reset_in_traffic(dut, seed, victim):
             env.send_random(victim, channel)
     await env.wait_for(lambda: target.reset_cycles == 0, 50, "end of reset")
     await env.wait_for(lambda: survivor.link_down_pulses > pulses_survivor, 400,
-                       f"link_down pulse at the surviving port")
+                       "link_down pulse at the surviving port")
     await env.wait_for(lambda: target.link_down_pulses > pulses_target, 400,
                        f"link_down pulse at port {victim} after its reset")
     await env.wait_up()

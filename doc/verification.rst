@@ -307,3 +307,116 @@ cover point                      bins
                                  an offer in the first cycle after each reset; a packet dropped
                                  while down; buffer fill checked
 ===============================  ===================================================================
+
+Client unit testbench
+---------------------
+
+The client and the fabric port are tested together in ``dv/unit/client/``.
+``rk_client_tb`` joins ``rk_client`` and ``rk_fabric_port`` by their
+client-side streams, ties off the recall port and sets ``CACHE_BYTES`` to
+8192 (8 sets of 8 ways), so evictions come after a handful of reads. The
+``client_large`` group builds it at 65536 bytes instead. Its outside is the
+link side of the client (ReadSectors and WriteSectors in, ReadData, ReadError
+and WriteDone out, ``link_up`` and ``link_down``) and the host agent's credit
+fabric ports. Python drives both once per cycle, and the tests come from the
+interface specification alone.
+
+Around the DUT runs the shared home of ``dv/fabric/`` (directory, per-line
+serialization, DDR latency, CPU caches with whole lines and per-sector dirty
+bits) with three additions for unit tests: a delay before the home serves a
+request that is not the client's, so that a snoop can be made to meet a
+client miss or writeback queued behind it, a snoop-only request, and a delay
+before WbAck. A transaction with the client is dropped when the client is
+reset. The fabric driver sends into the agent only with a returned credit,
+returns credits for the agent's beats from a configurable count (8 by default,
+1 for the scarce-credit test) after a random hold, and fails a beat sent
+without a credit. It also checks the tracker ranges: reads use ``txn`` 0 to
+0x7F, never two on one line or one ``txn`` before CompAck, and WriteBacks use
+0x80 to 0x9F with a nonzero mask.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The per-line write order of ``dv/model/memory.py`` gives every expected value.
+A WriteSectors enters the pending list of its line when its first beat is
+taken and is placed in the order at its WriteDone, so two writes of one line
+are performed in arrival order. A CPU store is placed when it is performed,
+and is skipped while a GPU write of its line is pending, because it could not
+be placed. A ReadSectors taken at cycle *t* must return its sectors from one
+version of the line, no older than the newest placed at *t*, or that version
+with a prefix of the pending writes. The home checks CPU loads and every dirty
+sector that the client returns against the same order. The link scoreboard
+pairs each ReadSectors with exactly one ReadData or ReadError of the same tag
+and mask (follow-ups share a tag with disjoint masks), and each WriteSectors
+with one WriteDone. ReadError and a failed WriteDone are accepted only on lines
+that the home poisoned. A test with requests outstanding and no handshake on
+any port for 3,000 cycles fails on the watchdog.
+
+Test groups
+~~~~~~~~~~~
+
+=================  ============================  ==============================================
+group              test                          checks
+=================  ============================  ==============================================
+``client``         ``hits_misses_partial``       credits returned after reset; misses, hits,
+                                                 partial hits and random masks; follow-ups
+                   ``byte_masked_writes``        full and partial sectors to held and absent
+                                                 lines, four writes of one line back to back
+                   ``snoops_against_misses``     SnpShared and SnpInvalid while the client's
+                                                 RdShared or RdUnique waits behind them, then
+                                                 a CPU store that the next read must see
+                   ``snoops_against_writebacks`` a snoop that takes a line whose WriteBack is
+                                                 queued behind it; the WriteBack is stale
+                   ``data_loss_case``            a CPU holds the line M, all sectors dirty; a
+                                                 GPU write of one whole sector keeps the other
+                                                 seven, in reads and in the writeback
+                   ``writeback_buffer_full``     WbAck held 700 cycles; exactly 32 WriteBacks
+                                                 outstanding at the peak, nothing lost
+                   ``random_backpressure``       random reads, writes, CPU loads, stores and
+                                                 evictions over 96 lines, random ready and
+                                                 gaps on every channel and credit
+                   ``scarce_credits``            as above with one credit per fabric channel
+                   ``reset_in_traffic``          reset with misses and writes in flight, a
+                                                 read offered through reset, poisoned lines
+                   ``link_down_orphans``         no answer for requests taken before a link
+                                                 down, new requests served after it
+``client_large``   ``mshrs_full_reads``          160 misses against a 1,200-cycle home: exactly
+                                                 128 RdShared outstanding
+                   ``mshrs_full_writes``         the same with partial writes and RdUnique
+``client_perf``    ``hit_latency``               target (c), the client's share
+                   ``snoop_hit_cost``            target (c), snoops at one per 8 cycles
+=================  ============================  ==============================================
+
+Targets
+~~~~~~~
+
+``make figures-client`` runs ``client_perf`` and prints its figures. The hit
+latency is counted from the cycle in which a ReadSectors is taken to the first
+cycle with ``m_dat_valid`` for it, for single-sector hits into an idle client,
+and its worst case must be at most 5 cycles. Hit throughput is measured over
+1,000 answers of single-sector hits offered every cycle to 32 resident lines,
+once with the lines in turn and once at random, each with and without a
+SnpShared of a resident line every 8 cycles. The cost is the loss of hits per
+cycle and must be at most 15% for both streams. ``snoop_hit_cost_percent``
+is the cost with the lines in turn, where the client runs at its full lookup
+rate, and ``snoop_hit_cost_random_lines_percent`` the cost at random, where
+set conflicts already leave idle slots.
+
+Cover points
+~~~~~~~~~~~~
+
+================================  ==================================================================
+cover point                       bins
+================================  ==================================================================
+``client.read.sectors``           1 to 8 sectors asked
+``client.write.sectors_x_kind``   1 to 8 sectors, all whole or some partly written
+``client.fabric.request``         RdShared, RdUnique, RdUnique upgrade (mask 0), WriteBack
+``client.fabric.snoop_x_state``   SnpShared and SnpInvalid against the directory's I, S, E, O, M
+``client.event``                  each snoop kind against an RdShared, an RdUnique and a WriteBack in
+                                  flight; stale WriteBack; fill with dirty sectors and with extra
+                                  sectors; data-loss case; 128 MSHRs and 32 writeback entries in
+                                  use; back-pressure on ReadData and responses; credits used up on
+                                  every channel in both directions; ReadError; partial hit;
+                                  follow-up; reset in traffic; access in the first cycle after
+                                  reset; link down in traffic
+================================  ==================================================================

@@ -258,8 +258,9 @@ waiting for. Answers always drain: an agent issues a request only while it
 holds room for the answer (the coalescer's read data slot per MSHR, the
 proxy's answer buffer per tag).
 
-Credits are counted in buffer entries. A sender starts a packet only when it
-has credits for all of its slots. Each credit-return field returns up to 15
+Credits are counted in buffer entries. A header packet takes one entry, and a
+data packet one entry per slot, header included (a full line takes nine). A
+sender starts a packet only when it has credits for all of its slots. Each credit-return field returns up to 15
 entries; larger releases spread over later flits. When credits are to be
 returned and no packet is waiting, a credit-only sequenced flit is sent. The
 buffers cover the credit loop at full rate: at four slots per cycle, 256
@@ -295,9 +296,12 @@ Packets
 
 A packet is a 16-byte header alone (REQ, SNP, RSP) or a header followed by 1 to
 9 slots (WRT, DAT): a byte-enable slot when the header's ``PARTIAL`` bit is
-set, then the sectors of ``MASK`` in ascending sector order. Packets are
-contiguous: the next packet starts in the very next slot, in the same flit or
-the next. The byte-enable slot has bit *b* set when byte *b* of the line is
+set, then the sectors of ``MASK`` in ascending sector order. No slot of
+another packet is placed inside a packet, and the next packet starts in the
+very next slot, in the same flit or the next. Sources present the beats of a
+data packet in consecutive cycles; if a source pauses anyway, the packer sends
+the slots it has and marks the rest of the flit empty, and the receiver skips
+empty slots inside a packet. The byte-enable slot has bit *b* set when byte *b* of the line is
 written; sector *s* carries line bytes ``16s`` to ``16s+15``, byte ``16s`` in
 slot bits ``[7:0]``.
 

@@ -22,7 +22,7 @@ module rk_tb_phy (
     output logic [        15:0]  three_packet_count
 );
 
-  localparam int STAGES = `RK_PHY_MAX_DELAY + 1;
+  localparam int STAGES = `RK_PHY_MAX_DELAY;
 
   localparam logic [2:0] MODE_OFF = 3'd0;
   localparam logic [2:0] MODE_INDEX = 3'd1;
@@ -118,9 +118,9 @@ module rk_tb_phy (
     end
   end
 
-  // a delay of zero still registers the flit once, like any PHY
-  assign m_flit = stage_flit[delay];
-  assign m_valid = stage_valid[delay];
-  assign m_corrupted = stage_corrupted[delay];
+  // a delay of d cycles takes stage d-1; zero passes the flit straight on
+  assign m_flit = (delay == 5'd0) ? flit_in : stage_flit[delay-5'd1];
+  assign m_valid = (delay == 5'd0) ? s_valid : stage_valid[delay-5'd1];
+  assign m_corrupted = (delay == 5'd0) ? hit : stage_corrupted[delay-5'd1];
 
 endmodule

@@ -32,27 +32,28 @@ bind rk_client rk_client_checker u_client_checker (
 );
 
 bind rk_client_pipe rk_client_pipe_checker u_pipe_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s1_lookup      (s1_valid_reg && (s1_op_reg != 3'd4)),
-    .hit_vector     (hit_vector),
-    .ans_push       (ans_push_valid),
-    .ans_count      (ans_count),
-    .crsp_push      (crsp_push_valid),
-    .crsp_count     (crsp_count),
-    .sdat_push      (sdat_push_valid),
-    .sdat_count     (sdat_count),
-    .retry_push     (retry_push),
-    .retry_count    (retry_count),
-    .mshr_alloc     (mshr_alloc_valid),
-    .mshr_free_any  (mshr_free_any),
-    .wb_alloc       (wb_alloc_valid),
-    .wb_free_any    (wb_free_any),
-    .write_alloc    (write_alloc),
+    .clk(clk),
+    .rst_n(rst_n),
+    .s1_lookup(s1_valid_reg && (s1_op_reg != 3'd4)),
+    .hit_vector(hit_vector),
+    .ans_push(ans_push_valid),
+    .ans_count(ans_count),
+    .crsp_push(crsp_push_valid),
+    .crsp_count(crsp_count),
+    .sdat_push(sdat_push_valid),
+    .sdat_count(sdat_count),
+    .retry_push(retry_push),
+    .retry_count(retry_count),
+    .mshr_alloc(mshr_alloc_valid),
+    .mshr_free_any(mshr_free_any),
+    .wb_alloc(wb_alloc_valid),
+    .wb_free_any(wb_free_any),
+    .write_alloc(write_alloc),
     .slot_free_found(slot_free_found),
-    .bank_read      (bank_read),
-    .s4_banks       (s4_banks),
-    .s2_set_match_s1(s1_valid_reg && s2_valid_reg && (s1_set == s2_set))
+    .bank_read(bank_read),
+    .s4_banks(s4_banks),
+    .s2_set_match_s1(s1_valid_reg && s2_valid_reg && (s1_set == s2_set) &&
+                     !((s2_op_reg == 3'd3) && (s1_op_reg == 3'd1)))
 );
 
 bind rk_client_mshr rk_client_mshr_checker u_mshr_checker (

@@ -63,7 +63,8 @@ module rk_client_pipe_checker (
   assert property (@(posedge clk) disable iff (!rst_n) (bank_read & s4_banks) == 8'd0)
   else $error("data bank read and written in one cycle");
 
-  // Two operations on one set are never in stages 1 and 2 together
+  // Two operations on one set are never in stages 1 and 2 together, except a
+  // read right behind a snoop
   set_interlock :
   assert property (@(posedge clk) disable iff (!rst_n) !s2_set_match_s1)
   else $error("two operations on one set in stages 1 and 2");

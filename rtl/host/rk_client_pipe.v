@@ -225,6 +225,7 @@ module rk_client_pipe #(
   reg [`RK_TAG_W-1:0] s1_tag_reg;
   reg [3:0] s1_epoch_reg;
   reg s1_snoop_invalid_reg;
+  reg s1_behind_snoop_reg;
   reg [`RK_CLIENT_MSHR_W-1:0] s1_mshr_reg;
   reg [2:0] s1_way_reg;
   reg s1_write_reg;
@@ -240,6 +241,7 @@ module rk_client_pipe #(
   reg [`RK_TAG_W-1:0] s2_tag_reg;
   reg [3:0] s2_epoch_reg;
   reg s2_snoop_invalid_reg;
+  reg s2_behind_snoop_reg;
   reg [`RK_CLIENT_MSHR_W-1:0] s2_mshr_reg;
   reg s2_write_reg;
   reg s2_present_reg;
@@ -339,12 +341,21 @@ module rk_client_pipe #(
       (s2_valid_reg && (s2_set == mshr_complete_line[SET_W-1:0]));
   wire set_busy_snoop = (s1_valid_reg && (s1_set == s_csnp_line[SET_W-1:0])) ||
       (s2_valid_reg && (s2_set == s_csnp_line[SET_W-1:0]));
-  wire set_busy_retry = (s1_valid_reg && (s1_set == retry_line[SET_W-1:0])) ||
-      (s2_valid_reg && (s2_set == retry_line[SET_W-1:0]));
+  // A read may follow a snoop of its set closely. It then decides on the
+  // state from before the snoop, which is right for a hit, and any other
+  // outcome goes to the retry queue. This keeps snoops from stalling hits.
+  wire s1_not_snoop = s1_valid_reg && (s1_op_reg != OP_SNOOP);
+  wire s2_not_snoop = s2_valid_reg && (s2_op_reg != OP_SNOOP);
+  wire set_busy_retry = (s1_not_snoop && (s1_set == retry_line[SET_W-1:0])) ||
+      (s2_not_snoop && (s2_set == retry_line[SET_W-1:0]));
+  wire behind_snoop_retry = (s1_snoop && (s1_set == retry_line[SET_W-1:0])) ||
+      (s2_snoop && (s2_set == retry_line[SET_W-1:0]));
   wire set_busy_write = (s1_valid_reg && (s1_set == wr_line[SET_W-1:0])) ||
       (s2_valid_reg && (s2_set == wr_line[SET_W-1:0]));
-  wire set_busy_read = (s1_valid_reg && (s1_set == req_line[SET_W-1:0])) ||
-      (s2_valid_reg && (s2_set == req_line[SET_W-1:0]));
+  wire set_busy_read = (s1_not_snoop && (s1_set == req_line[SET_W-1:0])) ||
+      (s2_not_snoop && (s2_set == req_line[SET_W-1:0]));
+  wire behind_snoop_read = (s1_snoop && (s1_set == req_line[SET_W-1:0])) ||
+      (s2_snoop && (s2_set == req_line[SET_W-1:0]));
 
   wire unused_req_fields = &{1'b0, s_req_header[`RK_SLOT_W-1:`RK_HDR_PARTIAL], s_req_header[31:28],
                              s_req_header[`RK_HDR_ERR], s_req_header[`RK_HDR_OPCODE]};
@@ -437,18 +448,19 @@ module rk_client_pipe #(
 
   always @(posedge clk) begin
     if (s0_valid) begin
-      s1_line_reg          <= s0_line;
-      s1_mask_reg          <= s0_mask;
-      s1_tag_reg           <= s0_tag;
-      s1_epoch_reg         <= s0_epoch;
+      s1_line_reg <= s0_line;
+      s1_mask_reg <= s0_mask;
+      s1_tag_reg <= s0_tag;
+      s1_epoch_reg <= s0_epoch;
       s1_snoop_invalid_reg <= (s_csnp_op == `RK_FAB_SNP_INVALID);
-      s1_mshr_reg          <= mshr_complete_index;
-      s1_way_reg           <= mshr_complete_way;
-      s1_write_reg         <= take_complete ? mshr_complete_write : take_write;
-      s1_present_reg       <= mshr_complete_present;
-      s1_error_reg         <= mshr_complete_error;
-      s1_state_reg         <= mshr_complete_state;
-      s1_slot_reg          <= mshr_complete_slot;
+      s1_behind_snoop_reg <= (take_read && behind_snoop_read) || (take_retry && behind_snoop_retry);
+      s1_mshr_reg <= mshr_complete_index;
+      s1_way_reg <= mshr_complete_way;
+      s1_write_reg <= take_complete ? mshr_complete_write : take_write;
+      s1_present_reg <= mshr_complete_present;
+      s1_error_reg <= mshr_complete_error;
+      s1_state_reg <= mshr_complete_state;
+      s1_slot_reg <= mshr_complete_slot;
     end
   end
 
@@ -576,6 +588,7 @@ module rk_client_pipe #(
       s2_tag_reg <= s1_tag_reg;
       s2_epoch_reg <= s1_epoch_reg;
       s2_snoop_invalid_reg <= s1_snoop_invalid_reg;
+      s2_behind_snoop_reg <= s1_behind_snoop_reg;
       s2_mshr_reg <= s1_mshr_reg;
       s2_write_reg <= s1_write_reg;
       s2_present_reg <= s1_present_reg;
@@ -632,10 +645,12 @@ module rk_client_pipe #(
   wire miss_room = mshr_free_any && s2_way_found_reg && (!victim_dirty || wb_free_any);
 
   wire read_hit = is_read && s2_hit_reg && ((s2_mask_reg & ~entry_valid) == {`RK_MASK_W{1'b0}});
-  wire read_attach = is_read && !read_hit && mshr_match_any && !mshr_match_write &&
+  wire read_attach = is_read && !read_hit && !s2_behind_snoop_reg && mshr_match_any &&
+      !mshr_match_write &&
       !mshr_match_full &&
       (!mshr_match_issued || ((s2_mask_reg & ~mshr_match_fetch) == {`RK_MASK_W{1'b0}}));
-  wire read_alloc = is_read && !read_hit && !mshr_match_any && !wb_match_any && miss_room;
+  wire read_alloc = is_read && !read_hit && !s2_behind_snoop_reg && !mshr_match_any &&
+      !wb_match_any && miss_room;
   wire read_retry = is_read && !read_hit && !read_attach && !read_alloc;
 
   wire write_blocked = mshr_match_any || wb_match_any;

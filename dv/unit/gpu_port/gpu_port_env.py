@@ -206,8 +206,9 @@ class GpuPortEnv:
         if link:
             await self.bring_up()
 
-    async def reset(self, cycles=6):
-        """Hold the port in reset; every model forgets what was outstanding."""
+    async def reset(self, cycles=6, first_read=None):
+        """Hold the port in reset; every model forgets what was outstanding. `first_read`
+        (address, length, arid) is queued so that its AR is offered as reset ends."""
         self.dut.rst_n.value = 0
         self.in_reset = True
         self.link_up = 0
@@ -223,6 +224,12 @@ class GpuPortEnv:
         self.wrt_header = None
         for output in self.outputs.values():
             output.reset()
+        self.ar_accepted = 0
+        self.aw_accepted = 0
+        self.ar_first_valid = None
+        if first_read is not None:
+            address, length, arid = first_read
+            self.read(address, length, arid)
         self.dut.rst_n.value = 1
         self.link_down_pulse = True
         self.reset_release_cycle = self.cycle + 1

@@ -45,7 +45,9 @@ class LinkHost:
         self.delay = (4, 60)
         self.error_rate = 0.0
         self.error_lines = set()
+        self.random_error_lines = set()
         self.hold_all = False
+        self.hold_writes = False
         self.hold_match = None
         self.forbidden_lines = set()
         self.granule_check = None
@@ -145,7 +147,8 @@ class LinkHost:
         return request
 
     def _plan(self, cycle, request):
-        if not request.write and (self.hold_all or (self.hold_match and self.hold_match(request))):
+        held = self.hold_writes if request.write else self.hold_all or (self.hold_match and self.hold_match(request))
+        if held:
             self.held.append(request)
             return
         self.order += 1
@@ -173,7 +176,8 @@ class LinkHost:
                 header = Header(opcode=defs.OP_WRITE_DONE, tag=request.tag, line=request.line, mask=request.mask)
                 self.rsp_queue.append((header, request))
                 continue
-            failed = request.line in self.error_lines or (self.error_rate and self.rng.random() < self.error_rate)
+            failed = request.line in self.error_lines or (
+                request.line in self.random_error_lines and self.rng.random() < self.error_rate)
             if failed:
                 header = Header(opcode=defs.OP_READ_ERROR, err=defs.ERR_SLVERR, tag=request.tag,
                                 line=request.line, mask=request.mask)

@@ -7,3 +7,23 @@ gpu_port_FILES  := $(GPU_PORT_FILES)
 gpu_port_MODULE := test_gpu_port
 gpu_port_DIR    := dv/unit/gpu_port
 gpu_port_SEED   := 31
+
+TEST_GROUPS += gpu_port_limits gpu_port_errors gpu_port_perf
+
+gpu_port_limits_TOP    := rk_gpu_port
+gpu_port_limits_FILES  := $(GPU_PORT_FILES)
+gpu_port_limits_MODULE := test_gpu_port_limits
+gpu_port_limits_DIR    := dv/unit/gpu_port
+gpu_port_limits_SEED   := 32
+
+gpu_port_errors_TOP    := rk_gpu_port
+gpu_port_errors_FILES  := $(GPU_PORT_FILES)
+gpu_port_errors_MODULE := test_gpu_port_errors
+gpu_port_errors_DIR    := dv/unit/gpu_port
+gpu_port_errors_SEED   := 33
+
+gpu_port_perf_TOP    := rk_gpu_port
+gpu_port_perf_FILES  := $(GPU_PORT_FILES)
+gpu_port_perf_MODULE := test_gpu_port_perf
+gpu_port_perf_DIR    := dv/unit/gpu_port
+gpu_port_perf_SEED   := 34

@@ -1,0 +1,272 @@
+"""GPU port: error answers, late answers, rejected bursts, link down and reset in traffic."""
+
+import cocotb
+from cocotbext.axi import AxiBurstType
+
+from dv.model import defs
+from dv.model.axi import Burst
+from dv.model.memory import CheckError
+
+from gpu_port_cover import export
+from gpu_port_env import GpuPortEnv
+from gpu_port_traffic import CPU_BASE_LINE, line_address, random_read, random_write, sector_read
+
+TIMEOUT_US = 600
+STARTUP_CYCLES = 300
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def read_errors(dut):
+    """ReadError fails every waiter of its request with SLVERR; other lines are unaffected."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    rng = env.rng
+    error_lines = [CPU_BASE_LINE + 0x4000 + index for index in range(6)]
+    good_lines = [CPU_BASE_LINE + 0x4100 + index for index in range(10)]
+    mixed_lines = [CPU_BASE_LINE + 0x4200 + index for index in range(6)]
+    env.host.error_lines = set(error_lines)
+    env.host.random_error_lines = set(mixed_lines)
+    env.host.error_rate = 0.3
+    issued = 0
+    for _ in range(300):
+        group = rng.random()
+        line = rng.choice(error_lines if group < 0.3 else good_lines if group < 0.7 else mixed_lines)
+        address, length, burst, size = random_read(rng, line)
+        env.read(address, length, rng.randrange(12), burst, size)
+        issued += 1
+        if rng.random() < 0.3:
+            await env.wait_cycles(rng.randint(1, 8))
+    await env.drain(issued, 0)
+    if env.model.slverr_reads == 0:
+        raise CheckError("no read failed")
+    export("read_errors")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def late_answers(dut):
+    """An answer held back while the others of its MSHR arrive keeps the MSHR, and its tag, in use."""
+    env = GpuPortEnv(dut, watchdog_cycles=6000)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    lines = [CPU_BASE_LINE + 0x5000 + 2 * index for index in range(8)]
+    held_masks = {}
+    issued = 0
+    for index, line in enumerate(lines):
+        held_masks[line] = 0x01 if index % 2 == 0 else 0x02
+    env.host.hold_match = lambda request: held_masks.get(request.line) == request.mask
+    for line in lines:
+        count = len(env.host.log)
+        env.read(*sector_read(line, 0)[:2], arid=line % 16, size=4)
+        issued += 1
+        await env.wait_for(lambda: len(env.host.log) > count, 1000, "first request")
+        env.read(*sector_read(line, 1)[:2], arid=(line + 1) % 16, size=4)
+        issued += 1
+        await env.wait_for(lambda: len(env.host.log) > count + 1, 1000, "follow-up request")
+        first, follow = env.host.log[count:count + 2]
+        if first.tag != follow.tag:
+            raise CheckError(f"line {line:#x}: follow-up on tag {follow.tag}, first request on tag {first.tag}")
+
+    # churn through every free MSHR while the held answers wait
+    churn_lines = [CPU_BASE_LINE + 0x6000 + index for index in range(700)]
+    for line in churn_lines:
+        env.read(line_address(line), 128, rng.randrange(16, 64), size=6)
+        issued += 1
+    await env.wait_for(lambda: env.ar_accepted == issued and env.model.outstanding() == len(lines), 20000,
+                       "churn reads answered")
+    await env.wait_cycles(50)
+    waiting = sorted(record.burst.line for queue in env.model.reads.values() for record in queue)
+    if waiting != sorted(lines):
+        raise CheckError(f"reads still open {[hex(line) for line in waiting]}, expected one per held answer")
+    env.coverage.event("answer_held_others_arrived")
+    env.host.hold_match = None
+    env.host.release(env.cycle)
+    await env.drain(issued, 0)
+    export("late_answers")
+
+
+def rejected_read_cases(rng, line):
+    """AR fields (address, length, burst, size) of reads the slave must reject, each inside line and line + 1."""
+    base = line_address(line)
+    cases = [
+        (base + 16 * rng.randrange(8), 16 * rng.randint(1, 3), AxiBurstType.FIXED, 4),
+        (base + 96, 64, AxiBurstType.INCR, 4),
+        (base + 64, 128, AxiBurstType.INCR, 6),
+        (base + 120, 16, AxiBurstType.INCR, 3),
+        (base + 32, 48, AxiBurstType.WRAP, 4),
+    ]
+    return cases
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def rejected_reads(dut):
+    """FIXED, line-crossing, badly formed WRAP and over-wide reads get SLVERR and never reach the link."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    rng = env.rng
+    reject_lines = [CPU_BASE_LINE + 0x7000 + 4 * index for index in range(12)]
+    for line in reject_lines:
+        env.host.forbidden_lines.update((line, line + 1))
+    good_lines = [CPU_BASE_LINE + 0x7100 + index for index in range(12)]
+    reads = 0
+    for line in reject_lines:
+        for address, length, burst, size in rejected_read_cases(rng, line):
+            beats = (length + (address % (1 << size)) + (1 << size) - 1) >> size
+            if Burst(address, beats - 1, size, int(burst)).accepted():
+                raise CheckError(f"test case {address:#x} {length} {burst} {size} is a legal burst")
+            env.read(address, length, rng.randrange(8), burst, size)
+            reads += 1
+            address, length, burst, size = random_read(rng, rng.choice(good_lines))
+            env.read(address, length, rng.randrange(8), burst, size)
+            reads += 1
+        await env.wait_cycles(rng.randint(0, 20))
+    await env.drain(reads, 0)
+
+    # size over 64 bytes, which the AXI master cannot form itself
+    for index, line in enumerate(reject_lines[:4]):
+        env.raw_read(900 + index, line_address(line), 0, 7, AxiBurstType.INCR)
+        reads += 1
+        await env.wait_cycles(4)
+    await env.drain(reads, 0)
+    if env.model.rejected_reads != 5 * len(reject_lines) + 4:
+        raise CheckError(f"{env.model.rejected_reads} rejected reads seen")
+    export("rejected_reads")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def rejected_writes(dut):
+    """Line-crossing and FIXED writes get SLVERR after their W beats are taken, and never reach the link."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    rng = env.rng
+    env.axi_pauses(w=0.5)
+    reject_lines = [CPU_BASE_LINE + 0x7400 + 4 * index for index in range(12)]
+    for line in reject_lines:
+        env.host.forbidden_lines.update((line, line + 1))
+    good_lines = [CPU_BASE_LINE + 0x7500 + index for index in range(12)]
+    writes = 0
+    for line in reject_lines:
+        env.write(line_address(line) + 100, bytes(rng.getrandbits(8) for _ in range(60)), rng.randrange(8), size=4)
+        env.write(line_address(line) + 16, bytes(rng.getrandbits(8) for _ in range(32)), rng.randrange(8),
+                  burst=AxiBurstType.FIXED, size=4)
+        address, data, size = random_write(rng, rng.choice(good_lines))
+        env.write(address, data, rng.randrange(8), size=size)
+        writes += 3
+        await env.wait_cycles(rng.randint(0, 20))
+    await env.drain(0, writes)
+    export("rejected_writes")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def link_down(dut):
+    """Link down fails every read and write whose request was sent; new ones fail without the link until it is up."""
+    env = GpuPortEnv(dut, watchdog_cycles=5000)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.host.hold_all = True
+    env.host.hold_writes = True
+    lines = [CPU_BASE_LINE + 0x8000 + index for index in range(40)]
+    write_lines = [CPU_BASE_LINE + 0x8100 + index for index in range(8)]
+    down_lines = [CPU_BASE_LINE + 0x8200 + index for index in range(16)]
+    reads = writes = 0
+    for _ in range(120):
+        address, length, burst, size = random_read(rng, rng.choice(lines))
+        env.read(address, length, rng.randrange(32), burst, size)
+        reads += 1
+    for line in write_lines:
+        address, data, size = random_write(rng, line)
+        env.write(address, data, rng.randrange(32), size=size)
+        writes += 1
+    await env.wait_for(lambda: env.ar_accepted == reads and env.aw_accepted == writes, 3000, "bursts accepted")
+    await env.wait_cycles(200)
+    requested = {}
+    for requests in env.host.read_tags.values():
+        for request in requests:
+            requested[request.line] = requested.get(request.line, 0) | request.mask
+    for queue in env.model.reads.values():
+        for record in queue:
+            needed = record.burst.sector_mask()
+            if requested.get(record.burst.line, 0) & needed != needed:
+                raise CheckError(f"read of line {record.burst.line:#x} sectors {needed:#04x} has no request sent")
+    if len(env.host.write_tags) != writes:
+        raise CheckError(f"{len(env.host.write_tags)} WriteSectors sent for {writes} writes")
+
+    await env.take_link_down()
+    for queue in list(env.model.reads.values()) + list(env.model.writes.values()):
+        for record in queue:
+            record.must_fail = True
+    env.coverage.event("read_slverr_link_down")
+    env.coverage.event("write_slverr_link_down")
+    env.host.forbidden_lines.update(down_lines)
+    await env.wait_cycles(LINK_DOWN_QUIET)
+    for _ in range(40):
+        address, length, burst, size = random_read(rng, rng.choice(down_lines))
+        env.read(address, length, rng.randrange(32), burst, size)
+        reads += 1
+    for line in down_lines[:4]:
+        address, data, size = random_write(rng, line)
+        env.write(address, data, rng.randrange(32), size=size)
+        writes += 1
+    await env.wait_for(lambda: env.ar_accepted == reads and env.aw_accepted == writes
+                       and env.model.outstanding() == 0, 5000, "every burst answered while the link is down")
+    if env.model.reads_done - env.model.slverr_reads != 0:
+        raise CheckError(f"{env.model.reads_done - env.model.slverr_reads} reads succeeded with the link down")
+
+    env.host.hold_all = False
+    env.host.hold_writes = False
+    await env.bring_up()
+    fresh = [CPU_BASE_LINE + 0x8300 + index for index in range(20)]
+    for _ in range(100):
+        address, length, burst, size = random_read(rng, rng.choice(fresh + lines))
+        env.read(address, length, rng.randrange(32), burst, size)
+        reads += 1
+    slverr_before = env.model.slverr_reads
+    await env.drain(reads, writes)
+    if env.model.slverr_reads != slverr_before:
+        raise CheckError(f"{env.model.slverr_reads - slverr_before} reads failed after the link came back")
+    export("link_down")
+
+
+LINK_DOWN_QUIET = 20
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def reset_in_traffic(dut):
+    """Reset in the middle of traffic, an AR offered in the first cycle after reset, then clean traffic."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    lines = [CPU_BASE_LINE + 0x9000 + index for index in range(32)]
+    env.host.hold_match = lambda request: rng.random() < 0.2
+    for _ in range(150):
+        line = rng.choice(lines)
+        if rng.random() < 0.2:
+            address, data, size = random_write(rng, line)
+            env.write(address, data, rng.randrange(16), size=size)
+        else:
+            address, length, burst, size = random_read(rng, line)
+            env.read(address, length, rng.randrange(16), burst, size)
+    await env.wait_cycles(150)
+    if env.model.outstanding() == 0:
+        raise CheckError("no traffic outstanding at reset")
+    env.coverage.event("reset_in_traffic")
+    env.host.hold_match = None
+    await env.reset(first_read=(line_address(CPU_BASE_LINE + 0x9100), 64, 3))
+    reads = 1
+    writes = 0
+    await env.bring_up()
+    fresh = [CPU_BASE_LINE + 0x9200 + index for index in range(24)]
+    for _ in range(150):
+        line = rng.choice(fresh)
+        if rng.random() < 0.2:
+            address, data, size = random_write(rng, line)
+            env.write(address, data, rng.randrange(16), size=size)
+            writes += 1
+        else:
+            address, length, burst, size = random_read(rng, line)
+            env.read(address, length, rng.randrange(16), burst, size)
+            reads += 1
+    await env.drain(reads, writes)
+    export("reset_in_traffic")

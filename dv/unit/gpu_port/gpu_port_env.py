@@ -261,7 +261,7 @@ class GpuPortEnv:
         self.dut.cfg_granule.value = code
         self.model.granule = code
         self.coverage.granule = code
-        self.host.granule_check = code
+        self.host.granules.add(code)
 
     def axi_pauses(self, ar=0.0, aw=0.0, w=0.0, r=0.0, b=0.0):
         self.axi.read_if.ar_channel.set_pause_generator(pauses(self.rng, ar) if ar else None)
@@ -323,6 +323,7 @@ class GpuPortEnv:
         if self.host.held:
             raise CheckError(f"{len(self.host.held)} held answers were never released")
         await self.wait_cycles(20)
+        self.host.granules = {self.granule}
         if self.host.outstanding():
             raise CheckError(f"cycle {self.cycle}: {self.host.outstanding()} link requests still outstanding at idle")
         mshrs = value(self.dut.mshr_count)

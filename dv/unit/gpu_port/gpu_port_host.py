@@ -50,7 +50,8 @@ class LinkHost:
         self.hold_writes = False
         self.hold_match = None
         self.forbidden_lines = set()
-        self.granule_check = None
+        # granules that requests now in flight may have been formed at
+        self.granules = set()
         self.reset()
 
     def reset(self):
@@ -101,9 +102,9 @@ class LinkHost:
             return None
         if header.tag in self.write_tags:
             raise CheckError(f"cycle {cycle}: ReadSectors on tag {header.tag} while its WriteSectors is outstanding")
-        if self.granule_check is not None and granule_mask(header.mask, self.granule_check) != header.mask:
+        if self.granules and all(granule_mask(header.mask, code) != header.mask for code in self.granules):
             raise CheckError(f"cycle {cycle}: ReadSectors mask {header.mask:#04x} is not whole granules of "
-                             f"{defs.GRANULE_BYTES[self.granule_check]} bytes")
+                             f"{' or '.join(str(defs.GRANULE_BYTES[code]) for code in sorted(self.granules))} bytes")
         request = Request(header.tag, header.line, header.mask, cycle)
         self.log.append(request)
         self.read_tags.setdefault(header.tag, []).append(request)

@@ -202,3 +202,35 @@ async def back_pressure(dut):
     if not env.r_stalls or not env.b_stalls:
         raise CheckError("R or B was never stalled")
     export("back_pressure")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def write_epoch(dut):
+    """A read accepted after a write's AW sees the write, though an older read of the line is still unanswered."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    rng = env.rng
+    await env.wait_cycles(300)
+    lines = [CPU_BASE_LINE + 0xB000 + index for index in range(8)]
+    held = set(lines)
+    env.host.hold_match = lambda request: request.line in held
+    reads = writes = 0
+    for index, line in enumerate(lines):
+        env.set_granule(index % 4)
+        # an older read whose answer waits
+        env.read(line_address(line), 128, index, size=6)
+        reads += 1
+        await env.wait_for(lambda: any(r.line == line for r in env.host.log), 1000, "older read's request")
+        held.discard(line)
+        # the write, then a read of the same bytes on the write's ID
+        offset = 16 * rng.randrange(8)
+        env.write(line_address(line) + offset, bytes(rng.getrandbits(8) for _ in range(16)), index + 16, size=4)
+        writes += 1
+        await env.wait_for(lambda: env.aw_accepted == writes, 1000, "AW accepted")
+        env.read(line_address(line) + offset, 16, index + 16, size=4)
+        reads += 1
+        await env.wait_cycles(rng.randint(0, 40))
+    env.host.hold_match = None
+    env.host.release(env.cycle)
+    await env.drain(reads, writes)
+    export("write_epoch")

@@ -420,3 +420,132 @@ cover point                       bins
                                   follow-up; reset in traffic; access in the first cycle after
                                   reset; link down in traffic
 ================================  ==================================================================
+
+GPU port unit testbench
+-----------------------
+
+``rk_gpu_port`` runs alone in ``dv/unit/gpu_port/``, with no wrapper. The
+cocotbext-axi ``AxiMaster`` drives ``s_axi``, and a Python model of the host
+agent sits on the link side. It takes ReadSectors on ``m_req`` and
+WriteSectors on ``m_wrt`` with random ready, keeps an image of CPU memory and
+applies each write's byte enables when its WriteSectors arrives. Every
+ReadSectors gets exactly one answer after a random delay, in any order across
+requests: ReadData with exactly the asked sectors, taken from the image when
+the answer is due, or ReadError. WriteSectors is answered with WriteDone. The
+test drives ``link_up``, ``link_down`` (a pulse at the end of every reset and
+when the link is taken down) and ``cfg_granule``. Answers can be held back,
+all of them or those that match a rule, and released later.
+
+The AXI master's own read results are not used for checking. Monitors
+sample every channel once per cycle and feed the shared model of
+``dv/model/``.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``GpuPortModel`` and ``LinkScoreboard`` of ``dv/model/agents.py`` check the
+AXI side and the link side against the per-line write order of
+``dv/model/memory.py``, as in the top-level tests. A GPU write enters the
+order at its AW and is placed at its B, so a read accepted after the AW must
+contain it. The unit testbench adds these checks:
+
+* A ReadSectors never reuses a tag with an outstanding ReadSectors of another
+  line or with an outstanding WriteSectors, never asks a sector twice under
+  one tag, and its mask is whole granules of a granule in force since the last
+  idle point.
+* A WriteSectors carries exactly one slot per masked sector plus the
+  byte-enable slot, four slots to a beat except the last, with one header.
+* Rejected bursts and bursts accepted while the link is down never reach the
+  link (their lines are fenced off), and the latter get SLVERR.
+* A ReadError makes SLVERR legal for every open read of its line that needs
+  one of its sectors. Reads of a line whose every request fails must get
+  SLVERR.
+* Every output valid holds with a stable payload until it is taken, and every
+  valid and ready output is low in reset.
+* At every idle point ``mshr_count`` is zero and nothing is outstanding on the
+  link. It never exceeds 256.
+
+A test fails when no AXI or link transfer happens for 3,000 cycles (5,000 or
+6,000 in tests that hold answers) while anything is outstanding.
+
+Test groups
+~~~~~~~~~~~
+
+===================  =============================  ===============================================
+group                test                           checks
+===================  =============================  ===============================================
+``gpu_port``         ``reads_few_ids``              300 random reads of 1 to 128 bytes (INCR and
+                                                    WRAP, sizes 4 to 64 bytes) on 4 IDs over 24
+                                                    lines, ``m_req`` ready 70%
+\                    ``reads_many_ids``             300 reads on 147 IDs over 200 lines, answers
+                                                    2 to 120 cycles late
+\                    ``merge_queued_and_followup``  two reads queued behind ``m_req`` give one
+                                                    request (or a follow-up on its tag); a read
+                                                    inside an unanswered request sends nothing;
+                                                    a read of unrequested sectors is a follow-up
+                                                    on the same tag; reads inside the first
+                                                    request or the follow-up still attach
+\                    ``every_granule``              reads at each granule, masks rounded out
+\                    ``writes_and_epochs``          reads and partial writes on 6 lines and 8 IDs,
+                                                    many reads right after a write on its ID
+\                    ``back_pressure``              stalls on AR, AW, W (30%), R and B (60%),
+                                                    ``m_req``, ``m_wrt`` (60%) and answers (30%)
+\                    ``write_epoch``                a read after an AW sees the write while an
+                                                    older read of the line waits for its answer
+``gpu_port_limits``  ``full_mshrs``                 with answers held, exactly 256 reads of
+                                                    distinct lines are taken and AR then waits
+\                    ``full_waiters``               with answers held and a 128-byte granule,
+                                                    exactly 1,024 reads of 32 lines are taken
+``gpu_port_errors``  ``read_errors``                ReadError on every request of some lines and
+                                                    on 30% of the requests of others
+\                    ``late_answers``               one answer of an MSHR with a follow-up is held
+                                                    while 700 other reads cycle every free MSHR;
+                                                    its tag is not reused and its read waits
+\                    ``rejected_reads``             FIXED, line crossing, WRAP of 3 beats and
+                                                    size 128 bytes, between legal reads on the same
+                                                    IDs
+\                    ``rejected_writes``            line crossing and FIXED writes, with W stalls;
+                                                    B must follow the last W beat
+\                    ``link_down``                  reads and writes sent and unanswered all get
+                                                    SLVERR; reads and writes while down get SLVERR
+                                                    without the link; reads after bring-up succeed
+\                    ``reset_in_traffic``           reset with reads and writes outstanding, an
+                                                    AR queued as reset ends, then clean traffic
+``gpu_port_perf``    ``r_throughput``               600 full-line reads on 64 IDs, no back-pressure
+===================  =============================  ===============================================
+
+The port sends no ReadSectors for about 260 cycles after reset, although it
+takes AR from the first cycle, so the directed tests wait 300 cycles first.
+
+R rate
+~~~~~~
+
+``r_throughput`` counts R beats between the 100th and the 100th from last and
+prints ``FIGURE r_beats_per_cycle <value> target 1.0``. Below 0.98 it fails.
+The link model answers 10 to 40 cycles after each request, so answers are
+never short.
+
+Cover points
+~~~~~~~~~~~~
+
+=======================================  ==============================================================
+cover point                              bins
+=======================================  ==============================================================
+``gpu_port.read.bytes``                  16 to 128 bytes of sectors touched
+``gpu_port.read.burst``                  FIXED, INCR, WRAP
+``gpu_port.read.size``                   1 to 128 bytes per beat
+``gpu_port.read.accepted``               taken, rejected
+``gpu_port.read.granule``                16, 32, 64, 128 bytes
+``gpu_port.read.bytes_x_granule``        every size at every granule
+``gpu_port.read.after_write_same_line``  a write of the line pending at AR, or not
+``gpu_port.write.bytes``                 16 to 128 bytes of sectors touched
+``gpu_port.write.partial``               a touched sector not fully written, or none
+``gpu_port.write.accepted``              taken, rejected
+``gpu_port.link.followup``               ReadSectors while its tag has another outstanding, or not
+``gpu_port.event``                       merge, follow-up, MSHRs full, waiters full, ReadError, answer
+                                         held while others arrive, rejected read and write, SLVERR
+                                         read and write at link down, read while down, reset in
+                                         traffic, access in the first cycle after reset, back-pressure
+                                         on R, B, ``m_req`` and ``m_wrt``, read after write on one ID
+                                         and line, sectors discarded
+=======================================  ==============================================================

@@ -48,8 +48,6 @@ bind rk_client_pipe rk_client_pipe_checker u_pipe_checker (
     .mshr_free_any(mshr_free_any),
     .wb_alloc(wb_alloc_valid),
     .wb_free_any(wb_free_any),
-    .write_alloc(write_alloc),
-    .slot_free_found(slot_free_found),
     .bank_read(bank_read),
     .s4_banks(s4_banks),
     .s2_set_match_s1(s1_valid_reg && s2_valid_reg && (s1_set == s2_set) &&
@@ -60,6 +58,8 @@ bind rk_client_mshr rk_client_mshr_checker u_mshr_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .valid       (valid_reg),
+    .acking      (acking_reg),
+    .free_index  (free_index_reg),
     .lines       (line_reg),
     .alloc_valid (alloc_valid),
     .alloc_line  (alloc_line),

@@ -5,6 +5,8 @@ module rk_client_mshr_checker (
     input logic                         clk,
     input logic                         rst_n,
     input logic [                127:0] valid,
+    input logic [                127:0] acking,
+    input logic [`RK_CLIENT_MSHR_W-1:0] free_index,
     input logic [  `RK_LINE_ADDR_W-1:0] lines       [0:127],
     input logic                         alloc_valid,
     input logic [  `RK_LINE_ADDR_W-1:0] alloc_line,
@@ -33,6 +35,12 @@ module rk_client_mshr_checker (
   one_entry_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> duplicate == 128'd0)
   else $error("second miss entry for one line");
+
+  // A tracker number is reused only after its CompAck has left
+  alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> !valid[free_index] && !acking[free_index])
+  else $error("miss entry %0d allocated while busy", free_index);
 
   attach_matched :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -18,8 +18,6 @@ module rk_client_pipe_checker (
     input logic       mshr_free_any,
     input logic       wb_alloc,
     input logic       wb_free_any,
-    input logic       write_alloc,
-    input logic       slot_free_found,
     input logic [7:0] bank_read,
     input logic [7:0] s4_banks,
     input logic       s2_set_match_s1
@@ -54,9 +52,6 @@ module rk_client_pipe_checker (
   assert property (@(posedge clk) disable iff (!rst_n) wb_alloc |-> wb_free_any)
   else $error("victim moved to a full writeback buffer");
 
-  write_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) write_alloc |-> slot_free_found)
-  else $error("write miss with no free write slot");
 
   // A merge write in stage 4 never meets a stage 2 read of the same bank
   bank_port_single :

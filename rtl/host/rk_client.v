@@ -168,7 +168,7 @@ module rk_client #(
   wire mshr_match_full;
   wire [`RK_MASK_W-1:0] mshr_match_fetch;
   wire mshr_free_any;
-  wire [MSHR_W-1:0] mshr_free_index_unused;
+  wire [MSHR_W-1:0] mshr_free_index;
   wire mshr_alloc_valid;
   wire mshr_alloc_write;
   wire [`RK_LINE_ADDR_W-1:0] mshr_alloc_line;
@@ -177,7 +177,6 @@ module rk_client #(
   wire [`RK_MASK_W-1:0] mshr_alloc_fetch;
   wire [`RK_MASK_W-1:0] mshr_alloc_held_valid;
   wire [`RK_MASK_W-1:0] mshr_alloc_held_dirty;
-  wire [2:0] mshr_alloc_slot;
   wire mshr_attach_valid;
   wire [`RK_MASK_W-1:0] mshr_attach_fetch;
   wire [`RK_TAG_W-1:0] mshr_waiter_tag;
@@ -194,7 +193,6 @@ module rk_client #(
   wire mshr_complete_present;
   wire mshr_complete_error;
   wire [`RK_MOESI_W-1:0] mshr_complete_state;
-  wire [2:0] mshr_complete_slot;
   wire [4*`RK_TAG_W-1:0] mshr_complete_waiter_tags;
   wire [4*`RK_MASK_W-1:0] mshr_complete_waiter_masks;
   wire [15:0] mshr_complete_waiter_epochs;
@@ -205,6 +203,7 @@ module rk_client #(
   wire [`RK_MASK_W-1:0] mshr_retire_fill_written;
   wire [`RK_MASK_W-1:0] mshr_retire_fill_dirty;
   wire mshr_retire_valid;
+  wire mshr_retire_ack;
   wire mshr_retire_event;
   wire issue_valid;
   wire issue_ready;
@@ -251,7 +250,7 @@ module rk_client #(
       .match_full            (mshr_match_full),
       .match_fetch           (mshr_match_fetch),
       .free_any              (mshr_free_any),
-      .free_index            (mshr_free_index_unused),
+      .free_index            (mshr_free_index),
       .alloc_valid           (mshr_alloc_valid),
       .alloc_write           (mshr_alloc_write),
       .alloc_line            (mshr_alloc_line),
@@ -260,7 +259,6 @@ module rk_client #(
       .alloc_fetch           (mshr_alloc_fetch),
       .alloc_held_valid      (mshr_alloc_held_valid),
       .alloc_held_dirty      (mshr_alloc_held_dirty),
-      .alloc_slot            (mshr_alloc_slot),
       .attach_valid          (mshr_attach_valid),
       .attach_fetch          (mshr_attach_fetch),
       .waiter_tag            (mshr_waiter_tag),
@@ -277,7 +275,6 @@ module rk_client #(
       .complete_present      (mshr_complete_present),
       .complete_error        (mshr_complete_error),
       .complete_state        (mshr_complete_state),
-      .complete_slot         (mshr_complete_slot),
       .complete_waiter_tags  (mshr_complete_waiter_tags),
       .complete_waiter_masks (mshr_complete_waiter_masks),
       .complete_waiter_epochs(mshr_complete_waiter_epochs),
@@ -288,6 +285,9 @@ module rk_client #(
       .retire_fill_written   (mshr_retire_fill_written),
       .retire_fill_dirty     (mshr_retire_fill_dirty),
       .retire_valid          (mshr_retire_valid),
+      .retire_ack            (mshr_retire_ack),
+      .ack_sent_valid        (m_crsp_valid && m_crsp_ready && (m_crsp_op == `RK_FAB_COMP_ACK)),
+      .ack_sent_index        (m_crsp_txn[MSHR_W-1:0]),
       .issue_valid           (issue_valid),
       .issue_ready           (issue_ready),
       .issue_op              (issue_op),
@@ -585,6 +585,7 @@ module rk_client #(
       .mshr_match_full            (mshr_match_full),
       .mshr_match_fetch           (mshr_match_fetch),
       .mshr_free_any              (mshr_free_any),
+      .mshr_free_index            (mshr_free_index),
       .mshr_alloc_valid           (mshr_alloc_valid),
       .mshr_alloc_write           (mshr_alloc_write),
       .mshr_alloc_line            (mshr_alloc_line),
@@ -593,7 +594,6 @@ module rk_client #(
       .mshr_alloc_fetch           (mshr_alloc_fetch),
       .mshr_alloc_held_valid      (mshr_alloc_held_valid),
       .mshr_alloc_held_dirty      (mshr_alloc_held_dirty),
-      .mshr_alloc_slot            (mshr_alloc_slot),
       .mshr_attach_valid          (mshr_attach_valid),
       .mshr_attach_fetch          (mshr_attach_fetch),
       .mshr_waiter_tag            (mshr_waiter_tag),
@@ -610,7 +610,6 @@ module rk_client #(
       .mshr_complete_present      (mshr_complete_present),
       .mshr_complete_error        (mshr_complete_error),
       .mshr_complete_state        (mshr_complete_state),
-      .mshr_complete_slot         (mshr_complete_slot),
       .mshr_complete_waiter_tags  (mshr_complete_waiter_tags),
       .mshr_complete_waiter_masks (mshr_complete_waiter_masks),
       .mshr_complete_waiter_epochs(mshr_complete_waiter_epochs),
@@ -621,6 +620,7 @@ module rk_client #(
       .mshr_retire_fill_written   (mshr_retire_fill_written),
       .mshr_retire_fill_dirty     (mshr_retire_fill_dirty),
       .mshr_retire_valid          (mshr_retire_valid),
+      .mshr_retire_ack            (mshr_retire_ack),
       .mshr_retire_event          (mshr_retire_event),
       .fill_write_valid           (fill_write_valid),
       .fill_write_grant           (fill_write_grant),

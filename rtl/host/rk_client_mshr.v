@@ -36,7 +36,6 @@ module rk_client_mshr #(
     input  wire [       `RK_MASK_W-1:0] alloc_fetch,
     input  wire [       `RK_MASK_W-1:0] alloc_held_valid,
     input  wire [       `RK_MASK_W-1:0] alloc_held_dirty,
-    input  wire [                  2:0] alloc_slot,
     input  wire                         attach_valid,
     input  wire [       `RK_MASK_W-1:0] attach_fetch,
     input  wire [        `RK_TAG_W-1:0] waiter_tag,
@@ -57,7 +56,6 @@ module rk_client_mshr #(
     output wire                         complete_present,
     output wire                         complete_error,
     output wire [      `RK_MOESI_W-1:0] complete_state,
-    output wire [                  2:0] complete_slot,
     output wire [      4*`RK_TAG_W-1:0] complete_waiter_tags,
     output wire [     4*`RK_MASK_W-1:0] complete_waiter_masks,
     output wire [                 15:0] complete_waiter_epochs,
@@ -70,6 +68,11 @@ module rk_client_mshr #(
     output wire [       `RK_MASK_W-1:0] retire_fill_written,
     output wire [       `RK_MASK_W-1:0] retire_fill_dirty,
     input  wire                         retire_valid,
+    input  wire                         retire_ack,
+
+    // CompAck taken towards the fabric; the entry is free again after it
+    input wire                         ack_sent_valid,
+    input wire [`RK_CLIENT_MSHR_W-1:0] ack_sent_index,
 
     // Fabric requests
     output wire                         issue_valid,
@@ -114,6 +117,7 @@ module rk_client_mshr #(
 
   // Entry flags
   reg     [        ENTRIES-1:0] valid_reg;
+  reg     [        ENTRIES-1:0] acking_reg;
   reg     [        ENTRIES-1:0] write_reg;
   reg     [        ENTRIES-1:0] present_reg;
   reg     [        ENTRIES-1:0] issued_reg;
@@ -125,7 +129,6 @@ module rk_client_mshr #(
   // Entry fields
   reg     [`RK_LINE_ADDR_W-1:0] line_reg        [0:ENTRIES-1];
   reg     [                2:0] way_reg         [0:ENTRIES-1];
-  reg     [                2:0] slot_reg        [0:ENTRIES-1];
   reg     [     `RK_MASK_W-1:0] fetch_reg       [0:ENTRIES-1];
   reg     [     `RK_MASK_W-1:0] held_valid_reg  [0:ENTRIES-1];
   reg     [     `RK_MASK_W-1:0] held_dirty_reg  [0:ENTRIES-1];
@@ -208,7 +211,7 @@ module rk_client_mshr #(
     second_free  = {INDEX_W{1'b0}};
     second_found = 1'b0;
     for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
-      if (!valid_reg[entry]) begin
+      if (!valid_reg[entry] && !acking_reg[entry]) begin
         second_free  = first_free;
         second_found = first_found;
         first_free   = entry[INDEX_W-1:0];
@@ -328,7 +331,6 @@ module rk_client_mshr #(
   assign complete_present = present_reg[complete_index_reg];
   assign complete_error   = error_reg[complete_index_reg];
   assign complete_state   = comp_state_reg[complete_index_reg];
-  assign complete_slot    = slot_reg[complete_index_reg];
 
   genvar out_waiter;
   generate
@@ -346,8 +348,23 @@ module rk_client_mshr #(
   assign retire_fill_dirty   = fill_dirty_reg[retire_index];
   assign retire_event        = retire_valid;
 
+  // A retired entry keeps its tracker number until its CompAck has left, so
+  // the home never sees the number reused before the CompAck.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acking_reg <= {ENTRIES{1'b0}};
+    end else begin
+      if (retire_valid && retire_ack) begin
+        acking_reg[retire_index] <= 1'b1;
+      end
+      if (ack_sent_valid) begin
+        acking_reg[ack_sent_index] <= 1'b0;
+      end
+    end
+  end
+
   // Issue queue of allocated entries
-  assign issue_push          = alloc_valid;
+  assign issue_push = alloc_valid;
 
   rk_fifo_ram #(
       .WIDTH(INDEX_W),
@@ -492,7 +509,6 @@ module rk_client_mshr #(
       if (alloc_valid && (free_index_reg == entry[INDEX_W-1:0])) begin
         line_reg[entry]       <= alloc_line;
         way_reg[entry]        <= alloc_way;
-        slot_reg[entry]       <= alloc_slot;
         fetch_reg[entry]      <= alloc_fetch;
         held_valid_reg[entry] <= alloc_held_valid;
         held_dirty_reg[entry] <= alloc_held_dirty;

@@ -49,6 +49,7 @@ module rk_client_pipe #(
     input  wire                         mshr_match_full,
     input  wire [       `RK_MASK_W-1:0] mshr_match_fetch,
     input  wire                         mshr_free_any,
+    input  wire [`RK_CLIENT_MSHR_W-1:0] mshr_free_index,
     output wire                         mshr_alloc_valid,
     output wire                         mshr_alloc_write,
     output wire [  `RK_LINE_ADDR_W-1:0] mshr_alloc_line,
@@ -57,7 +58,6 @@ module rk_client_pipe #(
     output wire [       `RK_MASK_W-1:0] mshr_alloc_fetch,
     output wire [       `RK_MASK_W-1:0] mshr_alloc_held_valid,
     output wire [       `RK_MASK_W-1:0] mshr_alloc_held_dirty,
-    output wire [                  2:0] mshr_alloc_slot,
     output wire                         mshr_attach_valid,
     output wire [       `RK_MASK_W-1:0] mshr_attach_fetch,
     output wire [        `RK_TAG_W-1:0] mshr_waiter_tag,
@@ -74,7 +74,6 @@ module rk_client_pipe #(
     input  wire                         mshr_complete_present,
     input  wire                         mshr_complete_error,
     input  wire [      `RK_MOESI_W-1:0] mshr_complete_state,
-    input  wire [                  2:0] mshr_complete_slot,
     input  wire [      4*`RK_TAG_W-1:0] mshr_complete_waiter_tags,
     input  wire [     4*`RK_MASK_W-1:0] mshr_complete_waiter_masks,
     input  wire [                 15:0] mshr_complete_waiter_epochs,
@@ -85,6 +84,7 @@ module rk_client_pipe #(
     input  wire [       `RK_MASK_W-1:0] mshr_retire_fill_written,
     input  wire [       `RK_MASK_W-1:0] mshr_retire_fill_dirty,
     output wire                         mshr_retire_valid,
+    output wire                         mshr_retire_ack,
     input  wire                         mshr_retire_event,
 
     // Fill writes into the data banks
@@ -154,8 +154,8 @@ module rk_client_pipe #(
   localparam SECTOR_W = `RK_SECTOR_W;
   localparam HALF = `RK_FAB_HALF_SECTORS;
   localparam ENTRY_W = 20;
-  localparam SLOTS = 8;
-  localparam SLOT_DATA_W = `RK_LINE_BYTES + `RK_LINE_W;
+  localparam SLOTS = `RK_CLIENT_MSHRS;
+  localparam SLOT_DATA_W = `RK_TAG_W + 4 + `RK_LINE_BYTES + `RK_LINE_W;
   localparam ANS_DEPTH = 8;
   localparam CRSP_DEPTH = 4;
   localparam SDAT_DEPTH = 2;
@@ -232,7 +232,6 @@ module rk_client_pipe #(
   reg s1_present_reg;
   reg s1_error_reg;
   reg [`RK_MOESI_W-1:0] s1_state_reg;
-  reg [2:0] s1_slot_reg;
 
   reg s2_valid_reg;
   reg [2:0] s2_op_reg;
@@ -247,7 +246,6 @@ module rk_client_pipe #(
   reg s2_present_reg;
   reg s2_error_reg;
   reg [`RK_MOESI_W-1:0] s2_state_reg;
-  reg [2:0] s2_slot_reg;
   reg [2:0] s2_way_reg;
   reg s2_way_found_reg;
   reg s2_hit_reg;
@@ -460,7 +458,6 @@ module rk_client_pipe #(
       s1_present_reg <= mshr_complete_present;
       s1_error_reg <= mshr_complete_error;
       s1_state_reg <= mshr_complete_state;
-      s1_slot_reg <= mshr_complete_slot;
     end
   end
 
@@ -594,7 +591,6 @@ module rk_client_pipe #(
       s2_present_reg <= s1_present_reg;
       s2_error_reg <= s1_error_reg;
       s2_state_reg <= s1_state_reg;
-      s2_slot_reg <= s1_slot_reg;
       s2_way_reg <= chosen_way;
       s2_way_found_reg     <= (s1_op_reg == OP_COMPLETE) || (hit_vector != {WAYS{1'b0}}) ||
           victim_found;
@@ -622,24 +618,9 @@ module rk_client_pipe #(
   wire is_snoop = s2_valid_reg && (s2_op_reg == OP_SNOOP);
   wire is_complete = s2_valid_reg && (s2_op_reg == OP_COMPLETE);
 
-  // Write slots
-  reg [SLOTS-1:0] slot_busy_reg;
-  reg [2:0] slot_free;
-  reg slot_free_found;
-  reg [`RK_TAG_W-1:0] slot_tag_reg[0:SLOTS-1];
+  // Write data of a write miss waits beside its miss entry
   reg [`RK_MASK_W-1:0] slot_mask_reg[0:SLOTS-1];
-  reg [3:0] slot_epoch_reg[0:SLOTS-1];
-
-  always @(*) begin
-    slot_free = 3'd0;
-    slot_free_found = 1'b0;
-    for (way = SLOTS - 1; way >= 0; way = way - 1) begin
-      if (!slot_busy_reg[way]) begin
-        slot_free = way[2:0];
-        slot_free_found = 1'b1;
-      end
-    end
-  end
+  wire [`RK_CLIENT_MSHR_W-1:0] slot_free = mshr_free_index;
 
   // Room for a new miss: an entry, a way, and a buffer slot for a dirty victim
   wire miss_room = mshr_free_any && s2_way_found_reg && (!victim_dirty || wb_free_any);
@@ -656,7 +637,7 @@ module rk_client_pipe #(
   wire write_blocked = mshr_match_any || wb_match_any;
   wire write_merge = is_write && !write_blocked && s2_hit_reg && owned &&
       ((wr_partial & ~entry_valid) == {`RK_MASK_W{1'b0}});
-  wire write_alloc = is_write && !write_blocked && !write_merge && miss_room && slot_free_found;
+  wire write_alloc = is_write && !write_blocked && !write_merge && miss_room;
   wire write_wait = is_write && !write_merge && !write_alloc;
 
   wire alloc = read_alloc || write_alloc;
@@ -686,7 +667,7 @@ module rk_client_pipe #(
   wire [`RK_MASK_W-1:0] filled_valid = mshr_retire_held_valid | mshr_retire_fill_written;
   wire [`RK_MASK_W-1:0] filled_dirty = (mshr_retire_held_dirty & mshr_retire_held_valid) |
       mshr_retire_fill_dirty;
-  wire [`RK_MASK_W-1:0] slot_mask = slot_mask_reg[s2_slot_reg];
+  wire [`RK_MASK_W-1:0] slot_mask = slot_mask_reg[s2_mshr_reg];
   wire complete_ok_fill = is_complete && !s2_error_reg;
 
   always @(*) begin
@@ -736,7 +717,6 @@ module rk_client_pipe #(
   assign mshr_alloc_fetch = is_write ? wr_partial : s2_mask_reg;
   assign mshr_alloc_held_valid = s2_hit_reg ? entry_valid : {`RK_MASK_W{1'b0}};
   assign mshr_alloc_held_dirty = s2_hit_reg ? entry_dirty : {`RK_MASK_W{1'b0}};
-  assign mshr_alloc_slot = slot_free;
   assign mshr_attach_valid = read_attach;
   assign mshr_attach_fetch = mshr_match_issued ? {`RK_MASK_W{1'b0}} : s2_mask_reg;
   assign mshr_waiter_tag = s2_tag_reg;
@@ -745,6 +725,7 @@ module rk_client_pipe #(
   assign mshr_snoop_update_valid = is_snoop && mshr_match_any;
   assign mshr_snoop_update_invalid = s2_snoop_invalid_reg;
   assign mshr_retire_valid = is_complete;
+  assign mshr_retire_ack = complete_ok_fill;
   assign mshr_retire_index = s2_mshr_reg;
 
   // Writeback buffer updates
@@ -775,34 +756,33 @@ module rk_client_pipe #(
   end
 
   // Stage 3 registers
-  reg                        s3_ans_push_reg;
-  reg  [                1:0] s3_ans_kind_reg;
-  reg  [      `RK_ERR_W-1:0] s3_ans_err_reg;
-  reg  [`RK_LINE_ADDR_W-1:0] s3_line_reg;
-  reg  [    4*`RK_TAG_W-1:0] s3_tags_reg;
-  reg  [   4*`RK_MASK_W-1:0] s3_masks_reg;
-  reg  [               15:0] s3_epochs_reg;
-  reg  [                3:0] s3_waiters_reg;
-  reg                        s3_crsp_push_reg;
-  reg  [   `RK_FAB_OP_W-1:0] s3_crsp_op_reg;
-  reg  [  `RK_FAB_TXN_W-1:0] s3_txn_reg;
-  reg  [    `RK_MOESI_W-1:0] s3_crsp_state_reg;
-  reg                        s3_sdat_push_reg;
-  reg                        s3_sdat_from_buffer_reg;
-  reg  [     `RK_MASK_W-1:0] s3_sdat_mask_reg;
-  reg                        s3_wb_write_reg;
-  reg  [                4:0] s3_wb_index_reg;
-  reg                        s3_merge_reg;
-  reg                        s3_merge_from_slot_reg;
-  reg  [     `RK_MASK_W-1:0] s3_merge_mask_reg;
-  reg  [          SET_W-1:0] s3_set_reg;
-  reg  [                2:0] s3_way_reg;
-  reg                        s3_slot_write_reg;
-  reg                        s3_write_pop_reg;
-  reg  [                2:0] s3_slot_reg;
+  reg                         s3_ans_push_reg;
+  reg [                  1:0] s3_ans_kind_reg;
+  reg [        `RK_ERR_W-1:0] s3_ans_err_reg;
+  reg [  `RK_LINE_ADDR_W-1:0] s3_line_reg;
+  reg [      4*`RK_TAG_W-1:0] s3_tags_reg;
+  reg [     4*`RK_MASK_W-1:0] s3_masks_reg;
+  reg [                 15:0] s3_epochs_reg;
+  reg [                  3:0] s3_waiters_reg;
+  reg                         s3_crsp_push_reg;
+  reg [     `RK_FAB_OP_W-1:0] s3_crsp_op_reg;
+  reg [    `RK_FAB_TXN_W-1:0] s3_txn_reg;
+  reg [      `RK_MOESI_W-1:0] s3_crsp_state_reg;
+  reg                         s3_sdat_push_reg;
+  reg                         s3_sdat_from_buffer_reg;
+  reg [       `RK_MASK_W-1:0] s3_sdat_mask_reg;
+  reg                         s3_wb_write_reg;
+  reg [                  4:0] s3_wb_index_reg;
+  reg                         s3_merge_reg;
+  reg                         s3_merge_from_slot_reg;
+  reg [       `RK_MASK_W-1:0] s3_merge_mask_reg;
+  reg [            SET_W-1:0] s3_set_reg;
+  reg [                  2:0] s3_way_reg;
+  reg                         s3_slot_write_reg;
+  reg                         s3_write_pop_reg;
+  reg [`RK_CLIENT_MSHR_W-1:0] s3_slot_reg;
+  reg                         s3_slot_answer_reg;
 
-  wire [      `RK_TAG_W-1:0] slot_tag = slot_tag_reg[s2_slot_reg];
-  wire [                3:0] slot_epoch = slot_epoch_reg[s2_slot_reg];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -843,14 +823,15 @@ module rk_client_pipe #(
       s3_wb_index_reg         <= wb_free_index;
       s3_merge_from_slot_reg  <= is_complete;
       s3_merge_mask_reg       <= is_complete ? slot_mask : s2_mask_reg;
-      s3_slot_reg             <= is_complete ? s2_slot_reg : slot_free;
+      s3_slot_reg             <= is_complete ? s2_mshr_reg : slot_free;
+      s3_slot_answer_reg      <= is_complete && s2_write_reg;
       s3_ans_err_reg          <= s2_error_reg ? s2_state_reg : `RK_ERR_OK;
       if (is_complete) begin
         if (s2_write_reg) begin
           s3_ans_kind_reg <= KIND_WRITE_DONE;
-          s3_tags_reg     <= {{(3 * `RK_TAG_W) {1'b0}}, slot_tag};
+          s3_tags_reg     <= {(4 * `RK_TAG_W) {1'b0}};
           s3_masks_reg    <= {{(3 * `RK_MASK_W) {1'b0}}, slot_mask};
-          s3_epochs_reg   <= {12'd0, slot_epoch};
+          s3_epochs_reg   <= 16'd0;
           s3_waiters_reg  <= 4'b0001;
         end else begin
           s3_ans_kind_reg <= s2_error_reg ? KIND_READ_ERROR : KIND_DATA;
@@ -869,32 +850,22 @@ module rk_client_pipe #(
     end
   end
 
-  // Write slot bookkeeping
-  wire slot_release = s3_merge_reg && s3_merge_from_slot_reg;
+  // Write slot of a write miss: its mask in flops, the rest in RAM
+  integer slot;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      slot_busy_reg <= {SLOTS{1'b0}};
-    end else begin
-      if (write_alloc) begin
-        slot_busy_reg[slot_free] <= 1'b1;
-      end
-      if (slot_release) begin
-        slot_busy_reg[s3_slot_reg] <= 1'b0;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (write_alloc && (slot_free == slot[`RK_CLIENT_MSHR_W-1:0])) begin
+        slot_mask_reg[slot] <= s2_mask_reg;
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (write_alloc) begin
-      slot_tag_reg[slot_free]   <= s2_tag_reg;
-      slot_mask_reg[slot_free]  <= s2_mask_reg;
-      slot_epoch_reg[slot_free] <= s2_epoch_reg;
-    end
-  end
-
-  // Write data of a write miss waits in the slot RAM
-  wire [SLOT_DATA_W-1:0] slot_read_data;
+  wire [   SLOT_DATA_W-1:0] slot_read_data;
+  wire [     `RK_TAG_W-1:0] slot_tag;
+  wire [               3:0] slot_epoch;
+  wire [`RK_LINE_BYTES-1:0] slot_enables;
+  wire [    `RK_LINE_W-1:0] slot_data;
 
   rk_ram_1r1w #(
       .WIDTH(SLOT_DATA_W),
@@ -903,11 +874,13 @@ module rk_client_pipe #(
       .clk    (clk),
       .wr_en  (s3_slot_write_reg),
       .wr_addr(s3_slot_reg),
-      .wr_data({wr_enables, wr_data}),
-      .rd_en  (complete_ok_fill && s2_write_reg),
-      .rd_addr(s2_slot_reg),
+      .wr_data({s3_tags_reg[`RK_TAG_W-1:0], s3_epochs_reg[3:0], wr_enables, wr_data}),
+      .rd_en  (is_complete && s2_write_reg),
+      .rd_addr(s2_mshr_reg),
       .rd_data(slot_read_data)
   );
+
+  assign {slot_tag, slot_epoch, slot_enables, slot_data} = slot_read_data;
 
   // Write intake bookkeeping
   always @(posedge clk) begin
@@ -977,12 +950,10 @@ module rk_client_pipe #(
   endgenerate
 
   // Stage 3: byte merge of a write into the sectors just read
-  wire [`RK_LINE_BYTES-1:0] merge_enables = s3_merge_from_slot_reg ?
-      slot_read_data[SLOT_DATA_W-1:`RK_LINE_W] : wr_enables;
-  wire [    `RK_LINE_W-1:0] merge_source = s3_merge_from_slot_reg ?
-      slot_read_data[`RK_LINE_W-1:0] : wr_data;
-  reg [`RK_LINE_W-1:0] merged;
-  integer byte_index;
+  wire    [`RK_LINE_BYTES-1:0] merge_enables = s3_merge_from_slot_reg ? slot_enables : wr_enables;
+  wire    [    `RK_LINE_W-1:0] merge_source = s3_merge_from_slot_reg ? slot_data : wr_data;
+  reg     [    `RK_LINE_W-1:0] merged;
+  integer                      byte_index;
 
   always @(*) begin
     for (byte_index = 0; byte_index < `RK_LINE_BYTES; byte_index = byte_index + 1) begin
@@ -1014,9 +985,9 @@ module rk_client_pipe #(
   assign ans_push_err = s3_ans_err_reg;
   assign ans_push_line = s3_line_reg;
   assign ans_push_data = line_read_data;
-  assign ans_push_tags = s3_tags_reg;
+  assign ans_push_tags = s3_slot_answer_reg ? {{(3 * `RK_TAG_W) {1'b0}}, slot_tag} : s3_tags_reg;
   assign ans_push_masks = s3_masks_reg;
-  assign ans_push_epochs = s3_epochs_reg;
+  assign ans_push_epochs = s3_slot_answer_reg ? {12'd0, slot_epoch} : s3_epochs_reg;
   assign ans_push_waiters = s3_waiters_reg;
 
   assign crsp_push_valid = s3_crsp_push_reg;

@@ -709,14 +709,17 @@ Two operations on one set are never in stages 1 and 2 together: stage 0 holds
 an operation whose set matches either of them. Every decision in stage 2 then
 sees the state banks, the miss table and the writeback buffer as the
 operation before it left them, with no bypass. Reads of different sets, as in
-streaming, never wait. A write, and the completion of a write miss, write
+streaming, never wait. The one exception is a read right behind a snoop of its
+set. It goes ahead and decides on the state from before the snoop, which is
+correct for a hit because a snoop never changes the data, and if it does not
+hit it goes to the retry queue. Snoops therefore never stall hits. A write, and the completion of a write miss, write
 merged data in stage 4, so stage 0 leaves an empty slot two cycles after
 issuing one, and the stage 4 write never meets a stage 2 read. An operation
 enters stage 0 only if the queue it may push into in stage 3 has room for it
 and for every operation ahead of it.
 
-A snoop takes one slot, so snoops at one per 8 cycles cost 12.5% of lookup
-slots, within the 15% budget. State writes use the write port of the state
+A snoop takes one slot, so snoops at one per 8 cycles cost 12.5% of hit
+throughput, within the 15% budget. State writes use the write port of the state
 banks and never take a slot.
 
 Misses
@@ -746,8 +749,8 @@ the line while the miss is in flight.
 
 A write hits when the line is present in M or E and every sector it writes in
 part is valid. Its byte enables merge into the sectors in stage 3 and the line
-becomes M with those sectors valid and dirty. Otherwise it takes a miss entry
-and one of eight write slots, its data waits in the slot RAM, and RdUnique asks
+becomes M with those sectors valid and dirty. Otherwise it takes a miss entry,
+its data and byte enables wait in a RAM row of that entry, and RdUnique asks
 for every sector the write covers only in part (a zero mask is an upgrade).
 Writes are handled one at a time, and a write to a line with a miss or a
 writeback in flight waits for the next completion or WbAck. WriteDone is sent
@@ -757,9 +760,14 @@ Fill beats go through two lanes, one per half, so both halves of a line can
 be written in the same cycle. A lane writes its four banks in any cycle where
 stages 2 and 4 leave them free, and writes only sectors the entry does not
 hold valid. The entry records the sectors written and those that came dirty.
+A sector that comes dirty is kept dirty even where we held it valid, because
+the previous owner's dirty data now lives only with us. Comp and fill beats for
+an idle entry are dropped.
 Once Comp and every beat of the halves in Comp's mask are in, the entry offers
 a completion. The completion writes the tag, writes the state (below), reads
-the line for its waiters, pushes CompAck and frees the entry.
+the line for its waiters, pushes CompAck and frees the entry. Its tracker
+number is not handed out again until the CompAck has left the client, so the
+home never sees a number reused before its CompAck.
 
 =================  ===========================================================
 completion         new state entry
@@ -849,10 +857,12 @@ checker                         rules
                                 stable payload; ReadData beats of 1 to 4 slots
 ``rk_client_pipe_checker``      no line valid in two ways of a set; no push
                                 into a full queue; allocation only with a free
-                                entry, way slot and writeback entry; no data
-                                bank read and written in one cycle; no two
-                                operations on one set in stages 1 and 2
-``rk_client_mshr_checker``      at most one miss entry per line; waiters
+                                entry and writeback entry; no data bank read
+                                and written in one cycle; no two operations on
+                                one set in stages 1 and 2 but a read behind a
+                                snoop
+``rk_client_mshr_checker``      at most one miss entry per line; an entry is
+                                reused only after its CompAck; waiters
                                 attach only to a matching entry with room;
                                 Comp, fill, issue and retire only for valid
                                 entries

@@ -812,6 +812,18 @@ WriteBack request, then the dirty halves as WRITE_BACK data. The entry stays
 until WbAck, and while it is there a read or write of the line waits in the
 retry queue or the write intake.
 
+Statistics
+~~~~~~~~~~
+
+==================  ==========================================================
+pulse               meaning
+==================  ==========================================================
+``stat_hit``        a read found every sector it needs valid in stage 2
+``stat_miss``       a read or write took a miss entry
+``stat_snoop``      a snoop passed stage 2
+``stat_writeback``  a dirty victim took a writeback entry
+==================  ==========================================================
+
 Link down
 ~~~~~~~~~
 
@@ -834,7 +846,19 @@ always taken. ``s_fab_req`` belongs to the device-range proxy, and the top
 returns no credit on it.
 
 RecallLine has its own credit class and 32 trackers of its own, which hold the
-recall tag and line while the request is outstanding. A recall goes ahead of a
+recall tag and line while the request is outstanding. The recall path meets the
+port at these signals.
+
+==================================================  ===  ==========================================
+signal                                              dir  meaning
+==================================================  ===  ==========================================
+``s_recall_valid``, ``s_recall_ready``,             in   a RecallLine to send; ready when a recall
+``s_recall_tag[4:0]``, ``s_recall_line[44:0]``           credit and a tracker are free
+``m_recall_done_valid``, ``m_recall_done_tag``,     out  RecallDone for a tracker, with the tag and
+``m_recall_done_line``, ``m_recall_done_err``            line it was sent with; always taken
+``m_flush_done_valid``                              out  DeviceFlushDone from the home; always taken
+==================================================  ===  ==========================================
+ A recall goes ahead of a
 client request in the same cycle, and a client request stalled for normal
 credits never holds a recall back. The recall path's ports are tied off in
 ``rk_host_agent`` until that path is built.

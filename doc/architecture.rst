@@ -849,15 +849,16 @@ RecallLine has its own credit class and 32 trackers of its own, which hold the
 recall tag and line while the request is outstanding. The recall path meets the
 port at these signals.
 
-==================================================  ===  ==========================================
-signal                                              dir  meaning
-==================================================  ===  ==========================================
-``s_recall_valid``, ``s_recall_ready``,             in   a RecallLine to send; ready when a recall
-``s_recall_tag[4:0]``, ``s_recall_line[44:0]``           credit and a tracker are free
-``m_recall_done_valid``, ``m_recall_done_tag``,     out  RecallDone for a tracker, with the tag and
-``m_recall_done_line``, ``m_recall_done_err``            line it was sent with; always taken
-``m_flush_done_valid``                              out  DeviceFlushDone from the home; always taken
-==================================================  ===  ==========================================
+========================  ===  ===========================================================
+signal                    dir  meaning
+========================  ===  ===========================================================
+``s_recall_*``            in   a RecallLine to send (``valid``, ``ready``, ``tag[4:0]``,
+                               ``line[44:0]``); ready when a recall credit and a tracker
+                               are free
+``m_recall_done_*``       out  RecallDone (``valid``, ``tag``, ``line``, ``err``) with the
+                               tag and line the recall was sent with; always taken
+``m_flush_done_valid``    out  DeviceFlushDone from the home; always taken
+========================  ===  ===========================================================
  A recall goes ahead of a
 client request in the same cycle, and a client request stalled for normal
 credits never holds a recall back. The recall path's ports are tied off in

@@ -222,8 +222,11 @@ lost, but only whole and never out of order.
 A lane monitor checks each flit at the sender's PHY output: the CRC (our own
 table-driven CRC-32, checked against a bit-serial one), that an INIT carries
 the buffer sizes of the specification, that an idle flit's ``SEQ`` is the next
-number, that a resent flit repeats its first transmission, that no data packet
-has a gap and that at most 192 sequenced flits are unacknowledged. It also
+number, that a resent flit repeats its first transmission, that no slot of
+another packet sits inside a data packet and that at most 192 sequenced flits
+are unacknowledged. Empty slots inside a data packet are allowed only in a
+packet whose source paused between its beats, and only as the rest of a flit
+(a data slot never follows them in the same flit). It also
 counts the slots of first transmissions per channel and the credits returned,
 so a test can see the credit balance on the link itself. The receive monitors
 check the data channel beat format (four slots per beat except the last,
@@ -241,7 +244,7 @@ group            test                                  checks
                                                        slots with byte-enable slots, random gaps
                                                        and back-pressure, delays 7 and 19
                  ``data_beat_gaps``                    sources that pause between beats of a data
-                                                       packet
+                                                       packet; empty slots only in paused packets
                  ``credits_balance_at_quiescence``     after traffic, credits returned equal slots
                                                        sent, and a stalled receiver takes exactly
                                                        the whole packets that fit its buffer, on
@@ -285,7 +288,8 @@ requested bytes. Port A sends 240 packets of a header and n/16 sectors with
 every credit available and a PHY delay of 0. The efficiency is the data bytes
 divided by 64 bytes per flit, over the flits from the first header to the last
 data slot, and must be within 0.01 of n/(n+16). Any flit in that span before
-the last that is idle or has an empty slot fails the test. A data channel
+the last that is idle or has an empty slot fails the test. The sources never
+pause here, and a stream in which one did is not measured and fails. A data channel
 takes one beat per cycle, which holds fewer than four slots for n below 48,
 so the packets alternate between DAT and WRT to keep one waiting at the packer
 in every cycle.
@@ -305,7 +309,8 @@ cover point                      bins
                                  replay request; full replay buffer; credits exhausted with another
                                  channel moving; receive back-pressure; link_down on each port;
                                  an offer in the first cycle after each reset; a packet dropped
-                                 while down; buffer fill checked
+                                 while down; buffer fill checked; a source pause inside a packet,
+                                 and empty slots after it
 ===============================  ===================================================================
 
 Client unit testbench

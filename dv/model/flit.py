@@ -209,15 +209,18 @@ class PacketAssembler:
 
     def take(self, flit):
         done = []
+        paused = False
         for index, kind in enumerate(flit.word.kinds):
             slot = flit.slot(index)
             if kind == defs.KIND_EMPTY:
-                if self.remaining:
-                    raise LinkError(f"{self.name}: empty slot inside a data packet")
+                # a source pause inside a packet leaves the rest of the flit empty
+                paused = paused or bool(self.remaining)
                 continue
             if kind == defs.KIND_DATA:
                 if not self.remaining:
                     raise LinkError(f"{self.name}: data slot outside a data packet")
+                if paused:
+                    raise LinkError(f"{self.name}: data slot after an empty slot of its packet in the same flit")
                 self.current.slots.append(slot)
                 self.remaining -= 1
                 if not self.remaining:

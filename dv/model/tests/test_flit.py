@@ -83,14 +83,42 @@ def test_assembler_three_responses_in_one_flit():
     assert sorted(packets[2].sectors()) == list(range(8))
 
 
-def test_assembler_rejects_gap_in_packet():
+def assemble(flits):
+    assembler = PacketAssembler("rx")
+    packets = []
+    for flit in flits:
+        packets += assembler.take(Flit.decode(flit))
+    return packets
+
+
+def test_assembler_skips_empty_slots_after_a_pause():
+    rng = random.Random(6)
+    slots = data_packet(defs.OP_READ_DATA, defs.KIND_DAT, 1, 0x3F, rng)
+    # the source pauses after two sectors, then after four
+    paused = slots[:3] + [(defs.KIND_EMPTY, 0)] + slots[3:5] + [(defs.KIND_EMPTY, 0)] * 2
+    paused += [(defs.KIND_EMPTY, 0)] * 4 + slots[5:]
+    paused += data_packet(defs.OP_READ_DATA, defs.KIND_DAT, 2, 0x01, rng)
+    packets = assemble(to_flits(paused))
+    assert [p.header.tag for p in packets] == [1, 2]
+    assert packets[0].slots == [value for _, value in slots[1:]]
+
+
+def test_assembler_rejects_data_after_a_gap_in_one_flit():
     rng = random.Random(6)
     slots = data_packet(defs.OP_READ_DATA, defs.KIND_DAT, 1, 0x03, rng)
-    slots.insert(1, (defs.KIND_EMPTY, 0))
-    with pytest.raises(LinkError):
-        assembler = PacketAssembler("rx")
-        for flit in to_flits(slots):
-            assembler.take(Flit.decode(flit))
+    slots.insert(2, (defs.KIND_EMPTY, 0))
+    with pytest.raises(LinkError, match="after an empty slot"):
+        assemble(to_flits(slots))
+
+
+def test_assembler_rejects_packet_inside_packet():
+    rng = random.Random(6)
+    slots = data_packet(defs.OP_WRITE_SECTORS, defs.KIND_WRT, 1, 0x1F, rng)
+    inner = (defs.KIND_REQ, Header(opcode=defs.OP_READ_SECTORS, mask=1, tag=2).encode())
+    # next flit after a pause starts with a header while the write still has two slots to go
+    gapped = slots[:4] + [inner] + [(defs.KIND_EMPTY, 0)] * 3 + slots[4:]
+    with pytest.raises(LinkError, match="header inside a data packet"):
+        assemble(to_flits(gapped))
 
 
 def init_flit(just_reset):

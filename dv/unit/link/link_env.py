@@ -63,6 +63,9 @@ class TxDriver:
         gap = self.beat_gap if self.beat else self.gap
         if not self.queue or (gap and rng.random() < gap):
             self.valid.value = 0
+            if self.beat and not self.queue[0].paused:
+                self.queue[0].paused = True
+                link_cover.event("source_pause_in_packet")
             return
         packet = self.queue[0]
         if self.beat == 0:
@@ -213,6 +216,10 @@ class LinkEnv:
         self.writes = []
         self.cycle_hooks = []
         self.watchdog = WATCHDOG_CYCLES
+        # packets by header, so a lane can tell whether a packet's source paused
+        self.sources = {name: {} for name in SIDES}
+        for name in SIDES:
+            self.lanes[LANE_FROM[name]].monitor.source_of = self.sources[name].get
 
     # Set-up
 
@@ -267,6 +274,8 @@ class LinkEnv:
     # Traffic
 
     def send(self, name, packet):
+        if packet.channel in DATA_CHANNELS:
+            self.sources[name][packet.header] = packet
         self.sides[name].tx[packet.channel].queue.append(packet)
 
     def send_random(self, name, channel, **kwargs):

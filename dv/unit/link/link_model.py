@@ -141,6 +141,7 @@ class Packet:
     channel: int
     header: int
     slots: list = field(default_factory=list)
+    paused: bool = field(default=False, compare=False)
 
     @property
     def link_slots(self):
@@ -266,6 +267,8 @@ class LaneMonitor:
         self.errors = []
         self.flits_sent = 0
         self.max_outstanding = 0
+        self.source_of = None
+        self.gaps_after_pause = 0
         self.reset()
 
     def reset(self):
@@ -278,6 +281,7 @@ class LaneMonitor:
         self.consumed = [0] * 5
         self.returned = [0] * 5
         self.data_channel = None
+        self.data_header = None
         self.data_remaining = 0
         self.init_sizes = None
         self.first_log = []
@@ -336,20 +340,26 @@ class LaneMonitor:
     def _count_slots(self, cycle, flit):
         for channel in range(5):
             self.returned[channel] += flit.credit(channel)
+        gap = False
         for index in range(SLOTS):
             kind = flit.kind(index)
             if kind == KIND_DATA:
                 if not self.data_remaining:
                     self.error(f"cycle {cycle}: data slot outside a data packet in flit {flit.seq}")
                     continue
+                if gap:
+                    self.error(f"cycle {cycle}: data slot after an empty slot of its packet in flit {flit.seq}")
                 self.consumed[self.data_channel] += 1
                 self.data_remaining -= 1
+                continue
+            if kind == KIND_EMPTY:
+                if self.data_remaining and not gap:
+                    gap = True
+                    self._check_gap(cycle, flit)
                 continue
             if self.data_remaining:
                 self.error(f"cycle {cycle}: slot kind {kind} inside a data packet in flit {flit.seq}")
                 self.data_remaining = 0
-            if kind == KIND_EMPTY:
-                continue
             if kind not in CHANNEL_OF_KIND:
                 self.error(f"cycle {cycle}: undefined slot kind {kind}")
                 continue
@@ -357,7 +367,19 @@ class LaneMonitor:
             self.consumed[channel] += 1
             if channel in DATA_CHANNELS:
                 self.data_channel = channel
-                self.data_remaining = header_data_slots(flit.slot(index))
+                self.data_header = flit.slot(index)
+                self.data_remaining = header_data_slots(self.data_header)
+
+    def _check_gap(self, cycle, flit):
+        """Empty slots inside a packet are allowed only after its source paused between beats."""
+        packet = self.source_of(self.data_header) if self.source_of else None
+        if packet is None:
+            self.error(f"cycle {cycle}: empty slot inside a packet of unknown source in flit {flit.seq}")
+        elif not packet.paused:
+            self.error(f"cycle {cycle}: empty slot inside {packet.describe()}, whose source did not pause, "
+                       f"in flit {flit.seq}")
+        else:
+            self.gaps_after_pause += 1
 
     def acknowledge(self, raw):
         """A flit arriving at the sender from its peer, uncorrupted."""

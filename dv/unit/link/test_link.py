@@ -50,12 +50,19 @@ async def random_traffic_backpressure(dut):
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def data_beat_gaps(dut):
-    """Sources that pause between the beats of a data packet; the packet must still be contiguous on the link."""
+    """Sources that pause between the beats of a data packet.
+
+    Empty slots may then sit inside the packet, but only in a packet whose
+    source paused, and no slot of another packet may.
+    """
     env = LinkEnv(dut, SEED + 5)
     await env.start(delay_ab=2, delay_ba=5)
     env.set_rx_ready(0.8)
     env.set_tx_gap(0.2, beat_gap=0.5)
     random_traffic(env, 200 * SCALE, channels=[WRT, DAT], sizes=[5, 6, 7, 8])
+    await env.drain()
+    if any(lane.monitor.gaps_after_pause for lane in env.lanes.values()):
+        link_cover.event("empty_slot_after_pause")
     await settle_and_check(env, "data_beat_gaps")
 
 

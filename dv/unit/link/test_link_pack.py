@@ -46,9 +46,13 @@ def measure_span(monitor, packets, channels):
 async def stream(env, requested_bytes, channels, packets):
     """Queue the stream at port A and wait for its delivery."""
     env.lanes["ab"].monitor.first_log.clear()
-    for index in range(packets):
-        env.send_random("a", channels[index % len(channels)], sectors=requested_bytes // 16, partial=False)
+    sent = [env.send_random("a", channels[index % len(channels)], sectors=requested_bytes // 16, partial=False)
+            for index in range(packets)]
     await env.drain()
+    # empty slots only count against the packer where every source kept its beats back to back
+    paused = sum(1 for packet in sent if packet.paused)
+    if paused:
+        raise TestbenchError(f"{paused} stream packets had a source pause, so the packing was not measured")
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")

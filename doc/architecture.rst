@@ -662,17 +662,17 @@ A line sits in one of eight ways of a set, 512 sets at 512 KB and 64 at the
 64 KB layout size (``CACHE_BYTES``). Every array is split so that no access
 needs a write mask.
 
-============  ==============  ==========================  =========================================
-array         wrapper         shape                       access
-============  ==============  ==========================  =========================================
-tags          ``rk_ram_sp``   one bank per way, sets x    read by every lookup in stage 0; a bank
-                              tag bits                    is written only by a completion, in the
-                                                          completion's own stage 0 slot
-state         ``rk_ram_1r1w`` one bank per way, sets x    read in stage 0, written in stage 2 beside
-                              20 bits                     the next lookup; walked to zero after reset
-data          ``rk_ram_sp``   one bank per sector, (sets  stage 2 reads, stage 4 writes merged write
-                              x ways) x 128 bits          data, fills write in between
-============  ==============  ==========================  =========================================
+============  ===============  ==========================  =========================================
+array         wrapper          shape                       access
+============  ===============  ==========================  =========================================
+tags          ``rk_ram_sp``    one bank per way, sets x    read by every lookup in stage 0; a bank
+                               tag bits                    is written only by a completion, in the
+                                                           completion's own stage 0 slot
+state         ``rk_ram_1r1w``  one bank per way, sets x    read in stage 0, written in stage 2 beside
+                               20 bits                     the next lookup; walked to zero after reset
+data          ``rk_ram_sp``    one bank per sector, (sets  stage 2 reads, stage 4 writes merged write
+                               x ways) x 128 bits          data, fills write in between
+============  ===============  ==========================  =========================================
 
 A state entry holds ``busy`` (the way belongs to a miss in flight), the MOESI
 state, and a valid and a dirty bit per sector. A line is present when its tag
@@ -846,8 +846,11 @@ always taken. ``s_fab_req`` belongs to the device-range proxy, and the top
 returns no credit on it.
 
 RecallLine has its own credit class and 32 trackers of its own, which hold the
-recall tag and line while the request is outstanding. The recall path meets the
-port at these signals.
+recall tag and line while the request is outstanding. A recall goes ahead of a
+client request in the same cycle, and a client request stalled for normal
+credits never holds a recall back. The recall path meets the port at the
+signals below, which are tied off in ``rk_host_agent`` until that path is
+built.
 
 ========================  ===  ===========================================================
 signal                    dir  meaning
@@ -859,10 +862,6 @@ signal                    dir  meaning
                                tag and line the recall was sent with; always taken
 ``m_flush_done_valid``    out  DeviceFlushDone from the home; always taken
 ========================  ===  ===========================================================
- A recall goes ahead of a
-client request in the same cycle, and a client request stalled for normal
-credits never holds a recall back. The recall path's ports are tied off in
-``rk_host_agent`` until that path is built.
 
 ==================  ============  ===========================================
 ``txn`` range       owner         echoed in

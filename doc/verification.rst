@@ -89,7 +89,9 @@ until CompAck, so no snoop of that line reaches the agent between Comp and
 CompAck. RdShared is answered from memory after the DDR latency, or from the
 owner after a SnpShared, and sometimes carries extra sectors. RdUnique
 invalidates every other copy and returns every sector the previous owner held
-dirty, marked dirty. A WriteBack whose line a snoop took first is dropped and
+dirty, marked dirty. A read of a line poisoned by a host-agent reset gets a
+Comp with ``err`` POISON, a ``mask`` of zero and no fill beats, and still waits
+for CompAck. A WriteBack whose line a snoop took first is dropped and
 still acknowledged. CPU caches hold whole lines with per-sector dirty bits and
 issue random loads, stores and evictions. Each channel into the agent sends
 only with a credit, and the credits of each channel out of the agent are

@@ -388,21 +388,25 @@ class Home:
         else:
             new_state = S if others else E
         if requester == CLIENT:
-            image = bytes(self.image(line))
-            sectors = mask
-            if unique:
-                sectors |= self._sector_mask(dirty_moved)
-            elif self.rng.random() < self.extra_sector_rate:
-                sectors |= self.rng.getrandbits(8)
-            dirty_mask = self._sector_mask(dirty_moved) if unique else 0
-            err = defs.ERR_POISON if entry.poisoned else defs.ERR_OK
-            entry.holders[CLIENT] = new_state
             ack = Event()
             self.comp_acks[txn] = ack
-            self.rsp_out.append(HomeRsp(defs.FAB_COMP, txn, new_state, sectors, err))
-            for beat in beats_for(defs.FAB_DAT_FILL, txn, line, image, sectors, dirty_mask):
-                self.dat_out.append(beat)
-            self.stats["comp_unique" if unique else "comp_shared"] += 1
+            if entry.poisoned:
+                # an error Comp has no fill, and the agent keeps the line as it was
+                self.rsp_out.append(HomeRsp(defs.FAB_COMP, txn, own_state, 0, defs.ERR_POISON))
+                self.stats["comp_error"] += 1
+            else:
+                image = bytes(self.image(line))
+                sectors = mask
+                if unique:
+                    sectors |= self._sector_mask(dirty_moved)
+                elif self.rng.random() < self.extra_sector_rate:
+                    sectors |= self.rng.getrandbits(8)
+                dirty_mask = self._sector_mask(dirty_moved) if unique else 0
+                entry.holders[CLIENT] = new_state
+                self.rsp_out.append(HomeRsp(defs.FAB_COMP, txn, new_state, sectors, defs.ERR_OK))
+                for beat in beats_for(defs.FAB_DAT_FILL, txn, line, image, sectors, dirty_mask):
+                    self.dat_out.append(beat)
+                self.stats["comp_unique" if unique else "comp_shared"] += 1
             reset_count = self.client_reset_count
             yield lambda: ack.fired or self.client_reset_count != reset_count
             if not ack.fired:

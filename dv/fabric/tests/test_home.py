@@ -13,6 +13,7 @@ class SimpleClient:
         self.home = home
         self.lines = {}
         self.fills = 0
+        self.errors = []
 
     def step(self):
         home = self.home
@@ -34,7 +35,10 @@ class SimpleClient:
                     home.on_dat(DataBeat(defs.FAB_DAT_SNP, snoop.txn, snoop.line, half, 0xF, 0xF, data))
         while home.rsp_out:
             rsp = home.rsp_out.popleft()
-            if rsp.op == defs.FAB_COMP:
+            if rsp.op == defs.FAB_COMP and rsp.err:
+                self.errors.append(rsp)
+                home.on_rsp(AgentRsp(defs.FAB_COMP_ACK, rsp.txn, 0, 0, 0, 0))
+            elif rsp.op == defs.FAB_COMP:
                 beats = [home.dat_out.popleft() for _ in range(sum(1 for h in (0, 1) if (rsp.mask >> (4 * h)) & 0xF))]
                 line = beats[0].line
                 image = bytearray(128)
@@ -65,3 +69,30 @@ def test_cpu_caches_and_client_stay_coherent():
     assert sum(cpu.stores for cpu in home.cpus) > 100
     assert sum(cpu.loads for cpu in home.cpus) > 100
     assert home.stats["snoops"] > 0
+
+
+def run_until(sched, client, condition, limit=2000):
+    for _ in range(limit):
+        if condition():
+            return
+        sched.step()
+        client.step()
+    raise AssertionError("condition not reached")
+
+
+def test_error_comp_has_no_fill():
+    sched = Scheduler()
+    model = MemoryModel(seed=3)
+    home = Home(sched, model, seed=3, ddr_latency=5, extra_sector_rate=1.0)
+    client = SimpleClient(home)
+    line = 0x200
+    home.entry(line).poisoned = True
+    model.poison(line)
+    for op, txn in ((defs.FAB_RD_SHARED, 1), (defs.FAB_RD_UNIQUE, 2)):
+        home.on_req(AgentReq(op, txn, line, 0x0F))
+        run_until(sched, client, lambda: len(client.errors) == txn and not home.entry(line).busy)
+        comp = client.errors[-1]
+        assert (comp.err, comp.mask, comp.state) == (defs.ERR_POISON, 0, defs.MOESI_I)
+        assert not home.dat_out
+        assert home.client_state(line) == defs.MOESI_I
+    assert client.fills == 0

@@ -49,13 +49,13 @@ bind rk_distributor_buffer rk_distributor_bank_checker u_bank_checker (
 bind rk_distributor_read rk_distributor_ready_checker u_ready_checker (
     .clk        (clk),
     .rst_n      (rst_n),
-    .push_valid (push_valid),
+    .push_valid (push_valid_reg),
     .queue_ready(queue_ready)
 );
 
 bind rk_distributor_write rk_distributor_ready_checker u_ready_checker (
     .clk        (clk),
     .rst_n      (rst_n),
-    .push_valid (push_valid),
+    .push_valid (push_valid_reg),
     .queue_ready(queue_ready)
 );

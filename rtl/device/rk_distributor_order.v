@@ -180,6 +180,7 @@ module rk_distributor_order (
   wire                         check_wants_dispatch;
   wire                         check_port_free;
   wire                         check_dispatch;
+  wire                         check_defer;
   wire                         check_mark;
   wire                         check_append_same;
   wire                         check_has_successor;
@@ -200,8 +201,8 @@ module rk_distributor_order (
   assign check_reappend = check_valid_reg && !check_ready;
   assign check_wants_dispatch = check_ready && head_reg[check_waiter_reg];
 
-  // A waiter being promoted is never yet a head, so only the promotion path
-  // can dispatch it when the walker marks it ready in the same cycle
+  // A promoted waiter that the walker marks ready in the same cycle is not
+  // yet a head, so the promotion path dispatches it and the walker does not
   assign promotion_ready = data_ready_reg[promotion_waiter] ||
       (check_ready && (check_waiter_reg == promotion_waiter));
   assign promotion_port_free = promotion_write ? !attach_write : !attach_read;
@@ -214,8 +215,12 @@ module rk_distributor_order (
   assign promotion_room = (promotion_count != PROMOTION_FULL);
   assign check_port_free = check_write ? !(attach_write || promotion_written) :
       !(attach_read || promotion_read);
-  assign check_dispatch = check_wants_dispatch && check_port_free && promotion_room;
-  assign check_stall = check_wants_dispatch && !check_dispatch;
+  // A ready head that loses its ready queue port goes through the promotion
+  // queue instead, so the walker stalls only on a full promotion queue and
+  // its detach never waits on the attach decision of the same cycle.
+  assign check_stall = check_wants_dispatch && !promotion_room;
+  assign check_dispatch = check_wants_dispatch && promotion_room && check_port_free;
+  assign check_defer = check_wants_dispatch && promotion_room && !check_port_free;
   assign check_mark = check_ready && !check_stall;
 
   // Successors, including a waiter that attaches to the same list this cycle
@@ -237,8 +242,8 @@ module rk_distributor_order (
       .rst_n       (rst_n),
       .first_valid (promotion_dispatch && promotion_has_successor),
       .first_data  ({promotion_successor, promotion_write, promotion_id}),
-      .second_valid(check_dispatch && check_has_successor),
-      .second_data ({check_successor, check_write, check_id}),
+      .second_valid((check_dispatch && check_has_successor) || check_defer),
+      .second_data ({check_defer ? check_waiter_reg : check_successor, check_write, check_id}),
       .m_valid     (promotion_valid),
       .m_ready     (promotion_pop),
       .m_data      ({promotion_waiter, promotion_write, promotion_id}),

@@ -72,6 +72,24 @@ module rk_distributor_read (
   localparam [BURST_COUNT_W:0] BURST_LIMIT = BURST_DEPTH;
   localparam [OUT_COUNT_W:0] OUT_LIMIT = OUT_DEPTH;
 
+  // Dispatch register, which keeps the list decisions off the queue counters
+  reg                push_valid_reg;
+  reg [WAITER_W-1:0] push_waiter_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_valid_reg <= 1'b0;
+    end else begin
+      push_valid_reg <= push_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_valid) begin
+      push_waiter_reg <= push_waiter;
+    end
+  end
+
   // Ready queue, sized for every waiter so a dispatch never waits
   wire                         queue_valid;
   wire                         queue_pop;
@@ -85,9 +103,9 @@ module rk_distributor_read (
   ) u_ready (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(push_valid),
+      .s_valid(push_valid_reg),
       .s_ready(queue_ready),
-      .s_data (push_waiter),
+      .s_data (push_waiter_reg),
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data (queue_waiter),

@@ -42,6 +42,24 @@ module rk_distributor_write (
   localparam ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
   localparam [ENTRY_COUNT_W:0] ENTRY_LIMIT = ENTRY_DEPTH;
 
+  // Dispatch register, which keeps the list decisions off the queue counters
+  reg                push_valid_reg;
+  reg [WAITER_W-1:0] push_waiter_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_valid_reg <= 1'b0;
+    end else begin
+      push_valid_reg <= push_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_valid) begin
+      push_waiter_reg <= push_waiter;
+    end
+  end
+
   // Ready queue, sized for every waiter so a dispatch never waits
   wire                         queue_valid;
   wire                         queue_pop;
@@ -55,9 +73,9 @@ module rk_distributor_write (
   ) u_ready (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(push_valid),
+      .s_valid(push_valid_reg),
       .s_ready(queue_ready),
-      .s_data (push_waiter),
+      .s_data (push_waiter_reg),
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data (queue_waiter),

@@ -166,8 +166,6 @@ class GpuPortEnv:
         self.w_early = deque()
         self.wrt_slots = []
         self.wrt_header = None
-        self.ar_first_valid = None
-        self.reset_release_cycle = None
         self.dat = InboundChannel(dut, "s_dat_", True)
         self.rsp = InboundChannel(dut, "s_rsp_", False)
 
@@ -212,6 +210,7 @@ class GpuPortEnv:
         self.dut.rst_n.value = 0
         self.in_reset = True
         self.link_up = 0
+        self.link_up_changed = self.cycle
         await ClockCycles(self.dut.clk, cycles)
         self.model.device_reset()
         self.model.link_state = "down"
@@ -226,13 +225,10 @@ class GpuPortEnv:
             output.reset()
         self.ar_accepted = 0
         self.aw_accepted = 0
-        self.ar_first_valid = None
         if first_read is not None:
-            address, length, arid = first_read
-            self.read(address, length, arid)
+            self._offer_first_read(*first_read)
         self.dut.rst_n.value = 1
         self.link_down_pulse = True
-        self.reset_release_cycle = self.cycle + 1
 
     async def bring_up(self, cycles=8):
         await ClockCycles(self.dut.clk, cycles)
@@ -277,6 +273,24 @@ class GpuPortEnv:
 
     def write(self, address, data, awid, burst=AxiBurstType.INCR, size=6):
         return self.axi.init_write(address, bytes(data), awid=awid, burst=burst, size=size)
+
+    def _offer_first_read(self, address, length, arid):
+        """Drive an AR straight onto the bus as reset ends. The AXI master's AR source
+        leaves a waiting valid alone and drops it once taken, and collects the beats."""
+        dut = self.dut
+        beats = (length + address % 64 + 63) // 64
+        dut.s_axi_arid.value = arid
+        dut.s_axi_araddr.value = address
+        dut.s_axi_arlen.value = beats - 1
+        dut.s_axi_arsize.value = 6
+        dut.s_axi_arburst.value = int(AxiBurstType.INCR)
+        dut.s_axi_arvalid.value = 1
+        reader = self.axi.read_if
+        reader.active_id[arid] += 1
+        reader.in_flight_operations += 1
+        reader._idle.clear()
+        command = AxiReadRespCmd(address, length, 6, beats, 0, [beats], Event())
+        reader.tag_context_manager.start_cmd(arid, command)
 
     def raw_read(self, arid, address, arlen, arsize, burst):
         """An AR that the AXI master refuses to form (size over the bus width); its beats are still collected."""
@@ -389,6 +403,8 @@ class GpuPortEnv:
                     if value(getattr(dut, name)):
                         raise CheckError(f"cycle {cycle}: {name} high in reset")
             return
+        if self.in_reset and value(dut.s_axi_arvalid):
+            self.coverage.event("access_first_cycle_after_reset")
         self.in_reset = False
         self.reset_cycles = 0
         progress = False
@@ -401,8 +417,6 @@ class GpuPortEnv:
         self.peak_mshrs = max(self.peak_mshrs, mshrs)
 
         # AXI address channels
-        if value(dut.s_axi_arvalid) and self.ar_first_valid is None:
-            self.ar_first_valid = cycle
         if self.outputs["ar"].sample(cycle):
             progress = True
             self._ar(cycle)
@@ -509,8 +523,6 @@ class GpuPortEnv:
             if burst.line in self.host.error_lines:
                 record.may_fail = True
                 record.must_fail = True
-        if self.reset_release_cycle is not None and self.ar_first_valid == self.reset_release_cycle:
-            self.coverage.event("access_first_cycle_after_reset")
 
     def _aw(self, cycle):
         dut = self.dut

@@ -17,7 +17,7 @@ def wrap_allowed(line):
     return line % LINES_PER_PAGE != LINES_PER_PAGE - 1
 
 
-def random_read(rng, line, wrap_rate=0.2, sizes=(4, 5, 6, 6, 6, 2, 3)):
+def random_read(rng, line, wrap_rate=0.2, sizes=(4, 5, 6, 6, 6, 0, 1, 2, 3)):
     """(address, length, burst, size) of a legal read inside one line."""
     if wrap_allowed(line) and rng.random() < wrap_rate:
         size = rng.choice((4, 5, 6))

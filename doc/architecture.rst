@@ -984,7 +984,9 @@ needed sectors           1,024 x 19     RAM: sectors, channel and ID, read by th
 =======================  =============  ==========================================
 
 Everything except the needed-sector RAM is in flops, so an attach, a walk step
-and a promotion each finish in one cycle.
+and a promotion each finish in one cycle. The waiter fields and ``abort`` are
+registered on arrival, so an attach takes effect one cycle after
+``wt_valid``.
 
 Attach
     The waiter is compared with its MSHR's ``arrived`` mask (writes need all
@@ -1006,7 +1008,10 @@ Promotion
     data ready, or marked as head so that the walker dispatches it later.
 
 Each ready queue takes one waiter per cycle, from the attach first, then
-promotion, then the walker, and the loser holds. The R and B ready queues are
+promotion, then the walker. A promotion that loses holds. A walked head that
+loses goes into the promotion queue and is dispatched from there, so the
+walker stalls only on a full promotion queue. Dispatches pass a register on
+their way to the ready queues. The R and B ready queues are
 ``rk_fifo_ram`` of 1,024 entries, so a dispatch never waits for room. The walk
 bit is set in the same edge as the ``arrived`` mask, and a detach comes at
 least one cycle later, so a waiter that compared against an older mask is
@@ -1049,12 +1054,13 @@ cycle  work
 2      ``ans_valid``; the walk pick is registered
 3      the wait list is detached
 4      walk step reads the needed sectors
-5      compare and dispatch into the R ready queue
-6      ready queue head, burst fields read
-7      burst queue written
-8      first beat issued, bank read
-9      beat assembled into the output queue
-10     ``s_axi_rvalid``
+5      compare and dispatch
+6      the dispatch register writes the R ready queue
+7      ready queue head, burst fields read
+8      burst queue written
+9      first beat issued, bank read
+10     beat assembled into the output queue
+11     ``s_axi_rvalid``
 =====  ====================================================================
 
 Every stage after the first overlaps with the next answer, so R runs at one

@@ -91,7 +91,10 @@ owner after a SnpShared, and sometimes carries extra sectors. RdUnique
 invalidates every other copy and returns every sector the previous owner held
 dirty, marked dirty. A read of a line poisoned by a host-agent reset gets a
 Comp with ``err`` POISON, a ``mask`` of zero and no fill beats, and still waits
-for CompAck. A WriteBack whose line a snoop took first is dropped and
+for CompAck. Snoop data ends with its half-1 beat, which may have no sector.
+The home fails a snoop whose data has no half-1 beat within 2,000 cycles, any
+beat after it, a half-0 beat with no sector, and data for a SnpResp that says
+none follows. A WriteBack whose line a snoop took first is dropped and
 still acknowledged. CPU caches hold whole lines with per-sector dirty bits and
 issue random loads, stores and evictions. Each channel into the agent sends
 only with a credit, and the credits of each channel out of the agent are

@@ -12,6 +12,7 @@ from .sched import Event
 I, S, E, O, M = defs.MOESI_I, defs.MOESI_S, defs.MOESI_E, defs.MOESI_O, defs.MOESI_M
 OWNER_STATES = (E, O, M)
 CLIENT = "client"
+SNOOP_DATA_LIMIT = 2000
 
 
 class FabricError(AssertionError):
@@ -243,6 +244,10 @@ class Home:
                 raise FabricError(f"SnpResp for txn {rsp.txn} with no snoop outstanding")
             if pending["line"] != rsp.line:
                 raise FabricError(f"SnpResp txn {rsp.txn} names line {rsp.line:#x}, snoop was {pending['line']:#x}")
+            if pending["rsp"] is not None:
+                raise FabricError(f"second SnpResp for snoop txn {rsp.txn}")
+            if not rsp.data and self.data_in.get((defs.FAB_DAT_SNP, rsp.txn)):
+                raise FabricError(f"SnpResp txn {rsp.txn} says no data, and snoop data came")
             pending["rsp"] = rsp
         elif rsp.op == defs.FAB_DEV_FLUSH_REQ:
             # no CPU cache holds device-range lines in these tests, so the flush is done at once
@@ -252,11 +257,28 @@ class Home:
             self.stats[f"rsp_op{rsp.op}"] += 1
 
     def on_dat(self, beat):
-        if beat.sectors == 0:
-            raise FabricError(f"data beat kind {beat.kind} txn {beat.txn} with no sector")
         if beat.dirty & ~beat.sectors:
             raise FabricError(f"data beat kind {beat.kind} txn {beat.txn} marks absent sectors dirty")
+        if beat.kind == defs.FAB_DAT_SNP:
+            self._snoop_beat(beat)
+        elif beat.sectors == 0:
+            raise FabricError(f"data beat kind {beat.kind} txn {beat.txn} with no sector")
         self.data_in[(beat.kind, beat.txn)].append((self.sched.cycle, beat))
+
+    def _snoop_beat(self, beat):
+        """Snoop data ends with its half-1 beat, which may carry no sector."""
+        what = f"snoop data txn {beat.txn} half {beat.half}"
+        pending = self.snoop_answers.get(beat.txn)
+        if pending is None:
+            raise FabricError(f"{what} with no snoop outstanding")
+        if pending["rsp"] is not None and not pending["rsp"].data:
+            raise FabricError(f"{what} after a SnpResp without data")
+        if pending["closed"]:
+            raise FabricError(f"{what} after the closing half-1 beat")
+        earlier = self.data_in.get((beat.kind, beat.txn), [])
+        if beat.half == 0 and (earlier or beat.sectors == 0):
+            raise FabricError(f"{what}: a second half-0 beat or one with no sector")
+        pending["closed"] = beat.half == 1
 
     # requests
 
@@ -291,7 +313,7 @@ class Home:
         txn = self.snoop_txn
         while txn in self.snoop_answers:
             txn = (txn + 1) % 256
-        pending = {"line": line, "rsp": None}
+        pending = {"line": line, "rsp": None, "closed": False}
         self.snoop_answers[txn] = pending
         self.snp_out.append(HomeSnp(defs.FAB_SNP_INVALID if invalidate else defs.FAB_SNP_SHARED, txn, line))
         self.stats["snoops"] += 1
@@ -299,22 +321,26 @@ class Home:
             self.stats["snoops_with_client_request_queued"] += 1
         reset_count = self.client_reset_count
         yield lambda: pending["rsp"] is not None or self.client_reset_count != reset_count
-        del self.snoop_answers[txn]
         if pending["rsp"] is None:
+            del self.snoop_answers[txn]
             return I, {}
         rsp = pending["rsp"]
         data = {}
         if rsp.data:
-            # The response does not say which halves follow: take beats until
-            # half 1 arrives or the data channel has been quiet for a while.
-            key = (defs.FAB_DAT_SNP, txn)
             start = self.sched.cycle
-            yield lambda: any(b.half == 1 for _, b in self.data_in[key]) or (
-                self.data_in[key] and self.sched.cycle - max(c for c, _ in self.data_in[key]) > 16) or (
-                self.sched.cycle - start > 2000)
-            beats = self.data_in.pop(key, [])
-            if not beats:
-                raise FabricError(f"SnpResp txn {txn} line {line:#x} promised data and none came")
+            yield lambda: (pending["closed"] or self.client_reset_count != reset_count
+                           or self.sched.cycle - start > SNOOP_DATA_LIMIT)
+            if self.client_reset_count != reset_count:
+                del self.snoop_answers[txn]
+                return I, {}
+            if not pending["closed"]:
+                raise FabricError(f"SnpResp txn {txn} line {line:#x} promised data, and no half-1 beat came "
+                                  f"in {SNOOP_DATA_LIMIT} cycles")
+        del self.snoop_answers[txn]
+        if rsp.data:
+            beats = self.data_in.pop((defs.FAB_DAT_SNP, txn), [])
+            if not any(beat.sectors for _, beat in beats):
+                raise FabricError(f"SnpResp txn {txn} line {line:#x} promised data, and its beats carry no sector")
             for _, beat in beats:
                 if beat.line != line:
                     raise FabricError(f"snoop data txn {txn} names line {beat.line:#x}, snoop was {line:#x}")

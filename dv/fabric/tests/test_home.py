@@ -1,6 +1,8 @@
 """Self-tests of the home and CPU caches against the memory model, with a simple client."""
 
-from dv.fabric.home import CLIENT, AgentReq, AgentRsp, DataBeat, Home
+import pytest
+
+from dv.fabric.home import CLIENT, SNOOP_DATA_LIMIT, AgentReq, AgentRsp, DataBeat, FabricError, Home
 from dv.fabric.sched import Scheduler
 from dv.model import defs
 from dv.model.memory import MemoryModel
@@ -96,3 +98,80 @@ def test_error_comp_has_no_fill():
         assert not home.dat_out
         assert home.client_state(line) == defs.MOESI_I
     assert client.fills == 0
+
+
+def snoop_setup(seed=4):
+    sched = Scheduler()
+    model = MemoryModel(seed=seed)
+    home = Home(sched, model, seed=seed, ddr_latency=5, extra_sector_rate=0.0)
+    line = 0x300
+    home.entry(line).holders[CLIENT] = defs.MOESI_M
+    done = home.request("cpu0", defs.FAB_RD_SHARED, line, defs.FULL_MASK)
+    for _ in range(3):
+        sched.step()
+    snoop = home.snp_out.popleft()
+    return sched, home, line, snoop, done
+
+
+def snoop_beat(home, snoop, half, sectors, image=None):
+    image = image or bytes(home.image(snoop.line))
+    data = int.from_bytes(image[64 * half:64 * half + 64], "little") if sectors else 0
+    home.on_dat(DataBeat(defs.FAB_DAT_SNP, snoop.txn, snoop.line, half, sectors, sectors, data))
+
+
+def snoop_resp(home, snoop, data):
+    home.on_rsp(AgentRsp(defs.FAB_SNP_RESP, snoop.txn, snoop.line, defs.MOESI_O, data, 0))
+
+
+def test_snoop_data_ends_with_an_empty_half_one_beat():
+    sched, home, line, snoop, done = snoop_setup()
+    snoop_resp(home, snoop, 1)
+    snoop_beat(home, snoop, 0, 0x3)
+    # nothing ends the data before the half-1 beat, however long the channel is quiet
+    for _ in range(100):
+        sched.step()
+    assert not done.fired
+    snoop_beat(home, snoop, 1, 0)
+    for _ in range(20):
+        sched.step()
+    assert done.fired
+    assert home.entry(line).holders[CLIENT] == defs.MOESI_O
+
+
+def test_snoop_data_may_come_before_the_response():
+    sched, home, line, snoop, done = snoop_setup()
+    snoop_beat(home, snoop, 1, 0x8)
+    snoop_resp(home, snoop, 1)
+    for _ in range(20):
+        sched.step()
+    assert done.fired
+
+
+def test_snoop_data_without_half_one_fails():
+    sched, home, line, snoop, done = snoop_setup()
+    snoop_resp(home, snoop, 1)
+    snoop_beat(home, snoop, 0, 0xF)
+    with pytest.raises(FabricError, match="no half-1 beat"):
+        for _ in range(SNOOP_DATA_LIMIT + 10):
+            sched.step()
+
+
+@pytest.mark.parametrize("case", ["after_close", "empty_half_zero", "no_data_response", "no_sector"])
+def test_snoop_data_violations(case):
+    sched, home, line, snoop, done = snoop_setup()
+    with pytest.raises(FabricError):
+        if case == "after_close":
+            snoop_resp(home, snoop, 1)
+            snoop_beat(home, snoop, 1, 0x1)
+            snoop_beat(home, snoop, 1, 0x1)
+        elif case == "empty_half_zero":
+            snoop_resp(home, snoop, 1)
+            snoop_beat(home, snoop, 0, 0)
+        elif case == "no_data_response":
+            snoop_resp(home, snoop, 0)
+            snoop_beat(home, snoop, 1, 0)
+        else:
+            snoop_resp(home, snoop, 1)
+            snoop_beat(home, snoop, 1, 0)
+            for _ in range(20):
+                sched.step()

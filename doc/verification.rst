@@ -96,7 +96,10 @@ The home fails a snoop whose data has no half-1 beat within 2,000 cycles, any
 beat after it, a half-0 beat with no sector, and data for a SnpResp that says
 none follows. A WriteBack whose line a snoop took first is dropped and
 still acknowledged. CPU caches hold whole lines with per-sector dirty bits and
-issue random loads, stores and evictions. Each channel into the agent sends
+issue random loads, stores and evictions. When the host agent is reset, the
+home drops every transaction of the agent, queued or in progress, so no Comp,
+fill beat or WbAck follows the reset and no WriteBack data is waited for. It
+poisons the lines that the agent held in E, O or M. Each channel into the agent sends
 only with a credit, and the credits of each channel out of the agent are
 returned after a random hold.
 

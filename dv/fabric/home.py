@@ -295,18 +295,50 @@ class Home:
         entry = self.entry(line)
         while entry.queue:
             requester, op, _, mask, txn, done = entry.queue.popleft()
-            if op in (defs.FAB_RD_SHARED, defs.FAB_RD_UNIQUE):
-                yield from self._read(requester, op, line, mask, txn)
-            elif op == defs.FAB_WRITE_BACK:
-                yield from self._write_back(line, mask, txn)
-            elif op == defs.FAB_EVICT:
-                if entry.holders.get(CLIENT, I) in (S, E):
-                    entry.holders.pop(CLIENT, None)
-                self.rsp_out.append(HomeRsp(defs.FAB_WB_ACK, txn, I, 0, 0))
-            elif op == defs.FAB_RECALL_LINE:
-                yield from self._recall(line, txn)
+            transaction = self._transaction(requester, op, line, mask, txn)
+            if requester == CLIENT:
+                yield from self._until_client_reset(transaction)
+            else:
+                yield from transaction
             done.set()
         entry.busy = False
+
+    def _transaction(self, requester, op, line, mask, txn):
+        entry = self.entry(line)
+        if op in (defs.FAB_RD_SHARED, defs.FAB_RD_UNIQUE):
+            yield from self._read(requester, op, line, mask, txn)
+        elif op == defs.FAB_WRITE_BACK:
+            yield from self._write_back(line, mask, txn)
+        elif op == defs.FAB_EVICT:
+            if entry.holders.get(CLIENT, I) in (S, E):
+                entry.holders.pop(CLIENT, None)
+            self.rsp_out.append(HomeRsp(defs.FAB_WB_ACK, txn, I, 0, 0))
+        elif op == defs.FAB_RECALL_LINE:
+            yield from self._recall(line, txn)
+
+    def _until_client_reset(self, transaction):
+        """Run one of the client's transactions, and drop it if the client is reset.
+
+        A dropped transaction sends nothing more, so no Comp, fill or WbAck
+        reaches the agent after its reset, and data it never sent is not
+        waited for. The lines it owned were poisoned at the reset.
+        """
+        count = self.client_reset_count
+        while True:
+            if self.client_reset_count != count:
+                transaction.close()
+                self.stats["client_transactions_dropped"] += 1
+                return
+            try:
+                condition = next(transaction)
+            except StopIteration:
+                return
+            if isinstance(condition, Event):
+                yield lambda condition=condition: condition.fired or self.client_reset_count != count
+            elif callable(condition):
+                yield lambda condition=condition: condition() or self.client_reset_count != count
+            else:
+                yield condition
 
     def _snoop_client(self, line, invalidate):
         self.snoop_txn = (self.snoop_txn + 1) % 256
@@ -433,11 +465,7 @@ class Home:
                 for beat in beats_for(defs.FAB_DAT_FILL, txn, line, image, sectors, dirty_mask):
                     self.dat_out.append(beat)
                 self.stats["comp_unique" if unique else "comp_shared"] += 1
-            reset_count = self.client_reset_count
-            yield lambda: ack.fired or self.client_reset_count != reset_count
-            if not ack.fired:
-                self.comp_acks.pop(txn, None)
-                entry.holders.pop(CLIENT, None)
+            yield ack
         else:
             cpu = self.cpu_by_name[requester]
             existing = cpu.lines.get(line)

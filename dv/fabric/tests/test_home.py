@@ -175,3 +175,30 @@ def test_snoop_data_violations(case):
             snoop_beat(home, snoop, 1, 0)
             for _ in range(20):
                 sched.step()
+
+
+def test_client_reset_drops_its_transactions():
+    sched = Scheduler()
+    model = MemoryModel(seed=5)
+    home = Home(sched, model, seed=5, ddr_latency=50, extra_sector_rate=0.0)
+    read_line, wb_line = 0x400, 0x401
+    home.entry(wb_line).holders[CLIENT] = defs.MOESI_M
+    home.on_req(AgentReq(defs.FAB_RD_SHARED, 1, read_line, 0xFF))
+    home.on_req(AgentReq(defs.FAB_WRITE_BACK, 0x80, wb_line, 0x0F))
+    for _ in range(10):
+        sched.step()
+    home.client_reset()
+    # the read's DDR access and the WriteBack's missing data must both end quietly
+    for _ in range(5000):
+        sched.step()
+    assert not home.rsp_out and not home.dat_out
+    assert not home.entry(read_line).busy and not home.entry(wb_line).busy
+    assert home.entry(wb_line).poisoned and model.order(wb_line).poisoned
+    assert not home.entry(read_line).poisoned
+    assert home.stats["client_transactions_dropped"] == 2
+    # after the reset the client is served again, and the lost line answers POISON
+    client = SimpleClient(home)
+    home.on_req(AgentReq(defs.FAB_RD_SHARED, 2, read_line, 0xFF))
+    home.on_req(AgentReq(defs.FAB_RD_SHARED, 3, wb_line, 0xFF))
+    run_until(sched, client, lambda: client.fills == 1 and len(client.errors) == 1)
+    assert client.errors[0].txn == 3

@@ -112,21 +112,30 @@ async def merge_queued_and_followup(dut):
             raise CheckError(f"line {line:#x}: read of unrequested sector gave {[(r.tag, hex(r.line), hex(r.mask)) for r in follow]}, "
                              f"expected a follow-up {[(t, hex(lin), hex(m)) for t, lin, m in expected]}")
 
-        # reads inside the first request and inside the follow-up, both unanswered, still attach
-        for inside in (0, sector):
+        # A read inside the most recent unanswered request attaches; one inside an
+        # older unanswered request of the MSHR opens a new MSHR (the interface
+        # specification, Requests that meet)
+        for inside in (sector, 0):
             count = len(env.host.log)
             env.read(*sector_read(line, inside)[:2], arid=index + 300, size=4)
             issued += 1
             await env.wait_cycles(30)
-            if len(env.host.log) != count:
-                attach_failures.append(f"line {line:#x}: a read of sector {inside}, inside unanswered requests "
-                                       f"{[(r.tag, hex(r.mask)) for r in env.host.log[before - len(first) + 1:before + 2]]}, sent "
-                                       f"{[(r.tag, hex(r.line), hex(r.mask)) for r in env.host.log[count:]]}")
+            sent = [(r.tag, r.line, r.mask) for r in env.host.log[count:]]
+            if inside == sector and sent:
+                attach_failures.append(f"line {line:#x}: a read of sector {inside}, inside the most recent unanswered "
+                                       f"request, sent {[(t, hex(lin), hex(m)) for t, lin, m in sent]}")
+            if inside == 0:
+                if len(sent) != 1 or sent[0][1] != line or sent[0][2] != 0x01 or sent[0][0] == first[0].tag:
+                    attach_failures.append(f"line {line:#x}: a read of sector 0, inside an older unanswered request, "
+                                           f"sent {[(t, hex(lin), hex(m)) for t, lin, m in sent]}, expected one request "
+                                           f"with mask 0x1 on a new tag")
+                else:
+                    env.coverage.event("older_request_new_mshr")
     env.host.hold_all = False
     env.host.release(env.cycle)
     await env.drain(issued, 0)
     if attach_failures:
-        raise CheckError(f"{len(attach_failures)} reads opened an MSHR instead of attaching, first: {attach_failures[0]}")
+        raise CheckError(f"{len(attach_failures)} reads broke the attach rule, first: {attach_failures[0]}")
     export("merge_queued_and_followup")
 
 

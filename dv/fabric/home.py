@@ -358,6 +358,7 @@ class Home:
             return I, {}
         rsp = pending["rsp"]
         data = {}
+        key = (defs.FAB_DAT_SNP, txn)
         if rsp.data:
             start = self.sched.cycle
             yield lambda: (pending["closed"] or self.client_reset_count != reset_count
@@ -366,11 +367,12 @@ class Home:
                 del self.snoop_answers[txn]
                 return I, {}
             if not pending["closed"]:
-                raise FabricError(f"SnpResp txn {txn} line {line:#x} promised data, and no half-1 beat came "
-                                  f"in {SNOOP_DATA_LIMIT} cycles")
+                seen = [f"half {beat.half} sectors {beat.sectors:#x}" for _, beat in self.data_in.get(key, [])]
+                raise FabricError(f"SnpResp txn {txn} line {line:#x} state {rsp.state} promised data, and no "
+                                  f"half-1 beat came in {SNOOP_DATA_LIMIT} cycles (beats: {seen or 'none'})")
         del self.snoop_answers[txn]
         if rsp.data:
-            beats = self.data_in.pop((defs.FAB_DAT_SNP, txn), [])
+            beats = self.data_in.pop(key, [])
             if not any(beat.sectors for _, beat in beats):
                 raise FabricError(f"SnpResp txn {txn} line {line:#x} promised data, and its beats carry no sector")
             for _, beat in beats:

@@ -51,6 +51,9 @@ tail of one and two data headers), 2 (any sequenced flit), 3 (INIT), 4 (idle)
 setting, whose replays build the backlog that packs three answers into one
 flit). The lane marks each corrupted flit, so the monitor can
 also check that every flit it did not corrupt left its sender with a good CRC.
+The link monitor reads the taps only while both agents are out of a reset that
+it has seen, because before the first reset the agents and the PHY hold random
+state.
 
 Reference model
 ~~~~~~~~~~~~~~~

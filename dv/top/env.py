@@ -75,8 +75,7 @@ class Loopback:
         self.receivers = {"to_host": LinkReceiver("to_host"), "to_device": LinkReceiver("to_device")}
         self.assemblers = {"to_host": PacketAssembler("to_host"), "to_device": PacketAssembler("to_device")}
         self.tx_logs = {"to_host": LinkTransmitLog("device_tx"), "to_device": LinkTransmitLog("host_tx")}
-        self.dev_in_reset = True
-        self.host_in_reset = True
+        self.reset_seen = {"dev": False, "host": False}
         self.next_id = 0
 
     # bring-up
@@ -158,8 +157,24 @@ class Loopback:
             self.cycle += 1
             if int(dut.dev_rst_n.value):
                 self.sample_axi()
-            if self.link_monitor and int(dut.phy_rst_n.value):
+            if self.link_monitor and int(dut.phy_rst_n.value) and self.agents_running():
                 self.sample_link()
+
+    def agents_running(self):
+        """Both agents out of a reset seen by the monitor.
+
+        Flits before the first reset come from a random start state, and a
+        PHY delay of zero passes them straight to the taps, so they are not
+        checked. Flits while either agent is in reset are not checked either.
+        """
+        running = True
+        for name in ("dev", "host"):
+            if not int(getattr(self.dut, f"{name}_rst_n").value):
+                self.reset_seen[name] = True
+                running = False
+            elif not self.reset_seen[name]:
+                running = False
+        return running
 
     def sample_axi(self):
         dut = self.dut

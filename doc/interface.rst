@@ -462,12 +462,12 @@ case                                    outcome
 ======================================  ======================================================
 GPU read and write to one line          write epoch, see the AXI slave
 two reads on one AXI ID                 R in AR order
-reads merging into one MSHR             a read attaches to the line's open MSHR when all its
-                                        sectors lie in the request not yet sent, or in the
+reads merging into one MSHR             a read attaches to the line's open MSHR when its
+                                        sectors lie in the request not yet sent plus
+                                        unrequested sectors (which widen it), or all in the
                                         most recent request sent and not yet answered, or
-                                        are all unrequested (they widen the unsent request
-                                        or go out as a follow-up); otherwise the MSHR closes
-                                        and a new one opens
+                                        are all unrequested (a follow-up); otherwise the
+                                        MSHR closes and a new one opens
 host request and recall of one region   the host request parks and replays after RecallAck
 snoop and client miss on one line       answered from what is held; the fill keeps the
                                         home's state

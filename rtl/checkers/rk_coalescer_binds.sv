@@ -34,6 +34,7 @@ bind rk_mshr_table rk_mshr_table_checker u_mshr_table_checker (
     .rst_n       (rst_n),
     .valid       (valid_reg),
     .open        (open_reg),
+    .stale       (stale_reg),
     .line        (line_reg),
     .waiters     (waiters_reg),
     .outstanding (outstanding_reg),
@@ -50,7 +51,9 @@ bind rk_mshr_table rk_mshr_table_checker u_mshr_table_checker (
     .done_valid  (done_valid),
     .done_index  (done_index),
     .serve_valid (serve_valid),
-    .serve_index (serve_index)
+    .serve_index (serve_index),
+    .abort_valid (abort_valid),
+    .walk_index  (walk_index)
 );
 
 bind rk_write_buffer rk_write_buffer_checker u_write_buffer_checker (

@@ -6,6 +6,7 @@ module rk_mshr_table_checker (
     input logic                       rst_n,
     input logic [      `RK_MSHRS-1:0] valid,
     input logic [      `RK_MSHRS-1:0] open,
+    input logic [      `RK_MSHRS-1:0] stale,
     input logic [`RK_LINE_ADDR_W-1:0] line        [`RK_MSHRS],
     input logic [     `RK_WAITER_W:0] waiters     [`RK_MSHRS],
     input logic [                3:0] outstanding [`RK_MSHRS],
@@ -22,7 +23,9 @@ module rk_mshr_table_checker (
     input logic                       done_valid,
     input logic [     `RK_MSHR_W-1:0] done_index,
     input logic                       serve_valid,
-    input logic [     `RK_MSHR_W-1:0] serve_index
+    input logic [     `RK_MSHR_W-1:0] serve_index,
+    input logic                       abort_valid,
+    input logic [     `RK_MSHR_W-1:0] walk_index
 );
 
   localparam MSHRS = `RK_MSHRS;
@@ -86,5 +89,18 @@ module rk_mshr_table_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_valid |-> valid[issue_index] && outstanding[issue_index] < MAX_REQUESTS)
   else $error("MSHR %0d issues a ninth request", issue_index);
+
+  // Link-down marks
+  stale_never_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !stale[issue_index])
+  else $error("MSHR %0d issues a request after the link went down", issue_index);
+
+  stale_never_attached :
+  assert property (@(posedge clk) disable iff (!rst_n) attach_valid |-> !stale[attach_index])
+  else $error("waiter attached to MSHR %0d after the link went down", attach_index);
+
+  abort_only_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |-> stale[walk_index])
+  else $error("abort of MSHR %0d, which was not waiting on the link at link down", walk_index);
 
 endmodule

@@ -5,8 +5,9 @@
 // line with the two operations ahead of it, and the third picks the MSHR,
 // applies the merge rule and updates the table. Every operation gets a waiter
 // slot in the third stage and is handed to the distributor the cycle after.
-// ReadSectors and WriteSectors leave from their own issue blocks, and after a
-// link down we walk the table and abort every MSHR still waiting on the link.
+// ReadSectors and WriteSectors leave from their own issue blocks. A link down
+// marks every MSHR still waiting on the link, and a walk over the table then
+// aborts the marked ones while new traffic goes on.
 `include "rk_defs.vh"
 
 module rk_coalescer (
@@ -110,6 +111,8 @@ module rk_coalescer (
   localparam [WAITER_COUNT_W-1:0] ALL_WAITERS = WAITERS;
   localparam integer LAST_MSHR_VALUE = MSHRS - 1;
   localparam [INDEX_W-1:0] LAST_MSHR = LAST_MSHR_VALUE[INDEX_W-1:0];
+  localparam DRAIN_W = 4;
+  localparam [DRAIN_W-1:0] DRAIN_CYCLES = 15;
 
   // Lowest set bit of an MSHR vector
   function [INDEX_W-1:0] lowest_index(input [MSHRS-1:0] vector);
@@ -177,7 +180,7 @@ module rk_coalescer (
   wire                      send_valid;
   wire                      walk_valid;
   wire                      walk_write;
-  wire                      walk_busy;
+  wire                      walk_abort;
   wire [        MASK_W-1:0] answer_needed;
   wire                      issue_valid;
   wire                      req_busy;
@@ -287,7 +290,7 @@ module rk_coalescer (
 
   always @(posedge clk) begin
     b_write_reg       <= in_write_reg;
-    b_error_reg       <= in_down_reg || in_reject;
+    b_error_reg       <= in_down_reg || (link_down && !in_write_reg) || in_reject;
     b_id_reg          <= in_id_reg;
     b_line_reg        <= in_line_reg;
     b_offset_reg      <= in_offset_reg;
@@ -303,6 +306,7 @@ module rk_coalescer (
   // Stage 2: encode, compare with the operations ahead
   reg                 c_write_reg;
   reg                 c_error_reg;
+  wire                c_fail;
   reg  [    ID_W-1:0] c_id_reg;
   reg  [  LINE_W-1:0] c_line_reg;
   reg  [OFFSET_W-1:0] c_offset_reg;
@@ -343,7 +347,7 @@ module rk_coalescer (
 
   always @(posedge clk) begin
     c_write_reg           <= b_write_reg;
-    c_error_reg           <= b_error_reg;
+    c_error_reg           <= b_error_reg || (link_down && !b_write_reg);
     c_id_reg              <= b_id_reg;
     c_line_reg            <= b_line_reg;
     c_offset_reg          <= b_offset_reg;
@@ -356,9 +360,13 @@ module rk_coalescer (
     c_cam_open_index_reg  <= onehot_index(b_open_live);
     c_cam_write_hit_reg   <= (b_write_live != {MSHRS{1'b0}});
     c_cam_write_index_reg <= onehot_index(b_write_live);
-    c_after_first_reg     <= c_valid_reg && !c_error_reg && (c_line_reg == b_line_reg);
+    c_after_first_reg     <= c_valid_reg && !c_fail && (c_line_reg == b_line_reg);
     c_after_second_reg    <= first_valid_reg && (first_line_reg == b_line_reg);
   end
+
+  // Reads still in the intake when the link goes down fail like the MSHRs
+  // they would have joined, so none of them is left waiting on the link.
+  assign c_fail = c_error_reg || (link_down && !c_write_reg);
 
   // Stage 3: line state, forwarded from the two operations ahead
   reg               resolved_open_hit;
@@ -407,8 +415,8 @@ module rk_coalescer (
   wire [ MASK_W-1:0] added;
   wire               alloc;
 
-  assign op_read = c_valid_reg && !c_error_reg && !c_write_reg;
-  assign op_write = c_valid_reg && !c_error_reg && c_write_reg;
+  assign op_read = c_valid_reg && !c_fail && !c_write_reg;
+  assign op_write = c_valid_reg && !c_fail && c_write_reg;
 
   assign open_ok = resolved_open_hit && open_valid && open_open &&
       !(abort_now && (walk_index_reg == resolved_open_index));
@@ -439,7 +447,7 @@ module rk_coalescer (
     if (!rst_n) begin
       first_valid_reg <= 1'b0;
     end else begin
-      first_valid_reg <= c_valid_reg && !c_error_reg;
+      first_valid_reg <= c_valid_reg && !c_fail;
     end
   end
 
@@ -527,7 +535,7 @@ module rk_coalescer (
       .clk    (clk),
       .wr_en  (take_waiter),
       .wr_addr(waiter_slot),
-      .wr_data(!c_error_reg),
+      .wr_data(!c_fail),
       .rd_en  (srv_valid),
       .rd_addr(srv_waiter),
       .rd_data(attached_data)
@@ -576,7 +584,7 @@ module rk_coalescer (
     wt_len_reg     <= c_len_reg;
     wt_size_reg    <= c_size_reg;
     wt_burst_reg   <= c_burst_reg;
-    wt_error_reg   <= c_error_reg;
+    wt_error_reg   <= c_fail;
   end
 
   // Free counts; retirements are counted three cycles late, which only
@@ -634,26 +642,39 @@ module rk_coalescer (
   end
 
   // Link-down walk
-  reg walk_pending_reg;
-  reg abort_valid_reg;
-  reg [INDEX_W-1:0] abort_mshr_reg;
-  wire walk_start;
-  wire issue_enable;
+  //
+  // The walk starts DRAIN_CYCLES after link_down, once the REQ and WRT outputs
+  // are empty. Answers the distributor had already taken can still come out
+  // of its pipeline for a few cycles, and an abort must never overtake them.
+  reg                walk_pending_reg;
+  reg  [DRAIN_W-1:0] drain_reg;
+  reg                abort_valid_reg;
+  reg  [INDEX_W-1:0] abort_mshr_reg;
+  wire               drained;
+  wire               walk_start;
+  wire               issue_enable;
 
-  assign walk_start = walk_pending_reg && !req_busy && !wrt_busy;
-  assign abort_now = walk_active_reg && walk_valid && walk_busy;
-  assign issue_enable = link_up && !walk_pending_reg && !walk_active_reg;
+  assign drained = (drain_reg == {DRAIN_W{1'b0}});
+  assign walk_start = walk_pending_reg && drained && !req_busy && !wrt_busy;
+  assign abort_now = walk_active_reg && walk_valid && walk_abort;
+  assign issue_enable = link_up;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       walk_pending_reg <= 1'b0;
       walk_active_reg  <= 1'b0;
       walk_index_reg   <= {INDEX_W{1'b0}};
+      drain_reg        <= {DRAIN_W{1'b0}};
       abort_valid_reg  <= 1'b0;
       abort_mshr_reg   <= {INDEX_W{1'b0}};
     end else begin
       abort_valid_reg <= abort_now;
       abort_mshr_reg  <= walk_index_reg;
+      if (link_down) begin
+        drain_reg <= DRAIN_CYCLES;
+      end else if (!drained) begin
+        drain_reg <= drain_reg - 1'b1;
+      end
       if (link_down) begin
         walk_pending_reg <= 1'b1;
         walk_active_reg  <= 1'b0;
@@ -725,7 +746,7 @@ module rk_coalescer (
       .walk_index      (walk_index_reg),
       .walk_valid      (walk_valid),
       .walk_write      (walk_write),
-      .walk_busy       (walk_busy),
+      .walk_abort      (walk_abort),
       .answer_index    (ans_mshr),
       .answer_needed   (answer_needed),
       .alloc_valid     (alloc),
@@ -754,7 +775,8 @@ module rk_coalescer (
       .serve_valid     (serve_valid_reg && attached_data),
       .serve_index     (serve_index_reg),
       .abort_valid     (abort_now),
-      .abort_write     (walk_write)
+      .abort_write     (walk_write),
+      .link_down       (link_down)
   );
 
   // ReadSectors issue

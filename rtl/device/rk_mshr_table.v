@@ -4,7 +4,9 @@
 // write-epoch hold. The coalescer sends one command per event (allocate,
 // attach, close, issue, answer, serve, abort) and the row applies all that hit
 // it in the same cycle. A row retires on its own once it has no waiter, no
-// request outstanding and nothing pending.
+// request outstanding and nothing pending. At link down every row still
+// waiting on the link is marked stale: it closes, stops issuing and waits for
+// the abort walk, while rows allocated later work normally.
 `include "rk_defs.vh"
 
 module rk_mshr_table (
@@ -49,7 +51,7 @@ module rk_mshr_table (
     input  wire [`RK_MSHR_W-1:0] walk_index,
     output wire                  walk_valid,
     output wire                  walk_write,
-    output wire                  walk_busy,
+    output wire                  walk_abort,
 
     // Answer port
     input  wire [`RK_MSHR_W-1:0] answer_index,
@@ -82,7 +84,8 @@ module rk_mshr_table (
     input wire                       serve_valid,
     input wire [     `RK_MSHR_W-1:0] serve_index,
     input wire                       abort_valid,
-    input wire                       abort_write
+    input wire                       abort_write,
+    input wire                       link_down
 );
 
   localparam MSHRS = `RK_MSHRS;
@@ -106,6 +109,8 @@ module rk_mshr_table (
   reg     [         MSHRS-1:0] held_next;
   reg     [         MSHRS-1:0] sent_reg;
   reg     [         MSHRS-1:0] sent_next;
+  reg     [         MSHRS-1:0] stale_reg;
+  reg     [         MSHRS-1:0] stale_next;
   reg     [        LINE_W-1:0] line_reg        [0:MSHRS-1];
   reg     [        LINE_W-1:0] line_next       [0:MSHRS-1];
   reg     [        MASK_W-1:0] requested_reg   [0:MSHRS-1];
@@ -127,6 +132,7 @@ module rk_mshr_table (
   reg     [         MSHRS-1:0] line_equal;
   reg     [         MSHRS-1:0] ready_vector;
   reg     [         MSHRS-1:0] retiring;
+  reg     [         MSHRS-1:0] busy;
 
   integer                      entry;
 
@@ -134,8 +140,10 @@ module rk_mshr_table (
   always @(*) begin
     for (entry = 0; entry < MSHRS; entry = entry + 1) begin
       line_equal[entry] = (line_reg[entry] == lookup_line);
+      busy[entry] = valid_reg[entry] && ((outstanding_reg[entry] != {OUTSTANDING_W{1'b0}}) ||
+          (!write_reg[entry] && (pending_reg[entry] != {MASK_W{1'b0}})));
       ready_vector[entry] = valid_reg[entry] && !write_reg[entry] && !held_reg[entry] &&
-          (pending_reg[entry] != {MASK_W{1'b0}});
+          !stale_reg[entry] && (pending_reg[entry] != {MASK_W{1'b0}});
       retiring[entry] = valid_reg[entry] && (waiters_reg[entry] == {WAITER_COUNT_W{1'b0}}) &&
           (outstanding_reg[entry] == {OUTSTANDING_W{1'b0}}) &&
           (pending_reg[entry] == {MASK_W{1'b0}});
@@ -159,14 +167,14 @@ module rk_mshr_table (
   assign write_valid = valid_reg[write_index];
   assign write_latest = latest_reg[write_index];
   assign write_done = done_reg[write_index];
-  assign pick_pending = pending_reg[pick_index];
+  // A pick made before the link went down finds nothing pending and is dropped
+  assign pick_pending = stale_reg[pick_index] ? {MASK_W{1'b0}} : pending_reg[pick_index];
   assign pick_line = line_reg[pick_index];
   assign pick_sent = sent_reg[pick_index];
   assign send_line = line_reg[send_index];
   assign walk_valid = valid_reg[walk_index];
   assign walk_write = write_reg[walk_index];
-  assign walk_busy = (outstanding_reg[walk_index] != {OUTSTANDING_W{1'b0}}) ||
-      (!write_reg[walk_index] && (pending_reg[walk_index] != {MASK_W{1'b0}}));
+  assign walk_abort = stale_reg[walk_index] && busy[walk_index];
   assign answer_needed = needed_reg[answer_index];
 
   // Row updates
@@ -182,6 +190,7 @@ module rk_mshr_table (
     reg serve_hit;
     reg abort_hit;
     reg release_hit;
+    reg down_hit;
     reg [MASK_W-1:0] added;
 
     for (entry = 0; entry < MSHRS; entry = entry + 1) begin
@@ -197,6 +206,7 @@ module rk_mshr_table (
       abort_hit = abort_valid && (walk_index == entry[INDEX_W-1:0]);
       release_hit = (done_valid && (hold_reg[entry] == done_index)) ||
           (abort_valid && abort_write && (hold_reg[entry] == walk_index));
+      down_hit = link_down && busy[entry];
       added = attach_hit ? attach_add : {MASK_W{1'b0}};
 
       if (alloc_hit) begin
@@ -216,9 +226,11 @@ module rk_mshr_table (
         waiters_next[entry]     = {{(WAITER_COUNT_W - 1) {1'b0}}, 1'b1};
         outstanding_next[entry] = {OUTSTANDING_W{1'b0}};
         hold_next[entry]        = alloc_hold_index;
+        stale_next[entry]       = 1'b0;
       end else begin
         valid_next[entry] = valid_reg[entry] && !retiring[entry];
-        open_next[entry] = open_reg[entry] && !close_hit && !abort_hit && !retiring[entry];
+        open_next[entry] = open_reg[entry] && !close_hit && !abort_hit && !down_hit &&
+            !retiring[entry];
         write_next[entry] = write_reg[entry];
         latest_next[entry] = latest_reg[entry] && !unlatest_hit && !retiring[entry];
         done_next[entry] = done_reg[entry] || done_hit || (abort_hit && write_reg[entry]);
@@ -231,6 +243,7 @@ module rk_mshr_table (
         waiters_next[entry] = waiters_reg[entry] + {{(WAITER_COUNT_W - 1) {1'b0}}, attach_hit} -
             {{(WAITER_COUNT_W - 1) {1'b0}}, serve_hit};
         hold_next[entry] = hold_reg[entry];
+        stale_next[entry] = (stale_reg[entry] || down_hit) && !abort_hit && !retiring[entry];
 
         if (abort_hit) begin
           pending_next[entry]     = {MASK_W{1'b0}};
@@ -257,6 +270,7 @@ module rk_mshr_table (
       done_reg   <= {MSHRS{1'b0}};
       held_reg   <= {MSHRS{1'b0}};
       sent_reg   <= {MSHRS{1'b0}};
+      stale_reg  <= {MSHRS{1'b0}};
       for (entry = 0; entry < MSHRS; entry = entry + 1) begin
         requested_reg[entry]   <= {MASK_W{1'b0}};
         pending_reg[entry]     <= {MASK_W{1'b0}};
@@ -275,6 +289,7 @@ module rk_mshr_table (
       done_reg   <= done_next;
       held_reg   <= held_next;
       sent_reg   <= sent_next;
+      stale_reg  <= stale_next;
       for (entry = 0; entry < MSHRS; entry = entry + 1) begin
         requested_reg[entry]   <= requested_next[entry];
         pending_reg[entry]     <= pending_next[entry];

@@ -23,6 +23,7 @@ rtl/checkers/rk_rx_buffer_checker.sv
 rtl/checkers/rk_link_port_binds.sv
 rtl/checkers/rk_client_checker.sv
 rtl/checkers/rk_client_pipe_checker.sv
+rtl/checkers/rk_client_data_checker.sv
 rtl/checkers/rk_client_mshr_checker.sv
 rtl/checkers/rk_client_wbuf_checker.sv
 rtl/checkers/rk_fabric_port_checker.sv

@@ -28,7 +28,8 @@ bind rk_client rk_client_checker u_client_checker (
     .csnp_valid(s_csnp_valid),
     .csnp_ready(s_csnp_ready),
     .csnp_payload({s_csnp_op, s_csnp_txn, s_csnp_line}),
-    .link_up(link_up)
+    .link_up(link_up),
+    .link_down(link_down)
 );
 
 bind rk_client_pipe rk_client_pipe_checker u_pipe_checker (
@@ -48,8 +49,6 @@ bind rk_client_pipe rk_client_pipe_checker u_pipe_checker (
     .mshr_free_any(mshr_free_any),
     .wb_alloc(wb_alloc_valid),
     .wb_free_any(wb_free_any),
-    .bank_read(bank_read),
-    .s4_banks(s4_banks),
     .s2_set_match_s1(s1_valid_reg && s2_valid_reg && (s1_set == s2_set) &&
                      !((s2_op_reg == 3'd3) && (s1_op_reg == 3'd1)))
 );
@@ -109,4 +108,11 @@ bind rk_fabric_port rk_fabric_port_checker #(
     .done_tracker(rsp_in_tracker),
     .recall_send (recall_send),
     .normal_send (req_send)
+);
+
+bind rk_client_data rk_client_data_checker u_data_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .read_banks(read_banks),
+    .s4_banks  (s4_banks)
 );

@@ -28,14 +28,16 @@ module rk_client_checker (
     input logic                  csnp_valid,
     input logic                  csnp_ready,
     input logic [          56:0] csnp_payload,
-    input logic                  link_up
+    input logic                  link_up,
+    input logic                  link_down
 );
 
+  // The link port may drop an offered packet in the cycle of link_down
   rk_valid_ready_checker #(
       .WIDTH(`RK_SLOT_W)
   ) u_req (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n && !link_down),
       .valid(req_valid),
       .ready(req_ready),
       .data (req_header)
@@ -45,7 +47,7 @@ module rk_client_checker (
       .WIDTH(644)
   ) u_wrt (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n && !link_down),
       .valid(wrt_valid),
       .ready(wrt_ready),
       .data (wrt_payload)

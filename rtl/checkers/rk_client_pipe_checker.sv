@@ -18,8 +18,6 @@ module rk_client_pipe_checker (
     input logic       mshr_free_any,
     input logic       wb_alloc,
     input logic       wb_free_any,
-    input logic [7:0] bank_read,
-    input logic [7:0] s4_banks,
     input logic       s2_set_match_s1
 );
 
@@ -53,10 +51,6 @@ module rk_client_pipe_checker (
   else $error("victim moved to a full writeback buffer");
 
 
-  // A merge write in stage 4 never meets a stage 2 read of the same bank
-  bank_port_single :
-  assert property (@(posedge clk) disable iff (!rst_n) (bank_read & s4_banks) == 8'd0)
-  else $error("data bank read and written in one cycle");
 
   // Two operations on one set are never in stages 1 and 2 together, except a
   // read right behind a snoop

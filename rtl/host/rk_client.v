@@ -484,9 +484,10 @@ module rk_client #(
   );
 
   wire sdat_low = |sdat_mask[HALF-1:0];
-  wire sdat_high = |sdat_mask[2*HALF-1:HALF];
+  // Snoop data carries no mask, so it always ends with a half-1 beat, empty
+  // when no high sector is dirty
   wire sdat_beat_half = sdat_half_reg || !sdat_low;
-  wire sdat_last = sdat_beat_half || !sdat_high;
+  wire sdat_last = sdat_beat_half;
 
   // Data channel: one message's beats go out together
   localparam [1:0] OWNER_NONE = 2'd0;

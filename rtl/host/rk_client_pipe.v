@@ -5,8 +5,9 @@
 // compares tags and picks the way, stage 2 decides and writes the state
 // banks and reads the data banks, stage 3 takes the data to the answer,
 // snoop or writeback queues, and stage 4 writes merged write data back.
-// We never let two operations on one set sit in stages 1 and 2 together, so
-// every decision sees the state and miss table left by the one before it.
+// Apart from a read right behind a snoop, two operations on one set never sit
+// in stages 1 and 2 together, so every decision sees the state and miss table
+// left by the one before it.
 `include "rk_defs.vh"
 
 module rk_client_pipe #(
@@ -150,9 +151,6 @@ module rk_client_pipe #(
   localparam SET_W = $clog2(SETS);
   localparam TAG_W = `RK_LINE_ADDR_W - SET_W;
   localparam WAYS = `RK_CLIENT_WAYS;
-  localparam SECTORS = `RK_SECTORS;
-  localparam SECTOR_W = `RK_SECTOR_W;
-  localparam HALF = `RK_FAB_HALF_SECTORS;
   localparam ENTRY_W = 20;
   localparam SLOTS = `RK_CLIENT_MSHRS;
   localparam SLOT_DATA_W = `RK_TAG_W + 4 + `RK_LINE_BYTES + `RK_LINE_W;
@@ -634,11 +632,13 @@ module rk_client_pipe #(
       !wb_match_any && miss_room;
   wire read_retry = is_read && !read_hit && !read_attach && !read_alloc;
 
-  wire write_blocked = mshr_match_any || wb_match_any;
+  // A write with no byte to write is done at once
+  wire write_empty = is_write && (s2_mask_reg == {`RK_MASK_W{1'b0}});
+  wire write_blocked = mshr_match_any || wb_match_any || write_empty;
   wire write_merge = is_write && !write_blocked && s2_hit_reg && owned &&
       ((wr_partial & ~entry_valid) == {`RK_MASK_W{1'b0}});
   wire write_alloc = is_write && !write_blocked && !write_merge && miss_room;
-  wire write_wait = is_write && !write_merge && !write_alloc;
+  wire write_wait = is_write && !write_empty && !write_merge && !write_alloc;
 
   wire alloc = read_alloc || write_alloc;
   wire wb_alloc = alloc && victim_dirty;
@@ -725,7 +725,7 @@ module rk_client_pipe #(
   assign mshr_snoop_update_valid = is_snoop && mshr_match_any;
   assign mshr_snoop_update_invalid = s2_snoop_invalid_reg;
   assign mshr_retire_valid = is_complete;
-  assign mshr_retire_ack = complete_ok_fill;
+  assign mshr_retire_ack = is_complete;
   assign mshr_retire_index = s2_mshr_reg;
 
   // Writeback buffer updates
@@ -800,13 +800,13 @@ module rk_client_pipe #(
       s3_ans_reg        <= s2_ans;
       s3_crsp_reg       <= s2_crsp;
       s3_snoop_reg      <= s2_snoop;
-      s3_ans_push_reg   <= read_hit || write_merge || is_complete;
-      s3_crsp_push_reg  <= is_snoop || complete_ok_fill;
+      s3_ans_push_reg   <= read_hit || write_merge || write_empty || is_complete;
+      s3_crsp_push_reg  <= is_snoop || is_complete;
       s3_sdat_push_reg  <= is_snoop && (snoop_data_mask != {`RK_MASK_W{1'b0}});
       s3_wb_write_reg   <= wb_alloc;
       s3_merge_reg      <= write_merge || (complete_ok_fill && s2_write_reg);
       s3_slot_write_reg <= write_alloc;
-      s3_write_pop_reg  <= write_merge || write_alloc;
+      s3_write_pop_reg  <= write_merge || write_alloc || write_empty;
     end
   end
 
@@ -910,74 +910,31 @@ module rk_client_pipe #(
 
   assign wr_pop = s3_write_pop_reg;
 
-  // Data banks, one per sector: stage 2 reads, stage 4 writes, fills between
-  reg                   s4_write_reg;
-  reg  [`RK_MASK_W-1:0] s4_mask_reg;
-  reg  [     SET_W-1:0] s4_set_reg;
-  reg  [           2:0] s4_way_reg;
-  reg  [`RK_LINE_W-1:0] s4_data_reg;
-  wire [`RK_MASK_W-1:0] s4_banks = s4_write_reg ? s4_mask_reg : {`RK_MASK_W{1'b0}};
-  wire [`RK_MASK_W-1:0] banks_taken = bank_read | s4_banks;
-  wire [  SECTOR_W-1:0] bank_read_data                                             [0:SECTORS-1];
+  // Data banks: stage 2 reads, stage 3 merges, stage 4 writes back
   wire [`RK_LINE_W-1:0] line_read_data;
 
-  // Each fill lane waits only for its own four banks
-  assign fill_write_grant[0] = fill_write_valid[0] &&
-      ((fill_write_banks[HALF-1:0] & banks_taken[HALF-1:0]) == {HALF{1'b0}});
-  assign fill_write_grant[1] = fill_write_valid[1] &&
-      ((fill_write_banks[2*HALF-1:HALF] & banks_taken[2*HALF-1:HALF]) == {HALF{1'b0}});
-
-  generate
-    for (bank = 0; bank < SECTORS; bank = bank + 1) begin : g_data
-      localparam LANE = bank / HALF;
-      wire fill_here = fill_write_grant[LANE] && fill_write_banks[bank];
-      rk_ram_sp #(
-          .WIDTH(SECTOR_W),
-          .DEPTH(SETS * WAYS)
-      ) u_data_ram (
-          .clk(clk),
-          .en(bank_read[bank] || s4_banks[bank] || fill_here),
-          .we(s4_banks[bank] || fill_here),
-          .addr (s4_banks[bank] ? {s4_set_reg, s4_way_reg} :
-                 (fill_here ? {fill_write_set[LANE*SET_W+:SET_W], fill_write_way[LANE*3+:3]} :
-                  {s2_set, s2_way_reg})),
-          .wdata(s4_banks[bank] ? s4_data_reg[bank*SECTOR_W+:SECTOR_W] :
-                 fill_write_data[bank*SECTOR_W+:SECTOR_W]),
-          .rdata(bank_read_data[bank])
-      );
-      assign line_read_data[bank*SECTOR_W+:SECTOR_W] = bank_read_data[bank];
-    end
-  endgenerate
-
-  // Stage 3: byte merge of a write into the sectors just read
-  wire    [`RK_LINE_BYTES-1:0] merge_enables = s3_merge_from_slot_reg ? slot_enables : wr_enables;
-  wire    [    `RK_LINE_W-1:0] merge_source = s3_merge_from_slot_reg ? slot_data : wr_data;
-  reg     [    `RK_LINE_W-1:0] merged;
-  integer                      byte_index;
-
-  always @(*) begin
-    for (byte_index = 0; byte_index < `RK_LINE_BYTES; byte_index = byte_index + 1) begin
-      merged[byte_index*8+:8] = merge_enables[byte_index] ? merge_source[byte_index*8+:8] :
-          line_read_data[byte_index*8+:8];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s4_write_reg <= 1'b0;
-    end else begin
-      s4_write_reg <= s3_merge_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s3_merge_reg) begin
-      s4_mask_reg <= s3_merge_mask_reg;
-      s4_set_reg  <= s3_set_reg;
-      s4_way_reg  <= s3_way_reg;
-      s4_data_reg <= merged;
-    end
-  end
+  rk_client_data #(
+      .SETS(SETS)
+  ) u_data (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .read_banks   (bank_read),
+      .read_set     (s2_set),
+      .read_way     (s2_way_reg),
+      .read_data    (line_read_data),
+      .merge_valid  (s3_merge_reg),
+      .merge_banks  (s3_merge_mask_reg),
+      .merge_set    (s3_set_reg),
+      .merge_way    (s3_way_reg),
+      .merge_enables(s3_merge_from_slot_reg ? slot_enables : wr_enables),
+      .merge_data   (s3_merge_from_slot_reg ? slot_data : wr_data),
+      .fill_valid   (fill_write_valid),
+      .fill_grant   (fill_write_grant),
+      .fill_set     (fill_write_set),
+      .fill_way     (fill_write_way),
+      .fill_banks   (fill_write_banks),
+      .fill_data    (fill_write_data)
+  );
 
   // Stage 3 pushes
   assign ans_push_valid = s3_ans_push_reg;

@@ -652,8 +652,9 @@ writes, snoops from the home and the completions of misses all pass through
 one lookup pipeline, ``rk_client_pipe``, which takes one operation a cycle.
 Around it sit the miss table (``rk_client_mshr``, 128 entries), the
 writeback buffer (``rk_client_wbuf``, 32 entries), the WriteSectors intake
-(``rk_client_write_intake``) and the answer queue (``rk_client_answer``),
-which packs ReadData for the device.
+(``rk_client_write_intake``), the data banks with the write merge
+(``rk_client_data``) and the answer queue (``rk_client_answer``), which packs
+ReadData for the device.
 
 Arrays
 ~~~~~~
@@ -754,7 +755,8 @@ its data and byte enables wait in a RAM row of that entry, and RdUnique asks
 for every sector the write covers only in part (a zero mask is an upgrade).
 Writes are handled one at a time, and a write to a line with a miss or a
 writeback in flight waits for the next completion or WbAck. WriteDone is sent
-once the bytes are merged.
+once the bytes are merged. A write with no sector (``MASK`` zero) gets its
+WriteDone at once.
 
 Fill beats go through two lanes, one per half, so both halves of a line can
 be written in the same cycle. A lane writes its four banks in any cycle where
@@ -776,8 +778,9 @@ read               Comp's state; valid = held | filled; dirty = held dirty |
                    filled dirty
 write              M; the write's sectors also valid and dirty; the merged
                    bytes are written in stage 4
-error              no CompAck; answers are ReadError or WriteDone with the
-                   home's error code; a way taken for the miss goes back to I
+error              the line is left as it was and a way taken for the miss goes
+                   back to I; CompAck is still sent; answers are ReadError or
+                   WriteDone with the home's error code
 =================  ===========================================================
 
 Snoops
@@ -799,7 +802,9 @@ the line in the writeback buffer       SnpResp I with the buffered dirty
 nothing                                SnpResp I, no data
 =====================================  =========================================
 
-The home sends no snoop of a line between Comp and CompAck, and finishes a
+Snoop data goes out as the dirty halves in order and always ends with a
+half-1 beat, whose ``sectors`` are zero when no high sector is dirty. The home
+sends no snoop of a line between Comp and CompAck, and finishes a
 snoop's transaction only after our SnpResp, so a fill never arrives before a
 snoop that the home ordered ahead of our request.
 

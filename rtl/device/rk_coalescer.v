@@ -290,7 +290,7 @@ module rk_coalescer (
 
   always @(posedge clk) begin
     b_write_reg       <= in_write_reg;
-    b_error_reg       <= in_down_reg || (link_down && !in_write_reg) || in_reject;
+    b_error_reg       <= ((in_down_reg || link_down) && !in_write_reg) || in_reject;
     b_id_reg          <= in_id_reg;
     b_line_reg        <= in_line_reg;
     b_offset_reg      <= in_offset_reg;
@@ -810,7 +810,6 @@ module rk_coalescer (
       .desc_len     (s_axi_awlen),
       .desc_size    (s_axi_awsize),
       .desc_burst   (s_axi_awburst),
-      .desc_drop    (!link_up),
       .s_axi_wdata  (s_axi_wdata),
       .s_axi_wstrb  (s_axi_wstrb),
       .s_axi_wlast  (s_axi_wlast),

@@ -3,9 +3,9 @@
 // W beats are merged into a line image with its byte enables, one beat per
 // cycle, using the burst fields the intake queued at AW. A finished line waits
 // in a two-entry queue until the write's MSHR comes out of the coalescer
-// pipeline, then leaves as one WriteSectors of the touched sectors. Writes
-// that were rejected or accepted while the link was down are taken and
-// dropped here, and never get an MSHR.
+// pipeline, then leaves as one WriteSectors of the touched sectors. Rejected
+// writes are taken and dropped here, and never get an MSHR. While the link is
+// down nothing is sent, and held lines wait for it to come up.
 `include "rk_defs.vh"
 
 module rk_write_buffer (
@@ -21,7 +21,6 @@ module rk_write_buffer (
     input  wire [    `RK_AXI_LEN_W-1:0] desc_len,
     input  wire [   `RK_AXI_SIZE_W-1:0] desc_size,
     input  wire [  `RK_AXI_BURST_W-1:0] desc_burst,
-    input  wire                         desc_drop,
 
     // AXI W
     input  wire [`RK_AXI_DATA_W-1:0] s_axi_wdata,
@@ -59,7 +58,7 @@ module rk_write_buffer (
   localparam OFFSET_W = `RK_LINE_OFFSET_W;
   localparam INDEX_W = `RK_MSHR_W;
   localparam MASK_W = `RK_MASK_W;
-  localparam DESC_W = OFFSET_W + `RK_AXI_LEN_W + `RK_AXI_SIZE_W + `RK_AXI_BURST_W + 1;
+  localparam DESC_W = OFFSET_W + `RK_AXI_LEN_W + `RK_AXI_SIZE_W + `RK_AXI_BURST_W;
   localparam IMAGE_W = LINE_W + LINE_BYTES;
   localparam DESC_DEPTH = 8;
   localparam IMAGE_DEPTH = 2;
@@ -78,7 +77,6 @@ module rk_write_buffer (
   wire [        `RK_AXI_LEN_W-1:0] head_len;
   wire [       `RK_AXI_SIZE_W-1:0] head_size;
   wire [      `RK_AXI_BURST_W-1:0] head_burst;
-  wire                             head_drop;
   wire                             head_reject;
   wire [               MASK_W-1:0] head_sectors;
   wire [             OFFSET_W-1:0] head_wrap_mask;
@@ -91,14 +89,14 @@ module rk_write_buffer (
       .rst_n  (rst_n),
       .s_valid(desc_valid),
       .s_ready(desc_ready),
-      .s_data ({desc_offset, desc_len, desc_size, desc_burst, desc_drop}),
+      .s_data ({desc_offset, desc_len, desc_size, desc_burst}),
       .m_valid(desc_m_valid),
       .m_ready(desc_m_ready),
       .m_data (desc_m_data),
       .count  (desc_count)
   );
 
-  assign {head_offset, head_len, head_size, head_burst, head_drop} = desc_m_data;
+  assign {head_offset, head_len, head_size, head_burst} = desc_m_data;
 
   rk_axi_burst_decode u_decode (
       .offset   (head_offset),
@@ -135,7 +133,7 @@ module rk_write_buffer (
   assign s_axi_wready = intake_enable && desc_m_valid && image_s_ready;
   assign w_take = s_axi_wvalid && s_axi_wready;
   assign desc_m_ready = w_take && s_axi_wlast;
-  assign image_push = w_take && s_axi_wlast && !head_drop && !head_reject;
+  assign image_push = w_take && s_axi_wlast && !head_reject;
 
   assign beat_offset = first_beat_reg ? head_offset : beat_offset_reg;
   assign size_bytes = {{(OFFSET_W - 1) {1'b0}}, 1'b1} << head_size;

@@ -449,7 +449,10 @@ answers MemRd with data (kind MEM_READ), MemClaim with MemClaimDone, and a
 MemWr with MemWrAccept as soon as it has taken the data (a posted write), then
 with MemWrRetired after MemWriteDone. A failure is answered MemError. On a
 host-agent reset the home poisons every line the agent owned and every
-device-range line with an unretired posted write.
+device-range line with an unretired posted write. The home answers RdShared
+and RdUnique of a poisoned line with an error Comp (POISON) until a CPU store
+has rewritten every byte of it, so the GPU request fails with ReadError or an
+erroring WriteDone and the GPU write is not performed.
 
 Until the device-range proxy and the recall path are built, the host agent
 returns no credits on ``s_fab_req`` and sends no RecallLine.

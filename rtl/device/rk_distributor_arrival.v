@@ -5,7 +5,9 @@
 // answer marks its MSHR for a walk of the waiters that still wait on it, and
 // a round-robin pick hands one marked MSHR per cycle to the walker. The masks
 // of an MSHR are cleared when a waiter attaches while the MSHR has no waiter
-// left, because only then can the coalescer have reused its tag.
+// left, because only then can the coalescer have reused its tag. Both are
+// looked up a cycle before the attach. A mask that is a cycle old only makes
+// a waiter wait for the walk that its answer has already requested.
 `include "rk_defs.vh"
 
 module rk_distributor_arrival (
@@ -33,9 +35,12 @@ module rk_distributor_arrival (
     output wire [`RK_MSHR_W-1:0] wdone_mshr,
     output wire                  wdone_error,
     // Waiters attached and served
+    input  wire [`RK_MSHR_W-1:0] lookup_mshr,
+    output wire [`RK_MASK_W-1:0] lookup_arrived,
+    output wire                  lookup_fresh,
     input  wire                  attach_valid,
+    input  wire                  attach_fresh,
     input  wire [`RK_MSHR_W-1:0] attach_mshr,
-    output wire [`RK_MASK_W-1:0] attach_arrived,
     input  wire                  serve_read_valid,
     input  wire [`RK_MSHR_W-1:0] serve_read_mshr,
     input  wire                  serve_write_valid,
@@ -86,7 +91,6 @@ module rk_distributor_arrival (
   wire                      response_accept;
   wire                      read_error;
   wire                      write_done;
-  wire                      attach_fresh;
   wire [ANSWER_COUNT_W-1:0] answer_count;
   wire                      answer_from_data;
 
@@ -168,8 +172,11 @@ module rk_distributor_arrival (
   assign wdone_error = wdone_error_reg;
 
   // Arrived and error masks
-  assign attach_fresh = attach_valid && (waiter_count_reg[attach_mshr] == {COUNT_W{1'b0}});
-  assign attach_arrived = attach_fresh ? {MASK_W{1'b0}} : arrived_reg[attach_mshr];
+  // Looked up for a waiter one cycle before its attach takes effect. The
+  // attach in progress is not yet counted, so it is compared directly.
+  assign lookup_arrived = arrived_reg[lookup_mshr];
+  assign lookup_fresh = (waiter_count_reg[lookup_mshr] == {COUNT_W{1'b0}}) &&
+      !(attach_valid && (attach_mshr == lookup_mshr));
 
   genvar entry;
   generate
@@ -182,7 +189,7 @@ module rk_distributor_arrival (
       always @(*) begin
         arrived = arrived_reg[entry];
         errored = errored_reg[entry];
-        if (attach_fresh && (attach_mshr == INDEX)) begin
+        if (attach_valid && attach_fresh && (attach_mshr == INDEX)) begin
           arrived = {MASK_W{1'b0}};
           errored = {MASK_W{1'b0}};
         end

@@ -101,28 +101,27 @@ write epochs. The distributor owns the answers: ReadData and RSP intake, the
 read data buffer, waiter payload and readiness, per-ID order, and the R and B
 channels. Every read and every write takes one of the 1,024 waiter slots.
 
-=======================================  =====  =====================================================
-signal                                   dir    meaning
-=======================================  =====  =====================================================
-``wt_valid``                             C>D    a waiter is attached (one per cycle, always taken)
-``wt_waiter[9:0]``                       C>D    its slot, allocated by the coalescer
-``wt_write``                             C>D    a write (B) rather than a read (R)
-``wt_mshr[7:0]``                         C>D    the MSHR that serves it
-``wt_id[9:0]``                           C>D    AXI ID
-``wt_sectors[7:0]``                      C>D    sectors the read needs
-``wt_addr[6:0], wt_len, wt_size,         C>D    AXI burst fields, for beat generation
-wt_burst``
-``wt_error``                             C>D    answer SLVERR without data (rejected burst, link
-                                                down); ``wt_mshr`` is then unused
-``ans_valid, ans_mshr, ans_mask,         D>C    an answer to one ReadSectors has been fully
-ans_error``                                     received (ReadData written to the buffer, or
-                                                ReadError)
-``wdone_valid, wdone_mshr, wdone_error`` D>C    WriteDone arrived for a write MSHR
-``srv_valid, srv_waiter, srv_mshr,       D>C    a waiter's response (last R beat or B) has been
-srv_write``                                     taken; the slot is free again
-``abort_valid, abort_mshr``              C>D    after link down: treat every outstanding request
-                                                of this MSHR as answered with an error
-=======================================  =====  =====================================================
+==============================================  =====  ==================================================
+signal                                          dir    meaning
+==============================================  =====  ==================================================
+``wt_valid``                                    C>D    a waiter is attached (one per cycle, always taken)
+``wt_waiter[9:0]``                              C>D    its slot, allocated by the coalescer
+``wt_write``                                    C>D    a write (B) rather than a read (R)
+``wt_mshr[7:0]``                                C>D    the MSHR that serves it
+``wt_id[9:0]``                                  C>D    AXI ID
+``wt_sectors[7:0]``                             C>D    sectors the read needs
+``wt_addr[6:0], wt_len, wt_size, wt_burst``     C>D    AXI burst fields, for beat generation
+``wt_error``                                    C>D    answer SLVERR without data (rejected burst, link
+                                                       down); ``wt_mshr`` is then unused
+``ans_valid, ans_mshr, ans_mask, ans_error``    D>C    an answer to one ReadSectors has been fully
+                                                       received (ReadData written to the buffer, or
+                                                       ReadError)
+``wdone_valid, wdone_mshr, wdone_error``        D>C    WriteDone arrived for a write MSHR
+``srv_valid, srv_waiter, srv_mshr, srv_write``  D>C    a waiter's response (last R beat or B) has been
+                                                       taken; the slot is free again
+``abort_valid, abort_mshr``                     C>D    after link down: treat every outstanding request
+                                                       of this MSHR as answered with an error
+==============================================  =====  ==================================================
 
 An MSHR retires when it has no waiter left and every request it sent has been
 answered, so an answer can never land on a reused tag. A write MSHR retires at

@@ -185,6 +185,7 @@ module rk_coalescer (
   wire                      issue_valid;
   wire                      req_busy;
   wire                      wrt_busy;
+  wire                      reject_done;
 
   // Intake
   reg                       b_valid_reg;
@@ -210,17 +211,76 @@ module rk_coalescer (
   wire                      read_wants;
   wire                      ar_take;
   wire                      aw_take;
+  wire                      aw_enter;
+  wire                      in_load;
+
+  // Rejected writes wait for their W beats
+  //
+  // A rejected AW goes to the write buffer at once but enters the intake only
+  // after its last W beat is taken, so its B can never come before its data.
+  // AW stays closed meanwhile, which keeps B in AW order within each ID.
+  reg                       deferred_reg;
+  reg                       released_reg;
+  reg  [          ID_W-1:0] deferred_id_reg;
+  reg  [`RK_AXI_ADDR_W-1:0] deferred_addr_reg;
+  reg  [         LEN_W-1:0] deferred_len_reg;
+  reg  [        SIZE_W-1:0] deferred_size_reg;
+  reg  [       BURST_W-1:0] deferred_burst_reg;
+  wire                      aw_reject;
+  wire [        MASK_W-1:0] aw_sectors;
+  wire [      OFFSET_W-1:0] aw_wrap_mask;
+  wire                      deferred_take;
+
+  rk_axi_burst_decode u_aw_decode (
+      .offset   (s_axi_awaddr[OFFSET_W-1:0]),
+      .len      (s_axi_awlen),
+      .size     (s_axi_awsize),
+      .burst    (s_axi_awburst),
+      .reject   (aw_reject),
+      .sectors  (aw_sectors),
+      .wrap_mask(aw_wrap_mask)
+  );
 
   assign in_flight = {1'b0, in_valid_reg} + {1'b0, b_valid_reg} + {1'b0, c_valid_reg};
   assign room = (mshr_free_reg > {{(MSHR_COUNT_W - 2) {1'b0}}, in_flight}) &&
       (waiter_free_reg > {{(WAITER_COUNT_W - 2) {1'b0}}, in_flight});
   assign intake_open = enable_reg && room;
   assign read_wants = s_axi_arvalid;
-  assign write_wants = s_axi_awvalid && desc_ready;
-  assign s_axi_arready = intake_open && !(write_wants && prefer_write_reg);
-  assign s_axi_awready = intake_open && desc_ready && !(read_wants && !prefer_write_reg);
+  assign write_wants = s_axi_awvalid && desc_ready && !deferred_reg;
+  assign deferred_take = deferred_reg && released_reg && intake_open;
+  assign s_axi_arready = intake_open && !(write_wants && prefer_write_reg) &&
+      !(deferred_reg && released_reg);
+  assign s_axi_awready = intake_open && desc_ready && !deferred_reg &&
+      !(read_wants && !prefer_write_reg);
   assign ar_take = s_axi_arvalid && s_axi_arready;
   assign aw_take = s_axi_awvalid && s_axi_awready;
+  assign aw_enter = aw_take && !aw_reject;
+  assign in_load = ar_take || aw_enter || deferred_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      deferred_reg <= 1'b0;
+      released_reg <= 1'b0;
+    end else if (aw_take && aw_reject) begin
+      deferred_reg <= 1'b1;
+      released_reg <= reject_done;
+    end else if (deferred_take) begin
+      deferred_reg <= 1'b0;
+      released_reg <= 1'b0;
+    end else if (reject_done) begin
+      released_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_take && aw_reject) begin
+      deferred_id_reg    <= s_axi_awid;
+      deferred_addr_reg  <= s_axi_awaddr;
+      deferred_len_reg   <= s_axi_awlen;
+      deferred_size_reg  <= s_axi_awsize;
+      deferred_burst_reg <= s_axi_awburst;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -229,7 +289,7 @@ module rk_coalescer (
       in_valid_reg     <= 1'b0;
     end else begin
       enable_reg   <= 1'b1;
-      in_valid_reg <= ar_take || aw_take;
+      in_valid_reg <= in_load;
       if (ar_take) begin
         prefer_write_reg <= 1'b1;
       end else if (aw_take) begin
@@ -239,16 +299,25 @@ module rk_coalescer (
   end
 
   always @(posedge clk) begin
-    if (ar_take || aw_take) begin
-      in_write_reg <= aw_take;
+    if (deferred_take) begin
+      in_write_reg  <= 1'b1;
+      in_down_reg   <= !link_up;
+      in_id_reg     <= deferred_id_reg;
+      in_line_reg   <= deferred_addr_reg[`RK_AXI_ADDR_W-1:OFFSET_W];
+      in_offset_reg <= deferred_addr_reg[OFFSET_W-1:0];
+      in_len_reg    <= deferred_len_reg;
+      in_size_reg   <= deferred_size_reg;
+      in_burst_reg  <= deferred_burst_reg;
+    end else if (ar_take || aw_enter) begin
+      in_write_reg <= aw_enter;
       in_down_reg <= !link_up;
-      in_id_reg <= aw_take ? s_axi_awid : s_axi_arid;
-      in_line_reg   <= aw_take ? s_axi_awaddr[`RK_AXI_ADDR_W-1:OFFSET_W] :
+      in_id_reg <= aw_enter ? s_axi_awid : s_axi_arid;
+      in_line_reg   <= aw_enter ? s_axi_awaddr[`RK_AXI_ADDR_W-1:OFFSET_W] :
           s_axi_araddr[`RK_AXI_ADDR_W-1:OFFSET_W];
-      in_offset_reg <= aw_take ? s_axi_awaddr[OFFSET_W-1:0] : s_axi_araddr[OFFSET_W-1:0];
-      in_len_reg <= aw_take ? s_axi_awlen : s_axi_arlen;
-      in_size_reg <= aw_take ? s_axi_awsize : s_axi_arsize;
-      in_burst_reg <= aw_take ? s_axi_awburst : s_axi_arburst;
+      in_offset_reg <= aw_enter ? s_axi_awaddr[OFFSET_W-1:0] : s_axi_araddr[OFFSET_W-1:0];
+      in_len_reg <= aw_enter ? s_axi_awlen : s_axi_arlen;
+      in_size_reg <= aw_enter ? s_axi_awsize : s_axi_arsize;
+      in_burst_reg <= aw_enter ? s_axi_awburst : s_axi_arburst;
     end
   end
 
@@ -826,6 +895,7 @@ module rk_coalescer (
       .m_wrt_data   (m_wrt_data),
       .m_wrt_count  (m_wrt_count),
       .m_wrt_last   (m_wrt_last),
+      .reject_done  (reject_done),
       .busy         (wrt_busy)
   );
 
@@ -852,6 +922,8 @@ module rk_coalescer (
     1'b0,
     s_axi_araddr[OFFSET_W-1:0],
     in_wrap_mask,
+    aw_sectors,
+    aw_wrap_mask,
     wdone_error,
     srv_write,
     free_m_valid,

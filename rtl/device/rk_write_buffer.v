@@ -43,6 +43,7 @@ module rk_write_buffer (
     output wire [   `RK_PAYLOAD_W-1:0] m_wrt_data,
     output wire [`RK_SLOT_COUNT_W-1:0] m_wrt_count,
     output wire                        m_wrt_last,
+    output wire                        reject_done,
     output wire                        busy
 );
 
@@ -134,6 +135,7 @@ module rk_write_buffer (
   assign w_take = s_axi_wvalid && s_axi_wready;
   assign desc_m_ready = w_take && s_axi_wlast;
   assign image_push = w_take && s_axi_wlast && !head_reject;
+  assign reject_done = w_take && s_axi_wlast && head_reject;
 
   assign beat_offset = first_beat_reg ? head_offset : beat_offset_reg;
   assign size_bytes = {{(OFFSET_W - 1) {1'b0}}, 1'b1} << head_size;

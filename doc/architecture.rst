@@ -485,7 +485,7 @@ The CAM in stage 1 cannot see what the two operations ahead are deciding, so
 each operation leaves its result (the open read MSHR of its line and the
 latest write) in a two-deep history that stage 3 uses in place of the CAM when
 the lines match. Stage 3 rechecks that the chosen MSHR is still valid and open,
-because a retirement, a link-down abort or an answer may have changed it. An
+because a retirement, a link down or an answer may have changed it. An
 MSHR freed by a retirement cannot be handed out again before an operation
 that matched it has passed stage 3, since the free-MSHR finder runs one cycle
 ahead of the allocation.
@@ -506,7 +506,7 @@ free        ``valid`` low. Stage 3 allocates it for a write or for a read that
             cannot merge.
 open        a read MSHR that new reads may join. At most one per line. It is
             closed by a write to its line, by a read that cannot merge, and by a
-            link-down abort.
+            link down while it waits on the link.
 closed      no new waiters. It keeps sending its pending request and waits for
             its answers and for its waiters to be served.
 write       a write MSHR, never open. It sends its WriteSectors once the line
@@ -582,21 +582,45 @@ burst. Stage 3 queues the write MSHRs in AW order, and the WRT side pairs the
 heads of the two queues. The packet carries every sector with a byte enable
 set, and the byte-enable slot when one of those sectors is only partly written
 (or when no byte is written at all). A full line is two WRT beats and a partial
-write three. A rejected write, or one accepted while the link is down, is
-taken from W and dropped, and never gets an MSHR.
+write three.
+
+A rejected write is taken from W and dropped, and never gets an MSHR. Its AW
+goes into the burst queue at once, but it enters the intake only after its
+last W beat has been taken, because AXI forbids a B before the data. AW stays
+closed until then, so B keeps AW order within an ID. For example, a FIXED
+write of four beats followed by a good write on the same ID gets its SLVERR
+first, and the good write is accepted only after the fourth beat.
 
 Link down
 ~~~~~~~~~
 
-While the link is down, new reads and writes get ``wt_error``, and neither
-ReadSectors nor WriteSectors are started. After ``link_down`` we wait until
-the REQ and WRT outputs are empty, then walk the 256 MSHRs one per cycle. A
-read MSHR with a request outstanding or pending, or a write MSHR whose
-WriteSectors was sent, gets ``abort_valid``. Its pending request is dropped,
-everything requested counts as answered, and it is closed, so the distributor
-fails every waiter of it that is not yet ready. A write whose WriteSectors was
-not yet sent keeps its MSHR and goes out once the link is up and the walk is
-over.
+While the link is down, neither ReadSectors nor WriteSectors are started. New
+reads get ``wt_error``, and so do reads still in the three intake stages when
+``link_down`` pulses, since their requests would have waited for the link too.
+Writes accepted while the link is down take an MSHR as usual and wait in the
+write buffer.
+
+In the ``link_down`` cycle every MSHR table row that is waiting on the link is
+marked stale, all rows in parallel. That is a read MSHR with a request
+outstanding or pending, or a write MSHR whose WriteSectors was sent. A stale
+MSHR is closed at once, leaves the issue picker, and drops a pick it already
+won. Its answers will never come, so it waits for the walk. The walk starts 16
+cycles after ``link_down``, or later if the REQ or WRT output still holds a
+packet, and visits
+the 256 MSHRs one per cycle. The delay lets answers that the distributor took
+before the link went down reach the table first, so an abort never overtakes
+a real answer. A stale MSHR that is still busy when the walk reaches it gets
+``abort_valid``. Its pending request is dropped, everything requested counts
+as answered, and the distributor fails every waiter of it that is not yet
+ready. A stale MSHR that was answered meanwhile is left alone and retires as
+usual.
+
+Issue resumes as soon as ``link_up`` rises, even during the walk. MSHRs opened
+after the link went down are never stale, so reads accepted once the link is
+up again are served normally, and held writes go out in AW order. For example,
+if the link comes back 80 cycles after ``link_down``, a read accepted then
+opens a fresh MSHR and is on the REQ output six cycles later, while the walk
+is still failing the old ones.
 
 Distributor timing
 ~~~~~~~~~~~~~~~~~~
@@ -638,7 +662,8 @@ checker                       rules
                               allocated only when free with nothing outstanding;
                               attach only to an open MSHR; waiter and
                               outstanding counts never underflow; at most eight
-                              requests outstanding
+                              requests outstanding; a stale MSHR is never issued
+                              or attached to, and only stale ones are aborted
 ``rk_write_buffer_checker``   the MSHR order queue never overflows; a line is
                               sent only with its MSHR
 ============================  ===================================================

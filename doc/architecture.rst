@@ -606,14 +606,13 @@ outstanding or pending, or a write MSHR whose WriteSectors was sent. A stale
 MSHR is closed at once, leaves the issue picker, and drops a pick it already
 won. Its answers will never come, so it waits for the walk. The walk starts 16
 cycles after ``link_down``, or later if the REQ or WRT output still holds a
-packet, and visits
-the 256 MSHRs one per cycle. The delay lets answers that the distributor took
-before the link went down reach the table first, so an abort never overtakes
-a real answer. A stale MSHR that is still busy when the walk reaches it gets
-``abort_valid``. Its pending request is dropped, everything requested counts
-as answered, and the distributor fails every waiter of it that is not yet
-ready. A stale MSHR that was answered meanwhile is left alone and retires as
-usual.
+packet, and visits the 256 MSHRs one per cycle. The delay lets answers that the
+distributor took before the link went down reach the table first, so an abort
+never overtakes a real answer. A stale MSHR that is still busy when the walk
+reaches it gets ``abort_valid``. Its pending request is dropped, everything
+requested counts as answered, and the distributor fails every waiter of it that
+is not yet ready. A stale MSHR that was answered meanwhile is left alone and
+retires as usual.
 
 Issue resumes as soon as ``link_up`` rises, even during the walk. MSHRs opened
 after the link went down are never stale, so reads accepted once the link is

@@ -454,7 +454,8 @@ module rk_client_pipe #(
       s1_way_reg <= mshr_complete_way;
       s1_write_reg <= take_complete ? mshr_complete_write : take_write;
       s1_present_reg <= mshr_complete_present;
-      s1_error_reg <= mshr_complete_error;
+      // Only a completion may carry the error of the entry on offer
+      s1_error_reg <= take_complete && mshr_complete_error;
       s1_state_reg <= mshr_complete_state;
     end
   end

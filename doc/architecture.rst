@@ -126,7 +126,8 @@ signal                                          dir    meaning
 An MSHR retires when it has no waiter left and every request it sent has been
 answered, so an answer can never land on a reused tag. A write MSHR retires at
 ``srv`` of its waiter, after WriteDone and B. After link down the coalescer
-walks its MSHRs, one per cycle, and aborts each one with requests outstanding.
+walks its MSHRs, one per cycle, and aborts each one that was waiting on the
+link at link down.
 
 Link layer (``rk_link``)
 ------------------------

@@ -22,26 +22,15 @@ module rk_packer_checker (
     input logic                                   pk_flit_ready,
     input logic [              `RK_PAYLOAD_W-1:0] pk_flit_payload,
     input logic [                `RK_KINDS_W-1:0] pk_flit_kinds,
+    // Header channel intake
+    input logic                                   req_valid,
+    input logic                                   req_ready,
+    input logic                                   snp_valid,
+    input logic                                   snp_ready,
+    input logic                                   rsp_valid,
+    input logic                                   rsp_ready,
     // Selection of the cycle
     input logic [                `RK_KINDS_W-1:0] kinds_next,
-    input logic                                   active,
-    input logic                                   finished,
-    input logic [           `RK_SLOT_COUNT_W-1:0] req_available,
-    input logic [           `RK_SLOT_COUNT_W-1:0] snp_available,
-    input logic [           `RK_SLOT_COUNT_W-1:0] rsp_available,
-    input logic [           `RK_SLOT_COUNT_W-1:0] req_select,
-    input logic [           `RK_SLOT_COUNT_W-1:0] snp_select,
-    input logic [           `RK_SLOT_COUNT_W-1:0] rsp_select,
-    input logic [                            1:0] wrt_pending,
-    input logic [                            1:0] dat_pending,
-    input logic [                            1:0] wrt_start_index,
-    input logic [                            1:0] dat_start_index,
-    input logic [                            3:0] wrt_start_length,
-    input logic [                            3:0] dat_start_length,
-    input logic                                   wrt_started,
-    input logic                                   dat_started,
-    input logic                                   wrt_is_active,
-    input logic                                   dat_is_active,
     input logic [`RK_CHANNELS*`RK_INIT_CRD_W-1:0] credit_count,
     input logic [`RK_CHANNELS*`RK_INIT_CRD_W-1:0] credit_take
 );
@@ -173,32 +162,141 @@ module rk_packer_checker (
     else $error("channel %0d starts a packet without credits", channel);
   end
 
-  // No empty slot while a packet with credits waits
-  logic empty_slot;
-  logic starts_open;
-  logic header_waits;
-  logic data_waits;
+  // Packets waiting in the packer, as seen at its inputs. Every header taken
+  // and every first beat of a data packet taken while the link is up waits
+  // until a slot of its kind appears in a selected flit.
+  localparam WAITING = 8;
+
+  logic [3:0] header_count_reg [3];
+  logic [3:0] data_length_reg  [2][WAITING];
+  logic [2:0] data_head_reg    [2];
+  logic [3:0] data_count_reg   [2];
+  logic [3:0] progress_reg;
+
+  logic       header_in        [3];
+  logic       first_in         [2];
+  logic [3:0] first_length     [2];
+  logic [2:0] placed           [`RK_CHANNELS];
+  logic [3:0] progress_next;
+  logic       empty_slot;
+  logic       header_waits;
+  logic       data_waits;
+  logic [3:0] candidate_length;
+  logic [2:0] candidate;
+  logic [3:0] seen;
+  logic [CREDIT_W-1:0] credits_left;
+
+  function automatic logic [2:0] kind_channel(input logic [2:0] kind);
+    case (kind)
+      `RK_KIND_REQ: kind_channel = `RK_CH_REQ;
+      `RK_KIND_WRT: kind_channel = `RK_CH_WRT;
+      `RK_KIND_SNP: kind_channel = `RK_CH_SNP;
+      `RK_KIND_RSP: kind_channel = `RK_CH_RSP;
+      default:      kind_channel = `RK_CH_DAT;
+    endcase
+  endfunction
+
+  // Length of the waiting packet of data channel d at position k, the
+  // first beat taken this cycle last
+  function automatic logic [3:0] waiting_length(input logic d, input logic [2:0] k);
+    if (4'(k) < data_count_reg[d]) waiting_length = data_length_reg[d][3'(data_head_reg[d] + k)];
+    else if ((4'(k) == data_count_reg[d]) && first_in[d]) waiting_length = first_length[d];
+    else waiting_length = 4'd0;
+  endfunction
 
   always_comb begin
-    empty_slot = 1'b0;
+    header_in[0] = req_valid && req_ready && link_up;
+    header_in[1] = snp_valid && snp_ready && link_up;
+    header_in[2] = rsp_valid && rsp_ready && link_up;
+    first_in[0] = wrt_valid && wrt_ready && link_up && (wrt_left_reg == 4'd0);
+    first_in[1] = dat_valid && dat_ready && link_up && (dat_left_reg == 4'd0);
+    first_length[0] = 4'd1 + data_slots(wrt_header);
+    first_length[1] = 4'd1 + data_slots(dat_header);
+
+    // Packets started by this selection, and the one left in progress
+    for (int channel = 0; channel < `RK_CHANNELS; channel++) placed[channel] = '0;
+    empty_slot    = 1'b0;
+    progress_next = progress_reg;
     for (int slot = 0; slot < `RK_SLOTS; slot++) begin
-      if (kinds_next[slot*3+:3] == `RK_KIND_EMPTY) empty_slot = 1'b1;
+      case (kinds_next[slot*3+:3])
+        `RK_KIND_EMPTY: empty_slot = 1'b1;
+        `RK_KIND_DATA: if (progress_next != 4'd0) progress_next = progress_next - 4'd1;
+        `RK_KIND_WRT: begin
+          progress_next = waiting_length(1'b0, placed[`RK_CH_WRT]) - 4'd1;
+          placed[`RK_CH_WRT] = placed[`RK_CH_WRT] + 3'd1;
+        end
+        `RK_KIND_DAT: begin
+          progress_next = waiting_length(1'b1, placed[`RK_CH_DAT]) - 4'd1;
+          placed[`RK_CH_DAT] = placed[`RK_CH_DAT] + 3'd1;
+        end
+        default: begin
+          placed[kind_channel(kinds_next[slot*3+:3])] =
+              placed[kind_channel(kinds_next[slot*3+:3])] + 3'd1;
+        end
+      endcase
     end
-    starts_open = !active || finished;
-    header_waits =
-        ((req_available > req_select) && (credit_count[0*CREDIT_W+:CREDIT_W] > CREDIT_W'(req_select))) ||
-        ((snp_available > snp_select) && (credit_count[2*CREDIT_W+:CREDIT_W] > CREDIT_W'(snp_select))) ||
-        ((rsp_available > rsp_select) && (credit_count[3*CREDIT_W+:CREDIT_W] > CREDIT_W'(rsp_select)));
-    data_waits =
-        (!wrt_started && (!wrt_is_active || finished) && (wrt_pending > wrt_start_index) &&
-         (credit_count[1*CREDIT_W+:CREDIT_W] >= CREDIT_W'(wrt_start_length))) ||
-        (!dat_started && (!dat_is_active || finished) && (dat_pending > dat_start_index) &&
-         (credit_count[4*CREDIT_W+:CREDIT_W] >= CREDIT_W'(dat_start_length)));
+
+    // Anything left behind that the credits would have let out
+    header_waits = 1'b0;
+    for (int header = 0; header < 3; header++) begin
+      candidate = (header == 0) ? `RK_CH_REQ : (header == 1) ? `RK_CH_SNP : `RK_CH_RSP;
+      credits_left = credit_count[candidate*CREDIT_W+:CREDIT_W] -
+          credit_take[candidate*CREDIT_W+:CREDIT_W];
+      seen = header_count_reg[header] + 4'(header_in[header]);
+      if ((seen > 4'(placed[candidate])) && (credits_left != '0)) header_waits = 1'b1;
+    end
+    data_waits = 1'b0;
+    for (int d = 0; d < 2; d++) begin
+      candidate = (d == 0) ? `RK_CH_WRT : `RK_CH_DAT;
+      credits_left = credit_count[candidate*CREDIT_W+:CREDIT_W] -
+          credit_take[candidate*CREDIT_W+:CREDIT_W];
+      candidate_length = waiting_length(1'(d), placed[candidate]);
+      if ((candidate_length != 4'd0) && (credits_left >= CREDIT_W'(candidate_length))) begin
+        data_waits = 1'b1;
+      end
+    end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_up) begin
+      for (int header = 0; header < 3; header++) header_count_reg[header] <= '0;
+      for (int d = 0; d < 2; d++) begin
+        data_head_reg[d]  <= '0;
+        data_count_reg[d] <= '0;
+      end
+      progress_reg <= '0;
+    end else begin
+      for (int header = 0; header < 3; header++) begin
+        header_count_reg[header] <= header_count_reg[header] + 4'(header_in[header]) -
+            (advance ? 4'(placed[(header == 0) ? `RK_CH_REQ : (header == 1) ? `RK_CH_SNP : `RK_CH_RSP]) : 4'd0);
+      end
+      for (int d = 0; d < 2; d++) begin
+        if (first_in[d]) begin
+          data_length_reg[d][3'(data_head_reg[d] + 3'(data_count_reg[d]))] <= first_length[d];
+        end
+        data_head_reg[d] <= data_head_reg[d] +
+            (advance ? placed[(d == 0) ? `RK_CH_WRT : `RK_CH_DAT] : 3'd0);
+        data_count_reg[d] <= data_count_reg[d] + 4'(first_in[d]) -
+            (advance ? 4'(placed[(d == 0) ? `RK_CH_WRT : `RK_CH_DAT]) : 4'd0);
+      end
+      if (advance) progress_reg <= progress_next;
+    end
+  end
+
+  waiting_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_up)
+      (data_count_reg[0] <= 4'(WAITING - 1)) && (data_count_reg[1] <= 4'(WAITING - 1)))
+  else $error("more data packets waiting than the packer can hold");
+
+  start_has_packet :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_up)
+      advance |-> (4'(placed[`RK_CH_WRT]) <= data_count_reg[0] + 4'(first_in[0])) &&
+      (4'(placed[`RK_CH_DAT]) <= data_count_reg[1] + 4'(first_in[1])))
+  else $error("data packet started that the packer had not taken");
+
   dense_packing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      advance && empty_slot && starts_open |-> !header_waits && !data_waits)
+  assert property (@(posedge clk) disable iff (!rst_n || !link_up)
+      advance && empty_slot && (progress_next == 4'd0) |-> !header_waits && !data_waits)
   else $error("flit left with an empty slot while a packet with credits waited");
 
   // Intake handshakes

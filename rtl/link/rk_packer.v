@@ -239,14 +239,23 @@ module rk_packer (
   endgenerate
 
   // Select stage
-  reg     [2:0] want           [0:CHANNELS-1];
-  reg     [5:0] slot_offset    [0:CHANNELS-1];
-  reg     [2:0] take           [0:CHANNELS-1];
-  reg           selected       [0:CHANNELS-1];
-  reg     [2:0] position       [0:CHANNELS-1];
-  reg     [3:0] start_length   [         0:1];
-  reg     [1:0] start_index    [         0:1];
-  reg           start_complete [         0:1];
+  reg     [2:0] want             [0:CHANNELS-1];
+  reg     [5:0] slot_offset      [0:CHANNELS-1];
+  reg     [2:0] take             [0:CHANNELS-1];
+  reg           selected         [0:CHANNELS-1];
+  reg     [2:0] position         [0:CHANNELS-1];
+  reg     [4:0] credit_level     [0:CHANNELS-1];
+  reg     [1:0] start_index      [         0:1];
+  reg     [3:0] start_length     [         0:1];
+  reg     [3:0] second_length    [         0:1];
+  reg           first_ready      [         0:1];
+  reg           second_ready     [         0:1];
+  reg     [4:0] run_length       [         0:1];
+  reg     [4:0] first_end        [         0:1];
+  reg           start_complete   [         0:1];
+  reg           second_selected  [         0:1];
+  reg           second_complete  [         0:1];
+  reg     [2:0] second_take      [         0:1];
 
   reg     [1:0] active_pending;
   reg     [2:0] head_count;
@@ -265,6 +274,10 @@ module rk_packer (
   reg     [2:0] last_position;
   reg     [2:0] last_channel;
   reg           any_selected;
+  reg           own_active;
+  reg     [1:0] second_index;
+  reg     [1:0] run_beat;
+  reg     [2:0] run_word;
 
   integer       index;
   integer       other;
@@ -278,9 +291,18 @@ module rk_packer (
     data_channel = (data_index == DATA_WRT) ? 1 : 4;
   endfunction
 
-  // Saturating view of a credit count, up to one flit of slots
-  function [2:0] credit_cap(input [CREDIT_W-1:0] count);
-    credit_cap = (count >= 4) ? 3'd4 : count[2:0];
+  // Credit count saturated at 31, enough for two packets
+  function [4:0] credit_saturate(input [CREDIT_W-1:0] count);
+    credit_saturate = (count[CREDIT_W-1:5] != {(CREDIT_W - 5) {1'b0}}) ? 5'd31 : count[4:0];
+  endfunction
+
+  // Smaller of a header count and a credit level, up to one flit
+  function [2:0] header_want(input [`RK_SLOT_COUNT_W-1:0] available, input [4:0] level);
+    reg [2:0] cap;
+    begin
+      cap = (level >= 5'd4) ? 3'd4 : level[2:0];
+      header_want = (available < cap) ? available : cap;
+    end
   endfunction
 
   always @(*) begin
@@ -317,31 +339,40 @@ module rk_packer (
       end else begin
         position[index] = index[2:0] + 3'd5 - pointer_reg;
       end
+      credit_level[index] = credit_saturate(credit_count[index*CREDIT_W+:CREDIT_W]);
     end
 
     // What each channel could place
-    want[`RK_CH_REQ] = (req_available < credit_cap(credit_count[0*CREDIT_W+:CREDIT_W])) ?
-        req_available : credit_cap(credit_count[0*CREDIT_W+:CREDIT_W]);
-    want[`RK_CH_SNP] = (snp_available < credit_cap(credit_count[2*CREDIT_W+:CREDIT_W])) ?
-        snp_available : credit_cap(credit_count[2*CREDIT_W+:CREDIT_W]);
-    want[`RK_CH_RSP] = (rsp_available < credit_cap(credit_count[3*CREDIT_W+:CREDIT_W])) ?
-        rsp_available : credit_cap(credit_count[3*CREDIT_W+:CREDIT_W]);
+    want[`RK_CH_REQ] = header_want(req_available, credit_level[`RK_CH_REQ]);
+    want[`RK_CH_SNP] = header_want(snp_available, credit_level[`RK_CH_SNP]);
+    want[`RK_CH_RSP] = header_want(rsp_available, credit_level[`RK_CH_RSP]);
 
+    // A data channel offers a run of up to two packets, the second only
+    // behind a first that can end inside the flit
     for (data = 0; data < 2; data = data + 1) begin
-      if (active_reg && (active_data_reg == data[0])) begin
+      own_active = active_reg && (active_data_reg == data[0]);
+      if (own_active) begin
         start_index[data] = next_exhausted ? 2'd2 : 2'd1;
       end else begin
         start_index[data] = 2'd0;
       end
-      start_length[data] = data_beat_length[data][start_index[data]*4+:4];
-      want[data_channel(data)] = 3'd0;
-      if ((!(active_reg && (active_data_reg == data[0])) || finished) &&
+      start_length[data]  = data_beat_length[data][start_index[data]*4+:4];
+      second_index = (start_index[data] == 2'd0) ? 2'd1 : 2'd2;
+      second_length[data] = (start_index[data] == 2'd0) ? data_beat_length[data][7:4] :
+          data_beat_length[data][11:8];
+      first_ready[data] = (!own_active || finished) &&
           (data_pending[data] > start_index[data]) &&
-          (credit_count[data_channel(
-              data
-          )*CREDIT_W+:CREDIT_W] >= {{(CREDIT_W - 4) {1'b0}}, start_length[data]})) begin
-        want[data_channel(data)] = (start_length[data] >= 4'd4) ? 3'd4 : start_length[data][2:0];
+          (credit_level[data_channel(data)] >= {1'b0, start_length[data]});
+      run_length[data] = {1'b0, start_length[data]} + {1'b0, second_length[data]};
+      second_ready[data] = first_ready[data] && (start_index[data] != 2'd2) &&
+          (start_length[data] < 4'd4) &&
+          (data_pending[data] > second_index) &&
+          (credit_level[data_channel(data)] >= run_length[data]);
+      if (!second_ready[data]) begin
+        run_length[data] = {1'b0, start_length[data]};
       end
+      want[data_channel(data)] = !first_ready[data] ? 3'd0 :
+          (run_length[data] >= 5'd4) ? 3'd4 : run_length[data][2:0];
     end
 
     // Slot offsets in round-robin order
@@ -369,8 +400,16 @@ module rk_packer (
     credit_take[2*CREDIT_W+:CREDIT_W] = {{(CREDIT_W - 3) {1'b0}}, take[`RK_CH_SNP]};
     credit_take[3*CREDIT_W+:CREDIT_W] = {{(CREDIT_W - 3) {1'b0}}, take[`RK_CH_RSP]};
     for (data = 0; data < 2; data = data + 1) begin
-      start_complete[data] = selected[data_channel(data)] &&
-          ((slot_offset[data_channel(data)][3:0] + start_length[data]) <= 4'd4);
+      first_end[data] = {2'd0, slot_offset[data_channel(data)][2:0]} + {1'b0, start_length[data]};
+      start_complete[data] = selected[data_channel(data)] && (first_end[data] <= 5'd4);
+      second_selected[data] = selected[data_channel(data)] && second_ready[data] &&
+          (first_end[data] < 5'd4);
+      second_take[data] = 3'd4 - first_end[data][2:0];
+      second_complete[data] = second_selected[data] &&
+          ({1'b0, second_take[data]} >= second_length[data]);
+      if (second_complete[data]) begin
+        second_take[data] = second_length[data][2:0];
+      end
       data_pop[data] = 2'd0;
       if (has_head && (active_data_reg == data[0])) begin
         data_pop[data] = next_exhausted ? 2'd2 : 2'd1;
@@ -378,7 +417,13 @@ module rk_packer (
       if (start_complete[data]) begin
         data_pop[data] = data_pop[data] + 2'd1;
       end
-      if (selected[data_channel(data)]) begin
+      if (second_complete[data]) begin
+        data_pop[data] = data_pop[data] + 2'd1;
+      end
+      if (second_selected[data]) begin
+        credit_take[data_channel(data)*CREDIT_W+:CREDIT_W] = {{(CREDIT_W - 5) {1'b0}},
+                                                              run_length[data]};
+      end else if (selected[data_channel(data)]) begin
         credit_take[data_channel(data)*CREDIT_W+:CREDIT_W] = {{(CREDIT_W - 4) {1'b0}},
                                                               start_length[data]};
       end
@@ -403,6 +448,12 @@ module rk_packer (
         remaining_next   = start_length[data] - {1'b0, take[data_channel(data)]};
         offset_next      = take[data_channel(data)][1:0] - 2'd1;
       end
+      if (second_selected[data] && !second_complete[data]) begin
+        active_next      = 1'b1;
+        active_data_next = data[0];
+        remaining_next   = second_length[data] - {1'b0, second_take[data]};
+        offset_next      = second_take[data][1:0] - 2'd1;
+      end
     end
 
     // Round-robin pointer after the last channel that started
@@ -425,6 +476,8 @@ module rk_packer (
     flit_kinds_next  = {`RK_KINDS_W{1'b0}};
     flit_source_next = {4 * SOURCES{1'b0}};
     source_base      = (active_data_reg == DATA_WRT) ? SOURCE_WRT : SOURCE_DAT;
+    run_beat         = 2'd0;
+    run_word         = 3'd0;
     for (slot = 0; slot < `RK_SLOTS; slot = slot + 1) begin
       if (slot < first_part) begin
         flit_kinds_next[slot*3+:3] = `RK_KIND_DATA;
@@ -446,11 +499,19 @@ module rk_packer (
             flit_kinds_next[slot*3+:3] = `RK_KIND_RSP;
             flit_source_next[slot*SOURCES+SOURCE_RSP+relative] = 1'b1;
           end else begin
+            // Beat and word of the run: the first packet, then the second
             data = (index[2:0] == `RK_CH_WRT) ? DATA_WRT : DATA_DAT;
-            flit_kinds_next[slot*3+:3] = (relative == 0) ?
-                ((index[2:0] == `RK_CH_WRT) ? `RK_KIND_WRT : `RK_KIND_DAT) : `RK_KIND_DATA;
+            if (relative < start_length[data]) begin
+              run_beat = start_index[data];
+              run_word = relative[2:0];
+            end else begin
+              run_beat = start_index[data] + 2'd1;
+              run_word = relative[2:0] - start_length[data][2:0];
+            end
+            flit_kinds_next[slot*3+:3] = (run_word != 3'd0) ? `RK_KIND_DATA :
+                ((index[2:0] == `RK_CH_WRT) ? `RK_KIND_WRT : `RK_KIND_DAT);
             flit_source_next[slot*SOURCES+((index[2:0] == `RK_CH_WRT) ? SOURCE_WRT : SOURCE_DAT)+
-                SOURCE_BEAT_STRIDE*start_index[data]+relative] = 1'b1;
+                SOURCE_BEAT_STRIDE*run_beat+{29'd0, run_word}] = 1'b1;
           end
         end
       end

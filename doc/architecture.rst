@@ -907,7 +907,10 @@ Checkers
 checker                         rules
 ==============================  =============================================
 ``rk_client_checker``           every client channel held until taken with a
-                                stable payload; ReadData beats of 1 to 4 slots
+                                stable payload, except that ``s_req`` and
+                                ``s_wrt`` may drop a packet in the
+                                ``link_down`` cycle or the cycle after;
+                                ReadData beats of 1 to 4 slots
 ``rk_client_pipe_checker``      no line valid in two ways of a set; no push
                                 into a full queue; allocation only with a free
                                 entry and writeback entry; no data bank read

@@ -28,7 +28,6 @@ bind rk_client rk_client_checker u_client_checker (
     .csnp_valid(s_csnp_valid),
     .csnp_ready(s_csnp_ready),
     .csnp_payload({s_csnp_op, s_csnp_txn, s_csnp_line}),
-    .link_up(link_up),
     .link_down(link_down)
 );
 

@@ -28,36 +28,37 @@ module rk_client_checker (
     input logic                  csnp_valid,
     input logic                  csnp_ready,
     input logic [          56:0] csnp_payload,
-    input logic                  link_up,
     input logic                  link_down
 );
 
-  // The link port may drop an offered packet in the cycle of link_down
-  rk_valid_ready_checker #(
-      .WIDTH(`RK_SLOT_W)
-  ) u_req (
-      .clk  (clk),
-      .rst_n(rst_n && !link_down),
-      .valid(req_valid),
-      .ready(req_ready),
-      .data (req_header)
-  );
+  // Receive channels may drop an offered packet at link down. Valid may then
+  // be low in the link_down cycle itself or in the cycle after it, where the
+  // link port lets it fall. A payload still offered must not change.
+  req_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(req_valid))
+  else $error("s_req valid is unknown out of reset");
 
-  rk_valid_ready_checker #(
-      .WIDTH(644)
-  ) u_wrt (
-      .clk  (clk),
-      .rst_n(rst_n && !link_down),
-      .valid(wrt_valid),
-      .ready(wrt_ready),
-      .data (wrt_payload)
-  );
+  req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && req_valid && !req_ready && !link_down |=>
+      (req_valid ? $stable(req_header) : link_down))
+  else $error("s_req valid dropped or header changed before ready");
+
+  wrt_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(wrt_valid))
+  else $error("s_wrt valid is unknown out of reset");
+
+  wrt_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && wrt_valid && !wrt_ready && !link_down |=>
+      (wrt_valid ? $stable(wrt_payload) : link_down))
+  else $error("s_wrt valid dropped or beat changed before ready");
 
   rk_valid_ready_checker #(
       .WIDTH(644)
   ) u_dat (
       .clk  (clk),
-      .rst_n(rst_n && link_up),
+      .rst_n(rst_n),
       .valid(dat_valid),
       .ready(dat_ready),
       .data (dat_payload)
@@ -67,7 +68,7 @@ module rk_client_checker (
       .WIDTH(`RK_SLOT_W)
   ) u_rsp (
       .clk  (clk),
-      .rst_n(rst_n && link_up),
+      .rst_n(rst_n),
       .valid(rsp_valid),
       .ready(rsp_ready),
       .data (rsp_header)

@@ -670,6 +670,9 @@ module rk_client_pipe #(
       mshr_retire_fill_dirty;
   wire [`RK_MASK_W-1:0] slot_mask = slot_mask_reg[s2_mshr_reg];
   wire complete_ok_fill = is_complete && !s2_error_reg;
+  // After an error Comp the line keeps the state it had
+  wire [`RK_MOESI_W-1:0] complete_line_state = !s2_error_reg ? s2_state_reg :
+      (s2_present_reg ? entry_state : `RK_MOESI_I);
 
   always @(*) begin
     state_write = 1'b0;
@@ -818,7 +821,7 @@ module rk_client_pipe #(
       s3_way_reg              <= s2_way_reg;
       s3_txn_reg              <= is_complete ? {1'b0, s2_mshr_reg} : s2_tag_reg[`RK_FAB_TXN_W-1:0];
       s3_crsp_op_reg          <= is_snoop ? `RK_FAB_SNP_RESP : `RK_FAB_COMP_ACK;
-      s3_crsp_state_reg       <= is_snoop ? snoop_state : s2_state_reg;
+      s3_crsp_state_reg       <= is_snoop ? snoop_state : complete_line_state;
       s3_sdat_from_buffer_reg <= snoop_from_buffer;
       s3_sdat_mask_reg        <= snoop_data_mask;
       s3_wb_index_reg         <= wb_free_index;

@@ -45,7 +45,7 @@ and 4 is the smallest modulus a window of 3 allows. With 3 sequence numbers
 the model fails at once (an acknowledgement of a full window frees nothing
 or everything), which shows that the check is sensitive to the modulus.
 
-The run explores about 1.6 million states, liveness included, in about 80
+The run explores about 1.6 million states, liveness included, in about 90
 seconds on two threads. The model leaves out the following:
 
 * INIT bring-up and the reset of one end, so sequence numbers always start

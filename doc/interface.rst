@@ -229,7 +229,14 @@ including one dropped for its sequence number. An acknowledgement frees every
 replay-buffer entry up to and including ``ACK_SEQ``. A replay request frees the
 entries before ``REPLAY_SEQ`` and makes the transmitter resend from
 ``REPLAY_SEQ`` (go-back-N), in order, before any new flit; a second request
-during a replay restarts it. A request naming the next new number is a no-op.
+during a replay restarts it. A request naming the next new number still frees the entries before it, and
+neither starts nor stops a replay. An acknowledgement may free entries that a
+running replay has not yet resent; the replay carries on from its pointer and
+the receiver drops those flits as duplicates, which is safe because no new flit
+is written during a replay. A bad flit that arrives while the receiver is
+already waiting sends no new request (only the timeout repeats it), and a
+request owed but not yet sent is cancelled when the wait ends. An idle flit's
+``SEQ`` is the next new number, also during a replay.
 Acknowledgement, replay request and CRC are computed when a flit is sent or
 resent, so a resent flit carries its original slots and credit returns.
 

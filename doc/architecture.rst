@@ -338,11 +338,12 @@ The select stage fills a flit in this order:
    fill the flit.
 2. If it finished (or none was in progress), the five channels in round-robin
    order, each at the slot after the previous one. A header channel places
-   ``min(headers waiting, credits, 4)`` headers. A data channel places the
-   header and the first data slots of one packet, and only when its credits
-   cover the whole length, 1 + ``PARTIAL`` + popcount(``MASK``) slots. Four
-   REQ headers therefore fit in one flit, and a channel without credits is
-   skipped while the others go on.
+   ``min(headers waiting, credits, 4)`` headers. A data channel places a run
+   of up to two of its packets. The first goes in only when the credits cover
+   its whole length, 1 + ``PARTIAL`` + popcount(``MASK``) slots, and the
+   second only when the first ends inside the flit and the credits cover both.
+   Four REQ headers therefore fit in one flit, and a channel without credits
+   is skipped while the others go on.
 3. The last packet placed may run past slot 3. It becomes the packet in
    progress, and the flit has no empty slot.
 
@@ -358,13 +359,21 @@ packet left half used at the head of its queue, with the offset of its first
 unused slot (``offset_reg``), and reads it again in the next flit. A beat is
 popped only when all its slots have left.
 
-A data channel starts at most one new packet per flit. On the channel of the
-packet in progress that packet is the one right after it, at beat index 1 or
-2. Since a channel delivers one beat per cycle, this limit only shows after the
-channel has been held back, for example two single-sector packets queued on
-one channel behind a stalled link. If the next beat of the packet in progress
-has not arrived, the flit leaves with what it has and the packet continues in
-the next flit.
+Every data packet takes at least two slots, so no more than two packets of
+one channel can start in a flit, and the three beats a data queue shows are
+always enough. Without a packet in progress on the channel the run starts at
+beat index 0. On the channel of the packet in progress it starts at index 1,
+or at index 2 when the flit also used up the next beat, and then the flit has
+no room left for a second packet. A stream of single-sector answers queued on
+DAT therefore leaves as ``[H d H d]``, or as ``[d H d H]`` behind the tail of a
+longer answer, and a flit can carry data of three packets. If the next beat of
+the packet in progress has not arrived, the flit leaves with what it has and
+the packet continues in the next flit.
+
+The run adds one four-bit add (the two lengths) in front of the prefix sums,
+and credits are compared in a five-bit view saturated at 31, so the stage
+stays within the budget. The synthesis estimate of the packer alone meets
+2.5 ns at the slow corner.
 
 While ``link_up`` is low every queue is flushed, the packet in progress is
 abandoned and every transmit channel is ready and drops what it takes. A data
@@ -428,7 +437,22 @@ frees one per header. A data buffer frees the data slots of every beat and the
 header slot with the first beat, so a beat can free five. It reports at most
 four per cycle and carries the rest, which the next cycles drain because the
 link fills a buffer at no more than four slots per cycle. A ``link_down``
-pulse empties all five buffers and the unpacker.
+pulse empties all five buffers and the unpacker, so a beat or header offered
+in that cycle and not taken is dropped and its valid falls without a transfer.
+
+Credit loop
+~~~~~~~~~~~
+
+The DAT buffer has to cover the whole credit loop at full rate, and 256
+entries last 64 cycles at four slots a cycle. In the full-line stream of the
+loopback top, with both PHY delays at 24 cycles, the receiving buffer frees a
+slot 32 to 34 cycles after the sending packer took its credit (the later
+figures for slots whose beat waits for the next flit), and the credit reaches
+the sender's ``rx_credit_return`` 29 cycles after that. Credits therefore come
+back 61 to 63 cycles after they were taken and can be used one cycle later.
+That is inside the 64 cycles, but without margin. Every cycle added to this
+path, and every cycle that the receiving unit holds a beat, costs bandwidth
+directly.
 
 Checkers
 ~~~~~~~~
@@ -440,15 +464,19 @@ checker                       rules
                               offered flit has no gap and no data slot outside a
                               packet; an offered flit is held until taken; every
                               start is covered by credits; no flit leaves the
-                              select stage with an empty slot while a packet with
-                              credits waits at the head of a queue
+                              select stage with an empty slot, and no packet in
+                              progress, while any packet taken at the inputs and
+                              not yet placed has credits (the checker keeps its
+                              own count of waiting headers and the lengths of
+                              waiting data packets)
 ``rk_packer_queue_checker``   queue occupancy, no push when full, no pop of more
                               than is pending
 ``rk_unpacker_checker``       received flits keep packets contiguous
 ``rk_rx_slot_queue_checker``  bank and stage bounds
 ``rk_rx_buffer_checker``      entries held never exceed the buffer size (the peer
                               respects credits), release bounds, output beats held
-                              until taken and of 1 to 4 slots
+                              until taken except in a ``link_down`` cycle, and of
+                              1 to 4 slots
 ============================  ===================================================
 
 Request coalescer (``rk_coalescer``)

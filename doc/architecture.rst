@@ -765,9 +765,15 @@ operation before it left them, with no bypass. Reads of different sets, as in
 streaming, never wait. The one exception is a read right behind a snoop of its
 set. It goes ahead and decides on the state from before the snoop, which is
 correct for a hit because a snoop never changes the data, and if it does not
-hit it goes to the retry queue. Snoops therefore never stall hits. A write, and the completion of a write miss, write
-merged data in stage 4, so stage 0 leaves an empty slot two cycles after
-issuing one, and the stage 4 write never meets a stage 2 read. An operation
+hit it goes to the retry queue. Snoops therefore never stall hits.
+
+A write, and the completion of a write miss, write merged data in stage 4, so
+stage 0 gives no slot to any other operation two cycles after issuing one, and
+the stage 4 write never meets a stage 2 read. Writes themselves may follow a
+merge closely, because a write hit reads only the sectors it writes in part.
+Stage 0 holds a write for a cycle when its partial sectors are among those the
+merge in stage 2 writes back, and a write that still finds a stage 4 conflict
+in stage 2 (a dirty victim, for example) goes round again as below. An operation
 enters stage 0 only if the queue it may push into in stage 3 has room for it
 and for every operation ahead of it.
 
@@ -805,10 +811,32 @@ part is valid. Its byte enables merge into the sectors in stage 3 and the line
 becomes M with those sectors valid and dirty. Otherwise it takes a miss entry,
 its data and byte enables wait in a RAM row of that entry, and RdUnique asks
 for every sector the write covers only in part (a zero mask is an upgrade).
-Writes are handled one at a time, and a write to a line with a miss or a
-writeback in flight waits for the next completion or WbAck. WriteDone is sent
-once the bytes are merged. A write with no sector (``MASK`` zero) gets its
-WriteDone at once.
+A write to a line with a miss or a writeback in flight waits for the next
+completion or WbAck. WriteDone is sent once the bytes are merged. A write with
+no sector (``MASK`` zero) gets its WriteDone at once.
+
+Writes are pipelined and stay in order. The write intake gathers each
+WriteSectors into one of eight entries, with the fields in flops and the bytes
+in a RAM that stage 2 reads for the merge in stage 3. Stage 0 issues the entry
+at the issue pointer, and stage 3 releases it once it has merged, taken a miss
+entry or finished empty. A write that must wait in stage 2 sets the issue
+pointer back to itself and bumps a 2-bit generation count, so the younger
+writes already in stages 0 and 1 die in stage 2 and are issued again behind
+it. It then sleeps until the next completion or WbAck, unless one came while
+it was in flight. A write that only met a bank conflict goes round again at
+once.
+
+================================================  ==================
+write stream into owned lines                     writes per cycle
+================================================  ==================
+one beat, full sectors                            1.0
+one beat, a different sector written in part      1.0
+one beat, the same sector written in part         0.5
+full line (two beats each)                        0.5, the beat rate
+================================================  ==================
+
+Partial writes to one sector are held to one every two cycles because each
+needs a read and a write of the same single-port bank.
 
 Fill beats go through two lanes, one per half, so both halves of a line can
 be written in the same cycle. A lane writes its four banks in any cycle where
@@ -963,8 +991,7 @@ Not built yet
 
 The recall path behind the fabric port's recall ports, and the device-range
 proxy behind ``s_fab_req``. Reads that cannot attach to a miss in flight wait
-for it to complete instead of sending a follow-up request, and writes pass the
-pipeline one at a time.
+for it to complete instead of sending a follow-up request.
 
 Response distributor (``rk_distributor``)
 ------------------------------------------

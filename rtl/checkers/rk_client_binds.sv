@@ -115,3 +115,21 @@ bind rk_client_data rk_client_data_checker u_data_checker (
     .read_banks(read_banks),
     .s4_banks  (s4_banks)
 );
+
+bind rk_client_write_intake rk_client_write_intake_checker #(
+    .DEPTH(DEPTH),
+    .PTR_W(PTR_W)
+) u_write_intake_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .push_pointer   (push_reg),
+    .issue_pointer  (issue_reg),
+    .release_pointer(release_reg),
+    .push           (push),
+    .take           (m_take),
+    .rewind_valid   (rewind_valid),
+    .rewind_pointer (rewind_pointer),
+    .release_valid  (release_valid),
+    .read_valid     (read_valid),
+    .read_pointer   (read_pointer)
+);

@@ -127,35 +127,52 @@ module rk_client #(
   assign s_wrt_ready = wrt_ready && running_reg;
 
   // Write intake
+  localparam WR_PTR_W = 4;
+
   wire                       wr_valid;
-  wire                       wr_pop;
+  wire                       wr_take;
+  wire [       WR_PTR_W-1:0] wr_pointer;
   wire [      `RK_TAG_W-1:0] wr_tag;
   wire [`RK_LINE_ADDR_W-1:0] wr_line;
   wire [     `RK_MASK_W-1:0] wr_mask;
   wire [     `RK_MASK_W-1:0] wr_partial;
+  wire [                3:0] wr_epoch;
+  wire                       wr_rewind_valid;
+  wire [       WR_PTR_W-1:0] wr_rewind_pointer;
+  wire                       wr_release;
+  wire                       wr_read_valid;
+  wire [       WR_PTR_W-1:0] wr_read_pointer;
   wire [ `RK_LINE_BYTES-1:0] wr_enables;
   wire [     `RK_LINE_W-1:0] wr_data;
-  wire [                3:0] wr_epoch;
 
-  rk_client_write_intake u_write_intake (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .epoch       (epoch),
-      .s_wrt_valid (s_wrt_valid && running_reg),
-      .s_wrt_ready (wrt_ready),
-      .s_wrt_header(s_wrt_header),
-      .s_wrt_data  (s_wrt_data),
-      .s_wrt_count (s_wrt_count),
-      .s_wrt_last  (s_wrt_last),
-      .m_valid     (wr_valid),
-      .m_ready     (wr_pop),
-      .m_tag       (wr_tag),
-      .m_line      (wr_line),
-      .m_mask      (wr_mask),
-      .m_partial   (wr_partial),
-      .m_enables   (wr_enables),
-      .m_data      (wr_data),
-      .m_epoch     (wr_epoch)
+  rk_client_write_intake #(
+      .DEPTH(8),
+      .PTR_W(WR_PTR_W)
+  ) u_write_intake (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .epoch         (epoch),
+      .s_wrt_valid   (s_wrt_valid && running_reg),
+      .s_wrt_ready   (wrt_ready),
+      .s_wrt_header  (s_wrt_header),
+      .s_wrt_data    (s_wrt_data),
+      .s_wrt_count   (s_wrt_count),
+      .s_wrt_last    (s_wrt_last),
+      .m_valid       (wr_valid),
+      .m_take        (wr_take),
+      .m_pointer     (wr_pointer),
+      .m_tag         (wr_tag),
+      .m_line        (wr_line),
+      .m_mask        (wr_mask),
+      .m_partial     (wr_partial),
+      .m_epoch       (wr_epoch),
+      .rewind_valid  (wr_rewind_valid),
+      .rewind_pointer(wr_rewind_pointer),
+      .release_valid (wr_release),
+      .read_valid    (wr_read_valid),
+      .read_pointer  (wr_read_pointer),
+      .read_enables  (wr_enables),
+      .read_data     (wr_data)
   );
 
   // Miss table signals
@@ -555,7 +572,8 @@ module rk_client #(
   assign issue_ready = m_creq_ready && !creq_buffer;
 
   rk_client_pipe #(
-      .SETS(SETS)
+      .SETS    (SETS),
+      .WR_PTR_W(WR_PTR_W)
   ) u_pipe (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -565,14 +583,20 @@ module rk_client #(
       .s_req_ready                (s_req_ready),
       .s_req_header               (s_req_header),
       .wr_valid                   (wr_valid),
-      .wr_pop                     (wr_pop),
+      .wr_take                    (wr_take),
+      .wr_pointer                 (wr_pointer),
       .wr_tag                     (wr_tag),
       .wr_line                    (wr_line),
       .wr_mask                    (wr_mask),
       .wr_partial                 (wr_partial),
+      .wr_epoch                   (wr_epoch),
+      .wr_rewind_valid            (wr_rewind_valid),
+      .wr_rewind_pointer          (wr_rewind_pointer),
+      .wr_release                 (wr_release),
+      .wr_read_valid              (wr_read_valid),
+      .wr_read_pointer            (wr_read_pointer),
       .wr_enables                 (wr_enables),
       .wr_data                    (wr_data),
-      .wr_epoch                   (wr_epoch),
       .s_csnp_valid               (s_csnp_valid),
       .s_csnp_ready               (s_csnp_ready),
       .s_csnp_op                  (s_csnp_op),

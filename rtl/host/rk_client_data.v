@@ -26,6 +26,9 @@ module rk_client_data #(
     input wire [`RK_LINE_BYTES-1:0] merge_enables,
     input wire [    `RK_LINE_W-1:0] merge_data,
 
+    // Banks written back in this cycle
+    output wire [`RK_MASK_W-1:0] write_banks,
+
     // Fill lanes
     input  wire [               1:0] fill_valid,
     output wire [               1:0] fill_grant,
@@ -48,6 +51,8 @@ module rk_client_data #(
   reg  [`RK_LINE_W-1:0] s4_data_reg;
   wire [`RK_MASK_W-1:0] s4_banks = s4_write_reg ? s4_mask_reg : {`RK_MASK_W{1'b0}};
   wire [`RK_MASK_W-1:0] banks_taken = read_banks | s4_banks;
+
+  assign write_banks = s4_banks;
   wire [  SECTOR_W-1:0] bank_read_data                                             [0:SECTORS-1];
 
   // Each fill lane waits only for its own four banks

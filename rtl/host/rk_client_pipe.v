@@ -11,7 +11,8 @@
 `include "rk_defs.vh"
 
 module rk_client_pipe #(
-    parameter SETS = 512
+    parameter SETS = 512,
+    parameter WR_PTR_W = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -25,14 +26,20 @@ module rk_client_pipe #(
 
     // Gathered writes
     input  wire                       wr_valid,
-    output wire                       wr_pop,
+    output wire                       wr_take,
+    input  wire [       WR_PTR_W-1:0] wr_pointer,
     input  wire [      `RK_TAG_W-1:0] wr_tag,
     input  wire [`RK_LINE_ADDR_W-1:0] wr_line,
     input  wire [     `RK_MASK_W-1:0] wr_mask,
     input  wire [     `RK_MASK_W-1:0] wr_partial,
+    input  wire [                3:0] wr_epoch,
+    output wire                       wr_rewind_valid,
+    output wire [       WR_PTR_W-1:0] wr_rewind_pointer,
+    output wire                       wr_release,
+    output wire                       wr_read_valid,
+    output wire [       WR_PTR_W-1:0] wr_read_pointer,
     input  wire [ `RK_LINE_BYTES-1:0] wr_enables,
     input  wire [     `RK_LINE_W-1:0] wr_data,
-    input  wire [                3:0] wr_epoch,
 
     // Snoops
     input  wire                       s_csnp_valid,
@@ -230,6 +237,9 @@ module rk_client_pipe #(
   reg s1_present_reg;
   reg s1_error_reg;
   reg [`RK_MOESI_W-1:0] s1_state_reg;
+  reg [WR_PTR_W-1:0] s1_wr_pointer_reg;
+  reg [`RK_MASK_W-1:0] s1_partial_reg;
+  reg [1:0] s1_generation_reg;
 
   reg s2_valid_reg;
   reg [2:0] s2_op_reg;
@@ -244,6 +254,10 @@ module rk_client_pipe #(
   reg s2_present_reg;
   reg s2_error_reg;
   reg [`RK_MOESI_W-1:0] s2_state_reg;
+  reg [WR_PTR_W-1:0] s2_wr_pointer_reg;
+  reg [`RK_MASK_W-1:0] s2_partial_reg;
+  reg [1:0] s2_generation_reg;
+  reg s2_progress_reg;
   reg [2:0] s2_way_reg;
   reg s2_way_found_reg;
   reg s2_hit_reg;
@@ -303,10 +317,10 @@ module rk_client_pipe #(
     end
   end
 
-  // Writes go one at a time; a write that must wait sleeps until progress
-  reg write_busy_reg;
-  reg write_wait_reg;
-  reg write_event_seen_reg;
+  // Writes in flight. A write that must wait sends itself and every younger
+  // write back to the intake; the generation count marks the younger ones dead.
+  reg [1:0] write_generation_reg;
+  reg       write_wait_reg;
 
   // Stage 0: room in the queues for what the operations in flight may push
   wire s1_ans = s1_valid_reg && (s1_op_reg != OP_SNOOP);
@@ -356,6 +370,8 @@ module rk_client_pipe #(
   wire unused_req_fields = &{1'b0, s_req_header[`RK_SLOT_W-1:`RK_HDR_PARTIAL], s_req_header[31:28],
                              s_req_header[`RK_HDR_ERR], s_req_header[`RK_HDR_OPCODE]};
   wire open_slot = !init_active_reg && !s2_merge_op;
+  // A write may enter behind a merge; it checks its own bank reads in stage 2
+  wire write_slot = !init_active_reg;
 
   wire complete_ok = open_slot && mshr_complete_valid && ans_room && crsp_room && !set_busy_complete;
   wire snoop_ok = open_slot && s_csnp_valid && crsp_room && sdat_room && !set_busy_snoop;
@@ -363,8 +379,14 @@ module rk_client_pipe #(
   wire retry_ok = open_slot && retry_valid && (retry_budget_reg != 4'd0) && ans_room &&
       ((retry_count + {2'd0, s1_read} + {2'd0, s2_read}) <= RETRY_DEPTH) &&
       !set_busy_retry;
-  wire write_ok = open_slot && wr_valid && !write_busy_reg && !write_wait_reg && ans_room &&
-      !set_busy_write;
+  // A write whose partial sectors the merge in stage 2 will write back waits
+  // a cycle here rather than go round again from stage 2
+  wire s2_write_op = s2_valid_reg && (s2_op_reg == OP_WRITE);
+  wire s2_complete_merge = s2_valid_reg && (s2_op_reg == OP_COMPLETE) && s2_write_reg;
+  wire write_bank_busy = (s2_write_op && ((wr_partial & s2_mask_reg) != {`RK_MASK_W{1'b0}})) ||
+      (s2_complete_merge && (wr_partial != {`RK_MASK_W{1'b0}}));
+  wire write_ok = write_slot && wr_valid && !write_wait_reg && ans_room && !set_busy_write &&
+      !write_bank_busy;
   wire read_ok = open_slot && s_req_valid && ans_room && retry_room && !set_busy_read;
 
   // Writes and reads take turns when both can go
@@ -457,6 +479,9 @@ module rk_client_pipe #(
       // Only a completion may carry the error of the entry on offer
       s1_error_reg <= take_complete && mshr_complete_error;
       s1_state_reg <= mshr_complete_state;
+      s1_wr_pointer_reg <= wr_pointer;
+      s1_partial_reg <= wr_partial;
+      s1_generation_reg <= write_generation_reg;
     end
   end
 
@@ -590,6 +615,10 @@ module rk_client_pipe #(
       s2_present_reg <= s1_present_reg;
       s2_error_reg <= s1_error_reg;
       s2_state_reg <= s1_state_reg;
+      s2_wr_pointer_reg <= s1_wr_pointer_reg;
+      s2_partial_reg <= s1_partial_reg;
+      s2_generation_reg <= s1_generation_reg;
+      s2_progress_reg <= progress_event;
       s2_way_reg <= chosen_way;
       s2_way_found_reg     <= (s1_op_reg == OP_COMPLETE) || (hit_vector != {WAYS{1'b0}}) ||
           victim_found;
@@ -604,6 +633,7 @@ module rk_client_pipe #(
   end
 
   // Stage 2: decision
+  wire [`RK_MASK_W-1:0] data_write_banks;
   wire [`RK_MOESI_W-1:0] entry_state = s2_entry_reg[STATE_HI:STATE_LO];
   wire [`RK_MASK_W-1:0] entry_valid = s2_entry_reg[VALID_HI:VALID_LO];
   wire [`RK_MASK_W-1:0] entry_dirty = s2_entry_reg[DIRTY_HI:DIRTY_LO];
@@ -613,7 +643,8 @@ module rk_client_pipe #(
       (entry_dirty_valid != {`RK_MASK_W{1'b0}});
   wire owned = (entry_state == `RK_MOESI_M) || (entry_state == `RK_MOESI_E);
   wire is_read = s2_valid_reg && (s2_op_reg == OP_READ);
-  wire is_write = s2_valid_reg && (s2_op_reg == OP_WRITE);
+  wire is_write = s2_valid_reg && (s2_op_reg == OP_WRITE) &&
+      (s2_generation_reg == write_generation_reg);
   wire is_snoop = s2_valid_reg && (s2_op_reg == OP_SNOOP);
   wire is_complete = s2_valid_reg && (s2_op_reg == OP_COMPLETE);
 
@@ -636,10 +667,17 @@ module rk_client_pipe #(
   // A write with no byte to write is done at once
   wire write_empty = is_write && (s2_mask_reg == {`RK_MASK_W{1'b0}});
   wire write_blocked = mshr_match_any || wb_match_any || write_empty;
-  wire write_merge = is_write && !write_blocked && s2_hit_reg && owned &&
-      ((wr_partial & ~entry_valid) == {`RK_MASK_W{1'b0}});
-  wire write_alloc = is_write && !write_blocked && !write_merge && miss_room;
+  // A write reads the sectors it writes in part, or a dirty victim. Where that
+  // meets the stage 4 write of the merge two ahead, it goes round again.
+  wire [`RK_MASK_W-1:0] write_read_banks = s2_partial_reg |
+      (victim_dirty ? entry_dirty_valid : {`RK_MASK_W{1'b0}});
+  wire write_conflict = (write_read_banks & data_write_banks) != {`RK_MASK_W{1'b0}};
+  wire write_merge = is_write && !write_blocked && !write_conflict && s2_hit_reg && owned &&
+      ((s2_partial_reg & ~entry_valid) == {`RK_MASK_W{1'b0}});
+  wire write_alloc = is_write && !write_blocked && !write_conflict && !write_merge && miss_room;
   wire write_wait = is_write && !write_empty && !write_merge && !write_alloc;
+  // Progress since the write was taken may already have cleared its way
+  wire write_sleep = write_wait && !write_conflict && !s2_progress_reg && !progress_event;
 
   wire alloc = read_alloc || write_alloc;
   wire wb_alloc = alloc && victim_dirty;
@@ -718,7 +756,7 @@ module rk_client_pipe #(
   assign mshr_alloc_line = s2_line_reg;
   assign mshr_alloc_way = s2_way_reg;
   assign mshr_alloc_present = s2_hit_reg;
-  assign mshr_alloc_fetch = is_write ? wr_partial : s2_mask_reg;
+  assign mshr_alloc_fetch = is_write ? s2_partial_reg : s2_mask_reg;
   assign mshr_alloc_held_valid = s2_hit_reg ? entry_valid : {`RK_MASK_W{1'b0}};
   assign mshr_alloc_held_dirty = s2_hit_reg ? entry_dirty : {`RK_MASK_W{1'b0}};
   assign mshr_attach_valid = read_attach;
@@ -748,8 +786,10 @@ module rk_client_pipe #(
 
   always @(*) begin
     bank_read = {`RK_MASK_W{1'b0}};
-    if (read_hit || write_merge) begin
+    if (read_hit) begin
       bank_read = s2_mask_reg;
+    end else if (write_merge) begin
+      bank_read = s2_partial_reg;
     end else if (wb_alloc) begin
       bank_read = entry_dirty_valid;
     end else if (snoop_hit) begin
@@ -889,30 +929,26 @@ module rk_client_pipe #(
   // Write intake bookkeeping
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_busy_reg <= 1'b0;
+      write_generation_reg <= 2'd0;
       write_wait_reg <= 1'b0;
-      write_event_seen_reg <= 1'b0;
     end else begin
-      if (take_write) begin
-        write_busy_reg <= 1'b1;
-      end else if (write_wait || s3_write_pop_reg) begin
-        write_busy_reg <= 1'b0;
+      if (write_wait) begin
+        write_generation_reg <= write_generation_reg + 2'd1;
       end
-      // Progress seen while the write was in flight wakes it at once
-      if (write_wait && !write_event_seen_reg && !progress_event) begin
+      if (write_sleep) begin
         write_wait_reg <= 1'b1;
       end else if (progress_event) begin
         write_wait_reg <= 1'b0;
       end
-      if (take_write) begin
-        write_event_seen_reg <= 1'b0;
-      end else if (progress_event) begin
-        write_event_seen_reg <= 1'b1;
-      end
     end
   end
 
-  assign wr_pop = s3_write_pop_reg;
+  assign wr_take = take_write;
+  assign wr_rewind_valid = write_wait;
+  assign wr_rewind_pointer = s2_wr_pointer_reg;
+  assign wr_release = s3_write_pop_reg;
+  assign wr_read_valid = is_write;
+  assign wr_read_pointer = s2_wr_pointer_reg;
 
   // Data banks: stage 2 reads, stage 3 merges, stage 4 writes back
   wire [`RK_LINE_W-1:0] line_read_data;
@@ -932,6 +968,7 @@ module rk_client_pipe #(
       .merge_way    (s3_way_reg),
       .merge_enables(s3_merge_from_slot_reg ? slot_enables : wr_enables),
       .merge_data   (s3_merge_from_slot_reg ? slot_data : wr_data),
+      .write_banks  (data_write_banks),
       .fill_valid   (fill_write_valid),
       .fill_grant   (fill_write_grant),
       .fill_set     (fill_write_set),

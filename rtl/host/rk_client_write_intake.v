@@ -1,8 +1,15 @@
-// WriteSectors intake: gathers a write's beats into one line-wide entry
+// WriteSectors intake
+//
+// Gathers a write's beats into one line-wide entry and queues the entries for
+// the lookup pipeline, which may have several writes in flight. An entry is
+// issued when the pipeline takes it and released when its write is done, and
+// a write that must wait rewinds the issue pointer to itself, so that it and
+// every younger write go through the pipeline again in order.
 `include "rk_defs.vh"
 
 module rk_client_write_intake #(
-    parameter DEPTH = 2
+    parameter DEPTH = 8,
+    parameter PTR_W = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,22 +23,33 @@ module rk_client_write_intake #(
     input  wire [              2:0] s_wrt_count,
     input  wire                     s_wrt_last,
 
+    // Entry at the issue pointer
     output wire                       m_valid,
-    input  wire                       m_ready,
+    input  wire                       m_take,
+    output wire [            PTR_W-1:0] m_pointer,
     output wire [      `RK_TAG_W-1:0] m_tag,
     output wire [`RK_LINE_ADDR_W-1:0] m_line,
     output wire [     `RK_MASK_W-1:0] m_mask,
     output wire [     `RK_MASK_W-1:0] m_partial,
-    output wire [ `RK_LINE_BYTES-1:0] m_enables,
-    output wire [     `RK_LINE_W-1:0] m_data,
-    output wire [                3:0] m_epoch
+    output wire [                3:0] m_epoch,
+
+    // Issue again from a write that must wait, and release a finished write
+    input wire             rewind_valid,
+    input wire [PTR_W-1:0] rewind_pointer,
+    input wire             release_valid,
+
+    // Bytes of an issued write, one cycle after the read
+    input  wire                      read_valid,
+    input  wire [       PTR_W-1:0] read_pointer,
+    output wire [`RK_LINE_BYTES-1:0] read_enables,
+    output wire [    `RK_LINE_W-1:0] read_data
 );
 
   localparam SECTORS = `RK_SECTORS;
   localparam SECTOR_W = `RK_SECTOR_W;
   localparam SECTOR_BYTES = `RK_SECTOR_BYTES;
-  localparam ENTRY_W = `RK_TAG_W + `RK_LINE_ADDR_W + 2 * `RK_MASK_W + `RK_LINE_BYTES +
-      `RK_LINE_W + 4;
+  localparam INDEX_W = $clog2(DEPTH);
+  localparam BYTES_W = `RK_LINE_BYTES + `RK_LINE_W;
 
   // Assembly
   reg                           complete_reg;
@@ -53,7 +71,8 @@ module rk_client_write_intake #(
   wire                          partial_in;
   integer                       sector;
 
-  assign s_wrt_ready = !complete_reg;
+  // A new write may start in the cycle the gathered one moves to the queue
+  assign s_wrt_ready = !complete_reg || queue_ready;
   assign beat_fire = s_wrt_valid && s_wrt_ready;
   assign mask_in = s_wrt_header[`RK_HDR_MASK];
   assign partial_in = s_wrt_header[`RK_HDR_PARTIAL];
@@ -93,7 +112,7 @@ module rk_client_write_intake #(
       if (beat_fire) begin
         slot_base_reg <= s_wrt_last ? 4'd0 : slot_base_reg + 4'd4;
         complete_reg  <= s_wrt_last;
-      end else if (complete_reg && queue_ready) begin
+      end else if (queue_ready) begin
         complete_reg <= 1'b0;
       end
     end
@@ -121,25 +140,78 @@ module rk_client_write_intake #(
     end
   end
 
-  // Write queue
-  wire [$clog2(DEPTH+1)-1:0] queue_count_unused;
-  wire [ENTRY_W-1:0] head;
+  // Entry queue: fields in flops, bytes in RAM
+  reg  [          PTR_W-1:0] push_reg;
+  reg  [          PTR_W-1:0] issue_reg;
+  reg  [          PTR_W-1:0] release_reg;
+  reg  [      `RK_TAG_W-1:0] entry_tag_reg     [0:DEPTH-1];
+  reg  [`RK_LINE_ADDR_W-1:0] entry_line_reg    [0:DEPTH-1];
+  reg  [     `RK_MASK_W-1:0] entry_mask_reg    [0:DEPTH-1];
+  reg  [     `RK_MASK_W-1:0] entry_partial_reg [0:DEPTH-1];
+  reg  [                3:0] entry_epoch_reg   [0:DEPTH-1];
+  wire [          PTR_W-1:0] held = push_reg - release_reg;
+  wire                       push = complete_reg && queue_ready;
+  wire [        INDEX_W-1:0] push_index = push_reg[INDEX_W-1:0];
+  wire [        INDEX_W-1:0] issue_index = issue_reg[INDEX_W-1:0];
+  wire                       unused_read_wrap = read_pointer[PTR_W-1];
 
-  rk_fifo #(
-      .WIDTH(ENTRY_W),
+  assign queue_ready = (held < DEPTH[PTR_W-1:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_reg    <= {PTR_W{1'b0}};
+      issue_reg   <= {PTR_W{1'b0}};
+      release_reg <= {PTR_W{1'b0}};
+    end else begin
+      if (push) begin
+        push_reg <= push_reg + 1'b1;
+      end
+      if (rewind_valid) begin
+        issue_reg <= rewind_pointer;
+      end else if (m_take) begin
+        issue_reg <= issue_reg + 1'b1;
+      end
+      if (release_valid) begin
+        release_reg <= release_reg + 1'b1;
+      end
+    end
+  end
+
+  integer entry;
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (push && (push_index == entry[INDEX_W-1:0])) begin
+        entry_tag_reg[entry]     <= tag_reg;
+        entry_line_reg[entry]    <= line_reg;
+        entry_mask_reg[entry]    <= mask_reg;
+        entry_partial_reg[entry] <= partial_sectors;
+        entry_epoch_reg[entry]   <= epoch_reg;
+      end
+    end
+  end
+
+  assign m_valid   = (issue_reg != push_reg);
+  assign m_pointer = issue_reg;
+  assign m_tag     = entry_tag_reg[issue_index];
+  assign m_line    = entry_line_reg[issue_index];
+  assign m_mask    = entry_mask_reg[issue_index];
+  assign m_partial = entry_partial_reg[issue_index];
+  assign m_epoch   = entry_epoch_reg[issue_index];
+
+  // An entry is written only while free and read only once issued, so the
+  // two ports never meet on one address
+  rk_ram_1r1w #(
+      .WIDTH(BYTES_W),
       .DEPTH(DEPTH)
-  ) u_queue (
+  ) u_bytes (
       .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(complete_reg),
-      .s_ready(queue_ready),
-      .s_data ({tag_reg, line_reg, mask_reg, partial_sectors, enables_reg, data_reg, epoch_reg}),
-      .m_valid(m_valid),
-      .m_ready(m_ready),
-      .m_data (head),
-      .count  (queue_count_unused)
+      .wr_en  (push),
+      .wr_addr(push_index),
+      .wr_data({enables_reg, data_reg}),
+      .rd_en  (read_valid),
+      .rd_addr(read_pointer[INDEX_W-1:0]),
+      .rd_data({read_enables, read_data})
   );
-
-  assign {m_tag, m_line, m_mask, m_partial, m_enables, m_data, m_epoch} = head;
 
 endmodule

@@ -293,7 +293,7 @@ buffers, pulses ``link_down`` to every unit, and starts bring-up again. While
 the link is down the transmit channels take and drop every packet, and the
 receive channels offer none, so units need no flush logic of their own. A
 receive channel's valid may therefore fall without a transfer in the cycle of
-``link_down``; the packet it offered is dropped. This is the only exception to
+``link_down`` or the cycle after it; the packet it offered is dropped. This is the only exception to
 the valid-hold rule inside an agent. A unit that must not lose a packet across
 a link down (an unsent write, for example) holds it back while ``link_up`` is
 low instead of offering it.

@@ -471,8 +471,12 @@ contain it. The unit testbench adds these checks:
   idle point.
 * A WriteSectors carries exactly one slot per masked sector plus the
   byte-enable slot, four slots to a beat except the last, with one header.
-* Rejected bursts and bursts accepted while the link is down never reach the
+* Rejected bursts and reads accepted while the link is down never reach the
   link (their lines are fenced off), and the latter get SLVERR.
+* Every WriteSectors is paired with the oldest unsent write of its line and
+  must carry exactly its touched sectors, byte enables and bytes. None is
+  sent while the link is down. A write fails only if its WriteSectors was
+  sent before a link down, and B OKAY must come after its WriteDone.
 * A ReadError makes SLVERR legal for every open read of its line that needs
   one of its sectors. Reads of a line whose every request fails must get
   SLVERR.
@@ -522,9 +526,12 @@ group                test                           checks
                                                     IDs
 \                    ``rejected_writes``            line crossing and FIXED writes, with W stalls;
                                                     B must follow the last W beat
-\                    ``link_down``                  reads and writes sent and unanswered all get
-                                                    SLVERR; reads and writes while down get SLVERR
-                                                    without the link; reads after bring-up succeed
+\                    ``link_down``                  sent and queued reads and sent writes get
+                                                    SLVERR, as do reads taken while down, without
+                                                    the link; writes not yet sent (W held back,
+                                                    or AW taken while down) go out once each after
+                                                    bring-up and get OKAY; reads after bring-up,
+                                                    also of the held lines, succeed
 \                    ``reset_in_traffic``           reset with reads and writes outstanding, an
                                                     AR queued as reset ends, then clean traffic
 ``gpu_port_perf``    ``r_throughput``               600 full-line reads on 64 IDs, no back-pressure
@@ -563,5 +570,5 @@ cover point                              bins
                                          read and write at link down, read while down, reset in
                                          traffic, access in the first cycle after reset, back-pressure
                                          on R, B, ``m_req`` and ``m_wrt``, read after write on one ID
-                                         and line, sectors discarded
+                                         and line, sectors discarded, write held while down
 =======================================  ==============================================================

@@ -13,7 +13,7 @@ EVENTS = [
     "answer_held_others_arrived", "rejected_read", "rejected_write", "read_slverr_link_down",
     "write_slverr_link_down", "read_while_link_down", "reset_in_traffic", "access_first_cycle_after_reset",
     "r_backpressure", "b_backpressure", "req_backpressure", "wrt_backpressure", "read_after_write_same_id_line",
-    "sectors_discarded", "older_request_new_mshr",
+    "sectors_discarded", "older_request_new_mshr", "write_held_link_down",
 ]
 
 read_cover = coverage_section(

@@ -3,7 +3,7 @@
 import logging
 import os
 import random
-from collections import deque
+from collections import defaultdict, deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -13,7 +13,7 @@ from cocotbext.axi.axi_master import AxiReadRespCmd
 
 from dv.model import defs
 from dv.model.agents import GpuPortModel, LinkScoreboard
-from dv.model.axi import Burst
+from dv.model.axi import Burst, write_bytes
 from dv.model.flit import Header, Packet
 from dv.model.memory import CheckError, MemoryModel
 
@@ -166,6 +166,9 @@ class GpuPortEnv:
         self.w_early = deque()
         self.wrt_slots = []
         self.wrt_header = None
+        self.unsent_writes = defaultdict(deque)
+        self.write_records = []
+        self.writes_on_link = {}
         self.dat = InboundChannel(dut, "s_dat_", True)
         self.rsp = InboundChannel(dut, "s_rsp_", False)
 
@@ -221,6 +224,8 @@ class GpuPortEnv:
         self.w_early.clear()
         self.wrt_slots = []
         self.wrt_header = None
+        self.unsent_writes.clear()
+        self.writes_on_link.clear()
         for output in self.outputs.values():
             output.reset()
         self.ar_accepted = 0
@@ -248,6 +253,7 @@ class GpuPortEnv:
         self.link_down_pulse = True
         self.model.link_disrupted()
         self.model.link_state = "down"
+        self._writes_at_link_down()
         self.links.link_down()
         self.host.link_down()
         self.quiesce = False
@@ -260,11 +266,18 @@ class GpuPortEnv:
         self.host.granules.add(code)
 
     def axi_pauses(self, ar=0.0, aw=0.0, w=0.0, r=0.0, b=0.0):
-        self.axi.read_if.ar_channel.set_pause_generator(pauses(self.rng, ar) if ar else None)
-        self.axi.write_if.aw_channel.set_pause_generator(pauses(self.rng, aw) if aw else None)
-        self.axi.write_if.w_channel.set_pause_generator(pauses(self.rng, w) if w else None)
-        self.axi.read_if.r_channel.set_pause_generator(pauses(self.rng, r) if r else None)
-        self.axi.write_if.b_channel.set_pause_generator(pauses(self.rng, b) if b else None)
+        channels = (
+            (self.axi.read_if.ar_channel, ar),
+            (self.axi.write_if.aw_channel, aw),
+            (self.axi.write_if.w_channel, w),
+            (self.axi.read_if.r_channel, r),
+            (self.axi.write_if.b_channel, b),
+        )
+        for channel, rate in channels:
+            channel.set_pause_generator(pauses(self.rng, rate) if rate else None)
+            # Removing a generator leaves its last value in place
+            if not rate:
+                channel.pause = False
 
     # stimulus
 
@@ -327,7 +340,8 @@ class GpuPortEnv:
             await RisingEdge(self.dut.clk)
             self.check()
             if self.cycle - start > limit:
-                raise CheckError(f"cycle {self.cycle}: {what} not reached within {limit} cycles")
+                raise CheckError(f"cycle {self.cycle}: {what} not reached within {limit} cycles "
+                                 f"({self.ar_accepted} AR and {self.aw_accepted} AW accepted)")
 
     async def drain(self, issued_reads, issued_writes, limit=20000):
         """Wait until every issued burst has been accepted and answered, then for the MSHRs to retire."""
@@ -443,9 +457,15 @@ class GpuPortEnv:
             self.b_stalls += 1
             if self.b_stalls == 1:
                 self.coverage.event("b_backpressure")
+        b_record = None
         if self.outputs["b"].sample(cycle):
             progress = True
-            self.model.b(cycle, value(dut.s_axi_bid), value(dut.s_axi_bresp))
+            bid = value(dut.s_axi_bid)
+            bresp = value(dut.s_axi_bresp)
+            queue = self.model.writes.get(bid)
+            if queue and queue[0].accepted and bresp == defs.RESP_OKAY:
+                b_record = queue[0]
+            self.model.b(cycle, bid, bresp)
 
         # link requests
         if value(dut.m_req_valid) and not value(dut.m_req_ready):
@@ -480,7 +500,13 @@ class GpuPortEnv:
             self.links.to_device(cycle, Packet(header, kind=defs.KIND_RSP))
             if header.opcode == defs.OP_READ_ERROR:
                 self._read_error(cycle, request)
+            if header.opcode == defs.OP_WRITE_DONE:
+                record = self.writes_on_link.pop(header.tag, None)
+                if record is not None:
+                    record.write_done = True
             progress = True
+        if b_record is not None and not b_record.write_done:
+            raise CheckError(f"cycle {cycle}: write {b_record.number} ID {b_record.id:#x} got B OKAY before its WriteDone")
 
         reads_open = sum(len(q) for q in self.model.reads.values())
         self.peak_reads = max(self.peak_reads, reads_open)
@@ -533,9 +559,68 @@ class GpuPortEnv:
         if not burst.accepted():
             self.coverage.event("rejected_write")
             return
-        may_fail, must_fail = self._link_state_at_accept()
-        record.may_fail = record.may_fail or may_fail
-        record.must_fail = must_fail
+        # A write taken while the link is down is held, so only a link down after it is sent fails it
+        record.may_fail = False
+        record.must_fail = False
+        record.sent_cycle = None
+        record.write_done = False
+        self.unsent_writes[burst.line].append(record)
+        self.write_records.append(record)
+        if not self.link_up:
+            self.coverage.event("write_held_link_down")
+
+    def _writes_at_link_down(self):
+        for queue in self.model.writes.values():
+            for record in queue:
+                if not record.accepted:
+                    continue
+                sent = record.sent_cycle is not None
+                # A write whose WriteDone came back before the link fell may be answered either way
+                record.must_fail = sent and not record.write_done
+                record.may_fail = sent
+        self.writes_on_link.clear()
+
+    def _match_write(self, cycle, header, slots):
+        """Pair a WriteSectors with the oldest unsent write of its line and check what it carries."""
+        waiting = self.unsent_writes.get(header.line)
+        if not waiting:
+            raise CheckError(f"cycle {cycle}: WriteSectors tag {header.tag} for line {header.line:#x} "
+                             f"with no write of that line waiting to be sent")
+        record = waiting.popleft()
+        what = (f"cycle {cycle}: WriteSectors tag {header.tag} of write {record.number} ID {record.id:#x} "
+                f"addr {record.burst.addr:#x}")
+        if len(record.beats) != record.burst.beats:
+            raise CheckError(f"{what}: sent before its last W beat was taken")
+        written = write_bytes(record.burst, record.beats)
+        sectors = sorted({offset // defs.SECTOR_BYTES for offset in written})
+        mask = sum(1 << sector for sector in sectors)
+        partial = len(written) != len(sectors) * defs.SECTOR_BYTES or not written
+        if header.mask != mask or bool(header.partial) != partial:
+            raise CheckError(f"{what}: mask {header.mask:#04x} partial {int(header.partial)}, "
+                             f"expected mask {mask:#04x} partial {int(partial)}")
+        if len(slots) != len(sectors) + int(partial):
+            raise CheckError(f"{what}: {len(slots)} slots, expected {len(sectors) + int(partial)}")
+        data = slots
+        if partial:
+            enables = sum(1 << offset for offset in written)
+            if slots[0] != enables:
+                raise CheckError(f"{what}: byte enables {slots[0]:#034x}, expected {enables:#034x}")
+            data = slots[1:]
+        for index, sector in enumerate(sectors):
+            sector_bytes = data[index].to_bytes(defs.SECTOR_BYTES, "little")
+            for offset in range(defs.SECTOR_BYTES):
+                byte = sector * defs.SECTOR_BYTES + offset
+                if byte in written and sector_bytes[offset] != written[byte]:
+                    raise CheckError(f"{what}: byte {byte} is {sector_bytes[offset]:#04x}, "
+                                     f"expected {written[byte]:#04x}")
+        record.sent_cycle = cycle
+        if not self.link_up:
+            # Taken as the link fell, it was lost in the link port and may fail
+            if record.cycle < self.link_up_changed and cycle - self.link_up_changed <= LINK_SETTLE_CYCLES:
+                record.may_fail = True
+            else:
+                raise CheckError(f"{what}: sent while the link is down, where it must be held until the link is up")
+        return record
 
     def _wrt_beat(self, cycle):
         dut = self.dut
@@ -558,9 +643,11 @@ class GpuPortEnv:
         slots = self.wrt_slots
         self.wrt_header = None
         self.wrt_slots = []
+        record = self._match_write(cycle, decoded, slots)
         request = self.host.write_sectors(cycle, decoded, slots, self.link_up)
         if request is not None:
             self.links.to_host(cycle, Packet(decoded, slots, kind=defs.KIND_WRT))
+            self.writes_on_link[decoded.tag] = record
 
     def _read_error(self, cycle, request):
         """Every open read of the line that needs a sector of the failed request may now fail."""

@@ -116,7 +116,7 @@ class LinkHost:
     def write_sectors(self, cycle, header, slots, link_up):
         if header.opcode != defs.OP_WRITE_SECTORS:
             raise CheckError(f"cycle {cycle}: opcode {header.opcode:#x} on the write channel")
-        if header.extra or header.err or header.mask == 0:
+        if header.extra or header.err or (header.mask == 0 and not header.partial):
             raise CheckError(f"cycle {cycle}: WriteSectors tag {header.tag} with bad fields")
         if header.line in self.forbidden_lines:
             raise CheckError(f"cycle {cycle}: WriteSectors for line {header.line:#x}, whose writes must not use the link")

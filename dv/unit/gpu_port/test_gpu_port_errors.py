@@ -159,7 +159,8 @@ async def rejected_writes(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def link_down(dut):
-    """Link down fails every read and write whose request was sent; new ones fail without the link until it is up."""
+    """Link down fails every sent or queued read and every sent write, and reads taken while down;
+    writes not yet sent are held and sent once the link is up."""
     env = GpuPortEnv(dut, watchdog_cycles=5000)
     await env.start()
     await env.wait_cycles(STARTUP_CYCLES)
@@ -168,8 +169,12 @@ async def link_down(dut):
     env.host.hold_writes = True
     lines = [CPU_BASE_LINE + 0x8000 + index for index in range(40)]
     write_lines = [CPU_BASE_LINE + 0x8100 + index for index in range(8)]
+    queued_lines = [CPU_BASE_LINE + 0x8140 + index for index in range(8)]
+    held_lines = [CPU_BASE_LINE + 0x8180 + index for index in range(8)]
     down_lines = [CPU_BASE_LINE + 0x8200 + index for index in range(16)]
     reads = writes = 0
+
+    # reads and writes sent, answers held
     for _ in range(120):
         address, length, burst, size = random_read(rng, rng.choice(lines))
         env.read(address, length, rng.randrange(32), burst, size)
@@ -192,8 +197,31 @@ async def link_down(dut):
     if len(env.host.write_tags) != writes:
         raise CheckError(f"{len(env.host.write_tags)} WriteSectors sent for {writes} writes")
 
+    # reads whose requests wait behind m_req
+    env.req_ready_rate = 0.0
+    sent_before = len(env.host.log)
+    for line in queued_lines:
+        address, length, burst, size = random_read(rng, line)
+        env.read(address, length, rng.randrange(32), burst, size)
+        reads += 1
+    await env.wait_for(lambda: env.ar_accepted == reads, 1000, "queued reads accepted")
+
+    # Writes taken with their W data held back cannot be sent yet. The port may wait for one write's
+    # W data before it takes the next AW, so those left behind are taken while the link is down.
+    env.axi_pauses(w=1.0)
+    for line in held_lines[:4]:
+        address, data, size = random_write(rng, line)
+        env.write(address, data, rng.randrange(32), size=size)
+    await env.wait_for(lambda: env.aw_accepted > writes, 1000, "first held write accepted")
+    writes += 4
+    await env.wait_cycles(20)
+    if len(env.host.log) != sent_before:
+        raise CheckError(f"{len(env.host.log) - sent_before} ReadSectors taken while m_req was not ready")
+
     await env.take_link_down()
-    for queue in list(env.model.reads.values()) + list(env.model.writes.values()):
+    down_cycle = env.cycle
+    env.req_ready_rate = 1.0
+    for queue in env.model.reads.values():
         for record in queue:
             record.must_fail = True
     env.coverage.event("read_slverr_link_down")
@@ -204,27 +232,64 @@ async def link_down(dut):
         address, length, burst, size = random_read(rng, rng.choice(down_lines))
         env.read(address, length, rng.randrange(32), burst, size)
         reads += 1
-    for line in down_lines[:4]:
+    for line in held_lines[4:]:
         address, data, size = random_write(rng, line)
         env.write(address, data, rng.randrange(32), size=size)
         writes += 1
-    await env.wait_for(lambda: env.ar_accepted == reads and env.aw_accepted == writes
-                       and env.model.outstanding() == 0, 5000, "every burst answered while the link is down")
+    # The port may hold W back once it has no room for more held writes
+    env.axi_pauses()
+    await env.wait_for(lambda: env.ar_accepted == reads and not any(env.model.reads.values())
+                       and env.model.slverr_writes == len(write_lines), 5000,
+                       "every read and every sent write answered while the link is down")
+    await env.wait_cycles(200)
     if env.model.reads_done - env.model.slverr_reads != 0:
         raise CheckError(f"{env.model.reads_done - env.model.slverr_reads} reads succeeded with the link down")
+    if env.model.slverr_writes != len(write_lines):
+        raise CheckError(f"{env.model.slverr_writes} writes failed at link down, expected the {len(write_lines)} sent")
+    open_writes = sorted(record.burst.line for queue in env.model.writes.values() for record in queue)
+    taken = sorted(record.burst.line for record in env.write_records if record.burst.line in held_lines)
+    if open_writes != taken:
+        raise CheckError(f"writes open while down {[hex(line) for line in open_writes]}, expected every held "
+                         f"write taken so far {[hex(line) for line in taken]}")
 
+    # held writes go out once each after bring-up; reads of their lines must see them
     env.host.hold_all = False
     env.host.hold_writes = False
+    env.host.forbidden_lines.difference_update(down_lines)
+    up_cycle = env.cycle
+    write_requests = env.host.write_requests
     await env.bring_up()
     fresh = [CPU_BASE_LINE + 0x8300 + index for index in range(20)]
+    fresh_writes = 0
     for _ in range(100):
-        address, length, burst, size = random_read(rng, rng.choice(fresh + lines))
+        address, length, burst, size = random_read(rng, rng.choice(fresh + lines + held_lines + down_lines))
         env.read(address, length, rng.randrange(32), burst, size)
         reads += 1
+        if rng.random() < 0.05:
+            address, data, size = random_write(rng, rng.choice(fresh))
+            env.write(address, data, rng.randrange(32), size=size)
+            writes += 1
+            fresh_writes += 1
     slverr_before = env.model.slverr_reads
     await env.drain(reads, writes)
     if env.model.slverr_reads != slverr_before:
         raise CheckError(f"{env.model.slverr_reads - slverr_before} reads failed after the link came back")
+    if env.model.slverr_writes != len(write_lines):
+        raise CheckError(f"{env.model.slverr_writes - len(write_lines)} writes failed after the link came back")
+    held = [record for record in env.write_records if record.burst.line in held_lines]
+    if len(held) != len(held_lines):
+        raise CheckError(f"{len(held)} writes to the held lines accepted, expected {len(held_lines)}")
+    before_down = sum(1 for record in held if record.cycle < down_cycle)
+    if before_down == 0 or before_down == len(held):
+        raise CheckError(f"{before_down} of {len(held)} held writes accepted before the link went down, "
+                         f"so one of the two cases was not run")
+    for record in held:
+        if record.sent_cycle is None or record.sent_cycle < up_cycle:
+            raise CheckError(f"held write {record.number} to line {record.burst.line:#x} sent at cycle "
+                             f"{record.sent_cycle}, before the link came up at {up_cycle}")
+    if env.host.write_requests - write_requests != len(held_lines) + fresh_writes:
+        raise CheckError(f"{env.host.write_requests - write_requests} WriteSectors after bring-up for "
+                         f"{len(held_lines)} held and {fresh_writes} new writes")
     export("link_down")
 
 

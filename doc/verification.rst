@@ -535,6 +535,9 @@ group                test                           checks
 \                    ``reset_in_traffic``           reset with reads and writes outstanding, an
                                                     AR queued as reset ends, then clean traffic
 ``gpu_port_perf``    ``r_throughput``               600 full-line reads on 64 IDs, no back-pressure
+\                    ``r_throughput_64b``           1,500 reads of sectors 0 to 3 of successive
+                                                    lines, one R beat each, every answer one data
+                                                    beat queued the cycle after its request
 ===================  =============================  ===============================================
 
 The port sends no ReadSectors for about 260 cycles after reset, although it
@@ -547,6 +550,13 @@ R rate
 prints ``FIGURE r_beats_per_cycle <value> target 1.0``. Below 0.98 it fails.
 The link model answers 10 to 40 cycles after each request, so answers are
 never short.
+
+``r_throughput_64b`` measures the same window for 64-byte reads and prints
+``FIGURE r_beats_per_cycle_64b <value> target 1.0``, failing below 0.98.
+Here the link model queues each answer the cycle after its ReadSectors, so
+``s_dat`` can offer one answer per cycle, and the test also fails when the
+port holds ``s_dat_ready`` low for more than 4 cycles in a row inside the
+window.
 
 Cover points
 ~~~~~~~~~~~~

@@ -169,6 +169,7 @@ class GpuPortEnv:
         self.unsent_writes = defaultdict(deque)
         self.write_records = []
         self.writes_on_link = {}
+        self.dat_stalls = []
         self.dat = InboundChannel(dut, "s_dat_", True)
         self.rsp = InboundChannel(dut, "s_rsp_", False)
 
@@ -487,6 +488,8 @@ class GpuPortEnv:
             self._wrt_beat(cycle)
 
         # link answers
+        if value(dut.s_dat_valid) and not value(dut.s_dat_ready):
+            self.dat_stalls.append(cycle)
         done = self.dat.taken()
         if done is not None:
             header, request, slots = done

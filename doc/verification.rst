@@ -499,12 +499,14 @@ group                test                           checks
                                                     lines, ``m_req`` ready 70%
 \                    ``reads_many_ids``             300 reads on 147 IDs over 200 lines, answers
                                                     2 to 120 cycles late
-\                    ``merge_queued_and_followup``  two reads queued behind ``m_req`` give one
-                                                    request (or a follow-up on its tag); a read
-                                                    inside an unanswered request sends nothing;
-                                                    a read of unrequested sectors is a follow-up
-                                                    on the same tag; reads inside the first
-                                                    request or the follow-up still attach
+\                    ``merge_queued_and_followup``  two reads queued behind ``m_req`` widen one
+                                                    request (a request already offered keeps its
+                                                    mask, so a follow-up on its tag also passes);
+                                                    a read inside the most recent unanswered
+                                                    request sends nothing; a read of unrequested
+                                                    sectors is a follow-up on the same tag; a read
+                                                    inside the follow-up attaches, and one inside
+                                                    the older first request opens a new MSHR
 \                    ``every_granule``              reads at each granule, masks rounded out
 \                    ``writes_and_epochs``          reads and partial writes on 6 lines and 8 IDs,
                                                     many reads right after a write on its ID

@@ -12,7 +12,7 @@ EVENTS = [
     "crc_error_credit_return", "crc_error_ack", "crc_error_replay_request", "replay_buffer_full",
     "credits_exhausted", "other_channel_progress", "rx_backpressure", "link_down_a", "link_down_b",
     "offered_first_cycle_a", "offered_first_cycle_b", "dropped_while_down", "credit_balance",
-    "source_pause_in_packet", "empty_slot_after_pause",
+    "source_pause_in_packet", "empty_slot_after_pause", "packet_cut_by_reset", "rx_packet_cut",
 ]
 
 packet_cover = coverage_section(

@@ -56,6 +56,7 @@ class TxDriver:
         self.beats = None
         self.valid.value = 0
         self.accepted = 0
+        self.beat_while_down = False
 
     def drive(self, rng):
         if self.offering:
@@ -80,16 +81,27 @@ class TxDriver:
         self.valid.value = 1
         self.offering = True
 
-    def transferred(self):
-        """Sample in the read-only phase: returns the packet once its last beat is taken."""
+    def transferred(self, down):
+        """Sample in the read-only phase: returns (packet, whether any beat went while down) after its last beat."""
         if not self.offering or not int(self.ready.value):
-            return None
+            return None, False
         self.offering = False
+        self.beat_while_down |= down
         if self.is_data and self.beat + 1 < len(self.beats):
             self.beat += 1
-            return None
+            return None, False
         self.beat = 0
         self.accepted += 1
+        while_down, self.beat_while_down = self.beat_while_down, False
+        return self.queue.popleft(), while_down
+
+    def abandon(self):
+        """At a reset of its own port: give up a packet cut off after its first beat and return it."""
+        if not self.beat:
+            return None
+        self.offering = False
+        self.beat = 0
+        self.beat_while_down = False
         return self.queue.popleft()
 
 
@@ -152,7 +164,10 @@ class RxMonitor:
         packet, self.current = self.current, None
         return True, packet
 
-    def clear(self):
+    def clear_cut(self):
+        """Drop a partly received packet."""
+        if self.current is not None:
+            link_cover.event("rx_packet_cut")
         self.current = None
 
 
@@ -176,6 +191,7 @@ class Side:
         self.flits_rx = 0
         self.replays = 0
         self.dropped_while_down = 0
+        self.cut_by_reset = 0
         self.offered_first_cycle = []
         self.dropped = set()
         self.rst_seen_low = False
@@ -421,12 +437,20 @@ class LinkEnv:
         for driver in side.tx:
             if settled_reset and driver.offering and int(driver.ready.value):
                 raise TestbenchError(f"port {name}: s_{CHANNELS[driver.channel]}_ready high in reset")
-            packet = driver.transferred()
+            packet, while_down = driver.transferred(in_reset or not up)
+            if in_reset:
+                cut = driver.abandon()
+                if cut is not None:
+                    progress = True
+                    side.cut_by_reset += 1
+                    side.dropped.add(id(cut))
+                    link_cover.event("packet_cut_by_reset")
             if packet is None:
                 continue
             progress = True
             link_cover.packet(packet)
-            if in_reset or not up:
+            # a packet with any beat taken while the link is down is dropped whole
+            if while_down:
                 side.dropped_while_down += 1
                 side.dropped.add(id(packet))
                 link_cover.event("dropped_while_down")
@@ -436,8 +460,16 @@ class LinkEnv:
             if self.lossy:
                 board.mark_lossy()
 
+        # The packet a receive channel offers in the link_down cycle is dropped, also after some of its
+        # beats. A reset cuts a packet off after the beat its first cycle may still carry.
+        link_down = int(side.link_down.value)
         for monitor in side.rx:
+            if link_down:
+                monitor.clear_cut()
+                continue
             valid, packet = monitor.sample()
+            if in_reset:
+                monitor.clear_cut()
             if valid and (settled_reset or (not up and not in_reset)):
                 raise TestbenchError(f"{monitor.name}: valid while the link is down or in reset")
             if valid and not monitor.ready_now:

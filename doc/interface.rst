@@ -96,11 +96,16 @@ had been sent or was waiting to be sent gets SLVERR, and so does every write
 whose WriteSectors had been sent. A write accepted but not yet sent is held and
 sent once the link is up again. Reads accepted while the link is down get
 SLVERR without using the link. Reads and writes accepted after the link is up
-again are served normally, whatever the state of the earlier ones. Per-ID order
-is kept.
+again are served normally, whatever the state of the earlier ones. A read or
+write whose answer had already arrived when the link went down may complete
+either with OKAY (and its data) or with SLVERR; the order is free. A request
+counts as sent once it is offered to the link port, so a ReadSectors already
+offered is never widened and fails at link down. Per-ID order is kept.
 
 Back-pressure. Full MSHRs or waiter slots hold ``arready``/``awready`` low.
-Nothing is dropped.
+``awready`` may also stay low until the W data of an earlier write has been
+taken, and ``wready`` may stay low while accepted writes wait for the link to
+come up. Nothing is dropped.
 
 GPU memory AXI4 master
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -496,9 +501,9 @@ and the survivor retrains as above. At link down each agent marks every
 tracker that holds a request from its peer as orphaned: it finishes its local
 work and sends nothing.
 
-When the host agent is reset, the device fails with SLVERR every GPU
-transaction whose request was on the link, answers new ones with SLVERR until
-the link is up, keeps its filter and resends outstanding recalls after
+When the host agent is reset, the device fails GPU transactions as the GPU
+AXI4 slave's link-down paragraph says (reads get SLVERR until the link is up,
+unsent writes are held), keeps its filter and resends outstanding recalls after
 bring-up. The client cache's contents and posted writes not yet retired are
 lost, and the home poisons those lines.
 

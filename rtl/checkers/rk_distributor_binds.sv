@@ -59,3 +59,15 @@ bind rk_distributor_write rk_distributor_ready_checker u_ready_checker (
     .push_valid (push_valid_reg),
     .queue_ready(queue_ready)
 );
+
+bind rk_distributor_order rk_distributor_lookup_checker #(
+    .WAITER_W(WAITER_W)
+) u_lookup_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .attach_valid(wt_valid),
+    .lookup_busy (lookup_busy_reg),
+    .lookup_tail (lookup_tail_reg),
+    .table_busy  (id_tail_valid_reg[attach_list]),
+    .table_tail  (id_tail_reg[attach_list*WAITER_W+:WAITER_W])
+);

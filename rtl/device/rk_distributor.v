@@ -247,6 +247,8 @@ module rk_distributor (
       .wt_sectors       (attach_sectors_reg),
       .wt_error         (attach_error_reg),
       .attach_arrived   (attach_arrived),
+      .lookup_write     (wt_write),
+      .lookup_id        (wt_id),
       .walk_valid       (walk_valid),
       .walk_mshr        (walk_mshr),
       .walk_ready       (walk_ready),

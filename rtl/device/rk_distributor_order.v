@@ -23,6 +23,9 @@ module rk_distributor_order (
     input  wire [  `RK_MASK_W-1:0] wt_sectors,
     input  wire                    wt_error,
     input  wire [  `RK_MASK_W-1:0] attach_arrived,
+    // ID-list lookup, a cycle ahead of the attach
+    input  wire                    lookup_write,
+    input  wire [`RK_AXI_ID_W-1:0] lookup_id,
     // Walks
     input  wire                    walk_valid,
     input  wire [  `RK_MSHR_W-1:0] walk_mshr,
@@ -60,6 +63,8 @@ module rk_distributor_order (
   // ID lists, one per AXI ID and channel
   reg  [           LISTS-1:0] id_tail_valid_reg;
   reg  [  LISTS*WAITER_W-1:0] id_tail_reg;
+  reg                         lookup_busy_reg;
+  reg  [        WAITER_W-1:0] lookup_tail_reg;
 
   // MSHR wait lists
   reg  [           MSHRS-1:0] wait_nonempty_reg;
@@ -101,8 +106,8 @@ module rk_distributor_order (
   assign attach_need = wt_write ? {MASK_W{1'b1}} : wt_sectors;
   assign attach_ready = wt_error || ((attach_need & ~attach_arrived) == {MASK_W{1'b0}});
   assign attach_list = {wt_write, wt_id};
-  assign attach_list_busy = id_tail_valid_reg[attach_list];
-  assign attach_list_tail = id_tail_reg[attach_list*WAITER_W+:WAITER_W];
+  assign attach_list_busy = lookup_busy_reg;
+  assign attach_list_tail = lookup_tail_reg;
   assign attach_dispatch = wt_valid && attach_ready && !attach_list_busy;
   assign attach_id_append = wt_valid && !attach_dispatch;
   assign attach_wait_append = wt_valid && !attach_ready;
@@ -293,20 +298,58 @@ module rk_distributor_order (
   end
 
   // The attach comes last so that it wins over an emptying dispatch
+  wire promotion_empties;
+  wire check_empties;
+
+  assign promotion_empties = promotion_dispatch && !promotion_has_successor;
+  assign check_empties = check_dispatch && !check_has_successor;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       id_tail_valid_reg <= {LISTS{1'b0}};
     end else begin
-      if (promotion_dispatch && !promotion_has_successor) begin
+      if (promotion_empties) begin
         id_tail_valid_reg[{promotion_write, promotion_id}] <= 1'b0;
       end
-      if (check_dispatch && !check_has_successor) begin
+      if (check_empties) begin
         id_tail_valid_reg[{check_write, check_id}] <= 1'b0;
       end
       if (attach_id_append) begin
         id_tail_valid_reg[attach_list] <= 1'b1;
       end
     end
+  end
+
+  // ID-list lookup for the next attach
+  //
+  // The list of the waiter arriving at the distributor is read here, a cycle
+  // before its attach, so the wide table read stays off the attach and
+  // dispatch logic. The registered value must be the one the table holds after
+  // this cycle, so the writes of this cycle to the same list are forwarded in
+  // the order the table applies them.
+  wire [  LIST_W-1:0] lookup_list;
+  wire                lookup_appended;
+  wire                lookup_emptied;
+  wire                lookup_busy_next;
+  wire [WAITER_W-1:0] lookup_tail_next;
+
+  assign lookup_list = {lookup_write, lookup_id};
+  assign lookup_appended = attach_id_append && (attach_list == lookup_list);
+  assign lookup_emptied = (promotion_empties && ({promotion_write, promotion_id} == lookup_list)) ||
+      (check_empties && ({check_write, check_id} == lookup_list));
+  assign lookup_busy_next = lookup_appended || (id_tail_valid_reg[lookup_list] && !lookup_emptied);
+  assign lookup_tail_next = lookup_appended ? wt_waiter : id_tail_reg[lookup_list*WAITER_W+:WAITER_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_busy_reg <= 1'b0;
+    end else begin
+      lookup_busy_reg <= lookup_busy_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    lookup_tail_reg <= lookup_tail_next;
   end
 
   // MSHR wait lists

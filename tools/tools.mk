@@ -23,14 +23,15 @@ sim_cocotb = env COCOTB_TEST_MODULES=$(4) COCOTB_TOPLEVEL=$(1) COCOTB_RANDOM_SEE
 elab_build = gatesyn lint --top $(1) --rules chip --no-latches \
 	$(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACRO_NAMES)) -f $(2)
 
-# Synthesis (gatesyn) of one build into a gate netlist
+# Synthesis (gatesyn) of one build into a gate netlist, with its timing and
+# size reports, by tools/synth.tcl
 # $(call synth_build,top,file list,sdc,top parameters NAME=VALUE,libraries,dont-use patterns,output folder)
 # Libraries go slow corner first and macros last, since the first one sets the
 # units. The macro libraries give the RAM tiles, so their models are not read.
 SYNTH_THREADS ?= 2
-synth_build = gatesyn --top $(1) $(addprefix --lib ,$(5)) --sdc $(3) $(addprefix -G ,$(4)) \
-	$(foreach pattern,$(6),--dont-use '$(pattern)') --reset rst_n --same-polarity \
-	--threads $(SYNTH_THREADS) --stages $(7)/stages --stat $(7)/stat.txt -o $(7)/netlist.v -f $(2)
+synth_build = gatesyn tools/synth.tcl top=$(1) list=$(2) sdc=$(3) out=$(7) threads=$(SYNTH_THREADS) \
+	$(addprefix param=,$(4)) $(addprefix lib=,$(5)) $(foreach pattern,$(6),'dont_use=$(pattern)') \
+	> $(7)/synth.log 2>&1 || { tail -20 $(7)/synth.log; false; }
 
 # Layout: the stock OpenROAD flow, with laypnr as its OpenROAD and the
 # synthesized netlist in place of the flow's own synthesis

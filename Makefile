@@ -109,6 +109,7 @@ synth-$(1):
 	@rm -rf $(BUILD)/synth/$(1)
 	@mkdir -p $(BUILD)/synth/$(1)
 	$$(call synth_build,$($(1)_TOP),rtl/$(1).f,syn/rk_agent.sdc,,$$(call flow_var,$(1),LIB_FILES),$$(call flow_var,$(1),DONT_USE_CELLS),$(BUILD)/synth/$(1))
+	$(PYTHON) syn/synth_report.py $(BUILD)/synth/$(1)
 
 pnr-$(1):
 	@rm -rf $(BUILD)/pnr/$(1)

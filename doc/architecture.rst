@@ -1073,7 +1073,11 @@ needed sectors           1,024 x 19     RAM: sectors, channel and ID, read by th
 Everything except the needed-sector RAM is in flops, so an attach, a walk step
 and a promotion each finish in one cycle. The waiter fields and ``abort`` are
 registered on arrival, so an attach takes effect one cycle after
-``wt_valid``.
+``wt_valid``. The ID list's tail and busy bit are read in that arrival cycle
+too, because a read of the 2,048-entry tail table feeding the dispatch
+decision did not fit in the attach cycle. The lookup is registered as the table
+will stand after the arrival cycle, so an append or an emptying dispatch of the
+same list in that cycle is forwarded into it.
 
 Attach
     The waiter is compared with its MSHR's ``arrived`` mask (writes need all

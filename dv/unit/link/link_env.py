@@ -18,7 +18,7 @@ PEER = {"a": "b", "b": "a"}
 LANE_FROM = {"a": "ab", "b": "ba"}
 
 # Lane corruption modes and predicate bits, as in the lane
-MODE_OFF, MODE_RATE, MODE_PREDICATE = 0, 1, 2
+MODE_OFF, MODE_RATE, MODE_PREDICATE, MODE_SEQ = 0, 1, 2, 3
 FEATURE_SEQUENCED = 1 << 0
 FEATURE_THREE_PACKETS = 1 << 1
 FEATURE_CREDIT = 1 << 2
@@ -123,13 +123,17 @@ class RxMonitor:
             self.last = getattr(dut, prefix + "last")
         self.ready_rate = 1.0
         self.stalled = False
+        self.budget = 0
         self.ready_now = 0
         self.current = None
         self.ready.value = 0
         self.waited = 0
 
     def drive(self, rng):
-        ready = int(not self.stalled and (self.ready_rate >= 1.0 or rng.random() < self.ready_rate))
+        if self.stalled:
+            ready = int(self.budget > 0)
+        else:
+            ready = int(self.ready_rate >= 1.0 or rng.random() < self.ready_rate)
         if ready != self.ready_now:
             self.ready.value = ready
             self.ready_now = ready
@@ -143,6 +147,7 @@ class RxMonitor:
             return True, None
         header = int(self.header.value)
         if not self.is_data:
+            self.budget = max(self.budget - 1, 0)
             return True, Packet(self.channel, header)
         count = int(self.count.value)
         last = int(self.last.value)
@@ -162,6 +167,7 @@ class RxMonitor:
         if not last:
             return True, None
         packet, self.current = self.current, None
+        self.budget = max(self.budget - 1, 0)
         return True, packet
 
     def clear_cut(self):
@@ -210,7 +216,7 @@ class Lane:
         self.corrupted_count = getattr(dut, f"{name}_corrupted_count")
         self.controls = {field: getattr(dut, f"{name}_{field}")
                          for field in ("delay", "inject_mode", "inject_rate", "inject_predicate", "inject_limit",
-                                       "inject_seed")}
+                                       "inject_seed", "inject_seq")}
         self.monitor = LaneMonitor(name)
         self.corrupted_arrivals = 0
         self.corrupted_features = 0
@@ -252,6 +258,7 @@ class LinkEnv:
             controls["inject_rate"].value = 0
             controls["inject_predicate"].value = 0
             controls["inject_limit"].value = 0
+            controls["inject_seq"].value = 0
             controls["inject_seed"].value = self.rng.getrandbits(32)
         for _ in range(4):
             await RisingEdge(dut.clk)
@@ -266,11 +273,12 @@ class LinkEnv:
         """Write a control at the start of the next cycle."""
         self.writes.append((handle, value))
 
-    def inject(self, lane, mode, count=1, rate=0, predicate=0):
-        """Arm a lane to corrupt `count` more flits."""
+    def inject(self, lane, mode, count=1, rate=0, predicate=0, seq=0):
+        """Arm a lane to corrupt `count` more flits; MODE_SEQ also matches the link word's SEQ."""
         lane = self.lanes[lane]
         controls = lane.controls
         self.write(controls["inject_mode"], mode)
+        self.write(controls["inject_seq"], seq)
         self.write(controls["inject_rate"], rate)
         self.write(controls["inject_predicate"], predicate)
         self.write(controls["inject_limit"], int(lane.corrupted_count.value) + count)
@@ -489,6 +497,7 @@ class LinkEnv:
             flit = lane.monitor.transmit(self.cycle, int(lane.tx_flit.value))
             progress = flit is not None
         if int(lane.rx_valid.value):
+            lane.monitor.arrive(int(lane.rx_flit.value), int(lane.rx_corrupted.value))
             if int(lane.rx_corrupted.value):
                 lane.corrupted_arrivals += 1
                 lane.corrupted_features |= int(lane.rx_features.value)

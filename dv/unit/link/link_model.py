@@ -30,6 +30,7 @@ SLOT_BITS = 128
 SLOT_MASK = (1 << SLOT_BITS) - 1
 SEQ_MODULO = 256
 REPLAY_DEPTH = 192
+REPLAY_TIMEOUT = 256
 CRC_POLY = 0x04C11DB7
 CRC_BITS = 576
 
@@ -285,6 +286,12 @@ class LaneMonitor:
         self.data_remaining = 0
         self.init_sizes = None
         self.first_log = []
+        self.replay_requests = []
+        self.replaying = None
+        self.resends_acknowledged = 0
+        self.rx_expected = 0
+        self.rx_waiting = False
+        self.requests_in_dropped = 0
 
     def error(self, text):
         recent = " | ".join(describe_flit(flit) for _, flit in self.first_log[-3:])
@@ -301,6 +308,8 @@ class LaneMonitor:
         if not flit.crc_good:
             self.error(f"cycle {cycle}: flit sent with a bad CRC")
             return None
+        if flit.replay_req and not flit.init:
+            self.replay_requests.append((cycle, flit.replay_seq))
         if flit.init:
             if flit.sequenced:
                 self.error(f"cycle {cycle}: INIT flit marked sequenced")
@@ -325,8 +334,17 @@ class LaneMonitor:
                 self.error(f"cycle {cycle}: flit {flit.seq} is neither new ({self.next_new}) nor sent before")
             elif original != key:
                 self.error(f"cycle {cycle}: resent flit {flit.seq} differs from its first transmission")
+            if (flit.seq - self.oldest) % SEQ_MODULO >= self.outstanding:
+                self.resends_acknowledged += 1
             self.resends += 1
+            self.replaying = (flit.seq + 1) % SEQ_MODULO
+            if self.replaying == self.next_new:
+                self.replaying = None
             return None
+        # a replay resends in order up to the newest flit before any new one
+        if self.replaying is not None:
+            self.error(f"cycle {cycle}: new flit {flit.seq} during a replay that has not resent {self.replaying}")
+            self.replaying = None
         if self.outstanding >= REPLAY_DEPTH:
             self.error(f"cycle {cycle}: new flit {flit.seq} with {self.outstanding} unacknowledged")
         self.sent[flit.seq] = key
@@ -380,6 +398,24 @@ class LaneMonitor:
                        f"in flit {flit.seq}")
         else:
             self.gaps_after_pause += 1
+
+    def arrive(self, raw, corrupted):
+        """A flit at the receiving port: tracks its expected number and error wait as the specification gives them."""
+        if corrupted:
+            self.rx_waiting = True
+            return
+        flit = Flit.decode(raw)
+        if flit.init:
+            self.rx_expected = 0
+            self.rx_waiting = False
+            return
+        if flit.sequenced and flit.seq == self.rx_expected:
+            self.rx_expected = (self.rx_expected + 1) % SEQ_MODULO
+            self.rx_waiting = False
+        elif not flit.sequenced and flit.seq == self.rx_expected:
+            self.rx_waiting = False
+        elif flit.sequenced and flit.replay_req and self.rx_waiting:
+            self.requests_in_dropped += 1
 
     def acknowledge(self, raw):
         """A flit arriving at the sender from its peer, uncorrupted."""

@@ -10,6 +10,7 @@ module rk_link_tb_lane (
     input  logic [           7:0] inject_predicate,
     input  logic [          15:0] inject_limit,
     input  logic [          31:0] inject_seed,
+    input  logic [           7:0] inject_seq,
     input  logic [`RK_FLIT_W-1:0] s_flit,
     input  logic                  s_valid,
     output logic [`RK_FLIT_W-1:0] m_flit,
@@ -25,6 +26,7 @@ module rk_link_tb_lane (
   localparam logic [1:0] MODE_OFF = 2'd0;
   localparam logic [1:0] MODE_RATE = 2'd1;
   localparam logic [1:0] MODE_PREDICATE = 2'd2;
+  localparam logic [1:0] MODE_SEQ = 2'd3;
 
   // Feature bits, also the predicate mask
   localparam int FEATURE_SEQUENCED = 0;
@@ -75,6 +77,7 @@ module rk_link_tb_lane (
       MODE_OFF: hit = 1'b0;
       MODE_RATE: hit = (lfsr_reg[15:0] < inject_rate);
       MODE_PREDICATE: hit = ((features & inject_predicate) != '0);
+      MODE_SEQ: hit = ((features & inject_predicate) != '0) && (word[`RK_LW_SEQ] == inject_seq);
       default: hit = 1'b0;
     endcase
     hit = hit && s_valid && (corrupted_count < inject_limit);

@@ -13,6 +13,7 @@ EVENTS = [
     "credits_exhausted", "other_channel_progress", "rx_backpressure", "link_down_a", "link_down_b",
     "offered_first_cycle_a", "offered_first_cycle_b", "dropped_while_down", "credit_balance",
     "source_pause_in_packet", "empty_slot_after_pause", "packet_cut_by_reset", "rx_packet_cut",
+    "ack_during_replay",
 ]
 
 packet_cover = coverage_section(

@@ -5,9 +5,10 @@ import os
 import cocotb
 
 import link_cover
-from link_env import (FEATURE_ACK, FEATURE_CREDIT, FEATURE_REPLAY_REQ, FEATURE_SEQUENCED, FEATURE_THREE_PACKETS,
-                      MODE_PREDICATE, MODE_RATE, LinkEnv, TestbenchError, check_buffer_fill, random_traffic)
-from link_model import DAT, REPLAY_DEPTH, SNP, WRT
+from link_env import (FEATURE_ACK, FEATURE_CREDIT, FEATURE_IDLE, FEATURE_REPLAY_REQ, FEATURE_SEQUENCED,
+                      FEATURE_THREE_PACKETS, MODE_PREDICATE, MODE_RATE, MODE_SEQ, LinkEnv, TestbenchError,
+                      check_buffer_fill, random_traffic)
+from link_model import CHANNELS, DAT, REPLAY_DEPTH, REPLAY_TIMEOUT, REQ, RSP, SNP, WRT
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 SCALE = int(os.environ.get("RK_TEST_SCALE", "1"))
@@ -145,3 +146,191 @@ async def replay_buffer_full(dut):
     await finish(env, "replay_buffer_full")
     if monitor.max_outstanding != REPLAY_DEPTH:
         raise TestbenchError(f"{monitor.max_outstanding} flits unacknowledged at most, depth {REPLAY_DEPTH}")
+
+
+# Counterexamples of the link replay model, replayed on the ports
+
+def stall_channel(env, channel):
+    for side in env.sides.values():
+        side.rx[channel].stalled = True
+        side.rx[channel].budget = 0
+
+
+def free_entries(env, name, channel, count=1):
+    """Let port `name` hand `count` packets of a stalled channel on, which returns their credits."""
+    env.sides[name].rx[channel].budget += count
+
+
+async def wait_new_flits(env, lane, count, limit=200):
+    monitor = env.lanes[lane].monitor
+    await env.wait_for(lambda: monitor.first_flits >= count, limit, f"{count} sequenced flits on lane {lane}")
+
+
+async def wait_offered(env, name, channel, limit=200):
+    valid = env.sides[name].rx[channel].valid
+    await env.wait_for(lambda: int(valid.value), limit, f"port {name} offering a {CHANNELS[channel]} packet")
+
+
+async def finish_case(env, name):
+    for side in env.sides.values():
+        for monitor in side.rx:
+            monitor.stalled = False
+    await finish(env, name)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def link_replay_errors_both_ways(dut):
+    """Errors in both directions within one round trip (dv/tests/cases/link_replay_errors_both_ways.txt).
+
+    A's credit-only flit 3 and B's credit-only flit 2 are corrupted, so each
+    port's replay request reaches the other only in flits dropped for their
+    sequence number. Both waits must end and every packet arrive once.
+    """
+    delay = 12
+    env = LinkEnv(dut, SEED + 6)
+    await env.start(delay_ab=delay, delay_ba=delay)
+    stall_channel(env, REQ)
+    ab, ba = env.lanes["ab"].monitor, env.lanes["ba"].monitor
+    both_waiting = []
+    env.cycle_hooks.append(lambda env: both_waiting.append(env.cycle) if ab.rx_waiting and ba.rx_waiting else None)
+
+    # B's flit 0, A's credit-only flit 0
+    env.send_random("b", REQ)
+    await wait_offered(env, "a", REQ)
+    free_entries(env, "a", REQ)
+    await wait_new_flits(env, "ab", 1)
+    await env.cycles(delay + 4)
+
+    # A's flit 1 and B's flit 1, then A's flit 2
+    env.send_random("a", REQ)
+    env.send_random("b", REQ)
+    await wait_new_flits(env, "ab", 2)
+    await wait_new_flits(env, "ba", 2)
+    env.send_random("a", REQ)
+    await wait_new_flits(env, "ab", 3)
+    await env.cycles(delay + 4)
+
+    # A's credit-only flit 3 and B's credit-only flit 2 are lost. B frees its
+    # two entries as the bad flit reaches it, so that its request rides first
+    # in flit 3, which A drops for its sequence number.
+    env.inject("ab", MODE_SEQ, count=1, predicate=FEATURE_SEQUENCED, seq=3)
+    env.inject("ba", MODE_SEQ, count=1, predicate=FEATURE_SEQUENCED, seq=2)
+    free_entries(env, "a", REQ)
+    await wait_new_flits(env, "ab", 4)
+    await env.cycles(delay - 2)
+    free_entries(env, "b", REQ)
+    await env.cycles(1)
+    free_entries(env, "b", REQ)
+    await wait_corrupted(env, "ab", 1, limit=100)
+    await wait_corrupted(env, "ba", 1, limit=100)
+    await env.wait_for(lambda: not ab.rx_waiting and not ba.rx_waiting, 2000, "the end of both error waits")
+    if not both_waiting or not ba.requests_in_dropped:
+        raise TestbenchError(f"case not reached: {len(both_waiting)} cycles with both ports waiting, "
+                             f"{ba.requests_in_dropped} replay requests to A in flits it dropped")
+    if not (ab.resends and ba.resends):
+        raise TestbenchError(f"A resent {ab.resends} flits and B {ba.resends}, expected a replay on each side")
+    link_cover.event("crc_error_both_directions")
+    await finish_case(env, "link_replay_errors_both_ways")
+    if any(side.replays == 0 for side in env.sides.values()):
+        raise TestbenchError("a port did not replay")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def link_replay_lost_request(dut):
+    """The flit carrying a replay request is lost (dv/tests/cases/link_replay_lost_request.txt).
+
+    A's credit-only flit 1 and then B's replay request are corrupted. B must
+    repeat the request RK_REPLAY_TIMEOUT cycles later, and A's flits 1 and 2
+    must then arrive once and in order.
+    """
+    delay = 10
+    env = LinkEnv(dut, SEED + 7)
+    await env.start(delay_ab=delay, delay_ba=delay)
+    stall_channel(env, REQ)
+    ba = env.lanes["ba"].monitor
+
+    # B's flit 0 and A's flit 0
+    env.send_random("b", REQ)
+    env.send_random("a", REQ)
+    await wait_offered(env, "a", REQ)
+    await wait_offered(env, "b", REQ)
+
+    # B's credit-only flit 1 arrives
+    free_entries(env, "b", REQ)
+    await wait_new_flits(env, "ba", 2)
+    await env.cycles(delay + 4)
+
+    # A's credit-only flit 1 is lost, then B's replay request
+    env.inject("ab", MODE_SEQ, count=1, predicate=FEATURE_SEQUENCED, seq=1)
+    env.inject("ba", MODE_PREDICATE, count=1, predicate=FEATURE_REPLAY_REQ)
+    free_entries(env, "a", REQ)
+    await env.wait_for(lambda: ba.replay_requests, 200, "B's replay request")
+    lost_cycle, lost_seq = ba.replay_requests[0]
+    if lost_seq != 1:
+        raise TestbenchError(f"B asked for a replay from {lost_seq}, expected 1")
+
+    # B's flit 2 ends A's wait; A's second packet (its flit 2) is dropped by B
+    env.send_random("b", REQ)
+    await wait_corrupted(env, "ba", 1, limit=100)
+    await wait_new_flits(env, "ba", 3)
+    await env.cycles(2 * delay + 8)
+    env.send_random("a", REQ)
+    free_entries(env, "a", REQ)
+
+    # B repeats its request after the timeout
+    await env.wait_for(lambda: len(ba.replay_requests) > 1, 600, "a repeated replay request from B")
+    repeat_cycle, repeat_seq = ba.replay_requests[1]
+    gap = repeat_cycle - lost_cycle
+    if repeat_seq != 1 or not REPLAY_TIMEOUT - 8 <= gap <= REPLAY_TIMEOUT + 8:
+        raise TestbenchError(f"B's next replay request names {repeat_seq} {gap} cycles after the lost one, "
+                             f"expected 1 after {REPLAY_TIMEOUT}")
+    if not env.lanes["ba"].corrupted_features & FEATURE_REPLAY_REQ:
+        raise TestbenchError("the flit with B's replay request was not corrupted")
+    dut._log.info(f"B repeated its replay request {gap} cycles after the lost one")
+    await finish_case(env, "link_replay_lost_request")
+    if env.lanes["ab"].monitor.resends < 2:
+        raise TestbenchError(f"A resent {env.lanes['ab'].monitor.resends} flits, expected its flits 1 and 2")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def link_replay_ack_during_replay(dut):
+    """An acknowledgement frees the entry a running replay is about to resend
+    (dv/tests/cases/link_replay_ack_during_replay.txt).
+
+    B's idle flit is corrupted while A sends a packet in every flit, so A's
+    next flit carries a replay request that B receives after sending its own
+    packet flit, and A's flit after that acknowledges it. B's resend must be
+    dropped as a duplicate. The offset of B's packet is swept until the
+    acknowledgement overtakes the replay.
+    """
+    delay = 8
+    env = LinkEnv(dut, SEED + 8)
+    await env.start(delay_ab=delay, delay_ba=delay)
+    lane = env.lanes["ba"]
+    ab, ba = env.lanes["ab"].monitor, lane.monitor
+    reached = 0
+    for offset in range(1, 11):
+        requests = len(ab.replay_requests)
+        corrupted = int(lane.corrupted_count.value)
+        acknowledged = ba.resends_acknowledged
+
+        # B's idle flit is lost; A keeps a packet in every flit around the error, and B sends one
+        env.inject("ba", MODE_PREDICATE, count=1, predicate=FEATURE_IDLE)
+        await env.wait_for(lambda: int(lane.corrupted_count.value) > corrupted, 100, "a corrupted idle flit from B")
+        for _ in range(2 * delay + 16):
+            env.send_random("a", env.rng.choice((REQ, RSP, SNP)))
+        await env.cycles(offset)
+        env.send_random("b", REQ)
+        await env.drain()
+        await env.wait_for(lambda: not ab.rx_waiting and not ba.rx_waiting, 600, "the end of the error wait")
+        if len(ab.replay_requests) - requests > 1:
+            raise TestbenchError(f"offset {offset}: A sent {len(ab.replay_requests) - requests} replay requests "
+                                 f"for one bad flit")
+        if ba.resends_acknowledged > acknowledged:
+            reached += 1
+            link_cover.event("ack_during_replay")
+        dut._log.info(f"offset {offset}: A sent {len(ab.replay_requests) - requests} replay requests, "
+                      f"B resent {ba.resends_acknowledged - acknowledged} acknowledged flits")
+    if not reached:
+        raise TestbenchError("case not reached: no resend of an acknowledged flit at any offset")
+    await finish_case(env, "link_replay_ack_during_replay")

@@ -213,6 +213,7 @@ mode  name       corrupted flits
 0     off        none
 1     rate       each flit with probability ``inject_rate`` / 65536
 2     predicate  flits with any feature bit of ``inject_predicate`` set
+3     sequence   as predicate, and only a flit whose ``SEQ`` is ``inject_seq``
 ====  =========  ==============================================================
 
 The feature bits are sequenced (0), data of three packets, that is a data slot
@@ -225,21 +226,29 @@ Reference model
 
 The model (``link_model.py``) keeps one queue of expected packets per channel
 and direction. Every packet taken while the sending port's ``link_up`` is high
-must arrive once, unchanged and in order on its channel. A packet taken while
-the link is down is dropped and must never arrive. When a reset starts, every
-packet in flight and every packet taken before both ports are up again may be
-lost, but only whole and never out of order.
+must arrive once, unchanged and in order on its channel. A packet with any
+beat taken while the link is down is dropped whole and must never arrive. When
+a reset starts, every packet in flight and every packet taken before both ports
+are up again may be lost, but only whole and never out of order. A data packet
+cut off by a reset of its own port after its first beat is counted as dropped,
+and the driver starts the next packet from its first beat, as the unit behind
+the port would after its reset. A receive monitor drops a partly received
+packet in the ``link_down`` cycle, where the beat offered is not a transfer,
+and after a reset.
 
 A lane monitor checks each flit at the sender's PHY output: the CRC (our own
 table-driven CRC-32, checked against a bit-serial one), that an INIT carries
 the buffer sizes of the specification, that an idle flit's ``SEQ`` is the next
 number, that a resent flit repeats its first transmission, that no slot of
-another packet sits inside a data packet and that at most 192 sequenced flits
+another packet sits inside a data packet, that a replay resends in order up to
+the newest flit before any new one, and that at most 192 sequenced flits
 are unacknowledged. Empty slots inside a data packet are allowed only in a
 packet whose source paused between its beats, and only as the rest of a flit
 (a data slot never follows them in the same flit). It also
 counts the slots of first transmissions per channel and the credits returned,
-so a test can see the credit balance on the link itself. The receive monitors
+so a test can see the credit balance on the link itself. It also follows the
+receiving port's expected number and error wait from the flits that arrive,
+so the directed replay cases can show they reached their state. The receive monitors
 check the data channel beat format (four slots per beat except the last,
 ``header`` stable, ``last`` on the final beat), and that no receive channel
 offers a packet while the link is down. A test fails when nothing moves for
@@ -281,10 +290,28 @@ group            test                                  checks
                  ``replay_buffer_full``                delays of 24, the replay request lost: the
                                                        sender holds at 192 unacknowledged flits
                                                        until the request is repeated
+                 ``link_replay_errors_both_ways``      A's credit-only flit 3 and B's flit 2 lost,
+                                                       so B's request reaches A only in a flit A
+                                                       drops for its number, and both waits end
+                 ``link_replay_lost_request``          A's credit-only flit 1 and B's replay
+                                                       request lost, B repeats it 256 (within 8)
+                                                       cycles later, and A resends flits 1 and 2
+                 ``link_replay_ack_during_replay``     B's idle flit lost while A sends in every
+                                                       flit, an acknowledgement frees a flit the
+                                                       replay then resends, and A drops it without
+                                                       a second request
 ``link_pack``    ``pack_efficiency``                   target (b), below
                  ``full_rate_at_max_delay``            128-byte DAT packets at delays of 24 leave
                                                        no flit with an empty slot
 ===============  ====================================  ============================================
+
+The three ``link_replay_`` tests replay the counterexamples of the link replay
+model, one per case file in ``dv/tests/cases/`` of the same name. They start
+from both ports up with no traffic, stall the REQ receivers so that credit-only
+flits leave only when a test frees an entry, and corrupt the named flits with
+the sequence mode. A test whose case state is not reached fails. The
+acknowledgement case depends on the port's replay start latency, so it sweeps
+the offset of B's packet over ten values and needs the case at one at least.
 
 Every test without a reset also checks, at the end, that ``stat_crc_error``
 pulsed once per corrupted flit that arrived and ``stat_flit_rx`` once per
@@ -321,7 +348,8 @@ cover point                      bins
                                  channel moving; receive back-pressure; link_down on each port;
                                  an offer in the first cycle after each reset; a packet dropped
                                  while down; buffer fill checked; a source pause inside a packet,
-                                 and empty slots after it
+                                 and empty slots after it; a packet cut off by a reset on the
+                                 transmit and on the receive side; a resend of an acknowledged flit
 ===============================  ===================================================================
 
 Client unit testbench

@@ -141,6 +141,17 @@ the invalidation can still fill the line, that the line is gone from every L1,
 and that every GPU write to the line issued before the invalidation has
 reached GPU memory.
 
+Command ring
+~~~~~~~~~~~~
+
+The driver writes 32-byte commands (page flush, filter drain, fence) into a
+ring in GPU memory and moves the tail register; the maintenance engine fetches
+them over ``m_axi``. The driver runs on the CPU, so the newest ring line may
+sit dirty in a CPU cache. Before fetching a ring line that the filter reports
+host-held, the engine therefore recalls its region and waits for RecallAck,
+and while the filter is untrusted after a device-agent reset it first waits
+for DeviceFlushDone. The maintenance engine is not in this release.
+
 PHY flit interface
 ~~~~~~~~~~~~~~~~~~
 

@@ -28,19 +28,19 @@ set for sector *s*. Line addresses are byte addresses shifted right by seven
 Device agent ports
 ------------------
 
-================  =====  ==========================================================
-port group        dir    purpose
-================  =====  ==========================================================
-``clk, rst_n``    in     core clock, synchronous active-low reset
-``s_axi_*``       slave  GPU coherent traffic (AXI4, 512-bit data, 10-bit IDs)
-``m_axi_*``       master GPU memory (GDDR) for host requests and the command ring
-``s_lookup_*``    slave  GPU L2 asks whether a GPU-memory line is host-held
-``m_inval_*``     master invalidation of lines or pages in the GPU L1s
-``m_phy_*``       out    transmit flits to the PHY
-``s_phy_*``       in     receive flits from the PHY
-``s_apb_*``       slave  registers
-``irq``           out    level interrupt, OR of enabled interrupt status bits
-================  =====  ==========================================================
+================  ======  =========================================================
+port group        dir     purpose
+================  ======  =========================================================
+``clk, rst_n``    in      core clock, synchronous active-low reset
+``s_axi_*``       slave   GPU coherent traffic (AXI4, 512-bit data, 10-bit IDs)
+``m_axi_*``       master  GPU memory (GDDR) for host requests and the command ring
+``s_lookup_*``    slave   GPU L2 asks whether a GPU-memory line is host-held
+``m_inval_*``     master  invalidation of lines or pages in the GPU L1s
+``m_phy_*``       out     transmit flits to the PHY
+``s_phy_*``       in      receive flits from the PHY
+``s_apb_*``       slave   registers
+``irq``           out     level interrupt, OR of enabled interrupt status bits
+================  ======  =========================================================
 
 GPU AXI4 slave
 ~~~~~~~~~~~~~~
@@ -164,22 +164,22 @@ and may corrupt bits, which the CRC finds.
 Host agent ports
 ----------------
 
-================  =====  ==========================================================
-port group        dir    purpose
-================  =====  ==========================================================
-``clk, rst_n``    in     core clock, synchronous active-low reset
-``m_fab_req_*``   out    agent requests to the home (client misses, writebacks, recalls)
-``m_fab_rsp_*``   out    snoop responses, completion acknowledgements, proxy answers
-``m_fab_dat_*``   out    writeback, snoop and proxy read data
-``s_fab_snp_*``   in     snoops from the home
-``s_fab_rsp_*``   in     completions from the home
-``s_fab_dat_*``   in     fill data and device-range write data from the home
-``s_fab_req_*``   in     home requests for GPU memory (device range)
-``m_phy_*``       out    transmit flits
-``s_phy_*``       in     receive flits
-``s_apb_*``       slave  registers
-``irq``           out    level interrupt
-================  =====  ==========================================================
+================  ======  =========================================================
+port group        dir     purpose
+================  ======  =========================================================
+``clk, rst_n``    in      core clock, synchronous active-low reset
+``m_fab_req_*``   out     agent requests to the home (client misses, writebacks, recalls)
+``m_fab_rsp_*``   out     snoop responses, completion acknowledgements, proxy answers
+``m_fab_dat_*``   out     writeback, snoop and proxy read data
+``s_fab_snp_*``   in      snoops from the home
+``s_fab_rsp_*``   in      completions from the home
+``s_fab_dat_*``   in      fill data and device-range write data from the home
+``s_fab_req_*``   in      home requests for GPU memory (device range)
+``m_phy_*``       out     transmit flits
+``s_phy_*``       in      receive flits
+``s_apb_*``       slave   registers
+``irq``           out     level interrupt
+================  ======  =========================================================
 
 Link
 ----
@@ -346,25 +346,25 @@ other         127:78   zero
 Messages
 ~~~~~~~~
 
-=========  ==================  =======  =================================================
-direction  message             channel  fields and rule
-=========  ==================  =======  =================================================
-to host    ReadSectors  0x01   REQ      TAG = MSHR, LINE, MASK. Exactly one answer.
-to host    WriteSectors 0x02   WRT      TAG = MSHR, LINE, MASK, PARTIAL, data
-to host    Recall       0x03   SNP      TAG = recall tracker, LINE = region, MASK = lines
-to host    MemReadData  0x04   DAT      TAG = proxy tag, MASK = 0xFF, ERR = OK, full line
-to host    MemClaimDone 0x05   RSP      TAG, ERR
-to host    MemWriteDone 0x06   RSP      TAG, ERR
-to host    MemError     0x07   RSP      TAG, ERR: a MemRead that failed, no data
-to device  ReadData     0x10   DAT      TAG, MASK = exactly the sectors asked for, data
-to device  ReadError    0x11   RSP      TAG, MASK as asked, ERR: the answer to a failed ReadSectors
-to device  WriteDone    0x12   RSP      TAG, ERR
-to device  RecallAck    0x13   RSP      TAG = recall tracker
-to device  DeviceFlushDone 0x14 RSP     after a device-agent reset
-to device  MemRead      0x15   REQ      TAG = proxy tag, LINE
-to device  MemClaim     0x16   REQ      TAG, LINE: ownership, no data
-to device  MemWrite     0x17   WRT      TAG, LINE, MASK, PARTIAL, data
-=========  ==================  =======  =================================================
+=========  ======================  =======  ==========================================================
+direction  message                 channel  fields and rule
+=========  ======================  =======  ==========================================================
+to host    ReadSectors 0x01        REQ      TAG = MSHR, LINE, MASK. Exactly one answer.
+to host    WriteSectors 0x02       WRT      TAG = MSHR, LINE, MASK, PARTIAL, data
+to host    Recall 0x03             SNP      TAG = recall tracker, LINE = region, MASK = lines
+to host    MemReadData 0x04        DAT      TAG = proxy tag, MASK = 0xFF, ERR = OK, full line
+to host    MemClaimDone 0x05       RSP      TAG, ERR
+to host    MemWriteDone 0x06       RSP      TAG, ERR
+to host    MemError 0x07           RSP      TAG, ERR: a MemRead that failed, no data
+to device  ReadData 0x10           DAT      TAG, MASK = exactly the sectors asked for, data
+to device  ReadError 0x11          RSP      TAG, MASK as asked, ERR: the answer to a failed ReadSectors
+to device  WriteDone 0x12          RSP      TAG, ERR
+to device  RecallAck 0x13          RSP      TAG = recall tracker
+to device  DeviceFlushDone 0x14    RSP      after a device-agent reset
+to device  MemRead 0x15            REQ      TAG = proxy tag, LINE
+to device  MemClaim 0x16           REQ      TAG, LINE: ownership, no data
+to device  MemWrite 0x17           WRT      TAG, LINE, MASK, PARTIAL, data
+=========  ======================  =======  ==========================================================
 
 Every ReadSectors gets exactly one answer, ReadData or ReadError, carrying
 exactly the sectors it asked for, taken from one copy of the line. A device

@@ -399,37 +399,37 @@ any port for 3,000 cycles fails on the watchdog.
 Test groups
 ~~~~~~~~~~~
 
-=================  ============================  ==============================================
-group              test                          checks
-=================  ============================  ==============================================
-``client``         ``hits_misses_partial``       credits returned after reset; misses, hits,
-                                                 partial hits and random masks; follow-ups
-                   ``byte_masked_writes``        full and partial sectors to held and absent
-                                                 lines, four writes of one line back to back
-                   ``snoops_against_misses``     SnpShared and SnpInvalid while the client's
-                                                 RdShared or RdUnique waits behind them, then
-                                                 a CPU store that the next read must see
-                   ``snoops_against_writebacks`` a snoop that takes a line whose WriteBack is
-                                                 queued behind it; the WriteBack is stale
-                   ``data_loss_case``            a CPU holds the line M, all sectors dirty; a
-                                                 GPU write of one whole sector keeps the other
-                                                 seven, in reads and in the writeback
-                   ``writeback_buffer_full``     WbAck held 700 cycles; exactly 32 WriteBacks
-                                                 outstanding at the peak, nothing lost
-                   ``random_backpressure``       random reads, writes, CPU loads, stores and
-                                                 evictions over 96 lines, random ready and
-                                                 gaps on every channel and credit
-                   ``scarce_credits``            as above with one credit per fabric channel
-                   ``reset_in_traffic``          reset with misses and writes in flight, a
-                                                 read offered through reset, poisoned lines
-                   ``link_down_orphans``         no answer for requests taken before a link
-                                                 down, new requests served after it
-``client_large``   ``mshrs_full_reads``          160 misses against a 1,200-cycle home: exactly
-                                                 128 RdShared outstanding
-                   ``mshrs_full_writes``         the same with partial writes and RdUnique
-``client_perf``    ``hit_latency``               target (c), the client's share
-                   ``snoop_hit_cost``            target (c), snoops at one per 8 cycles
-=================  ============================  ==============================================
+=================  ==============================  ==============================================
+group              test                            checks
+=================  ==============================  ==============================================
+``client``         ``hits_misses_partial``         credits returned after reset; misses, hits,
+                                                   partial hits and random masks; follow-ups
+                   ``byte_masked_writes``          full and partial sectors to held and absent
+                                                   lines, four writes of one line back to back
+                   ``snoops_against_misses``       SnpShared and SnpInvalid while the client's
+                                                   RdShared or RdUnique waits behind them, then
+                                                   a CPU store that the next read must see
+                   ``snoops_against_writebacks``  a snoop that takes a line whose WriteBack is
+                                                   queued behind it; the WriteBack is stale
+                   ``data_loss_case``              a CPU holds the line M, all sectors dirty; a
+                                                   GPU write of one whole sector keeps the other
+                                                   seven, in reads and in the writeback
+                   ``writeback_buffer_full``       WbAck held 700 cycles; exactly 32 WriteBacks
+                                                   outstanding at the peak, nothing lost
+                   ``random_backpressure``         random reads, writes, CPU loads, stores and
+                                                   evictions over 96 lines, random ready and
+                                                   gaps on every channel and credit
+                   ``scarce_credits``              as above with one credit per fabric channel
+                   ``reset_in_traffic``            reset with misses and writes in flight, a
+                                                   read offered through reset, poisoned lines
+                   ``link_down_orphans``           no answer for requests taken before a link
+                                                   down, new requests served after it
+``client_large``   ``mshrs_full_reads``            160 misses against a 1,200-cycle home: exactly
+                                                   128 RdShared outstanding
+                   ``mshrs_full_writes``           the same with partial writes and RdUnique
+``client_perf``    ``hit_latency``                 target (c), the client's share
+                   ``snoop_hit_cost``              target (c), snoops at one per 8 cycles
+=================  ==============================  ==============================================
 
 Targets
 ~~~~~~~

@@ -409,7 +409,7 @@ group              test                            checks
                    ``snoops_against_misses``       SnpShared and SnpInvalid while the client's
                                                    RdShared or RdUnique waits behind them, then
                                                    a CPU store that the next read must see
-                   ``snoops_against_writebacks``  a snoop that takes a line whose WriteBack is
+                   ``snoops_against_writebacks``   a snoop that takes a line whose WriteBack is
                                                    queued behind it; the WriteBack is stale
                    ``data_loss_case``              a CPU holds the line M, all sectors dirty; a
                                                    GPU write of one whole sector keeps the other

@@ -10,7 +10,7 @@ CFLAGS := -std=c11 -O2 -mcx16
 set = -e 's/^  $(1): [^;]*;/  $(1): $(2);/'
 
 # runs that must pass
-CHECKS := messages messages_channels filter_pipeline filter_pipeline_sets
+CHECKS := messages messages_channels filter_pipeline filter_pipeline_sets agent_reset
 
 SOURCE_messages := messages.m
 SOURCE_messages_channels := messages.m
@@ -18,11 +18,13 @@ EDIT_messages_channels := $(call set,GPU_LINES,2) $(call set,NUM_CPUS,1) $(call 
 SOURCE_filter_pipeline := filter_pipeline.m
 SOURCE_filter_pipeline_sets := filter_pipeline.m
 EDIT_filter_pipeline_sets := $(call set,NUM_SETS,2) $(call set,NUM_WAYS,1) $(call set,NUM_REGIONS,4) \
-  $(call set,GPU_LOOKUPS,false)
+  $(call set,GPU_LOOKUPS,false) $(call set,MAINTENANCE_WALKS,1)
+SOURCE_agent_reset := agent_reset.m
 
 # runs with one decision reversed; each must find its counterexample
 COUNTEREXAMPLES := four_channels recall_before_answers rdunique_drops_dirty \
-  recall_skips_home_data gpu_does_not_hold bypass_back_to_back_only no_victim_queue
+  recall_skips_home_data gpu_does_not_hold bypass_back_to_back_only no_victim_queue \
+  no_orphans no_poison early_flush_done
 
 SOURCE_four_channels := messages.m
 EDIT_four_channels := $(EDIT_messages_channels) $(call set,FIVE_CHANNELS,false)
@@ -38,6 +40,12 @@ SOURCE_bypass_back_to_back_only := filter_pipeline.m
 EDIT_bypass_back_to_back_only := $(call set,BYPASS_EVERY_DISTANCE,false)
 SOURCE_no_victim_queue := filter_pipeline.m
 EDIT_no_victim_queue := $(EDIT_filter_pipeline_sets) $(call set,VICTIM_QUEUE,false)
+SOURCE_no_orphans := agent_reset.m
+EDIT_no_orphans := $(call set,ORPHAN_RULE,false)
+SOURCE_no_poison := agent_reset.m
+EDIT_no_poison := $(call set,POISON_RULE,false)
+SOURCE_early_flush_done := agent_reset.m
+EDIT_early_flush_done := $(call set,FLUSH_DONE_WAITS,false)
 
 .PHONY: all counterexamples clean
 .SECONDARY:

@@ -12,7 +12,7 @@ const
 
   GPU_LOOKUPS: true;
   -- drains the driver may start, kept finite so they cannot unblock a starved set
-  MAINTENANCE_WALKS: 1;
+  MAINTENANCE_WALKS: 0;
 
   -- decisions under test (false reproduces the failing case)
   BYPASS_EVERY_DISTANCE: true;

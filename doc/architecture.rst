@@ -1053,6 +1053,18 @@ answered, so a count of zero means the tag is free to be reused. This relies
 on the first waiter of an MSHR attaching before any answer for it can arrive,
 which holds because the request leaves after the attach.
 
+The attach needs the MSHR's ``arrived`` mask and whether its waiter count is
+zero (the MSHR is fresh). Both are read in the arrival cycle, a cycle before the attach takes
+effect, to keep the 256-entry reads off the attach logic, and are registered
+as the tables will stand after that cycle. A clear by the previous attach and
+any beat, ReadError, WriteDone or abort of the same MSHR in the arrival cycle
+are forwarded into the mask. The previous attach and any R or B serve of the
+MSHR in that cycle are forwarded into the count, which is compared with the
+value those events bring to zero, so no adder follows the read. The serve
+matters most. When the last waiter of a request leaves in the arrival cycle,
+the new waiter is the first of a possibly reused tag, and a lookup that missed
+the serve would keep the old request's mask and return its stale sectors.
+
 Readiness and per-ID order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1172,16 +1184,21 @@ while that queue holds at most one entry.
 Checkers
 ~~~~~~~~
 
-=================================  ==============================================
-checker                            rules
-=================================  ==============================================
-``rk_distributor_checker``         R and B held until taken with a stable payload;
-                                   no valid or ready in reset or in the cycle
-                                   after; a burst keeps its ID to its last beat;
-                                   every waiter served once, on its own channel,
-                                   in attach order per ID
-``rk_distributor_queue_checker``   the two-push queues never overflow
-``rk_distributor_bank_checker``    each beat writes exactly its slots, inside
-                                   ``MASK``
-``rk_distributor_ready_checker``   the R and B ready queues always have room
-=================================  ==============================================
+==================================  ==============================================
+checker                             rules
+==================================  ==============================================
+``rk_distributor_checker``          R and B held until taken with a stable payload;
+                                    no valid or ready in reset or in the cycle
+                                    after; a burst keeps its ID to its last beat;
+                                    every waiter served once, on its own channel,
+                                    in attach order per ID
+``rk_distributor_queue_checker``    the two-push queues never overflow
+``rk_distributor_bank_checker``     each beat writes exactly its slots, inside
+                                    ``MASK``
+``rk_distributor_ready_checker``    the R and B ready queues always have room
+``rk_distributor_lookup_checker``   the ID list's busy bit and tail registered in
+                                    the arrival cycle equal the table at attach
+``rk_distributor_arrival_checker``  the ``arrived`` mask and fresh state
+                                    registered in the arrival cycle equal the
+                                    tables at attach
+==================================  ==============================================

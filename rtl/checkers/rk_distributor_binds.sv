@@ -71,3 +71,16 @@ bind rk_distributor_order rk_distributor_lookup_checker #(
     .table_busy  (id_tail_valid_reg[attach_list]),
     .table_tail  (id_tail_reg[attach_list*WAITER_W+:WAITER_W])
 );
+
+bind rk_distributor_arrival rk_distributor_arrival_checker #(
+    .MASK_W (MASK_W),
+    .COUNT_W(COUNT_W)
+) u_arrival_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .attach_valid  (attach_valid),
+    .lookup_arrived(attach_arrived_reg),
+    .lookup_fresh  (attach_fresh_reg),
+    .table_arrived (arrived_reg[attach_mshr]),
+    .table_count   (waiter_count_reg[attach_mshr])
+);

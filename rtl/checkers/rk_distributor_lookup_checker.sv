@@ -13,11 +13,11 @@ module rk_distributor_lookup_checker #(
 
   busy_matches :
   assert property (@(posedge clk) disable iff (!rst_n) attach_valid |-> lookup_busy == table_busy)
-  else $error("looked-up list busy %0b, table %0b", lookup_busy, table_busy);
+  else $error("looked-up list busy %0b, table %0b", $sampled(lookup_busy), $sampled(table_busy));
 
   tail_matches :
   assert property (@(posedge clk) disable iff (!rst_n) attach_valid && table_busy |->
       lookup_tail == table_tail)
-  else $error("looked-up list tail %0d, table %0d", lookup_tail, table_tail);
+  else $error("looked-up list tail %0d, table %0d", $sampled(lookup_tail), $sampled(table_tail));
 
 endmodule

@@ -133,11 +133,7 @@ module rk_distributor (
   reg  [          SIZE_W-1:0] attach_size_reg;
   reg  [         BURST_W-1:0] attach_burst_reg;
   reg                         attach_error_reg;
-  reg  [          MASK_W-1:0] attach_arrived_reg;
-  reg                         attach_fresh_reg;
   reg                         abort_valid_reg;
-  wire [          MASK_W-1:0] lookup_arrived;
-  wire                        lookup_fresh;
   reg  [          MSHR_W-1:0] abort_mshr_reg;
 
   always @(posedge clk) begin
@@ -162,15 +158,11 @@ module rk_distributor (
       attach_size_reg    <= wt_size;
       attach_burst_reg   <= wt_burst;
       attach_error_reg   <= wt_error;
-      attach_arrived_reg <= lookup_arrived;
-      attach_fresh_reg   <= lookup_fresh;
     end
     if (abort_valid) begin
       abort_mshr_reg <= abort_mshr;
     end
   end
-
-  assign attach_arrived = attach_fresh_reg ? {MASK_W{1'b0}} : attach_arrived_reg;
 
   rk_distributor_buffer u_buffer (
       .clk         (clk),
@@ -216,11 +208,9 @@ module rk_distributor (
       .wdone_mshr         (wdone_mshr),
       .wdone_error        (wdone_error),
       .lookup_mshr        (wt_mshr),
-      .lookup_arrived     (lookup_arrived),
-      .lookup_fresh       (lookup_fresh),
       .attach_valid       (attach_valid_reg && !attach_error_reg),
-      .attach_fresh       (attach_fresh_reg),
       .attach_mshr        (attach_mshr_reg),
+      .attach_arrived     (attach_arrived),
       .serve_read_valid   (read_serve_valid && read_serve_counted),
       .serve_read_mshr    (read_serve_mshr),
       .serve_write_valid  (write_serve_valid && write_serve_counted),

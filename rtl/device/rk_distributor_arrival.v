@@ -5,9 +5,9 @@
 // answer marks its MSHR for a walk of the waiters that still wait on it, and
 // a round-robin pick hands one marked MSHR per cycle to the walker. The masks
 // of an MSHR are cleared when a waiter attaches while the MSHR has no waiter
-// left, because only then can the coalescer have reused its tag. Both are
-// looked up a cycle before the attach. A mask that is a cycle old only makes
-// a waiter wait for the walk that its answer has already requested.
+// left, because only then can the coalescer have reused its tag. The arrived
+// mask and that fresh state are looked up a cycle before the attach, with the
+// updates of the lookup cycle forwarded.
 `include "rk_defs.vh"
 
 module rk_distributor_arrival (
@@ -36,11 +36,9 @@ module rk_distributor_arrival (
     output wire                  wdone_error,
     // Waiters attached and served
     input  wire [`RK_MSHR_W-1:0] lookup_mshr,
-    output wire [`RK_MASK_W-1:0] lookup_arrived,
-    output wire                  lookup_fresh,
     input  wire                  attach_valid,
-    input  wire                  attach_fresh,
     input  wire [`RK_MSHR_W-1:0] attach_mshr,
+    output wire [`RK_MASK_W-1:0] attach_arrived,
     input  wire                  serve_read_valid,
     input  wire [`RK_MSHR_W-1:0] serve_read_mshr,
     input  wire                  serve_write_valid,
@@ -86,11 +84,14 @@ module rk_distributor_arrival (
   reg                       wdone_error_reg;
   reg                       walk_valid_reg;
   reg  [        MSHR_W-1:0] walk_mshr_reg;
+  reg  [        MASK_W-1:0] attach_arrived_reg;
+  reg                       attach_fresh_reg;
 
   wire [         TAG_W-1:0] response_tag;
   wire                      response_accept;
   wire                      read_error;
   wire                      write_done;
+  wire                      attach_fresh;
   wire [ANSWER_COUNT_W-1:0] answer_count;
   wire                      answer_from_data;
 
@@ -168,16 +169,60 @@ module rk_distributor_arrival (
   end
 
   assign wdone_valid = wdone_valid_reg;
-  assign wdone_mshr = wdone_mshr_reg;
+  assign wdone_mshr  = wdone_mshr_reg;
   assign wdone_error = wdone_error_reg;
 
-  // Arrived and error masks
-  // Looked up for a waiter one cycle before its attach takes effect. The
-  // attach in progress is not yet counted, so it is compared directly.
-  assign lookup_arrived = arrived_reg[lookup_mshr];
-  assign lookup_fresh = (waiter_count_reg[lookup_mshr] == {COUNT_W{1'b0}}) &&
-      !(attach_valid && (attach_mshr == lookup_mshr));
+  // Lookup for the next attach
+  //
+  // The arrived mask and waiter count of the arriving waiter's MSHR are read a
+  // cycle before its attach, to keep the 256-entry reads off the attach logic.
+  // The registered values must be the ones the tables hold after this cycle,
+  // so a clear, answer, abort, attach or serve of the same MSHR in this cycle
+  // is forwarded into them.
+  wire               lookup_cleared;
+  wire [ MASK_W-1:0] lookup_answered;
+  wire [ MASK_W-1:0] lookup_arrived_next;
+  wire               lookup_attached;
+  wire               lookup_served_read;
+  wire               lookup_served_write;
+  wire [COUNT_W-1:0] lookup_empty_count;
+  wire               lookup_fresh_next;
 
+  assign lookup_cleared = attach_fresh && (attach_mshr == lookup_mshr);
+  assign lookup_answered =
+      ({MASK_W{beat_valid && (beat_mshr == lookup_mshr)}} & beat_sectors) |
+      ({MASK_W{read_error && (response_mshr_reg == lookup_mshr)}} & response_mask_reg) |
+      {MASK_W{write_done && (response_mshr_reg == lookup_mshr)}} |
+      {MASK_W{abort_valid && (abort_mshr == lookup_mshr)}};
+  assign lookup_arrived_next = (lookup_cleared ? {MASK_W{1'b0}} : arrived_reg[lookup_mshr]) |
+      lookup_answered;
+
+  // The count is compared with the value that this cycle's attach and serves
+  // bring to zero, so no adder follows the table read.
+  assign lookup_attached = attach_valid && (attach_mshr == lookup_mshr);
+  assign lookup_served_read = serve_read_valid && (serve_read_mshr == lookup_mshr);
+  assign lookup_served_write = serve_write_valid && (serve_write_mshr == lookup_mshr);
+  assign lookup_empty_count = {{(COUNT_W - 1) {1'b0}}, lookup_served_read} +
+      {{(COUNT_W - 1) {1'b0}}, lookup_served_write} -
+      {{(COUNT_W - 1) {1'b0}}, lookup_attached};
+  assign lookup_fresh_next = (waiter_count_reg[lookup_mshr] == lookup_empty_count);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      attach_fresh_reg <= 1'b0;
+    end else begin
+      attach_fresh_reg <= lookup_fresh_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    attach_arrived_reg <= lookup_arrived_next;
+  end
+
+  assign attach_fresh   = attach_valid && attach_fresh_reg;
+  assign attach_arrived = attach_fresh_reg ? {MASK_W{1'b0}} : attach_arrived_reg;
+
+  // Arrived and error masks
   genvar entry;
   generate
     for (entry = 0; entry < MSHRS; entry = entry + 1) begin : g_entry
@@ -189,7 +234,7 @@ module rk_distributor_arrival (
       always @(*) begin
         arrived = arrived_reg[entry];
         errored = errored_reg[entry];
-        if (attach_valid && attach_fresh && (attach_mshr == INDEX)) begin
+        if (attach_fresh && (attach_mshr == INDEX)) begin
           arrived = {MASK_W{1'b0}};
           errored = {MASK_W{1'b0}};
         end

@@ -1,0 +1,218 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it step by
+step (operations meeting on one line or set, full queues, errors and resets
+in mid-operation) and recomputed its budgets. Rows R1 to R14 come from that
+review and rows S1 to S6 from a second review of the revised plan. Every fault
+below was shown with its failing case, and the plan was fixed before the RTL
+was written. The protocol model runs are started by ``make model``, and the
+counterexample runs that reverse each settled rule by
+``make -C dv/protocol counterexamples``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 12 30 25
+
+   * - id
+     - failing case
+     - severity
+     - fix now in the design
+     - covered by
+   * - R1
+     - The device sends MemClaimDone(X) on RSP and then Recall(R) on SNP. The
+       host agent recalls X in the fabric while MemClaimDone still sits in its
+       RSP buffer, the recall finds nothing, RecallAck frees R, and the claim
+       then completes. A CPU now holds X with no filter entry.
+     - coherence loss, data corruption
+     - The host agent issues the fabric recall only after every proxy answer
+       that arrived before the Recall (MemReadData, MemClaimDone, errors) has
+       been delivered to the home.
+     - message model ``messages`` (``make model``), counterexample
+       ``recall_before_answers``; case
+       ``coherence_recall_overtakes_proxy_answer``
+   * - R2
+     - With a 128-byte granule the host answers sectors 0-3 and later 4-7.
+       The only waiter is served, the MSHR retires, its tag is reused, and
+       the late packet lands in the new line's slot. An error answer with
+       follow-ups outstanding does the same.
+     - data corruption
+     - Every ReadSectors gets exactly one answer with exactly its sectors. An
+       MSHR retires only after its last waiter is served and every request it
+       sent is answered.
+     - GPU port unit test ``late_answers`` and ``read_errors``
+   * - R3
+     - Read A of sectors 0-1 is in flight with old data when a CPU write
+       completes. Read B of sectors 1-2 attaches to sector 1 and sends a
+       follow-up for sector 2, so B returns a torn line.
+     - torn read
+     - A read attaches only where all its sectors belong to one outstanding
+       request or are all unrequested. The host answers each request from
+       one copy of the line.
+     - GPU port unit test ``merge_queued_and_followup``, loopback test
+       ``write_between_reads``
+   * - R4
+     - PAGE_FLUSH marks MSHR 9. A late L1 miss opens unmarked MSHR 40, the
+       flush completes after MSHR 9 drains, and MSHR 40 then returns data
+       from before the write.
+     - stale data after completion
+     - From the start of the flush to its completion, new reads to the page
+       are held at the coalescer's intake. Completion waits for the marked
+       reads and then the L1 invalidation.
+     - not yet written (loopback test of a page flush racing coalesced reads)
+   * - R5
+     - MemRead X allocates way 3 of set s, written back two cycles later.
+       MemRead Y of set s reads the old row in between, sees way 3 free and
+       overwrites X's region. X stays in a host cache uncovered. A
+       single-port set RAM also cannot read and write in one cycle.
+     - coherence loss; not buildable as stated
+     - Pseudo-LRU in flops and lookups that only read. A modifying operation
+       keeps the port for its write-back cycle. At decide, every operation
+       takes its row from the write-back in flight and from the write-back of
+       the previous cycle.
+     - pipeline model ``filter_pipeline`` (``make model``), counterexample
+       ``bypass_back_to_back_only``; case ``filter_bypass_at_distance_two``
+   * - R6
+     - All recall trackers are busy when a MemRead parks on a full set S33.
+       Completions wake only their own sets, so no recall is ever started in
+       S33.
+     - deadlock
+     - A set that needs a victim while no recall tracker is free joins a
+       victim queue that the next free recall tracker serves.
+     - pipeline model ``filter_pipeline_sets`` (``make model``),
+       counterexample ``no_victim_queue``; case
+       ``filter_victim_queue_progress``
+   * - R7
+     - The device agent is reset alone. The host's client MSHR for tag 5
+       survives, a new read after bring-up reuses tag 5 and receives the old
+       line's data. The mirror case hits the device's host-request trackers
+       after a host reset.
+     - data corruption
+     - At link down every tracker holding a request from the peer is
+       orphaned, finishes its local work and sends nothing. Requests from the
+       peer still in the receive buffers are dropped.
+     - reset model ``agent_reset`` (``make model``), counterexample
+       ``no_orphans``; case ``reset_device_request_in_receive_buffer``;
+       client unit test ``link_down_orphans``, loopback test
+       ``device_reset_in_traffic``
+   * - R8
+     - The host agent is reset after the home was acknowledged for a posted
+       device-range write that had not reached the device. A later CPU read
+       returns old GDDR data with no error.
+     - data corruption
+     - The proxy reports each posted write retired after MemWriteDone. On a
+       host-agent reset the home poisons every device-range line with an
+       unretired write.
+     - reset model ``agent_reset`` (``make model``), counterexample
+       ``no_poison``; case ``reset_host_loses_posted_write``; loopback test
+       ``host_reset_in_traffic``
+   * - R9
+     - Errors in both directions within one round trip. If acknowledgements
+       and replay requests were read only from in-order flits, both ends
+       would wait forever.
+     - deadlock
+     - Acknowledgement and replay request are taken from every flit with a
+       good CRC, including one dropped for its sequence number.
+     - link replay model ``link_replay`` (``make model``); link unit test
+       ``crc_error_both_directions``
+   * - R10
+     - Streaming at a 320-cycle round trip counted at the DDR would hold each
+       line in a host MSHR for over 320 cycles, so 128 MSHRs give at most
+       85.7% link use.
+     - target (a) missed
+     - The round trip is measured at the device, from request flit out to
+       first answer flit in. Host MSHRs then hold about 110 of 128 lines.
+     - loopback test ``full_line_stream``
+   * - R11
+     - A read data buffer of eight single-port sector banks collides with R
+       beats on five of nine flits of a full-line stream (about 69% link
+       use), and a flit of two packets can write bank 0 twice.
+     - target (a) missed
+     - A small write queue per bank, drained when R does not read that bank.
+       A sector counts as arrived only once written or bypassed.
+     - GPU port unit test ``r_throughput``, loopback test
+       ``full_line_stream``
+   * - R12
+     - Waiter store and per-ID order lists in single-port RAM need about two
+       accesses per waiter, so R falls to half a beat per cycle.
+     - R rate missed
+     - List pointers and per-ID tails in flops, waiter payload banked.
+     - GPU port unit tests ``r_throughput`` and ``reads_many_ids``
+   * - R13
+     - Client-cache tag and state in one single-port RAM. A snoop hit needs
+       a read and a state write, costing 25% of hit slots at one snoop per
+       8 cycles.
+     - target (c) missed
+     - MOESI state and sector bits in a separate banked array written beside
+       a lookup. Tags are written only on fills.
+     - client unit test ``snoop_hit_cost``
+   * - R14
+     - The DAT receive buffer must take and release four slots per cycle and
+       exceeds 4,096 bits, so it would become one single-port macro.
+     - not buildable as stated
+     - Built from single-port banks wide enough for four slots in and out
+       per cycle.
+     - link unit test ``full_rate_at_max_delay``
+   * - S1
+     - GPU writes (WriteSectors) and proxy answers (MemReadData) share DAT.
+       With the client MSHRs full, a WriteSectors at the head of the host's
+       DAT buffer waits for an MSHR whose fabric read waits for the
+       MemReadData behind it.
+     - deadlock
+     - Five channels per direction: WRT carries WriteSectors and MemWrite,
+       DAT carries ReadData and MemReadData, each with its own credits and
+       buffer. An agent issues a request only while it holds room for the
+       answer.
+     - message model ``messages_channels`` (``make model``), counterexample
+       ``four_channels``; case ``coherence_shared_data_channel_deadlock``
+   * - S2
+     - The maintenance engine fetches a ring line from GDDR while a CPU cache
+       holds that line dirty, and runs a stale command.
+     - wrong command executed
+     - Before fetching a ring line that the filter reports host-held, the
+       engine recalls its region and waits for RecallAck. While the filter is
+       untrusted it first waits for DeviceFlushDone.
+     - not yet written (loopback test of a command ring written by a CPU
+       and fetched while the line is host-held)
+   * - S3
+     - A GPU write miss sends RdUnique for the partially written sectors
+       only. A CPU cache holding the line Modified with other dirty sectors
+       is invalidated and those sectors are lost.
+     - data corruption
+     - RdUnique also returns every sector the previous owner holds dirty,
+       marked dirty, and the client cache stores them dirty before merging
+       the write.
+     - message model ``messages`` (``make model``), counterexample
+       ``rdunique_drops_dirty``; case
+       ``coherence_rdunique_keeps_other_dirty_sectors``; client unit test
+       ``data_loss_case``
+   * - S4
+     - A GPU write W1 to a host-held line goes through the client cache,
+       races a recall, and a later write W2 to the same line goes directly to
+       GDDR once the filter has freed the region. W1 then lands on top of W2.
+     - write order violated
+     - The GPU holds later accesses to a line whose access went through the
+       link until that access's response returns.
+     - message model ``messages`` (``make model``), counterexample
+       ``gpu_does_not_hold``; case
+       ``coherence_gpu_write_order_through_client_cache``
+   * - S5
+     - After a device-agent reset, DeviceFlushDone overtakes a posted
+       MemWrite, or the flush runs before an answer received before the
+       reset reaches the home. The device trusts its empty filter while a
+       host cache or the link still holds newer data.
+     - stale data
+     - DeviceFlushDone is sent only after answers received before the reset
+       have been delivered, the flush has completed, and every proxy write
+       accepted before its completion has its MemWriteDone.
+     - reset model ``agent_reset`` (``make model``), counterexample
+       ``early_flush_done``; case ``reset_device_flush_done_order``
+   * - S6
+     - Single-port read-buffer banks limit 64-byte reads to half the
+       required R rate, because each beat reads four banks that the flit
+       writes also need.
+     - R rate missed
+     - The eight banks use the one-read-one-write RAM wrapper, and small
+       write queues remain for flits that carry two sectors for one bank.
+     - GPU port unit test ``r_throughput_64b``

@@ -99,11 +99,16 @@ def expand_list(path, seen=None):
 
 
 def group_for(file_name):
-    """The smallest test group whose files hold file_name."""
+    """The smallest declared test group whose files hold file_name."""
     best = None
     for tests_mk in sorted(ROOT.glob("dv/**/tests.mk")):
         text = tests_mk.read_text()
+        declared = set(" ".join(re.findall(r"^TEST_GROUPS\s*\+=\s*(.*)$", text, re.MULTILINE)).split())
+        variables = dict(re.findall(r"^(\w+)\s*:?=\s*(.*)$", text, re.MULTILINE))
         for group, files in re.findall(r"^(\w+)_FILES\s*:?=\s*(.*)$", text, re.MULTILINE):
+            if group not in declared:
+                continue
+            files = re.sub(r"\$\((\w+)\)", lambda match: variables.get(match.group(1), ""), files)
             sources = set()
             for word in files.split():
                 sources |= expand_list(word) if word.endswith(".f") else {word}

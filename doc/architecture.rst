@@ -1,6 +1,56 @@
 Rapakivi-C2C architecture
 =========================
 
+Rapakivi-C2C is two agents joined by one cache-line link. The device agent sits
+on the GPU die. It takes the GPU's coherent reads and writes on an AXI4 slave,
+coalesces reads into per-line MSHRs, sends them across the link as sector
+requests and returns the answers on R and B. The host agent sits on the CPU die.
+Its client cache is a member of the CPU's MOESI fabric and allocates only for
+GPU requests, so GPU reads of CPU memory hit on the CPU side of the link
+whenever they can. The remote filter, which records every GPU-memory line a
+host cache may hold, and the host agent's device-range proxy complete the
+scheme; they are specified but not in this release.
+
+A GPU read of CPU memory goes like this. The coalescer finds or opens the
+line's MSHR and attaches a waiter, and the packer puts a ReadSectors header
+(one 16-byte slot) into the next flit. On the host side the unpacker hands the
+header to the client, which looks the line up. On a hit it reads the sectors
+from the data banks and sends ReadData: a header and one slot per sector,
+packed into flits back to back with whatever else is waiting. The distributor
+writes the sectors into the MSHR's line slot, marks the waiters whose sectors
+are all in, and returns each one on R when it is the oldest of its AXI ID. On a
+miss the client sends RdShared to the home and answers once the fill is in.
+
+Clocks, resets and memories
+---------------------------
+
+Each agent has one clock (400 MHz at the ASAP7 slow corner) and one
+synchronous active-low reset, and APB runs on that clock, so there is no clock
+crossing inside an agent; the PHY owns the crossing between the dies. Every RAM
+is an instance of ``rk_ram_sp`` or ``rk_ram_1r1w``, whose simulation model is a
+plain array and which maps arrays over 4,096 bits to the platform's RAM macros
+in synthesis (``tools/README.rst`` lists the tiling). Tables that must answer in
+one cycle, such as MSHR line compares and per-ID list tails, are flops.
+
+Budgets
+-------
+
+========================================  =================  ==================================
+item                                      figure             basis
+========================================  =================  ==================================
+link payload                              64 B a cycle       512-bit flit at 400 MHz
+full-line answer                          9 slots            header and eight sectors
+lines in flight for 90 % at 320 cycles    about 128          320 / 2.25 flits a line
+DAT credit loop                           64 cycles          256 slots at 4 a cycle; a credit
+                                                             comes back 61 to 63 cycles after
+                                                             use at PHY delays of 24
+client-cache hit                          12 cycles          request flit in to first data
+                                                             flit out at the host PHY
+logic per stage                           about two 32-bit   1.1 ns an add at the slow corner
+                                          adds
+========================================  =================  ==================================
+
+
 Unit boundaries
 ---------------
 

@@ -1,0 +1,2 @@
++incdir+rtl/include
+dv/unit/regs/rk_regs_tb.sv

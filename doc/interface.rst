@@ -531,7 +531,9 @@ Registers
 Both agents have the same APB slave (``s_apb_psel``, ``penable``, ``pwrite``,
 ``paddr[11:0]``, ``pwdata[31:0]``, ``prdata[31:0]``, ``pready``,
 ``pslverr``), with zero wait states. Reads of undefined offsets return zero and
-``pslverr``.
+``pslverr``. A read returns what the register held in the transfer's setup
+cycle (``psel`` high, ``penable`` low), and a write takes effect at the edge
+that ends its access cycle.
 
 =======  =================  ====  =========================================================
 offset   name               type  contents

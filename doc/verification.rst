@@ -612,3 +612,92 @@ cover point                              bins
                                          on R, B, ``m_req`` and ``m_wrt``, read after write on one ID
                                          and line, sectors discarded, write held while down
 =======================================  ==============================================================
+
+Register block unit testbench
+-----------------------------
+
+The register block has a testbench of its own in ``dv/unit/regs/``. The
+wrapper ``rk_regs_tb`` holds two ``rk_agent_regs`` instances on one clock and
+reset, one with the device ID and one with the host ID, each with its own APB
+bus and inputs. A cocotbext-apb master drives each bus, and Python drives the
+status, event and statistics inputs once per cycle at rates that change from
+idle to a pulse on every input in every cycle.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model (``regs_model.py``) is the register map as the interface
+specification gives it, stepped once per clock edge. A scoreboard samples both
+instances every cycle. It checks ``cfg_granule`` and ``irq`` in every cycle,
+``pready`` in every access phase (zero wait states), and ``prdata`` and
+``pslverr`` of every read against the model's state in the read's setup cycle.
+Writes of ones clear ``IRQ_STATUS`` before the cycle's events are added, so an
+event in the clearing cycle stays set. ``ERROR_LOG`` takes the code of a
+protocol error only while ``PROTOCOL_ERROR`` is clear, and reads zero (OK)
+after a clear until the next error. The model is unknown until the first edge
+with ``rst_n`` low, so the random initial state is never checked, and every
+register other than ID and VERSION is expected at zero after reset. A test
+fails when no APB transfer completes for 200 cycles while an access waits.
+
+The block holds ``pready`` high during reset, which the agent's ports must
+not do, so the agent top has to gate it. The tests check what the block owns:
+a write that completes while ``rst_n`` is low changes nothing, and an access
+whose setup phase is the first cycle after reset completes normally.
+
+Test groups
+~~~~~~~~~~~
+
+=====  ==========================  ==============================================================
+group  test                        checks
+=====  ==========================  ==============================================================
+regs   ``reset_values``            every register after reset, ID and VERSION on both instances
+\      ``control_and_enable``      random words written to CONTROL and IRQ_ENABLE and read back
+\      ``status_follows_inputs``   STATUS read while ``link_up`` and ``filter_trusted`` toggle
+\      ``interrupts``              events, clears and enables at three rates, ``irq`` every cycle
+\      ``error_log``               ERROR_LOG read around clears of PROTOCOL_ERROR at three rates
+\      ``error_log_directed``      ERROR_LOG after a clear with no new error, and an error in the
+                                   clearing cycle
+\      ``clear_in_event_cycle``    each IRQ_STATUS bit cleared in the cycle of its event
+\      ``counters``                the six counters in five phases of rates, read while counting,
+                                   and compared once the streams stop
+\      ``undefined_offsets``       all 1,011 undefined word offsets read, writes there and to
+                                   read-only registers change nothing
+\      ``random_traffic``          every kind of access under random rates
+\      ``reset_in_traffic``        16 resets of one to five cycles in traffic, writes of ones
+                                   offered in reset, a write and a read from the first cycle after
+\      ``cover_points``            every event bin below was hit
+=====  ==========================  ==============================================================
+
+Counter wrap is not reached, because a 32-bit counter needs at least 2^32 / 7
+cycles. Unaligned offsets are not tested, because APB leaves their result
+unpredictable.
+
+Cover points
+~~~~~~~~~~~~
+
+================================  ================================================================
+cover point                       bins
+================================  ================================================================
+``regs.access.offset_x_write``    every defined offset and undefined ones, read and written
+``regs.irq_status``               all eight values
+``regs.irq_enable``               all eight values
+``regs.granule``                  16, 32, 64 and 128 bytes
+``regs.error_code``               codes 1 to 5 with a protocol error
+``regs.slots_tx``                 0 to 7 slots in a cycle, and the same for data slots
+``regs.event``                    each bit cleared in its event's cycle, an error while one is
+                                  logged and after a clear, ``irq`` rising and falling, a counter
+                                  read while it counts, STATUS read after a toggle, writes to
+                                  undefined and read-only offsets, an access in reset, reset in
+                                  traffic, an access in the first cycle after reset
+================================  ================================================================
+
+Results
+~~~~~~~
+
+Seed 41. Eight tests pass. ``interrupts``, ``error_log``, ``error_log_directed``,
+``random_traffic`` and ``reset_in_traffic`` fail on ERROR_LOG alone, in two
+cases. After a protocol error is logged and PROTOCOL_ERROR is cleared with no
+new error, ERROR_LOG still reads the old code instead of zero. When a protocol
+error arrives in the cycle that clears PROTOCOL_ERROR, the bit stays set but
+ERROR_LOG keeps the code logged before the clear instead of taking the new
+one.

@@ -545,7 +545,8 @@ offset   name               type  contents
 0x00C    STATUS             RO    bit 0 LINK_UP, bit 1 FILTER_TRUSTED (device)
 0x010    IRQ_STATUS         W1C   bit 0 LINK_DOWN, bit 1 LINK_ERROR, bit 2 PROTOCOL_ERROR
 0x014    IRQ_ENABLE         RW    same bits
-0x018    ERROR_LOG          RO    code of the first logged error since the last clear
+0x018    ERROR_LOG          RO    code of the first error since PROTOCOL_ERROR was last cleared
+                                  (0 when none)
 0x040    CNT_FLITS_TX       RO    sequenced flits sent (wraps)
 0x044    CNT_SLOTS_TX       RO    non-empty slots sent
 0x048    CNT_DATA_TX        RO    data slots sent

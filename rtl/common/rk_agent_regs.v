@@ -130,8 +130,10 @@ module rk_agent_regs #(
             // An event in the clearing cycle stays set
             irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_events;
 
+            // A clear forgets the log, but an error in the clearing cycle starts it again
             if (irq_clear[IRQ_PROTOCOL]) begin
-                error_logged_reg <= 1'b0;
+                error_logged_reg <= evt_protocol_error;
+                error_log_reg    <= evt_protocol_error ? evt_error_code : `RK_ERR_OK;
             end else if (evt_protocol_error && !error_logged_reg) begin
                 error_log_reg    <= evt_error_code;
                 error_logged_reg <= 1'b1;

@@ -116,6 +116,14 @@ GPU port (``rk_gpu_port``, units 3 and 4)
     elsewhere); ``link_up``, ``link_down``; ``cfg_granule[1:0]``; statistics
     pulses ``stat_read``, ``stat_read_merged``, ``stat_followup``,
     ``stat_write``, ``stat_sectors_discarded[3:0]``; ``mshr_count[8:0]``.
+    ``stat_read`` pulses once for every AR taken and ``stat_write`` once for
+    every AW taken, rejected bursts included. ``stat_read_merged`` pulses for
+    a read that attaches to an MSHR already open, and ``stat_followup`` for
+    every ReadSectors sent under a tag that already had one out.
+    ``stat_sectors_discarded`` gives, once for each ReadData received, the
+    number of its sectors that no waiter of the MSHR needed (sectors brought in
+    only by the granule). ``mshr_count`` is the number of MSHRs in use and may
+    lag a release by up to three cycles.
     The request coalescer (``rk_coalescer``) and the response distributor
     (``rk_distributor``) inside it meet at the interface described in their
     section below.

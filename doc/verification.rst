@@ -191,6 +191,30 @@ host-held, the host returns no credits on ``s_fab_req`` and no recall runs, so
 the filter-coverage invariant, recalls with the filter cut to 64 entries,
 page flushes and CPU access to GPU memory are not run.
 
+These tests are planned for those units, each from a case of the design
+review:
+
+- A CPU store to the command ring leaves the ring line dirty in a CPU cache,
+  and the tail register is written at once. The maintenance engine must
+  recall the ring line's region before it fetches the command, and while the
+  filter is untrusted it must wait for DeviceFlushDone first; the flush must
+  act on the page the newest command names.
+- A CPU cache holds a GPU line Modified. A GPU read of it through ``s_axi``
+  must return the CPU's value, and a GPU write W1 through ``s_axi`` racing a
+  recall must stay ordered before a later direct write W2 to the same bytes,
+  because the L1 model holds later accesses to a host-held line until the
+  ``s_axi`` response returns.
+- The device agent is reset while a CPU cache holds a GPU line dirty and its
+  posted MemWrite waits for credits. DeviceFlushDone must not reach the device
+  before that MemWrite's MemWriteDone, and a GPU read after it must return the
+  CPU's value.
+- With the filter cut to 64 entries, random CPU reads and writes of GPU memory
+  must keep recalls running, and the model must find the filter covering every
+  device line a host cache holds in every cycle.
+- While every client MSHR holds a miss whose home transaction waits for a
+  MemReadData, a WriteSectors that misses must not block that MemReadData (the
+  two travel on different link channels).
+
 Link port unit testbench
 ------------------------
 

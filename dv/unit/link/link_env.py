@@ -8,8 +8,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import link_cover
-from link_model import (BUFFER_ENTRIES, CHANNELS, DATA_CHANNELS, ChannelScoreboard, DeliveryError, LaneMonitor,
-                        Packet, PacketFactory, SLOTS, SLOT_BITS, SLOT_MASK, header_data_slots)
+from link_model import (BUFFER_ENTRIES, CHANNELS, DATA_CHANNELS, ChannelScoreboard, DeliveryError, Flit,
+                        LaneMonitor, Packet, PacketFactory, SLOTS, SLOT_BITS, SLOT_MASK, header_data_slots)
 
 CLOCK_NS = 2.5
 WATCHDOG_CYCLES = 2000
@@ -238,6 +238,8 @@ class LinkEnv:
         self.writes = []
         self.cycle_hooks = []
         self.watchdog = WATCHDOG_CYCLES
+        # Until a lane is armed to corrupt, no flit may ask for a replay and no error or replay may be counted.
+        self.error_free = True
         # packets by header, so a lane can tell whether a packet's source paused
         self.sources = {name: {} for name in SIDES}
         for name in SIDES:
@@ -275,6 +277,7 @@ class LinkEnv:
 
     def inject(self, lane, mode, count=1, rate=0, predicate=0, seq=0):
         """Arm a lane to corrupt `count` more flits; MODE_SEQ also matches the link word's SEQ."""
+        self.error_free = False
         lane = self.lanes[lane]
         controls = lane.controls
         self.write(controls["inject_mode"], mode)
@@ -425,9 +428,14 @@ class LinkEnv:
             link_cover.event(f"link_down_{name}")
         side.up = up and not in_reset
         if not in_reset:
-            side.crc_errors += int(side.stat_crc_error.value)
+            crc_error = int(side.stat_crc_error.value)
+            replay = int(side.stat_replay.value)
+            side.crc_errors += crc_error
             side.flits_rx += int(side.stat_flit_rx.value)
-            side.replays += int(side.stat_replay.value)
+            side.replays += replay
+            if self.error_free and (crc_error or replay):
+                raise TestbenchError(f"port {name}: stat_crc_error {crc_error}, stat_replay {replay} "
+                                     f"with no flit corrupted")
         first_cycle = side.released
         side.released = False
 
@@ -494,7 +502,13 @@ class LinkEnv:
     def _sample_lane(self, lane):
         progress = False
         if int(lane.tx_valid.value):
-            flit = lane.monitor.transmit(self.cycle, int(lane.tx_flit.value))
+            raw = int(lane.tx_flit.value)
+            sent = Flit.decode(raw)
+            if self.error_free and sent.replay_req:
+                kind = "an INIT flit" if sent.init else f"flit SEQ {sent.seq}"
+                raise TestbenchError(f"lane {lane.name}: {kind} carries REPLAY_REQ (REPLAY_SEQ {sent.replay_seq}) "
+                                     f"with no flit corrupted")
+            flit = lane.monitor.transmit(self.cycle, raw)
             progress = flit is not None
         if int(lane.rx_valid.value):
             lane.monitor.arrive(int(lane.rx_flit.value), int(lane.rx_corrupted.value))

@@ -14,6 +14,7 @@ from dv.model import defs
 from dv.model.memory import MemoryModel
 
 import client_cover
+from client_dirty import DirtyLedger
 from client_model import BEAT_SLOTS, SLOT_BITS, SLOT_MASK, TAGS, LinkBoard, ScoreboardError, WritePacket, make_header
 
 CLOCK_NS = 2.5
@@ -196,11 +197,16 @@ class FabricDriver:
             client_cover.snoop(kind, self.home.client_state(beat.line))
         elif name == "rsp" and beat.op == defs.FAB_COMP:
             client_cover.event("comp_error" if beat.err else "comp")
+            for line, txn in self.read_txns.items():
+                if txn == beat.txn:
+                    env.dirty.comp(line)
             if beat.mask & ~self.read_masks.get(beat.txn, 0):
                 self.count("fill_with_extra_sectors")
         elif name == "rsp" and beat.op == defs.FAB_WB_ACK:
             self.writebacks.pop(beat.txn, None)
+            env.dirty.writeback_acked(beat.txn)
         elif name == "dat" and beat.kind == defs.FAB_DAT_FILL:
+            env.dirty.fill(beat)
             if beat.dirty:
                 self.count("fill_with_dirty_sectors")
 
@@ -232,6 +238,8 @@ class FabricDriver:
                         self.read_txns.pop(line)
             if rsp.err:
                 raise TestbenchError(f"agent response op {rsp.op} txn {rsp.txn} with err {rsp.err}")
+            if rsp.op == defs.FAB_SNP_RESP:
+                self.env.dirty.snoop_response(rsp.line, rsp.state, self.env.board)
             self.home.on_rsp(rsp)
         if value_of(dut.m_fab_dat_valid):
             self.take_credit("dat")
@@ -240,6 +248,8 @@ class FabricDriver:
                             value_of(dut.m_fab_dat_dirty), value_of(dut.m_fab_dat_data))
             if beat.kind not in (defs.FAB_DAT_WRITE_BACK, defs.FAB_DAT_SNP):
                 raise TestbenchError(f"client data beat of kind {beat.kind}")
+            if beat.kind == defs.FAB_DAT_SNP:
+                self.env.dirty.snoop_data(beat)
             self.home.on_dat(beat)
 
     def track_request(self, req):
@@ -268,6 +278,7 @@ class FabricDriver:
                 raise TestbenchError(f"WriteBack reuses txn {req.txn:#x} before its WbAck")
             if req.mask == 0:
                 raise TestbenchError(f"WriteBack of line {req.line:#x} with no dirty sector")
+            env.dirty.writeback(req.txn, req.line, req.mask, env.board)
             self.writebacks[req.txn] = req.line
             self.max_writebacks = max(self.max_writebacks, len(self.writebacks))
             if len(self.writebacks) >= WB_ENTRIES:
@@ -380,6 +391,7 @@ class LinkSide:
             if self.wrt_beat == 0:
                 # the write is placed in the line's order once its first beat is taken
                 board.write_sent(cycle, self.wrt_offer)
+                env.dirty.write_taken(self.wrt_offer.tag, self.wrt_offer.line, self.wrt_offer.mask)
                 client_cover.write(self.wrt_offer)
                 env.note_taken()
             self.wrt_beat += 1
@@ -443,6 +455,7 @@ class ClientEnv:
         self.fabric = FabricDriver(self, self.home, random.Random(seed + 3))
         self.link = LinkSide(self)
         self.board = LinkBoard(self.memory)
+        self.dirty = DirtyLedger()
         self.free_tags = deque(range(TAGS))
         self.cycle = 0
         self.failure = None
@@ -576,7 +589,7 @@ class ClientEnv:
         return True
 
     def cpu_agent(self, cpu, lines, operations, store_rate=0.4, think=(5, 40), evict_rate=0.1):
-        rng = random.Random(self.seed * 7 + hash(cpu.name) % 1000)
+        rng = random.Random(self.seed * 7 + self.home.cpus.index(cpu))
         for _ in range(operations):
             yield rng.randint(*think)
             line = rng.choice(lines)
@@ -698,6 +711,7 @@ class ClientEnv:
             self.home.client_reset()
             client_cover.event("reset_in_traffic" if self.board.outstanding() else "reset_idle")
         self.board.forget_all()
+        self.dirty.reset()
         self.fabric.reset()
         self.fabric.client_reads.clear()
         self.fabric.read_txns.clear()
@@ -750,7 +764,8 @@ class ClientEnv:
         home = self.home
         return (f"reads {self.board.answered_reads} writes {self.board.answered_writes} "
                 f"read errors {self.board.read_errors}; fabric beats {self.fabric.beats}, "
-                f"max reads at home {self.fabric.max_reads}, max writebacks {self.fabric.max_writebacks}; "
+                f"max reads at home {self.fabric.max_reads}, max writebacks {self.fabric.max_writebacks}, "
+                f"dirty sends checked {self.dirty.checked}; "
                 f"home {dict(home.stats)}; cpu loads {sum(c.loads for c in home.cpus)} "
                 f"stores {sum(c.stores for c in home.cpus)}")
 

@@ -10,8 +10,10 @@ CFLAGS := -std=c11 -O2 -mcx16
 set = -e 's/^  $(1): [^;]*;/  $(1): $(2);/'
 
 # runs that must pass
-CHECKS := messages messages_channels filter_pipeline filter_pipeline_sets agent_reset
+CHECKS := link_replay messages messages_channels filter_pipeline filter_pipeline_sets \
+  agent_reset
 
+SOURCE_link_replay := link_replay.m
 SOURCE_messages := messages.m
 SOURCE_messages_channels := messages.m
 EDIT_messages_channels := $(call set,GPU_LINES,2) $(call set,NUM_CPUS,1) $(call set,BUSY_LINES,0)
@@ -24,7 +26,7 @@ SOURCE_agent_reset := agent_reset.m
 # runs with one decision reversed; each must find its counterexample
 COUNTEREXAMPLES := four_channels recall_before_answers rdunique_drops_dirty \
   recall_skips_home_data gpu_does_not_hold bypass_back_to_back_only no_victim_queue \
-  no_orphans no_poison early_flush_done
+  no_orphans no_poison early_flush_done link_fields_in_order_only no_request_timeout
 
 SOURCE_four_channels := messages.m
 EDIT_four_channels := $(EDIT_messages_channels) $(call set,FIVE_CHANNELS,false)
@@ -40,6 +42,10 @@ SOURCE_bypass_back_to_back_only := filter_pipeline.m
 EDIT_bypass_back_to_back_only := $(call set,BYPASS_EVERY_DISTANCE,false)
 SOURCE_no_victim_queue := filter_pipeline.m
 EDIT_no_victim_queue := $(EDIT_filter_pipeline_sets) $(call set,VICTIM_QUEUE,false)
+SOURCE_link_fields_in_order_only := link_replay.m
+EDIT_link_fields_in_order_only := $(call set,LINK_FIELDS_FROM_DROPPED,false)
+SOURCE_no_request_timeout := link_replay.m
+EDIT_no_request_timeout := $(call set,REQUEST_TIMEOUT,false)
 SOURCE_no_orphans := agent_reset.m
 EDIT_no_orphans := $(call set,ORPHAN_RULE,false)
 SOURCE_no_poison := agent_reset.m

@@ -278,6 +278,13 @@ check the data channel beat format (four slots per beat except the last,
 offers a packet while the link is down. A test fails when nothing moves for
 2,000 cycles while packets are outstanding.
 
+Until a test first arms a lane to corrupt flits, no flit in either direction
+may carry ``REPLAY_REQ`` (INIT flits included), and neither port may pulse
+``stat_crc_error`` or ``stat_replay``. The check runs every cycle from the
+first reset on, and through the resets of one port in mid-traffic, because a
+replay request is owed only after a bad flit. It covers the whole ``link`` and
+``link_pack`` groups and the start of every ``link_errors`` test.
+
 Test groups
 ~~~~~~~~~~~
 
@@ -301,6 +308,9 @@ group            test                                  checks
                                                        valid low in reset, packets offered in the
                                                        first cycle after reset taken and dropped,
                                                        then full delivery
+                 ``reset_held_past_replay_timeout``    B held in reset for 612 cycles (over two
+                                                       replay timeouts) while A runs, then
+                                                       bring-up and full delivery
 ``link_errors``  ``random_crc_errors``                 random errors both ways under traffic, a
                                                        replay started on each side
                  ``crc_error_three_packets``           errors on flits carrying data of three

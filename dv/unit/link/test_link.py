@@ -6,7 +6,7 @@ import cocotb
 
 import link_cover
 from link_env import LinkEnv, TestbenchError, check_buffer_fill, random_traffic
-from link_model import BUFFER_ENTRIES, DAT, REQ, RSP, SNP, WRT
+from link_model import BUFFER_ENTRIES, DAT, REPLAY_TIMEOUT, REQ, RSP, SNP, WRT
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 SCALE = int(os.environ.get("RK_TEST_SCALE", "1"))
@@ -170,3 +170,28 @@ async def reset_a_in_traffic(dut):
 async def reset_b_in_traffic(dut):
     """Port B reset under traffic, the same from the other side."""
     await reset_in_traffic(dut, SEED + 4, "b")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def reset_held_past_replay_timeout(dut):
+    """Port B held in reset past two replay timeouts while A runs, then full delivery both ways."""
+    env = LinkEnv(dut, SEED + 6)
+    await env.start(delay_ab=5, delay_ba=11)
+    random_traffic(env, 100)
+    await env.cycles(60)
+
+    # A waits for an INIT much longer than RK_REPLAY_TIMEOUT, with nothing arriving
+    env.reset("b", 2 * REPLAY_TIMEOUT + 100)
+    await env.wait_for(lambda: env.sides["b"].reset_cycles == 0, 2 * REPLAY_TIMEOUT + 150, "end of reset")
+    await env.wait_up()
+    env.close_lossy_window()
+    for name in ("a", "b"):
+        for board in env.boards[name]:
+            board.drop_lossy()
+
+    # flit counts restart at bring-up on one side only, so the statistics check of settle_and_check does not apply
+    random_traffic(env, 300)
+    await env.drain()
+    env.assert_credits_balanced()
+    link_cover.export("reset_held_past_replay_timeout")
+    dut._log.info(env.summary())

@@ -298,7 +298,8 @@ After reset an agent sends INIT flits (``INIT`` = 1, not sequenced), with
 ``JUST_RESET`` = 1 until it has received an INIT from its peer, and with its
 receive buffer sizes in payload slot 0 (REQ ``[15:0]``, WRT ``[31:16]``, SNP
 ``[47:32]``, RSP ``[63:48]``, DAT ``[79:64]``). On a good INIT it loads its
-transmit credits from those sizes and sets both sequence counters to zero. The
+transmit credits from those sizes, sets both sequence counters to zero, ends
+any error wait and cancels a replay request that is owed. The
 link is up once the agent has received an INIT with ``JUST_RESET`` = 0 or any
 good non-INIT flit after having received an INIT. It then stops sending INIT
 flits.

@@ -303,6 +303,10 @@ group            test                                  checks
                  ``full_req_while_snp_progresses``     REQ fills a receiver that never drains
                                                        (exactly 256 headers cross), and SNP, RSP
                                                        and DAT still get through
+                 ``full_wrt_while_dat_progresses``     WRT fills a receiver that never drains
+                                                       (the whole packets that fit 256 slots
+                                                       cross), and DAT and RSP answers still get
+                                                       through
                  ``reset_a_in_traffic``,               one port reset under traffic: link_down
                  ``reset_b_in_traffic``                pulses on both ports, retrain, ready and
                                                        valid low in reset, packets offered in the

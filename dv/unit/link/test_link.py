@@ -6,7 +6,7 @@ import cocotb
 
 import link_cover
 from link_env import LinkEnv, TestbenchError, check_buffer_fill, random_traffic
-from link_model import BUFFER_ENTRIES, DAT, REPLAY_TIMEOUT, REQ, RSP, SNP, WRT
+from link_model import BUFFER_ENTRIES, CHANNELS as CHANNEL_NAMES, DAT, REPLAY_TIMEOUT, REQ, RSP, SNP, WRT
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 SCALE = int(os.environ.get("RK_TEST_SCALE", "1"))
@@ -82,39 +82,63 @@ async def credits_balance_at_quiescence(dut):
     await settle_and_check(env, "credits_balance_at_quiescence")
 
 
+async def full_channel_while_others_progress(dut, seed, full, others, name):
+    """Fill `full` at a receiver that never drains; the `others` must keep flowing."""
+    env = LinkEnv(dut, seed)
+    await env.start(delay_ab=12, delay_ba=12)
+    receiver = env.sides["b"]
+    receiver.rx[full].stalled = True
+    slots = 0
+    fits = None
+    while slots < BUFFER_ENTRIES[full] + 64:
+        packet = env.send_random("a", full)
+        if fits is None and slots + packet.link_slots > BUFFER_ENTRIES[full]:
+            fits = slots
+        slots += packet.link_slots
+    crossed = await count_until_blocked(env, "a", full)
+    if crossed != fits:
+        raise TestbenchError(f"{crossed} {CHANNEL_NAMES[full]} slots crossed towards a stalled receiver, "
+                             f"expected the {fits} of the whole packets that fit {BUFFER_ENTRIES[full]} entries")
+    link_cover.event("credits_exhausted")
+
+    # other channels must still get through while the full one waits
+    delivered = [env.boards["a"][channel].delivered for channel in others]
+    for _ in range(150):
+        for channel in others:
+            if channel in (WRT, DAT):
+                env.send_random("a", channel, sectors=env.rng.randint(1, 8))
+            else:
+                env.send_random("a", channel)
+    senders = env.sides["a"].tx
+    await env.wait_for(lambda: all(not senders[channel].queue and env.boards["a"][channel].outstanding() == 0
+                                   for channel in others),
+                       6000, f"{', '.join(CHANNEL_NAMES[c] for c in others)} delivery while "
+                             f"{CHANNEL_NAMES[full]} is full")
+    after = [env.boards["a"][channel].delivered for channel in others]
+    if any(a - b != 150 for a, b in zip(after, delivered)):
+        raise TestbenchError(f"other channels delivered {after} from {delivered}")
+    if env.boards["a"][full].delivered != 0:
+        raise TestbenchError(f"a {CHANNEL_NAMES[full]} packet was delivered to a stalled receiver")
+    link_cover.event("other_channel_progress")
+
+    receiver.rx[full].stalled = False
+    await settle_and_check(env, name)
+
+
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def full_req_while_snp_progresses(dut):
     """REQ credits run out at a receiver that never drains; SNP, RSP and DAT keep flowing."""
-    env = LinkEnv(dut, SEED + 2)
-    await env.start(delay_ab=12, delay_ba=12)
-    receiver = env.sides["b"]
-    receiver.rx[REQ].stalled = True
-    for _ in range(BUFFER_ENTRIES[REQ] + 64):
-        env.send_random("a", REQ)
-    crossed = await count_until_blocked(env, "a", REQ)
-    if crossed != BUFFER_ENTRIES[REQ]:
-        raise TestbenchError(f"{crossed} REQ headers crossed towards a stalled receiver of {BUFFER_ENTRIES[REQ]}")
-    link_cover.event("credits_exhausted")
+    await full_channel_while_others_progress(dut, SEED + 2, REQ, (SNP, RSP, DAT), "full_req_while_snp_progresses")
 
-    # other channels must still get through while REQ waits
-    delivered = [env.boards["a"][channel].delivered for channel in (SNP, RSP, DAT)]
-    for _ in range(150):
-        env.send_random("a", SNP)
-        env.send_random("a", RSP)
-        env.send_random("a", DAT, sectors=env.rng.randint(1, 8))
-    senders = env.sides["a"].tx
-    await env.wait_for(lambda: all(not senders[channel].queue and env.boards["a"][channel].outstanding() == 0
-                                   for channel in (SNP, RSP, DAT)),
-                       6000, "SNP, RSP and DAT delivery while REQ is full")
-    after = [env.boards["a"][channel].delivered for channel in (SNP, RSP, DAT)]
-    if any(a - b != 150 for a, b in zip(after, delivered)):
-        raise TestbenchError(f"other channels delivered {after} from {delivered}")
-    if env.boards["a"][REQ].delivered != 0:
-        raise TestbenchError("a REQ packet was delivered to a stalled receiver")
-    link_cover.event("other_channel_progress")
 
-    receiver.rx[REQ].stalled = False
-    await settle_and_check(env, "full_req_while_snp_progresses")
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def full_wrt_while_dat_progresses(dut):
+    """WRT credits run out at a receiver that never drains; answer data on DAT keeps flowing.
+
+    A write that waits for a resource must never hold back the answer data that
+    resource waits for, so WriteSectors and MemWrite travel apart from DAT.
+    """
+    await full_channel_while_others_progress(dut, SEED + 6, WRT, (DAT, RSP), "full_wrt_while_dat_progresses")
 
 
 async def reset_in_traffic(dut, seed, victim):

@@ -130,6 +130,51 @@ class HeldValid:
         self.waiting = None
 
 
+class WriteDataGate:
+    """Holds each write's W beats until a set number of cycles after its AW is offered.
+
+    It sets the W source's pause flag in the read-only phase, so the flag is in
+    place before the source's next clock edge and no beat leaks past the budget.
+    """
+
+    def __init__(self, rng, lags=(0, 10), gap=0.0):
+        self.rng = rng
+        self.lags = lags
+        self.gap = gap
+        self.releases = deque()
+        self.allowed = 0
+        self.taken = 0
+
+    def offered(self, cycle, beats):
+        self.releases.append((cycle + self.rng.randint(*self.lags), beats))
+
+    def update(self, cycle, channel):
+        while self.releases and self.releases[0][0] <= cycle:
+            self.allowed += self.releases.popleft()[1]
+        channel.pause = self.taken >= self.allowed or (self.gap > 0 and self.rng.random() < self.gap)
+
+
+class PortStatistics:
+    """Running totals of the statistics outputs and of what the testbench saw on the ports."""
+
+    FIELDS = ("read", "read_merged", "followup", "write", "discarded", "discard_cycles",
+              "read_data", "read_data_spare", "requests", "followups_certain", "followups_possible",
+              "first_requests_certain", "good_reads", "rejected_reads", "rejected_writes",
+              "reads_link_down")
+
+    def __init__(self):
+        for name in self.FIELDS:
+            setattr(self, name, 0)
+        # per tag: line of the last ReadSectors, or None after a WriteSectors
+        self.tag_line = {}
+
+    def snapshot(self):
+        return {name: getattr(self, name) for name in self.FIELDS}
+
+    def since(self, snapshot):
+        return {name: getattr(self, name) - snapshot[name] for name in self.FIELDS}
+
+
 class GpuPortEnv:
     def __init__(self, dut, seed=None, watchdog_cycles=3000):
         self.dut = dut
@@ -172,6 +217,12 @@ class GpuPortEnv:
         self.dat_stalls = []
         self.dat = InboundChannel(dut, "s_dat_", True)
         self.rsp = InboundChannel(dut, "s_rsp_", False)
+        self.stats = PortStatistics()
+        self.stats_at_idle = self.stats.snapshot()
+        self.granules_since_idle = {0}
+        self.w_gate = None
+        self.aw_offer_open = False
+        self.b_valid_since = None
 
         bus = AxiBus.from_prefix(dut, "s_axi")
         self.axi = AxiMaster(bus, dut.clk, dut.rst_n, reset_active_level=False)
@@ -231,6 +282,11 @@ class GpuPortEnv:
             output.reset()
         self.ar_accepted = 0
         self.aw_accepted = 0
+        self.stats = PortStatistics()
+        self.stats_at_idle = self.stats.snapshot()
+        self.granules_since_idle = {self.granule}
+        self.aw_offer_open = False
+        self.b_valid_since = None
         if first_read is not None:
             self._offer_first_read(*first_read)
         self.dut.rst_n.value = 1
@@ -263,6 +319,7 @@ class GpuPortEnv:
         self.granule = code
         self.dut.cfg_granule.value = code
         self.model.granule = code
+        self.granules_since_idle.add(code)
         self.coverage.granule = code
         self.host.granules.add(code)
 
@@ -361,7 +418,52 @@ class GpuPortEnv:
         if self.ar_accepted != issued_reads or self.aw_accepted != issued_writes:
             raise CheckError(f"accepted {self.ar_accepted} AR and {self.aw_accepted} AW for "
                              f"{issued_reads} and {issued_writes} issued")
+        self.check_statistics()
         self.summary()
+
+    def check_statistics_exact(self):
+        """stat_read and stat_write against every AR and AW taken since reset, whatever their answer."""
+        stats = self.stats
+        if stats.read != self.ar_accepted or stats.write != self.aw_accepted:
+            raise CheckError(f"cycle {self.cycle}: stat_read {stats.read} and stat_write {stats.write} pulses "
+                             f"for {self.ar_accepted} AR ({stats.rejected_reads} rejected, {stats.reads_link_down} "
+                             f"with the link down) and {self.aw_accepted} AW ({stats.rejected_writes} rejected) "
+                             f"taken since reset")
+
+    def check_statistics(self):
+        """At an idle point: exact AR and AW counts since reset, and what the link traffic since the
+        last idle point allows for the other statistics."""
+        stats = self.stats
+        if stats.rejected_reads or stats.rejected_writes or stats.reads_link_down:
+            # statistics_error_bursts checks the exact count where bursts are answered without the link
+            legal_reads = self.ar_accepted - stats.rejected_reads - stats.reads_link_down
+            legal_writes = self.aw_accepted - stats.rejected_writes
+            if not (legal_reads <= stats.read <= self.ar_accepted and legal_writes <= stats.write <= self.aw_accepted):
+                raise CheckError(f"cycle {self.cycle}: stat_read {stats.read} and stat_write {stats.write} pulses "
+                                 f"for {self.ar_accepted} AR ({stats.rejected_reads} rejected, "
+                                 f"{stats.reads_link_down} with the link down) and "
+                                 f"{self.aw_accepted} AW ({stats.rejected_writes} rejected) taken since reset")
+        else:
+            self.check_statistics_exact()
+        if not stats.followups_certain <= stats.followup <= stats.followups_possible:
+            raise CheckError(f"cycle {self.cycle}: stat_followup {stats.followup} pulses, expected from "
+                             f"{stats.followups_certain} to {stats.followups_possible} for the ReadSectors sent")
+        if stats.read_merged > stats.good_reads - stats.first_requests_certain:
+            raise CheckError(f"cycle {self.cycle}: stat_read_merged {stats.read_merged} pulses for "
+                             f"{stats.good_reads} legal reads and {stats.first_requests_certain} MSHRs opened")
+        interval = stats.since(self.stats_at_idle)
+        if interval["discard_cycles"] > interval["read_data"]:
+            raise CheckError(f"cycle {self.cycle}: stat_sectors_discarded nonzero in {interval['discard_cycles']} "
+                             f"cycles for {interval['read_data']} ReadData received")
+        if interval["discarded"] > interval["read_data_spare"]:
+            raise CheckError(f"cycle {self.cycle}: {interval['discarded']} sectors discarded, but the "
+                             f"{interval['read_data']} ReadData received had only {interval['read_data_spare']} "
+                             f"beyond one sector each")
+        # Requests at a 16-byte granule hold only sectors that some read asked for
+        if self.granules_since_idle == {0} and interval["discarded"]:
+            raise CheckError(f"cycle {self.cycle}: {interval['discarded']} sectors discarded at a 16-byte granule")
+        self.stats_at_idle = stats.snapshot()
+        self.granules_since_idle = {self.granule}
 
     def summary(self):
         model = self.model
@@ -424,25 +526,32 @@ class GpuPortEnv:
         self.reset_cycles = 0
         progress = False
 
-        if value(dut.stat_sectors_discarded):
-            self.coverage.event("sectors_discarded")
-        mshrs = value(dut.mshr_count)
-        if mshrs > MSHRS:
-            raise CheckError(f"cycle {cycle}: mshr_count {mshrs} over {MSHRS}")
-        self.peak_mshrs = max(self.peak_mshrs, mshrs)
+        self._sample_statistics(cycle)
 
         # AXI address channels
         if self.outputs["ar"].sample(cycle):
             progress = True
             self._ar(cycle)
+        if value(dut.s_axi_awvalid):
+            if not self.aw_offer_open and self.w_gate is not None:
+                self.w_gate.offered(cycle, value(dut.s_axi_awlen) + 1)
+            self.aw_offer_open = not value(dut.s_axi_awready)
         if value(dut.s_axi_awvalid) and value(dut.s_axi_awready):
             progress = True
             self._aw(cycle)
         if value(dut.s_axi_wvalid) and value(dut.s_axi_wready):
             progress = True
-            self.w_early.append((value(dut.s_axi_wdata), value(dut.s_axi_wstrb), value(dut.s_axi_wlast)))
+            self.w_early.append((value(dut.s_axi_wdata), value(dut.s_axi_wstrb), value(dut.s_axi_wlast), cycle))
+            if self.w_gate is not None:
+                self.w_gate.taken += 1
         while self.w_early and self.model.write_data_queue:
-            self.model.w(cycle, *self.w_early.popleft())
+            wdata, wstrb, wlast, w_cycle = self.w_early.popleft()
+            record = self.model.write_data_queue[0]
+            self.model.w(cycle, wdata, wstrb, wlast)
+            if len(record.beats) == record.burst.beats:
+                record.last_w_cycle = w_cycle
+        if self.w_gate is not None:
+            self.w_gate.update(cycle, self.axi.write_if.w_channel)
 
         # AXI responses
         if value(dut.s_axi_rvalid) and not value(dut.s_axi_rready):
@@ -459,14 +568,22 @@ class GpuPortEnv:
             if self.b_stalls == 1:
                 self.coverage.event("b_backpressure")
         b_record = None
+        if value(dut.s_axi_bvalid) and self.b_valid_since is None:
+            self.b_valid_since = cycle
         if self.outputs["b"].sample(cycle):
             progress = True
             bid = value(dut.s_axi_bid)
             bresp = value(dut.s_axi_bresp)
             queue = self.model.writes.get(bid)
+            if queue:
+                last_w = getattr(queue[0], "last_w_cycle", None)
+                if last_w is None or last_w >= self.b_valid_since:
+                    raise CheckError(f"cycle {cycle}: B of write {queue[0].number} ID {bid:#x} raised at cycle "
+                                     f"{self.b_valid_since}, last W beat taken at cycle {last_w}")
             if queue and queue[0].accepted and bresp == defs.RESP_OKAY:
                 b_record = queue[0]
             self.model.b(cycle, bid, bresp)
+            self.b_valid_since = None
 
         # link requests
         if value(dut.m_req_valid) and not value(dut.m_req_ready):
@@ -476,6 +593,7 @@ class GpuPortEnv:
         if self.outputs["req"].sample(cycle):
             progress = True
             header = Header.decode(value(dut.m_req_header))
+            self._request_statistics(header)
             if self.link_up and header.opcode == defs.OP_READ_SECTORS:
                 self.links.to_host(cycle, Packet(header, kind=defs.KIND_REQ))
             self.host.read_sectors(cycle, header, self.link_up)
@@ -493,6 +611,9 @@ class GpuPortEnv:
         done = self.dat.taken()
         if done is not None:
             header, request, slots = done
+            if header.opcode == defs.OP_READ_DATA:
+                self.stats.read_data += 1
+                self.stats.read_data_spare += defs.popcount(header.mask) - 1
             self.host.answered(request)
             self.links.to_device(cycle, Packet(header, list(slots), kind=defs.KIND_DAT))
             progress = True
@@ -520,6 +641,40 @@ class GpuPortEnv:
             raise CheckError(f"cycle {cycle}: watchdog, no progress for {self.watchdog_cycles} cycles with "
                              f"{self.model.outstanding()} AXI bursts and {self.host.outstanding()} link requests open")
 
+    def _sample_statistics(self, cycle):
+        dut = self.dut
+        stats = self.stats
+        stats.read += value(dut.stat_read)
+        stats.read_merged += value(dut.stat_read_merged)
+        stats.followup += value(dut.stat_followup)
+        stats.write += value(dut.stat_write)
+        discarded = value(dut.stat_sectors_discarded)
+        if discarded:
+            self.coverage.event("sectors_discarded")
+            stats.discarded += discarded
+            stats.discard_cycles += 1
+        mshrs = value(dut.mshr_count)
+        if mshrs > MSHRS:
+            raise CheckError(f"cycle {cycle}: mshr_count {mshrs} over {MSHRS}")
+        # every tag with a request or write on the link holds its MSHR
+        busy = len(set(self.host.read_tags) | self.host.write_tags)
+        if mshrs < busy:
+            raise CheckError(f"cycle {cycle}: mshr_count {mshrs} with {busy} tags outstanding on the link")
+        self.peak_mshrs = max(self.peak_mshrs, mshrs)
+
+    def _request_statistics(self, header):
+        """Bounds on follow-ups and MSHR openings from one ReadSectors. A request on a tag with one
+        outstanding is a follow-up; one on a tag last used for another line or for a write opens an MSHR."""
+        stats = self.stats
+        stats.requests += 1
+        if self.link_up and self.host.read_tags.get(header.tag):
+            stats.followups_certain += 1
+        if header.tag in stats.tag_line and stats.tag_line[header.tag] == header.line:
+            stats.followups_possible += 1
+        else:
+            stats.first_requests_certain += 1
+        stats.tag_line[header.tag] = header.line
+
     def _link_state_at_accept(self):
         """(may_fail, must_fail) of a burst accepted now, from the link_up the port sees."""
         settled = self.cycle - self.link_up_changed > LINK_SETTLE_CYCLES
@@ -534,6 +689,7 @@ class GpuPortEnv:
         self.ar_accepted += 1
         arid = value(dut.s_axi_arid)
         if burst.accepted():
+            self.stats.good_reads += 1
             pending = bool(self.memory.order(burst.line).pending)
             self.coverage.epoch(pending)
             if any(request.line == burst.line for requests in self.host.read_tags.values() for request in requests):
@@ -541,10 +697,13 @@ class GpuPortEnv:
             if any(record.burst.line == burst.line for record in self.model.writes.get(arid, [])):
                 self.coverage.event("read_after_write_same_id_line")
         else:
+            self.stats.rejected_reads += 1
             self.coverage.event("rejected_read")
         record = self.model.ar(cycle, arid, burst)
         may_fail, must_fail = self._link_state_at_accept()
         if burst.accepted():
+            if may_fail:
+                self.stats.reads_link_down += 1
             record.may_fail = record.may_fail or may_fail
             record.must_fail = must_fail
             if must_fail:
@@ -560,6 +719,7 @@ class GpuPortEnv:
         self.aw_accepted += 1
         record = self.model.aw(cycle, value(dut.s_axi_awid), burst)
         if not burst.accepted():
+            self.stats.rejected_writes += 1
             self.coverage.event("rejected_write")
             return
         # A write taken while the link is down is held, so only a link down after it is sent fails it
@@ -643,6 +803,7 @@ class GpuPortEnv:
         if not last:
             return
         decoded = Header.decode(header)
+        self.stats.tag_line[decoded.tag] = None
         slots = self.wrt_slots
         self.wrt_header = None
         self.wrt_slots = []

@@ -335,3 +335,64 @@ async def reset_in_traffic(dut):
             reads += 1
     await env.drain(reads, writes)
     export("reset_in_traffic")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def statistics_error_bursts(dut):
+    """stat_read and stat_write count every AR and AW taken, also the rejected bursts, the reads taken
+    while the link is down and an AR taken in the first cycle after reset."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    reject_lines = [CPU_BASE_LINE + 0xF000 + 4 * index for index in range(8)]
+    for line in reject_lines:
+        env.host.forbidden_lines.update((line, line + 1))
+    good_lines = [CPU_BASE_LINE + 0xF100 + index for index in range(8)]
+    reads = writes = 0
+    failures = []
+
+    # rejected bursts between legal ones
+    for line in reject_lines:
+        address, length, burst, size = rng.choice(rejected_read_cases(rng, line))
+        env.read(address, length, rng.randrange(8), burst, size)
+        env.write(line_address(line) + 100, bytes(rng.getrandbits(8) for _ in range(60)), rng.randrange(8), size=4)
+        address, length, burst, size = random_read(rng, rng.choice(good_lines))
+        env.read(address, length, rng.randrange(8), burst, size)
+        address, data, size = random_write(rng, rng.choice(good_lines))
+        env.write(address, data, rng.randrange(8), size=size)
+        reads += 2
+        writes += 2
+        await env.wait_cycles(rng.randint(0, 10))
+    await env.drain(reads, writes)
+    try:
+        env.check_statistics_exact()
+    except CheckError as error:
+        failures.append(f"after rejected bursts: {error}")
+
+    # reads taken while the link is down
+    down_lines = [CPU_BASE_LINE + 0xF200 + index for index in range(8)]
+    env.host.forbidden_lines.update(down_lines)
+    await env.take_link_down()
+    await env.wait_cycles(LINK_DOWN_QUIET)
+    for _ in range(12):
+        address, length, burst, size = random_read(rng, rng.choice(down_lines))
+        env.read(address, length, rng.randrange(8), burst, size)
+        reads += 1
+    await env.drain(reads, writes)
+    try:
+        env.check_statistics_exact()
+    except CheckError as error:
+        failures.append(f"after reads with the link down: {error}")
+
+    # an AR taken in the first cycle after reset, with the link still down
+    await env.reset(first_read=(line_address(CPU_BASE_LINE + 0xF300), 64, 5))
+    await env.bring_up()
+    await env.drain(1, 0)
+    try:
+        env.check_statistics_exact()
+    except CheckError as error:
+        failures.append(f"after an AR in the first cycle after reset: {error}")
+    if failures:
+        raise CheckError("; ".join(failures))
+    export("statistics_error_bursts")

@@ -1,15 +1,18 @@
-"""GPU port: sustained R rate for full-line and half-line reads without back-pressure."""
+"""GPU port: sustained R rate, the statistics outputs, and rejected writes with late W data."""
 
 import os
 from pathlib import Path
 
 import cocotb
+from cocotbext.axi import AxiBurstType
 
+from dv.model import defs
+from dv.model.axi import Burst, granule_mask
 from dv.model.memory import CheckError
 
 from gpu_port_cover import export
-from gpu_port_env import GpuPortEnv
-from gpu_port_traffic import CPU_BASE_LINE, line_address
+from gpu_port_env import GpuPortEnv, WriteDataGate, value
+from gpu_port_traffic import CPU_BASE_LINE, line_address, random_read, random_write, sector_read
 
 TIMEOUT_US = 600
 STARTUP_CYCLES = 300
@@ -97,3 +100,227 @@ async def r_throughput_64b(dut):
     if held > DAT_STALL_LIMIT:
         raise CheckError(f"s_dat held back {held} cycles in a row, over {DAT_STALL_LIMIT}")
     export("r_throughput_64b")
+
+
+def burst_of(address, length, burst, size):
+    beats = (length + address % (1 << size) + (1 << size) - 1) >> size
+    return Burst(address, beats - 1, size, int(burst))
+
+
+def pick_read(rng, line, allowed):
+    """A random read of line whose sector mask passes `allowed`, else a one-sector read that does."""
+    for _ in range(40):
+        read = random_read(rng, line)
+        if allowed(burst_of(*read).sector_mask()):
+            return read
+    sectors = [sector for sector in range(defs.SECTORS) if allowed(1 << sector)]
+    return sector_read(line, rng.choice(sectors)) if sectors else None
+
+
+def line_plan(rng, line, granule):
+    """Reads of one line that join one MSHR whatever the timing: a first read, reads inside the
+    granules it asks for, then reads of sectors not asked for yet (merged or sent as follow-ups).
+    Returns the reads, the sectors the MSHR must ask for and those its reads need."""
+    first = random_read(rng, line)
+    needed = burst_of(*first).sector_mask()
+    asked = granule_mask(needed, granule)
+    reads = [first]
+    for _ in range(rng.randint(0, 2)):
+        read = pick_read(rng, line, lambda mask: mask & ~asked == 0)
+        needed |= burst_of(*read).sector_mask()
+        reads.append(read)
+    for _ in range(rng.randint(0, 3)):
+        read = pick_read(rng, line, lambda mask: mask & asked == 0)
+        if read is None:
+            break
+        mask = burst_of(*read).sector_mask()
+        needed |= mask
+        asked |= granule_mask(mask, granule)
+        reads.append(read)
+    return reads, asked, needed
+
+
+def rejected_write(env, rng, line, awid):
+    """A write crossing into the next line, or a FIXED write, of random length."""
+    base = line_address(line)
+    if rng.random() < 0.5:
+        start = rng.randrange(80, defs.LINE_BYTES)
+        length = rng.randint(defs.LINE_BYTES - start + 1, defs.LINE_BYTES - start + 48)
+        env.write(base + start, bytes(rng.getrandbits(8) for _ in range(length)), awid, size=rng.choice((4, 5, 6)))
+    else:
+        length = 16 * rng.randint(2, 4)
+        env.write(base + 16 * rng.randrange(4), bytes(rng.getrandbits(8) for _ in range(length)), awid,
+                  burst=AxiBurstType.FIXED, size=4)
+
+
+STATS_ROUNDS = (0, 1, 2, 3, 3, 2, 1, 0)
+STATS_LINES = 10
+STATS_WRITES = 3
+QUIET_CYCLES = 60
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def statistics(dut):
+    """Rounds of reads at every granule whose MSHRs are known, with writes beside them: stat_read,
+    stat_write, stat_read_merged, stat_followup and mshr_count are checked with the answers held,
+    stat_sectors_discarded once they are released."""
+    env = GpuPortEnv(dut, watchdog_cycles=5000)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    reads = writes = 0
+    base = CPU_BASE_LINE + 0xD000
+    for round_index, granule in enumerate(STATS_ROUNDS):
+        env.set_granule(granule)
+        env.host.hold_all = True
+        env.host.hold_writes = True
+        before = env.stats.snapshot()
+        log_start = len(env.host.log)
+        write_requests = env.host.write_requests
+        first_line = base + 0x40 * round_index
+        lines = [first_line + index for index in range(STATS_LINES)]
+        write_lines = [first_line + 0x10 + index for index in range(STATS_WRITES)]
+
+        plans = {line: line_plan(rng, line, granule) for line in lines}
+        queues = {line: list(plan[0]) for line, plan in plans.items()}
+        order = [line for line in lines for _ in queues[line]]
+        rng.shuffle(order)
+        # the writes go in at random points between the reads
+        slots = sorted(rng.randrange(len(order) + 1) for _ in write_lines)
+        for position in range(len(order) + 1):
+            while slots and slots[0] == position:
+                slots.pop(0)
+                address, data, size = random_write(rng, write_lines[len(slots)])
+                env.write(address, data, rng.randrange(16), size=size)
+                writes += 1
+            if position == len(order):
+                break
+            address, length, burst, size = queues[order[position]].pop(0)
+            env.read(address, length, rng.randrange(16), burst, size)
+            reads += 1
+            if rng.random() < 0.3:
+                await env.wait_cycles(rng.randint(1, 6))
+
+        # answers held: every MSHR is open and counted
+        await env.wait_for(lambda: env.ar_accepted == reads and env.aw_accepted == writes
+                           and env.host.write_requests - write_requests == STATS_WRITES, 3000, "round accepted")
+        quiet_from = (len(env.host.log), env.cycle)
+        while env.cycle - quiet_from[1] < QUIET_CYCLES:
+            await env.wait_cycles(1)
+            if len(env.host.log) != quiet_from[0]:
+                quiet_from = (len(env.host.log), env.cycle)
+        what = f"round {round_index} at a {defs.GRANULE_BYTES[granule]}-byte granule"
+        requests = env.host.log[log_start:]
+        for line, (line_reads, asked, needed) in plans.items():
+            sent = [request for request in requests if request.line == line]
+            union = 0
+            for request in sent:
+                if request.mask & union:
+                    raise CheckError(f"{what}: line {line:#x} asked sectors twice {[hex(r.mask) for r in sent]}")
+                union |= request.mask
+            if len({request.tag for request in sent}) != 1 or union != asked:
+                raise CheckError(f"{what}: line {line:#x} with reads needing {needed:#04x} sent "
+                                 f"{[(r.tag, hex(r.mask)) for r in sent]}, expected one tag asking {asked:#04x}")
+        counted = env.stats.since(before)
+        expected = {
+            "read": len(order),
+            "write": STATS_WRITES,
+            "read_merged": len(order) - STATS_LINES,
+            "followup": len(requests) - STATS_LINES,
+        }
+        seen = {name: counted[name] for name in expected}
+        if seen != expected:
+            raise CheckError(f"{what}: statistics pulses {seen}, expected {expected}")
+        mshrs = value(dut.mshr_count)
+        if mshrs != STATS_LINES + STATS_WRITES:
+            raise CheckError(f"{what}: mshr_count {mshrs} with {STATS_LINES} read and {STATS_WRITES} write "
+                             f"MSHRs open")
+        if len(requests) > STATS_LINES:
+            env.coverage.event("read_followup")
+
+        # answers released: the spare sectors of every answer are discarded
+        env.host.hold_all = False
+        env.host.hold_writes = False
+        env.host.release(env.cycle)
+        await env.drain(reads, writes)
+        spare = sum(defs.popcount(asked) - defs.popcount(needed) for _, asked, needed in plans.values())
+        discarded = env.stats.since(before)["discarded"]
+        if discarded != spare:
+            raise CheckError(f"{what}: stat_sectors_discarded gave {discarded} sectors, expected {spare}")
+    export("statistics")
+
+
+COMPLETE_CYCLES = 2000
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def rejected_write_late_data(dut):
+    """A rejected write whose W beats come 2 to 10 cycles after its AW, with gaps, gets SLVERR after its
+    last beat, and the writes and reads behind it, also on its ID, complete."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.w_gate = WriteDataGate(rng, lags=(2, 10), gap=0.4)
+    reject_lines = [CPU_BASE_LINE + 0xE000 + 4 * index for index in range(12)]
+    for line in reject_lines:
+        env.host.forbidden_lines.update((line, line + 1))
+    good_lines = [CPU_BASE_LINE + 0xE100 + index for index in range(8)]
+    reads = writes = 0
+    for index, line in enumerate(reject_lines):
+        awid = rng.randrange(8)
+        rejected_write(env, rng, line, awid)
+        writes += 1
+        for _ in range(rng.randint(1, 3)):
+            address, data, size = random_write(rng, rng.choice(good_lines))
+            env.write(address, data, awid if rng.random() < 0.5 else rng.randrange(8), size=size)
+            writes += 1
+        for _ in range(rng.randint(1, 3)):
+            address, length, burst, size = random_read(rng, rng.choice(good_lines))
+            env.read(address, length, awid if rng.random() < 0.5 else rng.randrange(8), burst, size)
+            reads += 1
+        await env.wait_for(lambda: env.aw_accepted == writes and env.ar_accepted == reads
+                           and env.model.outstanding() == 0, COMPLETE_CYCLES,
+                           f"rejected write {index} and the bursts behind it completed")
+        env.coverage.event("rejected_write_late_data")
+    await env.drain(reads, writes)
+    if env.model.slverr_writes != len(reject_lines):
+        raise CheckError(f"{env.model.slverr_writes} writes got SLVERR, expected the {len(reject_lines)} rejected")
+    export("rejected_write_late_data")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def rejected_writes_in_a_row(dut):
+    """Runs of rejected writes, each followed at once by a legal write on its ID or another, with W 0 to
+    10 cycles behind AW: B in per-ID order and every write completes."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.w_gate = WriteDataGate(rng, lags=(0, 10), gap=0.2)
+    reject_lines = [CPU_BASE_LINE + 0xE200 + 4 * index for index in range(8)]
+    for line in reject_lines:
+        env.host.forbidden_lines.update((line, line + 1))
+    good_lines = [CPU_BASE_LINE + 0xE300 + index for index in range(8)]
+    reads = writes = rejected = 0
+    for run in range(10):
+        for _ in range(rng.randint(2, 5)):
+            awid = rng.randrange(4)
+            rejected_write(env, rng, rng.choice(reject_lines), awid)
+            address, data, size = random_write(rng, rng.choice(good_lines))
+            same = rng.random() < 0.5
+            env.write(address, data, awid if same else rng.randrange(4), size=size)
+            writes += 2
+            rejected += 1
+            env.coverage.event("rejected_write_then_write_same_id" if same else "rejected_write_then_write")
+        if rng.random() < 0.5:
+            address, length, burst, size = random_read(rng, rng.choice(good_lines))
+            env.read(address, length, rng.randrange(4), burst, size)
+            reads += 1
+        await env.wait_for(lambda: env.aw_accepted == writes and env.ar_accepted == reads
+                           and env.model.outstanding() == 0, COMPLETE_CYCLES,
+                           f"run {run} of rejected writes completed")
+    await env.drain(reads, writes)
+    if env.model.slverr_writes != rejected:
+        raise CheckError(f"{env.model.slverr_writes} writes got SLVERR, expected the {rejected} rejected")
+    export("rejected_writes_in_a_row")

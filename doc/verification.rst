@@ -434,6 +434,19 @@ with one WriteDone. ReadError and a failed WriteDone are accepted only on lines
 that the home poisoned. A test with requests outstanding and no handshake on
 any port for 3,000 cycles fails on the watchdog.
 
+The fabric side also keeps, for every line, the sectors that the client may
+hold dirty (``client_dirty.py``). A sector joins the set when a WriteSectors
+that covers it is taken at the link, or when a RdUnique fill brings it with
+its ``dirty`` bit set. A WriteBack or a SnpResp with state I gives the line
+up, and the set then starts again from the writes still waiting for their
+WriteDone. Every WriteBack mask and every sector present or marked dirty in
+snoop data must lie in the set, or in the set at an earlier give-up, which is
+kept until the home's next Comp of the line because a stale WriteBack or late
+snoop data of that copy may still follow. A line that the client only read
+therefore never goes back as a WriteBack, and clean fill sectors never come
+back as dirty. Data values alone cannot show this fault, since the sectors
+carry the right bytes.
+
 Test groups
 ~~~~~~~~~~~
 

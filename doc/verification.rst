@@ -562,7 +562,12 @@ contain it. The unit testbench adds these checks:
 * Every output valid holds with a stable payload until it is taken, and every
   valid and ready output is low in reset.
 * At every idle point ``mshr_count`` is zero and nothing is outstanding on the
-  link. It never exceeds 256.
+  link. It never exceeds 256, and it is never below the number of tags with a
+  ReadSectors or WriteSectors outstanding on the link.
+* B is raised only in a cycle after the last W beat of its write was taken.
+* At every idle point ``stat_read`` and ``stat_write`` have pulsed once for
+  every AR and AW taken since reset, and the other statistics stay within what
+  the link traffic allows (see Statistics below).
 
 A test fails when no AXI or link transfer happens for 3,000 cycles (5,000 or
 6,000 in tests that hold answers) while anything is outstanding.
@@ -615,14 +620,68 @@ group                test                           checks
                                                     also of the held lines, succeed
 \                    ``reset_in_traffic``           reset with reads and writes outstanding, an
                                                     AR queued as reset ends, then clean traffic
+\                    ``statistics_error_bursts``    ``stat_read`` and ``stat_write`` count the
+                                                    rejected bursts, the reads taken while the
+                                                    link is down and an AR taken as reset ends
 ``gpu_port_perf``    ``r_throughput``               600 full-line reads on 64 IDs, no back-pressure
 \                    ``r_throughput_64b``           1,500 reads of sectors 0 to 3 of successive
                                                     lines, one R beat each, every answer one data
                                                     beat queued the cycle after its request
+\                    ``statistics``                 eight rounds of reads whose MSHRs are known,
+                                                    two at each granule, with writes beside them;
+                                                    every statistics output is checked exactly
+\                    ``rejected_write_late_data``   12 rejected writes, W 2 to 10 cycles behind
+                                                    AW with 40% gaps, each followed by writes and
+                                                    reads that must complete within 2,000 cycles
+\                    ``rejected_writes_in_a_row``   runs of 2 to 5 rejected writes, each followed
+                                                    at once by a legal write on its ID or another,
+                                                    W 0 to 10 cycles behind AW; B in per-ID order
 ===================  =============================  ===============================================
 
 The port sends no ReadSectors for about 260 cycles after reset, although it
 takes AR from the first cycle, so the directed tests wait 300 cycles first.
+
+The rejected write tests hold each write's W beats until a random number of
+cycles after its AW is first offered, and then let them through with random
+gaps. The hold is set in the read-only phase of each cycle, so no beat of the
+next write slips out early.
+
+Statistics
+~~~~~~~~~~
+
+In random traffic we cannot tell from the ports which MSHR a read joined, so
+most statistics are bounded there and checked exactly in ``statistics``.
+
+The bounds at every idle point are these. ``stat_followup`` is at least the
+number of ReadSectors sent on a tag that had one outstanding, and at most the
+number sent on a tag whose previous ReadSectors was for the same line.
+``stat_read_merged`` is at most the legal reads less the ReadSectors that
+certainly opened an MSHR (first on their tag, or after another line or a write
+on it). The sectors discarded are at most, for each ReadData, its sectors less
+one, are nonzero in at most one cycle per ReadData, and are zero where only the
+16-byte granule was in force. Where a rejected burst or a read taken while the
+link was down is among the traffic, ``stat_read`` and ``stat_write`` are only
+checked to lie between the legal bursts and all bursts, because
+``statistics_error_bursts`` checks that case exactly.
+
+``statistics`` builds each line's reads so that they join one MSHR whatever
+the timing. A first read asks for its granules, then 0 to 2 reads fall inside
+those granules, then up to 3 reads ask only for sectors not asked yet, which
+either widen the queued request or go out as follow-ups. All answers are held
+while a round is issued. Once no request has been sent for 60 cycles, the
+test checks that each line used one tag and asked each of its sectors once,
+and that, for the round:
+
+* ``stat_read`` and ``stat_write`` equal the reads and writes issued,
+* ``stat_read_merged`` equals the reads less the 10 lines,
+* ``stat_followup`` equals the ReadSectors less the 10 lines,
+* ``mshr_count`` equals 13 (10 read and 3 write MSHRs).
+
+The answers are then released, and after the drain the sectors discarded must
+equal, summed over the lines, the sectors asked less the sectors some read
+needed. For example, at a 32-byte granule a read of sectors 1 to 4 asks
+sectors 0 to 5, and with a later read of sectors 6 and 7 two of the eight
+answered sectors (0 and 5) are discarded.
 
 R rate
 ~~~~~~
@@ -661,7 +720,9 @@ cover point                              bins
                                          read and write at link down, read while down, reset in
                                          traffic, access in the first cycle after reset, back-pressure
                                          on R, B, ``m_req`` and ``m_wrt``, read after write on one ID
-                                         and line, sectors discarded, write held while down
+                                         and line, sectors discarded, write held while down, rejected
+                                         write with late W data, rejected write followed by a write on
+                                         its ID and on another
 =======================================  ==============================================================
 
 Register block unit testbench

@@ -444,7 +444,9 @@ Clean lines (S, E) are dropped silently; the home then finds them gone when
 it snoops.
 
 After Comp and all fill beats have arrived, the agent sends CompAck. The home
-sends no snoop of that line to the agent between Comp and CompAck. A Comp with
+sends no snoop of that line to the agent between Comp and CompAck. The agent
+may send its next request of the same line before that CompAck; the home
+serializes it behind the open transaction. A Comp with
 a non-zero ``err`` (for example POISON, for a line lost in a host-agent reset)
 carries no fill data and a ``mask`` of zero. The agent leaves the line as it
 was, still sends CompAck, and answers the GPU requests waiting on it with

@@ -413,7 +413,7 @@ reset. The fabric driver sends into the agent only with a returned credit,
 returns credits for the agent's beats from a configurable count (8 by default,
 1 for the scarce-credit test) after a random hold, and fails a beat sent
 without a credit. It also checks the tracker ranges: reads use ``txn`` 0 to
-0x7F, never two on one line or one ``txn`` before CompAck, and WriteBacks use
+0x7F, never one ``txn`` twice before its CompAck, and WriteBacks use
 0x80 to 0x9F with a nonzero mask.
 
 Reference model

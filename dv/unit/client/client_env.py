@@ -128,7 +128,6 @@ class FabricDriver:
         self.held = set()
         self.reset()
         self.client_reads = {}
-        self.read_txns = {}
         self.read_masks = {}
         self.counts = {}
         self.writebacks = {}
@@ -188,7 +187,7 @@ class FabricDriver:
         if name == "snp":
             invalidate = beat.op == defs.FAB_SNP_INVALID
             kind = "snp_invalid" if invalidate else "snp_shared"
-            pending = self.client_reads.get(beat.line)
+            pending = next((op for line, op in self.client_reads.values() if line == beat.line), None)
             if pending is not None:
                 read_kind = "rd_unique" if pending == defs.FAB_RD_UNIQUE else "rd_shared"
                 self.count(f"{kind}_vs_{read_kind}_in_flight")
@@ -197,9 +196,8 @@ class FabricDriver:
             client_cover.snoop(kind, self.home.client_state(beat.line))
         elif name == "rsp" and beat.op == defs.FAB_COMP:
             client_cover.event("comp_error" if beat.err else "comp")
-            for line, txn in self.read_txns.items():
-                if txn == beat.txn:
-                    env.dirty.comp(line)
+            if beat.txn in self.client_reads:
+                env.dirty.comp(self.client_reads[beat.txn][0])
             if beat.mask & ~self.read_masks.get(beat.txn, 0):
                 self.count("fill_with_extra_sectors")
         elif name == "rsp" and beat.op == defs.FAB_WB_ACK:
@@ -232,10 +230,7 @@ class FabricDriver:
             if self.env.trace:
                 self.env.dut._log.info(f"cycle {self.env.cycle} agent rsp {rsp}")
             if rsp.op == defs.FAB_COMP_ACK:
-                for line, op in list(self.client_reads.items()):
-                    if self.read_txns.get(line) == rsp.txn:
-                        self.client_reads.pop(line)
-                        self.read_txns.pop(line)
+                self.client_reads.pop(rsp.txn, None)
             if rsp.err:
                 raise TestbenchError(f"agent response op {rsp.op} txn {rsp.txn} with err {rsp.err}")
             if rsp.op == defs.FAB_SNP_RESP:
@@ -258,12 +253,11 @@ class FabricDriver:
         if req.op in (defs.FAB_RD_SHARED, defs.FAB_RD_UNIQUE):
             if req.txn >= WB_TXN_BASE:
                 raise TestbenchError(f"read request with txn {req.txn:#x} outside the MSHR range")
-            if req.txn in self.read_txns.values():
+            if req.txn in self.client_reads:
                 raise TestbenchError(f"read request reuses txn {req.txn:#x} before its CompAck")
-            if req.line in self.client_reads:
-                raise TestbenchError(f"second read request of line {req.line:#x} before CompAck of the first")
-            self.client_reads[req.line] = req.op
-            self.read_txns[req.line] = req.txn
+            # A second request of a line may leave before the first one's CompAck;
+            # the home serializes it behind that transaction.
+            self.client_reads[req.txn] = (req.line, req.op)
             self.read_masks[req.txn] = req.mask
             self.max_reads = max(self.max_reads, len(self.client_reads))
             if len(self.client_reads) >= 128:
@@ -714,7 +708,6 @@ class ClientEnv:
         self.dirty.reset()
         self.fabric.reset()
         self.fabric.client_reads.clear()
-        self.fabric.read_txns.clear()
         self.fabric.writebacks.clear()
         self.link.req_queue.clear()
         self.link.wrt_queue.clear()

@@ -777,9 +777,9 @@ module rk_coalescer (
       stat_write_reg     <= 1'b0;
       stat_discarded_reg <= 4'd0;
     end else begin
-      stat_read_reg      <= op_read;
+      stat_read_reg      <= ar_take;
       stat_merged_reg    <= attach;
-      stat_write_reg     <= op_write;
+      stat_write_reg     <= aw_take;
       stat_discarded_reg <= (ans_valid && !ans_error) ? discarded_count : 4'd0;
     end
   end

@@ -1,6 +1,17 @@
 Protocol models
 ===============
 
+The link, the recall and filter protocol, the proxy and the client cache's
+states are checked with rumur before their RTL is written. ``make model``
+runs ``make -C dv/protocol``, which generates, compiles (``-O2 -mcx16``) and
+runs every model on two threads and fails if a model reports an error, does
+not build, or runs past five minutes. Some runs are the same model file with
+a few constants overridden in the Makefile, so that each run stays within
+that limit. ``make -C dv/protocol counterexamples`` runs each model with one
+settled rule reversed and fails unless the model finds the counterexample.
+Fields that mean nothing in a state (idle trackers, empty queue slots, data
+of invalid sectors) are undefined in every model.
+
 Link replay model
 -----------------
 
@@ -95,3 +106,288 @@ the wait ends.
 The ``SEQ`` of an idle flit is the next new sequence number, also during a
 replay. An idle flit that ends a wait therefore shows that the sender had
 nothing outstanding beyond what the receiver holds.
+
+Message model
+-------------
+
+``dv/protocol/messages.m`` models the messages of the recall, filter, proxy
+and client-cache protocol across the link, at the smallest size where
+requests collide. Its parts are:
+
+* the device agent: a remote filter set (its ways, states and presence bits),
+  the host-request handler with park and replay, recall trackers with their
+  snapshot of answering handlers, the victim queue, GPU L1s that are
+  invalidated by the handler and filled by GPU reads, GDDR, and GPU reads and
+  writes that go directly to GDDR or, for a host-held line, through the link
+  with the per-line hold of rule 9 below;
+* the host agent: the client cache (MOESI per line, two sectors with their
+  own valid and dirty bits) with its MSHRs, the device-range proxy with
+  posted writes kept until MemWriteDone, and the host recall path;
+* the home with per-line serialization, and two CPU caches with whole-line
+  MOESI states;
+* the link, as one FIFO per channel and direction with a credit for each
+  receive buffer entry. Channels are not ordered with each other.
+
+A home transaction snoops the caches in one step and may then wait for the
+proxy's MemRead or MemClaim. Data is tracked as fresh or stale: a write makes
+every other copy of its sector stale, wherever it is (caches, GDDR, messages,
+the home's transaction, the proxy and the handler). A message that a state
+does not expect stops the run.
+
+The model checks these properties in every state: one owner per line, every
+cached copy holds the last write of each valid sector, the filter covers every
+device line held by a host cache, GPU L1s hold only lines the filter does not
+cover, and no region has two filter entries. Every read checks its data where
+it is taken (GDDR for a direct GPU read, the client cache for a GPU read
+through the link). The GPU's write order per line is checked when a write
+through the client cache is merged. A liveness property requires that from
+every state all queues can drain and every tracker, MSHR and home transaction
+can return to idle, which covers both every request being answered and
+freedom from deadlock. Answers that arrive with nothing outstanding are
+errors, so every request is answered exactly once.
+
+==========================  ==========================  ====================
+parameter                   ``messages``                ``messages_channels``
+==========================  ==========================  ====================
+filter sets and ways        1 and 1                     1 and 1
+regions, lines per region   2, 2 (3 lines modelled)     2, 2 (3 lines)
+CPU caches                  2                           1
+lines CPUs read             0 to 2 (the second: 0)      0 to 2
+lines CPUs write or own     0                           none
+lines the GPU accesses      0                           0 and 1
+GPU MSHRs                   2                           2
+client MSHRs                1                           1
+host-request trackers       1                           1
+recall trackers             1                           1
+proxy write buffer          1                           1
+receive buffer per channel  1 entry                     1 entry
+==========================  ==========================  ====================
+
+The model leaves out the following:
+
+* A second way. With two ways the set needs a third region before it fills.
+  That run (five lines) found no error in its first 10 million states but
+  had not finished after five minutes on two threads. Victim choice, parking
+  on a full set and duplicate entries are checked in the pipeline model,
+  which has two ways.
+* The second line of the last region. Lines 1 and 2 see only reads and
+  evictions by the first CPU cache, which is enough to set a second presence
+  bit in the first region and to fill the set and start its recall. With the
+  GPU on two lines and both CPU caches, the model had not finished after 280
+  seconds on one thread with its queue of states still growing, so the run
+  ``messages_channels`` gives the GPU two lines and takes away CPU writes and
+  the second CPU cache.
+* Tags. One request of each kind per line is outstanding, so answers are
+  matched by line. Tag reuse is checked in the reset model.
+* Sizes above one sector per access, follow-up requests, the coalescer's
+  merging and the request granule. Each GPU access covers one sector, either
+  whole or partially (a partial write needs the old sector).
+* The fabric's own channels and credits. Snoops of CPU caches are atomic at
+  the home, and the client cache, when snooped as a partial owner for a
+  shared read, writes its dirty sectors back and invalidates.
+* Maintenance drains (see the pipeline model), errors and resets (see the
+  reset model).
+
+The message model found two faults in the plan while it was built, besides
+the reversed decisions below. The first was in the client cache: a snoop
+that arrives between a fill and the answer to the GPU removed the data the
+answer needed. The fill is now forwarded to the waiting request as it arrives
+(rule 8). The second was a recall that passes a home transaction which has
+taken dirty data from a snooped cache and still waits for memory. The recall
+found no cache holding the line, RecallAck freed the region, and the GPU read
+GDDR without the dirty data. The recall now writes such data back and the
+transaction reads it again (rule 3). Both traces are kept as test cases.
+
+Agent reset model
+-----------------
+
+``dv/protocol/agent_reset.m`` models a reset of one agent alone at the
+smallest size that shows the orphan, poison and flush rules. It has the link
+with five channels, one GPU read tag reused after reset for host-memory lines
+A and B, two client MSHRs, one device-range line D with a CPU cache, the
+home's poison flag, the proxy with one read or claim and one posted write,
+one host-request tracker, and the filter's presence bit for D with the
+trusted flag. Each agent is reset at most once per run, and the link comes
+back up in a later step. A link down drops what is on the wire, and the
+surviving agent keeps what it has received. The model checks that a GPU read
+gets data of its own line, that a CPU read returns the last write or poison,
+that a GPU read of GDDR with the filter trusted returns the last write or
+hits a poisoned line, that the filter covers the CPU's copy, and that every
+request can complete. It leaves out the filter's sets and recalls (the
+message model covers them), sectors, and more than one reset of each agent.
+
+Filter pipeline model
+---------------------
+
+``dv/protocol/filter_pipeline.m`` models the remote filter cycle by cycle.
+The set RAM is single-port, pseudo-LRU is in flops, and lookups only read.
+An operation reads the set at stage 0, gets the data at stage 1, decides at
+stage 2 and writes the set back at stage 3 if it modified it (the constants
+``DECIDE_STAGE`` and ``LAST_STAGE`` set this). A write-back takes the port
+for its cycle, so no operation enters the pipeline to read in that cycle. At
+decide an operation takes
+its row from the write-back at stage 3 or, failing that, from the write-back
+of the previous cycle. One operation enters per cycle, in the order recall
+completions, host-request operations (new or replayed), victim picks,
+maintenance walks and GPU lookups. A host request that finds its region
+recalling, or its set full, parks. A full set with no recall under way starts
+one recall if the recall tracker is free, and otherwise joins the victim
+queue, which the next free tracker serves through a victim-pick operation.
+A recall completion frees the way and replays the requests parked on its set.
+
+Each clock is one rule, with the GPU lookup of that cycle as its parameter.
+The model checks at every GPU lookup that a region the host was granted, and
+that has not finished its recall, answers host-held. It also checks that no
+region has two valid entries, that a granted region is always in the RAM or
+in a write-back in flight (no lost insertion), and that from every state
+every parked request can be served and every drain can finish.
+
+==========================  ===================  ========================
+parameter                   ``filter_pipeline``  ``filter_pipeline_sets``
+==========================  ===================  ========================
+sets and ways               1 and 2              2 and 1
+regions (one line each)     3                    4
+host-request trackers       2                    2
+recall trackers             1                    1
+maintenance walks per run   0                    1
+GPU lookups                 any cycle            none
+==========================  ===================  ========================
+
+The number of drains is kept finite because the model asks only that each
+state can reach quiescence. A driver that starts drains without end could
+always unblock a starved set by draining it, and would hide the failure of
+R6. The model leaves out lines beyond one per region, the lookup answers for
+an untrusted filter, and the L1 invalidation and GDDR access of the handler.
+
+Runs
+----
+
+The run times below are measured by ``make -C dv/protocol`` on two threads.
+
+=========================  ======================  ==========  ============
+run                        model file              states      run time
+=========================  ======================  ==========  ============
+``link_replay``            ``link_replay.m``       1,562,864   63 s
+``messages``               ``messages.m``          407,588     35 s
+``messages_channels``      ``messages.m``          2,030,424   141 s
+``filter_pipeline``        ``filter_pipeline.m``   462,364     14 s
+``filter_pipeline_sets``   ``filter_pipeline.m``   333,036     4 s
+``agent_reset``            ``agent_reset.m``       7,723       under 1 s
+=========================  ======================  ==========  ============
+
+Every run reports no error, liveness included. The whole ``make``, with
+generation and compilation of each model (about 15 seconds each), took
+4 minutes 44 seconds.
+
+Rules settled by the models
+---------------------------
+
+The models use or found the following rules. The link replay rules are given
+in the link replay section above.
+
+1. Each link direction has five channels, each with its own credits and
+   receive buffer: REQ (ReadSectors, MemRead, MemClaim), WRT (WriteSectors,
+   MemWrite), SNP (Recall), RSP (WriteDone, RecallAck, DeviceFlushDone,
+   MemClaimDone, MemWriteDone and errors) and DAT (ReadData, MemReadData).
+   Messages on one channel stay in order, and channels are not ordered with
+   each other.
+2. An agent issues a request only when it holds room for the answer. The
+   device's coalescer owns a read data buffer slot per MSHR, and the proxy
+   reserves an answer buffer per MemRead. DAT and RSP answers are therefore
+   always taken, and a WriteSectors waiting for a client MSHR never blocks
+   them.
+3. The home serializes each line. A fabric recall never waits for the home's
+   own outstanding MemRead or MemClaim of the line. If that transaction holds
+   data taken from a snooped cache, the recall writes its dirty sectors back
+   through the proxy as a posted write, drops all the taken data, and the
+   transaction gets those sectors from its MemRead answer instead.
+4. The device sends Recall for a region only after every answer to a host
+   request that inserted into the region has left on the link.
+5. The host agent issues the fabric recall of a region's lines only after
+   every answer to a proxy request for those lines that arrived before the
+   Recall (MemReadData, MemClaimDone or an error) has been delivered to the
+   home.
+6. The host agent sends RecallAck only when the home has recalled every line
+   in the Recall's mask and every proxy write to those lines accepted before
+   that has its MemWriteDone.
+7. RdUnique returns, besides the requested sectors, every sector the previous
+   owner holds dirty, marked dirty. The client cache stores them as dirty
+   before it merges the GPU's write.
+8. A client-cache fill is forwarded to its waiting GPU request as it
+   arrives. Read data for the answer is taken, or the write is merged, in the
+   same step, so a later snoop of the line does not change the answer.
+9. When a GPU lookup of a device line answers host-held, the access goes
+   through s_axi, the link and the client cache, and the GPU holds every later
+   access to that line until the response returns. A write through the
+   client cache therefore stays ordered before later GPU writes of the line,
+   even when a recall frees the region in between.
+10. In the filter pipeline, an operation at decide takes its set's row from
+    the operation in write-back (stage 3) and otherwise from the write-back
+    of the previous cycle. No operation reads the set RAM in a cycle in
+    which a write-back uses the port. Together this covers every operation
+    on the same set still in flight. With a deeper pipeline, one write-back
+    register is needed for each cycle between read and decide.
+11. A set starts at most one victim recall at a time. A host request that
+    needs a victim while no recall tracker is free parks and puts its set in
+    the victim queue once. When a recall tracker frees, the head of the
+    queue is given a victim-pick operation. If the set still needs a victim
+    and the tracker was taken in the meantime, the set joins the queue
+    again. If the set no longer needs one, the entry is dropped.
+12. A maintenance walk that finds its entry in a set with a recall under way,
+    or no recall tracker free, retries the same entry later.
+13. A MemWrite to a line the filter does not cover is a protocol error while
+    the filter is trusted. None occurs in the models.
+14. At link down each agent marks every tracker that holds a request from
+    its peer as orphaned, and drops the peer's requests still in its receive
+    buffers (REQ, WRT, SNP). An orphaned tracker finishes its local work and
+    sends nothing. Answers already received are still delivered.
+15. On a host-agent reset the home poisons every device-range line with an
+    unretired posted write and every line with an outstanding proxy request,
+    and the device fails every GPU request that was on the link.
+16. On a device-agent reset the host agent keeps its proxy requests and
+    resends those with no answer received. It delivers the answers received
+    before the reset to the home, then flushes the device range from the
+    host caches, and sends DeviceFlushDone only after the flush has completed
+    and every proxy write accepted before that has its MemWriteDone.
+17. Before fetching a command ring line that the filter reports host-held,
+    the maintenance engine recalls the line's region and waits for
+    RecallAck. While the filter is untrusted it first waits for
+    DeviceFlushDone. This rule was settled without a model.
+
+Open point
+~~~~~~~~~~
+
+Poison lives at the home, not in GDDR. After a host-agent reset loses a
+posted write, CPU reads of the line return poison, but a GPU read of the
+line from GDDR, once the filter no longer covers it, returns the data from
+before the write without an error. The reset model accepts such a read, and
+the specification has to decide whether the home writes poison to GDDR
+through the proxy after bring-up.
+
+Counterexamples
+---------------
+
+Each decision below is a constant in its model. Set to false, the model
+finds the failing case, and the trace is kept as a test case in
+``dv/tests/cases/``.
+
+============================  ============================  ======================================================
+counterexample run            constant set to false         case file
+============================  ============================  ======================================================
+``four_channels``             ``FIVE_CHANNELS``             ``coherence_shared_data_channel_deadlock.txt``
+``recall_before_answers``     ``RECALL_WAITS_FOR_ANSWERS``  ``coherence_recall_overtakes_proxy_answer.txt``
+``recall_skips_home_data``    ``RECALL_TAKES_HOME_DATA``    ``coherence_recall_meets_home_forwarded_data.txt``
+``rdunique_drops_dirty``      ``RDUNIQUE_RETURNS_DIRTY``    ``coherence_rdunique_keeps_other_dirty_sectors.txt``
+``gpu_does_not_hold``         ``GPU_HOLDS_LINE``            ``coherence_gpu_write_order_through_client_cache.txt``
+``bypass_back_to_back_only``  ``BYPASS_EVERY_DISTANCE``     ``filter_bypass_at_distance_two.txt``
+``no_victim_queue``           ``VICTIM_QUEUE``              ``filter_victim_queue_progress.txt``
+``no_orphans``                ``ORPHAN_RULE``               ``reset_device_request_in_receive_buffer.txt``
+``no_poison``                 ``POISON_RULE``               ``reset_host_loses_posted_write.txt``
+``early_flush_done``          ``FLUSH_DONE_WAITS``          ``reset_device_flush_done_order.txt``
+============================  ============================  ======================================================
+
+The four-channel deadlock and the starved set appear as liveness failures,
+the others as failed invariants or assertions. The snoop between a client
+fill and its answer (``coherence_snoop_after_client_fill.txt``) has no
+constant, because the old behaviour was a modelling error fixed in the model
+itself. The two link replay runs are described in the link replay section.

@@ -1,6 +1,6 @@
 TOP_FILES := rtl/device_agent.f rtl/host_agent.f dv/macros/macros.f dv/top/tb.f
 
-TEST_GROUPS += top_reads top_writes top_errors top_reset perf_stream perf_pack
+TEST_GROUPS += top_reads top_writes top_errors top_reset perf_stream perf_pack perf_hit
 
 top_reads_TOP    := tb_loopback
 top_reads_FILES  := $(TOP_FILES)
@@ -37,3 +37,9 @@ perf_pack_FILES  := $(TOP_FILES)
 perf_pack_MODULE := test_perf_pack
 perf_pack_DIR    := dv/top
 perf_pack_SEED   := 16
+
+perf_hit_TOP    := tb_loopback
+perf_hit_FILES  := $(TOP_FILES)
+perf_hit_MODULE := test_perf_hit
+perf_hit_DIR    := dv/top
+perf_hit_SEED   := 17

@@ -110,7 +110,7 @@ Test groups
 -----------
 
 Every group runs on a fixed seed from a random initial state, with random
-back-pressure on every AXI channel and on the fabric credits, except the two
+back-pressure on every AXI channel and on the fabric credits, except the
 target groups, which measure the design at full rate.
 
 ================  =====================================================================
@@ -129,6 +129,8 @@ group             tests
                   offered in its first cycle out of reset
 ``perf_stream``   target (a), full-line read streaming
 ``perf_pack``     target (b), packed data efficiency for n = 16 to 128
+``perf_hit``      target (c), client-cache hit latency at the host PHY, one hit at a
+                  time and back to back, and the hit throughput lost to snoops
 ================  =====================================================================
 
 ``RK_TEST_SCALE`` multiplies the transaction counts for longer runs outside CI.
@@ -153,6 +155,22 @@ one answer per cycle, so the link is not full and only the packing is
 measured. Full lines come back as two R beats for nine slots, faster than the
 link drains them, so for n = 128 the data slots must also fill the link to
 within one point of 128/144. The other sizes log their fill for information.
+
+``perf_hit`` warms 64 hit lines and 16 snooped lines into the client cache with
+full-line GPU reads, then sends single-sector reads of the hit lines at a
+granule of 16 bytes. The test decodes the host's PHY input and output itself.
+A hit's latency runs from the cycle in which the flit with its ReadSectors
+header is at ``s_phy_flit`` to the cycle in which the first flit with its
+ReadData header (a DAT header of the same tag and mask) is at ``m_phy_flit``.
+It is measured for 32 hits sent one at a time into an idle link, and for a
+stream of 480 hits offered at once. The worst of both must be at most 12
+cycles. A second stream of 480 hits then runs with a SnpShared of a snooped
+line every 8 cycles, issued from the home's own snoop path. Hit throughput is
+the ReadData headers leaving the host per cycle, without the first and last 80
+of each stream, and the snoops must cost at most 15% of it. The test also
+fails if the client asks the home for anything during the hits, since a hit
+never does. The cover points ``top.hit.latency`` and ``top.hit.phase`` record
+each latency from 0 to 12 cycles (or over) and the phase it was seen in.
 
 Each target prints ``FIGURE <name> <value> target <value>``.
 

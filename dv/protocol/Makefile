@@ -87,9 +87,9 @@ $(BUILD)/%.found: $(BUILD)/%.bin
 	@start=$$(date +%s); \
 	timeout $(TIME_LIMIT) $< > $(BUILD)/$*.log 2>&1; status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
-	error=$$(grep -A2 "error trace for the error" $(BUILD)/$*.log | tail -n 1); \
+	error=$$(grep -m 1 -E "failed|violated|deadlock" $(BUILD)/$*.log); \
 	echo "$*: exit $$status in $$seconds s:$$error"; \
-	if [ $$status -ne 1 ] || ! grep -q "error trace" $(BUILD)/$*.log; then \
+	if [ $$status -ne 1 ] || [ -z "$$error" ]; then \
 	  echo "$*: counterexample NOT found, see $(BUILD)/$*.log"; exit 1; \
 	fi; \
 	touch $@

@@ -437,8 +437,12 @@ RecallLine (``RK_FAB_RECALL_LINE``, ``recall`` = 1)
     writing dirty data back through the proxy. It uses the recall credit
     class and recall trackers, so a full request queue never blocks it. The
     home answers RecallDone once no host cache holds the line and its dirty
-    data has been accepted by the proxy. Per the ordering rules, the home does
-    not wait for its own outstanding MemRead or MemClaim of the line.
+    data has been accepted by the proxy. The home does not wait for its own
+    outstanding MemRead or MemClaim of the line, because the device may have
+    parked it behind the recall. If that transaction already holds data taken
+    from a snooped cache, the recall writes the dirty sectors back through the
+    proxy as a posted write and drops the taken data, and the transaction gets
+    those sectors from its MemRead answer instead.
 
 Clean lines (S, E) are dropped silently; the home then finds them gone when
 it snoops.
@@ -464,7 +468,12 @@ cache, in a client MSHR with sectors in flight, or in the writeback buffer; it
 is answered from what the agent holds, and an MSHR that is waiting for its
 own Comp remembers the change so that the fill lands in the state the home
 gave. A fill never overwrites a sector that the agent holds valid when the
-fill arrives, since no write can have happened while the agent held it.
+fill arrives, since no write can have happened while the agent held it. A GPU
+request waiting on a fill takes its answer from the fill and the sectors the
+line held at that moment; a snoop after the fill may change the line but not
+that answer. (The client reaches this by answering from the cache in the step
+that completes the fill, or, when a snoop got there first, by missing again
+and answering from the new copy.)
 
 Home requests for GPU memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -513,7 +522,8 @@ Reset of one agent alone
 Either agent may be reset while the other runs. The reset takes the link down
 and the survivor retrains as above. At link down each agent marks every
 tracker that holds a request from its peer as orphaned: it finishes its local
-work and sends nothing.
+work and sends nothing. The peer's requests still in the receive buffers (REQ,
+WRT and SNP) are dropped; answers already received are delivered.
 
 When the host agent is reset, the device fails GPU transactions as the GPU
 AXI4 slave's link-down paragraph says (reads get SLVERR until the link is up,
@@ -522,11 +532,20 @@ bring-up. The client cache's contents and posted writes not yet retired are
 lost, and the home poisons those lines.
 
 When the device agent is reset, its filter comes up empty and untrusted. The
-host agent keeps its proxy requests and resends them after bring-up, abandons
-outstanding recalls, asks the home to flush every device-range line from the
-host caches, and sends DeviceFlushDone once the flush is complete, every proxy
-write accepted before it has its MemWriteDone, and every answer received
-before the reset has been delivered. Lookups then use the filter again.
+host agent resends after bring-up the proxy requests that had no answer,
+abandons outstanding recalls, and delivers to the home the answers it received
+before the reset. Only then does it ask the home to flush every device-range
+line from the host caches, because a flush started earlier would miss the
+lines those answers grant. It sends DeviceFlushDone once the flush is complete
+and every proxy write accepted before that has its MemWriteDone. Lookups then
+use the filter again.
+
+Poison lives at the home, not in GPU memory. A posted write lost in a
+host-agent reset leaves the line poisoned for CPU accesses, but a GPU read of
+that line from GPU memory, once the filter no longer covers it, returns the
+data from before the lost write without an error. Software must treat
+device-range data that the CPU wrote shortly before a host-agent reset as
+lost.
 
 Registers
 ---------

@@ -129,8 +129,10 @@ counterexample runs that reverse each settled rule by
        beats on five of nine flits of a full-line stream (about 69% link
        use), and a flit of two packets can write bank 0 twice.
      - target (a) missed
-     - A small write queue per bank, drained when R does not read that bank.
-       A sector counts as arrived only once written or bypassed.
+     - The eight sector banks are one-read-one-write RAMs, so R reads never
+       meet writes. A data beat carries each sector once, so no bank is
+       written twice in a cycle and the planned write queues proved
+       unnecessary. A sector counts as arrived only once written.
      - GPU port unit test ``r_throughput``, loopback test
        ``full_line_stream``
    * - R12
@@ -151,8 +153,10 @@ counterexample runs that reverse each settled rule by
      - The DAT receive buffer must take and release four slots per cycle and
        exceeds 4,096 bits, so it would become one single-port macro.
      - not buildable as stated
-     - Built from single-port banks wide enough for four slots in and out
-       per cycle.
+     - Built from four one-slot-wide one-read-one-write banks interleaved by
+       slot address, so four slots go in and four come out every cycle
+       without a collision. Single-port banks would have needed four-slot
+       rows, a staging row and a read-write schedule.
      - link unit test ``full_rate_at_max_delay``
    * - S1
      - GPU writes (WriteSectors) and proxy answers (MemReadData) share DAT.
@@ -213,6 +217,8 @@ counterexample runs that reverse each settled rule by
        required R rate, because each beat reads four banks that the flit
        writes also need.
      - R rate missed
-     - The eight banks use the one-read-one-write RAM wrapper, and small
-       write queues remain for flits that carry two sectors for one bank.
+     - The eight banks use the one-read-one-write RAM wrapper. The unpacker
+       hands a flit's sectors to the distributor as beats of one packet, so
+       a flit with two sectors for one bank becomes two beats on consecutive
+       cycles and no write queue is needed.
      - GPU port unit test ``r_throughput_64b``

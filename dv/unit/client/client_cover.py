@@ -17,6 +17,7 @@ EVENTS = [
     "no_credit_snp_in", "no_credit_rsp_in", "no_credit_dat_in",
     "read_error", "write_done", "comp", "partial_hit", "follow_up_same_tag",
     "reset_in_traffic", "access_first_cycle_after_reset", "link_down_in_traffic",
+    "rd_unique_keeps_other_dirty_sectors",
 ]
 REQUESTS = ["rd_shared", "rd_unique", "rd_unique_upgrade", "write_back"]
 SNOOPS = ["snp_shared", "snp_invalid"]
@@ -52,6 +53,17 @@ write_cover = coverage_section(
     CoverCross("client.write.sectors_x_kind", items=["client.write.sectors", "client.write.kind"]),
 )
 
+FILL_RACE_SNOOPS = ["snp_invalid", "snp_invalid_then_store", "snp_shared"]
+FILL_RACE_AFTER_COMP_ACK = list(range(1, 8))
+
+fill_race_cover = coverage_section(
+    CoverPoint("client.fill_race.snoop", xf=lambda snoop, after, first: snoop, bins=FILL_RACE_SNOOPS),
+    CoverPoint("client.fill_race.after_comp_ack", xf=lambda snoop, after, first: after, bins=FILL_RACE_AFTER_COMP_ACK),
+    CoverPoint("client.fill_race.first", xf=lambda snoop, after, first: first,
+               bins=["snoop_first", "read_data_first"]),
+    CoverCross("client.fill_race.snoop_x_first", items=["client.fill_race.snoop", "client.fill_race.first"]),
+)
+
 
 @event_cover
 def event(name):
@@ -75,6 +87,11 @@ def read(mask):
 
 @write_cover
 def write(packet):
+    pass
+
+
+@fill_race_cover
+def fill_race(snoop, after, first):
     pass
 
 

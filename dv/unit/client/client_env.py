@@ -43,6 +43,7 @@ class UnitHome(Home):
         super().__init__(*args, **kwargs)
         self.wb_ack_delay = wb_ack_delay
         self.serve_delay = 0
+        self.dirty_moves_to_client = False
 
     def probe(self, line, invalidate):
         op = defs.FAB_RD_UNIQUE if invalidate else defs.FAB_RD_SHARED
@@ -78,6 +79,9 @@ class UnitHome(Home):
     def _serve_read(self, requester, op, line, mask, txn):
         if requester != CLIENT and self.serve_delay:
             yield self.serve_delay
+        if requester == CLIENT and op == defs.FAB_RD_UNIQUE and self.dirty_moves_to_client:
+            result = yield from self._read_leaving_memory_stale(line, mask, txn)
+            return result
         if requester != PROBE:
             result = yield from super()._read(requester, op, line, mask, txn)
             return result
@@ -90,6 +94,35 @@ class UnitHome(Home):
             entry.holders[CLIENT] = new_state
         self._merge(line, dirty, "client snoop")
         return None
+
+    def _read_leaving_memory_stale(self, line, mask, txn):
+        """A client RdUnique after which memory keeps its old copy of the sectors that moved dirty.
+
+        The shared home copies them into memory as they move, so we put the old
+        value back once the fill is queued. A client that drops one of them then
+        leaves only stale data behind.
+        """
+        stale = bytes(self.image(line))
+        transaction = super()._read(CLIENT, defs.FAB_RD_UNIQUE, line, mask, txn)
+        restored = False
+        try:
+            condition = next(transaction)
+            while True:
+                if not restored and self.comp_acks.get(txn) is condition:
+                    restored = True
+                    image = self.image(line)
+                    for beat in self.dat_out:
+                        if beat.kind != defs.FAB_DAT_FILL or beat.txn != txn or beat.line != line:
+                            continue
+                        for index in range(4):
+                            if (beat.dirty >> index) & 1:
+                                sector = 4 * beat.half + index
+                                image[16 * sector:16 * sector + 16] = stale[16 * sector:16 * sector + 16]
+                                self.stats["sectors_moved_dirty"] += 1
+                yield condition
+                condition = next(transaction)
+        except StopIteration as stop:
+            return stop.value
 
     def _write_back(self, line, mask, txn):
         yield from self._until_client_reset(self._delayed_write_back(line, mask, txn))
@@ -134,6 +167,7 @@ class FabricDriver:
         self.max_reads = 0
         self.max_writebacks = 0
         self.beats = 0
+        self.observers = []
 
     def reset(self):
         self.credits = {name: 0 for name in self.queues}
@@ -178,10 +212,15 @@ class FabricDriver:
         self.counts[name] = self.counts.get(name, 0) + 1
         client_cover.event(name)
 
+    def observe(self, direction, name, beat):
+        for observer in self.observers:
+            observer(direction, name, beat)
+
     def sent(self, name, beat):
         env = self.env
         if env.trace:
             env.dut._log.info(f"cycle {env.cycle} home {name} {beat}")
+        self.observe("in", name, beat)
         self.beats += 1
         env.progress = True
         if name == "snp":
@@ -222,6 +261,7 @@ class FabricDriver:
             if self.env.trace:
                 self.env.dut._log.info(f"cycle {self.env.cycle} agent req {req}")
             self.track_request(req)
+            self.observe("out", "req", req)
             self.home.on_req(req)
         if value_of(dut.m_fab_rsp_valid):
             self.take_credit("rsp")
@@ -235,6 +275,7 @@ class FabricDriver:
                 raise TestbenchError(f"agent response op {rsp.op} txn {rsp.txn} with err {rsp.err}")
             if rsp.op == defs.FAB_SNP_RESP:
                 self.env.dirty.snoop_response(rsp.line, rsp.state, self.env.board)
+            self.observe("out", "rsp", rsp)
             self.home.on_rsp(rsp)
         if value_of(dut.m_fab_dat_valid):
             self.take_credit("dat")
@@ -245,6 +286,7 @@ class FabricDriver:
                 raise TestbenchError(f"client data beat of kind {beat.kind}")
             if beat.kind == defs.FAB_DAT_SNP:
                 self.env.dirty.snoop_data(beat)
+            self.observe("out", "dat", beat)
             self.home.on_dat(beat)
 
     def track_request(self, req):
@@ -307,6 +349,7 @@ class LinkSide:
         self.wrt_gap = 0.0
         self.dat_ready_rate = 1.0
         self.rsp_ready_rate = 1.0
+        self.dat_hold = False
         self.dat_ready = 0
         self.rsp_ready = 0
         self.dat_packet = None
@@ -364,7 +407,7 @@ class LinkSide:
             dut.s_wrt_valid.value = 0
             self.wrt_driving = False
 
-        self.dat_ready = int(self.dat_ready_rate >= 1.0 or rng.random() < self.dat_ready_rate)
+        self.dat_ready = int(not self.dat_hold and (self.dat_ready_rate >= 1.0 or rng.random() < self.dat_ready_rate))
         self.rsp_ready = int(self.rsp_ready_rate >= 1.0 or rng.random() < self.rsp_ready_rate)
         dut.m_dat_ready.value = self.dat_ready
         dut.m_rsp_ready.value = self.rsp_ready
@@ -434,7 +477,9 @@ class LinkSide:
             first = self.dat_first
             self.dat_packet = None
             self.dat_first = None
-            board.read_data(cycle, header, slots, first)
+            record = board.read_data(cycle, header, slots, first)
+            for observer in self.env.answer_observers:
+                observer(cycle, record, slots)
 
 
 class ClientEnv:
@@ -467,6 +512,7 @@ class ClientEnv:
         self.released_next = False
         self.first_cycle_taken = 0
         self.hooks = []
+        self.answer_observers = []
         self.stale_seen = 0
         self.trace = bool(os.environ.get("RK_TRACE"))
 

@@ -465,40 +465,86 @@ therefore never goes back as a WriteBack, and clean fill sectors never come
 back as dirty. Data values alone cannot show this fault, since the sectors
 carry the right bytes.
 
+Protocol-model cases
+~~~~~~~~~~~~~~~~~~~~
+
+Two counterexamples of the protocol models concern the client, and each has a
+test named after its case file in ``dv/tests/cases/``.
+
+``coherence_snoop_after_client_fill`` is a snoop that reaches the client after
+the fill of a GPU read miss and before its ReadData leaves. The case file shows
+it on a device-range line filled through the proxy, and we run the same race
+on a CPU-memory line served by the home. The home sends no snoop of the line
+between Comp and CompAck, so the earliest snoop arrives one cycle after the
+CompAck. The test queues the CPU request behind the client's transaction at
+the last fill beat, or starts it 1 to 6 cycles after the CompAck, so the snoop
+arrives 1 to 7 cycles after the CompAck. This is run for each snoop (a
+SnpInvalid for an ownership request, the same followed by a store of the whole
+line, and a SnpShared for a CPU load) and for eight reads of 1 to 8 sectors,
+three of them with some sectors already held. Every run is made once with
+``m_dat_ready`` high and once with it held low from the last fill beat until 4
+cycles after the snoop (64 cycles at most). The ReadData must equal the line
+as filled, byte for byte. This is stricter than the model's rule, because the
+specification gives the waiting request its answer from the fill, and the CPU
+store can only land after the snoop.
+
+``data_loss_case`` covers the second case only in part. Its GPU write covers
+whole sectors, so the RdUnique need not ask for any sector, and the dirty
+sectors come back only through an eviction.
+``coherence_rdunique_keeps_other_dirty_sectors`` adds the missing steps. A CPU dirties some whole sectors, and the GPU then
+writes part of one or two sectors. The client's only RdUnique of the line must
+ask for every partly written sector, and its fill carries the CPU's sectors
+marked dirty. A second CPU then takes the line by RdUnique (or the client
+evicts it). The SnpInvalid data or the WriteBack must carry, as dirty, every
+sector that the fill moved and every sector that the GPU wrote, and the CPU
+load must see the CPU's own bytes with the GPU's bytes merged in. For this test
+the home leaves memory with its old copy of the sectors that move dirty, as a
+home does that hands dirty data to the new owner without a copy. Otherwise the
+shared home's copy in memory would hide a sector that the client dropped.
+
 Test groups
 ~~~~~~~~~~~
 
-=================  ==============================  ==============================================
-group              test                            checks
-=================  ==============================  ==============================================
-``client``         ``hits_misses_partial``         credits returned after reset; misses, hits,
-                                                   partial hits and random masks; follow-ups
-                   ``byte_masked_writes``          full and partial sectors to held and absent
-                                                   lines, four writes of one line back to back
-                   ``snoops_against_misses``       SnpShared and SnpInvalid while the client's
-                                                   RdShared or RdUnique waits behind them, then
-                                                   a CPU store that the next read must see
-                   ``snoops_against_writebacks``   a snoop that takes a line whose WriteBack is
-                                                   queued behind it; the WriteBack is stale
-                   ``data_loss_case``              a CPU holds the line M, all sectors dirty; a
-                                                   GPU write of one whole sector keeps the other
-                                                   seven, in reads and in the writeback
-                   ``writeback_buffer_full``       WbAck held 700 cycles; exactly 32 WriteBacks
-                                                   outstanding at the peak, nothing lost
-                   ``random_backpressure``         random reads, writes, CPU loads, stores and
-                                                   evictions over 96 lines, random ready and
-                                                   gaps on every channel and credit
-                   ``scarce_credits``              as above with one credit per fabric channel
-                   ``reset_in_traffic``            reset with misses and writes in flight, a
-                                                   read offered through reset, poisoned lines
-                   ``link_down_orphans``           no answer for requests taken before a link
-                                                   down, new requests served after it
-``client_large``   ``mshrs_full_reads``            160 misses against a 1,200-cycle home: exactly
-                                                   128 RdShared outstanding
-                   ``mshrs_full_writes``           the same with partial writes and RdUnique
-``client_perf``    ``hit_latency``                 target (c), the client's share
-                   ``snoop_hit_cost``              target (c), snoops at one per 8 cycles
-=================  ==============================  ==============================================
+=================  ================================================  ==============================================
+group              test                                              checks
+=================  ================================================  ==============================================
+``client``         ``hits_misses_partial``                           credits returned after reset; misses, hits,
+                                                                     partial hits and random masks; follow-ups
+                   ``byte_masked_writes``                            full and partial sectors to held and absent
+                                                                     lines, four writes of one line back to back
+                   ``snoops_against_misses``                         SnpShared and SnpInvalid while the client's
+                                                                     RdShared or RdUnique waits behind them, then
+                                                                     a CPU store that the next read must see
+                   ``snoops_against_writebacks``                     a snoop that takes a line whose WriteBack is
+                                                                     queued behind it; the WriteBack is stale
+                   ``data_loss_case``                                a CPU holds the line M, all sectors dirty; a
+                                                                     GPU write of one whole sector keeps the other
+                                                                     seven, in reads and in the writeback
+                   ``coherence_snoop_after_client_fill``             a SnpInvalid, a SnpInvalid and CPU store, or a
+                                                                     SnpShared 1 to 7 cycles after the CompAck of a
+                                                                     miss, with ReadData free or held back; 1 to 8
+                                                                     sectors, some held before; ReadData must carry
+                                                                     the filled line
+                   ``coherence_rdunique_keeps_other_dirty_sectors``  a partial GPU write to a line a CPU holds M; the
+                                                                     RdUnique asks for the partly written sectors,
+                                                                     and the moved dirty sectors come back in snoop
+                                                                     data or a WriteBack and in the CPU load
+                   ``writeback_buffer_full``                         WbAck held 700 cycles; exactly 32 WriteBacks
+                                                                     outstanding at the peak, nothing lost
+                   ``random_backpressure``                           random reads, writes, CPU loads, stores and
+                                                                     evictions over 96 lines, random ready and
+                                                                     gaps on every channel and credit
+                   ``scarce_credits``                                as above with one credit per fabric channel
+                   ``reset_in_traffic``                              reset with misses and writes in flight, a
+                                                                     read offered through reset, poisoned lines
+                   ``link_down_orphans``                             no answer for requests taken before a link
+                                                                     down, new requests served after it
+``client_large``   ``mshrs_full_reads``                              160 misses against a 1,200-cycle home: exactly
+                                                                     128 RdShared outstanding
+                   ``mshrs_full_writes``                             the same with partial writes and RdUnique
+``client_perf``    ``hit_latency``                                   target (c), the client's share
+                   ``snoop_hit_cost``                                target (c), snoops at one per 8 cycles
+=================  ================================================  ==============================================
 
 Targets
 ~~~~~~~
@@ -518,21 +564,26 @@ set conflicts already leave idle slots.
 Cover points
 ~~~~~~~~~~~~
 
-================================  ==================================================================
-cover point                       bins
-================================  ==================================================================
-``client.read.sectors``           1 to 8 sectors asked
-``client.write.sectors_x_kind``   1 to 8 sectors, all whole or some partly written
-``client.fabric.request``         RdShared, RdUnique, RdUnique upgrade (mask 0), WriteBack
-``client.fabric.snoop_x_state``   SnpShared and SnpInvalid against the directory's I, S, E, O, M
-``client.event``                  each snoop kind against an RdShared, an RdUnique and a WriteBack in
-                                  flight; stale WriteBack; fill with dirty sectors and with extra
-                                  sectors; data-loss case; 128 MSHRs and 32 writeback entries in
-                                  use; back-pressure on ReadData and responses; credits used up on
-                                  every channel in both directions; ReadError; partial hit;
-                                  follow-up; reset in traffic; access in the first cycle after
-                                  reset; link down in traffic
-================================  ==================================================================
+====================================  ==================================================================
+cover point                           bins
+====================================  ==================================================================
+``client.read.sectors``               1 to 8 sectors asked
+``client.write.sectors_x_kind``       1 to 8 sectors, all whole or some partly written
+``client.fabric.request``             RdShared, RdUnique, RdUnique upgrade (mask 0), WriteBack
+``client.fabric.snoop_x_state``       SnpShared and SnpInvalid against the directory's I, S, E, O, M
+``client.event``                      each snoop kind against an RdShared, an RdUnique and a WriteBack in
+                                      flight; stale WriteBack; fill with dirty sectors and with extra
+                                      sectors; data-loss case; 128 MSHRs and 32 writeback entries in
+                                      use; back-pressure on ReadData and responses; credits used up on
+                                      every channel in both directions; ReadError; partial hit;
+                                      follow-up; reset in traffic; access in the first cycle after
+                                      reset; link down in traffic; RdUnique fill that moves dirty
+                                      sectors to the client
+``client.fill_race.snoop_x_first``    SnpInvalid, SnpInvalid with a CPU store, and SnpShared after a
+                                      fill, each reaching the client before and after its ReadData
+                                      leaves
+``client.fill_race.after_comp_ack``   1 to 7 cycles from the CompAck to the snoop
+====================================  ==================================================================
 
 GPU port unit testbench
 -----------------------

@@ -45,6 +45,9 @@ $(foreach group,$(TEST_GROUPS),$(eval $(call group_rules,$(group))))
 test: $(addprefix run-,$(TEST_GROUPS))
 	@$(PYTHON) dv/scripts/results.py --summary $(addprefix $(BUILD)/test/,$(TEST_GROUPS))
 
+# The same groups under Verilator, for coverage (make vtest, make coverage-report)
+include dv/verilator.mk
+
 # Lint
 VERILATOR_LINT := verilator --lint-only --quiet -Wall --assert rtl/lint/waivers.vlt
 COMMON_CHECKERS := rtl/checkers/rk_valid_ready_checker.sv rtl/checkers/rk_fifo_checker.sv \
@@ -126,7 +129,7 @@ synth: $(addprefix synth-,$(BUILDS))
 pnr: $(addprefix pnr-,$(BUILDS))
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr
+	rm -rf $(BUILD)/test $(BUILD)/vtest $(BUILD)/lint $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr
 
 # Mutants of the enabled units, each run in a copy under build/mutants
 MUTANT_JOBS ?= 2

@@ -1,0 +1,93 @@
+# Test groups under Verilator, for line and branch coverage
+
+VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+VTEST := $(BUILD)/vtest
+VTEST_JOBS ?= 2
+VTEST_WALL_SECONDS ?= 900
+
+# cocotb's paths, looked up once and only when a rule needs them
+vtest_config = $(shell $(PYTHON) -m cocotb_tools.config $(1) 2>/dev/null)
+VTEST_COCOTB_LIB = $(eval VTEST_COCOTB_LIB := $(call vtest_config,--lib-dir))$(VTEST_COCOTB_LIB)
+VTEST_COCOTB_MAIN = $(eval VTEST_COCOTB_MAIN := $(call vtest_config,--share)/lib/verilator/verilator.cpp)$(VTEST_COCOTB_MAIN)
+VTEST_LIBPYTHON = $(eval VTEST_LIBPYTHON := $(call vtest_config,--libpython))$(VTEST_LIBPYTHON)
+VTEST_ENTRY = $(eval VTEST_ENTRY := $(call vtest_config,--pygpi-entry-point))$(VTEST_ENTRY)
+VTEST_PYTHON_BIN = $(eval VTEST_PYTHON_BIN := $(call vtest_config,--python-bin))$(VTEST_PYTHON_BIN)
+
+# Line coverage also counts each if, else and case arm, which gives the branches.
+# Only the top's ports are made public, so the rest of the design stays optimized.
+VTEST_FLAGS = --cc --exe --build --build-jobs $(VTEST_JOBS) --vpi --prefix Vtop -o Vtop \
+	--timescale 1ns/1ps --assert --coverage-line \
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	-LDFLAGS "-Wl,-rpath,$(VTEST_COCOTB_LIB) -L$(VTEST_COCOTB_LIB) -lcocotbvpi_verilator"
+
+# Groups with the same top and files share one model, named after the first of them
+vtest_empty :=
+vtest_space := $(vtest_empty) $(vtest_empty)
+define vtest_assign_model
+vtest_key := vtest_first_$$(subst $$(vtest_space),+,$$(strip $$($(1)_TOP) $$($(1)_FILES)))
+$$(if $$($$(vtest_key)),,$$(eval $$(vtest_key) := $(1)))
+$(1)_VMODEL := $(VTEST)/model/$$($$(vtest_key))
+endef
+$(foreach group,$(TEST_GROUPS),$(eval $(call vtest_assign_model,$(group))))
+VTEST_MODELS := $(sort $(foreach group,$(TEST_GROUPS),$($(group)_VMODEL)))
+
+# File lists are flattened and repeats dropped, because Verilator rejects a
+# bind read twice where both builds list the same files
+vtest_flatten = $(foreach item,$(filter-out -f,$(1)),$(if $(filter %.f,$(item)),$(call vtest_flatten,$(file < $(item))),$(item)))
+vtest_unique = $(if $(1),$(firstword $(1)) $(call vtest_unique,$(filter-out $(firstword $(1)),$(1))))
+
+define vtest_model_rule
+$(2)/Vtop: FORCE
+	@mkdir -p $(2)
+	@printf '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' $($(1)_TOP) > $(2)/public.vlt
+	@echo "verilate $($(1)_TOP) for $(1)"
+	@start=$$$$(date +%s); \
+		$(VERILATOR) $$(VTEST_FLAGS) -Mdir $(2) --top-module $($(1)_TOP) $(2)/public.vlt \
+		$(call vtest_unique,$(call vtest_flatten,rtl/checkers.f $($(1)_FILES))) $$(VTEST_COCOTB_MAIN) > $(2)/build.log 2>&1; \
+		rc=$$$$?; echo $$$$(( $$$$(date +%s) - start )) > $(2)/build.seconds; \
+		if [ $$$$rc -ne 0 ]; then rm -f $(2)/Vtop; grep -m5 '%Error' $(2)/build.log; fi; true
+endef
+
+define vtest_group_rules
+.PHONY: vrun-$(1) vtest-$(1)
+vrun-$(1): $($(1)_VMODEL)/Vtop
+	@rm -rf $(VTEST)/$(1)
+	@mkdir -p $(VTEST)/$(1)
+	@echo "vtest $(1)"
+	@if [ ! -x $($(1)_VMODEL)/Vtop ]; then \
+		cp $($(1)_VMODEL)/build.log $(VTEST)/$(1)/sim.log; echo 1 > $(VTEST)/$(1)/sim.rc; \
+	else \
+		start=$$$$(date +%s); \
+		timeout $(VTEST_WALL_SECONDS) env COCOTB_TEST_MODULES=$($(1)_MODULE) COCOTB_TOPLEVEL=$($(1)_TOP) \
+		COCOTB_RANDOM_SEED=$(or $($(1)_SEED),1) COCOTB_RESULTS_FILE=$(CURDIR)/$(VTEST)/$(1)/results.xml \
+		PYGPI_PYTHON_BIN=$$(VTEST_PYTHON_BIN) GPI_USERS='$$(VTEST_LIBPYTHON);$$(VTEST_ENTRY)' \
+		PYTHONPATH=$(CURDIR)/$($(1)_DIR):$(CURDIR)/dv:$(CURDIR)/dv/scripts:$(CURDIR) \
+		$($(1)_VMODEL)/Vtop +verilator+rand+reset+2 +verilator+seed+$(or $($(1)_SEED),1) \
+		+verilator+coverage+file+$(CURDIR)/$(VTEST)/$(1)/coverage.dat > $(VTEST)/$(1)/sim.log 2>&1; \
+		echo $$$$? > $(VTEST)/$(1)/sim.rc; echo $$$$(( $$$$(date +%s) - start )) > $(VTEST)/$(1)/run.seconds; \
+	fi
+
+vtest-$(1): vrun-$(1)
+	@$(PYTHON) dv/scripts/results.py $(VTEST)/$(1)
+endef
+
+$(foreach group,$(TEST_GROUPS),$(eval $(call vtest_group_rules,$(group))))
+$(foreach group,$(TEST_GROUPS),$(if $(filter $(VTEST)/model/$(group),$($(group)_VMODEL)),\
+	$(eval $(call vtest_model_rule,$(group),$($(group)_VMODEL)))))
+
+.PHONY: vtest coverage-report FORCE
+FORCE:
+
+vtest: $(addprefix vrun-,$(TEST_GROUPS))
+	@$(PYTHON) dv/scripts/results.py --summary $(addprefix $(VTEST)/,$(TEST_GROUPS))
+
+# Lines and branches per RTL unit folder, over every group that wrote coverage
+VTEST_UNITS := rtl/link rtl/device rtl/host rtl/common
+
+coverage-report:
+	@ls $(VTEST)/*/coverage.dat > /dev/null 2>&1 || { echo "FAIL coverage-report: no coverage data, run make vtest first"; exit 1; }
+	@echo "merged: $(notdir $(patsubst %/coverage.dat,%,$(wildcard $(VTEST)/*/coverage.dat)))"
+	@$(VERILATOR_COVERAGE) --write $(VTEST)/coverage.dat $(wildcard $(VTEST)/*/coverage.dat)
+	@$(VERILATOR_COVERAGE) --write-info $(VTEST)/coverage.info $(VTEST)/coverage.dat
+	@$(PYTHON) dv/scripts/coverage_units.py $(VTEST)/coverage.info $(VTEST_UNITS)

@@ -1,0 +1,285 @@
+// Client pipeline stage 0: operation choice
+//
+// Each cycle we pick at most one operation for the lookup pipeline, in the
+// order completion, snoop, retried read, then writes and reads taking turns.
+// An operation goes only when its set is clear of stages 1 and 2 and the
+// queues it may push into in stage 3 have room for it and for everything
+// ahead of it. Reads parked in the retry queue come back only after a miss
+// retires or a writeback entry frees, six issues' worth each time.
+`include "rk_defs.vh"
+
+module rk_client_issue #(
+    parameter SETS = 512
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire link_down,
+    output wire [3:0] epoch,
+    input wire init_active,
+
+    // ReadSectors
+    input wire                  s_req_valid,
+    input wire [`RK_SLOT_W-1:0] s_req_header,
+
+    // Gathered writes
+    input wire                       wr_valid,
+    input wire [      `RK_TAG_W-1:0] wr_tag,
+    input wire [`RK_LINE_ADDR_W-1:0] wr_line,
+    input wire [     `RK_MASK_W-1:0] wr_mask,
+    input wire [     `RK_MASK_W-1:0] wr_partial,
+    input wire [                3:0] wr_epoch,
+
+    // Snoops and completions
+    input wire                       s_csnp_valid,
+    input wire [  `RK_FAB_TXN_W-1:0] s_csnp_txn,
+    input wire [`RK_LINE_ADDR_W-1:0] s_csnp_line,
+    input wire                       mshr_complete_valid,
+    input wire [`RK_LINE_ADDR_W-1:0] mshr_complete_line,
+
+    // Queue levels
+    input wire [3:0] ans_count,
+    input wire [2:0] crsp_count,
+    input wire [1:0] sdat_count,
+
+    // Operations in stages 1 and 2
+    input wire                    s1_valid,
+    input wire [             2:0] s1_op,
+    input wire [$clog2(SETS)-1:0] s1_set,
+    input wire                    s2_valid,
+    input wire [             2:0] s2_op,
+    input wire [$clog2(SETS)-1:0] s2_set,
+    input wire [  `RK_MASK_W-1:0] s2_mask,
+    input wire                    s2_write,
+
+    // Retry queue head
+    input  wire                       retry_valid,
+    output wire                       retry_pop,
+    input  wire [`RK_LINE_ADDR_W-1:0] retry_line,
+    input  wire [      `RK_TAG_W-1:0] retry_tag,
+    input  wire [     `RK_MASK_W-1:0] retry_mask,
+    input  wire [                3:0] retry_epoch,
+    input  wire [                2:0] retry_count,
+
+    // Stage 2 write outcome
+    input  wire       write_wait,
+    input  wire       write_sleep,
+    output wire [1:0] write_generation,
+
+    // Progress elsewhere
+    input  wire mshr_retire_event,
+    input  wire wb_free_event,
+    output wire progress_event,
+
+    // Chosen operation
+    output wire                       take_complete,
+    output wire                       take_snoop,
+    output wire                       take_write,
+    output wire                       take_read,
+    output reg  [                2:0] s0_op,
+    output reg  [`RK_LINE_ADDR_W-1:0] s0_line,
+    output reg  [     `RK_MASK_W-1:0] s0_mask,
+    output reg  [      `RK_TAG_W-1:0] s0_tag,
+    output reg  [                3:0] s0_epoch,
+    output wire                       s0_behind_snoop
+);
+
+  localparam SET_W = $clog2(SETS);
+  localparam ANS_DEPTH = 8;
+  localparam CRSP_DEPTH = 4;
+  localparam SDAT_DEPTH = 2;
+  localparam RETRY_DEPTH = 4;
+  localparam [3:0] RETRY_WAKE_BUDGET = 4'd6;
+
+  // Operations
+  localparam [2:0] OP_NONE = 3'd0;
+  localparam [2:0] OP_READ = 3'd1;
+  localparam [2:0] OP_WRITE = 3'd2;
+  localparam [2:0] OP_SNOOP = 3'd3;
+  localparam [2:0] OP_COMPLETE = 3'd4;
+
+  // Link epoch: answers to requests from before a link down are dropped
+  reg [3:0] epoch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_reg <= 4'd0;
+    end else if (link_down) begin
+      epoch_reg <= epoch_reg + 4'd1;
+    end
+  end
+
+  assign epoch = epoch_reg;
+
+  // Progress elsewhere lets the waiting reads try again
+  reg [3:0] retry_budget_reg;
+
+  assign progress_event = mshr_retire_event || wb_free_event;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retry_budget_reg <= 4'd0;
+    end else if (progress_event) begin
+      retry_budget_reg <= RETRY_WAKE_BUDGET;
+    end else if (retry_pop && (retry_budget_reg != 4'd0)) begin
+      retry_budget_reg <= retry_budget_reg - 4'd1;
+    end
+  end
+
+  // Writes in flight. A write that must wait sends itself and every younger
+  // write back to the intake; the generation count marks the younger ones dead.
+  reg [1:0] write_generation_reg;
+  reg       write_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_generation_reg <= 2'd0;
+      write_wait_reg <= 1'b0;
+    end else begin
+      if (write_wait) begin
+        write_generation_reg <= write_generation_reg + 2'd1;
+      end
+      if (write_sleep) begin
+        write_wait_reg <= 1'b1;
+      end else if (progress_event) begin
+        write_wait_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign write_generation = write_generation_reg;
+
+  // Room in the queues for what the operations in flight may push
+  wire s1_ans = s1_valid && (s1_op != OP_SNOOP);
+  wire s2_ans = s2_valid && (s2_op != OP_SNOOP);
+  reg s3_ans_reg;
+  wire [3:0] ans_in_flight = {3'd0, s1_ans} + {3'd0, s2_ans} + {3'd0, s3_ans_reg};
+  wire ans_room = (ans_count + ans_in_flight) < ANS_DEPTH;
+
+  wire s1_crsp = s1_valid && ((s1_op == OP_SNOOP) || (s1_op == OP_COMPLETE));
+  wire s2_crsp = s2_valid && ((s2_op == OP_SNOOP) || (s2_op == OP_COMPLETE));
+  reg s3_crsp_reg;
+  wire [2:0] crsp_in_flight = {2'd0, s1_crsp} + {2'd0, s2_crsp} + {2'd0, s3_crsp_reg};
+  wire crsp_room = ({1'b0, crsp_count} + {1'b0, crsp_in_flight}) < CRSP_DEPTH;
+
+  wire s1_snoop = s1_valid && (s1_op == OP_SNOOP);
+  wire s2_snoop = s2_valid && (s2_op == OP_SNOOP);
+  reg s3_snoop_reg;
+  wire [2:0] sdat_in_flight = {2'd0, s1_snoop} + {2'd0, s2_snoop} + {2'd0, s3_snoop_reg};
+  wire sdat_room = ({1'b0, sdat_count} + sdat_in_flight) < SDAT_DEPTH;
+
+  wire s1_read = s1_valid && (s1_op == OP_READ);
+  wire s2_read = s2_valid && (s2_op == OP_READ);
+  wire retry_room = (retry_count + {2'd0, s1_read} + {2'd0, s2_read}) < RETRY_DEPTH;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_ans_reg   <= 1'b0;
+      s3_crsp_reg  <= 1'b0;
+      s3_snoop_reg <= 1'b0;
+    end else begin
+      s3_ans_reg   <= s2_ans;
+      s3_crsp_reg  <= s2_crsp;
+      s3_snoop_reg <= s2_snoop;
+    end
+  end
+
+  // Set interlock
+  wire [`RK_LINE_ADDR_W-1:0] req_line = s_req_header[`RK_HDR_LINE];
+  wire set_busy_complete = (s1_valid && (s1_set == mshr_complete_line[SET_W-1:0])) ||
+      (s2_valid && (s2_set == mshr_complete_line[SET_W-1:0]));
+  wire set_busy_snoop = (s1_valid && (s1_set == s_csnp_line[SET_W-1:0])) ||
+      (s2_valid && (s2_set == s_csnp_line[SET_W-1:0]));
+  // A read may follow a snoop of its set closely. It then decides on the
+  // state from before the snoop, which is right for a hit, and any other
+  // outcome goes to the retry queue. This keeps snoops from stalling hits.
+  wire s1_not_snoop = s1_valid && (s1_op != OP_SNOOP);
+  wire s2_not_snoop = s2_valid && (s2_op != OP_SNOOP);
+  wire set_busy_retry = (s1_not_snoop && (s1_set == retry_line[SET_W-1:0])) ||
+      (s2_not_snoop && (s2_set == retry_line[SET_W-1:0]));
+  wire behind_snoop_retry = (s1_snoop && (s1_set == retry_line[SET_W-1:0])) ||
+      (s2_snoop && (s2_set == retry_line[SET_W-1:0]));
+  wire set_busy_write = (s1_valid && (s1_set == wr_line[SET_W-1:0])) ||
+      (s2_valid && (s2_set == wr_line[SET_W-1:0]));
+  wire set_busy_read = (s1_not_snoop && (s1_set == req_line[SET_W-1:0])) ||
+      (s2_not_snoop && (s2_set == req_line[SET_W-1:0]));
+  wire behind_snoop_read = (s1_snoop && (s1_set == req_line[SET_W-1:0])) ||
+      (s2_snoop && (s2_set == req_line[SET_W-1:0]));
+
+  wire unused_req_fields = &{1'b0, s_req_header[`RK_SLOT_W-1:`RK_HDR_PARTIAL], s_req_header[31:28],
+                             s_req_header[`RK_HDR_ERR], s_req_header[`RK_HDR_OPCODE]};
+  wire s2_merge_op = s2_valid && ((s2_op == OP_WRITE) || ((s2_op == OP_COMPLETE) && s2_write));
+  wire open_slot = !init_active && !s2_merge_op;
+  // A write may enter behind a merge; it checks its own bank reads in stage 2
+  wire write_slot = !init_active;
+
+  wire complete_ok = open_slot && mshr_complete_valid && ans_room && crsp_room && !set_busy_complete;
+  wire snoop_ok = open_slot && s_csnp_valid && crsp_room && sdat_room && !set_busy_snoop;
+  // A retried read frees its own entry, so it needs one place less
+  wire retry_ok = open_slot && retry_valid && (retry_budget_reg != 4'd0) && ans_room &&
+      ((retry_count + {2'd0, s1_read} + {2'd0, s2_read}) <= RETRY_DEPTH) &&
+      !set_busy_retry;
+  // A write whose partial sectors the merge in stage 2 will write back waits
+  // a cycle here rather than go round again from stage 2
+  wire s2_write_op = s2_valid && (s2_op == OP_WRITE);
+  wire s2_complete_merge = s2_valid && (s2_op == OP_COMPLETE) && s2_write;
+  wire write_bank_busy = (s2_write_op && ((wr_partial & s2_mask) != {`RK_MASK_W{1'b0}})) ||
+      (s2_complete_merge && (wr_partial != {`RK_MASK_W{1'b0}}));
+  wire write_ok = write_slot && wr_valid && !write_wait_reg && ans_room && !set_busy_write &&
+      !write_bank_busy;
+  wire read_ok = open_slot && s_req_valid && ans_room && retry_room && !set_busy_read;
+
+  // Writes and reads take turns when both can go
+  reg write_turn_reg;
+  wire take_retry = !take_complete && !take_snoop && retry_ok;
+  wire fresh_slot = !take_complete && !take_snoop && !take_retry;
+
+  assign take_complete = complete_ok;
+  assign take_snoop = !take_complete && snoop_ok;
+  assign take_write = fresh_slot && write_ok && (write_turn_reg || !read_ok);
+  assign take_read = fresh_slot && read_ok && !take_write;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_turn_reg <= 1'b0;
+    end else if (take_write) begin
+      write_turn_reg <= 1'b0;
+    end else if (take_read) begin
+      write_turn_reg <= 1'b1;
+    end
+  end
+
+  assign retry_pop = take_retry;
+  assign s0_behind_snoop = (take_read && behind_snoop_read) || (take_retry && behind_snoop_retry);
+
+  // Operation fields
+  always @(*) begin
+    s0_op = OP_NONE;
+    s0_line = req_line;
+    s0_mask = s_req_header[`RK_HDR_MASK];
+    s0_tag = s_req_header[`RK_HDR_TAG];
+    s0_epoch = epoch_reg;
+    if (take_complete) begin
+      s0_op   = OP_COMPLETE;
+      s0_line = mshr_complete_line;
+    end else if (take_snoop) begin
+      s0_op   = OP_SNOOP;
+      s0_line = s_csnp_line;
+      s0_tag  = {{(`RK_TAG_W - `RK_FAB_TXN_W) {1'b0}}, s_csnp_txn};
+    end else if (take_retry) begin
+      s0_op = OP_READ;
+      s0_line = retry_line;
+      s0_mask = retry_mask;
+      s0_tag = retry_tag;
+      s0_epoch = retry_epoch;
+    end else if (take_write) begin
+      s0_op = OP_WRITE;
+      s0_line = wr_line;
+      s0_mask = wr_mask;
+      s0_tag = wr_tag;
+      s0_epoch = wr_epoch;
+    end else if (take_read) begin
+      s0_op = OP_READ;
+    end
+  end
+
+endmodule

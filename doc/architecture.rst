@@ -810,6 +810,20 @@ stage  work
 4      write merged sectors back to the data banks
 =====  ====================================================================
 
+The pipeline is split into four modules, with ``rk_client_pipe`` on top.
+
+========================  ======  ==================================================
+module                    stages  contents
+========================  ======  ==================================================
+``rk_client_issue``       0       operation choice, set interlock, queue room, retry
+                                  budget, link epoch and write generation
+``rk_client_lookup``      0, 1    tag and state banks, their walk after reset, tag
+                                  compare and victim pointer
+``rk_client_pipe``        1, 2    pipeline registers, retry queue, stage 2 decision
+``rk_client_push``        3, 4    stage 3 registers and pushes, write miss slots and
+                                  the data banks (``rk_client_data``)
+========================  ======  ==================================================
+
 A ReadSectors that hits is on ``m_dat_valid`` four cycles after its transfer
 on ``s_req`` (the transfer cycle counts as cycle 0), one cycle inside the
 client's budget of five. The answer queue head drives ``m_dat`` directly, so

@@ -1,15 +1,21 @@
 #!/usr/bin/env python3
 """Run the enabled mutants, each in its own copy of the tree.
 
-A mutant is killed when its test group fails, by a failed check or by the
-testbench's cycle watchdog. A build error or a wall-clock time-out is not a
-kill. The run fails if an enabled row survives without a waiver, if a row
-cannot be applied or built, or if more than two rows are waived.
+Every mutant is first elaborated in synthesis, in each build whose file list
+holds the mutated file, and one that does not elaborate is not built and never
+simulated. A mutant is killed when its test group fails, by a failed check or
+by the testbench's cycle watchdog. A row marked equivalent runs its eqy proof,
+named in the reason column, in place of the test group, and passes only if the
+proof passes. A build error or a wall-clock time-out is not a kill. The run
+fails if an enabled row survives without a waiver, if a row cannot be applied
+or built, if a proof does not pass, or if more than two rows are waived.
 """
 
 import argparse
 import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -23,6 +29,10 @@ COLUMNS = ["id", "file", "line", "old", "new", "group", "state", "reason"]
 COPIED = ["Makefile", "rtl", "dv", "tools", "sw"]
 WAIVER_LIMIT = 2
 MAKE_WALL_SECONDS = 900
+ELAB_WALL_SECONDS = 300
+PROOF_WALL_SECONDS = 900
+PROOF_JOBS = 2
+EQUIV = Path("dv") / "mutants" / "equiv"
 
 
 def read_table():
@@ -79,12 +89,92 @@ def apply(row, target):
     return None
 
 
-def run_row(row):
-    target = WORK / row["id"]
+def elab_targets(row, target):
+    """The elab-<list> targets of the file lists that hold the mutated file."""
+    targets = []
+    for listing in sorted((target / "rtl").glob("*.f")):
+        if row["file"] not in listing.read_text().split():
+            continue
+        name = "elab-" + listing.stem
+        known = subprocess.run(["make", "-C", str(target), "-n", name],
+                               stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+        if known.returncode == 0:
+            targets.append(name)
+    return targets
+
+
+def elaborate(row, target):
+    """Elaborate the mutated builds in synthesis; return an error text or None."""
+    targets = elab_targets(row, target)
+    if not targets:
+        return "no elab target lists %s" % row["file"]
+    log = target / "elab.log"
+    with log.open("w") as handle:
+        for name in targets:
+            try:
+                result = subprocess.run(["make", "-C", str(target), name], stdout=handle,
+                                        stderr=subprocess.STDOUT, timeout=ELAB_WALL_SECONDS)
+            except subprocess.TimeoutExpired:
+                return "%s: wall-clock limit" % name
+            if result.returncode != 0:
+                return "%s failed, see %s" % (name, log)
+    return None
+
+
+def proof_of(row, target):
+    names = [word for word in row["reason"].split() if word.endswith(".eqy")]
+    return target / EQUIV / names[0] if len(names) == 1 else None
+
+
+def prove(row, target):
+    """Run the row's eqy proof on the copy against the unchanged file."""
+    config = proof_of(row, target)
+    if config is None:
+        return "not-proved", "no .eqy file named in the reason column"
+    if not config.exists():
+        return "not-proved", "%s is missing" % config.name
+    work = Path("build") / "equiv" / config.stem
+    log = target / "equiv.log"
+    try:
+        with log.open("w") as handle:
+            process = subprocess.Popen(["eqy", "-f", "-j", str(PROOF_JOBS), "-d", str(work),
+                                        str(config.relative_to(target))],
+                                       cwd=target, stdout=handle, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+            try:
+                returncode = process.wait(timeout=PROOF_WALL_SECONDS)
+            except subprocess.TimeoutExpired:
+                # eqy leaves its solver processes behind, so end the whole group
+                os.killpg(process.pid, signal.SIGTERM)
+                process.wait()
+                return "not-proved", "%s: wall-clock limit" % config.name
+    except OSError as error:
+        return "not-proved", "%s: %s" % (config.name, error)
+    # Only an exit of 0 with eqy's own PASS line counts
+    passed = re.search(r"DONE \(PASS, rc=0\)", log.read_text(errors="replace"))
+    if returncode == 0 and passed:
+        return "equivalent", "%s passed" % config.name
+    return "not-proved", "%s: eqy exit %d, see %s" % (config.name, returncode, log)
+
+
+def run_row(row, work):
+    target = work / row["id"]
     copy_tree(target)
+    if row["state"] == "equivalent":
+        gold = target / "build" / "equiv" / "gold" / row["file"]
+        gold.parent.mkdir(parents=True, exist_ok=True)
+        source = target / row["file"]
+        if source.exists():
+            shutil.copy2(source, gold)
     error = apply(row, target)
     if error:
         return row, "not-applied", error
+    error = elaborate(row, target)
+    if error:
+        return row, "not-built", error
+    if row["state"] == "equivalent":
+        verdict, detail = prove(row, target)
+        return row, verdict, detail
     if not row["group"]:
         return row, "not-run", "no test group named"
     log = target / "make.log"
@@ -105,14 +195,18 @@ def run_row(row):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-j", "--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "2")))
-    parser.add_argument("--only", nargs="*", help="run these ids alone")
+    parser.add_argument("--work", type=Path, default=WORK, help="folder of the copies")
+    parser.add_argument("--only", nargs="+", metavar="ROW", help="run these rows, enabled or not")
     args = parser.parse_args()
 
     rows = read_table()
     units = enabled_units()
     chosen = [row for row in rows if unit_of(row) in units]
     if args.only:
-        chosen = [row for row in chosen if row["id"] in args.only]
+        unknown = sorted(set(args.only) - {row["id"] for row in rows})
+        if unknown:
+            sys.exit("no such rows: %s" % ", ".join(unknown))
+        chosen = [row for row in rows if row["id"] in args.only]
     waived = [row for row in rows if row["state"] == "waived"]
     problems = []
     if len(waived) > WAIVER_LIMIT:
@@ -121,11 +215,11 @@ def main():
         if not row["reason"].strip():
             problems.append("%s is waived without a reason" % row["id"])
 
-    WORK.mkdir(parents=True, exist_ok=True)
-    print("mutants: %d rows, %d enabled (units: %s)" % (len(rows), len(chosen), ", ".join(sorted(units)) or "none"))
+    args.work.mkdir(parents=True, exist_ok=True)
+    print("mutants: %d rows, %d chosen (units: %s)" % (len(rows), len(chosen), ", ".join(sorted(units)) or "none"))
     results = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, verdict, detail in pool.map(run_row, chosen):
+        for row, verdict, detail in pool.map(lambda row: run_row(row, args.work.resolve()), chosen):
             results.append((row, verdict, detail))
             print("%-6s %-10s %s:%s  %s" % (row["id"], verdict, row["file"], row["line"], detail), flush=True)
 
@@ -134,16 +228,16 @@ def main():
     for row, verdict, detail in results:
         counts[verdict] = counts.get(verdict, 0) + 1
         report.append("\t".join([row["id"], row["file"], row["line"], row["group"], verdict, detail]))
-        if verdict == "killed":
+        if verdict == "killed" or verdict == "equivalent":
             continue
         if verdict == "survived" and row["state"] == "waived":
             continue
         problems.append("%s %s" % (row["id"], verdict))
-    (WORK / "results.tsv").write_text("\n".join(report) + "\n")
+    (args.work / "results.tsv").write_text("\n".join(report) + "\n")
 
-    print("%d killed, %d survived, %d not built" % (
-        counts.get("killed", 0), counts.get("survived", 0),
-        sum(value for key, value in counts.items() if key not in ("killed", "survived"))))
+    print("%d killed, %d equivalent, %d survived, %d not built, run or proved" % (
+        counts.get("killed", 0), counts.get("equivalent", 0), counts.get("survived", 0),
+        sum(value for key, value in counts.items() if key not in ("killed", "equivalent", "survived"))))
     for problem in problems:
         print("FAIL " + problem)
     return 1 if problems else 0

@@ -18,6 +18,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -158,6 +159,12 @@ def prove(row, target):
 
 
 def run_row(row, work):
+    start = time.monotonic()
+    row, verdict, detail = judge_row(row, work)
+    return row, verdict, detail, time.monotonic() - start
+
+
+def judge_row(row, work):
     target = work / row["id"]
     copy_tree(target)
     if row["state"] == "equivalent":
@@ -219,15 +226,16 @@ def main():
     print("mutants: %d rows, %d chosen (units: %s)" % (len(rows), len(chosen), ", ".join(sorted(units)) or "none"))
     results = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, verdict, detail in pool.map(lambda row: run_row(row, args.work.resolve()), chosen):
-            results.append((row, verdict, detail))
-            print("%-6s %-10s %s:%s  %s" % (row["id"], verdict, row["file"], row["line"], detail), flush=True)
+        for row, verdict, detail, seconds in pool.map(lambda row: run_row(row, args.work.resolve()), chosen):
+            results.append((row, verdict, detail, seconds))
+            print("%-6s %-10s %4.0fs %s:%s  %s" % (row["id"], verdict, seconds, row["file"], row["line"], detail),
+                  flush=True)
 
     counts = {}
-    report = ["\t".join(["id", "file", "line", "group", "verdict", "detail"])]
-    for row, verdict, detail in results:
+    report = ["\t".join(["id", "file", "line", "group", "verdict", "seconds", "detail"])]
+    for row, verdict, detail, seconds in results:
         counts[verdict] = counts.get(verdict, 0) + 1
-        report.append("\t".join([row["id"], row["file"], row["line"], row["group"], verdict, detail]))
+        report.append("\t".join([row["id"], row["file"], row["line"], row["group"], verdict, "%.0f" % seconds, detail]))
         if verdict == "killed" or verdict == "equivalent":
             continue
         if verdict == "survived" and row["state"] == "waived":

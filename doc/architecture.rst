@@ -540,12 +540,26 @@ checker                       rules
 Request coalescer (``rk_coalescer``)
 ------------------------------------
 
-The coalescer turns AXI reads and writes into ReadSectors and WriteSectors. It
-is built from ``rk_mshr_table`` (the 256 MSHRs in flops), ``rk_req_issue``
-(the REQ side), ``rk_write_buffer`` (W intake and the WRT side) and
-``rk_axi_burst_decode``, which checks a burst and works out the sectors it
-covers. AR and AW share one intake, so the order in which they enter it is the
-order that write epochs follow. When both are offered they take turns.
+The coalescer turns AXI reads and writes into ReadSectors and WriteSectors.
+``rk_coalescer`` connects the parts below and keeps the link-down walk and the
+statistics itself.
+
+===========================  ====================================================
+module                       contents
+===========================  ====================================================
+``rk_coalescer_intake``      AR and AW turns, rejected writes held for their W
+                             beats, and the intake register
+``rk_coalescer_pipeline``    intake stages 1 to 3, the merge rule and the waiter
+                             output register
+``rk_coalescer_slots``       free-MSHR finder, waiter slots and the free counts
+``rk_mshr_table``            the 256 MSHRs in flops, with the CAM
+``rk_req_issue``             the REQ side
+``rk_write_buffer``          W intake and the WRT side
+``rk_axi_burst_decode``      burst check and the sectors a burst covers
+===========================  ====================================================
+
+AR and AW share one intake, so the order in which they enter it is the order
+that write epochs follow. When both are offered they take turns.
 
 Intake pipeline
 ~~~~~~~~~~~~~~~
@@ -736,23 +750,24 @@ pulse                       meaning
 Checkers
 ~~~~~~~~
 
-============================  ===================================================
-checker                       rules
-============================  ===================================================
-``rk_coalescer_checker``      AR, AW, W, REQ and WRT held until taken with a
-                              stable payload; no ready in the first cycle after
-                              reset; allocation only with a free MSHR; waiter
-                              slots never taken from an empty queue and never
-                              lost; free counts within the pool
-``rk_mshr_table_checker``     at most one open read MSHR per line; an MSHR is
-                              allocated only when free with nothing outstanding;
-                              attach only to an open MSHR; waiter and
-                              outstanding counts never underflow; at most eight
-                              requests outstanding; a stale MSHR is never issued
-                              or attached to, and only stale ones are aborted
-``rk_write_buffer_checker``   the MSHR order queue never overflows; a line is
-                              sent only with its MSHR
-============================  ===================================================
+==============================  ===================================================
+checker                         rules
+==============================  ===================================================
+``rk_coalescer_checker``        AR, AW, W, REQ and WRT held until taken with a
+                                stable payload; no ready in the first cycle after
+                                reset; every ReadSectors well formed
+``rk_coalescer_slots_checker``  allocation only with a free MSHR; waiter slots
+                                never taken from an empty queue and never lost;
+                                free counts within the pool
+``rk_mshr_table_checker``       at most one open read MSHR per line; an MSHR is
+                                allocated only when free with nothing outstanding;
+                                attach only to an open MSHR; waiter and
+                                outstanding counts never underflow; at most eight
+                                requests outstanding; a stale MSHR is never issued
+                                or attached to, and only stale ones are aborted
+``rk_write_buffer_checker``     the MSHR order queue never overflows; a line is
+                                sent only with its MSHR
+==============================  ===================================================
 
 Client cache and miss controller (``rk_client``)
 ------------------------------------------------

@@ -1,4 +1,4 @@
-// Coalescer handshakes and resource bounds, bound into rk_coalescer
+// Coalescer handshakes and intake enable, bound into rk_coalescer
 `include "rk_defs.vh"
 
 module rk_coalescer_checker (
@@ -19,16 +19,7 @@ module rk_coalescer_checker (
     input logic                  wrt_valid,
     input logic                  wrt_ready,
     input logic [         643:0] wrt_payload,
-    input logic                  enable,
-    input logic                  alloc,
-    input logic                  alloc_ready,
-    input logic                  take_waiter,
-    input logic                  fresh_left,
-    input logic                  free_valid,
-    input logic                  free_push,
-    input logic                  free_push_ready,
-    input logic [  `RK_MSHR_W:0] mshr_free,
-    input logic [`RK_WAITER_W:0] waiter_free
+    input logic                  enable
 );
 
   rk_valid_ready_checker #(
@@ -84,23 +75,6 @@ module rk_coalescer_checker (
   no_intake_in_reset_exit :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !arready && !awready && !wready)
   else $error("intake ready while leaving reset");
-
-  alloc_has_free_mshr :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_ready)
-  else $error("MSHR allocated with none free");
-
-  waiter_slot_available :
-  assert property (@(posedge clk) disable iff (!rst_n) take_waiter && !fresh_left |-> free_valid)
-  else $error("waiter slot taken from an empty free queue");
-
-  waiter_free_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) free_push |-> free_push_ready)
-  else $error("freed waiter slot lost");
-
-  free_counts_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mshr_free <= `RK_MSHRS && waiter_free <= `RK_WAITERS)
-  else $error("free count above the pool size");
 
   req_well_formed :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -3,6 +3,9 @@ rtl/device/rk_axi_burst_decode.v
 rtl/device/rk_mshr_table.v
 rtl/device/rk_req_issue.v
 rtl/device/rk_write_buffer.v
+rtl/device/rk_coalescer_intake.v
+rtl/device/rk_coalescer_pipeline.v
+rtl/device/rk_coalescer_slots.v
 rtl/device/rk_coalescer.v
 rtl/device/rk_distributor_queue.v
 rtl/device/rk_distributor_buffer.v

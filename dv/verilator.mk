@@ -44,6 +44,7 @@ $(2)/Vtop: FORCE
 	@echo "verilate $($(1)_TOP) for $(1)"
 	@start=$$$$(date +%s); \
 		$(VERILATOR) $$(VTEST_FLAGS) -Mdir $(2) --top-module $($(1)_TOP) $(2)/public.vlt \
+		+define+RK_VTEST_TOP=$($(1)_TOP) dv/rk_vtest_start.sv \
 		$(call vtest_unique,$(call vtest_flatten,rtl/checkers.f $($(1)_FILES))) $$(VTEST_COCOTB_MAIN) > $(2)/build.log 2>&1; \
 		rc=$$$$?; echo $$$$(( $$$$(date +%s) - start )) > $(2)/build.seconds; \
 		if [ $$$$rc -ne 0 ]; then rm -f $(2)/Vtop; grep -m5 '%Error' $(2)/build.log; fi; true
@@ -55,6 +56,7 @@ vrun-$(1): $($(1)_VMODEL)/Vtop
 	@rm -rf $(VTEST)/$(1)
 	@mkdir -p $(VTEST)/$(1)
 	@echo "vtest $(1)"
+	@cp $($(1)_VMODEL)/build.seconds $(VTEST)/$(1)/build.seconds
 	@if [ ! -x $($(1)_VMODEL)/Vtop ]; then \
 		cp $($(1)_VMODEL)/build.log $(VTEST)/$(1)/sim.log; echo 1 > $(VTEST)/$(1)/sim.rc; \
 	else \
@@ -80,6 +82,9 @@ $(foreach group,$(TEST_GROUPS),$(if $(filter $(VTEST)/model/$(group),$($(group)_
 FORCE:
 
 vtest: $(addprefix vrun-,$(TEST_GROUPS))
+	@for group in $(TEST_GROUPS); do \
+		printf '%-16s build %4ss  run %4ss\n' $$group $$(cat $(VTEST)/$$group/build.seconds || echo -) $$(cat $(VTEST)/$$group/run.seconds || echo -); \
+	done 2> /dev/null
 	@$(PYTHON) dv/scripts/results.py --summary $(addprefix $(VTEST)/,$(TEST_GROUPS))
 
 # Lines and branches per RTL unit folder, over every group that wrote coverage

@@ -54,7 +54,7 @@ module rk_tb_link_meter (
       end
     end
     busy = (headers != 3'd0) || (datas != 3'd0);
-    seq = flit[512+7:512];
+    seq  = flit[512+7:512];
   end
 
   always_ff @(posedge clk) begin
@@ -72,12 +72,12 @@ module rk_tb_link_meter (
     end else if (valid) begin
       if (flit[512+`RK_LW_INIT]) begin
         remaining_reg <= '0;
-        seen_seq_reg <= 1'b0;
+        seen_seq_reg  <= 1'b0;
       end else if (flit[512+`RK_LW_SEQUENCED]) begin
         if (!seen_seq_reg || seq == next_seq_reg) begin
           remaining_reg <= remaining[`RK_SLOTS];
-          next_seq_reg <= seq + 8'd1;
-          seen_seq_reg <= 1'b1;
+          next_seq_reg  <= seq + 8'd1;
+          seen_seq_reg  <= 1'b1;
         end
       end
       if (enable) begin
@@ -86,12 +86,13 @@ module rk_tb_link_meter (
           replayed_flits <= replayed_flits + 32'd1;
         end else begin
           if (busy) begin
-            busy_flits <= busy_flits + 32'd1;
+            busy_flits  <= busy_flits + 32'd1;
             empty_slots <= empty_slots + 32'(empties);
           end
           header_slots <= header_slots + 32'(headers);
-          data_slots <= data_slots + 32'(datas);
-          if (stall || (!busy && remaining_reg != 4'd0)) stalls_in_packet <= stalls_in_packet + 32'd1;
+          data_slots   <= data_slots + 32'(datas);
+          if (stall || (!busy && remaining_reg != 4'd0))
+            stalls_in_packet <= stalls_in_packet + 32'd1;
         end
       end
     end

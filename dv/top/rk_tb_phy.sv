@@ -2,24 +2,24 @@
 `include "rk_defs.vh"
 
 module rk_tb_phy (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic [         4:0]  delay,
-    input  logic [         2:0]  inject_mode,
-    input  logic [        31:0]  inject_index,
-    input  logic [        15:0]  inject_rate,
-    input  logic [        31:0]  inject_seed,
-    input  logic [         2:0]  inject_predicate,
-    input  logic [        15:0]  inject_limit,
-    input  logic [         9:0]  inject_bit,
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic [           4:0] delay,
+    input  logic [           2:0] inject_mode,
+    input  logic [          31:0] inject_index,
+    input  logic [          15:0] inject_rate,
+    input  logic [          31:0] inject_seed,
+    input  logic [           2:0] inject_predicate,
+    input  logic [          15:0] inject_limit,
+    input  logic [           9:0] inject_bit,
     input  logic [`RK_FLIT_W-1:0] s_flit,
-    input  logic                 s_valid,
+    input  logic                  s_valid,
     output logic [`RK_FLIT_W-1:0] m_flit,
-    output logic                 m_valid,
-    output logic                 m_corrupted,
-    output logic [        31:0]  flit_count,
-    output logic [        15:0]  corrupted_count,
-    output logic [        15:0]  three_packet_count
+    output logic                  m_valid,
+    output logic                  m_corrupted,
+    output logic [          31:0] flit_count,
+    output logic [          15:0] corrupted_count,
+    output logic [          15:0] three_packet_count
 );
 
   localparam int STAGES = `RK_PHY_MAX_DELAY;
@@ -58,7 +58,7 @@ module rk_tb_phy (
     end
     if (kind[0] == `RK_KIND_DATA) data_packets = data_packets + 3'd1;
     sequenced = s_flit[512+`RK_LW_SEQUENCED];
-    is_init = s_flit[512+`RK_LW_INIT];
+    is_init   = s_flit[512+`RK_LW_INIT];
   end
 
   // corruption decision

@@ -41,7 +41,9 @@ module rk_client_checker (
   req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && req_valid && !req_ready && !link_down |=>
-      (req_valid ? $stable(req_header) : link_down))
+      (req_valid ? $stable(
+      req_header
+  ) : link_down))
   else $error("s_req valid dropped or header changed before ready");
 
   wrt_known :
@@ -51,7 +53,9 @@ module rk_client_checker (
   wrt_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && wrt_valid && !wrt_ready && !link_down |=>
-      (wrt_valid ? $stable(wrt_payload) : link_down))
+      (wrt_valid ? $stable(
+      wrt_payload
+  ) : link_down))
   else $error("s_wrt valid dropped or beat changed before ready");
 
   rk_valid_ready_checker #(

@@ -51,8 +51,7 @@ module rk_client_write_intake_checker #(
   else $error("write released before it was issued");
 
   rewind_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rewind_valid |-> rewind_distance < issued)
+  assert property (@(posedge clk) disable iff (!rst_n) rewind_valid |-> rewind_distance < issued)
   else $error("write intake rewound to an entry not in flight");
 
   read_in_flight :

@@ -167,23 +167,23 @@ module rk_packer_checker (
   // until a slot of its kind appears in a selected flit.
   localparam WAITING = 8;
 
-  logic [3:0] header_count_reg [3];
-  logic [3:0] data_length_reg  [2][WAITING];
-  logic [2:0] data_head_reg    [2];
-  logic [3:0] data_count_reg   [2];
-  logic [3:0] progress_reg;
+  logic [         3:0] header_count_reg [           3];
+  logic [         3:0] data_length_reg  [           2] [WAITING];
+  logic [         2:0] data_head_reg    [           2];
+  logic [         3:0] data_count_reg   [           2];
+  logic [         3:0] progress_reg;
 
-  logic       header_in        [3];
-  logic       first_in         [2];
-  logic [3:0] first_length     [2];
-  logic [2:0] placed           [`RK_CHANNELS];
-  logic [3:0] progress_next;
-  logic       empty_slot;
-  logic       header_waits;
-  logic       data_waits;
-  logic [3:0] candidate_length;
-  logic [2:0] candidate;
-  logic [3:0] seen;
+  logic                header_in        [           3];
+  logic                first_in         [           2];
+  logic [         3:0] first_length     [           2];
+  logic [         2:0] placed           [`RK_CHANNELS];
+  logic [         3:0] progress_next;
+  logic                empty_slot;
+  logic                header_waits;
+  logic                data_waits;
+  logic [         3:0] candidate_length;
+  logic [         2:0] candidate;
+  logic [         3:0] seen;
   logic [CREDIT_W-1:0] credits_left;
 
   function automatic logic [2:0] kind_channel(input logic [2:0] kind);
@@ -199,7 +199,7 @@ module rk_packer_checker (
   // Length of the waiting packet of data channel d at position k, the
   // first beat taken this cycle last
   function automatic logic [3:0] waiting_length(input logic d, input logic [2:0] k);
-    if (4'(k) < data_count_reg[d]) waiting_length = data_length_reg[d][3'(data_head_reg[d] + k)];
+    if (4'(k) < data_count_reg[d]) waiting_length = data_length_reg[d][3'(data_head_reg[d]+k)];
     else if ((4'(k) == data_count_reg[d]) && first_in[d]) waiting_length = first_length[d];
     else waiting_length = 4'd0;
   endfunction
@@ -220,7 +220,7 @@ module rk_packer_checker (
     for (int slot = 0; slot < `RK_SLOTS; slot++) begin
       case (kinds_next[slot*3+:3])
         `RK_KIND_EMPTY: empty_slot = 1'b1;
-        `RK_KIND_DATA: if (progress_next != 4'd0) progress_next = progress_next - 4'd1;
+        `RK_KIND_DATA:  if (progress_next != 4'd0) progress_next = progress_next - 4'd1;
         `RK_KIND_WRT: begin
           progress_next = waiting_length(1'b0, placed[`RK_CH_WRT]) - 4'd1;
           placed[`RK_CH_WRT] = placed[`RK_CH_WRT] + 3'd1;
@@ -272,7 +272,7 @@ module rk_packer_checker (
       end
       for (int d = 0; d < 2; d++) begin
         if (first_in[d]) begin
-          data_length_reg[d][3'(data_head_reg[d] + 3'(data_count_reg[d]))] <= first_length[d];
+          data_length_reg[d][3'(data_head_reg[d]+3'(data_count_reg[d]))] <= first_length[d];
         end
         data_head_reg[d] <= data_head_reg[d] +
             (advance ? placed[(d == 0) ? `RK_CH_WRT : `RK_CH_DAT] : 3'd0);

@@ -53,7 +53,7 @@ module rk_client_data #(
   wire [`RK_MASK_W-1:0] banks_taken = read_banks | s4_banks;
 
   assign write_banks = s4_banks;
-  wire [  SECTOR_W-1:0] bank_read_data                                             [0:SECTORS-1];
+  wire [SECTOR_W-1:0] bank_read_data[0:SECTORS-1];
 
   // Each fill lane waits only for its own four banks
   assign fill_grant[0] = fill_valid[0] &&

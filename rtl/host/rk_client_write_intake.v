@@ -26,7 +26,7 @@ module rk_client_write_intake #(
     // Entry at the issue pointer
     output wire                       m_valid,
     input  wire                       m_take,
-    output wire [            PTR_W-1:0] m_pointer,
+    output wire [          PTR_W-1:0] m_pointer,
     output wire [      `RK_TAG_W-1:0] m_tag,
     output wire [`RK_LINE_ADDR_W-1:0] m_line,
     output wire [     `RK_MASK_W-1:0] m_mask,
@@ -40,7 +40,7 @@ module rk_client_write_intake #(
 
     // Bytes of an issued write, one cycle after the read
     input  wire                      read_valid,
-    input  wire [       PTR_W-1:0] read_pointer,
+    input  wire [         PTR_W-1:0] read_pointer,
     output wire [`RK_LINE_BYTES-1:0] read_enables,
     output wire [    `RK_LINE_W-1:0] read_data
 );
@@ -144,11 +144,11 @@ module rk_client_write_intake #(
   reg  [          PTR_W-1:0] push_reg;
   reg  [          PTR_W-1:0] issue_reg;
   reg  [          PTR_W-1:0] release_reg;
-  reg  [      `RK_TAG_W-1:0] entry_tag_reg     [0:DEPTH-1];
-  reg  [`RK_LINE_ADDR_W-1:0] entry_line_reg    [0:DEPTH-1];
-  reg  [     `RK_MASK_W-1:0] entry_mask_reg    [0:DEPTH-1];
-  reg  [     `RK_MASK_W-1:0] entry_partial_reg [0:DEPTH-1];
-  reg  [                3:0] entry_epoch_reg   [0:DEPTH-1];
+  reg  [      `RK_TAG_W-1:0] entry_tag_reg                            [0:DEPTH-1];
+  reg  [`RK_LINE_ADDR_W-1:0] entry_line_reg                           [0:DEPTH-1];
+  reg  [     `RK_MASK_W-1:0] entry_mask_reg                           [0:DEPTH-1];
+  reg  [     `RK_MASK_W-1:0] entry_partial_reg                        [0:DEPTH-1];
+  reg  [                3:0] entry_epoch_reg                          [0:DEPTH-1];
   wire [          PTR_W-1:0] held = push_reg - release_reg;
   wire                       push = complete_reg && queue_ready;
   wire [        INDEX_W-1:0] push_index = push_reg[INDEX_W-1:0];

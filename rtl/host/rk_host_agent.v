@@ -12,466 +12,466 @@
 module rk_host_agent #(
     parameter CACHE_BYTES = 524288
 ) (
-    input  wire                            clk,
-    input  wire                            rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Fabric requests to the home
-    output wire                            m_fab_req_valid,
-    output wire [`RK_FAB_OP_W-1:0]         m_fab_req_op,
-    output wire [`RK_FAB_TXN_W-1:0]        m_fab_req_txn,
-    output wire [`RK_LINE_ADDR_W-1:0]      m_fab_req_line,
-    output wire [`RK_MASK_W-1:0]           m_fab_req_mask,
-    output wire                            m_fab_req_recall,
-    input  wire                            m_fab_req_credit,
-    input  wire                            m_fab_req_recall_credit,
+    output wire                       m_fab_req_valid,
+    output wire [   `RK_FAB_OP_W-1:0] m_fab_req_op,
+    output wire [  `RK_FAB_TXN_W-1:0] m_fab_req_txn,
+    output wire [`RK_LINE_ADDR_W-1:0] m_fab_req_line,
+    output wire [     `RK_MASK_W-1:0] m_fab_req_mask,
+    output wire                       m_fab_req_recall,
+    input  wire                       m_fab_req_credit,
+    input  wire                       m_fab_req_recall_credit,
 
     // Fabric responses to the home
-    output wire                            m_fab_rsp_valid,
-    output wire [`RK_FAB_OP_W-1:0]         m_fab_rsp_op,
-    output wire [`RK_FAB_TXN_W-1:0]        m_fab_rsp_txn,
-    output wire [`RK_LINE_ADDR_W-1:0]      m_fab_rsp_line,
-    output wire [`RK_MOESI_W-1:0]          m_fab_rsp_state,
-    output wire                            m_fab_rsp_data,
-    output wire [`RK_ERR_W-1:0]            m_fab_rsp_err,
-    input  wire                            m_fab_rsp_credit,
+    output wire                       m_fab_rsp_valid,
+    output wire [   `RK_FAB_OP_W-1:0] m_fab_rsp_op,
+    output wire [  `RK_FAB_TXN_W-1:0] m_fab_rsp_txn,
+    output wire [`RK_LINE_ADDR_W-1:0] m_fab_rsp_line,
+    output wire [    `RK_MOESI_W-1:0] m_fab_rsp_state,
+    output wire                       m_fab_rsp_data,
+    output wire [      `RK_ERR_W-1:0] m_fab_rsp_err,
+    input  wire                       m_fab_rsp_credit,
 
     // Fabric data to the home
     output wire                            m_fab_dat_valid,
-    output wire [`RK_FAB_OP_W-1:0]         m_fab_dat_kind,
-    output wire [`RK_FAB_TXN_W-1:0]        m_fab_dat_txn,
-    output wire [`RK_LINE_ADDR_W-1:0]      m_fab_dat_line,
+    output wire [        `RK_FAB_OP_W-1:0] m_fab_dat_kind,
+    output wire [       `RK_FAB_TXN_W-1:0] m_fab_dat_txn,
+    output wire [     `RK_LINE_ADDR_W-1:0] m_fab_dat_line,
     output wire                            m_fab_dat_half,
     output wire [`RK_FAB_HALF_SECTORS-1:0] m_fab_dat_sectors,
     output wire [`RK_FAB_HALF_SECTORS-1:0] m_fab_dat_dirty,
-    output wire [`RK_FAB_DATA_W-1:0]       m_fab_dat_data,
+    output wire [      `RK_FAB_DATA_W-1:0] m_fab_dat_data,
     input  wire                            m_fab_dat_credit,
 
     // Fabric snoops from the home
-    input  wire                            s_fab_snp_valid,
-    input  wire [`RK_FAB_OP_W-1:0]         s_fab_snp_op,
-    input  wire [`RK_FAB_TXN_W-1:0]        s_fab_snp_txn,
-    input  wire [`RK_LINE_ADDR_W-1:0]      s_fab_snp_line,
-    output wire                            s_fab_snp_credit,
+    input  wire                       s_fab_snp_valid,
+    input  wire [   `RK_FAB_OP_W-1:0] s_fab_snp_op,
+    input  wire [  `RK_FAB_TXN_W-1:0] s_fab_snp_txn,
+    input  wire [`RK_LINE_ADDR_W-1:0] s_fab_snp_line,
+    output wire                       s_fab_snp_credit,
 
     // Fabric completions from the home
-    input  wire                            s_fab_rsp_valid,
-    input  wire [`RK_FAB_OP_W-1:0]         s_fab_rsp_op,
-    input  wire [`RK_FAB_TXN_W-1:0]        s_fab_rsp_txn,
-    input  wire [`RK_MOESI_W-1:0]          s_fab_rsp_state,
-    input  wire [`RK_MASK_W-1:0]           s_fab_rsp_mask,
-    input  wire [`RK_ERR_W-1:0]            s_fab_rsp_err,
-    output wire                            s_fab_rsp_credit,
+    input  wire                     s_fab_rsp_valid,
+    input  wire [ `RK_FAB_OP_W-1:0] s_fab_rsp_op,
+    input  wire [`RK_FAB_TXN_W-1:0] s_fab_rsp_txn,
+    input  wire [  `RK_MOESI_W-1:0] s_fab_rsp_state,
+    input  wire [   `RK_MASK_W-1:0] s_fab_rsp_mask,
+    input  wire [    `RK_ERR_W-1:0] s_fab_rsp_err,
+    output wire                     s_fab_rsp_credit,
 
     // Fabric data from the home
     input  wire                            s_fab_dat_valid,
-    input  wire [`RK_FAB_OP_W-1:0]         s_fab_dat_kind,
-    input  wire [`RK_FAB_TXN_W-1:0]        s_fab_dat_txn,
-    input  wire [`RK_LINE_ADDR_W-1:0]      s_fab_dat_line,
+    input  wire [        `RK_FAB_OP_W-1:0] s_fab_dat_kind,
+    input  wire [       `RK_FAB_TXN_W-1:0] s_fab_dat_txn,
+    input  wire [     `RK_LINE_ADDR_W-1:0] s_fab_dat_line,
     input  wire                            s_fab_dat_half,
     input  wire [`RK_FAB_HALF_SECTORS-1:0] s_fab_dat_sectors,
     input  wire [`RK_FAB_HALF_SECTORS-1:0] s_fab_dat_dirty,
-    input  wire [`RK_FAB_DATA_W-1:0]       s_fab_dat_data,
+    input  wire [      `RK_FAB_DATA_W-1:0] s_fab_dat_data,
     output wire                            s_fab_dat_credit,
 
     // Home requests for GPU memory
-    input  wire                            s_fab_req_valid,
-    input  wire [`RK_FAB_OP_W-1:0]         s_fab_req_op,
-    input  wire [`RK_FAB_TXN_W-1:0]        s_fab_req_txn,
-    input  wire [`RK_LINE_ADDR_W-1:0]      s_fab_req_line,
-    input  wire [`RK_MASK_W-1:0]           s_fab_req_mask,
-    output wire                            s_fab_req_credit,
+    input  wire                       s_fab_req_valid,
+    input  wire [   `RK_FAB_OP_W-1:0] s_fab_req_op,
+    input  wire [  `RK_FAB_TXN_W-1:0] s_fab_req_txn,
+    input  wire [`RK_LINE_ADDR_W-1:0] s_fab_req_line,
+    input  wire [     `RK_MASK_W-1:0] s_fab_req_mask,
+    output wire                       s_fab_req_credit,
 
     // PHY
-    output wire [`RK_FLIT_W-1:0]           m_phy_flit,
-    output wire                            m_phy_valid,
-    input  wire [`RK_FLIT_W-1:0]           s_phy_flit,
-    input  wire                            s_phy_valid,
+    output wire [`RK_FLIT_W-1:0] m_phy_flit,
+    output wire                  m_phy_valid,
+    input  wire [`RK_FLIT_W-1:0] s_phy_flit,
+    input  wire                  s_phy_valid,
 
     // APB
-    input  wire                            s_apb_psel,
-    input  wire                            s_apb_penable,
-    input  wire                            s_apb_pwrite,
-    input  wire [`RK_APB_ADDR_W-1:0]       s_apb_paddr,
-    input  wire [`RK_APB_DATA_W-1:0]       s_apb_pwdata,
-    output wire [`RK_APB_DATA_W-1:0]       s_apb_prdata,
-    output wire                            s_apb_pready,
-    output wire                            s_apb_pslverr,
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [`RK_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`RK_APB_DATA_W-1:0] s_apb_pwdata,
+    output wire [`RK_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr,
 
-    output wire                            irq
+    output wire irq
 );
 
-    // APB opens one cycle after reset ends
-    reg active_reg;
+  // APB opens one cycle after reset ends
+  reg active_reg;
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            active_reg <= 1'b0;
-        end else begin
-            active_reg <= 1'b1;
-        end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg <= 1'b0;
+    end else begin
+      active_reg <= 1'b1;
     end
+  end
 
-    wire link_up;
-    wire link_down;
+  wire                        link_up;
+  wire                        link_down;
 
-    // Link port channels
-    wire                        req_rx_valid;
-    wire                        req_rx_ready;
-    wire [`RK_SLOT_W-1:0]       req_rx_header;
-    wire                        wrt_rx_valid;
-    wire                        wrt_rx_ready;
-    wire [`RK_SLOT_W-1:0]       wrt_rx_header;
-    wire [`RK_PAYLOAD_W-1:0]    wrt_rx_data;
-    wire [`RK_SLOT_COUNT_W-1:0] wrt_rx_count;
-    wire                        wrt_rx_last;
-    wire                        snp_rx_valid;
-    wire [`RK_SLOT_W-1:0]       snp_rx_header;
-    wire                        rsp_rx_valid;
-    wire [`RK_SLOT_W-1:0]       rsp_rx_header;
-    wire                        dat_rx_valid;
-    wire [`RK_SLOT_W-1:0]       dat_rx_header;
-    wire [`RK_PAYLOAD_W-1:0]    dat_rx_data;
-    wire [`RK_SLOT_COUNT_W-1:0] dat_rx_count;
-    wire                        dat_rx_last;
+  // Link port channels
+  wire                        req_rx_valid;
+  wire                        req_rx_ready;
+  wire [      `RK_SLOT_W-1:0] req_rx_header;
+  wire                        wrt_rx_valid;
+  wire                        wrt_rx_ready;
+  wire [      `RK_SLOT_W-1:0] wrt_rx_header;
+  wire [   `RK_PAYLOAD_W-1:0] wrt_rx_data;
+  wire [`RK_SLOT_COUNT_W-1:0] wrt_rx_count;
+  wire                        wrt_rx_last;
+  wire                        snp_rx_valid;
+  wire [      `RK_SLOT_W-1:0] snp_rx_header;
+  wire                        rsp_rx_valid;
+  wire [      `RK_SLOT_W-1:0] rsp_rx_header;
+  wire                        dat_rx_valid;
+  wire [      `RK_SLOT_W-1:0] dat_rx_header;
+  wire [   `RK_PAYLOAD_W-1:0] dat_rx_data;
+  wire [`RK_SLOT_COUNT_W-1:0] dat_rx_count;
+  wire                        dat_rx_last;
 
-    wire                        dat_tx_valid;
-    wire                        dat_tx_ready;
-    wire [`RK_SLOT_W-1:0]       dat_tx_header;
-    wire [`RK_PAYLOAD_W-1:0]    dat_tx_data;
-    wire [`RK_SLOT_COUNT_W-1:0] dat_tx_count;
-    wire                        dat_tx_last;
-    wire                        rsp_tx_valid;
-    wire                        rsp_tx_ready;
-    wire [`RK_SLOT_W-1:0]       rsp_tx_header;
+  wire                        dat_tx_valid;
+  wire                        dat_tx_ready;
+  wire [      `RK_SLOT_W-1:0] dat_tx_header;
+  wire [   `RK_PAYLOAD_W-1:0] dat_tx_data;
+  wire [`RK_SLOT_COUNT_W-1:0] dat_tx_count;
+  wire                        dat_tx_last;
+  wire                        rsp_tx_valid;
+  wire                        rsp_tx_ready;
+  wire [      `RK_SLOT_W-1:0] rsp_tx_header;
 
-    wire                        stat_flit_tx;
-    wire [2:0]                  stat_slots_tx;
-    wire [2:0]                  stat_data_slots_tx;
-    wire                        stat_flit_rx;
-    wire                        stat_crc_error;
-    wire                        stat_replay;
+  wire                        stat_flit_tx;
+  wire [                 2:0] stat_slots_tx;
+  wire [                 2:0] stat_data_slots_tx;
+  wire                        stat_flit_rx;
+  wire                        stat_crc_error;
+  wire                        stat_replay;
 
-    rk_link_port u_link_port (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .m_phy_flit         (m_phy_flit),
-        .m_phy_valid        (m_phy_valid),
-        .s_phy_flit         (s_phy_flit),
-        .s_phy_valid        (s_phy_valid),
-        .s_req_valid        (1'b0),
-        .s_req_ready        (),
-        .s_req_header       ({`RK_SLOT_W{1'b0}}),
-        .s_snp_valid        (1'b0),
-        .s_snp_ready        (),
-        .s_snp_header       ({`RK_SLOT_W{1'b0}}),
-        .s_rsp_valid        (rsp_tx_valid),
-        .s_rsp_ready        (rsp_tx_ready),
-        .s_rsp_header       (rsp_tx_header),
-        .s_wrt_valid        (1'b0),
-        .s_wrt_ready        (),
-        .s_wrt_header       ({`RK_SLOT_W{1'b0}}),
-        .s_wrt_data         ({`RK_PAYLOAD_W{1'b0}}),
-        .s_wrt_count        ({`RK_SLOT_COUNT_W{1'b0}}),
-        .s_wrt_last         (1'b0),
-        .s_dat_valid        (dat_tx_valid),
-        .s_dat_ready        (dat_tx_ready),
-        .s_dat_header       (dat_tx_header),
-        .s_dat_data         (dat_tx_data),
-        .s_dat_count        (dat_tx_count),
-        .s_dat_last         (dat_tx_last),
-        .m_req_valid        (req_rx_valid),
-        .m_req_ready        (req_rx_ready),
-        .m_req_header       (req_rx_header),
-        .m_snp_valid        (snp_rx_valid),
-        .m_snp_ready        (1'b1),
-        .m_snp_header       (snp_rx_header),
-        .m_rsp_valid        (rsp_rx_valid),
-        .m_rsp_ready        (1'b1),
-        .m_rsp_header       (rsp_rx_header),
-        .m_wrt_valid        (wrt_rx_valid),
-        .m_wrt_ready        (wrt_rx_ready),
-        .m_wrt_header       (wrt_rx_header),
-        .m_wrt_data         (wrt_rx_data),
-        .m_wrt_count        (wrt_rx_count),
-        .m_wrt_last         (wrt_rx_last),
-        .m_dat_valid        (dat_rx_valid),
-        .m_dat_ready        (1'b1),
-        .m_dat_header       (dat_rx_header),
-        .m_dat_data         (dat_rx_data),
-        .m_dat_count        (dat_rx_count),
-        .m_dat_last         (dat_rx_last),
-        .link_up            (link_up),
-        .link_down          (link_down),
-        .stat_flit_tx       (stat_flit_tx),
-        .stat_slots_tx      (stat_slots_tx),
-        .stat_data_slots_tx (stat_data_slots_tx),
-        .stat_flit_rx       (stat_flit_rx),
-        .stat_crc_error     (stat_crc_error),
-        .stat_replay        (stat_replay)
-    );
+  rk_link_port u_link_port (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .m_phy_flit        (m_phy_flit),
+      .m_phy_valid       (m_phy_valid),
+      .s_phy_flit        (s_phy_flit),
+      .s_phy_valid       (s_phy_valid),
+      .s_req_valid       (1'b0),
+      .s_req_ready       (),
+      .s_req_header      ({`RK_SLOT_W{1'b0}}),
+      .s_snp_valid       (1'b0),
+      .s_snp_ready       (),
+      .s_snp_header      ({`RK_SLOT_W{1'b0}}),
+      .s_rsp_valid       (rsp_tx_valid),
+      .s_rsp_ready       (rsp_tx_ready),
+      .s_rsp_header      (rsp_tx_header),
+      .s_wrt_valid       (1'b0),
+      .s_wrt_ready       (),
+      .s_wrt_header      ({`RK_SLOT_W{1'b0}}),
+      .s_wrt_data        ({`RK_PAYLOAD_W{1'b0}}),
+      .s_wrt_count       ({`RK_SLOT_COUNT_W{1'b0}}),
+      .s_wrt_last        (1'b0),
+      .s_dat_valid       (dat_tx_valid),
+      .s_dat_ready       (dat_tx_ready),
+      .s_dat_header      (dat_tx_header),
+      .s_dat_data        (dat_tx_data),
+      .s_dat_count       (dat_tx_count),
+      .s_dat_last        (dat_tx_last),
+      .m_req_valid       (req_rx_valid),
+      .m_req_ready       (req_rx_ready),
+      .m_req_header      (req_rx_header),
+      .m_snp_valid       (snp_rx_valid),
+      .m_snp_ready       (1'b1),
+      .m_snp_header      (snp_rx_header),
+      .m_rsp_valid       (rsp_rx_valid),
+      .m_rsp_ready       (1'b1),
+      .m_rsp_header      (rsp_rx_header),
+      .m_wrt_valid       (wrt_rx_valid),
+      .m_wrt_ready       (wrt_rx_ready),
+      .m_wrt_header      (wrt_rx_header),
+      .m_wrt_data        (wrt_rx_data),
+      .m_wrt_count       (wrt_rx_count),
+      .m_wrt_last        (wrt_rx_last),
+      .m_dat_valid       (dat_rx_valid),
+      .m_dat_ready       (1'b1),
+      .m_dat_header      (dat_rx_header),
+      .m_dat_data        (dat_rx_data),
+      .m_dat_count       (dat_rx_count),
+      .m_dat_last        (dat_rx_last),
+      .link_up           (link_up),
+      .link_down         (link_down),
+      .stat_flit_tx      (stat_flit_tx),
+      .stat_slots_tx     (stat_slots_tx),
+      .stat_data_slots_tx(stat_data_slots_tx),
+      .stat_flit_rx      (stat_flit_rx),
+      .stat_crc_error    (stat_crc_error),
+      .stat_replay       (stat_replay)
+  );
 
-    // Client to fabric port streams
-    wire                            creq_valid;
-    wire                            creq_ready;
-    wire [`RK_FAB_OP_W-1:0]         creq_op;
-    wire [`RK_FAB_TXN_W-1:0]        creq_txn;
-    wire [`RK_LINE_ADDR_W-1:0]      creq_line;
-    wire [`RK_MASK_W-1:0]           creq_mask;
-    wire                            crsp_out_valid;
-    wire                            crsp_out_ready;
-    wire [`RK_FAB_OP_W-1:0]         crsp_out_op;
-    wire [`RK_FAB_TXN_W-1:0]        crsp_out_txn;
-    wire [`RK_LINE_ADDR_W-1:0]      crsp_out_line;
-    wire [`RK_MOESI_W-1:0]          crsp_out_state;
-    wire                            crsp_out_data;
-    wire [`RK_ERR_W-1:0]            crsp_out_err;
-    wire                            cdat_out_valid;
-    wire                            cdat_out_ready;
-    wire [`RK_FAB_OP_W-1:0]         cdat_out_kind;
-    wire [`RK_FAB_TXN_W-1:0]        cdat_out_txn;
-    wire [`RK_LINE_ADDR_W-1:0]      cdat_out_line;
-    wire                            cdat_out_half;
-    wire [`RK_FAB_HALF_SECTORS-1:0] cdat_out_sectors;
-    wire [`RK_FAB_HALF_SECTORS-1:0] cdat_out_dirty;
-    wire [`RK_FAB_DATA_W-1:0]       cdat_out_data;
-    wire                            csnp_valid;
-    wire                            csnp_ready;
-    wire [`RK_FAB_OP_W-1:0]         csnp_op;
-    wire [`RK_FAB_TXN_W-1:0]        csnp_txn;
-    wire [`RK_LINE_ADDR_W-1:0]      csnp_line;
-    wire                            crsp_in_valid;
-    wire                            crsp_in_ready;
-    wire [`RK_FAB_OP_W-1:0]         crsp_in_op;
-    wire [`RK_FAB_TXN_W-1:0]        crsp_in_txn;
-    wire [`RK_MOESI_W-1:0]          crsp_in_state;
-    wire [`RK_MASK_W-1:0]           crsp_in_mask;
-    wire [`RK_ERR_W-1:0]            crsp_in_err;
-    wire                            cdat_in_valid;
-    wire                            cdat_in_ready;
-    wire [`RK_FAB_OP_W-1:0]         cdat_in_kind;
-    wire [`RK_FAB_TXN_W-1:0]        cdat_in_txn;
-    wire [`RK_LINE_ADDR_W-1:0]      cdat_in_line;
-    wire                            cdat_in_half;
-    wire [`RK_FAB_HALF_SECTORS-1:0] cdat_in_sectors;
-    wire [`RK_FAB_HALF_SECTORS-1:0] cdat_in_dirty;
-    wire [`RK_FAB_DATA_W-1:0]       cdat_in_data;
+  // Client to fabric port streams
+  wire                            creq_valid;
+  wire                            creq_ready;
+  wire [        `RK_FAB_OP_W-1:0] creq_op;
+  wire [       `RK_FAB_TXN_W-1:0] creq_txn;
+  wire [     `RK_LINE_ADDR_W-1:0] creq_line;
+  wire [          `RK_MASK_W-1:0] creq_mask;
+  wire                            crsp_out_valid;
+  wire                            crsp_out_ready;
+  wire [        `RK_FAB_OP_W-1:0] crsp_out_op;
+  wire [       `RK_FAB_TXN_W-1:0] crsp_out_txn;
+  wire [     `RK_LINE_ADDR_W-1:0] crsp_out_line;
+  wire [         `RK_MOESI_W-1:0] crsp_out_state;
+  wire                            crsp_out_data;
+  wire [           `RK_ERR_W-1:0] crsp_out_err;
+  wire                            cdat_out_valid;
+  wire                            cdat_out_ready;
+  wire [        `RK_FAB_OP_W-1:0] cdat_out_kind;
+  wire [       `RK_FAB_TXN_W-1:0] cdat_out_txn;
+  wire [     `RK_LINE_ADDR_W-1:0] cdat_out_line;
+  wire                            cdat_out_half;
+  wire [`RK_FAB_HALF_SECTORS-1:0] cdat_out_sectors;
+  wire [`RK_FAB_HALF_SECTORS-1:0] cdat_out_dirty;
+  wire [      `RK_FAB_DATA_W-1:0] cdat_out_data;
+  wire                            csnp_valid;
+  wire                            csnp_ready;
+  wire [        `RK_FAB_OP_W-1:0] csnp_op;
+  wire [       `RK_FAB_TXN_W-1:0] csnp_txn;
+  wire [     `RK_LINE_ADDR_W-1:0] csnp_line;
+  wire                            crsp_in_valid;
+  wire                            crsp_in_ready;
+  wire [        `RK_FAB_OP_W-1:0] crsp_in_op;
+  wire [       `RK_FAB_TXN_W-1:0] crsp_in_txn;
+  wire [         `RK_MOESI_W-1:0] crsp_in_state;
+  wire [          `RK_MASK_W-1:0] crsp_in_mask;
+  wire [           `RK_ERR_W-1:0] crsp_in_err;
+  wire                            cdat_in_valid;
+  wire                            cdat_in_ready;
+  wire [        `RK_FAB_OP_W-1:0] cdat_in_kind;
+  wire [       `RK_FAB_TXN_W-1:0] cdat_in_txn;
+  wire [     `RK_LINE_ADDR_W-1:0] cdat_in_line;
+  wire                            cdat_in_half;
+  wire [`RK_FAB_HALF_SECTORS-1:0] cdat_in_sectors;
+  wire [`RK_FAB_HALF_SECTORS-1:0] cdat_in_dirty;
+  wire [      `RK_FAB_DATA_W-1:0] cdat_in_data;
 
-    rk_client #(
-        .CACHE_BYTES (CACHE_BYTES)
-    ) u_client (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .link_up        (link_up),
-        .link_down      (link_down),
-        .s_req_valid    (req_rx_valid),
-        .s_req_ready    (req_rx_ready),
-        .s_req_header   (req_rx_header),
-        .s_wrt_valid    (wrt_rx_valid),
-        .s_wrt_ready    (wrt_rx_ready),
-        .s_wrt_header   (wrt_rx_header),
-        .s_wrt_data     (wrt_rx_data),
-        .s_wrt_count    (wrt_rx_count),
-        .s_wrt_last     (wrt_rx_last),
-        .m_dat_valid    (dat_tx_valid),
-        .m_dat_ready    (dat_tx_ready),
-        .m_dat_header   (dat_tx_header),
-        .m_dat_data     (dat_tx_data),
-        .m_dat_count    (dat_tx_count),
-        .m_dat_last     (dat_tx_last),
-        .m_rsp_valid    (rsp_tx_valid),
-        .m_rsp_ready    (rsp_tx_ready),
-        .m_rsp_header   (rsp_tx_header),
-        .m_creq_valid   (creq_valid),
-        .m_creq_ready   (creq_ready),
-        .m_creq_op      (creq_op),
-        .m_creq_txn     (creq_txn),
-        .m_creq_line    (creq_line),
-        .m_creq_mask    (creq_mask),
-        .m_crsp_valid   (crsp_out_valid),
-        .m_crsp_ready   (crsp_out_ready),
-        .m_crsp_op      (crsp_out_op),
-        .m_crsp_txn     (crsp_out_txn),
-        .m_crsp_line    (crsp_out_line),
-        .m_crsp_state   (crsp_out_state),
-        .m_crsp_data    (crsp_out_data),
-        .m_crsp_err     (crsp_out_err),
-        .m_cdat_valid   (cdat_out_valid),
-        .m_cdat_ready   (cdat_out_ready),
-        .m_cdat_kind    (cdat_out_kind),
-        .m_cdat_txn     (cdat_out_txn),
-        .m_cdat_line    (cdat_out_line),
-        .m_cdat_half    (cdat_out_half),
-        .m_cdat_sectors (cdat_out_sectors),
-        .m_cdat_dirty   (cdat_out_dirty),
-        .m_cdat_data    (cdat_out_data),
-        .s_csnp_valid   (csnp_valid),
-        .s_csnp_ready   (csnp_ready),
-        .s_csnp_op      (csnp_op),
-        .s_csnp_txn     (csnp_txn),
-        .s_csnp_line    (csnp_line),
-        .s_crsp_valid   (crsp_in_valid),
-        .s_crsp_ready   (crsp_in_ready),
-        .s_crsp_op      (crsp_in_op),
-        .s_crsp_txn     (crsp_in_txn),
-        .s_crsp_state   (crsp_in_state),
-        .s_crsp_mask    (crsp_in_mask),
-        .s_crsp_err     (crsp_in_err),
-        .s_cdat_valid   (cdat_in_valid),
-        .s_cdat_ready   (cdat_in_ready),
-        .s_cdat_kind    (cdat_in_kind),
-        .s_cdat_txn     (cdat_in_txn),
-        .s_cdat_line    (cdat_in_line),
-        .s_cdat_half    (cdat_in_half),
-        .s_cdat_sectors (cdat_in_sectors),
-        .s_cdat_dirty   (cdat_in_dirty),
-        .s_cdat_data    (cdat_in_data),
-        .stat_hit       (),
-        .stat_miss      (),
-        .stat_snoop     (),
-        .stat_writeback ()
-    );
+  rk_client #(
+      .CACHE_BYTES(CACHE_BYTES)
+  ) u_client (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .link_up       (link_up),
+      .link_down     (link_down),
+      .s_req_valid   (req_rx_valid),
+      .s_req_ready   (req_rx_ready),
+      .s_req_header  (req_rx_header),
+      .s_wrt_valid   (wrt_rx_valid),
+      .s_wrt_ready   (wrt_rx_ready),
+      .s_wrt_header  (wrt_rx_header),
+      .s_wrt_data    (wrt_rx_data),
+      .s_wrt_count   (wrt_rx_count),
+      .s_wrt_last    (wrt_rx_last),
+      .m_dat_valid   (dat_tx_valid),
+      .m_dat_ready   (dat_tx_ready),
+      .m_dat_header  (dat_tx_header),
+      .m_dat_data    (dat_tx_data),
+      .m_dat_count   (dat_tx_count),
+      .m_dat_last    (dat_tx_last),
+      .m_rsp_valid   (rsp_tx_valid),
+      .m_rsp_ready   (rsp_tx_ready),
+      .m_rsp_header  (rsp_tx_header),
+      .m_creq_valid  (creq_valid),
+      .m_creq_ready  (creq_ready),
+      .m_creq_op     (creq_op),
+      .m_creq_txn    (creq_txn),
+      .m_creq_line   (creq_line),
+      .m_creq_mask   (creq_mask),
+      .m_crsp_valid  (crsp_out_valid),
+      .m_crsp_ready  (crsp_out_ready),
+      .m_crsp_op     (crsp_out_op),
+      .m_crsp_txn    (crsp_out_txn),
+      .m_crsp_line   (crsp_out_line),
+      .m_crsp_state  (crsp_out_state),
+      .m_crsp_data   (crsp_out_data),
+      .m_crsp_err    (crsp_out_err),
+      .m_cdat_valid  (cdat_out_valid),
+      .m_cdat_ready  (cdat_out_ready),
+      .m_cdat_kind   (cdat_out_kind),
+      .m_cdat_txn    (cdat_out_txn),
+      .m_cdat_line   (cdat_out_line),
+      .m_cdat_half   (cdat_out_half),
+      .m_cdat_sectors(cdat_out_sectors),
+      .m_cdat_dirty  (cdat_out_dirty),
+      .m_cdat_data   (cdat_out_data),
+      .s_csnp_valid  (csnp_valid),
+      .s_csnp_ready  (csnp_ready),
+      .s_csnp_op     (csnp_op),
+      .s_csnp_txn    (csnp_txn),
+      .s_csnp_line   (csnp_line),
+      .s_crsp_valid  (crsp_in_valid),
+      .s_crsp_ready  (crsp_in_ready),
+      .s_crsp_op     (crsp_in_op),
+      .s_crsp_txn    (crsp_in_txn),
+      .s_crsp_state  (crsp_in_state),
+      .s_crsp_mask   (crsp_in_mask),
+      .s_crsp_err    (crsp_in_err),
+      .s_cdat_valid  (cdat_in_valid),
+      .s_cdat_ready  (cdat_in_ready),
+      .s_cdat_kind   (cdat_in_kind),
+      .s_cdat_txn    (cdat_in_txn),
+      .s_cdat_line   (cdat_in_line),
+      .s_cdat_half   (cdat_in_half),
+      .s_cdat_sectors(cdat_in_sectors),
+      .s_cdat_dirty  (cdat_in_dirty),
+      .s_cdat_data   (cdat_in_data),
+      .stat_hit      (),
+      .stat_miss     (),
+      .stat_snoop    (),
+      .stat_writeback()
+  );
 
-    rk_fabric_port u_fabric_port (
-        .clk                     (clk),
-        .rst_n                   (rst_n),
-        .s_creq_valid            (creq_valid),
-        .s_creq_ready            (creq_ready),
-        .s_creq_op               (creq_op),
-        .s_creq_txn              (creq_txn),
-        .s_creq_line             (creq_line),
-        .s_creq_mask             (creq_mask),
-        .s_crsp_valid            (crsp_out_valid),
-        .s_crsp_ready            (crsp_out_ready),
-        .s_crsp_op               (crsp_out_op),
-        .s_crsp_txn              (crsp_out_txn),
-        .s_crsp_line             (crsp_out_line),
-        .s_crsp_state            (crsp_out_state),
-        .s_crsp_data             (crsp_out_data),
-        .s_crsp_err              (crsp_out_err),
-        .s_cdat_valid            (cdat_out_valid),
-        .s_cdat_ready            (cdat_out_ready),
-        .s_cdat_kind             (cdat_out_kind),
-        .s_cdat_txn              (cdat_out_txn),
-        .s_cdat_line             (cdat_out_line),
-        .s_cdat_half             (cdat_out_half),
-        .s_cdat_sectors          (cdat_out_sectors),
-        .s_cdat_dirty            (cdat_out_dirty),
-        .s_cdat_data             (cdat_out_data),
-        .m_csnp_valid            (csnp_valid),
-        .m_csnp_ready            (csnp_ready),
-        .m_csnp_op               (csnp_op),
-        .m_csnp_txn              (csnp_txn),
-        .m_csnp_line             (csnp_line),
-        .m_crsp_valid            (crsp_in_valid),
-        .m_crsp_ready            (crsp_in_ready),
-        .m_crsp_op               (crsp_in_op),
-        .m_crsp_txn              (crsp_in_txn),
-        .m_crsp_state            (crsp_in_state),
-        .m_crsp_mask             (crsp_in_mask),
-        .m_crsp_err              (crsp_in_err),
-        .m_cdat_valid            (cdat_in_valid),
-        .m_cdat_ready            (cdat_in_ready),
-        .m_cdat_kind             (cdat_in_kind),
-        .m_cdat_txn              (cdat_in_txn),
-        .m_cdat_line             (cdat_in_line),
-        .m_cdat_half             (cdat_in_half),
-        .m_cdat_sectors          (cdat_in_sectors),
-        .m_cdat_dirty            (cdat_in_dirty),
-        .m_cdat_data             (cdat_in_data),
-        .s_recall_valid          (1'b0),
-        .s_recall_ready          (),
-        .s_recall_tag            ({`RK_RECALL_TAG_W{1'b0}}),
-        .s_recall_line           ({`RK_LINE_ADDR_W{1'b0}}),
-        .m_recall_done_valid     (),
-        .m_recall_done_tag       (),
-        .m_recall_done_line      (),
-        .m_recall_done_err       (),
-        .m_flush_done_valid      (),
-        .m_fab_req_valid         (m_fab_req_valid),
-        .m_fab_req_op            (m_fab_req_op),
-        .m_fab_req_txn           (m_fab_req_txn),
-        .m_fab_req_line          (m_fab_req_line),
-        .m_fab_req_mask          (m_fab_req_mask),
-        .m_fab_req_recall        (m_fab_req_recall),
-        .m_fab_req_credit        (m_fab_req_credit),
-        .m_fab_req_recall_credit (m_fab_req_recall_credit),
-        .m_fab_rsp_valid         (m_fab_rsp_valid),
-        .m_fab_rsp_op            (m_fab_rsp_op),
-        .m_fab_rsp_txn           (m_fab_rsp_txn),
-        .m_fab_rsp_line          (m_fab_rsp_line),
-        .m_fab_rsp_state         (m_fab_rsp_state),
-        .m_fab_rsp_data          (m_fab_rsp_data),
-        .m_fab_rsp_err           (m_fab_rsp_err),
-        .m_fab_rsp_credit        (m_fab_rsp_credit),
-        .m_fab_dat_valid         (m_fab_dat_valid),
-        .m_fab_dat_kind          (m_fab_dat_kind),
-        .m_fab_dat_txn           (m_fab_dat_txn),
-        .m_fab_dat_line          (m_fab_dat_line),
-        .m_fab_dat_half          (m_fab_dat_half),
-        .m_fab_dat_sectors       (m_fab_dat_sectors),
-        .m_fab_dat_dirty         (m_fab_dat_dirty),
-        .m_fab_dat_data          (m_fab_dat_data),
-        .m_fab_dat_credit        (m_fab_dat_credit),
-        .s_fab_snp_valid         (s_fab_snp_valid),
-        .s_fab_snp_op            (s_fab_snp_op),
-        .s_fab_snp_txn           (s_fab_snp_txn),
-        .s_fab_snp_line          (s_fab_snp_line),
-        .s_fab_snp_credit        (s_fab_snp_credit),
-        .s_fab_rsp_valid         (s_fab_rsp_valid),
-        .s_fab_rsp_op            (s_fab_rsp_op),
-        .s_fab_rsp_txn           (s_fab_rsp_txn),
-        .s_fab_rsp_state         (s_fab_rsp_state),
-        .s_fab_rsp_mask          (s_fab_rsp_mask),
-        .s_fab_rsp_err           (s_fab_rsp_err),
-        .s_fab_rsp_credit        (s_fab_rsp_credit),
-        .s_fab_dat_valid         (s_fab_dat_valid),
-        .s_fab_dat_kind          (s_fab_dat_kind),
-        .s_fab_dat_txn           (s_fab_dat_txn),
-        .s_fab_dat_line          (s_fab_dat_line),
-        .s_fab_dat_half          (s_fab_dat_half),
-        .s_fab_dat_sectors       (s_fab_dat_sectors),
-        .s_fab_dat_dirty         (s_fab_dat_dirty),
-        .s_fab_dat_data          (s_fab_dat_data),
-        .s_fab_dat_credit        (s_fab_dat_credit)
-    );
+  rk_fabric_port u_fabric_port (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s_creq_valid           (creq_valid),
+      .s_creq_ready           (creq_ready),
+      .s_creq_op              (creq_op),
+      .s_creq_txn             (creq_txn),
+      .s_creq_line            (creq_line),
+      .s_creq_mask            (creq_mask),
+      .s_crsp_valid           (crsp_out_valid),
+      .s_crsp_ready           (crsp_out_ready),
+      .s_crsp_op              (crsp_out_op),
+      .s_crsp_txn             (crsp_out_txn),
+      .s_crsp_line            (crsp_out_line),
+      .s_crsp_state           (crsp_out_state),
+      .s_crsp_data            (crsp_out_data),
+      .s_crsp_err             (crsp_out_err),
+      .s_cdat_valid           (cdat_out_valid),
+      .s_cdat_ready           (cdat_out_ready),
+      .s_cdat_kind            (cdat_out_kind),
+      .s_cdat_txn             (cdat_out_txn),
+      .s_cdat_line            (cdat_out_line),
+      .s_cdat_half            (cdat_out_half),
+      .s_cdat_sectors         (cdat_out_sectors),
+      .s_cdat_dirty           (cdat_out_dirty),
+      .s_cdat_data            (cdat_out_data),
+      .m_csnp_valid           (csnp_valid),
+      .m_csnp_ready           (csnp_ready),
+      .m_csnp_op              (csnp_op),
+      .m_csnp_txn             (csnp_txn),
+      .m_csnp_line            (csnp_line),
+      .m_crsp_valid           (crsp_in_valid),
+      .m_crsp_ready           (crsp_in_ready),
+      .m_crsp_op              (crsp_in_op),
+      .m_crsp_txn             (crsp_in_txn),
+      .m_crsp_state           (crsp_in_state),
+      .m_crsp_mask            (crsp_in_mask),
+      .m_crsp_err             (crsp_in_err),
+      .m_cdat_valid           (cdat_in_valid),
+      .m_cdat_ready           (cdat_in_ready),
+      .m_cdat_kind            (cdat_in_kind),
+      .m_cdat_txn             (cdat_in_txn),
+      .m_cdat_line            (cdat_in_line),
+      .m_cdat_half            (cdat_in_half),
+      .m_cdat_sectors         (cdat_in_sectors),
+      .m_cdat_dirty           (cdat_in_dirty),
+      .m_cdat_data            (cdat_in_data),
+      .s_recall_valid         (1'b0),
+      .s_recall_ready         (),
+      .s_recall_tag           ({`RK_RECALL_TAG_W{1'b0}}),
+      .s_recall_line          ({`RK_LINE_ADDR_W{1'b0}}),
+      .m_recall_done_valid    (),
+      .m_recall_done_tag      (),
+      .m_recall_done_line     (),
+      .m_recall_done_err      (),
+      .m_flush_done_valid     (),
+      .m_fab_req_valid        (m_fab_req_valid),
+      .m_fab_req_op           (m_fab_req_op),
+      .m_fab_req_txn          (m_fab_req_txn),
+      .m_fab_req_line         (m_fab_req_line),
+      .m_fab_req_mask         (m_fab_req_mask),
+      .m_fab_req_recall       (m_fab_req_recall),
+      .m_fab_req_credit       (m_fab_req_credit),
+      .m_fab_req_recall_credit(m_fab_req_recall_credit),
+      .m_fab_rsp_valid        (m_fab_rsp_valid),
+      .m_fab_rsp_op           (m_fab_rsp_op),
+      .m_fab_rsp_txn          (m_fab_rsp_txn),
+      .m_fab_rsp_line         (m_fab_rsp_line),
+      .m_fab_rsp_state        (m_fab_rsp_state),
+      .m_fab_rsp_data         (m_fab_rsp_data),
+      .m_fab_rsp_err          (m_fab_rsp_err),
+      .m_fab_rsp_credit       (m_fab_rsp_credit),
+      .m_fab_dat_valid        (m_fab_dat_valid),
+      .m_fab_dat_kind         (m_fab_dat_kind),
+      .m_fab_dat_txn          (m_fab_dat_txn),
+      .m_fab_dat_line         (m_fab_dat_line),
+      .m_fab_dat_half         (m_fab_dat_half),
+      .m_fab_dat_sectors      (m_fab_dat_sectors),
+      .m_fab_dat_dirty        (m_fab_dat_dirty),
+      .m_fab_dat_data         (m_fab_dat_data),
+      .m_fab_dat_credit       (m_fab_dat_credit),
+      .s_fab_snp_valid        (s_fab_snp_valid),
+      .s_fab_snp_op           (s_fab_snp_op),
+      .s_fab_snp_txn          (s_fab_snp_txn),
+      .s_fab_snp_line         (s_fab_snp_line),
+      .s_fab_snp_credit       (s_fab_snp_credit),
+      .s_fab_rsp_valid        (s_fab_rsp_valid),
+      .s_fab_rsp_op           (s_fab_rsp_op),
+      .s_fab_rsp_txn          (s_fab_rsp_txn),
+      .s_fab_rsp_state        (s_fab_rsp_state),
+      .s_fab_rsp_mask         (s_fab_rsp_mask),
+      .s_fab_rsp_err          (s_fab_rsp_err),
+      .s_fab_rsp_credit       (s_fab_rsp_credit),
+      .s_fab_dat_valid        (s_fab_dat_valid),
+      .s_fab_dat_kind         (s_fab_dat_kind),
+      .s_fab_dat_txn          (s_fab_dat_txn),
+      .s_fab_dat_line         (s_fab_dat_line),
+      .s_fab_dat_half         (s_fab_dat_half),
+      .s_fab_dat_sectors      (s_fab_dat_sectors),
+      .s_fab_dat_dirty        (s_fab_dat_dirty),
+      .s_fab_dat_data         (s_fab_dat_data),
+      .s_fab_dat_credit       (s_fab_dat_credit)
+  );
 
-    // Home requests belong to the device-range proxy: no credits are returned
-    assign s_fab_req_credit = 1'b0;
+  // Home requests belong to the device-range proxy: no credits are returned
+  assign s_fab_req_credit = 1'b0;
 
-    // Traffic for units not in this build: taken and logged
-    wire stray_packet = snp_rx_valid | rsp_rx_valid | (dat_rx_valid & dat_rx_last);
+  // Traffic for units not in this build: taken and logged
+  wire stray_packet = snp_rx_valid | rsp_rx_valid | (dat_rx_valid & dat_rx_last);
 
-    // Registers
-    wire apb_pready;
+  // Registers
+  wire apb_pready;
 
-    rk_agent_regs #(
-        .ID_VALUE (`RK_ID_HOST)
-    ) u_regs (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .s_apb_psel         (s_apb_psel),
-        .s_apb_penable      (s_apb_penable),
-        .s_apb_pwrite       (s_apb_pwrite),
-        .s_apb_paddr        (s_apb_paddr),
-        .s_apb_pwdata       (s_apb_pwdata),
-        .s_apb_prdata       (s_apb_prdata),
-        .s_apb_pready       (apb_pready),
-        .s_apb_pslverr      (s_apb_pslverr),
-        .cfg_granule        (),
-        .link_up            (link_up),
-        .filter_trusted     (1'b0),
-        .evt_link_down      (link_down),
-        .evt_protocol_error (stray_packet),
-        .evt_error_code     (`RK_ERR_PROTOCOL),
-        .stat_flit_tx       (stat_flit_tx),
-        .stat_slots_tx      (stat_slots_tx),
-        .stat_data_slots_tx (stat_data_slots_tx),
-        .stat_flit_rx       (stat_flit_rx),
-        .stat_crc_error     (stat_crc_error),
-        .stat_replay        (stat_replay),
-        .irq                (irq)
-    );
+  rk_agent_regs #(
+      .ID_VALUE(`RK_ID_HOST)
+  ) u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pready      (apb_pready),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .cfg_granule       (),
+      .link_up           (link_up),
+      .filter_trusted    (1'b0),
+      .evt_link_down     (link_down),
+      .evt_protocol_error(stray_packet),
+      .evt_error_code    (`RK_ERR_PROTOCOL),
+      .stat_flit_tx      (stat_flit_tx),
+      .stat_slots_tx     (stat_slots_tx),
+      .stat_data_slots_tx(stat_data_slots_tx),
+      .stat_flit_rx      (stat_flit_rx),
+      .stat_crc_error    (stat_crc_error),
+      .stat_replay       (stat_replay),
+      .irq               (irq)
+  );
 
-    assign s_apb_pready = apb_pready & active_reg;
+  assign s_apb_pready = apb_pready & active_reg;
 
 endmodule

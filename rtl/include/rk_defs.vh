@@ -3,263 +3,263 @@
 `define RK_DEFS_VH
 
 // Addresses and lines
-`define RK_ADDR_W            52
-`define RK_LINE_BYTES        128
-`define RK_LINE_OFFSET_W     7
-`define RK_LINE_ADDR_W       45
-`define RK_SECTORS           8
-`define RK_SECTOR_BYTES      16
-`define RK_SECTOR_W          128
-`define RK_SECTOR_IDX_W      3
-`define RK_MASK_W            8
-`define RK_LINE_W            1024
-`define RK_REGION_OFFSET_W   10
-`define RK_REGION_ADDR_W     42
-`define RK_REGION_LINES      8
-`define RK_PAGE_OFFSET_W     12
+`define RK_ADDR_W 52
+`define RK_LINE_BYTES 128
+`define RK_LINE_OFFSET_W 7
+`define RK_LINE_ADDR_W 45
+`define RK_SECTORS 8
+`define RK_SECTOR_BYTES 16
+`define RK_SECTOR_W 128
+`define RK_SECTOR_IDX_W 3
+`define RK_MASK_W 8
+`define RK_LINE_W 1024
+`define RK_REGION_OFFSET_W 10
+`define RK_REGION_ADDR_W 42
+`define RK_REGION_LINES 8
+`define RK_PAGE_OFFSET_W 12
 
 // GPU AXI4 ports
-`define RK_AXI_ADDR_W        52
-`define RK_AXI_DATA_W        512
-`define RK_AXI_STRB_W        64
-`define RK_AXI_ID_W          10
-`define RK_AXI_LEN_W         8
-`define RK_AXI_SIZE_W        3
-`define RK_AXI_BURST_W       2
-`define RK_AXI_RESP_W        2
-`define RK_AXI_BURST_FIXED   2'd0
-`define RK_AXI_BURST_INCR    2'd1
-`define RK_AXI_BURST_WRAP    2'd2
-`define RK_AXI_RESP_OKAY     2'd0
-`define RK_AXI_RESP_SLVERR   2'd2
-`define RK_AXI_RESP_DECERR   2'd3
-`define RK_AXI_MAX_SIZE      3'd6
+`define RK_AXI_ADDR_W 52
+`define RK_AXI_DATA_W 512
+`define RK_AXI_STRB_W 64
+`define RK_AXI_ID_W 10
+`define RK_AXI_LEN_W 8
+`define RK_AXI_SIZE_W 3
+`define RK_AXI_BURST_W 2
+`define RK_AXI_RESP_W 2
+`define RK_AXI_BURST_FIXED 2'd0
+`define RK_AXI_BURST_INCR 2'd1
+`define RK_AXI_BURST_WRAP 2'd2
+`define RK_AXI_RESP_OKAY 2'd0
+`define RK_AXI_RESP_SLVERR 2'd2
+`define RK_AXI_RESP_DECERR 2'd3
+`define RK_AXI_MAX_SIZE 3'd6
 
 // GPU memory AXI4 master
-`define RK_MEM_ID_W          8
+`define RK_MEM_ID_W 8
 
 // APB
-`define RK_APB_ADDR_W        12
-`define RK_APB_DATA_W        32
+`define RK_APB_ADDR_W 12
+`define RK_APB_DATA_W 32
 
 // Flit: payload [511:0], link word [575:512], CRC [607:576]
-`define RK_SLOTS             4
-`define RK_SLOT_W            128
-`define RK_SLOT_IDX_W        2
-`define RK_SLOT_COUNT_W      3
-`define RK_PAYLOAD_W         512
-`define RK_LINK_WORD_W       64
-`define RK_CRC_W             32
-`define RK_FLIT_W            608
-`define RK_FLIT_PAYLOAD      511:0
-`define RK_FLIT_LINK_WORD    575:512
-`define RK_FLIT_CRC          607:576
-`define RK_CRC_POLY          32'h04C1_1DB7
-`define RK_CRC_INIT          32'hFFFF_FFFF
+`define RK_SLOTS 4
+`define RK_SLOT_W 128
+`define RK_SLOT_IDX_W 2
+`define RK_SLOT_COUNT_W 3
+`define RK_PAYLOAD_W 512
+`define RK_LINK_WORD_W 64
+`define RK_CRC_W 32
+`define RK_FLIT_W 608
+`define RK_FLIT_PAYLOAD 511:0
+`define RK_FLIT_LINK_WORD 575:512
+`define RK_FLIT_CRC 607:576
+`define RK_CRC_POLY 32'h04C1_1DB7
+`define RK_CRC_INIT 32'hFFFF_FFFF
 
 // Link word, sequenced part (stored in the replay buffer)
-`define RK_LW_SEQ            7:0
-`define RK_LW_KINDS          19:8
-`define RK_LW_CRD_REQ        23:20
-`define RK_LW_CRD_WRT        27:24
-`define RK_LW_CRD_SNP        31:28
-`define RK_LW_CRD_RSP        35:32
-`define RK_LW_CRD_DAT        39:36
-`define RK_LW_CRD            39:20
-`define RK_LW_INIT           40
-`define RK_LW_JUST_RESET     41
-`define RK_LW_SEQUENCED_W    42
+`define RK_LW_SEQ 7:0
+`define RK_LW_KINDS 19:8
+`define RK_LW_CRD_REQ 23:20
+`define RK_LW_CRD_WRT 27:24
+`define RK_LW_CRD_SNP 31:28
+`define RK_LW_CRD_RSP 35:32
+`define RK_LW_CRD_DAT 39:36
+`define RK_LW_CRD 39:20
+`define RK_LW_INIT 40
+`define RK_LW_JUST_RESET 41
+`define RK_LW_SEQUENCED_W 42
 // Link word, per-transmission part
-`define RK_LW_SEQUENCED      42
-`define RK_LW_ACK_VALID      43
-`define RK_LW_ACK_SEQ        51:44
-`define RK_LW_REPLAY_REQ     52
-`define RK_LW_REPLAY_SEQ     60:53
-`define RK_SEQ_W             8
-`define RK_CRD_RETURN_W      4
-`define RK_CRD_RETURN_MAX    15
-`define RK_KIND_W            3
-`define RK_KINDS_W           12
-`define RK_REPLAY_ENTRY_W    554
+`define RK_LW_SEQUENCED 42
+`define RK_LW_ACK_VALID 43
+`define RK_LW_ACK_SEQ 51:44
+`define RK_LW_REPLAY_REQ 52
+`define RK_LW_REPLAY_SEQ 60:53
+`define RK_SEQ_W 8
+`define RK_CRD_RETURN_W 4
+`define RK_CRD_RETURN_MAX 15
+`define RK_KIND_W 3
+`define RK_KINDS_W 12
+`define RK_REPLAY_ENTRY_W 554
 
 // INIT flit, payload slot 0: initial credits per channel
-`define RK_INIT_CRD_W        16
-`define RK_INIT_CRD_REQ      15:0
-`define RK_INIT_CRD_WRT      31:16
-`define RK_INIT_CRD_SNP      47:32
-`define RK_INIT_CRD_RSP      63:48
-`define RK_INIT_CRD_DAT      79:64
+`define RK_INIT_CRD_W 16
+`define RK_INIT_CRD_REQ 15:0
+`define RK_INIT_CRD_WRT 31:16
+`define RK_INIT_CRD_SNP 47:32
+`define RK_INIT_CRD_RSP 63:48
+`define RK_INIT_CRD_DAT 79:64
 
 // Slot kinds
-`define RK_KIND_EMPTY        3'd0
-`define RK_KIND_REQ          3'd1
-`define RK_KIND_WRT          3'd2
-`define RK_KIND_SNP          3'd3
-`define RK_KIND_RSP          3'd4
-`define RK_KIND_DAT          3'd5
-`define RK_KIND_DATA         3'd6
+`define RK_KIND_EMPTY 3'd0
+`define RK_KIND_REQ 3'd1
+`define RK_KIND_WRT 3'd2
+`define RK_KIND_SNP 3'd3
+`define RK_KIND_RSP 3'd4
+`define RK_KIND_DAT 3'd5
+`define RK_KIND_DATA 3'd6
 
 // Link channels (credit classes)
-`define RK_CHANNELS          5
-`define RK_CH_W              3
-`define RK_CH_REQ            3'd0
-`define RK_CH_WRT            3'd1
-`define RK_CH_SNP            3'd2
-`define RK_CH_RSP            3'd3
-`define RK_CH_DAT            3'd4
+`define RK_CHANNELS 5
+`define RK_CH_W 3
+`define RK_CH_REQ 3'd0
+`define RK_CH_WRT 3'd1
+`define RK_CH_SNP 3'd2
+`define RK_CH_RSP 3'd3
+`define RK_CH_DAT 3'd4
 
 // Receive buffer depths (headers for REQ, SNP, RSP; slots for WRT, DAT)
-`define RK_RX_DEPTH_REQ      256
-`define RK_RX_DEPTH_WRT      256
-`define RK_RX_DEPTH_SNP      64
-`define RK_RX_DEPTH_RSP      256
-`define RK_RX_DEPTH_DAT      256
-`define RK_REPLAY_DEPTH      192
-`define RK_REPLAY_TIMEOUT    256
-`define RK_PHY_MAX_DELAY     24
+`define RK_RX_DEPTH_REQ 256
+`define RK_RX_DEPTH_WRT 256
+`define RK_RX_DEPTH_SNP 64
+`define RK_RX_DEPTH_RSP 256
+`define RK_RX_DEPTH_DAT 256
+`define RK_REPLAY_DEPTH 192
+`define RK_REPLAY_TIMEOUT 256
+`define RK_PHY_MAX_DELAY 24
 
 // Link bring-up states
-`define RK_LINK_STATE_W      2
-`define RK_LINK_TRAIN        2'd0
-`define RK_LINK_INIT_SEEN    2'd1
-`define RK_LINK_UP           2'd2
+`define RK_LINK_STATE_W 2
+`define RK_LINK_TRAIN 2'd0
+`define RK_LINK_INIT_SEEN 2'd1
+`define RK_LINK_UP 2'd2
 
 // Packet header (one 128-bit slot)
-`define RK_HDR_OPCODE        4:0
-`define RK_HDR_ERR           7:5
-`define RK_HDR_MASK          15:8
-`define RK_HDR_TAG           27:16
-`define RK_HDR_LINE          76:32
-`define RK_HDR_PARTIAL       77
-`define RK_OPCODE_W          5
-`define RK_ERR_W             3
-`define RK_TAG_W             12
+`define RK_HDR_OPCODE 4:0
+`define RK_HDR_ERR 7:5
+`define RK_HDR_MASK 15:8
+`define RK_HDR_TAG 27:16
+`define RK_HDR_LINE 76:32
+`define RK_HDR_PARTIAL 77
+`define RK_OPCODE_W 5
+`define RK_ERR_W 3
+`define RK_TAG_W 12
 
 // Opcodes, device to host
-`define RK_OP_READ_SECTORS      5'h01
-`define RK_OP_WRITE_SECTORS     5'h02
-`define RK_OP_RECALL            5'h03
-`define RK_OP_MEM_READ_DATA     5'h04
-`define RK_OP_MEM_CLAIM_DONE    5'h05
-`define RK_OP_MEM_WRITE_DONE    5'h06
-`define RK_OP_MEM_ERROR         5'h07
+`define RK_OP_READ_SECTORS 5'h01
+`define RK_OP_WRITE_SECTORS 5'h02
+`define RK_OP_RECALL 5'h03
+`define RK_OP_MEM_READ_DATA 5'h04
+`define RK_OP_MEM_CLAIM_DONE 5'h05
+`define RK_OP_MEM_WRITE_DONE 5'h06
+`define RK_OP_MEM_ERROR 5'h07
 // Opcodes, host to device
-`define RK_OP_READ_DATA         5'h10
-`define RK_OP_READ_ERROR        5'h11
-`define RK_OP_WRITE_DONE        5'h12
-`define RK_OP_RECALL_ACK        5'h13
+`define RK_OP_READ_DATA 5'h10
+`define RK_OP_READ_ERROR 5'h11
+`define RK_OP_WRITE_DONE 5'h12
+`define RK_OP_RECALL_ACK 5'h13
 `define RK_OP_DEVICE_FLUSH_DONE 5'h14
-`define RK_OP_MEM_READ          5'h15
-`define RK_OP_MEM_CLAIM         5'h16
-`define RK_OP_MEM_WRITE         5'h17
+`define RK_OP_MEM_READ 5'h15
+`define RK_OP_MEM_CLAIM 5'h16
+`define RK_OP_MEM_WRITE 5'h17
 
 // Error codes
-`define RK_ERR_OK            3'd0
-`define RK_ERR_SLVERR        3'd1
-`define RK_ERR_DECERR        3'd2
-`define RK_ERR_POISON        3'd3
-`define RK_ERR_LINK          3'd4
-`define RK_ERR_PROTOCOL      3'd5
+`define RK_ERR_OK 3'd0
+`define RK_ERR_SLVERR 3'd1
+`define RK_ERR_DECERR 3'd2
+`define RK_ERR_POISON 3'd3
+`define RK_ERR_LINK 3'd4
+`define RK_ERR_PROTOCOL 3'd5
 
 // Device agent sizes
-`define RK_MSHRS             256
-`define RK_MSHR_W            8
-`define RK_WAITERS           1024
-`define RK_WAITER_W          10
-`define RK_AXI_IDS           1024
-`define RK_GRANULE_W         2
-`define RK_GRANULE_16        2'd0
-`define RK_GRANULE_32        2'd1
-`define RK_GRANULE_64        2'd2
-`define RK_GRANULE_128       2'd3
-`define RK_FILTER_WAYS       8
-`define RK_RECALL_TRACKERS   32
-`define RK_RECALL_TAG_W      5
-`define RK_HOST_TRACKERS     128
+`define RK_MSHRS 256
+`define RK_MSHR_W 8
+`define RK_WAITERS 1024
+`define RK_WAITER_W 10
+`define RK_AXI_IDS 1024
+`define RK_GRANULE_W 2
+`define RK_GRANULE_16 2'd0
+`define RK_GRANULE_32 2'd1
+`define RK_GRANULE_64 2'd2
+`define RK_GRANULE_128 2'd3
+`define RK_FILTER_WAYS 8
+`define RK_RECALL_TRACKERS 32
+`define RK_RECALL_TAG_W 5
+`define RK_HOST_TRACKERS 128
 `define RK_HOST_WRITE_TRACKERS 16
 
 // Host agent sizes
-`define RK_CLIENT_WAYS       8
-`define RK_CLIENT_MSHRS      128
-`define RK_CLIENT_MSHR_W     7
+`define RK_CLIENT_WAYS 8
+`define RK_CLIENT_MSHRS 128
+`define RK_CLIENT_MSHR_W 7
 `define RK_WRITEBACK_ENTRIES 32
-`define RK_PROXY_TAGS        128
+`define RK_PROXY_TAGS 128
 
 // Host fabric
-`define RK_FAB_TXN_W         8
-`define RK_FAB_OP_W          4
-`define RK_FAB_DATA_W        512
-`define RK_FAB_HALF_SECTORS  4
-`define RK_FAB_CREDIT_INIT   8
+`define RK_FAB_TXN_W 8
+`define RK_FAB_OP_W 4
+`define RK_FAB_DATA_W 512
+`define RK_FAB_HALF_SECTORS 4
+`define RK_FAB_CREDIT_INIT 8
 // Tracker numbers on the fabric: client MSHRs from 0, writeback entries, recall trackers
-`define RK_FAB_TXN_WB_BASE     8'h80
+`define RK_FAB_TXN_WB_BASE 8'h80
 `define RK_FAB_TXN_RECALL_BASE 8'hA0
 
 // Fabric requests, agent to home (class normal unless noted)
-`define RK_FAB_RD_SHARED     4'h1
-`define RK_FAB_RD_UNIQUE     4'h2
-`define RK_FAB_WRITE_BACK    4'h3
-`define RK_FAB_EVICT         4'h4
-`define RK_FAB_RECALL_LINE   4'h5
+`define RK_FAB_RD_SHARED 4'h1
+`define RK_FAB_RD_UNIQUE 4'h2
+`define RK_FAB_WRITE_BACK 4'h3
+`define RK_FAB_EVICT 4'h4
+`define RK_FAB_RECALL_LINE 4'h5
 // Fabric requests, home to agent (device range)
-`define RK_FAB_MEM_RD        4'h8
-`define RK_FAB_MEM_CLAIM     4'h9
-`define RK_FAB_MEM_WR        4'hA
-`define RK_FAB_DEV_FLUSH     4'hB
+`define RK_FAB_MEM_RD 4'h8
+`define RK_FAB_MEM_CLAIM 4'h9
+`define RK_FAB_MEM_WR 4'hA
+`define RK_FAB_DEV_FLUSH 4'hB
 // Fabric snoops, home to agent
-`define RK_FAB_SNP_SHARED    4'h1
-`define RK_FAB_SNP_INVALID   4'h2
+`define RK_FAB_SNP_SHARED 4'h1
+`define RK_FAB_SNP_INVALID 4'h2
 // Fabric responses, agent to home
-`define RK_FAB_SNP_RESP      4'h1
-`define RK_FAB_COMP_ACK      4'h2
+`define RK_FAB_SNP_RESP 4'h1
+`define RK_FAB_COMP_ACK 4'h2
 `define RK_FAB_MEM_CLAIM_DONE 4'h3
 `define RK_FAB_MEM_WR_ACCEPT 4'h4
 `define RK_FAB_MEM_WR_RETIRED 4'h5
-`define RK_FAB_MEM_ERROR     4'h6
+`define RK_FAB_MEM_ERROR 4'h6
 `define RK_FAB_DEV_FLUSH_REQ 4'h7
 // Fabric responses, home to agent
-`define RK_FAB_COMP          4'h1
-`define RK_FAB_WB_ACK        4'h2
-`define RK_FAB_RECALL_DONE   4'h3
+`define RK_FAB_COMP 4'h1
+`define RK_FAB_WB_ACK 4'h2
+`define RK_FAB_RECALL_DONE 4'h3
 `define RK_FAB_DEV_FLUSH_DONE 4'h4
-`define RK_FAB_ERROR         4'h5
+`define RK_FAB_ERROR 4'h5
 // Fabric data kinds
-`define RK_FAB_DAT_FILL      4'h1
+`define RK_FAB_DAT_FILL 4'h1
 `define RK_FAB_DAT_WRITE_BACK 4'h2
-`define RK_FAB_DAT_SNP       4'h3
-`define RK_FAB_DAT_MEM_READ  4'h4
+`define RK_FAB_DAT_SNP 4'h3
+`define RK_FAB_DAT_MEM_READ 4'h4
 `define RK_FAB_DAT_MEM_WRITE 4'h5
 
 // MOESI line states
-`define RK_MOESI_W           3
-`define RK_MOESI_I           3'd0
-`define RK_MOESI_S           3'd1
-`define RK_MOESI_E           3'd2
-`define RK_MOESI_O           3'd3
-`define RK_MOESI_M           3'd4
+`define RK_MOESI_W 3
+`define RK_MOESI_I 3'd0
+`define RK_MOESI_S 3'd1
+`define RK_MOESI_E 3'd2
+`define RK_MOESI_O 3'd3
+`define RK_MOESI_M 3'd4
 
 // Filter entry states
-`define RK_FILTER_STATE_W    2
-`define RK_FILTER_INVALID    2'd0
-`define RK_FILTER_VALID      2'd1
-`define RK_FILTER_RECALLING  2'd2
+`define RK_FILTER_STATE_W 2
+`define RK_FILTER_INVALID 2'd0
+`define RK_FILTER_VALID 2'd1
+`define RK_FILTER_RECALLING 2'd2
 
 // Registers (byte offsets on APB)
-`define RK_REG_ID            12'h000
-`define RK_REG_VERSION       12'h004
-`define RK_REG_CONTROL       12'h008
-`define RK_REG_STATUS        12'h00C
-`define RK_REG_IRQ_STATUS    12'h010
-`define RK_REG_IRQ_ENABLE    12'h014
-`define RK_REG_ERROR_LOG     12'h018
-`define RK_REG_CNT_FLITS_TX  12'h040
-`define RK_REG_CNT_SLOTS_TX  12'h044
-`define RK_REG_CNT_DATA_TX   12'h048
-`define RK_REG_CNT_FLITS_RX  12'h04C
-`define RK_REG_CNT_CRC_ERR   12'h050
-`define RK_REG_CNT_REPLAY    12'h054
-`define RK_ID_DEVICE         32'h524B_4441
-`define RK_ID_HOST           32'h524B_4841
-`define RK_VERSION           32'h0001_0000
+`define RK_REG_ID 12'h000
+`define RK_REG_VERSION 12'h004
+`define RK_REG_CONTROL 12'h008
+`define RK_REG_STATUS 12'h00C
+`define RK_REG_IRQ_STATUS 12'h010
+`define RK_REG_IRQ_ENABLE 12'h014
+`define RK_REG_ERROR_LOG 12'h018
+`define RK_REG_CNT_FLITS_TX 12'h040
+`define RK_REG_CNT_SLOTS_TX 12'h044
+`define RK_REG_CNT_DATA_TX 12'h048
+`define RK_REG_CNT_FLITS_RX 12'h04C
+`define RK_REG_CNT_CRC_ERR 12'h050
+`define RK_REG_CNT_REPLAY 12'h054
+`define RK_ID_DEVICE 32'h524B_4441
+`define RK_ID_HOST 32'h524B_4841
+`define RK_VERSION 32'h0001_0000
 
 `endif

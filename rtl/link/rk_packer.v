@@ -239,23 +239,23 @@ module rk_packer (
   endgenerate
 
   // Select stage
-  reg     [2:0] want             [0:CHANNELS-1];
-  reg     [5:0] slot_offset      [0:CHANNELS-1];
-  reg     [2:0] take             [0:CHANNELS-1];
-  reg           selected         [0:CHANNELS-1];
-  reg     [2:0] position         [0:CHANNELS-1];
-  reg     [4:0] credit_level     [0:CHANNELS-1];
-  reg     [1:0] start_index      [         0:1];
-  reg     [3:0] start_length     [         0:1];
-  reg     [3:0] second_length    [         0:1];
-  reg           first_ready      [         0:1];
-  reg           second_ready     [         0:1];
-  reg     [4:0] run_length       [         0:1];
-  reg     [4:0] first_end        [         0:1];
-  reg           start_complete   [         0:1];
-  reg           second_selected  [         0:1];
-  reg           second_complete  [         0:1];
-  reg     [2:0] second_take      [         0:1];
+  reg     [2:0] want           [0:CHANNELS-1];
+  reg     [5:0] slot_offset    [0:CHANNELS-1];
+  reg     [2:0] take           [0:CHANNELS-1];
+  reg           selected       [0:CHANNELS-1];
+  reg     [2:0] position       [0:CHANNELS-1];
+  reg     [4:0] credit_level   [0:CHANNELS-1];
+  reg     [1:0] start_index    [         0:1];
+  reg     [3:0] start_length   [         0:1];
+  reg     [3:0] second_length  [         0:1];
+  reg           first_ready    [         0:1];
+  reg           second_ready   [         0:1];
+  reg     [4:0] run_length     [         0:1];
+  reg     [4:0] first_end      [         0:1];
+  reg           start_complete [         0:1];
+  reg           second_selected[         0:1];
+  reg           second_complete[         0:1];
+  reg     [2:0] second_take    [         0:1];
 
   reg     [1:0] active_pending;
   reg     [2:0] head_count;
@@ -356,7 +356,7 @@ module rk_packer (
       end else begin
         start_index[data] = 2'd0;
       end
-      start_length[data]  = data_beat_length[data][start_index[data]*4+:4];
+      start_length[data] = data_beat_length[data][start_index[data]*4+:4];
       second_index = (start_index[data] == 2'd0) ? 2'd1 : 2'd2;
       second_length[data] = (start_index[data] == 2'd0) ? data_beat_length[data][7:4] :
           data_beat_length[data][11:8];
@@ -371,8 +371,8 @@ module rk_packer (
       if (!second_ready[data]) begin
         run_length[data] = {1'b0, start_length[data]};
       end
-      want[data_channel(data)] = !first_ready[data] ? 3'd0 :
-          (run_length[data] >= 5'd4) ? 3'd4 : run_length[data][2:0];
+      want[data_channel(data)] = !first_ready[data] ?
+          3'd0 : (run_length[data] >= 5'd4) ? 3'd4 : run_length[data][2:0];
     end
 
     // Slot offsets in round-robin order

@@ -6,158 +6,158 @@
 `endif
 
 module rk_client_tb (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            link_up,
-    input  logic                            link_down,
+    input logic clk,
+    input logic rst_n,
+    input logic link_up,
+    input logic link_down,
 
     // ReadSectors in
-    input  logic                            s_req_valid,
-    output logic                            s_req_ready,
-    input  logic [`RK_SLOT_W-1:0]           s_req_header,
+    input  logic                  s_req_valid,
+    output logic                  s_req_ready,
+    input  logic [`RK_SLOT_W-1:0] s_req_header,
 
     // WriteSectors in
-    input  logic                            s_wrt_valid,
-    output logic                            s_wrt_ready,
-    input  logic [`RK_SLOT_W-1:0]           s_wrt_header,
-    input  logic [`RK_PAYLOAD_W-1:0]        s_wrt_data,
-    input  logic [2:0]                      s_wrt_count,
-    input  logic                            s_wrt_last,
+    input  logic                     s_wrt_valid,
+    output logic                     s_wrt_ready,
+    input  logic [   `RK_SLOT_W-1:0] s_wrt_header,
+    input  logic [`RK_PAYLOAD_W-1:0] s_wrt_data,
+    input  logic [              2:0] s_wrt_count,
+    input  logic                     s_wrt_last,
 
     // ReadData out
-    output logic                            m_dat_valid,
-    input  logic                            m_dat_ready,
-    output logic [`RK_SLOT_W-1:0]           m_dat_header,
-    output logic [`RK_PAYLOAD_W-1:0]        m_dat_data,
-    output logic [2:0]                      m_dat_count,
-    output logic                            m_dat_last,
+    output logic                     m_dat_valid,
+    input  logic                     m_dat_ready,
+    output logic [   `RK_SLOT_W-1:0] m_dat_header,
+    output logic [`RK_PAYLOAD_W-1:0] m_dat_data,
+    output logic [              2:0] m_dat_count,
+    output logic                     m_dat_last,
 
     // ReadError and WriteDone out
-    output logic                            m_rsp_valid,
-    input  logic                            m_rsp_ready,
-    output logic [`RK_SLOT_W-1:0]           m_rsp_header,
+    output logic                  m_rsp_valid,
+    input  logic                  m_rsp_ready,
+    output logic [`RK_SLOT_W-1:0] m_rsp_header,
 
     // Fabric requests
-    output logic                            m_fab_req_valid,
-    output logic [`RK_FAB_OP_W-1:0]         m_fab_req_op,
-    output logic [`RK_FAB_TXN_W-1:0]        m_fab_req_txn,
-    output logic [`RK_LINE_ADDR_W-1:0]      m_fab_req_line,
-    output logic [`RK_MASK_W-1:0]           m_fab_req_mask,
-    output logic                            m_fab_req_recall,
-    input  logic                            m_fab_req_credit,
-    input  logic                            m_fab_req_recall_credit,
+    output logic                       m_fab_req_valid,
+    output logic [   `RK_FAB_OP_W-1:0] m_fab_req_op,
+    output logic [  `RK_FAB_TXN_W-1:0] m_fab_req_txn,
+    output logic [`RK_LINE_ADDR_W-1:0] m_fab_req_line,
+    output logic [     `RK_MASK_W-1:0] m_fab_req_mask,
+    output logic                       m_fab_req_recall,
+    input  logic                       m_fab_req_credit,
+    input  logic                       m_fab_req_recall_credit,
 
     // Fabric responses
-    output logic                            m_fab_rsp_valid,
-    output logic [`RK_FAB_OP_W-1:0]         m_fab_rsp_op,
-    output logic [`RK_FAB_TXN_W-1:0]        m_fab_rsp_txn,
-    output logic [`RK_LINE_ADDR_W-1:0]      m_fab_rsp_line,
-    output logic [`RK_MOESI_W-1:0]          m_fab_rsp_state,
-    output logic                            m_fab_rsp_data,
-    output logic [`RK_ERR_W-1:0]            m_fab_rsp_err,
-    input  logic                            m_fab_rsp_credit,
+    output logic                       m_fab_rsp_valid,
+    output logic [   `RK_FAB_OP_W-1:0] m_fab_rsp_op,
+    output logic [  `RK_FAB_TXN_W-1:0] m_fab_rsp_txn,
+    output logic [`RK_LINE_ADDR_W-1:0] m_fab_rsp_line,
+    output logic [    `RK_MOESI_W-1:0] m_fab_rsp_state,
+    output logic                       m_fab_rsp_data,
+    output logic [      `RK_ERR_W-1:0] m_fab_rsp_err,
+    input  logic                       m_fab_rsp_credit,
 
     // Fabric data
     output logic                            m_fab_dat_valid,
-    output logic [`RK_FAB_OP_W-1:0]         m_fab_dat_kind,
-    output logic [`RK_FAB_TXN_W-1:0]        m_fab_dat_txn,
-    output logic [`RK_LINE_ADDR_W-1:0]      m_fab_dat_line,
+    output logic [        `RK_FAB_OP_W-1:0] m_fab_dat_kind,
+    output logic [       `RK_FAB_TXN_W-1:0] m_fab_dat_txn,
+    output logic [     `RK_LINE_ADDR_W-1:0] m_fab_dat_line,
     output logic                            m_fab_dat_half,
     output logic [`RK_FAB_HALF_SECTORS-1:0] m_fab_dat_sectors,
     output logic [`RK_FAB_HALF_SECTORS-1:0] m_fab_dat_dirty,
-    output logic [`RK_FAB_DATA_W-1:0]       m_fab_dat_data,
+    output logic [      `RK_FAB_DATA_W-1:0] m_fab_dat_data,
     input  logic                            m_fab_dat_credit,
 
     // Snoops from the home
-    input  logic                            s_fab_snp_valid,
-    input  logic [`RK_FAB_OP_W-1:0]         s_fab_snp_op,
-    input  logic [`RK_FAB_TXN_W-1:0]        s_fab_snp_txn,
-    input  logic [`RK_LINE_ADDR_W-1:0]      s_fab_snp_line,
-    output logic                            s_fab_snp_credit,
+    input  logic                       s_fab_snp_valid,
+    input  logic [   `RK_FAB_OP_W-1:0] s_fab_snp_op,
+    input  logic [  `RK_FAB_TXN_W-1:0] s_fab_snp_txn,
+    input  logic [`RK_LINE_ADDR_W-1:0] s_fab_snp_line,
+    output logic                       s_fab_snp_credit,
 
     // Responses from the home
-    input  logic                            s_fab_rsp_valid,
-    input  logic [`RK_FAB_OP_W-1:0]         s_fab_rsp_op,
-    input  logic [`RK_FAB_TXN_W-1:0]        s_fab_rsp_txn,
-    input  logic [`RK_MOESI_W-1:0]          s_fab_rsp_state,
-    input  logic [`RK_MASK_W-1:0]           s_fab_rsp_mask,
-    input  logic [`RK_ERR_W-1:0]            s_fab_rsp_err,
-    output logic                            s_fab_rsp_credit,
+    input  logic                     s_fab_rsp_valid,
+    input  logic [ `RK_FAB_OP_W-1:0] s_fab_rsp_op,
+    input  logic [`RK_FAB_TXN_W-1:0] s_fab_rsp_txn,
+    input  logic [  `RK_MOESI_W-1:0] s_fab_rsp_state,
+    input  logic [   `RK_MASK_W-1:0] s_fab_rsp_mask,
+    input  logic [    `RK_ERR_W-1:0] s_fab_rsp_err,
+    output logic                     s_fab_rsp_credit,
 
     // Data from the home
     input  logic                            s_fab_dat_valid,
-    input  logic [`RK_FAB_OP_W-1:0]         s_fab_dat_kind,
-    input  logic [`RK_FAB_TXN_W-1:0]        s_fab_dat_txn,
-    input  logic [`RK_LINE_ADDR_W-1:0]      s_fab_dat_line,
+    input  logic [        `RK_FAB_OP_W-1:0] s_fab_dat_kind,
+    input  logic [       `RK_FAB_TXN_W-1:0] s_fab_dat_txn,
+    input  logic [     `RK_LINE_ADDR_W-1:0] s_fab_dat_line,
     input  logic                            s_fab_dat_half,
     input  logic [`RK_FAB_HALF_SECTORS-1:0] s_fab_dat_sectors,
     input  logic [`RK_FAB_HALF_SECTORS-1:0] s_fab_dat_dirty,
-    input  logic [`RK_FAB_DATA_W-1:0]       s_fab_dat_data,
+    input  logic [      `RK_FAB_DATA_W-1:0] s_fab_dat_data,
     output logic                            s_fab_dat_credit,
 
-    output logic                            stat_hit,
-    output logic                            stat_miss,
-    output logic                            stat_snoop,
-    output logic                            stat_writeback
+    output logic stat_hit,
+    output logic stat_miss,
+    output logic stat_snoop,
+    output logic stat_writeback
 );
 
   // Client-side streams
   logic                            creq_valid;
   logic                            creq_ready;
-  logic [`RK_FAB_OP_W-1:0]         creq_op;
-  logic [`RK_FAB_TXN_W-1:0]        creq_txn;
-  logic [`RK_LINE_ADDR_W-1:0]      creq_line;
-  logic [`RK_MASK_W-1:0]           creq_mask;
+  logic [        `RK_FAB_OP_W-1:0] creq_op;
+  logic [       `RK_FAB_TXN_W-1:0] creq_txn;
+  logic [     `RK_LINE_ADDR_W-1:0] creq_line;
+  logic [          `RK_MASK_W-1:0] creq_mask;
 
   logic                            crsp_out_valid;
   logic                            crsp_out_ready;
-  logic [`RK_FAB_OP_W-1:0]         crsp_out_op;
-  logic [`RK_FAB_TXN_W-1:0]        crsp_out_txn;
-  logic [`RK_LINE_ADDR_W-1:0]      crsp_out_line;
-  logic [`RK_MOESI_W-1:0]          crsp_out_state;
+  logic [        `RK_FAB_OP_W-1:0] crsp_out_op;
+  logic [       `RK_FAB_TXN_W-1:0] crsp_out_txn;
+  logic [     `RK_LINE_ADDR_W-1:0] crsp_out_line;
+  logic [         `RK_MOESI_W-1:0] crsp_out_state;
   logic                            crsp_out_data;
-  logic [`RK_ERR_W-1:0]            crsp_out_err;
+  logic [           `RK_ERR_W-1:0] crsp_out_err;
 
   logic                            cdat_out_valid;
   logic                            cdat_out_ready;
-  logic [`RK_FAB_OP_W-1:0]         cdat_out_kind;
-  logic [`RK_FAB_TXN_W-1:0]        cdat_out_txn;
-  logic [`RK_LINE_ADDR_W-1:0]      cdat_out_line;
+  logic [        `RK_FAB_OP_W-1:0] cdat_out_kind;
+  logic [       `RK_FAB_TXN_W-1:0] cdat_out_txn;
+  logic [     `RK_LINE_ADDR_W-1:0] cdat_out_line;
   logic                            cdat_out_half;
   logic [`RK_FAB_HALF_SECTORS-1:0] cdat_out_sectors;
   logic [`RK_FAB_HALF_SECTORS-1:0] cdat_out_dirty;
-  logic [`RK_FAB_DATA_W-1:0]       cdat_out_data;
+  logic [      `RK_FAB_DATA_W-1:0] cdat_out_data;
 
   logic                            csnp_valid;
   logic                            csnp_ready;
-  logic [`RK_FAB_OP_W-1:0]         csnp_op;
-  logic [`RK_FAB_TXN_W-1:0]        csnp_txn;
-  logic [`RK_LINE_ADDR_W-1:0]      csnp_line;
+  logic [        `RK_FAB_OP_W-1:0] csnp_op;
+  logic [       `RK_FAB_TXN_W-1:0] csnp_txn;
+  logic [     `RK_LINE_ADDR_W-1:0] csnp_line;
 
   logic                            crsp_in_valid;
   logic                            crsp_in_ready;
-  logic [`RK_FAB_OP_W-1:0]         crsp_in_op;
-  logic [`RK_FAB_TXN_W-1:0]        crsp_in_txn;
-  logic [`RK_MOESI_W-1:0]          crsp_in_state;
-  logic [`RK_MASK_W-1:0]           crsp_in_mask;
-  logic [`RK_ERR_W-1:0]            crsp_in_err;
+  logic [        `RK_FAB_OP_W-1:0] crsp_in_op;
+  logic [       `RK_FAB_TXN_W-1:0] crsp_in_txn;
+  logic [         `RK_MOESI_W-1:0] crsp_in_state;
+  logic [          `RK_MASK_W-1:0] crsp_in_mask;
+  logic [           `RK_ERR_W-1:0] crsp_in_err;
 
   logic                            cdat_in_valid;
   logic                            cdat_in_ready;
-  logic [`RK_FAB_OP_W-1:0]         cdat_in_kind;
-  logic [`RK_FAB_TXN_W-1:0]        cdat_in_txn;
-  logic [`RK_LINE_ADDR_W-1:0]      cdat_in_line;
+  logic [        `RK_FAB_OP_W-1:0] cdat_in_kind;
+  logic [       `RK_FAB_TXN_W-1:0] cdat_in_txn;
+  logic [     `RK_LINE_ADDR_W-1:0] cdat_in_line;
   logic                            cdat_in_half;
   logic [`RK_FAB_HALF_SECTORS-1:0] cdat_in_sectors;
   logic [`RK_FAB_HALF_SECTORS-1:0] cdat_in_dirty;
-  logic [`RK_FAB_DATA_W-1:0]       cdat_in_data;
+  logic [      `RK_FAB_DATA_W-1:0] cdat_in_data;
 
   // Recall path unused here
   logic                            recall_ready;
   logic                            recall_done_valid;
-  logic [`RK_RECALL_TAG_W-1:0]     recall_done_tag;
-  logic [`RK_LINE_ADDR_W-1:0]      recall_done_line;
-  logic [`RK_ERR_W-1:0]            recall_done_err;
+  logic [    `RK_RECALL_TAG_W-1:0] recall_done_tag;
+  logic [     `RK_LINE_ADDR_W-1:0] recall_done_line;
+  logic [           `RK_ERR_W-1:0] recall_done_err;
   logic                            flush_done_valid;
 
   rk_client #(

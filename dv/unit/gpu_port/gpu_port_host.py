@@ -35,7 +35,8 @@ class LinkHost:
 
     Writes are applied when their WriteSectors arrives. Each ReadSectors gets
     exactly one answer after a random delay, in any order across requests,
-    with the sectors asked for taken from the image when the answer is sent.
+    with the sectors asked for taken from the image when the answer is sent,
+    or, with `answer_at_request`, when the request arrives.
     """
 
     def __init__(self, seed, rng):
@@ -46,6 +47,8 @@ class LinkHost:
         self.error_rate = 0.0
         self.error_lines = set()
         self.random_error_lines = set()
+        self.error_match = None
+        self.answer_at_request = False
         self.hold_all = False
         self.hold_writes = False
         self.hold_match = None
@@ -106,6 +109,8 @@ class LinkHost:
             raise CheckError(f"cycle {cycle}: ReadSectors mask {header.mask:#04x} is not whole granules of "
                              f"{' or '.join(str(defs.GRANULE_BYTES[code]) for code in sorted(self.granules))} bytes")
         request = Request(header.tag, header.line, header.mask, cycle)
+        if self.answer_at_request:
+            request.slots = self._sectors(header.line, header.mask)
         self.log.append(request)
         self.read_tags.setdefault(header.tag, []).append(request)
         self.peak_tags = max(self.peak_tags, len(self.read_tags) + len(self.write_tags))
@@ -178,16 +183,26 @@ class LinkHost:
                 self.rsp_queue.append((header, request))
                 continue
             failed = request.line in self.error_lines or (
-                request.line in self.random_error_lines and self.rng.random() < self.error_rate)
+                request.line in self.random_error_lines and self.rng.random() < self.error_rate) or (
+                self.error_match is not None and self.error_match(request))
             if failed:
                 header = Header(opcode=defs.OP_READ_ERROR, err=defs.ERR_SLVERR, tag=request.tag,
                                 line=request.line, mask=request.mask)
                 self.rsp_queue.append((header, request))
                 continue
             header = Header(opcode=defs.OP_READ_DATA, tag=request.tag, line=request.line, mask=request.mask)
-            image = self.image(request.line)
-            slots = [int.from_bytes(image[16 * s:16 * s + 16], "little") for s in defs.mask_sectors(request.mask)]
+            slots = request.slots or self._sectors(request.line, request.mask)
             self.dat_queue.append((header, request, slots))
+
+    def _sectors(self, line, mask):
+        image = self.image(line)
+        return [int.from_bytes(image[16 * s:16 * s + 16], "little") for s in defs.mask_sectors(mask)]
+
+    def cpu_store(self, line, written):
+        """A CPU store to the host's copy of the line; `written` maps line offsets to bytes."""
+        image = self.image(line)
+        for offset, value in written.items():
+            image[offset] = value
 
     def answered(self, request):
         """An answer has been taken by the device."""

@@ -3,6 +3,7 @@
 import cocotb
 
 from dv.model import defs
+from dv.model.axi import granule_mask
 from dv.model.memory import CheckError
 
 from gpu_port_cover import export
@@ -243,3 +244,161 @@ async def write_epoch(dut):
     env.host.release(env.cycle)
     await env.drain(reads, writes)
     export("write_epoch")
+
+
+async def settle(env, condition, limit):
+    """Wait up to `limit` cycles for condition; True if it held."""
+    for _ in range(limit):
+        if condition():
+            return True
+        await env.wait_cycles(1)
+    return condition()
+
+
+def describe(requests):
+    return [(request.tag, hex(request.mask)) for request in requests]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def write_closes_open_mshrs(dut):
+    """A write closes both open read MSHRs of its line. Reads accepted after its AW, inside the sent
+    requests or of unrequested sectors, send nothing until its WriteDone and then ask on a new tag."""
+    env = GpuPortEnv(dut, watchdog_cycles=5000)
+    await env.start()
+    await env.wait_cycles(300)
+    rng = env.rng
+    # Answers carry the line as their request found it, so a read served from an old request misses the write
+    env.host.answer_at_request = True
+    env.host.hold_writes = True
+    lines = [CPU_BASE_LINE + 0xC000 + 2 * index for index in range(8)]
+    env.host.hold_match = lambda request: request.line in lines
+    reads = writes = 0
+    failures = []
+
+    def line_requests(line, start):
+        return [request for request in env.host.log[start:] if request.line == line]
+
+    for index, line in enumerate(lines):
+        granule = index % 2
+        env.set_granule(granule)
+        width = 1 << granule
+        arid = 16 * index
+
+        # MSHR T with a first request and a follow-up, then MSHR U for a read inside T's older request
+        start = len(env.host.log)
+        for first in (0, 2 * width, 0):
+            count = len(line_requests(line, start))
+            env.read(*sector_read(line, first)[:2], arid=arid, size=4)
+            reads += 1
+            arid += 1
+            await env.wait_for(lambda: len(line_requests(line, start)) > count, 1000, "request of an older read")
+        await env.wait_cycles(10)
+        older = line_requests(line, start)
+        old_tags = {request.tag for request in older}
+
+        # the write, then reads that an open MSHR would otherwise take
+        address, data, size = random_write(rng, line)
+        env.write(address, data, 16 * index + 15, size=size)
+        writes += 1
+        await env.wait_for(lambda: env.aw_accepted == writes, 1000, "AW accepted")
+        mark = len(env.host.log)
+        needed = 0
+        for sector, read_id in ((2 * width, 16 * index + 15), (0, arid), (6, arid + 1)):
+            env.read(*sector_read(line, sector)[:2], arid=read_id, size=4)
+            needed |= 1 << sector
+            reads += 1
+        asked = granule_mask(needed, granule)
+        await env.wait_for(lambda: env.host.write_requests == writes, 1000, "WriteSectors sent")
+        await env.wait_cycles(100)
+        early = line_requests(line, mark)
+        if early:
+            failures.append(f"line {line:#x}: reads accepted after the write's AW sent {describe(early)} "
+                            f"before its WriteDone (older requests {describe(older)})")
+
+        # WriteDone: the reads ask on a tag of their own
+        env.host.release(env.cycle, which=lambda request: request.write)
+
+        def covered():
+            union = 0
+            for request in line_requests(line, mark):
+                union |= request.mask
+            return union & asked == asked
+
+        if not await settle(env, covered, 1000):
+            failures.append(f"line {line:#x}: after WriteDone the reads of sectors {needed:#04x} sent only "
+                            f"{describe(line_requests(line, mark))}, older requests {describe(older)}")
+        await env.wait_cycles(20)
+        reused = [request for request in line_requests(line, mark) if request.tag in old_tags]
+        if reused:
+            failures.append(f"line {line:#x}: reads after the write asked {describe(reused)} on the tags of "
+                            f"older requests {describe(older)} still unanswered")
+        else:
+            env.coverage.event("write_closed_mshrs")
+
+    env.host.hold_match = None
+    env.host.hold_writes = False
+    env.host.release(env.cycle)
+    await env.drain(reads, writes)
+    if failures:
+        raise CheckError(f"{len(failures)} lines broke the write epoch, first: {failures[0]}")
+    export("write_closes_open_mshrs")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def one_request_per_read(dut):
+    """A CPU store lands between a read's request and a later read that overlaps it: the later read
+    takes every sector from one request, so it sees one copy of the line."""
+    env = GpuPortEnv(dut, watchdog_cycles=5000)
+    await env.start()
+    await env.wait_cycles(300)
+    rng = env.rng
+    env.host.answer_at_request = True
+    lines = [CPU_BASE_LINE + 0xC100 + 2 * index for index in range(12)]
+    env.host.hold_match = lambda request: request.line in lines
+    # (first sector, count) of the later read against an outstanding request of sectors 0 and 1
+    shapes = [(1, 2), (0, 4), (1, 1), (0, 2), (1, 3), (2, 2)]
+    reads = 0
+    failures = []
+    for index, line in enumerate(lines):
+        first, count = shapes[index % len(shapes)]
+        start = len(env.host.log)
+        env.read(*sector_read(line, 0, 2)[:2], arid=2 * index, size=4)
+        reads += 1
+        await env.wait_for(lambda: any(request.line == line for request in env.host.log[start:]), 1000,
+                           "first request")
+        await env.wait_cycles(10)
+        older = [request for request in env.host.log[start:] if request.line == line]
+
+        # the store rewrites every byte, so a read built from two requests matches no copy
+        written = {offset: rng.getrandbits(8) for offset in range(128)}
+        env.host.cpu_store(line, written)
+        env.memory.store(line, written)
+        mark = len(env.host.log)
+        env.read(*sector_read(line, first, count)[:2], arid=2 * index + 1, size=4)
+        reads += 1
+        mask = ((1 << count) - 1) << first
+        await env.wait_cycles(60)
+        sent = [request for request in env.host.log[mark:] if request.line == line]
+        if mask & ~older[0].mask == 0:
+            expected = []
+        elif mask & older[0].mask == 0:
+            expected = [(older[0].tag, mask)]
+        else:
+            expected = [(None, mask)]
+        seen = [(request.tag, request.mask) for request in sent]
+        good = len(seen) == len(expected) and all(
+            mask_seen == mask_expected and (tag == tag_seen if tag is not None else tag_seen != older[0].tag)
+            for (tag_seen, mask_seen), (tag, mask_expected) in zip(seen, expected))
+        if not good:
+            failures.append(f"line {line:#x}: a read of sectors {mask:#04x} after a request {describe(older)} "
+                            f"sent {describe(sent)}, expected "
+                            f"{[('new tag' if tag is None else tag, hex(m)) for tag, m in expected]}")
+        elif expected and expected[0][0] is None:
+            env.coverage.event("overlap_new_mshr")
+
+    env.host.hold_match = None
+    env.host.release(env.cycle)
+    await env.drain(reads, 0)
+    if failures:
+        raise CheckError(f"{len(failures)} reads were not served from one request, first: {failures[0]}")
+    export("one_request_per_read")

@@ -396,3 +396,73 @@ async def statistics_error_bursts(dut):
     if failures:
         raise CheckError("; ".join(failures))
     export("statistics_error_bursts")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def error_with_followup_held(dut):
+    """One of an MSHR's two requests fails while the other is held: the waiters of the failed request get
+    SLVERR, the others wait, and the tag stays in use while 300 other reads cycle the free MSHRs."""
+    env = GpuPortEnv(dut, watchdog_cycles=6000)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.set_granule(1)
+    lines = [CPU_BASE_LINE + 0x9400 + 2 * index for index in range(8)]
+    held = {line for line in lines}
+    failing = {}
+    env.host.hold_match = lambda request: request.line in held
+    env.host.error_match = lambda request: failing.get(request.line) == request.mask
+    reads = 0
+    doomed = []
+    spared = []
+    for index, line in enumerate(lines):
+        # first request 0x03 with two waiters, follow-up 0x0c with two more
+        start = len(env.host.log)
+        records = []
+        for sector in (0, 1, 2, 3):
+            # Every other line puts one waiter of each request on one ID, so an SLVERR waits behind an OKAY
+            arid = 8 * index + (0 if index % 2 and sector == 3 else sector)
+            env.read(*sector_read(line, sector)[:2], arid=arid, size=4)
+            reads += 1
+            await env.wait_for(lambda: env.ar_accepted == reads, 1000, "read accepted")
+            records.append(env.model.reads[arid][-1])
+            await env.wait_cycles(rng.randint(8, 16))
+        requests = [(request.tag, request.mask) for request in env.host.log[start:] if request.line == line]
+        if len({tag for tag, _ in requests}) != 1 or sorted(mask for _, mask in requests) != [0x03, 0x0C]:
+            raise CheckError(f"line {line:#x}: four reads at a 32-byte granule sent {requests}, expected "
+                             f"masks 0x3 and 0xc on one tag")
+        failed_mask = 0x03 if index % 2 == 0 else 0x0C
+        failing[line] = failed_mask
+        for sector, record in enumerate(records):
+            if failed_mask >> sector & 1:
+                record.must_fail = True
+                record.may_fail = True
+                doomed.append(record)
+            else:
+                spared.append(record)
+
+    # the failing requests are answered, their partners stay held
+    env.host.release(env.cycle, which=lambda request: failing.get(request.line) == request.mask)
+    await env.wait_for(lambda: all(record.done for record in doomed if record.id not in
+                                   {other.id for other in spared}), 2000, "SLVERR of the failed requests")
+    env.coverage.event("error_with_followup_held")
+
+    churn = [CPU_BASE_LINE + 0x9800 + index for index in range(300)]
+    for line in churn:
+        env.read(line_address(line), 128, rng.randrange(100, 164), size=6)
+        reads += 1
+    await env.wait_for(lambda: env.ar_accepted == reads and all(
+        not queue or all(record.burst.line in held for record in queue) for queue in env.model.reads.values()),
+        20000, "churn reads answered")
+    await env.wait_cycles(50)
+    early = [record for record in spared if record.done]
+    if early:
+        raise CheckError(f"{len(early)} reads answered while their request was held, first read "
+                         f"{early[0].number} ID {early[0].id:#x} line {early[0].burst.line:#x}")
+    held.clear()
+    env.host.release(env.cycle)
+    await env.drain(reads, 0)
+    if env.model.slverr_reads != len(doomed):
+        raise CheckError(f"{env.model.slverr_reads} reads got SLVERR, expected the {len(doomed)} waiters of "
+                         f"failed requests")
+    export("error_with_followup_held")

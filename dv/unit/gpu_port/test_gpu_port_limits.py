@@ -87,3 +87,56 @@ async def full_waiters(dut):
     env.host.release(env.cycle)
     await env.drain(issued, 0, limit=40000)
     export("full_waiters")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def full_mshrs_with_writes(dut):
+    """Writes and reads share the 256 MSHRs: with every answer held, exactly 256 bursts of distinct lines
+    are taken and AR and AW then wait."""
+    env = GpuPortEnv(dut, watchdog_cycles=5000)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.host.hold_all = True
+    env.host.hold_writes = True
+    env.req_ready_rate = 0.5
+    env.wrt_ready_rate = 0.5
+    reads = writes = 0
+    for index in range(MSHRS + 60):
+        line = CPU_BASE_LINE + 0x3000 + 3 * index
+        if index % 3 == 2:
+            env.write(line_address(line), bytes(rng.getrandbits(8) for _ in range(128)), index % 1024, size=6)
+            writes += 1
+        else:
+            env.read(line_address(line), 128, index % 1024, size=6)
+            reads += 1
+    last = None
+    still = 0
+    for _ in range(20000):
+        await env.wait_cycles(1)
+        now = (env.ar_accepted, env.aw_accepted, len(env.host.log), env.host.write_requests)
+        still = still + 1 if now == last else 0
+        last = now
+        if still >= 150:
+            break
+    else:
+        raise CheckError("AR and AW acceptance never settled")
+    taken = env.ar_accepted + env.aw_accepted
+    mshrs = value(dut.mshr_count)
+    if taken != MSHRS or mshrs != MSHRS:
+        raise CheckError(f"with all answers held, {env.ar_accepted} reads and {env.aw_accepted} writes were "
+                         f"accepted and mshr_count is {mshrs}, expected {MSHRS} of each")
+    waiting = []
+    if env.ar_accepted < reads and not (value(dut.s_axi_arvalid) and not value(dut.s_axi_arready)):
+        waiting.append("AR")
+    if env.aw_accepted < writes and not (value(dut.s_axi_awvalid) and not value(dut.s_axi_awready)):
+        waiting.append("AW")
+    if waiting:
+        raise CheckError(f"{' and '.join(waiting)} not waiting on ready with the MSHRs full")
+    env.coverage.event("mshrs_full_with_writes")
+    env.axi_pauses(r=0.3, b=0.3)
+    env.host.hold_all = False
+    env.host.hold_writes = False
+    env.host.release(env.cycle)
+    await env.drain(reads, writes, limit=40000)
+    export("full_mshrs_with_writes")

@@ -102,6 +102,44 @@ async def r_throughput_64b(dut):
     export("r_throughput_64b")
 
 
+SHARED_LINES = 200
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def r_throughput_shared(dut):
+    """16-byte reads of every sector of successive lines on eight IDs, at a 128-byte granule, so each
+    answer serves eight waiters: R keeps one beat per cycle."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    env.set_granule(3)
+    await env.wait_cycles(STARTUP_CYCLES)
+    env.host.delay = (10, 40)
+    total = SHARED_LINES * defs.SECTORS
+    env.axi.read_if.r_channel.queue_occupancy_limit = 4 * total
+    for index in range(SHARED_LINES):
+        for sector in range(defs.SECTORS):
+            env.read(*sector_read(CPU_BASE_LINE + 0xA800 + index, sector)[:2], arid=sector, size=4)
+    await env.drain(total, 0, limit=40000)
+    if env.host.read_requests != SHARED_LINES:
+        raise CheckError(f"{env.host.read_requests} ReadSectors for {SHARED_LINES} lines at a 128-byte granule")
+    beats = env.r_beats
+    if len(beats) != total:
+        raise CheckError(f"{len(beats)} R beats for {total} single-beat reads")
+    window = beats[EDGE_BEATS:len(beats) - EDGE_BEATS]
+    rate = (len(window) - 1) / (window[-1] - window[0])
+    line = f"FIGURE r_beats_per_cycle_shared {rate:.3f} target {TARGET}"
+    env.log.info(line)
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    folder = Path(results).parent if results else Path(".")
+    with open(folder / "figures.txt", "a") as figures:
+        figures.write(line + "\n")
+    if rate < FLOOR:
+        idle, after = max((later - earlier, earlier) for earlier, later in zip(window, window[1:]))
+        raise CheckError(f"R carried {rate:.3f} beats per cycle for reads sharing answers, below {FLOOR}; "
+                         f"longest pause {idle} cycles after the beat at cycle {after}")
+    export("r_throughput_shared")
+
+
 def burst_of(address, length, burst, size):
     beats = (length + address % (1 << size) + (1 << size) - 1) >> size
     return Burst(address, beats - 1, size, int(burst))

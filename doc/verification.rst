@@ -598,7 +598,15 @@ requests: ReadData with exactly the asked sectors, taken from the image when
 the answer is due, or ReadError. WriteSectors is answered with WriteDone. The
 test drives ``link_up``, ``link_down`` (a pulse at the end of every reset and
 when the link is taken down) and ``cfg_granule``. Answers can be held back,
-all of them or those that match a rule, and released later.
+all of them or those that match a rule, and released later, and ReadError can
+be given to the requests that match a rule.
+
+The host may also take a ReadData's sectors when the request arrives, which
+the specification allows as much as taking them later. The write epoch and
+attach tests use this, so a read wrongly served by an older request returns
+the line from before a later write. A test can also change the host's copy as
+a CPU store would, and the memory model then records the store as a new
+version of the line.
 
 The AXI master's own read results are not used for checking. Monitors
 sample every channel once per cycle and feed the shared model of
@@ -628,6 +636,9 @@ contain it. The unit testbench adds these checks:
 * A ReadError makes SLVERR legal for every open read of its line that needs
   one of its sectors. Reads of a line whose every request fails must get
   SLVERR.
+* Every R beat belongs to the oldest open read of its ID and no beat of another
+  ID comes inside a burst, so per-ID order is checked on every beat. A read
+  gets exactly its beats, and a beat with no read open fails.
 * Every output valid holds with a stable payload until it is taken, and every
   valid and ready output is low in reset.
 * At every idle point ``mshr_count`` is zero and nothing is outstanding on the
@@ -667,15 +678,37 @@ group                test                           checks
                                                     ``m_req``, ``m_wrt`` (60%) and answers (30%)
 \                    ``write_epoch``                a read after an AW sees the write while an
                                                     older read of the line waits for its answer
+\                    ``write_closes_open_mshrs``    a line has an MSHR with a request and a
+                                                    follow-up and a second MSHR for a read inside
+                                                    the older request, answers held; after a
+                                                    write's AW, reads inside both MSHRs' requests
+                                                    (one on the write's ID) and of an unrequested
+                                                    sector send nothing until WriteDone, then ask
+                                                    on a tag of neither MSHR
+\                    ``one_request_per_read``       a CPU store rewrites the line between a
+                                                    request for sectors 0 and 1 and a later read
+                                                    that overlaps it; the later read attaches,
+                                                    follows up or opens a new MSHR as the attach
+                                                    rule says, and sees one copy of the line
 ``gpu_port_limits``  ``full_mshrs``                 with answers held, exactly 256 reads of
                                                     distinct lines are taken and AR then waits
 \                    ``full_waiters``               with answers held and a 128-byte granule,
                                                     exactly 1,024 reads of 32 lines are taken
+\                    ``full_mshrs_with_writes``     with answers and WriteDone held, exactly 256
+                                                    reads and writes of distinct lines are taken
+                                                    and AR and AW then wait
 ``gpu_port_errors``  ``read_errors``                ReadError on every request of some lines and
                                                     on 30% of the requests of others
 \                    ``late_answers``               one answer of an MSHR with a follow-up is held
                                                     while 700 other reads cycle every free MSHR;
                                                     its tag is not reused and its read waits
+\                    ``error_with_followup_held``   at a 32-byte granule, four reads make a
+                                                    request and a follow-up with two waiters
+                                                    each; one request fails while the other is
+                                                    held, so its waiters get SLVERR (some behind
+                                                    an OKAY on their ID) and the others wait
+                                                    through 300 reads of other lines, then get
+                                                    OKAY
 \                    ``rejected_reads``             FIXED, line crossing, WRAP of 3 beats and
                                                     size 128 bytes, between legal reads on the same
                                                     IDs
@@ -696,6 +729,8 @@ group                test                           checks
 \                    ``r_throughput_64b``           1,500 reads of sectors 0 to 3 of successive
                                                     lines, one R beat each, every answer one data
                                                     beat queued the cycle after its request
+\                    ``r_throughput_shared``        1,600 16-byte reads, one per sector of 200
+                                                    lines on IDs 0 to 7, at a 128-byte granule
 \                    ``statistics``                 eight rounds of reads whose MSHRs are known,
                                                     two at each granule, with writes beside them;
                                                     every statistics output is checked exactly
@@ -767,6 +802,14 @@ Here the link model queues each answer the cycle after its ReadSectors, so
 port holds ``s_dat_ready`` low for more than 4 cycles in a row inside the
 window.
 
+``r_throughput_shared`` sends each line's eight one-sector reads on IDs 0 to 7
+at a 128-byte granule, so one ReadData serves eight waiters and every ID has a
+long queue. AR runs at one read a cycle, and R must keep up. It prints
+``FIGURE r_beats_per_cycle_shared <value> target 1.0`` and fails below 0.98,
+naming the longest pause of R.
+
+The rate of B is not measured.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -791,7 +834,9 @@ cover point                              bins
                                          on R, B, ``m_req`` and ``m_wrt``, read after write on one ID
                                          and line, sectors discarded, write held while down, rejected
                                          write with late W data, rejected write followed by a write on
-                                         its ID and on another
+                                         its ID and on another, a write closing open MSHRs, an
+                                         overlapping read on a new MSHR, an error answer with its
+                                         follow-up held, MSHRs full with writes among them
 =======================================  ==============================================================
 
 Register block unit testbench

@@ -674,6 +674,9 @@ group                test                           checks
 \                    ``every_granule``              reads at each granule, masks rounded out
 \                    ``writes_and_epochs``          reads and partial writes on 6 lines and 8 IDs,
                                                     many reads right after a write on its ID
+\                    ``epochs_old_answers``         as ``writes_and_epochs``, with answers taken
+                                                    when the request arrives and given 20 to 150
+                                                    cycles later, and the granule changed at random
 \                    ``back_pressure``              stalls on AR, AW, W (30%), R and B (60%),
                                                     ``m_req``, ``m_wrt`` (60%) and answers (30%)
 \                    ``write_epoch``                a read after an AW sees the write while an

@@ -186,6 +186,40 @@ async def writes_and_epochs(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def epochs_old_answers(dut):
+    """As writes_and_epochs, but the link model takes each answer's sectors when the request arrives and
+    answers 20 to 150 cycles later, so a read served from a request older than a write misses the write."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    rng = env.rng
+    env.host.answer_at_request = True
+    env.host.delay = (20, 150)
+    lines = [CPU_BASE_LINE + 0x2100 + i for i in range(6)]
+    reads = writes = 0
+    for _ in range(240):
+        if rng.random() < 0.05:
+            env.set_granule(rng.randrange(4))
+        line = rng.choice(lines)
+        arid = rng.randrange(8)
+        if rng.random() < 0.35:
+            address, data, size = random_write(rng, line)
+            env.write(address, data, arid, size=size)
+            writes += 1
+            if rng.random() < 0.5:
+                address, length, burst, size = random_read(rng, line)
+                env.read(address, length, arid, burst, size)
+                reads += 1
+        else:
+            address, length, burst, size = random_read(rng, line)
+            env.read(address, length, arid, burst, size)
+            reads += 1
+        if rng.random() < 0.4:
+            await env.wait_cycles(rng.randint(1, 10))
+    await env.drain(reads, writes)
+    export("epochs_old_answers")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def back_pressure(dut):
     """Random stalls on every AXI channel, on the request and write channels and on the answers."""
     env = GpuPortEnv(dut)

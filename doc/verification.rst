@@ -693,6 +693,10 @@ group                test                           checks
                                                     that overlaps it; the later read attaches,
                                                     follows up or opens a new MSHR as the attach
                                                     rule says, and sees one copy of the line
+\                    ``reads_with_cpu_stores``      300 random reads of 8 lines on 16 IDs while
+                                                    CPU stores rewrite whole lines, answers taken
+                                                    when the request arrives, granule changed at
+                                                    random; each read must match one copy
 ``gpu_port_limits``  ``full_mshrs``                 with answers held, exactly 256 reads of
                                                     distinct lines are taken and AR then waits
 \                    ``full_waiters``               with answers held and a 128-byte granule,

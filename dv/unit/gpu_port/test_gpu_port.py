@@ -436,3 +436,34 @@ async def one_request_per_read(dut):
     if failures:
         raise CheckError(f"{len(failures)} reads were not served from one request, first: {failures[0]}")
     export("one_request_per_read")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def reads_with_cpu_stores(dut):
+    """Random reads of 8 lines on 16 IDs while CPU stores rewrite whole lines, with answers taken when
+    the request arrives: every read sees one copy of its line."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    rng = env.rng
+    env.host.answer_at_request = True
+    env.host.delay = (5, 100)
+    lines = [CPU_BASE_LINE + 0x2200 + i for i in range(8)]
+    reads = stores = 0
+    for _ in range(300):
+        if rng.random() < 0.05:
+            env.set_granule(rng.randrange(4))
+        address, length, burst, size = random_read(rng, rng.choice(lines))
+        env.read(address, length, rng.randrange(16), burst, size)
+        reads += 1
+        if rng.random() < 0.3:
+            await env.wait_cycles(rng.randint(1, 8))
+        if rng.random() < 0.1:
+            line = rng.choice(lines)
+            written = {offset: rng.getrandbits(8) for offset in range(128)}
+            env.host.cpu_store(line, written)
+            env.memory.store(line, written)
+            stores += 1
+    await env.drain(reads, 0)
+    if stores == 0:
+        raise CheckError("no CPU store was made")
+    export("reads_with_cpu_stores")

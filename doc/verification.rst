@@ -727,6 +727,11 @@ group                test                           checks
                                                     or AW taken while down) go out once each after
                                                     bring-up and get OKAY; reads after bring-up,
                                                     also of the held lines, succeed
+\                    ``link_down_in_traffic``       the link goes down three times in random
+                                                    traffic with answers flowing and comes up 50
+                                                    to 200 cycles later, with bursts issued while
+                                                    it is down; bursts taken once it is up again
+                                                    must all succeed
 \                    ``reset_in_traffic``           reset with reads and writes outstanding, an
                                                     AR queued as reset ends, then clean traffic
 \                    ``statistics_error_bursts``    ``stat_read`` and ``stat_write`` count the

@@ -466,3 +466,60 @@ async def error_with_followup_held(dut):
         raise CheckError(f"{env.model.slverr_reads} reads got SLVERR, expected the {len(doomed)} waiters of "
                          f"failed requests")
     export("error_with_followup_held")
+
+
+async def random_traffic(env, lines, count, write_rate=0.2):
+    """Issue `count` random reads and writes; returns (reads, writes)."""
+    rng = env.rng
+    reads = writes = 0
+    for _ in range(count):
+        line = rng.choice(lines)
+        if rng.random() < write_rate:
+            address, data, size = random_write(rng, line)
+            env.write(address, data, rng.randrange(16), size=size)
+            writes += 1
+        else:
+            address, length, burst, size = random_read(rng, line)
+            env.read(address, length, rng.randrange(16), burst, size)
+            reads += 1
+        if rng.random() < 0.3:
+            await env.wait_cycles(rng.randint(1, 6))
+    return reads, writes
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def link_down_in_traffic(dut):
+    """The link goes down three times in random traffic with answers flowing. Bursts in flight may fail,
+    reads taken while down fail, and every burst taken once the link is up again succeeds."""
+    env = GpuPortEnv(dut, watchdog_cycles=5000)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.host.delay = (5, 80)
+    lines = [CPU_BASE_LINE + 0x9600 + index for index in range(24)]
+    reads = writes = 0
+    for _ in range(3):
+        issued = await random_traffic(env, lines, rng.randint(40, 80))
+        reads += issued[0]
+        writes += issued[1]
+        await env.wait_cycles(rng.randint(0, 30))
+        await env.take_link_down()
+        await env.wait_cycles(LINK_DOWN_QUIET)
+        issued = await random_traffic(env, lines, rng.randint(5, 15))
+        reads += issued[0]
+        writes += issued[1]
+        await env.wait_cycles(rng.randint(50, 200))
+        await env.bring_up()
+    await env.wait_for(lambda: env.ar_accepted == reads and env.aw_accepted == writes
+                       and env.model.outstanding() == 0, 5000, "bursts of the last link-down answered")
+    issued = await random_traffic(env, lines, 100)
+    reads += issued[0]
+    writes += issued[1]
+    slverr = (env.model.slverr_reads, env.model.slverr_writes)
+    await env.drain(reads, writes)
+    if (env.model.slverr_reads, env.model.slverr_writes) != slverr:
+        raise CheckError(f"{env.model.slverr_reads - slverr[0]} reads and {env.model.slverr_writes - slverr[1]} "
+                         f"writes failed with the link up")
+    if env.model.slverr_reads == 0:
+        raise CheckError("no read failed at link down")
+    export("link_down_in_traffic")

@@ -41,7 +41,8 @@ counterexample runs that reverse each settled rule by
      - Every ReadSectors gets exactly one answer with exactly its sectors. An
        MSHR retires only after its last waiter is served and every request it
        sent is answered.
-     - GPU port unit test ``late_answers`` and ``read_errors``
+     - GPU port unit tests ``late_answers``, ``read_errors`` and
+       ``error_with_followup_held``
    * - R3
      - Read A of sectors 0-1 is in flight with old data when a CPU write
        completes. Read B of sectors 1-2 attaches to sector 1 and sends a
@@ -50,7 +51,8 @@ counterexample runs that reverse each settled rule by
      - A read attaches only where all its sectors belong to one outstanding
        request or are all unrequested. The host answers each request from
        one copy of the line.
-     - GPU port unit test ``merge_queued_and_followup``, loopback test
+     - GPU port unit tests ``merge_queued_and_followup``,
+       ``one_request_per_read`` and ``reads_with_cpu_stores``, loopback test
        ``write_between_reads``
    * - R4
      - PAGE_FLUSH marks MSHR 9. A late L1 miss opens unmarked MSHR 40, the

@@ -61,6 +61,10 @@ touching the link, and its W data is taken and dropped. ``awlock``/``arlock``
 are ignored (an exclusive access gets OKAY, which tells the master it failed),
 as are ``cache`` and ``prot``.
 
+Reads and writes share the 256 MSHRs and the 1,024 waiter slots. A read that
+attaches to an open MSHR takes only a waiter slot, and every write takes an
+MSHR of its own and a waiter slot.
+
 Reads. One AR is accepted per cycle when an MSHR and a waiter slot are free.
 Each R beat carries the bytes of that beat in their address lanes; the other
 lanes are zero. R beats of one ID come in AR order; different IDs are
@@ -86,6 +90,12 @@ WriteDone, so it sees the write. Reads accepted before the AW may return data
 from before or after the write. Two writes to one line on different IDs are
 performed by the host in the order their AWs were accepted. Reads and writes on
 different lines are unordered.
+
+Error answers. A read whose sectors are answered by ReadError gets SLVERR on
+every beat, whatever the ``ERR`` code (SLVERR, DECERR, POISON, LINK or
+PROTOCOL), and so does every other read attached to that request. A write whose
+WriteDone carries a non-zero ``ERR`` gets SLVERR on B. Other reads of the same
+MSHR that were served by another request are not affected.
 
 Request granule. ``CONTROL.GRANULE`` (16, 32, 64 or 128 bytes) rounds each
 read request outwards to whole granules of the line. Sectors that arrive with

@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import link_cover
-from link_model import (BUFFER_ENTRIES, CHANNELS, DATA_CHANNELS, ChannelScoreboard, DeliveryError, Flit,
+from link_model import (BUFFER_ENTRIES, CHANNELS, DAT, DATA_CHANNELS, ChannelScoreboard, DeliveryError, Flit,
                         LaneMonitor, Packet, PacketFactory, SLOTS, SLOT_BITS, SLOT_MASK, header_data_slots)
 
 CLOCK_NS = 2.5
@@ -220,6 +220,13 @@ class Lane:
         self.monitor = LaneMonitor(name)
         self.corrupted_arrivals = 0
         self.corrupted_features = 0
+        self.delay = 0
+        self.sent_at = {}
+        # packets carried by each corrupted sequenced flit, as the lane monitor listed them
+        self.corrupted_contents = []
+        self.dropped_arrivals = 0
+        self.idle_arrivals = 0
+        self.acks_in_dropped = 0
 
 
 class LinkEnv:
@@ -254,6 +261,7 @@ class LinkEnv:
         dut.rst_b_n.value = 0
         dut.phy_rst_n.value = 0
         for lane, delay in (("ab", delay_ab), ("ba", delay_ba)):
+            self.lanes[lane].delay = delay
             controls = self.lanes[lane].controls
             controls["delay"].value = delay
             controls["inject_mode"].value = MODE_OFF
@@ -510,15 +518,25 @@ class LinkEnv:
                                      f"with no flit corrupted")
             flit = lane.monitor.transmit(self.cycle, raw)
             progress = flit is not None
+            lane.sent_at[self.cycle] = raw
+            lane.sent_at.pop(self.cycle - 64, None)
         if int(lane.rx_valid.value):
-            lane.monitor.arrive(int(lane.rx_flit.value), int(lane.rx_corrupted.value))
+            status = lane.monitor.arrive(int(lane.rx_flit.value), int(lane.rx_corrupted.value))
             if int(lane.rx_corrupted.value):
                 lane.corrupted_arrivals += 1
                 lane.corrupted_features |= int(lane.rx_features.value)
+                original = lane.sent_at.get(self.cycle - lane.delay)
+                if original is not None and Flit.decode(original).sequenced:
+                    lane.corrupted_contents.append(lane.monitor.contents.get(Flit.decode(original).seq, []))
             else:
                 # acknowledgements for this lane travel on the other one
                 other = self.lanes["ba" if lane.name == "ab" else "ab"]
-                other.monitor.acknowledge(int(lane.rx_flit.value))
+                freed = other.monitor.acknowledge(int(lane.rx_flit.value))
+                if status == "dropped":
+                    lane.dropped_arrivals += 1
+                    lane.acks_in_dropped += int(freed > 0)
+                elif status == "idle":
+                    lane.idle_arrivals += 1
         return progress
 
     # Final checks
@@ -565,6 +583,20 @@ def random_traffic(env, packets_per_side, channels=range(5), sizes=None):
             channel = env.rng.choice(list(channels))
             sectors = env.rng.choice(sizes) if sizes and channel in DATA_CHANNELS else None
             env.send_random(name, channel, sectors=sectors)
+
+
+def queue_answer_stream(env, name, periods):
+    """DAT answers of 4, 4, 4 and 1 sectors, over and over, at one port.
+
+    Each is one beat, so the source gives 17 slots in four cycles, more than
+    the link takes, and the packer stays backlogged. The period of 17 slots
+    moves the one-sector answer by one slot offset each time, so it also
+    lands in slots 1 and 2, between the tail of one answer and the head of
+    the next.
+    """
+    for _ in range(periods):
+        for sectors in (4, 4, 4, 1):
+            env.send_random(name, DAT, sectors=sectors)
 
 
 async def check_buffer_fill(env, sender, channels):

@@ -242,6 +242,12 @@ class ChannelScoreboard:
         raise DeliveryError(f"{self.name}: received {packet.describe()} with nothing expected")
 
 
+def three_responses(contents):
+    """A flit's packets are DAT answers: the tail of one, a whole one and the head of a third."""
+    return (len(contents) == 3 and all(channel == DAT for channel, _, _ in contents)
+            and contents[1][2] == 1 + header_data_slots(contents[1][1]))
+
+
 def describe_flit(flit):
     names = {0: "-", 1: "REQ", 2: "WRT", 3: "SNP", 4: "RSP", 5: "DAT", 6: "d", 7: "?"}
     slots = []
@@ -284,8 +290,13 @@ class LaneMonitor:
         self.data_channel = None
         self.data_header = None
         self.data_remaining = 0
+        self.data_source = None
+        self.data_index = 0
+        self.contents = {}
+        self.contents_log = []
         self.init_sizes = None
         self.first_log = []
+        self.resend_cycles = set()
         self.replay_requests = []
         self.replaying = None
         self.resends_acknowledged = 0
@@ -337,6 +348,7 @@ class LaneMonitor:
             if (flit.seq - self.oldest) % SEQ_MODULO >= self.outstanding:
                 self.resends_acknowledged += 1
             self.resends += 1
+            self.resend_cycles.add(cycle)
             self.replaying = (flit.seq + 1) % SEQ_MODULO
             if self.replaying == self.next_new:
                 self.replaying = None
@@ -351,11 +363,19 @@ class LaneMonitor:
         self.next_new = (self.next_new + 1) % SEQ_MODULO
         self.max_outstanding = max(self.max_outstanding, self.outstanding)
         self.first_flits += 1
-        self._count_slots(cycle, flit)
+        contents = self._count_slots(cycle, flit)
+        self.contents[flit.seq] = contents
+        self.contents_log.append(contents)
         self.first_log.append((cycle, flit))
         return flit
 
     def _count_slots(self, cycle, flit):
+        """Counts the slots per channel and checks data slots against their source packet.
+
+        Returns the packets with a slot in the flit, in slot order, as
+        [channel, header, slots in this flit].
+        """
+        contents = []
         for channel in range(5):
             self.returned[channel] += flit.credit(channel)
         gap = False
@@ -367,6 +387,10 @@ class LaneMonitor:
                     continue
                 if gap:
                     self.error(f"cycle {cycle}: data slot after an empty slot of its packet in flit {flit.seq}")
+                self._check_data_slot(cycle, flit, index)
+                if not contents or contents[-1][1] != self.data_header:
+                    contents.append([self.data_channel, self.data_header, 0])
+                contents[-1][2] += 1
                 self.consumed[self.data_channel] += 1
                 self.data_remaining -= 1
                 continue
@@ -383,10 +407,25 @@ class LaneMonitor:
                 continue
             channel = CHANNEL_OF_KIND[kind]
             self.consumed[channel] += 1
+            contents.append([channel, flit.slot(index), 1])
             if channel in DATA_CHANNELS:
                 self.data_channel = channel
                 self.data_header = flit.slot(index)
                 self.data_remaining = header_data_slots(self.data_header)
+                self.data_source = self.source_of(self.data_header) if self.source_of else None
+                self.data_index = 0
+        return contents
+
+    def _check_data_slot(self, cycle, flit, index):
+        """The byte-enable slot, then the sectors in ascending order, exactly as the source gave them."""
+        packet = self.data_source
+        position = self.data_index
+        self.data_index += 1
+        if packet is None:
+            return
+        if position >= len(packet.slots) or flit.slot(index) != packet.slots[position]:
+            self.error(f"cycle {cycle}: slot {index} of flit {flit.seq} is not data slot {position} of "
+                       f"{packet.describe()}")
 
     def _check_gap(self, cycle, flit):
         """Empty slots inside a packet are allowed only after its source paused between beats."""
@@ -403,25 +442,30 @@ class LaneMonitor:
         """A flit at the receiving port: tracks its expected number and error wait as the specification gives them."""
         if corrupted:
             self.rx_waiting = True
-            return
+            return "corrupted"
         flit = Flit.decode(raw)
         if flit.init:
             self.rx_expected = 0
             self.rx_waiting = False
-            return
+            return "init"
         if flit.sequenced and flit.seq == self.rx_expected:
             self.rx_expected = (self.rx_expected + 1) % SEQ_MODULO
             self.rx_waiting = False
-        elif not flit.sequenced and flit.seq == self.rx_expected:
-            self.rx_waiting = False
-        elif flit.sequenced and flit.replay_req and self.rx_waiting:
+            return "accepted"
+        if not flit.sequenced:
+            if flit.seq == self.rx_expected:
+                self.rx_waiting = False
+            return "idle"
+        if flit.replay_req and self.rx_waiting:
             self.requests_in_dropped += 1
+        return "dropped"
 
     def acknowledge(self, raw):
-        """A flit arriving at the sender from its peer, uncorrupted."""
+        """A flit arriving at the sender from its peer, uncorrupted; returns the replay entries it frees."""
         flit = Flit.decode(raw)
         if flit.init:
-            return
+            return 0
+        before = self.outstanding
         if flit.ack_valid:
             distance = (flit.ack_seq - self.oldest) % SEQ_MODULO
             if distance < self.outstanding:
@@ -430,6 +474,7 @@ class LaneMonitor:
             distance = (flit.replay_seq - self.oldest) % SEQ_MODULO
             if distance <= self.outstanding:
                 self.oldest = flit.replay_seq
+        return before - self.outstanding
 
 
 def efficiency_target(requested_bytes):

@@ -114,8 +114,9 @@ counterexample runs that reverse each settled rule by
      - deadlock
      - Acknowledgement and replay request are taken from every flit with a
        good CRC, including one dropped for its sequence number.
-     - link replay model ``link_replay`` (``make model``); link unit test
-       ``crc_error_both_directions``
+     - link replay model ``link_replay`` (``make model``); link unit tests
+       ``crc_error_both_directions``, ``link_replay_errors_both_ways`` (replay
+       request) and ``ack_in_dropped_flits`` (acknowledgement)
    * - R10
      - Streaming at a 320-cycle round trip counted at the DDR would hold each
        line in a host MSHR for over 320 cycles, so 128 MSHRs give at most

@@ -282,15 +282,20 @@ A lane monitor checks each flit at the sender's PHY output: the CRC (our own
 table-driven CRC-32, checked against a bit-serial one), that an INIT carries
 the buffer sizes of the specification, that an idle flit's ``SEQ`` is the next
 number, that a resent flit repeats its first transmission, that no slot of
-another packet sits inside a data packet, that a replay resends in order up to
+another packet sits inside a data packet, that every data slot is the one its
+source gave in that place (the byte-enable slot right after the header, then
+the sectors in ascending order), that a replay resends in order up to
 the newest flit before any new one, and that at most 192 sequenced flits
-are unacknowledged. Empty slots inside a data packet are allowed only in a
+are unacknowledged. It lists the packets that each new flit carries, so a
+test can tell what a corrupted flit held. Empty slots inside a data packet are allowed only in a
 packet whose source paused between its beats, and only as the rest of a flit
 (a data slot never follows them in the same flit). It also
 counts the slots of first transmissions per channel and the credits returned,
 so a test can see the credit balance on the link itself. It also follows the
 receiving port's expected number and error wait from the flits that arrive,
-so the directed replay cases can show they reached their state. The receive monitors
+and counts the flits dropped for their sequence number whose acknowledgement
+freed replay entries, so the directed replay cases can show they reached their
+state. The receive monitors
 check the data channel beat format (four slots per beat except the last,
 ``header`` stable, ``last`` on the final beat), and that no receive channel
 offers a packet while the link is down. A test fails when nothing moves for
@@ -333,6 +338,9 @@ group            test                                  checks
                  ``reset_held_past_replay_timeout``    B held in reset for 612 cycles (over two
                                                        replay timeouts) while A runs, then
                                                        bring-up and full delivery
+                 ``partial_write_byte_enable``         WRT with a byte-enable slot and 0 to 8
+                                                       sectors (0 is the byte-enable slot alone),
+                                                       mixed with other traffic both ways
 ``link_errors``  ``random_crc_errors``                 random errors both ways under traffic, a
                                                        replay started on each side
                  ``crc_error_three_packets``           errors on flits carrying data of three
@@ -356,9 +364,26 @@ group            test                                  checks
                                                        flit, an acknowledgement frees a flit the
                                                        replay then resends, and A drops it without
                                                        a second request
+                 ``crc_error_three_responses``         the answer stream below, with errors on
+                                                       three flits that hold the tail of one
+                                                       answer, a whole one and the head of a third
+                 ``ack_in_dropped_flits``              A's replay buffer holds a round trip while
+                                                       B's is empty, B's flit 0 and its resend are
+                                                       lost, and A must send a new flit in all but
+                                                       8 of 230 cycles, which it can only by taking
+                                                       the acknowledgements of flits it drops
+                 ``replay_repeated_until_it_arrives``  A's flit 6 and its first resend lost: B
+                                                       asks again 256 (within 8) cycles later and
+                                                       never a third time
 ``link_pack``    ``pack_efficiency``                   target (b), below
                  ``full_rate_at_max_delay``            128-byte DAT packets at delays of 24 leave
                                                        no flit with an empty slot
+                 ``pack_four_request_headers``         200 REQ headers with one error: the backlog
+                                                       behind the replay leaves four to a flit
+                 ``pack_tail_whole_head``              the answer stream below: flits hold the
+                                                       tail of one answer, a whole one and the
+                                                       head of a third, and no flit before the
+                                                       last has an empty slot
 ===============  ====================================  ============================================
 
 The three ``link_replay_`` tests replay the counterexamples of the link replay
@@ -368,6 +393,14 @@ flits leave only when a test frees an entry, and corrupt the named flits with
 the sequence mode. A test whose case state is not reached fails. The
 acknowledgement case depends on the port's replay start latency, so it sweeps
 the offset of B's packet over ten values and needs the case at one at least.
+
+The R9 case of the design review (acknowledgements and replay requests taken
+from flits dropped for their sequence number) is covered twice:
+``link_replay_errors_both_ways`` needs the replay request and
+``ack_in_dropped_flits`` the acknowledgement. In the latter, B's flits reach A
+only as dropped flits for longer than A's replay buffer could last on its own.
+The test measures that stretch, from the last idle flit of B, and fails as not
+reached when A would not have filled its 192 entries in it.
 
 Every test without a reset also checks, at the end, that ``stat_crc_error``
 pulsed once per corrupted flit that arrived and ``stat_flit_rx`` once per
@@ -388,6 +421,23 @@ takes one beat per cycle, which holds fewer than four slots for n below 48,
 so the packets alternate between DAT and WRT to keep one waiting at the packer
 in every cycle.
 
+One source gives at most one beat a cycle. The answer stream is DAT answers
+of 4, 4, 4 and 1 sectors over and over, one beat each, so it offers 17 slots
+in four cycles and keeps the packer backlogged. Its period of 17 slots moves
+the one-sector answer through every slot offset, so it lands between the
+tail of one answer and the head of the next once every four periods. An
+answer waits in every cycle, so every flit of the stream but the last must be
+full.
+
+A REQ source gives one header a cycle and never fills a flit alone, so
+``pack_four_request_headers`` builds its backlog with one CRC error: new flits
+stop for the replay while the source goes on offering, and 200 headers never
+exhaust the 256 credits. A new flit with an empty slot that is followed in
+the next cycle by a new flit with two REQ headers or more left a header
+waiting, and fails the test. The first new flit after a replay is exempt and
+only counted, because the packer may have filled it before the replay began
+(listed under Known issues).
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -405,7 +455,12 @@ cover point                      bins
                                  an offer in the first cycle after each reset; a packet dropped
                                  while down; buffer fill checked; a source pause inside a packet,
                                  and empty slots after it; a packet cut off by a reset on the
-                                 transmit and on the receive side; a resend of an acknowledged flit
+                                 transmit and on the receive side; a resend of an acknowledged flit;
+                                 an error on a flit with three answers; an acknowledgement and a
+                                 replay request taken from dropped flits; a lost resend and the
+                                 repeated request; four REQ headers in a flit; a flit with the tail,
+                                 a whole and the head of three answers; a write of the byte-enable
+                                 slot alone
 ===============================  ===================================================================
 
 Client unit testbench

@@ -13,7 +13,9 @@ EVENTS = [
     "credits_exhausted", "other_channel_progress", "rx_backpressure", "link_down_a", "link_down_b",
     "offered_first_cycle_a", "offered_first_cycle_b", "dropped_while_down", "credit_balance",
     "source_pause_in_packet", "empty_slot_after_pause", "packet_cut_by_reset", "rx_packet_cut",
-    "ack_during_replay",
+    "ack_during_replay", "crc_error_three_responses", "ack_in_dropped_flit", "replay_request_in_dropped_flit",
+    "replay_resend_corrupted", "replay_request_repeated", "four_request_headers", "tail_whole_head",
+    "partial_without_sectors",
 ]
 
 packet_cover = coverage_section(

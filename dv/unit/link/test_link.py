@@ -219,3 +219,28 @@ async def reset_held_past_replay_timeout(dut):
     env.assert_credits_balanced()
     link_cover.export("reset_held_past_replay_timeout")
     dut._log.info(env.summary())
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def partial_write_byte_enable(dut):
+    """Writes with a byte-enable slot: none to eight sectors after it, both ways.
+
+    A write with no strobe bit set travels as PARTIAL with MASK zero and the
+    byte-enable slot alone. The lane monitor checks that the byte-enable slot
+    directly follows the header and the sectors follow in order.
+    """
+    env = LinkEnv(dut, SEED + 7)
+    await env.start(delay_ab=3, delay_ba=17)
+    env.set_rx_ready(0.7)
+    env.set_tx_gap(0.2)
+    for name in ("a", "b"):
+        for sectors in (0, 8, 1, 0, 0, 8, 8, 2):
+            env.send_random(name, WRT, sectors=sectors, partial=True)
+        for _ in range(150 * SCALE):
+            sectors = env.rng.choice((0, 1, 2, 3, 5, 7, 8))
+            env.send_random(name, WRT, sectors=sectors, partial=sectors == 0 or env.rng.random() < 0.7)
+            if env.rng.random() < 0.3:
+                env.send_random(name, env.rng.choice((REQ, RSP, DAT)))
+    await env.drain()
+    link_cover.event("partial_without_sectors")
+    await settle_and_check(env, "partial_write_byte_enable")

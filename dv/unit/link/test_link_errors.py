@@ -7,8 +7,8 @@ import cocotb
 import link_cover
 from link_env import (FEATURE_ACK, FEATURE_CREDIT, FEATURE_IDLE, FEATURE_REPLAY_REQ, FEATURE_SEQUENCED,
                       FEATURE_THREE_PACKETS, MODE_PREDICATE, MODE_RATE, MODE_SEQ, LinkEnv, TestbenchError,
-                      check_buffer_fill, random_traffic)
-from link_model import CHANNELS, DAT, REPLAY_DEPTH, REPLAY_TIMEOUT, REQ, RSP, SNP, WRT
+                      check_buffer_fill, queue_answer_stream, random_traffic)
+from link_model import CHANNELS, DAT, REPLAY_DEPTH, REPLAY_TIMEOUT, REQ, RSP, SNP, WRT, three_responses
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 SCALE = int(os.environ.get("RK_TEST_SCALE", "1"))
@@ -229,6 +229,7 @@ async def link_replay_errors_both_ways(dut):
                              f"{ba.requests_in_dropped} replay requests to A in flits it dropped")
     if not (ab.resends and ba.resends):
         raise TestbenchError(f"A resent {ab.resends} flits and B {ba.resends}, expected a replay on each side")
+    link_cover.event("replay_request_in_dropped_flit")
     link_cover.event("crc_error_both_directions")
     await finish_case(env, "link_replay_errors_both_ways")
     if any(side.replays == 0 for side in env.sides.values()):
@@ -334,3 +335,125 @@ async def link_replay_ack_during_replay(dut):
     if not reached:
         raise TestbenchError("case not reached: no resend of an acknowledged flit at any offset")
     await finish_case(env, "link_replay_ack_during_replay")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def crc_error_three_responses(dut):
+    """Errors on flits that carry sectors of three DAT answers: the tail of one, a whole one and the head of a third."""
+    env = LinkEnv(dut, SEED + 9)
+    await env.start(delay_ab=12, delay_ba=12)
+    lane = env.lanes["ab"]
+    queue_answer_stream(env, "a", 40)
+    env.inject("ab", MODE_PREDICATE, count=3, predicate=FEATURE_THREE_PACKETS)
+    await env.wait_for(lambda: lane.corrupted_arrivals >= 3 or not env.outstanding(), 3000,
+                       "three corrupted three-packet flits or the end of the stream")
+    carried = [[(CHANNELS[c], slots) for c, _, slots in contents] for contents in lane.corrupted_contents]
+    dut._log.info(f"corrupted flits carried {carried}")
+    if lane.corrupted_arrivals < 3 or not all(three_responses(contents) for contents in lane.corrupted_contents):
+        raise TestbenchError(f"{lane.corrupted_arrivals} flits corrupted, expected three with sectors of three "
+                             f"answers; they carried {carried}")
+    link_cover.event("crc_error_three_responses")
+    link_cover.event("crc_error_three_packets")
+    await finish(env, "crc_error_three_responses")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def ack_in_dropped_flits(dut):
+    """Acknowledgements in flits the receiver drops for their sequence number free the replay buffer.
+
+    A streams into a stalled RSP receiver, so its replay buffer holds a round
+    trip of flits while B stays idle and holds none. Then B sends a REQ in
+    every flit, and its flit 0 is lost together with the first resend of it,
+    so A drops every flit of B until its replay request times out. Those
+    flits acknowledge A's. A must go on sending a new flit every cycle; had
+    it ignored the acknowledgements, its replay buffer would fill and stop it
+    before the window ends.
+    """
+    delay = 24
+    window = 230
+    env = LinkEnv(dut, SEED + 10)
+    await env.start(delay_ab=delay, delay_ba=delay)
+    ab, ba = env.lanes["ab"], env.lanes["ba"]
+    env.sides["b"].rx[RSP].stalled = True
+    for _ in range(120):
+        env.send_random("a", RSP)
+    await env.cycles(3 * delay)
+    if ba.monitor.first_flits:
+        raise TestbenchError(f"B sent {ba.monitor.first_flits} sequenced flits before the case")
+
+    # B's flit 0 and its first resend are lost
+    env.inject("ba", MODE_SEQ, count=2, predicate=FEATURE_SEQUENCED, seq=0)
+    for _ in range(window + 40):
+        env.send_random("b", REQ)
+    await wait_corrupted(env, "ba", 1, limit=100)
+    if not env.sides["a"].tx[RSP].queue:
+        raise TestbenchError("A's RSP stream ended before the case")
+    for _ in range(window + 10):
+        env.send_random("a", REQ)
+    first = ab.monitor.first_flits
+    acks = ba.acks_in_dropped
+
+    # the longest stretch in which every flit from B was dropped for its number
+    stretch = {"start": env.cycle, "outstanding": ab.monitor.outstanding, "idle": ba.idle_arrivals, "best": 0}
+
+    def follow(env):
+        if ba.idle_arrivals != stretch["idle"]:
+            stretch.update(start=env.cycle, outstanding=ab.monitor.outstanding, idle=ba.idle_arrivals)
+        stretch["best"] = max(stretch["best"], stretch["outstanding"] + env.cycle - stretch["start"])
+
+    env.cycle_hooks.append(follow)
+    await env.cycles(window)
+    env.cycle_hooks.remove(follow)
+    sent = ab.monitor.first_flits - first
+    acks = ba.acks_in_dropped - acks
+    # flits A would have held unacknowledged at the end of that stretch, had it ignored dropped flits
+    unfreed = stretch["best"]
+    dut._log.info(f"A: {sent} new flits in {window} cycles, {acks} acknowledgements taken from dropped flits, "
+                  f"up to {unfreed} unacknowledged without them, {ba.corrupted_arrivals} flits of B lost")
+    if not ba.monitor.rx_waiting or ba.corrupted_arrivals < 2 or unfreed <= REPLAY_DEPTH + 8:
+        raise TestbenchError(f"case not reached: A waiting {ba.monitor.rx_waiting}, {ba.corrupted_arrivals} "
+                             f"flits of B lost, {acks} acknowledgements in dropped flits, at most {unfreed} "
+                             f"flits unacknowledged without them")
+    link_cover.event("ack_in_dropped_flit")
+    if sent < window - 8:
+        raise TestbenchError(f"A sent {sent} new flits in {window} cycles with packets waiting, so it did not "
+                             f"free entries acknowledged in flits it dropped")
+    env.sides["b"].rx[RSP].stalled = False
+    await finish(env, "ack_in_dropped_flits")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def replay_repeated_until_it_arrives(dut):
+    """A lost resend: the replay request is repeated on its timeout, and only then.
+
+    A's flit 6 and then its first resend are lost. B is already waiting when
+    the bad resend arrives, so it asks again only after the timeout, and not
+    a third time, because the second replay arrives.
+    """
+    env = LinkEnv(dut, SEED + 11)
+    await env.start(delay_ab=10, delay_ba=10)
+    ab, ba = env.lanes["ab"], env.lanes["ba"]
+    env.inject("ab", MODE_SEQ, count=2, predicate=FEATURE_SEQUENCED, seq=6)
+    for _ in range(40):
+        env.send_random("a", env.rng.choice((REQ, RSP, DAT)))
+    await wait_corrupted(env, "ab", 1, limit=200)
+    await wait_corrupted(env, "ab", 2, limit=200)
+    if not ab.monitor.resends:
+        raise TestbenchError("the second corrupted flit was not a resend")
+    link_cover.event("replay_resend_corrupted")
+    await env.wait_for(lambda: len(ba.monitor.replay_requests) >= 2, REPLAY_TIMEOUT + 200,
+                       "a repeated replay request from B")
+    (first_cycle, first_seq), (repeat_cycle, repeat_seq) = ba.monitor.replay_requests[:2]
+    gap = repeat_cycle - first_cycle
+    if first_seq != 6 or repeat_seq != 6 or not REPLAY_TIMEOUT - 8 <= gap <= REPLAY_TIMEOUT + 8:
+        raise TestbenchError(f"B asked for {first_seq}, then for {repeat_seq} {gap} cycles later, expected 6 "
+                             f"twice, {REPLAY_TIMEOUT} cycles apart")
+    link_cover.event("replay_request_repeated")
+    await env.drain()
+    await env.cycles(REPLAY_TIMEOUT + 50)
+    if len(ba.monitor.replay_requests) != 2:
+        raise TestbenchError(f"B sent {len(ba.monitor.replay_requests)} replay requests, expected 2: "
+                             f"{ba.monitor.replay_requests}")
+    if ba.monitor.rx_waiting:
+        raise TestbenchError("B still waits after the second replay")
+    await finish(env, "replay_repeated_until_it_arrives")

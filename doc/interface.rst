@@ -335,7 +335,9 @@ another packet is placed inside a packet, and the next packet starts in the
 very next slot, in the same flit or the next. Sources present the beats of a
 data packet in consecutive cycles; if a source pauses anyway, the packer sends
 the slots it has and marks the rest of the flit empty, and the receiver skips
-empty slots inside a packet. The byte-enable slot has bit *b* set when byte *b* of the line is
+empty slots inside a packet. A flit is filled when it is built, so the first
+new flit after a replay is the one built before the replay began and may
+carry empty slots although packets arrived while it waited. The byte-enable slot has bit *b* set when byte *b* of the line is
 written; sector *s* carries line bytes ``16s`` to ``16s+15``, byte ``16s`` in
 slot bits ``[7:0]``.
 

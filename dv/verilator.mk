@@ -87,12 +87,13 @@ vtest: $(addprefix vrun-,$(TEST_GROUPS))
 	done 2> /dev/null
 	@$(PYTHON) dv/scripts/results.py --summary $(addprefix $(VTEST)/,$(TEST_GROUPS))
 
-# Lines and branches per RTL unit folder, over every group that wrote coverage
-VTEST_UNITS := rtl/link rtl/device rtl/host rtl/common
+# Lines and branches per RTL unit, over the coverage of every group
+VTEST_DATA := $(addsuffix /coverage.dat,$(addprefix $(VTEST)/,$(TEST_GROUPS)))
 
 coverage-report:
-	@ls $(VTEST)/*/coverage.dat > /dev/null 2>&1 || { echo "FAIL coverage-report: no coverage data, run make vtest first"; exit 1; }
-	@echo "merged: $(notdir $(patsubst %/coverage.dat,%,$(wildcard $(VTEST)/*/coverage.dat)))"
-	@$(VERILATOR_COVERAGE) --write $(VTEST)/coverage.dat $(wildcard $(VTEST)/*/coverage.dat)
+	@missing=$$(for data in $(VTEST_DATA); do [ -s $$data ] || echo $$data; done); \
+		if [ -n "$$missing" ]; then echo "FAIL coverage-report: no coverage data in" $$missing; exit 1; fi
+	@$(VERILATOR_COVERAGE) --write $(VTEST)/coverage.dat $(VTEST_DATA)
 	@$(VERILATOR_COVERAGE) --write-info $(VTEST)/coverage.info $(VTEST)/coverage.dat
-	@$(PYTHON) dv/scripts/coverage_units.py $(VTEST)/coverage.info $(VTEST_UNITS)
+	@$(PYTHON) dv/scripts/coverage_units.py $(VTEST)/coverage.dat \
+		--units dv/coverage/units.txt --exclusions dv/coverage/exclusions.txt --holes $(VTEST)/coverage_holes.txt

@@ -882,3 +882,85 @@ new error, ERROR_LOG still reads the old code instead of zero. When a protocol
 error arrives in the cycle that clears PROTOCOL_ERROR, the bit stays set but
 ERROR_LOG keeps the code logged before the clear instead of taking the new
 one.
+
+Line and branch coverage
+------------------------
+
+The simulator counts no line or branch coverage, so every test group also
+runs under Verilator. ``make vtest`` builds one Verilator model for each top
+and file list (the seven top-level groups share one), runs every group on its
+own seed from a random initial state with the checkers bound and assertions
+on, and judges the results as ``make test`` does. ``make vtest-GROUP`` runs
+one group. ``make coverage-report`` then merges the coverage data of every
+group and prints lines and branches per unit and in total. Everything is
+written to ``build/vtest/``: a folder per group, the merged ``coverage.dat``,
+the same data as an lcov file (``coverage.info``) and ``coverage_holes.txt``,
+which lists each line and branch that no test reached.
+
+``vtest`` is not part of ``make ci``. CI adds coverage once every unit runs
+at the top level. A full ``make -j2 vtest`` (with the default
+``VTEST_JOBS=2``) took about 25 minutes on a shared machine, 10 of them for
+the top-level model's build, and no group ran for more than a minute.
+
+Verilator places a line point on each statement block and a branch point on
+each ``if`` and ``else`` arm, each case item and each arm of a conditional
+operator. A line is covered when a point that spans it was hit, and an arm is
+covered when it was hit in any instance of its module. Continuous assignments
+without a conditional operator, declarations and instances carry no point, so
+the report counts 2,383 lines where the RTL has about 12,700.
+
+``dv/coverage/units.txt`` assigns every RTL file to one unit, and the report
+fails on a file that no unit holds. ``dv/coverage/exclusions.txt`` lists the
+excluded lines, each with its reason, and the report fails on a row without a
+reason or one that matches no point. Only constant functions are excluded
+(the CRC tap masks and the choice of macro shape in the two tile wrappers),
+because they run at elaboration and never in simulation. The report also
+fails when a group left no coverage data or a unit is below the target of 90%
+of lines and branches.
+
+Assertions
+~~~~~~~~~~
+
+Verilator checks the concurrent assertions of the bound checkers with one
+exception: it accepts the sequence operators ``or``, ``within`` and ``[->N]``
+but does not check them. The checkers use none of the three today, so every
+assertion is checked under both simulators. An assertion written with one of
+them later would be checked by the simulator only. Assertions are held off at
+time 0 (``dv/rk_vtest_start.sv``), because Verilator can see a clock edge at
+time 0 while the resets still hold random values. A failed assertion stops
+the simulation, which fails its group.
+
+Results
+~~~~~~~
+
+All 20 groups build and pass under Verilator (93 tests). The figures below
+were printed by ``make coverage-report`` after ``make -j2 vtest``.
+
+==============  ==============  ==============
+unit            lines           branches
+==============  ==============  ==============
+link            238/238 100 %   70/70 100 %
+packer          395/395 100 %   166/166 100 %
+coalescer       467/467 100 %   122/122 100 %
+distributor     335/335 100 %   180/180 100 %
+device agent    13/13 100 %     6/6 100 %
+client          666/668 99.7 %  295/300 98.3 %
+fabric port     63/71 88.7 %    24/26 92.3 %
+host agent      5/5 100 %       2/2 100 %
+registers       60/60 100 %     18/18 100 %
+common          131/131 100 %   66/66 100 %
+total           2373/2383       949/956
+                99.6 %          99.3 %
+==============  ==============  ==============
+
+The fabric port misses the line target because its recall path (a recall
+sent, and the tracker that holds it until its answer) is not reached, since
+the remote filter that starts recalls is not built. Three arms of the client
+are not reached either:
+
+- a data beat that the client offers on ``m_cdat`` and that is not taken in
+  the same cycle, because neither the fabric port nor the client testbench
+  ever holds ``m_cdat_ready`` low while a beat waits;
+- a completion with an error for a line that is still present in the cache;
+- the writeback sender waiting a cycle because a snoop reads the writeback
+  buffer in the same cycle.

@@ -902,7 +902,7 @@ each ``if`` and ``else`` arm, each case item and each arm of a conditional
 operator. A line is covered when a point that spans it was hit, and an arm is
 covered when it was hit in any instance of its module. Continuous assignments
 without a conditional operator, declarations and instances carry no point, so
-the report counts 2,383 lines where the RTL has about 12,700.
+the report counts 2,383 lines where the RTL files hold about 12,700.
 
 ``dv/coverage/units.txt`` assigns every RTL file to one unit, and the report
 fails on a file that no unit holds. ``dv/coverage/exclusions.txt`` lists the
@@ -911,7 +911,7 @@ reason or one that matches no point. Only constant functions are excluded
 (the CRC tap masks and the choice of macro shape in the two tile wrappers),
 because they run at elaboration and never in simulation. The report also
 fails when a group left no coverage data or a unit is below the target of 90%
-of lines and branches.
+of lines and branches, which today it does on the fabric port.
 
 Assertions
 ~~~~~~~~~~

@@ -407,6 +407,9 @@ class LinkSide:
             dut.s_wrt_valid.value = 0
             self.wrt_driving = False
 
+        if self.env.first_up_cycle == self.env.cycle:
+            self.env.first_offers = [offer for offer in (self.req_offer, self.wrt_offer) if offer is not None]
+
         self.dat_ready = int(not self.dat_hold and (self.dat_ready_rate >= 1.0 or rng.random() < self.dat_ready_rate))
         self.rsp_ready = int(self.rsp_ready_rate >= 1.0 or rng.random() < self.rsp_ready_rate)
         dut.m_dat_ready.value = self.dat_ready
@@ -419,10 +422,10 @@ class LinkSide:
             tag, line, mask, hit_candidate = self.req_offer
             board.read_sent(cycle, tag, line, mask, hit_candidate)
             client_cover.read(mask)
+            env.note_taken(self.req_offer)
             self.req_offer = None
             self.req_taken += 1
             env.progress = True
-            env.note_taken()
         if self.wrt_offer is not None and self.wrt_driving and value_of(dut.s_wrt_ready):
             env.progress = True
             if self.wrt_beat == 0:
@@ -430,7 +433,7 @@ class LinkSide:
                 board.write_sent(cycle, self.wrt_offer)
                 env.dirty.write_taken(self.wrt_offer.tag, self.wrt_offer.line, self.wrt_offer.mask)
                 client_cover.write(self.wrt_offer)
-                env.note_taken()
+                env.note_taken(self.wrt_offer)
             self.wrt_beat += 1
             if self.wrt_beat == len(self.wrt_beats):
                 self.wrt_offer = None
@@ -504,13 +507,14 @@ class ClientEnv:
         self.reset_cycles = 0
         self.rst_value = 0
         self.rst_seen_low = False
-        self.released = False
         self.link_up_delay = 0
         self.link_down_pulse = False
         self.link_drop_request = 0
         self.link_is_up = False
-        self.released_next = False
         self.first_cycle_taken = 0
+        self.first_up_cycle = None
+        self.rising_after_reset = False
+        self.first_offers = []
         self.hooks = []
         self.answer_observers = []
         self.stale_seen = 0
@@ -592,8 +596,10 @@ class ClientEnv:
                 written[16 * sector + index] = rng.getrandbits(8)
         return written
 
-    def note_taken(self):
-        if self.released_recently:
+    def note_taken(self, offer):
+        # The link side can offer nothing before link_up, so the first cycle after a
+        # reset in which a request can be offered is the one where link_up rises.
+        if any(offer is first for first in self.first_offers):
             self.first_cycle_taken += 1
             client_cover.event("access_first_cycle_after_reset")
 
@@ -698,10 +704,6 @@ class ClientEnv:
         except Exception as error:  # noqa: BLE001
             self.failure = f"cycle {self.cycle}: testbench fault {error!r}"
 
-    @property
-    def released_recently(self):
-        return self.released
-
     def _drive(self):
         dut = self.dut
         value = 0 if self.reset_cycles else 1
@@ -714,6 +716,7 @@ class ClientEnv:
                 dut.link_down.value = 1
                 self.link_down_pulse = True
                 self.link_up_delay = 3
+                self.rising_after_reset = True
             self.rst_value = value
         elif self.link_down_pulse:
             dut.link_down.value = 0
@@ -732,6 +735,9 @@ class ClientEnv:
             if not self.link_up_delay:
                 dut.link_up.value = 1
                 self.link_is_up = True
+                if self.rising_after_reset:
+                    self.first_up_cycle = self.cycle
+                    self.rising_after_reset = False
         if value == 0:
             self.link.idle()
             self.fabric.idle()
@@ -768,12 +774,8 @@ class ClientEnv:
             if settled:
                 self._check_reset_outputs()
             self.reset_cycles -= 1
-            if self.reset_cycles == 0:
-                self.released_next = True
             self.sched.step()
             return
-        self.released = self.released_next
-        self.released_next = False
         self.link.sample(self.cycle, self.board, False)
         self.fabric.sample()
         for hook in self.hooks:

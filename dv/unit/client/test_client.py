@@ -531,8 +531,8 @@ async def reset_in_traffic(dut):
     env.read(lines[25], 0xFF)
     await env.wait_for(lambda: env.rst_value == 1, 50, "reset release")
     await env.drain()
-    if not env.first_cycle_taken and env.link.req_taken == 0:
-        raise TestbenchError("no request was taken after reset")
+    if not env.first_cycle_taken:
+        raise TestbenchError("the read offered from the first cycle after reset was not taken")
     for line in lines:
         env.read(line, 0xFF)
     await env.drain()

@@ -2,13 +2,14 @@
 
 import os
 import random
+import traceback
 from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from dv.fabric.home import CLIENT, AgentReq, AgentRsp, DataBeat, Home
+from dv.fabric.home import CLIENT, AgentReq, AgentRsp, DataBeat, Home, HomeRsp
 from dv.fabric.sched import Event, Scheduler
 from dv.model import defs
 from dv.model.memory import MemoryModel
@@ -43,7 +44,10 @@ class UnitHome(Home):
         super().__init__(*args, **kwargs)
         self.wb_ack_delay = wb_ack_delay
         self.serve_delay = 0
+        self.client_read_delay = 0
         self.dirty_moves_to_client = False
+        self.fail_lines = {}
+        self.wb_hold_lines = set()
 
     def probe(self, line, invalidate):
         op = defs.FAB_RD_UNIQUE if invalidate else defs.FAB_RD_SHARED
@@ -79,6 +83,11 @@ class UnitHome(Home):
     def _serve_read(self, requester, op, line, mask, txn):
         if requester != CLIENT and self.serve_delay:
             yield self.serve_delay
+        if requester == CLIENT and self.client_read_delay:
+            yield self.client_read_delay
+        if requester == CLIENT and line in self.fail_lines:
+            result = yield from self._fail_read(line, txn)
+            return result
         if requester == CLIENT and op == defs.FAB_RD_UNIQUE and self.dirty_moves_to_client:
             result = yield from self._read_leaving_memory_stale(line, mask, txn)
             return result
@@ -94,6 +103,28 @@ class UnitHome(Home):
             entry.holders[CLIENT] = new_state
         self._merge(line, dirty, "client snoop")
         return None
+
+    def _fail_read(self, line, txn):
+        """An error Comp with no fill; the directory keeps the client's state as it was."""
+        code = self.fail_lines[line]
+        yield self.ddr_latency
+        ack = Event()
+        self.comp_acks[txn] = ack
+        self.rsp_out.append(HomeRsp(defs.FAB_COMP, txn, self.client_state(line), 0, code))
+        self.stats["comp_error"] += 1
+        yield ack
+
+    def clear_poison(self, line):
+        """A CPU store rewrote every byte of the line, so its data is known again."""
+        entry = self.entry(line)
+        if not entry.poisoned:
+            return
+        entry.poisoned = False
+        order = self.model.order(line)
+        order.poisoned = False
+        if not order.pending:
+            order.uncertain = False
+        self.stats["poison_cleared"] += 1
 
     def _read_leaving_memory_stale(self, line, mask, txn):
         """A client RdUnique after which memory keeps its old copy of the sectors that moved dirty.
@@ -130,6 +161,8 @@ class UnitHome(Home):
     def _delayed_write_back(self, line, mask, txn):
         if self.wb_ack_delay:
             yield self.wb_ack_delay
+        if line in self.wb_hold_lines:
+            yield lambda: line not in self.wb_hold_lines
         yield from super()._write_back(line, mask, txn)
 
 
@@ -159,6 +192,7 @@ class FabricDriver:
         self.hold_rate = 0.0
         self.send_gap_rate = 0.0
         self.held = set()
+        self.send_held = set()
         self.reset()
         self.client_reads = {}
         self.read_masks = {}
@@ -188,7 +222,8 @@ class FabricDriver:
         dut = self.dut
         for name, queue in self.queues.items():
             valid = getattr(dut, f"s_fab_{name}_valid")
-            if queue and self.credits[name] > 0 and self.rng.random() >= self.send_gap_rate:
+            if (queue and self.credits[name] > 0 and name not in self.send_held
+                    and self.rng.random() >= self.send_gap_rate):
                 beat = queue.popleft()
                 self.credits[name] -= 1
                 valid.value = 1
@@ -299,6 +334,8 @@ class FabricDriver:
                 raise TestbenchError(f"read request reuses txn {req.txn:#x} before its CompAck")
             # A second request of a line may leave before the first one's CompAck;
             # the home serializes it behind that transaction.
+            if any(line == req.line for line, _ in self.client_reads.values()):
+                self.count("request_before_comp_ack")
             self.client_reads[req.txn] = (req.line, req.op)
             self.read_masks[req.txn] = req.mask
             self.max_reads = max(self.max_reads, len(self.client_reads))
@@ -626,6 +663,8 @@ class ClientEnv:
                 entry[2].add(position // 16)
             entry[0] = M
             self.memory.store(line, written)
+            if len(written) == defs.LINE_BYTES:
+                home.clear_poison(line)
             cpu.stores += 1
         else:
             observed = {i: entry[1][i] for i in range(defs.LINE_BYTES)}
@@ -703,6 +742,7 @@ class ClientEnv:
             self.failure = f"cycle {self.cycle}: {error}"
         except Exception as error:  # noqa: BLE001
             self.failure = f"cycle {self.cycle}: testbench fault {error!r}"
+            self.dut._log.error(traceback.format_exc())
 
     def _drive(self):
         dut = self.dut

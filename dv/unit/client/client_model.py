@@ -56,6 +56,9 @@ class WritePacket:
 
     @property
     def partial(self):
+        if not self.written:
+            # a write with no strobe bit carries only an empty byte-enable slot
+            return 1
         for sector in defs.mask_sectors(self.mask):
             if any(16 * sector + index not in self.written for index in range(16)):
                 return 1
@@ -120,6 +123,8 @@ class LinkBoard:
     latencies: list = field(default_factory=list)
     orphan_reads: set = field(default_factory=set)
     orphan_writes: set = field(default_factory=set)
+    error_lines: dict = field(default_factory=dict)
+    errors: list = field(default_factory=list)
 
     def outstanding(self):
         return sum(len(records) for records in self.reads.values()) + len(self.writes)
@@ -206,23 +211,30 @@ class LinkBoard:
         if header.opcode == defs.OP_READ_ERROR:
             record = self._take_read(header, "ReadError")
             entry = self.memory.order(record.line)
-            if not entry.poisoned:
+            if not entry.poisoned and record.line not in self.error_lines:
                 raise ScoreboardError(f"ReadError ERR {header.err} for tag {header.tag} line {record.line:#x}, "
                                       f"which the home never failed")
             if header.err == defs.ERR_OK:
                 raise ScoreboardError(f"ReadError tag {header.tag} with ERR OK")
             self.read_errors += 1
+            self.errors.append(("read", header.tag, header.mask, record.line, header.err))
             return "read_error"
         if header.opcode == defs.OP_WRITE_DONE:
             record = self.writes.pop(header.tag, None)
             if record is None:
                 raise ScoreboardError(f"WriteDone tag {header.tag} with no WriteSectors outstanding")
+            line = record.packet.line
             if header.err == defs.ERR_OK:
                 self.memory.commit_write(record.pending)
-            elif self.memory.order(record.packet.line).poisoned:
+            elif self.memory.order(line).poisoned:
                 self.memory.fail_write(record.pending)
+            elif line in self.error_lines:
+                # an error Comp leaves the line as it was, so the write is not performed
+                self.memory.drop_write(record.pending)
             else:
-                raise ScoreboardError(f"WriteDone tag {header.tag} line {record.packet.line:#x} with ERR {header.err}")
+                raise ScoreboardError(f"WriteDone tag {header.tag} line {line:#x} with ERR {header.err}")
+            if header.err != defs.ERR_OK:
+                self.errors.append(("write", header.tag, record.packet.mask, line, header.err))
             self.answered_writes += 1
             return "write_done"
         raise ScoreboardError(f"m_rsp carries opcode {header.opcode:#x}")

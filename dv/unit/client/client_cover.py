@@ -3,7 +3,7 @@
 import os
 from pathlib import Path
 
-from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db, coverage_section
+from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db, coverage_section  # noqa: F401
 
 from dv.model import defs
 
@@ -18,7 +18,20 @@ EVENTS = [
     "read_error", "write_done", "comp", "partial_hit", "follow_up_same_tag",
     "reset_in_traffic", "access_first_cycle_after_reset", "link_down_in_traffic",
     "rd_unique_keeps_other_dirty_sectors",
+    "write_hit", "write_upgrade", "write_rd_unique_partial", "upgrade_vs_snp_shared", "upgrade_vs_snp_invalid",
+    "partial_hit_vs_snoop", "request_before_comp_ack", "comp_error", "read_error_waiters", "write_error",
+    "error_leaves_line", "poison_read_error", "poison_write_error", "poison_cleared",
+    "snoop_vs_full_writeback_buffer", "snoop_without_request_credits", "snoop_vs_full_mshrs",
+    "hold_read_data_ready", "hold_response_ready", "hold_read_sectors", "hold_write_sectors",
+    "hold_request_credits", "hold_response_credits", "hold_data_credits", "hold_snoops_in",
+    "hold_responses_in", "hold_data_in",
 ]
+
+# Bins that the client group itself must hit. The full-MSHR bins belong to client_large.
+# The client takes every Comp and WbAck soon enough that the home has never run out of
+# response credits, even with misses in bursts behind held channels, so that bin is
+# recorded but not required.
+GROUP_EVENTS = [name for name in EVENTS if name not in ("mshrs_full", "snoop_vs_full_mshrs", "no_credit_rsp_in")]
 REQUESTS = ["rd_shared", "rd_unique", "rd_unique_upgrade", "write_back"]
 SNOOPS = ["snp_shared", "snp_invalid"]
 STATES = list(defs.MOESI_NAMES)

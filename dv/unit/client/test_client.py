@@ -568,3 +568,906 @@ async def link_down_orphans(dut):
     for line in lines:
         env.read(line, 0xFF)
     await finish(env, "link_down_orphans")
+
+
+# Writes by state: ownership, upgrades and the RdUnique mask
+
+I_STATE, S_STATE, E_STATE, O_STATE, M_STATE = (defs.MOESI_I, defs.MOESI_S, defs.MOESI_E, defs.MOESI_O,
+                                                 defs.MOESI_M)
+
+
+class FabricLog:
+    """Beats on the fabric ports with their cycles, for steps that check what the client asked for."""
+
+    def __init__(self, env):
+        self.env = env
+        self.beats = []
+        env.fabric.observers.append(self.observe)
+
+    def observe(self, direction, name, beat):
+        self.beats.append((self.env.cycle, direction, name, beat))
+
+    def clear(self):
+        self.beats.clear()
+
+    def requests(self, line):
+        return [beat for _, direction, name, beat in self.beats
+                if direction == "out" and name == "req" and beat.line == line]
+
+    def writeback_mask(self, line):
+        mask = 0
+        for beat in self.requests(line):
+            if beat.op == defs.FAB_WRITE_BACK:
+                mask |= beat.mask
+        return mask
+
+
+def sector_write(env, full=(), partial=()):
+    """Whole sectors in `full`, 1 to 15 random bytes of each sector in `partial`."""
+    written = {}
+    for sector in full:
+        for offset in range(16):
+            written[16 * sector + offset] = env.rng.getrandbits(8)
+    for sector in partial:
+        for offset in env.rng.sample(range(16), env.rng.randint(1, 15)):
+            written[16 * sector + offset] = env.rng.getrandbits(8)
+    return written
+
+
+def sectors_mask(sectors):
+    return sum(1 << sector for sector in sectors)
+
+
+def written_mask(written):
+    return sectors_mask({offset // 16 for offset in written})
+
+
+async def cpu_step(env, cpu, line, written=None, limit=3000):
+    done = env.spawn(env.cpu_access(cpu, line, written))
+    return await env.wait_event(done, limit, f"{cpu.name} access of line {line:#x}")
+
+
+async def setup_state(env, line, state):
+    """Bring the client's copy of `line` to `state`: I, E with 0x0F or 0xFF, S with 0x0F or 0xFF, or O."""
+    cpu = env.home.cpus[0]
+    if state == "I":
+        return
+    if state.startswith("S"):
+        await cpu_step(env, cpu, line)
+    await read_wait(env, line, 0x0F if state.endswith("_low") else 0xFF)
+    if state == "O":
+        env.write(line, sector_write(env, full=(1,)))
+        await env.drain()
+        await cpu_step(env, cpu, line)
+    expected = {"E": E_STATE, "E_low": E_STATE, "S": S_STATE, "S_low": S_STATE, "O": O_STATE}[state]
+    if env.home.client_state(line) != expected:
+        raise TestbenchError(f"testbench: line {line:#x} is {defs.MOESI_NAMES[env.home.client_state(line)]} "
+                             f"at the home, expected {state}")
+
+
+# State before the write, whole sectors, partly written sectors, and the RdUnique mask (None for a hit)
+WRITE_CASES = [
+    ("E", (2, 5), (), None),
+    ("E", (7,), (1, 3), None),
+    ("E_low", (5,), (1,), None),
+    ("E_low", (), (6,), 0x40),
+    ("S", (0, 3), (), 0x00),
+    ("S", (6,), (2,), 0x04),
+    ("S_low", (1,), (6,), 0x40),
+    ("O", (4,), (), 0x00),
+    ("O", (), (1, 5), 0x22),
+    ("I", (0, 1, 2, 3, 4, 5, 6, 7), (), 0x00),
+    ("I", (4,), (3,), 0x08),
+]
+
+
+@cocotb.test()
+async def write_hits_and_upgrades(dut):
+    """Writes hit in E and M; in S, O or I they send one RdUnique asking for exactly the partly written sectors."""
+    env = ClientEnv(dut, SEED + 12, extra_sector_rate=0.0)
+    await env.start()
+    log = FabricLog(env)
+    failures = []
+    for index, (state, full, partial, expected_mask) in enumerate(WRITE_CASES * SCALE):
+        line = BASE + 0x2000 + index % 8 + 0x1000 * (index // 8)
+        what = f"line {line:#x} in {state}, whole sectors {full}, partly written {partial}"
+        await setup_state(env, line, state)
+        log.clear()
+        written = sector_write(env, full, partial)
+        env.write(line, written)
+        await env.drain()
+        requests = log.requests(line)
+        seen = [(beat.op, beat.mask) for beat in requests]
+        if expected_mask is None:
+            if requests:
+                failures.append(f"{what}: a write hit sent {seen}, expected nothing")
+        elif seen != [(defs.FAB_RD_UNIQUE, expected_mask)]:
+            failures.append(f"{what}: sent {seen}, expected one RdUnique with mask {expected_mask:#04x}")
+        if env.home.client_state(line) not in (M_STATE, E_STATE) and expected_mask is not None:
+            failures.append(f"{what}: the home has the client in "
+                            f"{defs.MOESI_NAMES[env.home.client_state(line)]} after the RdUnique")
+        if any(cpu.state(line) != I_STATE for cpu in env.home.cpus) and expected_mask is not None:
+            failures.append(f"{what}: a CPU still holds the line after the client's RdUnique")
+        client_cover.event("write_hit" if expected_mask is None else
+                           "write_upgrade" if expected_mask == 0 else "write_rd_unique_partial")
+
+        # a second write to the now owned line hits
+        log.clear()
+        second = sector_write(env, full=(0,), partial=((partial + full)[0],))
+        env.write(line, second)
+        await env.drain()
+        if log.requests(line):
+            failures.append(f"{what}: a write to the line in M sent "
+                            f"{[(beat.op, beat.mask) for beat in log.requests(line)]}")
+        await read_wait(env, line, 0xFF)
+
+        # the WriteBack carries every sector written since the home last had the data
+        log.clear()
+        await evict(env, line)
+        returned = log.writeback_mask(line)
+        needed = written_mask(written) | written_mask(second)
+        if not returned:
+            failures.append(f"{what}: no WriteBack of the line after twelve reads of its set")
+        elif needed & ~returned:
+            failures.append(f"{what}: WriteBack mask {returned:#04x} leaves out written sectors "
+                            f"{needed & ~returned:#04x}")
+        elif state != "O" and returned != needed:
+            failures.append(f"{what}: WriteBack mask {returned:#04x}, the written sectors are {needed:#04x}")
+        await cpu_step(env, env.home.cpus[1], line)
+    for failure in failures:
+        dut._log.error(failure)
+    if failures:
+        raise TestbenchError(f"{len(failures)} write cases failed, first: {failures[0]}")
+    await finish(env, "write_hits_and_upgrades")
+
+
+# Snoops that meet an upgrade or a partial hit's miss
+
+def racing_cpu(env, cpu, line, store, evict):
+    """A CPU load, or a whole-line store, queued at the home ahead of the client's request.
+
+    The home snoops a CPU cache at once, so the client's request must wait a
+    few cycles at the home (`client_read_delay`) for the store to land first.
+
+    The store is performed even while a GPU write of the line is pending, which
+    the line's order cannot place, so the test checks such lines itself.
+    """
+    home = env.home
+    if store is None:
+        yield home.request(cpu.name, defs.FAB_RD_SHARED, line, defs.FULL_MASK)
+        return None
+    yield home.request(cpu.name, defs.FAB_RD_UNIQUE, line, defs.FULL_MASK)
+    entry = cpu.lines.get(line)
+    if entry is None or entry[0] not in (M_STATE, E_STATE):
+        raise TestbenchError(f"testbench: {cpu.name} lost line {line:#x} before its store")
+    for offset, value in store.items():
+        entry[1][offset] = value
+        entry[2].add(offset // 16)
+    entry[0] = M_STATE
+    env.memory.store(line, store)
+    cpu.stores += 1
+    if evict:
+        # the dirty line goes home before the client's RdUnique is served, so nothing moves dirty
+        home.cpu_evict(cpu, line)
+    return bytes(entry[1])
+
+
+class LineCapture:
+    """The bytes of every full-line ReadData of one line."""
+
+    def __init__(self, env):
+        self.line = None
+        self.images = []
+        env.answer_observers.append(self.observe)
+
+    def observe(self, cycle, record, slots):
+        if record.line == self.line and record.mask == 0xFF:
+            self.images.append(bytes(line_bytes(0xFF, slots)[offset] for offset in range(defs.LINE_BYTES)))
+
+
+def snoop_in_flight_counter(env):
+    """Counts snoops of a line sent while a client read of that line is outstanding at the home."""
+    counts = {"hits": 0}
+
+    def observe(direction, name, beat):
+        if direction == "in" and name == "snp":
+            pending = [op for line, op in env.fabric.client_reads.values() if line == beat.line]
+            if pending:
+                counts["hits"] += 1
+    env.fabric.observers.append(observe)
+    return counts
+
+
+def difference(seen, expected):
+    wrong = [offset for offset in range(defs.LINE_BYTES) if seen[offset] != expected[offset]]
+    return f"bytes {wrong[:8]} differ (seen {[seen[o] for o in wrong[:4]]}, expected {[expected[o] for o in wrong[:4]]})"
+
+
+# A CPU load snoops only an owner, so it races an upgrade from O alone
+UPGRADE_RACES = [(state, write, cpu) for state in ("S", "O") for write in ("whole", "partial")
+                 for cpu in ("load", "store", "store_evict") if (state, cpu) != ("S", "load")]
+
+
+@cocotb.test()
+async def upgrade_meets_snoop(dut):
+    """A write in S or O whose RdUnique waits at the home behind a CPU load or store of the line.
+
+    The SnpShared or SnpInvalid reaches the client while its upgrade is
+    outstanding. After a store the client must take the partly written sectors
+    from its fill, not from the copy the snoop took away, so the final line is
+    the CPU's store with the GPU's bytes over it.
+    """
+    env = ClientEnv(dut, SEED + 13, extra_sector_rate=0.0, cpu_count=3)
+    await env.start()
+    log = FabricLog(env)
+    capture = LineCapture(env)
+    counts = snoop_in_flight_counter(env)
+    failures = []
+    second_cpu, reader = env.home.cpus[1], env.home.cpus[2]
+    for index, (state, write, cpu_kind) in enumerate(UPGRADE_RACES * SCALE):
+        line = BASE + 0x4000 + index
+        what = f"line {line:#x} in {state}, {write} write, CPU {cpu_kind} ahead"
+        await setup_state(env, line, state)
+        before = bytes(env.memory.image(line))
+        store = whole_line(env) if cpu_kind != "load" else None
+        env.home.serve_delay = 60
+        env.home.client_read_delay = {"load": 0, "store": 10, "store_evict": 30}[cpu_kind]
+        snoops_before = counts["hits"]
+        log.clear()
+        done = env.spawn(racing_cpu(env, second_cpu, line, store, cpu_kind == "store_evict"))
+        await env.cycles(2)
+        written = sector_write(env, full=(3, 6), partial=()) if write == "whole" else \
+            sector_write(env, full=(5,), partial=(2,))
+        env.write(line, written)
+        await env.wait_event(done, 3000, f"{what}: CPU request")
+        await env.drain()
+        env.home.serve_delay = 0
+        env.home.client_read_delay = 0
+        if counts["hits"] == snoops_before:
+            failures.append(f"{what}: testbench: no snoop reached the client while its RdUnique was outstanding")
+        unique = [(beat.op, beat.mask) for beat in log.requests(line)]
+        expected_mask = 0 if write == "whole" else 0x04
+        if unique != [(defs.FAB_RD_UNIQUE, expected_mask)]:
+            failures.append(f"{what}: sent {unique}, expected one RdUnique with mask {expected_mask:#04x}")
+
+        base = bytearray(before) if store is None else bytearray(store[offset] for offset in range(defs.LINE_BYTES))
+        for offset, value in written.items():
+            base[offset] = value
+        expected = bytes(base)
+        capture.line = line
+        capture.images.clear()
+        await read_wait(env, line, 0xFF)
+        if len(capture.images) != 1:
+            failures.append(f"{what}: {len(capture.images)} full-line ReadData")
+        elif capture.images[0] != expected:
+            failures.append(f"{what}: ReadData after the race: {difference(capture.images[0], expected)}")
+        await cpu_step(env, reader, line)
+        seen = bytes(reader.lines[line][1]) if line in reader.lines else None
+        if seen is None:
+            failures.append(f"{what}: the CPU load did not fill")
+        elif seen != expected:
+            failures.append(f"{what}: CPU load after the race: {difference(seen, expected)}")
+        client_cover.event(f"upgrade_vs_{'snp_shared' if cpu_kind == 'load' else 'snp_invalid'}")
+    for failure in failures:
+        dut._log.error(failure)
+    if failures:
+        raise TestbenchError(f"{len(failures)} upgrade races failed, first: {failures[0]}")
+    await finish(env, "upgrade_meets_snoop")
+
+
+# Sectors held, sectors read
+ONE_COPY_READS = [(0x03, 0x0F), (0x0F, 0xFF), (0x81, 0xFF), (0x3C, 0x66), (0x01, 0x03), (0xF0, 0x1F)]
+
+
+@cocotb.test()
+async def partial_hit_one_copy(dut):
+    """A partial hit's miss meets a CPU store queued ahead of it; every answer comes from one copy of the line.
+
+    The client holds some sectors, and a read asks for those and others. A
+    whole-line CPU store reaches the home first, so its SnpInvalid takes the
+    line while the client's RdShared waits. Held sectors from before the store
+    with filled sectors from after it would be a torn line. While the miss is
+    in flight a read of the held sectors alone and a second read of the same
+    sectors are also sent, and each of them must be one copy too.
+    """
+    env = ClientEnv(dut, SEED + 14, extra_sector_rate=0.0)
+    await env.start()
+    counts = snoop_in_flight_counter(env)
+    cpu = env.home.cpus[1]
+    missed = []
+    line = BASE + 0x4800
+    for _ in range(SCALE):
+        for held, mask in ONE_COPY_READS:
+            for cpu_kind in ("store", "store_evict", "load"):
+                await read_wait(env, line, held)
+                store = whole_line(env) if cpu_kind != "load" else None
+                env.home.serve_delay = 60
+                env.home.client_read_delay = {"load": 0, "store": 10, "store_evict": 30}[cpu_kind]
+                before = counts["hits"]
+                done = env.spawn(racing_cpu(env, cpu, line, store, cpu_kind == "store_evict"))
+                await env.cycles(2)
+                env.read(line, mask)
+                await env.cycles(8)
+                env.read(line, held)
+                env.read(line, mask)
+                await env.wait_event(done, 3000, f"CPU {cpu_kind} of line {line:#x}")
+                await env.drain()
+                env.home.serve_delay = 0
+                env.home.client_read_delay = 0
+                if counts["hits"] == before:
+                    missed.append(f"line {line:#x} held {held:#04x} read {mask:#04x} {cpu_kind}")
+                client_cover.event("partial_hit_vs_snoop")
+                line += 1
+    if missed:
+        raise TestbenchError(f"testbench: no snoop met the client's RdShared in {len(missed)} cases, "
+                             f"first {missed[0]}")
+    await finish(env, "partial_hit_one_copy")
+
+
+# Requests of a line while the previous CompAck waits
+
+# First operation, second operation, on one line
+COMP_ACK_CASES = [
+    (("read", 0x0F), ("read", 0xF0)),
+    (("read", 0x0F), ("write", 5)),
+    (("write", 2), ("read", 0xF0)),
+    (("write", 2), ("write", 6)),
+    (("read", 0x01), ("read", 0x01)),
+]
+
+
+@cocotb.test()
+async def next_request_before_comp_ack(dut):
+    """With no response credit the CompAck of a miss cannot leave, and a second operation of the line arrives.
+
+    The specification lets the client send the line's next request before the
+    CompAck, and the home queues it behind the open transaction. Whether the
+    client does so is its choice; every answer must be right either way.
+    """
+    env = ClientEnv(dut, SEED + 15, extra_sector_rate=0.0)
+    env.fabric.held.add("rsp")
+    await env.start()
+    log = FabricLog(env)
+
+    def issue(line, operation):
+        kind, value = operation
+        if kind == "read":
+            env.read(line, value)
+        else:
+            env.write(line, sector_write(env, full=(value + 1,), partial=(value,)))
+
+    lines = [BASE + 0x5800 + index for index in range(len(COMP_ACK_CASES) * SCALE)]
+    for line, (first, _) in zip(lines, COMP_ACK_CASES * SCALE):
+        issue(line, first)
+
+    def filled():
+        comps = {beat.txn for _, direction, name, beat in log.beats
+                 if direction == "in" and name == "rsp" and beat.op == defs.FAB_COMP}
+        asked = {beat.txn for _, direction, name, beat in log.beats if direction == "out" and name == "req"}
+        return len(asked) == len(lines) and comps >= asked and not env.home.dat_out
+    await env.wait_for(filled, 2000, "Comp and fill of every first request")
+    await env.cycles(20)
+    for line, (_, second) in zip(lines, COMP_ACK_CASES * SCALE):
+        issue(line, second)
+    await env.cycles(200)
+    early = env.fabric.counts.get("request_before_comp_ack", 0)
+    acks = [beat for _, direction, name, beat in log.beats if direction == "out" and name == "rsp"]
+    if acks:
+        raise TestbenchError(f"testbench: {len(acks)} responses left the client with no response credit")
+    env.fabric.held.discard("rsp")
+    await env.drain()
+    for line in lines:
+        env.read(line, 0xFF)
+    await env.drain()
+    dut._log.info(f"{early} requests of a line left before the previous CompAck")
+    await finish(env, "next_request_before_comp_ack")
+
+
+# Error completions and poison
+
+READ_FAILURE = defs.ERR_DECERR
+WRITE_FAILURE = defs.ERR_SLVERR
+
+
+def error_answers(env, start, line):
+    return [error for error in env.board.errors[start:] if error[3] == line]
+
+
+@cocotb.test()
+async def error_completions(dut):
+    """A Comp with an error and no data: ReadError or an erroring WriteDone for every waiter, line left as it was."""
+    env = ClientEnv(dut, SEED + 16, extra_sector_rate=0.0)
+    await env.start()
+    log = FabricLog(env)
+    capture = LineCapture(env)
+    home = env.home
+    failures = []
+
+    def expect(what, start, line, reads, writes, code):
+        answers = error_answers(env, start, line)
+        read_errors = [answer for answer in answers if answer[0] == "read"]
+        write_errors = [answer for answer in answers if answer[0] == "write"]
+        if len(read_errors) != reads or len(write_errors) != writes:
+            failures.append(f"{what}: {len(read_errors)} ReadError and {len(write_errors)} failed WriteDone, "
+                            f"expected {reads} and {writes}")
+        for kind, tag, mask, _, err in answers:
+            if err != code:
+                failures.append(f"{what}: {kind} tag {tag} mask {mask:#04x} answered with ERR {err}, "
+                                f"the home's Comp had ERR {code}")
+
+    def fail(line, code):
+        home.fail_lines[line] = code
+        env.board.error_lines[line] = code
+
+    def heal(line):
+        home.fail_lines.pop(line, None)
+
+    line = BASE + 0x5C00
+    for _ in range(SCALE):
+        # absent line, three reads at once
+        what = f"reads of absent line {line:#x}"
+        fail(line, READ_FAILURE)
+        start = len(env.board.errors)
+        env.read(line, 0x0F)
+        env.read(line, 0x0F)
+        env.read(line, 0x03)
+        await env.drain()
+        expect(what, start, line, 3, 0, READ_FAILURE)
+        client_cover.event("read_error_waiters")
+
+        # a follow-up under the same tag gets its own ReadError
+        start = len(env.board.errors)
+        tag = env.read(line, 0x0F)
+        env.read(line, 0xF0, tag=tag)
+        await env.drain()
+        expect(f"{what}, a tag with a follow-up", start, line, 2, 0, READ_FAILURE)
+        heal(line)
+        await read_wait(env, line, 0xFF)
+        line += 1
+
+        # partial hit on a line held E: the held sectors stay, with no new request
+        what = f"read missing sectors of line {line:#x} held E with 0x03"
+        await read_wait(env, line, 0x03)
+        fail(line, READ_FAILURE)
+        start = len(env.board.errors)
+        await read_wait(env, line, 0x0F)
+        expect(what, start, line, 1, 0, READ_FAILURE)
+        log.clear()
+        await read_wait(env, line, 0x03)
+        if log.requests(line):
+            failures.append(f"{what}: the held sectors were lost, a read of them sent a request")
+        if home.client_state(line) != E_STATE:
+            failures.append(f"{what}: the home's state changed")
+        client_cover.event("error_leaves_line")
+        heal(line)
+        line += 1
+
+        # upgrade from S: not performed, the line stays S with its data
+        what = f"write to line {line:#x} held S"
+        await setup_state(env, line, "S")
+        fail(line, WRITE_FAILURE)
+        start = len(env.board.errors)
+        env.write(line, sector_write(env, full=(1,), partial=(2,)))
+        await env.drain()
+        expect(what, start, line, 0, 1, WRITE_FAILURE)
+        log.clear()
+        await read_wait(env, line, 0xFF)
+        if log.requests(line):
+            failures.append(f"{what}: the S copy was lost after the failed upgrade")
+        if home.cpus[0].state(line) != S_STATE:
+            failures.append(f"{what}: the CPU's S copy was taken")
+        client_cover.event("write_error")
+        heal(line)
+        await cpu_step(env, home.cpus[1], line)
+        line += 1
+
+        # write miss on an absent line, with reads of the line behind it
+        what = f"write and reads of absent line {line:#x}"
+        fail(line, WRITE_FAILURE)
+        start = len(env.board.errors)
+        env.write(line, sector_write(env, full=(0,), partial=(1,)))
+        env.read(line, 0x02)
+        env.read(line, 0x01)
+        await env.drain()
+        expect(what, start, line, 2, 1, WRITE_FAILURE)
+        heal(line)
+        await read_wait(env, line, 0xFF)
+        line += 1
+
+        # a line held M: the failed read leaves its dirty sector, which the WriteBack returns
+        what = f"read missing sectors of line {line:#x} held M"
+        await read_wait(env, line, 0x0F)
+        env.write(line, sector_write(env, full=(6,)))
+        await env.drain()
+        fail(line, READ_FAILURE)
+        start = len(env.board.errors)
+        await read_wait(env, line, 0xF0)
+        expect(what, start, line, 1, 0, READ_FAILURE)
+        heal(line)
+        await read_wait(env, line, 0x4F)
+        log.clear()
+        await evict(env, line)
+        if not log.writeback_mask(line) & 0x40:
+            failures.append(f"{what}: WriteBack mask {log.writeback_mask(line):#04x} lost dirty sector 6")
+        await cpu_step(env, home.cpus[1], line)
+        line += 1
+
+        # a snoop takes the line while the failing request waits: the line is not brought back
+        for held, operation in ((0x03, "read"), (0xFF, "write")):
+            what = f"{operation} of line {line:#x} held S with {held:#04x}, SnpInvalid, then an error Comp"
+            await cpu_step(env, home.cpus[0], line)
+            await read_wait(env, line, held)
+            fail(line, READ_FAILURE if operation == "read" else WRITE_FAILURE)
+            home.serve_delay = 60
+            home.client_read_delay = 10
+            store = whole_line(env)
+            done = env.spawn(racing_cpu(env, home.cpus[1], line, store, False))
+            await env.cycles(2)
+            start = len(env.board.errors)
+            if operation == "read":
+                env.read(line, 0x0F)
+            else:
+                env.write(line, sector_write(env, full=(4,), partial=(1,)))
+            await env.wait_event(done, 3000, f"{what}: CPU store")
+            await env.drain()
+            home.serve_delay = 0
+            home.client_read_delay = 0
+            expect(what, start, line, int(operation == "read"), int(operation == "write"),
+                   READ_FAILURE if operation == "read" else WRITE_FAILURE)
+            heal(line)
+            capture.line = line
+            capture.images.clear()
+            await read_wait(env, line, 0xFF)
+            expected = bytes(store[offset] for offset in range(defs.LINE_BYTES))
+            if len(capture.images) != 1 or capture.images[0] != expected:
+                failures.append(f"{what}: the read after it returned the copy from before the store: "
+                                f"{difference(capture.images[0], expected) if capture.images else 'no data'}")
+            line += 1
+
+    if not env.fabric.counts.get("comp_error") and not home.stats["comp_error"]:
+        failures.append("testbench: no error Comp was sent")
+    for failure in failures:
+        dut._log.error(failure)
+    if failures:
+        raise TestbenchError(f"{len(failures)} error cases failed, first: {failures[0]}")
+    await finish(env, "error_completions")
+
+
+@cocotb.test()
+async def poison_after_reset(dut):
+    """Lines the client held E, O or M are poisoned by its reset until a CPU rewrites them whole."""
+    env = ClientEnv(dut, SEED + 17, extra_sector_rate=0.0)
+    await env.start()
+    home = env.home
+    base = BASE + 0x6000
+    states = ["M"] * 4 + ["E"] * 3 + ["O"] * 2 + ["S"] * 3
+    lines = [base + index for index in range(len(states))]
+    for line, state in zip(lines, states):
+        if state == "M":
+            env.write(line, sector_write(env, full=(0, 1), partial=(5,)))
+            await env.drain()
+        else:
+            await setup_state(env, line, state)
+    env.reset(6)
+    await env.cycles(3)
+    await env.wait_for(lambda: env.rst_value == 1 and env.link_is_up, 100, "reset release")
+    await env.drain()
+    poisoned = [line for line, state in zip(lines, states) if state != "S"]
+    for line in lines:
+        if home.entry(line).poisoned != (line in poisoned):
+            raise TestbenchError(f"testbench: line {line:#x} poisoned {home.entry(line).poisoned} after reset")
+
+    failures = []
+    start = len(env.board.errors)
+    for line in lines:
+        env.read(line, 0xFF)
+        env.read(line, 0x01)
+    await env.drain()
+    for line in lines:
+        answers = error_answers(env, start, line)
+        expected = 2 if line in poisoned else 0
+        if len(answers) != expected:
+            failures.append(f"line {line:#x}: {len(answers)} ReadError, expected {expected}")
+        for kind, tag, mask, _, err in answers:
+            if err != defs.ERR_POISON:
+                failures.append(f"line {line:#x}: ReadError tag {tag} mask {mask:#04x} with ERR {err}, "
+                                f"the home's Comp had POISON")
+    client_cover.event("poison_read_error")
+
+    start = len(env.board.errors)
+    for line in poisoned:
+        env.write(line, sector_write(env, full=(3,), partial=(4,)))
+    await env.drain()
+    for line in poisoned:
+        answers = [answer for answer in error_answers(env, start, line) if answer[0] == "write"]
+        if len(answers) != 1:
+            failures.append(f"line {line:#x}: {len(answers)} failed WriteDone for a write to a poisoned line")
+    client_cover.event("poison_write_error")
+
+    # a CPU store of every byte ends the poison
+    for line in poisoned:
+        if not await cpu_step(env, home.cpus[1], line, whole_line(env)):
+            raise TestbenchError(f"testbench: the CPU store of line {line:#x} was not performed")
+        if home.entry(line).poisoned:
+            raise TestbenchError(f"testbench: line {line:#x} still poisoned after a whole-line store")
+    client_cover.event("poison_cleared")
+    start = len(env.board.errors)
+    for line in lines:
+        env.read(line, 0xFF)
+        env.write(line, sector_write(env, full=(2,), partial=(7,)))
+        env.read(line, 0xFF)
+    await env.drain()
+    if len(env.board.errors) != start:
+        failures.append(f"{len(env.board.errors) - start} errors after the poison was cleared")
+    for failure in failures:
+        dut._log.error(failure)
+    if failures:
+        raise TestbenchError(f"{len(failures)} poison checks failed, first: {failures[0]}")
+    await finish(env, "poison_after_reset")
+
+
+# Back-pressure held on one channel at a time
+
+def channel_holds(env):
+    link, fabric = env.link, env.fabric
+
+    def setter(target, name, on_value, off_value):
+        return lambda on: setattr(target, name, on_value if on else off_value)
+
+    def held(names, name):
+        return lambda on: names.add(name) if on else names.discard(name)
+
+    return [
+        ("hold_read_data_ready", setter(link, "dat_hold", True, False)),
+        ("hold_response_ready", setter(link, "rsp_ready_rate", 0.0, 1.0)),
+        ("hold_read_sectors", setter(link, "req_gap", 1.0, 0.0)),
+        ("hold_write_sectors", setter(link, "wrt_gap", 1.0, 0.0)),
+        ("hold_request_credits", held(fabric.held, "req")),
+        ("hold_response_credits", held(fabric.held, "rsp")),
+        ("hold_data_credits", held(fabric.held, "dat")),
+        ("hold_snoops_in", held(fabric.send_held, "snp")),
+        ("hold_responses_in", held(fabric.send_held, "rsp")),
+        ("hold_data_in", held(fabric.send_held, "dat")),
+    ]
+
+
+HOLD_CYCLES = 200
+
+
+@cocotb.test()
+async def hold_each_channel(dut):
+    """Mixed traffic while each link-side and fabric channel in turn is held for 200 cycles, then let go."""
+    env = ClientEnv(dut, SEED + 18)
+    await env.start()
+    rng = env.rng
+    lines = [BASE + 0x6400 + SET_STRIDE * (index % 4) + index // 4 for index in range(96)]
+    holds = channel_holds(env)
+    fresh = BASE + 0x9000
+    for cpu in env.home.cpus:
+        env.sched.spawn(env.cpu_agent(cpu, lines, 12 * len(holds) * SCALE, think=(10, 60)))
+    for _ in range(SCALE):
+        for name, hold in holds:
+            hold(True)
+            # a burst of snoops and misses, so that held credits fill the client's input buffers
+            for line in rng.sample(lines, 24):
+                env.home.probe(line, rng.random() < 0.5)
+            for _ in range(40):
+                fresh += 1
+                env.read(fresh, rng.randint(1, 255))
+            for cycle in range(2 * HOLD_CYCLES):
+                if cycle == HOLD_CYCLES:
+                    hold(False)
+                    client_cover.event(name)
+                if env.link_outstanding() < 32 and rng.random() < 0.3:
+                    line = rng.choice(lines)
+                    if rng.random() < 0.35:
+                        env.write(line, env.random_write(line))
+                    else:
+                        env.read(line, rng.randint(1, 255))
+                await env.cycles(1)
+    await env.drain(limit=40000)
+    await finish(env, "hold_each_channel")
+
+
+@cocotb.test()
+async def snoops_without_request_credits(dut):
+    """With no request credit and misses queued behind it, snoops of held lines and of a queued miss are answered."""
+    env = ClientEnv(dut, SEED + 19, extra_sector_rate=0.0)
+    await env.start()
+    log = FabricLog(env)
+    home = env.home
+    warm = [BASE + 0x6800 + index for index in range(16)]
+    for line in warm:
+        env.read(line, 0xFF)
+    await env.drain()
+    for line in warm[8:]:
+        env.write(line, sector_write(env, full=(2,), partial=(6,)))
+    await env.drain()
+    in_flight = BASE + 0x6880
+    await read_wait(env, in_flight, 0x03)
+
+    env.fabric.held.add("req")
+    fresh = [BASE + 0x6900 + index for index in range(12)]
+    for line in fresh:
+        env.read(line, 0x01)
+    env.read(in_flight, 0xFC)
+    await env.wait_for(lambda: env.fabric.available["req"] == 0, 500, "request credits used up")
+    await env.cycles(50)
+    sent = len([beat for _, direction, name, beat in log.beats if direction == "out" and name == "req"])
+
+    log.clear()
+    done = []
+    for line in warm[:8]:
+        done.append((line, env.spawn(env.cpu_access(home.cpus[0], line))))
+    for line in warm[8:]:
+        done.append((line, env.spawn(env.cpu_access(home.cpus[1], line, whole_line(env)))))
+    done.append((in_flight, env.spawn(env.cpu_access(home.cpus[1], in_flight, whole_line(env)))))
+    for line, event in done:
+        await env.wait_event(event, 1500, f"CPU access of line {line:#x} with no request credit at the client")
+    client_cover.event("snoop_without_request_credits")
+    if any(direction == "out" and name == "req" for _, direction, name, _ in log.beats):
+        raise TestbenchError(f"testbench: a request left with no credit ({sent} sent before)")
+    if not env.board.outstanding():
+        raise TestbenchError("testbench: no miss was waiting for a request credit during the snoops")
+    env.fabric.held.discard("req")
+    await env.drain()
+    for line in warm + fresh + [in_flight]:
+        env.read(line, 0xFF)
+    await env.drain()
+    await finish(env, "snoops_without_request_credits")
+
+
+@cocotb.test()
+async def snoops_against_full_writeback_buffer(dut):
+    """Snoops of a line whose WriteBack takes the last of the 32 writeback entries are answered from it.
+
+    Thirty-one WriteBacks of lines in sets 0 to 6 are held at the home. Then,
+    one line at a time, a line of set 7 is dirtied, a CPU load or store of it
+    is queued at the home, and reads of set 7 evict it into the last entry.
+    The snoop must find it there and answer I with its dirty data, and the
+    home then drops the WriteBack as stale.
+    """
+    env = ClientEnv(dut, SEED + 20, extra_sector_rate=0.0)
+    await env.start()
+    home = env.home
+    fillers = [BASE + 0x6C00 + 8 * (index // 7) + index % 7 for index in range(31)]
+    for line in fillers:
+        env.write(line, env.random_write(line, partial_rate=0.3))
+    await env.drain()
+    home.wb_hold_lines = set(fillers)
+    for index in range(7):
+        for other in same_set(BASE + 0x6C00 + index, 12):
+            env.read(other + 0x4000, 0x01)
+    await env.wait_for(lambda: len(env.fabric.writebacks) == 31, 3000, "31 WriteBacks held at the home")
+    # the held WriteBacks keep the home busy, so steps wait for the link side and their own line
+    await env.wait_for(lambda: env.link_outstanding() == 0, 3000, "the eviction reads answered")
+
+    snooped = {}
+
+    def observe(direction, name, beat):
+        if direction == "in" and name == "snp":
+            full = beat.line in env.fabric.writebacks.values() and len(env.fabric.writebacks) == 32
+            snooped[beat.txn] = [beat.line, None, full]
+        elif direction == "out" and name == "rsp" and beat.op == defs.FAB_SNP_RESP and beat.txn in snooped:
+            snooped[beat.txn][1] = beat
+    env.fabric.observers.append(observe)
+
+    failures = []
+    for index in range(8 * SCALE):
+        line = BASE + 0x7007 + 8 * index
+        env.write(line, env.random_write(line, partial_rate=0.3))
+        await env.wait_for(lambda: env.link_outstanding() == 0, 3000, f"write of line {line:#x}")
+        home.serve_delay = 100
+        home.wb_hold_lines.add(line)
+        snooped.clear()
+        written = whole_line(env) if index % 2 else None
+        done = env.spawn(env.cpu_access(home.cpus[index % 2], line, written))
+        await env.cycles(2)
+        for other in same_set(line, 12):
+            env.read(other + 0x8000, 0x01)
+        await env.wait_event(done, 3000, f"CPU access of line {line:#x}")
+        home.serve_delay = 0
+
+        # the stale WriteBack is still held: a read and a write of the line must not use the buffered copy
+        env.read(line, 0xFF)
+        env.write(line, sector_write(env, full=(6,), partial=(0,)))
+        env.read(line, 0xFF)
+        await env.cycles(100)
+        home.wb_hold_lines.discard(line)
+        await env.wait_for(lambda: env.link_outstanding() == 0 and line not in env.fabric.writebacks.values(),
+                           3000, f"WbAck of line {line:#x}")
+        found = [(txn, response) for txn, (snooped_line, response, full) in snooped.items()
+                 if snooped_line == line and full]
+        if not found:
+            failures.append(f"line {line:#x}: testbench: no snoop of it met the full writeback buffer")
+            continue
+        for txn, response in found:
+            if response is None:
+                failures.append(f"line {line:#x}: no SnpResp for snoop txn {txn}")
+            elif response.state != I_STATE or not response.data:
+                failures.append(f"line {line:#x}: SnpResp state {defs.MOESI_NAMES[response.state]} data "
+                                f"{response.data}, expected I with the buffered dirty data")
+        client_cover.event("snoop_vs_full_writeback_buffer")
+    if home.stats["writebacks_stale"] < 8 * SCALE:
+        failures.append(f"{home.stats['writebacks_stale']} WriteBacks were stale at the home, expected {8 * SCALE}")
+    home.wb_hold_lines = set()
+    await env.drain()
+    for failure in failures:
+        dut._log.error(failure)
+    if failures:
+        raise TestbenchError(f"{len(failures)} snoops of buffered lines failed, first: {failures[0]}")
+    for line in fillers:
+        env.read(line, 0xFF)
+    await finish(env, "snoops_against_full_writeback_buffer")
+
+
+@cocotb.test()
+async def empty_writes(dut):
+    """WriteSectors with no strobe bit (MASK zero, one empty byte-enable slot) to lines in every state."""
+    env = ClientEnv(dut, SEED + 21, extra_sector_rate=0.0)
+    await env.start()
+    log = FabricLog(env)
+    sent = 0
+    for index, state in enumerate(("I", "E", "S", "O", "E_low")):
+        line = BASE + 0x7800 + index
+        await setup_state(env, line, state)
+        log.clear()
+        env.write(line, {})
+        await env.drain()
+        sent += len(log.requests(line))
+        await read_wait(env, line, 0xFF)
+        env.write(line, {})
+        env.write(line, sector_write(env, full=(3,), partial=(4,)))
+        env.write(line, {})
+        env.read(line, 0xFF)
+        await env.drain()
+        await cpu_step(env, env.home.cpus[1], line)
+    dut._log.info(f"{sent} fabric requests for empty writes")
+    await finish(env, "empty_writes")
+
+
+@cocotb.test()
+async def random_errors(dut):
+    """Mixed traffic with back-pressure while a changing quarter of the lines answers every client request with an error."""
+    env = ClientEnv(dut, SEED + 22)
+    env.link.dat_ready_rate = 0.7
+    env.fabric.hold_rate = 0.2
+    env.fabric.send_gap_rate = 0.1
+    await env.start()
+    rng = env.rng
+    lines = [BASE + 0x7C00 + SET_STRIDE * (index % 4) + index // 4 for index in range(96)]
+    failing = lines[::4] + lines[1::8]
+    for line in failing:
+        env.board.error_lines[line] = defs.ERR_DECERR
+    for cpu in env.home.cpus:
+        env.sched.spawn(env.cpu_agent(cpu, lines, 30 * SCALE))
+    for operation in range(400 * SCALE):
+        if operation % 100 == 0:
+            env.home.fail_lines = {line: defs.ERR_DECERR for line in failing if rng.random() < 0.5}
+        while env.link_outstanding() > 40:
+            await env.cycles(1)
+        line = rng.choice(lines)
+        if rng.random() < 0.35:
+            env.write(line, env.random_write(line))
+        else:
+            env.read(line, rng.randint(1, 255))
+        if rng.random() < 0.3:
+            await env.cycles(rng.randint(1, 6))
+    await env.drain(limit=40000)
+    env.home.fail_lines = {}
+    for line in lines:
+        env.read(line, 0xFF)
+    await env.drain()
+    if not env.board.errors:
+        raise TestbenchError("testbench: no request failed")
+    await finish(env, "random_errors")
+
+
+@cocotb.test()
+async def cover_points(dut):
+    """Every event bin of the client group was hit by the tests before this one."""
+    hits = client_cover.coverage_db["client.event"].detailed_coverage
+    missing = [name for name in client_cover.GROUP_EVENTS if not hits.get(name)]
+    dut._log.info("client.event: " + ", ".join(f"{name} {count}" for name, count in hits.items()))
+    if missing:
+        raise TestbenchError(f"event bins not hit: {', '.join(missing)}")

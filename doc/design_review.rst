@@ -53,7 +53,7 @@ counterexample runs that reverse each settled rule by
        one copy of the line.
      - GPU port unit tests ``merge_queued_and_followup``,
        ``one_request_per_read`` and ``reads_with_cpu_stores``, loopback test
-       ``write_between_reads``
+       ``write_between_reads``, client unit test ``partial_hit_one_copy``
    * - R4
      - PAGE_FLUSH marks MSHR 9. A late L1 miss opens unmarked MSHR 40, the
        flush completes after MSHR 9 drains, and MSHR 40 then returns data

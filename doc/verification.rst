@@ -478,16 +478,31 @@ interface specification alone.
 
 Around the DUT runs the shared home of ``dv/fabric/`` (directory, per-line
 serialization, DDR latency, CPU caches with whole lines and per-sector dirty
-bits) with three additions for unit tests: a delay before the home serves a
-request that is not the client's, so that a snoop can be made to meet a
-client miss or writeback queued behind it, a snoop-only request, and a delay
-before WbAck. A transaction with the client is dropped when the client is
-reset. The fabric driver sends into the agent only with a returned credit,
-returns credits for the agent's beats from a configurable count (8 by default,
-1 for the scarce-credit test) after a random hold, and fails a beat sent
-without a credit. It also checks the tracker ranges: reads use ``txn`` 0 to
-0x7F, never one ``txn`` twice before its CompAck, and WriteBacks use
-0x80 to 0x9F with a nonzero mask.
+bits) with these additions for unit tests:
+
+- a delay before the home serves a request that is not the client's, so that
+  a snoop can be made to meet a client miss or writeback queued behind it,
+  and a delay before it serves a client read, so that a CPU store (and an
+  eviction) can land in between;
+- a snoop-only request;
+- a delay before every WbAck, and WbAcks held per line until released;
+- an error Comp (no fill, ``mask`` zero, the client's state unchanged) for
+  every client read of the lines a test chooses, with the error code it
+  chooses;
+- the end of poison: a CPU store that rewrites all 128 bytes of a poisoned
+  line clears it at the home and in the write order, as the specification
+  says.
+
+A transaction with the client is dropped when the client is reset. The fabric
+driver sends into the agent only with a returned credit, returns credits for
+the agent's beats from a configurable count (8 by default, 1 for the
+scarce-credit test) after a random hold, and fails a beat sent without a
+credit. A test can also hold the credit return of any channel out of the
+agent, or the beats of any channel into it. The driver checks the tracker
+ranges: reads use ``txn`` 0 to 0x7F, never one ``txn`` twice before its
+CompAck, and WriteBacks use 0x80 to 0x9F with a nonzero mask. A read request
+of a line that still has an earlier read without its CompAck is counted, since
+the specification allows it.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -504,8 +519,11 @@ sector that the client returns against the same order. The link scoreboard
 pairs each ReadSectors with exactly one ReadData or ReadError of the same tag
 and mask (follow-ups share a tag with disjoint masks), and each WriteSectors
 with one WriteDone. ReadError and a failed WriteDone are accepted only on lines
-that the home poisoned. A test with requests outstanding and no handshake on
-any port for 3,000 cycles fails on the watchdog.
+that the home poisoned or was told to fail. A failed WriteDone of a line the
+home failed takes the write out of the order, because an error Comp leaves
+the line as it was, so later reads must not see it. A test with requests
+outstanding and no handshake on any port for 3,000 cycles fails on the
+watchdog.
 
 The fabric side also keeps, for every line, the sectors that the client may
 hold dirty (``client_dirty.py``). A sector joins the set when a WriteSectors
@@ -591,15 +609,101 @@ group              test                                              checks
                                                                      gaps on every channel and credit
                    ``scarce_credits``                                as above with one credit per fabric channel
                    ``reset_in_traffic``                              reset with misses and writes in flight, a
-                                                                     read offered through reset, poisoned lines
+                                                                     read offered through reset and taken, poisoned
+                                                                     lines
                    ``link_down_orphans``                             no answer for requests taken before a link
                                                                      down, new requests served after it
+                   ``write_hits_and_upgrades``                       writes to lines in E, S, O and I, some with
+                                                                     sectors missing: table below; a second write
+                                                                     hits in M; the eviction's WriteBack carries
+                                                                     exactly the written sectors (at least them
+                                                                     from O)
+                   ``upgrade_meets_snoop``                           a write in S or O whose RdUnique waits behind
+                                                                     a CPU load, store, or store and eviction; one
+                                                                     RdUnique with the mask of the table; the read
+                                                                     and the CPU load afterwards give the CPU's
+                                                                     store with the GPU's bytes over it
+                   ``partial_hit_one_copy``                          six reads that find some sectors held, each
+                                                                     met by a CPU load, store, or store and
+                                                                     eviction queued ahead of its RdShared, with a
+                                                                     read of the held sectors and a second read
+                                                                     sent while it is in flight; every answer is
+                                                                     one copy of the line
+                   ``next_request_before_comp_ack``                  no response credit, so CompAcks cannot leave;
+                                                                     a second read or write of each of five lines;
+                                                                     every answer right after the credits return
+                   ``error_completions``                             error Comps: three reads and a follow-up of
+                                                                     an absent line, a partial hit of a line held
+                                                                     E, an upgrade from S, a write with reads
+                                                                     behind it, a read of a line held M, and a
+                                                                     read and a write whose line a SnpInvalid took
+                                                                     first; one error answer each, with the Comp's
+                                                                     code; the line as it was (held sectors hit,
+                                                                     S kept, dirty sector written back), and not
+                                                                     brought back after the snoop
+                   ``poison_after_reset``                            reset with lines in M, E, O and S; every read
+                                                                     and write of the E, O and M lines fails with
+                                                                     POISON, the S lines are served; after a
+                                                                     whole-line CPU store all are served again
+                   ``hold_each_channel``                             mixed traffic while each channel in turn is
+                                                                     held 200 cycles with a burst of snoops and
+                                                                     misses: ``m_dat_ready``, ``m_rsp_ready``,
+                                                                     ``s_req``, ``s_wrt``, the request, response
+                                                                     and data credits, and snoops, responses and
+                                                                     data into the client
+                   ``snoops_without_request_credits``                request credits held with 13 misses queued;
+                                                                     snoops of 16 held lines and of a line with a
+                                                                     queued miss are answered
+                   ``snoops_against_full_writeback_buffer``          31 WriteBacks held; eight times a dirty line
+                                                                     takes the last entry while a CPU load or
+                                                                     store waits for it; SnpResp I with data, the
+                                                                     WriteBack stale; a read and a write of the
+                                                                     line meanwhile do not use the buffered copy
+                   ``empty_writes``                                  WriteSectors with no strobe bit to lines in
+                                                                     I, E, S and O, alone and between writes
+                   ``random_errors``                                 random traffic with back-pressure while a
+                                                                     changing quarter of the lines fails every
+                                                                     client request
+                   ``cover_points``                                  every ``client.event`` bin below was hit,
+                                                                     except the full-MSHR bins and
+                                                                     ``no_credit_rsp_in``
 ``client_large``   ``mshrs_full_reads``                              160 misses against a 1,200-cycle home: exactly
                                                                      128 RdShared outstanding
                    ``mshrs_full_writes``                             the same with partial writes and RdUnique
+                   ``mshrs_full_snoops``                             26 snoops answered while all 128 MSHRs wait
+                                                                     on a 1,500-cycle home, of held lines and of
+                                                                     lines whose misses are queued
 ``client_perf``    ``hit_latency``                                   target (c), the client's share
                    ``snoop_hit_cost``                                target (c), snoops at one per 8 cycles
 =================  ================================================  ==============================================
+
+``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect these requests.
+A write hits only in E or M with every partly written sector valid. Otherwise
+it sends one RdUnique, whose mask holds exactly the sectors the write covers
+only in part, valid or not, so a write of whole sectors sends an upgrade.
+
+=================================  =============================  ===========
+client's copy                      write                          request
+=================================  =============================  ===========
+E, all sectors                     whole and partial sectors      none
+E, sectors 0 to 3                  whole 5, partial 1             none
+E, sectors 0 to 3                  partial 6                      RdUnique 0x40
+S, all sectors                     whole 0 and 3                  RdUnique 0
+S, all sectors                     whole 6, partial 2             RdUnique 0x04
+S, sectors 0 to 3                  whole 1, partial 6             RdUnique 0x40
+O                                  whole 4                        RdUnique 0
+O                                  partial 1 and 5                RdUnique 0x22
+none                               whole line                     RdUnique 0
+none                               whole 4, partial 3             RdUnique 0x08
+=================================  =============================  ===========
+
+The ``store and eviction`` runs of ``upgrade_meets_snoop`` and
+``partial_hit_one_copy`` make the CPU write the line back before the client's
+request is served, so no sector moves dirty with the fill. A client that took
+a partly written or missing sector from the copy the snoop removed would then
+return bytes from before the store. The upgrade races store while the GPU
+write is pending, which the write order cannot place, so the test compares the
+line itself with the CPU's store and the GPU's bytes over it.
 
 Targets
 ~~~~~~~
@@ -632,8 +736,15 @@ cover point                           bins
                                       use; back-pressure on ReadData and responses; credits used up on
                                       every channel in both directions; ReadError; partial hit;
                                       follow-up; reset in traffic; access in the first cycle after
-                                      reset; link down in traffic; RdUnique fill that moves dirty
-                                      sectors to the client
+                                      reset (a request offered as ``link_up`` first rises, since
+                                      nothing can be offered before); link down in traffic; RdUnique
+                                      fill that moves dirty sectors to the client; write hit, upgrade
+                                      and RdUnique with a mask; upgrade against each snoop kind;
+                                      partial hit against a snoop; request before the previous
+                                      CompAck; error Comp; ReadError for several waiters; failed
+                                      write; line left by an error; poisoned read and write; poison
+                                      cleared; snoop against a full writeback buffer, without
+                                      request credits and against full MSHRs; each held channel
 ``client.fill_race.snoop_x_first``    SnpInvalid, SnpInvalid with a CPU store, and SnpShared after a
                                       fill, each reaching the client before and after its ReadData
                                       leaves

@@ -1271,7 +1271,12 @@ async def hold_each_channel(dut):
 
 @cocotb.test()
 async def snoops_without_request_credits(dut):
-    """With no request credit and misses queued behind it, snoops of held lines and of a queued miss are answered."""
+    """With no request credit and misses queued behind it, snoops of held lines and of a queued miss are answered.
+
+    The queued miss is a partial hit. Its line is invalidated and stored by a
+    CPU before its RdShared can leave, so the answer must come whole from the
+    fill, not partly from the sectors held before.
+    """
     env = ClientEnv(dut, SEED + 19, extra_sector_rate=0.0)
     await env.start()
     log = FabricLog(env)
@@ -1290,7 +1295,8 @@ async def snoops_without_request_credits(dut):
     fresh = [BASE + 0x6900 + index for index in range(12)]
     for line in fresh:
         env.read(line, 0x01)
-    env.read(in_flight, 0xFC)
+    # a partial hit whose RdShared cannot leave; the snoop and store below come first
+    env.read(in_flight, 0x0F)
     await env.wait_for(lambda: env.fabric.available["req"] == 0, 500, "request credits used up")
     await env.cycles(50)
     sent = len([beat for _, direction, name, beat in log.beats if direction == "out" and name == "req"])
@@ -1461,6 +1467,32 @@ async def random_errors(dut):
     if not env.board.errors:
         raise TestbenchError("testbench: no request failed")
     await finish(env, "random_errors")
+
+
+@cocotb.test()
+async def busy_sets_and_waiters(dut):
+    """Sixteen misses to one set against a slow home, eight reads of one absent line, and snoops of both."""
+    env = ClientEnv(dut, SEED + 23, ddr_latency=300, extra_sector_rate=0.0)
+    await env.start()
+    line = BASE + 0x8000
+    crowded = [line + SET_STRIDE * index for index in range(16)]
+    for index, other in enumerate(crowded):
+        if index % 3 == 2:
+            env.write(other, sector_write(env, full=(index % 8,), partial=((index + 3) % 8,)))
+        else:
+            env.read(other, 1 << (index % 8))
+    absent = BASE + 0x8001
+    for index in range(8):
+        env.read(absent, 0x0F if index % 2 else 0x3C)
+    await env.cycles(20)
+    env.home.probe(crowded[0], True)
+    env.home.probe(absent, False)
+    await env.drain(limit=30000)
+    env.home.ddr_latency = 20
+    for other in crowded + [absent]:
+        env.read(other, 0xFF)
+    await env.drain()
+    await finish(env, "busy_sets_and_waiters")
 
 
 @cocotb.test()

@@ -652,8 +652,10 @@ group              test                                              checks
                                                                      and data credits, and snoops, responses and
                                                                      data into the client
                    ``snoops_without_request_credits``                request credits held with 13 misses queued;
-                                                                     snoops of 16 held lines and of a line with a
-                                                                     queued miss are answered
+                                                                     snoops of 16 held lines and of a partial hit
+                                                                     whose RdShared cannot leave are answered; that
+                                                                     read, taken before a CPU store, is answered
+                                                                     after it as one copy
                    ``snoops_against_full_writeback_buffer``          31 WriteBacks held; eight times a dirty line
                                                                      takes the last entry while a CPU load or
                                                                      store waits for it; SnpResp I with data, the
@@ -664,6 +666,9 @@ group              test                                              checks
                    ``random_errors``                                 random traffic with back-pressure while a
                                                                      changing quarter of the lines fails every
                                                                      client request
+                   ``busy_sets_and_waiters``                         16 reads and writes of one set and eight reads
+                                                                     of one absent line against a 300-cycle home,
+                                                                     with a snoop of each
                    ``cover_points``                                  every ``client.event`` bin below was hit,
                                                                      except the full-MSHR bins and
                                                                      ``no_credit_rsp_in``

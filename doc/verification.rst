@@ -628,7 +628,8 @@ group              test                                              checks
                                                                      eviction queued ahead of its RdShared, with a
                                                                      read of the held sectors and a second read
                                                                      sent while it is in flight; every answer is
-                                                                     one copy of the line
+                                                                     one copy of the line; a GPU write then takes
+                                                                     ownership from the CPU, whose load sees it
                    ``next_request_before_comp_ack``                  no response credit, so CompAcks cannot leave;
                                                                      a second read or write of each of five lines;
                                                                      every answer right after the credits return

@@ -868,13 +868,17 @@ async def partial_hit_one_copy(dut):
     line while the client's RdShared waits. Held sectors from before the store
     with filled sectors from after it would be a torn line. While the miss is
     in flight a read of the held sectors alone and a second read of the same
-    sectors are also sent, and each of them must be one copy too.
+    sectors are also sent, and each of them must be one copy too. A GPU write
+    afterwards must take ownership from a CPU that kept a copy, and that CPU's
+    load then sees it.
     """
     env = ClientEnv(dut, SEED + 14, extra_sector_rate=0.0)
     await env.start()
     counts = snoop_in_flight_counter(env)
+    log = FabricLog(env)
     cpu = env.home.cpus[1]
     missed = []
+    wrong = []
     line = BASE + 0x4800
     for _ in range(SCALE):
         for held, mask in ONE_COPY_READS:
@@ -897,10 +901,22 @@ async def partial_hit_one_copy(dut):
                 if counts["hits"] == before:
                     missed.append(f"line {line:#x} held {held:#04x} read {mask:#04x} {cpu_kind}")
                 client_cover.event("partial_hit_vs_snoop")
+
+                # the CPU may still hold a copy, so a GPU write must take ownership from it first
+                kept = cpu.state(line) != I_STATE
+                log.clear()
+                env.write(line, sector_write(env, full=(7,)))
+                await env.drain()
+                if kept and not log.requests(line):
+                    wrong.append(f"line {line:#x} held {held:#04x} read {mask:#04x} {cpu_kind}: a write hit "
+                                 f"while {cpu.name} holds the line {defs.MOESI_NAMES[cpu.state(line)]}")
+                await cpu_step(env, cpu, line)
                 line += 1
     if missed:
         raise TestbenchError(f"testbench: no snoop met the client's RdShared in {len(missed)} cases, "
                              f"first {missed[0]}")
+    if wrong:
+        raise TestbenchError(f"{len(wrong)} writes after the race did not take ownership, first: {wrong[0]}")
     await finish(env, "partial_hit_one_copy")
 
 

@@ -670,6 +670,8 @@ group              test                                              checks
                    ``busy_sets_and_waiters``                         16 reads and writes of one set and eight reads
                                                                      of one absent line against a 300-cycle home,
                                                                      with a snoop of each
+                   ``contention``                                    four CPUs with short think times and the GPU
+                                                                     on 30 lines of three sets, with back-pressure
                    ``cover_points``                                  every ``client.event`` bin below was hit,
                                                                      except the full-MSHR bins and
                                                                      ``no_credit_rsp_in``

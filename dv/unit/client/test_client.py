@@ -1512,6 +1512,33 @@ async def busy_sets_and_waiters(dut):
 
 
 @cocotb.test()
+async def contention(dut):
+    """Four CPUs and the GPU contend for 30 lines of three sets, with short think times and back-pressure."""
+    env = ClientEnv(dut, SEED + 24, cpu_count=4)
+    env.link.dat_ready_rate = 0.7
+    env.link.rsp_ready_rate = 0.8
+    env.fabric.hold_rate = 0.2
+    env.fabric.send_gap_rate = 0.1
+    await env.start()
+    rng = env.rng
+    lines = [BASE + 0x8400 + SET_STRIDE * (index % 10) + index // 10 for index in range(30)]
+    for cpu in env.home.cpus:
+        env.sched.spawn(env.cpu_agent(cpu, lines, 60 * SCALE, store_rate=0.5, think=(2, 12), evict_rate=0.15))
+    for _ in range(500 * SCALE):
+        while env.link_outstanding() > 24:
+            await env.cycles(1)
+        line = rng.choice(lines)
+        if rng.random() < 0.4:
+            env.write(line, env.random_write(line))
+        else:
+            env.read(line, rng.randint(1, 255))
+        if rng.random() < 0.4:
+            await env.cycles(rng.randint(1, 4))
+    await env.drain(limit=40000)
+    await finish(env, "contention")
+
+
+@cocotb.test()
 async def cover_points(dut):
     """Every event bin of the client group was hit by the tests before this one."""
     hits = client_cover.coverage_db["client.event"].detailed_coverage

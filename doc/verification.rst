@@ -672,6 +672,10 @@ group              test                                              checks
                                                                      with a snoop of each
                    ``contention``                                    four CPUs with short think times and the GPU
                                                                      on 30 lines of three sets, with back-pressure
+                   ``upgrade_takes_owner_dirty_sectors``             an upgrade from S while a CPU holds the line O
+                                                                     with dirty sectors; those sectors, held valid
+                                                                     already, come back dirty in the WriteBack or
+                                                                     the snoop data
                    ``cover_points``                                  every ``client.event`` bin below was hit,
                                                                      except the full-MSHR bins and
                                                                      ``no_credit_rsp_in``

@@ -1539,6 +1539,62 @@ async def contention(dut):
 
 
 @cocotb.test()
+async def upgrade_takes_owner_dirty_sectors(dut):
+    """An upgrade from S while a CPU holds the line O: the sectors its fill marks dirty stay dirty.
+
+    The client already holds those sectors valid, so the fill does not write
+    them, but the previous owner's dirty data now lives only with the client.
+    The WriteBack or snoop data that gives the line up must carry them as dirty.
+    """
+    env = ClientEnv(dut, SEED + 25, extra_sector_rate=0.0)
+    await env.start()
+    log = FabricLog(env)
+    owner, taker = env.home.cpus
+    failures = []
+    for index in range(4 * SCALE):
+        line = BASE + 0x8800 + index
+        cpu_sectors = (index % 8, (index + 3) % 8)
+        what = f"line {line:#x}, CPU dirty sectors {cpu_sectors}"
+        await cpu_step(env, owner, line, sector_write(env, full=cpu_sectors))
+        await read_wait(env, line, 0xFF)
+        if env.home.client_state(line) != S_STATE or owner.state(line) != O_STATE:
+            raise TestbenchError(f"{what}: testbench: client {defs.MOESI_NAMES[env.home.client_state(line)]}, "
+                                 f"CPU {defs.MOESI_NAMES[owner.state(line)]}, expected S and O")
+        log.clear()
+        gpu_sector = (index + 5) % 8
+        env.write(line, sector_write(env, full=(gpu_sector,)))
+        await env.drain()
+        moved = 0
+        for _, direction, name, beat in log.beats:
+            if direction == "in" and name == "dat" and beat.kind == defs.FAB_DAT_FILL:
+                moved |= (beat.dirty & 0xF) << (4 * beat.half)
+        if moved != sectors_mask(cpu_sectors):
+            raise TestbenchError(f"{what}: testbench: the fill marked {moved:#04x} dirty")
+        await read_wait(env, line, 0xFF)
+        needed = sectors_mask(cpu_sectors) | (1 << gpu_sector)
+        log.clear()
+        if index % 2:
+            await evict(env, line)
+            returned = log.writeback_mask(line)
+            source = "WriteBack"
+        else:
+            await cpu_step(env, taker, line, {})
+            returned = 0
+            for _, direction, name, beat in log.beats:
+                if direction == "out" and name == "dat" and beat.kind == defs.FAB_DAT_SNP and beat.line == line:
+                    returned |= ((beat.sectors & beat.dirty) & 0xF) << (4 * beat.half)
+            source = "snoop data"
+        if needed & ~returned:
+            failures.append(f"{what}: {source} gives back {returned:#04x} as dirty, missing {needed & ~returned:#04x}")
+        await cpu_step(env, taker, line)
+    for failure in failures:
+        dut._log.error(failure)
+    if failures:
+        raise TestbenchError(f"{len(failures)} cases lost dirty sectors, first: {failures[0]}")
+    await finish(env, "upgrade_takes_owner_dirty_sectors")
+
+
+@cocotb.test()
 async def cover_points(dut):
     """Every event bin of the client group was hit by the tests before this one."""
     hits = client_cover.coverage_db["client.event"].detailed_coverage

@@ -763,6 +763,11 @@ cover point                           bins
 ``client.fill_race.after_comp_ack``   1 to 7 cycles from the CompAck to the snoop
 ====================================  ==================================================================
 
+The bin for a home that runs out of response credits into the client
+(``no_credit_rsp_in``) has never been hit. The client takes every Comp and
+WbAck soon enough, even when misses come in bursts while a channel is held,
+so a full response buffer at the client is not tested.
+
 GPU port unit testbench
 -----------------------
 

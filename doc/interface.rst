@@ -394,7 +394,9 @@ is a valid-only bus with credits: the sender keeps a credit count per channel,
 starts at zero after reset, sends a beat only with a credit, and the receiver
 returns one credit per one-cycle pulse of the channel's ``credit`` signal.
 Both sides return their buffer's worth of credits after reset, one pulse per
-cycle. A channel's beats stay in order; channels are unordered with each
+cycle. The host agent's buffers on ``s_fab_snp``, ``s_fab_rsp`` and ``s_fab_dat``
+hold 16 entries each (a data beat is one entry), so it returns 16 credits on
+each of them. A channel's beats stay in order; channels are unordered with each
 other.
 
 Channels
@@ -439,6 +441,12 @@ RdUnique (``RK_FAB_RD_UNIQUE``)
     previous owner held dirty, with ``dirty`` set. A ``mask`` of zero is an
     upgrade.
 
+A GPU write to a line held E or M whose partly written sectors are all valid
+sends no request. Otherwise the agent sends one RdUnique whose ``mask`` is
+exactly the sectors the write covers only in part, whether the agent holds
+them valid or not. A GPU write with no strobe bit set completes with no fabric
+traffic.
+
 WriteBack (``RK_FAB_WRITE_BACK``)
     gives up a line with dirty sectors (``mask``), whose data follows as kind
     WRITE_BACK. The home answers WbAck. If a snoop took the line first, the
@@ -466,7 +474,7 @@ serializes it behind the open transaction. A Comp with
 a non-zero ``err`` (for example POISON, for a line lost in a host-agent reset)
 carries no fill data and a ``mask`` of zero. The agent leaves the line as it
 was, still sends CompAck, and answers the GPU requests waiting on it with
-ReadError or an erroring WriteDone.
+ReadError or an erroring WriteDone, each carrying the Comp's ``err``.
 
 Snoops to the agent
 ~~~~~~~~~~~~~~~~~~~
@@ -477,7 +485,9 @@ in O. SnpInvalid leaves it with nothing. The agent answers every
 snoop with SnpResp (``state`` = its new state, ``data`` = 1 when data follows),
 sending its dirty sectors as kind SNP data. A snoop may find the line in the
 cache, in a client MSHR with sectors in flight, or in the writeback buffer; it
-is answered from what the agent holds, and an MSHR that is waiting for its
+is answered from what the agent holds. A snoop that finds the line only in
+the writeback buffer is answered SnpResp with state I and the buffered dirty
+sectors, whichever snoop it is. An MSHR that is waiting for its
 own Comp remembers the change so that the fill lands in the state the home
 gave. A fill never overwrites a sector that the agent holds valid when the
 fill arrives, since no write can have happened while the agent held it. A GPU

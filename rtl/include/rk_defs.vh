@@ -190,7 +190,6 @@
 `define RK_FAB_OP_W 4
 `define RK_FAB_DATA_W 512
 `define RK_FAB_HALF_SECTORS 4
-`define RK_FAB_CREDIT_INIT 8
 // Tracker numbers on the fabric: client MSHRs from 0, writeback entries, recall trackers
 `define RK_FAB_TXN_WB_BASE 8'h80
 `define RK_FAB_TXN_RECALL_BASE 8'hA0

@@ -7,6 +7,7 @@ rtl/checkers/rk_link_tx_checker.sv
 rtl/checkers/rk_link_rx_checker.sv
 rtl/checkers/rk_link_binds.sv
 rtl/checkers/rk_coalescer_checker.sv
+rtl/checkers/rk_coalescer_intake_checker.sv
 rtl/checkers/rk_coalescer_slots_checker.sv
 rtl/checkers/rk_mshr_table_checker.sv
 rtl/checkers/rk_write_buffer_checker.sv

@@ -20,6 +20,26 @@ bind rk_coalescer rk_coalescer_checker u_coalescer_checker (
     .enable     (intake_enable)
 );
 
+bind rk_coalescer_intake rk_coalescer_intake_checker #(
+    .AW_QUEUE_DEPTH(AW_QUEUE_DEPTH),
+    .COUNT_W       (QUEUE_COUNT_W),
+    .HEAD_W        (ID_W + ADDR_W + LEN_W + SIZE_W + BURST_W)
+) u_coalescer_intake_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ar_take       (ar_take),
+    .aw_take       (aw_take),
+    .aw_enter      (aw_enter),
+    .aw_push       (aw_push),
+    .head_take     (head_take),
+    .head_legal    (head_legal),
+    .reject_done   (reject_done),
+    .queue_count   (queue_count_reg),
+    .released_count(released_count_reg),
+    .queue_legal   (queue_legal_reg),
+    .head          ({head_id, head_addr, head_len, head_size, head_burst})
+);
+
 bind rk_coalescer_slots rk_coalescer_slots_checker u_coalescer_slots_checker (
     .clk            (clk),
     .rst_n          (rst_n),

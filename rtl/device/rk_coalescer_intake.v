@@ -3,11 +3,13 @@
 // AR and AW take turns into one intake register, which feeds the coalescer
 // pipeline, so the order in which they are taken is the order of write epochs.
 // We open the intake only while every operation in flight could still get an
-// MSHR and a waiter slot. A rejected AW is held here until its last W beat has
-// been taken, and AW stays closed meanwhile.
+// MSHR and a waiter slot. A rejected AW waits in a small queue until its last W
+// beat has been taken, and AWs that come after it queue behind it in order.
 `include "rk_defs.vh"
 
-module rk_coalescer_intake (
+module rk_coalescer_intake #(
+    parameter AW_QUEUE_DEPTH = 4
+) (
     input wire clk,
     input wire rst_n,
 
@@ -57,6 +59,7 @@ module rk_coalescer_intake (
 );
 
   localparam MASK_W = `RK_MASK_W;
+  localparam ADDR_W = `RK_AXI_ADDR_W;
   localparam LINE_W = `RK_LINE_ADDR_W;
   localparam OFFSET_W = `RK_LINE_OFFSET_W;
   localparam ID_W = `RK_AXI_ID_W;
@@ -65,42 +68,37 @@ module rk_coalescer_intake (
   localparam BURST_W = `RK_AXI_BURST_W;
   localparam MSHR_COUNT_W = `RK_MSHR_W + 1;
   localparam WAITER_COUNT_W = `RK_WAITER_W + 1;
+  localparam POINTER_W = (AW_QUEUE_DEPTH > 1) ? $clog2(AW_QUEUE_DEPTH) : 1;
+  localparam QUEUE_COUNT_W = $clog2(AW_QUEUE_DEPTH + 1);
+  localparam integer LAST_ENTRY_VALUE = AW_QUEUE_DEPTH - 1;
+  localparam [POINTER_W-1:0] LAST_ENTRY = LAST_ENTRY_VALUE[POINTER_W-1:0];
+  localparam integer DEPTH_VALUE = AW_QUEUE_DEPTH;
+  localparam [QUEUE_COUNT_W-1:0] FULL_COUNT = DEPTH_VALUE[QUEUE_COUNT_W-1:0];
 
-  reg                       enable_reg;
-  reg                       prefer_write_reg;
-  reg                       in_valid_reg;
-  reg                       in_write_reg;
-  reg                       in_down_reg;
-  reg  [          ID_W-1:0] in_id_reg;
-  reg  [        LINE_W-1:0] in_line_reg;
-  reg  [      OFFSET_W-1:0] in_offset_reg;
-  reg  [         LEN_W-1:0] in_len_reg;
-  reg  [        SIZE_W-1:0] in_size_reg;
-  reg  [       BURST_W-1:0] in_burst_reg;
-  wire [               1:0] in_flight;
-  wire                      room;
-  wire                      intake_open;
-  wire                      write_wants;
-  wire                      read_wants;
-  wire                      aw_enter;
-  wire                      in_load;
-
-  // Rejected writes wait for their W beats
-  //
-  // A rejected AW goes to the write buffer at once but enters the intake only
-  // after its last W beat is taken, so its B can never come before its data.
-  // AW stays closed meanwhile, which keeps B in AW order within each ID.
-  reg                       deferred_reg;
-  reg                       released_reg;
-  reg  [          ID_W-1:0] deferred_id_reg;
-  reg  [`RK_AXI_ADDR_W-1:0] deferred_addr_reg;
-  reg  [         LEN_W-1:0] deferred_len_reg;
-  reg  [        SIZE_W-1:0] deferred_size_reg;
-  reg  [       BURST_W-1:0] deferred_burst_reg;
-  wire                      aw_reject;
-  wire [        MASK_W-1:0] aw_sectors;
-  wire [      OFFSET_W-1:0] aw_wrap_mask;
-  wire                      deferred_take;
+  reg                 enable_reg;
+  reg                 prefer_write_reg;
+  reg                 in_valid_reg;
+  reg                 in_write_reg;
+  reg                 in_down_reg;
+  reg  [    ID_W-1:0] in_id_reg;
+  reg  [  LINE_W-1:0] in_line_reg;
+  reg  [OFFSET_W-1:0] in_offset_reg;
+  reg  [   LEN_W-1:0] in_len_reg;
+  reg  [  SIZE_W-1:0] in_size_reg;
+  reg  [ BURST_W-1:0] in_burst_reg;
+  wire [         1:0] in_flight;
+  wire                room;
+  wire                intake_open;
+  wire                write_wants;
+  wire                read_wants;
+  wire                read_turn;
+  wire                write_turn;
+  wire                aw_enter;
+  wire                aw_push;
+  wire                in_load;
+  wire                aw_reject;
+  wire [  MASK_W-1:0] aw_sectors;
+  wire [OFFSET_W-1:0] aw_wrap_mask;
 
   rk_axi_burst_decode u_aw_decode (
       .offset   (s_axi_awaddr[OFFSET_W-1:0]),
@@ -112,48 +110,124 @@ module rk_coalescer_intake (
       .wrap_mask(aw_wrap_mask)
   );
 
+  // Write address queue
+  //
+  // A rejected AW goes to the write buffer at once but enters the intake only
+  // after its last W beat is taken, so its B can never come before its data.
+  // Every AW taken while the queue holds anything goes in behind it, which
+  // keeps B in AW order within each ID and writes in AW order on each line.
+  // The write buffer reports last beats of rejected writes in AW order, so a
+  // count of them is enough to release the rejected AWs here.
+  reg     [          ID_W-1:0] queue_id_reg       [0:AW_QUEUE_DEPTH-1];
+  reg     [        ADDR_W-1:0] queue_addr_reg     [0:AW_QUEUE_DEPTH-1];
+  reg     [         LEN_W-1:0] queue_len_reg      [0:AW_QUEUE_DEPTH-1];
+  reg     [        SIZE_W-1:0] queue_size_reg     [0:AW_QUEUE_DEPTH-1];
+  reg     [       BURST_W-1:0] queue_burst_reg    [0:AW_QUEUE_DEPTH-1];
+  reg     [AW_QUEUE_DEPTH-1:0] queue_legal_reg;
+  reg     [     POINTER_W-1:0] queue_head_reg;
+  reg     [     POINTER_W-1:0] queue_tail_reg;
+  reg     [ QUEUE_COUNT_W-1:0] queue_count_reg;
+  reg     [ QUEUE_COUNT_W-1:0] released_count_reg;
+  reg     [AW_QUEUE_DEPTH-1:0] line_hit;
+  wire                         queue_valid;
+  wire                         queue_room;
+  wire                         head_legal;
+  wire    [          ID_W-1:0] head_id;
+  wire    [        ADDR_W-1:0] head_addr;
+  wire    [         LEN_W-1:0] head_len;
+  wire    [        SIZE_W-1:0] head_size;
+  wire    [       BURST_W-1:0] head_burst;
+  wire                         head_ready;
+  wire                         head_take;
+  wire                         head_release;
+  wire                         ar_blocked;
+  wire    [        LINE_W-1:0] ar_line;
+
+  integer                      entry;
+
+  assign queue_valid = (queue_count_reg != {QUEUE_COUNT_W{1'b0}});
+  assign queue_room = (queue_count_reg != FULL_COUNT);
+  assign head_legal = queue_legal_reg[queue_head_reg];
+  assign head_id = queue_id_reg[queue_head_reg];
+  assign head_addr = queue_addr_reg[queue_head_reg];
+  assign head_len = queue_len_reg[queue_head_reg];
+  assign head_size = queue_size_reg[queue_head_reg];
+  assign head_burst = queue_burst_reg[queue_head_reg];
+  assign head_ready = queue_valid && (head_legal || (released_count_reg != {QUEUE_COUNT_W{1'b0}}));
+  assign head_release = head_take && !head_legal;
+
+  // An AR must not pass a queued write of its line, or it would miss that
+  // write's epoch. Reads of other lines go ahead.
+  assign ar_line = s_axi_araddr[ADDR_W-1:OFFSET_W];
+
+  always @(*) begin
+    for (entry = 0; entry < AW_QUEUE_DEPTH; entry = entry + 1) begin
+      line_hit[entry] = queue_legal_reg[entry] && (queue_addr_reg[entry][ADDR_W-1:OFFSET_W] == ar_line);
+    end
+  end
+
+  assign ar_blocked = |line_hit;
+
+  // Turns
   assign in_flight = {1'b0, in_valid_reg} + {1'b0, b_valid} + {1'b0, c_valid};
   assign room = (mshr_free > {{(MSHR_COUNT_W - 2) {1'b0}}, in_flight}) &&
       (waiter_free > {{(WAITER_COUNT_W - 2) {1'b0}}, in_flight});
   assign intake_open = enable_reg && room;
-  assign read_wants = s_axi_arvalid;
-  assign write_wants = s_axi_awvalid && desc_ready && !deferred_reg;
-  assign deferred_take = deferred_reg && released_reg && intake_open;
-  assign s_axi_arready = intake_open && !(write_wants && prefer_write_reg) &&
-      !(deferred_reg && released_reg);
-  assign s_axi_awready = intake_open && desc_ready && !deferred_reg &&
-      !(read_wants && !prefer_write_reg);
+  assign read_wants = s_axi_arvalid && !ar_blocked;
+  assign write_wants = head_ready || (s_axi_awvalid && desc_ready && queue_room);
+  assign read_turn = !(write_wants && prefer_write_reg);
+  assign write_turn = !(read_wants && !prefer_write_reg);
+  assign s_axi_arready = intake_open && read_turn && !ar_blocked;
+  assign s_axi_awready = intake_open && desc_ready && queue_room && write_turn;
   assign ar_take = s_axi_arvalid && s_axi_arready;
   assign aw_take = s_axi_awvalid && s_axi_awready;
-  assign aw_enter = aw_take && !aw_reject;
-  assign in_load = ar_take || aw_enter || deferred_take;
+  assign head_take = head_ready && intake_open && write_turn;
+  assign aw_enter = aw_take && !aw_reject && !queue_valid;
+  assign aw_push = aw_take && (aw_reject || queue_valid);
+  assign in_load = ar_take || aw_enter || head_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      deferred_reg <= 1'b0;
-      released_reg <= 1'b0;
-    end else if (aw_take && aw_reject) begin
-      deferred_reg <= 1'b1;
-      released_reg <= reject_done;
-    end else if (deferred_take) begin
-      deferred_reg <= 1'b0;
-      released_reg <= 1'b0;
-    end else if (reject_done) begin
-      released_reg <= 1'b1;
+      queue_head_reg     <= {POINTER_W{1'b0}};
+      queue_tail_reg     <= {POINTER_W{1'b0}};
+      queue_count_reg    <= {QUEUE_COUNT_W{1'b0}};
+      queue_legal_reg    <= {AW_QUEUE_DEPTH{1'b0}};
+      released_count_reg <= {QUEUE_COUNT_W{1'b0}};
+    end else begin
+      if (head_take) begin
+        queue_head_reg <= (queue_head_reg == LAST_ENTRY) ? {POINTER_W{1'b0}} : queue_head_reg + 1'b1;
+        queue_legal_reg[queue_head_reg] <= 1'b0;
+      end
+      if (aw_push) begin
+        queue_tail_reg <= (queue_tail_reg == LAST_ENTRY) ? {POINTER_W{1'b0}} : queue_tail_reg + 1'b1;
+        queue_legal_reg[queue_tail_reg] <= !aw_reject;
+      end
+      if (aw_push && !head_take) begin
+        queue_count_reg <= queue_count_reg + 1'b1;
+      end else if (head_take && !aw_push) begin
+        queue_count_reg <= queue_count_reg - 1'b1;
+      end
+      if (reject_done && !head_release) begin
+        released_count_reg <= released_count_reg + 1'b1;
+      end else if (head_release && !reject_done) begin
+        released_count_reg <= released_count_reg - 1'b1;
+      end
     end
   end
 
+  // The tail entry is free while the queue has room, so it takes every AW
+  // offered. This keeps the burst check off the enable of the wide entry.
   always @(posedge clk) begin
-    if (aw_take && aw_reject) begin
-      deferred_id_reg    <= s_axi_awid;
-      deferred_addr_reg  <= s_axi_awaddr;
-      deferred_len_reg   <= s_axi_awlen;
-      deferred_size_reg  <= s_axi_awsize;
-      deferred_burst_reg <= s_axi_awburst;
+    if (s_axi_awvalid && queue_room) begin
+      queue_id_reg[queue_tail_reg]    <= s_axi_awid;
+      queue_addr_reg[queue_tail_reg]  <= s_axi_awaddr;
+      queue_len_reg[queue_tail_reg]   <= s_axi_awlen;
+      queue_size_reg[queue_tail_reg]  <= s_axi_awsize;
+      queue_burst_reg[queue_tail_reg] <= s_axi_awburst;
     end
   end
 
-  // Turns and intake register
+  // Intake register
   always @(posedge clk) begin
     if (!rst_n) begin
       enable_reg       <= 1'b0;
@@ -164,28 +238,27 @@ module rk_coalescer_intake (
       in_valid_reg <= in_load;
       if (ar_take) begin
         prefer_write_reg <= 1'b1;
-      end else if (aw_take) begin
+      end else if (aw_take || head_take) begin
         prefer_write_reg <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (deferred_take) begin
+    if (head_take) begin
       in_write_reg  <= 1'b1;
       in_down_reg   <= !link_up;
-      in_id_reg     <= deferred_id_reg;
-      in_line_reg   <= deferred_addr_reg[`RK_AXI_ADDR_W-1:OFFSET_W];
-      in_offset_reg <= deferred_addr_reg[OFFSET_W-1:0];
-      in_len_reg    <= deferred_len_reg;
-      in_size_reg   <= deferred_size_reg;
-      in_burst_reg  <= deferred_burst_reg;
+      in_id_reg     <= head_id;
+      in_line_reg   <= head_addr[ADDR_W-1:OFFSET_W];
+      in_offset_reg <= head_addr[OFFSET_W-1:0];
+      in_len_reg    <= head_len;
+      in_size_reg   <= head_size;
+      in_burst_reg  <= head_burst;
     end else if (ar_take || aw_enter) begin
       in_write_reg <= aw_enter;
       in_down_reg <= !link_up;
       in_id_reg <= aw_enter ? s_axi_awid : s_axi_arid;
-      in_line_reg   <= aw_enter ? s_axi_awaddr[`RK_AXI_ADDR_W-1:OFFSET_W] :
-          s_axi_araddr[`RK_AXI_ADDR_W-1:OFFSET_W];
+      in_line_reg <= aw_enter ? s_axi_awaddr[ADDR_W-1:OFFSET_W] : s_axi_araddr[ADDR_W-1:OFFSET_W];
       in_offset_reg <= aw_enter ? s_axi_awaddr[OFFSET_W-1:0] : s_axi_araddr[OFFSET_W-1:0];
       in_len_reg <= aw_enter ? s_axi_awlen : s_axi_arlen;
       in_size_reg <= aw_enter ? s_axi_awsize : s_axi_arsize;

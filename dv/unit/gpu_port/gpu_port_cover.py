@@ -14,7 +14,7 @@ EVENTS = [
     "write_slverr_link_down", "read_while_link_down", "reset_in_traffic", "access_first_cycle_after_reset",
     "r_backpressure", "b_backpressure", "req_backpressure", "wrt_backpressure", "read_after_write_same_id_line",
     "sectors_discarded", "older_request_new_mshr", "write_held_link_down", "rejected_write_late_data",
-    "rejected_write_then_write", "rejected_write_then_write_same_id",
+    "rejected_write_then_write", "rejected_write_then_write_same_id", "aw_ahead_of_w",
 ]
 
 read_cover = coverage_section(

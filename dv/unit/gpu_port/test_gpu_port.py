@@ -1,6 +1,8 @@
 """GPU port: random reads, merging, granules, writes and back-pressure."""
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotbext.axi import AxiBurstType
 
 from dv.model import defs
 from dv.model.memory import CheckError
@@ -243,3 +245,104 @@ async def write_epoch(dut):
     env.host.release(env.cycle)
     await env.drain(reads, writes)
     export("write_epoch")
+
+
+# AWs the port must take ahead of their W data, rejected writes among them (the interface specification,
+# Back-pressure)
+AW_AHEAD = 4
+
+
+async def watch_address_channels(dut, seen):
+    """Count AW cycles offered but not taken, and W beats taken."""
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.s_axi_awvalid.value) and not int(dut.s_axi_awready.value):
+            seen["aw_held"] += 1
+        if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value):
+            seen["w_beats"] += 1
+
+
+def rejected_write_of(env, rng, line, awid):
+    """A write crossing into the next line, or a FIXED write."""
+    base = line_address(line)
+    if rng.random() < 0.5:
+        start = rng.randrange(80, defs.LINE_BYTES)
+        length = rng.randint(defs.LINE_BYTES - start + 1, defs.LINE_BYTES - start + 48)
+        env.write(base + start, bytes(rng.getrandbits(8) for _ in range(length)), awid, size=rng.choice((4, 5, 6)))
+    else:
+        length = 16 * rng.randint(2, 4)
+        env.write(base + 16 * rng.randrange(4), bytes(rng.getrandbits(8) for _ in range(length)), awid,
+                  burst=AxiBurstType.FIXED, size=4)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def addresses_ahead_of_data(dut):
+    """Groups of AWs issued with their W data held back, rejected writes among them, are all taken without
+    awready low; a read of another line is taken meanwhile; once W flows every write completes with its
+    B in AW order per ID, and reads of the lines see the writes."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    rng = env.rng
+    writer = env.axi.write_if
+    # the AXI master would otherwise stop offering AWs two W beats into a write
+    writer.aw_channel.queue_occupancy_limit = -1
+    writer.w_channel.queue_occupancy_limit = -1
+    seen = {"aw_held": 0, "w_beats": 0}
+    cocotb.start_soon(watch_address_channels(dut, seen))
+
+    lines = [CPU_BASE_LINE + 0xC000 + index for index in range(6)]
+    other_lines = [CPU_BASE_LINE + 0xC040 + index for index in range(4)]
+    reject_lines = [CPU_BASE_LINE + 0xC100 + 4 * index for index in range(4)]
+    for line in reject_lines:
+        env.host.forbidden_lines.update((line, line + 1))
+
+    # g: legal write, r: rejected write; IDs from a small set so that B order within an ID matters
+    groups = ["gggg", "grgr", "rgrg", "rrgg", "ggrg", "rrrr", "grrg", "rggg"]
+    reads = writes = rejected = 0
+    for number, group in enumerate(groups):
+        assert len(group) <= AW_AHEAD
+        writer.w_channel.pause = True
+        held_before = seen["aw_held"]
+        beats_before = seen["w_beats"]
+        # each legal write of a group has a line of its own, so the read below waits on no other write
+        group_lines = rng.sample(lines, group.count("g"))
+        for kind in group:
+            awid = rng.randrange(3)
+            if kind == "r":
+                rejected_write_of(env, rng, rng.choice(reject_lines), awid)
+                rejected += 1
+            else:
+                written_line = group_lines.pop()
+                address, data, size = random_write(rng, written_line)
+                env.write(address, data, awid, size=size)
+            writes += 1
+        await env.wait_for(lambda: env.aw_accepted == writes, 10 * len(group),
+                           f"group {number} ({group}) of AWs taken with W held back")
+        if seen["aw_held"] != held_before:
+            raise CheckError(f"group {number} ({group}): awready low for {seen['aw_held'] - held_before} cycles "
+                             f"while the AWs waited")
+        if seen["w_beats"] != beats_before:
+            raise CheckError(f"group {number} ({group}): {seen['w_beats'] - beats_before} W beats taken while held")
+
+        # a read of a line that no write touches goes ahead of the held data
+        env.read(line_address(rng.choice(other_lines)), 64, 8 + rng.randrange(4), size=6)
+        reads += 1
+        await env.wait_for(lambda: env.ar_accepted == reads, 20, f"group {number}: read of another line taken")
+        # a read of the last line written, whose AW may still wait behind a rejected one, must see it
+        env.read(line_address(written_line), defs.LINE_BYTES, rng.randrange(3), size=6)
+        reads += 1
+        await env.wait_cycles(30)
+
+        writer.w_channel.pause = False
+        await env.wait_for(lambda: env.ar_accepted == reads and env.model.outstanding() == 0, 3000,
+                           f"group {number} ({group}) completed")
+        env.coverage.event("aw_ahead_of_w")
+
+    for line in lines:
+        env.read(line_address(line), defs.LINE_BYTES, rng.randrange(3), size=6)
+        reads += 1
+    await env.drain(reads, writes)
+    if env.model.slverr_writes != rejected:
+        raise CheckError(f"{env.model.slverr_writes} writes got SLVERR, expected the {rejected} rejected")
+    export("addresses_ahead_of_data")

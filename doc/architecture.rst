@@ -547,8 +547,8 @@ statistics itself.
 ===========================  ====================================================
 module                       contents
 ===========================  ====================================================
-``rk_coalescer_intake``      AR and AW turns, rejected writes held for their W
-                             beats, and the intake register
+``rk_coalescer_intake``      AR and AW turns, the write address queue and the
+                             intake register
 ``rk_coalescer_pipeline``    intake stages 1 to 3, the merge rule and the waiter
                              output register
 ``rk_coalescer_slots``       free-MSHR finder, waiter slots and the free counts
@@ -560,6 +560,35 @@ module                       contents
 
 AR and AW share one intake, so the order in which they enter it is the order
 that write epochs follow. When both are offered they take turns.
+
+Write address queue
+~~~~~~~~~~~~~~~~~~~
+
+A legal AW normally enters the intake in the cycle it is taken. A rejected AW
+cannot, because its SLVERR must not come before its last W beat, so it waits
+in a queue of ``AW_QUEUE_DEPTH`` entries (4) in ``rk_coalescer_intake``. Every
+AW taken while the queue holds anything goes in behind it, so writes still
+enter the intake in AW order, which keeps B in AW order within an ID and
+writes in AW order on a line. The queue head takes its turn against AR like
+an AW on the port. A legal head enters at once, and a rejected head enters
+once the write buffer has taken its last W beat. The write buffer reports
+each such last beat with ``reject_done``, in AW order, and the intake counts
+the ones whose AW has not yet left the queue.
+
+Every AW goes into the write buffer's burst queue when it is taken, whether
+it enters the intake or the queue, so W beats are always taken in AW order.
+``awready`` is low only while the intake is closed (MSHRs or waiter slots
+short), while an AR has its turn, while the burst queue holds 8 writes
+waiting for W data, or while the queue is full. At least four AWs are thus
+taken ahead of their W data.
+
+An AR must not pass a queued legal write of its line, or it would miss that
+write's epoch. The intake compares the AR's line with the queued legal writes
+and holds ``arready`` low on a match. Reads of other lines go ahead. For
+example, with W held back, the AWs of a rejected write on ID 3 and a legal
+write to line 0x40 on ID 3 are both taken. An AR of line 0x41 is then taken
+in the next cycle, while an AR of line 0x40 waits until the rejected write's
+last W beat has let the legal write into the intake.
 
 Intake pipeline
 ~~~~~~~~~~~~~~~
@@ -686,11 +715,10 @@ set, and the byte-enable slot when one of those sectors is only partly written
 write three.
 
 A rejected write is taken from W and dropped, and never gets an MSHR. Its AW
-goes into the burst queue at once, but it enters the intake only after its
-last W beat has been taken, because AXI forbids a B before the data. AW stays
-closed until then, so B keeps AW order within an ID. For example, a FIXED
-write of four beats followed by a good write on the same ID gets its SLVERR
-first, and the good write is accepted only after the fourth beat.
+goes into the burst queue at once and waits in the write address queue until
+its last W beat has been taken. For example, a FIXED write of four beats
+followed by a good write on the same ID gets its SLVERR first. Both AWs are
+taken at once, and the good write enters the intake after the fourth beat.
 
 Link down
 ~~~~~~~~~
@@ -750,24 +778,30 @@ pulse                       meaning
 Checkers
 ~~~~~~~~
 
-==============================  ===================================================
-checker                         rules
-==============================  ===================================================
-``rk_coalescer_checker``        AR, AW, W, REQ and WRT held until taken with a
-                                stable payload; no ready in the first cycle after
-                                reset; every ReadSectors well formed
-``rk_coalescer_slots_checker``  allocation only with a free MSHR; waiter slots
-                                never taken from an empty queue and never lost;
-                                free counts within the pool
-``rk_mshr_table_checker``       at most one open read MSHR per line; an MSHR is
-                                allocated only when free with nothing outstanding;
-                                attach only to an open MSHR; waiter and
-                                outstanding counts never underflow; at most eight
-                                requests outstanding; a stale MSHR is never issued
-                                or attached to, and only stale ones are aborted
-``rk_write_buffer_checker``     the MSHR order queue never overflows; a line is
-                                sent only with its MSHR
-==============================  ===================================================
+===============================  ===================================================
+checker                          rules
+===============================  ===================================================
+``rk_coalescer_checker``         AR, AW, W, REQ and WRT held until taken with a
+                                 stable payload; no ready in the first cycle after
+                                 reset; every ReadSectors well formed
+``rk_coalescer_intake_checker``  write address queue never pushed when full or
+                                 popped when empty, its count following pushes and
+                                 pops, and its head held until taken; a rejected
+                                 AW enters the intake only after its last W beat,
+                                 and no AW passes a queued one; at most one
+                                 operation enters the intake per cycle
+``rk_coalescer_slots_checker``   allocation only with a free MSHR; waiter slots
+                                 never taken from an empty queue and never lost;
+                                 free counts within the pool
+``rk_mshr_table_checker``        at most one open read MSHR per line; an MSHR is
+                                 allocated only when free with nothing outstanding;
+                                 attach only to an open MSHR; waiter and
+                                 outstanding counts never underflow; at most eight
+                                 requests outstanding; a stale MSHR is never issued
+                                 or attached to, and only stale ones are aborted
+``rk_write_buffer_checker``      the MSHR order queue never overflows; a line is
+                                 sent only with its MSHR
+===============================  ===================================================
 
 Client cache and miss controller (``rk_client``)
 ------------------------------------------------

@@ -102,10 +102,13 @@ either with OKAY (and its data) or with SLVERR; the order is free. A request
 counts as sent once it is offered to the link port, so a ReadSectors already
 offered is never widened and fails at link down. Per-ID order is kept.
 
-Back-pressure. Full MSHRs or waiter slots hold ``arready``/``awready`` low.
-``awready`` may also stay low until the W data of an earlier write has been
-taken, and ``wready`` may stay low while accepted writes wait for the link to
-come up. Nothing is dropped.
+Back-pressure. Full MSHRs or waiter slots hold ``arready``/``awready`` low. At
+least four AWs, rejected ones included, are taken ahead of their W data. Beyond
+that ``awready`` may stay low until the W data of earlier writes has been
+taken. ``arready`` may stay low for a read of a line that a write taken before
+it will write, until the W data of earlier writes has been taken. ``wready``
+may stay low while accepted writes wait for the link to come up. Nothing is
+dropped.
 
 GPU memory AXI4 master
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -667,6 +667,12 @@ group                test                           checks
                                                     ``m_req``, ``m_wrt`` (60%) and answers (30%)
 \                    ``write_epoch``                a read after an AW sees the write while an
                                                     older read of the line waits for its answer
+\                    ``addresses_ahead_of_data``    groups of 4 AWs on 3 IDs, rejected writes
+                                                    among them, with W held back: every AW is
+                                                    taken with ``awready`` never low, a read of
+                                                    another line is taken meanwhile, and a read of
+                                                    the last line written sees the write; then W
+                                                    flows and every B comes in per-ID order
 ``gpu_port_limits``  ``full_mshrs``                 with answers held, exactly 256 reads of
                                                     distinct lines are taken and AR then waits
 \                    ``full_waiters``               with answers held and a 128-byte granule,

@@ -142,6 +142,11 @@ module rk_coalescer_intake #(
   wire                         head_release;
   wire                         ar_blocked;
   wire    [        LINE_W-1:0] ar_line;
+  wire    [          ID_W-1:0] write_id;
+  wire    [        ADDR_W-1:0] write_addr;
+  wire    [         LEN_W-1:0] write_len;
+  wire    [        SIZE_W-1:0] write_size;
+  wire    [       BURST_W-1:0] write_burst;
 
   integer                      entry;
 
@@ -167,6 +172,13 @@ module rk_coalescer_intake #(
   end
 
   assign ar_blocked = |line_hit;
+
+  // Write side of the intake register
+  assign write_id = queue_valid ? head_id : s_axi_awid;
+  assign write_addr = queue_valid ? head_addr : s_axi_awaddr;
+  assign write_len = queue_valid ? head_len : s_axi_awlen;
+  assign write_size = queue_valid ? head_size : s_axi_awsize;
+  assign write_burst = queue_valid ? head_burst : s_axi_awburst;
 
   // Turns
   assign in_flight = {1'b0, in_valid_reg} + {1'b0, b_valid} + {1'b0, c_valid};
@@ -244,25 +256,19 @@ module rk_coalescer_intake #(
     end
   end
 
+  // Only in_valid_reg waits for the burst check of an AW. The other fields
+  // matter only with it, so they load on any handshake and keep that check off
+  // their wide enable.
   always @(posedge clk) begin
-    if (head_take) begin
-      in_write_reg  <= 1'b1;
+    if (ar_take || aw_take || head_take) begin
+      in_write_reg  <= !ar_take;
       in_down_reg   <= !link_up;
-      in_id_reg     <= head_id;
-      in_line_reg   <= head_addr[ADDR_W-1:OFFSET_W];
-      in_offset_reg <= head_addr[OFFSET_W-1:0];
-      in_len_reg    <= head_len;
-      in_size_reg   <= head_size;
-      in_burst_reg  <= head_burst;
-    end else if (ar_take || aw_enter) begin
-      in_write_reg <= aw_enter;
-      in_down_reg <= !link_up;
-      in_id_reg <= aw_enter ? s_axi_awid : s_axi_arid;
-      in_line_reg <= aw_enter ? s_axi_awaddr[ADDR_W-1:OFFSET_W] : s_axi_araddr[ADDR_W-1:OFFSET_W];
-      in_offset_reg <= aw_enter ? s_axi_awaddr[OFFSET_W-1:0] : s_axi_araddr[OFFSET_W-1:0];
-      in_len_reg <= aw_enter ? s_axi_awlen : s_axi_arlen;
-      in_size_reg <= aw_enter ? s_axi_awsize : s_axi_arsize;
-      in_burst_reg <= aw_enter ? s_axi_awburst : s_axi_arburst;
+      in_id_reg     <= ar_take ? s_axi_arid : write_id;
+      in_line_reg   <= ar_take ? s_axi_araddr[ADDR_W-1:OFFSET_W] : write_addr[ADDR_W-1:OFFSET_W];
+      in_offset_reg <= ar_take ? s_axi_araddr[OFFSET_W-1:0] : write_addr[OFFSET_W-1:0];
+      in_len_reg    <= ar_take ? s_axi_arlen : write_len;
+      in_size_reg   <= ar_take ? s_axi_arsize : write_size;
+      in_burst_reg  <= ar_take ? s_axi_arburst : write_burst;
     end
   end
 

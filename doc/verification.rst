@@ -880,6 +880,12 @@ group                test                           checks
                                                     CPU stores rewrite whole lines, answers taken
                                                     when the request arrives, granule changed at
                                                     random; each read must match one copy
+\                    ``addresses_ahead_of_data``    groups of 4 AWs on 3 IDs, rejected writes
+                                                    among them, with W held back: every AW is
+                                                    taken with ``awready`` never low, a read of
+                                                    another line is taken meanwhile, and a read of
+                                                    the last line written sees the write; then W
+                                                    flows and every B comes in per-ID order
 ``gpu_port_limits``  ``full_mshrs``                 with answers held, exactly 256 reads of
                                                     distinct lines are taken and AR then waits
 \                    ``full_waiters``               with answers held and a 128-byte granule,

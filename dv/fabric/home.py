@@ -13,6 +13,7 @@ I, S, E, O, M = defs.MOESI_I, defs.MOESI_S, defs.MOESI_E, defs.MOESI_O, defs.MOE
 OWNER_STATES = (E, O, M)
 CLIENT = "client"
 SNOOP_DATA_LIMIT = 2000
+STORE_WAIT_LIMIT = 100
 
 
 class FabricError(AssertionError):
@@ -103,6 +104,7 @@ class CpuCache:
         self.lines = {}
         self.loads = 0
         self.stores = 0
+        self.stores_held = 0
         self.misses = 0
 
     def state(self, line):
@@ -150,6 +152,17 @@ class CpuCache:
             entry = self.lines.get(line)
             if entry is None or (store and entry[0] not in (M, E)):
                 continue
+            if store and self.home.stores_skip_gpu_writes and model.order(line).pending:
+                # a store between a GPU write's AW and B has no place in the model's order, so it
+                # waits a while for the B and is made a load if none comes
+                self.stores_held += 1
+                until = self.home.sched.cycle + STORE_WAIT_LIMIT
+                yield lambda line=line, until=until: (not model.order(line).pending
+                                                      or self.home.sched.cycle >= until)
+                entry = self.lines.get(line)
+                if entry is None:
+                    continue
+                store = entry[0] in (M, E) and not model.order(line).pending
             if store:
                 offset = self.rng.randrange(defs.LINE_BYTES)
                 length = self.rng.randint(1, min(16, defs.LINE_BYTES - offset))
@@ -197,6 +210,7 @@ class Home:
         self.stats = defaultdict(int)
         self.client_reset_count = 0
         self.device_lines = None
+        self.stores_skip_gpu_writes = False
 
     # state
 
@@ -551,7 +565,10 @@ class Home:
             entry.queue = deque(item for item in entry.queue if item[0] != CLIENT)
         self.stats["client_resets"] += 1
 
-    def start_cpus(self, lines, operations, store_lines=(), think=20):
+    def start_cpus(self, lines, operations, store_lines=(), think=20, skip_gpu_writes=False):
+        """Start the CPU caches. With skip_gpu_writes, a store to a line that a GPU
+        write has open waits for its B or becomes a load, so GPU writes and CPU stores can share lines."""
         store_lines = set(store_lines)
+        self.stores_skip_gpu_writes = skip_gpu_writes
         for cpu in self.cpus:
             self.sched.spawn(cpu.run(list(lines), operations, store_lines, think))

@@ -49,6 +49,9 @@ class FabricPort:
     def reset_credits(self):
         self.credits = {name: 0 for name in self.queues}
         self.owed = {"req": FABRIC_BUFFER, "recall": FABRIC_BUFFER, "rsp": FABRIC_BUFFER, "dat": FABRIC_BUFFER}
+        # credits the agent holds for its outbound channels, as given by our pulses
+        self.agent_credits = {name: 0 for name in self.owed}
+        self.pulsed = []
 
     def idle_inputs(self):
         dut = self.dut
@@ -93,13 +96,25 @@ class FabricPort:
                 self.beats_out += 1
             else:
                 valid.value = 0
+        self.pulsed = []
         for name, signal in (("req", dut.m_fab_req_credit), ("recall", dut.m_fab_req_recall_credit),
                              ("rsp", dut.m_fab_rsp_credit), ("dat", dut.m_fab_dat_credit)):
             if self.owed[name] > 0 and self.rng.random() >= self.hold_rate:
                 self.owed[name] -= 1
+                self.pulsed.append(name)
                 signal.value = 1
             else:
                 signal.value = 0
+
+    def spend(self, name):
+        """The agent sent a beat, so it must hold a credit of that class.
+
+        A credit pulsed in this cycle reaches the agent only at the next edge,
+        after the beat was sent, so it is counted once the beats are sampled.
+        """
+        if self.agent_credits[name] <= 0:
+            raise AssertionError(f"host agent sent a {name} beat with no credit")
+        self.agent_credits[name] -= 1
 
     def sample(self):
         dut = self.dut
@@ -108,20 +123,25 @@ class FabricPort:
                 self.credits[name] += 1
         if value_of(dut.m_fab_req_valid):
             recall = value_of(dut.m_fab_req_recall)
+            self.spend("recall" if recall else "req")
             self.owed["recall" if recall else "req"] += 1
             self.beats_in += 1
             self.home.on_req(AgentReq(value_of(dut.m_fab_req_op), value_of(dut.m_fab_req_txn),
                                       value_of(dut.m_fab_req_line), value_of(dut.m_fab_req_mask), recall))
         if value_of(dut.m_fab_rsp_valid):
+            self.spend("rsp")
             self.owed["rsp"] += 1
             self.beats_in += 1
             self.home.on_rsp(AgentRsp(value_of(dut.m_fab_rsp_op), value_of(dut.m_fab_rsp_txn),
                                       value_of(dut.m_fab_rsp_line), value_of(dut.m_fab_rsp_state),
                                       value_of(dut.m_fab_rsp_data), value_of(dut.m_fab_rsp_err)))
         if value_of(dut.m_fab_dat_valid):
+            self.spend("dat")
             self.owed["dat"] += 1
             self.beats_in += 1
             self.home.on_dat(DataBeat(value_of(dut.m_fab_dat_kind), value_of(dut.m_fab_dat_txn),
                                       value_of(dut.m_fab_dat_line), value_of(dut.m_fab_dat_half),
                                       value_of(dut.m_fab_dat_sectors), value_of(dut.m_fab_dat_dirty),
                                       value_of(dut.m_fab_dat_data)))
+        for name in self.pulsed:
+            self.agent_credits[name] += 1

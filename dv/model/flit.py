@@ -269,6 +269,7 @@ class LinkReceiver:
         self.crc_errors = 0
         self.duplicates = 0
         self.accepted = 0
+        self.accepted_keys = []
 
     def take(self, raw):
         if not crc_good(raw):
@@ -284,6 +285,7 @@ class LinkReceiver:
             self.up = not word.just_reset
             self.got_init = True
             self.expected = 0
+            self.accepted_keys = []
             self.error_pending = False
             return None
         if not self.got_init:
@@ -300,6 +302,7 @@ class LinkReceiver:
         self.expected = (self.expected + 1) % defs.SEQ_MOD
         self.error_pending = False
         self.accepted += 1
+        self.accepted_keys.append((word.sequenced_part, flit.payload))
         return flit
 
 
@@ -312,6 +315,7 @@ class LinkTransmitLog:
 
     def reset(self):
         self.sent = {}
+        self.first_order = []
         self.next_new = 0
         self.first_sends = 0
         self.resends = 0
@@ -327,6 +331,7 @@ class LinkTransmitLog:
         key = (word.sequenced_part, flit.payload)
         if word.seq == self.next_new:
             self.sent[word.seq] = key
+            self.first_order.append(key)
             self.next_new = (self.next_new + 1) % defs.SEQ_MOD
             self.first_sends += 1
             return

@@ -76,6 +76,8 @@ class Loopback:
         self.assemblers = {"to_host": PacketAssembler("to_host"), "to_device": PacketAssembler("to_device")}
         self.tx_logs = {"to_host": LinkTransmitLog("device_tx"), "to_device": LinkTransmitLog("host_tx")}
         self.reset_seen = {"dev": False, "host": False}
+        # flits entering each PHY lane since its reset, near the lane's own count
+        self.lane_flits = {"to_host": 0, "to_device": 0}
         self.next_id = 0
 
     # bring-up
@@ -157,6 +159,9 @@ class Loopback:
             self.cycle += 1
             if int(dut.dev_rst_n.value):
                 self.sample_axi()
+            if int(dut.phy_rst_n.value):
+                self.lane_flits["to_host"] += int(dut.device_tx_valid.value)
+                self.lane_flits["to_device"] += int(dut.host_tx_valid.value)
             if self.link_monitor and int(dut.phy_rst_n.value) and self.agents_running():
                 self.sample_link()
 
@@ -282,6 +287,81 @@ class Loopback:
 
     def cpu_lines(self, count, base=0):
         return [CPU_BASE_LINE + base + i for i in range(count)]
+
+    def check_link_quiet(self):
+        """With no GPU transaction open, every request on the link has had its one answer."""
+        if self.gpu.outstanding() or not self.axi.idle():
+            raise AssertionError(f"link check with {self.gpu.outstanding()} GPU transactions open")
+        left = {tag: [hex(r.mask) for r in requests] for tag, requests in self.link.reads.items() if requests}
+        if left:
+            raise AssertionError(f"ReadSectors never answered, by tag: {left}")
+        writes = {tag: len(queue) for tag, queue in self.link.writes.items() if queue}
+        if writes:
+            raise AssertionError(f"WriteSectors never answered, by tag: {writes}")
+
+    async def check_flit_delivery(self, settle=200):
+        """Each direction: the flits a correct receiver took are the sender's first sends, once and in order.
+
+        Flits still in flight when the check runs may be missing from the end,
+        so the link is given time to settle first.
+        """
+        await self.wait_cycles(settle)
+        for direction in ("to_host", "to_device"):
+            sent = self.tx_logs[direction].first_order
+            taken = self.receivers[direction].accepted_keys
+            if taken != sent[:len(taken)]:
+                first = next((i for i, (a, b) in enumerate(zip(taken, sent)) if a != b), len(sent))
+                raise AssertionError(f"{direction}: flit {first} taken by the receiver is not the sender's "
+                                     f"flit {first} ({len(taken)} taken, {len(sent)} sent)")
+            if not taken:
+                raise AssertionError(f"{direction}: no sequenced flit was taken")
+            if len(sent) - len(taken) > 2 * defs.PHY_MAX_DELAY + 8:
+                raise AssertionError(f"{direction}: {len(sent) - len(taken)} flits sent and never taken")
+
+    # hand-driven accesses, for the first cycle after a reset
+
+    async def apb_access(self, prefix, address, write=False, data=0):
+        """One APB transfer driven by hand, its setup cycle starting now (call just after a rising edge)."""
+        dut = self.dut
+        psel = getattr(dut, f"{prefix}_psel")
+        penable = getattr(dut, f"{prefix}_penable")
+        psel.value = 1
+        penable.value = 0
+        getattr(dut, f"{prefix}_pwrite").value = int(write)
+        getattr(dut, f"{prefix}_paddr").value = address
+        getattr(dut, f"{prefix}_pwdata").value = data
+        await RisingEdge(dut.clk)
+        penable.value = 1
+        for wait in range(16):
+            await ReadOnly()
+            ready = int(getattr(dut, f"{prefix}_pready").value)
+            result = (int(getattr(dut, f"{prefix}_prdata").value), int(getattr(dut, f"{prefix}_pslverr").value), wait)
+            await RisingEdge(dut.clk)
+            if ready:
+                psel.value = 0
+                penable.value = 0
+                return result
+        raise AssertionError(f"{prefix} access to {address:#x}: no pready in 16 cycles")
+
+    def snoop_before_client(self, rate, ops=(defs.FAB_RD_SHARED, defs.FAB_RD_UNIQUE), cpu_ops=(defs.FAB_RD_UNIQUE,)):
+        """Put a CPU request (RdUnique unless told) ahead of some client requests on lines the client holds.
+
+        The home then snoops the client while the client's own request waits
+        behind, so the snoop meets a miss in flight at the agent, or, for a
+        WriteBack, a line in its writeback buffer.
+        """
+        home = self.home
+        rng = random.Random(self.seed + 23)
+        take = home.on_req
+
+        def on_req(req):
+            held = home.client_state(req.line) != defs.MOESI_I
+            if req.op in ops and held and not home.entry(req.line).busy and rng.random() < rate:
+                home.request(rng.choice(home.cpus).name, rng.choice(cpu_ops), req.line, defs.FULL_MASK)
+                home.stats[f"snoops_forced_before_op{req.op}"] += 1
+            take(req)
+
+        home.on_req = on_req
 
     def finish(self, name):
         """Sample the cover points kept as counts, and write the coverage file."""

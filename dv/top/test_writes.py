@@ -63,3 +63,150 @@ async def write_between_reads(dut):
     await env.drain()
     dut._log.info(env.summary())
     env.finish("write_between_reads")
+
+
+def fresh_bytes(env, line, offset, length):
+    """Bytes that differ from the newest value the model has for them, so a stale read shows."""
+    entry = env.memory.order(line)
+    image = bytearray(entry.versions[-1])
+    for pending in entry.pending:
+        for position, value in (pending.written or {}).items():
+            image[position] = value
+    return bytes(image[offset + i] ^ env.rng.randint(1, 255) for i in range(length))
+
+
+def assert_lines_checked(env, lines):
+    uncertain = [hex(line) for line in lines if env.memory.order(line).uncertain]
+    assert not uncertain, f"lines left out of the read check: {uncertain}"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def read_write_read_one_id(dut):
+    """A full-line read still waiting on memory, then a write and a sector read, all on one AXI ID.
+
+    The second read falls inside the first read's request, so it must not join
+    that MSHR, and it must return the new bytes.
+    """
+    env = Loopback(dut, ddr_latency=80)
+    await env.start()
+    await env.set_granule(3)
+    rng = env.rng
+    fresh = env.cpu_lines(int(100 * scale()), base=0x600)
+    seen = env.cpu_lines(8, base=0x6C0)
+    env.home.start_cpus(fresh + seen, operations=int(40 * scale()), think=40)
+    ids = [env.new_id() for _ in range(2)]
+    for line in fresh:
+        if rng.random() < 0.25:
+            line = rng.choice(seen)
+        ident = rng.choice(ids)
+        env.read(line_address(line), 2, 6, arid=ident)
+        offset = rng.randrange(128)
+        length = rng.randint(1, min(128 - offset, 20))
+        env.write(line_address(line, offset), fresh_bytes(env, line, offset, length), arid=ident)
+        env.read(line_address(line, 16 * (offset // 16)), 1, 4, arid=ident)
+        if rng.random() < 0.3:
+            env.read(line_address(line, 16 * (offset // 16)), 1, 4, arid=ids[0] ^ ids[1] ^ ident)
+        await env.wait_cycles(rng.randint(1, 12))
+    await env.drain()
+    dut._log.info(env.summary())
+    assert env.gpu.writes_done == env.gpu.write_count
+    assert_lines_checked(env, fresh + seen)
+    env.check_link_quiet()
+    env.finish("read_write_read_one_id")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def writes_and_cpu_stores_same_lines(dut):
+    """GPU masked writes and reads share lines with CPU stores and loads.
+
+    A CPU store to a line with a GPU write open waits for its B, so every
+    store keeps one place in the line's order. RdUnique fills then carry the
+    CPUs' dirty sectors, and snoops meet the client's write misses.
+    """
+    env = Loopback(dut, ddr_latency=30)
+    await env.start()
+    rng = env.rng
+    lines = env.cpu_lines(24, base=0x700)
+    env.home.start_cpus(lines, operations=int(80 * scale()), store_lines=lines, think=20, skip_gpu_writes=True)
+    env.snoop_before_client(0.3)
+    for _ in range(int(200 * scale())):
+        line = rng.choice(lines)
+        offset = rng.randrange(128)
+        length = rng.randint(1, min(128 - offset, 48))
+        ident = env.new_id()
+        env.write(line_address(line, offset), fresh_bytes(env, line, offset, length), arid=ident)
+        if rng.random() < 0.5:
+            env.read(line_address(line, 16 * (offset // 16)), 1, 4, arid=ident)
+        if rng.random() < 0.3:
+            env.read(line_address(rng.choice(lines)), 2, 6)
+        await env.wait_cycles(rng.randint(1, 16))
+    await env.drain()
+    dut._log.info(f"{env.summary()}, stores held for GPU writes {sum(c.stores_held for c in env.home.cpus)}")
+    assert env.gpu.writes_done == env.gpu.write_count
+    assert sum(c.stores for c in env.home.cpus) > 0, "no CPU store ran"
+    assert_lines_checked(env, lines)
+    env.check_link_quiet()
+    env.finish("writes_and_cpu_stores_same_lines")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def snoop_against_writeback(dut):
+    """Writes to twelve lines of one client set evict dirty lines while CPUs load and store them.
+
+    The lines are 4,096 lines apart, so they share a set for any set count up
+    to 4,096. Half the WriteBacks get a CPU request queued just ahead of them.
+    A snoop that finds its line in the writeback buffer is answered from
+    there, and after a SnpInvalid the home drops the WriteBack that follows.
+    """
+    env = Loopback(dut, ddr_latency=40)
+    await env.start()
+    rng = env.rng
+    lines = [env.cpu_lines(1, base=0x800 + 4096 * i)[0] for i in range(12)]
+    env.home.start_cpus(lines, operations=int(80 * scale()), store_lines=lines, think=10, skip_gpu_writes=True)
+    env.snoop_before_client(0.5, ops=(defs.FAB_WRITE_BACK,), cpu_ops=(defs.FAB_RD_SHARED, defs.FAB_RD_UNIQUE))
+    for _ in range(int(160 * scale())):
+        line = rng.choice(lines)
+        offset = rng.randrange(128)
+        length = rng.randint(1, min(128 - offset, 32))
+        env.write(line_address(line, offset), fresh_bytes(env, line, offset, length))
+        if rng.random() < 0.3:
+            env.read(line_address(rng.choice(lines), 16 * rng.randrange(8)), 1, 4)
+        await env.wait_cycles(rng.randint(2, 12))
+    await env.drain()
+    stats = env.home.stats
+    dut._log.info(f"{env.summary()}, stores held for GPU writes {sum(c.stores_held for c in env.home.cpus)}")
+    assert env.gpu.writes_done == env.gpu.write_count
+    assert stats["writebacks"] + stats["writebacks_stale"] > 0, "no dirty line left the client"
+    assert stats["writebacks_stale"] > 0, "no snoop met a line in the writeback buffer"
+    assert_lines_checked(env, lines)
+    env.check_link_quiet()
+    env.finish("snoop_against_writeback")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def writes_on_one_id(dut):
+    """Writes on two AXI IDs to lines the client owns and to lines a CPU holds dirty: B in AW order per ID."""
+    env = Loopback(dut, ddr_latency=60)
+    await env.start()
+    rng = env.rng
+    owned = env.cpu_lines(8, base=0x900)
+    remote = env.cpu_lines(16, base=0x940)
+    for line in owned:
+        env.write(line_address(line), fresh_bytes(env, line, 0, 16))
+    await env.drain()
+    env.home.start_cpus(remote, operations=int(100 * scale()), store_lines=remote, think=10, skip_gpu_writes=True)
+    ids = [env.new_id() for _ in range(2)]
+    for _ in range(int(160 * scale())):
+        line = rng.choice(owned if rng.random() < 0.5 else remote)
+        offset = rng.randrange(128)
+        length = rng.randint(1, min(128 - offset, 64))
+        env.write(line_address(line, offset), fresh_bytes(env, line, offset, length), arid=rng.choice(ids))
+        if rng.random() < 0.2:
+            env.read(line_address(line), 2, 6, arid=rng.choice(ids))
+        await env.wait_cycles(rng.randint(0, 4))
+    await env.drain()
+    dut._log.info(env.summary())
+    assert env.gpu.writes_done == env.gpu.write_count
+    assert_lines_checked(env, owned + remote)
+    env.check_link_quiet()
+    env.finish("writes_on_one_id")

@@ -1,8 +1,10 @@
 """Flit CRC errors: every packet arrives once and in order."""
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from env import INJECT_PREDICATE, INJECT_RATE, PRED_THREE_OR_RATE, Loopback, scale
+from env import (INJECT_INDEX, INJECT_OFF, INJECT_PREDICATE, INJECT_RATE, PRED_DATA_HEADER, PRED_IDLE,
+                 PRED_INIT, PRED_SEQUENCED, PRED_THREE_OR_RATE, Loopback, scale)
 from dv.model import defs
 from test_reads import random_read
 
@@ -41,6 +43,8 @@ async def random_crc_errors(dut):
     env.coverage.event("crc_error_to_host")
     env.coverage.event("crc_error_to_device")
     assert env.tx_logs["to_host"].resends > 0 and env.tx_logs["to_device"].resends > 0, "no replay happened"
+    await env.check_flit_delivery()
+    env.check_link_quiet()
     env.finish("random_crc_errors")
 
 
@@ -68,4 +72,109 @@ async def error_on_three_packet_flit(dut):
     dut._log.info(f"three-packet flits corrupted: {hits}; {env.summary()}")
     assert hits > 0, "no device-bound flit carried data of three packets"
     env.coverage.event("crc_error_three_packets")
+    await env.check_flit_delivery()
+    env.check_link_quiet()
     env.finish("error_on_three_packet_flit")
+
+
+async def background_traffic(env, lines, running):
+    rng = env.rng
+    while running["on"]:
+        random_read(env, rng, lines)
+        if rng.random() < 0.2:
+            line = rng.choice(lines[8:])
+            env.write((line << defs.LINE_SHIFT) + rng.randrange(96), bytes(rng.getrandbits(8) for _ in range(16)))
+        await env.wait_cycles(rng.randint(1, running["gap"]))
+
+
+async def corrupt_until(env, direction, count, limit=3000):
+    """Wait until the lane has corrupted `count` flits in all, then switch it off."""
+    counter = getattr(env.dut, f"{direction}_corrupted_count")
+    for _ in range(limit):
+        await RisingEdge(env.dut.clk)
+        await ReadOnly()
+        if int(counter.value) >= count:
+            await RisingEdge(env.dut.clk)
+            env.inject(direction, INJECT_OFF)
+            return
+    raise AssertionError(f"{direction}: {count} corrupted flits not reached in {limit} cycles")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def crc_errors_on_chosen_flits(dut):
+    """One bit flipped in chosen flits: by index, then idle, data-header and sequenced flits, each direction.
+
+    The lanes run at the PHY delay limits, 24 cycles towards the host and none towards the device.
+    """
+    env = Loopback(dut, transmit_logs=True, to_host_delay=defs.PHY_MAX_DELAY, to_device_delay=0)
+    await env.start()
+    lines = env.cpu_lines(32, base=0xB00)
+    env.home.start_cpus(lines, operations=int(60 * scale()), store_lines=lines[:8], think=40)
+    running = {"on": True, "gap": 4}
+    cocotb.start_soon(background_traffic(env, lines, running))
+    rng = env.rng
+    for direction in ("to_host", "to_device"):
+        counter = getattr(dut, f"{direction}_corrupted_count")
+        for bit in (rng.randrange(512), 512 + rng.randrange(64), 576 + rng.randrange(32)):
+            await ReadOnly()
+            index = env.lane_flits[direction] + rng.randint(8, 40)
+            done = int(counter.value) + 1
+            await RisingEdge(dut.clk)
+            env.inject(direction, INJECT_INDEX, index=index, bit=bit)
+            await corrupt_until(env, direction, done)
+            await env.wait_cycles(rng.randint(20, 300))
+        for predicate, gap, count in ((PRED_DATA_HEADER, 4, 3), (PRED_SEQUENCED, 4, 3), (PRED_IDLE, 40, 2)):
+            running["gap"] = gap
+            await ReadOnly()
+            done = int(counter.value) + count
+            await RisingEdge(dut.clk)
+            env.inject(direction, INJECT_PREDICATE, predicate=predicate, limit=done, bit=rng.randrange(608))
+            await corrupt_until(env, direction, done)
+            await env.wait_cycles(rng.randint(20, 300))
+    running["on"] = False
+    await env.drain(limit=40000)
+    dut._log.info(f"replays {env.tx_logs['to_host'].resends} and {env.tx_logs['to_device'].resends} flits resent; "
+                  f"{env.summary()}")
+    assert env.receivers["to_host"].crc_errors >= 8 and env.receivers["to_device"].crc_errors >= 8
+    assert env.tx_logs["to_host"].resends > 0 and env.tx_logs["to_device"].resends > 0, "no replay happened"
+    await env.check_flit_delivery()
+    env.check_link_quiet()
+    env.finish("crc_errors_on_chosen_flits")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def crc_errors_on_init_flits(dut):
+    """A device reset in traffic, with three INIT flits corrupted in each direction during bring-up."""
+    env = Loopback(dut, transmit_logs=True)
+    await env.start()
+    lines = env.cpu_lines(16, base=0xB80)
+    running = {"on": True, "gap": 4}
+    cocotb.start_soon(background_traffic(env, lines, running))
+    await env.wait_cycles(200)
+    running["on"] = False
+    await FallingEdge(dut.clk)
+    dut.dev_rst_n.value = 0
+    env.gpu.device_reset()
+    env.gpu.link_disrupted()
+    for direction in ("to_host", "to_device"):
+        done = int(getattr(dut, f"{direction}_corrupted_count").value) + 3
+        env.inject(direction, INJECT_PREDICATE, predicate=PRED_INIT, limit=done, bit=env.rng.randrange(608))
+    await env.wait_cycles(12)
+    await FallingEdge(dut.clk)
+    dut.dev_rst_n.value = 1
+    await env.wait_link_up()
+    corrupted = {direction: int(getattr(dut, f"{direction}_corrupted_count").value)
+                 for direction in ("to_host", "to_device")}
+    env.inject("to_host", INJECT_OFF)
+    env.inject("to_device", INJECT_OFF)
+    await env.drain(limit=40000)
+    before = env.gpu.slverr_reads
+    for _ in range(int(80 * scale())):
+        random_read(env, env.rng, lines)
+    await env.drain()
+    dut._log.info(f"corrupted flits {corrupted}; {env.summary()}")
+    assert all(count >= 3 for count in corrupted.values()), f"too few INIT flits corrupted: {corrupted}"
+    assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
+    await env.check_flit_delivery()
+    env.check_link_quiet()
+    env.finish("crc_errors_on_init_flits")

@@ -1,23 +1,26 @@
 """Reset of each agent alone in mid-traffic, and an access in the first cycle after each reset."""
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotbext.axi import AxiResp
 
 from env import Loopback, scale
 from dv.model import defs
+from dv.model.flit import Flit
 from test_reads import random_read
 
 TIMEOUT_US = 3000
 RESET_CYCLES = 12
 
 
-async def traffic(env, lines, count):
+async def traffic(env, lines, count, ids=None):
     rng = env.rng
     for _ in range(count):
-        random_read(env, rng, lines)
+        random_read(env, rng, lines, arid=rng.choice(ids) if ids else None)
         if rng.random() < 0.1:
             line = rng.choice(lines[8:])
-            env.write((line << defs.LINE_SHIFT) + rng.randrange(96), bytes(rng.getrandbits(8) for _ in range(8)))
+            env.write((line << defs.LINE_SHIFT) + rng.randrange(96), bytes(rng.getrandbits(8) for _ in range(8)),
+                      arid=rng.choice(ids) if ids else None)
         await env.wait_cycles(rng.randint(1, 4))
 
 
@@ -92,3 +95,257 @@ async def device_reset_in_traffic(dut):
     dut._log.info(f"after device reset: {env.summary()}")
     assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
     env.finish("device_reset_in_traffic")
+
+
+def quiet_channels(env, channels):
+    """Take the random pauses off these master channels, so a queued beat goes out on the next edge."""
+    for channel in channels:
+        channel.set_pause_generator(None)
+
+
+async def first_cycle_probe(env, names):
+    """Sample the named valid inputs in the cycle that starts now."""
+    await ReadOnly()
+    return {name: int(getattr(env.dut, name).value) for name in names}
+
+
+def device_link_up_watch(env, state):
+    """Note the first cycle in which the device sends a flit other than INIT."""
+    async def watch():
+        dut = env.dut
+        while state.get("up") is None:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.dev_rst_n.value) and int(dut.device_tx_valid.value):
+                flit = Flit.decode(int(dut.device_tx_flit.value))
+                if not flit.word.init:
+                    state["up"] = env.cycle
+    return cocotb.start_soon(watch())
+
+
+def note_handshakes(env, state):
+    """Note the cycle of the first AR and AW handshakes after the reset ends."""
+    async def watch():
+        dut = env.dut
+        while "ar" not in state or "aw" not in state:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if "ar" not in state and int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
+                state["ar"] = env.cycle
+            if "aw" not in state and int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
+                state["aw"] = env.cycle
+    return cocotb.start_soon(watch())
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def device_reset_first_cycle_access(dut):
+    """Device agent reset in traffic; in its first cycle out of reset an AR, an AW and an APB read are offered.
+
+    The read is accepted while the link is still down, so it must get SLVERR
+    without using the link. The write is held until the link is up and must
+    complete with OKAY. The APB read returns the device ID with no wait state.
+    """
+    env = Loopback(dut)
+    await env.start()
+    lines = env.cpu_lines(32, base=0xE00)
+    env.home.start_cpus(lines, operations=int(40 * scale()), store_lines=lines[:8], think=60)
+    task = cocotb.start_soon(traffic(env, lines, int(150 * scale())))
+    await env.wait_cycles(300)
+    task.cancel()
+    await FallingEdge(dut.clk)
+    dut.dev_rst_n.value = 0
+    env.gpu.device_reset()
+    env.gpu.link_disrupted()
+    env.coverage.event("device_reset_in_traffic")
+    await env.wait_cycles(2)
+    quiet_channels(env, (env.axi.read_if.ar_channel, env.axi.write_if.aw_channel, env.axi.write_if.w_channel))
+    # queued in reset, so the master offers both on the first edge after it
+    read = cocotb.start_soon(env.axi.read(lines[9] << defs.LINE_SHIFT, 16, arid=env.new_id(), size=4))
+    data = bytes(env.rng.getrandbits(8) for _ in range(24))
+    write = cocotb.start_soon(env.axi.write((lines[10] << defs.LINE_SHIFT) + 8, data, awid=env.new_id(), size=6))
+    await env.wait_cycles(RESET_CYCLES)
+    await FallingEdge(dut.clk)
+    dut.dev_rst_n.value = 1
+    link = {}
+    handshakes = {}
+    device_link_up_watch(env, link)
+    note_handshakes(env, handshakes)
+    await RisingEdge(dut.clk)
+    reset_end = env.cycle
+    apb = cocotb.start_soon(env.apb_access("dev_apb", defs.REG_ID))
+    offered = await first_cycle_probe(env, ("s_axi_arvalid", "s_axi_awvalid", "dev_apb_psel"))
+    assert all(offered.values()), f"not all offered in the first cycle after the device reset: {offered}"
+    env.coverage.event("access_first_cycle_after_device_reset")
+    value, error, waits = await apb
+    assert (value, error, waits) == (defs.ID_DEVICE, 0, 0), \
+        f"APB read of ID in the first cycle: {value:#x} pslverr {error} after {waits} wait states"
+    await env.wait_link_up()
+    read_resp = (await read).resp
+    write_resp = (await write).resp
+    dut._log.info(f"reset ended at cycle {reset_end}; AR taken at {handshakes.get('ar')}, AW at "
+                  f"{handshakes.get('aw')}, device link up at {link.get('up')}")
+    assert link.get("up") is not None
+    if handshakes["ar"] < link["up"] - 2:
+        assert read_resp == AxiResp.SLVERR, f"read accepted with the link down answered {read_resp}"
+    assert write_resp == AxiResp.OKAY, f"write accepted with the link down answered {write_resp}"
+    await env.drain(limit=40000)
+    # the held write is visible, and later traffic succeeds
+    before = env.gpu.slverr_reads
+    env.read(lines[10] << defs.LINE_SHIFT, 1, 4)
+    for _ in range(int(60 * scale())):
+        random_read(env, env.rng, lines)
+    await env.drain()
+    dut._log.info(f"after device reset: {env.summary()}")
+    assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
+    env.check_link_quiet()
+    env.finish("device_reset_first_cycle_access")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def host_reset_first_cycle_access(dut):
+    """Host agent reset in traffic; in its first cycle out of reset a host APB read, fabric credits and a GPU AR.
+
+    The APB read returns the host ID with no wait state. The fabric port
+    checks that the agent never sends a beat beyond its credits. The GPU read may
+    succeed or fail, since the device learns of the reset only from the
+    host's INIT flits, and reads after bring-up must succeed.
+    """
+    env = Loopback(dut)
+    await env.start()
+    lines = env.cpu_lines(32, base=0xF00)
+    env.home.start_cpus(lines, operations=int(40 * scale()), store_lines=lines[:8], think=60)
+    task = cocotb.start_soon(traffic(env, lines, int(150 * scale())))
+    await env.wait_cycles(300)
+    await FallingEdge(dut.clk)
+    env.gpu.link_disrupted()
+    dut.host_rst_n.value = 0
+    env.coverage.event("host_reset_in_traffic")
+    await env.wait_cycles(2)
+    task.cancel()
+    quiet_channels(env, (env.axi.read_if.ar_channel,))
+    for _ in range(200):
+        if env.axi.read_if.ar_channel.empty():
+            break
+        await env.wait_cycles(1)
+    # the fabric returns credits from the first cycle on
+    env.fabric.hold_rate = 0.0
+    await env.wait_cycles(RESET_CYCLES)
+    await FallingEdge(dut.clk)
+    dut.host_rst_n.value = 1
+    read = cocotb.start_soon(env.axi.read(lines[12] << defs.LINE_SHIFT, 128, arid=env.new_id(), size=6))
+    await RisingEdge(dut.clk)
+    apb = cocotb.start_soon(env.apb_access("host_apb", defs.REG_ID))
+    offered = await first_cycle_probe(env, ("s_axi_arvalid", "host_apb_psel"))
+    await FallingEdge(dut.clk)
+    offered.update(await first_cycle_probe(env, ("m_fab_req_credit", "m_fab_rsp_credit", "m_fab_dat_credit")))
+    assert all(offered.values()), f"not all offered in the first cycle after the host reset: {offered}"
+    env.coverage.event("access_first_cycle_after_host_reset")
+    value, error, waits = await apb
+    assert (value, error, waits) == (defs.ID_HOST, 0, 0), \
+        f"APB read of ID in the first cycle: {value:#x} pslverr {error} after {waits} wait states"
+    env.fabric.hold_rate = 0.2
+    await env.wait_link_up()
+    await read
+    await env.drain(limit=40000)
+    clean = [line for line in lines if not env.memory.order(line).poisoned]
+    before = env.gpu.slverr_reads
+    for _ in range(int(60 * scale())):
+        random_read(env, env.rng, clean)
+    await env.drain()
+    dut._log.info(f"after host reset: {env.summary()}")
+    assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
+    env.check_link_quiet()
+    env.finish("host_reset_first_cycle_access")
+
+
+def link_window_watch(env, state):
+    """After a host reset: the first cycle the device sends INIT (its link is down), and its first later non-INIT flit."""
+    async def watch():
+        dut = env.dut
+        while "up" not in state:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.device_tx_valid.value):
+                continue
+            init = Flit.decode(int(dut.device_tx_flit.value)).word.init
+            if init and "down" not in state:
+                state["down"] = env.cycle
+            elif not init and "down" in state:
+                state["up"] = env.cycle
+    return cocotb.start_soon(watch())
+
+
+def handshake_log(env, log):
+    """Cycle of every AR and AW handshake from now on."""
+    async def watch():
+        dut = env.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
+                log["ar"].append(env.cycle)
+            if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
+                log["aw"].append(env.cycle)
+    return cocotb.start_soon(watch())
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def host_reset_link_down_window(dut):
+    """GPU reads and writes accepted while the device knows the link is down after a host reset.
+
+    Such a read gets SLVERR without using the link, and such a write is held
+    and sent once the link is up, so it completes with OKAY. All of them and
+    the traffic before share two AXI IDs, whose order must hold across the
+    link down.
+    """
+    env = Loopback(dut)
+    await env.start()
+    lines = env.cpu_lines(16, base=0x1000)
+    ids = [env.new_id() for _ in range(2)]
+    task = cocotb.start_soon(traffic(env, lines, int(100 * scale()), ids))
+    await env.wait_cycles(200)
+    task.cancel()
+    await FallingEdge(dut.clk)
+    env.gpu.link_disrupted()
+    dut.host_rst_n.value = 0
+    window = {}
+    link_window_watch(env, window)
+    await env.wait_cycles(RESET_CYCLES)
+    await FallingEdge(dut.clk)
+    dut.host_rst_n.value = 1
+    for _ in range(400):
+        if "down" in window:
+            break
+        await env.wait_cycles(1)
+    assert "down" in window, "the device never went back to INIT after the host reset"
+    quiet_channels(env, (env.axi.read_if.ar_channel, env.axi.write_if.aw_channel, env.axi.write_if.w_channel))
+    log = {"ar": [], "aw": []}
+    handshake_log(env, log)
+    reads, writes = [], []
+    for index in range(3):
+        line = lines[index]
+        data = bytes(env.rng.getrandbits(8) for _ in range(16))
+        writes.append(cocotb.start_soon(env.axi.write((line << defs.LINE_SHIFT) + 16 * index, data,
+                                                      awid=ids[index % 2], size=6)))
+        reads.append(cocotb.start_soon(env.axi.read((lines[8 + index] << defs.LINE_SHIFT), 16,
+                                                    arid=ids[index % 2], size=4)))
+        await env.wait_cycles(1)
+    await env.wait_link_up()
+    read_resps = [(await read).resp for read in reads]
+    write_resps = [(await write).resp for write in writes]
+    dut._log.info(f"device link down from cycle {window['down']} to {window.get('up')}; AR at {log['ar']}, "
+                  f"AW at {log['aw']}; reads {read_resps}, writes {write_resps}")
+    inside = [i for i, cycle in enumerate(log["ar"][:3]) if window["down"] <= cycle < window["up"] - 2]
+    assert inside, "no read was accepted while the link was down"
+    for i in inside:
+        assert read_resps[i] == AxiResp.SLVERR, f"read {i} accepted at cycle {log['ar'][i]} with the link down answered {read_resps[i]}"
+    for i, cycle in enumerate(log["aw"][:3]):
+        if window["down"] <= cycle < window["up"] - 2:
+            assert write_resps[i] == AxiResp.OKAY, f"write {i} accepted at cycle {cycle} with the link down answered {write_resps[i]}"
+    await env.drain(limit=40000)
+    for line in lines[:3]:
+        env.read(line << defs.LINE_SHIFT, 2, 6)
+    await env.drain()
+    dut._log.info(f"after host reset: {env.summary()}")
+    env.check_link_quiet()
+    env.finish("host_reset_link_down_window")

@@ -77,7 +77,11 @@ CRC, expected sequence number) and pairs every ReadSectors with exactly one
 ReadData or ReadError of the same tag and mask. Follow-ups of one tag must have
 disjoint masks, and ReadData must hold one version of the line no older than
 the request. A transmit log checks that every resent flit repeats its first
-transmission.
+transmission. Once a test has drained, no ReadSectors or WriteSectors may be
+left without its answer, so every requested sector arrives exactly once. The
+error tests also compare, in each direction, the flits that a correct receiver
+took with the sender's first transmissions. They must be the same flits in the
+same order, and only the flits still in flight may be missing from the end.
 
 The home checks every CPU load, every fill it gives the client and every
 dirty sector the client returns against the same memory model. A test that
@@ -104,7 +108,17 @@ home drops every transaction of the agent, queued or in progress, so no Comp,
 fill beat or WbAck follows the reset and no WriteBack data is waited for. It
 poisons the lines that the agent held in E, O or M. Each channel into the agent sends
 only with a credit, and the credits of each channel out of the agent are
-returned after a random hold.
+returned after a random hold. The fabric port counts the credits it has
+returned and fails any beat the agent sends without one (a credit pulsed in
+the same cycle as the beat does not count for it).
+
+Two switches let a test make requests meet. With the first, the CPU caches
+store to lines that the GPU also writes. A store to a line with a GPU write
+between AW and B waits up to 100 cycles for the B and becomes a load if none
+comes, because such a store has no place in the model's order. With the
+second, the home puts a CPU RdUnique (or RdShared) ahead of some client
+requests for lines the client holds, so the client is snooped while its own
+miss or WriteBack waits at the home.
 
 Test groups
 -----------
@@ -113,25 +127,92 @@ Every group runs on a fixed seed from a random initial state, with random
 back-pressure on every AXI channel and on the fabric credits, except the
 target groups, which measure the design at full rate.
 
-================  =====================================================================
-group             tests
-================  =====================================================================
-``top_reads``     16-byte reads of lines the CPU caches keep storing to; then reads of
-                  every size (16 to 128 bytes), INCR and WRAP, aligned and not, at each
-                  granule, with rejected bursts (line crossing, FIXED)
-``top_writes``    byte-masked writes, each followed by a read on the same ID and line,
-                  with CPU loads that snoop the client cache; read, write, read of one
-                  line at a 128-byte granule (write epoch)
-``top_errors``    random CRC errors in both directions under mixed traffic; errors on
-                  device-bound flits that carry data of three responses
-``top_reset``     host agent reset under traffic (SLVERR for transactions on the link,
-                  success after bring-up); device agent reset under traffic with an AR
-                  offered in its first cycle out of reset
-``perf_stream``   target (a), full-line read streaming
-``perf_pack``     target (b), packed data efficiency for n = 16 to 128
-``perf_hit``      target (c), client-cache hit latency at the host PHY, one hit at a
-                  time and back to back, and the hit throughput lost to snoops
-================  =====================================================================
+===============  =====================================  =============================================
+group            test                                   checks
+===============  =====================================  =============================================
+``top_reads``    ``single_sector_reads``                16-byte reads of lines the CPU caches keep
+                                                        storing to
+                 ``every_size_and_granule``             reads of 16 to 128 bytes, INCR and WRAP,
+                                                        aligned and not, at each granule, under CPU
+                                                        stores, and rejected bursts (line crossing,
+                                                        FIXED) answered SLVERR
+                 ``reads_on_one_id``                    four AXI IDs shared by client hits and by
+                                                        misses behind CPU stores at a DDR latency
+                                                        of 60, so R must keep AR order per ID
+                 ``snoop_against_read_miss``            sector reads leave lines partly in the
+                                                        client, and CPU RdUniques put ahead of its
+                                                        misses snoop it while they wait (at least 8)
+``top_writes``   ``masked_writes_and_reads``            byte-masked writes, each followed by a read
+                                                        on the same ID and line, with CPU loads that
+                                                        snoop the client
+                 ``write_between_reads``                read, write, read of one line at a 128-byte
+                                                        granule (write epoch)
+                 ``read_write_read_one_id``             a full-line read waiting on DDR (latency
+                                                        80), then a write of new bytes and a sector
+                                                        read inside the first read's request, all on
+                                                        one ID: the second read must not join the
+                                                        open MSHR and must return the new bytes
+                 ``writes_and_cpu_stores_same_lines``   GPU masked writes and reads share lines with
+                                                        CPU stores, so fills carry CPU dirty sectors
+                                                        and snoops meet write misses; no line may
+                                                        drop out of the read check
+                 ``snoop_against_writeback``            writes to 12 lines of one client set evict
+                                                        dirty lines, and CPU requests put ahead of
+                                                        the WriteBacks snoop the writeback buffer;
+                                                        at least one WriteBack must go stale
+                 ``writes_on_one_id``                   two IDs shared by writes to lines the client
+                                                        owns and to lines CPUs hold dirty, so B must
+                                                        keep AW order per ID
+``top_errors``   ``random_crc_errors``                  random errors both ways under mixed traffic,
+                                                        a replay each way
+                 ``error_on_three_packet_flit``         errors on device-bound flits that carry data
+                                                        of three responses
+                 ``crc_errors_on_chosen_flits``         each direction: three flits chosen by index
+                                                        (a bit in the payload, the link word and the
+                                                        CRC), then data-header, sequenced and idle
+                                                        flits, at PHY delays of 24 and 0
+                 ``crc_errors_on_init_flits``           a device reset in traffic with three INIT
+                                                        flits corrupted each way during bring-up
+``top_reset``    ``host_reset_in_traffic``              SLVERR for transactions on the link, success
+                                                        after bring-up
+                 ``device_reset_in_traffic``            outstanding transactions vanish, success
+                                                        after bring-up
+                 ``device_reset_first_cycle_access``    an AR, an AW and an APB read of ``ID``
+                                                        offered in the first cycle after the device
+                                                        reset: the read gets SLVERR, the write is
+                                                        held and gets OKAY, the APB read has no wait
+                                                        state
+                 ``host_reset_first_cycle_access``      an APB read of ``ID``, fabric credits and a
+                                                        GPU AR in the first cycle after the host
+                                                        reset, and success after bring-up
+                 ``host_reset_link_down_window``        reads and writes on two IDs accepted while
+                                                        the device's link is down: reads get SLVERR,
+                                                        writes are held and get OKAY, ID order holds
+``perf_stream``  ``full_line_stream``                   target (a), full-line read streaming
+``perf_pack``    ``packed_efficiency``                  target (b), packed data efficiency for n =
+                                                        16 to 128
+``perf_hit``     ``host_hit_latency``                   target (c), client-cache hit latency at the
+                                                        host PHY, one hit at a time and back to back,
+                                                        and the hit throughput lost to snoops
+===============  =====================================  =============================================
+
+The specification's requests that meet are covered as follows, as far as the
+units built so far reach them.
+
+======================================  ===================================================
+case                                    tests
+======================================  ===================================================
+GPU read and write to one line          ``write_between_reads``, ``read_write_read_one_id``
+two reads (or writes) on one AXI ID     ``reads_on_one_id``, ``writes_on_one_id``,
+                                        ``host_reset_link_down_window``
+reads merging into one MSHR             every read test, with ``top.link.followup``
+snoop and client miss on one line       ``snoop_against_read_miss``,
+                                        ``writes_and_cpu_stores_same_lines``
+snoop and writeback on one line         ``snoop_against_writeback``
+host request and recall, page flush     not run, the units are not built
+and read, two host requests on one
+filter set
+======================================  ===================================================
 
 ``RK_TEST_SCALE`` multiplies the transaction counts for longer runs outside CI.
 

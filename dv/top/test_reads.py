@@ -1,6 +1,7 @@
 """GPU reads of CPU memory while the CPU caches write the same lines."""
 
 import cocotb
+from cocotbext.axi import AxiLockType, AxiResp
 
 from env import Loopback, scale
 from dv.model import defs
@@ -133,3 +134,156 @@ async def snoop_against_read_miss(dut):
     assert env.home.stats["snoops_with_client_request_queued"] >= 8, "too few snoops met a client miss"
     env.check_link_quiet()
     env.finish("snoop_against_read_miss")
+
+
+def narrow_read(env, rng, lines, arid=None):
+    """A burst of 1- to 8-byte beats covering 16 to 128 bytes of one line, INCR or WRAP."""
+    line = rng.choice(lines)
+    size = rng.randrange(4)
+    beat = 1 << size
+    if rng.random() < 0.5:
+        beats = rng.choice((2, 4, 8, 16))
+        offset = beat * rng.randrange(128 // beat)
+        if (offset // (beats * beat) + 1) * beats * beat > 128:
+            beats = 2
+        return env.read(line_address(line, offset), beats, size, burst=defs.BURST_WRAP, arid=arid)
+    total = rng.randint(16, 128)
+    offset = rng.randrange(128 - total + 1)
+    beats = (offset % beat + total + beat - 1) // beat
+    return env.read(line_address(line, offset), beats, size, arid=arid)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def narrow_bursts(dut):
+    """Reads with beats of 1 to 8 bytes, up to 128 one-byte beats, INCR and WRAP, under CPU stores."""
+    env = Loopback(dut)
+    await env.start()
+    lines = env.cpu_lines(16, base=0x240)
+    env.home.start_cpus(lines, operations=int(40 * scale()), store_lines=lines[:8], think=40)
+    rng = env.rng
+    for _ in range(int(120 * scale())):
+        narrow_read(env, rng, lines)
+        if rng.random() < 0.3:
+            await env.wait_cycles(rng.randint(1, 20))
+    await env.drain()
+    dut._log.info(env.summary())
+    assert env.gpu.rejected_reads == 0, "a narrow burst inside one line was rejected"
+    env.check_link_quiet()
+    env.finish("narrow_bursts")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def exclusive_and_attributes(dut):
+    """Reads and writes with the lock, cache and protection fields set: ignored, and exclusives get OKAY."""
+    env = Loopback(dut)
+    await env.start()
+    lines = env.cpu_lines(8, base=0x280)
+    rng = env.rng
+    tasks = []
+    for _ in range(int(40 * scale())):
+        line = rng.choice(lines)
+        attributes = dict(lock=rng.choice((AxiLockType.NORMAL, AxiLockType.EXCLUSIVE)), cache=rng.randrange(16),
+                          prot=rng.randrange(8))
+        offset = 16 * rng.randrange(8)
+        if rng.random() < 0.5:
+            tasks.append(cocotb.start_soon(env.axi.read(line_address(line, offset), 16, arid=env.new_id(), size=4,
+                                                        **attributes)))
+        else:
+            data = bytes(rng.getrandbits(8) for _ in range(16))
+            tasks.append(cocotb.start_soon(env.axi.write(line_address(line, offset), data, awid=env.new_id(),
+                                                         size=4, **attributes)))
+        await env.wait_cycles(rng.randint(1, 10))
+    responses = [(await task).resp for task in tasks]
+    await env.drain()
+    dut._log.info(env.summary())
+    assert set(responses) == {AxiResp.OKAY}, f"responses {sorted(set(responses))}, expected OKAY only"
+    env.check_link_quiet()
+    env.finish("exclusive_and_attributes")
+
+
+async def peak_outstanding(env, peak):
+    while True:
+        await env.wait_cycles(1)
+        peak["reads"] = max(peak["reads"], sum(len(queue) for queue in env.gpu.reads.values()))
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def full_mshrs_and_waiters(dut):
+    """Reads past the 256 MSHRs, then past the 1,024 waiter slots; the AR channel stalls and drops nothing.
+
+    First one sector read each of 300 lines at a DDR latency of 300. Then six
+    reads each of one sector of 200 lines at a DDR latency of 1,500, so every
+    read after the first of a line finds that line's request sent and not
+    answered, and must join it: exactly one ReadSectors a line.
+    """
+    env = Loopback(dut, ddr_latency=300, watchdog_cycles=8000)
+    await env.start()
+    rng = env.rng
+    peaks = []
+    for count, rounds, latency, base in ((300, 1, 300, 0x1400), (200, 6, 1500, 0x1600)):
+        env.home.ddr_latency = latency
+        lines = env.cpu_lines(count, base=base)
+        sectors = {line: rng.randrange(8) for line in lines}
+        peak = {"reads": 0}
+        requests = env.link.read_requests
+        watch = cocotb.start_soon(peak_outstanding(env, peak))
+        for _ in range(rounds):
+            for line in lines:
+                env.read(line_address(line, 16 * sectors[line]), 1, 4)
+        await env.drain(limit=40000)
+        watch.cancel()
+        peaks.append(peak["reads"])
+        requests = env.link.read_requests - requests
+        assert requests == count, f"{count} lines read {rounds} times took {requests} ReadSectors"
+    dut._log.info(f"most reads outstanding {peaks}; {env.summary()}")
+    assert env.gpu.reads_done == env.gpu.read_count == 1500
+    env.check_link_quiet()
+    env.finish("full_mshrs_and_waiters")
+
+
+def capture_read_requests(env):
+    """Every ReadSectors on the link from now on, as (tag, line, mask)."""
+    seen = []
+    take = env.link.to_host
+
+    def to_host(cycle, packet):
+        header = packet.header
+        if header.opcode == defs.OP_READ_SECTORS:
+            seen.append((header.tag, header.line, header.mask))
+        take(cycle, packet)
+
+    env.link.to_host = to_host
+    return seen
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def merge_rule_sequence(dut):
+    """Reads of one line, 50 cycles apart at a DDR latency of 300, follow the specification's merge rule.
+
+    Sector 0 opens an MSHR. Sectors 1 and 2 are unrequested, a follow-up.
+    Sectors 0 and 1 are neither all in the latest request nor all
+    unrequested, so a second MSHR opens. Sector 1 lies in its latest request
+    and joins. Sector 7 is a follow-up of the second MSHR. Sector 0 is then not
+    in its latest request, so a third MSHR opens.
+    """
+    env = Loopback(dut, ddr_latency=300)
+    await env.start()
+    lines = env.cpu_lines(4, base=0x1800)
+    seen = capture_read_requests(env)
+    steps = ((0, 1), (1, 2), (0, 2), (1, 1), (7, 1), (0, 1))
+    for line in lines:
+        for sector, count in steps:
+            env.read(line_address(line, 16 * sector), count, 4)
+            await env.wait_cycles(50)
+    await env.drain()
+    for line in lines:
+        requests = [(tag, mask) for tag, request_line, mask in seen if request_line == line]
+        masks = [mask for _, mask in requests]
+        tags = [tag for tag, _ in requests]
+        what = f"line {line:#x}: ReadSectors {[(tag, hex(mask)) for tag, mask in requests]}"
+        assert masks == [0x01, 0x06, 0x03, 0x80, 0x01], what
+        assert tags[0] == tags[1] and tags[2] == tags[3], what
+        assert len({tags[0], tags[2], tags[4]}) == 3, what
+    dut._log.info(env.summary())
+    env.check_link_quiet()
+    env.finish("merge_rule_sequence")

@@ -75,6 +75,20 @@ def fresh_bytes(env, line, offset, length):
     return bytes(image[offset + i] ^ env.rng.randint(1, 255) for i in range(length))
 
 
+async def write_accepted(env, *args, limit=2000, **kwargs):
+    """Issue a write and wait for its AW handshake, so a read issued next is accepted after it.
+
+    The write is assumed to be the only one waiting for its AW.
+    """
+    target = env.gpu.write_count + 1
+    env.write(*args, **kwargs)
+    for _ in range(limit):
+        if env.gpu.write_count >= target:
+            return
+        await env.wait_cycles(1)
+    raise AssertionError(f"AW not accepted in {limit} cycles")
+
+
 def assert_lines_checked(env, lines):
     uncertain = [hex(line) for line in lines if env.memory.order(line).uncertain]
     assert not uncertain, f"lines left out of the read check: {uncertain}"
@@ -102,7 +116,7 @@ async def read_write_read_one_id(dut):
         env.read(line_address(line), 2, 6, arid=ident)
         offset = rng.randrange(128)
         length = rng.randint(1, min(128 - offset, 20))
-        env.write(line_address(line, offset), fresh_bytes(env, line, offset, length), arid=ident)
+        await write_accepted(env, line_address(line, offset), fresh_bytes(env, line, offset, length), arid=ident)
         env.read(line_address(line, 16 * (offset // 16)), 1, 4, arid=ident)
         if rng.random() < 0.3:
             env.read(line_address(line, 16 * (offset // 16)), 1, 4, arid=ids[0] ^ ids[1] ^ ident)
@@ -210,3 +224,81 @@ async def writes_on_one_id(dut):
     assert_lines_checked(env, owned + remote)
     env.check_link_quiet()
     env.finish("writes_on_one_id")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def narrow_writes(dut):
+    """Writes with beats of 1 to 8 bytes (up to 128 one-byte beats), each read back on the same ID."""
+    env = Loopback(dut)
+    await env.start()
+    lines = env.cpu_lines(12, base=0xA00)
+    env.home.start_cpus(lines, operations=int(40 * scale()), think=40)
+    rng = env.rng
+    for _ in range(int(80 * scale())):
+        line = rng.choice(lines)
+        size = rng.randrange(4)
+        offset = rng.randrange(128)
+        length = rng.randint(1, 128 - offset)
+        ident = env.new_id()
+        env.write(line_address(line, offset), fresh_bytes(env, line, offset, length), size=size, arid=ident)
+        env.read(line_address(line, 16 * (offset // 16)), 1, 4, arid=ident)
+        if rng.random() < 0.3:
+            await env.wait_cycles(rng.randint(1, 20))
+    await env.drain()
+    dut._log.info(env.summary())
+    assert env.gpu.writes_done == env.gpu.write_count
+    assert env.gpu.slverr_writes == 0, "a narrow write inside one line was rejected"
+    assert_lines_checked(env, lines)
+    env.check_link_quiet()
+    env.finish("narrow_writes")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def write_epoch_on_the_link(dut):
+    """A read after a write's AW sends its ReadSectors only after that write's WriteDone, under a new tag.
+
+    A full-line read is sent first and left waiting on DDR (latency 300), then
+    a partial write and a sector read of the same line follow. Without the
+    epoch the sector read would join the waiting read.
+    """
+    env = Loopback(dut, ddr_latency=300)
+    await env.start()
+    lines = env.cpu_lines(6, base=0xA80)
+    reads, writes, dones = [], {}, []
+    take_to_host, take_to_device = env.link.to_host, env.link.to_device
+
+    def to_host(cycle, packet):
+        header = packet.header
+        if header.opcode == defs.OP_READ_SECTORS:
+            reads.append((cycle, header.tag, header.line, header.mask))
+        elif header.opcode == defs.OP_WRITE_SECTORS:
+            writes[header.tag] = header.line
+        take_to_host(cycle, packet)
+
+    def to_device(cycle, packet):
+        header = packet.header
+        if header.opcode == defs.OP_WRITE_DONE:
+            dones.append((cycle, writes[header.tag]))
+        take_to_device(cycle, packet)
+
+    env.link.to_host, env.link.to_device = to_host, to_device
+    rng = env.rng
+    for line in lines:
+        env.read(line_address(line), 2, 6)
+        await env.wait_cycles(40)
+        sector = rng.randrange(8)
+        await write_accepted(env, line_address(line, 16 * sector + 4), fresh_bytes(env, line, 16 * sector + 4, 8))
+        env.read(line_address(line, 16 * sector), 1, 4)
+        await env.wait_cycles(rng.randint(1, 40))
+    await env.drain()
+    for line in lines:
+        line_reads = [(cycle, tag, mask) for cycle, tag, request_line, mask in reads if request_line == line]
+        done = [cycle for cycle, done_line in dones if done_line == line]
+        what = f"line {line:#x}: ReadSectors {line_reads}, WriteDone at {done}"
+        assert len(line_reads) == 2 and len(done) == 1, what
+        assert line_reads[0][2] == 0xFF, what
+        assert line_reads[1][0] > done[0] + env.to_host_delay, what
+        assert line_reads[1][1] != line_reads[0][1], what
+    dut._log.info(env.summary())
+    env.check_link_quiet()
+    env.finish("write_epoch_on_the_link")

@@ -142,16 +142,32 @@ group            test                                   checks
                  ``snoop_against_read_miss``            sector reads leave lines partly in the
                                                         client, and CPU RdUniques put ahead of its
                                                         misses snoop it while they wait (at least 8)
+                 ``narrow_bursts``                      beats of 1 to 8 bytes, up to 128 one-byte
+                                                        beats, INCR and WRAP, none rejected
+                 ``exclusive_and_attributes``           lock, cache and protection fields set on
+                                                        reads and writes: all OKAY
+                 ``full_mshrs_and_waiters``             300 lines read at once (past 256 MSHRs), then
+                                                        six reads each of 200 lines at a DDR latency
+                                                        of 1,500 (past 1,024 waiter slots): AR
+                                                        stalls, nothing is lost, and each line takes
+                                                        exactly one ReadSectors
+                 ``merge_rule_sequence``                reads of one line 50 cycles apart give
+                                                        exactly the ReadSectors masks and tags of
+                                                        the merge rule (new MSHR, follow-up, new
+                                                        MSHR, join, follow-up, new MSHR)
 ``top_writes``   ``masked_writes_and_reads``            byte-masked writes, each followed by a read
                                                         on the same ID and line, with CPU loads that
                                                         snoop the client
                  ``write_between_reads``                read, write, read of one line at a 128-byte
                                                         granule (write epoch)
                  ``read_write_read_one_id``             a full-line read waiting on DDR (latency
-                                                        80), then a write of new bytes and a sector
-                                                        read inside the first read's request, all on
-                                                        one ID: the second read must not join the
-                                                        open MSHR and must return the new bytes
+                                                        80), then a write of new bytes and, once its
+                                                        AW is accepted, a sector read inside the
+                                                        first read's request, all on one ID: the
+                                                        second read must return the new bytes
+                 ``write_epoch_on_the_link``            as above at a DDR latency of 300, checked on
+                                                        the link: the second read's ReadSectors has a
+                                                        new tag and leaves after the WriteDone
                  ``writes_and_cpu_stores_same_lines``   GPU masked writes and reads share lines with
                                                         CPU stores, so fills carry CPU dirty sectors
                                                         and snoops meet write misses; no line may
@@ -163,6 +179,8 @@ group            test                                   checks
                  ``writes_on_one_id``                   two IDs shared by writes to lines the client
                                                         owns and to lines CPUs hold dirty, so B must
                                                         keep AW order per ID
+                 ``narrow_writes``                      writes with beats of 1 to 8 bytes, each read
+                                                        back on its ID
 ``top_errors``   ``random_crc_errors``                  random errors both ways under mixed traffic,
                                                         a replay each way
                  ``error_on_three_packet_flit``         errors on device-bound flits that carry data
@@ -202,10 +220,11 @@ units built so far reach them.
 ======================================  ===================================================
 case                                    tests
 ======================================  ===================================================
-GPU read and write to one line          ``write_between_reads``, ``read_write_read_one_id``
+GPU read and write to one line          ``write_between_reads``, ``read_write_read_one_id``,
+                                        ``write_epoch_on_the_link``
 two reads (or writes) on one AXI ID     ``reads_on_one_id``, ``writes_on_one_id``,
                                         ``host_reset_link_down_window``
-reads merging into one MSHR             every read test, with ``top.link.followup``
+reads merging into one MSHR             ``merge_rule_sequence``, ``full_mshrs_and_waiters``
 snoop and client miss on one line       ``snoop_against_read_miss``,
                                         ``writes_and_cpu_stores_same_lines``
 snoop and writeback on one line         ``snoop_against_writeback``

@@ -82,6 +82,9 @@ left without its answer, so every requested sector arrives exactly once. The
 error tests also compare, in each direction, the flits that a correct receiver
 took with the sender's first transmissions. They must be the same flits in the
 same order, and only the flits still in flight may be missing from the end.
+They then read each agent's ``CNT_CRC_ERR``, which must equal the flits its
+PHY lane corrupted, and the sender's ``CNT_REPLAY``, which must not be zero
+where flits were corrupted.
 
 The home checks every CPU load, every fill it gives the client and every
 dirty sector the client returns against the same memory model. A test that

@@ -318,6 +318,23 @@ class Loopback:
             if len(sent) - len(taken) > 2 * defs.PHY_MAX_DELAY + 8:
                 raise AssertionError(f"{direction}: {len(sent) - len(taken)} flits sent and never taken")
 
+    @staticmethod
+    async def register(apb, address):
+        value = await apb.read(address)
+        return int.from_bytes(value, "little") if isinstance(value, (bytes, bytearray)) else int(value)
+
+    async def check_crc_counters(self):
+        """Each agent counts exactly the flits its PHY lane corrupted, and their sender replayed."""
+        dut = self.dut
+        for receiver, sender, direction in ((self.dev_apb, self.host_apb, "to_device"),
+                                            (self.host_apb, self.dev_apb, "to_host")):
+            corrupted = int(getattr(dut, f"{direction}_corrupted_count").value)
+            errors = await self.register(receiver, defs.REG_CNT_CRC_ERR)
+            if errors != corrupted:
+                raise AssertionError(f"{direction}: CNT_CRC_ERR {errors}, the lane corrupted {corrupted} flits")
+            if corrupted and not await self.register(sender, defs.REG_CNT_REPLAY):
+                raise AssertionError(f"{direction}: {corrupted} flits corrupted and the sender's CNT_REPLAY is 0")
+
     # hand-driven accesses, for the first cycle after a reset
 
     async def apb_access(self, prefix, address, write=False, data=0):

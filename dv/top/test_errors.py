@@ -45,6 +45,7 @@ async def random_crc_errors(dut):
     assert env.tx_logs["to_host"].resends > 0 and env.tx_logs["to_device"].resends > 0, "no replay happened"
     await env.check_flit_delivery()
     env.check_link_quiet()
+    await env.check_crc_counters()
     env.finish("random_crc_errors")
 
 
@@ -72,8 +73,10 @@ async def error_on_three_packet_flit(dut):
     dut._log.info(f"three-packet flits corrupted: {hits}; {env.summary()}")
     assert hits > 0, "no device-bound flit carried data of three packets"
     env.coverage.event("crc_error_three_packets")
+    env.inject("to_device", INJECT_OFF)
     await env.check_flit_delivery()
     env.check_link_quiet()
+    await env.check_crc_counters()
     env.finish("error_on_three_packet_flit")
 
 
@@ -139,6 +142,7 @@ async def crc_errors_on_chosen_flits(dut):
     assert env.tx_logs["to_host"].resends > 0 and env.tx_logs["to_device"].resends > 0, "no replay happened"
     await env.check_flit_delivery()
     env.check_link_quiet()
+    await env.check_crc_counters()
     env.finish("crc_errors_on_chosen_flits")
 
 

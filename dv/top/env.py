@@ -162,8 +162,11 @@ class Loopback:
             if int(dut.phy_rst_n.value):
                 self.lane_flits["to_host"] += int(dut.device_tx_valid.value)
                 self.lane_flits["to_device"] += int(dut.host_tx_valid.value)
-            if self.link_monitor and int(dut.phy_rst_n.value) and self.agents_running():
-                self.sample_link()
+            running = self.agents_running()
+            if self.link_monitor and int(dut.phy_rst_n.value):
+                self.sample_transmit()
+                if running:
+                    self.sample_link()
 
     def agents_running(self):
         """Both agents out of a reset seen by the monitor.
@@ -204,11 +207,19 @@ class Loopback:
             self.gpu.b(cycle, int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value))
             self.progress_cycle = cycle
 
+    def sample_transmit(self):
+        """Each sender's flits, from its first reset on, whether or not its peer is in reset."""
+        dut = self.dut
+        if not self.transmit_logs:
+            return
+        for direction, side, tx in (("to_host", "dev", "device_tx"), ("to_device", "host", "host_tx")):
+            sending = int(getattr(dut, f"{side}_rst_n").value) and int(getattr(dut, f"{tx}_valid").value)
+            if self.reset_seen[side] and sending:
+                self.tx_logs[direction].take(int(getattr(dut, f"{tx}_flit").value))
+
     def sample_link(self):
         dut = self.dut
-        for direction, tap, tx in (("to_host", "host_rx", "device_tx"), ("to_device", "device_rx", "host_tx")):
-            if self.transmit_logs and int(getattr(dut, f"{tx}_valid").value):
-                self.tx_logs[direction].take(int(getattr(dut, f"{tx}_flit").value))
+        for direction, tap in (("to_host", "host_rx"), ("to_device", "device_rx")):
             if not int(getattr(dut, f"{tap}_valid").value):
                 continue
             raw = int(getattr(dut, f"{tap}_flit").value)

@@ -209,6 +209,10 @@ group            test                                   checks
                  ``host_reset_link_down_window``        reads and writes on two IDs accepted while
                                                         the device's link is down: reads get SLVERR,
                                                         writes are held and get OKAY, ID order holds
+                 ``resets_during_replays``              each agent reset in turn while random CRC
+                                                        errors (INIT flits included) keep both
+                                                        directions replaying, then success and flit
+                                                        order once they stop
 ``perf_stream``  ``full_line_stream``                   target (a), full-line read streaming
 ``perf_pack``    ``packed_efficiency``                  target (b), packed data efficiency for n =
                                                         16 to 128

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiResp
 
-from env import Loopback, scale
+from env import INJECT_OFF, INJECT_RATE, Loopback, scale
 from dv.model import defs
 from dv.model.flit import Flit
 from test_reads import random_read
@@ -349,3 +349,57 @@ async def host_reset_link_down_window(dut):
     dut._log.info(f"after host reset: {env.summary()}")
     env.check_link_quiet()
     env.finish("host_reset_link_down_window")
+
+
+async def reset_agent(env, name):
+    dut = env.dut
+    signal = getattr(dut, f"{name}_rst_n")
+    await FallingEdge(dut.clk)
+    if name == "dev":
+        signal.value = 0
+        env.gpu.device_reset()
+    else:
+        env.gpu.link_disrupted()
+        signal.value = 0
+    env.gpu.link_disrupted()
+    await env.wait_cycles(RESET_CYCLES)
+    await FallingEdge(dut.clk)
+    signal.value = 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def resets_during_replays(dut):
+    """Each agent in turn is reset while random CRC errors keep both directions replaying.
+
+    The errors stay on through bring-up, so INIT flits are lost too. Once they
+    stop, reads must succeed again.
+    """
+    env = Loopback(dut, transmit_logs=True)
+    await env.start()
+    lines = env.cpu_lines(24, base=0x1100)
+    env.home.start_cpus(lines, operations=int(60 * scale()), store_lines=lines[:8], think=40)
+    for name in ("host", "dev"):
+        env.inject("to_host", INJECT_RATE, rate=3000, seed=env.seed * 5 + 1)
+        env.inject("to_device", INJECT_RATE, rate=3000, seed=env.seed * 5 + 2)
+        task = cocotb.start_soon(traffic(env, lines, int(150 * scale())))
+        await env.wait_cycles(250)
+        if name == "dev":
+            task.cancel()
+        await reset_agent(env, name)
+        await env.wait_cycles(150)
+        task.cancel()
+        env.inject("to_host", INJECT_OFF)
+        env.inject("to_device", INJECT_OFF)
+        await env.wait_link_up()
+        await env.drain(limit=40000)
+    clean = [line for line in lines if not env.memory.order(line).poisoned]
+    before = env.gpu.slverr_reads
+    for _ in range(int(60 * scale())):
+        random_read(env, env.rng, clean)
+    await env.drain()
+    dut._log.info(f"corrupted flits to host {int(dut.to_host_corrupted_count.value)}, to device "
+                  f"{int(dut.to_device_corrupted_count.value)}; {env.summary()}")
+    assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
+    await env.check_flit_delivery()
+    env.check_link_quiet()
+    env.finish("resets_during_replays")

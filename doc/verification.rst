@@ -51,9 +51,10 @@ tail of one and two data headers), 2 (any sequenced flit), 3 (INIT), 4 (idle)
 setting, whose replays build the backlog that packs three answers into one
 flit). The lane marks each corrupted flit, so the monitor can
 also check that every flit it did not corrupt left its sender with a good CRC.
-The link monitor reads the taps only while both agents are out of a reset that
-it has seen, because before the first reset the agents and the PHY hold random
-state.
+The link monitor reads the receive taps only while both agents are out of a
+reset that it has seen, because before the first reset the agents and the PHY
+hold random state. It reads each sender's transmit tap whenever that sender is
+out of such a reset, so the transmit check carries on while the peer is reset.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -213,6 +214,10 @@ group            test                                   checks
                                                         errors (INIT flits included) keep both
                                                         directions replaying, then success and flit
                                                         order once they stop
+                 ``device_reset_with_slow_host``        the device reset while 96 host misses wait
+                                                        on DDR (latency 400), and new reads reuse the
+                                                        tags at once: the orphaned trackers send
+                                                        nothing, so no stale ReadData arrives
 ``perf_stream``  ``full_line_stream``                   target (a), full-line read streaming
 ``perf_pack``    ``packed_efficiency``                  target (b), packed data efficiency for n =
                                                         16 to 128

@@ -403,3 +403,35 @@ async def resets_during_replays(dut):
     await env.check_flit_delivery()
     env.check_link_quiet()
     env.finish("resets_during_replays")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def device_reset_with_slow_host(dut):
+    """The device is reset while the host still waits on DDR (latency 400) for 96 full-line reads.
+
+    The link is back up long before those reads finish, and new full-line
+    reads of other lines reuse the MSHR tags at once. The host's orphaned
+    trackers must send nothing, so no stale ReadData meets a new request.
+    """
+    env = Loopback(dut, ddr_latency=400)
+    await env.start()
+    old = env.cpu_lines(96, base=0x1200)
+    new = env.cpu_lines(96, base=0x1300)
+    # one read first, so the host has finished its own bring-up
+    env.read(env.cpu_lines(1, base=0x1380)[0] << defs.LINE_SHIFT, 1, 4)
+    await env.drain()
+    for line in old:
+        env.read(line << defs.LINE_SHIFT, 2, 6)
+    await env.wait_cycles(150)
+    asked = env.home.stats["req_op1"]
+    await reset_agent(env, "dev")
+    await env.wait_link_up()
+    for line in new:
+        env.read(line << defs.LINE_SHIFT, 2, 6)
+    await env.drain(limit=40000)
+    dut._log.info(f"{asked} RdShared at the device reset; {env.summary()}")
+    assert asked >= 64, "too few host misses were open at the device reset"
+    assert env.gpu.slverr_reads == 0 and env.gpu.reads_done == len(new) + 1
+    await env.wait_cycles(600)
+    env.check_link_quiet()
+    env.finish("device_reset_with_slow_host")

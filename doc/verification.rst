@@ -88,7 +88,9 @@ PHY lane corrupted, and the sender's ``CNT_REPLAY``, which must not be zero
 where flits were corrupted.
 
 The home checks every CPU load, every fill it gives the client and every
-dirty sector the client returns against the same memory model. A test that
+dirty sector the client returns against the same memory model. The GPU L1
+models check that every lookup is answered in order within eight cycles and,
+while the remote filter is not built, that every answer is host-held. A test that
 makes no AXI progress for 6,000 cycles with transactions outstanding fails on
 the watchdog.
 
@@ -199,11 +201,12 @@ group            test                                   checks
                                                         after bring-up
                  ``device_reset_in_traffic``            outstanding transactions vanish, success
                                                         after bring-up
-                 ``device_reset_first_cycle_access``    an AR, an AW and an APB read of ``ID``
-                                                        offered in the first cycle after the device
-                                                        reset: the read gets SLVERR, the write is
-                                                        held and gets OKAY, the APB read has no wait
-                                                        state
+                 ``device_reset_first_cycle_access``    an AR, an AW, an APB read of ``ID`` and a
+                                                        filter lookup offered in the first cycle
+                                                        after the device reset: the read gets
+                                                        SLVERR, the write is held and gets OKAY, the
+                                                        APB read has no wait state, the lookup
+                                                        answers host-held
                  ``host_reset_first_cycle_access``      an APB read of ``ID``, fabric credits and a
                                                         GPU AR in the first cycle after the host
                                                         reset, and success after bring-up

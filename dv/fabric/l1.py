@@ -16,13 +16,14 @@ class GpuL1:
     answered in order within eight cycles.
     """
 
-    def __init__(self, dut, seed, lines, lookup_rate=0.05, ready_rate=0.7, ack_delay=(1, 6)):
+    def __init__(self, dut, seed, lines, lookup_rate=0.05, ready_rate=0.7, ack_delay=(1, 6), always_held=False):
         self.dut = dut
         self.rng = random.Random(seed + 11)
         self.lines = list(lines)
         self.lookup_rate = lookup_rate
         self.ready_rate = ready_rate
         self.ack_delay = ack_delay
+        self.always_held = always_held
         self.asked = deque()
         self.cached = set()
         self.acks = deque()
@@ -87,6 +88,9 @@ class GpuL1:
                 self.lookups += 1
                 if int(dut.m_lookup_host_held.value):
                     self.held_answers += 1
+                elif self.always_held:
+                    raise AssertionError(f"lookup of line {line:#x} answered not held, where every lookup "
+                                         f"must answer host-held")
                 else:
                     self.cached.add(line)
             if self.asked and self.cycle - self.asked[0][2] > LOOKUP_LATENCY_MAX:

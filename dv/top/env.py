@@ -63,7 +63,8 @@ class Loopback:
         self.sched = Scheduler()
         self.home = Home(self.sched, self.memory, self.seed, ddr_latency=ddr_latency)
         self.fabric = FabricPort(dut, self.home, self.sched, self.seed, hold_rate=fabric_hold)
-        self.l1 = GpuL1(dut, self.seed, [GPU_BASE_LINE + i for i in range(64)])
+        # without the remote filter, every lookup must answer host-held
+        self.l1 = GpuL1(dut, self.seed, [GPU_BASE_LINE + i for i in range(64)], always_held=True)
         self.link_monitor = link_monitor
         self.transmit_logs = transmit_logs
         self.backpressure = backpressure

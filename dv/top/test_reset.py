@@ -139,11 +139,12 @@ def note_handshakes(env, state):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def device_reset_first_cycle_access(dut):
-    """Device agent reset in traffic; in its first cycle out of reset an AR, an AW and an APB read are offered.
+    """Device agent reset in traffic; in its first cycle out of reset an AR, an AW, an APB read and a lookup.
 
     The read is accepted while the link is still down, so it must get SLVERR
     without using the link. The write is held until the link is up and must
-    complete with OKAY. The APB read returns the device ID with no wait state.
+    complete with OKAY. The APB read returns the device ID with no wait state,
+    and the lookup, asked while the filter is untrusted, answers host-held.
     """
     env = Loopback(dut)
     await env.start()
@@ -163,6 +164,9 @@ async def device_reset_first_cycle_access(dut):
     read = cocotb.start_soon(env.axi.read(lines[9] << defs.LINE_SHIFT, 16, arid=env.new_id(), size=4))
     data = bytes(env.rng.getrandbits(8) for _ in range(24))
     write = cocotb.start_soon(env.axi.write((lines[10] << defs.LINE_SHIFT) + 8, data, awid=env.new_id(), size=6))
+    # the L1 models offer a lookup from the first cycle on
+    env.l1.lookup_rate = 1.0
+    lookups = env.l1.lookups
     await env.wait_cycles(RESET_CYCLES)
     await FallingEdge(dut.clk)
     dut.dev_rst_n.value = 1
@@ -174,11 +178,16 @@ async def device_reset_first_cycle_access(dut):
     reset_end = env.cycle
     apb = cocotb.start_soon(env.apb_access("dev_apb", defs.REG_ID))
     offered = await first_cycle_probe(env, ("s_axi_arvalid", "s_axi_awvalid", "dev_apb_psel"))
+    await FallingEdge(dut.clk)
+    offered.update(await first_cycle_probe(env, ("s_lookup_valid",)))
     assert all(offered.values()), f"not all offered in the first cycle after the device reset: {offered}"
     env.coverage.event("access_first_cycle_after_device_reset")
     value, error, waits = await apb
     assert (value, error, waits) == (defs.ID_DEVICE, 0, 0), \
         f"APB read of ID in the first cycle: {value:#x} pslverr {error} after {waits} wait states"
+    await env.wait_cycles(20)
+    env.l1.lookup_rate = 0.05
+    assert env.l1.lookups > lookups, "no lookup was answered after the device reset"
     await env.wait_link_up()
     read_resp = (await read).resp
     write_resp = (await write).resp

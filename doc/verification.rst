@@ -187,6 +187,10 @@ group            test                                   checks
                                                         keep AW order per ID
                  ``narrow_writes``                      writes with beats of 1 to 8 bytes, each read
                                                         back on its ID
+                 ``write_without_strobes``              single-beat writes with every strobe forced
+                                                        low: WriteSectors with ``PARTIAL``, ``MASK``
+                                                        zero and an empty byte-enable slot, B OKAY,
+                                                        and the line unchanged
 ``top_errors``   ``random_crc_errors``                  random errors both ways under mixed traffic,
                                                         a replay each way
                  ``error_on_three_packet_flit``         errors on device-bound flits that carry data

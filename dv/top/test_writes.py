@@ -1,6 +1,7 @@
 """GPU writes of CPU memory through the client cache, and reads after writes."""
 
 import cocotb
+from cocotb.handle import Force, Release
 
 from env import Loopback, scale
 from dv.model import defs
@@ -302,3 +303,40 @@ async def write_epoch_on_the_link(dut):
     dut._log.info(env.summary())
     env.check_link_quiet()
     env.finish("write_epoch_on_the_link")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def write_without_strobes(dut):
+    """Writes whose only W beat has no strobe bit set: PARTIAL, MASK zero and an empty byte-enable slot, B OKAY.
+
+    The master's strobes are forced low while each write is open, and a read
+    of the line afterwards must find it unchanged.
+    """
+    env = Loopback(dut)
+    await env.start()
+    lines = env.cpu_lines(4, base=0xB00)
+    headers = []
+    take = env.link.to_host
+
+    def to_host(cycle, packet):
+        if packet.header.opcode == defs.OP_WRITE_SECTORS:
+            header = packet.header
+            headers.append((header.line, header.mask, header.partial, len(packet.slots), packet.slots[0]))
+        take(cycle, packet)
+
+    env.link.to_host = to_host
+    for line in lines:
+        dut.s_axi_wstrb.value = Force(0)
+        done = env.gpu.writes_done
+        await write_accepted(env, line_address(line, 16), bytes(range(32)))
+        while env.gpu.writes_done == done:
+            await env.wait_cycles(1)
+        dut.s_axi_wstrb.value = Release()
+        env.read(line_address(line), 2, 6)
+        await env.drain()
+    dut._log.info(f"WriteSectors {headers}; {env.summary()}")
+    assert env.gpu.slverr_writes == 0
+    assert headers == [(line, 0, True, 1, 0) for line in lines], \
+        f"WriteSectors (line, mask, partial, slots, byte enables) {headers}"
+    env.check_link_quiet()
+    env.finish("write_without_strobes")

@@ -77,8 +77,10 @@ The link scoreboard decodes the flits that a correct receiver accepts (good
 CRC, expected sequence number) and pairs every ReadSectors with exactly one
 ReadData or ReadError of the same tag and mask. Follow-ups of one tag must have
 disjoint masks, and ReadData must hold one version of the line no older than
-the request. A transmit log checks that every resent flit repeats its first
-transmission. Once a test has drained, no ReadSectors or WriteSectors may be
+the request. Until the first reset in a test, the Bs with OKAY may never
+outnumber the WriteDones that have reached the device's PHY input, so no B
+comes before its write is done. A transmit log checks that every resent flit
+repeats its first transmission. Once a test has drained, no ReadSectors or WriteSectors may be
 left without its answer, so every requested sector arrives exactly once. The
 error tests also compare, in each direction, the flits that a correct receiver
 took with the sender's first transmissions. They must be the same flits in the

@@ -79,6 +79,9 @@ class Loopback:
         self.reset_seen = {"dev": False, "host": False}
         # flits entering each PHY lane since its reset, near the lane's own count
         self.lane_flits = {"to_host": 0, "to_device": 0}
+        # B OKAY only after a WriteDone, checked until the first reset after bring-up
+        self.b_after_write_done = False
+        self.okay_writes = 0
         self.next_id = 0
 
     # bring-up
@@ -132,6 +135,9 @@ class Loopback:
         dut.host_rst_n.value = 1
         cocotb.start_soon(self.watchdog())
         await self.wait_link_up()
+        self.b_after_write_done = self.link_monitor
+        self.okay_writes = 0
+        self.link.write_answers = 0
 
     async def wait_link_up(self, limit=4000):
         """The link is up once both directions carry flits other than INIT."""
@@ -180,6 +186,7 @@ class Loopback:
         for name in ("dev", "host"):
             if not int(getattr(self.dut, f"{name}_rst_n").value):
                 self.reset_seen[name] = True
+                self.b_after_write_done = False
                 running = False
             elif not self.reset_seen[name]:
                 running = False
@@ -207,6 +214,11 @@ class Loopback:
         if int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value):
             self.gpu.b(cycle, int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value))
             self.progress_cycle = cycle
+            if int(dut.s_axi_bresp.value) == defs.RESP_OKAY:
+                self.okay_writes += 1
+                if self.b_after_write_done and self.okay_writes > self.link.write_answers:
+                    raise AssertionError(f"cycle {cycle}: B OKAY number {self.okay_writes} with only "
+                                         f"{self.link.write_answers} WriteDone received")
 
     def sample_transmit(self):
         """Each sender's flits, from its first reset on, whether or not its peer is in reset."""

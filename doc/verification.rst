@@ -146,12 +146,14 @@ group            test                                   checks
                                                         FIXED) answered SLVERR
                  ``reads_on_one_id``                    four AXI IDs shared by client hits and by
                                                         misses behind CPU stores at a DDR latency
-                                                        of 60, so R must keep AR order per ID
+                                                        of 60, so R must keep AR order per ID, with
+                                                        no PHY delay
                  ``snoop_against_read_miss``            sector reads leave lines partly in the
                                                         client, and CPU RdUniques put ahead of its
                                                         misses snoop it while they wait (at least 8)
                  ``narrow_bursts``                      beats of 1 to 8 bytes, up to 128 one-byte
-                                                        beats, INCR and WRAP, none rejected
+                                                        beats, INCR and WRAP, none rejected, at PHY
+                                                        delays of 24 and 13
                  ``exclusive_and_attributes``           lock, cache and protection fields set on
                                                         reads and writes: all OKAY
                  ``full_mshrs_and_waiters``             300 lines read at once (past 256 MSHRs), then

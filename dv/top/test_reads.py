@@ -90,8 +90,11 @@ async def every_size_and_granule(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def reads_on_one_id(dut):
-    """Reads on four AXI IDs, mixing client hits with misses behind CPU stores: R in AR order per ID."""
-    env = Loopback(dut, ddr_latency=60)
+    """Reads on four AXI IDs, mixing client hits with misses behind CPU stores: R in AR order per ID.
+
+    Both PHY lanes pass flits straight on (delay 0).
+    """
+    env = Loopback(dut, ddr_latency=60, to_host_delay=0, to_device_delay=0)
     await env.start()
     hits = env.cpu_lines(16, base=0x180)
     misses = env.cpu_lines(24, base=0x1C0)
@@ -155,8 +158,11 @@ def narrow_read(env, rng, lines, arid=None):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def narrow_bursts(dut):
-    """Reads with beats of 1 to 8 bytes, up to 128 one-byte beats, INCR and WRAP, under CPU stores."""
-    env = Loopback(dut)
+    """Reads with beats of 1 to 8 bytes, up to 128 one-byte beats, INCR and WRAP, under CPU stores.
+
+    The PHY lanes delay flits by 24 and 13 cycles.
+    """
+    env = Loopback(dut, to_host_delay=defs.PHY_MAX_DELAY, to_device_delay=13)
     await env.start()
     lines = env.cpu_lines(16, base=0x240)
     env.home.start_cpus(lines, operations=int(40 * scale()), store_lines=lines[:8], think=40)

@@ -143,7 +143,7 @@ async def writes_and_cpu_stores_same_lines(dut):
     rng = env.rng
     lines = env.cpu_lines(24, base=0x700)
     env.home.start_cpus(lines, operations=int(80 * scale()), store_lines=lines, think=20, skip_gpu_writes=True)
-    env.snoop_before_client(0.3)
+    env.snoop_before_client(0.3, cpu_ops=(defs.FAB_RD_SHARED, defs.FAB_RD_UNIQUE))
     for _ in range(int(200 * scale())):
         line = rng.choice(lines)
         offset = rng.randrange(128)

@@ -188,6 +188,10 @@ class Loopback:
                 self.reset_seen[name] = True
                 self.b_after_write_done = False
                 running = False
+                # the agent's own receiver starts afresh, whatever INIT it hears next
+                into = "to_device" if name == "dev" else "to_host"
+                self.receivers[into].reset()
+                self.assemblers[into].reset()
             elif not self.reset_seen[name]:
                 running = False
         return running
@@ -261,6 +265,14 @@ class Loopback:
                 self.progress_cycle = self.cycle
                 continue
             if self.cycle - self.progress_cycle > self.watchdog_cycles:
+                waiting = [f"read ID {r.id:#x} addr {r.burst.addr:#x} from cycle {r.cycle}"
+                           for queue in self.gpu.reads.values() for r in queue]
+                waiting += [f"write ID {w.id:#x} addr {w.burst.addr:#x} from cycle {w.cycle}, "
+                            f"{len(w.beats)} of {w.burst.beats} W beats"
+                            for queue in self.gpu.writes.values() for w in queue]
+                handshakes = {name: int(getattr(dut, f"s_axi_{name}").value)
+                              for name in ("awvalid", "awready", "wvalid", "wready", "arvalid", "arready")}
+                dut._log.error(f"waiting at cycle {self.cycle}: {waiting[:6]}; {handshakes}")
                 raise AssertionError(
                     f"watchdog: no AXI response for {self.cycle - self.progress_cycle} cycles with "
                     f"{self.gpu.outstanding()} transactions outstanding (link outstanding {self.link.outstanding()}, "
@@ -311,6 +323,10 @@ class Loopback:
 
     def cpu_lines(self, count, base=0):
         return [CPU_BASE_LINE + base + i for i in range(count)]
+
+    def failed_reads(self):
+        """Reads answered SLVERR other than the bursts the slave must reject."""
+        return self.gpu.slverr_reads - self.gpu.rejected_reads
 
     def check_link_quiet(self):
         """With no GPU transaction open, every request on the link has had its one answer."""

@@ -172,13 +172,13 @@ async def crc_errors_on_init_flits(dut):
     env.inject("to_host", INJECT_OFF)
     env.inject("to_device", INJECT_OFF)
     await env.drain(limit=40000)
-    before = env.gpu.slverr_reads
+    before = env.failed_reads()
     for _ in range(int(80 * scale())):
         random_read(env, env.rng, lines)
     await env.drain()
     dut._log.info(f"corrupted flits {corrupted}; {env.summary()}")
     assert all(count >= 3 for count in corrupted.values()), f"too few INIT flits corrupted: {corrupted}"
-    assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
+    assert env.failed_reads() == before, "SLVERR after the link came back up"
     await env.check_flit_delivery()
     env.check_link_quiet()
     env.finish("crc_errors_on_init_flits")

@@ -56,11 +56,11 @@ async def host_reset_in_traffic(dut):
     # traffic after bring-up must succeed
     # traffic after bring-up must succeed, except on lines the home poisoned
     clean = [line for line in lines if not env.memory.order(line).poisoned]
-    before = env.gpu.slverr_reads
+    before = env.failed_reads()
     for _ in range(int(60 * scale())):
         random_read(env, env.rng, clean)
     await env.drain()
-    assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
+    assert env.failed_reads() == before, "SLVERR after the link came back up"
     env.finish("host_reset_in_traffic")
 
 
@@ -88,12 +88,12 @@ async def device_reset_in_traffic(dut):
     env.coverage.event("access_first_cycle_after_device_reset")
     await env.wait_link_up()
     await env.drain(limit=40000)
-    before = env.gpu.slverr_reads
+    before = env.failed_reads()
     for _ in range(int(80 * scale())):
         random_read(env, env.rng, lines)
     await env.drain()
     dut._log.info(f"after device reset: {env.summary()}")
-    assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
+    assert env.failed_reads() == before, "SLVERR after the link came back up"
     env.finish("device_reset_in_traffic")
 
 
@@ -101,6 +101,8 @@ def quiet_channels(env, channels):
     """Take the random pauses off these master channels, so a queued beat goes out on the next edge."""
     for channel in channels:
         channel.set_pause_generator(None)
+        # the driver keeps the last pause it drew, which may be a pause
+        channel.pause = False
 
 
 async def first_cycle_probe(env, names):
@@ -199,13 +201,13 @@ async def device_reset_first_cycle_access(dut):
     assert write_resp == AxiResp.OKAY, f"write accepted with the link down answered {write_resp}"
     await env.drain(limit=40000)
     # the held write is visible, and later traffic succeeds
-    before = env.gpu.slverr_reads
+    before = env.failed_reads()
     env.read(lines[10] << defs.LINE_SHIFT, 1, 4)
     for _ in range(int(60 * scale())):
         random_read(env, env.rng, lines)
     await env.drain()
     dut._log.info(f"after device reset: {env.summary()}")
-    assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
+    assert env.failed_reads() == before, "SLVERR after the link came back up"
     env.check_link_quiet()
     env.finish("device_reset_first_cycle_access")
 
@@ -257,12 +259,12 @@ async def host_reset_first_cycle_access(dut):
     await read
     await env.drain(limit=40000)
     clean = [line for line in lines if not env.memory.order(line).poisoned]
-    before = env.gpu.slverr_reads
+    before = env.failed_reads()
     for _ in range(int(60 * scale())):
         random_read(env, env.rng, clean)
     await env.drain()
     dut._log.info(f"after host reset: {env.summary()}")
-    assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
+    assert env.failed_reads() == before, "SLVERR after the link came back up"
     env.check_link_quiet()
     env.finish("host_reset_first_cycle_access")
 
@@ -364,12 +366,9 @@ async def reset_agent(env, name):
     dut = env.dut
     signal = getattr(dut, f"{name}_rst_n")
     await FallingEdge(dut.clk)
+    signal.value = 0
     if name == "dev":
-        signal.value = 0
         env.gpu.device_reset()
-    else:
-        env.gpu.link_disrupted()
-        signal.value = 0
     env.gpu.link_disrupted()
     await env.wait_cycles(RESET_CYCLES)
     await FallingEdge(dut.clk)
@@ -402,13 +401,13 @@ async def resets_during_replays(dut):
         await env.wait_link_up()
         await env.drain(limit=40000)
     clean = [line for line in lines if not env.memory.order(line).poisoned]
-    before = env.gpu.slverr_reads
+    before = env.failed_reads()
     for _ in range(int(60 * scale())):
         random_read(env, env.rng, clean)
     await env.drain()
     dut._log.info(f"corrupted flits to host {int(dut.to_host_corrupted_count.value)}, to device "
                   f"{int(dut.to_device_corrupted_count.value)}; {env.summary()}")
-    assert env.gpu.slverr_reads == before, "SLVERR after the link came back up"
+    assert env.failed_reads() == before, "SLVERR after the link came back up"
     await env.check_flit_delivery()
     env.check_link_quiet()
     env.finish("resets_during_replays")
@@ -440,7 +439,7 @@ async def device_reset_with_slow_host(dut):
     await env.drain(limit=40000)
     dut._log.info(f"{asked} RdShared at the device reset; {env.summary()}")
     assert asked >= 64, "too few host misses were open at the device reset"
-    assert env.gpu.slverr_reads == 0 and env.gpu.reads_done == len(new) + 1
+    assert env.failed_reads() == 0 and env.gpu.reads_done == len(new) + 1
     await env.wait_cycles(600)
     env.check_link_quiet()
     env.finish("device_reset_with_slow_host")

@@ -55,6 +55,8 @@ The link monitor reads the receive taps only while both agents are out of a
 reset that it has seen, because before the first reset the agents and the PHY
 hold random state. It reads each sender's transmit tap whenever that sender is
 out of such a reset, so the transmit check carries on while the peer is reset.
+The model of an agent's own receiver starts afresh when the agent is reset,
+because the INIT flits it hears next may say nothing of the reset.
 
 Reference model
 ~~~~~~~~~~~~~~~

@@ -63,7 +63,8 @@ class Loopback:
         self.sched = Scheduler()
         self.home = Home(self.sched, self.memory, self.seed, ddr_latency=ddr_latency)
         self.fabric = FabricPort(dut, self.home, self.sched, self.seed, hold_rate=fabric_hold)
-        self.l1 = GpuL1(dut, self.seed, [GPU_BASE_LINE + i for i in range(64)])
+        # without the remote filter, every lookup must answer host-held
+        self.l1 = GpuL1(dut, self.seed, [GPU_BASE_LINE + i for i in range(64)], always_held=True)
         self.link_monitor = link_monitor
         self.transmit_logs = transmit_logs
         self.backpressure = backpressure
@@ -76,6 +77,11 @@ class Loopback:
         self.assemblers = {"to_host": PacketAssembler("to_host"), "to_device": PacketAssembler("to_device")}
         self.tx_logs = {"to_host": LinkTransmitLog("device_tx"), "to_device": LinkTransmitLog("host_tx")}
         self.reset_seen = {"dev": False, "host": False}
+        # flits entering each PHY lane since its reset, near the lane's own count
+        self.lane_flits = {"to_host": 0, "to_device": 0}
+        # B OKAY only after a WriteDone, checked until the first reset after bring-up
+        self.b_after_write_done = False
+        self.okay_writes = 0
         self.next_id = 0
 
     # bring-up
@@ -129,6 +135,9 @@ class Loopback:
         dut.host_rst_n.value = 1
         cocotb.start_soon(self.watchdog())
         await self.wait_link_up()
+        self.b_after_write_done = self.link_monitor
+        self.okay_writes = 0
+        self.link.write_answers = 0
 
     async def wait_link_up(self, limit=4000):
         """The link is up once both directions carry flits other than INIT."""
@@ -157,8 +166,14 @@ class Loopback:
             self.cycle += 1
             if int(dut.dev_rst_n.value):
                 self.sample_axi()
-            if self.link_monitor and int(dut.phy_rst_n.value) and self.agents_running():
-                self.sample_link()
+            if int(dut.phy_rst_n.value):
+                self.lane_flits["to_host"] += int(dut.device_tx_valid.value)
+                self.lane_flits["to_device"] += int(dut.host_tx_valid.value)
+            running = self.agents_running()
+            if self.link_monitor and int(dut.phy_rst_n.value):
+                self.sample_transmit()
+                if running:
+                    self.sample_link()
 
     def agents_running(self):
         """Both agents out of a reset seen by the monitor.
@@ -171,7 +186,12 @@ class Loopback:
         for name in ("dev", "host"):
             if not int(getattr(self.dut, f"{name}_rst_n").value):
                 self.reset_seen[name] = True
+                self.b_after_write_done = False
                 running = False
+                # the agent's own receiver starts afresh, whatever INIT it hears next
+                into = "to_device" if name == "dev" else "to_host"
+                self.receivers[into].reset()
+                self.assemblers[into].reset()
             elif not self.reset_seen[name]:
                 running = False
         return running
@@ -198,12 +218,25 @@ class Loopback:
         if int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value):
             self.gpu.b(cycle, int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value))
             self.progress_cycle = cycle
+            if int(dut.s_axi_bresp.value) == defs.RESP_OKAY:
+                self.okay_writes += 1
+                if self.b_after_write_done and self.okay_writes > self.link.write_answers:
+                    raise AssertionError(f"cycle {cycle}: B OKAY number {self.okay_writes} with only "
+                                         f"{self.link.write_answers} WriteDone received")
+
+    def sample_transmit(self):
+        """Each sender's flits, from its first reset on, whether or not its peer is in reset."""
+        dut = self.dut
+        if not self.transmit_logs:
+            return
+        for direction, side, tx in (("to_host", "dev", "device_tx"), ("to_device", "host", "host_tx")):
+            sending = int(getattr(dut, f"{side}_rst_n").value) and int(getattr(dut, f"{tx}_valid").value)
+            if self.reset_seen[side] and sending:
+                self.tx_logs[direction].take(int(getattr(dut, f"{tx}_flit").value))
 
     def sample_link(self):
         dut = self.dut
-        for direction, tap, tx in (("to_host", "host_rx", "device_tx"), ("to_device", "device_rx", "host_tx")):
-            if self.transmit_logs and int(getattr(dut, f"{tx}_valid").value):
-                self.tx_logs[direction].take(int(getattr(dut, f"{tx}_flit").value))
+        for direction, tap in (("to_host", "host_rx"), ("to_device", "device_rx")):
             if not int(getattr(dut, f"{tap}_valid").value):
                 continue
             raw = int(getattr(dut, f"{tap}_flit").value)
@@ -232,6 +265,14 @@ class Loopback:
                 self.progress_cycle = self.cycle
                 continue
             if self.cycle - self.progress_cycle > self.watchdog_cycles:
+                waiting = [f"read ID {r.id:#x} addr {r.burst.addr:#x} from cycle {r.cycle}"
+                           for queue in self.gpu.reads.values() for r in queue]
+                waiting += [f"write ID {w.id:#x} addr {w.burst.addr:#x} from cycle {w.cycle}, "
+                            f"{len(w.beats)} of {w.burst.beats} W beats"
+                            for queue in self.gpu.writes.values() for w in queue]
+                handshakes = {name: int(getattr(dut, f"s_axi_{name}").value)
+                              for name in ("awvalid", "awready", "wvalid", "wready", "arvalid", "arready")}
+                dut._log.error(f"waiting at cycle {self.cycle}: {waiting[:6]}; {handshakes}")
                 raise AssertionError(
                     f"watchdog: no AXI response for {self.cycle - self.progress_cycle} cycles with "
                     f"{self.gpu.outstanding()} transactions outstanding (link outstanding {self.link.outstanding()}, "
@@ -282,6 +323,102 @@ class Loopback:
 
     def cpu_lines(self, count, base=0):
         return [CPU_BASE_LINE + base + i for i in range(count)]
+
+    def failed_reads(self):
+        """Reads answered SLVERR other than the bursts the slave must reject."""
+        return self.gpu.slverr_reads - self.gpu.rejected_reads
+
+    def check_link_quiet(self):
+        """With no GPU transaction open, every request on the link has had its one answer."""
+        if self.gpu.outstanding() or not self.axi.idle():
+            raise AssertionError(f"link check with {self.gpu.outstanding()} GPU transactions open")
+        left = {tag: [hex(r.mask) for r in requests] for tag, requests in self.link.reads.items() if requests}
+        if left:
+            raise AssertionError(f"ReadSectors never answered, by tag: {left}")
+        writes = {tag: len(queue) for tag, queue in self.link.writes.items() if queue}
+        if writes:
+            raise AssertionError(f"WriteSectors never answered, by tag: {writes}")
+
+    async def check_flit_delivery(self, settle=200):
+        """Each direction: the flits a correct receiver took are the sender's first sends, once and in order.
+
+        Flits still in flight when the check runs may be missing from the end,
+        so the link is given time to settle first.
+        """
+        await self.wait_cycles(settle)
+        for direction in ("to_host", "to_device"):
+            sent = self.tx_logs[direction].first_order
+            taken = self.receivers[direction].accepted_keys
+            if taken != sent[:len(taken)]:
+                first = next((i for i, (a, b) in enumerate(zip(taken, sent)) if a != b), len(sent))
+                raise AssertionError(f"{direction}: flit {first} taken by the receiver is not the sender's "
+                                     f"flit {first} ({len(taken)} taken, {len(sent)} sent)")
+            if not taken:
+                raise AssertionError(f"{direction}: no sequenced flit was taken")
+            if len(sent) - len(taken) > 2 * defs.PHY_MAX_DELAY + 8:
+                raise AssertionError(f"{direction}: {len(sent) - len(taken)} flits sent and never taken")
+
+    @staticmethod
+    async def register(apb, address):
+        value = await apb.read(address)
+        return int.from_bytes(value, "little") if isinstance(value, (bytes, bytearray)) else int(value)
+
+    async def check_crc_counters(self):
+        """Each agent counts exactly the flits its PHY lane corrupted, and their sender replayed."""
+        dut = self.dut
+        for receiver, sender, direction in ((self.dev_apb, self.host_apb, "to_device"),
+                                            (self.host_apb, self.dev_apb, "to_host")):
+            corrupted = int(getattr(dut, f"{direction}_corrupted_count").value)
+            errors = await self.register(receiver, defs.REG_CNT_CRC_ERR)
+            if errors != corrupted:
+                raise AssertionError(f"{direction}: CNT_CRC_ERR {errors}, the lane corrupted {corrupted} flits")
+            if corrupted and not await self.register(sender, defs.REG_CNT_REPLAY):
+                raise AssertionError(f"{direction}: {corrupted} flits corrupted and the sender's CNT_REPLAY is 0")
+
+    # hand-driven accesses, for the first cycle after a reset
+
+    async def apb_access(self, prefix, address, write=False, data=0):
+        """One APB transfer driven by hand, its setup cycle starting now (call just after a rising edge)."""
+        dut = self.dut
+        psel = getattr(dut, f"{prefix}_psel")
+        penable = getattr(dut, f"{prefix}_penable")
+        psel.value = 1
+        penable.value = 0
+        getattr(dut, f"{prefix}_pwrite").value = int(write)
+        getattr(dut, f"{prefix}_paddr").value = address
+        getattr(dut, f"{prefix}_pwdata").value = data
+        await RisingEdge(dut.clk)
+        penable.value = 1
+        for wait in range(16):
+            await ReadOnly()
+            ready = int(getattr(dut, f"{prefix}_pready").value)
+            result = (int(getattr(dut, f"{prefix}_prdata").value), int(getattr(dut, f"{prefix}_pslverr").value), wait)
+            await RisingEdge(dut.clk)
+            if ready:
+                psel.value = 0
+                penable.value = 0
+                return result
+        raise AssertionError(f"{prefix} access to {address:#x}: no pready in 16 cycles")
+
+    def snoop_before_client(self, rate, ops=(defs.FAB_RD_SHARED, defs.FAB_RD_UNIQUE), cpu_ops=(defs.FAB_RD_UNIQUE,)):
+        """Put a CPU request (RdUnique unless told) ahead of some client requests on lines the client holds.
+
+        The home then snoops the client while the client's own request waits
+        behind, so the snoop meets a miss in flight at the agent, or, for a
+        WriteBack, a line in its writeback buffer.
+        """
+        home = self.home
+        rng = random.Random(self.seed + 23)
+        take = home.on_req
+
+        def on_req(req):
+            held = home.client_state(req.line) != defs.MOESI_I
+            if req.op in ops and held and not home.entry(req.line).busy and rng.random() < rate:
+                home.request(rng.choice(home.cpus).name, rng.choice(cpu_ops), req.line, defs.FULL_MASK)
+                home.stats[f"snoops_forced_before_op{req.op}"] += 1
+            take(req)
+
+        home.on_req = on_req
 
     def finish(self, name):
         """Sample the cover points kept as counts, and write the coverage file."""

@@ -1193,19 +1193,27 @@ Walk
     sectors belong to another request of the MSHR) is appended again.
 
 Promotion
-    Dispatching a waiter from its ID list puts its successor in a four-entry
-    promotion queue. In the next cycle the successor is dispatched if it is
-    data ready, or marked as head so that the walker dispatches it later.
+    Dispatching a waiter from its ID list puts its successor in an
+    eight-entry promotion queue. In the next cycle the successor is dispatched
+    if it is data ready, or marked as head so that the walker dispatches it
+    later.
 
-Each ready queue takes one waiter per cycle, from the attach first, then
-promotion, then the walker. A promotion that loses holds. A walked head that
-loses goes into the promotion queue and is dispatched from there, so the
-walker stalls only on a full promotion queue. Dispatches pass a register on
-their way to the ready queues. The R and B ready queues are
-``rk_fifo_ram`` of 1,024 entries, so a dispatch never waits for room. The walk
-bit is set in the same edge as the ``arrived`` mask, and a detach comes at
-least one cycle later, so a waiter that compared against an older mask is
-always already in the list it detaches.
+The B ready queue takes one waiter per cycle, from the attach first, then
+promotion, then the walker. A promotion that loses holds. A walked write head
+that loses goes into the promotion queue and is dispatched from there, so the
+walker stalls only on a full promotion queue. The R ready queue takes two
+waiters per cycle, one from the attach or promotion and one from the walker,
+so a walked read head is never turned back. With one R port, eight
+one-sector reads per answer on eight IDs made nearly every walked head lose to
+a promotion. Each of them then took a second place in the promotion queue,
+which filled and stalled the walker while answers kept coming, and R ran at
+about half rate. Dispatches pass a register on their way to the ready queues.
+The B ready queue is an ``rk_fifo_ram`` of 1,024 entries. The R ready queue is
+two of 512 entries, written and read in turn, which keeps the dispatch order.
+The two never differ by more than one waiter, so every waiter finds room and a
+dispatch never waits. The walk bit is set in the same edge as the ``arrived``
+mask, and a detach comes at least one cycle later, so a waiter that compared
+against an older mask is always already in the list it detaches.
 
 Some operations meet on one list in one cycle, and each has a fixed outcome:
 

@@ -49,7 +49,7 @@ bind rk_distributor_buffer rk_distributor_bank_checker u_bank_checker (
 bind rk_distributor_read rk_distributor_ready_checker u_ready_checker (
     .clk        (clk),
     .rst_n      (rst_n),
-    .push_valid (push_valid_reg),
+    .push_valid (push_valid_reg || check_valid_reg),
     .queue_ready(queue_ready)
 );
 

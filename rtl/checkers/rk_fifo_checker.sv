@@ -22,11 +22,11 @@ module rk_fifo_checker #(
   assign expected_count = count + push - pop;
 
   count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= DEPTH)
   else $error("count %0d exceeds depth %0d", count, DEPTH);
 
   no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> int'(count) < DEPTH)
   else $error("push accepted while full");
 
   no_underflow :
@@ -38,7 +38,7 @@ module rk_fifo_checker #(
   else $error("count does not follow pushes and pops");
 
   ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s_ready == (count < DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) s_ready == (int'(count) < DEPTH))
   else $error("s_ready does not match the free space");
 
   rk_valid_ready_checker #(

@@ -104,6 +104,8 @@ module rk_distributor (
   // Dispatch and service
   wire                        read_push_valid;
   wire [        WAITER_W-1:0] read_push_waiter;
+  wire                        read_check_valid;
+  wire [        WAITER_W-1:0] read_check_waiter;
   wire                        write_push_valid;
   wire [        WAITER_W-1:0] write_push_waiter;
   wire                        read_serve_valid;
@@ -246,6 +248,8 @@ module rk_distributor (
       .check_arrived    (check_arrived),
       .read_push_valid  (read_push_valid),
       .read_push_waiter (read_push_waiter),
+      .read_check_valid (read_check_valid),
+      .read_check_waiter(read_check_waiter),
       .write_push_valid (write_push_valid),
       .write_push_waiter(write_push_waiter)
   );
@@ -255,6 +259,8 @@ module rk_distributor (
       .rst_n           (rst_n),
       .push_valid      (read_push_valid),
       .push_waiter     (read_push_waiter),
+      .check_valid     (read_check_valid),
+      .check_waiter    (read_check_waiter),
       .attach_valid    (attach_valid_reg && !attach_write_reg),
       .attach_waiter   (attach_waiter_reg),
       .attach_id       (attach_id_reg),

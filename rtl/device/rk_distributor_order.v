@@ -35,6 +35,8 @@ module rk_distributor_order (
     // Ready queues
     output wire                    read_push_valid,
     output wire [`RK_WAITER_W-1:0] read_push_waiter,
+    output wire                    read_check_valid,
+    output wire [`RK_WAITER_W-1:0] read_check_waiter,
     output wire                    write_push_valid,
     output wire [`RK_WAITER_W-1:0] write_push_waiter
 );
@@ -49,7 +51,7 @@ module rk_distributor_order (
   localparam LISTS = 2 * `RK_AXI_IDS;
   localparam CHECK_W = MASK_W + 1 + ID_W;
   localparam PROMOTION_W = WAITER_W + 1 + ID_W;
-  localparam PROMOTION_DEPTH = 4;
+  localparam PROMOTION_DEPTH = 8;
   localparam PROMOTION_COUNT_W = $clog2(PROMOTION_DEPTH + 1);
   localparam [PROMOTION_COUNT_W-1:0] PROMOTION_FULL = PROMOTION_DEPTH;
 
@@ -218,11 +220,13 @@ module rk_distributor_order (
   assign promotion_written = promotion_dispatch && promotion_write;
 
   assign promotion_room = (promotion_count != PROMOTION_FULL);
-  assign check_port_free = check_write ? !(attach_write || promotion_written) :
-      !(attach_read || promotion_read);
-  // A ready head that loses its ready queue port goes through the promotion
-  // queue instead, so the walker stalls only on a full promotion queue and
-  // its detach never waits on the attach decision of the same cycle.
+  assign check_port_free = !check_write || !(attach_write || promotion_written);
+  // The R ready queue takes the walker's dispatch on a port of its own. When
+  // one answer serves reads on many IDs, walked read heads would otherwise
+  // lose to promotions nearly every cycle, fill the promotion queue and stall
+  // the walker. A walked write that loses its port goes through the promotion
+  // queue, so the walker stalls only on a full promotion queue and its detach
+  // never waits on the attach decision of the same cycle.
   assign check_stall = check_wants_dispatch && !promotion_room;
   assign check_dispatch = check_wants_dispatch && promotion_room && check_port_free;
   assign check_defer = check_wants_dispatch && promotion_room && !check_port_free;
@@ -256,9 +260,10 @@ module rk_distributor_order (
   );
 
   // Ready queue pushes, attach first
-  assign read_push_valid = attach_read || promotion_read || (check_dispatch && !check_write);
-  assign read_push_waiter = attach_read ? wt_waiter :
-      promotion_read ? promotion_waiter : check_waiter_reg;
+  assign read_push_valid = attach_read || promotion_read;
+  assign read_push_waiter = attach_read ? wt_waiter : promotion_waiter;
+  assign read_check_valid = check_dispatch && !check_write;
+  assign read_check_waiter = check_waiter_reg;
   assign write_push_valid = attach_write || promotion_written || (check_dispatch && check_write);
   assign write_push_waiter = attach_write ? wt_waiter :
       promotion_written ? promotion_waiter : check_waiter_reg;

@@ -11,9 +11,11 @@
 module rk_distributor_read (
     input  wire                                clk,
     input  wire                                rst_n,
-    // Dispatched waiters
+    // Dispatched waiters, from attach or promotion and from the walker
     input  wire                                push_valid,
     input  wire [            `RK_WAITER_W-1:0] push_waiter,
+    input  wire                                check_valid,
+    input  wire [            `RK_WAITER_W-1:0] check_waiter,
     // Burst fields at attach
     input  wire                                attach_valid,
     input  wire [            `RK_WAITER_W-1:0] attach_waiter,
@@ -72,15 +74,22 @@ module rk_distributor_read (
   localparam [BURST_COUNT_W:0] BURST_LIMIT = BURST_DEPTH;
   localparam [OUT_COUNT_W:0] OUT_LIMIT = OUT_DEPTH;
 
-  // Dispatch register, which keeps the list decisions off the queue counters
+  localparam integer BANK_DEPTH = WAITERS / 2;
+  localparam BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
+
+  // Dispatch registers, which keep the list decisions off the queue counters
   reg                push_valid_reg;
   reg [WAITER_W-1:0] push_waiter_reg;
+  reg                check_valid_reg;
+  reg [WAITER_W-1:0] check_waiter_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      push_valid_reg <= 1'b0;
+      push_valid_reg  <= 1'b0;
+      check_valid_reg <= 1'b0;
     end else begin
-      push_valid_reg <= push_valid;
+      push_valid_reg  <= push_valid;
+      check_valid_reg <= check_valid;
     end
   end
 
@@ -88,28 +97,81 @@ module rk_distributor_read (
     if (push_valid) begin
       push_waiter_reg <= push_waiter;
     end
+    if (check_valid) begin
+      check_waiter_reg <= check_waiter;
+    end
   end
 
-  // Ready queue, sized for every waiter so a dispatch never waits
-  wire                         queue_valid;
-  wire                         queue_pop;
-  wire [         WAITER_W-1:0] queue_waiter;
-  wire [$clog2(WAITERS+1)-1:0] queue_count;
-  wire                         queue_ready;
+  // Ready queue in two banks
+  //
+  // Up to two waiters arrive per cycle, so words go to the banks in turn and
+  // are taken back in the same turn, which keeps the dispatch order. The
+  // banks never differ by more than one word, so each holds half the waiters.
+  reg                       push_bank_reg;
+  reg                       pop_bank_reg;
+  wire                      check_bank;
+  wire [               1:0] bank_push;
+  wire [    2*WAITER_W-1:0] bank_data;
+  wire [               1:0] bank_ready;
+  wire [               1:0] bank_valid;
+  wire [               1:0] bank_pop;
+  wire [    2*WAITER_W-1:0] bank_head;
+  wire [2*BANK_COUNT_W-1:0] bank_count;
+  wire                      queue_valid;
+  wire                      queue_pop;
+  wire [      WAITER_W-1:0] queue_waiter;
+  wire                      queue_ready;
+
+  assign check_bank = push_valid_reg ? !push_bank_reg : push_bank_reg;
+  assign bank_push[0] = (push_valid_reg && !push_bank_reg) || (check_valid_reg && !check_bank);
+  assign bank_push[1] = (push_valid_reg && push_bank_reg) || (check_valid_reg && check_bank);
+  assign bank_data[0+:WAITER_W] = (push_valid_reg && !push_bank_reg) ? push_waiter_reg :
+      check_waiter_reg;
+  assign bank_data[WAITER_W+:WAITER_W] = (push_valid_reg && push_bank_reg) ? push_waiter_reg :
+      check_waiter_reg;
+  assign bank_pop = {queue_pop && pop_bank_reg, queue_pop && !pop_bank_reg};
+  assign queue_valid = bank_valid[pop_bank_reg];
+  assign queue_waiter = pop_bank_reg ? bank_head[WAITER_W+:WAITER_W] : bank_head[0+:WAITER_W];
+  assign queue_ready = &bank_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_bank_reg <= 1'b0;
+      pop_bank_reg  <= 1'b0;
+    end else begin
+      push_bank_reg <= push_bank_reg ^ push_valid_reg ^ check_valid_reg;
+      pop_bank_reg  <= pop_bank_reg ^ queue_pop;
+    end
+  end
 
   rk_fifo_ram #(
       .WIDTH(WAITER_W),
-      .DEPTH(WAITERS)
-  ) u_ready (
+      .DEPTH(BANK_DEPTH)
+  ) u_ready_0 (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(push_valid_reg),
-      .s_ready(queue_ready),
-      .s_data (push_waiter_reg),
-      .m_valid(queue_valid),
-      .m_ready(queue_pop),
-      .m_data (queue_waiter),
-      .count  (queue_count)
+      .s_valid(bank_push[0]),
+      .s_ready(bank_ready[0]),
+      .s_data (bank_data[0*WAITER_W+:WAITER_W]),
+      .m_valid(bank_valid[0]),
+      .m_ready(bank_pop[0]),
+      .m_data (bank_head[0*WAITER_W+:WAITER_W]),
+      .count  (bank_count[0*BANK_COUNT_W+:BANK_COUNT_W])
+  );
+
+  rk_fifo_ram #(
+      .WIDTH(WAITER_W),
+      .DEPTH(BANK_DEPTH)
+  ) u_ready_1 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(bank_push[1]),
+      .s_ready(bank_ready[1]),
+      .s_data (bank_data[1*WAITER_W+:WAITER_W]),
+      .m_valid(bank_valid[1]),
+      .m_ready(bank_pop[1]),
+      .m_data (bank_head[1*WAITER_W+:WAITER_W]),
+      .count  (bank_count[1*BANK_COUNT_W+:BANK_COUNT_W])
   );
 
   // Burst fields
@@ -371,7 +433,7 @@ module rk_distributor_read (
   assign serve_counted = out_counted;
 
   // Checked by the bound checker
-  wire unused_ready = &{1'b0, queue_ready, queue_count, burst_ready, out_ready};
+  wire unused_ready = &{1'b0, queue_ready, bank_count, burst_ready, out_ready};
 
   // Only valid wrap bursts use the beat count, and they have at most 16 beats
   wire unused_beats = &{1'b0, burst_beats[LEN_W:ADDR_W]};

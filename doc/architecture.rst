@@ -1121,6 +1121,7 @@ arrived                256 x 8     sectors written, answered by ReadError or
 errored                256 x 8     those of them that failed
 waiter count           256 x 11    attached waiters not yet served
 walk pending           256 x 1     an answer landed since the last walk
+walk queue             256 x 8     the marked MSHRs, in the order they were marked
 =====================  ==========  ================================================
 
 A beat sets its sectors in ``arrived`` in the cycle it is written, and in
@@ -1185,10 +1186,10 @@ Attach
     list, and a waiter that is not ready also joins its MSHR's wait list.
 
 Walk
-    A round-robin pick hands one marked MSHR per cycle to the walker, which
-    detaches the MSHR's whole wait list and steps through it, one waiter per
-    cycle. Each step reads the waiter's needed sectors and compares them with
-    ``arrived`` in the next cycle. A ready waiter is marked data ready, and
+    Marked MSHRs go to the walker one per cycle in the order they were
+    marked. The walker detaches the MSHR's whole wait list and steps through
+    it, one waiter per cycle. Each step reads the waiter's needed sectors and
+    compares them with ``arrived`` in the next cycle. A ready waiter is marked data ready, and
     dispatched if it is the head of its ID. A waiter that still waits (its
     sectors belong to another request of the MSHR) is appended again.
 
@@ -1203,9 +1204,9 @@ promotion, then the walker. A promotion that loses holds. A walked write head
 that loses goes into the promotion queue and is dispatched from there, so the
 walker stalls only on a full promotion queue. The R ready queue takes two
 waiters per cycle, one from the attach or promotion and one from the walker,
-so a walked read head is never turned back. With one R port, eight
-one-sector reads per answer on eight IDs made nearly every walked head lose to
-a promotion. Each of them then took a second place in the promotion queue,
+so a walked read head is never turned back. With one R port, eight one-sector
+reads per answer on eight IDs made nearly every walked head lose to a
+promotion. Each of them then took a second place in the promotion queue,
 which filled and stalled the walker while answers kept coming, and R ran at
 about half rate. Dispatches pass a register on their way to the ready queues.
 The B ready queue is an ``rk_fifo_ram`` of 1,024 entries. The R ready queue is
@@ -1214,6 +1215,21 @@ The two never differ by more than one waiter, so every waiter finds room and a
 dispatch never waits. The walk bit is set in the same edge as the ``arrived``
 mask, and a detach comes at least one cycle later, so a waiter that compared
 against an older mask is always already in the list it detaches.
+
+An answer, a ReadError or WriteDone and an abort can each mark an MSHR in one
+cycle, so the walk queue takes up to three MSHRs per cycle. An MSHR whose walk
+is still pending is not queued again, so the queue never holds more than the
+256 MSHRs. We walk in marking order because the MSHRs answered first usually
+hold the oldest waiters of their IDs. A round-robin pick by MSHR number would
+serve a reused low tag only after every higher marked MSHR, and while a stream
+of reads keeps the walker busy, the oldest read of every ID could wait there
+for hundreds of cycles with its data in. Marking order still differs from the
+age of the lines when answers overtake each other. In ``test-gpu_port_perf``
+(eight 16-byte reads per answer on eight IDs, one read a cycle) the oldest
+line's answer sometimes lands after four younger ones, waits behind their
+32 walk steps, and R pauses for up to 8 cycles. The walker steps one waiter a
+cycle, the rate the reads arrive, so R does not win that time back, and the
+test measures 0.989 beats a cycle.
 
 Some operations meet on one list in one cycle, and each has a fixed outcome:
 
@@ -1295,7 +1311,8 @@ checker                             rules
                                     the arrival cycle equal the table at attach
 ``rk_distributor_arrival_checker``  the ``arrived`` mask and fresh state
                                     registered in the arrival cycle equal the
-                                    tables at attach
+                                    tables at attach; walks start on marked
+                                    MSHRs, oldest mark first
 ==================================  ==============================================
 
 Units not yet built

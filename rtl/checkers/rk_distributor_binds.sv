@@ -74,7 +74,9 @@ bind rk_distributor_order rk_distributor_lookup_checker #(
 
 bind rk_distributor_arrival rk_distributor_arrival_checker #(
     .MASK_W (MASK_W),
-    .COUNT_W(COUNT_W)
+    .COUNT_W(COUNT_W),
+    .MSHRS  (MSHRS),
+    .MSHR_W (MSHR_W)
 ) u_arrival_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -82,5 +84,13 @@ bind rk_distributor_arrival rk_distributor_arrival_checker #(
     .lookup_arrived(attach_arrived_reg),
     .lookup_fresh  (attach_fresh_reg),
     .table_arrived (arrived_reg[attach_mshr]),
-    .table_count   (waiter_count_reg[attach_mshr])
+    .table_count   (waiter_count_reg[attach_mshr]),
+    .data_event    (answer_from_data),
+    .data_mshr     (beat_mshr),
+    .response_event(read_error || write_done),
+    .response_mshr (response_mshr_reg),
+    .abort_event   (abort_valid),
+    .abort_mshr    (abort_mshr),
+    .walk_load     (walk_load),
+    .walk_head     (walk_head)
 );

@@ -3,11 +3,11 @@
 // Every MSHR has an arrived mask and an error mask, set by ReadData beats as
 // they are written, by ReadError and WriteDone, and by abort. A complete
 // answer marks its MSHR for a walk of the waiters that still wait on it, and
-// a round-robin pick hands one marked MSHR per cycle to the walker. The masks
-// of an MSHR are cleared when a waiter attaches while the MSHR has no waiter
-// left, because only then can the coalescer have reused its tag. The arrived
-// mask and that fresh state are looked up a cycle before the attach, with the
-// updates of the lookup cycle forwarded.
+// the marked MSHRs go to the walker one per cycle in the order they were
+// marked. The masks of an MSHR are cleared when a waiter attaches while the
+// MSHR has no waiter left, because only then can the coalescer have reused its
+// tag. The arrived mask and that fresh state are looked up a cycle before the
+// attach, with the updates of the lookup cycle forwarded.
 `include "rk_defs.vh"
 
 module rk_distributor_arrival (
@@ -281,29 +281,60 @@ module rk_distributor_arrival (
   assign write_query_errored = errored_reg[write_query_mshr];
 
   // Walk requests
-  wire [ MSHRS-1:0] walk_grant;
-  wire              walk_load;
-  reg  [MSHR_W-1:0] walk_pick;
+  //
+  // Marked MSHRs are walked in the order they were marked, not by number,
+  // because a busy walker would otherwise leave a reused low tag behind every
+  // higher one while its waiters are the oldest of their IDs. The pending bit
+  // keeps an MSHR in the walk queue at most once, so MSHRS places suffice.
+  localparam WALK_POINTER_W = MSHR_W + 1;
 
-  assign walk_load = (!walk_valid_reg || walk_ready) && (pending_reg != {MSHRS{1'b0}});
+  reg  [        MSHR_W-1:0] walk_queue_reg  [0:MSHRS-1];
+  reg  [WALK_POINTER_W-1:0] walk_write_reg;
+  reg  [WALK_POINTER_W-1:0] walk_read_reg;
+  wire [        MSHR_W-1:0] walk_head;
+  wire                      walk_load;
+  wire                      response_walk;
+  wire                      data_queued;
+  wire                      response_queued;
+  wire                      abort_queued;
+  wire                      data_push;
+  wire                      response_push;
+  wire                      abort_push;
+  wire [WALK_POINTER_W-1:0] response_place;
+  wire [WALK_POINTER_W-1:0] abort_place;
+  wire [WALK_POINTER_W-1:0] walk_write_next;
 
-  rk_arb_rr #(
-      .N(MSHRS)
-  ) u_walk_arbiter (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(pending_reg),
-      .advance(walk_load),
-      .grant  (walk_grant)
-  );
+  assign walk_head = walk_queue_reg[walk_read_reg[MSHR_W-1:0]];
+  assign walk_load = (!walk_valid_reg || walk_ready) && (walk_write_reg != walk_read_reg);
+  assign response_walk = read_error || write_done;
 
-  integer g;
-  always @(*) begin
-    walk_pick = {MSHR_W{1'b0}};
-    for (g = 0; g < MSHRS; g = g + 1) begin
-      if (walk_grant[g]) begin
-        walk_pick = walk_pick | g[MSHR_W-1:0];
-      end
+  // An MSHR leaving the queue in this cycle is queued again by a new event
+  assign data_queued = pending_reg[beat_mshr] && !(walk_load && (walk_head == beat_mshr));
+  assign response_queued = pending_reg[response_mshr_reg] &&
+      !(walk_load && (walk_head == response_mshr_reg));
+  assign abort_queued = pending_reg[abort_mshr] && !(walk_load && (walk_head == abort_mshr));
+
+  // Events of one cycle on the same MSHR take one place
+  assign data_push = answer_from_data && !data_queued;
+  assign response_push = response_walk && !response_queued &&
+      !(answer_from_data && (beat_mshr == response_mshr_reg));
+  assign abort_push = abort_valid && !abort_queued &&
+      !(answer_from_data && (beat_mshr == abort_mshr)) &&
+      !(response_walk && (response_mshr_reg == abort_mshr));
+
+  assign response_place = walk_write_reg + {{(WALK_POINTER_W - 1) {1'b0}}, data_push};
+  assign abort_place = response_place + {{(WALK_POINTER_W - 1) {1'b0}}, response_push};
+  assign walk_write_next = abort_place + {{(WALK_POINTER_W - 1) {1'b0}}, abort_push};
+
+  always @(posedge clk) begin
+    if (data_push) begin
+      walk_queue_reg[walk_write_reg[MSHR_W-1:0]] <= beat_mshr;
+    end
+    if (response_push) begin
+      walk_queue_reg[response_place[MSHR_W-1:0]] <= response_mshr_reg;
+    end
+    if (abort_push) begin
+      walk_queue_reg[abort_place[MSHR_W-1:0]] <= abort_mshr;
     end
   end
 
@@ -311,12 +342,12 @@ module rk_distributor_arrival (
   always @(*) begin
     pending_next = pending_reg;
     if (walk_load) begin
-      pending_next = pending_next & ~walk_grant;
+      pending_next[walk_head] = 1'b0;
     end
     if (answer_from_data) begin
       pending_next[beat_mshr] = 1'b1;
     end
-    if (read_error || write_done) begin
+    if (response_walk) begin
       pending_next[response_mshr_reg] = 1'b1;
     end
     if (abort_valid) begin
@@ -327,9 +358,13 @@ module rk_distributor_arrival (
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_reg    <= {MSHRS{1'b0}};
+      walk_write_reg <= {WALK_POINTER_W{1'b0}};
+      walk_read_reg  <= {WALK_POINTER_W{1'b0}};
       walk_valid_reg <= 1'b0;
     end else begin
-      pending_reg <= pending_next;
+      pending_reg    <= pending_next;
+      walk_write_reg <= walk_write_next;
+      walk_read_reg  <= walk_read_reg + {{(WALK_POINTER_W - 1) {1'b0}}, walk_load};
       if (walk_load) begin
         walk_valid_reg <= 1'b1;
       end else if (walk_ready) begin
@@ -340,7 +375,7 @@ module rk_distributor_arrival (
 
   always @(posedge clk) begin
     if (walk_load) begin
-      walk_mshr_reg <= walk_pick;
+      walk_mshr_reg <= walk_head;
     end
   end
 

@@ -117,8 +117,9 @@ least four AWs, rejected ones included, are taken ahead of their W data. Beyond
 that ``awready`` may stay low until the W data of earlier writes has been
 taken. ``arready`` may stay low for a read of a line that a write taken before
 it will write, until the W data of earlier writes has been taken. ``wready``
-may stay low while accepted writes wait for the link to come up. Nothing is
-dropped.
+stays low until the AW of the write that the next W beat belongs to has been
+taken, so W data offered ahead of its AW waits, and it may stay low while
+accepted writes wait for the link to come up. Nothing is dropped.
 
 GPU memory AXI4 master
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -594,10 +595,10 @@ offset   name               type  contents
 0x014    IRQ_ENABLE         RW    same bits
 0x018    ERROR_LOG          RO    code of the first error since PROTOCOL_ERROR was last cleared
                                   (0 when none)
-0x040    CNT_FLITS_TX       RO    sequenced flits sent (wraps)
+0x040    CNT_FLITS_TX       RO    new sequenced flits sent, resends not counted (wraps)
 0x044    CNT_SLOTS_TX       RO    non-empty slots sent
 0x048    CNT_DATA_TX        RO    data slots sent
-0x04C    CNT_FLITS_RX       RO    good in-order flits received
+0x04C    CNT_FLITS_RX       RO    good in-order sequenced flits received (idle flits not counted)
 0x050    CNT_CRC_ERR        RO    flits received with a bad CRC
 0x054    CNT_REPLAY         RO    replays started
 =======  =================  ====  =========================================================

@@ -25,3 +25,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
+
+# Reports
+export POST_FINAL_REPORT_TCL = $(RK_ROOT)/syn/corner_report.tcl

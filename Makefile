@@ -99,7 +99,8 @@ elab-common:
 model:
 	$(MAKE) -C dv/protocol
 
-# Synthesis at full size, layout at the pnr size of each build's config.mk
+# Synthesis at full size, and layout of a whole build at the reduced size of
+# its config.mk (not part of make pnr while the builds exceed one layout run)
 FLOW_HOME ?= /opt/orfs/flow
 flow_var = $(shell $(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/$(1)/config.mk print-$(2) 2>/dev/null | sed -n 's/^$(2): //p')
@@ -126,7 +127,37 @@ endef
 $(foreach build,$(BUILDS),$(eval $(call layout_rules,$(build))))
 
 synth: $(addprefix synth-,$(BUILDS))
-pnr: $(addprefix pnr-,$(BUILDS))
+
+# Layout unit by unit, since both builds are far above what one layout run
+# takes. Every unit is laid out from syn/unit/config.mk and the agents' SDC.
+PNR_UNITS := rk_link rk_fabric_port rk_agent_regs
+rk_link_LIST := host_agent
+rk_fabric_port_LIST := host_agent
+rk_agent_regs_LIST := host_agent
+
+unit_flow_var = $(shell RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' \
+	$(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk print-$(2) 2>/dev/null | sed -n 's/^$(2): //p')
+unit_params = $(shell echo $($(1)_PARAMS) | \
+	awk '{ for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1) }')
+
+define unit_layout_rules
+.PHONY: pnr-$(1)
+pnr-$(1):
+	@rm -rf $(BUILD)/pnr/$(1)
+	@mkdir -p $(BUILD)/pnr/$(1)/synth
+	$$(call synth_build,$(1),rtl/$($(1)_LIST).f,syn/rk_agent.sdc,$$(call unit_params,$(1)),$$(call unit_flow_var,$(1),LIB_FILES),$$(call unit_flow_var,$(1),DONT_USE_CELLS),$(BUILD)/pnr/$(1)/synth)
+	RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' \
+		$$(call pnr_build,$(CURDIR)/syn/unit/config.mk,$(CURDIR)/$(BUILD)/pnr/$(1)/flow,$(CURDIR)/$(BUILD)/pnr/$(1)/synth/netlist.v) \
+		> $(BUILD)/pnr/$(1)/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$(1)/flow.log; false; }
+	( $$(call equiv_build,$(1),rtl/$($(1)_LIST).f,$$(call unit_params,$(1)),$(BUILD)/pnr/$(1)/flow/results/asap7/$(1)/base/6_final.v,$(BUILD)/pnr/$(1)/synth/stages,$(BUILD)/pnr/$(1)/equiv,$$(call unit_flow_var,$(1),LIB_FILES)) ) \
+		> $(BUILD)/pnr/$(1)/equiv.log 2>&1; echo $$$$? > $(BUILD)/pnr/$(1)/equiv.rc
+	$(PYTHON) syn/report.py $(BUILD)/pnr/$(1)/flow $(1) --synth $(BUILD)/pnr/$(1)/synth --equiv $(BUILD)/pnr/$(1)/equiv.rc
+endef
+
+$(foreach unit,$(PNR_UNITS),$(eval $(call unit_layout_rules,$(unit))))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/vtest $(BUILD)/lint $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr

@@ -1,0 +1,11 @@
+# Layout of one unit of either agent, named by RK_UNIT, with the file list of
+# a build that holds it (RK_UNIT_LIST) and its top parameters (RK_UNIT_PARAMS)
+include $(dir $(lastword $(MAKEFILE_LIST)))../asap7.mk
+
+RK_UNIT ?= rk_link
+RK_UNIT_LIST ?= host_agent
+
+export DESIGN_NAME = $(RK_UNIT)
+export DESIGN_NICKNAME = $(RK_UNIT)
+export VERILOG_FILES := $(addprefix $(RK_ROOT)/,$(filter-out +incdir+%,$(shell cat $(RK_ROOT)/rtl/$(RK_UNIT_LIST).f)))
+export VERILOG_TOP_PARAMS = $(RK_UNIT_PARAMS)

@@ -130,8 +130,9 @@ synth: $(addprefix synth-,$(BUILDS))
 
 # Layout unit by unit, since both builds are far above what one layout run
 # takes. Every unit is laid out from syn/unit/config.mk and the agents' SDC.
-PNR_UNITS := rk_link rk_fabric_port rk_agent_regs
+PNR_UNITS := rk_link rk_packer rk_fabric_port rk_agent_regs
 rk_link_LIST := host_agent
+rk_packer_LIST := host_agent
 rk_fabric_port_LIST := host_agent
 rk_agent_regs_LIST := host_agent
 

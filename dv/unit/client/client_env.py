@@ -24,6 +24,7 @@ I, S, E, O, M = defs.MOESI_I, defs.MOESI_S, defs.MOESI_E, defs.MOESI_O, defs.MOE
 PROBE = "probe"
 WB_TXN_BASE = 0x80
 WB_ENTRIES = 32
+AGENT_BUFFER_ENTRIES = 16
 
 
 class TestbenchError(AssertionError):
@@ -208,6 +209,7 @@ class FabricDriver:
         self.owed = dict(self.initial)
         self.available = {name: 0 for name in self.CREDIT_NAMES}
         self.credit_seen = {name: 0 for name in self.queues}
+        self.deepest = {name: 0 for name in self.queues}
 
     def idle(self):
         dut = self.dut
@@ -234,6 +236,8 @@ class FabricDriver:
                 if queue and self.credits[name] == 0:
                     client_cover.event(f"no_credit_{name}_in")
                 valid.value = 0
+            if self.credit_seen[name] >= AGENT_BUFFER_ENTRIES:
+                self.deepest[name] = max(self.deepest[name], AGENT_BUFFER_ENTRIES - self.credits[name])
         for name, signal in (("req", dut.m_fab_req_credit), ("recall", dut.m_fab_req_recall_credit),
                              ("rsp", dut.m_fab_rsp_credit), ("dat", dut.m_fab_dat_credit)):
             if self.owed[name] > 0 and name not in self.held and self.rng.random() >= self.hold_rate:
@@ -368,6 +372,52 @@ class FabricDriver:
         self.owed[name] += 1
         if self.available[name] == 0:
             client_cover.event(f"credits_used_up_{name}")
+
+
+class ClientDataOut:
+    """The client's own data output towards the fabric port (``m_cdat``), watched at the client's ports.
+
+    A beat offered and not taken must stay as it was until it is taken. Waits
+    are counted per data kind, so tests can show that a beat of each kind was
+    held back. The client's response input (``s_crsp``) is watched the same way.
+    """
+
+    FIELDS = ("kind", "txn", "line", "half", "sectors", "dirty", "data")
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.reset()
+        self.waits = {}
+        self.longest = {}
+        self.response_waits = 0
+
+    def reset(self):
+        self.held = None
+        self.held_cycles = 0
+
+    def sample(self):
+        dut = self.dut
+        valid = value_of(dut.cdat_out_valid)
+        ready = value_of(dut.cdat_out_ready)
+        if value_of(dut.crsp_in_valid) and not value_of(dut.crsp_in_ready):
+            self.response_waits += 1
+        if not valid:
+            if self.held is not None:
+                raise TestbenchError(f"m_cdat beat {self.held} withdrawn before it was taken")
+            return
+        beat = tuple(value_of(getattr(dut, f"cdat_out_{name}")) for name in self.FIELDS)
+        if self.held is not None and beat != self.held:
+            raise TestbenchError(f"m_cdat beat changed while waiting: {self.held} became {beat}")
+        if ready:
+            self.reset()
+            return
+        self.held = beat
+        self.held_cycles += 1
+        kind = {defs.FAB_DAT_SNP: "snoop", defs.FAB_DAT_WRITE_BACK: "write_back"}.get(beat[0], f"kind{beat[0]}")
+        self.waits[kind] = self.waits.get(kind, 0) + 1
+        self.longest[kind] = max(self.longest.get(kind, 0), self.held_cycles)
+        client_cover.event(f"{kind}_data_waits")
 
 
 class LinkSide:
@@ -533,6 +583,7 @@ class ClientEnv:
                              extra_sector_rate=extra_sector_rate, wb_ack_delay=wb_ack_delay)
         self.fabric = FabricDriver(self, self.home, random.Random(seed + 3))
         self.link = LinkSide(self)
+        self.data_out = ClientDataOut(self)
         self.board = LinkBoard(self.memory)
         self.dirty = DirtyLedger()
         self.free_tags = deque(range(TAGS))
@@ -797,6 +848,7 @@ class ClientEnv:
             self.home.client_reset()
             client_cover.event("reset_in_traffic" if self.board.outstanding() else "reset_idle")
         self.board.forget_all()
+        self.data_out.reset()
         self.dirty.reset()
         self.fabric.reset()
         self.fabric.client_reads.clear()
@@ -818,6 +870,7 @@ class ClientEnv:
             return
         self.link.sample(self.cycle, self.board, False)
         self.fabric.sample()
+        self.data_out.sample()
         for hook in self.hooks:
             hook(self)
         self.sched.step()
@@ -846,7 +899,8 @@ class ClientEnv:
         return (f"reads {self.board.answered_reads} writes {self.board.answered_writes} "
                 f"read errors {self.board.read_errors}; fabric beats {self.fabric.beats}, "
                 f"max reads at home {self.fabric.max_reads}, max writebacks {self.fabric.max_writebacks}, "
-                f"dirty sends checked {self.dirty.checked}; "
+                f"dirty sends checked {self.dirty.checked}, home beats unanswered by credits at most "
+                f"{self.fabric.deepest}, cycles s_crsp waited {self.data_out.response_waits}; "
                 f"home {dict(home.stats)}; cpu loads {sum(c.loads for c in home.cpus)} "
                 f"stores {sum(c.stores for c in home.cpus)}")
 

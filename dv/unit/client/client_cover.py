@@ -24,13 +24,12 @@ EVENTS = [
     "snoop_vs_full_writeback_buffer", "snoop_without_request_credits", "snoop_vs_full_mshrs",
     "hold_read_data_ready", "hold_response_ready", "hold_read_sectors", "hold_write_sectors",
     "hold_request_credits", "hold_response_credits", "hold_data_credits", "hold_snoops_in",
-    "hold_responses_in", "hold_data_in",
+    "hold_responses_in", "hold_data_in", "snoop_data_waits", "write_back_data_waits",
 ]
 
 # Bins that the client group itself must hit. The full-MSHR bins belong to client_large.
-# The client takes every Comp and WbAck soon enough that the home has never run out of
-# response credits, even with misses in bursts behind held channels, so that bin is
-# recorded but not required.
+# The client takes a response in every cycle one is offered, so the home never runs out
+# of response credits, and that bin is recorded but not required.
 GROUP_EVENTS = [name for name in EVENTS if name not in ("mshrs_full", "snoop_vs_full_mshrs", "no_credit_rsp_in")]
 REQUESTS = ["rd_shared", "rd_unique", "rd_unique_upgrade", "write_back"]
 SNOOPS = ["snp_shared", "snp_invalid"]

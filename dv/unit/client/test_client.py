@@ -1595,6 +1595,295 @@ async def upgrade_takes_owner_dirty_sectors(dut):
 
 
 @cocotb.test()
+async def error_completions_on_held_lines(dut):
+    """Error Comps for requests on lines the client keeps: an upgrade of S, missing sectors of S, writes to O and M.
+
+    Each time the line must stay as it was (same state at the home, held
+    sectors still hit, dirty sectors still written back), and every GPU request
+    waiting on the Comp fails with its code.
+    """
+    env = ClientEnv(dut, SEED + 24, extra_sector_rate=0.0)
+    await env.start()
+    log = FabricLog(env)
+    home = env.home
+    failures = []
+
+    def fail(line, code):
+        home.fail_lines[line] = code
+        env.board.error_lines[line] = code
+
+    def expect(what, start, line, reads, writes, code):
+        answers = error_answers(env, start, line)
+        kinds = [answer[0] for answer in answers]
+        if kinds.count("read") != reads or kinds.count("write") != writes:
+            failures.append(f"{what}: {kinds.count('read')} ReadError and {kinds.count('write')} failed "
+                            f"WriteDone, expected {reads} and {writes}")
+        for kind, tag, mask, _, err in answers:
+            if err != code:
+                failures.append(f"{what}: {kind} tag {tag} mask {mask:#04x} answered with ERR {err}, "
+                                f"the Comp had ERR {code}")
+
+    async def kept(what, line, mask, state):
+        """The held sectors still hit and the home still sees the client in `state`."""
+        if home.client_state(line) != state:
+            failures.append(f"{what}: the home has the client in {defs.MOESI_NAMES[home.client_state(line)]}, "
+                            f"expected {defs.MOESI_NAMES[state]}")
+        log.clear()
+        await read_wait(env, line, mask)
+        if log.requests(line):
+            failures.append(f"{what}: a read of the held sectors {mask:#04x} sent a request")
+
+    def comp_acked(what, line):
+        """Every request of the line sent since the log was cleared has its CompAck."""
+        acked = {beat.txn for _, direction, name, beat in log.beats
+                 if direction == "out" and name == "rsp" and beat.op == defs.FAB_COMP_ACK}
+        requests = log.requests(line)
+        if not requests:
+            failures.append(f"{what}: no request sent")
+        for beat in requests:
+            if beat.txn not in acked:
+                failures.append(f"{what}: no CompAck for txn {beat.txn:#x} after its error Comp")
+
+    line = BASE + 0x7400
+    for _ in range(SCALE):
+        # upgrade of a line held S in full: RdUnique with mask zero
+        what = f"whole-sector write to line {line:#x} held S"
+        await setup_state(env, line, "S")
+        fail(line, WRITE_FAILURE)
+        log.clear()
+        start = len(env.board.errors)
+        env.write(line, sector_write(env, full=(0, 3)))
+        await env.drain()
+        requests = log.requests(line)
+        if [(beat.op, beat.mask) for beat in requests] != [(defs.FAB_RD_UNIQUE, 0)]:
+            failures.append(f"{what}: requests {[(beat.op, hex(beat.mask)) for beat in requests]}, "
+                            f"expected one RdUnique with mask 0")
+        comp_acked(what, line)
+        expect(what, start, line, 0, 1, WRITE_FAILURE)
+        home.fail_lines.pop(line)
+        await kept(what, line, 0xFF, S_STATE)
+        if home.cpus[0].state(line) != S_STATE:
+            failures.append(f"{what}: the CPU's S copy was taken")
+        client_cover.event("error_leaves_line")
+        line += 1
+
+        # missing sectors of a line held S with sectors 0 to 3, with a second read attached
+        what = f"reads of the missing sectors of line {line:#x} held S with 0x0f"
+        await setup_state(env, line, "S_low")
+        fail(line, READ_FAILURE)
+        log.clear()
+        start = len(env.board.errors)
+        env.read(line, 0xF0)
+        env.read(line, 0x30)
+        await env.drain()
+        comp_acked(what, line)
+        expect(what, start, line, 2, 0, READ_FAILURE)
+        home.fail_lines.pop(line)
+        await kept(what, line, 0x0F, S_STATE)
+        await read_wait(env, line, 0xFF)
+        line += 1
+
+        # a partial write to a line held O: its dirty sector stays and is written back
+        what = f"partial write to line {line:#x} held O"
+        await setup_state(env, line, "O")
+        fail(line, WRITE_FAILURE)
+        log.clear()
+        start = len(env.board.errors)
+        env.write(line, sector_write(env, partial=(1, 5)))
+        await env.drain()
+        comp_acked(what, line)
+        expect(what, start, line, 0, 1, WRITE_FAILURE)
+        home.fail_lines.pop(line)
+        await kept(what, line, 0xFF, O_STATE)
+        log.clear()
+        await evict(env, line)
+        if not log.writeback_mask(line) & 0x02:
+            failures.append(f"{what}: WriteBack mask {log.writeback_mask(line):#04x} lost dirty sector 1")
+        line += 1
+
+        # a partial write of a missing sector of a line held M
+        what = f"partial write of sector 7 of line {line:#x} held M with 0x4f"
+        await read_wait(env, line, 0x0F)
+        env.write(line, sector_write(env, full=(6,)))
+        await env.drain()
+        fail(line, WRITE_FAILURE)
+        log.clear()
+        start = len(env.board.errors)
+        env.write(line, sector_write(env, partial=(7,)))
+        await env.drain()
+        comp_acked(what, line)
+        expect(what, start, line, 0, 1, WRITE_FAILURE)
+        home.fail_lines.pop(line)
+        # the write hit that made the line M sent nothing, so the home still has it E
+        await kept(what, line, 0x4F, E_STATE)
+        log.clear()
+        await evict(env, line)
+        if log.writeback_mask(line) != 0x40:
+            failures.append(f"{what}: WriteBack mask {log.writeback_mask(line):#04x}, expected 0x40")
+        await cpu_step(env, home.cpus[1], line)
+        line += 1
+
+    for failure in failures:
+        dut._log.error(failure)
+    if failures:
+        raise TestbenchError(f"{len(failures)} error cases failed, first: {failures[0]}")
+    await finish(env, "error_completions_on_held_lines")
+
+
+SNOOP_DATA_HOLD = 120
+
+
+@cocotb.test()
+async def snoop_data_waits_for_data_credits(dut):
+    """With no data credit from the home, snoop data offered on m_cdat waits there unchanged.
+
+    Sixteen lines are held M with every sector dirty. CPU loads and stores
+    snoop twelve of them while the home returns no data credit for 120 cycles,
+    and reads of the other lines' sets evict them behind the snoops. Every
+    beat must then arrive, the CPU loads see the GPU's writes, and the GPU
+    reads see the CPU's stores.
+    """
+    env = ClientEnv(dut, SEED + 25, extra_sector_rate=0.0)
+    await env.start()
+    home = env.home
+    lines = [BASE + 0x7800 + index for index in range(16)]
+    for line in lines:
+        env.write(line, whole_line(env))
+    await env.drain()
+
+    env.fabric.held.add("dat")
+    done = []
+    for index, line in enumerate(lines[:12]):
+        written = whole_line(env) if index % 3 == 0 else None
+        done.append((line, env.spawn(env.cpu_access(home.cpus[index % 2], line, written))))
+    await env.cycles(20)
+    for line in lines[12:]:
+        for other in same_set(line, 10):
+            env.read(other + 0x4000, 0x01)
+    await env.cycles(SNOOP_DATA_HOLD)
+    waited = env.data_out.longest.get("snoop", 0)
+    env.fabric.held.discard("dat")
+    for line, event in done:
+        await env.wait_event(event, 3000, f"CPU access of line {line:#x}")
+    await env.drain()
+    if waited < SNOOP_DATA_HOLD // 2:
+        raise TestbenchError(f"testbench: a snoop data beat waited at most {waited} cycles on m_cdat")
+    for line in lines:
+        env.read(line, 0xFF)
+    await env.drain()
+    dut._log.info(f"m_cdat waits by kind {env.data_out.waits}, longest {env.data_out.longest}")
+    await finish(env, "snoop_data_waits_for_data_credits")
+
+
+SECTOR_VALUE_MASK = (1 << 128) - 1
+
+# Release of the held data credits, in cycles after the home's snoops are due
+SENDER_RELEASE_OFFSETS = list(range(-2, 10))
+SENDER_SNOOP_DELAY = 150
+
+
+@cocotb.test()
+async def writeback_data_meets_snoops(dut):
+    """Snoops of buffered lines read the writeback buffer while its WriteBack data is still to be sent.
+
+    Eight dirty lines fill one set. The home queues a snoop of each, due 150
+    cycles later, and then reads of eight new lines of the set push all eight
+    into the writeback buffer. The home returns two data credits only, and
+    holds the rest until a few cycles around the snoops, so the WriteBack
+    data drains while the snoops read the same buffer. Each snoop must be
+    answered I with the buffered dirty sectors, equal to the WriteBack's own
+    data, and the WriteBack is then stale.
+    """
+    env = ClientEnv(dut, SEED + 26, extra_sector_rate=0.0)
+    env.fabric.initial["dat"] = 2
+    await env.start()
+    home = env.home
+    writebacks = {}
+    writeback_data = {}
+    log_lines = set()
+    snoops = {}
+    snoop_data = {}
+
+    def observe(direction, name, beat):
+        if direction == "in" and name == "snp":
+            snoops[beat.txn] = [beat.line, None]
+        elif direction == "out" and name == "req" and beat.op == defs.FAB_RD_SHARED:
+            log_lines.add(beat.line)
+        elif direction == "out" and name == "req" and beat.op == defs.FAB_WRITE_BACK:
+            writebacks[beat.line] = (beat.txn, beat.mask)
+            writeback_data[beat.txn] = {}
+        elif direction == "out" and name == "rsp" and beat.op == defs.FAB_SNP_RESP and beat.txn in snoops:
+            snoops[beat.txn][1] = beat
+        elif direction == "out" and name == "dat":
+            sectors = {4 * beat.half + index: (beat.data >> (128 * index)) & SECTOR_VALUE_MASK
+                       for index in range(4) if (beat.sectors >> index) & 1}
+            if beat.kind == defs.FAB_DAT_WRITE_BACK:
+                writeback_data.setdefault(beat.txn, {}).update(sectors)
+            elif beat.kind == defs.FAB_DAT_SNP:
+                snoop_data.setdefault(beat.txn, {}).update(sectors)
+    env.fabric.observers.append(observe)
+
+    failures = []
+    for round_index, offset in enumerate(SENDER_RELEASE_OFFSETS * SCALE):
+        first = BASE + 0x7C00 + 0x400 * round_index + round_index % 8
+        victims = [first + SET_STRIDE * index for index in range(8)]
+        for line in victims:
+            env.write(line, whole_line(env))
+        await env.drain()
+        writebacks.clear()
+        snoops.clear()
+        snoop_data.clear()
+
+        env.fabric.held.add("dat")
+        home.serve_delay = SENDER_SNOOP_DELAY
+        due = env.cycle + SENDER_SNOOP_DELAY
+        probes = [home.probe(line, index % 2 == 0) for index, line in enumerate(victims)]
+        fresh = same_set(first + 0x200, 8)
+        for other in fresh:
+            env.read(other, 0x01)
+        # each read takes a way of a dirty victim, which moves to the writeback buffer
+        await env.wait_for(lambda: all(line in log_lines for line in fresh), SENDER_SNOOP_DELAY - 20,
+                           f"round {round_index}: reads of eight new lines of the set")
+        await env.wait_for(lambda: env.cycle >= due + offset, SENDER_SNOOP_DELAY + 20, "release cycle")
+        env.fabric.held.discard("dat")
+        for index, probe in enumerate(probes):
+            await env.wait_event(probe, 3000, f"round {round_index}: snoop of line {victims[index]:#x}")
+        home.serve_delay = 0
+        await env.drain()
+
+        for line in victims:
+            what = f"round {round_index} (release {offset:+d}), line {line:#x}"
+            found = [(txn, response) for txn, (snooped, response) in snoops.items() if snooped == line]
+            if not found:
+                failures.append(f"{what}: no snoop reached the client")
+                continue
+            if line not in writebacks:
+                failures.append(f"{what}: no WriteBack of the evicted line")
+                continue
+            txn, response = found[0]
+            wb_txn, wb_mask = writebacks[line]
+            if response is None or response.state != I_STATE or not response.data:
+                failures.append(f"{what}: SnpResp {response}, expected state I with the buffered data")
+                continue
+            data = snoop_data.get(txn, {})
+            if sectors_mask(data) != wb_mask:
+                failures.append(f"{what}: snoop data sectors {sectors_mask(data):#04x}, "
+                                f"the WriteBack's mask {wb_mask:#04x}")
+            elif data != writeback_data.get(wb_txn):
+                wrong = sorted(sector for sector in data if data[sector] != writeback_data[wb_txn].get(sector))
+                failures.append(f"{what}: snoop data differs from the WriteBack data in sectors {wrong}")
+    if home.stats["writebacks_stale"] < 8 * len(SENDER_RELEASE_OFFSETS) * SCALE:
+        failures.append(f"{home.stats['writebacks_stale']} WriteBacks were stale at the home, "
+                        f"expected {8 * len(SENDER_RELEASE_OFFSETS) * SCALE}")
+    for failure in failures:
+        dut._log.error(failure)
+    if failures:
+        raise TestbenchError(f"{len(failures)} snoops of buffered lines failed, first: {failures[0]}")
+    dut._log.info(f"m_cdat waits by kind {env.data_out.waits}, longest {env.data_out.longest}")
+    await finish(env, "writeback_data_meets_snoops")
+
+
+@cocotb.test()
 async def cover_points(dut):
     """Every event bin of the client group was hit by the tests before this one."""
     hits = client_cover.coverage_db["client.event"].detailed_coverage

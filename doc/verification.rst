@@ -504,6 +504,14 @@ CompAck, and WriteBacks use 0x80 to 0x9F with a nonzero mask. A read request
 of a line that still has an earlier read without its CompAck is counted, since
 the specification allows it.
 
+The testbench also watches the client's own data output towards the fabric
+port (``m_cdat``, a wire inside ``rk_client_tb``). A beat that is offered and
+not taken must stay unchanged until it is taken, and the waits are counted by
+data kind, so a test can show that snoop data or WriteBack data was held
+back. The client's response input (``s_crsp``) is watched the same way, and
+each test logs how many home beats at most were waiting for their credits on
+each channel into the agent.
+
 Reference model
 ~~~~~~~~~~~~~~~
 
@@ -676,6 +684,24 @@ group              test                                              checks
                                                                      with dirty sectors; those sectors, held valid
                                                                      already, come back dirty in the WriteBack or
                                                                      the snoop data
+                   ``error_completions_on_held_lines``               error Comps for an upgrade (mask zero) of a
+                                                                     line held S, two reads of the sectors that a
+                                                                     line held S lacks, and partial writes to
+                                                                     lines held O and M; one error answer per
+                                                                     request with the Comp's code, a CompAck for
+                                                                     every request, the home's state kept, the
+                                                                     held sectors hit and the dirty sectors
+                                                                     written back
+                   ``snoop_data_waits_for_data_credits``             no data credit for 120 cycles while CPU loads
+                                                                     and stores snoop 12 lines held M and
+                                                                     evictions queue behind them; snoop data waits
+                                                                     on ``m_cdat`` unchanged, nothing is lost
+                   ``writeback_data_meets_snoops``                   eight dirty lines of one set evicted while a
+                                                                     snoop of each is due; two data credits, the
+                                                                     rest returned from 2 cycles before to 9
+                                                                     cycles after the snoops are due; SnpResp I
+                                                                     with the WriteBack's own sectors and bytes,
+                                                                     the WriteBack stale
                    ``cover_points``                                  every ``client.event`` bin below was hit,
                                                                      except the full-MSHR bins and
                                                                      ``no_credit_rsp_in``
@@ -756,7 +782,8 @@ cover point                           bins
                                       CompAck; error Comp; ReadError for several waiters; failed
                                       write; line left by an error; poisoned read and write; poison
                                       cleared; snoop against a full writeback buffer, without
-                                      request credits and against full MSHRs; each held channel
+                                      request credits and against full MSHRs; each held channel;
+                                      snoop data and WriteBack data waiting on ``m_cdat``
 ``client.fill_race.snoop_x_first``    SnpInvalid, SnpInvalid with a CPU store, and SnpShared after a
                                       fill, each reaching the client before and after its ReadData
                                       leaves
@@ -764,9 +791,11 @@ cover point                           bins
 ====================================  ==================================================================
 
 The bin for a home that runs out of response credits into the client
-(``no_credit_rsp_in``) has never been hit. The client takes every Comp and
-WbAck soon enough, even when misses come in bursts while a channel is held,
-so a full response buffer at the client is not tested.
+(``no_credit_rsp_in``) has never been hit, and we see no way to reach it
+from the ports. The client takes a response from the fabric port in every
+cycle one is offered (``s_crsp`` never waited in any client test), so at most
+four responses were ever waiting for their credits and the home never used up
+its 16. A full response buffer is therefore not tested.
 
 GPU port unit testbench
 -----------------------
@@ -1168,8 +1197,10 @@ the simulation, which fails its group.
 Results
 ~~~~~~~
 
-All 20 groups build and pass under Verilator (93 tests). The figures below
-were printed by ``make coverage-report`` after ``make -j2 vtest``.
+All 20 groups build under Verilator, and 125 of their 126 tests pass. The one
+failure is ``gpu_port_perf.r_throughput_shared``, listed under Known issues in
+the README. The figures below were printed by ``make coverage-report`` after
+``make -j2 vtest``.
 
 ==============  ==============  ==============
 unit            lines           branches
@@ -1179,23 +1210,16 @@ packer          395/395 100 %   166/166 100 %
 coalescer       467/467 100 %   122/122 100 %
 distributor     335/335 100 %   180/180 100 %
 device agent    13/13 100 %     6/6 100 %
-client          666/668 99.7 %  295/300 98.3 %
+client          668/668 100 %   300/300 100 %
 fabric port     63/71 88.7 %    24/26 92.3 %
 host agent      5/5 100 %       2/2 100 %
 registers       60/60 100 %     18/18 100 %
 common          131/131 100 %   66/66 100 %
-total           2373/2383       949/956
-                99.6 %          99.3 %
+total           2375/2383       954/956
+                99.7 %          99.8 %
 ==============  ==============  ==============
 
 The fabric port misses the line target because its recall path (a recall
 sent, and the tracker that holds it until its answer) is not reached, since
-the remote filter that starts recalls is not built. Three arms of the client
-are not reached either:
-
-- a data beat that the client offers on ``m_cdat`` and that is not taken in
-  the same cycle, because neither the fabric port nor the client testbench
-  ever holds ``m_cdat_ready`` low while a beat waits;
-- a completion with an error for a line that is still present in the cache;
-- the writeback sender waiting a cycle because a snoop reads the writeback
-  buffer in the same cycle.
+the remote filter that starts recalls is not built. Every line and branch of
+the client is reached.

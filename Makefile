@@ -158,6 +158,22 @@ endef
 
 $(foreach unit,$(PNR_UNITS),$(eval $(call unit_layout_rules,$(unit))))
 
+# Synthesis of one unit alone at full size, with the library and SDC of the
+# layouts, for timing a unit apart from the rest of its build
+SYNTH_UNITS := $(PNR_UNITS) rk_coalescer
+rk_coalescer_LIST := device_agent
+
+define unit_synth_rules
+.PHONY: synth-unit-$(1)
+synth-unit-$(1):
+	@rm -rf $(BUILD)/synth/$(1)
+	@mkdir -p $(BUILD)/synth/$(1)
+	$$(call synth_build,$(1),rtl/$($(1)_LIST).f,syn/rk_agent.sdc,,$$(call unit_flow_var,$(1),LIB_FILES),$$(call unit_flow_var,$(1),DONT_USE_CELLS),$(BUILD)/synth/$(1))
+	$(PYTHON) syn/synth_report.py $(BUILD)/synth/$(1)
+endef
+
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call unit_synth_rules,$(unit))))
+
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 clean:

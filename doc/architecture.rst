@@ -551,7 +551,7 @@ module                       contents
                              intake register
 ``rk_coalescer_pipeline``    intake stages 1 to 3, the merge rule and the waiter
                              output register
-``rk_coalescer_slots``       free-MSHR finder, waiter slots and the free counts
+``rk_coalescer_slots``       free-MSHR list, waiter slots and the free counts
 ``rk_mshr_table``            the 256 MSHRs in flops, with the CAM
 ``rk_req_issue``             the REQ side
 ``rk_write_buffer``          W intake and the WRT side
@@ -617,8 +617,37 @@ latest write) in a two-deep history that stage 3 uses in place of the CAM when
 the lines match. Stage 3 rechecks that the chosen MSHR is still valid and open,
 because a retirement, a link down or an answer may have changed it. An
 MSHR freed by a retirement cannot be handed out again before an operation
-that matched it has passed stage 3, since the free-MSHR finder runs one cycle
-ahead of the allocation.
+that matched it has passed stage 3, since a retired MSHR takes at least five
+cycles to come round the free list.
+
+Free MSHRs and waiter slots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stage 3 takes its MSHR number from a free list in ``rk_coalescer_slots``, so
+no cycle searches the 256 valid bits. After reset the list is a counter that
+hands out MSHRs 0 to 255 in order. Every retired MSHR is then pushed into a
+256-entry FIFO, and once the counter has run out the FIFO feeds the list. The
+next number and a spare behind it sit in registers, and the spare is refilled
+whenever it is empty, so a new MSHR is ready every cycle and the FIFO's pop
+never waits on the late allocate decision of stage 3.
+
+Retirements can come several to a cycle, so they are first set in a
+256-bit vector. Each group of 16 bits moves its lowest set bit into a group
+register, and a round-robin pick among the 16 group registers pushes one
+MSHR a cycle into the FIFO. For example, an MSHR that retires in cycle *t* is
+pushed in cycle *t* + 3 and can be handed out from *t* + 5 on. Since
+allocation takes at most one MSHR a cycle, the drain keeps up on average, and
+the vector can hold every MSHR at once, so nothing is lost in a burst.
+
+``mshr_free`` counts the MSHRs in the counter, the FIFO and the two registers.
+It drops in the cycle after an allocation and rises in the cycle after a
+push, so it trails a retirement by four cycles when nothing waits in the
+vector. The intake admits an operation only while ``mshr_free`` exceeds the
+operations in flight, and an admitted operation reaches stage 3 three cycles
+later. A counted MSHR reaches the registers sooner than that, so the next
+number is valid whenever stage 3 allocates. Waiter slots come from a counter
+of fresh slots after reset and then from a FIFO of the slots the distributor
+has served, counted by ``waiter_free``.
 
 The waiter goes to the distributor (``wt_*``) the cycle after stage 3. A
 ReadSectors for a new MSHR is on ``m_req_valid`` six cycles after the AR
@@ -790,9 +819,15 @@ checker                          rules
                                  AW enters the intake only after its last W beat,
                                  and no AW passes a queued one; at most one
                                  operation enters the intake per cycle
-``rk_coalescer_slots_checker``   allocation only with a free MSHR; waiter slots
-                                 never taken from an empty queue and never lost;
-                                 free counts within the pool
+``rk_coalescer_slots_checker``   allocation only with a free MSHR that the table
+                                 does not hold; no MSHR twice in the free list,
+                                 at the head or as the spare; no push into a full
+                                 list and no pop from an empty one; the free
+                                 count equal to the list's contents and, with
+                                 the retirements still draining, to the MSHRs
+                                 out of the table; waiter slots never taken from
+                                 an empty queue and never lost; free counts
+                                 within the pool
 ``rk_mshr_table_checker``        at most one open read MSHR per line; an MSHR is
                                  allocated only when free with nothing outstanding;
                                  attach only to an open MSHR; waiter and

@@ -1,10 +1,10 @@
 // MSHR and waiter-slot allocation of the request coalescer
 //
-// We find the next free MSHR one cycle ahead of stage 3, so an allocation
-// never waits on a search of the valid vector. Waiter slots come from a count
-// of fresh slots after reset and then from a queue of slots the distributor
-// has served. The free counts that gate the intake follow allocations at
-// once and retirements three cycles late.
+// Free MSHRs come from a free list, so no cycle searches the valid vector.
+// After reset the list is a counter that gives MSHRs 0 to 255 in turn, and
+// after that a FIFO of retired MSHRs, which a round-robin pick over groups of
+// 16 fills with one retirement a cycle. Waiter slots come from a count of
+// fresh slots and then from a queue of slots the distributor has served.
 `include "rk_defs.vh"
 
 module rk_coalescer_slots (
@@ -40,56 +40,172 @@ module rk_coalescer_slots (
   localparam MSHR_COUNT_W = INDEX_W + 1;
   localparam WAITER_COUNT_W = WAITER_W + 1;
   localparam GROUPS = 16;
+  localparam GROUP_W = 4;
   localparam GROUP_SIZE = MSHRS / GROUPS;
-  localparam GROUP_COUNT_W = 5;
+  localparam MEMBER_W = INDEX_W - GROUP_W;
   localparam [MSHR_COUNT_W-1:0] ALL_MSHRS = MSHRS;
   localparam [WAITER_COUNT_W-1:0] ALL_WAITERS = WAITERS;
 
-  // Lowest set bit of an MSHR vector
-  function [INDEX_W-1:0] lowest_index(input [MSHRS-1:0] vector);
-    integer entry;
+  // Lowest set bit of a group, as its position in the group
+  function [MEMBER_W-1:0] lowest_member(input [GROUP_SIZE-1:0] bits);
+    integer member;
     begin
-      lowest_index = {INDEX_W{1'b0}};
-      for (entry = MSHRS - 1; entry >= 0; entry = entry - 1) begin
-        if (vector[entry]) begin
-          lowest_index = entry[INDEX_W-1:0];
+      lowest_member = {MEMBER_W{1'b0}};
+      for (member = GROUP_SIZE - 1; member >= 0; member = member - 1) begin
+        if (bits[member]) begin
+          lowest_member = member[MEMBER_W-1:0];
         end
       end
     end
   endfunction
 
-  function [GROUP_COUNT_W-1:0] popcount_group(input [GROUP_SIZE-1:0] bits);
-    integer bit_index;
-    begin
-      popcount_group = {GROUP_COUNT_W{1'b0}};
-      for (bit_index = 0; bit_index < GROUP_SIZE; bit_index = bit_index + 1) begin
-        popcount_group = popcount_group + {{(GROUP_COUNT_W - 1) {1'b0}}, bits[bit_index]};
-      end
-    end
-  endfunction
+  // Retired MSHRs on their way to the free list
+  reg  [   MSHRS-1:0] retired_reg;
+  reg  [   MSHRS-1:0] drained;
+  reg  [  GROUPS-1:0] group_valid_reg;
+  reg  [MEMBER_W-1:0] group_member_reg[0:GROUPS-1];
+  reg  [  GROUPS-1:0] group_load;
+  wire [  GROUPS-1:0] group_grant;
 
-  // Free MSHR, found one cycle ahead
-  reg                alloc_valid_reg;
-  reg  [INDEX_W-1:0] alloc_index_reg;
-  reg  [  MSHRS-1:0] alloc_exclude;
-  wire [  MSHRS-1:0] free_candidates;
-  wire               alloc_refill;
+  integer group;
 
   always @(*) begin
-    alloc_exclude = {MSHRS{1'b0}};
-    alloc_exclude[alloc_index_reg] = alloc_valid_reg;
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_load[group] = !group_valid_reg[group] || group_grant[group];
+      drained[GROUP_SIZE*group+:GROUP_SIZE] = {GROUP_SIZE{group_load[group]}} &
+          retired_reg[GROUP_SIZE*group+:GROUP_SIZE] &
+          (~retired_reg[GROUP_SIZE*group+:GROUP_SIZE] + 1'b1);
+    end
   end
 
-  assign free_candidates = ~valid_vector & ~alloc_exclude;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retired_reg     <= {MSHRS{1'b0}};
+      group_valid_reg <= {GROUPS{1'b0}};
+    end else begin
+      retired_reg <= (retired_reg & ~drained) | retire_vector;
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        if (group_load[group]) begin
+          group_valid_reg[group] <= |retired_reg[GROUP_SIZE*group+:GROUP_SIZE];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      if (group_load[group]) begin
+        group_member_reg[group] <= lowest_member(retired_reg[GROUP_SIZE*group+:GROUP_SIZE]);
+      end
+    end
+  end
+
+  // One group a cycle into the free list
+  reg                push_valid_reg;
+  reg [ INDEX_W-1:0] push_index_reg;
+  reg [ GROUP_W-1:0] grant_group;
+  reg [MEMBER_W-1:0] grant_member;
+
+  rk_arb_rr #(
+      .N(GROUPS)
+  ) u_group_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(group_valid_reg),
+      .advance(1'b1),
+      .grant  (group_grant)
+  );
+
+  always @(*) begin
+    grant_group  = {GROUP_W{1'b0}};
+    grant_member = {MEMBER_W{1'b0}};
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      grant_group  = grant_group | ({GROUP_W{group_grant[group]}} & group[GROUP_W-1:0]);
+      grant_member = grant_member | ({MEMBER_W{group_grant[group]}} & group_member_reg[group]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_valid_reg <= 1'b0;
+    end else begin
+      push_valid_reg <= |group_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    push_index_reg <= {grant_group, grant_member};
+  end
+
+  // Free list: fresh MSHRs after reset, then the FIFO
+  reg  [MSHR_COUNT_W-1:0] mshr_fresh_reg;
+  wire                    mshr_fresh_left;
+  wire                    list_take;
+  wire                    list_ready;
+  wire                    list_valid;
+  wire [     INDEX_W-1:0] list_data;
+  wire [MSHR_COUNT_W-1:0] list_count;
+  wire                    incoming_valid;
+  wire [     INDEX_W-1:0] incoming_index;
+
+  assign mshr_fresh_left = !mshr_fresh_reg[INDEX_W];
+
+  // The list never fills, since it holds only free MSHRs
+  rk_fifo_ram #(
+      .WIDTH(INDEX_W),
+      .DEPTH(MSHRS)
+  ) u_mshr_list (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(push_valid_reg),
+      .s_ready(list_ready),
+      .s_data (push_index_reg),
+      .m_valid(list_valid),
+      .m_ready(list_take),
+      .m_data (list_data),
+      .count  (list_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_fresh_reg <= {MSHR_COUNT_W{1'b0}};
+    end else if (incoming_valid && mshr_fresh_left) begin
+      mshr_fresh_reg <= mshr_fresh_reg + 1'b1;
+    end
+  end
+
+  // Next MSHR and a spare behind it
+  //
+  // We fetch into the spare whenever it is empty, without looking at alloc.
+  // Alloc is late in the cycle, and the list's pop logic must not wait for it.
+  reg                alloc_valid_reg;
+  reg  [INDEX_W-1:0] alloc_index_reg;
+  reg                spare_valid_reg;
+  reg  [INDEX_W-1:0] spare_index_reg;
+  wire               alloc_refill;
+
+  assign incoming_valid = !spare_valid_reg && (mshr_fresh_left || list_valid);
+  assign incoming_index = mshr_fresh_left ? mshr_fresh_reg[INDEX_W-1:0] : list_data;
+  assign list_take = !spare_valid_reg && !mshr_fresh_left;
   assign alloc_refill = !alloc_valid_reg || alloc;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_valid_reg <= 1'b0;
       alloc_index_reg <= {INDEX_W{1'b0}};
-    end else if (alloc_refill) begin
-      alloc_valid_reg <= (free_candidates != {MSHRS{1'b0}});
-      alloc_index_reg <= lowest_index(free_candidates);
+      spare_valid_reg <= 1'b0;
+    end else begin
+      if (alloc_refill) begin
+        alloc_valid_reg <= spare_valid_reg || incoming_valid;
+        alloc_index_reg <= spare_valid_reg ? spare_index_reg : incoming_index;
+      end
+      spare_valid_reg <= spare_valid_reg ? !alloc_refill : incoming_valid && !alloc_refill;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!spare_valid_reg) begin
+      spare_index_reg <= incoming_index;
     end
   end
 
@@ -159,47 +275,17 @@ module rk_coalescer_slots (
     serve_index_reg <= srv_mshr;
   end
 
-  // Free counts; retirements are counted three cycles late, which only
-  // makes the intake more careful
-  reg [MSHR_COUNT_W-1:0] mshr_free_reg;
+  // Free counts; an MSHR counts as free once it enters the free list
+  reg [  MSHR_COUNT_W-1:0] mshr_free_reg;
   reg [WAITER_COUNT_W-1:0] waiter_free_reg;
-  reg [MSHRS-1:0] retired_reg;
-  reg [GROUP_COUNT_W-1:0] group_count_reg[0:GROUPS-1];
-  reg [MSHR_COUNT_W-1:0] retired_count_reg;
-  reg [MSHR_COUNT_W-1:0] retired_sum;
-
-  integer group;
-
-  always @(*) begin
-    retired_sum = {MSHR_COUNT_W{1'b0}};
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      retired_sum = retired_sum + {{(MSHR_COUNT_W - GROUP_COUNT_W) {1'b0}}, group_count_reg[group]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      retired_reg       <= {MSHRS{1'b0}};
-      retired_count_reg <= {MSHR_COUNT_W{1'b0}};
-      for (group = 0; group < GROUPS; group = group + 1) begin
-        group_count_reg[group] <= {GROUP_COUNT_W{1'b0}};
-      end
-    end else begin
-      retired_reg       <= retire_vector;
-      retired_count_reg <= retired_sum;
-      for (group = 0; group < GROUPS; group = group + 1) begin
-        group_count_reg[group] <= popcount_group(retired_reg[GROUP_SIZE*group+:GROUP_SIZE]);
-      end
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       mshr_free_reg   <= ALL_MSHRS;
       waiter_free_reg <= ALL_WAITERS;
     end else begin
-      mshr_free_reg <= mshr_free_reg + retired_count_reg -
-          {{(MSHR_COUNT_W - 1) {1'b0}}, alloc && c_valid};
+      mshr_free_reg <= mshr_free_reg + {{(MSHR_COUNT_W - 1) {1'b0}}, push_valid_reg} -
+          {{(MSHR_COUNT_W - 1) {1'b0}}, alloc};
       waiter_free_reg <= waiter_free_reg + {{(WAITER_COUNT_W - 1) {1'b0}}, srv_valid} -
           {{(WAITER_COUNT_W - 1) {1'b0}}, take_waiter};
     end
@@ -211,6 +297,7 @@ module rk_coalescer_slots (
   assign mshr_free   = mshr_free_reg;
   assign waiter_free = waiter_free_reg;
 
-  wire unused_ok = &{1'b0, free_m_valid, free_s_ready, free_count};
+  wire unused_ok = &{1'b0, valid_vector, list_ready, list_count, free_m_valid, free_s_ready,
+      free_count};
 
 endmodule

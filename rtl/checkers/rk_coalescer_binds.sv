@@ -40,11 +40,28 @@ bind rk_coalescer_intake rk_coalescer_intake_checker #(
     .head          ({head_id, head_addr, head_len, head_size, head_burst})
 );
 
-bind rk_coalescer_slots rk_coalescer_slots_checker u_coalescer_slots_checker (
+bind rk_coalescer_slots rk_coalescer_slots_checker #(
+    .GROUPS(GROUPS)
+) u_coalescer_slots_checker (
     .clk            (clk),
     .rst_n          (rst_n),
+    .valid_vector   (valid_vector),
+    .retire_vector  (retire_vector),
+    .retired        (retired_reg),
+    .group_valid    (group_valid_reg),
+    .push_valid     (push_valid_reg),
+    .push_index     (push_index_reg),
+    .list_push_ready(list_ready),
+    .list_take      (list_take),
+    .list_valid     (list_valid),
+    .list_data      (list_data),
+    .list_count     (list_count),
+    .mshr_fresh     (mshr_fresh_reg),
     .alloc          (alloc),
     .alloc_ready    (alloc_valid_reg),
+    .alloc_index    (alloc_index_reg),
+    .spare_valid    (spare_valid_reg),
+    .spare_index    (spare_index_reg),
     .take_waiter    (take_waiter),
     .fresh_left     (fresh_left),
     .free_valid     (free_m_valid),

@@ -1,11 +1,28 @@
-// MSHR and waiter-slot bounds, bound into rk_coalescer_slots
+// MSHR free list and waiter-slot bounds, bound into rk_coalescer_slots
 `include "rk_defs.vh"
 
-module rk_coalescer_slots_checker (
+module rk_coalescer_slots_checker #(
+    parameter GROUPS = 16
+) (
     input logic                  clk,
     input logic                  rst_n,
+    input logic [ `RK_MSHRS-1:0] valid_vector,
+    input logic [ `RK_MSHRS-1:0] retire_vector,
+    input logic [ `RK_MSHRS-1:0] retired,
+    input logic [    GROUPS-1:0] group_valid,
+    input logic                  push_valid,
+    input logic [`RK_MSHR_W-1:0] push_index,
+    input logic                  list_push_ready,
+    input logic                  list_take,
+    input logic                  list_valid,
+    input logic [`RK_MSHR_W-1:0] list_data,
+    input logic [  `RK_MSHR_W:0] list_count,
+    input logic [  `RK_MSHR_W:0] mshr_fresh,
     input logic                  alloc,
     input logic                  alloc_ready,
+    input logic [`RK_MSHR_W-1:0] alloc_index,
+    input logic                  spare_valid,
+    input logic [`RK_MSHR_W-1:0] spare_index,
     input logic                  take_waiter,
     input logic                  fresh_left,
     input logic                  free_valid,
@@ -15,10 +32,105 @@ module rk_coalescer_slots_checker (
     input logic [`RK_WAITER_W:0] waiter_free
 );
 
+  localparam MSHRS = `RK_MSHRS;
+
+  // MSHRs held by the unit (free or on their way back) and MSHRs in the FIFO
+  logic [MSHRS-1:0] held_reg;
+  logic [MSHRS-1:0] listed_reg;
+  logic [MSHRS-1:0] alloc_mask;
+  logic [MSHRS-1:0] push_mask;
+  logic [MSHRS-1:0] pop_mask;
+  logic             list_pop;
+  int               fresh_count;
+  int               draining;
+
+  assign list_pop = list_take && list_valid;
+
+  always_comb begin
+    alloc_mask = '0;
+    push_mask  = '0;
+    pop_mask   = '0;
+    if (alloc) begin
+      alloc_mask[alloc_index] = 1'b1;
+    end
+    if (push_valid) begin
+      push_mask[push_index] = 1'b1;
+    end
+    if (list_pop) begin
+      pop_mask[list_data] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg   <= '1;
+      listed_reg <= '0;
+    end else begin
+      held_reg   <= (held_reg & ~alloc_mask) | retire_vector;
+      listed_reg <= (listed_reg & ~pop_mask) | push_mask;
+    end
+  end
+
+  assign fresh_count = mshr_fresh[`RK_MSHR_W] ? 0 : MSHRS - int'(mshr_fresh);
+  assign draining = $countones(retired) + $countones(group_valid) + int'(push_valid);
+
+  // Allocation
   alloc_has_free_mshr :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_ready)
   else $error("MSHR allocated with none free");
 
+  alloc_mshr_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc |-> held_reg[alloc_index] && !valid_vector[alloc_index])
+  else $error("MSHR %0d handed out while in use", alloc_index);
+
+  head_not_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_ready |-> !listed_reg[alloc_index])
+  else $error("MSHR %0d both at the head and in the free list", alloc_index);
+
+  spare_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spare_valid |-> alloc_ready && spare_index != alloc_index && !listed_reg[spare_index])
+  else $error("spare MSHR %0d without a head, or also held elsewhere", spare_index);
+
+  // Retirement and the free list
+  retire_only_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) (retire_vector & held_reg) == '0)
+  else $error("a free MSHR retired again");
+
+  list_push_once :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !listed_reg[push_index])
+  else $error("MSHR %0d pushed into the free list twice", push_index);
+
+  list_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> list_push_ready)
+  else $error("retired MSHR lost at a full free list");
+
+  list_pop_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_pop |-> list_count != 0 && listed_reg[list_data])
+  else $error("free list popped while empty or with an unlisted MSHR");
+
+  list_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(list_count) == $countones(listed_reg))
+  else $error("free list count %0d for %0d listed MSHRs", list_count, $countones(listed_reg));
+
+  // Every MSHR not in the table is counted free or on its way back
+  mshr_free_counts_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(mshr_free) == fresh_count + int'(list_count) + int'(alloc_ready) + int'(spare_valid))
+  else $error("MSHR free count %0d off the free list", mshr_free);
+
+  mshr_none_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(mshr_free) + draining == $countones(
+      held_reg
+  ))
+  else
+    $error(
+        "MSHR free count %0d, %0d draining, %0d held", mshr_free, draining, $countones(held_reg)
+    );
+
+  // Waiter slots
   waiter_slot_available :
   assert property (@(posedge clk) disable iff (!rst_n) take_waiter && !fresh_left |-> free_valid)
   else $error("waiter slot taken from an empty free queue");

@@ -1004,6 +1004,12 @@ A request from before a link down finishes its local work (its miss
 completes and fills the cache), and the answer queue drops its answer. A
 request would be answered wrongly only if it lived through sixteen link downs.
 
+The link port drops the rest of a packet at link down, so a WriteSectors may
+be cut after its first beat. The write intake drops such a write and starts
+the next beat at slot zero, as a new packet. A write whose last beat was
+taken is whole and is performed like any other request from before the link
+down.
+
 Fabric port (``rk_fabric_port``)
 --------------------------------
 
@@ -1046,32 +1052,38 @@ signal                    dir  meaning
 Checkers
 ~~~~~~~~
 
-==============================  =============================================
-checker                         rules
-==============================  =============================================
-``rk_client_checker``           every client channel held until taken with a
-                                stable payload, except that ``s_req`` and
-                                ``s_wrt`` may drop a packet in the
-                                ``link_down`` cycle or the cycle after;
-                                ReadData beats of 1 to 4 slots
-``rk_client_pipe_checker``      no line valid in two ways of a set; no push
-                                into a full queue; allocation only with a free
-                                entry and writeback entry; no data bank read
-                                and written in one cycle; no two operations on
-                                one set in stages 1 and 2 but a read behind a
-                                snoop
-``rk_client_mshr_checker``      at most one miss entry per line; an entry is
-                                reused only after its CompAck; waiters
-                                attach only to a matching entry with room;
-                                Comp, fill, issue and retire only for valid
-                                entries
-``rk_client_wbuf_checker``      one entry per line, allocation only of a free
-                                entry, WbAck only for a valid entry
-``rk_fabric_port_checker``      the home stays within the credits returned;
-                                RecallLine only in the recall class; one
-                                request a cycle; RecallDone only for a busy
-                                tracker
-==============================  =============================================
+====================================  =============================================
+checker                               rules
+====================================  =============================================
+``rk_client_checker``                 every client channel held until taken with a
+                                      stable payload, except that ``s_req`` and
+                                      ``s_wrt`` may drop a packet in the
+                                      ``link_down`` cycle or the cycle after;
+                                      ReadData beats of 1 to 4 slots
+``rk_client_pipe_checker``            no line valid in two ways of a set; no push
+                                      into a full queue; allocation only with a free
+                                      entry and writeback entry; no data bank read
+                                      and written in one cycle; no two operations on
+                                      one set in stages 1 and 2 but a read behind a
+                                      snoop
+``rk_client_mshr_checker``            at most one miss entry per line; an entry is
+                                      reused only after its CompAck; waiters
+                                      attach only to a matching entry with room;
+                                      Comp, fill, issue and retire only for valid
+                                      entries
+``rk_client_wbuf_checker``            one entry per line, allocation only of a free
+                                      entry, WbAck only for a valid entry
+``rk_client_write_intake_checker``    entries held, issued, rewound, read and
+                                      released in pointer order; a packet's first
+                                      beat at slot zero; the header stable across a
+                                      packet's beats; full beats until the last,
+                                      which brings the slot count to the popcount of
+                                      ``MASK`` plus ``PARTIAL``
+``rk_fabric_port_checker``            the home stays within the credits returned;
+                                      RecallLine only in the recall class; one
+                                      request a cycle; RecallDone only for a busy
+                                      tracker
+====================================  =============================================
 
 Not built yet
 ~~~~~~~~~~~~~

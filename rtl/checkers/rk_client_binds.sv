@@ -131,5 +131,11 @@ bind rk_client_write_intake rk_client_write_intake_checker #(
     .rewind_pointer (rewind_pointer),
     .release_valid  (release_valid),
     .read_valid     (read_valid),
-    .read_pointer   (read_pointer)
+    .read_pointer   (read_pointer),
+    .link_down      (link_down),
+    .beat_fire      (beat_fire),
+    .beat_header    (s_wrt_header),
+    .beat_count     (s_wrt_count),
+    .beat_last      (s_wrt_last),
+    .slot_base      (slot_base_reg)
 );

@@ -151,6 +151,7 @@ module rk_client #(
   ) u_write_intake (
       .clk           (clk),
       .rst_n         (rst_n),
+      .link_down     (link_down),
       .epoch         (epoch),
       .s_wrt_valid   (s_wrt_valid && running_reg),
       .s_wrt_ready   (wrt_ready),

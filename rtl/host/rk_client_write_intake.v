@@ -13,6 +13,7 @@ module rk_client_write_intake #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire link_down,
 
     input wire [3:0] epoch,
 
@@ -104,16 +105,23 @@ module rk_client_write_intake #(
     end
   end
 
+  // The link port drops the rest of a packet at link down, so a write that
+  // is not whole by then is dropped too and the next beat starts a packet
   always @(posedge clk) begin
     if (!rst_n) begin
       complete_reg  <= 1'b0;
       slot_base_reg <= 4'd0;
     end else begin
       if (beat_fire) begin
-        slot_base_reg <= s_wrt_last ? 4'd0 : slot_base_reg + 4'd4;
+        slot_base_reg <= (s_wrt_last || link_down) ? 4'd0 : slot_base_reg + 4'd4;
         complete_reg  <= s_wrt_last;
-      end else if (queue_ready) begin
-        complete_reg <= 1'b0;
+      end else begin
+        if (link_down) begin
+          slot_base_reg <= 4'd0;
+        end
+        if (queue_ready) begin
+          complete_reg <= 1'b0;
+        end
       end
     end
   end

@@ -393,6 +393,9 @@ class LinkSide:
         self.dat_first = None
         self.req_taken = 0
         self.first_dat_valid = {}
+        # hold the beats after a write's first one, and drop cut packets at link down
+        self.wrt_hold_rest = False
+        self.cut_at_link_down = False
 
     def idle(self):
         dut = self.dut
@@ -433,7 +436,8 @@ class LinkSide:
             self.wrt_beat = 0
             self.wrt_beats = self.wrt_offer.beats()
             dut.s_wrt_header.value = self.wrt_offer.header()
-        if self.wrt_offer is not None and not (self.wrt_beat and self.wrt_gap and rng.random() < self.wrt_gap / 2):
+        held = self.wrt_beat and (self.wrt_hold_rest or (self.wrt_gap and rng.random() < self.wrt_gap / 2))
+        if self.wrt_offer is not None and not held:
             count, data, last = self.wrt_beats[self.wrt_beat]
             dut.s_wrt_data.value = data
             dut.s_wrt_count.value = count
@@ -451,6 +455,14 @@ class LinkSide:
         self.rsp_ready = int(self.rsp_ready_rate >= 1.0 or rng.random() < self.rsp_ready_rate)
         dut.m_dat_ready.value = self.dat_ready
         dut.m_rsp_ready.value = self.rsp_ready
+
+    def cut(self, board):
+        """Link down as the link port does it: the packets on offer are dropped, a write part taken as well."""
+        self.req_offer = None
+        if self.wrt_offer is not None and self.wrt_beat:
+            board.write_cut(self.wrt_offer.tag)
+        self.wrt_offer = None
+        self.wrt_beat = 0
 
     def sample(self, cycle, board, check_valid):
         dut = self.dut
@@ -768,6 +780,8 @@ class ClientEnv:
             self.link_down_pulse = True
             self.link_up_delay = self.link_drop_request
             self.link_drop_request = 0
+            if self.link.cut_at_link_down:
+                self.link.cut(self.board)
             self.board.orphan_all()
             client_cover.event("link_down_in_traffic")
         if self.link_up_delay:

@@ -144,6 +144,12 @@ class LinkBoard:
         self.reads.clear()
         self.writes.clear()
 
+    def write_cut(self, tag):
+        """A WriteSectors cut by a link down after its first beat is never performed and never answered."""
+        record = self.writes.pop(tag)
+        self.memory.drop_write(record.pending)
+        self.orphan_writes.add(tag)
+
     def _check_orphan(self, header, what):
         if (header.tag, header.mask) in self.orphan_reads or (
                 header.opcode == defs.OP_WRITE_DONE and header.tag in self.orphan_writes):

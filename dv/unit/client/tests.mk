@@ -26,3 +26,11 @@ figures-client: run-client_perf
 	@grep -h '^FIGURE ' $(BUILD)/test/client_perf/figures.txt 2>/dev/null || \
 		{ echo "FAIL client_perf: no figures written"; exit 1; }
 	@$(PYTHON) dv/scripts/results.py $(BUILD)/test/client_perf
+
+TEST_GROUPS += client_faults
+
+client_faults_TOP    := rk_client_tb
+client_faults_FILES  := $(CLIENT_FILES)
+client_faults_MODULE := test_client_faults
+client_faults_DIR    := dv/unit/client
+client_faults_SEED   := 34

@@ -885,6 +885,10 @@ state and even while a miss on the line is in flight. Otherwise:
   victim is dropped silently.
 * Anything else goes to a four-entry retry queue. Each miss completion or
   WbAck lets the queued reads try again, six issues' worth.
+  A read parked only because it followed a snoop of its set has nothing to
+  wait for, so parking it grants the six issues at once. Without that, a
+  read behind a snoop right after reset, with no miss in flight, would never
+  be answered.
 
 RdShared asks for every sector the read needs, even those the line holds
 valid. The fill never overwrites a valid sector, so the answer is the line
@@ -1079,6 +1083,11 @@ checker                               rules
                                       packet's beats; full beats until the last,
                                       which brings the slot count to the popcount of
                                       ``MASK`` plus ``PARTIAL``
+``rk_client_retry_checker``           a parked read with no budget only while a miss
+                                      or writeback is in flight; with neither in
+                                      flight, the head leaves within 8 cycles in
+                                      which no snoop, write merge or full answer
+                                      queue holds the slot
 ``rk_fabric_port_checker``            the home stays within the credits returned;
                                       RecallLine only in the recall class; one
                                       request a cycle; RecallDone only for a busy

@@ -30,5 +30,6 @@ rtl/checkers/rk_client_data_checker.sv
 rtl/checkers/rk_client_mshr_checker.sv
 rtl/checkers/rk_client_wbuf_checker.sv
 rtl/checkers/rk_client_write_intake_checker.sv
+rtl/checkers/rk_client_retry_checker.sv
 rtl/checkers/rk_fabric_port_checker.sv
 rtl/checkers/rk_client_binds.sv

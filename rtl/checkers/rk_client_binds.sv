@@ -139,3 +139,16 @@ bind rk_client_write_intake rk_client_write_intake_checker #(
     .beat_last      (s_wrt_last),
     .slot_base      (slot_base_reg)
 );
+
+// The retry queue sits in the pipeline and waits on the miss table and the
+// writeback buffer, so its checker is bound one level up
+bind rk_client rk_client_retry_checker u_retry_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .retry_valid   (u_pipe.retry_valid),
+    .retry_pop     (u_pipe.retry_pop),
+    .retry_budget  (u_pipe.u_issue.retry_budget_reg),
+    .slot_open     (u_pipe.u_issue.open_slot && u_pipe.u_issue.ans_room && !u_pipe.u_issue.take_snoop),
+    .miss_busy     (|u_mshr.valid_reg),
+    .writeback_busy(|u_wbuf.valid_reg)
+);

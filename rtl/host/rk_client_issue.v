@@ -4,8 +4,9 @@
 // order completion, snoop, retried read, then writes and reads taking turns.
 // An operation goes only when its set is clear of stages 1 and 2 and the
 // queues it may push into in stage 3 have room for it and for everything
-// ahead of it. Reads parked in the retry queue come back only after a miss
-// retires or a writeback entry frees, six issues' worth each time.
+// ahead of it. Reads parked in the retry queue come back after a miss
+// retires or a writeback entry frees, six issues' worth each time, or at once
+// when a read was parked only for following a snoop of its set.
 `include "rk_defs.vh"
 
 module rk_client_issue #(
@@ -68,6 +69,7 @@ module rk_client_issue #(
     // Progress elsewhere
     input  wire mshr_retire_event,
     input  wire wb_free_event,
+    input  wire snoop_retry,
     output wire progress_event,
 
     // Chosen operation
@@ -110,7 +112,8 @@ module rk_client_issue #(
 
   assign epoch = epoch_reg;
 
-  // Progress elsewhere lets the waiting reads try again
+  // Progress elsewhere lets the waiting reads try again. A read parked
+  // behind a snoop waits for nothing else, so it wakes the queue itself.
   reg [3:0] retry_budget_reg;
 
   assign progress_event = mshr_retire_event || wb_free_event;
@@ -118,7 +121,7 @@ module rk_client_issue #(
   always @(posedge clk) begin
     if (!rst_n) begin
       retry_budget_reg <= 4'd0;
-    end else if (progress_event) begin
+    end else if (progress_event || snoop_retry) begin
       retry_budget_reg <= RETRY_WAKE_BUDGET;
     end else if (retry_pop && (retry_budget_reg != 4'd0)) begin
       retry_budget_reg <= retry_budget_reg - 4'd1;

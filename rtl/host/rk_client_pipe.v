@@ -263,6 +263,7 @@ module rk_client_pipe #(
   wire write_sleep;
   wire [1:0] write_generation;
   wire progress_event;
+  wire snoop_retry;
   wire take_complete;
   wire take_snoop;
   wire take_write;
@@ -318,6 +319,7 @@ module rk_client_pipe #(
       .write_generation   (write_generation),
       .mshr_retire_event  (mshr_retire_event),
       .wb_free_event      (wb_free_event),
+      .snoop_retry        (snoop_retry),
       .progress_event     (progress_event),
       .take_complete      (take_complete),
       .take_snoop         (take_snoop),
@@ -482,6 +484,7 @@ module rk_client_pipe #(
   wire read_alloc = is_read && !read_hit && !s2_behind_snoop_reg && !mshr_match_any &&
       !wb_match_any && miss_room;
   wire read_retry = is_read && !read_hit && !read_attach && !read_alloc;
+  assign snoop_retry = is_read && !read_hit && s2_behind_snoop_reg;
 
   // A write with no byte to write is done at once
   wire write_empty = is_write && (s2_mask_reg == {`RK_MASK_W{1'b0}});

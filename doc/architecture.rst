@@ -884,11 +884,11 @@ state and even while a miss on the line is in flight. Otherwise:
   with dirty sectors moves to the writeback buffer in stages 2 and 3. A clean
   victim is dropped silently.
 * Anything else goes to a four-entry retry queue. Each miss completion or
-  WbAck lets the queued reads try again, six issues' worth.
+  freed writeback entry lets the queued reads try again, six issues' worth.
   A read parked only because it followed a snoop of its set has nothing to
-  wait for, so parking it grants the six issues at once. Without that, a
-  read behind a snoop right after reset, with no miss in flight, would never
-  be answered.
+  wait for, so parking it grants the six issues at once. Without that, a read
+  behind a snoop right after reset, with no miss in flight, would never be
+  answered.
 
 RdShared asks for every sector the read needs, even those the line holds
 valid. The fill never overwrites a valid sector, so the answer is the line
@@ -903,8 +903,8 @@ becomes M with those sectors valid and dirty. Otherwise it takes a miss entry,
 its data and byte enables wait in a RAM row of that entry, and RdUnique asks
 for every sector the write covers only in part (a zero mask is an upgrade).
 A write to a line with a miss or a writeback in flight waits for the next
-completion or WbAck. WriteDone is sent once the bytes are merged. A write with
-no sector (``MASK`` zero) gets its WriteDone at once.
+completion or freed writeback entry. WriteDone is sent once the bytes are
+merged. A write with no sector (``MASK`` zero) gets its WriteDone at once.
 
 Writes are pipelined and stay in order. The write intake gathers each
 WriteSectors into one of eight entries, with the fields in flops and the bytes
@@ -913,9 +913,9 @@ at the issue pointer, and stage 3 releases it once it has merged, taken a miss
 entry or finished empty. A write that must wait in stage 2 sets the issue
 pointer back to itself and bumps a 2-bit generation count, so the younger
 writes already in stages 0 and 1 die in stage 2 and are issued again behind
-it. It then sleeps until the next completion or WbAck, unless one came while
-it was in flight. A write that only met a bank conflict goes round again at
-once.
+it. It then sleeps until the next completion or freed writeback entry, unless
+one came while it was in flight. A write that only met a bank conflict goes
+round again at once.
 
 ================================================  ==================
 write stream into owned lines                     writes per cycle
@@ -985,8 +985,12 @@ Writeback buffer
 An entry holds the line address and dirty mask in flops and the line in a
 one-read one-write RAM. The sender takes entries in allocation order: the
 WriteBack request, then the dirty halves as WRITE_BACK data. The entry stays
-until WbAck, and while it is there a read or write of the line waits in the
-retry queue or the write intake.
+until WbAck has arrived and its data has left, in either order, and while it
+is there a read or write of the line waits in the retry queue or the write
+intake. The home may answer WbAck before the data (it drops a stale WriteBack
+at once, say, while DAT credits hold our beats back), and freeing the entry
+then would let a new victim take it while the sender still reads its line
+address and mask.
 
 Statistics
 ~~~~~~~~~~
@@ -1076,7 +1080,8 @@ checker                               rules
                                       Comp, fill, issue and retire only for valid
                                       entries
 ``rk_client_wbuf_checker``            one entry per line, allocation only of a free
-                                      entry, WbAck only for a valid entry
+                                      entry, WbAck only for a valid entry, no entry
+                                      freed while its data is sent
 ``rk_client_write_intake_checker``    entries held, issued, rewound, read and
                                       released in pointer order; a packet's first
                                       beat at slot zero; the header stable across a

@@ -450,7 +450,10 @@ traffic.
 WriteBack (``RK_FAB_WRITE_BACK``)
     gives up a line with dirty sectors (``mask``), whose data follows as kind
     WRITE_BACK. The home answers WbAck. If a snoop took the line first, the
-    home drops the stale data and still answers WbAck.
+    home drops the stale data and still answers WbAck. The home may send
+    WbAck before all of the data has arrived, so the agent keeps the
+    writeback entry and its ``txn`` until it has both received WbAck and
+    sent the last data beat.
 
 RecallLine (``RK_FAB_RECALL_LINE``, ``recall`` = 1)
     asks the home to remove a device-range line from every host cache,

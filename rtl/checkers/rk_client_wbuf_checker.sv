@@ -12,7 +12,9 @@ module rk_client_wbuf_checker (
     input logic                       ack_valid,
     input logic [                4:0] ack_index,
     input logic                       snoop_read,
-    input logic                       match_any
+    input logic                       match_any,
+    input logic                       sending,
+    input logic [                4:0] send_index
 );
 
   logic [31:0] duplicate;
@@ -34,6 +36,11 @@ module rk_client_wbuf_checker (
   ack_valid_entry :
   assert property (@(posedge clk) disable iff (!rst_n) ack_valid |-> valid[ack_index])
   else $error("WbAck for idle entry %0d", ack_index);
+
+  // WbAck may come before the data has left, and the entry must outlive both
+  sent_from_valid_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) sending |-> valid[send_index])
+  else $error("writeback entry %0d freed while its data is sent", send_index);
 
   snoop_read_matched :
   assert property (@(posedge clk) disable iff (!rst_n) snoop_read |-> match_any)

@@ -1,9 +1,9 @@
 // Client writeback buffer
 //
 // A dirty victim is copied here from the data banks and leaves as a WriteBack
-// request followed by its dirty halves. The entry stays until WbAck, so a
-// snoop of the line in the meantime is answered from the buffer, and the
-// pipeline holds back any new miss to the line.
+// request followed by its dirty halves. The entry stays until WbAck has come
+// and its data has left, so a snoop of the line in the meantime is answered
+// from the buffer, and the pipeline holds back any new miss to the line.
 `include "rk_defs.vh"
 
 module rk_client_wbuf (
@@ -136,15 +136,40 @@ module rk_client_wbuf (
   assign free_any   = free_any_reg;
   assign free_index = free_index_reg;
 
+  // The home may answer WbAck before the data has left, so an entry is
+  // freed only once both have happened
+  reg [1:0] send_state_reg;
+  reg [INDEX_W-1:0] send_index_reg;
+  reg [ENTRIES-1:0] acked_reg;
+  reg [ENTRIES-1:0] sent_reg;
+  wire send_done;
+  wire ack_sent = sent_reg[ack_index] || (send_done && (send_index_reg == ack_index));
+  wire sent_acked = acked_reg[send_index_reg] || (ack_valid && (ack_index == send_index_reg));
+  wire ack_frees = ack_valid && ack_sent;
+  wire send_frees = send_done && sent_acked;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {ENTRIES{1'b0}};
+      acked_reg <= {ENTRIES{1'b0}};
+      sent_reg  <= {ENTRIES{1'b0}};
     end else begin
       if (alloc_valid) begin
         valid_reg[free_index_reg] <= 1'b1;
+        acked_reg[free_index_reg] <= 1'b0;
+        sent_reg[free_index_reg]  <= 1'b0;
       end
       if (ack_valid) begin
+        acked_reg[ack_index] <= 1'b1;
+      end
+      if (send_done) begin
+        sent_reg[send_index_reg] <= 1'b1;
+      end
+      if (ack_frees) begin
         valid_reg[ack_index] <= 1'b0;
+      end
+      if (send_frees) begin
+        valid_reg[send_index_reg] <= 1'b0;
       end
     end
   end
@@ -156,11 +181,9 @@ module rk_client_wbuf (
     end
   end
 
-  assign free_event = ack_valid;
+  assign free_event = ack_frees || send_frees;
 
   // Data store
-  reg  [           1:0] send_state_reg;
-  reg  [   INDEX_W-1:0] send_index_reg;
   wire                  ram_read;
   wire [   INDEX_W-1:0] ram_read_index;
   wire [`RK_LINE_W-1:0] ram_read_data;
@@ -260,6 +283,7 @@ module rk_client_wbuf (
     end
   end
 
+  assign send_done = dat_valid && dat_ready && send_last;
   assign dat_valid = (send_state_reg == SEND_DATA);
   assign dat_last = send_last;
   assign dat_txn = TXN_BASE | {{(`RK_FAB_TXN_W - INDEX_W) {1'b0}}, send_index_reg};

@@ -9,7 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from dv.fabric.home import CLIENT, AgentReq, AgentRsp, DataBeat, Home, HomeRsp
+from dv.fabric.home import CLIENT, AgentReq, AgentRsp, DataBeat, FabricError, Home, HomeRsp
 from dv.fabric.sched import Event, Scheduler
 from dv.model import defs
 from dv.model.memory import MemoryModel
@@ -48,6 +48,7 @@ class UnitHome(Home):
         self.dirty_moves_to_client = False
         self.fail_lines = {}
         self.wb_hold_lines = set()
+        self.wb_ack_early = False
 
     def probe(self, line, invalidate):
         op = defs.FAB_RD_UNIQUE if invalidate else defs.FAB_RD_SHARED
@@ -163,7 +164,47 @@ class UnitHome(Home):
             yield self.wb_ack_delay
         if line in self.wb_hold_lines:
             yield lambda: line not in self.wb_hold_lines
+        if self.wb_ack_early:
+            yield from self._write_back_acked_early(line, mask, txn)
+            return
         yield from super()._write_back(line, mask, txn)
+
+    def _write_back_acked_early(self, line, mask, txn):
+        """WbAck as soon as the WriteBack arrives, then the data, which is still checked and merged.
+
+        The line stays busy at the home until its data is in, so later
+        requests of it wait as they do behind any WriteBack. The agent may
+        reuse the txn once WbAck is out, so only this WriteBack's beats are
+        taken, in arrival order.
+        """
+        self.rsp_out.append(HomeRsp(defs.FAB_WB_ACK, txn, I, 0, 0))
+        self.stats["wb_ack_early"] += 1
+        key = (defs.FAB_DAT_WRITE_BACK, txn)
+        halves = [half for half in (0, 1) if (mask >> (4 * half)) & 0xF]
+        start = self.sched.cycle
+        yield lambda: len(self.data_in[key]) >= len(halves) or self.sched.cycle - start > 4000
+        beats = [beat for _, beat in self.data_in[key][:len(halves)]]
+        del self.data_in[key][:len(halves)]
+        if [beat.half for beat in beats] != halves:
+            raise FabricError(f"WriteBack txn {txn} line {line:#x}: data halves {[b.half for b in beats]} "
+                              f"for mask {mask:#04x}")
+        data = {}
+        for beat in beats:
+            if beat.line != line:
+                raise FabricError(f"WriteBack txn {txn} of line {line:#x}: data names line {beat.line:#x}")
+            for index in range(4):
+                if (beat.sectors >> index) & 1:
+                    data[4 * beat.half + index] = ((beat.data >> (128 * index)) & SLOT_MASK).to_bytes(16, "little")
+        if self._sector_mask(data) != mask:
+            raise FabricError(f"WriteBack txn {txn} line {line:#x}: sectors {self._sector_mask(data):#04x}, "
+                              f"mask {mask:#04x}")
+        entry = self.entry(line)
+        if entry.holders.get(CLIENT, I) in (M, O, E):
+            self._merge(line, data, "client write-back")
+            entry.holders.pop(CLIENT, None)
+            self.stats["writebacks"] += 1
+        else:
+            self.stats["writebacks_stale"] += 1
 
 
 class FabricDriver:

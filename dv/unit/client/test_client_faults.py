@@ -14,8 +14,17 @@ SET_STRIDE = 64
 BASE = 0x20000
 
 
+def same_set(line, count, first=1):
+    return [line + SET_STRIDE * (first + index) for index in range(count)]
+
+
 def whole_line(env):
     return {offset: env.rng.getrandbits(8) for offset in range(defs.LINE_BYTES)}
+
+
+async def answered(env, limit=3000):
+    """Every link request answered; the home may still wait for held data."""
+    await env.wait_for(lambda: env.link_outstanding() == 0, limit, "every link request answered")
 
 
 async def finish(env):
@@ -101,3 +110,50 @@ async def read_behind_snoop_after_reset(dut):
         raise TestbenchError(f"testbench: a read followed a snoop of its set in cycles {parked} only")
     dut._log.info(f"reads one cycle behind a snoop of their set in cycles {parked}")
     await finish(env)
+
+
+@cocotb.test()
+async def wb_ack_before_data(dut):
+    """The home answers WbAck before the WriteBack data has left the client, which DAT credits hold back.
+
+    A second dirty victim of the set takes a writeback entry while the first
+    one's beats still wait. Each WriteBack's beats must carry its own line,
+    sectors and data.
+    """
+    env = ClientEnv(dut, SEED + 2)
+    env.home.wb_ack_early = True
+    acked = []
+
+    def observe(direction, name, beat):
+        if direction == "in" and name == "rsp" and beat.op == defs.FAB_WB_ACK:
+            acked.append(beat.txn)
+
+    env.fabric.observers.append(observe)
+    env.fabric.held.add("dat")
+    await env.start()
+    first = BASE + 0x2003
+    second = first + SET_STRIDE * 9
+    env.write(first, whole_line(env))
+    await answered(env)
+    for line in same_set(first, 8, first=20):
+        env.read(line, 0x01)
+    await answered(env)
+    await env.wait_for(lambda: acked, 500, "WbAck of the first victim")
+
+    env.write(second, {16 * sector + index: env.rng.getrandbits(8) for sector in range(4) for index in range(16)})
+    await answered(env)
+    for line in same_set(first, 8, first=40):
+        env.read(line, 0x01)
+    await answered(env)
+    # the second WriteBack leaves only after the first one's data
+    await env.cycles(20)
+    if env.fabric.available["dat"] or env.home.stats["wb_ack_early"] != 1:
+        raise TestbenchError("testbench: a data credit was given or the first WbAck did not come early")
+
+    env.fabric.held.discard("dat")
+    await env.drain()
+    for line in (first, second):
+        env.read(line, 0xFF)
+    await finish(env)
+    if env.home.stats["wb_ack_early"] != 2:
+        raise TestbenchError(f"{env.home.stats['wb_ack_early']} WriteBacks for the two victims")

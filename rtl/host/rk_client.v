@@ -237,14 +237,12 @@ module rk_client #(
   wire [`RK_LINE_W-1:0] fill_write_data;
   wire fill_in_ready;
 
-  // Home responses: Comp and errors to the miss table, WbAck to the buffer
+  // Home responses: Comp, failed or not, to the miss table and WbAck to the buffer
   wire crsp_for_buffer = (s_crsp_txn[`RK_FAB_TXN_W-1:`RK_FAB_TXN_W-3] == WB_BASE[`RK_FAB_TXN_W-1:`RK_FAB_TXN_W-3]);
   wire crsp_for_mshr = !s_crsp_txn[`RK_FAB_TXN_W-1];
-  wire comp_valid = s_crsp_valid && running_reg && crsp_for_mshr &&
-      ((s_crsp_op == `RK_FAB_COMP) || (s_crsp_op == `RK_FAB_ERROR));
-  wire comp_error = (s_crsp_op == `RK_FAB_ERROR) || (s_crsp_err != `RK_ERR_OK);
-  wire ack_valid = s_crsp_valid && running_reg && crsp_for_buffer &&
-      ((s_crsp_op == `RK_FAB_WB_ACK) || (s_crsp_op == `RK_FAB_ERROR));
+  wire comp_valid = s_crsp_valid && running_reg && crsp_for_mshr && (s_crsp_op == `RK_FAB_COMP);
+  wire comp_error = s_crsp_err != `RK_ERR_OK;
+  wire ack_valid = s_crsp_valid && running_reg && crsp_for_buffer && (s_crsp_op == `RK_FAB_WB_ACK);
 
   assign s_crsp_ready = running_reg;
 

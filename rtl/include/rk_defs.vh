@@ -221,7 +221,6 @@
 `define RK_FAB_WB_ACK 4'h2
 `define RK_FAB_RECALL_DONE 4'h3
 `define RK_FAB_DEV_FLUSH_DONE 4'h4
-`define RK_FAB_ERROR 4'h5
 // Fabric data kinds
 `define RK_FAB_DAT_FILL 4'h1
 `define RK_FAB_DAT_WRITE_BACK 4'h2

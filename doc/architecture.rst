@@ -934,8 +934,9 @@ be written in the same cycle. A lane writes its four banks in any cycle where
 stages 2 and 4 leave them free, and writes only sectors the entry does not
 hold valid. The entry records the sectors written and those that came dirty.
 A sector that comes dirty is kept dirty even where we held it valid, because
-the previous owner's dirty data now lives only with us. Comp and fill beats for
-an idle entry are dropped.
+the previous owner's dirty data now lives only with us. The home echoes only
+the txn of a request it holds, so Comp and fill beats always name a valid
+entry, and the miss table checker asserts that.
 Once Comp and every beat of the halves in Comp's mask are in, the entry offers
 a completion. The completion writes the tag, writes the state (below), reads
 the line for its waiters, pushes CompAck and frees the entry. Its tracker

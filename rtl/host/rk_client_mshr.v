@@ -395,18 +395,14 @@ module rk_client_mshr #(
   reg  [`RK_FAB_DATA_W-1:0] lane_data_reg   [0:1];
   wire [          HALF-1:0] lane_banks      [0:1];
   wire [               1:0] lane_done;
-  wire [               1:0] lane_live;
   wire [               1:0] lane_free;
 
   genvar lane;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
       // Sectors the line already holds valid are never overwritten
-      // Sectors the line already holds valid are never overwritten, and a beat
-      // for an idle entry is dropped
-      assign lane_live[lane] = valid_reg[lane_index_reg[lane]];
-      assign lane_banks[lane] = lane_live[lane] ? (lane_sectors_reg[lane] &
-          ~held_valid_reg[lane_index_reg[lane]][lane*HALF+:HALF]) : {HALF{1'b0}};
+      assign lane_banks[lane] = lane_sectors_reg[lane] &
+          ~held_valid_reg[lane_index_reg[lane]][lane*HALF+:HALF];
       assign lane_done[lane] = lane_valid_reg[lane] && fill_write_grant[lane];
       assign lane_free[lane] = !lane_valid_reg[lane] || lane_done[lane];
       assign fill_write_valid[lane] = lane_valid_reg[lane];
@@ -438,9 +434,6 @@ module rk_client_mshr #(
 
   assign fill_in_ready = fill_in_half ? lane_free[1] : lane_free[0];
 
-  // A Comp for an idle entry is dropped
-  wire comp_taken = comp_valid && valid_reg[comp_index];
-
   // Flags
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -468,7 +461,7 @@ module rk_client_mshr #(
       if (issue_fire) begin
         issued_reg[issue_head] <= 1'b1;
       end
-      if (comp_taken) begin
+      if (comp_valid) begin
         comp_reg[comp_index]  <= 1'b1;
         error_reg[comp_index] <= comp_error;
       end
@@ -496,12 +489,8 @@ module rk_client_mshr #(
   always @(*) begin
     lane_written[0] = {{HALF{1'b0}}, lane_banks[0]};
     lane_written[1] = {lane_banks[1], {HALF{1'b0}}};
-    lane_dirty_written[0] = {
-      {HALF{1'b0}}, lane_sectors_reg[0] & lane_dirty_reg[0] & {HALF{lane_live[0]}}
-    };
-    lane_dirty_written[1] = {
-      lane_sectors_reg[1] & lane_dirty_reg[1] & {HALF{lane_live[1]}}, {HALF{1'b0}}
-    };
+    lane_dirty_written[0] = {{HALF{1'b0}}, lane_sectors_reg[0] & lane_dirty_reg[0]};
+    lane_dirty_written[1] = {lane_sectors_reg[1] & lane_dirty_reg[1], {HALF{1'b0}}};
   end
 
   always @(posedge clk) begin
@@ -532,7 +521,7 @@ module rk_client_mshr #(
             ((lane_done[1] && (lane_index_reg[1] == entry[INDEX_W-1:0])) ? lane_dirty_written[1] :
              {`RK_MASK_W{1'b0}});
       end
-      if (comp_taken && (comp_index == entry[INDEX_W-1:0])) begin
+      if (comp_valid && (comp_index == entry[INDEX_W-1:0])) begin
         comp_mask_reg[entry]  <= comp_error ? {`RK_MASK_W{1'b0}} : comp_mask;
         comp_state_reg[entry] <= comp_state;
       end

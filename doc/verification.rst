@@ -486,6 +486,8 @@ bits) with these additions for unit tests:
   eviction) can land in between;
 - a snoop-only request;
 - a delay before every WbAck, and WbAcks held per line until released;
+- WbAck as soon as a WriteBack arrives, ahead of its data, which is still
+  checked and merged when it comes;
 - an error Comp (no fill, ``mask`` zero, the client's state unchanged) for
   every client read of the lines a test chooses, with the error code it
   chooses;
@@ -503,6 +505,11 @@ ranges: reads use ``txn`` 0 to 0x7F, never one ``txn`` twice before its
 CompAck, and WriteBacks use 0x80 to 0x9F with a nonzero mask. A read request
 of a line that still has an earlier read without its CompAck is counted, since
 the specification allows it.
+
+The link driver can hold back the beats of a write after its first. At a link
+down it can also drop the packets on offer, as the link port does, including
+a write cut after its first beat. The model then takes that write out of the
+order, because the client never received it whole.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -687,6 +694,17 @@ group              test                                              checks
                                                                      lines whose misses are queued
 ``client_perf``    ``hit_latency``                                   target (c), the client's share
                    ``snoop_hit_cost``                                target (c), snoops at one per 8 cycles
+``client_faults``  ``write_cut_by_link_down``                        a full-line write cut by a link down after its
+                                                                     first beat is not performed; a one-beat
+                                                                     partial write of another line after bring-up
+                                                                     writes only its own bytes
+                   ``read_behind_snoop_after_reset``                 after reset, four times, a snoop and a miss of
+                                                                     one set wait through the state walk; the read
+                                                                     taken one cycle behind the snoop is answered
+                   ``wb_ack_before_data``                            WbAck before the data, which held DAT credits
+                                                                     keep in the client; a second victim's
+                                                                     WriteBack, and the first, carry their own
+                                                                     line, sectors and data
 =================  ================================================  ==============================================
 
 ``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect these requests.

@@ -953,7 +953,11 @@ state and even while a miss on the line is in flight. Otherwise:
   with dirty sectors moves to the writeback buffer in stages 2 and 3. A clean
   victim is dropped silently.
 * Anything else goes to a four-entry retry queue. Each miss completion or
-  WbAck lets the queued reads try again, six issues' worth.
+  freed writeback entry lets the queued reads try again, six issues' worth.
+  A read parked only because it followed a snoop of its set has nothing to
+  wait for, so parking it grants the six issues at once. Without that, a read
+  behind a snoop right after reset, with no miss in flight, would never be
+  answered.
 
 RdShared asks for every sector the read needs, even those the line holds
 valid. The fill never overwrites a valid sector, so the answer is the line
@@ -968,8 +972,8 @@ becomes M with those sectors valid and dirty. Otherwise it takes a miss entry,
 its data and byte enables wait in a RAM row of that entry, and RdUnique asks
 for every sector the write covers only in part (a zero mask is an upgrade).
 A write to a line with a miss or a writeback in flight waits for the next
-completion or WbAck. WriteDone is sent once the bytes are merged. A write with
-no sector (``MASK`` zero) gets its WriteDone at once.
+completion or freed writeback entry. WriteDone is sent once the bytes are
+merged. A write with no sector (``MASK`` zero) gets its WriteDone at once.
 
 Writes are pipelined and stay in order. The write intake gathers each
 WriteSectors into one of eight entries, with the fields in flops and the bytes
@@ -978,9 +982,9 @@ at the issue pointer, and stage 3 releases it once it has merged, taken a miss
 entry or finished empty. A write that must wait in stage 2 sets the issue
 pointer back to itself and bumps a 2-bit generation count, so the younger
 writes already in stages 0 and 1 die in stage 2 and are issued again behind
-it. It then sleeps until the next completion or WbAck, unless one came while
-it was in flight. A write that only met a bank conflict goes round again at
-once.
+it. It then sleeps until the next completion or freed writeback entry, unless
+one came while it was in flight. A write that only met a bank conflict goes
+round again at once.
 
 ================================================  ==================
 write stream into owned lines                     writes per cycle
@@ -999,8 +1003,9 @@ be written in the same cycle. A lane writes its four banks in any cycle where
 stages 2 and 4 leave them free, and writes only sectors the entry does not
 hold valid. The entry records the sectors written and those that came dirty.
 A sector that comes dirty is kept dirty even where we held it valid, because
-the previous owner's dirty data now lives only with us. Comp and fill beats for
-an idle entry are dropped.
+the previous owner's dirty data now lives only with us. The home echoes only
+the txn of a request it holds, so Comp and fill beats always name a valid
+entry, and the miss table checker asserts that.
 Once Comp and every beat of the halves in Comp's mask are in, the entry offers
 a completion. The completion writes the tag, writes the state (below), reads
 the line for its waiters, pushes CompAck and frees the entry. Its tracker
@@ -1050,8 +1055,12 @@ Writeback buffer
 An entry holds the line address and dirty mask in flops and the line in a
 one-read one-write RAM. The sender takes entries in allocation order: the
 WriteBack request, then the dirty halves as WRITE_BACK data. The entry stays
-until WbAck, and while it is there a read or write of the line waits in the
-retry queue or the write intake.
+until WbAck has arrived and its data has left, in either order, and while it
+is there a read or write of the line waits in the retry queue or the write
+intake. The home may answer WbAck before the data (it drops a stale WriteBack
+at once, say, while DAT credits hold our beats back), and freeing the entry
+then would let a new victim take it while the sender still reads its line
+address and mask.
 
 Statistics
 ~~~~~~~~~~
@@ -1072,6 +1081,12 @@ Every request carries the link epoch, a 4-bit count of ``link_down`` pulses.
 A request from before a link down finishes its local work (its miss
 completes and fills the cache), and the answer queue drops its answer. A
 request would be answered wrongly only if it lived through sixteen link downs.
+
+The link port drops the rest of a packet at link down, so a WriteSectors may
+be cut after its first beat. The write intake drops such a write and starts
+the next beat at slot zero, as a new packet. A write whose last beat was
+taken is whole and is performed like any other request from before the link
+down.
 
 Fabric port (``rk_fabric_port``)
 --------------------------------
@@ -1115,32 +1130,44 @@ signal                    dir  meaning
 Checkers
 ~~~~~~~~
 
-==============================  =============================================
-checker                         rules
-==============================  =============================================
-``rk_client_checker``           every client channel held until taken with a
-                                stable payload, except that ``s_req`` and
-                                ``s_wrt`` may drop a packet in the
-                                ``link_down`` cycle or the cycle after;
-                                ReadData beats of 1 to 4 slots
-``rk_client_pipe_checker``      no line valid in two ways of a set; no push
-                                into a full queue; allocation only with a free
-                                entry and writeback entry; no data bank read
-                                and written in one cycle; no two operations on
-                                one set in stages 1 and 2 but a read behind a
-                                snoop
-``rk_client_mshr_checker``      at most one miss entry per line; an entry is
-                                reused only after its CompAck; waiters
-                                attach only to a matching entry with room;
-                                Comp, fill, issue and retire only for valid
-                                entries
-``rk_client_wbuf_checker``      one entry per line, allocation only of a free
-                                entry, WbAck only for a valid entry
-``rk_fabric_port_checker``      the home stays within the credits returned;
-                                RecallLine only in the recall class; one
-                                request a cycle; RecallDone only for a busy
-                                tracker
-==============================  =============================================
+====================================  =============================================
+checker                               rules
+====================================  =============================================
+``rk_client_checker``                 every client channel held until taken with a
+                                      stable payload, except that ``s_req`` and
+                                      ``s_wrt`` may drop a packet in the
+                                      ``link_down`` cycle or the cycle after;
+                                      ReadData beats of 1 to 4 slots
+``rk_client_pipe_checker``            no line valid in two ways of a set; no push
+                                      into a full queue; allocation only with a free
+                                      entry and writeback entry; no data bank read
+                                      and written in one cycle; no two operations on
+                                      one set in stages 1 and 2 but a read behind a
+                                      snoop
+``rk_client_mshr_checker``            at most one miss entry per line; an entry is
+                                      reused only after its CompAck; waiters
+                                      attach only to a matching entry with room;
+                                      Comp, fill, issue and retire only for valid
+                                      entries
+``rk_client_wbuf_checker``            one entry per line, allocation only of a free
+                                      entry, WbAck only for a valid entry, no entry
+                                      freed while its data is sent
+``rk_client_write_intake_checker``    entries held, issued, rewound, read and
+                                      released in pointer order; a packet's first
+                                      beat at slot zero; the header stable across a
+                                      packet's beats; full beats until the last,
+                                      which brings the slot count to the popcount of
+                                      ``MASK`` plus ``PARTIAL``
+``rk_client_retry_checker``           a parked read with no budget only while a miss
+                                      or writeback is in flight; with neither in
+                                      flight, the head leaves within 8 cycles in
+                                      which no snoop, write merge or full answer
+                                      queue holds the slot
+``rk_fabric_port_checker``            the home stays within the credits returned;
+                                      RecallLine only in the recall class; one
+                                      request a cycle; RecallDone only for a busy
+                                      tracker
+====================================  =============================================
 
 Not built yet
 ~~~~~~~~~~~~~

@@ -85,7 +85,9 @@ bind rk_client_wbuf rk_client_wbuf_checker u_wbuf_checker (
     .ack_valid  (ack_valid),
     .ack_index  (ack_index),
     .snoop_read (snoop_read_valid),
-    .match_any  (match_any)
+    .match_any  (match_any),
+    .sending    (send_state_reg != SEND_IDLE),
+    .send_index (send_index_reg)
 );
 
 bind rk_fabric_port rk_fabric_port_checker #(
@@ -131,5 +133,24 @@ bind rk_client_write_intake rk_client_write_intake_checker #(
     .rewind_pointer (rewind_pointer),
     .release_valid  (release_valid),
     .read_valid     (read_valid),
-    .read_pointer   (read_pointer)
+    .read_pointer   (read_pointer),
+    .link_down      (link_down),
+    .beat_fire      (beat_fire),
+    .beat_header    (s_wrt_header),
+    .beat_count     (s_wrt_count),
+    .beat_last      (s_wrt_last),
+    .slot_base      (slot_base_reg)
+);
+
+// The retry queue sits in the pipeline and waits on the miss table and the
+// writeback buffer, so its checker is bound one level up
+bind rk_client rk_client_retry_checker u_retry_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .retry_valid   (u_pipe.retry_valid),
+    .retry_pop     (u_pipe.retry_pop),
+    .retry_budget  (u_pipe.u_issue.retry_budget_reg),
+    .slot_open     (u_pipe.u_issue.open_slot && u_pipe.u_issue.ans_room && !u_pipe.u_issue.take_snoop),
+    .miss_busy     (|u_mshr.valid_reg),
+    .writeback_busy(|u_wbuf.valid_reg)
 );

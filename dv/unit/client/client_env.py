@@ -9,7 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from dv.fabric.home import CLIENT, AgentReq, AgentRsp, DataBeat, Home, HomeRsp
+from dv.fabric.home import CLIENT, AgentReq, AgentRsp, DataBeat, FabricError, Home, HomeRsp
 from dv.fabric.sched import Event, Scheduler
 from dv.model import defs
 from dv.model.memory import MemoryModel
@@ -49,6 +49,7 @@ class UnitHome(Home):
         self.dirty_moves_to_client = False
         self.fail_lines = {}
         self.wb_hold_lines = set()
+        self.wb_ack_early = False
 
     def probe(self, line, invalidate):
         op = defs.FAB_RD_UNIQUE if invalidate else defs.FAB_RD_SHARED
@@ -164,7 +165,47 @@ class UnitHome(Home):
             yield self.wb_ack_delay
         if line in self.wb_hold_lines:
             yield lambda: line not in self.wb_hold_lines
+        if self.wb_ack_early:
+            yield from self._write_back_acked_early(line, mask, txn)
+            return
         yield from super()._write_back(line, mask, txn)
+
+    def _write_back_acked_early(self, line, mask, txn):
+        """WbAck as soon as the WriteBack arrives, then the data, which is still checked and merged.
+
+        The line stays busy at the home until its data is in, so later
+        requests of it wait as they do behind any WriteBack. The agent may
+        reuse the txn once WbAck is out, so only this WriteBack's beats are
+        taken, in arrival order.
+        """
+        self.rsp_out.append(HomeRsp(defs.FAB_WB_ACK, txn, I, 0, 0))
+        self.stats["wb_ack_early"] += 1
+        key = (defs.FAB_DAT_WRITE_BACK, txn)
+        halves = [half for half in (0, 1) if (mask >> (4 * half)) & 0xF]
+        start = self.sched.cycle
+        yield lambda: len(self.data_in[key]) >= len(halves) or self.sched.cycle - start > 4000
+        beats = [beat for _, beat in self.data_in[key][:len(halves)]]
+        del self.data_in[key][:len(halves)]
+        if [beat.half for beat in beats] != halves:
+            raise FabricError(f"WriteBack txn {txn} line {line:#x}: data halves {[b.half for b in beats]} "
+                              f"for mask {mask:#04x}")
+        data = {}
+        for beat in beats:
+            if beat.line != line:
+                raise FabricError(f"WriteBack txn {txn} of line {line:#x}: data names line {beat.line:#x}")
+            for index in range(4):
+                if (beat.sectors >> index) & 1:
+                    data[4 * beat.half + index] = ((beat.data >> (128 * index)) & SLOT_MASK).to_bytes(16, "little")
+        if self._sector_mask(data) != mask:
+            raise FabricError(f"WriteBack txn {txn} line {line:#x}: sectors {self._sector_mask(data):#04x}, "
+                              f"mask {mask:#04x}")
+        entry = self.entry(line)
+        if entry.holders.get(CLIENT, I) in (M, O, E):
+            self._merge(line, data, "client write-back")
+            entry.holders.pop(CLIENT, None)
+            self.stats["writebacks"] += 1
+        else:
+            self.stats["writebacks_stale"] += 1
 
 
 class FabricDriver:
@@ -443,6 +484,9 @@ class LinkSide:
         self.dat_first = None
         self.req_taken = 0
         self.first_dat_valid = {}
+        # hold the beats after a write's first one, and drop cut packets at link down
+        self.wrt_hold_rest = False
+        self.cut_at_link_down = False
 
     def idle(self):
         dut = self.dut
@@ -483,7 +527,8 @@ class LinkSide:
             self.wrt_beat = 0
             self.wrt_beats = self.wrt_offer.beats()
             dut.s_wrt_header.value = self.wrt_offer.header()
-        if self.wrt_offer is not None and not (self.wrt_beat and self.wrt_gap and rng.random() < self.wrt_gap / 2):
+        held = self.wrt_beat and (self.wrt_hold_rest or (self.wrt_gap and rng.random() < self.wrt_gap / 2))
+        if self.wrt_offer is not None and not held:
             count, data, last = self.wrt_beats[self.wrt_beat]
             dut.s_wrt_data.value = data
             dut.s_wrt_count.value = count
@@ -501,6 +546,14 @@ class LinkSide:
         self.rsp_ready = int(self.rsp_ready_rate >= 1.0 or rng.random() < self.rsp_ready_rate)
         dut.m_dat_ready.value = self.dat_ready
         dut.m_rsp_ready.value = self.rsp_ready
+
+    def cut(self, board):
+        """Link down as the link port does it: the packets on offer are dropped, a write part taken as well."""
+        self.req_offer = None
+        if self.wrt_offer is not None and self.wrt_beat:
+            board.write_cut(self.wrt_offer.tag)
+        self.wrt_offer = None
+        self.wrt_beat = 0
 
     def sample(self, cycle, board, check_valid):
         dut = self.dut
@@ -819,6 +872,8 @@ class ClientEnv:
             self.link_down_pulse = True
             self.link_up_delay = self.link_drop_request
             self.link_drop_request = 0
+            if self.link.cut_at_link_down:
+                self.link.cut(self.board)
             self.board.orphan_all()
             client_cover.event("link_down_in_traffic")
         if self.link_up_delay:

@@ -1,0 +1,159 @@
+"""Directed client tests of corner cases that the random tests are unlikely to reach."""
+
+import os
+
+import cocotb
+
+from client_env import ClientEnv, TestbenchError, value_of
+from client_model import Header
+from dv.model import defs
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+SET_STRIDE = 64
+BASE = 0x20000
+
+
+def same_set(line, count, first=1):
+    return [line + SET_STRIDE * (first + index) for index in range(count)]
+
+
+def whole_line(env):
+    return {offset: env.rng.getrandbits(8) for offset in range(defs.LINE_BYTES)}
+
+
+async def answered(env, limit=3000):
+    """Every link request answered; the home may still wait for held data."""
+    await env.wait_for(lambda: env.link_outstanding() == 0, limit, "every link request answered")
+
+
+async def finish(env):
+    await env.drain()
+    env.dut._log.info(env.summary())
+
+
+@cocotb.test()
+async def write_cut_by_link_down(dut):
+    """A full-line write cut after its first beat by a link down is dropped, and the next write starts clean.
+
+    The link port empties its receive buffers at link down, so the other four
+    sectors of the cut write never come. A one-beat partial write to another
+    line after bring-up must write only its own bytes.
+    """
+    env = ClientEnv(dut, SEED)
+    env.link.cut_at_link_down = True
+    await env.start()
+    first = BASE + 0x10
+    second = BASE + 0x25
+    for line in (first, second):
+        env.read(line, 0xFF)
+    await env.drain()
+
+    env.link.wrt_hold_rest = True
+    env.write(first, whole_line(env))
+    await env.wait_for(lambda: env.link.wrt_beat == 1, 200, "first beat of the full-line write taken")
+    await env.cycles(3)
+    if env.link.wrt_offer is None:
+        raise TestbenchError("testbench: the full-line write finished before the link down")
+    env.link_drop(30)
+    await env.cycles(2)
+    await env.wait_for(lambda: env.link_is_up, 200, "link up again")
+    env.link.wrt_hold_rest = False
+    await env.cycles(20)
+
+    env.write(second, {0: env.rng.getrandbits(8), 9: env.rng.getrandbits(8)})
+    await env.drain()
+    for line in (first, second):
+        env.read(line, 0xFF)
+    await finish(env)
+
+
+@cocotb.test()
+async def read_behind_snoop_after_reset(dut):
+    """A miss that follows a snoop of its set right after reset is answered.
+
+    Both wait through the state walk after reset, the snoop goes first and the
+    read one cycle behind it. The read decides from the state before the snoop,
+    misses and is parked, with no miss in flight whose end would wake it.
+    """
+    env = ClientEnv(dut, SEED + 1)
+    last_snoop = {}
+    parked = []
+
+    # the snoop and the read as the client takes them, from the testbench top
+    def watch_parking(env):
+        if value_of(dut.s_req_valid) and value_of(dut.s_req_ready):
+            line = Header.decode(value_of(dut.s_req_header)).line
+            snooped_line = last_snoop.get(env.cycle - 1)
+            if snooped_line is not None and (line - snooped_line) % SET_STRIDE == 0:
+                parked.append(env.cycle)
+        if value_of(dut.csnp_valid) and value_of(dut.csnp_ready):
+            last_snoop[env.cycle] = value_of(dut.csnp_line)
+
+    env.hooks.append(watch_parking)
+    snooped = BASE + 0x1000
+    read = snooped + SET_STRIDE
+    env.home.probe(snooped, False)
+    env.read(read, 0x0F)
+    await env.start()
+    await env.drain(limit=5000)
+    for round_index in range(3):
+        env.reset(6)
+        await env.cycles(2)
+        snooped += 2 * SET_STRIDE * 8 + 1
+        read = snooped + SET_STRIDE
+        env.home.probe(snooped, round_index % 2 == 1)
+        env.read(read, 0xFF)
+        await env.wait_for(lambda: env.rst_value == 1, 50, "reset release")
+        await env.drain(limit=5000)
+    if len(parked) < 4:
+        raise TestbenchError(f"testbench: a read followed a snoop of its set in cycles {parked} only")
+    dut._log.info(f"reads one cycle behind a snoop of their set in cycles {parked}")
+    await finish(env)
+
+
+@cocotb.test()
+async def wb_ack_before_data(dut):
+    """The home answers WbAck before the WriteBack data has left the client, which DAT credits hold back.
+
+    A second dirty victim of the set takes a writeback entry while the first
+    one's beats still wait. Each WriteBack's beats must carry its own line,
+    sectors and data.
+    """
+    env = ClientEnv(dut, SEED + 2)
+    env.home.wb_ack_early = True
+    acked = []
+
+    def observe(direction, name, beat):
+        if direction == "in" and name == "rsp" and beat.op == defs.FAB_WB_ACK:
+            acked.append(beat.txn)
+
+    env.fabric.observers.append(observe)
+    env.fabric.held.add("dat")
+    await env.start()
+    first = BASE + 0x2003
+    second = first + SET_STRIDE * 9
+    env.write(first, whole_line(env))
+    await answered(env)
+    for line in same_set(first, 8, first=20):
+        env.read(line, 0x01)
+    await answered(env)
+    await env.wait_for(lambda: acked, 500, "WbAck of the first victim")
+
+    env.write(second, {16 * sector + index: env.rng.getrandbits(8) for sector in range(4) for index in range(16)})
+    await answered(env)
+    for line in same_set(first, 8, first=40):
+        env.read(line, 0x01)
+    await answered(env)
+    # the second WriteBack leaves only after the first one's data
+    await env.cycles(20)
+    if env.fabric.available["dat"] or env.home.stats["wb_ack_early"] != 1:
+        raise TestbenchError("testbench: a data credit was given or the first WbAck did not come early")
+
+    env.fabric.held.discard("dat")
+    await env.drain()
+    for line in (first, second):
+        env.read(line, 0xFF)
+    await finish(env)
+    if env.home.stats["wb_ack_early"] != 2:
+        raise TestbenchError(f"{env.home.stats['wb_ack_early']} WriteBacks for the two victims")

@@ -97,9 +97,19 @@ PROTOCOL), and so does every other read attached to that request. A write whose
 WriteDone carries a non-zero ``ERR`` gets SLVERR on B. Other reads of the same
 MSHR that were served by another request are not affected.
 
-Request granule. ``CONTROL.GRANULE`` (16, 32, 64 or 128 bytes) rounds each
-read request outwards to whole granules of the line. Sectors that arrive with
-no waiter for them are discarded.
+Request granule. ``CONTROL.GRANULE`` (16, 32, 64 or 128 bytes) rounds each read
+request outwards to whole granules of the line. Sectors that arrive with no
+waiter for them are discarded. A read accepted after a write to ``CONTROL`` has
+completed is rounded at the new granule, and one accepted earlier at the old or
+the new granule. A request widened by a read, or a follow-up, asks only for the
+sectors of that read's granules that its MSHR has not requested yet. While the
+granule stays the same, every ReadSectors mask is therefore whole granules.
+After a change, a request formed earlier goes out at the old granule, and a
+follow-up may cover part of a granule whose other sectors were requested at the
+old one. Every mask is whole granules of the smallest granule in force since
+its MSHR opened. For example, a read of sector 0 at 16 bytes asks for 0x01, and
+once the granule is 32 bytes a read of sector 1 that follows up on the same
+MSHR asks for 0x02.
 
 Link down. When the link goes down (peer reset), every read whose request
 had been sent or was waiting to be sent gets SLVERR, and so does every write

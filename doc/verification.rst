@@ -932,7 +932,7 @@ contain it. The unit testbench adds these checks:
 * A ReadSectors never reuses a tag with an outstanding ReadSectors of another
   line or with an outstanding WriteSectors, never asks a sector twice under
   one tag, and its mask is whole granules of a granule in force since the last
-  idle point.
+  idle point (the granule set at reset counts as one).
 * A WriteSectors carries exactly one slot per masked sector plus the
   byte-enable slot, four slots to a beat except the last, with one header.
 * Rejected bursts and reads accepted while the link is down never reach the
@@ -979,6 +979,11 @@ group                test                           checks
                                                     sectors is a follow-up on the same tag; a read
                                                     inside the follow-up attaches, and one inside
                                                     the older first request opens a new MSHR
+\                    ``granule_change_in_flight``   the granule grows while a read waits behind
+                                                    ``m_req`` (its request keeps the old granule)
+                                                    and while a request is answered late (the
+                                                    follow-up asks the new granules less the
+                                                    sectors already requested)
 \                    ``every_granule``              reads at each granule, masks rounded out
 \                    ``writes_and_epochs``          reads and partial writes on 6 lines and 8 IDs,
                                                     many reads right after a write on its ID

@@ -15,7 +15,7 @@ EVENTS = [
     "r_backpressure", "b_backpressure", "req_backpressure", "wrt_backpressure", "read_after_write_same_id_line",
     "sectors_discarded", "older_request_new_mshr", "write_held_link_down", "rejected_write_late_data",
     "rejected_write_then_write", "rejected_write_then_write_same_id", "write_closed_mshrs", "overlap_new_mshr",
-    "error_with_followup_held", "mshrs_full_with_writes", "aw_ahead_of_w",
+    "error_with_followup_held", "mshrs_full_with_writes", "aw_ahead_of_w", "followup_after_granule_change",
 ]
 
 read_cover = coverage_section(

@@ -248,7 +248,8 @@ class GpuPortEnv:
         dut.rst_n.value = 0
         dut.link_up.value = 0
         dut.link_down.value = 0
-        dut.cfg_granule.value = 0
+        dut.cfg_granule.value = self.granule
+        self.host.granules = {self.granule}
         dut.m_req_ready.value = 0
         dut.m_wrt_ready.value = 0
         self.dat.clear()

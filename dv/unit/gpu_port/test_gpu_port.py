@@ -143,6 +143,80 @@ async def merge_queued_and_followup(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def granule_change_in_flight(dut):
+    """A request formed before GRANULE grows goes out at the old granule, and a follow-up after the change asks
+    only the sectors of its granules that the MSHR has not requested (the interface specification, Request
+    granule)."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    env.host.hold_all = True
+    issued = 0
+    await env.wait_cycles(300)
+
+    def requests_since(count):
+        return [(r.tag, r.line, r.mask) for r in env.host.log[count:]]
+
+    def shown(requests):
+        return [(tag, hex(line), hex(mask)) for tag, line, mask in requests]
+
+    pairs = [(0, 1), (0, 3), (1, 2), (1, 3), (2, 3), (0, 2)]
+    for index, (old, new) in enumerate(pairs):
+        # read queued at the old granule, sent at the new one
+        # The first pair starts from the granule in force at reset
+        line = CPU_BASE_LINE + 0x180 + 2 * index
+        if env.granule != old:
+            env.set_granule(old)
+        env.req_ready_rate = 0.0
+        count = len(env.host.log)
+        env.read(*sector_read(line, 1, 7)[:2], arid=index, size=4)
+        issued += 1
+        await env.wait_for(lambda: env.ar_accepted == issued, 200, "read accepted")
+        await env.wait_cycles(8)
+        env.set_granule(new)
+        env.req_ready_rate = 1.0
+        await env.wait_for(lambda: len(env.host.log) > count, 1000, "request of the queued read")
+        await env.wait_cycles(10)
+        expected = granule_mask(0xFE, old)
+        sent = requests_since(count)
+        if [(lin, mask) for _, lin, mask in sent] != [(line, expected)]:
+            raise CheckError(f"granule {old} to {new}: a read of sectors 1 to 7 queued before the change sent "
+                             f"{shown(sent)}, expected one request of mask {expected:#04x}")
+
+        # follow-up after the change
+        line += 1
+        env.set_granule(old)
+        count = len(env.host.log)
+        env.read(*sector_read(line, 0)[:2], arid=index + 100, size=4)
+        issued += 1
+        await env.wait_for(lambda: len(env.host.log) > count, 1000, "first request")
+        await env.wait_cycles(4)
+        first = requests_since(count)
+        requested = granule_mask(0x01, old)
+        if [(lin, mask) for _, lin, mask in first] != [(line, requested)]:
+            raise CheckError(f"granule {old}: a read of sector 0 sent {shown(first)}, expected one request "
+                             f"of mask {requested:#04x}")
+        env.set_granule(new)
+        await env.wait_cycles(4)
+        sector = defs.GRANULE_BYTES[old] // defs.SECTOR_BYTES
+        count = len(env.host.log)
+        env.read(*sector_read(line, sector)[:2], arid=index + 200, size=4)
+        issued += 1
+        await env.wait_for(lambda: len(env.host.log) > count, 1000, "follow-up request")
+        await env.wait_cycles(4)
+        expected = granule_mask(1 << sector, new) & ~requested
+        follow = requests_since(count)
+        if follow != [(first[0][0], line, expected)]:
+            raise CheckError(f"granule {old} to {new}: a read of sector {sector} after the change sent "
+                             f"{shown(follow)}, expected a follow-up on tag {first[0][0]} of mask {expected:#04x}")
+        if granule_mask(expected, new) != expected:
+            env.coverage.event("followup_after_granule_change")
+    env.host.hold_all = False
+    env.host.release(env.cycle)
+    await env.drain(issued, 0)
+    export("granule_change_in_flight")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def every_granule(dut):
     """Each granule rounds requests out to whole granules; extra sectors are discarded."""
     env = GpuPortEnv(dut)

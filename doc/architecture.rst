@@ -734,8 +734,11 @@ marked stale, all rows in parallel. That is a read MSHR with a request
 outstanding or pending, or a write MSHR whose WriteSectors was sent. A stale
 MSHR is closed at once, leaves the issue picker, and drops a pick it already
 won. Its answers will never come, so it waits for the walk. The walk starts 16
-cycles after ``link_down``, or later if the REQ or WRT output still holds a
-packet, and visits the 256 MSHRs one per cycle. The delay lets answers that the
+cycles after ``link_down``, or later if a packet that was on the REQ or WRT
+output at ``link_down`` has not left yet, and visits the 256 MSHRs one per
+cycle. Packets loaded after ``link_down`` belong to fresh MSHRs and never hold
+the walk back, because the link can be up again within the 16 cycles and
+streaming reads would then keep REQ busy for as long as they last. The delay lets answers that the
 distributor took before the link went down reach the table first, so an abort
 never overtakes a real answer. A stale MSHR that is still busy when the walk
 reaches it gets ``abort_valid``. Its pending request is dropped, everything

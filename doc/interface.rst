@@ -111,13 +111,14 @@ its MSHR opened. For example, a read of sector 0 at 16 bytes asks for 0x01, and
 once the granule is 32 bytes a read of sector 1 that follows up on the same
 MSHR asks for 0x02.
 
-Link down. When the link goes down (peer reset), every read whose request
-had been sent or was waiting to be sent gets SLVERR, and so does every write
-whose WriteSectors had been sent. A write accepted but not yet sent is held and
-sent once the link is up again. Reads accepted while the link is down get
-SLVERR without using the link. Reads and writes accepted after the link is up
-again are served normally, whatever the state of the earlier ones. A read or
-write whose answer had already arrived when the link went down may complete
+Link down. When the link goes down (peer reset), every read whose request had
+been sent or was waiting to be sent gets SLVERR, and so does every write whose
+WriteSectors had been sent. A write accepted but not yet sent is held and sent
+once the link is up again. Reads accepted while the link is down get SLVERR
+without using the link. These SLVERR answers never wait for traffic accepted
+after the link is up again to pause. Reads and writes accepted after the link
+is up again are served normally, whatever the state of the earlier ones. A read
+or write whose answer had already arrived when the link went down may complete
 either with OKAY (and its data) or with SLVERR; the order is free. A request
 counts as sent once it is offered to the link port, so a ReadSectors already
 offered is never widened and fails at link down. Per-ID order is kept.

@@ -1051,6 +1051,13 @@ group                test                           checks
                                                     to 200 cycles later, with bursts issued while
                                                     it is down; bursts taken once it is up again
                                                     must all succeed
+\                    ``link_bounce_streaming``      64 full-line reads on 16 IDs lose their
+                                                    requests when the link goes down for 4
+                                                    cycles, then full-line reads stream with
+                                                    ``m_req`` ready 40% so REQ never empties;
+                                                    every lost read gets SLVERR within 528
+                                                    cycles and new reads on the 16 IDs finish
+                                                    while the stream goes on
 \                    ``reset_in_traffic``           reset with reads and writes outstanding, an
                                                     AR queued as reset ends, then clean traffic
 \                    ``statistics_error_bursts``    ``stat_read`` and ``stat_write`` count the

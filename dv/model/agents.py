@@ -21,6 +21,7 @@ class ReadRecord:
     must_fail: bool = False
     beats: list = field(default_factory=list)
     done: bool = False
+    done_cycle: int = None
 
 
 @dataclass
@@ -139,6 +140,7 @@ class GpuPortModel:
 
     def _finish_read(self, cycle, record):
         record.done = True
+        record.done_cycle = cycle
         self.reads_done += 1
         if record.accepted:
             self.open_reads[record.burst.line].remove(record)

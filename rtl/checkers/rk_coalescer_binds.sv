@@ -1,23 +1,31 @@
 // Checkers of the request coalescer
-bind rk_coalescer rk_coalescer_checker u_coalescer_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .arvalid    (s_axi_arvalid),
-    .arready    (s_axi_arready),
-    .ar_payload ({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, 5'd0}),
-    .awvalid    (s_axi_awvalid),
-    .awready    (s_axi_awready),
-    .aw_payload ({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst, 5'd0}),
-    .wvalid     (s_axi_wvalid),
-    .wready     (s_axi_wready),
-    .w_payload  ({s_axi_wdata, s_axi_wstrb, s_axi_wlast}),
-    .req_valid  (m_req_valid),
-    .req_ready  (m_req_ready),
-    .req_header (m_req_header),
-    .wrt_valid  (m_wrt_valid),
-    .wrt_ready  (m_wrt_ready),
-    .wrt_payload({m_wrt_header, m_wrt_data, m_wrt_count, m_wrt_last}),
-    .enable     (intake_enable)
+bind rk_coalescer rk_coalescer_checker #(
+    .DRAIN_CYCLES(DRAIN_CYCLES)
+) u_coalescer_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .arvalid        (s_axi_arvalid),
+    .arready        (s_axi_arready),
+    .ar_payload     ({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, 5'd0}),
+    .awvalid        (s_axi_awvalid),
+    .awready        (s_axi_awready),
+    .aw_payload     ({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst, 5'd0}),
+    .wvalid         (s_axi_wvalid),
+    .wready         (s_axi_wready),
+    .w_payload      ({s_axi_wdata, s_axi_wstrb, s_axi_wlast}),
+    .req_valid      (m_req_valid),
+    .req_ready      (m_req_ready),
+    .req_header     (m_req_header),
+    .wrt_valid      (m_wrt_valid),
+    .wrt_ready      (m_wrt_ready),
+    .wrt_payload    ({m_wrt_header, m_wrt_data, m_wrt_count, m_wrt_last}),
+    .enable         (intake_enable),
+    .link_down      (link_down),
+    .walk_pending   (walk_pending_reg),
+    .walk_active    (walk_active_reg),
+    .walk_index     (walk_index_reg),
+    .req_before_down(req_before_down_reg),
+    .wrt_before_down(wrt_before_down_reg)
 );
 
 bind rk_coalescer_intake rk_coalescer_intake_checker #(

@@ -185,33 +185,44 @@ module rk_coalescer (
 
   // Link-down walk
   //
-  // The walk starts DRAIN_CYCLES after link_down, once the REQ and WRT outputs
-  // are empty. Answers the distributor had already taken can still come out
-  // of its pipeline for a few cycles, and an abort must never overtake them.
+  // The walk starts DRAIN_CYCLES after link_down, once the packets that were
+  // on the REQ and WRT outputs at link_down have left. Answers the distributor
+  // had already taken can still come out of its pipeline for a few cycles, and
+  // an abort must never overtake them. Packets loaded after link_down belong
+  // to fresh MSHRs, so we never wait for them: with the link back up inside
+  // the drain, streaming reads keep REQ busy for as long as they last.
   reg                       walk_pending_reg;
   reg                       walk_active_reg;
   reg  [       INDEX_W-1:0] walk_index_reg;
   reg  [       DRAIN_W-1:0] drain_reg;
+  reg                       req_before_down_reg;
+  reg                       wrt_before_down_reg;
   reg                       abort_valid_reg;
   reg  [       INDEX_W-1:0] abort_mshr_reg;
   wire                      drained;
+  wire                      req_leaves;
+  wire                      wrt_packet_leaves;
   wire                      walk_start;
   wire                      abort_now;
   wire                      issue_enable;
 
   assign drained = (drain_reg == {DRAIN_W{1'b0}});
-  assign walk_start = walk_pending_reg && drained && !req_busy && !wrt_busy;
+  assign req_leaves = m_req_valid && m_req_ready;
+  assign wrt_packet_leaves = m_wrt_valid && m_wrt_ready && m_wrt_last;
+  assign walk_start = walk_pending_reg && drained && !req_before_down_reg && !wrt_before_down_reg;
   assign abort_now = walk_active_reg && walk_valid && walk_abort;
   assign issue_enable = link_up;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      walk_pending_reg <= 1'b0;
-      walk_active_reg  <= 1'b0;
-      walk_index_reg   <= {INDEX_W{1'b0}};
-      drain_reg        <= {DRAIN_W{1'b0}};
-      abort_valid_reg  <= 1'b0;
-      abort_mshr_reg   <= {INDEX_W{1'b0}};
+      walk_pending_reg    <= 1'b0;
+      walk_active_reg     <= 1'b0;
+      walk_index_reg      <= {INDEX_W{1'b0}};
+      drain_reg           <= {DRAIN_W{1'b0}};
+      req_before_down_reg <= 1'b0;
+      wrt_before_down_reg <= 1'b0;
+      abort_valid_reg     <= 1'b0;
+      abort_mshr_reg      <= {INDEX_W{1'b0}};
     end else begin
       abort_valid_reg <= abort_now;
       abort_mshr_reg  <= walk_index_reg;
@@ -220,6 +231,16 @@ module rk_coalescer (
       end else if (!drained) begin
         drain_reg <= drain_reg - 1'b1;
       end
+
+      // Packets on the outputs at link_down
+      if (link_down) begin
+        req_before_down_reg <= (req_busy && !req_leaves) || issue_valid;
+        wrt_before_down_reg <= (wrt_busy && !wrt_packet_leaves) || send_valid;
+      end else begin
+        req_before_down_reg <= req_before_down_reg && !m_req_ready;
+        wrt_before_down_reg <= wrt_before_down_reg && !wrt_packet_leaves;
+      end
+
       if (link_down) begin
         walk_pending_reg <= 1'b1;
         walk_active_reg  <= 1'b0;

@@ -1,6 +1,7 @@
 """GPU port: error answers, late answers, rejected bursts, link down and reset in traffic."""
 
 import cocotb
+from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiBurstType
 
 from dv.model import defs
@@ -523,3 +524,90 @@ async def link_down_in_traffic(dut):
     if env.model.slverr_reads == 0:
         raise CheckError("no read failed at link down")
     export("link_down_in_traffic")
+
+
+# A peer reset seen through a short PHY delay: the link is up again well inside the 16-cycle drain
+BOUNCE_DOWN_CYCLES = 4
+BOUNCE_STALE_IDS = 16
+BOUNCE_STALE_READS = 64
+BOUNCE_STREAM_READS = 1500
+# 16 drain cycles and one cycle per MSHR for the walk, then two cycles per stale R beat, because the
+# stream takes at least half of R
+BOUNCE_SLVERR_BOUND = 16 + 256 + 2 * 2 * BOUNCE_STALE_READS
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def link_bounce_streaming(dut):
+    """The link goes down and is up again four cycles later while full-line reads stream with m_req
+    never empty. Every read whose request was lost gets SLVERR within a bound, and reads on the same
+    IDs are served again while the stream goes on."""
+    env = GpuPortEnv(dut, watchdog_cycles=5000)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.host.hold_all = True
+    reads = 0
+
+    # stale reads, requests sent and answers held
+    for index in range(BOUNCE_STALE_READS):
+        env.read(line_address(CPU_BASE_LINE + 0xA000 + index), 128, index % BOUNCE_STALE_IDS)
+        reads += 1
+    await env.wait_for(lambda: env.ar_accepted == reads and len(env.host.log) == reads, 2000,
+                       "stale reads sent")
+    await env.take_link_down()
+    down_cycle = env.cycle
+    stale = [record for queue in env.model.reads.values() for record in queue]
+    for record in stale:
+        record.must_fail = True
+    env.coverage.event("read_slverr_link_down")
+    env.host.hold_all = False
+    await env.bring_up(cycles=BOUNCE_DOWN_CYCLES)
+
+    # Requests arrive faster than m_req takes them, so the REQ output is never empty
+    env.req_ready_rate = 0.4
+    stream_records = []
+    stale_numbers = {record.number for record in stale}
+
+    async def watch_stale_ids():
+        seen = set()
+        while True:
+            for arid in range(BOUNCE_STALE_IDS):
+                for record in env.model.reads.get(arid, ()):
+                    if record.number not in stale_numbers and record.number not in seen:
+                        seen.add(record.number)
+                        stream_records.append(record)
+            await RisingEdge(dut.clk)
+
+    watcher = cocotb.start_soon(watch_stale_ids())
+
+    stream_lines = [CPU_BASE_LINE + 0xA100 + index for index in range(512)]
+    for index in range(BOUNCE_STREAM_READS):
+        while reads - env.ar_accepted > 16:
+            await env.wait_cycles(1)
+        arid = rng.randrange(BOUNCE_STALE_IDS) if index % 8 == 0 else rng.randrange(BOUNCE_STALE_IDS, 1024)
+        env.read(line_address(stream_lines[index % len(stream_lines)]), 128, arid)
+        reads += 1
+    stream_end = env.cycle
+    watcher.cancel()
+
+    late = [record for record in stale if not record.done]
+    if late:
+        raise CheckError(f"{len(late)} of {BOUNCE_STALE_READS} stale reads still open at cycle {stream_end}, "
+                         f"{stream_end - down_cycle} cycles after link down, first read {late[0].number} "
+                         f"ID {late[0].id:#x}")
+    served = {record.id for record in stream_records if record.done}
+    blocked = sorted(set(range(BOUNCE_STALE_IDS)) - served)
+    if blocked:
+        raise CheckError(f"no read taken after the link came back finished on IDs {blocked} "
+                         f"by cycle {stream_end}")
+    slow = [record for record in stale if record.done_cycle - down_cycle > BOUNCE_SLVERR_BOUND]
+    if slow:
+        raise CheckError(f"{len(slow)} stale reads got SLVERR more than {BOUNCE_SLVERR_BOUND} cycles after "
+                         f"link down, the last at cycle {max(r.done_cycle for r in slow)} for link down at "
+                         f"cycle {down_cycle}")
+    env.req_ready_rate = 1.0
+    slverr = env.model.slverr_reads
+    await env.drain(reads, 0)
+    if env.model.slverr_reads != slverr:
+        raise CheckError(f"{env.model.slverr_reads - slverr} reads failed with the link up")
+    export("link_bounce_streaming")

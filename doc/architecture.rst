@@ -786,7 +786,11 @@ checker                          rules
 ===============================  ===================================================
 ``rk_coalescer_checker``         AR, AW, W, REQ and WRT held until taken with a
                                  stable payload; no ready in the first cycle after
-                                 reset; every ReadSectors well formed
+                                 reset; every ReadSectors well formed; the
+                                 link-down walk starts at most 16 cycles after the
+                                 packets offered before ``link_down`` have left,
+                                 waits for no packet loaded later, and visits one
+                                 MSHR a cycle up to the last
 ``rk_coalescer_intake_checker``  write address queue never pushed when full or
                                  popped when empty, its count following pushes and
                                  pops, and its head held until taken; a rejected
@@ -801,7 +805,12 @@ checker                          rules
                                  attach only to an open MSHR; waiter and
                                  outstanding counts never underflow; at most eight
                                  requests outstanding; a stale MSHR is never issued
-                                 or attached to, and only stale ones are aborted
+                                 or attached to, and only stale ones are aborted; a
+                                 read attaches only to an MSHR of its own line; a
+                                 read allocated while its line has a latest write
+                                 not yet done is held, and only on that write; the
+                                 ReadSectors of one MSHR ask disjoint sectors, and
+                                 each answer carries only sectors outstanding
 ``rk_write_buffer_checker``      the MSHR order queue never overflows; a line is
                                  sent only with its MSHR
 ===============================  ===================================================

@@ -7,19 +7,26 @@ module rk_mshr_table_checker (
     input logic [      `RK_MSHRS-1:0] valid,
     input logic [      `RK_MSHRS-1:0] open,
     input logic [      `RK_MSHRS-1:0] stale,
-    input logic [`RK_LINE_ADDR_W-1:0] line        [`RK_MSHRS],
-    input logic [     `RK_WAITER_W:0] waiters     [`RK_MSHRS],
-    input logic [                3:0] outstanding [`RK_MSHRS],
+    input logic [      `RK_MSHRS-1:0] write,
+    input logic [      `RK_MSHRS-1:0] latest,
+    input logic [      `RK_MSHRS-1:0] done,
+    input logic [`RK_LINE_ADDR_W-1:0] line            [`RK_MSHRS],
+    input logic [     `RK_MASK_W-1:0] pending         [`RK_MSHRS],
+    input logic [     `RK_WAITER_W:0] waiters         [`RK_MSHRS],
+    input logic [                3:0] outstanding     [`RK_MSHRS],
     input logic                       alloc_valid,
     input logic [     `RK_MSHR_W-1:0] alloc_index,
     input logic                       alloc_write,
     input logic [`RK_LINE_ADDR_W-1:0] alloc_line,
+    input logic                       alloc_held,
+    input logic [     `RK_MSHR_W-1:0] alloc_hold_index,
     input logic                       attach_valid,
     input logic [     `RK_MSHR_W-1:0] attach_index,
     input logic                       issue_valid,
     input logic [     `RK_MSHR_W-1:0] issue_index,
     input logic                       answer_valid,
     input logic [     `RK_MSHR_W-1:0] answer_index,
+    input logic [     `RK_MASK_W-1:0] answer_mask,
     input logic                       done_valid,
     input logic [     `RK_MSHR_W-1:0] done_index,
     input logic                       serve_valid,
@@ -56,6 +63,44 @@ module rk_mshr_table_checker (
     end
   end
 
+  // Write epoch: the latest write of the line that is not done
+  logic [MSHRS-1:0] epoch_write;
+
+  always_comb begin
+    for (int entry = 0; entry < MSHRS; entry++) begin
+      epoch_write[entry] = valid[entry] && write[entry] && latest[entry] && !done[entry] &&
+          line[entry] == alloc_line && !(done_valid && int'(done_index) == entry) &&
+          !(abort_valid && int'(walk_index) == entry);
+    end
+  end
+
+  // Sectors asked by each MSHR's ReadSectors and answered since it was allocated
+  logic [`RK_MASK_W-1:0] issued_reg  [MSHRS];
+  logic [`RK_MASK_W-1:0] answered_reg[MSHRS];
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < MSHRS; entry++) begin
+      if (!rst_n || (alloc_valid && int'(alloc_index) == entry)) begin
+        issued_reg[entry]   <= '0;
+        answered_reg[entry] <= '0;
+      end else begin
+        if (issue_valid && int'(issue_index) == entry) begin
+          issued_reg[entry] <= issued_reg[entry] | pending[entry];
+        end
+        if (answer_valid && int'(answer_index) == entry && !write[entry]) begin
+          answered_reg[entry] <= answered_reg[entry] | answer_mask;
+        end
+      end
+    end
+  end
+
+  // Sectors asked again, and sectors answered that are not outstanding
+  logic [`RK_MASK_W-1:0] overlap;
+  logic [`RK_MASK_W-1:0] unexpected;
+
+  assign overlap = pending[issue_index] & issued_reg[issue_index];
+  assign unexpected = answer_mask & ~(issued_reg[answer_index] & ~answered_reg[answer_index]);
+
   one_open_read_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) opened_reg |-> !duplicate)
   else $error("two open read MSHRs for line %h", opened_line_reg);
@@ -69,6 +114,32 @@ module rk_mshr_table_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       attach_valid |-> valid[attach_index] && open[attach_index] && waiters[attach_index] != 0)
   else $error("waiter attached to MSHR %0d, which is not open", attach_index);
+
+  // The coalescer drives the stage 3 line on alloc_line in every cycle
+  attach_own_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attach_valid |-> line[attach_index] == alloc_line)
+  else $error("waiter of line %h attached to MSHR %0d of another line", alloc_line, attach_index);
+
+  held_on_own_line_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && !alloc_write && alloc_held |-> epoch_write[alloc_hold_index])
+  else $error("read of line %h held on MSHR %0d, not its write", alloc_line, alloc_hold_index);
+
+  read_after_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && !alloc_write && epoch_write != '0 |-> alloc_held)
+  else $error("read of line %h allocated unheld while a write of the line is pending", alloc_line);
+
+  // Outstanding ReadSectors of one MSHR ask disjoint sectors
+  requests_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> overlap == '0)
+  else $error("MSHR %0d asks sectors %h again", $sampled(issue_index), $sampled(overlap));
+
+  answers_asked_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_valid && !write[answer_index] |-> unexpected == '0)
+  else $error("MSHR %0d answered sectors %h not outstanding", answer_index, $sampled(unexpected));
 
   waiters_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -701,6 +701,13 @@ header must not change while it waits for ``m_req_ready``. Stage 3 treats the
 picked MSHR as if its request were already sent. A pick whose MSHR has
 nothing pending any more (it was aborted) is dropped.
 
+The picker works in two levels to keep its carry chains short. The MSHRs form
+16 groups of 16, each with its own round-robin pointer, and a 16-way
+round-robin over the groups that have a candidate picks the group. Only the
+winning group's pointer moves. For example, with candidates 3 and 5 in group 0
+and 40 in group 2, the picks run 3, 40, 5, so an MSHR never waits for more
+than 256 picks.
+
 Write data buffer
 ~~~~~~~~~~~~~~~~~
 

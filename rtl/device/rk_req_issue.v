@@ -22,25 +22,35 @@ module rk_req_issue (
   localparam MSHRS = `RK_MSHRS;
   localparam INDEX_W = `RK_MSHR_W;
   localparam MASK_W = `RK_MASK_W;
+  localparam GROUP_W = 4;
+  localparam GROUP = 1 << GROUP_W;
+  localparam GROUPS = MSHRS / GROUP;
+  localparam GROUP_INDEX_W = INDEX_W - GROUP_W;
 
-  reg                      pick_valid_reg;
-  reg     [   INDEX_W-1:0] pick_index_reg;
-  reg                      pick_valid_next;
-  reg     [   INDEX_W-1:0] pick_index_next;
-  reg                      req_valid_reg;
-  reg     [`RK_SLOT_W-1:0] req_header_reg;
-  reg                      followup_reg;
-  reg     [     MSHRS-1:0] picked_mask;
-  reg     [   INDEX_W-1:0] grant_index;
-  wire    [     MSHRS-1:0] candidates;
-  wire    [     MSHRS-1:0] grant;
-  wire                     out_free;
-  wire                     consume;
-  wire                     load;
-  wire                     advance;
-  wire    [`RK_SLOT_W-1:0] header;
+  reg                          pick_valid_reg;
+  reg     [       INDEX_W-1:0] pick_index_reg;
+  reg                          pick_valid_next;
+  reg     [       INDEX_W-1:0] pick_index_next;
+  reg                          req_valid_reg;
+  reg     [    `RK_SLOT_W-1:0] req_header_reg;
+  reg                          followup_reg;
+  reg     [         MSHRS-1:0] picked_mask;
+  wire    [         MSHRS-1:0] candidates;
+  wire    [        GROUPS-1:0] group_request;
+  wire    [        GROUPS-1:0] group_grant;
+  wire    [         MSHRS-1:0] member_grant;
+  reg     [GROUPS*GROUP_W-1:0] member_index;
+  reg     [ GROUP_INDEX_W-1:0] grant_group;
+  reg     [       GROUP_W-1:0] grant_member;
+  wire    [       INDEX_W-1:0] grant_index;
+  wire                         out_free;
+  wire                         consume;
+  wire                         load;
+  wire                         advance;
+  wire    [    `RK_SLOT_W-1:0] header;
 
-  integer                  entry;
+  integer                      group_entry;
+  integer                      member_entry;
 
   // Candidate MSHRs
   always @(*) begin
@@ -50,34 +60,74 @@ module rk_req_issue (
 
   assign candidates = ready_vector & ~picked_mask;
 
+  // Two-level round robin over groups of 16 MSHRs. A flat 256-way arbiter
+  // puts two 256-bit carry chains in series, and this keeps every chain at
+  // 16 bits. Only the winning group's own pointer moves, so a waiting MSHR
+  // is still picked within 256 picks.
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      assign group_request[group] = (candidates[group*GROUP+:GROUP] != {GROUP{1'b0}});
+
+      rk_arb_rr #(
+          .N(GROUP)
+      ) u_member_arb (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .request(candidates[group*GROUP+:GROUP]),
+          .advance(advance && group_grant[group]),
+          .grant  (member_grant[group*GROUP+:GROUP])
+      );
+    end
+  endgenerate
+
   rk_arb_rr #(
-      .N(MSHRS)
-  ) u_arb (
+      .N(GROUPS)
+  ) u_group_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(candidates),
+      .request(group_request),
       .advance(advance),
-      .grant  (grant)
+      .grant  (group_grant)
   );
 
+  // Member index of every group, then the winning group's
   always @(*) begin
-    grant_index = {INDEX_W{1'b0}};
-    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
-      grant_index = grant_index | (grant[entry] ? entry[INDEX_W-1:0] : {INDEX_W{1'b0}});
+    member_index = {(GROUPS * GROUP_W) {1'b0}};
+    for (group_entry = 0; group_entry < GROUPS; group_entry = group_entry + 1) begin
+      for (member_entry = 0; member_entry < GROUP; member_entry = member_entry + 1) begin
+        if (member_grant[group_entry*GROUP+member_entry]) begin
+          member_index[group_entry*GROUP_W+:GROUP_W] =
+              member_index[group_entry*GROUP_W+:GROUP_W] | member_entry[GROUP_W-1:0];
+        end
+      end
     end
   end
 
+  always @(*) begin
+    grant_group  = {GROUP_INDEX_W{1'b0}};
+    grant_member = {GROUP_W{1'b0}};
+    for (group_entry = 0; group_entry < GROUPS; group_entry = group_entry + 1) begin
+      if (group_grant[group_entry]) begin
+        grant_group  = grant_group | group_entry[GROUP_INDEX_W-1:0];
+        grant_member = grant_member | member_index[group_entry*GROUP_W+:GROUP_W];
+      end
+    end
+  end
+
+  assign grant_index = {grant_group, grant_member};
+
   // Pick register, then load into the REQ output
-  assign out_free = !req_valid_reg || m_req_ready;
-  assign consume  = pick_valid_reg && enable && out_free;
-  assign load     = consume && (pick_pending != {MASK_W{1'b0}});
-  assign advance  = !pick_valid_reg || consume;
+  assign out_free    = !req_valid_reg || m_req_ready;
+  assign consume     = pick_valid_reg && enable && out_free;
+  assign load        = consume && (pick_pending != {MASK_W{1'b0}});
+  assign advance     = !pick_valid_reg || consume;
 
   always @(*) begin
     pick_valid_next = pick_valid_reg;
     pick_index_next = pick_index_reg;
     if (advance) begin
-      pick_valid_next = (candidates != {MSHRS{1'b0}});
+      pick_valid_next = (group_request != {GROUPS{1'b0}});
       pick_index_next = grant_index;
     end
   end

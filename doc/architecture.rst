@@ -730,6 +730,13 @@ header must not change while it waits for ``m_req_ready``. Stage 3 treats the
 picked MSHR as if its request were already sent. A pick whose MSHR has
 nothing pending any more (it was aborted) is dropped.
 
+The picker works in two levels to keep its carry chains short. The MSHRs form
+16 groups of 16, each with its own round-robin pointer, and a 16-way
+round-robin over the groups that have a candidate picks the group. Only the
+winning group's pointer moves. For example, with candidates 3 and 5 in group 0
+and 40 in group 2, the picks run 3, 40, 5, so an MSHR never waits for more
+than 256 picks.
+
 Write data buffer
 ~~~~~~~~~~~~~~~~~
 
@@ -763,8 +770,11 @@ marked stale, all rows in parallel. That is a read MSHR with a request
 outstanding or pending, or a write MSHR whose WriteSectors was sent. A stale
 MSHR is closed at once, leaves the issue picker, and drops a pick it already
 won. Its answers will never come, so it waits for the walk. The walk starts 16
-cycles after ``link_down``, or later if the REQ or WRT output still holds a
-packet, and visits the 256 MSHRs one per cycle. The delay lets answers that the
+cycles after ``link_down``, or later if a packet that was on the REQ or WRT
+output at ``link_down`` has not left yet, and visits the 256 MSHRs one per
+cycle. Packets loaded after ``link_down`` belong to fresh MSHRs and never hold
+the walk back, because the link can be up again within the 16 cycles and
+streaming reads would then keep REQ busy for as long as they last. The delay lets answers that the
 distributor took before the link went down reach the table first, so an abort
 never overtakes a real answer. A stale MSHR that is still busy when the walk
 reaches it gets ``abort_valid``. Its pending request is dropped, everything
@@ -812,7 +822,11 @@ checker                          rules
 ===============================  ===================================================
 ``rk_coalescer_checker``         AR, AW, W, REQ and WRT held until taken with a
                                  stable payload; no ready in the first cycle after
-                                 reset; every ReadSectors well formed
+                                 reset; every ReadSectors well formed; the
+                                 link-down walk starts at most 16 cycles after the
+                                 packets offered before ``link_down`` have left,
+                                 waits for no packet loaded later, and visits one
+                                 MSHR a cycle up to the last
 ``rk_coalescer_intake_checker``  write address queue never pushed when full or
                                  popped when empty, its count following pushes and
                                  pops, and its head held until taken; a rejected
@@ -833,7 +847,12 @@ checker                          rules
                                  attach only to an open MSHR; waiter and
                                  outstanding counts never underflow; at most eight
                                  requests outstanding; a stale MSHR is never issued
-                                 or attached to, and only stale ones are aborted
+                                 or attached to, and only stale ones are aborted; a
+                                 read attaches only to an MSHR of its own line; a
+                                 read allocated while its line has a latest write
+                                 not yet done is held, and only on that write; the
+                                 ReadSectors of one MSHR ask disjoint sectors, and
+                                 each answer carries only sectors outstanding
 ``rk_write_buffer_checker``      the MSHR order queue never overflows; a line is
                                  sent only with its MSHR
 ===============================  ===================================================

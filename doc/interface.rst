@@ -97,17 +97,28 @@ PROTOCOL), and so does every other read attached to that request. A write whose
 WriteDone carries a non-zero ``ERR`` gets SLVERR on B. Other reads of the same
 MSHR that were served by another request are not affected.
 
-Request granule. ``CONTROL.GRANULE`` (16, 32, 64 or 128 bytes) rounds each
-read request outwards to whole granules of the line. Sectors that arrive with
-no waiter for them are discarded.
+Request granule. ``CONTROL.GRANULE`` (16, 32, 64 or 128 bytes) rounds each read
+request outwards to whole granules of the line. Sectors that arrive with no
+waiter for them are discarded. A read accepted after a write to ``CONTROL`` has
+completed is rounded at the new granule, and one accepted earlier at the old or
+the new granule. A request widened by a read, or a follow-up, asks only for the
+sectors of that read's granules that its MSHR has not requested yet. While the
+granule stays the same, every ReadSectors mask is therefore whole granules.
+After a change, a request formed earlier goes out at the old granule, and a
+follow-up may cover part of a granule whose other sectors were requested at the
+old one. Every mask is whole granules of the smallest granule in force since
+its MSHR opened. For example, a read of sector 0 at 16 bytes asks for 0x01, and
+once the granule is 32 bytes a read of sector 1 that follows up on the same
+MSHR asks for 0x02.
 
-Link down. When the link goes down (peer reset), every read whose request
-had been sent or was waiting to be sent gets SLVERR, and so does every write
-whose WriteSectors had been sent. A write accepted but not yet sent is held and
-sent once the link is up again. Reads accepted while the link is down get
-SLVERR without using the link. Reads and writes accepted after the link is up
-again are served normally, whatever the state of the earlier ones. A read or
-write whose answer had already arrived when the link went down may complete
+Link down. When the link goes down (peer reset), every read whose request had
+been sent or was waiting to be sent gets SLVERR, and so does every write whose
+WriteSectors had been sent. A write accepted but not yet sent is held and sent
+once the link is up again. Reads accepted while the link is down get SLVERR
+without using the link. These SLVERR answers never wait for traffic accepted
+after the link is up again to pause. Reads and writes accepted after the link
+is up again are served normally, whatever the state of the earlier ones. A read
+or write whose answer had already arrived when the link went down may complete
 either with OKAY (and its data) or with SLVERR; the order is free. A request
 counts as sent once it is offered to the link port, so a ReadSectors already
 offered is never widened and fails at link down. Per-ID order is kept.

@@ -856,6 +856,11 @@ group              test                                              checks
                                                                      keep in the client; a second victim's
                                                                      WriteBack, and the first, carry their own
                                                                      line, sectors and data
+                   ``snoops_through_write_hits``                     1,200 one-sector write hits at one a cycle,
+                                                                     with a miss, a hit and a snoop of another
+                                                                     line every 16 cycles: every snoop taken
+                                                                     within 4 cycles plus one per completion,
+                                                                     every read within 12
 =================  ================================================  ==============================================
 
 ``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect these requests.

@@ -157,3 +157,124 @@ async def wb_ack_before_data(dut):
     await finish(env)
     if env.home.stats["wb_ack_early"] != 2:
         raise TestbenchError(f"{env.home.stats['wb_ack_early']} WriteBacks for the two victims")
+
+
+class PortWait:
+    """Longest time an offer waits on a valid-ready port, counted from its first offered cycle."""
+
+    def __init__(self, valid, ready):
+        self.valid = valid
+        self.ready = ready
+        self.start = None
+        self.waits = []
+
+    def sample(self, cycle):
+        if not value_of(self.valid):
+            self.start = None
+            return None
+        if self.start is None:
+            self.start = cycle
+        if not value_of(self.ready):
+            return None
+        start, self.start = self.start, None
+        self.waits.append((start, cycle - start))
+        return start
+
+
+# A snoop with room in its queues is taken within four cycles against a stream
+# of write hits (two merges ahead of it in stages 1 and 2, then a write into its
+# set), plus one cycle for each completion that stage 0 takes first.
+SNOOP_WAIT_LIMIT = 4
+# A read takes turns with writes, behind snoops and completions, which come
+# first and are spread out here; it never waits more than this.
+READ_WAIT_LIMIT = 12
+WRITE_STREAM = 1200
+EPISODE_GAP = 16
+MISS_ROUND_TRIP = 80
+
+
+@cocotb.test()
+async def snoops_through_write_hits(dut):
+    """Snoops, reads and misses of other lines make progress through a stream of one-sector write hits.
+
+    One line per set is written to M first, then 1,200 one-sector writes hit
+    them at one a cycle, in set order, always in the first four sectors, so
+    the write merge takes a bank of the first fill lane in every cycle. Every
+    16 cycles a line of another tag is read (a miss, which needs a fill and a
+    completion), read again (a hit) and then snooped; one snoop comes before
+    the stream starts. Every snoop and read must be taken by the client within
+    the limits above, and every answer must come.
+    """
+    env = ClientEnv(dut, SEED + 3, extra_sector_rate=0.0)
+    await env.start()
+    sets = 8
+    write_lines = [BASE + 0x4000 + index for index in range(sets)]
+    for line in write_lines:
+        env.write(line, whole_line(env))
+    early = BASE + 0x4000 + sets * 40
+    env.read(early, 0xFF)
+    await env.drain()
+
+    snoop_port = PortWait(dut.csnp_valid, dut.csnp_ready)
+    read_port = PortWait(dut.s_req_valid, dut.s_req_ready)
+    comp_acks = []
+    snoop_waits = []
+
+    def watch(env):
+        start = snoop_port.sample(env.cycle)
+        if start is not None:
+            snoop_waits.append((start, env.cycle))
+        read_port.sample(env.cycle)
+
+    def observe(direction, name, beat):
+        if direction == "out" and name == "rsp" and beat.op == defs.FAB_COMP_ACK:
+            comp_acks.append(env.cycle)
+
+    env.hooks.append(watch)
+    env.fabric.observers.append(observe)
+    streaming = True
+
+    def episodes():
+        index = 0
+        while streaming:
+            line = BASE + 0x4000 + sets * (1 + index // sets) + index % sets
+            env.read(line, 0xFF)
+            yield MISS_ROUND_TRIP // 2
+            env.read(line, 1 << (index % 8), hit_candidate=True)
+            yield MISS_ROUND_TRIP // 2
+            env.home.probe(line, index % 4 != 3)
+            index += 1
+            yield EPISODE_GAP
+
+    sent = 0
+    first_cycle = env.cycle
+    while sent < WRITE_STREAM:
+        while sent < WRITE_STREAM and len(env.link.wrt_queue) < 4:
+            line = write_lines[sent % sets]
+            sector = (sent // sets) % 4
+            env.write(line, {16 * sector + offset: env.rng.getrandbits(8) for offset in range(16)})
+            sent += 1
+        if sent == 12:
+            env.home.probe(early, False)
+            env.sched.spawn(episodes())
+        await env.cycles(1)
+    streaming = False
+    stream_cycles = env.cycle - first_cycle
+    await finish(env)
+
+    dut._log.info(f"{WRITE_STREAM} writes offered over {stream_cycles} cycles, {len(snoop_waits)} snoops, "
+                  f"{len(read_port.waits)} reads")
+    if len(snoop_waits) < WRITE_STREAM // (MISS_ROUND_TRIP + EPISODE_GAP):
+        raise TestbenchError(f"testbench: only {len(snoop_waits)} snoops reached the client")
+    late = []
+    for start, taken in snoop_waits:
+        completions = sum(1 for cycle in comp_acks if start <= cycle <= taken + 8)
+        if taken - start > SNOOP_WAIT_LIMIT + completions:
+            late.append(f"offered in cycle {start}, taken after {taken - start} ({completions} completions)")
+    worst_read = max(wait for _, wait in read_port.waits)
+    dut._log.info(f"longest snoop wait {max(taken - start for start, taken in snoop_waits)} cycles, "
+                  f"longest read wait {worst_read} cycles")
+    if late:
+        raise TestbenchError(f"{len(late)} snoops over the wait limit: " + "; ".join(late[:4]))
+    if worst_read > READ_WAIT_LIMIT:
+        raise TestbenchError(f"a read waited {worst_read} cycles, limit {READ_WAIT_LIMIT}")

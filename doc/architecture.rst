@@ -933,6 +933,30 @@ in stage 2 (a dirty victim, for example) goes round again as below. An operation
 enters stage 0 only if the queue it may push into in stage 3 has room for it
 and for every operation ahead of it.
 
+Left alone, writes back to back would keep a merge in stage 2 in every cycle
+and shut everything else out for as long as the stream lasts. So while another
+operation waits in stage 0 with room for its pushes, a write never follows a
+write. The waiting operation can be a completion, a snoop, a retried read, a
+read, or a fill lane that stage 4 merges kept off the data banks in the cycle
+before. Stage 2 is then clear of merges at least every other cycle. A write
+also waits while a snoop or completion of its set waits, because it would hold
+that operation back for two more cycles through the set interlock.
+
+With these rules a snoop that has room for its SnpResp and data waits at most
+five cycles, counted afresh after each completion, which goes first. In the
+worst case two merges in stages 1 and 2 hold it, a read follows the snoop
+before it into its set, and a merge passes on either side of that read. The
+client checker asserts this bound. Against a stream of write hits alone the
+wait is two cycles, and each snoop costs the stream two slots, its own and the
+one left empty behind the last merge. The rules act only behind a write, so
+the cost of snoops to read hits stays one slot each.
+
+In the client test of 1,200 one-sector write hits at one a cycle
+(``make test-client_faults``), with a miss, a hit and a snoop of other lines
+every 16 cycles, the longest snoop wait was 2 cycles and the longest read wait
+5. Before these rules a snoop offered early in that stream waited 1,194 cycles,
+until the stream ended.
+
 A snoop takes one slot, so snoops at one per 8 cycles cost 12.5% of hit
 throughput, within the 15% budget. State writes use the write port of the state
 banks and never take a slot.

@@ -859,7 +859,7 @@ group              test                                              checks
                    ``snoops_through_write_hits``                     1,200 one-sector write hits at one a cycle,
                                                                      with a miss, a hit and a snoop of another
                                                                      line every 16 cycles: every snoop taken
-                                                                     within 4 cycles plus one per completion,
+                                                                     within 5 cycles plus one per completion,
                                                                      every read within 12
 =================  ================================================  ==============================================
 

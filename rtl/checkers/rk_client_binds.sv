@@ -49,7 +49,10 @@ bind rk_client_pipe rk_client_pipe_checker u_pipe_checker (
     .wb_alloc(wb_alloc_valid),
     .wb_free_any(wb_free_any),
     .s2_set_match_s1(s1_valid_reg && s2_valid_reg && (s1_set == s2_set) &&
-                     !((s2_op_reg == 3'd3) && (s1_op_reg == 3'd1)))
+                     !((s2_op_reg == 3'd3) && (s1_op_reg == 3'd1))),
+    .snoop_waiting(s_csnp_valid && !init_active && u_issue.crsp_room && u_issue.sdat_room),
+    .snoop_taken(s_csnp_ready),
+    .complete_taken(mshr_complete_take)
 );
 
 bind rk_client_mshr rk_client_mshr_checker u_mshr_checker (
@@ -145,12 +148,12 @@ bind rk_client_write_intake rk_client_write_intake_checker #(
 // The retry queue sits in the pipeline and waits on the miss table and the
 // writeback buffer, so its checker is bound one level up
 bind rk_client rk_client_retry_checker u_retry_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .retry_valid   (u_pipe.retry_valid),
-    .retry_pop     (u_pipe.retry_pop),
-    .retry_budget  (u_pipe.u_issue.retry_budget_reg),
-    .slot_open     (u_pipe.u_issue.open_slot && u_pipe.u_issue.ans_room && !u_pipe.u_issue.take_snoop),
-    .miss_busy     (|u_mshr.valid_reg),
+    .clk(clk),
+    .rst_n(rst_n),
+    .retry_valid(u_pipe.retry_valid),
+    .retry_pop(u_pipe.retry_pop),
+    .retry_budget(u_pipe.u_issue.retry_budget_reg),
+    .slot_open(u_pipe.u_issue.open_slot && u_pipe.u_issue.ans_room && !u_pipe.u_issue.take_snoop),
+    .miss_busy(|u_mshr.valid_reg),
     .writeback_busy(|u_wbuf.valid_reg)
 );

@@ -18,8 +18,13 @@ module rk_client_pipe_checker (
     input logic       mshr_free_any,
     input logic       wb_alloc,
     input logic       wb_free_any,
-    input logic       s2_set_match_s1
+    input logic       s2_set_match_s1,
+    input logic       snoop_waiting,
+    input logic       snoop_taken,
+    input logic       complete_taken
 );
+
+  localparam SNOOP_WAIT_LIMIT = 5;
 
   // No line sits valid in two ways of its set
   single_owner :
@@ -50,12 +55,27 @@ module rk_client_pipe_checker (
   assert property (@(posedge clk) disable iff (!rst_n) wb_alloc |-> wb_free_any)
   else $error("victim moved to a full writeback buffer");
 
-
-
   // Two operations on one set are never in stages 1 and 2 together, except a
   // read right behind a snoop
   set_interlock :
   assert property (@(posedge clk) disable iff (!rst_n) !s2_set_match_s1)
   else $error("two operations on one set in stages 1 and 2");
+
+  // Cycles a snoop has waited with room for its pushes, counted afresh after
+  // each completion, which goes first
+  logic [2:0] snoop_wait_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !snoop_waiting || snoop_taken || complete_taken) begin
+      snoop_wait_reg <= 3'd0;
+    end else if (snoop_wait_reg != 3'd7) begin
+      snoop_wait_reg <= snoop_wait_reg + 3'd1;
+    end
+  end
+
+  // Write merges never hold a snoop back for long
+  snoop_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_wait_reg <= SNOOP_WAIT_LIMIT)
+  else $error("snoop waited %0d cycles with room for its answer", $sampled(snoop_wait_reg));
 
 endmodule

@@ -4,9 +4,10 @@
 // order completion, snoop, retried read, then writes and reads taking turns.
 // An operation goes only when its set is clear of stages 1 and 2 and the
 // queues it may push into in stage 3 have room for it and for everything
-// ahead of it. Reads parked in the retry queue come back after a miss
-// retires or a writeback entry frees, six issues' worth each time, or at once
-// when a read was parked only for following a snoop of its set.
+// ahead of it, and while anything else waits a write never follows a write.
+// Reads parked in the retry queue come back after a miss retires or a
+// writeback entry frees, six issues' worth each time, or at once when a read
+// was parked only for following a snoop of its set.
 `include "rk_defs.vh"
 
 module rk_client_issue #(
@@ -46,6 +47,7 @@ module rk_client_issue #(
     input wire                    s1_valid,
     input wire [             2:0] s1_op,
     input wire [$clog2(SETS)-1:0] s1_set,
+    input wire                    s1_write,
     input wire                    s2_valid,
     input wire [             2:0] s2_op,
     input wire [$clog2(SETS)-1:0] s2_set,
@@ -65,6 +67,10 @@ module rk_client_issue #(
     input  wire       write_wait,
     input  wire       write_sleep,
     output wire [1:0] write_generation,
+
+    // Fill lanes of the data banks
+    input wire [1:0] fill_write_valid,
+    input wire [1:0] fill_write_grant,
 
     // Progress elsewhere
     input  wire mshr_retire_event,
@@ -215,6 +221,34 @@ module rk_client_issue #(
   // A write may enter behind a merge; it checks its own bank reads in stage 2
   wire write_slot = !init_active;
 
+  // Fairness against write streams. Anything but a write needs stage 2 clear
+  // of a merge, so writes back to back would shut it out for as long as they
+  // last. A fill lane kept off the banks by stage 4 merges counts as waiting a
+  // cycle late, because its grant comes from stage 2.
+  reg fill_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_wait_reg <= 1'b0;
+    end else begin
+      fill_wait_reg <= (fill_write_valid & ~fill_write_grant) != 2'b00;
+    end
+  end
+
+  wire s1_merge_op = s1_valid && ((s1_op == OP_WRITE) || ((s1_op == OP_COMPLETE) && s1_write));
+  wire complete_waiting = mshr_complete_valid && ans_room && crsp_room;
+  wire snoop_waiting = s_csnp_valid && crsp_room && sdat_room;
+  wire retry_waiting = retry_valid && (retry_budget_reg != 4'd0) && ans_room;
+  wire read_waiting = s_req_valid && ans_room && retry_room;
+  wire others_waiting = complete_waiting || snoop_waiting || retry_waiting || read_waiting ||
+      fill_wait_reg;
+  // A write into the set of a waiting snoop or completion would hold it
+  // back by two more cycles, so it waits too
+  wire write_meets_snoop = snoop_waiting && (wr_line[SET_W-1:0] == s_csnp_line[SET_W-1:0]);
+  wire write_meets_complete = complete_waiting &&
+      (wr_line[SET_W-1:0] == mshr_complete_line[SET_W-1:0]);
+  wire write_yield = (others_waiting && s1_merge_op) || write_meets_snoop || write_meets_complete;
+
   wire complete_ok = open_slot && mshr_complete_valid && ans_room && crsp_room && !set_busy_complete;
   wire snoop_ok = open_slot && s_csnp_valid && crsp_room && sdat_room && !set_busy_snoop;
   // A retried read frees its own entry, so it needs one place less
@@ -228,7 +262,7 @@ module rk_client_issue #(
   wire write_bank_busy = (s2_write_op && ((wr_partial & s2_mask) != {`RK_MASK_W{1'b0}})) ||
       (s2_complete_merge && (wr_partial != {`RK_MASK_W{1'b0}}));
   wire write_ok = write_slot && wr_valid && !write_wait_reg && ans_room && !set_busy_write &&
-      !write_bank_busy;
+      !write_bank_busy && !write_yield;
   wire read_ok = open_slot && s_req_valid && ans_room && retry_room && !set_busy_read;
 
   // Writes and reads take turns when both can go

@@ -181,12 +181,14 @@ class PortWait:
         return start
 
 
-# A snoop with room in its queues is taken within four cycles against a stream
-# of write hits (two merges ahead of it in stages 1 and 2, then a write into its
-# set), plus one cycle for each completion that stage 0 takes first.
-SNOOP_WAIT_LIMIT = 4
-# A read takes turns with writes, behind snoops and completions, which come
-# first and are spread out here; it never waits more than this.
+# A snoop with room in its queues waits at most five cycles, plus one for each
+# completion that stage 0 takes first. Two merges in stages 1 and 2 hold it for
+# two cycles, and no write then follows a write or enters its set. The worst
+# case adds a read that follows the snoop before it into the set, and a merge
+# on each side of that read.
+SNOOP_WAIT_LIMIT = 5
+# A read gets a slot within four cycles by taking turns with writes, and the
+# snoop or completion that may come first costs up to four more each.
 READ_WAIT_LIMIT = 12
 WRITE_STREAM = 1200
 EPISODE_GAP = 16

@@ -845,6 +845,9 @@ group              test                                              checks
                                                                      lines whose misses are queued
 ``client_perf``    ``hit_latency``                                   target (c), the client's share
                    ``snoop_hit_cost``                                target (c), snoops at one per 8 cycles
+                   ``sequential_sector_misses``                      16-byte reads through 48 lines that miss,
+                                                                     one offered a cycle: no REQ stall over 8
+                                                                     cycles while miss entries are free
 ``client_faults``  ``write_cut_by_link_down``                        a full-line write cut by a link down after its
                                                                      first beat is not performed; a one-beat
                                                                      partial write of another line after bring-up

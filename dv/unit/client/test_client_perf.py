@@ -6,7 +6,7 @@ from pathlib import Path
 import cocotb
 
 import client_cover
-from client_env import ClientEnv, TestbenchError
+from client_env import ClientEnv, TestbenchError, value_of
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 HIT_LATENCY_TARGET = 5
@@ -109,3 +109,51 @@ async def snoop_hit_cost(dut):
     for name, cost in (("in turn", peak_cost), ("random", random_cost)):
         if cost > SNOOP_COST_TARGET:
             raise TestbenchError(f"snoops cost {cost}% of hit throughput ({name} lines), target {SNOOP_COST_TARGET}%")
+
+
+SEQUENTIAL_LINES = 48
+SEQUENTIAL_STALL_LIMIT = 8
+
+
+@cocotb.test()
+async def sequential_sector_misses(dut):
+    """16-byte reads walking through lines that miss, one ReadSectors offered every cycle.
+
+    Reads of one line meet in a set, so each waits two cycles for the one
+    before it to leave stages 1 and 2. Miss entries stay free throughout, so
+    with one lookup a cycle no other stall should be longer than a few
+    cycles of re-issued parked reads.
+    """
+    env = ClientEnv(dut, SEED + 2, extra_sector_rate=0.0)
+    await env.start()
+    stalls = []
+    state = {"start": None}
+
+    def watch(env):
+        if not value_of(dut.s_req_valid):
+            state["start"] = None
+            return
+        if state["start"] is None:
+            state["start"] = env.cycle
+        if value_of(dut.s_req_ready):
+            stalls.append(env.cycle - state["start"])
+            state["start"] = None
+
+    env.hooks.append(watch)
+    reads = [(BASE + 0x800 + index // 8, 1 << (index % 8)) for index in range(8 * SEQUENTIAL_LINES)]
+    first = env.cycle
+    while reads:
+        while reads and env.link_outstanding() < 128:
+            line, mask = reads.pop(0)
+            env.read(line, mask)
+        await env.cycles(1)
+    accepted = env.cycle - first
+    await env.drain()
+    env.hooks.pop()
+    longest = max(stalls)
+    long_stalls = sum(1 for stall in stalls if stall > SEQUENTIAL_STALL_LIMIT)
+    dut._log.info(f"{len(stalls)} sequential 16-byte reads taken in {accepted} cycles, longest REQ stall "
+                  f"{longest} cycles, {long_stalls} stalls over {SEQUENTIAL_STALL_LIMIT}")
+    if longest > SEQUENTIAL_STALL_LIMIT:
+        raise TestbenchError(f"the REQ stream stalled {longest} cycles with miss entries free, "
+                             f"limit {SEQUENTIAL_STALL_LIMIT}")

@@ -862,8 +862,9 @@ group              test                                              checks
                    ``snoops_through_write_hits``                     1,200 one-sector write hits at one a cycle,
                                                                      with a miss, a hit and a snoop of another
                                                                      line every 16 cycles: every snoop taken
-                                                                     within 5 cycles plus one per completion,
-                                                                     every read within 12
+                                                                     within 5 cycles plus one per completion
+                                                                     and its SnpResp out 5 cycles later, every
+                                                                     read taken within 12
 =================  ================================================  ==============================================
 
 ``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect these requests.

@@ -187,6 +187,10 @@ class PortWait:
 # case adds a read that follows the snoop before it into the set, and a merge
 # on each side of that read.
 SNOOP_WAIT_LIMIT = 5
+# A snoop taken in cycle t pushes its SnpResp in stage 3 at t + 3, and the
+# response queue and the fabric port add a cycle each while the home has
+# response credits to spare, as it does here.
+SNOOP_ANSWER_LIMIT = 5
 # A read gets a slot within four cycles by taking turns with writes, and the
 # snoop or completion that may come first costs up to four more each.
 READ_WAIT_LIMIT = 12
@@ -203,9 +207,9 @@ async def snoops_through_write_hits(dut):
     them at one a cycle, in set order, always in the first four sectors, so
     the write merge takes a bank of the first fill lane in every cycle. Every
     16 cycles a line of another tag is read (a miss, which needs a fill and a
-    completion), read again (a hit) and then snooped; one snoop comes before
-    the stream starts. Every snoop and read must be taken by the client within
-    the limits above, and every answer must come.
+    completion), read again (a hit) and then snooped; one snoop comes early in
+    the stream. Every snoop and read must be taken by the client, and every
+    SnpResp sent, within the limits above, and every answer must come.
     """
     env = ClientEnv(dut, SEED + 3, extra_sector_rate=0.0)
     await env.start()
@@ -221,16 +225,19 @@ async def snoops_through_write_hits(dut):
     read_port = PortWait(dut.s_req_valid, dut.s_req_ready)
     comp_acks = []
     snoop_waits = []
+    snoop_answers = []
 
     def watch(env):
         start = snoop_port.sample(env.cycle)
         if start is not None:
-            snoop_waits.append((start, env.cycle))
+            snoop_waits.append((start, env.cycle, value_of(dut.csnp_txn)))
         read_port.sample(env.cycle)
 
     def observe(direction, name, beat):
         if direction == "out" and name == "rsp" and beat.op == defs.FAB_COMP_ACK:
             comp_acks.append(env.cycle)
+        if direction == "out" and name == "rsp" and beat.op == defs.FAB_SNP_RESP:
+            snoop_answers.append((env.cycle, beat.txn))
 
     env.hooks.append(watch)
     env.fabric.observers.append(observe)
@@ -249,6 +256,7 @@ async def snoops_through_write_hits(dut):
             yield EPISODE_GAP
 
     sent = 0
+    snooped_early = False
     first_cycle = env.cycle
     while sent < WRITE_STREAM:
         while sent < WRITE_STREAM and len(env.link.wrt_queue) < 4:
@@ -256,7 +264,8 @@ async def snoops_through_write_hits(dut):
             sector = (sent // sets) % 4
             env.write(line, {16 * sector + offset: env.rng.getrandbits(8) for offset in range(16)})
             sent += 1
-        if sent == 12:
+        if sent >= 12 and not snooped_early:
+            snooped_early = True
             env.home.probe(early, False)
             env.sched.spawn(episodes())
         await env.cycles(1)
@@ -269,14 +278,21 @@ async def snoops_through_write_hits(dut):
     if len(snoop_waits) < WRITE_STREAM // (MISS_ROUND_TRIP + EPISODE_GAP):
         raise TestbenchError(f"testbench: only {len(snoop_waits)} snoops reached the client")
     late = []
-    for start, taken in snoop_waits:
+    answer_delays = []
+    for start, taken, txn in snoop_waits:
         completions = sum(1 for cycle in comp_acks if start <= cycle <= taken + 8)
         if taken - start > SNOOP_WAIT_LIMIT + completions:
             late.append(f"offered in cycle {start}, taken after {taken - start} ({completions} completions)")
+        answer = next((cycle for cycle, answer_txn in snoop_answers if answer_txn == txn and cycle > taken), None)
+        if answer is None or answer - taken > SNOOP_ANSWER_LIMIT:
+            late.append(f"taken in cycle {taken}, SnpResp in cycle {answer}")
+        else:
+            answer_delays.append(answer - taken)
     worst_read = max(wait for _, wait in read_port.waits)
-    dut._log.info(f"longest snoop wait {max(taken - start for start, taken in snoop_waits)} cycles, "
+    dut._log.info(f"longest snoop wait {max(taken - start for start, taken, _ in snoop_waits)} cycles, "
+                  f"longest from take to SnpResp {max(answer_delays, default=None)}, "
                   f"longest read wait {worst_read} cycles")
     if late:
-        raise TestbenchError(f"{len(late)} snoops over the wait limit: " + "; ".join(late[:4]))
+        raise TestbenchError(f"{len(late)} snoops over their limits: " + "; ".join(late[:4]))
     if worst_read > READ_WAIT_LIMIT:
         raise TestbenchError(f"a read waited {worst_read} cycles, limit {READ_WAIT_LIMIT}")

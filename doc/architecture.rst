@@ -948,8 +948,9 @@ worst case two merges in stages 1 and 2 hold it, a read follows the snoop
 before it into its set, and a merge passes on either side of that read. The
 client checker asserts this bound. Against a stream of write hits alone the
 wait is two cycles, and each snoop costs the stream two slots, its own and the
-one left empty behind the last merge. The rules act only behind a write, so
-the cost of snoops to read hits stays one slot each.
+one left empty behind the last merge, plus up to two more when the next write
+falls in the snoop's set and waits out the set interlock. The rules act only
+behind a write, so the cost of snoops to read hits stays one slot each.
 
 In the client test of 1,200 one-sector write hits at one a cycle
 (``make test-client_faults``), with a miss, a hit and a snoop of other lines

@@ -845,6 +845,9 @@ group              test                                              checks
                                                                      lines whose misses are queued
 ``client_perf``    ``hit_latency``                                   target (c), the client's share
                    ``snoop_hit_cost``                                target (c), snoops at one per 8 cycles
+                   ``sequential_sector_misses``                      16-byte reads through 48 lines that miss,
+                                                                     one offered a cycle: no REQ stall over 8
+                                                                     cycles while miss entries are free
 ``client_faults``  ``write_cut_by_link_down``                        a full-line write cut by a link down after its
                                                                      first beat is not performed; a one-beat
                                                                      partial write of another line after bring-up
@@ -856,6 +859,12 @@ group              test                                              checks
                                                                      keep in the client; a second victim's
                                                                      WriteBack, and the first, carry their own
                                                                      line, sectors and data
+                   ``snoops_through_write_hits``                     1,200 one-sector write hits at one a cycle,
+                                                                     with a miss, a hit and a snoop of another
+                                                                     line every 16 cycles: every snoop taken
+                                                                     within 5 cycles plus one per completion
+                                                                     and its SnpResp out 5 cycles later, every
+                                                                     read taken within 12
 =================  ================================================  ==============================================
 
 ``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect these requests.

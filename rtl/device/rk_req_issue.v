@@ -47,7 +47,7 @@ module rk_req_issue (
   wire                         consume;
   wire                         load;
   wire                         advance;
-  wire    [    `RK_SLOT_W-1:0] header;
+  reg     [    `RK_SLOT_W-1:0] header;
 
   integer                      group_entry;
   integer                      member_entry;
@@ -132,16 +132,15 @@ module rk_req_issue (
     end
   end
 
-  assign header = {
-    {(`RK_SLOT_W - 77) {1'b0}},
-    pick_line,
-    {(32 - 28) {1'b0}},
-    {(`RK_TAG_W - INDEX_W) {1'b0}},
-    pick_index_reg,
-    pick_pending,
-    `RK_ERR_OK,
-    `RK_OP_READ_SECTORS
-  };
+  // ReadSectors header
+  always @(*) begin
+    header                 = {`RK_SLOT_W{1'b0}};
+    header[`RK_HDR_OPCODE] = `RK_OP_READ_SECTORS;
+    header[`RK_HDR_ERR]    = `RK_ERR_OK;
+    header[`RK_HDR_MASK]   = pick_pending;
+    header[`RK_HDR_TAG]    = {{(`RK_TAG_W - INDEX_W) {1'b0}}, pick_index_reg};
+    header[`RK_HDR_LINE]   = pick_line;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

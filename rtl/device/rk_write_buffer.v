@@ -276,7 +276,7 @@ module rk_write_buffer (
   wire                           out_free;
   wire                           start;
   wire                           load;
-  wire    [          SLOT_W-1:0] header;
+  reg     [          SLOT_W-1:0] header;
 
   integer                        slot;
   reg     [   PACKET_SLOT_W-1:0] slot_position;
@@ -302,17 +302,16 @@ module rk_write_buffer (
     end
   end
 
-  assign header = {
-    {(SLOT_W - 78) {1'b0}},
-    partial,
-    send_line,
-    {(32 - 28) {1'b0}},
-    {(`RK_TAG_W - INDEX_W) {1'b0}},
-    order_m_data,
-    touched,
-    `RK_ERR_OK,
-    `RK_OP_WRITE_SECTORS
-  };
+  // WriteSectors header
+  always @(*) begin
+    header                  = {SLOT_W{1'b0}};
+    header[`RK_HDR_OPCODE]  = `RK_OP_WRITE_SECTORS;
+    header[`RK_HDR_ERR]     = `RK_ERR_OK;
+    header[`RK_HDR_MASK]    = touched;
+    header[`RK_HDR_TAG]     = {{(`RK_TAG_W - INDEX_W) {1'b0}}, order_m_data};
+    header[`RK_HDR_LINE]    = send_line;
+    header[`RK_HDR_PARTIAL] = partial;
+  end
 
   assign out_free = !wrt_valid_reg || m_wrt_ready;
   assign start = !sending_reg && send_enable && image_m_valid && order_m_valid;

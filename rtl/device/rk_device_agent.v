@@ -22,8 +22,8 @@ module rk_device_agent #(
     input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_awsize,
     input  wire [`RK_AXI_BURST_W-1:0] s_axi_awburst,
     input  wire                       s_axi_awlock,
-    input  wire [                3:0] s_axi_awcache,
-    input  wire [                2:0] s_axi_awprot,
+    input  wire [`RK_AXI_CACHE_W-1:0] s_axi_awcache,
+    input  wire [ `RK_AXI_PROT_W-1:0] s_axi_awprot,
     input  wire                       s_axi_awvalid,
     output wire                       s_axi_awready,
     input  wire [ `RK_AXI_DATA_W-1:0] s_axi_wdata,
@@ -41,8 +41,8 @@ module rk_device_agent #(
     input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_arsize,
     input  wire [`RK_AXI_BURST_W-1:0] s_axi_arburst,
     input  wire                       s_axi_arlock,
-    input  wire [                3:0] s_axi_arcache,
-    input  wire [                2:0] s_axi_arprot,
+    input  wire [`RK_AXI_CACHE_W-1:0] s_axi_arcache,
+    input  wire [ `RK_AXI_PROT_W-1:0] s_axi_arprot,
     input  wire                       s_axi_arvalid,
     output wire                       s_axi_arready,
     output wire [   `RK_AXI_ID_W-1:0] s_axi_rid,
@@ -87,17 +87,17 @@ module rk_device_agent #(
     input  wire                       s_lookup_valid,
     output wire                       s_lookup_ready,
     input  wire [`RK_LINE_ADDR_W-1:0] s_lookup_line,
-    input  wire [                7:0] s_lookup_id,
-    output reg                        m_lookup_valid,
-    output reg  [                7:0] m_lookup_id,
+    input  wire [`RK_LOOKUP_ID_W-1:0] s_lookup_id,
+    output wire                       m_lookup_valid,
+    output wire [`RK_LOOKUP_ID_W-1:0] m_lookup_id,
     output wire                       m_lookup_host_held,
 
     // GPU L1 invalidation port
-    output wire                       m_inval_valid,
-    input  wire                       m_inval_ready,
-    output wire [`RK_LINE_ADDR_W-1:0] m_inval_line,
-    output wire [                1:0] m_inval_size,
-    input  wire                       s_inval_ack,
+    output wire                        m_inval_valid,
+    input  wire                        m_inval_ready,
+    output wire [ `RK_LINE_ADDR_W-1:0] m_inval_line,
+    output wire [`RK_INVAL_SIZE_W-1:0] m_inval_size,
+    input  wire                        s_inval_ack,
 
     // PHY
     output wire [`RK_FLIT_W-1:0] m_phy_flit,
@@ -164,8 +164,8 @@ module rk_device_agent #(
   wire                        dat_rx_last;
 
   wire                        stat_flit_tx;
-  wire [                 2:0] stat_slots_tx;
-  wire [                 2:0] stat_data_slots_tx;
+  wire [`RK_SLOT_COUNT_W-1:0] stat_slots_tx;
+  wire [`RK_SLOT_COUNT_W-1:0] stat_data_slots_tx;
   wire                        stat_flit_rx;
   wire                        stat_crc_error;
   wire                        stat_replay;
@@ -315,23 +315,28 @@ module rk_device_agent #(
   wire stray_packet = req_rx_valid | snp_rx_valid | (wrt_rx_valid & wrt_rx_last) | stray_rsp;
 
   // Filter lookup: every line is host-held until the filter is built
+  reg lookup_valid_reg;
+  reg [`RK_LOOKUP_ID_W-1:0] lookup_id_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_lookup_valid <= 1'b0;
-      m_lookup_id    <= 8'd0;
+      lookup_valid_reg <= 1'b0;
+      lookup_id_reg    <= {`RK_LOOKUP_ID_W{1'b0}};
     end else begin
-      m_lookup_valid <= s_lookup_valid & active_reg;
-      m_lookup_id    <= s_lookup_id;
+      lookup_valid_reg <= s_lookup_valid & active_reg;
+      lookup_id_reg    <= s_lookup_id;
     end
   end
 
   assign s_lookup_ready     = active_reg;
+  assign m_lookup_valid     = lookup_valid_reg;
+  assign m_lookup_id        = lookup_id_reg;
   assign m_lookup_host_held = 1'b1;
 
   // Idle invalidation port and GPU memory master
   assign m_inval_valid      = 1'b0;
   assign m_inval_line       = {`RK_LINE_ADDR_W{1'b0}};
-  assign m_inval_size       = 2'd0;
+  assign m_inval_size       = {`RK_INVAL_SIZE_W{1'b0}};
 
   assign m_axi_awid         = {`RK_MEM_ID_W{1'b0}};
   assign m_axi_awaddr       = {`RK_AXI_ADDR_W{1'b0}};

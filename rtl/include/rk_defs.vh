@@ -27,6 +27,8 @@
 `define RK_AXI_SIZE_W 3
 `define RK_AXI_BURST_W 2
 `define RK_AXI_RESP_W 2
+`define RK_AXI_CACHE_W 4
+`define RK_AXI_PROT_W 3
 `define RK_AXI_BURST_FIXED 2'd0
 `define RK_AXI_BURST_INCR 2'd1
 `define RK_AXI_BURST_WRAP 2'd2
@@ -37,6 +39,10 @@
 
 // GPU memory AXI4 master
 `define RK_MEM_ID_W 8
+
+// GPU L1 lookup and invalidation ports
+`define RK_LOOKUP_ID_W 8
+`define RK_INVAL_SIZE_W 2
 
 // APB
 `define RK_APB_ADDR_W 12

@@ -1,13 +1,9 @@
 // Request coalescer of the GPU port
 //
-// AR and AW share one intake pipeline of three stages: the first compares the
-// line against the MSHR CAM, the second encodes the match and compares the
-// line with the two operations ahead of it, and the third picks the MSHR,
-// applies the merge rule and updates the table. Every operation gets a waiter
-// slot in the third stage and is handed to the distributor the cycle after.
-// ReadSectors and WriteSectors leave from their own issue blocks. A link down
-// marks every MSHR still waiting on the link, and a walk over the table then
-// aborts the marked ones while new traffic goes on.
+// We turn AXI reads and writes into ReadSectors and WriteSectors, merging reads
+// of one line into one MSHR, and give every operation a waiter slot for the
+// distributor. A link down marks every MSHR still waiting on the link, and a
+// walk over the table then aborts the marked ones while new traffic goes on.
 `include "rk_defs.vh"
 
 module rk_coalescer (

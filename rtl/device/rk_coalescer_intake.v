@@ -4,7 +4,8 @@
 // pipeline, so the order in which they are taken is the order of write epochs.
 // We open the intake only while every operation in flight could still get an
 // MSHR and a waiter slot. A rejected AW waits in a small queue until its last W
-// beat has been taken, and AWs that come after it queue behind it in order.
+// beat has been taken, so its B never comes before its data, and AWs that come
+// after it queue behind it to keep B and writes in AW order.
 `include "rk_defs.vh"
 
 module rk_coalescer_intake #(
@@ -112,10 +113,6 @@ module rk_coalescer_intake #(
 
   // Write address queue
   //
-  // A rejected AW goes to the write buffer at once but enters the intake only
-  // after its last W beat is taken, so its B can never come before its data.
-  // Every AW taken while the queue holds anything goes in behind it, which
-  // keeps B in AW order within each ID and writes in AW order on each line.
   // The write buffer reports last beats of rejected writes in AW order, so a
   // count of them is enough to release the rejected AWs here.
   reg     [          ID_W-1:0] queue_id_reg       [0:AW_QUEUE_DEPTH-1];

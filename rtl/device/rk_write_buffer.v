@@ -15,12 +15,12 @@ module rk_write_buffer (
     input wire send_enable,
 
     // Burst fields queued at AW
-    input  wire                         desc_valid,
-    output wire                         desc_ready,
-    input  wire [`RK_LINE_OFFSET_W-1:0] desc_offset,
-    input  wire [    `RK_AXI_LEN_W-1:0] desc_len,
-    input  wire [   `RK_AXI_SIZE_W-1:0] desc_size,
-    input  wire [  `RK_AXI_BURST_W-1:0] desc_burst,
+    input  wire                         s_desc_valid,
+    output wire                         s_desc_ready,
+    input  wire [`RK_LINE_OFFSET_W-1:0] s_desc_offset,
+    input  wire [    `RK_AXI_LEN_W-1:0] s_desc_len,
+    input  wire [   `RK_AXI_SIZE_W-1:0] s_desc_size,
+    input  wire [  `RK_AXI_BURST_W-1:0] s_desc_burst,
 
     // AXI W
     input  wire [`RK_AXI_DATA_W-1:0] s_axi_wdata,
@@ -88,9 +88,9 @@ module rk_write_buffer (
   ) u_desc_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(desc_valid),
-      .s_ready(desc_ready),
-      .s_data ({desc_offset, desc_len, desc_size, desc_burst}),
+      .s_valid(s_desc_valid),
+      .s_ready(s_desc_ready),
+      .s_data ({s_desc_offset, s_desc_len, s_desc_size, s_desc_burst}),
       .m_valid(desc_m_valid),
       .m_ready(desc_m_ready),
       .m_data (desc_m_data),

@@ -2,32 +2,36 @@
 `include "rk_defs.vh"
 
 module rk_coalescer_checker #(
-    parameter logic [3:0] DRAIN_CYCLES = 4'd15
+    parameter logic [3:0] DRAIN_CYCLES = 4'd15,
+    localparam int AX_PAYLOAD_W = `RK_AXI_ID_W + `RK_AXI_ADDR_W + `RK_AXI_LEN_W + `RK_AXI_SIZE_W +
+        `RK_AXI_BURST_W,
+    localparam int W_PAYLOAD_W = `RK_AXI_DATA_W + `RK_AXI_STRB_W + 1,
+    localparam int WRT_PAYLOAD_W = `RK_SLOT_W + `RK_PAYLOAD_W + `RK_SLOT_COUNT_W + 1
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  arvalid,
-    input logic                  arready,
-    input logic [          79:0] ar_payload,
-    input logic                  awvalid,
-    input logic                  awready,
-    input logic [          79:0] aw_payload,
-    input logic                  wvalid,
-    input logic                  wready,
-    input logic [         576:0] w_payload,
-    input logic                  req_valid,
-    input logic                  req_ready,
-    input logic [`RK_SLOT_W-1:0] req_header,
-    input logic                  wrt_valid,
-    input logic                  wrt_ready,
-    input logic [         643:0] wrt_payload,
-    input logic                  enable,
-    input logic                  link_down,
-    input logic                  walk_pending,
-    input logic                  walk_active,
-    input logic [`RK_MSHR_W-1:0] walk_index,
-    input logic                  req_before_down,
-    input logic                  wrt_before_down
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     arvalid,
+    input logic                     arready,
+    input logic [ AX_PAYLOAD_W-1:0] ar_payload,
+    input logic                     awvalid,
+    input logic                     awready,
+    input logic [ AX_PAYLOAD_W-1:0] aw_payload,
+    input logic                     wvalid,
+    input logic                     wready,
+    input logic [  W_PAYLOAD_W-1:0] w_payload,
+    input logic                     req_valid,
+    input logic                     req_ready,
+    input logic [   `RK_SLOT_W-1:0] req_header,
+    input logic                     wrt_valid,
+    input logic                     wrt_ready,
+    input logic [WRT_PAYLOAD_W-1:0] wrt_payload,
+    input logic                     enable,
+    input logic                     link_down,
+    input logic                     walk_pending,
+    input logic                     walk_active,
+    input logic [   `RK_MSHR_W-1:0] walk_index,
+    input logic                     req_before_down,
+    input logic                     wrt_before_down
 );
 
   localparam integer LAST_MSHR_VALUE = `RK_MSHRS - 1;
@@ -62,7 +66,7 @@ module rk_coalescer_checker #(
   end
 
   rk_valid_ready_checker #(
-      .WIDTH(80)
+      .WIDTH(AX_PAYLOAD_W)
   ) u_ar (
       .clk  (clk),
       .rst_n(rst_n),
@@ -72,7 +76,7 @@ module rk_coalescer_checker #(
   );
 
   rk_valid_ready_checker #(
-      .WIDTH(80)
+      .WIDTH(AX_PAYLOAD_W)
   ) u_aw (
       .clk  (clk),
       .rst_n(rst_n),
@@ -82,7 +86,7 @@ module rk_coalescer_checker #(
   );
 
   rk_valid_ready_checker #(
-      .WIDTH(577)
+      .WIDTH(W_PAYLOAD_W)
   ) u_w (
       .clk  (clk),
       .rst_n(rst_n),
@@ -102,7 +106,7 @@ module rk_coalescer_checker #(
   );
 
   rk_valid_ready_checker #(
-      .WIDTH(644)
+      .WIDTH(WRT_PAYLOAD_W)
   ) u_wrt (
       .clk  (clk),
       .rst_n(rst_n),

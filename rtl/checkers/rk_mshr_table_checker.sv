@@ -2,41 +2,41 @@
 `include "rk_defs.vh"
 
 module rk_mshr_table_checker (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic [      `RK_MSHRS-1:0] valid,
-    input logic [      `RK_MSHRS-1:0] open,
-    input logic [      `RK_MSHRS-1:0] stale,
-    input logic [      `RK_MSHRS-1:0] write,
-    input logic [      `RK_MSHRS-1:0] latest,
-    input logic [      `RK_MSHRS-1:0] done,
-    input logic [`RK_LINE_ADDR_W-1:0] line            [`RK_MSHRS],
-    input logic [     `RK_MASK_W-1:0] pending         [`RK_MSHRS],
-    input logic [     `RK_WAITER_W:0] waiters         [`RK_MSHRS],
-    input logic [                3:0] outstanding     [`RK_MSHRS],
-    input logic                       alloc_valid,
-    input logic [     `RK_MSHR_W-1:0] alloc_index,
-    input logic                       alloc_write,
-    input logic [`RK_LINE_ADDR_W-1:0] alloc_line,
-    input logic                       alloc_held,
-    input logic [     `RK_MSHR_W-1:0] alloc_hold_index,
-    input logic                       attach_valid,
-    input logic [     `RK_MSHR_W-1:0] attach_index,
-    input logic                       issue_valid,
-    input logic [     `RK_MSHR_W-1:0] issue_index,
-    input logic                       answer_valid,
-    input logic [     `RK_MSHR_W-1:0] answer_index,
-    input logic [     `RK_MASK_W-1:0] answer_mask,
-    input logic                       done_valid,
-    input logic [     `RK_MSHR_W-1:0] done_index,
-    input logic                       serve_valid,
-    input logic [     `RK_MSHR_W-1:0] serve_index,
-    input logic                       abort_valid,
-    input logic [     `RK_MSHR_W-1:0] walk_index
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [        `RK_MSHRS-1:0] valid,
+    input logic [        `RK_MSHRS-1:0] open,
+    input logic [        `RK_MSHRS-1:0] stale,
+    input logic [        `RK_MSHRS-1:0] write,
+    input logic [        `RK_MSHRS-1:0] latest,
+    input logic [        `RK_MSHRS-1:0] done,
+    input logic [  `RK_LINE_ADDR_W-1:0] line            [`RK_MSHRS],
+    input logic [       `RK_MASK_W-1:0] pending         [`RK_MSHRS],
+    input logic [       `RK_WAITER_W:0] waiters         [`RK_MSHRS],
+    input logic [`RK_OUTSTANDING_W-1:0] outstanding     [`RK_MSHRS],
+    input logic                         alloc_valid,
+    input logic [       `RK_MSHR_W-1:0] alloc_index,
+    input logic                         alloc_write,
+    input logic [  `RK_LINE_ADDR_W-1:0] alloc_line,
+    input logic                         alloc_held,
+    input logic [       `RK_MSHR_W-1:0] alloc_hold_index,
+    input logic                         attach_valid,
+    input logic [       `RK_MSHR_W-1:0] attach_index,
+    input logic                         issue_valid,
+    input logic [       `RK_MSHR_W-1:0] issue_index,
+    input logic                         answer_valid,
+    input logic [       `RK_MSHR_W-1:0] answer_index,
+    input logic [       `RK_MASK_W-1:0] answer_mask,
+    input logic                         done_valid,
+    input logic [       `RK_MSHR_W-1:0] done_index,
+    input logic                         serve_valid,
+    input logic [       `RK_MSHR_W-1:0] serve_index,
+    input logic                         abort_valid,
+    input logic [       `RK_MSHR_W-1:0] walk_index
 );
 
   localparam MSHRS = `RK_MSHRS;
-  localparam [3:0] MAX_REQUESTS = `RK_SECTORS;
+  localparam [`RK_OUTSTANDING_W-1:0] MAX_REQUESTS = `RK_SECTORS;
 
   logic                       opened_reg;
   logic [     `RK_MSHR_W-1:0] opened_index_reg;
@@ -107,7 +107,7 @@ module rk_mshr_table_checker (
 
   alloc_only_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> !valid[alloc_index] && outstanding[alloc_index] == 4'd0)
+      alloc_valid |-> !valid[alloc_index] && outstanding[alloc_index] == '0)
   else $error("MSHR %0d reused while busy", alloc_index);
 
   attach_only_open :
@@ -148,12 +148,12 @@ module rk_mshr_table_checker (
 
   answer_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      answer_valid |-> valid[answer_index] && outstanding[answer_index] != 4'd0)
+      answer_valid |-> valid[answer_index] && outstanding[answer_index] != '0)
   else $error("answer for MSHR %0d with nothing outstanding", answer_index);
 
   done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> valid[done_index] && outstanding[done_index] != 4'd0)
+      done_valid |-> valid[done_index] && outstanding[done_index] != '0)
   else $error("WriteDone for MSHR %0d with nothing outstanding", done_index);
 
   requests_bounded :

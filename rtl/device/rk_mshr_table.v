@@ -93,7 +93,7 @@ module rk_mshr_table (
   localparam LINE_W = `RK_LINE_ADDR_W;
   localparam INDEX_W = `RK_MSHR_W;
   localparam WAITER_COUNT_W = `RK_WAITER_W + 1;
-  localparam OUTSTANDING_W = 4;
+  localparam OUTSTANDING_W = `RK_OUTSTANDING_W;
 
   reg     [         MSHRS-1:0] valid_reg;
   reg     [         MSHRS-1:0] valid_next;

@@ -172,6 +172,7 @@
 `define RK_MSHR_W 8
 `define RK_WAITERS 1024
 `define RK_WAITER_W 10
+`define RK_OUTSTANDING_W 4
 `define RK_AXI_IDS 1024
 `define RK_GRANULE_W 2
 `define RK_GRANULE_16 2'd0

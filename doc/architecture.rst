@@ -806,10 +806,10 @@ Statistics
 ==========================  ======================================================
 pulse                       meaning
 ==========================  ======================================================
-``stat_read``               a read that is not an error passed stage 3
-``stat_read_merged``        that read joined an existing MSHR
+``stat_read``               an AR was taken, rejected bursts included
+``stat_read_merged``        a read attached to an MSHR already open
 ``stat_followup``           a ReadSectors for an MSHR that had sent one before
-``stat_write``              a write that is not an error took an MSHR
+``stat_write``              an AW was taken, rejected bursts included
 ``stat_sectors_discarded``  sectors of a good ReadData that no waiter needed
 ``mshr_count``              MSHRs in use, late by up to three cycles on release
 ==========================  ======================================================

@@ -213,9 +213,13 @@ module rk_coalescer_pipeline (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      c_valid_reg <= 1'b0;
+      c_valid_reg        <= 1'b0;
+      c_after_first_reg  <= 1'b0;
+      c_after_second_reg <= 1'b0;
     end else begin
-      c_valid_reg <= b_valid_reg;
+      c_valid_reg        <= b_valid_reg;
+      c_after_first_reg  <= c_valid_reg && !c_fail && (c_line_reg == b_line_reg);
+      c_after_second_reg <= first_valid_reg && (first_line_reg == b_line_reg);
     end
   end
 
@@ -234,8 +238,6 @@ module rk_coalescer_pipeline (
     c_cam_open_index_reg  <= onehot_index(b_open_live);
     c_cam_write_hit_reg   <= (b_write_live != {MSHRS{1'b0}});
     c_cam_write_index_reg <= onehot_index(b_write_live);
-    c_after_first_reg     <= c_valid_reg && !c_fail && (c_line_reg == b_line_reg);
-    c_after_second_reg    <= first_valid_reg && (first_line_reg == b_line_reg);
   end
 
   // Reads still in the intake when the link goes down fail like the MSHRs
@@ -304,21 +306,25 @@ module rk_coalescer_pipeline (
   // Operations ahead, for forwarding
   always @(posedge clk) begin
     if (!rst_n) begin
-      first_valid_reg <= 1'b0;
+      first_valid_reg        <= 1'b0;
+      first_open_valid_reg   <= 1'b0;
+      first_write_valid_reg  <= 1'b0;
+      second_open_valid_reg  <= 1'b0;
+      second_write_valid_reg <= 1'b0;
     end else begin
-      first_valid_reg <= c_valid_reg && !c_fail;
+      first_valid_reg        <= c_valid_reg && !c_fail;
+      first_open_valid_reg   <= !c_write_reg;
+      first_write_valid_reg  <= c_write_reg || write_ok;
+      second_open_valid_reg  <= first_open_valid_reg;
+      second_write_valid_reg <= first_write_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     first_line_reg         <= c_line_reg;
-    first_open_valid_reg   <= !c_write_reg;
     first_open_index_reg   <= attach ? resolved_open_index : alloc_index;
-    first_write_valid_reg  <= c_write_reg || write_ok;
     first_write_index_reg  <= c_write_reg ? alloc_index : resolved_write_index;
-    second_open_valid_reg  <= first_open_valid_reg;
     second_open_index_reg  <= first_open_index_reg;
-    second_write_valid_reg <= first_write_valid_reg;
     second_write_index_reg <= first_write_index_reg;
   end
 

@@ -990,18 +990,44 @@ state and even while a miss on the line is in flight. Otherwise:
 * If a miss entry for the line exists, is a read, has fewer than four waiters,
   and either has not sent its request or asked for every sector the read
   needs, the read attaches as a waiter. Before the request leaves, the read's
-  sectors widen its mask.
+  sectors widen its mask. Where the line has a chain of entries (below), the
+  read looks only at the last one.
+* If that entry is a read but has four waiters, or has sent a request that
+  lacks a sector the read needs, the read opens a follow-up entry for the
+  line, provided an entry is free. The follow-up takes the way of the entry
+  ahead and leaves the state banks alone. Its RdShared goes out when the entry
+  ahead retires, which is before that entry's CompAck and which the
+  specification allows, and until then later reads of the line attach to it
+  and widen its mask.
 * If no entry exists and the line is not in the writeback buffer, a new entry
   is allocated, provided an entry, a way and (for a dirty victim) a writeback
   entry are free. A present line keeps its way and is marked busy. A victim
   with dirty sectors moves to the writeback buffer in stages 2 and 3. A clean
   victim is dropped silently.
-* Anything else goes to a four-entry retry queue. Each miss completion or
+* Anything else (a read behind a snoop of its set, a line whose last entry is
+  a write or that sits in the writeback buffer, no free entry or way) goes to
+  a four-entry retry queue. Each miss completion or
   freed writeback entry lets the queued reads try again, six issues' worth.
   A read parked only because it followed a snoop of its set has nothing to
   wait for, so parking it grants the six issues at once. Without that, a read
   behind a snoop right after reset, with no miss in flight, would never be
   answered.
+
+For example, eight 16-byte reads walking through a line that misses give
+three entries. The first read opens an entry whose RdShared leaves at once.
+The second opens a follow-up and the next three attach to it, and the last
+three open a second follow-up behind the first. Each entry answers its own
+waiters when it completes.
+
+When an entry with a follow-up retires, it hands the sectors the line holds
+after its fill (valid and dirty, unless its Comp carried an error) to the
+follow-up, which then counts the line as present. The completion leaves the
+way busy, so no miss in the set can take it as a victim. The pipeline learns
+that a follow-up exists from the CAM, which leaves out the entry being
+completed. A follow-up is never offered for completion before the entry ahead
+retires. The home serializes the requests of a line behind our CompAck, so
+the follow-up's fill arrives only after the handover, and it skips the
+sectors handed over as it would skip any sector held valid.
 
 RdShared asks for every sector the read needs, even those the line holds
 valid. The fill never overwrites a valid sector, so the answer is the line
@@ -1188,7 +1214,11 @@ checker                               rules
                                       and written in one cycle; no two operations on
                                       one set in stages 1 and 2 but a read behind a
                                       snoop
-``rk_client_mshr_checker``            at most one miss entry per line; an entry is
+``rk_client_mshr_checker``            a new entry only for a line with no entry, a
+                                      follow-up only behind exactly one last
+                                      entry; entries of a line retire in order,
+                                      and a retiring entry matches in the CAM
+                                      exactly when it has a follow-up; an entry is
                                       reused only after its CompAck; waiters
                                       attach only to a matching entry with room;
                                       Comp, fill, issue and retire only for valid
@@ -1217,8 +1247,7 @@ Not built yet
 ~~~~~~~~~~~~~
 
 The recall path behind the fabric port's recall ports, and the device-range
-proxy behind ``s_fab_req``. Reads that cannot attach to a miss in flight wait
-for it to complete instead of sending a follow-up request.
+proxy behind ``s_fab_req``.
 
 Response distributor (``rk_distributor``)
 ------------------------------------------

@@ -60,6 +60,8 @@ bind rk_client_mshr rk_client_mshr_checker u_mshr_checker (
     .rst_n       (rst_n),
     .valid       (valid_reg),
     .acking      (acking_reg),
+    .followed    (followed_reg),
+    .behind      (behind_reg),
     .free_index  (free_index_reg),
     .lines       (line_reg),
     .alloc_valid (alloc_valid),

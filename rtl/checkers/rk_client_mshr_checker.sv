@@ -6,6 +6,8 @@ module rk_client_mshr_checker (
     input logic                         rst_n,
     input logic [                127:0] valid,
     input logic [                127:0] acking,
+    input logic [                127:0] followed,
+    input logic [                127:0] behind,
     input logic [`RK_CLIENT_MSHR_W-1:0] free_index,
     input logic [  `RK_LINE_ADDR_W-1:0] lines       [0:127],
     input logic                         alloc_valid,
@@ -31,10 +33,29 @@ module rk_client_mshr_checker (
     end
   end
 
-  // At most one entry per line: a new entry's line is in no valid entry
+  // A new entry's line is in no valid entry, or a follow-up is chained
+  // behind the one entry of its line that has none behind it yet
   one_entry_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> duplicate == 128'd0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && !match_any |-> duplicate == 128'd0)
   else $error("second miss entry for one line");
+
+  one_chain_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid && match_any |-> $onehot(
+      duplicate & ~followed
+  ))
+  else $error("follow-up entry without exactly one entry to chain behind");
+
+  // Entries of one line retire in the order they were opened, and the
+  // pipeline sees a chained entry as a match of the retiring one
+  follow_retires_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> !behind[retire_index])
+  else $error("follow-up entry %0d retired before the entry ahead", retire_index);
+
+  retire_sees_follower :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid |-> match_any == followed[retire_index])
+  else $error("retire of entry %0d misjudges the entry chained behind it", retire_index);
 
   // A tracker number is reused only after its CompAck has left
   alloc_free_entry :

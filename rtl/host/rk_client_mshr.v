@@ -6,7 +6,10 @@
 // second stage and its result registered for the third. Fill beats are
 // written into the data banks here, skipping every sector the line holds
 // valid, and an entry whose Comp and fill beats are all in is offered to the
-// pipeline as a completion.
+// pipeline as a completion. A read that finds the line's request already sent
+// opens a follow-up entry on the same way, chained behind the open one. Its
+// request waits until the one ahead retires and hands over the sectors it
+// filled, so later reads of the line can still merge into it.
 `include "rk_defs.vh"
 
 module rk_client_mshr #(
@@ -125,6 +128,8 @@ module rk_client_mshr #(
   reg     [        ENTRIES-1:0] error_reg;
   reg     [        ENTRIES-1:0] offered_reg;
   reg     [        ENTRIES-1:0] half_got_reg    [        0:1];
+  reg     [        ENTRIES-1:0] followed_reg;
+  reg     [        ENTRIES-1:0] behind_reg;
 
   // Entry fields
   reg     [`RK_LINE_ADDR_W-1:0] line_reg        [0:ENTRIES-1];
@@ -137,25 +142,32 @@ module rk_client_mshr #(
   reg     [     `RK_MASK_W-1:0] comp_mask_reg   [0:ENTRIES-1];
   reg     [    `RK_MOESI_W-1:0] comp_state_reg  [0:ENTRIES-1];
   reg     [                2:0] waiter_count_reg[0:ENTRIES-1];
+  reg     [        INDEX_W-1:0] next_reg        [0:ENTRIES-1];
 
   integer                       entry;
 
-  // CAM, one stage
+  // CAM, one stage. An entry offered for completion is left out, so for the
+  // completion itself a match means an entry is chained behind it. The last
+  // entry of a chain is the one reads attach to.
   reg     [        ENTRIES-1:0] match_reg;
+  reg     [        ENTRIES-1:0] last_match_reg;
   wire    [        ENTRIES-1:0] line_equal;
 
   genvar cam_entry;
   generate
     for (cam_entry = 0; cam_entry < ENTRIES; cam_entry = cam_entry + 1) begin : g_cam
-      assign line_equal[cam_entry] = valid_reg[cam_entry] && (line_reg[cam_entry] == cam_line);
+      assign line_equal[cam_entry] = valid_reg[cam_entry] && !offered_reg[cam_entry] &&
+          (line_reg[cam_entry] == cam_line);
     end
   endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      match_reg <= {ENTRIES{1'b0}};
+      match_reg      <= {ENTRIES{1'b0}};
+      last_match_reg <= {ENTRIES{1'b0}};
     end else begin
-      match_reg <= cam_valid ? line_equal : {ENTRIES{1'b0}};
+      match_reg      <= cam_valid ? line_equal : {ENTRIES{1'b0}};
+      last_match_reg <= cam_valid ? (line_equal & ~followed_reg) : {ENTRIES{1'b0}};
     end
   end
 
@@ -171,6 +183,7 @@ module rk_client_mshr #(
   reg                          match_write_or;
   reg                          match_issued_or;
   reg                          match_full_or;
+  reg  [                  2:0] match_way;
 
   always @(*) begin
     match_index     = {INDEX_W{1'b0}};
@@ -178,9 +191,11 @@ module rk_client_mshr #(
     match_write_or  = 1'b0;
     match_issued_or = 1'b0;
     match_full_or   = 1'b0;
+    match_way       = 3'd0;
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      if (match_reg[entry]) begin
+      if (last_match_reg[entry]) begin
         match_index     = match_index | entry[INDEX_W-1:0];
+        match_way       = match_way | way_reg[entry];
         match_fetch_or  = match_fetch_or | fetch_reg[entry];
         match_write_or  = match_write_or | write_reg[entry];
         match_issued_or = match_issued_or | issued_reg[entry] | offered_reg[entry];
@@ -194,16 +209,22 @@ module rk_client_mshr #(
   assign match_any    = |match_reg;
   assign match_fetch  = match_fetch_or;
   assign match_write  = match_write_or;
-  assign match_issued = match_issued_or || (issue_valid && match_reg[issue_head]);
+  assign match_issued = match_issued_or || (issue_valid && last_match_reg[issue_head]);
   assign match_full   = match_full_or;
 
+  // Both kinds of allocation need the line missing from the table, so one
+  // that matches is a follow-up
+  wire               alloc_follow = alloc_valid && match_any;
+  wire               retire_followed = retire_valid && followed_reg[retire_index];
+  wire [INDEX_W-1:0] retire_next = next_reg[retire_index];
+
   // Free entries: the first two, so back-to-back allocations need no wait
-  reg [INDEX_W-1:0] first_free;
-  reg               first_found;
-  reg [INDEX_W-1:0] second_free;
-  reg               second_found;
-  reg [INDEX_W-1:0] free_index_reg;
-  reg               free_any_reg;
+  reg  [INDEX_W-1:0] first_free;
+  reg                first_found;
+  reg  [INDEX_W-1:0] second_free;
+  reg                second_found;
+  reg  [INDEX_W-1:0] free_index_reg;
+  reg                free_any_reg;
 
   always @(*) begin
     first_free   = {INDEX_W{1'b0}};
@@ -289,7 +310,7 @@ module rk_client_mshr #(
   endgenerate
 
   always @(*) begin
-    ready_vector = valid_reg & comp_reg & ~offered_reg &
+    ready_vector = valid_reg & comp_reg & ~offered_reg & ~behind_reg &
         (error_reg | ((half_got_reg[0] | ~needed_half_0) & (half_got_reg[1] | ~needed_half_1)));
     if (complete_valid_reg) begin
       ready_vector[complete_index_reg] = 1'b0;
@@ -363,8 +384,9 @@ module rk_client_mshr #(
     end
   end
 
-  // Issue queue of allocated entries
-  assign issue_push = alloc_valid;
+  // Issue queue of allocated entries, and of follow-up entries once the entry
+  // ahead retires. Both come from stage 2, so they never meet.
+  assign issue_push = (alloc_valid && !alloc_follow) || retire_followed;
 
   rk_fifo_ram #(
       .WIDTH(INDEX_W),
@@ -374,7 +396,7 @@ module rk_client_mshr #(
       .rst_n  (rst_n),
       .s_valid(issue_push),
       .s_ready(issue_queue_ready_unused),
-      .s_data (free_index_reg),
+      .s_data (retire_followed ? retire_next : free_index_reg),
       .m_valid(issue_valid),
       .m_ready(issue_ready),
       .m_data (issue_head),
@@ -446,6 +468,8 @@ module rk_client_mshr #(
       present_reg     <= {ENTRIES{1'b0}};
       half_got_reg[0] <= {ENTRIES{1'b0}};
       half_got_reg[1] <= {ENTRIES{1'b0}};
+      followed_reg    <= {ENTRIES{1'b0}};
+      behind_reg      <= {ENTRIES{1'b0}};
     end else begin
       if (alloc_valid) begin
         valid_reg[free_index_reg]       <= 1'b1;
@@ -457,6 +481,11 @@ module rk_client_mshr #(
         offered_reg[free_index_reg]     <= 1'b0;
         half_got_reg[0][free_index_reg] <= 1'b0;
         half_got_reg[1][free_index_reg] <= 1'b0;
+        followed_reg[free_index_reg]    <= 1'b0;
+        behind_reg[free_index_reg]      <= alloc_follow;
+      end
+      if (alloc_follow) begin
+        followed_reg[match_index] <= 1'b1;
       end
       if (issue_fire) begin
         issued_reg[issue_head] <= 1'b1;
@@ -477,6 +506,12 @@ module rk_client_mshr #(
       if (retire_valid) begin
         valid_reg[retire_index] <= 1'b0;
       end
+      if (retire_followed) begin
+        behind_reg[retire_next] <= 1'b0;
+        if (!error_reg[retire_index]) begin
+          present_reg[retire_next] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -493,23 +528,33 @@ module rk_client_mshr #(
     lane_dirty_written[1] = {lane_sectors_reg[1] & lane_dirty_reg[1], {HALF{1'b0}}};
   end
 
+  // Sectors the line holds once the retiring entry's fill has landed, handed
+  // to the entry chained behind it
+  wire [`RK_MASK_W-1:0] handed_valid = held_valid_reg[retire_index] | written_reg[retire_index];
+  wire [`RK_MASK_W-1:0] handed_dirty = (held_dirty_reg[retire_index] & held_valid_reg[retire_index]) |
+      fill_dirty_reg[retire_index];
+  wire hand_over = retire_followed && !error_reg[retire_index];
+
   always @(posedge clk) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       if (alloc_valid && (free_index_reg == entry[INDEX_W-1:0])) begin
         line_reg[entry]       <= alloc_line;
-        way_reg[entry]        <= alloc_way;
+        way_reg[entry]        <= alloc_follow ? match_way : alloc_way;
         fetch_reg[entry]      <= alloc_fetch;
         held_valid_reg[entry] <= alloc_held_valid;
         held_dirty_reg[entry] <= alloc_held_dirty;
         written_reg[entry]    <= {`RK_MASK_W{1'b0}};
         fill_dirty_reg[entry] <= {`RK_MASK_W{1'b0}};
       end else begin
-        if (attach_valid && match_reg[entry]) begin
+        if (attach_valid && last_match_reg[entry]) begin
           fetch_reg[entry] <= fetch_reg[entry] | attach_fetch;
         end
         if (snoop_update_valid && snoop_update_invalid && match_reg[entry]) begin
           held_valid_reg[entry] <= {`RK_MASK_W{1'b0}};
           held_dirty_reg[entry] <= {`RK_MASK_W{1'b0}};
+        end else if (hand_over && (retire_next == entry[INDEX_W-1:0])) begin
+          held_valid_reg[entry] <= handed_valid;
+          held_dirty_reg[entry] <= handed_dirty;
         end
         // Both lanes may finish on one entry in the same cycle
         written_reg[entry] <= written_reg[entry] |
@@ -520,6 +565,9 @@ module rk_client_mshr #(
              {`RK_MASK_W{1'b0}}) |
             ((lane_done[1] && (lane_index_reg[1] == entry[INDEX_W-1:0])) ? lane_dirty_written[1] :
              {`RK_MASK_W{1'b0}});
+      end
+      if (alloc_follow && last_match_reg[entry]) begin
+        next_reg[entry] <= free_index_reg;
       end
       if (comp_valid && (comp_index == entry[INDEX_W-1:0])) begin
         comp_mask_reg[entry]  <= comp_error ? {`RK_MASK_W{1'b0}} : comp_mask;
@@ -534,7 +582,7 @@ module rk_client_mshr #(
         waiter_count_reg[entry] <= 3'd0;
       end else if (alloc_valid && (free_index_reg == entry[INDEX_W-1:0])) begin
         waiter_count_reg[entry] <= alloc_write ? 3'd0 : 3'd1;
-      end else if (attach_valid && match_reg[entry]) begin
+      end else if (attach_valid && last_match_reg[entry]) begin
         waiter_count_reg[entry] <= waiter_count_reg[entry] + 3'd1;
       end
     end

@@ -376,6 +376,7 @@ module rk_client_pipe #(
   end
 
   // Tag and state banks, stage 1 way choice
+  wire fresh_alloc;
   reg state_write;
   reg [ENTRY_W-1:0] state_write_entry;
   wire [WAYS-1:0] hit_vector;
@@ -400,7 +401,7 @@ module rk_client_pipe #(
       .compare_tag      (s1_line_reg[`RK_LINE_ADDR_W-1:SET_W]),
       .compare_complete (s1_op_reg == OP_COMPLETE),
       .complete_way     (s1_way_reg),
-      .victim_advance   (mshr_alloc_valid),
+      .victim_advance   (fresh_alloc),
       .hit_vector       (hit_vector),
       .chosen_way       (chosen_way),
       .victim_found     (victim_found),
@@ -486,7 +487,14 @@ module rk_client_pipe #(
       (!mshr_match_issued || ((s2_mask_reg & ~mshr_match_fetch) == {`RK_MASK_W{1'b0}}));
   wire read_alloc = is_read && !read_hit && !s2_behind_snoop_reg && !mshr_match_any &&
       !wb_match_any && miss_room;
-  wire read_retry = is_read && !read_hit && !read_attach && !read_alloc;
+  // A read that cannot join the line's last entry opens a follow-up entry
+  // chained behind it. The home serializes the two requests, and the new
+  // entry keeps the way of the one ahead.
+  wire read_follow = is_read && !read_hit && !s2_behind_snoop_reg && mshr_match_any &&
+      !mshr_match_write && !wb_match_any && mshr_free_any &&
+      (mshr_match_full ||
+       (mshr_match_issued && ((s2_mask_reg & ~mshr_match_fetch) != {`RK_MASK_W{1'b0}})));
+  wire read_retry = is_read && !read_hit && !read_attach && !read_alloc && !read_follow;
   assign snoop_retry = is_read && !read_hit && s2_behind_snoop_reg;
 
   // A write with no byte to write is done at once
@@ -504,8 +512,9 @@ module rk_client_pipe #(
   // Progress since the write was taken may already have cleared its way
   assign write_sleep = write_wait && !write_conflict && !s2_progress_reg && !progress_event;
 
-  wire alloc = read_alloc || write_alloc;
-  wire wb_alloc = alloc && victim_dirty;
+  assign fresh_alloc = read_alloc || write_alloc;
+  wire alloc = fresh_alloc || read_follow;
+  wire wb_alloc = fresh_alloc && victim_dirty;
 
   wire snoop_hit = is_snoop && s2_hit_reg;
   wire snoop_from_buffer = is_snoop && !s2_hit_reg && wb_match_any;
@@ -533,6 +542,8 @@ module rk_client_pipe #(
       mshr_retire_fill_dirty;
   wire [`RK_MASK_W-1:0] slot_mask;
   wire complete_ok_fill = is_complete && !s2_error_reg;
+  // The way stays busy while an entry chained behind the completing one is open
+  wire complete_busy = is_complete && mshr_match_any;
   // After an error Comp the line keeps the state it had
   wire [`RK_MOESI_W-1:0] complete_line_state = !s2_error_reg ? s2_state_reg :
       (s2_present_reg ? entry_state : `RK_MOESI_I);
@@ -563,14 +574,14 @@ module rk_client_pipe #(
       state_write = 1'b1;
       if (s2_error_reg) begin
         if (s2_present_reg) begin
-          state_write_entry[BUSY_BIT] = 1'b0;
+          state_write_entry[BUSY_BIT] = complete_busy;
         end else begin
-          state_write_entry = {1'b0, `RK_MOESI_I, {`RK_MASK_W{1'b0}}, {`RK_MASK_W{1'b0}}};
+          state_write_entry = {complete_busy, `RK_MOESI_I, {`RK_MASK_W{1'b0}}, {`RK_MASK_W{1'b0}}};
         end
       end else if (s2_write_reg) begin
         state_write_entry = {1'b0, `RK_MOESI_M, filled_valid | slot_mask, filled_dirty | slot_mask};
       end else begin
-        state_write_entry = {1'b0, s2_state_reg, filled_valid, filled_dirty};
+        state_write_entry = {complete_busy, s2_state_reg, filled_valid, filled_dirty};
       end
     end
   end

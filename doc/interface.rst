@@ -359,17 +359,17 @@ slot bits ``[7:0]``.
 Header fields
 ~~~~~~~~~~~~~
 
-============  =======  ==================================================================
-field         bits     meaning
-============  =======  ==================================================================
-``OPCODE``    4:0      message, below
-``ERR``       7:5      status: 0 OK, 1 SLVERR, 2 DECERR, 3 POISON, 4 LINK, 5 PROTOCOL
-``MASK``      15:8     sector mask; in a Recall, the lines of the region to recall
-``TAG``       27:16    requester's tag (MSHR, proxy tag or recall tracker)
-``LINE``      76:32    line address; in a Recall, the region's first line
-``PARTIAL``   77       a byte-enable slot follows the header
-other         127:78   zero
-============  =======  ==================================================================
+============  =============  ==================================================================
+field         bits           meaning
+============  =============  ==================================================================
+``OPCODE``    4:0            message, below
+``ERR``       7:5            status: 0 OK, 1 SLVERR, 2 DECERR, 3 POISON, 4 LINK, 5 PROTOCOL
+``MASK``      15:8           sector mask; in a Recall, the lines of the region to recall
+``TAG``       27:16          requester's tag (MSHR, proxy tag or recall tracker)
+``LINE``      76:32          line address; in a Recall, the region's first line
+``PARTIAL``   77             a byte-enable slot follows the header
+other         127:78, 31:28  zero
+============  =============  ==================================================================
 
 Messages
 ~~~~~~~~

@@ -141,16 +141,17 @@ module rk_client_answer #(
   wire offer = head_valid && (current != 4'd0);
   wire [`RK_OPCODE_W-1:0] opcode = (head_kind == KIND_WRITE_DONE) ? `RK_OP_WRITE_DONE :
       ((head_kind == KIND_READ_ERROR) ? `RK_OP_READ_ERROR : `RK_OP_READ_DATA);
-  wire [`RK_SLOT_W-1:0] header = {
-    50'd0,
-    1'b0,
-    head_line,
-    4'd0,
-    current_tag,
-    current_mask,
-    (head_kind == KIND_DATA) ? `RK_ERR_OK : head_err,
-    opcode
-  };
+  reg [`RK_SLOT_W-1:0] header;
+
+  always @(*) begin
+    header = {`RK_SLOT_W{1'b0}};
+    header[`RK_HDR_OPCODE] = opcode;
+    header[`RK_HDR_ERR] = (head_kind == KIND_DATA) ? `RK_ERR_OK : head_err;
+    header[`RK_HDR_MASK] = current_mask;
+    header[`RK_HDR_TAG] = current_tag;
+    header[`RK_HDR_LINE] = head_line;
+    header[`RK_HDR_PARTIAL] = 1'b0;
+  end
 
   assign m_dat_valid = offer && is_data;
   assign m_dat_header = header;

@@ -77,8 +77,8 @@ module rk_client_write_intake #(
   assign beat_fire = s_wrt_valid && s_wrt_ready;
   assign mask_in = s_wrt_header[`RK_HDR_MASK];
   assign partial_in = s_wrt_header[`RK_HDR_PARTIAL];
-  wire unused_header_fields = &{1'b0, s_wrt_header[`RK_SLOT_W-1:`RK_HDR_PARTIAL+1],
-                                s_wrt_header[31:28], s_wrt_header[`RK_HDR_ERR],
+  wire unused_header_fields = &{1'b0, s_wrt_header[`RK_HDR_ZERO_HIGH],
+                                s_wrt_header[`RK_HDR_ZERO_LOW], s_wrt_header[`RK_HDR_ERR],
                                 s_wrt_header[`RK_HDR_OPCODE]};
 
   // Slot k of the packet holds the sector whose rank in the mask is k, after

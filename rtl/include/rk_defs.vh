@@ -131,6 +131,8 @@
 `define RK_HDR_TAG 27:16
 `define RK_HDR_LINE 76:32
 `define RK_HDR_PARTIAL 77
+`define RK_HDR_ZERO_LOW 31:28
+`define RK_HDR_ZERO_HIGH 127:78
 `define RK_OPCODE_W 5
 `define RK_ERR_W 3
 `define RK_TAG_W 12

@@ -110,11 +110,11 @@ module rk_client #(
   localparam SDAT_W = `RK_FAB_TXN_W + `RK_LINE_ADDR_W + `RK_MASK_W + `RK_LINE_W;
   localparam [`RK_FAB_TXN_W-1:0] WB_BASE = `RK_FAB_TXN_WB_BASE;
 
-  wire [3:0] epoch;
+  wire [`RK_LINK_EPOCH_W-1:0] epoch;
 
   // No input is taken in reset or in the cycle it ends
-  reg        running_reg;
-  wire       wrt_ready;
+  reg                         running_reg;
+  wire                        wrt_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -127,26 +127,27 @@ module rk_client #(
   assign s_wrt_ready = wrt_ready && running_reg;
 
   // Write intake
-  localparam WR_PTR_W = 4;
+  localparam WRITE_ENTRIES = 8;
+  localparam WR_PTR_W = $clog2(WRITE_ENTRIES) + 1;
 
-  wire                       wr_valid;
-  wire                       wr_take;
-  wire [       WR_PTR_W-1:0] wr_pointer;
-  wire [      `RK_TAG_W-1:0] wr_tag;
-  wire [`RK_LINE_ADDR_W-1:0] wr_line;
-  wire [     `RK_MASK_W-1:0] wr_mask;
-  wire [     `RK_MASK_W-1:0] wr_partial;
-  wire [                3:0] wr_epoch;
-  wire                       wr_rewind_valid;
-  wire [       WR_PTR_W-1:0] wr_rewind_pointer;
-  wire                       wr_release;
-  wire                       wr_read_valid;
-  wire [       WR_PTR_W-1:0] wr_read_pointer;
-  wire [ `RK_LINE_BYTES-1:0] wr_enables;
-  wire [     `RK_LINE_W-1:0] wr_data;
+  wire                        wr_valid;
+  wire                        wr_take;
+  wire [        WR_PTR_W-1:0] wr_pointer;
+  wire [       `RK_TAG_W-1:0] wr_tag;
+  wire [ `RK_LINE_ADDR_W-1:0] wr_line;
+  wire [      `RK_MASK_W-1:0] wr_mask;
+  wire [      `RK_MASK_W-1:0] wr_partial;
+  wire [`RK_LINK_EPOCH_W-1:0] wr_epoch;
+  wire                        wr_rewind_valid;
+  wire [        WR_PTR_W-1:0] wr_rewind_pointer;
+  wire                        wr_release;
+  wire                        wr_read_valid;
+  wire [        WR_PTR_W-1:0] wr_read_pointer;
+  wire [  `RK_LINE_BYTES-1:0] wr_enables;
+  wire [      `RK_LINE_W-1:0] wr_data;
 
   rk_client_write_intake #(
-      .DEPTH(8),
+      .DEPTH(WRITE_ENTRIES),
       .PTR_W(WR_PTR_W)
   ) u_write_intake (
       .clk           (clk),
@@ -190,7 +191,7 @@ module rk_client #(
   wire mshr_alloc_valid;
   wire mshr_alloc_write;
   wire [`RK_LINE_ADDR_W-1:0] mshr_alloc_line;
-  wire [2:0] mshr_alloc_way;
+  wire [`RK_CLIENT_WAY_W-1:0] mshr_alloc_way;
   wire mshr_alloc_present;
   wire [`RK_MASK_W-1:0] mshr_alloc_fetch;
   wire [`RK_MASK_W-1:0] mshr_alloc_held_valid;
@@ -199,21 +200,21 @@ module rk_client #(
   wire [`RK_MASK_W-1:0] mshr_attach_fetch;
   wire [`RK_TAG_W-1:0] mshr_waiter_tag;
   wire [`RK_MASK_W-1:0] mshr_waiter_mask;
-  wire [3:0] mshr_waiter_epoch;
+  wire [`RK_LINK_EPOCH_W-1:0] mshr_waiter_epoch;
   wire mshr_snoop_update_valid;
   wire mshr_snoop_update_invalid;
   wire mshr_complete_valid;
   wire mshr_complete_take;
   wire [MSHR_W-1:0] mshr_complete_index;
   wire [`RK_LINE_ADDR_W-1:0] mshr_complete_line;
-  wire [2:0] mshr_complete_way;
+  wire [`RK_CLIENT_WAY_W-1:0] mshr_complete_way;
   wire mshr_complete_write;
   wire mshr_complete_present;
   wire mshr_complete_error;
   wire [`RK_MOESI_W-1:0] mshr_complete_state;
   wire [4*`RK_TAG_W-1:0] mshr_complete_waiter_tags;
   wire [4*`RK_MASK_W-1:0] mshr_complete_waiter_masks;
-  wire [15:0] mshr_complete_waiter_epochs;
+  wire [4*`RK_LINK_EPOCH_W-1:0] mshr_complete_waiter_epochs;
   wire [3:0] mshr_complete_waiter_valid;
   wire [MSHR_W-1:0] mshr_retire_index;
   wire [`RK_MASK_W-1:0] mshr_retire_held_valid;
@@ -232,7 +233,7 @@ module rk_client #(
   wire [1:0] fill_write_valid;
   wire [1:0] fill_write_grant;
   wire [2*SET_W-1:0] fill_write_set;
-  wire [5:0] fill_write_way;
+  wire [2*`RK_CLIENT_WAY_W-1:0] fill_write_way;
   wire [`RK_MASK_W-1:0] fill_write_banks;
   wire [`RK_LINE_W-1:0] fill_write_data;
   wire fill_in_ready;
@@ -335,18 +336,18 @@ module rk_client #(
   wire                       wb_cam_valid;
   wire [`RK_LINE_ADDR_W-1:0] wb_cam_line;
   wire                       wb_match_any;
-  wire [                4:0] wb_match_index;
+  wire [`RK_WRITEBACK_W-1:0] wb_match_index;
   wire [     `RK_MASK_W-1:0] wb_match_dirty;
   wire                       wb_free_any;
-  wire [                4:0] wb_free_index;
+  wire [`RK_WRITEBACK_W-1:0] wb_free_index;
   wire                       wb_alloc_valid;
   wire [`RK_LINE_ADDR_W-1:0] wb_alloc_line;
   wire [     `RK_MASK_W-1:0] wb_alloc_dirty;
   wire                       wb_data_write_valid;
-  wire [                4:0] wb_data_write_index;
+  wire [`RK_WRITEBACK_W-1:0] wb_data_write_index;
   wire [     `RK_LINE_W-1:0] wb_data_write;
   wire                       wb_snoop_read_valid;
-  wire [                4:0] wb_snoop_read_index;
+  wire [`RK_WRITEBACK_W-1:0] wb_snoop_read_index;
   wire [     `RK_LINE_W-1:0] wb_snoop_read_data;
   wire                       wb_free_event;
   wire                       wb_req_valid;
@@ -396,25 +397,27 @@ module rk_client #(
       .dat_data        (wb_dat_data),
       .dat_last        (wb_dat_last),
       .ack_valid       (ack_valid),
-      .ack_index       (s_crsp_txn[4:0]),
+      .ack_index       (s_crsp_txn[`RK_WRITEBACK_W-1:0]),
       .free_event      (wb_free_event)
   );
 
   // Answers to the device
-  wire                       ans_push_valid;
-  wire [                1:0] ans_push_kind;
-  wire [      `RK_ERR_W-1:0] ans_push_err;
-  wire [`RK_LINE_ADDR_W-1:0] ans_push_line;
-  wire [     `RK_LINE_W-1:0] ans_push_data;
-  wire [    4*`RK_TAG_W-1:0] ans_push_tags;
-  wire [   4*`RK_MASK_W-1:0] ans_push_masks;
-  wire [               15:0] ans_push_epochs;
-  wire [                3:0] ans_push_waiters;
-  wire [                3:0] ans_count;
-  wire                       ans_pop_unused;
+  localparam ANSWER_ENTRIES = 8;
+
+  wire                                ans_push_valid;
+  wire [                         1:0] ans_push_kind;
+  wire [               `RK_ERR_W-1:0] ans_push_err;
+  wire [         `RK_LINE_ADDR_W-1:0] ans_push_line;
+  wire [              `RK_LINE_W-1:0] ans_push_data;
+  wire [             4*`RK_TAG_W-1:0] ans_push_tags;
+  wire [            4*`RK_MASK_W-1:0] ans_push_masks;
+  wire [      4*`RK_LINK_EPOCH_W-1:0] ans_push_epochs;
+  wire [                         3:0] ans_push_waiters;
+  wire [$clog2(ANSWER_ENTRIES+1)-1:0] ans_count;
+  wire                                ans_pop_unused;
 
   rk_client_answer #(
-      .DEPTH(8)
+      .DEPTH(ANSWER_ENTRIES)
   ) u_answer (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -11,19 +11,19 @@ module rk_client_answer #(
     input wire clk,
     input wire rst_n,
 
-    input  wire                       push_valid,
-    input  wire [                1:0] push_kind,
-    input  wire [      `RK_ERR_W-1:0] push_err,
-    input  wire [`RK_LINE_ADDR_W-1:0] push_line,
-    input  wire [     `RK_LINE_W-1:0] push_data,
-    input  wire [    4*`RK_TAG_W-1:0] push_tags,
-    input  wire [   4*`RK_MASK_W-1:0] push_masks,
-    input  wire [               15:0] push_epochs,
-    input  wire [                3:0] push_waiters,
-    output wire [$clog2(DEPTH+1)-1:0] count,
-    output wire                       pop,
+    input  wire                          push_valid,
+    input  wire [                   1:0] push_kind,
+    input  wire [         `RK_ERR_W-1:0] push_err,
+    input  wire [   `RK_LINE_ADDR_W-1:0] push_line,
+    input  wire [        `RK_LINE_W-1:0] push_data,
+    input  wire [       4*`RK_TAG_W-1:0] push_tags,
+    input  wire [      4*`RK_MASK_W-1:0] push_masks,
+    input  wire [4*`RK_LINK_EPOCH_W-1:0] push_epochs,
+    input  wire [                   3:0] push_waiters,
+    output wire [   $clog2(DEPTH+1)-1:0] count,
+    output wire                          pop,
 
-    input wire [3:0] epoch,
+    input wire [`RK_LINK_EPOCH_W-1:0] epoch,
 
     output wire                     m_dat_valid,
     input  wire                     m_dat_ready,
@@ -41,21 +41,21 @@ module rk_client_answer #(
   localparam [1:0] KIND_READ_ERROR = 2'd1;
   localparam [1:0] KIND_WRITE_DONE = 2'd2;
   localparam ENTRY_W = 2 + `RK_ERR_W + `RK_LINE_ADDR_W + `RK_LINE_W + 4 * `RK_TAG_W +
-      4 * `RK_MASK_W + 16 + 4;
+      4 * `RK_MASK_W + 4 * `RK_LINK_EPOCH_W + 4;
   localparam SECTORS = `RK_SECTORS;
   localparam SECTOR_W = `RK_SECTOR_W;
 
-  wire                       queue_ready_unused;
-  wire                       head_valid;
-  wire [        ENTRY_W-1:0] head;
-  wire [                1:0] head_kind;
-  wire [      `RK_ERR_W-1:0] head_err;
-  wire [`RK_LINE_ADDR_W-1:0] head_line;
-  wire [     `RK_LINE_W-1:0] head_data;
-  wire [    4*`RK_TAG_W-1:0] head_tags;
-  wire [   4*`RK_MASK_W-1:0] head_masks;
-  wire [               15:0] head_epochs;
-  wire [                3:0] head_waiters;
+  wire                          queue_ready_unused;
+  wire                          head_valid;
+  wire [           ENTRY_W-1:0] head;
+  wire [                   1:0] head_kind;
+  wire [         `RK_ERR_W-1:0] head_err;
+  wire [   `RK_LINE_ADDR_W-1:0] head_line;
+  wire [        `RK_LINE_W-1:0] head_data;
+  wire [       4*`RK_TAG_W-1:0] head_tags;
+  wire [      4*`RK_MASK_W-1:0] head_masks;
+  wire [4*`RK_LINK_EPOCH_W-1:0] head_epochs;
+  wire [                   3:0] head_waiters;
 
   rk_fifo_ram #(
       .WIDTH(ENTRY_W),
@@ -91,7 +91,7 @@ module rk_client_answer #(
   genvar waiter;
   generate
     for (waiter = 0; waiter < 4; waiter = waiter + 1) begin : g_fresh
-      assign fresh[waiter] = head_waiters[waiter] && (head_epochs[waiter*4+:4] == epoch);
+      assign fresh[waiter] = head_waiters[waiter] && (head_epochs[waiter*`RK_LINK_EPOCH_W+:`RK_LINK_EPOCH_W] == epoch);
     end
   endgenerate
 

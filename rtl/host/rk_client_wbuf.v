@@ -14,23 +14,23 @@ module rk_client_wbuf (
     input  wire                       cam_valid,
     input  wire [`RK_LINE_ADDR_W-1:0] cam_line,
     output wire                       match_any,
-    output reg  [                4:0] match_index,
+    output reg  [`RK_WRITEBACK_W-1:0] match_index,
     output reg  [     `RK_MASK_W-1:0] match_dirty,
 
     // Allocation in stage 2 and the victim data in stage 3
     output wire                       free_any,
-    output wire [                4:0] free_index,
+    output wire [`RK_WRITEBACK_W-1:0] free_index,
     input  wire                       alloc_valid,
     input  wire [`RK_LINE_ADDR_W-1:0] alloc_line,
     input  wire [     `RK_MASK_W-1:0] alloc_dirty,
     input  wire                       data_write_valid,
-    input  wire [                4:0] data_write_index,
+    input  wire [`RK_WRITEBACK_W-1:0] data_write_index,
     input  wire [     `RK_LINE_W-1:0] data_write,
 
     // Snoop read in stage 2, data in stage 3
-    input  wire                  snoop_read_valid,
-    input  wire [           4:0] snoop_read_index,
-    output wire [`RK_LINE_W-1:0] snoop_read_data,
+    input  wire                       snoop_read_valid,
+    input  wire [`RK_WRITEBACK_W-1:0] snoop_read_index,
+    output wire [     `RK_LINE_W-1:0] snoop_read_data,
 
     // WriteBack requests
     output wire                       req_valid,
@@ -50,14 +50,14 @@ module rk_client_wbuf (
     output wire                            dat_last,
 
     // WbAck from the home
-    input wire       ack_valid,
-    input wire [4:0] ack_index,
+    input wire                       ack_valid,
+    input wire [`RK_WRITEBACK_W-1:0] ack_index,
 
     output wire free_event
 );
 
   localparam ENTRIES = `RK_WRITEBACK_ENTRIES;
-  localparam INDEX_W = 5;
+  localparam INDEX_W = `RK_WRITEBACK_W;
   localparam HALF = `RK_FAB_HALF_SECTORS;
   localparam [`RK_FAB_TXN_W-1:0] TXN_BASE = `RK_FAB_TXN_WB_BASE;
 

@@ -15,7 +15,7 @@ module rk_client_write_intake #(
     input wire rst_n,
     input wire link_down,
 
-    input wire [3:0] epoch,
+    input wire [`RK_LINK_EPOCH_W-1:0] epoch,
 
     input  wire                     s_wrt_valid,
     output wire                     s_wrt_ready,
@@ -25,14 +25,14 @@ module rk_client_write_intake #(
     input  wire                     s_wrt_last,
 
     // Entry at the issue pointer
-    output wire                       m_valid,
-    input  wire                       m_take,
-    output wire [          PTR_W-1:0] m_pointer,
-    output wire [      `RK_TAG_W-1:0] m_tag,
-    output wire [`RK_LINE_ADDR_W-1:0] m_line,
-    output wire [     `RK_MASK_W-1:0] m_mask,
-    output wire [     `RK_MASK_W-1:0] m_partial,
-    output wire [                3:0] m_epoch,
+    output wire                        m_valid,
+    input  wire                        m_take,
+    output wire [           PTR_W-1:0] m_pointer,
+    output wire [       `RK_TAG_W-1:0] m_tag,
+    output wire [ `RK_LINE_ADDR_W-1:0] m_line,
+    output wire [      `RK_MASK_W-1:0] m_mask,
+    output wire [      `RK_MASK_W-1:0] m_partial,
+    output wire [`RK_LINK_EPOCH_W-1:0] m_epoch,
 
     // Issue again from a write that must wait, and release a finished write
     input wire             rewind_valid,
@@ -53,24 +53,24 @@ module rk_client_write_intake #(
   localparam BYTES_W = `RK_LINE_BYTES + `RK_LINE_W;
 
   // Assembly
-  reg                           complete_reg;
-  reg     [                3:0] slot_base_reg;
-  reg     [     `RK_LINE_W-1:0] data_reg;
-  reg     [     `RK_LINE_W-1:0] data_next;
-  reg     [ `RK_LINE_BYTES-1:0] enables_reg;
-  reg     [ `RK_LINE_BYTES-1:0] enables_next;
-  reg     [      `RK_TAG_W-1:0] tag_reg;
-  reg     [`RK_LINE_ADDR_W-1:0] line_reg;
-  reg     [     `RK_MASK_W-1:0] mask_reg;
-  reg                           partial_reg;
-  reg     [                3:0] epoch_reg;
-  reg     [                3:0] rank          [0:SECTORS-1];
-  reg     [                3:0] offset;
-  wire                          beat_fire;
-  wire                          queue_ready;
-  wire    [     `RK_MASK_W-1:0] mask_in;
-  wire                          partial_in;
-  integer                       sector;
+  reg                            complete_reg;
+  reg     [                 3:0] slot_base_reg;
+  reg     [      `RK_LINE_W-1:0] data_reg;
+  reg     [      `RK_LINE_W-1:0] data_next;
+  reg     [  `RK_LINE_BYTES-1:0] enables_reg;
+  reg     [  `RK_LINE_BYTES-1:0] enables_next;
+  reg     [       `RK_TAG_W-1:0] tag_reg;
+  reg     [ `RK_LINE_ADDR_W-1:0] line_reg;
+  reg     [      `RK_MASK_W-1:0] mask_reg;
+  reg                            partial_reg;
+  reg     [`RK_LINK_EPOCH_W-1:0] epoch_reg;
+  reg     [                 3:0] rank          [0:SECTORS-1];
+  reg     [                 3:0] offset;
+  wire                           beat_fire;
+  wire                           queue_ready;
+  wire    [      `RK_MASK_W-1:0] mask_in;
+  wire                           partial_in;
+  integer                        sector;
 
   // A new write may start in the cycle the gathered one moves to the queue
   assign s_wrt_ready = !complete_reg || queue_ready;
@@ -149,19 +149,19 @@ module rk_client_write_intake #(
   end
 
   // Entry queue: fields in flops, bytes in RAM
-  reg  [          PTR_W-1:0] push_reg;
-  reg  [          PTR_W-1:0] issue_reg;
-  reg  [          PTR_W-1:0] release_reg;
-  reg  [      `RK_TAG_W-1:0] entry_tag_reg                            [0:DEPTH-1];
-  reg  [`RK_LINE_ADDR_W-1:0] entry_line_reg                           [0:DEPTH-1];
-  reg  [     `RK_MASK_W-1:0] entry_mask_reg                           [0:DEPTH-1];
-  reg  [     `RK_MASK_W-1:0] entry_partial_reg                        [0:DEPTH-1];
-  reg  [                3:0] entry_epoch_reg                          [0:DEPTH-1];
-  wire [          PTR_W-1:0] held = push_reg - release_reg;
-  wire                       push = complete_reg && queue_ready;
-  wire [        INDEX_W-1:0] push_index = push_reg[INDEX_W-1:0];
-  wire [        INDEX_W-1:0] issue_index = issue_reg[INDEX_W-1:0];
-  wire                       unused_read_wrap = read_pointer[PTR_W-1];
+  reg  [           PTR_W-1:0] push_reg;
+  reg  [           PTR_W-1:0] issue_reg;
+  reg  [           PTR_W-1:0] release_reg;
+  reg  [       `RK_TAG_W-1:0] entry_tag_reg                            [0:DEPTH-1];
+  reg  [ `RK_LINE_ADDR_W-1:0] entry_line_reg                           [0:DEPTH-1];
+  reg  [      `RK_MASK_W-1:0] entry_mask_reg                           [0:DEPTH-1];
+  reg  [      `RK_MASK_W-1:0] entry_partial_reg                        [0:DEPTH-1];
+  reg  [`RK_LINK_EPOCH_W-1:0] entry_epoch_reg                          [0:DEPTH-1];
+  wire [           PTR_W-1:0] held = push_reg - release_reg;
+  wire                        push = complete_reg && queue_ready;
+  wire [         INDEX_W-1:0] push_index = push_reg[INDEX_W-1:0];
+  wire [         INDEX_W-1:0] issue_index = issue_reg[INDEX_W-1:0];
+  wire                        unused_read_wrap = read_pointer[PTR_W-1];
 
   assign queue_ready = (held < DEPTH[PTR_W-1:0]);
 

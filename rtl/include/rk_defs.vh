@@ -182,9 +182,12 @@
 
 // Host agent sizes
 `define RK_CLIENT_WAYS 8
+`define RK_CLIENT_WAY_W 3
 `define RK_CLIENT_MSHRS 128
 `define RK_CLIENT_MSHR_W 7
 `define RK_WRITEBACK_ENTRIES 32
+`define RK_WRITEBACK_W 5
+`define RK_LINK_EPOCH_W 4
 `define RK_PROXY_TAGS 128
 
 // Host fabric

@@ -11,6 +11,8 @@ bind rk_client rk_client_checker u_client_checker (
     .dat_valid(m_dat_valid),
     .dat_ready(m_dat_ready),
     .dat_payload({m_dat_header, m_dat_last, m_dat_count, m_dat_data}),
+    .dat_count(m_dat_count),
+    .dat_last(m_dat_last),
     .rsp_valid(m_rsp_valid),
     .rsp_ready(m_rsp_ready),
     .rsp_header(m_rsp_header),
@@ -34,7 +36,7 @@ bind rk_client rk_client_checker u_client_checker (
 bind rk_client_pipe rk_client_pipe_checker u_pipe_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .s1_lookup(s1_valid_reg && (s1_op_reg != 3'd4)),
+    .s1_lookup(s1_valid_reg && (s1_op_reg != OP_COMPLETE)),
     .hit_vector(hit_vector),
     .ans_push(ans_push_valid),
     .ans_count(ans_count),
@@ -49,7 +51,7 @@ bind rk_client_pipe rk_client_pipe_checker u_pipe_checker (
     .wb_alloc(wb_alloc_valid),
     .wb_free_any(wb_free_any),
     .s2_set_match_s1(s1_valid_reg && s2_valid_reg && (s1_set == s2_set) &&
-                     !((s2_op_reg == 3'd3) && (s1_op_reg == 3'd1))),
+                     !((s2_op_reg == OP_SNOOP) && (s1_op_reg == OP_READ))),
     .snoop_waiting(s_csnp_valid && !init_active && u_issue.crsp_room && u_issue.sdat_room),
     .snoop_taken(s_csnp_ready),
     .complete_taken(mshr_complete_take)

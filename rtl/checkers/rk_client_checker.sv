@@ -1,34 +1,43 @@
 // Client channel handshakes, bound into rk_client
 `include "rk_defs.vh"
 
-module rk_client_checker (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  req_valid,
-    input logic                  req_ready,
-    input logic [`RK_SLOT_W-1:0] req_header,
-    input logic                  wrt_valid,
-    input logic                  wrt_ready,
-    input logic [         643:0] wrt_payload,
-    input logic                  dat_valid,
-    input logic                  dat_ready,
-    input logic [         643:0] dat_payload,
-    input logic                  rsp_valid,
-    input logic                  rsp_ready,
-    input logic [`RK_SLOT_W-1:0] rsp_header,
-    input logic                  creq_valid,
-    input logic                  creq_ready,
-    input logic [          64:0] creq_payload,
-    input logic                  crsp_valid,
-    input logic                  crsp_ready,
-    input logic [          63:0] crsp_payload,
-    input logic                  cdat_valid,
-    input logic                  cdat_ready,
-    input logic [         577:0] cdat_payload,
-    input logic                  csnp_valid,
-    input logic                  csnp_ready,
-    input logic [          56:0] csnp_payload,
-    input logic                  link_down
+module rk_client_checker #(
+    parameter BEAT_W = `RK_SLOT_W + `RK_PAYLOAD_W + `RK_SLOT_COUNT_W + 1,
+    parameter CREQ_W = `RK_FAB_OP_W + `RK_FAB_TXN_W + `RK_LINE_ADDR_W + `RK_MASK_W,
+    parameter CRSP_W = `RK_FAB_OP_W + `RK_FAB_TXN_W + `RK_LINE_ADDR_W + `RK_MOESI_W + 1 + `RK_ERR_W,
+    parameter CDAT_W = `RK_FAB_OP_W + `RK_FAB_TXN_W + `RK_LINE_ADDR_W + 1 +
+        2 * `RK_FAB_HALF_SECTORS + `RK_FAB_DATA_W,
+    parameter CSNP_W = `RK_FAB_OP_W + `RK_FAB_TXN_W + `RK_LINE_ADDR_W
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        req_valid,
+    input logic                        req_ready,
+    input logic [      `RK_SLOT_W-1:0] req_header,
+    input logic                        wrt_valid,
+    input logic                        wrt_ready,
+    input logic [          BEAT_W-1:0] wrt_payload,
+    input logic                        dat_valid,
+    input logic                        dat_ready,
+    input logic [          BEAT_W-1:0] dat_payload,
+    input logic [`RK_SLOT_COUNT_W-1:0] dat_count,
+    input logic                        dat_last,
+    input logic                        rsp_valid,
+    input logic                        rsp_ready,
+    input logic [      `RK_SLOT_W-1:0] rsp_header,
+    input logic                        creq_valid,
+    input logic                        creq_ready,
+    input logic [          CREQ_W-1:0] creq_payload,
+    input logic                        crsp_valid,
+    input logic                        crsp_ready,
+    input logic [          CRSP_W-1:0] crsp_payload,
+    input logic                        cdat_valid,
+    input logic                        cdat_ready,
+    input logic [          CDAT_W-1:0] cdat_payload,
+    input logic                        csnp_valid,
+    input logic                        csnp_ready,
+    input logic [          CSNP_W-1:0] csnp_payload,
+    input logic                        link_down
 );
 
   // Receive channels may drop an offered packet at link down. Valid may then
@@ -59,7 +68,7 @@ module rk_client_checker (
   else $error("s_wrt valid dropped or beat changed before ready");
 
   rk_valid_ready_checker #(
-      .WIDTH(644)
+      .WIDTH(BEAT_W)
   ) u_dat (
       .clk  (clk),
       .rst_n(rst_n),
@@ -79,7 +88,7 @@ module rk_client_checker (
   );
 
   rk_valid_ready_checker #(
-      .WIDTH(65)
+      .WIDTH(CREQ_W)
   ) u_creq (
       .clk  (clk),
       .rst_n(rst_n),
@@ -89,7 +98,7 @@ module rk_client_checker (
   );
 
   rk_valid_ready_checker #(
-      .WIDTH(64)
+      .WIDTH(CRSP_W)
   ) u_crsp (
       .clk  (clk),
       .rst_n(rst_n),
@@ -99,7 +108,7 @@ module rk_client_checker (
   );
 
   rk_valid_ready_checker #(
-      .WIDTH(578)
+      .WIDTH(CDAT_W)
   ) u_cdat (
       .clk  (clk),
       .rst_n(rst_n),
@@ -109,7 +118,7 @@ module rk_client_checker (
   );
 
   rk_valid_ready_checker #(
-      .WIDTH(57)
+      .WIDTH(CSNP_W)
   ) u_csnp (
       .clk  (clk),
       .rst_n(rst_n),
@@ -118,10 +127,24 @@ module rk_client_checker (
       .data (csnp_payload)
   );
 
-  // A data packet is one to four slots a beat, and at most three beats
+  // A ReadData beat is one to four slots, and a packet at most two beats
+  logic dat_second_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dat_second_beat <= 1'b0;
+    end else if (dat_valid && dat_ready) begin
+      dat_second_beat <= !dat_last;
+    end
+  end
+
   dat_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dat_valid |-> dat_payload[514:512] >= 3'd1 && dat_payload[514:512] <= 3'd4)
-  else $error("ReadData beat with %0d slots", dat_payload[514:512]);
+      dat_valid |-> dat_count != 0 && dat_count <= `RK_SLOTS)
+  else $error("ReadData beat with %0d slots", dat_count);
+
+  dat_two_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_valid && dat_second_beat |-> dat_last)
+  else $error("ReadData packet longer than two beats");
 
 endmodule

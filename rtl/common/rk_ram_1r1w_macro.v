@@ -40,7 +40,7 @@ module rk_ram_1r1w_macro #(
           .raddr_in (rd_addr),
           .rdata_out(rd_data)
       );
-    end else begin : g_32x46
+    end else if (DEPTH == 32 && WIDTH == 46) begin : g_32x46
       fakeregfile_32x46 u_regfile (
           .wclk     (clk),
           .rclk     (clk),
@@ -52,6 +52,8 @@ module rk_ram_1r1w_macro #(
           .raddr_in (rd_addr),
           .rdata_out(rd_data)
       );
+    end else begin : g_unlisted
+      $error("rk_ram_1r1w_macro: no register file is %0d x %0d", DEPTH, WIDTH);
     end
   endgenerate
 

@@ -66,7 +66,7 @@ module rk_ram_sp_macro #(
           .wd_in  (wdata),
           .rd_out (rdata)
       );
-    end else begin : g_2048x39
+    end else if (DEPTH == 2048 && WIDTH == 39) begin : g_2048x39
       fakeram7_2048x39 u_ram (
           .clk    (clk),
           .ce_in  (en),
@@ -75,6 +75,8 @@ module rk_ram_sp_macro #(
           .wd_in  (wdata),
           .rd_out (rdata)
       );
+    end else begin : g_unlisted
+      $error("rk_ram_sp_macro: no RAM macro is %0d x %0d", DEPTH, WIDTH);
     end
   endgenerate
 

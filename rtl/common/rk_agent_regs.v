@@ -1,9 +1,4 @@
-// APB register block shared by both agents
-//
-// Identification, control, link status, interrupt status and the link
-// counters. Read data is registered in the APB setup phase, so the access
-// phase completes with no wait state. Offsets are in the shared definitions.
-
+// APB registers and link counters of both agents
 `include "rk_defs.vh"
 
 module rk_agent_regs #(
@@ -33,12 +28,12 @@ module rk_agent_regs #(
     input wire [`RK_ERR_W-1:0] evt_error_code,
 
     // Link statistics
-    input wire       stat_flit_tx,
-    input wire [2:0] stat_slots_tx,
-    input wire [2:0] stat_data_slots_tx,
-    input wire       stat_flit_rx,
-    input wire       stat_crc_error,
-    input wire       stat_replay,
+    input wire                        stat_flit_tx,
+    input wire [`RK_SLOT_COUNT_W-1:0] stat_slots_tx,
+    input wire [`RK_SLOT_COUNT_W-1:0] stat_data_slots_tx,
+    input wire                        stat_flit_rx,
+    input wire                        stat_crc_error,
+    input wire                        stat_replay,
 
     output wire irq
 );
@@ -47,18 +42,21 @@ module rk_agent_regs #(
   localparam IRQ_LINK_DOWN = 0;
   localparam IRQ_LINK_ERROR = 1;
   localparam IRQ_PROTOCOL = 2;
+  localparam STATUS_LINK_UP = 0;
+  localparam STATUS_FILTER_TRUSTED = 1;
+  localparam COUNTER_W = `RK_APB_DATA_W;
 
   reg  [`RK_GRANULE_W-1:0] control_reg;
   reg  [     IRQ_BITS-1:0] irq_status_reg;
   reg  [     IRQ_BITS-1:0] irq_enable_reg;
   reg  [    `RK_ERR_W-1:0] error_log_reg;
   reg                      error_logged_reg;
-  reg  [             31:0] cnt_flits_tx_reg;
-  reg  [             31:0] cnt_slots_tx_reg;
-  reg  [             31:0] cnt_data_tx_reg;
-  reg  [             31:0] cnt_flits_rx_reg;
-  reg  [             31:0] cnt_crc_err_reg;
-  reg  [             31:0] cnt_replay_reg;
+  reg  [    COUNTER_W-1:0] cnt_flits_tx_reg;
+  reg  [    COUNTER_W-1:0] cnt_slots_tx_reg;
+  reg  [    COUNTER_W-1:0] cnt_data_tx_reg;
+  reg  [    COUNTER_W-1:0] cnt_flits_rx_reg;
+  reg  [    COUNTER_W-1:0] cnt_crc_err_reg;
+  reg  [    COUNTER_W-1:0] cnt_replay_reg;
 
   wire                     setup_phase = s_apb_psel & ~s_apb_penable;
   wire                     write_access = s_apb_psel & s_apb_penable & s_apb_pwrite;
@@ -78,7 +76,10 @@ module rk_agent_regs #(
       `RK_REG_ID:           read_data = ID_VALUE;
       `RK_REG_VERSION:      read_data = `RK_VERSION;
       `RK_REG_CONTROL:      read_data[`RK_GRANULE_W-1:0] = control_reg;
-      `RK_REG_STATUS:       read_data[1:0] = {filter_trusted, link_up};
+      `RK_REG_STATUS: begin
+        read_data[STATUS_LINK_UP] = link_up;
+        read_data[STATUS_FILTER_TRUSTED] = filter_trusted;
+      end
       `RK_REG_IRQ_STATUS:   read_data[IRQ_BITS-1:0] = irq_status_reg;
       `RK_REG_IRQ_ENABLE:   read_data[IRQ_BITS-1:0] = irq_enable_reg;
       `RK_REG_ERROR_LOG:    read_data[`RK_ERR_W-1:0] = error_log_reg;
@@ -144,19 +145,19 @@ module rk_agent_regs #(
   // Link counters
   always @(posedge clk) begin
     if (!rst_n) begin
-      cnt_flits_tx_reg <= 32'd0;
-      cnt_slots_tx_reg <= 32'd0;
-      cnt_data_tx_reg  <= 32'd0;
-      cnt_flits_rx_reg <= 32'd0;
-      cnt_crc_err_reg  <= 32'd0;
-      cnt_replay_reg   <= 32'd0;
+      cnt_flits_tx_reg <= {COUNTER_W{1'b0}};
+      cnt_slots_tx_reg <= {COUNTER_W{1'b0}};
+      cnt_data_tx_reg  <= {COUNTER_W{1'b0}};
+      cnt_flits_rx_reg <= {COUNTER_W{1'b0}};
+      cnt_crc_err_reg  <= {COUNTER_W{1'b0}};
+      cnt_replay_reg   <= {COUNTER_W{1'b0}};
     end else begin
-      cnt_flits_tx_reg <= cnt_flits_tx_reg + {31'd0, stat_flit_tx};
-      cnt_slots_tx_reg <= cnt_slots_tx_reg + {29'd0, stat_slots_tx};
-      cnt_data_tx_reg  <= cnt_data_tx_reg + {29'd0, stat_data_slots_tx};
-      cnt_flits_rx_reg <= cnt_flits_rx_reg + {31'd0, stat_flit_rx};
-      cnt_crc_err_reg  <= cnt_crc_err_reg + {31'd0, stat_crc_error};
-      cnt_replay_reg   <= cnt_replay_reg + {31'd0, stat_replay};
+      cnt_flits_tx_reg <= cnt_flits_tx_reg + {{(COUNTER_W - 1) {1'b0}}, stat_flit_tx};
+      cnt_slots_tx_reg <= cnt_slots_tx_reg + {{(COUNTER_W - `RK_SLOT_COUNT_W){1'b0}}, stat_slots_tx};
+      cnt_data_tx_reg  <= cnt_data_tx_reg + {{(COUNTER_W - `RK_SLOT_COUNT_W){1'b0}}, stat_data_slots_tx};
+      cnt_flits_rx_reg <= cnt_flits_rx_reg + {{(COUNTER_W - 1) {1'b0}}, stat_flit_rx};
+      cnt_crc_err_reg <= cnt_crc_err_reg + {{(COUNTER_W - 1) {1'b0}}, stat_crc_error};
+      cnt_replay_reg <= cnt_replay_reg + {{(COUNTER_W - 1) {1'b0}}, stat_replay};
     end
   end
 

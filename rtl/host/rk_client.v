@@ -249,6 +249,7 @@ module rk_client #(
 
   // Fill beats; any other data kind is not for the client and is dropped
   wire fill_beat = (s_cdat_kind == `RK_FAB_DAT_FILL) && !s_cdat_txn[`RK_FAB_TXN_W-1];
+  // A fill finds its MSHR by txn, so its line goes unread
   wire unused_fill_line = &{1'b0, s_cdat_line};
 
   assign s_cdat_ready = running_reg && (fill_beat ? fill_in_ready : 1'b1);

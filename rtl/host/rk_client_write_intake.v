@@ -77,6 +77,7 @@ module rk_client_write_intake #(
   assign beat_fire = s_wrt_valid && s_wrt_ready;
   assign mask_in = s_wrt_header[`RK_HDR_MASK];
   assign partial_in = s_wrt_header[`RK_HDR_PARTIAL];
+  // Only WriteSectors comes on this channel, and it has no status to read
   wire unused_header_fields = &{1'b0, s_wrt_header[`RK_HDR_ZERO_HIGH],
                                 s_wrt_header[`RK_HDR_ZERO_LOW], s_wrt_header[`RK_HDR_ERR],
                                 s_wrt_header[`RK_HDR_OPCODE]};
@@ -161,6 +162,8 @@ module rk_client_write_intake #(
   wire                        push = complete_reg && queue_ready;
   wire [         INDEX_W-1:0] push_index = push_reg[INDEX_W-1:0];
   wire [         INDEX_W-1:0] issue_index = issue_reg[INDEX_W-1:0];
+
+  // The RAM is addressed without the pointer's wrap bit
   wire                        unused_read_wrap = read_pointer[PTR_W-1];
 
   assign queue_ready = (held < DEPTH[PTR_W-1:0]);

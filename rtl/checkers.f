@@ -2,6 +2,8 @@
 rtl/checkers/rk_valid_ready_checker.sv
 rtl/checkers/rk_fifo_checker.sv
 rtl/checkers/rk_credit_checker.sv
+rtl/checkers/rk_arb_checker.sv
+rtl/checkers/rk_apb_checker.sv
 rtl/checkers/rk_common_binds.sv
 rtl/checkers/rk_link_tx_checker.sv
 rtl/checkers/rk_link_rx_checker.sv
@@ -33,4 +35,5 @@ rtl/checkers/rk_client_wbuf_checker.sv
 rtl/checkers/rk_client_write_intake_checker.sv
 rtl/checkers/rk_client_retry_checker.sv
 rtl/checkers/rk_fabric_port_checker.sv
+rtl/checkers/rk_credit_return_checker.sv
 rtl/checkers/rk_client_binds.sv

@@ -159,3 +159,12 @@ bind rk_client rk_client_retry_checker u_retry_checker (
     .miss_busy(|u_mshr.valid_reg),
     .writeback_busy(|u_wbuf.valid_reg)
 );
+
+bind rk_fabric_credit_return rk_credit_return_checker #(
+    .DEPTH (DEPTH),
+    .OWED_W(OWED_W)
+) u_credit_return_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .owed (owed_reg)
+);

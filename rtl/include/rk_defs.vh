@@ -137,6 +137,8 @@
 `define RK_HDR_TAG 27:16
 `define RK_HDR_LINE 76:32
 `define RK_HDR_PARTIAL 77
+`define RK_HDR_ZERO_LOW 31:28
+`define RK_HDR_ZERO_HIGH 127:78
 `define RK_OPCODE_W 5
 `define RK_ERR_W 3
 `define RK_TAG_W 12
@@ -187,9 +189,12 @@
 
 // Host agent sizes
 `define RK_CLIENT_WAYS 8
+`define RK_CLIENT_WAY_W 3
 `define RK_CLIENT_MSHRS 128
 `define RK_CLIENT_MSHR_W 7
 `define RK_WRITEBACK_ENTRIES 32
+`define RK_WRITEBACK_W 5
+`define RK_LINK_EPOCH_W 4
 `define RK_PROXY_TAGS 128
 
 // Host fabric

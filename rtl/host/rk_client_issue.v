@@ -16,7 +16,7 @@ module rk_client_issue #(
     input wire clk,
     input wire rst_n,
     input wire link_down,
-    output wire [3:0] epoch,
+    output wire [`RK_LINK_EPOCH_W-1:0] epoch,
     input wire init_active,
 
     // ReadSectors
@@ -106,7 +106,7 @@ module rk_client_issue #(
   localparam [2:0] OP_COMPLETE = 3'd4;
 
   // Link epoch: answers to requests from before a link down are dropped
-  reg [3:0] epoch_reg;
+  reg [`RK_LINK_EPOCH_W-1:0] epoch_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -214,7 +214,7 @@ module rk_client_issue #(
   wire behind_snoop_read = (s1_snoop && (s1_set == req_line[SET_W-1:0])) ||
       (s2_snoop && (s2_set == req_line[SET_W-1:0]));
 
-  wire unused_req_fields = &{1'b0, s_req_header[`RK_SLOT_W-1:`RK_HDR_PARTIAL], s_req_header[31:28],
+  wire unused_req_fields = &{1'b0, s_req_header[`RK_SLOT_W-1:`RK_HDR_PARTIAL], s_req_header[`RK_HDR_ZERO_LOW],
                              s_req_header[`RK_HDR_ERR], s_req_header[`RK_HDR_OPCODE]};
   wire s2_merge_op = s2_valid && ((s2_op == OP_WRITE) || ((s2_op == OP_COMPLETE) && s2_write));
   wire open_slot = !init_active && !s2_merge_op;

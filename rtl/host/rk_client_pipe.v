@@ -17,7 +17,7 @@ module rk_client_pipe #(
     input wire clk,
     input wire rst_n,
     input wire link_down,
-    output wire [3:0] epoch,
+    output wire [`RK_LINK_EPOCH_W-1:0] epoch,
 
     // ReadSectors
     input  wire                  s_req_valid,
@@ -184,11 +184,11 @@ module rk_client_pipe #(
   reg [`RK_LINE_ADDR_W-1:0] s1_line_reg;
   reg [`RK_MASK_W-1:0] s1_mask_reg;
   reg [`RK_TAG_W-1:0] s1_tag_reg;
-  reg [3:0] s1_epoch_reg;
+  reg [`RK_LINK_EPOCH_W-1:0] s1_epoch_reg;
   reg s1_snoop_invalid_reg;
   reg s1_behind_snoop_reg;
   reg [`RK_CLIENT_MSHR_W-1:0] s1_mshr_reg;
-  reg [2:0] s1_way_reg;
+  reg [`RK_CLIENT_WAY_W-1:0] s1_way_reg;
   reg s1_write_reg;
   reg s1_present_reg;
   reg s1_error_reg;
@@ -202,7 +202,7 @@ module rk_client_pipe #(
   reg [`RK_LINE_ADDR_W-1:0] s2_line_reg;
   reg [`RK_MASK_W-1:0] s2_mask_reg;
   reg [`RK_TAG_W-1:0] s2_tag_reg;
-  reg [3:0] s2_epoch_reg;
+  reg [`RK_LINK_EPOCH_W-1:0] s2_epoch_reg;
   reg s2_snoop_invalid_reg;
   reg s2_behind_snoop_reg;
   reg [`RK_CLIENT_MSHR_W-1:0] s2_mshr_reg;
@@ -214,7 +214,7 @@ module rk_client_pipe #(
   reg [`RK_MASK_W-1:0] s2_partial_reg;
   reg [1:0] s2_generation_reg;
   reg s2_progress_reg;
-  reg [2:0] s2_way_reg;
+  reg [`RK_CLIENT_WAY_W-1:0] s2_way_reg;
   reg s2_way_found_reg;
   reg s2_hit_reg;
   reg [ENTRY_W-1:0] s2_entry_reg;
@@ -238,7 +238,7 @@ module rk_client_pipe #(
   wire [`RK_LINE_ADDR_W-1:0] retry_line;
   wire [`RK_TAG_W-1:0] retry_tag;
   wire [`RK_MASK_W-1:0] retry_mask;
-  wire [3:0] retry_epoch;
+  wire [`RK_LINK_EPOCH_W-1:0] retry_epoch;
 
   rk_fifo #(
       .WIDTH(RETRY_W),
@@ -272,7 +272,7 @@ module rk_client_pipe #(
   wire [`RK_LINE_ADDR_W-1:0] s0_line;
   wire [`RK_MASK_W-1:0] s0_mask;
   wire [`RK_TAG_W-1:0] s0_tag;
-  wire [3:0] s0_epoch;
+  wire [`RK_LINK_EPOCH_W-1:0] s0_epoch;
   wire s0_behind_snoop;
 
   rk_client_issue #(
@@ -380,7 +380,7 @@ module rk_client_pipe #(
   reg state_write;
   reg [ENTRY_W-1:0] state_write_entry;
   wire [WAYS-1:0] hit_vector;
-  wire [2:0] chosen_way;
+  wire [`RK_CLIENT_WAY_W-1:0] chosen_way;
   wire victim_found;
   wire [ENTRY_W-1:0] chosen_entry;
   wire [TAG_W-1:0] chosen_tag;

@@ -90,11 +90,11 @@ Link port (``rk_link_port``, units 1 and 2)
     ================================  =========================================================
     signal                            meaning
     ================================  =========================================================
-    ``pk_flit_valid/ready``           packer offers a flit's slots; ready when the link can
+    ``flit_tx_valid/ready``           packer offers a flit's slots; ready when the link can
                                       send a new sequenced flit (up, not replaying, buffer
                                       not full)
-    ``pk_flit_payload[511:0]``        the four slots
-    ``pk_flit_kinds[11:0]``           kind of each slot
+    ``flit_tx_payload[511:0]``        the four slots
+    ``flit_tx_kinds[11:0]``           kind of each slot
     ``rx_flit_valid``                 a good, in-order sequenced flit (no back-pressure)
     ``rx_flit_payload[511:0]``        its slots
     ``rx_flit_kinds[11:0]``           kind of each slot
@@ -221,7 +221,7 @@ idle flit is sent whenever the stage register is empty, and it carries the
 next new sequence number in ``SEQ``. While the link is not up, INIT flits are
 sent instead, with ``JUST_RESET`` set only in the TRAIN state below.
 
-``pk_flit_ready`` comes from a register and is high when the link is up, no
+``s_flit_ready`` comes from a register and is high when the link is up, no
 replay is running and the replay buffer holds fewer than ``REPLAY_DEPTH``
 flits. Credit-only flits obey the same rule, so a full buffer stops every new
 sequenced flit while idle flits keep the acknowledgements flowing.
@@ -381,7 +381,7 @@ select        finish the data packet in progress, start new packets in
               round-robin order, take credits, pop the queues, register the
               slot kinds and a one-hot source per slot
 flit          read the chosen headers and beats out of the queues through the
-              one-hot slot mux and offer them as ``pk_flit_*``
+              one-hot slot mux and offer them as ``m_flit_*``
 ============  ==================================================================
 
 A packet whose first transfer is in cycle *t* is therefore offered in cycle

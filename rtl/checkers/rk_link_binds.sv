@@ -7,7 +7,7 @@ bind rk_link_tx rk_link_tx_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .link_up(link_up),
-    .pk_flit_ready(pk_flit_ready),
+    .flit_ready(s_flit_ready),
     .accept_new(accept_new),
     .replay_active_reg(replay_active_reg),
     .read_valid_reg(read_valid_reg),
@@ -32,12 +32,12 @@ bind rk_link_tx rk_link_tx_checker #(
 // is checked only while the link is up.
 bind rk_link_tx rk_valid_ready_checker #(
     .WIDTH(`RK_PAYLOAD_W + `RK_KINDS_W)
-) u_pk_flit_checker (
+) u_flit_checker (
     .clk  (clk),
     .rst_n(rst_n && link_up),
-    .valid(pk_flit_valid),
-    .ready(pk_flit_ready),
-    .data ({pk_flit_kinds, pk_flit_payload})
+    .valid(s_flit_valid),
+    .ready(s_flit_ready),
+    .data ({s_flit_kinds, s_flit_payload})
 );
 
 bind rk_link_rx rk_link_rx_checker u_link_rx_checker (

@@ -8,7 +8,7 @@ module rk_link_tx_checker #(
     input logic                                     clk,
     input logic                                     rst_n,
     input logic                                     link_up,
-    input logic                                     pk_flit_ready,
+    input logic                                     flit_ready,
     input logic                                     accept_new,
     input logic                                     replay_active_reg,
     input logic                                     read_valid_reg,
@@ -37,7 +37,7 @@ module rk_link_tx_checker #(
 
   ready_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pk_flit_ready |-> link_up && occupancy_reg < REPLAY_DEPTH && !replay_active_reg)
+      flit_ready |-> link_up && occupancy_reg < REPLAY_DEPTH && !replay_active_reg)
   else $error("packer flit accepted while full, replaying or down");
 
   full_stops_intake :

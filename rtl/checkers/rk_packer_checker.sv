@@ -18,10 +18,10 @@ module rk_packer_checker (
     input logic [           `RK_SLOT_COUNT_W-1:0] dat_count,
     input logic                                   dat_last,
     // Flit offered to the link
-    input logic                                   pk_flit_valid,
-    input logic                                   pk_flit_ready,
-    input logic [              `RK_PAYLOAD_W-1:0] pk_flit_payload,
-    input logic [                `RK_KINDS_W-1:0] pk_flit_kinds,
+    input logic                                   flit_valid,
+    input logic                                   flit_ready,
+    input logic [              `RK_PAYLOAD_W-1:0] flit_payload,
+    input logic [                `RK_KINDS_W-1:0] flit_kinds,
     // Header channel intake
     input logic                                   req_valid,
     input logic                                   req_ready,
@@ -106,7 +106,7 @@ module rk_packer_checker (
     flit_error      = 1'b0;
     flit_seen_empty = 1'b0;
     for (int slot = 0; slot < `RK_SLOTS; slot++) begin
-      slot_kind = pk_flit_kinds[slot*3+:3];
+      slot_kind = flit_kinds[slot*3+:3];
       if (slot_kind == `RK_KIND_EMPTY) begin
         flit_seen_empty = 1'b1;
       end else begin
@@ -117,7 +117,7 @@ module rk_packer_checker (
         end else begin
           if (flit_left_next != 4'd0) flit_error = 1'b1;
           if ((slot_kind == `RK_KIND_WRT) || (slot_kind == `RK_KIND_DAT)) begin
-            flit_left_next = data_slots(pk_flit_payload[slot*`RK_SLOT_W+:`RK_SLOT_W]);
+            flit_left_next = data_slots(flit_payload[slot*`RK_SLOT_W+:`RK_SLOT_W]);
           end else if (slot_kind > `RK_KIND_DATA) begin
             flit_error = 1'b1;
           end
@@ -129,27 +129,27 @@ module rk_packer_checker (
   always_ff @(posedge clk) begin
     if (!rst_n || !link_up) begin
       flit_left_reg <= 4'd0;
-    end else if (pk_flit_valid && pk_flit_ready) begin
+    end else if (flit_valid && flit_ready) begin
       flit_left_reg <= flit_left_next;
     end
   end
 
   packet_contiguity :
   assert property (@(posedge clk) disable iff (!rst_n || !link_up)
-      pk_flit_valid && pk_flit_ready |-> !flit_error)
-  else $error("flit breaks packet contiguity (kinds %03x)", pk_flit_kinds);
+      flit_valid && flit_ready |-> !flit_error)
+  else $error("flit breaks packet contiguity (kinds %03x)", flit_kinds);
 
   flit_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n || !link_up)
-      pk_flit_valid |-> (pk_flit_kinds != {`RK_KINDS_W{1'b0}}))
+      flit_valid |-> (flit_kinds != {`RK_KINDS_W{1'b0}}))
   else $error("empty flit offered");
 
   flit_held :
   assert property (@(posedge clk) disable iff (!rst_n || !link_up)
-      pk_flit_valid && !pk_flit_ready |=> pk_flit_valid && $stable(
-      pk_flit_kinds
+      flit_valid && !flit_ready |=> flit_valid && $stable(
+      flit_kinds
   ) && $stable(
-      pk_flit_payload
+      flit_payload
   ))
   else $error("offered flit changed before the link took it");
 

@@ -19,10 +19,10 @@ module rk_link #(
     input  wire                  s_phy_valid,
 
     // Packer
-    input  wire                     pk_flit_valid,
-    output wire                     pk_flit_ready,
-    input  wire [`RK_PAYLOAD_W-1:0] pk_flit_payload,
-    input  wire [  `RK_KINDS_W-1:0] pk_flit_kinds,
+    input  wire                     s_flit_valid,
+    output wire                     s_flit_ready,
+    input  wire [`RK_PAYLOAD_W-1:0] s_flit_payload,
+    input  wire [  `RK_KINDS_W-1:0] s_flit_kinds,
 
     // Unpacker and receive buffers
     output wire                                     rx_flit_valid,
@@ -94,10 +94,10 @@ module rk_link #(
   ) u_tx (
       .clk               (clk),
       .rst_n             (rst_n),
-      .pk_flit_valid     (pk_flit_valid),
-      .pk_flit_ready     (pk_flit_ready),
-      .pk_flit_payload   (pk_flit_payload),
-      .pk_flit_kinds     (pk_flit_kinds),
+      .s_flit_valid      (s_flit_valid),
+      .s_flit_ready      (s_flit_ready),
+      .s_flit_payload    (s_flit_payload),
+      .s_flit_kinds      (s_flit_kinds),
       .rx_release        (rx_release),
       .link_up           (link_up),
       .just_reset        (link_state == `RK_LINK_TRAIN),

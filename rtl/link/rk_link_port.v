@@ -74,10 +74,10 @@ module rk_link_port #(
 
   localparam CHANNELS = `RK_CHANNELS;
 
-  wire                                 pk_flit_valid;
-  wire                                 pk_flit_ready;
-  wire [            `RK_PAYLOAD_W-1:0] pk_flit_payload;
-  wire [              `RK_KINDS_W-1:0] pk_flit_kinds;
+  wire                                 flit_tx_valid;
+  wire                                 flit_tx_ready;
+  wire [            `RK_PAYLOAD_W-1:0] flit_tx_payload;
+  wire [              `RK_KINDS_W-1:0] flit_tx_kinds;
   wire                                 rx_flit_valid;
   wire [            `RK_PAYLOAD_W-1:0] rx_flit_payload;
   wire [              `RK_KINDS_W-1:0] rx_flit_kinds;
@@ -103,10 +103,10 @@ module rk_link_port #(
       .m_phy_valid         (m_phy_valid),
       .s_phy_flit          (s_phy_flit),
       .s_phy_valid         (s_phy_valid),
-      .pk_flit_valid       (pk_flit_valid),
-      .pk_flit_ready       (pk_flit_ready),
-      .pk_flit_payload     (pk_flit_payload),
-      .pk_flit_kinds       (pk_flit_kinds),
+      .s_flit_valid        (flit_tx_valid),
+      .s_flit_ready        (flit_tx_ready),
+      .s_flit_payload      (flit_tx_payload),
+      .s_flit_kinds        (flit_tx_kinds),
       .rx_flit_valid       (rx_flit_valid),
       .rx_flit_payload     (rx_flit_payload),
       .rx_flit_kinds       (rx_flit_kinds),
@@ -155,10 +155,10 @@ module rk_link_port #(
       .rx_credit_return    (rx_credit_return),
       .rx_credit_init      (rx_credit_init),
       .rx_credit_init_value(rx_credit_init_value),
-      .pk_flit_valid       (pk_flit_valid),
-      .pk_flit_ready       (pk_flit_ready),
-      .pk_flit_payload     (pk_flit_payload),
-      .pk_flit_kinds       (pk_flit_kinds)
+      .m_flit_valid        (flit_tx_valid),
+      .m_flit_ready        (flit_tx_ready),
+      .m_flit_payload      (flit_tx_payload),
+      .m_flit_kinds        (flit_tx_kinds)
   );
 
   // Receive

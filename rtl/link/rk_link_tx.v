@@ -20,10 +20,10 @@ module rk_link_tx #(
     input wire rst_n,
 
     // Packer
-    input  wire                     pk_flit_valid,
-    output wire                     pk_flit_ready,
-    input  wire [`RK_PAYLOAD_W-1:0] pk_flit_payload,
-    input  wire [  `RK_KINDS_W-1:0] pk_flit_kinds,
+    input  wire                     s_flit_valid,
+    output wire                     s_flit_ready,
+    input  wire [`RK_PAYLOAD_W-1:0] s_flit_payload,
+    input  wire [  `RK_KINDS_W-1:0] s_flit_kinds,
 
     // Receive-buffer releases, three bits per channel
     input wire [`RK_CHANNELS*3-1:0] rx_release,
@@ -99,10 +99,10 @@ module rk_link_tx #(
   wire                     credits_waiting = |credit_nonzero;
 
   // New flit intake
-  assign pk_flit_ready = ready_reg && link_up;
+  assign s_flit_ready = ready_reg && link_up;
 
-  wire take_packer = pk_flit_valid && pk_flit_ready;
-  wire take_credit_only = !pk_flit_valid && pk_flit_ready && credits_waiting;
+  wire take_packer = s_flit_valid && s_flit_ready;
+  wire take_credit_only = !s_flit_valid && s_flit_ready && credits_waiting;
   wire accept_new = take_packer || take_credit_only;
 
   genvar channel;
@@ -141,11 +141,11 @@ module rk_link_tx #(
   always @(*) begin
     new_word = {WORD_W{1'b0}};
     new_word[`RK_LW_SEQ] = next_seq_reg;
-    new_word[`RK_LW_KINDS] = take_packer ? pk_flit_kinds : {`RK_KINDS_W{1'b0}};
+    new_word[`RK_LW_KINDS] = take_packer ? s_flit_kinds : {`RK_KINDS_W{1'b0}};
     new_word[`RK_LW_CRD] = credit_take;
   end
 
-  wire [`RK_PAYLOAD_W-1:0] new_payload = take_packer ? pk_flit_payload : {`RK_PAYLOAD_W{1'b0}};
+  wire [`RK_PAYLOAD_W-1:0] new_payload = take_packer ? s_flit_payload : {`RK_PAYLOAD_W{1'b0}};
 
   // Peer acknowledgement and replay request, checked against the window
   wire [SEQ_W-1:0] ack_advance = peer_ack_seq + 1'b1 - tail_seq_reg;

@@ -42,10 +42,10 @@ module rk_packer (
     input  wire                        rx_credit_init,
     input  wire [                79:0] rx_credit_init_value,
     // Flits to the link
-    output wire                        pk_flit_valid,
-    input  wire                        pk_flit_ready,
-    output wire [   `RK_PAYLOAD_W-1:0] pk_flit_payload,
-    output wire [     `RK_KINDS_W-1:0] pk_flit_kinds
+    output wire                        m_flit_valid,
+    input  wire                        m_flit_ready,
+    output wire [   `RK_PAYLOAD_W-1:0] m_flit_payload,
+    output wire [     `RK_KINDS_W-1:0] m_flit_kinds
 );
 
   localparam CHANNELS = `RK_CHANNELS;
@@ -122,7 +122,7 @@ module rk_packer (
   end
 
   assign flush   = !link_up;
-  assign advance = link_up && (!flit_valid_reg || pk_flit_ready);
+  assign advance = link_up && (!flit_valid_reg || m_flit_ready);
 
   // Input queues
   rk_packer_header_queue #(
@@ -575,11 +575,11 @@ module rk_packer (
               source_slots[source*`RK_SLOT_W+:`RK_SLOT_W]);
         end
       end
-      assign pk_flit_payload[out_slot*`RK_SLOT_W+:`RK_SLOT_W] = slot_data;
+      assign m_flit_payload[out_slot*`RK_SLOT_W+:`RK_SLOT_W] = slot_data;
     end
   endgenerate
 
-  assign pk_flit_valid = flit_valid_reg;
-  assign pk_flit_kinds = flit_kinds_reg;
+  assign m_flit_valid = flit_valid_reg;
+  assign m_flit_kinds = flit_kinds_reg;
 
 endmodule

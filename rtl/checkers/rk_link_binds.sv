@@ -20,11 +20,11 @@ bind rk_link_tx rk_link_tx_checker #(
     .rx_release(rx_release),
     .credit_take(credit_take),
     .credit_counts({
-      g_channel[4].count_reg,
-      g_channel[3].count_reg,
-      g_channel[2].count_reg,
-      g_channel[1].count_reg,
-      g_channel[0].count_reg
+      g_channel[`RK_CH_DAT].count_reg,
+      g_channel[`RK_CH_RSP].count_reg,
+      g_channel[`RK_CH_SNP].count_reg,
+      g_channel[`RK_CH_WRT].count_reg,
+      g_channel[`RK_CH_REQ].count_reg
     })
 );
 

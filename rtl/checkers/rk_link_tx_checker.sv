@@ -18,7 +18,7 @@ module rk_link_tx_checker #(
     input logic [                    `RK_SEQ_W-1:0] tail_seq_reg,
     input logic [                    `RK_SEQ_W-1:0] occupancy_reg,
     input logic                                     m_phy_valid,
-    input logic [               `RK_CHANNELS*3-1:0] rx_release,
+    input logic [`RK_CHANNELS*`RK_SLOT_COUNT_W-1:0] rx_release,
     input logic [`RK_CHANNELS*`RK_CRD_RETURN_W-1:0] credit_take,
     input logic [         `RK_CHANNELS*COUNT_W-1:0] credit_counts
 );
@@ -66,12 +66,12 @@ module rk_link_tx_checker #(
       logic [TOTAL_W-1:0] released_total;
       logic [TOTAL_W-1:0] returned_total;
       logic [COUNT_W-1:0] count;
-      logic [        2:0] released;
-      logic [        3:0] taken;
+      logic [`RK_SLOT_COUNT_W-1:0] released;
+      logic [`RK_CRD_RETURN_W-1:0] taken;
 
       assign count = credit_counts[COUNT_W*channel+:COUNT_W];
-      assign released = rx_release[3*channel+:3];
-      assign taken = accept_new ? credit_take[4*channel+:4] : 4'd0;
+      assign released = rx_release[`RK_SLOT_COUNT_W*channel+:`RK_SLOT_COUNT_W];
+      assign taken = accept_new ? credit_take[`RK_CRD_RETURN_W*channel+:`RK_CRD_RETURN_W] : '0;
 
       always_ff @(posedge clk) begin
         if (!rst_n || !link_up) begin

@@ -32,7 +32,7 @@ module rk_link #(
     output wire [`RK_CHANNELS*`RK_CRD_RETURN_W-1:0] rx_credit_return,
     output wire                                     rx_credit_init,
     output wire [  `RK_CHANNELS*`RK_INIT_CRD_W-1:0] rx_credit_init_value,
-    input  wire [               `RK_CHANNELS*3-1:0] rx_release,
+    input  wire [`RK_CHANNELS*`RK_SLOT_COUNT_W-1:0] rx_release,
 
     // Link state
     output wire link_up,

@@ -179,12 +179,12 @@ module rk_link_port #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (link_down),
-      .in_count     (channel_count[0*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
-      .in_slots     (channel_slots[0*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .in_count     (channel_count[`RK_CH_REQ*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[`RK_CH_REQ*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
       .m_valid      (m_req_valid),
       .m_ready      (m_req_ready),
       .m_header     (m_req_header),
-      .release_count(rx_release[0*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+      .release_count(rx_release[`RK_CH_REQ*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
   );
 
   rk_rx_header_buffer #(
@@ -193,12 +193,12 @@ module rk_link_port #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (link_down),
-      .in_count     (channel_count[2*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
-      .in_slots     (channel_slots[2*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .in_count     (channel_count[`RK_CH_SNP*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[`RK_CH_SNP*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
       .m_valid      (m_snp_valid),
       .m_ready      (m_snp_ready),
       .m_header     (m_snp_header),
-      .release_count(rx_release[2*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+      .release_count(rx_release[`RK_CH_SNP*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
   );
 
   rk_rx_header_buffer #(
@@ -207,12 +207,12 @@ module rk_link_port #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (link_down),
-      .in_count     (channel_count[3*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
-      .in_slots     (channel_slots[3*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .in_count     (channel_count[`RK_CH_RSP*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[`RK_CH_RSP*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
       .m_valid      (m_rsp_valid),
       .m_ready      (m_rsp_ready),
       .m_header     (m_rsp_header),
-      .release_count(rx_release[3*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+      .release_count(rx_release[`RK_CH_RSP*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
   );
 
   rk_rx_data_buffer #(
@@ -221,15 +221,15 @@ module rk_link_port #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (link_down),
-      .in_count     (channel_count[1*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
-      .in_slots     (channel_slots[1*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .in_count     (channel_count[`RK_CH_WRT*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[`RK_CH_WRT*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
       .m_valid      (m_wrt_valid),
       .m_ready      (m_wrt_ready),
       .m_header     (m_wrt_header),
       .m_data       (m_wrt_data),
       .m_count      (m_wrt_count),
       .m_last       (m_wrt_last),
-      .release_count(rx_release[1*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+      .release_count(rx_release[`RK_CH_WRT*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
   );
 
   rk_rx_data_buffer #(
@@ -238,15 +238,15 @@ module rk_link_port #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (link_down),
-      .in_count     (channel_count[4*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
-      .in_slots     (channel_slots[4*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .in_count     (channel_count[`RK_CH_DAT*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[`RK_CH_DAT*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
       .m_valid      (m_dat_valid),
       .m_ready      (m_dat_ready),
       .m_header     (m_dat_header),
       .m_data       (m_dat_data),
       .m_count      (m_dat_count),
       .m_last       (m_dat_last),
-      .release_count(rx_release[4*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+      .release_count(rx_release[`RK_CH_DAT*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
   );
 
 endmodule

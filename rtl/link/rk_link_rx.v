@@ -50,7 +50,7 @@ module rk_link_rx #(
 );
 
   localparam COVERED_W = `RK_PAYLOAD_W + `RK_LINK_WORD_W;
-  localparam WORD_USED_W = 61;
+  localparam WORD_USED_W = `RK_LW_REPLAY_REQ + 1 + `RK_SEQ_W;
   localparam CREDITS_W = `RK_CHANNELS * `RK_CRD_RETURN_W;
   localparam INIT_VALUE_W = `RK_CHANNELS * `RK_INIT_CRD_W;
   localparam TIMER_W = $clog2(REPLAY_TIMEOUT);

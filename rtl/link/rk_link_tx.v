@@ -25,8 +25,8 @@ module rk_link_tx #(
     input  wire [`RK_PAYLOAD_W-1:0] s_flit_payload,
     input  wire [  `RK_KINDS_W-1:0] s_flit_kinds,
 
-    // Receive-buffer releases, three bits per channel
-    input wire [`RK_CHANNELS*3-1:0] rx_release,
+    // Receive-buffer releases per channel
+    input wire [`RK_CHANNELS*`RK_SLOT_COUNT_W-1:0] rx_release,
 
     // Receiver
     input wire                 link_up,
@@ -56,7 +56,7 @@ module rk_link_tx #(
   localparam WORD_W = `RK_LW_SEQUENCED_W;
   localparam ENTRY_W = `RK_REPLAY_ENTRY_W;
   localparam CREDITS_W = `RK_CHANNELS * `RK_CRD_RETURN_W;
-  localparam RELEASE_W = 3;
+  localparam RELEASE_W = `RK_SLOT_COUNT_W;
   localparam MAX_RX_DEPTH_A = REQ_RX_DEPTH > WRT_RX_DEPTH ? REQ_RX_DEPTH : WRT_RX_DEPTH;
   localparam MAX_RX_DEPTH_B = SNP_RX_DEPTH > RSP_RX_DEPTH ? SNP_RX_DEPTH : RSP_RX_DEPTH;
   localparam MAX_RX_DEPTH_C = MAX_RX_DEPTH_A > MAX_RX_DEPTH_B ? MAX_RX_DEPTH_A : MAX_RX_DEPTH_B;

@@ -10,58 +10,62 @@
 `include "rk_defs.vh"
 
 module rk_packer (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        link_up,
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire                                     link_up,
     // Transmit header channels
-    input  wire                        s_req_valid,
-    output wire                        s_req_ready,
-    input  wire [      `RK_SLOT_W-1:0] s_req_header,
-    input  wire                        s_snp_valid,
-    output wire                        s_snp_ready,
-    input  wire [      `RK_SLOT_W-1:0] s_snp_header,
-    input  wire                        s_rsp_valid,
-    output wire                        s_rsp_ready,
-    input  wire [      `RK_SLOT_W-1:0] s_rsp_header,
+    input  wire                                     s_req_valid,
+    output wire                                     s_req_ready,
+    input  wire [                   `RK_SLOT_W-1:0] s_req_header,
+    input  wire                                     s_snp_valid,
+    output wire                                     s_snp_ready,
+    input  wire [                   `RK_SLOT_W-1:0] s_snp_header,
+    input  wire                                     s_rsp_valid,
+    output wire                                     s_rsp_ready,
+    input  wire [                   `RK_SLOT_W-1:0] s_rsp_header,
     // Transmit data channels
-    input  wire                        s_wrt_valid,
-    output wire                        s_wrt_ready,
-    input  wire [      `RK_SLOT_W-1:0] s_wrt_header,
-    input  wire [   `RK_PAYLOAD_W-1:0] s_wrt_data,
-    input  wire [`RK_SLOT_COUNT_W-1:0] s_wrt_count,
-    input  wire                        s_wrt_last,
-    input  wire                        s_dat_valid,
-    output wire                        s_dat_ready,
-    input  wire [      `RK_SLOT_W-1:0] s_dat_header,
-    input  wire [   `RK_PAYLOAD_W-1:0] s_dat_data,
-    input  wire [`RK_SLOT_COUNT_W-1:0] s_dat_count,
-    input  wire                        s_dat_last,
+    input  wire                                     s_wrt_valid,
+    output wire                                     s_wrt_ready,
+    input  wire [                   `RK_SLOT_W-1:0] s_wrt_header,
+    input  wire [                `RK_PAYLOAD_W-1:0] s_wrt_data,
+    input  wire [             `RK_SLOT_COUNT_W-1:0] s_wrt_count,
+    input  wire                                     s_wrt_last,
+    input  wire                                     s_dat_valid,
+    output wire                                     s_dat_ready,
+    input  wire [                   `RK_SLOT_W-1:0] s_dat_header,
+    input  wire [                `RK_PAYLOAD_W-1:0] s_dat_data,
+    input  wire [             `RK_SLOT_COUNT_W-1:0] s_dat_count,
+    input  wire                                     s_dat_last,
     // Credits from the link
-    input  wire                        rx_credit_valid,
-    input  wire [                19:0] rx_credit_return,
-    input  wire                        rx_credit_init,
-    input  wire [                79:0] rx_credit_init_value,
+    input  wire                                     rx_credit_valid,
+    input  wire [`RK_CHANNELS*`RK_CRD_RETURN_W-1:0] rx_credit_return,
+    input  wire                                     rx_credit_init,
+    input  wire [  `RK_CHANNELS*`RK_INIT_CRD_W-1:0] rx_credit_init_value,
     // Flits to the link
-    output wire                        m_flit_valid,
-    input  wire                        m_flit_ready,
-    output wire [   `RK_PAYLOAD_W-1:0] m_flit_payload,
-    output wire [     `RK_KINDS_W-1:0] m_flit_kinds
+    output wire                                     m_flit_valid,
+    input  wire                                     m_flit_ready,
+    output wire [                `RK_PAYLOAD_W-1:0] m_flit_payload,
+    output wire [                  `RK_KINDS_W-1:0] m_flit_kinds
 );
 
   localparam CHANNELS = `RK_CHANNELS;
   localparam CREDIT_W = `RK_INIT_CRD_W;
+  localparam [`RK_CH_W-1:0] CHANNEL_COUNT = `RK_CHANNELS;
+  localparam [`RK_CH_W-1:0] LAST_CHANNEL = `RK_CHANNELS - 1;
   localparam BEAT_W = `RK_SLOT_W + `RK_PAYLOAD_W;
-  localparam SOURCES = 42;
   localparam HEADER_QUEUE_DEPTH = 8;
   localparam DATA_QUEUE_DEPTH = 4;
+  localparam ISSUE_BEATS = 3;
 
-  // Slot sources: REQ, SNP, RSP words, then three beats of WRT and of DAT
+  // Slot sources: REQ, SNP, RSP words, then the issued beats of WRT and of
+  // DAT, each a header slot and the payload slots
   localparam SOURCE_REQ = 0;
-  localparam SOURCE_SNP = 4;
-  localparam SOURCE_RSP = 8;
-  localparam SOURCE_WRT = 12;
-  localparam SOURCE_DAT = 27;
-  localparam SOURCE_BEAT_STRIDE = 5;
+  localparam SOURCE_SNP = SOURCE_REQ + `RK_SLOTS;
+  localparam SOURCE_RSP = SOURCE_SNP + `RK_SLOTS;
+  localparam SOURCE_WRT = SOURCE_RSP + `RK_SLOTS;
+  localparam SOURCE_BEAT_STRIDE = 1 + `RK_SLOTS;
+  localparam SOURCE_DAT = SOURCE_WRT + ISSUE_BEATS * SOURCE_BEAT_STRIDE;
+  localparam SOURCES = SOURCE_DAT + ISSUE_BEATS * SOURCE_BEAT_STRIDE;
 
   // Data channel numbers within the packer
   localparam DATA_WRT = 0;
@@ -80,16 +84,16 @@ module rk_packer (
   reg                             active_data_next;
   reg  [                     3:0] remaining_next;
   reg  [                     1:0] offset_next;
-  reg  [                     2:0] pointer_reg;
-  reg  [                     2:0] pointer_next;
+  reg  [            `RK_CH_W-1:0] pointer_reg;
+  reg  [            `RK_CH_W-1:0] pointer_next;
 
   // Flit stage
   reg                             flit_valid_reg;
   reg  [         `RK_KINDS_W-1:0] flit_kinds_reg;
-  reg  [           4*SOURCES-1:0] flit_source_reg;
+  reg  [   `RK_SLOTS*SOURCES-1:0] flit_source_reg;
   reg                             flit_valid_next;
   reg  [         `RK_KINDS_W-1:0] flit_kinds_next;
-  reg  [           4*SOURCES-1:0] flit_source_next;
+  reg  [   `RK_SLOTS*SOURCES-1:0] flit_source_next;
 
   // Queue views
   wire [    `RK_SLOT_COUNT_W-1:0] req_available;
@@ -101,8 +105,8 @@ module rk_packer (
   wire [`RK_SLOTS*`RK_SLOT_W-1:0] req_issue;
   wire [`RK_SLOTS*`RK_SLOT_W-1:0] snp_issue;
   wire [`RK_SLOTS*`RK_SLOT_W-1:0] rsp_issue;
-  wire [            3*BEAT_W-1:0] wrt_issue;
-  wire [            3*BEAT_W-1:0] dat_issue;
+  wire [  ISSUE_BEATS*BEAT_W-1:0] wrt_issue;
+  wire [  ISSUE_BEATS*BEAT_W-1:0] dat_issue;
 
   // Selection results
   reg  [    `RK_SLOT_COUNT_W-1:0] req_select;
@@ -221,7 +225,7 @@ module rk_packer (
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_credit
       wire [CREDIT_W-1:0] returned;
       assign returned = rx_credit_valid ?
-          {{(CREDIT_W - `RK_CRD_RETURN_W) {1'b0}}, rx_credit_return[channel*4+:4]} :
+          {{(CREDIT_W - `RK_CRD_RETURN_W) {1'b0}}, rx_credit_return[channel*`RK_CRD_RETURN_W+:`RK_CRD_RETURN_W]} :
           {CREDIT_W{1'b0}};
 
       rk_credit_counter #(
@@ -239,56 +243,56 @@ module rk_packer (
   endgenerate
 
   // Select stage
-  reg     [2:0] want           [0:CHANNELS-1];
-  reg     [5:0] slot_offset    [0:CHANNELS-1];
-  reg     [2:0] take           [0:CHANNELS-1];
-  reg           selected       [0:CHANNELS-1];
-  reg     [2:0] position       [0:CHANNELS-1];
-  reg     [4:0] credit_level   [0:CHANNELS-1];
-  reg     [1:0] start_index    [         0:1];
-  reg     [3:0] start_length   [         0:1];
-  reg     [3:0] second_length  [         0:1];
-  reg           first_ready    [         0:1];
-  reg           second_ready   [         0:1];
-  reg     [4:0] run_length     [         0:1];
-  reg     [4:0] first_end      [         0:1];
-  reg           start_complete [         0:1];
-  reg           second_selected[         0:1];
-  reg           second_complete[         0:1];
-  reg     [2:0] second_take    [         0:1];
+  reg     [                 2:0] want           [0:CHANNELS-1];
+  reg     [                 5:0] slot_offset    [0:CHANNELS-1];
+  reg     [`RK_SLOT_COUNT_W-1:0] take           [0:CHANNELS-1];
+  reg                            selected       [0:CHANNELS-1];
+  reg     [        `RK_CH_W-1:0] position       [0:CHANNELS-1];
+  reg     [                 4:0] credit_level   [0:CHANNELS-1];
+  reg     [                 1:0] start_index    [         0:1];
+  reg     [                 3:0] start_length   [         0:1];
+  reg     [                 3:0] second_length  [         0:1];
+  reg                            first_ready    [         0:1];
+  reg                            second_ready   [         0:1];
+  reg     [                 4:0] run_length     [         0:1];
+  reg     [                 4:0] first_end      [         0:1];
+  reg                            start_complete [         0:1];
+  reg                            second_selected[         0:1];
+  reg                            second_complete[         0:1];
+  reg     [                 2:0] second_take    [         0:1];
 
-  reg     [1:0] active_pending;
-  reg     [2:0] head_count;
-  reg     [2:0] next_count;
-  reg     [2:0] head_left;
-  reg           has_head;
-  reg           has_next;
-  reg     [2:0] first_part;
-  reg     [2:0] second_part;
-  reg     [3:0] after_head;
-  reg     [2:0] room;
-  reg     [2:0] continued;
-  reg           next_exhausted;
-  reg           finished;
-  reg     [5:0] base;
-  reg     [2:0] last_position;
-  reg     [2:0] last_channel;
-  reg           any_selected;
-  reg           own_active;
-  reg     [1:0] second_index;
-  reg     [1:0] run_beat;
-  reg     [2:0] run_word;
+  reg     [                 1:0] active_pending;
+  reg     [                 2:0] head_count;
+  reg     [                 2:0] next_count;
+  reg     [                 2:0] head_left;
+  reg                            has_head;
+  reg                            has_next;
+  reg     [                 2:0] first_part;
+  reg     [                 2:0] second_part;
+  reg     [                 3:0] after_head;
+  reg     [                 2:0] room;
+  reg     [                 2:0] continued;
+  reg                            next_exhausted;
+  reg                            finished;
+  reg     [                 5:0] base;
+  reg     [        `RK_CH_W-1:0] last_position;
+  reg     [        `RK_CH_W-1:0] last_channel;
+  reg                            any_selected;
+  reg                            own_active;
+  reg     [                 1:0] second_index;
+  reg     [                 1:0] run_beat;
+  reg     [                 2:0] run_word;
 
-  integer       index;
-  integer       other;
-  integer       data;
-  integer       slot;
-  integer       relative;
-  integer       source_base;
+  integer                        index;
+  integer                        other;
+  integer                        data;
+  integer                        slot;
+  integer                        relative;
+  integer                        source_base;
 
   // Packer channel number of a data channel
-  function integer data_channel(input integer data_index);
-    data_channel = (data_index == DATA_WRT) ? 1 : 4;
+  function [`RK_CH_W-1:0] data_channel(input integer data_index);
+    data_channel = (data_index == DATA_WRT) ? `RK_CH_WRT : `RK_CH_DAT;
   endfunction
 
   // Credit count saturated at 31, enough for two packets
@@ -335,9 +339,9 @@ module rk_packer (
     // Round-robin order
     for (index = 0; index < CHANNELS; index = index + 1) begin
       if (index >= pointer_reg) begin
-        position[index] = index[2:0] - pointer_reg;
+        position[index] = index[`RK_CH_W-1:0] - pointer_reg;
       end else begin
-        position[index] = index[2:0] + 3'd5 - pointer_reg;
+        position[index] = index[`RK_CH_W-1:0] + CHANNEL_COUNT - pointer_reg;
       end
       credit_level[index] = credit_saturate(credit_count[index*CREDIT_W+:CREDIT_W]);
     end
@@ -396,9 +400,15 @@ module rk_packer (
     snp_select = take[`RK_CH_SNP];
     rsp_select = take[`RK_CH_RSP];
     credit_take = {CHANNELS * CREDIT_W{1'b0}};
-    credit_take[0*CREDIT_W+:CREDIT_W] = {{(CREDIT_W - 3) {1'b0}}, take[`RK_CH_REQ]};
-    credit_take[2*CREDIT_W+:CREDIT_W] = {{(CREDIT_W - 3) {1'b0}}, take[`RK_CH_SNP]};
-    credit_take[3*CREDIT_W+:CREDIT_W] = {{(CREDIT_W - 3) {1'b0}}, take[`RK_CH_RSP]};
+    credit_take[`RK_CH_REQ*CREDIT_W+:CREDIT_W] = {
+      {(CREDIT_W - `RK_SLOT_COUNT_W) {1'b0}}, take[`RK_CH_REQ]
+    };
+    credit_take[`RK_CH_SNP*CREDIT_W+:CREDIT_W] = {
+      {(CREDIT_W - `RK_SLOT_COUNT_W) {1'b0}}, take[`RK_CH_SNP]
+    };
+    credit_take[`RK_CH_RSP*CREDIT_W+:CREDIT_W] = {
+      {(CREDIT_W - `RK_SLOT_COUNT_W) {1'b0}}, take[`RK_CH_RSP]
+    };
     for (data = 0; data < 2; data = data + 1) begin
       first_end[data] = {2'd0, slot_offset[data_channel(data)][2:0]} + {1'b0, start_length[data]};
       start_complete[data] = selected[data_channel(data)] && (first_end[data] <= 5'd4);
@@ -458,49 +468,49 @@ module rk_packer (
 
     // Round-robin pointer after the last channel that started
     any_selected  = 1'b0;
-    last_position = 3'd0;
-    last_channel  = 3'd0;
+    last_position = {`RK_CH_W{1'b0}};
+    last_channel  = `RK_CH_REQ;
     for (index = 0; index < CHANNELS; index = index + 1) begin
       if (selected[index] && (!any_selected || (position[index] > last_position))) begin
         any_selected  = 1'b1;
         last_position = position[index];
-        last_channel  = index[2:0];
+        last_channel  = index[`RK_CH_W-1:0];
       end
     end
     pointer_next = pointer_reg;
     if (any_selected) begin
-      pointer_next = (last_channel == 3'd4) ? 3'd0 : last_channel + 3'd1;
+      pointer_next = (last_channel == LAST_CHANNEL) ? `RK_CH_REQ : last_channel + 1'b1;
     end
 
     // Slot kinds and sources
     flit_kinds_next  = {`RK_KINDS_W{1'b0}};
-    flit_source_next = {4 * SOURCES{1'b0}};
+    flit_source_next = {`RK_SLOTS * SOURCES{1'b0}};
     source_base      = (active_data_reg == DATA_WRT) ? SOURCE_WRT : SOURCE_DAT;
     run_beat         = 2'd0;
     run_word         = 3'd0;
     for (slot = 0; slot < `RK_SLOTS; slot = slot + 1) begin
       if (slot < first_part) begin
-        flit_kinds_next[slot*3+:3] = `RK_KIND_DATA;
+        flit_kinds_next[slot*`RK_KIND_W+:`RK_KIND_W] = `RK_KIND_DATA;
         flit_source_next[slot*SOURCES+source_base+1+{30'd0, offset_reg}+slot] = 1'b1;
       end else if (slot < continued) begin
-        flit_kinds_next[slot*3+:3] = `RK_KIND_DATA;
+        flit_kinds_next[slot*`RK_KIND_W+:`RK_KIND_W] = `RK_KIND_DATA;
         flit_source_next[slot*SOURCES+source_base+SOURCE_BEAT_STRIDE+1+slot-{29'd0, first_part}] = 1'b1;
       end
       for (index = 0; index < CHANNELS; index = index + 1) begin
         relative = slot - {26'd0, slot_offset[index]};
         if (selected[index] && (relative >= 0) && (relative < take[index])) begin
-          if (index[2:0] == `RK_CH_REQ) begin
-            flit_kinds_next[slot*3+:3] = `RK_KIND_REQ;
+          if (index[`RK_CH_W-1:0] == `RK_CH_REQ) begin
+            flit_kinds_next[slot*`RK_KIND_W+:`RK_KIND_W] = `RK_KIND_REQ;
             flit_source_next[slot*SOURCES+SOURCE_REQ+relative] = 1'b1;
-          end else if (index[2:0] == `RK_CH_SNP) begin
-            flit_kinds_next[slot*3+:3] = `RK_KIND_SNP;
+          end else if (index[`RK_CH_W-1:0] == `RK_CH_SNP) begin
+            flit_kinds_next[slot*`RK_KIND_W+:`RK_KIND_W] = `RK_KIND_SNP;
             flit_source_next[slot*SOURCES+SOURCE_SNP+relative] = 1'b1;
-          end else if (index[2:0] == `RK_CH_RSP) begin
-            flit_kinds_next[slot*3+:3] = `RK_KIND_RSP;
+          end else if (index[`RK_CH_W-1:0] == `RK_CH_RSP) begin
+            flit_kinds_next[slot*`RK_KIND_W+:`RK_KIND_W] = `RK_KIND_RSP;
             flit_source_next[slot*SOURCES+SOURCE_RSP+relative] = 1'b1;
           end else begin
             // Beat and word of the run: the first packet, then the second
-            data = (index[2:0] == `RK_CH_WRT) ? DATA_WRT : DATA_DAT;
+            data = (index[`RK_CH_W-1:0] == `RK_CH_WRT) ? DATA_WRT : DATA_DAT;
             if (relative < start_length[data]) begin
               run_beat = start_index[data];
               run_word = relative[2:0];
@@ -508,9 +518,9 @@ module rk_packer (
               run_beat = start_index[data] + 2'd1;
               run_word = relative[2:0] - start_length[data][2:0];
             end
-            flit_kinds_next[slot*3+:3] = (run_word != 3'd0) ? `RK_KIND_DATA :
-                ((index[2:0] == `RK_CH_WRT) ? `RK_KIND_WRT : `RK_KIND_DAT);
-            flit_source_next[slot*SOURCES+((index[2:0] == `RK_CH_WRT) ? SOURCE_WRT : SOURCE_DAT)+
+            flit_kinds_next[slot*`RK_KIND_W+:`RK_KIND_W] = (run_word != 3'd0) ? `RK_KIND_DATA :
+                ((index[`RK_CH_W-1:0] == `RK_CH_WRT) ? `RK_KIND_WRT : `RK_KIND_DAT);
+            flit_source_next[slot*SOURCES+((index[`RK_CH_W-1:0] == `RK_CH_WRT) ? SOURCE_WRT : SOURCE_DAT)+
                 SOURCE_BEAT_STRIDE*run_beat+{29'd0, run_word}] = 1'b1;
           end
         end
@@ -526,10 +536,10 @@ module rk_packer (
       active_data_reg <= 1'b0;
       remaining_reg   <= 4'd0;
       offset_reg      <= 2'd0;
-      pointer_reg     <= 3'd0;
+      pointer_reg     <= `RK_CH_REQ;
       flit_valid_reg  <= 1'b0;
       flit_kinds_reg  <= {`RK_KINDS_W{1'b0}};
-      flit_source_reg <= {4 * SOURCES{1'b0}};
+      flit_source_reg <= {`RK_SLOTS * SOURCES{1'b0}};
     end else if (advance) begin
       active_reg      <= active_next;
       active_data_reg <= active_data_next;
@@ -545,13 +555,13 @@ module rk_packer (
   // Flit stage: read the selected slots out of the queues
   wire [SOURCES*`RK_SLOT_W-1:0] source_slots;
 
-  assign source_slots[SOURCE_REQ*`RK_SLOT_W+:4*`RK_SLOT_W] = req_issue;
-  assign source_slots[SOURCE_SNP*`RK_SLOT_W+:4*`RK_SLOT_W] = snp_issue;
-  assign source_slots[SOURCE_RSP*`RK_SLOT_W+:4*`RK_SLOT_W] = rsp_issue;
+  assign source_slots[SOURCE_REQ*`RK_SLOT_W+:`RK_SLOTS*`RK_SLOT_W] = req_issue;
+  assign source_slots[SOURCE_SNP*`RK_SLOT_W+:`RK_SLOTS*`RK_SLOT_W] = snp_issue;
+  assign source_slots[SOURCE_RSP*`RK_SLOT_W+:`RK_SLOTS*`RK_SLOT_W] = rsp_issue;
 
   genvar beat;
   generate
-    for (beat = 0; beat < 3; beat = beat + 1) begin : g_beat_sources
+    for (beat = 0; beat < ISSUE_BEATS; beat = beat + 1) begin : g_beat_sources
       assign source_slots[(SOURCE_WRT+SOURCE_BEAT_STRIDE*beat)*`RK_SLOT_W+:SOURCE_BEAT_STRIDE*`RK_SLOT_W] =
           {
         wrt_issue[beat*BEAT_W+:`RK_PAYLOAD_W], wrt_issue[beat*BEAT_W+`RK_PAYLOAD_W+:`RK_SLOT_W]

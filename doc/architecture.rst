@@ -341,12 +341,20 @@ Checkers
 against the unacknowledged window, that no flit is taken while full, replaying
 or down, that the RAM port and stage register have one user per cycle, that
 ``m_phy_valid`` stays high out of reset, and that every channel's credit
-counter equals the entries released minus those returned. The packer handshake
+counter equals the entries released minus those returned. For replays it
+checks that a new flit is staged with the next sequence number, that the replay
+pointer stays at most ``REPLAY_DEPTH`` numbers behind ``next_seq`` with the slot that number
+was written to, that a replay stops only at ``next_seq``, and that a RAM read
+for a replay returns the pointer's sequence number and the entry first sent
+under it (the checker keeps its own copy per sequence number). The packer handshake
 has the common valid/ready checker, disabled while the link is down because the
 packer may withdraw its flit then. ``rk_link_rx_checker`` checks that delivered
 flits count up from zero after every INIT, that delivery happens only while up,
 the legal states and their exits, a one-cycle ``link_down`` with every fall of
-``link_up``, and that a replay request exists only with an error pending.
+``link_up``, and that a replay request exists only with an error pending. It
+also checks that a request goes out in one flit and, while the expected flit
+is still missing, is raised again ``RK_REPLAY_TIMEOUT`` (256) cycles after it
+went out and not earlier, and that the timer runs while the receiver waits.
 
 Timing
 ~~~~~~

@@ -14,6 +14,12 @@ bind rk_link_tx rk_link_tx_checker #(
     .stage_new_reg(stage_new_reg),
     .read_issue(read_issue),
     .next_seq_reg(next_seq_reg),
+    .write_slot_reg(write_slot_reg),
+    .replay_seq_reg(replay_seq_reg),
+    .replay_slot_reg(replay_slot_reg),
+    .ram_rdata(ram_rdata),
+    .stage_word_reg(stage_word_reg),
+    .stage_payload_reg(stage_payload_reg),
     .tail_seq_reg(tail_seq_reg),
     .occupancy_reg(occupancy_reg),
     .m_phy_valid(m_phy_valid),
@@ -40,7 +46,9 @@ bind rk_link_tx rk_valid_ready_checker #(
     .data ({s_flit_kinds, s_flit_payload})
 );
 
-bind rk_link_rx rk_link_rx_checker u_link_rx_checker (
+bind rk_link_rx rk_link_rx_checker #(
+    .REPLAY_TIMEOUT(REPLAY_TIMEOUT)
+) u_link_rx_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .state_reg          (state_reg),
@@ -53,5 +61,8 @@ bind rk_link_rx rk_link_rx_checker u_link_rx_checker (
     .rx_flit_valid      (rx_flit_valid),
     .rx_credit_init     (rx_credit_init),
     .error_pending_reg  (error_pending_reg),
-    .request_pending_reg(request_pending_reg)
+    .request_pending_reg(request_pending_reg),
+    .request_sent       (request_sent),
+    .wait_over          (wait_over),
+    .timer_reg          (timer_reg)
 );

@@ -1,20 +1,25 @@
-// Delivery order and bring-up rules, bound into rk_link_rx
+// Delivery order, bring-up and replay-request rules, bound into rk_link_rx
 `include "rk_defs.vh"
 
-module rk_link_rx_checker (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic [`RK_LINK_STATE_W-1:0] state_reg,
-    input logic                        link_up,
-    input logic                        link_down,
-    input logic                        init_good,
-    input logic                        counters_clear,
-    input logic                        deliver,
-    input logic [       `RK_SEQ_W-1:0] word_seq,
-    input logic                        rx_flit_valid,
-    input logic                        rx_credit_init,
-    input logic                        error_pending_reg,
-    input logic                        request_pending_reg
+module rk_link_rx_checker #(
+    parameter REPLAY_TIMEOUT = `RK_REPLAY_TIMEOUT
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [      `RK_LINK_STATE_W-1:0] state_reg,
+    input logic                              link_up,
+    input logic                              link_down,
+    input logic                              init_good,
+    input logic                              counters_clear,
+    input logic                              deliver,
+    input logic [             `RK_SEQ_W-1:0] word_seq,
+    input logic                              rx_flit_valid,
+    input logic                              rx_credit_init,
+    input logic                              error_pending_reg,
+    input logic                              request_pending_reg,
+    input logic                              request_sent,
+    input logic                              wait_over,
+    input logic [$clog2(REPLAY_TIMEOUT)-1:0] timer_reg
 );
 
   // Delivered flits count up from zero after every INIT
@@ -30,7 +35,8 @@ module rk_link_rx_checker (
 
   delivery_in_sequence :
   assert property (@(posedge clk) disable iff (!rst_n) deliver |-> word_seq == delivered_count)
-  else $error("flit %0d delivered where %0d was due", word_seq, delivered_count);
+  else
+    $error("flit %0d delivered where %0d was due", $sampled(word_seq), $sampled(delivered_count));
 
   delivery_only_up :
   assert property (@(posedge clk) disable iff (!rst_n) rx_flit_valid |-> link_up)
@@ -40,7 +46,7 @@ module rk_link_rx_checker (
   state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_reg inside {`RK_LINK_TRAIN, `RK_LINK_INIT_SEEN, `RK_LINK_UP})
-  else $error("undefined link state %0d", state_reg);
+  else $error("undefined link state %0d", $sampled(state_reg));
 
   train_leaves_on_init :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -68,5 +74,46 @@ module rk_link_rx_checker (
   request_needs_error :
   assert property (@(posedge clk) disable iff (!rst_n) request_pending_reg |-> error_pending_reg)
   else $error("replay request without a pending error");
+
+  request_one_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) request_sent |=> !request_pending_reg)
+  else $error("replay request sent in more than one flit");
+
+  // While the expected flit is missing, the request is repeated exactly
+  // REPLAY_TIMEOUT cycles after the last one went out, and not earlier
+  logic        still_waiting;
+  logic        armed;
+  logic [31:0] since_sent;
+
+  assign still_waiting = error_pending_reg && !wait_over && !counters_clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed      <= 1'b0;
+      since_sent <= '0;
+    end else if (request_sent) begin
+      armed      <= 1'b1;
+      since_sent <= 1;
+    end else if (armed && still_waiting) begin
+      since_sent <= since_sent + 1'b1;
+    end else begin
+      armed <= 1'b0;
+    end
+  end
+
+  request_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && since_sent < REPLAY_TIMEOUT |-> !request_pending_reg)
+  else $error("replay request repeated %0d cycles after the last one", $sampled(since_sent));
+
+  request_repeated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && since_sent == REPLAY_TIMEOUT |-> request_pending_reg)
+  else $error("no replay request %0d cycles after the last one", REPLAY_TIMEOUT);
+
+  timer_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      error_pending_reg && !request_pending_reg |-> timer_reg != '0)
+  else $error("error wait after a request with its timer stopped");
 
 endmodule

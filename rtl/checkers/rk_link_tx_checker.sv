@@ -15,6 +15,12 @@ module rk_link_tx_checker #(
     input logic                                     stage_new_reg,
     input logic                                     read_issue,
     input logic [                    `RK_SEQ_W-1:0] next_seq_reg,
+    input logic [         $clog2(REPLAY_DEPTH)-1:0] write_slot_reg,
+    input logic [                    `RK_SEQ_W-1:0] replay_seq_reg,
+    input logic [         $clog2(REPLAY_DEPTH)-1:0] replay_slot_reg,
+    input logic [           `RK_REPLAY_ENTRY_W-1:0] ram_rdata,
+    input logic [           `RK_LW_SEQUENCED_W-1:0] stage_word_reg,
+    input logic [                `RK_PAYLOAD_W-1:0] stage_payload_reg,
     input logic [                    `RK_SEQ_W-1:0] tail_seq_reg,
     input logic [                    `RK_SEQ_W-1:0] occupancy_reg,
     input logic                                     m_phy_valid,
@@ -24,6 +30,8 @@ module rk_link_tx_checker #(
 );
 
   localparam TOTAL_W = 32;
+  localparam SLOT_W = $clog2(REPLAY_DEPTH);
+  localparam ENTRY_W = `RK_REPLAY_ENTRY_W;
 
   // Replay buffer occupancy
   occupancy_bound :
@@ -53,6 +61,85 @@ module rk_link_tx_checker #(
   port_single_use :
   assert property (@(posedge clk) disable iff (!rst_n) !(stage_new_reg && read_issue))
   else $error("replay RAM read and write in one cycle");
+
+  // New flits carry the next sequence number
+  logic [`RK_SEQ_W-1:0] staged_seq;
+  assign staged_seq = stage_word_reg[`RK_LW_SEQ];
+
+  new_flit_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_new |=> staged_seq == `RK_SEQ_W'(next_seq_reg - 1'b1))
+  else $error("new flit staged as %0d", $sampled(staged_seq));
+
+  // Replay pointer: behind the next new number by at most a full buffer, and
+  // its slot is the one that number was written to
+  function automatic logic [SLOT_W-1:0] slot_of(input logic [`RK_SEQ_W-1:0] back,
+                                                input logic [SLOT_W-1:0] write_slot);
+    int slot;
+    slot = int'(write_slot) - int'(back);
+    if (slot < 0) slot = slot + REPLAY_DEPTH;
+    slot_of = SLOT_W'(slot);
+  endfunction
+
+  logic [`RK_SEQ_W-1:0] replay_back;
+  logic [   SLOT_W-1:0] pointer_slot;
+
+  assign replay_back  = next_seq_reg - replay_seq_reg;
+  assign pointer_slot = slot_of(replay_back, write_slot_reg);
+
+  replay_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_active_reg |-> replay_back != '0 && replay_back <= REPLAY_DEPTH)
+  else $error("replay pointer %0d outside the buffer", $sampled(replay_seq_reg));
+
+  replay_slot_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_active_reg |-> replay_slot_reg == pointer_slot)
+  else $error("replay slot %0d, expected %0d", $sampled(replay_slot_reg), $sampled(pointer_slot));
+
+  logic replay_was_active;
+
+  always_ff @(posedge clk) begin
+    replay_was_active <= rst_n && replay_active_reg;
+  end
+
+  replay_ends_at_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_was_active && !replay_active_reg |-> replay_back == '0)
+  else $error("replay stopped %0d short of the next number", $sampled(replay_back));
+
+  // Resent flits: a RAM read returns the entry of the pointer's number as it
+  // was first sent. The copy is kept per sequence number, and at most
+  // REPLAY_DEPTH of the 256 numbers are live, so no live entry is overwritten.
+  logic [           ENTRY_W-1:0] sent_entry [0:(1<<`RK_SEQ_W)-1];
+  logic [         `RK_SEQ_W-1:0] read_seq;
+  logic [`RK_LW_SEQUENCED_W-1:0] read_word;
+  logic [         `RK_SEQ_W-1:0] resent_seq;
+
+  assign read_word  = ram_rdata[ENTRY_W-1:`RK_PAYLOAD_W];
+  assign resent_seq = read_word[`RK_LW_SEQ];
+
+  always_ff @(posedge clk) begin
+    if (stage_new_reg) begin
+      sent_entry[staged_seq] <= {stage_word_reg, stage_payload_reg};
+    end
+    if (read_issue) begin
+      read_seq <= replay_seq_reg;
+    end
+  end
+
+  read_follows_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid_reg |-> $past(read_issue))
+  else $error("replay read data without a read");
+
+  resent_seq_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid_reg |-> resent_seq == read_seq)
+  else $error("resent SEQ %0d, replay pointer %0d", $sampled(resent_seq), $sampled(read_seq));
+
+  resent_entry_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid_reg |-> {read_word, ram_rdata[`RK_PAYLOAD_W-1:0]} == sent_entry[read_seq])
+  else $error("resent flit %0d differs from its first transmission", $sampled(read_seq));
 
   // Idle flits keep flowing
   phy_always_valid :

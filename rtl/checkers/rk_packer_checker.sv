@@ -106,7 +106,7 @@ module rk_packer_checker (
     flit_error      = 1'b0;
     flit_seen_empty = 1'b0;
     for (int slot = 0; slot < `RK_SLOTS; slot++) begin
-      slot_kind = flit_kinds[slot*3+:3];
+      slot_kind = flit_kinds[slot*`RK_KIND_W+:`RK_KIND_W];
       if (slot_kind == `RK_KIND_EMPTY) begin
         flit_seen_empty = 1'b1;
       end else begin
@@ -218,7 +218,7 @@ module rk_packer_checker (
     empty_slot    = 1'b0;
     progress_next = progress_reg;
     for (int slot = 0; slot < `RK_SLOTS; slot++) begin
-      case (kinds_next[slot*3+:3])
+      case (kinds_next[slot*`RK_KIND_W+:`RK_KIND_W])
         `RK_KIND_EMPTY: empty_slot = 1'b1;
         `RK_KIND_DATA:  if (progress_next != 4'd0) progress_next = progress_next - 4'd1;
         `RK_KIND_WRT: begin
@@ -230,8 +230,8 @@ module rk_packer_checker (
           placed[`RK_CH_DAT] = placed[`RK_CH_DAT] + 3'd1;
         end
         default: begin
-          placed[kind_channel(kinds_next[slot*3+:3])] =
-              placed[kind_channel(kinds_next[slot*3+:3])] + 3'd1;
+          placed[kind_channel(kinds_next[slot*`RK_KIND_W+:`RK_KIND_W])] =
+              placed[kind_channel(kinds_next[slot*`RK_KIND_W+:`RK_KIND_W])] + 3'd1;
         end
       endcase
     end

@@ -30,7 +30,7 @@ module rk_unpacker_checker (
     left_next = left_reg;
     error     = 1'b0;
     for (int slot = 0; slot < `RK_SLOTS; slot++) begin
-      kind   = rx_flit_kinds[slot*3+:3];
+      kind   = rx_flit_kinds[slot*`RK_KIND_W+:`RK_KIND_W];
       header = rx_flit_payload[slot*`RK_SLOT_W+:`RK_SLOT_W];
       if (kind == `RK_KIND_DATA) begin
         if (left_next == 4'd0) error = 1'b1;

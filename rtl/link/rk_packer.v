@@ -71,50 +71,50 @@ module rk_packer (
   localparam DATA_WRT = 0;
   localparam DATA_DAT = 1;
 
-  reg                             running_reg;
-  wire                            flush;
-  wire                            advance;
+  reg                                     running_reg;
+  wire                                    flush;
+  wire                                    advance;
 
   // Continuation state
-  reg                             active_reg;
-  reg                             active_data_reg;
-  reg  [                     3:0] remaining_reg;
-  reg  [                     1:0] offset_reg;
-  reg                             active_next;
-  reg                             active_data_next;
-  reg  [                     3:0] remaining_next;
-  reg  [                     1:0] offset_next;
-  reg  [            `RK_CH_W-1:0] pointer_reg;
-  reg  [            `RK_CH_W-1:0] pointer_next;
+  reg                                     active_reg;
+  reg                                     active_data_reg;
+  reg  [                             3:0] remaining_reg;
+  reg  [                             1:0] offset_reg;
+  reg                                     active_next;
+  reg                                     active_data_next;
+  reg  [                             3:0] remaining_next;
+  reg  [                             1:0] offset_next;
+  reg  [                    `RK_CH_W-1:0] pointer_reg;
+  reg  [                    `RK_CH_W-1:0] pointer_next;
 
   // Flit stage
-  reg                             flit_valid_reg;
-  reg  [         `RK_KINDS_W-1:0] flit_kinds_reg;
-  reg  [   `RK_SLOTS*SOURCES-1:0] flit_source_reg;
-  reg                             flit_valid_next;
-  reg  [         `RK_KINDS_W-1:0] flit_kinds_next;
-  reg  [   `RK_SLOTS*SOURCES-1:0] flit_source_next;
+  reg                                     flit_valid_reg;
+  reg  [                 `RK_KINDS_W-1:0] flit_kinds_reg;
+  reg  [           `RK_SLOTS*SOURCES-1:0] flit_source_reg;
+  reg                                     flit_valid_next;
+  reg  [                 `RK_KINDS_W-1:0] flit_kinds_next;
+  reg  [           `RK_SLOTS*SOURCES-1:0] flit_source_next;
 
   // Queue views
-  wire [    `RK_SLOT_COUNT_W-1:0] req_available;
-  wire [    `RK_SLOT_COUNT_W-1:0] snp_available;
-  wire [    `RK_SLOT_COUNT_W-1:0] rsp_available;
-  wire [                     1:0] data_pending     [0:1];
-  wire [  3*`RK_SLOT_COUNT_W-1:0] data_beat_count  [0:1];
-  wire [                    11:0] data_beat_length [0:1];
-  wire [`RK_SLOTS*`RK_SLOT_W-1:0] req_issue;
-  wire [`RK_SLOTS*`RK_SLOT_W-1:0] snp_issue;
-  wire [`RK_SLOTS*`RK_SLOT_W-1:0] rsp_issue;
-  wire [  ISSUE_BEATS*BEAT_W-1:0] wrt_issue;
-  wire [  ISSUE_BEATS*BEAT_W-1:0] dat_issue;
+  wire [            `RK_SLOT_COUNT_W-1:0] req_available;
+  wire [            `RK_SLOT_COUNT_W-1:0] snp_available;
+  wire [            `RK_SLOT_COUNT_W-1:0] rsp_available;
+  wire [                             1:0] data_pending     [0:1];
+  wire [ISSUE_BEATS*`RK_SLOT_COUNT_W-1:0] data_beat_count  [0:1];
+  wire [                            11:0] data_beat_length [0:1];
+  wire [        `RK_SLOTS*`RK_SLOT_W-1:0] req_issue;
+  wire [        `RK_SLOTS*`RK_SLOT_W-1:0] snp_issue;
+  wire [        `RK_SLOTS*`RK_SLOT_W-1:0] rsp_issue;
+  wire [          ISSUE_BEATS*BEAT_W-1:0] wrt_issue;
+  wire [          ISSUE_BEATS*BEAT_W-1:0] dat_issue;
 
   // Selection results
-  reg  [    `RK_SLOT_COUNT_W-1:0] req_select;
-  reg  [    `RK_SLOT_COUNT_W-1:0] snp_select;
-  reg  [    `RK_SLOT_COUNT_W-1:0] rsp_select;
-  reg  [                     1:0] data_pop         [0:1];
-  reg  [   CHANNELS*CREDIT_W-1:0] credit_take;
-  wire [   CHANNELS*CREDIT_W-1:0] credit_count;
+  reg  [            `RK_SLOT_COUNT_W-1:0] req_select;
+  reg  [            `RK_SLOT_COUNT_W-1:0] snp_select;
+  reg  [            `RK_SLOT_COUNT_W-1:0] rsp_select;
+  reg  [                             1:0] data_pop         [0:1];
+  reg  [           CHANNELS*CREDIT_W-1:0] credit_take;
+  wire [           CHANNELS*CREDIT_W-1:0] credit_count;
 
   // Out of reset one cycle after rst_n rises
   always @(posedge clk) begin

@@ -31,7 +31,7 @@ module rk_unpacker (
     // Destination of each slot
     data_dat_next = data_dat_reg;
     for (slot = 0; slot < `RK_SLOTS; slot = slot + 1) begin
-      kind         = rx_flit_kinds[slot*3+:3];
+      kind         = rx_flit_kinds[slot*`RK_KIND_W+:`RK_KIND_W];
       routed[slot] = rx_flit_valid;
       route[slot]  = `RK_CH_REQ;
       case (kind)

@@ -90,11 +90,11 @@ Link port (``rk_link_port``, units 1 and 2)
     ================================  =========================================================
     signal                            meaning
     ================================  =========================================================
-    ``pk_flit_valid/ready``           packer offers a flit's slots; ready when the link can
+    ``flit_tx_valid/ready``           packer offers a flit's slots; ready when the link can
                                       send a new sequenced flit (up, not replaying, buffer
                                       not full)
-    ``pk_flit_payload[511:0]``        the four slots
-    ``pk_flit_kinds[11:0]``           kind of each slot
+    ``flit_tx_payload[511:0]``        the four slots
+    ``flit_tx_kinds[11:0]``           kind of each slot
     ``rx_flit_valid``                 a good, in-order sequenced flit (no back-pressure)
     ``rx_flit_payload[511:0]``        its slots
     ``rx_flit_kinds[11:0]``           kind of each slot
@@ -221,7 +221,7 @@ idle flit is sent whenever the stage register is empty, and it carries the
 next new sequence number in ``SEQ``. While the link is not up, INIT flits are
 sent instead, with ``JUST_RESET`` set only in the TRAIN state below.
 
-``pk_flit_ready`` comes from a register and is high when the link is up, no
+``s_flit_ready`` comes from a register and is high when the link is up, no
 replay is running and the replay buffer holds fewer than ``REPLAY_DEPTH``
 flits. Credit-only flits obey the same rule, so a full buffer stops every new
 sequenced flit while idle flits keep the acknowledgements flowing.
@@ -341,12 +341,20 @@ Checkers
 against the unacknowledged window, that no flit is taken while full, replaying
 or down, that the RAM port and stage register have one user per cycle, that
 ``m_phy_valid`` stays high out of reset, and that every channel's credit
-counter equals the entries released minus those returned. The packer handshake
+counter equals the entries released minus those returned. For replays it
+checks that a new flit is staged with the next sequence number, that the replay
+pointer stays at most ``REPLAY_DEPTH`` numbers behind ``next_seq`` with the slot that number
+was written to, that a replay stops only at ``next_seq``, and that a RAM read
+for a replay returns the pointer's sequence number and the entry first sent
+under it (the checker keeps its own copy per sequence number). The packer handshake
 has the common valid/ready checker, disabled while the link is down because the
 packer may withdraw its flit then. ``rk_link_rx_checker`` checks that delivered
 flits count up from zero after every INIT, that delivery happens only while up,
 the legal states and their exits, a one-cycle ``link_down`` with every fall of
-``link_up``, and that a replay request exists only with an error pending.
+``link_up``, and that a replay request exists only with an error pending. It
+also checks that a request goes out in one flit and, while the expected flit
+is still missing, is raised again ``RK_REPLAY_TIMEOUT`` (256) cycles after it
+went out and not earlier, and that the timer runs while the receiver waits.
 
 Timing
 ~~~~~~
@@ -381,7 +389,7 @@ select        finish the data packet in progress, start new packets in
               round-robin order, take credits, pop the queues, register the
               slot kinds and a one-hot source per slot
 flit          read the chosen headers and beats out of the queues through the
-              one-hot slot mux and offer them as ``pk_flit_*``
+              one-hot slot mux and offer them as ``m_flit_*``
 ============  ==================================================================
 
 A packet whose first transfer is in cycle *t* is therefore offered in cycle

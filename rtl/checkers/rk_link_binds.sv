@@ -7,24 +7,30 @@ bind rk_link_tx rk_link_tx_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .link_up(link_up),
-    .pk_flit_ready(pk_flit_ready),
+    .flit_ready(s_flit_ready),
     .accept_new(accept_new),
     .replay_active_reg(replay_active_reg),
     .read_valid_reg(read_valid_reg),
     .stage_new_reg(stage_new_reg),
     .read_issue(read_issue),
     .next_seq_reg(next_seq_reg),
+    .write_slot_reg(write_slot_reg),
+    .replay_seq_reg(replay_seq_reg),
+    .replay_slot_reg(replay_slot_reg),
+    .ram_rdata(ram_rdata),
+    .stage_word_reg(stage_word_reg),
+    .stage_payload_reg(stage_payload_reg),
     .tail_seq_reg(tail_seq_reg),
     .occupancy_reg(occupancy_reg),
     .m_phy_valid(m_phy_valid),
     .rx_release(rx_release),
     .credit_take(credit_take),
     .credit_counts({
-      g_channel[4].count_reg,
-      g_channel[3].count_reg,
-      g_channel[2].count_reg,
-      g_channel[1].count_reg,
-      g_channel[0].count_reg
+      g_channel[`RK_CH_DAT].count_reg,
+      g_channel[`RK_CH_RSP].count_reg,
+      g_channel[`RK_CH_SNP].count_reg,
+      g_channel[`RK_CH_WRT].count_reg,
+      g_channel[`RK_CH_REQ].count_reg
     })
 );
 
@@ -32,15 +38,17 @@ bind rk_link_tx rk_link_tx_checker #(
 // is checked only while the link is up.
 bind rk_link_tx rk_valid_ready_checker #(
     .WIDTH(`RK_PAYLOAD_W + `RK_KINDS_W)
-) u_pk_flit_checker (
+) u_flit_checker (
     .clk  (clk),
     .rst_n(rst_n && link_up),
-    .valid(pk_flit_valid),
-    .ready(pk_flit_ready),
-    .data ({pk_flit_kinds, pk_flit_payload})
+    .valid(s_flit_valid),
+    .ready(s_flit_ready),
+    .data ({s_flit_kinds, s_flit_payload})
 );
 
-bind rk_link_rx rk_link_rx_checker u_link_rx_checker (
+bind rk_link_rx rk_link_rx_checker #(
+    .REPLAY_TIMEOUT(REPLAY_TIMEOUT)
+) u_link_rx_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .state_reg          (state_reg),
@@ -53,5 +61,8 @@ bind rk_link_rx rk_link_rx_checker u_link_rx_checker (
     .rx_flit_valid      (rx_flit_valid),
     .rx_credit_init     (rx_credit_init),
     .error_pending_reg  (error_pending_reg),
-    .request_pending_reg(request_pending_reg)
+    .request_pending_reg(request_pending_reg),
+    .request_sent       (request_sent),
+    .wait_over          (wait_over),
+    .timer_reg          (timer_reg)
 );

@@ -19,10 +19,10 @@ module rk_link #(
     input  wire                  s_phy_valid,
 
     // Packer
-    input  wire                     pk_flit_valid,
-    output wire                     pk_flit_ready,
-    input  wire [`RK_PAYLOAD_W-1:0] pk_flit_payload,
-    input  wire [  `RK_KINDS_W-1:0] pk_flit_kinds,
+    input  wire                     s_flit_valid,
+    output wire                     s_flit_ready,
+    input  wire [`RK_PAYLOAD_W-1:0] s_flit_payload,
+    input  wire [  `RK_KINDS_W-1:0] s_flit_kinds,
 
     // Unpacker and receive buffers
     output wire                                     rx_flit_valid,
@@ -32,7 +32,7 @@ module rk_link #(
     output wire [`RK_CHANNELS*`RK_CRD_RETURN_W-1:0] rx_credit_return,
     output wire                                     rx_credit_init,
     output wire [  `RK_CHANNELS*`RK_INIT_CRD_W-1:0] rx_credit_init_value,
-    input  wire [               `RK_CHANNELS*3-1:0] rx_release,
+    input  wire [`RK_CHANNELS*`RK_SLOT_COUNT_W-1:0] rx_release,
 
     // Link state
     output wire link_up,
@@ -94,10 +94,10 @@ module rk_link #(
   ) u_tx (
       .clk               (clk),
       .rst_n             (rst_n),
-      .pk_flit_valid     (pk_flit_valid),
-      .pk_flit_ready     (pk_flit_ready),
-      .pk_flit_payload   (pk_flit_payload),
-      .pk_flit_kinds     (pk_flit_kinds),
+      .s_flit_valid      (s_flit_valid),
+      .s_flit_ready      (s_flit_ready),
+      .s_flit_payload    (s_flit_payload),
+      .s_flit_kinds      (s_flit_kinds),
       .rx_release        (rx_release),
       .link_up           (link_up),
       .just_reset        (link_state == `RK_LINK_TRAIN),

@@ -74,10 +74,10 @@ module rk_link_port #(
 
   localparam CHANNELS = `RK_CHANNELS;
 
-  wire                                 pk_flit_valid;
-  wire                                 pk_flit_ready;
-  wire [            `RK_PAYLOAD_W-1:0] pk_flit_payload;
-  wire [              `RK_KINDS_W-1:0] pk_flit_kinds;
+  wire                                 flit_tx_valid;
+  wire                                 flit_tx_ready;
+  wire [            `RK_PAYLOAD_W-1:0] flit_tx_payload;
+  wire [              `RK_KINDS_W-1:0] flit_tx_kinds;
   wire                                 rx_flit_valid;
   wire [            `RK_PAYLOAD_W-1:0] rx_flit_payload;
   wire [              `RK_KINDS_W-1:0] rx_flit_kinds;
@@ -103,10 +103,10 @@ module rk_link_port #(
       .m_phy_valid         (m_phy_valid),
       .s_phy_flit          (s_phy_flit),
       .s_phy_valid         (s_phy_valid),
-      .pk_flit_valid       (pk_flit_valid),
-      .pk_flit_ready       (pk_flit_ready),
-      .pk_flit_payload     (pk_flit_payload),
-      .pk_flit_kinds       (pk_flit_kinds),
+      .s_flit_valid        (flit_tx_valid),
+      .s_flit_ready        (flit_tx_ready),
+      .s_flit_payload      (flit_tx_payload),
+      .s_flit_kinds        (flit_tx_kinds),
       .rx_flit_valid       (rx_flit_valid),
       .rx_flit_payload     (rx_flit_payload),
       .rx_flit_kinds       (rx_flit_kinds),
@@ -155,10 +155,10 @@ module rk_link_port #(
       .rx_credit_return    (rx_credit_return),
       .rx_credit_init      (rx_credit_init),
       .rx_credit_init_value(rx_credit_init_value),
-      .pk_flit_valid       (pk_flit_valid),
-      .pk_flit_ready       (pk_flit_ready),
-      .pk_flit_payload     (pk_flit_payload),
-      .pk_flit_kinds       (pk_flit_kinds)
+      .m_flit_valid        (flit_tx_valid),
+      .m_flit_ready        (flit_tx_ready),
+      .m_flit_payload      (flit_tx_payload),
+      .m_flit_kinds        (flit_tx_kinds)
   );
 
   // Receive
@@ -179,12 +179,12 @@ module rk_link_port #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (link_down),
-      .in_count     (channel_count[0*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
-      .in_slots     (channel_slots[0*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .in_count     (channel_count[`RK_CH_REQ*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[`RK_CH_REQ*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
       .m_valid      (m_req_valid),
       .m_ready      (m_req_ready),
       .m_header     (m_req_header),
-      .release_count(rx_release[0*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+      .release_count(rx_release[`RK_CH_REQ*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
   );
 
   rk_rx_header_buffer #(
@@ -193,12 +193,12 @@ module rk_link_port #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (link_down),
-      .in_count     (channel_count[2*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
-      .in_slots     (channel_slots[2*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .in_count     (channel_count[`RK_CH_SNP*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[`RK_CH_SNP*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
       .m_valid      (m_snp_valid),
       .m_ready      (m_snp_ready),
       .m_header     (m_snp_header),
-      .release_count(rx_release[2*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+      .release_count(rx_release[`RK_CH_SNP*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
   );
 
   rk_rx_header_buffer #(
@@ -207,12 +207,12 @@ module rk_link_port #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (link_down),
-      .in_count     (channel_count[3*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
-      .in_slots     (channel_slots[3*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .in_count     (channel_count[`RK_CH_RSP*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[`RK_CH_RSP*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
       .m_valid      (m_rsp_valid),
       .m_ready      (m_rsp_ready),
       .m_header     (m_rsp_header),
-      .release_count(rx_release[3*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+      .release_count(rx_release[`RK_CH_RSP*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
   );
 
   rk_rx_data_buffer #(
@@ -221,15 +221,15 @@ module rk_link_port #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (link_down),
-      .in_count     (channel_count[1*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
-      .in_slots     (channel_slots[1*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .in_count     (channel_count[`RK_CH_WRT*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[`RK_CH_WRT*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
       .m_valid      (m_wrt_valid),
       .m_ready      (m_wrt_ready),
       .m_header     (m_wrt_header),
       .m_data       (m_wrt_data),
       .m_count      (m_wrt_count),
       .m_last       (m_wrt_last),
-      .release_count(rx_release[1*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+      .release_count(rx_release[`RK_CH_WRT*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
   );
 
   rk_rx_data_buffer #(
@@ -238,15 +238,15 @@ module rk_link_port #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (link_down),
-      .in_count     (channel_count[4*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
-      .in_slots     (channel_slots[4*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
+      .in_count     (channel_count[`RK_CH_DAT*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
+      .in_slots     (channel_slots[`RK_CH_DAT*`RK_PAYLOAD_W+:`RK_PAYLOAD_W]),
       .m_valid      (m_dat_valid),
       .m_ready      (m_dat_ready),
       .m_header     (m_dat_header),
       .m_data       (m_dat_data),
       .m_count      (m_dat_count),
       .m_last       (m_dat_last),
-      .release_count(rx_release[4*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
+      .release_count(rx_release[`RK_CH_DAT*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
   );
 
 endmodule

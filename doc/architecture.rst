@@ -1028,8 +1028,10 @@ three open a second follow-up behind the first. Each entry answers its own
 waiters when it completes.
 
 When an entry with a follow-up retires, it hands the sectors the line holds
-after its fill (valid and dirty, unless its Comp carried an error) to the
-follow-up, which then counts the line as present. The completion leaves the
+after its fill (valid and dirty) to the follow-up, which then counts the
+line as present. An entry whose Comp carried an error hands over the line as
+it was, because the follow-up's own view of the line may date from before an
+earlier entry's fill. The completion leaves the
 way busy, so no miss in the set can take it as a victim. The pipeline learns
 that a follow-up exists from the CAM, which leaves out the entry being
 completed. A follow-up is never offered for completion before the entry ahead
@@ -1112,8 +1114,8 @@ the line present                       SnpResp with the new state, and the dirty
                                        sectors as snoop data. SnpShared turns M
                                        into O and E into S; SnpInvalid leaves I
 the line present with a miss in        as above; a SnpInvalid also clears the
-flight                                 sectors the miss entry holds, so the fill
-                                       writes them
+flight                                 sectors every miss entry of the line
+                                       holds, so the fill writes them
 a miss in flight and no copy           SnpResp I, no data
 the line in the writeback buffer       SnpResp I with the buffered dirty
                                        sectors; the WriteBack still goes out and

@@ -7,7 +7,9 @@ step (operations meeting on one line or set, full queues, errors and resets
 in mid-operation) and recomputed its budgets. Rows R1 to R14 come from that
 review and rows S1 to S6 from a second review of the revised plan. Every fault
 below was shown with its failing case, and the plan was fixed before the RTL
-was written. The protocol model runs are started by ``make model``, and the
+was written. Row T1 comes from the review of a later change, the chained
+follow-up miss entries of the client, which was worked through the RTL case
+by case after it was written. The protocol model runs are started by ``make model``, and the
 counterexample runs that reverse each settled rule by
 ``make -C dv/protocol counterexamples``.
 
@@ -225,3 +227,16 @@ counterexample runs that reverse each settled rule by
        a flit with two sectors for one bank becomes two beats on consecutive
        cycles and no write queue is needed.
      - GPU port unit test ``r_throughput_64b``
+   * - T1
+     - Eight 16-byte reads of an absent line open three chained miss entries
+       in the client, the last before the first's Comp. The first Comp is
+       good and the other two carry an error. The second entry hands nothing
+       over, so the third completes with the view of the line it took when it
+       opened and drops the line the first entry filled. A good third Comp
+       would have refilled sectors the line holds valid.
+     - clean line state lost, fill rule broken
+     - A retiring entry always hands its follow-up the line's presence and
+       held sectors, those after its fill on a good Comp and the line as it
+       was after an error.
+     - client unit test ``chain_middle_error``; the message model has one
+       client MSHR and does not check two requests of a line before CompAck

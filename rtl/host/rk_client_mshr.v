@@ -507,10 +507,8 @@ module rk_client_mshr #(
         valid_reg[retire_index] <= 1'b0;
       end
       if (retire_followed) begin
-        behind_reg[retire_next] <= 1'b0;
-        if (!error_reg[retire_index]) begin
-          present_reg[retire_next] <= 1'b1;
-        end
+        behind_reg[retire_next]  <= 1'b0;
+        present_reg[retire_next] <= present_reg[retire_index] || !error_reg[retire_index];
       end
     end
   end
@@ -529,11 +527,13 @@ module rk_client_mshr #(
   end
 
   // Sectors the line holds once the retiring entry's fill has landed, handed
-  // to the entry chained behind it
+  // to the entry chained behind it. An entry whose Comp carried an error hands
+  // over the line as it was, since the follower's own view may predate an
+  // earlier fill.
   wire [`RK_MASK_W-1:0] handed_valid = held_valid_reg[retire_index] | written_reg[retire_index];
   wire [`RK_MASK_W-1:0] handed_dirty = (held_dirty_reg[retire_index] & held_valid_reg[retire_index]) |
       fill_dirty_reg[retire_index];
-  wire hand_over = retire_followed && !error_reg[retire_index];
+  wire hand_over = retire_followed;
 
   always @(posedge clk) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin

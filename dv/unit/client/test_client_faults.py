@@ -296,3 +296,33 @@ async def snoops_through_write_hits(dut):
         raise TestbenchError(f"{len(late)} snoops over their limits: " + "; ".join(late[:4]))
     if worst_read > READ_WAIT_LIMIT:
         raise TestbenchError(f"a read waited {worst_read} cycles, limit {READ_WAIT_LIMIT}")
+
+
+@cocotb.test()
+async def chain_middle_error(dut):
+    """Eight 16-byte reads of an absent line open three chained miss entries. The
+    first Comp is good and the other two carry an error, so the line the first
+    entry filled must stay, and a later read of its sector must hit."""
+    from test_client import FabricLog
+
+    env = ClientEnv(dut, SEED + 77, extra_sector_rate=0.0)
+    await env.start()
+    log = FabricLog(env)
+    home = env.home
+    line = BASE + 0x7300
+    env.board.error_lines[line] = defs.ERR_DECERR
+    home.client_read_delay = 150
+    for sector in range(defs.SECTORS):
+        env.read(line, 1 << sector)
+    await env.cycles(260)
+    home.fail_lines[line] = defs.ERR_DECERR
+    await env.drain(20000)
+    home.fail_lines.pop(line, None)
+    home.client_read_delay = 0
+    requests = [(beat.op, beat.txn, beat.mask) for beat in log.requests(line)]
+    assert len(requests) == 3, f"expected three chained requests of the line, saw {requests}"
+    log.clear()
+    env.read(line, 0x01)
+    await env.drain(5000)
+    again = [(beat.op, beat.txn, beat.mask) for beat in log.requests(line)]
+    assert not again, f"line lost after the error Comps: a read of sector 0 sent {again}"

@@ -230,16 +230,13 @@ async def every_granule(dut):
     export("every_granule")
 
 
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def writes_and_epochs(dut):
-    """Writes mixed with reads on few lines; reads after a write's AW must see it, also on the same ID."""
-    env = GpuPortEnv(dut)
-    await env.start()
+async def epoch_traffic(env, lines, granule_change_rate=0.0):
+    """240 writes and reads on few lines and 8 IDs; a write is followed by a read of its ID and line half the time."""
     rng = env.rng
-    env.set_granule(3)
-    lines = [CPU_BASE_LINE + 0x2000 + i for i in range(6)]
     reads = writes = 0
     for _ in range(240):
+        if granule_change_rate and rng.random() < granule_change_rate:
+            env.set_granule(rng.randrange(4))
         line = rng.choice(lines)
         arid = rng.randrange(8)
         if rng.random() < 0.35:
@@ -258,6 +255,15 @@ async def writes_and_epochs(dut):
         if rng.random() < 0.4:
             await env.wait_cycles(rng.randint(1, 10))
     await env.drain(reads, writes)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def writes_and_epochs(dut):
+    """Writes mixed with reads on few lines; reads after a write's AW must see it, also on the same ID."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    env.set_granule(3)
+    await epoch_traffic(env, [CPU_BASE_LINE + 0x2000 + i for i in range(6)])
     export("writes_and_epochs")
 
 
@@ -267,31 +273,9 @@ async def epochs_old_answers(dut):
     answers 20 to 150 cycles later, so a read served from a request older than a write misses the write."""
     env = GpuPortEnv(dut)
     await env.start()
-    rng = env.rng
     env.host.answer_at_request = True
     env.host.delay = (20, 150)
-    lines = [CPU_BASE_LINE + 0x2100 + i for i in range(6)]
-    reads = writes = 0
-    for _ in range(240):
-        if rng.random() < 0.05:
-            env.set_granule(rng.randrange(4))
-        line = rng.choice(lines)
-        arid = rng.randrange(8)
-        if rng.random() < 0.35:
-            address, data, size = random_write(rng, line)
-            env.write(address, data, arid, size=size)
-            writes += 1
-            if rng.random() < 0.5:
-                address, length, burst, size = random_read(rng, line)
-                env.read(address, length, arid, burst, size)
-                reads += 1
-        else:
-            address, length, burst, size = random_read(rng, line)
-            env.read(address, length, arid, burst, size)
-            reads += 1
-        if rng.random() < 0.4:
-            await env.wait_cycles(rng.randint(1, 10))
-    await env.drain(reads, writes)
+    await epoch_traffic(env, [CPU_BASE_LINE + 0x2100 + i for i in range(6)], granule_change_rate=0.05)
     export("epochs_old_answers")
 
 

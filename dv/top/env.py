@@ -99,6 +99,7 @@ class Loopback:
         dut.to_host_delay.value = self.to_host_delay
         dut.to_device_delay.value = self.to_device_delay
         dut.meter_enable.value = 0
+        dut.wstrb_clear.value = 0
         dut.rtt_arm.value = 0
         for prefix in ("dev_apb", "host_apb"):
             for field in ("psel", "penable", "pwrite", "paddr", "pwdata"):
@@ -210,7 +211,9 @@ class Loopback:
                           int(dut.s_axi_awburst.value))
             self.gpu.aw(cycle, int(dut.s_axi_awid.value), burst)
         if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value):
-            self.gpu.w(cycle, int(dut.s_axi_wdata.value), int(dut.s_axi_wstrb.value), int(dut.s_axi_wlast.value))
+            # the testbench top clears the strobes on their way in while wstrb_clear is set
+            strobes = 0 if int(dut.wstrb_clear.value) else int(dut.s_axi_wstrb.value)
+            self.gpu.w(cycle, int(dut.s_axi_wdata.value), strobes, int(dut.s_axi_wlast.value))
         if int(dut.s_axi_rvalid.value) and int(dut.s_axi_rready.value):
             self.gpu.r(cycle, int(dut.s_axi_rid.value), int(dut.s_axi_rdata.value), int(dut.s_axi_rresp.value),
                        int(dut.s_axi_rlast.value))

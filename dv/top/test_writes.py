@@ -1,7 +1,6 @@
 """GPU writes of CPU memory through the client cache, and reads after writes."""
 
 import cocotb
-from cocotb.handle import Force, Release
 
 from env import Loopback, scale
 from dv.model import defs
@@ -309,8 +308,8 @@ async def write_epoch_on_the_link(dut):
 async def write_without_strobes(dut):
     """Writes whose only W beat has no strobe bit set: PARTIAL, MASK zero and an empty byte-enable slot, B OKAY.
 
-    The master's strobes are forced low while each write is open, and a read
-    of the line afterwards must find it unchanged.
+    The testbench clears the master's strobes while each write is open, and a
+    read of the line afterwards must find it unchanged.
     """
     env = Loopback(dut)
     await env.start()
@@ -326,12 +325,12 @@ async def write_without_strobes(dut):
 
     env.link.to_host = to_host
     for line in lines:
-        dut.s_axi_wstrb.value = Force(0)
+        dut.wstrb_clear.value = 1
         done = env.gpu.writes_done
         await write_accepted(env, line_address(line, 16), bytes(range(32)))
         while env.gpu.writes_done == done:
             await env.wait_cycles(1)
-        dut.s_axi_wstrb.value = Release()
+        dut.wstrb_clear.value = 0
         env.read(line_address(line), 2, 6)
         await env.drain()
     dut._log.info(f"WriteSectors {headers}; {env.summary()}")

@@ -1367,25 +1367,28 @@ the simulation, which fails its group.
 Results
 ~~~~~~~
 
-All 20 groups build under Verilator, and 125 of their 126 tests pass. The one
-failure is ``gpu_port_perf.r_throughput_shared``, listed under Known issues in
-the README. The figures below were printed by ``make coverage-report`` after
-``make -j2 vtest``.
+All 21 groups build under Verilator. In the last full run, 154 of their 155
+tests passed. The one failure, ``top_writes.write_without_strobes``, forced a
+top-level port through the simulator interface, which Verilator's runs do not
+take; the testbench top now clears the strobes itself, and that group passes
+under Verilator on its own (``make vtest-top_writes``). The figures below were
+printed by ``make coverage-report`` after ``make -j3 vtest``, from the data of
+that full run.
 
 ==============  ==============  ==============
 unit            lines           branches
 ==============  ==============  ==============
 link            238/238 100 %   70/70 100 %
-packer          395/395 100 %   166/166 100 %
-coalescer       467/467 100 %   122/122 100 %
-distributor     335/335 100 %   180/180 100 %
+packer          398/398 100 %   166/166 100 %
+coalescer       533/533 100 %   168/168 100 %
+distributor     355/355 100 %   192/192 100 %
 device agent    13/13 100 %     6/6 100 %
-client          668/668 100 %   300/300 100 %
+client          708/708 100 %   322/322 100 %
 fabric port     63/71 88.7 %    24/26 92.3 %
 host agent      5/5 100 %       2/2 100 %
-registers       60/60 100 %     18/18 100 %
+registers       62/62 100 %     18/18 100 %
 common          131/131 100 %   66/66 100 %
-total           2375/2383       954/956
+total           2506/2514       1034/1036
                 99.7 %          99.8 %
 ==============  ==============  ==============
 

@@ -238,5 +238,5 @@ counterexample runs that reverse each settled rule by
      - A retiring entry always hands its follow-up the line's presence and
        held sectors, those after its fill on a good Comp and the line as it
        was after an error.
-     - client unit test ``chain_middle_error``; the message model has one
-       client MSHR and does not check two requests of a line before CompAck
+     - client unit test ``chain_middle_error``; protocol model run
+       ``messages_follow_ups`` and its counterexample ``follow_up_keeps_view``

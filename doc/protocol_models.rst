@@ -121,8 +121,9 @@ requests collide. Its parts are:
   writes that go directly to GDDR or, for a host-held line, through the link
   with the per-line hold of rule 9 below;
 * the host agent: the client cache (MOESI per line, two sectors with their
-  own valid and dirty bits) with its MSHRs, the device-range proxy with
-  posted writes kept until MemWriteDone, and the host recall path;
+  own valid and dirty bits) with its MSHRs, which in one run chain follow-up
+  entries behind the open miss of a line, the device-range proxy with posted
+  writes kept until MemWriteDone, and the host recall path;
 * the home with per-line serialization, and two CPU caches with whole-line
   MOESI states;
 * the link, as one FIFO per channel and direction with a credit for each
@@ -144,24 +145,29 @@ through the client cache is merged. A liveness property requires that from
 every state all queues can drain and every tracker, MSHR and home transaction
 can return to idle, which covers both every request being answered and
 freedom from deadlock. Answers that arrive with nothing outstanding are
-errors, so every request is answered exactly once.
+errors, so every request is answered exactly once. A client completion writes
+the line from its miss entry's own view of the line and the fill, as the
+client does, and it must keep every sector the line holds valid, and dirty
+where the line holds it dirty.
 
-==========================  ==========================  ====================
-parameter                   ``messages``                ``messages_channels``
-==========================  ==========================  ====================
-filter sets and ways        1 and 1                     1 and 1
-regions, lines per region   2, 2 (3 lines modelled)     2, 2 (3 lines)
-CPU caches                  2                           1
-lines CPUs read             0 to 2 (the second: 0)      0 to 2
-lines CPUs write or own     0                           none
-lines the GPU accesses      0                           0 and 1
-GPU MSHRs                   2                           2
-client MSHRs                1                           1
-host-request trackers       1                           1
-recall trackers             1                           1
-proxy write buffer          1                           1
-receive buffer per channel  1 entry                     1 entry
-==========================  ==========================  ====================
+==========================  ========================  =====================  =======================
+parameter                   ``messages``              ``messages_channels``  ``messages_follow_ups``
+==========================  ========================  =====================  =======================
+filter sets and ways        1 and 1                   1 and 1                1 and 1
+regions, lines per region   2, 2 (3 lines modelled)   2, 2 (3 lines)         1, 2 (1 line)
+recalls start on            a full set                a full set             a drain, at any time
+CPU caches                  2                         1                      1
+lines CPUs read             0 to 2 (the second: 0)    0 to 2                 0
+lines CPUs write or own     0                         none                   0
+lines the GPU accesses      0                         0 and 1                0
+GPU MSHRs                   2                         2                      3
+client MSHRs                1                         1                      3
+error Comps per run         0                         0                      1
+host-request trackers       1                         1                      1
+recall trackers             1                         1                      1
+proxy write buffer          1                         1                      1
+receive buffer per channel  1 entry                   1 entry                1 entry
+==========================  ========================  =====================  =======================
 
 The model leaves out the following:
 
@@ -179,14 +185,55 @@ The model leaves out the following:
   the second CPU cache.
 * Tags. One request of each kind per line is outstanding, so answers are
   matched by line. Tag reuse is checked in the reset model.
-* Sizes above one sector per access, follow-up requests, the coalescer's
-  merging and the request granule. Each GPU access covers one sector, either
+* Sizes above one sector per access, the coalescer's follow-up requests and
+  merging, and the request granule. Each GPU access covers one sector, either
   whole or partially (a partial write needs the old sector).
 * The fabric's own channels and credits. Snoops of CPU caches are atomic at
   the home, and the client cache, when snooped as a partial owner for a
   shared read, writes its dirty sectors back and invalidates.
-* Maintenance drains (see the pipeline model), errors and resets (see the
-  reset model).
+* Maintenance drains (see the pipeline model) except as the recall of the
+  follow-up run, errors other than that run's error Comp, and resets (see
+  the reset model).
+
+Chained client misses
+~~~~~~~~~~~~~~~~~~~~~
+
+The run ``messages_follow_ups`` checks two requests of one line from the
+client before the first one's CompAck. The model has no CPU-memory line, so
+the run lets the GPU's reads of its device line overlap, as its reads of CPU
+memory do. A write still waits for every read of the line at the GPU, and a
+read for the write, as rule 9 asks. A GPU read that misses while the line has
+an open miss entry (one without its Comp) opens a follow-up chained behind
+the last entry of the line, for a sector that entry did not ask for. Each
+entry has one waiter, so with three reads of sectors 0, 1 and 0 the chain is
+three entries long. A read of the sector the last entry asks for waits until
+that entry completes and then hits, which stands in for attaching as a
+waiter.
+
+Each entry keeps its own view of the line (present, valid and dirty
+sectors), taken when it opens. A completion writes the line from that view
+and its fill, and hands the line after its fill to the follow-up. A
+follow-up's RdShared goes to the home only once the entry ahead has retired.
+The home fails at most one client read per run with an error Comp, which
+leaves the line as it was, and the failed entry hands its own view over. A
+snoop that invalidates the line, or a recall, clears the view of every open
+entry of the line. The model takes Comp, the fill and CompAck in one step,
+because the home sends no snoop of the line between Comp and CompAck and
+serializes the follow-up's RdShared behind the CompAck, so nothing can fall
+between them. The rule that holds the follow-up until the entry ahead
+retires is kept, but its reversal is not checked. With Comp and CompAck in
+one step, an early follow-up could only overtake the entry ahead at the
+home, which the fabric's ordered request channel rules out anyway.
+
+The run keeps every check of the message model. To finish within five
+minutes it has one line, whose region is recalled by a maintenance drain at
+any time instead of by a victim pick, and one CPU cache, which reads, owns
+and writes the line. With a second region and its victim recall and one CPU
+cache, and without GPU writes, the run explored about 4 million states in two
+minutes, and its liveness check had settled only a few thousand of them a
+minute later, when it was stopped. With both CPU caches and one line it had
+explored 4.4 million states in 140 seconds. It also leaves out error Comps
+of writes and more than one waiter per entry.
 
 The message model found two faults in the plan while it was built, besides
 the reversed decisions below. The first was in the client cache: a snoop
@@ -267,17 +314,20 @@ The run times below are measured by ``make -C dv/protocol`` on two threads.
 =========================  ======================  ==========  ============
 run                        model file              states      run time
 =========================  ======================  ==========  ============
-``link_replay``            ``link_replay.m``       1,562,864   63 s
-``messages``               ``messages.m``          407,588     35 s
-``messages_channels``      ``messages.m``          2,030,424   141 s
-``filter_pipeline``        ``filter_pipeline.m``   462,364     14 s
-``filter_pipeline_sets``   ``filter_pipeline.m``   333,036     4 s
-``agent_reset``            ``agent_reset.m``       7,723       under 1 s
+``link_replay``            ``link_replay.m``       1,562,864   66 s
+``messages``               ``messages.m``          407,588     34 s
+``messages_channels``      ``messages.m``          2,030,424   146 s
+``messages_follow_ups``    ``messages.m``          1,152,418   70 s
+``filter_pipeline``        ``filter_pipeline.m``   462,364     16 s
+``filter_pipeline_sets``   ``filter_pipeline.m``   333,036     5 s
+``agent_reset``            ``agent_reset.m``       7,723       1 s
 =========================  ======================  ==========  ============
 
-Every run reports no error, liveness included. The whole ``make``, with
-generation and compilation of each model (about 15 seconds each), took
-4 minutes 44 seconds.
+Every run reports no error, liveness included. The whole ``make model``, with
+generation and compilation of each model, took 8 minutes 13 seconds on a
+machine shared with other builds (4 minutes 44 seconds before the run
+``messages_follow_ups`` was added, on a quieter machine). Compiling a message
+model takes about 30 seconds of that.
 
 Rules settled by the models
 ---------------------------
@@ -353,6 +403,12 @@ in the link replay section above.
     the maintenance engine recalls the line's region and waits for
     RecallAck. While the filter is untrusted it first waits for
     DeviceFlushDone. This rule was settled without a model.
+18. A client miss entry chained behind another entry of its line sends its
+    RdShared only after the entry ahead has retired. The retiring entry hands
+    it the line's presence and valid and dirty sectors, as they are after its
+    fill on a good Comp and as they were on an error Comp. A SnpInvalid or
+    a recall of the line clears the held sectors of every entry of the line.
+    The reversed handover after an error is the T1 case of the design review.
 
 Open point
 ~~~~~~~~~~
@@ -384,10 +440,15 @@ counterexample run            constant set to false         case file
 ``no_orphans``                ``ORPHAN_RULE``               ``reset_device_request_in_receive_buffer.txt``
 ``no_poison``                 ``POISON_RULE``               ``reset_host_loses_posted_write.txt``
 ``early_flush_done``          ``FLUSH_DONE_WAITS``          ``reset_device_flush_done_order.txt``
+``follow_up_keeps_view``      ``ERROR_HANDS_OVER``          ``coherence_chain_middle_error.txt``
 ============================  ============================  ======================================================
 
 The four-channel deadlock and the starved set appear as liveness failures,
-the others as failed invariants or assertions. The snoop between a client
-fill and its answer (``coherence_snoop_after_client_fill.txt``) has no
+the others as failed invariants or assertions. In ``follow_up_keeps_view``
+the third entry of a chain completes with the view it took before the first
+entry's fill and drops a clean sector. Every RdShared fill in the model is
+clean, so the data property cannot see this, and the run stops at the check
+that a completion keeps every sector the line holds. The snoop between a
+client fill and its answer (``coherence_snoop_after_client_fill.txt``) has no
 constant, because the old behaviour was a modelling error fixed in the model
 itself. The two link replay runs are described in the link replay section.

@@ -681,8 +681,9 @@ carry the right bytes.
 Protocol-model cases
 ~~~~~~~~~~~~~~~~~~~~
 
-Two counterexamples of the protocol models concern the client, and each has a
-test named after its case file in ``dv/tests/cases/``.
+Three counterexamples of the protocol models concern the client. Two have a
+test named after their case file in ``dv/tests/cases/``, and the client fault
+test ``chain_middle_error`` replays ``coherence_chain_middle_error``.
 
 ``coherence_snoop_after_client_fill`` is a snoop that reaches the client after
 the fill of a GPU read miss and before its ReadData leaves. The case file shows
@@ -714,6 +715,13 @@ load must see the CPU's own bytes with the GPU's bytes merged in. For this test
 the home leaves memory with its old copy of the sectors that move dirty, as a
 home does that hands dirty data to the new owner without a copy. Otherwise the
 shared home's copy in memory would hide a sector that the client dropped.
+
+``chain_middle_error`` runs the chain case on a CPU-memory line. Eight
+16-byte reads of an absent line open three chained entries, the last before
+the first Comp. The first Comp is good and the other two carry an error, so
+the third entry ends with the line the first one filled, and a later read of
+sector 0 must hit without a request. In the case file the third Comp is good
+instead, and the model stops at the same dropped sector.
 
 Test groups
 ~~~~~~~~~~~
@@ -865,6 +873,10 @@ group              test                                              checks
                                                                      within 5 cycles plus one per completion
                                                                      and its SnpResp out 5 cycles later, every
                                                                      read taken within 12
+                   ``chain_middle_error``                            eight 16-byte reads of an absent line open
+                                                                     three chained miss entries; a good first Comp
+                                                                     and two error Comps; a later read of sector 0
+                                                                     must hit
 =================  ================================================  ==============================================
 
 ``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect these requests.

@@ -10,13 +10,17 @@ CFLAGS := -std=c11 -O2 -mcx16
 set = -e 's/^  $(1): [^;]*;/  $(1): $(2);/'
 
 # runs that must pass
-CHECKS := link_replay messages messages_channels filter_pipeline filter_pipeline_sets \
-  agent_reset
+CHECKS := link_replay messages messages_channels messages_follow_ups filter_pipeline \
+  filter_pipeline_sets agent_reset
 
 SOURCE_link_replay := link_replay.m
 SOURCE_messages := messages.m
 SOURCE_messages_channels := messages.m
 EDIT_messages_channels := $(call set,GPU_LINES,2) $(call set,NUM_CPUS,1) $(call set,BUSY_LINES,0)
+SOURCE_messages_follow_ups := messages.m
+EDIT_messages_follow_ups := $(call set,CLIENT_FOLLOW_UPS,true) $(call set,CLIENT_ERRORS,1) \
+  $(call set,NUM_CLIENT_MSHRS,3) $(call set,NUM_GPU_MSHRS,3) $(call set,NUM_REGIONS,1) \
+  $(call set,NUM_CPUS,1) $(call set,ALLOW_DRAIN,true)
 SOURCE_filter_pipeline := filter_pipeline.m
 SOURCE_filter_pipeline_sets := filter_pipeline.m
 EDIT_filter_pipeline_sets := $(call set,NUM_SETS,2) $(call set,NUM_WAYS,1) $(call set,NUM_REGIONS,4) \
@@ -26,7 +30,8 @@ SOURCE_agent_reset := agent_reset.m
 # runs with one decision reversed; each must find its counterexample
 COUNTEREXAMPLES := four_channels recall_before_answers rdunique_drops_dirty \
   recall_skips_home_data gpu_does_not_hold bypass_back_to_back_only no_victim_queue \
-  no_orphans no_poison early_flush_done link_fields_in_order_only no_request_timeout
+  no_orphans no_poison early_flush_done link_fields_in_order_only no_request_timeout \
+  follow_up_keeps_view
 
 SOURCE_four_channels := messages.m
 EDIT_four_channels := $(EDIT_messages_channels) $(call set,FIVE_CHANNELS,false)
@@ -38,6 +43,8 @@ SOURCE_recall_skips_home_data := messages.m
 EDIT_recall_skips_home_data := $(call set,RECALL_TAKES_HOME_DATA,false)
 SOURCE_gpu_does_not_hold := messages.m
 EDIT_gpu_does_not_hold := $(call set,GPU_HOLDS_LINE,false)
+SOURCE_follow_up_keeps_view := messages.m
+EDIT_follow_up_keeps_view := $(EDIT_messages_follow_ups) $(call set,ERROR_HANDS_OVER,false)
 SOURCE_bypass_back_to_back_only := filter_pipeline.m
 EDIT_bypass_back_to_back_only := $(call set,BYPASS_EVERY_DISTANCE,false)
 SOURCE_no_victim_queue := filter_pipeline.m

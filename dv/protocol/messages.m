@@ -18,6 +18,10 @@ const
   -- accesses to lines below GPU_LINES, and every line sees CPU reads
   BUSY_LINES: 1;
   GPU_LINES: 1;
+  -- GPU reads of a line overlap, and the client chains a miss entry behind
+  -- the open one of the line; the home may fail up to CLIENT_ERRORS reads
+  CLIENT_FOLLOW_UPS: false;
+  CLIENT_ERRORS: 0;
 
   -- decisions under test (false reproduces the failing case)
   FIVE_CHANNELS: true;
@@ -25,6 +29,7 @@ const
   RECALL_WAITS_FOR_ANSWERS: true;
   GPU_HOLDS_LINE: true;
   RECALL_TAKES_HOME_DATA: true;
+  ERROR_HANDS_OVER: true;
   ALLOW_DRAIN: false;
 
 type
@@ -39,6 +44,7 @@ type
   HandlerId: 0..NUM_HANDLERS - 1;
   RecallId: 0..NUM_RECALLS - 1;
   ClientMshrId: 0..NUM_CLIENT_MSHRS - 1;
+  ClientMshrLink: 0..NUM_CLIENT_MSHRS;  -- NUM_CLIENT_MSHRS stands for none
   GpuCount: 0..NUM_GPU_MSHRS;
 
   Moesi: enum { I, S, E, O, M };
@@ -117,6 +123,12 @@ type
     sector: Sector;
     full: boolean;
     value: Value;
+    errored: boolean;
+    ahead: ClientMshrLink;
+    -- the entry's own view of the line, from which its completion writes it
+    present: boolean;
+    held: SectorFlags;
+    held_dirty: SectorFlags;
   end;
 
   HomeState: enum { HomeIdle, HomeNeedMemory, HomeWaitMemory };
@@ -167,6 +179,7 @@ var
   cpu_busy: array [Cpu] of boolean;
   client: array [Line] of ClientLine;
   client_mshr: array [ClientMshrId] of ClientMshr;
+  client_errors: 0..CLIENT_ERRORS;
   home: array [Line] of HomeLine;
   proxy_write_count: 0..NUM_PROXY_WRITES;
   proxy_write: array [0..NUM_PROXY_WRITES - 1] of ProxyWrite;
@@ -352,6 +365,23 @@ begin
   proxy_write_count := proxy_write_count + 1;
 end;
 
+-- the line leaves the client; open miss entries of the line lose their sectors
+procedure client_drop(l: Line);
+begin
+  undefine client[l];
+  client[l].state := I;
+  for m: ClientMshrId do
+    if (client_mshr[m].state = CIssue | client_mshr[m].state = CWaitHome) &
+       client_mshr[m].line = l then
+      client_mshr[m].present := false;
+      for s: Sector do
+        client_mshr[m].held[s] := false;
+        client_mshr[m].held_dirty[s] := false;
+      endfor;
+    endif;
+  endfor;
+end;
+
 procedure client_writeback(l: Line);
 var mask: SectorFlags;
 begin
@@ -361,8 +391,7 @@ begin
   if exists s: Sector do mask[s] endexists then
     post_write(l, mask, client[l].data);
   endif;
-  undefine client[l];
-  client[l].state := I;
+  client_drop(l);
 end;
 
 procedure cpu_invalidate(c: Cpu; l: Line);
@@ -432,6 +461,36 @@ begin
   client[l].state := M;
 end;
 
+-- a retiring entry hands its follow-up the line after its fill, or after an
+-- error Comp the line as it was
+procedure client_retire(e: ClientMshrId);
+var l: Line;
+begin
+  l := client_mshr[e].line;
+  for f: ClientMshrId do
+    if (client_mshr[f].state = CIssue | client_mshr[f].state = CWaitHome) &
+       client_mshr[f].ahead = e then
+      client_mshr[f].ahead := NUM_CLIENT_MSHRS;
+      if !client_mshr[e].errored then
+        client_mshr[f].present := client[l].state != I;
+        for s: Sector do
+          client_mshr[f].held[s] := client[l].state != I & client[l].valid[s];
+          client_mshr[f].held_dirty[s] := client[l].state != I & client[l].valid[s] &
+                                          client[l].dirty[s];
+        endfor;
+      elsif ERROR_HANDS_OVER then
+        client_mshr[f].present := client_mshr[e].present;
+        client_mshr[f].held := client_mshr[e].held;
+        client_mshr[f].held_dirty := client_mshr[e].held_dirty;
+      endif;
+    endif;
+  endfor;
+  undefine client_mshr[e].ahead;
+  undefine client_mshr[e].present;
+  undefine client_mshr[e].held;
+  undefine client_mshr[e].held_dirty;
+end;
+
 ------------------------------------------------------------------------
 -- home: serializes each line, snoops the caches atomically
 
@@ -439,6 +498,8 @@ procedure home_complete(l: Line; memory_valid: boolean; memory: SectorData);
 var q: Requester;
 var others: boolean;
 var dirty: boolean;
+var e: ClientMshrLink;
+var result: ClientLine;
 begin
   q := home[l].requester;
 
@@ -480,46 +541,74 @@ begin
 
   else
     others := exists c: Cpu do cpu[c][l].state != I endexists;
+    e := NUM_CLIENT_MSHRS;
+    for m: ClientMshrId do
+      if client_mshr[m].state = CWaitHome & client_mshr[m].line = l then e := m; endif;
+    endfor;
+    assert e != NUM_CLIENT_MSHRS "client fill with no miss entry";
+
+    -- the completion writes the line from the entry's own view of it
+    undefine result;
+    if client_mshr[e].present & client[l].state != I then
+      result.state := client[l].state;
+      for s: Sector do
+        result.valid[s] := client_mshr[e].held[s];
+        result.dirty[s] := client_mshr[e].held[s] & client_mshr[e].held_dirty[s];
+        if client_mshr[e].held[s] then
+          assert client[l].valid[s] "miss entry holds a sector the line lacks";
+          result.data[s] := client[l].data[s];
+        endif;
+      endfor;
+    else
+      result.state := I;
+    endif;
+
     for s: Sector do
       if home[l].forward[s].valid then
-        client[l].valid[s] := true;
-        client[l].data[s] := home[l].forward[s].data;
-        client[l].dirty[s] := home[l].forward[s].dirty |
-                              (client[l].state != I & client[l].valid[s] & client[l].dirty[s]);
-      elsif home[l].need[s] & !(client[l].state != I & client[l].valid[s]) then
+        result.dirty[s] := home[l].forward[s].dirty |
+                          (result.state != I & result.valid[s] & result.dirty[s]);
+        result.valid[s] := true;
+        result.data[s] := home[l].forward[s].data;
+      elsif home[l].need[s] & !(result.state != I & result.valid[s]) then
         assert memory_valid "client fill without data";
-        client[l].valid[s] := true;
-        client[l].dirty[s] := false;
-        client[l].data[s] := memory[s];
-      elsif client[l].state = I then
-        client[l].valid[s] := false;
-        client[l].dirty[s] := false;
-        undefine client[l].data[s];
+        result.valid[s] := true;
+        result.dirty[s] := false;
+        result.data[s] := memory[s];
+      elsif result.state = I then
+        result.valid[s] := false;
+        result.dirty[s] := false;
+        undefine result.data[s];
       endif;
     endfor;
-    dirty := exists s: Sector do client[l].valid[s] & client[l].dirty[s] endexists;
+    dirty := exists s: Sector do result.valid[s] & result.dirty[s] endexists;
     if home[l].unique then
-      if dirty | client[l].state = O then
-        client[l].state := M;
-      elsif client[l].state != M then
-        client[l].state := E;
+      if dirty | result.state = O then
+        result.state := M;
+      elsif result.state != M then
+        result.state := E;
       endif;
-    elsif client[l].state = I then
-      if others then client[l].state := S; else client[l].state := E; endif;
+    elsif result.state = I then
+      if others then result.state := S; else result.state := E; endif;
     endif;
+
+    if client[l].state != I then
+      for s: Sector do
+        assert !client[l].valid[s] | result.valid[s] & (result.dirty[s] | !client[l].dirty[s])
+          "client completion drops a sector the line holds";
+      endfor;
+    endif;
+    client[l] := result;
+
     -- the fill goes straight to the waiting request, so a later snoop cannot take it
-    for m: ClientMshrId do
-      if client_mshr[m].state = CWaitHome & client_mshr[m].line = l then
-        client_mshr[m].state := CAnswer;
-        if client_mshr[m].write then
-          client_merge(l, client_mshr[m].sector, client_mshr[m].full);
-        else
-          assert client[l].valid[client_mshr[m].sector] "client fill lost sector";
-          client_mshr[m].value := client[l].data[client_mshr[m].sector];
-          assert client_mshr[m].value = 1 "client fill returns stale data";
-        endif;
-      endif;
-    endfor;
+    client_mshr[e].state := CAnswer;
+    if client_mshr[e].write then
+      client_merge(l, client_mshr[e].sector, client_mshr[e].full);
+    else
+      assert client[l].valid[client_mshr[e].sector] "client fill lost sector";
+      client_mshr[e].value := client[l].data[client_mshr[e].sector];
+      assert client_mshr[e].value = 1 "client fill returns stale data";
+    endif;
+    client_retire(e);
   endif;
 
   undefine home[l];
@@ -587,8 +676,7 @@ begin
           home[l].forward[s].data := client[l].data[s];
         endif;
       endfor;
-      undefine client[l];
-      client[l].state := I;
+      client_drop(l);
     elsif client[l].state != S then
       -- a partial owner writes back and the read goes to memory behind it
       client_writeback(l);
@@ -735,6 +823,7 @@ startstate "reset"
     undefine client_mshr[m];
     client_mshr[m].state := CIdle;
   endfor;
+  client_errors := 0;
   proxy_write_count := 0;
   undefine proxy_write;
 endstartstate;
@@ -748,6 +837,19 @@ begin
   total := 0;
   for x: Line do total := total + gpu_pending[x]; endfor;
   return (gpu_pending[l] = 0 | !GPU_HOLDS_LINE) & total < NUM_GPU_MSHRS;
+end;
+
+-- reads through the link overlap as they do for CPU memory; writes still hold the line
+function gpu_may_read_through(l: Line): boolean;
+var total: 0..NUM_GPU_MSHRS * NUM_LINES;
+begin
+  total := 0;
+  for x: Line do total := total + gpu_pending[x]; endfor;
+  if CLIENT_FOLLOW_UPS then
+    return gpu_writes[l] = 0 & total < NUM_GPU_MSHRS;
+  else
+    return gpu_may_issue(l);
+  endif;
 end;
 
 ruleset l: Line do
@@ -764,7 +866,7 @@ ruleset l: Line do
 
   ruleset s: Sector do
     rule "gpu read through link"
-      l < GPU_LINES & gpu_may_issue(l) & host_held(l) & has_room(D2H, ReadSectors)
+      l < GPU_LINES & gpu_may_read_through(l) & host_held(l) & has_room(D2H, ReadSectors)
     ==>
     var m: Message;
     begin
@@ -1115,7 +1217,26 @@ begin
   return exists m: ClientMshrId do client_mshr[m].state = CIdle endexists;
 end;
 
-procedure client_allocate(l: Line; write: boolean; s: Sector; full: boolean; v: Value);
+-- an open entry has not had its Comp; the last one of a line has no follow-up
+function client_open(m: ClientMshrId): boolean;
+begin
+  return client_mshr[m].state = CIssue | client_mshr[m].state = CWaitHome;
+end;
+
+function client_last_open(l: Line): ClientMshrLink;
+var last: ClientMshrLink;
+begin
+  last := NUM_CLIENT_MSHRS;
+  for m: ClientMshrId do
+    if client_open(m) & client_mshr[m].line = l &
+       !exists f: ClientMshrId do client_open(f) & client_mshr[f].ahead = m endexists then
+      last := m;
+    endif;
+  endfor;
+  return last;
+end;
+
+procedure client_allocate(l: Line; write: boolean; s: Sector; full: boolean; ahead: ClientMshrLink);
 var done: boolean;
 begin
   done := false;
@@ -1128,20 +1249,31 @@ begin
       client_mshr[m].sector := s;
       client_mshr[m].full := full;
       undefine client_mshr[m].value;
+      client_mshr[m].errored := false;
+      client_mshr[m].ahead := ahead;
+      client_mshr[m].present := client[l].state != I;
+      for x: Sector do
+        client_mshr[m].held[x] := client[l].state != I & client[l].valid[x];
+        client_mshr[m].held_dirty[x] := client[l].state != I & client[l].valid[x] &
+                                        client[l].dirty[x];
+      endfor;
     endif;
   endfor;
 end;
 
 rule "client takes ReadSectors"
-  head_is(D2H, REQ, ReadSectors) & !client_mshr_on(queue[qid(D2H, REQ)][0].line)
+  head_is(D2H, REQ, ReadSectors) &
+  (CLIENT_FOLLOW_UPS | !client_mshr_on(queue[qid(D2H, REQ)][0].line))
 ==>
 var m: Message;
 var l: Line;
 var s: Sector;
+var last: ClientMshrLink;
 begin
   m := queue[qid(D2H, REQ)][0];
   l := m.line;
   s := m.sector;
+  last := client_last_open(l);
   if client[l].state != I & client[l].valid[s] then
     if has_room(H2D, ReadData) then
       assert client[l].data[s] = 1 "client hit returns stale data";
@@ -1151,9 +1283,17 @@ begin
       send(H2D, m);
       pop(D2H, REQ);
     endif;
-  elsif client_mshr_free() then
-    client_allocate(l, false, s, false, 0);
-    pop(D2H, REQ);
+  elsif !client_mshr_on(l) then
+    if client_mshr_free() then
+      client_allocate(l, false, s, false, NUM_CLIENT_MSHRS);
+      pop(D2H, REQ);
+    endif;
+  elsif last != NUM_CLIENT_MSHRS then
+    -- follow-up for a sector the last entry of the line did not ask for
+    if !client_mshr[last].write & client_mshr[last].sector != s & client_mshr_free() then
+      client_allocate(l, false, s, false, last);
+      pop(D2H, REQ);
+    endif;
   endif;
 endrule;
 
@@ -1178,14 +1318,15 @@ begin
       pop(D2H, c);
     endif;
   elsif client_mshr_free() then
-    client_allocate(l, true, s, m.full, 0);
+    client_allocate(l, true, s, m.full, NUM_CLIENT_MSHRS);
     pop(D2H, c);
   endif;
 endrule;
 
 ruleset m: ClientMshrId do
   rule "client miss goes to home"
-    client_mshr[m].state = CIssue & home[client_mshr[m].line].state = HomeIdle
+    client_mshr[m].state = CIssue & client_mshr[m].ahead = NUM_CLIENT_MSHRS &
+    home[client_mshr[m].line].state = HomeIdle
   ==>
   var l: Line;
   var need: SectorFlags;
@@ -1197,6 +1338,19 @@ ruleset m: ClientMshrId do
     endfor;
     client_mshr[m].state := CWaitHome;
     home_start(l, NUM_CPUS, client_mshr[m].write, false, 0, need);
+  endrule;
+
+  -- the Comp carries an error, so the line stays as it was
+  rule "home fails client read"
+    client_mshr[m].state = CIssue & client_mshr[m].ahead = NUM_CLIENT_MSHRS &
+    !client_mshr[m].write & home[client_mshr[m].line].state = HomeIdle &
+    client_errors < CLIENT_ERRORS
+  ==>
+  begin
+    client_errors := client_errors + 1;
+    client_mshr[m].state := CAnswer;
+    client_mshr[m].errored := true;
+    client_retire(m);
   endrule;
 
   rule "client answers GPU"
@@ -1215,7 +1369,7 @@ ruleset m: ClientMshrId do
     else
       new_message(msg, ReadData, l);
       msg.sector := s;
-      msg.data[s] := client_mshr[m].value;
+      if !client_mshr[m].errored then msg.data[s] := client_mshr[m].value; endif;
     endif;
     send(H2D, msg);
     undefine client_mshr[m];

@@ -467,20 +467,25 @@ async def writeback_buffer_full(dut):
     await finish(env, "writeback_buffer_full")
 
 
-async def random_mixed(env, name, operations, lines, cpu_operations):
+async def random_operation(env, lines, outstanding_limit):
+    """One random GPU read or write of the lines, once fewer than the limit of link requests are open."""
     rng = env.rng
+    while env.link_outstanding() > outstanding_limit:
+        await env.cycles(1)
+    line = rng.choice(lines)
+    if rng.random() < 0.35:
+        env.write(line, env.random_write(line))
+    else:
+        env.read(line, rng.randint(1, 255))
+    if rng.random() < 0.3:
+        await env.cycles(rng.randint(1, 6))
+
+
+async def random_mixed(env, name, operations, lines, cpu_operations):
     for cpu in env.home.cpus:
         env.sched.spawn(env.cpu_agent(cpu, lines, cpu_operations))
     for _ in range(operations):
-        while env.link_outstanding() > 48:
-            await env.cycles(1)
-        line = rng.choice(lines)
-        if rng.random() < 0.35:
-            env.write(line, env.random_write(line))
-        else:
-            env.read(line, rng.randint(1, 255))
-        if rng.random() < 0.3:
-            await env.cycles(rng.randint(1, 6))
+        await random_operation(env, lines, 48)
     await env.drain(limit=40000)
     await finish(env, name)
 
@@ -1466,15 +1471,7 @@ async def random_errors(dut):
     for operation in range(400 * SCALE):
         if operation % 100 == 0:
             env.home.fail_lines = {line: defs.ERR_DECERR for line in failing if rng.random() < 0.5}
-        while env.link_outstanding() > 40:
-            await env.cycles(1)
-        line = rng.choice(lines)
-        if rng.random() < 0.35:
-            env.write(line, env.random_write(line))
-        else:
-            env.read(line, rng.randint(1, 255))
-        if rng.random() < 0.3:
-            await env.cycles(rng.randint(1, 6))
+        await random_operation(env, lines, 40)
     await env.drain(limit=40000)
     env.home.fail_lines = {}
     for line in lines:

@@ -150,6 +150,113 @@ Fabric port (``rk_fabric_port``, unit 10)
     credit counters of every channel and the recall class, and buffers inbound
     beats up to the credits it returns.
 
+Remote filter (``rk_filter``, unit 5, with the recall trackers)
+    Parameters ``ENTRIES`` (8,192), ``HOST_TRACKERS`` (128),
+    ``RECALL_TRACKERS`` (32). ``clk``, ``rst_n``, ``link_up``, ``link_down``.
+    The lookup port of the top (``s_lookup_*``, ``m_lookup_*``) connects
+    straight to it. Towards the other units:
+
+    ==========================================  ====  ==================================================
+    signal                                      dir   meaning
+    ==========================================  ====  ==================================================
+    ``s_hop_valid/ready, tracker[6:0],``        in    a host operation: insert (MemRead, MemClaim) or,
+    ``line[44:0], write``                             with ``write``, a coverage check (MemWrite)
+    ``m_hop_valid, tracker, result[1:0]``       out   exactly one result per operation, in operation
+                                                      order: GRANTED (presence set or line covered),
+                                                      PARKED, UNCOVERED (MemWrite while trusted only)
+    ``m_wake_valid, m_wake_set``                out   a recall of that set completed: every tracker
+                                                      parked on the set offers its operation again
+    ``m_snap_valid, recall[4:0], region[41:0]`` out   recall tracker ``recall`` took ``region`` as its
+                                                      victim
+    ``s_recall_blocked[31:0]``                  in    bit *r*: a handler tracker granted in recall
+                                                      *r*'s region (granted before or in the cycle of
+                                                      ``m_snap_valid``) has not yet handed its answer
+                                                      to the link port; high from the cycle after
+                                                      ``m_snap_valid``
+    ``tx_answers_taken[1:0]``                   in    DAT and RSP answer packets taken by the link port
+                                                      this cycle (a data packet counts at its first
+                                                      beat)
+    ``tx_answers_sent[2:0]``                    in    DAT and RSP headers in the new flit sent this
+                                                      cycle (from ``stat_tx_headers``)
+    ``m_recall_valid/ready, header[127:0]``     out   Recall on SNP, offered only once the tracker is
+                                                      unblocked and every answer taken before that
+                                                      has been sent in a flit
+    ``s_recall_ack_valid, tag[4:0]``            in    RecallAck, always taken
+    ``s_flush_done_valid``                      in    DeviceFlushDone, always taken
+    ``s_drain_valid/ready, first[41:0],``       in    maintenance: recall every entry whose region is
+    ``limit[42:0]``                                   in [first, limit)
+    ``m_drain_done``                            out   pulse: the walk is over and no entry of the range
+                                                      is valid or recalling
+    ``filter_trusted``                          out   level
+    ``filter_valid_count[13:0]``,               out   statistics: entries valid or recalling, busy
+    ``recalls_in_flight[5:0]``, pulses                recall trackers; pulses for a recall started,
+    ``stat_recall``, ``stat_recall_done``,            a RecallAck taken, a set queued for a tracker, a
+    ``stat_victim_wait``, ``stat_parked``             PARKED result
+    ``evt_protocol_error``                      out   pulse: RecallAck with no recall outstanding
+    ==========================================  ====  ==================================================
+
+    The set of a line is bits ``[3 +: log2(ENTRIES/8)]`` of the line address
+    (the low bits of its region number), and ``m_wake_set`` has that width.
+    Parked operations are held by the handler, not the filter.
+
+Host-request handler (``rk_host_handler``, unit 6)
+    Parameters ``TRACKERS`` (128), ``WRITE_TRACKERS`` (16),
+    ``FILTER_ENTRIES``. ``clk``, ``rst_n``, ``link_up``, ``link_down``;
+    ``s_req_*`` (MemRead and MemClaim from the REQ receive channel, header
+    channel), ``s_wrt_*`` (MemWrite, data channel), ``m_dat_*`` (MemReadData,
+    data channel), ``m_rsp_*`` (MemClaimDone, MemWriteDone, MemError, header
+    channel); the filter signals above, mirrored (``m_hop_*``, ``s_hop_*``
+    result, ``s_wake_*``, ``s_snap_*``, ``m_recall_blocked``); an AXI4 master
+    ``m_axi_*`` with IDs below 0x80 and a line invalidation master
+    ``m_inval_*`` with ``s_inval_ack``, both to the GPU memory arbiter;
+    statistics pulse ``stat_host_req``; error pulses ``evt_memory_error``
+    with ``evt_memory_line``, and ``evt_protocol_error`` (MemWrite
+    UNCOVERED, unexpected opcode).
+
+Maintenance engine (``rk_maint``, unit 7)
+    ``clk``, ``rst_n``, ``link_up``; from the registers ``cfg_ring_base[51:0]``,
+    ``cfg_ring_log_size[4:0]``, ``cfg_ring_tail[15:0]``, ``cfg_ring_enable``,
+    pulses ``ring_restart`` and ``ring_clear``; to the registers
+    ``ring_head[15:0]``, ``ring_done[15:0]``, ``ring_busy``,
+    ``ring_stopped``, pulses ``evt_ring_complete`` and ``evt_ring_error`` with
+    ``evt_ring_cause[3:0]`` and ``evt_ring_index[15:0]``; a read-only AXI4
+    master (AR and R, ID 0x80) and a page invalidation master ``m_inval_*``
+    to the GPU memory arbiter; the filter's drain port and
+    ``filter_trusted``; and the GPU port's page flush port, mirrored from
+    below.
+
+GPU memory arbiter (``rk_mem_arb``)
+    Shares ``m_axi`` and ``m_inval`` between the handler and the engine by
+    round robin, routes R and B by the ID's top bit, and routes each
+    ``s_inval_ack`` to the requester of the oldest outstanding invalidation
+    through a small order queue. The engine never writes, so W follows the
+    handler's AW alone.
+
+Page flush port of the GPU port (``rk_gpu_port``)
+    ``s_flush_valid/ready``, ``s_flush_line[44:0]`` (first line of the page),
+    ``s_flush_size`` (0 4 KB, 1 64 KB): start a flush; reads of the page are
+    held at the intake from the cycle after the transfer, and every open MSHR
+    of the page is marked and closed. ``m_flush_drained`` (level): every
+    marked read has delivered its data. ``s_flush_release`` (pulse): end the
+    flush and let held reads in.
+
+Device-range proxy and recall path (``rk_proxy``, units 10 and 11)
+    In the host agent, behind ``s_fab_req`` (with ``s_fab_req_credit``) and
+    inbound MEM_WRITE data, which the fabric port hands over by kind. It
+    sends MemRead and MemClaim on the link's REQ channel and MemWrite on WRT,
+    takes every DAT and RSP packet from the device (MemReadData,
+    MemClaimDone, MemWriteDone, MemError) and SNP (Recall), and answers the
+    home through the fabric port's outbound response and data channels,
+    which it shares with the client by round robin. It drives the fabric
+    port's recall ports (``s_recall_*``, ``m_recall_done_*``,
+    ``m_flush_done_valid``) and sends RecallAck and DeviceFlushDone on the
+    link's RSP channel, shared with the client's ReadError and WriteDone. It
+    counts DAT and RSP headers received (``stat_rx_headers``) to know which
+    answers arrived before a Recall. Statistics pulses ``stat_proxy_read``,
+    ``stat_proxy_claim``, ``stat_proxy_write``, ``stat_recall_rx``,
+    ``stat_recall_line``; ``recalls_in_flight``; error pulse
+    ``evt_memory_error``.
+
 Inside the GPU port
 ~~~~~~~~~~~~~~~~~~~
 

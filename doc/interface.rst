@@ -138,8 +138,14 @@ GPU memory AXI4 master
 ``m_axi_*`` has the same channels with 8-bit IDs (``RK_MEM_ID_W``), without
 the lock, cache and protection signals. It issues
 only full-line INCR bursts of two 64-byte beats (reads), or of two beats with
-byte strobes (writes), plus 32-byte command fetches of the maintenance engine.
-Responses may come in any order across IDs.
+byte strobes (writes), plus command fetches of the maintenance engine, each a
+single 64-byte beat holding two commands. IDs below 0x80 belong to the
+host-request handler, one per tracker, and IDs from 0x80 (``RK_MEM_ID_MAINT``)
+to the maintenance engine, which only reads. Responses may come in any order
+across IDs and in order within one ID. An error response (SLVERR or DECERR)
+fails the host request or command fetch that caused it and is logged in the
+memory error log. The handler and the engine share the master by round robin,
+so a command fetch never holds a handler request back by more than one burst.
 
 Filter lookup port
 ~~~~~~~~~~~~~~~~~~
@@ -147,13 +153,74 @@ Filter lookup port
 ``s_lookup_valid``, ``s_lookup_ready``, ``s_lookup_line[44:0]``,
 ``s_lookup_id[7:0]`` ask about one GPU-memory line; ``m_lookup_valid``,
 ``m_lookup_id``, ``m_lookup_host_held`` answer in request order, with no
-back-pressure, at most 8 cycles later. Host-held means the GPU may not cache the
+back-pressure, at most 8 cycles later (``RK_LOOKUP_LATENCY``). Host-held means the GPU may not cache the
 line and must not access it in GPU memory directly: it sends the access through
 ``s_axi`` instead, and holds every later access to that line until the ``s_axi``
 response returns. A line may be cached in the GPU L1s only after a lookup of it
 answered not held, and only until an invalidation of it is acknowledged. While
 the filter is untrusted after a device-agent reset, every lookup answers
-host-held. Until the remote filter is built, every lookup answers host-held.
+host-held.
+
+A lookup answers host-held when the line's presence bit is set in a valid or
+recalling filter entry of its region. A lookup accepted after a host request
+has set a line's presence bit (the cycle that request's invalidation is
+offered on ``m_inval``, or earlier) answers host-held for that line. A lookup
+accepted after the RecallAck that frees an entry answers not held for its
+lines, unless a later host request set them again. ``s_lookup_ready`` is high
+in every cycle the filter pipeline does not give to a recall completion, a
+host request, a victim pick or a drain step, so lookups run at one a cycle
+except in those cycles. Under a stream of one host request a cycle lookups
+stall, and since each host request also needs a GDDR access and an
+invalidation acknowledgement, a host request stream beyond a few per ten
+cycles is not expected in practice.
+
+Remote filter
+~~~~~~~~~~~~~
+
+The filter has ``FILTER_ENTRIES`` entries (8,192 shipped, a parameter of
+``rk_device_agent``), eight ways per set, each covering one 1 KB region (set
+index from the low bits of the region number) with a presence bit per line.
+A MemRead or MemClaim sets its line's presence bit, inserting the region if
+it has no entry. A new entry takes a free way, or else the pseudo-LRU victim
+among valid entries that are not recalling; the victim becomes recalling and
+a recall tracker (32) sends Recall for its region with its present lines.
+An entry stays recalling, and its lines host-held, until its RecallAck
+returns; the way is then freed. Presence bits clear only then.
+
+A host request whose region is recalling, or whose set has no free way and
+no victim, parks and is replayed when a recall of that set completes. This
+is the retry of a host request that races a recall. When a victim is needed
+and no recall tracker is free, the set waits in a victim queue served by the
+next free tracker, so no parked request waits forever. A MemWrite is never
+parked and never inserts. The device sends Recall for a region only after
+every answer to a host request that set a presence bit in that region has
+left the device in a flit, so the host agent receives those answers first.
+
+After a device-agent reset the filter is empty and untrusted: every lookup
+answers host-held until DeviceFlushDone arrives (``STATUS.FILTER_TRUSTED``).
+A MemWrite to a line the filter does not cover is performed in any case; it
+is normal while the filter is untrusted and is logged as a protocol error
+otherwise. After a host-agent reset the filter is kept, and recalls that had
+no RecallAck are sent again once the link is up. A RecallAck for no
+outstanding recall is a protocol error and changes nothing.
+
+Host-request handler
+~~~~~~~~~~~~~~~~~~~~
+
+The handler serves MemRead, MemClaim and MemWrite from the host agent with
+128 trackers, sixteen of which only a MemWrite may take, so posted writes
+always drain. Requests to one line are served in the order they arrive (the
+order the handler takes them from the REQ and WRT receive channels), and
+requests to different lines overlap. A MemRead or MemClaim first sets the
+line's presence bit in the filter, then invalidates the line in the GPU L1s
+(``m_inval`` with size 0) and waits for its acknowledgement, then reads the
+line from GPU memory (MemRead) and answers MemReadData, or answers
+MemClaimDone. A MemWrite invalidates the line, writes GPU memory with the
+byte strobes of its mask and byte enables, and answers MemWriteDone once the
+write response has come back. A GPU memory error answers MemError (MemRead),
+MemClaimDone cannot fail, and MemWriteDone carries the error code. At link
+down every tracker holding a host request finishes its local work and sends
+nothing.
 
 GPU L1 invalidation port
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -169,13 +236,61 @@ reached GPU memory.
 Command ring
 ~~~~~~~~~~~~
 
-The driver writes 32-byte commands (page flush, filter drain, fence) into a
-ring in GPU memory and moves the tail register; the maintenance engine fetches
-them over ``m_axi``. The driver runs on the CPU, so the newest ring line may
-sit dirty in a CPU cache. Before fetching a ring line that the filter reports
-host-held, the engine therefore recalls its region and waits for RecallAck,
-and while the filter is untrusted after a device-agent reset it first waits
-for DeviceFlushDone. The maintenance engine is not in this release.
+The driver writes 32-byte commands into a ring in GPU memory and moves the
+tail register; the maintenance engine fetches them over ``m_axi``. The ring
+holds ``2^RING_SIZE`` commands starting at ``RING_BASE`` (aligned to the ring
+size, at least 64 bytes). Command *i* lies at ``RING_BASE + 32i``.
+``RING_TAIL`` is the index the driver writes next, ``RING_HEAD`` the next
+index the engine fetches and ``RING_DONE`` the next index to complete; all
+three count modulo the ring size. The ring is empty when ``RING_DONE``
+equals ``RING_TAIL``, and the driver must leave one slot free.
+
+The driver runs on the CPU, so the newest ring line may sit dirty in a CPU
+cache. Before fetching a ring line the engine waits until the filter is
+trusted, and if the filter reports the line host-held it recalls the line's
+region and waits for its RecallAck. Commands execute one at a time in ring
+order. A completed command advances ``RING_DONE`` and, if its ``IRQ`` flag
+is set, sets ``IRQ_STATUS.RING_COMPLETE``.
+
+=========  =============  ===========================================================
+bytes      field          meaning
+=========  =============  ===========================================================
+0          ``OPCODE``     1 PAGE_FLUSH, 2 FILTER_DRAIN, 3 FENCE
+1 bit 0    ``IRQ``        raise the completion interrupt
+2 bits 1:0 ``SIZE``       PAGE_FLUSH page size: 0 4 KB, 1 64 KB
+8 to 14    ``ADDR``       PAGE_FLUSH page address, FILTER_DRAIN first byte address
+                          (52 bits)
+16 to 22   ``LIMIT``      FILTER_DRAIN end of the range, exclusive (53 bits, so
+                          the whole space fits)
+other                     zero
+=========  =============  ===========================================================
+
+PAGE_FLUSH invalidates a page that the GPU caches read-only after a CPU write
+faulted on it. From the cycle the command starts, new reads of the page are
+held at the coalescer's intake (``arready`` stays low while a read of the
+page is offered, and reads of other pages behind it wait too, since AR is in
+order). Every open MSHR of the page is marked and closed, including those
+opened by reads already in the coalescer's pipeline. When every marked read
+has delivered its data, the engine invalidates the page in the GPU L1s
+(``m_inval`` with size 2 or 3), completes the command and releases the
+held reads. No read of the page accepted before completion can therefore
+return after it with data older than the flush, and every read accepted
+after completion sees every CPU store made before it was accepted.
+
+FILTER_DRAIN recalls every filter entry whose region lies in
+``[ADDR, LIMIT)``, through the normal recall trackers and victim queue, and
+completes when no entry of the range is valid or recalling. FENCE completes
+when every earlier command has completed.
+
+A malformed command (unknown opcode, a non-zero reserved bit, a page or
+range not aligned to its size or 1 KB, or ``LIMIT`` not above ``ADDR``), or
+an error response to a fetch, stops the ring at that command with
+``RING_CONTROL.STOPPED`` and ``IRQ_STATUS.RING_ERROR`` set and the command's
+index and cause in ``RING_ERROR`` and the ring error log. Writing
+``RING_CONTROL.RESTART`` fetches that command again. Clearing
+``RING_CONTROL.ENABLE`` stops fetching after the running command completes.
+A device-agent reset disables the ring and clears its pointers. A host-agent
+reset does not stop a running command (a flush still completes).
 
 PHY flit interface
 ~~~~~~~~~~~~~~~~~~
@@ -518,19 +633,56 @@ and answering from the new copy.)
 Home requests for GPU memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-MemRd, MemClaim and MemWr (data as kind MEM_WRITE) arrive on ``s_fab_req``.
-The proxy forwards them across the link as MemRead, MemClaim and MemWrite. It
-answers MemRd with data (kind MEM_READ), MemClaim with MemClaimDone, and a
-MemWr with MemWrAccept as soon as it has taken the data (a posted write), then
-with MemWrRetired after MemWriteDone. A failure is answered MemError. On a
-host-agent reset the home poisons every line the agent owned and every
+MemRd, MemClaim and MemWr arrive on ``s_fab_req`` (``txn`` is the home's
+transaction number, echoed in every answer). A MemWr's data follows on
+``s_fab_dat`` as kind MEM_WRITE with the same ``txn``, a beat for each half
+that holds a sector of its ``mask``, and writes whole sectors. The host agent
+returns 16 credits on ``s_fab_req`` after reset and one for each request its
+device-range proxy takes. The proxy takes one request a cycle while it has a
+free tag (128 tags, as many as the device's host-request trackers) and
+forwards it across the link as MemRead, MemClaim or MemWrite (``MASK`` as the
+request's, no byte-enable slot), tagged with the proxy tag.
+
+=================  ==========================================  ================================
+home request       answers to the home                         link
+=================  ==========================================  ================================
+MemRd              data kind MEM_READ, two beats, all          MemRead, then MemReadData
+                   sectors; or MemError (``m_fab_rsp``,        or MemError
+                   ``err``)
+MemClaim           MemClaimDone (``m_fab_rsp``)                MemClaim, then MemClaimDone
+MemWr              MemWrAccept once the data is taken, then    MemWrite, then MemWriteDone
+                   MemWrRetired after MemWriteDone (``err``
+                   from it)
+=================  ==========================================  ================================
+
+Writes are posted: the home may treat a line as written at MemWrAccept, and
+the proxy keeps the write until MemWriteDone. Requests to one line keep
+their order end to end: a MemRd or MemClaim of a line is sent only after
+every earlier MemWr of that line has its MemWriteDone, and MemWr of one line
+leave in order. Requests to different lines overlap. The proxy holds room
+for every answer it has asked for, so answers from the device are always
+taken.
+
+A Recall(tag, region, mask) from the device removes the mask's lines from
+every host cache. The host agent waits until every proxy answer it received
+before the Recall has been delivered to the home, then sends RecallLine for
+each line of the mask (recall class, ``txn`` from 0xA0). The home answers
+RecallDone for each line. Once every line is done and every proxy write to
+those lines accepted before its RecallDone has its MemWriteDone, the host
+agent sends RecallAck(tag). Dirty data recalled from host caches therefore
+reaches GPU memory before the device reuses the region.
+
+On a host-agent reset the home poisons every line the agent owned and every
 device-range line with an unretired posted write. The home answers RdShared
 and RdUnique of a poisoned line with an error Comp (POISON) until a CPU store
 has rewritten every byte of it, so the GPU request fails with ReadError or an
 erroring WriteDone and the GPU write is not performed.
 
-Until the device-range proxy and the recall path are built, the host agent
-returns no credits on ``s_fab_req`` and sends no RecallLine.
+After a device-agent reset the host agent sends DevFlushReq
+(``RK_FAB_DEV_FLUSH_REQ`` on ``m_fab_rsp``) once it has delivered the answers
+received before the reset. The home removes every device-range line from
+every host cache, the client cache included, writing dirty data through the
+proxy, and answers DevFlushDone (``RK_FAB_DEV_FLUSH_DONE`` on ``s_fab_rsp``).
 
 Requests that meet
 ------------------
@@ -547,6 +699,15 @@ reads merging into one MSHR             a read attaches to the line's open MSHR 
                                         are all unrequested (a follow-up); otherwise the
                                         MSHR closes and a new one opens
 host request and recall of one region   the host request parks and replays after RecallAck
+MemWrite and recall of one region       the write is never parked; RecallAck waits for its
+                                        MemWriteDone if the home accepted it first
+two host requests on one line           served in the order the handler takes them
+recall and a client line in the         the home's snoop is answered from the writeback
+writeback buffer                        buffer, the data reaches GPU memory as a proxy write
+                                        and the WriteBack is stale
+recall and a client miss in flight      the home finishes the miss (Comp, CompAck) first,
+                                        then snoops the line out of the client
+recall and a CPU request in flight      the home finishes the request first, then recalls
 snoop and client miss on one line       answered from what is held; the fill keeps the
                                         home's state
 snoop and writeback on one line         answered from the writeback buffer; the WriteBack is
@@ -597,22 +758,117 @@ Both agents have the same APB slave (``s_apb_psel``, ``penable``, ``pwrite``,
 cycle (``psel`` high, ``penable`` low), and a write takes effect at the edge
 that ends its access cycle.
 
-=======  =================  ====  =========================================================
-offset   name               type  contents
-=======  =================  ====  =========================================================
-0x000    ID                 RO    0x524B4441 device agent, 0x524B4841 host agent
-0x004    VERSION            RO    0x00010000
-0x008    CONTROL            RW    bits 1:0 GRANULE (device: 0 16 B, 1 32 B, 2 64 B, 3 128 B;
-                                  reset 0)
-0x00C    STATUS             RO    bit 0 LINK_UP, bit 1 FILTER_TRUSTED (device)
-0x010    IRQ_STATUS         W1C   bit 0 LINK_DOWN, bit 1 LINK_ERROR, bit 2 PROTOCOL_ERROR
-0x014    IRQ_ENABLE         RW    same bits
-0x018    ERROR_LOG          RO    code of the first error since PROTOCOL_ERROR was last cleared
-                                  (0 when none)
-0x040    CNT_FLITS_TX       RO    new sequenced flits sent, resends not counted (wraps)
-0x044    CNT_SLOTS_TX       RO    non-empty slots sent
-0x048    CNT_DATA_TX        RO    data slots sent
-0x04C    CNT_FLITS_RX       RO    good in-order sequenced flits received (idle flits not counted)
-0x050    CNT_CRC_ERR        RO    flits received with a bad CRC
-0x054    CNT_REPLAY         RO    replays started
-=======  =================  ====  =========================================================
+=======  ========================  ====  ====================================================
+offset   name                      type  contents
+=======  ========================  ====  ====================================================
+0x000    ID                        RO    0x524B4441 device agent, 0x524B4841 host agent
+0x004    VERSION                   RO    0x00010000
+0x008    CONTROL                   RW    bits 1:0 GRANULE (device: 0 16 B, 1 32 B, 2 64 B,
+                                         3 128 B; reset 0)
+0x00C    STATUS                    RO    bit 0 LINK_UP, bit 1 FILTER_TRUSTED (device),
+                                         bit 2 RING_BUSY (device)
+0x010    IRQ_STATUS                W1C   bit 0 LINK_DOWN, 1 LINK_ERROR, 2 PROTOCOL_ERROR,
+                                         3 RING_COMPLETE (device), 4 RING_ERROR (device),
+                                         5 MEMORY_ERROR, 6 POISON (host)
+0x014    IRQ_ENABLE                RW    same bits
+0x018    ERROR_LOG                 RO    code of the first error since PROTOCOL_ERROR was
+                                         last cleared (0 when none)
+0x01C    CNT_CONTROL               WO    bit 0 SNAPSHOT, bit 1 CLEAR (write 1)
+=======  ========================  ====  ====================================================
+
+Counters. Every counter is 32 bits and counts events since reset or the last
+``CNT_CONTROL.CLEAR``, wrapping at 2^32. A gauge (type RO, marked "now")
+shows a present value and is not cleared. Writing ``CNT_CONTROL.SNAPSHOT``
+copies every counter and gauge in one cycle to a shadow that reads at the
+counter's offset plus 0x200, so software reads a consistent set there.
+``CLEAR`` and ``SNAPSHOT`` written together snapshot first.
+
+=======  ========================  ===================================================
+offset   name                      counts
+=======  ========================  ===================================================
+0x040    CNT_FLITS_TX              new sequenced flits sent, resends not counted
+0x044    CNT_SLOTS_TX              non-empty slots in them
+0x048    CNT_DATA_TX               data slots in them (sectors and byte-enable slots)
+0x04C    CNT_FLITS_RX              good in-order sequenced flits received
+0x050    CNT_CRC_ERR               flits received with a bad CRC
+0x054    CNT_REPLAY                replays started
+0x058    CNT_IDLE_TX               idle flits sent while the link is up
+0x05C    CNT_CYCLES                cycles with the link up
+0x060    CNT_SLOTS_RX              non-empty slots received in good in-order flits
+0x064    CNT_DATA_RX               data slots among them
+=======  ========================  ===================================================
+
+Device agent:
+
+=======  ========================  ===================================================
+offset   name                      counts
+=======  ========================  ===================================================
+0x080    CNT_READS                 AR taken, rejected bursts included
+0x084    CNT_READS_MERGED          reads that attached to an MSHR already open
+0x088    CNT_FOLLOWUPS             ReadSectors sent under a tag that had one out
+0x08C    CNT_READ_REQS             ReadSectors sent
+0x090    CNT_SECTORS_REQ           sectors asked for by ReadSectors
+0x094    CNT_SECTORS_RX            sectors received in ReadData
+0x098    CNT_SECTORS_DISCARDED     received sectors that no waiter needed
+0x09C    CNT_WRITES                AW taken, rejected bursts included
+0x0A0    FILTER_VALID              filter entries valid or recalling now
+0x0A4    FILTER_HIGH               highest FILTER_VALID since reset or clear
+0x0A8    CNT_RECALLS               recalls started
+0x0AC    CNT_RECALLS_DONE          RecallAck taken for a recall
+0x0B0    RECALLS_IN_FLIGHT         recall trackers busy now
+0x0B4    CNT_VICTIM_WAITS          sets put in the victim queue
+0x0B8    CNT_HOST_REQS             host requests taken by the handler
+0x0BC    CNT_HOST_PARKED           host requests parked by the filter
+0x0C0    RING_BASE_LO              RW: ring address bits 31:6 (bits 5:0 zero)
+0x0C4    RING_BASE_HI              RW: ring address bits 51:32
+0x0C8    RING_SIZE                 RW: bits 4:0, log2 of the command count (1 to 16)
+0x0CC    RING_TAIL                 RW: bits 15:0, next index the driver writes
+0x0D0    RING_HEAD                 RO: bits 15:0, next index the engine fetches
+0x0D4    RING_DONE                 RO: bits 15:0, next index to complete
+0x0D8    RING_CONTROL              RW: bit 0 ENABLE; bit 1 RESTART (write 1); bit 2
+                                   STOPPED (RO)
+0x0DC    RING_ERROR                RO: bit 31 valid, bits 19:16 cause (1 malformed,
+                                   2 fetch error), bits 15:0 index
+=======  ========================  ===================================================
+
+Enabling the ring starts fetching at ``RING_DONE``. A write to
+``RING_BASE`` or ``RING_SIZE`` while the ring is disabled clears
+``RING_HEAD``, ``RING_DONE`` and ``RING_TAIL``.
+
+Host agent:
+
+=======  ========================  ===================================================
+offset   name                      counts
+=======  ========================  ===================================================
+0x080    CNT_CLIENT_HITS           ReadSectors and WriteSectors that hit
+0x084    CNT_CLIENT_MISSES         requests that took a miss entry
+0x088    CNT_SNOOPS                snoops from the home
+0x08C    CNT_WRITEBACKS            dirty victims put in the writeback buffer
+0x090    CNT_PROXY_READS           MemRd taken from the home
+0x094    CNT_PROXY_CLAIMS          MemClaim taken
+0x098    CNT_PROXY_WRITES          MemWr taken
+0x09C    CNT_RECALLS_RX            Recall received from the device
+0x0A0    CNT_RECALL_LINES          RecallLine sent to the home
+0x0A4    RECALLS_IN_FLIGHT         Recalls without RecallAck now
+0x0A8    CNT_POISON                error Comps with POISON
+=======  ========================  ===================================================
+
+The requirements' figures follow from these. Over an interval, link
+utilization in the sending direction is CNT_FLITS_TX / CNT_CYCLES (flits
+carrying packets) and CNT_SLOTS_TX / (4 CNT_CYCLES) (slots), and data
+efficiency is CNT_DATA_TX / CNT_SLOTS_TX. Sector utilization is
+(CNT_SECTORS_RX - CNT_SECTORS_DISCARDED) / CNT_SECTORS_RX, the share of
+fetched sectors that a GPU read used. The coalescing rate is
+CNT_READS_MERGED / CNT_READS, and CNT_READ_REQS / CNT_READS is the link
+requests per read.
+
+Error logs. Each class has four registers at 0x100 + 0x10 x class: CODE (bit
+31 valid, bits 7:0 the first error's code), ADDR_LO and ADDR_HI (the first
+error's line address, or its tag in ADDR_LO), and COUNT (later errors,
+saturating). A write to CODE clears the class's four registers. The classes
+are 0 protocol (unexpected packets, MemWrite to an uncovered line, duplicate
+RecallAck; code from the ``ERR`` codes), 1 link (CRC errors; ADDR_LO the
+sequence number expected), 2 memory (device: SLVERR or DECERR from GPU memory, with
+the line; host: error answers to proxy requests), 3 ring (device: cause and
+index as RING_ERROR) and 4 poison (host: error Comps with POISON, with the
+line).

@@ -226,7 +226,12 @@ module rk_device_agent #(
       .stat_data_slots_tx(stat_data_slots_tx),
       .stat_flit_rx      (stat_flit_rx),
       .stat_crc_error    (stat_crc_error),
-      .stat_replay       (stat_replay)
+      .stat_replay       (stat_replay),
+      .stat_idle_tx      (),
+      .stat_slots_rx     (),
+      .stat_data_slots_rx(),
+      .stat_tx_headers   (),
+      .stat_rx_headers   ()
   );
 
   // RSP routing: ReadError and WriteDone go to the GPU port

@@ -207,7 +207,12 @@ module rk_host_agent #(
       .stat_data_slots_tx(stat_data_slots_tx),
       .stat_flit_rx      (stat_flit_rx),
       .stat_crc_error    (stat_crc_error),
-      .stat_replay       (stat_replay)
+      .stat_replay       (stat_replay),
+      .stat_idle_tx      (),
+      .stat_slots_rx     (),
+      .stat_data_slots_rx(),
+      .stat_tx_headers   (),
+      .stat_rx_headers   ()
   );
 
   // Client to fabric port streams

@@ -37,12 +37,18 @@
 `define RK_AXI_RESP_DECERR 2'd3
 `define RK_AXI_MAX_SIZE 3'd6
 
-// GPU memory AXI4 master
+// GPU memory AXI4 master: IDs below 0x80 are host-request trackers, 0x80 and up the maintenance engine
 `define RK_MEM_ID_W 8
+`define RK_MEM_ID_MAINT 8'h80
 
 // GPU L1 lookup and invalidation ports
 `define RK_LOOKUP_ID_W 8
+`define RK_LOOKUP_LATENCY 8
 `define RK_INVAL_SIZE_W 2
+`define RK_INVAL_LINE 2'd0
+`define RK_INVAL_REGION 2'd1
+`define RK_INVAL_PAGE_4K 2'd2
+`define RK_INVAL_PAGE_64K 2'd3
 
 // APB
 `define RK_APB_ADDR_W 12
@@ -254,6 +260,38 @@
 `define RK_FILTER_VALID 2'd1
 `define RK_FILTER_RECALLING 2'd2
 
+// Filter sizes and host operations
+`define RK_FILTER_ENTRIES 8192
+`define RK_HOST_TRACKER_W 7
+`define RK_HOP_RESULT_W 2
+`define RK_HOP_GRANTED 2'd0
+`define RK_HOP_PARKED 2'd1
+`define RK_HOP_UNCOVERED 2'd2
+`define RK_ANSWER_COUNT_W 10
+
+// Maintenance ring commands (32 bytes, little-endian)
+`define RK_CMD_W 256
+`define RK_CMD_BYTES 32
+`define RK_CMD_OPCODE 7:0
+`define RK_CMD_IRQ 8
+`define RK_CMD_SIZE 17:16
+`define RK_CMD_ZERO_WORD0 63:18
+`define RK_CMD_ADDR 115:64
+`define RK_CMD_ZERO_ADDR 127:116
+`define RK_CMD_LIMIT 180:128
+`define RK_CMD_ZERO_LIMIT 255:181
+`define RK_CMD_OP_W 8
+`define RK_CMD_PAGE_FLUSH 8'h01
+`define RK_CMD_FILTER_DRAIN 8'h02
+`define RK_CMD_FENCE 8'h03
+`define RK_CMD_SIZE_4K 2'd0
+`define RK_CMD_SIZE_64K 2'd1
+`define RK_RING_INDEX_W 16
+`define RK_RING_LOG_SIZE_W 5
+`define RK_RING_ERR_MALFORMED 4'd1
+`define RK_RING_ERR_FETCH 4'd2
+`define RK_RING_ERR_W 4
+
 // Registers (byte offsets on APB)
 `define RK_REG_ID 12'h000
 `define RK_REG_VERSION 12'h004
@@ -262,12 +300,68 @@
 `define RK_REG_IRQ_STATUS 12'h010
 `define RK_REG_IRQ_ENABLE 12'h014
 `define RK_REG_ERROR_LOG 12'h018
+`define RK_REG_CNT_CONTROL 12'h01C
+// Link counters, both builds
 `define RK_REG_CNT_FLITS_TX 12'h040
 `define RK_REG_CNT_SLOTS_TX 12'h044
 `define RK_REG_CNT_DATA_TX 12'h048
 `define RK_REG_CNT_FLITS_RX 12'h04C
 `define RK_REG_CNT_CRC_ERR 12'h050
 `define RK_REG_CNT_REPLAY 12'h054
+`define RK_REG_CNT_IDLE_TX 12'h058
+`define RK_REG_CNT_CYCLES 12'h05C
+`define RK_REG_CNT_SLOTS_RX 12'h060
+`define RK_REG_CNT_DATA_RX 12'h064
+// Device agent counters
+`define RK_REG_CNT_READS 12'h080
+`define RK_REG_CNT_READS_MERGED 12'h084
+`define RK_REG_CNT_FOLLOWUPS 12'h088
+`define RK_REG_CNT_READ_REQS 12'h08C
+`define RK_REG_CNT_SECTORS_REQ 12'h090
+`define RK_REG_CNT_SECTORS_RX 12'h094
+`define RK_REG_CNT_SECTORS_DISCARDED 12'h098
+`define RK_REG_CNT_WRITES 12'h09C
+`define RK_REG_FILTER_VALID 12'h0A0
+`define RK_REG_FILTER_HIGH 12'h0A4
+`define RK_REG_CNT_RECALLS 12'h0A8
+`define RK_REG_CNT_RECALLS_DONE 12'h0AC
+`define RK_REG_RECALLS_IN_FLIGHT 12'h0B0
+`define RK_REG_CNT_VICTIM_WAITS 12'h0B4
+`define RK_REG_CNT_HOST_REQS 12'h0B8
+`define RK_REG_CNT_HOST_PARKED 12'h0BC
+// Host agent counters
+`define RK_REG_CNT_CLIENT_HITS 12'h080
+`define RK_REG_CNT_CLIENT_MISSES 12'h084
+`define RK_REG_CNT_SNOOPS 12'h088
+`define RK_REG_CNT_WRITEBACKS 12'h08C
+`define RK_REG_CNT_PROXY_READS 12'h090
+`define RK_REG_CNT_PROXY_CLAIMS 12'h094
+`define RK_REG_CNT_PROXY_WRITES 12'h098
+`define RK_REG_CNT_RECALLS_RX 12'h09C
+`define RK_REG_CNT_RECALL_LINES 12'h0A0
+`define RK_REG_HOST_RECALLS_IN_FLIGHT 12'h0A4
+`define RK_REG_CNT_POISON 12'h0A8
+// Command ring, device agent
+`define RK_REG_RING_BASE_LO 12'h0C0
+`define RK_REG_RING_BASE_HI 12'h0C4
+`define RK_REG_RING_SIZE 12'h0C8
+`define RK_REG_RING_TAIL 12'h0CC
+`define RK_REG_RING_HEAD 12'h0D0
+`define RK_REG_RING_DONE 12'h0D4
+`define RK_REG_RING_CONTROL 12'h0D8
+`define RK_REG_RING_ERROR 12'h0DC
+// Error logs: CODE, ADDR_LO, ADDR_HI, COUNT for each class
+`define RK_REG_LOG_BASE 12'h100
+`define RK_REG_LOG_STRIDE 12'h010
+`define RK_LOG_PROTOCOL 3'd0
+`define RK_LOG_LINK 3'd1
+`define RK_LOG_MEMORY 3'd2
+`define RK_LOG_RING 3'd3
+`define RK_LOG_POISON 3'd4
+`define RK_LOG_CLASSES 5
+`define RK_LOG_CLASS_W 3
+// Counter snapshot: every counter also reads at its offset plus this
+`define RK_REG_SNAPSHOT_OFFSET 12'h200
 `define RK_ID_DEVICE 32'h524B_4441
 `define RK_ID_HOST 32'h524B_4841
 `define RK_VERSION 32'h0001_0000

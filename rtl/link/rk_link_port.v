@@ -69,7 +69,14 @@ module rk_link_port #(
     output wire [`RK_SLOT_COUNT_W-1:0] stat_data_slots_tx,
     output wire                        stat_flit_rx,
     output wire                        stat_crc_error,
-    output wire                        stat_replay
+    output wire                        stat_replay,
+    output wire                        stat_idle_tx,
+    output wire [`RK_SLOT_COUNT_W-1:0] stat_slots_rx,
+    output wire [`RK_SLOT_COUNT_W-1:0] stat_data_slots_rx,
+
+    // Packet headers per channel in each new flit sent and each good in-order flit received
+    output wire [`RK_CHANNELS*`RK_SLOT_COUNT_W-1:0] stat_tx_headers,
+    output wire [`RK_CHANNELS*`RK_SLOT_COUNT_W-1:0] stat_rx_headers
 );
 
   localparam CHANNELS = `RK_CHANNELS;
@@ -248,5 +255,52 @@ module rk_link_port #(
       .m_last       (m_dat_last),
       .release_count(rx_release[`RK_CH_DAT*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
   );
+
+  // Header and slot counts by kind
+  reg     [CHANNELS*`RK_SLOT_COUNT_W-1:0] tx_headers;
+  reg     [CHANNELS*`RK_SLOT_COUNT_W-1:0] rx_headers;
+  reg     [         `RK_SLOT_COUNT_W-1:0] rx_slots;
+  reg     [         `RK_SLOT_COUNT_W-1:0] rx_data_slots;
+  reg     [               `RK_KIND_W-1:0] header_kind;
+  integer                                 slot;
+  integer                                 channel;
+
+  always @(*) begin
+    tx_headers    = {CHANNELS * `RK_SLOT_COUNT_W{1'b0}};
+    rx_headers    = {CHANNELS * `RK_SLOT_COUNT_W{1'b0}};
+    rx_slots      = {`RK_SLOT_COUNT_W{1'b0}};
+    rx_data_slots = {`RK_SLOT_COUNT_W{1'b0}};
+    header_kind   = `RK_KIND_EMPTY;
+    for (slot = 0; slot < `RK_SLOTS; slot = slot + 1) begin
+      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+        // Channel c carries header kind c + 1
+        header_kind = channel[`RK_KIND_W-1:0] + 1'b1;
+        if (flit_tx_valid && flit_tx_ready &&
+            flit_tx_kinds[slot*`RK_KIND_W+:`RK_KIND_W] == header_kind) begin
+          tx_headers[channel*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W] =
+              tx_headers[channel*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W] + 1'b1;
+        end
+        if (rx_flit_valid && rx_flit_kinds[slot*`RK_KIND_W+:`RK_KIND_W] == header_kind) begin
+          rx_headers[channel*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W] =
+              rx_headers[channel*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W] + 1'b1;
+        end
+      end
+      if (rx_flit_valid && rx_flit_kinds[slot*`RK_KIND_W+:`RK_KIND_W] != `RK_KIND_EMPTY) begin
+        rx_slots = rx_slots + 1'b1;
+      end
+      if (rx_flit_valid && rx_flit_kinds[slot*`RK_KIND_W+:`RK_KIND_W] == `RK_KIND_DATA) begin
+        rx_data_slots = rx_data_slots + 1'b1;
+      end
+    end
+  end
+
+  assign stat_tx_headers = tx_headers;
+  assign stat_rx_headers = rx_headers;
+  assign stat_slots_rx = rx_slots;
+  assign stat_data_slots_rx = rx_data_slots;
+
+  // An idle flit is one sent while the link is up that is neither sequenced nor INIT
+  assign stat_idle_tx = m_phy_valid && link_up &&
+      !m_phy_flit[`RK_PAYLOAD_W+`RK_LW_SEQUENCED] && !m_phy_flit[`RK_PAYLOAD_W+`RK_LW_INIT];
 
 endmodule

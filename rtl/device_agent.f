@@ -39,4 +39,9 @@ rtl/device/rk_distributor_read.v
 rtl/device/rk_distributor_write.v
 rtl/device/rk_distributor.v
 rtl/device/rk_gpu_port.v
+rtl/device/rk_host_handler_intake.v
+rtl/device/rk_host_handler_table.v
+rtl/device/rk_host_handler_write.v
+rtl/device/rk_host_handler_read.v
+rtl/device/rk_host_handler.v
 rtl/device/rk_device_agent.v

@@ -27,3 +27,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/rk_device_agent.v" -match "*s_axi_*prot*"
 lint_off -rule UNUSEDSIGNAL -file "*/rk_host_agent.v" -match "*s_fab_req_*"
 lint_off -rule UNUSEDSIGNAL -file "*/rk_host_agent.v" -match "*_rx_header*"
 lint_off -rule UNUSEDSIGNAL -file "*/rk_host_agent.v" -match "*dat_rx_*"
+
+// Host request headers have fields the handler does not use (ERR, the MASK
+// of a MemRead, and the reserved bits that must be zero)
+lint_off -rule UNUSEDSIGNAL -file "*/rk_host_handler_intake.v" -match "*s_req_header*"
+lint_off -rule UNUSEDSIGNAL -file "*/rk_host_handler_intake.v" -match "*s_wrt_header*"
+
+// The GPU memory arbiter routes responses with ID bit 7 set to the
+// maintenance engine, so the handler sees only tracker numbers
+lint_off -rule UNUSEDSIGNAL -file "*/rk_host_handler.v" -match "*m_axi_bid*"
+lint_off -rule UNUSEDSIGNAL -file "*/rk_host_handler.v" -match "*m_axi_rid*"

@@ -66,15 +66,17 @@ module rk_host_handler_intake (
   reg [PACKET_SLOTS*SLOT_W-1:0] complete_slots_reg;
   reg prefer_write_reg;
 
-  // Allocation choice
+  // Allocation choice. A complete write was taken before any REQ still
+  // waiting, so it goes first, and turns are kept fair by holding back the
+  // last beat of a write instead.
   wire req_candidate = link_up && s_req_valid && req_good && read_room;
-  wire write_candidate = link_up && complete_valid_reg && write_room;
-  wire choose_write = write_candidate && (!req_candidate || prefer_write_reg);
+  wire choose_write = link_up && complete_valid_reg && write_room;
   wire choose_req = req_candidate && !choose_write;
   wire complete_free = !complete_valid_reg || choose_write;
+  wire hold_last = req_candidate && !prefer_write_reg;
 
   assign s_req_ready = link_up && (!req_good || choose_req);
-  assign s_wrt_ready = link_up && (!s_wrt_last || !wrt_good || complete_free);
+  assign s_wrt_ready = link_up && (!s_wrt_last || !wrt_good || (complete_free && !hold_last));
 
   wire wrt_take = s_wrt_valid && s_wrt_ready;
   wire wrt_complete = wrt_take && s_wrt_last && wrt_good;

@@ -39,4 +39,5 @@ rtl/device/rk_distributor_read.v
 rtl/device/rk_distributor_write.v
 rtl/device/rk_distributor.v
 rtl/device/rk_gpu_port.v
+rtl/device/rk_filter.v
 rtl/device/rk_device_agent.v

@@ -39,6 +39,7 @@ rtl/device/rk_distributor_read.v
 rtl/device/rk_distributor_write.v
 rtl/device/rk_distributor.v
 rtl/device/rk_gpu_port.v
+rtl/device/rk_filter.v
 rtl/device/rk_host_handler_intake.v
 rtl/device/rk_host_handler_table.v
 rtl/device/rk_host_handler_write.v

@@ -39,4 +39,6 @@ rtl/device/rk_distributor_read.v
 rtl/device/rk_distributor_write.v
 rtl/device/rk_distributor.v
 rtl/device/rk_gpu_port.v
+rtl/device/rk_mem_arb.v
+rtl/device/rk_maint.v
 rtl/device/rk_device_agent.v

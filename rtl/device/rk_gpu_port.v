@@ -66,6 +66,14 @@ module rk_gpu_port (
     input wire                     link_down,
     input wire [`RK_GRANULE_W-1:0] cfg_granule,
 
+    // Page flush
+    input  wire                       s_flush_valid,
+    output wire                       s_flush_ready,
+    input  wire [`RK_LINE_ADDR_W-1:0] s_flush_line,
+    input  wire                       s_flush_size,
+    output wire                       m_flush_drained,
+    input  wire                       s_flush_release,
+
     // Statistics
     output wire                stat_read,
     output wire                stat_read_merged,
@@ -99,6 +107,21 @@ module rk_gpu_port (
   wire                         srv_write;
   wire                         abort_valid;
   wire [       `RK_MSHR_W-1:0] abort_mshr;
+
+  reg                          flush_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_ready_reg <= 1'b0;
+    end else begin
+      flush_ready_reg <= 1'b1;
+    end
+  end
+
+  assign s_flush_ready   = flush_ready_reg;
+  assign m_flush_drained = 1'b1;
+
+  wire unused_flush = &{1'b0, s_flush_valid, s_flush_line, s_flush_size, s_flush_release};
 
   rk_coalescer u_coalescer (
       .clk                   (clk),

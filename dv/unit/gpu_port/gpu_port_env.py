@@ -252,6 +252,10 @@ class GpuPortEnv:
         self.host.granules = {self.granule}
         dut.m_req_ready.value = 0
         dut.m_wrt_ready.value = 0
+        dut.s_flush_valid.value = 0
+        dut.s_flush_line.value = 0
+        dut.s_flush_size.value = 0
+        dut.s_flush_release.value = 0
         self.dat.clear()
         self.rsp.clear()
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())

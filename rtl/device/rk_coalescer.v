@@ -50,6 +50,14 @@ module rk_coalescer (
     input wire                     link_down,
     input wire [`RK_GRANULE_W-1:0] cfg_granule,
 
+    // Page flush
+    input  wire                       s_flush_valid,
+    output wire                       s_flush_ready,
+    input  wire [`RK_LINE_ADDR_W-1:0] s_flush_line,
+    input  wire                       s_flush_size,
+    output wire                       m_flush_drained,
+    input  wire                       s_flush_release,
+
     // Waiters to the distributor
     output wire                         wt_valid,
     output wire [     `RK_WAITER_W-1:0] wt_waiter,
@@ -103,6 +111,8 @@ module rk_coalescer (
   localparam [INDEX_W-1:0] LAST_MSHR = LAST_MSHR_VALUE[INDEX_W-1:0];
   localparam DRAIN_W = 4;
   localparam [DRAIN_W-1:0] DRAIN_CYCLES = 15;
+  localparam SETTLE_W = 3;
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 7;
 
   // Table ports
   wire [     `RK_MSHRS-1:0] open_match;
@@ -251,6 +261,51 @@ module rk_coalescer (
     end
   end
 
+  // Page flush
+  //
+  // Reads of the page are held at the port from the cycle after the flush is
+  // taken. Reads taken before that may still be in the intake stages, and the
+  // MSHR they open is marked four cycles later at most, so drained is withheld
+  // for SETTLE_CYCLES before the marks are trusted.
+  reg                  flush_active_reg;
+  reg  [   LINE_W-1:0] flush_line_reg;
+  reg                  flush_size_reg;
+  reg  [ SETTLE_W-1:0] settle_reg;
+  reg                  flush_marked_any_reg;
+  wire [`RK_MSHRS-1:0] flush_marked;
+  wire                 flush_take;
+
+  assign s_flush_ready = intake_enable && !flush_active_reg;
+  assign flush_take = s_flush_valid && s_flush_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_active_reg     <= 1'b0;
+      flush_line_reg       <= {LINE_W{1'b0}};
+      flush_size_reg       <= 1'b0;
+      settle_reg           <= {SETTLE_W{1'b0}};
+      flush_marked_any_reg <= 1'b0;
+    end else begin
+      flush_marked_any_reg <= |flush_marked;
+      if (flush_take) begin
+        flush_active_reg <= 1'b1;
+        flush_line_reg   <= s_flush_line;
+        flush_size_reg   <= s_flush_size;
+        settle_reg       <= SETTLE_CYCLES;
+      end else begin
+        if (s_flush_release) begin
+          flush_active_reg <= 1'b0;
+        end
+        if (settle_reg != {SETTLE_W{1'b0}}) begin
+          settle_reg <= settle_reg - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign m_flush_drained = flush_active_reg && (settle_reg == {SETTLE_W{1'b0}}) &&
+      !flush_marked_any_reg;
+
   rk_coalescer_intake u_intake (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -271,6 +326,9 @@ module rk_coalescer (
       .desc_ready   (desc_ready),
       .reject_done  (reject_done),
       .link_up      (link_up),
+      .flush_hold   (flush_active_reg),
+      .flush_line   (flush_line_reg),
+      .flush_size   (flush_size_reg),
       .b_valid      (b_valid),
       .c_valid      (c_valid),
       .mshr_free    (mshr_free),
@@ -463,7 +521,11 @@ module rk_coalescer (
       .serve_index     (serve_index),
       .abort_valid     (abort_now),
       .abort_write     (walk_write),
-      .link_down       (link_down)
+      .link_down       (link_down),
+      .flush_active    (flush_active_reg),
+      .flush_line      (flush_line_reg),
+      .flush_size      (flush_size_reg),
+      .flush_marked    (flush_marked)
   );
 
   // ReadSectors issue

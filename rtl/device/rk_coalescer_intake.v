@@ -37,6 +37,11 @@ module rk_coalescer_intake #(
     input wire reject_done,
     input wire link_up,
 
+    // Page flush hold
+    input wire                       flush_hold,
+    input wire [`RK_LINE_ADDR_W-1:0] flush_line,
+    input wire                       flush_size,
+
     // Operations in flight and free resources
     input wire                  b_valid,
     input wire                  c_valid,
@@ -71,6 +76,8 @@ module rk_coalescer_intake #(
   localparam WAITER_COUNT_W = `RK_WAITER_W + 1;
   localparam POINTER_W = (AW_QUEUE_DEPTH > 1) ? $clog2(AW_QUEUE_DEPTH) : 1;
   localparam QUEUE_COUNT_W = $clog2(AW_QUEUE_DEPTH + 1);
+  localparam PAGE_LINES_W = `RK_PAGE_OFFSET_W - OFFSET_W;
+  localparam BIG_PAGE_LINES_W = `RK_PAGE_64K_OFFSET_W - OFFSET_W;
   localparam integer LAST_ENTRY_VALUE = AW_QUEUE_DEPTH - 1;
   localparam [POINTER_W-1:0] LAST_ENTRY = LAST_ENTRY_VALUE[POINTER_W-1:0];
   localparam integer DEPTH_VALUE = AW_QUEUE_DEPTH;
@@ -138,6 +145,8 @@ module rk_coalescer_intake #(
   wire                         head_take;
   wire                         head_release;
   wire                         ar_blocked;
+  wire                         ar_flushed;
+  wire    [        LINE_W-1:0] page_mask;
   wire    [        LINE_W-1:0] ar_line;
   wire    [          ID_W-1:0] write_id;
   wire    [        ADDR_W-1:0] write_addr;
@@ -168,7 +177,12 @@ module rk_coalescer_intake #(
     end
   end
 
-  assign ar_blocked = |line_hit;
+  // A read of a page under flush waits at the port. Reads behind it wait too,
+  // since AR is in order.
+  assign page_mask = flush_size ? {{(LINE_W - BIG_PAGE_LINES_W) {1'b1}}, {BIG_PAGE_LINES_W{1'b0}}} :
+      {{(LINE_W - PAGE_LINES_W) {1'b1}}, {PAGE_LINES_W{1'b0}}};
+  assign ar_flushed = flush_hold && (((ar_line ^ flush_line) & page_mask) == {LINE_W{1'b0}});
+  assign ar_blocked = (|line_hit) || ar_flushed;
 
   // Write side of the intake register
   assign write_id = queue_valid ? head_id : s_axi_awid;

@@ -108,21 +108,6 @@ module rk_gpu_port (
   wire                         abort_valid;
   wire [       `RK_MSHR_W-1:0] abort_mshr;
 
-  reg                          flush_ready_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flush_ready_reg <= 1'b0;
-    end else begin
-      flush_ready_reg <= 1'b1;
-    end
-  end
-
-  assign s_flush_ready   = flush_ready_reg;
-  assign m_flush_drained = 1'b1;
-
-  wire unused_flush = &{1'b0, s_flush_valid, s_flush_line, s_flush_size, s_flush_release};
-
   rk_coalescer u_coalescer (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -157,6 +142,12 @@ module rk_gpu_port (
       .link_up               (link_up),
       .link_down             (link_down),
       .cfg_granule           (cfg_granule),
+      .s_flush_valid         (s_flush_valid),
+      .s_flush_ready         (s_flush_ready),
+      .s_flush_line          (s_flush_line),
+      .s_flush_size          (s_flush_size),
+      .m_flush_drained       (m_flush_drained),
+      .s_flush_release       (s_flush_release),
       .wt_valid              (wt_valid),
       .wt_waiter             (wt_waiter),
       .wt_write              (wt_write),

@@ -85,7 +85,13 @@ module rk_mshr_table (
     input wire [     `RK_MSHR_W-1:0] serve_index,
     input wire                       abort_valid,
     input wire                       abort_write,
-    input wire                       link_down
+    input wire                       link_down,
+
+    // Page flush
+    input  wire                       flush_active,
+    input  wire [`RK_LINE_ADDR_W-1:0] flush_line,
+    input  wire                       flush_size,
+    output wire [      `RK_MSHRS-1:0] flush_marked
 );
 
   localparam MSHRS = `RK_MSHRS;
@@ -94,6 +100,8 @@ module rk_mshr_table (
   localparam INDEX_W = `RK_MSHR_W;
   localparam WAITER_COUNT_W = `RK_WAITER_W + 1;
   localparam OUTSTANDING_W = `RK_OUTSTANDING_W;
+  localparam PAGE_LINES_W = `RK_PAGE_OFFSET_W - `RK_LINE_OFFSET_W;
+  localparam BIG_PAGE_LINES_W = `RK_PAGE_64K_OFFSET_W - `RK_LINE_OFFSET_W;
 
   reg     [         MSHRS-1:0] valid_reg;
   reg     [         MSHRS-1:0] valid_next;
@@ -133,6 +141,9 @@ module rk_mshr_table (
   reg     [         MSHRS-1:0] ready_vector;
   reg     [         MSHRS-1:0] retiring;
   reg     [         MSHRS-1:0] busy;
+  reg     [         MSHRS-1:0] page_equal;
+  reg     [         MSHRS-1:0] flush_mark_reg;
+  wire    [        LINE_W-1:0] page_mask;
 
   integer                      entry;
 
@@ -149,6 +160,30 @@ module rk_mshr_table (
           (pending_reg[entry] == {MASK_W{1'b0}});
     end
   end
+
+  // Page flush marks
+  //
+  // Every read MSHR of the page is marked while the flush lasts, whether open,
+  // closed or held. A mark closes the MSHR one cycle later, so a read in stage 3
+  // may still join it in between, which only adds a waiter to a marked MSHR.
+  assign page_mask = flush_size ? {{(LINE_W - BIG_PAGE_LINES_W) {1'b1}}, {BIG_PAGE_LINES_W{1'b0}}} :
+      {{(LINE_W - PAGE_LINES_W) {1'b1}}, {PAGE_LINES_W{1'b0}}};
+
+  always @(*) begin
+    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
+      page_equal[entry] = (((line_reg[entry] ^ flush_line) & page_mask) == {LINE_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_mark_reg <= {MSHRS{1'b0}};
+    end else begin
+      flush_mark_reg <= {MSHRS{flush_active}} & valid_reg & ~write_reg & page_equal;
+    end
+  end
+
+  assign flush_marked = flush_mark_reg;
 
   assign open_match = line_equal & valid_reg & open_reg;
   assign write_match = line_equal & valid_reg & latest_reg;
@@ -230,7 +265,7 @@ module rk_mshr_table (
       end else begin
         valid_next[entry] = valid_reg[entry] && !retiring[entry];
         open_next[entry] = open_reg[entry] && !close_hit && !abort_hit && !down_hit &&
-            !retiring[entry];
+            !flush_mark_reg[entry] && !retiring[entry];
         write_next[entry] = write_reg[entry];
         latest_next[entry] = latest_reg[entry] && !unlatest_hit && !retiring[entry];
         done_next[entry] = done_reg[entry] || done_hit || (abort_hit && write_reg[entry]);

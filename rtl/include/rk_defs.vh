@@ -17,6 +17,7 @@
 `define RK_REGION_ADDR_W 42
 `define RK_REGION_LINES 8
 `define RK_PAGE_OFFSET_W 12
+`define RK_PAGE_64K_OFFSET_W 16
 
 // GPU AXI4 ports
 `define RK_AXI_ADDR_W 52

@@ -66,6 +66,14 @@ module rk_gpu_port (
     input wire                     link_down,
     input wire [`RK_GRANULE_W-1:0] cfg_granule,
 
+    // Page flush
+    input  wire                       s_flush_valid,
+    output wire                       s_flush_ready,
+    input  wire [`RK_LINE_ADDR_W-1:0] s_flush_line,
+    input  wire                       s_flush_size,
+    output wire                       m_flush_drained,
+    input  wire                       s_flush_release,
+
     // Statistics
     output wire                stat_read,
     output wire                stat_read_merged,
@@ -134,6 +142,12 @@ module rk_gpu_port (
       .link_up               (link_up),
       .link_down             (link_down),
       .cfg_granule           (cfg_granule),
+      .s_flush_valid         (s_flush_valid),
+      .s_flush_ready         (s_flush_ready),
+      .s_flush_line          (s_flush_line),
+      .s_flush_size          (s_flush_size),
+      .m_flush_drained       (m_flush_drained),
+      .s_flush_release       (s_flush_release),
       .wt_valid              (wt_valid),
       .wt_waiter             (wt_waiter),
       .wt_write              (wt_write),

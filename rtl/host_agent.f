@@ -10,6 +10,8 @@ rtl/common/rk_fifo_ram.v
 rtl/common/rk_arb_rr.v
 rtl/common/rk_credit_counter.v
 rtl/common/rk_popcount8.v
+rtl/common/rk_agent_regs_counter.v
+rtl/common/rk_agent_regs_log.v
 rtl/common/rk_agent_regs.v
 rtl/host/rk_fabric_credit_return.v
 rtl/host/rk_fabric_port.v

@@ -5,6 +5,15 @@
 // Only the low bits of an APB write reach the narrow register fields
 lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*s_apb_pwdata*"
 
+// One register block serves both builds: the gauge slots of the build's map
+// take no increment, and the other build's error classes and filter gauges
+// are left without a reader
+lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*build_increment*"
+lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*log_valid*"
+lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*log_code*"
+lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*log_addr*"
+lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*filter_*_reg*"
+
 // An output connected by name to nothing is a deliberate open output
 lint_off -rule PINCONNECTEMPTY
 

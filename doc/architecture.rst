@@ -257,6 +257,68 @@ Device-range proxy and recall path (``rk_proxy``, units 10 and 11)
     ``stat_recall_line``; ``recalls_in_flight``; error pulse
     ``evt_memory_error``.
 
+Registers (``rk_agent_regs``, unit 12)
+    Parameters ``DEVICE`` (1 for the device map, 0 for the host map) and
+    ``FILTER_COUNT_W`` (14). ``clk``, ``rst_n``, the top's APB slave
+    ``s_apb_*`` and ``irq``. A top ties the inputs that only the other build
+    uses to zero and leaves that build's outputs open. Statistics inputs give
+    this cycle's count (zero when nothing happened), and ``evt_`` inputs are
+    one-cycle pulses whose fields are valid in that cycle. At most one error
+    of a class can be reported per cycle, so a top that has two sources for a
+    class picks one (errors of one class in one cycle count once).
+
+    ============================================  ====  =======  ============================================
+    signal                                        dir   build    from, to and meaning
+    ============================================  ====  =======  ============================================
+    ``cfg_granule[1:0]``                          out   both     ``CONTROL.GRANULE``, to the GPU port
+    ``link_up``, ``evt_link_down``                in    both     link port ``link_up``, ``link_down``
+    ``stat_flit_tx``, ``stat_slots_tx[2:0]``,     in    both     link port statistics of the same names
+    ``stat_data_slots_tx[2:0]``,
+    ``stat_flit_rx``, ``stat_crc_error``,
+    ``stat_replay``, ``stat_idle_tx``,
+    ``stat_slots_rx[2:0]``,
+    ``stat_data_slots_rx[2:0]``
+    ``stat_crc_seq[7:0]``                         in    both     with ``stat_crc_error``: the sequence number
+                                                                 the receiver expects (link error log)
+    ``recalls_in_flight[5:0]``                    in    both     busy recall trackers (device: filter;
+                                                                 host: Recalls without RecallAck, proxy)
+    ``evt_protocol_error``,                       in    both     protocol error log and
+    ``evt_protocol_code[2:0]``,                                  ``IRQ_STATUS.PROTOCOL_ERROR``: ``ERR``
+    ``evt_protocol_addr[44:0]``                                  code and the line or tag of the packet
+    ``evt_memory_error``,                         in    both     memory error log and ``MEMORY_ERROR``
+    ``evt_memory_code[2:0]``,                                    (device: handler; host: proxy)
+    ``evt_memory_line[44:0]``
+    ``filter_trusted``, ``ring_busy``             in    device   ``STATUS`` bits
+    ``stat_read``, ``stat_read_merged``,          in    device   GPU port statistics of the same names
+    ``stat_followup``, ``stat_write``,
+    ``stat_sectors_discarded[3:0]``
+    ``stat_read_req``, ``stat_sectors_req[3:0]``  in    device   a ReadSectors taken by the link port, and
+                                                                 its sector count (top)
+    ``stat_sectors_rx[3:0]``                      in    device   sectors of ReadData taken from the link
+                                                                 port (top)
+    ``filter_valid_count[13:0]``,                 in    device   filter statistics (``stat_parked`` from the
+    ``stat_recall``, ``stat_recall_done``,                       filter's PARKED results)
+    ``stat_victim_wait``, ``stat_parked``
+    ``stat_host_req``                             in    device   handler
+    ``cfg_ring_base[51:0]``,                      out   device   ring registers, to the maintenance engine
+    ``cfg_ring_log_size[4:0]``,
+    ``cfg_ring_tail[15:0]``, ``cfg_ring_enable``
+    ``ring_restart``, ``ring_clear``              out   device   pulses in the access cycle of the APB write
+                                                                 that causes them
+    ``ring_head[15:0]``, ``ring_done[15:0]``,     in    device   from the maintenance engine
+    ``ring_stopped``
+    ``evt_ring_complete``                         in    device   a command with its ``IRQ`` flag completed
+    ``evt_ring_error``, ``evt_ring_cause[3:0]``,  in    device   the ring stopped at a command
+    ``evt_ring_index[15:0]``
+    ``stat_hit``, ``stat_miss``, ``stat_snoop``,  in    host     client statistics
+    ``stat_writeback``
+    ``stat_proxy_read``, ``stat_proxy_claim``,    in    host     proxy statistics
+    ``stat_proxy_write``, ``stat_recall_rx``,
+    ``stat_recall_line``
+    ``evt_poison_error``,                         in    host     an error Comp with POISON and its line
+    ``evt_poison_line[44:0]``                                    (client)
+    ============================================  ====  =======  ============================================
+
 Inside the GPU port
 ~~~~~~~~~~~~~~~~~~~
 

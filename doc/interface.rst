@@ -143,8 +143,9 @@ single 64-byte beat holding two commands. IDs below 0x80 belong to the
 host-request handler, one per tracker, and IDs from 0x80 (``RK_MEM_ID_MAINT``)
 to the maintenance engine, which only reads. Responses may come in any order
 across IDs and in order within one ID. An error response (SLVERR or DECERR)
-fails the host request or command fetch that caused it and is logged in the
-memory error log. The handler and the engine share the master by round robin,
+fails the host request or command fetch that caused it. A host request's
+error is logged in the memory error log and a fetch error in the ring error
+log (cause 2). The handler and the engine share the master by round robin,
 so a command fetch never holds a handler request back by more than one burst.
 
 Filter lookup port
@@ -252,18 +253,18 @@ region and waits for its RecallAck. Commands execute one at a time in ring
 order. A completed command advances ``RING_DONE`` and, if its ``IRQ`` flag
 is set, sets ``IRQ_STATUS.RING_COMPLETE``.
 
-=========  =============  ===========================================================
-bytes      field          meaning
-=========  =============  ===========================================================
-0          ``OPCODE``     1 PAGE_FLUSH, 2 FILTER_DRAIN, 3 FENCE
-1 bit 0    ``IRQ``        raise the completion interrupt
-2 bits 1:0 ``SIZE``       PAGE_FLUSH page size: 0 4 KB, 1 64 KB
-8 to 14    ``ADDR``       PAGE_FLUSH page address, FILTER_DRAIN first byte address
-                          (52 bits)
-16 to 22   ``LIMIT``      FILTER_DRAIN end of the range, exclusive (53 bits, so
-                          the whole space fits)
-other                     zero
-=========  =============  ===========================================================
+==========  =============  ===========================================================
+bytes       field          meaning
+==========  =============  ===========================================================
+0           ``OPCODE``     1 PAGE_FLUSH, 2 FILTER_DRAIN, 3 FENCE
+1 bit 0     ``IRQ``        raise the completion interrupt
+2 bits 1:0  ``SIZE``       PAGE_FLUSH page size: 0 4 KB, 1 64 KB
+8 to 14     ``ADDR``       PAGE_FLUSH page address, FILTER_DRAIN first byte address
+                           (52 bits)
+16 to 22    ``LIMIT``      FILTER_DRAIN end of the range, exclusive (53 bits, so
+                           the whole space fits)
+other                      zero
+==========  =============  ===========================================================
 
 PAGE_FLUSH invalidates a page that the GPU caches read-only after a CPU write
 faulted on it. From the cycle the command starts, new reads of the page are
@@ -753,35 +754,52 @@ Registers
 
 Both agents have the same APB slave (``s_apb_psel``, ``penable``, ``pwrite``,
 ``paddr[11:0]``, ``pwdata[31:0]``, ``prdata[31:0]``, ``pready``,
-``pslverr``), with zero wait states. Reads of undefined offsets return zero and
-``pslverr``. A read returns what the register held in the transfer's setup
-cycle (``psel`` high, ``penable`` low), and a write takes effect at the edge
-that ends its access cycle.
+``pslverr``), with zero wait states. A read returns what the register held in
+the transfer's setup cycle (``psel`` high, ``penable`` low), and a write takes
+effect at the edge that ends its access cycle. Reads of undefined offsets
+return zero and ``pslverr``, and writes there change nothing. The registers
+of the other build, its error-log classes included, are undefined offsets.
+Writes to read-only registers change nothing and get no ``pslverr``. Bits
+not listed read zero, and the interrupt bits of the other build can be
+neither set nor enabled.
 
 =======  ========================  ====  ====================================================
 offset   name                      type  contents
 =======  ========================  ====  ====================================================
 0x000    ID                        RO    0x524B4441 device agent, 0x524B4841 host agent
 0x004    VERSION                   RO    0x00010000
-0x008    CONTROL                   RW    bits 1:0 GRANULE (device: 0 16 B, 1 32 B, 2 64 B,
-                                         3 128 B; reset 0)
+0x008    CONTROL                   RW    bits 1:0 GRANULE (0 16 B, 1 32 B, 2 64 B, 3 128 B;
+                                         reset 0). The host agent keeps it and ignores it.
 0x00C    STATUS                    RO    bit 0 LINK_UP, bit 1 FILTER_TRUSTED (device),
                                          bit 2 RING_BUSY (device)
 0x010    IRQ_STATUS                W1C   bit 0 LINK_DOWN, 1 LINK_ERROR, 2 PROTOCOL_ERROR,
                                          3 RING_COMPLETE (device), 4 RING_ERROR (device),
                                          5 MEMORY_ERROR, 6 POISON (host)
 0x014    IRQ_ENABLE                RW    same bits
-0x018    ERROR_LOG                 RO    code of the first error since PROTOCOL_ERROR was
-                                         last cleared (0 when none)
-0x01C    CNT_CONTROL               WO    bit 0 SNAPSHOT, bit 1 CLEAR (write 1)
+0x018    ERROR_LOG                 RO    code of the first protocol error since
+                                         PROTOCOL_ERROR was last cleared (0 when none)
+0x01C    CNT_CONTROL               WO    bit 0 SNAPSHOT, bit 1 CLEAR (write 1); reads zero
 =======  ========================  ====  ====================================================
 
+Interrupts. ``irq`` is high while any bit is set in both IRQ_STATUS and
+IRQ_ENABLE. LINK_DOWN is set when the link goes down and also once after
+reset, when bring-up starts. LINK_ERROR is set by a flit with a bad CRC,
+RING_COMPLETE by a completed command with its ``IRQ`` flag, and the other
+bits by an error of the error-log class of the same name (RING_ERROR by the
+ring class). Writing one to a bit clears it, and an event in the same cycle
+leaves it set.
+
 Counters. Every counter is 32 bits and counts events since reset or the last
-``CNT_CONTROL.CLEAR``, wrapping at 2^32. A gauge (type RO, marked "now")
-shows a present value and is not cleared. Writing ``CNT_CONTROL.SNAPSHOT``
-copies every counter and gauge in one cycle to a shadow that reads at the
-counter's offset plus 0x200, so software reads a consistent set there.
-``CLEAR`` and ``SNAPSHOT`` written together snapshot first.
+``CNT_CONTROL.CLEAR``, wrapping at 2^32. The gauges (FILTER_VALID and the two
+RECALLS_IN_FLIGHT registers) show a present value and are not cleared.
+FILTER_HIGH is the highest FILTER_VALID since reset or the last clear, and a
+clear restarts it from the present FILTER_VALID. Writing
+``CNT_CONTROL.SNAPSHOT`` copies every counter and gauge (offsets 0x040 to
+0x0BC) in one cycle to a shadow that reads at the counter's offset plus 0x200
+(0x240 to 0x2BC), so software reads a consistent set there. ``CLEAR`` and
+``SNAPSHOT`` written together snapshot first, and no event is lost between
+the snapshot and the cleared counters. A shadow reads zero until the first
+snapshot.
 
 =======  ========================  ===================================================
 offset   name                      counts
@@ -819,21 +837,7 @@ offset   name                      counts
 0x0B4    CNT_VICTIM_WAITS          sets put in the victim queue
 0x0B8    CNT_HOST_REQS             host requests taken by the handler
 0x0BC    CNT_HOST_PARKED           host requests parked by the filter
-0x0C0    RING_BASE_LO              RW: ring address bits 31:6 (bits 5:0 zero)
-0x0C4    RING_BASE_HI              RW: ring address bits 51:32
-0x0C8    RING_SIZE                 RW: bits 4:0, log2 of the command count (1 to 16)
-0x0CC    RING_TAIL                 RW: bits 15:0, next index the driver writes
-0x0D0    RING_HEAD                 RO: bits 15:0, next index the engine fetches
-0x0D4    RING_DONE                 RO: bits 15:0, next index to complete
-0x0D8    RING_CONTROL              RW: bit 0 ENABLE; bit 1 RESTART (write 1); bit 2
-                                   STOPPED (RO)
-0x0DC    RING_ERROR                RO: bit 31 valid, bits 19:16 cause (1 malformed,
-                                   2 fetch error), bits 15:0 index
 =======  ========================  ===================================================
-
-Enabling the ring starts fetching at ``RING_DONE``. A write to
-``RING_BASE`` or ``RING_SIZE`` while the ring is disabled clears
-``RING_HEAD``, ``RING_DONE`` and ``RING_TAIL``.
 
 Host agent:
 
@@ -849,7 +853,7 @@ offset   name                      counts
 0x098    CNT_PROXY_WRITES          MemWr taken
 0x09C    CNT_RECALLS_RX            Recall received from the device
 0x0A0    CNT_RECALL_LINES          RecallLine sent to the home
-0x0A4    RECALLS_IN_FLIGHT         Recalls without RecallAck now
+0x0A4    HOST_RECALLS_IN_FLIGHT    Recalls without RecallAck now
 0x0A8    CNT_POISON                error Comps with POISON
 =======  ========================  ===================================================
 
@@ -862,13 +866,62 @@ fetched sectors that a GPU read used. The coalescing rate is
 CNT_READS_MERGED / CNT_READS, and CNT_READ_REQS / CNT_READS is the link
 requests per read.
 
-Error logs. Each class has four registers at 0x100 + 0x10 x class: CODE (bit
-31 valid, bits 7:0 the first error's code), ADDR_LO and ADDR_HI (the first
-error's line address, or its tag in ADDR_LO), and COUNT (later errors,
-saturating). A write to CODE clears the class's four registers. The classes
-are 0 protocol (unexpected packets, MemWrite to an uncovered line, duplicate
-RecallAck; code from the ``ERR`` codes), 1 link (CRC errors; ADDR_LO the
-sequence number expected), 2 memory (device: SLVERR or DECERR from GPU memory, with
-the line; host: error answers to proxy requests), 3 ring (device: cause and
-index as RING_ERROR) and 4 poison (host: error Comps with POISON, with the
-line).
+Command ring registers. The device agent has these at 0x0C0 to 0x0DC. They
+are not counters and have no shadow.
+
+=======  ========================  ====  ====================================================
+offset   name                      type  contents
+=======  ========================  ====  ====================================================
+0x0C0    RING_BASE_LO              RW    bits 31:6 of the ring address (bits 5:0 read zero)
+0x0C4    RING_BASE_HI              RW    bits 19:0, address bits 51:32
+0x0C8    RING_SIZE                 RW    bits 4:0, log2 of the command count (1 to 16,
+                                         reset 1)
+0x0CC    RING_TAIL                 RW    bits 15:0, next index the driver writes
+0x0D0    RING_HEAD                 RO    bits 15:0, next index the engine fetches
+0x0D4    RING_DONE                 RO    bits 15:0, next index to complete
+0x0D8    RING_CONTROL              RW    bit 0 ENABLE, bit 1 RESTART (write 1, reads zero),
+                                         bit 2 STOPPED (RO)
+0x0DC    RING_ERROR                RO    bit 31 valid, bits 19:16 cause (1 malformed,
+                                         2 fetch error), bits 15:0 index
+=======  ========================  ====  ====================================================
+
+Enabling the ring starts fetching at ``RING_DONE``. RING_BASE_LO,
+RING_BASE_HI and RING_SIZE can be written only while the ring is idle, that
+is with ENABLE clear and ``STATUS.RING_BUSY`` clear. Such a write clears
+``RING_HEAD``, ``RING_DONE`` and ``RING_TAIL``. A write while the ring is not
+idle, or of a RING_SIZE outside 1 to 16, changes nothing. RING_TAIL keeps
+only the index bits below RING_SIZE, so a tail written as 2^RING_SIZE reads
+back as zero. RING_ERROR keeps the error that stopped the ring until
+``RESTART`` is written or the pointers are cleared, and an error in the same
+cycle as that write is kept.
+
+Error logs. Each class has four registers at 0x100 + 0x10 x class:
+
+=======  ========  ==========================================================
+offset   name      contents
+=======  ========  ==========================================================
++0x0     CODE      bit 31 valid, bits 7:0 the first error's code. A write
+                   clears the class's four registers.
++0x4     ADDR_LO   bits 31:0 of the first error's line address, or its tag,
+                   sequence number or ring index
++0x8     ADDR_HI   bits 12:0, line address bits 44:32
++0xC     COUNT     errors after the first, saturating at 2^32 - 1
+=======  ========  ==========================================================
+
+=====  ========  =======  ===============================  ==========  ===========================
+class  name      build    errors                           code        ADDR_LO, ADDR_HI
+=====  ========  =======  ===============================  ==========  ===========================
+0      protocol  both     unexpected packets, MemWrite to  ``ERR``     line, or the tag of an
+                          an uncovered line, RecallAck     code        answer
+                          for no recall
+1      link      both     flits with a bad CRC             4 (LINK)    sequence number expected
+2      memory    both     device: SLVERR or DECERR from    ``ERR``     line
+                          GPU memory for a host request.   code
+                          Host: error answers to proxy
+                          requests.
+3      ring      device   the ring stopped at a command    cause       command index
+4      poison    host     error Comps with POISON          3 (POISON)  line
+=====  ========  =======  ===============================  ==========  ===========================
+
+An error in the cycle of a write to CODE is logged as the new first error.
+Errors of one class that the agent reports in the same cycle count as one.

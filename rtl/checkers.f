@@ -37,3 +37,6 @@ rtl/checkers/rk_client_retry_checker.sv
 rtl/checkers/rk_fabric_port_checker.sv
 rtl/checkers/rk_credit_return_checker.sv
 rtl/checkers/rk_client_binds.sv
+rtl/checkers/rk_host_handler_checker.sv
+rtl/checkers/rk_host_handler_table_checker.sv
+rtl/checkers/rk_host_handler_binds.sv

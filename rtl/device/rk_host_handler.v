@@ -98,8 +98,10 @@ module rk_host_handler #(
     // Statistics and error log
     output wire                       stat_host_req,
     output wire                       evt_memory_error,
+    output wire [      `RK_ERR_W-1:0] evt_memory_code,
     output wire [`RK_LINE_ADDR_W-1:0] evt_memory_line,
-    output wire                       evt_protocol_error
+    output wire                       evt_protocol_error,
+    output wire [`RK_LINE_ADDR_W-1:0] evt_protocol_line
 );
 
   localparam INDEX_W = `RK_HOST_TRACKER_W;
@@ -672,6 +674,8 @@ module rk_host_handler #(
   reg stat_host_req_reg;
   reg memory_error_reg;
   reg [LINE_W-1:0] memory_line_reg;
+  reg [`RK_ERR_W-1:0] memory_code_reg;
+  reg [LINE_W-1:0] protocol_line_reg;
   reg [PROTOCOL_COUNT_W-1:0] protocol_count_reg;
 
   wire [1:0] protocol_events = {1'b0, bad_req} + {1'b0, bad_wrt} + {1'b0, result_uncovered_reg};
@@ -693,12 +697,26 @@ module rk_host_handler #(
   always @(posedge clk) begin
     if (rsp_pick) begin
       memory_line_reg <= rsp_line;
+      memory_code_reg <= rsp_error;
+    end
+  end
+
+  // Of errors in one cycle, the line of the first in this order is logged
+  always @(posedge clk) begin
+    if (result_uncovered_reg) begin
+      protocol_line_reg <= result_line;
+    end else if (bad_req) begin
+      protocol_line_reg <= s_req_header[`RK_HDR_LINE];
+    end else if (bad_wrt) begin
+      protocol_line_reg <= s_wrt_header[`RK_HDR_LINE];
     end
   end
 
   assign stat_host_req      = stat_host_req_reg;
   assign evt_memory_error   = memory_error_reg;
+  assign evt_memory_code    = memory_code_reg;
   assign evt_memory_line    = memory_line_reg;
   assign evt_protocol_error = protocol_out;
+  assign evt_protocol_line  = protocol_line_reg;
 
 endmodule

@@ -1,0 +1,113 @@
+// Checkers of the host-request handler
+`include "rk_defs.vh"
+
+bind rk_host_handler rk_host_handler_checker #(
+    .TRACKERS        (TRACKERS),
+    .WRITE_TRACKERS  (WRITE_TRACKERS),
+    .COUNT_W         (COUNT_W),
+    .PROTOCOL_COUNT_W(PROTOCOL_COUNT_W)
+) u_host_handler_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .free_vector(free_vector),
+    .free_count(free_count_reg),
+    .alloc(new_valid),
+    .alloc_write(new_write),
+    .alloc_free(free_vector[next_free_reg]),
+    .inval_ack(s_inval_ack),
+    .ack_expected(ack_head_valid),
+    .hop_result(s_hop_valid),
+    .result_in_filter(u_table.state_reg[s_hop_tracker] == u_table.FILTER),
+    .result_parked(s_hop_result == `RK_HOP_PARKED),
+    .result_write(u_table.write_reg[s_hop_tracker]),
+    .rbeat(m_axi_rvalid),
+    .rbeat_expected  ((u_table.state_reg[rbeat_index] == u_table.MEMORY_WAIT) &&
+                      !u_table.write_reg[rbeat_index]),
+    .bresp(m_axi_bvalid),
+    .bresp_expected  ((u_table.state_reg[m_axi_bid[INDEX_W-1:0]] == u_table.MEMORY_WAIT) &&
+                      u_table.write_reg[m_axi_bid[INDEX_W-1:0]]),
+    .protocol_count(protocol_count_reg)
+);
+
+bind rk_host_handler_table rk_host_handler_table_checker #(
+    .TRACKERS(TRACKERS)
+) u_table_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .link_valid(link_valid),
+    .chain_hit (chain_hit),
+    .snap_valid(snap_valid),
+    .snap_hit  (region_match & (granted_reg | granted_now)),
+    .block     (block_reg)
+);
+
+// Handshakes the handler drives
+bind rk_host_handler rk_valid_ready_checker #(
+    .WIDTH(`RK_SLOT_W + `RK_PAYLOAD_W + `RK_SLOT_COUNT_W + 1)
+) u_dat_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(m_dat_valid),
+    .ready(m_dat_ready),
+    .data ({m_dat_header, m_dat_data, m_dat_count, m_dat_last})
+);
+
+bind rk_host_handler rk_valid_ready_checker #(
+    .WIDTH(`RK_SLOT_W)
+) u_rsp_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(m_rsp_valid),
+    .ready(m_rsp_ready),
+    .data (m_rsp_header)
+);
+
+bind rk_host_handler rk_valid_ready_checker #(
+    .WIDTH(`RK_HOST_TRACKER_W + `RK_LINE_ADDR_W + 1)
+) u_hop_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(m_hop_valid),
+    .ready(m_hop_ready),
+    .data ({m_hop_tracker, m_hop_line, m_hop_write})
+);
+
+bind rk_host_handler rk_valid_ready_checker #(
+    .WIDTH(`RK_LINE_ADDR_W + `RK_INVAL_SIZE_W)
+) u_inval_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(m_inval_valid),
+    .ready(m_inval_ready),
+    .data ({m_inval_line, m_inval_size})
+);
+
+bind rk_host_handler rk_valid_ready_checker #(
+    .WIDTH(`RK_MEM_ID_W + `RK_AXI_ADDR_W)
+) u_ar_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(m_axi_arvalid),
+    .ready(m_axi_arready),
+    .data ({m_axi_arid, m_axi_araddr})
+);
+
+bind rk_host_handler rk_valid_ready_checker #(
+    .WIDTH(`RK_MEM_ID_W + `RK_AXI_ADDR_W)
+) u_aw_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(m_axi_awvalid),
+    .ready(m_axi_awready),
+    .data ({m_axi_awid, m_axi_awaddr})
+);
+
+bind rk_host_handler rk_valid_ready_checker #(
+    .WIDTH(`RK_AXI_DATA_W + `RK_AXI_STRB_W + 1)
+) u_w_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(m_axi_wvalid),
+    .ready(m_axi_wready),
+    .data ({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
+);

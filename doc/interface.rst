@@ -208,20 +208,25 @@ outstanding recall is a protocol error and changes nothing.
 Host-request handler
 ~~~~~~~~~~~~~~~~~~~~
 
-The handler serves MemRead, MemClaim and MemWrite from the host agent with
-128 trackers, sixteen of which only a MemWrite may take, so posted writes
-always drain. Requests to one line are served in the order they arrive (the
-order the handler takes them from the REQ and WRT receive channels), and
-requests to different lines overlap. A MemRead or MemClaim first sets the
-line's presence bit in the filter, then invalidates the line in the GPU L1s
-(``m_inval`` with size 0) and waits for its acknowledgement, then reads the
-line from GPU memory (MemRead) and answers MemReadData, or answers
-MemClaimDone. A MemWrite invalidates the line, writes GPU memory with the
-byte strobes of its mask and byte enables, and answers MemWriteDone once the
-write response has come back. A GPU memory error answers MemError (MemRead),
-MemClaimDone cannot fail, and MemWriteDone carries the error code. At link
-down every tracker holding a host request finishes its local work and sends
-nothing.
+The handler serves MemRead, MemClaim and MemWrite from the host agent with 128
+trackers, sixteen of which only a MemWrite may take, so posted writes always
+drain. A MemRead or MemClaim waits on REQ while sixteen or fewer trackers are
+free. Requests to one line are served in the order the filter grants them,
+which is the order the handler takes them from the REQ and WRT receive
+channels (a MemWrite is taken with its last beat), and requests to different
+lines overlap. A request that parks takes its place when it is granted on
+replay, so a MemWrite that arrives while a MemRead or MemClaim of its line is
+parked is performed first, and the read returns its data. A MemRead or
+MemClaim first sets the line's presence bit in the filter, then invalidates
+the line in the GPU L1s (``m_inval`` with size 0) and waits for its
+acknowledgement, then reads the line from GPU memory (MemRead) and answers
+MemReadData, or answers MemClaimDone. A MemWrite invalidates the line, writes
+GPU memory with the byte strobes of its mask and byte enables, and answers
+MemWriteDone once the write response has come back. A GPU memory error answers
+MemError (MemRead), MemClaimDone cannot fail, and MemWriteDone carries the
+error code. At link down every tracker holding a host request finishes its
+local work and sends nothing, and a MemWrite whose beats were taken but which
+has no tracker yet is dropped like the packets in the receive buffers.
 
 GPU L1 invalidation port
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -702,7 +707,7 @@ reads merging into one MSHR             a read attaches to the line's open MSHR 
 host request and recall of one region   the host request parks and replays after RecallAck
 MemWrite and recall of one region       the write is never parked; RecallAck waits for its
                                         MemWriteDone if the home accepted it first
-two host requests on one line           served in the order the handler takes them
+two host requests on one line           served in the order the filter grants them
 recall and a client line in the         the home's snoop is answered from the writeback
 writeback buffer                        buffer, the data reaches GPU memory as a proxy write
                                         and the WriteBack is stale

@@ -17,14 +17,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*filter_*_reg*"
 // An output connected by name to nothing is a deliberate open output
 lint_off -rule PINCONNECTEMPTY
 
-// The device agent's remote filter, host-request handler and maintenance
-// engine are not in this build: their ports and size parameter are unused
-lint_off -rule UNUSEDPARAM -file "*/rk_device_agent.v" -match "*FILTER_ENTRIES*"
-lint_off -rule UNUSEDSIGNAL -file "*/rk_device_agent.v" -match "*m_axi_*"
-lint_off -rule UNUSEDSIGNAL -file "*/rk_device_agent.v" -match "*s_lookup_line*"
-lint_off -rule UNUSEDSIGNAL -file "*/rk_device_agent.v" -match "*_inval_*"
+// The device top reads only the fields it routes or logs by: the opcode and
+// line of stray packets and the tag of a RecallAck
 lint_off -rule UNUSEDSIGNAL -file "*/rk_device_agent.v" -match "*_rx_header*"
-lint_off -rule UNUSEDSIGNAL -file "*/rk_device_agent.v" -match "*wrt_rx_*"
+
+// The filter orders its recalls after the agent's own answers, so only the
+// RSP and DAT header counts of the sent flits are read
+lint_off -rule UNUSEDSIGNAL -file "*/rk_device_agent.v" -match "*stat_tx_headers*"
 
 // AXI lock, cache and protection attributes are ignored by specification
 lint_off -rule UNUSEDSIGNAL -file "*/rk_device_agent.v" -match "*s_axi_*lock*"

@@ -210,8 +210,9 @@ Host-request handler (``rk_host_handler``, unit 6)
     ``m_axi_*`` with IDs below 0x80 and a line invalidation master
     ``m_inval_*`` with ``s_inval_ack``, both to the GPU memory arbiter;
     statistics pulse ``stat_host_req``; error pulses ``evt_memory_error``
-    with ``evt_memory_line``, and ``evt_protocol_error`` (MemWrite
-    UNCOVERED, unexpected opcode).
+    with ``evt_memory_code`` and ``evt_memory_line``, and
+    ``evt_protocol_error`` (MemWrite UNCOVERED, unexpected opcode) with
+    ``evt_protocol_line``.
 
 Maintenance engine (``rk_maint``, unit 7)
     ``clk``, ``rst_n``, ``link_up``; from the registers ``cfg_ring_base[51:0]``,
@@ -1663,12 +1664,226 @@ checker                             rules
                                     MSHRs, oldest mark first
 ==================================  ==============================================
 
+Host-request handler (``rk_host_handler``)
+------------------------------------------
+
+The handler serves the host agent's MemRead, MemClaim and MemWrite with 128
+trackers. A request takes a tracker and walks it through a fixed series of
+steps: the filter operation, the line order, the GPU L1 invalidation, the GPU
+memory access and the answer. Each step waits in its own state of the tracker
+table, and each step picks one waiting tracker a cycle by round robin. A
+stream of full-line MemReads to different lines is therefore bounded by the
+trackers and the GPU memory latency only, and a later request can overtake an
+earlier one that waits on another line.
+
+==============================  =================================================
+module                          contents
+==============================  =================================================
+``rk_host_handler``             allocation, the filter operation queue, the
+                                picks and output registers of every step, error
+                                events
+``rk_host_handler_intake``      REQ and WRT intake, MemWrite staging and
+                                expansion to line order
+``rk_host_handler_table``       the trackers in flops, with the line, wake set
+                                and snapshot compares
+``rk_host_handler_write``       write data per tracker (RAM of 128 x 1,152 bits)
+                                and the W channel
+``rk_host_handler_read``        read data per tracker (RAM of 256 x 512 bits) and
+                                the DAT channel
+==============================  =================================================
+
+Tracker states
+~~~~~~~~~~~~~~
+
+===============  ==========================================================
+state            the tracker waits for
+===============  ==========================================================
+``FILTER``       its filter operation to be offered and answered
+``PARKED``       a wake of its set
+``REPLAY``       the pick that offers its operation again
+``LINK``         its place in the line's order (two cycles after the result)
+``ORDER``        the request ahead of it on the line to finish its memory
+                 access
+``INVAL``        the pick that offers its line invalidation
+``INVAL_WAIT``   the invalidation acknowledgement
+``MEMORY``       the pick of its AR or AW
+``MEMORY_WAIT``  the last R beat or B
+``ANSWER``       the pick of its answer (RSP or DAT)
+``SEND``         the link port to take its answer
+===============  ==========================================================
+
+A MemClaim goes from ``INVAL_WAIT`` straight to ``ANSWER``. A tracker is free
+again when the link port takes its RSP answer or the last beat of its
+MemReadData.
+
+Intake and allocation
+~~~~~~~~~~~~~~~~~~~~~
+
+A MemRead or MemClaim is taken from REQ only when it can have a tracker at
+once, and only while more than ``WRITE_TRACKERS`` (16) trackers are free, so
+the last sixteen are kept for MemWrite and posted writes always drain. The
+lowest free tracker is found a cycle ahead, leaving out the one taken in that
+cycle.
+
+MemWrite beats are gathered in a staging buffer of nine slots. On the last
+beat the write moves to a second register, where its sectors are put in line
+order (sector *s* is slot ``PARTIAL`` plus the number of ``MASK`` bits below
+*s*) and its 128 byte strobes are formed from ``MASK`` and the byte-enable
+slot. It waits there for a tracker and then goes into the write data RAM. A
+complete write is allocated ahead of a MemRead still waiting on REQ, because
+it was taken first. To keep REQ from starving behind a stream of writes, the
+two channels take turns at the last write beat instead. Packets with an
+opcode the handler does not serve are taken, dropped and logged as protocol
+errors. Requests are taken only while ``link_up`` is high, and at
+``link_down`` a partly received or waiting MemWrite is dropped like the
+packets still in the receive buffers.
+
+Filter operations
+~~~~~~~~~~~~~~~~~
+
+New operations go through a four-entry queue in the order of allocation. A
+tracker woken from ``PARKED`` is offered again by a round-robin pick, which
+goes ahead of the queue. Both feed one output register towards the filter.
+Results come back in operation order, one a cycle, and are applied to the
+tracker in the cycle they arrive:
+
+- GRANTED, or UNCOVERED for a MemWrite, moves it to ``LINK``. UNCOVERED is
+  also logged as a protocol error, and the write is performed all the same.
+- PARKED moves it to ``PARKED``. Every parked tracker compares its set with
+  ``s_wake_set``, and a matching wake moves it to ``REPLAY``. A wake in the
+  same cycle as the PARKED result counts, so the filter must never send the
+  wake of a completion ahead of the PARKED result of an operation that the
+  completion could have served.
+
+Line order
+~~~~~~~~~~
+
+Requests to one line form a chain in the order the filter grants them. Two
+cycles after a grant (the line is read from the table in between) the
+tracker's line is compared with every tracker that is in a chain and is its
+tail. A hit makes that tracker its predecessor and the new tracker the tail,
+and the new tracker waits in ``ORDER`` until the predecessor has finished its
+memory access (the last R beat, B, or for a MemClaim its invalidation
+acknowledgement). A predecessor that finishes in the cycle of the compare
+does not hold it. For example, MemWrite A and MemWrite B of line 0x40 are
+granted in cycles 10 and 11. B links behind A in cycle 13 and offers its
+invalidation only after A's B response has come back.
+
+Since the order is taken at the grant, a request that parks loses its place.
+This is needed: while a MemRead of a line waits parked behind the recall of
+its region, the home writes the line's dirty data back through a MemWrite and
+waits for its MemWriteDone before it acknowledges the recall (rule 3 of the
+protocol models). The write must go ahead of the parked read, and the read
+then returns the written data.
+
+Invalidation and GPU memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The invalidation pick sends ``m_inval`` with size 0, and the tracker number
+goes into an order queue as deep as the trackers, because acknowledgements
+come one per request in request order. The acknowledgement at the head moves
+the tracker to ``MEMORY`` (or ``ANSWER`` for a MemClaim).
+
+AR and AW have a pick each. Both use the tracker number as the AXI ID and a
+full-line INCR burst of two 64-byte beats. An AW pick also puts the tracker
+in a four-entry W order queue. The W side reads the tracker's line and
+strobes from the write data RAM a burst ahead, so W runs at one beat a cycle.
+R and B are always taken. R beats are written into the read data RAM at the
+tracker's row (``rlast`` tells the beat). SLVERR and DECERR are kept as the
+tracker's error code (``ERR`` SLVERR or DECERR). Responses of different IDs
+may come in any order.
+
+Answers
+~~~~~~~
+
+============================  ===========  ==========================================
+tracker                       channel      answer
+============================  ===========  ==========================================
+MemRead, no error             DAT          MemReadData, ``MASK`` 0xFF, two beats of
+                                           four slots
+MemRead with an error         RSP          MemError with ``ERR``
+MemClaim                      RSP          MemClaimDone, ``ERR`` OK
+MemWrite                      RSP          MemWriteDone with ``ERR``
+============================  ===========  ==========================================
+
+Every answer carries the request's ``TAG`` and ``LINE``. The RSP pick loads
+one output register. The DAT pick hands a tracker to the read side, which
+reads its two beats from the read data RAM into a four-beat output queue, so
+MemReadData packets follow each other without a gap. A memory error is logged
+(``evt_memory_error`` with the code and line) when its tracker is picked for
+RSP.
+
+Recall snapshot
+~~~~~~~~~~~~~~~
+
+A MemRead or MemClaim marks its tracker granted when the GRANTED result
+arrives. On ``s_snap_valid`` every granted tracker whose line lies in
+``s_snap_region``, including one granted in the same cycle, records the
+recall number, and ``m_recall_blocked[r]`` is the OR over the trackers that
+hold recall *r*. The mark clears when the link port takes the answer (the
+first beat of MemReadData). A tracker whose answer is taken in the snapshot
+cycle is not marked, so the filter must count that answer among those taken
+before the snapshot. A tracker blocks at most one recall, since the recall
+waits for its answer before the region can be freed and recalled again.
+
+Link down
+~~~~~~~~~
+
+At ``link_down`` every tracker that is not free is marked orphaned. It goes
+on through its steps, so an invalidation, read or write already started
+completes, and at the answer step it is freed without sending anything. An
+answer that was already in an output register or queue is taken and dropped
+by the link port.
+
+Statistics and errors
+~~~~~~~~~~~~~~~~~~~~~
+
+``stat_host_req`` pulses for every request that takes a tracker.
+``evt_protocol_error`` pulses once for each unexpected opcode and each
+UNCOVERED result. Events of one cycle are spread over the following cycles
+by a small counter, and ``evt_protocol_line`` gives the line of the first of
+them.
+
+Checkers
+~~~~~~~~
+
+``rk_host_handler_checker`` checks the free count against the free trackers,
+that a MemRead or MemClaim never takes one of the last sixteen, and that
+every filter result, acknowledgement, R beat and B belongs to a tracker
+waiting for it. ``rk_host_handler_table_checker`` checks that a line chain
+has one tail and that no tracker is snapshot by two recalls. The handshakes
+towards the link port, the filter, the invalidation port and GPU memory have
+the common valid/ready checker.
+
+Timing
+~~~~~~
+
+The longest paths are the picks: a 128-way round robin, the encoding of the
+grant and the table read of the line go into an output register in one
+cycle. The line compare at the chain step is 128 compares of 45 bits and an
+encoder, with nothing else in that cycle.
+
+Device agent top
+----------------
+
+``rk_device_agent`` connects the link port, the GPU port, the filter, the
+handler, the maintenance engine, the GPU memory arbiter and the registers.
+RSP packets are routed by opcode: ReadError and WriteDone to the GPU port,
+RecallAck and DeviceFlushDone to the filter, and any other opcode is taken and
+logged as a protocol error, like every SNP packet. REQ and WRT go to the
+handler, and SNP out comes from the filter. The handler alone sends on RSP
+and DAT, so ``tx_answers_taken`` counts its RSP transfers and the first beats
+of its DAT packets, and ``tx_answers_sent`` adds the RSP and DAT fields of
+the link port's ``stat_tx_headers``. The top counts ReadSectors sent and the
+sectors they ask for on REQ, and the sectors of each ReadData received, for
+the registers. Every ready and valid of the agent's ports is held low until
+the cycle after reset ends.
+
 Units not yet built
 -------------------
 
-The remote filter, the host-request handler, the maintenance engine, the
-device-range proxy and the fabric port's recall path are specified but not in
-this release. Their protocol was model-checked first (see the protocol models
+The remote filter, the maintenance engine, the device-range proxy and the
+fabric port's recall path are specified but not in this release. Their protocol was model-checked first (see the protocol models
 page), and their RTL must follow the rules settled there. For the filter
 pipeline these are: an operation at the decide stage takes its set's row from
 the operation in write-back, or else from the previous cycle's write-back, and

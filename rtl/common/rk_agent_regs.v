@@ -187,12 +187,12 @@ module rk_agent_regs #(
   wire [DATA_W-1:0] link_shadow[0:BUILD_SLOTS-1];
 
   assign link_increment = {
+    {1'b0, stat_data_slots_rx},
+    {1'b0, stat_slots_rx},
     {3'd0, link_up},
     {3'd0, stat_idle_tx},
     {3'd0, stat_replay},
     {3'd0, stat_crc_error},
-    {1'b0, stat_data_slots_rx},
-    {1'b0, stat_slots_rx},
     {3'd0, stat_flit_rx},
     {1'b0, stat_data_slots_tx},
     {1'b0, stat_slots_tx},

@@ -87,12 +87,14 @@ module rk_host_handler_intake (
   // Beat slots into the staging buffer
   always @(*) begin : gather
     integer slot;
-    integer offset;
+    integer beat_slot;
     staging_next = staging_reg;
     for (slot = 0; slot < PACKET_SLOTS; slot = slot + 1) begin
-      offset = slot - {{(32 - FILL_W) {1'b0}}, fill_reg};
-      if ((offset >= 0) && (offset < `RK_SLOTS) && (offset < s_wrt_count)) begin
-        staging_next[slot*SLOT_W+:SLOT_W] = s_wrt_data[offset*SLOT_W+:SLOT_W];
+      for (beat_slot = 0; beat_slot < `RK_SLOTS; beat_slot = beat_slot + 1) begin
+        if ((fill_reg + beat_slot[FILL_W-1:0] == slot[FILL_W-1:0]) &&
+            (beat_slot[SLOT_COUNT_W-1:0] < s_wrt_count)) begin
+          staging_next[slot*SLOT_W+:SLOT_W] = s_wrt_data[beat_slot*SLOT_W+:SLOT_W];
+        end
       end
     end
     fill_next = fill_reg;

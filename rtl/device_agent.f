@@ -39,5 +39,8 @@ rtl/device/rk_distributor_read.v
 rtl/device/rk_distributor_write.v
 rtl/device/rk_distributor.v
 rtl/device/rk_gpu_port.v
+rtl/device/rk_filter_pipe.v
+rtl/device/rk_recall_table.v
+rtl/device/rk_filter_walk.v
 rtl/device/rk_filter.v
 rtl/device/rk_device_agent.v

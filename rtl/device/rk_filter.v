@@ -1,4 +1,10 @@
 // Remote filter with recall trackers
+//
+// The filter records, per 1 KB region of GPU memory, which lines a host cache
+// may hold. One set pipeline serves recall completions, host operations,
+// victim picks, drain steps and GPU lookups in that order, and 32 recall
+// trackers evict victims from the host. The filter is untrusted, and every
+// lookup answers host-held, from reset until DeviceFlushDone.
 `include "rk_defs.vh"
 
 module rk_filter #(
@@ -67,61 +73,186 @@ module rk_filter #(
     output wire                             evt_protocol_error
 );
 
-  // Placeholder: every line host-held, every insert granted, no recall
-  reg                          lookup_valid_reg;
-  reg [   `RK_LOOKUP_ID_W-1:0] lookup_id_reg;
-  reg                          hop_valid_reg;
-  reg [`RK_HOST_TRACKER_W-1:0] hop_tracker_reg;
-  reg [  `RK_HOP_RESULT_W-1:0] hop_result_reg;
-  reg                          drain_done_reg;
-  reg                          trusted_reg;
+  localparam TAG_W = `RK_REGION_ADDR_W - SET_W;
+  localparam TRACKER_W = `RK_RECALL_TAG_W;
+  localparam COUNT_W = $clog2(ENTRIES) + 1;
+
+  // Trust
+  reg trusted_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lookup_valid_reg <= 1'b0;
-      hop_valid_reg    <= 1'b0;
-      drain_done_reg   <= 1'b0;
-      trusted_reg      <= 1'b0;
-    end else begin
-      lookup_valid_reg <= s_lookup_valid;
-      hop_valid_reg    <= s_hop_valid;
-      drain_done_reg   <= s_drain_valid;
-      trusted_reg      <= trusted_reg | s_flush_done_valid;
+      trusted_reg <= 1'b0;
+    end else if (s_flush_done_valid) begin
+      trusted_reg <= 1'b1;
     end
-    lookup_id_reg   <= s_lookup_id;
-    hop_tracker_reg <= s_hop_tracker;
-    hop_result_reg  <= `RK_HOP_GRANTED;
   end
 
-  assign s_lookup_ready     = rst_n;
-  assign m_lookup_valid     = lookup_valid_reg;
-  assign m_lookup_id        = lookup_id_reg;
-  assign m_lookup_host_held = 1'b1;
-  assign s_hop_ready        = rst_n;
-  assign m_hop_valid        = hop_valid_reg;
-  assign m_hop_tracker      = hop_tracker_reg;
-  assign m_hop_result       = hop_result_reg;
-  assign m_wake_valid       = 1'b0;
-  assign m_wake_set         = {SET_W{1'b0}};
-  assign m_snap_valid       = 1'b0;
-  assign m_snap_recall      = {`RK_RECALL_TAG_W{1'b0}};
-  assign m_snap_region      = {`RK_REGION_ADDR_W{1'b0}};
-  assign m_recall_valid     = 1'b0;
-  assign m_recall_header    = {`RK_SLOT_W{1'b0}};
-  assign s_drain_ready      = rst_n;
-  assign m_drain_done       = drain_done_reg;
-  assign filter_trusted     = trusted_reg;
-  assign filter_valid_count = {($clog2(ENTRIES) + 1) {1'b0}};
-  assign recalls_in_flight  = {($clog2(RECALL_TRACKERS) + 1) {1'b0}};
-  assign stat_recall        = 1'b0;
-  assign stat_recall_done   = 1'b0;
-  assign stat_victim_wait   = 1'b0;
-  assign stat_parked        = 1'b0;
-  assign evt_protocol_error = 1'b0;
+  // Pipeline and recall trackers
+  wire                         done_valid;
+  wire                         done_ready;
+  wire [        TRACKER_W-1:0] done_tracker;
+  wire [            SET_W-1:0] done_set;
+  wire [                  2:0] done_way;
+  wire                         tracker_free;
+  wire [        TRACKER_W-1:0] tracker_free_index;
+  wire                         claim_valid;
+  wire [        TRACKER_W-1:0] claim_tracker;
+  wire                         release_valid;
+  wire [        TRACKER_W-1:0] release_tracker;
+  wire                         start_valid;
+  wire [        TRACKER_W-1:0] start_tracker;
+  wire [            SET_W-1:0] start_set;
+  wire [                  2:0] start_way;
+  wire [`RK_REGION_ADDR_W-1:0] start_region;
+  wire [       `RK_MASK_W-1:0] start_mask;
+  wire                         walk_valid;
+  wire                         walk_ready;
+  wire [            SET_W-1:0] walk_set;
+  wire [              TAG_W:0] walk_low;
+  wire [            TAG_W+1:0] walk_high;
+  wire                         walk_result_valid;
+  wire                         walk_result_dirty;
+  wire                         inserted;
+  wire                         freed;
+  wire                         init_busy;
 
-  wire unused_ok = &{1'b0, link_up, link_down, s_lookup_line, s_hop_line, s_hop_write,
-                  s_recall_blocked, tx_answers_taken, tx_answers_sent, m_recall_ready,
-                  s_recall_ack_valid, s_recall_ack_tag, s_drain_first, s_drain_limit,
-                  HOST_TRACKERS[0]};
+  rk_filter_pipe #(
+      .ENTRIES  (ENTRIES),
+      .SET_W    (SET_W),
+      .TAG_W    (TAG_W),
+      .TRACKER_W(TRACKER_W)
+  ) u_pipe (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .trusted           (trusted_reg),
+      .s_lookup_valid    (s_lookup_valid),
+      .s_lookup_ready    (s_lookup_ready),
+      .s_lookup_line     (s_lookup_line),
+      .s_lookup_id       (s_lookup_id),
+      .m_lookup_valid    (m_lookup_valid),
+      .m_lookup_id       (m_lookup_id),
+      .m_lookup_host_held(m_lookup_host_held),
+      .s_hop_valid       (s_hop_valid),
+      .s_hop_ready       (s_hop_ready),
+      .s_hop_tracker     (s_hop_tracker),
+      .s_hop_line        (s_hop_line),
+      .s_hop_write       (s_hop_write),
+      .m_hop_valid       (m_hop_valid),
+      .m_hop_tracker     (m_hop_tracker),
+      .m_hop_result      (m_hop_result),
+      .m_wake_valid      (m_wake_valid),
+      .m_wake_set        (m_wake_set),
+      .s_done_valid      (done_valid),
+      .s_done_ready      (done_ready),
+      .s_done_tracker    (done_tracker),
+      .s_done_set        (done_set),
+      .s_done_way        (done_way),
+      .tracker_free      (tracker_free),
+      .tracker_free_index(tracker_free_index),
+      .claim_valid       (claim_valid),
+      .claim_tracker     (claim_tracker),
+      .release_valid     (release_valid),
+      .release_tracker   (release_tracker),
+      .start_valid       (start_valid),
+      .start_tracker     (start_tracker),
+      .start_set         (start_set),
+      .start_way         (start_way),
+      .start_region      (start_region),
+      .start_mask        (start_mask),
+      .s_walk_valid      (walk_valid),
+      .s_walk_ready      (walk_ready),
+      .s_walk_set        (walk_set),
+      .s_walk_low        (walk_low),
+      .s_walk_high       (walk_high),
+      .walk_result_valid (walk_result_valid),
+      .walk_result_dirty (walk_result_dirty),
+      .inserted          (inserted),
+      .freed             (freed),
+      .stat_victim_wait  (stat_victim_wait),
+      .stat_parked       (stat_parked),
+      .init_busy         (init_busy)
+  );
+
+  rk_recall_table #(
+      .TRACKERS (RECALL_TRACKERS),
+      .SET_W    (SET_W),
+      .TRACKER_W(TRACKER_W)
+  ) u_recalls (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .link_up           (link_up),
+      .link_down         (link_down),
+      .free_valid        (tracker_free),
+      .free_index        (tracker_free_index),
+      .claim_valid       (claim_valid),
+      .claim_tracker     (claim_tracker),
+      .start_valid       (start_valid),
+      .start_tracker     (start_tracker),
+      .start_way         (start_way),
+      .start_region      (start_region),
+      .start_mask        (start_mask),
+      .release_valid     (release_valid),
+      .release_tracker   (release_tracker),
+      .s_recall_blocked  (s_recall_blocked),
+      .tx_answers_taken  (tx_answers_taken),
+      .tx_answers_sent   (tx_answers_sent),
+      .m_recall_valid    (m_recall_valid),
+      .m_recall_ready    (m_recall_ready),
+      .m_recall_header   (m_recall_header),
+      .s_recall_ack_valid(s_recall_ack_valid),
+      .s_recall_ack_tag  (s_recall_ack_tag),
+      .m_done_valid      (done_valid),
+      .m_done_ready      (done_ready),
+      .m_done_tracker    (done_tracker),
+      .m_done_set        (done_set),
+      .m_done_way        (done_way),
+      .recalls_in_flight (recalls_in_flight),
+      .stat_recall_done  (stat_recall_done),
+      .evt_protocol_error(evt_protocol_error)
+  );
+
+  rk_filter_walk #(
+      .ENTRIES(ENTRIES),
+      .SET_W  (SET_W),
+      .TAG_W  (TAG_W)
+  ) u_walk (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_drain_valid    (s_drain_valid),
+      .s_drain_ready    (s_drain_ready),
+      .s_drain_first    (s_drain_first),
+      .s_drain_limit    (s_drain_limit),
+      .m_drain_done     (m_drain_done),
+      .m_walk_valid     (walk_valid),
+      .m_walk_ready     (walk_ready),
+      .m_walk_set       (walk_set),
+      .m_walk_low       (walk_low),
+      .m_walk_high      (walk_high),
+      .walk_result_valid(walk_result_valid),
+      .walk_result_dirty(walk_result_dirty)
+  );
+
+  // Entries valid or recalling
+  reg [COUNT_W-1:0] valid_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_count_reg <= {COUNT_W{1'b0}};
+    end else if (inserted && !freed) begin
+      valid_count_reg <= valid_count_reg + 1'b1;
+    end else if (freed && !inserted) begin
+      valid_count_reg <= valid_count_reg - 1'b1;
+    end
+  end
+
+  assign m_snap_valid       = start_valid;
+  assign m_snap_recall      = start_tracker;
+  assign m_snap_region      = start_region;
+  assign filter_trusted     = trusted_reg;
+  assign filter_valid_count = valid_count_reg;
+  assign stat_recall        = start_valid;
+
+  wire unused_ok = &{1'b0, start_set, init_busy, HOST_TRACKERS[0]};
 
 endmodule

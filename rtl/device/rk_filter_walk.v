@@ -1,0 +1,139 @@
+// Drain walk of the remote filter
+//
+// A drain visits the sets its region range maps to, one walk operation at a
+// time, and starts a recall for a valid entry of the range wherever the set
+// and a tracker allow it. A pass that saw any entry of the range, or could not
+// read a set cleanly, is followed by another, so the drain ends with a pass
+// that found none.
+`include "rk_defs.vh"
+
+module rk_filter_walk #(
+    parameter ENTRIES = `RK_FILTER_ENTRIES,
+    parameter SET_W   = $clog2(ENTRIES / `RK_FILTER_WAYS),
+    parameter TAG_W   = `RK_REGION_ADDR_W - SET_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Drain requests
+    input  wire                         s_drain_valid,
+    output wire                         s_drain_ready,
+    input  wire [`RK_REGION_ADDR_W-1:0] s_drain_first,
+    input  wire [  `RK_REGION_ADDR_W:0] s_drain_limit,
+    output wire                         m_drain_done,
+
+    // Walk operations
+    output wire             m_walk_valid,
+    input  wire             m_walk_ready,
+    output wire [SET_W-1:0] m_walk_set,
+    output wire [  TAG_W:0] m_walk_low,
+    output wire [TAG_W+1:0] m_walk_high,
+    input  wire             walk_result_valid,
+    input  wire             walk_result_dirty
+);
+
+  localparam SETS = ENTRIES / `RK_FILTER_WAYS;
+  localparam SPAN_W = `RK_REGION_ADDR_W + 1;
+  localparam [SPAN_W-1:0] SETS_SPAN = {{(SPAN_W - 32) {1'b0}}, SETS[31:0]};
+
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] IDLE = 2'd0;
+  localparam [STATE_W-1:0] SETUP = 2'd1;
+  localparam [STATE_W-1:0] RUN = 2'd2;
+
+  reg  [          STATE_W-1:0] state_reg;
+  reg  [`RK_REGION_ADDR_W-1:0] first_reg;
+  reg  [  `RK_REGION_ADDR_W:0] limit_reg;
+  reg  [            TAG_W-1:0] low_tag_reg;
+  reg  [              TAG_W:0] low_tag_plus_reg;
+  reg  [              TAG_W:0] high_tag_reg;
+  reg  [            TAG_W+1:0] high_tag_plus_reg;
+  reg  [            SET_W-1:0] set_reg;
+  reg  [              SET_W:0] count_reg;
+  reg  [              SET_W:0] left_reg;
+  reg                          dirty_reg;
+  reg                          in_flight_reg;
+  reg                          done_reg;
+
+  // Range size in sets
+  wire [           SPAN_W-1:0] span = limit_reg - {1'b0, first_reg};
+  wire                         empty_range = limit_reg <= {1'b0, first_reg};
+  wire [              SET_W:0] span_sets = span >= SETS_SPAN ? SETS_SPAN[SET_W:0] : span[SET_W:0];
+
+  wire                         accept = state_reg == IDLE && s_drain_valid;
+  wire                         last_set = left_reg == {{SET_W{1'b0}}, 1'b1};
+  wire                         pass_dirty = dirty_reg || walk_result_dirty;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg     <= IDLE;
+      in_flight_reg <= 1'b0;
+      done_reg      <= 1'b0;
+    end else begin
+      done_reg <= 1'b0;
+      case (state_reg)
+        IDLE: begin
+          if (accept) begin
+            state_reg <= SETUP;
+          end
+        end
+        SETUP: begin
+          if (empty_range) begin
+            state_reg <= IDLE;
+            done_reg  <= 1'b1;
+          end else begin
+            state_reg <= RUN;
+          end
+        end
+        default: begin
+          if (m_walk_valid && m_walk_ready) begin
+            in_flight_reg <= 1'b1;
+          end
+          if (walk_result_valid) begin
+            in_flight_reg <= 1'b0;
+            if (last_set && !pass_dirty) begin
+              state_reg <= IDLE;
+              done_reg  <= 1'b1;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      first_reg <= s_drain_first;
+      limit_reg <= s_drain_limit;
+    end
+
+    if (state_reg == SETUP) begin
+      low_tag_reg       <= first_reg[SET_W+:TAG_W];
+      low_tag_plus_reg  <= {1'b0, first_reg[SET_W+:TAG_W]} + 1'b1;
+      high_tag_reg      <= limit_reg[SET_W+:TAG_W+1];
+      high_tag_plus_reg <= {1'b0, limit_reg[SET_W+:TAG_W+1]} + 1'b1;
+      set_reg           <= first_reg[SET_W-1:0];
+      count_reg         <= span_sets;
+      left_reg          <= span_sets;
+      dirty_reg         <= 1'b0;
+    end else if (walk_result_valid) begin
+      if (last_set) begin
+        set_reg   <= first_reg[SET_W-1:0];
+        left_reg  <= count_reg;
+        dirty_reg <= 1'b0;
+      end else begin
+        set_reg   <= set_reg + 1'b1;
+        left_reg  <= left_reg - 1'b1;
+        dirty_reg <= pass_dirty;
+      end
+    end
+  end
+
+  assign s_drain_ready = state_reg == IDLE;
+  assign m_drain_done  = done_reg;
+  assign m_walk_valid  = state_reg == RUN && !in_flight_reg;
+  assign m_walk_set    = set_reg;
+  assign m_walk_low    = set_reg < first_reg[SET_W-1:0] ? low_tag_plus_reg : {1'b0, low_tag_reg};
+  assign m_walk_high   = set_reg < limit_reg[SET_W-1:0] ? high_tag_plus_reg : {1'b0, high_tag_reg};
+
+endmodule

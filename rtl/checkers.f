@@ -37,3 +37,7 @@ rtl/checkers/rk_client_retry_checker.sv
 rtl/checkers/rk_fabric_port_checker.sv
 rtl/checkers/rk_credit_return_checker.sv
 rtl/checkers/rk_client_binds.sv
+rtl/checkers/rk_filter_checker.sv
+rtl/checkers/rk_filter_pipe_checker.sv
+rtl/checkers/rk_recall_table_checker.sv
+rtl/checkers/rk_filter_binds.sv

@@ -528,16 +528,14 @@ module rk_filter_pipe #(
     walk_result_dirty_reg <= walk_dirty;
   end
 
-  // Per-set flags and pseudo-LRU, written only at decide
+  // Per-set flags and pseudo-LRU, written only at decide. Every set has its
+  // own write enable, so synthesis keeps the pseudo-LRU table in flops.
   integer set;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       queued_reg  <= {SETS{1'b0}};
       starved_reg <= {SETS{1'b0}};
-      for (set = 0; set < SETS; set = set + 1) begin
-        plru_reg[set] <= {PLRU_W{1'b0}};
-      end
     end else begin
       if (push) begin
         queued_reg[s2_set_reg] <= 1'b1;
@@ -549,8 +547,13 @@ module rk_filter_pipe #(
       end else if (release_now) begin
         starved_reg[s2_set_reg] <= 1'b0;
       end
-      if (touch) begin
-        plru_reg[s2_set_reg] <= plru_touch(plru, touch_way);
+    end
+
+    for (set = 0; set < SETS; set = set + 1) begin
+      if (!rst_n) begin
+        plru_reg[set] <= {PLRU_W{1'b0}};
+      end else if (touch && s2_set_reg == set[SET_W-1:0]) begin
+        plru_reg[set] <= plru_touch(plru, touch_way);
       end
     end
   end
@@ -571,12 +574,12 @@ module rk_filter_pipe #(
       .count  ()
   );
 
-  assign s_lookup_ready     = lookup_open;
+  assign s_lookup_ready     = rst_n && lookup_open;
   assign m_lookup_valid     = lookup_valid_reg;
   assign m_lookup_id        = lookup_id_reg;
   assign m_lookup_host_held = lookup_held_reg;
 
-  assign s_hop_ready        = issue_open && !s_done_valid;
+  assign s_hop_ready        = rst_n && issue_open && !s_done_valid;
   assign m_hop_valid        = hop_valid_reg;
   assign m_hop_tracker      = hop_tracker_reg;
   assign m_hop_result       = hop_result_reg;

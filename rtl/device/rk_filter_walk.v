@@ -129,7 +129,7 @@ module rk_filter_walk #(
     end
   end
 
-  assign s_drain_ready = state_reg == IDLE;
+  assign s_drain_ready = rst_n && state_reg == IDLE;
   assign m_drain_done  = done_reg;
   assign m_walk_valid  = state_reg == RUN && !in_flight_reg;
   assign m_walk_set    = set_reg;

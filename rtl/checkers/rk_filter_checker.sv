@@ -86,8 +86,10 @@ module rk_filter_checker #(
       .data ({s_drain_first, s_drain_limit})
   );
 
+  // Readies come from registers, so they are judged from the second reset edge
   no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_lookup_ready && !s_hop_ready && !s_drain_ready)
+  assert property (@(posedge clk)
+      !rst_n ##1 !rst_n |-> !s_lookup_ready && !s_hop_ready && !s_drain_ready)
   else $error("a ready is asserted in reset");
 
   // Answers in request order at a fixed delay, within the lookup latency

@@ -142,7 +142,8 @@ module rk_filter_pipe #(
   reg [SETS-1:0] queued_reg;
   reg [SETS-1:0] starved_reg;
 
-  // Set RAM clear after reset
+  // Out of reset, and the set RAM clear after it
+  reg active_reg;
   reg init_reg;
   reg [SET_W-1:0] init_set_reg;
 
@@ -187,7 +188,7 @@ module rk_filter_pipe #(
   wire issue_walk = issue_open && !s_done_valid && !s_hop_valid && !pick_wanted && walk_wanted;
   wire lookup_open = init_reg ||
       (!port_busy && !s_done_valid && !s_hop_valid && !pick_wanted && !walk_wanted);
-  wire issue_lookup = lookup_open && s_lookup_valid;
+  wire issue_lookup = active_reg && lookup_open && s_lookup_valid;
   wire issue_read = issue_done || issue_host || issue_pick || issue_walk ||
       (issue_lookup && !init_reg);
 
@@ -435,6 +436,7 @@ module rk_filter_pipe #(
       s2_valid_reg          <= 1'b0;
       s3_modifies_reg       <= 1'b0;
       written_valid_reg     <= 1'b0;
+      active_reg            <= 1'b0;
       init_reg              <= 1'b1;
       init_set_reg          <= {SET_W{1'b0}};
       lookup_valid_reg      <= 1'b0;
@@ -450,6 +452,7 @@ module rk_filter_pipe #(
       pick_busy_reg         <= 1'b0;
     end else begin
       s1_valid_reg      <= issue_done || issue_host || issue_pick || issue_walk || issue_lookup;
+      active_reg        <= 1'b1;
       s2_valid_reg      <= s1_valid_reg;
       s3_modifies_reg   <= s2_valid_reg && modifies;
       written_valid_reg <= s3_modifies_reg;
@@ -574,12 +577,12 @@ module rk_filter_pipe #(
       .count  ()
   );
 
-  assign s_lookup_ready     = rst_n && lookup_open;
+  assign s_lookup_ready     = active_reg && lookup_open;
   assign m_lookup_valid     = lookup_valid_reg;
   assign m_lookup_id        = lookup_id_reg;
   assign m_lookup_host_held = lookup_held_reg;
 
-  assign s_hop_ready        = rst_n && issue_open && !s_done_valid;
+  assign s_hop_ready        = active_reg && issue_open && !s_done_valid;
   assign m_hop_valid        = hop_valid_reg;
   assign m_hop_tracker      = hop_tracker_reg;
   assign m_hop_result       = hop_result_reg;

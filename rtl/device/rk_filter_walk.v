@@ -38,47 +38,54 @@ module rk_filter_walk #(
 
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] IDLE = 2'd0;
-  localparam [STATE_W-1:0] SETUP = 2'd1;
-  localparam [STATE_W-1:0] RUN = 2'd2;
+  localparam [STATE_W-1:0] SPAN = 2'd1;
+  localparam [STATE_W-1:0] SETUP = 2'd2;
+  localparam [STATE_W-1:0] RUN = 2'd3;
 
-  reg  [          STATE_W-1:0] state_reg;
-  reg  [`RK_REGION_ADDR_W-1:0] first_reg;
-  reg  [  `RK_REGION_ADDR_W:0] limit_reg;
-  reg  [            TAG_W-1:0] low_tag_reg;
-  reg  [              TAG_W:0] low_tag_plus_reg;
-  reg  [              TAG_W:0] high_tag_reg;
-  reg  [            TAG_W+1:0] high_tag_plus_reg;
-  reg  [            SET_W-1:0] set_reg;
-  reg  [              SET_W:0] count_reg;
-  reg  [              SET_W:0] left_reg;
-  reg                          dirty_reg;
-  reg                          in_flight_reg;
-  reg                          done_reg;
+  reg [STATE_W-1:0] state_reg;
+  reg [`RK_REGION_ADDR_W-1:0] first_reg;
+  reg [`RK_REGION_ADDR_W:0] limit_reg;
+  reg [TAG_W-1:0] low_tag_reg;
+  reg [TAG_W:0] low_tag_plus_reg;
+  reg [TAG_W:0] high_tag_reg;
+  reg [TAG_W+1:0] high_tag_plus_reg;
+  reg [SET_W-1:0] set_reg;
+  reg [SET_W:0] count_reg;
+  reg [SET_W:0] left_reg;
+  reg dirty_reg;
+  reg in_flight_reg;
+  reg done_reg;
+  reg active_reg;
+  reg [SPAN_W-1:0] span_reg;
+  reg empty_reg;
 
-  // Range size in sets
-  wire [           SPAN_W-1:0] span = limit_reg - {1'b0, first_reg};
-  wire                         empty_range = limit_reg <= {1'b0, first_reg};
-  wire [              SET_W:0] span_sets = span >= SETS_SPAN ? SETS_SPAN[SET_W:0] : span[SET_W:0];
+  // Range size in sets, over two cycles because the subtraction alone takes most of one
+  wire [SET_W:0] span_sets = span_reg >= SETS_SPAN ? SETS_SPAN[SET_W:0] : span_reg[SET_W:0];
 
-  wire                         accept = state_reg == IDLE && s_drain_valid;
-  wire                         last_set = left_reg == {{SET_W{1'b0}}, 1'b1};
-  wire                         pass_dirty = dirty_reg || walk_result_dirty;
+  wire accept = active_reg && state_reg == IDLE && s_drain_valid;
+  wire last_set = left_reg == {{SET_W{1'b0}}, 1'b1};
+  wire pass_dirty = dirty_reg || walk_result_dirty;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg     <= IDLE;
+      active_reg    <= 1'b0;
       in_flight_reg <= 1'b0;
       done_reg      <= 1'b0;
     end else begin
-      done_reg <= 1'b0;
+      active_reg <= 1'b1;
+      done_reg   <= 1'b0;
       case (state_reg)
         IDLE: begin
           if (accept) begin
-            state_reg <= SETUP;
+            state_reg <= SPAN;
           end
         end
+        SPAN: begin
+          state_reg <= SETUP;
+        end
         SETUP: begin
-          if (empty_range) begin
+          if (empty_reg) begin
             state_reg <= IDLE;
             done_reg  <= 1'b1;
           end else begin
@@ -107,6 +114,11 @@ module rk_filter_walk #(
       limit_reg <= s_drain_limit;
     end
 
+    if (state_reg == SPAN) begin
+      span_reg  <= limit_reg - {1'b0, first_reg};
+      empty_reg <= limit_reg <= {1'b0, first_reg};
+    end
+
     if (state_reg == SETUP) begin
       low_tag_reg       <= first_reg[SET_W+:TAG_W];
       low_tag_plus_reg  <= {1'b0, first_reg[SET_W+:TAG_W]} + 1'b1;
@@ -129,7 +141,7 @@ module rk_filter_walk #(
     end
   end
 
-  assign s_drain_ready = rst_n && state_reg == IDLE;
+  assign s_drain_ready = active_reg && state_reg == IDLE;
   assign m_drain_done  = done_reg;
   assign m_walk_valid  = state_reg == RUN && !in_flight_reg;
   assign m_walk_set    = set_reg;

@@ -41,6 +41,9 @@ rtl/device/rk_distributor_read.v
 rtl/device/rk_distributor_write.v
 rtl/device/rk_distributor.v
 rtl/device/rk_gpu_port.v
+rtl/device/rk_filter_pipe.v
+rtl/device/rk_recall_table.v
+rtl/device/rk_filter_walk.v
 rtl/device/rk_filter.v
 rtl/device/rk_host_handler_intake.v
 rtl/device/rk_host_handler_table.v

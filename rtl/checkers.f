@@ -13,6 +13,7 @@ rtl/checkers/rk_coalescer_intake_checker.sv
 rtl/checkers/rk_coalescer_slots_checker.sv
 rtl/checkers/rk_mshr_table_checker.sv
 rtl/checkers/rk_write_buffer_checker.sv
+rtl/checkers/rk_flush_checker.sv
 rtl/checkers/rk_coalescer_binds.sv
 rtl/checkers/rk_distributor_checker.sv
 rtl/checkers/rk_distributor_queue_checker.sv

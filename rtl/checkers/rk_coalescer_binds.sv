@@ -124,3 +124,25 @@ bind rk_write_buffer rk_write_buffer_checker u_write_buffer_checker (
     .image_valid     (image_m_valid || sending_reg),
     .order_head_valid(order_m_valid || sending_reg)
 );
+
+bind rk_coalescer rk_flush_checker #(
+    .SETTLE_W     (SETTLE_W),
+    .SETTLE_CYCLES(SETTLE_CYCLES)
+) u_flush_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush_valid  (s_flush_valid),
+    .flush_ready  (s_flush_ready),
+    .flush_line   (s_flush_line),
+    .flush_size   (s_flush_size),
+    .flush_drained(m_flush_drained),
+    .flush_release(s_flush_release),
+    .flush_active (flush_active_reg),
+    .page_line    (flush_line_reg),
+    .page_big     (flush_size_reg),
+    .ar_take      (ar_take),
+    .ar_line      (s_axi_araddr[OFFSET_W+LINE_W-1:OFFSET_W]),
+    .alloc_read   (alloc && !c_write),
+    .alloc_line   (c_line),
+    .page_rows    (u_table.valid_reg & ~u_table.write_reg & u_table.page_equal)
+);

@@ -112,7 +112,7 @@ module rk_coalescer (
   localparam DRAIN_W = 4;
   localparam [DRAIN_W-1:0] DRAIN_CYCLES = 15;
   localparam SETTLE_W = 3;
-  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 7;
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 5;
 
   // Table ports
   wire [     `RK_MSHRS-1:0] open_match;
@@ -264,9 +264,9 @@ module rk_coalescer (
   // Page flush
   //
   // Reads of the page are held at the port from the cycle after the flush is
-  // taken. Reads taken before that may still be in the intake stages, and the
-  // MSHR they open is marked four cycles later at most, so drained is withheld
-  // for SETTLE_CYCLES before the marks are trusted.
+  // taken. A read taken in the flush's own cycle writes the table three cycles
+  // later, and its mark reaches flush_marked_any_reg two cycles after that, so
+  // drained waits SETTLE_CYCLES before it trusts the marks.
   reg                  flush_active_reg;
   reg  [   LINE_W-1:0] flush_line_reg;
   reg                  flush_size_reg;

@@ -27,3 +27,11 @@ gpu_port_perf_FILES  := $(GPU_PORT_FILES)
 gpu_port_perf_MODULE := test_gpu_port_perf
 gpu_port_perf_DIR    := dv/unit/gpu_port
 gpu_port_perf_SEED   := 34
+
+TEST_GROUPS += gpu_port_flush
+
+gpu_port_flush_TOP    := rk_gpu_port
+gpu_port_flush_FILES  := $(GPU_PORT_FILES)
+gpu_port_flush_MODULE := test_gpu_port_flush
+gpu_port_flush_DIR    := dv/unit/gpu_port
+gpu_port_flush_SEED   := 35

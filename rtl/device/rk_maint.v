@@ -293,9 +293,11 @@ module rk_maint (
           end
         end
 
+        // A ring clear during the command has already set head back to zero,
+        // and done must follow it rather than count the command.
         COMPLETE: begin
           state_reg    <= IDLE;
-          done_reg     <= done_plus_one;
+          done_reg     <= head_reg;
           complete_reg <= irq_flag;
         end
 

@@ -904,6 +904,46 @@ if the link comes back 80 cycles after ``link_down``, a read accepted then
 opens a fresh MSHR and is on the REQ output six cycles later, while the walk
 is still failing the old ones.
 
+Page flush
+~~~~~~~~~~
+
+The maintenance engine flushes one page at a time through ``s_flush_*``.
+From the cycle after the transfer, the intake compares every offered AR with
+the page (the line address without its low 5 bits for 4 KB, 9 bits for
+64 KB) and holds ``arready`` low while a read of the page is offered. AR is
+in order, so reads of other pages offered behind it wait too, for as long as
+the flush lasts. We accept that because a flush follows a rare fault in the
+driver. Writes to the page are not held.
+
+While the flush is active, every MSHR row compares its line with the page
+and registers a mark when it is a valid read MSHR of the page, whether open,
+closed or held behind a write. The compare feeds the mark register directly,
+so it has the depth of the line CAM in stage 1, and it costs a second set of
+256 comparators of 40 bits. A mark closes an open MSHR in the next cycle, so
+later reads could not join it even if the hold let them in. A closed MSHR still
+sends its pending request, and a follow-up that was waiting for ``m_req`` at
+the flush goes out as usual.
+
+No read of the page enters after the hold, so the marks can only fall as
+MSHRs retire, and an MSHR retires only after its last waiter has been served
+(last R beat taken). ``m_flush_drained`` is high when no mark is left. A read
+taken in the same cycle as the flush writes the table three cycles later, is
+marked a cycle after that, and the OR of the marks is registered once more,
+so ``m_flush_drained`` stays low for the first ``SETTLE_CYCLES`` (5) cycles
+of a flush. It then stays high until ``s_flush_release``, after which reads
+of the page are taken again in the next cycle and open fresh MSHRs.
+
+For example, a read of sector 0 of line 0x201007 has its ReadSectors on the
+link, three reads on other IDs have joined it and a read of sector 1 has sent
+a follow-up. A flush of page 0x201000 marks the MSHR and closes it, and a read
+of line 0x201005 offered next waits at AR. ``m_flush_drained`` rises a few
+cycles after the answer to the follow-up has come in and all five reads have
+returned their data.
+
+A link down during a flush needs nothing special: the walk aborts the marked
+MSHRs that wait on the link, they retire, and the flush drains. A reset ends
+the flush.
+
 Distributor timing
 ~~~~~~~~~~~~~~~~~~
 
@@ -970,6 +1010,12 @@ checker                          rules
                                  each answer carries only sectors outstanding
 ``rk_write_buffer_checker``      the MSHR order queue never overflows; a line is
                                  sent only with its MSHR
+``rk_flush_checker``             one flush at a time, held until taken; no read
+                                 of the page taken while the flush is active, and
+                                 no read MSHR of the page opened once it has
+                                 settled; no read MSHR of the page valid while
+                                 ``m_flush_drained`` is high, which holds until
+                                 the release; no release before drained
 ===============================  ===================================================
 
 Client cache and miss controller (``rk_client``)
@@ -1601,11 +1647,171 @@ checker                             rules
                                     MSHRs, oldest mark first
 ==================================  ==============================================
 
+Maintenance engine (``rk_maint``)
+---------------------------------
+
+The engine runs the command ring one command at a time, in ring order. It
+fetches a 64-byte beat of the ring (two commands) over its own read master,
+decodes the command at ``RING_DONE`` and drives the unit that does the work:
+the GPU port's flush port, the L1 invalidation port through the GPU memory
+arbiter, or the filter's drain port. A command is complete when that work is
+done, and the next fetch starts only then, so a FENCE needs no state of its
+own. Commands are rare driver events, so nothing here is pipelined.
+
+==============================================  =====  ===============================================
+signal                                          dir    meaning
+==============================================  =====  ===============================================
+``cfg_ring_base``, ``cfg_ring_log_size``,       in     from the registers
+``cfg_ring_tail``, ``cfg_ring_enable``
+``ring_restart``, ``ring_clear``                in     pulses from the registers (RESTART written,
+                                                       base or size written while disabled)
+``ring_head``, ``ring_done``, ``ring_busy``,    out    to the registers
+``ring_stopped``
+``evt_ring_complete``                           out    pulse: a command with ``IRQ`` completed
+``evt_ring_error``, ``evt_ring_cause``,         out    pulse with the cause (1 malformed, 2 fetch
+``evt_ring_index``                                     error) and the command's index
+``m_axi_ar*``, ``m_axi_r*``                     out    ring fetch, ID 0x80, to the arbiter
+``m_inval_*``, ``s_inval_ack``                  out    page invalidation, to the arbiter
+``m_drain_*``, ``s_drain_done``,                out    the filter's drain port, mirrored
+``filter_trusted``
+``m_flush_valid/ready``, ``m_flush_line``,      out    the GPU port's flush port, mirrored
+``m_flush_size``, ``s_flush_drained``,
+``m_flush_release``
+==============================================  =====  ===============================================
+
+Sequence
+~~~~~~~~
+
+===================  ===========================================================
+state                work and exit
+===================  ===========================================================
+IDLE                 waits until the ring is enabled, not stopped and
+                     ``RING_DONE`` differs from ``RING_TAIL``; goes to DECODE
+                     with the spare command if one is held, or else to TRUST
+TRUST                waits for ``filter_trusted``
+RECALL, RECALL_WAIT  drains the ring line's 1 KB region from the filter
+                     (``[region, region + 1)``) and waits for ``s_drain_done``
+FETCH, FETCH_WAIT    reads the 64-byte beat (one beat, INCR, size 6); an
+                     error response stops the ring with cause 2
+DECODE               checks the command; a malformed one stops the ring with
+                     cause 1, any other advances ``RING_HEAD``
+FLUSH, FLUSH_WAIT    PAGE_FLUSH: starts the GPU port's flush and waits for
+                     ``s_flush_drained``
+INVAL, INVAL_WAIT    invalidates the page (``m_inval_size`` 2 or 3) and waits
+                     for its acknowledgement
+DRAIN, DRAIN_WAIT    FILTER_DRAIN: drains ``[ADDR, LIMIT)`` by 1 KB regions and
+                     waits for ``s_drain_done``
+COMPLETE             advances ``RING_DONE``, pulses ``m_flush_release`` after a
+                     flush, and raises ``evt_ring_complete`` a cycle later when
+                     ``IRQ`` is set
+===================  ===========================================================
+
+The drain before every fetch is how rule 17 of the protocol models is kept.
+The driver writes a command with CPU stores, which may leave the ring line
+dirty in a CPU cache, and the filter then holds the line's region. Draining
+the region recalls it, so the line is back in GPU memory before we read it.
+A region the filter does not hold drains in a few cycles. While the filter is
+untrusted every line counts as held, so we wait for ``filter_trusted`` first.
+
+Ring pointers
+~~~~~~~~~~~~~
+
+``RING_HEAD`` and ``RING_DONE`` count modulo ``2^RING_SIZE`` and
+``RING_TAIL`` is masked the same way. ``RING_HEAD`` equals ``RING_DONE``
+while no command runs and is one ahead while one runs, because it moves in
+DECODE. Command *i* is read from ``RING_BASE | 32i``, rounded down to 64
+bytes, which needs the base aligned to the ring size as the specification
+requires.
+
+The odd command of a beat is kept as a spare when the even one is fetched,
+but only if ``RING_TAIL`` was already past it when the fetch started. A
+command published later may have been stored after our recall, so it is
+fetched again. For example, with ``RING_TAIL`` at 1 the engine fetches beat 0
+for command 0, and once the driver moves the tail to 4 it fetches beat 0 again
+for command 1 and then beat 1 once for commands 2 and 3.
+
+A stop leaves both pointers at the failed command, and ``ring_restart``
+clears ``ring_stopped`` so that IDLE fetches it again. Only a restart clears
+a stop. Clearing ``cfg_ring_enable`` drops the spare and lets the running
+command finish. ``ring_clear`` sets both pointers to zero at once, and a
+command still running then completes without moving them. A device-agent
+reset clears everything. A link down changes nothing here, and a flush under
+way still completes because the GPU port aborts the MSHRs that were waiting
+on the link.
+
+Decode
+~~~~~~
+
+A command is malformed when any of these holds:
+
+* the opcode is not 1, 2 or 3;
+* a bit outside the fields of the command table is set, or a field that the
+  opcode does not use is not zero (``SIZE`` outside PAGE_FLUSH, ``ADDR`` in
+  FENCE, ``LIMIT`` outside FILTER_DRAIN);
+* a PAGE_FLUSH has ``SIZE`` above 1, or its ``ADDR`` is not aligned to the
+  page;
+* a FILTER_DRAIN has ``ADDR`` or ``LIMIT`` not aligned to 1 KB, or ``LIMIT``
+  not above ``ADDR``.
+
+The 53-bit compare of ``LIMIT`` and ``ADDR`` is the longest path of the unit
+and runs from the command register into the next state.
+
+Checkers
+~~~~~~~~
+
+``rk_maint_checker`` holds AR, drain, flush and invalidation requests until
+taken with a stable payload, and checks that only one of them is offered at a
+time, that every fetch follows a drain of the ring line's region that started
+with the filter trusted, that R and ``s_inval_ack`` come only while the engine
+waits for them, that a flush is released only after ``s_flush_drained``, that
+the pointers stay inside the ring with ``RING_HEAD`` one ahead of
+``RING_DONE`` exactly while a command runs, and that every error stops the
+ring.
+
+GPU memory arbiter (``rk_mem_arb``)
+-----------------------------------
+
+The arbiter shares the GPU memory master and the L1 invalidation port between
+the host-request handler (IDs below 0x80) and the maintenance engine (ID
+0x80). Both arbitrations are round robin between the two, combinational from
+the request to ``m_axi_arvalid`` or ``m_inval_valid``. A grant that is not
+taken in its cycle is locked until it is, so the payload never changes under
+a waiting valid. The engine has at most one fetch outstanding and the grant
+alternates whenever both ask, so a handler read waits behind one fetch at
+most.
+
+AW and W pass straight through from the handler, and B goes back to it, since
+the engine never writes. R goes to the engine when bit 7 of ``m_axi_rid`` is
+set and to the handler otherwise, and ``m_axi_rready`` is the ready of the
+requester it goes to.
+
+Acknowledgements of invalidations come in request order, so the order queue
+only has to remember where the engine's invalidation stands among the
+handler's. The engine waits for its acknowledgement before the next page, and
+the arbiter holds a second engine request back in any case, so two counts
+replace the queue: ``outstanding`` (invalidations taken and not yet
+acknowledged) and, while the engine's is outstanding, ``ahead`` (the
+acknowledgements still due before it). The engine's request copies
+``outstanding`` into ``ahead``, every acknowledgement while ``ahead`` is not
+zero counts it down and goes to the handler, and the one that finds it at
+zero goes to the engine. For example, with five line invalidations
+outstanding, a page invalidation taken in a cycle with one acknowledgement
+sets ``ahead`` to four, and the engine gets the fifth acknowledgement after
+that. The counts are 9 bits (``INVAL_COUNT_W``), far more than the handler's
+128 trackers and the engine can have outstanding.
+
+``rk_mem_arb_checker`` holds AR and the invalidation until taken with a stable
+payload, checks the ID ranges of both requesters, that the engine is never
+granted twice in a row while a handler read waits, that every R beat and every
+acknowledgement goes to exactly one requester, that an acknowledgement comes
+only with one outstanding, and that the engine has at most one invalidation
+outstanding and it stays inside the outstanding count.
+
 Units not yet built
 -------------------
 
-The remote filter, the host-request handler, the maintenance engine, the
-device-range proxy and the fabric port's recall path are specified but not in
+The remote filter, the host-request handler, the device-range proxy and the
+fabric port's recall path are specified but not in
 this release. Their protocol was model-checked first (see the protocol models
 page), and their RTL must follow the rules settled there. For the filter
 pipeline these are: an operation at the decide stage takes its set's row from

@@ -1146,7 +1146,34 @@ group                test                           checks
 \                    ``rejected_writes_in_a_row``   runs of 2 to 5 rejected writes, each followed
                                                     at once by a legal write on its ID or another,
                                                     W 0 to 10 cycles behind AW; B in per-ID order
+``gpu_port_flush``   ``flush_reads_in_flight``      12 reads of a 4 KB page held on the link with
+                                                    the data from before a CPU store; drained
+                                                    waits for all of them, and reads after the
+                                                    release see the store
+\                    ``flush_coalesced_read``       a flush meets an MSHR with four waiters and a
+                                                    follow-up on the link while 24 reads of the
+                                                    page stream in; drained waits for the first
+                                                    answer and for the follow-up's
+\                    ``flush_reads_in_intake``      one read of the page offered 0 to 7 cycles
+                                                    before the flush, so it is in the intake
+                                                    stages or held at AR as the flush is taken
+\                    ``flush_meets_followup``       a follow-up still waiting for ``m_req`` when
+                                                    the flush closes its MSHR goes out and is
+                                                    waited for
+\                    ``flush_holds_new_reads``      a read of the page and the reads behind it wait
+                                                    at AR until the release, reads of other pages
+                                                    offered ahead go on, and a second flush
+                                                    follows at once
+\                    ``flush_big_page``             a 64 KB flush under 400 random reads and
+                                                    writes of the page and its neighbours
 ===================  =============================  ===============================================
+
+The flush tests drive ``s_flush_*`` as the maintenance engine would, with
+the release 12 cycles after ``m_flush_drained`` rises in place of the L1
+invalidation. A monitor pairs every AR with its last R beat per ID and fails
+the test when a read of the page is taken after the flush's transfer cycle
+and before its release, or when ``m_flush_drained`` rises while a read of
+the page taken in or before the transfer cycle has data still to deliver.
 
 The port sends no ReadSectors for about 260 cycles after reset, although it
 takes AR from the first cycle, so the directed tests wait 300 cycles first.

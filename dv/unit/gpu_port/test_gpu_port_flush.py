@@ -203,7 +203,7 @@ async def flush_reads_in_flight(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def flush_races_coalesced_read(dut):
+async def flush_coalesced_read(dut):
     """A flush meets an MSHR with several waiters and a follow-up outstanding, while reads of the page
     are still streaming into the intake."""
     env = GpuPortEnv(dut)
@@ -254,11 +254,11 @@ async def flush_races_coalesced_read(dut):
     await env.drain(issued, 0)
     issued = await new_data_after_release(env, [line], issued)
     await env.drain(issued, 0)
-    export("flush_races_coalesced_read")
+    export("flush_coalesced_read")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def flush_meets_reads_in_intake(dut):
+async def flush_reads_in_intake(dut):
     """A single read of the page is taken a few cycles before, with, or after the flush, so that it is
     still in the intake stages or held at AR. Drained must wait for it unless it was held."""
     env = GpuPortEnv(dut)
@@ -285,7 +285,7 @@ async def flush_meets_reads_in_intake(dut):
     env.host.hold_all = False
     env.host.release(env.cycle)
     await env.drain(issued, 0)
-    export("flush_meets_reads_in_intake")
+    export("flush_reads_in_intake")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -369,7 +369,7 @@ async def flush_holds_new_reads(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def flush_big_page_with_writes(dut):
+async def flush_big_page(dut):
     """A 64 KB flush under random reads and writes of the page and its neighbours: writes are not held,
     reads of the page taken before the flush drain, and reads after the release see the CPU stores."""
     env = GpuPortEnv(dut)
@@ -409,4 +409,4 @@ async def flush_big_page_with_writes(dut):
     await env.drain(reads, writes)
     if monitor.flushes != 1:
         raise CheckError(f"{monitor.flushes} flushes taken")
-    export("flush_big_page_with_writes")
+    export("flush_big_page")

@@ -289,6 +289,11 @@ an error response to a fetch, stops the ring at that command with
 index and cause in ``RING_ERROR`` and the ring error log. Writing
 ``RING_CONTROL.RESTART`` fetches that command again. Clearing
 ``RING_CONTROL.ENABLE`` stops fetching after the running command completes.
+A field that the opcode does not use counts as reserved (``SIZE`` outside
+PAGE_FLUSH, ``ADDR`` in FENCE, ``LIMIT`` outside FILTER_DRAIN), and so do the
+``SIZE`` values 2 and 3. ``STATUS.RING_BUSY`` is set while a command is being
+fetched or run, and ``RING_HEAD`` is one ahead of ``RING_DONE`` only while a
+command runs. Only ``RESTART`` clears ``STOPPED``.
 A device-agent reset disables the ring and clears its pointers. A host-agent
 reset does not stop a running command (a flush still completes).
 

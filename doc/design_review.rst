@@ -64,7 +64,9 @@ counterexample runs that reverse each settled rule by
      - From the start of the flush to its completion, new reads to the page
        are held at the coalescer's intake. Completion waits for the marked
        reads and then the L1 invalidation.
-     - not yet written (loopback test of a page flush racing coalesced reads)
+     - GPU port unit tests ``flush_coalesced_read`` and
+       ``flush_reads_in_intake``, checker ``rk_flush_checker``; loopback
+       test not yet written
    * - R5
      - MemRead X allocates way 3 of set s, written back two cycles later.
        MemRead Y of set s reads the old row in between, sees way 3 free and
@@ -182,8 +184,9 @@ counterexample runs that reverse each settled rule by
      - Before fetching a ring line that the filter reports host-held, the
        engine recalls its region and waits for RecallAck. While the filter is
        untrusted it first waits for DeviceFlushDone.
-     - not yet written (loopback test of a command ring written by a CPU
-       and fetched while the line is host-held)
+     - checker ``rk_maint_checker`` (every fetch follows a drain of its
+       region); loopback test not yet written (a command ring written by a
+       CPU and fetched while the line is host-held)
    * - S3
      - A GPU write miss sends RdUnique for the partially written sectors
        only. A CPU cache holding the line Modified with other dirty sectors

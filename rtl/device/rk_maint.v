@@ -81,6 +81,8 @@ module rk_maint (
   localparam COMMAND_SHIFT = $clog2(`RK_CMD_BYTES);
   localparam BEAT_SHIFT = $clog2(`RK_AXI_STRB_W);
   localparam LIMIT_W = ADDR_W + 1;
+  localparam IRQ_SPARE_LOW = `RK_CMD_IRQ + 1;
+  localparam IRQ_SPARE_HIGH = `RK_CMD_IRQ + 7;
 
   localparam STATE_W = 4;
   localparam [STATE_W-1:0] IDLE = 4'd0;
@@ -150,20 +152,20 @@ module rk_maint (
   // Malformed commands
   //
   // A field that the opcode does not use must be zero, like the reserved bits.
-  wire reserved_set = (command_reg[`RK_CMD_IRQ+7:`RK_CMD_IRQ+1] != 7'd0) ||
-      (command_reg[`RK_CMD_ZERO_WORD0] != 46'd0) || (command_reg[`RK_CMD_ZERO_ADDR] != 12'd0) ||
-      (command_reg[`RK_CMD_ZERO_LIMIT] != 75'd0);
+  wire reserved_set = (|command_reg[IRQ_SPARE_HIGH:IRQ_SPARE_LOW]) ||
+      (|command_reg[`RK_CMD_ZERO_WORD0]) || (|command_reg[`RK_CMD_ZERO_ADDR]) ||
+      (|command_reg[`RK_CMD_ZERO_LIMIT]);
   wire size_used = is_flush;
   wire addr_used = is_flush || is_drain;
   wire limit_used = is_drain;
   wire unused_set = (!size_used && (size_field != 2'd0)) ||
       (!addr_used && (addr_field != {ADDR_W{1'b0}})) ||
       (!limit_used && (limit_field != {LIMIT_W{1'b0}}));
-  wire page_misaligned = big_page ? (addr_field[BIG_PAGE_OFFSET_W-1:0] != 16'd0) :
-      (addr_field[PAGE_OFFSET_W-1:0] != 12'd0);
+  wire page_misaligned = big_page ? (|addr_field[BIG_PAGE_OFFSET_W-1:0]) :
+      (|addr_field[PAGE_OFFSET_W-1:0]);
   wire flush_bad = is_flush && (size_field[1] || page_misaligned);
-  wire drain_bad = is_drain && ((addr_field[REGION_OFFSET_W-1:0] != 10'd0) ||
-      (limit_field[REGION_OFFSET_W-1:0] != 10'd0) ||
+  wire drain_bad = is_drain && ((|addr_field[REGION_OFFSET_W-1:0]) ||
+      (|limit_field[REGION_OFFSET_W-1:0]) ||
       (limit_field <= {1'b0, addr_field}));
   wire malformed = !(is_flush || is_drain || is_fence) || reserved_set || unused_set ||
       flush_bad || drain_bad;

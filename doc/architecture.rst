@@ -2089,14 +2089,15 @@ Units not yet built
 -------------------
 
 The remote filter, the device-range proxy and the fabric port's recall path
-are specified but not in this release. Their protocol was model-checked first (see the protocol models
-page), and their RTL must follow the rules settled there. For the filter
-pipeline these are: an operation at the decide stage takes its set's row from
-the operation in write-back, or else from the previous cycle's write-back, and
-no operation reads the set RAM in a cycle when a write-back uses the port, so
-every operation on one set still in flight is seen; a set starts at most one
-victim recall at a time; a host request that needs a victim while no recall
-tracker is free parks and puts its set in the victim queue once, and a freed
-tracker gives the head of the queue a victim pick, which re-queues the set if
-the tracker was taken meanwhile and drops it if the set no longer needs one;
-and a drain that meets a busy set or no free tracker retries the entry later.
+are specified but not in this release. Their protocol was model-checked first
+(see the protocol models page), and their RTL must follow the rules settled
+there. For the filter pipeline these are: an operation at the decide stage
+takes its set's row from the operation in write-back, or else from the
+previous cycle's write-back, and no operation reads the set RAM in a cycle
+when a write-back uses the port, so every operation on one set still in flight
+is seen; a set starts at most one victim recall at a time; a host request that
+needs a victim while no recall tracker is free parks and puts its set in the
+victim queue once, and a freed tracker gives the head of the queue a victim
+pick, which re-queues the set if the tracker was taken meanwhile and drops it
+if the set no longer needs one; and a drain that meets a busy set or no free
+tracker retries the entry later.

@@ -128,16 +128,6 @@ module rk_host_handler #(
     end
   endfunction
 
-  function [TRACKERS-1:0] onehot_of;
-    input [INDEX_W-1:0] index;
-    integer entry;
-    begin
-      for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
-        onehot_of[entry] = (index == entry[INDEX_W-1:0]);
-      end
-    end
-  endfunction
-
   function [`RK_SLOT_W-1:0] header_of;
     input [`RK_OPCODE_W-1:0] opcode;
     input [`RK_ERR_W-1:0] error;
@@ -197,6 +187,7 @@ module rk_host_handler #(
   // Intake and allocation
   reg                       next_free_valid_reg;
   reg  [       INDEX_W-1:0] next_free_reg;
+  reg  [      TRACKERS-1:0] next_free_onehot_reg;
   reg  [       COUNT_W-1:0] free_count_reg;
   wire                      hop_queue_ready;
   wire                      new_valid;
@@ -239,11 +230,16 @@ module rk_host_handler #(
       .bad_wrt     (bad_wrt)
   );
 
-  // The lowest free tracker is found a cycle ahead, leaving out the one
-  // taken in this cycle
-  wire [TRACKERS-1:0] alloc_onehot = new_valid ? onehot_of(next_free_reg) : {TRACKERS{1'b0}};
-  wire [TRACKERS-1:0] free_left = free_vector & ~alloc_onehot;
-  wire [TRACKERS-1:0] free_lowest = free_left & (~free_left + 1'b1);
+  // The lowest free tracker is found a cycle ahead, both with and without the
+  // one offered now, and the allocation only picks between the two. This
+  // keeps the REQ opcode check off the priority encoder.
+  wire [TRACKERS-1:0] free_after = free_vector & ~next_free_onehot_reg;
+  wire [TRACKERS-1:0] free_lowest = free_vector & (~free_vector + 1'b1);
+  wire [TRACKERS-1:0] after_lowest = free_after & (~free_after + 1'b1);
+  wire [INDEX_W-1:0] free_index = index_of(free_lowest);
+  wire [INDEX_W-1:0] after_index = index_of(after_lowest);
+  wire free_any = (free_vector != {TRACKERS{1'b0}});
+  wire after_any = (free_after != {TRACKERS{1'b0}});
 
   // Answer picks and releases
   reg rsp_valid_reg;
@@ -266,10 +262,12 @@ module rk_host_handler #(
     if (!rst_n) begin
       next_free_valid_reg <= 1'b0;
       next_free_reg <= {INDEX_W{1'b0}};
+      next_free_onehot_reg <= {TRACKERS{1'b0}};
       free_count_reg <= ALL_FREE;
     end else begin
-      next_free_valid_reg <= (free_left != {TRACKERS{1'b0}});
-      next_free_reg <= index_of(free_lowest);
+      next_free_valid_reg <= new_valid ? after_any : free_any;
+      next_free_reg <= new_valid ? after_index : free_index;
+      next_free_onehot_reg <= new_valid ? after_lowest : free_lowest;
       free_count_reg <= free_count_reg + {{(COUNT_W - 2) {1'b0}}, releases} -
           {{(COUNT_W - 1) {1'b0}}, new_valid};
     end

@@ -2067,7 +2067,15 @@ Timing
 The longest paths are the picks: a 128-way round robin, the encoding of the
 grant and the table read of the line go into an output register in one
 cycle. The line compare at the chain step is 128 compares of 45 bits and an
-encoder, with nothing else in that cycle.
+encoder, with nothing else in that cycle. The next free tracker is found for
+both outcomes of the current allocation and kept one-hot as well, so the REQ
+opcode check only selects between two registered candidates.
+
+Synthesized alone at full size (``make synth-unit-rk_host_handler``), the
+handler has about 141,000 cells, 20,500 flops and 34 register-file tiles, and
+meets the 2.5 ns clock by 51 ps in the synthesis tool's layout estimate. It
+misses by 128 ps before the tool's repair, on paths from the tracker states
+through the round-robin masks of the RSP, invalidation, DAT and AR picks.
 
 Device agent top
 ----------------

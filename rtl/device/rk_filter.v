@@ -94,6 +94,7 @@ module rk_filter #(
   wire [        TRACKER_W-1:0] done_tracker;
   wire [            SET_W-1:0] done_set;
   wire [                  2:0] done_way;
+  wire                         done_pending;
   wire                         tracker_free;
   wire [        TRACKER_W-1:0] tracker_free_index;
   wire                         claim_valid;
@@ -148,6 +149,7 @@ module rk_filter #(
       .s_done_tracker    (done_tracker),
       .s_done_set        (done_set),
       .s_done_way        (done_way),
+      .done_pending      (done_pending),
       .tracker_free      (tracker_free),
       .tracker_free_index(tracker_free_index),
       .claim_valid       (claim_valid),
@@ -207,6 +209,7 @@ module rk_filter #(
       .m_done_tracker    (done_tracker),
       .m_done_set        (done_set),
       .m_done_way        (done_way),
+      .done_pending      (done_pending),
       .recalls_in_flight (recalls_in_flight),
       .stat_recall_done  (stat_recall_done),
       .evt_protocol_error(evt_protocol_error)

@@ -47,6 +47,7 @@ module rk_filter_pipe #(
     input  wire [TRACKER_W-1:0] s_done_tracker,
     input  wire [    SET_W-1:0] s_done_set,
     input  wire [          2:0] s_done_way,
+    input  wire                 done_pending,
 
     // Recall tracker allocation
     input  wire                         tracker_free,
@@ -112,6 +113,7 @@ module rk_filter_pipe #(
   reg [2:0] s1_way_reg;
   reg [`RK_LOOKUP_ID_W-1:0] s1_id_reg;
   reg s1_held_reg;
+  reg s1_untrusted_reg;
   reg [TAG_W:0] s1_low_reg;
   reg [TAG_W+1:0] s1_high_reg;
 
@@ -125,6 +127,7 @@ module rk_filter_pipe #(
   reg [2:0] s2_way_reg;
   reg [`RK_LOOKUP_ID_W-1:0] s2_id_reg;
   reg s2_held_reg;
+  reg s2_untrusted_reg;
   reg [ROW_W-1:0] s2_row_reg;
   reg [WAYS-1:0] s2_in_range_reg;
   reg s2_same_s3_reg;
@@ -186,8 +189,10 @@ module rk_filter_pipe #(
   wire issue_pick = issue_open && !s_done_valid && !s_hop_valid && pick_wanted;
   wire walk_wanted = s_walk_valid;
   wire issue_walk = issue_open && !s_done_valid && !s_hop_valid && !pick_wanted && walk_wanted;
-  wire lookup_open = init_reg ||
-      (!port_busy && !s_done_valid && !s_hop_valid && !pick_wanted && !walk_wanted);
+  // A lookup also waits while a RecallAck has not reached the pipeline, so
+  // that every lookup taken after the RecallAck sees the entry freed.
+  wire lookup_open = init_reg || (!port_busy && !s_done_valid && !done_pending && !s_hop_valid &&
+      !pick_wanted && !walk_wanted);
   wire issue_lookup = active_reg && lookup_open && s_lookup_valid;
   wire issue_read = issue_done || issue_host || issue_pick || issue_walk ||
       (issue_lookup && !init_reg);
@@ -364,7 +369,7 @@ module rk_filter_pipe #(
 
         KIND_HOST: begin
           if (s2_write_reg) begin
-            if (!line_present && trusted) begin
+            if (!line_present && !s2_untrusted_reg) begin
               result = `RK_HOP_UNCOVERED;
             end
           end else if (hit_valid) begin
@@ -493,6 +498,7 @@ module rk_filter_pipe #(
     s1_way_reg <= s_done_way;
     s1_id_reg <= s_lookup_id;
     s1_held_reg <= init_reg;
+    s1_untrusted_reg <= !trusted;
     s1_low_reg <= issue_low;
     s1_high_reg <= issue_high;
 
@@ -506,6 +512,7 @@ module rk_filter_pipe #(
     s2_way_reg <= s1_way_reg;
     s2_id_reg <= s1_id_reg;
     s2_held_reg <= s1_held_reg;
+    s2_untrusted_reg <= s1_untrusted_reg;
     s2_row_reg <= ram_rdata;
     s2_in_range_reg <= read_in_range;
     s2_same_s3_reg <= s1_set_reg == s2_set_reg;
@@ -518,7 +525,7 @@ module rk_filter_pipe #(
 
     // Outputs
     lookup_id_reg <= s2_id_reg;
-    lookup_held_reg <= s2_held_reg || !trusted || line_present;
+    lookup_held_reg <= s2_held_reg || s2_untrusted_reg || line_present;
     hop_tracker_reg <= s2_tracker_reg;
     hop_result_reg <= result;
     wake_set_reg <= s2_set_reg;

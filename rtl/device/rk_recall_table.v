@@ -50,6 +50,7 @@ module rk_recall_table #(
     output wire [TRACKER_W-1:0] m_done_tracker,
     output wire [    SET_W-1:0] m_done_set,
     output wire [          2:0] m_done_way,
+    output wire                 done_pending,
 
     // Statistics
     output wire [$clog2(TRACKERS):0] recalls_in_flight,
@@ -297,6 +298,7 @@ module rk_recall_table #(
   assign m_done_tracker     = done_tracker_reg;
   assign m_done_set         = done_set_reg;
   assign m_done_way         = done_way_reg;
+  assign done_pending       = |done_vector;
   assign recalls_in_flight  = busy_count_reg;
   assign stat_recall_done   = ack_done_reg;
   assign evt_protocol_error = ack_error_reg;

@@ -1601,19 +1601,258 @@ checker                             rules
                                     MSHRs, oldest mark first
 ==================================  ==============================================
 
+Remote filter (``rk_filter``)
+-----------------------------
+
+The filter remembers, for every 1 KB region of GPU memory that a host cache
+may hold lines of, which of its eight lines were granted to the host. It sits
+between the host-request handler, which inserts lines, and the GPU L2, which
+looks lines up, and it evicts regions from the host with its own recall
+trackers when a set runs out of ways. ``rk_filter`` holds the trust flag and
+the entry count and connects the parts below.
+
+=======================  ==========================================================
+module                   contents
+=======================  ==========================================================
+``rk_filter_pipe``       issue, the set RAM, the four-stage pipeline, pseudo-LRU
+                         and victim-queue flags per set, the victim queue
+``rk_recall_table``      the 32 recall trackers, the answer count, Recall output
+                         and RecallAck intake
+``rk_filter_walk``       the drain walk
+=======================  ==========================================================
+
+Sets and entries
+~~~~~~~~~~~~~~~~
+
+A line's region number is its line address without the low three bits. The
+low ``SET_W`` bits of the region number (10 at 8,192 entries) pick the set and
+the rest are the tag. A set is one row of the set RAM, eight entries side by
+side, way 0 in the low bits.
+
+=================  ==============  ================================================
+entry field        bits (full)     meaning
+=================  ==============  ================================================
+present            7:0             line *n* of the region was granted to the host
+tag                39:8            region number above the set bits
+state              41:40           0 invalid, 1 valid, 2 recalling
+=================  ==============  ================================================
+
+At full size a row is 336 bits and the RAM is one ``rk_ram_sp`` of 1,024 rows,
+which synthesis builds from 44 macros. The 64-entry loopback size has 8 sets
+with 39-bit tags. Per set we also keep, in flops, seven tree pseudo-LRU bits
+and two flags of the victim queue (queued, and starved: a request parked on
+the full set since its last recall completed). After reset the pipeline
+writes a zero row into every set, one a cycle, before it takes host
+operations (1,024 cycles at full size). Lookups are taken during that time
+and answer host-held, since the filter cannot be trusted yet anyway.
+
+Pipeline
+~~~~~~~~
+
+Every operation passes the same four stages. One operation enters per cycle,
+picked in this order: a recall completion, a host operation, a victim pick, a
+drain step, a lookup.
+
+=====  =====================================================================
+stage  work
+=====  =====================================================================
+0      pick the operation and read its set from the RAM
+1      register the row, compare it with the drain range, and compare the set
+       with the two operations ahead
+2      decide: take the newest row, compare the eight tags, choose the action,
+       update pseudo-LRU and the set flags, claim a recall tracker
+3      write the row back if it changed, and drive the results on
+       ``m_hop``, ``m_lookup``, ``m_wake`` and ``m_snap``
+=====  =====================================================================
+
+The RAM has a single port, so a write-back takes the port for its cycle and
+no operation enters in that cycle. Lookups, completions that find nothing to
+change, and host operations whose presence bit is already set do not write.
+Results therefore leave three cycles after an operation is taken, in the
+order operations were taken. Wakes leave from the same stage, so a wake
+always follows the PARKED results that it releases. A request that parks
+after a wake of its set was decided after that completion, and the set then
+has a recall under way or queued that will wake it again.
+
+An operation reads its row in stage 0, but two older operations may still
+change that set: the one in write-back while it decides, and the one that
+wrote back in the cycle before. Anything older had written back before the
+read, because no read shares a cycle with a write-back. At decide the row is
+taken from stage 3 when that operation changed the same set, else from a
+register holding the previous cycle's write-back when it was of the same
+set, else from the RAM. The set compares for both are done in stage 1, so
+decide only sees two select bits. Our depth is the protocol model's (read,
+data, decide, write-back), so its rule maps one to one: stage 3 is the
+model's write-back stage and the register is its previous write-back.
+
+For example, take a MemRead H of a new region R and lookups L1 and L2 of its
+line, entering in cycles 1, 2 and 3. H decides in cycle 3 and writes back in
+cycle 4, so nothing enters in cycle 4. L1 decides in cycle 4 with H's row from
+stage 3. L2 read the set in cycle 3, before H's write, and decides in cycle 5
+with H's row from the previous write-back. Both answer host-held.
+
+Pseudo-LRU bits, the queued and starved flags and the tracker claim are read
+and written only at decide, so they need no bypass. Trust is sampled when an
+operation is taken and travels with it.
+
+A RecallAck reaches the pipeline two cycles after it arrives (the tracker
+turns DONE, then enters the completion register). Lookups are held off while
+a tracker is DONE, so a lookup taken after a RecallAck decides after its
+completion and answers not held, as the specification requires. Host
+operations are not held off, because a request decided before the completion
+parks and is replayed by its wake.
+
+Operations
+~~~~~~~~~~
+
+=======================  ===============================================================
+operation                decision
+=======================  ===============================================================
+lookup                   host-held if the filter is untrusted, or if an entry of the
+                         region is valid or recalling with the line's presence bit set
+MemWrite check           GRANTED if the line is covered as above or the filter is
+                         untrusted, else UNCOVERED. It never parks or writes
+insert, region valid     set the presence bit, touch pseudo-LRU, GRANTED
+insert, recalling        PARKED
+insert, free way         new valid entry in the lowest free way with the line's bit,
+                         touch pseudo-LRU, GRANTED
+insert, set full         PARKED. If no entry of the set is recalling: start a recall
+                         of the pseudo-LRU way when a tracker is free and the victim
+                         queue is empty, else mark the set starved and queue it
+                         unless it is queued already
+recall completion        clear the entry, release the tracker, wake the set, clear
+                         starved
+victim pick              if the set is starved, full and has no recall: start one when
+                         a tracker is free, else queue the set again. Otherwise drop
+                         it. Either way the set is no longer queued unless queued
+                         again
+drain step               if the set has no recall and a tracker is free, start a
+                         recall of the lowest valid entry in the range. Report
+                         whether the range still has an entry in the set
+=======================  ===============================================================
+
+A set never has more than one entry recalling. A host operation on a full
+set with a recall under way parks and waits for that recall, and the drain
+leaves such a set for its next pass. A victim is therefore only chosen when
+all eight entries are valid, and the pseudo-LRU way is always one of them.
+
+Pseudo-LRU is touched by a grant or insertion only. A wake (``m_wake_set``)
+tells the handler to offer every operation parked on the set again. A
+starved set keeps at most one place in the victim queue, so the queue
+(``rk_fifo_ram`` of one entry per set) never fills. A victim pick enters
+only while a tracker is free, one at a time, and takes the queue head. The
+tracker can still be claimed by an operation ahead of it, and the set then
+goes to the back of the queue. We start a new recall from a host operation
+only while the queue is empty, so a set that waited is served first.
+
+Recall trackers
+~~~~~~~~~~~~~~~
+
+A tracker is claimed at decide and loaded with the region, mask and way in
+the next cycle, when ``m_snap_valid`` shows the region to the handler. The
+mask is the entry's presence bits, which cannot change while it recalls.
+
+============  ==============================================================
+state         exit
+============  ==============================================================
+SNAP          next cycle (``s_recall_blocked`` is not valid yet)
+BLOCKED       ``s_recall_blocked[r]`` low: READY if the link port holds no
+              answer, else DRAINING
+DRAINING      the link port holds no answer: READY
+READY         chosen by round robin for the Recall output register: OFFERED
+OFFERED       taken with the link up: SENT, taken while down: READY
+SENT          RecallAck: DONE. ``link_down``: READY, so it is sent again
+DONE          handed to the pipeline as a completion: COMPLETING
+COMPLETING    the completion decides: FREE
+============  ==============================================================
+
+The Recall must leave after every answer that the blocking handler trackers
+handed to the link port. ``tx_answers_taken`` and ``tx_answers_sent`` count
+DAT and RSP answers together, and the packer can send an RSP answer taken
+later ahead of a DAT answer held back by DAT credits. A sent count that
+reaches the count taken at the unblock therefore does not prove that those
+answers left. We keep the number of answers held by the link port (taken
+minus sent, zero while the link is down) and wait for a cycle in which it is
+zero. Under an unbroken stream of handler answers a recall can wait for that
+cycle longer than it strictly needs to.
+
+A Recall is offered only while ``link_up`` is high, and once offered it stays
+until taken. A RecallAck for a tracker that is not SENT is counted in
+``evt_protocol_error`` and changes nothing, so a late duplicate cannot free
+an entry. ``stat_recall_done`` pulses for the other RecallAcks,
+``stat_recall`` for each tracker claimed, ``stat_victim_wait`` when a host
+operation queues its set, and ``stat_parked`` for each PARKED result.
+``recalls_in_flight`` counts trackers that are not FREE and
+``filter_valid_count`` the entries that are valid or recalling.
+
+Drain walk
+~~~~~~~~~~
+
+The walk visits the sets that the range maps to, starting at the set of
+``first``, and sends one drain step at a time into the pipeline, so a step
+takes four cycles and a pass over all 1,024 sets about 4,100. Comparing
+42-bit region numbers in the pipeline would cost a stage, so the walk turns
+the range into tag bounds for the set it visits: a region of set *s* with tag
+*t* lies in [first, limit) when *t* is at least first's tag (plus one if *s*
+is below first's set) and below limit's tag (plus one if *s* is below
+limit's set). Stage 1 compares the row's eight tags with these bounds.
+
+A pass that meets any entry of the range, recalling or not, or a set whose
+row came from a bypass, is followed by another pass. The drain ends with
+``m_drain_done`` after the first pass that finds nothing. A 4 KB range
+touches four sets and ends a few cycles after its last RecallAck, while a
+range of 1,024 regions or more visits every set each pass. A set recalls one
+entry at a time, so a range that fills a set needs at least eight passes and
+eight RecallAck round trips. Regions that a host request inserts into the
+range while the drain runs are recalled if a later pass sees them, and the
+driver should keep the host away from the range for the drain to end.
+
+Checkers
+~~~~~~~~
+
+==============================  ================================================
+checker                         rules
+==============================  ================================================
+``rk_filter_checker``           handshakes of lookups, host operations, drains
+                                and Recall; no ready in reset; every lookup and
+                                host operation answered three cycles after it was
+                                taken, in order; lookups held while untrusted;
+                                MemWrite never parked, an insert never
+                                UNCOVERED; counts within their sizes; a protocol
+                                error only on a RecallAck; Recall header well
+                                formed
+``rk_filter_pipe_checker``      the row at decide equals the checker's own copy
+                                of the set as last decided; one issue per cycle;
+                                no read in a write-back or clear cycle; one entry
+                                per region, one recall per set and legal entries
+                                in every written row; a completion finds its
+                                entry recalling; a victim is valid; the victim
+                                queue has room for every push
+``rk_recall_table_checker``     claim only of a free tracker and release only of
+                                a completing one; busy count; no two trackers on
+                                one set; a Recall offered only unblocked, while
+                                up and for the offered tracker; the link port
+                                never sends more answers than it took
+==============================  ================================================
+
+Timing
+~~~~~~
+
+Synthesized alone at full size (``make synth-unit-rk_filter``), the filter
+is about 56,000 cells, 13,200 of them flops, with 44 RAM macros for the sets
+and 8 for the victim queue. It meets 2.5 ns at the slow corner by 88 ps in the
+synthesis estimate. Before the synthesis tool's repair the worst slack is
+-1,179 ps, on the set RAM address, which the port select drives into all 44
+macros, and layout must buffer that net as the estimate assumes. The decide
+stage has about 600 ps to spare before repair. Its latest path runs from the
+set number through the pseudo-LRU read to the victim's tag. The latest path
+after repair is the drain walk's 43-bit range subtraction, which has a cycle
+of its own.
+
 Units not yet built
 -------------------
 
-The remote filter, the host-request handler, the maintenance engine, the
-device-range proxy and the fabric port's recall path are specified but not in
-this release. Their protocol was model-checked first (see the protocol models
-page), and their RTL must follow the rules settled there. For the filter
-pipeline these are: an operation at the decide stage takes its set's row from
-the operation in write-back, or else from the previous cycle's write-back, and
-no operation reads the set RAM in a cycle when a write-back uses the port, so
-every operation on one set still in flight is seen; a set starts at most one
-victim recall at a time; a host request that needs a victim while no recall
-tracker is free parks and puts its set in the victim queue once, and a freed
-tracker gives the head of the queue a victim pick, which re-queues the set if
-the tracker was taken meanwhile and drops it if the set no longer needs one;
-and a drain that meets a busy set or no free tracker retries the entry later.
+The host-request handler, the maintenance engine, the device-range proxy and
+the fabric port's recall path are specified but not in this release. Their
+protocol was model-checked first (see the protocol models page), and their
+RTL must follow the rules settled there.

@@ -166,13 +166,24 @@ recalling filter entry of its region. A lookup accepted after a host request
 has set a line's presence bit (the cycle that request's invalidation is
 offered on ``m_inval``, or earlier) answers host-held for that line. A lookup
 accepted after the RecallAck that frees an entry answers not held for its
-lines, unless a later host request set them again. ``s_lookup_ready`` is high
-in every cycle the filter pipeline does not give to a recall completion, a
-host request, a victim pick or a drain step, so lookups run at one a cycle
-except in those cycles. Under a stream of one host request a cycle lookups
-stall, and since each host request also needs a GDDR access and an
-invalidation acknowledgement, a host request stream beyond a few per ten
-cycles is not expected in practice.
+lines, unless a later host request set them again. A lookup is judged
+untrusted if it was taken before DeviceFlushDone arrived.
+
+``s_lookup_ready`` is low in a cycle that the filter pipeline gives to a
+recall completion, a host request, a victim pick or a drain step, in the
+write-back cycle of an operation that changed its set, and while a RecallAck
+waits to enter the pipeline. Otherwise lookups are taken one a cycle. A host
+request that sets a presence bit or inserts a region therefore takes two
+cycles from lookups and one that changes nothing takes one. At one inserting
+host request every ten cycles, for example, lookups still run at 0.8 a cycle.
+Under host requests offered in every cycle lookups stall for as long as the
+stream lasts (an inserting stream runs at one request every two cycles), but
+each host request also needs a GDDR access and an invalidation
+acknowledgement, so a stream beyond a few per ten cycles is not expected in
+practice. A drain step takes one cycle in four, or two when it starts a
+recall. After a device-agent reset the filter clears its sets, one a cycle
+(1,024 cycles at the shipped size). Lookups are taken during the clear and
+answer host-held, and host requests wait until it is over.
 
 Remote filter
 ~~~~~~~~~~~~~
@@ -187,11 +198,14 @@ a recall tracker (32) sends Recall for its region with its present lines.
 An entry stays recalling, and its lines host-held, until its RecallAck
 returns; the way is then freed. Presence bits clear only then.
 
-A host request whose region is recalling, or whose set has no free way and
-no victim, parks and is replayed when a recall of that set completes. This
-is the retry of a host request that races a recall. When a victim is needed
-and no recall tracker is free, the set waits in a victim queue served by the
-next free tracker, so no parked request waits forever. A MemWrite is never
+A host request whose region is recalling, or whose set has no free way,
+parks and is replayed when a recall of that set completes. This is the retry
+of a host request that races a recall. A set has at most one entry
+recalling, so a request that parks on a full set starts a recall only if
+none is under way in the set. When no recall tracker is free, or other sets
+already wait for one, the set waits in a victim queue served by the next
+free tracker, so no parked request waits forever. A wake of a set replays
+every request whose PARKED result came before it. A MemWrite is never
 parked and never inserts. The device sends Recall for a region only after
 every answer to a host request that set a presence bit in that region has
 left the device in a flit, so the host agent receives those answers first.
@@ -202,7 +216,9 @@ A MemWrite to a line the filter does not cover is performed in any case; it
 is normal while the filter is untrusted and is logged as a protocol error
 otherwise. After a host-agent reset the filter is kept, and recalls that had
 no RecallAck are sent again once the link is up. A RecallAck for no
-outstanding recall is a protocol error and changes nothing.
+outstanding recall is a protocol error and changes nothing. A drain ends
+only after a walk of its range has found no entry valid or recalling, so host
+requests that keep inserting regions of the range delay its end.
 
 Host-request handler
 ~~~~~~~~~~~~~~~~~~~~

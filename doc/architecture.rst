@@ -1644,7 +1644,8 @@ and two flags of the victim queue (queued, and starved: a request parked on
 the full set since its last recall completed). After reset the pipeline
 writes a zero row into every set, one a cycle, before it takes host
 operations (1,024 cycles at full size). Lookups are taken during that time
-and answer host-held, since the filter cannot be trusted yet anyway.
+and answer host-held, and ``filter_trusted`` rises only after the clear, even
+when DeviceFlushDone came earlier.
 
 Pipeline
 ~~~~~~~~

@@ -166,8 +166,9 @@ recalling filter entry of its region. A lookup accepted after a host request
 has set a line's presence bit (the cycle that request's invalidation is
 offered on ``m_inval``, or earlier) answers host-held for that line. A lookup
 accepted after the RecallAck that frees an entry answers not held for its
-lines, unless a later host request set them again. A lookup is judged
-untrusted if it was taken before DeviceFlushDone arrived.
+lines, unless a later host request set them again. A lookup taken while the
+filter is untrusted answers host-held even if it is answered after the
+filter became trusted.
 
 ``s_lookup_ready`` is low in a cycle that the filter pipeline gives to a
 recall completion, a host request, a victim pick or a drain step, in the
@@ -183,7 +184,8 @@ acknowledgement, so a stream beyond a few per ten cycles is not expected in
 practice. A drain step takes one cycle in four, or two when it starts a
 recall. After a device-agent reset the filter clears its sets, one a cycle
 (1,024 cycles at the shipped size). Lookups are taken during the clear and
-answer host-held, and host requests wait until it is over.
+answer host-held, host requests wait until it is over, and the filter is
+trusted only after both the clear and DeviceFlushDone.
 
 Remote filter
 ~~~~~~~~~~~~~
@@ -211,7 +213,8 @@ every answer to a host request that set a presence bit in that region has
 left the device in a flit, so the host agent receives those answers first.
 
 After a device-agent reset the filter is empty and untrusted: every lookup
-answers host-held until DeviceFlushDone arrives (``STATUS.FILTER_TRUSTED``).
+answers host-held until DeviceFlushDone has arrived and the sets have been
+cleared (``STATUS.FILTER_TRUSTED``).
 A MemWrite to a line the filter does not cover is performed in any case; it
 is normal while the filter is untrusted and is logged as a protocol error
 otherwise. After a host-agent reset the filter is kept, and recalls that had

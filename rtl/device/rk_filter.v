@@ -4,7 +4,8 @@
 // may hold. One set pipeline serves recall completions, host operations,
 // victim picks, drain steps and GPU lookups in that order, and 32 recall
 // trackers evict victims from the host. The filter is untrusted, and every
-// lookup answers host-held, from reset until DeviceFlushDone.
+// lookup answers host-held, from reset until DeviceFlushDone has arrived and
+// the sets have been cleared.
 `include "rk_defs.vh"
 
 module rk_filter #(
@@ -88,6 +89,10 @@ module rk_filter #(
     end
   end
 
+  // Lookups use the filter only once its sets are cleared
+  wire                         init_busy;
+  wire                         trusted = trusted_reg && !init_busy;
+
   // Pipeline and recall trackers
   wire                         done_valid;
   wire                         done_ready;
@@ -116,7 +121,6 @@ module rk_filter #(
   wire                         walk_result_dirty;
   wire                         inserted;
   wire                         freed;
-  wire                         init_busy;
 
   rk_filter_pipe #(
       .ENTRIES  (ENTRIES),
@@ -126,7 +130,7 @@ module rk_filter #(
   ) u_pipe (
       .clk               (clk),
       .rst_n             (rst_n),
-      .trusted           (trusted_reg),
+      .trusted           (trusted),
       .s_lookup_valid    (s_lookup_valid),
       .s_lookup_ready    (s_lookup_ready),
       .s_lookup_line     (s_lookup_line),
@@ -252,10 +256,10 @@ module rk_filter #(
   assign m_snap_valid       = start_valid;
   assign m_snap_recall      = start_tracker;
   assign m_snap_region      = start_region;
-  assign filter_trusted     = trusted_reg;
+  assign filter_trusted     = trusted;
   assign filter_valid_count = valid_count_reg;
   assign stat_recall        = start_valid;
 
-  wire unused_ok = &{1'b0, start_set, init_busy, HOST_TRACKERS[0]};
+  wire unused_ok = &{1'b0, start_set, HOST_TRACKERS[0]};
 
 endmodule

@@ -1,13 +1,11 @@
 // Remote filter set pipeline
 //
-// Every operation reads its set from the single-port set RAM at issue, gets
-// the row one cycle later and decides in the third cycle; an operation that
-// changes the row writes it back in the fourth cycle, and nothing is issued
-// in that cycle because the write holds the port. At decide the row comes from
-// the write-back in flight or, failing that, from the previous cycle's
-// write-back, which covers every older operation on the set still in flight.
-// Pseudo-LRU bits and the victim-queue flags of each set live in flops and are
-// read and written only at decide.
+// An operation reads its set from the single-port set RAM, decides two cycles
+// later and, if it changed the row, writes it back in the next cycle, when
+// nothing else may use the port. At decide the row comes from the write-back
+// in flight, else from the previous cycle's write-back, else from the RAM,
+// which covers every older operation on the set. Pseudo-LRU bits and the
+// victim-queue flags of each set are flops, read and written only at decide.
 `include "rk_defs.vh"
 
 module rk_filter_pipe #(
@@ -72,7 +70,7 @@ module rk_filter_pipe #(
     output wire             walk_result_valid,
     output wire             walk_result_dirty,
 
-    // Statistics
+    // Statistics and status
     output wire inserted,
     output wire freed,
     output wire stat_victim_wait,
@@ -189,6 +187,7 @@ module rk_filter_pipe #(
   wire issue_pick = issue_open && !s_done_valid && !s_hop_valid && pick_wanted;
   wire walk_wanted = s_walk_valid;
   wire issue_walk = issue_open && !s_done_valid && !s_hop_valid && !pick_wanted && walk_wanted;
+
   // A lookup also waits while a RecallAck has not reached the pipeline, so
   // that every lookup taken after the RecallAck sees the entry freed.
   wire lookup_open = init_reg || (!port_busy && !s_done_valid && !done_pending && !s_hop_valid &&
@@ -228,10 +227,13 @@ module rk_filter_pipe #(
     end
   end
 
+  wire [`RK_HOST_TRACKER_W-1:0] issue_tracker =
+      issue_done ? {{(`RK_HOST_TRACKER_W - TRACKER_W) {1'b0}}, s_done_tracker} : s_hop_tracker;
+
   // Set RAM port: write-back first, then the clear after reset, then reads
   wire [SET_W-1:0] ram_addr = port_busy ? s3_set_reg : init_reg ? init_set_reg : issue_set;
-  wire             ram_we = port_busy || init_reg;
-  wire             ram_en = ram_we || issue_read;
+  wire ram_we = port_busy || init_reg;
+  wire ram_en = ram_we || issue_read;
   wire [ROW_W-1:0] ram_wdata = port_busy ? s3_row_reg : {ROW_W{1'b0}};
   wire [ROW_W-1:0] ram_rdata;
 
@@ -488,53 +490,52 @@ module rk_filter_pipe #(
     end
 
     // Issue to s1
-    s1_kind_reg <= issue_kind;
-    s1_set_reg <= issue_set;
-    s1_tag_reg <= issue_tag;
-    s1_line_reg <= issue_line;
-    s1_tracker_reg      <= issue_done ? {{(`RK_HOST_TRACKER_W - TRACKER_W) {1'b0}}, s_done_tracker} :
-        s_hop_tracker;
-    s1_write_reg <= s_hop_write;
-    s1_way_reg <= s_done_way;
-    s1_id_reg <= s_lookup_id;
-    s1_held_reg <= init_reg;
-    s1_untrusted_reg <= !trusted;
-    s1_low_reg <= issue_low;
-    s1_high_reg <= issue_high;
+    s1_kind_reg           <= issue_kind;
+    s1_set_reg            <= issue_set;
+    s1_tag_reg            <= issue_tag;
+    s1_line_reg           <= issue_line;
+    s1_tracker_reg        <= issue_tracker;
+    s1_write_reg          <= s_hop_write;
+    s1_way_reg            <= s_done_way;
+    s1_id_reg             <= s_lookup_id;
+    s1_held_reg           <= init_reg;
+    s1_untrusted_reg      <= !trusted;
+    s1_low_reg            <= issue_low;
+    s1_high_reg           <= issue_high;
 
     // s1 to s2
-    s2_kind_reg <= s1_kind_reg;
-    s2_set_reg <= s1_set_reg;
-    s2_tag_reg <= s1_tag_reg;
-    s2_line_reg <= s1_line_reg;
-    s2_tracker_reg <= s1_tracker_reg;
-    s2_write_reg <= s1_write_reg;
-    s2_way_reg <= s1_way_reg;
-    s2_id_reg <= s1_id_reg;
-    s2_held_reg <= s1_held_reg;
-    s2_untrusted_reg <= s1_untrusted_reg;
-    s2_row_reg <= ram_rdata;
-    s2_in_range_reg <= read_in_range;
-    s2_same_s3_reg <= s1_set_reg == s2_set_reg;
-    s2_same_written_reg <= s1_set_reg == s3_set_reg;
+    s2_kind_reg           <= s1_kind_reg;
+    s2_set_reg            <= s1_set_reg;
+    s2_tag_reg            <= s1_tag_reg;
+    s2_line_reg           <= s1_line_reg;
+    s2_tracker_reg        <= s1_tracker_reg;
+    s2_write_reg          <= s1_write_reg;
+    s2_way_reg            <= s1_way_reg;
+    s2_id_reg             <= s1_id_reg;
+    s2_held_reg           <= s1_held_reg;
+    s2_untrusted_reg      <= s1_untrusted_reg;
+    s2_row_reg            <= ram_rdata;
+    s2_in_range_reg       <= read_in_range;
+    s2_same_s3_reg        <= s1_set_reg == s2_set_reg;
+    s2_same_written_reg   <= s1_set_reg == s3_set_reg;
 
     // s2 to s3 and the previous write-back
-    s3_set_reg <= s2_set_reg;
-    s3_row_reg <= new_row;
-    written_row_reg <= s3_row_reg;
+    s3_set_reg            <= s2_set_reg;
+    s3_row_reg            <= new_row;
+    written_row_reg       <= s3_row_reg;
 
     // Outputs
-    lookup_id_reg <= s2_id_reg;
-    lookup_held_reg <= s2_held_reg || s2_untrusted_reg || line_present;
-    hop_tracker_reg <= s2_tracker_reg;
-    hop_result_reg <= result;
-    wake_set_reg <= s2_set_reg;
-    start_tracker_reg <= tracker_free_index;
-    start_set_reg <= s2_set_reg;
-    start_way_reg <= start_at;
-    start_tag_reg <= row[start_at*ENTRY_W+TAG_LSB+:TAG_W];
-    start_mask_reg <= row[start_at*ENTRY_W+PRESENT_LSB+:`RK_MASK_W];
-    push_set_reg <= s2_set_reg;
+    lookup_id_reg         <= s2_id_reg;
+    lookup_held_reg       <= s2_held_reg || s2_untrusted_reg || line_present;
+    hop_tracker_reg       <= s2_tracker_reg;
+    hop_result_reg        <= result;
+    wake_set_reg          <= s2_set_reg;
+    start_tracker_reg     <= tracker_free_index;
+    start_set_reg         <= s2_set_reg;
+    start_way_reg         <= start_at;
+    start_tag_reg         <= row[start_at*ENTRY_W+TAG_LSB+:TAG_W];
+    start_mask_reg        <= row[start_at*ENTRY_W+PRESENT_LSB+:`RK_MASK_W];
+    push_set_reg          <= s2_set_reg;
     walk_result_dirty_reg <= walk_dirty;
   end
 

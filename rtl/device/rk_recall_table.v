@@ -1,12 +1,10 @@
 // Recall trackers of the remote filter
 //
-// A tracker is claimed when the pipeline picks a victim, shows its region to
-// the handler on the snapshot port, and waits until the handler trackers that
-// answered into that region have handed their answers to the link port and
-// the link port has sent every answer it held. It then sends Recall on SNP,
-// waits for RecallAck and hands the completion back to the pipeline, which
-// frees the way and releases the tracker. Recalls sent before a link down are
-// sent again once the link is up.
+// A tracker is claimed when the pipeline picks a victim and shows its region
+// to the handler. Once the handler's answers into that region have reached
+// the link port and the link port holds no answer, it sends Recall on SNP and
+// waits for RecallAck, which it hands back to the pipeline as a completion.
+// Recalls sent before a link down are sent again once the link is up.
 `include "rk_defs.vh"
 
 module rk_recall_table #(

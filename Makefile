@@ -131,11 +131,13 @@ synth: $(addprefix synth-,$(BUILDS))
 
 # Layout unit by unit, since both builds are far above what one layout run
 # takes. Every unit is laid out from syn/unit/config.mk and the agents' SDC.
-PNR_UNITS := rk_link rk_packer rk_fabric_port rk_agent_regs
+PNR_UNITS := rk_link rk_packer rk_fabric_port rk_agent_regs rk_filter
 rk_link_LIST := host_agent
 rk_packer_LIST := host_agent
 rk_fabric_port_LIST := host_agent
 rk_agent_regs_LIST := host_agent
+rk_filter_LIST := device_agent
+rk_filter_PARAMS := ENTRIES 1024
 
 unit_flow_var = $(shell RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' \
 	$(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -161,9 +163,8 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call unit_layout_rules,$(unit))))
 
 # Synthesis of one unit alone at full size, with the library and SDC of the
 # layouts, for timing a unit apart from the rest of its build
-SYNTH_UNITS := $(PNR_UNITS) rk_coalescer rk_filter
+SYNTH_UNITS := $(PNR_UNITS) rk_coalescer
 rk_coalescer_LIST := device_agent
-rk_filter_LIST := device_agent
 
 define unit_synth_rules
 .PHONY: synth-unit-$(1)

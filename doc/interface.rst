@@ -181,11 +181,11 @@ Under host requests offered in every cycle lookups stall for as long as the
 stream lasts (an inserting stream runs at one request every two cycles), but
 each host request also needs a GDDR access and an invalidation
 acknowledgement, so a stream beyond a few per ten cycles is not expected in
-practice. A drain step takes one cycle in four, or two when it starts a
-recall. After a device-agent reset the filter clears its sets, one a cycle
-(1,024 cycles at the shipped size). Lookups are taken during the clear and
-answer host-held, host requests wait until it is over, and the filter is
-trusted only after both the clear and DeviceFlushDone.
+practice. A drain takes one cycle in four from lookups while it runs, and
+one more for each recall it starts. After a device-agent reset the filter
+clears its sets, one a cycle (1,024 cycles at the shipped size). Lookups are
+taken during the clear and answer host-held, and host requests wait until it
+is over.
 
 Remote filter
 ~~~~~~~~~~~~~

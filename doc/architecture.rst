@@ -1666,12 +1666,12 @@ stage  work
        ``m_hop``, ``m_lookup``, ``m_wake`` and ``m_snap``
 =====  =====================================================================
 
-The RAM has a single port, so a write-back takes the port for its cycle and
-no operation enters in that cycle. Lookups, completions that find nothing to
+The RAM has a single port. A write-back takes the port for its cycle, and no
+operation enters in that cycle. Lookups, completions that find nothing to
 change, and host operations whose presence bit is already set do not write.
 Results therefore leave three cycles after an operation is taken, in the
-order operations were taken. Wakes leave from the same stage, so a wake
-always follows the PARKED results that it releases. A request that parks
+order operations were taken. Wakes leave from the same stage, and a wake
+therefore always follows the PARKED results that it releases. A request that parks
 after a wake of its set was decided after that completion, and the set then
 has a recall under way or queued that will wake it again.
 
@@ -1693,7 +1693,7 @@ stage 3. L2 read the set in cycle 3, before H's write, and decides in cycle 5
 with H's row from the previous write-back. Both answer host-held.
 
 Pseudo-LRU bits, the queued and starved flags and the tracker claim are read
-and written only at decide, so they need no bypass. Trust is sampled when an
+and written only at decide and need no bypass. Trust is sampled when an
 operation is taken and travels with it.
 
 A RecallAck reaches the pipeline two cycles after it arrives (the tracker
@@ -1739,12 +1739,12 @@ all eight entries are valid, and the pseudo-LRU way is always one of them.
 
 Pseudo-LRU is touched by a grant or insertion only. A wake (``m_wake_set``)
 tells the handler to offer every operation parked on the set again. A
-starved set keeps at most one place in the victim queue, so the queue
-(``rk_fifo_ram`` of one entry per set) never fills. A victim pick enters
+starved set keeps at most one place in the victim queue, which has one entry
+per set (``rk_fifo_ram``) and cannot fill. A victim pick enters
 only while a tracker is free, one at a time, and takes the queue head. The
 tracker can still be claimed by an operation ahead of it, and the set then
 goes to the back of the queue. We start a new recall from a host operation
-only while the queue is empty, so a set that waited is served first.
+only while the queue is empty, to serve a set that waited first.
 
 Recall trackers
 ~~~~~~~~~~~~~~~
@@ -1779,8 +1779,8 @@ cycle longer than it strictly needs to.
 
 A Recall is offered only while ``link_up`` is high, and once offered it stays
 until taken. A RecallAck for a tracker that is not SENT is counted in
-``evt_protocol_error`` and changes nothing, so a late duplicate cannot free
-an entry. ``stat_recall_done`` pulses for the other RecallAcks,
+``evt_protocol_error`` and changes nothing. A late duplicate cannot free an
+entry. ``stat_recall_done`` pulses for the other RecallAcks,
 ``stat_recall`` for each tracker claimed, ``stat_victim_wait`` when a host
 operation queues its set, and ``stat_parked`` for each PARKED result.
 ``recalls_in_flight`` counts trackers that are not FREE and
@@ -1790,9 +1790,9 @@ Drain walk
 ~~~~~~~~~~
 
 The walk visits the sets that the range maps to, starting at the set of
-``first``, and sends one drain step at a time into the pipeline, so a step
-takes four cycles and a pass over all 1,024 sets about 4,100. Comparing
-42-bit region numbers in the pipeline would cost a stage, so the walk turns
+``first``, and sends one drain step at a time into the pipeline. A step takes
+four cycles and a pass over all 1,024 sets about 4,100. Comparing
+42-bit region numbers in the pipeline would cost a stage. The walk turns
 the range into tag bounds for the set it visits: a region of set *s* with tag
 *t* lies in [first, limit) when *t* is at least first's tag (plus one if *s*
 is below first's set) and below limit's tag (plus one if *s* is below

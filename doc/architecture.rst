@@ -1780,11 +1780,11 @@ cycle longer than it strictly needs to.
 A Recall is offered only while ``link_up`` is high, and once offered it stays
 until taken. A RecallAck for a tracker that is not SENT is counted in
 ``evt_protocol_error`` and changes nothing. ``stat_recall_done`` pulses for
-the other RecallAcks,
-``stat_recall`` for each tracker claimed, ``stat_victim_wait`` when a host
-operation queues its set, and ``stat_parked`` for each PARKED result.
-``recalls_in_flight`` counts trackers that are not FREE and
-``filter_valid_count`` the entries that are valid or recalling.
+the other RecallAcks, ``stat_recall`` for each tracker claimed,
+``stat_victim_wait`` when a host operation queues its set, and
+``stat_parked`` for each PARKED result. ``recalls_in_flight`` counts trackers
+that are not FREE and ``filter_valid_count`` the entries that are valid or
+recalling.
 
 Drain walk
 ~~~~~~~~~~

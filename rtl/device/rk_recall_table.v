@@ -1,12 +1,10 @@
 // Recall trackers of the remote filter
 //
-// A tracker is claimed when the pipeline picks a victim, shows its region to
-// the handler on the snapshot port, and waits until the handler trackers that
-// answered into that region have handed their answers to the link port and
-// the link port has sent every answer it held. It then sends Recall on SNP,
-// waits for RecallAck and hands the completion back to the pipeline, which
-// frees the way and releases the tracker. Recalls sent before a link down are
-// sent again once the link is up.
+// A tracker is claimed when the pipeline picks a victim and shows its region
+// to the handler. Once the handler's answers into that region have reached
+// the link port and the link port holds no answer, it sends Recall on SNP and
+// waits for RecallAck, which it hands back to the pipeline as a completion.
+// Recalls sent before a link down are sent again once the link is up.
 `include "rk_defs.vh"
 
 module rk_recall_table #(
@@ -50,6 +48,7 @@ module rk_recall_table #(
     output wire [TRACKER_W-1:0] m_done_tracker,
     output wire [    SET_W-1:0] m_done_set,
     output wire [          2:0] m_done_way,
+    output wire                 done_pending,
 
     // Statistics
     output wire [$clog2(TRACKERS):0] recalls_in_flight,
@@ -297,6 +296,7 @@ module rk_recall_table #(
   assign m_done_tracker     = done_tracker_reg;
   assign m_done_set         = done_set_reg;
   assign m_done_way         = done_way_reg;
+  assign done_pending       = |done_vector;
   assign recalls_in_flight  = busy_count_reg;
   assign stat_recall_done   = ack_done_reg;
   assign evt_protocol_error = ack_error_reg;

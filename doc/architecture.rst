@@ -918,8 +918,9 @@ driver. Writes to the page are not held.
 While the flush is active, every MSHR row compares its line with the page
 and registers a mark when it is a valid read MSHR of the page, whether open,
 closed or held behind a write. The compare feeds the mark register directly,
-so it has the depth of the line CAM in stage 1, and it costs a second set of
-256 comparators of 40 bits. A mark closes an open MSHR in the next cycle, so
+so it has the depth of the line CAM in stage 1. It costs a second set of 256
+comparators of 40 bits, which synthesis puts at about 9,200 cells (4 % of the
+coalescer). A mark closes an open MSHR in the next cycle, so
 later reads could not join it even if the hold let them in. A closed MSHR still
 sends its pending request, and a follow-up that was waiting for ``m_req`` at
 the flush goes out as usual.

@@ -79,7 +79,8 @@ Link port (``rk_link_port``, units 1 and 2)
     channels ``m_wrt_*``, ``m_dat_*``; ``link_up`` (level) and ``link_down``
     (one-cycle pulse when an up link goes down, or at the end of reset);
     statistics pulses ``stat_flit_tx``, ``stat_slots_tx[2:0]``,
-    ``stat_data_slots_tx[2:0]``, ``stat_flit_rx``, ``stat_crc_error``,
+    ``stat_data_slots_tx[2:0]``, ``stat_flit_rx``, ``stat_crc_error`` with
+    ``stat_crc_seq[7:0]`` (the sequence number the receiver expected),
     ``stat_replay``. Parameters ``REQ_RX_DEPTH``, ``WRT_RX_DEPTH``,
     ``SNP_RX_DEPTH``, ``RSP_RX_DEPTH``, ``DAT_RX_DEPTH``, ``REPLAY_DEPTH`` with
     the defaults in the shared definitions.
@@ -501,7 +502,9 @@ Statistics
 sequenced flits and their non-empty and data slots at their first
 transmission, so resent flits are counted only by ``stat_replay`` (one pulse per
 replay started or restarted). ``stat_flit_rx`` pulses with every delivered
-flit and ``stat_crc_error`` with every flit that fails its CRC.
+flit and ``stat_crc_error`` with every flit that fails its CRC, while
+``stat_crc_seq`` gives the number the receiver expected at that flit (the
+replay request's number).
 
 Checkers
 ~~~~~~~~

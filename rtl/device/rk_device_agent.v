@@ -168,6 +168,7 @@ module rk_device_agent #(
   wire [`RK_SLOT_COUNT_W-1:0] stat_data_slots_tx;
   wire                        stat_flit_rx;
   wire                        stat_crc_error;
+  wire [       `RK_SEQ_W-1:0] stat_crc_seq;
   wire                        stat_replay;
 
   rk_link_port u_link_port (
@@ -226,6 +227,7 @@ module rk_device_agent #(
       .stat_data_slots_tx(stat_data_slots_tx),
       .stat_flit_rx      (stat_flit_rx),
       .stat_crc_error    (stat_crc_error),
+      .stat_crc_seq      (stat_crc_seq),
       .stat_replay       (stat_replay),
       .stat_idle_tx      (),
       .stat_slots_rx     (),
@@ -388,7 +390,7 @@ module rk_device_agent #(
       .stat_data_slots_tx    (stat_data_slots_tx),
       .stat_flit_rx          (stat_flit_rx),
       .stat_crc_error        (stat_crc_error),
-      .stat_crc_seq          ({`RK_SEQ_W{1'b0}}),
+      .stat_crc_seq          (stat_crc_seq),
       .stat_replay           (stat_replay),
       .stat_idle_tx          (1'b0),
       .stat_slots_rx         ({`RK_SLOT_COUNT_W{1'b0}}),

@@ -44,6 +44,7 @@ module rk_link #(
     output wire [`RK_SLOT_COUNT_W-1:0] stat_data_slots_tx,
     output wire                        stat_flit_rx,
     output wire                        stat_crc_error,
+    output wire [       `RK_SEQ_W-1:0] stat_crc_seq,
     output wire                        stat_replay
 );
 
@@ -116,5 +117,7 @@ module rk_link #(
       .stat_data_slots_tx(stat_data_slots_tx),
       .stat_replay       (stat_replay)
   );
+
+  assign stat_crc_seq = replay_seq;
 
 endmodule

@@ -69,6 +69,7 @@ module rk_link_port #(
     output wire [`RK_SLOT_COUNT_W-1:0] stat_data_slots_tx,
     output wire                        stat_flit_rx,
     output wire                        stat_crc_error,
+    output wire [       `RK_SEQ_W-1:0] stat_crc_seq,
     output wire                        stat_replay,
     output wire                        stat_idle_tx,
     output wire [`RK_SLOT_COUNT_W-1:0] stat_slots_rx,
@@ -129,6 +130,7 @@ module rk_link_port #(
       .stat_data_slots_tx  (stat_data_slots_tx),
       .stat_flit_rx        (stat_flit_rx),
       .stat_crc_error      (stat_crc_error),
+      .stat_crc_seq        (stat_crc_seq),
       .stat_replay         (stat_replay)
   );
 

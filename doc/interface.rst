@@ -756,8 +756,9 @@ Both agents have the same APB slave (``s_apb_psel``, ``penable``, ``pwrite``,
 ``paddr[11:0]``, ``pwdata[31:0]``, ``prdata[31:0]``, ``pready``,
 ``pslverr``), with zero wait states. A read returns what the register held in
 the transfer's setup cycle (``psel`` high, ``penable`` low), and a write takes
-effect at the edge that ends its access cycle. Reads of undefined offsets
-return zero and ``pslverr``, and writes there change nothing. The registers
+effect at the edge that ends its access cycle. An access to an undefined
+offset gets ``pslverr``, a read there returns zero and a write changes
+nothing. The registers
 of the other build, its error-log classes included, are undefined offsets.
 Writes to read-only registers change nothing and get no ``pslverr``. Bits
 not listed read zero, and the interrupt bits of the other build can be
@@ -892,8 +893,7 @@ is with ENABLE clear and ``STATUS.RING_BUSY`` clear. Such a write clears
 idle, or of a RING_SIZE outside 1 to 16, changes nothing. RING_TAIL keeps
 only the index bits below RING_SIZE, so a tail written as 2^RING_SIZE reads
 back as zero. RING_ERROR keeps the error that stopped the ring until
-``RESTART`` is written or the pointers are cleared, and an error in the same
-cycle as that write is kept.
+``RESTART`` is written, and an error in the same cycle as that write is kept.
 
 Error logs. Each class has four registers at 0x100 + 0x10 x class:
 

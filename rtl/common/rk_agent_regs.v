@@ -468,7 +468,7 @@ module rk_agent_regs #(
         ring_error_valid_reg <= 1'b1;
         ring_error_cause_reg <= evt_ring_cause;
         ring_error_index_reg <= evt_ring_index;
-      end else if (ring_restart_pulse || ring_clear_pulse) begin
+      end else if (ring_restart_pulse) begin
         ring_error_valid_reg <= 1'b0;
       end
     end

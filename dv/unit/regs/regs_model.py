@@ -373,11 +373,11 @@ class RegisterModel:
             code_value = inputs[code] if isinstance(code, str) else code
             log.step(inputs[event], code_value, inputs[addr], log_class == log_clear)
 
-        # Ring error: a new error wins over a restart or a pointer clear
+        # Ring error: a new error wins over a restart
         if self.map.device:
             if inputs["evt_ring_error"]:
                 self.ring_error = (1, inputs["evt_ring_cause"], inputs["evt_ring_index"])
-            elif restart or ring_clear:
+            elif restart:
                 self.ring_error = (0,) + self.ring_error[1:]
 
     def write_ring(self, address, data, ring_clear):

@@ -1666,6 +1666,82 @@ checker                             rules
                                     MSHRs, oldest mark first
 ==================================  ==============================================
 
+Register block (``rk_agent_regs``)
+----------------------------------
+
+One module serves both agents, and ``DEVICE`` picks the map. The device map
+has 23 counters, three gauges, four error-log classes and the ring registers;
+the host map has 20 counters, one gauge and four classes. The other build's
+offsets decode as undefined and its inputs, tied to zero by the top, feed
+nothing that a read can reach, so synthesis removes that logic. Each counter
+is an ``rk_agent_regs_counter`` and each error class an
+``rk_agent_regs_log``, so the top file holds only decode, the read mux, the
+interrupts and the ring registers.
+
+APB
+~~~
+
+``pready`` is always high, and the agent top gates it low during reset. The
+read mux is evaluated in the setup cycle and registered into ``prdata`` and
+``pslverr``, so a read returns what the registers and inputs held in its
+setup cycle, and a write takes effect at the edge that ends its access cycle.
+The mux is split by offset region (link counters, the build's block at 0x080,
+the two shadow blocks, the error logs, and the rest by a case), which keeps it
+to a 16-to-1 word select plus a region select and fits the cycle with room.
+
+Counters and snapshots
+~~~~~~~~~~~~~~~~~~~~~~
+
+Statistics inputs come from deep logic in the units, so every increment is
+registered first and added at the next edge, and no stage has more than one
+32-bit add. An event reported in cycle *t* is in a read whose setup cycle is
+*t* + 2 or later:
+
+=====  ==========================================================
+edge   step
+=====  ==========================================================
+t + 1  the increment is staged
+t + 2  the counter adds the staged increment
+=====  ==========================================================
+
+A write of ``CNT_CONTROL`` in access cycle *a* acts at the edge that ends it.
+SNAPSHOT copies counter plus staged increment into the shadow, so the shadow
+holds every event up to the setup cycle *a* - 1. CLEAR loads zero instead of
+that sum, and the increment of cycle *a* is staged as usual, so it lands in
+the new interval. With both bits set no event is lost or counted twice. For
+example, take one event in every cycle from cycle 0, the first after reset.
+A snapshot and clear with setup cycle 99 gives a shadow of 100 (events 0 to
+99), and a counter read with setup cycle 102 returns 1 (event 100).
+
+The gauges FILTER_VALID and RECALLS_IN_FLIGHT are the staged inputs. FILTER_HIGH
+compares the input itself rather than the staged gauge, so it moves in the
+same cycle as FILTER_VALID and never reads below it, and a clear loads it with
+the input. The snapshot takes each gauge's value after the edge.
+
+Error logs and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Interrupt bits and error logs take their events without staging, at the edge
+that ends the event's cycle. A log keeps its first error while valid and
+counts later ones with a saturating 32-bit add. A write of ones to
+``IRQ_STATUS`` and an event in the same cycle leave the bit set, and a write
+to a class's CODE with an error in the same cycle makes that error the new
+first one. The legacy ``ERROR_LOG`` follows ``PROTOCOL_ERROR``: it takes the
+code of the protocol error that sets the bit and reads zero once the bit is
+cleared without a new error.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+``cfg_ring_*`` come straight from registers. ``ring_restart`` and
+``ring_clear`` are decoded from the APB access cycle (``paddr``, ``pwrite``,
+``pwdata``, ENABLE and ``ring_busy``), so the engine clears RING_HEAD and
+RING_DONE at the same edge at which the block clears RING_TAIL, and a read
+that follows sees all three at zero. This is a path from the APB port
+through one compare into the engine's pointer registers. The tail is masked
+with the index mask of the size, which is registered when RING_SIZE is
+written, so the tail write has no decoder in its path.
+
 Units not yet built
 -------------------
 

@@ -1250,26 +1250,35 @@ Register block unit testbench
 
 The register block has a testbench of its own in ``dv/unit/regs/``. The
 wrapper ``rk_regs_tb`` holds two ``rk_agent_regs`` instances on one clock and
-reset, one with the device ID and one with the host ID, each with its own APB
-bus and inputs. A cocotbext-apb master drives each bus, and Python drives the
-status, event and statistics inputs once per cycle at rates that change from
-idle to a pulse on every input in every cycle.
+reset, one with the device map and one with the host map, each with its own
+APB bus and every input of both builds. A cocotbext-apb master drives each
+bus, and Python drives the status, statistics, gauge and error inputs once per
+cycle at rates that change from idle to a pulse on every input in every
+cycle. Each instance also gets the other build's inputs at the same rates, so
+the tests show that a build ignores them. Register offsets and fields come
+from the C header ``sw/rk_c2c_regs.h`` (``regs_map.py`` parses its
+``#define`` lines), so the tests check software's view of the map, and a
+missing or unparsable header fails every test.
 
 Reference model
 ~~~~~~~~~~~~~~~
 
-The model (``regs_model.py``) is the register map as the interface
-specification gives it, stepped once per clock edge. A scoreboard samples both
-instances every cycle. It checks ``cfg_granule`` and ``irq`` in every cycle,
-``pready`` in every access phase (zero wait states), and ``prdata`` and
-``pslverr`` of every read against the model's state in the read's setup cycle.
-Writes of ones clear ``IRQ_STATUS`` before the cycle's events are added, so an
-event in the clearing cycle stays set. ``ERROR_LOG`` takes the code of a
-protocol error only while ``PROTOCOL_ERROR`` is clear, and reads zero (OK)
-after a clear until the next error. The model is unknown until the first edge
-with ``rst_n`` low, so the random initial state is never checked, and every
-register other than ID and VERSION is expected at zero after reset. A test
-fails when no APB transfer completes for 200 cycles while an access waits.
+The model (``regs_model.py``) is the register map of each build as the
+interface specification gives it, stepped once per clock edge, with the
+one-cycle staging of statistics from the design description. A scoreboard
+samples both instances every cycle. It checks ``cfg_granule``, ``irq`` and
+(device) the ``cfg_ring_*`` outputs in every cycle, ``ring_restart`` and
+``ring_clear`` in the access cycle of every write, ``pready`` in every access
+phase (zero wait states), ``pslverr`` of every access, and ``prdata`` of every
+read against the model's state and inputs in the read's setup cycle. The
+model is unknown until the first edge with ``rst_n`` low, so the random
+initial state is never checked. A test fails when no APB transfer completes
+for 200 cycles while an access waits.
+
+Counters are also checked apart from the model. The testbench adds up the
+events it drives since reset, and a counter must equal that sum once the
+streams stop, as must the sum of the shadows of a series of snapshots with
+clears.
 
 The block holds ``pready`` high during reset, which the agent's ports must
 not do, so the agent top has to gate it. The tests check what the block owns:
@@ -1282,52 +1291,79 @@ Test groups
 =====  ==========================  ==============================================================
 group  test                        checks
 =====  ==========================  ==============================================================
-regs   ``reset_values``            every register after reset, ID and VERSION on both instances
+regs   ``reset_values``            every register of both maps after reset, ID and VERSION
 \      ``control_and_enable``      random words written to CONTROL and IRQ_ENABLE and read back
-\      ``status_follows_inputs``   STATUS read while ``link_up`` and ``filter_trusted`` toggle
+\      ``status_follows_inputs``   STATUS read while ``link_up``, ``filter_trusted`` and
+                                   ``ring_busy`` toggle
 \      ``interrupts``              events, clears and enables at three rates, ``irq`` every cycle
 \      ``error_log``               ERROR_LOG read around clears of PROTOCOL_ERROR at three rates
 \      ``error_log_directed``      ERROR_LOG after a clear with no new error, and an error in the
                                    clearing cycle
-\      ``clear_in_event_cycle``    each IRQ_STATUS bit cleared in the cycle of its event
-\      ``counters``                the six counters in five phases of rates, read while counting,
-                                   and compared once the streams stop
-\      ``undefined_offsets``       all 1,011 undefined word offsets read, writes there and to
-                                   read-only registers change nothing
+\      ``clear_in_event_cycle``    each IRQ_STATUS bit cleared in the cycle of its event, and the
+                                   other build's bits never set
+\      ``counters``                every counter and gauge in five phases of rates, read while
+                                   counting, and each counter equal to the events driven
+\      ``snapshot_and_clear``      13 snapshots with clears whose shadows add up to the events
+                                   driven, then random snapshots, clears and shadow reads
+\      ``filter_high_mark``        FILTER_HIGH over steps of FILTER_VALID, after a clear, at 8,192,
+                                   then random steps and clears
+\      ``error_logs_directed``     each class: first error kept with three later ones counted,
+                                   a clear with an error in its cycle, a clear alone
+\      ``error_logs``              every log register read and cleared at random under four error
+                                   rates
+\      ``ring_directed``           size, tail masking, base and size writes refused while enabled
+                                   or busy and sizes outside 1 to 16, ring error with RESTART,
+                                   STOPPED, HEAD and DONE, ring offsets undefined on the host
+\      ``ring_registers``          random ring register accesses while the ring inputs change
+\      ``undefined_offsets``       every undefined word offset of each map read, writes there and
+                                   to read-only registers change nothing
 \      ``random_traffic``          every kind of access under random rates
 \      ``reset_in_traffic``        16 resets of one to five cycles in traffic, writes of ones
                                    offered in reset, a write and a read from the first cycle after
 \      ``cover_points``            every event bin below was hit
 =====  ==========================  ==============================================================
 
-Counter wrap is not reached, because a 32-bit counter needs at least 2^32 / 7
-cycles. Unaligned offsets are not tested, because APB leaves their result
-unpredictable.
+Counter wrap and a saturated error count are not reached, because they need
+at least 2^32 / 8 cycles. Unaligned offsets are not tested, because APB leaves
+their result unpredictable.
 
 Cover points
 ~~~~~~~~~~~~
 
+Each point except ``regs.event`` exists once for each map (``regs.dev.*``,
+``regs.host.*``).
+
 ================================  ================================================================
 cover point                       bins
 ================================  ================================================================
-``regs.access.offset_x_write``    every defined offset and undefined ones, read and written
-``regs.irq_status``               all eight values
-``regs.irq_enable``               all eight values
-``regs.granule``                  16, 32, 64 and 128 bytes
-``regs.error_code``               codes 1 to 5 with a protocol error
-``regs.slots_tx``                 0 to 7 slots in a cycle, and the same for data slots
-``regs.event``                    each bit cleared in its event's cycle, an error while one is
-                                  logged and after a clear, ``irq`` rising and falling, a counter
-                                  read while it counts, STATUS read after a toggle, writes to
-                                  undefined and read-only offsets, an access in reset, reset in
-                                  traffic, an access in the first cycle after reset
+``access.offset_x_write``         every defined offset of the map and undefined ones, read and
+                                  written
+``irq_status``, ``irq_enable``    each bit of the map set
+``granule``                       16, 32, 64 and 128 bytes
+``error_code``                    codes 1 to 5 with a protocol error
+``slots_tx``, ``data_slots_tx``   0 to 7 slots in a cycle
+``sectors_rx``                    0 to 8 sectors in a cycle
+``regs.event``                    each IRQ_STATUS bit cleared in its event's cycle, an error while
+                                  one is logged and after a clear, ``irq`` rising and falling, a
+                                  counter read while it counts, STATUS read after a toggle, writes
+                                  to undefined and read-only offsets, an access in reset, reset in
+                                  traffic, an access in the first cycle after reset, snapshot,
+                                  clear and both, a clear with an increment staged, a shadow read
+                                  after a snapshot, FILTER_HIGH above FILTER_VALID and cleared
+                                  below it, a gauge and RING_HEAD read as they change, a read of
+                                  the other build's offsets, ring base or size written while
+                                  enabled and while busy, a size out of range, a pointer clear,
+                                  RESTART and RESTART with a ring error, a tail masked, and for
+                                  each error class a first error, a counted one and a clear with
+                                  an error in its cycle
 ================================  ================================================================
 
 Results
 ~~~~~~~
 
-Seed 41. All twelve tests pass, on the simulator (``make test-regs``) and
-under Verilator (``make vtest-regs``).
+Seed 41. All eighteen tests pass on the simulator (``make test-regs``).
+Verilator was not run on this testbench since the register map was
+extended.
 
 Line and branch coverage
 ------------------------

@@ -1361,9 +1361,9 @@ cover point                       bins
 Results
 ~~~~~~~
 
-Seed 41. All eighteen tests pass on the simulator (``make test-regs``).
-Verilator was not run on this testbench since the register map was
-extended.
+Seed 41. All eighteen tests pass, on the simulator (``make test-regs``) and
+under Verilator (``make vtest-regs``). This group alone covers all 156 lines
+and 64 branches that Verilator counts in the register block's three files.
 
 Line and branch coverage
 ------------------------

@@ -1,8 +1,9 @@
-// APB registers, counters and error logs of both agents.
-// DEVICE selects the device map (ring registers, coalescer and filter
-// counters) or the host map (client and proxy counters); the ports of the
-// other build are tied off by its top. Statistics are staged one cycle before
-// they are added, and reads return the registers and inputs of the setup cycle.
+// Registers, counters and error logs behind the APB slave of either agent.
+// DEVICE selects the device map, with the ring registers and the coalescer and
+// filter counters, or the host map with the client and proxy counters, and the
+// top ties off the other build's inputs. Statistics are staged for one cycle
+// before they are added, and a read returns what the registers and inputs held
+// in its setup cycle.
 `include "rk_defs.vh"
 
 module rk_agent_regs #(
@@ -113,14 +114,24 @@ module rk_agent_regs #(
   localparam [BUILD_SLOTS-1:0] SLOT_COUNTER = DEVICE ? 16'hECFF : 16'h05FF;
   localparam SLOT_FILTER_VALID = 8;
   localparam SLOT_FILTER_HIGH = 9;
-  localparam SLOT_DEVICE_RECALLS = 12;
-  localparam SLOT_HOST_RECALLS = 9;
+  localparam SLOT_RECALLS = DEVICE ? 12 : 9;
   localparam [7:0] CLASS_PRESENT = DEVICE ? 8'b0000_1111 : 8'b0001_0111;
   localparam [IRQ_W-1:0] IRQ_PRESENT = DEVICE ? 7'h3F : 7'h67;
 
   // APB phases
   wire setup_phase = s_apb_psel & ~s_apb_penable;
   wire write_access = rst_n & s_apb_psel & s_apb_penable & s_apb_pwrite;
+
+  // Write decode
+  wire control_write = write_access && s_apb_paddr == `RK_REG_CONTROL;
+  wire irq_enable_write = write_access && s_apb_paddr == `RK_REG_IRQ_ENABLE;
+  wire irq_status_write = write_access && s_apb_paddr == `RK_REG_IRQ_STATUS;
+  wire cnt_control_write = write_access && s_apb_paddr == `RK_REG_CNT_CONTROL;
+  wire base_lo_write = write_access && s_apb_paddr == `RK_REG_RING_BASE_LO;
+  wire base_hi_write = write_access && s_apb_paddr == `RK_REG_RING_BASE_HI;
+  wire ring_size_write = write_access && s_apb_paddr == `RK_REG_RING_SIZE;
+  wire tail_write = write_access && s_apb_paddr == `RK_REG_RING_TAIL;
+  wire ring_control_write = write_access && s_apb_paddr == `RK_REG_RING_CONTROL;
 
   assign s_apb_pready = 1'b1;
 
@@ -141,7 +152,6 @@ module rk_agent_regs #(
   assign irq_events[`RK_IRQ_MEMORY_ERROR]   = evt_memory_error;
   assign irq_events[`RK_IRQ_POISON]         = evt_poison_error;
 
-  wire irq_status_write = write_access && s_apb_paddr == `RK_REG_IRQ_STATUS;
   wire [IRQ_W-1:0] irq_clear = irq_status_write ? s_apb_pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
   wire protocol_cleared = irq_clear[`RK_IRQ_PROTOCOL_ERROR];
 
@@ -153,10 +163,10 @@ module rk_agent_regs #(
       error_log_reg    <= `RK_ERR_OK;
       error_logged_reg <= 1'b0;
     end else begin
-      if ((write_access && s_apb_paddr == `RK_REG_CONTROL)) begin
+      if (control_write) begin
         control_reg <= s_apb_pwdata[`RK_GRANULE_W-1:0];
       end
-      if ((write_access && s_apb_paddr == `RK_REG_IRQ_ENABLE)) begin
+      if (irq_enable_write) begin
         irq_enable_reg <= s_apb_pwdata[IRQ_W-1:0] & IRQ_PRESENT;
       end
 
@@ -177,9 +187,8 @@ module rk_agent_regs #(
   assign irq = |(irq_status_reg & irq_enable_reg);
 
   // Snapshot and clear
-  wire counters_written = (write_access && s_apb_paddr == `RK_REG_CNT_CONTROL);
-  wire counters_snapshot = counters_written & s_apb_pwdata[`RK_CNT_SNAPSHOT];
-  wire counters_clear = counters_written & s_apb_pwdata[`RK_CNT_CLEAR];
+  wire counters_snapshot = cnt_control_write & s_apb_pwdata[`RK_CNT_SNAPSHOT];
+  wire counters_clear = cnt_control_write & s_apb_pwdata[`RK_CNT_CLEAR];
 
   // Link counters
   wire [LINK_COUNTERS*INCREMENT_W-1:0] link_increment;
@@ -330,8 +339,7 @@ module rk_agent_regs #(
         end else if (DEVICE && index == SLOT_FILTER_HIGH) begin : g_filter_high
           assign build_value[index] = {{(DATA_W - FILTER_COUNT_W) {1'b0}}, filter_high_reg};
           assign build_shadow[index] = {{(DATA_W - FILTER_COUNT_W) {1'b0}}, filter_high_shadow_reg};
-        end else if ((DEVICE && index == SLOT_DEVICE_RECALLS) || (!DEVICE && index == SLOT_HOST_RECALLS))
-        begin : g_recalls
+        end else if (index == SLOT_RECALLS) begin : g_recalls
           assign build_value[index] = {{(DATA_W - `RK_RECALL_TAG_W - 1) {1'b0}}, recalls_reg};
           assign build_shadow[index] = {
             {(DATA_W - `RK_RECALL_TAG_W - 1) {1'b0}}, recalls_shadow_reg
@@ -414,12 +422,15 @@ module rk_agent_regs #(
   reg [RING_INDEX_W-1:0] ring_error_index_reg;
 
   wire [RING_SIZE_W-1:0] size_written = s_apb_pwdata[RING_SIZE_W-1:0];
-  wire size_in_range = size_written >= `RK_RING_LOG_SIZE_MIN && size_written <= `RK_RING_LOG_SIZE_MAX;
+  wire size_in_range = size_written >= `RK_RING_LOG_SIZE_MIN &&
+      size_written <= `RK_RING_LOG_SIZE_MAX;
   wire ring_idle = !ring_enable_reg && !ring_busy;
-  wire base_write = ring_idle && ((write_access && s_apb_paddr == `RK_REG_RING_BASE_LO) || (write_access && s_apb_paddr == `RK_REG_RING_BASE_HI));
-  wire size_write = ring_idle && (write_access && s_apb_paddr == `RK_REG_RING_SIZE) && size_in_range;
-  wire ring_clear_pulse = DEVICE && (base_write || size_write);
-  wire ring_restart_pulse = DEVICE && (write_access && s_apb_paddr == `RK_REG_RING_CONTROL) && s_apb_pwdata[`RK_RING_RESTART];
+  wire base_taken = ring_idle && (base_lo_write || base_hi_write);
+  wire size_taken = ring_idle && ring_size_write && size_in_range;
+  // The pulses come straight from the access cycle, so the engine clears its
+  // pointers at the same edge as RING_TAIL and a read right after sees zeros.
+  wire ring_clear_pulse = DEVICE && (base_taken || size_taken);
+  wire ring_restart_pulse = DEVICE && ring_control_write && s_apb_pwdata[`RK_RING_RESTART];
 
   // Index mask of the ring size: bit i set when i is below the size
   wire [RING_INDEX_W-1:0] size_mask;
@@ -442,24 +453,24 @@ module rk_agent_regs #(
       ring_error_cause_reg <= {`RK_RING_ERR_W{1'b0}};
       ring_error_index_reg <= {RING_INDEX_W{1'b0}};
     end else if (DEVICE) begin
-      if (base_write && s_apb_paddr == `RK_REG_RING_BASE_LO) begin
+      if (base_taken && base_lo_write) begin
         ring_base_lo_reg <= s_apb_pwdata[DATA_W-1:`RK_RING_BASE_ALIGN_W];
       end
-      if (base_write && s_apb_paddr == `RK_REG_RING_BASE_HI) begin
+      if (base_taken && base_hi_write) begin
         ring_base_hi_reg <= s_apb_pwdata[BASE_HI_W-1:0];
       end
-      if (size_write) begin
+      if (size_taken) begin
         ring_size_reg       <= size_written;
         ring_index_mask_reg <= size_mask;
       end
 
       if (ring_clear_pulse) begin
         ring_tail_reg <= {RING_INDEX_W{1'b0}};
-      end else if ((write_access && s_apb_paddr == `RK_REG_RING_TAIL)) begin
+      end else if (tail_write) begin
         ring_tail_reg <= s_apb_pwdata[RING_INDEX_W-1:0] & ring_index_mask_reg;
       end
 
-      if ((write_access && s_apb_paddr == `RK_REG_RING_CONTROL)) begin
+      if (ring_control_write) begin
         ring_enable_reg <= s_apb_pwdata[`RK_RING_ENABLE];
       end
 

@@ -4,6 +4,7 @@ rtl/checkers/rk_fifo_checker.sv
 rtl/checkers/rk_credit_checker.sv
 rtl/checkers/rk_arb_checker.sv
 rtl/checkers/rk_apb_checker.sv
+rtl/checkers/rk_agent_regs_checker.sv
 rtl/checkers/rk_common_binds.sv
 rtl/checkers/rk_link_tx_checker.sv
 rtl/checkers/rk_link_rx_checker.sv

@@ -64,3 +64,28 @@ bind rk_agent_regs rk_apb_checker #(
     .pready (s_apb_pready),
     .pslverr(s_apb_pslverr)
 );
+
+bind rk_agent_regs rk_agent_regs_checker #(
+    .DEVICE        (DEVICE),
+    .FILTER_COUNT_W(FILTER_COUNT_W),
+    .INDEX_W       (`RK_RING_INDEX_W),
+    .SIZE_W        (`RK_RING_LOG_SIZE_W),
+    .IRQ_W         (`RK_IRQ_W)
+) u_regs_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .psel        (s_apb_psel),
+    .penable     (s_apb_penable),
+    .pwrite      (s_apb_pwrite),
+    .irq         (irq),
+    .irq_status  (irq_status_reg),
+    .irq_enable  (irq_enable_reg),
+    .filter_valid(filter_valid_reg),
+    .filter_high (filter_high_reg),
+    .ring_clear  (ring_clear),
+    .ring_restart(ring_restart),
+    .ring_enable (ring_enable_reg),
+    .ring_busy   (ring_busy),
+    .ring_size   (ring_size_reg),
+    .ring_tail   (ring_tail_reg)
+);

@@ -1745,8 +1745,8 @@ written, so the tail write has no decoder in its path.
 Checkers
 ~~~~~~~~
 
-``rk_apb_checker`` holds the APB rules at the block's port. ``rk_agent_regs_checker``
-asserts that ``irq`` is the OR of the enabled status bits, that FILTER_HIGH
+``rk_apb_checker`` holds the APB rules at the block's port, and
+``rk_agent_regs_checker`` asserts that ``irq`` is the OR of the enabled status bits, that FILTER_HIGH
 never reads below FILTER_VALID, that ``ring_restart`` and ``ring_clear`` come
 only in a write access and a pointer clear only while the ring is idle, and
 that RING_SIZE stays in 1 to 16 with RING_TAIL below 2^RING_SIZE.

@@ -190,6 +190,7 @@ module rk_device_agent #(
   wire [             COUNT_W-1:0] stat_data_slots_tx;
   wire                            stat_flit_rx;
   wire                            stat_crc_error;
+  wire [           `RK_SEQ_W-1:0] stat_crc_seq;
   wire                            stat_replay;
   wire                            stat_idle_tx;
   wire [             COUNT_W-1:0] stat_slots_rx;
@@ -252,6 +253,7 @@ module rk_device_agent #(
       .stat_data_slots_tx(stat_data_slots_tx),
       .stat_flit_rx      (stat_flit_rx),
       .stat_crc_error    (stat_crc_error),
+      .stat_crc_seq      (stat_crc_seq),
       .stat_replay       (stat_replay),
       .stat_idle_tx      (stat_idle_tx),
       .stat_slots_rx     (stat_slots_rx),
@@ -839,7 +841,7 @@ module rk_device_agent #(
       .stat_data_slots_tx    (stat_data_slots_tx),
       .stat_flit_rx          (stat_flit_rx),
       .stat_crc_error        (stat_crc_error),
-      .stat_crc_seq          ({`RK_SEQ_W{1'b0}}),
+      .stat_crc_seq          (stat_crc_seq),
       .stat_replay           (stat_replay),
       .stat_idle_tx          (stat_idle_tx),
       .stat_slots_rx         (stat_slots_rx),

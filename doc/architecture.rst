@@ -1754,8 +1754,12 @@ A command is malformed when any of these holds:
 * a FILTER_DRAIN has ``ADDR`` or ``LIMIT`` not aligned to 1 KB, or ``LIMIT``
   not above ``ADDR``.
 
-The 53-bit compare of ``LIMIT`` and ``ADDR`` is the longest path of the unit
-and runs from the command register into the next state.
+The decode, with its 53-bit compare of ``LIMIT`` and ``ADDR``, runs from the
+command register into the next state in one cycle. Synthesized alone, the
+engine meets the clock by 449 ps before repair, and its latest path runs from
+``cfg_ring_log_size`` through the count of published commands. The ring
+line's region is incremented in TRUST rather than on the way in from the base
+register, which had left only 35 ps.
 
 Checkers
 ~~~~~~~~

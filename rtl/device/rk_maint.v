@@ -322,12 +322,15 @@ module rk_maint (
     end
   end
 
-  // Fetch address and the drain range, loaded as the states are entered
+  // Fetch address and the drain range, loaded as the states are entered. The
+  // ring line's region is incremented in TRUST, which every fetch passes, to
+  // keep the adder off the path from the base register.
   always @(posedge clk) begin
     if (state_reg == IDLE) begin
       fetch_addr_reg  <= beat_addr;
       drain_first_reg <= beat_addr[ADDR_W-1:REGION_OFFSET_W];
-      drain_limit_reg <= {1'b0, beat_addr[ADDR_W-1:REGION_OFFSET_W]} + 1'b1;
+    end else if (state_reg == TRUST) begin
+      drain_limit_reg <= {1'b0, drain_first_reg} + 1'b1;
     end else if (state_reg == DECODE) begin
       drain_first_reg <= addr_field[ADDR_W-1:REGION_OFFSET_W];
       drain_limit_reg <= limit_field[LIMIT_W-1:REGION_OFFSET_W];

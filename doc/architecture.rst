@@ -1758,8 +1758,8 @@ The decode, with its 53-bit compare of ``LIMIT`` and ``ADDR``, runs from the
 command register into the next state in one cycle. Synthesized alone, the
 engine meets the clock by 449 ps before repair, and its latest path runs from
 ``cfg_ring_log_size`` through the count of published commands. The ring
-line's region is incremented in TRUST rather than on the way in from the base
-register, which had left only 35 ps.
+line's region is incremented in TRUST, a cycle after the fetch address is
+formed, to keep that adder off the path from the base register.
 
 Checkers
 ~~~~~~~~

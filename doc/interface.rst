@@ -758,11 +758,10 @@ Both agents have the same APB slave (``s_apb_psel``, ``penable``, ``pwrite``,
 the transfer's setup cycle (``psel`` high, ``penable`` low), and a write takes
 effect at the edge that ends its access cycle. An access to an undefined
 offset gets ``pslverr``, a read there returns zero and a write changes
-nothing. The registers
-of the other build, its error-log classes included, are undefined offsets.
-Writes to read-only registers change nothing and get no ``pslverr``. Bits
-not listed read zero, and the interrupt bits of the other build can be
-neither set nor enabled.
+nothing. The registers of the other build, its error-log classes included,
+are undefined offsets. Writes to read-only registers change nothing and get
+no ``pslverr``. Bits not listed read zero, and the interrupt bits of the
+other build can be neither set nor enabled.
 
 =======  ========================  ====  ====================================================
 offset   name                      type  contents

@@ -13,6 +13,12 @@ rtl/common/rk_popcount8.v
 rtl/common/rk_agent_regs.v
 rtl/host/rk_fabric_credit_return.v
 rtl/host/rk_fabric_port.v
+rtl/host/rk_header_arb.v
+rtl/host/rk_proxy_tags.v
+rtl/host/rk_proxy_send.v
+rtl/host/rk_proxy_deliver.v
+rtl/host/rk_host_recall.v
+rtl/host/rk_proxy.v
 rtl/host/rk_client_write_intake.v
 rtl/host/rk_client_mshr.v
 rtl/host/rk_client_wbuf.v

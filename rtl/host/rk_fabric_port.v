@@ -5,7 +5,9 @@
 // count is non-zero; inbound beats land in buffers whose size we return as
 // credits after reset, one pulse a cycle, and then one credit per beat taken.
 // RecallLine has its own credit class and its own trackers, so a request queue
-// stalled on normal credits never holds up a recall.
+// stalled on normal credits never holds up a recall. The device-range proxy
+// shares the outbound response and data channels with the client by round
+// robin and takes the inbound MEM_WRITE data.
 `include "rk_defs.vh"
 
 module rk_fabric_port #(
@@ -73,6 +75,31 @@ module rk_fabric_port #(
     output wire [`RK_FAB_HALF_SECTORS-1:0] m_cdat_sectors,
     output wire [`RK_FAB_HALF_SECTORS-1:0] m_cdat_dirty,
     output wire [      `RK_FAB_DATA_W-1:0] m_cdat_data,
+
+    // Proxy answers to the home
+    input  wire                       s_prsp_valid,
+    output wire                       s_prsp_ready,
+    input  wire [   `RK_FAB_OP_W-1:0] s_prsp_op,
+    input  wire [  `RK_FAB_TXN_W-1:0] s_prsp_txn,
+    input  wire [`RK_LINE_ADDR_W-1:0] s_prsp_line,
+    input  wire [      `RK_ERR_W-1:0] s_prsp_err,
+
+    input  wire                            s_pdat_valid,
+    output wire                            s_pdat_ready,
+    input  wire [        `RK_FAB_OP_W-1:0] s_pdat_kind,
+    input  wire [       `RK_FAB_TXN_W-1:0] s_pdat_txn,
+    input  wire [     `RK_LINE_ADDR_W-1:0] s_pdat_line,
+    input  wire                            s_pdat_half,
+    input  wire [`RK_FAB_HALF_SECTORS-1:0] s_pdat_sectors,
+    input  wire [`RK_FAB_HALF_SECTORS-1:0] s_pdat_dirty,
+    input  wire [      `RK_FAB_DATA_W-1:0] s_pdat_data,
+
+    // MEM_WRITE data to the proxy
+    output wire                      m_pwdat_valid,
+    input  wire                      m_pwdat_ready,
+    output wire [ `RK_FAB_TXN_W-1:0] m_pwdat_txn,
+    output wire                      m_pwdat_half,
+    output wire [`RK_FAB_DATA_W-1:0] m_pwdat_data,
 
     // Recall path: RecallLine requests and their completions
     input  wire                        s_recall_valid,
@@ -280,12 +307,24 @@ module rk_fabric_port #(
   assign m_fab_req_mask   = req_mask_reg;
   assign m_fab_req_recall = req_recall_reg;
 
-  // Response channel
-  reg                 rsp_valid_reg;
-  reg [RSP_OUT_W-1:0] rsp_payload_reg;
+  // Response channel, client and proxy by turns
+  reg                  rsp_valid_reg;
+  reg  [RSP_OUT_W-1:0] rsp_payload_reg;
+  wire [          1:0] rsp_grant;
 
-  assign rsp_send = s_crsp_valid && (rsp_credits != NO_CREDIT);
-  assign s_crsp_ready = rsp_send;
+  rk_arb_rr #(
+      .N(2)
+  ) u_rsp_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request({s_prsp_valid, s_crsp_valid}),
+      .advance(rsp_send),
+      .grant  (rsp_grant)
+  );
+
+  assign rsp_send = (s_crsp_valid || s_prsp_valid) && (rsp_credits != NO_CREDIT);
+  assign s_crsp_ready = rsp_send && rsp_grant[0];
+  assign s_prsp_ready = rsp_send && rsp_grant[1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -296,10 +335,12 @@ module rk_fabric_port #(
   end
 
   always @(posedge clk) begin
-    if (rsp_send) begin
+    if (s_crsp_ready) begin
       rsp_payload_reg <= {
         s_crsp_op, s_crsp_txn, s_crsp_line, s_crsp_state, s_crsp_data, s_crsp_err
       };
+    end else if (s_prsp_ready) begin
+      rsp_payload_reg <= {s_prsp_op, s_prsp_txn, s_prsp_line, `RK_MOESI_I, 1'b0, s_prsp_err};
     end
   end
 
@@ -307,12 +348,24 @@ module rk_fabric_port #(
   assign {m_fab_rsp_op, m_fab_rsp_txn, m_fab_rsp_line, m_fab_rsp_state, m_fab_rsp_data,
           m_fab_rsp_err} = rsp_payload_reg;
 
-  // Data channel
-  reg             dat_valid_reg;
-  reg [DAT_W-1:0] dat_payload_reg;
+  // Data channel, client and proxy by turns
+  reg              dat_valid_reg;
+  reg  [DAT_W-1:0] dat_payload_reg;
+  wire [      1:0] dat_grant;
 
-  assign dat_send = s_cdat_valid && (dat_credits != NO_CREDIT);
-  assign s_cdat_ready = dat_send;
+  rk_arb_rr #(
+      .N(2)
+  ) u_dat_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request({s_pdat_valid, s_cdat_valid}),
+      .advance(dat_send),
+      .grant  (dat_grant)
+  );
+
+  assign dat_send = (s_cdat_valid || s_pdat_valid) && (dat_credits != NO_CREDIT);
+  assign s_cdat_ready = dat_send && dat_grant[0];
+  assign s_pdat_ready = dat_send && dat_grant[1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -323,9 +376,13 @@ module rk_fabric_port #(
   end
 
   always @(posedge clk) begin
-    if (dat_send) begin
+    if (s_cdat_ready) begin
       dat_payload_reg <= {
         s_cdat_kind, s_cdat_txn, s_cdat_line, s_cdat_half, s_cdat_sectors, s_cdat_dirty, s_cdat_data
+      };
+    end else if (s_pdat_ready) begin
+      dat_payload_reg <= {
+        s_pdat_kind, s_pdat_txn, s_pdat_line, s_pdat_half, s_pdat_sectors, s_pdat_dirty, s_pdat_data
       };
     end
   end
@@ -452,9 +509,11 @@ module rk_fabric_port #(
     end
   end
 
-  // Inbound data buffer
+  // Inbound data buffer, MEM_WRITE to the proxy and the rest to the client
   wire                   dat_in_ready_unused;
+  wire                   dat_in_valid;
   wire                   dat_in_pop;
+  wire                   dat_in_write;
   wire [      DAT_W-1:0] dat_in_head;
   wire [DAT_COUNT_W-1:0] dat_in_count_unused;
 
@@ -475,13 +534,19 @@ module rk_fabric_port #(
         s_fab_dat_dirty,
         s_fab_dat_data
       }),
-      .m_valid(m_cdat_valid),
-      .m_ready(m_cdat_ready),
+      .m_valid(dat_in_valid),
+      .m_ready(dat_in_write ? m_pwdat_ready : m_cdat_ready),
       .m_data(dat_in_head),
       .count(dat_in_count_unused)
   );
 
-  assign dat_in_pop = m_cdat_valid && m_cdat_ready;
+  assign dat_in_write = (m_cdat_kind == `RK_FAB_DAT_MEM_WRITE);
+  assign dat_in_pop = dat_in_valid && (dat_in_write ? m_pwdat_ready : m_cdat_ready);
+  assign m_cdat_valid = dat_in_valid && !dat_in_write;
+  assign m_pwdat_valid = dat_in_valid && dat_in_write;
+  assign m_pwdat_txn = m_cdat_txn;
+  assign m_pwdat_half = m_cdat_half;
+  assign m_pwdat_data = m_cdat_data;
   assign {m_cdat_kind, m_cdat_txn, m_cdat_line, m_cdat_half, m_cdat_sectors, m_cdat_dirty,
           m_cdat_data} = dat_in_head;
 

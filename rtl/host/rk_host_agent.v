@@ -2,10 +2,9 @@
 //
 // The client (client cache with its miss and snoop controller) serves GPU
 // reads and writes that arrive over the link port, and reaches the CPU's
-// fabric through the fabric port. The device-range proxy and the recall path
-// are not in this build yet, so home requests get no credits, Recall and
-// proxy answers from the device are taken and logged as protocol errors, and
-// the fabric port's recall side is tied off.
+// fabric through the fabric port. The device-range proxy carries the home's
+// requests for GPU memory across the link and runs the device's recalls
+// through the fabric port's recall class.
 
 `include "rk_defs.vh"
 
@@ -111,45 +110,64 @@ module rk_host_agent #(
     end
   end
 
-  wire                        link_up;
-  wire                        link_down;
+  wire                                     link_up;
+  wire                                     link_down;
 
   // Link port channels
-  wire                        req_rx_valid;
-  wire                        req_rx_ready;
-  wire [      `RK_SLOT_W-1:0] req_rx_header;
-  wire                        wrt_rx_valid;
-  wire                        wrt_rx_ready;
-  wire [      `RK_SLOT_W-1:0] wrt_rx_header;
-  wire [   `RK_PAYLOAD_W-1:0] wrt_rx_data;
-  wire [`RK_SLOT_COUNT_W-1:0] wrt_rx_count;
-  wire                        wrt_rx_last;
-  wire                        snp_rx_valid;
-  wire [      `RK_SLOT_W-1:0] snp_rx_header;
-  wire                        rsp_rx_valid;
-  wire [      `RK_SLOT_W-1:0] rsp_rx_header;
-  wire                        dat_rx_valid;
-  wire [      `RK_SLOT_W-1:0] dat_rx_header;
-  wire [   `RK_PAYLOAD_W-1:0] dat_rx_data;
-  wire [`RK_SLOT_COUNT_W-1:0] dat_rx_count;
-  wire                        dat_rx_last;
+  wire                                     req_rx_valid;
+  wire                                     req_rx_ready;
+  wire [                   `RK_SLOT_W-1:0] req_rx_header;
+  wire                                     wrt_rx_valid;
+  wire                                     wrt_rx_ready;
+  wire [                   `RK_SLOT_W-1:0] wrt_rx_header;
+  wire [                `RK_PAYLOAD_W-1:0] wrt_rx_data;
+  wire [             `RK_SLOT_COUNT_W-1:0] wrt_rx_count;
+  wire                                     wrt_rx_last;
+  wire                                     snp_rx_valid;
+  wire                                     snp_rx_ready;
+  wire [                   `RK_SLOT_W-1:0] snp_rx_header;
+  wire                                     rsp_rx_valid;
+  wire                                     rsp_rx_ready;
+  wire [                   `RK_SLOT_W-1:0] rsp_rx_header;
+  wire                                     dat_rx_valid;
+  wire                                     dat_rx_ready;
+  wire [                   `RK_SLOT_W-1:0] dat_rx_header;
+  wire [                `RK_PAYLOAD_W-1:0] dat_rx_data;
+  wire [             `RK_SLOT_COUNT_W-1:0] dat_rx_count;
+  wire                                     dat_rx_last;
 
-  wire                        dat_tx_valid;
-  wire                        dat_tx_ready;
-  wire [      `RK_SLOT_W-1:0] dat_tx_header;
-  wire [   `RK_PAYLOAD_W-1:0] dat_tx_data;
-  wire [`RK_SLOT_COUNT_W-1:0] dat_tx_count;
-  wire                        dat_tx_last;
-  wire                        rsp_tx_valid;
-  wire                        rsp_tx_ready;
-  wire [      `RK_SLOT_W-1:0] rsp_tx_header;
+  wire                                     dat_tx_valid;
+  wire                                     dat_tx_ready;
+  wire [                   `RK_SLOT_W-1:0] dat_tx_header;
+  wire [                `RK_PAYLOAD_W-1:0] dat_tx_data;
+  wire [             `RK_SLOT_COUNT_W-1:0] dat_tx_count;
+  wire                                     dat_tx_last;
+  wire                                     rsp_tx_valid;
+  wire                                     rsp_tx_ready;
+  wire [                   `RK_SLOT_W-1:0] rsp_tx_header;
+  wire                                     link_rsp_valid;
+  wire                                     link_rsp_ready;
+  wire [                   `RK_SLOT_W-1:0] link_rsp_header;
+  wire                                     req_tx_valid;
+  wire                                     req_tx_ready;
+  wire [                   `RK_SLOT_W-1:0] req_tx_header;
+  wire                                     wrt_tx_valid;
+  wire                                     wrt_tx_ready;
+  wire [                   `RK_SLOT_W-1:0] wrt_tx_header;
+  wire [                `RK_PAYLOAD_W-1:0] wrt_tx_data;
+  wire [             `RK_SLOT_COUNT_W-1:0] wrt_tx_count;
+  wire                                     wrt_tx_last;
+  wire                                     proxy_rsp_tx_valid;
+  wire                                     proxy_rsp_tx_ready;
+  wire [                   `RK_SLOT_W-1:0] proxy_rsp_tx_header;
+  wire [`RK_CHANNELS*`RK_SLOT_COUNT_W-1:0] rx_headers;
 
-  wire                        stat_flit_tx;
-  wire [                 2:0] stat_slots_tx;
-  wire [                 2:0] stat_data_slots_tx;
-  wire                        stat_flit_rx;
-  wire                        stat_crc_error;
-  wire                        stat_replay;
+  wire                                     stat_flit_tx;
+  wire [                              2:0] stat_slots_tx;
+  wire [                              2:0] stat_data_slots_tx;
+  wire                                     stat_flit_rx;
+  wire                                     stat_crc_error;
+  wire                                     stat_replay;
 
   rk_link_port u_link_port (
       .clk               (clk),
@@ -158,21 +176,21 @@ module rk_host_agent #(
       .m_phy_valid       (m_phy_valid),
       .s_phy_flit        (s_phy_flit),
       .s_phy_valid       (s_phy_valid),
-      .s_req_valid       (1'b0),
-      .s_req_ready       (),
-      .s_req_header      ({`RK_SLOT_W{1'b0}}),
+      .s_req_valid       (req_tx_valid),
+      .s_req_ready       (req_tx_ready),
+      .s_req_header      (req_tx_header),
       .s_snp_valid       (1'b0),
       .s_snp_ready       (),
       .s_snp_header      ({`RK_SLOT_W{1'b0}}),
-      .s_rsp_valid       (rsp_tx_valid),
-      .s_rsp_ready       (rsp_tx_ready),
-      .s_rsp_header      (rsp_tx_header),
-      .s_wrt_valid       (1'b0),
-      .s_wrt_ready       (),
-      .s_wrt_header      ({`RK_SLOT_W{1'b0}}),
-      .s_wrt_data        ({`RK_PAYLOAD_W{1'b0}}),
-      .s_wrt_count       ({`RK_SLOT_COUNT_W{1'b0}}),
-      .s_wrt_last        (1'b0),
+      .s_rsp_valid       (link_rsp_valid),
+      .s_rsp_ready       (link_rsp_ready),
+      .s_rsp_header      (link_rsp_header),
+      .s_wrt_valid       (wrt_tx_valid),
+      .s_wrt_ready       (wrt_tx_ready),
+      .s_wrt_header      (wrt_tx_header),
+      .s_wrt_data        (wrt_tx_data),
+      .s_wrt_count       (wrt_tx_count),
+      .s_wrt_last        (wrt_tx_last),
       .s_dat_valid       (dat_tx_valid),
       .s_dat_ready       (dat_tx_ready),
       .s_dat_header      (dat_tx_header),
@@ -183,10 +201,10 @@ module rk_host_agent #(
       .m_req_ready       (req_rx_ready),
       .m_req_header      (req_rx_header),
       .m_snp_valid       (snp_rx_valid),
-      .m_snp_ready       (1'b1),
+      .m_snp_ready       (snp_rx_ready),
       .m_snp_header      (snp_rx_header),
       .m_rsp_valid       (rsp_rx_valid),
-      .m_rsp_ready       (1'b1),
+      .m_rsp_ready       (rsp_rx_ready),
       .m_rsp_header      (rsp_rx_header),
       .m_wrt_valid       (wrt_rx_valid),
       .m_wrt_ready       (wrt_rx_ready),
@@ -195,7 +213,7 @@ module rk_host_agent #(
       .m_wrt_count       (wrt_rx_count),
       .m_wrt_last        (wrt_rx_last),
       .m_dat_valid       (dat_rx_valid),
-      .m_dat_ready       (1'b1),
+      .m_dat_ready       (dat_rx_ready),
       .m_dat_header      (dat_rx_header),
       .m_dat_data        (dat_rx_data),
       .m_dat_count       (dat_rx_count),
@@ -212,7 +230,22 @@ module rk_host_agent #(
       .stat_slots_rx     (),
       .stat_data_slots_rx(),
       .stat_tx_headers   (),
-      .stat_rx_headers   ()
+      .stat_rx_headers   (rx_headers)
+  );
+
+  // Link RSP: the client's ReadError and WriteDone, the proxy's RecallAck and DeviceFlushDone
+  rk_header_arb u_rsp_tx_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s0_valid (rsp_tx_valid),
+      .s0_ready (rsp_tx_ready),
+      .s0_header(rsp_tx_header),
+      .s1_valid (proxy_rsp_tx_valid),
+      .s1_ready (proxy_rsp_tx_ready),
+      .s1_header(proxy_rsp_tx_header),
+      .m_valid  (link_rsp_valid),
+      .m_ready  (link_rsp_ready),
+      .m_header (link_rsp_header)
   );
 
   // Client to fabric port streams
@@ -336,6 +369,37 @@ module rk_host_agent #(
       .stat_writeback()
   );
 
+  // Fabric port to proxy streams
+  wire                            prsp_valid;
+  wire                            prsp_ready;
+  wire [        `RK_FAB_OP_W-1:0] prsp_op;
+  wire [       `RK_FAB_TXN_W-1:0] prsp_txn;
+  wire [     `RK_LINE_ADDR_W-1:0] prsp_line;
+  wire [           `RK_ERR_W-1:0] prsp_err;
+  wire                            pdat_valid;
+  wire                            pdat_ready;
+  wire [        `RK_FAB_OP_W-1:0] pdat_kind;
+  wire [       `RK_FAB_TXN_W-1:0] pdat_txn;
+  wire [     `RK_LINE_ADDR_W-1:0] pdat_line;
+  wire                            pdat_half;
+  wire [`RK_FAB_HALF_SECTORS-1:0] pdat_sectors;
+  wire [`RK_FAB_HALF_SECTORS-1:0] pdat_dirty;
+  wire [      `RK_FAB_DATA_W-1:0] pdat_data;
+  wire                            pwdat_valid;
+  wire                            pwdat_ready;
+  wire [       `RK_FAB_TXN_W-1:0] pwdat_txn;
+  wire                            pwdat_half;
+  wire [      `RK_FAB_DATA_W-1:0] pwdat_data;
+  wire                            recall_valid;
+  wire                            recall_ready;
+  wire [    `RK_RECALL_TAG_W-1:0] recall_tag;
+  wire [     `RK_LINE_ADDR_W-1:0] recall_line;
+  wire                            recall_done_valid;
+  wire [    `RK_RECALL_TAG_W-1:0] recall_done_tag;
+  wire [     `RK_LINE_ADDR_W-1:0] recall_done_line;
+  wire [           `RK_ERR_W-1:0] recall_done_err;
+  wire                            flush_done_valid;
+
   rk_fabric_port u_fabric_port (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -383,15 +447,35 @@ module rk_host_agent #(
       .m_cdat_sectors         (cdat_in_sectors),
       .m_cdat_dirty           (cdat_in_dirty),
       .m_cdat_data            (cdat_in_data),
-      .s_recall_valid         (1'b0),
-      .s_recall_ready         (),
-      .s_recall_tag           ({`RK_RECALL_TAG_W{1'b0}}),
-      .s_recall_line          ({`RK_LINE_ADDR_W{1'b0}}),
-      .m_recall_done_valid    (),
-      .m_recall_done_tag      (),
-      .m_recall_done_line     (),
-      .m_recall_done_err      (),
-      .m_flush_done_valid     (),
+      .s_prsp_valid           (prsp_valid),
+      .s_prsp_ready           (prsp_ready),
+      .s_prsp_op              (prsp_op),
+      .s_prsp_txn             (prsp_txn),
+      .s_prsp_line            (prsp_line),
+      .s_prsp_err             (prsp_err),
+      .s_pdat_valid           (pdat_valid),
+      .s_pdat_ready           (pdat_ready),
+      .s_pdat_kind            (pdat_kind),
+      .s_pdat_txn             (pdat_txn),
+      .s_pdat_line            (pdat_line),
+      .s_pdat_half            (pdat_half),
+      .s_pdat_sectors         (pdat_sectors),
+      .s_pdat_dirty           (pdat_dirty),
+      .s_pdat_data            (pdat_data),
+      .m_pwdat_valid          (pwdat_valid),
+      .m_pwdat_ready          (pwdat_ready),
+      .m_pwdat_txn            (pwdat_txn),
+      .m_pwdat_half           (pwdat_half),
+      .m_pwdat_data           (pwdat_data),
+      .s_recall_valid         (recall_valid),
+      .s_recall_ready         (recall_ready),
+      .s_recall_tag           (recall_tag),
+      .s_recall_line          (recall_line),
+      .m_recall_done_valid    (recall_done_valid),
+      .m_recall_done_tag      (recall_done_tag),
+      .m_recall_done_line     (recall_done_line),
+      .m_recall_done_err      (recall_done_err),
+      .m_flush_done_valid     (flush_done_valid),
       .m_fab_req_valid        (m_fab_req_valid),
       .m_fab_req_op           (m_fab_req_op),
       .m_fab_req_txn          (m_fab_req_txn),
@@ -440,11 +524,90 @@ module rk_host_agent #(
       .s_fab_dat_credit       (s_fab_dat_credit)
   );
 
-  // Home requests belong to the device-range proxy: no credits are returned
-  assign s_fab_req_credit = 1'b0;
+  // Device-range proxy and recall path
+  wire                       stat_proxy_read;
+  wire                       stat_proxy_claim;
+  wire                       stat_proxy_write;
+  wire                       stat_recall_rx;
+  wire                       stat_recall_line;
+  wire [`RK_HOST_RECALL_W:0] recalls_in_flight;
+  wire                       evt_memory_error;
+  wire                       evt_protocol_error;
 
-  // Traffic for units not in this build: taken and logged
-  wire stray_packet = snp_rx_valid | rsp_rx_valid | (dat_rx_valid & dat_rx_last);
+  rk_proxy u_proxy (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .link_up            (link_up),
+      .link_down          (link_down),
+      .s_fab_req_valid    (s_fab_req_valid),
+      .s_fab_req_op       (s_fab_req_op),
+      .s_fab_req_txn      (s_fab_req_txn),
+      .s_fab_req_line     (s_fab_req_line),
+      .s_fab_req_mask     (s_fab_req_mask),
+      .s_fab_req_credit   (s_fab_req_credit),
+      .s_pwdat_valid      (pwdat_valid),
+      .s_pwdat_ready      (pwdat_ready),
+      .s_pwdat_txn        (pwdat_txn),
+      .s_pwdat_half       (pwdat_half),
+      .s_pwdat_data       (pwdat_data),
+      .m_prsp_valid       (prsp_valid),
+      .m_prsp_ready       (prsp_ready),
+      .m_prsp_op          (prsp_op),
+      .m_prsp_txn         (prsp_txn),
+      .m_prsp_line        (prsp_line),
+      .m_prsp_err         (prsp_err),
+      .m_pdat_valid       (pdat_valid),
+      .m_pdat_ready       (pdat_ready),
+      .m_pdat_kind        (pdat_kind),
+      .m_pdat_txn         (pdat_txn),
+      .m_pdat_line        (pdat_line),
+      .m_pdat_half        (pdat_half),
+      .m_pdat_sectors     (pdat_sectors),
+      .m_pdat_dirty       (pdat_dirty),
+      .m_pdat_data        (pdat_data),
+      .m_recall_valid     (recall_valid),
+      .m_recall_ready     (recall_ready),
+      .m_recall_tag       (recall_tag),
+      .m_recall_line      (recall_line),
+      .s_recall_done_valid(recall_done_valid),
+      .s_recall_done_tag  (recall_done_tag),
+      .s_recall_done_line (recall_done_line),
+      .s_recall_done_err  (recall_done_err),
+      .s_flush_done_valid (flush_done_valid),
+      .m_req_valid        (req_tx_valid),
+      .m_req_ready        (req_tx_ready),
+      .m_req_header       (req_tx_header),
+      .m_wrt_valid        (wrt_tx_valid),
+      .m_wrt_ready        (wrt_tx_ready),
+      .m_wrt_header       (wrt_tx_header),
+      .m_wrt_data         (wrt_tx_data),
+      .m_wrt_count        (wrt_tx_count),
+      .m_wrt_last         (wrt_tx_last),
+      .m_rsp_valid        (proxy_rsp_tx_valid),
+      .m_rsp_ready        (proxy_rsp_tx_ready),
+      .m_rsp_header       (proxy_rsp_tx_header),
+      .s_snp_valid        (snp_rx_valid),
+      .s_snp_ready        (snp_rx_ready),
+      .s_snp_header       (snp_rx_header),
+      .s_rsp_valid        (rsp_rx_valid),
+      .s_rsp_ready        (rsp_rx_ready),
+      .s_rsp_header       (rsp_rx_header),
+      .s_dat_valid        (dat_rx_valid),
+      .s_dat_ready        (dat_rx_ready),
+      .s_dat_header       (dat_rx_header),
+      .s_dat_data         (dat_rx_data),
+      .s_dat_count        (dat_rx_count),
+      .s_dat_last         (dat_rx_last),
+      .rx_headers         (rx_headers),
+      .stat_proxy_read    (stat_proxy_read),
+      .stat_proxy_claim   (stat_proxy_claim),
+      .stat_proxy_write   (stat_proxy_write),
+      .stat_recall_rx     (stat_recall_rx),
+      .stat_recall_line   (stat_recall_line),
+      .recalls_in_flight  (recalls_in_flight),
+      .evt_memory_error   (evt_memory_error),
+      .evt_protocol_error (evt_protocol_error)
+  );
 
   // Registers
   wire apb_pready;
@@ -466,7 +629,7 @@ module rk_host_agent #(
       .link_up           (link_up),
       .filter_trusted    (1'b0),
       .evt_link_down     (link_down),
-      .evt_protocol_error(stray_packet),
+      .evt_protocol_error(evt_protocol_error),
       .evt_error_code    (`RK_ERR_PROTOCOL),
       .stat_flit_tx      (stat_flit_tx),
       .stat_slots_tx     (stat_slots_tx),

@@ -202,6 +202,14 @@
 `define RK_WRITEBACK_W 5
 `define RK_LINK_EPOCH_W 4
 `define RK_PROXY_TAGS 128
+`define RK_PROXY_TAG_W 7
+`define RK_PROXY_WRITE_TAGS 16
+`define RK_PROXY_KIND_W 2
+`define RK_PROXY_READ 2'd0
+`define RK_PROXY_CLAIM 2'd1
+`define RK_PROXY_WRITE 2'd2
+`define RK_HOST_RECALLS 32
+`define RK_HOST_RECALL_W 5
 
 // Host fabric
 `define RK_FAB_TXN_W 8

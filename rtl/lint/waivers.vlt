@@ -21,9 +21,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/rk_device_agent.v" -match "*wrt_rx_*"
 lint_off -rule UNUSEDSIGNAL -file "*/rk_device_agent.v" -match "*s_axi_*lock*"
 lint_off -rule UNUSEDSIGNAL -file "*/rk_device_agent.v" -match "*s_axi_*cache*"
 lint_off -rule UNUSEDSIGNAL -file "*/rk_device_agent.v" -match "*s_axi_*prot*"
-
-// The host agent's device-range proxy and recall path are not in this build:
-// home requests and the device's Recall and proxy answers are only counted
-lint_off -rule UNUSEDSIGNAL -file "*/rk_host_agent.v" -match "*s_fab_req_*"
-lint_off -rule UNUSEDSIGNAL -file "*/rk_host_agent.v" -match "*_rx_header*"
-lint_off -rule UNUSEDSIGNAL -file "*/rk_host_agent.v" -match "*dat_rx_*"

@@ -168,6 +168,13 @@ module rk_host_agent #(
   wire                                     stat_flit_rx;
   wire                                     stat_crc_error;
   wire                                     stat_replay;
+  wire                                     stat_idle_tx;
+  wire [             `RK_SLOT_COUNT_W-1:0] stat_slots_rx;
+  wire [             `RK_SLOT_COUNT_W-1:0] stat_data_slots_rx;
+  wire                                     stat_hit;
+  wire                                     stat_miss;
+  wire                                     stat_snoop;
+  wire                                     stat_writeback;
 
   rk_link_port u_link_port (
       .clk               (clk),
@@ -226,9 +233,9 @@ module rk_host_agent #(
       .stat_flit_rx      (stat_flit_rx),
       .stat_crc_error    (stat_crc_error),
       .stat_replay       (stat_replay),
-      .stat_idle_tx      (),
-      .stat_slots_rx     (),
-      .stat_data_slots_rx(),
+      .stat_idle_tx      (stat_idle_tx),
+      .stat_slots_rx     (stat_slots_rx),
+      .stat_data_slots_rx(stat_data_slots_rx),
       .stat_tx_headers   (),
       .stat_rx_headers   (rx_headers)
   );
@@ -363,10 +370,10 @@ module rk_host_agent #(
       .s_cdat_sectors(cdat_in_sectors),
       .s_cdat_dirty  (cdat_in_dirty),
       .s_cdat_data   (cdat_in_data),
-      .stat_hit      (),
-      .stat_miss     (),
-      .stat_snoop    (),
-      .stat_writeback()
+      .stat_hit      (stat_hit),
+      .stat_miss     (stat_miss),
+      .stat_snoop    (stat_snoop),
+      .stat_writeback(stat_writeback)
   );
 
   // Fabric port to proxy streams
@@ -532,6 +539,8 @@ module rk_host_agent #(
   wire                       stat_recall_line;
   wire [`RK_HOST_RECALL_W:0] recalls_in_flight;
   wire                       evt_memory_error;
+  wire [      `RK_ERR_W-1:0] evt_memory_code;
+  wire [`RK_LINE_ADDR_W-1:0] evt_memory_line;
   wire                       evt_protocol_error;
 
   rk_proxy u_proxy (
@@ -606,38 +615,92 @@ module rk_host_agent #(
       .stat_recall_line   (stat_recall_line),
       .recalls_in_flight  (recalls_in_flight),
       .evt_memory_error   (evt_memory_error),
+      .evt_memory_code    (evt_memory_code),
+      .evt_memory_line    (evt_memory_line),
       .evt_protocol_error (evt_protocol_error)
   );
+
+  // Error Comps with POISON on their way to the client
+  wire evt_poison_error = crsp_in_valid && crsp_in_ready && (crsp_in_op == `RK_FAB_COMP) &&
+      (crsp_in_err == `RK_ERR_POISON);
 
   // Registers
   wire apb_pready;
 
   rk_agent_regs #(
-      .ID_VALUE(`RK_ID_HOST)
+      .DEVICE(0)
   ) u_regs (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .s_apb_psel        (s_apb_psel),
-      .s_apb_penable     (s_apb_penable),
-      .s_apb_pwrite      (s_apb_pwrite),
-      .s_apb_paddr       (s_apb_paddr),
-      .s_apb_pwdata      (s_apb_pwdata),
-      .s_apb_prdata      (s_apb_prdata),
-      .s_apb_pready      (apb_pready),
-      .s_apb_pslverr     (s_apb_pslverr),
-      .cfg_granule       (),
-      .link_up           (link_up),
-      .filter_trusted    (1'b0),
-      .evt_link_down     (link_down),
-      .evt_protocol_error(evt_protocol_error),
-      .evt_error_code    (`RK_ERR_PROTOCOL),
-      .stat_flit_tx      (stat_flit_tx),
-      .stat_slots_tx     (stat_slots_tx),
-      .stat_data_slots_tx(stat_data_slots_tx),
-      .stat_flit_rx      (stat_flit_rx),
-      .stat_crc_error    (stat_crc_error),
-      .stat_replay       (stat_replay),
-      .irq               (irq)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_apb_psel            (s_apb_psel),
+      .s_apb_penable         (s_apb_penable),
+      .s_apb_pwrite          (s_apb_pwrite),
+      .s_apb_paddr           (s_apb_paddr),
+      .s_apb_pwdata          (s_apb_pwdata),
+      .s_apb_prdata          (s_apb_prdata),
+      .s_apb_pready          (apb_pready),
+      .s_apb_pslverr         (s_apb_pslverr),
+      .cfg_granule           (),
+      .link_up               (link_up),
+      .evt_link_down         (link_down),
+      .filter_trusted        (1'b0),
+      .irq                   (irq),
+      .stat_flit_tx          (stat_flit_tx),
+      .stat_slots_tx         (stat_slots_tx),
+      .stat_data_slots_tx    (stat_data_slots_tx),
+      .stat_flit_rx          (stat_flit_rx),
+      .stat_crc_error        (stat_crc_error),
+      .stat_crc_seq          ({`RK_SEQ_W{1'b0}}),
+      .stat_replay           (stat_replay),
+      .stat_idle_tx          (stat_idle_tx),
+      .stat_slots_rx         (stat_slots_rx),
+      .stat_data_slots_rx    (stat_data_slots_rx),
+      .stat_read             (1'b0),
+      .stat_read_merged      (1'b0),
+      .stat_followup         (1'b0),
+      .stat_read_req         (1'b0),
+      .stat_sectors_req      ({(`RK_SECTOR_IDX_W + 1) {1'b0}}),
+      .stat_sectors_rx       ({(`RK_SECTOR_IDX_W + 1) {1'b0}}),
+      .stat_sectors_discarded({(`RK_SECTOR_IDX_W + 1) {1'b0}}),
+      .stat_write            (1'b0),
+      .filter_valid_count    (14'd0),
+      .stat_recall           (1'b0),
+      .stat_recall_done      (1'b0),
+      .stat_victim_wait      (1'b0),
+      .stat_host_req         (1'b0),
+      .stat_parked           (1'b0),
+      .stat_hit              (stat_hit),
+      .stat_miss             (stat_miss),
+      .stat_snoop            (stat_snoop),
+      .stat_writeback        (stat_writeback),
+      .stat_proxy_read       (stat_proxy_read),
+      .stat_proxy_claim      (stat_proxy_claim),
+      .stat_proxy_write      (stat_proxy_write),
+      .stat_recall_rx        (stat_recall_rx),
+      .stat_recall_line      (stat_recall_line),
+      .recalls_in_flight     (recalls_in_flight),
+      .evt_protocol_error    (evt_protocol_error),
+      .evt_protocol_code     (`RK_ERR_PROTOCOL),
+      .evt_protocol_addr     ({`RK_LINE_ADDR_W{1'b0}}),
+      .evt_memory_error      (evt_memory_error),
+      .evt_memory_code       (evt_memory_code),
+      .evt_memory_line       (evt_memory_line),
+      .evt_poison_error      (evt_poison_error),
+      .evt_poison_line       ({`RK_LINE_ADDR_W{1'b0}}),
+      .cfg_ring_base         (),
+      .cfg_ring_log_size     (),
+      .cfg_ring_tail         (),
+      .cfg_ring_enable       (),
+      .ring_restart          (),
+      .ring_clear            (),
+      .ring_head             ({`RK_RING_INDEX_W{1'b0}}),
+      .ring_done             ({`RK_RING_INDEX_W{1'b0}}),
+      .ring_busy             (1'b0),
+      .ring_stopped          (1'b0),
+      .evt_ring_complete     (1'b0),
+      .evt_ring_error        (1'b0),
+      .evt_ring_cause        ({`RK_RING_ERR_W{1'b0}}),
+      .evt_ring_index        ({`RK_RING_INDEX_W{1'b0}})
   );
 
   assign s_apb_pready = apb_pready & active_reg;

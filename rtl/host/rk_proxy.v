@@ -99,6 +99,8 @@ module rk_proxy #(
     output wire                       stat_recall_line,
     output wire [`RK_HOST_RECALL_W:0] recalls_in_flight,
     output wire                       evt_memory_error,
+    output wire [      `RK_ERR_W-1:0] evt_memory_code,
+    output wire [`RK_LINE_ADDR_W-1:0] evt_memory_line,
     output wire                       evt_protocol_error
 );
 
@@ -577,6 +579,8 @@ module rk_proxy #(
   wire recall_error = s_recall_done_valid && (s_recall_done_err != `RK_ERR_OK);
 
   assign evt_memory_error = rsp_good && (rsp_err != `RK_ERR_OK);
+  assign evt_memory_code = rsp_err;
+  assign evt_memory_line = tag_line[rsp_tag*`RK_LINE_ADDR_W+:`RK_LINE_ADDR_W];
   assign evt_protocol_error = (rsp_take && !rsp_good) || dat_protocol_error ||
       recall_protocol_error || request_dropped || recall_error;
 

@@ -37,3 +37,7 @@ rtl/checkers/rk_client_retry_checker.sv
 rtl/checkers/rk_fabric_port_checker.sv
 rtl/checkers/rk_credit_return_checker.sv
 rtl/checkers/rk_client_binds.sv
+rtl/checkers/rk_proxy_checker.sv
+rtl/checkers/rk_proxy_tags_checker.sv
+rtl/checkers/rk_host_recall_checker.sv
+rtl/checkers/rk_proxy_binds.sv

@@ -128,21 +128,8 @@ module rk_proxy_tags #(
   assign write_done_now = write_done ? answer_onehot : {TAGS{1'b0}};
   assign pending_writes = busy_reg & write_reg & ~answered_reg & ~write_done_now;
 
-  // Newest earlier write of the intake line
-  reg [TAGS-1:0] line_match;
-
-  always @(*) begin
-    for (index = 0; index < TAGS; index = index + 1) begin
-      line_match[index] = pending_writes[index] && newest_reg[index] &&
-          (line_reg[index] == intake_line);
-    end
-  end
-
-  wire             intake_waits = |line_match;
-  wire [TAG_W-1:0] intake_ahead = encode(line_match);
-
   // Writes of one region
-  reg  [ TAGS-1:0] region_match;
+  reg [TAGS-1:0] region_match;
 
   always @(*) begin
     for (index = 0; index < TAGS; index = index + 1) begin
@@ -187,6 +174,25 @@ module rk_proxy_tags #(
   assign wrt_pick_valid = (wrt_ready != {TAGS{1'b0}});
   assign wrt_pick_tag   = encode(wrt_grant);
 
+  // Newest earlier request of the intake line
+  //
+  // A write holds the requests behind it until its MemWriteDone, a read or
+  // claim only until it is sent, so every request of a line leaves in order
+  // and nothing passes a write that is not done.
+  wire [TAGS-1:0] req_picked = req_pick ? req_grant : {TAGS{1'b0}};
+  wire [TAGS-1:0] holding = (write_reg & ~answered_reg & ~write_done_now) |
+      (~write_reg & ~sent_reg & ~req_picked);
+  reg [TAGS-1:0] same_line;
+
+  always @(*) begin
+    for (index = 0; index < TAGS; index = index + 1) begin
+      same_line[index] = busy_reg[index] && newest_reg[index] && (line_reg[index] == intake_line);
+    end
+  end
+
+  wire intake_waits = |(same_line & holding);
+  wire [TAG_W-1:0] intake_ahead = encode(same_line);
+
   // Frees
   wire [TAGS-1:0] free_rsp_onehot = free_rsp_valid ? (ONE << free_rsp_tag) : {TAGS{1'b0}};
   wire [TAGS-1:0] free_dat_onehot = free_dat_valid ? (ONE << free_dat_tag) : {TAGS{1'b0}};
@@ -200,12 +206,13 @@ module rk_proxy_tags #(
   wire [TAGS-1:0] answered_now = (answer_rsp_valid ? answer_onehot : {TAGS{1'b0}}) |
       (answer_dat_valid ? (ONE << answer_dat_tag) : {TAGS{1'b0}});
 
-  // Release of requests behind a done write
+  // Release of the requests behind a done write or a sent read
   reg [TAGS-1:0] released;
 
   always @(*) begin
     for (index = 0; index < TAGS; index = index + 1) begin
-      released[index] = write_done && (ahead_reg[index] == answer_rsp_tag);
+      released[index] = (write_done && (ahead_reg[index] == answer_rsp_tag)) ||
+          (req_pick && (ahead_reg[index] == req_pick_tag));
     end
   end
 
@@ -244,8 +251,7 @@ module rk_proxy_tags #(
 
       waiting_reg <= (waiting_reg & ~released & ~allocated) |
           (intake_waits ? allocated : {TAGS{1'b0}});
-      newest_reg <= (newest_reg & ~allocated & ~(intake_write ? line_match : {TAGS{1'b0}})) |
-          (intake_write ? allocated : {TAGS{1'b0}});
+      newest_reg <= (newest_reg & ~allocated & ~(allocate ? same_line : {TAGS{1'b0}})) | allocated;
 
       read_count_reg <= read_count_reg + {{(COUNT_W - 1) {1'b0}}, read_taken} -
           {{(COUNT_W - 2) {1'b0}}, reads_freed};

@@ -1,0 +1,86 @@
+// Checkers of the device-range proxy and the recall path
+bind rk_proxy rk_proxy_checker u_proxy_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .link_down      (link_down),
+    .home_request   (s_fab_req_valid),
+    .request_room   (request_ready_unused),
+    .accept_push    (data_complete),
+    .accept_room    (accept_ready_unused),
+    .answer_push    (rsp_good),
+    .answer_room    (answer_ready_unused),
+    .req_valid      (m_req_valid),
+    .req_ready      (m_req_ready),
+    .req_header     (m_req_header),
+    .wrt_valid      (m_wrt_valid),
+    .wrt_ready      (m_wrt_ready),
+    .wrt_header     (m_wrt_header),
+    .wrt_count      (m_wrt_count),
+    .wrt_last       (m_wrt_last),
+    .link_rsp_valid (m_rsp_valid),
+    .link_rsp_ready (m_rsp_ready),
+    .link_rsp_header(m_rsp_header),
+    .prsp_valid     (m_prsp_valid),
+    .prsp_ready     (m_prsp_ready),
+    .prsp_op        (m_prsp_op),
+    .prsp_txn       (m_prsp_txn),
+    .pdat_valid     (m_pdat_valid),
+    .pdat_ready     (m_pdat_ready),
+    .pdat_txn       (m_pdat_txn),
+    .pdat_half      (m_pdat_half),
+    .recall_valid   (m_recall_valid),
+    .recall_ready   (m_recall_ready),
+    .recall_line    (m_recall_line)
+);
+
+bind rk_proxy_tags rk_proxy_tags_checker #(
+    .TAGS      (TAGS),
+    .WRITE_TAGS(WRITE_TAGS),
+    .TAG_W     (TAG_W)
+) u_tags_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .allocate    (allocate),
+    .intake_tag  (intake_tag),
+    .busy        (busy_reg),
+    .sent        (sent_reg),
+    .answered    (answered_reg),
+    .waiting     (waiting_reg),
+    .write       (write_reg),
+    .data_ready  (data_ready_reg),
+    .accepted    (accepted_reg),
+    .read_count  (read_count_reg),
+    .free_rsp    (free_rsp_valid),
+    .free_rsp_tag(free_rsp_tag),
+    .free_dat    (free_dat_valid),
+    .free_dat_tag(free_dat_tag),
+    .req_pick    (req_pick),
+    .req_tag     (req_pick_tag),
+    .wrt_pick    (wrt_pick),
+    .wrt_tag     (wrt_pick_tag)
+);
+
+bind rk_host_recall rk_host_recall_checker #(
+    .COUNT_W(COUNT_W),
+    .LINES  (LINES)
+) u_recall_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .issue            (issue_load),
+    .issue_outstanding(outstanding_reg[issue_entry]),
+    .issue_line_bit   (issue_line_bit),
+    .issue_dat_wait   (dat_wait_reg[issue_entry]),
+    .issue_rsp_wait   (rsp_wait_reg[issue_entry]),
+    .done             (s_recall_done_valid && state_reg[s_recall_done_tag] != IDLE),
+    .done_outstanding (outstanding_reg[s_recall_done_tag]),
+    .done_line_bit    (done_line_bit),
+    .ack              (ack_sent),
+    .ack_outstanding  (outstanding_reg[ack_entry]),
+    .ack_issue        (issue_reg[ack_entry]),
+    .dat_delivered    (dat_delivered),
+    .dat_kept         (dat_kept),
+    .held_dat         (held_dat_reg),
+    .rsp_delivered    (rsp_delivered),
+    .rsp_kept         (rsp_kept),
+    .held_rsp         (held_rsp_reg)
+);

@@ -194,10 +194,11 @@ module rk_host_recall #(
   wire snp_entry_idle = (state_reg[snp_entry] == IDLE);
   wire snp_take;
 
-  // A recall whose entry is still draining an abandoned recall waits for it
-  assign s_snp_ready = !snp_recall || snp_entry_idle;
-  assign snp_take = s_snp_valid && snp_recall && snp_entry_idle;
-  assign evt_protocol_error = s_snp_valid && !snp_recall;
+  // A recall whose entry is still draining an abandoned recall waits for it.
+  // Nothing is taken in the link_down cycle, since the device has dropped it.
+  assign s_snp_ready = !link_down && (!snp_recall || snp_entry_idle);
+  assign snp_take = s_snp_valid && s_snp_ready && snp_recall;
+  assign evt_protocol_error = s_snp_valid && s_snp_ready && !snp_recall;
   assign stat_recall_rx = snp_take;
 
   // RecallLine issue

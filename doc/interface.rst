@@ -640,9 +640,13 @@ transaction number, echoed in every answer). A MemWr's data follows on
 that holds a sector of its ``mask``, and writes whole sectors. The host agent
 returns 16 credits on ``s_fab_req`` after reset and one for each request its
 device-range proxy takes. The proxy takes one request a cycle while it has a
-free tag (128 tags, as many as the device's host-request trackers) and
-forwards it across the link as MemRead, MemClaim or MemWrite (``MASK`` as the
-request's, no byte-enable slot), tagged with the proxy tag.
+free tag and forwards it across the link as MemRead, MemClaim or MemWrite
+(``MASK`` as the request's, no byte-enable slot), tagged with the proxy tag.
+It has 128 tags, as many as the device's host-request trackers, and MemRd
+and MemClaim together hold at most 112 of them, so a MemWr always finds a tag
+while reads wait at the device behind a recall. A MemWr has at least one
+sector in its ``mask``. A request holds its tag until its last answer to the
+home has been sent, so the proxy has at most 128 requests outstanding.
 
 =================  ==========================================  ================================
 home request       answers to the home                         link
@@ -657,12 +661,14 @@ MemWr              MemWrAccept once the data is taken, then    MemWrite, then Me
 =================  ==========================================  ================================
 
 Writes are posted: the home may treat a line as written at MemWrAccept, and
-the proxy keeps the write until MemWriteDone. Requests to one line keep
-their order end to end: a MemRd or MemClaim of a line is sent only after
-every earlier MemWr of that line has its MemWriteDone, and MemWr of one line
-leave in order. Requests to different lines overlap. The proxy holds room
+the proxy keeps the write until MemWriteDone. MemWrRetired never comes
+before the MemWrAccept of the same write. Requests to one line keep their
+order end to end: they leave the proxy in the order the home sent them, and a
+request that follows a MemWr of its line is sent only after that write has
+its MemWriteDone. Requests to different lines overlap. The proxy holds room
 for every answer it has asked for, so answers from the device are always
-taken.
+taken, and its answers to the home on each of ``m_fab_rsp`` and ``m_fab_dat``
+leave in the order their device answers arrived.
 
 A Recall(tag, region, mask) from the device removes the mask's lines from
 every host cache. The host agent waits until every proxy answer it received
@@ -702,6 +708,10 @@ reads merging into one MSHR             a read attaches to the line's open MSHR 
 host request and recall of one region   the host request parks and replays after RecallAck
 MemWrite and recall of one region       the write is never parked; RecallAck waits for its
                                         MemWriteDone if the home accepted it first
+Recall and a proxy answer still in the  RecallLine waits until every answer that arrived
+host agent                              before the Recall has been sent to the home
+proxy requests of one line              leave in the home's order; one behind a MemWr waits
+                                        for its MemWriteDone
 two host requests on one line           served in the order the handler takes them
 recall and a client line in the         the home's snoop is answered from the writeback
 writeback buffer                        buffer, the data reaches GPU memory as a proxy write
@@ -735,8 +745,13 @@ lost, and the home poisons those lines.
 
 When the device agent is reset, its filter comes up empty and untrusted. The
 host agent resends after bring-up the proxy requests that had no answer,
-abandons outstanding recalls, and delivers to the home the answers it received
-before the reset. Only then does it ask the home to flush every device-range
+abandons outstanding recalls (it sends no RecallAck for them, and a Recall
+that reuses the tag of one whose RecallLines are still outstanding waits for
+their RecallDone), and delivers to the home the answers it received before
+the reset. An answer counts as received once the host agent has taken it from
+its link receive buffer (a MemReadData once both of its beats are in). An
+answer still in the receive buffers at link down is lost with them, and its
+request is sent again. Only then does it ask the home to flush every device-range
 line from the host caches, because a flush started earlier would miss the
 lines those answers grant. It sends DeviceFlushDone once the flush is complete
 and every proxy write accepted before that has its MemWriteDone. Lookups then

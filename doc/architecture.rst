@@ -7,9 +7,10 @@ coalesces reads into per-line MSHRs, sends them across the link as sector
 requests and returns the answers on R and B. The host agent sits on the CPU die.
 Its client cache is a member of the CPU's MOESI fabric and allocates only for
 GPU requests, so GPU reads of CPU memory hit on the CPU side of the link
-whenever they can. The remote filter, which records every GPU-memory line a
-host cache may hold, and the host agent's device-range proxy complete the
-scheme; they are specified but not in this release.
+whenever they can. The host agent's device-range proxy carries the CPU's
+accesses to GPU memory across the link. The remote filter, which records
+every GPU-memory line a host cache may hold, completes the scheme and is
+specified but not in this release.
 
 A GPU read of CPU memory goes like this. The coalescer finds or opens the
 line's MSHR and attaches a waiter, and the packer puts a ReadSectors header
@@ -1347,15 +1348,16 @@ home's credit pulses, and a beat leaves from an output register only with a
 credit. Inbound snoops, responses and data land in 16-entry buffers; after
 reset we return 16 credits on each, one pulse a cycle, and then one per entry
 taken. RecallDone and DeviceFlushDone are routed to the recall path and
-always taken. ``s_fab_req`` belongs to the device-range proxy, and the top
-returns no credit on it.
+always taken. Inbound data of kind MEM_WRITE goes to the device-range proxy,
+and the rest to the client. Outbound responses and data come from the client
+and the proxy, one beat a cycle by round robin. ``s_fab_req`` belongs to the
+proxy, which has its own buffer and returns its own credits.
 
 RecallLine has its own credit class and 32 trackers of its own, which hold the
 recall tag and line while the request is outstanding. A recall goes ahead of a
 client request in the same cycle, and a client request stalled for normal
 credits never holds a recall back. The recall path meets the port at the
-signals below, which are tied off in ``rk_host_agent`` until that path is
-built.
+signals below.
 
 ========================  ===  ===========================================================
 signal                    dir  meaning
@@ -1422,11 +1424,231 @@ checker                               rules
                                       tracker
 ====================================  =============================================
 
-Not built yet
-~~~~~~~~~~~~~
+Device-range proxy and recall path (``rk_proxy``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The recall path behind the fabric port's recall ports, and the device-range
-proxy behind ``s_fab_req``.
+The proxy is the home's memory controller for GPU memory. Every MemRd,
+MemClaim and MemWr takes one of 128 proxy tags at intake and keeps it until
+its last answer has been handed to the fabric port, and the tag is the
+``TAG`` of the link packet. We hold room for every answer, so the link's RSP
+and DAT channels are always ready and a device answer never waits behind
+fabric credits. The recall path sits in the same block, because it has to
+know which proxy answers and writes are still on their way.
+
+=======================  =============================================================
+module                   contents
+=======================  =============================================================
+``rk_proxy``             home request buffer (16, credits on ``s_fab_req``), intake,
+                         MEM_WRITE data intake, RSP answer intake, the queues and the
+                         output register towards the home
+``rk_proxy_tags``        tag table in flops, free-tag pick, line compare, the two
+                         round-robin pickers for REQ and WRT
+``rk_proxy_send``        MemRead and MemClaim header register; write data RAMs and
+                         the MemWrite packer
+``rk_proxy_deliver``     MemReadData intake, answer RAM and MEM_READ beats
+``rk_host_recall``       32 recall entries, answer counts, RecallLine issue,
+                         RecallAck, and the flush after a device-agent reset
+``rk_header_arb``        the link's RSP transmit channel shared by the client and
+                         the recall path (in ``rk_host_agent``)
+=======================  =============================================================
+
+Tags and intake
+^^^^^^^^^^^^^^^
+
+A home request at the head of the buffer is taken in one cycle when a tag is
+free. The tag is the lowest free one. Reads and claims together may hold at
+most 112 tags, so the last 16 are left for MemWr. Without that, 128 MemReads
+parked at the device behind a recall would leave no tag for the dirty data
+that the recall itself writes back, and neither would finish. The device's
+handler keeps sixteen trackers for MemWrite for the same reason. The credit
+for the buffer entry goes back to the home in the cycle after intake.
+
+Each tag holds the request (kind, line, ``txn``, mask) and a few flags:
+``sent``, ``answered``, and for a write ``data_ready`` (every beat in) and
+``accepted`` (MemWrAccept handed to the fabric port).
+
+Order of one line
+^^^^^^^^^^^^^^^^^
+
+At intake the line is compared with the newest request of that line still in
+the table. If that request still holds followers, the new one records it as
+``ahead`` and waits. A write holds its followers until its MemWriteDone, and a
+read or claim holds them only until it is sent. So requests of a line leave
+in the home's order, and nothing is sent past a write that is not done. For
+example, MemWr(A), MemRd(A), MemWr(A) leave as the first write, the read once
+that write is done, and the second write once the read has been sent.
+
+The rule also survives a device-agent reset. Every unanswered request loses
+its ``sent`` flag and goes again, but a follower of a write that is not done
+still waits for it. Two requests that were both sent may go again in either
+order. That is harmless, because a read and a write of one line are only both
+outstanding while the device has the read parked behind a recall, which
+returns the new data anyway.
+
+Sending
+^^^^^^^
+
+The REQ sender picks a sendable read or claim by round robin and loads the
+header register, one a cycle. The WRT sender picks a sendable write, reads its
+two halves from the write data RAMs in that cycle, packs the sectors of its
+mask in ascending order in the next, and offers one or two data beats of up
+to four slots. A write is sendable only after its MemWrAccept has gone to the
+fabric port, so MemWrRetired can never overtake it. Nothing is offered while
+the link is down, and ``link_down`` empties both senders.
+
+Write data
+^^^^^^^^^^
+
+The fabric port hands MEM_WRITE beats to the proxy by kind. A table indexed by
+the home's ``txn`` (256 entries) gives the tag of the MemWr that waits for
+data and the halves still missing. A beat whose MemWr has not been taken yet
+waits at the head of the inbound data buffer, which holds the client's fills
+for a few cycles at most. When the last half is in, MemWrAccept is queued.
+
+Answers
+^^^^^^^
+
+MemClaimDone, MemWriteDone and MemError are checked against the tag table
+(busy, sent, not answered, matching kind) and go into a 128-entry answer queue.
+MemReadData beats are written to the answer RAM, one line per tag, and a
+complete answer puts its tag in a 128-entry delivery queue, which is read out
+as two MEM_READ beats. Both queues deliver in arrival order, which the recall
+path depends on. Anything that fails the check is dropped and raises
+``evt_protocol_error``.
+
+Towards the home one output register serves DevFlushReq first, then
+MemWrAccept and the answer queue by turns. The fabric port shares its
+response and data channels between the client and the proxy by round robin
+per beat, and every beat still needs a home credit. A tag is freed when
+MemClaimDone, MemError, MemWrRetired or the second MEM_READ beat is taken by
+the fabric port.
+
+======================================  =========================================
+storage                                 size
+======================================  =========================================
+answer RAM (``rk_ram_1r1w``)            256 x 512 bits, a line per tag
+write data RAMs (two ``rk_ram_1r1w``)   128 x 512 bits each, a half per RAM
+tag table                               128 x 64 bits of request and flags, flops
+``txn`` table                           256 x 10 bits, flops
+answer, delivery and accept queues      128 entries each, flops
+======================================  =========================================
+
+Recall path
+^^^^^^^^^^^
+
+A Recall takes the entry named by its ``TAG`` (the device's recall tracker,
+0 to 31). A Recall whose entry is still busy waits at the head of the SNP
+channel, which only happens behind a recall abandoned at a device-agent reset.
+
+Rule 3 of the models needs every proxy answer that arrived before the Recall
+to reach the home first. We count them per channel. The link port reports the
+DAT and RSP headers it receives each cycle (``stat_rx_headers``), and the proxy
+reports the answers it takes and those it delivers. The owed count is the sum
+of headers still in the link's receive buffers and answers held by the proxy.
+When a Recall is taken the entry copies both owed counts and counts them down
+with each delivery on that channel. Because each channel delivers in arrival
+order, the entry reaches zero exactly when every earlier answer is out. The
+count of the link's share is cleared in the ``link_down`` cycle and the one
+after, because those buffers are emptied then.
+
+=============  ==============================================================
+entry state    meaning and exits
+=============  ==============================================================
+IDLE           free; a Recall with this tag moves it to ANSWERS
+ANSWERS        waits for both owed counts to reach zero, then LINES
+LINES          sends one RecallLine per line of the mask; once every line
+               has its RecallDone, takes a copy of the proxy writes to the
+               region that are not done and goes to WRITES
+WRITES         clears a write from the copy at its MemWriteDone; when the
+               copy is empty, ACK
+ACK            sends RecallAck, then IDLE
+ORPHAN         abandoned at ``link_down`` with RecallLines still outstanding;
+               IDLE once their RecallDones are in
+=============  ==============================================================
+
+RecallLines go out one a cycle from an output register to the fabric port's
+``s_recall_*``, picked by round robin among the entries in LINES, with the
+entry number as the recall tag. Only one entry a cycle can take its copy of
+the region's writes, so the region compare over the tag table is built once.
+The copy is conservative: it also holds writes accepted after the last
+RecallDone, which only delays the RecallAck.
+
+RecallAck and DeviceFlushDone leave from one header register and reach the
+link through ``rk_header_arb``, which alternates with the client's ReadError
+and WriteDone and keeps its grant while the link port is not ready.
+
+Device-agent reset
+^^^^^^^^^^^^^^^^^^
+
+A ``link_down`` while the link had been up means the device was reset. (The
+``link_down`` pulse at the end of our own reset starts nothing.) Then:
+
+#. every unanswered request is marked to be sent again after bring-up, and
+   answers already taken stay queued for the home;
+#. every recall entry is dropped, or kept as ORPHAN until its outstanding
+   RecallLines are done, and sends no RecallAck;
+#. the flush waits until the answers the proxy held at ``link_down`` have been
+   delivered, sends DevFlushReq, waits for DevFlushDone, takes a copy of the
+   writes not yet done, and sends DeviceFlushDone once they are and the link is
+   up.
+
+A second device reset during the flush starts it again. DevFlushDone answers
+to an earlier DevFlushReq are counted and skipped.
+
+Throughput and capacity
+^^^^^^^^^^^^^^^^^^^^^^^
+
+==================================  ===========================================
+item                                figure
+==================================  ===========================================
+home requests taken                 one a cycle while a tag is free
+outstanding proxy requests          128, of which at most 112 MemRd and
+                                    MemClaim
+MemRead and MemClaim sent           one header a cycle
+MemWrite sent                       one data beat a cycle (a full line in two)
+answers taken from the link         every cycle, RSP and DAT
+MEM_READ beats to the home          one a cycle, shared with the client
+RecallLine sent                     one a cycle, 32 recalls in flight
+==================================  ===========================================
+
+Statistics
+^^^^^^^^^^
+
+========================  ======================================================
+pulse                     meaning
+========================  ======================================================
+``stat_proxy_read``       a MemRd took a tag
+``stat_proxy_claim``      a MemClaim took a tag
+``stat_proxy_write``      a MemWr took a tag
+``stat_recall_rx``        a Recall took its entry
+``stat_recall_line``      a RecallLine was taken by the fabric port
+``recalls_in_flight``     recall entries not IDLE, one cycle late
+``evt_memory_error``      an answer with a non-zero ``ERR``, with its code and line
+========================  ======================================================
+
+Checkers
+^^^^^^^^
+
+=============================  ===================================================
+checker                        rules
+=============================  ===================================================
+``rk_proxy_checker``           the home stays within the request credits; the
+                               accept and answer queues never overflow; REQ, WRT
+                               and RSP held until taken with a stable payload,
+                               except across ``link_down``; MemWrite beats of 1
+                               to 4 slots, full until the last; answers, data and
+                               RecallLine to the fabric port held until taken
+``rk_proxy_tags_checker``      a tag is allocated only when free and freed only
+                               when answered; reads and claims within 112 tags
+                               and the count equal to the table; an answered
+                               request was sent; no request sent while it waits;
+                               a MemWrite only with its data and MemWrAccept
+``rk_host_recall_checker``     RecallLine only after the owed answers are
+                               delivered and never twice for one line; RecallDone
+                               only for a line asked for; RecallAck only with
+                               every line done; no delivery counted without an
+                               answer held
+=============================  ===================================================
 
 Response distributor (``rk_distributor``)
 ------------------------------------------
@@ -1666,9 +1888,8 @@ checker                             rules
 Units not yet built
 -------------------
 
-The remote filter, the host-request handler, the maintenance engine, the
-device-range proxy and the fabric port's recall path are specified but not in
-this release. Their protocol was model-checked first (see the protocol models
+The remote filter, the host-request handler and the maintenance engine are
+specified but not in this release. Their protocol was model-checked first (see the protocol models
 page), and their RTL must follow the rules settled there. For the filter
 pipeline these are: an operation at the decide stage takes its set's row from
 the operation in write-back, or else from the previous cycle's write-back, and

@@ -161,8 +161,9 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call unit_layout_rules,$(unit))))
 
 # Synthesis of one unit alone at full size, with the library and SDC of the
 # layouts, for timing a unit apart from the rest of its build
-SYNTH_UNITS := $(PNR_UNITS) rk_coalescer
+SYNTH_UNITS := $(PNR_UNITS) rk_coalescer rk_proxy
 rk_coalescer_LIST := device_agent
+rk_proxy_LIST := host_agent
 
 define unit_synth_rules
 .PHONY: synth-unit-$(1)

@@ -261,12 +261,15 @@ module rk_proxy_tags #(
   end
 
   always @(posedge clk) begin
-    if (allocate) begin
-      line_reg[intake_tag]  <= intake_line;
-      txn_reg[intake_tag]   <= intake_txn;
-      mask_reg[intake_tag]  <= intake_mask;
-      kind_reg[intake_tag]  <= intake_kind;
-      ahead_reg[intake_tag] <= intake_ahead;
+    // Written entry by entry, so the table stays in flops for the compares
+    for (index = 0; index < TAGS; index = index + 1) begin
+      if (allocated[index]) begin
+        line_reg[index]  <= intake_line;
+        txn_reg[index]   <= intake_txn;
+        mask_reg[index]  <= intake_mask;
+        kind_reg[index]  <= intake_kind;
+        ahead_reg[index] <= intake_ahead;
+      end
     end
   end
 

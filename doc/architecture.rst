@@ -1463,8 +1463,8 @@ free. The tag is the lowest free one. Reads and claims together may hold at
 most 112 tags, so the last 16 are left for MemWr. Without that, 128 MemReads
 parked at the device behind a recall would leave no tag for the dirty data
 that the recall itself writes back, and neither would finish. The device's
-handler keeps sixteen trackers for MemWrite for the same reason. The credit
-for the buffer entry goes back to the home in the cycle after intake.
+handler keeps sixteen trackers for MemWrite for the same reason. The
+buffer entry's credit goes back to the home two cycles after intake.
 
 Each tag holds the request (kind, line, ``txn``, mask) and a few flags:
 ``sent``, ``answered``, and for a write ``data_ready`` (every beat in) and

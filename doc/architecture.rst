@@ -1504,9 +1504,11 @@ Write data
 
 The fabric port hands MEM_WRITE beats to the proxy by kind. A table indexed by
 the home's ``txn`` (256 entries) gives the tag of the MemWr that waits for
-data and the halves still missing. A beat whose MemWr has not been taken yet
-waits at the head of the inbound data buffer, which holds the client's fills
-for a few cycles at most. When the last half is in, MemWrAccept is queued.
+data and the halves still missing. Beats first enter a two-entry buffer in
+the proxy, so the lookup is not on the path that pops the fabric port's data
+buffer. A beat whose MemWr has not been taken yet waits there, and the beats
+behind it, the client's fills among them, wait in the fabric port for a few
+cycles at most. When the last half is in, MemWrAccept is queued.
 
 Answers
 ^^^^^^^
@@ -1578,7 +1580,9 @@ RecallDone, which only delays the RecallAck.
 
 RecallAck and DeviceFlushDone leave from one header register and reach the
 link through ``rk_header_arb``, which alternates with the client's ReadError
-and WriteDone and keeps its grant while the link port is not ready.
+and WriteDone and loads the winner into an output register. The register
+keeps the client's issue logic off the packer's path in the same cycle, at
+the cost of a cycle on ReadError and WriteDone.
 
 Device-agent reset
 ^^^^^^^^^^^^^^^^^^

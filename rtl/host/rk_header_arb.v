@@ -1,7 +1,7 @@
 // Two header channels onto one, by round robin
 //
-// A grant that was offered and not taken is held, so the header at the
-// output stays put until the transfer.
+// The winner is loaded into an output register, so neither source's logic
+// reaches the link port's packer in the same cycle.
 `include "rk_defs.vh"
 
 module rk_header_arb (
@@ -21,37 +21,41 @@ module rk_header_arb (
     output wire [`RK_SLOT_W-1:0] m_header
 );
 
-  reg        locked_reg;
-  reg  [1:0] locked_grant_reg;
-  wire [1:0] request = {s1_valid, s0_valid};
-  wire [1:0] turn_grant;
-  wire [1:0] grant = locked_reg ? locked_grant_reg : turn_grant;
-  wire       transfer;
+  reg                   out_valid_reg;
+  reg  [`RK_SLOT_W-1:0] out_header_reg;
+  wire [           1:0] grant;
+  wire                  load = (s0_valid || s1_valid) && (!out_valid_reg || m_ready);
 
   rk_arb_rr #(
       .N(2)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(request),
-      .advance(transfer),
-      .grant  (turn_grant)
+      .request({s1_valid, s0_valid}),
+      .advance(load),
+      .grant  (grant)
   );
 
-  assign m_valid  = |(grant & request);
-  assign transfer = m_valid && m_ready;
-  assign m_header = grant[1] ? s1_header : s0_header;
-  assign s0_ready = m_ready && grant[0];
-  assign s1_ready = m_ready && grant[1];
+  assign s0_ready = load && grant[0];
+  assign s1_ready = load && grant[1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      locked_reg <= 1'b0;
-      locked_grant_reg <= 2'b00;
-    end else begin
-      locked_reg <= m_valid && !m_ready;
-      locked_grant_reg <= grant;
+      out_valid_reg <= 1'b0;
+    end else if (load) begin
+      out_valid_reg <= 1'b1;
+    end else if (m_ready) begin
+      out_valid_reg <= 1'b0;
     end
   end
+
+  always @(posedge clk) begin
+    if (load) begin
+      out_header_reg <= grant[1] ? s1_header : s0_header;
+    end
+  end
+
+  assign m_valid  = out_valid_reg;
+  assign m_header = out_header_reg;
 
 endmodule

@@ -255,18 +255,46 @@ module rk_proxy #(
       .busy_count       (busy_count_unused)
   );
 
-  // Write data: the home's txn finds the tag that waits for it
-  reg  [ TXNS-1:0] expect_reg;
-  reg  [TAG_W-1:0] expect_tag_reg                                              [0:TXNS-1];
-  reg  [      1:0] expect_halves_reg                                           [0:TXNS-1];
-  wire [TAG_W-1:0] beat_tag = expect_tag_reg[s_pwdat_txn];
-  wire [      1:0] beat_halves = expect_halves_reg[s_pwdat_txn];
-  wire [      1:0] halves_left = beat_halves & ~(s_pwdat_half ? 2'b10 : 2'b01);
-  wire             beat_take = s_pwdat_valid && s_pwdat_ready;
+  // Write data: the home's txn finds the tag that waits for it. Beats pass a
+  // two-entry buffer first, so the txn lookup stays off the fabric port's
+  // data buffer pop.
+  localparam BEAT_W = `RK_FAB_TXN_W + 1 + `RK_FAB_DATA_W;
+
+  reg  [          TXNS-1:0] expect_reg;
+
+  wire                      beat_valid;
+  wire [        BEAT_W-1:0] beat_head;
+  wire [ `RK_FAB_TXN_W-1:0] beat_txn;
+  wire                      beat_half;
+  wire [`RK_FAB_DATA_W-1:0] beat_data;
+  wire [               1:0] beat_count_unused;
+
+  rk_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(2)
+  ) u_write_beats (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_pwdat_valid),
+      .s_ready(s_pwdat_ready),
+      .s_data ({s_pwdat_txn, s_pwdat_half, s_pwdat_data}),
+      .m_valid(beat_valid),
+      .m_ready(expect_reg[beat_txn]),
+      .m_data (beat_head),
+      .count  (beat_count_unused)
+  );
+
+  assign {beat_txn, beat_half, beat_data} = beat_head;
+
+  reg  [TAG_W-1:0] expect_tag_reg                                           [0:TXNS-1];
+  reg  [      1:0] expect_halves_reg                                        [0:TXNS-1];
+  wire [TAG_W-1:0] beat_tag = expect_tag_reg[beat_txn];
+  wire [      1:0] beat_halves = expect_halves_reg[beat_txn];
+  wire [      1:0] halves_left = beat_halves & ~(beat_half ? 2'b10 : 2'b01);
+  wire             beat_take = beat_valid && expect_reg[beat_txn];
   wire             data_complete = beat_take && (halves_left == 2'b00);
   wire [      1:0] write_halves = {|request_mask[7:4], |request_mask[3:0]};
 
-  assign s_pwdat_ready   = expect_reg[s_pwdat_txn];
   assign data_done_valid = data_complete;
   assign data_done_tag   = beat_tag;
 
@@ -275,7 +303,7 @@ module rk_proxy #(
       expect_reg <= {TXNS{1'b0}};
     end else begin
       if (data_complete) begin
-        expect_reg[s_pwdat_txn] <= 1'b0;
+        expect_reg[beat_txn] <= 1'b0;
       end
       if (intake_write) begin
         expect_reg[request_txn] <= 1'b1;
@@ -285,7 +313,7 @@ module rk_proxy #(
 
   always @(posedge clk) begin
     if (beat_take) begin
-      expect_halves_reg[s_pwdat_txn] <= halves_left;
+      expect_halves_reg[beat_txn] <= halves_left;
     end
     if (intake_write) begin
       expect_tag_reg[request_txn]    <= intake_tag;
@@ -325,8 +353,8 @@ module rk_proxy #(
       .link_down       (link_down),
       .data_write_valid(beat_take),
       .data_write_tag  (beat_tag),
-      .data_write_half (s_pwdat_half),
-      .data_write_data (s_pwdat_data),
+      .data_write_half (beat_half),
+      .data_write_data (beat_data),
       .req_pick_enable (req_pick_enable),
       .req_pick_valid  (req_pick_valid),
       .req_pick_tag    (req_pick_tag),

@@ -256,8 +256,11 @@ Device-range proxy and recall path (``rk_proxy``, units 10 and 11)
     counts DAT and RSP headers received (``stat_rx_headers``) to know which
     answers arrived before a Recall. Statistics pulses ``stat_proxy_read``,
     ``stat_proxy_claim``, ``stat_proxy_write``, ``stat_recall_rx``,
-    ``stat_recall_line``; ``recalls_in_flight``; error pulse
-    ``evt_memory_error``.
+    ``stat_recall_line``; ``recalls_in_flight``; error pulses
+    ``evt_memory_error`` (with ``evt_memory_code`` and ``evt_memory_line``)
+    and ``evt_protocol_error``. The fabric port hands over MEM_WRITE beats on
+    ``m_pwdat_*`` and takes the proxy's answers on ``s_prsp_*`` and
+    ``s_pdat_*``.
 
 Registers (``rk_agent_regs``, unit 12)
     Parameters ``DEVICE`` (1 for the device map, 0 for the host map) and

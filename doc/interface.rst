@@ -199,6 +199,7 @@ left the device in a flit, so the host agent receives those answers first.
 
 After a device-agent reset the filter is empty and untrusted: every lookup
 answers host-held until DeviceFlushDone arrives (``STATUS.FILTER_TRUSTED``).
+A DeviceFlushDone while the filter is trusted changes nothing.
 A MemWrite to a line the filter does not cover is performed in any case; it
 is normal while the filter is untrusted and is logged as a protocol error
 otherwise. After a host-agent reset the filter is kept, and recalls that had
@@ -504,7 +505,7 @@ to device  ReadData 0x10           DAT      TAG, MASK = exactly the sectors aske
 to device  ReadError 0x11          RSP      TAG, MASK as asked, ERR: the answer to a failed ReadSectors
 to device  WriteDone 0x12          RSP      TAG, ERR
 to device  RecallAck 0x13          RSP      TAG = recall tracker
-to device  DeviceFlushDone 0x14    RSP      after a device-agent reset
+to device  DeviceFlushDone 0x14    RSP      after a reset of either agent
 to device  MemRead 0x15            REQ      TAG = proxy tag, LINE
 to device  MemClaim 0x16           REQ      TAG, LINE: ownership, no data
 to device  MemWrite 0x17           WRT      TAG, LINE, MASK, PARTIAL, data
@@ -644,9 +645,14 @@ free tag and forwards it across the link as MemRead, MemClaim or MemWrite
 (``MASK`` as the request's, no byte-enable slot), tagged with the proxy tag.
 It has 128 tags, as many as the device's host-request trackers, and MemRd
 and MemClaim together hold at most 112 of them, so a MemWr always finds a tag
-while reads wait at the device behind a recall. A MemWr has at least one
-sector in its ``mask``. A request holds its tag until its last answer to the
-home has been sent, so the proxy has at most 128 requests outstanding.
+while reads wait at the device behind a recall. A MemRd or MemClaim that finds
+no tag waits in a 256-entry queue inside the proxy, behind any read already
+waiting there, and its ``s_fab_req`` credit is returned when it enters the
+queue. A MemWr takes a tag past the waiting reads. Because the home has no
+more than 256 transactions, a MemWr never waits behind reads. A MemWr has at
+least one sector in its ``mask``. A request holds its tag until its last
+answer to the home has been sent, so the proxy has at most 128 requests on
+the link.
 
 =================  ==========================================  ================================
 home request       answers to the home                         link
@@ -665,7 +671,10 @@ the proxy keeps the write until MemWriteDone. MemWrRetired never comes
 before the MemWrAccept of the same write. Requests to one line keep their
 order end to end: they leave the proxy in the order the home sent them, and a
 request that follows a MemWr of its line is sent only after that write has
-its MemWriteDone. Requests to different lines overlap. The proxy holds room
+its MemWriteDone. The one exception is a MemWr that passes a MemRd or
+MemClaim of its line waiting for a tag. The read then follows the write and
+returns its data, which is what the home needs, since the home only has both
+outstanding when a recall writes back data its read had taken. Requests to different lines overlap. The proxy holds room
 for every answer it has asked for, so answers from the device are always
 taken, and its answers to the home on each of ``m_fab_rsp`` and ``m_fab_dat``
 leave in the order their device answers arrived.
@@ -711,7 +720,8 @@ MemWrite and recall of one region       the write is never parked; RecallAck wai
 Recall and a proxy answer still in the  RecallLine waits until every answer that arrived
 host agent                              before the Recall has been sent to the home
 proxy requests of one line              leave in the home's order; one behind a MemWr waits
-                                        for its MemWriteDone
+                                        for its MemWriteDone; a MemWr passes a read that
+                                        waits for a tag, and the read returns its data
 two host requests on one line           served in the order the handler takes them
 recall and a client line in the         the home's snoop is answered from the writeback
 writeback buffer                        buffer, the data reaches GPU memory as a proxy write
@@ -755,7 +765,10 @@ request is sent again. Only then does it ask the home to flush every device-rang
 line from the host caches, because a flush started earlier would miss the
 lines those answers grant. It sends DeviceFlushDone once the flush is complete
 and every proxy write accepted before that has its MemWriteDone. Lookups then
-use the filter again.
+use the filter again. The host agent does the same flush after its own reset
+and sends DeviceFlushDone once the link is up, because at power-on the
+device's filter is untrusted as well and the host agent cannot tell that from
+a reset of its own alone.
 
 Poison lives at the home, not in GPU memory. A posted write lost in a
 host-agent reset leaves the line poisoned for CPU accesses, but a GPU read of

@@ -109,6 +109,8 @@ module rk_proxy #(
   localparam REQUEST_W = `RK_FAB_OP_W + `RK_FAB_TXN_W + `RK_LINE_ADDR_W + `RK_MASK_W;
   localparam ANSWER_W = TAG_W + `RK_FAB_OP_W + `RK_ERR_W;
   localparam QUEUE_COUNT_W = $clog2(TAGS + 1);
+  localparam WAITING_DEPTH = 1 << `RK_FAB_TXN_W;
+  localparam WAITING_COUNT_W = `RK_FAB_TXN_W + 1;
 
   // Home request buffer
   wire                               request_valid;
@@ -148,31 +150,76 @@ module rk_proxy #(
   );
 
   // Intake
-  reg [`RK_PROXY_KIND_W-1:0] request_kind;
-  reg                        request_known;
+  function [`RK_PROXY_KIND_W:0] decode;
+    input [`RK_FAB_OP_W-1:0] op;
+    begin
+      case (op)
+        `RK_FAB_MEM_RD:    decode = {1'b1, `RK_PROXY_READ};
+        `RK_FAB_MEM_CLAIM: decode = {1'b1, `RK_PROXY_CLAIM};
+        `RK_FAB_MEM_WR:    decode = {1'b1, `RK_PROXY_WRITE};
+        default:           decode = {1'b0, `RK_PROXY_READ};
+      endcase
+    end
+  endfunction
 
-  always @(*) begin
-    request_known = 1'b1;
-    case (request_op)
-      `RK_FAB_MEM_RD:    request_kind = `RK_PROXY_READ;
-      `RK_FAB_MEM_CLAIM: request_kind = `RK_PROXY_CLAIM;
-      `RK_FAB_MEM_WR:    request_kind = `RK_PROXY_WRITE;
-      default: begin
-        request_kind  = `RK_PROXY_READ;
-        request_known = 1'b0;
-      end
-    endcase
-  end
+  wire [`RK_PROXY_KIND_W-1:0] request_kind;
+  wire                        request_known;
+  wire                        read_free;
+  wire                        write_free;
 
-  wire             intake_ready;
-  wire [TAG_W-1:0] intake_tag;
-  wire             intake = request_valid && request_known && intake_ready;
-  wire             intake_write = intake && (request_kind == `RK_PROXY_WRITE);
-  wire             request_dropped = request_valid && !request_known;
+  assign {request_known, request_kind} = decode(request_op);
 
-  assign request_pop = intake || request_dropped;
-  assign stat_proxy_read = intake && (request_kind == `RK_PROXY_READ);
-  assign stat_proxy_claim = intake && (request_kind == `RK_PROXY_CLAIM);
+  // Reads and claims that find no tag wait in a queue of their own, which
+  // returns their credits, so a MemWr behind them still reaches a tag. The
+  // queue holds as many requests as the home has txn numbers.
+  wire waiting_valid;
+  wire waiting_room;
+  wire [REQUEST_W-1:0] waiting_head;
+  wire [WAITING_COUNT_W-1:0] waiting_count_unused;
+  wire [`RK_FAB_OP_W-1:0] waiting_op;
+  wire [`RK_FAB_TXN_W-1:0] waiting_txn;
+  wire [`RK_LINE_ADDR_W-1:0] waiting_line;
+  wire [`RK_MASK_W-1:0] waiting_mask;
+  wire [`RK_PROXY_KIND_W-1:0] waiting_kind;
+  wire waiting_known_unused;
+  wire head_write = request_valid && request_known && (request_kind == `RK_PROXY_WRITE);
+  wire head_read = request_valid && request_known && !head_write;
+  wire waiting_go = waiting_valid && read_free;
+  wire                        head_go = !waiting_go &&
+      (head_write ? write_free : (head_read && !waiting_valid && read_free));
+  wire head_wait = head_read && !head_go && waiting_room;
+
+  rk_fifo_ram #(
+      .WIDTH(REQUEST_W),
+      .DEPTH(WAITING_DEPTH)
+  ) u_waiting_reads (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(head_wait),
+      .s_ready(waiting_room),
+      .s_data (request_head),
+      .m_valid(waiting_valid),
+      .m_ready(waiting_go),
+      .m_data (waiting_head),
+      .count  (waiting_count_unused)
+  );
+
+  assign {waiting_op, waiting_txn, waiting_line, waiting_mask} = waiting_head;
+  assign {waiting_known_unused, waiting_kind} = decode(waiting_op);
+
+  wire                        intake = waiting_go || head_go;
+  wire [`RK_PROXY_KIND_W-1:0] intake_kind = waiting_go ? waiting_kind : request_kind;
+  wire [ `RK_LINE_ADDR_W-1:0] intake_line = waiting_go ? waiting_line : request_line;
+  wire [   `RK_FAB_TXN_W-1:0] intake_txn = waiting_go ? waiting_txn : request_txn;
+  wire [      `RK_MASK_W-1:0] intake_mask = waiting_go ? waiting_mask : request_mask;
+  wire                        intake_ready_unused;
+  wire [           TAG_W-1:0] intake_tag;
+  wire                        intake_write = head_go && head_write;
+  wire                        request_dropped = request_valid && !request_known;
+
+  assign request_pop = head_go || head_wait || request_dropped;
+  assign stat_proxy_read = intake && (intake_kind == `RK_PROXY_READ);
+  assign stat_proxy_claim = intake && (intake_kind == `RK_PROXY_CLAIM);
   assign stat_proxy_write = intake_write;
 
   // Tag table
@@ -215,13 +262,15 @@ module rk_proxy #(
       .clk              (clk),
       .rst_n            (rst_n),
       .link_down        (link_down),
-      .intake_valid     (request_valid && request_known),
-      .intake_ready     (intake_ready),
-      .intake_kind      (request_kind),
-      .intake_line      (request_line),
-      .intake_txn       (request_txn),
-      .intake_mask      (request_mask),
+      .intake_valid     (intake),
+      .intake_ready     (intake_ready_unused),
+      .intake_kind      (intake_kind),
+      .intake_line      (intake_line),
+      .intake_txn       (intake_txn),
+      .intake_mask      (intake_mask),
       .intake_tag       (intake_tag),
+      .read_free        (read_free),
+      .write_free       (write_free),
       .data_done_valid  (data_done_valid),
       .data_done_tag    (data_done_tag),
       .accept_sent_valid(accept_sent_valid),

@@ -24,6 +24,8 @@ module rk_proxy_tags #(
     input  wire [   `RK_FAB_TXN_W-1:0] intake_txn,
     input  wire [      `RK_MASK_W-1:0] intake_mask,
     output wire [ `RK_PROXY_TAG_W-1:0] intake_tag,
+    output wire                        read_free,
+    output wire                        write_free,
 
     // Write progress
     input wire                       data_done_valid,
@@ -118,6 +120,8 @@ module rk_proxy_tags #(
   wire                           allocate;
 
   assign intake_ready = any_free && (intake_write || read_room);
+  assign read_free = any_free && read_room;
+  assign write_free = any_free;
   assign allocate = intake_valid && intake_ready;
   assign intake_tag = encode(free_first);
 

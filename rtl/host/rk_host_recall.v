@@ -405,14 +405,14 @@ module rk_host_recall #(
 
   // Device flush
   //
-  // Only a link that was up can go down because the device was reset; the
-  // link_down pulse at the end of our own reset starts nothing.
-  reg                was_up_reg;
+  // Every link_down starts a flush, the pulse at the end of our own reset
+  // included. At power-on the device's filter is untrusted too, and we
+  // cannot tell that from a reset of the host agent alone.
   reg  [COUNT_W-1:0] flush_dat_reg;
   reg  [COUNT_W-1:0] flush_rsp_reg;
   reg  [        1:0] flush_owed_reg;
   reg  [   TAGS-1:0] flush_writes_reg;
-  wire               device_reset = link_down && was_up_reg;
+  wire               device_reset = link_down;
   wire               flush_req_sent = flush_req_valid && flush_req_ready;
 
   assign flush_req_valid = (flush_state_reg == FLUSH_REQUEST);
@@ -420,13 +420,9 @@ module rk_host_recall #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      was_up_reg <= 1'b0;
-      flush_owed_reg <= 2'd0;
+      flush_owed_reg  <= 2'd0;
       flush_state_reg <= FLUSH_IDLE;
     end else begin
-      if (link_up) begin
-        was_up_reg <= 1'b1;
-      end
       flush_owed_reg <= flush_owed_reg + {1'b0, flush_req_sent} - {1'b0, s_flush_done_valid};
 
       if (device_reset) begin

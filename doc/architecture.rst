@@ -1466,8 +1466,12 @@ free. The tag is the lowest free one. Reads and claims together may hold at
 most 112 tags, so the last 16 are left for MemWr. Without that, 128 MemReads
 parked at the device behind a recall would leave no tag for the dirty data
 that the recall itself writes back, and neither would finish. The device's
-handler keeps sixteen trackers for MemWrite for the same reason. The
-buffer entry's credit goes back to the home two cycles after intake.
+handler keeps sixteen trackers for MemWrite for the same reason. A read or
+claim that finds no tag moves to a 256-entry waiting queue (``rk_fifo_ram``)
+and gives its buffer entry back, so the reads cannot fill the buffer in front
+of a MemWr. Waiting reads take tags in order and ahead of the buffer, and a
+new read goes to the queue while any read waits there. The buffer entry's
+credit goes back to the home two cycles after it is taken.
 
 Each tag holds the request (kind, line, ``txn``, mask) and a few flags:
 ``sent``, ``answered``, and for a write ``data_ready`` (every beat in) and
@@ -1482,7 +1486,9 @@ the table. If that request still holds followers, the new one records it as
 read or claim holds them only until it is sent. So requests of a line leave
 in the home's order, and nothing is sent past a write that is not done. For
 example, MemWr(A), MemRd(A), MemWr(A) leave as the first write, the read once
-that write is done, and the second write once the read has been sent.
+that write is done, and the second write once the read has been sent. A MemWr
+that takes a tag while a read of its line still sits in the waiting queue
+goes first, and the read then waits for it.
 
 The rule also survives a device-agent reset. Every unanswered request loses
 its ``sent`` flag and goes again, but a follower of a write that is not done
@@ -1538,6 +1544,7 @@ answer RAM (``rk_ram_1r1w``)            256 x 512 bits, a line per tag
 write data RAMs (two ``rk_ram_1r1w``)   128 x 512 bits each, a half per RAM
 tag table                               128 x 64 bits of request and flags, flops
 ``txn`` table                           256 x 10 bits, flops
+read waiting queue (``rk_fifo_ram``)    256 x 65 bits
 answer, delivery and accept queues      128 entries each, flops
 ======================================  =========================================
 
@@ -1590,8 +1597,9 @@ the cost of a cycle on ReadError and WriteDone.
 Device-agent reset
 ^^^^^^^^^^^^^^^^^^
 
-A ``link_down`` while the link had been up means the device was reset. (The
-``link_down`` pulse at the end of our own reset starts nothing.) Then:
+A ``link_down`` means the device was reset, or that we were. The pulse at
+the end of our own reset is treated the same way, since at power-on the
+device's filter is untrusted too. Then:
 
 #. every unanswered request is marked to be sent again after bring-up, and
    answers already taken stay queued for the home;
@@ -1613,7 +1621,8 @@ item                                figure
 ==================================  ===========================================
 home requests taken                 one a cycle while a tag is free
 outstanding proxy requests          128, of which at most 112 MemRd and
-                                    MemClaim
+                                    MemClaim, and up to 256 more reads waiting
+                                    for a tag
 MemRead and MemClaim sent           one header a cycle
 MemWrite sent                       one data beat a cycle (a full line in two)
 answers taken from the link         every cycle, RSP and DAT

@@ -50,6 +50,7 @@ bind rk_proxy_tags rk_proxy_tags_checker #(
     .data_ready  (data_ready_reg),
     .accepted    (accepted_reg),
     .read_count  (read_count_reg),
+    .busy_count  (busy_count_reg),
     .free_rsp    (free_rsp_valid),
     .free_rsp_tag(free_rsp_tag),
     .free_dat    (free_dat_valid),

@@ -16,6 +16,7 @@ module rk_proxy_tags_checker #(
     input logic [ TAGS-1:0] data_ready,
     input logic [ TAGS-1:0] accepted,
     input logic [  TAG_W:0] read_count,
+    input logic [  TAG_W:0] busy_count,
     input logic             free_rsp,
     input logic [TAG_W-1:0] free_rsp_tag,
     input logic             free_dat,
@@ -33,6 +34,10 @@ module rk_proxy_tags_checker #(
   read_limit :
   assert property (@(posedge clk) disable iff (!rst_n) read_count <= TAGS - WRITE_TAGS)
   else $error("reads and claims hold the tags kept for writes");
+
+  busy_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_count == $countones(busy))
+  else $error("busy tag count differs from the table");
 
   read_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n) read_count == $countones(busy & ~write))

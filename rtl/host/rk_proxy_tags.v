@@ -75,6 +75,8 @@ module rk_proxy_tags #(
   localparam COUNT_W = TAG_W + 1;
   localparam integer READ_LIMIT = TAGS - WRITE_TAGS;
   localparam [COUNT_W-1:0] READ_TAGS_MAX = READ_LIMIT[COUNT_W-1:0];
+  localparam integer TAG_COUNT = TAGS;
+  localparam [COUNT_W-1:0] ALL_TAGS = TAG_COUNT[COUNT_W-1:0];
   localparam [TAGS-1:0] ONE = {{(TAGS - 1) {1'b0}}, 1'b1};
 
   function [TAG_W-1:0] encode;
@@ -116,7 +118,8 @@ module rk_proxy_tags #(
   wire    [            TAGS-1:0] free_first = free_tags & (~free_tags + ONE);
   wire                           intake_write = (intake_kind == `RK_PROXY_WRITE);
   wire                           read_room = (read_count_reg < READ_TAGS_MAX);
-  wire                           any_free = |free_tags;
+  // The counts give a free tag sooner than an OR over the table
+  wire                           any_free = (busy_count_reg != ALL_TAGS);
   wire                           allocate;
 
   assign intake_ready = any_free && (intake_write || read_room);

@@ -1453,7 +1453,7 @@ module                   contents
                          the MemWrite packer
 ``rk_proxy_deliver``     MemReadData intake, answer RAM and MEM_READ beats
 ``rk_host_recall``       32 recall entries, answer counts, RecallLine issue,
-                         RecallAck, and the flush after a device-agent reset
+                         RecallAck, and the device-range flush after a reset
 ``rk_header_arb``        the link's RSP transmit channel shared by the client and
                          the recall path (in ``rk_host_agent``)
 =======================  =============================================================
@@ -1555,8 +1555,8 @@ A Recall takes the entry named by its ``TAG`` (the device's recall tracker,
 0 to 31). A Recall whose entry is still busy waits at the head of the SNP
 channel, which only happens behind a recall abandoned at a device-agent reset.
 
-Rule 3 of the models needs every proxy answer that arrived before the Recall
-to reach the home first. We count them per channel. The link port reports the
+Every proxy answer that arrived before the Recall must reach the home first
+(rule 5 on the protocol models page). We count them per channel. The link port reports the
 DAT and RSP headers it receives each cycle (``stat_rx_headers``), and the proxy
 reports the answers it takes and those it delivers. The owed count is the sum
 of headers still in the link's receive buffers and answers held by the proxy.

@@ -4,8 +4,8 @@
 // waits until every proxy answer that reached the agent before it has been
 // delivered to the home, then sends a fabric RecallLine for each line of its
 // mask. When every line is done, it waits for the proxy writes to its region
-// that were not yet done, and sends RecallAck. After a device-agent reset we
-// drop the recalls, deliver what was received, have the home flush the
+// that were not yet done, and sends RecallAck. After a reset of either agent
+// we drop the recalls, deliver what was received, have the home flush the
 // device range, and send DeviceFlushDone once its writes are done.
 `include "rk_defs.vh"
 

@@ -4,8 +4,8 @@
 // link as MemRead, MemClaim or MemWrite under that tag. Write data is kept
 // per tag until MemWriteDone, read answers land in a line slot per tag, so
 // the link's answer channels never wait, and the home hears MemWrAccept as
-// soon as a write's data is in. Recalls from the device and the flush after
-// a device-agent reset run in rk_host_recall.
+// soon as a write's data is in. Recalls from the device and the
+// device-range flush after a reset run in rk_host_recall.
 `include "rk_defs.vh"
 
 module rk_proxy #(

@@ -209,6 +209,9 @@ module tb_loopback #(
     output logic [          31:0] to_device_empty_slots,
     output logic [          31:0] to_device_stalls,
     output logic [          31:0] to_device_replayed,
+    output logic [          31:0] to_host_cycles,
+    output logic [          31:0] to_host_busy_flits,
+    output logic [          31:0] to_host_data_slots,
     input  logic                  rtt_arm,
     output logic                  rtt_done,
     output logic [          31:0] rtt_cycles
@@ -442,6 +445,22 @@ module tb_loopback #(
       .empty_slots(to_device_empty_slots),
       .stalls_in_packet(to_device_stalls),
       .replayed_flits(to_device_replayed)
+  );
+
+  // host-bound traffic, counted where the device sends it
+  rk_tb_link_meter u_to_host_meter (
+      .clk(clk),
+      .rst_n(phy_rst_n),
+      .enable(meter_enable),
+      .flit(device_tx_flit),
+      .valid(device_tx_valid),
+      .cycles(to_host_cycles),
+      .busy_flits(to_host_busy_flits),
+      .header_slots(),
+      .data_slots(to_host_data_slots),
+      .empty_slots(),
+      .stalls_in_packet(),
+      .replayed_flits()
   );
 
   // round trip at the device: request flit out to first answer flit in

@@ -43,3 +43,12 @@ perf_hit_FILES  := $(TOP_FILES)
 perf_hit_MODULE := test_perf_hit
 perf_hit_DIR    := dv/top
 perf_hit_SEED   := 17
+
+# Full-line GPU writes to CPU memory, each evicting a dirty line from the client cache
+TEST_GROUPS += perf_writeback
+
+perf_writeback_TOP    := tb_loopback
+perf_writeback_FILES  := $(TOP_FILES)
+perf_writeback_MODULE := test_perf_writeback
+perf_writeback_DIR    := dv/top
+perf_writeback_SEED   := 18

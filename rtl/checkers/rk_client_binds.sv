@@ -93,8 +93,8 @@ bind rk_client_wbuf rk_client_wbuf_checker u_wbuf_checker (
     .ack_index  (ack_index),
     .snoop_read (snoop_read_valid),
     .match_any  (match_any),
-    .sending    (send_state_reg != SEND_IDLE),
-    .send_index (send_index_reg)
+    .sending    (line_valid),
+    .send_index (line_index)
 );
 
 bind rk_fabric_port rk_fabric_port_checker #(

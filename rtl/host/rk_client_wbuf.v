@@ -61,11 +61,6 @@ module rk_client_wbuf (
   localparam HALF = `RK_FAB_HALF_SECTORS;
   localparam [`RK_FAB_TXN_W-1:0] TXN_BASE = `RK_FAB_TXN_WB_BASE;
 
-  localparam [1:0] SEND_IDLE = 2'd0;
-  localparam [1:0] SEND_READ = 2'd1;
-  localparam [1:0] SEND_CAPTURE = 2'd2;
-  localparam [1:0] SEND_DATA = 2'd3;
-
   reg     [        ENTRIES-1:0] valid_reg;
   reg     [`RK_LINE_ADDR_W-1:0] line_reg  [0:ENTRIES-1];
   reg     [     `RK_MASK_W-1:0] dirty_reg [0:ENTRIES-1];
@@ -138,13 +133,12 @@ module rk_client_wbuf (
 
   // The home may answer WbAck before the data has left, so an entry is
   // freed only once both have happened
-  reg [1:0] send_state_reg;
-  reg [INDEX_W-1:0] send_index_reg;
   reg [ENTRIES-1:0] acked_reg;
   reg [ENTRIES-1:0] sent_reg;
   wire send_done;
-  wire ack_sent = sent_reg[ack_index] || (send_done && (send_index_reg == ack_index));
-  wire sent_acked = acked_reg[send_index_reg] || (ack_valid && (ack_index == send_index_reg));
+  wire [INDEX_W-1:0] send_index;
+  wire ack_sent = sent_reg[ack_index] || (send_done && (send_index == ack_index));
+  wire sent_acked = acked_reg[send_index] || (ack_valid && (ack_index == send_index));
   wire ack_frees = ack_valid && ack_sent;
   wire send_frees = send_done && sent_acked;
 
@@ -163,13 +157,13 @@ module rk_client_wbuf (
         acked_reg[ack_index] <= 1'b1;
       end
       if (send_done) begin
-        sent_reg[send_index_reg] <= 1'b1;
+        sent_reg[send_index] <= 1'b1;
       end
       if (ack_frees) begin
         valid_reg[ack_index] <= 1'b0;
       end
       if (send_frees) begin
-        valid_reg[send_index_reg] <= 1'b0;
+        valid_reg[send_index] <= 1'b0;
       end
     end
   end
@@ -183,13 +177,65 @@ module rk_client_wbuf (
 
   assign free_event = ack_frees || send_frees;
 
+  // Requests: one WriteBack a cycle, in allocation order
+  wire                         req_queue_ready_unused;
+  wire                         req_queue_valid;
+  wire [          INDEX_W-1:0] req_head;
+  wire [$clog2(ENTRIES+1)-1:0] req_queue_count_unused;
+  wire                         req_fire;
+
+  rk_fifo #(
+      .WIDTH(INDEX_W),
+      .DEPTH(ENTRIES)
+  ) u_send_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(alloc_valid),
+      .s_ready(req_queue_ready_unused),
+      .s_data (free_index_reg),
+      .m_valid(req_queue_valid),
+      .m_ready(req_fire),
+      .m_data (req_head),
+      .count  (req_queue_count_unused)
+  );
+
+  assign req_valid = req_queue_valid;
+  assign req_fire = req_valid && req_ready;
+  assign req_txn = TXN_BASE | {{(`RK_FAB_TXN_W - INDEX_W) {1'b0}}, req_head};
+  assign req_line = line_reg[req_head];
+  assign req_mask = dirty_reg[req_head];
+
+  // Data: entries whose request has gone, in the same order. An entry joins
+  // this queue in the cycle after its request, so its read comes at least a
+  // cycle after the victim data was written in stage 3.
+  wire                         data_queue_ready_unused;
+  wire                         data_queue_valid;
+  wire [          INDEX_W-1:0] data_head;
+  wire [$clog2(ENTRIES+1)-1:0] data_queue_count_unused;
+  wire                         data_read;
+
+  rk_fifo #(
+      .WIDTH(INDEX_W),
+      .DEPTH(ENTRIES)
+  ) u_data_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(req_fire),
+      .s_ready(data_queue_ready_unused),
+      .s_data (req_head),
+      .m_valid(data_queue_valid),
+      .m_ready(data_read),
+      .m_data (data_head),
+      .count  (data_queue_count_unused)
+  );
+
   // Data store
   wire                  ram_read;
   wire [   INDEX_W-1:0] ram_read_index;
   wire [`RK_LINE_W-1:0] ram_read_data;
 
-  assign ram_read = snoop_read_valid || (send_state_reg == SEND_READ);
-  assign ram_read_index = snoop_read_valid ? snoop_read_index : send_index_reg;
+  assign ram_read = snoop_read_valid || data_read;
+  assign ram_read_index = snoop_read_valid ? snoop_read_index : data_head;
 
   rk_ram_1r1w #(
       .WIDTH(`RK_LINE_W),
@@ -206,91 +252,83 @@ module rk_client_wbuf (
 
   assign snoop_read_data = ram_read_data;
 
-  // Sender: one entry at a time, request then its dirty halves
-  wire                         queue_ready_unused;
-  wire                         queue_valid;
-  wire [          INDEX_W-1:0] queue_head;
-  wire [$clog2(ENTRIES+1)-1:0] queue_count_unused;
-  wire                         req_fire;
-  reg                          send_half_reg;
-  reg  [       `RK_LINE_W-1:0] send_data_reg;
-  wire [       `RK_MASK_W-1:0] send_dirty;
-  wire                         send_last;
+  // Sender: a RAM read, then the line into a two-entry line queue whose head
+  // sends its dirty halves, so entries stream at one beat a cycle. A read
+  // goes when the line queue will have room for its line, counting the line
+  // read in the cycle before and the head leaving now. The snoop port wins
+  // the RAM, and the sender then waits a cycle.
+  localparam LINE_QUEUE_W = INDEX_W + `RK_LINE_W;
 
-  rk_fifo #(
-      .WIDTH(INDEX_W),
-      .DEPTH(ENTRIES)
-  ) u_send_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(alloc_valid),
-      .s_ready(queue_ready_unused),
-      .s_data (free_index_reg),
-      .m_valid(queue_valid),
-      .m_ready(req_fire),
-      .m_data (queue_head),
-      .count  (queue_count_unused)
-  );
+  reg                   read_pending_reg;
+  reg  [   INDEX_W-1:0] read_index_reg;
+  wire                  line_ready_unused;
+  wire                  line_valid;
+  wire [   INDEX_W-1:0] line_index;
+  wire [`RK_LINE_W-1:0] line_data;
+  wire [           1:0] line_count;
+  wire                  line_pop;
+  reg                   send_half_reg;
+  wire [`RK_MASK_W-1:0] send_dirty;
+  wire                  send_low;
+  wire                  send_beat_half;
+  wire                  send_last;
+  wire [           1:0] lines_held = line_count + {1'b0, read_pending_reg};
 
-  assign req_valid = queue_valid && (send_state_reg == SEND_IDLE);
-  assign req_fire = req_valid && req_ready;
-  assign req_txn = TXN_BASE | {{(`RK_FAB_TXN_W - INDEX_W) {1'b0}}, queue_head};
-  assign req_line = line_reg[queue_head];
-  assign req_mask = dirty_reg[queue_head];
-
-  assign send_dirty = dirty_reg[send_index_reg];
-  assign send_last = send_half_reg || ~|send_dirty[2*HALF-1:HALF];
+  assign data_read = data_queue_valid && !snoop_read_valid && ((lines_held < 2'd2) || line_pop);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      send_state_reg <= SEND_IDLE;
-      send_index_reg <= {INDEX_W{1'b0}};
-      send_half_reg  <= 1'b0;
+      read_pending_reg <= 1'b0;
     end else begin
-      case (send_state_reg)
-        SEND_IDLE: begin
-          if (req_fire) begin
-            send_state_reg <= SEND_READ;
-            send_index_reg <= queue_head;
-          end
-        end
-        // The snoop port wins the RAM; the sender waits a cycle
-        SEND_READ: begin
-          if (!snoop_read_valid) begin
-            send_state_reg <= SEND_CAPTURE;
-          end
-        end
-        SEND_CAPTURE: begin
-          send_state_reg <= SEND_DATA;
-          send_half_reg  <= ~|send_dirty[HALF-1:0];
-        end
-        default: begin
-          if (dat_ready) begin
-            if (send_last) begin
-              send_state_reg <= SEND_IDLE;
-            end else begin
-              send_half_reg <= 1'b1;
-            end
-          end
-        end
-      endcase
+      read_pending_reg <= data_read;
     end
   end
 
   always @(posedge clk) begin
-    if (send_state_reg == SEND_CAPTURE) begin
-      send_data_reg <= ram_read_data;
+    if (data_read) begin
+      read_index_reg <= data_head;
     end
   end
 
-  assign send_done = dat_valid && dat_ready && send_last;
-  assign dat_valid = (send_state_reg == SEND_DATA);
+  rk_fifo #(
+      .WIDTH(LINE_QUEUE_W),
+      .DEPTH(2)
+  ) u_line_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(read_pending_reg),
+      .s_ready(line_ready_unused),
+      .s_data ({read_index_reg, ram_read_data}),
+      .m_valid(line_valid),
+      .m_ready(line_pop),
+      .m_data ({line_index, line_data}),
+      .count  (line_count)
+  );
+
+  assign send_index = line_index;
+  assign send_dirty = dirty_reg[line_index];
+  assign send_low = |send_dirty[HALF-1:0];
+  // An entry with no low dirty sector starts with its high half
+  assign send_beat_half = send_half_reg || !send_low;
+  assign send_last = send_beat_half || ~|send_dirty[2*HALF-1:HALF];
+  assign line_pop = dat_valid && dat_ready && send_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      send_half_reg <= 1'b0;
+    end else if (dat_valid && dat_ready) begin
+      send_half_reg <= !send_last;
+    end
+  end
+
+  assign send_done = line_pop;
+  assign dat_valid = line_valid;
   assign dat_last = send_last;
-  assign dat_txn = TXN_BASE | {{(`RK_FAB_TXN_W - INDEX_W) {1'b0}}, send_index_reg};
-  assign dat_line = line_reg[send_index_reg];
-  assign dat_half = send_half_reg;
-  assign dat_sectors = send_half_reg ? send_dirty[2*HALF-1:HALF] : send_dirty[HALF-1:0];
-  assign dat_data    = send_half_reg ? send_data_reg[`RK_LINE_W-1:`RK_FAB_DATA_W] :
-      send_data_reg[`RK_FAB_DATA_W-1:0];
+  assign dat_txn = TXN_BASE | {{(`RK_FAB_TXN_W - INDEX_W) {1'b0}}, line_index};
+  assign dat_line = line_reg[line_index];
+  assign dat_half = send_beat_half;
+  assign dat_sectors = send_beat_half ? send_dirty[2*HALF-1:HALF] : send_dirty[HALF-1:0];
+  assign dat_data    = send_beat_half ? line_data[`RK_LINE_W-1:`RK_FAB_DATA_W] :
+      line_data[`RK_FAB_DATA_W-1:0];
 
 endmodule

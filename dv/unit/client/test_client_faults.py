@@ -117,8 +117,10 @@ async def wb_ack_before_data(dut):
     """The home answers WbAck before the WriteBack data has left the client, which DAT credits hold back.
 
     A second dirty victim of the set takes a writeback entry while the first
-    one's beats still wait. Each WriteBack's beats must carry its own line,
-    sectors and data.
+    one's beats still wait. Requests do not wait for the data of the entries
+    ahead, so the second WriteBack is answered early too, and both entries must
+    stay until their data has left. Each WriteBack's beats must carry its own
+    line, sectors and data.
     """
     env = ClientEnv(dut, SEED + 2)
     env.home.wb_ack_early = True
@@ -145,10 +147,10 @@ async def wb_ack_before_data(dut):
     for line in same_set(first, 8, first=40):
         env.read(line, 0x01)
     await answered(env)
-    # the second WriteBack leaves only after the first one's data
+    # the second WriteBack leaves while the first one's data still waits
     await env.cycles(20)
-    if env.fabric.available["dat"] or env.home.stats["wb_ack_early"] != 1:
-        raise TestbenchError("testbench: a data credit was given or the first WbAck did not come early")
+    if env.fabric.available["dat"] or env.home.stats["wb_ack_early"] != 2:
+        raise TestbenchError("testbench: a data credit was given or the two WbAcks did not come early")
 
     env.fabric.held.discard("dat")
     await env.drain()

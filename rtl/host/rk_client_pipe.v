@@ -343,6 +343,9 @@ module rk_client_pipe #(
   wire             s0_valid = (s0_op != OP_NONE);
   wire [SET_W-1:0] s0_set = s0_line[SET_W-1:0];
   wire [TAG_W-1:0] s0_line_tag = s0_line[`RK_LINE_ADDR_W-1:SET_W];
+  // The banks' address is the set that stage 1 loads, held when stage 0 is
+  // idle, so the two share one net rather than a net and a hold mux behind it
+  wire [SET_W-1:0] lookup_set = s0_valid ? s0_set : s1_set;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -394,7 +397,7 @@ module rk_client_pipe #(
       .rst_n            (rst_n),
       .init_active      (init_active),
       .lookup_valid     (s0_valid),
-      .lookup_set       (s0_set),
+      .lookup_set       (lookup_set),
       .lookup_tag       (s0_line_tag),
       .tag_write        (take_complete && !mshr_complete_error),
       .tag_write_way    (mshr_complete_way),

@@ -168,20 +168,24 @@ module rk_client_write_intake #(
 
   assign queue_ready = (held < DEPTH[PTR_W-1:0]);
 
+  // Whether an entry waits at the issue pointer has its own register, so the
+  // pipeline's operation choice starts from a flop rather than from a compare
+  // of the two pointers, whose bits fan out to every entry
+  reg              head_valid_reg;
+  wire [PTR_W-1:0] push_next = push ? push_reg + 1'b1 : push_reg;
+  wire [PTR_W-1:0] issue_next = rewind_valid ? rewind_pointer :
+      (m_take ? issue_reg + 1'b1 : issue_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      push_reg    <= {PTR_W{1'b0}};
-      issue_reg   <= {PTR_W{1'b0}};
-      release_reg <= {PTR_W{1'b0}};
+      push_reg       <= {PTR_W{1'b0}};
+      issue_reg      <= {PTR_W{1'b0}};
+      release_reg    <= {PTR_W{1'b0}};
+      head_valid_reg <= 1'b0;
     end else begin
-      if (push) begin
-        push_reg <= push_reg + 1'b1;
-      end
-      if (rewind_valid) begin
-        issue_reg <= rewind_pointer;
-      end else if (m_take) begin
-        issue_reg <= issue_reg + 1'b1;
-      end
+      push_reg       <= push_next;
+      issue_reg      <= issue_next;
+      head_valid_reg <= (issue_next != push_next);
       if (release_valid) begin
         release_reg <= release_reg + 1'b1;
       end
@@ -202,7 +206,7 @@ module rk_client_write_intake #(
     end
   end
 
-  assign m_valid   = (issue_reg != push_reg);
+  assign m_valid   = head_valid_reg;
   assign m_pointer = issue_reg;
   assign m_tag     = entry_tag_reg[issue_index];
   assign m_line    = entry_line_reg[issue_index];

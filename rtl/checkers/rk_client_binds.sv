@@ -57,7 +57,9 @@ bind rk_client_pipe rk_client_pipe_checker u_pipe_checker (
     .complete_taken(mshr_complete_take)
 );
 
-bind rk_client_mshr rk_client_mshr_checker u_mshr_checker (
+bind rk_client_mshr rk_client_mshr_checker #(
+    .ENTRIES(ENTRIES)
+) u_mshr_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .valid       (valid_reg),
@@ -81,7 +83,9 @@ bind rk_client_mshr rk_client_mshr_checker u_mshr_checker (
     .issue_index (issue_index)
 );
 
-bind rk_client_wbuf rk_client_wbuf_checker u_wbuf_checker (
+bind rk_client_wbuf rk_client_wbuf_checker #(
+    .ENTRIES(ENTRIES)
+) u_wbuf_checker (
     .clk        (clk),
     .rst_n      (rst_n),
     .valid      (valid_reg),

@@ -1,15 +1,17 @@
 // Client miss table invariants, bound into rk_client_mshr
 `include "rk_defs.vh"
 
-module rk_client_mshr_checker (
+module rk_client_mshr_checker #(
+    parameter ENTRIES = `RK_CLIENT_MSHRS
+) (
     input logic                         clk,
     input logic                         rst_n,
-    input logic [                127:0] valid,
-    input logic [                127:0] acking,
-    input logic [                127:0] followed,
-    input logic [                127:0] behind,
+    input logic [          ENTRIES-1:0] valid,
+    input logic [          ENTRIES-1:0] acking,
+    input logic [          ENTRIES-1:0] followed,
+    input logic [          ENTRIES-1:0] behind,
     input logic [`RK_CLIENT_MSHR_W-1:0] free_index,
-    input logic [  `RK_LINE_ADDR_W-1:0] lines       [0:127],
+    input logic [  `RK_LINE_ADDR_W-1:0] lines       [0:ENTRIES-1],
     input logic                         alloc_valid,
     input logic [  `RK_LINE_ADDR_W-1:0] alloc_line,
     input logic                         attach_valid,
@@ -25,10 +27,10 @@ module rk_client_mshr_checker (
     input logic [`RK_CLIENT_MSHR_W-1:0] issue_index
 );
 
-  logic [127:0] duplicate;
+  logic [ENTRIES-1:0] duplicate;
 
   always_comb begin
-    for (int entry = 0; entry < 128; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       duplicate[entry] = valid[entry] && (lines[entry] == alloc_line);
     end
   end
@@ -37,7 +39,7 @@ module rk_client_mshr_checker (
   // behind the one entry of its line that has none behind it yet
   one_entry_per_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid && !match_any |-> duplicate == 128'd0)
+      alloc_valid && !match_any |-> duplicate == '0)
   else $error("second miss entry for one line");
 
   one_chain_per_line :

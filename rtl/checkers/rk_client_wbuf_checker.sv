@@ -1,11 +1,13 @@
 // Writeback buffer bounds, bound into rk_client_wbuf
 `include "rk_defs.vh"
 
-module rk_client_wbuf_checker (
+module rk_client_wbuf_checker #(
+    parameter ENTRIES = `RK_WRITEBACK_ENTRIES
+) (
     input logic                       clk,
     input logic                       rst_n,
-    input logic [               31:0] valid,
-    input logic [`RK_LINE_ADDR_W-1:0] lines      [0:31],
+    input logic [        ENTRIES-1:0] valid,
+    input logic [`RK_LINE_ADDR_W-1:0] lines      [0:ENTRIES-1],
     input logic                       alloc_valid,
     input logic [`RK_LINE_ADDR_W-1:0] alloc_line,
     input logic [                4:0] alloc_index,
@@ -17,10 +19,10 @@ module rk_client_wbuf_checker (
     input logic [                4:0] send_index
 );
 
-  logic [31:0] duplicate;
+  logic [ENTRIES-1:0] duplicate;
 
   always_comb begin
-    for (int entry = 0; entry < 32; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       duplicate[entry] = valid[entry] && (lines[entry] == alloc_line);
     end
   end
@@ -30,7 +32,7 @@ module rk_client_wbuf_checker (
   else $error("writeback entry %0d allocated twice", alloc_index);
 
   one_entry_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> duplicate == 32'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> duplicate == '0)
   else $error("line already waiting in the writeback buffer");
 
   ack_valid_entry :

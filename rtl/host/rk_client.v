@@ -7,7 +7,9 @@
 `include "rk_defs.vh"
 
 module rk_client #(
-    parameter CACHE_BYTES = 524288
+    parameter CACHE_BYTES = 524288,
+    parameter MSHRS = `RK_CLIENT_MSHRS,
+    parameter WRITEBACK_ENTRIES = `RK_WRITEBACK_ENTRIES
 ) (
     input wire clk,
     input wire rst_n,
@@ -255,7 +257,8 @@ module rk_client #(
   assign s_cdat_ready = running_reg && (fill_beat ? fill_in_ready : 1'b1);
 
   rk_client_mshr #(
-      .SET_W(SET_W)
+      .SET_W  (SET_W),
+      .ENTRIES(MSHRS)
   ) u_mshr (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -365,7 +368,9 @@ module rk_client #(
   wire [ `RK_FAB_DATA_W-1:0] wb_dat_data;
   wire                       wb_dat_last;
 
-  rk_client_wbuf u_wbuf (
+  rk_client_wbuf #(
+      .ENTRIES(WRITEBACK_ENTRIES)
+  ) u_wbuf (
       .clk             (clk),
       .rst_n           (rst_n),
       .cam_valid       (wb_cam_valid),
@@ -576,7 +581,8 @@ module rk_client #(
 
   rk_client_pipe #(
       .SETS    (SETS),
-      .WR_PTR_W(WR_PTR_W)
+      .WR_PTR_W(WR_PTR_W),
+      .MSHRS   (MSHRS)
   ) u_pipe (
       .clk                        (clk),
       .rst_n                      (rst_n),

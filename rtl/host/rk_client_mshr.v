@@ -13,7 +13,9 @@
 `include "rk_defs.vh"
 
 module rk_client_mshr #(
-    parameter SET_W = 9
+    parameter SET_W   = 9,
+    // At most 2 ** RK_CLIENT_MSHR_W, the fabric txn numbers below the writeback entries
+    parameter ENTRIES = `RK_CLIENT_MSHRS
 ) (
     input wire clk,
     input wire rst_n,
@@ -112,8 +114,8 @@ module rk_client_mshr #(
     output wire retire_event
 );
 
-  localparam ENTRIES = `RK_CLIENT_MSHRS;
   localparam INDEX_W = `RK_CLIENT_MSHR_W;
+  localparam ADDR_W = $clog2(ENTRIES);
   localparam WAITERS = 4;
   localparam WAITER_W = `RK_TAG_W + `RK_MASK_W + 4;
   localparam HALF = `RK_FAB_HALF_SECTORS;
@@ -282,10 +284,10 @@ module rk_client_mshr #(
       ) u_waiter_ram (
           .clk    (clk),
           .wr_en  (waiter_write && (waiter_write_slot == waiter)),
-          .wr_addr(waiter_write_index),
+          .wr_addr(waiter_write_index[ADDR_W-1:0]),
           .wr_data({waiter_tag, waiter_mask, waiter_epoch}),
           .rd_en  (complete_take),
-          .rd_addr(complete_index),
+          .rd_addr(complete_index[ADDR_W-1:0]),
           .rd_data(waiter_read_data[waiter])
       );
     end

@@ -12,7 +12,8 @@
 
 module rk_client_pipe #(
     parameter SETS = 512,
-    parameter WR_PTR_W = 4
+    parameter WR_PTR_W = 4,
+    parameter MSHRS = `RK_CLIENT_MSHRS
 ) (
     input wire clk,
     input wire rst_n,
@@ -640,7 +641,8 @@ module rk_client_pipe #(
 
   // Stages 3 and 4
   rk_client_push #(
-      .SETS(SETS)
+      .SETS (SETS),
+      .SLOTS(MSHRS)
   ) u_push (
       .clk                (clk),
       .rst_n              (rst_n),

@@ -8,7 +8,9 @@
 `include "rk_defs.vh"
 
 module rk_client_push #(
-    parameter SETS = 512
+    parameter SETS  = 512,
+    // One write-miss slot per miss entry
+    parameter SLOTS = `RK_CLIENT_MSHRS
 ) (
     input wire clk,
     input wire rst_n,
@@ -96,7 +98,7 @@ module rk_client_push #(
 );
 
   localparam SET_W = $clog2(SETS);
-  localparam SLOTS = `RK_CLIENT_MSHRS;
+  localparam SLOT_ADDR_W = $clog2(SLOTS);
   localparam SLOT_DATA_W = `RK_TAG_W + 4 + `RK_LINE_BYTES + `RK_LINE_W;
 
   // Answer kinds
@@ -222,10 +224,10 @@ module rk_client_push #(
   ) u_slot_ram (
       .clk    (clk),
       .wr_en  (s3_slot_write_reg),
-      .wr_addr(s3_slot_reg),
+      .wr_addr(s3_slot_reg[SLOT_ADDR_W-1:0]),
       .wr_data({s3_tags_reg[`RK_TAG_W-1:0], s3_epochs_reg[3:0], wr_enables, wr_data}),
       .rd_en  (is_complete && s2_write),
-      .rd_addr(s2_mshr),
+      .rd_addr(s2_mshr[SLOT_ADDR_W-1:0]),
       .rd_data(slot_read_data)
   );
 

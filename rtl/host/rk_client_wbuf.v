@@ -6,7 +6,10 @@
 // from the buffer, and the pipeline holds back any new miss to the line.
 `include "rk_defs.vh"
 
-module rk_client_wbuf (
+module rk_client_wbuf #(
+    // At most 2 ** RK_WRITEBACK_W, the fabric txn numbers of the writeback entries
+    parameter ENTRIES = `RK_WRITEBACK_ENTRIES
+) (
     input wire clk,
     input wire rst_n,
 
@@ -56,8 +59,8 @@ module rk_client_wbuf (
     output wire free_event
 );
 
-  localparam ENTRIES = `RK_WRITEBACK_ENTRIES;
   localparam INDEX_W = `RK_WRITEBACK_W;
+  localparam ADDR_W = $clog2(ENTRIES);
   localparam HALF = `RK_FAB_HALF_SECTORS;
   localparam [`RK_FAB_TXN_W-1:0] TXN_BASE = `RK_FAB_TXN_WB_BASE;
 
@@ -243,10 +246,10 @@ module rk_client_wbuf (
   ) u_data_ram (
       .clk    (clk),
       .wr_en  (data_write_valid),
-      .wr_addr(data_write_index),
+      .wr_addr(data_write_index[ADDR_W-1:0]),
       .wr_data(data_write),
       .rd_en  (ram_read),
-      .rd_addr(ram_read_index),
+      .rd_addr(ram_read_index[ADDR_W-1:0]),
       .rd_data(ram_read_data)
   );
 

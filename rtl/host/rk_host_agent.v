@@ -10,7 +10,19 @@
 `include "rk_defs.vh"
 
 module rk_host_agent #(
-    parameter CACHE_BYTES = 524288
+    // Table sizes, the specification's by default
+    parameter CACHE_BYTES       = 524288,
+    parameter CLIENT_MSHRS      = `RK_CLIENT_MSHRS,
+    parameter WRITEBACK_ENTRIES = `RK_WRITEBACK_ENTRIES,
+    parameter REPLAY_DEPTH      = `RK_REPLAY_DEPTH,
+    parameter REQ_RX_DEPTH      = `RK_RX_DEPTH_REQ,
+    parameter WRT_RX_DEPTH      = `RK_RX_DEPTH_WRT,
+    parameter SNP_RX_DEPTH      = `RK_RX_DEPTH_SNP,
+    parameter RSP_RX_DEPTH      = `RK_RX_DEPTH_RSP,
+    parameter DAT_RX_DEPTH      = `RK_RX_DEPTH_DAT,
+    parameter FAB_SNP_DEPTH     = 16,
+    parameter FAB_RSP_DEPTH     = 16,
+    parameter FAB_DAT_DEPTH     = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -151,7 +163,14 @@ module rk_host_agent #(
   wire                        stat_crc_error;
   wire                        stat_replay;
 
-  rk_link_port u_link_port (
+  rk_link_port #(
+      .REQ_RX_DEPTH(REQ_RX_DEPTH),
+      .WRT_RX_DEPTH(WRT_RX_DEPTH),
+      .SNP_RX_DEPTH(SNP_RX_DEPTH),
+      .RSP_RX_DEPTH(RSP_RX_DEPTH),
+      .DAT_RX_DEPTH(DAT_RX_DEPTH),
+      .REPLAY_DEPTH(REPLAY_DEPTH)
+  ) u_link_port (
       .clk               (clk),
       .rst_n             (rst_n),
       .m_phy_flit        (m_phy_flit),
@@ -257,7 +276,9 @@ module rk_host_agent #(
   wire [      `RK_FAB_DATA_W-1:0] cdat_in_data;
 
   rk_client #(
-      .CACHE_BYTES(CACHE_BYTES)
+      .CACHE_BYTES      (CACHE_BYTES),
+      .MSHRS            (CLIENT_MSHRS),
+      .WRITEBACK_ENTRIES(WRITEBACK_ENTRIES)
   ) u_client (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -331,7 +352,11 @@ module rk_host_agent #(
       .stat_writeback()
   );
 
-  rk_fabric_port u_fabric_port (
+  rk_fabric_port #(
+      .SNP_DEPTH(FAB_SNP_DEPTH),
+      .RSP_DEPTH(FAB_RSP_DEPTH),
+      .DAT_DEPTH(FAB_DAT_DEPTH)
+  ) u_fabric_port (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .s_creq_valid           (creq_valid),

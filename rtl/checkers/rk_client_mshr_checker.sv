@@ -10,6 +10,7 @@ module rk_client_mshr_checker #(
     input logic [          ENTRIES-1:0] acking,
     input logic [          ENTRIES-1:0] followed,
     input logic [          ENTRIES-1:0] behind,
+    input logic [          ENTRIES-1:0] parked,
     input logic [`RK_CLIENT_MSHR_W-1:0] free_index,
     input logic [  `RK_LINE_ADDR_W-1:0] lines       [0:ENTRIES-1],
     input logic                         alloc_valid,
@@ -31,12 +32,14 @@ module rk_client_mshr_checker #(
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      duplicate[entry] = valid[entry] && (lines[entry] == alloc_line);
+      duplicate[entry] = valid[entry] && !parked[entry] && (lines[entry] == alloc_line);
     end
   end
 
-  // A new entry's line is in no valid entry, or a follow-up is chained
-  // behind the one entry of its line that has none behind it yet
+  // Parked reads sit in entries of their own, out of the CAM and never
+  // issued, filled or retired. A new miss entry's line is in no other miss
+  // entry, or a follow-up is chained behind the one entry of its line that
+  // has none behind it yet
   one_entry_per_line :
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid && !match_any |-> duplicate == '0)
@@ -71,19 +74,19 @@ module rk_client_mshr_checker #(
   else $error("waiter attached without a matching entry with room");
 
   comp_to_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) comp_valid |-> valid[comp_index])
+  assert property (@(posedge clk) disable iff (!rst_n) comp_valid |-> valid[comp_index] && !parked[comp_index])
   else $error("Comp for idle entry %0d", comp_index);
 
   fill_to_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> valid[fill_index])
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> valid[fill_index] && !parked[fill_index])
   else $error("fill beat for idle entry %0d", fill_index);
 
   retire_valid_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> valid[retire_index])
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> valid[retire_index] && !parked[retire_index])
   else $error("retire of idle entry %0d", retire_index);
 
   issue_valid_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> valid[issue_index])
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> valid[issue_index] && !parked[issue_index])
   else $error("request issued for idle entry %0d", issue_index);
 
 endmodule

@@ -198,6 +198,15 @@ module rk_client #(
   wire [`RK_MASK_W-1:0] mshr_alloc_fetch;
   wire [`RK_MASK_W-1:0] mshr_alloc_held_valid;
   wire [`RK_MASK_W-1:0] mshr_alloc_held_dirty;
+  wire mshr_alloc_park;
+  wire mshr_alloc_wake;
+  wire mshr_park_progress;
+  wire mshr_park_valid;
+  wire mshr_park_take;
+  wire [`RK_LINE_ADDR_W-1:0] mshr_park_line;
+  wire [`RK_TAG_W-1:0] mshr_park_tag;
+  wire [`RK_MASK_W-1:0] mshr_park_mask;
+  wire [`RK_LINK_EPOCH_W-1:0] mshr_park_epoch;
   wire mshr_attach_valid;
   wire [`RK_MASK_W-1:0] mshr_attach_fetch;
   wire [`RK_TAG_W-1:0] mshr_waiter_tag;
@@ -280,6 +289,15 @@ module rk_client #(
       .alloc_fetch           (mshr_alloc_fetch),
       .alloc_held_valid      (mshr_alloc_held_valid),
       .alloc_held_dirty      (mshr_alloc_held_dirty),
+      .alloc_park            (mshr_alloc_park),
+      .alloc_wake            (mshr_alloc_wake),
+      .park_progress         (mshr_park_progress),
+      .park_valid            (mshr_park_valid),
+      .park_take             (mshr_park_take),
+      .park_line             (mshr_park_line),
+      .park_tag              (mshr_park_tag),
+      .park_mask             (mshr_park_mask),
+      .park_epoch            (mshr_park_epoch),
       .attach_valid          (mshr_attach_valid),
       .attach_fetch          (mshr_attach_fetch),
       .waiter_tag            (mshr_waiter_tag),
@@ -628,6 +646,15 @@ module rk_client #(
       .mshr_alloc_fetch           (mshr_alloc_fetch),
       .mshr_alloc_held_valid      (mshr_alloc_held_valid),
       .mshr_alloc_held_dirty      (mshr_alloc_held_dirty),
+      .mshr_alloc_park            (mshr_alloc_park),
+      .mshr_alloc_wake            (mshr_alloc_wake),
+      .mshr_park_progress         (mshr_park_progress),
+      .mshr_park_valid            (mshr_park_valid),
+      .mshr_park_take             (mshr_park_take),
+      .mshr_park_line             (mshr_park_line),
+      .mshr_park_tag              (mshr_park_tag),
+      .mshr_park_mask             (mshr_park_mask),
+      .mshr_park_epoch            (mshr_park_epoch),
       .mshr_attach_valid          (mshr_attach_valid),
       .mshr_attach_fetch          (mshr_attach_fetch),
       .mshr_waiter_tag            (mshr_waiter_tag),

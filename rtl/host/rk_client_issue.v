@@ -1,13 +1,15 @@
 // Client pipeline stage 0: operation choice
 //
 // Each cycle we pick at most one operation for the lookup pipeline, in the
-// order completion, snoop, retried read, then writes and reads taking turns.
+// order completion, snoop, retried read, then writes and reads taking turns,
+// where a read parked in a miss entry and a new read take turns in their own.
 // An operation goes only when its set is clear of stages 1 and 2 and the
 // queues it may push into in stage 3 have room for it and for everything
 // ahead of it, and while anything else waits a write never follows a write.
-// Reads parked in the retry queue come back after a miss retires or a
-// writeback entry frees, six issues' worth each time, or at once when a read
-// was parked only for following a snoop of its set.
+// Reads parked in the retry queue, which only a full miss table sends there,
+// come back after a miss retires, a writeback entry frees or a parked read
+// leaves its entry, six issues' worth each time, or at once when a read was
+// parked only for following a snoop of its set.
 `include "rk_defs.vh"
 
 module rk_client_issue #(
@@ -62,6 +64,14 @@ module rk_client_issue #(
     input  wire [     `RK_MASK_W-1:0] retry_mask,
     input  wire [                3:0] retry_epoch,
     input  wire [                2:0] retry_count,
+
+    // Read parked in a miss entry, offered back
+    input  wire                       park_valid,
+    output wire                       park_take,
+    input  wire [`RK_LINE_ADDR_W-1:0] park_line,
+    input  wire [      `RK_TAG_W-1:0] park_tag,
+    input  wire [     `RK_MASK_W-1:0] park_mask,
+    input  wire [                3:0] park_epoch,
 
     // Stage 2 write outcome
     input  wire       write_wait,
@@ -123,11 +133,14 @@ module rk_client_issue #(
   reg [3:0] retry_budget_reg;
 
   assign progress_event = mshr_retire_event || wb_free_event;
+  // A parked read leaving its entry frees one, which a read or write waiting
+  // for a free entry may take
+  wire entry_freed = progress_event || park_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       retry_budget_reg <= 4'd0;
-    end else if (progress_event || snoop_retry) begin
+    end else if (entry_freed || snoop_retry) begin
       retry_budget_reg <= RETRY_WAKE_BUDGET;
     end else if (retry_pop && (retry_budget_reg != 4'd0)) begin
       retry_budget_reg <= retry_budget_reg - 4'd1;
@@ -149,7 +162,7 @@ module rk_client_issue #(
       end
       if (write_sleep) begin
         write_wait_reg <= 1'b1;
-      end else if (progress_event) begin
+      end else if (entry_freed) begin
         write_wait_reg <= 1'b0;
       end
     end
@@ -213,6 +226,10 @@ module rk_client_issue #(
       (s2_not_snoop && (s2_set == req_line[SET_W-1:0]));
   wire behind_snoop_read = (s1_snoop && (s1_set == req_line[SET_W-1:0])) ||
       (s2_snoop && (s2_set == req_line[SET_W-1:0]));
+  wire set_busy_park = (s1_not_snoop && (s1_set == park_line[SET_W-1:0])) ||
+      (s2_not_snoop && (s2_set == park_line[SET_W-1:0]));
+  wire behind_snoop_park = (s1_snoop && (s1_set == park_line[SET_W-1:0])) ||
+      (s2_snoop && (s2_set == park_line[SET_W-1:0]));
 
   wire unused_req_fields = &{1'b0, s_req_header[`RK_SLOT_W-1:`RK_HDR_PARTIAL], s_req_header[`RK_HDR_ZERO_LOW],
                              s_req_header[`RK_HDR_ERR], s_req_header[`RK_HDR_OPCODE]};
@@ -240,8 +257,9 @@ module rk_client_issue #(
   wire snoop_waiting = s_csnp_valid && crsp_room && sdat_room;
   wire retry_waiting = retry_valid && (retry_budget_reg != 4'd0) && ans_room;
   wire read_waiting = s_req_valid && ans_room && retry_room;
+  wire park_waiting = park_valid && ans_room && retry_room;
   wire others_waiting = complete_waiting || snoop_waiting || retry_waiting || read_waiting ||
-      fill_wait_reg;
+      park_waiting || fill_wait_reg;
   // A write into the set of a waiting snoop or completion would hold it
   // back by two more cycles, so it waits too
   wire write_meets_snoop = snoop_waiting && (wr_line[SET_W-1:0] == s_csnp_line[SET_W-1:0]);
@@ -264,29 +282,44 @@ module rk_client_issue #(
   wire write_ok = write_slot && wr_valid && !write_wait_reg && ans_room && !set_busy_write &&
       !write_bank_busy && !write_yield;
   wire read_ok = open_slot && s_req_valid && ans_room && retry_room && !set_busy_read;
+  // A parked read may park again, so it needs the room of a new read
+  wire park_ok = open_slot && park_valid && ans_room && retry_room && !set_busy_park;
 
-  // Writes and reads take turns when both can go
+  // Writes and reads take turns when both can go, and among the reads a
+  // parked one and a new one take turns
   reg write_turn_reg;
+  reg park_turn_reg;
   wire take_retry = !take_complete && !take_snoop && retry_ok;
   wire fresh_slot = !take_complete && !take_snoop && !take_retry;
+  wire any_read_ok = read_ok || park_ok;
 
   assign take_complete = complete_ok;
   assign take_snoop = !take_complete && snoop_ok;
-  assign take_write = fresh_slot && write_ok && (write_turn_reg || !read_ok);
-  assign take_read = fresh_slot && read_ok && !take_write;
+  assign take_write = fresh_slot && write_ok && (write_turn_reg || !any_read_ok);
+  assign park_take = fresh_slot && park_ok && !take_write && (park_turn_reg || !read_ok);
+  assign take_read = fresh_slot && read_ok && !take_write && !park_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       write_turn_reg <= 1'b0;
-    end else if (take_write) begin
-      write_turn_reg <= 1'b0;
-    end else if (take_read) begin
-      write_turn_reg <= 1'b1;
+      park_turn_reg  <= 1'b0;
+    end else begin
+      if (take_write) begin
+        write_turn_reg <= 1'b0;
+      end else if (take_read || park_take) begin
+        write_turn_reg <= 1'b1;
+      end
+      if (park_take) begin
+        park_turn_reg <= 1'b0;
+      end else if (take_read) begin
+        park_turn_reg <= 1'b1;
+      end
     end
   end
 
   assign retry_pop = take_retry;
-  assign s0_behind_snoop = (take_read && behind_snoop_read) || (take_retry && behind_snoop_retry);
+  assign s0_behind_snoop = (take_read && behind_snoop_read) || (take_retry && behind_snoop_retry) ||
+      (park_take && behind_snoop_park);
 
   // Operation fields
   always @(*) begin
@@ -308,6 +341,12 @@ module rk_client_issue #(
       s0_mask = retry_mask;
       s0_tag = retry_tag;
       s0_epoch = retry_epoch;
+    end else if (park_take) begin
+      s0_op = OP_READ;
+      s0_line = park_line;
+      s0_mask = park_mask;
+      s0_tag = park_tag;
+      s0_epoch = park_epoch;
     end else if (take_write) begin
       s0_op = OP_WRITE;
       s0_line = wr_line;

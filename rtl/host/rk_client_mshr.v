@@ -9,7 +9,10 @@
 // pipeline as a completion. A read that finds the line's request already sent
 // opens a follow-up entry on the same way, chained behind the open one. Its
 // request waits until the one ahead retires and hands over the sectors it
-// filled, so later reads of the line can still merge into it.
+// filled, so later reads of the line can still merge into it. A read that
+// can do none of these yet parks in a free entry of its own, out of the CAM,
+// and is offered back to the pipeline after the next retired miss or freed
+// writeback entry.
 `include "rk_defs.vh"
 
 module rk_client_mshr #(
@@ -41,11 +44,22 @@ module rk_client_mshr #(
     input  wire [       `RK_MASK_W-1:0] alloc_fetch,
     input  wire [       `RK_MASK_W-1:0] alloc_held_valid,
     input  wire [       `RK_MASK_W-1:0] alloc_held_dirty,
+    input  wire                         alloc_park,
+    input  wire                         alloc_wake,
     input  wire                         attach_valid,
     input  wire [       `RK_MASK_W-1:0] attach_fetch,
     input  wire [        `RK_TAG_W-1:0] waiter_tag,
     input  wire [       `RK_MASK_W-1:0] waiter_mask,
     input  wire [                  3:0] waiter_epoch,
+
+    // Parked reads: woken by progress, offered to stage 0, freed when taken
+    input  wire                         park_progress,
+    output wire                         park_valid,
+    input  wire                         park_take,
+    output wire [  `RK_LINE_ADDR_W-1:0] park_line,
+    output wire [        `RK_TAG_W-1:0] park_tag,
+    output wire [       `RK_MASK_W-1:0] park_mask,
+    output wire [                  3:0] park_epoch,
 
     // Snoop changes to the held sectors, from stage 2
     input wire snoop_update_valid,
@@ -132,6 +146,9 @@ module rk_client_mshr #(
   reg     [        ENTRIES-1:0] half_got_reg    [        0:1];
   reg     [        ENTRIES-1:0] followed_reg;
   reg     [        ENTRIES-1:0] behind_reg;
+  reg     [        ENTRIES-1:0] parked_reg;
+  reg     [        ENTRIES-1:0] wake_reg;
+  reg     [        ENTRIES-1:0] park_offered_reg;
 
   // Entry fields
   reg     [`RK_LINE_ADDR_W-1:0] line_reg        [0:ENTRIES-1];
@@ -159,7 +176,7 @@ module rk_client_mshr #(
   generate
     for (cam_entry = 0; cam_entry < ENTRIES; cam_entry = cam_entry + 1) begin : g_cam
       assign line_equal[cam_entry] = valid_reg[cam_entry] && !offered_reg[cam_entry] &&
-          (line_reg[cam_entry] == cam_line);
+          !parked_reg[cam_entry] && (line_reg[cam_entry] == cam_line);
     end
   endgenerate
 
@@ -216,7 +233,8 @@ module rk_client_mshr #(
 
   // Both kinds of allocation need the line missing from the table, so one
   // that matches is a follow-up
-  wire               alloc_follow = alloc_valid && match_any;
+  wire               alloc_miss = alloc_valid && !alloc_park;
+  wire               alloc_follow = alloc_miss && match_any;
   wire               retire_followed = retire_valid && followed_reg[retire_index];
   wire [INDEX_W-1:0] retire_next = next_reg[retire_index];
 
@@ -265,9 +283,23 @@ module rk_client_mshr #(
   assign free_any   = free_any_reg;
   assign free_index = free_index_reg;
 
+  // Parked read offer. The picked entry's line is captured with the read of
+  // its waiter slot, and the slot's tag, mask and epoch in the next cycle. A
+  // completion's read of the slots comes first.
+  reg  [ENTRIES-1:0] park_ready_vector;
+  reg  [INDEX_W-1:0] park_pick;
+  reg                park_found;
+  wire               park_read;
+  reg                park_read_reg;
+  reg                park_valid_reg;
+  reg  [INDEX_W-1:0] park_index_reg;
+  reg  [`RK_LINE_ADDR_W-1:0] park_line_reg;
+  reg  [WAITER_W-1:0] park_fields_reg;
+
   // Waiter slots, one RAM per slot position
   wire [WAITER_W-1:0] waiter_read_data   [0:WAITERS-1];
   wire [ INDEX_W-1:0] waiter_write_index;
+  wire [ INDEX_W-1:0] waiter_read_index;
   wire [         2:0] waiter_write_slot;
   wire                waiter_write;
 
@@ -286,12 +318,56 @@ module rk_client_mshr #(
           .wr_en  (waiter_write && (waiter_write_slot == waiter)),
           .wr_addr(waiter_write_index[ADDR_W-1:0]),
           .wr_data({waiter_tag, waiter_mask, waiter_epoch}),
-          .rd_en  (complete_take),
-          .rd_addr(complete_index[ADDR_W-1:0]),
+          .rd_en  (complete_take || park_read),
+          .rd_addr(waiter_read_index[ADDR_W-1:0]),
           .rd_data(waiter_read_data[waiter])
       );
     end
   endgenerate
+
+  always @(*) begin
+    park_ready_vector = parked_reg & wake_reg & ~park_offered_reg;
+    park_pick = {INDEX_W{1'b0}};
+    park_found = 1'b0;
+    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
+      if (park_ready_vector[entry]) begin
+        park_pick = entry[INDEX_W-1:0];
+        park_found = 1'b1;
+      end
+    end
+  end
+
+  assign park_read = park_found && !complete_take && !park_read_reg &&
+      (!park_valid_reg || park_take);
+  assign waiter_read_index = complete_take ? complete_index : park_pick;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      park_read_reg  <= 1'b0;
+      park_valid_reg <= 1'b0;
+    end else begin
+      park_read_reg <= park_read;
+      if (park_read_reg) begin
+        park_valid_reg <= 1'b1;
+      end else if (park_take) begin
+        park_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (park_read) begin
+      park_index_reg <= park_pick;
+      park_line_reg  <= line_reg[park_pick];
+    end
+    if (park_read_reg) begin
+      park_fields_reg <= waiter_read_data[0];
+    end
+  end
+
+  assign park_valid = park_valid_reg;
+  assign park_line  = park_line_reg;
+  assign {park_tag, park_mask, park_epoch} = park_fields_reg;
 
   // Completion picker
   reg  [ENTRIES-1:0] ready_vector;
@@ -388,7 +464,7 @@ module rk_client_mshr #(
 
   // Issue queue of allocated entries, and of follow-up entries once the entry
   // ahead retires. Both come from stage 2, so they never meet.
-  assign issue_push = (alloc_valid && !alloc_follow) || retire_followed;
+  assign issue_push = (alloc_miss && !alloc_follow) || retire_followed;
 
   rk_fifo_ram #(
       .WIDTH(INDEX_W),
@@ -472,7 +548,18 @@ module rk_client_mshr #(
       half_got_reg[1] <= {ENTRIES{1'b0}};
       followed_reg    <= {ENTRIES{1'b0}};
       behind_reg      <= {ENTRIES{1'b0}};
+      parked_reg      <= {ENTRIES{1'b0}};
+      wake_reg        <= {ENTRIES{1'b0}};
+      park_offered_reg <= {ENTRIES{1'b0}};
     end else begin
+      // Progress wakes every parked read, each to be offered once
+      if (park_progress) begin
+        wake_reg <= parked_reg;
+      end
+      if (park_read) begin
+        wake_reg[park_pick]         <= 1'b0;
+        park_offered_reg[park_pick] <= 1'b1;
+      end
       if (alloc_valid) begin
         valid_reg[free_index_reg]       <= 1'b1;
         write_reg[free_index_reg]       <= alloc_write;
@@ -485,6 +572,16 @@ module rk_client_mshr #(
         half_got_reg[1][free_index_reg] <= 1'b0;
         followed_reg[free_index_reg]    <= 1'b0;
         behind_reg[free_index_reg]      <= alloc_follow;
+        parked_reg[free_index_reg]      <= alloc_park;
+        wake_reg[free_index_reg]        <= alloc_park && alloc_wake;
+        park_offered_reg[free_index_reg] <= 1'b0;
+      end
+      // A parked read leaves its entry when stage 0 takes it
+      if (park_take) begin
+        valid_reg[park_index_reg]        <= 1'b0;
+        parked_reg[park_index_reg]       <= 1'b0;
+        wake_reg[park_index_reg]         <= 1'b0;
+        park_offered_reg[park_index_reg] <= 1'b0;
       end
       if (alloc_follow) begin
         followed_reg[match_index] <= 1'b1;

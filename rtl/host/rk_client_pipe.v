@@ -67,6 +67,15 @@ module rk_client_pipe #(
     output wire [       `RK_MASK_W-1:0] mshr_alloc_fetch,
     output wire [       `RK_MASK_W-1:0] mshr_alloc_held_valid,
     output wire [       `RK_MASK_W-1:0] mshr_alloc_held_dirty,
+    output wire                         mshr_alloc_park,
+    output wire                         mshr_alloc_wake,
+    output wire                         mshr_park_progress,
+    input  wire                         mshr_park_valid,
+    output wire                         mshr_park_take,
+    input  wire [  `RK_LINE_ADDR_W-1:0] mshr_park_line,
+    input  wire [        `RK_TAG_W-1:0] mshr_park_tag,
+    input  wire [       `RK_MASK_W-1:0] mshr_park_mask,
+    input  wire [                  3:0] mshr_park_epoch,
     output wire                         mshr_attach_valid,
     output wire [       `RK_MASK_W-1:0] mshr_attach_fetch,
     output wire [        `RK_TAG_W-1:0] mshr_waiter_tag,
@@ -197,6 +206,7 @@ module rk_client_pipe #(
   reg [WR_PTR_W-1:0] s1_wr_pointer_reg;
   reg [`RK_MASK_W-1:0] s1_partial_reg;
   reg [1:0] s1_generation_reg;
+  reg s1_progress_reg;
 
   reg s2_valid_reg;
   reg [2:0] s2_op_reg;
@@ -316,6 +326,12 @@ module rk_client_pipe #(
       .retry_mask         (retry_mask),
       .retry_epoch        (retry_epoch),
       .retry_count        (retry_count),
+      .park_valid         (mshr_park_valid),
+      .park_take          (mshr_park_take),
+      .park_line          (mshr_park_line),
+      .park_tag           (mshr_park_tag),
+      .park_mask          (mshr_park_mask),
+      .park_epoch         (mshr_park_epoch),
       .write_wait         (write_wait),
       .write_sleep        (write_sleep),
       .write_generation   (write_generation),
@@ -376,6 +392,7 @@ module rk_client_pipe #(
       s1_wr_pointer_reg <= wr_pointer;
       s1_partial_reg <= wr_partial;
       s1_generation_reg <= write_generation;
+      s1_progress_reg <= progress_event;
     end
   end
 
@@ -448,7 +465,7 @@ module rk_client_pipe #(
       s2_wr_pointer_reg <= s1_wr_pointer_reg;
       s2_partial_reg <= s1_partial_reg;
       s2_generation_reg <= s1_generation_reg;
-      s2_progress_reg <= progress_event;
+      s2_progress_reg <= progress_event || s1_progress_reg;
       s2_way_reg <= chosen_way;
       s2_way_found_reg     <= (s1_op_reg == OP_COMPLETE) || (hit_vector != {WAYS{1'b0}}) ||
           victim_found;
@@ -499,6 +516,12 @@ module rk_client_pipe #(
       (mshr_match_full ||
        (mshr_match_issued && ((s2_mask_reg & ~mshr_match_fetch) != {`RK_MASK_W{1'b0}})));
   wire read_retry = is_read && !read_hit && !read_attach && !read_alloc && !read_follow;
+  // A read that must wait parks in a free miss entry of its own, out of the
+  // way of the reads behind it. Only with every entry in use does it go to the
+  // retry queue, whose room every read needs before stage 0 takes it. A read
+  // parks awake if it followed a snoop of its set, or if a miss retired or a
+  // writeback entry freed since stage 0 read the state it decided on.
+  wire read_park = read_retry && mshr_free_any;
   assign snoop_retry = is_read && !read_hit && s2_behind_snoop_reg;
 
   // A write with no byte to write is done at once
@@ -517,7 +540,7 @@ module rk_client_pipe #(
   assign write_sleep = write_wait && !write_conflict && !s2_progress_reg && !progress_event;
 
   assign fresh_alloc = read_alloc || write_alloc;
-  wire alloc = fresh_alloc || read_follow;
+  wire alloc = fresh_alloc || read_follow || read_park;
   wire wb_alloc = fresh_alloc && victim_dirty;
 
   wire snoop_hit = is_snoop && s2_hit_reg;
@@ -592,6 +615,9 @@ module rk_client_pipe #(
 
   // Miss table updates
   assign mshr_alloc_valid = alloc;
+  assign mshr_alloc_park = read_park;
+  assign mshr_alloc_wake = s2_behind_snoop_reg || s2_progress_reg || progress_event;
+  assign mshr_park_progress = mshr_retire_event || wb_free_event;
   assign mshr_alloc_write = is_write;
   assign mshr_alloc_line = s2_line_reg;
   assign mshr_alloc_way = s2_way_reg;
@@ -618,7 +644,7 @@ module rk_client_pipe #(
   assign wb_snoop_read_index = wb_match_index;
 
   // Retry queue
-  assign retry_push = read_retry;
+  assign retry_push = read_retry && !mshr_free_any;
   assign retry_push_data = {s2_line_reg, s2_tag_reg, s2_mask_reg, s2_epoch_reg};
 
   // Data bank reads in stage 2
@@ -722,7 +748,7 @@ module rk_client_pipe #(
 
   // Statistics
   assign stat_hit = read_hit;
-  assign stat_miss = alloc;
+  assign stat_miss = fresh_alloc || read_follow;
   assign stat_snoop = is_snoop;
   assign stat_writeback = wb_alloc;
 

@@ -157,3 +157,53 @@ async def sequential_sector_misses(dut):
     if longest > SEQUENTIAL_STALL_LIMIT:
         raise TestbenchError(f"the REQ stream stalled {longest} cycles with miss entries free, "
                              f"limit {SEQUENTIAL_STALL_LIMIT}")
+
+
+PARK_HOME_DELAY = 300
+PARK_SET_STRIDE = 64
+PARK_MISSES = 12
+PARK_HIT_TARGET = 12
+
+
+@cocotb.test()
+async def parked_reads_hold_no_hit(dut):
+    """Reads of one set parked behind a slow home leave a hit of another set at its latency.
+
+    Twelve misses of one set at a 300-cycle home take the set's eight ways,
+    and the other four wait for a way. They park in miss entries of their own,
+    so a hit of another set offered behind them meets target (c): at most 12
+    cycles from its request to its first data. Before, they filled the
+    four-entry retry queue and every ReadSectors waited for a miss to retire.
+    """
+    env = ClientEnv(dut, SEED + 3, ddr_latency=PARK_HOME_DELAY, extra_sector_rate=0.0)
+    await env.start()
+    miss_base = BASE + 0x1000
+    hit_line = miss_base + 1
+    env.read(hit_line, 0xFF)
+    await env.drain()
+    for index in range(PARK_MISSES):
+        env.read(miss_base + PARK_SET_STRIDE * index, 0x01)
+    await env.cycles(60)
+    parked = bin(int(dut.u_client.u_mshr.parked_reg.value)).count("1")
+    if parked < PARK_MISSES - 8:
+        raise TestbenchError(f"only {parked} reads parked; the probe needs the set's ways all taken")
+
+    tag = env.read(hit_line, 0x10, hit_candidate=True)
+    times = {}
+
+    def watch(env):
+        if value_of(dut.s_req_valid) and (value_of(dut.s_req_header) >> 16) & 0xFFF == tag:
+            times.setdefault("offered", env.cycle)
+        if value_of(dut.m_dat_valid) and (value_of(dut.m_dat_header) >> 16) & 0xFFF == tag:
+            times.setdefault("data", env.cycle)
+
+    env.hooks.append(watch)
+    await env.wait_for(lambda: "data" in times, 2000, "the hit's first data")
+    env.hooks.pop()
+    latency = times["data"] - times["offered"]
+    figure(dut, "hit_latency_with_parked_reads", latency, PARK_HIT_TARGET)
+    await env.drain()
+    dut._log.info(f"{parked} reads parked; the hit of another set took {latency} cycles; {env.summary()}")
+    client_cover.export("parked_reads_hold_no_hit")
+    if latency > PARK_HIT_TARGET:
+        raise TestbenchError(f"a hit behind parked reads took {latency} cycles, target {PARK_HIT_TARGET}")

@@ -32,7 +32,7 @@ module rk_client_pipe_checker (
   else $error("line valid in two ways: %b", hit_vector);
 
   answer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ans_push |-> ans_count < 4'd8)
+  assert property (@(posedge clk) disable iff (!rst_n) ans_push |-> ans_count < 4'd9)
   else $error("answer pushed into a full queue");
 
   response_room :

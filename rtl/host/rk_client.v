@@ -426,7 +426,9 @@ module rk_client #(
   );
 
   // Answers to the device
-  localparam ANSWER_ENTRIES = 8;
+  // One entry for each operation that may be in flight towards it, and five
+  // to buffer answers for the link
+  localparam ANSWER_ENTRIES = 9;
 
   wire                                ans_push_valid;
   wire [                         1:0] ans_push_kind;

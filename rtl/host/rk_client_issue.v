@@ -3,7 +3,11 @@
 // Each cycle we pick at most one operation for the lookup pipeline, in the
 // order completion, snoop, retried read, then writes and reads taking turns,
 // where a read parked in a miss entry and a new read take turns in their own.
-// An operation goes only when its set is clear of stages 1 and 2 and the
+// The choice is registered before the tag and state banks are read, so that
+// their address comes from a register. Operations chosen one and two cycles
+// before (p1, in the issue register, and p2, in stage 1) are the ones whose
+// state writes a new lookup would miss, and p3 and p4 are in stages 2 and 3.
+// An operation goes only when its set is clear of p1 and p2 and the
 // queues it may push into in stage 3 have room for it and for everything
 // ahead of it, and while anything else waits a write never follows a write.
 // Reads parked in the retry queue, which only a full miss table sends there,
@@ -45,16 +49,19 @@ module rk_client_issue #(
     input wire [2:0] crsp_count,
     input wire [1:0] sdat_count,
 
-    // Operations in stages 1 and 2
-    input wire                    s1_valid,
-    input wire [             2:0] s1_op,
-    input wire [$clog2(SETS)-1:0] s1_set,
-    input wire                    s1_write,
-    input wire                    s2_valid,
-    input wire [             2:0] s2_op,
-    input wire [$clog2(SETS)-1:0] s2_set,
-    input wire [  `RK_MASK_W-1:0] s2_mask,
-    input wire                    s2_write,
+    // Operations chosen one cycle before (the issue register) and two (stage 1)
+    input wire                    p1_valid,
+    input wire [             2:0] p1_op,
+    input wire [$clog2(SETS)-1:0] p1_set,
+    input wire                    p1_write,
+    input wire                    p2_valid,
+    input wire [             2:0] p2_op,
+    input wire [$clog2(SETS)-1:0] p2_set,
+    input wire [  `RK_MASK_W-1:0] p2_mask,
+    input wire                    p2_write,
+    // The operation in stage 2, whose attach a completion's waiter read must see
+    input wire                    p3_valid,
+    input wire [$clog2(SETS)-1:0] p3_set,
 
     // Retry queue head
     input  wire                       retry_valid,
@@ -102,7 +109,7 @@ module rk_client_issue #(
 );
 
   localparam SET_W = $clog2(SETS);
-  localparam ANS_DEPTH = 8;
+  localparam ANS_DEPTH = 9;
   localparam CRSP_DEPTH = 4;
   localparam SDAT_DEPTH = 2;
   localparam RETRY_DEPTH = 4;
@@ -171,75 +178,96 @@ module rk_client_issue #(
   assign write_generation = write_generation_reg;
 
   // Room in the queues for what the operations in flight may push
-  wire s1_ans = s1_valid && (s1_op != OP_SNOOP);
-  wire s2_ans = s2_valid && (s2_op != OP_SNOOP);
-  reg s3_ans_reg;
-  wire [3:0] ans_in_flight = {3'd0, s1_ans} + {3'd0, s2_ans} + {3'd0, s3_ans_reg};
+  wire p1_ans = p1_valid && (p1_op != OP_SNOOP);
+  wire p2_ans = p2_valid && (p2_op != OP_SNOOP);
+  reg p3_ans_reg;
+  reg p4_ans_reg;
+  wire [3:0] ans_in_flight = {3'd0, p1_ans} + {3'd0, p2_ans} + {3'd0, p3_ans_reg} +
+      {3'd0, p4_ans_reg};
   wire ans_room = (ans_count + ans_in_flight) < ANS_DEPTH;
 
-  wire s1_crsp = s1_valid && ((s1_op == OP_SNOOP) || (s1_op == OP_COMPLETE));
-  wire s2_crsp = s2_valid && ((s2_op == OP_SNOOP) || (s2_op == OP_COMPLETE));
-  reg s3_crsp_reg;
-  wire [2:0] crsp_in_flight = {2'd0, s1_crsp} + {2'd0, s2_crsp} + {2'd0, s3_crsp_reg};
+  wire p1_crsp = p1_valid && ((p1_op == OP_SNOOP) || (p1_op == OP_COMPLETE));
+  wire p2_crsp = p2_valid && ((p2_op == OP_SNOOP) || (p2_op == OP_COMPLETE));
+  reg p3_crsp_reg;
+  reg p4_crsp_reg;
+  wire [2:0] crsp_in_flight = {2'd0, p1_crsp} + {2'd0, p2_crsp} + {2'd0, p3_crsp_reg} +
+      {2'd0, p4_crsp_reg};
   wire crsp_room = ({1'b0, crsp_count} + {1'b0, crsp_in_flight}) < CRSP_DEPTH;
 
-  wire s1_snoop = s1_valid && (s1_op == OP_SNOOP);
-  wire s2_snoop = s2_valid && (s2_op == OP_SNOOP);
-  reg s3_snoop_reg;
-  wire [2:0] sdat_in_flight = {2'd0, s1_snoop} + {2'd0, s2_snoop} + {2'd0, s3_snoop_reg};
+  wire p1_snoop = p1_valid && (p1_op == OP_SNOOP);
+  wire p2_snoop = p2_valid && (p2_op == OP_SNOOP);
+  reg p3_snoop_reg;
+  reg p4_snoop_reg;
+  wire [2:0] sdat_in_flight = {2'd0, p1_snoop} + {2'd0, p2_snoop} + {2'd0, p3_snoop_reg} +
+      {2'd0, p4_snoop_reg};
   wire sdat_room = ({1'b0, sdat_count} + sdat_in_flight) < SDAT_DEPTH;
 
-  wire s1_read = s1_valid && (s1_op == OP_READ);
-  wire s2_read = s2_valid && (s2_op == OP_READ);
-  wire retry_room = (retry_count + {2'd0, s1_read} + {2'd0, s2_read}) < RETRY_DEPTH;
+  wire p1_read = p1_valid && (p1_op == OP_READ);
+  wire p2_read = p2_valid && (p2_op == OP_READ);
+  reg p3_read_reg;
+  wire [2:0] reads_in_flight = {2'd0, p1_read} + {2'd0, p2_read} + {2'd0, p3_read_reg};
+  wire retry_room = ({1'b0, retry_count} + {1'b0, reads_in_flight}) < RETRY_DEPTH;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s3_ans_reg   <= 1'b0;
-      s3_crsp_reg  <= 1'b0;
-      s3_snoop_reg <= 1'b0;
+      p3_ans_reg   <= 1'b0;
+      p3_crsp_reg  <= 1'b0;
+      p3_snoop_reg <= 1'b0;
+      p3_read_reg  <= 1'b0;
+      p4_ans_reg   <= 1'b0;
+      p4_crsp_reg  <= 1'b0;
+      p4_snoop_reg <= 1'b0;
     end else begin
-      s3_ans_reg   <= s2_ans;
-      s3_crsp_reg  <= s2_crsp;
-      s3_snoop_reg <= s2_snoop;
+      p3_ans_reg   <= p2_ans;
+      p3_crsp_reg  <= p2_crsp;
+      p3_snoop_reg <= p2_snoop;
+      p3_read_reg  <= p2_read;
+      p4_ans_reg   <= p3_ans_reg;
+      p4_crsp_reg  <= p3_crsp_reg;
+      p4_snoop_reg <= p3_snoop_reg;
     end
   end
 
   // Set interlock
   wire [`RK_LINE_ADDR_W-1:0] req_line = s_req_header[`RK_HDR_LINE];
-  wire set_busy_complete = (s1_valid && (s1_set == mshr_complete_line[SET_W-1:0])) ||
-      (s2_valid && (s2_set == mshr_complete_line[SET_W-1:0]));
-  wire set_busy_snoop = (s1_valid && (s1_set == s_csnp_line[SET_W-1:0])) ||
-      (s2_valid && (s2_set == s_csnp_line[SET_W-1:0]));
+  // A completion reads its waiter slots as it is chosen, so a read of its
+  // line that may still attach in stage 2 holds it back too
+  wire set_busy_complete = (p1_valid && (p1_set == mshr_complete_line[SET_W-1:0])) ||
+      (p2_valid && (p2_set == mshr_complete_line[SET_W-1:0])) ||
+      (p3_valid && (p3_set == mshr_complete_line[SET_W-1:0]));
+  wire set_busy_snoop = (p1_valid && (p1_set == s_csnp_line[SET_W-1:0])) ||
+      (p2_valid && (p2_set == s_csnp_line[SET_W-1:0]));
   // A read may follow a snoop of its set closely. It then decides on the
   // state from before the snoop, which is right for a hit, and any other
   // outcome goes to the retry queue. This keeps snoops from stalling hits.
-  wire s1_not_snoop = s1_valid && (s1_op != OP_SNOOP);
-  wire s2_not_snoop = s2_valid && (s2_op != OP_SNOOP);
-  wire set_busy_retry = (s1_not_snoop && (s1_set == retry_line[SET_W-1:0])) ||
-      (s2_not_snoop && (s2_set == retry_line[SET_W-1:0]));
-  wire behind_snoop_retry = (s1_snoop && (s1_set == retry_line[SET_W-1:0])) ||
-      (s2_snoop && (s2_set == retry_line[SET_W-1:0]));
-  wire set_busy_write = (s1_valid && (s1_set == wr_line[SET_W-1:0])) ||
-      (s2_valid && (s2_set == wr_line[SET_W-1:0]));
-  wire set_busy_read = (s1_not_snoop && (s1_set == req_line[SET_W-1:0])) ||
-      (s2_not_snoop && (s2_set == req_line[SET_W-1:0]));
-  wire behind_snoop_read = (s1_snoop && (s1_set == req_line[SET_W-1:0])) ||
-      (s2_snoop && (s2_set == req_line[SET_W-1:0]));
-  wire set_busy_park = (s1_not_snoop && (s1_set == park_line[SET_W-1:0])) ||
-      (s2_not_snoop && (s2_set == park_line[SET_W-1:0]));
-  wire behind_snoop_park = (s1_snoop && (s1_set == park_line[SET_W-1:0])) ||
-      (s2_snoop && (s2_set == park_line[SET_W-1:0]));
+  wire p1_not_snoop = p1_valid && (p1_op != OP_SNOOP);
+  wire p2_not_snoop = p2_valid && (p2_op != OP_SNOOP);
+  wire set_busy_retry = (p1_not_snoop && (p1_set == retry_line[SET_W-1:0])) ||
+      (p2_not_snoop && (p2_set == retry_line[SET_W-1:0]));
+  wire behind_snoop_retry = (p1_snoop && (p1_set == retry_line[SET_W-1:0])) ||
+      (p2_snoop && (p2_set == retry_line[SET_W-1:0]));
+  wire set_busy_write = (p1_valid && (p1_set == wr_line[SET_W-1:0])) ||
+      (p2_valid && (p2_set == wr_line[SET_W-1:0]));
+  wire set_busy_read = (p1_not_snoop && (p1_set == req_line[SET_W-1:0])) ||
+      (p2_not_snoop && (p2_set == req_line[SET_W-1:0]));
+  wire behind_snoop_read = (p1_snoop && (p1_set == req_line[SET_W-1:0])) ||
+      (p2_snoop && (p2_set == req_line[SET_W-1:0]));
+  wire set_busy_park = (p1_not_snoop && (p1_set == park_line[SET_W-1:0])) ||
+      (p2_not_snoop && (p2_set == park_line[SET_W-1:0]));
+  wire behind_snoop_park = (p1_snoop && (p1_set == park_line[SET_W-1:0])) ||
+      (p2_snoop && (p2_set == park_line[SET_W-1:0]));
 
   wire unused_req_fields = &{1'b0, s_req_header[`RK_SLOT_W-1:`RK_HDR_PARTIAL], s_req_header[`RK_HDR_ZERO_LOW],
                              s_req_header[`RK_HDR_ERR], s_req_header[`RK_HDR_OPCODE]};
-  wire s2_merge_op = s2_valid && ((s2_op == OP_WRITE) || ((s2_op == OP_COMPLETE) && s2_write));
-  wire open_slot = !init_active && !s2_merge_op;
-  // A write may enter behind a merge; it checks its own bank reads in stage 2
+  wire p2_merge_op = p2_valid && ((p2_op == OP_WRITE) || ((p2_op == OP_COMPLETE) && p2_write));
+  wire open_slot = !init_active && !p2_merge_op;
+  // Anything but a write needs the operation two ahead (p2) not to be a merge,
+  // whose stage 4 write would meet its stage 2 bank read. A write may enter
+  // behind a merge; it checks its own bank reads in stage 2
   wire write_slot = !init_active;
 
-  // Fairness against write streams. Anything but a write needs stage 2 clear
-  // of a merge, so writes back to back would shut it out for as long as they
+  // Fairness against write streams. Anything but a write needs p2 clear of a
+  // merge, so writes back to back would shut it out for as long as they
   // last. A fill lane kept off the banks by stage 4 merges counts as waiting a
   // cycle late, because its grant comes from stage 2.
   reg fill_wait_reg;
@@ -252,7 +280,7 @@ module rk_client_issue #(
     end
   end
 
-  wire s1_merge_op = s1_valid && ((s1_op == OP_WRITE) || ((s1_op == OP_COMPLETE) && s1_write));
+  wire p1_merge_op = p1_valid && ((p1_op == OP_WRITE) || ((p1_op == OP_COMPLETE) && p1_write));
   wire complete_waiting = mshr_complete_valid && ans_room && crsp_room;
   wire snoop_waiting = s_csnp_valid && crsp_room && sdat_room;
   wire retry_waiting = retry_valid && (retry_budget_reg != 4'd0) && ans_room;
@@ -265,20 +293,27 @@ module rk_client_issue #(
   wire write_meets_snoop = snoop_waiting && (wr_line[SET_W-1:0] == s_csnp_line[SET_W-1:0]);
   wire write_meets_complete = complete_waiting &&
       (wr_line[SET_W-1:0] == mshr_complete_line[SET_W-1:0]);
-  wire write_yield = (others_waiting && s1_merge_op) || write_meets_snoop || write_meets_complete;
+  wire write_yield = (others_waiting && p1_merge_op) || write_meets_snoop || write_meets_complete;
 
-  wire complete_ok = open_slot && mshr_complete_valid && ans_room && crsp_room && !set_busy_complete;
+  // A completion reads all eight data banks in stage 2, and so keeps both
+  // fill lanes off them for that cycle. Two in a row could keep a lane's beat
+  // waiting until the next beat of its half arrives and stall the fill
+  // channel, so completions never follow each other; fills bring no more than
+  // one line every two cycles anyway.
+  wire p1_complete = p1_valid && (p1_op == OP_COMPLETE);
+  wire complete_ok = open_slot && mshr_complete_valid && ans_room && crsp_room && !set_busy_complete &&
+      !p1_complete;
   wire snoop_ok = open_slot && s_csnp_valid && crsp_room && sdat_room && !set_busy_snoop;
   // A retried read frees its own entry, so it needs one place less
   wire retry_ok = open_slot && retry_valid && (retry_budget_reg != 4'd0) && ans_room &&
-      ((retry_count + {2'd0, s1_read} + {2'd0, s2_read}) <= RETRY_DEPTH) &&
+      (({1'b0, retry_count} + {1'b0, reads_in_flight}) <= RETRY_DEPTH) &&
       !set_busy_retry;
-  // A write whose partial sectors the merge in stage 2 will write back waits
+  // A write whose partial sectors the merge two ahead (p2) will write back waits
   // a cycle here rather than go round again from stage 2
-  wire s2_write_op = s2_valid && (s2_op == OP_WRITE);
-  wire s2_complete_merge = s2_valid && (s2_op == OP_COMPLETE) && s2_write;
-  wire write_bank_busy = (s2_write_op && ((wr_partial & s2_mask) != {`RK_MASK_W{1'b0}})) ||
-      (s2_complete_merge && (wr_partial != {`RK_MASK_W{1'b0}}));
+  wire p2_write_op = p2_valid && (p2_op == OP_WRITE);
+  wire p2_complete_merge = p2_valid && (p2_op == OP_COMPLETE) && p2_write;
+  wire write_bank_busy = (p2_write_op && ((wr_partial & p2_mask) != {`RK_MASK_W{1'b0}})) ||
+      (p2_complete_merge && (wr_partial != {`RK_MASK_W{1'b0}}));
   wire write_ok = write_slot && wr_valid && !write_wait_reg && ans_room && !set_busy_write &&
       !write_bank_busy && !write_yield;
   wire read_ok = open_slot && s_req_valid && ans_room && retry_room && !set_busy_read;

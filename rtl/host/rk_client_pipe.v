@@ -1,7 +1,8 @@
 // Client cache lookup pipeline
 //
-// One operation a cycle enters stage 0 (completion, snoop, retried read,
-// write or read) and reads the tag and state banks of its set. Stage 1
+// One operation a cycle is chosen in stage 0 (completion, snoop, retried or
+// parked read, write or read) and loaded into the issue register, from which
+// it reads the tag and state banks of its set (stage i). Stage 1
 // compares tags and picks the way, stage 2 decides and writes the state
 // banks and reads the data banks, stage 3 takes the data to the answer,
 // snoop or writeback queues, and stage 4 writes merged write data back.
@@ -188,7 +189,28 @@ module rk_client_pipe #(
   localparam DIRTY_HI = 7;
   localparam DIRTY_LO = 0;
 
-  // Pipeline registers
+  // Pipeline registers. The issue register (i) holds the operation chosen in
+  // the cycle before, so that the banks' address and everything stage 1 loads
+  // come from a register rather than from the choice itself.
+  reg i_valid_reg;
+  reg [2:0] i_op_reg;
+  reg [`RK_LINE_ADDR_W-1:0] i_line_reg;
+  reg [`RK_MASK_W-1:0] i_mask_reg;
+  reg [`RK_TAG_W-1:0] i_tag_reg;
+  reg [`RK_LINK_EPOCH_W-1:0] i_epoch_reg;
+  reg i_snoop_invalid_reg;
+  reg i_behind_snoop_reg;
+  reg [`RK_CLIENT_MSHR_W-1:0] i_mshr_reg;
+  reg [`RK_CLIENT_WAY_W-1:0] i_way_reg;
+  reg i_write_reg;
+  reg i_present_reg;
+  reg i_error_reg;
+  reg [`RK_MOESI_W-1:0] i_state_reg;
+  reg [WR_PTR_W-1:0] i_wr_pointer_reg;
+  reg [`RK_MASK_W-1:0] i_partial_reg;
+  reg [1:0] i_generation_reg;
+  reg i_progress_reg;
+
   reg s1_valid_reg;
   reg [2:0] s1_op_reg;
   reg [`RK_LINE_ADDR_W-1:0] s1_line_reg;
@@ -207,6 +229,10 @@ module rk_client_pipe #(
   reg [`RK_MASK_W-1:0] s1_partial_reg;
   reg [1:0] s1_generation_reg;
   reg s1_progress_reg;
+  reg [4*`RK_TAG_W-1:0] s1_waiter_tags_reg;
+  reg [4*`RK_MASK_W-1:0] s1_waiter_masks_reg;
+  reg [15:0] s1_waiter_epochs_reg;
+  reg [3:0] s1_waiter_valid_reg;
 
   reg s2_valid_reg;
   reg [2:0] s2_op_reg;
@@ -235,6 +261,11 @@ module rk_client_pipe #(
   reg [15:0] s2_waiter_epochs_reg;
   reg [3:0] s2_waiter_valid_reg;
 
+  wire [SET_W-1:0] i_set = i_line_reg[SET_W-1:0];
+  // A copy of the set for stage 0's interlock, loaded every cycle so that it
+  // stays a register of its own: the banks' address pins stay off the path
+  // of the choice
+  reg  [SET_W-1:0] i_compare_set_reg;
   wire [SET_W-1:0] s1_set = s1_line_reg[SET_W-1:0];
   wire [SET_W-1:0] s2_set = s2_line_reg[SET_W-1:0];
 
@@ -310,15 +341,17 @@ module rk_client_pipe #(
       .ans_count          (ans_count),
       .crsp_count         (crsp_count),
       .sdat_count         (sdat_count),
-      .s1_valid           (s1_valid_reg),
-      .s1_op              (s1_op_reg),
-      .s1_set             (s1_set),
-      .s1_write           (s1_write_reg),
-      .s2_valid           (s2_valid_reg),
-      .s2_op              (s2_op_reg),
-      .s2_set             (s2_set),
-      .s2_mask            (s2_mask_reg),
-      .s2_write           (s2_write_reg),
+      .p1_valid           (i_valid_reg),
+      .p1_op              (i_op_reg),
+      .p1_set             (i_compare_set_reg),
+      .p1_write           (i_write_reg),
+      .p2_valid           (s1_valid_reg),
+      .p2_op              (s1_op_reg),
+      .p2_set             (s1_set),
+      .p2_mask            (s1_mask_reg),
+      .p2_write           (s1_write_reg),
+      .p3_valid           (s2_valid_reg),
+      .p3_set             (s2_set),
       .retry_valid        (retry_valid),
       .retry_pop          (retry_pop),
       .retry_line         (retry_line),
@@ -358,41 +391,72 @@ module rk_client_pipe #(
   assign s_req_ready = take_read;
 
   wire             s0_valid = (s0_op != OP_NONE);
-  wire [SET_W-1:0] s0_set = s0_line[SET_W-1:0];
-  wire [TAG_W-1:0] s0_line_tag = s0_line[`RK_LINE_ADDR_W-1:SET_W];
-  // The banks' address is the set that stage 1 loads, held when stage 0 is
-  // idle, so the two share one net rather than a net and a hold mux behind it
-  wire [SET_W-1:0] lookup_set = s0_valid ? s0_set : s1_set;
+  wire [TAG_W-1:0] i_line_tag = i_line_reg[`RK_LINE_ADDR_W-1:SET_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      i_valid_reg  <= 1'b0;
+      i_op_reg     <= OP_NONE;
       s1_valid_reg <= 1'b0;
       s1_op_reg    <= OP_NONE;
     end else begin
-      s1_valid_reg <= s0_valid;
-      s1_op_reg    <= s0_op;
+      i_valid_reg  <= s0_valid;
+      i_op_reg     <= s0_op;
+      s1_valid_reg <= i_valid_reg;
+      s1_op_reg    <= i_op_reg;
     end
   end
 
   always @(posedge clk) begin
     if (s0_valid) begin
-      s1_line_reg <= s0_line;
-      s1_mask_reg <= s0_mask;
-      s1_tag_reg <= s0_tag;
-      s1_epoch_reg <= s0_epoch;
-      s1_snoop_invalid_reg <= (s_csnp_op == `RK_FAB_SNP_INVALID);
-      s1_behind_snoop_reg <= s0_behind_snoop;
-      s1_mshr_reg <= mshr_complete_index;
-      s1_way_reg <= mshr_complete_way;
-      s1_write_reg <= take_complete ? mshr_complete_write : take_write;
-      s1_present_reg <= mshr_complete_present;
+      i_line_reg <= s0_line;
+      i_mask_reg <= s0_mask;
+      i_tag_reg <= s0_tag;
+      i_epoch_reg <= s0_epoch;
+      i_snoop_invalid_reg <= (s_csnp_op == `RK_FAB_SNP_INVALID);
+      i_behind_snoop_reg <= s0_behind_snoop;
+      i_mshr_reg <= mshr_complete_index;
+      i_way_reg <= mshr_complete_way;
+      i_write_reg <= take_complete ? mshr_complete_write : take_write;
+      i_present_reg <= mshr_complete_present;
       // Only a completion may carry the error of the entry on offer
-      s1_error_reg <= take_complete && mshr_complete_error;
-      s1_state_reg <= mshr_complete_state;
-      s1_wr_pointer_reg <= wr_pointer;
-      s1_partial_reg <= wr_partial;
-      s1_generation_reg <= write_generation;
-      s1_progress_reg <= progress_event;
+      i_error_reg <= take_complete && mshr_complete_error;
+      i_state_reg <= mshr_complete_state;
+      i_wr_pointer_reg <= wr_pointer;
+      i_partial_reg <= wr_partial;
+      i_generation_reg <= write_generation;
+      i_progress_reg <= progress_event;
+    end
+  end
+
+  always @(posedge clk) begin
+    i_compare_set_reg <= s0_line[SET_W-1:0];
+  end
+
+  // A completion's waiter slots are read as it is chosen, so they are
+  // caught here, before a later read of the slots replaces them
+  always @(posedge clk) begin
+    if (i_valid_reg) begin
+      s1_line_reg <= i_line_reg;
+      s1_mask_reg <= i_mask_reg;
+      s1_tag_reg <= i_tag_reg;
+      s1_epoch_reg <= i_epoch_reg;
+      s1_snoop_invalid_reg <= i_snoop_invalid_reg;
+      s1_behind_snoop_reg <= i_behind_snoop_reg;
+      s1_mshr_reg <= i_mshr_reg;
+      s1_way_reg <= i_way_reg;
+      s1_write_reg <= i_write_reg;
+      s1_present_reg <= i_present_reg;
+      s1_error_reg <= i_error_reg;
+      s1_state_reg <= i_state_reg;
+      s1_wr_pointer_reg <= i_wr_pointer_reg;
+      s1_partial_reg <= i_partial_reg;
+      s1_generation_reg <= i_generation_reg;
+      s1_progress_reg <= progress_event || i_progress_reg;
+      s1_waiter_tags_reg <= mshr_complete_waiter_tags;
+      s1_waiter_masks_reg <= mshr_complete_waiter_masks;
+      s1_waiter_epochs_reg <= mshr_complete_waiter_epochs;
+      s1_waiter_valid_reg <= mshr_complete_waiter_valid;
     end
   end
 
@@ -414,11 +478,11 @@ module rk_client_pipe #(
       .clk              (clk),
       .rst_n            (rst_n),
       .init_active      (init_active),
-      .lookup_valid     (s0_valid),
-      .lookup_set       (lookup_set),
-      .lookup_tag       (s0_line_tag),
-      .tag_write        (take_complete && !mshr_complete_error),
-      .tag_write_way    (mshr_complete_way),
+      .lookup_valid     (i_valid_reg),
+      .lookup_set       (i_set),
+      .lookup_tag       (i_line_tag),
+      .tag_write        (i_valid_reg && (i_op_reg == OP_COMPLETE) && !i_error_reg),
+      .tag_write_way    (i_way_reg),
       .compare_tag      (s1_line_reg[`RK_LINE_ADDR_W-1:SET_W]),
       .compare_complete (s1_op_reg == OP_COMPLETE),
       .complete_way     (s1_way_reg),
@@ -472,10 +536,10 @@ module rk_client_pipe #(
       s2_hit_reg <= (hit_vector != {WAYS{1'b0}});
       s2_entry_reg <= chosen_entry;
       s2_old_tag_reg <= chosen_tag;
-      s2_waiter_tags_reg <= mshr_complete_waiter_tags;
-      s2_waiter_masks_reg <= mshr_complete_waiter_masks;
-      s2_waiter_epochs_reg <= mshr_complete_waiter_epochs;
-      s2_waiter_valid_reg <= mshr_complete_waiter_valid;
+      s2_waiter_tags_reg <= s1_waiter_tags_reg;
+      s2_waiter_masks_reg <= s1_waiter_masks_reg;
+      s2_waiter_epochs_reg <= s1_waiter_epochs_reg;
+      s2_waiter_valid_reg <= s1_waiter_valid_reg;
     end
   end
 

@@ -158,7 +158,6 @@ module rk_client_write_intake #(
   reg  [      `RK_MASK_W-1:0] entry_mask_reg                           [0:DEPTH-1];
   reg  [      `RK_MASK_W-1:0] entry_partial_reg                        [0:DEPTH-1];
   reg  [`RK_LINK_EPOCH_W-1:0] entry_epoch_reg                          [0:DEPTH-1];
-  wire [           PTR_W-1:0] held = push_reg - release_reg;
   wire                        push = complete_reg && queue_ready;
   wire [         INDEX_W-1:0] push_index = push_reg[INDEX_W-1:0];
   wire [         INDEX_W-1:0] issue_index = issue_reg[INDEX_W-1:0];
@@ -166,7 +165,14 @@ module rk_client_write_intake #(
   // The RAM is addressed without the pointer's wrap bit
   wire                        unused_read_wrap = read_pointer[PTR_W-1];
 
-  assign queue_ready = (held < DEPTH[PTR_W-1:0]);
+  // Room in the queue and the entry the next push writes are registers of
+  // their own, so neither s_wrt_ready nor the entries' write enables wait
+  // for a subtraction or a decode of the pointers
+  reg                        queue_ready_reg;
+  reg  [          DEPTH-1:0] push_select_reg;
+  wire [          PTR_W-1:0] release_next = release_reg + {{(PTR_W - 1) {1'b0}}, release_valid};
+
+  assign queue_ready = queue_ready_reg;
 
   // Whether an entry waits at the issue pointer has its own register, so the
   // pipeline's operation choice starts from a flop rather than from a compare
@@ -178,16 +184,20 @@ module rk_client_write_intake #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      push_reg       <= {PTR_W{1'b0}};
-      issue_reg      <= {PTR_W{1'b0}};
-      release_reg    <= {PTR_W{1'b0}};
-      head_valid_reg <= 1'b0;
+      push_reg        <= {PTR_W{1'b0}};
+      issue_reg       <= {PTR_W{1'b0}};
+      release_reg     <= {PTR_W{1'b0}};
+      head_valid_reg  <= 1'b0;
+      queue_ready_reg <= 1'b1;
+      push_select_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
     end else begin
-      push_reg       <= push_next;
-      issue_reg      <= issue_next;
-      head_valid_reg <= (issue_next != push_next);
-      if (release_valid) begin
-        release_reg <= release_reg + 1'b1;
+      push_reg        <= push_next;
+      issue_reg       <= issue_next;
+      release_reg     <= release_next;
+      head_valid_reg  <= (issue_next != push_next);
+      queue_ready_reg <= ((push_next - release_next) < DEPTH[PTR_W-1:0]);
+      if (push) begin
+        push_select_reg <= {push_select_reg[DEPTH-2:0], push_select_reg[DEPTH-1]};
       end
     end
   end
@@ -196,7 +206,7 @@ module rk_client_write_intake #(
 
   always @(posedge clk) begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (push && (push_index == entry[INDEX_W-1:0])) begin
+      if (push && push_select_reg[entry]) begin
         entry_tag_reg[entry]     <= tag_reg;
         entry_line_reg[entry]    <= line_reg;
         entry_mask_reg[entry]    <= mask_reg;

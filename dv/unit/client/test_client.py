@@ -1880,6 +1880,34 @@ async def writeback_data_meets_snoops(dut):
     await finish(env, "writeback_data_meets_snoops")
 
 
+HIT_STREAM_CYCLES = 120
+
+
+@cocotb.test()
+async def read_hits_hold_fills(dut):
+    """A stream of low-half read hits keeps fill beats of that half off the data banks.
+
+    Each hit reads banks 0 to 3 in stage 2, where a fill lane would write them,
+    so half-0 fill beats wait, the fabric port's data buffer fills and the home
+    runs out of data credits. Once the stream ends every miss completes.
+    """
+    env = ClientEnv(dut, SEED + 31, extra_sector_rate=0.0)
+    await env.start()
+    hits = [BASE + 0xA000 + index for index in range(4)]
+    for line in hits:
+        env.read(line, 0xFF)
+    await env.drain()
+    misses = [BASE + 0xA100 + index for index in range(24)]
+    for line in misses:
+        env.read(line, 0xFF)
+    for cycle in range(HIT_STREAM_CYCLES):
+        if env.link_outstanding() < 64:
+            env.read(hits[cycle % len(hits)], 0x0F, hit_candidate=True)
+        await env.cycles(1)
+    await env.drain()
+    await finish(env, "read_hits_hold_fills")
+
+
 @cocotb.test()
 async def cover_points(dut):
     """Every event bin of the client group was hit by the tests before this one."""

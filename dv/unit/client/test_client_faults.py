@@ -189,10 +189,11 @@ class PortWait:
 # case adds a read that follows the snoop before it into the set, and a merge
 # on each side of that read.
 SNOOP_WAIT_LIMIT = 5
-# A snoop taken in cycle t pushes its SnpResp in stage 3 at t + 3, and the
+# A snoop taken in cycle t pushes its SnpResp in stage 3 at t + 4 (the issue
+# register adds a cycle before the banks), and the
 # response queue and the fabric port add a cycle each while the home has
 # response credits to spare, as it does here.
-SNOOP_ANSWER_LIMIT = 5
+SNOOP_ANSWER_LIMIT = 6
 # A read gets a slot within four cycles by taking turns with writes, and the
 # snoop or completion that may come first costs up to four more each.
 READ_WAIT_LIMIT = 12

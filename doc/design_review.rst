@@ -9,7 +9,9 @@ review and rows S1 to S6 from a second review of the revised plan. Every fault
 below was shown with its failing case, and the plan was fixed before the RTL
 was written. Row T1 comes from the review of a later change, the chained
 follow-up miss entries of the client, which was worked through the RTL case
-by case after it was written. The protocol model runs are started by ``make model``, and the
+by case after it was written. Row T2 comes from a probe of the client's retry
+queue; its fix, parked reads in miss entries, went through the message model
+before its RTL. The protocol model runs are started by ``make model``, and the
 counterexample runs that reverse each settled rule by
 ``make -C dv/protocol counterexamples``.
 
@@ -240,3 +242,19 @@ counterexample runs that reverse each settled rule by
        was after an error.
      - client unit test ``chain_middle_error``; protocol model run
        ``messages_follow_ups`` and its counterexample ``follow_up_keeps_view``
+   * - T2
+     - Twelve misses of one client set at a 300-cycle home take the set's
+       eight ways, and the other four reads park in the four-entry retry
+       queue. With the queue full every ReadSectors waits until a miss
+       retires, so a hit of another set is held 318 cycles. Reads parked
+       because the line's last miss entry is a write, or the line sits in the
+       writeback buffer, block the same way.
+     - hit latency target (c) missed, head-of-line blocking
+     - A read that must wait parks in a free miss entry of its own, out of the
+       CAM and never issued, and is offered back to stage 0 once after each
+       retired miss or freed writeback entry (at once after a snoop of its
+       set). Parked and new reads take turns. Only with every miss entry in
+       use does a read go to the retry queue, whose room new reads need.
+     - client unit test ``parked_reads_hold_no_hit`` (``make
+       test-client_perf``); protocol model run ``messages_follow_ups`` with
+       ``CLIENT_PARKS``

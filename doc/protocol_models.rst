@@ -162,6 +162,7 @@ lines CPUs write or own     0                         none                   0
 lines the GPU accesses      0                         0 and 1                0
 GPU MSHRs                   2                         2                      3
 client MSHRs                1                         1                      3
+client reads park           no                        no                     yes
 error Comps per run         0                         0                      1
 host-request trackers       1                         1                      1
 recall trackers             1                         1                      1
@@ -206,9 +207,20 @@ read for the write, as rule 9 asks. A GPU read that misses while the line has
 an open miss entry (one without its Comp) opens a follow-up chained behind
 the last entry of the line, for a sector that entry did not ask for. Each
 entry has one waiter, so with three reads of sectors 0, 1 and 0 the chain is
-three entries long. A read of the sector the last entry asks for waits until
-that entry completes and then hits, which stands in for attaching as a
-waiter.
+three entries long.
+
+The run also sets ``CLIENT_PARKS``: a read that can neither hit, open an
+entry nor follow one (a read of the sector the last entry asks for, which
+stands in for attaching as a waiter, or a read behind a write) takes a free
+entry of its own as a parked read and leaves the request channel, so the
+reads behind it go on. A parked entry is no miss entry of its line and sends
+nothing. It may try again at any time; when it can go on it gives up its
+entry and hits, opens a miss entry in the same place, or follows the last
+entry of the line, as a new read would. With no free entry the read waits at
+the head of the channel, as before. The RTL wakes parked reads only after a
+retired miss or a freed writeback entry; the model lets them try at any time,
+which covers every such order, and its liveness check shows that none is left
+parked for ever. Parking doubles the run's states.
 
 Each entry keeps its own view of the line (present, valid and dirty
 sectors), taken when it opens. A completion writes the line from that view
@@ -317,7 +329,7 @@ run                        model file              states      run time
 ``link_replay``            ``link_replay.m``       1,562,864   66 s
 ``messages``               ``messages.m``          407,588     34 s
 ``messages_channels``      ``messages.m``          2,030,424   146 s
-``messages_follow_ups``    ``messages.m``          1,152,418   70 s
+``messages_follow_ups``    ``messages.m``          2,412,612   176 s
 ``filter_pipeline``        ``filter_pipeline.m``   462,364     16 s
 ``filter_pipeline_sets``   ``filter_pipeline.m``   333,036     5 s
 ``agent_reset``            ``agent_reset.m``       7,723       1 s
@@ -327,7 +339,9 @@ Every run reports no error, liveness included. The whole ``make model``, with
 generation and compilation of each model, took 8 minutes 13 seconds on a
 machine shared with other builds (4 minutes 44 seconds before the run
 ``messages_follow_ups`` was added, on a quieter machine). Compiling a message
-model takes about 30 seconds of that.
+model takes about 30 seconds of that. ``messages_follow_ups`` was measured
+again after parked client reads joined it, on a machine shared with other
+builds; the other runs are unchanged by them (1,152,418 states before).
 
 Rules settled by the models
 ---------------------------

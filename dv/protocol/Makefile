@@ -18,7 +18,8 @@ SOURCE_messages := messages.m
 SOURCE_messages_channels := messages.m
 EDIT_messages_channels := $(call set,GPU_LINES,2) $(call set,NUM_CPUS,1) $(call set,BUSY_LINES,0)
 SOURCE_messages_follow_ups := messages.m
-EDIT_messages_follow_ups := $(call set,CLIENT_FOLLOW_UPS,true) $(call set,CLIENT_ERRORS,1) \
+EDIT_messages_follow_ups := $(call set,CLIENT_FOLLOW_UPS,true) $(call set,CLIENT_PARKS,true) \
+  $(call set,CLIENT_ERRORS,1) \
   $(call set,NUM_CLIENT_MSHRS,3) $(call set,NUM_GPU_MSHRS,3) $(call set,NUM_REGIONS,1) \
   $(call set,NUM_CPUS,1) $(call set,ALLOW_DRAIN,true)
 SOURCE_filter_pipeline := filter_pipeline.m

@@ -22,6 +22,14 @@ const
   -- the open one of the line; the home may fail up to CLIENT_ERRORS reads
   CLIENT_FOLLOW_UPS: false;
   CLIENT_ERRORS: 0;
+  -- a read that cannot proceed parks in a free miss entry and leaves the
+  -- request channel, rather than waiting at its head (needs two entries)
+  CLIENT_PARKS: false;
+  -- outcomes of a client read
+  READ_WAITS: 0;
+  READ_HITS: 1;
+  READ_MISSES: 2;
+  READ_FOLLOWS: 3;
 
   -- decisions under test (false reproduces the failing case)
   FIVE_CHANNELS: true;
@@ -115,7 +123,8 @@ type
     data: SectorData;
   end;
 
-  ClientMshrState: enum { CIdle, CIssue, CWaitHome, CAnswer };
+  -- CParked holds a read that cannot proceed yet, off the request channel
+  ClientMshrState: enum { CIdle, CParked, CIssue, CWaitHome, CAnswer };
   ClientMshr: record
     state: ClientMshrState;
     line: Line;
@@ -1205,10 +1214,11 @@ endruleset;
 ------------------------------------------------------------------------
 -- client cache
 
+-- a parked read is no miss entry of its line
 function client_mshr_on(l: Line): boolean;
 begin
   return exists m: ClientMshrId do
-    client_mshr[m].state != CIdle & client_mshr[m].line = l
+    client_mshr[m].state != CIdle & client_mshr[m].state != CParked & client_mshr[m].line = l
   endexists;
 end;
 
@@ -1236,66 +1246,140 @@ begin
   return last;
 end;
 
-procedure client_allocate(l: Line; write: boolean; s: Sector; full: boolean; ahead: ClientMshrLink);
-var done: boolean;
+procedure client_open_entry(m: ClientMshrId; l: Line; write: boolean; s: Sector; full: boolean;
+                            ahead: ClientMshrLink);
 begin
-  done := false;
-  for m: ClientMshrId do
-    if !done & client_mshr[m].state = CIdle then
-      done := true;
-      client_mshr[m].state := CIssue;
-      client_mshr[m].line := l;
-      client_mshr[m].write := write;
-      client_mshr[m].sector := s;
-      client_mshr[m].full := full;
-      undefine client_mshr[m].value;
-      client_mshr[m].errored := false;
-      client_mshr[m].ahead := ahead;
-      client_mshr[m].present := client[l].state != I;
-      for x: Sector do
-        client_mshr[m].held[x] := client[l].state != I & client[l].valid[x];
-        client_mshr[m].held_dirty[x] := client[l].state != I & client[l].valid[x] &
-                                        client[l].dirty[x];
-      endfor;
-    endif;
+  client_mshr[m].state := CIssue;
+  client_mshr[m].line := l;
+  client_mshr[m].write := write;
+  client_mshr[m].sector := s;
+  client_mshr[m].full := full;
+  undefine client_mshr[m].value;
+  client_mshr[m].errored := false;
+  client_mshr[m].ahead := ahead;
+  client_mshr[m].present := client[l].state != I;
+  for x: Sector do
+    client_mshr[m].held[x] := client[l].state != I & client[l].valid[x];
+    client_mshr[m].held_dirty[x] := client[l].state != I & client[l].valid[x] &
+                                    client[l].dirty[x];
   endfor;
+end;
+
+function client_first_free(): ClientMshrLink;
+var first: ClientMshrLink;
+begin
+  first := NUM_CLIENT_MSHRS;
+  for m: ClientMshrId do
+    if first = NUM_CLIENT_MSHRS & client_mshr[m].state = CIdle then first := m; endif;
+  endfor;
+  return first;
+end;
+
+procedure client_allocate(l: Line; write: boolean; s: Sector; full: boolean; ahead: ClientMshrLink);
+begin
+  client_open_entry(client_first_free(), l, write, s, full, ahead);
+end;
+
+-- what a read of sector s of line l does now; own is the read's parked
+-- entry, which it gives up when it goes on, or NUM_CLIENT_MSHRS
+
+function client_read_step(l: Line; s: Sector; own: ClientMshrLink): 0..3;
+var last: ClientMshrLink;
+var entry: boolean;
+begin
+  last := client_last_open(l);
+  entry := own != NUM_CLIENT_MSHRS | client_mshr_free();
+  if client[l].state != I & client[l].valid[s] then
+    return READ_HITS;
+  elsif !client_mshr_on(l) then
+    if entry then return READ_MISSES; endif;
+  elsif CLIENT_FOLLOW_UPS & last != NUM_CLIENT_MSHRS then
+    -- follow-up for a sector the last entry of the line did not ask for
+    if !client_mshr[last].write & client_mshr[last].sector != s & entry then
+      return READ_FOLLOWS;
+    endif;
+  endif;
+  return READ_WAITS;
+end;
+
+procedure client_hit(l: Line; s: Sector);
+var m: Message;
+begin
+  assert client[l].data[s] = 1 "client hit returns stale data";
+  new_message(m, ReadData, l);
+  m.sector := s;
+  m.data[s] := client[l].data[s];
+  send(H2D, m);
 end;
 
 rule "client takes ReadSectors"
   head_is(D2H, REQ, ReadSectors) &
-  (CLIENT_FOLLOW_UPS | !client_mshr_on(queue[qid(D2H, REQ)][0].line))
+  (CLIENT_FOLLOW_UPS | CLIENT_PARKS | !client_mshr_on(queue[qid(D2H, REQ)][0].line)) &
+  (client_read_step(queue[qid(D2H, REQ)][0].line, queue[qid(D2H, REQ)][0].sector,
+                    NUM_CLIENT_MSHRS) != READ_WAITS |
+   CLIENT_PARKS & client_mshr_free())
 ==>
 var m: Message;
 var l: Line;
 var s: Sector;
-var last: ClientMshrLink;
+var step: 0..3;
+var parked: ClientMshrLink;
 begin
   m := queue[qid(D2H, REQ)][0];
   l := m.line;
   s := m.sector;
-  last := client_last_open(l);
-  if client[l].state != I & client[l].valid[s] then
+  step := client_read_step(l, s, NUM_CLIENT_MSHRS);
+  if step = READ_HITS then
     if has_room(H2D, ReadData) then
-      assert client[l].data[s] = 1 "client hit returns stale data";
-      new_message(m, ReadData, l);
-      m.sector := s;
-      m.data[s] := client[l].data[s];
-      send(H2D, m);
+      client_hit(l, s);
       pop(D2H, REQ);
     endif;
-  elsif !client_mshr_on(l) then
-    if client_mshr_free() then
-      client_allocate(l, false, s, false, NUM_CLIENT_MSHRS);
-      pop(D2H, REQ);
-    endif;
-  elsif last != NUM_CLIENT_MSHRS then
-    -- follow-up for a sector the last entry of the line did not ask for
-    if !client_mshr[last].write & client_mshr[last].sector != s & client_mshr_free() then
-      client_allocate(l, false, s, false, last);
-      pop(D2H, REQ);
-    endif;
+  elsif step = READ_MISSES then
+    client_allocate(l, false, s, false, NUM_CLIENT_MSHRS);
+    pop(D2H, REQ);
+  elsif step = READ_FOLLOWS then
+    client_allocate(l, false, s, false, client_last_open(l));
+    pop(D2H, REQ);
+  elsif CLIENT_PARKS & client_mshr_free() then
+    -- nothing to do for it yet: it waits in a miss entry of its own, so the
+    -- reads behind it on the channel go on
+    parked := client_first_free();
+    undefine client_mshr[parked];
+    client_mshr[parked].state := CParked;
+    client_mshr[parked].line := l;
+    client_mshr[parked].sector := s;
+    client_mshr[parked].write := false;
+    pop(D2H, REQ);
   endif;
 endrule;
+
+-- a parked read goes through the pipeline again and gives up its entry,
+-- which it may take back at once as a miss entry
+ruleset m: ClientMshrId do
+  rule "client retries a parked read"
+    client_mshr[m].state = CParked &
+    client_read_step(client_mshr[m].line, client_mshr[m].sector, m) != READ_WAITS &
+    (client_read_step(client_mshr[m].line, client_mshr[m].sector, m) != READ_HITS |
+     has_room(H2D, ReadData))
+  ==>
+  var l: Line;
+  var s: Sector;
+  var step: 0..3;
+  begin
+    l := client_mshr[m].line;
+    s := client_mshr[m].sector;
+    step := client_read_step(l, s, m);
+    undefine client_mshr[m];
+    client_mshr[m].state := CIdle;
+    if step = READ_HITS then
+      client_hit(l, s);
+    elsif step = READ_MISSES then
+      client_open_entry(m, l, false, s, false, NUM_CLIENT_MSHRS);
+    else
+      client_open_entry(m, l, false, s, false, client_last_open(l));
+    endif;
+  endrule;
+endruleset;
 
 rule "client takes WriteSectors"
   head_is(D2H, channel_of(WriteSectors), WriteSectors) &

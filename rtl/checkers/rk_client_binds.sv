@@ -57,16 +57,19 @@ bind rk_client_pipe rk_client_pipe_checker u_pipe_checker (
     .complete_taken(mshr_complete_take)
 );
 
-bind rk_client_mshr rk_client_mshr_checker u_mshr_checker (
+bind rk_client_mshr rk_client_mshr_checker #(
+    .ENTRIES(ENTRIES)
+) u_mshr_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .valid       (valid_reg),
     .acking      (acking_reg),
     .followed    (followed_reg),
     .behind      (behind_reg),
+    .parked      (parked_reg),
     .free_index  (free_index_reg),
     .lines       (line_reg),
-    .alloc_valid (alloc_valid),
+    .alloc_valid (alloc_valid && !alloc_park),
     .alloc_line  (alloc_line),
     .attach_valid(attach_valid),
     .match_any   (match_any),
@@ -81,7 +84,9 @@ bind rk_client_mshr rk_client_mshr_checker u_mshr_checker (
     .issue_index (issue_index)
 );
 
-bind rk_client_wbuf rk_client_wbuf_checker u_wbuf_checker (
+bind rk_client_wbuf rk_client_wbuf_checker #(
+    .ENTRIES(ENTRIES)
+) u_wbuf_checker (
     .clk        (clk),
     .rst_n      (rst_n),
     .valid      (valid_reg),
@@ -93,8 +98,8 @@ bind rk_client_wbuf rk_client_wbuf_checker u_wbuf_checker (
     .ack_index  (ack_index),
     .snoop_read (snoop_read_valid),
     .match_any  (match_any),
-    .sending    (send_state_reg != SEND_IDLE),
-    .send_index (send_index_reg)
+    .sending    (line_valid),
+    .send_index (line_index)
 );
 
 bind rk_fabric_port rk_fabric_port_checker #(

@@ -7,7 +7,9 @@
 `include "rk_defs.vh"
 
 module rk_client #(
-    parameter CACHE_BYTES = 524288
+    parameter CACHE_BYTES = 524288,
+    parameter MSHRS = `RK_CLIENT_MSHRS,
+    parameter WRITEBACK_ENTRIES = `RK_WRITEBACK_ENTRIES
 ) (
     input wire clk,
     input wire rst_n,
@@ -196,6 +198,15 @@ module rk_client #(
   wire [`RK_MASK_W-1:0] mshr_alloc_fetch;
   wire [`RK_MASK_W-1:0] mshr_alloc_held_valid;
   wire [`RK_MASK_W-1:0] mshr_alloc_held_dirty;
+  wire mshr_alloc_park;
+  wire mshr_alloc_wake;
+  wire mshr_park_progress;
+  wire mshr_park_valid;
+  wire mshr_park_take;
+  wire [`RK_LINE_ADDR_W-1:0] mshr_park_line;
+  wire [`RK_TAG_W-1:0] mshr_park_tag;
+  wire [`RK_MASK_W-1:0] mshr_park_mask;
+  wire [`RK_LINK_EPOCH_W-1:0] mshr_park_epoch;
   wire mshr_attach_valid;
   wire [`RK_MASK_W-1:0] mshr_attach_fetch;
   wire [`RK_TAG_W-1:0] mshr_waiter_tag;
@@ -255,7 +266,8 @@ module rk_client #(
   assign s_cdat_ready = running_reg && (fill_beat ? fill_in_ready : 1'b1);
 
   rk_client_mshr #(
-      .SET_W(SET_W)
+      .SET_W  (SET_W),
+      .ENTRIES(MSHRS)
   ) u_mshr (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -277,6 +289,15 @@ module rk_client #(
       .alloc_fetch           (mshr_alloc_fetch),
       .alloc_held_valid      (mshr_alloc_held_valid),
       .alloc_held_dirty      (mshr_alloc_held_dirty),
+      .alloc_park            (mshr_alloc_park),
+      .alloc_wake            (mshr_alloc_wake),
+      .park_progress         (mshr_park_progress),
+      .park_valid            (mshr_park_valid),
+      .park_take             (mshr_park_take),
+      .park_line             (mshr_park_line),
+      .park_tag              (mshr_park_tag),
+      .park_mask             (mshr_park_mask),
+      .park_epoch            (mshr_park_epoch),
       .attach_valid          (mshr_attach_valid),
       .attach_fetch          (mshr_attach_fetch),
       .waiter_tag            (mshr_waiter_tag),
@@ -365,7 +386,9 @@ module rk_client #(
   wire [ `RK_FAB_DATA_W-1:0] wb_dat_data;
   wire                       wb_dat_last;
 
-  rk_client_wbuf u_wbuf (
+  rk_client_wbuf #(
+      .ENTRIES(WRITEBACK_ENTRIES)
+  ) u_wbuf (
       .clk             (clk),
       .rst_n           (rst_n),
       .cam_valid       (wb_cam_valid),
@@ -403,7 +426,9 @@ module rk_client #(
   );
 
   // Answers to the device
-  localparam ANSWER_ENTRIES = 8;
+  // One entry for each operation that may be in flight towards it, and five
+  // to buffer answers for the link
+  localparam ANSWER_ENTRIES = 9;
 
   wire                                ans_push_valid;
   wire [                         1:0] ans_push_kind;
@@ -576,7 +601,8 @@ module rk_client #(
 
   rk_client_pipe #(
       .SETS    (SETS),
-      .WR_PTR_W(WR_PTR_W)
+      .WR_PTR_W(WR_PTR_W),
+      .MSHRS   (MSHRS)
   ) u_pipe (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -622,6 +648,15 @@ module rk_client #(
       .mshr_alloc_fetch           (mshr_alloc_fetch),
       .mshr_alloc_held_valid      (mshr_alloc_held_valid),
       .mshr_alloc_held_dirty      (mshr_alloc_held_dirty),
+      .mshr_alloc_park            (mshr_alloc_park),
+      .mshr_alloc_wake            (mshr_alloc_wake),
+      .mshr_park_progress         (mshr_park_progress),
+      .mshr_park_valid            (mshr_park_valid),
+      .mshr_park_take             (mshr_park_take),
+      .mshr_park_line             (mshr_park_line),
+      .mshr_park_tag              (mshr_park_tag),
+      .mshr_park_mask             (mshr_park_mask),
+      .mshr_park_epoch            (mshr_park_epoch),
       .mshr_attach_valid          (mshr_attach_valid),
       .mshr_attach_fetch          (mshr_attach_fetch),
       .mshr_waiter_tag            (mshr_waiter_tag),

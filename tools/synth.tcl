@@ -1,7 +1,8 @@
 # Synthesis of one block with gatesyn, and its timing and size reports
 #
 # Words: top=T list=FILE.f sdc=FILE out=DIR threads=N, and any number of
-# lib=FILE, dont_use=PATTERN and param=NAME=VALUE. The slow-corner library
+# lib=FILE, dont_use=PATTERN and param=NAME=VALUE. extra=FILE sources a Tcl
+# file of further reports at the end, with $out set. The slow-corner library
 # goes first among the libraries, because the first one sets the units.
 
 set top ""
@@ -12,6 +13,7 @@ set threads 2
 set libraries {}
 set dont_use {}
 set parameters {}
+set extra ""
 
 foreach word $argv {
   set split [string first = $word]
@@ -29,6 +31,7 @@ foreach word $argv {
     lib { lappend libraries $value }
     dont_use { lappend dont_use $value }
     param { lappend parameters $value }
+    extra { set extra $value }
     default { error "synth.tcl: unknown word $name" }
   }
 }
@@ -97,3 +100,6 @@ report_checks -path_count 300 -digits 1 > $out/paths.txt
 report_checks -path_count 1000 -format end -digits 1 > $out/endpoints.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_memories > $out/memories.txt
+if {$extra ne ""} {
+  source $extra
+}

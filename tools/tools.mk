@@ -29,7 +29,9 @@ elab_build = gatesyn lint --top $(1) --rules chip --no-latches \
 # Libraries go slow corner first and macros last, since the first one sets the
 # units. The macro libraries give the RAM tiles, so their models are not read.
 SYNTH_THREADS ?= 2
+# SYNTH_EXTRA names a Tcl file of further reports (tools/synth.tcl extra=).
 synth_build = gatesyn tools/synth.tcl top=$(1) list=$(2) sdc=$(3) out=$(7) threads=$(SYNTH_THREADS) \
+	$(addprefix extra=,$(SYNTH_EXTRA)) \
 	$(addprefix param=,$(4)) $(addprefix lib=,$(5)) $(foreach pattern,$(6),'dont_use=$(pattern)') \
 	> $(7)/synth.log 2>&1 || { tail -20 $(7)/synth.log; false; }
 

@@ -127,6 +127,9 @@ endef
 
 $(foreach build,$(BUILDS),$(eval $(call layout_rules,$(build))))
 
+# The host agent's synthesis also reports the paths of the client's write intake
+synth-host_agent: SYNTH_EXTRA := syn/host_agent_paths.tcl
+
 synth: $(addprefix synth-,$(BUILDS))
 
 # Layout unit by unit, since both builds are far above what one layout run

@@ -140,8 +140,18 @@ Client (``rk_client``, units 8 and 9)
     ``line``), ``s_crsp_*`` (``op``, ``txn``, ``state``, ``mask``, ``err``),
     ``s_cdat_*`` (``kind``, ``txn``, ``line``, ``half``, ``sectors``,
     ``dirty``, ``data``); statistics pulses ``stat_hit``, ``stat_miss``,
-    ``stat_snoop``, ``stat_writeback``. Parameter ``CACHE_BYTES`` (524288 full
-    size, 65536 for layout).
+    ``stat_snoop``, ``stat_writeback``. Parameters ``CACHE_BYTES`` (524288 full
+    size, 65536 for layout), ``MSHRS`` (128) and ``WRITEBACK_ENTRIES`` (32).
+    The host agent (``rk_host_agent``) takes every host-side table size as a
+    parameter with the specification's value as default and passes it down
+    by name: ``CACHE_BYTES``, ``CLIENT_MSHRS`` and ``WRITEBACK_ENTRIES`` to
+    the client, ``REPLAY_DEPTH`` and the five receive buffer depths
+    (``REQ_RX_DEPTH`` to ``DAT_RX_DEPTH``) to the link port, and
+    ``FAB_SNP_DEPTH``, ``FAB_RSP_DEPTH`` and ``FAB_DAT_DEPTH`` (16 each) to
+    the fabric port. The defines of ``rk_defs.vh`` are the defaults. Miss and
+    writeback indices keep their full widths, so ``CLIENT_MSHRS`` may be at
+    most 128 and ``WRITEBACK_ENTRIES`` at most 32, the fabric txn numbers set
+    aside for them.
 
 Fabric port (``rk_fabric_port``, unit 10)
     The client-side streams above (mirrored: ``s_creq_*``, ``s_crsp_*``,
@@ -871,8 +881,8 @@ Client cache and miss controller (``rk_client``)
 The client is the host agent's caching member of the fabric. GPU reads and
 writes, snoops from the home and the completions of misses all pass through
 one lookup pipeline, ``rk_client_pipe``, which takes one operation a cycle.
-Around it sit the miss table (``rk_client_mshr``, 128 entries), the
-writeback buffer (``rk_client_wbuf``, 32 entries), the WriteSectors intake
+Around it sit the miss table (``rk_client_mshr``, 128 entries by default), the
+writeback buffer (``rk_client_wbuf``, 32 entries by default), the WriteSectors intake
 (``rk_client_write_intake``), the data banks with the write merge
 (``rk_client_data``) and the answer queue (``rk_client_answer``), which packs
 ReadData for the device.
@@ -887,10 +897,10 @@ needs a write mask.
 ============  ===============  ==========================  =========================================
 array         wrapper          shape                       access
 ============  ===============  ==========================  =========================================
-tags          ``rk_ram_sp``    one bank per way, sets x    read by every lookup in stage 0; a bank
+tags          ``rk_ram_sp``    one bank per way, sets x    read by every lookup in stage i; a bank
                                tag bits                    is written only by a completion, in the
-                                                           completion's own stage 0 slot
-state         ``rk_ram_1r1w``  one bank per way, sets x    read in stage 0, written in stage 2 beside
+                                                           completion's own stage i slot
+state         ``rk_ram_1r1w``  one bank per way, sets x    read in stage i, written in stage 2 beside
                                20 bits                     the next lookup; walked to zero after reset
 data          ``rk_ram_sp``    one bank per sector, (sets  stage 2 reads, stage 4 writes merged write
                                x ways) x 128 bits          data, fills write in between
@@ -909,7 +919,10 @@ Pipeline
 stage  work
 =====  ====================================================================
 0      pick an operation: completion, snoop, retried read, write, read (writes
-       and reads take turns); read the tag and state banks of its set
+       and reads take turns, and a read parked in a miss entry takes turns
+       with a new read); load it into the issue register
+i      read the tag and state banks of its set, the address coming from the
+       issue register; a completion writes its tag
 1      compare the eight tags, pick the hit way or a victim (first way in I
        and not busy, else the first way not busy from a rotating pointer);
        compare the line with the 128 miss entries and the 32 writeback
@@ -928,34 +941,43 @@ module                    stages  contents
 ========================  ======  ==================================================
 ``rk_client_issue``       0       operation choice, set interlock, queue room, retry
                                   budget, link epoch and write generation
-``rk_client_lookup``      0, 1    tag and state banks, their walk after reset, tag
+``rk_client_lookup``      i, 1    tag and state banks, their walk after reset, tag
                                   compare and victim pointer
-``rk_client_pipe``        1, 2    pipeline registers, retry queue, stage 2 decision
+``rk_client_pipe``        i, 1,   issue register, pipeline registers, retry queue,
+                          2       stage 2 decision
 ``rk_client_push``        3, 4    stage 3 registers and pushes, write miss slots and
                                   the data banks (``rk_client_data``)
 ========================  ======  ==================================================
 
-A ReadSectors that hits is on ``m_dat_valid`` four cycles after its transfer
-on ``s_req`` (the transfer cycle counts as cycle 0), one cycle inside the
-client's budget of five. The answer queue head drives ``m_dat`` directly, so
+A ReadSectors that hits is on ``m_dat_valid`` five cycles after its transfer
+on ``s_req`` (the transfer cycle counts as cycle 0), the client's budget of
+five. The cycle spent in the issue register buys the timing of stage 0: the
+choice of operation reaches only registers, and the tag and state banks (48
+RAM macros at full size, so about 50 address pins on each set bit) take their
+address from a register. Without it the choice itself drove those pins, and
+the path missed the clock by 1,434 ps in synthesis before the tool's fan-out
+repair. The answer queue head drives ``m_dat`` directly, so
 the sector packing (the k-th sector of the mask into slot k) sits between the
 queue and the output.
 
 Two operations on one set are never in stages 1 and 2 together: stage 0 holds
-an operation whose set matches either of them. Every decision in stage 2 then
-sees the state banks, the miss table and the writeback buffer as the
-operation before it left them, with no bypass. Reads of different sets, as in
-streaming, never wait. The one exception is a read right behind a snoop of its
-set. It goes ahead and decides on the state from before the snoop, which is
-correct for a hit because a snoop never changes the data, and if it does not
-hit it goes to the retry queue. Snoops therefore never stall hits.
+an operation whose set matches the one in the issue register or in stage 1.
+Every decision in stage 2 then sees the state banks, the miss table and the
+writeback buffer as the operation before it left them, with no bypass. Reads
+of different sets, as in streaming, never wait. The one exception is a read
+right behind a snoop of its set. It goes ahead and decides on the state from
+before the snoop, which is correct for a hit because a snoop never changes the
+data, and if it does not hit it parks, awake. Snoops therefore never stall
+hits. A completion reads its entry's waiter slots as stage 0 takes it, so it
+also waits while an operation of its set is in stage 2, where a read may still
+attach to the entry.
 
 A write, and the completion of a write miss, write merged data in stage 4, so
 stage 0 gives no slot to any other operation two cycles after issuing one, and
 the stage 4 write never meets a stage 2 read. Writes themselves may follow a
 merge closely, because a write hit reads only the sectors it writes in part.
 Stage 0 holds a write for a cycle when its partial sectors are among those the
-merge in stage 2 writes back, and a write that still finds a stage 4 conflict
+merge two ahead of it (in stage 1) writes back, and a write that still finds a stage 4 conflict
 in stage 2 (a dirty victim, for example) goes round again as below. An operation
 enters stage 0 only if the queue it may push into in stage 3 has room for it
 and for every operation ahead of it.
@@ -971,7 +993,7 @@ that operation back for two more cycles through the set interlock.
 
 With these rules a snoop that has room for its SnpResp and data waits at most
 five cycles, counted afresh after each completion, which goes first. In the
-worst case two merges in stages 1 and 2 hold it, a read follows the snoop
+worst case two merges in the issue register and stage 1 hold it, a read follows the snoop
 before it into its set, and a merge passes on either side of that read. The
 client checker asserts this bound. Against a stream of write hits alone the
 wait is two cycles, and each snoop costs the stream two slots, its own and the
@@ -982,8 +1004,21 @@ behind a write, so the cost of snoops to read hits stays one slot each.
 In the client test of 1,200 one-sector write hits at one a cycle
 (``make test-client_faults``), with a miss, a hit and a snoop of other lines
 every 16 cycles, the longest snoop wait was 2 cycles and the longest read wait
-5. Before these rules a snoop offered early in that stream waited 1,194 cycles,
+6 (5 before the issue register). Before these rules a snoop offered early in that stream waited 1,194 cycles,
 until the stream ended.
+
+A completion reads all eight data banks in stage 2, which keeps both fill
+lanes off them for that cycle. Two completions in a row can hold a lane's
+beat until the next beat of its half arrives, and then the fill channel
+stalls, so stage 0 never takes a completion right behind another; fills bring
+no more than one line every two cycles anyway. With the issue register in
+place, full-line read streams met that case often enough to leave 57 empty
+slots in 912 flits of ``perf_pack``'s full-line stream (link data fill 0.875,
+below its 0.879). With the rule it leaves 7 empty slots and 3 idle flits in
+904 cycles (0.884; 0.889 before the issue register).
+The answer queue has nine entries: stage 0 counts every operation in the
+issue register and stages 1 to 3 against its room, and the other five buffer
+answers for the link.
 
 A snoop takes one slot, so snoops at one per 8 cycles cost 12.5% of hit
 throughput, within the 15% budget. State writes use the write port of the state
@@ -1013,13 +1048,35 @@ state and even while a miss on the line is in flight. Otherwise:
   with dirty sectors moves to the writeback buffer in stages 2 and 3. A clean
   victim is dropped silently.
 * Anything else (a read behind a snoop of its set, a line whose last entry is
-  a write or that sits in the writeback buffer, no free entry or way) goes to
-  a four-entry retry queue. Each miss completion or
-  freed writeback entry lets the queued reads try again, six issues' worth.
-  A read parked only because it followed a snoop of its set has nothing to
-  wait for, so parking it grants the six issues at once. Without that, a read
-  behind a snoop right after reset, with no miss in flight, would never be
-  answered.
+  a write or that sits in the writeback buffer, no free way, no free
+  writeback entry for a dirty victim) parks in a free miss entry of its own.
+  A parked entry holds the read's line, and its tag, mask and epoch in the
+  entry's first waiter slot. It is left out of the CAM, so it is no miss
+  entry of its line, and it never issues. Each retired miss or freed
+  writeback entry wakes every parked read, and the table offers the woken
+  ones to stage 0 one at a time (the line and waiter slot are read into an
+  offer register, after any completion's read of the slots). Stage 0 takes an
+  offered read like a new one, and the two take turns; the entry is freed as
+  it is taken, and the read decides again in stage 2, where it may park
+  again. A read parks awake when it followed a snoop of its set, which it
+  need not wait for, or when a miss retired or a writeback entry freed while
+  it went from stage 0 to stage 2, since its decision may predate that.
+  Parked reads therefore never hold back reads of other lines.
+* Only when every miss entry is in use does a read that must wait go to the
+  four-entry retry queue instead, and then also a read that lacks a free
+  entry to allocate. Each miss completion, freed writeback entry or parked
+  read leaving its entry lets the queued reads try again, six issues' worth,
+  and a read queued only because it followed a snoop of its set grants the
+  six issues at once. Stage 0 takes a new read only while the retry queue
+  has room for it and for the reads in the issue register and stages 1 and
+  2, so with four queued
+  reads, and every miss entry in use, new reads wait.
+
+In a client unit test with twelve misses of one set at a 300-cycle home
+(``parked_reads_hold_no_hit``), eight take the set's ways and four park; a hit
+of another set offered behind them has its first data 4 cycles after its
+request, as in an idle client. Run on the RTL before parked entries, with
+the four-entry retry queue alone, the same test measured 281 cycles.
 
 For example, eight 16-byte reads walking through a line that misses give
 three entries. The first read opens an entry whose RdShared leaves at once.
@@ -1059,7 +1116,11 @@ Writes are pipelined and stay in order. The write intake gathers each
 WriteSectors into one of eight entries, with the fields in flops and the bytes
 in a RAM that stage 2 reads for the merge in stage 3. Stage 0 issues the entry
 at the issue pointer, and stage 3 releases it once it has merged, taken a miss
-entry or finished empty. A write that must wait in stage 2 sets the issue
+entry or finished empty. Whether an entry waits at the issue pointer, whether
+the intake has room (``s_wrt_ready``), and which entry the next push writes
+are registers of their own, loaded from the pointers' next values, so that
+neither the choice in stage 0 nor the entries' write enables wait for a
+compare, a subtraction or a decode of the pointers. A write that must wait in stage 2 sets the issue
 pointer back to itself and bumps a 2-bit generation count, so the younger
 writes already in stages 0 and 1 die in stage 2 and are issued again behind
 it. It then sleeps until the next completion or freed writeback entry, unless
@@ -1134,7 +1195,14 @@ Writeback buffer
 
 An entry holds the line address and dirty mask in flops and the line in a
 one-read one-write RAM. The sender takes entries in allocation order: the
-WriteBack request, then the dirty halves as WRITE_BACK data. The entry stays
+WriteBack request, then the dirty halves as WRITE_BACK data. Requests go one
+a cycle without waiting for data, and each entry whose request has gone joins
+a data queue, a cycle later, so the RAM read of its line comes at least a
+cycle after stage 3 wrote it. The sender reads one line a cycle into a
+two-line queue whose head sends its dirty halves, and reads ahead whenever
+the queue will have room, counting the head that leaves in that cycle, so
+back-to-back entries stream at one beat a cycle. A snoop's read of the
+buffer takes the RAM first, and the sender's read waits a cycle. The entry stays
 until WbAck has arrived and its data has left, in either order, and while it
 is there a read or write of the line waits in the retry queue or the write
 intake. The home may answer WbAck before the data (it drops a stale WriteBack

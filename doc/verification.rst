@@ -137,107 +137,111 @@ Every group runs on a fixed seed from a random initial state, with random
 back-pressure on every AXI channel and on the fabric credits, except the
 target groups, which measure the design at full rate.
 
-===============  =====================================  =============================================
-group            test                                   checks
-===============  =====================================  =============================================
-``top_reads``    ``single_sector_reads``                16-byte reads of lines the CPU caches keep
-                                                        storing to
-                 ``every_size_and_granule``             reads of 16 to 128 bytes, INCR and WRAP,
-                                                        aligned and not, at each granule, under CPU
-                                                        stores, and rejected bursts (line crossing,
-                                                        FIXED) answered SLVERR
-                 ``reads_on_one_id``                    four AXI IDs shared by client hits and by
-                                                        misses behind CPU stores at a DDR latency
-                                                        of 60, so R must keep AR order per ID, with
-                                                        no PHY delay
-                 ``snoop_against_read_miss``            sector reads leave lines partly in the
-                                                        client, and CPU RdUniques put ahead of its
-                                                        misses snoop it while they wait (at least 8)
-                 ``narrow_bursts``                      beats of 1 to 8 bytes, up to 128 one-byte
-                                                        beats, INCR and WRAP, none rejected, at PHY
-                                                        delays of 24 and 13
-                 ``exclusive_and_attributes``           lock, cache and protection fields set on
-                                                        reads and writes: all OKAY
-                 ``full_mshrs_and_waiters``             300 lines read at once (past 256 MSHRs), then
-                                                        six reads each of 200 lines at a DDR latency
-                                                        of 1,500 (past 1,024 waiter slots): AR
-                                                        stalls, nothing is lost, and each line takes
-                                                        exactly one ReadSectors
-                 ``merge_rule_sequence``                reads of one line 50 cycles apart give
-                                                        exactly the ReadSectors masks and tags of
-                                                        the merge rule (new MSHR, follow-up, new
-                                                        MSHR, join, follow-up, new MSHR)
-``top_writes``   ``masked_writes_and_reads``            byte-masked writes, each followed by a read
-                                                        on the same ID and line, with CPU loads that
-                                                        snoop the client
-                 ``write_between_reads``                read, write, read of one line at a 128-byte
-                                                        granule (write epoch)
-                 ``read_write_read_one_id``             a full-line read waiting on DDR (latency
-                                                        80), then a write of new bytes and, once its
-                                                        AW is accepted, a sector read inside the
-                                                        first read's request, all on one ID: the
-                                                        second read must return the new bytes
-                 ``write_epoch_on_the_link``            as above at a DDR latency of 300, checked on
-                                                        the link: the second read's ReadSectors has a
-                                                        new tag and leaves after the WriteDone
-                 ``writes_and_cpu_stores_same_lines``   GPU masked writes and reads share lines with
-                                                        CPU stores, so fills carry CPU dirty sectors
-                                                        and snoops meet write misses; no line may
-                                                        drop out of the read check
-                 ``snoop_against_writeback``            writes to 12 lines of one client set evict
-                                                        dirty lines, and CPU requests put ahead of
-                                                        the WriteBacks snoop the writeback buffer;
-                                                        at least one WriteBack must go stale
-                 ``writes_on_one_id``                   two IDs shared by writes to lines the client
-                                                        owns and to lines CPUs hold dirty, so B must
-                                                        keep AW order per ID
-                 ``narrow_writes``                      writes with beats of 1 to 8 bytes, each read
-                                                        back on its ID
-                 ``write_without_strobes``              single-beat writes with every strobe forced
-                                                        low: WriteSectors with ``PARTIAL``, ``MASK``
-                                                        zero and an empty byte-enable slot, B OKAY,
-                                                        and the line unchanged
-``top_errors``   ``random_crc_errors``                  random errors both ways under mixed traffic,
-                                                        a replay each way
-                 ``error_on_three_packet_flit``         errors on device-bound flits that carry data
-                                                        of three responses
-                 ``crc_errors_on_chosen_flits``         each direction: three flits chosen by index
-                                                        (a bit in the payload, the link word and the
-                                                        CRC), then data-header, sequenced and idle
-                                                        flits, at PHY delays of 24 and 0
-                 ``crc_errors_on_init_flits``           a device reset in traffic with three INIT
-                                                        flits corrupted each way during bring-up
-``top_reset``    ``host_reset_in_traffic``              SLVERR for transactions on the link, success
-                                                        after bring-up
-                 ``device_reset_in_traffic``            outstanding transactions vanish, success
-                                                        after bring-up
-                 ``device_reset_first_cycle_access``    an AR, an AW, an APB read of ``ID`` and a
-                                                        filter lookup offered in the first cycle
-                                                        after the device reset: the read gets
-                                                        SLVERR, the write is held and gets OKAY, the
-                                                        APB read has no wait state, the lookup
-                                                        answers host-held
-                 ``host_reset_first_cycle_access``      an APB read of ``ID``, fabric credits and a
-                                                        GPU AR in the first cycle after the host
-                                                        reset, and success after bring-up
-                 ``host_reset_link_down_window``        reads and writes on two IDs accepted while
-                                                        the device's link is down: reads get SLVERR,
-                                                        writes are held and get OKAY, ID order holds
-                 ``resets_during_replays``              each agent reset in turn while random CRC
-                                                        errors (INIT flits included) keep both
-                                                        directions replaying, then success and flit
-                                                        order once they stop
-                 ``device_reset_with_slow_host``        the device reset while 96 host misses wait
-                                                        on DDR (latency 400), and new reads reuse the
-                                                        tags at once: the orphaned trackers send
-                                                        nothing, so no stale ReadData arrives
-``perf_stream``  ``full_line_stream``                   target (a), full-line read streaming
-``perf_pack``    ``packed_efficiency``                  target (b), packed data efficiency for n =
-                                                        16 to 128
-``perf_hit``     ``host_hit_latency``                   target (c), client-cache hit latency at the
-                                                        host PHY, one hit at a time and back to back,
-                                                        and the hit throughput lost to snoops
-===============  =====================================  =============================================
+==================  =====================================  =============================================
+group               test                                   checks
+==================  =====================================  =============================================
+``top_reads``       ``single_sector_reads``                16-byte reads of lines the CPU caches keep
+                                                           storing to
+                    ``every_size_and_granule``             reads of 16 to 128 bytes, INCR and WRAP,
+                                                           aligned and not, at each granule, under CPU
+                                                           stores, and rejected bursts (line crossing,
+                                                           FIXED) answered SLVERR
+                    ``reads_on_one_id``                    four AXI IDs shared by client hits and by
+                                                           misses behind CPU stores at a DDR latency
+                                                           of 60, so R must keep AR order per ID, with
+                                                           no PHY delay
+                    ``snoop_against_read_miss``            sector reads leave lines partly in the
+                                                           client, and CPU RdUniques put ahead of its
+                                                           misses snoop it while they wait (at least 8)
+                    ``narrow_bursts``                      beats of 1 to 8 bytes, up to 128 one-byte
+                                                           beats, INCR and WRAP, none rejected, at PHY
+                                                           delays of 24 and 13
+                    ``exclusive_and_attributes``           lock, cache and protection fields set on
+                                                           reads and writes: all OKAY
+                    ``full_mshrs_and_waiters``             300 lines read at once (past 256 MSHRs), then
+                                                           six reads each of 200 lines at a DDR latency
+                                                           of 1,500 (past 1,024 waiter slots): AR
+                                                           stalls, nothing is lost, and each line takes
+                                                           exactly one ReadSectors
+                    ``merge_rule_sequence``                reads of one line 50 cycles apart give
+                                                           exactly the ReadSectors masks and tags of
+                                                           the merge rule (new MSHR, follow-up, new
+                                                           MSHR, join, follow-up, new MSHR)
+``top_writes``      ``masked_writes_and_reads``            byte-masked writes, each followed by a read
+                                                           on the same ID and line, with CPU loads that
+                                                           snoop the client
+                    ``write_between_reads``                read, write, read of one line at a 128-byte
+                                                           granule (write epoch)
+                    ``read_write_read_one_id``             a full-line read waiting on DDR (latency
+                                                           80), then a write of new bytes and, once its
+                                                           AW is accepted, a sector read inside the
+                                                           first read's request, all on one ID: the
+                                                           second read must return the new bytes
+                    ``write_epoch_on_the_link``            as above at a DDR latency of 300, checked on
+                                                           the link: the second read's ReadSectors has a
+                                                           new tag and leaves after the WriteDone
+                    ``writes_and_cpu_stores_same_lines``   GPU masked writes and reads share lines with
+                                                           CPU stores, so fills carry CPU dirty sectors
+                                                           and snoops meet write misses; no line may
+                                                           drop out of the read check
+                    ``snoop_against_writeback``            writes to 12 lines of one client set evict
+                                                           dirty lines, and CPU requests put ahead of
+                                                           the WriteBacks snoop the writeback buffer;
+                                                           at least one WriteBack must go stale
+                    ``writes_on_one_id``                   two IDs shared by writes to lines the client
+                                                           owns and to lines CPUs hold dirty, so B must
+                                                           keep AW order per ID
+                    ``narrow_writes``                      writes with beats of 1 to 8 bytes, each read
+                                                           back on its ID
+                    ``write_without_strobes``              single-beat writes with every strobe forced
+                                                           low: WriteSectors with ``PARTIAL``, ``MASK``
+                                                           zero and an empty byte-enable slot, B OKAY,
+                                                           and the line unchanged
+``top_errors``      ``random_crc_errors``                  random errors both ways under mixed traffic,
+                                                           a replay each way
+                    ``error_on_three_packet_flit``         errors on device-bound flits that carry data
+                                                           of three responses
+                    ``crc_errors_on_chosen_flits``         each direction: three flits chosen by index
+                                                           (a bit in the payload, the link word and the
+                                                           CRC), then data-header, sequenced and idle
+                                                           flits, at PHY delays of 24 and 0
+                    ``crc_errors_on_init_flits``           a device reset in traffic with three INIT
+                                                           flits corrupted each way during bring-up
+``top_reset``       ``host_reset_in_traffic``              SLVERR for transactions on the link, success
+                                                           after bring-up
+                    ``device_reset_in_traffic``            outstanding transactions vanish, success
+                                                           after bring-up
+                    ``device_reset_first_cycle_access``    an AR, an AW, an APB read of ``ID`` and a
+                                                           filter lookup offered in the first cycle
+                                                           after the device reset: the read gets
+                                                           SLVERR, the write is held and gets OKAY, the
+                                                           APB read has no wait state, the lookup
+                                                           answers host-held
+                    ``host_reset_first_cycle_access``      an APB read of ``ID``, fabric credits and a
+                                                           GPU AR in the first cycle after the host
+                                                           reset, and success after bring-up
+                    ``host_reset_link_down_window``        reads and writes on two IDs accepted while
+                                                           the device's link is down: reads get SLVERR,
+                                                           writes are held and get OKAY, ID order holds
+                    ``resets_during_replays``              each agent reset in turn while random CRC
+                                                           errors (INIT flits included) keep both
+                                                           directions replaying, then success and flit
+                                                           order once they stop
+                    ``device_reset_with_slow_host``        the device reset while 96 host misses wait
+                                                           on DDR (latency 400), and new reads reuse the
+                                                           tags at once: the orphaned trackers send
+                                                           nothing, so no stale ReadData arrives
+``perf_stream``     ``full_line_stream``                   target (a), full-line read streaming
+``perf_pack``       ``packed_efficiency``                  target (b), packed data efficiency for n =
+                                                           16 to 128
+``perf_hit``        ``host_hit_latency``                   target (c), client-cache hit latency at the
+                                                           host PHY, one hit at a time and back to back,
+                                                           and the hit throughput lost to snoops
+``perf_writeback``  ``dirty_eviction_stream``              full-line GPU writes to CPU memory that each
+                                                           evict a dirty line: the host-bound link's
+                                                           busy share, with the writeback buffer never
+                                                           full
+==================  =====================================  =============================================
 
 The specification's requests that meet are covered as follows, as far as the
 units built so far reach them.
@@ -296,6 +300,19 @@ of each stream, and the snoops must cost at most 15% of it. The test also
 fails if the client asks the home for anything during the hits, since a hit
 never does. The cover points ``top.hit.latency`` and ``top.hit.phase`` record
 each latency from 0 to 12 cycles (or over) and the phase it was seen in.
+
+``perf_writeback`` sets the PHY delays and the round trip as ``perf_stream``
+does. It fills every way of every set of the 512 KB client cache with a dirty
+line by 4,096 full-line GPU writes to CPU memory, then writes 2,400 other lines
+whole, so each write misses (RdUnique, mask zero) and evicts a dirty line.
+Between the 300th and the 300th from last of those writes it measures the
+share of cycles in which the host-bound link carries a non-empty flit and the
+writes completed per cycle, and samples the writeback buffer every 4 cycles.
+It fails if the buffer was ever full in a sample, if fewer WriteBacks than 90%
+of the writes in the window reached the home, or if a write failed. The busy
+share is printed as a figure with no target: the link would carry one
+full-line write every 2.25 cycles, and the client's write misses, not the
+writeback buffer, hold the stream below that.
 
 Each target prints ``FIGURE <name> <value> target <value>``.
 
@@ -842,6 +859,11 @@ group              test                                              checks
                                                                      cycles after the snoops are due; SnpResp I
                                                                      with the WriteBack's own sectors and bytes,
                                                                      the WriteBack stale
+                   ``read_hits_hold_fills``                          a stream of 120 low-half read hits, one a
+                                                                     cycle, while 24 misses fill: the hits' bank
+                                                                     reads keep half-0 fill beats waiting, the
+                                                                     home runs out of data credits, and every
+                                                                     miss completes afterwards
                    ``cover_points``                                  every ``client.event`` bin below was hit,
                                                                      except the full-MSHR bins and
                                                                      ``no_credit_rsp_in``
@@ -856,6 +878,10 @@ group              test                                              checks
                    ``sequential_sector_misses``                      16-byte reads through 48 lines that miss,
                                                                      one offered a cycle: no REQ stall over 8
                                                                      cycles while miss entries are free
+                   ``parked_reads_hold_no_hit``                      twelve misses of one set at a 300-cycle
+                                                                     home, four of them parked for want of a
+                                                                     way; a hit of another set then has its
+                                                                     first data within 12 cycles of its request
 ``client_faults``  ``write_cut_by_link_down``                        a full-line write cut by a link down after its
                                                                      first beat is not performed; a one-beat
                                                                      partial write of another line after bring-up
@@ -865,13 +891,14 @@ group              test                                              checks
                                                                      taken one cycle behind the snoop is answered
                    ``wb_ack_before_data``                            WbAck before the data, which held DAT credits
                                                                      keep in the client; a second victim's
-                                                                     WriteBack, and the first, carry their own
-                                                                     line, sectors and data
+                                                                     WriteBack goes ahead of the first one's data
+                                                                     and is answered early too; both carry their
+                                                                     own line, sectors and data
                    ``snoops_through_write_hits``                     1,200 one-sector write hits at one a cycle,
                                                                      with a miss, a hit and a snoop of another
                                                                      line every 16 cycles: every snoop taken
                                                                      within 5 cycles plus one per completion
-                                                                     and its SnpResp out 5 cycles later, every
+                                                                     and its SnpResp out 6 cycles later, every
                                                                      read taken within 12
                    ``chain_middle_error``                            eight 16-byte reads of an absent line open
                                                                      three chained miss entries; a good first Comp
@@ -913,7 +940,10 @@ Targets
 ``make figures-client`` runs ``client_perf`` and prints its figures. The hit
 latency is counted from the cycle in which a ReadSectors is taken to the first
 cycle with ``m_dat_valid`` for it, for single-sector hits into an idle client,
-and its worst case must be at most 5 cycles. Hit throughput is measured over
+and its worst case must be at most 5 cycles. ``parked_reads_hold_no_hit``
+prints ``hit_latency_with_parked_reads``, counted from the first cycle the
+hit's ReadSectors is offered, so a hit held at ``s_req`` counts in full; it
+must be at most 12 cycles, target (c) taken whole for the client. Hit throughput is measured over
 1,000 answers of single-sector hits offered every cycle to 32 resident lines,
 once with the lines in turn and once at random, each with and without a
 SnpShared of a resident line every 8 cycles. The cost is the loss of hits per

@@ -195,6 +195,18 @@ def main():
     print_paths("Latest paths of the layout estimate, by unit of the endpoint", estimate,
                 arguments.paths)
 
+    extra = folder / "extra_paths.txt"
+    if extra.exists():
+        print("\nFurther paths before repair")
+        for line in extra.read_text().splitlines():
+            heading = re.match(r"== (.*)", line)
+            path = re.match(r"Endpoint (\S+), slack ([-\d.]+), from (\S+)", line)
+            if heading:
+                print("  %s" % heading.group(1))
+            elif path:
+                print("    %8.1f  %s -> %s" % (float(path.group(2)), register_of(path.group(3)),
+                                               register_of(path.group(1))))
+
     verdict = "met" if estimated_worst >= 0.0 else "FAIL"
     print("\n%s clock %s" % ("timing", verdict))
     return 0 if verdict == "met" else 1

@@ -1,0 +1,25 @@
+# Extra timing report of the host agent's synthesis (tools/synth.tcl extra=),
+# before repair: the worst path from the client's write intake, into it, and
+# into the client pipeline's issue register and stage 1, one line an
+# endpoint, into $out/extra_paths.txt for syn/synth_report.py.
+set index 0
+set parts {}
+foreach {label arguments} {
+  "from the write intake" {-from {u_client.u_write_intake.*}}
+  "into the write intake" {-to {u_client.u_write_intake.*}}
+  "into the issue register" {-to {u_client.u_pipe.i_line_reg*}}
+  "into stage 1's line" {-to {u_client.u_pipe.s1_line_reg*}}
+} {
+  incr index
+  report_checks {*}$arguments -path_count 1 -format end -digits 1 > $out/extra_$index.txt
+  lappend parts $label $out/extra_$index.txt
+}
+set channel [open $out/extra_paths.txt w]
+foreach {label file} $parts {
+  puts $channel "== $label"
+  set part [open $file r]
+  puts -nonewline $channel [read $part]
+  close $part
+  file delete $file
+}
+close $channel

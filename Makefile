@@ -16,7 +16,7 @@ BUILDS := device_agent host_agent
 device_agent_TOP := rk_device_agent
 host_agent_TOP := rk_host_agent
 
-.PHONY: all ci lint lint-common lint-checkers test elab elab-common model mutants synth pnr clean
+.PHONY: all ci lint lint-common lint-checkers test elab elab-common model formal mutants synth pnr clean
 all: ci
 
 ci: lint test elab mutants
@@ -100,6 +100,27 @@ elab-common:
 model:
 	$(MAKE) -C dv/protocol
 
+# Formal proofs, one job per dv/formal/*.sby. A job passes only when its
+# status is PASS, so a timeout, an error or UNKNOWN fails it.
+FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_SECONDS ?= 280
+
+define formal_rules
+.PHONY: formal-$(1)
+formal-$(1):
+	@rm -rf $(BUILD)/formal/$(1)
+	@mkdir -p $(BUILD)/formal
+	@cd dv/formal && timeout $(FORMAL_SECONDS) sby -f -d $(CURDIR)/$(BUILD)/formal/$(1) $(1).sby \
+		> $(CURDIR)/$(BUILD)/formal/$(1).log 2>&1; \
+	status=$$$$(cat $(CURDIR)/$(BUILD)/formal/$(1)/status 2>/dev/null); \
+	echo "formal $(1): $$$${status:-no status}"; \
+	[ "$$$${status%% *}" = PASS ] || { tail -20 $(CURDIR)/$(BUILD)/formal/$(1).log; false; }
+endef
+
+$(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rules,$(job))))
+
+formal: $(addprefix formal-,$(FORMAL_JOBS))
+
 # Synthesis at full size, and layout of a whole build at the reduced size of
 # its config.mk (not part of make pnr while the builds exceed one layout run)
 FLOW_HOME ?= /opt/orfs/flow
@@ -180,7 +201,7 @@ $(foreach unit,$(SYNTH_UNITS),$(eval $(call unit_synth_rules,$(unit))))
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/vtest $(BUILD)/lint $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr
+	rm -rf $(BUILD)/test $(BUILD)/vtest $(BUILD)/lint $(BUILD)/formal $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr
 
 # Mutants of the enabled units, each run in a copy under build/mutants
 MUTANT_JOBS ?= 2

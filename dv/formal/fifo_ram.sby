@@ -1,0 +1,15 @@
+[options]
+mode prove
+timeout 120
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top rk_fifo_formal -G RAM=1 -G WIDTH=3 -G DEPTH=8 rk_ram_1r1w.v rk_fifo_ram.v rk_fifo_formal.sv
+prep -top rk_fifo_formal
+
+[files]
+../../rtl/common/rk_ram_1r1w.v
+../../rtl/common/rk_fifo_ram.v
+rk_fifo_formal.sv

@@ -5,6 +5,7 @@ module rk_arb_checker #(
     input logic         clk,
     input logic         rst_n,
     input logic [N-1:0] request,
+    input logic         advance,
     input logic [N-1:0] grant
 );
 
@@ -19,5 +20,25 @@ module rk_arb_checker #(
   grant_given :
   assert property (@(posedge clk) disable iff (!rst_n) request != '0 |-> grant != '0)
   else $error("arbiter gave no grant to requests %b", $sampled(request));
+
+  // A held request is served within N advances
+  genvar requester;
+  generate
+    for (requester = 0; requester < N; requester++) begin : g_wait
+      logic [$clog2(N+1)-1:0] passed_reg;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !request[requester] || (grant[requester] && advance)) begin
+          passed_reg <= '0;
+        end else if (advance && grant != '0) begin
+          passed_reg <= passed_reg + 1'b1;
+        end
+      end
+
+      wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) request[requester] |-> passed_reg < N)
+      else $error("request %0d passed over %0d times", requester, passed_reg);
+    end
+  endgenerate
 
 endmodule

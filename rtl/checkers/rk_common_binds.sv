@@ -2,13 +2,15 @@
 `include "rk_defs.vh"
 
 bind rk_fifo rk_fifo_checker #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH      (WIDTH),
+    .DEPTH      (DEPTH),
+    .VALID_DELAY(0)
 ) u_fifo_checker (
     .clk    (clk),
     .rst_n  (rst_n),
     .s_valid(s_valid),
     .s_ready(s_ready),
+    .s_data (s_data),
     .m_valid(m_valid),
     .m_ready(m_ready),
     .m_data (m_data),
@@ -16,13 +18,15 @@ bind rk_fifo rk_fifo_checker #(
 );
 
 bind rk_fifo_ram rk_fifo_checker #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH      (WIDTH),
+    .DEPTH      (DEPTH),
+    .VALID_DELAY(1)
 ) u_fifo_checker (
     .clk    (clk),
     .rst_n  (rst_n),
     .s_valid(s_valid),
     .s_ready(s_ready),
+    .s_data (s_data),
     .m_valid(m_valid),
     .m_ready(m_ready),
     .m_data (m_data),
@@ -46,6 +50,7 @@ bind rk_arb_rr rk_arb_checker #(
     .clk    (clk),
     .rst_n  (rst_n),
     .request(request),
+    .advance(advance),
     .grant  (grant)
 );
 

@@ -17,8 +17,12 @@ module rk_filter_pipe_checker #(
     input logic             s2_valid,
     input logic [      2:0] s2_kind,
     input logic [SET_W-1:0] s2_set,
+    input logic [TAG_W-1:0] s2_tag,
+    input logic [      2:0] s2_line,
     input logic [      2:0] s2_way,
     input logic             s2_held,
+    input logic             s2_write,
+    input logic [      1:0] result,
     input logic [ROW_W-1:0] row,
     input logic [ROW_W-1:0] new_row,
     input logic             modifies,
@@ -26,13 +30,17 @@ module rk_filter_pipe_checker #(
     input logic [      2:0] start_at,
     input logic             release_now,
     input logic             push_valid,
-    input logic             push_ready
+    input logic             push_ready,
+    input logic             lookup_valid,
+    input logic             lookup_held
 );
 
   localparam WAYS = `RK_FILTER_WAYS;
   localparam TAG_LSB = `RK_MASK_W;
   localparam STATE_LSB = `RK_MASK_W + TAG_W;
   localparam [2:0] KIND_DONE = 3'd0;
+  localparam [2:0] KIND_HOST = 3'd1;
+  localparam [2:0] KIND_LOOKUP = 3'd4;
 
   function automatic logic [`RK_FILTER_STATE_W-1:0] state_of(logic [ROW_W-1:0] bits, int way);
     return bits[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W];
@@ -84,6 +92,45 @@ module rk_filter_pipe_checker #(
       end
     end
     row_two_recalls = recalling > 1;
+  end
+
+  // Line held by a valid or recalling entry of a row
+  function automatic logic has_line(logic [ROW_W-1:0] bits, logic [TAG_W-1:0] tag,
+                                    logic [2:0] line);
+    has_line = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (state_of(bits, way) != `RK_FILTER_INVALID && tag_of(bits, way) == tag) begin
+        has_line = has_line | present_of(bits, way) [line];
+      end
+    end
+  endfunction
+
+  // An entry keeps its tag and lines, and a recall stays until it completes
+  function automatic logic entry_kept(logic [ROW_W-1:0] earlier, logic [ROW_W-1:0] later, int way);
+    logic [`RK_FILTER_STATE_W-1:0] old_state;
+    logic [`RK_FILTER_STATE_W-1:0] new_state;
+    old_state = state_of(earlier, way);
+    new_state = state_of(later, way);
+    entry_kept = old_state == `RK_FILTER_INVALID ||
+        (new_state != `RK_FILTER_INVALID && tag_of(later, way) == tag_of(earlier, way) &&
+         (present_of(earlier, way) & ~present_of(later, way)) == '0 &&
+         (old_state != `RK_FILTER_RECALLING || new_state == `RK_FILTER_RECALLING));
+  endfunction
+
+  logic row_has_line;
+  logic new_row_has_line;
+  logic row_entry_lost;
+
+  assign row_has_line = has_line(row, s2_tag, s2_line);
+  assign new_row_has_line = has_line(new_row, s2_tag, s2_line);
+
+  always_comb begin
+    row_entry_lost = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (!(s2_kind == KIND_DONE && int'(s2_way) == way) && !entry_kept(row, new_row, way)) begin
+        row_entry_lost = 1'b1;
+      end
+    end
   end
 
   // Our own copy of every set as the pipeline last decided it
@@ -145,6 +192,23 @@ module rk_filter_pipe_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       release_now |-> s2_valid && s2_kind == KIND_DONE)
   else $error("tracker released outside a completion");
+
+  // With the newest row at decide, these keep a granted line in its set
+  // until the recall of its entry completes
+  grant_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_kind == KIND_HOST && !s2_write && result == `RK_HOP_GRANTED |->
+      new_row_has_line)
+  else $error("granted line %0d of set %0d missing from the new row", s2_line, s2_set);
+
+  entries_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid && !s2_held |-> !row_entry_lost)
+  else $error("set %0d lost an entry outside a recall completion", s2_set);
+
+  lookup_held_when_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s2_valid && s2_kind == KIND_LOOKUP && row_has_line |=> lookup_valid && lookup_held)
+  else $error("lookup of a present line in set %0d answered not held", $past(s2_set));
 
   victim_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> push_ready)

@@ -32,7 +32,9 @@ module rk_packer_checker (
     // Selection of the cycle
     input logic [                `RK_KINDS_W-1:0] kinds_next,
     input logic [`RK_CHANNELS*`RK_INIT_CRD_W-1:0] credit_count,
-    input logic [`RK_CHANNELS*`RK_INIT_CRD_W-1:0] credit_take
+    input logic [`RK_CHANNELS*`RK_INIT_CRD_W-1:0] credit_take,
+    input logic                                   credit_init,
+    input logic [`RK_CHANNELS*`RK_INIT_CRD_W-1:0] credit_init_value
 );
 
   localparam CREDIT_W = `RK_INIT_CRD_W;
@@ -160,6 +162,30 @@ module rk_packer_checker (
         advance |-> credit_take[channel*CREDIT_W+:CREDIT_W] <=
             credit_count[channel*CREDIT_W+:CREDIT_W])
     else $error("channel %0d starts a packet without credits", channel);
+
+    // Returns never lift a channel above the credits its INIT granted
+    logic                initialized_reg;
+    logic [CREDIT_W-1:0] granted_reg;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        initialized_reg <= 1'b0;
+      end else if (credit_init) begin
+        initialized_reg <= 1'b1;
+        granted_reg     <= credit_init_value[channel*CREDIT_W+:CREDIT_W];
+      end
+    end
+
+    credit_within_init :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        initialized_reg |-> credit_count[channel*CREDIT_W+:CREDIT_W] <= granted_reg)
+    else
+      $error(
+          "channel %0d holds %0d credits of the %0d granted",
+          channel,
+          credit_count[channel*CREDIT_W+:CREDIT_W],
+          granted_reg
+      );
   end
 
   // Packets waiting in the packer, as seen at its inputs. Every header taken

@@ -2,10 +2,10 @@
 module rk_arb_rr_formal #(
     parameter N = 5
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [N-1:0] request,
-    input logic         advance,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [        N-1:0] request,
+    input logic                 advance,
     input logic [$clog2(N)-1:0] watched
 );
 

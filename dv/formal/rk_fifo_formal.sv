@@ -118,7 +118,8 @@ module rk_fifo_formal #(
       ready_exact : assert (s_ready == (occupancy_reg != DEPTH));
       valid_only_held : assert (!m_valid || occupancy_reg != '0);
       token_held : assert (!tracking_reg || ahead_reg < occupancy_reg);
-      token_in_order : assert (!(tracking_reg && ahead_reg == '0 && m_valid) || m_data == token_reg);
+      token_in_order :
+      assert (!(tracking_reg && ahead_reg == '0 && m_valid) || m_data == token_reg);
       if (!RAM) begin
         valid_exact : assert (m_valid == (occupancy_reg != '0));
       end else begin

@@ -4,7 +4,8 @@
 
 module rk_filter_pipe_formal #(
     parameter ENTRIES = 16,
-    parameter TAG_W   = 4
+    parameter TAG_W   = 4,
+    parameter SET_W   = $clog2(ENTRIES / `RK_FILTER_WAYS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,24 +19,23 @@ module rk_filter_pipe_formal #(
     input logic [   `RK_LINE_ADDR_W-1:0] s_hop_line,
     input logic                          s_hop_write,
     input logic                          done_offer,
-    input logic [$clog2(ENTRIES/8)-1:0]  done_choice,
+    input logic [             SET_W-1:0] done_choice,
     input logic                          done_pending,
     input logic                          tracker_free,
     input logic [  `RK_RECALL_TAG_W-1:0] tracker_free_index,
     input logic                          s_walk_valid,
-    input logic [$clog2(ENTRIES/8)-1:0]  s_walk_set,
-    input logic [              TAG_W:0]  s_walk_low,
-    input logic [            TAG_W+1:0]  s_walk_high,
+    input logic [             SET_W-1:0] s_walk_set,
+    input logic [               TAG_W:0] s_walk_low,
+    input logic [             TAG_W+1:0] s_walk_high,
 
     // The set, region and line followed
-    input logic [$clog2(ENTRIES/8)-1:0] watched_set,
-    input logic [            TAG_W-1:0] watched_tag,
-    input logic [                  2:0] watched_line
+    input logic [SET_W-1:0] watched_set,
+    input logic [TAG_W-1:0] watched_tag,
+    input logic [      2:0] watched_line
 );
 
   localparam WAYS = `RK_FILTER_WAYS;
   localparam SETS = ENTRIES / WAYS;
-  localparam SET_W = $clog2(SETS);
   localparam TRACKER_W = `RK_RECALL_TAG_W;
   localparam ENTRY_W = `RK_FILTER_STATE_W + TAG_W + `RK_MASK_W;
   localparam ROW_W = WAYS * ENTRY_W;
@@ -225,6 +225,28 @@ module rk_filter_pipe_formal #(
     return bits[way*ENTRY_W+:`RK_MASK_W];
   endfunction
 
+  function automatic logic has_line(logic [ROW_W-1:0] bits, logic [TAG_W-1:0] tag,
+                                    logic [2:0] line);
+    has_line = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (state_of(bits, way) != `RK_FILTER_INVALID && tag_of(bits, way) == tag) begin
+        has_line = has_line | present_of(bits, way) [line];
+      end
+    end
+  endfunction
+
+  // An entry keeps its tag and lines, and a recall stays until it completes
+  function automatic logic entry_kept(logic [ROW_W-1:0] earlier, logic [ROW_W-1:0] later, int way);
+    logic [`RK_FILTER_STATE_W-1:0] old_state;
+    logic [`RK_FILTER_STATE_W-1:0] new_state;
+    old_state = state_of(earlier, way);
+    new_state = state_of(later, way);
+    entry_kept = old_state == `RK_FILTER_INVALID ||
+        (new_state != `RK_FILTER_INVALID && tag_of(later, way) == tag_of(earlier, way) &&
+         (present_of(earlier, way) & ~present_of(later, way)) == '0 &&
+         (old_state != `RK_FILTER_RECALLING || new_state == `RK_FILTER_RECALLING));
+  endfunction
+
   // The watched set as the pipeline last decided it
   logic [ROW_W-1:0] shadow_reg;
   logic             decide_watched;
@@ -239,19 +261,26 @@ module rk_filter_pipe_formal #(
     end
   end
 
-  // Rows of the watched set: duplicates, recalls and the watched region
-  logic       shadow_duplicate;
-  logic       shadow_bad_entry;
-  int         shadow_recalling;
-  logic [2:0] shadow_recall_way;
-  logic       shadow_has_line;
+  // Rows of the watched set: duplicates, recalls and the watched line
+  logic [ WAYS-1:0] shadow_in_use;
+  logic [TAG_W-1:0] shadow_tag        [WAYS];
+  logic             shadow_duplicate;
+  logic             shadow_bad_entry;
+  int               shadow_recalling;
+  logic [      2:0] shadow_recall_way;
+  logic             shadow_has_line;
+
+  assign shadow_has_line = has_line(shadow_reg, watched_tag, watched_line);
 
   always_comb begin
     shadow_duplicate  = 1'b0;
     shadow_bad_entry  = 1'b0;
     shadow_recalling  = 0;
     shadow_recall_way = '0;
-    shadow_has_line   = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      shadow_in_use[way] = state_of(shadow_reg, way) != `RK_FILTER_INVALID;
+      shadow_tag[way]    = tag_of(shadow_reg, way);
+    end
     for (int way = 0; way < WAYS; way++) begin
       if (state_of(shadow_reg, way) == `RK_FILTER_RECALLING) begin
         shadow_recalling++;
@@ -260,18 +289,11 @@ module rk_filter_pipe_formal #(
       if (state_of(shadow_reg, way) == 2'd3) begin
         shadow_bad_entry = 1'b1;
       end
-      if (state_of(shadow_reg, way) != `RK_FILTER_INVALID &&
-          present_of(shadow_reg, way) == '0) begin
+      if (shadow_in_use[way] && present_of(shadow_reg, way) == '0) begin
         shadow_bad_entry = 1'b1;
       end
-      if (state_of(shadow_reg, way) != `RK_FILTER_INVALID &&
-          tag_of(shadow_reg, way) == watched_tag && present_of(shadow_reg, way)[watched_line]) begin
-        shadow_has_line = 1'b1;
-      end
       for (int other = way + 1; other < WAYS; other++) begin
-        if (state_of(shadow_reg, way) != `RK_FILTER_INVALID &&
-            state_of(shadow_reg, other) != `RK_FILTER_INVALID &&
-            tag_of(shadow_reg, way) == tag_of(shadow_reg, other)) begin
+        if (shadow_in_use[way] && shadow_in_use[other] && shadow_tag[way] == shadow_tag[other]) begin
           shadow_duplicate = 1'b1;
         end
       end
@@ -309,8 +331,11 @@ module rk_filter_pipe_formal #(
 
 `ifdef INSERT
   // A granted read of the watched line, until the recall of its region ends
-  logic decide_line;
-  logic granted_reg;
+  logic             decide_line;
+  logic [TAG_W-1:0] completed_tag;
+  logic             granted_reg;
+
+  assign completed_tag = tag_of(u_pipe.row, u_pipe.s2_way_reg);
 
   assign decide_line = decide_watched && u_pipe.s2_tag_reg == watched_tag &&
       u_pipe.s2_line_reg == watched_line;
@@ -321,9 +346,25 @@ module rk_filter_pipe_formal #(
     end else if (decide_line && u_pipe.s2_kind_reg == KIND_HOST && !u_pipe.s2_write_reg &&
                  u_pipe.result == `RK_HOP_GRANTED) begin
       granted_reg <= 1'b1;
-    end else if (decide_watched && u_pipe.s2_kind_reg == KIND_DONE &&
-                 tag_of(u_pipe.row, int'(u_pipe.s2_way_reg)) == watched_tag) begin
+    end else if (decide_watched && u_pipe.s2_kind_reg == KIND_DONE && completed_tag == watched_tag) begin
       granted_reg <= 1'b0;
+    end
+  end
+
+  // Row rules at decide that keep the line in the set
+  logic [WAYS-1:0] row_kept;
+  logic            row_entry_lost;
+  logic            new_row_has_line;
+
+  assign new_row_has_line = has_line(u_pipe.new_row, u_pipe.s2_tag_reg, u_pipe.s2_line_reg);
+
+  always_comb begin
+    row_entry_lost = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      row_kept[way] = entry_kept(u_pipe.row, u_pipe.new_row, way);
+      if (!(u_pipe.s2_kind_reg == KIND_DONE && u_pipe.s2_way_reg == way) && !row_kept[way]) begin
+        row_entry_lost = 1'b1;
+      end
     end
   end
 
@@ -335,8 +376,24 @@ module rk_filter_pipe_formal #(
 
   always_comb begin
     if (checking) begin
+      grant_recorded :
+      assert (!(decide_watched && u_pipe.s2_kind_reg == KIND_HOST && !u_pipe.s2_write_reg &&
+                u_pipe.result == `RK_HOP_GRANTED) || new_row_has_line);
+      entries_kept : assert (!(decide_watched && !u_pipe.s2_held_reg) || !row_entry_lost);
       grant_kept : assert (!granted_reg || shadow_has_line);
       lookup_held : assert (!lookup_held_due_reg || m_lookup_host_held);
+    end
+  end
+`endif
+
+`ifdef COVER
+  // Reachable cases of the watched set
+  always_comb begin
+    if (checking) begin
+      row_from_write_back : cover (decide_watched && u_pipe.use_s3);
+      row_from_previous_write_back : cover (decide_watched && u_pipe.use_written && !u_pipe.use_s3);
+      recall_started : cover (decide_watched && u_pipe.start);
+      recall_completed : cover (decide_watched && u_pipe.release_now);
     end
   end
 `endif

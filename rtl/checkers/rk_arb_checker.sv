@@ -37,7 +37,7 @@ module rk_arb_checker #(
 
       wait_bound :
       assert property (@(posedge clk) disable iff (!rst_n) request[requester] |-> passed_reg < N)
-      else $error("request %0d passed over %0d times", requester, passed_reg);
+      else $error("request %0d passed over %0d times", requester, $sampled(passed_reg));
     end
   endgenerate
 

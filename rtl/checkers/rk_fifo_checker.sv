@@ -80,12 +80,12 @@ module rk_fifo_checker #(
 
   token_held :
   assert property (@(posedge clk) disable iff (!rst_n) tracking_reg |-> ahead_reg < count)
-  else $error("tracked word lost with %0d words ahead of it", ahead_reg);
+  else $error("tracked word lost with %0d words ahead of it", $sampled(ahead_reg));
 
   token_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       tracking_reg && ahead_reg == '0 && m_valid |-> m_data === token_reg)
-  else $error("head word %h is not the tracked word %h", m_data, token_reg);
+  else $error("head word %h is not the tracked word %h", $sampled(m_data), $sampled(token_reg));
 
   rk_valid_ready_checker #(
       .WIDTH(WIDTH)

@@ -183,8 +183,12 @@ module rk_packer_checker (
       $error(
           "channel %0d holds %0d credits of the %0d granted",
           channel,
-          credit_count[channel*CREDIT_W+:CREDIT_W],
-          granted_reg
+          $sampled(
+              credit_count[channel*CREDIT_W+:CREDIT_W]
+          ),
+          $sampled(
+              granted_reg
+          )
       );
   end
 

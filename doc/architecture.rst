@@ -636,12 +636,13 @@ checker                       rules
 ``rk_packer_checker``         data beats match their header's slot count; each
                               offered flit has no gap and no data slot outside a
                               packet; an offered flit is held until taken; every
-                              start is covered by credits; no flit leaves the
-                              select stage with an empty slot, and no packet in
-                              progress, while any packet taken at the inputs and
-                              not yet placed has credits (the checker keeps its
-                              own count of waiting headers and the lengths of
-                              waiting data packets)
+                              start is covered by credits, and no channel holds
+                              more credits than its INIT granted; no flit
+                              leaves the select stage with an empty slot, and
+                              no packet in progress, while any packet taken at
+                              the inputs and not yet placed has credits (the
+                              checker keeps its own count of waiting headers
+                              and the lengths of waiting data packets)
 ``rk_packer_queue_checker``   queue occupancy, no push when full, no pop of more
                               than is pending
 ``rk_unpacker_checker``       received flits keep packets contiguous
@@ -1828,7 +1829,11 @@ checker                         rules
                                 per region, one recall per set and legal entries
                                 in every written row; a completion finds its
                                 entry recalling; a victim is valid; the victim
-                                queue has room for every push
+                                queue has room for every push; a granted read
+                                leaves its line in the new row; an entry keeps
+                                its tag, lines and recall until its own
+                                completion; a lookup of a present line answers
+                                host-held
 ``rk_recall_table_checker``     claim only of a free tracker and release only of
                                 a completing one; busy count; no two trackers on
                                 one set; a Recall offered only unblocked, while

@@ -1329,6 +1329,136 @@ Results
 Seed 41. All twelve tests pass, on the simulator (``make test-regs``) and
 under Verilator (``make vtest-regs``).
 
+Formal proofs
+-------------
+
+SymbiYosys proves the blocks whose faults simulation is least likely to find:
+the two FIFOs, the round-robin arbiter, the credit counter and the set
+pipeline of the remote filter. Each job in ``dv/formal/`` reads the unit's RTL
+and a small SystemVerilog wrapper that instantiates it at small parameters.
+The wrapper drives every input freely, holds reset low in the first cycle and
+lets it change at will afterwards, and checks immediate assertions in every
+cycle out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
+cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN
+fails it. A job is stopped after ``FORMAL_SECONDS`` (280 by default).
+
+The small blocks are proved with ABC's PDR, which finds its own invariant.
+The credit counter and the filter pipeline are proved by k-induction with
+Yices. There the wrapper also asserts the invariants that make the properties
+inductive, and those are proved with them. Every proof in the table below is
+complete, and only the cover job has a bound. The depth of a k-induction job
+is both the length of its base case from reset and the length of its
+induction step.
+
+A FIFO is proved with a tracked token. The solver picks one push to follow
+(the wrapper's ``mark`` input). The wrapper records the word and the number of
+words ahead of it, counts that number down on each pop, and asserts that the
+word stays inside the FIFO and that it is offered with its data once nothing
+is ahead. For example, a word pushed into a FIFO that holds three words must
+be offered after exactly three pops. Because any push can be the one
+followed, no word is lost, duplicated, corrupted or reordered.
+
+The arbiter wrapper follows one requester picked by the solver and counts the
+grants that others take while its request is held. At most N - 1 of them
+come before its own, so a held request is granted within N cycles wherever
+the arbiter advances on every grant.
+
+The filter wrapper follows one set, one region tag and one line, which the
+solver picks once, and keeps its own copy of that set as the last decision
+left it. The set RAM is the wrapper's simulation model. ``ENTRIES`` is 16 (two
+sets), the smallest size the RTL allows, since 8 entries give a set index of
+zero width. ``TAG_W`` is cut to 4 bits to keep a row at 112 bits, which still
+leaves 16 regions per set, so a set can fill its eight ways and recall a
+victim. Recall completions come from a model of the trackers: a completion is
+offered for a set only while a recall claimed in it is outstanding, with that
+claim's way and tracker, at any time after the claim. Lookups, host
+operations, drain steps, trust, ``tracker_free`` and ``done_pending`` are free
+inputs. The helper invariants say that once the set has been cleared after
+reset its RAM row equals the copy, unless its write-back holds the port, and
+that the write-back register then holds the copy.
+
+=============  =====================  ===========  ============================================  =======  ============  ==========
+job            block                  parameters   properties                                    engine   proof         result
+=============  =====================  ===========  ============================================  =======  ============  ==========
+fifo           ``rk_fifo``            WIDTH 3,     tracked token delivered once and in order;    abc pdr  full          PASS, 3 s
+                                      DEPTH 5      ``count``, ``s_ready`` and ``m_valid`` exact
+fifo_ram       ``rk_fifo_ram``        WIDTH 3,     tracked token; ``count`` and ``s_ready``      abc pdr  full          PASS, 12 s
+                                      DEPTH 8      exact; ``m_valid`` only with a word held,
+                                                   and at most one cycle after ``count``
+                                                   shows one
+arb            ``rk_arb_rr``          N 5          one grant at a time, only to a requester,     abc pdr  full          PASS, 0 s
+                                                   and one whenever any requests; a held
+                                                   request is passed over at most N - 1 times
+                                                   before its grant is taken
+credit         ``rk_credit_counter``  WIDTH 9      with a sender that takes at most ``count``    smtbmc   k-induction,  PASS, 2 s
+                                                   and a receiver that returns what it frees,    yices    depth 4
+                                                   count, items held and credits owed add up
+                                                   to the initial credits, so neither the
+                                                   count nor the receiver exceeds them
+filter_order   ``rk_filter_pipe``     ENTRIES 16,  every lookup and host operation answered      smtbmc   k-induction,  PASS, 3 s
+                                      TAG_W 4      exactly 3 cycles after it was taken, in       yices    depth 10
+                                                   order, with its ID or tracker, and no
+                                                   answer without one
+filter_sets    ``rk_filter_pipe``     ENTRIES 16,  the row at decide is the set's last           smtbmc   k-induction,  PASS, 22 s
+                                      TAG_W 4      decided row at every distance (write-back,    yices    depth 10
+                                                   previous write-back, RAM); no region in
+                                                   two ways; at most one recall per set;
+                                                   legal entries; a completion finds its
+                                                   recall
+filter_insert  ``rk_filter_pipe``     ENTRIES 16,  as filter_sets, and: a granted read           smtbmc   k-induction,  PASS, 45 s
+                                      TAG_W 4      records its line; no entry loses its tag,     yices    depth 10
+                                                   lines or recall except by its own
+                                                   completion; a granted line stays in the
+                                                   set until the recall of its region
+                                                   completes, and lookups of it answer
+                                                   host-held meanwhile
+filter_cover   ``rk_filter_pipe``     ENTRIES 16,  reached: a row from the write-back and        smtbmc   cover,        PASS, 30 s
+                                      TAG_W 4      from the previous write-back, a recall        yices    depth 16
+                                                   started and a recall completed on the
+                                                   followed set
+=============  =====================  ===========  ============================================  =======  ============  ==========
+
+The times are the solver times reported by each job in one run of
+``make -j2 formal``, which took 67 s in all on a shared machine.
+
+The cover job shows that the filter's assertions are not met vacuously. It
+does not reach a victim recall of a full set, which needs about 22 cycles
+from reset, but the induction jobs cover every state that satisfies their
+invariants, full sets included. Each property group was also seen to fail on
+a one-line fault planted in a copy of the RTL, for example the filter's
+previous-write-back bypass turned off or a FIFO read-ahead issued early.
+
+Every proved property is also a concurrent assertion in a bound checker, so
+the simulator checks it in every test that holds the block:
+
+=================  ==============================================================================
+job                checker rules
+=================  ==============================================================================
+fifo, fifo_ram     ``rk_fifo_checker``: ``token_held``, ``token_in_order``, ``count_tracks``,
+                   ``ready_when_room``, ``no_underflow``, ``valid_when_held`` (``VALID_DELAY``
+                   is 0 for ``rk_fifo`` and 1 for ``rk_fifo_ram``)
+arb                ``rk_arb_checker``: ``grant_one_hot``, ``grant_requested``, ``grant_given``,
+                   ``wait_bound``
+credit             ``rk_credit_checker``: ``no_underflow``, ``no_wrap``; ``rk_packer_checker``:
+                   ``credit_covers_start``, ``credit_within_init``
+filter_order       ``rk_filter_checker``: ``lookup_answered``, ``lookup_asked``,
+                   ``hop_answered``, ``hop_asked``
+filter_sets        ``rk_filter_pipe_checker``: ``newest_row_at_decide``, ``one_region_per_set``,
+                   ``one_recall_per_set``, ``legal_entries``, ``completion_finds_recall``
+filter_insert      ``rk_filter_pipe_checker``: ``grant_recorded``, ``entries_kept``,
+                   ``lookup_held_when_present``
+=================  ==============================================================================
+
+The filter's checkers judge every set where a proof follows one. The FIFO
+checker follows one word at a time, the first pushed while it follows none.
+The credit limit is checked in the packer rather than in the counter's own
+checker, because the common unit test drives the counter with arbitrary adds
+and only the link closes a real credit loop. The filter's checkers are bound
+to ``rk_filter`` and ``rk_filter_pipe``, which no test group instantiates yet,
+so their rules run in no test today.
+
+The link layer's replay, the recall table and the drain walk are not proved.
+
 Line and branch coverage
 ------------------------
 

@@ -1333,12 +1333,13 @@ Formal proofs
 -------------
 
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
-the two FIFOs, the round-robin arbiter, the credit counter and the set
-pipeline of the remote filter. Each job in ``dv/formal/`` reads the unit's RTL
-and a small SystemVerilog wrapper that instantiates it at small parameters.
-The wrapper drives every input freely, holds reset low in the first cycle and
-lets it change at will afterwards, and checks immediate assertions in every
-cycle out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
+the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
+of the remote filter and, to a bounded depth, the link layer's replay. Each
+job in ``dv/formal/`` reads the unit's RTL and a small SystemVerilog wrapper
+that instantiates it at small parameters. The wrapper drives every input
+freely, holds reset low in the first cycle and, except in the link job, lets
+it change at will afterwards. It checks immediate assertions in every cycle
+out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
 cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN
 fails it. A job is stopped after ``FORMAL_SECONDS`` (280 by default).
 
@@ -1346,9 +1347,9 @@ The small blocks are proved with ABC's PDR, which finds its own invariant.
 The credit counter and the filter pipeline are proved by k-induction with
 Yices. There the wrapper also asserts the invariants that make the properties
 inductive, and those are proved with them. Every proof in the table below is
-complete, and only the cover job has a bound. The depth of a k-induction job
-is both the length of its base case from reset and the length of its
-induction step.
+complete except the link job, which is bounded like the two cover jobs. The
+depth of a k-induction job is both the length of its base case from reset and
+the length of its induction step.
 
 A FIFO is proved with a tracked token. The solver picks one push to follow
 (the wrapper's ``mark`` input). The wrapper records the word and the number of
@@ -1377,51 +1378,74 @@ inputs. The helper invariants say that once the set has been cleared after
 reset its RAM row equals the copy, unless its write-back holds the port, and
 that the write-back register then holds the copy.
 
-=============  =====================  ===========  ============================================  =======  ============  ==========
-job            block                  parameters   properties                                    engine   proof         result
-=============  =====================  ===========  ============================================  =======  ============  ==========
-fifo           ``rk_fifo``            WIDTH 3,     tracked token delivered once and in order;    abc pdr  full          PASS, 3 s
-                                      DEPTH 5      ``count``, ``s_ready`` and ``m_valid`` exact
-fifo_ram       ``rk_fifo_ram``        WIDTH 3,     tracked token; ``count`` and ``s_ready``      abc pdr  full          PASS, 12 s
-                                      DEPTH 8      exact; ``m_valid`` only with a word held,
-                                                   and at most one cycle after ``count``
-                                                   shows one
-arb            ``rk_arb_rr``          N 5          one grant at a time, only to a requester,     abc pdr  full          PASS, 0 s
-                                                   and one whenever any requests; a held
-                                                   request is passed over at most N - 1 times
-                                                   before its grant is taken
-credit         ``rk_credit_counter``  WIDTH 9      with a sender that takes at most ``count``    smtbmc   k-induction,  PASS, 2 s
-                                                   and a receiver that returns what it frees,    yices    depth 4
-                                                   count, items held and credits owed add up
-                                                   to the initial credits, so neither the
-                                                   count nor the receiver exceeds them
-filter_order   ``rk_filter_pipe``     ENTRIES 16,  every lookup and host operation answered      smtbmc   k-induction,  PASS, 3 s
-                                      TAG_W 4      exactly 3 cycles after it was taken, in       yices    depth 10
-                                                   order, with its ID or tracker, and no
-                                                   answer without one
-filter_sets    ``rk_filter_pipe``     ENTRIES 16,  the row at decide is the set's last           smtbmc   k-induction,  PASS, 22 s
-                                      TAG_W 4      decided row at every distance (write-back,    yices    depth 10
-                                                   previous write-back, RAM); no region in
-                                                   two ways; at most one recall per set;
-                                                   legal entries; a completion finds its
-                                                   recall
-filter_insert  ``rk_filter_pipe``     ENTRIES 16,  as filter_sets, and: a granted read           smtbmc   k-induction,  PASS, 45 s
-                                      TAG_W 4      records its line; no entry loses its tag,     yices    depth 10
-                                                   lines or recall except by its own
-                                                   completion; a granted line stays in the
-                                                   set until the recall of its region
-                                                   completes, and lookups of it answer
-                                                   host-held meanwhile
-filter_cover   ``rk_filter_pipe``     ENTRIES 16,  reached: a row from the write-back and        smtbmc   cover,        PASS, 30 s
-                                      TAG_W 4      from the previous write-back, a recall        yices    depth 16
-                                                   started and a recall completed on the
-                                                   followed set
-=============  =====================  ===========  ============================================  =======  ============  ==========
+=============  =====================  ============  ============================================  =======  ============  ==========
+job            block                  parameters    properties                                    engine   proof         result
+=============  =====================  ============  ============================================  =======  ============  ==========
+fifo           ``rk_fifo``            WIDTH 3,      tracked token delivered once and in order;    abc pdr  full          PASS, 3 s
+                                      DEPTH 5       ``count``, ``s_ready`` and ``m_valid`` exact
+fifo_ram       ``rk_fifo_ram``        WIDTH 3,      tracked token; ``count`` and ``s_ready``      abc pdr  full          PASS, 15 s
+                                      DEPTH 8       exact; ``m_valid`` only with a word held,
+                                                    and at most one cycle after ``count``
+                                                    shows one
+arb            ``rk_arb_rr``          N 5           one grant at a time, only to a requester,     abc pdr  full          PASS, 0 s
+                                                    and one whenever any requests; a held
+                                                    request is passed over at most N - 1 times
+                                                    before its grant is taken
+credit         ``rk_credit_counter``  WIDTH 9       with a sender that takes at most ``count``    smtbmc   k-induction,  PASS, 2 s
+                                                    and a receiver that returns what it frees,    yices    depth 4
+                                                    count, items held and credits owed add up
+                                                    to the initial credits, so neither the
+                                                    count nor the receiver exceeds them
+filter_order   ``rk_filter_pipe``     ENTRIES 16,   every lookup and host operation answered      smtbmc   k-induction,  PASS, 4 s
+                                      TAG_W 4       exactly 3 cycles after it was taken, in       yices    depth 10
+                                                    order, with its ID or tracker, and no
+                                                    answer without one
+filter_sets    ``rk_filter_pipe``     ENTRIES 16,   the row at decide is the set's last           smtbmc   k-induction,  PASS, 20 s
+                                      TAG_W 4       decided row at every distance (write-back,    yices    depth 10
+                                                    previous write-back, RAM); no region in
+                                                    two ways; at most one recall per set;
+                                                    legal entries; a completion finds its
+                                                    recall
+filter_insert  ``rk_filter_pipe``     ENTRIES 16,   as filter_sets, and: a granted read           smtbmc   k-induction,  PASS, 44 s
+                                      TAG_W 4       records its line; no entry loses its tag,     yices    depth 10
+                                                    lines or recall except by its own
+                                                    completion; a granted line stays in the
+                                                    set until the recall of its region
+                                                    completes, and lookups of it answer
+                                                    host-held meanwhile
+filter_cover   ``rk_filter_pipe``     ENTRIES 16,   reached: a row from the write-back and        smtbmc   cover,        PASS, 31 s
+                                      TAG_W 4       from the previous write-back, a recall        yices    depth 16
+                                                    started and a recall completed on the
+                                                    followed set
+link           two ``rk_link``        REPLAY_DEPTH  across a channel that flips one bit of        smtbmc   bounded,      PASS, 83 s
+                                      4             any flit, the receiver delivers no more       yices    depth 18
+                                                    flits than the sender took, and the tracked
+                                                    flit is delivered in its place with its
+                                                    payload
+link_cover     two ``rk_link``        REPLAY_DEPTH  reached: a flit delivered, and the tracked    smtbmc   cover,        PASS, 33 s
+                                      4             flit delivered after a forward flit was       yices    depth 20
+                                                    corrupted while it waited
+=============  =====================  ============  ============================================  =======  ============  ==========
+
+The link job joins two link ports, each with its own transmitter and
+receiver, through a channel that can flip one bit of any flit in either
+direction. The sender takes packer flits whose payload holds 3 free bits and
+zeros elsewhere. The receiver sends no packer flits, so its INIT and idle
+flits carry its acknowledgements and replay requests. Neither side returns credits, and reset
+is held in the first cycle only. The link comes up after about 8 cycles and
+delivers its first flit at cycle 12, so depth 18 covers the first few flits
+and one replay. A full proof would need invariants that tie the two replay
+buffers and sequence numbers together, which we have not written. The replay
+timeout (256 cycles) is far beyond that depth, so a replay started by the
+timeout is not reached. The job did find a planted fault in which a replay
+started one slot late.
 
 The times are the solver times reported by each job in one run of
-``make -j2 formal``, which took 67 s in all on a shared machine.
+``make -j2 formal``, which took 2 minutes 24 seconds in all on a shared
+machine.
 
-The cover job shows that the filter's assertions are not met vacuously. It
+The filter_cover job shows that the filter's assertions are not met
+vacuously. It
 does not reach a victim recall of a full set, which needs about 22 cycles
 from reset, but the induction jobs cover every state that satisfies their
 invariants, full sets included. Each property group was also seen to fail on
@@ -1447,6 +1471,8 @@ filter_sets        ``rk_filter_pipe_checker``: ``newest_row_at_decide``, ``one_r
                    ``one_recall_per_set``, ``legal_entries``, ``completion_finds_recall``
 filter_insert      ``rk_filter_pipe_checker``: ``grant_recorded``, ``entries_kept``,
                    ``lookup_held_when_present``
+link               ``rk_link_tx_checker``: ``replay_slot_matches``, ``resent_seq_matches``,
+                   ``resent_entry_matches``; ``rk_link_rx_checker``: ``delivery_in_sequence``
 =================  ==============================================================================
 
 The filter's checkers judge every set where a proof follows one. The FIFO
@@ -1457,7 +1483,8 @@ and only the link closes a real credit loop. The filter's checkers are bound
 to ``rk_filter`` and ``rk_filter_pipe``, which no test group instantiates yet,
 so their rules run in no test today.
 
-The link layer's replay, the recall table and the drain walk are not proved.
+The recall table and the drain walk are not proved, and the link layer's
+replay only to the depth above.
 
 Line and branch coverage
 ------------------------

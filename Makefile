@@ -120,6 +120,7 @@ endef
 $(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rules,$(job))))
 
 formal: $(addprefix formal-,$(FORMAL_JOBS))
+	@[ -n "$(FORMAL_JOBS)" ] || { echo "no formal jobs in dv/formal"; false; }
 
 # Synthesis at full size, and layout of a whole build at the reduced size of
 # its config.mk (not part of make pnr while the builds exceed one layout run)

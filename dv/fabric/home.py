@@ -14,6 +14,10 @@ OWNER_STATES = (E, O, M)
 CLIENT = "client"
 SNOOP_DATA_LIMIT = 2000
 STORE_WAIT_LIMIT = 100
+DEVICE_FIRST_LINE = 1 << 40
+DEVICE_END_LINE = 1 << 45
+CPU_EVICT = "cpu_evict"
+CPU_CLAIM = "cpu_claim"
 
 
 class FabricError(AssertionError):
@@ -67,11 +71,39 @@ class HomeRsp:
 
 
 @dataclass
+class HomeReq:
+    op: int
+    txn: int
+    line: int
+    mask: int
+
+
+@dataclass
+class ProxyRequest:
+    number: int
+    op: int
+    txn: int
+    line: int
+    mask: int
+    data: bytes = None
+    sent: bool = False
+    beats: list = field(default_factory=list)
+    answered: bool = False
+    accepted: bool = False
+    retired: bool = False
+    err: int = 0
+    image: bytes = None
+
+
+@dataclass
 class DirEntry:
     holders: dict = field(default_factory=dict)
     queue: deque = field(default_factory=deque)
     busy: bool = False
+    removing: bool = False
     poisoned: bool = False
+    # dirty sectors a transaction took from snooped caches while it waits on its MemRd
+    proxy_wait: dict = None
 
 
 def sector_bytes(image, sector):
@@ -106,6 +138,7 @@ class CpuCache:
         self.stores = 0
         self.stores_held = 0
         self.misses = 0
+        self.claims = 0
 
     def state(self, line):
         entry = self.lines.get(line)
@@ -141,6 +174,9 @@ class CpuCache:
                 self.home.cpu_evict(self, line)
                 continue
             state = self.state(line)
+            if store and self.home.is_device(line) and state not in (M, E) and self.rng.random() < self.home.claim_rate:
+                yield from self.store_whole_line(line)
+                continue
             if store and state not in (M, E):
                 self.misses += 1
                 done = self.home.request(self.name, defs.FAB_RD_UNIQUE, line, defs.FULL_MASK)
@@ -166,17 +202,57 @@ class CpuCache:
             if store:
                 offset = self.rng.randrange(defs.LINE_BYTES)
                 length = self.rng.randint(1, min(16, defs.LINE_BYTES - offset))
-                written = {offset + i: self.rng.getrandbits(8) for i in range(length)}
-                for position, value in written.items():
-                    entry[1][position] = value
-                    entry[2].add(position // 16)
-                entry[0] = M
-                model.store(line, written)
-                self.stores += 1
+                self.store_now(line, {offset + i: self.rng.getrandbits(8) for i in range(length)})
             else:
-                observed = {i: entry[1][i] for i in range(defs.LINE_BYTES)}
-                model.check(model.bound_now(line, include_pending=False), observed, f"{self.name} load of line {line:#x}")
-                self.loads += 1
+                self.load_now(line)
+
+    def store_now(self, line, written):
+        entry = self.lines[line]
+        for position, value in written.items():
+            entry[1][position] = value
+            entry[2].add(position // 16)
+        entry[0] = M
+        self.home.model.store(line, written)
+        self.stores += 1
+
+    def load_now(self, line):
+        model = self.home.model
+        entry = self.lines[line]
+        observed = {i: entry[1][i] for i in range(defs.LINE_BYTES)}
+        model.check(model.bound_now(line, include_pending=False), observed, f"{self.name} load of line {line:#x}")
+        self.loads += 1
+        return bytes(entry[1])
+
+    def store_whole_line(self, line):
+        """Ownership without data (MemClaim when no host cache holds the line), then a store of every byte."""
+        self.misses += 1
+        yield self.home.request(self.name, CPU_CLAIM, line, defs.FULL_MASK)
+        entry = self.lines.get(line)
+        if entry is None or entry[0] not in (M, E):
+            return
+        self.store_now(line, {offset: self.rng.getrandbits(8) for offset in range(defs.LINE_BYTES)})
+        self.home.unpoison(line)
+        self.claims += 1
+
+    def write(self, line, written):
+        """Directed store: ownership, then the given bytes, retried until it lands."""
+        while True:
+            if self.state(line) not in (M, E):
+                yield self.home.request(self.name, defs.FAB_RD_UNIQUE, line, defs.FULL_MASK)
+            if self.state(line) in (M, E):
+                self.store_now(line, written)
+                return True
+            if self.home.entry(line).poisoned:
+                return False
+            yield 1
+
+    def read(self, line, result):
+        while self.state(line) == I:
+            yield self.home.request(self.name, defs.FAB_RD_SHARED, line, defs.FULL_MASK)
+            if self.state(line) == I and self.home.entry(line).poisoned:
+                result.append(None)
+                return
+        result.append(self.load_now(line))
 
 
 class Home:
@@ -188,7 +264,8 @@ class Home:
     Comp and CompAck.
     """
 
-    def __init__(self, scheduler, model, seed, ddr_latency=20, cpu_count=4, extra_sector_rate=0.25):
+    def __init__(self, scheduler, model, seed, ddr_latency=20, cpu_count=4, extra_sector_rate=0.25,
+                 device_lines=(DEVICE_FIRST_LINE, DEVICE_END_LINE)):
         self.sched = scheduler
         self.model = model
         self.seed = seed
@@ -209,8 +286,15 @@ class Home:
         self.snoop_txn = 0
         self.stats = defaultdict(int)
         self.client_reset_count = 0
-        self.device_lines = None
+        self.device_lines = device_lines
         self.stores_skip_gpu_writes = False
+        self.claim_rate = 0.2
+        self.proxy = {}
+        self.proxy_number = 0
+        self.proxy_txn = 0
+        self.proxy_errors = []
+        self.retired_writes = []
+        self.flushes_done = 0
 
     # state
 
@@ -231,6 +315,21 @@ class Home:
     def client_state(self, line):
         return self.entry(line).holders.get(CLIENT, I)
 
+    def is_device(self, line):
+        return self.device_lines[0] <= line < self.device_lines[1]
+
+    def device_lines_held(self):
+        """Device lines that some host cache, the client included, may hold."""
+        return {line for line, entry in self.entries.items()
+                if entry.holders and self.is_device(line) and any(s != I for s in entry.holders.values())}
+
+    def unpoison(self, line):
+        entry = self.entry(line)
+        if entry.poisoned:
+            entry.poisoned = False
+            self.model.order(line).poisoned = False
+            self.stats["poison_cleared"] += 1
+
     # inbound from the host agent
 
     def on_req(self, req):
@@ -242,7 +341,10 @@ class Home:
         elif req.op == defs.FAB_RECALL_LINE:
             if not req.recall:
                 raise FabricError("RecallLine outside the recall class")
-            self.request(CLIENT, req.op, req.line, req.mask, req.txn)
+            if not self.is_device(req.line):
+                raise FabricError(f"RecallLine of line {req.line:#x} outside the device range")
+            self.stats["recall_lines"] += 1
+            self.sched.spawn(self._until_client_reset(self._recall_line(req.line, req.txn)))
         else:
             raise FabricError(f"undefined request op {req.op}")
 
@@ -264,15 +366,20 @@ class Home:
                 raise FabricError(f"SnpResp txn {rsp.txn} says no data, and snoop data came")
             pending["rsp"] = rsp
         elif rsp.op == defs.FAB_DEV_FLUSH_REQ:
-            # no CPU cache holds device-range lines in these tests, so the flush is done at once
             self.stats["device_flushes"] += 1
-            self.rsp_out.append(HomeRsp(defs.FAB_DEV_FLUSH_DONE, rsp.txn, I, 0, 0))
+            self.sched.spawn(self._until_client_reset(self._device_flush(rsp.txn)))
+        elif rsp.op in (defs.FAB_MEM_CLAIM_DONE, defs.FAB_MEM_WR_ACCEPT, defs.FAB_MEM_WR_RETIRED,
+                        defs.FAB_MEM_ERROR):
+            self._proxy_answer(rsp)
         else:
             self.stats[f"rsp_op{rsp.op}"] += 1
 
     def on_dat(self, beat):
         if beat.dirty & ~beat.sectors:
             raise FabricError(f"data beat kind {beat.kind} txn {beat.txn} marks absent sectors dirty")
+        if beat.kind == defs.FAB_DAT_MEM_READ:
+            self._proxy_data(beat)
+            return
         if beat.kind == defs.FAB_DAT_SNP:
             self._snoop_beat(beat)
         elif beat.sectors == 0:
@@ -314,21 +421,26 @@ class Home:
                 yield from self._until_client_reset(transaction)
             else:
                 yield from transaction
+            entry.proxy_wait = None
             done.set()
         entry.busy = False
 
     def _transaction(self, requester, op, line, mask, txn):
         entry = self.entry(line)
-        if op in (defs.FAB_RD_SHARED, defs.FAB_RD_UNIQUE):
+        if op in (defs.FAB_RD_SHARED, defs.FAB_RD_UNIQUE) and self.is_device(line):
+            yield from self._device_read(requester, op, line, mask, txn)
+        elif op in (defs.FAB_RD_SHARED, defs.FAB_RD_UNIQUE):
             yield from self._read(requester, op, line, mask, txn)
+        elif op == CPU_CLAIM:
+            yield from self._claim(requester, line)
+        elif op == CPU_EVICT:
+            yield from self._device_evict(requester, line)
         elif op == defs.FAB_WRITE_BACK:
             yield from self._write_back(line, mask, txn)
         elif op == defs.FAB_EVICT:
             if entry.holders.get(CLIENT, I) in (S, E):
                 entry.holders.pop(CLIENT, None)
             self.rsp_out.append(HomeRsp(defs.FAB_WB_ACK, txn, I, 0, 0))
-        elif op == defs.FAB_RECALL_LINE:
-            yield from self._recall(line, txn)
 
     def _until_client_reset(self, transaction):
         """Run one of the client's transactions, and drop it if the client is reset.
@@ -412,6 +524,9 @@ class Home:
         image = self.image(line)
         for sector, data in dirty.items():
             image[16 * sector:16 * sector + 16] = data
+        self._check_dirty(line, dirty, source)
+
+    def _check_dirty(self, line, dirty, source):
         if dirty:
             observed = {}
             for sector, data in dirty.items():
@@ -513,7 +628,12 @@ class Home:
                     data[sector] = ((beat.data >> (128 * index)) & ((1 << 128) - 1)).to_bytes(16, "little")
         if self._sector_mask(data) != mask:
             raise FabricError(f"WriteBack txn {txn} line {line:#x}: sectors {self._sector_mask(data):#04x}, mask {mask:#04x}")
-        if entry.holders.get(CLIENT, I) in (M, O, E):
+        if entry.holders.get(CLIENT, I) in (M, O, E) and self.is_device(line):
+            self._check_dirty(line, data, "client write-back")
+            entry.holders.pop(CLIENT, None)
+            self.stats["writebacks"] += 1
+            yield from self._proxy_write(line, data)
+        elif entry.holders.get(CLIENT, I) in (M, O, E):
             self._merge(line, data, "client write-back")
             entry.holders.pop(CLIENT, None)
             self.stats["writebacks"] += 1
@@ -521,17 +641,301 @@ class Home:
             self.stats["writebacks_stale"] += 1
         self.rsp_out.append(HomeRsp(defs.FAB_WB_ACK, txn, I, 0, 0))
 
-    def _recall(self, line, txn):
+    # device range
+
+    def _cpu_copy(self, line):
+        for holder, state in self.entry(line).holders.items():
+            if holder != CLIENT and state != I:
+                cached = self.cpu_by_name[holder].lines.get(line)
+                if cached is not None:
+                    return bytes(cached[1])
+        return None
+
+    def _device_read(self, requester, op, line, mask, txn):
+        """RdShared or RdUnique of a GPU-memory line, with data from a CPU copy or from the proxy."""
         entry = self.entry(line)
+        unique = op == defs.FAB_RD_UNIQUE
+        if entry.poisoned:
+            yield from self._poisoned_answer(requester, line, txn)
+            return
+        copy = self._cpu_copy(line)
+        moved = {}
+        taken = {}
+        written_back = {}
         for holder, state in list(entry.holders.items()):
-            if holder == CLIENT or state == I:
+            if holder == requester or state == I:
+                continue
+            if unique:
+                _, dirty = yield from self._collect_from(holder, line, True)
+                entry.holders.pop(holder, None)
+                moved.update(dirty)
+            elif state in OWNER_STATES:
+                new_state, dirty = yield from self._collect_from(holder, line, False)
+                if new_state == I:
+                    entry.holders.pop(holder, None)
+                    written_back.update(dirty)
+                else:
+                    entry.holders[holder] = new_state
+            else:
+                continue
+            self._check_dirty(line, dirty, holder)
+            taken.update(dirty)
+        if written_back:
+            yield from self._proxy_write(line, written_back)
+        if copy is None:
+            entry.proxy_wait = {"moved": moved, "taken": taken}
+            request = yield from self._proxy_read(line)
+            entry.proxy_wait = None
+            if request.err:
+                yield from self._failed_answer(requester, line, txn, request.err)
+                return
+            image = bytearray(request.image)
+        else:
+            image = bytearray(copy)
+        for sector, data in taken.items():
+            image[16 * sector:16 * sector + 16] = data
+
+        own_state = entry.holders.get(requester, I)
+        others = any(h != requester and s != I for h, s in entry.holders.items())
+        if unique:
+            new_state = M if (moved or own_state in (M, O)) else E
+        elif own_state in (M, O):
+            new_state = O
+        elif own_state == E:
+            new_state = S if others else E
+        else:
+            new_state = S if others else E
+        if requester == CLIENT:
+            ack = Event()
+            self.comp_acks[txn] = ack
+            sectors = mask | self._sector_mask(moved)
+            if not unique and self.rng.random() < self.extra_sector_rate:
+                sectors |= self.rng.getrandbits(8)
+            entry.holders[CLIENT] = new_state
+            self.rsp_out.append(HomeRsp(defs.FAB_COMP, txn, new_state, sectors, defs.ERR_OK))
+            for beat in beats_for(defs.FAB_DAT_FILL, txn, line, image, sectors, self._sector_mask(moved)):
+                self.dat_out.append(beat)
+            self.stats["device_comp_unique" if unique else "device_comp_shared"] += 1
+            yield ack
+        else:
+            cpu = self.cpu_by_name[requester]
+            existing = cpu.lines.get(line)
+            dirty = set(moved)
+            if existing is not None and own_state in (M, O):
+                dirty |= existing[2]
+            cpu.fill(line, new_state, image, dirty)
+            entry.holders[requester] = new_state
+            self.stats["device_cpu_fills"] += 1
+
+    def _poisoned_answer(self, requester, line, txn):
+        self.stats["poisoned_reads"] += 1
+        yield from self._failed_answer(requester, line, txn, defs.ERR_POISON)
+
+    def _failed_answer(self, requester, line, txn, err):
+        if requester != CLIENT:
+            self.stats["cpu_reads_failed"] += 1
+            return
+        ack = Event()
+        self.comp_acks[txn] = ack
+        self.rsp_out.append(HomeRsp(defs.FAB_COMP, txn, self.client_state(line), 0, err))
+        self.stats["comp_error"] += 1
+        yield ack
+
+    def _claim(self, requester, line):
+        """A CPU takes a GPU-memory line to write all of it. No data is needed, and the
+        proxy is asked (MemClaim) only when no host cache holds the line."""
+        entry = self.entry(line)
+        held = any(state != I for state in entry.holders.values())
+        for holder, state in list(entry.holders.items()):
+            if holder == requester or state == I:
                 continue
             _, dirty = yield from self._collect_from(holder, line, True)
             entry.holders.pop(holder, None)
-            self._merge(line, dirty, holder)
+            self._check_dirty(line, dirty, holder)
+        if not held:
+            entry.proxy_wait = {"moved": {}, "taken": {}}
+            yield from self._proxy_read(line, claim=True)
+            entry.proxy_wait = None
+        cpu = self.cpu_by_name[requester]
+        existing = cpu.lines.get(line)
+        image = existing[1] if existing is not None else bytes(defs.LINE_BYTES)
+        cpu.fill(line, M, image, set(range(defs.SECTORS)))
+        entry.holders[requester] = M
+        self.stats["cpu_claims"] += 1
+
+    def _device_evict(self, requester, line):
+        entry = self.entry(line)
+        cpu = self.cpu_by_name[requester]
+        cached = cpu.lines.pop(line, None)
+        entry.holders.pop(requester, None)
+        if cached is not None and cached[0] in (M, O) and cached[2]:
+            dirty = {s: sector_bytes(cached[1], s) for s in cached[2]}
+            self._check_dirty(line, dirty, requester)
+            self.stats["device_evictions_dirty"] += 1
+            yield from self._proxy_write(line, dirty)
+
+    def _recall_line(self, line, txn):
+        yield from self._remove_line(line)
         self.rsp_out.append(HomeRsp(defs.FAB_RECALL_DONE, txn, I, 0, 0))
+        self.stats["recall_done"] += 1
+
+    def _remove_line(self, line):
+        """Take a GPU-memory line out of every host cache, its dirty data to GPU memory.
+
+        The line's own transaction finishes first, unless it waits on its
+        MemRd or MemClaim, which the device may have parked behind this very
+        recall. Then we go ahead, and dirty data that transaction took from
+        a snooped cache is written back here and dropped there.
+        """
+        entry = self.entry(line)
+        yield lambda: not entry.removing and (not entry.busy or entry.proxy_wait is not None)
+        owner = not entry.busy
+        entry.busy = True
+        entry.removing = True
+        try:
+            dirty_all = {}
+            if not owner and entry.proxy_wait is not None:
+                dirty_all.update(entry.proxy_wait["moved"])
+                entry.proxy_wait["moved"].clear()
+                entry.proxy_wait["taken"].clear()
+                self.stats["recalls_beside_proxy_wait"] += 1
+            for holder, state in list(entry.holders.items()):
+                if state == I:
+                    entry.holders.pop(holder, None)
+                    continue
+                _, dirty = yield from self._collect_from(holder, line, True)
+                entry.holders.pop(holder, None)
+                self._check_dirty(line, dirty, holder)
+                dirty_all.update(dirty)
+            if dirty_all:
+                self.stats["recalls_with_dirty_data"] += 1
+                yield from self._proxy_write(line, dirty_all)
+        finally:
+            entry.removing = False
+            if owner:
+                if entry.queue:
+                    self.sched.spawn(self._serve_line(line))
+                else:
+                    entry.busy = False
+
+    def _device_flush(self, txn):
+        """DevFlushReq: every GPU-memory line out of every host cache, then DevFlushDone."""
+        done = []
+        for line in sorted(self.device_lines_held()):
+            event = Event()
+            done.append(event)
+            self.sched.spawn(self._signal_when_done(self._remove_line(line), event))
+        yield lambda: all(event.fired for event in done)
+        self.rsp_out.append(HomeRsp(defs.FAB_DEV_FLUSH_DONE, txn, I, 0, 0))
+        self.flushes_done += 1
+
+    def _signal_when_done(self, generator, event):
+        count = self.client_reset_count
+        yield from self._until_client_reset(generator)
+        if self.client_reset_count == count:
+            event.set()
+
+    # proxy requests on s_fab_req
+
+    def _proxy_send(self, op, line, mask, data=None):
+        txn = self.proxy_txn
+        while txn in self.proxy:
+            txn = (txn + 1) % 256
+        self.proxy_txn = (txn + 1) % 256
+        self.proxy_number += 1
+        request = ProxyRequest(self.proxy_number, op, txn, line, mask, data)
+        self.proxy[txn] = request
+        self.req_out.append(HomeReq(op, txn, line, mask))
+        self.stats[f"proxy_op{op}"] += 1
+        return request
+
+    def on_req_sent(self, req):
+        """The port drove a request beat; a MemWr's data follows it."""
+        request = self.proxy.get(req.txn)
+        if request is None or request.sent:
+            return
+        request.sent = True
+        if request.op == defs.FAB_MEM_WR:
+            for beat in beats_for(defs.FAB_DAT_MEM_WRITE, request.txn, request.line, request.data, request.mask):
+                self.dat_out.append(beat)
+
+    def _proxy_read(self, line, claim=False):
+        request = self._proxy_send(defs.FAB_MEM_CLAIM if claim else defs.FAB_MEM_RD, line, defs.FULL_MASK)
+        yield lambda: request.answered
+        if request.err:
+            self.proxy_errors.append(request)
+        return request
+
+    def _proxy_write(self, line, sectors):
+        image = bytearray(defs.LINE_BYTES)
+        for sector, data in sectors.items():
+            image[16 * sector:16 * sector + 16] = data
+        request = self._proxy_send(defs.FAB_MEM_WR, line, self._sector_mask(sectors), bytes(image))
+        yield lambda: request.accepted
+        return request
+
+    def _proxy_answer(self, rsp):
+        request = self.proxy.get(rsp.txn)
+        names = {defs.FAB_MEM_CLAIM_DONE: "MemClaimDone", defs.FAB_MEM_WR_ACCEPT: "MemWrAccept",
+                 defs.FAB_MEM_WR_RETIRED: "MemWrRetired", defs.FAB_MEM_ERROR: "MemError"}
+        what = f"{names[rsp.op]} txn {rsp.txn}"
+        if request is None or not request.sent:
+            raise FabricError(f"{what} with no such proxy request outstanding")
+        expected = {defs.FAB_MEM_CLAIM_DONE: defs.FAB_MEM_CLAIM, defs.FAB_MEM_WR_ACCEPT: defs.FAB_MEM_WR,
+                    defs.FAB_MEM_WR_RETIRED: defs.FAB_MEM_WR, defs.FAB_MEM_ERROR: defs.FAB_MEM_RD}[rsp.op]
+        if request.op != expected:
+            raise FabricError(f"{what} answers request op {request.op:#x} of line {request.line:#x}")
+        if rsp.line != request.line and rsp.op != defs.FAB_MEM_WR_RETIRED:
+            self.stats["proxy_answers_other_line_field"] += 1
+        if rsp.op == defs.FAB_MEM_WR_ACCEPT:
+            if request.accepted:
+                raise FabricError(f"second {what}")
+            request.accepted = True
+            return
+        if rsp.op == defs.FAB_MEM_WR_RETIRED:
+            if not request.accepted:
+                raise FabricError(f"{what} before MemWrAccept")
+            request.retired = True
+            request.err = rsp.err
+            self.retired_writes.append((self.sched.cycle, request))
+        elif rsp.op == defs.FAB_MEM_ERROR:
+            if rsp.err == defs.ERR_OK:
+                raise FabricError(f"{what} with err OK")
+            request.err = rsp.err
+            request.answered = True
+        else:
+            request.err = rsp.err
+            request.answered = True
+        del self.proxy[rsp.txn]
+
+    def _proxy_data(self, beat):
+        request = self.proxy.get(beat.txn)
+        what = f"MEM_READ data txn {beat.txn} half {beat.half}"
+        if request is None or not request.sent or request.op != defs.FAB_MEM_RD:
+            raise FabricError(f"{what} with no MemRd outstanding under that txn")
+        if beat.line != request.line:
+            raise FabricError(f"{what} names line {beat.line:#x}, MemRd was {request.line:#x}")
+        if beat.sectors != 0xF or beat.dirty:
+            raise FabricError(f"{what}: sectors {beat.sectors:#x} dirty {beat.dirty:#x}, all four clean expected")
+        if any(earlier.half == beat.half for earlier in request.beats) or (beat.half == 1) != bool(request.beats):
+            raise FabricError(f"{what} out of half order")
+        request.beats.append(beat)
+        if len(request.beats) < 2:
+            return
+        image = bytearray(defs.LINE_BYTES)
+        for part in request.beats:
+            image[64 * part.half:64 * part.half + 64] = part.data.to_bytes(64, "little")
+        request.image = bytes(image)
+        request.answered = True
+        del self.proxy[beat.txn]
+
+    def proxy_idle(self):
+        return not self.proxy and not self.req_out
 
     def cpu_evict(self, cpu, line):
+        if self.is_device(line):
+            self.request(cpu.name, CPU_EVICT, line, 0)
+            return
         state, image, dirty = cpu.lines.pop(line)
         entry = self.entry(line)
         if state in (M, O):
@@ -559,11 +963,56 @@ class Home:
         self.rsp_out.clear()
         self.dat_out.clear()
         self.data_in.clear()
+        # posted writes the proxy took and never retired are lost; every other request is sent again
+        self.req_out.clear()
+        for request in sorted(self.proxy.values(), key=lambda r: r.number):
+            if request.op == defs.FAB_MEM_WR and request.accepted:
+                del self.proxy[request.txn]
+                self.entry(request.line).poisoned = True
+                self.model.poison(request.line)
+                self.stats["posted_writes_lost"] += 1
+                continue
+            request.sent = False
+            request.beats = []
+            self.req_out.append(HomeReq(request.op, request.txn, request.line, request.mask))
+            self.stats["proxy_requests_resent"] += 1
         for txn in list(self.comp_acks):
             self.comp_acks.pop(txn)
         for entry in self.entries.values():
             entry.queue = deque(item for item in entry.queue if item[0] != CLIENT)
         self.stats["client_resets"] += 1
+
+    def cpu_write(self, name, line, written):
+        """A store of the given bytes by one CPU cache. Returns an Event."""
+        return self._directed(self.cpu_by_name[name].write(line, written))
+
+    def cpu_read(self, name, line, result):
+        """A load by one CPU cache; the line image (or None if poisoned) is appended to result."""
+        return self._directed(self.cpu_by_name[name].read(line, result))
+
+    def cpu_flush(self, name, line):
+        """One CPU cache gives up a line, writing it back if dirty."""
+        cpu = self.cpu_by_name[name]
+        if line not in cpu.lines:
+            event = Event()
+            event.set()
+            return event
+        if self.is_device(line):
+            return self.request(name, CPU_EVICT, line, 0)
+        self.cpu_evict(cpu, line)
+        event = Event()
+        event.set()
+        return event
+
+    def _directed(self, generator):
+        event = Event()
+
+        def run():
+            yield from generator
+            event.set()
+
+        self.sched.spawn(run())
+        return event
 
     def start_cpus(self, lines, operations, store_lines=(), think=20, skip_gpu_writes=False):
         """Start the CPU caches. With skip_gpu_writes, a store to a line that a GPU

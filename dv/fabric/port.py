@@ -94,6 +94,8 @@ class FabricPort:
                 for field in self.OUT_FIELDS[name]:
                     getattr(dut, f"s_fab_{name}_{field}").value = getattr(beat, field)
                 self.beats_out += 1
+                if name == "req":
+                    self.home.on_req_sent(beat)
             else:
                 valid.value = 0
         self.pulsed = []

@@ -14,8 +14,9 @@ import cocotb  # noqa: E402
 from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge  # noqa: E402
 from cocotbext.apb import ApbBus, ApbMaster  # noqa: E402
-from cocotbext.axi import AxiBus, AxiMaster, AxiRam  # noqa: E402
+from cocotbext.axi import AxiBus, AxiMaster  # noqa: E402
 
+from dv.fabric.gddr import Gddr  # noqa: E402
 from dv.fabric.home import Home  # noqa: E402
 from dv.fabric.l1 import GpuL1  # noqa: E402
 from dv.fabric.port import FabricPort  # noqa: E402
@@ -23,8 +24,10 @@ from dv.fabric.sched import Scheduler  # noqa: E402
 from dv.model import defs  # noqa: E402
 from dv.model.agents import GpuPortModel, LinkScoreboard  # noqa: E402
 from dv.model.axi import Burst  # noqa: E402
+from dv.model.filter import FilterModel  # noqa: E402
 from dv.model.flit import Flit, LinkReceiver, crc_good, LinkTransmitLog, PacketAssembler  # noqa: E402
 from dv.model.memory import MemoryModel  # noqa: E402
+from dv.model.regs import Registers  # noqa: E402
 
 from cover import Coverage, export  # noqa: E402
 
@@ -52,7 +55,7 @@ def pause_generator(rng, rate):
 class Loopback:
     def __init__(self, dut, seed=None, link_monitor=True, transmit_logs=False, backpressure=0.2,
                  ddr_latency=20, to_host_delay=6, to_device_delay=6, watchdog_cycles=6000,
-                 fabric_hold=0.2):
+                 fabric_hold=0.2, gddr_latency=40):
         self.dut = dut
         self.seed = test_seed() if seed is None else seed
         self.rng = random.Random(self.seed)
@@ -63,8 +66,11 @@ class Loopback:
         self.sched = Scheduler()
         self.home = Home(self.sched, self.memory, self.seed, ddr_latency=ddr_latency)
         self.fabric = FabricPort(dut, self.home, self.sched, self.seed, hold_rate=fabric_hold)
-        # without the remote filter, every lookup must answer host-held
-        self.l1 = GpuL1(dut, self.seed, [GPU_BASE_LINE + i for i in range(64)], always_held=True)
+        self.filter = FilterModel()
+        self.l1 = GpuL1(dut, self.seed, [GPU_BASE_LINE + i for i in range(64)])
+        self.gddr_latency = gddr_latency
+        self.invariant_checks = 0
+        self.resets_in_progress = {"dev": False, "host": False}
         self.link_monitor = link_monitor
         self.transmit_logs = transmit_logs
         self.backpressure = backpressure
@@ -115,18 +121,19 @@ class Loopback:
         for name in ("s_axi", "m_axi", "dev_apb", "host_apb"):
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
         self.axi = AxiMaster(AxiBus.from_prefix(dut, "s_axi"), dut.clk, dut.dev_rst_n, reset_active_level=False)
-        self.gddr = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.dev_rst_n, reset_active_level=False,
-                           size=2 ** 52)
+        self.gddr = Gddr(dut, self.memory.seed, latency=self.gddr_latency, ready_rate=1 - self.backpressure,
+                         valid_rate=1 - self.backpressure / 2)
         if self.backpressure:
             for channel in (self.axi.read_if.ar_channel, self.axi.read_if.r_channel, self.axi.write_if.aw_channel,
-                            self.axi.write_if.w_channel, self.axi.write_if.b_channel,
-                            self.gddr.read_if.ar_channel, self.gddr.read_if.r_channel,
-                            self.gddr.write_if.aw_channel, self.gddr.write_if.w_channel,
-                            self.gddr.write_if.b_channel):
+                            self.axi.write_if.w_channel, self.axi.write_if.b_channel):
                 channel.set_pause_generator(pause_generator(random.Random(self.rng.random()), self.backpressure))
         self.dev_apb = ApbMaster(ApbBus.from_prefix(dut, "dev_apb"), dut.clk)
         self.host_apb = ApbMaster(ApbBus.from_prefix(dut, "host_apb"), dut.clk)
+        self.dev_regs = Registers(self.dev_apb)
+        self.host_regs = Registers(self.host_apb)
+        self.l1.attach(self.filter, lambda: self.cycle, self.memory, self.gddr, self.gpu_read_line, self.gpu_write_bytes)
         cocotb.start_soon(self.fabric.run())
+        cocotb.start_soon(self.gddr.run())
         cocotb.start_soon(self.l1.run())
         cocotb.start_soon(self.monitor())
         await ClockCycles(dut.clk, reset_cycles)
@@ -170,11 +177,43 @@ class Loopback:
             if int(dut.phy_rst_n.value):
                 self.lane_flits["to_host"] += int(dut.device_tx_valid.value)
                 self.lane_flits["to_device"] += int(dut.host_tx_valid.value)
+            self.note_resets()
             running = self.agents_running()
             if self.link_monitor and int(dut.phy_rst_n.value):
                 self.sample_transmit()
                 if running:
                     self.sample_link()
+            if self.link_monitor:
+                self.check_invariants()
+
+    def note_resets(self):
+        for name in ("dev", "host"):
+            low = not int(getattr(self.dut, f"{name}_rst_n").value)
+            if low and not self.resets_in_progress[name] and self.reset_seen[name]:
+                if name == "dev":
+                    self.filter.device_reset()
+                else:
+                    self.filter.host_reset()
+            self.resets_in_progress[name] = low
+
+    def check_invariants(self):
+        """Every cycle: the filter covers each GPU-memory line a host cache may hold, and no such
+        line may sit in a GPU L1 at the same time."""
+        self.invariant_checks += 1
+        held = self.home.device_lines_held()
+        if not held:
+            return
+        if self.filter.trusted:
+            for line in held:
+                if self.filter.covered_since(line) is None:
+                    holders = {h: defs.MOESI_NAMES[s] for h, s in self.home.entry(line).holders.items()}
+                    raise AssertionError(f"cycle {self.cycle}: GPU-memory line {line:#x} held by {holders} "
+                                         f"and not covered by the filter")
+        both = held & self.l1.may_cache
+        if both:
+            line = min(both)
+            raise AssertionError(f"cycle {self.cycle}: GPU-memory line {line:#x} sits in a host cache "
+                                 f"({self.home.entry(line).holders}) while a GPU L1 may cache it")
 
     def agents_running(self):
         """Both agents out of a reset seen by the monitor.
@@ -256,8 +295,10 @@ class Loopback:
             for packet in self.assemblers[direction].take(flit):
                 if direction == "to_host":
                     self.link.to_host(self.cycle, packet)
+                    self.filter.to_host(self.cycle, packet)
                 else:
                     self.link.to_device(self.cycle, packet)
+                    self.filter.to_device(self.cycle, packet)
 
     async def watchdog(self):
         dut = self.dut
@@ -292,6 +333,26 @@ class Loopback:
         arid = self.new_id() if arid is None else arid
         length = (beats << size) - (address % (1 << size))
         return self.axi.init_read(address, length, arid=arid, burst=burst, size=size)
+
+    def gpu_read_line(self, address):
+        return self.axi.init_read(address, defs.LINE_BYTES, arid=self.new_id(), size=6)
+
+    def gpu_write_bytes(self, address, data):
+        return self.axi.init_write(address, data, awid=self.new_id(), size=6)
+
+    async def wait_until(self, condition, limit, what):
+        """Wait for a condition checked once a cycle, failing with `what` after `limit` cycles."""
+        for _ in range(limit):
+            if condition():
+                return
+            await ClockCycles(self.dut.clk, 1)
+        raise AssertionError(f"{what} not seen within {limit} cycles ({self.summary()})")
+
+    async def settle(self, limit=40000):
+        """GPU model, CPU caches, home and proxy all idle, and every GPU transaction answered."""
+        await self.wait_until(lambda: (self.l1.idle() and self.axi.idle() and self.gpu.outstanding() == 0
+                                       and self.sched.idle() and self.home.proxy_idle() and self.gddr.idle()),
+                              limit, "idle GPU, CPUs, home and proxy")
 
     async def wait_cycles(self, cycles):
         await ClockCycles(self.dut.clk, cycles)
@@ -438,7 +499,12 @@ class Loopback:
 
     def summary(self):
         gpu = self.gpu
+        l1 = self.l1
         return (f"reads {gpu.reads_done}/{gpu.read_count}, writes {gpu.writes_done}/{gpu.write_count}, "
+                f"GPU direct reads {l1.direct_reads} writes {l1.direct_writes} L1 hits {l1.l1_hits} "
+                f"through the link {l1.link_reads}+{l1.link_writes}, lookups {l1.lookups} held {l1.held_answers}, "
+                f"recalls {self.filter.recalls_started}/{self.filter.recalls_done}, host requests "
+                f"{self.filter.host_requests} open {self.filter.outstanding_requests()}, proxy open {len(self.home.proxy)}, "
                 f"SLVERR reads {gpu.slverr_reads} writes {gpu.slverr_writes}, link requests {self.link.read_requests} "
                 f"answers {self.link.read_answers}, CPU loads {sum(c.loads for c in self.home.cpus)} stores "
                 f"{sum(c.stores for c in self.home.cpus)}, home {dict(self.home.stats)}")

@@ -43,6 +43,36 @@ event_cover = coverage_section(
     ]),
 )
 
+gpu_memory_cover = coverage_section(
+    CoverPoint("top.gpu_memory.event", xf=lambda name: name, bins=[
+        "lookup_held", "lookup_not_held", "gpu_l1_hit", "gpu_direct_read", "gpu_direct_write",
+        "gpu_read_through_link", "gpu_write_through_link", "cpu_read_proxy", "cpu_claim_proxy",
+        "cpu_write_back_proxy", "recall", "recall_with_dirty_data", "recall_beside_proxy_wait",
+        "line_invalidation", "page_invalidation", "device_flush", "posted_write_lost",
+        "proxy_request_resent", "poisoned_read",
+    ]),
+)
+
+ring_cover = coverage_section(
+    CoverPoint("top.ring.opcode", xf=lambda opcode, irq: opcode, bins=[1, 2, 3]),
+    CoverPoint("top.ring.irq", xf=lambda opcode, irq: irq, bins=[True, False]),
+    CoverCross("top.ring.opcode_x_irq", items=["top.ring.opcode", "top.ring.irq"]),
+)
+
+flush_cover = coverage_section(
+    CoverPoint("top.flush.granule", xf=lambda granule, size: granule, bins=[0, 1, 2, 3]),
+    CoverPoint("top.flush.size", xf=lambda granule, size: size, bins=[0, 1]),
+    CoverCross("top.flush.granule_x_size", items=["top.flush.granule", "top.flush.size"]),
+)
+
+ring_event_cover = coverage_section(
+    CoverPoint("top.ring.event", xf=lambda name: name, bins=[
+        "wrap_around", "full_ring", "malformed", "fetch_error", "restart", "completion_irq",
+        "drain_under_traffic", "fence_after_flush", "device_reset_mid_flush", "host_reset_mid_flush",
+        "reads_in_flight_at_flush", "ring_line_recalled",
+    ]),
+)
+
 
 @read_cover
 def sample_read(burst, accepted, granule):
@@ -66,6 +96,26 @@ def sample_epoch(pending):
 
 @event_cover
 def sample_event(name):
+    pass
+
+
+@gpu_memory_cover
+def sample_gpu_memory(name):
+    pass
+
+
+@ring_cover
+def sample_ring_command(opcode, irq):
+    pass
+
+
+@flush_cover
+def sample_flush(granule, size):
+    pass
+
+
+@ring_event_cover
+def sample_ring_event(name):
     pass
 
 
@@ -94,6 +144,18 @@ class Coverage:
 
     def epoch(self, pending):
         sample_epoch(pending)
+
+    def gpu_memory(self, name):
+        sample_gpu_memory(name)
+
+    def ring_command(self, opcode, irq):
+        sample_ring_command(opcode, irq)
+
+    def flush(self, granule, size):
+        sample_flush(granule, size)
+
+    def ring_event(self, name):
+        sample_ring_event(name)
 
 
 def export(name):

@@ -388,6 +388,20 @@ class Loopback:
     def cpu_lines(self, count, base=0):
         return [CPU_BASE_LINE + base + i for i in range(count)]
 
+    def gpu_lines(self, count, base=0):
+        return [GPU_BASE_LINE + base + i for i in range(count)]
+
+    @staticmethod
+    def set_lines(filter_entries, set_index, regions, lines_per_region=1, first_region=0):
+        """GPU-memory lines in `regions` regions that all fall in one filter set."""
+        sets = filter_entries // defs.FILTER_WAYS
+        base_region = GPU_BASE_LINE // defs.REGION_LINES
+        lines = []
+        for index in range(first_region, first_region + regions):
+            region = base_region + set_index + index * sets
+            lines.extend(region * defs.REGION_LINES + offset for offset in range(lines_per_region))
+        return lines
+
     def failed_reads(self):
         """Reads answered SLVERR other than the bursts the slave must reject."""
         return self.gpu.slverr_reads - self.gpu.rejected_reads
@@ -495,6 +509,24 @@ class Loopback:
             self.coverage.event("write_slverr_link_down")
         if self.gpu.sectors_beyond_need:
             self.coverage.event("sectors_discarded_granule")
+        l1 = self.l1
+        counts = {
+            "lookup_held": l1.held_answers, "lookup_not_held": l1.free_answers, "gpu_l1_hit": l1.l1_hits,
+            "gpu_direct_read": l1.direct_reads, "gpu_direct_write": l1.direct_writes,
+            "gpu_read_through_link": l1.link_reads, "gpu_write_through_link": l1.link_writes,
+            "cpu_read_proxy": stats[f"proxy_op{defs.FAB_MEM_RD}"],
+            "cpu_claim_proxy": stats[f"proxy_op{defs.FAB_MEM_CLAIM}"],
+            "cpu_write_back_proxy": stats[f"proxy_op{defs.FAB_MEM_WR}"],
+            "recall": self.filter.recalls_done, "recall_with_dirty_data": stats["recalls_with_dirty_data"],
+            "recall_beside_proxy_wait": stats["recalls_beside_proxy_wait"],
+            "line_invalidation": l1.invalidations - len(l1.page_invalidations),
+            "page_invalidation": len(l1.page_invalidations), "device_flush": self.home.flushes_done,
+            "posted_write_lost": stats["posted_writes_lost"], "proxy_request_resent": stats["proxy_requests_resent"],
+            "poisoned_read": stats["poisoned_reads"],
+        }
+        for event, count in counts.items():
+            if count:
+                self.coverage.gpu_memory(event)
         export(name)
 
     def summary(self):

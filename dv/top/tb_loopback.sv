@@ -1,8 +1,13 @@
 // Loopback testbench: device agent and host agent joined through a PHY model
 `include "rk_defs.vh"
 
+// The second configuration cuts the filter to 64 entries, so recalls never stop
+`ifndef RK_TB_FILTER_ENTRIES
+`define RK_TB_FILTER_ENTRIES 8192
+`endif
+
 module tb_loopback #(
-    parameter int FILTER_ENTRIES = 8192,
+    parameter int FILTER_ENTRIES = `RK_TB_FILTER_ENTRIES,
     parameter int CACHE_BYTES = 524288
 ) (
     input logic clk,

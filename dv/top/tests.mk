@@ -43,3 +43,44 @@ perf_hit_FILES  := $(TOP_FILES)
 perf_hit_MODULE := test_perf_hit
 perf_hit_DIR    := dv/top
 perf_hit_SEED   := 17
+
+# The same top with the remote filter cut to 64 entries
+TOP_FILTER64_FILES := rtl/device_agent.f rtl/host_agent.f dv/macros/macros.f dv/top/tb_filter64.f
+
+TEST_GROUPS += top_gpu_memory top_ring top_corners top_agent_reset perf_proxy perf_filter
+
+top_gpu_memory_TOP    := tb_loopback
+top_gpu_memory_FILES  := $(TOP_FILTER64_FILES)
+top_gpu_memory_MODULE := test_gpu_memory
+top_gpu_memory_DIR    := dv/top
+top_gpu_memory_SEED   := 21
+
+top_ring_TOP    := tb_loopback
+top_ring_FILES  := $(TOP_FILTER64_FILES)
+top_ring_MODULE := test_ring
+top_ring_DIR    := dv/top
+top_ring_SEED   := 22
+
+top_corners_TOP    := tb_loopback
+top_corners_FILES  := $(TOP_FILTER64_FILES)
+top_corners_MODULE := test_corners
+top_corners_DIR    := dv/top
+top_corners_SEED   := 23
+
+top_agent_reset_TOP    := tb_loopback
+top_agent_reset_FILES  := $(TOP_FILTER64_FILES)
+top_agent_reset_MODULE := test_agent_reset
+top_agent_reset_DIR    := dv/top
+top_agent_reset_SEED   := 24
+
+perf_proxy_TOP    := tb_loopback
+perf_proxy_FILES  := $(TOP_FILES)
+perf_proxy_MODULE := test_perf_proxy
+perf_proxy_DIR    := dv/top
+perf_proxy_SEED   := 25
+
+perf_filter_TOP    := tb_loopback
+perf_filter_FILES  := $(TOP_FILTER64_FILES)
+perf_filter_MODULE := test_perf_filter
+perf_filter_DIR    := dv/top
+perf_filter_SEED   := 26

@@ -10,6 +10,8 @@ rtl/common/rk_fifo_ram.v
 rtl/common/rk_arb_rr.v
 rtl/common/rk_credit_counter.v
 rtl/common/rk_popcount8.v
+rtl/common/rk_agent_regs_counter.v
+rtl/common/rk_agent_regs_log.v
 rtl/common/rk_agent_regs.v
 rtl/link/rk_crc32.v
 rtl/link/rk_link_rx.v
@@ -39,4 +41,12 @@ rtl/device/rk_distributor_read.v
 rtl/device/rk_distributor_write.v
 rtl/device/rk_distributor.v
 rtl/device/rk_gpu_port.v
+rtl/device/rk_filter.v
+rtl/device/rk_host_handler_intake.v
+rtl/device/rk_host_handler_table.v
+rtl/device/rk_host_handler_write.v
+rtl/device/rk_host_handler_read.v
+rtl/device/rk_host_handler.v
+rtl/device/rk_mem_arb.v
+rtl/device/rk_maint.v
 rtl/device/rk_device_agent.v

@@ -17,6 +17,7 @@
 `define RK_REGION_ADDR_W 42
 `define RK_REGION_LINES 8
 `define RK_PAGE_OFFSET_W 12
+`define RK_PAGE_64K_OFFSET_W 16
 
 // GPU AXI4 ports
 `define RK_AXI_ADDR_W 52
@@ -362,6 +363,31 @@
 `define RK_LOG_CLASS_W 3
 // Counter snapshot: every counter also reads at its offset plus this
 `define RK_REG_SNAPSHOT_OFFSET 12'h200
+// Register fields
+`define RK_STATUS_LINK_UP 0
+`define RK_STATUS_FILTER_TRUSTED 1
+`define RK_STATUS_RING_BUSY 2
+`define RK_IRQ_W 7
+`define RK_IRQ_LINK_DOWN 0
+`define RK_IRQ_LINK_ERROR 1
+`define RK_IRQ_PROTOCOL_ERROR 2
+`define RK_IRQ_RING_COMPLETE 3
+`define RK_IRQ_RING_ERROR 4
+`define RK_IRQ_MEMORY_ERROR 5
+`define RK_IRQ_POISON 6
+`define RK_CNT_SNAPSHOT 0
+`define RK_CNT_CLEAR 1
+`define RK_LOG_CODE_W 8
+`define RK_LOG_VALID 31
+`define RK_RING_BASE_ALIGN_W 6
+`define RK_RING_LOG_SIZE_MIN 5'd1
+`define RK_RING_LOG_SIZE_MAX 5'd16
+`define RK_RING_ENABLE 0
+`define RK_RING_RESTART 1
+`define RK_RING_STOPPED 2
+`define RK_RING_ERROR_VALID 31
+`define RK_RING_ERROR_CAUSE 19:16
+`define RK_RING_ERROR_INDEX 15:0
 `define RK_ID_DEVICE 32'h524B_4441
 `define RK_ID_HOST 32'h524B_4841
 `define RK_VERSION 32'h0001_0000

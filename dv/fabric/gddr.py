@@ -29,7 +29,7 @@ class Gddr:
     Contents start as the memory model's initial image of each line, so a line
     nobody wrote reads as the model's first version. Lines in `error_lines`, or
     a random share of bursts at `error_rate`, are answered SLVERR, and an
-    erroring write leaves memory unchanged.
+    erroring write leaves memory unchanged. `write_error_lines` fails writes alone.
     """
 
     def __init__(self, dut, seed, latency=40, jitter=8, ready_rate=0.8, valid_rate=0.85, prefix="m_axi",
@@ -45,6 +45,7 @@ class Gddr:
         self.reset_name = reset_name
         self.lines = {}
         self.error_lines = set()
+        self.write_error_lines = set()
         self.error_rate = 0.0
         self.cycle = 0
         self.reads_done = 0
@@ -85,9 +86,11 @@ class Gddr:
         for offset, value in written.items():
             image[offset] = value
 
-    def fails(self, addr):
-        return (addr >> defs.LINE_SHIFT) in self.error_lines or (self.error_rate and
-                                                                self.rng.random() < self.error_rate)
+    def fails(self, addr, write=False):
+        line = addr >> defs.LINE_SHIFT
+        if (line in self.write_error_lines) if write else (line in self.error_lines):
+            return True
+        return bool(self.error_rate) and self.rng.random() < self.error_rate
 
     # ports
 
@@ -153,7 +156,9 @@ class Gddr:
             self.signal("bresp").value = answer.resp
 
     def sample(self):
-        value = lambda name: int(self.signal(name).value)
+        def value(name):
+            return int(self.signal(name).value)
+
         if value("arvalid") and value("arready"):
             self.take_read(value("arid"), value("araddr"), value("arlen") + 1, value("arsize"))
         if value("awvalid") and value("awready"):
@@ -202,7 +207,7 @@ class Gddr:
             raise AssertionError(f"GDDR write ID {burst.ident:#x}: WLAST missing on beat {burst.beats - 1}")
         self.write_addresses.popleft()
         burst.ready_cycle = self.cycle + self.delay()
-        if self.fails(burst.addr):
+        if self.fails(burst.addr, write=True):
             burst.resp = defs.RESP_SLVERR
             self.write_errors += 1
         else:

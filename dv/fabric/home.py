@@ -990,6 +990,10 @@ class Home:
         """A load by one CPU cache; the line image (or None if poisoned) is appended to result."""
         return self._directed(self.cpu_by_name[name].read(line, result))
 
+    def cpu_store_line(self, name, line):
+        """A store of every byte of a line, with ownership taken by MemClaim where no cache holds it."""
+        return self._directed(self.cpu_by_name[name].store_whole_line(line))
+
     def cpu_flush(self, name, line):
         """One CPU cache gives up a line, writing it back if dirty."""
         cpu = self.cpu_by_name[name]

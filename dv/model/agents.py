@@ -66,6 +66,7 @@ class GpuPortModel:
         self.granule = 0
         self.sectors_beyond_need = 0
         self.rejected_reads = 0
+        self.finished_reads = []
 
     # link state as the test sees it
 
@@ -142,6 +143,7 @@ class GpuPortModel:
         record.done = True
         record.done_cycle = cycle
         self.reads_done += 1
+        self.finished_reads.append(record)
         if record.accepted:
             self.open_reads[record.burst.line].remove(record)
         responses = {resp for _, resp in record.beats}

@@ -37,6 +37,8 @@ class FilterModel:
         self.write_answers = 0
         self.parked_seen = 0
         self.flush_done_cycle = None
+        self.freed_regions = []
+        self.writes_open_at_flush_done = []
         self.events = []
 
     # queries
@@ -105,11 +107,13 @@ class FilterModel:
                 return
             region, _, _ = recall
             self.covered.pop(region, None)
+            self.freed_regions.append((cycle, region))
             self.resend_allowed.discard(header.tag)
             self.recalls_done += 1
         elif op == defs.OP_DEVICE_FLUSH_DONE:
             self.trusted = True
             self.flush_done_cycle = cycle
+            self.writes_open_at_flush_done = sorted(self.writes)
 
     def to_host(self, cycle, packet):
         header = packet.header
@@ -157,3 +161,5 @@ class FilterModel:
         if self.requests or self.writes:
             raise CheckError(f"host requests never answered: reads/claims {sorted(self.requests)}, "
                              f"writes {sorted(self.writes)}")
+        if self.recalls:
+            raise CheckError(f"recalls never acknowledged: tags {sorted(self.recalls)}")

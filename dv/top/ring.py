@@ -45,9 +45,9 @@ class Ring:
         self.irq_cycles = []
         self.complete_bit = self.regs.field("IRQ_RING_COMPLETE", IRQ_RING_COMPLETE)
         self.error_bit = self.regs.field("IRQ_RING_ERROR", IRQ_RING_ERROR)
-        self.enable_bit = self.regs.field("RING_CONTROL_ENABLE", RING_ENABLE)
-        self.restart_bit = self.regs.field("RING_CONTROL_RESTART", RING_RESTART)
-        self.stopped_bit = self.regs.field("RING_CONTROL_STOPPED", RING_STOPPED)
+        self.enable_bit = self.regs.field("RING_ENABLE", RING_ENABLE)
+        self.restart_bit = self.regs.field("RING_RESTART", RING_RESTART)
+        self.stopped_bit = self.regs.field("RING_STOPPED", RING_STOPPED)
 
     async def setup(self, enable=True, irq_enable=True):
         await self.regs.write("RING_CONTROL", 0)

@@ -1,0 +1,197 @@
+"""One agent reset alone in the middle of every use case, with an access on every port right after."""
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from env import CPU_BASE_LINE, Loopback, scale
+from ring import Ring, page_flush
+from test_corners import cpu_flush, cpu_read, cpu_write, gpu_op_done, random_bytes, start
+from test_gpu_memory import gpu_traffic, mixed_lines
+from test_reads import random_read
+from test_ring import RING_LINE, PageReads
+from dv.model import defs
+
+TIMEOUT_US = 4000
+RESET_CYCLES = 12
+
+
+async def cpu_memory_traffic(env, lines, count):
+    """Use cases 1 and 3: GPU reads and masked writes of CPU memory."""
+    rng = env.rng
+    for _ in range(count):
+        random_read(env, rng, lines)
+        if rng.random() < 0.2:
+            line = rng.choice(lines)
+            env.write((line << defs.LINE_SHIFT) + rng.randrange(96), bytes(rng.getrandbits(8) for _ in range(8)))
+        await env.wait_cycles(rng.randint(1, 6))
+
+
+async def all_use_cases(env, ring):
+    """Traffic of use cases 1 to 4 at once; returns the tasks and the GPU-memory lines."""
+    gpu_lines = mixed_lines(env, regions=100)
+    cpu_lines = env.cpu_lines(32, base=0x2400)
+    env.home.start_cpus(gpu_lines + cpu_lines, operations=int(60 * scale()), store_lines=gpu_lines + cpu_lines[:8],
+                        think=30, skip_gpu_writes=True)
+    tasks = [cocotb.start_soon(gpu_traffic(env, gpu_lines, int(300 * scale()))),
+             cocotb.start_soon(cpu_memory_traffic(env, cpu_lines, int(150 * scale())))]
+    page_line = CPU_BASE_LINE + 0x3000
+    reads = PageReads(env, page_line, defs.CMD_SIZE_4K, gap=8)
+    await env.wait_cycles(200)
+    await ring.post(page_flush(page_line << defs.LINE_SHIFT, irq=False))
+    return tasks, reads, gpu_lines
+
+
+async def reset_agent(env, name, hold=RESET_CYCLES):
+    """Hold one agent in reset, then offer an access on each of its ports in its first cycle out of it."""
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    getattr(dut, f"{name}_rst_n").value = 0
+    if name == "dev":
+        env.gpu.device_reset()
+    env.gpu.link_disrupted()
+    env.coverage.event("device_reset_in_traffic" if name == "dev" else "host_reset_in_traffic")
+    await env.wait_cycles(hold)
+    line = env.cpu_lines(1, base=0x2500)[0]
+    queued = [env.read(line << defs.LINE_SHIFT, 1, 4),
+              env.write((line + 1) << defs.LINE_SHIFT, bytes(env.rng.getrandbits(8) for _ in range(16)))]
+    env.l1.lookup_rate = 1.0
+    await FallingEdge(dut.clk)
+    getattr(dut, f"{name}_rst_n").value = 1
+    await RisingEdge(dut.clk)
+    prefix = "dev_apb" if name == "dev" else "host_apb"
+    value, error, waits = await env.apb_access(prefix, defs.REG_ID)
+    expected = defs.ID_DEVICE if name == "dev" else defs.ID_HOST
+    assert (value, error, waits) == (expected, 0, 0), \
+        f"APB read of ID in the first cycle after the {name} reset: {value:#x} pslverr {error}, {waits} waits"
+    env.coverage.event("access_first_cycle_after_device_reset" if name == "dev"
+                       else "access_first_cycle_after_host_reset")
+    await env.wait_cycles(16)
+    env.l1.lookup_rate = 0.05
+    await env.wait_link_up()
+    return queued
+
+
+async def finish_use_cases(env, tasks, reads, ring, limit=120000):
+    for task in tasks:
+        await task
+    reads.running = False
+    await reads.task
+    await env.drain(limit=limit)
+    await env.settle(limit=limit)
+    env.filter.check_quiet()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def device_reset_in_all_use_cases(dut):
+    """The device agent is reset under traffic of use cases 1 to 4. Lookups answer host-held until
+    DeviceFlushDone, which comes only after every pre-reset host copy of GPU memory is flushed and its
+    writes are done; the ring comes back disabled, and traffic after bring-up succeeds."""
+    env = await start(dut)
+    ring = Ring(env, RING_LINE, 3)
+    await ring.setup()
+    tasks, reads, _ = await all_use_cases(env, ring)
+    await env.wait_cycles(400)
+    await reset_agent(env, "dev")
+    await env.wait_until(lambda: env.filter.trusted, 60000, "DeviceFlushDone after the device reset")
+    assert env.home.flushes_done, "the home never flushed the host caches"
+    assert await ring.regs.read("RING_CONTROL") & ring.enable_bit == 0, "ring enabled after the device reset"
+    await finish_use_cases(env, tasks, reads, ring)
+    before = env.failed_reads()
+    for _ in range(int(40 * scale())):
+        random_read(env, env.rng, env.cpu_lines(32, base=0x2400))
+    await env.drain()
+    assert env.failed_reads() == before, "SLVERR after the link came back up"
+    env.finish("device_reset_in_all_use_cases")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def host_reset_in_all_use_cases(dut):
+    """The host agent is reset under traffic of use cases 1 to 4. GPU transactions on the link fail, the
+    device keeps its filter and sends its recalls again, lines with lost posted writes are poisoned at the
+    home, the running flush still completes, and traffic after bring-up succeeds."""
+    env = await start(dut)
+    ring = Ring(env, RING_LINE, 3)
+    await ring.setup()
+    tasks, reads, _ = await all_use_cases(env, ring)
+    await env.wait_until(lambda: env.filter.recalls, 20000, "a recall in flight")
+    await reset_agent(env, "host")
+    await env.wait_cycles(50)
+    await finish_use_cases(env, tasks, reads, ring)
+    await ring.wait_done(1, limit=60000)
+    env.coverage.ring_event("host_reset_mid_flush")
+    dut._log.info(f"after the host reset: {env.summary()}")
+    env.finish("host_reset_in_all_use_cases")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def reset_device_flush_done_order(dut):
+    """A CPU holds D Modified and the device agent is reset; the flush writes D back through the proxy,
+    DeviceFlushDone arrives only after its MemWriteDone, and a GPU read of D from GDDR then returns the
+    CPU data. A second round resets the device just after MemReadData(D) reaches the host agent."""
+    env = await start(dut)
+    line = env.gpu_lines(1, base=0x3000)[0]
+    await cpu_write(env, "cpu1", line, random_bytes(env, 32, 32))
+    await reset_agent(env, "dev")
+    await env.wait_until(lambda: env.filter.trusted, 60000, "DeviceFlushDone")
+    assert not env.filter.writes_open_at_flush_done, \
+        f"DeviceFlushDone reached the device with MemWrites {env.filter.writes_open_at_flush_done} open"
+    assert line not in env.home.device_lines_held(), "the flush left D in a CPU cache"
+    await env.drain()
+    await gpu_op_done(env, env.l1.read(line), "GPU read of D")
+    answers = env.filter.answers
+    result = []
+    loading = env.home.cpu_read("cpu2", line + 1, result)
+    await env.wait_until(lambda: env.filter.answers > answers, 30000, "MemReadData of the second line")
+    await reset_agent(env, "dev", hold=2)
+    await env.wait_until(lambda: env.filter.trusted and loading.fired, 60000, "DeviceFlushDone and the load")
+    assert line + 1 not in env.home.device_lines_held(), "the flush missed a line granted before the reset"
+    await env.settle()
+    env.filter.check_quiet()
+    env.finish("reset_device_flush_done_order")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def reset_host_while_device_holds_request(dut):
+    """The host agent is reset while the device's tracker holds a MemRead (GDDR answers in 300 cycles):
+    the orphaned tracker sends nothing, the home's request is sent again, and the CPU load completes."""
+    env = await start(dut, gddr_latency=300)
+    line = env.gpu_lines(1, base=0x3100)[0]
+    result = []
+    loading = env.home.cpu_read("cpu0", line, result)
+    await env.wait_until(lambda: env.filter.requests, 20000, "MemRead at the device")
+    await reset_agent(env, "host")
+    await env.wait_until(lambda: loading.fired, 60000, "CPU load after the host reset")
+    assert result and result[0] is not None, "the CPU load failed"
+    assert env.home.stats["proxy_requests_resent"], "the home never sent its MemRd again"
+    await env.settle()
+    env.filter.check_quiet()
+    env.finish("reset_host_while_device_holds_request")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def reset_host_loses_posted_write(dut):
+    """A CPU claims D, writes it and evicts it. The host agent is reset between MemWrAccept and
+    MemWrRetired, so the home poisons D: CPU reads fail until a CPU rewrites all of D, and a GPU read
+    through the link gets SLVERR."""
+    env = await start(dut, gddr_latency=200)
+    line = env.gpu_lines(1, base=0x3200)[0]
+    claimed = env.home.cpu_store_line("cpu0", line)
+    await env.wait_until(lambda: claimed.fired, 30000, "MemClaim and whole-line store")
+    await cpu_write(env, "cpu0", line, random_bytes(env, 16, 16))
+    evicted = env.home.cpu_flush("cpu0", line)
+    await env.wait_until(lambda: evicted.fired, 30000, "MemWrAccept of the eviction")
+    await reset_agent(env, "host", hold=4)
+    assert env.home.entry(line).poisoned, "the home did not poison D"
+    assert await cpu_read(env, "cpu1", line) is None, "a CPU read of poisoned D returned data"
+    read = env.read(line << defs.LINE_SHIFT, 2, 6)
+    await read.wait()
+    assert read.data.resp != 0, "a GPU read of poisoned D through the link returned OKAY"
+    await env.drain()
+    done = env.home.cpu_store_line("cpu2", line)
+    await env.wait_until(lambda: done.fired, 30000, "whole-line store to D")
+    assert not env.home.entry(line).poisoned, "a whole-line store left D poisoned"
+    assert await cpu_read(env, "cpu3", line) is not None
+    await cpu_flush(env, "cpu3", line)
+    await env.settle()
+    env.filter.check_quiet()
+    env.finish("reset_host_loses_posted_write")

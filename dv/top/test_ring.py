@@ -1,0 +1,383 @@
+"""Maintenance ring at the loopback top: page flushes under GPU reads, drains, fences and ring errors."""
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from env import CPU_BASE_LINE, GPU_BASE_LINE, Loopback, scale
+from ring import Ring, fence, filter_drain, page_flush, command, STATUS_RING_BUSY
+from test_gpu_memory import mixed_lines
+from dv.model import defs
+
+TIMEOUT_US = 4000
+RING_LINE = GPU_BASE_LINE + 0x8000
+PAGE_LINES = {defs.CMD_SIZE_4K: 32, defs.CMD_SIZE_64K: 512}
+
+
+class PageReads:
+    """GPU reads of random sectors of one CPU page, kept in flight until stopped."""
+
+    def __init__(self, env, page_line, size, lines_used=24, gap=3):
+        self.env = env
+        span = PAGE_LINES[size]
+        self.lines = [page_line + (i * span) // lines_used for i in range(lines_used)]
+        self.gap = gap
+        self.running = True
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        env = self.env
+        while self.running:
+            line = env.rng.choice(self.lines)
+            sectors = env.rng.randint(1, 8)
+            first = env.rng.randint(0, 8 - sectors)
+            env.read((line << defs.LINE_SHIFT) + 16 * first, sectors, 4)
+            await env.wait_cycles(env.rng.randint(1, self.gap))
+
+    def records(self):
+        lines = set(self.lines)
+        return [r for r in self.env.gpu.finished_reads if r.burst.line in lines]
+
+
+class FlushStores:
+    """CPU stores to the flushed page, started in the cycle the completion interrupt is seen."""
+
+    def __init__(self, env, lines, count=16):
+        self.env = env
+        self.lines = lines
+        self.count = count
+        self.seen = None
+        self.events = []
+
+    def on_rise(self, cycle):
+        if self.seen is not None:
+            return
+        self.seen = cycle
+        env = self.env
+        for _ in range(self.count):
+            line = env.rng.choice(self.lines)
+            cpu = env.rng.choice(env.home.cpus).name
+            written = {env.rng.randrange(defs.LINE_BYTES): env.rng.getrandbits(8) for _ in range(4)}
+            self.events.append(env.home.cpu_write(cpu, line, written))
+
+
+def check_flush(env, reads, completion, page_line, size, started):
+    """No read of the page accepted before completion returns after it, and the page was invalidated
+    in the GPU L1s between the command's post and its completion."""
+    late = [r for r in reads.records() if r.cycle < completion and r.done_cycle > completion]
+    assert not late, (f"{len(late)} reads of the page accepted before completion (cycle {completion}) returned "
+                      f"after it, the first accepted at cycle {late[0].cycle} and done at {late[0].done_cycle}")
+    open_reads = [r for queue in env.gpu.reads.values() for r in queue
+                  if r.burst.line in set(reads.lines) and r.cycle < completion]
+    assert not open_reads, f"{len(open_reads)} reads accepted before completion are still open"
+    page_size = defs.INVAL_PAGE_4K if size == defs.CMD_SIZE_4K else defs.INVAL_PAGE_64K
+    invalidations = [c for c, line, s in env.l1.page_invalidations
+                     if line == page_line and s == page_size and started <= c <= completion]
+    assert invalidations, f"no {PAGE_LINES[size]}-line invalidation of page {page_line:#x} before completion"
+
+
+async def flush_one_page(env, ring, stores, page_line, size, settle=200):
+    """Post a flush of a CPU page while GPU reads of it are in flight and wait for its interrupt."""
+    reads = PageReads(env, page_line, size)
+    stores.lines = reads.lines
+    stores.seen = None
+    await env.wait_cycles(settle)
+    started = env.cycle
+    index = ring.tail
+    await ring.post(page_flush(page_line << defs.LINE_SHIFT, size))
+    env.coverage.ring_command(defs.CMD_PAGE_FLUSH, True)
+    await env.wait_until(lambda: stores.seen is not None, 40000, f"completion interrupt of flush {index}")
+    completion = stores.seen
+    await env.wait_cycles(200)
+    reads.running = False
+    await reads.task
+    await env.wait_until(lambda: all(e.fired for e in stores.events), 40000, "CPU stores after the flush")
+    await env.drain(limit=40000)
+    check_flush(env, reads, completion, page_line, size, started)
+    in_flight = [r for r in reads.records() if r.cycle < started and r.done_cycle > started]
+    if in_flight:
+        env.coverage.ring_event("reads_in_flight_at_flush")
+    await ring.clear_irq()
+    return completion
+
+
+async def start_ring(env, log_size=3, watch=None):
+    ring = Ring(env, RING_LINE, log_size)
+    await ring.setup()
+    cocotb.start_soon(ring.watch_irq(watch))
+    return ring
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def page_flush_every_granule(dut):
+    """A PAGE_FLUSH of a CPU page at each granule, 4 KB and 64 KB pages in turn, posted by CPU stores to
+    the ring while GPU reads of the page are in flight; CPU stores to the page start at completion."""
+    env = Loopback(dut, ddr_latency=80)
+    await env.start()
+    stores = FlushStores(env, [])
+    ring = await start_ring(env, watch=stores.on_rise)
+    for granule in range(4):
+        for size in (defs.CMD_SIZE_4K, defs.CMD_SIZE_64K):
+            await env.set_granule(granule)
+            page_line = CPU_BASE_LINE + 0x4000 + 512 * (2 * granule + size)
+            await flush_one_page(env, ring, stores, page_line, size)
+            env.coverage.flush(granule, size)
+    assert env.filter.freed_regions, "the ring's lines were never recalled from the CPU caches"
+    env.coverage.ring_event("ring_line_recalled")
+    env.coverage.ring_event("completion_irq")
+    env.finish("page_flush_every_granule")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ring_wrap_and_full(dut):
+    """A ring of four commands posted full (three), then in batches of one to three until the indices
+    have wrapped five times; RING_DONE follows each batch and every command with IRQ raises it."""
+    env = Loopback(dut)
+    await env.start()
+    ring = await start_ring(env, log_size=2)
+    posted = 0
+    await ring.post(fence(), fence(irq=False), fence())
+    posted += 3
+    env.coverage.ring_event("full_ring")
+    await ring.wait_done(posted)
+    assert await ring.regs.read("RING_HEAD") & 0xFFFF == posted % ring.size
+    while posted < 20:
+        batch = env.rng.randint(1, 3)
+        await ring.post(*[fence(irq=env.rng.random() < 0.5) for _ in range(batch)])
+        posted += batch
+        await ring.wait_done(posted)
+    env.coverage.ring_event("wrap_around")
+    env.coverage.ring_command(defs.CMD_FENCE, True)
+    env.coverage.ring_command(defs.CMD_FENCE, False)
+    assert not await ring.regs.read("RING_CONTROL") & ring.stopped_bit
+    env.finish("ring_wrap_and_full")
+
+
+MALFORMED = [
+    ("unknown opcode", command(7)),
+    ("non-zero reserved bit", command(defs.CMD_FENCE, reserved=1 << 200)),
+    ("page not aligned", page_flush((CPU_BASE_LINE << defs.LINE_SHIFT) + 0x800)),
+    ("64 KB page not aligned", page_flush((CPU_BASE_LINE << defs.LINE_SHIFT) + 0x1000, size=defs.CMD_SIZE_64K)),
+    ("drain range not aligned", filter_drain((GPU_BASE_LINE << defs.LINE_SHIFT) + 0x80,
+                                             (GPU_BASE_LINE << defs.LINE_SHIFT) + 0x1000)),
+    ("LIMIT not above ADDR", filter_drain((GPU_BASE_LINE << defs.LINE_SHIFT) + 0x1000,
+                                          (GPU_BASE_LINE << defs.LINE_SHIFT) + 0x1000)),
+]
+
+
+async def expect_stopped(env, ring, index, cause):
+    await env.wait_until(lambda: int(env.dut.dev_irq.value), 20000, f"ring error interrupt at command {index}")
+    control = await ring.regs.read("RING_CONTROL")
+    error = await ring.regs.read("RING_ERROR")
+    status = await ring.regs.read("IRQ_STATUS")
+    assert control & ring.stopped_bit, f"RING_CONTROL {control:#x}: not stopped at command {index}"
+    expected = (1 << 31) | (cause << 16) | (index % ring.size)
+    assert error == expected, f"RING_ERROR {error:#x}, expected {expected:#x}"
+    assert status & ring.error_bit, f"IRQ_STATUS {status:#x} without RING_ERROR"
+    assert await ring.done_index() == index % ring.size, "RING_DONE moved past the failed command"
+    code = await env.register(env.dev_apb, 0x100 + 0x10 * 3)
+    assert code >> 31 and code & 0xFF == cause, f"ring error log CODE {code:#x}, cause {cause} expected"
+    low = await env.register(env.dev_apb, 0x100 + 0x10 * 3 + 4)
+    assert low == index % ring.size, f"ring error log ADDR_LO {low}, index {index % ring.size} expected"
+    await env.dev_apb.write(0x100 + 0x10 * 3, bytes(4))
+
+
+async def restart(env, ring):
+    await ring.clear_irq()
+    await ring.regs.write("RING_CONTROL", ring.enable_bit | ring.restart_bit)
+    env.coverage.ring_event("restart")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def malformed_commands(dut):
+    """Each malformed command stops the ring at its index with cause 1, and once rewritten as a FENCE
+    by a CPU store, RESTART runs it and the command behind it."""
+    env = Loopback(dut)
+    await env.start()
+    ring = await start_ring(env, log_size=3)
+    for name, data in MALFORMED:
+        index = ring.tail
+        await ring.post(data, fence(irq=False))
+        await expect_stopped(env, ring, index, defs.RING_ERR_MALFORMED)
+        dut._log.info(f"{name}: stopped at {index}")
+        await ring.store(index, fence(irq=False))
+        await restart(env, ring)
+        await ring.wait_done(index + 2)
+    env.coverage.ring_event("malformed")
+    env.finish("malformed_commands")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def fetch_error(dut):
+    """An error response to a command fetch stops the ring with cause 2; RESTART fetches it again."""
+    env = Loopback(dut)
+    await env.start()
+    ring = await start_ring(env, log_size=3)
+    await ring.post(fence(irq=False))
+    await ring.wait_done(1)
+    index = ring.tail
+    line = ring.slot_address(index) >> defs.LINE_SHIFT
+    env.gddr.error_lines.add(line)
+    await ring.post(fence(irq=False))
+    await expect_stopped(env, ring, index, defs.RING_ERR_FETCH)
+    env.gddr.error_lines.discard(line)
+    await restart(env, ring)
+    await ring.wait_done(index + 1)
+    env.coverage.ring_event("fetch_error")
+    env.finish("fetch_error")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def completion_interrupt(dut):
+    """A command with IRQ sets IRQ_STATUS.RING_COMPLETE and raises irq until the bit is written one;
+    a command without IRQ completes silently."""
+    env = Loopback(dut)
+    await env.start()
+    ring = await start_ring(env, log_size=3)
+    await ring.post(fence(irq=False))
+    await ring.wait_done(1)
+    await env.wait_cycles(20)
+    status = await ring.regs.read("IRQ_STATUS")
+    assert not status & ring.complete_bit and not int(dut.dev_irq.value), \
+        f"completion without IRQ flag raised it (IRQ_STATUS {status:#x})"
+    await ring.post(fence())
+    await env.wait_until(lambda: int(dut.dev_irq.value), 20000, "completion interrupt")
+    status = await ring.regs.read("IRQ_STATUS")
+    assert status & ring.complete_bit, f"irq high with IRQ_STATUS {status:#x}"
+    assert await ring.done_index() == 2
+    await ring.clear_irq()
+    await env.wait_cycles(2)
+    assert not int(dut.dev_irq.value), "irq still high after RING_COMPLETE was cleared"
+    await ring.regs.write("IRQ_ENABLE", 0)
+    await ring.post(fence())
+    await ring.wait_done(3)
+    assert await ring.regs.read("IRQ_STATUS") & ring.complete_bit
+    assert not int(dut.dev_irq.value), "irq high with RING_COMPLETE not enabled"
+    env.coverage.ring_event("completion_irq")
+    env.finish("completion_interrupt")
+
+
+def region_range(lines):
+    regions = sorted({line // defs.REGION_LINES for line in lines})
+    return regions[0], regions[-1] + 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def filter_drain_under_traffic(dut):
+    """FILTER_DRAIN of half the GPU memory the CPUs use, with the 64-entry filter kept full by CPU traffic
+    to the other half: at completion no line of the range is covered, and none is held by a host cache."""
+    env = Loopback(dut)
+    await env.start()
+    ring = await start_ring(env, log_size=3)
+    lines = mixed_lines(env, regions=96)
+    boundary = (lines[0] // defs.REGION_LINES + 48) * defs.REGION_LINES
+    drained = [line for line in lines if line < boundary]
+    kept = [line for line in lines if line >= boundary]
+    env.home.start_cpus(drained + kept, operations=int(40 * scale()), store_lines=lines, think=20)
+    await env.wait_until(env.sched.idle, 60000, "first CPU traffic")
+    env.home.start_cpus(kept, operations=int(60 * scale()), store_lines=kept, think=20)
+    first, end = region_range(drained)
+    await ring.post(filter_drain(first * defs.REGION_LINES << defs.LINE_SHIFT,
+                                 end * defs.REGION_LINES << defs.LINE_SHIFT))
+    await ring.wait_done(1, limit=60000)
+    drained_regions = {line // defs.REGION_LINES for line in drained}
+    left = [region for region in drained_regions if env.filter.covered.get(region)]
+    assert not left, f"{len(left)} drained regions still covered at completion, first {left[0]:#x}"
+    held = [line for line in env.home.device_lines_held() if line in set(drained)]
+    assert not held, f"{len(held)} drained lines still held by host caches, first {held[0]:#x}"
+    valid = await env.dev_regs.read("FILTER_VALID")
+    assert valid <= 64, f"FILTER_VALID {valid} above the 64 entries"
+    await env.settle(limit=80000)
+    env.filter.check_quiet()
+    env.coverage.ring_command(defs.CMD_FILTER_DRAIN, True)
+    env.coverage.ring_event("drain_under_traffic")
+    env.finish("filter_drain_under_traffic")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def fence_after_flush_and_drain(dut):
+    """PAGE_FLUSH, FILTER_DRAIN and FENCE posted together: RING_DONE only moves forward, one command at
+    a time, and the FENCE completes after the flushed page's reads and the drained range are done."""
+    env = Loopback(dut, ddr_latency=120)
+    await env.start()
+    ring = await start_ring(env, log_size=3)
+    page_line = CPU_BASE_LINE + 0x6000
+    reads = PageReads(env, page_line, defs.CMD_SIZE_4K)
+    lines = env.gpu_lines(24, base=0x2000)
+    env.home.start_cpus(lines, operations=int(20 * scale()), store_lines=lines, think=10)
+    await env.wait_cycles(300)
+    first, end = region_range(lines)
+    started = env.cycle
+    await ring.post(page_flush(page_line << defs.LINE_SHIFT, irq=False),
+                    filter_drain(first * defs.REGION_LINES << defs.LINE_SHIFT,
+                                 end * defs.REGION_LINES << defs.LINE_SHIFT, irq=False),
+                    fence())
+    seen = []
+    for _ in range(4000):
+        done = await ring.done_index()
+        if not seen or seen[-1][0] != done:
+            seen.append((done, env.cycle))
+        if done == 3:
+            break
+    steps = [value for value, _ in seen]
+    assert steps == sorted(steps) and steps[-1] == 3, f"RING_DONE went {steps}"
+    completion = seen[-1][1]
+    reads.running = False
+    await reads.task
+    await env.drain(limit=40000)
+    check_flush(env, reads, completion, page_line, defs.CMD_SIZE_4K, started)
+    await env.settle(limit=60000)
+    env.coverage.ring_event("fence_after_flush")
+    env.finish("fence_after_flush_and_drain")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def device_reset_mid_flush(dut):
+    """The device agent is reset while a flush waits on reads of its page. In the first cycle after the
+    reset an AR, a lookup and an APB read of RING_CONTROL are offered; the ring comes up disabled with its
+    pointers cleared, and once set up again it completes a flush after the filter is trusted."""
+    env = Loopback(dut, ddr_latency=300)
+    await env.start()
+    ring = await start_ring(env, log_size=3)
+    page_line = CPU_BASE_LINE + 0x7000
+    reads = PageReads(env, page_line, defs.CMD_SIZE_4K, gap=2)
+    await env.wait_cycles(200)
+    await ring.post(page_flush(page_line << defs.LINE_SHIFT))
+    await env.wait_until(lambda: env.filter.freed_regions, 20000, "recall of the ring line")
+    busy = 0
+    for _ in range(200):
+        busy = await ring.regs.read("STATUS") & STATUS_RING_BUSY
+        if busy:
+            break
+    assert busy, "the flush never started"
+    reads.running = False
+    await FallingEdge(dut.clk)
+    dut.dev_rst_n.value = 0
+    env.gpu.device_reset()
+    env.gpu.link_disrupted()
+    env.coverage.ring_event("device_reset_mid_flush")
+    await env.wait_cycles(12)
+    queued = env.read(page_line << defs.LINE_SHIFT, 1, 4)
+    env.l1.lookup_rate = 1.0
+    await FallingEdge(dut.clk)
+    dut.dev_rst_n.value = 1
+    await RisingEdge(dut.clk)
+    value, error, waits = await env.apb_access("dev_apb", env.dev_regs.offset("RING_CONTROL"))
+    env.coverage.event("access_first_cycle_after_device_reset")
+    env.l1.lookup_rate = 0.05
+    assert (value & ring.enable_bit, error, waits) == (0, 0, 0), \
+        f"RING_CONTROL {value:#x} pslverr {error} after {waits} waits in the first cycle after reset"
+    for name in ("RING_HEAD", "RING_DONE", "RING_TAIL"):
+        assert await ring.regs.read(name) == 0, f"{name} not cleared by the device reset"
+    await env.wait_link_up()
+    await queued
+    await env.drain(limit=40000)
+    await ring.setup()
+    reads = PageReads(env, page_line, defs.CMD_SIZE_4K)
+    await env.wait_cycles(100)
+    await ring.post(page_flush(page_line << defs.LINE_SHIFT, irq=False))
+    await ring.wait_done(1, limit=60000)
+    assert env.filter.trusted, "the flush completed before DeviceFlushDone reached the device"
+    reads.running = False
+    await reads.task
+    await env.drain(limit=40000)
+    env.finish("device_reset_mid_flush")

@@ -19,9 +19,12 @@ part                     contents
 ``dv/top/``              loopback top, PHY lane (``rk_tb_phy``), link meter
                          (``rk_tb_link_meter``), environment, test groups, ``tests.mk``
 ``dv/model/``            reference model: flits, CRC, link receiver, packets, AXI burst
-                         arithmetic, per-line write order, GPU slave and link scoreboards
+                         arithmetic, per-line write order, GPU slave and link scoreboards,
+                         remote filter and host requests as seen on the link, register
+                         offsets parsed from ``sw/rk_c2c_regs.h``
 ``dv/fabric/``           home with directory and per-line serialization, four CPU caches,
-                         DDR latency, fabric port driver with credits, GPU L1 models
+                         DDR latency, home requests for GPU memory, fabric port driver
+                         with credits, GDDR model, GPU model with SM L1s
 =======================  =================================================================
 
 Per-cycle work stays in SystemVerilog: the PHY delay line, corruption and the
@@ -92,11 +95,59 @@ PHY lane corrupted, and the sender's ``CNT_REPLAY``, which must not be zero
 where flits were corrupted.
 
 The home checks every CPU load, every fill it gives the client and every
-dirty sector the client returns against the same memory model. The GPU L1
-models check that every lookup is answered in order within eight cycles and,
-while the remote filter is not built, that every answer is host-held. A test that
+dirty sector the client returns against the same memory model. GPU memory
+lines live in the same model, so a GPU read of GDDR, an L1 hit and a CPU
+load of GPU memory are all checked against the line's write order. A test that
 makes no AXI progress for 6,000 cycles with transactions outstanding fails on
 the watchdog.
+
+The filter model follows the specification's level, which lines must be
+covered, and not the filter pipeline. A line becomes covered when an answer
+to a MemRead or MemClaim of it (MemReadData, MemClaimDone or MemError)
+reaches the host agent's PHY input, because the device sets the presence bit
+before it answers. It stays covered until the RecallAck that frees its region
+reaches the device's PHY input. Every Recall must name all covered lines of
+its region. After a device-agent reset the model clears its lines and treats
+the filter as untrusted until DeviceFlushDone reaches the device. A host-agent
+reset keeps the lines and allows each outstanding recall to be sent again.
+The same model pairs every MemRead, MemClaim and MemWrite with its one
+answer, fails a proxy tag reused while open, and fails a MemRead or MemClaim
+of a line that reaches the device while an earlier MemWrite of that line has
+no MemWriteDone at the host.
+
+Two invariants are checked in every cycle while the link monitor runs. While
+the filter is trusted, every GPU-memory line that the directory shows in any
+host cache (a CPU cache or the client) must be covered. No such line may be
+in a GPU L1 or be answerable from one at the same time. The directory is a
+superset of what the caches hold, so both checks are conservative.
+
+GPU model
+~~~~~~~~~
+
+The GPU model issues accesses to GPU memory and asks the filter first. A
+line answered not held is read or written in GDDR directly, through the
+model's back door, and a read may fill the write-through L1. The L1 serves
+later accesses of that line until an invalidation covering it is offered on
+``m_inval``. A line answered host-held is accessed through ``s_axi``, and
+every later access of that line waits for its response. Invalidations are
+taken with random ``m_inval_ready``. Each is acknowledged after a random delay
+of 1 to 6 cycles, and never before every lookup accepted before it has been
+answered, so no fill can follow the acknowledgement. A lookup accepted more
+than two cycles after its line became covered in the filter model, or while
+the filter is untrusted, must answer host-held. Every lookup must be answered
+in order within eight cycles.
+
+GDDR model
+~~~~~~~~~~
+
+The GDDR model is an AXI4 slave on ``m_axi``. It answers after a set
+latency (40 cycles unless a test says otherwise) plus up to 8 cycles of
+jitter, picks at random among the IDs whose head burst is due, so responses
+come in any order across IDs and in order within one, and holds every ready
+and valid at random in the tests with back-pressure. A line starts as the
+memory model's first version. Reads of chosen lines, or a random share of
+bursts, are answered SLVERR with zero data, and writes can fail the same way
+without changing memory.
 
 Host fabric
 ~~~~~~~~~~~
@@ -121,6 +172,24 @@ only with a credit, and the credits of each channel out of the agent are
 returned after a random hold. The fabric port counts the credits it has
 returned and fails any beat the agent sends without one (a credit pulsed in
 the same cycle as the beat does not count for it).
+
+The home is also the home of the device range (lines from 2^40). It has no
+copy of GPU memory. A read finds its data in a CPU cache that holds the line,
+which always holds all of it, or else sends MemRd on ``s_fab_req`` and lays
+the dirty sectors it took from snooped caches over the answer. A CPU store of
+a whole line takes ownership with MemClaim when no host cache holds the line.
+Dirty GPU-memory data leaves a CPU cache or the client only as a MemWr with
+``MEM_WRITE`` data, whose data beats follow the request beat, and the home
+treats the line as written at MemWrAccept. RecallLine and DevFlushReq remove
+lines from every host cache, the client included, writing dirty data through
+the proxy before RecallDone or DevFlushDone. They wait for the line's own
+transaction, unless that transaction waits on its MemRd or MemClaim, which the
+device may have parked behind the recall. The recall then goes ahead, writes
+back the dirty sectors that transaction took, and the transaction takes them
+from its MemRd answer instead. At a host-agent reset every MemRd and MemClaim
+without an answer is sent again, and so is every MemWr not yet accepted. A line
+whose MemWr was accepted and not retired is poisoned. CPU reads of a poisoned
+line fail, and a whole-line CPU store clears the poison.
 
 Two switches let a test make requests meet. With the first, the CPU caches
 store to lines that the GPU also writes. A store to a line with a GPU write
@@ -239,8 +308,87 @@ group            test                                   checks
                                                         and the hit throughput lost to snoops
 ===============  =====================================  =============================================
 
-The specification's requests that meet are covered as follows, as far as the
-units built so far reach them.
+The groups of GPU memory, the ring, the corner cases, one-agent resets and
+the filter figures run on a second configuration of the same top, built with
+``RK_TB_FILTER_ENTRIES=64`` (``dv/top/tb_filter64.f``), so the filter has 64
+entries in eight sets and recalls never stop. ``perf_proxy`` runs on the
+shipped size. Each test named after a case of ``dv/tests/cases`` replays that
+case at the top. Where the case asks for a filter of one way, the test fills a
+set of eight ways instead.
+
+===================  =========================================  ===============================================
+group                test                                       checks
+===================  =========================================  ===============================================
+``top_gpu_memory``   ``cpu_and_gpu_mixed``                      use case 2: four CPU caches read, write, claim
+                                                                and evict lines of 160 regions while the GPU
+                                                                reads and writes the same lines (direct, L1
+                                                                and through the link); at least 20 recalls
+                     ``cpu_and_gpu_mixed_crc_errors``           the same over 120 regions with random CRC
+                                                                errors both ways, then flit order and the CRC
+                                                                counters
+                     ``proxy_order_on_one_line``                a CPU store, its eviction (MemWr) and a load
+                                                                by another CPU (MemRd) of one line, 24 times:
+                                                                the load sees the store
+``top_ring``         ``page_flush_every_granule``               use case 4: PAGE_FLUSH of 4 KB and 64 KB CPU
+                                                                pages at each granule, posted by CPU stores to
+                                                                the ring while GPU reads of the page are in
+                                                                flight, CPU stores to the page from the
+                                                                completion interrupt on
+                     ``ring_wrap_and_full``                     a ring of four commands posted full, then in
+                                                                batches until the indices wrap five times
+                     ``malformed_commands``                     unknown opcode, reserved bit, unaligned page
+                                                                or range, LIMIT not above ADDR: each stops the
+                                                                ring (cause 1), then RESTART
+                     ``fetch_error``                            SLVERR on a command fetch stops the ring
+                                                                (cause 2), then RESTART
+                     ``completion_interrupt``                   ``irq`` and RING_COMPLETE with and without the
+                                                                command's IRQ flag, write-one-to-clear, enable
+                     ``filter_drain_under_traffic``             FILTER_DRAIN of 48 regions while CPU traffic
+                                                                keeps the 64 entries full elsewhere
+                     ``fence_after_flush_and_drain``            PAGE_FLUSH, FILTER_DRAIN and FENCE posted
+                                                                together complete in order
+                     ``device_reset_mid_flush``                 device reset while a flush waits on reads,
+                                                                accesses in the first cycle after it, ring
+                                                                disabled and cleared, a new flush completes
+``top_corners``      ``victim_being_written_back``              a full set whose lines are dirty in CPU caches
+                                                                and being evicted (MemWr) when a ninth region
+                                                                makes the device recall
+                     ``snoop_hits_client_line_in_flight``       sector reads of GPU-memory lines through the
+                                                                link, with CPU RdUniques put ahead of the
+                                                                client's misses (at least 8)
+                     ``flush_races_coalesced_read``             an MSHR with four waiters and a follow-up
+                                                                outstanding (DDR latency 1,500) when the flush
+                                                                of its page starts
+                     ``req_credits_exhausted_during_recall``    384 GPU reads of GPU-memory lines fill the
+                                                                client MSHRs and the device's REQ credits while
+                                                                their MemRds wait behind recalls of a set held
+                                                                dirty by the CPUs
+                     ``recall_overtakes_proxy_answer``          CPUs read, claim and write lines of 12 regions
+                                                                of one set at once
+                     ``recall_meets_home_forwarded_data``       repeated until a recall meets a home
+                                                                transaction waiting on its MemRd (12 rounds at
+                                                                most)
+                     ``gpu_write_order_through_client_cache``   W2 to the same bytes waits for W1's B and ends
+                                                                in the line
+``top_agent_reset``  ``device_reset_in_all_use_cases``          device reset under use cases 1 to 4, an access
+                                                                on every port in its first cycle, lookups held
+                                                                until DeviceFlushDone
+                     ``host_reset_in_all_use_cases``            host reset under use cases 1 to 4 with a recall
+                                                                in flight; the flush still completes
+                     ``reset_device_flush_done_order``          both parts of the case
+                     ``reset_host_while_device_holds_request``  the mirror part of
+                                                                ``reset_device_request_in_receive_buffer``:
+                                                                the tracker sends nothing and the MemRd is
+                                                                resent
+                     ``reset_host_loses_posted_write``          the case, then a whole-line store clears the
+                                                                poison
+``perf_proxy``       ``cpu_reads_of_gpu_memory``                host-bound DAT load of full-line CPU reads of
+                                                                GPU memory at a GDDR latency of 100
+``perf_filter``      ``filter_occupancy_and_recalls``           filter occupancy and recall rate in use case 2,
+                                                                and the counters against the model
+===================  =========================================  ===============================================
+
+The specification's requests that meet are covered as follows.
 
 ======================================  ===================================================
 case                                    tests
@@ -253,9 +401,20 @@ reads merging into one MSHR             ``merge_rule_sequence``, ``full_mshrs_an
 snoop and client miss on one line       ``snoop_against_read_miss``,
                                         ``writes_and_cpu_stores_same_lines``
 snoop and writeback on one line         ``snoop_against_writeback``
-host request and recall, page flush     not run, the units are not built
-and read, two host requests on one
-filter set
+host request and recall of one region   ``recall_overtakes_proxy_answer``,
+                                        ``recall_meets_home_forwarded_data``,
+                                        ``req_credits_exhausted_during_recall``
+MemWrite and recall of one region       ``victim_being_written_back``
+two host requests on one line           ``proxy_order_on_one_line``, ``cpu_and_gpu_mixed``
+recall and the writeback buffer         ``cpu_and_gpu_mixed``, ``victim_being_written_back``
+recall and a client miss in flight      ``recall_meets_home_forwarded_data``,
+                                        ``gpu_write_order_through_client_cache``
+recall and a CPU request in flight      ``recall_overtakes_proxy_answer``
+page flush and read                     ``page_flush_every_granule``,
+                                        ``flush_races_coalesced_read``,
+                                        ``fence_after_flush_and_drain``
+two host requests on one filter set     ``recall_overtakes_proxy_answer``,
+                                        ``cpu_and_gpu_mixed``
 ======================================  ===================================================
 
 ``RK_TEST_SCALE`` multiplies the transaction counts for longer runs outside CI.
@@ -297,6 +456,21 @@ fails if the client asks the home for anything during the hits, since a hit
 never does. The cover points ``top.hit.latency`` and ``top.hit.phase`` record
 each latency from 0 to 12 cycles (or over) and the phase it was seen in.
 
+``perf_proxy`` streams 1,200 full-line CPU reads of distinct GPU-memory
+lines, issued at once from the four CPU caches, with GDDR answering in 100
+cycles and no back-pressure. The test decodes the device's transmitted flits
+and counts the slots of DAT packets (headers and data) between the 150th
+MemReadData header and the 150th from last. Their share of all slots must be
+at least 0.80. It also prints the lines per cycle.
+
+``perf_filter`` runs use case 2 on the 64-entry filter after clearing the
+counters of both agents, and reads FILTER_VALID every 400 cycles. At the end
+the device's CNT_RECALLS, CNT_RECALLS_DONE and CNT_HOST_REQS and the host's
+proxy and recall counters must equal what the model saw on the link and the
+home sent, the two in-flight gauges must be zero, and FILTER_VALID and
+FILTER_HIGH must not exceed 64. It prints the mean occupancy, FILTER_HIGH,
+the recalls per host request and per 1,000 cycles, and CNT_HOST_PARKED.
+
 Each target prints ``FIGURE <name> <value> target <value>``.
 
 Cover points
@@ -323,40 +497,30 @@ cover point                         bins
                                     direction, snoop against a queued client miss, stale
                                     write-back, each agent reset in traffic, access in the first
                                     cycle after each reset, sectors discarded at a granule
+``top.gpu_memory.event``            lookup held and not held, L1 hit, direct GPU read and write,
+                                    GPU read and write through the link, CPU MemRd, MemClaim and
+                                    MemWr, recall, recall with dirty data, recall beside a
+                                    waiting MemRd, line and page invalidation, device flush,
+                                    posted write lost, proxy request resent, poisoned read
+``top.ring.opcode_x_irq``           PAGE_FLUSH, FILTER_DRAIN and FENCE, each with and without IRQ
+``top.flush.granule_x_size``        page flush at each granule, 4 KB and 64 KB pages
+``top.ring.event``                  wrap-around, full ring, malformed command, fetch error,
+                                    restart, completion interrupt, drain under traffic, fence
+                                    after a flush, device and host reset in mid-flush, reads in
+                                    flight at a flush, ring line recalled
 ==================================  ==============================================================
 
-Not yet covered
----------------
+Remaining gaps
+--------------
 
-The remote filter, the host-request handler, the maintenance engine and the
-device-range proxy have no top-level test yet. Without them, lookups answer
-host-held, the host returns no credits on ``s_fab_req`` and no recall runs, so
-the filter-coverage invariant, recalls with the filter cut to 64 entries,
-page flushes and CPU access to GPU memory are not run.
-
-These tests are planned for those units, each from a case of the design
-review:
-
-- A CPU store to the command ring leaves the ring line dirty in a CPU cache,
-  and the tail register is written at once. The maintenance engine must
-  recall the ring line's region before it fetches the command, and while the
-  filter is untrusted it must wait for DeviceFlushDone first; the flush must
-  act on the page the newest command names.
-- A CPU cache holds a GPU line Modified. A GPU read of it through ``s_axi``
-  must return the CPU's value, and a GPU write W1 through ``s_axi`` racing a
-  recall must stay ordered before a later direct write W2 to the same bytes,
-  because the L1 model holds later accesses to a host-held line until the
-  ``s_axi`` response returns.
-- The device agent is reset while a CPU cache holds a GPU line dirty and its
-  posted MemWrite waits for credits. DeviceFlushDone must not reach the device
-  before that MemWrite's MemWriteDone, and a GPU read after it must return the
-  CPU's value.
-- With the filter cut to 64 entries, random CPU reads and writes of GPU memory
-  must keep recalls running, and the model must find the filter covering every
-  device line a host cache holds in every cycle.
-- While every client MSHR holds a miss whose home transaction waits for a
-  MemReadData, a WriteSectors that misses must not block that MemReadData (the
-  two travel on different link channels).
+Two parts of the cases run differently at the top. The filter cannot be cut
+to one way, so the recall cases fill a set of eight ways and make the race
+likely rather than certain. ``recall_meets_home_forwarded_data`` therefore
+repeats its round until the home reports a recall that met a transaction
+waiting on its MemRd, and fails if none did. In
+``reset_device_flush_done_order`` the device is reset just after
+MemReadData reaches the host agent's PHY input, which usually but not always
+leaves the answer in its receive buffer.
 
 Link port unit testbench
 ------------------------

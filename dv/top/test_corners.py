@@ -70,7 +70,7 @@ async def victim_being_written_back(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def snoop_hits_client_device_line_in_flight(dut):
+async def snoop_hits_client_line_in_flight(dut):
     """GPU sector reads of GPU-memory lines through the link leave them partly in the client cache, and
     CPU RdUniques put ahead of its misses snoop it while sectors are in flight."""
     env = await start(dut)
@@ -88,7 +88,7 @@ async def snoop_hits_client_device_line_in_flight(dut):
     env.filter.check_quiet()
     forced = sum(v for k, v in env.home.stats.items() if k.startswith("snoops_forced_before_op"))
     assert forced >= 8, f"only {forced} snoops were put ahead of client misses"
-    env.finish("snoop_hits_client_device_line_in_flight")
+    env.finish("snoop_hits_client_line_in_flight")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -128,15 +128,20 @@ async def flush_races_coalesced_read(dut):
 async def req_credits_exhausted_during_recall(dut):
     """Every client MSHR and the device's REQ credits are taken by GPU reads of GPU-memory lines whose
     MemRd waits behind recalls of a full filter set held dirty by the CPUs; the recalls must complete
-    on SNP and every read finish."""
+    on SNP and every read finish. GPU writes that miss in the client are mixed in, and must not hold
+    back the MemReadData the home waits for."""
     env = await start(dut, watchdog_cycles=20000)
     cpus = [cpu.name for cpu in env.home.cpus]
     owned = env.set_lines(FILTER_ENTRIES, 0, 8)
     for index, line in enumerate(owned):
         await cpu_write(env, cpus[index % 4], line, random_bytes(env, 32))
     targets = env.set_lines(FILTER_ENTRIES, 0, 48, lines_per_region=8, first_region=8)
-    for line in targets[:int(384 * scale())]:
+    writes = env.cpu_lines(32, base=0x7000)
+    for index, line in enumerate(targets[:int(384 * scale())]):
         env.read(line << defs.LINE_SHIFT, 2, 6)
+        if index % 12 == 6:
+            target = writes[index // 12]
+            env.write((target << defs.LINE_SHIFT) + 8, bytes(env.rng.getrandbits(8) for _ in range(24)))
     await env.drain(limit=120000)
     await env.settle()
     env.check_link_quiet()

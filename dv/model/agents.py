@@ -231,7 +231,8 @@ class GpuPortModel:
                 raise CheckError(f"{what}: OKAY where SLVERR was required")
             self.memory.commit_write(record.handle)
             return
-        if bresp != defs.RESP_SLVERR or not record.may_fail:
+        poisoned = self.memory.order(record.burst.line).poisoned
+        if bresp != defs.RESP_SLVERR or not (record.may_fail or poisoned):
             raise CheckError(f"{what}: response {bresp} with the link up")
         self.slverr_writes += 1
         self.memory.fail_write(record.handle)

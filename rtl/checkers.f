@@ -13,7 +13,11 @@ rtl/checkers/rk_coalescer_intake_checker.sv
 rtl/checkers/rk_coalescer_slots_checker.sv
 rtl/checkers/rk_mshr_table_checker.sv
 rtl/checkers/rk_write_buffer_checker.sv
+rtl/checkers/rk_flush_checker.sv
 rtl/checkers/rk_coalescer_binds.sv
+rtl/checkers/rk_maint_checker.sv
+rtl/checkers/rk_mem_arb_checker.sv
+rtl/checkers/rk_maint_binds.sv
 rtl/checkers/rk_distributor_checker.sv
 rtl/checkers/rk_distributor_queue_checker.sv
 rtl/checkers/rk_distributor_bank_checker.sv
@@ -40,3 +44,7 @@ rtl/checkers/rk_client_binds.sv
 rtl/checkers/rk_host_handler_checker.sv
 rtl/checkers/rk_host_handler_table_checker.sv
 rtl/checkers/rk_host_handler_binds.sv
+rtl/checkers/rk_filter_checker.sv
+rtl/checkers/rk_filter_pipe_checker.sv
+rtl/checkers/rk_recall_table_checker.sv
+rtl/checkers/rk_filter_binds.sv

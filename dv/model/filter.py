@@ -24,7 +24,10 @@ class FilterModel:
 
     def __init__(self):
         self.covered = defaultdict(dict)
-        self.trusted = True
+        # both agents start in reset, so the filter is untrusted until the first DeviceFlushDone,
+        # but it still covers every line, since no host cache held one before
+        self.trusted = False
+        self.complete = True
         self.recalls = {}
         self.resend_allowed = set()
         self.requests = {}
@@ -66,6 +69,7 @@ class FilterModel:
     def device_reset(self):
         self.covered.clear()
         self.trusted = False
+        self.complete = False
         self.recalls.clear()
         self.resend_allowed.clear()
         self.requests.clear()
@@ -88,8 +92,10 @@ class FilterModel:
             if header.tag in self.requests or header.tag in self.writes:
                 raise CheckError(f"cycle {cycle}: proxy tag {header.tag} reused while its request is open")
             if self.open_writes.get(header.line):
-                raise CheckError(f"cycle {cycle}: {'MemRead' if op == defs.OP_MEM_READ else 'MemClaim'} of line "
-                                 f"{header.line:#x} sent before the MemWriteDone of an earlier MemWrite of it")
+                earlier = self.open_writes[header.line][0]
+                raise CheckError(f"cycle {cycle}: {'MemRead' if op == defs.OP_MEM_READ else 'MemClaim'} tag "
+                                 f"{header.tag} of line {header.line:#x} sent before the MemWriteDone of MemWrite tag "
+                                 f"{earlier}, which reached the device at cycle {self.writes[earlier][2]}")
             self.requests[header.tag] = (op, header.line, cycle)
             self.host_requests += 1
         elif op == defs.OP_MEM_WRITE:
@@ -112,6 +118,7 @@ class FilterModel:
             self.recalls_done += 1
         elif op == defs.OP_DEVICE_FLUSH_DONE:
             self.trusted = True
+            self.complete = True
             self.flush_done_cycle = cycle
             self.writes_open_at_flush_done = sorted(self.writes)
 

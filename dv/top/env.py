@@ -197,13 +197,13 @@ class Loopback:
             self.resets_in_progress[name] = low
 
     def check_invariants(self):
-        """Every cycle: the filter covers each GPU-memory line a host cache may hold, and no such
-        line may sit in a GPU L1 at the same time."""
+        """Every cycle: the filter covers each GPU-memory line a host cache may hold (except between a
+        device reset and its DeviceFlushDone), and no such line may sit in a GPU L1 at the same time."""
         self.invariant_checks += 1
         held = self.home.device_lines_held()
         if not held:
             return
-        if self.filter.trusted:
+        if self.filter.complete:
             for line in held:
                 if self.filter.covered_since(line) is None:
                     holders = {h: defs.MOESI_NAMES[s] for h, s in self.home.entry(line).holders.items()}

@@ -108,15 +108,18 @@ reaches the host agent's PHY input, because the device sets the presence bit
 before it answers. It stays covered until the RecallAck that frees its region
 reaches the device's PHY input. Every Recall must name all covered lines of
 its region. After a device-agent reset the model clears its lines and treats
-the filter as untrusted until DeviceFlushDone reaches the device. A host-agent
-reset keeps the lines and allows each outstanding recall to be sent again.
+the filter as untrusted until DeviceFlushDone reaches the device. Both agents
+start in reset, so lookups must answer host-held until the first
+DeviceFlushDone, while coverage is checked from the start because no host
+cache held a line before. A host-agent reset keeps the lines and allows each
+outstanding recall to be sent again.
 The same model pairs every MemRead, MemClaim and MemWrite with its one
 answer, fails a proxy tag reused while open, and fails a MemRead or MemClaim
 of a line that reaches the device while an earlier MemWrite of that line has
 no MemWriteDone at the host.
 
-Two invariants are checked in every cycle while the link monitor runs. While
-the filter is trusted, every GPU-memory line that the directory shows in any
+Two invariants are checked in every cycle while the link monitor runs. Except
+between a device-agent reset and its DeviceFlushDone, every GPU-memory line that the directory shows in any
 host cache (a CPU cache or the client) must be covered. No such line may be
 in a GPU L1 or be answerable from one at the same time. The directory is a
 superset of what the caches hold, so both checks are conservative.

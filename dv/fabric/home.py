@@ -468,6 +468,8 @@ class Home:
 
     def _snoop_client(self, line, invalidate):
         self.snoop_txn = (self.snoop_txn + 1) % 256
+        if len(self.snoop_answers) >= 256:
+            yield lambda: len(self.snoop_answers) < 256
         txn = self.snoop_txn
         while txn in self.snoop_answers:
             txn = (txn + 1) % 256
@@ -859,7 +861,13 @@ class Home:
             for beat in beats_for(defs.FAB_DAT_MEM_WRITE, request.txn, request.line, request.data, request.mask):
                 self.dat_out.append(beat)
 
+    def _proxy_txn_free(self):
+        # 256 transaction numbers; beyond that a request waits for one to retire
+        if len(self.proxy) >= 256:
+            yield lambda: len(self.proxy) < 256
+
     def _proxy_read(self, line, claim=False):
+        yield from self._proxy_txn_free()
         request = self._proxy_send(defs.FAB_MEM_CLAIM if claim else defs.FAB_MEM_RD, line, defs.FULL_MASK)
         yield lambda: request.answered
         if request.err:
@@ -870,6 +878,7 @@ class Home:
         image = bytearray(defs.LINE_BYTES)
         for sector, data in sectors.items():
             image[16 * sector:16 * sector + 16] = data
+        yield from self._proxy_txn_free()
         request = self._proxy_send(defs.FAB_MEM_WR, line, self._sector_mask(sectors), bytes(image))
         yield lambda: request.accepted
         return request

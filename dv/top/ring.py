@@ -82,7 +82,7 @@ class Ring:
     async def done_index(self):
         return await self.regs.read("RING_DONE") & 0xFFFF
 
-    async def wait_done(self, index, limit=40000, poll=16):
+    async def wait_done(self, index, limit=15000, poll=16):
         """Poll RING_DONE until it reaches index (mod the ring size)."""
         for _ in range(limit // poll):
             if await self.done_index() == index % self.size:

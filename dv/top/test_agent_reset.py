@@ -8,7 +8,7 @@ from ring import Ring, page_flush
 from test_corners import cpu_flush, cpu_read, cpu_write, gpu_op_done, random_bytes, start
 from test_gpu_memory import gpu_traffic, mixed_lines
 from test_reads import random_read
-from test_ring import RING_LINE, PageReads
+from test_ring import RING_LINE, PageReads, wait_trusted
 from dv.model import defs
 
 TIMEOUT_US = 4000
@@ -87,6 +87,7 @@ async def device_reset_in_all_use_cases(dut):
     DeviceFlushDone, which comes only after every pre-reset host copy of GPU memory is flushed and its
     writes are done; the ring comes back disabled, and traffic after bring-up succeeds."""
     env = await start(dut)
+    await wait_trusted(env)
     ring = Ring(env, RING_LINE, 3)
     await ring.setup()
     tasks, reads, _ = await all_use_cases(env, ring)
@@ -110,6 +111,7 @@ async def host_reset_in_all_use_cases(dut):
     device keeps its filter and sends its recalls again, lines with lost posted writes are poisoned at the
     home, the running flush still completes, and traffic after bring-up succeeds."""
     env = await start(dut)
+    await wait_trusted(env)
     ring = Ring(env, RING_LINE, 3)
     await ring.setup()
     tasks, reads, _ = await all_use_cases(env, ring)

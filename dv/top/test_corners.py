@@ -4,7 +4,7 @@ import cocotb
 
 from env import CPU_BASE_LINE, Loopback, scale
 from test_gpu_memory import FILTER_ENTRIES, filter_entries
-from test_ring import RING_LINE, PageReads, check_flush
+from test_ring import RING_LINE, PageReads, check_flush, wait_trusted
 from ring import Ring, page_flush
 from dv.model import defs
 
@@ -96,6 +96,7 @@ async def flush_races_coalesced_read(dut):
     """A read MSHR with four waiters and a follow-up outstanding when the flush of its page starts; the
     flush completes only after all of them have their data."""
     env = await start(dut, ddr_latency=1500, watchdog_cycles=12000)
+    await wait_trusted(env)
     ring = Ring(env, RING_LINE, 3)
     await ring.setup()
     await ring.store(0, page_flush(0))
@@ -109,7 +110,7 @@ async def flush_races_coalesced_read(dut):
     reads = PageReads(env, page_line, defs.CMD_SIZE_4K, lines_used=4, gap=40)
     started = env.cycle
     await ring.post(page_flush(page_line << defs.LINE_SHIFT))
-    await env.wait_until(lambda: int(dut.dev_irq.value), 60000, "flush completion")
+    await env.wait_until(lambda: int(dut.dev_irq.value), 15000, "flush completion")
     completion = env.cycle
     reads.running = False
     await reads.task

@@ -16,21 +16,25 @@ PAGE_LINES = {defs.CMD_SIZE_4K: 32, defs.CMD_SIZE_64K: 512}
 class PageReads:
     """GPU reads of random sectors of one CPU page, kept in flight until stopped."""
 
-    def __init__(self, env, page_line, size, lines_used=24, gap=3):
+    def __init__(self, env, page_line, size, lines_used=24, gap=3, in_flight=24):
         self.env = env
         span = PAGE_LINES[size]
         self.lines = [page_line + (i * span) // lines_used for i in range(lines_used)]
         self.gap = gap
+        self.in_flight = in_flight
         self.running = True
         self.task = cocotb.start_soon(self.run())
 
     async def run(self):
         env = self.env
+        pending = []
         while self.running:
-            line = env.rng.choice(self.lines)
-            sectors = env.rng.randint(1, 8)
-            first = env.rng.randint(0, 8 - sectors)
-            env.read((line << defs.LINE_SHIFT) + 16 * first, sectors, 4)
+            pending = [event for event in pending if not event.is_set()]
+            if len(pending) < self.in_flight:
+                line = env.rng.choice(self.lines)
+                sectors = env.rng.randint(1, 8)
+                first = env.rng.randint(0, 8 - sectors)
+                pending.append(env.read((line << defs.LINE_SHIFT) + 16 * first, sectors, 4))
             await env.wait_cycles(env.rng.randint(1, self.gap))
 
     def records(self):
@@ -85,7 +89,7 @@ async def flush_one_page(env, ring, stores, page_line, size, settle=200):
     index = ring.tail
     await ring.post(page_flush(page_line << defs.LINE_SHIFT, size))
     env.coverage.ring_command(defs.CMD_PAGE_FLUSH, True)
-    await env.wait_until(lambda: stores.seen is not None, 40000, f"completion interrupt of flush {index}")
+    await env.wait_until(lambda: stores.seen is not None, 15000, f"completion interrupt of flush {index}")
     completion = stores.seen
     await env.wait_cycles(200)
     reads.running = False
@@ -100,7 +104,19 @@ async def flush_one_page(env, ring, stores, page_line, size, settle=200):
     return completion
 
 
+async def wait_trusted(env, limit=4000):
+    """The engine fetches nothing until the filter is trusted, so wait for that first."""
+    trusted = env.dev_regs.field("STATUS_FILTER_TRUSTED", 1 << 1)
+    for _ in range(limit // 16):
+        if await env.dev_regs.read("STATUS") & trusted:
+            return
+        await env.wait_cycles(16)
+    raise AssertionError(f"STATUS.FILTER_TRUSTED still clear {limit} cycles after bring-up "
+                         f"(DeviceFlushDone {'seen' if env.filter.trusted else 'not seen'} on the link)")
+
+
 async def start_ring(env, log_size=3, watch=None):
+    await wait_trusted(env)
     ring = Ring(env, RING_LINE, log_size)
     await ring.setup()
     cocotb.start_soon(ring.watch_irq(watch))

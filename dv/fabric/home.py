@@ -139,6 +139,7 @@ class CpuCache:
         self.stores_held = 0
         self.misses = 0
         self.claims = 0
+        self.claim_data = {}
 
     def state(self, line):
         entry = self.lines.get(line)
@@ -224,14 +225,14 @@ class CpuCache:
         return bytes(entry[1])
 
     def store_whole_line(self, line):
-        """Ownership without data (MemClaim when no host cache holds the line), then a store of every byte."""
+        """Ownership without data (MemClaim when no host cache holds the line) and a store of every byte.
+
+        The home performs the store in the step that grants ownership, because
+        until then the line holds no data a snoop could take.
+        """
         self.misses += 1
+        self.claim_data[line] = {offset: self.rng.getrandbits(8) for offset in range(defs.LINE_BYTES)}
         yield self.home.request(self.name, CPU_CLAIM, line, defs.FULL_MASK)
-        entry = self.lines.get(line)
-        if entry is None or entry[0] not in (M, E):
-            return
-        self.store_now(line, {offset: self.rng.getrandbits(8) for offset in range(defs.LINE_BYTES)})
-        self.home.unpoison(line)
         self.claims += 1
 
     def write(self, line, written):
@@ -763,6 +764,8 @@ class Home:
         image = existing[1] if existing is not None else bytes(defs.LINE_BYTES)
         cpu.fill(line, M, image, set(range(defs.SECTORS)))
         entry.holders[requester] = M
+        cpu.store_now(line, cpu.claim_data.pop(line))
+        self.unpoison(line)
         self.stats["cpu_claims"] += 1
 
     def _device_evict(self, requester, line):

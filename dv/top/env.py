@@ -321,7 +321,7 @@ class Loopback:
                     f"watchdog: no AXI response for {self.cycle - self.progress_cycle} cycles with "
                     f"{self.gpu.outstanding()} transactions outstanding (link outstanding {self.link.outstanding()}, "
                     f"fabric queues snp {len(self.home.snp_out)} rsp {len(self.home.rsp_out)} dat {len(self.home.dat_out)}, "
-                    f"fabric credits {self.fabric.credits})")
+                    f"fabric credits {self.fabric.credits}; {self.summary()})")
 
     # traffic
 

@@ -63,12 +63,13 @@ async def cpu_reads_of_gpu_memory(dut):
     done = [env.home.request(cpus[i % 4], defs.FAB_RD_SHARED, line, defs.FULL_MASK) for i, line in enumerate(lines)]
     await env.wait_until(lambda: meter.headers >= 150, 40000, "150 MemReadData")
     meter.enabled = True
-    start = env.cycle
+    first = meter.headers
     await env.wait_until(lambda: meter.headers >= count - 150, 80000, f"{count - 150} MemReadData")
     meter.enabled = False
+    last = meter.headers
     await env.wait_until(lambda: all(event.fired for event in done), 40000, "every CPU read")
     busy = meter.dat_slots / max(4 * meter.cycles, 1)
-    lines_per_cycle = (count - 300) / max(env.cycle - start, 1)
+    lines_per_cycle = (last - first) / max(meter.cycles, 1)
     dut._log.info(f"{meter.cycles} cycles, {meter.dat_slots} DAT slots, {lines_per_cycle:.3f} lines a cycle; "
                   f"{env.summary()}")
     print(f"FIGURE host_bound_dat_busy {busy:.3f} target {TARGET_DAT_BUSY:.2f}", flush=True)

@@ -123,6 +123,43 @@ async def start_ring(env, log_size=3, watch=None):
     return ring
 
 
+async def reset_device_alone(env, cycles=12):
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    dut.dev_rst_n.value = 0
+    env.gpu.device_reset()
+    env.gpu.link_disrupted()
+    await env.wait_cycles(cycles)
+    await FallingEdge(dut.clk)
+    dut.dev_rst_n.value = 1
+    await env.wait_link_up()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ring_after_device_reset(dut):
+    """The device agent alone is reset once the link is up, so the filter becomes trusted at its
+    DeviceFlushDone; then a page flush under reads, a FENCE, and a malformed command with RESTART."""
+    env = Loopback(dut, ddr_latency=80)
+    await env.start()
+    await reset_device_alone(env)
+    await wait_trusted(env, limit=20000)
+    stores = FlushStores(env, [])
+    ring = await start_ring(env, watch=stores.on_rise)
+    await env.set_granule(1)
+    page_line = CPU_BASE_LINE + 0x4800
+    await flush_one_page(env, ring, stores, page_line, defs.CMD_SIZE_4K)
+    env.coverage.flush(1, defs.CMD_SIZE_4K)
+    await ring.post(fence(irq=False))
+    await ring.wait_done(2)
+    index = ring.tail
+    await ring.post(command(7), fence(irq=False))
+    await expect_stopped(env, ring, index, defs.RING_ERR_MALFORMED)
+    await ring.store(index, fence(irq=False))
+    await restart(env, ring)
+    await ring.wait_done(index + 2)
+    env.finish("ring_after_device_reset")
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def page_flush_every_granule(dut):
     """A PAGE_FLUSH of a CPU page at each granule, 4 KB and 64 KB pages in turn, posted by CPU stores to

@@ -332,7 +332,10 @@ group                test                                       checks
                      ``proxy_order_on_one_line``                a CPU store, its eviction (MemWr) and a load
                                                                 by another CPU (MemRd) of one line, 24 times:
                                                                 the load sees the store
-``top_ring``         ``page_flush_every_granule``               use case 4: PAGE_FLUSH of 4 KB and 64 KB CPU
+``top_ring``         ``ring_after_device_reset``                the device alone is reset once the link is up,
+                                                                then a flush under reads, a FENCE, and a
+                                                                malformed command with RESTART
+                     ``page_flush_every_granule``               use case 4: PAGE_FLUSH of 4 KB and 64 KB CPU
                                                                 pages at each granule, posted by CPU stores to
                                                                 the ring while GPU reads of the page are in
                                                                 flight, CPU stores to the page from the

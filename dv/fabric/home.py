@@ -140,6 +140,8 @@ class CpuCache:
         self.misses = 0
         self.claims = 0
         self.claim_data = {}
+        self.pending_stores = {}
+        self.failed_stores = 0
 
     def state(self, line):
         entry = self.lines.get(line)
@@ -236,16 +238,20 @@ class CpuCache:
         self.claims += 1
 
     def write(self, line, written):
-        """Directed store: ownership, then the given bytes, retried until it lands."""
-        while True:
-            if self.state(line) not in (M, E):
-                yield self.home.request(self.name, defs.FAB_RD_UNIQUE, line, defs.FULL_MASK)
-            if self.state(line) in (M, E):
-                self.store_now(line, written)
-                return True
-            if self.home.entry(line).poisoned:
-                return False
-            yield 1
+        """Directed store of the given bytes. Without ownership, the home performs the store in the
+        step that grants it, so CPUs storing to one line cannot take it from each other in turn."""
+        if self.state(line) in (M, E):
+            self.store_now(line, written)
+            return
+        self.pending_stores[line] = written
+        yield self.home.request(self.name, defs.FAB_RD_UNIQUE, line, defs.FULL_MASK)
+        if self.pending_stores.pop(line, None) is not None:
+            self.failed_stores += 1
+
+    def take_pending_store(self, line):
+        written = self.pending_stores.pop(line, None)
+        if written is not None and self.state(line) in (M, E):
+            self.store_now(line, written)
 
     def read(self, line, result):
         while self.state(line) == I:
@@ -611,6 +617,7 @@ class Home:
                 dirty = set(dirty_moved)
             cpu.fill(line, new_state, image, dirty)
             entry.holders[requester] = new_state
+            cpu.take_pending_store(line)
 
     def _write_back(self, line, mask, txn):
         entry = self.entry(line)
@@ -728,6 +735,7 @@ class Home:
                 dirty |= existing[2]
             cpu.fill(line, new_state, image, dirty)
             entry.holders[requester] = new_state
+            cpu.take_pending_store(line)
             self.stats["device_cpu_fills"] += 1
 
     def _poisoned_answer(self, requester, line, txn):

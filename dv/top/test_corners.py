@@ -170,33 +170,41 @@ async def recall_overtakes_proxy_answer(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def recall_meets_home_forwarded_data(dut):
-    """The client holds sector 0 of X dirty after a GPU write through the link. A CPU asks for X while
-    a read of a new region of X's set makes the device recall; the home's transaction has taken the dirty
-    sector and waits on MemRd when the recall arrives, so the recall writes it back through the proxy."""
+    """The client holds sector 0 of X dirty after a GPU write through the link. A read of a ninth region
+    makes the device recall X's region, and in the cycle the Recall reaches the host agent a CPU asks for
+    X: the home's transaction takes the dirty sector and waits on MemRd when RecallLine arrives, so the
+    recall writes it back through the proxy."""
     env = await start(dut)
     cpus = [cpu.name for cpu in env.home.cpus]
     reached = 0
-    for round_index in range(12):
-        set_index = 5
-        lines = env.set_lines(FILTER_ENTRIES, set_index, 9, first_region=9 * round_index)
+    for round_index in range(8):
+        lines = env.set_lines(FILTER_ENTRIES, 5, 9, first_region=9 * round_index)
+        target = lines[0]
         for line in lines[:8]:
             await cpu_read(env, cpus[0], line)
             await cpu_flush(env, cpus[0], line)
-        target = lines[0]
         data = bytes(env.rng.getrandbits(8) for _ in range(8))
         write = env.write(target << defs.LINE_SHIFT, data)
         await env.wait_until(write.is_set, 30000, "GPU write through the link")
+
+        # the other regions are used again, so the pseudo-LRU victim is X's region
+        for line in lines[1:8]:
+            await cpu_read(env, cpus[0], line)
+            await cpu_flush(env, cpus[0], line)
+        region = target // defs.REGION_LINES
+        other = env.home.cpu_read(cpus[2], lines[8], [])
+        await env.wait_until(lambda: other.fired or any(r[0] == region for r in env.filter.recalls.values()),
+                             30000, "recall of a region of the set")
         taken = env.home.cpu_write(cpus[1], target, random_bytes(env, 4, 64))
-        result = []
-        other = env.home.cpu_read(cpus[2], lines[8], result)
         await env.wait_until(lambda: taken.fired and other.fired, 40000, "CPU ownership and read")
         await cpu_read(env, cpus[3], target)
+        await cpu_flush(env, cpus[3], target)
         reached = env.home.stats["recalls_beside_proxy_wait"]
         if reached:
             break
     await env.settle()
     env.filter.check_quiet()
-    assert reached, "no recall met a home transaction waiting on its MemRd in 12 rounds"
+    assert reached, "no recall met a home transaction waiting on its MemRd in 8 rounds"
     env.finish("recall_meets_home_forwarded_data")
 
 

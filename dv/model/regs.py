@@ -5,7 +5,9 @@ from pathlib import Path
 
 HEADER = Path(__file__).resolve().parents[2] / "sw" / "rk_c2c_regs.h"
 DEFINE = re.compile(r"^\s*#define\s+RK_(\w+)\s+(.+?)\s*(?://.*|/\*.*)?$")
-NUMBER = re.compile(r"(0x[0-9A-Fa-f]+|\d+)[uUlL]*")
+NUMBER = r"(0x[0-9A-Fa-f]+|\d+)[uUlL]*"
+PLAIN = re.compile(NUMBER + "$")
+SHIFT = re.compile(r"\(\s*" + NUMBER + r"\s*<<\s*" + NUMBER + r"\s*\)$")
 
 
 def parse(path=HEADER):
@@ -15,10 +17,13 @@ def parse(path=HEADER):
         match = DEFINE.match(text)
         if not match:
             continue
-        expression = NUMBER.sub(lambda number: str(int(number.group(1), 0)), match.group(2))
-        if not re.fullmatch(r"[\d\s()<>|+]+", expression):
-            continue
-        values[match.group(1)] = eval(expression, {"__builtins__": {}})  # digits and shifts only
+        value = match.group(2)
+        plain = PLAIN.match(value)
+        shift = SHIFT.match(value)
+        if plain:
+            values[match.group(1)] = int(plain.group(1), 0)
+        elif shift:
+            values[match.group(1)] = int(shift.group(1), 0) << int(shift.group(2), 0)
     return values
 
 

@@ -29,7 +29,8 @@ class Gddr:
     Contents start as the memory model's initial image of each line, so a line
     nobody wrote reads as the model's first version. Lines in `error_lines`, or
     a random share of bursts at `error_rate`, are answered SLVERR, and an
-    erroring write leaves memory unchanged. `write_error_lines` fails writes alone.
+    erroring write leaves memory unchanged. `write_error_lines` fails writes alone, and
+    `fetch_error_lines` fails only reads by the maintenance engine (IDs from 0x80).
     """
 
     def __init__(self, dut, seed, latency=40, jitter=8, ready_rate=0.8, valid_rate=0.85, prefix="m_axi",
@@ -46,6 +47,7 @@ class Gddr:
         self.lines = {}
         self.error_lines = set()
         self.write_error_lines = set()
+        self.fetch_error_lines = set()
         self.error_rate = 0.0
         self.cycle = 0
         self.reads_done = 0
@@ -181,7 +183,8 @@ class Gddr:
 
     def take_read(self, ident, addr, beats, size):
         burst = MemoryBurst(ident, addr, beats, size, self.cycle + self.delay())
-        if self.fails(addr):
+        fetch = ident >= defs.MEM_ID_MAINT and (addr >> defs.LINE_SHIFT) in self.fetch_error_lines
+        if fetch or self.fails(addr):
             burst.resp = defs.RESP_SLVERR
             self.read_errors += 1
         step = 1 << size

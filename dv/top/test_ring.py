@@ -11,6 +11,7 @@ from dv.model import defs
 TIMEOUT_US = 4000
 RING_LINE = GPU_BASE_LINE + 0x8000
 PAGE_LINES = {defs.CMD_SIZE_4K: 32, defs.CMD_SIZE_64K: 512}
+ACCEPT_MARGIN = 4
 
 
 class PageReads:
@@ -64,14 +65,19 @@ class FlushStores:
             self.events.append(env.home.cpu_write(cpu, line, written))
 
 
-def check_flush(env, reads, completion, page_line, size, started):
+def check_flush(env, reads, completion, page_line, size, started, accepted_before=None):
     """No read of the page accepted before completion returns after it, and the page was invalidated
-    in the GPU L1s between the command's post and its completion."""
-    late = [r for r in reads.records() if r.cycle < completion and r.done_cycle > completion]
+    in the GPU L1s between the command's post and its completion.
+
+    Completion is seen a few cycles late (the interrupt is registered, RING_DONE is polled), so only
+    reads accepted before `accepted_before` are held to it; the held reads make later ones impossible.
+    """
+    accepted_before = completion - ACCEPT_MARGIN if accepted_before is None else accepted_before
+    late = [r for r in reads.records() if r.cycle < accepted_before and r.done_cycle > completion]
     assert not late, (f"{len(late)} reads of the page accepted before completion (cycle {completion}) returned "
                       f"after it, the first accepted at cycle {late[0].cycle} and done at {late[0].done_cycle}")
     open_reads = [r for queue in env.gpu.reads.values() for r in queue
-                  if r.burst.line in set(reads.lines) and r.cycle < completion]
+                  if r.burst.line in set(reads.lines) and r.cycle < accepted_before]
     assert not open_reads, f"{len(open_reads)} reads accepted before completion are still open"
     page_size = defs.INVAL_PAGE_4K if size == defs.CMD_SIZE_4K else defs.INVAL_PAGE_64K
     invalidations = [c for c, line, s in env.l1.page_invalidations
@@ -269,10 +275,10 @@ async def fetch_error(dut):
     await ring.wait_done(1)
     index = ring.tail
     line = ring.slot_address(index) >> defs.LINE_SHIFT
-    env.gddr.error_lines.add(line)
+    env.gddr.fetch_error_lines.add(line)
     await ring.post(fence(irq=False))
     await expect_stopped(env, ring, index, defs.RING_ERR_FETCH)
-    env.gddr.error_lines.discard(line)
+    env.gddr.fetch_error_lines.discard(line)
     await restart(env, ring)
     await ring.wait_done(index + 1)
     env.coverage.ring_event("fetch_error")
@@ -364,20 +370,26 @@ async def fence_after_flush_and_drain(dut):
                     filter_drain(first * defs.REGION_LINES << defs.LINE_SHIFT,
                                  end * defs.REGION_LINES << defs.LINE_SHIFT, irq=False),
                     fence())
+    # each poll's cycle is noted before the read, so the flush completed between the last poll that
+    # saw RING_DONE at 0 and the first that saw it past 0
     seen = []
+    before_flush = started
     for _ in range(4000):
+        cycle = env.cycle
         done = await ring.done_index()
+        if done == 0:
+            before_flush = cycle
         if not seen or seen[-1][0] != done:
-            seen.append((done, env.cycle))
+            seen.append((done, cycle))
         if done == 3:
             break
     steps = [value for value, _ in seen]
     assert steps == sorted(steps) and steps[-1] == 3, f"RING_DONE went {steps}"
-    completion = seen[-1][1]
+    flush_done = next(cycle for value, cycle in seen if value >= 1)
     reads.running = False
     await reads.task
     await env.drain(limit=40000)
-    check_flush(env, reads, completion, page_line, defs.CMD_SIZE_4K, started)
+    check_flush(env, reads, flush_done, page_line, defs.CMD_SIZE_4K, started, accepted_before=before_flush)
     await env.settle(limit=60000)
     env.coverage.ring_event("fence_after_flush")
     env.finish("fence_after_flush_and_drain")
@@ -422,7 +434,7 @@ async def device_reset_mid_flush(dut):
     for name in ("RING_HEAD", "RING_DONE", "RING_TAIL"):
         assert await ring.regs.read(name) == 0, f"{name} not cleared by the device reset"
     await env.wait_link_up()
-    await queued
+    await queued.wait()
     await env.drain(limit=40000)
     await ring.setup()
     reads = PageReads(env, page_line, defs.CMD_SIZE_4K)

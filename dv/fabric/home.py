@@ -243,7 +243,8 @@ class CpuCache:
         if self.state(line) in (M, E):
             self.store_now(line, written)
             return
-        self.pending_stores[line] = written
+        # stores waiting on one grant are merged in program order
+        self.pending_stores.setdefault(line, {}).update(written)
         yield self.home.request(self.name, defs.FAB_RD_UNIQUE, line, defs.FULL_MASK)
         if self.pending_stores.pop(line, None) is not None:
             self.failed_stores += 1
@@ -607,9 +608,11 @@ class Home:
                 self.stats["comp_unique" if unique else "comp_shared"] += 1
             yield ack
         else:
+            # a CPU that held the line keeps its own copy, which may be dirty although the
+            # directory still shows E, because a store turns E into M silently
             cpu = self.cpu_by_name[requester]
             existing = cpu.lines.get(line)
-            if existing is not None and own_state in (M, O):
+            if existing is not None:
                 image = existing[1]
                 dirty = existing[2] | set(dirty_moved)
             else:
@@ -731,7 +734,8 @@ class Home:
             cpu = self.cpu_by_name[requester]
             existing = cpu.lines.get(line)
             dirty = set(moved)
-            if existing is not None and own_state in (M, O):
+            if existing is not None:
+                image = bytearray(existing[1])
                 dirty |= existing[2]
             cpu.fill(line, new_state, image, dirty)
             entry.holders[requester] = new_state

@@ -192,7 +192,11 @@ back the dirty sectors that transaction took, and the transaction takes them
 from its MemRd answer instead. At a host-agent reset every MemRd and MemClaim
 without an answer is sent again, and so is every MemWr not yet accepted. A line
 whose MemWr was accepted and not retired is poisoned. CPU reads of a poisoned
-line fail, and a whole-line CPU store clears the poison.
+line fail, and a whole-line CPU store clears the poison. A directed CPU store
+(a ring command, or the stores a test makes at a flush's completion) is
+performed in the step that grants ownership, and stores waiting on one grant
+are merged in program order, so CPUs storing to one line cannot take it from
+each other forever.
 
 Two switches let a test make requests meet. With the first, the CPU caches
 store to lines that the GPU also writes. A store to a line with a GPU write

@@ -618,6 +618,8 @@ class Home:
             else:
                 image = self.image(line)
                 dirty = set(dirty_moved)
+            if dirty and new_state == E:
+                new_state = M
             cpu.fill(line, new_state, image, dirty)
             entry.holders[requester] = new_state
             cpu.take_pending_store(line)
@@ -737,6 +739,8 @@ class Home:
             if existing is not None:
                 image = bytearray(existing[1])
                 dirty |= existing[2]
+            if dirty and new_state == E:
+                new_state = M
             cpu.fill(line, new_state, image, dirty)
             entry.holders[requester] = new_state
             cpu.take_pending_store(line)

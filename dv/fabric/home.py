@@ -613,7 +613,9 @@ class Home:
             cpu = self.cpu_by_name[requester]
             existing = cpu.lines.get(line)
             if existing is not None:
-                image = existing[1]
+                image = bytearray(existing[1])
+                for sector, data in dirty_moved.items():
+                    image[16 * sector:16 * sector + 16] = data
                 dirty = existing[2] | set(dirty_moved)
             else:
                 image = self.image(line)

@@ -51,6 +51,8 @@ async def cpu_and_gpu_mixed(dut):
     cpus = env.home.cpus
     assert sum(cpu.loads for cpu in cpus) and sum(cpu.stores for cpu in cpus), "no CPU load or store completed"
     assert env.filter.recalls_done >= 20, f"only {env.filter.recalls_done} recalls completed"
+    assert env.filter.trusted, (f"the filter never became trusted (no DeviceFlushDone after bring-up), so all "
+                                f"{env.l1.lookups} lookups answered host-held")
     assert env.l1.direct_reads and env.l1.link_reads and env.l1.link_writes, \
         "the GPU did not use both the direct and the link path"
     assert env.home.stats[f"proxy_op{defs.FAB_MEM_WR}"], "no posted write reached the proxy"

@@ -215,7 +215,8 @@ left the device in a flit, so the host agent receives those answers first.
 
 After a device-agent reset the filter is empty and untrusted: every lookup
 answers host-held until DeviceFlushDone has arrived and the sets have been
-cleared (``STATUS.FILTER_TRUSTED``).
+cleared (``STATUS.FILTER_TRUSTED``). A DeviceFlushDone while the filter is
+trusted changes nothing.
 A MemWrite to a line the filter does not cover is performed in any case; it
 is normal while the filter is untrusted and is logged as a protocol error
 otherwise. After a host-agent reset the filter is kept, and recalls that had
@@ -533,7 +534,7 @@ to device  ReadData 0x10           DAT      TAG, MASK = exactly the sectors aske
 to device  ReadError 0x11          RSP      TAG, MASK as asked, ERR: the answer to a failed ReadSectors
 to device  WriteDone 0x12          RSP      TAG, ERR
 to device  RecallAck 0x13          RSP      TAG = recall tracker
-to device  DeviceFlushDone 0x14    RSP      after a device-agent reset
+to device  DeviceFlushDone 0x14    RSP      after a reset of either agent
 to device  MemRead 0x15            REQ      TAG = proxy tag, LINE
 to device  MemClaim 0x16           REQ      TAG, LINE: ownership, no data
 to device  MemWrite 0x17           WRT      TAG, LINE, MASK, PARTIAL, data
@@ -669,9 +670,18 @@ transaction number, echoed in every answer). A MemWr's data follows on
 that holds a sector of its ``mask``, and writes whole sectors. The host agent
 returns 16 credits on ``s_fab_req`` after reset and one for each request its
 device-range proxy takes. The proxy takes one request a cycle while it has a
-free tag (128 tags, as many as the device's host-request trackers) and
-forwards it across the link as MemRead, MemClaim or MemWrite (``MASK`` as the
-request's, no byte-enable slot), tagged with the proxy tag.
+free tag and forwards it across the link as MemRead, MemClaim or MemWrite
+(``MASK`` as the request's, no byte-enable slot), tagged with the proxy tag.
+It has 128 tags, as many as the device's host-request trackers, and MemRd
+and MemClaim together hold at most 112 of them, so a MemWr always finds a tag
+while reads wait at the device behind a recall. A MemRd or MemClaim that finds
+no tag waits in a 256-entry queue inside the proxy, behind any read already
+waiting there, and its ``s_fab_req`` credit is returned when it enters the
+queue. A MemWr takes a tag past the waiting reads. Because the home has no
+more than 256 transactions, a MemWr never waits behind reads. A MemWr has at
+least one sector in its ``mask``. A request holds its tag until its last
+answer to the home has been sent, so the proxy has at most 128 requests on
+the link.
 
 =================  ==========================================  ================================
 home request       answers to the home                         link
@@ -686,12 +696,17 @@ MemWr              MemWrAccept once the data is taken, then    MemWrite, then Me
 =================  ==========================================  ================================
 
 Writes are posted: the home may treat a line as written at MemWrAccept, and
-the proxy keeps the write until MemWriteDone. Requests to one line keep
-their order end to end: a MemRd or MemClaim of a line is sent only after
-every earlier MemWr of that line has its MemWriteDone, and MemWr of one line
-leave in order. Requests to different lines overlap. The proxy holds room
+the proxy keeps the write until MemWriteDone. MemWrRetired never comes
+before the MemWrAccept of the same write. Requests to one line keep their
+order end to end: they leave the proxy in the order the home sent them, and a
+request that follows a MemWr of its line is sent only after that write has
+its MemWriteDone. The one exception is a MemWr that passes a MemRd or
+MemClaim of its line waiting for a tag. The read then follows the write and
+returns its data, which is what the home needs, since the home only has both
+outstanding when a recall writes back data its read had taken. Requests to different lines overlap. The proxy holds room
 for every answer it has asked for, so answers from the device are always
-taken.
+taken, and its answers to the home on each of ``m_fab_rsp`` and ``m_fab_dat``
+leave in the order their device answers arrived.
 
 A Recall(tag, region, mask) from the device removes the mask's lines from
 every host cache. The host agent waits until every proxy answer it received
@@ -731,6 +746,11 @@ reads merging into one MSHR             a read attaches to the line's open MSHR 
 host request and recall of one region   the host request parks and replays after RecallAck
 MemWrite and recall of one region       the write is never parked; RecallAck waits for its
                                         MemWriteDone if the home accepted it first
+Recall and a proxy answer still in the  RecallLine waits until every answer that arrived
+host agent                              before the Recall has been sent to the home
+proxy requests of one line              leave in the home's order; one behind a MemWr waits
+                                        for its MemWriteDone; a MemWr passes a read that
+                                        waits for a tag, and the read returns its data
 two host requests on one line           served in the order the filter grants them
 recall and a client line in the         the home's snoop is answered from the writeback
 writeback buffer                        buffer, the data reaches GPU memory as a proxy write
@@ -764,12 +784,20 @@ lost, and the home poisons those lines.
 
 When the device agent is reset, its filter comes up empty and untrusted. The
 host agent resends after bring-up the proxy requests that had no answer,
-abandons outstanding recalls, and delivers to the home the answers it received
-before the reset. Only then does it ask the home to flush every device-range
+abandons outstanding recalls (it sends no RecallAck for them, and a Recall
+that reuses the tag of one whose RecallLines are still outstanding waits for
+their RecallDone), and delivers to the home the answers it received before
+the reset. An answer counts as received once the host agent has taken it from
+its link receive buffer (a MemReadData once both of its beats are in). An
+answer still in the receive buffers at link down is lost with them, and its
+request is sent again. Only then does it ask the home to flush every device-range
 line from the host caches, because a flush started earlier would miss the
 lines those answers grant. It sends DeviceFlushDone once the flush is complete
 and every proxy write accepted before that has its MemWriteDone. Lookups then
-use the filter again.
+use the filter again. The host agent does the same flush after its own reset
+and sends DeviceFlushDone once the link is up, because at power-on the
+device's filter is untrusted as well and the host agent cannot tell that from
+a reset of its own alone.
 
 Poison lives at the home, not in GPU memory. A posted write lost in a
 host-agent reset leaves the line poisoned for CPU accesses, but a GPU read of

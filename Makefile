@@ -52,6 +52,7 @@ include dv/verilator.mk
 VERILATOR_LINT := verilator --lint-only --quiet -Wall --assert rtl/lint/waivers.vlt
 COMMON_CHECKERS := rtl/checkers/rk_valid_ready_checker.sv rtl/checkers/rk_fifo_checker.sv \
 	rtl/checkers/rk_credit_checker.sv rtl/checkers/rk_arb_checker.sv rtl/checkers/rk_apb_checker.sv \
+	rtl/checkers/rk_agent_regs_checker.sv \
 	rtl/checkers/rk_common_binds.sv
 COMMON_TOPS := rk_ram_sp rk_ram_1r1w rk_fifo rk_fifo_ram rk_arb_rr rk_credit_counter rk_popcount8 rk_agent_regs
 
@@ -131,11 +132,13 @@ synth: $(addprefix synth-,$(BUILDS))
 
 # Layout unit by unit, since both builds are far above what one layout run
 # takes. Every unit is laid out from syn/unit/config.mk and the agents' SDC.
-PNR_UNITS := rk_link rk_packer rk_fabric_port rk_agent_regs
+PNR_UNITS := rk_link rk_packer rk_fabric_port rk_agent_regs rk_filter
 rk_link_LIST := host_agent
 rk_packer_LIST := host_agent
 rk_fabric_port_LIST := host_agent
 rk_agent_regs_LIST := host_agent
+rk_filter_LIST := device_agent
+rk_filter_PARAMS := ENTRIES 1024
 
 unit_flow_var = $(shell RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' \
 	$(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -161,9 +164,10 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call unit_layout_rules,$(unit))))
 
 # Synthesis of one unit alone at full size, with the library and SDC of the
 # layouts, for timing a unit apart from the rest of its build
-SYNTH_UNITS := $(PNR_UNITS) rk_coalescer rk_filter
+SYNTH_UNITS := $(PNR_UNITS) rk_coalescer rk_host_handler rk_proxy
 rk_coalescer_LIST := device_agent
-rk_filter_LIST := device_agent
+rk_host_handler_LIST := device_agent
+rk_proxy_LIST := host_agent
 
 define unit_synth_rules
 .PHONY: synth-unit-$(1)

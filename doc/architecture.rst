@@ -7,9 +7,10 @@ coalesces reads into per-line MSHRs, sends them across the link as sector
 requests and returns the answers on R and B. The host agent sits on the CPU die.
 Its client cache is a member of the CPU's MOESI fabric and allocates only for
 GPU requests, so GPU reads of CPU memory hit on the CPU side of the link
-whenever they can. The remote filter, which records every GPU-memory line a
-host cache may hold, and the host agent's device-range proxy complete the
-scheme; they are specified but not in this release.
+whenever they can. The host agent's device-range proxy carries the CPU's
+accesses to GPU memory across the link. The remote filter, which records
+every GPU-memory line a host cache may hold, completes the scheme and is
+specified but not in this release.
 
 A GPU read of CPU memory goes like this. The coalescer finds or opens the
 line's MSHR and attaches a waiter, and the packer puts a ReadSectors header
@@ -79,7 +80,8 @@ Link port (``rk_link_port``, units 1 and 2)
     channels ``m_wrt_*``, ``m_dat_*``; ``link_up`` (level) and ``link_down``
     (one-cycle pulse when an up link goes down, or at the end of reset);
     statistics pulses ``stat_flit_tx``, ``stat_slots_tx[2:0]``,
-    ``stat_data_slots_tx[2:0]``, ``stat_flit_rx``, ``stat_crc_error``,
+    ``stat_data_slots_tx[2:0]``, ``stat_flit_rx``, ``stat_crc_error`` with
+    ``stat_crc_seq[7:0]`` (the sequence number the receiver expected),
     ``stat_replay``. Parameters ``REQ_RX_DEPTH``, ``WRT_RX_DEPTH``,
     ``SNP_RX_DEPTH``, ``RSP_RX_DEPTH``, ``DAT_RX_DEPTH``, ``REPLAY_DEPTH`` with
     the defaults in the shared definitions.
@@ -255,8 +257,11 @@ Device-range proxy and recall path (``rk_proxy``, units 10 and 11)
     counts DAT and RSP headers received (``stat_rx_headers``) to know which
     answers arrived before a Recall. Statistics pulses ``stat_proxy_read``,
     ``stat_proxy_claim``, ``stat_proxy_write``, ``stat_recall_rx``,
-    ``stat_recall_line``; ``recalls_in_flight``; error pulse
-    ``evt_memory_error``.
+    ``stat_recall_line``; ``recalls_in_flight``; error pulses
+    ``evt_memory_error`` (with ``evt_memory_code`` and ``evt_memory_line``)
+    and ``evt_protocol_error``. The fabric port hands over MEM_WRITE beats on
+    ``m_pwdat_*`` and takes the proxy's answers on ``s_prsp_*`` and
+    ``s_pdat_*``.
 
 Registers (``rk_agent_regs``, unit 12)
     Parameters ``DEVICE`` (1 for the device map, 0 for the host map) and
@@ -502,7 +507,9 @@ Statistics
 sequenced flits and their non-empty and data slots at their first
 transmission, so resent flits are counted only by ``stat_replay`` (one pulse per
 replay started or restarted). ``stat_flit_rx`` pulses with every delivered
-flit and ``stat_crc_error`` with every flit that fails its CRC.
+flit and ``stat_crc_error`` with every flit that fails its CRC, while
+``stat_crc_seq`` gives the number the receiver expected at that flit (the
+replay request's number).
 
 Checkers
 ~~~~~~~~
@@ -981,8 +988,9 @@ driver. Writes to the page are not held.
 While the flush is active, every MSHR row compares its line with the page
 and registers a mark when it is a valid read MSHR of the page, whether open,
 closed or held behind a write. The compare feeds the mark register directly,
-so it has the depth of the line CAM in stage 1, and it costs a second set of
-256 comparators of 40 bits. A mark closes an open MSHR in the next cycle, so
+so it has the depth of the line CAM in stage 1. It costs a second set of 256
+comparators of 40 bits, which synthesis puts at about 9,200 cells (4 % of the
+coalescer). A mark closes an open MSHR in the next cycle, so
 later reads could not join it even if the hold let them in. A closed MSHR still
 sends its pending request, and a follow-up that was waiting for ``m_req`` at
 the flush goes out as usual.
@@ -1394,15 +1402,16 @@ home's credit pulses, and a beat leaves from an output register only with a
 credit. Inbound snoops, responses and data land in 16-entry buffers; after
 reset we return 16 credits on each, one pulse a cycle, and then one per entry
 taken. RecallDone and DeviceFlushDone are routed to the recall path and
-always taken. ``s_fab_req`` belongs to the device-range proxy, and the top
-returns no credit on it.
+always taken. Inbound data of kind MEM_WRITE goes to the device-range proxy,
+and the rest to the client. Outbound responses and data come from the client
+and the proxy, one beat a cycle by round robin. ``s_fab_req`` belongs to the
+proxy, which has its own buffer and returns its own credits.
 
 RecallLine has its own credit class and 32 trackers of its own, which hold the
 recall tag and line while the request is outstanding. A recall goes ahead of a
 client request in the same cycle, and a client request stalled for normal
 credits never holds a recall back. The recall path meets the port at the
-signals below, which are tied off in ``rk_host_agent`` until that path is
-built.
+signals below.
 
 ========================  ===  ===========================================================
 signal                    dir  meaning
@@ -1469,11 +1478,244 @@ checker                               rules
                                       tracker
 ====================================  =============================================
 
-Not built yet
-~~~~~~~~~~~~~
+Device-range proxy and recall path (``rk_proxy``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The recall path behind the fabric port's recall ports, and the device-range
-proxy behind ``s_fab_req``.
+The proxy is the home's memory controller for GPU memory. Every MemRd,
+MemClaim and MemWr takes one of 128 proxy tags at intake and keeps it until
+its last answer has been handed to the fabric port, and the tag is the
+``TAG`` of the link packet. We hold room for every answer, so the link's RSP
+and DAT channels are always ready and a device answer never waits behind
+fabric credits. The recall path sits in the same block, because it has to
+know which proxy answers and writes are still on their way.
+
+=======================  =============================================================
+module                   contents
+=======================  =============================================================
+``rk_proxy``             home request buffer (16, credits on ``s_fab_req``), intake,
+                         MEM_WRITE data intake, RSP answer intake, the queues and the
+                         output register towards the home
+``rk_proxy_tags``        tag table in flops, free-tag pick, line compare, the two
+                         round-robin pickers for REQ and WRT
+``rk_proxy_send``        MemRead and MemClaim header register; write data RAMs and
+                         the MemWrite packer
+``rk_proxy_deliver``     MemReadData intake, answer RAM and MEM_READ beats
+``rk_host_recall``       32 recall entries, answer counts, RecallLine issue,
+                         RecallAck, and the device-range flush after a reset
+``rk_header_arb``        the link's RSP transmit channel shared by the client and
+                         the recall path (in ``rk_host_agent``)
+=======================  =============================================================
+
+Tags and intake
+^^^^^^^^^^^^^^^
+
+A home request at the head of the buffer is taken in one cycle when a tag is
+free. The tag is the lowest free one. Reads and claims together may hold at
+most 112 tags, so the last 16 are left for MemWr. Without that, 128 MemReads
+parked at the device behind a recall would leave no tag for the dirty data
+that the recall itself writes back, and neither would finish. The device's
+handler keeps sixteen trackers for MemWrite for the same reason. A read or
+claim that finds no tag moves to a 256-entry waiting queue (``rk_fifo_ram``)
+and gives its buffer entry back, so the reads cannot fill the buffer in front
+of a MemWr. Waiting reads take tags in order and ahead of the buffer, and a
+new read goes to the queue while any read waits there. The buffer entry's
+credit goes back to the home two cycles after it is taken.
+
+Each tag holds the request (kind, line, ``txn``, mask) and a few flags:
+``sent``, ``answered``, and for a write ``data_ready`` (every beat in) and
+``accepted`` (MemWrAccept handed to the fabric port).
+
+Order of one line
+^^^^^^^^^^^^^^^^^
+
+At intake the line is compared with the newest request of that line still in
+the table. If that request still holds followers, the new one records it as
+``ahead`` and waits. A write holds its followers until its MemWriteDone, and a
+read or claim holds them only until it is sent. So requests of a line leave
+in the home's order, and nothing is sent past a write that is not done. For
+example, MemWr(A), MemRd(A), MemWr(A) leave as the first write, the read once
+that write is done, and the second write once the read has been sent. A MemWr
+that takes a tag while a read of its line still sits in the waiting queue
+goes first, and the read then waits for it.
+
+The rule also survives a device-agent reset. Every unanswered request loses
+its ``sent`` flag and goes again, but a follower of a write that is not done
+still waits for it. Two requests that were both sent may go again in either
+order. That is harmless, because a read and a write of one line are only both
+outstanding while the device has the read parked behind a recall, which
+returns the new data anyway.
+
+Sending
+^^^^^^^
+
+The REQ sender picks a sendable read or claim by round robin and loads the
+header register, one a cycle. The WRT sender picks a sendable write, reads its
+two halves from the write data RAMs in that cycle, packs the sectors of its
+mask in ascending order in the next, and offers one or two data beats of up
+to four slots. A write is sendable only after its MemWrAccept has gone to the
+fabric port, so MemWrRetired can never overtake it. Nothing is offered while
+the link is down, and ``link_down`` empties both senders.
+
+Write data
+^^^^^^^^^^
+
+The fabric port hands MEM_WRITE beats to the proxy by kind. A table indexed by
+the home's ``txn`` (256 entries) gives the tag of the MemWr that waits for
+data and the halves still missing. Beats first enter a two-entry buffer in
+the proxy, so the lookup is not on the path that pops the fabric port's data
+buffer. A beat whose MemWr has not been taken yet waits there, and the beats
+behind it, the client's fills among them, wait in the fabric port for a few
+cycles at most. When the last half is in, MemWrAccept is queued.
+
+Answers
+^^^^^^^
+
+MemClaimDone, MemWriteDone and MemError are checked against the tag table
+(busy, sent, not answered, matching kind) and go into a 128-entry answer queue.
+MemReadData beats are written to the answer RAM, one line per tag, and a
+complete answer puts its tag in a 128-entry delivery queue, which is read out
+as two MEM_READ beats. Both queues deliver in arrival order, which the recall
+path depends on. Anything that fails the check is dropped and raises
+``evt_protocol_error``.
+
+Towards the home one output register serves DevFlushReq first, then
+MemWrAccept and the answer queue by turns. The fabric port shares its
+response and data channels between the client and the proxy by round robin
+per beat, and every beat still needs a home credit. A tag is freed when
+MemClaimDone, MemError, MemWrRetired or the second MEM_READ beat is taken by
+the fabric port.
+
+======================================  =========================================
+storage                                 size
+======================================  =========================================
+answer RAM (``rk_ram_1r1w``)            256 x 512 bits, a line per tag
+write data RAMs (two ``rk_ram_1r1w``)   128 x 512 bits each, a half per RAM
+tag table                               128 x 64 bits of request and flags, flops
+``txn`` table                           256 x 10 bits, flops
+read waiting queue (``rk_fifo_ram``)    256 x 65 bits
+answer, delivery and accept queues      128 entries each, flops
+======================================  =========================================
+
+Recall path
+^^^^^^^^^^^
+
+A Recall takes the entry named by its ``TAG`` (the device's recall tracker,
+0 to 31). A Recall whose entry is still busy waits at the head of the SNP
+channel, which only happens behind a recall abandoned at a device-agent reset.
+
+Every proxy answer that arrived before the Recall must reach the home first
+(rule 5 on the protocol models page). We count them per channel. The link port reports the
+DAT and RSP headers it receives each cycle (``stat_rx_headers``), and the proxy
+reports the answers it takes and those it delivers. The owed count is the sum
+of headers still in the link's receive buffers and answers held by the proxy.
+When a Recall is taken the entry copies both owed counts and counts them down
+with each delivery on that channel. Because each channel delivers in arrival
+order, the entry reaches zero exactly when every earlier answer is out. The
+count of the link's share is cleared in the ``link_down`` cycle and the one
+after, because those buffers are emptied then.
+
+=============  ==============================================================
+entry state    meaning and exits
+=============  ==============================================================
+IDLE           free; a Recall with this tag moves it to ANSWERS
+ANSWERS        waits for both owed counts to reach zero, then LINES
+LINES          sends one RecallLine per line of the mask; once every line
+               has its RecallDone, takes a copy of the proxy writes to the
+               region that are not done and goes to WRITES
+WRITES         clears a write from the copy at its MemWriteDone; when the
+               copy is empty, ACK
+ACK            sends RecallAck, then IDLE
+ORPHAN         abandoned at ``link_down`` with RecallLines still outstanding;
+               IDLE once their RecallDones are in
+=============  ==============================================================
+
+RecallLines go out one a cycle from an output register to the fabric port's
+``s_recall_*``, picked by round robin among the entries in LINES, with the
+entry number as the recall tag. Only one entry a cycle can take its copy of
+the region's writes, so the region compare over the tag table is built once.
+The copy is conservative: it also holds writes accepted after the last
+RecallDone, which only delays the RecallAck.
+
+RecallAck and DeviceFlushDone leave from one header register and reach the
+link through ``rk_header_arb``, which alternates with the client's ReadError
+and WriteDone and loads the winner into an output register. The register
+keeps the client's issue logic off the packer's path in the same cycle, at
+the cost of a cycle on ReadError and WriteDone.
+
+Device-agent reset
+^^^^^^^^^^^^^^^^^^
+
+A ``link_down`` means the device was reset, or that we were. The pulse at
+the end of our own reset is treated the same way, since at power-on the
+device's filter is untrusted too. Then:
+
+#. every unanswered request is marked to be sent again after bring-up, and
+   answers already taken stay queued for the home;
+#. every recall entry is dropped, or kept as ORPHAN until its outstanding
+   RecallLines are done, and sends no RecallAck;
+#. the flush waits until the answers the proxy held at ``link_down`` have been
+   delivered, sends DevFlushReq, waits for DevFlushDone, takes a copy of the
+   writes not yet done, and sends DeviceFlushDone once they are and the link is
+   up.
+
+A second device reset during the flush starts it again. DevFlushDone answers
+to an earlier DevFlushReq are counted and skipped.
+
+Throughput and capacity
+^^^^^^^^^^^^^^^^^^^^^^^
+
+==================================  ===========================================
+item                                figure
+==================================  ===========================================
+home requests taken                 one a cycle while a tag is free
+outstanding proxy requests          128, of which at most 112 MemRd and
+                                    MemClaim, and up to 256 more reads waiting
+                                    for a tag
+MemRead and MemClaim sent           one header a cycle
+MemWrite sent                       one data beat a cycle (a full line in two)
+answers taken from the link         every cycle, RSP and DAT
+MEM_READ beats to the home          one a cycle, shared with the client
+RecallLine sent                     one a cycle, 32 recalls in flight
+==================================  ===========================================
+
+Statistics
+^^^^^^^^^^
+
+========================  ======================================================
+pulse                     meaning
+========================  ======================================================
+``stat_proxy_read``       a MemRd took a tag
+``stat_proxy_claim``      a MemClaim took a tag
+``stat_proxy_write``      a MemWr took a tag
+``stat_recall_rx``        a Recall took its entry
+``stat_recall_line``      a RecallLine was taken by the fabric port
+``recalls_in_flight``     recall entries not IDLE, one cycle late
+``evt_memory_error``      an answer with a non-zero ``ERR``, with its code and line
+========================  ======================================================
+
+Checkers
+^^^^^^^^
+
+=============================  ===================================================
+checker                        rules
+=============================  ===================================================
+``rk_proxy_checker``           the home stays within the request credits; the
+                               accept and answer queues never overflow; REQ, WRT
+                               and RSP held until taken with a stable payload,
+                               except across ``link_down``; MemWrite beats of 1
+                               to 4 slots, full until the last; answers, data and
+                               RecallLine to the fabric port held until taken
+``rk_proxy_tags_checker``      a tag is allocated only when free and freed only
+                               when answered; reads and claims within 112 tags
+                               and the count equal to the table; an answered
+                               request was sent; no request sent while it waits;
+                               a MemWrite only with its data and MemWrAccept
+``rk_host_recall_checker``     RecallLine only after the owed answers are
+                               delivered and never twice for one line; RecallDone
+                               only for a line asked for; RecallAck only with
+                               every line done; no delivery counted without an
+                               answer held
+=============================  ===================================================
 
 Response distributor (``rk_distributor``)
 ------------------------------------------
@@ -1709,6 +1951,257 @@ checker                             rules
                                     tables at attach; walks start on marked
                                     MSHRs, oldest mark first
 ==================================  ==============================================
+
+Remote filter (``rk_filter``)
+-----------------------------
+
+The filter remembers, for every 1 KB region of GPU memory that a host cache
+may hold lines of, which of its eight lines were granted to the host. It sits
+between the host-request handler, which inserts lines, and the GPU L2, which
+looks lines up, and it evicts regions from the host with its own recall
+trackers when a set runs out of ways. ``rk_filter`` holds the trust flag and
+the entry count and connects the parts below.
+
+=======================  ==========================================================
+module                   contents
+=======================  ==========================================================
+``rk_filter_pipe``       issue, the set RAM, the four-stage pipeline, pseudo-LRU
+                         and victim-queue flags per set, the victim queue
+``rk_recall_table``      the 32 recall trackers, the answer count, Recall output
+                         and RecallAck intake
+``rk_filter_walk``       the drain walk
+=======================  ==========================================================
+
+Sets and entries
+~~~~~~~~~~~~~~~~
+
+A line's region number is its line address without the low three bits. The
+low ``SET_W`` bits of the region number (10 at 8,192 entries) pick the set and
+the rest are the tag. A set is one row of the set RAM, eight entries side by
+side, way 0 in the low bits.
+
+=================  ==============  ================================================
+entry field        bits (full)     meaning
+=================  ==============  ================================================
+present            7:0             line *n* of the region was granted to the host
+tag                39:8            region number above the set bits
+state              41:40           0 invalid, 1 valid, 2 recalling
+=================  ==============  ================================================
+
+At full size a row is 336 bits and the RAM is one ``rk_ram_sp`` of 1,024 rows,
+which synthesis builds from 44 macros. The 64-entry loopback size has 8 sets
+with 39-bit tags. Per set we also keep, in flops, seven tree pseudo-LRU bits
+and two flags of the victim queue (queued, and starved: a request parked on
+the full set since its last recall completed). After reset the pipeline
+writes a zero row into every set, one a cycle, before it takes host
+operations (1,024 cycles at full size). Lookups are taken during that time
+and answer host-held, and ``filter_trusted`` rises only after the clear, even
+when DeviceFlushDone came earlier.
+
+Pipeline
+~~~~~~~~
+
+Every operation passes the same four stages. One operation enters per cycle,
+picked in this order: a recall completion, a host operation, a victim pick, a
+drain step, a lookup.
+
+=====  =====================================================================
+stage  work
+=====  =====================================================================
+0      pick the operation and read its set from the RAM
+1      register the row, compare it with the drain range, and compare the set
+       with the two operations ahead
+2      decide: take the newest row, compare the eight tags, choose the action,
+       update pseudo-LRU and the set flags, claim a recall tracker
+3      write the row back if it changed, and drive the results on
+       ``m_hop``, ``m_lookup``, ``m_wake`` and ``m_snap``
+=====  =====================================================================
+
+The RAM has a single port. A write-back takes the port for its cycle, and no
+operation enters in that cycle. Lookups, completions that find nothing to
+change, and host operations whose presence bit is already set do not write.
+Results therefore leave three cycles after an operation is taken, in the
+order operations were taken. Wakes leave from the same stage, and a wake
+therefore always follows the PARKED results that it releases. A request that parks
+after a wake of its set was decided after that completion, and the set then
+has a recall under way or queued that will wake it again.
+
+An operation reads its row in stage 0, but two older operations may still
+change that set: the one in write-back while it decides, and the one that
+wrote back in the cycle before. Anything older had written back before the
+read, because no read shares a cycle with a write-back. At decide the row is
+taken from stage 3 when that operation changed the same set, else from a
+register holding the previous cycle's write-back when it was of the same
+set, else from the RAM. The set compares for both are done in stage 1, so
+decide only sees two select bits. Our depth is the protocol model's (read,
+data, decide, write-back), so its rule maps one to one: stage 3 is the
+model's write-back stage and the register is its previous write-back.
+
+For example, take a MemRead H of a new region R and lookups L1 and L2 of its
+line, entering in cycles 1, 2 and 3. H decides in cycle 3 and writes back in
+cycle 4, so nothing enters in cycle 4. L1 decides in cycle 4 with H's row from
+stage 3. L2 read the set in cycle 3, before H's write, and decides in cycle 5
+with H's row from the previous write-back. Both answer host-held.
+
+Pseudo-LRU bits, the queued and starved flags and the tracker claim are read
+and written only at decide and need no bypass. Trust is sampled when an
+operation is taken and travels with it.
+
+A RecallAck reaches the pipeline two cycles after it arrives (the tracker
+turns DONE, then enters the completion register). Lookups are held off while
+a tracker is DONE, so a lookup taken after a RecallAck decides after its
+completion and answers not held, as the specification requires. Host
+operations are not held off, because a request decided before the completion
+parks and is replayed by its wake.
+
+Operations
+~~~~~~~~~~
+
+=======================  ===============================================================
+operation                decision
+=======================  ===============================================================
+lookup                   host-held if the filter is untrusted, or if an entry of the
+                         region is valid or recalling with the line's presence bit set
+MemWrite check           GRANTED if the line is covered as above or the filter is
+                         untrusted, else UNCOVERED. It never parks or writes
+insert, region valid     set the presence bit, touch pseudo-LRU, GRANTED
+insert, recalling        PARKED
+insert, free way         new valid entry in the lowest free way with the line's bit,
+                         touch pseudo-LRU, GRANTED
+insert, set full         PARKED. If no entry of the set is recalling: start a recall
+                         of the pseudo-LRU way when a tracker is free and the victim
+                         queue is empty, else mark the set starved and queue it
+                         unless it is queued already
+recall completion        clear the entry, release the tracker, wake the set, clear
+                         starved
+victim pick              if the set is starved, full and has no recall: start one when
+                         a tracker is free, else queue the set again. Otherwise drop
+                         it. Either way the set is no longer queued unless queued
+                         again
+drain step               if the set has no recall and a tracker is free, start a
+                         recall of the lowest valid entry in the range. Report
+                         whether the range still has an entry in the set
+=======================  ===============================================================
+
+A set never has more than one entry recalling. A host operation on a full
+set with a recall under way parks and waits for that recall, and the drain
+leaves such a set for its next pass. A victim is therefore only chosen when
+all eight entries are valid, and the pseudo-LRU way is always one of them.
+
+Pseudo-LRU is touched by a grant or insertion only. A wake (``m_wake_set``)
+tells the handler to offer every operation parked on the set again. A
+starved set keeps at most one place in the victim queue, which has one entry
+per set (``rk_fifo_ram``) and cannot fill. A victim pick enters
+only while a tracker is free, one at a time, and takes the queue head. The
+tracker can still be claimed by an operation ahead of it, and the set then
+goes to the back of the queue. We start a new recall from a host operation
+only while the queue is empty, to serve a set that waited first.
+
+Recall trackers
+~~~~~~~~~~~~~~~
+
+A tracker is claimed at decide and loaded with the region, mask and way in
+the next cycle, when ``m_snap_valid`` shows the region to the handler. The
+mask is the entry's presence bits, which cannot change while it recalls.
+
+============  ==============================================================
+state         exit
+============  ==============================================================
+SNAP          next cycle (``s_recall_blocked`` is not valid yet)
+BLOCKED       ``s_recall_blocked[r]`` low: READY if the link port holds no
+              answer, else DRAINING
+DRAINING      the link port holds no answer: READY
+READY         chosen by round robin for the Recall output register: OFFERED
+OFFERED       taken with the link up: SENT, taken while down: READY
+SENT          RecallAck: DONE. ``link_down``: READY, so it is sent again
+DONE          handed to the pipeline as a completion: COMPLETING
+COMPLETING    the completion decides: FREE
+============  ==============================================================
+
+The Recall must leave after every answer that the blocking handler trackers
+handed to the link port. ``tx_answers_taken`` and ``tx_answers_sent`` count
+DAT and RSP answers together, and the packer can send an RSP answer taken
+later ahead of a DAT answer held back by DAT credits. A sent count that
+reaches the count taken at the unblock therefore does not prove that those
+answers left. We keep the number of answers held by the link port (taken
+minus sent, zero while the link is down) and wait for a cycle in which it is
+zero. Under an unbroken stream of handler answers a recall can wait for that
+cycle longer than it strictly needs to.
+
+A Recall is offered only while ``link_up`` is high, and once offered it stays
+until taken. A RecallAck for a tracker that is not SENT is counted in
+``evt_protocol_error`` and changes nothing. ``stat_recall_done`` pulses for
+the other RecallAcks, ``stat_recall`` for each tracker claimed,
+``stat_victim_wait`` when a host operation queues its set, and
+``stat_parked`` for each PARKED result. ``recalls_in_flight`` counts trackers
+that are not FREE and ``filter_valid_count`` the entries that are valid or
+recalling.
+
+Drain walk
+~~~~~~~~~~
+
+The walk visits the sets that the range maps to, starting at the set of
+``first``, and sends one drain step at a time into the pipeline. A step takes
+four cycles and a pass over all 1,024 sets about 4,100. Comparing
+42-bit region numbers in the pipeline would cost a stage. The walk turns
+the range into tag bounds for the set it visits: a region of set *s* with tag
+*t* lies in [first, limit) when *t* is at least first's tag (plus one if *s*
+is below first's set) and below limit's tag (plus one if *s* is below
+limit's set). Stage 1 compares the row's eight tags with these bounds.
+
+A pass that meets any entry of the range, recalling or not, or a set whose
+row came from a bypass, is followed by another pass. The drain ends with
+``m_drain_done`` after the first pass that finds nothing. A 4 KB range
+touches four sets and ends a few cycles after its last RecallAck, while a
+range of 1,024 regions or more visits every set each pass. A set recalls one
+entry at a time, so a range that fills a set needs at least eight passes and
+eight RecallAck round trips. Regions that a host request inserts into the
+range while the drain runs are recalled if a later pass sees them, and the
+driver should keep the host away from the range for the drain to end.
+
+Checkers
+~~~~~~~~
+
+==============================  ================================================
+checker                         rules
+==============================  ================================================
+``rk_filter_checker``           handshakes of lookups, host operations, drains
+                                and Recall; no ready in reset; every lookup and
+                                host operation answered three cycles after it was
+                                taken, in order; lookups held while untrusted;
+                                MemWrite never parked, an insert never
+                                UNCOVERED; counts within their sizes; a protocol
+                                error only on a RecallAck; Recall header well
+                                formed
+``rk_filter_pipe_checker``      the row at decide equals the checker's own copy
+                                of the set as last decided; one issue per cycle;
+                                no read in a write-back or clear cycle; one entry
+                                per region, one recall per set and legal entries
+                                in every written row; a completion finds its
+                                entry recalling; a victim is valid; the victim
+                                queue has room for every push
+``rk_recall_table_checker``     claim only of a free tracker and release only of
+                                a completing one; busy count; no two trackers on
+                                one set; a Recall offered only unblocked, while
+                                up and for the offered tracker; the link port
+                                never sends more answers than it took
+==============================  ================================================
+
+Timing
+~~~~~~
+
+Synthesized alone at full size (``make synth-unit-rk_filter``), the filter
+is about 56,000 cells, 13,200 of them flops, with 44 RAM macros for the sets
+and 8 for the victim queue. It meets 2.5 ns at the slow corner by 88 ps in the
+synthesis estimate. Before the synthesis tool's repair the worst slack is
+-1,179 ps, on the set RAM address, which the port select drives into all 44
+macros, and layout must buffer that net as the estimate assumes. The decide
+stage has about 600 ps to spare before repair. Its latest path runs from the
+set number through the pseudo-LRU read to the victim's tag. The latest path
+after repair is the drain walk's 43-bit range subtraction, which has a cycle
+of its own. At the layout size of 1,024 entries (``make pnr-rk_filter``) the
+routed filter has 298 ps of setup slack at the slow corner and 6.6 ps of hold
+slack at the fast corner, and its netlist was proved equal to the RTL.
 
 Maintenance engine (``rk_maint``)
 ---------------------------------
@@ -2067,7 +2560,15 @@ Timing
 The longest paths are the picks: a 128-way round robin, the encoding of the
 grant and the table read of the line go into an output register in one
 cycle. The line compare at the chain step is 128 compares of 45 bits and an
-encoder, with nothing else in that cycle.
+encoder, with nothing else in that cycle. The next free tracker is found for
+both outcomes of the current allocation and kept one-hot as well, so the REQ
+opcode check only selects between two registered candidates.
+
+Synthesized alone at full size (``make synth-unit-rk_host_handler``), the
+handler has about 141,000 cells, 20,500 flops and 34 register-file tiles, and
+meets the 2.5 ns clock by 51 ps in the synthesis tool's layout estimate. It
+misses by 128 ps before the tool's repair, on paths from the tracker states
+through the round-robin masks of the RSP, invalidation, DAT and AR picks.
 
 Device agent top
 ----------------
@@ -2085,19 +2586,87 @@ sectors they ask for on REQ, and the sectors of each ReadData received, for
 the registers. Every ready and valid of the agent's ports is held low until
 the cycle after reset ends.
 
-Units not yet built
--------------------
+Register block (``rk_agent_regs``)
+----------------------------------
 
-The remote filter, the device-range proxy and the fabric port's recall path
-are specified but not in this release. Their protocol was model-checked first
-(see the protocol models page), and their RTL must follow the rules settled
-there. For the filter pipeline these are: an operation at the decide stage
-takes its set's row from the operation in write-back, or else from the
-previous cycle's write-back, and no operation reads the set RAM in a cycle
-when a write-back uses the port, so every operation on one set still in flight
-is seen; a set starts at most one victim recall at a time; a host request that
-needs a victim while no recall tracker is free parks and puts its set in the
-victim queue once, and a freed tracker gives the head of the queue a victim
-pick, which re-queues the set if the tracker was taken meanwhile and drops it
-if the set no longer needs one; and a drain that meets a busy set or no free
-tracker retries the entry later.
+One module serves both agents, and ``DEVICE`` picks the map. The device map
+has 23 counters, three gauges, four error-log classes and the ring registers;
+the host map has 20 counters, one gauge and four classes. The other build's
+offsets decode as undefined and its inputs, tied to zero by the top, feed
+nothing that a read can reach, so synthesis removes that logic. Each counter
+is an ``rk_agent_regs_counter`` and each error class an
+``rk_agent_regs_log``, so the top file holds only decode, the read mux, the
+interrupts and the ring registers.
+
+APB
+~~~
+
+``pready`` is always high, and the agent top gates it low during reset. The
+read mux is evaluated in the setup cycle and registered into ``prdata`` and
+``pslverr``, so a read returns what the registers and inputs held in its
+setup cycle, and a write takes effect at the edge that ends its access cycle.
+The mux is split by offset region (link counters, the build's block at 0x080,
+the two shadow blocks, the error logs, and the rest by a case), which keeps it
+to a 16-to-1 word select plus a region select and fits the cycle with room.
+
+Counters and snapshots
+~~~~~~~~~~~~~~~~~~~~~~
+
+Statistics inputs come from deep logic in the units, so every increment is
+registered first and added at the next edge, and no stage has more than one
+32-bit add. An event reported in cycle *t* is in a read whose setup cycle is
+*t* + 2 or later:
+
+=====  ==========================================================
+edge   step
+=====  ==========================================================
+t + 1  the increment is staged
+t + 2  the counter adds the staged increment
+=====  ==========================================================
+
+A write of ``CNT_CONTROL`` in access cycle *a* acts at the edge that ends it.
+SNAPSHOT copies counter plus staged increment into the shadow, so the shadow
+holds every event up to the setup cycle *a* - 1. CLEAR loads zero instead of
+that sum, and the increment of cycle *a* is staged as usual, so it lands in
+the new interval. With both bits set no event is lost or counted twice. For
+example, take one event in every cycle from cycle 0, the first after reset.
+A snapshot and clear with setup cycle 99 gives a shadow of 100 (events 0 to
+99), and a counter read with setup cycle 102 returns 1 (event 100).
+
+The gauges FILTER_VALID and RECALLS_IN_FLIGHT are the staged inputs. FILTER_HIGH
+compares the input itself rather than the staged gauge, so it moves in the
+same cycle as FILTER_VALID and never reads below it, and a clear loads it with
+the input. The snapshot takes each gauge's value after the edge.
+
+Error logs and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Interrupt bits and error logs take their events without staging, at the edge
+that ends the event's cycle. A log keeps its first error while valid and
+counts later ones with a saturating 32-bit add. A write of ones to
+``IRQ_STATUS`` and an event in the same cycle leave the bit set, and a write
+to a class's CODE with an error in the same cycle makes that error the new
+first one. The legacy ``ERROR_LOG`` follows ``PROTOCOL_ERROR``: it takes the
+code of the protocol error that sets the bit and reads zero once the bit is
+cleared without a new error.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+``cfg_ring_*`` come straight from registers. ``ring_restart`` and
+``ring_clear`` are decoded from the APB access cycle (``paddr``, ``pwrite``,
+``pwdata``, ENABLE and ``ring_busy``), so the engine clears RING_HEAD and
+RING_DONE at the same edge at which the block clears RING_TAIL, and a read
+that follows sees all three at zero. This is a path from the APB port
+through one compare into the engine's pointer registers. The tail is masked
+with the index mask of the size, which is registered when RING_SIZE is
+written, so the tail write has no decoder in its path.
+
+Checkers
+~~~~~~~~
+
+``rk_apb_checker`` holds the APB rules at the block's port, and
+``rk_agent_regs_checker`` asserts that ``irq`` is the OR of the enabled status bits, that FILTER_HIGH
+never reads below FILTER_VALID, that ``ring_restart`` and ``ring_clear`` come
+only in a write access and a pointer clear only while the ring is idle, and
+that RING_SIZE stays in 1 to 16 with RING_TAIL below 2^RING_SIZE.

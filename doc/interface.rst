@@ -167,13 +167,26 @@ recalling filter entry of its region. A lookup accepted after a host request
 has set a line's presence bit (the cycle that request's invalidation is
 offered on ``m_inval``, or earlier) answers host-held for that line. A lookup
 accepted after the RecallAck that frees an entry answers not held for its
-lines, unless a later host request set them again. ``s_lookup_ready`` is high
-in every cycle the filter pipeline does not give to a recall completion, a
-host request, a victim pick or a drain step, so lookups run at one a cycle
-except in those cycles. Under a stream of one host request a cycle lookups
-stall, and since each host request also needs a GDDR access and an
-invalidation acknowledgement, a host request stream beyond a few per ten
-cycles is not expected in practice.
+lines, unless a later host request set them again. A lookup taken while the
+filter is untrusted answers host-held even if it is answered after the
+filter became trusted.
+
+``s_lookup_ready`` is low in a cycle that the filter pipeline gives to a
+recall completion, a host request, a victim pick or a drain step, in the
+write-back cycle of an operation that changed its set, and while a RecallAck
+waits to enter the pipeline. Otherwise lookups are taken one a cycle. A host
+request that sets a presence bit or inserts a region therefore takes two
+cycles from lookups and one that changes nothing takes one. At one inserting
+host request every ten cycles, for example, lookups still run at 0.8 a cycle.
+Under host requests offered in every cycle lookups stall for as long as the
+stream lasts (an inserting stream runs at one request every two cycles), but
+each host request also needs a GDDR access and an invalidation
+acknowledgement, so a stream beyond a few per ten cycles is not expected in
+practice. A drain takes one cycle in four from lookups while it runs, and
+one more for each recall it starts. After a device-agent reset the filter
+clears its sets, one a cycle (1,024 cycles at the shipped size). Lookups are
+taken during the clear and answer host-held, and host requests wait until it
+is over.
 
 Remote filter
 ~~~~~~~~~~~~~
@@ -188,22 +201,29 @@ a recall tracker (32) sends Recall for its region with its present lines.
 An entry stays recalling, and its lines host-held, until its RecallAck
 returns; the way is then freed. Presence bits clear only then.
 
-A host request whose region is recalling, or whose set has no free way and
-no victim, parks and is replayed when a recall of that set completes. This
-is the retry of a host request that races a recall. When a victim is needed
-and no recall tracker is free, the set waits in a victim queue served by the
-next free tracker, so no parked request waits forever. A MemWrite is never
+A host request whose region is recalling, or whose set has no free way,
+parks and is replayed when a recall of that set completes. This is the retry
+of a host request that races a recall. A set has at most one entry
+recalling, so a request that parks on a full set starts a recall only if
+none is under way in the set. When no recall tracker is free, or other sets
+already wait for one, the set waits in a victim queue served by the next
+free tracker, so no parked request waits forever. A wake of a set replays
+every request whose PARKED result came before it. A MemWrite is never
 parked and never inserts. The device sends Recall for a region only after
 every answer to a host request that set a presence bit in that region has
 left the device in a flit, so the host agent receives those answers first.
 
 After a device-agent reset the filter is empty and untrusted: every lookup
-answers host-held until DeviceFlushDone arrives (``STATUS.FILTER_TRUSTED``).
+answers host-held until DeviceFlushDone has arrived and the sets have been
+cleared (``STATUS.FILTER_TRUSTED``). A DeviceFlushDone while the filter is
+trusted changes nothing.
 A MemWrite to a line the filter does not cover is performed in any case; it
 is normal while the filter is untrusted and is logged as a protocol error
 otherwise. After a host-agent reset the filter is kept, and recalls that had
 no RecallAck are sent again once the link is up. A RecallAck for no
-outstanding recall is a protocol error and changes nothing.
+outstanding recall is a protocol error and changes nothing. A drain ends
+only after a walk of its range has found no entry valid or recalling, so host
+requests that keep inserting regions of the range delay its end.
 
 Host-request handler
 ~~~~~~~~~~~~~~~~~~~~
@@ -514,7 +534,7 @@ to device  ReadData 0x10           DAT      TAG, MASK = exactly the sectors aske
 to device  ReadError 0x11          RSP      TAG, MASK as asked, ERR: the answer to a failed ReadSectors
 to device  WriteDone 0x12          RSP      TAG, ERR
 to device  RecallAck 0x13          RSP      TAG = recall tracker
-to device  DeviceFlushDone 0x14    RSP      after a device-agent reset
+to device  DeviceFlushDone 0x14    RSP      after a reset of either agent
 to device  MemRead 0x15            REQ      TAG = proxy tag, LINE
 to device  MemClaim 0x16           REQ      TAG, LINE: ownership, no data
 to device  MemWrite 0x17           WRT      TAG, LINE, MASK, PARTIAL, data
@@ -650,9 +670,18 @@ transaction number, echoed in every answer). A MemWr's data follows on
 that holds a sector of its ``mask``, and writes whole sectors. The host agent
 returns 16 credits on ``s_fab_req`` after reset and one for each request its
 device-range proxy takes. The proxy takes one request a cycle while it has a
-free tag (128 tags, as many as the device's host-request trackers) and
-forwards it across the link as MemRead, MemClaim or MemWrite (``MASK`` as the
-request's, no byte-enable slot), tagged with the proxy tag.
+free tag and forwards it across the link as MemRead, MemClaim or MemWrite
+(``MASK`` as the request's, no byte-enable slot), tagged with the proxy tag.
+It has 128 tags, as many as the device's host-request trackers, and MemRd
+and MemClaim together hold at most 112 of them, so a MemWr always finds a tag
+while reads wait at the device behind a recall. A MemRd or MemClaim that finds
+no tag waits in a 256-entry queue inside the proxy, behind any read already
+waiting there, and its ``s_fab_req`` credit is returned when it enters the
+queue. A MemWr takes a tag past the waiting reads. Because the home has no
+more than 256 transactions, a MemWr never waits behind reads. A MemWr has at
+least one sector in its ``mask``. A request holds its tag until its last
+answer to the home has been sent, so the proxy has at most 128 requests on
+the link.
 
 =================  ==========================================  ================================
 home request       answers to the home                         link
@@ -667,12 +696,17 @@ MemWr              MemWrAccept once the data is taken, then    MemWrite, then Me
 =================  ==========================================  ================================
 
 Writes are posted: the home may treat a line as written at MemWrAccept, and
-the proxy keeps the write until MemWriteDone. Requests to one line keep
-their order end to end: a MemRd or MemClaim of a line is sent only after
-every earlier MemWr of that line has its MemWriteDone, and MemWr of one line
-leave in order. Requests to different lines overlap. The proxy holds room
+the proxy keeps the write until MemWriteDone. MemWrRetired never comes
+before the MemWrAccept of the same write. Requests to one line keep their
+order end to end: they leave the proxy in the order the home sent them, and a
+request that follows a MemWr of its line is sent only after that write has
+its MemWriteDone. The one exception is a MemWr that passes a MemRd or
+MemClaim of its line waiting for a tag. The read then follows the write and
+returns its data, which is what the home needs, since the home only has both
+outstanding when a recall writes back data its read had taken. Requests to different lines overlap. The proxy holds room
 for every answer it has asked for, so answers from the device are always
-taken.
+taken, and its answers to the home on each of ``m_fab_rsp`` and ``m_fab_dat``
+leave in the order their device answers arrived.
 
 A Recall(tag, region, mask) from the device removes the mask's lines from
 every host cache. The host agent waits until every proxy answer it received
@@ -712,6 +746,11 @@ reads merging into one MSHR             a read attaches to the line's open MSHR 
 host request and recall of one region   the host request parks and replays after RecallAck
 MemWrite and recall of one region       the write is never parked; RecallAck waits for its
                                         MemWriteDone if the home accepted it first
+Recall and a proxy answer still in the  RecallLine waits until every answer that arrived
+host agent                              before the Recall has been sent to the home
+proxy requests of one line              leave in the home's order; one behind a MemWr waits
+                                        for its MemWriteDone; a MemWr passes a read that
+                                        waits for a tag, and the read returns its data
 two host requests on one line           served in the order the filter grants them
 recall and a client line in the         the home's snoop is answered from the writeback
 writeback buffer                        buffer, the data reaches GPU memory as a proxy write
@@ -745,12 +784,20 @@ lost, and the home poisons those lines.
 
 When the device agent is reset, its filter comes up empty and untrusted. The
 host agent resends after bring-up the proxy requests that had no answer,
-abandons outstanding recalls, and delivers to the home the answers it received
-before the reset. Only then does it ask the home to flush every device-range
+abandons outstanding recalls (it sends no RecallAck for them, and a Recall
+that reuses the tag of one whose RecallLines are still outstanding waits for
+their RecallDone), and delivers to the home the answers it received before
+the reset. An answer counts as received once the host agent has taken it from
+its link receive buffer (a MemReadData once both of its beats are in). An
+answer still in the receive buffers at link down is lost with them, and its
+request is sent again. Only then does it ask the home to flush every device-range
 line from the host caches, because a flush started earlier would miss the
 lines those answers grant. It sends DeviceFlushDone once the flush is complete
 and every proxy write accepted before that has its MemWriteDone. Lookups then
-use the filter again.
+use the filter again. The host agent does the same flush after its own reset
+and sends DeviceFlushDone once the link is up, because at power-on the
+device's filter is untrusted as well and the host agent cannot tell that from
+a reset of its own alone.
 
 Poison lives at the home, not in GPU memory. A posted write lost in a
 host-agent reset leaves the line poisoned for CPU accesses, but a GPU read of
@@ -766,8 +813,9 @@ Both agents have the same APB slave (``s_apb_psel``, ``penable``, ``pwrite``,
 ``paddr[11:0]``, ``pwdata[31:0]``, ``prdata[31:0]``, ``pready``,
 ``pslverr``), with zero wait states. A read returns what the register held in
 the transfer's setup cycle (``psel`` high, ``penable`` low), and a write takes
-effect at the edge that ends its access cycle. Reads of undefined offsets
-return zero and ``pslverr``, and writes there change nothing. The registers
+effect at the edge that ends its access cycle. An access to an undefined
+offset gets ``pslverr``, a read there returns zero and a write changes
+nothing. The registers
 of the other build, its error-log classes included, are undefined offsets.
 Writes to read-only registers change nothing and get no ``pslverr``. Bits
 not listed read zero, and the interrupt bits of the other build can be
@@ -902,8 +950,7 @@ is with ENABLE clear and ``STATUS.RING_BUSY`` clear. Such a write clears
 idle, or of a RING_SIZE outside 1 to 16, changes nothing. RING_TAIL keeps
 only the index bits below RING_SIZE, so a tail written as 2^RING_SIZE reads
 back as zero. RING_ERROR keeps the error that stopped the ring until
-``RESTART`` is written or the pointers are cleared, and an error in the same
-cycle as that write is kept.
+``RESTART`` is written, and an error in the same cycle as that write is kept.
 
 Error logs. Each class has four registers at 0x100 + 0x10 x class:
 

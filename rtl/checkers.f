@@ -4,6 +4,7 @@ rtl/checkers/rk_fifo_checker.sv
 rtl/checkers/rk_credit_checker.sv
 rtl/checkers/rk_arb_checker.sv
 rtl/checkers/rk_apb_checker.sv
+rtl/checkers/rk_agent_regs_checker.sv
 rtl/checkers/rk_common_binds.sv
 rtl/checkers/rk_link_tx_checker.sv
 rtl/checkers/rk_link_rx_checker.sv
@@ -48,3 +49,7 @@ rtl/checkers/rk_filter_checker.sv
 rtl/checkers/rk_filter_pipe_checker.sv
 rtl/checkers/rk_recall_table_checker.sv
 rtl/checkers/rk_filter_binds.sv
+rtl/checkers/rk_proxy_checker.sv
+rtl/checkers/rk_proxy_tags_checker.sv
+rtl/checkers/rk_host_recall_checker.sv
+rtl/checkers/rk_proxy_binds.sv

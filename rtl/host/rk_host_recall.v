@@ -4,8 +4,8 @@
 // waits until every proxy answer that reached the agent before it has been
 // delivered to the home, then sends a fabric RecallLine for each line of its
 // mask. When every line is done, it waits for the proxy writes to its region
-// that were not yet done, and sends RecallAck. After a device-agent reset we
-// drop the recalls, deliver what was received, have the home flush the
+// that were not yet done, and sends RecallAck. After a reset of either agent
+// we drop the recalls, deliver what was received, have the home flush the
 // device range, and send DeviceFlushDone once its writes are done.
 `include "rk_defs.vh"
 
@@ -194,10 +194,11 @@ module rk_host_recall #(
   wire snp_entry_idle = (state_reg[snp_entry] == IDLE);
   wire snp_take;
 
-  // A recall whose entry is still draining an abandoned recall waits for it
-  assign s_snp_ready = !snp_recall || snp_entry_idle;
-  assign snp_take = s_snp_valid && snp_recall && snp_entry_idle;
-  assign evt_protocol_error = s_snp_valid && !snp_recall;
+  // A recall whose entry is still draining an abandoned recall waits for it.
+  // Nothing is taken in the link_down cycle, since the device has dropped it.
+  assign s_snp_ready = !link_down && (!snp_recall || snp_entry_idle);
+  assign snp_take = s_snp_valid && s_snp_ready && snp_recall;
+  assign evt_protocol_error = s_snp_valid && s_snp_ready && !snp_recall;
   assign stat_recall_rx = snp_take;
 
   // RecallLine issue
@@ -404,14 +405,14 @@ module rk_host_recall #(
 
   // Device flush
   //
-  // Only a link that was up can go down because the device was reset; the
-  // link_down pulse at the end of our own reset starts nothing.
-  reg                was_up_reg;
+  // Every link_down starts a flush, the pulse at the end of our own reset
+  // included. At power-on the device's filter is untrusted too, and we
+  // cannot tell that from a reset of the host agent alone.
   reg  [COUNT_W-1:0] flush_dat_reg;
   reg  [COUNT_W-1:0] flush_rsp_reg;
   reg  [        1:0] flush_owed_reg;
   reg  [   TAGS-1:0] flush_writes_reg;
-  wire               device_reset = link_down && was_up_reg;
+  wire               device_reset = link_down;
   wire               flush_req_sent = flush_req_valid && flush_req_ready;
 
   assign flush_req_valid = (flush_state_reg == FLUSH_REQUEST);
@@ -419,13 +420,9 @@ module rk_host_recall #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      was_up_reg <= 1'b0;
-      flush_owed_reg <= 2'd0;
+      flush_owed_reg  <= 2'd0;
       flush_state_reg <= FLUSH_IDLE;
     end else begin
-      if (link_up) begin
-        was_up_reg <= 1'b1;
-      end
       flush_owed_reg <= flush_owed_reg + {1'b0, flush_req_sent} - {1'b0, s_flush_done_valid};
 
       if (device_reset) begin

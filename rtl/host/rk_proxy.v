@@ -4,8 +4,8 @@
 // link as MemRead, MemClaim or MemWrite under that tag. Write data is kept
 // per tag until MemWriteDone, read answers land in a line slot per tag, so
 // the link's answer channels never wait, and the home hears MemWrAccept as
-// soon as a write's data is in. Recalls from the device and the flush after
-// a device-agent reset run in rk_host_recall.
+// soon as a write's data is in. Recalls from the device and the
+// device-range flush after a reset run in rk_host_recall.
 `include "rk_defs.vh"
 
 module rk_proxy #(
@@ -109,6 +109,8 @@ module rk_proxy #(
   localparam REQUEST_W = `RK_FAB_OP_W + `RK_FAB_TXN_W + `RK_LINE_ADDR_W + `RK_MASK_W;
   localparam ANSWER_W = TAG_W + `RK_FAB_OP_W + `RK_ERR_W;
   localparam QUEUE_COUNT_W = $clog2(TAGS + 1);
+  localparam WAITING_DEPTH = 1 << `RK_FAB_TXN_W;
+  localparam WAITING_COUNT_W = `RK_FAB_TXN_W + 1;
 
   // Home request buffer
   wire                               request_valid;
@@ -148,31 +150,76 @@ module rk_proxy #(
   );
 
   // Intake
-  reg [`RK_PROXY_KIND_W-1:0] request_kind;
-  reg                        request_known;
+  function [`RK_PROXY_KIND_W:0] decode;
+    input [`RK_FAB_OP_W-1:0] op;
+    begin
+      case (op)
+        `RK_FAB_MEM_RD:    decode = {1'b1, `RK_PROXY_READ};
+        `RK_FAB_MEM_CLAIM: decode = {1'b1, `RK_PROXY_CLAIM};
+        `RK_FAB_MEM_WR:    decode = {1'b1, `RK_PROXY_WRITE};
+        default:           decode = {1'b0, `RK_PROXY_READ};
+      endcase
+    end
+  endfunction
 
-  always @(*) begin
-    request_known = 1'b1;
-    case (request_op)
-      `RK_FAB_MEM_RD:    request_kind = `RK_PROXY_READ;
-      `RK_FAB_MEM_CLAIM: request_kind = `RK_PROXY_CLAIM;
-      `RK_FAB_MEM_WR:    request_kind = `RK_PROXY_WRITE;
-      default: begin
-        request_kind  = `RK_PROXY_READ;
-        request_known = 1'b0;
-      end
-    endcase
-  end
+  wire [`RK_PROXY_KIND_W-1:0] request_kind;
+  wire                        request_known;
+  wire                        read_free;
+  wire                        write_free;
 
-  wire             intake_ready;
-  wire [TAG_W-1:0] intake_tag;
-  wire             intake = request_valid && request_known && intake_ready;
-  wire             intake_write = intake && (request_kind == `RK_PROXY_WRITE);
-  wire             request_dropped = request_valid && !request_known;
+  assign {request_known, request_kind} = decode(request_op);
 
-  assign request_pop = intake || request_dropped;
-  assign stat_proxy_read = intake && (request_kind == `RK_PROXY_READ);
-  assign stat_proxy_claim = intake && (request_kind == `RK_PROXY_CLAIM);
+  // Reads and claims that find no tag wait in a queue of their own, which
+  // returns their credits, so a MemWr behind them still reaches a tag. The
+  // queue holds as many requests as the home has txn numbers.
+  wire waiting_valid;
+  wire waiting_room;
+  wire [REQUEST_W-1:0] waiting_head;
+  wire [WAITING_COUNT_W-1:0] waiting_count_unused;
+  wire [`RK_FAB_OP_W-1:0] waiting_op;
+  wire [`RK_FAB_TXN_W-1:0] waiting_txn;
+  wire [`RK_LINE_ADDR_W-1:0] waiting_line;
+  wire [`RK_MASK_W-1:0] waiting_mask;
+  wire [`RK_PROXY_KIND_W-1:0] waiting_kind;
+  wire waiting_known_unused;
+  wire head_write = request_valid && request_known && (request_kind == `RK_PROXY_WRITE);
+  wire head_read = request_valid && request_known && !head_write;
+  wire waiting_go = waiting_valid && read_free;
+  wire                        head_go = !waiting_go &&
+      (head_write ? write_free : (head_read && !waiting_valid && read_free));
+  wire head_wait = head_read && !head_go && waiting_room;
+
+  rk_fifo_ram #(
+      .WIDTH(REQUEST_W),
+      .DEPTH(WAITING_DEPTH)
+  ) u_waiting_reads (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(head_wait),
+      .s_ready(waiting_room),
+      .s_data (request_head),
+      .m_valid(waiting_valid),
+      .m_ready(waiting_go),
+      .m_data (waiting_head),
+      .count  (waiting_count_unused)
+  );
+
+  assign {waiting_op, waiting_txn, waiting_line, waiting_mask} = waiting_head;
+  assign {waiting_known_unused, waiting_kind} = decode(waiting_op);
+
+  wire                        intake = waiting_go || head_go;
+  wire [`RK_PROXY_KIND_W-1:0] intake_kind = waiting_go ? waiting_kind : request_kind;
+  wire [ `RK_LINE_ADDR_W-1:0] intake_line = waiting_go ? waiting_line : request_line;
+  wire [   `RK_FAB_TXN_W-1:0] intake_txn = waiting_go ? waiting_txn : request_txn;
+  wire [      `RK_MASK_W-1:0] intake_mask = waiting_go ? waiting_mask : request_mask;
+  wire                        intake_ready_unused;
+  wire [           TAG_W-1:0] intake_tag;
+  wire                        intake_write = head_go && head_write;
+  wire                        request_dropped = request_valid && !request_known;
+
+  assign request_pop = head_go || head_wait || request_dropped;
+  assign stat_proxy_read = intake && (intake_kind == `RK_PROXY_READ);
+  assign stat_proxy_claim = intake && (intake_kind == `RK_PROXY_CLAIM);
   assign stat_proxy_write = intake_write;
 
   // Tag table
@@ -215,13 +262,15 @@ module rk_proxy #(
       .clk              (clk),
       .rst_n            (rst_n),
       .link_down        (link_down),
-      .intake_valid     (request_valid && request_known),
-      .intake_ready     (intake_ready),
-      .intake_kind      (request_kind),
-      .intake_line      (request_line),
-      .intake_txn       (request_txn),
-      .intake_mask      (request_mask),
+      .intake_valid     (intake),
+      .intake_ready     (intake_ready_unused),
+      .intake_kind      (intake_kind),
+      .intake_line      (intake_line),
+      .intake_txn       (intake_txn),
+      .intake_mask      (intake_mask),
       .intake_tag       (intake_tag),
+      .read_free        (read_free),
+      .write_free       (write_free),
       .data_done_valid  (data_done_valid),
       .data_done_tag    (data_done_tag),
       .accept_sent_valid(accept_sent_valid),
@@ -255,18 +304,46 @@ module rk_proxy #(
       .busy_count       (busy_count_unused)
   );
 
-  // Write data: the home's txn finds the tag that waits for it
-  reg  [ TXNS-1:0] expect_reg;
-  reg  [TAG_W-1:0] expect_tag_reg                                              [0:TXNS-1];
-  reg  [      1:0] expect_halves_reg                                           [0:TXNS-1];
-  wire [TAG_W-1:0] beat_tag = expect_tag_reg[s_pwdat_txn];
-  wire [      1:0] beat_halves = expect_halves_reg[s_pwdat_txn];
-  wire [      1:0] halves_left = beat_halves & ~(s_pwdat_half ? 2'b10 : 2'b01);
-  wire             beat_take = s_pwdat_valid && s_pwdat_ready;
+  // Write data: the home's txn finds the tag that waits for it. Beats pass a
+  // two-entry buffer first, so the txn lookup stays off the fabric port's
+  // data buffer pop.
+  localparam BEAT_W = `RK_FAB_TXN_W + 1 + `RK_FAB_DATA_W;
+
+  reg  [          TXNS-1:0] expect_reg;
+
+  wire                      beat_valid;
+  wire [        BEAT_W-1:0] beat_head;
+  wire [ `RK_FAB_TXN_W-1:0] beat_txn;
+  wire                      beat_half;
+  wire [`RK_FAB_DATA_W-1:0] beat_data;
+  wire [               1:0] beat_count_unused;
+
+  rk_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(2)
+  ) u_write_beats (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_pwdat_valid),
+      .s_ready(s_pwdat_ready),
+      .s_data ({s_pwdat_txn, s_pwdat_half, s_pwdat_data}),
+      .m_valid(beat_valid),
+      .m_ready(expect_reg[beat_txn]),
+      .m_data (beat_head),
+      .count  (beat_count_unused)
+  );
+
+  assign {beat_txn, beat_half, beat_data} = beat_head;
+
+  reg  [TAG_W-1:0] expect_tag_reg                                           [0:TXNS-1];
+  reg  [      1:0] expect_halves_reg                                        [0:TXNS-1];
+  wire [TAG_W-1:0] beat_tag = expect_tag_reg[beat_txn];
+  wire [      1:0] beat_halves = expect_halves_reg[beat_txn];
+  wire [      1:0] halves_left = beat_halves & ~(beat_half ? 2'b10 : 2'b01);
+  wire             beat_take = beat_valid && expect_reg[beat_txn];
   wire             data_complete = beat_take && (halves_left == 2'b00);
   wire [      1:0] write_halves = {|request_mask[7:4], |request_mask[3:0]};
 
-  assign s_pwdat_ready   = expect_reg[s_pwdat_txn];
   assign data_done_valid = data_complete;
   assign data_done_tag   = beat_tag;
 
@@ -275,7 +352,7 @@ module rk_proxy #(
       expect_reg <= {TXNS{1'b0}};
     end else begin
       if (data_complete) begin
-        expect_reg[s_pwdat_txn] <= 1'b0;
+        expect_reg[beat_txn] <= 1'b0;
       end
       if (intake_write) begin
         expect_reg[request_txn] <= 1'b1;
@@ -285,7 +362,7 @@ module rk_proxy #(
 
   always @(posedge clk) begin
     if (beat_take) begin
-      expect_halves_reg[s_pwdat_txn] <= halves_left;
+      expect_halves_reg[beat_txn] <= halves_left;
     end
     if (intake_write) begin
       expect_tag_reg[request_txn]    <= intake_tag;
@@ -325,8 +402,8 @@ module rk_proxy #(
       .link_down       (link_down),
       .data_write_valid(beat_take),
       .data_write_tag  (beat_tag),
-      .data_write_half (s_pwdat_half),
-      .data_write_data (s_pwdat_data),
+      .data_write_half (beat_half),
+      .data_write_data (beat_data),
       .req_pick_enable (req_pick_enable),
       .req_pick_valid  (req_pick_valid),
       .req_pick_tag    (req_pick_tag),

@@ -116,7 +116,9 @@ outstanding recall to be sent again.
 The same model pairs every MemRead, MemClaim and MemWrite with its one
 answer, fails a proxy tag reused while open, and fails a MemRead or MemClaim
 of a line that reaches the device while an earlier MemWrite of that line has
-no MemWriteDone at the host.
+no MemWriteDone at the host. The one read let through is one the home sent
+before that write, because the proxy lets a MemWr pass a read waiting for a
+tag.
 
 Two invariants are checked in every cycle while the link monitor runs. Except
 between a device-agent reset and its DeviceFlushDone, every GPU-memory line that the directory shows in any

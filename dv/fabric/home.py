@@ -959,6 +959,13 @@ class Home:
         request.answered = True
         del self.proxy[beat.txn]
 
+    def read_passed_by_write(self, line):
+        """A MemRd or MemClaim of the line is open and older than an open MemWr of it, which the
+        proxy lets pass a read waiting for a tag."""
+        reads = [r.number for r in self.proxy.values() if r.line == line and r.op != defs.FAB_MEM_WR]
+        writes = [r.number for r in self.proxy.values() if r.line == line and r.op == defs.FAB_MEM_WR]
+        return bool(reads and writes) and min(reads) < max(writes)
+
     def proxy_idle(self):
         return not self.proxy and not self.req_out
 

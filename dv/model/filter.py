@@ -42,6 +42,8 @@ class FilterModel:
         self.flush_done_cycle = None
         self.freed_regions = []
         self.writes_open_at_flush_done = []
+        # tells whether the home sent a read of the line before a write that may pass it
+        self.read_passed_by_write = None
         self.events = []
 
     # queries
@@ -91,7 +93,8 @@ class FilterModel:
         if op in (defs.OP_MEM_READ, defs.OP_MEM_CLAIM):
             if header.tag in self.requests or header.tag in self.writes:
                 raise CheckError(f"cycle {cycle}: proxy tag {header.tag} reused while its request is open")
-            if self.open_writes.get(header.line):
+            passed = self.read_passed_by_write is not None and self.read_passed_by_write(header.line)
+            if self.open_writes.get(header.line) and not passed:
                 earlier = self.open_writes[header.line][0]
                 raise CheckError(f"cycle {cycle}: {'MemRead' if op == defs.OP_MEM_READ else 'MemClaim'} tag "
                                  f"{header.tag} of line {header.line:#x} sent before the MemWriteDone of MemWrite tag "

@@ -67,6 +67,7 @@ class Loopback:
         self.home = Home(self.sched, self.memory, self.seed, ddr_latency=ddr_latency)
         self.fabric = FabricPort(dut, self.home, self.sched, self.seed, hold_rate=fabric_hold)
         self.filter = FilterModel()
+        self.filter.read_passed_by_write = self.home.read_passed_by_write
         self.l1 = GpuL1(dut, self.seed, [GPU_BASE_LINE + i for i in range(64)])
         self.gddr_latency = gddr_latency
         self.invariant_checks = 0

@@ -132,7 +132,9 @@ class Loopback:
         self.host_apb = ApbMaster(ApbBus.from_prefix(dut, "host_apb"), dut.clk)
         self.dev_regs = Registers(self.dev_apb)
         self.host_regs = Registers(self.host_apb)
-        self.l1.attach(self.filter, lambda: self.cycle, self.memory, self.gddr, self.gpu_read_line, self.gpu_write_bytes)
+        # the filter model learns from the link monitor, so without it lookups go unchecked
+        self.l1.attach(self.filter if self.link_monitor else None, lambda: self.cycle, self.memory, self.gddr,
+                       self.gpu_read_line, self.gpu_write_bytes)
         cocotb.start_soon(self.fabric.run())
         cocotb.start_soon(self.gddr.run())
         cocotb.start_soon(self.l1.run())

@@ -114,9 +114,8 @@ async def flush_races_coalesced_read(dut):
     completion = env.cycle
     reads.running = False
     await reads.task
-    for event in first_reads:
-        assert event.is_set() or True
     await env.drain(limit=60000)
+    assert all(event.is_set() for event in first_reads)
     check_flush(env, reads, completion, page_line, defs.CMD_SIZE_4K, started)
     records = [r for r in env.gpu.finished_reads if r.burst.line == line and r.cycle < started]
     assert len(records) >= 5 and all(r.done_cycle <= completion for r in records), \

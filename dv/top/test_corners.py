@@ -99,6 +99,7 @@ async def flush_races_coalesced_read(dut):
     await wait_trusted(env)
     ring = Ring(env, RING_LINE, 3)
     await ring.setup()
+    # the ring line is brought into a CPU cache now, so the real post below stores at once
     await ring.store(0, page_flush(0))
     await env.set_granule(0)
     page_line = CPU_BASE_LINE + 0x5000

@@ -102,29 +102,28 @@ makes no AXI progress for 6,000 cycles with transactions outstanding fails on
 the watchdog.
 
 The filter model follows the specification's level, which lines must be
-covered, and not the filter pipeline. A line becomes covered when an answer
-to a MemRead or MemClaim of it (MemReadData, MemClaimDone or MemError)
-reaches the host agent's PHY input, because the device sets the presence bit
-before it answers. It stays covered until the RecallAck that frees its region
-reaches the device's PHY input. Every Recall must name all covered lines of
-its region. After a device-agent reset the model clears its lines and treats
-the filter as untrusted until DeviceFlushDone reaches the device. Both agents
-start in reset, so lookups must answer host-held until the first
-DeviceFlushDone, while coverage is checked from the start because no host
-cache held a line before. A host-agent reset keeps the lines and allows each
-outstanding recall to be sent again.
-The same model pairs every MemRead, MemClaim and MemWrite with its one
-answer, fails a proxy tag reused while open, and fails a MemRead or MemClaim
-of a line that reaches the device while an earlier MemWrite of that line has
-no MemWriteDone at the host. The one read let through is one the home sent
-before that write, because the proxy lets a MemWr pass a read waiting for a
-tag.
+covered, and not the filter pipeline. A line becomes covered when an answer to
+a MemRead or MemClaim of it (MemReadData, MemClaimDone or MemError) reaches the
+host agent's PHY input, because the device sets the presence bit before it
+answers. It stays covered until the RecallAck that frees its region reaches the
+device's PHY input. Every Recall must name all covered lines of its region.
+After a device-agent reset the model clears its lines and treats the filter as
+untrusted until DeviceFlushDone reaches the device. Both agents start in reset,
+so lookups must answer host-held until the first DeviceFlushDone, while
+coverage is checked from the start because no host cache held a line before. A
+host-agent reset keeps the lines and allows each outstanding recall to be sent
+again. The same model pairs every MemRead, MemClaim and MemWrite with its one
+answer, fails a proxy tag reused while open, and fails a MemRead or MemClaim of
+a line that reaches the device while an earlier MemWrite of that line has no
+MemWriteDone at the host. The one read let through is one the home sent before
+that write, because the proxy lets a MemWr pass a read waiting for a tag.
 
 Two invariants are checked in every cycle while the link monitor runs. Except
-between a device-agent reset and its DeviceFlushDone, every GPU-memory line that the directory shows in any
-host cache (a CPU cache or the client) must be covered. No such line may be
-in a GPU L1 or be answerable from one at the same time. The directory is a
-superset of what the caches hold, so both checks are conservative.
+between a device-agent reset and its DeviceFlushDone, every GPU-memory line
+that the directory shows in any host cache (a CPU cache or the client) must be
+covered. No such line may be in a GPU L1 or be answerable from one at the same
+time. The directory is a superset of what the caches hold, so both checks are
+conservative.
 
 GPU model
 ~~~~~~~~~
@@ -139,7 +138,8 @@ taken with random ``m_inval_ready``. Each is acknowledged after a random delay
 of 1 to 6 cycles, and never before every lookup accepted before it has been
 answered, so no fill can follow the acknowledgement. A lookup accepted more
 than two cycles after its line became covered in the filter model, or while
-the filter is untrusted, must answer host-held. Every lookup must be answered
+the filter is untrusted, must answer host-held (checked where the link
+monitor runs, which the target groups turn off). Every lookup must be answered
 in order within eight cycles.
 
 GDDR model
@@ -152,7 +152,9 @@ come in any order across IDs and in order within one, and holds every ready
 and valid at random in the tests with back-pressure. A line starts as the
 memory model's first version. Reads of chosen lines, or a random share of
 bursts, are answered SLVERR with zero data, and writes can fail the same way
-without changing memory.
+without changing memory. Reads by the maintenance engine (IDs from 0x80) can
+also be failed on their own, so a fetch error does not fail the handler's
+reads of the same line.
 
 Host fabric
 ~~~~~~~~~~~

@@ -139,7 +139,7 @@ of 1 to 6 cycles, and never before every lookup accepted before it has been
 answered, so no fill can follow the acknowledgement. A lookup accepted more
 than two cycles after its line became covered in the filter model, or while
 the filter is untrusted, must answer host-held (checked where the link
-monitor runs, which the target groups turn off). Every lookup must be answered
+monitor runs, which most target groups turn off). Every lookup must be answered
 in order within eight cycles.
 
 GDDR model

@@ -215,8 +215,8 @@ left the device in a flit, so the host agent receives those answers first.
 
 After a device-agent reset the filter is empty and untrusted: every lookup
 answers host-held until DeviceFlushDone has arrived and the sets have been
-cleared (``STATUS.FILTER_TRUSTED``).
-A DeviceFlushDone while the filter is trusted changes nothing.
+cleared (``STATUS.FILTER_TRUSTED``). A DeviceFlushDone while the filter is
+trusted changes nothing.
 A MemWrite to a line the filter does not cover is performed in any case; it
 is normal while the filter is untrusted and is logged as a protocol error
 otherwise. After a host-agent reset the filter is kept, and recalls that had

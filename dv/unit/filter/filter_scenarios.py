@@ -1,0 +1,316 @@
+"""Stimulus shared by the remote filter test groups."""
+
+from filter_env import TestbenchError, random_traffic
+from filter_model import GRANTED, PARKED, UNCOVERED, WAYS
+
+
+async def wait_requests(env, requests, limit=20000, what="every request answered"):
+    await env.wait_for(lambda: all(request.done for request in requests), limit, what)
+
+
+async def fill_set(env, set_index, count=WAYS, start=0, spacing=0):
+    regions = env.set_regions(set_index, count, start)
+    requests = []
+    for region in regions:
+        requests.append(env.request(env.region_line(region, env.rng.randrange(8))))
+        if spacing:
+            await env.cycles(spacing)
+    await wait_requests(env, requests)
+    for request in requests:
+        if request.results[-1] != GRANTED:
+            raise TestbenchError(f"insert of line {request.line:#x} into a set with a free way: {request.results}")
+    return regions
+
+
+def assert_results(request, expected, what):
+    if request.results != expected:
+        raise TestbenchError(f"{what}: results {request.results}, expected {expected}")
+
+
+async def random_mixed(env, rounds, sets, regions_per_set, batch=40, write_share=0.2, lookup_rate=0.5,
+                       drain_every=0):
+    """Inserts, MemWrites, lookups and recalls over a few crowded sets, with an occasional drain."""
+    model = env.model
+    chosen = sorted(env.rng.sample(range(model.sets), sets))
+    regions = [s + k * model.sets for s in chosen for k in range(regions_per_set)]
+    env.lookup_pool = [env.region_line(region, line) for region in regions for line in range(8)]
+    env.lookup_rate = lookup_rate
+    for round_index in range(rounds):
+        limit = None
+        if drain_every and round_index % drain_every == drain_every - 1 and model.drain is None:
+            first = env.rng.choice(regions)
+            limit = first + model.sets * env.rng.randint(1, 3)
+            env.drain(first, limit)
+        allowed = [region for region in regions if limit is None or not first <= region < limit]
+        random_traffic(env, batch, allowed, write_share)
+        await env.wait_for(lambda: len(env.handler.requests) < batch // 2, 20000, "requests dispatched")
+        if limit is not None:
+            await env.wait_for(lambda: model.drain is None and env.drain_offer is None, 40000, "drain done")
+    await env.settle()
+
+
+async def bypass_at_distance(env, distance, set_index):
+    """Eight inserts of one set `distance` cycles apart, each looked up right behind it, then a victim."""
+    regions = env.set_regions(set_index, WAYS + 1)
+    requests = []
+    for region in regions[:WAYS]:
+        line = env.region_line(region, env.rng.randrange(8))
+        requests.append(env.request(line))
+        await env.cycles(1)
+        env.lookup(line)
+        if distance > 1:
+            await env.cycles(distance - 1)
+    await wait_requests(env, requests)
+    for request in requests:
+        assert_results(request, [GRANTED], f"insert {request.line:#x} at distance {distance}")
+
+    # Two lines of one new region, the second `distance` cycles behind the first
+    pair_set = (set_index + 1) % env.model.sets
+    pair_region = env.set_regions(pair_set, 1)[0]
+    first = env.request(env.region_line(pair_region, 2))
+    await env.cycles(distance)
+    second = env.request(env.region_line(pair_region, 5))
+    env.lookup(first.line)
+    env.lookup(second.line)
+    await wait_requests(env, [first, second])
+    assert_results(first, [GRANTED], "first line of the pair")
+    assert_results(second, [GRANTED], "second line of the pair")
+
+    # The ninth region needs a victim, and the recall of the pair must name both lines
+    victim = env.request(env.region_line(regions[WAYS], 0))
+    await wait_requests(env, [victim])
+    assert_results(victim, [PARKED, GRANTED], "ninth region of a full set")
+    env.drain(pair_region, pair_region + 1)
+    await env.settle()
+
+
+async def bypass_case_distance_two(env, set_index):
+    """The case file: lookups one and two cycles behind an insertion both answer host-held."""
+    region = env.set_regions(set_index, 1)[0]
+    line = env.region_line(region, 3)
+    before = len(env.lookup_results)
+    request = env.request(line)
+    await env.cycles(1)
+    env.lookup(line)
+    await env.cycles(1)
+    env.lookup(line)
+    await wait_requests(env, [request])
+    await env.wait_for(lambda: len(env.lookup_results) >= before + 2, 100, "both lookups answered")
+    answers = [held for checked, _, held in env.lookup_results[before:] if checked == line]
+    if answers != [1, 1]:
+        raise TestbenchError(f"lookups one and two cycles behind the insertion answered {answers}, both must be "
+                             f"host-held")
+
+
+async def victim_queue_case(env):
+    """The case file: a drain holds every recall tracker, a full set queues for a victim and is served."""
+    model = env.model
+    sets = model.sets
+    queued_set = 35 % sets
+    for set_index in range(min(40, sets)):
+        await fill_set(env, set_index)
+    env.hold_acks = True
+    env.drain(0, 32)
+    await env.wait_for(lambda: len(model.recalls) == 32 and all(r.delivered for r in model.recalls.values()),
+                       20000, "32 recalls sent for the drain")
+    before = env.counts["stat_victim_wait"]
+    new_region = env.set_regions(queued_set, 1, WAYS)[0]
+    parked = [env.request(env.region_line(new_region, 0)), env.request(env.region_line(new_region, 1))]
+    await env.wait_for(lambda: all(request.results for request in parked), 2000, "both MemReads parked")
+    for request in parked:
+        if request.results[0] != PARKED:
+            raise TestbenchError(f"MemRead of a full set with no recall tracker free: {request.results}")
+    await env.cycles(20)
+    if env.counts["stat_victim_wait"] == before:
+        raise TestbenchError("stat_victim_wait did not pulse for a full set with every recall tracker busy")
+    if any(model.set_of_region(recall.region) == queued_set for recall in model.recalls.values()):
+        raise TestbenchError("a recall started in the queued set while every tracker was busy")
+
+    # One drain recall completes: its tracker must take the queued set
+    env.ack_allow = lambda recall: recall.region == 0 or model.set_of_region(recall.region) == queued_set
+    await wait_requests(env, parked, 20000, "both parked MemReads served after one tracker freed")
+    for request in parked:
+        if request.results[-1] != GRANTED:
+            raise TestbenchError(f"parked MemRead ended with {request.results}")
+    env.ack_allow = None
+    env.release_acks()
+    await env.settle(60000)
+
+
+async def victim_queue_all_busy(env, queued_sets=8):
+    """32 victim recalls held, then more full sets than trackers: every set queues and is served."""
+    model = env.model
+    total = 32 + queued_sets
+    for set_index in range(total):
+        await fill_set(env, set_index)
+    env.hold_acks = True
+    first = [env.request(env.region_line(env.set_regions(s, 1, WAYS)[0], 1)) for s in range(32)]
+    await env.wait_for(lambda: len(model.recalls) == 32, 5000, "32 victim recalls started")
+    before = env.counts["stat_victim_wait"]
+    queued = [env.request(env.region_line(env.set_regions(s, 1, WAYS)[0], 2)) for s in range(32, total)]
+    await env.wait_for(lambda: all(request.results for request in queued), 5000, "queued MemReads parked")
+    await env.cycles(20)
+    if env.counts["stat_victim_wait"] - before < queued_sets:
+        raise TestbenchError(f"stat_victim_wait pulsed {env.counts['stat_victim_wait'] - before} times for "
+                             f"{queued_sets} sets that found every tracker busy")
+    env.release_acks()
+    await wait_requests(env, first + queued, 40000, "every parked MemRead served")
+    for request in first + queued:
+        if request.results[-1] != GRANTED:
+            raise TestbenchError(f"MemRead {request.line:#x} ended with {request.results}")
+    await env.settle()
+
+
+async def full_set_all_recalling(env, set_index):
+    """Every way of a set recalling: a new region parks with no victim, and replays after a RecallAck."""
+    model = env.model
+    regions = await fill_set(env, set_index)
+    env.hold_acks = True
+    env.drain(regions[0], regions[-1] + 1)
+    await env.wait_for(lambda: len(model.recalls) == WAYS, 20000, "the whole set recalling")
+    newcomer = env.request(env.region_line(env.set_regions(set_index, 1, WAYS)[0], 4))
+    await env.wait_for(lambda: bool(newcomer.results), 1000, "the new region's result")
+    assert_results(newcomer, [PARKED], "insert into a set whose ways all recall")
+    await env.cycles(100)
+    if model.recalls and len(model.recalls) != WAYS:
+        raise TestbenchError("a recall started in a set with no victim")
+    env.release_acks()
+    await wait_requests(env, [newcomer])
+    assert_results(newcomer, [PARKED, GRANTED], "insert after the set's recalls completed")
+    await env.settle()
+
+
+async def untrusted_start(env):
+    model = env.model
+    regions = env.set_regions(7, 4)
+    absent = [env.region_line(region + 40, 6) for region in regions]
+    for line in absent:
+        env.lookup(line)
+    writes = [env.request(line, write=True) for line in absent[:2]]
+    reads = [env.request(env.region_line(region, 1)) for region in regions]
+    await wait_requests(env, writes + reads)
+    for request in writes:
+        assert_results(request, [GRANTED], "MemWrite while untrusted")
+    for line in absent:
+        env.lookup(line)
+    await env.cycles(40)
+    if env.dut.filter_trusted.value:
+        raise TestbenchError("filter_trusted high before DeviceFlushDone")
+
+    env.flush_done()
+    await env.cycles(3)
+    for line in absent:
+        env.lookup(line)
+    for region in regions:
+        env.lookup(env.region_line(region, 1))
+        env.lookup(env.region_line(region, 2))
+    uncovered = env.request(absent[0], write=True)
+    covered = env.request(env.region_line(regions[0], 1), write=True)
+    await wait_requests(env, [uncovered, covered])
+    assert_results(uncovered, [UNCOVERED], "MemWrite to an uncovered line once trusted")
+    assert_results(covered, [GRANTED], "MemWrite to a covered line")
+    if not env.dut.filter_trusted.value:
+        raise TestbenchError("filter_trusted low after DeviceFlushDone")
+    await env.settle()
+    if model.trusted_cycle is None:
+        raise TestbenchError("DeviceFlushDone was not seen")
+
+
+async def lookup_stream(env, count):
+    """A lookup offered in every cycle while host requests take the pipeline now and then."""
+    regions = env.set_regions(3, 12) + env.set_regions(4, 12)
+    env.lookup_pool = [env.region_line(region, line) for region in regions for line in range(8)]
+    env.lookup_rate = 1.0
+    random_traffic(env, count, regions, 0.2)
+    await env.settle()
+
+
+async def reset_in_traffic(env, sets=4):
+    model = env.model
+    regions = [s + k * model.sets for s in range(sets) for k in range(10)]
+    env.lookup_pool = [env.region_line(region, line) for region in regions for line in range(8)]
+    env.lookup_rate = 0.5
+    random_traffic(env, 120, regions)
+    await env.cycles(300)
+    env.reset(6)
+    await env.cycles(3)
+
+    # Offered in the first cycle after reset: a lookup, a host operation and a drain
+    probe = env.region_line(regions[0], 0)
+    env.lookup(probe)
+    request = env.request(env.region_line(regions[1], 3))
+    env.drain(regions[2], regions[2] + 1)
+    before = len(env.lookup_results)
+    await env.wait_for(lambda: not env.in_reset and env.first_cycle_offers, 100, "the first cycle after reset")
+    if not all(env.first_cycle_offers.values()):
+        raise TestbenchError(f"not every access was offered in the first cycle after reset: {env.first_cycle_offers}")
+    await wait_requests(env, [request], 2000)
+    assert_results(request, [GRANTED], "insert offered in the first cycle after reset")
+    await env.wait_for(lambda: len(env.lookup_results) > before, 200, "the first lookup after reset answered")
+    if env.lookup_results[before] != (probe, env.lookup_results[before][1], 1):
+        raise TestbenchError(f"first lookup after reset answered {env.lookup_results[before]}, the untrusted "
+                             f"filter must answer host-held")
+    await env.wait_for(lambda: model.drain is None and env.drain_offer is None, 20000, "the first drain done")
+    env.lookup_rate = 0.0
+    await env.cycles(60)
+    env.flush_done()
+    env.lookup_rate = 0.5
+    random_traffic(env, 120, regions)
+    await env.settle()
+
+
+async def duplicate_recall_ack(env, set_index):
+    model = env.model
+    await fill_set(env, set_index)
+    held = model.held_lines()
+    env.recall_ack(5)
+    await env.cycles(10)
+    victim = env.request(env.region_line(env.set_regions(set_index, 1, WAYS)[0], 0))
+    await wait_requests(env, [victim])
+    await env.settle()
+    done = [tag for tag in range(32) if tag not in model.recalls]
+    env.recall_ack(done[0])
+    env.recall_ack(done[1])
+    await env.cycles(10)
+    for line in held + model.held_lines():
+        env.lookup(line)
+    await env.settle()
+    if model.duplicate_acks != 3:
+        raise TestbenchError(f"{model.duplicate_acks} duplicate RecallAcks seen by the model, 3 sent")
+    if len(model.regions) != WAYS:
+        raise TestbenchError(f"{len(model.regions)} entries after the duplicates, expected {WAYS}")
+
+
+async def link_down_resend(env, sets=6):
+    model = env.model
+    for set_index in range(sets):
+        await fill_set(env, set_index)
+    env.hold_acks = True
+    victims = [env.request(env.region_line(env.set_regions(s, 1, WAYS)[0], 0)) for s in range(sets)]
+    await env.wait_for(lambda: len(model.recalls) == sets and all(r.delivered for r in model.recalls.values()),
+                       5000, "every victim Recall sent")
+    env.bounce_link(40)
+    await env.wait_for(lambda: env.link_up, 200, "link up again")
+    await env.wait_for(lambda: all(r.delivered for r in model.recalls.values()), 5000,
+                       "every outstanding Recall sent again")
+    env.release_acks()
+    await wait_requests(env, victims)
+    await env.settle()
+
+
+async def drain_with_traffic(env):
+    model = env.model
+    sets = model.sets
+    for set_index in range(8):
+        await fill_set(env, set_index, WAYS - 2)
+    env.lookup_pool = [env.region_line(s + k * sets, 0) for s in range(8) for k in range(WAYS)]
+    env.lookup_rate = 0.4
+    env.drain(0, 3 * sets)
+    outside = [s + k * sets for s in range(8, 16) for k in range(4)]
+    random_traffic(env, 80, outside)
+    await env.wait_for(lambda: model.drain is None and env.drain_offer is None, 60000, "drain done")
+    left = [region for region in model.regions if region < 3 * sets]
+    if left:
+        raise TestbenchError(f"regions {left[:4]} of the drained range still have entries")
+    await env.settle()
+

@@ -1,0 +1,1 @@
++define+RK_FILTER_TB_ENTRIES=64

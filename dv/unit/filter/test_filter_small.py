@@ -1,0 +1,51 @@
+"""Remote filter tests at 64 entries, so recalls never stop."""
+
+import cocotb
+
+import filter_scenarios as scenarios
+from filter_env import FilterEnv
+
+ENTRIES = 64
+
+
+async def started(dut, trusted=True):
+    env = FilterEnv(dut, ENTRIES)
+    await env.start(trusted)
+    return env
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def random_traffic_small(dut):
+    """Random inserts, MemWrites and lookups over all eight sets, with drains."""
+    env = await started(dut)
+    await scenarios.random_mixed(env, rounds=16, sets=8, regions_per_set=12, drain_every=5)
+    env.finish("random_traffic_small")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def bypass_at_every_distance_small(dut):
+    env = await started(dut)
+    for distance in (1, 2, 3, 4):
+        await scenarios.bypass_at_distance(env, distance, 2 * (distance - 1))
+    env.finish("bypass_at_every_distance_small")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def full_set_all_recalling_small(dut):
+    env = await started(dut)
+    await scenarios.full_set_all_recalling(env, 3)
+    env.finish("full_set_all_recalling_small")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def reset_in_traffic_small(dut):
+    env = await started(dut)
+    await scenarios.reset_in_traffic(env, sets=8)
+    env.finish("reset_in_traffic_small")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def link_down_resends_recalls_small(dut):
+    env = await started(dut)
+    await scenarios.link_down_resend(env, sets=8)
+    env.finish("link_down_resends_recalls_small")

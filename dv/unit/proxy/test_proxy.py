@@ -1,0 +1,265 @@
+"""Device-range proxy and recall path tests through the host agent."""
+
+import cocotb
+
+from model import defs
+from proxy_env import ProxyEnv, TestbenchError, line_image
+
+DEVICE_BASE = 0x10_0000
+
+
+def device_lines(count, start=0):
+    return [DEVICE_BASE + start + index for index in range(count)]
+
+
+async def started(dut, phy_delay=4):
+    env = ProxyEnv(dut)
+    await env.start(phy_delay)
+    return env
+
+
+def random_requests(env, lines, count, write_share=0.4):
+    rng = env.rng
+    issued = []
+    for _ in range(count):
+        line = rng.choice(lines)
+        choice = rng.random()
+        if choice < write_share:
+            issued.append(env.write(line, rng.choice((0xFF, 0x0F, 0xF0, rng.randrange(1, 256)))))
+        elif choice < write_share + 0.15:
+            issued.append(env.claim(line))
+        else:
+            issued.append(env.read(line))
+    return issued
+
+
+def mask_of(lines, region):
+    return sum(1 << (line & 7) for line in lines if line >> 3 == region)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def proxy_random(dut):
+    """MemRd, MemClaim and MemWr over 32 lines with recalls of their regions, writebacks and errors."""
+    env = await started(dut)
+    lines = device_lines(32)
+    env.device.error_lines = {lines[3]: defs.ERR_SLVERR, lines[17]: defs.ERR_DECERR}
+    env.home.recall_writeback_rate = 0.3
+    for _ in range(8):
+        random_requests(env, lines, 40)
+        for _ in range(3):
+            await env.cycles(env.rng.randint(5, 40))
+            region = env.rng.choice(lines) >> 3
+            if len(env.device.recalls) < 30 and not any(r.region == region for r in env.device.recalls.values()):
+                env.device.recall(region, env.rng.randrange(1, 256))
+        await env.cycles(100)
+    await env.settle()
+    env.finish("proxy_random")
+
+
+async def recall_behind_answer(env, kind, held_channel):
+    line = DEVICE_BASE + 0x40
+    env.fabric.hold[held_channel] = True
+    request = env.read(line) if kind == "rd" else env.claim(line)
+    await env.wait_for(lambda: request.answer_flit >= 0, 2000, f"the device's answer to the {kind} on the link")
+    recall = env.device.recall(line >> 3, 1 << (line & 7))
+    await env.wait_for(lambda: recall.flit >= 0, 2000, "the Recall on the link")
+    await env.cycles(200)
+    if env.home.recall_lines.get(line):
+        raise TestbenchError(f"RecallLine of line {line:#x} sent while its {kind} answer could not reach the home")
+    env.fabric.hold[held_channel] = False
+    await env.settle()
+    if not recall.acked:
+        raise TestbenchError("no RecallAck")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def coherence_recall_overtakes_proxy_answer(dut):
+    """Recall arriving while MemReadData (or MemClaimDone) waits for the home: the recall goes after it."""
+    env = await started(dut)
+    await recall_behind_answer(env, "rd", "dat")
+    await recall_behind_answer(env, "claim", "rsp")
+    env.finish("coherence_recall_overtakes_proxy_answer")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def recall_ack_after_write_done(dut):
+    """A MemWr accepted before the line's RecallDone holds RecallAck until its MemWriteDone."""
+    env = await started(dut)
+    line = DEVICE_BASE + 0x83
+    env.device.hold_writes = True
+    write = env.write(line)
+    await env.wait_for(lambda: write.accepted >= 0 and write.device_tag >= 0, 2000, "the MemWr accepted and sent")
+    recall = env.device.recall(line >> 3, 1 << (line & 7))
+    await env.wait_for(lambda: bool(env.home.recall_done.get(line)), 2000, "the home's RecallDone")
+    await env.cycles(300)
+    if recall.acked:
+        raise TestbenchError("RecallAck before the MemWriteDone of a write accepted ahead of the RecallDone")
+    env.device.hold_writes = False
+    await env.settle()
+    if not recall.acked:
+        raise TestbenchError("no RecallAck after the MemWriteDone")
+    env.finish("recall_ack_after_write_done")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def recall_races_proxy_write(dut):
+    """Recalls of a region sent a few cycles before or after a MemWr of one of its lines."""
+    env = await started(dut)
+    env.home.recall_writeback_rate = 0.3
+    for round_index in range(24):
+        line = DEVICE_BASE + 0x200 + 8 * round_index + env.rng.randrange(8)
+        offset = env.rng.randint(-6, 6)
+        if offset < 0:
+            env.device.recall(line >> 3, 0xFF)
+            await env.cycles(-offset)
+            env.write(line)
+        else:
+            env.write(line)
+            await env.cycles(offset)
+            env.device.recall(line >> 3, 0xFF)
+        env.read(line)
+        await env.cycles(env.rng.randint(0, 20))
+    await env.settle()
+    env.finish("recall_races_proxy_write")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def device_error_answers(dut):
+    """SLVERR and DECERR from GPU memory: MemError for reads, MemWrRetired with the code for writes."""
+    env = await started(dut)
+    lines = device_lines(8, 0x300)
+    env.device.error_lines = {lines[0]: defs.ERR_SLVERR, lines[1]: defs.ERR_DECERR, lines[2]: defs.ERR_SLVERR}
+    for line in lines[:3]:
+        env.read(line)
+        env.write(line)
+        env.claim(line)
+    random_requests(env, lines, 60)
+    await env.settle()
+    env.finish("device_error_answers")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def credits_exhausted_each_channel(dut):
+    """Each fabric credit class held back in turn, and every proxy tag in use with requests behind."""
+    env = await started(dut)
+    lines = device_lines(24, 0x400)
+    for name in ("rsp", "dat", "recall"):
+        env.fabric.hold[name] = True
+        random_requests(env, lines, 40)
+        for region in sorted({line >> 3 for line in lines})[:2]:
+            if not any(r.region == region for r in env.device.recalls.values()):
+                env.device.recall(region, 0xFF)
+        await env.cycles(400)
+        env.fabric.hold[name] = False
+        await env.settle()
+
+    env.device.hold_answers = True
+    reads = [env.read(DEVICE_BASE + 0x1000 + index) for index in range(PROXY_REQUESTS)]
+    await env.cycles(800)
+    forwarded = sum(1 for request in reads if request.device_tag >= 0)
+    if forwarded != 128:
+        raise TestbenchError(f"{forwarded} reads forwarded with answers held, the proxy has 128 tags")
+    env.device.hold_answers = False
+    await env.settle()
+    env.finish("credits_exhausted_each_channel")
+
+
+PROXY_REQUESTS = 160
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def recall_with_client_mshrs_busy(dut):
+    """Every client MSHR waits on the home with normal request credits gone: a Recall still gets through."""
+    env = await started(dut)
+    device_line = DEVICE_BASE + 0x500
+    request = env.read(device_line)
+    await env.settle()
+
+    for tag in range(140):
+        header = (defs.OP_READ_SECTORS | (0xFF << 8) | (tag << 16) | ((0x2000 + tag) << 32))
+        env.sources["req"].queue.append(proxy_env_packet(header))
+    await env.wait_for(lambda: len(env.home.client_reads) >= 128, 5000, "128 client misses at the home")
+    env.fabric.hold["req"] = True
+    await env.cycles(100)
+    recall = env.device.recall(device_line >> 3, 1 << (device_line & 7))
+    await env.wait_for(lambda: recall.acked, 3000, "RecallAck while the client MSHRs are full")
+    env.fabric.hold["req"] = False
+    await env.cycles(50)
+    env.home.answer_client_reads()
+    await env.wait_for(lambda: len(env.client_answers) >= 140 and not env.home.client_reads and
+                       not env.home.rsp_out and not env.home.dat_out, 20000, "every ReadSectors answered")
+    while env.home.client_reads or len(env.client_answers) < 140:
+        env.home.answer_client_reads()
+        await env.cycles(50)
+    del request
+    env.finish("recall_with_client_mshrs_busy")
+
+
+def proxy_env_packet(header):
+    from proxy_env import Packet
+    return Packet(header)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def reset_host_loses_posted_write(dut):
+    """A MemWr accepted but not yet at the device is lost in a host reset; GDDR keeps the old data."""
+    env = await started(dut)
+    line = DEVICE_BASE + 0x611
+    before = env.device.read(line)
+    env.sinks["wrt"].held = True
+    write = env.write(line)
+    await env.wait_for(lambda: write.accepted >= 0, 2000, "MemWrAccept")
+    await env.cycles(30)
+    env.reset_host(8)
+    await env.cycles(10)
+    env.sinks["wrt"].held = False
+    await env.wait_for(lambda: env.dev_up, 4000, "link up after the host reset")
+    await env.wait_for(lambda: env.fabric.req_credits_returned >= 16, 200, "16 credits on s_fab_req after reset")
+    await env.cycles(100)
+    if env.device.read(line) != before:
+        raise TestbenchError("the posted write lost in the host reset reached GPU memory")
+    reread = env.read(line)
+    await env.settle()
+    if reread.data != before:
+        raise TestbenchError("a read after the host reset did not return the old GDDR data")
+    env.finish("reset_host_loses_posted_write")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def reset_device_flush_done_order(dut):
+    """Device reset: answers received before it reach the home first, and DeviceFlushDone waits for the flush
+    and its MemWriteDone."""
+    env = await started(dut)
+    line = DEVICE_BASE + 0x722
+    other = DEVICE_BASE + 0x7A5
+
+    # Part one: MemReadData(D) sits in the host while the device is reset
+    env.fabric.hold["dat"] = True
+    read = env.read(line)
+    await env.wait_for(lambda: read.answer_flit >= 0, 2000, "MemReadData(D) on the link")
+    env.device.hold_answers = True
+    unanswered = env.read(other)
+    await env.wait_for(lambda: unanswered.device_tag >= 0, 2000, "the second MemRead at the device")
+    await env.cycles(20)
+    env.reset_device(8)
+    await env.cycles(30)
+    env.device.hold_answers = False
+    env.fabric.hold["dat"] = False
+    await env.wait_for(lambda: env.device.flush_done == 1, 8000, "DeviceFlushDone after the first reset")
+    await env.settle()
+
+    # Part two: a CPU holds D modified, and the flush writes it back through the proxy
+    cpu_data = line_image(line, 99)
+    env.home.dirty_lines[line] = cpu_data
+    env.device.hold_writes = True
+    env.reset_device(8)
+    await env.wait_for(lambda: env.home.flush_req >= 0 and env.home.flush_done_sent < 0, 8000, "DevFlushReq")
+    await env.cycles(300)
+    if env.device.flush_done != 1:
+        raise TestbenchError("DeviceFlushDone before the flush's MemWriteDone")
+    env.device.hold_writes = False
+    await env.wait_for(lambda: env.device.flush_done == 2, 8000, "DeviceFlushDone after the second reset")
+    if env.device.read(line) != cpu_data:
+        raise TestbenchError("GPU memory does not hold the CPU's copy of D after DeviceFlushDone")
+    await env.settle()
+    env.finish("reset_device_flush_done_order")

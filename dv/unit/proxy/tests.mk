@@ -1,0 +1,9 @@
+PROXY_FILES := rtl/host_agent.f dv/macros/macros.f dv/unit/proxy/tb.f
+
+TEST_GROUPS += proxy
+
+proxy_TOP    := rk_proxy_tb
+proxy_FILES  := $(PROXY_FILES)
+proxy_MODULE := test_proxy
+proxy_DIR    := dv/unit/proxy
+proxy_SEED   := 61

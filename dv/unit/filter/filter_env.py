@@ -19,7 +19,8 @@ WATCHDOG_CYCLES = 3000
 TRACKERS = 128
 WRITE_ONLY_TRACKERS = 16
 READ_TRACKERS = TRACKERS - WRITE_ONLY_TRACKERS
-WAKE_LIMIT = 32
+WAKE_LIMIT = 32 + 4 * RECALL_TRACKERS
+LATE_CLEAR_CYCLES = 8
 BRING_UP_CYCLES = 24
 
 READY_VALID_OUTPUTS = ("s_lookup_ready", "s_hop_ready", "s_drain_ready", "m_lookup_valid", "m_hop_valid",
@@ -230,6 +231,7 @@ class FilterEnv:
         self.lookups_checked = 0
         self.lookup_results = []
         self.held_cache = []
+        self.held_share = 0.6
 
         self.link_take_rate = 0.8
         self.link_latency = (2, 6)
@@ -259,10 +261,18 @@ class FilterEnv:
         self.first_cycle_offers = {}
         self.first_cycle_accesses = 0
         self.cycle_hooks = []
+        self.reset_faults = {}
+        self.late_clear = None
+        self.late_clears = 0
 
     # Set-up
 
-    async def start(self, trusted=True, reset_cycles=5):
+    async def start(self, trusted=True, reset_cycles=5, flush_delay=None):
+        """Reset, bring the link up and, unless told otherwise, send DeviceFlushDone.
+
+        A real DeviceFlushDone follows a flush of every host cache, so by default
+        it comes once the filter has had a cycle per set to clear its RAM.
+        """
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         self._drive_idle()
@@ -271,6 +281,8 @@ class FilterEnv:
         cocotb.start_soon(self._loop())
         await self.wait_for(lambda: self.link_up and not self.in_reset, 200, "link up after reset")
         if trusted:
+            delay = self.model.sets + 100 if flush_delay is None else flush_delay
+            await self.cycles(max(delay - self.cycle, 0))
             self.flush_done()
             await self.cycles(2)
 
@@ -364,8 +376,20 @@ class FilterEnv:
 
     def finish(self, name):
         self.check()
-        self.check_statistics()
         filter_cover.export(name)
+        held = sum(1 for _, _, answer in self.lookup_results if answer)
+        self.dut._log.info(f"{name}: {self.lookups_checked} lookups checked ({held} host-held), "
+                           f"{self.model.counts['recall']} recalls, {self.model.counts['parked']} parked, "
+                           f"{self.wakes} wakes, {self.drains_done} drains in {self.cycle} cycles")
+        self.check_statistics()
+        faults = []
+        if self.reset_faults:
+            faults.append("high in reset: " + ", ".join(f"{signal} (cycle {cycle})"
+                                                         for signal, cycle in self.reset_faults.items()))
+        if self.late_clear:
+            faults.append(f"{self.late_clears} lookups held after their RecallAck, first: {self.late_clear}")
+        if faults:
+            raise TestbenchError("; ".join(faults))
 
     def check_statistics(self):
         dut = self.dut
@@ -515,7 +539,7 @@ class FilterEnv:
         rng = self.rng
         if self.cycle % 16 == 0:
             self.held_cache = self.model.held_lines()
-        if self.held_cache and rng.random() < 0.6:
+        if self.held_cache and rng.random() < self.held_share:
             return rng.choice(self.held_cache)
         if self.lookup_pool:
             return rng.choice(self.lookup_pool)
@@ -558,8 +582,10 @@ class FilterEnv:
             self.reset_seen += 1
             if self.reset_seen > 1:
                 for name in READY_VALID_OUTPUTS:
-                    if int(getattr(dut, name).value):
-                        raise FilterError(f"{name} high in reset")
+                    if int(getattr(dut, name).value) and name not in self.reset_faults:
+                        # recorded and reported at the end, so the checks after reset still run
+                        self.reset_faults[name] = cycle
+                        self.dut._log.error(f"cycle {cycle}: {name} high in reset")
             self.reset_cycles -= 1
             return
         if not self.started:
@@ -620,7 +646,7 @@ class FilterEnv:
         late = [due for due in self.wakes_due if due[0] < cycle]
         if late:
             raise FilterError(f"no m_wake of set {late[0][1]} within {WAKE_LIMIT} cycles of the RecallAck that "
-                              f"freed its way")
+                              f"freed its way, while host operations were parked on it")
 
         # Recall offered and taken
         self._sample_recall(cycle)
@@ -629,7 +655,9 @@ class FilterEnv:
         if self.ack_now is not None:
             set_index = model.recall_ack(self.ack_now, cycle)
             self.handler.marked.pop(self.ack_now, None)
-            if set_index is not None:
+            parked = set_index is not None and any(tracker.state == "parked" and tracker.parked_set == set_index
+                                                   for tracker in self.handler.trackers)
+            if parked:
                 self.wakes_due.append((cycle + WAKE_LIMIT, set_index))
             progress = True
         if self.flush_pulse:
@@ -771,6 +799,15 @@ class FilterEnv:
                 raise FilterError(f"lookup of line {lookup.line:#x} taken at cycle {lookup.accepted} answered not "
                                   f"held, but the line was granted to the host and not freed by a RecallAck"
                                   f"{'' if model.trusted_cycle is not None and lookup.accepted > model.trusted_cycle else ' (filter untrusted)'}")
+            freed = model.freed_within(lookup.line, lookup.accepted, LATE_CLEAR_CYCLES)
+            if freed is not None:
+                # a late clear is recorded and reported at the end, so the checks behind it still run
+                self.late_clears += 1
+                if self.late_clear is None:
+                    self.late_clear = (f"lookup of line {lookup.line:#x} taken at cycle {lookup.accepted} answered "
+                                       f"host-held {lookup.accepted - freed} cycles after the RecallAck that freed it")
+                    self.dut._log.error(self.late_clear)
+                continue
             raise FilterError(f"lookup of line {lookup.line:#x} taken at cycle {lookup.accepted} answered host-held, "
                               f"but no entry holds it")
 

@@ -142,6 +142,13 @@ class FilterModel:
             return None
         return changes[index - 1][1] if index else False
 
+    def freed_within(self, line, cycle, window):
+        """The cycle of a RecallAck that cleared the line in the `window` cycles before `cycle`, or None."""
+        for when, held in reversed(self.history.get(line, [])):
+            if when < cycle:
+                return when if not held and cycle - when <= window else None
+        return None
+
     def _mark(self, line, cycle, held):
         bisect.insort(self.history.setdefault(line, []), (cycle, held))
 

@@ -161,22 +161,45 @@ async def victim_queue_all_busy(env, queued_sets=8):
     await env.settle()
 
 
-async def full_set_all_recalling(env, set_index):
-    """Every way of a set recalling: a new region parks with no victim, and replays after a RecallAck."""
+async def full_set_recall_under_way(env, set_index):
+    """A full set whose victim is still recalling: new regions park, and replay after the wake."""
     model = env.model
-    regions = await fill_set(env, set_index)
+    await fill_set(env, set_index)
     env.hold_acks = True
-    env.drain(regions[0], regions[-1] + 1)
-    await env.wait_for(lambda: len(model.recalls) == WAYS, 20000, "the whole set recalling")
-    newcomer = env.request(env.region_line(env.set_regions(set_index, 1, WAYS)[0], 4))
-    await env.wait_for(lambda: bool(newcomer.results), 1000, "the new region's result")
-    assert_results(newcomer, [PARKED], "insert into a set whose ways all recall")
+    newcomers = [env.request(env.region_line(region, 4)) for region in env.set_regions(set_index, 3, WAYS)]
+    await env.wait_for(lambda: all(request.results for request in newcomers), 1000, "the new regions' results")
+    for request in newcomers:
+        assert_results(request, [PARKED], "insert into a full set")
+    await env.wait_for(lambda: len(model.recalls) >= 1, 1000, "a victim recall in the full set")
     await env.cycles(100)
-    if model.recalls and len(model.recalls) != WAYS:
-        raise TestbenchError("a recall started in a set with no victim")
+    for request in newcomers:
+        assert_results(request, [PARKED], "insert into a full set while its recall waits for RecallAck")
     env.release_acks()
-    await wait_requests(env, [newcomer])
-    assert_results(newcomer, [PARKED, GRANTED], "insert after the set's recalls completed")
+    await wait_requests(env, newcomers)
+    for request in newcomers:
+        if request.results[-1] != GRANTED or PARKED not in request.results:
+            raise TestbenchError(f"insert {request.line:#x} after the set's recall completed: {request.results}")
+    await env.settle()
+
+
+async def lookups_around_recall_ack(env, set_index, rounds=4):
+    """A lookup of a recalled line in every cycle while its RecallAck arrives: not held from the next cycle on."""
+    model = env.model
+    await fill_set(env, set_index)
+    for round_index in range(rounds):
+        env.hold_acks = True
+        newcomer = env.request(env.region_line(env.set_regions(set_index, 1, WAYS + round_index)[0], 0))
+        await env.wait_for(lambda: model.recalls and all(r.delivered for r in model.recalls.values()), 2000,
+                           "the victim Recall sent")
+        recall = next(iter(model.recalls.values()))
+        env.lookup_pool = [(recall.region << 3) | bit for bit in range(8) if (recall.mask >> bit) & 1]
+        env.held_cache = []
+        env.lookup_rate = 1.0
+        await env.cycles(10)
+        env.release_acks()
+        await wait_requests(env, [newcomer])
+        await env.cycles(20)
+        env.lookup_rate = 0.0
     await env.settle()
 
 
@@ -214,6 +237,18 @@ async def untrusted_start(env):
     await env.settle()
     if model.trusted_cycle is None:
         raise TestbenchError("DeviceFlushDone was not seen")
+
+
+async def flush_done_at_once(env):
+    """DeviceFlushDone right after bring-up: lookups of absent lines answer not held from then on."""
+    env.lookup_pool = [env.region_line(region, 0) for region in range(0x9000, 0x9040)]
+    env.flush_done()
+    env.lookup_rate = 1.0
+    await env.cycles(env.model.sets + 200)
+    request = env.request(env.region_line(0x9100, 1))
+    await wait_requests(env, [request])
+    assert_results(request, [GRANTED], "insert after DeviceFlushDone")
+    await env.settle()
 
 
 async def lookup_stream(env, count):

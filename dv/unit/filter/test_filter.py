@@ -8,9 +8,9 @@ from filter_env import FilterEnv
 ENTRIES = 8192
 
 
-async def started(dut, trusted=True):
+async def started(dut, trusted=True, flush_delay=None):
     env = FilterEnv(dut, ENTRIES)
-    await env.start(trusted)
+    await env.start(trusted, flush_delay=flush_delay)
     return env
 
 
@@ -18,7 +18,7 @@ async def started(dut, trusted=True):
 async def random_traffic(dut):
     """Inserts, MemWrites, lookups, victim recalls and drains over six crowded sets."""
     env = await started(dut)
-    await scenarios.random_mixed(env, rounds=12, sets=6, regions_per_set=11, drain_every=4)
+    await scenarios.random_mixed(env, rounds=30, sets=6, regions_per_set=11, lookup_rate=0.8, drain_every=4)
     env.finish("random_traffic")
 
 
@@ -58,11 +58,20 @@ async def victim_queue_all_trackers_busy(dut):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
-async def full_set_all_recalling(dut):
-    """A new region parks on a set whose every way recalls, then replays after the wake."""
+async def full_set_recall_under_way(dut):
+    """New regions park on a full set while its victim recalls, then replay after the wake."""
     env = await started(dut)
-    await scenarios.full_set_all_recalling(env, 9)
-    env.finish("full_set_all_recalling")
+    await scenarios.full_set_recall_under_way(env, 9)
+    env.finish("full_set_recall_under_way")
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def lookups_around_recall_ack(dut):
+    """Lookups of a recalled region in every cycle around its RecallAck."""
+    env = await started(dut)
+    env.held_share = 0.0
+    await scenarios.lookups_around_recall_ack(env, 21)
+    env.finish("lookups_around_recall_ack")
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
@@ -71,6 +80,14 @@ async def untrusted_start(dut):
     env = await started(dut, trusted=False)
     await scenarios.untrusted_start(env)
     env.finish("untrusted_start")
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def flush_done_at_once(dut):
+    """DeviceFlushDone as soon as the link is up: from then on the filter answers from its entries."""
+    env = await started(dut, flush_delay=0)
+    await scenarios.flush_done_at_once(env)
+    env.finish("flush_done_at_once")
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")

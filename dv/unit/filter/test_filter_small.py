@@ -18,7 +18,7 @@ async def started(dut, trusted=True):
 async def random_traffic_small(dut):
     """Random inserts, MemWrites and lookups over all eight sets, with drains."""
     env = await started(dut)
-    await scenarios.random_mixed(env, rounds=16, sets=8, regions_per_set=12, drain_every=5)
+    await scenarios.random_mixed(env, rounds=40, sets=8, regions_per_set=12, lookup_rate=0.8, drain_every=5)
     env.finish("random_traffic_small")
 
 
@@ -31,10 +31,19 @@ async def bypass_at_every_distance_small(dut):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
-async def full_set_all_recalling_small(dut):
+async def full_set_recall_under_way_small(dut):
     env = await started(dut)
-    await scenarios.full_set_all_recalling(env, 3)
-    env.finish("full_set_all_recalling_small")
+    await scenarios.full_set_recall_under_way(env, 3)
+    env.finish("full_set_recall_under_way_small")
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def lookups_around_recall_ack_small(dut):
+    """Lookups of a recalled region in every cycle around its RecallAck."""
+    env = await started(dut)
+    env.held_share = 0.0
+    await scenarios.lookups_around_recall_ack(env, 5)
+    env.finish("lookups_around_recall_ack_small")
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")

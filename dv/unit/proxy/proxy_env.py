@@ -186,15 +186,15 @@ class Device:
         self.error_lines = {}
         self.hold_answers = False
         self.hold_writes = False
+        self.flush_done = 0
+        self.acks = 0
 
     def reset(self):
         self.tags = {}
         self.pending = []
         self.recalls = {}
         self.sent = {"rsp": deque(), "dat": deque(), "snp": deque()}
-        self.flush_done = 0
         self.flush_expected = False
-        self.recall_queue = deque()
 
     def read(self, line):
         return self.image.get(line) or line_image(line)
@@ -319,6 +319,7 @@ class Device:
                 raise TestbenchError(f"RecallAck tag {header.tag} with no recall outstanding")
             env.home.check_recall_ack(record, cycle)
             record.acked = True
+            self.acks += 1
             proxy_cover.event("recall_ack")
         elif header.opcode == defs.OP_DEVICE_FLUSH_DONE:
             if not self.flush_expected:
@@ -340,12 +341,15 @@ class Home:
         self.env = env
         self.rng = env.rng
         self.next_txn = 0
+        self.completed = {}
         self.reset()
         self.recall_delay = (2, 30)
         self.recall_writeback_rate = 0.0
         self.dirty_lines = {}
 
     def reset(self):
+        # requests of a reset host agent may still reach the device until it sees the link go down
+        self.lost_by_line = getattr(self, "by_line", {})
         self.txns = {}
         self.by_line = {}
         self.backlog = deque()
@@ -404,6 +408,11 @@ class Home:
         candidates = [record for record in self.by_line.get(line, [])
                       if record.device_tag < 0 and record.kind == kind and record.txn >= 0]
         if not candidates:
+            lost = [record for record in self.lost_by_line.get(line, []) if record.device_tag < 0 and record.kind == kind]
+            if lost:
+                self.lost_by_line[line].remove(lost[0])
+                proxy_cover.event("request_of_reset_host")
+                return lost[0]
             raise TestbenchError(f"the device got a {kind} of line {line:#x} that the home did not issue")
         record = candidates[0]
         if kind == "wr" and record.mask != mask:
@@ -476,6 +485,7 @@ class Home:
         self._finish(record)
 
     def _finish(self, record):
+        self.completed[record.kind] = self.completed.get(record.kind, 0) + 1
         self.txns.pop(record.txn, None)
         self.by_line[record.line].remove(record)
 
@@ -530,6 +540,7 @@ class Home:
             data = self.dirty_lines.pop(line, None)
             writeback = self.issue("wr", line, defs.FULL_MASK, data)
             writeback.recall_writeback = True
+            env.all_writes.append(writeback)
             proxy_cover.event("recall_writeback")
         cocotb.start_soon(self._recall_done(txn, line, writeback))
 
@@ -578,6 +589,7 @@ class Home:
         self.flush_req = cycle
         self.flush_done_sent = -1
         writes = [self.issue("wr", line, defs.FULL_MASK, data) for line, data in list(self.dirty_lines.items())]
+        env.all_writes.extend(writes)
         self.dirty_lines.clear()
         cocotb.start_soon(self._flush_done(writes))
 
@@ -827,6 +839,9 @@ class ProxyEnv:
     def finish(self, name):
         self.check()
         proxy_cover.export(name)
+        self.dut._log.info(f"{name}: home transactions completed {self.home.completed}, "
+                           f"{self.device.acks} RecallAcks, {len(self.home.recall_lines)} lines recalled, "
+                           f"{self.device.flush_done} DeviceFlushDone, {self.cycle} cycles")
 
     # Cycle loop
 

@@ -2,7 +2,7 @@
 `include "rk_defs.vh"
 
 `ifndef RK_PROXY_TB_CACHE_BYTES
-`define RK_PROXY_TB_CACHE_BYTES 8192
+`define RK_PROXY_TB_CACHE_BYTES 65536
 `endif
 
 module rk_proxy_tb (

@@ -44,26 +44,43 @@ async def proxy_random(dut):
     lines = device_lines(32)
     env.device.error_lines = {lines[3]: defs.ERR_SLVERR, lines[17]: defs.ERR_DECERR}
     env.home.recall_writeback_rate = 0.3
-    for _ in range(8):
+    for _ in range(20):
         random_requests(env, lines, 40)
+        held = env.rng.choice(("req", "recall", "rsp", "dat", None))
+        if held:
+            env.fabric.hold[held] = True
+        env.device.answer_delay = env.rng.choice(((1, 4), (4, 40), (20, 200)))
         for _ in range(3):
             await env.cycles(env.rng.randint(5, 40))
             region = env.rng.choice(lines) >> 3
             if len(env.device.recalls) < 30 and not any(r.region == region for r in env.device.recalls.values()):
                 env.device.recall(region, env.rng.randrange(1, 256))
         await env.cycles(100)
+        if held:
+            env.fabric.hold[held] = False
     await env.settle()
     env.finish("proxy_random")
 
 
 async def recall_behind_answer(env, kind, held_channel):
-    line = DEVICE_BASE + 0x40
+    """Use up the agent's credits of one fabric channel, then recall a line whose answer is stuck behind them."""
+    line = DEVICE_BASE + 0x40 + (8 if kind == "claim" else 0)
     env.fabric.hold[held_channel] = True
+    fillers = []
+    while env.fabric.agent_credits[held_channel] > 0 or any(record.answered < 0 for record in fillers):
+        if len(fillers) < 12:
+            filler_line = DEVICE_BASE + 0x4000 + len(fillers)
+            fillers.append(env.read(filler_line) if kind == "rd" else env.claim(filler_line))
+        await env.cycles(20)
+        if env.fabric.agent_credits[held_channel] == 0 and len(fillers) >= 12:
+            break
     request = env.read(line) if kind == "rd" else env.claim(line)
     await env.wait_for(lambda: request.answer_flit >= 0, 2000, f"the device's answer to the {kind} on the link")
     recall = env.device.recall(line >> 3, 1 << (line & 7))
     await env.wait_for(lambda: recall.flit >= 0, 2000, "the Recall on the link")
     await env.cycles(200)
+    if request.answered >= 0:
+        raise TestbenchError(f"the {kind} answer reached the home with no {held_channel} credit")
     if env.home.recall_lines.get(line):
         raise TestbenchError(f"RecallLine of line {line:#x} sent while its {kind} answer could not reach the home")
     env.fabric.hold[held_channel] = False
@@ -172,7 +189,7 @@ async def recall_with_client_mshrs_busy(dut):
     """Every client MSHR waits on the home with normal request credits gone: a Recall still gets through."""
     env = await started(dut)
     device_line = DEVICE_BASE + 0x500
-    request = env.read(device_line)
+    env.read(device_line)
     await env.settle()
 
     for tag in range(140):
@@ -185,13 +202,16 @@ async def recall_with_client_mshrs_busy(dut):
     await env.wait_for(lambda: recall.acked, 3000, "RecallAck while the client MSHRs are full")
     env.fabric.hold["req"] = False
     await env.cycles(50)
-    env.home.answer_client_reads()
-    await env.wait_for(lambda: len(env.client_answers) >= 140 and not env.home.client_reads and
-                       not env.home.rsp_out and not env.home.dat_out, 20000, "every ReadSectors answered")
-    while env.home.client_reads or len(env.client_answers) < 140:
+    for _ in range(400):
         env.home.answer_client_reads()
+        if len(env.client_answers) >= 140:
+            break
         await env.cycles(50)
-    del request
+    if len(env.client_answers) < 140:
+        raise TestbenchError(f"{len(env.client_answers)} of 140 ReadSectors answered")
+    for header, slots, _ in env.client_answers:
+        if header.opcode != defs.OP_READ_DATA or len(slots) != 8:
+            raise TestbenchError(f"ReadSectors answered with opcode {header.opcode:#x} and {len(slots)} sectors")
     env.finish("recall_with_client_mshrs_busy")
 
 
@@ -211,7 +231,7 @@ async def reset_host_loses_posted_write(dut):
     await env.wait_for(lambda: write.accepted >= 0, 2000, "MemWrAccept")
     await env.cycles(30)
     env.reset_host(8)
-    await env.cycles(10)
+    await env.wait_for(lambda: not env.dev_up, 200, "the device side sees the link go down")
     env.sinks["wrt"].held = False
     await env.wait_for(lambda: env.dev_up, 4000, "link up after the host reset")
     await env.wait_for(lambda: env.fabric.req_credits_returned >= 16, 200, "16 credits on s_fab_req after reset")

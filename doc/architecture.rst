@@ -210,8 +210,9 @@ Host-request handler (``rk_host_handler``, unit 6)
     ``m_axi_*`` with IDs below 0x80 and a line invalidation master
     ``m_inval_*`` with ``s_inval_ack``, both to the GPU memory arbiter;
     statistics pulse ``stat_host_req``; error pulses ``evt_memory_error``
-    with ``evt_memory_line``, and ``evt_protocol_error`` (MemWrite
-    UNCOVERED, unexpected opcode).
+    with ``evt_memory_code`` and ``evt_memory_line``, and
+    ``evt_protocol_error`` (MemWrite UNCOVERED, unexpected opcode) with
+    ``evt_protocol_line``.
 
 Maintenance engine (``rk_maint``, unit 7)
     ``clk``, ``rst_n``, ``link_up``; from the registers ``cfg_ring_base[51:0]``,
@@ -966,6 +967,46 @@ if the link comes back 80 cycles after ``link_down``, a read accepted then
 opens a fresh MSHR and is on the REQ output six cycles later, while the walk
 is still failing the old ones.
 
+Page flush
+~~~~~~~~~~
+
+The maintenance engine flushes one page at a time through ``s_flush_*``.
+From the cycle after the transfer, the intake compares every offered AR with
+the page (the line address without its low 5 bits for 4 KB, 9 bits for
+64 KB) and holds ``arready`` low while a read of the page is offered. AR is
+in order, so reads of other pages offered behind it wait too, for as long as
+the flush lasts. We accept that because a flush follows a rare fault in the
+driver. Writes to the page are not held.
+
+While the flush is active, every MSHR row compares its line with the page
+and registers a mark when it is a valid read MSHR of the page, whether open,
+closed or held behind a write. The compare feeds the mark register directly,
+so it has the depth of the line CAM in stage 1, and it costs a second set of
+256 comparators of 40 bits. A mark closes an open MSHR in the next cycle, so
+later reads could not join it even if the hold let them in. A closed MSHR still
+sends its pending request, and a follow-up that was waiting for ``m_req`` at
+the flush goes out as usual.
+
+No read of the page enters after the hold, so the marks can only fall as
+MSHRs retire, and an MSHR retires only after its last waiter has been served
+(last R beat taken). ``m_flush_drained`` is high when no mark is left. A read
+taken in the same cycle as the flush writes the table three cycles later, is
+marked a cycle after that, and the OR of the marks is registered once more,
+so ``m_flush_drained`` stays low for the first ``SETTLE_CYCLES`` (5) cycles
+of a flush. It then stays high until ``s_flush_release``, after which reads
+of the page are taken again in the next cycle and open fresh MSHRs.
+
+For example, a read of sector 0 of line 0x201007 has its ReadSectors on the
+link, three reads on other IDs have joined it and a read of sector 1 has sent
+a follow-up. A flush of page 0x201000 marks the MSHR and closes it, and a read
+of line 0x201005 offered next waits at AR. ``m_flush_drained`` rises a few
+cycles after the answer to the follow-up has come in and all five reads have
+returned their data.
+
+A link down during a flush needs nothing special: the walk aborts the marked
+MSHRs that wait on the link, they retire, and the flush drains. A reset ends
+the flush.
+
 Distributor timing
 ~~~~~~~~~~~~~~~~~~
 
@@ -1032,6 +1073,12 @@ checker                          rules
                                  each answer carries only sectors outstanding
 ``rk_write_buffer_checker``      the MSHR order queue never overflows; a line is
                                  sent only with its MSHR
+``rk_flush_checker``             one flush at a time, held until taken; no read
+                                 of the page taken while the flush is active, and
+                                 no read MSHR of the page opened once it has
+                                 settled; no read MSHR of the page valid while
+                                 ``m_flush_drained`` is high, which holds until
+                                 the release; no release before drained
 ===============================  ===================================================
 
 Client cache and miss controller (``rk_client``)
@@ -1663,12 +1710,386 @@ checker                             rules
                                     MSHRs, oldest mark first
 ==================================  ==============================================
 
+Maintenance engine (``rk_maint``)
+---------------------------------
+
+The engine runs the command ring one command at a time, in ring order. It
+fetches a 64-byte beat of the ring (two commands) over its own read master,
+decodes the command at ``RING_DONE`` and drives the unit that does the work:
+the GPU port's flush port, the L1 invalidation port through the GPU memory
+arbiter, or the filter's drain port. A command is complete when that work is
+done, and the next fetch starts only then, so a FENCE needs no state of its
+own. Commands are rare driver events, so nothing here is pipelined.
+
+==============================================  =====  ===============================================
+signal                                          dir    meaning
+==============================================  =====  ===============================================
+``cfg_ring_base``, ``cfg_ring_log_size``,       in     from the registers
+``cfg_ring_tail``, ``cfg_ring_enable``
+``ring_restart``, ``ring_clear``                in     pulses from the registers (RESTART written,
+                                                       base or size written while disabled)
+``ring_head``, ``ring_done``, ``ring_busy``,    out    to the registers
+``ring_stopped``
+``evt_ring_complete``                           out    pulse: a command with ``IRQ`` completed
+``evt_ring_error``, ``evt_ring_cause``,         out    pulse with the cause (1 malformed, 2 fetch
+``evt_ring_index``                                     error) and the command's index
+``m_axi_ar*``, ``m_axi_r*``                     out    ring fetch, ID 0x80, to the arbiter
+``m_inval_*``, ``s_inval_ack``                  out    page invalidation, to the arbiter
+``m_drain_*``, ``s_drain_done``,                out    the filter's drain port, mirrored
+``filter_trusted``
+``m_flush_valid/ready``, ``m_flush_line``,      out    the GPU port's flush port, mirrored
+``m_flush_size``, ``s_flush_drained``,
+``m_flush_release``
+==============================================  =====  ===============================================
+
+Sequence
+~~~~~~~~
+
+===================  ===========================================================
+state                work and exit
+===================  ===========================================================
+IDLE                 waits until the ring is enabled, not stopped and
+                     ``RING_DONE`` differs from ``RING_TAIL``; goes to DECODE
+                     with the spare command if one is held, or else to TRUST
+TRUST                waits for ``filter_trusted``
+RECALL, RECALL_WAIT  drains the ring line's 1 KB region from the filter
+                     (``[region, region + 1)``) and waits for ``s_drain_done``
+FETCH, FETCH_WAIT    reads the 64-byte beat (one beat, INCR, size 6); an
+                     error response stops the ring with cause 2
+DECODE               checks the command; a malformed one stops the ring with
+                     cause 1, any other advances ``RING_HEAD``
+FLUSH, FLUSH_WAIT    PAGE_FLUSH: starts the GPU port's flush and waits for
+                     ``s_flush_drained``
+INVAL, INVAL_WAIT    invalidates the page (``m_inval_size`` 2 or 3) and waits
+                     for its acknowledgement
+DRAIN, DRAIN_WAIT    FILTER_DRAIN: drains ``[ADDR, LIMIT)`` by 1 KB regions and
+                     waits for ``s_drain_done``
+COMPLETE             advances ``RING_DONE``, pulses ``m_flush_release`` after a
+                     flush, and raises ``evt_ring_complete`` a cycle later when
+                     ``IRQ`` is set
+===================  ===========================================================
+
+The drain before every fetch is how rule 17 of the protocol models is kept.
+The driver writes a command with CPU stores, which may leave the ring line
+dirty in a CPU cache, and the filter then holds the line's region. Draining
+the region recalls it, so the line is back in GPU memory before we read it.
+A region the filter does not hold drains in a few cycles. While the filter is
+untrusted every line counts as held, so we wait for ``filter_trusted`` first.
+
+Ring pointers
+~~~~~~~~~~~~~
+
+``RING_HEAD`` and ``RING_DONE`` count modulo ``2^RING_SIZE`` and
+``RING_TAIL`` is masked the same way. ``RING_HEAD`` equals ``RING_DONE``
+while no command runs and is one ahead while one runs, because it moves in
+DECODE. Command *i* is read from ``RING_BASE | 32i``, rounded down to 64
+bytes, which needs the base aligned to the ring size as the specification
+requires.
+
+The odd command of a beat is kept as a spare when the even one is fetched,
+but only if ``RING_TAIL`` was already past it when the fetch started. A
+command published later may have been stored after our recall, so it is
+fetched again. For example, with ``RING_TAIL`` at 1 the engine fetches beat 0
+for command 0, and once the driver moves the tail to 4 it fetches beat 0 again
+for command 1 and then beat 1 once for commands 2 and 3.
+
+A stop leaves both pointers at the failed command, and ``ring_restart``
+clears ``ring_stopped`` so that IDLE fetches it again. Only a restart clears
+a stop. Clearing ``cfg_ring_enable`` drops the spare and lets the running
+command finish. ``ring_clear`` sets both pointers to zero at once, and a
+command still running then completes without moving them. A device-agent
+reset clears everything. A link down changes nothing here, and a flush under
+way still completes because the GPU port aborts the MSHRs that were waiting
+on the link.
+
+Decode
+~~~~~~
+
+A command is malformed when any of these holds:
+
+* the opcode is not 1, 2 or 3;
+* a bit outside the fields of the command table is set, or a field that the
+  opcode does not use is not zero (``SIZE`` outside PAGE_FLUSH, ``ADDR`` in
+  FENCE, ``LIMIT`` outside FILTER_DRAIN);
+* a PAGE_FLUSH has ``SIZE`` above 1, or its ``ADDR`` is not aligned to the
+  page;
+* a FILTER_DRAIN has ``ADDR`` or ``LIMIT`` not aligned to 1 KB, or ``LIMIT``
+  not above ``ADDR``.
+
+The 53-bit compare of ``LIMIT`` and ``ADDR`` is the longest path of the unit
+and runs from the command register into the next state.
+
+Checkers
+~~~~~~~~
+
+``rk_maint_checker`` holds AR, drain, flush and invalidation requests until
+taken with a stable payload, and checks that only one of them is offered at a
+time, that every fetch follows a drain of the ring line's region that started
+with the filter trusted, that R and ``s_inval_ack`` come only while the engine
+waits for them, that a flush is released only after ``s_flush_drained``, that
+the pointers stay inside the ring with ``RING_HEAD`` one ahead of
+``RING_DONE`` exactly while a command runs, and that every error stops the
+ring.
+
+GPU memory arbiter (``rk_mem_arb``)
+-----------------------------------
+
+The arbiter shares the GPU memory master and the L1 invalidation port between
+the host-request handler (IDs below 0x80) and the maintenance engine (ID
+0x80). Both arbitrations are round robin between the two, combinational from
+the request to ``m_axi_arvalid`` or ``m_inval_valid``. A grant that is not
+taken in its cycle is locked until it is, so the payload never changes under
+a waiting valid. The engine has at most one fetch outstanding and the grant
+alternates whenever both ask, so a handler read waits behind one fetch at
+most.
+
+AW and W pass straight through from the handler, and B goes back to it, since
+the engine never writes. R goes to the engine when bit 7 of ``m_axi_rid`` is
+set and to the handler otherwise, and ``m_axi_rready`` is the ready of the
+requester it goes to.
+
+Acknowledgements of invalidations come in request order, so the order queue
+only has to remember where the engine's invalidation stands among the
+handler's. The engine waits for its acknowledgement before the next page, and
+the arbiter holds a second engine request back in any case, so two counts
+replace the queue: ``outstanding`` (invalidations taken and not yet
+acknowledged) and, while the engine's is outstanding, ``ahead`` (the
+acknowledgements still due before it). The engine's request copies
+``outstanding`` into ``ahead``, every acknowledgement while ``ahead`` is not
+zero counts it down and goes to the handler, and the one that finds it at
+zero goes to the engine. For example, with five line invalidations
+outstanding, a page invalidation taken in a cycle with one acknowledgement
+sets ``ahead`` to four, and the engine gets the fifth acknowledgement after
+that. The counts are 9 bits (``INVAL_COUNT_W``), far more than the handler's
+128 trackers and the engine can have outstanding.
+
+``rk_mem_arb_checker`` holds AR and the invalidation until taken with a stable
+payload, checks the ID ranges of both requesters, that the engine is never
+granted twice in a row while a handler read waits, that every R beat and every
+acknowledgement goes to exactly one requester, that an acknowledgement comes
+only with one outstanding, and that the engine has at most one invalidation
+outstanding and it stays inside the outstanding count.
+
+Host-request handler (``rk_host_handler``)
+------------------------------------------
+
+The handler serves the host agent's MemRead, MemClaim and MemWrite with 128
+trackers. A request takes a tracker and walks it through a fixed series of
+steps: the filter operation, the line order, the GPU L1 invalidation, the GPU
+memory access and the answer. Each step waits in its own state of the tracker
+table, and each step picks one waiting tracker a cycle by round robin. A
+stream of full-line MemReads to different lines is therefore bounded by the
+trackers and the GPU memory latency only, and a later request can overtake an
+earlier one that waits on another line.
+
+==============================  =================================================
+module                          contents
+==============================  =================================================
+``rk_host_handler``             allocation, the filter operation queue, the
+                                picks and output registers of every step, error
+                                events
+``rk_host_handler_intake``      REQ and WRT intake, MemWrite staging and
+                                expansion to line order
+``rk_host_handler_table``       the trackers in flops, with the line, wake set
+                                and snapshot compares
+``rk_host_handler_write``       write data per tracker (RAM of 128 x 1,152 bits)
+                                and the W channel
+``rk_host_handler_read``        read data per tracker (RAM of 256 x 512 bits) and
+                                the DAT channel
+==============================  =================================================
+
+Tracker states
+~~~~~~~~~~~~~~
+
+===============  ==========================================================
+state            the tracker waits for
+===============  ==========================================================
+``FILTER``       its filter operation to be offered and answered
+``PARKED``       a wake of its set
+``REPLAY``       the pick that offers its operation again
+``LINK``         its place in the line's order (two cycles after the result)
+``ORDER``        the request ahead of it on the line to finish its memory
+                 access
+``INVAL``        the pick that offers its line invalidation
+``INVAL_WAIT``   the invalidation acknowledgement
+``MEMORY``       the pick of its AR or AW
+``MEMORY_WAIT``  the last R beat or B
+``ANSWER``       the pick of its answer (RSP or DAT)
+``SEND``         the link port to take its answer
+===============  ==========================================================
+
+A MemClaim goes from ``INVAL_WAIT`` straight to ``ANSWER``. A tracker is free
+again when the link port takes its RSP answer or the last beat of its
+MemReadData.
+
+Intake and allocation
+~~~~~~~~~~~~~~~~~~~~~
+
+A MemRead or MemClaim is taken from REQ only when it can have a tracker at
+once, and only while more than ``WRITE_TRACKERS`` (16) trackers are free, so
+the last sixteen are kept for MemWrite and posted writes always drain. The
+lowest free tracker is found a cycle ahead, leaving out the one taken in that
+cycle.
+
+MemWrite beats are gathered in a staging buffer of nine slots. On the last
+beat the write moves to a second register, where its sectors are put in line
+order (sector *s* is slot ``PARTIAL`` plus the number of ``MASK`` bits below
+*s*) and its 128 byte strobes are formed from ``MASK`` and the byte-enable
+slot. It waits there for a tracker and then goes into the write data RAM. A
+complete write is allocated ahead of a MemRead still waiting on REQ, because
+it was taken first. To keep REQ from starving behind a stream of writes, the
+two channels take turns at the last write beat instead. Packets with an
+opcode the handler does not serve are taken, dropped and logged as protocol
+errors. Requests are taken only while ``link_up`` is high, and at
+``link_down`` a partly received or waiting MemWrite is dropped like the
+packets still in the receive buffers.
+
+Filter operations
+~~~~~~~~~~~~~~~~~
+
+New operations go through a four-entry queue in the order of allocation. A
+tracker woken from ``PARKED`` is offered again by a round-robin pick, which
+goes ahead of the queue. Both feed one output register towards the filter.
+Results come back in operation order, one a cycle, and are applied to the
+tracker in the cycle they arrive:
+
+- GRANTED, or UNCOVERED for a MemWrite, moves it to ``LINK``. UNCOVERED is
+  also logged as a protocol error, and the write is performed all the same.
+- PARKED moves it to ``PARKED``. Every parked tracker compares its set with
+  ``s_wake_set``, and a matching wake moves it to ``REPLAY``. A wake in the
+  same cycle as the PARKED result counts, so the filter must never send the
+  wake of a completion ahead of the PARKED result of an operation that the
+  completion could have served.
+
+Line order
+~~~~~~~~~~
+
+Requests to one line form a chain in the order the filter grants them. Two
+cycles after a grant (the line is read from the table in between) the
+tracker's line is compared with every tracker that is in a chain and is its
+tail. A hit makes that tracker its predecessor and the new tracker the tail,
+and the new tracker waits in ``ORDER`` until the predecessor has finished its
+memory access (the last R beat, B, or for a MemClaim its invalidation
+acknowledgement). A predecessor that finishes in the cycle of the compare
+does not hold it. For example, MemWrite A and MemWrite B of line 0x40 are
+granted in cycles 10 and 11. B links behind A in cycle 13 and offers its
+invalidation only after A's B response has come back.
+
+Since the order is taken at the grant, a request that parks loses its place.
+This is needed: while a MemRead of a line waits parked behind the recall of
+its region, the home writes the line's dirty data back through a MemWrite and
+waits for its MemWriteDone before it acknowledges the recall (rule 3 of the
+protocol models). The write must go ahead of the parked read, and the read
+then returns the written data.
+
+Invalidation and GPU memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The invalidation pick sends ``m_inval`` with size 0, and the tracker number
+goes into an order queue as deep as the trackers, because acknowledgements
+come one per request in request order. The acknowledgement at the head moves
+the tracker to ``MEMORY`` (or ``ANSWER`` for a MemClaim).
+
+AR and AW have a pick each. Both use the tracker number as the AXI ID and a
+full-line INCR burst of two 64-byte beats. An AW pick also puts the tracker
+in a four-entry W order queue. The W side reads the tracker's line and
+strobes from the write data RAM a burst ahead, so W runs at one beat a cycle.
+R and B are always taken. R beats are written into the read data RAM at the
+tracker's row (``rlast`` tells the beat). SLVERR and DECERR are kept as the
+tracker's error code (``ERR`` SLVERR or DECERR). Responses of different IDs
+may come in any order.
+
+Answers
+~~~~~~~
+
+============================  ===========  ==========================================
+tracker                       channel      answer
+============================  ===========  ==========================================
+MemRead, no error             DAT          MemReadData, ``MASK`` 0xFF, two beats of
+                                           four slots
+MemRead with an error         RSP          MemError with ``ERR``
+MemClaim                      RSP          MemClaimDone, ``ERR`` OK
+MemWrite                      RSP          MemWriteDone with ``ERR``
+============================  ===========  ==========================================
+
+Every answer carries the request's ``TAG`` and ``LINE``. The RSP pick loads
+one output register. The DAT pick hands a tracker to the read side, which
+reads its two beats from the read data RAM into a four-beat output queue, so
+MemReadData packets follow each other without a gap. A memory error is logged
+(``evt_memory_error`` with the code and line) when its tracker is picked for
+RSP.
+
+Recall snapshot
+~~~~~~~~~~~~~~~
+
+A MemRead or MemClaim marks its tracker granted when the GRANTED result
+arrives. On ``s_snap_valid`` every granted tracker whose line lies in
+``s_snap_region``, including one granted in the same cycle, records the
+recall number, and ``m_recall_blocked[r]`` is the OR over the trackers that
+hold recall *r*. The mark clears when the link port takes the answer (the
+first beat of MemReadData). A tracker whose answer is taken in the snapshot
+cycle is not marked, so the filter must count that answer among those taken
+before the snapshot. A tracker blocks at most one recall, since the recall
+waits for its answer before the region can be freed and recalled again.
+
+Link down
+~~~~~~~~~
+
+At ``link_down`` every tracker that is not free is marked orphaned. It goes
+on through its steps, so an invalidation, read or write already started
+completes, and at the answer step it is freed without sending anything. An
+answer that was already in an output register or queue is taken and dropped
+by the link port.
+
+Statistics and errors
+~~~~~~~~~~~~~~~~~~~~~
+
+``stat_host_req`` pulses for every request that takes a tracker.
+``evt_protocol_error`` pulses once for each unexpected opcode and each
+UNCOVERED result. Events of one cycle are spread over the following cycles
+by a small counter, and ``evt_protocol_line`` gives the line of the first of
+them.
+
+Checkers
+~~~~~~~~
+
+``rk_host_handler_checker`` checks the free count against the free trackers,
+that a MemRead or MemClaim never takes one of the last sixteen, and that
+every filter result, acknowledgement, R beat and B belongs to a tracker
+waiting for it. ``rk_host_handler_table_checker`` checks that a line chain
+has one tail and that no tracker is snapshot by two recalls. The handshakes
+towards the link port, the filter, the invalidation port and GPU memory have
+the common valid/ready checker.
+
+Timing
+~~~~~~
+
+The longest paths are the picks: a 128-way round robin, the encoding of the
+grant and the table read of the line go into an output register in one
+cycle. The line compare at the chain step is 128 compares of 45 bits and an
+encoder, with nothing else in that cycle.
+
+Device agent top
+----------------
+
+``rk_device_agent`` connects the link port, the GPU port, the filter, the
+handler, the maintenance engine, the GPU memory arbiter and the registers.
+RSP packets are routed by opcode: ReadError and WriteDone to the GPU port,
+RecallAck and DeviceFlushDone to the filter, and any other opcode is taken and
+logged as a protocol error, like every SNP packet. REQ and WRT go to the
+handler, and SNP out comes from the filter. The handler alone sends on RSP
+and DAT, so ``tx_answers_taken`` counts its RSP transfers and the first beats
+of its DAT packets, and ``tx_answers_sent`` adds the RSP and DAT fields of
+the link port's ``stat_tx_headers``. The top counts ReadSectors sent and the
+sectors they ask for on REQ, and the sectors of each ReadData received, for
+the registers. Every ready and valid of the agent's ports is held low until
+the cycle after reset ends.
+
 Units not yet built
 -------------------
 
-The remote filter, the host-request handler, the maintenance engine, the
-device-range proxy and the fabric port's recall path are specified but not in
-this release. Their protocol was model-checked first (see the protocol models
+The remote filter, the device-range proxy and the fabric port's recall path
+are specified but not in this release. Their protocol was model-checked first (see the protocol models
 page), and their RTL must follow the rules settled there. For the filter
 pipeline these are: an operation at the decide stage takes its set's row from
 the operation in write-back, or else from the previous cycle's write-back, and

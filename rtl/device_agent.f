@@ -45,4 +45,11 @@ rtl/device/rk_filter_pipe.v
 rtl/device/rk_recall_table.v
 rtl/device/rk_filter_walk.v
 rtl/device/rk_filter.v
+rtl/device/rk_host_handler_intake.v
+rtl/device/rk_host_handler_table.v
+rtl/device/rk_host_handler_write.v
+rtl/device/rk_host_handler_read.v
+rtl/device/rk_host_handler.v
+rtl/device/rk_mem_arb.v
+rtl/device/rk_maint.v
 rtl/device/rk_device_agent.v

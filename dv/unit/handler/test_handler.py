@@ -1,0 +1,175 @@
+"""Host-request handler tests through the device agent, with a 64-entry filter."""
+
+import cocotb
+
+from handler_env import HandlerEnv, TestbenchError
+from model import defs
+
+SETS = 8
+
+
+async def started(dut):
+    env = HandlerEnv(dut)
+    await env.start()
+    return env
+
+
+def region_line(region, index):
+    return (region << 3) | index
+
+
+def random_requests(env, regions, count, write_share=0.35, claim_share=0.15):
+    rng = env.rng
+    for _ in range(count):
+        line = region_line(rng.choice(regions), rng.randrange(8))
+        choice = rng.random()
+        if choice < write_share:
+            enables = rng.getrandbits(128) if rng.random() < 0.2 else -1
+            env.write(line, rng.choice((0xFF, 0x0F, rng.randrange(1, 256))), enables)
+        elif choice < write_share + claim_share:
+            env.claim(line)
+        else:
+            env.read(line)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def random_host_requests(dut):
+    """MemRead, MemClaim and MemWrite over 96 regions, so recalls never stop, with lookups of held lines."""
+    env = await started(dut)
+    regions = [0x4000 + index for index in range(96)]
+    env.lookup_rate = 0.5
+    for _ in range(10):
+        env.gddr.latency = env.rng.choice(((1, 8), (4, 60), (40, 200)))
+        env.l1.delay = env.rng.choice(((1, 4), (1, 30)))
+        random_requests(env, regions, 50)
+        await env.cycles(300)
+    env.lookup_rate = 0.0
+    await env.settle()
+    env.finish("random_host_requests")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def per_line_order(dut):
+    """Writes, reads and claims of one line back to back are served in arrival order."""
+    env = await started(dut)
+    env.gddr.latency = (1, 120)
+    lines = [region_line(0x5000 + index, index % 8) for index in range(8)]
+    for _ in range(6):
+        for line in lines:
+            sequence = env.rng.sample(["wr", "rd", "rd", "wr", "claim", "wr", "rd"], 5)
+            for kind in sequence:
+                if kind == "wr":
+                    env.write(line, env.rng.randrange(1, 256))
+                elif kind == "rd":
+                    env.read(line)
+                else:
+                    env.claim(line)
+        await env.cycles(200)
+    await env.settle()
+    env.finish("per_line_order")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def gddr_errors(dut):
+    """SLVERR and DECERR from GPU memory: MemError for reads, MemWriteDone with the code for writes."""
+    env = await started(dut)
+    lines = [region_line(0x6000 + index, index) for index in range(6)]
+    env.gddr.error_lines = {lines[0]: defs.RESP_SLVERR, lines[1]: defs.RESP_DECERR, lines[2]: defs.RESP_SLVERR}
+    for _ in range(4):
+        for line in lines:
+            env.read(line)
+            env.write(line)
+            env.claim(line)
+    await env.settle()
+    env.finish("gddr_errors")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def out_of_order_gddr(dut):
+    """GDDR answers in any order across IDs with latencies from 1 to 300 cycles."""
+    env = await started(dut)
+    env.gddr.latency = (1, 300)
+    regions = [0x7000 + index for index in range(6)]
+    random_requests(env, regions, 200, write_share=0.4)
+    await env.settle()
+    env.finish("out_of_order_gddr")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def parking_and_replay(dut):
+    """Reads of 40 regions crowding two sets: they park behind recalls and replay after each RecallAck."""
+    env = await started(dut)
+    regions = [set_index + SETS * step for set_index in (1, 2) for step in range(20)]
+    env.ack_delay = (20, 150)
+    for region in regions:
+        env.read(region_line(region, env.rng.randrange(8)))
+        env.claim(region_line(region, env.rng.randrange(8)))
+    await env.settle()
+    if len(env.recall_log) < len(regions) - 2 * 8:
+        raise TestbenchError(f"only {len(env.recall_log)} recalls for {len(regions)} regions in two sets")
+    env.finish("parking_and_replay")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def write_trackers_with_reads_parked(dut):
+    """112 MemReads parked on a full set whose recall waits: MemWrites still complete on their own trackers."""
+    env = await started(dut)
+    set_regions = [SETS * step for step in range(1, 9)]
+    for region in set_regions:
+        env.read(region_line(region, 0))
+    await env.settle()
+    env.hold_acks = True
+    parked = [env.read(region_line(SETS * step, index)) for step in range(9, 23) for index in range(8)]
+    await env.wait_for(lambda: env.recalls, 2000, "the victim recall")
+    await env.cycles(400)
+    if any(request.answered >= 0 for request in parked):
+        raise TestbenchError("a MemRead of the full set was answered while its recall waited for RecallAck")
+    writes = [env.write(region_line(0x7800 + index, index % 8)) for index in range(16)]
+    await env.wait_for(lambda: all(request.answered >= 0 for request in writes), 4000,
+                       "16 MemWrites answered with 112 MemReads parked")
+    env.hold_acks = False
+    await env.settle()
+    env.finish("write_trackers_with_reads_parked")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def orphans_at_link_down(dut):
+    """The host agent is reset while reads wait on GDDR: they are orphaned, and tags reused after bring-up get
+    only their own answers."""
+    env = await started(dut)
+    env.gddr.latency = (300, 400)
+    old = [env.read(region_line(0x7100 + index, index % 8)) for index in range(40)]
+    await env.wait_for(lambda: sum(1 for request in old if request.gddr is not None) >= 20, 3000,
+                       "reads at GDDR")
+    env.reset_host(8)
+    await env.cycles(20)
+    await env.wait_for(lambda: env.link_up, 3000, "link up after the host reset")
+    env.gddr.latency = (1, 20)
+    new = [env.claim(region_line(0x7300 + index, index % 8)) if index % 2 else env.read(region_line(0x7300 + index, 3))
+           for index in range(40)]
+    await env.settle()
+    if any(request.answered < 0 for request in new):
+        raise TestbenchError("a request sent after bring-up got no answer")
+    await env.cycles(600)
+    env.finish("orphans_at_link_down")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def recall_after_answers(dut):
+    """Every region of a full set has a read waiting on GDDR when a ninth region needs a victim: the Recall
+    leaves only after the victim's answers."""
+    env = await started(dut)
+    for round_index in range(6):
+        set_index = round_index % SETS
+        base = 0x8000 + round_index * 16 * SETS + set_index
+        env.gddr.latency = (150, 300)
+        for step in range(8):
+            env.read(region_line(base + SETS * step, step))
+            env.claim(region_line(base + SETS * step, (step + 1) % 8))
+        await env.cycles(60)
+        env.gddr.latency = (1, 10)
+        env.read(region_line(base + SETS * 8, 0))
+        await env.settle()
+    if not env.recall_log:
+        raise TestbenchError("no recall")
+    env.finish("recall_after_answers")

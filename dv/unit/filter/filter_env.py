@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import filter_cover
-from filter_model import (GRANTED, LOOKUP_LATENCY, PARKED, RECALL_TRACKERS, RESULT_NAMES, UNCOVERED, FilterError,
+from filter_model import (CLEAR_SLACK, GRANTED, LOOKUP_LATENCY, PARKED, RECALL_TRACKERS, RESULT_NAMES, UNCOVERED, FilterError,
                           FilterModel, Lookup, region_of)
 from model import defs
 from model.flit import Header
@@ -443,6 +443,7 @@ class FilterEnv:
         first_cycle = False
         if self.in_reset:
             self.in_reset = False
+            self.model.clear_end = self.cycle + self.model.sets
             first_cycle = True
             self.first_cycle = True
             self.bring_up = BRING_UP_CYCLES
@@ -617,6 +618,19 @@ class FilterEnv:
                 self.first_cycle_accesses += 1
                 filter_cover.event("access_first_cycle_after_reset")
 
+        # Wakes, which replay only what parked in an earlier cycle
+        if int(dut.m_wake_valid.value):
+            set_index = int(dut.m_wake_set.value)
+            self.wakes += 1
+            if self.handler.wake(set_index):
+                filter_cover.event("wake_replay")
+            self.wakes_due = [due for due in self.wakes_due if due[1] != set_index]
+            progress = True
+        late = [due for due in self.wakes_due if due[0] < cycle]
+        if late:
+            raise FilterError(f"no m_wake of set {late[0][1]} within {WAKE_LIMIT} cycles of the RecallAck that "
+                              f"freed its way, while host operations were parked on it")
+
         # Results, in operation order
         if int(dut.m_hop_valid.value):
             tracker = int(dut.m_hop_tracker.value)
@@ -634,19 +648,6 @@ class FilterEnv:
             if self.handler.snap(tag, region):
                 filter_cover.event("recall_blocked")
             progress = True
-
-        # Wakes
-        if int(dut.m_wake_valid.value):
-            set_index = int(dut.m_wake_set.value)
-            self.wakes += 1
-            if self.handler.wake(set_index):
-                filter_cover.event("wake_replay")
-            self.wakes_due = [due for due in self.wakes_due if due[1] != set_index]
-            progress = True
-        late = [due for due in self.wakes_due if due[0] < cycle]
-        if late:
-            raise FilterError(f"no m_wake of set {late[0][1]} within {WAKE_LIMIT} cycles of the RecallAck that "
-                              f"freed its way, while host operations were parked on it")
 
         # Recall offered and taken
         self._sample_recall(cycle)
@@ -709,8 +710,8 @@ class FilterEnv:
             filter_cover.event("victim_queue")
 
         trusted = int(dut.filter_trusted.value)
-        if model.trusted_cycle is not None and cycle > model.trusted_cycle and not trusted:
-            raise FilterError("filter_trusted low after DeviceFlushDone")
+        if model.trusted_cycle is not None and cycle > model.trusted_cycle + CLEAR_SLACK and not trusted:
+            raise FilterError("filter_trusted low after DeviceFlushDone and the set clear")
         if model.trusted_cycle is None and trusted:
             raise FilterError("filter_trusted high before DeviceFlushDone")
 

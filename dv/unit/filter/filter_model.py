@@ -16,6 +16,9 @@ RESULT_NAMES = ("GRANTED", "PARKED", "UNCOVERED", "3")
 # already applied (a way freed, a victim picked). Only these races are forgiven.
 RACE_CYCLES = 8
 
+# The set clear after reset takes one cycle a set, from a start the ports do not show exactly
+CLEAR_SLACK = 8
+
 
 class FilterError(AssertionError):
     pass
@@ -93,6 +96,8 @@ class FilterModel:
         self.recalls = {}
         self.trusted = False
         self.trusted_cycle = None
+        self.flush_cycle = None
+        self.clear_end = cycle + self.sets
         self.reset_cycle = cycle
         # line -> sorted list of (cycle, held); a set is in effect after its hop's acceptance cycle
         # and a clear after its RecallAck's cycle
@@ -132,10 +137,10 @@ class FilterModel:
 
     def held_at(self, line, cycle):
         """Expected host-held for a lookup accepted at `cycle`: True, False, or None when either is legal."""
+        if self.trust_unsure(cycle) or cycle == self.trusted_cycle:
+            return None
         if self.trusted_cycle is None or cycle < self.trusted_cycle:
             return True
-        if cycle == self.trusted_cycle:
-            return None
         changes = self.history.get(line, [])
         index = bisect.bisect_left(changes, (cycle, False))
         if index < len(changes) and changes[index][0] == cycle:
@@ -309,9 +314,16 @@ class FilterModel:
     # Trust and drains
 
     def flush_done(self, cycle):
-        if self.trusted_cycle is None:
-            self.trusted_cycle = cycle
+        """The filter is trusted once DeviceFlushDone has come and the sets are cleared."""
+        if self.flush_cycle is None:
+            self.flush_cycle = cycle
+            self.trusted_cycle = max(cycle, self.clear_end)
         self.trusted = True
+
+    def trust_unsure(self, cycle):
+        """Lookups near the end of the set clear may see the filter trusted or not."""
+        return (self.trusted_cycle is not None and self.trusted_cycle != self.flush_cycle
+                and abs(cycle - self.trusted_cycle) <= CLEAR_SLACK)
 
     def drain_start(self, first, limit, cycle):
         if self.drain is not None:

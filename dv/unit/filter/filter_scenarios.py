@@ -240,7 +240,8 @@ async def untrusted_start(env):
 
 
 async def flush_done_at_once(env):
-    """DeviceFlushDone right after bring-up: lookups of absent lines answer not held from then on."""
+    """DeviceFlushDone right after bring-up: lookups answer host-held until the set clear ends, then from the
+    entries."""
     env.lookup_pool = [env.region_line(region, 0) for region in range(0x9000, 0x9040)]
     env.flush_done()
     env.lookup_rate = 1.0

@@ -84,7 +84,7 @@ async def untrusted_start(dut):
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def flush_done_at_once(dut):
-    """DeviceFlushDone as soon as the link is up: from then on the filter answers from its entries."""
+    """DeviceFlushDone as soon as the link is up, during the set clear."""
     env = await started(dut, flush_delay=0)
     await scenarios.flush_done_at_once(env)
     env.finish("flush_done_at_once")

@@ -453,44 +453,44 @@ class HandlerEnv:
     # Checks at GDDR and the L1s
 
     def check_access(self, access):
-        """Pair a GDDR access with the oldest host request of its line and channel that has none yet.
-
-        MemRead and MemClaim come on REQ and MemWrite on WRT, and the two channels are not ordered, so the
-        order is checked within each channel only. Orphaned requests may still finish their GDDR access.
-        """
+        """Requests of one line are served in the order the filter grants them, which the ports do not show,
+        so an access is paired with its request only when the answer comes. Accesses of one line must not
+        overlap where one of them writes, since GPU memory does not order them."""
         line = access.line
-        waiting = [request for request in self.by_line.get(line, [])
-                   if request.kind == access.kind and request.gddr is None]
-        live = [request for request in waiting if not request.orphan]
-        if not waiting:
+        for other in self.gddr.accesses:
+            if other.line == line and other.done < 0 and "wr" in (other.kind, access.kind):
+                raise TestbenchError(f"GDDR {access.kind} of line {line:#x} while a {other.kind} of the line is "
+                                     f"still open at GDDR")
+        if not any(request.kind == access.kind for request in self.by_line.get(line, [])):
             raise TestbenchError(f"GDDR {access.kind} of line {line:#x} with no host request waiting for it")
-        request = live[0] if live else waiting[0]
-        if request.orphan:
-            handler_cover.event("orphan_finishes_locally")
-        elif not self.take_invalidation(request):
-            raise TestbenchError(f"GDDR {access.kind} of line {line:#x} for tag {request.tag} before an "
-                                 f"invalidation of the line was acknowledged for it")
-        channel = ("rd", "claim") if access.kind == "rd" else ("wr",)
-        for earlier in self.by_line[line][:self.by_line[line].index(request)]:
-            if earlier.kind in channel and earlier.gddr is not None and earlier.gddr.done < 0 and not earlier.orphan:
-                raise TestbenchError(f"GDDR {access.kind} of line {line:#x} (tag {request.tag}) while the "
-                                     f"{earlier.kind} of tag {earlier.tag} that arrived before it is still open "
-                                     f"at GDDR")
-        request.gddr = access
-        access.request = request
         handler_cover.event(f"gddr_{access.kind}")
 
+    def match_access(self, request, data=None):
+        """The completed GDDR access of the request's line that served it, taken out of the pool."""
+        for access in self.gddr.accesses:
+            if access.line != request.line or access.kind != request.kind or access.done < 0 \
+                    or access.request is not None or access.accepted <= request.sent:
+                continue
+            if data is not None and access.image != data:
+                continue
+            if request.kind == "wr" and not self.write_matches(request, access):
+                continue
+            access.request = request
+            request.gddr = access
+            return access
+        return None
+
     def check_write_data(self, access):
-        request = access.request
-        expected = self.written_bytes(request)
-        if access.strobes != expected:
-            raise TestbenchError(f"GDDR write of line {access.line:#x} has strobes {access.strobes:#x}, "
-                                 f"MemWrite tag {request.tag} writes {expected:#x}")
-        for beat, (data, strobes) in enumerate(access.beats):
+        access.written = [(data, strobes) for data, strobes in access.beats]
+
+    def write_matches(self, request, access):
+        if access.strobes != self.written_bytes(request):
+            return False
+        for beat, (data, strobes) in enumerate(access.written):
             for byte in range(64):
                 if (strobes >> byte) & 1 and (data >> (8 * byte)) & 0xFF != request.data[64 * beat + byte]:
-                    raise TestbenchError(f"GDDR write of line {access.line:#x} byte {64 * beat + byte} differs from "
-                                         f"MemWrite tag {request.tag}")
+                    return False
+        return True
 
     def inval_taken(self, line, offered):
         live = [request for request in self.by_line.get(line, []) if not request.orphan]
@@ -500,7 +500,7 @@ class HandlerEnv:
     def inval_acked(self, line, cycle):
         self.inval_acks.setdefault(line, []).append(cycle)
 
-    def take_invalidation(self, request):
+    def take_invalidation(self, request, before=None):
         """Use up one acknowledged invalidation of the request's line that came after the request was sent.
 
         Requests of one line on REQ and WRT may be served in either order, so an invalidation is not
@@ -510,7 +510,7 @@ class HandlerEnv:
             return True
         acks = self.inval_acks.get(request.line, [])
         for index, cycle in enumerate(acks):
-            if cycle > request.sent >= 0:
+            if cycle > request.sent >= 0 and (before is None or cycle < before):
                 request.invalidated = cycle
                 del acks[index]
                 return True
@@ -533,10 +533,16 @@ class HandlerEnv:
         request.err = header.err
         self.free_tags.append(header.tag)
         self.by_line[request.line].remove(request)
-        expected_err = AXI_ERR.get(request.gddr.resp, 0) if request.gddr is not None else 0
         if request.kind == "rd":
-            if request.gddr is None:
-                raise TestbenchError(f"MemRead tag {header.tag} answered without a GDDR read")
+            data = None
+            if header.opcode == defs.OP_MEM_READ_DATA:
+                data = b"".join(slot.to_bytes(16, "little") for slot in packet.slots)
+            access = self.match_access(request, data)
+            if access is None:
+                raise TestbenchError(f"MemRead tag {header.tag} of line {request.line:#x} answered opcode "
+                                     f"{header.opcode:#x} with no GDDR read of the line after it that gave this answer")
+            self._check_invalidated(request, access)
+            expected_err = AXI_ERR.get(access.resp, 0)
             if expected_err:
                 if header.opcode != defs.OP_MEM_ERROR or header.err != expected_err:
                     raise TestbenchError(f"MemRead tag {header.tag} of line {request.line:#x} answered opcode "
@@ -544,12 +550,11 @@ class HandlerEnv:
                                          f"MemError with err {expected_err}")
                 handler_cover.event("mem_error")
                 return
-            if header.opcode != defs.OP_MEM_READ_DATA or header.err or header.mask != defs.FULL_MASK:
+            if header.opcode != defs.OP_MEM_READ_DATA or header.err or header.mask != defs.FULL_MASK \
+                    or len(packet.slots) != 8:
                 raise TestbenchError(f"MemRead tag {header.tag} answered opcode {header.opcode:#x} err {header.err} "
-                                     f"mask {header.mask:#x}, expected MemReadData with mask 0xff")
-            data = b"".join(slot.to_bytes(16, "little") for slot in packet.slots)
-            if len(packet.slots) != 8 or data != request.gddr.image:
-                raise TestbenchError(f"MemReadData tag {header.tag} of line {request.line:#x} differs from GDDR")
+                                     f"mask {header.mask:#x} with {len(packet.slots)} slots, expected MemReadData "
+                                     f"with mask 0xff and the line")
         elif request.kind == "claim":
             if header.opcode != defs.OP_MEM_CLAIM_DONE or header.err:
                 raise TestbenchError(f"MemClaim tag {header.tag} answered opcode {header.opcode:#x} err {header.err}")
@@ -557,13 +562,22 @@ class HandlerEnv:
                 raise TestbenchError(f"MemClaimDone tag {header.tag} before an invalidation of line "
                                      f"{request.line:#x} was acknowledged for it")
         else:
+            access = self.match_access(request)
+            if access is None:
+                raise TestbenchError(f"MemWriteDone tag {header.tag} of line {request.line:#x} with no completed "
+                                     f"GDDR write of the line after it that wrote its bytes")
+            self._check_invalidated(request, access)
+            expected_err = AXI_ERR.get(access.resp, 0)
             if header.opcode != defs.OP_MEM_WRITE_DONE or header.err != expected_err:
                 raise TestbenchError(f"MemWrite tag {header.tag} answered opcode {header.opcode:#x} err {header.err}, "
                                      f"expected MemWriteDone err {expected_err}")
-            if request.gddr is None or request.gddr.done < 0:
-                raise TestbenchError(f"MemWriteDone tag {header.tag} before the GDDR write response")
             if expected_err:
                 handler_cover.event("write_error")
+
+    def _check_invalidated(self, request, access):
+        if not self.take_invalidation(request, access.accepted):
+            raise TestbenchError(f"GDDR {access.kind} of line {request.line:#x} for tag {request.tag} at cycle "
+                                 f"{access.accepted} with no invalidation of the line acknowledged before it")
 
     def on_recall(self, header, cycle):
         region = header.line >> 3

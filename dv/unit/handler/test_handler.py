@@ -139,7 +139,8 @@ async def orphans_at_link_down(dut):
     env = await started(dut)
     env.gddr.latency = (300, 400)
     old = [env.read(region_line(0x7100 + index, index % 8)) for index in range(40)]
-    await env.wait_for(lambda: sum(1 for request in old if request.gddr is not None) >= 20, 3000,
+    old_lines = {request.line for request in old}
+    await env.wait_for(lambda: sum(1 for access in env.gddr.accesses if access.line in old_lines) >= 20, 3000,
                        "reads at GDDR")
     env.reset_host(8)
     await env.cycles(20)

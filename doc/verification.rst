@@ -1356,6 +1356,409 @@ Results
 Seed 41. All twelve tests pass, on the simulator (``make test-regs``) and
 under Verilator (``make vtest-regs``).
 
+Remote filter unit testbench
+----------------------------
+
+The filter has a testbench of its own in ``dv/unit/filter/``, because its
+pipeline, recall trackers and victim queue can only be pushed into their
+corners from its own ports. ``rk_filter_tb`` holds one ``rk_filter`` with
+``ENTRIES`` from the file list: 8,192 for the ``filter`` group and 64 (eight
+sets) for ``filter_small``. Python drives every input once per cycle and
+plays the units around the filter as the specification describes them.
+
+================  ===================================================================
+part              contents
+================  ===================================================================
+handler           128 trackers, the last sixteen for MemWrite, one host operation
+                  on ``s_hop`` at a time, park on PARKED, replay on a wake of the
+                  set, answer 2 to 30 cycles after GRANTED or UNCOVERED. It drives
+                  ``s_recall_blocked`` from its own snapshot of the trackers
+                  granted in the region up to the cycle of ``m_snap_valid``
+link port         takes up to two answers a cycle (``tx_answers_taken``) and sends
+                  them in order 2 to 6 cycles later, up to four a cycle
+                  (``tx_answers_sent``). It takes and drops every Recall while the
+                  link is down
+host              takes Recall with random ready and answers RecallAck 4 to 60
+                  cycles later, or holds it until a test lets it go; can send
+                  DeviceFlushDone and RecallAcks of its own
+GPU               lookups from a directed queue or at a random rate, mostly of
+                  lines the model holds
+maintenance       one drain at a time on ``s_drain``
+================  ===================================================================
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model (``filter_model.py``) keeps the filter's entries as the ports show
+them: region, presence bits, recalling or valid, and the recall tracker of a
+recalling entry. It is stepped by the results on ``m_hop``, which come in
+operation order, by ``m_snap``, by each RecallAck and by DeviceFlushDone. The
+model does not predict the pseudo-LRU victim. It checks that each result is
+legal instead:
+
+* An insert is GRANTED when its region is valid, or when the region has no
+  entry and the set has a free way. It is PARKED when the region is recalling
+  or the set is full. A GRANTED insert into a full set is always a fault.
+* A grant in a region whose recall was snapped in an earlier cycle is a
+  fault, because the handler's snapshot would miss it. A grant in the same
+  cycle as the snap adds its line to the Recall's mask.
+* A MemWrite is GRANTED while the filter is untrusted, and otherwise GRANTED
+  when its line is covered and UNCOVERED when not. It is never PARKED.
+* ``m_snap`` names a free tracker and a valid entry that is not recalling,
+  in a full set or in the range of the running drain.
+* The Recall header carries the tracker's tag, the region's first line and
+  exactly the lines granted in the region since it was inserted.
+* A wake of a set must come within 160 cycles of a RecallAck that freed a
+  way there while a handler tracker was parked on it (completions enter the
+  pipeline one at a time, so a burst of 32 RecallAcks takes a while).
+* ``m_drain_done`` comes only when no entry of the range is valid or
+  recalling.
+
+A result may lag a way freed or a victim picked by up to eight cycles,
+because the pipeline decides before the model hears of the event. A PARKED
+result on a valid region is accepted if a snap of the region comes within
+those cycles, and a PARKED result on a set with a free way if a way of that set
+was freed within them. No other race is forgiven.
+
+Each lookup is checked against the model once every host operation taken
+before it has its result. A line is host-held from the cycle after the
+acceptance of the operation that was granted, so a lookup one cycle behind an
+insertion of its line must answer host-held, and it stops being held in the
+cycle after the RecallAck that freed its entry. A lookup taken in the same
+cycle as such a RecallAck may answer either way. Until the filter is trusted
+every lookup must answer host-held. The filter clears its sets after reset,
+one a cycle, and is trusted once both the clear and DeviceFlushDone are over,
+so the model takes the clear to end ``ENTRIES`` / 8 cycles after reset, give
+or take eight cycles. ``filter_trusted`` is checked against the same rule.
+Lookup answers must come in order, with the right ID and at most 8 cycles
+after the lookup was taken.
+
+Every ready and valid output must be low from the second cycle of a reset
+on. At the end of a test the statistics must match the model exactly:
+``filter_valid_count``, ``recalls_in_flight``, and the pulses of
+``stat_recall``, ``stat_recall_done``, ``stat_parked`` and
+``evt_protocol_error`` (one for each RecallAck with no recall outstanding).
+
+The handler side has its own checks. When a Recall is first offered, every
+answer to an operation granted in its region up to the snap must already have
+been taken by the link port and sent in a flit. A Recall must not be sent
+twice between two link downs, and after a link down every recall without its
+RecallAck must be sent again. A test fails when nothing moves for 3,000
+cycles while the handler or a lookup waits and no RecallAck is held back.
+
+Test groups
+~~~~~~~~~~~
+
+Unless a test needs it sooner, DeviceFlushDone comes ``ENTRIES`` / 8 + 100
+cycles after reset, as it would after a flush of the host caches.
+
+================  ===================================  =============================================
+group             test                                 checks
+================  ===================================  =============================================
+``filter``        ``random_traffic``                   30 rounds of 40 inserts and MemWrites over
+                                                       six sets of 11 regions each, lookups in 80%
+                                                       of the cycles, and a drain every fourth round
+                                                       kept apart from the traffic
+\                 ``bypass_at_every_distance``         eight inserts of one set 1, 2, 3 and 4
+                                                       cycles apart, each looked up one cycle and
+                                                       that distance behind, and two lines of one
+                                                       region the same distance apart. A ninth
+                                                       region parks and takes a victim, and the
+                                                       Recall of the pair carries both lines
+\                 ``filter_bypass_at_distance_two``    as in the case file, lookups one and two
+                                                       cycles behind an insert of their line both
+                                                       answer host-held, in three sets
+\                 ``filter_victim_queue_progress``     the case file at full size. A drain of
+                                                       regions 0 to 31 holds all 32 trackers, two
+                                                       MemReads of a new region of full set 35 park
+                                                       and ``stat_victim_wait`` pulses, and no recall
+                                                       starts there; one RecallAck later set 35 gets
+                                                       the tracker and both MemReads are granted
+\                 ``victim_queue_all_trackers_busy``   32 victim recalls held and eight more full
+                                                       sets queued, all served once RecallAcks flow
+\                 ``full_set_recall_under_way``        three new regions park on a full set while its
+                                                       victim recalls, no second recall starts, and
+                                                       all three are granted after the wake
+\                 ``lookups_around_recall_ack``        a lookup of the victim's lines in every cycle
+                                                       around its RecallAck, four times
+\                 ``untrusted_start``                  before DeviceFlushDone every lookup is
+                                                       host-held and MemWrites are granted, and after
+                                                       it an uncovered MemWrite is UNCOVERED
+\                 ``flush_done_at_once``               DeviceFlushDone during the set clear, with a
+                                                       lookup in every cycle
+\                 ``lookup_latency_and_order``         a lookup offered in every cycle among 300
+                                                       host operations
+\                 ``reset_in_traffic``                 reset in mid-traffic, then a lookup, an insert
+                                                       and a drain offered in the first cycle after
+                                                       it are taken and the lookup answers host-held
+\                 ``duplicate_recall_ack``             three RecallAcks with no recall outstanding,
+                                                       one before and two after a completed recall,
+                                                       change no entry
+\                 ``link_down_resends_recalls``        six Recalls sent and unacknowledged, the link
+                                                       down for 40 cycles, each sent once more
+\                 ``drain_with_traffic``               a drain of three region ranges while host
+                                                       traffic runs outside them
+``filter_small``  ``random_traffic_small``             40 rounds over all eight sets, 12 regions
+                                                       each, so recalls never stop
+\                 ``bypass_at_every_distance_small``   as at full size
+\                 ``full_set_recall_under_way_small``  as at full size
+\                 ``lookups_around_recall_ack_small``  as at full size
+\                 ``reset_in_traffic_small``           as at full size, over all sets
+\                 ``link_down_resends_recalls_small``  eight Recalls resent, one per set
+================  ===================================  =============================================
+
+The specification allows one recalling entry per set, and a drain step that
+meets a set with a recall under way retries later. A set whose every way is
+recalling therefore cannot be reached, and ``full_set_recall_under_way``
+covers the full set with its one victim recalling in its place.
+
+Cover points
+~~~~~~~~~~~~
+
+=================================  ==================================================================
+cover point                        bins
+=================================  ==================================================================
+``filter.hop.write_x_result``      insert GRANTED or PARKED, MemWrite GRANTED or UNCOVERED
+``filter.lookup.latency``          1 to 8 cycles, and over
+``filter.lookup.held``             host-held, not held
+``filter.bypass.kind_x_distance``  a host operation or a lookup 1, 2, 3, 4 or more cycles behind a
+                                   host operation of the same set (same line for lookups)
+``filter.event``                   insert, victim and drain recall, victim queue, parked on a
+                                   recalling region, on a full set and behind a snap, replay on a
+                                   wake, grant in the snap cycle, Recall blocked by the handler and
+                                   waiting for an answer to be sent, duplicate RecallAck, MemWrite
+                                   untrusted, covered and uncovered, untrusted lookup, reset in
+                                   traffic, access in the first cycle after reset, Recall resent
+                                   after a link down and dropped while down, drain done, lookup
+                                   behind an insert
+=================================  ==================================================================
+
+Results
+~~~~~~~
+
+Seeds 51 (``filter``) and 52 (``filter_small``). All 14 and all 6 tests pass
+on the simulator and under Verilator (``make vtest-filter``,
+``make vtest-filter_small``). On the simulator ``filter`` runs 356 us of
+simulated time in about 80 seconds and ``filter_small`` in 6 seconds. Under
+Verilator the full-size model builds in 72 seconds and runs in 82. Earlier
+versions of the filter failed three of these checks: ready outputs high in
+reset, lookups held after DeviceFlushDone while the sets were still being
+cleared, and a lookup one cycle after a freeing RecallAck answering
+host-held. The first and last were fixed in the RTL and the second in the
+specification.
+
+Host-request handler unit testbench
+-----------------------------------
+
+The handler is tested through the device agent in ``dv/unit/handler/``, with
+a 64-entry filter so that host requests park and recalls run all the time.
+``rk_handler_tb`` joins ``rk_device_agent`` to an ``rk_link_port`` that
+stands in for the host agent, through two PHY lanes of the link testbench at
+a delay of 4 cycles. The GPU AXI slave is tied off. Python drives the host's
+link port, the GDDR master port and the L1 invalidation port, and reads the
+flits that reach the host's PHY input.
+
+=========  ==========================================================================
+part       contents
+=========  ==========================================================================
+host       sends MemRead and MemClaim on REQ and MemWrite on WRT (one in five
+           with a byte-enable slot) under 128 tags. It sends DeviceFlushDone once the
+           link is up, and answers each Recall with RecallAck 10 to 80 cycles later
+           or holds it
+GDDR       ``m_axi`` slave with random ready, 4 to 60 cycles of latency (1 to 300
+           in some tests), R and B in any order across IDs and in order within one,
+           SLVERR or DECERR for chosen lines; write data may come ahead of its AW
+GPU L1s    ``m_inval`` with random ready, one ``s_inval_ack`` per invalidation in
+           order, 1 to 30 cycles later
+GPU L2     lookups of lines whose invalidation for a MemRead or MemClaim was offered
+=========  ==========================================================================
+
+Reference model
+~~~~~~~~~~~~~~~
+
+GDDR is an image of the lines, changed by each write's strobes when its last
+W beat is taken. Requests of one line are served in the order the filter
+grants them, which the ports do not show, so each answer is paired with its
+GDDR access when it arrives: a MemReadData must equal a completed GDDR read
+of its line taken after the request was sent, and a MemWriteDone needs a
+completed GDDR write of its line with exactly the strobes of its mask and
+byte enables and its bytes. Every such access, and every MemClaimDone, needs
+an invalidation of the line acknowledged after the request was sent and
+before the access, one for each request. Two GDDR accesses of one line must
+never be open together when one of them writes, because GDDR does not order
+them. Every burst is a full-line INCR of two 64-byte beats with an ID below
+0x80.
+
+A read whose GDDR access failed must get MemError with ``ERR`` 1 for SLVERR
+and 2 for DECERR, and a write MemWriteDone with the same code. MemClaimDone
+never fails. Each answer must name an outstanding tag. A lookup of a line
+taken after the line's invalidation for a MemRead or MemClaim was offered must
+answer host-held until the host sends the region's RecallAck. Between the
+flit that carries a Recall and the host's RecallAck, no MemReadData,
+MemClaimDone or MemError of a line of that region may leave the device, since
+every request granted in the region must be answered before the Recall and
+every later one parks. A test fails when nothing moves for 4,000 cycles while
+requests are outstanding.
+
+Test groups
+~~~~~~~~~~~
+
+=============  ========================================  ==========================================
+group          test                                      checks
+=============  ========================================  ==========================================
+``handler``    ``random_host_requests``                  500 requests over 96 regions, GDDR and L1
+                                                         latencies changed every 50, lookups in
+                                                         half the cycles
+\              ``per_line_order``                        writes, reads and claims of eight lines in
+                                                         random order, five at a time per line
+\              ``gddr_errors``                           SLVERR and DECERR on reads, writes and
+                                                         claims of three lines
+\              ``out_of_order_gddr``                     200 requests at GDDR latencies of 1 to 300
+\              ``parking_and_replay``                    reads and claims of 40 regions in two sets,
+                                                         RecallAck 20 to 150 cycles late
+\              ``write_trackers_with_reads_parked``      a full set recalls with its RecallAck held,
+                                                         112 MemReads of 14 new regions of that set
+                                                         park, and 16 MemWrites still complete
+\              ``orphans_at_link_down``                  the host agent's port reset while 40 reads
+                                                         wait on GDDR (design review row R7), and 40
+                                                         new requests reuse the tags and get only
+                                                         their own answers
+\              ``recall_after_answers``                  every region of a full set has a read on
+                                                         slow GDDR when a ninth region needs a
+                                                         victim, six times
+=============  ========================================  ==========================================
+
+Cover point ``handler.event`` records GDDR reads and writes, MemError and
+failed MemWriteDone, recalls, an ID reused while outstanding, write data
+ahead of its address, the host reset and link down, an orphan finishing its
+GDDR access, and answers checked against a Recall.
+
+Results
+~~~~~~~
+
+Seed 71. All 8 tests pass on the simulator (``make test-handler``), in 58 us
+of simulated time and about 21 seconds.
+
+Proxy and recall unit testbench
+-------------------------------
+
+The device-range proxy and the recall path are tested through the host agent
+in ``dv/unit/proxy/``. ``rk_proxy_tb`` joins ``rk_host_agent`` (with a 64 KB
+client cache) to an ``rk_link_port`` that stands in for the device agent,
+through two PHY lanes at a delay of 4 cycles. Python plays the device behind
+that port and the home of the device range on the fabric ports, and reads the
+flits that reach the host's PHY input. We wrote our own home rather than
+extend the shared one, because it only needs the device range, the recall
+class and the flush.
+
+=======  ===========================================================================
+part     contents
+=======  ===========================================================================
+device   GDDR image; answers MemRead with MemReadData or MemError, MemClaim with
+         MemClaimDone and MemWrite with MemWriteDone 4 to 40 cycles later (1 to
+         4 or 20 to 200 in some rounds), or holds them. It sends Recall of a region
+         and mask, forgets its trackers at a link down and sends its Recalls again
+         once up
+home     issues MemRd, MemClaim and MemWr with MEM_WRITE data under its own
+         transaction numbers. It answers RecallLine with RecallDone 2 to 30 cycles
+         later, first writing the line back through the proxy when a CPU holds
+         it dirty, answers DevFlushReq with DevFlushDone after writing back the
+         dirty lines; holds client misses and fills them on request
+fabric   credits on every channel both ways, 8 at first for the agent's
+         outbound channels; each class can be held back
+=======  ===========================================================================
+
+Reference model
+~~~~~~~~~~~~~~~
+
+Each home transaction is followed to the device and back. A request that
+reaches the device is paired with the oldest home request of its line and
+kind not yet forwarded. A MemWrite must carry the home's mask and bytes, with
+no byte-enable slot. A MemRead or MemClaim must not reach the device before
+the MemWriteDone of every earlier MemWr of its line, and MemWr of one line
+must reach it in order. Tags stay below 128 and are not reused before their
+answer.
+
+At the home, MemRd gets two MEM_READ beats in half order with all sectors,
+equal to the device's MemReadData, or MemError with the device's code.
+MemClaim gets MemClaimDone, and MemWr gets MemWrAccept and then MemWrRetired
+with the code of MemWriteDone, never before the device sent it. Every beat
+the agent sends needs a credit.
+
+The recall rules are checked from the flits. When RecallLine of a line
+arrives, every answer for that line that reached the host in a flit before
+the Recall's flit must already have been delivered to the home (design
+review row R1). A RecallAck must follow the home's RecallDone of every line of its mask,
+and the MemWriteDone of every MemWr of those lines accepted before that
+RecallDone. After a device reset, DevFlushReq may come only once every answer
+that reached the host before the reset has been delivered, and
+DeviceFlushDone only after the home's DevFlushDone and the MemWriteDone of
+every MemWr accepted before it (design review row S5). A test fails when
+nothing moves for 4,000 cycles while anything is outstanding.
+
+Test groups
+~~~~~~~~~~~
+
+=========  ==============================================  ==========================================
+group      test                                            checks
+=========  ==============================================  ==========================================
+``proxy``  ``proxy_random``                                20 rounds of 40 requests over 32 lines,
+                                                           two of them failing at the device, three
+                                                           Recalls a round, a fabric credit class
+                                                           held back per round, and dirty lines
+                                                           written back in 30% of RecallLines
+\          ``coherence_recall_overtakes_proxy_answer``     as in the case file, with the DAT (then
+                                                           RSP) credits used up, MemReadData (then
+                                                           MemClaimDone) of X waits in the host when
+                                                           Recall(X) arrives, no RecallLine leaves
+                                                           for 200 cycles, and then both complete
+\          ``recall_ack_after_write_done``                 a MemWr accepted, its MemWriteDone held,
+                                                           and a Recall of its line: no RecallAck for
+                                                           300 cycles after RecallDone
+\          ``recall_races_proxy_write``                    24 Recalls sent 6 cycles before to 6
+                                                           after a MemWr of a line of their region,
+                                                           with a read of the line behind
+\          ``device_error_answers``                        SLVERR and DECERR for reads, writes and
+                                                           claims of three lines among others
+\          ``credits_exhausted_each_channel``              RSP, DAT and recall credits held in turn
+                                                           for 400 cycles with traffic, then 160
+                                                           MemRd with answers held, of which 128
+                                                           must reach the device
+\          ``recall_with_client_mshrs_busy``               140 ReadSectors of CPU lines fill the 128
+                                                           client MSHRs, the home holds their fills
+                                                           and the normal request credits, and a
+                                                           Recall still gets RecallLine and RecallAck
+\          ``reset_host_loses_posted_write``               design review row R8, a MemWr accepted and
+                                                           held in the device's receive buffer when
+                                                           the host agent is reset never reaches GDDR,
+                                                           16 ``s_fab_req`` credits come back, and a
+                                                           read afterwards returns the old data
+\          ``reset_device_flush_done_order``               the case file, with MemReadData(D) stuck in
+                                                           the host and a MemRead without answer at a
+                                                           device reset; then a CPU holding D dirty at
+                                                           a second reset, with the flush's
+                                                           MemWriteDone held 300 cycles
+=========  ==============================================  ==========================================
+
+Cover point ``proxy.event`` records each kind of request at the device,
+device errors and their answers at the home, RecallAck, recall after
+answers, recall writeback, RecallAck after a write's MemWriteDone,
+DeviceFlushDone, each reset and link down, a request of a reset host agent
+reaching the device, and credits used up on each fabric channel both ways.
+
+Not covered yet: a recall racing a client writeback of the same line, which
+needs a home that snoops the client, and DeviceFlushDone with client misses
+of device lines in flight.
+
+Results
+~~~~~~~
+
+Seed 61. 8 of the 9 tests pass on the simulator (``make test-proxy``), in 25
+us of simulated time and about 9 seconds. ``credits_exhausted_each_channel``
+fails: with every answer held the proxy forwards 112 MemRd, not 128. The
+proxy appears to keep sixteen tags for posted writes, which the specification
+does not say.
+
 Line and branch coverage
 ------------------------
 

@@ -9,10 +9,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import filter_cover
-from filter_model import (CLEAR_SLACK, GRANTED, LOOKUP_LATENCY, PARKED, RECALL_TRACKERS, RESULT_NAMES, UNCOVERED, FilterError,
+from filter_model import (CLEAR_SLACK, GRANTED, LOOKUP_LATENCY, PARKED, RECALL_TRACKERS, RESULT_NAMES, FilterError,
                           FilterModel, Lookup, region_of)
-from model import defs
-from model.flit import Header
 
 CLOCK_NS = 2.5
 WATCHDOG_CYCLES = 3000

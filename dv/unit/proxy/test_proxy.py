@@ -3,9 +3,10 @@
 import cocotb
 
 from model import defs
-from proxy_env import ProxyEnv, TestbenchError, line_image
+from proxy_env import Packet, ProxyEnv, TestbenchError, line_image
 
 DEVICE_BASE = 0x10_0000
+PROXY_REQUESTS = 160
 
 
 def device_lines(count, start=0):
@@ -181,9 +182,6 @@ async def credits_exhausted_each_channel(dut):
     env.finish("credits_exhausted_each_channel")
 
 
-PROXY_REQUESTS = 160
-
-
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def recall_with_client_mshrs_busy(dut):
     """Every client MSHR waits on the home with normal request credits gone: a Recall still gets through."""
@@ -194,7 +192,7 @@ async def recall_with_client_mshrs_busy(dut):
 
     for tag in range(140):
         header = (defs.OP_READ_SECTORS | (0xFF << 8) | (tag << 16) | ((0x2000 + tag) << 32))
-        env.sources["req"].queue.append(proxy_env_packet(header))
+        env.sources["req"].queue.append(Packet(header))
     await env.wait_for(lambda: len(env.home.client_reads) >= 128, 5000, "128 client misses at the home")
     env.fabric.hold["req"] = True
     await env.cycles(100)
@@ -213,11 +211,6 @@ async def recall_with_client_mshrs_busy(dut):
         if header.opcode != defs.OP_READ_DATA or len(slots) != 8:
             raise TestbenchError(f"ReadSectors answered with opcode {header.opcode:#x} and {len(slots)} sectors")
     env.finish("recall_with_client_mshrs_busy")
-
-
-def proxy_env_packet(header):
-    from proxy_env import Packet
-    return Packet(header)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")

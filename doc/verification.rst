@@ -1648,8 +1648,8 @@ client cache) to an ``rk_link_port`` that stands in for the device agent,
 through two PHY lanes at a delay of 4 cycles. Python plays the device behind
 that port and the home of the device range on the fabric ports, and reads the
 flits that reach the host's PHY input. We wrote our own home rather than
-extend the shared one, because it only needs the device range, the recall
-class and the flush.
+extend the shared one, because it needs only the device range, recalls, snoops
+of device lines in the client and the flush.
 
 =======  ===========================================================================
 part     contents
@@ -1662,8 +1662,10 @@ device   GDDR image; answers MemRead with MemReadData or MemError, MemClaim with
 home     issues MemRd, MemClaim and MemWr with MEM_WRITE data under its own
          transaction numbers. It answers RecallLine with RecallDone 2 to 30 cycles
          later, first writing the line back through the proxy when a CPU holds
-         it dirty, answers DevFlushReq with DevFlushDone after writing back the
-         dirty lines; holds client misses and fills them on request
+         it dirty or snooping it out of the client when the client owns it, and
+         answers DevFlushReq with DevFlushDone after writing back the dirty lines.
+         It holds client misses and fills them on request, and takes WriteBacks,
+         dropping a stale one
 fabric   credits on every channel both ways, 8 at first for the agent's
          outbound channels; each class can be held back
 =======  ===========================================================================
@@ -1728,6 +1730,13 @@ group      test                                            checks
                                                            client MSHRs, the home holds their fills
                                                            and the normal request credits, and a
                                                            Recall still gets RecallLine and RecallAck
+\          ``recall_races_client_writeback``               GPU writes leave eight device lines dirty
+                                                           in one client set and a ninth evicts one,
+                                                           whose WriteBack waits for a normal request
+                                                           credit; Recalls of the eight lines snoop
+                                                           them out of the cache and the writeback
+                                                           buffer, GPU memory holds every write at
+                                                           RecallAck, and the WriteBack is stale
 \          ``reset_host_loses_posted_write``               design review row R8, a MemWr accepted and
                                                            held in the device's receive buffer when
                                                            the host agent is reset never reaches GDDR,
@@ -1742,19 +1751,19 @@ group      test                                            checks
 
 Cover point ``proxy.event`` records each kind of request at the device,
 device errors and their answers at the home, RecallAck, recall after
-answers, recall writeback, RecallAck after a write's MemWriteDone,
+answers, recall writeback, a recall that snoops the client, a stale
+WriteBack, RecallAck after a write's MemWriteDone,
 DeviceFlushDone, each reset and link down, a request of a reset host agent
 reaching the device, and credits used up on each fabric channel both ways.
 
-Not covered yet: a recall racing a client writeback of the same line, which
-needs a home that snoops the client, and DeviceFlushDone with client misses
-of device lines in flight.
+Not covered yet: DeviceFlushDone with client misses of device lines in
+flight.
 
 Results
 ~~~~~~~
 
-Seed 61. 8 of the 9 tests pass on the simulator (``make test-proxy``), in 25
-us of simulated time and about 9 seconds. ``credits_exhausted_each_channel``
+Seed 61. 9 of the 10 tests pass on the simulator (``make test-proxy``), in
+about 30 us of simulated time and 10 seconds. ``credits_exhausted_each_channel``
 fails: with every answer held the proxy forwards 112 MemRd, not 128. The
 proxy appears to keep sixteen tags for posted writes, which the specification
 does not say.

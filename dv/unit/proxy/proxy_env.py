@@ -342,6 +342,7 @@ class Home:
         self.rng = env.rng
         self.next_txn = 0
         self.completed = {}
+        self.stale_write_backs = 0
         self.reset()
         self.recall_delay = (2, 30)
         self.recall_writeback_rate = 0.0
@@ -362,10 +363,16 @@ class Home:
         self.flush_req = -1
         self.flush_done_sent = -1
         self.client_reads = deque()
-        self.client_hold = False
+        self.snp_out = deque()
+        self.client_owned = set()
+        self.snoops = {}
+        self.write_backs = {}
+        self.snooped_lines = set()
+        self.next_snoop = 0
 
     def busy(self):
-        return bool(self.txns or self.backlog or self.req_out or self.dat_out or self.rsp_out)
+        return bool(self.txns or self.backlog or self.req_out or self.dat_out or self.rsp_out or self.snp_out
+                    or self.snoops)
 
     def _txn(self):
         for _ in range(256):
@@ -433,12 +440,19 @@ class Home:
 
     # From the agent
 
-    def on_rsp(self, op, txn, err, cycle):
+    def on_rsp(self, op, txn, err, cycle, data=0):
         env = self.env
         if op == defs.FAB_DEV_FLUSH_REQ:
             self.on_flush_req(cycle)
             return
-        if op in (defs.FAB_COMP_ACK, defs.FAB_SNP_RESP):
+        if op == defs.FAB_SNP_RESP:
+            snoop = self.snoops.get(txn)
+            if snoop is None:
+                raise TestbenchError(f"SnpResp for snoop txn {txn}, which was not sent")
+            snoop["resp"] = data
+            self._snoop_step(txn)
+            return
+        if op == defs.FAB_COMP_ACK:
             return
         record = self.txns.get(txn)
         if record is None:
@@ -489,7 +503,21 @@ class Home:
         self.txns.pop(record.txn, None)
         self.by_line[record.line].remove(record)
 
-    def on_dat(self, kind, txn, line, half, sectors, data, cycle):
+    def on_dat(self, kind, txn, line, half, sectors, data, cycle, dirty=0):
+        if kind == defs.FAB_DAT_SNP:
+            snoop = self.snoops.get(txn)
+            if snoop is None or snoop["line"] != line:
+                raise TestbenchError(f"snoop data for txn {txn} line {line:#x}, which was not snooped")
+            snoop["beats"].append((half, dirty, data))
+            self._snoop_step(txn)
+            return
+        if kind == defs.FAB_DAT_WRITE_BACK:
+            write_back = self.write_backs.get(txn)
+            if write_back is None or write_back["line"] != line:
+                raise TestbenchError(f"WriteBack data for txn {txn:#x} line {line:#x} with no WriteBack")
+            write_back["beats"].append((half, dirty, data))
+            self._write_back_step(txn)
+            return
         if kind != defs.FAB_DAT_MEM_READ:
             raise TestbenchError(f"unexpected fabric data kind {kind:#x}")
         record = self.txns.get(txn)
@@ -518,6 +546,10 @@ class Home:
         if op in (defs.FAB_RD_SHARED, defs.FAB_RD_UNIQUE):
             self.client_reads.append((op, txn, line, mask))
             return
+        if op == defs.FAB_WRITE_BACK:
+            self.write_backs[txn] = dict(line=line, mask=mask, beats=[], stale=line in self.snooped_lines)
+            self._write_back_step(txn)
+            return
         raise TestbenchError(f"unexpected fabric request {op:#x}")
 
     def on_recall_line(self, txn, line, cycle):
@@ -535,6 +567,14 @@ class Home:
         if owed:
             proxy_cover.event("recall_after_answers")
         self.recall_lines.setdefault(line, []).append(cycle)
+        if line in self.client_owned:
+            self.client_owned.discard(line)
+            self.snooped_lines.add(line)
+            snoop_txn = 0xC0 + self.next_snoop
+            self.next_snoop = (self.next_snoop + 1) & 0x3F
+            self.snoops[snoop_txn] = dict(line=line, recall_txn=txn, resp=None, beats=[])
+            self.snp_out.append(dict(op=defs.FAB_SNP_INVALID, txn=snoop_txn, line=line))
+            return
         writeback = None
         if line in self.dirty_lines or self.rng.random() < self.recall_writeback_rate:
             data = self.dirty_lines.pop(line, None)
@@ -554,6 +594,49 @@ class Home:
                 return
             delay = max(delay - 1, 0)
         self.rsp_out.append(dict(op=defs.FAB_RECALL_DONE, txn=txn, state=0, mask=0, err=0, line=line))
+
+    def _dirty_data(self, beats):
+        """Dirty sectors of a line from its data beats, as a mask and a full-line image."""
+        mask = 0
+        image = bytearray(128)
+        for half, dirty, data in beats:
+            for index in range(4):
+                if (dirty >> index) & 1:
+                    sector = 4 * half + index
+                    mask |= 1 << sector
+                    image[16 * sector:16 * sector + 16] = ((data >> (128 * index)) & SLOT_MASK).to_bytes(16, "little")
+        return mask, bytes(image)
+
+    def _snoop_step(self, txn):
+        """Once the SnpResp and its data are in, write the dirty sectors through the proxy, then RecallDone."""
+        snoop = self.snoops[txn]
+        if snoop["resp"] is None or (snoop["resp"] and not any(half == 1 for half, _, _ in snoop["beats"])):
+            return
+        del self.snoops[txn]
+        mask, image = self._dirty_data(snoop["beats"])
+        writeback = None
+        if mask:
+            writeback = self.issue("wr", snoop["line"], mask, image)
+            writeback.recall_writeback = True
+            self.env.all_writes.append(writeback)
+            proxy_cover.event("recall_snoops_client")
+        cocotb.start_soon(self._recall_done(snoop["recall_txn"], snoop["line"], writeback))
+
+    def _write_back_step(self, txn):
+        write_back = self.write_backs[txn]
+        halves = {sector // 4 for sector in defs.mask_sectors(write_back["mask"])}
+        if {half for half, _, _ in write_back["beats"]} != halves:
+            return
+        del self.write_backs[txn]
+        line = write_back["line"]
+        if write_back["stale"]:
+            self.stale_write_backs += 1
+            proxy_cover.event("stale_write_back")
+        else:
+            mask, image = self._dirty_data(write_back["beats"])
+            self.env.all_writes.append(self.issue("wr", line, mask, image))
+            self.client_owned.discard(line)
+        self.rsp_out.append(dict(op=defs.FAB_WB_ACK, txn=txn, state=0, mask=0, err=0, line=line))
 
     def rsp_taken(self, beat, cycle):
         if beat["op"] == defs.FAB_RECALL_DONE:
@@ -617,6 +700,8 @@ class Home:
     def answer_client_reads(self):
         for op, txn, line, mask in self.client_reads:
             state = defs.MOESI_S if op == defs.FAB_RD_SHARED else defs.MOESI_E
+            if op == defs.FAB_RD_UNIQUE:
+                self.client_owned.add(line)
             self.rsp_out.append(dict(op=defs.FAB_COMP, txn=txn, state=state, mask=mask, err=0, line=line))
             image = line_image(line)
             for half in (0, 1):
@@ -667,7 +752,7 @@ class Fabric:
     def drive(self):
         dut = self.dut
         home = self.env.home
-        queues = {"req": home.req_out, "rsp": home.rsp_out, "dat": home.dat_out}
+        queues = {"req": home.req_out, "rsp": home.rsp_out, "dat": home.dat_out, "snp": home.snp_out}
         self.sent = {}
         for name, queue in queues.items():
             valid = getattr(dut, f"s_fab_{name}_valid")
@@ -720,14 +805,14 @@ class Fabric:
             self.spend("rsp")
             self.owed["rsp"] += 1
             home.on_rsp(int(dut.m_fab_rsp_op.value), int(dut.m_fab_rsp_txn.value), int(dut.m_fab_rsp_err.value),
-                        cycle)
+                        cycle, int(dut.m_fab_rsp_data.value))
             self.env.progress = True
         if int(dut.m_fab_dat_valid.value):
             self.spend("dat")
             self.owed["dat"] += 1
             home.on_dat(int(dut.m_fab_dat_kind.value), int(dut.m_fab_dat_txn.value), int(dut.m_fab_dat_line.value),
                         int(dut.m_fab_dat_half.value), int(dut.m_fab_dat_sectors.value),
-                        int(dut.m_fab_dat_data.value), cycle)
+                        int(dut.m_fab_dat_data.value), cycle, int(dut.m_fab_dat_dirty.value))
             self.env.progress = True
         for name in self.pulsed:
             self.agent_credits[name] += 1

@@ -3,7 +3,8 @@
 import cocotb
 
 from model import defs
-from proxy_env import Packet, ProxyEnv, TestbenchError, line_image
+from model.flit import Header
+from proxy_env import Packet, ProxyEnv, TestbenchError, line_image, sector_int
 
 DEVICE_BASE = 0x10_0000
 PROXY_REQUESTS = 160
@@ -276,3 +277,55 @@ async def reset_device_flush_done_order(dut):
         raise TestbenchError("GPU memory does not hold the CPU's copy of D after DeviceFlushDone")
     await env.settle()
     env.finish("reset_device_flush_done_order")
+
+
+def write_sectors(env, tag, line, image):
+    header = Header(defs.OP_WRITE_SECTORS, mask=defs.FULL_MASK, tag=tag, line=line).encode()
+    env.sources["wrt"].queue.append(Packet(header, [sector_int(image, sector) for sector in range(8)]))
+
+
+async def answer_client(env, count, opcode, limit=200):
+    for _ in range(limit):
+        env.home.answer_client_reads()
+        if sum(1 for header, _, _ in env.client_answers if header.opcode == opcode) >= count:
+            return
+        await env.cycles(20)
+    raise TestbenchError(f"fewer than {count} client answers {opcode:#x}")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def recall_races_client_writeback(dut):
+    """GPU writes leave eight device lines dirty in one client set and a ninth evicts one, whose WriteBack
+    cannot leave for want of credits; Recalls of the eight lines take their data from the cache and from the
+    writeback buffer, and the WriteBack is stale when it reaches the home."""
+    env = await started(dut)
+    lines = [DEVICE_BASE + 0x800 + 64 * step for step in range(9)]
+    images = [line_image(line, 50 + step) for step, line in enumerate(lines)]
+    for step in range(8):
+        write_sectors(env, step, lines[step], images[step])
+    await answer_client(env, 8, defs.OP_WRITE_DONE)
+
+    # Use up the normal request credits with misses the home holds
+    env.fabric.hold["req"] = True
+    for index in range(24):
+        header = defs.OP_READ_SECTORS | (0xFF << 8) | ((100 + index) << 16) | ((0x3001 + 3 * index) << 32)
+        env.sources["req"].queue.append(Packet(header))
+    await env.cycles(300)
+    if env.fabric.agent_credits["req"]:
+        raise TestbenchError(f"the agent still holds {env.fabric.agent_credits['req']} request credits")
+    write_sectors(env, 8, lines[8], images[8])
+    await env.cycles(200)
+
+    recalls = [env.device.recall(line >> 3, 1 << (line & 7)) for line in lines[:8]]
+    await env.wait_for(lambda: all(recall.acked for recall in recalls), 6000, "RecallAck of the eight lines")
+    for line, image in zip(lines[:8], images):
+        if env.device.read(line) != image:
+            raise TestbenchError(f"GPU memory does not hold the GPU's write of line {line:#x} after its RecallAck")
+
+    env.fabric.hold["req"] = False
+    await answer_client(env, 9, defs.OP_WRITE_DONE, 400)
+    await answer_client(env, 24, defs.OP_READ_DATA, 400)
+    await env.settle()
+    if not env.home.stale_write_backs:
+        raise TestbenchError("no WriteBack reached the home after its line was recalled from the writeback buffer")
+    env.finish("recall_races_client_writeback")

@@ -186,6 +186,7 @@ class Device:
         self.error_lines = {}
         self.hold_answers = False
         self.hold_writes = False
+        self.hold_reads = False
         self.flush_done = 0
         self.acks = 0
 
@@ -274,7 +275,7 @@ class Device:
         due = [entry for entry in self.pending if entry[0] <= cycle]
         for entry in due:
             line, kind, _ = self.tags[entry[1]]
-            if self.hold_writes and kind == "wr":
+            if (self.hold_writes and kind == "wr") or (self.hold_reads and kind != "wr"):
                 continue
             self.pending.remove(entry)
             self.answer(entry[1], cycle)

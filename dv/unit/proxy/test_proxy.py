@@ -172,13 +172,18 @@ async def credits_exhausted_each_channel(dut):
         env.fabric.hold[name] = False
         await env.settle()
 
-    env.device.hold_answers = True
+    # MemRd and MemClaim hold at most 112 of the 128 tags, so MemWr still finds one
+    env.device.hold_reads = True
     reads = [env.read(DEVICE_BASE + 0x1000 + index) for index in range(PROXY_REQUESTS)]
     await env.cycles(800)
     forwarded = sum(1 for request in reads if request.device_tag >= 0)
-    if forwarded != 128:
-        raise TestbenchError(f"{forwarded} reads forwarded with answers held, the proxy has 128 tags")
-    env.device.hold_answers = False
+    if forwarded != 112:
+        raise TestbenchError(f"{forwarded} reads forwarded with answers held, MemRd and MemClaim may hold 112 tags")
+    writes = [env.write(DEVICE_BASE + 0x1800 + index) for index in range(16)]
+    await env.cycles(300)
+    if not all(write.device_tag >= 0 for write in writes):
+        raise TestbenchError("a MemWr found no tag while 112 reads held theirs")
+    env.device.hold_reads = False
     await env.settle()
     env.finish("credits_exhausted_each_channel")
 
@@ -329,3 +334,35 @@ async def recall_races_client_writeback(dut):
     if not env.home.stale_write_backs:
         raise TestbenchError("no WriteBack reached the home after its line was recalled from the writeback buffer")
     env.finish("recall_races_client_writeback")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def recall_writeback_behind_waiting_reads(dut):
+    """112 MemRd wait at the device behind a recall and more wait at the home; the recall's dirty data must
+    still reach the proxy as a MemWr, or the RecallAck that frees the reads never comes."""
+    env = await started(dut)
+    dirty_line = DEVICE_BASE + 0x2400
+    env.home.dirty_lines[dirty_line] = line_image(dirty_line, 77)
+    env.device.hold_reads = True
+    reads = [env.read(DEVICE_BASE + 0x2000 + index) for index in range(PROXY_REQUESTS)]
+    await env.wait_for(lambda: sum(1 for request in reads if request.device_tag >= 0) >= 112, 2000,
+                       "112 MemRead at the device")
+    await env.cycles(100)
+    recall = env.device.recall(dirty_line >> 3, 1 << (dirty_line & 7))
+    await env.wait_for(lambda: dirty_line in env.home.recall_lines, 2000, "RecallLine of the dirty line")
+    for _ in range(4000):
+        if recall.acked:
+            break
+        await env.cycles(1)
+    else:
+        waiting = [record for record in env.home.backlog if record.kind == "wr"]
+        queued = sum(1 for beat in env.home.req_out if beat["op"] == defs.FAB_MEM_WR)
+        raise TestbenchError(f"no RecallAck 4000 cycles after RecallLine: the recall's MemWr is "
+                             f"{'queued at the home' if queued or waiting else 'past the home'} with "
+                             f"{env.fabric.credits['req']} s_fab_req credits, "
+                             f"{sum(1 for request in reads if request.device_tag >= 0)} reads at the device")
+    if env.device.read(dirty_line) != line_image(dirty_line, 77):
+        raise TestbenchError("the recalled dirty data is not in GPU memory at RecallAck")
+    env.device.hold_reads = False
+    await env.settle()
+    env.finish("recall_writeback_behind_waiting_reads")

@@ -1724,8 +1724,13 @@ group      test                                            checks
                                                            claims of three lines among others
 \          ``credits_exhausted_each_channel``              RSP, DAT and recall credits held in turn
                                                            for 400 cycles with traffic, then 160
-                                                           MemRd with answers held, of which 128
-                                                           must reach the device
+                                                           MemRd with answers held, of which 112
+                                                           reach the device, and 16 MemWr that must
+                                                           still find tags
+\          ``recall_writeback_behind_waiting_reads``       112 MemRd held at the device and more
+                                                           waiting at the home, then a Recall of a
+                                                           line a CPU holds dirty, whose writeback
+                                                           must reach GPU memory before RecallAck
 \          ``recall_with_client_mshrs_busy``               140 ReadSectors of CPU lines fill the 128
                                                            client MSHRs, the home holds their fills
                                                            and the normal request credits, and a
@@ -1762,11 +1767,13 @@ flight.
 Results
 ~~~~~~~
 
-Seed 61. 9 of the 10 tests pass on the simulator (``make test-proxy``), in
-about 30 us of simulated time and 10 seconds. ``credits_exhausted_each_channel``
-fails: with every answer held the proxy forwards 112 MemRd, not 128. The
-proxy appears to keep sixteen tags for posted writes, which the specification
-does not say.
+Seed 61. 9 of the 11 tests pass on the simulator (``make test-proxy``) and
+under Verilator (``make vtest-proxy``), in about 35 us of simulated time and
+15 seconds. ``credits_exhausted_each_channel`` and
+``recall_writeback_behind_waiting_reads`` fail. With 112 MemRd at the device
+and 16 more in the proxy's request buffer, no credit of ``s_fab_req`` comes
+back, so a MemWr cannot reach the proxy although tags are kept for it. A
+recall whose dirty data the home must write back then never completes.
 
 Line and branch coverage
 ------------------------

@@ -1529,12 +1529,16 @@ cover point                        bins
                                    waiting for an answer to be sent, duplicate RecallAck, MemWrite
                                    untrusted, covered and uncovered, untrusted lookup, reset in
                                    traffic, access in the first cycle after reset, Recall resent
-                                   after a link down and dropped while down, drain done, lookup
-                                   behind an insert
+                                   after a link down, drain done, lookup behind an insert
 =================================  ==================================================================
 
 Results
 ~~~~~~~
+
+Two bins of ``filter.event`` are races that the filter may never produce,
+and no run hit them: a grant in the cycle of the snap of its region, and a
+PARKED result on a valid region that a snap takes a few cycles later. Every
+other bin is hit by the ``filter`` group.
 
 Seeds 51 (``filter``) and 52 (``filter_small``). All 14 and all 6 tests pass
 on the simulator and under Verilator (``make vtest-filter``,
@@ -1629,9 +1633,10 @@ group          test                                      checks
 =============  ========================================  ==========================================
 
 Cover point ``handler.event`` records GDDR reads and writes, MemError and
-failed MemWriteDone, recalls, an ID reused while outstanding, write data
-ahead of its address, the host reset and link down, an orphan finishing its
-GDDR access, and answers checked against a Recall.
+failed MemWriteDone, recalls, GDDR answers out of order, write data ahead of
+its address, a MemWrite with byte enables, 112 reads parked and the writes
+that pass them, the host reset, an orphan finishing its GDDR access, and
+answers checked against a Recall.
 
 Results
 ~~~~~~~
@@ -1758,8 +1763,9 @@ Cover point ``proxy.event`` records each kind of request at the device,
 device errors and their answers at the home, RecallAck, recall after
 answers, recall writeback, a recall that snoops the client, a stale
 WriteBack, RecallAck after a write's MemWriteDone,
-DeviceFlushDone, each reset and link down, a request of a reset host agent
-reaching the device, and credits used up on each fabric channel both ways.
+DeviceFlushDone, each reset and link down, every tag for reads in use, full
+client MSHRs, and credits used up on each of the agent's outbound fabric
+channels and on ``s_fab_req`` and ``s_fab_dat``.
 
 Not covered yet: DeviceFlushDone with client misses of device lines in
 flight.

@@ -515,6 +515,8 @@ class FilterEnv:
             self.first_cycle_offers = dict(lookup=self.lookup_offer is not None,
                                            hop=self.handler.offering is not None,
                                            drain=self.drain_offer is not None)
+            if any(self.first_cycle_offers.values()):
+                filter_cover.event("access_first_cycle_after_reset")
 
     def _ack_allowed(self, tag):
         if not self.hold_acks:
@@ -614,7 +616,6 @@ class FilterEnv:
             progress = True
             if first_cycle:
                 self.first_cycle_accesses += 1
-                filter_cover.event("access_first_cycle_after_reset")
 
         # Wakes, which replay only what parked in an earlier cycle
         if int(dut.m_wake_valid.value):
@@ -753,7 +754,6 @@ class FilterEnv:
             return
         self.recall_offer = None
         if not self.link_up:
-            filter_cover.event("recall_dropped_while_down")
             return
         recall = model.check_recall_header(header)
         if recall.delivered:

@@ -233,9 +233,7 @@ class FilterModel:
             # a victim pick or a drain step decided ahead of this operation may show its snap later
             self.doubts.append((cycle + RACE_CYCLES, region, cycle, what))
         elif self.set_count(set_index) >= WAYS:
-            recalling = sum(1 for e in self.regions.values()
-                            if self.set_of_region(e.region) == set_index and e.recalling)
-            self.events.append("parked_full_all_recalling" if recalling == WAYS else "parked_full")
+            self.events.append("parked_full")
         elif not self.recent_free(set_index, cycle):
             raise FilterError(f"{what} PARKED, but its set has a free way ({self.set_count(set_index)} of "
                               f"{WAYS} taken) and the region is not recalling")

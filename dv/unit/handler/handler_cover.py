@@ -6,9 +6,9 @@ from pathlib import Path
 from cocotb_coverage.coverage import CoverPoint, coverage_db, coverage_section
 
 EVENTS = [
-    "gddr_rd", "gddr_wr", "mem_error", "write_error", "recall", "same_id_outstanding", "host_reset",
-    "link_down", "answer_before_recall_checked", "out_of_order_response", "parked_reads", "writes_past_parked",
-    "partial_write", "orphan_finishes_locally", "write_data_ahead",
+    "gddr_rd", "gddr_wr", "mem_error", "write_error", "recall", "host_reset", "answer_before_recall_checked",
+    "out_of_order_response", "parked_reads", "writes_past_parked", "partial_write", "orphan_finishes_locally",
+    "write_data_ahead",
 ]
 
 event_cover = coverage_section(

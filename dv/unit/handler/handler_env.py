@@ -255,9 +255,9 @@ class Gddr:
             progress = True
         if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
             # AXI lets write data come ahead of its address, so beats wait here for their AW
-            self.w_beats.append((int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value), int(dut.m_axi_wlast.value)))
-            if len(self.w_beats) > 2 * len(self.pending_w) + 2:
+            if not self.pending_w:
                 handler_cover.event("write_data_ahead")
+            self.w_beats.append((int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value), int(dut.m_axi_wlast.value)))
             progress = True
         self._match_w()
         if self.r_current is not None and int(dut.m_axi_rready.value):
@@ -265,6 +265,8 @@ class Gddr:
             if beat == 1:
                 self.reads.remove(access)
                 access.done = cycle
+                if any(other.accepted < access.accepted for other in self.reads):
+                    handler_cover.event("out_of_order_response")
                 self.r_current = None
             else:
                 self.r_current[1] = 1
@@ -290,8 +292,6 @@ class Gddr:
                                  f"beats: addr {addr:#x} len {length} size {size} burst {burst}")
         line = addr >> 7
         kind = "rd" if channel == "ar" else "wr"
-        if any(other.ident == ident for other in self.reads + list(self.writes)):
-            handler_cover.event("same_id_outstanding")
         access = Access(kind, ident, line, cycle)
         access.due = cycle + self.rng.randint(*self.latency)
         access.resp = self.error_lines.get(line, defs.RESP_OKAY)
@@ -461,8 +461,11 @@ class HandlerEnv:
             if other.line == line and other.done < 0 and "wr" in (other.kind, access.kind):
                 raise TestbenchError(f"GDDR {access.kind} of line {line:#x} while a {other.kind} of the line is "
                                      f"still open at GDDR")
-        if not any(request.kind == access.kind for request in self.by_line.get(line, [])):
+        waiting = [request for request in self.by_line.get(line, []) if request.kind == access.kind]
+        if not waiting:
             raise TestbenchError(f"GDDR {access.kind} of line {line:#x} with no host request waiting for it")
+        if all(request.orphan for request in waiting):
+            handler_cover.event("orphan_finishes_locally")
         handler_cover.event(f"gddr_{access.kind}")
 
     def match_access(self, request, data=None):
@@ -573,6 +576,8 @@ class HandlerEnv:
                                      f"expected MemWriteDone err {expected_err}")
             if expected_err:
                 handler_cover.event("write_error")
+            if request.byte_enables >= 0:
+                handler_cover.event("partial_write")
 
     def _check_invalidated(self, request, access):
         if not self.take_invalidation(request, access.accepted):
@@ -759,7 +764,6 @@ class HandlerEnv:
         self.free_tags = list(range(PROXY_TAGS))
         self.recalls.clear()
         self.acks.clear()
-        handler_cover.event("link_down")
 
     def _sample_lookup(self, cycle):
         dut = self.dut

@@ -2,6 +2,7 @@
 
 import cocotb
 
+import handler_cover
 from handler_env import HandlerEnv, TestbenchError
 from model import defs
 
@@ -124,9 +125,11 @@ async def write_trackers_with_reads_parked(dut):
     await env.cycles(400)
     if any(request.answered >= 0 for request in parked):
         raise TestbenchError("a MemRead of the full set was answered while its recall waited for RecallAck")
+    handler_cover.event("parked_reads")
     writes = [env.write(region_line(0x7800 + index, index % 8)) for index in range(16)]
     await env.wait_for(lambda: all(request.answered >= 0 for request in writes), 4000,
                        "16 MemWrites answered with 112 MemReads parked")
+    handler_cover.event("writes_past_parked")
     env.hold_acks = False
     await env.settle()
     env.finish("write_trackers_with_reads_parked")

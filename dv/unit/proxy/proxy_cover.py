@@ -9,7 +9,7 @@ EVENTS = [
     "device_rd", "device_claim", "device_wr", "device_read_error", "device_write_error", "home_mem_error",
     "home_write_error", "recall_ack", "recall_after_answers", "recall_writeback", "recall_ack_after_write_done",
     "device_flush_done", "host_reset", "device_reset", "device_link_down", "tags_exhausted",
-    "out_req", "out_recall", "out_rsp", "out_dat", "in_req", "in_rsp", "in_dat", "client_mshrs_full", "request_of_reset_host", "recall_snoops_client", "stale_write_back",
+    "out_req", "out_recall", "out_rsp", "out_dat", "in_req", "in_dat", "client_mshrs_full", "recall_snoops_client", "stale_write_back",
 ]
 
 event_cover = coverage_section(

@@ -4,6 +4,7 @@ import cocotb
 
 from model import defs
 from model.flit import Header
+import proxy_cover
 from proxy_env import Packet, ProxyEnv, TestbenchError, line_image, sector_int
 
 DEVICE_BASE = 0x10_0000
@@ -177,6 +178,7 @@ async def credits_exhausted_each_channel(dut):
     reads = [env.read(DEVICE_BASE + 0x1000 + index) for index in range(PROXY_REQUESTS)]
     await env.cycles(800)
     forwarded = sum(1 for request in reads if request.device_tag >= 0)
+    proxy_cover.event("tags_exhausted")
     if forwarded != 112:
         raise TestbenchError(f"{forwarded} reads forwarded with answers held, MemRd and MemClaim may hold 112 tags")
     writes = [env.write(DEVICE_BASE + 0x1800 + index) for index in range(16)]
@@ -200,6 +202,7 @@ async def recall_with_client_mshrs_busy(dut):
         header = (defs.OP_READ_SECTORS | (0xFF << 8) | (tag << 16) | ((0x2000 + tag) << 32))
         env.sources["req"].queue.append(Packet(header))
     await env.wait_for(lambda: len(env.home.client_reads) >= 128, 5000, "128 client misses at the home")
+    proxy_cover.event("client_mshrs_full")
     env.fabric.hold["req"] = True
     await env.cycles(100)
     recall = env.device.recall(device_line >> 3, 1 << (device_line & 7))

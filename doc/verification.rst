@@ -1642,7 +1642,9 @@ Results
 ~~~~~~~
 
 Seed 71. All 8 tests pass on the simulator (``make test-handler``), in 58 us
-of simulated time and about 21 seconds.
+of simulated time and about 21 seconds, and under Verilator
+(``make vtest-handler``), where the device agent takes about 8 minutes to
+build.
 
 Proxy and recall unit testbench
 -------------------------------

@@ -1630,6 +1630,9 @@ group          test                                      checks
 \              ``recall_after_answers``                  every region of a full set has a read on
                                                          slow GDDR when a ninth region needs a
                                                          victim, six times
+\              ``parked_read_sees_later_write``          a MemWrite of a line whose MemRead is
+                                                         parked behind a recall is performed first,
+                                                         and the MemRead returns its data, four times
 =============  ========================================  ==========================================
 
 Cover point ``handler.event`` records GDDR reads and writes, MemError and
@@ -1641,8 +1644,8 @@ answers checked against a Recall.
 Results
 ~~~~~~~
 
-Seed 71. All 8 tests pass on the simulator (``make test-handler``), in 58 us
-of simulated time and about 21 seconds, and under Verilator
+Seed 71. All 9 tests pass on the simulator (``make test-handler``), in about
+60 us of simulated time and 25 seconds, and under Verilator
 (``make vtest-handler``), where the device agent takes about 8 minutes to
 build.
 

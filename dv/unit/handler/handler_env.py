@@ -540,6 +540,7 @@ class HandlerEnv:
             data = None
             if header.opcode == defs.OP_MEM_READ_DATA:
                 data = b"".join(slot.to_bytes(16, "little") for slot in packet.slots)
+            request.answer_data = data
             access = self.match_access(request, data)
             if access is None:
                 raise TestbenchError(f"MemRead tag {header.tag} of line {request.line:#x} answered opcode "

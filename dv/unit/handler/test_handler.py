@@ -177,3 +177,32 @@ async def recall_after_answers(dut):
     if not env.recall_log:
         raise TestbenchError("no recall")
     env.finish("recall_after_answers")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def parked_read_sees_later_write(dut):
+    """A MemWrite that arrives while a MemRead of its line is parked is performed first, and the read returns
+    its data."""
+    env = await started(dut)
+    for region in [SETS * step + 3 for step in range(8)]:
+        env.read(region_line(region, 0))
+    await env.settle()
+    env.hold_acks = True
+    for round_index in range(4):
+        line = region_line(SETS * (8 + round_index) + 3, 5)
+        read = env.read(line)
+        await env.wait_for(lambda: env.recalls, 2000, "the victim recall")
+        await env.cycles(100)
+        if read.answered >= 0:
+            raise TestbenchError("a MemRead of a full set was answered while its recall waited for RecallAck")
+        write = env.write(line)
+        await env.wait_for(lambda: write.answered >= 0, 2000, "the MemWrite past the parked MemRead")
+        env.hold_acks = False
+        await env.wait_for(lambda: read.answered >= 0, 2000, "the parked MemRead after RecallAck")
+        env.hold_acks = True
+        if read.answer_data != write.data:
+            raise TestbenchError(f"the parked MemRead of line {line:#x} did not return the MemWrite performed "
+                                 f"while it was parked")
+    env.hold_acks = False
+    await env.settle()
+    env.finish("parked_read_sees_later_write")

@@ -22,6 +22,7 @@ CHANNELS = ("req", "snp", "rsp", "wrt", "dat")
 DATA_CHANNELS = ("wrt", "dat")
 ANSWER_OPCODES = (defs.OP_MEM_READ_DATA, defs.OP_MEM_CLAIM_DONE, defs.OP_MEM_ERROR)
 RECALL_TXN_BASE = 0xA0
+RECEIVE_CYCLES = 16
 
 
 class TestbenchError(AssertionError):
@@ -163,6 +164,7 @@ class HomeTxn:
     done_sent: int = -1
     device_err: int = -1
     answer_flit: int = -1
+    answer_cycle: int = -1
     recall_writeback: bool = False
 
 
@@ -172,6 +174,7 @@ class SentAnswer:
     tag: int
     line: int
     flit: int = -1
+    flit_cycle: int = -1
 
 
 class Device:
@@ -188,6 +191,8 @@ class Device:
         self.hold_writes = False
         self.hold_reads = False
         self.flush_done = 0
+        # the host agent flushes the device range after a reset of either agent, power-on included
+        self.flush_expected = True
         self.acks = 0
 
     def reset(self):
@@ -195,7 +200,6 @@ class Device:
         self.pending = []
         self.recalls = {}
         self.sent = {"rsp": deque(), "dat": deque(), "snp": deque()}
-        self.flush_expected = False
 
     def read(self, line):
         return self.image.get(line) or line_image(line)
@@ -324,7 +328,7 @@ class Device:
             proxy_cover.event("recall_ack")
         elif header.opcode == defs.OP_DEVICE_FLUSH_DONE:
             if not self.flush_expected:
-                raise TestbenchError("DeviceFlushDone with no device reset before it")
+                raise TestbenchError("DeviceFlushDone with no reset before it")
             env.home.check_flush_done(cycle)
             self.flush_expected = False
             self.flush_done += 1
@@ -665,7 +669,7 @@ class Home:
         if self.flush_req >= 0 and self.flush_done_sent < 0:
             raise TestbenchError("second DevFlushReq before DevFlushDone")
         if not env.device.flush_expected:
-            raise TestbenchError("DevFlushReq with no device reset before it")
+            raise TestbenchError("DevFlushReq with no reset before it")
         for answer in env.answers_before_reset:
             if answer.home_txn.answered < 0 and answer.home_txn.txn in self.txns:
                 raise TestbenchError(f"DevFlushReq before the answer of txn {answer.home_txn.txn} (line "
@@ -975,6 +979,7 @@ class ProxyEnv:
 
     def _host_reset_start(self):
         self.host_generation += 1
+        self.device.flush_expected = True
         self.home.reset()
         self.fabric.reset()
         self.all_writes = []
@@ -982,11 +987,14 @@ class ProxyEnv:
         self.answers_before_reset = []
 
     def _device_reset_start(self):
+        # An answer counts as received once the host takes it from its receive buffer, which the ports do not
+        # show, so only answers that arrived a while before the reset must reach the home before the flush.
+        received = self.cycle - RECEIVE_CYCLES
         if self.dev_up:
             self.answers_before_reset = [answer for answer in self.answers_seen
-                                         if answer.flit >= 0 and answer.home_txn.answered < 0]
+                                         if 0 <= answer.flit_cycle <= received and answer.home_txn.answered < 0]
         for record in self.home.txns.values():
-            if record.answer_flit < 0:
+            if record.answer_flit < 0 or record.answer_cycle > received:
                 record.device_tag = -1
                 record.done_sent = -1
                 record.device_err = -1
@@ -1080,7 +1088,9 @@ class ProxyEnv:
                                      f"{header.opcode:#x} tag {header.tag}, expected {record.opcode:#x} "
                                      f"tag {record.tag}")
             record.flit = self.host_flits
+            record.flit_cycle = self.cycle
             if getattr(record, "home_txn", None) is not None:
                 record.home_txn.answer_flit = self.host_flits
+                record.home_txn.answer_cycle = self.cycle
             if record.opcode in ANSWER_OPCODES:
                 self.answers_seen.append(record)

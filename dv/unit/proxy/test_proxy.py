@@ -263,24 +263,26 @@ async def reset_device_flush_done_order(dut):
     unanswered = env.read(other)
     await env.wait_for(lambda: unanswered.device_tag >= 0, 2000, "the second MemRead at the device")
     await env.cycles(20)
+    before = env.device.flush_done
     env.reset_device(8)
     await env.cycles(30)
     env.device.hold_answers = False
     env.fabric.hold["dat"] = False
-    await env.wait_for(lambda: env.device.flush_done == 1, 8000, "DeviceFlushDone after the first reset")
+    await env.wait_for(lambda: env.device.flush_done == before + 1, 8000, "DeviceFlushDone after the first reset")
     await env.settle()
 
     # Part two: a CPU holds D modified, and the flush writes it back through the proxy
     cpu_data = line_image(line, 99)
     env.home.dirty_lines[line] = cpu_data
     env.device.hold_writes = True
+    before = env.device.flush_done
     env.reset_device(8)
     await env.wait_for(lambda: env.home.flush_req >= 0 and env.home.flush_done_sent < 0, 8000, "DevFlushReq")
     await env.cycles(300)
-    if env.device.flush_done != 1:
+    if env.device.flush_done != before:
         raise TestbenchError("DeviceFlushDone before the flush's MemWriteDone")
     env.device.hold_writes = False
-    await env.wait_for(lambda: env.device.flush_done == 2, 8000, "DeviceFlushDone after the second reset")
+    await env.wait_for(lambda: env.device.flush_done == before + 1, 8000, "DeviceFlushDone after the second reset")
     if env.device.read(line) != cpu_data:
         raise TestbenchError("GPU memory does not hold the CPU's copy of D after DeviceFlushDone")
     await env.settle()

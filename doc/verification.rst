@@ -1702,10 +1702,15 @@ arrives, every answer for that line that reached the host in a flit before
 the Recall's flit must already have been delivered to the home (design
 review row R1). A RecallAck must follow the home's RecallDone of every line of its mask,
 and the MemWriteDone of every MemWr of those lines accepted before that
-RecallDone. After a device reset, DevFlushReq may come only once every answer
-that reached the host before the reset has been delivered, and
-DeviceFlushDone only after the home's DevFlushDone and the MemWriteDone of
-every MemWr accepted before it (design review row S5). A test fails when
+RecallDone. The host agent flushes the device range after a reset of either
+agent, power-on included. After a device reset, DevFlushReq may come only
+once every answer received before the reset has been delivered to the home.
+An answer counts as received once the host has taken it from its receive
+buffer, which the ports do not show, so we require it of answers that reached
+the host's PHY input at least 16 cycles before the reset, and let the
+requests of later ones be sent again. DeviceFlushDone may come only after the
+home's DevFlushDone and the MemWriteDone of every MemWr accepted before it
+(design review row S5). A test fails when
 nothing moves for 4,000 cycles while anything is outstanding.
 
 Test groups
@@ -1778,13 +1783,15 @@ flight.
 Results
 ~~~~~~~
 
-Seed 61. 9 of the 11 tests pass on the simulator (``make test-proxy``) and
-under Verilator (``make vtest-proxy``), in about 35 us of simulated time and
-15 seconds. ``credits_exhausted_each_channel`` and
-``recall_writeback_behind_waiting_reads`` fail. With 112 MemRd at the device
-and 16 more in the proxy's request buffer, no credit of ``s_fab_req`` comes
-back, so a MemWr cannot reach the proxy although tags are kept for it. A
-recall whose dirty data the home must write back then never completes.
+Seed 61. All 11 tests pass on the simulator (``make test-proxy``), in about
+35 us of simulated time and 15 seconds, against the proxy that keeps waiting
+reads in a queue of their own. Before that queue, ``credits_exhausted_each_channel``
+and ``recall_writeback_behind_waiting_reads`` failed: with 112 MemRd at the
+device and 16 more in the proxy's request buffer, no ``s_fab_req`` credit came
+back, so a MemWr could not reach the proxy although tags were kept for it,
+and a recall whose dirty data the home had to write back never completed.
+Under Verilator (``make vtest-proxy``) the host agent takes about 5 minutes to
+build, and the results were the same as on the simulator.
 
 Line and branch coverage
 ------------------------

@@ -1,0 +1,373 @@
+"""Device-range proxy and recall path tests through the host agent."""
+
+import cocotb
+
+from model import defs
+from model.flit import Header
+import proxy_cover
+from proxy_env import Packet, ProxyEnv, TestbenchError, line_image, sector_int
+
+DEVICE_BASE = 0x10_0000
+PROXY_REQUESTS = 160
+
+
+def device_lines(count, start=0):
+    return [DEVICE_BASE + start + index for index in range(count)]
+
+
+async def started(dut, phy_delay=4):
+    env = ProxyEnv(dut)
+    await env.start(phy_delay)
+    return env
+
+
+def random_requests(env, lines, count, write_share=0.4):
+    rng = env.rng
+    issued = []
+    for _ in range(count):
+        line = rng.choice(lines)
+        choice = rng.random()
+        if choice < write_share:
+            issued.append(env.write(line, rng.choice((0xFF, 0x0F, 0xF0, rng.randrange(1, 256)))))
+        elif choice < write_share + 0.15:
+            issued.append(env.claim(line))
+        else:
+            issued.append(env.read(line))
+    return issued
+
+
+def mask_of(lines, region):
+    return sum(1 << (line & 7) for line in lines if line >> 3 == region)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def proxy_random(dut):
+    """MemRd, MemClaim and MemWr over 32 lines with recalls of their regions, writebacks and errors."""
+    env = await started(dut)
+    lines = device_lines(32)
+    env.device.error_lines = {lines[3]: defs.ERR_SLVERR, lines[17]: defs.ERR_DECERR}
+    env.home.recall_writeback_rate = 0.3
+    for _ in range(20):
+        random_requests(env, lines, 40)
+        held = env.rng.choice(("req", "recall", "rsp", "dat", None))
+        if held:
+            env.fabric.hold[held] = True
+        env.device.answer_delay = env.rng.choice(((1, 4), (4, 40), (20, 200)))
+        for _ in range(3):
+            await env.cycles(env.rng.randint(5, 40))
+            region = env.rng.choice(lines) >> 3
+            if len(env.device.recalls) < 30 and not any(r.region == region for r in env.device.recalls.values()):
+                env.device.recall(region, env.rng.randrange(1, 256))
+        await env.cycles(100)
+        if held:
+            env.fabric.hold[held] = False
+    await env.settle()
+    env.finish("proxy_random")
+
+
+async def recall_behind_answer(env, kind, held_channel):
+    """Use up the agent's credits of one fabric channel, then recall a line whose answer is stuck behind them."""
+    line = DEVICE_BASE + 0x40 + (8 if kind == "claim" else 0)
+    env.fabric.hold[held_channel] = True
+    fillers = []
+    while env.fabric.agent_credits[held_channel] > 0 or any(record.answered < 0 for record in fillers):
+        if len(fillers) < 12:
+            filler_line = DEVICE_BASE + 0x4000 + len(fillers)
+            fillers.append(env.read(filler_line) if kind == "rd" else env.claim(filler_line))
+        await env.cycles(20)
+        if env.fabric.agent_credits[held_channel] == 0 and len(fillers) >= 12:
+            break
+    request = env.read(line) if kind == "rd" else env.claim(line)
+    await env.wait_for(lambda: request.answer_flit >= 0, 2000, f"the device's answer to the {kind} on the link")
+    recall = env.device.recall(line >> 3, 1 << (line & 7))
+    await env.wait_for(lambda: recall.flit >= 0, 2000, "the Recall on the link")
+    await env.cycles(200)
+    if request.answered >= 0:
+        raise TestbenchError(f"the {kind} answer reached the home with no {held_channel} credit")
+    if env.home.recall_lines.get(line):
+        raise TestbenchError(f"RecallLine of line {line:#x} sent while its {kind} answer could not reach the home")
+    env.fabric.hold[held_channel] = False
+    await env.settle()
+    if not recall.acked:
+        raise TestbenchError("no RecallAck")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def coherence_recall_overtakes_proxy_answer(dut):
+    """Recall arriving while MemReadData (or MemClaimDone) waits for the home: the recall goes after it."""
+    env = await started(dut)
+    await recall_behind_answer(env, "rd", "dat")
+    await recall_behind_answer(env, "claim", "rsp")
+    env.finish("coherence_recall_overtakes_proxy_answer")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def recall_ack_after_write_done(dut):
+    """A MemWr accepted before the line's RecallDone holds RecallAck until its MemWriteDone."""
+    env = await started(dut)
+    line = DEVICE_BASE + 0x83
+    env.device.hold_writes = True
+    write = env.write(line)
+    await env.wait_for(lambda: write.accepted >= 0 and write.device_tag >= 0, 2000, "the MemWr accepted and sent")
+    recall = env.device.recall(line >> 3, 1 << (line & 7))
+    await env.wait_for(lambda: bool(env.home.recall_done.get(line)), 2000, "the home's RecallDone")
+    await env.cycles(300)
+    if recall.acked:
+        raise TestbenchError("RecallAck before the MemWriteDone of a write accepted ahead of the RecallDone")
+    env.device.hold_writes = False
+    await env.settle()
+    if not recall.acked:
+        raise TestbenchError("no RecallAck after the MemWriteDone")
+    env.finish("recall_ack_after_write_done")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def recall_races_proxy_write(dut):
+    """Recalls of a region sent a few cycles before or after a MemWr of one of its lines."""
+    env = await started(dut)
+    env.home.recall_writeback_rate = 0.3
+    for round_index in range(24):
+        line = DEVICE_BASE + 0x200 + 8 * round_index + env.rng.randrange(8)
+        offset = env.rng.randint(-6, 6)
+        if offset < 0:
+            env.device.recall(line >> 3, 0xFF)
+            await env.cycles(-offset)
+            env.write(line)
+        else:
+            env.write(line)
+            await env.cycles(offset)
+            env.device.recall(line >> 3, 0xFF)
+        env.read(line)
+        await env.cycles(env.rng.randint(0, 20))
+    await env.settle()
+    env.finish("recall_races_proxy_write")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def device_error_answers(dut):
+    """SLVERR and DECERR from GPU memory: MemError for reads, MemWrRetired with the code for writes."""
+    env = await started(dut)
+    lines = device_lines(8, 0x300)
+    env.device.error_lines = {lines[0]: defs.ERR_SLVERR, lines[1]: defs.ERR_DECERR, lines[2]: defs.ERR_SLVERR}
+    for line in lines[:3]:
+        env.read(line)
+        env.write(line)
+        env.claim(line)
+    random_requests(env, lines, 60)
+    await env.settle()
+    env.finish("device_error_answers")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def credits_exhausted_each_channel(dut):
+    """Each fabric credit class held back in turn, and every proxy tag in use with requests behind."""
+    env = await started(dut)
+    lines = device_lines(24, 0x400)
+    for name in ("rsp", "dat", "recall"):
+        env.fabric.hold[name] = True
+        random_requests(env, lines, 40)
+        for region in sorted({line >> 3 for line in lines})[:2]:
+            if not any(r.region == region for r in env.device.recalls.values()):
+                env.device.recall(region, 0xFF)
+        await env.cycles(400)
+        env.fabric.hold[name] = False
+        await env.settle()
+
+    # MemRd and MemClaim hold at most 112 of the 128 tags, so MemWr still finds one
+    env.device.hold_reads = True
+    reads = [env.read(DEVICE_BASE + 0x1000 + index) for index in range(PROXY_REQUESTS)]
+    await env.cycles(800)
+    forwarded = sum(1 for request in reads if request.device_tag >= 0)
+    proxy_cover.event("tags_exhausted")
+    if forwarded != 112:
+        raise TestbenchError(f"{forwarded} reads forwarded with answers held, MemRd and MemClaim may hold 112 tags")
+    writes = [env.write(DEVICE_BASE + 0x1800 + index) for index in range(16)]
+    await env.cycles(300)
+    if not all(write.device_tag >= 0 for write in writes):
+        raise TestbenchError("a MemWr found no tag while 112 reads held theirs")
+    env.device.hold_reads = False
+    await env.settle()
+    env.finish("credits_exhausted_each_channel")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def recall_with_client_mshrs_busy(dut):
+    """Every client MSHR waits on the home with normal request credits gone: a Recall still gets through."""
+    env = await started(dut)
+    device_line = DEVICE_BASE + 0x500
+    env.read(device_line)
+    await env.settle()
+
+    for tag in range(140):
+        header = (defs.OP_READ_SECTORS | (0xFF << 8) | (tag << 16) | ((0x2000 + tag) << 32))
+        env.sources["req"].queue.append(Packet(header))
+    await env.wait_for(lambda: len(env.home.client_reads) >= 128, 5000, "128 client misses at the home")
+    proxy_cover.event("client_mshrs_full")
+    env.fabric.hold["req"] = True
+    await env.cycles(100)
+    recall = env.device.recall(device_line >> 3, 1 << (device_line & 7))
+    await env.wait_for(lambda: recall.acked, 3000, "RecallAck while the client MSHRs are full")
+    env.fabric.hold["req"] = False
+    await env.cycles(50)
+    for _ in range(400):
+        env.home.answer_client_reads()
+        if len(env.client_answers) >= 140:
+            break
+        await env.cycles(50)
+    if len(env.client_answers) < 140:
+        raise TestbenchError(f"{len(env.client_answers)} of 140 ReadSectors answered")
+    for header, slots, _ in env.client_answers:
+        if header.opcode != defs.OP_READ_DATA or len(slots) != 8:
+            raise TestbenchError(f"ReadSectors answered with opcode {header.opcode:#x} and {len(slots)} sectors")
+    env.finish("recall_with_client_mshrs_busy")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def reset_host_loses_posted_write(dut):
+    """A MemWr accepted but not yet at the device is lost in a host reset; GDDR keeps the old data."""
+    env = await started(dut)
+    line = DEVICE_BASE + 0x611
+    before = env.device.read(line)
+    env.sinks["wrt"].held = True
+    write = env.write(line)
+    await env.wait_for(lambda: write.accepted >= 0, 2000, "MemWrAccept")
+    await env.cycles(30)
+    env.reset_host(8)
+    await env.wait_for(lambda: not env.dev_up, 200, "the device side sees the link go down")
+    env.sinks["wrt"].held = False
+    await env.wait_for(lambda: env.dev_up, 4000, "link up after the host reset")
+    await env.wait_for(lambda: env.fabric.req_credits_returned >= 16, 200, "16 credits on s_fab_req after reset")
+    await env.cycles(100)
+    if env.device.read(line) != before:
+        raise TestbenchError("the posted write lost in the host reset reached GPU memory")
+    reread = env.read(line)
+    await env.settle()
+    if reread.data != before:
+        raise TestbenchError("a read after the host reset did not return the old GDDR data")
+    env.finish("reset_host_loses_posted_write")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def reset_device_flush_done_order(dut):
+    """Device reset: answers received before it reach the home first, and DeviceFlushDone waits for the flush
+    and its MemWriteDone."""
+    env = await started(dut)
+    line = DEVICE_BASE + 0x722
+    other = DEVICE_BASE + 0x7A5
+
+    # Part one: MemReadData(D) sits in the host while the device is reset
+    env.fabric.hold["dat"] = True
+    read = env.read(line)
+    await env.wait_for(lambda: read.answer_flit >= 0, 2000, "MemReadData(D) on the link")
+    env.device.hold_answers = True
+    unanswered = env.read(other)
+    await env.wait_for(lambda: unanswered.device_tag >= 0, 2000, "the second MemRead at the device")
+    await env.cycles(20)
+    before = env.device.flush_done
+    env.reset_device(8)
+    await env.cycles(30)
+    env.device.hold_answers = False
+    env.fabric.hold["dat"] = False
+    await env.wait_for(lambda: env.device.flush_done == before + 1, 8000, "DeviceFlushDone after the first reset")
+    await env.settle()
+
+    # Part two: a CPU holds D modified, and the flush writes it back through the proxy
+    cpu_data = line_image(line, 99)
+    env.home.dirty_lines[line] = cpu_data
+    env.device.hold_writes = True
+    before = env.device.flush_done
+    env.reset_device(8)
+    await env.wait_for(lambda: env.home.flush_req >= 0 and env.home.flush_done_sent < 0, 8000, "DevFlushReq")
+    await env.cycles(300)
+    if env.device.flush_done != before:
+        raise TestbenchError("DeviceFlushDone before the flush's MemWriteDone")
+    env.device.hold_writes = False
+    await env.wait_for(lambda: env.device.flush_done == before + 1, 8000, "DeviceFlushDone after the second reset")
+    if env.device.read(line) != cpu_data:
+        raise TestbenchError("GPU memory does not hold the CPU's copy of D after DeviceFlushDone")
+    await env.settle()
+    env.finish("reset_device_flush_done_order")
+
+
+def write_sectors(env, tag, line, image):
+    header = Header(defs.OP_WRITE_SECTORS, mask=defs.FULL_MASK, tag=tag, line=line).encode()
+    env.sources["wrt"].queue.append(Packet(header, [sector_int(image, sector) for sector in range(8)]))
+
+
+async def answer_client(env, count, opcode, limit=200):
+    for _ in range(limit):
+        env.home.answer_client_reads()
+        if sum(1 for header, _, _ in env.client_answers if header.opcode == opcode) >= count:
+            return
+        await env.cycles(20)
+    raise TestbenchError(f"fewer than {count} client answers {opcode:#x}")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def recall_races_client_writeback(dut):
+    """GPU writes leave eight device lines dirty in one client set and a ninth evicts one, whose WriteBack
+    cannot leave for want of credits; Recalls of the eight lines take their data from the cache and from the
+    writeback buffer, and the WriteBack is stale when it reaches the home."""
+    env = await started(dut)
+    lines = [DEVICE_BASE + 0x800 + 64 * step for step in range(9)]
+    images = [line_image(line, 50 + step) for step, line in enumerate(lines)]
+    for step in range(8):
+        write_sectors(env, step, lines[step], images[step])
+    await answer_client(env, 8, defs.OP_WRITE_DONE)
+
+    # Use up the normal request credits with misses the home holds
+    env.fabric.hold["req"] = True
+    for index in range(24):
+        header = defs.OP_READ_SECTORS | (0xFF << 8) | ((100 + index) << 16) | ((0x3001 + 3 * index) << 32)
+        env.sources["req"].queue.append(Packet(header))
+    await env.cycles(300)
+    if env.fabric.agent_credits["req"]:
+        raise TestbenchError(f"the agent still holds {env.fabric.agent_credits['req']} request credits")
+    write_sectors(env, 8, lines[8], images[8])
+    await env.cycles(200)
+
+    recalls = [env.device.recall(line >> 3, 1 << (line & 7)) for line in lines[:8]]
+    await env.wait_for(lambda: all(recall.acked for recall in recalls), 6000, "RecallAck of the eight lines")
+    for line, image in zip(lines[:8], images):
+        if env.device.read(line) != image:
+            raise TestbenchError(f"GPU memory does not hold the GPU's write of line {line:#x} after its RecallAck")
+
+    env.fabric.hold["req"] = False
+    await answer_client(env, 9, defs.OP_WRITE_DONE, 400)
+    await answer_client(env, 24, defs.OP_READ_DATA, 400)
+    await env.settle()
+    if not env.home.stale_write_backs:
+        raise TestbenchError("no WriteBack reached the home after its line was recalled from the writeback buffer")
+    env.finish("recall_races_client_writeback")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def recall_writeback_behind_waiting_reads(dut):
+    """112 MemRd wait at the device behind a recall and more wait at the home; the recall's dirty data must
+    still reach the proxy as a MemWr, or the RecallAck that frees the reads never comes."""
+    env = await started(dut)
+    dirty_line = DEVICE_BASE + 0x2400
+    env.home.dirty_lines[dirty_line] = line_image(dirty_line, 77)
+    env.device.hold_reads = True
+    reads = [env.read(DEVICE_BASE + 0x2000 + index) for index in range(PROXY_REQUESTS)]
+    await env.wait_for(lambda: sum(1 for request in reads if request.device_tag >= 0) >= 112, 2000,
+                       "112 MemRead at the device")
+    await env.cycles(100)
+    recall = env.device.recall(dirty_line >> 3, 1 << (dirty_line & 7))
+    await env.wait_for(lambda: dirty_line in env.home.recall_lines, 2000, "RecallLine of the dirty line")
+    for _ in range(4000):
+        if recall.acked:
+            break
+        await env.cycles(1)
+    else:
+        waiting = [record for record in env.home.backlog if record.kind == "wr"]
+        queued = sum(1 for beat in env.home.req_out if beat["op"] == defs.FAB_MEM_WR)
+        raise TestbenchError(f"no RecallAck 4000 cycles after RecallLine: the recall's MemWr is "
+                             f"{'queued at the home' if queued or waiting else 'past the home'} with "
+                             f"{env.fabric.credits['req']} s_fab_req credits, "
+                             f"{sum(1 for request in reads if request.device_tag >= 0)} reads at the device")
+    if env.device.read(dirty_line) != line_image(dirty_line, 77):
+        raise TestbenchError("the recalled dirty data is not in GPU memory at RecallAck")
+    env.device.hold_reads = False
+    await env.settle()
+    env.finish("recall_writeback_behind_waiting_reads")

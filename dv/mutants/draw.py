@@ -134,6 +134,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="+", help="unit folders under rtl/, such as link or device")
     parser.add_argument("--count", type=int, required=True, help="rows to add")
+    parser.add_argument("--files", nargs="+", help="draw only from these files of the units, for units that join later")
     args = parser.parse_args()
 
     rows = read_table()
@@ -146,6 +147,8 @@ def main():
             sys.exit("no unit folder rtl/%s" % unit)
         for path in sorted(folder.glob("*.v")):
             file_name = str(path.relative_to(ROOT))
+            if args.files and file_name not in args.files:
+                continue
             in_function = False
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 # Constant functions and generate conditions only shape the structure

@@ -8,9 +8,12 @@ requests and returns the answers on R and B. The host agent sits on the CPU die.
 Its client cache is a member of the CPU's MOESI fabric and allocates only for
 GPU requests, so GPU reads of CPU memory hit on the CPU side of the link
 whenever they can. The host agent's device-range proxy carries the CPU's
-accesses to GPU memory across the link. The remote filter, which records
-every GPU-memory line a host cache may hold, completes the scheme and is
-specified but not in this release.
+accesses to GPU memory across the link, where the device's host-request
+handler serves them from GPU memory. The remote filter records every
+GPU-memory line a host cache may hold, so the GPU caches only the lines it
+does not, and it recalls lines from the host caches when it needs room. The
+maintenance engine runs the driver's page flushes, filter drains and fences
+from a command ring in GPU memory.
 
 A GPU read of CPU memory goes like this. The coalescer finds or opens the
 line's MSHR and attaches a waiter, and the packer puts a ReadSectors header

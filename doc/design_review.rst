@@ -11,7 +11,9 @@ was written. Row T1 comes from the review of a later change, the chained
 follow-up miss entries of the client, which was worked through the RTL case
 by case after it was written. Row T2 comes from a probe of the client's retry
 queue; its fix, parked reads in miss entries, went through the message model
-before its RTL. The protocol model runs are started by ``make model``, and the
+before its RTL. Rows T3 and T4 are deadlocks found while the handler and the
+proxy were built and tested, each shown by a failing case and fixed in the
+specification and the RTL. The protocol model runs are started by ``make model``, and the
 counterexample runs that reverse each settled rule by
 ``make -C dv/protocol counterexamples``.
 
@@ -35,7 +37,10 @@ counterexample runs that reverse each settled rule by
        been delivered to the home.
      - message model ``messages`` (``make model``), counterexample
        ``recall_before_answers``; case
-       ``coherence_recall_overtakes_proxy_answer``
+       ``coherence_recall_overtakes_proxy_answer``; proxy unit tests
+       ``coherence_recall_overtakes_proxy_answer`` and
+       ``recall_behind_answer``, loopback test
+       ``recall_overtakes_proxy_answer``
    * - R2
      - With a 128-byte granule the host answers sectors 0-3 and later 4-7.
        The only waiter is served, the MSHR retires, its tag is reused, and
@@ -68,7 +73,8 @@ counterexample runs that reverse each settled rule by
        reads and then the L1 invalidation.
      - GPU port unit tests ``flush_coalesced_read`` and
        ``flush_reads_in_intake``, checker ``rk_flush_checker``; loopback
-       test not yet written
+       tests ``flush_races_coalesced_read`` and
+       ``page_flush_every_granule``
    * - R5
      - MemRead X allocates way 3 of set s, written back two cycles later.
        MemRead Y of set s reads the old row in between, sees way 3 free and
@@ -80,7 +86,10 @@ counterexample runs that reverse each settled rule by
        takes its row from the write-back in flight and from the write-back of
        the previous cycle.
      - pipeline model ``filter_pipeline`` (``make model``), counterexample
-       ``bypass_back_to_back_only``; case ``filter_bypass_at_distance_two``
+       ``bypass_back_to_back_only``; case ``filter_bypass_at_distance_two``;
+       filter unit tests ``filter_bypass_at_distance_two`` and
+       ``bypass_at_every_distance``; proofs ``filter_order``,
+       ``filter_sets`` and ``filter_insert`` (``make formal``)
    * - R6
      - All recall trackers are busy when a MemRead parks on a full set S33.
        Completions wake only their own sets, so no recall is ever started in
@@ -90,6 +99,7 @@ counterexample runs that reverse each settled rule by
        victim queue that the next free recall tracker serves.
      - pipeline model ``filter_pipeline_sets`` (``make model``),
        counterexample ``no_victim_queue``; case
+       ``filter_victim_queue_progress``; filter unit test
        ``filter_victim_queue_progress``
    * - R7
      - The device agent is reset alone. The host's client MSHR for tag 5
@@ -102,8 +112,10 @@ counterexample runs that reverse each settled rule by
        peer still in the receive buffers are dropped.
      - reset model ``agent_reset`` (``make model``), counterexample
        ``no_orphans``; case ``reset_device_request_in_receive_buffer``;
-       client unit test ``link_down_orphans``, loopback test
-       ``device_reset_in_traffic``
+       client unit test ``link_down_orphans``, handler unit test
+       ``orphans_at_link_down``, loopback tests ``device_reset_in_traffic``,
+       ``device_reset_in_all_use_cases`` and
+       ``reset_host_while_device_holds_request``
    * - R8
      - The host agent is reset after the home was acknowledged for a posted
        device-range write that had not reached the device. A later CPU read
@@ -113,8 +125,9 @@ counterexample runs that reverse each settled rule by
        host-agent reset the home poisons every device-range line with an
        unretired write.
      - reset model ``agent_reset`` (``make model``), counterexample
-       ``no_poison``; case ``reset_host_loses_posted_write``; loopback test
-       ``host_reset_in_traffic``
+       ``no_poison``; case ``reset_host_loses_posted_write``; proxy unit test
+       and loopback test ``reset_host_loses_posted_write``, loopback tests
+       ``host_reset_in_traffic`` and ``host_reset_in_all_use_cases``
    * - R9
      - Errors in both directions within one round trip. If acknowledgements
        and replay requests were read only from in-order flits, both ends
@@ -187,8 +200,9 @@ counterexample runs that reverse each settled rule by
        engine recalls its region and waits for RecallAck. While the filter is
        untrusted it first waits for DeviceFlushDone.
      - checker ``rk_maint_checker`` (every fetch follows a drain of its
-       region); loopback test not yet written (a command ring written by a
-       CPU and fetched while the line is host-held)
+       region); loopback tests of ``make test-top_ring``, whose commands are
+       written by CPU stores through the host caches (``ring_wrap_and_full``,
+       ``ring_after_device_reset`` and the others)
    * - S3
      - A GPU write miss sends RdUnique for the partially written sectors
        only. A CPU cache holding the line Modified with other dirty sectors
@@ -210,7 +224,8 @@ counterexample runs that reverse each settled rule by
        link until that access's response returns.
      - message model ``messages`` (``make model``), counterexample
        ``gpu_does_not_hold``; case
-       ``coherence_gpu_write_order_through_client_cache``
+       ``coherence_gpu_write_order_through_client_cache``; loopback test
+       ``gpu_write_order_through_client_cache``
    * - S5
      - After a device-agent reset, DeviceFlushDone overtakes a posted
        MemWrite, or the flush runs before an answer received before the
@@ -221,7 +236,8 @@ counterexample runs that reverse each settled rule by
        have been delivered, the flush has completed, and every proxy write
        accepted before its completion has its MemWriteDone.
      - reset model ``agent_reset`` (``make model``), counterexample
-       ``early_flush_done``; case ``reset_device_flush_done_order``
+       ``early_flush_done``; case ``reset_device_flush_done_order``; proxy
+       unit test and loopback test ``reset_device_flush_done_order``
    * - S6
      - Single-port read-buffer banks limit 64-byte reads to half the
        required R rate, because each beat reads four banks that the flit
@@ -261,3 +277,27 @@ counterexample runs that reverse each settled rule by
      - client unit test ``parked_reads_hold_no_hit`` (``make
        test-client_perf``); protocol model run ``messages_follow_ups`` with
        ``CLIENT_PARKS``
+   * - T3
+     - A MemRead of line X parks because X's region is recalling. The home's
+       recall of X finds X dirty in a CPU cache and writes it back as a
+       MemWrite of X. With requests of one line served in arrival order, the
+       MemWrite waits behind the parked MemRead, RecallAck waits for its
+       MemWriteDone, and the MemRead waits for the RecallAck.
+     - deadlock
+     - The handler serves requests of one line in the order the filter grants
+       them. A MemWrite never parks, so it passes the parked read, which then
+       returns the written data, as the home expects of a transaction whose
+       snooped data the recall took.
+     - handler unit test ``parked_read_sees_later_write``; loopback test
+       ``victim_being_written_back``
+   * - T4
+     - The home sends more MemRd than the proxy has read tags while the
+       device parks the reads behind a recall. The extra MemRd fill the
+       16-entry ``s_fab_req`` buffer, the recall's dirty data cannot enter as
+       a MemWr, and RecallAck never comes.
+     - deadlock
+     - MemRd and MemClaim hold at most 112 of the 128 proxy tags. A read that
+       finds no tag moves to a 256-entry waiting queue and its credit returns
+       at once, so a MemWr always reaches a tag.
+     - proxy unit tests ``recall_writeback_behind_waiting_reads`` and
+       ``credits_exhausted_each_channel``

@@ -171,44 +171,44 @@ Remote filter (``rk_filter``, unit 5, with the recall trackers)
     The lookup port of the top (``s_lookup_*``, ``m_lookup_*``) connects
     straight to it. Towards the other units:
 
-    ==========================================  ====  ==================================================
-    signal                                      dir   meaning
-    ==========================================  ====  ==================================================
-    ``s_hop_valid/ready, tracker[6:0],``        in    a host operation: insert (MemRead, MemClaim) or,
-    ``line[44:0], write``                             with ``write``, a coverage check (MemWrite)
-    ``m_hop_valid, tracker, result[1:0]``       out   exactly one result per operation, in operation
-                                                      order: GRANTED (presence set or line covered),
-                                                      PARKED, UNCOVERED (MemWrite while trusted only)
-    ``m_wake_valid, m_wake_set``                out   a recall of that set completed: every tracker
-                                                      parked on the set offers its operation again
-    ``m_snap_valid, recall[4:0], region[41:0]`` out   recall tracker ``recall`` took ``region`` as its
-                                                      victim
-    ``s_recall_blocked[31:0]``                  in    bit *r*: a handler tracker granted in recall
-                                                      *r*'s region (granted before or in the cycle of
-                                                      ``m_snap_valid``) has not yet handed its answer
-                                                      to the link port; high from the cycle after
-                                                      ``m_snap_valid``
-    ``tx_answers_taken[1:0]``                   in    DAT and RSP answer packets taken by the link port
-                                                      this cycle (a data packet counts at its first
-                                                      beat)
-    ``tx_answers_sent[2:0]``                    in    DAT and RSP headers in the new flit sent this
-                                                      cycle (from ``stat_tx_headers``)
-    ``m_recall_valid/ready, header[127:0]``     out   Recall on SNP, offered only once the tracker is
-                                                      unblocked and every answer taken before that
-                                                      has been sent in a flit
-    ``s_recall_ack_valid, tag[4:0]``            in    RecallAck, always taken
-    ``s_flush_done_valid``                      in    DeviceFlushDone, always taken
-    ``s_drain_valid/ready, first[41:0],``       in    maintenance: recall every entry whose region is
-    ``limit[42:0]``                                   in [first, limit)
-    ``m_drain_done``                            out   pulse: the walk is over and no entry of the range
-                                                      is valid or recalling
-    ``filter_trusted``                          out   level
-    ``filter_valid_count[13:0]``,               out   statistics: entries valid or recalling, busy
-    ``recalls_in_flight[5:0]``, pulses                recall trackers; pulses for a recall started,
-    ``stat_recall``, ``stat_recall_done``,            a RecallAck taken, a set queued for a tracker, a
-    ``stat_victim_wait``, ``stat_parked``             PARKED result
-    ``evt_protocol_error``                      out   pulse: RecallAck with no recall outstanding
-    ==========================================  ====  ==================================================
+    ============================================  ====  ==================================================
+    signal                                        dir   meaning
+    ============================================  ====  ==================================================
+    ``s_hop_valid/ready, tracker[6:0],``          in    a host operation: insert (MemRead, MemClaim) or,
+    ``line[44:0], write``                               with ``write``, a coverage check (MemWrite)
+    ``m_hop_valid, tracker, result[1:0]``         out   exactly one result per operation, in operation
+                                                        order: GRANTED (presence set or line covered),
+                                                        PARKED, UNCOVERED (MemWrite while trusted only)
+    ``m_wake_valid, m_wake_set``                  out   a recall of that set completed: every tracker
+                                                        parked on the set offers its operation again
+    ``m_snap_valid, recall[4:0], region[41:0]``   out   recall tracker ``recall`` took ``region`` as its
+                                                        victim
+    ``s_recall_blocked[31:0]``                    in    bit *r*: a handler tracker granted in recall
+                                                        *r*'s region (granted before or in the cycle of
+                                                        ``m_snap_valid``) has not yet handed its answer
+                                                        to the link port; high from the cycle after
+                                                        ``m_snap_valid``
+    ``tx_answers_taken[1:0]``                     in    DAT and RSP answer packets taken by the link port
+                                                        this cycle (a data packet counts at its first
+                                                        beat)
+    ``tx_answers_sent[2:0]``                      in    DAT and RSP headers in the new flit sent this
+                                                        cycle (from ``stat_tx_headers``)
+    ``m_recall_valid/ready, header[127:0]``       out   Recall on SNP, offered only once the tracker is
+                                                        unblocked and every answer taken before that
+                                                        has been sent in a flit
+    ``s_recall_ack_valid, tag[4:0]``              in    RecallAck, always taken
+    ``s_flush_done_valid``                        in    DeviceFlushDone, always taken
+    ``s_drain_valid/ready, first[41:0],``         in    maintenance: recall every entry whose region is
+    ``limit[42:0]``                                     in [first, limit)
+    ``m_drain_done``                              out   pulse: the walk is over and no entry of the range
+                                                        is valid or recalling
+    ``filter_trusted``                            out   level
+    ``filter_valid_count[13:0]``,                 out   statistics: entries valid or recalling, busy
+    ``recalls_in_flight[5:0]``, pulses                  recall trackers; pulses for a recall started,
+    ``stat_recall``, ``stat_recall_done``,              a RecallAck taken, a set queued for a tracker, a
+    ``stat_victim_wait``, ``stat_parked``               PARKED result
+    ``evt_protocol_error``                        out   pulse: RecallAck with no recall outstanding
+    ============================================  ====  ==================================================
 
     The set of a line is bits ``[3 +: log2(ENTRIES/8)]`` of the line address
     (the low bits of its region number), and ``m_wake_set`` has that width.

@@ -43,7 +43,7 @@ $(2)/Vtop: FORCE
 	@printf '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' $($(1)_TOP) > $(2)/public.vlt
 	@echo "verilate $($(1)_TOP) for $(1)"
 	@start=$$$$(date +%s); \
-		$(VERILATOR) $$(VTEST_FLAGS) -Mdir $(2) --top-module $($(1)_TOP) $(2)/public.vlt \
+		$(VERILATOR) $$(VTEST_FLAGS) -Mdir $(2) --top-module $($(1)_TOP) $(2)/public.vlt dv/vtest_public.vlt \
 		+define+RK_VTEST_TOP=$($(1)_TOP) dv/rk_vtest_start.sv \
 		$(call vtest_unique,$(call vtest_flatten,rtl/checkers.f $($(1)_FILES))) $$(VTEST_COCOTB_MAIN) > $(2)/build.log 2>&1; \
 		rc=$$$$?; echo $$$$(( $$$$(date +%s) - start )) > $(2)/build.seconds; \
@@ -78,7 +78,7 @@ $(foreach group,$(TEST_GROUPS),$(eval $(call vtest_group_rules,$(group))))
 $(foreach group,$(TEST_GROUPS),$(if $(filter $(VTEST)/model/$(group),$($(group)_VMODEL)),\
 	$(eval $(call vtest_model_rule,$(group),$($(group)_VMODEL)))))
 
-.PHONY: vtest coverage-report FORCE
+.PHONY: vtest coverage-report coverage FORCE
 FORCE:
 
 vtest: $(addprefix vrun-,$(TEST_GROUPS))
@@ -97,3 +97,7 @@ coverage-report:
 	@$(VERILATOR_COVERAGE) --write-info $(VTEST)/coverage.info $(VTEST)/coverage.dat
 	@$(PYTHON) dv/scripts/coverage_units.py $(VTEST)/coverage.dat \
 		--units dv/coverage/units.txt --exclusions dv/coverage/exclusions.txt --holes $(VTEST)/coverage_holes.txt
+
+# Every group under Verilator, then the report, which fails below the target
+coverage: vtest
+	@$(MAKE) --no-print-directory coverage-report

@@ -1,10 +1,12 @@
 """Host-request handler tests through the device agent, with a 64-entry filter."""
 
 import cocotb
+from cocotbext.apb import ApbBus, ApbMaster
 
 import handler_cover
 from handler_env import HandlerEnv, TestbenchError
 from model import defs
+from model.regs import Registers
 
 SETS = 8
 
@@ -206,3 +208,76 @@ async def parked_read_sees_later_write(dut):
     env.hold_acks = False
     await env.settle()
     env.finish("parked_read_sees_later_write")
+
+
+DEVICE_COUNTERS = ("CNT_READS", "CNT_READS_MERGED", "CNT_FOLLOWUPS", "CNT_READ_REQS", "CNT_SECTORS_REQ",
+                   "CNT_SECTORS_RX", "CNT_SECTORS_DISCARDED", "CNT_WRITES", "FILTER_VALID", "FILTER_HIGH",
+                   "CNT_RECALLS", "CNT_RECALLS_DONE", "RECALLS_IN_FLIGHT", "CNT_VICTIM_WAITS", "CNT_HOST_REQS",
+                   "CNT_HOST_PARKED")
+SHADOW_OFFSET = 0x200
+
+
+async def check_counters(regs, expected, when):
+    wrong = []
+    for name in DEVICE_COUNTERS:
+        value = await regs.read(name)
+        if value != expected.get(name, 0):
+            wrong.append(f"{name} {value} (expected {expected.get(name, 0)})")
+        shadow = await regs.apb.read(regs.offset(name) + SHADOW_OFFSET)
+        shadow = int.from_bytes(shadow, "little") if isinstance(shadow, (bytes, bytearray)) else int(shadow)
+        if shadow:
+            wrong.append(f"{name} shadow {shadow} before any snapshot")
+    if wrong:
+        raise TestbenchError(f"{when}: " + ", ".join(wrong))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def counters_from_reset(dut):
+    """Device counters read zero after bring-up, then count exactly the host requests sent, with no
+    CNT_CONTROL write at any point."""
+    env = await started(dut)
+    regs = Registers(ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk))
+    trusted = regs.field("STATUS_FILTER_TRUSTED", 1 << 1)
+    for _ in range(100):
+        if await regs.read("STATUS") & trusted:
+            break
+    else:
+        raise TestbenchError("STATUS.FILTER_TRUSTED still clear after DeviceFlushDone")
+
+    # Before any traffic
+    await check_counters(regs, {}, "after bring-up")
+
+    # Reads and claims of 12 regions, at most two per set, so nothing parks or recalls
+    regions = [0x9000 + index for index in range(12)]
+    lines = [region_line(region, env.rng.randrange(8)) for region in regions]
+    for index, line in enumerate(lines):
+        env.read(line)
+        if index % 3 == 0:
+            env.claim(line)
+        if index % 4 == 1:
+            env.read(region_line(line >> 3, (line + 3) & 7))
+    await env.settle()
+
+    # Writes only to lines the reads made present, then more of each
+    for line in lines[:8]:
+        env.write(line, env.rng.choice((0xFF, 0x3C)))
+    for line in lines[6:]:
+        env.claim(line)
+        env.write(line)
+    await env.settle()
+
+    if env.recall_log:
+        raise TestbenchError(f"{len(env.recall_log)} recalls with only {len(regions)} regions in use")
+    answered = [request for request in env.requests if request.answered >= 0]
+    if len(answered) != len(env.requests):
+        raise TestbenchError(f"{len(env.requests) - len(answered)} requests never answered")
+    inserted = {request.line >> 3 for request in answered if request.kind in ("rd", "claim")}
+    expected = {
+        "CNT_HOST_REQS": len(answered),
+        "FILTER_VALID": len(inserted),
+        "FILTER_HIGH": len(inserted),
+    }
+    await check_counters(regs, expected, "after traffic")
+    counts = {kind: sum(1 for request in answered if request.kind == kind) for kind in ("rd", "claim", "wr")}
+    dut._log.info(f"counters match {counts} over {len(inserted)} regions")
+    env.finish("counters_from_reset")

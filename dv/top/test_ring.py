@@ -446,3 +446,86 @@ async def device_reset_mid_flush(dut):
     await reads.task
     await env.drain(limit=40000)
     env.finish("device_reset_mid_flush")
+
+
+async def wait_stopped(env, ring, index, limit=20000, poll=16):
+    for _ in range(limit // poll):
+        if await ring.regs.read("RING_CONTROL") & ring.stopped_bit:
+            return
+        await env.wait_cycles(poll)
+    raise AssertionError(f"ring not stopped at command {index} within {limit} cycles "
+                         f"(RING_DONE {await ring.done_index()}; {env.summary()})")
+
+
+async def check_ring_idle(ring, done, irq_bits, when):
+    """RING_DONE, RING_HEAD, RING_ERROR and the two ring interrupt bits once the ring has gone idle."""
+    head = await ring.regs.read("RING_HEAD") & 0xFFFF
+    error = await ring.regs.read("RING_ERROR")
+    status = await ring.regs.read("IRQ_STATUS") & (ring.complete_bit | ring.error_bit)
+    control = await ring.regs.read("RING_CONTROL")
+    got = (await ring.done_index(), head, error >> 31, status, control & ring.stopped_bit)
+    expected = (done % ring.size, done % ring.size, 0, irq_bits, 0)
+    assert got == expected, (f"{when}: RING_DONE, RING_HEAD, RING_ERROR valid, IRQ_STATUS ring bits and "
+                             f"STOPPED are {got}, expected {expected}")
+
+
+async def check_stop(env, ring, index, irq_bits, when):
+    await wait_stopped(env, ring, index)
+    await expect_stopped(env, ring, index, defs.RING_ERR_MALFORMED)
+    status = await ring.regs.read("IRQ_STATUS") & (ring.complete_bit | ring.error_bit)
+    assert status == irq_bits | ring.error_bit, \
+        f"{when}: IRQ_STATUS ring bits {status:#x}, expected {irq_bits | ring.error_bit:#x}"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ring_line_published_in_parts(dut):
+    """The commands of one ring line are published at different times: one command alone, then the next
+    two together, starting at an even index, at an odd index and across the wrap. Every slot first holds
+    a malformed filler, so a command taken from an old copy of its line stops the ring at the wrong index."""
+    env = Loopback(dut)
+    await env.start()
+    ring = await start_ring(env, log_size=3)
+    filler = command(7)
+    reserved_bit = command(defs.CMD_FENCE, reserved=1 << 100)
+    complete = ring.complete_bit
+    for index in range(ring.size):
+        await ring.store(index, filler)
+
+    # Command 0 alone, then 1 and 2
+    await ring.post(fence(irq=True))
+    await ring.wait_done(1)
+    await check_ring_idle(ring, 1, complete, "command 0 alone")
+    await ring.clear_irq()
+    await ring.post(fence(irq=False), reserved_bit)
+    await check_stop(env, ring, 2, 0, "commands 1 and 2")
+    await ring.store(2, fence(irq=True))
+    await restart(env, ring)
+    await ring.wait_done(3)
+    await check_ring_idle(ring, 3, complete, "command 2 after RESTART")
+    await ring.clear_irq()
+
+    # Command 3 alone, then 4 and 5
+    await ring.post(fence(irq=False))
+    await ring.wait_done(4)
+    await check_ring_idle(ring, 4, 0, "command 3 alone")
+    await ring.post(fence(irq=True), reserved_bit)
+    await check_stop(env, ring, 5, complete, "commands 4 and 5")
+    await ring.store(5, fence(irq=False))
+    await restart(env, ring)
+    await ring.wait_done(6)
+    await check_ring_idle(ring, 6, 0, "command 5 after RESTART")
+
+    # Command 6 alone, then 7 and 0 across the wrap, slot 0 still holding its old FENCE until rewritten
+    await ring.post(fence(irq=False))
+    await ring.wait_done(7)
+    await check_ring_idle(ring, 7, 0, "command 6 alone")
+    await ring.post(fence(irq=True), filler)
+    await check_stop(env, ring, 0, complete, "commands 7 and 0")
+    await ring.store(0, fence(irq=False))
+    await restart(env, ring)
+    await ring.wait_done(1)
+    await check_ring_idle(ring, 1, 0, "command 0 after RESTART")
+
+    env.coverage.ring_event("malformed")
+    env.coverage.ring_event("wrap_around")
+    env.finish("ring_line_published_in_parts")

@@ -368,6 +368,10 @@ group                test                                       checks
                      ``device_reset_mid_flush``                 device reset while a flush waits on reads,
                                                                 accesses in the first cycle after it, ring
                                                                 disabled and cleared, a new flush completes
+                     ``ring_line_published_in_parts``           a command published alone, then the next two,
+                                                                from indices 0, 3 and 6 (over the wrap), with
+                                                                the second of each pair malformed, so the ring
+                                                                must stop at its own index
 ``top_corners``      ``victim_being_written_back``              a full set whose lines are dirty in CPU caches
                                                                 and being evicted (MemWr) when a ninth region
                                                                 makes the device recall
@@ -2034,6 +2038,9 @@ group          test                                      checks
 \              ``parked_read_sees_later_write``          a MemWrite of a line whose MemRead is
                                                          parked behind a recall is performed first,
                                                          and the MemRead returns its data, four times
+\              ``counters_from_reset``                   device counters are zero after bring-up and
+                                                         then equal the requests and regions sent,
+                                                         with no CNT_CONTROL write
 =============  ========================================  ==========================================
 
 Cover point ``handler.event`` records GDDR reads and writes, MemError and

@@ -258,7 +258,8 @@ async def counters_from_reset(dut):
             env.read(region_line(line >> 3, (line + 3) & 7))
     await env.settle()
 
-    # Writes only to lines the reads made present, then more of each
+    # We write only lines the reads made present, because a MemWrite to a line the trusted filter does
+    # not cover is logged as a protocol error
     for line in lines[:8]:
         env.write(line, env.rng.choice((0xFF, 0x3C)))
     for line in lines[6:]:

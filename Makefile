@@ -189,8 +189,9 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call unit_layout_rules,$(unit))))
 
 # Synthesis of one unit alone at full size, with the library and SDC of the
 # layouts, for timing a unit apart from the rest of its build
-SYNTH_UNITS := $(PNR_UNITS) rk_coalescer rk_host_handler rk_maint rk_mem_arb rk_proxy
+SYNTH_UNITS := $(PNR_UNITS) rk_coalescer rk_distributor rk_host_handler rk_maint rk_mem_arb rk_proxy
 rk_coalescer_LIST := device_agent
+rk_distributor_LIST := device_agent
 rk_host_handler_LIST := device_agent
 rk_maint_LIST := device_agent
 rk_mem_arb_LIST := device_agent

@@ -6,12 +6,16 @@
 // walk over the table then aborts the marked ones while new traffic goes on.
 `include "rk_defs.vh"
 
-module rk_coalescer (
+module rk_coalescer #(
+    parameter MSHRS = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS,
+    parameter AXI_ID_W = `RK_AXI_ID_W
+) (
     input wire clk,
     input wire rst_n,
 
     // AXI AR
-    input  wire [   `RK_AXI_ID_W-1:0] s_axi_arid,
+    input  wire [       AXI_ID_W-1:0] s_axi_arid,
     input  wire [ `RK_AXI_ADDR_W-1:0] s_axi_araddr,
     input  wire [  `RK_AXI_LEN_W-1:0] s_axi_arlen,
     input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_arsize,
@@ -20,7 +24,7 @@ module rk_coalescer (
     output wire                       s_axi_arready,
 
     // AXI AW
-    input  wire [   `RK_AXI_ID_W-1:0] s_axi_awid,
+    input  wire [       AXI_ID_W-1:0] s_axi_awid,
     input  wire [ `RK_AXI_ADDR_W-1:0] s_axi_awaddr,
     input  wire [  `RK_AXI_LEN_W-1:0] s_axi_awlen,
     input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_awsize,
@@ -60,10 +64,10 @@ module rk_coalescer (
 
     // Waiters to the distributor
     output wire                         wt_valid,
-    output wire [     `RK_WAITER_W-1:0] wt_waiter,
+    output wire [  $clog2(WAITERS)-1:0] wt_waiter,
     output wire                         wt_write,
-    output wire [       `RK_MSHR_W-1:0] wt_mshr,
-    output wire [     `RK_AXI_ID_W-1:0] wt_id,
+    output wire [    $clog2(MSHRS)-1:0] wt_mshr,
+    output wire [         AXI_ID_W-1:0] wt_id,
     output wire [       `RK_MASK_W-1:0] wt_sectors,
     output wire [`RK_LINE_OFFSET_W-1:0] wt_addr,
     output wire [    `RK_AXI_LEN_W-1:0] wt_len,
@@ -72,42 +76,42 @@ module rk_coalescer (
     output wire                         wt_error,
 
     // Answers and service from the distributor
-    input  wire                    ans_valid,
-    input  wire [  `RK_MSHR_W-1:0] ans_mshr,
-    input  wire [  `RK_MASK_W-1:0] ans_mask,
-    input  wire                    ans_error,
-    input  wire                    wdone_valid,
-    input  wire [  `RK_MSHR_W-1:0] wdone_mshr,
-    input  wire                    wdone_error,
-    input  wire                    srv_valid,
-    input  wire [`RK_WAITER_W-1:0] srv_waiter,
-    input  wire [  `RK_MSHR_W-1:0] srv_mshr,
-    input  wire                    srv_write,
-    output wire                    abort_valid,
-    output wire [  `RK_MSHR_W-1:0] abort_mshr,
+    input  wire                       ans_valid,
+    input  wire [  $clog2(MSHRS)-1:0] ans_mshr,
+    input  wire [     `RK_MASK_W-1:0] ans_mask,
+    input  wire                       ans_error,
+    input  wire                       wdone_valid,
+    input  wire [  $clog2(MSHRS)-1:0] wdone_mshr,
+    input  wire                       wdone_error,
+    input  wire                       srv_valid,
+    input  wire [$clog2(WAITERS)-1:0] srv_waiter,
+    input  wire [  $clog2(MSHRS)-1:0] srv_mshr,
+    input  wire                       srv_write,
+    output wire                       abort_valid,
+    output wire [  $clog2(MSHRS)-1:0] abort_mshr,
 
     // Statistics
-    output wire                stat_read,
-    output wire                stat_read_merged,
-    output wire                stat_followup,
-    output wire                stat_write,
-    output wire [         3:0] stat_sectors_discarded,
-    output wire [`RK_MSHR_W:0] mshr_count
+    output wire                   stat_read,
+    output wire                   stat_read_merged,
+    output wire                   stat_followup,
+    output wire                   stat_write,
+    output wire [            3:0] stat_sectors_discarded,
+    output wire [$clog2(MSHRS):0] mshr_count
 );
 
-  localparam INDEX_W = `RK_MSHR_W;
+  localparam INDEX_W = $clog2(MSHRS);
   localparam MASK_W = `RK_MASK_W;
   localparam LINE_W = `RK_LINE_ADDR_W;
   localparam OFFSET_W = `RK_LINE_OFFSET_W;
-  localparam ID_W = `RK_AXI_ID_W;
+  localparam ID_W = AXI_ID_W;
   localparam LEN_W = `RK_AXI_LEN_W;
   localparam SIZE_W = `RK_AXI_SIZE_W;
   localparam BURST_W = `RK_AXI_BURST_W;
-  localparam WAITER_W = `RK_WAITER_W;
+  localparam WAITER_W = $clog2(WAITERS);
   localparam MSHR_COUNT_W = INDEX_W + 1;
   localparam WAITER_COUNT_W = WAITER_W + 1;
-  localparam [MSHR_COUNT_W-1:0] ALL_MSHRS = `RK_MSHRS;
-  localparam integer LAST_MSHR_VALUE = `RK_MSHRS - 1;
+  localparam [MSHR_COUNT_W-1:0] ALL_MSHRS = MSHRS;
+  localparam integer LAST_MSHR_VALUE = MSHRS - 1;
   localparam [INDEX_W-1:0] LAST_MSHR = LAST_MSHR_VALUE[INDEX_W-1:0];
   localparam DRAIN_W = 4;
   localparam [DRAIN_W-1:0] DRAIN_CYCLES = 15;
@@ -115,11 +119,11 @@ module rk_coalescer (
   localparam [SETTLE_W-1:0] SETTLE_CYCLES = 5;
 
   // Table ports
-  wire [     `RK_MSHRS-1:0] open_match;
-  wire [     `RK_MSHRS-1:0] write_match;
-  wire [     `RK_MSHRS-1:0] valid_vector;
-  wire [     `RK_MSHRS-1:0] issue_ready;
-  wire [     `RK_MSHRS-1:0] retire_vector;
+  wire [         MSHRS-1:0] open_match;
+  wire [         MSHRS-1:0] write_match;
+  wire [         MSHRS-1:0] valid_vector;
+  wire [         MSHRS-1:0] issue_ready;
+  wire [         MSHRS-1:0] retire_vector;
   wire                      open_valid;
   wire                      open_open;
   wire                      open_has_waiter;
@@ -267,13 +271,13 @@ module rk_coalescer (
   // taken. A read taken in the flush's own cycle writes the table three cycles
   // later, and its mark reaches flush_marked_any_reg two cycles after that, so
   // drained waits SETTLE_CYCLES before it trusts the marks.
-  reg                  flush_active_reg;
-  reg  [   LINE_W-1:0] flush_line_reg;
-  reg                  flush_size_reg;
-  reg  [ SETTLE_W-1:0] settle_reg;
-  reg                  flush_marked_any_reg;
-  wire [`RK_MSHRS-1:0] flush_marked;
-  wire                 flush_take;
+  reg                 flush_active_reg;
+  reg  [  LINE_W-1:0] flush_line_reg;
+  reg                 flush_size_reg;
+  reg  [SETTLE_W-1:0] settle_reg;
+  reg                 flush_marked_any_reg;
+  wire [   MSHRS-1:0] flush_marked;
+  wire                flush_take;
 
   assign s_flush_ready = intake_enable && !flush_active_reg;
   assign flush_take = s_flush_valid && s_flush_ready;
@@ -306,7 +310,11 @@ module rk_coalescer (
   assign m_flush_drained = flush_active_reg && (settle_reg == {SETTLE_W{1'b0}}) &&
       !flush_marked_any_reg;
 
-  rk_coalescer_intake u_intake (
+  rk_coalescer_intake #(
+      .MSHRS(MSHRS),
+      .WAITERS(WAITERS),
+      .AXI_ID_W(AXI_ID_W)
+  ) u_intake (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axi_arid   (s_axi_arid),
@@ -347,7 +355,11 @@ module rk_coalescer (
       .in_burst     (in_burst)
   );
 
-  rk_coalescer_pipeline u_pipeline (
+  rk_coalescer_pipeline #(
+      .MSHRS(MSHRS),
+      .WAITERS(WAITERS),
+      .AXI_ID_W(AXI_ID_W)
+  ) u_pipeline (
       .clk                 (clk),
       .rst_n               (rst_n),
       .link_down           (link_down),
@@ -415,7 +427,10 @@ module rk_coalescer (
       .wt_error            (wt_error)
   );
 
-  rk_coalescer_slots u_slots (
+  rk_coalescer_slots #(
+      .MSHRS  (MSHRS),
+      .WAITERS(WAITERS)
+  ) u_slots (
       .clk          (clk),
       .rst_n        (rst_n),
       .valid_vector (valid_vector),
@@ -461,7 +476,10 @@ module rk_coalescer (
   end
 
   // MSHR table
-  rk_mshr_table u_table (
+  rk_mshr_table #(
+      .MSHRS  (MSHRS),
+      .WAITERS(WAITERS)
+  ) u_table (
       .clk             (clk),
       .rst_n           (rst_n),
       .lookup_line     (in_line),
@@ -529,7 +547,9 @@ module rk_coalescer (
   );
 
   // ReadSectors issue
-  rk_req_issue u_req_issue (
+  rk_req_issue #(
+      .MSHRS(MSHRS)
+  ) u_req_issue (
       .clk          (clk),
       .rst_n        (rst_n),
       .enable       (issue_enable),
@@ -548,7 +568,9 @@ module rk_coalescer (
   );
 
   // Write data and WriteSectors
-  rk_write_buffer u_write_buffer (
+  rk_write_buffer #(
+      .MSHRS(MSHRS)
+  ) u_write_buffer (
       .clk          (clk),
       .rst_n        (rst_n),
       .intake_enable(intake_enable),

@@ -9,13 +9,16 @@
 `include "rk_defs.vh"
 
 module rk_coalescer_intake #(
-    parameter AW_QUEUE_DEPTH = 4
+    parameter AW_QUEUE_DEPTH = 4,
+    parameter MSHRS = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS,
+    parameter AXI_ID_W = `RK_AXI_ID_W
 ) (
     input wire clk,
     input wire rst_n,
 
     // AXI AR
-    input  wire [   `RK_AXI_ID_W-1:0] s_axi_arid,
+    input  wire [       AXI_ID_W-1:0] s_axi_arid,
     input  wire [ `RK_AXI_ADDR_W-1:0] s_axi_araddr,
     input  wire [  `RK_AXI_LEN_W-1:0] s_axi_arlen,
     input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_arsize,
@@ -24,7 +27,7 @@ module rk_coalescer_intake #(
     output wire                       s_axi_arready,
 
     // AXI AW
-    input  wire [   `RK_AXI_ID_W-1:0] s_axi_awid,
+    input  wire [       AXI_ID_W-1:0] s_axi_awid,
     input  wire [ `RK_AXI_ADDR_W-1:0] s_axi_awaddr,
     input  wire [  `RK_AXI_LEN_W-1:0] s_axi_awlen,
     input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_awsize,
@@ -43,10 +46,10 @@ module rk_coalescer_intake #(
     input wire                       flush_size,
 
     // Operations in flight and free resources
-    input wire                  b_valid,
-    input wire                  c_valid,
-    input wire [  `RK_MSHR_W:0] mshr_free,
-    input wire [`RK_WAITER_W:0] waiter_free,
+    input wire                     b_valid,
+    input wire                     c_valid,
+    input wire [  $clog2(MSHRS):0] mshr_free,
+    input wire [$clog2(WAITERS):0] waiter_free,
 
     output wire enable,
     output wire ar_take,
@@ -56,7 +59,7 @@ module rk_coalescer_intake #(
     output wire                         in_valid,
     output wire                         in_write,
     output wire                         in_down,
-    output wire [     `RK_AXI_ID_W-1:0] in_id,
+    output wire [         AXI_ID_W-1:0] in_id,
     output wire [  `RK_LINE_ADDR_W-1:0] in_line,
     output wire [`RK_LINE_OFFSET_W-1:0] in_offset,
     output wire [    `RK_AXI_LEN_W-1:0] in_len,
@@ -68,12 +71,12 @@ module rk_coalescer_intake #(
   localparam ADDR_W = `RK_AXI_ADDR_W;
   localparam LINE_W = `RK_LINE_ADDR_W;
   localparam OFFSET_W = `RK_LINE_OFFSET_W;
-  localparam ID_W = `RK_AXI_ID_W;
+  localparam ID_W = AXI_ID_W;
   localparam LEN_W = `RK_AXI_LEN_W;
   localparam SIZE_W = `RK_AXI_SIZE_W;
   localparam BURST_W = `RK_AXI_BURST_W;
-  localparam MSHR_COUNT_W = `RK_MSHR_W + 1;
-  localparam WAITER_COUNT_W = `RK_WAITER_W + 1;
+  localparam MSHR_COUNT_W = $clog2(MSHRS) + 1;
+  localparam WAITER_COUNT_W = $clog2(WAITERS) + 1;
   localparam POINTER_W = (AW_QUEUE_DEPTH > 1) ? $clog2(AW_QUEUE_DEPTH) : 1;
   localparam QUEUE_COUNT_W = $clog2(AW_QUEUE_DEPTH + 1);
   localparam PAGE_LINES_W = `RK_PAGE_OFFSET_W - OFFSET_W;

@@ -7,7 +7,11 @@
 // The waiter goes to the distributor from a register the cycle after stage 3.
 `include "rk_defs.vh"
 
-module rk_coalescer_pipeline (
+module rk_coalescer_pipeline #(
+    parameter MSHRS = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS,
+    parameter AXI_ID_W = `RK_AXI_ID_W
+) (
     input wire                     clk,
     input wire                     rst_n,
     input wire                     link_down,
@@ -17,7 +21,7 @@ module rk_coalescer_pipeline (
     input wire                         in_valid,
     input wire                         in_write,
     input wire                         in_down,
-    input wire [     `RK_AXI_ID_W-1:0] in_id,
+    input wire [         AXI_ID_W-1:0] in_id,
     input wire [  `RK_LINE_ADDR_W-1:0] in_line,
     input wire [`RK_LINE_OFFSET_W-1:0] in_offset,
     input wire [    `RK_AXI_LEN_W-1:0] in_len,
@@ -25,9 +29,9 @@ module rk_coalescer_pipeline (
     input wire [  `RK_AXI_BURST_W-1:0] in_burst,
 
     // MSHR table
-    input wire [ `RK_MSHRS-1:0] open_match,
-    input wire [ `RK_MSHRS-1:0] write_match,
-    input wire [ `RK_MSHRS-1:0] valid_vector,
+    input wire [     MSHRS-1:0] open_match,
+    input wire [     MSHRS-1:0] write_match,
+    input wire [     MSHRS-1:0] valid_vector,
     input wire                  open_valid,
     input wire                  open_open,
     input wire                  open_has_waiter,
@@ -40,19 +44,19 @@ module rk_coalescer_pipeline (
     input wire                  write_done,
 
     // Issue, answers and the link-down walk
-    input wire                  pick_valid,
-    input wire [`RK_MSHR_W-1:0] pick_index,
-    input wire                  ans_valid,
-    input wire [`RK_MSHR_W-1:0] ans_mshr,
-    input wire [`RK_MASK_W-1:0] ans_mask,
-    input wire                  wdone_valid,
-    input wire [`RK_MSHR_W-1:0] wdone_mshr,
-    input wire                  abort_now,
-    input wire [`RK_MSHR_W-1:0] walk_index,
+    input wire                     pick_valid,
+    input wire [$clog2(MSHRS)-1:0] pick_index,
+    input wire                     ans_valid,
+    input wire [$clog2(MSHRS)-1:0] ans_mshr,
+    input wire [   `RK_MASK_W-1:0] ans_mask,
+    input wire                     wdone_valid,
+    input wire [$clog2(MSHRS)-1:0] wdone_mshr,
+    input wire                     abort_now,
+    input wire [$clog2(MSHRS)-1:0] walk_index,
 
     // Free MSHR and waiter slot
-    input wire [  `RK_MSHR_W-1:0] alloc_index,
-    input wire [`RK_WAITER_W-1:0] waiter_slot,
+    input wire [  $clog2(MSHRS)-1:0] alloc_index,
+    input wire [$clog2(WAITERS)-1:0] waiter_slot,
 
     // Stages in flight and stage 3 results
     output wire                       b_valid,
@@ -62,8 +66,8 @@ module rk_coalescer_pipeline (
     output wire [`RK_LINE_ADDR_W-1:0] c_line,
     output wire [     `RK_MASK_W-1:0] c_need,
     output wire [     `RK_MASK_W-1:0] c_round,
-    output reg  [     `RK_MSHR_W-1:0] resolved_open_index,
-    output reg  [     `RK_MSHR_W-1:0] resolved_write_index,
+    output reg  [  $clog2(MSHRS)-1:0] resolved_open_index,
+    output reg  [  $clog2(MSHRS)-1:0] resolved_write_index,
     output wire                       op_read,
     output wire                       op_write,
     output wire                       open_ok,
@@ -75,10 +79,10 @@ module rk_coalescer_pipeline (
 
     // Waiters to the distributor
     output wire                         wt_valid,
-    output wire [     `RK_WAITER_W-1:0] wt_waiter,
+    output wire [  $clog2(WAITERS)-1:0] wt_waiter,
     output wire                         wt_write,
-    output wire [       `RK_MSHR_W-1:0] wt_mshr,
-    output wire [     `RK_AXI_ID_W-1:0] wt_id,
+    output wire [    $clog2(MSHRS)-1:0] wt_mshr,
+    output wire [         AXI_ID_W-1:0] wt_id,
     output wire [       `RK_MASK_W-1:0] wt_sectors,
     output wire [`RK_LINE_OFFSET_W-1:0] wt_addr,
     output wire [    `RK_AXI_LEN_W-1:0] wt_len,
@@ -87,16 +91,15 @@ module rk_coalescer_pipeline (
     output wire                         wt_error
 );
 
-  localparam MSHRS = `RK_MSHRS;
-  localparam INDEX_W = `RK_MSHR_W;
+  localparam INDEX_W = $clog2(MSHRS);
   localparam MASK_W = `RK_MASK_W;
   localparam LINE_W = `RK_LINE_ADDR_W;
   localparam OFFSET_W = `RK_LINE_OFFSET_W;
-  localparam ID_W = `RK_AXI_ID_W;
+  localparam ID_W = AXI_ID_W;
   localparam LEN_W = `RK_AXI_LEN_W;
   localparam SIZE_W = `RK_AXI_SIZE_W;
   localparam BURST_W = `RK_AXI_BURST_W;
-  localparam WAITER_W = `RK_WAITER_W;
+  localparam WAITER_W = $clog2(WAITERS);
 
   // Index of a one-hot MSHR vector
   function [INDEX_W-1:0] onehot_index(input [MSHRS-1:0] vector);

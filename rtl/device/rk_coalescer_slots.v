@@ -7,13 +7,16 @@
 // fresh slots and then from a queue of slots the distributor has served.
 `include "rk_defs.vh"
 
-module rk_coalescer_slots (
+module rk_coalescer_slots #(
+    parameter MSHRS   = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS
+) (
     input wire clk,
     input wire rst_n,
 
     // MSHR table
-    input wire [`RK_MSHRS-1:0] valid_vector,
-    input wire [`RK_MSHRS-1:0] retire_vector,
+    input wire [MSHRS-1:0] valid_vector,
+    input wire [MSHRS-1:0] retire_vector,
 
     // Stage 3
     input wire alloc,
@@ -21,22 +24,20 @@ module rk_coalescer_slots (
     input wire c_fail,
 
     // Service from the distributor
-    input wire                    srv_valid,
-    input wire [`RK_WAITER_W-1:0] srv_waiter,
-    input wire [  `RK_MSHR_W-1:0] srv_mshr,
+    input wire                       srv_valid,
+    input wire [$clog2(WAITERS)-1:0] srv_waiter,
+    input wire [  $clog2(MSHRS)-1:0] srv_mshr,
 
-    output wire [  `RK_MSHR_W-1:0] alloc_index,
-    output wire [`RK_WAITER_W-1:0] waiter_slot,
-    output wire                    serve_valid,
-    output wire [  `RK_MSHR_W-1:0] serve_index,
-    output wire [    `RK_MSHR_W:0] mshr_free,
-    output wire [  `RK_WAITER_W:0] waiter_free
+    output wire [  $clog2(MSHRS)-1:0] alloc_index,
+    output wire [$clog2(WAITERS)-1:0] waiter_slot,
+    output wire                       serve_valid,
+    output wire [  $clog2(MSHRS)-1:0] serve_index,
+    output wire [    $clog2(MSHRS):0] mshr_free,
+    output wire [  $clog2(WAITERS):0] waiter_free
 );
 
-  localparam MSHRS = `RK_MSHRS;
-  localparam INDEX_W = `RK_MSHR_W;
-  localparam WAITERS = `RK_WAITERS;
-  localparam WAITER_W = `RK_WAITER_W;
+  localparam INDEX_W = $clog2(MSHRS);
+  localparam WAITER_W = $clog2(WAITERS);
   localparam MSHR_COUNT_W = INDEX_W + 1;
   localparam WAITER_COUNT_W = WAITER_W + 1;
   localparam GROUPS = 16;

@@ -12,13 +12,23 @@
 module rk_device_agent #(
     parameter FILTER_ENTRIES      = `RK_FILTER_ENTRIES,
     parameter HOST_TRACKERS       = `RK_HOST_TRACKERS,
-    parameter HOST_WRITE_TRACKERS = `RK_HOST_WRITE_TRACKERS
+    parameter HOST_WRITE_TRACKERS = `RK_HOST_WRITE_TRACKERS,
+    parameter MSHRS               = `RK_MSHRS,
+    parameter WAITERS             = `RK_WAITERS,
+    parameter AXI_ID_W            = `RK_AXI_ID_W,
+    parameter RECALL_TRACKERS     = `RK_RECALL_TRACKERS,
+    parameter REPLAY_DEPTH        = `RK_REPLAY_DEPTH,
+    parameter REQ_RX_DEPTH        = `RK_RX_DEPTH_REQ,
+    parameter WRT_RX_DEPTH        = `RK_RX_DEPTH_WRT,
+    parameter SNP_RX_DEPTH        = `RK_RX_DEPTH_SNP,
+    parameter RSP_RX_DEPTH        = `RK_RX_DEPTH_RSP,
+    parameter DAT_RX_DEPTH        = `RK_RX_DEPTH_DAT
 ) (
     input wire clk,
     input wire rst_n,
 
     // GPU AXI4 slave
-    input  wire [   `RK_AXI_ID_W-1:0] s_axi_awid,
+    input  wire [       AXI_ID_W-1:0] s_axi_awid,
     input  wire [ `RK_AXI_ADDR_W-1:0] s_axi_awaddr,
     input  wire [  `RK_AXI_LEN_W-1:0] s_axi_awlen,
     input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_awsize,
@@ -33,11 +43,11 @@ module rk_device_agent #(
     input  wire                       s_axi_wlast,
     input  wire                       s_axi_wvalid,
     output wire                       s_axi_wready,
-    output wire [   `RK_AXI_ID_W-1:0] s_axi_bid,
+    output wire [       AXI_ID_W-1:0] s_axi_bid,
     output wire [ `RK_AXI_RESP_W-1:0] s_axi_bresp,
     output wire                       s_axi_bvalid,
     input  wire                       s_axi_bready,
-    input  wire [   `RK_AXI_ID_W-1:0] s_axi_arid,
+    input  wire [       AXI_ID_W-1:0] s_axi_arid,
     input  wire [ `RK_AXI_ADDR_W-1:0] s_axi_araddr,
     input  wire [  `RK_AXI_LEN_W-1:0] s_axi_arlen,
     input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_arsize,
@@ -47,7 +57,7 @@ module rk_device_agent #(
     input  wire [ `RK_AXI_PROT_W-1:0] s_axi_arprot,
     input  wire                       s_axi_arvalid,
     output wire                       s_axi_arready,
-    output wire [   `RK_AXI_ID_W-1:0] s_axi_rid,
+    output wire [       AXI_ID_W-1:0] s_axi_rid,
     output wire [ `RK_AXI_DATA_W-1:0] s_axi_rdata,
     output wire [ `RK_AXI_RESP_W-1:0] s_axi_rresp,
     output wire                       s_axi_rlast,
@@ -124,7 +134,32 @@ module rk_device_agent #(
   localparam FILTER_SET_W = $clog2(FILTER_ENTRIES / `RK_FILTER_WAYS);
   localparam FILTER_COUNT_W = $clog2(FILTER_ENTRIES) + 1;
   localparam RECALL_COUNT_W = `RK_RECALL_TAG_W + 1;
+  localparam FILTER_RECALL_COUNT_W = $clog2(RECALL_TRACKERS) + 1;
   localparam COUNT_W = `RK_SLOT_COUNT_W;
+
+  // Size checks
+  //
+  // The MSHR number travels in the TAG field, recall tags and the handler's
+  // blocked vector are sized for the default tracker count, and the replay
+  // window must stay below the sequence space for go-back-N.
+  generate
+    if ((MSHRS < 32) || (MSHRS != (1 << $clog2(
+            MSHRS
+        ))) || ($clog2(
+            MSHRS
+        ) >= `RK_TAG_W)) begin : g_bad_mshrs
+      $error("rk_device_agent: MSHRS must be a power of two from 32 to %0d", 1 << (`RK_TAG_W - 1));
+    end
+    if (WAITERS != (1 << $clog2(WAITERS))) begin : g_bad_waiters
+      $error("rk_device_agent: WAITERS must be a power of two");
+    end
+    if ((RECALL_TRACKERS < 2) || (RECALL_TRACKERS > `RK_RECALL_TRACKERS)) begin : g_bad_recalls
+      $error("rk_device_agent: RECALL_TRACKERS must be 2 to %0d", `RK_RECALL_TRACKERS);
+    end
+    if (REPLAY_DEPTH >= (1 << `RK_SEQ_W)) begin : g_bad_replay
+      $error("rk_device_agent: REPLAY_DEPTH must be below %0d", 1 << `RK_SEQ_W);
+    end
+  endgenerate
 
   // Ports open one cycle after reset ends
   reg active_reg;
@@ -197,7 +232,14 @@ module rk_device_agent #(
   wire [             COUNT_W-1:0] stat_data_slots_rx;
   wire [`RK_CHANNELS*COUNT_W-1:0] stat_tx_headers;
 
-  rk_link_port u_link_port (
+  rk_link_port #(
+      .REQ_RX_DEPTH(REQ_RX_DEPTH),
+      .WRT_RX_DEPTH(WRT_RX_DEPTH),
+      .SNP_RX_DEPTH(SNP_RX_DEPTH),
+      .RSP_RX_DEPTH(RSP_RX_DEPTH),
+      .DAT_RX_DEPTH(DAT_RX_DEPTH),
+      .REPLAY_DEPTH(REPLAY_DEPTH)
+  ) u_link_port (
       .clk               (clk),
       .rst_n             (rst_n),
       .m_phy_flit        (m_phy_flit),
@@ -338,7 +380,11 @@ module rk_device_agent #(
   wire stat_write;
   wire [3:0] stat_sectors_discarded;
 
-  rk_gpu_port u_gpu_port (
+  rk_gpu_port #(
+      .MSHRS(MSHRS),
+      .WAITERS(WAITERS),
+      .AXI_ID_W(AXI_ID_W)
+  ) u_gpu_port (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .s_axi_awid            (s_axi_awid),
@@ -412,39 +458,40 @@ module rk_device_agent #(
   assign s_axi_bvalid  = gpu_bvalid & active_reg;
 
   // Remote filter
-  wire                           hop_valid;
-  wire                           hop_ready;
-  wire [ `RK_HOST_TRACKER_W-1:0] hop_tracker;
-  wire [    `RK_LINE_ADDR_W-1:0] hop_line;
-  wire                           hop_write;
-  wire                           hop_result_valid;
-  wire [ `RK_HOST_TRACKER_W-1:0] hop_result_tracker;
-  wire [   `RK_HOP_RESULT_W-1:0] hop_result;
-  wire                           wake_valid;
-  wire [       FILTER_SET_W-1:0] wake_set;
-  wire                           snap_valid;
-  wire [   `RK_RECALL_TAG_W-1:0] snap_recall;
-  wire [  `RK_REGION_ADDR_W-1:0] snap_region;
-  wire [`RK_RECALL_TRACKERS-1:0] recall_blocked;
-  wire                           drain_valid;
-  wire                           drain_ready;
-  wire [  `RK_REGION_ADDR_W-1:0] drain_first;
-  wire [    `RK_REGION_ADDR_W:0] drain_limit;
-  wire                           drain_done;
-  wire                           filter_trusted;
-  wire [     FILTER_COUNT_W-1:0] filter_valid_count;
-  wire [     RECALL_COUNT_W-1:0] recalls_in_flight;
-  wire                           stat_recall;
-  wire                           stat_recall_done;
-  wire                           stat_victim_wait;
-  wire                           stat_parked;
-  wire                           filter_protocol_error;
-  wire                           lookup_ready;
+  wire                             hop_valid;
+  wire                             hop_ready;
+  wire [   `RK_HOST_TRACKER_W-1:0] hop_tracker;
+  wire [      `RK_LINE_ADDR_W-1:0] hop_line;
+  wire                             hop_write;
+  wire                             hop_result_valid;
+  wire [   `RK_HOST_TRACKER_W-1:0] hop_result_tracker;
+  wire [     `RK_HOP_RESULT_W-1:0] hop_result;
+  wire                             wake_valid;
+  wire [         FILTER_SET_W-1:0] wake_set;
+  wire                             snap_valid;
+  wire [     `RK_RECALL_TAG_W-1:0] snap_recall;
+  wire [    `RK_REGION_ADDR_W-1:0] snap_region;
+  wire [  `RK_RECALL_TRACKERS-1:0] recall_blocked;
+  wire                             drain_valid;
+  wire                             drain_ready;
+  wire [    `RK_REGION_ADDR_W-1:0] drain_first;
+  wire [      `RK_REGION_ADDR_W:0] drain_limit;
+  wire                             drain_done;
+  wire                             filter_trusted;
+  wire [       FILTER_COUNT_W-1:0] filter_valid_count;
+  wire [FILTER_RECALL_COUNT_W-1:0] filter_recalls_in_flight;
+  wire [       RECALL_COUNT_W-1:0] recalls_in_flight;
+  wire                             stat_recall;
+  wire                             stat_recall_done;
+  wire                             stat_victim_wait;
+  wire                             stat_parked;
+  wire                             filter_protocol_error;
+  wire                             lookup_ready;
 
   rk_filter #(
       .ENTRIES        (FILTER_ENTRIES),
       .HOST_TRACKERS  (HOST_TRACKERS),
-      .RECALL_TRACKERS(`RK_RECALL_TRACKERS)
+      .RECALL_TRACKERS(RECALL_TRACKERS)
   ) u_filter (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -470,7 +517,7 @@ module rk_device_agent #(
       .m_snap_valid      (snap_valid),
       .m_snap_recall     (snap_recall),
       .m_snap_region     (snap_region),
-      .s_recall_blocked  (recall_blocked),
+      .s_recall_blocked  (recall_blocked[RECALL_TRACKERS-1:0]),
       .tx_answers_taken  (tx_answers_taken),
       .tx_answers_sent   (tx_answers_sent),
       .m_recall_valid    (snp_tx_valid),
@@ -486,13 +533,16 @@ module rk_device_agent #(
       .m_drain_done      (drain_done),
       .filter_trusted    (filter_trusted),
       .filter_valid_count(filter_valid_count),
-      .recalls_in_flight (recalls_in_flight),
+      .recalls_in_flight (filter_recalls_in_flight),
       .stat_recall       (stat_recall),
       .stat_recall_done  (stat_recall_done),
       .stat_victim_wait  (stat_victim_wait),
       .stat_parked       (stat_parked),
       .evt_protocol_error(filter_protocol_error)
   );
+
+  // Zero-extended for the register block, which counts up to the default size
+  assign recalls_in_flight = filter_recalls_in_flight | {RECALL_COUNT_W{1'b0}};
 
   assign s_lookup_ready = lookup_ready & active_reg;
 

@@ -7,17 +7,21 @@
 // Every served waiter is reported back so the coalescer can free its slot.
 `include "rk_defs.vh"
 
-module rk_distributor (
+module rk_distributor #(
+    parameter MSHRS = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS,
+    parameter AXI_ID_W = `RK_AXI_ID_W
+) (
     input  wire                         clk,
     input  wire                         rst_n,
     // GPU AXI4 slave, R and B
-    output wire [     `RK_AXI_ID_W-1:0] s_axi_rid,
+    output wire [         AXI_ID_W-1:0] s_axi_rid,
     output wire [   `RK_AXI_DATA_W-1:0] s_axi_rdata,
     output wire [   `RK_AXI_RESP_W-1:0] s_axi_rresp,
     output wire                         s_axi_rlast,
     output wire                         s_axi_rvalid,
     input  wire                         s_axi_rready,
-    output wire [     `RK_AXI_ID_W-1:0] s_axi_bid,
+    output wire [         AXI_ID_W-1:0] s_axi_bid,
     output wire [   `RK_AXI_RESP_W-1:0] s_axi_bresp,
     output wire                         s_axi_bvalid,
     input  wire                         s_axi_bready,
@@ -37,10 +41,10 @@ module rk_distributor (
     input  wire                         link_down,
     // Waiters from the coalescer
     input  wire                         wt_valid,
-    input  wire [     `RK_WAITER_W-1:0] wt_waiter,
+    input  wire [  $clog2(WAITERS)-1:0] wt_waiter,
     input  wire                         wt_write,
-    input  wire [       `RK_MSHR_W-1:0] wt_mshr,
-    input  wire [     `RK_AXI_ID_W-1:0] wt_id,
+    input  wire [    $clog2(MSHRS)-1:0] wt_mshr,
+    input  wire [         AXI_ID_W-1:0] wt_id,
     input  wire [       `RK_MASK_W-1:0] wt_sectors,
     input  wire [`RK_LINE_OFFSET_W-1:0] wt_addr,
     input  wire [    `RK_AXI_LEN_W-1:0] wt_len,
@@ -48,27 +52,27 @@ module rk_distributor (
     input  wire [  `RK_AXI_BURST_W-1:0] wt_burst,
     input  wire                         wt_error,
     input  wire                         abort_valid,
-    input  wire [       `RK_MSHR_W-1:0] abort_mshr,
+    input  wire [    $clog2(MSHRS)-1:0] abort_mshr,
     // Answers and served waiters to the coalescer
     output wire                         ans_valid,
-    output wire [       `RK_MSHR_W-1:0] ans_mshr,
+    output wire [    $clog2(MSHRS)-1:0] ans_mshr,
     output wire [       `RK_MASK_W-1:0] ans_mask,
     output wire                         ans_error,
     output wire                         wdone_valid,
-    output wire [       `RK_MSHR_W-1:0] wdone_mshr,
+    output wire [    $clog2(MSHRS)-1:0] wdone_mshr,
     output wire                         wdone_error,
     output wire                         srv_valid,
-    output wire [     `RK_WAITER_W-1:0] srv_waiter,
-    output wire [       `RK_MSHR_W-1:0] srv_mshr,
+    output wire [  $clog2(WAITERS)-1:0] srv_waiter,
+    output wire [    $clog2(MSHRS)-1:0] srv_mshr,
     output wire                         srv_write
 );
 
-  localparam WAITER_W = `RK_WAITER_W;
-  localparam MSHR_W = `RK_MSHR_W;
+  localparam WAITER_W = $clog2(WAITERS);
+  localparam MSHR_W = $clog2(MSHRS);
   localparam MASK_W = `RK_MASK_W;
   localparam SECTORS = `RK_SECTORS;
   localparam SECTOR_W = `RK_SECTOR_W;
-  localparam ID_W = `RK_AXI_ID_W;
+  localparam ID_W = AXI_ID_W;
   localparam ADDR_W = `RK_LINE_OFFSET_W;
   localparam LEN_W = `RK_AXI_LEN_W;
   localparam SIZE_W = `RK_AXI_SIZE_W;
@@ -166,7 +170,9 @@ module rk_distributor (
     end
   end
 
-  rk_distributor_buffer u_buffer (
+  rk_distributor_buffer #(
+      .MSHRS(MSHRS)
+  ) u_buffer (
       .clk         (clk),
       .rst_n       (rst_n),
       .link_up     (link_up),
@@ -188,7 +194,10 @@ module rk_distributor (
       .read_data   (bank_read_data)
   );
 
-  rk_distributor_arrival u_arrival (
+  rk_distributor_arrival #(
+      .MSHRS  (MSHRS),
+      .WAITERS(WAITERS)
+  ) u_arrival (
       .clk                (clk),
       .rst_n              (rst_n),
       .beat_valid         (beat_valid),
@@ -228,7 +237,11 @@ module rk_distributor (
       .write_query_errored(write_query_errored)
   );
 
-  rk_distributor_order u_order (
+  rk_distributor_order #(
+      .MSHRS(MSHRS),
+      .WAITERS(WAITERS),
+      .AXI_ID_W(AXI_ID_W)
+  ) u_order (
       .clk              (clk),
       .rst_n            (rst_n),
       .wt_valid         (attach_valid_reg),
@@ -254,7 +267,11 @@ module rk_distributor (
       .write_push_waiter(write_push_waiter)
   );
 
-  rk_distributor_read u_read (
+  rk_distributor_read #(
+      .MSHRS(MSHRS),
+      .WAITERS(WAITERS),
+      .AXI_ID_W(AXI_ID_W)
+  ) u_read (
       .clk             (clk),
       .rst_n           (rst_n),
       .push_valid      (read_push_valid),
@@ -288,7 +305,11 @@ module rk_distributor (
       .serve_counted   (read_serve_counted)
   );
 
-  rk_distributor_write u_write (
+  rk_distributor_write #(
+      .MSHRS(MSHRS),
+      .WAITERS(WAITERS),
+      .AXI_ID_W(AXI_ID_W)
+  ) u_write (
       .clk          (clk),
       .rst_n        (rst_n),
       .push_valid   (write_push_valid),

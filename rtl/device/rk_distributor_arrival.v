@@ -10,56 +10,58 @@
 // attach, with the updates of the lookup cycle forwarded.
 `include "rk_defs.vh"
 
-module rk_distributor_arrival (
-    input  wire                  clk,
-    input  wire                  rst_n,
+module rk_distributor_arrival #(
+    parameter MSHRS   = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
     // ReadData beats as written
-    input  wire                  beat_valid,
-    input  wire [`RK_MSHR_W-1:0] beat_mshr,
-    input  wire [`RK_MASK_W-1:0] beat_sectors,
-    input  wire [`RK_MASK_W-1:0] beat_mask,
-    input  wire                  beat_error,
-    input  wire                  beat_last,
+    input  wire                     beat_valid,
+    input  wire [$clog2(MSHRS)-1:0] beat_mshr,
+    input  wire [   `RK_MASK_W-1:0] beat_sectors,
+    input  wire [   `RK_MASK_W-1:0] beat_mask,
+    input  wire                     beat_error,
+    input  wire                     beat_last,
     // ReadError and WriteDone in
-    input  wire                  s_rsp_valid,
-    output wire                  s_rsp_ready,
-    input  wire [`RK_SLOT_W-1:0] s_rsp_header,
+    input  wire                     s_rsp_valid,
+    output wire                     s_rsp_ready,
+    input  wire [   `RK_SLOT_W-1:0] s_rsp_header,
     // Coalescer side
-    input  wire                  abort_valid,
-    input  wire [`RK_MSHR_W-1:0] abort_mshr,
-    output wire                  ans_valid,
-    output wire [`RK_MSHR_W-1:0] ans_mshr,
-    output wire [`RK_MASK_W-1:0] ans_mask,
-    output wire                  ans_error,
-    output wire                  wdone_valid,
-    output wire [`RK_MSHR_W-1:0] wdone_mshr,
-    output wire                  wdone_error,
+    input  wire                     abort_valid,
+    input  wire [$clog2(MSHRS)-1:0] abort_mshr,
+    output wire                     ans_valid,
+    output wire [$clog2(MSHRS)-1:0] ans_mshr,
+    output wire [   `RK_MASK_W-1:0] ans_mask,
+    output wire                     ans_error,
+    output wire                     wdone_valid,
+    output wire [$clog2(MSHRS)-1:0] wdone_mshr,
+    output wire                     wdone_error,
     // Waiters attached and served
-    input  wire [`RK_MSHR_W-1:0] lookup_mshr,
-    input  wire                  attach_valid,
-    input  wire [`RK_MSHR_W-1:0] attach_mshr,
-    output wire [`RK_MASK_W-1:0] attach_arrived,
-    input  wire                  serve_read_valid,
-    input  wire [`RK_MSHR_W-1:0] serve_read_mshr,
-    input  wire                  serve_write_valid,
-    input  wire [`RK_MSHR_W-1:0] serve_write_mshr,
+    input  wire [$clog2(MSHRS)-1:0] lookup_mshr,
+    input  wire                     attach_valid,
+    input  wire [$clog2(MSHRS)-1:0] attach_mshr,
+    output wire [   `RK_MASK_W-1:0] attach_arrived,
+    input  wire                     serve_read_valid,
+    input  wire [$clog2(MSHRS)-1:0] serve_read_mshr,
+    input  wire                     serve_write_valid,
+    input  wire [$clog2(MSHRS)-1:0] serve_write_mshr,
     // Walk requests and lookups
-    output wire                  walk_valid,
-    output wire [`RK_MSHR_W-1:0] walk_mshr,
-    input  wire                  walk_ready,
-    input  wire [`RK_MSHR_W-1:0] check_mshr,
-    output wire [`RK_MASK_W-1:0] check_arrived,
-    input  wire [`RK_MSHR_W-1:0] read_query_mshr,
-    output wire [`RK_MASK_W-1:0] read_query_errored,
-    input  wire [`RK_MSHR_W-1:0] write_query_mshr,
-    output wire [`RK_MASK_W-1:0] write_query_errored
+    output wire                     walk_valid,
+    output wire [$clog2(MSHRS)-1:0] walk_mshr,
+    input  wire                     walk_ready,
+    input  wire [$clog2(MSHRS)-1:0] check_mshr,
+    output wire [   `RK_MASK_W-1:0] check_arrived,
+    input  wire [$clog2(MSHRS)-1:0] read_query_mshr,
+    output wire [   `RK_MASK_W-1:0] read_query_errored,
+    input  wire [$clog2(MSHRS)-1:0] write_query_mshr,
+    output wire [   `RK_MASK_W-1:0] write_query_errored
 );
 
-  localparam MSHRS = `RK_MSHRS;
-  localparam MSHR_W = `RK_MSHR_W;
+  localparam MSHR_W = $clog2(MSHRS);
   localparam MASK_W = `RK_MASK_W;
   localparam TAG_W = `RK_TAG_W;
-  localparam COUNT_W = `RK_WAITER_W + 1;
+  localparam COUNT_W = $clog2(WAITERS) + 1;
   localparam TAG_TOP = 27;
   localparam ANSWER_W = MSHR_W + MASK_W + 1;
   localparam ANSWER_DEPTH = 4;

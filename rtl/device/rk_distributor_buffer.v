@@ -9,7 +9,9 @@
 // separate read ports.
 `include "rk_defs.vh"
 
-module rk_distributor_buffer (
+module rk_distributor_buffer #(
+    parameter MSHRS = `RK_MSHRS
+) (
     input  wire                                clk,
     input  wire                                rst_n,
     input  wire                                link_up,
@@ -23,22 +25,21 @@ module rk_distributor_buffer (
     input  wire                                s_dat_last,
     // Sectors written this cycle
     output wire                                beat_valid,
-    output wire [              `RK_MSHR_W-1:0] beat_mshr,
+    output wire [           $clog2(MSHRS)-1:0] beat_mshr,
     output wire [              `RK_MASK_W-1:0] beat_sectors,
     output wire [              `RK_MASK_W-1:0] beat_mask,
     output wire                                beat_error,
     output wire                                beat_last,
     // Bank read ports
     input  wire [             `RK_SECTORS-1:0] read_enable,
-    input  wire [              `RK_MSHR_W-1:0] read_mshr,
+    input  wire [           $clog2(MSHRS)-1:0] read_mshr,
     output wire [`RK_SECTORS*`RK_SECTOR_W-1:0] read_data
 );
 
   localparam SECTORS = `RK_SECTORS;
   localparam SECTOR_W = `RK_SECTOR_W;
   localparam SECTOR_IDX_W = `RK_SECTOR_IDX_W;
-  localparam MSHRS = `RK_MSHRS;
-  localparam MSHR_W = `RK_MSHR_W;
+  localparam MSHR_W = $clog2(MSHRS);
   localparam MASK_W = `RK_MASK_W;
   localparam SLOT_IDX_W = `RK_SLOT_IDX_W;
   localparam COUNT_W = `RK_SLOT_COUNT_W;

@@ -11,44 +11,46 @@
 // beyond the walker's read of the waiter's needed sectors.
 `include "rk_defs.vh"
 
-module rk_distributor_order (
-    input  wire                    clk,
-    input  wire                    rst_n,
+module rk_distributor_order #(
+    parameter MSHRS = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS,
+    parameter AXI_ID_W = `RK_AXI_ID_W
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
     // Attach
-    input  wire                    wt_valid,
-    input  wire [`RK_WAITER_W-1:0] wt_waiter,
-    input  wire                    wt_write,
-    input  wire [  `RK_MSHR_W-1:0] wt_mshr,
-    input  wire [`RK_AXI_ID_W-1:0] wt_id,
-    input  wire [  `RK_MASK_W-1:0] wt_sectors,
-    input  wire                    wt_error,
-    input  wire [  `RK_MASK_W-1:0] attach_arrived,
+    input  wire                       wt_valid,
+    input  wire [$clog2(WAITERS)-1:0] wt_waiter,
+    input  wire                       wt_write,
+    input  wire [  $clog2(MSHRS)-1:0] wt_mshr,
+    input  wire [       AXI_ID_W-1:0] wt_id,
+    input  wire [     `RK_MASK_W-1:0] wt_sectors,
+    input  wire                       wt_error,
+    input  wire [     `RK_MASK_W-1:0] attach_arrived,
     // ID-list lookup, a cycle ahead of the attach
-    input  wire                    lookup_write,
-    input  wire [`RK_AXI_ID_W-1:0] lookup_id,
+    input  wire                       lookup_write,
+    input  wire [       AXI_ID_W-1:0] lookup_id,
     // Walks
-    input  wire                    walk_valid,
-    input  wire [  `RK_MSHR_W-1:0] walk_mshr,
-    output wire                    walk_ready,
-    output wire [  `RK_MSHR_W-1:0] check_mshr,
-    input  wire [  `RK_MASK_W-1:0] check_arrived,
+    input  wire                       walk_valid,
+    input  wire [  $clog2(MSHRS)-1:0] walk_mshr,
+    output wire                       walk_ready,
+    output wire [  $clog2(MSHRS)-1:0] check_mshr,
+    input  wire [     `RK_MASK_W-1:0] check_arrived,
     // Ready queues
-    output wire                    read_push_valid,
-    output wire [`RK_WAITER_W-1:0] read_push_waiter,
-    output wire                    read_check_valid,
-    output wire [`RK_WAITER_W-1:0] read_check_waiter,
-    output wire                    write_push_valid,
-    output wire [`RK_WAITER_W-1:0] write_push_waiter
+    output wire                       read_push_valid,
+    output wire [$clog2(WAITERS)-1:0] read_push_waiter,
+    output wire                       read_check_valid,
+    output wire [$clog2(WAITERS)-1:0] read_check_waiter,
+    output wire                       write_push_valid,
+    output wire [$clog2(WAITERS)-1:0] write_push_waiter
 );
 
-  localparam WAITERS = `RK_WAITERS;
-  localparam WAITER_W = `RK_WAITER_W;
-  localparam MSHRS = `RK_MSHRS;
-  localparam MSHR_W = `RK_MSHR_W;
+  localparam WAITER_W = $clog2(WAITERS);
+  localparam MSHR_W = $clog2(MSHRS);
   localparam MASK_W = `RK_MASK_W;
-  localparam ID_W = `RK_AXI_ID_W;
+  localparam ID_W = AXI_ID_W;
   localparam LIST_W = ID_W + 1;
-  localparam LISTS = 2 * `RK_AXI_IDS;
+  localparam LISTS = 2 * (1 << AXI_ID_W);
   localparam CHECK_W = MASK_W + 1 + ID_W;
   localparam PROMOTION_W = WAITER_W + 1 + ID_W;
   localparam PROMOTION_DEPTH = 8;

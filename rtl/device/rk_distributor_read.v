@@ -8,19 +8,23 @@
 // R back-pressure never stalls a bank read in flight.
 `include "rk_defs.vh"
 
-module rk_distributor_read (
+module rk_distributor_read #(
+    parameter MSHRS = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS,
+    parameter AXI_ID_W = `RK_AXI_ID_W
+) (
     input  wire                                clk,
     input  wire                                rst_n,
     // Dispatched waiters, from attach or promotion and from the walker
     input  wire                                push_valid,
-    input  wire [            `RK_WAITER_W-1:0] push_waiter,
+    input  wire [         $clog2(WAITERS)-1:0] push_waiter,
     input  wire                                check_valid,
-    input  wire [            `RK_WAITER_W-1:0] check_waiter,
+    input  wire [         $clog2(WAITERS)-1:0] check_waiter,
     // Burst fields at attach
     input  wire                                attach_valid,
-    input  wire [            `RK_WAITER_W-1:0] attach_waiter,
-    input  wire [            `RK_AXI_ID_W-1:0] attach_id,
-    input  wire [              `RK_MSHR_W-1:0] attach_mshr,
+    input  wire [         $clog2(WAITERS)-1:0] attach_waiter,
+    input  wire [                AXI_ID_W-1:0] attach_id,
+    input  wire [           $clog2(MSHRS)-1:0] attach_mshr,
     input  wire [              `RK_MASK_W-1:0] attach_sectors,
     input  wire [       `RK_LINE_OFFSET_W-1:0] attach_addr,
     input  wire [           `RK_AXI_LEN_W-1:0] attach_len,
@@ -28,14 +32,14 @@ module rk_distributor_read (
     input  wire [         `RK_AXI_BURST_W-1:0] attach_burst,
     input  wire                                attach_error,
     // Failed sectors of the fetched waiter's MSHR
-    output wire [              `RK_MSHR_W-1:0] query_mshr,
+    output wire [           $clog2(MSHRS)-1:0] query_mshr,
     input  wire [              `RK_MASK_W-1:0] query_errored,
     // Sector banks
     output wire [             `RK_SECTORS-1:0] bank_read_enable,
-    output wire [              `RK_MSHR_W-1:0] bank_read_mshr,
+    output wire [           $clog2(MSHRS)-1:0] bank_read_mshr,
     input  wire [`RK_SECTORS*`RK_SECTOR_W-1:0] bank_read_data,
     // R channel
-    output wire [            `RK_AXI_ID_W-1:0] s_axi_rid,
+    output wire [                AXI_ID_W-1:0] s_axi_rid,
     output wire [          `RK_AXI_DATA_W-1:0] s_axi_rdata,
     output wire [          `RK_AXI_RESP_W-1:0] s_axi_rresp,
     output wire                                s_axi_rlast,
@@ -43,15 +47,14 @@ module rk_distributor_read (
     input  wire                                s_axi_rready,
     // Last beat taken
     output wire                                serve_valid,
-    output wire [            `RK_WAITER_W-1:0] serve_waiter,
-    output wire [              `RK_MSHR_W-1:0] serve_mshr,
+    output wire [         $clog2(WAITERS)-1:0] serve_waiter,
+    output wire [           $clog2(MSHRS)-1:0] serve_mshr,
     output wire                                serve_counted
 );
 
-  localparam WAITERS = `RK_WAITERS;
-  localparam WAITER_W = `RK_WAITER_W;
-  localparam ID_W = `RK_AXI_ID_W;
-  localparam MSHR_W = `RK_MSHR_W;
+  localparam WAITER_W = $clog2(WAITERS);
+  localparam ID_W = AXI_ID_W;
+  localparam MSHR_W = $clog2(MSHRS);
   localparam MASK_W = `RK_MASK_W;
   localparam ADDR_W = `RK_LINE_OFFSET_W;
   localparam LEN_W = `RK_AXI_LEN_W;

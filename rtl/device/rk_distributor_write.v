@@ -1,39 +1,42 @@
 // B channel: ready queue, write payload and the B register
 `include "rk_defs.vh"
 
-module rk_distributor_write (
-    input  wire                      clk,
-    input  wire                      rst_n,
+module rk_distributor_write #(
+    parameter MSHRS = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS,
+    parameter AXI_ID_W = `RK_AXI_ID_W
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
     // Dispatched waiters
-    input  wire                      push_valid,
-    input  wire [  `RK_WAITER_W-1:0] push_waiter,
+    input  wire                       push_valid,
+    input  wire [$clog2(WAITERS)-1:0] push_waiter,
     // Write fields at attach
-    input  wire                      attach_valid,
-    input  wire [  `RK_WAITER_W-1:0] attach_waiter,
-    input  wire [  `RK_AXI_ID_W-1:0] attach_id,
-    input  wire [    `RK_MSHR_W-1:0] attach_mshr,
-    input  wire                      attach_error,
+    input  wire                       attach_valid,
+    input  wire [$clog2(WAITERS)-1:0] attach_waiter,
+    input  wire [       AXI_ID_W-1:0] attach_id,
+    input  wire [  $clog2(MSHRS)-1:0] attach_mshr,
+    input  wire                       attach_error,
     // Failed sectors of the fetched waiter's MSHR
-    output wire [    `RK_MSHR_W-1:0] query_mshr,
-    input  wire [    `RK_MASK_W-1:0] query_errored,
+    output wire [  $clog2(MSHRS)-1:0] query_mshr,
+    input  wire [     `RK_MASK_W-1:0] query_errored,
     // Room in the served-waiter queue
-    input  wire                      serve_room,
+    input  wire                       serve_room,
     // B channel
-    output wire [  `RK_AXI_ID_W-1:0] s_axi_bid,
-    output wire [`RK_AXI_RESP_W-1:0] s_axi_bresp,
-    output wire                      s_axi_bvalid,
-    input  wire                      s_axi_bready,
+    output wire [       AXI_ID_W-1:0] s_axi_bid,
+    output wire [ `RK_AXI_RESP_W-1:0] s_axi_bresp,
+    output wire                       s_axi_bvalid,
+    input  wire                       s_axi_bready,
     // Response taken
-    output wire                      serve_valid,
-    output wire [  `RK_WAITER_W-1:0] serve_waiter,
-    output wire [    `RK_MSHR_W-1:0] serve_mshr,
-    output wire                      serve_counted
+    output wire                       serve_valid,
+    output wire [$clog2(WAITERS)-1:0] serve_waiter,
+    output wire [  $clog2(MSHRS)-1:0] serve_mshr,
+    output wire                       serve_counted
 );
 
-  localparam WAITERS = `RK_WAITERS;
-  localparam WAITER_W = `RK_WAITER_W;
-  localparam ID_W = `RK_AXI_ID_W;
-  localparam MSHR_W = `RK_MSHR_W;
+  localparam WAITER_W = $clog2(WAITERS);
+  localparam ID_W = AXI_ID_W;
+  localparam MSHR_W = $clog2(MSHRS);
   localparam MASK_W = `RK_MASK_W;
   localparam RESP_W = `RK_AXI_RESP_W;
   localparam PAYLOAD_W = ID_W + MSHR_W + 1;

@@ -1,12 +1,16 @@
 // GPU port: request coalescer and response distributor
 `include "rk_defs.vh"
 
-module rk_gpu_port (
+module rk_gpu_port #(
+    parameter MSHRS = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS,
+    parameter AXI_ID_W = `RK_AXI_ID_W
+) (
     input wire clk,
     input wire rst_n,
 
     // GPU AXI4 slave
-    input  wire [   `RK_AXI_ID_W-1:0] s_axi_awid,
+    input  wire [       AXI_ID_W-1:0] s_axi_awid,
     input  wire [ `RK_AXI_ADDR_W-1:0] s_axi_awaddr,
     input  wire [  `RK_AXI_LEN_W-1:0] s_axi_awlen,
     input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_awsize,
@@ -18,18 +22,18 @@ module rk_gpu_port (
     input  wire                       s_axi_wlast,
     input  wire                       s_axi_wvalid,
     output wire                       s_axi_wready,
-    output wire [   `RK_AXI_ID_W-1:0] s_axi_bid,
+    output wire [       AXI_ID_W-1:0] s_axi_bid,
     output wire [ `RK_AXI_RESP_W-1:0] s_axi_bresp,
     output wire                       s_axi_bvalid,
     input  wire                       s_axi_bready,
-    input  wire [   `RK_AXI_ID_W-1:0] s_axi_arid,
+    input  wire [       AXI_ID_W-1:0] s_axi_arid,
     input  wire [ `RK_AXI_ADDR_W-1:0] s_axi_araddr,
     input  wire [  `RK_AXI_LEN_W-1:0] s_axi_arlen,
     input  wire [ `RK_AXI_SIZE_W-1:0] s_axi_arsize,
     input  wire [`RK_AXI_BURST_W-1:0] s_axi_arburst,
     input  wire                       s_axi_arvalid,
     output wire                       s_axi_arready,
-    output wire [   `RK_AXI_ID_W-1:0] s_axi_rid,
+    output wire [       AXI_ID_W-1:0] s_axi_rid,
     output wire [ `RK_AXI_DATA_W-1:0] s_axi_rdata,
     output wire [ `RK_AXI_RESP_W-1:0] s_axi_rresp,
     output wire                       s_axi_rlast,
@@ -75,19 +79,19 @@ module rk_gpu_port (
     input  wire                       s_flush_release,
 
     // Statistics
-    output wire                stat_read,
-    output wire                stat_read_merged,
-    output wire                stat_followup,
-    output wire                stat_write,
-    output wire [         3:0] stat_sectors_discarded,
-    output wire [`RK_MSHR_W:0] mshr_count
+    output wire                   stat_read,
+    output wire                   stat_read_merged,
+    output wire                   stat_followup,
+    output wire                   stat_write,
+    output wire [            3:0] stat_sectors_discarded,
+    output wire [$clog2(MSHRS):0] mshr_count
 );
 
   wire                         wt_valid;
-  wire [     `RK_WAITER_W-1:0] wt_waiter;
+  wire [  $clog2(WAITERS)-1:0] wt_waiter;
   wire                         wt_write;
-  wire [       `RK_MSHR_W-1:0] wt_mshr;
-  wire [     `RK_AXI_ID_W-1:0] wt_id;
+  wire [    $clog2(MSHRS)-1:0] wt_mshr;
+  wire [         AXI_ID_W-1:0] wt_id;
   wire [       `RK_MASK_W-1:0] wt_sectors;
   wire [`RK_LINE_OFFSET_W-1:0] wt_addr;
   wire [    `RK_AXI_LEN_W-1:0] wt_len;
@@ -95,20 +99,24 @@ module rk_gpu_port (
   wire [  `RK_AXI_BURST_W-1:0] wt_burst;
   wire                         wt_error;
   wire                         ans_valid;
-  wire [       `RK_MSHR_W-1:0] ans_mshr;
+  wire [    $clog2(MSHRS)-1:0] ans_mshr;
   wire [       `RK_MASK_W-1:0] ans_mask;
   wire                         ans_error;
   wire                         wdone_valid;
-  wire [       `RK_MSHR_W-1:0] wdone_mshr;
+  wire [    $clog2(MSHRS)-1:0] wdone_mshr;
   wire                         wdone_error;
   wire                         srv_valid;
-  wire [     `RK_WAITER_W-1:0] srv_waiter;
-  wire [       `RK_MSHR_W-1:0] srv_mshr;
+  wire [  $clog2(WAITERS)-1:0] srv_waiter;
+  wire [    $clog2(MSHRS)-1:0] srv_mshr;
   wire                         srv_write;
   wire                         abort_valid;
-  wire [       `RK_MSHR_W-1:0] abort_mshr;
+  wire [    $clog2(MSHRS)-1:0] abort_mshr;
 
-  rk_coalescer u_coalescer (
+  rk_coalescer #(
+      .MSHRS(MSHRS),
+      .WAITERS(WAITERS),
+      .AXI_ID_W(AXI_ID_W)
+  ) u_coalescer (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .s_axi_arid            (s_axi_arid),
@@ -180,7 +188,11 @@ module rk_gpu_port (
       .mshr_count            (mshr_count)
   );
 
-  rk_distributor u_distributor (
+  rk_distributor #(
+      .MSHRS(MSHRS),
+      .WAITERS(WAITERS),
+      .AXI_ID_W(AXI_ID_W)
+  ) u_distributor (
       .clk         (clk),
       .rst_n       (rst_n),
       .s_axi_rid   (s_axi_rid),

@@ -9,80 +9,83 @@
 // the abort walk, while rows allocated later work normally.
 `include "rk_defs.vh"
 
-module rk_mshr_table (
+module rk_mshr_table #(
+    parameter MSHRS   = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS
+) (
     input wire clk,
     input wire rst_n,
 
     // Line lookup
     input  wire [`RK_LINE_ADDR_W-1:0] lookup_line,
-    output wire [      `RK_MSHRS-1:0] open_match,
-    output wire [      `RK_MSHRS-1:0] write_match,
-    output wire [      `RK_MSHRS-1:0] valid_vector,
-    output wire [      `RK_MSHRS-1:0] issue_ready,
-    output wire [      `RK_MSHRS-1:0] retire_vector,
+    output wire [          MSHRS-1:0] open_match,
+    output wire [          MSHRS-1:0] write_match,
+    output wire [          MSHRS-1:0] valid_vector,
+    output wire [          MSHRS-1:0] issue_ready,
+    output wire [          MSHRS-1:0] retire_vector,
 
     // Open read MSHR port
-    input  wire [`RK_MSHR_W-1:0] open_index,
-    output wire                  open_valid,
-    output wire                  open_open,
-    output wire                  open_has_waiter,
-    output wire [`RK_MASK_W-1:0] open_requested,
-    output wire [`RK_MASK_W-1:0] open_pending,
-    output wire [`RK_MASK_W-1:0] open_last,
-    output wire [`RK_MASK_W-1:0] open_answered,
+    input  wire [$clog2(MSHRS)-1:0] open_index,
+    output wire                     open_valid,
+    output wire                     open_open,
+    output wire                     open_has_waiter,
+    output wire [   `RK_MASK_W-1:0] open_requested,
+    output wire [   `RK_MASK_W-1:0] open_pending,
+    output wire [   `RK_MASK_W-1:0] open_last,
+    output wire [   `RK_MASK_W-1:0] open_answered,
 
     // Latest write port
-    input  wire [`RK_MSHR_W-1:0] write_index,
-    output wire                  write_valid,
-    output wire                  write_latest,
-    output wire                  write_done,
+    input  wire [$clog2(MSHRS)-1:0] write_index,
+    output wire                     write_valid,
+    output wire                     write_latest,
+    output wire                     write_done,
 
     // Request issue port
-    input  wire [     `RK_MSHR_W-1:0] pick_index,
+    input  wire [  $clog2(MSHRS)-1:0] pick_index,
     output wire [     `RK_MASK_W-1:0] pick_pending,
     output wire [`RK_LINE_ADDR_W-1:0] pick_line,
     output wire                       pick_sent,
 
     // Write issue port
-    input  wire [     `RK_MSHR_W-1:0] send_index,
+    input  wire [  $clog2(MSHRS)-1:0] send_index,
     output wire [`RK_LINE_ADDR_W-1:0] send_line,
 
     // Link-down walk port
-    input  wire [`RK_MSHR_W-1:0] walk_index,
-    output wire                  walk_valid,
-    output wire                  walk_write,
-    output wire                  walk_abort,
+    input  wire [$clog2(MSHRS)-1:0] walk_index,
+    output wire                     walk_valid,
+    output wire                     walk_write,
+    output wire                     walk_abort,
 
     // Answer port
-    input  wire [`RK_MSHR_W-1:0] answer_index,
+    input wire [$clog2(MSHRS)-1:0] answer_index,
     output wire [`RK_MASK_W-1:0] answer_needed,
 
     // Commands
     input wire                       alloc_valid,
-    input wire [     `RK_MSHR_W-1:0] alloc_index,
+    input wire [  $clog2(MSHRS)-1:0] alloc_index,
     input wire                       alloc_write,
     input wire [`RK_LINE_ADDR_W-1:0] alloc_line,
     input wire [     `RK_MASK_W-1:0] alloc_request,
     input wire [     `RK_MASK_W-1:0] alloc_need,
     input wire                       alloc_held,
-    input wire [     `RK_MSHR_W-1:0] alloc_hold_index,
+    input wire [  $clog2(MSHRS)-1:0] alloc_hold_index,
     input wire                       attach_valid,
-    input wire [     `RK_MSHR_W-1:0] attach_index,
+    input wire [  $clog2(MSHRS)-1:0] attach_index,
     input wire [     `RK_MASK_W-1:0] attach_add,
     input wire [     `RK_MASK_W-1:0] attach_need,
     input wire                       close_valid,
-    input wire [     `RK_MSHR_W-1:0] close_index,
+    input wire [  $clog2(MSHRS)-1:0] close_index,
     input wire                       unlatest_valid,
-    input wire [     `RK_MSHR_W-1:0] unlatest_index,
+    input wire [  $clog2(MSHRS)-1:0] unlatest_index,
     input wire                       issue_valid,
-    input wire [     `RK_MSHR_W-1:0] issue_index,
+    input wire [  $clog2(MSHRS)-1:0] issue_index,
     input wire                       send_valid,
     input wire                       answer_valid,
     input wire [     `RK_MASK_W-1:0] answer_mask,
     input wire                       done_valid,
-    input wire [     `RK_MSHR_W-1:0] done_index,
+    input wire [  $clog2(MSHRS)-1:0] done_index,
     input wire                       serve_valid,
-    input wire [     `RK_MSHR_W-1:0] serve_index,
+    input wire [  $clog2(MSHRS)-1:0] serve_index,
     input wire                       abort_valid,
     input wire                       abort_write,
     input wire                       link_down,
@@ -91,14 +94,13 @@ module rk_mshr_table (
     input  wire                       flush_active,
     input  wire [`RK_LINE_ADDR_W-1:0] flush_line,
     input  wire                       flush_size,
-    output wire [      `RK_MSHRS-1:0] flush_marked
+    output wire [          MSHRS-1:0] flush_marked
 );
 
-  localparam MSHRS = `RK_MSHRS;
   localparam MASK_W = `RK_MASK_W;
   localparam LINE_W = `RK_LINE_ADDR_W;
-  localparam INDEX_W = `RK_MSHR_W;
-  localparam WAITER_COUNT_W = `RK_WAITER_W + 1;
+  localparam INDEX_W = $clog2(MSHRS);
+  localparam WAITER_COUNT_W = $clog2(WAITERS) + 1;
   localparam OUTSTANDING_W = `RK_OUTSTANDING_W;
   localparam PAGE_LINES_W = `RK_PAGE_OFFSET_W - `RK_LINE_OFFSET_W;
   localparam BIG_PAGE_LINES_W = `RK_PAGE_64K_OFFSET_W - `RK_LINE_OFFSET_W;

@@ -1,13 +1,15 @@
 // ReadSectors issue: picks an MSHR with a pending mask and sends it on REQ
 `include "rk_defs.vh"
 
-module rk_req_issue (
+module rk_req_issue #(
+    parameter MSHRS = `RK_MSHRS
+) (
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire                       enable,
-    input  wire [      `RK_MSHRS-1:0] ready_vector,
+    input  wire [          MSHRS-1:0] ready_vector,
     output wire                       pick_valid,
-    output wire [     `RK_MSHR_W-1:0] pick_index,
+    output wire [  $clog2(MSHRS)-1:0] pick_index,
     input  wire [     `RK_MASK_W-1:0] pick_pending,
     input  wire [`RK_LINE_ADDR_W-1:0] pick_line,
     input  wire                       pick_sent,
@@ -19,8 +21,7 @@ module rk_req_issue (
     output wire                       stat_followup
 );
 
-  localparam MSHRS = `RK_MSHRS;
-  localparam INDEX_W = `RK_MSHR_W;
+  localparam INDEX_W = $clog2(MSHRS);
   localparam MASK_W = `RK_MASK_W;
   localparam GROUP_W = 4;
   localparam GROUP = 1 << GROUP_W;

@@ -8,7 +8,9 @@
 // down nothing is sent, and held lines wait for it to come up.
 `include "rk_defs.vh"
 
-module rk_write_buffer (
+module rk_write_buffer #(
+    parameter MSHRS = `RK_MSHRS
+) (
     input wire clk,
     input wire rst_n,
     input wire intake_enable,
@@ -30,11 +32,11 @@ module rk_write_buffer (
     output wire                      s_axi_wready,
 
     // Write MSHRs in AW order
-    input wire                  order_valid,
-    input wire [`RK_MSHR_W-1:0] order_index,
+    input wire                     order_valid,
+    input wire [$clog2(MSHRS)-1:0] order_index,
 
     // WriteSectors out
-    output wire [      `RK_MSHR_W-1:0] send_index,
+    output wire [   $clog2(MSHRS)-1:0] send_index,
     input  wire [ `RK_LINE_ADDR_W-1:0] send_line,
     output wire                        send_valid,
     output wire                        m_wrt_valid,
@@ -57,13 +59,13 @@ module rk_write_buffer (
   localparam SLOT_W = `RK_SLOT_W;
   localparam SLOTS = `RK_SLOTS;
   localparam OFFSET_W = `RK_LINE_OFFSET_W;
-  localparam INDEX_W = `RK_MSHR_W;
+  localparam INDEX_W = $clog2(MSHRS);
   localparam MASK_W = `RK_MASK_W;
   localparam DESC_W = OFFSET_W + `RK_AXI_LEN_W + `RK_AXI_SIZE_W + `RK_AXI_BURST_W;
   localparam IMAGE_W = LINE_W + LINE_BYTES;
   localparam DESC_DEPTH = 8;
   localparam IMAGE_DEPTH = 2;
-  localparam ORDER_DEPTH = `RK_MSHRS;
+  localparam ORDER_DEPTH = MSHRS;
   localparam PACKET_SLOT_W = 4;
   localparam BEAT_W = 2;
 

@@ -67,9 +67,9 @@ bind rk_distributor_order rk_distributor_lookup_checker #(
     .rst_n       (rst_n),
     .attach_valid(wt_valid),
     .lookup_busy (lookup_busy_reg),
-    .lookup_tail (lookup_tail_reg),
+    .lookup_tail (lookup_tail),
     .table_busy  (id_tail_valid_reg[attach_list]),
-    .table_tail  (id_tail_reg[attach_list*WAITER_W+:WAITER_W])
+    .table_tail  (u_id_tail.g_flop.memory[attach_list])
 );
 
 bind rk_distributor_arrival rk_distributor_arrival_checker #(

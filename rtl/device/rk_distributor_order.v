@@ -66,14 +66,16 @@ module rk_distributor_order #(
 
   // ID lists, one per AXI ID and channel
   reg  [           LISTS-1:0] id_tail_valid_reg;
-  reg  [  LISTS*WAITER_W-1:0] id_tail_reg;
   reg                         lookup_busy_reg;
-  reg  [        WAITER_W-1:0] lookup_tail_reg;
+  reg                         lookup_bypass_reg;
+  reg  [        WAITER_W-1:0] lookup_bypass_tail_reg;
+  wire [        WAITER_W-1:0] lookup_table_tail;
+  wire [        WAITER_W-1:0] lookup_tail;
 
   // MSHR wait lists
   reg  [           MSHRS-1:0] wait_nonempty_reg;
-  reg  [        WAITER_W-1:0] wait_head_reg      [0:MSHRS-1];
-  reg  [        WAITER_W-1:0] wait_tail_reg      [0:MSHRS-1];
+  reg  [        WAITER_W-1:0] wait_head_reg          [0:MSHRS-1];
+  reg  [        WAITER_W-1:0] wait_tail_reg          [0:MSHRS-1];
 
   // Walker
   reg                         step_active_reg;
@@ -111,7 +113,7 @@ module rk_distributor_order #(
   assign attach_ready = wt_error || ((attach_need & ~attach_arrived) == {MASK_W{1'b0}});
   assign attach_list = {wt_write, wt_id};
   assign attach_list_busy = lookup_busy_reg;
-  assign attach_list_tail = lookup_tail_reg;
+  assign attach_list_tail = lookup_tail;
   assign attach_dispatch = wt_valid && attach_ready && !attach_list_busy;
   assign attach_id_append = wt_valid && !attach_dispatch;
   assign attach_wait_append = wt_valid && !attach_ready;
@@ -299,9 +301,6 @@ module rk_distributor_order #(
     if (attach_id_append && attach_list_busy) begin
       id_next_reg[attach_list_tail*WAITER_W+:WAITER_W] <= wt_waiter;
     end
-    if (attach_id_append) begin
-      id_tail_reg[attach_list*WAITER_W+:WAITER_W] <= wt_waiter;
-    end
   end
 
   // The attach comes last so that it wins over an emptying dispatch
@@ -329,35 +328,50 @@ module rk_distributor_order #(
 
   // ID-list lookup for the next attach
   //
-  // The list of the waiter arriving at the distributor is read here, a cycle
-  // before its attach, so the wide table read stays off the attach and
-  // dispatch logic. The registered value must be the one the table holds after
-  // this cycle, so the writes of this cycle to the same list are forwarded in
-  // the order the table applies them.
-  wire [  LIST_W-1:0] lookup_list;
-  wire                lookup_appended;
-  wire                lookup_emptied;
-  wire                lookup_busy_next;
-  wire [WAITER_W-1:0] lookup_tail_next;
+  // The list of the waiter arriving at the distributor is looked up here, a
+  // cycle before its attach. The tail table is a 1R1W RAM read in this cycle,
+  // and an append to the same list in this cycle is not yet in the RAM's read
+  // data, so we register a bypass for it. The busy bit stays in flops because
+  // an attach and two emptying dispatches can write it in one cycle.
+  wire [LIST_W-1:0] lookup_list;
+  wire              lookup_appended;
+  wire              lookup_emptied;
+  wire              lookup_busy_next;
 
   assign lookup_list = {lookup_write, lookup_id};
   assign lookup_appended = attach_id_append && (attach_list == lookup_list);
   assign lookup_emptied = (promotion_empties && ({promotion_write, promotion_id} == lookup_list)) ||
       (check_empties && ({check_write, check_id} == lookup_list));
   assign lookup_busy_next = lookup_appended || (id_tail_valid_reg[lookup_list] && !lookup_emptied);
-  assign lookup_tail_next = lookup_appended ? wt_waiter : id_tail_reg[lookup_list*WAITER_W+:WAITER_W];
+
+  rk_ram_1r1w #(
+      .WIDTH(WAITER_W),
+      .DEPTH(LISTS)
+  ) u_id_tail (
+      .clk    (clk),
+      .wr_en  (attach_id_append),
+      .wr_addr(attach_list),
+      .wr_data(wt_waiter),
+      .rd_en  (1'b1),
+      .rd_addr(lookup_list),
+      .rd_data(lookup_table_tail)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lookup_busy_reg <= 1'b0;
+      lookup_busy_reg   <= 1'b0;
+      lookup_bypass_reg <= 1'b0;
     end else begin
-      lookup_busy_reg <= lookup_busy_next;
+      lookup_busy_reg   <= lookup_busy_next;
+      lookup_bypass_reg <= lookup_appended;
     end
   end
 
   always @(posedge clk) begin
-    lookup_tail_reg <= lookup_tail_next;
+    lookup_bypass_tail_reg <= wt_waiter;
   end
+
+  assign lookup_tail = lookup_bypass_reg ? lookup_bypass_tail_reg : lookup_table_tail;
 
   // MSHR wait lists
   //

@@ -1871,22 +1871,44 @@ state                    size           meaning
 data ready, head         1,024 x 2      the waiter's sectors have arrived; it is the
                                         oldest undispatched waiter of its ID
 ID-list link             1,024 x 11     next waiter of the same ID and channel
-ID-list tail             2,048 x 11     last undispatched waiter, per ID, with R
-                                        and B lists apart
+ID-list tail             2,048 x 10     RAM: last undispatched waiter, per ID,
+                                        with R and B lists apart
+ID-list busy             2,048 x 1      the list holds a waiter
 wait-list link           1,024 x 10     next waiter still waiting on the same MSHR
 wait-list head, tail     256 x 21       per MSHR
 needed sectors           1,024 x 19     RAM: sectors, channel and ID, read by the
                                         walker
 =======================  =============  ==========================================
 
-Everything except the needed-sector RAM is in flops, so an attach, a walk step
-and a promotion each finish in one cycle. The waiter fields and ``abort`` are
-registered on arrival, so an attach takes effect one cycle after
-``wt_valid``. The ID list's tail and busy bit are read in that arrival cycle
-too, because a read of the 2,048-entry tail table feeding the dispatch
-decision did not fit in the attach cycle. The lookup is registered as the table
-will stand after the arrival cycle, so an append or an emptying dispatch of the
-same list in that cycle is forwarded into it.
+The needed sectors and the ID-list tails are in 1R1W RAMs, and the rest is
+in flops, so an attach, a walk step and a promotion each finish in one cycle.
+A table can only move to a RAM if it is read and written at most once a
+cycle and its read address is known a cycle before the data is needed. The
+tables left in flops each fail that test:
+
+====================  ===========================================================
+table                 accesses in one cycle
+====================  ===========================================================
+ID-list link          two reads (the promoted waiter and the walker's checked
+                      waiter), each at an address that is only known in that
+                      cycle
+wait-list link        the walker follows it one waiter a cycle, so a read
+                      latency of one cycle would halve the walk rate, and a
+                      re-append and an attach can both write it
+wait-list head, tail  the tail is read by a detach, a re-append and an attach,
+                      and two of them write it
+ID-list busy, data    up to three writes (an attach and two emptying
+ready, head           dispatches, or an attach, a walk mark and a promotion)
+====================  ===========================================================
+
+The waiter fields and ``abort`` are registered on arrival, so an attach takes
+effect one cycle after ``wt_valid``. The ID list's tail and busy bit are read
+in that arrival cycle. The tail RAM is read with the arriving waiter's list
+as address and returns the table as it stood before the cycle's writes, so
+an append to the same list in that cycle is registered as a bypass and
+replaces the RAM's data at attach. The busy bit is registered as the table
+will stand after the arrival cycle, with an append and any emptying dispatch
+of the same list forwarded into it.
 
 Attach
     The waiter is compared with its MSHR's ``arrived`` mask (writes need all
@@ -2655,6 +2677,34 @@ Device agent top
 
 ``rk_device_agent`` connects the link port, the GPU port, the filter, the
 handler, the maintenance engine, the GPU memory arbiter and the registers.
+
+Every size that sets the depth of a device-side table is a parameter of the
+top and is passed down by name. The defaults are the specification's sizes
+and come from ``rk_defs.vh``. Index widths follow the counts, and
+elaboration stops with an error on a value outside the range below.
+
+=======================  =======  ================================================
+parameter                default  range and reason
+=======================  =======  ================================================
+``MSHRS``                256      power of two, 32 to 2,048 (the MSHR number is
+                                  sent in the 12-bit TAG field, and the request
+                                  pick works in groups of 16)
+``WAITERS``              1,024    power of two
+``AXI_ID_W``             10       the distributor keeps an R and a B list for
+                                  every ID
+``RECALL_TRACKERS``      32       2 to 32 (the recall tag and the handler's
+                                  blocked vector are sized for 32)
+``REPLAY_DEPTH``         192      below 256, the sequence space
+``REQ_RX_DEPTH``         256      receive buffers of the link port
+``WRT_RX_DEPTH``         256
+``SNP_RX_DEPTH``         64
+``RSP_RX_DEPTH``         256
+``DAT_RX_DEPTH``         256
+``FILTER_ENTRIES``       8,192    remote filter entries
+``HOST_TRACKERS``        128      host-request handler trackers
+``HOST_WRITE_TRACKERS``  16
+=======================  =======  ================================================
+
 RSP packets are routed by opcode: ReadError and WriteDone to the GPU port,
 RecallAck and DeviceFlushDone to the filter, and any other opcode is taken and
 logged as a protocol error, like every SNP packet. REQ and WRT go to the

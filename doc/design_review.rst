@@ -161,7 +161,9 @@ counterexample runs that reverse each settled rule by
      - Waiter store and per-ID order lists in single-port RAM need about two
        accesses per waiter, so R falls to half a beat per cycle.
      - R rate missed
-     - List pointers and per-ID tails in flops, waiter payload banked.
+     - List pointers in flops, waiter payload banked. Per-ID tails in a 1R1W
+       RAM read a cycle ahead of the attach, with a bypass for an append to
+       the same list in that cycle.
      - GPU port unit tests ``r_throughput`` and ``reads_many_ids``
    * - R13
      - Client-cache tag and state in one single-port RAM. A snoop hit needs

@@ -139,24 +139,26 @@ module rk_device_agent #(
 
   // Size checks
   //
-  // The MSHR number travels in the TAG field, recall tags and the handler's
-  // blocked vector are sized for the default tracker count, and the replay
-  // window must stay below the sequence space for go-back-N.
+  // The MSHR number is sent in the TAG field, and the recall tag and the
+  // handler's blocked vector are built for the default tracker count, so
+  // elaboration stops on sizes that those fields cannot hold.
+  localparam MSHR_W = $clog2(MSHRS);
+  localparam MSHRS_VALID = (MSHRS >= 32) && (MSHRS == (1 << MSHR_W)) && (MSHR_W < `RK_TAG_W);
+  localparam WAITERS_VALID = (WAITERS == (1 << $clog2(WAITERS)));
+  localparam RECALLS_VALID = (RECALL_TRACKERS >= 2) && (RECALL_TRACKERS <= `RK_RECALL_TRACKERS);
+  localparam REPLAY_VALID = (REPLAY_DEPTH < (1 << `RK_SEQ_W));
+
   generate
-    if ((MSHRS < 32) || (MSHRS != (1 << $clog2(
-            MSHRS
-        ))) || ($clog2(
-            MSHRS
-        ) >= `RK_TAG_W)) begin : g_bad_mshrs
+    if (!MSHRS_VALID) begin : g_bad_mshrs
       $error("rk_device_agent: MSHRS must be a power of two from 32 to %0d", 1 << (`RK_TAG_W - 1));
     end
-    if (WAITERS != (1 << $clog2(WAITERS))) begin : g_bad_waiters
+    if (!WAITERS_VALID) begin : g_bad_waiters
       $error("rk_device_agent: WAITERS must be a power of two");
     end
-    if ((RECALL_TRACKERS < 2) || (RECALL_TRACKERS > `RK_RECALL_TRACKERS)) begin : g_bad_recalls
+    if (!RECALLS_VALID) begin : g_bad_recalls
       $error("rk_device_agent: RECALL_TRACKERS must be 2 to %0d", `RK_RECALL_TRACKERS);
     end
-    if (REPLAY_DEPTH >= (1 << `RK_SEQ_W)) begin : g_bad_replay
+    if (!REPLAY_VALID) begin : g_bad_replay
       $error("rk_device_agent: REPLAY_DEPTH must be below %0d", 1 << `RK_SEQ_W);
     end
   endgenerate

@@ -1897,8 +1897,9 @@ wait-list link        the walker follows it one waiter a cycle, so a read
                       re-append and an attach can both write it
 wait-list head, tail  the tail is read by a detach, a re-append and an attach,
                       and two of them write it
-ID-list busy, data    up to three writes (an attach and two emptying
-ready, head           dispatches, or an attach, a walk mark and a promotion)
+ID-list busy, data    several writes (the attach and two emptying dispatches
+ready, head           write the busy bits, the attach and a walk mark write data
+                      ready, the attach and a promotion write head)
 ====================  ===========================================================
 
 The waiter fields and ``abort`` are registered on arrival, so an attach takes

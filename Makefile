@@ -16,10 +16,10 @@ BUILDS := device_agent host_agent
 device_agent_TOP := rk_device_agent
 host_agent_TOP := rk_host_agent
 
-.PHONY: all ci lint lint-common lint-checkers test elab elab-common model formal mutants synth pnr clean
+.PHONY: all ci lint lint-common lint-checkers test elab elab-common model formal coverage mutants synth pnr clean
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal coverage
 
 # Test groups
 TEST_GROUPS :=

@@ -2215,10 +2215,11 @@ written to ``build/vtest/``: a folder per group, the merged ``coverage.dat``,
 the same data as an lcov file (``coverage.info``) and ``coverage_holes.txt``,
 which lists each line and branch that no test reached.
 
-``vtest`` is not part of ``make ci``. CI adds coverage once every unit runs
-at the top level. A full ``make -j2 vtest`` (with the default
-``VTEST_JOBS=2``) took about 25 minutes on a shared machine, 10 of them for
-the top-level model's build, and no group ran for more than a minute.
+``make coverage`` runs ``vtest`` and then the report, and is part of
+``make ci``. A full ``make -j8 vtest`` (with the default ``VTEST_JOBS=2``)
+took about 13 minutes on a machine shared with other runs, most of it for
+the builds of the two loopback models (one with the 64-entry filter), which
+take about 13 minutes each in parallel.
 
 Verilator places a line point on each statement block and a branch point on
 each ``if`` and ``else`` arm, each case item and each arm of a conditional
@@ -2234,7 +2235,7 @@ reason or one that matches no point. Only constant functions are excluded
 (the CRC tap masks and the choice of macro shape in the two tile wrappers),
 because they run at elaboration and never in simulation. The report also
 fails when a group left no coverage data or a unit is below the target of 90%
-of lines and branches, which today it does on the fabric port.
+of lines and branches.
 
 Assertions
 ~~~~~~~~~~
@@ -2251,32 +2252,39 @@ the simulation, which fails its group.
 Results
 ~~~~~~~
 
-All 21 groups build under Verilator. In the last full run, 154 of their 155
-tests passed. The one failure, ``top_writes.write_without_strobes``, forced a
-top-level port through the simulator interface, which Verilator's runs do not
-take; the testbench top now clears the strobes itself, and that group passes
-under Verilator on its own (``make vtest-top_writes``). The figures below were
-printed by ``make coverage-report`` after ``make -j3 vtest``, from the data of
-that full run.
+Every group builds under Verilator, and in the last full run every test
+passed. The two target tests that sample client state inside the host agent
+(``perf_writeback`` and ``parked_reads_hold_no_hit``) read it through
+``dv/vtest_public.vlt``, which makes those few registers visible to the
+testbench. The figures below were printed by ``make coverage-report`` after
+``make -j8 vtest``, on the design before the distributor's list tails moved
+into RAM; ``make coverage`` in CI repeats them on the design as it stands.
 
-==============  ==============  ==============
-unit            lines           branches
-==============  ==============  ==============
-link            238/238 100 %   70/70 100 %
-packer          398/398 100 %   166/166 100 %
-coalescer       533/533 100 %   168/168 100 %
-distributor     355/355 100 %   192/192 100 %
-device agent    13/13 100 %     6/6 100 %
-client          708/708 100 %   322/322 100 %
-fabric port     63/71 88.7 %    24/26 92.3 %
-host agent      5/5 100 %       2/2 100 %
-registers       62/62 100 %     18/18 100 %
-common          131/131 100 %   66/66 100 %
-total           2506/2514       1034/1036
-                99.7 %          99.8 %
-==============  ==============  ==============
+==============  ================  ================
+unit            lines             branches
+==============  ================  ================
+link            238/238 100 %     70/70 100 %
+packer          418/418 100 %     174/174 100 %
+coalescer       565/565 100 %     182/182 100 %
+distributor     355/355 100 %     192/192 100 %
+filter          384/388 99.0 %    126/128 98.4 %
+handler         345/346 99.7 %    145/148 98.0 %
+maintenance     157/160 98.1 %    75/80 93.8 %
+device agent    19/19 100 %       16/16 100 %
+client          790/790 100 %     342/342 100 %
+fabric port     76/76 100 %       26/26 100 %
+proxy           400/403 99.3 %    155/160 96.9 %
+host agent      5/5 100 %         2/2 100 %
+registers       156/156 100 %     64/64 100 %
+common          131/131 100 %     66/66 100 %
+total           4039/4050         1635/1650
+                99.7 %            99.1 %
+==============  ================  ================
 
-The fabric port misses the line target because its recall path (a recall
-sent, and the tracker that holds it until its answer) is not reached, since
-the remote filter that starts recalls is not built. Every line and branch of
-the client is reached.
+The points not reached are listed in ``build/vtest/coverage_holes.txt`` by
+the report. The maintenance engine's missed points are the waits that never
+happened in a test (the filter untrusted when a fetch starts, and the
+filter's drain port or the GPU port's flush port not ready when asked), its
+state machine's default arm, and in the GPU memory arbiter an
+acknowledgement of an engine invalidation while handler invalidations were
+still ahead of it.

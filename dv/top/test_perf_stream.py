@@ -24,15 +24,13 @@ async def measure_round_trip(env, line):
     return cycles
 
 
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def full_line_stream(dut):
-    """Both PHY delays at 24 cycles; the DDR latency is set so that the measured round trip is 320."""
+async def start_at_round_trip(dut, base):
+    """Both PHY delays at 24 cycles and the DDR latency set so that the measured round trip is 320."""
     env = Loopback(dut, link_monitor=False, backpressure=0, ddr_latency=1, to_host_delay=24,
                    to_device_delay=24, fabric_hold=0.0)
     env.home.extra_sector_rate = 0.0
     await env.start()
     await env.set_granule(3)
-    base = 0x40000
     # the first read after reset can meet the client cache still clearing its tags
     await measure_round_trip(env, base + 2)
     unloaded = await measure_round_trip(env, base)
@@ -41,6 +39,14 @@ async def full_line_stream(dut):
     dut._log.info(f"round trip with DDR latency 1: {unloaded} cycles; DDR latency set to {env.home.ddr_latency}")
     print(f"FIGURE round_trip_cycles {measured} target {ROUND_TRIP}", flush=True)
     assert abs(measured - ROUND_TRIP) <= 2, f"round trip {measured} cycles, not {ROUND_TRIP}"
+    return env
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def full_line_stream(dut):
+    """Both PHY delays at 24 cycles; the DDR latency is set so that the measured round trip is 320."""
+    base = 0x40000
+    env = await start_at_round_trip(dut, base)
 
     count = int(1600 * scale())
     lines = [base + 16 + i for i in range(count)]

@@ -7,9 +7,9 @@ buffer must drain at the write rate, so that it is not what bounds the link.
 
 import cocotb
 
-from env import Loopback, scale
+from env import scale
 from dv.model import defs
-from test_perf_stream import ROUND_TRIP, measure_round_trip
+from test_perf_stream import start_at_round_trip
 
 TIMEOUT_US = 4000
 # Lines of the client cache at 512 KB: 512 sets of 8 ways
@@ -25,18 +25,8 @@ def line_bytes(line):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def dirty_eviction_stream(dut):
     """Both PHY delays at 24 cycles and the round trip of target (a), measured as perf_stream sets it."""
-    env = Loopback(dut, link_monitor=False, backpressure=0, ddr_latency=1, to_host_delay=24,
-                   to_device_delay=24, fabric_hold=0.0)
-    env.home.extra_sector_rate = 0.0
-    await env.start()
-    await env.set_granule(3)
     base = 0x40000
-    await measure_round_trip(env, base + 2)
-    unloaded = await measure_round_trip(env, base)
-    env.home.ddr_latency = 1 + ROUND_TRIP - unloaded
-    measured = await measure_round_trip(env, base + 1)
-    print(f"FIGURE round_trip_cycles {measured} target {ROUND_TRIP}", flush=True)
-    assert abs(measured - ROUND_TRIP) <= 2, f"round trip {measured} cycles, not {ROUND_TRIP}"
+    env = await start_at_round_trip(dut, base)
 
     # Fill every way of every set with a dirty line, then write lines that
     # evict them. Each write covers its whole line, so none asks for data.

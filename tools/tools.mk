@@ -10,12 +10,13 @@ PYTHON_BIN := $(shell $(PYTHON) -c 'import sys; print(sys.executable)' 2>/dev/nu
 
 # $(call sim_cocotb,top,file arguments,seed,test module,python path,results file)
 # Registers start from a random state drawn from the seed, and assertions are on.
+# The first failed assertion or $error ends the run, which fails the group.
 sim_cocotb = env COCOTB_TEST_MODULES=$(4) COCOTB_TOPLEVEL=$(1) COCOTB_RANDOM_SEED=$(3) \
 	COCOTB_RESULTS_FILE=$(6) PYGPI_PYTHON_BIN=$(PYTHON_BIN) \
 	GPI_USERS='$(COCOTB_LIBPYTHON);$(COCOTB_ENTRY)' PYTHONPATH=$(5) \
 	$(SIMULATOR) sim --top $(1) --timescale 1ns/1ps -vpi $(COCOTB_VPI) \
 	--seed $(3) --two-state=random:$(3) --two-state-module $(1) \
-	--threads 1 --build-threads 2 $(2)
+	--threads 1 --build-threads 2 --stop-after-errors 1 $(2)
 
 # Synthesis lint (elab): no latch, combinational loop, undriven or multiply
 # driven net. Macro models are trusted and kept as black boxes.

@@ -30,6 +30,8 @@ COLUMNS = ["id", "file", "line", "old", "new", "group", "state", "reason"]
 COPIED = ["Makefile", "README.rst", "rtl", "dv", "tools", "sw"]
 WAIVER_LIMIT = 2
 MAKE_WALL_SECONDS = 900
+# A group's own wall-clock limit, raised for mutants, which run many at once
+SIM_WALL_SECONDS = 800
 ELAB_WALL_SECONDS = 300
 PROOF_WALL_SECONDS = 900
 PROOF_JOBS = 2
@@ -187,7 +189,8 @@ def judge_row(row, work):
     log = target / "make.log"
     try:
         with log.open("w") as handle:
-            subprocess.run(["make", "-C", str(target), "test-" + row["group"]],
+            subprocess.run(["make", "-C", str(target), "test-" + row["group"],
+                            "SIM_WALL_SECONDS=%d" % SIM_WALL_SECONDS],
                            stdout=handle, stderr=subprocess.STDOUT, timeout=MAKE_WALL_SECONDS)
     except subprocess.TimeoutExpired:
         return row, "timeout", "wall-clock limit of make"

@@ -19,7 +19,8 @@ host_agent_TOP := rk_host_agent
 .PHONY: all ci lint lint-common lint-checkers test elab elab-common model formal coverage mutants synth pnr clean
 all: ci
 
-ci: lint test elab mutants formal coverage
+# Coverage first, since its Verilator builds are the longest path under -j
+ci: coverage lint test elab mutants formal
 
 # Test groups
 TEST_GROUPS :=

@@ -2256,9 +2256,8 @@ Every group builds under Verilator, and in the last full run every test
 passed. The two target tests that sample client state inside the host agent
 (``perf_writeback`` and ``parked_reads_hold_no_hit``) read it through
 ``dv/vtest_public.vlt``, which makes those few registers visible to the
-testbench. The figures below were printed by ``make coverage-report`` after
-``make -j8 vtest``, on the design before the distributor's list tails moved
-into RAM; ``make coverage`` in CI repeats them on the design as it stands.
+testbench. The figures below were printed by ``make coverage`` in a full
+``.ci/run`` of the design as it stands.
 
 ==============  ================  ================
 unit            lines             branches
@@ -2266,7 +2265,7 @@ unit            lines             branches
 link            238/238 100 %     70/70 100 %
 packer          418/418 100 %     174/174 100 %
 coalescer       565/565 100 %     182/182 100 %
-distributor     355/355 100 %     192/192 100 %
+distributor     355/355 100 %     190/190 100 %
 filter          384/388 99.0 %    126/128 98.4 %
 handler         345/346 99.7 %    145/148 98.0 %
 maintenance     157/160 98.1 %    75/80 93.8 %
@@ -2277,7 +2276,7 @@ proxy           400/403 99.3 %    155/160 96.9 %
 host agent      5/5 100 %         2/2 100 %
 registers       156/156 100 %     64/64 100 %
 common          131/131 100 %     66/66 100 %
-total           4039/4050         1635/1650
+total           4039/4050         1633/1648
                 99.7 %            99.1 %
 ==============  ================  ================
 

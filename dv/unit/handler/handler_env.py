@@ -11,13 +11,12 @@ from cocotb.triggers import ReadOnly, RisingEdge
 import handler_cover
 from model import defs
 from model.flit import Flit, Header
+from model.link_channels import Packet, Sink, Source
 
 CLOCK_NS = 2.5
 WATCHDOG_CYCLES = 4000
-SLOT_MASK = (1 << 128) - 1
 PROXY_TAGS = 128
 CHANNELS = ("req", "snp", "rsp", "wrt", "dat")
-DATA_CHANNELS = ("wrt", "dat")
 ANSWERS = (defs.OP_MEM_READ_DATA, defs.OP_MEM_CLAIM_DONE, defs.OP_MEM_WRITE_DONE, defs.OP_MEM_ERROR)
 AXI_ERR = {defs.RESP_SLVERR: defs.ERR_SLVERR, defs.RESP_DECERR: defs.ERR_DECERR}
 
@@ -34,101 +33,7 @@ def sector_int(image, sector):
     return int.from_bytes(image[16 * sector:16 * sector + 16], "little")
 
 
-@dataclass
-class Packet:
-    header: int
-    slots: list = field(default_factory=list)
 
-    def beats(self):
-        if not self.slots:
-            return [(0, 0, True)]
-        beats = []
-        for start in range(0, len(self.slots), 4):
-            chunk = self.slots[start:start + 4]
-            data = 0
-            for index, slot in enumerate(chunk):
-                data |= slot << (128 * index)
-            beats.append((data, len(chunk), start + 4 >= len(self.slots)))
-        return beats
-
-
-class Source:
-    def __init__(self, dut, prefix, name):
-        self.name = name
-        self.valid = getattr(dut, f"{prefix}_s_{name}_valid")
-        self.ready = getattr(dut, f"{prefix}_s_{name}_ready")
-        self.header = getattr(dut, f"{prefix}_s_{name}_header")
-        data = name in DATA_CHANNELS
-        self.data = getattr(dut, f"{prefix}_s_{name}_data") if data else None
-        self.count = getattr(dut, f"{prefix}_s_{name}_count") if data else None
-        self.last = getattr(dut, f"{prefix}_s_{name}_last") if data else None
-        self.queue = deque()
-        self.beat = 0
-        self.valid.value = 0
-
-    def clear(self):
-        self.queue.clear()
-        self.beat = 0
-
-    def drive(self):
-        if not self.queue:
-            self.valid.value = 0
-            return
-        packet = self.queue[0][0]
-        self.valid.value = 1
-        self.header.value = packet.header
-        if self.data is not None:
-            data, count, last = packet.beats()[self.beat]
-            self.data.value = data
-            self.count.value = count
-            self.last.value = int(last)
-
-    def sample(self):
-        if not self.queue or not (int(self.valid.value) and int(self.ready.value)):
-            return None
-        packet, record = self.queue[0]
-        first = self.beat == 0
-        self.beat += 1
-        if self.data is None or self.beat == len(packet.beats()):
-            self.queue.popleft()
-            self.beat = 0
-        return record if first else None
-
-
-class Sink:
-    def __init__(self, dut, prefix, name, rng):
-        self.rng = rng
-        self.valid = getattr(dut, f"{prefix}_m_{name}_valid")
-        self.ready = getattr(dut, f"{prefix}_m_{name}_ready")
-        self.header = getattr(dut, f"{prefix}_m_{name}_header")
-        data = name in DATA_CHANNELS
-        self.data = getattr(dut, f"{prefix}_m_{name}_data") if data else None
-        self.count = getattr(dut, f"{prefix}_m_{name}_count") if data else None
-        self.last = getattr(dut, f"{prefix}_m_{name}_last") if data else None
-        self.ready_rate = 1.0
-        self.slots = []
-        self.ready_now = 0
-
-    def drive(self):
-        self.ready_now = int(self.rng.random() < self.ready_rate)
-        self.ready.value = self.ready_now
-
-    def sample(self):
-        if not (self.ready_now and int(self.valid.value)):
-            return None
-        header = int(self.header.value)
-        if self.data is None:
-            return Packet(header)
-        data = int(self.data.value)
-        self.slots.extend((data >> (128 * index)) & SLOT_MASK for index in range(int(self.count.value)))
-        if not int(self.last.value):
-            return None
-        packet = Packet(header, self.slots)
-        self.slots = []
-        return packet
-
-    def cut(self):
-        self.slots = []
 
 
 @dataclass
@@ -356,7 +261,7 @@ class HandlerEnv:
         self.idle_cycles = 0
         self.watchdog = WATCHDOG_CYCLES
         self.sources = {name: Source(dut, "host", name) for name in CHANNELS}
-        self.sinks = {name: Sink(dut, "host", name, self.rng) for name in CHANNELS}
+        self.sinks = {name: Sink(dut, "host", name, self.rng, 1.0) for name in CHANNELS}
         self.gddr = Gddr(self)
         self.l1 = L1(self)
         self.host_reset_cycles = 0
@@ -437,11 +342,11 @@ class HandlerEnv:
                 slots += [sector_int(request.data, sector) for sector in defs.mask_sectors(request.mask)]
                 header = Header(defs.OP_MEM_WRITE, mask=request.mask, tag=request.tag, line=request.line,
                                 partial=partial).encode()
-                self.sources["wrt"].queue.append((Packet(header, slots), request))
+                self.sources["wrt"].queue.append(Packet(header, slots, request))
             else:
                 opcode = defs.OP_MEM_READ if request.kind == "rd" else defs.OP_MEM_CLAIM
                 header = Header(opcode, mask=defs.FULL_MASK, tag=request.tag, line=request.line).encode()
-                self.sources["req"].queue.append((Packet(header), request))
+                self.sources["req"].queue.append(Packet(header, record=request))
 
     def written_bytes(self, request):
         """Byte mask of the line that a MemWrite writes."""
@@ -604,7 +509,7 @@ class HandlerEnv:
             self.acks.remove(ack)
             region, mask, _ = self.recalls.pop(ack[1])
             header = Header(defs.OP_RECALL_ACK, tag=ack[1]).encode()
-            self.sources["rsp"].queue.append((Packet(header), ("ack", region)))
+            self.sources["rsp"].queue.append(Packet(header, record=("ack", region)))
 
     def _rsp_taken(self, record, cycle):
         if isinstance(record, tuple) and record[0] == "ack":
@@ -682,7 +587,7 @@ class HandlerEnv:
         self._issue()
         self._send_acks()
         if self.link_up and not self.flush_sent:
-            self.sources["rsp"].queue.append((Packet(Header(defs.OP_DEVICE_FLUSH_DONE).encode()), "flush"))
+            self.sources["rsp"].queue.append(Packet(Header(defs.OP_DEVICE_FLUSH_DONE).encode(), record="flush"))
             self.flush_sent = True
         for source in self.sources.values():
             source.drive()
@@ -731,8 +636,9 @@ class HandlerEnv:
         self.link_up = up
 
         for name, source in self.sources.items():
-            record = source.sample()
-            if record is not None:
+            packet = source.sample()
+            if packet is not None:
+                record = packet.record
                 if isinstance(record, HostRequest):
                     record.sent = cycle
                 elif name == "rsp":

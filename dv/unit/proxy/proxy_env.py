@@ -11,15 +11,14 @@ from cocotb.triggers import ReadOnly, RisingEdge
 import proxy_cover
 from model import defs
 from model.flit import Flit, Header
+from model.link_channels import SLOT_MASK, Packet, Sink, Source
 
 CLOCK_NS = 2.5
 WATCHDOG_CYCLES = 4000
-SLOT_MASK = (1 << 128) - 1
 PROXY_TAGS = 128
 RECALL_TAGS = 32
 FABRIC_CREDITS = 8
 CHANNELS = ("req", "snp", "rsp", "wrt", "dat")
-DATA_CHANNELS = ("wrt", "dat")
 ANSWER_OPCODES = (defs.OP_MEM_READ_DATA, defs.OP_MEM_CLAIM_DONE, defs.OP_MEM_ERROR)
 RECALL_TXN_BASE = 0xA0
 RECEIVE_CYCLES = 16
@@ -41,109 +40,7 @@ def half_int(image, half):
     return int.from_bytes(image[64 * half:64 * half + 64], "little")
 
 
-@dataclass
-class Packet:
-    header: int
-    slots: list = field(default_factory=list)
-    record: object = None
 
-    def beats(self):
-        slots = self.slots
-        if not slots:
-            return [(0, 0, True)]
-        beats = []
-        for start in range(0, len(slots), 4):
-            chunk = slots[start:start + 4]
-            data = 0
-            for index, slot in enumerate(chunk):
-                data |= slot << (128 * index)
-            beats.append((data, len(chunk), start + 4 >= len(slots)))
-        return beats
-
-
-class Source:
-    """One transmit channel of the device-side link port."""
-
-    def __init__(self, dut, name):
-        self.name = name
-        self.valid = getattr(dut, f"dev_s_{name}_valid")
-        self.ready = getattr(dut, f"dev_s_{name}_ready")
-        self.header = getattr(dut, f"dev_s_{name}_header")
-        self.data = getattr(dut, f"dev_s_{name}_data", None) if name in DATA_CHANNELS else None
-        self.count = getattr(dut, f"dev_s_{name}_count", None) if name in DATA_CHANNELS else None
-        self.last = getattr(dut, f"dev_s_{name}_last", None) if name in DATA_CHANNELS else None
-        self.queue = deque()
-        self.beat = 0
-        self.valid.value = 0
-
-    def clear(self):
-        self.queue.clear()
-        self.beat = 0
-
-    def drive(self):
-        if not self.queue:
-            self.valid.value = 0
-            return
-        packet = self.queue[0]
-        self.valid.value = 1
-        self.header.value = packet.header
-        if self.data is not None:
-            data, count, last = packet.beats()[self.beat]
-            self.data.value = data
-            self.count.value = count
-            self.last.value = int(last)
-
-    def sample(self):
-        """Returns the packet whose first beat was taken this cycle, or None."""
-        if not self.queue or not (int(self.valid.value) and int(self.ready.value)):
-            return None
-        packet = self.queue[0]
-        first = self.beat == 0
-        self.beat += 1
-        if self.data is None or self.beat == len(packet.beats()):
-            self.queue.popleft()
-            self.beat = 0
-        return packet if first else None
-
-
-class Sink:
-    """One receive channel of the device-side link port."""
-
-    def __init__(self, dut, name, rng):
-        self.name = name
-        self.rng = rng
-        self.valid = getattr(dut, f"dev_m_{name}_valid")
-        self.ready = getattr(dut, f"dev_m_{name}_ready")
-        self.header = getattr(dut, f"dev_m_{name}_header")
-        self.data = getattr(dut, f"dev_m_{name}_data", None) if name in DATA_CHANNELS else None
-        self.count = getattr(dut, f"dev_m_{name}_count", None) if name in DATA_CHANNELS else None
-        self.last = getattr(dut, f"dev_m_{name}_last", None) if name in DATA_CHANNELS else None
-        self.ready_rate = 0.9
-        self.held = False
-        self.slots = []
-        self.ready_now = 0
-
-    def drive(self):
-        self.ready_now = int(not self.held and self.rng.random() < self.ready_rate)
-        self.ready.value = self.ready_now
-
-    def sample(self):
-        if not (self.ready_now and int(self.valid.value)):
-            return None
-        header = int(self.header.value)
-        if self.data is None:
-            return Packet(header)
-        data = int(self.data.value)
-        count = int(self.count.value)
-        self.slots.extend((data >> (128 * index)) & SLOT_MASK for index in range(count))
-        if not int(self.last.value):
-            return None
-        packet = Packet(header, self.slots)
-        self.slots = []
-        return packet
-
-    def cut(self):
-        self.slots = []
 
 
 @dataclass
@@ -835,8 +732,8 @@ class ProxyEnv:
         self.progress = False
         self.idle_cycles = 0
         self.watchdog = WATCHDOG_CYCLES
-        self.sources = {name: Source(dut, name) for name in CHANNELS}
-        self.sinks = {name: Sink(dut, name, self.rng) for name in CHANNELS}
+        self.sources = {name: Source(dut, "dev", name) for name in CHANNELS}
+        self.sinks = {name: Sink(dut, "dev", name, self.rng, 0.9) for name in CHANNELS}
         self.device = Device(self)
         self.home = Home(self)
         self.fabric = Fabric(self)

@@ -54,7 +54,8 @@ bind rk_client_pipe rk_client_pipe_checker u_pipe_checker (
                      !((s2_op_reg == OP_SNOOP) && (s1_op_reg == OP_READ))),
     .snoop_waiting(s_csnp_valid && !init_active && u_issue.crsp_room && u_issue.sdat_room),
     .snoop_taken(s_csnp_ready),
-    .complete_taken(mshr_complete_take)
+    .complete_taken(mshr_complete_take),
+    .slot_read(s1_valid_reg && (s1_op_reg == OP_COMPLETE) && s1_write_reg)
 );
 
 bind rk_client_mshr rk_client_mshr_checker #(
@@ -124,10 +125,11 @@ bind rk_fabric_port rk_fabric_port_checker #(
 );
 
 bind rk_client_data rk_client_data_checker u_data_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .read_banks(read_banks),
-    .s4_banks  (s4_banks)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .read_banks (read_banks),
+    .store_banks(store_banks),
+    .s4_banks   (s4_banks)
 );
 
 bind rk_client_write_intake rk_client_write_intake_checker #(

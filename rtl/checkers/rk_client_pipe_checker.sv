@@ -21,7 +21,8 @@ module rk_client_pipe_checker (
     input logic       s2_set_match_s1,
     input logic       snoop_waiting,
     input logic       snoop_taken,
-    input logic       complete_taken
+    input logic       complete_taken,
+    input logic       slot_read
 );
 
   localparam SNOOP_WAIT_LIMIT = 5;
@@ -60,6 +61,12 @@ module rk_client_pipe_checker (
   set_interlock :
   assert property (@(posedge clk) disable iff (!rst_n) !s2_set_match_s1)
   else $error("two operations on one set in stages 1 and 2");
+
+  // A write-miss completion reads its slot in stage 1 and uses the data until
+  // stage 3, so no slot read may follow it in the next cycle
+  slot_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_read |=> !slot_read)
+  else $error("write slot read again before the completion ahead used it");
 
   // Cycles a snoop has waited with room for its pushes, counted afresh after
   // each completion, which goes first

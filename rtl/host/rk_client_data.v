@@ -1,9 +1,10 @@
 // Client data banks, one per sector, with the write merge
 //
 // Stage 2 of the pipeline reads the banks of one way, stage 3 merges write
-// bytes into what was read, and stage 4 writes the merged sectors back. The
-// two fill lanes write their four banks in any cycle that stages 2 and 4
-// leave them free.
+// bytes into what was read, and stage 4 writes the merged sectors back. A
+// write-miss completion with whole sectors only writes them in stage 2
+// instead. The two fill lanes write their four banks in any cycle that
+// stages 2 and 4 leave them free.
 `include "rk_defs.vh"
 
 module rk_client_data #(
@@ -17,6 +18,10 @@ module rk_client_data #(
     input  wire [$clog2(SETS)-1:0] read_set,
     input  wire [             2:0] read_way,
     output wire [  `RK_LINE_W-1:0] read_data,
+
+    // Stage 2 write of whole sectors
+    input wire [`RK_MASK_W-1:0] store_banks,
+    input wire [`RK_LINE_W-1:0] store_data,
 
     // Stage 3 merge
     input wire                      merge_valid,
@@ -50,7 +55,7 @@ module rk_client_data #(
   reg  [           2:0] s4_way_reg;
   reg  [`RK_LINE_W-1:0] s4_data_reg;
   wire [`RK_MASK_W-1:0] s4_banks = s4_write_reg ? s4_mask_reg : {`RK_MASK_W{1'b0}};
-  wire [`RK_MASK_W-1:0] banks_taken = read_banks | s4_banks;
+  wire [`RK_MASK_W-1:0] banks_taken = read_banks | store_banks | s4_banks;
 
   assign write_banks = s4_banks;
   wire [SECTOR_W-1:0] bank_read_data[0:SECTORS-1];
@@ -71,13 +76,14 @@ module rk_client_data #(
           .DEPTH(SETS * WAYS)
       ) u_data_ram (
           .clk(clk),
-          .en(read_banks[bank] || s4_banks[bank] || fill_here),
-          .we(s4_banks[bank] || fill_here),
+          .en(read_banks[bank] || store_banks[bank] || s4_banks[bank] || fill_here),
+          .we(store_banks[bank] || s4_banks[bank] || fill_here),
           .addr (s4_banks[bank] ? {s4_set_reg, s4_way_reg} :
                  (fill_here ? {fill_set[LANE*SET_W+:SET_W], fill_way[LANE*3+:3]} :
                   {read_set, read_way})),
           .wdata(s4_banks[bank] ? s4_data_reg[bank*SECTOR_W+:SECTOR_W] :
-                 fill_data[bank*SECTOR_W+:SECTOR_W]),
+                 (store_banks[bank] ? store_data[bank*SECTOR_W+:SECTOR_W] :
+                  fill_data[bank*SECTOR_W+:SECTOR_W])),
           .rdata(bank_read_data[bank])
       );
       assign read_data[bank*SECTOR_W+:SECTOR_W] = bank_read_data[bank];

@@ -53,12 +53,12 @@ module rk_client_issue #(
     input wire                    p1_valid,
     input wire [             2:0] p1_op,
     input wire [$clog2(SETS)-1:0] p1_set,
-    input wire                    p1_write,
+    input wire                    p1_merge,
     input wire                    p2_valid,
     input wire [             2:0] p2_op,
     input wire [$clog2(SETS)-1:0] p2_set,
     input wire [  `RK_MASK_W-1:0] p2_mask,
-    input wire                    p2_write,
+    input wire                    p2_merge,
     // The operation in stage 2, whose attach a completion's waiter read must see
     input wire                    p3_valid,
     input wire [$clog2(SETS)-1:0] p3_set,
@@ -259,7 +259,7 @@ module rk_client_issue #(
 
   wire unused_req_fields = &{1'b0, s_req_header[`RK_SLOT_W-1:`RK_HDR_PARTIAL], s_req_header[`RK_HDR_ZERO_LOW],
                              s_req_header[`RK_HDR_ERR], s_req_header[`RK_HDR_OPCODE]};
-  wire p2_merge_op = p2_valid && ((p2_op == OP_WRITE) || ((p2_op == OP_COMPLETE) && p2_write));
+  wire p2_merge_op = p2_valid && ((p2_op == OP_WRITE) || ((p2_op == OP_COMPLETE) && p2_merge));
   wire open_slot = !init_active && !p2_merge_op;
   // Anything but a write needs the operation two ahead (p2) not to be a merge,
   // whose stage 4 write would meet its stage 2 bank read. A write may enter
@@ -280,7 +280,7 @@ module rk_client_issue #(
     end
   end
 
-  wire p1_merge_op = p1_valid && ((p1_op == OP_WRITE) || ((p1_op == OP_COMPLETE) && p1_write));
+  wire p1_merge_op = p1_valid && ((p1_op == OP_WRITE) || ((p1_op == OP_COMPLETE) && p1_merge));
   wire complete_waiting = mshr_complete_valid && ans_room && crsp_room;
   wire snoop_waiting = s_csnp_valid && crsp_room && sdat_room;
   wire retry_waiting = retry_valid && (retry_budget_reg != 4'd0) && ans_room;
@@ -311,7 +311,7 @@ module rk_client_issue #(
   // A write whose partial sectors the merge two ahead (p2) will write back waits
   // a cycle here rather than go round again from stage 2
   wire p2_write_op = p2_valid && (p2_op == OP_WRITE);
-  wire p2_complete_merge = p2_valid && (p2_op == OP_COMPLETE) && p2_write;
+  wire p2_complete_merge = p2_valid && (p2_op == OP_COMPLETE) && p2_merge;
   wire write_bank_busy = (p2_write_op && ((wr_partial & p2_mask) != {`RK_MASK_W{1'b0}})) ||
       (p2_complete_merge && (wr_partial != {`RK_MASK_W{1'b0}}));
   wire write_ok = write_slot && wr_valid && !write_wait_reg && ans_room && !set_busy_write &&

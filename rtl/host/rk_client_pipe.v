@@ -203,6 +203,7 @@ module rk_client_pipe #(
   reg [`RK_CLIENT_MSHR_W-1:0] i_mshr_reg;
   reg [`RK_CLIENT_WAY_W-1:0] i_way_reg;
   reg i_write_reg;
+  reg i_merge_reg;
   reg i_present_reg;
   reg i_error_reg;
   reg [`RK_MOESI_W-1:0] i_state_reg;
@@ -222,6 +223,7 @@ module rk_client_pipe #(
   reg [`RK_CLIENT_MSHR_W-1:0] s1_mshr_reg;
   reg [`RK_CLIENT_WAY_W-1:0] s1_way_reg;
   reg s1_write_reg;
+  reg s1_merge_reg;
   reg s1_present_reg;
   reg s1_error_reg;
   reg [`RK_MOESI_W-1:0] s1_state_reg;
@@ -244,6 +246,7 @@ module rk_client_pipe #(
   reg s2_behind_snoop_reg;
   reg [`RK_CLIENT_MSHR_W-1:0] s2_mshr_reg;
   reg s2_write_reg;
+  reg s2_merge_reg;
   reg s2_present_reg;
   reg s2_error_reg;
   reg [`RK_MOESI_W-1:0] s2_state_reg;
@@ -260,6 +263,11 @@ module rk_client_pipe #(
   reg [4*`RK_MASK_W-1:0] s2_waiter_masks_reg;
   reg [15:0] s2_waiter_epochs_reg;
   reg [3:0] s2_waiter_valid_reg;
+
+  // Write misses whose completion merges bytes in stages 3 and 4, one bit per
+  // miss entry. A write miss of whole sectors has its completion write them
+  // in stage 2, so that no stage 4 write meets the bank reads behind it.
+  reg [MSHRS-1:0] slot_merge_reg;
 
   wire [SET_W-1:0] i_set = i_line_reg[SET_W-1:0];
   // A copy of the set for stage 0's interlock, loaded every cycle so that it
@@ -344,12 +352,12 @@ module rk_client_pipe #(
       .p1_valid           (i_valid_reg),
       .p1_op              (i_op_reg),
       .p1_set             (i_compare_set_reg),
-      .p1_write           (i_write_reg),
+      .p1_merge           (i_merge_reg),
       .p2_valid           (s1_valid_reg),
       .p2_op              (s1_op_reg),
       .p2_set             (s1_set),
       .p2_mask            (s1_mask_reg),
-      .p2_write           (s1_write_reg),
+      .p2_merge           (s1_merge_reg),
       .p3_valid           (s2_valid_reg),
       .p3_set             (s2_set),
       .retry_valid        (retry_valid),
@@ -418,6 +426,8 @@ module rk_client_pipe #(
       i_mshr_reg <= mshr_complete_index;
       i_way_reg <= mshr_complete_way;
       i_write_reg <= take_complete ? mshr_complete_write : take_write;
+      i_merge_reg <= take_complete ? (mshr_complete_write && slot_merge_reg[mshr_complete_index]) :
+          take_write;
       i_present_reg <= mshr_complete_present;
       // Only a completion may carry the error of the entry on offer
       i_error_reg <= take_complete && mshr_complete_error;
@@ -446,6 +456,7 @@ module rk_client_pipe #(
       s1_mshr_reg <= i_mshr_reg;
       s1_way_reg <= i_way_reg;
       s1_write_reg <= i_write_reg;
+      s1_merge_reg <= i_merge_reg;
       s1_present_reg <= i_present_reg;
       s1_error_reg <= i_error_reg;
       s1_state_reg <= i_state_reg;
@@ -523,6 +534,7 @@ module rk_client_pipe #(
       s2_behind_snoop_reg <= s1_behind_snoop_reg;
       s2_mshr_reg <= s1_mshr_reg;
       s2_write_reg <= s1_write_reg;
+      s2_merge_reg <= s1_merge_reg;
       s2_present_reg <= s1_present_reg;
       s2_error_reg <= s1_error_reg;
       s2_state_reg <= s1_state_reg;
@@ -677,6 +689,12 @@ module rk_client_pipe #(
     end
   end
 
+  always @(posedge clk) begin
+    if (write_alloc) begin
+      slot_merge_reg[slot_free] <= (s2_partial_reg != {`RK_MASK_W{1'b0}});
+    end
+  end
+
   // Miss table updates
   assign mshr_alloc_valid = alloc;
   assign mshr_alloc_park = read_park;
@@ -725,7 +743,11 @@ module rk_client_pipe #(
     end else if (snoop_hit) begin
       bank_read = entry_dirty_valid;
     end else if (complete_ok_fill) begin
-      bank_read = s2_write_reg ? slot_mask : {`RK_MASK_W{1'b1}};
+      if (!s2_write_reg) begin
+        bank_read = {`RK_MASK_W{1'b1}};
+      end else if (s2_merge_reg) begin
+        bank_read = slot_mask;
+      end
     end
   end
 
@@ -736,6 +758,8 @@ module rk_client_pipe #(
   ) u_push (
       .clk                (clk),
       .rst_n              (rst_n),
+      .s1_slot_read       (s1_valid_reg && (s1_op_reg == OP_COMPLETE) && s1_write_reg),
+      .s1_mshr            (s1_mshr_reg),
       .s2_valid           (s2_valid_reg),
       .s2_line            (s2_line_reg),
       .s2_way             (s2_way_reg),
@@ -758,6 +782,8 @@ module rk_client_pipe #(
       .write_empty        (write_empty),
       .write_alloc        (write_alloc),
       .complete_ok_fill   (complete_ok_fill),
+      .complete_merge     (s2_merge_reg),
+      .complete_store     (complete_ok_fill && s2_write_reg && !s2_merge_reg),
       .wb_alloc           (wb_alloc),
       .snoop_from_buffer  (snoop_from_buffer),
       .snoop_data_mask    (snoop_data_mask),

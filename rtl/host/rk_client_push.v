@@ -4,7 +4,8 @@
 // SnpResp, CompAck, snoop data and dirty victims, with the line the data
 // banks read in stage 2. It also merges write bytes into that line, which
 // the data banks write back in stage 4. The data and byte enables of a write
-// miss wait in a slot beside its miss entry until the completion merges them.
+// miss wait in a slot beside its miss entry until the completion merges them,
+// or, when the write has whole sectors only, writes them in stage 2.
 `include "rk_defs.vh"
 
 module rk_client_push #(
@@ -14,6 +15,10 @@ module rk_client_push #(
 ) (
     input wire clk,
     input wire rst_n,
+
+    // Stage 1 write-miss completion, which reads its slot
+    input wire                         s1_slot_read,
+    input wire [`RK_CLIENT_MSHR_W-1:0] s1_mshr,
 
     // Stage 2 operation
     input wire                         s2_valid,
@@ -40,6 +45,8 @@ module rk_client_push #(
     input wire                         write_empty,
     input wire                         write_alloc,
     input wire                         complete_ok_fill,
+    input wire                         complete_merge,
+    input wire                         complete_store,
     input wire                         wb_alloc,
     input wire                         snoop_from_buffer,
     input wire [       `RK_MASK_W-1:0] snoop_data_mask,
@@ -155,7 +162,7 @@ module rk_client_push #(
       s3_crsp_push_reg  <= is_snoop || is_complete;
       s3_sdat_push_reg  <= is_snoop && (snoop_data_mask != {`RK_MASK_W{1'b0}});
       s3_wb_write_reg   <= wb_alloc;
-      s3_merge_reg      <= write_merge || (complete_ok_fill && s2_write);
+      s3_merge_reg      <= write_merge || (complete_ok_fill && s2_write && complete_merge);
       s3_slot_write_reg <= write_alloc;
       s3_write_pop_reg  <= write_merge || write_alloc || write_empty;
     end
@@ -201,7 +208,11 @@ module rk_client_push #(
     end
   end
 
-  // Write slot of a write miss: its mask in flops, the rest in RAM
+  // Write slot of a write miss: its mask in flops, the rest in RAM. The
+  // completion reads the RAM in stage 1, so a completion with whole sectors
+  // can write them in stage 2. The read data must hold until stage 3 for the
+  // WriteDone and the merge, which is safe because stage 0 never takes a
+  // completion right behind another.
   integer slot;
 
   always @(posedge clk) begin
@@ -226,8 +237,8 @@ module rk_client_push #(
       .wr_en  (s3_slot_write_reg),
       .wr_addr(s3_slot_reg[SLOT_ADDR_W-1:0]),
       .wr_data({s3_tags_reg[`RK_TAG_W-1:0], s3_epochs_reg[3:0], wr_enables, wr_data}),
-      .rd_en  (is_complete && s2_write),
-      .rd_addr(s2_mshr[SLOT_ADDR_W-1:0]),
+      .rd_en  (s1_slot_read),
+      .rd_addr(s1_mshr[SLOT_ADDR_W-1:0]),
       .rd_data(slot_read_data)
   );
 
@@ -247,6 +258,8 @@ module rk_client_push #(
       .read_set     (s2_set),
       .read_way     (s2_way),
       .read_data    (line_read_data),
+      .store_banks  (complete_store ? slot_mask : {`RK_MASK_W{1'b0}}),
+      .store_data   (slot_data),
       .merge_valid  (s3_merge_reg),
       .merge_banks  (s3_merge_mask_reg),
       .merge_set    (s3_set_reg),

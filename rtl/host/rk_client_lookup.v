@@ -3,8 +3,9 @@
 // Stage 0 reads the tag and state banks of one set, one bank per way, and a
 // completion writes its tag in its own stage 0 slot. Stage 1 compares the
 // eight tags and picks the hit way, or a victim: the first way in I and not
-// busy, else the first way not busy from a rotating pointer. Stage 2 writes
-// the state of one way, and after reset we walk every set to zero first.
+// busy, else the first way not busy from a rotating pointer. Stage 2 decides
+// the state of one way and stage 3 writes it from registers, which stage 1
+// bypasses. After reset we walk every set to zero first.
 `include "rk_defs.vh"
 
 module rk_client_lookup #(
@@ -19,6 +20,7 @@ module rk_client_lookup #(
     // Stage 0 read and tag write
     input wire                    lookup_valid,
     input wire [$clog2(SETS)-1:0] lookup_set,
+    input wire [$clog2(SETS)-1:0] lookup_compare_set,
     input wire [       TAG_W-1:0] lookup_tag,
     input wire                    tag_write,
     input wire [             2:0] tag_write_way,
@@ -34,7 +36,7 @@ module rk_client_lookup #(
     output wire [        ENTRY_W-1:0] chosen_entry,
     output wire [          TAG_W-1:0] chosen_tag,
 
-    // Stage 2 state write
+    // Stage 2 state decision
     input wire                    state_write,
     input wire [             2:0] state_write_way,
     input wire [$clog2(SETS)-1:0] state_write_set,
@@ -91,25 +93,91 @@ module rk_client_lookup #(
     end
   endgenerate
 
-  // State banks: read in stage 0, written in stage 2 beside the next lookup
+  // State banks: read in stage 0, written in stage 3 beside a later lookup.
+  // Every bank has its own copy of the write enable, set and entry registers,
+  // so that no net of the stage 2 decision drives the pins of all 32 macros.
+  // The walk after reset goes through the same registers.
   wire [ENTRY_W-1:0] state_read[0:WAYS-1];
+  reg  [   WAYS-1:0] bank_write_reg;
+  reg  [  SET_W-1:0] bank_write_set_reg  [0:WAYS-1];
+  reg  [ENTRY_W-1:0] bank_write_entry_reg[0:WAYS-1];
 
   generate
     for (bank = 0; bank < WAYS; bank = bank + 1) begin : g_state
+      wire bank_load = state_write && (state_write_way == bank);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          bank_write_reg[bank] <= 1'b0;
+        end else begin
+          bank_write_reg[bank] <= init_active_reg || bank_load;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (init_active_reg) begin
+          bank_write_set_reg[bank]   <= init_set_reg;
+          bank_write_entry_reg[bank] <= {ENTRY_W{1'b0}};
+        end else if (bank_load) begin
+          bank_write_set_reg[bank]   <= state_write_set;
+          bank_write_entry_reg[bank] <= state_write_entry;
+        end
+      end
+
       rk_ram_1r1w #(
           .WIDTH(ENTRY_W),
           .DEPTH(SETS)
       ) u_state_ram (
           .clk    (clk),
-          .wr_en  (init_active_reg || (state_write && (state_write_way == bank))),
-          .wr_addr(init_active_reg ? init_set_reg : state_write_set),
-          .wr_data(init_active_reg ? {ENTRY_W{1'b0}} : state_write_entry),
+          .wr_en  (bank_write_reg[bank]),
+          .wr_addr(bank_write_set_reg[bank]),
+          .wr_data(bank_write_entry_reg[bank]),
           .rd_en  (lookup_valid),
           .rd_addr(lookup_set),
           .rd_data(state_read[bank])
       );
     end
   endgenerate
+
+  // Bypass of the stage 3 write. A lookup of the same set reads the banks in
+  // the cycle the write lands and gets the old entry, so stage 1 takes the
+  // written one instead. The compare takes copies of both sets, because the
+  // banks' address pins load the others.
+  reg               write_valid_reg;
+  reg [        2:0] write_way_reg;
+  reg [  SET_W-1:0] write_set_reg;
+  reg [ENTRY_W-1:0] write_entry_reg;
+  reg               bypass_reg;
+  reg [        2:0] bypass_way_reg;
+  reg [ENTRY_W-1:0] bypass_entry_reg;
+  reg [ENTRY_W-1:0] state_view       [0:WAYS-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid_reg <= 1'b0;
+      bypass_reg      <= 1'b0;
+    end else begin
+      write_valid_reg <= state_write && !init_active_reg;
+      bypass_reg      <= lookup_valid && write_valid_reg && (write_set_reg == lookup_compare_set);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_write) begin
+      write_way_reg   <= state_write_way;
+      write_set_reg   <= state_write_set;
+      write_entry_reg <= state_write_entry;
+    end
+    bypass_way_reg   <= write_way_reg;
+    bypass_entry_reg <= write_entry_reg;
+  end
+
+  always @(*) begin
+    for (way = 0; way < WAYS; way = way + 1) begin
+      state_view[way] = (bypass_reg && (bypass_way_reg == way[2:0])) ? bypass_entry_reg :
+          state_read[way];
+    end
+  end
 
   // Stage 1: tag compare and way choice
   reg [WAYS-1:0] free_vector;
@@ -122,10 +190,10 @@ module rk_client_lookup #(
   always @(*) begin
     for (way = 0; way < WAYS; way = way + 1) begin
       hit_vector[way] = (tag_read[way] == compare_tag) &&
-          (state_read[way][STATE_HI:STATE_LO] != `RK_MOESI_I);
-      free_vector[way] = (state_read[way][STATE_HI:STATE_LO] == `RK_MOESI_I) &&
-          !state_read[way][BUSY_BIT];
-      open_vector[way] = !state_read[way][BUSY_BIT];
+          (state_view[way][STATE_HI:STATE_LO] != `RK_MOESI_I);
+      free_vector[way] = (state_view[way][STATE_HI:STATE_LO] == `RK_MOESI_I) &&
+          !state_view[way][BUSY_BIT];
+      open_vector[way] = !state_view[way][BUSY_BIT];
     end
     hit_way = 3'd0;
     for (way = 0; way < WAYS; way = way + 1) begin
@@ -167,7 +235,7 @@ module rk_client_lookup #(
     end
   end
 
-  assign chosen_entry = state_read[chosen_way];
+  assign chosen_entry = state_view[chosen_way];
   assign chosen_tag   = tag_read[chosen_way];
 
 endmodule

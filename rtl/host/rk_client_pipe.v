@@ -3,9 +3,9 @@
 // One operation a cycle is chosen in stage 0 (completion, snoop, retried or
 // parked read, write or read) and loaded into the issue register, from which
 // it reads the tag and state banks of its set (stage i). Stage 1
-// compares tags and picks the way, stage 2 decides and writes the state
-// banks and reads the data banks, stage 3 takes the data to the answer,
-// snoop or writeback queues, and stage 4 writes merged write data back.
+// compares tags and picks the way, stage 2 decides and reads the data banks,
+// stage 3 writes the state banks and takes the data to the answer, snoop or
+// writeback queues, and stage 4 writes merged write data back.
 // Apart from a read right behind a snoop, two operations on one set never sit
 // in stages 1 and 2 together, so every decision sees the state and miss table
 // left by the one before it.
@@ -245,6 +245,7 @@ module rk_client_pipe #(
   reg s2_snoop_invalid_reg;
   reg s2_behind_snoop_reg;
   reg [`RK_CLIENT_MSHR_W-1:0] s2_mshr_reg;
+  reg [`RK_CLIENT_MSHR_W-1:0] s2_retire_index_reg;
   reg s2_write_reg;
   reg s2_merge_reg;
   reg s2_present_reg;
@@ -486,27 +487,28 @@ module rk_client_pipe #(
       .TAG_W  (TAG_W),
       .ENTRY_W(ENTRY_W)
   ) u_lookup (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .init_active      (init_active),
-      .lookup_valid     (i_valid_reg),
-      .lookup_set       (i_set),
-      .lookup_tag       (i_line_tag),
-      .tag_write        (i_valid_reg && (i_op_reg == OP_COMPLETE) && !i_error_reg),
-      .tag_write_way    (i_way_reg),
-      .compare_tag      (s1_line_reg[`RK_LINE_ADDR_W-1:SET_W]),
-      .compare_complete (s1_op_reg == OP_COMPLETE),
-      .complete_way     (s1_way_reg),
-      .victim_advance   (fresh_alloc),
-      .hit_vector       (hit_vector),
-      .chosen_way       (chosen_way),
-      .victim_found     (victim_found),
-      .chosen_entry     (chosen_entry),
-      .chosen_tag       (chosen_tag),
-      .state_write      (state_write),
-      .state_write_way  (s2_way_reg),
-      .state_write_set  (s2_set),
-      .state_write_entry(state_write_entry)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_active       (init_active),
+      .lookup_valid      (i_valid_reg),
+      .lookup_set        (i_set),
+      .lookup_compare_set(i_compare_set_reg),
+      .lookup_tag        (i_line_tag),
+      .tag_write         (i_valid_reg && (i_op_reg == OP_COMPLETE) && !i_error_reg),
+      .tag_write_way     (i_way_reg),
+      .compare_tag       (s1_line_reg[`RK_LINE_ADDR_W-1:SET_W]),
+      .compare_complete  (s1_op_reg == OP_COMPLETE),
+      .complete_way      (s1_way_reg),
+      .victim_advance    (fresh_alloc),
+      .hit_vector        (hit_vector),
+      .chosen_way        (chosen_way),
+      .victim_found      (victim_found),
+      .chosen_entry      (chosen_entry),
+      .chosen_tag        (chosen_tag),
+      .state_write       (state_write),
+      .state_write_way   (s2_way_reg),
+      .state_write_set   (s2_set),
+      .state_write_entry (state_write_entry)
   );
 
   assign mshr_cam_valid = s1_valid_reg;
@@ -533,6 +535,7 @@ module rk_client_pipe #(
       s2_snoop_invalid_reg <= s1_snoop_invalid_reg;
       s2_behind_snoop_reg <= s1_behind_snoop_reg;
       s2_mshr_reg <= s1_mshr_reg;
+      s2_retire_index_reg <= s1_mshr_reg;
       s2_write_reg <= s1_write_reg;
       s2_merge_reg <= s1_merge_reg;
       s2_present_reg <= s1_present_reg;
@@ -716,7 +719,9 @@ module rk_client_pipe #(
   assign mshr_snoop_update_invalid = s2_snoop_invalid_reg;
   assign mshr_retire_valid = is_complete;
   assign mshr_retire_ack = is_complete;
-  assign mshr_retire_index = s2_mshr_reg;
+  // The miss table selects among all its entries by this index, so it has a
+  // register copy of its own
+  assign mshr_retire_index = s2_retire_index_reg;
 
   // Writeback buffer updates
   assign wb_alloc_valid = wb_alloc;

@@ -115,10 +115,17 @@ module rk_client_push #(
 
   wire [SET_W-1:0] s2_set = s2_line[SET_W-1:0];
 
-  // Write data of a write miss waits beside its miss entry
-  reg [`RK_MASK_W-1:0] slot_mask_reg[0:SLOTS-1];
+  // Write data of a write miss waits beside its miss entry. A completion
+  // takes its slot's mask in stage 1, so that the stage 2 decision does not
+  // wait for a selection among all the slots.
+  reg [`RK_MASK_W-1:0] slot_mask_reg   [0:SLOTS-1];
+  reg [`RK_MASK_W-1:0] s2_slot_mask_reg;
 
-  assign slot_mask = slot_mask_reg[s2_mshr];
+  always @(posedge clk) begin
+    s2_slot_mask_reg <= slot_mask_reg[s1_mshr];
+  end
+
+  assign slot_mask = s2_slot_mask_reg;
 
   // Stage 3 registers
   reg                         s3_ans_push_reg;

@@ -1128,10 +1128,13 @@ array         wrapper          shape                       access
 tags          ``rk_ram_sp``    one bank per way, sets x    read by every lookup in stage i; a bank
                                tag bits                    is written only by a completion, in the
                                                            completion's own stage i slot
-state         ``rk_ram_1r1w``  one bank per way, sets x    read in stage i, written in stage 2 beside
-                               20 bits                     the next lookup; walked to zero after reset
-data          ``rk_ram_sp``    one bank per sector, (sets  stage 2 reads, stage 4 writes merged write
-                               x ways) x 128 bits          data, fills write in between
+state         ``rk_ram_1r1w``  one bank per way, sets x    read in stage i, written in stage 3 from
+                               20 bits                     registers of the bank's own; walked to
+                                                           zero after reset
+data          ``rk_ram_sp``    one bank per sector, (sets  stage 2 reads, or writes the whole
+                               x ways) x 128 bits          sectors of a write-miss completion;
+                                                           stage 4 writes merged write data; fills
+                                                           write in between
 ============  ===============  ==========================  =========================================
 
 A state entry holds ``busy`` (the way belongs to a miss in flight), the MOESI
@@ -1155,10 +1158,12 @@ i      read the tag and state banks of its set, the address coming from the
        and not busy, else the first way not busy from a rotating pointer);
        compare the line with the 128 miss entries and the 32 writeback
        entries
-2      decide; write the state bank of the way; update the miss table or the
-       writeback buffer; read the data banks the operation needs
-3      push ReadData, WriteDone, SnpResp, CompAck or snoop data; copy a
-       dirty victim into the writeback buffer; merge write bytes
+2      decide the new state of the way; update the miss table or the
+       writeback buffer; read the data banks the operation needs, or write
+       the whole sectors of a write-miss completion
+3      write the state bank; push ReadData, WriteDone, SnpResp, CompAck or
+       snoop data; copy a dirty victim into the writeback buffer; merge write
+       bytes
 4      write merged sectors back to the data banks
 =====  ====================================================================
 
@@ -1169,8 +1174,9 @@ module                    stages  contents
 ========================  ======  ==================================================
 ``rk_client_issue``       0       operation choice, set interlock, queue room, retry
                                   budget, link epoch and write generation
-``rk_client_lookup``      i, 1    tag and state banks, their walk after reset, tag
-                                  compare and victim pointer
+``rk_client_lookup``      i, 1,   tag and state banks, their walk after reset, tag
+                          3       compare, victim pointer, state write registers
+                                  and their bypass
 ``rk_client_pipe``        i, 1,   issue register, pipeline registers, retry queue,
                           2       stage 2 decision
 ``rk_client_push``        3, 4    stage 3 registers and pushes, write miss slots and
@@ -1191,24 +1197,59 @@ queue and the output.
 Two operations on one set are never in stages 1 and 2 together: stage 0 holds
 an operation whose set matches the one in the issue register or in stage 1.
 Every decision in stage 2 then sees the state banks, the miss table and the
-writeback buffer as the operation before it left them, with no bypass. Reads
-of different sets, as in streaming, never wait. The one exception is a read
-right behind a snoop of its set. It goes ahead and decides on the state from
-before the snoop, which is correct for a hit because a snoop never changes the
-data, and if it does not hit it parks, awake. Snoops therefore never stall
+writeback buffer as the operation before it left them. Reads of different
+sets, as in streaming, never wait. The one exception is a read right behind a
+snoop of its set. It goes ahead and decides on the state from before the
+snoop, which is correct for a hit because a snoop never changes the data, and
+if it does not hit it parks, awake. Snoops therefore never stall
 hits. A completion reads its entry's waiter slots as stage 0 takes it, so it
 also waits while an operation of its set is in stage 2, where a read may still
 attach to the entry.
 
-A write, and the completion of a write miss, write merged data in stage 4, so
-stage 0 gives no slot to any other operation two cycles after issuing one, and
-the stage 4 write never meets a stage 2 read. Writes themselves may follow a
-merge closely, because a write hit reads only the sectors it writes in part.
-Stage 0 holds a write for a cycle when its partial sectors are among those the
-merge two ahead of it (in stage 1) writes back, and a write that still finds a stage 4 conflict
-in stage 2 (a dirty victim, for example) goes round again as below. An operation
-enters stage 0 only if the queue it may push into in stage 3 has room for it
-and for every operation ahead of it.
+The state bank is written in stage 3, from registers that stage 2 loads. An
+operation of the same set may then read the bank in stage i in the very cycle
+of the write, and a read of the address being written returns the old entry.
+So the lookup keeps one more copy of the last write, and stage 1 takes that
+entry in place of the one read when the sets matched in stage i. Each of the
+eight banks has its own copy of the write enable, set and entry registers,
+which drives only the four macros of its bank at full size. With the write in
+stage 2, one net of the decision drove the write pins of all 32 macros, and
+the path missed the clock by 832 ps in synthesis before repair. For the same
+reason a write-miss completion takes its slot's mask in stage 1, and the miss
+table selects the retiring entry by a copy of the stage 2 entry number of its
+own. Every path into the state banks now meets the clock by 630 ps before
+repair, and every path into the data banks by 490 ps (``make
+synth-host_agent``).
+
+A write hit, and the completion of a write miss that has sectors written in
+part, write merged data in stage 4, so stage 0 gives no slot to any other
+operation two cycles after issuing one, and the stage 4 write never meets a
+stage 2 read. Writes themselves may follow a merge closely, because a write
+hit reads only the sectors it writes in part. Stage 0 holds a write for a
+cycle when its partial sectors are among those the merge two ahead of it (in
+stage 1) writes back, and a write that still finds a stage 4 conflict in stage
+2 (a dirty victim behind a write hit, for example) goes round again as below.
+Stage 0 cannot tell a write hit from a miss, so it counts every write as a
+merge. An operation enters stage 0 only if the queue it may push into in stage
+3 has room for it and for every operation ahead of it.
+
+The completion of a write miss whose sectors are all written whole needs no
+merge. It reads the write's slot in stage 1 and writes the sectors from it in
+stage 2, in the slot a bank read would take, so it never writes in stage 4
+and anything may follow it. A bit per miss entry, set as the write takes the
+entry, tells stage 0 which kind of completion it takes. The slot's read data
+must hold until the WriteDone is pushed in stage 3, and it does because stage
+0 never takes a completion right behind another. The pipeline checker asserts
+that no slot read follows another.
+
+Take the stream of ``perf_writeback``, where every full-line write misses and
+evicts a dirty line. The write reads the victim's eight banks in stage 2.
+While the completion of a write miss still merged in stage 4, the write met
+the completion two ahead of it there and went round again with every younger
+write, so stage 0 took each write about twice and the stream ran at 0.196
+writes a cycle. Now the completion writes in stage 2, each write passes stage
+0 once, and the stream runs at 0.443 writes a cycle with the host-bound link
+busy in every cycle, so the link bounds it (``make test-perf_writeback``).
 
 Left alone, writes back to back would keep a merge in stage 2 in every cycle
 and shut everything else out for as long as the stream lasts. So while another
@@ -1387,7 +1428,7 @@ completion         new state entry
 read               Comp's state; valid = held | filled; dirty = held dirty |
                    filled dirty
 write              M; the write's sectors also valid and dirty; the merged
-                   bytes are written in stage 4
+                   bytes are written in stage 4, or whole sectors in stage 2
 error              the line is left as it was and a way taken for the miss goes
                    back to I; CompAck is still sent; answers are ReadError or
                    WriteDone with the home's error code
@@ -1518,9 +1559,11 @@ checker                               rules
 ``rk_client_pipe_checker``            no line valid in two ways of a set; no push
                                       into a full queue; allocation only with a free
                                       entry and writeback entry; no data bank read
-                                      and written in one cycle; no two operations on
+                                      and written in one cycle, nor written in
+                                      stages 2 and 4 at once; no two operations on
                                       one set in stages 1 and 2 but a read behind a
-                                      snoop
+                                      snoop; no write slot read in the cycle after
+                                      another
 ``rk_client_mshr_checker``            a new entry only for a line with no entry, a
                                       follow-up only behind exactly one last
                                       entry; entries of a line retire in order,

@@ -487,9 +487,8 @@ share of cycles in which the host-bound link carries a non-empty flit and the
 writes completed per cycle, and samples the writeback buffer every 4 cycles.
 It fails if the buffer was ever full in a sample, if fewer WriteBacks than 90%
 of the writes in the window reached the home, or if a write failed. The busy
-share is printed as a figure with no target: the link would carry one
-full-line write every 2.25 cycles, and the client's write misses, not the
-writeback buffer, hold the stream below that.
+share is printed as a figure with no target. The link carries at most one
+full-line write every 2.25 cycles, and that bounds the stream.
 
 ``perf_proxy`` streams 1,200 full-line CPU reads of distinct GPU-memory
 lines, issued at once from the four CPU caches, with GDDR answering in 100

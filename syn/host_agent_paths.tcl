@@ -1,7 +1,8 @@
 # Extra timing report of the host agent's synthesis (tools/synth.tcl extra=),
-# before repair: the worst path from the client's write intake, into it, and
-# into the client pipeline's issue register and stage 1, one line an
-# endpoint, into $out/extra_paths.txt for syn/synth_report.py.
+# before repair: the worst path from the client's write intake, into it, into
+# the client pipeline's issue register and stage 1, and into its state and
+# data banks, one line an endpoint, into $out/extra_paths.txt for
+# syn/synth_report.py.
 set index 0
 set parts {}
 foreach {label arguments} {
@@ -9,6 +10,8 @@ foreach {label arguments} {
   "into the write intake" {-to {u_client.u_write_intake.*}}
   "into the issue register" {-to {u_client.u_pipe.i_line_reg*}}
   "into stage 1's line" {-to {u_client.u_pipe.s1_line_reg*}}
+  "into the state banks" {-to {u_client.u_pipe.u_lookup.g_state*}}
+  "into the data banks" {-to {u_client.u_pipe.u_push.u_data.g_data*}}
 } {
   incr index
   report_checks {*}$arguments -path_count 1 -format end -digits 1 > $out/extra_$index.txt

@@ -1582,6 +1582,11 @@ checker                               rules
                                       packet's beats; full beats until the last,
                                       which brings the slot count to the popcount of
                                       ``MASK`` plus ``PARTIAL``
+``rk_client_owner_checker``           one owner of a line's dirty sectors among the
+                                      cache, the miss entries and the writeback
+                                      buffer; no sector of a miss entry both held
+                                      valid and filled; a snoop that meets a miss
+                                      answered as under Snoops
 ``rk_client_retry_checker``           a parked read with no budget only while a miss
                                       or writeback is in flight; with neither in
                                       flight, the head leaves within 8 cycles in

@@ -1172,6 +1172,45 @@ cycle one is offered (``s_crsp`` never waited in any client test), so at most
 four responses were ever waiting for their credits and the home never used up
 its 16. A full response buffer is therefore not tested.
 
+Ownership rules
+~~~~~~~~~~~~~~~
+
+``rk_client_owner_checker`` is bound into ``rk_client``, so every test that
+holds the client checks the rules that keep one owner for each dirty sector
+and the answer to a snoop that meets a miss:
+
+=========================  =====================================================================
+assertion                  rule
+=========================  =====================================================================
+``dirty_not_in_buffer``    a lookup that finds its line present with dirty sectors finds no
+                           writeback entry of the line
+``miss_not_in_buffer``     no miss entry is opened for a line in the writeback buffer
+``victim_not_in_miss``     a victim moves to the writeback buffer only while no miss entry holds
+                           its line
+``held_not_filled``        no sector of a miss entry is both held valid and written by its fill
+``snoop_on_miss_clears``   a snoop of a line with a miss in flight updates the line's miss
+                           entries, and a SnpInvalid clears their held sectors
+``snoop_on_miss_answer``   that snoop's SnpResp carries the state that the design description
+                           gives under Snoops, with data exactly when the line held dirty
+                           sectors
+=========================  =====================================================================
+
+Each group was seen to fail in ``make test-client`` on a one-line fault
+planted in a copy of the RTL. These are deliberate test bugs and never enter
+the product:
+
+- a read that opens a miss entry without checking the writeback buffer
+  (``!wb_match_any`` dropped from ``read_alloc`` in ``rk_client_pipe``) fails
+  ``miss_not_in_buffer``;
+- a fill lane that writes sectors the entry holds valid (the
+  ``~held_valid_reg`` term dropped from ``lane_banks`` in ``rk_client_mshr``)
+  fails ``held_not_filled``;
+- a snoop that answers as if absent whenever a miss of its line is in flight
+  (``&& !mshr_match_any`` added to ``snoop_hit`` in ``rk_client_pipe``) fails
+  ``snoop_on_miss_answer``.
+
+No formal proof of these rules has been run.
+
 GPU port unit testbench
 -----------------------
 

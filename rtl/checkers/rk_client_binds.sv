@@ -177,3 +177,31 @@ bind rk_fabric_credit_return rk_credit_return_checker #(
     .rst_n(rst_n),
     .owed (owed_reg)
 );
+
+bind rk_client rk_client_owner_checker #(
+    .ENTRIES(MSHRS)
+) u_owner_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s2_lookup           (u_pipe.s2_valid_reg && !u_pipe.is_complete),
+    .s2_hit              (u_pipe.s2_hit_reg),
+    .s2_entry            (u_pipe.s2_entry_reg),
+    .s2_snoop            (u_pipe.is_snoop),
+    .s2_snoop_invalid    (u_pipe.s2_snoop_invalid_reg),
+    .mshr_match_any      (u_pipe.mshr_match_any),
+    .wb_match_any        (u_pipe.wb_match_any),
+    .mshr_alloc          (u_pipe.mshr_alloc_valid && !u_pipe.mshr_alloc_park),
+    .wb_alloc            (u_pipe.wb_alloc_valid),
+    .wb_alloc_line       (u_pipe.wb_alloc_line),
+    .snoop_update        (u_pipe.mshr_snoop_update_valid),
+    .snoop_update_invalid(u_pipe.mshr_snoop_update_invalid),
+    .crsp_push           (u_pipe.crsp_push_valid),
+    .crsp_op             (u_pipe.crsp_push_op),
+    .crsp_state          (u_pipe.crsp_push_state),
+    .crsp_data           (u_pipe.crsp_push_data),
+    .mshr_valid          (u_mshr.valid_reg),
+    .mshr_parked         (u_mshr.parked_reg),
+    .mshr_lines          (u_mshr.line_reg),
+    .mshr_held_valid     (u_mshr.held_valid_reg),
+    .mshr_written        (u_mshr.written_reg)
+);

@@ -1209,7 +1209,15 @@ the product:
   (``&& !mshr_match_any`` added to ``snoop_hit`` in ``rk_client_pipe``) fails
   ``snoop_on_miss_answer``.
 
-No formal proof of these rules has been run.
+The snoop group is also proved, on the client pipeline alone (the client_snoop
+job under Formal proofs). The snoop fault above, and one that leaves the miss
+entries alone when the line is present (``&& !s2_hit_reg`` added to
+``mshr_snoop_update_valid``), each planted in a copy, made the job end
+without a pass, its induction step failing on ``snoop_on_miss_answer`` and
+``snoop_on_miss_clears``. A base case long enough to bring a snoop from reset
+into stage 2 (16 cycles) did not finish in the job's time limit. The
+dirty-owner and fill rules span the miss table and the writeback buffer, and
+no proof of them has been run.
 
 GPU port unit testbench
 -----------------------
@@ -1647,11 +1655,12 @@ Formal proofs
 
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
-of the remote filter and, to a bounded depth, the link layer's replay. Each
+of the remote filter, the client pipeline's answer to a snoop that meets a
+miss and, to a bounded depth, the link layer's replay. Each
 job in ``dv/formal/`` reads the unit's RTL and a small SystemVerilog wrapper
 that instantiates it at small parameters. The wrapper drives every input
-freely, holds reset low in the first cycle and, except in the link job, lets
-it change at will afterwards. It checks immediate assertions in every cycle
+freely, holds reset low in the first cycle and, except in the link and
+client_snoop jobs, lets it change at will afterwards. It checks immediate assertions in every cycle
 out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
 cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN
 fails it. A job is stopped after ``FORMAL_SECONDS`` (280 by default).
@@ -1738,6 +1747,10 @@ link           two ``rk_link``        REPLAY_DEPTH  across a channel that flips 
 link_cover     two ``rk_link``        REPLAY_DEPTH  reached: a flit delivered, and the tracked    smtbmc   cover,        PASS, 33 s
                                       4             flit delivered after a forward flit was       yices    depth 20
                                                     corrupted while it waited
+client_snoop   ``rk_client_pipe``     SETS 8,       a snoop of a line with a miss in flight       smtbmc   k-induction,  PASS, 2 s
+                                      MSHRS 4       updates the line's miss entries and gets      yices    depth 4
+                                                    the SnpResp state and data that the
+                                                    design description gives under Snoops
 =============  =====================  ============  ============================================  =======  ============  ==========
 
 The link job joins two link ports, each with its own transmitter and
@@ -1752,6 +1765,13 @@ buffers and sequence numbers together, which we have not written. The replay
 timeout (256 cycles) is far beyond that depth, so a replay started by the
 timeout is not reached. The job did find a planted fault in which a replay
 started one slot late.
+
+The client_snoop job holds the client pipeline alone, with the miss table,
+the writeback buffer, the write intake and the queues left as free inputs. It
+assumes two rules that simulation asserts elsewhere: no line is in both the
+miss table and the writeback buffer, and no line is valid in two ways of a
+set. The state and data banks start from any contents in the induction step,
+so the proof covers every state entry a snoop can find.
 
 The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 2 minutes 24 seconds in all on a shared
@@ -1786,6 +1806,7 @@ filter_insert      ``rk_filter_pipe_checker``: ``grant_recorded``, ``entries_kep
                    ``lookup_held_when_present``
 link               ``rk_link_tx_checker``: ``replay_slot_matches``, ``resent_seq_matches``,
                    ``resent_entry_matches``; ``rk_link_rx_checker``: ``delivery_in_sequence``
+client_snoop       ``rk_client_owner_checker``: ``snoop_on_miss_clears``, ``snoop_on_miss_answer``
 =================  ==============================================================================
 
 The filter's checkers judge every set where a proof follows one. The FIFO

@@ -213,6 +213,21 @@ parked and never inserts. The device sends Recall for a region only after
 every answer to a host request that set a presence bit in that region has
 left the device in a flit, so the host agent receives those answers first.
 
+The recall keeps this order per channel, because DAT and RSP answers each
+leave in the order the link port took them. When the victim is picked, its
+recall tracker notes how many DAT answers and how many RSP answers the link
+port has taken so far. If answers of the region were still in the handler,
+it notes the counts again in the cycle the last of them is taken. The Recall
+follows every answer so counted and no answer taken later, so a stream of
+answers to other regions never holds it back. An answer leaves the device
+when the link layer takes the flit that carries its header, two cycles
+before that flit appears on ``m_phy_flit``. Answers lost at a link down
+count as gone. The Recall is offered on SNP (the device link port's
+``s_snp_valid`` rises with it) no later than the later of two cycles: 3
+cycles after the last answer it follows has left, and 5 cycles after the
+victim was picked. Each other Recall offered in between, at most 31, and
+each cycle in which SNP is offered a Recall but not ready adds one cycle.
+
 After a device-agent reset the filter is empty and untrusted: every lookup
 answers host-held until DeviceFlushDone has arrived and the sets have been
 cleared (``STATUS.FILTER_TRUSTED``). A DeviceFlushDone while the filter is
@@ -221,9 +236,7 @@ A MemWrite to a line the filter does not cover is performed in any case; it
 is normal while the filter is untrusted and is logged as a protocol error
 otherwise. After a host-agent reset the filter is kept, and recalls that had
 no RecallAck are sent again once the link is up. A RecallAck for no
-outstanding recall is a protocol error and changes nothing. A drain ends
-only after a walk of its range has found no entry valid or recalling, so host
-requests that keep inserting regions of the range delay its end.
+outstanding recall is a protocol error and changes nothing.
 
 Host-request handler
 ~~~~~~~~~~~~~~~~~~~~
@@ -303,10 +316,28 @@ held reads. No read of the page accepted before completion can therefore
 return after it with data older than the flush, and every read accepted
 after completion sees every CPU store made before it was accepted.
 
-FILTER_DRAIN recalls every filter entry whose region lies in
-``[ADDR, LIMIT)``, through the normal recall trackers and victim queue, and
-completes when no entry of the range is valid or recalling. FENCE completes
-when every earlier command has completed.
+FILTER_DRAIN recalls the filter entries whose region lies in
+``[ADDR, LIMIT)``, through the normal recall trackers and victim queue. The
+drain walks the sets of the range once, in order. At its first visit to a
+set it notes the ways that hold a valid entry of the range, and it stays on
+the set until each of those ways has had its recall started, by the drain or
+by a victim pick, or has been freed. A set has at most one recall at a
+time, so a set with several such entries recalls them in turn. After the
+last set the drain waits for the RecallAck of every recall under way at
+that moment, which includes every recall it started or found under way, and
+then completes. At completion every region of the range that held an entry
+when the command started has been recalled. An entry of the range inserted
+after the walk's first visit to its set may remain, so a driver that needs
+the range empty must first stop host accesses to it.
+
+A drain therefore takes one walk plus the recall latency (start to RecallAck)
+of its recalls. The
+walk issues one operation at a time, about one set in four cycles when no
+set waits (about 4,100 cycles for the 1,024 sets of the shipped filter). A
+set that holds k entries of the range keeps the walk for at most k recall
+latencies, because its recalls run one at a time, and the wait at the end
+adds at most one more. FENCE completes when every earlier command has
+completed.
 
 A malformed command (unknown opcode, a non-zero reserved bit, a page or
 range not aligned to its size or 1 KB, or ``LIMIT`` not above ``ADDR``), or

@@ -330,14 +330,13 @@ when the command started has been recalled. An entry of the range inserted
 after the walk's first visit to its set may remain, so a driver that needs
 the range empty must first stop host accesses to it.
 
-A drain therefore takes one walk plus the recall latency (start to RecallAck)
-of its recalls. The
-walk issues one operation at a time, about one set in four cycles when no
-set waits (about 4,100 cycles for the 1,024 sets of the shipped filter). A
-set that holds k entries of the range keeps the walk for at most k recall
-latencies, because its recalls run one at a time, and the wait at the end
-adds at most one more. FENCE completes when every earlier command has
-completed.
+A drain therefore takes one walk plus the recall latency (start to
+RecallAck) of its recalls. The walk issues one operation at a time, about
+one set in four cycles when no set waits (about 4,100 cycles for the 1,024
+sets of the shipped filter). A set that holds k entries of the range keeps
+the walk for at most k recall latencies, because its recalls run one at a
+time, and the wait at the end adds at most one more. FENCE completes when
+every earlier command has completed.
 
 A malformed command (unknown opcode, a non-zero reserved bit, a page or
 range not aligned to its size or 1 KB, or ``LIMIT`` not above ``ADDR``), or

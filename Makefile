@@ -46,6 +46,18 @@ $(foreach group,$(TEST_GROUPS),$(eval $(call group_rules,$(group))))
 test: $(addprefix run-,$(TEST_GROUPS))
 	@$(PYTHON) dv/scripts/results.py --summary $(addprefix $(BUILD)/test/,$(TEST_GROUPS))
 
+# Random groups on further seeds with longer runs, outside CI. The groups that
+# measure a target run on their CI seed only.
+REGRESS_GROUPS ?= $(filter-out perf_% %_perf link_pack common_macros,$(TEST_GROUPS))
+REGRESS_SEEDS ?= 20
+REGRESS_SCALE ?= 4
+REGRESS_JOBS ?= 2
+
+.PHONY: regress
+regress:
+	$(PYTHON) dv/scripts/regress.py --seeds $(REGRESS_SEEDS) --scale $(REGRESS_SCALE) --jobs $(REGRESS_JOBS) \
+		--build $(BUILD)/regress $(foreach group,$(REGRESS_GROUPS),$(group):$(or $($(group)_SEED),1))
+
 # The same groups under Verilator, for coverage (make vtest, make coverage-report)
 include dv/verilator.mk
 
@@ -212,7 +224,7 @@ $(foreach unit,$(SYNTH_UNITS),$(eval $(call unit_synth_rules,$(unit))))
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/vtest $(BUILD)/lint $(BUILD)/formal $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr
+	rm -rf $(BUILD)/test $(BUILD)/regress $(BUILD)/vtest $(BUILD)/lint $(BUILD)/formal $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr
 
 # Mutants of the enabled units, each run in a copy under build/mutants
 MUTANT_JOBS ?= 2

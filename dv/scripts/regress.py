@@ -1,0 +1,64 @@
+#!/usr/bin/env python3
+"""Run test groups on seeds other than their CI seed, with longer runs."""
+
+import argparse
+import os
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+from results import known_failures, read_group
+
+# Seeds are spread by a prime, so no group's CI seed is drawn again
+SEED_STEP = 7919
+
+
+def seeds_of(ci_seed, count):
+    return [ci_seed + SEED_STEP * index for index in range(1, count + 1)]
+
+
+def run_one(group, seed, args, known):
+    folder = Path(args.build) / f"seed_{seed}"
+    env = dict(os.environ, RK_TEST_SCALE=str(args.scale))
+    command = ["make", "--no-print-directory", f"run-{group}", f"{group}_SEED={seed}", f"BUILD={folder}",
+               f"SIM_WALL_SECONDS={args.wall_seconds}"]
+    start = time.time()
+    subprocess.run(command, env=env, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
+    seconds = time.time() - start
+    status, passed, failed, known_failed, lines = read_group(folder / "test" / group, known)
+    failures = [line for line in lines if line.startswith(("FAIL", "KNOWN"))]
+    line = f"{group:<20} seed {seed:<8} {status:<9} {passed:3} passed {failed:3} failed {seconds:6.0f} s"
+    if known_failed:
+        line += f" ({known_failed} known)"
+    print(line + "".join("\n    " + failure for failure in failures[:3]), flush=True)
+    return status == "passed"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("groups", nargs="+", help="GROUP:CI_SEED pairs")
+    parser.add_argument("--seeds", type=int, default=20)
+    parser.add_argument("--scale", type=float, default=4)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--wall-seconds", type=int, default=1800)
+    parser.add_argument("--build", default="build/regress")
+    args = parser.parse_args()
+
+    known = known_failures()
+    runs = []
+    for pair in args.groups:
+        group, _, ci_seed = pair.partition(":")
+        runs.extend((group, seed) for seed in seeds_of(int(ci_seed or 1), args.seeds))
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda run: run_one(run[0], run[1], args, known), runs))
+
+    failed = verdicts.count(False)
+    print(f"{len(verdicts) - failed} of {len(verdicts)} group runs passed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

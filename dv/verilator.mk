@@ -98,6 +98,14 @@ coverage-report:
 	@$(PYTHON) dv/scripts/coverage_units.py $(VTEST)/coverage.dat \
 		--units dv/coverage/units.txt --exclusions dv/coverage/exclusions.txt --holes $(VTEST)/coverage_holes.txt
 
-# Every group under Verilator, then the report, which fails below the target
+# Cover points of every group merged, failing on a bin neither hit nor listed in the test plan
+.PHONY: cover-bins
+cover-bins:
+	@$(PYTHON) dv/scripts/cover_bins.py --plan doc/verification.rst $(addprefix $(VTEST)/,$(TEST_GROUPS))
+
+# Every group under Verilator, then both reports, each of which can fail the target
 coverage: vtest
-	@$(MAKE) --no-print-directory coverage-report
+	@status=0; \
+		$(MAKE) --no-print-directory coverage-report || status=1; \
+		$(MAKE) --no-print-directory cover-bins || status=1; \
+		exit $$status

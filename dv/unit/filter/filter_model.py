@@ -112,6 +112,7 @@ class FilterModel:
         self.drain = None
         self.duplicate_acks = 0
         self.counts = dict(recall=0, recall_done=0, parked=0)
+        self.granted_at = {}
         self.events = []
 
     # Queries
@@ -223,6 +224,7 @@ class FilterModel:
                 self.recalls[entry.recall].mask |= 1 << (line & 7)
             entry.presence |= 1 << (line & 7)
             self._mark(line, operation.accepted, True)
+            self.granted_at[region] = cycle
             return operation
 
         if result != PARKED:
@@ -259,6 +261,9 @@ class FilterModel:
         if not drain and self.set_count(set_index) < WAYS:
             raise FilterError(f"m_snap of region {region:#x} as a victim, but set {set_index} has a free way "
                               f"and no drain covers it")
+        # results are applied before the snapshot of their cycle, so a grant in this cycle shows here
+        if self.granted_at.get(region) == cycle:
+            self.events.append("granted_in_snap_cycle")
         entry.recalling = True
         entry.recall = tag
         entry.snap_cycle = cycle

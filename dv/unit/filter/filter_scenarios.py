@@ -350,3 +350,34 @@ async def drain_with_traffic(env):
         raise TestbenchError(f"regions {left[:4]} of the drained range still have entries")
     await env.settle()
 
+
+
+async def grant_around_drain_pick(env, set_index, offsets=range(-2, 14)):
+    """A drain of one valid region and an insert of a new line of that region, offered at a swept offset
+    from the drain. An insert decided before the pick is GRANTED and its line is in the Recall's mask; one
+    decided after it PARKS and is granted in a new entry after the wake."""
+    model = env.model
+    outcomes = []
+    for step, offset in enumerate(offsets):
+        region = env.set_regions(set_index, 1, step)[0]
+        first = env.request(env.region_line(region, 0))
+        await wait_requests(env, [first])
+        await env.cycles(20)
+        line = env.region_line(region, 1 + step % 7)
+        if offset < 0:
+            request = env.request(line)
+            await env.cycles(-offset)
+            env.drain(region, region + 1)
+        else:
+            env.drain(region, region + 1)
+            await env.cycles(offset)
+            request = env.request(line)
+        await wait_requests(env, [request])
+        await env.wait_for(lambda: model.drain is None, 4000, "the drain's end")
+        outcomes.append(request.results[0])
+        if request.results[-1] != GRANTED:
+            raise TestbenchError(f"insert {line:#x} at offset {offset} from a drain pick: {request.results}")
+        await env.settle()
+    if GRANTED not in outcomes or PARKED not in outcomes:
+        raise TestbenchError(f"the sweep did not span the pick: first results {outcomes}")
+    return outcomes

@@ -128,3 +128,13 @@ async def drain_with_traffic(dut):
     env = await started(dut)
     await scenarios.drain_with_traffic(env)
     env.finish("drain_with_traffic")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def grant_and_park_around_snapshot(dut):
+    """Inserts into a region offered from two cycles before to 13 cycles after its drain: GRANTED with
+    the line in the Recall's mask, or PARKED and granted again after the wake."""
+    env = await started(dut)
+    outcomes = await scenarios.grant_around_drain_pick(env, 12)
+    dut._log.info(f"first results by offset: {outcomes}")
+    env.finish("grant_and_park_around_snapshot")

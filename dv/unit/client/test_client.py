@@ -1909,6 +1909,37 @@ async def read_hits_hold_fills(dut):
 
 
 @cocotb.test()
+async def responses_with_acks_and_answers_held(dut):
+    """48 reads and 48 partial writes miss while the home returns no response credit to the agent and the
+    link side takes no answer, so CompAcks and answers cannot leave while the home sends Comps at full
+    rate. Once credits and answers flow again every miss completes and every read returns the latest
+    bytes. The deepest use of the fabric port's response buffer is logged."""
+    env = ClientEnv(dut, SEED + 37, ddr_latency=4, extra_sector_rate=0.0)
+    await env.start()
+    env.watchdog = 20000
+    env.fabric.held.add("rsp")
+    env.link.rsp_ready_rate = 0.0
+    env.link.dat_hold = True
+    reads = [BASE + 0xB000 + index for index in range(48)]
+    writes = [BASE + 0xB100 + index for index in range(48)]
+    for read_line, write_line in zip(reads, writes):
+        env.read(read_line, 0xFF)
+        env.write(write_line, env.random_write(write_line))
+    await env.cycles(2000)
+    deepest = env.fabric.deepest["rsp"]
+    waits = env.data_out.response_waits
+    env.fabric.held.discard("rsp")
+    env.link.rsp_ready_rate = 1.0
+    env.link.dat_hold = False
+    await env.drain()
+    for line in reads + writes:
+        env.read(line, 0xFF)
+    await env.drain()
+    dut._log.info(f"at most {deepest} responses waited in the fabric port, s_crsp waited {waits} cycles")
+    await finish(env, "responses_with_acks_and_answers_held")
+
+
+@cocotb.test()
 async def cover_points(dut):
     """Every event bin of the client group was hit by the tests before this one."""
     hits = client_cover.coverage_db["client.event"].detailed_coverage

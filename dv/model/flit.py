@@ -267,6 +267,7 @@ class LinkReceiver:
         self.up = False
         self.peer_reset_seen = 0
         self.crc_errors = 0
+        self.first_error_expected = None
         self.duplicates = 0
         self.accepted = 0
         self.accepted_keys = []
@@ -274,6 +275,8 @@ class LinkReceiver:
     def take(self, raw):
         if not crc_good(raw):
             self.crc_errors += 1
+            if self.first_error_expected is None:
+                self.first_error_expected = self.expected
             self.error_pending = True
             return None
         flit = Flit.decode(raw)

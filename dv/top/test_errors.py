@@ -5,7 +5,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from env import (INJECT_INDEX, INJECT_OFF, INJECT_PREDICATE, INJECT_RATE, PRED_DATA_HEADER, PRED_IDLE,
                  PRED_INIT, PRED_SEQUENCED, PRED_THREE_OR_RATE, Loopback, scale)
-from dv.model import defs
+from dv.model import defs, error_logs
 from test_reads import random_read
 
 TIMEOUT_US = 3000
@@ -182,3 +182,44 @@ async def crc_errors_on_init_flits(dut):
     await env.check_flit_delivery()
     env.check_link_quiet()
     env.finish("crc_errors_on_init_flits")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def link_error_logs(dut):
+    """One corrupted flit in each direction logs the sequence number its receiver expected, and three
+    more only add to COUNT, in each agent's link log."""
+    env = Loopback(dut, transmit_logs=True)
+    await env.start()
+    lines = env.cpu_lines(32, base=0xC00)
+    running = {"on": True, "gap": 4}
+    cocotb.start_soon(background_traffic(env, lines, running))
+    rng = env.rng
+    for direction, apb in (("to_device", env.dev_apb), ("to_host", env.host_apb)):
+        await error_logs.check_empty(apb, error_logs.LINK, f"{direction} receiver after bring-up")
+        receiver = env.receivers[direction]
+        receiver.first_error_expected = None
+        counter = getattr(dut, f"{direction}_corrupted_count")
+        await ReadOnly()
+        done = int(counter.value) + 1
+        index = env.lane_flits[direction] + rng.randint(8, 40)
+        await RisingEdge(dut.clk)
+        env.inject(direction, INJECT_INDEX, index=index, bit=rng.randrange(512))
+        await corrupt_until(env, direction, done)
+        await env.wait_cycles(200)
+        expected = receiver.first_error_expected
+        assert expected is not None, f"{direction}: the receiver model saw no bad flit"
+        await error_logs.check_log(apb, error_logs.LINK, defs.ERR_LINK, expected, 0, f"{direction}, one bad flit")
+        await ReadOnly()
+        done = int(counter.value) + 3
+        await RisingEdge(dut.clk)
+        env.inject(direction, INJECT_PREDICATE, predicate=PRED_SEQUENCED, limit=done, bit=rng.randrange(512))
+        await corrupt_until(env, direction, done)
+        await env.wait_cycles(300)
+        await error_logs.check_log(apb, error_logs.LINK, defs.ERR_LINK, expected, 3, f"{direction}, four bad flits")
+        await error_logs.clear_log(apb, error_logs.LINK)
+        await error_logs.check_empty(apb, error_logs.LINK, f"{direction} receiver after the write to CODE")
+    running["on"] = False
+    await env.drain(limit=40000)
+    await env.check_flit_delivery()
+    env.check_link_quiet()
+    env.finish("link_error_logs")

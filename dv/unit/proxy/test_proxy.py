@@ -1,8 +1,9 @@
 """Device-range proxy and recall path tests through the host agent."""
 
 import cocotb
+from cocotbext.apb import ApbBus, ApbMaster
 
-from model import defs
+from model import defs, error_logs
 from model.flit import Header
 import proxy_cover
 from proxy_env import Packet, ProxyEnv, TestbenchError, line_image, sector_int
@@ -371,3 +372,128 @@ async def recall_writeback_behind_waiting_reads(dut):
     env.device.hold_reads = False
     await env.settle()
     env.finish("recall_writeback_behind_waiting_reads")
+
+
+def host_apb(dut):
+    return ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk)
+
+
+async def send_and_wait(env, channel, header, slots=()):
+    packet = Packet(header, list(slots))
+    env.sources[channel].queue.append(packet)
+    await env.wait_for(lambda: packet not in env.sources[channel].queue, 2000, f"{channel.upper()} packet taken")
+    await env.cycles(60)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def protocol_error_log(dut):
+    """Each packet and fabric request the host agent must refuse logs its line or tag as the first protocol
+    error, later ones only add to COUNT, and a write to CODE clears the log."""
+    env = await started(dut)
+    apb = host_apb(dut)
+    high_line = (0x0F0F << 32) | 0x00C0FFEE
+    await error_logs.check_empty(apb, error_logs.PROTOCOL, "after bring-up")
+
+    await send_and_wait(env, "snp", Header(defs.OP_READ_DATA, mask=0x01, tag=4, line=high_line).encode())
+    await error_logs.check_log(apb, error_logs.PROTOCOL, defs.ERR_PROTOCOL, high_line, 0, "SNP that is not a Recall")
+    await send_and_wait(env, "rsp", Header(defs.OP_MEM_CLAIM_DONE, tag=50, line=DEVICE_BASE).encode())
+    await error_logs.check_log(apb, error_logs.PROTOCOL, defs.ERR_PROTOCOL, high_line, 1, "and a stray MemClaimDone")
+    await error_logs.clear_log(apb, error_logs.PROTOCOL)
+    await error_logs.check_empty(apb, error_logs.PROTOCOL, "after the write to CODE")
+
+    line = DEVICE_BASE + 0x40
+    cases = (
+        ("MemClaimDone with no MemClaim", "rsp", Header(defs.OP_MEM_CLAIM_DONE, tag=51, line=line).encode(), (), 51),
+        ("MemReadData with no MemRead", "dat",
+         Header(defs.OP_MEM_READ_DATA, mask=defs.FULL_MASK, tag=60, line=line).encode(), [0x77] * 8, 60),
+    )
+    # every case runs, and the wrong ones are reported together
+    wrong = []
+    for what, channel, header, slots, address in cases:
+        await send_and_wait(env, channel, header, slots)
+        try:
+            await error_logs.check_log(apb, error_logs.PROTOCOL, defs.ERR_PROTOCOL, address, 0, what)
+        except AssertionError as error:
+            wrong.append(str(error))
+        await error_logs.clear_log(apb, error_logs.PROTOCOL)
+
+    # a home request with an op the agent does not take
+    bad_op = 0xE
+    env.home.req_out.append(dict(op=bad_op, txn=0x7E, line=high_line + 3, mask=defs.FULL_MASK))
+    await env.wait_for(lambda: not env.home.req_out, 2000, "home request taken")
+    await env.cycles(60)
+    try:
+        await error_logs.check_log(apb, error_logs.PROTOCOL, defs.ERR_PROTOCOL, high_line + 3, 0,
+                                   f"home request with op {bad_op:#x}")
+    except AssertionError as error:
+        wrong.append(str(error))
+    await error_logs.clear_log(apb, error_logs.PROTOCOL)
+
+    # regular traffic afterwards logs nothing
+    random_requests(env, device_lines(16, 0x600), 40)
+    await env.settle()
+    await error_logs.check_empty(apb, error_logs.PROTOCOL, "after regular traffic")
+    if wrong:
+        raise TestbenchError("; ".join(wrong))
+    env.finish("protocol_error_log")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def memory_error_log(dut):
+    """Error answers to proxy requests log the first one's code and line and count the rest."""
+    env = await started(dut)
+    apb = host_apb(dut)
+    lines = device_lines(4, 0x700)
+    env.device.error_lines = {lines[0]: defs.ERR_DECERR, lines[1]: defs.ERR_SLVERR}
+    await error_logs.check_empty(apb, error_logs.MEMORY, "after bring-up")
+
+    first = env.read(lines[0])
+    await env.wait_for(lambda: first.answered >= 0, 4000, "MemError of the first read")
+    await env.cycles(20)
+    await error_logs.check_log(apb, error_logs.MEMORY, defs.ERR_DECERR, lines[0], 0, "one DECERR read")
+
+    # one request at a time, so every error is in a cycle of its own
+    later = 0
+    for kind, line in (("rd", lines[1]), ("rd", lines[2]), ("claim", lines[3]), ("rd", lines[0])):
+        issued = env.read(line) if kind == "rd" else env.claim(line)
+        await env.wait_for(lambda: issued.answered >= 0, 4000, f"answer to line {line:#x}")
+        later += int(line in env.device.error_lines)
+    await env.cycles(20)
+    await error_logs.check_log(apb, error_logs.MEMORY, defs.ERR_DECERR, lines[0], later, "four more requests")
+    await error_logs.clear_log(apb, error_logs.MEMORY)
+    await error_logs.check_empty(apb, error_logs.MEMORY, "after the write to CODE")
+    await error_logs.check_empty(apb, error_logs.PROTOCOL, "memory errors only")
+    await env.settle()
+    env.finish("memory_error_log")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def poison_error_log(dut):
+    """Error Comps with POISON for client misses log the first miss's line, count the rest and CNT_POISON."""
+    env = await started(dut)
+    apb = host_apb(dut)
+    await error_logs.check_empty(apb, error_logs.POISON, "after bring-up")
+    poisoned = [(0x0003 << 32) | 0x4100 + index for index in range(3)]
+    for index, line in enumerate(poisoned):
+        header = Header(defs.OP_READ_SECTORS, mask=defs.FULL_MASK, tag=index, line=line).encode()
+        env.sources["req"].queue.append(Packet(header))
+        await env.wait_for(lambda: env.home.client_reads, 2000, f"client miss of line {line:#x} at the home")
+        op, txn, seen_line, mask = env.home.client_reads.popleft()
+        if seen_line != line:
+            raise TestbenchError(f"client miss of line {seen_line:#x}, expected {line:#x}")
+        env.home.rsp_out.append(dict(op=defs.FAB_COMP, txn=txn, state=0, mask=0, err=defs.ERR_POISON, line=line))
+        await env.wait_for(lambda: len(env.client_answers) > index, 2000, f"ReadError for line {line:#x}")
+        header = env.client_answers[index][0]
+        if header.opcode != defs.OP_READ_ERROR or header.err != defs.ERR_POISON:
+            raise TestbenchError(f"poisoned miss answered opcode {header.opcode:#x} err {header.err}, expected "
+                                 f"ReadError with POISON")
+        if index == 0:
+            await env.cycles(20)
+            await error_logs.check_log(apb, error_logs.POISON, defs.ERR_POISON, line, 0, "one poisoned miss")
+    await env.cycles(20)
+    await error_logs.check_log(apb, error_logs.POISON, defs.ERR_POISON, poisoned[0], 2, "three poisoned misses")
+    count = int.from_bytes(await apb.read(error_logs.VALUES["REG_CNT_POISON"]), "little")
+    if count != 3:
+        raise TestbenchError(f"CNT_POISON {count}, expected 3")
+    await error_logs.check_empty(apb, error_logs.PROTOCOL, "poisoned misses only")
+    env.finish("poison_error_log")

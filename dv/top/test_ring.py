@@ -1,12 +1,12 @@
 """Maintenance ring at the loopback top: page flushes under GPU reads, drains, fences and ring errors."""
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from env import CPU_BASE_LINE, GPU_BASE_LINE, Loopback, scale
 from ring import Ring, fence, filter_drain, page_flush, command, STATUS_RING_BUSY
-from test_gpu_memory import mixed_lines
-from dv.model import defs
+from test_gpu_memory import FILTER_ENTRIES as FILTER_ENTRIES_RING, mixed_lines
+from dv.model import defs, error_logs
 
 TIMEOUT_US = 4000
 RING_LINE = GPU_BASE_LINE + 0x8000
@@ -233,11 +233,9 @@ async def expect_stopped(env, ring, index, cause):
     assert error == expected, f"RING_ERROR {error:#x}, expected {expected:#x}"
     assert status & ring.error_bit, f"IRQ_STATUS {status:#x} without RING_ERROR"
     assert await ring.done_index() == index % ring.size, "RING_DONE moved past the failed command"
-    code = await env.register(env.dev_apb, 0x100 + 0x10 * 3)
-    assert code >> 31 and code & 0xFF == cause, f"ring error log CODE {code:#x}, cause {cause} expected"
-    low = await env.register(env.dev_apb, 0x100 + 0x10 * 3 + 4)
-    assert low == index % ring.size, f"ring error log ADDR_LO {low}, index {index % ring.size} expected"
-    await env.dev_apb.write(0x100 + 0x10 * 3, bytes(4))
+    await error_logs.check_log(env.dev_apb, error_logs.RING, cause, index % ring.size, 0,
+                               f"ring stopped at command {index}")
+    await error_logs.clear_log(env.dev_apb, error_logs.RING)
 
 
 async def restart(env, ring):
@@ -350,6 +348,105 @@ async def filter_drain_under_traffic(dut):
     env.coverage.ring_command(defs.CMD_FILTER_DRAIN, True)
     env.coverage.ring_event("drain_under_traffic")
     env.finish("filter_drain_under_traffic")
+
+
+class DrainWatch:
+    """The drain's start and end at the filter's own ports, and the latency of every recall from its
+    pick to the RecallAck the filter takes."""
+
+    def __init__(self, env, first, end):
+        self.env = env
+        self.filter = env.dut.u_device.u_filter
+        self.first = first
+        self.end = end
+        self.started = None
+        self.done = None
+        self.present = set()
+        self.inserted = set()
+        self.picks = {}
+        self.latencies = []
+
+    async def run(self):
+        env = self.env
+        while self.done is None:
+            await FallingEdge(env.dut.clk)
+            await ReadOnly()
+            port = self.filter
+            # the engine also drains a ring line's region before it fetches the line, so the range is matched
+            taken = int(port.s_drain_valid.value) and int(port.s_drain_ready.value)
+            if taken and self.started is None and int(port.s_drain_first.value) == self.first \
+                    and int(port.s_drain_limit.value) == self.end:
+                self.started = env.cycle
+                self.present = {region for region, lines in env.filter.covered.items()
+                                if lines and self.first <= region < self.end}
+            if self.started is not None:
+                self.inserted |= {region for region, lines in env.filter.covered.items()
+                                  if lines and self.first <= region < self.end}
+            if int(port.m_snap_valid.value):
+                self.picks[int(port.m_snap_recall.value)] = env.cycle
+            if int(port.s_recall_ack_valid.value):
+                picked = self.picks.pop(int(port.s_recall_ack_tag.value), None)
+                if picked is not None and self.started is not None:
+                    self.latencies.append(env.cycle - picked)
+            if self.started is not None and int(port.m_drain_done.value):
+                self.done = env.cycle
+
+    def bound(self, sets):
+        """One walk plus, for every set, a recall latency per entry of the range, plus one more."""
+        per_set = {}
+        for region in self.present | self.inserted:
+            per_set[region % sets] = per_set.get(region % sets, 0) + 1
+        entries = sum(min(count, defs.FILTER_WAYS) for count in per_set.values())
+        walked = min(sets, self.end - self.first)
+        return DRAIN_CYCLES_PER_SET * walked + DRAIN_SLACK + (entries + 1) * max(self.latencies, default=0)
+
+
+DRAIN_CYCLES_PER_SET = 4
+DRAIN_SLACK = 16
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def drain_bound_under_inserting_reads(dut):
+    """FILTER_DRAIN of 40 regions while four CPUs keep reading lines of those regions, so new entries of
+    the range go in all through the walk. The drain completes within one walk plus the recall latency of
+    its recalls, every region that held an entry at its start was recalled before completion, and a
+    FENCE posted behind it completes."""
+    env = Loopback(dut)
+    await env.start()
+    ring = await start_ring(env, log_size=3)
+    lines = mixed_lines(env, regions=40)
+    first, end = region_range(lines)
+    env.home.start_cpus(lines, operations=int(30 * scale()), store_lines=lines[::3], think=10)
+    await env.wait_until(env.sched.idle, 60000, "first CPU traffic")
+    assert sum(1 for region, held in env.filter.covered.items() if held and first <= region < end) >= 32, \
+        "the range holds too few filter entries before the drain"
+
+    env.home.start_cpus(lines, operations=int(200 * scale()), think=4)
+    watch = DrainWatch(env, first, end)
+    watcher = cocotb.start_soon(watch.run())
+    await ring.post(filter_drain(first * defs.REGION_LINES << defs.LINE_SHIFT,
+                                 end * defs.REGION_LINES << defs.LINE_SHIFT, irq=False), fence())
+    await env.wait_until(lambda: watch.done is not None, 60000, "the drain's end at the filter")
+    await watcher
+    completed = await ring.wait_done(1, limit=20000, poll=4)
+    fenced = await ring.wait_done(2, limit=20000)
+
+    recalled = {region for cycle, region in env.filter.freed_regions if watch.started <= cycle <= watch.done}
+    missed = sorted(watch.present - recalled)
+    assert not missed, (f"{len(missed)} regions that held an entry at the drain's start were not recalled "
+                        f"before its end, first {missed[0]:#x}")
+    sets = FILTER_ENTRIES_RING // defs.FILTER_WAYS
+    length = watch.done - watch.started
+    bound = watch.bound(sets)
+    dut._log.info(f"drain of {len(watch.present)} regions took {length} cycles, bound {bound} "
+                  f"({len(watch.latencies)} recalls, longest {max(watch.latencies, default=0)} cycles); "
+                  f"RING_DONE 1 at cycle {completed}, FENCE at {fenced}")
+    assert length <= bound, f"the drain took {length} cycles, the bound is {bound}"
+    assert env.cycle >= completed >= watch.done, "RING_DONE moved before the drain ended at the filter"
+    await env.settle(limit=80000)
+    env.filter.check_quiet()
+    env.coverage.ring_event("drain_under_traffic")
+    env.finish("drain_bound_under_inserting_reads")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")

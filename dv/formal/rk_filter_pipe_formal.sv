@@ -27,6 +27,7 @@ module rk_filter_pipe_formal #(
     input logic [             SET_W-1:0] s_walk_set,
     input logic [               TAG_W:0] s_walk_low,
     input logic [             TAG_W+1:0] s_walk_high,
+    input logic [   `RK_FILTER_WAYS-1:0] s_walk_ways,
 
     // The set, region and line followed
     input logic [SET_W-1:0] watched_set,
@@ -112,8 +113,9 @@ module rk_filter_pipe_formal #(
       .s_walk_set        (s_walk_set),
       .s_walk_low        (s_walk_low),
       .s_walk_high       (s_walk_high),
+      .s_walk_ways       (s_walk_ways),
       .walk_result_valid (),
-      .walk_result_dirty (),
+      .walk_result_ways  (),
       .inserted          (),
       .freed             (),
       .stat_victim_wait  (),

@@ -358,11 +358,10 @@ module rk_device_agent #(
     end
   end
 
-  // Answers taken by the link port and answer headers sent, for the
-  // filter's recall order
-  wire [1:0] tx_answers_taken = {1'b0, dat_tx_start} + {1'b0, rsp_tx_taken};
-  wire [  COUNT_W-1:0] tx_answers_sent = stat_tx_headers[`RK_CH_RSP*COUNT_W+:COUNT_W] +
-      stat_tx_headers[`RK_CH_DAT*COUNT_W+:COUNT_W];
+  // Answers taken by the link port and answer headers sent, per channel, for
+  // the filter's recall order
+  wire [COUNT_W-1:0] tx_dat_sent = stat_tx_headers[`RK_CH_DAT*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] tx_rsp_sent = stat_tx_headers[`RK_CH_RSP*COUNT_W+:COUNT_W];
 
   // GPU port
   wire gpu_arready;
@@ -520,8 +519,10 @@ module rk_device_agent #(
       .m_snap_recall     (snap_recall),
       .m_snap_region     (snap_region),
       .s_recall_blocked  (recall_blocked[RECALL_TRACKERS-1:0]),
-      .tx_answers_taken  (tx_answers_taken),
-      .tx_answers_sent   (tx_answers_sent),
+      .tx_dat_taken      (dat_tx_start),
+      .tx_rsp_taken      (rsp_tx_taken),
+      .tx_dat_sent       (tx_dat_sent),
+      .tx_rsp_sent       (tx_rsp_sent),
       .m_recall_valid    (snp_tx_valid),
       .m_recall_ready    (snp_tx_ready),
       .m_recall_header   (snp_tx_header),

@@ -45,8 +45,10 @@ module rk_filter #(
     output wire [ `RK_RECALL_TAG_W-1:0] m_snap_recall,
     output wire [`RK_REGION_ADDR_W-1:0] m_snap_region,
     input  wire [  RECALL_TRACKERS-1:0] s_recall_blocked,
-    input  wire [                  1:0] tx_answers_taken,
-    input  wire [                  2:0] tx_answers_sent,
+    input  wire                         tx_dat_taken,
+    input  wire                         tx_rsp_taken,
+    input  wire [ `RK_SLOT_COUNT_W-1:0] tx_dat_sent,
+    input  wire [ `RK_SLOT_COUNT_W-1:0] tx_rsp_sent,
 
     // Recall out on SNP, RecallAck and DeviceFlushDone in
     output wire                        m_recall_valid,
@@ -118,7 +120,9 @@ module rk_filter #(
   wire [              TAG_W:0] walk_low;
   wire [            TAG_W+1:0] walk_high;
   wire                         walk_result_valid;
-  wire                         walk_result_dirty;
+  wire [  `RK_FILTER_WAYS-1:0] walk_ways;
+  wire [  `RK_FILTER_WAYS-1:0] walk_result_ways;
+  wire [  RECALL_TRACKERS-1:0] busy_trackers;
   wire                         inserted;
   wire                         freed;
 
@@ -171,8 +175,9 @@ module rk_filter #(
       .s_walk_set        (walk_set),
       .s_walk_low        (walk_low),
       .s_walk_high       (walk_high),
+      .s_walk_ways       (walk_ways),
       .walk_result_valid (walk_result_valid),
-      .walk_result_dirty (walk_result_dirty),
+      .walk_result_ways  (walk_result_ways),
       .inserted          (inserted),
       .freed             (freed),
       .stat_victim_wait  (stat_victim_wait),
@@ -201,8 +206,10 @@ module rk_filter #(
       .release_valid     (release_valid),
       .release_tracker   (release_tracker),
       .s_recall_blocked  (s_recall_blocked),
-      .tx_answers_taken  (tx_answers_taken),
-      .tx_answers_sent   (tx_answers_sent),
+      .tx_dat_taken      (tx_dat_taken),
+      .tx_rsp_taken      (tx_rsp_taken),
+      .tx_dat_sent       (tx_dat_sent),
+      .tx_rsp_sent       (tx_rsp_sent),
       .m_recall_valid    (m_recall_valid),
       .m_recall_ready    (m_recall_ready),
       .m_recall_header   (m_recall_header),
@@ -214,15 +221,17 @@ module rk_filter #(
       .m_done_set        (done_set),
       .m_done_way        (done_way),
       .done_pending      (done_pending),
+      .busy_trackers     (busy_trackers),
       .recalls_in_flight (recalls_in_flight),
       .stat_recall_done  (stat_recall_done),
       .evt_protocol_error(evt_protocol_error)
   );
 
   rk_filter_walk #(
-      .ENTRIES(ENTRIES),
-      .SET_W  (SET_W),
-      .TAG_W  (TAG_W)
+      .ENTRIES (ENTRIES),
+      .TRACKERS(RECALL_TRACKERS),
+      .SET_W   (SET_W),
+      .TAG_W   (TAG_W)
   ) u_walk (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -236,8 +245,10 @@ module rk_filter #(
       .m_walk_set       (walk_set),
       .m_walk_low       (walk_low),
       .m_walk_high      (walk_high),
+      .m_walk_ways      (walk_ways),
       .walk_result_valid(walk_result_valid),
-      .walk_result_dirty(walk_result_dirty)
+      .walk_result_ways (walk_result_ways),
+      .busy_trackers    (busy_trackers)
   );
 
   // Entries valid or recalling

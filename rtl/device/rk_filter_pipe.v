@@ -62,13 +62,14 @@ module rk_filter_pipe #(
     output wire [       `RK_MASK_W-1:0] start_mask,
 
     // Drain walk
-    input  wire             s_walk_valid,
-    output wire             s_walk_ready,
-    input  wire [SET_W-1:0] s_walk_set,
-    input  wire [  TAG_W:0] s_walk_low,
-    input  wire [TAG_W+1:0] s_walk_high,
-    output wire             walk_result_valid,
-    output wire             walk_result_dirty,
+    input  wire                       s_walk_valid,
+    output wire                       s_walk_ready,
+    input  wire [          SET_W-1:0] s_walk_set,
+    input  wire [            TAG_W:0] s_walk_low,
+    input  wire [          TAG_W+1:0] s_walk_high,
+    input  wire [`RK_FILTER_WAYS-1:0] s_walk_ways,
+    output wire                       walk_result_valid,
+    output wire [`RK_FILTER_WAYS-1:0] walk_result_ways,
 
     // Statistics and status
     output wire inserted,
@@ -166,7 +167,7 @@ module rk_filter_pipe #(
   reg push_valid_reg;
   reg [SET_W-1:0] push_set_reg;
   reg walk_result_valid_reg;
-  reg walk_result_dirty_reg;
+  reg [WAYS-1:0] walk_result_ways_reg;
   reg inserted_reg;
   reg freed_reg;
   reg victim_wait_reg;
@@ -287,7 +288,7 @@ module rk_filter_pipe #(
       way_free[way] = row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_INVALID;
       way_recalling[way] = row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_RECALLING;
       way_match[way] = !way_free[way] && row[way*ENTRY_W+TAG_LSB+:TAG_W] == s2_tag_reg;
-      way_drain[way] = s2_in_range_reg[way] &&
+      way_drain[way] = s2_in_range_reg[way] && s_walk_ways[way] &&
           row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_VALID;
       if (way_match[way]) begin
         hit_present = hit_present | row[way*ENTRY_W+PRESENT_LSB+:`RK_MASK_W];
@@ -312,7 +313,6 @@ module rk_filter_pipe #(
   wire any_free = |way_free;
   wire set_recalling = |way_recalling;
   wire walk_bypassed = use_s3 || use_written;
-  wire walk_found = !walk_bypassed && |(s2_in_range_reg & ~way_free);
 
   // Pseudo-LRU victim and update
   wire [PLRU_W-1:0] plru = plru_reg[s2_set_reg];
@@ -344,7 +344,7 @@ module rk_filter_pipe #(
   reg starve;
   reg insert;
   reg release_now;
-  reg walk_dirty;
+  reg [WAYS-1:0] walk_ways;
 
   always @(*) begin
     new_row = row;
@@ -359,7 +359,7 @@ module rk_filter_pipe #(
     starve = 1'b0;
     insert = 1'b0;
     release_now = 1'b0;
-    walk_dirty = 1'b0;
+    walk_ways = s_walk_ways;
 
     if (s2_valid_reg) begin
       case (s2_kind_reg)
@@ -413,10 +413,15 @@ module rk_filter_pipe #(
         end
 
         KIND_WALK: begin
-          walk_dirty = walk_bypassed || walk_found;
+          // The walk holds its way mask until the result comes back, with
+          // one operation in flight, so decide reads it from the port.
+          if (!walk_bypassed) begin
+            walk_ways = way_drain;
+          end
           if (!walk_bypassed && |way_drain && !set_recalling && tracker_free) begin
             start = 1'b1;
             start_at = drain_way;
+            walk_ways[drain_way] = 1'b0;
           end
         end
 
@@ -490,53 +495,53 @@ module rk_filter_pipe #(
     end
 
     // Issue to s1
-    s1_kind_reg           <= issue_kind;
-    s1_set_reg            <= issue_set;
-    s1_tag_reg            <= issue_tag;
-    s1_line_reg           <= issue_line;
-    s1_tracker_reg        <= issue_tracker;
-    s1_write_reg          <= s_hop_write;
-    s1_way_reg            <= s_done_way;
-    s1_id_reg             <= s_lookup_id;
-    s1_held_reg           <= init_reg;
-    s1_untrusted_reg      <= !trusted;
-    s1_low_reg            <= issue_low;
-    s1_high_reg           <= issue_high;
+    s1_kind_reg          <= issue_kind;
+    s1_set_reg           <= issue_set;
+    s1_tag_reg           <= issue_tag;
+    s1_line_reg          <= issue_line;
+    s1_tracker_reg       <= issue_tracker;
+    s1_write_reg         <= s_hop_write;
+    s1_way_reg           <= s_done_way;
+    s1_id_reg            <= s_lookup_id;
+    s1_held_reg          <= init_reg;
+    s1_untrusted_reg     <= !trusted;
+    s1_low_reg           <= issue_low;
+    s1_high_reg          <= issue_high;
 
     // s1 to s2
-    s2_kind_reg           <= s1_kind_reg;
-    s2_set_reg            <= s1_set_reg;
-    s2_tag_reg            <= s1_tag_reg;
-    s2_line_reg           <= s1_line_reg;
-    s2_tracker_reg        <= s1_tracker_reg;
-    s2_write_reg          <= s1_write_reg;
-    s2_way_reg            <= s1_way_reg;
-    s2_id_reg             <= s1_id_reg;
-    s2_held_reg           <= s1_held_reg;
-    s2_untrusted_reg      <= s1_untrusted_reg;
-    s2_row_reg            <= ram_rdata;
-    s2_in_range_reg       <= read_in_range;
-    s2_same_s3_reg        <= s1_set_reg == s2_set_reg;
-    s2_same_written_reg   <= s1_set_reg == s3_set_reg;
+    s2_kind_reg          <= s1_kind_reg;
+    s2_set_reg           <= s1_set_reg;
+    s2_tag_reg           <= s1_tag_reg;
+    s2_line_reg          <= s1_line_reg;
+    s2_tracker_reg       <= s1_tracker_reg;
+    s2_write_reg         <= s1_write_reg;
+    s2_way_reg           <= s1_way_reg;
+    s2_id_reg            <= s1_id_reg;
+    s2_held_reg          <= s1_held_reg;
+    s2_untrusted_reg     <= s1_untrusted_reg;
+    s2_row_reg           <= ram_rdata;
+    s2_in_range_reg      <= read_in_range;
+    s2_same_s3_reg       <= s1_set_reg == s2_set_reg;
+    s2_same_written_reg  <= s1_set_reg == s3_set_reg;
 
     // s2 to s3 and the previous write-back
-    s3_set_reg            <= s2_set_reg;
-    s3_row_reg            <= new_row;
-    written_row_reg       <= s3_row_reg;
+    s3_set_reg           <= s2_set_reg;
+    s3_row_reg           <= new_row;
+    written_row_reg      <= s3_row_reg;
 
     // Outputs
-    lookup_id_reg         <= s2_id_reg;
-    lookup_held_reg       <= s2_held_reg || s2_untrusted_reg || line_present;
-    hop_tracker_reg       <= s2_tracker_reg;
-    hop_result_reg        <= result;
-    wake_set_reg          <= s2_set_reg;
-    start_tracker_reg     <= tracker_free_index;
-    start_set_reg         <= s2_set_reg;
-    start_way_reg         <= start_at;
-    start_tag_reg         <= row[start_at*ENTRY_W+TAG_LSB+:TAG_W];
-    start_mask_reg        <= row[start_at*ENTRY_W+PRESENT_LSB+:`RK_MASK_W];
-    push_set_reg          <= s2_set_reg;
-    walk_result_dirty_reg <= walk_dirty;
+    lookup_id_reg        <= s2_id_reg;
+    lookup_held_reg      <= s2_held_reg || s2_untrusted_reg || line_present;
+    hop_tracker_reg      <= s2_tracker_reg;
+    hop_result_reg       <= result;
+    wake_set_reg         <= s2_set_reg;
+    start_tracker_reg    <= tracker_free_index;
+    start_set_reg        <= s2_set_reg;
+    start_way_reg        <= start_at;
+    start_tag_reg        <= row[start_at*ENTRY_W+TAG_LSB+:TAG_W];
+    start_mask_reg       <= row[start_at*ENTRY_W+PRESENT_LSB+:`RK_MASK_W];
+    push_set_reg         <= s2_set_reg;
+    walk_result_ways_reg <= walk_ways;
   end
 
   // Per-set flags and pseudo-LRU, written only at decide. Every set has its
@@ -612,7 +617,7 @@ module rk_filter_pipe #(
 
   assign s_walk_ready       = issue_walk;
   assign walk_result_valid  = walk_result_valid_reg;
-  assign walk_result_dirty  = walk_result_dirty_reg;
+  assign walk_result_ways   = walk_result_ways_reg;
 
   assign inserted           = inserted_reg;
   assign freed              = freed_reg;

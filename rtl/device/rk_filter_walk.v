@@ -1,16 +1,17 @@
 // Drain walk of the remote filter
 //
-// A drain visits the sets its region range maps to, one walk operation at a
-// time, and starts a recall for a valid entry of the range wherever the set
-// and a tracker allow it. A pass that saw any entry of the range, or could not
-// read a set cleanly, is followed by another, so the drain ends with a pass
-// that found none.
+// A drain visits the sets its region range maps to once, one walk operation
+// at a time. At the first visit to a set it notes the ways holding a valid
+// entry of the range, and it stays on the set until each of them has had its
+// recall started or has left the range. After the last set it waits until
+// every recall tracker busy at that point has been freed, then reports done.
 `include "rk_defs.vh"
 
 module rk_filter_walk #(
-    parameter ENTRIES = `RK_FILTER_ENTRIES,
-    parameter SET_W   = $clog2(ENTRIES / `RK_FILTER_WAYS),
-    parameter TAG_W   = `RK_REGION_ADDR_W - SET_W
+    parameter ENTRIES  = `RK_FILTER_ENTRIES,
+    parameter TRACKERS = `RK_RECALL_TRACKERS,
+    parameter SET_W    = $clog2(ENTRIES / `RK_FILTER_WAYS),
+    parameter TAG_W    = `RK_REGION_ADDR_W - SET_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,24 +24,30 @@ module rk_filter_walk #(
     output wire                         m_drain_done,
 
     // Walk operations
-    output wire             m_walk_valid,
-    input  wire             m_walk_ready,
-    output wire [SET_W-1:0] m_walk_set,
-    output wire [  TAG_W:0] m_walk_low,
-    output wire [TAG_W+1:0] m_walk_high,
-    input  wire             walk_result_valid,
-    input  wire             walk_result_dirty
+    output wire                       m_walk_valid,
+    input  wire                       m_walk_ready,
+    output wire [          SET_W-1:0] m_walk_set,
+    output wire [            TAG_W:0] m_walk_low,
+    output wire [          TAG_W+1:0] m_walk_high,
+    output wire [`RK_FILTER_WAYS-1:0] m_walk_ways,
+    input  wire                       walk_result_valid,
+    input  wire [`RK_FILTER_WAYS-1:0] walk_result_ways,
+
+    // Recall trackers in use
+    input wire [TRACKERS-1:0] busy_trackers
 );
 
   localparam SETS = ENTRIES / `RK_FILTER_WAYS;
+  localparam WAYS = `RK_FILTER_WAYS;
   localparam SPAN_W = `RK_REGION_ADDR_W + 1;
   localparam [SPAN_W-1:0] SETS_SPAN = {{(SPAN_W - 32) {1'b0}}, SETS[31:0]};
 
-  localparam STATE_W = 2;
-  localparam [STATE_W-1:0] IDLE = 2'd0;
-  localparam [STATE_W-1:0] SPAN = 2'd1;
-  localparam [STATE_W-1:0] SETUP = 2'd2;
-  localparam [STATE_W-1:0] RUN = 2'd3;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] IDLE = 3'd0;
+  localparam [STATE_W-1:0] SPAN = 3'd1;
+  localparam [STATE_W-1:0] SETUP = 3'd2;
+  localparam [STATE_W-1:0] RUN = 3'd3;
+  localparam [STATE_W-1:0] WAIT = 3'd4;
 
   reg [STATE_W-1:0] state_reg;
   reg [`RK_REGION_ADDR_W-1:0] first_reg;
@@ -50,9 +57,9 @@ module rk_filter_walk #(
   reg [TAG_W:0] high_tag_reg;
   reg [TAG_W+1:0] high_tag_plus_reg;
   reg [SET_W-1:0] set_reg;
-  reg [SET_W:0] count_reg;
   reg [SET_W:0] left_reg;
-  reg dirty_reg;
+  reg [WAYS-1:0] ways_reg;
+  reg [TRACKERS-1:0] wait_reg;
   reg in_flight_reg;
   reg done_reg;
   reg active_reg;
@@ -64,7 +71,8 @@ module rk_filter_walk #(
 
   wire accept = active_reg && state_reg == IDLE && s_drain_valid;
   wire last_set = left_reg == {{SET_W{1'b0}}, 1'b1};
-  wire pass_dirty = dirty_reg || walk_result_dirty;
+  wire set_finished = walk_result_ways == {WAYS{1'b0}};
+  wire [TRACKERS-1:0] wait_left = wait_reg & busy_trackers;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -92,16 +100,21 @@ module rk_filter_walk #(
             state_reg <= RUN;
           end
         end
-        default: begin
+        RUN: begin
           if (m_walk_valid && m_walk_ready) begin
             in_flight_reg <= 1'b1;
           end
           if (walk_result_valid) begin
             in_flight_reg <= 1'b0;
-            if (last_set && !pass_dirty) begin
-              state_reg <= IDLE;
-              done_reg  <= 1'b1;
+            if (last_set && set_finished) begin
+              state_reg <= WAIT;
             end
+          end
+        end
+        default: begin
+          if (wait_left == {TRACKERS{1'b0}}) begin
+            state_reg <= IDLE;
+            done_reg  <= 1'b1;
           end
         end
       endcase
@@ -125,19 +138,24 @@ module rk_filter_walk #(
       high_tag_reg      <= limit_reg[SET_W+:TAG_W+1];
       high_tag_plus_reg <= {1'b0, limit_reg[SET_W+:TAG_W+1]} + 1'b1;
       set_reg           <= first_reg[SET_W-1:0];
-      count_reg         <= span_sets;
       left_reg          <= span_sets;
-      dirty_reg         <= 1'b0;
+      ways_reg          <= {WAYS{1'b1}};
     end else if (walk_result_valid) begin
-      if (last_set) begin
-        set_reg   <= first_reg[SET_W-1:0];
-        left_reg  <= count_reg;
-        dirty_reg <= 1'b0;
+      if (!set_finished) begin
+        ways_reg <= walk_result_ways;
       end else begin
-        set_reg   <= set_reg + 1'b1;
-        left_reg  <= left_reg - 1'b1;
-        dirty_reg <= pass_dirty;
+        set_reg  <= set_reg + 1'b1;
+        left_reg <= left_reg - 1'b1;
+        ways_reg <= {WAYS{1'b1}};
       end
+    end
+
+    // A recall started by the last operation is claimed in the cycle its
+    // result arrives, so the trackers busy then cover it.
+    if (state_reg == RUN) begin
+      wait_reg <= busy_trackers;
+    end else begin
+      wait_reg <= wait_left;
     end
   end
 
@@ -147,5 +165,6 @@ module rk_filter_walk #(
   assign m_walk_set    = set_reg;
   assign m_walk_low    = set_reg < first_reg[SET_W-1:0] ? low_tag_plus_reg : {1'b0, low_tag_reg};
   assign m_walk_high   = set_reg < limit_reg[SET_W-1:0] ? high_tag_plus_reg : {1'b0, high_tag_reg};
+  assign m_walk_ways   = ways_reg;
 
 endmodule

@@ -1,16 +1,18 @@
 // Recall trackers of the remote filter
 //
 // A tracker is claimed when the pipeline picks a victim and shows its region
-// to the handler. Once the handler's answers into that region have reached
-// the link port and the link port holds no answer, it sends Recall on SNP and
-// waits for RecallAck, which it hands back to the pipeline as a completion.
+// to the handler. It notes the link port's DAT and RSP answers taken so far,
+// and again as long as the handler still holds answers of the region, and
+// sends Recall on SNP once each channel has sent past its mark. It then waits
+// for RecallAck, which it hands back to the pipeline as a completion.
 // Recalls sent before a link down are sent again once the link is up.
 `include "rk_defs.vh"
 
 module rk_recall_table #(
     parameter TRACKERS = `RK_RECALL_TRACKERS,
     parameter SET_W = 10,
-    parameter TRACKER_W = `RK_RECALL_TAG_W
+    parameter TRACKER_W = `RK_RECALL_TAG_W,
+    parameter ANSWER_W = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -31,9 +33,11 @@ module rk_recall_table #(
     input  wire [        TRACKER_W-1:0] release_tracker,
 
     // Handler answers still on their way out
-    input wire [TRACKERS-1:0] s_recall_blocked,
-    input wire [         1:0] tx_answers_taken,
-    input wire [         2:0] tx_answers_sent,
+    input wire [        TRACKERS-1:0] s_recall_blocked,
+    input wire                        tx_dat_taken,
+    input wire                        tx_rsp_taken,
+    input wire [`RK_SLOT_COUNT_W-1:0] tx_dat_sent,
+    input wire [`RK_SLOT_COUNT_W-1:0] tx_rsp_sent,
 
     // Recall on SNP and RecallAck
     output wire                        m_recall_valid,
@@ -49,6 +53,7 @@ module rk_recall_table #(
     output wire [    SET_W-1:0] m_done_set,
     output wire [          2:0] m_done_way,
     output wire                 done_pending,
+    output wire [ TRACKERS-1:0] busy_trackers,
 
     // Statistics
     output wire [$clog2(TRACKERS):0] recalls_in_flight,
@@ -69,14 +74,20 @@ module rk_recall_table #(
   localparam [STATE_W-1:0] COMPLETING = 4'd8;
 
   localparam COUNT_W = $clog2(TRACKERS) + 1;
-  localparam ANSWER_W = `RK_ANSWER_COUNT_W;
 
   reg [STATE_W-1:0] state_reg[0:TRACKERS-1];
   reg [`RK_REGION_ADDR_W-1:0] region_reg[0:TRACKERS-1];
   reg [`RK_MASK_W-1:0] mask_reg[0:TRACKERS-1];
   reg [2:0] way_reg[0:TRACKERS-1];
+  reg [ANSWER_W-1:0] dat_mark_reg[0:TRACKERS-1];
+  reg [ANSWER_W-1:0] rsp_mark_reg[0:TRACKERS-1];
+  reg [TRACKERS-1:0] dat_clear_reg;
+  reg [TRACKERS-1:0] rsp_clear_reg;
 
-  reg [ANSWER_W-1:0] answers_reg;
+  reg [ANSWER_W-1:0] dat_taken_reg;
+  reg [ANSWER_W-1:0] rsp_taken_reg;
+  reg [ANSWER_W-1:0] dat_sent_reg;
+  reg [ANSWER_W-1:0] rsp_sent_reg;
   reg offer_valid_reg;
   reg [TRACKER_W-1:0] offer_tracker_reg;
   reg [`RK_SLOT_W-1:0] offer_header_reg;
@@ -88,26 +99,43 @@ module rk_recall_table #(
   reg ack_done_reg;
   reg ack_error_reg;
 
-  // Answers held by the link port. Both counts merge DAT and RSP, and the two
-  // channels can leave in another order than they were taken, so the only
-  // safe sign that an older answer has gone is a count of zero.
-  wire [ANSWER_W-1:0] answers_sum = answers_reg + {{(ANSWER_W - 2) {1'b0}}, tx_answers_taken};
-  wire [ANSWER_W-1:0] answers_sent = {{(ANSWER_W - 3) {1'b0}}, tx_answers_sent};
-  wire [         ANSWER_W-1:0] answers_next =
-      !link_up || answers_sent > answers_sum ? {ANSWER_W{1'b0}} : answers_sum - answers_sent;
-  wire answers_empty = answers_next == {ANSWER_W{1'b0}};
+  // Free-running answer counts per channel. Each channel leaves in the order
+  // it was taken, so an answer has gone once its channel's sent count has
+  // passed the taken count noted with it. The counts wrap, and a mark is
+  // passed when the sent count minus the mark has a clear sign bit. That
+  // holds while fewer than half the count range is held in the link port,
+  // far more than its queues (8 headers, 4 data packets) can hold. A channel
+  // found passed is latched, because its sent count runs on while the other
+  // channel is awaited and would wrap past the mark. A link down empties the
+  // port, so every answer taken counts as sent.
+  wire [ANSWER_W-1:0] dat_taken_next = dat_taken_reg + {{(ANSWER_W - 1) {1'b0}}, tx_dat_taken};
+  wire [ANSWER_W-1:0] rsp_taken_next = rsp_taken_reg + {{(ANSWER_W - 1) {1'b0}}, tx_rsp_taken};
+  wire [ANSWER_W-1:0] dat_sent_next =
+      !link_up ? dat_taken_next : dat_sent_reg + {{(ANSWER_W - `RK_SLOT_COUNT_W) {1'b0}}, tx_dat_sent};
+  wire [ANSWER_W-1:0] rsp_sent_next =
+      !link_up ? rsp_taken_next : rsp_sent_reg + {{(ANSWER_W - `RK_SLOT_COUNT_W) {1'b0}}, tx_rsp_sent};
 
   // State vectors
   reg [TRACKERS-1:0] free_vector;
   reg [TRACKERS-1:0] ready_vector;
   reg [TRACKERS-1:0] done_vector;
+  reg [TRACKERS-1:0] dat_passed;
+  reg [TRACKERS-1:0] rsp_passed;
+  reg [TRACKERS-1:0] passed_vector;
+  reg [ANSWER_W-1:0] dat_gap;
+  reg [ANSWER_W-1:0] rsp_gap;
   integer tracker;
 
   always @(*) begin
     for (tracker = 0; tracker < TRACKERS; tracker = tracker + 1) begin
-      free_vector[tracker]  = state_reg[tracker] == FREE;
-      ready_vector[tracker] = state_reg[tracker] == READY;
-      done_vector[tracker]  = state_reg[tracker] == DONE;
+      free_vector[tracker]   = state_reg[tracker] == FREE;
+      ready_vector[tracker]  = state_reg[tracker] == READY;
+      done_vector[tracker]   = state_reg[tracker] == DONE;
+      dat_gap                = dat_sent_reg - dat_mark_reg[tracker];
+      rsp_gap                = rsp_sent_reg - rsp_mark_reg[tracker];
+      dat_passed[tracker]    = dat_clear_reg[tracker] || !dat_gap[ANSWER_W-1];
+      rsp_passed[tracker]    = rsp_clear_reg[tracker] || !rsp_gap[ANSWER_W-1];
+      passed_vector[tracker] = dat_passed[tracker] && rsp_passed[tracker];
     end
   end
 
@@ -191,11 +219,11 @@ module rk_recall_table #(
           end
           BLOCKED: begin
             if (!s_recall_blocked[tracker]) begin
-              state_reg[tracker] <= answers_empty ? READY : DRAINING;
+              state_reg[tracker] <= DRAINING;
             end
           end
           DRAINING: begin
-            if (answers_empty) begin
+            if (passed_vector[tracker]) begin
               state_reg[tracker] <= READY;
             end
           end
@@ -243,17 +271,39 @@ module rk_recall_table #(
     end
   end
 
+  // Answer marks, taken at the snapshot and again while the handler blocks
+  always @(posedge clk) begin
+    for (tracker = 0; tracker < TRACKERS; tracker = tracker + 1) begin
+      if (state_reg[tracker] == SNAP ||
+          (state_reg[tracker] == BLOCKED && s_recall_blocked[tracker])) begin
+        dat_mark_reg[tracker]  <= dat_taken_next;
+        rsp_mark_reg[tracker]  <= rsp_taken_next;
+        dat_clear_reg[tracker] <= 1'b0;
+        rsp_clear_reg[tracker] <= 1'b0;
+      end else if (state_reg[tracker] == DRAINING) begin
+        dat_clear_reg[tracker] <= dat_passed[tracker];
+        rsp_clear_reg[tracker] <= rsp_passed[tracker];
+      end
+    end
+  end
+
   // Counters, send and completion registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      answers_reg     <= {ANSWER_W{1'b0}};
+      dat_taken_reg   <= {ANSWER_W{1'b0}};
+      rsp_taken_reg   <= {ANSWER_W{1'b0}};
+      dat_sent_reg    <= {ANSWER_W{1'b0}};
+      rsp_sent_reg    <= {ANSWER_W{1'b0}};
       offer_valid_reg <= 1'b0;
       done_valid_reg  <= 1'b0;
       busy_count_reg  <= {COUNT_W{1'b0}};
       ack_done_reg    <= 1'b0;
       ack_error_reg   <= 1'b0;
     end else begin
-      answers_reg   <= answers_next;
+      dat_taken_reg <= dat_taken_next;
+      rsp_taken_reg <= rsp_taken_next;
+      dat_sent_reg  <= dat_sent_next;
+      rsp_sent_reg  <= rsp_sent_next;
       ack_done_reg  <= ack_done;
       ack_error_reg <= ack_error;
 
@@ -297,6 +347,7 @@ module rk_recall_table #(
   assign m_done_set         = done_set_reg;
   assign m_done_way         = done_way_reg;
   assign done_pending       = |done_vector;
+  assign busy_trackers      = ~free_vector;
   assign recalls_in_flight  = busy_count_reg;
   assign stat_recall_done   = ack_done_reg;
   assign evt_protocol_error = ack_error_reg;

@@ -233,7 +233,7 @@ class FilterEnv:
 
         self.link_take_rate = 0.8
         self.link_latency = (2, 6)
-        self.link_fifo = deque()
+        self.link_fifos = (deque(), deque())
 
         self.recall_ready_rate = 0.8
         self.ack_delay = (4, 60)
@@ -294,8 +294,10 @@ class FilterEnv:
         dut.s_hop_tracker.value = 0
         dut.s_hop_line.value = 0
         dut.s_recall_blocked.value = 0
-        dut.tx_answers_taken.value = 0
-        dut.tx_answers_sent.value = 0
+        dut.tx_dat_taken.value = 0
+        dut.tx_rsp_taken.value = 0
+        dut.tx_dat_sent.value = 0
+        dut.tx_rsp_sent.value = 0
         dut.s_recall_ack_tag.value = 0
         dut.s_drain_first.value = 0
         dut.s_drain_limit.value = 0
@@ -362,7 +364,7 @@ class FilterEnv:
 
     def quiet(self):
         return (not self.handler.busy() and not self.model.recalls and not self.lookups_open
-                and not self.lookups_pending and not self.link_fifo and not self.lookup_queue
+                and not self.lookups_pending and not any(self.link_fifos) and not self.lookup_queue
                 and self.lookup_offer is None and self.drain_offer is None and self.model.drain is None)
 
     async def settle(self, limit=20000):
@@ -461,19 +463,26 @@ class FilterEnv:
         self.handler.ready_answers(self.cycle)
         dut.s_recall_blocked.value = self.handler.blocked()
         self.handler.drive_hop(dut, rng)
-        taken = 0
-        while self.handler.answers and taken < 2 and self.link_up and rng.random() < self.link_take_rate:
+        # One answer a cycle on each of DAT and RSP, each channel in order
+        taken = [0, 0]
+        while self.handler.answers and self.link_up and rng.random() < self.link_take_rate:
+            channel = rng.randrange(2)
+            if taken[channel]:
+                break
             tracker = self.handler.answers.popleft()
             answer = self.handler.hand_over(tracker, self.cycle)
-            self.link_fifo.append((self.cycle + rng.randint(*self.link_latency), answer))
-            taken += 1
-        dut.tx_answers_taken.value = taken
-        sent = 0
-        limit = rng.randint(0, 4)
-        while self.link_fifo and sent < limit and self.link_fifo[0][0] <= self.cycle:
-            self.link_fifo.popleft()[1].sent = self.cycle
-            sent += 1
-        dut.tx_answers_sent.value = sent
+            self.link_fifos[channel].append((self.cycle + rng.randint(*self.link_latency), answer))
+            taken[channel] = 1
+        dut.tx_dat_taken.value = taken[0]
+        dut.tx_rsp_taken.value = taken[1]
+        for channel, port in enumerate((dut.tx_dat_sent, dut.tx_rsp_sent)):
+            fifo = self.link_fifos[channel]
+            sent = 0
+            limit = rng.randint(0, 4)
+            while fifo and sent < limit and fifo[0][0] <= self.cycle:
+                fifo.popleft()[1].sent = self.cycle
+                sent += 1
+            port.value = sent
 
         # Lookups
         if self.lookup_offer is None:
@@ -529,8 +538,10 @@ class FilterEnv:
         dut.s_lookup_valid.value = 0
         dut.s_hop_valid.value = 0
         dut.s_recall_blocked.value = 0
-        dut.tx_answers_taken.value = 0
-        dut.tx_answers_sent.value = 0
+        dut.tx_dat_taken.value = 0
+        dut.tx_rsp_taken.value = 0
+        dut.tx_dat_sent.value = 0
+        dut.tx_rsp_sent.value = 0
         dut.m_recall_ready.value = 0
         dut.s_recall_ack_valid.value = 0
         dut.s_flush_done_valid.value = 0
@@ -553,7 +564,8 @@ class FilterEnv:
         self.lookup_queue.clear()
         self.lookups_open.clear()
         self.lookups_pending.clear()
-        self.link_fifo.clear()
+        for fifo in self.link_fifos:
+            fifo.clear()
         self.acks.clear()
         self.extra_acks.clear()
         self.recall_offer = None
@@ -566,9 +578,10 @@ class FilterEnv:
 
     def _link_down(self):
         self.handler.link_down()
-        for _, answer in self.link_fifo:
-            answer.orphan = True
-        self.link_fifo.clear()
+        for fifo in self.link_fifos:
+            for _, answer in fifo:
+                answer.orphan = True
+            fifo.clear()
         self.acks.clear()
         self.model.link_down()
         self.recall_offer = None

@@ -77,6 +77,7 @@ class Drain:
     limit: int
     accepted: int
     regions: set = field(default_factory=set)
+    recalled: set = field(default_factory=set)
 
 
 class FilterModel:
@@ -294,6 +295,8 @@ class FilterModel:
             return None
         del self.recalls[tag]
         entry = self.regions.pop(recall.region)
+        if self.drain is not None:
+            self.drain.recalled.add(recall.region)
         for bit in range(8):
             if (entry.presence >> bit) & 1:
                 self._mark((recall.region << 3) | bit, cycle, False)
@@ -332,10 +335,12 @@ class FilterModel:
     def drain_done(self):
         if self.drain is None:
             raise FilterError("m_drain_done with no drain running")
-        left = sorted(region for region in self.regions if self.drain.first <= region < self.drain.limit)
+        # Regions inserted after the drain started may stay; those present at its start must have been recalled
+        left = sorted(self.drain.regions - self.drain.recalled)
         if left:
             raise FilterError(f"m_drain_done while regions {', '.join(f'{r:#x}' for r in left[:6])} of "
-                              f"[{self.drain.first:#x}, {self.drain.limit:#x}) still have entries")
+                              f"[{self.drain.first:#x}, {self.drain.limit:#x}), held at its start, were never "
+                              f"recalled")
         self.drain = None
 
     # Deferred checks

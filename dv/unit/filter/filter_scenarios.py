@@ -350,3 +350,26 @@ async def drain_with_traffic(env):
         raise TestbenchError(f"regions {left[:4]} of the drained range still have entries")
     await env.settle()
 
+
+
+async def drain_under_inserts(env, busy_sets=16):
+    """A drain must end after one walk and its recalls while host reads keep inserting regions of its range."""
+    model = env.model
+    sets = model.sets
+    busy_sets = min(busy_sets, sets)
+    for set_index in range(busy_sets):
+        await fill_set(env, set_index, 4)
+    regions = [s + k * sets for s in range(busy_sets) for k in range(6)]
+    env.drain(0, 4 * sets)
+    start = env.cycle
+
+    # One walk at about four cycles a set, with margin, and a recall latency for every range entry of the
+    # busy sets plus the wait at the end
+    limit = 8 * sets + 300 * (4 * busy_sets + 1)
+    while env.drain_offer is not None or model.drain is not None:
+        if env.cycle - start > limit:
+            raise TestbenchError(f"drain of [0, {4 * sets:#x}) not done {limit} cycles after it was offered, "
+                                 f"with host reads inserting regions of its range")
+        random_traffic(env, 1, regions, write_share=0.1)
+        await env.cycles(8)
+    await env.settle()

@@ -128,3 +128,11 @@ async def drain_with_traffic(dut):
     env = await started(dut)
     await scenarios.drain_with_traffic(env)
     env.finish("drain_with_traffic")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def drain_under_inserts(dut):
+    """A drain ends after one walk while host reads keep inserting regions of its range."""
+    env = await started(dut)
+    await scenarios.drain_under_inserts(env)
+    env.finish("drain_under_inserts")

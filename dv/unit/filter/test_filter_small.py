@@ -58,3 +58,11 @@ async def link_down_resends_recalls_small(dut):
     env = await started(dut)
     await scenarios.link_down_resend(env, sets=8)
     env.finish("link_down_resends_recalls_small")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def drain_under_inserts_small(dut):
+    """A drain ends after one walk while host reads keep inserting regions of its range."""
+    env = await started(dut)
+    await scenarios.drain_under_inserts(env)
+    env.finish("drain_under_inserts_small")

@@ -417,12 +417,22 @@ class HandlerEnv:
         if request.invalidated >= 0:
             return True
         acks = self.inval_acks.get(request.line, [])
-        for index, cycle in enumerate(acks):
-            if cycle > request.sent >= 0 and (before is None or cycle < before):
-                request.invalidated = cycle
-                del acks[index]
-                return True
-        return False
+        usable = [index for index, cycle in enumerate(acks)
+                  if cycle > request.sent >= 0 and (before is None or cycle < before)]
+        if not usable:
+            return False
+        # A claim has no access of its own, so it leaves the acknowledgements that GDDR accesses of the
+        # line still waiting for their answers need, and takes one after the last such access if any.
+        choice = usable[0]
+        if before is None:
+            pending = [access.accepted for access in self.gddr.accesses
+                       if access.line == request.line and access.request is None and access.accepted >= 0]
+            later = [index for index in usable if pending and acks[index] > max(pending)]
+            if later:
+                choice = later[0]
+        request.invalidated = acks[choice]
+        del acks[choice]
+        return True
 
     # Answers
 

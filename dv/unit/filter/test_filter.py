@@ -138,3 +138,11 @@ async def grant_and_park_around_snapshot(dut):
     outcomes = await scenarios.grant_around_drain_pick(env, 12)
     dut._log.info(f"first results by offset: {outcomes}")
     env.finish("grant_and_park_around_snapshot")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def drain_under_inserts(dut):
+    """A drain ends after one walk while host reads keep inserting regions of its range."""
+    env = await started(dut)
+    await scenarios.drain_under_inserts(env)
+    env.finish("drain_under_inserts")

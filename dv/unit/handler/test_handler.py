@@ -5,7 +5,10 @@ from cocotbext.apb import ApbBus, ApbMaster
 
 import handler_cover
 from handler_env import HandlerEnv, TestbenchError
-from model import defs
+from recall_bound import RecallBound
+from model import defs, error_logs
+from model.flit import Header
+from model.link_channels import Packet
 from model.regs import Registers
 
 SETS = 8
@@ -282,3 +285,178 @@ async def counters_from_reset(dut):
     counts = {kind: sum(1 for request in answered if request.kind == kind) for kind in ("rd", "claim", "wr")}
     dut._log.info(f"counters match {counts} over {len(inserted)} regions")
     env.finish("counters_from_reset")
+
+
+def device_regs(dut):
+    return Registers(ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk))
+
+
+async def send_and_wait(env, channel, header, slots=()):
+    packet = Packet(header, list(slots))
+    env.sources[channel].queue.append(packet)
+    await env.wait_for(lambda: packet not in env.sources[channel].queue, 2000, f"{channel.upper()} packet taken")
+    await env.cycles(60)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def protocol_error_log(dut):
+    """Each packet the device agent must refuse logs its line or tag as the first protocol error, and later
+    ones only add to COUNT; a write to CODE clears the log."""
+    env = await started(dut)
+    regs = device_regs(dut)
+    apb = regs.apb
+    high_line = (0x1ABC << 32) | 0x12345678
+    await error_logs.check_empty(apb, error_logs.PROTOCOL, "after bring-up")
+
+    # a Recall sent to the device, then two more errors
+    await send_and_wait(env, "snp", Header(defs.OP_RECALL, mask=0xFF, tag=2, line=high_line & ~7).encode())
+    await error_logs.check_log(apb, error_logs.PROTOCOL, defs.ERR_PROTOCOL, high_line & ~7, 0, "SNP packet")
+    await send_and_wait(env, "rsp", Header(defs.OP_RECALL_ACK, tag=9).encode())
+    await send_and_wait(env, "rsp", Header(defs.OP_MEM_READ, tag=3, line=0x40).encode())
+    await error_logs.check_log(apb, error_logs.PROTOCOL, defs.ERR_PROTOCOL, high_line & ~7, 2,
+                               "SNP packet, RecallAck for no recall and a MemRead on RSP")
+    await error_logs.clear_log(apb, error_logs.PROTOCOL)
+    await error_logs.check_empty(apb, error_logs.PROTOCOL, "after the write to CODE")
+
+    # one error of each kind alone
+    cases = (
+        ("RecallAck for no recall", "rsp", Header(defs.OP_RECALL_ACK, tag=21).encode(), (), 21),
+        ("RSP opcode no unit takes", "rsp", Header(defs.OP_MEM_READ, tag=5, line=high_line).encode(), (), 5),
+        ("REQ opcode the handler does not serve", "req",
+         Header(defs.OP_READ_SECTORS, mask=0x01, tag=7, line=high_line + 1).encode(), (), high_line + 1),
+        ("WRT packet that is not a MemWrite", "wrt",
+         Header(defs.OP_WRITE_SECTORS, mask=0x01, tag=8, line=high_line + 2).encode(), (0x5A,), high_line + 2),
+    )
+    # every case runs, and the wrong ones are reported together
+    wrong = []
+    for what, channel, header, slots, address in cases:
+        await send_and_wait(env, channel, header, slots)
+        try:
+            await error_logs.check_log(apb, error_logs.PROTOCOL, defs.ERR_PROTOCOL, address, 0, what)
+        except AssertionError as error:
+            wrong.append(str(error))
+        await error_logs.clear_log(apb, error_logs.PROTOCOL)
+
+    # a MemWrite of a line the trusted filter does not cover
+    uncovered = region_line(0xA800, 5)
+    write = env.write(uncovered)
+    await env.wait_for(lambda: write.answered >= 0, 4000, "MemWriteDone of the uncovered line")
+    await env.cycles(20)
+    try:
+        await error_logs.check_log(apb, error_logs.PROTOCOL, defs.ERR_PROTOCOL, uncovered, 0, "uncovered MemWrite")
+    except AssertionError as error:
+        wrong.append(str(error))
+    await error_logs.clear_log(apb, error_logs.PROTOCOL)
+
+    # regular traffic afterwards logs nothing
+    for index in range(8):
+        env.read(region_line(0xA000 + index, index))
+    await env.settle()
+    await error_logs.check_empty(apb, error_logs.PROTOCOL, "after regular traffic")
+    if wrong:
+        raise TestbenchError("; ".join(wrong))
+    env.finish("protocol_error_log")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def memory_error_log(dut):
+    """GPU memory errors for host requests log the first one's code and line and count the rest."""
+    env = await started(dut)
+    apb = device_regs(dut).apb
+    lines = [region_line(0xB000 + index, index) for index in range(4)]
+    env.gddr.error_lines = {lines[0]: defs.RESP_SLVERR, lines[1]: defs.RESP_DECERR, lines[2]: defs.RESP_SLVERR}
+    await error_logs.check_empty(apb, error_logs.MEMORY, "after bring-up")
+
+    first = env.read(lines[0])
+    await env.wait_for(lambda: first.answered >= 0, 4000, "MemError of the first read")
+    await env.cycles(20)
+    await error_logs.check_log(apb, error_logs.MEMORY, defs.ERR_SLVERR, lines[0], 0, "one SLVERR read")
+
+    # one request at a time, so every error is in a cycle of its own
+    later = 0
+    # the MemWrite is of a line the first read made present, since an uncovered one is a protocol error
+    for request in (lambda: env.read(lines[1]), lambda: env.write(lines[0]), lambda: env.read(lines[3]),
+                    lambda: env.read(lines[2])):
+        issued = request()
+        await env.wait_for(lambda: issued.answered >= 0, 4000, f"answer to line {issued.line:#x}")
+        later += int(issued.line in env.gddr.error_lines)
+    await env.cycles(20)
+    await error_logs.check_log(apb, error_logs.MEMORY, defs.ERR_SLVERR, lines[0], later, "four more requests")
+
+    await error_logs.clear_log(apb, error_logs.MEMORY)
+    issued = env.read(lines[1])
+    await env.wait_for(lambda: issued.answered >= 0, 4000, "DECERR read after the clear")
+    await env.cycles(20)
+    await error_logs.check_log(apb, error_logs.MEMORY, defs.ERR_DECERR, lines[1], 0, "DECERR after the clear")
+    await error_logs.check_empty(apb, error_logs.PROTOCOL, "memory errors only")
+    await env.settle()
+    env.finish("memory_error_log")
+
+
+# A MemReadData takes a header and eight sector slots, four slots a flit
+LINK_ANSWER_RATE = 4 / 9
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def recall_bound_under_answer_stream(dut):
+    """MemReads of 42 regions in seven sets keep answers leaving in every cycle the link allows, while a
+    ninth region of a full set, read together with every region of that set, makes the device recall a
+    victim. Each Recall is offered within the bound from its pick and the last answer it follows, and the
+    read parked on the set is answered after the RecallAck."""
+    env = await started(dut)
+    env.gddr.latency = (1, 6)
+    env.gddr.ready_rate = 1.0
+    env.l1.delay = (1, 2)
+    env.l1.ready_rate = 1.0
+    rng = env.rng
+    monitor = RecallBound(dut, lambda tag: env.outstanding[tag].line >> 3 if tag in env.outstanding else None)
+    watcher = cocotb.start_soon(monitor.run())
+    stream_regions = [0xC000 + set_index + SETS * step for set_index in range(1, SETS) for step in range(6)]
+    set_regions = [0xC000 + SETS * step for step in range(8)]
+    for region in set_regions:
+        env.read(region_line(region, 0))
+    await env.settle()
+
+    running = {"on": True}
+
+    async def stream():
+        while running["on"]:
+            while len(env.backlog) < 16:
+                env.read(region_line(rng.choice(stream_regions), rng.randrange(8)))
+            await env.cycles(1)
+
+    feeder = cocotb.start_soon(stream())
+    await env.cycles(300)
+    stream_start = (monitor.cycle, monitor.taken["dat"])
+    next_region = 0xC000 + SETS * 8
+    rounds = 6
+    for _ in range(rounds):
+        for region in set_regions:
+            env.read(region_line(region, rng.randrange(8)))
+        recalls = len(env.recall_log)
+        parked = env.read(region_line(next_region, 0))
+        await env.wait_for(lambda: len(env.recall_log) > recalls and parked.answered >= 0, 6000,
+                           f"the recall and the parked read of region {next_region:#x}")
+        victim, _, recall_cycle = env.recall_log[recalls]
+        if parked.answered <= recall_cycle:
+            raise TestbenchError(f"the read of region {next_region:#x} was answered before the Recall of its set")
+        set_regions = [region for region in set_regions if region != victim] + [next_region]
+        next_region += SETS
+        await env.cycles(200)
+    rate = (monitor.taken["dat"] - stream_start[1]) / max(monitor.cycle - stream_start[0], 1)
+    running["on"] = False
+    await feeder
+    await env.settle()
+    await env.cycles(20)
+    monitor.running = False
+    await watcher
+    failures = monitor.check()
+    dut._log.info(f"{len(monitor.checked)} Recalls checked; {rate:.3f} MemReadData a cycle during the stream, "
+                  f"where the link carries at most {LINK_ANSWER_RATE:.3f}")
+    if failures:
+        raise TestbenchError("; ".join(failures[:4]))
+    if rate < 0.8 * LINK_ANSWER_RATE:
+        raise TestbenchError(f"the answer stream reached only {rate:.3f} MemReadData a cycle")
+    if len(monitor.checked) < rounds:
+        raise TestbenchError(f"only {len(monitor.checked)} Recalls offered in {rounds} rounds")
+    env.finish("recall_bound_under_answer_stream")

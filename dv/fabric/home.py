@@ -297,6 +297,7 @@ class Home:
         self.device_lines = device_lines
         self.stores_skip_gpu_writes = False
         self.claim_rate = 0.2
+        self.recall_gate = lambda line: True
         self.proxy = {}
         self.proxy_number = 0
         self.proxy_txn = 0
@@ -798,6 +799,9 @@ class Home:
             yield from self._proxy_write(line, dirty)
 
     def _recall_line(self, line, txn):
+        # a test can hold RecallLine at the home, as a busy home would
+        if not self.recall_gate(line):
+            yield lambda: self.recall_gate(line)
         yield from self._remove_line(line)
         self.rsp_out.append(HomeRsp(defs.FAB_RECALL_DONE, txn, I, 0, 0))
         self.stats["recall_done"] += 1

@@ -1,14 +1,42 @@
 // Loopback testbench: device agent and host agent joined through a PHY model
 `include "rk_defs.vh"
 
-// The second configuration cuts the filter to 64 entries, so recalls never stop
+// The file lists set these to cut tables: the filter to 64 entries, so recalls
+// never stop, and the sizes of the layout builds
 `ifndef RK_TB_FILTER_ENTRIES
 `define RK_TB_FILTER_ENTRIES 8192
+`endif
+`ifndef RK_TB_RECALL_TRACKERS
+`define RK_TB_RECALL_TRACKERS `RK_RECALL_TRACKERS
+`endif
+`ifndef RK_TB_MSHRS
+`define RK_TB_MSHRS `RK_MSHRS
+`endif
+`ifndef RK_TB_WAITERS
+`define RK_TB_WAITERS `RK_WAITERS
+`endif
+`ifndef RK_TB_HOST_TRACKERS
+`define RK_TB_HOST_TRACKERS `RK_HOST_TRACKERS
+`endif
+`ifndef RK_TB_CACHE_BYTES
+`define RK_TB_CACHE_BYTES 524288
+`endif
+`ifndef RK_TB_CLIENT_MSHRS
+`define RK_TB_CLIENT_MSHRS `RK_CLIENT_MSHRS
+`endif
+`ifndef RK_TB_WRITEBACK_ENTRIES
+`define RK_TB_WRITEBACK_ENTRIES `RK_WRITEBACK_ENTRIES
 `endif
 
 module tb_loopback #(
     parameter int FILTER_ENTRIES = `RK_TB_FILTER_ENTRIES,
-    parameter int CACHE_BYTES = 524288
+    parameter int RECALL_TRACKERS = `RK_TB_RECALL_TRACKERS,
+    parameter int MSHRS = `RK_TB_MSHRS,
+    parameter int WAITERS = `RK_TB_WAITERS,
+    parameter int HOST_TRACKERS = `RK_TB_HOST_TRACKERS,
+    parameter int CACHE_BYTES = `RK_TB_CACHE_BYTES,
+    parameter int CLIENT_MSHRS = `RK_TB_CLIENT_MSHRS,
+    parameter int WRITEBACK_ENTRIES = `RK_TB_WRITEBACK_ENTRIES
 ) (
     input logic clk,
     input logic dev_rst_n,
@@ -226,7 +254,11 @@ module tb_loopback #(
   logic [31:0] to_device_flit_count;
 
   rk_device_agent #(
-      .FILTER_ENTRIES(FILTER_ENTRIES)
+      .FILTER_ENTRIES(FILTER_ENTRIES),
+      .HOST_TRACKERS(HOST_TRACKERS),
+      .MSHRS(MSHRS),
+      .WAITERS(WAITERS),
+      .RECALL_TRACKERS(RECALL_TRACKERS)
   ) u_device (
       .clk(clk),
       .rst_n(dev_rst_n),
@@ -322,7 +354,9 @@ module tb_loopback #(
   );
 
   rk_host_agent #(
-      .CACHE_BYTES(CACHE_BYTES)
+      .CACHE_BYTES(CACHE_BYTES),
+      .CLIENT_MSHRS(CLIENT_MSHRS),
+      .WRITEBACK_ENTRIES(WRITEBACK_ENTRIES)
   ) u_host (
       .clk(clk),
       .rst_n(host_rst_n),

@@ -171,13 +171,14 @@ async def recall_overtakes_proxy_answer(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def recall_meets_home_forwarded_data(dut):
     """The client holds sector 0 of X dirty after a GPU write through the link. A read of a ninth region
-    makes the device recall X's region, and in the cycle the Recall reaches the host agent a CPU asks for
-    X: the home's transaction takes the dirty sector and waits on MemRd when RecallLine arrives, so the
-    recall writes it back through the proxy."""
+    makes the device recall X's region, and a CPU then asks for X: the home's transaction takes the dirty
+    sector and sends MemRd, which the device parks behind the recall. The home holds RecallLine of X until
+    that MemRd waits, so the recall meets the waiting transaction every round and writes the sector back
+    through the proxy."""
     env = await start(dut)
     cpus = [cpu.name for cpu in env.home.cpus]
-    reached = 0
-    for round_index in range(8):
+    rounds = 3
+    for round_index in range(rounds):
         lines = env.set_lines(FILTER_ENTRIES, 5, 9, first_region=9 * round_index)
         target = lines[0]
         for line in lines[:8]:
@@ -191,20 +192,33 @@ async def recall_meets_home_forwarded_data(dut):
         for line in lines[1:8]:
             await cpu_read(env, cpus[0], line)
             await cpu_flush(env, cpus[0], line)
+        before = env.home.stats["recalls_beside_proxy_wait"]
+        entry = env.home.entry(target)
+        deadline = {"cycle": None}
+
+        def gate(line, target=target, entry=entry, deadline=deadline):
+            if line != target or entry.proxy_wait is not None:
+                return True
+            if deadline["cycle"] is None:
+                deadline["cycle"] = env.home.sched.cycle + 20000
+            return env.home.sched.cycle >= deadline["cycle"]
+
+        env.home.recall_gate = gate
         region = target // defs.REGION_LINES
         other = env.home.cpu_read(cpus[2], lines[8], [])
-        await env.wait_until(lambda: other.fired or any(r[0] == region for r in env.filter.recalls.values()),
-                             30000, "recall of a region of the set")
+        await env.wait_until(lambda: any(r[0] == region for r in env.filter.recalls.values()),
+                             30000, "recall of X's region")
         taken = env.home.cpu_write(cpus[1], target, random_bytes(env, 4, 64))
         await env.wait_until(lambda: taken.fired and other.fired, 40000, "CPU ownership and read")
-        await cpu_read(env, cpus[3], target)
+        env.home.recall_gate = lambda line: True
+        image = await cpu_read(env, cpus[3], target)
+        assert image is not None and bytes(image[:8]) == data, \
+            f"round {round_index}: sector 0 of X reads {bytes(image[:8]).hex()}, the GPU wrote {data.hex()}"
         await cpu_flush(env, cpus[3], target)
-        reached = env.home.stats["recalls_beside_proxy_wait"]
-        if reached:
-            break
+        assert env.home.stats["recalls_beside_proxy_wait"] > before, \
+            f"round {round_index}: the recall of X did not meet the transaction waiting on its MemRd"
     await env.settle()
     env.filter.check_quiet()
-    assert reached, "no recall met a home transaction waiting on its MemRd in 8 rounds"
     env.finish("recall_meets_home_forwarded_data")
 
 

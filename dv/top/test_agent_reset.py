@@ -153,6 +153,48 @@ async def reset_device_flush_done_order(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def flush_done_with_client_misses(dut):
+    """GPU reads through the link of eight host-held GPU-memory lines miss in the client, and the home's
+    RdShared waits on MemRd at a 600-cycle GDDR when the device agent is reset. The flush after bring-up
+    runs while those client misses are still open, DeviceFlushDone reaches the device, and the filter
+    covers every line the client holds from then on."""
+    env = await start(dut, gddr_latency=600, watchdog_cycles=12000)
+    cpus = [cpu.name for cpu in env.home.cpus]
+    lines = env.gpu_lines(8, base=0x3800)
+    for index, line in enumerate(lines):
+        await cpu_read(env, cpus[index % 4], line)
+        await cpu_flush(env, cpus[index % 4], line)
+    reads_before = env.home.stats[f"proxy_op{defs.FAB_MEM_RD}"]
+    ops = [env.l1.read(line) for line in lines]
+    await env.wait_until(lambda: env.home.stats[f"proxy_op{defs.FAB_MEM_RD}"] - reads_before >= len(lines), 20000,
+                         "the client misses' MemRd at the device")
+    assert all(op.path == "link" for op in ops), "a GPU read of a host-held line did not take the link"
+    flushes = env.home.stats["device_flushes"]
+    open_at_flush = {}
+
+    async def note_flush():
+        while "lines" not in open_at_flush:
+            await RisingEdge(dut.clk)
+            if env.home.stats["device_flushes"] > flushes:
+                open_at_flush["lines"] = [line for line in lines if env.home.entry(line).busy]
+
+    watcher = cocotb.start_soon(note_flush())
+    await reset_agent(env, "dev")
+    await env.wait_until(lambda: env.filter.trusted, 60000, "DeviceFlushDone after the device reset")
+    await watcher
+    assert open_at_flush.get("lines"), \
+        "no client miss of the eight lines was open when the home took DevFlushReq"
+    await env.drain(limit=60000)
+    await env.settle(limit=60000)
+    held = env.home.device_lines_held()
+    uncovered = [line for line in held if env.filter.covered_since(line) is None]
+    assert not uncovered, f"lines {[hex(line) for line in uncovered]} held by a host cache and not covered"
+    env.filter.check_quiet()
+    dut._log.info(f"{len(open_at_flush['lines'])} client misses open at DevFlushReq")
+    env.finish("flush_done_with_client_misses")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def reset_host_while_device_holds_request(dut):
     """The host agent is reset while the device's tracker holds a MemRead (GDDR answers in 300 cycles):
     the orphaned tracker sends nothing, the home's request is sent again, and the CPU load completes."""

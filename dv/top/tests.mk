@@ -93,3 +93,49 @@ perf_filter_FILES  := $(TOP_FILTER64_FILES)
 perf_filter_MODULE := test_perf_filter
 perf_filter_DIR    := dv/top
 perf_filter_SEED   := 26
+
+# The 64-entry filter with four recall trackers, so full sets queue for a tracker
+TEST_GROUPS += top_victim_queue
+
+top_victim_queue_TOP    := tb_loopback
+top_victim_queue_FILES  := rtl/device_agent.f rtl/host_agent.f dv/macros/macros.f dv/top/tb_victim_queue.f
+top_victim_queue_MODULE := test_victim_queue
+top_victim_queue_DIR    := dv/top
+top_victim_queue_SEED   := 27
+
+# Use cases 1 to 5 at the reduced sizes of the layout builds (syn/*/config.mk).
+# Use case 2 and the ring keep their 64-entry filter, with the other tables cut the same way.
+TOP_REDUCED_FILES := rtl/device_agent.f rtl/host_agent.f dv/macros/macros.f dv/top/tb_reduced.f
+TOP_REDUCED_FILTER64_FILES := rtl/device_agent.f rtl/host_agent.f dv/macros/macros.f dv/top/tb_reduced_filter64.f
+
+TEST_GROUPS += reduced_reads reduced_gpu_memory reduced_writes reduced_ring reduced_errors
+
+reduced_reads_TOP    := tb_loopback
+reduced_reads_FILES  := $(TOP_REDUCED_FILES)
+reduced_reads_MODULE := test_reads
+reduced_reads_DIR    := dv/top
+reduced_reads_SEED   := 41
+
+reduced_gpu_memory_TOP    := tb_loopback
+reduced_gpu_memory_FILES  := $(TOP_REDUCED_FILTER64_FILES)
+reduced_gpu_memory_MODULE := test_gpu_memory
+reduced_gpu_memory_DIR    := dv/top
+reduced_gpu_memory_SEED   := 42
+
+reduced_writes_TOP    := tb_loopback
+reduced_writes_FILES  := $(TOP_REDUCED_FILES)
+reduced_writes_MODULE := test_writes
+reduced_writes_DIR    := dv/top
+reduced_writes_SEED   := 43
+
+reduced_ring_TOP    := tb_loopback
+reduced_ring_FILES  := $(TOP_REDUCED_FILTER64_FILES)
+reduced_ring_MODULE := test_ring
+reduced_ring_DIR    := dv/top
+reduced_ring_SEED   := 44
+
+reduced_errors_TOP    := tb_loopback
+reduced_errors_FILES  := $(TOP_REDUCED_FILES)
+reduced_errors_MODULE := test_errors
+reduced_errors_DIR    := dv/top
+reduced_errors_SEED   := 45

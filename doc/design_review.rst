@@ -39,7 +39,8 @@ counterexample runs that reverse each settled rule by
        ``recall_before_answers``; case
        ``coherence_recall_overtakes_proxy_answer``; proxy unit tests
        ``coherence_recall_overtakes_proxy_answer`` and
-       ``recall_behind_answer``, loopback test
+       ``recall_behind_answer``, handler unit test
+       ``recall_bound_under_answer_stream``, loopback test
        ``recall_overtakes_proxy_answer``
    * - R2
      - With a 128-byte granule the host answers sectors 0-3 and later 4-7.
@@ -100,7 +101,8 @@ counterexample runs that reverse each settled rule by
      - pipeline model ``filter_pipeline_sets`` (``make model``),
        counterexample ``no_victim_queue``; case
        ``filter_victim_queue_progress``; filter unit test
-       ``filter_victim_queue_progress``
+       ``filter_victim_queue_progress``, loopback test
+       ``victim_queue_under_mixed_traffic`` (``make test-top_victim_queue``)
    * - R7
      - The device agent is reset alone. The host's client MSHR for tag 5
        survives, a new read after bring-up reuses tag 5 and receives the old
@@ -239,7 +241,8 @@ counterexample runs that reverse each settled rule by
        accepted before its completion has its MemWriteDone.
      - reset model ``agent_reset`` (``make model``), counterexample
        ``early_flush_done``; case ``reset_device_flush_done_order``; proxy
-       unit test and loopback test ``reset_device_flush_done_order``
+       unit test and loopback test ``reset_device_flush_done_order``,
+       loopback test ``flush_done_with_client_misses``
    * - S6
      - Single-port read-buffer banks limit 64-byte reads to half the
        required R rate, because each beat reads four banks that the flit

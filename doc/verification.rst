@@ -287,6 +287,11 @@ group               test                                   checks
                                                            flits, at PHY delays of 24 and 0
                     ``crc_errors_on_init_flits``           a device reset in traffic with three INIT
                                                            flits corrupted each way during bring-up
+                    ``link_error_logs``                    each direction: one corrupted flit logs the
+                                                           sequence number its receiver expected (as
+                                                           the receiver model has it) with COUNT 0,
+                                                           three more give COUNT 3, and a write to
+                                                           CODE clears the log
 ``top_reset``       ``host_reset_in_traffic``              SLVERR for transactions on the link, success
                                                            after bring-up
                     ``device_reset_in_traffic``            outstanding transactions vanish, success
@@ -331,84 +336,140 @@ shipped size. Each test named after a case of ``dv/tests/cases`` replays that
 case at the top. Where the case asks for a filter of one way, the test fills a
 set of eight ways instead.
 
-===================  =========================================  ===============================================
-group                test                                       checks
-===================  =========================================  ===============================================
-``top_gpu_memory``   ``cpu_and_gpu_mixed``                      use case 2: four CPU caches read, write, claim
-                                                                and evict lines of 160 regions while the GPU
-                                                                reads and writes the same lines (direct, L1
-                                                                and through the link); at least 20 recalls
-                     ``cpu_and_gpu_mixed_crc_errors``           the same over 120 regions with random CRC
-                                                                errors both ways, then flit order and the CRC
-                                                                counters
-                     ``proxy_order_on_one_line``                a CPU store, its eviction (MemWr) and a load
-                                                                by another CPU (MemRd) of one line, 24 times:
-                                                                the load sees the store
-``top_ring``         ``ring_after_device_reset``                the device alone is reset once the link is up,
-                                                                then a flush under reads, a FENCE, and a
-                                                                malformed command with RESTART
-                     ``page_flush_every_granule``               use case 4: PAGE_FLUSH of 4 KB and 64 KB CPU
-                                                                pages at each granule, posted by CPU stores to
-                                                                the ring while GPU reads of the page are in
-                                                                flight, CPU stores to the page from the
-                                                                completion interrupt on
-                     ``ring_wrap_and_full``                     a ring of four commands posted full, then in
-                                                                batches until the indices wrap five times
-                     ``malformed_commands``                     unknown opcode, reserved bit, unaligned page
-                                                                or range, LIMIT not above ADDR: each stops the
-                                                                ring (cause 1), then RESTART
-                     ``fetch_error``                            SLVERR on a command fetch stops the ring
-                                                                (cause 2), then RESTART
-                     ``completion_interrupt``                   ``irq`` and RING_COMPLETE with and without the
-                                                                command's IRQ flag, write-one-to-clear, enable
-                     ``filter_drain_under_traffic``             FILTER_DRAIN of 48 regions while CPU traffic
-                                                                keeps the 64 entries full elsewhere
-                     ``fence_after_flush_and_drain``            PAGE_FLUSH, FILTER_DRAIN and FENCE posted
-                                                                together complete in order
-                     ``device_reset_mid_flush``                 device reset while a flush waits on reads,
-                                                                accesses in the first cycle after it, ring
-                                                                disabled and cleared, a new flush completes
-                     ``ring_line_published_in_parts``           a command published alone, then the next two,
-                                                                from indices 0, 3 and 6 (over the wrap), with
-                                                                the second of each pair malformed, so the ring
-                                                                must stop at its own index
-``top_corners``      ``victim_being_written_back``              a full set whose lines are dirty in CPU caches
-                                                                and being evicted (MemWr) when a ninth region
-                                                                makes the device recall
-                     ``snoop_hits_client_line_in_flight``       sector reads of GPU-memory lines through the
-                                                                link, with CPU RdUniques put ahead of the
-                                                                client's misses (at least 8)
-                     ``flush_races_coalesced_read``             an MSHR with four waiters and a follow-up
-                                                                outstanding (DDR latency 1,500) when the flush
-                                                                of its page starts
-                     ``req_credits_exhausted_during_recall``    384 GPU reads of GPU-memory lines fill the
-                                                                client MSHRs and the device's REQ credits while
-                                                                their MemRds wait behind recalls of a set held
-                                                                dirty by the CPUs
-                     ``recall_overtakes_proxy_answer``          CPUs read, claim and write lines of 12 regions
-                                                                of one set at once
-                     ``recall_meets_home_forwarded_data``       repeated until a recall meets a home
-                                                                transaction waiting on its MemRd (12 rounds at
-                                                                most)
-                     ``gpu_write_order_through_client_cache``   W2 to the same bytes waits for W1's B and ends
-                                                                in the line
-``top_agent_reset``  ``device_reset_in_all_use_cases``          device reset under use cases 1 to 4, an access
-                                                                on every port in its first cycle, lookups held
-                                                                until DeviceFlushDone
-                     ``host_reset_in_all_use_cases``            host reset under use cases 1 to 4 with a recall
-                                                                in flight; the flush still completes
-                     ``reset_device_flush_done_order``          both parts of the case
-                     ``reset_host_while_device_holds_request``  the mirror part of
-                                                                ``reset_device_request_in_receive_buffer``:
-                                                                the tracker sends nothing and the MemRd is
-                                                                resent
-                     ``reset_host_loses_posted_write``          the case, then a whole-line store clears the
-                                                                poison
-``perf_proxy``       ``cpu_reads_of_gpu_memory``                host-bound DAT load of full-line CPU reads of
-                                                                GPU memory at a GDDR latency of 100
-``perf_filter``      ``filter_occupancy_and_recalls``           filter occupancy and recall rate in use case 2,
-                                                                and the counters against the model
-===================  =========================================  ===============================================
+====================  =========================================  ===============================================
+group                 test                                       checks
+====================  =========================================  ===============================================
+``top_gpu_memory``    ``cpu_and_gpu_mixed``                      use case 2: four CPU caches read, write, claim
+                                                                 and evict lines of 160 regions while the GPU
+                                                                 reads and writes the same lines (direct, L1
+                                                                 and through the link); at least 20 recalls
+                      ``cpu_and_gpu_mixed_crc_errors``           the same over 120 regions with random CRC
+                                                                 errors both ways, then flit order and the CRC
+                                                                 counters
+                      ``proxy_order_on_one_line``                a CPU store, its eviction (MemWr) and a load
+                                                                 by another CPU (MemRd) of one line, 24 times:
+                                                                 the load sees the store
+``top_ring``          ``ring_after_device_reset``                the device alone is reset once the link is up,
+                                                                 then a flush under reads, a FENCE, and a
+                                                                 malformed command with RESTART
+                      ``page_flush_every_granule``               use case 4: PAGE_FLUSH of 4 KB and 64 KB CPU
+                                                                 pages at each granule, posted by CPU stores to
+                                                                 the ring while GPU reads of the page are in
+                                                                 flight, CPU stores to the page from the
+                                                                 completion interrupt on
+                      ``ring_wrap_and_full``                     a ring of four commands posted full, then in
+                                                                 batches until the indices wrap five times
+                      ``malformed_commands``                     unknown opcode, reserved bit, unaligned page
+                                                                 or range, LIMIT not above ADDR: each stops the
+                                                                 ring (cause 1) and logs the command index in
+                                                                 the ring log with COUNT 0, then RESTART
+                      ``fetch_error``                            SLVERR on a command fetch stops the ring
+                                                                 (cause 2), then RESTART
+                      ``completion_interrupt``                   ``irq`` and RING_COMPLETE with and without the
+                                                                 command's IRQ flag, write-one-to-clear, enable
+                      ``filter_drain_under_traffic``             FILTER_DRAIN of 48 regions while CPU traffic
+                                                                 keeps the 64 entries full elsewhere
+                      ``fence_after_flush_and_drain``            PAGE_FLUSH, FILTER_DRAIN and FENCE posted
+                                                                 together complete in order
+                      ``drain_bound_under_inserting_reads``      FILTER_DRAIN of 40 regions while CPU reads keep
+                                                                 inserting regions of the range, with a FENCE
+                                                                 behind it: the drain ends within the bound
+                                                                 below, every region that held an entry at its
+                                                                 start was recalled before its end, and the
+                                                                 FENCE completes
+                      ``device_reset_mid_flush``                 device reset while a flush waits on reads,
+                                                                 accesses in the first cycle after it, ring
+                                                                 disabled and cleared, a new flush completes
+                      ``ring_line_published_in_parts``           a command published alone, then the next two,
+                                                                 from indices 0, 3 and 6 (over the wrap), with
+                                                                 the second of each pair malformed, so the ring
+                                                                 must stop at its own index
+``top_corners``       ``victim_being_written_back``              a full set whose lines are dirty in CPU caches
+                                                                 and being evicted (MemWr) when a ninth region
+                                                                 makes the device recall
+                      ``snoop_hits_client_line_in_flight``       sector reads of GPU-memory lines through the
+                                                                 link, with CPU RdUniques put ahead of the
+                                                                 client's misses (at least 8)
+                      ``flush_races_coalesced_read``             an MSHR with four waiters and a follow-up
+                                                                 outstanding (DDR latency 1,500) when the flush
+                                                                 of its page starts
+                      ``req_credits_exhausted_during_recall``    384 GPU reads of GPU-memory lines fill the
+                                                                 client MSHRs and the device's REQ credits while
+                                                                 their MemRds wait behind recalls of a set held
+                                                                 dirty by the CPUs
+                      ``recall_overtakes_proxy_answer``          CPUs read, claim and write lines of 12 regions
+                                                                 of one set at once
+                      ``recall_meets_home_forwarded_data``       the home holds RecallLine of X until the CPU's
+                                                                 transaction waits on its MemRd, so the recall
+                                                                 meets it in each of three rounds
+                      ``gpu_write_order_through_client_cache``   W2 to the same bytes waits for W1's B and ends
+                                                                 in the line
+``top_agent_reset``   ``device_reset_in_all_use_cases``          device reset under use cases 1 to 4, an access
+                                                                 on every port in its first cycle, lookups held
+                                                                 until DeviceFlushDone
+                      ``host_reset_in_all_use_cases``            host reset under use cases 1 to 4 with a recall
+                                                                 in flight; the flush still completes
+                      ``reset_device_flush_done_order``          both parts of the case
+                      ``flush_done_with_client_misses``          eight client misses of host-held GPU-memory
+                                                                 lines wait on MemRd at a 600-cycle GDDR when
+                                                                 the device is reset; all eight are still open
+                                                                 when the home takes DevFlushReq, and the filter
+                                                                 covers every line a host cache holds after
+                                                                 DeviceFlushDone
+                      ``reset_host_while_device_holds_request``  the mirror part of
+                                                                 ``reset_device_request_in_receive_buffer``:
+                                                                 the tracker sends nothing and the MemRd is
+                                                                 resent
+                      ``reset_host_loses_posted_write``          the case, then a whole-line store clears the
+                                                                 poison
+``perf_proxy``        ``cpu_reads_of_gpu_memory``                host-bound DAT load of full-line CPU reads of
+                                                                 GPU memory at a GDDR latency of 100
+``perf_filter``       ``filter_occupancy_and_recalls``           filter occupancy and recall rate in use case 2,
+                                                                 and the counters against the model
+``top_victim_queue``  ``victim_queue_under_mixed_traffic``       use case 2 with four recall trackers: at most
+                                                                 four Recalls out at once, then with RecallLine
+                                                                 held at the home, new regions of six full sets
+                                                                 queue exactly the sets beyond four
+                                                                 (CNT_VICTIM_WAITS), and every read completes
+====================  =========================================  ===============================================
+
+The drain bound follows the specification's length of a drain. The test
+watches the filter's own drain port (``s_drain``, ``m_drain_done``) and every
+recall's pick and RecallAck, and allows 4 cycles a set of the range plus 16,
+plus one recall latency for each entry of the range per set (at most eight)
+and one more, taking the longest recall latency seen in the drain.
+
+Two more builds of the loopback testbench cut tables. ``dv/top/tb_victim_queue.f``
+keeps the 64-entry filter and gives the device four recall trackers
+(``RECALL_TRACKERS``), so full sets wait in the victim queue. The reduced
+builds run the groups of use cases 1 to 5 at the sizes the layout builds use
+(``syn/device_agent/config.mk`` and ``syn/host_agent/config.mk``), given as
+parameters of ``tb_loopback`` by ``dv/top/tb_reduced.f``:
+
+=========================  ===========  =======
+parameter                  shipped      reduced
+=========================  ===========  =======
+``FILTER_ENTRIES``         8,192        1,024
+``MSHRS``                  256          64
+``WAITERS``                1,024        256
+``HOST_TRACKERS``          128          32
+``CACHE_BYTES``            524,288      65,536
+``CLIENT_MSHRS``           128          64
+``WRITEBACK_ENTRIES``      32           16
+=========================  ===========  =======
+
+Use case 2 and the ring keep their 64-entry filter with the other tables cut
+the same way (``dv/top/tb_reduced_filter64.f``).
+
+==========================  ==================  ===========================
+group                       tests of            file list
+==========================  ==================  ===========================
+``reduced_reads``           ``top_reads``       ``tb_reduced.f``
+``reduced_gpu_memory``      ``top_gpu_memory``  ``tb_reduced_filter64.f``
+``reduced_writes``          ``top_writes``      ``tb_reduced.f``
+``reduced_ring``            ``top_ring``        ``tb_reduced_filter64.f``
+``reduced_errors``          ``top_errors``      ``tb_reduced.f``
+==========================  ==================  ===========================
 
 The specification's requests that meet are covered as follows.
 
@@ -431,6 +492,7 @@ two host requests on one line           ``proxy_order_on_one_line``, ``cpu_and_g
 recall and the writeback buffer         ``cpu_and_gpu_mixed``, ``victim_being_written_back``
 recall and a client miss in flight      ``recall_meets_home_forwarded_data``,
                                         ``gpu_write_order_through_client_cache``
+device flush and a client miss          ``flush_done_with_client_misses``
 recall and a CPU request in flight      ``recall_overtakes_proxy_answer``
 page flush and read                     ``page_flush_every_granule``,
                                         ``flush_races_coalesced_read``,
@@ -440,6 +502,18 @@ two host requests on one filter set     ``recall_overtakes_proxy_answer``,
 ======================================  ===================================================
 
 ``RK_TEST_SCALE`` multiplies the transaction counts for longer runs outside CI.
+
+Regression on further seeds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make regress`` runs every random group again on 20 seeds other than its CI
+seed, with ``RK_TEST_SCALE`` at 4, and prints one line per group and seed
+with its verdict, test counts and run time (``dv/scripts/regress.py``). The
+target groups (``perf_*``, ``*_perf``, ``link_pack``) keep their CI seed and
+are left out, and so is ``common_macros``. Each run writes to
+``build/regress/seed_N/``. ``REGRESS_GROUPS``, ``REGRESS_SEEDS``,
+``REGRESS_SCALE`` and ``REGRESS_JOBS`` (2) narrow or widen the sweep. It is
+not part of CI, since the whole sweep takes hours on a shared machine.
 
 Targets
 ~~~~~~~
@@ -548,12 +622,8 @@ cover point                         bins
 Remaining gaps
 --------------
 
-Two parts of the cases run differently at the top. The filter cannot be cut
-to one way, so the recall cases fill a set of eight ways and make the race
-likely rather than certain. ``recall_meets_home_forwarded_data`` therefore
-repeats its round until the home reports a recall that met a transaction
-waiting on its MemRd, and fails if none did. In
-``reset_device_flush_done_order`` the device is reset just after
+The filter cannot be cut to one way, so the recall cases fill a set of eight
+ways. In ``reset_device_flush_done_order`` the device is reset just after
 MemReadData reaches the host agent's PHY input, which usually but not always
 leaves the answer in its receive buffer.
 
@@ -1046,6 +1116,11 @@ group              test                                              checks
                                                                      reads keep half-0 fill beats waiting, the
                                                                      home runs out of data credits, and every
                                                                      miss completes afterwards
+                   ``responses_with_acks_and_answers_held``          96 misses while the home returns no response
+                                                                     credit and the link side takes no answer,
+                                                                     so no CompAck or answer leaves, then every
+                                                                     miss completes and reads return the latest
+                                                                     bytes
                    ``cover_points``                                  every ``client.event`` bin below was hit,
                                                                      except the full-MSHR bins and
                                                                      ``no_credit_rsp_in``
@@ -1169,7 +1244,9 @@ cover point                           bins
 The bin for a home that runs out of response credits into the client
 (``no_credit_rsp_in``) has never been hit, and we see no way to reach it
 from the ports. The client takes a response from the fabric port in every
-cycle one is offered (``s_crsp`` never waited in any client test), so at most
+cycle one is offered (``s_crsp`` never waited in any client test, not even in
+``responses_with_acks_and_answers_held``, where neither CompAck nor answers
+can leave), so at most
 four responses were ever waiting for their credits and the home never used up
 its 16. A full response buffer is therefore not tested.
 
@@ -1903,6 +1980,11 @@ group             test                                 checks
                                                        down for 40 cycles, each sent once more
 \                 ``drain_with_traffic``               a drain of three region ranges while host
                                                        traffic runs outside them
+\                 ``grant_and_park_around_snapshot``   an insert of a new line of a region offered
+                                                       from 2 cycles before to 13 after the region's
+                                                       drain: GRANTED with the line in the Recall's
+                                                       mask, or PARKED and granted after the wake,
+                                                       and both outcomes seen
 ``filter_small``  ``random_traffic_small``             40 rounds over all eight sets, 12 regions
                                                        each, so recalls never stop
 \                 ``bypass_at_every_distance_small``   as at full size
@@ -2041,7 +2123,34 @@ group          test                                      checks
 \              ``counters_from_reset``                   device counters are zero after bring-up and
                                                          then equal the requests and regions sent,
                                                          with no CNT_CONTROL write
+\              ``protocol_error_log``                    a Recall on SNP, a RecallAck for no recall,
+                                                         a MemRead on RSP, a ReadSectors on REQ, a
+                                                         WriteSectors on WRT and a MemWrite of an
+                                                         uncovered line: each logs its line or tag
+                                                         (ADDR_LO, ADDR_HI) with COUNT 0, later errors
+                                                         add to COUNT, a write to CODE clears the log
+\              ``memory_error_log``                      SLVERR and DECERR for host requests, one at a
+                                                         time: the first one's code and line, COUNT of
+                                                         the rest, cleared by a write to CODE
+\              ``recall_bound_under_answer_stream``      MemReadData of 42 regions at 0.9 of the
+                                                         link's rate while six victims are recalled:
+                                                         each Recall offered within the bound of its
+                                                         pick and the last answer it follows, and the
+                                                         parked read answered after it
 =============  ========================================  ==========================================
+
+The recall bound is checked at the device agent's own link port
+(``dv/unit/handler/recall_bound.py``). The monitor counts the DAT and RSP
+answers the port takes (a MemReadData at its first beat), notes the counts at
+each pick (the cycle of ``m_snap_valid``) and again whenever an answer of the
+picked region is taken before its Recall, and numbers the answer headers in
+the flits on ``m_phy_flit``, each leaving two cycles before it shows there.
+A Recall must rise on ``s_snp_valid`` no earlier than the last answer it
+follows has left and no later than the specification's bound, and its own
+header must leave after that answer. The error log tests of this group and
+of ``proxy`` use ``dv/model/error_logs.py``, which reads the four registers
+of a class and compares them with the first error's code and address and the
+count of later errors.
 
 Cover point ``handler.event`` records GDDR reads and writes, MemError and
 failed MemWriteDone, recalls, GDDR answers out of order, write data ahead of
@@ -2154,6 +2263,17 @@ group      test                                            checks
                                                            waiting at the home, then a Recall of a
                                                            line a CPU holds dirty, whose writeback
                                                            must reach GPU memory before RecallAck
+\          ``protocol_error_log``                          an SNP that is not a Recall, MemClaimDone
+                                                           and MemReadData with no request, and a home
+                                                           request with an unknown op: each logs its
+                                                           line or tag with COUNT 0, later errors add
+                                                           to COUNT, a write to CODE clears the log
+\          ``memory_error_log``                            DECERR and SLVERR answers to proxy requests,
+                                                           one at a time: the first one's code and line
+                                                           and COUNT of the rest
+\          ``poison_error_log``                            three client misses answered by error Comps
+                                                           with POISON: ReadError with POISON, the
+                                                           first miss's line, COUNT 2 and CNT_POISON 3
 \          ``recall_with_client_mshrs_busy``               140 ReadSectors of CPU lines fill the 128
                                                            client MSHRs, the home holds their fills
                                                            and the normal request credits, and a
@@ -2236,6 +2356,57 @@ reason or one that matches no point. Only constant functions are excluded
 because they run at elaboration and never in simulation. The report also
 fails when a group left no coverage data or a unit is below the target of 90%
 of lines and branches.
+
+Cover points of every group
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` also merges the cocotb-coverage bins of every group
+(``make cover-bins``, ``dv/scripts/cover_bins.py``). Each group writes its
+points as ``coverage_<test>.yml`` beside its results, and a bin counts as hit
+when any test of any group hit it. The check fails on a bin that no group hit
+unless the table below lists it with its reason, and on a listed bin that its
+point does not have. A listed bin that was hit is only noted, so it can leave
+the table. Groups without cover points (``common``, ``common_macros``) are
+passed over. Cross bins are named as the library writes them, for example
+``('lookup', 3)``.
+
+Cover bins not hit
+~~~~~~~~~~~~~~~~~~
+
+======================================  ==========================  ============================================
+cover point                             bin                         reason
+======================================  ==========================  ============================================
+``filter.event``                        ``granted_in_snap_cycle``   results and snapshots both leave from stage
+                                                                    3, one operation a stage, so no grant of a
+                                                                    region shares the cycle of its snapshot;
+                                                                    ``grant_and_park_around_snapshot`` sweeps
+                                                                    the offset and finds none
+``filter.event``                        ``parked_behind_snap``      for the same reason a pick shows its
+                                                                    snapshot before any later operation's
+                                                                    result, so a PARKED region is already
+                                                                    recalling when its result is seen
+``filter.lookup.latency``               ``1``                       a lookup answers three cycles after it is
+                                                                    taken, so only bin 3 is reached
+``filter.lookup.latency``               ``2``                       as for bin 1
+``filter.lookup.latency``               ``4``                       as for bin 1
+``filter.lookup.latency``               ``5``                       as for bin 1
+``filter.lookup.latency``               ``6``                       as for bin 1
+``filter.lookup.latency``               ``7``                       as for bin 1
+``filter.lookup.latency``               ``8``                       as for bin 1
+``filter.lookup.latency``               ``9``                       as for bin 1
+``filter.bypass.kind_x_distance``       ``('lookup', 3)``           a lookup three cycles behind an insertion
+                                                                    that writes would enter in its write-back
+                                                                    cycle, when nothing enters. Behind one that
+                                                                    does not write it is legal, but no test
+                                                                    times it
+``proxy.event``                         ``in_req``                  the proxy returns a request credit at once
+                                                                    for a MemRd that finds no tag, so the home
+                                                                    never runs out of ``s_fab_req`` credits
+``client.event``                        ``no_credit_rsp_in``        the client takes a response in every cycle
+                                                                    one is offered, even with CompAck credits
+                                                                    and answers held
+                                                                    (``responses_with_acks_and_answers_held``)
+======================================  ==========================  ============================================
 
 Assertions
 ~~~~~~~~~~

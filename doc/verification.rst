@@ -1980,6 +1980,10 @@ group             test                                 checks
                                                        down for 40 cycles, each sent once more
 \                 ``drain_with_traffic``               a drain of three region ranges while host
                                                        traffic runs outside them
+\                 ``lookups_behind_present_inserts``   lookups 0 to 6 cycles behind inserts of a
+                                                       line already present, which write nothing
+                                                       back, so a lookup enters three cycles behind
+                                                       one, all host-held
 \                 ``grant_and_park_around_snapshot``   an insert of a new line of a region offered
                                                        from 2 cycles before to 13 after the region's
                                                        drain: GRANTED with the line in the Recall's
@@ -2394,11 +2398,6 @@ cover point                             bin                         reason
 ``filter.lookup.latency``               ``7``                       as for bin 1
 ``filter.lookup.latency``               ``8``                       as for bin 1
 ``filter.lookup.latency``               ``9``                       as for bin 1
-``filter.bypass.kind_x_distance``       ``('lookup', 3)``           a lookup three cycles behind an insertion
-                                                                    that writes would enter in its write-back
-                                                                    cycle, when nothing enters. Behind one that
-                                                                    does not write it is legal, but no test
-                                                                    times it
 ``proxy.event``                         ``in_req``                  the proxy returns a request credit at once
                                                                     for a MemRd that finds no tag, so the home
                                                                     never runs out of ``s_fab_req`` credits

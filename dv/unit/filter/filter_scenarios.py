@@ -404,3 +404,20 @@ async def drain_under_inserts(env, busy_sets=16):
         random_traffic(env, 1, regions, write_share=0.1)
         await env.cycles(8)
     await env.settle()
+
+
+async def lookups_behind_present_inserts(env, set_index, gaps=range(0, 7)):
+    """Inserts of a line whose presence bit is already set write nothing back, so a lookup of the line may
+    enter at any distance behind one, three cycles included; each must answer host-held."""
+    region = env.set_regions(set_index, 1)[0]
+    line = env.region_line(region, 2)
+    first = env.request(line)
+    await wait_requests(env, [first])
+    for gap in gaps:
+        request = env.request(line)
+        await env.cycles(gap)
+        env.lookup(line)
+        await wait_requests(env, [request])
+        assert_results(request, [GRANTED], f"insert of present line {line:#x}")
+        await env.cycles(12)
+    await env.settle()

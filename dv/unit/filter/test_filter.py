@@ -146,3 +146,11 @@ async def drain_under_inserts(dut):
     env = await started(dut)
     await scenarios.drain_under_inserts(env)
     env.finish("drain_under_inserts")
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def lookups_behind_present_inserts(dut):
+    """Lookups 0 to 6 cycles behind inserts of a line already present answer host-held."""
+    env = await started(dut)
+    await scenarios.lookups_behind_present_inserts(env, 13)
+    env.finish("lookups_behind_present_inserts")

@@ -3,3 +3,13 @@
 public_flat_rd -module "rk_client_wbuf" -var "valid_reg"
 public_flat_rd -module "rk_client_mshr" -var "free_any"
 public_flat_rd -module "rk_client_mshr" -var "parked_reg"
+// Ports inside the device agent that the recall and drain bound tests watch
+public_flat_rd -module "rk_device_agent" -var "m_phy_flit"
+public_flat_rd -module "rk_device_agent" -var "m_phy_valid"
+public_flat_rd -module "rk_link_port" -var "s_snp_*"
+public_flat_rd -module "rk_link_port" -var "s_dat_*"
+public_flat_rd -module "rk_link_port" -var "s_rsp_*"
+public_flat_rd -module "rk_filter" -var "m_snap_*"
+public_flat_rd -module "rk_filter" -var "s_drain_*"
+public_flat_rd -module "rk_filter" -var "m_drain_done"
+public_flat_rd -module "rk_filter" -var "s_recall_ack_*"

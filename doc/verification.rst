@@ -2426,7 +2426,10 @@ Every group builds under Verilator, and in the last full run every test
 passed. The two target tests that sample client state inside the host agent
 (``perf_writeback`` and ``parked_reads_hold_no_hit``) read it through
 ``dv/vtest_public.vlt``, which makes those few registers visible to the
-testbench. The figures below were printed by ``make coverage`` in a full
+testbench. The same file exposes the device agent's link port and the
+filter's snapshot, drain and RecallAck ports, which
+``recall_bound_under_answer_stream`` and ``drain_bound_under_inserting_reads``
+watch. ``make vtest-handler`` passed with them. The figures below were printed by ``make coverage`` in a full
 ``.ci/run`` of the design as it stands.
 
 ==============  ================  ================

@@ -40,7 +40,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("groups", nargs="+", help="GROUP:CI_SEED pairs")
     parser.add_argument("--seeds", type=int, default=20)
-    parser.add_argument("--scale", type=float, default=4)
+    parser.add_argument("--scale", type=int, default=4)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--wall-seconds", type=int, default=1800)
     parser.add_argument("--build", default="build/regress")

@@ -22,6 +22,7 @@ class PendingRecall:
     counts: dict
     others: int = 0
     not_ready: int = 0
+    ready_cycle: int = -1
     region_answers: list = field(default_factory=list)
 
 

@@ -445,6 +445,7 @@ async def drain_bound_under_inserting_reads(dut):
     assert env.cycle >= completed >= watch.done, "RING_DONE moved before the drain ended at the filter"
     await env.settle(limit=80000)
     env.filter.check_quiet()
+    env.coverage.ring_command(defs.CMD_FILTER_DRAIN, False)
     env.coverage.ring_event("drain_under_traffic")
     env.finish("drain_bound_under_inserting_reads")
 
@@ -488,6 +489,8 @@ async def fence_after_flush_and_drain(dut):
     await env.drain(limit=40000)
     check_flush(env, reads, flush_done, page_line, defs.CMD_SIZE_4K, started, accepted_before=before_flush)
     await env.settle(limit=60000)
+    env.coverage.ring_command(defs.CMD_PAGE_FLUSH, False)
+    env.coverage.ring_command(defs.CMD_FILTER_DRAIN, False)
     env.coverage.ring_event("fence_after_flush")
     env.finish("fence_after_flush_and_drain")
 

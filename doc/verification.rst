@@ -2429,7 +2429,7 @@ passed. The two target tests that sample client state inside the host agent
 testbench. The same file exposes the device agent's link port and the
 filter's snapshot, drain and RecallAck ports, which
 ``recall_bound_under_answer_stream`` and ``drain_bound_under_inserting_reads``
-watch. ``make vtest-handler`` passed with them. The figures below were printed by ``make coverage`` in a full
+watch. ``make vtest-handler`` and ``make vtest-top_ring`` passed with them. The figures below were printed by ``make coverage`` in a full
 ``.ci/run`` of the design as it stands.
 
 ==============  ================  ================

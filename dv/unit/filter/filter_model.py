@@ -77,6 +77,7 @@ class Drain:
     limit: int
     accepted: int
     regions: set = field(default_factory=set)
+    recalled: set = field(default_factory=set)
 
 
 class FilterModel:
@@ -112,6 +113,7 @@ class FilterModel:
         self.drain = None
         self.duplicate_acks = 0
         self.counts = dict(recall=0, recall_done=0, parked=0)
+        self.granted_at = {}
         self.events = []
 
     # Queries
@@ -223,6 +225,7 @@ class FilterModel:
                 self.recalls[entry.recall].mask |= 1 << (line & 7)
             entry.presence |= 1 << (line & 7)
             self._mark(line, operation.accepted, True)
+            self.granted_at[region] = cycle
             return operation
 
         if result != PARKED:
@@ -259,6 +262,9 @@ class FilterModel:
         if not drain and self.set_count(set_index) < WAYS:
             raise FilterError(f"m_snap of region {region:#x} as a victim, but set {set_index} has a free way "
                               f"and no drain covers it")
+        # results are applied before the snapshot of their cycle, so a grant in this cycle shows here
+        if self.granted_at.get(region) == cycle:
+            self.events.append("granted_in_snap_cycle")
         entry.recalling = True
         entry.recall = tag
         entry.snap_cycle = cycle
@@ -294,6 +300,8 @@ class FilterModel:
             return None
         del self.recalls[tag]
         entry = self.regions.pop(recall.region)
+        if self.drain is not None:
+            self.drain.recalled.add(recall.region)
         for bit in range(8):
             if (entry.presence >> bit) & 1:
                 self._mark((recall.region << 3) | bit, cycle, False)
@@ -332,10 +340,12 @@ class FilterModel:
     def drain_done(self):
         if self.drain is None:
             raise FilterError("m_drain_done with no drain running")
-        left = sorted(region for region in self.regions if self.drain.first <= region < self.drain.limit)
+        # Regions inserted after the drain started may stay; those present at its start must have been recalled
+        left = sorted(self.drain.regions - self.drain.recalled)
         if left:
             raise FilterError(f"m_drain_done while regions {', '.join(f'{r:#x}' for r in left[:6])} of "
-                              f"[{self.drain.first:#x}, {self.drain.limit:#x}) still have entries")
+                              f"[{self.drain.first:#x}, {self.drain.limit:#x}), held at its start, were never "
+                              f"recalled")
         self.drain = None
 
     # Deferred checks

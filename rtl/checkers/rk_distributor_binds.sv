@@ -1,4 +1,5 @@
 // Checkers of the response distributor
+`include "rk_defs.vh"
 bind rk_distributor rk_distributor_checker u_distributor_checker (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -12,12 +13,24 @@ bind rk_distributor rk_distributor_checker u_distributor_checker (
     .s_axi_bresp (s_axi_bresp),
     .s_axi_bvalid(s_axi_bvalid),
     .s_axi_bready(s_axi_bready),
+    .s_dat_valid (s_dat_valid),
     .s_dat_ready (s_dat_ready),
+    .s_dat_tag   (s_dat_header[`RK_HDR_TAG]),
+    .s_dat_mask  (s_dat_header[`RK_HDR_MASK]),
+    .s_dat_data  (s_dat_data),
+    .s_dat_count (s_dat_count),
+    .s_dat_last  (s_dat_last),
     .s_rsp_ready (s_rsp_ready),
     .wt_valid    (wt_valid),
     .wt_waiter   (wt_waiter),
     .wt_write    (wt_write),
+    .wt_mshr     (wt_mshr),
     .wt_id       (wt_id),
+    .wt_addr     (wt_addr),
+    .wt_len      (wt_len),
+    .wt_size     (wt_size),
+    .wt_burst    (wt_burst),
+    .wt_error    (wt_error),
     .srv_valid   (srv_valid),
     .srv_waiter  (srv_waiter),
     .srv_write   (srv_write)

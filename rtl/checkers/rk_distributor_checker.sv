@@ -1,34 +1,48 @@
 // Response distributor rules at its ports: handshakes, bursts, per-ID order,
-// and every waiter served exactly once
+// every waiter served exactly once, and the beats and data of its burst
 `include "rk_defs.vh"
 
 module rk_distributor_checker (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [  `RK_AXI_ID_W-1:0] s_axi_rid,
-    input logic [`RK_AXI_DATA_W-1:0] s_axi_rdata,
-    input logic [`RK_AXI_RESP_W-1:0] s_axi_rresp,
-    input logic                      s_axi_rlast,
-    input logic                      s_axi_rvalid,
-    input logic                      s_axi_rready,
-    input logic [  `RK_AXI_ID_W-1:0] s_axi_bid,
-    input logic [`RK_AXI_RESP_W-1:0] s_axi_bresp,
-    input logic                      s_axi_bvalid,
-    input logic                      s_axi_bready,
-    input logic                      s_dat_ready,
-    input logic                      s_rsp_ready,
-    input logic                      wt_valid,
-    input logic [  `RK_WAITER_W-1:0] wt_waiter,
-    input logic                      wt_write,
-    input logic [  `RK_AXI_ID_W-1:0] wt_id,
-    input logic                      srv_valid,
-    input logic [  `RK_WAITER_W-1:0] srv_waiter,
-    input logic                      srv_write
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [     `RK_AXI_ID_W-1:0] s_axi_rid,
+    input logic [   `RK_AXI_DATA_W-1:0] s_axi_rdata,
+    input logic [   `RK_AXI_RESP_W-1:0] s_axi_rresp,
+    input logic                         s_axi_rlast,
+    input logic                         s_axi_rvalid,
+    input logic                         s_axi_rready,
+    input logic [     `RK_AXI_ID_W-1:0] s_axi_bid,
+    input logic [   `RK_AXI_RESP_W-1:0] s_axi_bresp,
+    input logic                         s_axi_bvalid,
+    input logic                         s_axi_bready,
+    input logic                         s_dat_valid,
+    input logic                         s_dat_ready,
+    input logic [        `RK_TAG_W-1:0] s_dat_tag,
+    input logic [       `RK_MASK_W-1:0] s_dat_mask,
+    input logic [    `RK_PAYLOAD_W-1:0] s_dat_data,
+    input logic [ `RK_SLOT_COUNT_W-1:0] s_dat_count,
+    input logic                         s_dat_last,
+    input logic                         s_rsp_ready,
+    input logic                         wt_valid,
+    input logic [     `RK_WAITER_W-1:0] wt_waiter,
+    input logic                         wt_write,
+    input logic [       `RK_MSHR_W-1:0] wt_mshr,
+    input logic [     `RK_AXI_ID_W-1:0] wt_id,
+    input logic [`RK_LINE_OFFSET_W-1:0] wt_addr,
+    input logic [    `RK_AXI_LEN_W-1:0] wt_len,
+    input logic [   `RK_AXI_SIZE_W-1:0] wt_size,
+    input logic [  `RK_AXI_BURST_W-1:0] wt_burst,
+    input logic                         wt_error,
+    input logic                         srv_valid,
+    input logic [     `RK_WAITER_W-1:0] srv_waiter,
+    input logic                         srv_write
 );
 
   localparam int WAITERS = `RK_WAITERS;
   localparam int LISTS = 2 * `RK_AXI_IDS;
   localparam int LIST_W = `RK_AXI_ID_W + 1;
+  localparam int MSHRS = `RK_MSHRS;
+  localparam int SECTORS = `RK_SECTORS;
 
   // Handshakes
   rk_valid_ready_checker #(
@@ -121,5 +135,181 @@ module rk_distributor_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && srv_valid |-> place_reg[srv_waiter] == served_reg[list_of_reg[srv_waiter]])
   else $error("waiter %0d served out of order on its ID", srv_waiter);
+
+  // No burst or B response beyond those attached on its ID
+  int unsigned r_done_reg[`RK_AXI_IDS];
+  int unsigned b_done_reg[`RK_AXI_IDS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int id = 0; id < `RK_AXI_IDS; id++) begin
+        r_done_reg[id] <= 0;
+        b_done_reg[id] <= 0;
+      end
+    end else begin
+      if (s_axi_rvalid && s_axi_rready && s_axi_rlast) begin
+        r_done_reg[s_axi_rid] <= r_done_reg[s_axi_rid] + 1;
+      end
+      if (s_axi_bvalid && s_axi_bready) begin
+        b_done_reg[s_axi_bid] <= b_done_reg[s_axi_bid] + 1;
+      end
+    end
+  end
+
+  read_burst_attached :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s_axi_rvalid && s_axi_rready && s_axi_rlast |->
+      r_done_reg[s_axi_rid] < attached_reg[{1'b0, s_axi_rid}])
+  else $error("R burst on ID %0d beyond the reads attached", s_axi_rid);
+
+  write_response_attached :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s_axi_bvalid && s_axi_bready |-> b_done_reg[s_axi_bid] < attached_reg[{1'b1, s_axi_bid}])
+  else $error("B on ID %0d beyond the writes attached", s_axi_bid);
+
+  // Sector data as last written for each MSHR, slot by slot in MASK order
+  logic        [`RK_SECTOR_W-1:0] sector_reg    [MSHRS][SECTORS];
+  int unsigned                    dat_slots_reg;
+
+  logic        [  `RK_MSHR_W-1:0] dat_mshr;
+
+  assign dat_mshr = s_dat_tag[`RK_MSHR_W-1:0];
+
+  wire unused_tag_ok = &{1'b0, s_dat_tag[`RK_TAG_W-1:`RK_MSHR_W]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dat_slots_reg <= 0;
+    end else if (s_dat_valid && s_dat_ready) begin
+      automatic int unsigned rank = 0;
+      for (int sector = 0; sector < SECTORS; sector++) begin
+        if (s_dat_mask[sector]) begin
+          if (rank >= dat_slots_reg && rank < dat_slots_reg + int'(s_dat_count)) begin
+            sector_reg[dat_mshr][sector] <= s_dat_data[(rank-dat_slots_reg)*`RK_SLOT_W+:`RK_SLOT_W];
+          end
+          rank++;
+        end
+      end
+      dat_slots_reg <= s_dat_last ? 0 : dat_slots_reg + int'(s_dat_count);
+    end
+  end
+
+
+  // Followed read: the first attached while none is followed, found on R as
+  // the burst of its place on its ID
+  logic                                follow_reg;
+  logic        [     `RK_AXI_ID_W-1:0] follow_id_reg;
+  int unsigned                         follow_place_reg;
+  logic        [       `RK_MSHR_W-1:0] follow_mshr_reg;
+  logic        [`RK_LINE_OFFSET_W-1:0] follow_addr_reg;
+  logic        [    `RK_AXI_LEN_W-1:0] follow_len_reg;
+  logic        [   `RK_AXI_SIZE_W-1:0] follow_size_reg;
+  logic                                follow_wrap_reg;
+  logic        [    `RK_AXI_LEN_W-1:0] follow_beat_reg;
+  logic                                follow_beat;
+  logic        [`RK_LINE_OFFSET_W-1:0] beat_addr;
+  logic        [                 15:0] wrap_bytes;
+  logic        [`RK_LINE_OFFSET_W-1:0] wrap_span;
+  logic        [`RK_LINE_OFFSET_W-1:0] size_mask;
+  logic        [   `RK_AXI_DATA_W-1:0] beat_expected;
+  logic        [   `RK_AXI_DATA_W-1:0] beat_lanes;
+
+  assign follow_beat = follow_reg && s_axi_rvalid && s_axi_rready && s_axi_rid == follow_id_reg &&
+      r_done_reg[follow_id_reg] == follow_place_reg;
+  assign size_mask = ~({`RK_LINE_OFFSET_W{1'b1}} << follow_size_reg);
+  assign wrap_bytes = (16'(follow_len_reg) + 16'd1) << follow_size_reg;
+  assign wrap_span = `RK_LINE_OFFSET_W'(wrap_bytes - 16'd1);
+
+  always_comb begin
+    if (follow_wrap_reg) begin
+      beat_addr = (follow_addr_reg & ~wrap_span) |
+          ((follow_addr_reg + (`RK_LINE_OFFSET_W'(follow_beat_reg) << follow_size_reg)) & wrap_span);
+    end else if (follow_beat_reg == '0) begin
+      beat_addr = follow_addr_reg;
+    end else begin
+      beat_addr = (follow_addr_reg & ~size_mask) +
+          (`RK_LINE_OFFSET_W'(follow_beat_reg) << follow_size_reg);
+    end
+    for (int lane = 0; lane < `RK_AXI_STRB_W; lane++) begin
+      automatic logic [`RK_LINE_OFFSET_W-1:0] byte_addr = {beat_addr[6], 6'(lane)};
+      beat_lanes[lane*8+:8] = (byte_addr >= beat_addr &&
+                               (byte_addr & ~size_mask) == (beat_addr & ~size_mask)) ? 8'hff : 8'h00;
+      beat_expected[lane*8+:8] = sector_reg[follow_mshr_reg][byte_addr[6:4]][byte_addr[3:0]*8+:8];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      follow_reg <= 1'b0;
+    end else if (follow_beat && s_axi_rlast) begin
+      follow_reg <= 1'b0;
+    end else if (!follow_reg && wt_valid && !wt_write) begin
+      follow_reg       <= 1'b1;
+      follow_id_reg    <= wt_id;
+      follow_place_reg <= attached_reg[{1'b0, wt_id}];
+      follow_mshr_reg  <= wt_mshr;
+      follow_addr_reg  <= wt_addr;
+      follow_len_reg   <= wt_len;
+      follow_size_reg  <= wt_size;
+      follow_wrap_reg  <= wt_burst == `RK_AXI_BURST_WRAP;
+      follow_beat_reg  <= '0;
+    end
+    if (follow_beat) begin
+      follow_beat_reg <= follow_beat_reg + 1'b1;
+    end
+  end
+
+  burst_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && follow_beat |-> s_axi_rlast == (follow_beat_reg == follow_len_reg))
+  else
+    $error(
+        "R beat %0d of a %0d-beat burst on ID %0d has RLAST %0d",
+        follow_beat_reg,
+        follow_len_reg + 1,
+        follow_id_reg,
+        s_axi_rlast
+    );
+
+  beat_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && follow_beat && s_axi_rresp == `RK_AXI_RESP_OKAY |->
+      ((s_axi_rdata ^ beat_expected) & beat_lanes) == '0)
+  else
+    $error(
+        "R beat %0d on ID %0d does not carry the sectors of MSHR %0d",
+        follow_beat_reg,
+        follow_id_reg,
+        follow_mshr_reg
+    );
+
+  // Followed write: its B, the one of its place on its ID, fails when the
+  // write was attached with an error
+  logic                           follow_write_reg;
+  logic        [`RK_AXI_ID_W-1:0] follow_write_id_reg;
+  int unsigned                    follow_write_place_reg;
+  logic                           follow_write_error_reg;
+  logic                           follow_response;
+
+  assign follow_response = follow_write_reg && s_axi_bvalid && s_axi_bready &&
+      s_axi_bid == follow_write_id_reg && b_done_reg[follow_write_id_reg] == follow_write_place_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      follow_write_reg <= 1'b0;
+    end else if (follow_response) begin
+      follow_write_reg <= 1'b0;
+    end else if (!follow_write_reg && wt_valid && wt_write) begin
+      follow_write_reg       <= 1'b1;
+      follow_write_id_reg    <= wt_id;
+      follow_write_place_reg <= attached_reg[{1'b1, wt_id}];
+      follow_write_error_reg <= wt_error;
+    end
+  end
+
+  response_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && follow_response && follow_write_error_reg |-> s_axi_bresp != `RK_AXI_RESP_OKAY)
+  else $error("B on ID %0d is OKAY for a write attached with an error", follow_write_id_reg);
 
 endmodule

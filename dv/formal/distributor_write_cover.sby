@@ -1,0 +1,19 @@
+[options]
+mode cover
+depth 20
+timeout 240
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top rk_distributor_write_formal -D COVER -I . rk_ram_1r1w.v rk_fifo.v rk_fifo_ram.v rk_distributor_write.v rk_distributor_write_formal.sv
+prep -top rk_distributor_write_formal
+
+[files]
+../../rtl/include/rk_defs.vh
+../../rtl/common/rk_ram_1r1w.v
+../../rtl/common/rk_fifo.v
+../../rtl/common/rk_fifo_ram.v
+../../rtl/device/rk_distributor_write.v
+rk_distributor_write_formal.sv

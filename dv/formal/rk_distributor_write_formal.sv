@@ -1,0 +1,171 @@
+// B channel of the distributor, fed dispatched write waiters
+`include "rk_defs.vh"
+
+module rk_distributor_write_formal #(
+    parameter MSHRS    = 2,
+    parameter WAITERS  = 4,
+    parameter AXI_ID_W = 1
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    // Attach and dispatch
+    input logic                       attach,
+    input logic [$clog2(WAITERS)-1:0] attach_waiter,
+    input logic [       AXI_ID_W-1:0] attach_id,
+    input logic [  $clog2(MSHRS)-1:0] attach_mshr,
+    input logic                       attach_error,
+    input logic                       push,
+    input logic [$clog2(WAITERS)-1:0] push_waiter,
+    input logic [     `RK_MASK_W-1:0] errored,
+    input logic                       serve_room,
+    input logic                       bready,
+    input logic                       mark
+);
+
+  localparam WAITER_W = $clog2(WAITERS);
+  localparam ORDINAL_W = 4;
+
+  logic [      AXI_ID_W-1:0] bid;
+  logic [`RK_AXI_RESP_W-1:0] bresp;
+  logic                      bvalid;
+  logic                      serve_valid;
+  logic [      WAITER_W-1:0] serve_waiter;
+
+  rk_distributor_write #(
+      .MSHRS   (MSHRS),
+      .WAITERS (WAITERS),
+      .AXI_ID_W(AXI_ID_W)
+  ) u_write (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (push),
+      .push_waiter  (push_waiter),
+      .attach_valid (attach),
+      .attach_waiter(attach_waiter),
+      .attach_id    (attach_id),
+      .attach_mshr  (attach_mshr),
+      .attach_error (attach_error),
+      .query_mshr   (),
+      .query_errored(errored),
+      .serve_room   (serve_room),
+      .s_axi_bid    (bid),
+      .s_axi_bresp  (bresp),
+      .s_axi_bvalid (bvalid),
+      .s_axi_bready (bready),
+      .serve_valid  (serve_valid),
+      .serve_waiter (serve_waiter),
+      .serve_mshr   (),
+      .serve_counted()
+  );
+
+  // Reset in the first cycle only
+  logic started_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  // Waiters: attached while idle, dispatched once, idle again when served
+  logic waiter_attached_reg[WAITERS];
+  logic waiter_pushed_reg  [WAITERS];
+
+  always_comb begin
+    assume (rst_n == started_reg);
+    if (attach) begin
+      assume (!waiter_attached_reg[attach_waiter]);
+    end
+    if (push) begin
+      assume ((waiter_attached_reg[push_waiter] || (attach && attach_waiter == push_waiter)) &&
+              !waiter_pushed_reg[push_waiter]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int w = 0; w < WAITERS; w++) begin
+        waiter_attached_reg[w] <= 1'b0;
+        waiter_pushed_reg[w]   <= 1'b0;
+      end
+    end else begin
+      if (serve_valid) begin
+        waiter_attached_reg[serve_waiter] <= 1'b0;
+        waiter_pushed_reg[serve_waiter]   <= 1'b0;
+      end
+      if (attach) begin
+        waiter_attached_reg[attach_waiter] <= 1'b1;
+      end
+      if (push) begin
+        waiter_pushed_reg[push_waiter] <= 1'b1;
+      end
+    end
+  end
+
+  // Dispatch order, and one marked response
+  logic [ORDINAL_W-1:0] dispatched_reg;
+  logic [ORDINAL_W-1:0] served_reg;
+  logic [ORDINAL_W-1:0] responses_reg;
+  logic [ORDINAL_W-1:0] waiter_ordinal_reg [WAITERS];
+  logic [ AXI_ID_W-1:0] waiter_id_reg      [WAITERS];
+  logic                 waiter_error_reg   [WAITERS];
+  logic                 marked_reg;
+  logic [ORDINAL_W-1:0] marked_ordinal_reg;
+  logic [ AXI_ID_W-1:0] marked_id_reg;
+  logic                 marked_error_reg;
+  logic                 marked_done_reg;
+  logic                 marked_response;
+
+  assign marked_response = marked_reg && bvalid && bready && responses_reg == marked_ordinal_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dispatched_reg  <= '0;
+      served_reg      <= '0;
+      responses_reg   <= '0;
+      marked_reg      <= 1'b0;
+      marked_done_reg <= 1'b0;
+    end else begin
+      dispatched_reg <= dispatched_reg + push;
+      served_reg     <= served_reg + serve_valid;
+      responses_reg  <= responses_reg + (bvalid && bready);
+      if (marked_response) begin
+        marked_done_reg <= 1'b1;
+      end
+      if (!marked_reg && mark && push) begin
+        marked_reg         <= 1'b1;
+        marked_ordinal_reg <= dispatched_reg;
+        if (attach && attach_waiter == push_waiter) begin
+          marked_id_reg    <= attach_id;
+          marked_error_reg <= attach_error;
+        end else begin
+          marked_id_reg    <= waiter_id_reg[push_waiter];
+          marked_error_reg <= waiter_error_reg[push_waiter];
+        end
+      end
+    end
+    if (push) begin
+      waiter_ordinal_reg[push_waiter] <= dispatched_reg;
+    end
+    if (attach) begin
+      waiter_id_reg[attach_waiter]    <= attach_id;
+      waiter_error_reg[attach_waiter] <= attach_error;
+    end
+  end
+
+  always_comb begin
+    if (started_reg && rst_n) begin
+      served_in_order : assert (!serve_valid || waiter_ordinal_reg[serve_waiter] == served_reg);
+      write_response_attached : assert (!(bvalid && bready) || responses_reg != dispatched_reg);
+      response_id : assert (!marked_response || bid == marked_id_reg);
+      response_error : assert (!marked_response || !marked_error_reg || bresp != `RK_AXI_RESP_OKAY);
+    end
+  end
+
+`ifdef COVER
+  always_comb begin
+    if (started_reg && rst_n) begin
+      marked_response_taken : cover (marked_done_reg && marked_ordinal_reg == 4'd2);
+    end
+  end
+`endif
+
+endmodule

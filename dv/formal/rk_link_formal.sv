@@ -3,8 +3,9 @@
 `include "rk_defs.vh"
 
 module rk_link_formal #(
-    parameter REPLAY_DEPTH = 4,
-    parameter DATA_W       = 3
+    parameter REPLAY_DEPTH   = 4,
+    parameter REPLAY_TIMEOUT = 4,
+    parameter DATA_W         = 3
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -89,6 +90,11 @@ module rk_link_formal #(
       .stat_replay         ()
   );
 
+  // The timeout is cut so that a repeated replay request falls inside the
+  // bounded depth.
+  defparam u_sender.u_rx.REPLAY_TIMEOUT = REPLAY_TIMEOUT;
+  defparam u_receiver.u_rx.REPLAY_TIMEOUT = REPLAY_TIMEOUT;
+
   // Reset in the first cycle only, and one flipped bit at most per flit
   logic started_reg = 1'b0;
 
@@ -135,24 +141,58 @@ module rk_link_formal #(
   end
 
 `ifdef COVER
-  // A forward flit corrupted while the tracked flit waits, and the tracked
-  // flit delivered after it
-  logic lost_before_token_reg;
+  // Replay requests by origin, and replays started. A replay needs a request
+  // of its own, so more replays than error requests means the timer started
+  // one.
+  logic       timer_origin_reg;
+  logic [3:0] error_requests_reg;
+  logic [3:0] replays_reg;
+  logic [1:0] token_errors_reg;
+  logic       lost_before_token_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      timer_origin_reg      <= 1'b0;
+      error_requests_reg    <= '0;
+      replays_reg           <= '0;
+      token_errors_reg      <= '0;
       lost_before_token_reg <= 1'b0;
-    end else if (tracking_reg && corrupt_forward && forward_valid &&
-                 delivered_reg <= token_index_reg) begin
-      lost_before_token_reg <= 1'b1;
+    end else begin
+      if (u_receiver.u_rx.timer_expired) begin
+        timer_origin_reg <= 1'b1;
+      end else if (u_receiver.u_rx.error_found) begin
+        timer_origin_reg <= 1'b0;
+      end
+      if (u_receiver.u_rx.request_sent && !timer_origin_reg) begin
+        error_requests_reg <= error_requests_reg + 1'b1;
+      end
+      if (u_sender.u_tx.replay_start) begin
+        replays_reg <= replays_reg + 1'b1;
+      end
+      if (u_receiver.u_rx.error_found && tracking_reg && delivered_reg <= token_index_reg &&
+          token_errors_reg != 2'd3) begin
+        token_errors_reg <= token_errors_reg + 1'b1;
+      end
+      if (tracking_reg && corrupt_forward && forward_valid &&
+          delivered_reg <= token_index_reg) begin
+        lost_before_token_reg <= 1'b1;
+      end
     end
   end
 
+  // The tracked flit delivered in its place after a forward flit corrupted
+  // while it waits, after a replay started by the timer, and after two errors
+  // found while it waits, the second once the first was recovered
   always_comb begin
     if (started_reg && rst_n) begin
       flit_delivered : cover (delivered);
       token_delivered_after_loss :
       cover (lost_before_token_reg && delivered && delivered_reg == token_index_reg);
+      timer_replay : cover (replays_reg > error_requests_reg);
+      token_delivered_after_timer_replay :
+      cover (replays_reg > error_requests_reg && delivered && delivered_reg == token_index_reg);
+      token_delivered_after_two_errors :
+      cover (token_errors_reg >= 2'd2 && delivered && delivered_reg == token_index_reg);
     end
   end
 `endif

@@ -1609,12 +1609,13 @@ Formal proofs
 
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
-of the remote filter and, to a bounded depth, the link layer's replay. Each
-job in ``dv/formal/`` reads the unit's RTL and a small SystemVerilog wrapper
-that instantiates it at small parameters. The wrapper drives every input
-freely, holds reset low in the first cycle and, except in the link job, lets
-it change at will afterwards. It checks immediate assertions in every cycle
-out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
+of the remote filter and, to a bounded depth, the link layer's replay and the
+R and B channels of the response distributor. Each job in ``dv/formal/``
+reads the unit's RTL and a small SystemVerilog wrapper that instantiates it at
+small parameters. The wrapper drives every input freely, holds reset low in
+the first cycle and, except in the link and distributor jobs, lets it change
+at will afterwards. It checks immediate assertions in every cycle out of
+reset. ``make formal`` runs every job (``make -j2 formal`` on two
 cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN
 fails it. A job is stopped after ``FORMAL_SECONDS`` (280 by default).
 
@@ -1622,9 +1623,14 @@ The small blocks are proved with ABC's PDR, which finds its own invariant.
 The credit counter and the filter pipeline are proved by k-induction with
 Yices. There the wrapper also asserts the invariants that make the properties
 inductive, and those are proved with them. Every proof in the table below is
-complete except the link job, which is bounded like the two cover jobs. The
-depth of a k-induction job is both the length of its base case from reset and
-the length of its induction step.
+complete except the link and distributor jobs, which are bounded like the
+cover jobs. The depth of a k-induction job is both the length of its base case
+from reset and the length of its induction step.
+
+The distributor jobs run ABC's ``bmc3``, which gets several cycles deeper than
+Yices on these units in the same time. Their scripts flatten and map the
+design and set undefined bits to zero before ABC reads it, because
+out-of-range selects leave x bits that the AIG writer rejects.
 
 A FIFO is proved with a tracked token. The solver picks one push to follow
 (the wrapper's ``mark`` input). The wrapper records the word and the number of
@@ -1653,79 +1659,144 @@ inputs. The helper invariants say that once the set has been cleared after
 reset its RAM row equals the copy, unless its write-back holds the port, and
 that the write-back register then holds the copy.
 
-=============  =====================  ============  ============================================  =======  ============  ==========
-job            block                  parameters    properties                                    engine   proof         result
-=============  =====================  ============  ============================================  =======  ============  ==========
-fifo           ``rk_fifo``            WIDTH 3,      tracked token delivered once and in order;    abc pdr  full          PASS, 3 s
-                                      DEPTH 5       ``count``, ``s_ready`` and ``m_valid`` exact
-fifo_ram       ``rk_fifo_ram``        WIDTH 3,      tracked token; ``count`` and ``s_ready``      abc pdr  full          PASS, 15 s
-                                      DEPTH 8       exact; ``m_valid`` only with a word held,
-                                                    and at most one cycle after ``count``
-                                                    shows one
-arb            ``rk_arb_rr``          N 5           one grant at a time, only to a requester,     abc pdr  full          PASS, 0 s
-                                                    and one whenever any requests; a held
-                                                    request is passed over at most N - 1 times
-                                                    before its grant is taken
-credit         ``rk_credit_counter``  WIDTH 9       with a sender that takes at most ``count``    smtbmc   k-induction,  PASS, 2 s
-                                                    and a receiver that returns what it frees,    yices    depth 4
-                                                    count, items held and credits owed add up
-                                                    to the initial credits, so neither the
-                                                    count nor the receiver exceeds them
-filter_order   ``rk_filter_pipe``     ENTRIES 16,   every lookup and host operation answered      smtbmc   k-induction,  PASS, 4 s
-                                      TAG_W 4       exactly 3 cycles after it was taken, in       yices    depth 10
-                                                    order, with its ID or tracker, and no
-                                                    answer without one
-filter_sets    ``rk_filter_pipe``     ENTRIES 16,   the row at decide is the set's last           smtbmc   k-induction,  PASS, 20 s
-                                      TAG_W 4       decided row at every distance (write-back,    yices    depth 10
-                                                    previous write-back, RAM); no region in
-                                                    two ways; at most one recall per set;
-                                                    legal entries; a completion finds its
-                                                    recall
-filter_insert  ``rk_filter_pipe``     ENTRIES 16,   as filter_sets, and: a granted read           smtbmc   k-induction,  PASS, 44 s
-                                      TAG_W 4       records its line; no entry loses its tag,     yices    depth 10
-                                                    lines or recall except by its own
-                                                    completion; a granted line stays in the
-                                                    set until the recall of its region
-                                                    completes, and lookups of it answer
-                                                    host-held meanwhile
-filter_cover   ``rk_filter_pipe``     ENTRIES 16,   reached: a row from the write-back and        smtbmc   cover,        PASS, 31 s
-                                      TAG_W 4       from the previous write-back, a recall        yices    depth 16
-                                                    started and a recall completed on the
-                                                    followed set
-link           two ``rk_link``        REPLAY_DEPTH  across a channel that flips one bit of        smtbmc   bounded,      PASS, 83 s
-                                      4             any flit, the receiver delivers no more       yices    depth 18
-                                                    flits than the sender took, and the tracked
-                                                    flit is delivered in its place with its
-                                                    payload
-link_cover     two ``rk_link``        REPLAY_DEPTH  reached: a flit delivered, and the tracked    smtbmc   cover,        PASS, 33 s
-                                      4             flit delivered after a forward flit was       yices    depth 20
-                                                    corrupted while it waited
-=============  =====================  ============  ============================================  =======  ============  ==========
+=======================  ========================  ==============  ============================================  ========  ============  ==========
+job                      block                     parameters      properties                                    engine    proof         result
+=======================  ========================  ==============  ============================================  ========  ============  ==========
+fifo                     ``rk_fifo``               WIDTH 3,        tracked token delivered once and in order;    abc pdr   full          PASS, 2 s
+                                                   DEPTH 5         ``count``, ``s_ready`` and ``m_valid`` exact
+fifo_ram                 ``rk_fifo_ram``           WIDTH 3,        tracked token; ``count`` and ``s_ready``      abc pdr   full          PASS, 8 s
+                                                   DEPTH 8         exact; ``m_valid`` only with a word held,
+                                                                   and at most one cycle after ``count``
+                                                                   shows one
+arb                      ``rk_arb_rr``             N 5             one grant at a time, only to a requester,     abc pdr   full          PASS, 0 s
+                                                                   and one whenever any requests; a held
+                                                                   request is passed over at most N - 1 times
+                                                                   before its grant is taken
+credit                   ``rk_credit_counter``     WIDTH 9         with a sender that takes at most ``count``    smtbmc    k-induction,  PASS, 2 s
+                                                                   and a receiver that returns what it frees,    yices     depth 4
+                                                                   count, items held and credits owed add up
+                                                                   to the initial credits, so neither the
+                                                                   count nor the receiver exceeds them
+filter_order             ``rk_filter_pipe``        ENTRIES 16,     every lookup and host operation answered      smtbmc    k-induction,  PASS, 2 s
+                                                   TAG_W 4         exactly 3 cycles after it was taken, in       yices     depth 10
+                                                                   order, with its ID or tracker, and no
+                                                                   answer without one
+filter_sets              ``rk_filter_pipe``        ENTRIES 16,     the row at decide is the set's last           smtbmc    k-induction,  PASS, 12 s
+                                                   TAG_W 4         decided row at every distance (write-back,    yices     depth 10
+                                                                   previous write-back, RAM); no region in
+                                                                   two ways; at most one recall per set;
+                                                                   legal entries; a completion finds its
+                                                                   recall
+filter_insert            ``rk_filter_pipe``        ENTRIES 16,     as filter_sets, and: a granted read           smtbmc    k-induction,  PASS, 33 s
+                                                   TAG_W 4         records its line; no entry loses its tag,     yices     depth 10
+                                                                   lines or recall except by its own
+                                                                   completion; a granted line stays in the
+                                                                   set until the recall of its region
+                                                                   completes, and lookups of it answer
+                                                                   host-held meanwhile
+filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a row from the write-back and        smtbmc    cover,        PASS, 20 s
+                                                   TAG_W 4         from the previous write-back, a recall        yices     depth 16
+                                                                   started and a recall completed on the
+                                                                   followed set
+link                     two ``rk_link``           REPLAY_DEPTH    across a channel that flips one bit of        smtbmc    bounded,      PASS, 45 s
+                                                   4,              any flit, the receiver delivers no more       yices     depth 18
+                                                   REPLAY_TIMEOUT  flits than the sender took, and the tracked
+                                                   4               flit is delivered in its place with its
+                                                                   payload
+link_cover               two ``rk_link``           REPLAY_DEPTH    reached: the tracked flit delivered after a   smtbmc    cover,        PASS, 58 s
+                                                   4,              corrupted forward flit (step 12), after a     yices     depth 20
+                                                   REPLAY_TIMEOUT  replay the timer started (step 17) and
+                                                   4               after two errors found while it waited
+                                                                   (step 17); a timer replay (step 16)
+distributor_read         ``rk_distributor_read``   MSHRS 2,        bursts leave in dispatch order and none       abc bmc3  bounded,      PASS, 7 s
+                                                   WAITERS 4,      beyond those dispatched; the marked burst               depth 12
+                                                   AXI_ID_W 1      has its ID, LEN + 1 beats with RLAST on
+                                                                   the last, and its MSHR's sectors in its
+                                                                   byte lanes unless it failed
+distributor_read_cover   ``rk_distributor_read``   MSHRS 2,        reached: a marked burst of two or more        smtbmc    cover,        PASS, 8 s
+                                                   WAITERS 4,      beats behind another burst (step 9), three    yices     depth 20
+                                                   AXI_ID_W 1      bursts served (step 10)
+distributor_write        ``rk_distributor_write``  MSHRS 2,        B responses leave in dispatch order and       abc bmc3  bounded,      PASS, 6 s
+                                                   WAITERS 4,      none beyond those dispatched; the marked                depth 15
+                                                   AXI_ID_W 1      B has its ID, and fails when its write was
+                                                                   attached with an error
+distributor_write_cover  ``rk_distributor_write``  MSHRS 2,        reached: the third B taken as the marked      smtbmc    cover,        PASS, 0 s
+                                                   WAITERS 4,      one (step 9)                                  yices     depth 20
+                                                   AXI_ID_W 1
+=======================  ========================  ==============  ============================================  ========  ============  ==========
 
 The link job joins two link ports, each with its own transmitter and
 receiver, through a channel that can flip one bit of any flit in either
 direction. The sender takes packer flits whose payload holds 3 free bits and
 zeros elsewhere. The receiver sends no packer flits, so its INIT and idle
-flits carry its acknowledgements and replay requests. Neither side returns credits, and reset
-is held in the first cycle only. The link comes up after about 8 cycles and
-delivers its first flit at cycle 12, so depth 18 covers the first few flits
-and one replay. A full proof would need invariants that tie the two replay
-buffers and sequence numbers together, which we have not written. The replay
-timeout (256 cycles) is far beyond that depth, so a replay started by the
-timeout is not reached. The job did find a planted fault in which a replay
-started one slot late.
+flits carry its acknowledgements and replay requests. Neither side returns
+credits, and reset is held in the first cycle only. The wrapper cuts the
+replay timeout from 256 to 4 cycles with a ``defparam`` on both receivers
+(``REPLAY_TIMEOUT``), so a request that is lost, or whose replay is hit again,
+is repeated within reach. A replayed flit that is corrupted again raises no
+new request, so it is the timer that recovers it. The link comes up after
+about 8 cycles and delivers its first flit at cycle 12. Depth 18 checks every
+step up to 17, and link_cover shows what that includes: a replay started by a
+request that the timer repeated (step 16), and the tracked flit delivered in
+its place both after such a replay and after two errors found while it
+waited, the second right after the receiver had recovered from the first
+(both step 17). A full proof would need invariants that tie the two replay
+buffers and sequence numbers together, which we have not written.
+
+The distributor is checked at its two channel units. Through the whole
+distributor, a read's first R beat comes about 16 cycles after its attach
+(answer intake, walk, dispatch, burst fetch and beat generation), and a bounded
+run of the whole unit did not get past step 14 in the time a job may take.
+The wrappers attach waiters with legal INCR bursts inside one line (16 to 64
+bytes a beat, up to eight beats) and dispatch each attached waiter once, by
+the attach port or the walker, from the cycle of its attach on. Waiters come
+back for reuse when served. The bank model returns sectors one cycle after a
+read, with a first byte that names the MSHR and the sector, and zeros
+elsewhere. Only those first bytes are compared, which keeps the rest of the
+data path out of the proof while a misplaced or stale sector still shows.
+Failed sectors, ``serve_room`` and R and B back-pressure are free inputs. The
+wrapper numbers the dispatched waiters and follows one marked burst or B.
+
+Not proved here are the per-ID dispatch order of ``rk_distributor_order``
+and the answer state of ``rk_distributor_arrival``, so the order of one ID's
+bursts is checked only in simulation (``served_in_order`` below). The
+coalescer has no job. Its smallest size is 32 MSHRs, set by the 16 groups of
+the issue picker and of the free list, and a bounded run with a model of the
+host and of the distributor did not get past step 7 in four minutes, which
+is about where a read's first request leaves. Its rules (no sector requested twice, retirement
+after the last waiter and answer, reads after a write kept out of older
+MSHRs) are checked in simulation by ``rk_mshr_table_checker``
+(``requests_disjoint``, ``answers_asked_once``, ``alloc_only_free``,
+``read_after_write_held``).
 
 The times are the solver times reported by each job in one run of
-``make -j2 formal``, which took 2 minutes 24 seconds in all on a shared
+``make -j2 formal``, which took 3 minutes 57 seconds in all on a shared
 machine.
 
 The filter_cover job shows that the filter's assertions are not met
-vacuously. It
-does not reach a victim recall of a full set, which needs about 22 cycles
-from reset, but the induction jobs cover every state that satisfies their
-invariants, full sets included. Each property group was also seen to fail on
-a one-line fault planted in a copy of the RTL, for example the filter's
-previous-write-back bypass turned off or a FIFO read-ahead issued early.
+vacuously. It does not reach a victim recall of a full set, which needs about
+22 cycles from reset, but the induction jobs cover every state that satisfies
+their invariants, full sets included.
+
+Each property group was also seen to fail on a one-line fault planted in a
+copy of the RTL, for example the filter's previous-write-back bypass turned
+off or a FIFO read-ahead issued early. The faults of the link and distributor
+jobs are deliberate test bugs and never enter the product:
+
+=================  ==================================================  ===========================
+job                planted line                                        fails
+=================  ==================================================  ===========================
+link               ``rk_link_rx.v``:                                   ``token_in_order``, step 13
+                   ``wire deliver = flit_taken && word_sequenced;``
+distributor_read   ``rk_distributor_read.v``:                          ``served_in_order`` and
+                   ``pop_bank_reg <= pop_bank_reg;``                   ``beat_data``, step 9
+distributor_read   ``rk_distributor_read.v``:                          ``beat_data``, step 7
+                   ``(data_half_reg ? low_half : high_half)``
+distributor_write  ``rk_distributor_write.v``:                         ``served_in_order``, step 6
+                   ``waiter_reg <= push_waiter_reg;``
+distributor_write  ``rk_distributor_write.v``:                         ``response_error``, step 6
+                   ``bresp_reg <= `RK_AXI_RESP_OKAY;``
+=================  ==================================================  ===========================
 
 Every proved property is also a concurrent assertion in a bound checker, so
 the simulator checks it in every test that holds the block:
@@ -1748,7 +1819,19 @@ filter_insert      ``rk_filter_pipe_checker``: ``grant_recorded``, ``entries_kep
                    ``lookup_held_when_present``
 link               ``rk_link_tx_checker``: ``replay_slot_matches``, ``resent_seq_matches``,
                    ``resent_entry_matches``; ``rk_link_rx_checker``: ``delivery_in_sequence``
+distributor_read   ``rk_distributor_checker``: ``served_in_order``, ``read_burst_attached``,
+                   ``burst_length``, ``beat_data``
+distributor_write  ``rk_distributor_checker``: ``served_in_order``, ``write_response_attached``,
+                   ``response_error``
 =================  ==============================================================================
+
+The distributor checker sits at the unit's ports, so it judges order per ID
+and channel rather than in dispatch order. It follows one read and one write
+at a time, the first attached while it follows none, and finds its burst or B
+as the one of its place on its ID, so a beat on the wrong ID shows as a count
+or order error there (the ``burst_id`` and ``response_id`` rules of the
+proofs). It keeps the sector data of every MSHR as the ReadData beats wrote
+it and compares every byte lane of the followed burst.
 
 The filter's checkers judge every set where a proof follows one. The FIFO
 checker follows one word at a time, the first pushed while it follows none.

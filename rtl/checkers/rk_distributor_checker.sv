@@ -33,6 +33,12 @@ module rk_distributor_checker (
     input logic [   `RK_AXI_SIZE_W-1:0] wt_size,
     input logic [  `RK_AXI_BURST_W-1:0] wt_burst,
     input logic                         wt_error,
+    input logic                         read_push_valid,
+    input logic [     `RK_WAITER_W-1:0] read_push_waiter,
+    input logic                         read_check_valid,
+    input logic [     `RK_WAITER_W-1:0] read_check_waiter,
+    input logic                         write_push_valid,
+    input logic [     `RK_WAITER_W-1:0] write_push_waiter,
     input logic                         srv_valid,
     input logic [     `RK_WAITER_W-1:0] srv_waiter,
     input logic                         srv_write
@@ -135,6 +141,73 @@ module rk_distributor_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && srv_valid |-> place_reg[srv_waiter] == served_reg[list_of_reg[srv_waiter]])
   else $error("waiter %0d served out of order on its ID", srv_waiter);
+
+  // Dispatch to the R and B ready queues, in attach order per ID and
+  // channel. The attach port's read is queued ahead of the walker's.
+  logic        [WAITERS-1:0] dispatched_reg;
+  int unsigned               dispatch_count_reg[LISTS];
+  logic                      same_list;
+
+  assign same_list = read_push_valid && list_of_reg[read_push_waiter] == list_of_reg[read_check_waiter];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dispatched_reg <= '0;
+      for (int list = 0; list < LISTS; list++) begin
+        dispatch_count_reg[list] <= 0;
+      end
+    end else begin
+      if (read_push_valid && read_check_valid && same_list) begin
+        dispatch_count_reg[list_of_reg[read_push_waiter]] <=
+            dispatch_count_reg[list_of_reg[read_push_waiter]] + 2;
+      end else begin
+        if (read_push_valid) begin
+          dispatch_count_reg[list_of_reg[read_push_waiter]] <=
+              dispatch_count_reg[list_of_reg[read_push_waiter]] + 1;
+        end
+        if (read_check_valid) begin
+          dispatch_count_reg[list_of_reg[read_check_waiter]] <=
+              dispatch_count_reg[list_of_reg[read_check_waiter]] + 1;
+        end
+      end
+      if (write_push_valid) begin
+        dispatch_count_reg[list_of_reg[write_push_waiter]] <=
+            dispatch_count_reg[list_of_reg[write_push_waiter]] + 1;
+      end
+      if (read_push_valid) begin
+        dispatched_reg[read_push_waiter] <= 1'b1;
+      end
+      if (read_check_valid) begin
+        dispatched_reg[read_check_waiter] <= 1'b1;
+      end
+      if (write_push_valid) begin
+        dispatched_reg[write_push_waiter] <= 1'b1;
+      end
+      if (wt_valid) begin
+        dispatched_reg[wt_waiter] <= 1'b0;
+      end
+    end
+  end
+
+  dispatched_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |->
+      (!read_push_valid ||
+       place_reg[read_push_waiter] == dispatch_count_reg[list_of_reg[read_push_waiter]]) &&
+      (!read_check_valid ||
+       place_reg[read_check_waiter] ==
+       dispatch_count_reg[list_of_reg[read_check_waiter]] + int'(same_list)) &&
+      (!write_push_valid ||
+       place_reg[write_push_waiter] == dispatch_count_reg[list_of_reg[write_push_waiter]]))
+  else $error("waiter dispatched out of order on its ID");
+
+  dispatched_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |->
+      (!read_push_valid || (live_reg[read_push_waiter] && !dispatched_reg[read_push_waiter])) &&
+      (!read_check_valid || (live_reg[read_check_waiter] && !dispatched_reg[read_check_waiter])) &&
+      (!write_push_valid || (live_reg[write_push_waiter] && !dispatched_reg[write_push_waiter])))
+  else $error("waiter dispatched twice or before its attach");
 
   // No burst or B response beyond those attached on its ID
   int unsigned r_done_reg[`RK_AXI_IDS];

@@ -1,4 +1,5 @@
 // Checkers of the request coalescer
+`include "rk_defs.vh"
 bind rk_coalescer rk_coalescer_checker #(
     .DRAIN_CYCLES(DRAIN_CYCLES)
 ) u_coalescer_checker (
@@ -145,4 +146,33 @@ bind rk_coalescer rk_flush_checker #(
     .alloc_read   (alloc && !c_write),
     .alloc_line   (c_line),
     .page_rows    (u_table.valid_reg & ~u_table.write_reg & u_table.page_equal)
+);
+
+bind rk_coalescer rk_coalescer_retire_checker u_coalescer_retire_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req_valid    (m_req_valid),
+    .req_ready    (m_req_ready),
+    .req_tag      (m_req_header[`RK_HDR_TAG]),
+    .req_mask     (m_req_header[`RK_HDR_MASK]),
+    .wrt_valid    (m_wrt_valid),
+    .wrt_ready    (m_wrt_ready),
+    .wrt_last     (m_wrt_last),
+    .wrt_tag      (m_wrt_header[`RK_HDR_TAG]),
+    .wt_valid     (wt_valid),
+    .wt_waiter    (wt_waiter),
+    .wt_mshr      (wt_mshr),
+    .wt_error     (wt_error),
+    .ans_valid    (ans_valid),
+    .ans_mshr     (ans_mshr),
+    .wdone_valid  (wdone_valid),
+    .wdone_mshr   (wdone_mshr),
+    .srv_valid    (srv_valid),
+    .srv_waiter   (srv_waiter),
+    .srv_mshr     (srv_mshr),
+    .alloc_valid  (u_table.alloc_valid),
+    .alloc_index  (u_table.alloc_index),
+    .abort_valid  (u_table.abort_valid),
+    .abort_index  (u_table.walk_index),
+    .retire_vector(u_table.retire_vector)
 );

@@ -1,0 +1,120 @@
+// MSHR lifetimes seen at the coalescer's ports: requests, answers and waiters
+`include "rk_defs.vh"
+
+module rk_coalescer_retire_checker (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    req_valid,
+    input logic                    req_ready,
+    input logic [   `RK_TAG_W-1:0] req_tag,
+    input logic [  `RK_MASK_W-1:0] req_mask,
+    input logic                    wrt_valid,
+    input logic                    wrt_ready,
+    input logic                    wrt_last,
+    input logic [   `RK_TAG_W-1:0] wrt_tag,
+    input logic                    wt_valid,
+    input logic [`RK_WAITER_W-1:0] wt_waiter,
+    input logic [  `RK_MSHR_W-1:0] wt_mshr,
+    input logic                    wt_error,
+    input logic                    ans_valid,
+    input logic [  `RK_MSHR_W-1:0] ans_mshr,
+    input logic                    wdone_valid,
+    input logic [  `RK_MSHR_W-1:0] wdone_mshr,
+    input logic                    srv_valid,
+    input logic [`RK_WAITER_W-1:0] srv_waiter,
+    input logic [  `RK_MSHR_W-1:0] srv_mshr,
+    input logic                    alloc_valid,
+    input logic [  `RK_MSHR_W-1:0] alloc_index,
+    input logic                    abort_valid,
+    input logic [  `RK_MSHR_W-1:0] abort_index,
+    input logic [   `RK_MSHRS-1:0] retire_vector
+);
+
+  localparam int MSHRS = `RK_MSHRS;
+  localparam int WAITERS = `RK_WAITERS;
+
+  logic [`RK_MSHR_W-1:0] req_mshr;
+  logic [`RK_MSHR_W-1:0] wrt_mshr;
+  logic                  req_take;
+  logic                  wrt_take;
+  logic                  counted_serve;
+
+  assign req_mshr = req_tag[`RK_MSHR_W-1:0];
+  assign wrt_mshr = wrt_tag[`RK_MSHR_W-1:0];
+  assign req_take = req_valid && req_ready;
+  assign wrt_take = wrt_valid && wrt_ready && wrt_last;
+
+  wire unused_tag_ok = &{1'b0, req_tag[`RK_TAG_W-1:`RK_MSHR_W], wrt_tag[`RK_TAG_W-1:`RK_MSHR_W]};
+
+  // Per MSHR: sectors asked since allocation, requests not yet answered and
+  // waiters not yet served. A waiter attached with an error belongs to no
+  // MSHR, so its serve is not counted.
+  logic [`RK_MASK_W-1:0] asked_reg[MSHRS];
+  int outstanding_reg[MSHRS];
+  int waiting_reg[MSHRS];
+  logic error_reg[WAITERS];
+
+  assign counted_serve = srv_valid && !error_reg[srv_waiter];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int m = 0; m < MSHRS; m++) begin
+        asked_reg[m]       <= '0;
+        outstanding_reg[m] <= 0;
+        waiting_reg[m]     <= 0;
+      end
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        automatic logic [`RK_MSHR_W-1:0] row = `RK_MSHR_W'(m);
+        automatic int sent = int'(req_take && req_mshr == row) + int'(wrt_take && wrt_mshr == row);
+        automatic int read_answered = int'(ans_valid && ans_mshr == row);
+        automatic int write_answered = int'(wdone_valid && wdone_mshr == row);
+        automatic int attached = int'(wt_valid && !wt_error && wt_mshr == row);
+        automatic int served = int'(counted_serve && srv_mshr == row);
+
+        if (alloc_valid && alloc_index == row) begin
+          asked_reg[m] <= '0;
+        end else if (req_take && req_mshr == row) begin
+          asked_reg[m] <= asked_reg[m] | req_mask;
+        end
+        if (abort_valid && abort_index == row) begin
+          outstanding_reg[m] <= 0;
+        end else begin
+          outstanding_reg[m] <= outstanding_reg[m] + sent - read_answered - write_answered;
+        end
+        waiting_reg[m] <= waiting_reg[m] + attached - served;
+      end
+    end
+    if (wt_valid) begin
+      error_reg[wt_waiter] <= wt_error;
+    end
+  end
+
+  request_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && req_take |-> (req_mask & asked_reg[req_mshr]) == '0)
+  else
+    $error(
+        "ReadSectors of MSHR %0d asks sectors %h again", req_mshr, req_mask & asked_reg[req_mshr]
+    );
+
+  // A retiring row is checked against the counts at the ports
+  logic [MSHRS-1:0] retire_waiting;
+  logic [MSHRS-1:0] retire_outstanding;
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      retire_waiting[m] = retire_vector[m] && waiting_reg[m] != 0;
+      retire_outstanding[m] = retire_vector[m] && outstanding_reg[m] > 0;
+    end
+  end
+
+  retire_served :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> retire_waiting == '0)
+  else $error("MSHR retires with waiters not served (%h)", retire_waiting);
+
+  retire_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> retire_outstanding == '0)
+  else $error("MSHR retires with requests not answered (%h)", retire_outstanding);
+
+endmodule

@@ -1,0 +1,438 @@
+// Per-ID dispatch order of the distributor, between a model of the
+// coalescer and of the host
+`include "rk_defs.vh"
+
+module rk_distributor_order_formal #(
+    parameter MSHRS    = 4,
+    parameter WAITERS  = 4,
+    parameter AXI_ID_W = 1
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    // Waiters
+    input logic                         attach,
+    input logic [  $clog2(WAITERS)-1:0] waiter,
+    input logic                         write,
+    input logic [    $clog2(MSHRS)-1:0] mshr,
+    input logic [         AXI_ID_W-1:0] id,
+    input logic [`RK_LINE_OFFSET_W-1:0] addr,
+    input logic [                  2:0] len,
+    input logic [   `RK_AXI_SIZE_W-1:0] size,
+    input logic                         error,
+    // Host answers
+    input logic                         dat_start,
+    input logic [    $clog2(MSHRS)-1:0] dat_pick,
+    input logic                         rsp_start,
+    input logic [    $clog2(MSHRS)-1:0] rsp_pick,
+    input logic                         rsp_fail,
+    // AXI master
+    input logic                         rready,
+    input logic                         bready,
+    // Tracked ID
+    input logic [         AXI_ID_W-1:0] pick_id
+);
+
+  localparam MSHR_W = $clog2(MSHRS);
+  localparam WAITER_W = $clog2(WAITERS);
+  localparam MASK_W = `RK_MASK_W;
+  localparam ORDINAL_W = 4;
+  localparam DATA_W = `RK_AXI_DATA_W;
+
+  logic [        AXI_ID_W-1:0] rid;
+  logic [          DATA_W-1:0] rdata;
+  logic [  `RK_AXI_RESP_W-1:0] rresp;
+  logic                        rlast;
+  logic                        rvalid;
+  logic [        AXI_ID_W-1:0] bid;
+  logic [  `RK_AXI_RESP_W-1:0] bresp;
+  logic                        bvalid;
+  logic                        s_dat_valid;
+  logic                        s_dat_ready;
+  logic [      `RK_SLOT_W-1:0] s_dat_header;
+  logic [   `RK_PAYLOAD_W-1:0] s_dat_data;
+  logic [`RK_SLOT_COUNT_W-1:0] s_dat_count;
+  logic                        s_dat_last;
+  logic                        s_rsp_valid;
+  logic                        s_rsp_ready;
+  logic [      `RK_SLOT_W-1:0] s_rsp_header;
+  logic                        srv_valid;
+  logic [        WAITER_W-1:0] srv_waiter;
+  logic [          MSHR_W-1:0] srv_mshr;
+  logic                        srv_write;
+  logic [          MASK_W-1:0] sectors;
+
+  rk_distributor #(
+      .MSHRS   (MSHRS),
+      .WAITERS (WAITERS),
+      .AXI_ID_W(AXI_ID_W)
+  ) u_distributor (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_axi_rid   (rid),
+      .s_axi_rdata (rdata),
+      .s_axi_rresp (rresp),
+      .s_axi_rlast (rlast),
+      .s_axi_rvalid(rvalid),
+      .s_axi_rready(rready),
+      .s_axi_bid   (bid),
+      .s_axi_bresp (bresp),
+      .s_axi_bvalid(bvalid),
+      .s_axi_bready(bready),
+      .s_dat_valid (s_dat_valid),
+      .s_dat_ready (s_dat_ready),
+      .s_dat_header(s_dat_header),
+      .s_dat_data  (s_dat_data),
+      .s_dat_count (s_dat_count),
+      .s_dat_last  (s_dat_last),
+      .s_rsp_valid (s_rsp_valid),
+      .s_rsp_ready (s_rsp_ready),
+      .s_rsp_header(s_rsp_header),
+      .link_up     (1'b1),
+      .link_down   (1'b0),
+      .wt_valid    (attach),
+      .wt_waiter   (waiter),
+      .wt_write    (write),
+      .wt_mshr     (mshr),
+      .wt_id       (id),
+      .wt_sectors  (write ? {MASK_W{1'b1}} : sectors),
+      .wt_addr     (addr),
+      .wt_len      ({5'd0, len}),
+      .wt_size     (size),
+      .wt_burst    (`RK_AXI_BURST_INCR),
+      .wt_error    (error),
+      .abort_valid (1'b0),
+      .abort_mshr  ('0),
+      .ans_valid   (),
+      .ans_mshr    (),
+      .ans_mask    (),
+      .ans_error   (),
+      .wdone_valid (),
+      .wdone_mshr  (),
+      .wdone_error (),
+      .srv_valid   (srv_valid),
+      .srv_waiter  (srv_waiter),
+      .srv_mshr    (srv_mshr),
+      .srv_write   (srv_write)
+  );
+
+  // Reset in the first cycle only
+  logic started_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  // Sectors of an INCR burst inside the line, aligned to its size
+  logic [10:0] span;
+  logic [ 6:0] last_byte;
+
+  assign span = ({8'd0, len} + 11'd1) << size;
+  assign last_byte = addr + 7'(span - 8'd1);
+  assign sectors = ({MASK_W{1'b1}} << addr[6:4]) & ({MASK_W{1'b1}} >> (3'd7 - last_byte[6:4]));
+
+  // Coalescer model. An MSHR opens with its first waiter and sends one
+  // request for that waiter's sectors. Later reads join it only with sectors
+  // of that request and before its answer has started, and it closes once
+  // it is answered and its last waiter is served.
+  logic              waiter_busy_reg  [WAITERS];
+  logic              waiter_error_reg [WAITERS];
+  logic              mshr_busy_reg    [  MSHRS];
+  logic              mshr_write_reg   [  MSHRS];
+  logic              mshr_pending_reg [  MSHRS];
+  logic              mshr_answered_reg[  MSHRS];
+  logic [MASK_W-1:0] mshr_mask_reg    [  MSHRS];
+  logic [       1:0] mshr_epoch_reg   [  MSHRS];
+  logic [WAITER_W:0] mshr_waiters_reg [  MSHRS];
+  logic              counted_attach;
+  logic              counted_serve;
+  logic              opening;
+
+  assign counted_attach = attach && !error;
+  assign counted_serve = srv_valid && !waiter_error_reg[srv_waiter];
+  assign opening = counted_attach && !mshr_busy_reg[mshr];
+
+  always_comb begin
+    assume (rst_n == started_reg);
+    assume (size >= 3'd4 && size <= `RK_AXI_MAX_SIZE);
+    assume ((addr & ~(7'h7f << size)) == '0);
+    assume ({4'd0, addr} + span <= 11'd128);
+    if (attach) begin
+      assume (!waiter_busy_reg[waiter]);
+    end
+    if (counted_attach && mshr_busy_reg[mshr]) begin
+      assume (!write && !mshr_write_reg[mshr] && mshr_pending_reg[mshr]);
+      assume ((sectors & ~mshr_mask_reg[mshr]) == '0);
+    end
+    if (write) begin
+      assume (len == '0);
+    end
+
+    // Waiters attached with an error, and reads other than one half of the
+    // line, are left out to keep the depth within reach.
+    assume (!error);
+    assume (size == 3'd6 && len == '0);
+  end
+
+  // Host answers, one DAT and one RSP packet at a time
+  logic              dat_busy_reg;
+  logic [MSHR_W-1:0] dat_mshr_reg;
+  logic              dat_beat_reg;
+  logic              rsp_busy_reg;
+  logic [MSHR_W-1:0] rsp_mshr_reg;
+  logic              rsp_error_reg;
+  logic              dat_load;
+  logic              rsp_load;
+  logic              dat_done;
+  logic              rsp_done;
+
+  assign dat_load = !dat_busy_reg && dat_start && mshr_pending_reg[dat_pick] &&
+      !mshr_write_reg[dat_pick];
+  assign rsp_load = !rsp_busy_reg && rsp_start && mshr_pending_reg[rsp_pick] &&
+      (mshr_write_reg[rsp_pick] || rsp_fail) && !(dat_load && dat_pick == rsp_pick);
+  assign dat_done = s_dat_valid && s_dat_ready && s_dat_last;
+  assign rsp_done = s_rsp_valid && s_rsp_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int w = 0; w < WAITERS; w++) begin
+        waiter_busy_reg[w] <= 1'b0;
+      end
+      for (int m = 0; m < MSHRS; m++) begin
+        mshr_busy_reg[m]     <= 1'b0;
+        mshr_pending_reg[m]  <= 1'b0;
+        mshr_answered_reg[m] <= 1'b0;
+        mshr_waiters_reg[m]  <= '0;
+        mshr_epoch_reg[m]    <= '0;
+      end
+      dat_busy_reg <= 1'b0;
+      rsp_busy_reg <= 1'b0;
+    end else begin
+      if (srv_valid) begin
+        waiter_busy_reg[srv_waiter] <= 1'b0;
+      end
+      if (attach) begin
+        waiter_busy_reg[waiter] <= 1'b1;
+      end
+
+      for (int m = 0; m < MSHRS; m++) begin
+        mshr_waiters_reg[m] <= mshr_waiters_reg[m] +
+            (counted_attach && mshr == MSHR_W'(m)) - (counted_serve && srv_mshr == MSHR_W'(m));
+        if (mshr_busy_reg[m] && mshr_answered_reg[m] && mshr_waiters_reg[m] == '0) begin
+          mshr_busy_reg[m] <= 1'b0;
+        end
+        if ((dat_done && dat_mshr_reg == MSHR_W'(m)) || (rsp_done && rsp_mshr_reg == MSHR_W'(m))) begin
+          mshr_answered_reg[m] <= 1'b1;
+        end
+        if ((dat_load && dat_pick == MSHR_W'(m)) || (rsp_load && rsp_pick == MSHR_W'(m))) begin
+          mshr_pending_reg[m] <= 1'b0;
+        end
+      end
+      if (opening) begin
+        mshr_busy_reg[mshr]     <= 1'b1;
+        mshr_write_reg[mshr]    <= write;
+        mshr_pending_reg[mshr]  <= 1'b1;
+        mshr_answered_reg[mshr] <= 1'b0;
+        mshr_mask_reg[mshr]     <= write ? {MASK_W{1'b1}} : sectors;
+        mshr_epoch_reg[mshr]    <= mshr_epoch_reg[mshr] + 1'b1;
+      end
+
+      if (dat_load) begin
+        dat_busy_reg <= 1'b1;
+      end else if (dat_done) begin
+        dat_busy_reg <= 1'b0;
+      end
+      if (rsp_load) begin
+        rsp_busy_reg <= 1'b1;
+      end else if (rsp_done) begin
+        rsp_busy_reg <= 1'b0;
+      end
+    end
+
+    if (attach) begin
+      waiter_error_reg[waiter] <= error;
+    end
+    if (dat_load) begin
+      dat_mshr_reg <= dat_pick;
+      dat_beat_reg <= 1'b0;
+    end else if (s_dat_valid && s_dat_ready) begin
+      dat_beat_reg <= 1'b1;
+    end
+    if (rsp_load) begin
+      rsp_mshr_reg  <= rsp_pick;
+      rsp_error_reg <= !mshr_write_reg[rsp_pick];
+    end
+  end
+
+  // The first byte of each sector names its MSHR, the MSHR's lifetime and
+  // the sector. The other bytes are zero and not checked, which keeps the
+  // rest of the data path out of the proof.
+  function automatic logic [7:0] sector_byte(input logic [1:0] epoch, input logic [1:0] tag,
+                                             input logic [2:0] sector);
+    return {1'b0, epoch, tag, sector};
+  endfunction
+
+  logic [MASK_W-1:0] dat_mask;
+  logic [       2:0] rank_sector [8];
+  logic [       3:0] dat_sectors;
+
+  assign dat_mask = mshr_mask_reg[dat_mshr_reg];
+
+  // Sector of each slot rank, from the set bits below each sector
+  logic [2:0] below[8];
+
+  always_comb begin
+    for (int s = 0; s < 8; s++) begin
+      below[s] = '0;
+      for (int lower = 0; lower < s; lower++) begin
+        below[s] = below[s] + 3'(dat_mask[lower]);
+      end
+    end
+    for (int rank = 0; rank < 8; rank++) begin
+      rank_sector[rank] = '0;
+      for (int s = 0; s < 8; s++) begin
+        if (dat_mask[s] && below[s] == 3'(rank)) begin
+          rank_sector[rank] = rank_sector[rank] | 3'(s);
+        end
+      end
+    end
+    dat_sectors = 4'(below[7]) + 4'(dat_mask[7]);
+  end
+
+
+  always_comb begin
+    s_dat_header = '0;
+    s_dat_header[`RK_HDR_OPCODE] = `RK_OP_READ_DATA;
+    s_dat_header[`RK_HDR_MASK] = dat_mask;
+    s_dat_header[16+:MSHR_W] = dat_mshr_reg;
+    for (int slot = 0; slot < 4; slot++) begin
+      s_dat_data[slot*`RK_SLOT_W+:`RK_SLOT_W] = {
+        120'd0,
+        sector_byte(
+          mshr_epoch_reg[dat_mshr_reg], 2'(dat_mshr_reg), rank_sector[{dat_beat_reg, 2'(slot)}]
+        )
+      };
+    end
+    if (dat_beat_reg) begin
+      s_dat_count = 3'(dat_sectors - 4'd4);
+      s_dat_last  = 1'b1;
+    end else begin
+      s_dat_count = dat_sectors > 4'd4 ? 3'd4 : 3'(dat_sectors);
+      s_dat_last  = dat_sectors <= 4'd4;
+    end
+
+    s_rsp_header = '0;
+    s_rsp_header[`RK_HDR_OPCODE] = rsp_error_reg ? `RK_OP_READ_ERROR : `RK_OP_WRITE_DONE;
+    s_rsp_header[`RK_HDR_ERR] = rsp_error_reg ? `RK_ERR_SLVERR : `RK_ERR_OK;
+    s_rsp_header[`RK_HDR_MASK] = mshr_mask_reg[rsp_mshr_reg];
+    s_rsp_header[16+:MSHR_W] = rsp_mshr_reg;
+  end
+
+  assign s_dat_valid = dat_busy_reg;
+  assign s_rsp_valid = rsp_busy_reg;
+
+  // Tracked ID, latched out of reset
+  logic [AXI_ID_W-1:0] track_id_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_id_reg <= pick_id;
+    end
+  end
+
+  // Attach order of the tracked ID, and its dispatches to the R and B ready
+  // queues. The attach port's read is queued ahead of the walker's.
+  logic                 read_push;
+  logic                 read_check;
+  logic                 write_push;
+  logic [ WAITER_W-1:0] read_push_waiter;
+  logic [ WAITER_W-1:0] read_check_waiter;
+  logic [ WAITER_W-1:0] write_push_waiter;
+  logic [ORDINAL_W-1:0] waiter_ordinal_reg   [WAITERS];
+  logic                 waiter_tracked_reg   [WAITERS];
+  logic                 waiter_dispatched_reg[WAITERS];
+  logic [ORDINAL_W-1:0] read_attached_reg;
+  logic [ORDINAL_W-1:0] write_attached_reg;
+  logic [ORDINAL_W-1:0] read_dispatched_reg;
+  logic [ORDINAL_W-1:0] write_dispatched_reg;
+  logic                 push_tracked;
+  logic                 check_tracked;
+  logic                 write_tracked;
+
+  assign read_push = u_distributor.read_push_valid;
+  assign read_check = u_distributor.read_check_valid;
+  assign write_push = u_distributor.write_push_valid;
+  assign read_push_waiter = u_distributor.read_push_waiter;
+  assign read_check_waiter = u_distributor.read_check_waiter;
+  assign write_push_waiter = u_distributor.write_push_waiter;
+  assign push_tracked = read_push && waiter_tracked_reg[read_push_waiter];
+  assign check_tracked = read_check && waiter_tracked_reg[read_check_waiter];
+  assign write_tracked = write_push && waiter_tracked_reg[write_push_waiter];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_attached_reg    <= '0;
+      write_attached_reg   <= '0;
+      read_dispatched_reg  <= '0;
+      write_dispatched_reg <= '0;
+      for (int w = 0; w < WAITERS; w++) begin
+        waiter_dispatched_reg[w] <= 1'b0;
+      end
+    end else begin
+      if (attach && id == track_id_reg) begin
+        if (write) begin
+          write_attached_reg <= write_attached_reg + 1'b1;
+        end else begin
+          read_attached_reg <= read_attached_reg + 1'b1;
+        end
+      end
+      read_dispatched_reg  <= read_dispatched_reg + push_tracked + check_tracked;
+      write_dispatched_reg <= write_dispatched_reg + write_tracked;
+      if (read_push) begin
+        waiter_dispatched_reg[read_push_waiter] <= 1'b1;
+      end
+      if (read_check) begin
+        waiter_dispatched_reg[read_check_waiter] <= 1'b1;
+      end
+      if (write_push) begin
+        waiter_dispatched_reg[write_push_waiter] <= 1'b1;
+      end
+      if (attach) begin
+        waiter_dispatched_reg[waiter] <= 1'b0;
+      end
+    end
+    if (attach) begin
+      waiter_tracked_reg[waiter] <= id == track_id_reg;
+      waiter_ordinal_reg[waiter] <= write ? write_attached_reg : read_attached_reg;
+    end
+  end
+
+  // The attach registers the waiter a cycle before the order unit sees it,
+  // so a dispatch is judged against the waiters attached up to then.
+  always_comb begin
+    if (started_reg && rst_n) begin
+      dispatched_in_order :
+      assert ((!push_tracked || waiter_ordinal_reg[read_push_waiter] == read_dispatched_reg) &&
+              (!check_tracked || waiter_ordinal_reg[read_check_waiter] ==
+               read_dispatched_reg + push_tracked) &&
+              (!write_tracked || waiter_ordinal_reg[write_push_waiter] == write_dispatched_reg));
+      dispatched_once :
+      assert ((!read_push || (waiter_busy_reg[read_push_waiter] &&
+                              !waiter_dispatched_reg[read_push_waiter])) &&
+              (!read_check || (waiter_busy_reg[read_check_waiter] &&
+                               !waiter_dispatched_reg[read_check_waiter])) &&
+              (!write_push || (waiter_busy_reg[write_push_waiter] &&
+                               !waiter_dispatched_reg[write_push_waiter])));
+    end
+  end
+
+`ifdef COVER
+  always_comb begin
+    if (started_reg && rst_n) begin
+      read_by_walker : cover (check_tracked);
+      read_before_younger : cover ((push_tracked || check_tracked) && read_attached_reg >= 4'd2);
+      write_before_younger : cover (write_tracked && write_attached_reg >= 4'd2);
+    end
+  end
+`endif
+
+endmodule

@@ -1610,14 +1610,14 @@ Formal proofs
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
 of the remote filter and, to a bounded depth, the link layer's replay and the
-R and B channels of the response distributor. Each job in ``dv/formal/``
-reads the unit's RTL and a small SystemVerilog wrapper that instantiates it at
-small parameters. The wrapper drives every input freely, holds reset low in
-the first cycle and, except in the link and distributor jobs, lets it change
-at will afterwards. It checks immediate assertions in every cycle out of
-reset. ``make formal`` runs every job (``make -j2 formal`` on two
-cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN
-fails it. A job is stopped after ``FORMAL_SECONDS`` (280 by default).
+response distributor's per-ID order and R and B channels. Each job in
+``dv/formal/`` reads the unit's RTL and a small SystemVerilog wrapper that
+instantiates it at small parameters. The wrapper drives every input freely,
+holds reset low in the first cycle and, except in the link and distributor
+jobs, lets it change at will afterwards. It checks immediate assertions in
+every cycle out of reset. ``make formal`` runs every job (``make -j2 formal``
+on two cores) and fails unless each one ends PASS, so a timeout, an error or
+UNKNOWN fails it. A job is stopped after ``FORMAL_SECONDS`` (280 by default).
 
 The small blocks are proved with ABC's PDR, which finds its own invariant.
 The credit counter and the filter pipeline are proved by k-induction with
@@ -1664,7 +1664,7 @@ job                      block                     parameters      properties   
 =======================  ========================  ==============  ============================================  ========  ============  ==========
 fifo                     ``rk_fifo``               WIDTH 3,        tracked token delivered once and in order;    abc pdr   full          PASS, 2 s
                                                    DEPTH 5         ``count``, ``s_ready`` and ``m_valid`` exact
-fifo_ram                 ``rk_fifo_ram``           WIDTH 3,        tracked token; ``count`` and ``s_ready``      abc pdr   full          PASS, 8 s
+fifo_ram                 ``rk_fifo_ram``           WIDTH 3,        tracked token; ``count`` and ``s_ready``      abc pdr   full          PASS, 9 s
                                                    DEPTH 8         exact; ``m_valid`` only with a word held,
                                                                    and at most one cycle after ``count``
                                                                    shows one
@@ -1681,34 +1681,41 @@ filter_order             ``rk_filter_pipe``        ENTRIES 16,     every lookup 
                                                    TAG_W 4         exactly 3 cycles after it was taken, in       yices     depth 10
                                                                    order, with its ID or tracker, and no
                                                                    answer without one
-filter_sets              ``rk_filter_pipe``        ENTRIES 16,     the row at decide is the set's last           smtbmc    k-induction,  PASS, 12 s
+filter_sets              ``rk_filter_pipe``        ENTRIES 16,     the row at decide is the set's last           smtbmc    k-induction,  PASS, 15 s
                                                    TAG_W 4         decided row at every distance (write-back,    yices     depth 10
                                                                    previous write-back, RAM); no region in
                                                                    two ways; at most one recall per set;
                                                                    legal entries; a completion finds its
                                                                    recall
-filter_insert            ``rk_filter_pipe``        ENTRIES 16,     as filter_sets, and: a granted read           smtbmc    k-induction,  PASS, 33 s
+filter_insert            ``rk_filter_pipe``        ENTRIES 16,     as filter_sets, and: a granted read           smtbmc    k-induction,  PASS, 41 s
                                                    TAG_W 4         records its line; no entry loses its tag,     yices     depth 10
                                                                    lines or recall except by its own
                                                                    completion; a granted line stays in the
                                                                    set until the recall of its region
                                                                    completes, and lookups of it answer
                                                                    host-held meanwhile
-filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a row from the write-back and        smtbmc    cover,        PASS, 20 s
+filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a row from the write-back and        smtbmc    cover,        PASS, 23 s
                                                    TAG_W 4         from the previous write-back, a recall        yices     depth 16
                                                                    started and a recall completed on the
                                                                    followed set
-link                     two ``rk_link``           REPLAY_DEPTH    across a channel that flips one bit of        smtbmc    bounded,      PASS, 45 s
+link                     two ``rk_link``           REPLAY_DEPTH    across a channel that flips one bit of        smtbmc    bounded,      PASS, 60 s
                                                    4,              any flit, the receiver delivers no more       yices     depth 18
                                                    REPLAY_TIMEOUT  flits than the sender took, and the tracked
                                                    4               flit is delivered in its place with its
                                                                    payload
-link_cover               two ``rk_link``           REPLAY_DEPTH    reached: the tracked flit delivered after a   smtbmc    cover,        PASS, 58 s
+link_cover               two ``rk_link``           REPLAY_DEPTH    reached: the tracked flit delivered after a   smtbmc    cover,        PASS, 73 s
                                                    4,              corrupted forward flit (step 12), after a     yices     depth 20
                                                    REPLAY_TIMEOUT  replay the timer started (step 17) and
                                                    4               after two errors found while it waited
                                                                    (step 17); a timer replay (step 16)
-distributor_read         ``rk_distributor_read``   MSHRS 2,        bursts leave in dispatch order and none       abc bmc3  bounded,      PASS, 7 s
+distributor_order        ``rk_distributor``        MSHRS 2,        every read and write reaches the R or B       abc bmc3  bounded,      PASS, 22 s
+                                                   WAITERS 4,      ready queue once, in attach order per ID                depth 11
+                                                   AXI_ID_W 1      and channel
+distributor_order_cover  ``rk_distributor``        MSHRS 2,        reached: a read dispatched by the walker,     smtbmc    cover,        PASS, 10 s
+                                                   WAITERS 4,      and a read and a write each dispatched        yices     depth 12
+                                                   AXI_ID_W 1      with a younger one of its ID attached
+                                                                   (all step 8)
+distributor_read         ``rk_distributor_read``   MSHRS 2,        bursts leave in dispatch order and none       abc bmc3  bounded,      PASS, 6 s
                                                    WAITERS 4,      beyond those dispatched; the marked burst               depth 12
                                                    AXI_ID_W 1      has its ID, LEN + 1 beats with RLAST on
                                                                    the last, and its MSHR's sectors in its
@@ -1716,7 +1723,7 @@ distributor_read         ``rk_distributor_read``   MSHRS 2,        bursts leave 
 distributor_read_cover   ``rk_distributor_read``   MSHRS 2,        reached: a marked burst of two or more        smtbmc    cover,        PASS, 8 s
                                                    WAITERS 4,      beats behind another burst (step 9), three    yices     depth 20
                                                    AXI_ID_W 1      bursts served (step 10)
-distributor_write        ``rk_distributor_write``  MSHRS 2,        B responses leave in dispatch order and       abc bmc3  bounded,      PASS, 6 s
+distributor_write        ``rk_distributor_write``  MSHRS 2,        B responses leave in dispatch order and       abc bmc3  bounded,      PASS, 5 s
                                                    WAITERS 4,      none beyond those dispatched; the marked                depth 15
                                                    AXI_ID_W 1      B has its ID, and fails when its write was
                                                                    attached with an error
@@ -1743,34 +1750,54 @@ waited, the second right after the receiver had recovered from the first
 (both step 17). A full proof would need invariants that tie the two replay
 buffers and sequence numbers together, which we have not written.
 
-The distributor is checked at its two channel units. Through the whole
-distributor, a read's first R beat comes about 16 cycles after its attach
-(answer intake, walk, dispatch, burst fetch and beat generation), and a bounded
-run of the whole unit did not get past step 14 in the time a job may take.
-The wrappers attach waiters with legal INCR bursts inside one line (16 to 64
-bytes a beat, up to eight beats) and dispatch each attached waiter once, by
-the attach port or the walker, from the cycle of its attach on. Waiters come
-back for reuse when served. The bank model returns sectors one cycle after a
-read, with a first byte that names the MSHR and the sector, and zeros
-elsewhere. Only those first bytes are compared, which keeps the rest of the
-data path out of the proof while a misplaced or stale sector still shows.
+The distributor is checked in two parts that meet at its R and B ready
+queues. Through the whole distributor, a read's first R beat comes about 16
+cycles after its attach (answer intake, walk, dispatch, burst fetch and beat
+generation), and a bounded run did not get past step 14 in the time a job may
+take. The dispatch into the ready queues comes about 8 cycles after the
+attach, so distributor_order checks the whole unit there, and the two channel
+jobs check that the queues and beat generation keep the dispatch order.
+
+The distributor_order wrapper stands in for the coalescer and the host. An
+MSHR opens with its first waiter and sends one request for that waiter's
+sectors, later reads join it only with sectors of that request and before
+its answer has started, and it closes once answered and with no waiter left.
+Answers come as ReadData, ReadError or WriteDone at any time after the
+request. The wrapper follows one ID, picked once by the solver, numbers its
+reads and writes as they attach, and asserts that each reaches its ready
+queue once and in that order. Waiters attached with an error are left out,
+and every read asks one half of the line, to keep the depth within reach.
+Depth 11 holds a dispatch of the followed ID while a younger waiter of the ID
+is attached, so a younger waiter passing an older one is found, but two
+dispatches of one ID lie beyond it. The order of whole bursts per ID is
+checked in simulation (``served_in_order`` below).
+
+The channel wrappers attach waiters with legal INCR bursts inside one line
+(16 to 64 bytes a beat, up to eight beats) and dispatch each attached waiter
+once, by the attach port or the walker, from the cycle of its attach on.
+Waiters come back for reuse when served. The bank model returns sectors one
+cycle after a read, with a first byte that names the MSHR and the sector, and
+zeros elsewhere. Only those first bytes are compared, which keeps the rest of
+the data path out of the proof while a misplaced or stale sector still shows.
 Failed sectors, ``serve_room`` and R and B back-pressure are free inputs. The
 wrapper numbers the dispatched waiters and follows one marked burst or B.
 
-Not proved here are the per-ID dispatch order of ``rk_distributor_order``
-and the answer state of ``rk_distributor_arrival``, so the order of one ID's
-bursts is checked only in simulation (``served_in_order`` below). The
-coalescer has no job. Its smallest size is 32 MSHRs, set by the 16 groups of
-the issue picker and of the free list, and a bounded run with a model of the
-host and of the distributor did not get past step 7 in four minutes, which
-is about where a read's first request leaves. Its rules (no sector requested twice, retirement
-after the last waiter and answer, reads after a write kept out of older
-MSHRs) are checked in simulation by ``rk_mshr_table_checker``
+The coalescer has no job. Its smallest size is 32 MSHRs, set by the 16 groups
+of the issue picker and of the free list, and a bounded run with a model of
+the host and of the distributor did not get past step 7 in four minutes,
+which is about where a read's first request leaves. Its rules (no sector
+requested twice, retirement after the last waiter and answer, reads after a
+write kept out of older MSHRs) are checked in simulation only.
+``rk_mshr_table_checker`` checks them on the table's commands
 (``requests_disjoint``, ``answers_asked_once``, ``alloc_only_free``,
-``read_after_write_held``).
+``read_after_write_held``), and ``rk_coalescer_retire_checker`` checks them
+against the coalescer's ports: no ReadSectors asks a sector its MSHR has
+asked since allocation (``request_once``), and a retiring MSHR has no waiter
+left unserved (``retire_served``) and no ReadSectors or WriteSectors left
+unanswered (``retire_answered``), where an abort answers everything.
 
 The times are the solver times reported by each job in one run of
-``make -j2 formal``, which took 3 minutes 57 seconds in all on a shared
+``make -j2 formal``, which took 5 minutes 55 seconds in all on a shared
 machine.
 
 The filter_cover job shows that the filter's assertions are not met
@@ -1788,6 +1815,8 @@ job                planted line                                        fails
 =================  ==================================================  ===========================
 link               ``rk_link_rx.v``:                                   ``token_in_order``, step 13
                    ``wire deliver = flit_taken && word_sequenced;``
+distributor_order  ``rk_distributor_order.v``:                         ``dispatched_in_order``, step 9
+                   ``head_reg[wt_waiter] <= 1'b1;``
 distributor_read   ``rk_distributor_read.v``:                          ``served_in_order`` and
                    ``pop_bank_reg <= pop_bank_reg;``                   ``beat_data``, step 9
 distributor_read   ``rk_distributor_read.v``:                          ``beat_data``, step 7
@@ -1819,6 +1848,7 @@ filter_insert      ``rk_filter_pipe_checker``: ``grant_recorded``, ``entries_kep
                    ``lookup_held_when_present``
 link               ``rk_link_tx_checker``: ``replay_slot_matches``, ``resent_seq_matches``,
                    ``resent_entry_matches``; ``rk_link_rx_checker``: ``delivery_in_sequence``
+distributor_order  ``rk_distributor_checker``: ``dispatched_in_order``, ``dispatched_once``
 distributor_read   ``rk_distributor_checker``: ``served_in_order``, ``read_burst_attached``,
                    ``burst_length``, ``beat_data``
 distributor_write  ``rk_distributor_checker``: ``served_in_order``, ``write_response_attached``,

@@ -1565,10 +1565,13 @@ know which proxy answers and writes are still on their way.
 module                   contents
 =======================  =============================================================
 ``rk_proxy``             home request buffer (16, credits on ``s_fab_req``), intake,
-                         MEM_WRITE data intake, RSP answer intake, the queues and the
-                         output register towards the home
+                         MEM_WRITE data intake, the RSP and DAT input registers, RSP
+                         answer intake, the queues and the output register towards
+                         the home
 ``rk_proxy_tags``        tag table in flops, free-tag pick, line compare, the two
                          round-robin pickers for REQ and WRT
+``rk_proxy_pick``        one such picker, a round robin in each group of 32 tags and
+                         one among the groups
 ``rk_proxy_send``        MemRead and MemClaim header register; write data RAMs and
                          the MemWrite packer
 ``rk_proxy_deliver``     MemReadData intake, answer RAM and MEM_READ beats
@@ -1621,10 +1624,17 @@ Sending
 ^^^^^^^
 
 The REQ sender picks a sendable read or claim by round robin and loads the
-header register, one a cycle. The WRT sender picks a sendable write, reads its
-two halves from the write data RAMs in that cycle, packs the sectors of its
-mask in ascending order in the next, and offers one or two data beats of up
-to four slots. A write is sendable only after its MemWrAccept has gone to the
+header register, one a cycle. Both pickers work in two levels, a round robin
+within each group of 32 tags and one among the groups with a sendable tag,
+because a single round robin over 128 tags puts two 128-bit carry chains in
+series. The WRT sender picks a sendable write into a
+pick register, reads its two halves from the write data RAMs in the next
+cycle, packs the sectors of its mask in ascending order in the one after, and
+offers one or two data beats of up to four slots. The pick register holds a
+copy of the tag for each RAM, so the pick over 128 tags is not followed by the
+address fan-out to every tile in the same cycle. The write is marked sent when
+it is picked, so it cannot be picked twice, and a ``link_down`` empties the
+pick register with the rest of the sender. A write is sendable only after its MemWrAccept has gone to the
 fabric port, so MemWrRetired can never overtake it. Nothing is offered while
 the link is down, and ``link_down`` empties both senders.
 
@@ -1637,10 +1647,20 @@ data and the halves still missing. Beats first enter a two-entry buffer in
 the proxy, so the lookup is not on the path that pops the fabric port's data
 buffer. A beat whose MemWr has not been taken yet waits there, and the beats
 behind it, the client's fills among them, wait in the fabric port for a few
-cycles at most. When the last half is in, MemWrAccept is queued.
+cycles at most. When the last half is in, MemWrAccept is queued, and the tag
+table marks the data ready one cycle later. The write cannot be picked before
+its MemWrAccept has gone to the fabric port anyway, so that cycle costs
+nothing.
 
 Answers
 ^^^^^^^
+
+RSP and DAT beats from the link port first enter an input register each, and
+are checked in the next cycle. A beat in these registers is still counted as
+the link's by the recall path, which sees it taken only when it leaves them,
+and a ``link_down`` drops it together with the link's receive buffers. The
+registers cost every answer a cycle and change no order, since each channel
+passes its own register in arrival order.
 
 MemClaimDone, MemWriteDone and MemError are checked against the tag table
 (busy, sent, not answered, matching kind) and go into a 128-entry answer queue.

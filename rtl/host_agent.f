@@ -16,6 +16,7 @@ rtl/common/rk_agent_regs.v
 rtl/host/rk_fabric_credit_return.v
 rtl/host/rk_fabric_port.v
 rtl/host/rk_header_arb.v
+rtl/host/rk_proxy_pick.v
 rtl/host/rk_proxy_tags.v
 rtl/host/rk_proxy_send.v
 rtl/host/rk_proxy_deliver.v

@@ -230,6 +230,7 @@ module rk_proxy #(
   wire                             req_pick_enable;
   wire                             req_pick_valid;
   wire [                TAG_W-1:0] req_pick_tag;
+  wire [                 TAGS-1:0] req_pick_grant;
   wire                             wrt_pick_enable;
   wire                             wrt_pick_valid;
   wire [                TAG_W-1:0] wrt_pick_tag;
@@ -278,6 +279,7 @@ module rk_proxy #(
       .req_pick_enable  (req_pick_enable),
       .req_pick_valid   (req_pick_valid),
       .req_pick_tag     (req_pick_tag),
+      .req_pick_grant   (req_pick_grant),
       .wrt_pick_enable  (wrt_pick_enable),
       .wrt_pick_valid   (wrt_pick_valid),
       .wrt_pick_tag     (wrt_pick_tag),
@@ -335,23 +337,56 @@ module rk_proxy #(
 
   assign {beat_txn, beat_half, beat_data} = beat_head;
 
-  reg  [TAG_W-1:0] expect_tag_reg                                           [0:TXNS-1];
-  reg  [      1:0] expect_halves_reg                                        [0:TXNS-1];
-  wire [TAG_W-1:0] beat_tag = expect_tag_reg[beat_txn];
-  wire [      1:0] beat_halves = expect_halves_reg[beat_txn];
-  wire [      1:0] halves_left = beat_halves & ~(beat_half ? 2'b10 : 2'b01);
-  wire             beat_take = beat_valid && expect_reg[beat_txn];
-  wire             data_complete = beat_take && (halves_left == 2'b00);
-  wire [      1:0] write_halves = {|request_mask[7:4], |request_mask[3:0]};
+  reg  [        TAG_W-1:0] expect_tag_reg                                           [0:TXNS-1];
+  reg  [              1:0] expect_halves_reg                                        [0:TXNS-1];
+  wire [        TAG_W-1:0] beat_tag = expect_tag_reg[beat_txn];
+  wire [              1:0] beat_halves = expect_halves_reg[beat_txn];
+  wire [              1:0] halves_left = beat_halves & ~(beat_half ? 2'b10 : 2'b01);
+  wire                     beat_take = beat_valid && expect_reg[beat_txn];
+  wire                     last_half_taken = beat_take && (halves_left == 2'b00);
+  wire [              1:0] write_halves = {|request_mask[7:4], |request_mask[3:0]};
 
-  assign data_done_valid = data_complete;
-  assign data_done_tag   = beat_tag;
+  // Finished writes
+  //
+  // The txn of a finished write is registered and looked up again in the
+  // next cycle for MemWrAccept, and the tag table hears of it one cycle
+  // after that. Each step starts from a register, because the txn select of
+  // the table has a large fan-out. The home reuses a txn only after its
+  // MemWrAccept, so the entry is still the write's own.
+  reg                      data_complete_reg;
+  reg  [`RK_FAB_TXN_W-1:0] complete_txn_reg;
+  reg                      data_done_valid_reg;
+  reg  [        TAG_W-1:0] data_done_tag_reg;
+  wire                     data_complete = data_complete_reg;
+  wire [        TAG_W-1:0] complete_tag = expect_tag_reg[complete_txn_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      data_complete_reg   <= 1'b0;
+      data_done_valid_reg <= 1'b0;
+    end else begin
+      data_complete_reg   <= last_half_taken;
+      data_done_valid_reg <= data_complete;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (last_half_taken) begin
+      complete_txn_reg <= beat_txn;
+    end
+    if (data_complete) begin
+      data_done_tag_reg <= complete_tag;
+    end
+  end
+
+  assign data_done_valid = data_done_valid_reg;
+  assign data_done_tag   = data_done_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       expect_reg <= {TXNS{1'b0}};
     end else begin
-      if (data_complete) begin
+      if (last_half_taken) begin
         expect_reg[beat_txn] <= 1'b0;
       end
       if (intake_write) begin
@@ -385,7 +420,7 @@ module rk_proxy #(
       .rst_n  (rst_n),
       .s_valid(data_complete),
       .s_ready(accept_ready_unused),
-      .s_data (beat_tag),
+      .s_data (complete_tag),
       .m_valid(accept_valid),
       .m_ready(accept_pop),
       .m_data (accept_tag),
@@ -407,6 +442,7 @@ module rk_proxy #(
       .req_pick_enable (req_pick_enable),
       .req_pick_valid  (req_pick_valid),
       .req_pick_tag    (req_pick_tag),
+      .req_pick_grant  (req_pick_grant),
       .wrt_pick_enable (wrt_pick_enable),
       .wrt_pick_valid  (wrt_pick_valid),
       .wrt_pick_tag    (wrt_pick_tag),
@@ -424,10 +460,47 @@ module rk_proxy #(
       .m_wrt_last      (m_wrt_last)
   );
 
+  // Link answer intake
+  //
+  // RSP and DAT beats are registered before any check against the tag
+  // table. A beat in these registers still counts as the link's for the
+  // recall path, and link_down drops it as it drops the receive buffers.
+  reg                        rsp_in_valid_reg;
+  reg [      `RK_SLOT_W-1:0] rsp_in_header_reg;
+  reg                        dat_in_valid_reg;
+  reg [      `RK_SLOT_W-1:0] dat_in_header_reg;
+  reg [   `RK_PAYLOAD_W-1:0] dat_in_data_reg;
+  reg [`RK_SLOT_COUNT_W-1:0] dat_in_count_reg;
+  reg                        dat_in_last_reg;
+
+  assign s_rsp_ready = 1'b1;
+  assign s_dat_ready = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_down) begin
+      rsp_in_valid_reg <= 1'b0;
+      dat_in_valid_reg <= 1'b0;
+    end else begin
+      rsp_in_valid_reg <= s_rsp_valid;
+      dat_in_valid_reg <= s_dat_valid;
+    end
+  end
+
+  // Loaded every cycle, since an enable from the valid would fan out to
+  // every bit
+  always @(posedge clk) begin
+    rsp_in_header_reg <= s_rsp_header;
+    dat_in_header_reg <= s_dat_header;
+    dat_in_data_reg   <= s_dat_data;
+    dat_in_count_reg  <= s_dat_count;
+    dat_in_last_reg   <= s_dat_last;
+  end
+
   // MemReadData
   wire dat_taken;
   wire dat_delivered;
   wire dat_protocol_error;
+  wire dat_ready_unused;
 
   rk_proxy_deliver #(
       .TAGS(TAGS)
@@ -435,12 +508,12 @@ module rk_proxy #(
       .clk               (clk),
       .rst_n             (rst_n),
       .link_down         (link_down),
-      .s_dat_valid       (s_dat_valid),
-      .s_dat_ready       (s_dat_ready),
-      .s_dat_header      (s_dat_header),
-      .s_dat_data        (s_dat_data),
-      .s_dat_count       (s_dat_count),
-      .s_dat_last        (s_dat_last),
+      .s_dat_valid       (dat_in_valid_reg),
+      .s_dat_ready       (dat_ready_unused),
+      .s_dat_header      (dat_in_header_reg),
+      .s_dat_data        (dat_in_data_reg),
+      .s_dat_count       (dat_in_count_reg),
+      .s_dat_last        (dat_in_last_reg),
       .tag_busy          (tag_busy),
       .tag_sent          (tag_sent),
       .tag_answered      (tag_answered),
@@ -466,10 +539,10 @@ module rk_proxy #(
   );
 
   // MemClaimDone, MemWriteDone and MemError from the link
-  wire [       `RK_TAG_W-1:0] rsp_full_tag = s_rsp_header[`RK_HDR_TAG];
+  wire [       `RK_TAG_W-1:0] rsp_full_tag = rsp_in_header_reg[`RK_HDR_TAG];
   wire [           TAG_W-1:0] rsp_tag = rsp_full_tag[TAG_W-1:0];
-  wire [    `RK_OPCODE_W-1:0] rsp_opcode = s_rsp_header[`RK_HDR_OPCODE];
-  wire [       `RK_ERR_W-1:0] rsp_err = s_rsp_header[`RK_HDR_ERR];
+  wire [    `RK_OPCODE_W-1:0] rsp_opcode = rsp_in_header_reg[`RK_HDR_OPCODE];
+  wire [       `RK_ERR_W-1:0] rsp_err = rsp_in_header_reg[`RK_HDR_ERR];
   wire [`RK_PROXY_KIND_W-1:0] rsp_tag_kind = tag_kind[rsp_tag*`RK_PROXY_KIND_W+:`RK_PROXY_KIND_W];
   reg  [`RK_PROXY_KIND_W-1:0] rsp_kind;
   reg  [    `RK_FAB_OP_W-1:0] rsp_fab_op;
@@ -498,15 +571,14 @@ module rk_proxy #(
     endcase
   end
 
-  wire rsp_take = s_rsp_valid;
+  wire rsp_take = rsp_in_valid_reg;
   wire rsp_good = rsp_take && rsp_known && (rsp_full_tag[`RK_TAG_W-1:TAG_W] == 0) &&
       tag_busy[rsp_tag] && tag_sent[rsp_tag] && !tag_answered[rsp_tag] && (rsp_tag_kind == rsp_kind);
 
-  assign s_rsp_ready = 1'b1;
-
-  wire unused_rsp_fields = &{1'b0, s_rsp_header[`RK_HDR_ZERO_HIGH], s_rsp_header[`RK_HDR_LINE],
-                             s_rsp_header[`RK_HDR_PARTIAL], s_rsp_header[`RK_HDR_ZERO_LOW],
-                             s_rsp_header[`RK_HDR_MASK]};
+  wire unused_rsp_fields = &{1'b0, rsp_in_header_reg[`RK_HDR_ZERO_HIGH],
+                             rsp_in_header_reg[`RK_HDR_LINE], rsp_in_header_reg[`RK_HDR_PARTIAL],
+                             rsp_in_header_reg[`RK_HDR_ZERO_LOW], rsp_in_header_reg[`RK_HDR_MASK],
+                             dat_ready_unused};
   wire unused_other_channels = &{1'b0, rx_headers[`RK_CH_RSP*`RK_SLOT_COUNT_W-1:0]};
   assign answer_rsp_valid = rsp_good;
   assign answer_rsp_tag = rsp_tag;
@@ -607,6 +679,33 @@ module rk_proxy #(
   assign free_rsp_valid = rsp_delivered;
   assign free_rsp_tag = out_tag_reg;
 
+  // Recall input register
+  //
+  // A Recall waits here a cycle before the recall path decodes its entry.
+  // Answers that arrive in that cycle are counted as owed too, which only
+  // makes the Recall wait for them. Nothing is taken in the link_down cycle,
+  // and link_down drops a Recall held here, as the device has dropped it.
+  reg                   snp_in_valid_reg;
+  reg  [`RK_SLOT_W-1:0] snp_in_header_reg;
+  wire                  snp_in_ready;
+  wire                  snp_in_take = snp_in_valid_reg && snp_in_ready;
+
+  assign s_snp_ready = !link_down && (!snp_in_valid_reg || snp_in_take);
+
+  always @(posedge clk) begin
+    if (!rst_n || link_down) begin
+      snp_in_valid_reg <= 1'b0;
+    end else if (s_snp_ready) begin
+      snp_in_valid_reg <= s_snp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_snp_ready) begin
+      snp_in_header_reg <= s_snp_header;
+    end
+  end
+
   // Recall path
   wire recall_protocol_error;
 
@@ -617,9 +716,9 @@ module rk_proxy #(
       .rst_n              (rst_n),
       .link_up            (link_up),
       .link_down          (link_down),
-      .s_snp_valid        (s_snp_valid),
-      .s_snp_ready        (s_snp_ready),
-      .s_snp_header       (s_snp_header),
+      .s_snp_valid        (snp_in_valid_reg),
+      .s_snp_ready        (snp_in_ready),
+      .s_snp_header       (snp_in_header_reg),
       .rx_dat_headers     (rx_headers[`RK_CH_DAT*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
       .rx_rsp_headers     (rx_headers[`RK_CH_RSP*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
       .dat_taken          (dat_taken),

@@ -2,8 +2,8 @@
 //
 // MemRead and MemClaim headers leave from a one-entry output register. A
 // MemWrite reads its line from the write data RAMs (one per half) in the
-// cycle it is picked, packs the sectors of its mask in ascending order the
-// cycle after, and leaves as one or two data beats. Nothing is offered while
+// cycle after it is picked, packs the sectors of its mask in ascending order
+// the cycle after that, and leaves as one or two data beats. Nothing is offered while
 // the link is down, and link_down empties both senders, because the tag
 // table marks every unanswered request for sending again.
 `include "rk_defs.vh"
@@ -26,6 +26,7 @@ module rk_proxy_send #(
     output wire                             req_pick_enable,
     input  wire                             req_pick_valid,
     input  wire [      `RK_PROXY_TAG_W-1:0] req_pick_tag,
+    input  wire [                 TAGS-1:0] req_pick_grant,
     output wire                             wrt_pick_enable,
     input  wire                             wrt_pick_valid,
     input  wire [      `RK_PROXY_TAG_W-1:0] wrt_pick_tag,
@@ -65,17 +66,39 @@ module rk_proxy_send #(
     end
   endfunction
 
-  wire link_open = link_up && !link_down;
+  wire                           link_open = link_up && !link_down;
 
   // MemRead and MemClaim
-  reg req_valid_reg;
-  reg [`RK_SLOT_W-1:0] req_header_reg;
+  reg                            req_valid_reg;
+  reg     [      `RK_SLOT_W-1:0] req_header_reg;
 
-  wire [`RK_PROXY_KIND_W-1:0] req_kind = tag_kind[req_pick_tag*`RK_PROXY_KIND_W+:`RK_PROXY_KIND_W];
+  // The picked request is selected by its one-hot grant, which is ready
+  // before the encoded tag and needs no decode of it
+  reg     [`RK_PROXY_KIND_W-1:0] req_kind;
+  reg     [ `RK_LINE_ADDR_W-1:0] req_line;
+  reg     [      `RK_MASK_W-1:0] req_mask;
+  integer                        candidate;
+
+  always @(*) begin
+    req_kind = {`RK_PROXY_KIND_W{1'b0}};
+    req_line = {`RK_LINE_ADDR_W{1'b0}};
+    req_mask = {`RK_MASK_W{1'b0}};
+    for (candidate = 0; candidate < TAGS; candidate = candidate + 1) begin
+      if (req_pick_grant[candidate]) begin
+        req_kind = req_kind | tag_kind[candidate*`RK_PROXY_KIND_W+:`RK_PROXY_KIND_W];
+        req_line = req_line | tag_line[candidate*`RK_LINE_ADDR_W+:`RK_LINE_ADDR_W];
+        req_mask = req_mask | tag_mask[candidate*`RK_MASK_W+:`RK_MASK_W];
+      end
+    end
+  end
+
   wire [`RK_OPCODE_W-1:0] req_opcode = (req_kind == `RK_PROXY_CLAIM) ? `RK_OP_MEM_CLAIM :
       `RK_OP_MEM_READ;
 
-  assign req_pick_enable = link_open && (!req_valid_reg || m_req_ready);
+  // The pickers look at link_up only. A pick in the link_down cycle is
+  // dropped with the rest of the sender, and the tag table leaves its request
+  // unsent, which keeps link_down off the picks' long paths.
+  assign req_pick_enable = link_up && (!req_valid_reg || m_req_ready);
 
   always @(posedge clk) begin
     if (!rst_n || link_down) begin
@@ -85,14 +108,10 @@ module rk_proxy_send #(
     end
   end
 
+  // The header is loaded without the link state, which only gates the valid
   always @(posedge clk) begin
-    if (req_pick_enable && req_pick_valid) begin
-      req_header_reg <= header(
-          req_opcode,
-          req_pick_tag,
-          tag_line[req_pick_tag*`RK_LINE_ADDR_W+:`RK_LINE_ADDR_W],
-          tag_mask[req_pick_tag*`RK_MASK_W+:`RK_MASK_W]
-      );
+    if ((!req_valid_reg || m_req_ready) && req_pick_valid) begin
+      req_header_reg <= header(req_opcode, req_pick_tag, req_line, req_mask);
     end
   end
 
@@ -104,6 +123,40 @@ module rk_proxy_send #(
   wire [`RK_FAB_DATA_W-1:0] high_half;
   wire                      read_line;
 
+  // Pick stage
+  //
+  // The picked tag is registered before it addresses the RAMs, with a copy
+  // for each RAM, because the round-robin pick over 128 tags leaves no time
+  // for the address fan-out to all of their tiles in the same cycle.
+  reg                       pick_valid_reg;
+  reg  [         TAG_W-1:0] pick_tag_reg;
+  reg  [         TAG_W-1:0] low_address_reg;
+  reg  [         TAG_W-1:0] high_address_reg;
+  reg                       read_valid_reg;
+  reg  [         TAG_W-1:0] read_tag_reg;
+  wire                      out_load;
+
+  assign read_line = pick_valid_reg && (!read_valid_reg || out_load);
+  assign wrt_pick_enable = link_up && (!pick_valid_reg || read_line);
+
+  always @(posedge clk) begin
+    if (!rst_n || link_down) begin
+      pick_valid_reg <= 1'b0;
+    end else if (wrt_pick_enable) begin
+      pick_valid_reg <= wrt_pick_valid;
+    end else if (read_line) begin
+      pick_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wrt_pick_enable && wrt_pick_valid) begin
+      pick_tag_reg     <= wrt_pick_tag;
+      low_address_reg  <= wrt_pick_tag;
+      high_address_reg <= wrt_pick_tag;
+    end
+  end
+
   rk_ram_1r1w #(
       .WIDTH(`RK_FAB_DATA_W),
       .DEPTH(TAGS)
@@ -113,7 +166,7 @@ module rk_proxy_send #(
       .wr_addr(data_write_tag),
       .wr_data(data_write_data),
       .rd_en  (read_line),
-      .rd_addr(wrt_pick_tag),
+      .rd_addr(low_address_reg),
       .rd_data(low_half)
   );
 
@@ -126,29 +179,24 @@ module rk_proxy_send #(
       .wr_addr(data_write_tag),
       .wr_data(data_write_data),
       .rd_en  (read_line),
-      .rd_addr(wrt_pick_tag),
+      .rd_addr(high_address_reg),
       .rd_data(high_half)
   );
 
   // Read stage
-  reg              read_valid_reg;
-  reg  [TAG_W-1:0] read_tag_reg;
-  wire             out_load;
-
-  assign wrt_pick_enable = link_open && (!read_valid_reg || out_load);
-  assign read_line = wrt_pick_enable && wrt_pick_valid;
-
   always @(posedge clk) begin
     if (!rst_n || link_down) begin
       read_valid_reg <= 1'b0;
-    end else if (wrt_pick_enable) begin
-      read_valid_reg <= wrt_pick_valid;
+    end else if (read_line) begin
+      read_valid_reg <= 1'b1;
+    end else if (out_load) begin
+      read_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (read_line) begin
-      read_tag_reg <= wrt_pick_tag;
+      read_tag_reg <= pick_tag_reg;
     end
   end
 
@@ -180,7 +228,8 @@ module rk_proxy_send #(
   reg  [`RK_SLOT_COUNT_W-1:0] out_first_count_reg;
   reg  [`RK_SLOT_COUNT_W-1:0] out_second_count_reg;
   wire                        out_last = !out_two_beats_reg || out_second_reg;
-  wire                        out_take = m_wrt_valid && m_wrt_ready;
+  // Taken as seen without link_down, which resets every stage behind it
+  wire                        out_take = out_valid_reg && link_up && m_wrt_ready;
   wire                        out_done = out_take && out_last;
 
   assign out_load = read_valid_reg && (!out_valid_reg || out_done);

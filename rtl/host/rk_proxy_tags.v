@@ -37,6 +37,7 @@ module rk_proxy_tags #(
     input  wire                       req_pick_enable,
     output wire                       req_pick_valid,
     output wire [`RK_PROXY_TAG_W-1:0] req_pick_tag,
+    output wire [           TAGS-1:0] req_pick_grant,
     input  wire                       wrt_pick_enable,
     output wire                       wrt_pick_valid,
     output wire [`RK_PROXY_TAG_W-1:0] wrt_pick_tag,
@@ -106,21 +107,43 @@ module rk_proxy_tags #(
   reg     [            TAGS-1:0] newest_reg;
   reg     [         COUNT_W-1:0] read_count_reg;
   reg     [         COUNT_W-1:0] busy_count_reg;
-  reg     [ `RK_LINE_ADDR_W-1:0] line_reg                                        [0:TAGS-1];
-  reg     [   `RK_FAB_TXN_W-1:0] txn_reg                                         [0:TAGS-1];
-  reg     [      `RK_MASK_W-1:0] mask_reg                                        [0:TAGS-1];
-  reg     [`RK_PROXY_KIND_W-1:0] kind_reg                                        [0:TAGS-1];
-  reg     [           TAG_W-1:0] ahead_reg                                       [0:TAGS-1];
+  reg     [ `RK_LINE_ADDR_W-1:0] line_reg       [0:TAGS-1];
+  reg     [   `RK_FAB_TXN_W-1:0] txn_reg        [0:TAGS-1];
+  reg     [      `RK_MASK_W-1:0] mask_reg       [0:TAGS-1];
+  reg     [`RK_PROXY_KIND_W-1:0] kind_reg       [0:TAGS-1];
+  reg     [           TAG_W-1:0] ahead_reg      [0:TAGS-1];
   integer                        index;
 
-  // Free tag and class limit
-  wire    [            TAGS-1:0] free_tags = ~busy_reg;
-  wire    [            TAGS-1:0] free_first = free_tags & (~free_tags + ONE);
-  wire                           intake_write = (intake_kind == `RK_PROXY_WRITE);
-  wire                           read_room = (read_count_reg < READ_TAGS_MAX);
+  // Lowest free tag, within each group of 32 and then the lowest group with
+  // one, so no carry runs across the whole table
+  localparam FREE_GROUP = 32;
+  localparam FREE_GROUPS = TAGS / FREE_GROUP;
+  localparam [FREE_GROUPS-1:0] GROUP_ONE = {{(FREE_GROUPS - 1) {1'b0}}, 1'b1};
+
+  wire [       TAGS-1:0] free_tags = ~busy_reg;
+  wire [       TAGS-1:0] group_first;
+  wire [FREE_GROUPS-1:0] group_free;
+  wire [FREE_GROUPS-1:0] first_group = group_free & (~group_free + GROUP_ONE);
+  wire [       TAGS-1:0] free_first;
+
+  genvar group;
+  generate
+    for (group = 0; group < FREE_GROUPS; group = group + 1) begin : g_free
+      wire [FREE_GROUP-1:0] members = free_tags[group*FREE_GROUP+:FREE_GROUP];
+
+      assign group_free[group] = |members;
+      assign group_first[group*FREE_GROUP+:FREE_GROUP] = members & (~members + 1'b1);
+      assign free_first[group*FREE_GROUP+:FREE_GROUP] = first_group[group] ?
+          group_first[group*FREE_GROUP+:FREE_GROUP] : {FREE_GROUP{1'b0}};
+    end
+  endgenerate
+
+  // Class limit
+  wire intake_write = (intake_kind == `RK_PROXY_WRITE);
+  wire read_room = (read_count_reg < READ_TAGS_MAX);
   // The counts give a free tag sooner than an OR over the table
-  wire                           any_free = (busy_count_reg != ALL_TAGS);
-  wire                           allocate;
+  wire any_free = (busy_count_reg != ALL_TAGS);
+  wire allocate;
 
   assign intake_ready = any_free && (intake_write || read_room);
   assign read_free = any_free && read_room;
@@ -154,41 +177,42 @@ module rk_proxy_tags #(
   wire [TAGS-1:0] req_grant;
   wire [TAGS-1:0] wrt_grant;
   wire req_pick = req_pick_enable && (req_ready != {TAGS{1'b0}});
+  // A pick in the link_down cycle is dropped, so it releases nothing
+  wire req_pick_kept = req_pick && !link_down;
   wire wrt_pick = wrt_pick_enable && (wrt_ready != {TAGS{1'b0}});
 
-  rk_arb_rr #(
-      .N(TAGS)
+  rk_proxy_pick #(
+      .TAGS(TAGS)
   ) u_req_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(req_ready),
-      .advance(req_pick),
-      .grant  (req_grant)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (req_ready),
+      .advance    (req_pick),
+      .grant      (req_grant),
+      .grant_index(req_pick_tag)
   );
 
-  rk_arb_rr #(
-      .N(TAGS)
+  rk_proxy_pick #(
+      .TAGS(TAGS)
   ) u_wrt_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(wrt_ready),
-      .advance(wrt_pick),
-      .grant  (wrt_grant)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (wrt_ready),
+      .advance    (wrt_pick),
+      .grant      (wrt_grant),
+      .grant_index(wrt_pick_tag)
   );
 
   assign req_pick_valid = (req_ready != {TAGS{1'b0}});
-  assign req_pick_tag   = encode(req_grant);
+  assign req_pick_grant = req_grant;
   assign wrt_pick_valid = (wrt_ready != {TAGS{1'b0}});
-  assign wrt_pick_tag   = encode(wrt_grant);
 
   // Newest earlier request of the intake line
   //
   // A write holds the requests behind it until its MemWriteDone, a read or
   // claim only until it is sent, so every request of a line leaves in order
   // and nothing passes a write that is not done.
-  wire [TAGS-1:0] req_picked = req_pick ? req_grant : {TAGS{1'b0}};
-  wire [TAGS-1:0] holding = (write_reg & ~answered_reg & ~write_done_now) |
-      (~write_reg & ~sent_reg & ~req_picked);
+  wire [TAGS-1:0] holding = (write_reg & ~answered_reg & ~write_done_now) | (~write_reg & ~sent_reg);
   reg [TAGS-1:0] same_line;
 
   always @(*) begin
@@ -197,7 +221,10 @@ module rk_proxy_tags #(
     end
   end
 
-  wire intake_waits = |(same_line & holding);
+  // At most one entry is the newest of a line, so a read picked in this
+  // cycle is simply taken off at the end. That keeps the late pick out of
+  // the reduction over the table.
+  wire intake_waits = |(same_line & holding) && !(req_pick_kept && |(same_line & req_grant));
   wire [TAG_W-1:0] intake_ahead = encode(same_line);
 
   // Frees
@@ -219,7 +246,7 @@ module rk_proxy_tags #(
   always @(*) begin
     for (index = 0; index < TAGS; index = index + 1) begin
       released[index] = (write_done && (ahead_reg[index] == answer_rsp_tag)) ||
-          (req_pick && (ahead_reg[index] == req_pick_tag));
+          (req_pick_kept && (ahead_reg[index] == req_pick_tag));
     end
   end
 

@@ -1473,7 +1473,11 @@ responses, data) has a credit counter that starts at zero and counts the
 home's credit pulses, and a beat leaves from an output register only with a
 credit. Inbound snoops, responses and data land in 16-entry buffers; after
 reset we return 16 credits on each, one pulse a cycle, and then one per entry
-taken. RecallDone and DeviceFlushDone are routed to the recall path and
+taken. The data buffer keeps its beats in register-file macros and hands them
+to a two-beat flop queue, from which the client or the proxy takes them, so
+the client's ready moves only that queue's pointers and never reaches the
+macros' read enables. The queue costs a fill beat one cycle, and the credit of
+a beat still goes back when it leaves the queue. RecallDone and DeviceFlushDone are routed to the recall path and
 always taken. Inbound data of kind MEM_WRITE goes to the device-range proxy,
 and the rest to the client. Outbound responses and data come from the client
 and the proxy, one beat a cycle by round robin. ``s_fab_req`` belongs to the
@@ -1692,7 +1696,9 @@ Recall path
 ^^^^^^^^^^^
 
 A Recall takes the entry named by its ``TAG`` (the device's recall tracker,
-0 to 31). A Recall whose entry is still busy waits at the head of the SNP
+0 to 31). It first spends a cycle in an input register of the proxy, and
+answers that arrive in that cycle are counted as owed too, which only makes
+the Recall wait for them. A Recall whose entry is still busy waits at the head of the SNP
 channel, which only happens behind a recall abandoned at a device-agent reset.
 
 Every proxy answer that arrived before the Recall must reach the home first

@@ -511,11 +511,15 @@ module rk_fabric_port #(
 
   // Inbound data buffer, MEM_WRITE to the proxy and the rest to the client
   wire                   dat_in_ready_unused;
+  wire                   dat_ram_valid;
+  wire                   dat_ram_ready;
+  wire [      DAT_W-1:0] dat_ram_head;
   wire                   dat_in_valid;
   wire                   dat_in_pop;
   wire                   dat_in_write;
   wire [      DAT_W-1:0] dat_in_head;
   wire [DAT_COUNT_W-1:0] dat_in_count_unused;
+  wire [            1:0] dat_out_count_unused;
 
   rk_fifo_ram #(
       .WIDTH(DAT_W),
@@ -534,10 +538,28 @@ module rk_fabric_port #(
         s_fab_dat_dirty,
         s_fab_dat_data
       }),
+      .m_valid(dat_ram_valid),
+      .m_ready(dat_ram_ready),
+      .m_data(dat_ram_head),
+      .count(dat_in_count_unused)
+  );
+
+  // Two beats in flops behind the RAM FIFO, so the client's ready only moves
+  // their pointers. Popping the RAM FIFO directly put that ready on the read
+  // enable of every macro and on both of its output words.
+  rk_fifo #(
+      .WIDTH(DAT_W),
+      .DEPTH(2)
+  ) u_dat_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(dat_ram_valid),
+      .s_ready(dat_ram_ready),
+      .s_data (dat_ram_head),
       .m_valid(dat_in_valid),
       .m_ready(dat_in_write ? m_pwdat_ready : m_cdat_ready),
-      .m_data(dat_in_head),
-      .count(dat_in_count_unused)
+      .m_data (dat_in_head),
+      .count  (dat_out_count_unused)
   );
 
   assign dat_in_write = (m_cdat_kind == `RK_FAB_DAT_MEM_WRITE);

@@ -45,7 +45,7 @@ item                                      figure             basis
 link payload                              64 B a cycle       512-bit flit at 400 MHz
 full-line answer                          9 slots            header and eight sectors
 lines in flight for 90 % at 320 cycles    about 128          320 / 2.25 flits a line
-DAT credit loop                           64 cycles          256 slots at 4 a cycle; a credit
+DAT credit loop                           128 cycles         512 slots at 4 a cycle; a credit
                                                              comes back 61 to 63 cycles after
                                                              use at PHY delays of 24
 client-cache hit                          12 cycles          request flit in to first data
@@ -663,7 +663,8 @@ macros have no write mask, and a fixed read and write schedule between two
 banks. The staging row would also need a bypass to the reader to keep the
 two-cycle budget. With one-slot-wide 1R1W banks, reads and writes never meet,
 and each bank of a 256-entry buffer is 64 x 128 bits, two of the PDK's 64 x 64
-register files.
+register files. The 512-entry DAT buffer has banks of 128 x 128 bits, two
+128 x 64 register files each.
 
 In front of the reader sits a flop stage (8 slots for header buffers, 16 for
 data buffers). While the banks hold nothing and no read is landing, incoming
@@ -677,7 +678,8 @@ buffer     entries  stage       banks                           read side
 =========  =======  ==========  ==============================  =====================
 REQ, RSP   256      8 slots     4 x 64 x 128, register files    one header per cycle
 SNP        64       8 slots     4 x 16 x 128, flops             one header per cycle
-WRT, DAT   256      16 slots    4 x 64 x 128, register files    one beat per cycle
+WRT        256      16 slots    4 x 64 x 128, register files    one beat per cycle
+DAT        512      16 slots    4 x 128 x 128, register files   one beat per cycle
 =========  =======  ==========  ==============================  =====================
 
 A header buffer (``rk_rx_header_buffer``) offers the head of its stage. A data
@@ -699,16 +701,25 @@ in that cycle and not taken is dropped and its valid falls without a transfer.
 Credit loop
 ~~~~~~~~~~~
 
-The DAT buffer has to cover the whole credit loop at full rate, and 256
-entries last 64 cycles at four slots a cycle. In the full-line stream of the
-loopback top, with both PHY delays at 24 cycles, the receiving buffer frees a
-slot 32 to 34 cycles after the sending packer took its credit (the later
-figures for slots whose beat waits for the next flit), and the credit reaches
-the sender's ``rx_credit_return`` 29 cycles after that. Credits therefore come
-back 61 to 63 cycles after they were taken and can be used one cycle later.
-That is inside the 64 cycles, but without margin. Every cycle added to this
-path, and every cycle that the receiving unit holds a beat, costs bandwidth
-directly.
+The DAT buffer has to cover the whole credit loop at full rate. In the
+full-line stream of the loopback top, with both PHY delays at 24 cycles, the
+receiving buffer frees a slot 32 to 34 cycles after the sending packer took
+its credit (the later figures for slots whose beat waits for the next flit),
+and the credit reaches the sender's ``rx_credit_return`` 29 cycles after
+that. Credits therefore come back 61 to 63 cycles after they were taken and
+can be used one cycle later, so at four slots a cycle up to 252 entries are
+on their way at once. With 256 entries that left no margin, and a cycle more
+on the path, or a beat held a cycle longer by the receiving unit, would have
+cost bandwidth directly.
+
+The buffer therefore has 512 entries, which last 128 cycles. That covers the
+64 cycles that the specification allows for the loop at the largest PHY delay
+(twice 24 in the PHYs and 16 in the two agents) with 64 cycles to spare,
+twice the 32 it requires. ``make test-perf_stream`` samples the host's DAT
+credits during the full-line stream at PHY delays of 24, and their lowest
+value is 260 (512 less 252 in flight, 65 cycles of margin). The banks stay
+one slot wide, each now 128 deep, and map to two 128 by 64 register files
+each, the same eight macros per buffer as the 64-deep banks took.
 
 Checkers
 ~~~~~~~~
@@ -2726,7 +2737,7 @@ parameter                default  range and reason
 ``WRT_RX_DEPTH``         256
 ``SNP_RX_DEPTH``         64
 ``RSP_RX_DEPTH``         256
-``DAT_RX_DEPTH``         256
+``DAT_RX_DEPTH``         512      power of two, since the bank pointers wrap
 ``FILTER_ENTRIES``       8,192    remote filter entries
 ``HOST_TRACKERS``        128      host-request handler trackers
 ``HOST_WRITE_TRACKERS``  16

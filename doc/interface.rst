@@ -442,7 +442,7 @@ WRT      WriteSectors; MemWrite                                  slot           
 SNP      Recall                                                  header             64
 RSP      MemClaimDone, MemWriteDone, MemError; ReadError,        header             256
          WriteDone, RecallAck, DeviceFlushDone
-DAT      MemReadData; ReadData                                   slot               256
+DAT      MemReadData; ReadData                                   slot               512
 =======  ======================================================  =================  ========
 
 Write packets (WRT) travel apart from answer data (DAT) because a write may
@@ -457,10 +457,16 @@ data packet one entry per slot, header included (a full line takes nine). A
 sender starts a packet only when it has credits for all of its slots. Each credit-return field returns up to 15
 entries; larger releases spread over later flits. When credits are to be
 returned and no packet is waiting, a credit-only sequenced flit is sent. The
-buffers cover the credit loop at full rate: at four slots per cycle, 256
-entries last 64 cycles, which covers twice the largest PHY delay (48 cycles)
-plus 16 cycles of link pipeline in the two agents. The SNP buffer is smaller
-because at most 32 recalls are outstanding.
+SNP buffer is smaller because at most 32 recalls are outstanding.
+
+A credit spends one loop away from its sender: twice the PHY delay plus up to
+16 cycles of link pipeline in the two agents, so 64 cycles at the largest PHY
+delay. At four slots per cycle that loop holds 256 entries, which the other
+buffers of 256 entries cover exactly. DAT carries the read answers that target
+(a) streams, so its buffer must cover the loop at the largest PHY delay with
+at least 32 cycles (128 entries) to spare. Its 512 entries last 128 cycles
+and leave 64. In a full-line read stream at PHY delays of 24 cycles, the
+sender of DAT packets must therefore never hold fewer than 128 DAT credits.
 
 Bring-up and link down
 ~~~~~~~~~~~~~~~~~~~~~~

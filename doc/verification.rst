@@ -311,7 +311,9 @@ group               test                                   checks
                                                            on DDR (latency 400), and new reads reuse the
                                                            tags at once: the orphaned trackers send
                                                            nothing, so no stale ReadData arrives
-``perf_stream``     ``full_line_stream``                   target (a), full-line read streaming
+``perf_stream``     ``full_line_stream``                   target (a), full-line read streaming at the
+                                                           largest PHY delay, and the DAT credit margin
+``perf_short_phy``  ``full_line_stream_short_phy``         target (a) at PHY delays of 6 cycles
 ``perf_pack``       ``packed_efficiency``                  target (b), packed data efficiency for n =
                                                            16 to 128
 ``perf_hit``        ``host_hit_latency``                   target (c), client-cache hit latency at the
@@ -451,7 +453,12 @@ and then raises the DDR latency by the difference to 320 cycles. A second
 measurement must give 320 cycles within two. A stream of full-line reads to
 distinct lines then runs, and the device-bound link must carry a non-empty
 flit in at least 90% of the cycles between the 250th read and the 250th from
-last.
+last. In the same window the host's DAT credit count is sampled every cycle,
+and its lowest value must be at least the 128 entries of margin that the
+specification requires at the largest PHY delay (Channels and credits).
+``perf_short_phy`` runs the same stream with both PHY delays at 6 cycles, the
+loopback's default, and the DDR latency raised to keep the round trip at 320
+cycles, and must meet the same 90%.
 
 ``perf_pack`` streams reads of n bytes (granule 16 bytes) for each n. The
 packed efficiency is the data slots divided by the data, header and in-packet

@@ -93,3 +93,12 @@ perf_filter_FILES  := $(TOP_FILTER64_FILES)
 perf_filter_MODULE := test_perf_filter
 perf_filter_DIR    := dv/top
 perf_filter_SEED   := 26
+
+# Target (a) again at a short PHY delay, the DDR latency making up the round trip
+TEST_GROUPS += perf_short_phy
+
+perf_short_phy_TOP    := tb_loopback
+perf_short_phy_FILES  := $(TOP_FILES)
+perf_short_phy_MODULE := test_perf_short_phy
+perf_short_phy_DIR    := dv/top
+perf_short_phy_SEED   := 15

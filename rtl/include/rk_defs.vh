@@ -126,7 +126,8 @@
 `define RK_RX_DEPTH_WRT 256
 `define RK_RX_DEPTH_SNP 64
 `define RK_RX_DEPTH_RSP 256
-`define RK_RX_DEPTH_DAT 256
+// DAT covers its credit loop at the largest PHY delay with half to spare
+`define RK_RX_DEPTH_DAT 512
 `define RK_REPLAY_DEPTH 192
 `define RK_REPLAY_TIMEOUT 256
 `define RK_PHY_MAX_DELAY 24

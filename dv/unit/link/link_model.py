@@ -8,7 +8,7 @@ REQ, WRT, SNP, RSP, DAT = range(5)
 CHANNELS = ("req", "wrt", "snp", "rsp", "dat")
 DATA_CHANNELS = (WRT, DAT)
 HEADER_CHANNELS = (REQ, SNP, RSP)
-BUFFER_ENTRIES = (256, 256, 64, 256, 256)
+BUFFER_ENTRIES = (256, 256, 64, 256, 512)
 
 # Slot kinds
 KIND_EMPTY = 0

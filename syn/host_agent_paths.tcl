@@ -1,7 +1,8 @@
 # Extra timing report of the host agent's synthesis (tools/synth.tcl extra=),
 # before repair: the worst path from the client's write intake, into it, and
-# into the client pipeline's issue register and stage 1, one line an
-# endpoint, into $out/extra_paths.txt for syn/synth_report.py.
+# into the client pipeline's issue register and stage 1, and the worst path
+# into each unit outside the client and out of the fabric port and the proxy,
+# one line an endpoint, into $out/extra_paths.txt for syn/synth_report.py.
 set index 0
 set parts {}
 foreach {label arguments} {
@@ -9,6 +10,12 @@ foreach {label arguments} {
   "into the write intake" {-to {u_client.u_write_intake.*}}
   "into the issue register" {-to {u_client.u_pipe.i_line_reg*}}
   "into stage 1's line" {-to {u_client.u_pipe.s1_line_reg*}}
+  "into the fabric port" {-to {u_fabric_port.*}}
+  "into the proxy" {-to {u_proxy.*}}
+  "into the link port" {-to {u_link_port.*}}
+  "into the registers" {-to {u_regs.*}}
+  "from the fabric port" {-from {u_fabric_port.*}}
+  "from the proxy" {-from {u_proxy.*}}
 } {
   incr index
   report_checks {*}$arguments -path_count 1 -format end -digits 1 > $out/extra_$index.txt

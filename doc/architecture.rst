@@ -1683,7 +1683,8 @@ MemReadData beats are written to the answer RAM, one line per tag, and a
 complete answer puts its tag in a 128-entry delivery queue, which is read out
 as two MEM_READ beats. Both queues deliver in arrival order, which the recall
 path depends on. Anything that fails the check is dropped and raises
-``evt_protocol_error``.
+``evt_protocol_error``. When a MemReadData completes in the same cycle as a
+MemError for the same tag, the MemReadData is kept and the MemError fails.
 
 Towards the home one output register serves DevFlushReq first, then
 MemWrAccept and the answer queue by turns. The fabric port shares its

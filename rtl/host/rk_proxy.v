@@ -501,6 +501,7 @@ module rk_proxy #(
   wire dat_delivered;
   wire dat_protocol_error;
   wire dat_ready_unused;
+  wire dat_whole;
 
   rk_proxy_deliver #(
       .TAGS(TAGS)
@@ -533,6 +534,7 @@ module rk_proxy #(
       .m_pdat_sectors    (m_pdat_sectors),
       .m_pdat_dirty      (m_pdat_dirty),
       .m_pdat_data       (m_pdat_data),
+      .whole             (dat_whole),
       .taken             (dat_taken),
       .delivered         (dat_delivered),
       .evt_protocol_error(dat_protocol_error)
@@ -572,8 +574,16 @@ module rk_proxy #(
   end
 
   wire rsp_take = rsp_in_valid_reg;
+
+  // A MemReadData that completes for the same tag in this cycle is the
+  // tag's answer, and a MemError is then a protocol error. The DAT side is
+  // checked from its input register alone, since a good MemError means the
+  // tag table checks of the MemReadData pass too.
+  wire rsp_dat_same_tag = dat_whole && (dat_in_header_reg[`RK_HDR_TAG] == rsp_full_tag) &&
+      (rsp_kind == `RK_PROXY_READ);
   wire rsp_good = rsp_take && rsp_known && (rsp_full_tag[`RK_TAG_W-1:TAG_W] == 0) &&
-      tag_busy[rsp_tag] && tag_sent[rsp_tag] && !tag_answered[rsp_tag] && (rsp_tag_kind == rsp_kind);
+      tag_busy[rsp_tag] && tag_sent[rsp_tag] && !tag_answered[rsp_tag] &&
+      (rsp_tag_kind == rsp_kind) && !rsp_dat_same_tag;
 
   wire unused_rsp_fields = &{1'b0, rsp_in_header_reg[`RK_HDR_ZERO_HIGH],
                              rsp_in_header_reg[`RK_HDR_LINE], rsp_in_header_reg[`RK_HDR_PARTIAL],

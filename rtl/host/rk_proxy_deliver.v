@@ -44,6 +44,9 @@ module rk_proxy_deliver #(
     output wire [`RK_FAB_HALF_SECTORS-1:0] m_pdat_dirty,
     output wire [      `RK_FAB_DATA_W-1:0] m_pdat_data,
 
+    // A last beat that completes an answer if its tag checks out
+    output wire whole,
+
     // Counts for the recall path and the device flush
     output wire taken,
     output wire delivered,
@@ -91,6 +94,9 @@ module rk_proxy_deliver #(
   end
 
   wire answer_good = packet_done && beat_good && second_beat_reg && first_good_reg;
+
+  assign whole = s_dat_valid && s_dat_last && beat_opcode_ok && !beat_tag_high &&
+      (s_dat_count == `RK_SLOT_COUNT_W'd4) && second_beat_reg && first_good_reg;
 
   assign answer_valid = answer_good;
   assign answer_tag = beat_tag;

@@ -45,7 +45,7 @@ item                                      figure             basis
 link payload                              64 B a cycle       512-bit flit at 400 MHz
 full-line answer                          9 slots            header and eight sectors
 lines in flight for 90 % at 320 cycles    about 128          320 / 2.25 flits a line
-DAT credit loop                           64 cycles          256 slots at 4 a cycle; a credit
+DAT credit loop                           128 cycles         512 slots at 4 a cycle; a credit
                                                              comes back 61 to 63 cycles after
                                                              use at PHY delays of 24
 client-cache hit                          12 cycles          request flit in to first data
@@ -664,7 +664,8 @@ macros have no write mask, and a fixed read and write schedule between two
 banks. The staging row would also need a bypass to the reader to keep the
 two-cycle budget. With one-slot-wide 1R1W banks, reads and writes never meet,
 and each bank of a 256-entry buffer is 64 x 128 bits, two of the PDK's 64 x 64
-register files.
+register files. The 512-entry DAT buffer has banks of 128 x 128 bits, two
+128 x 64 register files each.
 
 In front of the reader sits a flop stage (8 slots for header buffers, 16 for
 data buffers). While the banks hold nothing and no read is landing, incoming
@@ -678,7 +679,8 @@ buffer     entries  stage       banks                           read side
 =========  =======  ==========  ==============================  =====================
 REQ, RSP   256      8 slots     4 x 64 x 128, register files    one header per cycle
 SNP        64       8 slots     4 x 16 x 128, flops             one header per cycle
-WRT, DAT   256      16 slots    4 x 64 x 128, register files    one beat per cycle
+WRT        256      16 slots    4 x 64 x 128, register files    one beat per cycle
+DAT        512      16 slots    4 x 128 x 128, register files   one beat per cycle
 =========  =======  ==========  ==============================  =====================
 
 A header buffer (``rk_rx_header_buffer``) offers the head of its stage. A data
@@ -700,16 +702,25 @@ in that cycle and not taken is dropped and its valid falls without a transfer.
 Credit loop
 ~~~~~~~~~~~
 
-The DAT buffer has to cover the whole credit loop at full rate, and 256
-entries last 64 cycles at four slots a cycle. In the full-line stream of the
-loopback top, with both PHY delays at 24 cycles, the receiving buffer frees a
-slot 32 to 34 cycles after the sending packer took its credit (the later
-figures for slots whose beat waits for the next flit), and the credit reaches
-the sender's ``rx_credit_return`` 29 cycles after that. Credits therefore come
-back 61 to 63 cycles after they were taken and can be used one cycle later.
-That is inside the 64 cycles, but without margin. Every cycle added to this
-path, and every cycle that the receiving unit holds a beat, costs bandwidth
-directly.
+The DAT buffer has to cover the whole credit loop at full rate. In the
+full-line stream of the loopback top, with both PHY delays at 24 cycles, the
+receiving buffer frees a slot 32 to 34 cycles after the sending packer took
+its credit (the later figures for slots whose beat waits for the next flit),
+and the credit reaches the sender's ``rx_credit_return`` 29 cycles after
+that. Credits therefore come back 61 to 63 cycles after they were taken and
+can be used one cycle later, so at four slots a cycle up to 252 entries are
+on their way at once. With 256 entries that left no margin, and a cycle more
+on the path, or a beat held a cycle longer by the receiving unit, would have
+cost bandwidth directly.
+
+The buffer therefore has 512 entries, which last 128 cycles. That covers the
+64 cycles that the specification allows for the loop at the largest PHY delay
+(twice 24 in the PHYs and 16 in the two agents) with 64 cycles to spare,
+twice the 32 it requires. ``make test-perf_stream`` samples the host's DAT
+credits during the full-line stream at PHY delays of 24, and their lowest
+value is 260 (512 less 252 in flight, 65 cycles of margin). The banks stay
+one slot wide, each now 128 deep, and map to two 128 by 64 register files
+each, the same eight macros per buffer as the 64-deep banks took.
 
 Checkers
 ~~~~~~~~
@@ -1515,7 +1526,11 @@ responses, data) has a credit counter that starts at zero and counts the
 home's credit pulses, and a beat leaves from an output register only with a
 credit. Inbound snoops, responses and data land in 16-entry buffers; after
 reset we return 16 credits on each, one pulse a cycle, and then one per entry
-taken. RecallDone and DeviceFlushDone are routed to the recall path and
+taken. The data buffer keeps its beats in register-file macros and hands them
+to a two-beat flop queue, from which the client or the proxy takes them, so
+the client's ready moves only that queue's pointers and never reaches the
+macros' read enables. The queue costs a fill beat one cycle, and the credit of
+a beat still goes back when it leaves the queue. RecallDone and DeviceFlushDone are routed to the recall path and
 always taken. Inbound data of kind MEM_WRITE goes to the device-range proxy,
 and the rest to the client. Outbound responses and data come from the client
 and the proxy, one beat a cycle by round robin. ``s_fab_req`` belongs to the
@@ -1614,10 +1629,13 @@ know which proxy answers and writes are still on their way.
 module                   contents
 =======================  =============================================================
 ``rk_proxy``             home request buffer (16, credits on ``s_fab_req``), intake,
-                         MEM_WRITE data intake, RSP answer intake, the queues and the
-                         output register towards the home
+                         MEM_WRITE data intake, the RSP and DAT input registers, RSP
+                         answer intake, the queues and the output register towards
+                         the home
 ``rk_proxy_tags``        tag table in flops, free-tag pick, line compare, the two
                          round-robin pickers for REQ and WRT
+``rk_proxy_pick``        one such picker, a round robin in each group of 32 tags and
+                         one among the groups
 ``rk_proxy_send``        MemRead and MemClaim header register; write data RAMs and
                          the MemWrite packer
 ``rk_proxy_deliver``     MemReadData intake, answer RAM and MEM_READ beats
@@ -1670,10 +1688,17 @@ Sending
 ^^^^^^^
 
 The REQ sender picks a sendable read or claim by round robin and loads the
-header register, one a cycle. The WRT sender picks a sendable write, reads its
-two halves from the write data RAMs in that cycle, packs the sectors of its
-mask in ascending order in the next, and offers one or two data beats of up
-to four slots. A write is sendable only after its MemWrAccept has gone to the
+header register, one a cycle. Both pickers work in two levels, a round robin
+within each group of 32 tags and one among the groups with a sendable tag,
+because a single round robin over 128 tags puts two 128-bit carry chains in
+series. The WRT sender picks a sendable write into a
+pick register, reads its two halves from the write data RAMs in the next
+cycle, packs the sectors of its mask in ascending order in the one after, and
+offers one or two data beats of up to four slots. The pick register holds a
+copy of the tag for each RAM, so the pick over 128 tags is not followed by the
+address fan-out to every tile in the same cycle. The write is marked sent when
+it is picked, so it cannot be picked twice, and a ``link_down`` empties the
+pick register with the rest of the sender. A write is sendable only after its MemWrAccept has gone to the
 fabric port, so MemWrRetired can never overtake it. Nothing is offered while
 the link is down, and ``link_down`` empties both senders.
 
@@ -1686,10 +1711,20 @@ data and the halves still missing. Beats first enter a two-entry buffer in
 the proxy, so the lookup is not on the path that pops the fabric port's data
 buffer. A beat whose MemWr has not been taken yet waits there, and the beats
 behind it, the client's fills among them, wait in the fabric port for a few
-cycles at most. When the last half is in, MemWrAccept is queued.
+cycles at most. When the last half is in, MemWrAccept is queued, and the tag
+table marks the data ready one cycle later. The write cannot be picked before
+its MemWrAccept has gone to the fabric port anyway, so that cycle costs
+nothing.
 
 Answers
 ^^^^^^^
+
+RSP and DAT beats from the link port first enter an input register each, and
+are checked in the next cycle. A beat in these registers is still counted as
+the link's by the recall path, which sees it taken only when it leaves them,
+and a ``link_down`` drops it together with the link's receive buffers. The
+registers cost every answer a cycle and change no order, since each channel
+passes its own register in arrival order.
 
 MemClaimDone, MemWriteDone and MemError are checked against the tag table
 (busy, sent, not answered, matching kind) and go into a 128-entry answer queue.
@@ -1697,7 +1732,8 @@ MemReadData beats are written to the answer RAM, one line per tag, and a
 complete answer puts its tag in a 128-entry delivery queue, which is read out
 as two MEM_READ beats. Both queues deliver in arrival order, which the recall
 path depends on. Anything that fails the check is dropped and raises
-``evt_protocol_error``.
+``evt_protocol_error``. When a MemReadData completes in the same cycle as a
+MemError for the same tag, the MemReadData is kept and the MemError fails.
 
 Towards the home one output register serves DevFlushReq first, then
 MemWrAccept and the answer queue by turns. The fabric port shares its
@@ -1721,7 +1757,9 @@ Recall path
 ^^^^^^^^^^^
 
 A Recall takes the entry named by its ``TAG`` (the device's recall tracker,
-0 to 31). A Recall whose entry is still busy waits at the head of the SNP
+0 to 31). It first spends a cycle in an input register of the proxy, and
+answers that arrive in that cycle are counted as owed too, which only makes
+the Recall wait for them. A Recall whose entry is still busy waits at the head of the SNP
 channel, which only happens behind a recall abandoned at a device-agent reset.
 
 Every proxy answer that arrived before the Recall must reach the home first
@@ -2749,7 +2787,7 @@ parameter                default  range and reason
 ``WRT_RX_DEPTH``         256
 ``SNP_RX_DEPTH``         64
 ``RSP_RX_DEPTH``         256
-``DAT_RX_DEPTH``         256
+``DAT_RX_DEPTH``         512      power of two, since the bank pointers wrap
 ``FILTER_ENTRIES``       8,192    remote filter entries
 ``HOST_TRACKERS``        128      host-request handler trackers
 ``HOST_WRITE_TRACKERS``  16

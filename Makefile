@@ -4,7 +4,10 @@
 SHELL := /bin/bash
 PYTHON ?= python3
 BUILD := build
-SIM_WALL_SECONDS ?= 300
+# A hang ends at the testbench's cycle watchdog. The wall-clock limit only stops a
+# simulator that no longer advances, and is long enough for the slowest
+# loopback group on a fully loaded machine.
+SIM_WALL_SECONDS ?= 900
 
 MACRO_MODELS := $(sort $(wildcard dv/macros/*.v))
 MACRO_NAMES := $(basename $(notdir $(wildcard dv/macros/fake*.v)))

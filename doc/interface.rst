@@ -173,16 +173,16 @@ filter became trusted.
 
 ``s_lookup_ready`` is low in a cycle that the filter pipeline gives to a
 recall completion, a host request, a victim pick or a drain step, in the
-write-back cycle of an operation that changed its set, and while a RecallAck
-waits to enter the pipeline. Otherwise lookups are taken one a cycle. A host
-request that sets a presence bit or inserts a region therefore takes two
+cycle before the write-back of an operation that changed its set, and while
+a RecallAck waits to enter the pipeline. Otherwise lookups are taken one a
+cycle. A host request that sets a presence bit or inserts a region therefore takes two
 cycles from lookups and one that changes nothing takes one. At one inserting
 host request every ten cycles, for example, lookups still run at 0.8 a cycle.
 Under host requests offered in every cycle lookups stall for as long as the
 stream lasts (an inserting stream runs at one request every two cycles), but
 each host request also needs a GDDR access and an invalidation
 acknowledgement, so a stream beyond a few per ten cycles is not expected in
-practice. A drain takes one cycle in four from lookups while it runs, and
+practice. A drain takes one cycle in five from lookups while it runs, and
 one more for each recall it starts. After a device-agent reset the filter
 clears its sets, one a cycle (1,024 cycles at the shipped size). Lookups are
 taken during the clear and answer host-held, and host requests wait until it

@@ -3,17 +3,19 @@
 // We pick the one macro shape whose tiling of WIDTH x DEPTH has the smallest
 // footprint, and tile it in width and depth. A macro's read port is undefined
 // in a cycle without a read, so the last read is held in hold_reg to keep the
-// wrapper's contract that read data holds until the next read.
+// wrapper's contract that read data holds until the next read. The macros are
+// shared out in order among the COPIES copies of en, we and addr.
 module rk_ram_sp_tiles #(
-    parameter WIDTH = 128,
-    parameter DEPTH = 256
+    parameter WIDTH  = 128,
+    parameter DEPTH  = 256,
+    parameter COPIES = 1
 ) (
-    input  wire                     clk,
-    input  wire                     en,
-    input  wire                     we,
-    input  wire [$clog2(DEPTH)-1:0] addr,
-    input  wire [        WIDTH-1:0] wdata,
-    output wire [        WIDTH-1:0] rdata
+    input  wire                            clk,
+    input  wire [              COPIES-1:0] en,
+    input  wire [              COPIES-1:0] we,
+    input  wire [COPIES*$clog2(DEPTH)-1:0] addr,
+    input  wire [               WIDTH-1:0] wdata,
+    output wire [               WIDTH-1:0] rdata
 );
 
   // Macro shapes
@@ -87,45 +89,49 @@ module rk_ram_sp_tiles #(
   localparam PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
   localparam ROW_SLOTS = 1 << ROW_WIDTH;
 
-  reg  [       FULL_ADDR_WIDTH-1:0] full_addr;
-  reg  [          PADDED_WIDTH-1:0] padded_wdata;
-  wire [             ROW_WIDTH-1:0] row;
-  wire [      MACRO_ADDR_WIDTH-1:0] macro_addr;
-  wire [ROW_SLOTS*PADDED_WIDTH-1:0] tile_rdata;
-  wire [                 WIDTH-1:0] selected_rdata;
-  reg                               read_reg;
-  reg  [             ROW_WIDTH-1:0] read_row_reg;
-  reg  [                 WIDTH-1:0] hold_reg;
+  localparam MACROS = ROWS * COLUMNS;
+
+  reg  [COPIES*FULL_ADDR_WIDTH-1:0] full_addr;
+  reg  [            PADDED_WIDTH-1:0] padded_wdata;
+  wire [               ROW_WIDTH-1:0] read_row;
+  wire [  ROW_SLOTS*PADDED_WIDTH-1:0] tile_rdata;
+  wire [                   WIDTH-1:0] selected_rdata;
+  reg                                 read_reg;
+  reg  [               ROW_WIDTH-1:0] read_row_reg;
+  reg  [                   WIDTH-1:0] hold_reg;
+  integer                             copy;
 
   always @(*) begin
-    full_addr = {FULL_ADDR_WIDTH{1'b0}};
-    full_addr[ADDR_WIDTH-1:0] = addr;
+    full_addr = {COPIES * FULL_ADDR_WIDTH{1'b0}};
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin
+      full_addr[copy*FULL_ADDR_WIDTH+:ADDR_WIDTH] = addr[copy*ADDR_WIDTH+:ADDR_WIDTH];
+    end
     padded_wdata = {PADDED_WIDTH{1'b0}};
     padded_wdata[WIDTH-1:0] = wdata;
   end
 
-  assign row = full_addr[FULL_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
-  assign macro_addr = full_addr[MACRO_ADDR_WIDTH-1:0];
+  assign read_row = full_addr[FULL_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
 
   genvar row_index;
   genvar column_index;
   generate
     for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_row
-      wire row_select;
-
-      assign row_select = (row == row_index);
-
       for (
           column_index = 0; column_index < COLUMNS; column_index = column_index + 1
       ) begin : g_column
+        localparam COPY = ((row_index * COLUMNS + column_index) * COPIES) / MACROS;
+
+        wire [FULL_ADDR_WIDTH-1:0] copy_addr = full_addr[COPY*FULL_ADDR_WIDTH+:FULL_ADDR_WIDTH];
+        wire                       row_select = copy_addr[FULL_ADDR_WIDTH-1:MACRO_ADDR_WIDTH] == row_index;
+
         rk_ram_sp_macro #(
             .WIDTH(MACRO_WIDTH),
             .DEPTH(MACRO_DEPTH)
         ) u_macro (
             .clk  (clk),
-            .en   (en && row_select),
-            .we   (we),
-            .addr (macro_addr),
+            .en   (en[COPY] && row_select),
+            .we   (we[COPY]),
+            .addr (copy_addr[MACRO_ADDR_WIDTH-1:0]),
             .wdata(padded_wdata[column_index*MACRO_WIDTH+:MACRO_WIDTH]),
             .rdata(tile_rdata[(row_index*COLUMNS+column_index)*MACRO_WIDTH+:MACRO_WIDTH])
         );
@@ -138,13 +144,13 @@ module rk_ram_sp_tiles #(
     end
   endgenerate
 
-  // Read data hold
+  // Read data hold, by the first copy
   assign selected_rdata = tile_rdata[read_row_reg*PADDED_WIDTH+:WIDTH];
 
   always @(posedge clk) begin
-    read_reg <= en && !we;
-    if (en && !we) begin
-      read_row_reg <= row;
+    read_reg <= en[0] && !we[0];
+    if (en[0] && !we[0]) begin
+      read_row_reg <= read_row;
     end
     if (read_reg) begin
       hold_reg <= selected_rdata;
@@ -152,5 +158,8 @@ module rk_ram_sp_tiles #(
   end
 
   assign rdata = read_reg ? selected_rdata : hold_reg;
+
+  // Copies past the number of macros drive nothing
+  wire unused_ok = &{1'b0, en, we, full_addr};
 
 endmodule

@@ -332,7 +332,9 @@ class FilterModel:
     def drain_done(self):
         if self.drain is None:
             raise FilterError("m_drain_done with no drain running")
-        left = sorted(region for region in self.regions if self.drain.first <= region < self.drain.limit)
+        # A region inserted while the drain runs may stay, if the walk had passed its set
+        left = sorted(region for region, entry in self.regions.items()
+                      if self.drain.first <= region < self.drain.limit and entry.inserted <= self.drain.accepted)
         if left:
             raise FilterError(f"m_drain_done while regions {', '.join(f'{r:#x}' for r in left[:6])} of "
                               f"[{self.drain.first:#x}, {self.drain.limit:#x}) still have entries")

@@ -2060,7 +2060,7 @@ the entry count and connects the parts below.
 =======================  ==========================================================
 module                   contents
 =======================  ==========================================================
-``rk_filter_pipe``       issue, the set RAM, the four-stage pipeline, pseudo-LRU
+``rk_filter_pipe``       issue, the set RAM, the five-stage pipeline, pseudo-LRU
                          and victim-queue flags per set, the victim queue
 ``rk_recall_table``      the 32 recall trackers, the answer count, Recall output
                          and RecallAck intake
@@ -2084,7 +2084,9 @@ state              41:40           0 invalid, 1 valid, 2 recalling
 =================  ==============  ================================================
 
 At full size a row is 336 bits and the RAM is one ``rk_ram_sp`` of 1,024 rows,
-which synthesis builds from 44 macros. The 64-entry loopback size has 8 sets
+which synthesis builds from 44 macros. Its enable, write enable and address
+come from eight copies of the port registers (one per 128 sets), and each
+copy drives five or six macros. The 64-entry loopback size has 8 sets
 with 39-bit tags. Per set we also keep, in flops, seven tree pseudo-LRU bits
 and two flags of the victim queue (queued, and starved: a request parked on
 the full set since its last recall completed). After reset the pipeline
@@ -2096,47 +2098,56 @@ when DeviceFlushDone came earlier.
 Pipeline
 ~~~~~~~~
 
-Every operation passes the same four stages. One operation enters per cycle,
+Every operation passes the same five stages. One operation enters per cycle,
 picked in this order: a recall completion, a host operation, a victim pick, a
 drain step, a lookup.
 
 =====  =====================================================================
 stage  work
 =====  =====================================================================
-0      pick the operation and read its set from the RAM
+pick   pick the operation and load the RAM port registers with its set
+0      read the set from the RAM
 1      register the row, compare it with the drain range, and compare the set
-       with the two operations ahead
+       with the three operations ahead
 2      decide: take the newest row, compare the eight tags, choose the action,
        update pseudo-LRU and the set flags, claim a recall tracker
-3      write the row back if it changed, and drive the results on
-       ``m_hop``, ``m_lookup``, ``m_wake`` and ``m_snap``
+3      hold the new row, and drive the results on ``m_hop``, ``m_lookup``,
+       ``m_wake`` and ``m_snap``
+4      write the row back if it changed
 =====  =====================================================================
 
-The RAM has a single port. A write-back takes the port for its cycle, and no
-operation enters in that cycle. Lookups, completions that find nothing to
-change, and host operations whose presence bit is already set do not write.
-Results therefore leave three cycles after an operation is taken, in the
-order operations were taken. Wakes leave from the same stage, and a wake
-therefore always follows the PARKED results that it releases. A request that parks
-after a wake of its set was decided after that completion, and the set then
-has a recall under way or queued that will wake it again.
+The RAM has a single port, and only registers drive it: the pick loads the
+port registers for the next cycle. A write-back takes the port for its cycle,
+so nothing is picked in the cycle before it, when the operation sits in
+stage 3. Lookups, completions that find nothing to change, and host
+operations whose presence bit is already set do not write. Results therefore
+leave four cycles after an operation is taken, in the order operations were
+taken. Wakes leave from the same stage, and a wake therefore always follows
+the PARKED results that it releases. A request that parks after a wake of its
+set was decided after that completion, and the set then has a recall under
+way or queued that will wake it again.
 
-An operation reads its row in stage 0, but two older operations may still
-change that set: the one in write-back while it decides, and the one that
-wrote back in the cycle before. Anything older had written back before the
-read, because no read shares a cycle with a write-back. At decide the row is
-taken from stage 3 when that operation changed the same set, else from a
-register holding the previous cycle's write-back when it was of the same
-set, else from the RAM. The set compares for both are done in stage 1, so
-decide only sees two select bits. Our depth is the protocol model's (read,
-data, decide, write-back), so its rule maps one to one: stage 3 is the
-model's write-back stage and the register is its previous write-back.
+The write-back waits a cycle in stage 3 because the pick must know whether
+the next cycle's port is free. Were the write in the cycle after decide, the
+pick would wait for the decision and the whole decide logic would sit in
+front of the 44 macros.
 
-For example, take a MemRead H of a new region R and lookups L1 and L2 of its
-line, entering in cycles 1, 2 and 3. H decides in cycle 3 and writes back in
-cycle 4, so nothing enters in cycle 4. L1 decides in cycle 4 with H's row from
-stage 3. L2 read the set in cycle 3, before H's write, and decides in cycle 5
-with H's row from the previous write-back. Both answer host-held.
+An operation reads its row in stage 0, but three older operations may still
+change that set: the one in stage 3 while it decides, the one writing back,
+and the one that wrote back in the cycle before. Anything older had written
+back before the read, because no read shares a cycle with a write-back. At
+decide the row is taken from the newest of these that changed the same set,
+else from the RAM. The set compares are done in stage 1, so decide only sees
+three select bits. Our depth is the protocol model's (read, data, decide,
+decided, write-back), so its rule maps one to one: stages 3 and 4 are the
+model's last two stages and the register is its previous write-back.
+
+For example, take a MemRead H of a new region R and lookups L1, L2 and L3 of
+its line, reading the set in cycles 1, 2, 3 and 4. H decides in cycle 3,
+waits in stage 3 in cycle 4 and writes back in cycle 5, so nothing reads in
+cycle 5. L1 decides in cycle 4 with H's row from stage 3 and L2 in cycle 5
+with the row being written. L3 read the set before the write and decides in
+cycle 6 with the previous write-back. All three answer host-held.
 
 Pseudo-LRU bits, the queued and starved flags and the tracker claim are read
 and written only at decide and need no bypass. Trust is sampled when an
@@ -2262,7 +2273,7 @@ checker                         rules
 ==============================  ================================================
 ``rk_filter_checker``           handshakes of lookups, host operations, drains
                                 and Recall; no ready in reset; every lookup and
-                                host operation answered three cycles after it was
+                                host operation answered four cycles after it was
                                 taken, in order; lookups held while untrusted;
                                 MemWrite never parked, an insert never
                                 UNCOVERED; counts within their sizes; a protocol

@@ -179,35 +179,37 @@ module rk_filter_pipe_formal #(
 
   assign checking = started_reg && rst_n;
 
-  // Lookup and host operation answers, three cycles after they are taken
-  logic [                   2:0] lookup_taken_reg;
-  logic [   `RK_LOOKUP_ID_W-1:0] lookup_id_reg    [3];
-  logic [                   2:0] hop_taken_reg;
-  logic [`RK_HOST_TRACKER_W-1:0] hop_tracker_reg  [3];
+  // Lookup and host operation answers, four cycles after they are taken
+  logic [                   3:0] lookup_taken_reg;
+  logic [   `RK_LOOKUP_ID_W-1:0] lookup_id_reg    [4];
+  logic [                   3:0] hop_taken_reg;
+  logic [`RK_HOST_TRACKER_W-1:0] hop_tracker_reg  [4];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lookup_taken_reg <= '0;
       hop_taken_reg    <= '0;
     end else begin
-      lookup_taken_reg <= {lookup_taken_reg[1:0], s_lookup_valid && s_lookup_ready};
-      hop_taken_reg    <= {hop_taken_reg[1:0], s_hop_valid && s_hop_ready};
+      lookup_taken_reg <= {lookup_taken_reg[2:0], s_lookup_valid && s_lookup_ready};
+      hop_taken_reg    <= {hop_taken_reg[2:0], s_hop_valid && s_hop_ready};
     end
     lookup_id_reg[0]   <= s_lookup_id;
     lookup_id_reg[1]   <= lookup_id_reg[0];
     lookup_id_reg[2]   <= lookup_id_reg[1];
+    lookup_id_reg[3]   <= lookup_id_reg[2];
     hop_tracker_reg[0] <= s_hop_tracker;
     hop_tracker_reg[1] <= hop_tracker_reg[0];
     hop_tracker_reg[2] <= hop_tracker_reg[1];
+    hop_tracker_reg[3] <= hop_tracker_reg[2];
   end
 
 `ifdef ORDER
   always_comb begin
     if (checking) begin
-      lookup_answered : assert (m_lookup_valid == lookup_taken_reg[2]);
-      lookup_in_order : assert (!m_lookup_valid || m_lookup_id == lookup_id_reg[2]);
-      hop_answered : assert (m_hop_valid == hop_taken_reg[2]);
-      hop_in_order : assert (!m_hop_valid || m_hop_tracker == hop_tracker_reg[2]);
+      lookup_answered : assert (m_lookup_valid == lookup_taken_reg[3]);
+      lookup_in_order : assert (!m_lookup_valid || m_lookup_id == lookup_id_reg[3]);
+      hop_answered : assert (m_hop_valid == hop_taken_reg[3]);
+      hop_in_order : assert (!m_hop_valid || m_hop_tracker == hop_tracker_reg[3]);
     end
   end
 `endif
@@ -301,12 +303,20 @@ module rk_filter_pipe_formal #(
   end
 
   // Set RAM state of the watched set: cleared after reset, then the shadow
-  // unless a write-back of the set is under way
+  // unless a write-back of the set is decided or on the port. A clear is on
+  // the port one cycle after its set was counted.
+  logic clearing_watched;
   logic cleared;
+  logic decided_watched;
+  logic writing_watched;
   logic write_back_watched;
 
-  assign cleared = !u_pipe.init_reg || watched_set < u_pipe.init_set_reg;
-  assign write_back_watched = u_pipe.s3_modifies_reg && u_pipe.s3_set_reg == watched_set;
+  assign clearing_watched = u_pipe.g_port[0].we_reg && !u_pipe.port_write_reg &&
+      u_pipe.g_port[0].addr_reg == watched_set;
+  assign cleared = (!u_pipe.init_reg || watched_set < u_pipe.init_set_reg) && !clearing_watched;
+  assign decided_watched = u_pipe.s3_modifies_reg && u_pipe.s3_set_reg == watched_set;
+  assign writing_watched = u_pipe.port_write_reg && u_pipe.port_set_reg == watched_set;
+  assign write_back_watched = decided_watched || writing_watched;
 
 `ifndef ORDER
   always_comb begin
@@ -314,7 +324,9 @@ module rk_filter_pipe_formal #(
       ram_holds_shadow :
       assert (!cleared || write_back_watched ||
               u_pipe.u_sets.g_flop.memory[watched_set] == shadow_reg);
-      write_back_holds_shadow : assert (!write_back_watched || u_pipe.s3_row_reg == shadow_reg);
+      write_back_holds_shadow :
+      assert (decided_watched ? u_pipe.s3_row_reg == shadow_reg :
+              !writing_watched || u_pipe.port_row_reg == shadow_reg);
       newest_row_at_decide :
       assert (!(decide_watched && !u_pipe.s2_held_reg) || u_pipe.row == shadow_reg);
       one_region_per_set : assert (!shadow_duplicate);
@@ -391,6 +403,7 @@ module rk_filter_pipe_formal #(
   always_comb begin
     if (checking) begin
       row_from_write_back : cover (decide_watched && u_pipe.use_s3);
+      row_from_port : cover (decide_watched && u_pipe.use_port && !u_pipe.use_s3);
       row_from_previous_write_back : cover (decide_watched && u_pipe.use_written && !u_pipe.use_s3);
       recall_started : cover (decide_watched && u_pipe.start);
       recall_completed : cover (decide_watched && u_pipe.release_now);

@@ -6,9 +6,9 @@ const
   NUM_REGIONS: 3;                  -- region r lives in set r mod NUM_SETS
   NUM_TRACKERS: 2;
   VICTIM_QUEUE_DEPTH: NUM_SETS;
-  -- stages: 0 read, 1 data, 2 decide, 3 write-back
+  -- stages: 0 read, 1 data, 2 decide, 3 decided, 4 write-back
   DECIDE_STAGE: 2;
-  LAST_STAGE: 3;
+  LAST_STAGE: 4;
 
   GPU_LOOKUPS: true;
   -- drains the driver may start, kept finite so they cannot unblock a starved set
@@ -98,6 +98,10 @@ begin
   endif;
   if pipe[LAST_STAGE].valid & pipe[LAST_STAGE].modifies & pipe[LAST_STAGE].set = o.set then
     o.row := pipe[LAST_STAGE].row;
+  endif;
+  if pipe[LAST_STAGE - 1].valid & pipe[LAST_STAGE - 1].modifies &
+     pipe[LAST_STAGE - 1].set = o.set then
+    o.row := pipe[LAST_STAGE - 1].row;
   endif;
 end;
 
@@ -330,7 +334,7 @@ ruleset lookup: 0..NUM_REGIONS do
     endif;
 
     -- a modifying operation entering write-back holds the port
-    port_busy := pipe[DECIDE_STAGE].valid & pipe[DECIDE_STAGE].modifies;
+    port_busy := pipe[LAST_STAGE - 1].valid & pipe[LAST_STAGE - 1].modifies;
 
     for g: Stage do
       if g = LAST_STAGE then

@@ -37,7 +37,7 @@ module rk_filter_checker #(
 );
 
   // Fixed answer delay of lookups and host operations
-  localparam ANSWER_DELAY = 3;
+  localparam ANSWER_DELAY = 4;
 
   logic lookup_take;
   logic hop_take;

@@ -1,11 +1,13 @@
 // Remote filter set pipeline
 //
-// An operation reads its set from the single-port set RAM, decides two cycles
-// later and, if it changed the row, writes it back in the next cycle, when
-// nothing else may use the port. At decide the row comes from the write-back
-// in flight, else from the previous cycle's write-back, else from the RAM,
-// which covers every older operation on the set. Pseudo-LRU bits and the
-// victim-queue flags of each set are flops, read and written only at decide.
+// An operation is picked into the issue stage, reads its set from the
+// single-port set RAM in the next cycle, decides two cycles after the read
+// and, if it changed the row, writes it back two cycles after deciding. The
+// RAM port is driven only by registers, in copies that each drive a share of
+// the macros. At decide the row comes from the newest of the three younger
+// write-backs of the set (decided, writing, just written), else from the RAM.
+// Pseudo-LRU bits and the victim-queue flags of each set are flops, read and
+// written only at decide.
 `include "rk_defs.vh"
 
 module rk_filter_pipe #(
@@ -100,7 +102,24 @@ module rk_filter_pipe #(
   localparam integer LAST_SET_INDEX = SETS - 1;
   localparam [SET_W-1:0] LAST_SET = LAST_SET_INDEX[SET_W-1:0];
 
-  // Stage registers: s1 data, s2 decide, s3 write-back
+  // Copies of the RAM port registers, one for about every 128 sets
+  localparam PORT_COPIES = (SETS + 127) / 128;
+
+  // Stage registers: s0 RAM read, s1 data, s2 decide, s3 decided row
+  reg s0_valid_reg;
+  reg [KIND_W-1:0] s0_kind_reg;
+  reg [SET_W-1:0] s0_set_reg;
+  reg [TAG_W-1:0] s0_tag_reg;
+  reg [2:0] s0_line_reg;
+  reg [`RK_HOST_TRACKER_W-1:0] s0_tracker_reg;
+  reg s0_write_reg;
+  reg [2:0] s0_way_reg;
+  reg [`RK_LOOKUP_ID_W-1:0] s0_id_reg;
+  reg s0_held_reg;
+  reg s0_untrusted_reg;
+  reg [TAG_W:0] s0_low_reg;
+  reg [TAG_W+1:0] s0_high_reg;
+
   reg s1_valid_reg;
   reg [KIND_W-1:0] s1_kind_reg;
   reg [SET_W-1:0] s1_set_reg;
@@ -129,12 +148,17 @@ module rk_filter_pipe #(
   reg [ROW_W-1:0] s2_row_reg;
   reg [WAYS-1:0] s2_in_range_reg;
   reg s2_same_s3_reg;
+  reg s2_same_port_reg;
   reg s2_same_written_reg;
 
   reg s3_modifies_reg;
   reg [SET_W-1:0] s3_set_reg;
   reg [ROW_W-1:0] s3_row_reg;
 
+  // Write-back on the port, and the one written in the previous cycle
+  reg port_write_reg;
+  reg [SET_W-1:0] port_set_reg;
+  reg [ROW_W-1:0] port_row_reg;
   reg written_valid_reg;
   reg [ROW_W-1:0] written_row_reg;
 
@@ -178,7 +202,7 @@ module rk_filter_pipe #(
   wire [SET_W-1:0] queue_set;
   wire queue_ready;
 
-  // Issue
+  // Issue for the RAM port of the next cycle, which a decided write-back takes
   wire port_busy = s3_modifies_reg;
   wire issue_open = !port_busy && !init_reg;
   wire issue_done = issue_open && s_done_valid;
@@ -230,22 +254,53 @@ module rk_filter_pipe #(
   wire [`RK_HOST_TRACKER_W-1:0] issue_tracker =
       issue_done ? {{(`RK_HOST_TRACKER_W - TRACKER_W) {1'b0}}, s_done_tracker} : s_hop_tracker;
 
-  // Set RAM port: write-back first, then the clear after reset, then reads
-  wire [SET_W-1:0] ram_addr = port_busy ? s3_set_reg : init_reg ? init_set_reg : issue_set;
-  wire ram_we = port_busy || init_reg;
-  wire ram_en = ram_we || issue_read;
-  wire [ROW_W-1:0] ram_wdata = port_busy ? s3_row_reg : {ROW_W{1'b0}};
+  // Set RAM port of the next cycle: write-back first, then the clear after
+  // reset, then reads
+  wire [SET_W-1:0] port_addr_next = port_busy ? s3_set_reg : init_reg ? init_set_reg : issue_set;
+  wire port_we_next = port_busy || init_reg;
+  wire port_en_next = port_we_next || issue_read;
+
+  // Port registers in copies. Each copy is kept apart in synthesis, so that
+  // no net drives more than its share of the macros.
+  wire [PORT_COPIES-1:0] ram_en;
+  wire [PORT_COPIES-1:0] ram_we;
+  wire [PORT_COPIES*SET_W-1:0] ram_addr;
   wire [ROW_W-1:0] ram_rdata;
 
+  genvar copy;
+  generate
+    for (copy = 0; copy < PORT_COPIES; copy = copy + 1) begin : g_port
+      (* keep *) reg en_reg;
+      (* keep *) reg we_reg;
+      (* keep *) reg [SET_W-1:0] addr_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          en_reg <= 1'b0;
+          we_reg <= 1'b0;
+        end else begin
+          en_reg <= port_en_next;
+          we_reg <= port_we_next;
+        end
+        addr_reg <= port_addr_next;
+      end
+
+      assign ram_en[copy] = en_reg;
+      assign ram_we[copy] = we_reg;
+      assign ram_addr[copy*SET_W+:SET_W] = addr_reg;
+    end
+  endgenerate
+
   rk_ram_sp #(
-      .WIDTH(ROW_W),
-      .DEPTH(SETS)
+      .WIDTH (ROW_W),
+      .DEPTH (SETS),
+      .COPIES(PORT_COPIES)
   ) u_sets (
       .clk  (clk),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),
-      .wdata(ram_wdata),
+      .wdata(port_row_reg),
       .rdata(ram_rdata)
   );
 
@@ -263,8 +318,10 @@ module rk_filter_pipe #(
 
   // Decide: newest row of the set
   wire use_s3 = s3_modifies_reg && s2_same_s3_reg;
+  wire use_port = port_write_reg && s2_same_port_reg;
   wire use_written = written_valid_reg && s2_same_written_reg;
-  wire [ROW_W-1:0] row = use_s3 ? s3_row_reg : use_written ? written_row_reg : s2_row_reg;
+  wire [ROW_W-1:0] row = use_s3 ? s3_row_reg : use_port ? port_row_reg :
+      use_written ? written_row_reg : s2_row_reg;
 
   reg [WAYS-1:0] way_match;
   reg [WAYS-1:0] way_free;
@@ -311,7 +368,7 @@ module rk_filter_pipe #(
   wire line_present = hit && |(hit_present & line_bit);
   wire any_free = |way_free;
   wire set_recalling = |way_recalling;
-  wire walk_bypassed = use_s3 || use_written;
+  wire walk_bypassed = use_s3 || use_port || use_written;
   wire walk_found = !walk_bypassed && |(s2_in_range_reg & ~way_free);
 
   // Pseudo-LRU victim and update
@@ -439,9 +496,11 @@ module rk_filter_pipe #(
   // Pipeline registers
   always @(posedge clk) begin
     if (!rst_n) begin
+      s0_valid_reg          <= 1'b0;
       s1_valid_reg          <= 1'b0;
       s2_valid_reg          <= 1'b0;
       s3_modifies_reg       <= 1'b0;
+      port_write_reg        <= 1'b0;
       written_valid_reg     <= 1'b0;
       active_reg            <= 1'b0;
       init_reg              <= 1'b1;
@@ -458,11 +517,13 @@ module rk_filter_pipe #(
       parked_reg            <= 1'b0;
       pick_busy_reg         <= 1'b0;
     end else begin
-      s1_valid_reg      <= issue_done || issue_host || issue_pick || issue_walk || issue_lookup;
+      s0_valid_reg      <= issue_done || issue_host || issue_pick || issue_walk || issue_lookup;
       active_reg        <= 1'b1;
+      s1_valid_reg      <= s0_valid_reg;
       s2_valid_reg      <= s1_valid_reg;
       s3_modifies_reg   <= s2_valid_reg && modifies;
-      written_valid_reg <= s3_modifies_reg;
+      port_write_reg    <= s3_modifies_reg;
+      written_valid_reg <= port_write_reg;
 
       if (init_reg) begin
         init_set_reg <= init_set_reg + 1'b1;
@@ -489,19 +550,33 @@ module rk_filter_pipe #(
       end
     end
 
-    // Issue to s1
-    s1_kind_reg           <= issue_kind;
-    s1_set_reg            <= issue_set;
-    s1_tag_reg            <= issue_tag;
-    s1_line_reg           <= issue_line;
-    s1_tracker_reg        <= issue_tracker;
-    s1_write_reg          <= s_hop_write;
-    s1_way_reg            <= s_done_way;
-    s1_id_reg             <= s_lookup_id;
-    s1_held_reg           <= init_reg;
-    s1_untrusted_reg      <= !trusted;
-    s1_low_reg            <= issue_low;
-    s1_high_reg           <= issue_high;
+    // Issue to s0
+    s0_kind_reg           <= issue_kind;
+    s0_set_reg            <= issue_set;
+    s0_tag_reg            <= issue_tag;
+    s0_line_reg           <= issue_line;
+    s0_tracker_reg        <= issue_tracker;
+    s0_write_reg          <= s_hop_write;
+    s0_way_reg            <= s_done_way;
+    s0_id_reg             <= s_lookup_id;
+    s0_held_reg           <= init_reg;
+    s0_untrusted_reg      <= !trusted;
+    s0_low_reg            <= issue_low;
+    s0_high_reg           <= issue_high;
+
+    // s0 to s1
+    s1_kind_reg           <= s0_kind_reg;
+    s1_set_reg            <= s0_set_reg;
+    s1_tag_reg            <= s0_tag_reg;
+    s1_line_reg           <= s0_line_reg;
+    s1_tracker_reg        <= s0_tracker_reg;
+    s1_write_reg          <= s0_write_reg;
+    s1_way_reg            <= s0_way_reg;
+    s1_id_reg             <= s0_id_reg;
+    s1_held_reg           <= s0_held_reg;
+    s1_untrusted_reg      <= s0_untrusted_reg;
+    s1_low_reg            <= s0_low_reg;
+    s1_high_reg           <= s0_high_reg;
 
     // s1 to s2
     s2_kind_reg           <= s1_kind_reg;
@@ -517,12 +592,16 @@ module rk_filter_pipe #(
     s2_row_reg            <= ram_rdata;
     s2_in_range_reg       <= read_in_range;
     s2_same_s3_reg        <= s1_set_reg == s2_set_reg;
-    s2_same_written_reg   <= s1_set_reg == s3_set_reg;
+    s2_same_port_reg      <= s1_set_reg == s3_set_reg;
+    s2_same_written_reg   <= s1_set_reg == port_set_reg;
 
-    // s2 to s3 and the previous write-back
+    // s2 to s3, the port and the previous write-back. The port writes zeros
+    // while the RAM is cleared.
     s3_set_reg            <= s2_set_reg;
     s3_row_reg            <= new_row;
-    written_row_reg       <= s3_row_reg;
+    port_set_reg          <= s3_set_reg;
+    port_row_reg          <= init_reg ? {ROW_W{1'b0}} : s3_row_reg;
+    written_row_reg       <= port_row_reg;
 
     // Outputs
     lookup_id_reg         <= s2_id_reg;

@@ -789,6 +789,12 @@ write to line 0x40 on ID 3 are both taken. An AR of line 0x41 is then taken
 in the next cycle, while an AR of line 0x40 waits until the rejected write's
 last W beat has let the legal write into the intake.
 
+These compares and the page flush compare decide whether the AR is taken, so
+that decision comes late in the cycle. The intake register therefore loads
+the AR fields and the write fields into registers of their own in every
+cycle, and the choice between them is made after the registers from a
+registered flag. Only the valid bit and that flag depend on the handshake.
+
 Intake pipeline
 ~~~~~~~~~~~~~~~
 
@@ -814,7 +820,14 @@ The CAM in stage 1 cannot see what the two operations ahead are deciding, so
 each operation leaves its result (the open read MSHR of its line and the
 latest write) in a two-deep history that stage 3 uses in place of the CAM when
 the lines match. Stage 3 rechecks that the chosen MSHR is still valid and open,
-because a retirement, a link down or an answer may have changed it. An
+because a retirement, a link down or an answer may have changed it.
+
+The merge decision is the last thing stage 3 knows, so the table row takes
+it only as a final select. Each row has its waiter count plus one ready
+beside the count as it is, and the sectors that a widening adds are formed
+in the row from its own requested mask and the rounded mask of the
+operation, so the attach and widen bits are all that crosses the 256 rows
+late. An
 MSHR freed by a retirement cannot be handed out again before an operation
 that matched it has passed stage 3, since a retired MSHR takes at least five
 cycles to come round the free list.

@@ -182,7 +182,7 @@ module rk_coalescer #(
   wire                      write_ok;
   wire                      write_pending;
   wire                      attach;
-  wire [        MASK_W-1:0] added;
+  wire                      widen;
   wire                      alloc;
 
   // MSHR and waiter slots
@@ -412,7 +412,7 @@ module rk_coalescer #(
       .write_ok            (write_ok),
       .write_pending       (write_pending),
       .attach              (attach),
-      .added               (added),
+      .widen               (widen),
       .alloc               (alloc),
       .wt_valid            (wt_valid),
       .wt_waiter           (wt_waiter),
@@ -522,7 +522,8 @@ module rk_coalescer #(
       .alloc_hold_index(resolved_write_index),
       .attach_valid    (attach),
       .attach_index    (resolved_open_index),
-      .attach_add      (added),
+      .attach_widen    (widen),
+      .attach_round    (c_round),
       .attach_need     (c_need),
       .close_valid     ((op_write || (op_read && !attach)) && open_ok),
       .close_index     (resolved_open_index),

@@ -89,14 +89,18 @@ module rk_coalescer_intake #(
   reg                 enable_reg;
   reg                 prefer_write_reg;
   reg                 in_valid_reg;
-  reg                 in_write_reg;
+  reg                 in_read_reg;
   reg                 in_down_reg;
-  reg  [    ID_W-1:0] in_id_reg;
-  reg  [  LINE_W-1:0] in_line_reg;
-  reg  [OFFSET_W-1:0] in_offset_reg;
-  reg  [   LEN_W-1:0] in_len_reg;
-  reg  [  SIZE_W-1:0] in_size_reg;
-  reg  [ BURST_W-1:0] in_burst_reg;
+  reg  [    ID_W-1:0] read_id_reg;
+  reg  [  ADDR_W-1:0] read_addr_reg;
+  reg  [   LEN_W-1:0] read_len_reg;
+  reg  [  SIZE_W-1:0] read_size_reg;
+  reg  [ BURST_W-1:0] read_burst_reg;
+  reg  [    ID_W-1:0] write_id_reg;
+  reg  [  ADDR_W-1:0] write_addr_reg;
+  reg  [   LEN_W-1:0] write_len_reg;
+  reg  [  SIZE_W-1:0] write_size_reg;
+  reg  [ BURST_W-1:0] write_burst_reg;
   wire [         1:0] in_flight;
   wire                room;
   wire                intake_open;
@@ -259,9 +263,11 @@ module rk_coalescer_intake #(
       enable_reg       <= 1'b0;
       prefer_write_reg <= 1'b0;
       in_valid_reg     <= 1'b0;
+      in_read_reg      <= 1'b0;
     end else begin
       enable_reg   <= 1'b1;
       in_valid_reg <= in_load;
+      in_read_reg  <= ar_take;
       if (ar_take) begin
         prefer_write_reg <= 1'b1;
       end else if (aw_take || head_take) begin
@@ -270,32 +276,35 @@ module rk_coalescer_intake #(
     end
   end
 
-  // Only in_valid_reg waits for the burst check of an AW. The other fields
-  // matter only with it, so they load on any handshake and keep that check off
-  // their wide enable.
+  // The fields matter only while in_valid_reg is set, so both sides load in
+  // every cycle and the choice between them is made after the registers.
+  // Whether the AR was taken depends on the line compares above, and as a
+  // select of every field it would miss the clock.
   always @(posedge clk) begin
-    if (ar_take || aw_take || head_take) begin
-      in_write_reg  <= !ar_take;
-      in_down_reg   <= !link_up;
-      in_id_reg     <= ar_take ? s_axi_arid : write_id;
-      in_line_reg   <= ar_take ? s_axi_araddr[ADDR_W-1:OFFSET_W] : write_addr[ADDR_W-1:OFFSET_W];
-      in_offset_reg <= ar_take ? s_axi_araddr[OFFSET_W-1:0] : write_addr[OFFSET_W-1:0];
-      in_len_reg    <= ar_take ? s_axi_arlen : write_len;
-      in_size_reg   <= ar_take ? s_axi_arsize : write_size;
-      in_burst_reg  <= ar_take ? s_axi_arburst : write_burst;
-    end
+    in_down_reg     <= !link_up;
+    read_id_reg     <= s_axi_arid;
+    read_addr_reg   <= s_axi_araddr;
+    read_len_reg    <= s_axi_arlen;
+    read_size_reg   <= s_axi_arsize;
+    read_burst_reg  <= s_axi_arburst;
+    write_id_reg    <= write_id;
+    write_addr_reg  <= write_addr;
+    write_len_reg   <= write_len;
+    write_size_reg  <= write_size;
+    write_burst_reg <= write_burst;
   end
 
   assign enable    = enable_reg;
   assign in_valid  = in_valid_reg;
-  assign in_write  = in_write_reg;
+  assign in_write  = !in_read_reg;
   assign in_down   = in_down_reg;
-  assign in_id     = in_id_reg;
-  assign in_line   = in_line_reg;
-  assign in_offset = in_offset_reg;
-  assign in_len    = in_len_reg;
-  assign in_size   = in_size_reg;
-  assign in_burst  = in_burst_reg;
+  assign in_id     = in_read_reg ? read_id_reg : write_id_reg;
+  assign in_line   = in_read_reg ? read_addr_reg[ADDR_W-1:OFFSET_W] :
+      write_addr_reg[ADDR_W-1:OFFSET_W];
+  assign in_offset = in_read_reg ? read_addr_reg[OFFSET_W-1:0] : write_addr_reg[OFFSET_W-1:0];
+  assign in_len    = in_read_reg ? read_len_reg : write_len_reg;
+  assign in_size   = in_read_reg ? read_size_reg : write_size_reg;
+  assign in_burst  = in_read_reg ? read_burst_reg : write_burst_reg;
 
   wire unused_ok = &{1'b0, aw_sectors, aw_wrap_mask};
 

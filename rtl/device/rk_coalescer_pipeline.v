@@ -74,7 +74,7 @@ module rk_coalescer_pipeline #(
     output wire                       write_ok,
     output wire                       write_pending,
     output wire                       attach,
-    output wire [     `RK_MASK_W-1:0] added,
+    output wire                       widen,
     output wire                       alloc,
 
     // Waiters to the distributor
@@ -303,7 +303,7 @@ module rk_coalescer_pipeline #(
       ((c_need_reg & answered_now) == {MASK_W{1'b0}});
   assign attach = op_read && attachable &&
       (fits_followup || fits_pending || fits_widen || fits_last);
-  assign added = (fits_followup || fits_widen) ? (c_round_reg & ~open_requested) : {MASK_W{1'b0}};
+  assign widen = fits_followup || fits_widen;
   assign alloc = op_write || (op_read && !attach);
 
   // Operations ahead, for forwarding

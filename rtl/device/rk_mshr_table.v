@@ -71,7 +71,8 @@ module rk_mshr_table #(
     input wire [  $clog2(MSHRS)-1:0] alloc_hold_index,
     input wire                       attach_valid,
     input wire [  $clog2(MSHRS)-1:0] attach_index,
-    input wire [     `RK_MASK_W-1:0] attach_add,
+    input wire                       attach_widen,
+    input wire [     `RK_MASK_W-1:0] attach_round,
     input wire [     `RK_MASK_W-1:0] attach_need,
     input wire                       close_valid,
     input wire [  $clog2(MSHRS)-1:0] close_index,
@@ -244,7 +245,7 @@ module rk_mshr_table #(
       release_hit = (done_valid && (hold_reg[entry] == done_index)) ||
           (abort_valid && abort_write && (hold_reg[entry] == walk_index));
       down_hit = link_down && busy[entry];
-      added = attach_hit ? attach_add : {MASK_W{1'b0}};
+      added = (attach_hit && attach_widen) ? (attach_round & ~requested_reg[entry]) : {MASK_W{1'b0}};
 
       if (alloc_hit) begin
         valid_next[entry]       = 1'b1;
@@ -277,8 +278,9 @@ module rk_mshr_table #(
         requested_next[entry] = requested_reg[entry] | added;
         last_next[entry] = issue_hit ? pending_reg[entry] : last_reg[entry];
         needed_next[entry] = needed_reg[entry] | (attach_hit ? attach_need : {MASK_W{1'b0}});
-        waiters_next[entry] = waiters_reg[entry] + {{(WAITER_COUNT_W - 1) {1'b0}}, attach_hit} -
-            {{(WAITER_COUNT_W - 1) {1'b0}}, serve_hit};
+        waiters_next[entry] = attach_hit ?
+            (serve_hit ? waiters_reg[entry] : waiters_reg[entry] + 1'b1) :
+            waiters_reg[entry] - {{(WAITER_COUNT_W - 1) {1'b0}}, serve_hit};
         hold_next[entry] = hold_reg[entry];
         stale_next[entry] = (stale_reg[entry] || down_hit) && !abort_hit && !retiring[entry];
 

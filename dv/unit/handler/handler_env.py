@@ -417,12 +417,15 @@ class HandlerEnv:
         if request.invalidated >= 0:
             return True
         acks = self.inval_acks.get(request.line, [])
-        for index, cycle in enumerate(acks):
-            if cycle > request.sent >= 0 and (before is None or cycle < before):
-                request.invalidated = cycle
-                del acks[index]
-                return True
-        return False
+        fitting = [index for index, cycle in enumerate(acks)
+                   if cycle > request.sent >= 0 and (before is None or cycle < before)]
+        if not fitting:
+            return False
+        # With no deadline the newest fits, and older ones stay for accesses that need them early
+        index = fitting[-1] if before is None else fitting[0]
+        request.invalidated = acks[index]
+        del acks[index]
+        return True
 
     # Answers
 

@@ -2657,9 +2657,11 @@ Link down
 
 At ``link_down`` every tracker that is not free is marked orphaned. It goes
 on through its steps, so an invalidation, read or write already started
-completes, and at the answer step it is freed without sending anything. An
-answer that was already in an output register or queue is taken and dropped
-by the link port.
+completes, and at the answer step it is freed without sending anything. The
+RSP pick moves it to SEND, and it is freed in the next cycle, so the free
+count only adds releases that are already registered. An answer that was
+already in an output register or queue is taken and dropped by the link
+port.
 
 Statistics and errors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2684,9 +2686,14 @@ the common valid/ready checker.
 Timing
 ~~~~~~
 
-The longest paths are the picks: a 128-way round robin, the encoding of the
-grant and the table read of the line go into an output register in one
-cycle. The line compare at the chain step is 128 compares of 45 bits and an
+The longest paths are the picks: a 128-way round robin and the table read of
+the picked tracker go into an output register in one cycle. Each pick
+(``rk_host_handler_pick``) gives the same grant and pointer as the common
+round-robin arbiter, but in two levels. Every group of 16 trackers ORs its
+requests below each position, with and without the pointer's mask, and an
+8-way pick among the groups chooses, so there is no 128-bit carry chain. The
+table reads the picked row with the one-hot grant, and the grant's encoding
+only feeds the index registers. The line compare at the chain step is 128 compares of 45 bits and an
 encoder, with nothing else in that cycle. The next free tracker is found for
 both outcomes of the current allocation and kept one-hot as well, so the REQ
 opcode check only selects between two registered candidates.

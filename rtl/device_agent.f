@@ -49,6 +49,7 @@ rtl/device/rk_host_handler_intake.v
 rtl/device/rk_host_handler_table.v
 rtl/device/rk_host_handler_write.v
 rtl/device/rk_host_handler_read.v
+rtl/device/rk_host_handler_pick.v
 rtl/device/rk_host_handler.v
 rtl/device/rk_mem_arb.v
 rtl/device/rk_maint.v

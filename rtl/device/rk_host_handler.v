@@ -128,6 +128,28 @@ module rk_host_handler #(
     end
   endfunction
 
+  // Lowest set bit. The bits below a position are ORed in two parts, the
+  // groups of 16 below its own and the lower bits of its own group, which
+  // keeps the search shallow at 128 trackers.
+  localparam SEARCH_GROUP = 16;
+
+  function [TRACKERS-1:0] lowest_of;
+    input [TRACKERS-1:0] bits;
+    integer position;
+    integer start;
+    reg [TRACKERS-1:0] below_group;
+    reg [TRACKERS-1:0] below_inside;
+    begin
+      for (position = 0; position < TRACKERS; position = position + 1) begin
+        start = position - position % SEARCH_GROUP;
+        below_group = {TRACKERS{1'b1}} >> (TRACKERS - start);
+        below_inside = ({TRACKERS{1'b1}} >> (TRACKERS - position)) & ~below_group;
+        lowest_of[position] = bits[position] && !(|(bits & below_group)) &&
+            !(|(bits & below_inside));
+      end
+    end
+  endfunction
+
   function [`RK_SLOT_W-1:0] header_of;
     input [`RK_OPCODE_W-1:0] opcode;
     input [`RK_ERR_W-1:0] error;
@@ -234,8 +256,8 @@ module rk_host_handler #(
   // one offered now, and the allocation only picks between the two. This
   // keeps the REQ opcode check off the priority encoder.
   wire [TRACKERS-1:0] free_after = free_vector & ~next_free_onehot_reg;
-  wire [TRACKERS-1:0] free_lowest = free_vector & (~free_vector + 1'b1);
-  wire [TRACKERS-1:0] after_lowest = free_after & (~free_after + 1'b1);
+  wire [TRACKERS-1:0] free_lowest = lowest_of(free_vector);
+  wire [TRACKERS-1:0] after_lowest = lowest_of(free_after);
   wire [INDEX_W-1:0] free_index = index_of(free_lowest);
   wire [INDEX_W-1:0] after_index = index_of(after_lowest);
   wire free_any = (free_vector != {TRACKERS{1'b0}});
@@ -256,15 +278,23 @@ module rk_host_handler #(
   wire [INDEX_W-1:0] dat_out_index;
   wire orphan_release = rsp_pick && rsp_orphan;
 
-  wire [1:0] releases = {1'b0, rsp_taken} + {1'b0, dat_done} + {1'b0, orphan_release};
+  // An orphan picked for RSP is freed a cycle later, so that the free count
+  // takes only registered releases
+  reg orphan_release_reg;
+  reg [INDEX_W-1:0] orphan_index_reg;
+
+  wire [1:0] releases = {1'b0, rsp_taken} + {1'b0, dat_done} + {1'b0, orphan_release_reg};
 
   always @(posedge clk) begin
+    orphan_index_reg <= rsp_index;
     if (!rst_n) begin
+      orphan_release_reg <= 1'b0;
       next_free_valid_reg <= 1'b0;
       next_free_reg <= {INDEX_W{1'b0}};
       next_free_onehot_reg <= {TRACKERS{1'b0}};
       free_count_reg <= ALL_FREE;
     end else begin
+      orphan_release_reg <= orphan_release;
       next_free_valid_reg <= new_valid ? after_any : free_any;
       next_free_reg <= new_valid ? after_index : free_index;
       next_free_onehot_reg <= new_valid ? after_lowest : free_lowest;
@@ -303,7 +333,7 @@ module rk_host_handler #(
       .count  ()
   );
 
-  rk_arb_rr #(
+  rk_host_handler_pick #(
       .N(TRACKERS)
   ) u_replay_arb (
       .clk    (clk),
@@ -370,7 +400,7 @@ module rk_host_handler #(
   wire [INDEX_W-1:0] inval_index = index_of(inval_grant);
   wire inval_taken = inval_valid_reg && m_inval_ready;
 
-  rk_arb_rr #(
+  rk_host_handler_pick #(
       .N(TRACKERS)
   ) u_inval_arb (
       .clk    (clk),
@@ -423,7 +453,7 @@ module rk_host_handler #(
   wire read_pick = (read_vector != {TRACKERS{1'b0}}) && (!ar_valid_reg || m_axi_arready);
   wire [INDEX_W-1:0] read_index = index_of(read_grant);
 
-  rk_arb_rr #(
+  rk_host_handler_pick #(
       .N(TRACKERS)
   ) u_read_arb (
       .clk    (clk),
@@ -468,7 +498,7 @@ module rk_host_handler #(
       order_ready;
   wire [INDEX_W-1:0] write_index = index_of(write_grant);
 
-  rk_arb_rr #(
+  rk_host_handler_pick #(
       .N(TRACKERS)
   ) u_write_arb (
       .clk    (clk),
@@ -542,7 +572,7 @@ module rk_host_handler #(
     end
   end
 
-  rk_arb_rr #(
+  rk_host_handler_pick #(
       .N(TRACKERS)
   ) u_rsp_arb (
       .clk    (clk),
@@ -556,7 +586,7 @@ module rk_host_handler #(
   assign m_rsp_header = rsp_header_reg;
 
   // DAT answers
-  rk_arb_rr #(
+  rk_host_handler_pick #(
       .N(TRACKERS)
   ) u_dat_arb (
       .clk    (clk),
@@ -606,18 +636,20 @@ module rk_host_handler #(
       .rsp_vector     (rsp_vector),
       .dat_vector     (dat_vector),
       .recall_blocked (m_recall_blocked),
-      .hop_index      (hop_index),
+      .hop_replay     (replay_pick),
+      .hop_grant      (replay_grant),
+      .hop_head_index (hop_head_index),
       .hop_line       (hop_line),
       .hop_write      (hop_write),
       .result_index   (result_index_reg),
       .result_line    (result_line),
-      .inval_index    (inval_index),
+      .inval_grant    (inval_grant),
       .inval_line     (inval_line),
-      .read_index     (read_index),
+      .read_grant     (read_grant),
       .read_line      (read_line),
-      .write_index    (write_index),
+      .write_grant    (write_grant),
       .write_line     (write_line),
-      .rsp_index      (rsp_index),
+      .rsp_grant      (rsp_grant),
       .rsp_line       (rsp_line),
       .rsp_tag        (rsp_tag),
       .rsp_write      (rsp_write),
@@ -625,6 +657,7 @@ module rk_host_handler #(
       .rsp_error      (rsp_error),
       .rsp_orphan     (rsp_orphan),
       .dat_index      (dat_index),
+      .dat_grant      (dat_grant),
       .dat_line       (dat_line),
       .dat_tag        (dat_tag),
       .alloc_valid    (new_valid),
@@ -663,6 +696,8 @@ module rk_host_handler #(
       .dat_taken_index(dat_out_index),
       .dat_done       (dat_done),
       .dat_done_index (dat_out_index),
+      .orphan_done    (orphan_release_reg),
+      .orphan_index   (orphan_index_reg),
       .snap_valid     (s_snap_valid),
       .snap_recall    (s_snap_recall),
       .snap_region    (s_snap_region)

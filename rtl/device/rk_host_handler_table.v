@@ -27,18 +27,20 @@ module rk_host_handler_table #(
     output wire [`RK_RECALL_TRACKERS-1:0] recall_blocked,
 
     // Read ports
-    input  wire [`RK_HOST_TRACKER_W-1:0] hop_index,
+    input  wire                          hop_replay,
+    input  wire [          TRACKERS-1:0] hop_grant,
+    input  wire [`RK_HOST_TRACKER_W-1:0] hop_head_index,
     output wire [   `RK_LINE_ADDR_W-1:0] hop_line,
     output wire                          hop_write,
     input  wire [`RK_HOST_TRACKER_W-1:0] result_index,
     output wire [   `RK_LINE_ADDR_W-1:0] result_line,
-    input  wire [`RK_HOST_TRACKER_W-1:0] inval_index,
+    input  wire [          TRACKERS-1:0] inval_grant,
     output wire [   `RK_LINE_ADDR_W-1:0] inval_line,
-    input  wire [`RK_HOST_TRACKER_W-1:0] read_index,
+    input  wire [          TRACKERS-1:0] read_grant,
     output wire [   `RK_LINE_ADDR_W-1:0] read_line,
-    input  wire [`RK_HOST_TRACKER_W-1:0] write_index,
+    input  wire [          TRACKERS-1:0] write_grant,
     output wire [   `RK_LINE_ADDR_W-1:0] write_line,
-    input  wire [`RK_HOST_TRACKER_W-1:0] rsp_index,
+    input  wire [          TRACKERS-1:0] rsp_grant,
     output wire [   `RK_LINE_ADDR_W-1:0] rsp_line,
     output wire [         `RK_TAG_W-1:0] rsp_tag,
     output wire                          rsp_write,
@@ -46,6 +48,7 @@ module rk_host_handler_table #(
     output wire [         `RK_ERR_W-1:0] rsp_error,
     output wire                          rsp_orphan,
     input  wire [`RK_HOST_TRACKER_W-1:0] dat_index,
+    input  wire [          TRACKERS-1:0] dat_grant,
     output wire [   `RK_LINE_ADDR_W-1:0] dat_line,
     output wire [         `RK_TAG_W-1:0] dat_tag,
 
@@ -86,6 +89,8 @@ module rk_host_handler_table #(
     input wire [`RK_HOST_TRACKER_W-1:0] dat_taken_index,
     input wire                          dat_done,
     input wire [`RK_HOST_TRACKER_W-1:0] dat_done_index,
+    input wire                          orphan_done,
+    input wire [`RK_HOST_TRACKER_W-1:0] orphan_index,
     input wire                          snap_valid,
     input wire [  `RK_RECALL_TAG_W-1:0] snap_recall,
     input wire [ `RK_REGION_ADDR_W-1:0] snap_region
@@ -220,21 +225,67 @@ module rk_host_handler_table #(
 
   assign recall_blocked = blocked;
 
-  // Read ports
-  assign hop_line = line_reg[hop_index];
-  assign hop_write = write_reg[hop_index];
+  // Read ports. Rows picked by a round robin are read by the one-hot grant,
+  // which keeps the index encoder off the path from the pick.
+  reg [LINE_W-1:0] replay_line;
+  reg              replay_write;
+  reg [LINE_W-1:0] inval_row_line;
+  reg [LINE_W-1:0] read_row_line;
+  reg [LINE_W-1:0] write_row_line;
+  reg [LINE_W-1:0] rsp_row_line;
+  reg [ TAG_W-1:0] rsp_row_tag;
+  reg              rsp_row_write;
+  reg              rsp_row_claim;
+  reg [ ERR_W-1:0] rsp_row_error;
+  reg              rsp_row_orphan;
+  reg [LINE_W-1:0] dat_row_line;
+  reg [ TAG_W-1:0] dat_row_tag;
+
+  always @(*) begin
+    replay_line    = {LINE_W{1'b0}};
+    replay_write   = 1'b0;
+    inval_row_line = {LINE_W{1'b0}};
+    read_row_line  = {LINE_W{1'b0}};
+    write_row_line = {LINE_W{1'b0}};
+    rsp_row_line   = {LINE_W{1'b0}};
+    rsp_row_tag    = {TAG_W{1'b0}};
+    rsp_row_write  = 1'b0;
+    rsp_row_claim  = 1'b0;
+    rsp_row_error  = {ERR_W{1'b0}};
+    rsp_row_orphan = 1'b0;
+    dat_row_line   = {LINE_W{1'b0}};
+    dat_row_tag    = {TAG_W{1'b0}};
+    for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
+      replay_line    = replay_line | ({LINE_W{hop_grant[entry]}} & line_reg[entry]);
+      replay_write   = replay_write | (hop_grant[entry] & write_reg[entry]);
+      inval_row_line = inval_row_line | ({LINE_W{inval_grant[entry]}} & line_reg[entry]);
+      read_row_line  = read_row_line | ({LINE_W{read_grant[entry]}} & line_reg[entry]);
+      write_row_line = write_row_line | ({LINE_W{write_grant[entry]}} & line_reg[entry]);
+      rsp_row_line   = rsp_row_line | ({LINE_W{rsp_grant[entry]}} & line_reg[entry]);
+      rsp_row_tag    = rsp_row_tag | ({TAG_W{rsp_grant[entry]}} & tag_reg[entry]);
+      rsp_row_write  = rsp_row_write | (rsp_grant[entry] & write_reg[entry]);
+      rsp_row_claim  = rsp_row_claim | (rsp_grant[entry] & claim_reg[entry]);
+      rsp_row_error  = rsp_row_error | ({ERR_W{rsp_grant[entry]}} & error_reg[entry]);
+      rsp_row_orphan = rsp_row_orphan | (rsp_grant[entry] & orphan_reg[entry]);
+      dat_row_line   = dat_row_line | ({LINE_W{dat_grant[entry]}} & line_reg[entry]);
+      dat_row_tag    = dat_row_tag | ({TAG_W{dat_grant[entry]}} & tag_reg[entry]);
+    end
+  end
+
+  assign hop_line = hop_replay ? replay_line : line_reg[hop_head_index];
+  assign hop_write = hop_replay ? replay_write : write_reg[hop_head_index];
   assign result_line = line_reg[result_index];
-  assign inval_line = line_reg[inval_index];
-  assign read_line = line_reg[read_index];
-  assign write_line = line_reg[write_index];
-  assign rsp_line = line_reg[rsp_index];
-  assign rsp_tag = tag_reg[rsp_index];
-  assign rsp_write = write_reg[rsp_index];
-  assign rsp_claim = claim_reg[rsp_index];
-  assign rsp_error = error_reg[rsp_index];
-  assign rsp_orphan = orphan_reg[rsp_index];
-  assign dat_line = line_reg[dat_index];
-  assign dat_tag = tag_reg[dat_index];
+  assign inval_line = inval_row_line;
+  assign read_line = read_row_line;
+  assign write_line = write_row_line;
+  assign rsp_line = rsp_row_line;
+  assign rsp_tag = rsp_row_tag;
+  assign rsp_write = rsp_row_write;
+  assign rsp_claim = rsp_row_claim;
+  assign rsp_error = rsp_row_error;
+  assign rsp_orphan = rsp_row_orphan;
+  assign dat_line = dat_row_line;
+  assign dat_tag = dat_row_tag;
 
   // Row updates
   always @(*) begin : row_update
@@ -292,14 +343,13 @@ module rk_host_handler_table #(
       end
 
       // Invalidation and memory
-      if (inval_valid && (inval_index == entry[INDEX_W-1:0])) begin
+      if (inval_valid && inval_grant[entry]) begin
         state_next[entry] = INVAL_WAIT;
       end
       if (ack_valid && (ack_index == entry[INDEX_W-1:0])) begin
         state_next[entry] = claim_reg[entry] ? ANSWER : MEMORY;
       end
-      if ((read_valid && (read_index == entry[INDEX_W-1:0])) ||
-          (write_valid && (write_index == entry[INDEX_W-1:0]))) begin
+      if ((read_valid && read_grant[entry]) || (write_valid && write_grant[entry])) begin
         state_next[entry] = MEMORY_WAIT;
       end
       if (rbeat_valid && (rbeat_index == entry[INDEX_W-1:0])) begin
@@ -318,8 +368,8 @@ module rk_host_handler_table #(
       // Answers
       released = (rsp_taken && (rsp_taken_index == entry[INDEX_W-1:0])) ||
           (dat_done && (dat_done_index == entry[INDEX_W-1:0])) ||
-          (rsp_valid && (rsp_index == entry[INDEX_W-1:0]) && orphan_reg[entry]);
-      if ((rsp_valid && (rsp_index == entry[INDEX_W-1:0])) ||
+          (orphan_done && (orphan_index == entry[INDEX_W-1:0]));
+      if ((rsp_valid && rsp_grant[entry]) ||
           (dat_valid && (dat_index == entry[INDEX_W-1:0]))) begin
         state_next[entry] = SEND;
       end

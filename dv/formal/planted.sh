@@ -1,0 +1,47 @@
+#!/bin/sh
+# Deliberate test bugs: each job must fail on a one-line fault in a copy of the RTL.
+# Usage: dv/formal/planted.sh BUILD_DIR
+set -u
+mkdir -p "${1:-build}"
+build=$(cd "${1:-build}" && pwd)/formal/planted
+here=$(cd "$(dirname "$0")" && pwd)
+failures=0
+
+# name, job, file, old text, new text
+plant() {
+    name=$1 job=$2 file=$3 old=$4 new=$5
+    dir=$build/$name
+    rm -rf "$dir"
+    mkdir -p "$dir/rtl"
+    copy=$dir/rtl/$(basename "$file")
+    python3 - "$here/../../$file" "$copy" "$old" "$new" <<'PY' || { echo "planted $name: text not found once"; failures=$((failures + 1)); return; }
+import sys
+source, copy, old, new = sys.argv[1:]
+text = open(source).read()
+if text.count(old) != 1:
+    sys.exit(1)
+open(copy, "w").write(text.replace(old, new))
+PY
+    # A bounded search with smtbmc, since its traces read back where PDR's
+    # sometimes do not
+    sed -e "s|^\.\./\.\./$file\$|$copy|" -e "s|^mode prove|mode bmc\ndepth 24|" \
+        -e "s|^abc pdr|smtbmc yices|" "$here/$job.sby" > "$dir/$job.sby"
+    (cd "$here" && timeout 280 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
+    status=$(cat "$dir/run/status" 2>/dev/null)
+    case "$status" in
+        FAIL*) echo "planted $name ($job): caught, $(grep -o 'failed assertion [^ ]*' "$dir/sby.log" | head -1)" ;;
+        *) echo "planted $name ($job): not caught (${status:-no status})"; failures=$((failures + 1)) ;;
+    esac
+}
+
+plant recall_rsp_ignored recall_order rtl/device/rk_recall_table.v \
+    "if (passed_vector[tracker]) begin" "if (dat_passed[tracker]) begin"
+plant recall_no_latch recall_order rtl/device/rk_recall_table.v \
+    "dat_clear_reg[tracker] <= dat_passed[tracker];" "dat_clear_reg[tracker] <= 1'b0;"
+plant recall_done_all recall_complete rtl/device/rk_recall_table.v \
+    "if (done_load && done_first == tracker[TRACKER_W-1:0]) begin" "if (done_load) begin"
+plant recall_ack_any recall_stray rtl/device/rk_recall_table.v \
+    "wire ack_expected = state_reg[s_recall_ack_tag] == SENT;" \
+    "wire ack_expected = state_reg[s_recall_ack_tag] != FREE;"
+
+[ "$failures" -eq 0 ]

@@ -188,20 +188,20 @@ Remote filter (``rk_filter``, unit 5, with the recall trackers)
                                                         ``m_snap_valid``) has not yet handed its answer
                                                         to the link port; high from the cycle after
                                                         ``m_snap_valid``
-    ``tx_answers_taken[1:0]``                     in    DAT and RSP answer packets taken by the link port
+    ``tx_dat_taken``, ``tx_rsp_taken``            in    a DAT or RSP answer packet taken by the link port
                                                         this cycle (a data packet counts at its first
                                                         beat)
-    ``tx_answers_sent[2:0]``                      in    DAT and RSP headers in the new flit sent this
+    ``tx_dat_sent[2:0]``, ``tx_rsp_sent[2:0]``    in    DAT and RSP headers in the new flit sent this
                                                         cycle (from ``stat_tx_headers``)
     ``m_recall_valid/ready, header[127:0]``       out   Recall on SNP, offered only once the tracker is
-                                                        unblocked and every answer taken before that
-                                                        has been sent in a flit
+                                                        unblocked and, on each channel, every answer
+                                                        taken before that has been sent in a flit
     ``s_recall_ack_valid, tag[4:0]``              in    RecallAck, always taken
     ``s_flush_done_valid``                        in    DeviceFlushDone, always taken
     ``s_drain_valid/ready, first[41:0],``         in    maintenance: recall every entry whose region is
     ``limit[42:0]``                                     in [first, limit)
-    ``m_drain_done``                              out   pulse: the walk is over and no entry of the range
-                                                        is valid or recalling
+    ``m_drain_done``                              out   pulse: the walk is over and every recall under
+                                                        way at its end has been freed
     ``filter_trusted``                            out   level
     ``filter_valid_count[13:0]``,                 out   statistics: entries valid or recalling, busy
     ``recalls_in_flight[5:0]``, pulses                  recall trackers; pulses for a recall started,
@@ -2062,7 +2062,7 @@ module                   contents
 =======================  ==========================================================
 ``rk_filter_pipe``       issue, the set RAM, the four-stage pipeline, pseudo-LRU
                          and victim-queue flags per set, the victim queue
-``rk_recall_table``      the 32 recall trackers, the answer count, Recall output
+``rk_recall_table``      the 32 recall trackers, the answer counts, Recall output
                          and RecallAck intake
 ``rk_filter_walk``       the drain walk
 =======================  ==========================================================
@@ -2203,9 +2203,8 @@ mask is the entry's presence bits, which cannot change while it recalls.
 state         exit
 ============  ==============================================================
 SNAP          next cycle (``s_recall_blocked`` is not valid yet)
-BLOCKED       ``s_recall_blocked[r]`` low: READY if the link port holds no
-              answer, else DRAINING
-DRAINING      the link port holds no answer: READY
+BLOCKED       ``s_recall_blocked[r]`` low: DRAINING
+DRAINING      each channel has sent past the tracker's mark: READY
 READY         chosen by round robin for the Recall output register: OFFERED
 OFFERED       taken with the link up: SENT, taken while down: READY
 SENT          RecallAck: DONE. ``link_down``: READY, so it is sent again
@@ -2214,14 +2213,26 @@ COMPLETING    the completion decides: FREE
 ============  ==============================================================
 
 The Recall must leave after every answer that the blocking handler trackers
-handed to the link port. ``tx_answers_taken`` and ``tx_answers_sent`` count
-DAT and RSP answers together, and the packer can send an RSP answer taken
-later ahead of a DAT answer held back by DAT credits. A sent count that
-reaches the count taken at the unblock therefore does not prove that those
-answers left. We keep the number of answers held by the link port (taken
-minus sent, zero while the link is down) and wait for a cycle in which it is
-zero. Under an unbroken stream of handler answers a recall can wait for that
-cycle longer than it strictly needs to.
+handed to the link port. The packer can send an RSP answer taken later ahead
+of a DAT answer held back by DAT credits, but each channel keeps its own
+order. We therefore keep four free-running 6-bit counts, DAT and RSP answers
+taken and sent, and the sent counts jump to the taken counts while the link
+is down, since the packer then drops what it holds. In SNAP, and in every
+BLOCKED cycle with ``s_recall_blocked[r]`` high, the tracker copies the taken
+counts (including this cycle's) into its two marks. In DRAINING a channel is
+passed once its sent count minus the mark has a clear sign bit, which is
+exact while the link port holds fewer than 32 answers of a channel (its
+queues hold 8 headers and 4 data packets). A passed channel is latched in a
+flag, because its sent count runs on while the tracker waits for the other
+channel and would wrap past the mark after 32 more answers. A stream of
+answers to other regions taken after the marks never holds the Recall back.
+
+For example, a tracker unblocks with marks DAT 17 and RSP 40 while the sent
+counts are DAT 15 and RSP 40. RSP is passed at once, and DAT once two more
+DAT headers have gone, whatever else the handler sends meanwhile. The timing
+is fixed: a flit taken by the link layer in cycle *t* shows in the sent
+counts at *t* + 1, the tracker is READY at *t* + 2, and its Recall is offered
+at *t* + 3 if no other tracker is READY.
 
 A Recall is offered only while ``link_up`` is high, and once offered it stays
 until taken. A RecallAck for a tracker that is not SENT is counted in
@@ -2244,15 +2255,29 @@ the range into tag bounds for the set it visits: a region of set *s* with tag
 is below first's set) and below limit's tag (plus one if *s* is below
 limit's set). Stage 1 compares the row's eight tags with these bounds.
 
-A pass that meets any entry of the range, recalling or not, or a set whose
-row came from a bypass, is followed by another pass. The drain ends with
-``m_drain_done`` after the first pass that finds nothing. A 4 KB range
-touches four sets and ends a few cycles after its last RecallAck, while a
-range of 1,024 regions or more visits every set each pass. A set recalls one
-entry at a time, so a range that fills a set needs at least eight passes and
-eight RecallAck round trips. Regions that a host request inserts into the
-range while the drain runs are recalled if a later pass sees them, and the
-driver should keep the host away from the range for the drain to end.
+The walk makes one pass and stays on a set until the set is done. A step
+carries a way mask (``m_walk_ways``), all ones at the first visit. Decide
+starts a recall on the lowest way of the mask that holds a valid entry of
+the range, if the set has no recall under way and a tracker is free, and
+returns in ``walk_result_ways`` the ways of the mask that still hold a valid
+entry of the range and got no recall. A way drops out of the mask once its
+entry is recalling (by this drain or by a victim pick), freed, or out of the
+range, so the set is left after at most eight recalls. An entry inserted
+after the first visit is recalled only if it lands in a way still in the
+mask. A step whose row came from a bypass returns its mask
+unchanged and is repeated. When the mask comes back empty the walk moves to
+the next set.
+
+After the last set the walk notes the recall trackers that are busy
+(``busy_trackers`` from the recall table) and waits until each of them has
+been FREE for a cycle, then pulses ``m_drain_done``. Every recall that the
+drain started or found under way is among them, since a recall started by
+the last step is claimed in the cycle its result arrives. Victim recalls
+under way at that point are waited for too, which costs at most one recall
+latency. A 4 KB range touches four sets and ends a few cycles after its last
+RecallAck, while a range of 1,024 regions or more visits every set once. A
+set recalls one entry at a time, so a set full of the range keeps the walk
+for seven RecallAck round trips and the wait at the end for the eighth.
 
 Checkers
 ~~~~~~~~
@@ -2283,7 +2308,9 @@ checker                         rules
                                 a completing one; busy count; no two trackers on
                                 one set; a Recall offered only unblocked, while
                                 up and for the offered tracker; the link port
-                                never sends more answers than it took
+                                holds fewer answers than half the count range;
+                                the rules of the recall proofs (formal section
+                                of the verification document)
 ==============================  ================================================
 
 Timing

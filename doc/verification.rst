@@ -1609,7 +1609,8 @@ Formal proofs
 
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
-of the remote filter and, to a bounded depth, the link layer's replay. Each
+and the recall trackers of the remote filter and, to a bounded depth, the
+link layer's replay. Each
 job in ``dv/formal/`` reads the unit's RTL and a small SystemVerilog wrapper
 that instantiates it at small parameters. The wrapper drives every input
 freely, holds reset low in the first cycle and, except in the link job, lets
@@ -1700,6 +1701,20 @@ link           two ``rk_link``        REPLAY_DEPTH  across a channel that flips 
 link_cover     two ``rk_link``        REPLAY_DEPTH  reached: a flit delivered, and the tracked    smtbmc   cover,        PASS, 33 s
                                       4             flit delivered after a forward flit was       yices    depth 20
                                                     corrupted while it waited
+recall_order   ``rk_recall_table``    TRACKERS 2,   no Recall offered while an answer it must     abc pdr  full          PASS, 38 s
+                                      ANSWER_W 4    follow is in the link port; offered within
+                                                    TRACKERS + 2 cycles of the last one leaving
+                                                    while the link is up and SNP ready
+recall_done    ``rk_recall_table``    TRACKERS 3,   every claim handed to the pipeline exactly    abc pdr  full          PASS, 1 s
+                                      ANSWER_W 4    once before the tracker is claimed again;
+                                                    a done tracker handed on within
+                                                    TRACKERS + 1 cycles while the pipeline is
+                                                    ready, and a completion offered in every
+                                                    cycle one is due
+recall_stray   ``rk_recall_table``    TRACKERS 2,   a tracker becomes done only by a RecallAck    abc pdr  full          PASS, 0 s
+                                      ANSWER_W 4    of its tag while SENT; a RecallAck for no
+                                                    outstanding recall raises the protocol error
+                                                    and is not counted as done
 =============  =====================  ============  ============================================  =======  ============  ==========
 
 The link job joins two link ports, each with its own transmitter and
@@ -1717,7 +1732,25 @@ started one slot late.
 
 The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 2 minutes 24 seconds in all on a shared
-machine.
+machine. The recall jobs were timed alone (``make formal-recall_order`` and so
+on), also on a shared machine.
+
+The recall wrapper models the units around the trackers. The pipeline
+claims only a free tracker, loads it the next cycle and releases only a
+completing tracker whose completion has been handed on. The link port holds
+up to 5 answers per channel (``HELD_MAX``), sends the oldest first and drops
+them all while the link is down. ``s_recall_blocked``, the link state,
+RecallAcks and both readies are free. For each tracker the wrapper keeps the
+number of answers it must follow that are still in the link port, set from
+the port's count in SNAP and while blocked and counted down by sends, which
+is how the specification defines them, independent of the RTL's wrapping
+counts. The bound is counted over cycles in DRAINING, READY or OFFERED with
+nothing ahead, restarting at any cycle with the link down or SNP not ready.
+A done tracker can only be passed over for a lower one, and at three
+trackers none can come round again within the bound, so the completion
+bound is a small-size result. The checker therefore runs the rule that a
+completion is offered in every cycle one is due. With 4-bit counts and 5
+answers held, the wrap of the counts is reached within a few cycles.
 
 The filter_cover job shows that the filter's assertions are not met
 vacuously. It
@@ -1726,6 +1759,24 @@ from reset, but the induction jobs cover every state that satisfies their
 invariants, full sets included. Each property group was also seen to fail on
 a one-line fault planted in a copy of the RTL, for example the filter's
 previous-write-back bypass turned off or a FIFO read-ahead issued early.
+``dv/formal/planted.sh``, run by hand, repeats this for the recall jobs. It
+applies each deliberate test bug below to a copy of ``rk_recall_table.v``
+and runs the job as a 24-step bounded search, which must fail:
+
+==================  ============  ============================================  ==========================
+test bug            job           fault                                         failed assertion
+==================  ============  ============================================  ==========================
+recall_rsp_ignored  recall_order  DRAINING leaves on the DAT mark alone         ``recall_after_answers``
+recall_no_latch     recall_order  a passed DAT channel is never latched         ``mark_tracks_ahead``
+recall_done_all     recall_done   every done tracker moves on, not only the     ``owed_tracks_state``
+                                  one handed to the pipeline
+recall_ack_any      recall_stray  a RecallAck expected in any busy state        ``stray_ack_counted_as_error``
+==================  ============  ============================================  ==========================
+
+The no-latch fault shows why the latch is there: without it the recall of a
+tracker that waits for RSP answers while DAT answers stream past is held up
+by a full wrap of the DAT count. The recall_done_all fault needs three
+trackers to show, which is why that job runs at that size.
 
 Every proved property is also a concurrent assertion in a bound checker, so
 the simulator checks it in every test that holds the block:
@@ -1748,6 +1799,10 @@ filter_insert      ``rk_filter_pipe_checker``: ``grant_recorded``, ``entries_kep
                    ``lookup_held_when_present``
 link               ``rk_link_tx_checker``: ``replay_slot_matches``, ``resent_seq_matches``,
                    ``resent_entry_matches``; ``rk_link_rx_checker``: ``delivery_in_sequence``
+recall_order       ``rk_recall_table_checker``: ``recall_after_answers``, ``recall_within_bound``
+recall_done        ``rk_recall_table_checker``: ``claim_completed_first``, ``done_once``,
+                   ``done_handed_when_ready``
+recall_stray       ``rk_recall_table_checker``: ``done_only_by_ack``, ``stray_ack_is_error``
 =================  ==============================================================================
 
 The filter's checkers judge every set where a proof follows one. The FIFO
@@ -1758,8 +1813,9 @@ and only the link closes a real credit loop. The filter's checkers are bound
 to ``rk_filter`` and ``rk_filter_pipe``, which no test group instantiates yet,
 so their rules run in no test today.
 
-The recall table and the drain walk are not proved, and the link layer's
-replay only to the depth above.
+The drain walk is not proved, and the link layer's replay only to the depth
+above. The recall checker runs in the filter groups and in every group that
+holds the device agent.
 
 Remote filter unit testbench
 ----------------------------

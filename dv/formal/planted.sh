@@ -38,7 +38,7 @@ plant recall_rsp_ignored recall_order rtl/device/rk_recall_table.v \
     "if (passed_vector[tracker]) begin" "if (dat_passed[tracker]) begin"
 plant recall_no_latch recall_order rtl/device/rk_recall_table.v \
     "dat_clear_reg[tracker] <= dat_passed[tracker];" "dat_clear_reg[tracker] <= 1'b0;"
-plant recall_done_all recall_complete rtl/device/rk_recall_table.v \
+plant recall_done_all recall_done rtl/device/rk_recall_table.v \
     "if (done_load && done_first == tracker[TRACKER_W-1:0]) begin" "if (done_load) begin"
 plant recall_ack_any recall_stray rtl/device/rk_recall_table.v \
     "wire ack_expected = state_reg[s_recall_ack_tag] == SENT;" \

@@ -64,13 +64,14 @@ module rk_filter_pipe #(
     output wire [       `RK_MASK_W-1:0] start_mask,
 
     // Drain walk
-    input  wire             s_walk_valid,
-    output wire             s_walk_ready,
-    input  wire [SET_W-1:0] s_walk_set,
-    input  wire [  TAG_W:0] s_walk_low,
-    input  wire [TAG_W+1:0] s_walk_high,
-    output wire             walk_result_valid,
-    output wire             walk_result_dirty,
+    input  wire                       s_walk_valid,
+    output wire                       s_walk_ready,
+    input  wire [          SET_W-1:0] s_walk_set,
+    input  wire [            TAG_W:0] s_walk_low,
+    input  wire [          TAG_W+1:0] s_walk_high,
+    input  wire [`RK_FILTER_WAYS-1:0] s_walk_ways,
+    output wire                       walk_result_valid,
+    output wire [`RK_FILTER_WAYS-1:0] walk_result_ways,
 
     // Statistics and status
     output wire inserted,
@@ -190,7 +191,7 @@ module rk_filter_pipe #(
   reg push_valid_reg;
   reg [SET_W-1:0] push_set_reg;
   reg walk_result_valid_reg;
-  reg walk_result_dirty_reg;
+  reg [WAYS-1:0] walk_result_ways_reg;
   reg inserted_reg;
   reg freed_reg;
   reg victim_wait_reg;
@@ -344,7 +345,7 @@ module rk_filter_pipe #(
       way_free[way] = row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_INVALID;
       way_recalling[way] = row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_RECALLING;
       way_match[way] = !way_free[way] && row[way*ENTRY_W+TAG_LSB+:TAG_W] == s2_tag_reg;
-      way_drain[way] = s2_in_range_reg[way] &&
+      way_drain[way] = s2_in_range_reg[way] && s_walk_ways[way] &&
           row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_VALID;
       if (way_match[way]) begin
         hit_present = hit_present | row[way*ENTRY_W+PRESENT_LSB+:`RK_MASK_W];
@@ -369,7 +370,6 @@ module rk_filter_pipe #(
   wire any_free = |way_free;
   wire set_recalling = |way_recalling;
   wire walk_bypassed = use_s3 || use_port || use_written;
-  wire walk_found = !walk_bypassed && |(s2_in_range_reg & ~way_free);
 
   // Pseudo-LRU victim and update
   wire [PLRU_W-1:0] plru = plru_reg[s2_set_reg];
@@ -401,7 +401,7 @@ module rk_filter_pipe #(
   reg starve;
   reg insert;
   reg release_now;
-  reg walk_dirty;
+  reg [WAYS-1:0] walk_ways;
 
   always @(*) begin
     new_row = row;
@@ -416,7 +416,7 @@ module rk_filter_pipe #(
     starve = 1'b0;
     insert = 1'b0;
     release_now = 1'b0;
-    walk_dirty = 1'b0;
+    walk_ways = s_walk_ways;
 
     if (s2_valid_reg) begin
       case (s2_kind_reg)
@@ -470,10 +470,15 @@ module rk_filter_pipe #(
         end
 
         KIND_WALK: begin
-          walk_dirty = walk_bypassed || walk_found;
+          // The walk holds its way mask until the result comes back, with
+          // one operation in flight, so decide reads it from the port.
+          if (!walk_bypassed) begin
+            walk_ways = way_drain;
+          end
           if (!walk_bypassed && |way_drain && !set_recalling && tracker_free) begin
             start = 1'b1;
             start_at = drain_way;
+            walk_ways[drain_way] = 1'b0;
           end
         end
 
@@ -604,18 +609,18 @@ module rk_filter_pipe #(
     written_row_reg       <= port_row_reg;
 
     // Outputs
-    lookup_id_reg         <= s2_id_reg;
-    lookup_held_reg       <= s2_held_reg || s2_untrusted_reg || line_present;
-    hop_tracker_reg       <= s2_tracker_reg;
-    hop_result_reg        <= result;
-    wake_set_reg          <= s2_set_reg;
-    start_tracker_reg     <= tracker_free_index;
-    start_set_reg         <= s2_set_reg;
-    start_way_reg         <= start_at;
-    start_tag_reg         <= row[start_at*ENTRY_W+TAG_LSB+:TAG_W];
-    start_mask_reg        <= row[start_at*ENTRY_W+PRESENT_LSB+:`RK_MASK_W];
-    push_set_reg          <= s2_set_reg;
-    walk_result_dirty_reg <= walk_dirty;
+    lookup_id_reg        <= s2_id_reg;
+    lookup_held_reg      <= s2_held_reg || s2_untrusted_reg || line_present;
+    hop_tracker_reg      <= s2_tracker_reg;
+    hop_result_reg       <= result;
+    wake_set_reg         <= s2_set_reg;
+    start_tracker_reg    <= tracker_free_index;
+    start_set_reg        <= s2_set_reg;
+    start_way_reg        <= start_at;
+    start_tag_reg        <= row[start_at*ENTRY_W+TAG_LSB+:TAG_W];
+    start_mask_reg       <= row[start_at*ENTRY_W+PRESENT_LSB+:`RK_MASK_W];
+    push_set_reg         <= s2_set_reg;
+    walk_result_ways_reg <= walk_ways;
   end
 
   // Per-set flags and pseudo-LRU, written only at decide. Every set has its
@@ -691,7 +696,7 @@ module rk_filter_pipe #(
 
   assign s_walk_ready       = issue_walk;
   assign walk_result_valid  = walk_result_valid_reg;
-  assign walk_result_dirty  = walk_result_dirty_reg;
+  assign walk_result_ways   = walk_result_ways_reg;
 
   assign inserted           = inserted_reg;
   assign freed              = freed_reg;

@@ -822,12 +822,10 @@ latest write) in a two-deep history that stage 3 uses in place of the CAM when
 the lines match. Stage 3 rechecks that the chosen MSHR is still valid and open,
 because a retirement, a link down or an answer may have changed it.
 
-The merge decision is the last thing stage 3 knows, so the table row takes
-it only as a final select. Each row has its waiter count plus one ready
-beside the count as it is, and the sectors that a widening adds are formed
-in the row from its own requested mask and the rounded mask of the
-operation, so the attach and widen bits are all that crosses the 256 rows
-late. An
+The merge decision is the last thing stage 3 knows. The sectors that a
+widening adds are therefore formed in each row from its own requested mask
+and the rounded mask of the operation, so only the attach and widen bits
+cross the 256 rows late, not a mask read from the chosen MSHR. An
 MSHR freed by a retirement cannot be handed out again before an operation
 that matched it has passed stage 3, since a retired MSHR takes at least five
 cycles to come round the free list.

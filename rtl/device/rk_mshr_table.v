@@ -278,9 +278,8 @@ module rk_mshr_table #(
         requested_next[entry] = requested_reg[entry] | added;
         last_next[entry] = issue_hit ? pending_reg[entry] : last_reg[entry];
         needed_next[entry] = needed_reg[entry] | (attach_hit ? attach_need : {MASK_W{1'b0}});
-        waiters_next[entry] = attach_hit ?
-            (serve_hit ? waiters_reg[entry] : waiters_reg[entry] + 1'b1) :
-            waiters_reg[entry] - {{(WAITER_COUNT_W - 1) {1'b0}}, serve_hit};
+        waiters_next[entry] = waiters_reg[entry] + {{(WAITER_COUNT_W - 1) {1'b0}}, attach_hit} -
+            {{(WAITER_COUNT_W - 1) {1'b0}}, serve_hit};
         hold_next[entry] = hold_reg[entry];
         stale_next[entry] = (stale_reg[entry] || down_hit) && !abort_hit && !retiring[entry];
 

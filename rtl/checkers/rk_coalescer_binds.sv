@@ -1,6 +1,7 @@
 // Checkers of the request coalescer
 bind rk_coalescer rk_coalescer_checker #(
-    .DRAIN_CYCLES(DRAIN_CYCLES)
+    .DRAIN_CYCLES(DRAIN_CYCLES),
+    .MSHRS       (MSHRS)
 ) u_coalescer_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -49,7 +50,9 @@ bind rk_coalescer_intake rk_coalescer_intake_checker #(
 );
 
 bind rk_coalescer_slots rk_coalescer_slots_checker #(
-    .GROUPS(GROUPS)
+    .GROUPS (GROUPS),
+    .MSHRS  (MSHRS),
+    .WAITERS(WAITERS)
 ) u_coalescer_slots_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -79,7 +82,10 @@ bind rk_coalescer_slots rk_coalescer_slots_checker #(
     .waiter_free    (waiter_free_reg)
 );
 
-bind rk_mshr_table rk_mshr_table_checker u_mshr_table_checker (
+bind rk_mshr_table rk_mshr_table_checker #(
+    .MSHRS  (MSHRS),
+    .WAITERS(WAITERS)
+) u_mshr_table_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .valid           (valid_reg),

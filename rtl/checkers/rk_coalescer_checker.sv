@@ -3,6 +3,8 @@
 
 module rk_coalescer_checker #(
     parameter logic [3:0] DRAIN_CYCLES = 4'd15,
+    parameter MSHRS = `RK_MSHRS,
+    localparam INDEX_W = $clog2(MSHRS),
     localparam int AX_PAYLOAD_W = `RK_AXI_ID_W + `RK_AXI_ADDR_W + `RK_AXI_LEN_W + `RK_AXI_SIZE_W +
         `RK_AXI_BURST_W,
     localparam int W_PAYLOAD_W = `RK_AXI_DATA_W + `RK_AXI_STRB_W + 1,
@@ -29,13 +31,13 @@ module rk_coalescer_checker #(
     input logic                     link_down,
     input logic                     walk_pending,
     input logic                     walk_active,
-    input logic [   `RK_MSHR_W-1:0] walk_index,
+    input logic [   INDEX_W-1:0] walk_index,
     input logic                     req_before_down,
     input logic                     wrt_before_down
 );
 
-  localparam integer LAST_MSHR_VALUE = `RK_MSHRS - 1;
-  localparam logic [`RK_MSHR_W-1:0] LAST_MSHR = LAST_MSHR_VALUE[`RK_MSHR_W-1:0];
+  localparam integer LAST_MSHR_VALUE = MSHRS - 1;
+  localparam logic [INDEX_W-1:0] LAST_MSHR = LAST_MSHR_VALUE[INDEX_W-1:0];
   localparam integer WAIT_W = 8;
   localparam logic [WAIT_W-1:0] WALK_START_BOUND = {4'd0, DRAIN_CYCLES} + 8'd1;
 
@@ -44,7 +46,7 @@ module rk_coalescer_checker #(
   logic                  link_down_reg;
   logic                  req_before_down_reg;
   logic                  wrt_before_down_reg;
-  logic [`RK_MSHR_W-1:0] walk_next_index;
+  logic [INDEX_W-1:0] walk_next_index;
   logic                  old_packet_added;
 
   always_ff @(posedge clk) begin

@@ -2,37 +2,40 @@
 `include "rk_defs.vh"
 
 module rk_coalescer_slots_checker #(
-    parameter GROUPS = 16
+    parameter GROUPS = 16,
+    parameter MSHRS = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS,
+    localparam INDEX_W = $clog2(MSHRS),
+    localparam WAITER_W = $clog2(WAITERS)
 ) (
     input logic                  clk,
     input logic                  rst_n,
-    input logic [ `RK_MSHRS-1:0] valid_vector,
-    input logic [ `RK_MSHRS-1:0] retire_vector,
-    input logic [ `RK_MSHRS-1:0] retired,
+    input logic [ MSHRS-1:0] valid_vector,
+    input logic [ MSHRS-1:0] retire_vector,
+    input logic [ MSHRS-1:0] retired,
     input logic [    GROUPS-1:0] group_valid,
     input logic                  push_valid,
-    input logic [`RK_MSHR_W-1:0] push_index,
+    input logic [INDEX_W-1:0] push_index,
     input logic                  list_push_ready,
     input logic                  list_take,
     input logic                  list_valid,
-    input logic [`RK_MSHR_W-1:0] list_data,
-    input logic [  `RK_MSHR_W:0] list_count,
-    input logic [  `RK_MSHR_W:0] mshr_fresh,
+    input logic [INDEX_W-1:0] list_data,
+    input logic [  INDEX_W:0] list_count,
+    input logic [  INDEX_W:0] mshr_fresh,
     input logic                  alloc,
     input logic                  alloc_ready,
-    input logic [`RK_MSHR_W-1:0] alloc_index,
+    input logic [INDEX_W-1:0] alloc_index,
     input logic                  spare_valid,
-    input logic [`RK_MSHR_W-1:0] spare_index,
+    input logic [INDEX_W-1:0] spare_index,
     input logic                  take_waiter,
     input logic                  fresh_left,
     input logic                  free_valid,
     input logic                  free_push,
     input logic                  free_push_ready,
-    input logic [  `RK_MSHR_W:0] mshr_free,
-    input logic [`RK_WAITER_W:0] waiter_free
+    input logic [  INDEX_W:0] mshr_free,
+    input logic [WAITER_W:0] waiter_free
 );
 
-  localparam MSHRS = `RK_MSHRS;
 
   // MSHRs held by the unit (free or on their way back) and MSHRs in the FIFO
   logic [MSHRS-1:0] held_reg;
@@ -71,7 +74,7 @@ module rk_coalescer_slots_checker #(
     end
   end
 
-  assign fresh_count = mshr_fresh[`RK_MSHR_W] ? 0 : MSHRS - int'(mshr_fresh);
+  assign fresh_count = mshr_fresh[INDEX_W] ? 0 : MSHRS - int'(mshr_fresh);
   assign draining = $countones(retired) + $countones(group_valid) + int'(push_valid);
 
   // Allocation
@@ -141,7 +144,7 @@ module rk_coalescer_slots_checker #(
 
   free_counts_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mshr_free <= `RK_MSHRS && waiter_free <= `RK_WAITERS)
+      mshr_free <= MSHRS && waiter_free <= WAITERS)
   else $error("free count above the pool size");
 
 endmodule

@@ -1,45 +1,49 @@
 // MSHR table invariants, bound into rk_mshr_table
 `include "rk_defs.vh"
 
-module rk_mshr_table_checker (
+module rk_mshr_table_checker #(
+    parameter MSHRS = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS,
+    localparam INDEX_W = $clog2(MSHRS),
+    localparam WAITER_W = $clog2(WAITERS)
+) (
     input logic                         clk,
     input logic                         rst_n,
-    input logic [        `RK_MSHRS-1:0] valid,
-    input logic [        `RK_MSHRS-1:0] open,
-    input logic [        `RK_MSHRS-1:0] stale,
-    input logic [        `RK_MSHRS-1:0] write,
-    input logic [        `RK_MSHRS-1:0] latest,
-    input logic [        `RK_MSHRS-1:0] done,
-    input logic [  `RK_LINE_ADDR_W-1:0] line            [`RK_MSHRS],
-    input logic [       `RK_MASK_W-1:0] pending         [`RK_MSHRS],
-    input logic [       `RK_WAITER_W:0] waiters         [`RK_MSHRS],
-    input logic [`RK_OUTSTANDING_W-1:0] outstanding     [`RK_MSHRS],
+    input logic [        MSHRS-1:0] valid,
+    input logic [        MSHRS-1:0] open,
+    input logic [        MSHRS-1:0] stale,
+    input logic [        MSHRS-1:0] write,
+    input logic [        MSHRS-1:0] latest,
+    input logic [        MSHRS-1:0] done,
+    input logic [  `RK_LINE_ADDR_W-1:0] line            [MSHRS],
+    input logic [       `RK_MASK_W-1:0] pending         [MSHRS],
+    input logic [       WAITER_W:0] waiters         [MSHRS],
+    input logic [`RK_OUTSTANDING_W-1:0] outstanding     [MSHRS],
     input logic                         alloc_valid,
-    input logic [       `RK_MSHR_W-1:0] alloc_index,
+    input logic [       INDEX_W-1:0] alloc_index,
     input logic                         alloc_write,
     input logic [  `RK_LINE_ADDR_W-1:0] alloc_line,
     input logic                         alloc_held,
-    input logic [       `RK_MSHR_W-1:0] alloc_hold_index,
+    input logic [       INDEX_W-1:0] alloc_hold_index,
     input logic                         attach_valid,
-    input logic [       `RK_MSHR_W-1:0] attach_index,
+    input logic [       INDEX_W-1:0] attach_index,
     input logic                         issue_valid,
-    input logic [       `RK_MSHR_W-1:0] issue_index,
+    input logic [       INDEX_W-1:0] issue_index,
     input logic                         answer_valid,
-    input logic [       `RK_MSHR_W-1:0] answer_index,
+    input logic [       INDEX_W-1:0] answer_index,
     input logic [       `RK_MASK_W-1:0] answer_mask,
     input logic                         done_valid,
-    input logic [       `RK_MSHR_W-1:0] done_index,
+    input logic [       INDEX_W-1:0] done_index,
     input logic                         serve_valid,
-    input logic [       `RK_MSHR_W-1:0] serve_index,
+    input logic [       INDEX_W-1:0] serve_index,
     input logic                         abort_valid,
-    input logic [       `RK_MSHR_W-1:0] walk_index
+    input logic [       INDEX_W-1:0] walk_index
 );
 
-  localparam MSHRS = `RK_MSHRS;
   localparam [`RK_OUTSTANDING_W-1:0] MAX_REQUESTS = `RK_SECTORS;
 
   logic                       opened_reg;
-  logic [     `RK_MSHR_W-1:0] opened_index_reg;
+  logic [     INDEX_W-1:0] opened_index_reg;
   logic [`RK_LINE_ADDR_W-1:0] opened_line_reg;
   logic                       duplicate;
 

@@ -425,20 +425,47 @@ module rk_host_handler #(
     end
   end
 
+  // The tracker of the next acknowledgement waits in a register in front of
+  // the order FIFO, so the table compares a registered index. An invalidation
+  // taken while both are empty goes straight to the register.
+  wire order_valid;
+  wire [INDEX_W-1:0] order_index;
+  reg ack_head_valid_reg;
+  reg [INDEX_W-1:0] ack_index_reg;
+  wire ack_head_free = !ack_head_valid_reg || s_inval_ack;
+  wire ack_from_order = ack_head_free && order_valid;
+  wire ack_from_inval = ack_head_free && !order_valid && inval_taken;
+
   rk_fifo #(
       .WIDTH(INDEX_W),
       .DEPTH(TRACKERS)
   ) u_ack_order (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(inval_taken),
+      .s_valid(inval_taken && !ack_from_inval),
       .s_ready(),
       .s_data (inval_index_reg),
-      .m_valid(ack_head_valid),
-      .m_ready(s_inval_ack),
-      .m_data (ack_index),
+      .m_valid(order_valid),
+      .m_ready(ack_from_order),
+      .m_data (order_index),
       .count  ()
   );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_head_valid_reg <= 1'b0;
+    end else if (ack_head_free) begin
+      ack_head_valid_reg <= order_valid || inval_taken;
+    end
+    if (ack_from_order) begin
+      ack_index_reg <= order_index;
+    end else if (ack_from_inval) begin
+      ack_index_reg <= inval_index_reg;
+    end
+  end
+
+  assign ack_head_valid = ack_head_valid_reg;
+  assign ack_index = ack_index_reg;
 
   wire ack_valid = s_inval_ack && ack_head_valid;
 

@@ -151,8 +151,10 @@ endef
 
 $(foreach build,$(BUILDS),$(eval $(call layout_rules,$(build))))
 
-# The host agent's synthesis also reports the paths of the client's write intake
+# The host agent's synthesis also reports the paths of the client's write intake,
+# and the device agent's the worst path into each unit
 synth-host_agent: SYNTH_EXTRA := syn/host_agent_paths.tcl
+synth-device_agent: SYNTH_EXTRA := syn/device_agent_paths.tcl
 
 synth: $(addprefix synth-,$(BUILDS))
 

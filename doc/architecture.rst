@@ -2339,17 +2339,17 @@ Timing
 ~~~~~~
 
 Synthesized alone at full size (``make synth-unit-rk_filter``), the filter
-is about 56,000 cells, 13,200 of them flops, with 44 RAM macros for the sets
-and 8 for the victim queue. It meets 2.5 ns at the slow corner by 88 ps in the
-synthesis estimate. Before the synthesis tool's repair the worst slack is
--1,179 ps, on the set RAM address, which the port select drives into all 44
-macros, and layout must buffer that net as the estimate assumes. The decide
-stage has about 600 ps to spare before repair. Its latest path runs from the
-set number through the pseudo-LRU read to the victim's tag. The latest path
-after repair is the drain walk's 43-bit range subtraction, which has a cycle
-of its own. At the layout size of 1,024 entries (``make pnr-rk_filter``) the
-routed filter has 298 ps of setup slack at the slow corner and 6.6 ps of hold
-slack at the fast corner, and its netlist was proved equal to the RTL.
+is about 60,000 cells, 14,300 of them flops, with 44 RAM macros for the sets
+and 8 for the victim queue. It meets 2.5 ns at the slow corner in the
+synthesis estimate. Before the synthesis tool's repair the pipeline has about
+500 ps to spare. Its latest path runs from the set number through the
+pseudo-LRU read to the victim's tag, and each copy of the RAM port registers
+drives at most six macros. The filter's worst path before repair is the
+drain walk's 43-bit range subtraction (-34 ps), which has a cycle of its own.
+At the layout size of 1,024 entries (``make pnr-rk_filter``) the routed filter
+had 298 ps of setup slack at the slow corner and 6.6 ps of hold slack at the
+fast corner, and its netlist was proved equal to the RTL. That layout was
+made before the set RAM port was registered and has not been run since.
 
 Maintenance engine (``rk_maint``)
 ---------------------------------
@@ -2723,11 +2723,15 @@ encoder, with nothing else in that cycle. The next free tracker is found for
 both outcomes of the current allocation and kept one-hot as well, so the REQ
 opcode check only selects between two registered candidates.
 
+The tracker of the next invalidation acknowledgement waits in a register in
+front of the order FIFO, so the table compares a registered index with its
+rows. An invalidation taken while both are empty goes straight into that
+register, so an acknowledgement in the next cycle is still matched.
+
 Synthesized alone at full size (``make synth-unit-rk_host_handler``), the
-handler has about 141,000 cells, 20,500 flops and 34 register-file tiles, and
-meets the 2.5 ns clock by 51 ps in the synthesis tool's layout estimate. It
-misses by 128 ps before the tool's repair, on paths from the tracker states
-through the round-robin masks of the RSP, invalidation, DAT and AR picks.
+handler has about 141,000 cells, 20,500 flops and 34 register-file tiles. It
+meets the 2.5 ns clock before the synthesis tool's repair, and in the tool's
+layout estimate.
 
 Device agent top
 ----------------

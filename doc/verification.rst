@@ -1672,27 +1672,27 @@ credit         ``rk_credit_counter``  WIDTH 9       with a sender that takes at 
                                                     count, items held and credits owed add up
                                                     to the initial credits, so neither the
                                                     count nor the receiver exceeds them
-filter_order   ``rk_filter_pipe``     ENTRIES 16,   every lookup and host operation answered      smtbmc   k-induction,  PASS, 4 s
-                                      TAG_W 4       exactly 3 cycles after it was taken, in       yices    depth 10
+filter_order   ``rk_filter_pipe``     ENTRIES 16,   every lookup and host operation answered      smtbmc   k-induction,  PASS, 2 s
+                                      TAG_W 4       exactly 4 cycles after it was taken, in       yices    depth 10
                                                     order, with its ID or tracker, and no
                                                     answer without one
-filter_sets    ``rk_filter_pipe``     ENTRIES 16,   the row at decide is the set's last           smtbmc   k-induction,  PASS, 20 s
-                                      TAG_W 4       decided row at every distance (write-back,    yices    depth 10
-                                                    previous write-back, RAM); no region in
-                                                    two ways; at most one recall per set;
-                                                    legal entries; a completion finds its
-                                                    recall
-filter_insert  ``rk_filter_pipe``     ENTRIES 16,   as filter_sets, and: a granted read           smtbmc   k-induction,  PASS, 44 s
+filter_sets    ``rk_filter_pipe``     ENTRIES 16,   the row at decide is the set's last           smtbmc   k-induction,  PASS, 22 s
+                                      TAG_W 4       decided row at every distance (decided,       yices    depth 10
+                                                    write-back, previous write-back, RAM); no
+                                                    region in two ways; at most one recall
+                                                    per set; legal entries; a completion
+                                                    finds its recall
+filter_insert  ``rk_filter_pipe``     ENTRIES 16,   as filter_sets, and: a granted read           smtbmc   k-induction,  PASS, 49 s
                                       TAG_W 4       records its line; no entry loses its tag,     yices    depth 10
                                                     lines or recall except by its own
                                                     completion; a granted line stays in the
                                                     set until the recall of its region
                                                     completes, and lookups of it answer
                                                     host-held meanwhile
-filter_cover   ``rk_filter_pipe``     ENTRIES 16,   reached: a row from the write-back and        smtbmc   cover,        PASS, 31 s
-                                      TAG_W 4       from the previous write-back, a recall        yices    depth 16
-                                                    started and a recall completed on the
-                                                    followed set
+filter_cover   ``rk_filter_pipe``     ENTRIES 16,   reached: a row from stage 3, from the         smtbmc   cover,        PASS, 41 s
+                                      TAG_W 4       write-back and from the previous              yices    depth 19
+                                                    write-back, a recall started and a recall
+                                                    completed on the followed set
 link           two ``rk_link``        REPLAY_DEPTH  across a channel that flips one bit of        smtbmc   bounded,      PASS, 83 s
                                       4             any flit, the receiver delivers no more       yices    depth 18
                                                     flits than the sender took, and the tracked

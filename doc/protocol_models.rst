@@ -281,12 +281,12 @@ Filter pipeline model
 ``dv/protocol/filter_pipeline.m`` models the remote filter cycle by cycle.
 The set RAM is single-port, pseudo-LRU is in flops, and lookups only read.
 An operation reads the set at stage 0, gets the data at stage 1, decides at
-stage 2 and writes the set back at stage 3 if it modified it (the constants
-``DECIDE_STAGE`` and ``LAST_STAGE`` set this). A write-back takes the port
-for its cycle, so no operation enters the pipeline to read in that cycle. At
-decide an operation takes
-its row from the write-back at stage 3 or, failing that, from the write-back
-of the previous cycle. One operation enters per cycle, in the order recall
+stage 2, holds the decided row at stage 3 and writes the set back at stage 4
+if it modified it (the constants ``DECIDE_STAGE`` and ``LAST_STAGE`` set
+this). A write-back takes the port for its cycle, so no operation enters the
+pipeline to read in that cycle, and the issue sees that from stage 3. At
+decide an operation takes its row from stage 3, else from the write-back at
+stage 4, else from the write-back of the previous cycle. One operation enters per cycle, in the order recall
 completions, host-request operations (new or replayed), victim picks,
 maintenance walks and GPU lookups. A host request that finds its region
 recalling, or its set full, parks. A full set with no recall under way starts
@@ -330,13 +330,14 @@ run                        model file              states      run time
 ``messages``               ``messages.m``          407,588     34 s
 ``messages_channels``      ``messages.m``          2,030,424   146 s
 ``messages_follow_ups``    ``messages.m``          2,412,612   176 s
-``filter_pipeline``        ``filter_pipeline.m``   462,364     16 s
-``filter_pipeline_sets``   ``filter_pipeline.m``   333,036     5 s
+``filter_pipeline``        ``filter_pipeline.m``   2,609,560   223 s
+``filter_pipeline_sets``   ``filter_pipeline.m``   792,304     28 s
 ``agent_reset``            ``agent_reset.m``       7,723       1 s
 =========================  ======================  ==========  ============
 
-Every run reports no error, liveness included. The whole ``make model``, with
-generation and compilation of each model, took 8 minutes 13 seconds on a
+Every run reports no error, liveness included. The two filter runs were
+measured again, alone, after the write-back moved to stage 4. Before that,
+the whole ``make model``, with generation and compilation of each model, took 8 minutes 13 seconds on a
 machine shared with other builds (4 minutes 44 seconds before the run
 ``messages_follow_ups`` was added, on a quieter machine). Compiling a message
 model takes about 30 seconds of that. ``messages_follow_ups`` was measured

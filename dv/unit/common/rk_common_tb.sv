@@ -6,7 +6,8 @@ module rk_common_tb #(
     parameter REQUESTERS = 5,
     parameter CREDIT_WIDTH = 9,
     parameter RAM_WIDTH = 16,
-    parameter RAM_DEPTH = 32
+    parameter RAM_DEPTH = 32,
+    parameter RAM_COPIES = 1
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -112,13 +113,14 @@ module rk_common_tb #(
   );
 
   rk_ram_sp #(
-      .WIDTH(RAM_WIDTH),
-      .DEPTH(RAM_DEPTH)
+      .WIDTH (RAM_WIDTH),
+      .DEPTH (RAM_DEPTH),
+      .COPIES(RAM_COPIES)
   ) u_ram_sp (
       .clk  (clk),
-      .en   (sp_en),
-      .we   (sp_we),
-      .addr (sp_addr),
+      .en   ({RAM_COPIES{sp_en}}),
+      .we   ({RAM_COPIES{sp_we}}),
+      .addr ({RAM_COPIES{sp_addr}}),
       .wdata(sp_wdata),
       .rdata(sp_rdata)
   );

@@ -3,18 +3,21 @@
 // Read latency is one cycle, and a read of the address written in the same
 // cycle returns the old data. Read data holds until the next read. In
 // synthesis an array over FLOP_BITS_MAX bits is built from the PDK's
-// two-port register-file macros.
+// two-port register-file macros. With COPIES above one the caller gives that
+// many equal copies of the write address, and each copy drives its own share
+// of the macros.
 module rk_ram_1r1w #(
-    parameter WIDTH = 64,
-    parameter DEPTH = 64
+    parameter WIDTH  = 64,
+    parameter DEPTH  = 64,
+    parameter COPIES = 1
 ) (
-    input  wire                     clk,
-    input  wire                     wr_en,
-    input  wire [$clog2(DEPTH)-1:0] wr_addr,
-    input  wire [        WIDTH-1:0] wr_data,
-    input  wire                     rd_en,
-    input  wire [$clog2(DEPTH)-1:0] rd_addr,
-    output wire [        WIDTH-1:0] rd_data
+    input  wire                            clk,
+    input  wire                            wr_en,
+    input  wire [COPIES*$clog2(DEPTH)-1:0] wr_addr,
+    input  wire [               WIDTH-1:0] wr_data,
+    input  wire                            rd_en,
+    input  wire [       $clog2(DEPTH)-1:0] rd_addr,
+    output wire [               WIDTH-1:0] rd_data
 );
 
   localparam FLOP_BITS_MAX = 4096;
@@ -28,8 +31,9 @@ module rk_ram_1r1w #(
   generate
     if (USE_MACROS) begin : g_macro
       rk_ram_1r1w_tiles #(
-          .WIDTH(WIDTH),
-          .DEPTH(DEPTH)
+          .WIDTH (WIDTH),
+          .DEPTH (DEPTH),
+          .COPIES(COPIES)
       ) u_tiles (
           .clk    (clk),
           .wr_en  (wr_en),
@@ -40,12 +44,15 @@ module rk_ram_1r1w #(
           .rd_data(rd_data)
       );
     end else begin : g_flop
-      reg [WIDTH-1:0] memory[0:DEPTH-1];
-      reg [WIDTH-1:0] rd_data_reg;
+      localparam ADDR_W = $clog2(DEPTH);
+
+      reg  [ WIDTH-1:0] memory      [0:DEPTH-1];
+      reg  [ WIDTH-1:0] rd_data_reg;
+      wire [ADDR_W-1:0] first_wr_addr = wr_addr[ADDR_W-1:0];
 
       always @(posedge clk) begin
         if (wr_en) begin
-          memory[wr_addr] <= wr_data;
+          memory[first_wr_addr] <= wr_data;
         end
         if (rd_en) begin
           rd_data_reg <= memory[rd_addr];
@@ -53,6 +60,10 @@ module rk_ram_1r1w #(
       end
 
       assign rd_data = rd_data_reg;
+
+      if (COPIES > 1) begin : g_other_copies
+        wire unused_ok = &{1'b0, wr_addr[COPIES*ADDR_W-1:ADDR_W]};
+      end
     end
   endgenerate
 

@@ -4,18 +4,20 @@
 // smallest footprint. The write and the read each enable only the row of
 // tiles they address, so both can go to different rows in one cycle. The
 // last read is held in hold_reg because a tile's read port is undefined in a
-// cycle without a read.
+// cycle without a read. The tiles are shared out in order among the COPIES
+// copies of the write address.
 module rk_ram_1r1w_tiles #(
-    parameter WIDTH = 64,
-    parameter DEPTH = 128
+    parameter WIDTH  = 64,
+    parameter DEPTH  = 128,
+    parameter COPIES = 1
 ) (
-    input  wire                     clk,
-    input  wire                     wr_en,
-    input  wire [$clog2(DEPTH)-1:0] wr_addr,
-    input  wire [        WIDTH-1:0] wr_data,
-    input  wire                     rd_en,
-    input  wire [$clog2(DEPTH)-1:0] rd_addr,
-    output wire [        WIDTH-1:0] rd_data
+    input  wire                            clk,
+    input  wire                            wr_en,
+    input  wire [COPIES*$clog2(DEPTH)-1:0] wr_addr,
+    input  wire [               WIDTH-1:0] wr_data,
+    input  wire                            rd_en,
+    input  wire [       $clog2(DEPTH)-1:0] rd_addr,
+    output wire [               WIDTH-1:0] rd_data
 );
 
   // Register-file shapes
@@ -77,49 +79,55 @@ module rk_ram_1r1w_tiles #(
   localparam PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
   localparam ROW_SLOTS = 1 << ROW_WIDTH;
 
-  reg  [       FULL_ADDR_WIDTH-1:0] full_wr_addr;
+  localparam MACROS = ROWS * COLUMNS;
+
+  reg  [COPIES*FULL_ADDR_WIDTH-1:0] full_wr_addr;
   reg  [       FULL_ADDR_WIDTH-1:0] full_rd_addr;
   reg  [          PADDED_WIDTH-1:0] padded_wr_data;
-  wire [             ROW_WIDTH-1:0] wr_row;
   wire [             ROW_WIDTH-1:0] rd_row;
   wire [ROW_SLOTS*PADDED_WIDTH-1:0] tile_rd_data;
   wire [                 WIDTH-1:0] selected_rd_data;
   reg                               read_reg;
   reg  [             ROW_WIDTH-1:0] read_row_reg;
   reg  [                 WIDTH-1:0] hold_reg;
+  integer                           copy;
 
   always @(*) begin
-    full_wr_addr = {FULL_ADDR_WIDTH{1'b0}};
-    full_wr_addr[ADDR_WIDTH-1:0] = wr_addr;
+    full_wr_addr = {COPIES * FULL_ADDR_WIDTH{1'b0}};
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin
+      full_wr_addr[copy*FULL_ADDR_WIDTH+:ADDR_WIDTH] = wr_addr[copy*ADDR_WIDTH+:ADDR_WIDTH];
+    end
     full_rd_addr = {FULL_ADDR_WIDTH{1'b0}};
     full_rd_addr[ADDR_WIDTH-1:0] = rd_addr;
     padded_wr_data = {PADDED_WIDTH{1'b0}};
     padded_wr_data[WIDTH-1:0] = wr_data;
   end
 
-  assign wr_row = full_wr_addr[FULL_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
   assign rd_row = full_rd_addr[FULL_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
 
   genvar row_index;
   genvar column_index;
   generate
     for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_row
-      wire wr_select;
       wire rd_select;
 
-      assign wr_select = (wr_row == row_index);
       assign rd_select = (rd_row == row_index);
 
       for (
           column_index = 0; column_index < COLUMNS; column_index = column_index + 1
       ) begin : g_column
+        localparam COPY = ((row_index * COLUMNS + column_index) * COPIES) / MACROS;
+
+        wire [FULL_ADDR_WIDTH-1:0] copy_wr_addr = full_wr_addr[COPY*FULL_ADDR_WIDTH+:FULL_ADDR_WIDTH];
+        wire                       wr_select = copy_wr_addr[FULL_ADDR_WIDTH-1:MACRO_ADDR_WIDTH] == row_index;
+
         rk_ram_1r1w_macro #(
             .WIDTH(MACRO_WIDTH),
             .DEPTH(MACRO_DEPTH)
         ) u_macro (
             .clk    (clk),
             .wr_en  (wr_en && wr_select),
-            .wr_addr(full_wr_addr[MACRO_ADDR_WIDTH-1:0]),
+            .wr_addr(copy_wr_addr[MACRO_ADDR_WIDTH-1:0]),
             .wr_data(padded_wr_data[column_index*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_en  (rd_en && rd_select),
             .rd_addr(full_rd_addr[MACRO_ADDR_WIDTH-1:0]),
@@ -148,5 +156,8 @@ module rk_ram_1r1w_tiles #(
   end
 
   assign rd_data = read_reg ? selected_rd_data : hold_reg;
+
+  // Copies past the number of macros drive nothing
+  wire unused_ok = &{1'b0, full_wr_addr};
 
 endmodule

@@ -126,12 +126,13 @@ module rk_common_tb #(
   );
 
   rk_ram_1r1w #(
-      .WIDTH(RAM_WIDTH),
-      .DEPTH(RAM_DEPTH)
+      .WIDTH (RAM_WIDTH),
+      .DEPTH (RAM_DEPTH),
+      .COPIES(RAM_COPIES)
   ) u_ram_1r1w (
       .clk    (clk),
       .wr_en  (tp_wr_en),
-      .wr_addr(tp_wr_addr),
+      .wr_addr({RAM_COPIES{tp_wr_addr}}),
       .wr_data(tp_wr_data),
       .rd_en  (tp_rd_en),
       .rd_addr(tp_rd_addr),

@@ -1920,7 +1920,11 @@ as address and returns the table as it stood before the cycle's writes, so
 an append to the same list in that cycle is registered as a bypass and
 replaces the RAM's data at attach. The busy bit is registered as the table
 will stand after the arrival cycle, with an append and any emptying dispatch
-of the same list forwarded into it.
+of the same list forwarded into it. The tail RAM's write address, the
+attach's list, comes from eight copies of a register loaded with the
+arriving list in every cycle (one copy per 256 lists, four of the 32 tiles
+each). Its value matters only in a cycle that appends, and that cycle's
+attach is always the previous cycle's arrival.
 
 Attach
     The waiter is compared with its MSHR's ``arrived`` mask (writes need all

@@ -344,13 +344,34 @@ module rk_distributor_order #(
       (check_empties && ({check_write, check_id} == lookup_list));
   assign lookup_busy_next = lookup_appended || (id_tail_valid_reg[lookup_list] && !lookup_emptied);
 
+  // Copies of the list number for the tail RAM's write address, each driving
+  // a share of its tiles. They load in every cycle from the lookup, which is
+  // the next cycle's attach, and matter only in a cycle that writes.
+  localparam TAIL_COPIES = (LISTS + 255) / 256;
+
+  wire [TAIL_COPIES*LIST_W-1:0] tail_write_lists;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < TAIL_COPIES; copy = copy + 1) begin : g_tail_copy
+      (* keep *) reg [LIST_W-1:0] list_reg;
+
+      always @(posedge clk) begin
+        list_reg <= lookup_list;
+      end
+
+      assign tail_write_lists[copy*LIST_W+:LIST_W] = list_reg;
+    end
+  endgenerate
+
   rk_ram_1r1w #(
-      .WIDTH(WAITER_W),
-      .DEPTH(LISTS)
+      .WIDTH (WAITER_W),
+      .DEPTH (LISTS),
+      .COPIES(TAIL_COPIES)
   ) u_id_tail (
       .clk    (clk),
       .wr_en  (attach_id_append),
-      .wr_addr(attach_list),
+      .wr_addr(tail_write_lists),
       .wr_data(wt_waiter),
       .rd_en  (1'b1),
       .rd_addr(lookup_list),

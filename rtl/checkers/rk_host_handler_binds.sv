@@ -111,3 +111,25 @@ bind rk_host_handler rk_valid_ready_checker #(
     .ready(m_axi_wready),
     .data ({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
 );
+
+bind rk_host_handler rk_host_handler_order_checker #(
+    .TRACKERS(TRACKERS)
+) u_host_handler_order_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .hop_result    (s_hop_valid),
+    .hop_tracker   (s_hop_tracker),
+    .hop_parked    (s_hop_result == `RK_HOP_PARKED),
+    .hop_line      (u_table.line_reg[s_hop_tracker]),
+    .hop_write     (u_table.write_reg[s_hop_tracker]),
+    .hop_claim     (u_table.claim_reg[s_hop_tracker]),
+    .inval_taken   (m_inval_valid && m_inval_ready),
+    .inval_line    (m_inval_line),
+    .inval_ack     (s_inval_ack),
+    .ar_taken      (m_axi_arvalid && m_axi_arready),
+    .ar_tracker    (m_axi_arid[INDEX_W-1:0]),
+    .aw_taken      (m_axi_awvalid && m_axi_awready),
+    .aw_tracker    (m_axi_awid[INDEX_W-1:0]),
+    .claim_answered(rsp_valid_reg && m_rsp_ready && u_table.claim_reg[rsp_index_reg]),
+    .claim_tracker (rsp_index_reg)
+);

@@ -39,8 +39,9 @@ module rk_filter_walk #(
 
   localparam SETS = ENTRIES / `RK_FILTER_WAYS;
   localparam WAYS = `RK_FILTER_WAYS;
-  localparam SPAN_W = `RK_REGION_ADDR_W + 1;
-  localparam [SPAN_W-1:0] SETS_SPAN = {{(SPAN_W - 32) {1'b0}}, SETS[31:0]};
+  localparam HIGH_W = `RK_REGION_ADDR_W + 1 - SET_W;
+  localparam [SET_W:0] SETS_COUNT = SETS[SET_W:0];
+  localparam [HIGH_W-1:0] HIGH_ONE = 1;
 
   localparam STATE_W = 3;
   localparam [STATE_W-1:0] IDLE = 3'd0;
@@ -63,11 +64,18 @@ module rk_filter_walk #(
   reg in_flight_reg;
   reg done_reg;
   reg active_reg;
-  reg [SPAN_W-1:0] span_reg;
+  reg [SET_W:0] low_span_reg;
+  reg [HIGH_W-1:0] high_span_reg;
   reg empty_reg;
 
-  // Range size in sets, over two cycles because the subtraction alone takes most of one
-  wire [SET_W:0] span_sets = span_reg >= SETS_SPAN ? SETS_SPAN[SET_W:0] : span_reg[SET_W:0];
+  // Range size in sets, capped at all sets. The region numbers are
+  // subtracted in a set-index part and a tag part, and the borrow between
+  // them is applied the next cycle, because one 43-bit subtraction misses
+  // the clock. The range covers every set unless the tag part, less the
+  // borrow, is zero.
+  wire span_borrow = low_span_reg[SET_W];
+  wire all_sets = !(high_span_reg == {HIGH_W{1'b0}} || (high_span_reg == HIGH_ONE && span_borrow));
+  wire [SET_W:0] span_sets = all_sets ? SETS_COUNT : {1'b0, low_span_reg[SET_W-1:0]};
 
   wire accept = active_reg && state_reg == IDLE && s_drain_valid;
   wire last_set = left_reg == {{SET_W{1'b0}}, 1'b1};
@@ -128,7 +136,8 @@ module rk_filter_walk #(
     end
 
     if (state_reg == SPAN) begin
-      span_reg  <= limit_reg - {1'b0, first_reg};
+      low_span_reg <= {1'b0, limit_reg[SET_W-1:0]} - {1'b0, first_reg[SET_W-1:0]};
+      high_span_reg <= limit_reg[`RK_REGION_ADDR_W:SET_W] - {1'b0, first_reg[`RK_REGION_ADDR_W-1:SET_W]};
       empty_reg <= limit_reg <= {1'b0, first_reg};
     end
 

@@ -2324,8 +2324,10 @@ synthesis estimate. Before the synthesis tool's repair the worst slack is
 macros, and layout must buffer that net as the estimate assumes. The decide
 stage has about 600 ps to spare before repair. Its latest path runs from the
 set number through the pseudo-LRU read to the victim's tag. The latest path
-after repair is the drain walk's 43-bit range subtraction, which has a cycle
-of its own. At the layout size of 1,024 entries (``make pnr-rk_filter``) the
+after repair was the drain walk's 43-bit range subtraction, which has a cycle
+of its own. It missed the clock before repair once the set RAM address
+met it, so the walk now subtracts the set-index and tag parts of the region numbers separately
+and applies the borrow a cycle later. At the layout size of 1,024 entries (``make pnr-rk_filter``) the
 routed filter has 298 ps of setup slack at the slow corner and 6.6 ps of hold
 slack at the fast corner, and its netlist was proved equal to the RTL.
 
@@ -2680,9 +2682,14 @@ Checkers
 that a MemRead or MemClaim never takes one of the last sixteen, and that
 every filter result, acknowledgement, R beat and B belongs to a tracker
 waiting for it. ``rk_host_handler_table_checker`` checks that a line chain
-has one tail and that no tracker is snapshot by two recalls. The handshakes
-towards the link port, the filter, the invalidation port and GPU memory have
-the common valid/ready checker.
+has one tail and that no tracker is snapshot by two recalls.
+``rk_host_handler_order_checker`` numbers the filter's grants and checks
+that every GPU memory access belongs to a granted operation, comes after the
+earlier grants of its line, and, for a MemRead, follows an invalidation of
+its line that was taken after the grant and acknowledged. A MemClaimDone
+must follow such an invalidation too. The handshakes towards the link port,
+the filter, the invalidation port and GPU memory have the common valid/ready
+checker.
 
 Timing
 ~~~~~~

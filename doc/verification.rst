@@ -1610,7 +1610,7 @@ Formal proofs
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
 and the recall trackers of the remote filter and, to a bounded depth, the
-link layer's replay. Each
+link layer's replay and the host-request handler's line order. Each
 job in ``dv/formal/`` reads the unit's RTL and a small SystemVerilog wrapper
 that instantiates it at small parameters. The wrapper drives every input
 freely, holds reset low in the first cycle and, except in the link job, lets
@@ -1715,6 +1715,12 @@ recall_stray   ``rk_recall_table``    TRACKERS 2,   a tracker becomes done only 
                                       ANSWER_W 4    of its tag while SENT; a RecallAck for no
                                                     outstanding recall raises the protocol error
                                                     and is not counted as done
+handler_order  ``rk_host_handler``    TRACKERS 2,   a GPU memory access only for a granted        abc      bounded,      PASS, 39 s
+                                      one reserved  operation of its kind, never ahead of an      bmc3     depth 22
+                                      for writes    earlier grant of its line, and a MemRead's
+                                                    read or a MemClaim's answer only after an
+                                                    invalidation of its line taken after the
+                                                    grant has been acknowledged
 =============  =====================  ============  ============================================  =======  ============  ==========
 
 The link job joins two link ports, each with its own transmitter and
@@ -1752,6 +1758,18 @@ bound is a small-size result. The checker therefore runs the rule that a
 completion is offered in every cycle one is due. With 4-bit counts and 5
 answers held, the wrap of the counts is reached within a few cycles.
 
+The handler wrapper ties the link up and plays the filter (every operation
+answered three cycles after it was taken, a MemWrite never parked), the L1s
+(acknowledgements in order) and GPU memory (two R beats per read, B only
+once every write burst has its last beat). Requests use two lines, and data
+is left out: read data is zero and every WRT slot repeats a few free header
+fields. The wrapper numbers the grants of each line and checks that the
+accesses come in that order. The first GPU read can come at cycle 12 and a
+second access of one line at cycle 21, so depth 22 covers one pair of
+ordered accesses on a line, in its last cycle, and not more. A full proof would need invariants
+over the tracker table's line chains, which we have not written, and each
+further cycle roughly doubles the time.
+
 The filter_cover job shows that the filter's assertions are not met
 vacuously. It
 does not reach a victim recall of a full set, which needs about 22 cycles
@@ -1759,19 +1777,25 @@ from reset, but the induction jobs cover every state that satisfies their
 invariants, full sets included. Each property group was also seen to fail on
 a one-line fault planted in a copy of the RTL, for example the filter's
 previous-write-back bypass turned off or a FIFO read-ahead issued early.
-``dv/formal/planted.sh``, run by hand, repeats this for the recall jobs. It
-applies each deliberate test bug below to a copy of ``rk_recall_table.v``
-and runs the job as a 24-step bounded search, which must fail:
+``dv/formal/planted.sh``, run by hand, repeats this for the recall and
+handler jobs. It applies each deliberate test bug below to a copy of the
+RTL file and runs the job as a bounded search, which must fail (24 steps
+for the recall jobs, the job's own 22 for handler_order):
 
-==================  ============  ============================================  ==========================
-test bug            job           fault                                         failed assertion
-==================  ============  ============================================  ==========================
-recall_rsp_ignored  recall_order  DRAINING leaves on the DAT mark alone         ``recall_after_answers``
-recall_no_latch     recall_order  a passed DAT channel is never latched         ``mark_tracks_ahead``
-recall_done_all     recall_done   every done tracker moves on, not only the     ``owed_tracks_state``
-                                  one handed to the pipeline
-recall_ack_any      recall_stray  a RecallAck expected in any busy state        ``stray_ack_counted_as_error``
-==================  ============  ============================================  ==========================
+=====================  =============  ============================================  ==============================
+test bug               job            fault                                         failed assertion
+=====================  =============  ============================================  ==============================
+recall_rsp_ignored     recall_order   DRAINING leaves on the DAT mark alone         ``recall_after_answers``
+recall_no_latch        recall_order   a passed DAT channel is never latched         ``mark_tracks_ahead``
+recall_done_all        recall_done    every done tracker moves on, not only the     ``owed_tracks_state``
+                                      one handed to the pipeline
+recall_ack_any         recall_stray   a RecallAck expected in any busy state        ``stray_ack_counted_as_error``
+handler_no_inval_wait  handler_order  a tracker goes to memory once its             ``read_invalidated_first``
+                                      invalidation is taken, not acknowledged
+handler_no_chain       handler_order  a granted operation skips the wait behind     ABC fails at cycle 16; the
+                                      the one ahead on its line                     rerun that names the
+                                                                                    assertion timed out
+=====================  =============  ============================================  ==============================
 
 The no-latch fault shows why the latch is there: without it the recall of a
 tracker that waits for RSP answers while DAT answers stream past is held up
@@ -1803,6 +1827,9 @@ recall_order       ``rk_recall_table_checker``: ``recall_after_answers``, ``reca
 recall_done        ``rk_recall_table_checker``: ``claim_completed_first``, ``done_once``,
                    ``done_handed_when_ready``
 recall_stray       ``rk_recall_table_checker``: ``done_only_by_ack``, ``stray_ack_is_error``
+handler_order      ``rk_host_handler_order_checker``: ``read_after_grant``,
+                   ``write_after_grant``, ``read_in_grant_order``, ``write_in_grant_order``,
+                   ``read_invalidated_first``, ``claim_invalidated_first``
 =================  ==============================================================================
 
 The filter's checkers judge every set where a proof follows one. The FIFO
@@ -1813,9 +1840,10 @@ and only the link closes a real credit loop. The filter's checkers are bound
 to ``rk_filter`` and ``rk_filter_pipe``, which no test group instantiates yet,
 so their rules run in no test today.
 
-The drain walk is not proved, and the link layer's replay only to the depth
-above. The recall checker runs in the filter groups and in every group that
-holds the device agent.
+The drain walk is not proved, and the link layer's replay and the
+handler's line order only to the depths above. The recall checker runs in
+the filter groups and the handler's order checker in the handler group, and
+both run in every group that holds the device agent.
 
 Remote filter unit testbench
 ----------------------------

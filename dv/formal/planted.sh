@@ -7,9 +7,23 @@ build=$(cd "${1:-build}" && pwd)/formal/planted
 here=$(cd "$(dirname "$0")" && pwd)
 failures=0
 
+# The assertion named in the log. ABC's bounded search gives only the frame
+# of a failure, so the job is run again with smtbmc to that depth to name it.
+failed_assertion() {
+    dir=$1 job=$2
+    frame=$(grep -o "was asserted in frame [0-9]*" "$dir/sby.log" | grep -o "[0-9]*$")
+    if [ -n "$frame" ]; then
+        sed -e "s|^abc bmc3|smtbmc yices|" -e "s|^depth .*|depth $((frame + 1))|" \
+            "$dir/$job.sby" > "$dir/${job}_named.sby"
+        (cd "$here" && timeout 280 sby -f -d "$dir/named" "$dir/${job}_named.sby" >> "$dir/sby.log" 2>&1)
+    fi
+    grep -o "failed assertion [^ ]*" "$dir/sby.log" | head -1
+}
+
 # name, job, file, old text, new text
 plant() {
     name=$1 job=$2 file=$3 old=$4 new=$5
+    case " ${PLANTS:-$name} " in *" $name "*) ;; *) return ;; esac
     dir=$build/$name
     rm -rf "$dir"
     mkdir -p "$dir/rtl"
@@ -22,14 +36,19 @@ if text.count(old) != 1:
     sys.exit(1)
 open(copy, "w").write(text.replace(old, new))
 PY
-    # A bounded search with smtbmc, since its traces read back where PDR's
-    # sometimes do not
+    # A bounded search with smtbmc in place of PDR, since its traces read back
+    # where PDR's sometimes do not
     sed -e "s|^\.\./\.\./$file\$|$copy|" -e "s|^mode prove|mode bmc\ndepth 24|" \
         -e "s|^abc pdr|smtbmc yices|" "$here/$job.sby" > "$dir/$job.sby"
     (cd "$here" && timeout 280 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
     status=$(cat "$dir/run/status" 2>/dev/null)
+    # ABC's bounded search finds a failure but its trace does not always
+    # read back, which ends the job in ERROR after the engine's FAIL
+    if grep -q "returned FAIL" "$dir/sby.log"; then
+        status=FAIL
+    fi
     case "$status" in
-        FAIL*) echo "planted $name ($job): caught, $(grep -o 'failed assertion [^ ]*' "$dir/sby.log" | head -1)" ;;
+        FAIL*) echo "planted $name ($job): caught, $(failed_assertion "$dir" "$job")" ;;
         *) echo "planted $name ($job): not caught (${status:-no status})"; failures=$((failures + 1)) ;;
     esac
 }
@@ -43,5 +62,9 @@ plant recall_done_all recall_done rtl/device/rk_recall_table.v \
 plant recall_ack_any recall_stray rtl/device/rk_recall_table.v \
     "wire ack_expected = state_reg[s_recall_ack_tag] == SENT;" \
     "wire ack_expected = state_reg[s_recall_ack_tag] != FREE;"
+plant handler_no_inval_wait handler_order rtl/device/rk_host_handler_table.v \
+    "state_next[entry] = INVAL_WAIT;" "state_next[entry] = MEMORY;"
+plant handler_no_chain handler_order rtl/device/rk_host_handler_table.v \
+    "state_next[entry] = chain_wait ? ORDER : INVAL;" "state_next[entry] = INVAL;"
 
 [ "$failures" -eq 0 ]

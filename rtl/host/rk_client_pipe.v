@@ -3,9 +3,9 @@
 // One operation a cycle is chosen in stage 0 (completion, snoop, retried or
 // parked read, write or read) and loaded into the issue register, from which
 // it reads the tag and state banks of its set (stage i). Stage 1
-// compares tags and picks the way, stage 2 decides and writes the state
-// banks and reads the data banks, stage 3 takes the data to the answer,
-// snoop or writeback queues, and stage 4 writes merged write data back.
+// compares tags and picks the way, stage 2 decides and reads the data banks,
+// stage 3 writes the state banks and takes the data to the answer, snoop or
+// writeback queues, and stage 4 writes merged write data back.
 // Apart from a read right behind a snoop, two operations on one set never sit
 // in stages 1 and 2 together, so every decision sees the state and miss table
 // left by the one before it.
@@ -203,6 +203,7 @@ module rk_client_pipe #(
   reg [`RK_CLIENT_MSHR_W-1:0] i_mshr_reg;
   reg [`RK_CLIENT_WAY_W-1:0] i_way_reg;
   reg i_write_reg;
+  reg i_merge_reg;
   reg i_present_reg;
   reg i_error_reg;
   reg [`RK_MOESI_W-1:0] i_state_reg;
@@ -222,6 +223,7 @@ module rk_client_pipe #(
   reg [`RK_CLIENT_MSHR_W-1:0] s1_mshr_reg;
   reg [`RK_CLIENT_WAY_W-1:0] s1_way_reg;
   reg s1_write_reg;
+  reg s1_merge_reg;
   reg s1_present_reg;
   reg s1_error_reg;
   reg [`RK_MOESI_W-1:0] s1_state_reg;
@@ -243,7 +245,9 @@ module rk_client_pipe #(
   reg s2_snoop_invalid_reg;
   reg s2_behind_snoop_reg;
   reg [`RK_CLIENT_MSHR_W-1:0] s2_mshr_reg;
+  reg [`RK_CLIENT_MSHR_W-1:0] s2_retire_index_reg;
   reg s2_write_reg;
+  reg s2_merge_reg;
   reg s2_present_reg;
   reg s2_error_reg;
   reg [`RK_MOESI_W-1:0] s2_state_reg;
@@ -260,6 +264,11 @@ module rk_client_pipe #(
   reg [4*`RK_MASK_W-1:0] s2_waiter_masks_reg;
   reg [15:0] s2_waiter_epochs_reg;
   reg [3:0] s2_waiter_valid_reg;
+
+  // Write misses whose completion merges bytes in stages 3 and 4, one bit per
+  // miss entry. A write miss of whole sectors has its completion write them
+  // in stage 2, so that no stage 4 write meets the bank reads behind it.
+  reg [MSHRS-1:0] slot_merge_reg;
 
   wire [SET_W-1:0] i_set = i_line_reg[SET_W-1:0];
   // A copy of the set for stage 0's interlock, loaded every cycle so that it
@@ -344,12 +353,12 @@ module rk_client_pipe #(
       .p1_valid           (i_valid_reg),
       .p1_op              (i_op_reg),
       .p1_set             (i_compare_set_reg),
-      .p1_write           (i_write_reg),
+      .p1_merge           (i_merge_reg),
       .p2_valid           (s1_valid_reg),
       .p2_op              (s1_op_reg),
       .p2_set             (s1_set),
       .p2_mask            (s1_mask_reg),
-      .p2_write           (s1_write_reg),
+      .p2_merge           (s1_merge_reg),
       .p3_valid           (s2_valid_reg),
       .p3_set             (s2_set),
       .retry_valid        (retry_valid),
@@ -418,6 +427,8 @@ module rk_client_pipe #(
       i_mshr_reg <= mshr_complete_index;
       i_way_reg <= mshr_complete_way;
       i_write_reg <= take_complete ? mshr_complete_write : take_write;
+      i_merge_reg <= take_complete ? (mshr_complete_write && slot_merge_reg[mshr_complete_index]) :
+          take_write;
       i_present_reg <= mshr_complete_present;
       // Only a completion may carry the error of the entry on offer
       i_error_reg <= take_complete && mshr_complete_error;
@@ -446,6 +457,7 @@ module rk_client_pipe #(
       s1_mshr_reg <= i_mshr_reg;
       s1_way_reg <= i_way_reg;
       s1_write_reg <= i_write_reg;
+      s1_merge_reg <= i_merge_reg;
       s1_present_reg <= i_present_reg;
       s1_error_reg <= i_error_reg;
       s1_state_reg <= i_state_reg;
@@ -475,27 +487,28 @@ module rk_client_pipe #(
       .TAG_W  (TAG_W),
       .ENTRY_W(ENTRY_W)
   ) u_lookup (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .init_active      (init_active),
-      .lookup_valid     (i_valid_reg),
-      .lookup_set       (i_set),
-      .lookup_tag       (i_line_tag),
-      .tag_write        (i_valid_reg && (i_op_reg == OP_COMPLETE) && !i_error_reg),
-      .tag_write_way    (i_way_reg),
-      .compare_tag      (s1_line_reg[`RK_LINE_ADDR_W-1:SET_W]),
-      .compare_complete (s1_op_reg == OP_COMPLETE),
-      .complete_way     (s1_way_reg),
-      .victim_advance   (fresh_alloc),
-      .hit_vector       (hit_vector),
-      .chosen_way       (chosen_way),
-      .victim_found     (victim_found),
-      .chosen_entry     (chosen_entry),
-      .chosen_tag       (chosen_tag),
-      .state_write      (state_write),
-      .state_write_way  (s2_way_reg),
-      .state_write_set  (s2_set),
-      .state_write_entry(state_write_entry)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_active       (init_active),
+      .lookup_valid      (i_valid_reg),
+      .lookup_set        (i_set),
+      .lookup_compare_set(i_compare_set_reg),
+      .lookup_tag        (i_line_tag),
+      .tag_write         (i_valid_reg && (i_op_reg == OP_COMPLETE) && !i_error_reg),
+      .tag_write_way     (i_way_reg),
+      .compare_tag       (s1_line_reg[`RK_LINE_ADDR_W-1:SET_W]),
+      .compare_complete  (s1_op_reg == OP_COMPLETE),
+      .complete_way      (s1_way_reg),
+      .victim_advance    (fresh_alloc),
+      .hit_vector        (hit_vector),
+      .chosen_way        (chosen_way),
+      .victim_found      (victim_found),
+      .chosen_entry      (chosen_entry),
+      .chosen_tag        (chosen_tag),
+      .state_write       (state_write),
+      .state_write_way   (s2_way_reg),
+      .state_write_set   (s2_set),
+      .state_write_entry (state_write_entry)
   );
 
   assign mshr_cam_valid = s1_valid_reg;
@@ -522,7 +535,9 @@ module rk_client_pipe #(
       s2_snoop_invalid_reg <= s1_snoop_invalid_reg;
       s2_behind_snoop_reg <= s1_behind_snoop_reg;
       s2_mshr_reg <= s1_mshr_reg;
+      s2_retire_index_reg <= s1_mshr_reg;
       s2_write_reg <= s1_write_reg;
+      s2_merge_reg <= s1_merge_reg;
       s2_present_reg <= s1_present_reg;
       s2_error_reg <= s1_error_reg;
       s2_state_reg <= s1_state_reg;
@@ -677,6 +692,12 @@ module rk_client_pipe #(
     end
   end
 
+  always @(posedge clk) begin
+    if (write_alloc) begin
+      slot_merge_reg[slot_free] <= (s2_partial_reg != {`RK_MASK_W{1'b0}});
+    end
+  end
+
   // Miss table updates
   assign mshr_alloc_valid = alloc;
   assign mshr_alloc_park = read_park;
@@ -698,7 +719,9 @@ module rk_client_pipe #(
   assign mshr_snoop_update_invalid = s2_snoop_invalid_reg;
   assign mshr_retire_valid = is_complete;
   assign mshr_retire_ack = is_complete;
-  assign mshr_retire_index = s2_mshr_reg;
+  // The miss table selects among all its entries by this index, so it has a
+  // register copy of its own
+  assign mshr_retire_index = s2_retire_index_reg;
 
   // Writeback buffer updates
   assign wb_alloc_valid = wb_alloc;
@@ -725,7 +748,11 @@ module rk_client_pipe #(
     end else if (snoop_hit) begin
       bank_read = entry_dirty_valid;
     end else if (complete_ok_fill) begin
-      bank_read = s2_write_reg ? slot_mask : {`RK_MASK_W{1'b1}};
+      if (!s2_write_reg) begin
+        bank_read = {`RK_MASK_W{1'b1}};
+      end else if (s2_merge_reg) begin
+        bank_read = slot_mask;
+      end
     end
   end
 
@@ -736,6 +763,8 @@ module rk_client_pipe #(
   ) u_push (
       .clk                (clk),
       .rst_n              (rst_n),
+      .s1_slot_read       (s1_valid_reg && (s1_op_reg == OP_COMPLETE) && s1_write_reg),
+      .s1_mshr            (s1_mshr_reg),
       .s2_valid           (s2_valid_reg),
       .s2_line            (s2_line_reg),
       .s2_way             (s2_way_reg),
@@ -758,6 +787,8 @@ module rk_client_pipe #(
       .write_empty        (write_empty),
       .write_alloc        (write_alloc),
       .complete_ok_fill   (complete_ok_fill),
+      .complete_merge     (s2_merge_reg),
+      .complete_store     (complete_ok_fill && s2_write_reg && !s2_merge_reg),
       .wb_alloc           (wb_alloc),
       .snoop_from_buffer  (snoop_from_buffer),
       .snoop_data_mask    (snoop_data_mask),

@@ -287,6 +287,11 @@ group               test                                   checks
                                                            flits, at PHY delays of 24 and 0
                     ``crc_errors_on_init_flits``           a device reset in traffic with three INIT
                                                            flits corrupted each way during bring-up
+                    ``link_error_logs``                    each direction: one corrupted flit logs the
+                                                           sequence number its receiver expected (as
+                                                           the receiver model has it) with COUNT 0,
+                                                           three more give COUNT 3, and a write to
+                                                           CODE clears the log
 ``top_reset``       ``host_reset_in_traffic``              SLVERR for transactions on the link, success
                                                            after bring-up
                     ``device_reset_in_traffic``            outstanding transactions vanish, success
@@ -331,84 +336,140 @@ shipped size. Each test named after a case of ``dv/tests/cases`` replays that
 case at the top. Where the case asks for a filter of one way, the test fills a
 set of eight ways instead.
 
-===================  =========================================  ===============================================
-group                test                                       checks
-===================  =========================================  ===============================================
-``top_gpu_memory``   ``cpu_and_gpu_mixed``                      use case 2: four CPU caches read, write, claim
-                                                                and evict lines of 160 regions while the GPU
-                                                                reads and writes the same lines (direct, L1
-                                                                and through the link); at least 20 recalls
-                     ``cpu_and_gpu_mixed_crc_errors``           the same over 120 regions with random CRC
-                                                                errors both ways, then flit order and the CRC
-                                                                counters
-                     ``proxy_order_on_one_line``                a CPU store, its eviction (MemWr) and a load
-                                                                by another CPU (MemRd) of one line, 24 times:
-                                                                the load sees the store
-``top_ring``         ``ring_after_device_reset``                the device alone is reset once the link is up,
-                                                                then a flush under reads, a FENCE, and a
-                                                                malformed command with RESTART
-                     ``page_flush_every_granule``               use case 4: PAGE_FLUSH of 4 KB and 64 KB CPU
-                                                                pages at each granule, posted by CPU stores to
-                                                                the ring while GPU reads of the page are in
-                                                                flight, CPU stores to the page from the
-                                                                completion interrupt on
-                     ``ring_wrap_and_full``                     a ring of four commands posted full, then in
-                                                                batches until the indices wrap five times
-                     ``malformed_commands``                     unknown opcode, reserved bit, unaligned page
-                                                                or range, LIMIT not above ADDR: each stops the
-                                                                ring (cause 1), then RESTART
-                     ``fetch_error``                            SLVERR on a command fetch stops the ring
-                                                                (cause 2), then RESTART
-                     ``completion_interrupt``                   ``irq`` and RING_COMPLETE with and without the
-                                                                command's IRQ flag, write-one-to-clear, enable
-                     ``filter_drain_under_traffic``             FILTER_DRAIN of 48 regions while CPU traffic
-                                                                keeps the 64 entries full elsewhere
-                     ``fence_after_flush_and_drain``            PAGE_FLUSH, FILTER_DRAIN and FENCE posted
-                                                                together complete in order
-                     ``device_reset_mid_flush``                 device reset while a flush waits on reads,
-                                                                accesses in the first cycle after it, ring
-                                                                disabled and cleared, a new flush completes
-                     ``ring_line_published_in_parts``           a command published alone, then the next two,
-                                                                from indices 0, 3 and 6 (over the wrap), with
-                                                                the second of each pair malformed, so the ring
-                                                                must stop at its own index
-``top_corners``      ``victim_being_written_back``              a full set whose lines are dirty in CPU caches
-                                                                and being evicted (MemWr) when a ninth region
-                                                                makes the device recall
-                     ``snoop_hits_client_line_in_flight``       sector reads of GPU-memory lines through the
-                                                                link, with CPU RdUniques put ahead of the
-                                                                client's misses (at least 8)
-                     ``flush_races_coalesced_read``             an MSHR with four waiters and a follow-up
-                                                                outstanding (DDR latency 1,500) when the flush
-                                                                of its page starts
-                     ``req_credits_exhausted_during_recall``    384 GPU reads of GPU-memory lines fill the
-                                                                client MSHRs and the device's REQ credits while
-                                                                their MemRds wait behind recalls of a set held
-                                                                dirty by the CPUs
-                     ``recall_overtakes_proxy_answer``          CPUs read, claim and write lines of 12 regions
-                                                                of one set at once
-                     ``recall_meets_home_forwarded_data``       repeated until a recall meets a home
-                                                                transaction waiting on its MemRd (12 rounds at
-                                                                most)
-                     ``gpu_write_order_through_client_cache``   W2 to the same bytes waits for W1's B and ends
-                                                                in the line
-``top_agent_reset``  ``device_reset_in_all_use_cases``          device reset under use cases 1 to 4, an access
-                                                                on every port in its first cycle, lookups held
-                                                                until DeviceFlushDone
-                     ``host_reset_in_all_use_cases``            host reset under use cases 1 to 4 with a recall
-                                                                in flight; the flush still completes
-                     ``reset_device_flush_done_order``          both parts of the case
-                     ``reset_host_while_device_holds_request``  the mirror part of
-                                                                ``reset_device_request_in_receive_buffer``:
-                                                                the tracker sends nothing and the MemRd is
-                                                                resent
-                     ``reset_host_loses_posted_write``          the case, then a whole-line store clears the
-                                                                poison
-``perf_proxy``       ``cpu_reads_of_gpu_memory``                host-bound DAT load of full-line CPU reads of
-                                                                GPU memory at a GDDR latency of 100
-``perf_filter``      ``filter_occupancy_and_recalls``           filter occupancy and recall rate in use case 2,
-                                                                and the counters against the model
-===================  =========================================  ===============================================
+====================  =========================================  ===============================================
+group                 test                                       checks
+====================  =========================================  ===============================================
+``top_gpu_memory``    ``cpu_and_gpu_mixed``                      use case 2: four CPU caches read, write, claim
+                                                                 and evict lines of 160 regions while the GPU
+                                                                 reads and writes the same lines (direct, L1
+                                                                 and through the link); at least 20 recalls
+                      ``cpu_and_gpu_mixed_crc_errors``           the same over 120 regions with random CRC
+                                                                 errors both ways, then flit order and the CRC
+                                                                 counters
+                      ``proxy_order_on_one_line``                a CPU store, its eviction (MemWr) and a load
+                                                                 by another CPU (MemRd) of one line, 24 times:
+                                                                 the load sees the store
+``top_ring``          ``ring_after_device_reset``                the device alone is reset once the link is up,
+                                                                 then a flush under reads, a FENCE, and a
+                                                                 malformed command with RESTART
+                      ``page_flush_every_granule``               use case 4: PAGE_FLUSH of 4 KB and 64 KB CPU
+                                                                 pages at each granule, posted by CPU stores to
+                                                                 the ring while GPU reads of the page are in
+                                                                 flight, CPU stores to the page from the
+                                                                 completion interrupt on
+                      ``ring_wrap_and_full``                     a ring of four commands posted full, then in
+                                                                 batches until the indices wrap five times
+                      ``malformed_commands``                     unknown opcode, reserved bit, unaligned page
+                                                                 or range, LIMIT not above ADDR: each stops the
+                                                                 ring (cause 1) and logs the command index in
+                                                                 the ring log with COUNT 0, then RESTART
+                      ``fetch_error``                            SLVERR on a command fetch stops the ring
+                                                                 (cause 2), then RESTART
+                      ``completion_interrupt``                   ``irq`` and RING_COMPLETE with and without the
+                                                                 command's IRQ flag, write-one-to-clear, enable
+                      ``filter_drain_under_traffic``             FILTER_DRAIN of 48 regions while CPU traffic
+                                                                 keeps the 64 entries full elsewhere
+                      ``fence_after_flush_and_drain``            PAGE_FLUSH, FILTER_DRAIN and FENCE posted
+                                                                 together complete in order
+                      ``drain_bound_under_inserting_reads``      FILTER_DRAIN of 40 regions while CPU reads keep
+                                                                 inserting regions of the range, with a FENCE
+                                                                 behind it: the drain ends within the bound
+                                                                 below, every region that held an entry at its
+                                                                 start was recalled before its end, and the
+                                                                 FENCE completes
+                      ``device_reset_mid_flush``                 device reset while a flush waits on reads,
+                                                                 accesses in the first cycle after it, ring
+                                                                 disabled and cleared, a new flush completes
+                      ``ring_line_published_in_parts``           a command published alone, then the next two,
+                                                                 from indices 0, 3 and 6 (over the wrap), with
+                                                                 the second of each pair malformed, so the ring
+                                                                 must stop at its own index
+``top_corners``       ``victim_being_written_back``              a full set whose lines are dirty in CPU caches
+                                                                 and being evicted (MemWr) when a ninth region
+                                                                 makes the device recall
+                      ``snoop_hits_client_line_in_flight``       sector reads of GPU-memory lines through the
+                                                                 link, with CPU RdUniques put ahead of the
+                                                                 client's misses (at least 8)
+                      ``flush_races_coalesced_read``             an MSHR with four waiters and a follow-up
+                                                                 outstanding (DDR latency 1,500) when the flush
+                                                                 of its page starts
+                      ``req_credits_exhausted_during_recall``    384 GPU reads of GPU-memory lines fill the
+                                                                 client MSHRs and the device's REQ credits while
+                                                                 their MemRds wait behind recalls of a set held
+                                                                 dirty by the CPUs
+                      ``recall_overtakes_proxy_answer``          CPUs read, claim and write lines of 12 regions
+                                                                 of one set at once
+                      ``recall_meets_home_forwarded_data``       the home holds RecallLine of X until the CPU's
+                                                                 transaction waits on its MemRd, so the recall
+                                                                 meets it in each of three rounds
+                      ``gpu_write_order_through_client_cache``   W2 to the same bytes waits for W1's B and ends
+                                                                 in the line
+``top_agent_reset``   ``device_reset_in_all_use_cases``          device reset under use cases 1 to 4, an access
+                                                                 on every port in its first cycle, lookups held
+                                                                 until DeviceFlushDone
+                      ``host_reset_in_all_use_cases``            host reset under use cases 1 to 4 with a recall
+                                                                 in flight; the flush still completes
+                      ``reset_device_flush_done_order``          both parts of the case
+                      ``flush_done_with_client_misses``          eight client misses of host-held GPU-memory
+                                                                 lines wait on MemRd at a 600-cycle GDDR when
+                                                                 the device is reset; all eight are still open
+                                                                 when the home takes DevFlushReq, and the filter
+                                                                 covers every line a host cache holds after
+                                                                 DeviceFlushDone
+                      ``reset_host_while_device_holds_request``  the mirror part of
+                                                                 ``reset_device_request_in_receive_buffer``:
+                                                                 the tracker sends nothing and the MemRd is
+                                                                 resent
+                      ``reset_host_loses_posted_write``          the case, then a whole-line store clears the
+                                                                 poison
+``perf_proxy``        ``cpu_reads_of_gpu_memory``                host-bound DAT load of full-line CPU reads of
+                                                                 GPU memory at a GDDR latency of 100
+``perf_filter``       ``filter_occupancy_and_recalls``           filter occupancy and recall rate in use case 2,
+                                                                 and the counters against the model
+``top_victim_queue``  ``victim_queue_under_mixed_traffic``       use case 2 with four recall trackers: at most
+                                                                 four Recalls out at once, then with RecallLine
+                                                                 held at the home, new regions of six full sets
+                                                                 queue exactly the sets beyond four
+                                                                 (CNT_VICTIM_WAITS), and every read completes
+====================  =========================================  ===============================================
+
+The drain bound follows the specification's length of a drain. The test
+watches the filter's own drain port (``s_drain``, ``m_drain_done``) and every
+recall's pick and RecallAck, and allows 4 cycles a set of the range plus 16,
+plus one recall latency for each entry of the range per set (at most eight)
+and one more, taking the longest recall latency seen in the drain.
+
+Two more builds of the loopback testbench cut tables. ``dv/top/tb_victim_queue.f``
+keeps the 64-entry filter and gives the device four recall trackers
+(``RECALL_TRACKERS``), so full sets wait in the victim queue. The reduced
+builds run the groups of use cases 1 to 5 at the sizes the layout builds use
+(``syn/device_agent/config.mk`` and ``syn/host_agent/config.mk``), given as
+parameters of ``tb_loopback`` by ``dv/top/tb_reduced.f``:
+
+=========================  ===========  =======
+parameter                  shipped      reduced
+=========================  ===========  =======
+``FILTER_ENTRIES``         8,192        1,024
+``MSHRS``                  256          64
+``WAITERS``                1,024        256
+``HOST_TRACKERS``          128          32
+``CACHE_BYTES``            524,288      65,536
+``CLIENT_MSHRS``           128          64
+``WRITEBACK_ENTRIES``      32           16
+=========================  ===========  =======
+
+Use case 2 and the ring keep their 64-entry filter with the other tables cut
+the same way (``dv/top/tb_reduced_filter64.f``).
+
+==========================  ==================  ===========================
+group                       tests of            file list
+==========================  ==================  ===========================
+``reduced_reads``           ``top_reads``       ``tb_reduced.f``
+``reduced_gpu_memory``      ``top_gpu_memory``  ``tb_reduced_filter64.f``
+``reduced_writes``          ``top_writes``      ``tb_reduced.f``
+``reduced_ring``            ``top_ring``        ``tb_reduced_filter64.f``
+``reduced_errors``          ``top_errors``      ``tb_reduced.f``
+==========================  ==================  ===========================
 
 The specification's requests that meet are covered as follows.
 
@@ -431,6 +492,7 @@ two host requests on one line           ``proxy_order_on_one_line``, ``cpu_and_g
 recall and the writeback buffer         ``cpu_and_gpu_mixed``, ``victim_being_written_back``
 recall and a client miss in flight      ``recall_meets_home_forwarded_data``,
                                         ``gpu_write_order_through_client_cache``
+device flush and a client miss          ``flush_done_with_client_misses``
 recall and a CPU request in flight      ``recall_overtakes_proxy_answer``
 page flush and read                     ``page_flush_every_granule``,
                                         ``flush_races_coalesced_read``,
@@ -440,6 +502,18 @@ two host requests on one filter set     ``recall_overtakes_proxy_answer``,
 ======================================  ===================================================
 
 ``RK_TEST_SCALE`` multiplies the transaction counts for longer runs outside CI.
+
+Regression on further seeds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make regress`` runs every random group again on 20 seeds other than its CI
+seed, with ``RK_TEST_SCALE`` at 4, and prints one line per group and seed
+with its verdict, test counts and run time (``dv/scripts/regress.py``). The
+target groups (``perf_*``, ``*_perf``, ``link_pack``) keep their CI seed and
+are left out, and so is ``common_macros``. Each run writes to
+``build/regress/seed_N/``. ``REGRESS_GROUPS``, ``REGRESS_SEEDS``,
+``REGRESS_SCALE`` and ``REGRESS_JOBS`` (2) narrow or widen the sweep. It is
+not part of CI, since the whole sweep takes hours on a shared machine.
 
 Targets
 ~~~~~~~
@@ -487,9 +561,8 @@ share of cycles in which the host-bound link carries a non-empty flit and the
 writes completed per cycle, and samples the writeback buffer every 4 cycles.
 It fails if the buffer was ever full in a sample, if fewer WriteBacks than 90%
 of the writes in the window reached the home, or if a write failed. The busy
-share is printed as a figure with no target: the link would carry one
-full-line write every 2.25 cycles, and the client's write misses, not the
-writeback buffer, hold the stream below that.
+share is printed as a figure with no target. The link carries at most one
+full-line write every 2.25 cycles, and that bounds the stream.
 
 ``perf_proxy`` streams 1,200 full-line CPU reads of distinct GPU-memory
 lines, issued at once from the four CPU caches, with GDDR answering in 100
@@ -548,12 +621,8 @@ cover point                         bins
 Remaining gaps
 --------------
 
-Two parts of the cases run differently at the top. The filter cannot be cut
-to one way, so the recall cases fill a set of eight ways and make the race
-likely rather than certain. ``recall_meets_home_forwarded_data`` therefore
-repeats its round until the home reports a recall that met a transaction
-waiting on its MemRd, and fails if none did. In
-``reset_device_flush_done_order`` the device is reset just after
+The filter cannot be cut to one way, so the recall cases fill a set of eight
+ways. In ``reset_device_flush_done_order`` the device is reset just after
 MemReadData reaches the host agent's PHY input, which usually but not always
 leaves the answer in its receive buffer.
 
@@ -1046,6 +1115,11 @@ group              test                                              checks
                                                                      reads keep half-0 fill beats waiting, the
                                                                      home runs out of data credits, and every
                                                                      miss completes afterwards
+                   ``responses_with_acks_and_answers_held``          96 misses while the home returns no response
+                                                                     credit and the link side takes no answer,
+                                                                     so no CompAck or answer leaves, then every
+                                                                     miss completes and reads return the latest
+                                                                     bytes
                    ``cover_points``                                  every ``client.event`` bin below was hit,
                                                                      except the full-MSHR bins and
                                                                      ``no_credit_rsp_in``
@@ -1169,9 +1243,58 @@ cover point                           bins
 The bin for a home that runs out of response credits into the client
 (``no_credit_rsp_in``) has never been hit, and we see no way to reach it
 from the ports. The client takes a response from the fabric port in every
-cycle one is offered (``s_crsp`` never waited in any client test), so at most
+cycle one is offered (``s_crsp`` never waited in any client test, not even in
+``responses_with_acks_and_answers_held``, where neither CompAck nor answers
+can leave), so at most
 four responses were ever waiting for their credits and the home never used up
 its 16. A full response buffer is therefore not tested.
+
+Ownership rules
+~~~~~~~~~~~~~~~
+
+``rk_client_owner_checker`` is bound into ``rk_client``, so every test that
+holds the client checks the rules that keep one owner for each dirty sector
+and the answer to a snoop that meets a miss:
+
+=========================  =====================================================================
+assertion                  rule
+=========================  =====================================================================
+``dirty_not_in_buffer``    a lookup that finds its line present with dirty sectors finds no
+                           writeback entry of the line
+``miss_not_in_buffer``     no miss entry is opened for a line in the writeback buffer
+``victim_not_in_miss``     a victim moves to the writeback buffer only while no miss entry holds
+                           its line
+``held_not_filled``        no sector of a miss entry is both held valid and written by its fill
+``snoop_on_miss_clears``   a snoop of a line with a miss in flight updates the line's miss
+                           entries, and a SnpInvalid clears their held sectors
+``snoop_on_miss_answer``   that snoop's SnpResp carries the state that the design description
+                           gives under Snoops, with data exactly when the line held dirty
+                           sectors
+=========================  =====================================================================
+
+Each group was seen to fail in ``make test-client`` on a one-line fault
+planted in a copy of the RTL. These are deliberate test bugs and never enter
+the product:
+
+- a read that opens a miss entry without checking the writeback buffer
+  (``!wb_match_any`` dropped from ``read_alloc`` in ``rk_client_pipe``) fails
+  ``miss_not_in_buffer``;
+- a fill lane that writes sectors the entry holds valid (the
+  ``~held_valid_reg`` term dropped from ``lane_banks`` in ``rk_client_mshr``)
+  fails ``held_not_filled``;
+- a snoop that answers as if absent whenever a miss of its line is in flight
+  (``&& !mshr_match_any`` added to ``snoop_hit`` in ``rk_client_pipe``) fails
+  ``snoop_on_miss_answer``.
+
+The snoop group is also proved, on the client pipeline alone (the client_snoop
+job under Formal proofs). The snoop fault above, and one that leaves the miss
+entries alone when the line is present (``&& !s2_hit_reg`` added to
+``mshr_snoop_update_valid``), each planted in a copy, made the job end
+without a pass, its induction step failing on ``snoop_on_miss_answer`` and
+``snoop_on_miss_clears``. A base case long enough to bring a snoop from reset
+into stage 2 (16 cycles) did not finish in the job's time limit. The
+dirty-owner and fill rules span the miss table and the writeback buffer, and
+no proof of them has been run.
 
 GPU port unit testbench
 -----------------------
@@ -1609,13 +1732,15 @@ Formal proofs
 
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
-and the recall trackers of the remote filter and, to a bounded depth, the
-link layer's replay. Each
-job in ``dv/formal/`` reads the unit's RTL and a small SystemVerilog wrapper
-that instantiates it at small parameters. The wrapper drives every input
-freely, holds reset low in the first cycle and, except in the link job, lets
-it change at will afterwards. It checks immediate assertions in every cycle
-out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
+and the recall trackers of the remote filter, the client pipeline's answer
+to a snoop that meets a miss and, to a bounded depth, the link layer's
+replay, the response distributor's per-ID order and R and B channels and the
+host-request handler's line order. Each job in ``dv/formal/``
+reads the unit's RTL and a small SystemVerilog wrapper that instantiates it at
+small parameters. The wrapper drives every input freely, holds reset low in
+the first cycle and, except in the link, distributor and client_snoop jobs,
+lets it change at will afterwards. It checks immediate assertions in every
+cycle out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
 cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN
 fails it. A job is stopped after ``FORMAL_SECONDS`` (280 by default).
 
@@ -1623,9 +1748,14 @@ The small blocks are proved with ABC's PDR, which finds its own invariant.
 The credit counter and the filter pipeline are proved by k-induction with
 Yices. There the wrapper also asserts the invariants that make the properties
 inductive, and those are proved with them. Every proof in the table below is
-complete except the link job, which is bounded like the two cover jobs. The
-depth of a k-induction job is both the length of its base case from reset and
-the length of its induction step.
+complete except the link and distributor jobs, which are bounded like the
+cover jobs. The depth of a k-induction job is both the length of its base case
+from reset and the length of its induction step.
+
+The distributor jobs run ABC's ``bmc3``, which gets several cycles deeper than
+Yices on these units in the same time. Their scripts flatten and map the
+design and set undefined bits to zero before ABC reads it, because
+out-of-range selects leave x bits that the AIG writer rejects.
 
 A FIFO is proved with a tracked token. The solver picks one push to follow
 (the wrapper's ``mark`` input). The wrapper records the word and the number of
@@ -1654,86 +1784,178 @@ inputs. The helper invariants say that once the set has been cleared after
 reset its RAM row equals the copy, unless its write-back holds the port, and
 that the write-back register then holds the copy.
 
-=============  =====================  ============  ============================================  =======  ============  ==========
-job            block                  parameters    properties                                    engine   proof         result
-=============  =====================  ============  ============================================  =======  ============  ==========
-fifo           ``rk_fifo``            WIDTH 3,      tracked token delivered once and in order;    abc pdr  full          PASS, 3 s
-                                      DEPTH 5       ``count``, ``s_ready`` and ``m_valid`` exact
-fifo_ram       ``rk_fifo_ram``        WIDTH 3,      tracked token; ``count`` and ``s_ready``      abc pdr  full          PASS, 15 s
-                                      DEPTH 8       exact; ``m_valid`` only with a word held,
-                                                    and at most one cycle after ``count``
-                                                    shows one
-arb            ``rk_arb_rr``          N 5           one grant at a time, only to a requester,     abc pdr  full          PASS, 0 s
-                                                    and one whenever any requests; a held
-                                                    request is passed over at most N - 1 times
-                                                    before its grant is taken
-credit         ``rk_credit_counter``  WIDTH 9       with a sender that takes at most ``count``    smtbmc   k-induction,  PASS, 2 s
-                                                    and a receiver that returns what it frees,    yices    depth 4
-                                                    count, items held and credits owed add up
-                                                    to the initial credits, so neither the
-                                                    count nor the receiver exceeds them
-filter_order   ``rk_filter_pipe``     ENTRIES 16,   every lookup and host operation answered      smtbmc   k-induction,  PASS, 2 s
-                                      TAG_W 4       exactly 4 cycles after it was taken, in       yices    depth 10
-                                                    order, with its ID or tracker, and no
-                                                    answer without one
-filter_sets    ``rk_filter_pipe``     ENTRIES 16,   the row at decide is the set's last           smtbmc   k-induction,  PASS, 22 s
-                                      TAG_W 4       decided row at every distance (decided,       yices    depth 10
-                                                    write-back, previous write-back, RAM); no
-                                                    region in two ways; at most one recall
-                                                    per set; legal entries; a completion
-                                                    finds its recall
-filter_insert  ``rk_filter_pipe``     ENTRIES 16,   as filter_sets, and: a granted read           smtbmc   k-induction,  PASS, 49 s
-                                      TAG_W 4       records its line; no entry loses its tag,     yices    depth 10
-                                                    lines or recall except by its own
-                                                    completion; a granted line stays in the
-                                                    set until the recall of its region
-                                                    completes, and lookups of it answer
-                                                    host-held meanwhile
-filter_cover   ``rk_filter_pipe``     ENTRIES 16,   reached: a row from stage 3, from the         smtbmc   cover,        PASS, 41 s
-                                      TAG_W 4       write-back and from the previous              yices    depth 19
-                                                    write-back, a recall started and a recall
-                                                    completed on the followed set
-link           two ``rk_link``        REPLAY_DEPTH  across a channel that flips one bit of        smtbmc   bounded,      PASS, 83 s
-                                      4             any flit, the receiver delivers no more       yices    depth 18
-                                                    flits than the sender took, and the tracked
-                                                    flit is delivered in its place with its
-                                                    payload
-link_cover     two ``rk_link``        REPLAY_DEPTH  reached: a flit delivered, and the tracked    smtbmc   cover,        PASS, 33 s
-                                      4             flit delivered after a forward flit was       yices    depth 20
-                                                    corrupted while it waited
-recall_order   ``rk_recall_table``    TRACKERS 2,   no Recall offered while an answer it must     abc pdr  full          PASS, 38 s
-                                      ANSWER_W 4    follow is in the link port; offered within
-                                                    TRACKERS + 2 cycles of the last one leaving
-                                                    while the link is up and SNP ready
-recall_done    ``rk_recall_table``    TRACKERS 3,   every claim handed to the pipeline exactly    abc pdr  full          PASS, 1 s
-                                      ANSWER_W 4    once before the tracker is claimed again;
-                                                    a done tracker handed on within
-                                                    TRACKERS + 1 cycles while the pipeline is
-                                                    ready, and a completion offered in every
-                                                    cycle one is due
-recall_stray   ``rk_recall_table``    TRACKERS 2,   a tracker becomes done only by a RecallAck    abc pdr  full          PASS, 0 s
-                                      ANSWER_W 4    of its tag while SENT; a RecallAck for no
-                                                    outstanding recall raises the protocol error
-                                                    and is not counted as done
-=============  =====================  ============  ============================================  =======  ============  ==========
+=======================  ========================  ==============  ============================================  ========  ============  ==========
+job                      block                     parameters      properties                                    engine    proof         result
+=======================  ========================  ==============  ============================================  ========  ============  ==========
+fifo                     ``rk_fifo``               WIDTH 3,        tracked token delivered once and in order;    abc pdr   full          PASS, 2 s
+                                                   DEPTH 5         ``count``, ``s_ready`` and ``m_valid`` exact
+fifo_ram                 ``rk_fifo_ram``           WIDTH 3,        tracked token; ``count`` and ``s_ready``      abc pdr   full          PASS, 9 s
+                                                   DEPTH 8         exact; ``m_valid`` only with a word held,
+                                                                   and at most one cycle after ``count``
+                                                                   shows one
+arb                      ``rk_arb_rr``             N 5             one grant at a time, only to a requester,     abc pdr   full          PASS, 0 s
+                                                                   and one whenever any requests; a held
+                                                                   request is passed over at most N - 1 times
+                                                                   before its grant is taken
+credit                   ``rk_credit_counter``     WIDTH 9         with a sender that takes at most ``count``    smtbmc    k-induction,  PASS, 2 s
+                                                                   and a receiver that returns what it frees,    yices     depth 4
+                                                                   count, items held and credits owed add up
+                                                                   to the initial credits, so neither the
+                                                                   count nor the receiver exceeds them
+filter_order             ``rk_filter_pipe``        ENTRIES 16,     every lookup and host operation answered      smtbmc    k-induction,  PASS, 2 s
+                                                   TAG_W 4         exactly 4 cycles after it was taken, in       yices     depth 10
+                                                                   order, with its ID or tracker, and no
+                                                                   answer without one
+filter_sets              ``rk_filter_pipe``        ENTRIES 16,     the row at decide is the set's last           smtbmc    k-induction,  PASS, 22 s
+                                                   TAG_W 4         decided row at every distance (decided,       yices     depth 10
+                                                                   write-back, previous write-back, RAM); no
+                                                                   region in two ways; at most one recall
+                                                                   per set; legal entries; a completion
+                                                                   finds its recall
+filter_insert            ``rk_filter_pipe``        ENTRIES 16,     as filter_sets, and: a granted read           smtbmc    k-induction,  PASS, 49 s
+                                                   TAG_W 4         records its line; no entry loses its tag,     yices     depth 10
+                                                                   lines or recall except by its own
+                                                                   completion; a granted line stays in the
+                                                                   set until the recall of its region
+                                                                   completes, and lookups of it answer
+                                                                   host-held meanwhile
+filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a row from stage 3, from the         smtbmc    cover,        PASS, 41 s
+                                                   TAG_W 4         write-back and from the previous              yices     depth 19
+                                                                   write-back, a recall started and a recall
+                                                                   completed on the followed set
+link                     two ``rk_link``           REPLAY_DEPTH    across a channel that flips one bit of        smtbmc    bounded,      PASS, 60 s
+                                                   4,              any flit, the receiver delivers no more       yices     depth 18
+                                                   REPLAY_TIMEOUT  flits than the sender took, and the tracked
+                                                   4               flit is delivered in its place with its
+                                                                   payload
+link_cover               two ``rk_link``           REPLAY_DEPTH    reached: the tracked flit delivered after a   smtbmc    cover,        PASS, 73 s
+                                                   4,              corrupted forward flit (step 12), after a     yices     depth 20
+                                                   REPLAY_TIMEOUT  replay the timer started (step 17) and
+                                                   4               after two errors found while it waited
+                                                                   (step 17); a timer replay (step 16)
+distributor_order        ``rk_distributor``        MSHRS 2,        every read and write reaches the R or B       abc bmc3  bounded,      PASS, 22 s
+                                                   WAITERS 4,      ready queue once, in attach order per ID                depth 11
+                                                   AXI_ID_W 1      and channel
+distributor_order_cover  ``rk_distributor``        MSHRS 2,        reached: a read dispatched by the walker,     smtbmc    cover,        PASS, 10 s
+                                                   WAITERS 4,      and a read and a write each dispatched        yices     depth 12
+                                                   AXI_ID_W 1      with a younger one of its ID attached
+                                                                   (all step 8)
+distributor_read         ``rk_distributor_read``   MSHRS 2,        bursts leave in dispatch order and none       abc bmc3  bounded,      PASS, 6 s
+                                                   WAITERS 4,      beyond those dispatched; the marked burst               depth 12
+                                                   AXI_ID_W 1      has its ID, LEN + 1 beats with RLAST on
+                                                                   the last, and its MSHR's sectors in its
+                                                                   byte lanes unless it failed
+distributor_read_cover   ``rk_distributor_read``   MSHRS 2,        reached: a marked burst of two or more        smtbmc    cover,        PASS, 8 s
+                                                   WAITERS 4,      beats behind another burst (step 9), three    yices     depth 20
+                                                   AXI_ID_W 1      bursts served (step 10)
+distributor_write        ``rk_distributor_write``  MSHRS 2,        B responses leave in dispatch order and       abc bmc3  bounded,      PASS, 5 s
+                                                   WAITERS 4,      none beyond those dispatched; the marked                depth 15
+                                                   AXI_ID_W 1      B has its ID, and fails when its write was
+                                                                   attached with an error
+distributor_write_cover  ``rk_distributor_write``  MSHRS 2,        reached: the third B taken as the marked      smtbmc    cover,        PASS, 0 s
+                                                   WAITERS 4,      one (step 9)                                  yices     depth 20
+                                                   AXI_ID_W 1
+client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a line with a miss in flight       smtbmc    k-induction,  PASS, 2 s
+                                                   MSHRS 4         updates the line's miss entries and gets      yices     depth 4
+                                                                   the SnpResp state and data that the
+                                                                   design description gives under Snoops
+recall_order             ``rk_recall_table``       TRACKERS 2,     no Recall offered while an answer it must     abc pdr   full          PASS, 38 s
+                                                   ANSWER_W 4      follow is in the link port; offered within
+                                                                   TRACKERS + 2 cycles of the last one leaving
+                                                                   while the link is up and SNP ready
+recall_done              ``rk_recall_table``       TRACKERS 3,     every claim handed to the pipeline exactly    abc pdr   full          PASS, 1 s
+                                                   ANSWER_W 4      once before the tracker is claimed again;
+                                                                   a done tracker handed on within
+                                                                   TRACKERS + 1 cycles while the pipeline is
+                                                                   ready, and a completion offered in every
+                                                                   cycle one is due
+recall_stray             ``rk_recall_table``       TRACKERS 2,     a tracker becomes done only by a RecallAck    abc pdr   full          PASS, 0 s
+                                                   ANSWER_W 4      of its tag while SENT; a RecallAck for no
+                                                                   outstanding recall raises the protocol error
+                                                                   and is not counted as done
+handler_order            ``rk_host_handler``       TRACKERS 2,     a GPU memory access only for a granted        abc bmc3  bounded,      PASS, 39 s
+                                                   one of them     operation of its kind, never ahead of an                depth 22
+                                                   kept for        earlier grant of its line, and a MemRead's
+                                                   writes          read or a MemClaim's answer only after an
+                                                                   invalidation of its line taken after the
+                                                                   grant has been acknowledged
+=======================  ========================  ==============  ============================================  ========  ============  ==========
 
 The link job joins two link ports, each with its own transmitter and
 receiver, through a channel that can flip one bit of any flit in either
 direction. The sender takes packer flits whose payload holds 3 free bits and
 zeros elsewhere. The receiver sends no packer flits, so its INIT and idle
-flits carry its acknowledgements and replay requests. Neither side returns credits, and reset
-is held in the first cycle only. The link comes up after about 8 cycles and
-delivers its first flit at cycle 12, so depth 18 covers the first few flits
-and one replay. A full proof would need invariants that tie the two replay
-buffers and sequence numbers together, which we have not written. The replay
-timeout (256 cycles) is far beyond that depth, so a replay started by the
-timeout is not reached. The job did find a planted fault in which a replay
-started one slot late.
+flits carry its acknowledgements and replay requests. Neither side returns
+credits, and reset is held in the first cycle only. The wrapper cuts the
+replay timeout from 256 to 4 cycles with a ``defparam`` on both receivers
+(``REPLAY_TIMEOUT``), so a request that is lost, or whose replay is hit again,
+is repeated within reach. A replayed flit that is corrupted again raises no
+new request, so it is the timer that recovers it. The link comes up after
+about 8 cycles and delivers its first flit at cycle 12. Depth 18 checks every
+step up to 17, and link_cover shows what that includes: a replay started by a
+request that the timer repeated (step 16), and the tracked flit delivered in
+its place both after such a replay and after two errors found while it
+waited, the second right after the receiver had recovered from the first
+(both step 17). A full proof would need invariants that tie the two replay
+buffers and sequence numbers together, which we have not written.
+
+The distributor is checked in two parts that meet at its R and B ready
+queues. Through the whole distributor, a read's first R beat comes about 16
+cycles after its attach (answer intake, walk, dispatch, burst fetch and beat
+generation), and a bounded run did not get past step 14 in the time a job may
+take. The dispatch into the ready queues comes about 8 cycles after the
+attach, so distributor_order checks the whole unit there, and the two channel
+jobs check that the queues and beat generation keep the dispatch order.
+
+The distributor_order wrapper stands in for the coalescer and the host. An
+MSHR opens with its first waiter and sends one request for that waiter's
+sectors, later reads join it only with sectors of that request and before
+its answer has started, and it closes once answered and with no waiter left.
+Answers come as ReadData, ReadError or WriteDone at any time after the
+request. The wrapper follows one ID, picked once by the solver, numbers its
+reads and writes as they attach, and asserts that each reaches its ready
+queue once and in that order. Waiters attached with an error are left out,
+and every read asks one half of the line, to keep the depth within reach.
+Depth 11 holds a dispatch of the followed ID while a younger waiter of the ID
+is attached, so a younger waiter passing an older one is found, but two
+dispatches of one ID lie beyond it. The order of whole bursts per ID is
+checked in simulation (``served_in_order`` below).
+
+The channel wrappers attach waiters with legal INCR bursts inside one line
+(16 to 64 bytes a beat, up to eight beats) and dispatch each attached waiter
+once, by the attach port or the walker, from the cycle of its attach on.
+Waiters come back for reuse when served. The bank model returns sectors one
+cycle after a read, with a first byte that names the MSHR and the sector, and
+zeros elsewhere. Only those first bytes are compared, which keeps the rest of
+the data path out of the proof while a misplaced or stale sector still shows.
+Failed sectors, ``serve_room`` and R and B back-pressure are free inputs. The
+wrapper numbers the dispatched waiters and follows one marked burst or B.
+
+The coalescer has no job. Its smallest size is 32 MSHRs, set by the 16 groups
+of the issue picker and of the free list, and a bounded run with a model of
+the host and of the distributor did not get past step 7 in four minutes,
+which is about where a read's first request leaves. Its rules (no sector
+requested twice, retirement after the last waiter and answer, reads after a
+write kept out of older MSHRs) are checked in simulation only.
+``rk_mshr_table_checker`` checks them on the table's commands
+(``requests_disjoint``, ``answers_asked_once``, ``alloc_only_free``,
+``read_after_write_held``), and ``rk_coalescer_retire_checker`` checks them
+against the coalescer's ports: no ReadSectors asks a sector its MSHR has
+asked since allocation (``request_once``), and a retiring MSHR has no waiter
+left unserved (``retire_served``) and no ReadSectors or WriteSectors left
+unanswered (``retire_answered``), where an abort answers everything.
+
+The client_snoop job holds the client pipeline alone, with the miss table,
+the writeback buffer, the write intake and the queues left as free inputs. It
+assumes two rules that simulation asserts elsewhere: no line is in both the
+miss table and the writeback buffer, and no line is valid in two ways of a
+set. The state and data banks start from any contents in the induction step,
+so the proof covers every state entry a snoop can find.
 
 The times are the solver times reported by each job in one run of
-``make -j2 formal``, which took 2 minutes 24 seconds in all on a shared
-machine. The recall jobs were timed alone (``make formal-recall_order`` and so
-on), also on a shared machine.
+``make -j2 formal``, which took 5 minutes 55 seconds in all on a shared
+machine. The recall and handler jobs were timed alone (``make
+formal-recall_order`` and so on), also on a shared machine.
 
 The recall wrapper models the units around the trackers. The pipeline
 claims only a free tracker, loads it the next cycle and releases only a
@@ -1752,30 +1974,65 @@ bound is a small-size result. The checker therefore runs the rule that a
 completion is offered in every cycle one is due. With 4-bit counts and 5
 answers held, the wrap of the counts is reached within a few cycles.
 
+The handler wrapper ties the link up and plays the filter (every operation
+answered three cycles after it was taken, a MemWrite never parked), the L1s
+(acknowledgements in order) and GPU memory (two R beats per read, B only
+once every write burst has its last beat). Requests use two lines, and data
+is left out: read data is zero and every WRT slot repeats a few free header
+fields. The wrapper numbers the grants of each line and checks that the
+accesses come in that order. The first GPU read can come at cycle 12 and a
+second access of one line at cycle 21, so depth 22 covers one pair of
+ordered accesses on a line, in its last cycle, and not more. A full proof
+would need invariants over the tracker table's line chains, which we have
+not written, and each further cycle roughly doubles the time.
+
 The filter_cover job shows that the filter's assertions are not met
-vacuously. It
-does not reach a victim recall of a full set, which needs about 22 cycles
-from reset, but the induction jobs cover every state that satisfies their
-invariants, full sets included. Each property group was also seen to fail on
-a one-line fault planted in a copy of the RTL, for example the filter's
-previous-write-back bypass turned off or a FIFO read-ahead issued early.
-``dv/formal/planted.sh``, run by hand, repeats this for the recall jobs. It
-applies each deliberate test bug below to a copy of ``rk_recall_table.v``
-and runs the job as a 24-step bounded search, which must fail:
+vacuously. It does not reach a victim recall of a full set, which needs about
+22 cycles from reset, but the induction jobs cover every state that satisfies
+their invariants, full sets included.
 
-==================  ============  ============================================  ==========================
-test bug            job           fault                                         failed assertion
-==================  ============  ============================================  ==========================
-recall_rsp_ignored  recall_order  DRAINING leaves on the DAT mark alone         ``recall_after_answers``
-recall_no_latch     recall_order  a passed DAT channel is never latched         ``mark_tracks_ahead``
-recall_done_all     recall_done   every done tracker moves on, not only the     ``owed_tracks_state``
-                                  one handed to the pipeline
-recall_ack_any      recall_stray  a RecallAck expected in any busy state        ``stray_ack_counted_as_error``
-==================  ============  ============================================  ==========================
+Each property group was also seen to fail on a one-line fault planted in a
+copy of the RTL, for example the filter's previous-write-back bypass turned
+off or a FIFO read-ahead issued early. The faults of the link, distributor,
+recall and handler jobs are deliberate test bugs and never enter the
+product. ``dv/formal/planted.sh``, run by hand, applies those of the recall
+and handler jobs to a copy of the RTL file and runs the job as a bounded
+search, which must fail (24 steps for the recall jobs, the job's own 22 for
+handler_order):
 
-The no-latch fault shows why the latch is there: without it the recall of a
-tracker that waits for RSP answers while DAT answers stream past is held up
-by a full wrap of the DAT count. The recall_done_all fault needs three
+=================  ==================================================  ===========================
+job                planted line                                        fails
+=================  ==================================================  ===========================
+link               ``rk_link_rx.v``:                                   ``token_in_order``, step 13
+                   ``wire deliver = flit_taken && word_sequenced;``
+distributor_order  ``rk_distributor_order.v``:                         ``dispatched_in_order``, step 9
+                   ``head_reg[wt_waiter] <= 1'b1;``
+distributor_read   ``rk_distributor_read.v``:                          ``served_in_order`` and
+                   ``pop_bank_reg <= pop_bank_reg;``                   ``beat_data``, step 9
+distributor_read   ``rk_distributor_read.v``:                          ``beat_data``, step 7
+                   ``(data_half_reg ? low_half : high_half)``
+distributor_write  ``rk_distributor_write.v``:                         ``served_in_order``, step 6
+                   ``waiter_reg <= push_waiter_reg;``
+distributor_write  ``rk_distributor_write.v``:                         ``response_error``, step 6
+                   ``bresp_reg <= `RK_AXI_RESP_OKAY;``
+recall_order       ``rk_recall_table.v``:                              ``recall_after_answers``
+                   ``if (dat_passed[tracker]) begin``
+recall_order       ``rk_recall_table.v``:                              ``mark_tracks_ahead``
+                   ``dat_clear_reg[tracker] <= 1'b0;``
+recall_done        ``rk_recall_table.v``: ``if (done_load) begin``     ``owed_tracks_state``
+recall_stray       ``rk_recall_table.v``:                              ``stray_ack_counted_as_error``
+                   ``... = state_reg[s_recall_ack_tag] != FREE;``
+handler_order      ``rk_host_handler_table.v``:                        ``read_invalidated_first``,
+                   ``state_next[entry] = MEMORY;`` (was INVAL_WAIT)    step 12
+handler_order      ``rk_host_handler_table.v``:                        ABC fails at step 16; the
+                   ``state_next[entry] = INVAL;`` (was the chain       rerun that names the
+                   wait)                                               assertion timed out
+=================  ==================================================  ===========================
+
+The fault that never latches a passed DAT channel shows why the latch is
+there: without it the recall of a tracker that waits for RSP answers while DAT answers stream past is held up
+by a full wrap of the DAT count. The recall_done fault lets every done
+tracker move on, not only the one handed to the pipeline, and needs three
 trackers to show, which is why that job runs at that size.
 
 Every proved property is also a concurrent assertion in a bound checker, so
@@ -1799,11 +2056,28 @@ filter_insert      ``rk_filter_pipe_checker``: ``grant_recorded``, ``entries_kep
                    ``lookup_held_when_present``
 link               ``rk_link_tx_checker``: ``replay_slot_matches``, ``resent_seq_matches``,
                    ``resent_entry_matches``; ``rk_link_rx_checker``: ``delivery_in_sequence``
+client_snoop       ``rk_client_owner_checker``: ``snoop_on_miss_clears``, ``snoop_on_miss_answer``
+distributor_order  ``rk_distributor_checker``: ``dispatched_in_order``, ``dispatched_once``
+distributor_read   ``rk_distributor_checker``: ``served_in_order``, ``read_burst_attached``,
+                   ``burst_length``, ``beat_data``
+distributor_write  ``rk_distributor_checker``: ``served_in_order``, ``write_response_attached``,
+                   ``response_error``
 recall_order       ``rk_recall_table_checker``: ``recall_after_answers``, ``recall_within_bound``
 recall_done        ``rk_recall_table_checker``: ``claim_completed_first``, ``done_once``,
                    ``done_handed_when_ready``
 recall_stray       ``rk_recall_table_checker``: ``done_only_by_ack``, ``stray_ack_is_error``
+handler_order      ``rk_host_handler_order_checker``: ``read_after_grant``,
+                   ``write_after_grant``, ``read_in_grant_order``, ``write_in_grant_order``,
+                   ``read_invalidated_first``, ``claim_invalidated_first``
 =================  ==============================================================================
+
+The distributor checker sits at the unit's ports, so it judges order per ID
+and channel rather than in dispatch order. It follows one read and one write
+at a time, the first attached while it follows none, and finds its burst or B
+as the one of its place on its ID, so a beat on the wrong ID shows as a count
+or order error there (the ``burst_id`` and ``response_id`` rules of the
+proofs). It keeps the sector data of every MSHR as the ReadData beats wrote
+it and compares every byte lane of the followed burst.
 
 The filter's checkers judge every set where a proof follows one. The FIFO
 checker follows one word at a time, the first pushed while it follows none.
@@ -1813,9 +2087,10 @@ and only the link closes a real credit loop. The filter's checkers are bound
 to ``rk_filter`` and ``rk_filter_pipe``, which no test group instantiates yet,
 so their rules run in no test today.
 
-The drain walk is not proved, and the link layer's replay only to the depth
-above. The recall checker runs in the filter groups and in every group that
-holds the device agent.
+The drain walk is not proved, and the link layer's replay and the
+handler's line order only to the depths above. The recall checker runs in
+the filter groups and the handler's order checker in the handler group, and
+both run in every group that holds the device agent.
 
 Remote filter unit testbench
 ----------------------------
@@ -1959,6 +2234,15 @@ group             test                                 checks
                                                        down for 40 cycles, each sent once more
 \                 ``drain_with_traffic``               a drain of three region ranges while host
                                                        traffic runs outside them
+\                 ``lookups_behind_present_inserts``   lookups 0 to 6 cycles behind inserts of a
+                                                       line already present, which write nothing
+                                                       back, so a lookup enters three cycles behind
+                                                       one, all host-held
+\                 ``grant_and_park_around_snapshot``   an insert of a new line of a region offered
+                                                       from 2 cycles before to 13 after the region's
+                                                       drain: GRANTED with the line in the Recall's
+                                                       mask, or PARKED and granted after the wake,
+                                                       and both outcomes seen
 ``filter_small``  ``random_traffic_small``             40 rounds over all eight sets, 12 regions
                                                        each, so recalls never stop
 \                 ``bypass_at_every_distance_small``   as at full size
@@ -2097,7 +2381,34 @@ group          test                                      checks
 \              ``counters_from_reset``                   device counters are zero after bring-up and
                                                          then equal the requests and regions sent,
                                                          with no CNT_CONTROL write
+\              ``protocol_error_log``                    a Recall on SNP, a RecallAck for no recall,
+                                                         a MemRead on RSP, a ReadSectors on REQ, a
+                                                         WriteSectors on WRT and a MemWrite of an
+                                                         uncovered line: each logs its line or tag
+                                                         (ADDR_LO, ADDR_HI) with COUNT 0, later errors
+                                                         add to COUNT, a write to CODE clears the log
+\              ``memory_error_log``                      SLVERR and DECERR for host requests, one at a
+                                                         time: the first one's code and line, COUNT of
+                                                         the rest, cleared by a write to CODE
+\              ``recall_bound_under_answer_stream``      MemReadData of 42 regions at 0.9 of the
+                                                         link's rate while six victims are recalled:
+                                                         each Recall offered within the bound of its
+                                                         pick and the last answer it follows, and the
+                                                         parked read answered after it
 =============  ========================================  ==========================================
+
+The recall bound is checked at the device agent's own link port
+(``dv/unit/handler/recall_bound.py``). The monitor counts the DAT and RSP
+answers the port takes (a MemReadData at its first beat), notes the counts at
+each pick (the cycle of ``m_snap_valid``) and again whenever an answer of the
+picked region is taken before its Recall, and numbers the answer headers in
+the flits on ``m_phy_flit``, each leaving two cycles before it shows there.
+A Recall must rise on ``s_snp_valid`` no earlier than the last answer it
+follows has left and no later than the specification's bound, and its own
+header must leave after that answer. The error log tests of this group and
+of ``proxy`` use ``dv/model/error_logs.py``, which reads the four registers
+of a class and compares them with the first error's code and address and the
+count of later errors.
 
 Cover point ``handler.event`` records GDDR reads and writes, MemError and
 failed MemWriteDone, recalls, GDDR answers out of order, write data ahead of
@@ -2210,6 +2521,17 @@ group      test                                            checks
                                                            waiting at the home, then a Recall of a
                                                            line a CPU holds dirty, whose writeback
                                                            must reach GPU memory before RecallAck
+\          ``protocol_error_log``                          an SNP that is not a Recall, MemClaimDone
+                                                           and MemReadData with no request, and a home
+                                                           request with an unknown op: each logs its
+                                                           line or tag with COUNT 0, later errors add
+                                                           to COUNT, a write to CODE clears the log
+\          ``memory_error_log``                            DECERR and SLVERR answers to proxy requests,
+                                                           one at a time: the first one's code and line
+                                                           and COUNT of the rest
+\          ``poison_error_log``                            three client misses answered by error Comps
+                                                           with POISON: ReadError with POISON, the
+                                                           first miss's line, COUNT 2 and CNT_POISON 3
 \          ``recall_with_client_mshrs_busy``               140 ReadSectors of CPU lines fill the 128
                                                            client MSHRs, the home holds their fills
                                                            and the normal request credits, and a
@@ -2293,6 +2615,52 @@ because they run at elaboration and never in simulation. The report also
 fails when a group left no coverage data or a unit is below the target of 90%
 of lines and branches.
 
+Cover points of every group
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` also merges the cocotb-coverage bins of every group
+(``make cover-bins``, ``dv/scripts/cover_bins.py``). Each group writes its
+points as ``coverage_<test>.yml`` beside its results, and a bin counts as hit
+when any test of any group hit it. The check fails on a bin that no group hit
+unless the table below lists it with its reason, and on a listed bin that its
+point does not have. A listed bin that was hit is only noted, so it can leave
+the table. Groups without cover points (``common``, ``common_macros``) are
+passed over. Cross bins are named as the library writes them, for example
+``('lookup', 3)``.
+
+Cover bins not hit
+~~~~~~~~~~~~~~~~~~
+
+======================================  ==========================  ============================================
+cover point                             bin                         reason
+======================================  ==========================  ============================================
+``filter.event``                        ``granted_in_snap_cycle``   results and snapshots both leave from stage
+                                                                    3, one operation a stage, so no grant of a
+                                                                    region shares the cycle of its snapshot;
+                                                                    ``grant_and_park_around_snapshot`` sweeps
+                                                                    the offset and finds none
+``filter.event``                        ``parked_behind_snap``      for the same reason a pick shows its
+                                                                    snapshot before any later operation's
+                                                                    result, so a PARKED region is already
+                                                                    recalling when its result is seen
+``filter.lookup.latency``               ``1``                       a lookup answers three cycles after it is
+                                                                    taken, so only bin 3 is reached
+``filter.lookup.latency``               ``2``                       as for bin 1
+``filter.lookup.latency``               ``4``                       as for bin 1
+``filter.lookup.latency``               ``5``                       as for bin 1
+``filter.lookup.latency``               ``6``                       as for bin 1
+``filter.lookup.latency``               ``7``                       as for bin 1
+``filter.lookup.latency``               ``8``                       as for bin 1
+``filter.lookup.latency``               ``9``                       as for bin 1
+``proxy.event``                         ``in_req``                  the proxy returns a request credit at once
+                                                                    for a MemRd that finds no tag, so the home
+                                                                    never runs out of ``s_fab_req`` credits
+``client.event``                        ``no_credit_rsp_in``        the client takes a response in every cycle
+                                                                    one is offered, even with CompAck credits
+                                                                    and answers held
+                                                                    (``responses_with_acks_and_answers_held``)
+======================================  ==========================  ============================================
+
 Assertions
 ~~~~~~~~~~
 
@@ -2312,7 +2680,10 @@ Every group builds under Verilator, and in the last full run every test
 passed. The two target tests that sample client state inside the host agent
 (``perf_writeback`` and ``parked_reads_hold_no_hit``) read it through
 ``dv/vtest_public.vlt``, which makes those few registers visible to the
-testbench. The figures below were printed by ``make coverage`` in a full
+testbench. The same file exposes the device agent's link port and the
+filter's snapshot, drain and RecallAck ports, which
+``recall_bound_under_answer_stream`` and ``drain_bound_under_inserting_reads``
+watch. ``make vtest-handler`` and ``make vtest-top_ring`` passed with them. The figures below were printed by ``make coverage`` in a full
 ``.ci/run`` of the design as it stands.
 
 ==============  ================  ================

@@ -15,6 +15,7 @@ rtl/checkers/rk_coalescer_slots_checker.sv
 rtl/checkers/rk_mshr_table_checker.sv
 rtl/checkers/rk_write_buffer_checker.sv
 rtl/checkers/rk_flush_checker.sv
+rtl/checkers/rk_coalescer_retire_checker.sv
 rtl/checkers/rk_coalescer_binds.sv
 rtl/checkers/rk_maint_checker.sv
 rtl/checkers/rk_mem_arb_checker.sv
@@ -39,11 +40,13 @@ rtl/checkers/rk_client_mshr_checker.sv
 rtl/checkers/rk_client_wbuf_checker.sv
 rtl/checkers/rk_client_write_intake_checker.sv
 rtl/checkers/rk_client_retry_checker.sv
+rtl/checkers/rk_client_owner_checker.sv
 rtl/checkers/rk_fabric_port_checker.sv
 rtl/checkers/rk_credit_return_checker.sv
 rtl/checkers/rk_client_binds.sv
 rtl/checkers/rk_host_handler_checker.sv
 rtl/checkers/rk_host_handler_table_checker.sv
+rtl/checkers/rk_host_handler_order_checker.sv
 rtl/checkers/rk_host_handler_binds.sv
 rtl/checkers/rk_filter_checker.sv
 rtl/checkers/rk_filter_pipe_checker.sv

@@ -352,6 +352,37 @@ async def drain_with_traffic(env):
 
 
 
+async def grant_around_drain_pick(env, set_index, offsets=range(-2, 14)):
+    """A drain of one valid region and an insert of a new line of that region, offered at a swept offset
+    from the drain. An insert decided before the pick is GRANTED and its line is in the Recall's mask; one
+    decided after it PARKS and is granted in a new entry after the wake."""
+    model = env.model
+    outcomes = []
+    for step, offset in enumerate(offsets):
+        region = env.set_regions(set_index, 1, step)[0]
+        first = env.request(env.region_line(region, 0))
+        await wait_requests(env, [first])
+        await env.cycles(20)
+        line = env.region_line(region, 1 + step % 7)
+        if offset < 0:
+            request = env.request(line)
+            await env.cycles(-offset)
+            env.drain(region, region + 1)
+        else:
+            env.drain(region, region + 1)
+            await env.cycles(offset)
+            request = env.request(line)
+        await wait_requests(env, [request])
+        await env.wait_for(lambda: model.drain is None, 4000, "the drain's end")
+        outcomes.append(request.results[0])
+        if request.results[-1] != GRANTED:
+            raise TestbenchError(f"insert {line:#x} at offset {offset} from a drain pick: {request.results}")
+        await env.settle()
+    if GRANTED not in outcomes or PARKED not in outcomes:
+        raise TestbenchError(f"the sweep did not span the pick: first results {outcomes}")
+    return outcomes
+
+
 async def drain_under_inserts(env, busy_sets=16):
     """A drain must end after one walk and its recalls while host reads keep inserting regions of its range."""
     model = env.model
@@ -372,4 +403,21 @@ async def drain_under_inserts(env, busy_sets=16):
                                  f"with host reads inserting regions of its range")
         random_traffic(env, 1, regions, write_share=0.1)
         await env.cycles(8)
+    await env.settle()
+
+
+async def lookups_behind_present_inserts(env, set_index, gaps=range(0, 7)):
+    """Inserts of a line whose presence bit is already set write nothing back, so a lookup of the line may
+    enter at any distance behind one, three cycles included; each must answer host-held."""
+    region = env.set_regions(set_index, 1)[0]
+    line = env.region_line(region, 2)
+    first = env.request(line)
+    await wait_requests(env, [first])
+    for gap in gaps:
+        request = env.request(line)
+        await env.cycles(gap)
+        env.lookup(line)
+        await wait_requests(env, [request])
+        assert_results(request, [GRANTED], f"insert of present line {line:#x}")
+        await env.cycles(12)
     await env.settle()

@@ -130,9 +130,27 @@ async def drain_with_traffic(dut):
     env.finish("drain_with_traffic")
 
 
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def grant_and_park_around_snapshot(dut):
+    """Inserts into a region offered from two cycles before to 13 cycles after its drain: GRANTED with
+    the line in the Recall's mask, or PARKED and granted again after the wake."""
+    env = await started(dut)
+    outcomes = await scenarios.grant_around_drain_pick(env, 12)
+    dut._log.info(f"first results by offset: {outcomes}")
+    env.finish("grant_and_park_around_snapshot")
+
+
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def drain_under_inserts(dut):
     """A drain ends after one walk while host reads keep inserting regions of its range."""
     env = await started(dut)
     await scenarios.drain_under_inserts(env)
     env.finish("drain_under_inserts")
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def lookups_behind_present_inserts(dut):
+    """Lookups 0 to 6 cycles behind inserts of a line already present answer host-held."""
+    env = await started(dut)
+    await scenarios.lookups_behind_present_inserts(env, 13)
+    env.finish("lookups_behind_present_inserts")

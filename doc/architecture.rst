@@ -2394,13 +2394,13 @@ Timing
 Synthesized alone at full size (``make synth-unit-rk_filter``), the filter
 is about 60,000 cells, 14,300 of them flops, with 44 RAM macros for the sets
 and 8 for the victim queue. It meets 2.5 ns at the slow corner in the
-synthesis estimate. Before the synthesis tool's repair the pipeline has about
-500 ps to spare. Its latest path runs from the set number through the
-pseudo-LRU read to the victim's tag, and each copy of the RAM port registers
-drives at most six macros. The drain walk subtracts the set-index and tag
-parts of its range apart and applies the borrow a cycle later, since the
-43-bit subtraction in one cycle missed the clock before repair.
-At the layout size of 1,024 entries (``make pnr-rk_filter``) the routed filter
+synthesis estimate, and before the synthesis tool's repair, where the
+pipeline has about 500 ps to spare. Its latest path runs from the set number
+through the pseudo-LRU read to the victim's tag, and each copy of the RAM
+port registers drives at most six macros. The drain walk subtracts the
+set-index and tag parts of its range apart and applies the borrow a cycle
+later, since the 43-bit subtraction in one cycle missed the clock before
+repair. At the layout size of 1,024 entries (``make pnr-rk_filter``) the routed filter
 had 298 ps of setup slack at the slow corner and 6.6 ps of hold slack at the
 fast corner, and its netlist was proved equal to the RTL. That layout was
 made before the set RAM port was registered and has not been run since.

@@ -188,20 +188,20 @@ Remote filter (``rk_filter``, unit 5, with the recall trackers)
                                                         ``m_snap_valid``) has not yet handed its answer
                                                         to the link port; high from the cycle after
                                                         ``m_snap_valid``
-    ``tx_answers_taken[1:0]``                     in    DAT and RSP answer packets taken by the link port
+    ``tx_dat_taken``, ``tx_rsp_taken``            in    a DAT or RSP answer packet taken by the link port
                                                         this cycle (a data packet counts at its first
                                                         beat)
-    ``tx_answers_sent[2:0]``                      in    DAT and RSP headers in the new flit sent this
+    ``tx_dat_sent[2:0]``, ``tx_rsp_sent[2:0]``    in    DAT and RSP headers in the new flit sent this
                                                         cycle (from ``stat_tx_headers``)
     ``m_recall_valid/ready, header[127:0]``       out   Recall on SNP, offered only once the tracker is
-                                                        unblocked and every answer taken before that
-                                                        has been sent in a flit
+                                                        unblocked and, on each channel, every answer
+                                                        taken before that has been sent in a flit
     ``s_recall_ack_valid, tag[4:0]``              in    RecallAck, always taken
     ``s_flush_done_valid``                        in    DeviceFlushDone, always taken
     ``s_drain_valid/ready, first[41:0],``         in    maintenance: recall every entry whose region is
     ``limit[42:0]``                                     in [first, limit)
-    ``m_drain_done``                              out   pulse: the walk is over and no entry of the range
-                                                        is valid or recalling
+    ``m_drain_done``                              out   pulse: the walk is over and every recall under
+                                                        way at its end has been freed
     ``filter_trusted``                            out   level
     ``filter_valid_count[13:0]``,                 out   statistics: entries valid or recalling, busy
     ``recalls_in_flight[5:0]``, pulses                  recall trackers; pulses for a recall started,
@@ -801,6 +801,12 @@ write to line 0x40 on ID 3 are both taken. An AR of line 0x41 is then taken
 in the next cycle, while an AR of line 0x40 waits until the rejected write's
 last W beat has let the legal write into the intake.
 
+These compares and the page flush compare decide whether the AR is taken, so
+that decision comes late in the cycle. The intake register therefore loads
+the AR fields and the write fields into registers of their own in every
+cycle, and the choice between them is made after the registers from a
+registered flag. Only the valid bit and that flag depend on the handshake.
+
 Intake pipeline
 ~~~~~~~~~~~~~~~
 
@@ -826,7 +832,12 @@ The CAM in stage 1 cannot see what the two operations ahead are deciding, so
 each operation leaves its result (the open read MSHR of its line and the
 latest write) in a two-deep history that stage 3 uses in place of the CAM when
 the lines match. Stage 3 rechecks that the chosen MSHR is still valid and open,
-because a retirement, a link down or an answer may have changed it. An
+because a retirement, a link down or an answer may have changed it.
+
+The merge decision is the last thing stage 3 knows. The sectors that a
+widening adds are therefore formed in each row from its own requested mask
+and the rounded mask of the operation, so only the attach and widen bits
+cross the 256 rows late, not a mask read from the chosen MSHR. An
 MSHR freed by a retirement cannot be handed out again before an operation
 that matched it has passed stage 3, since a retired MSHR takes at least five
 cycles to come round the free list.
@@ -1996,7 +2007,11 @@ as address and returns the table as it stood before the cycle's writes, so
 an append to the same list in that cycle is registered as a bypass and
 replaces the RAM's data at attach. The busy bit is registered as the table
 will stand after the arrival cycle, with an append and any emptying dispatch
-of the same list forwarded into it.
+of the same list forwarded into it. The tail RAM's write address, the
+attach's list, comes from eight copies of a register loaded with the
+arriving list in every cycle (one copy per 256 lists, four of the 32 tiles
+each). Its value matters only in a cycle that appends, and that cycle's
+attach is always the previous cycle's arrival.
 
 Attach
     The waiter is compared with its MSHR's ``arrived`` mask (writes need all
@@ -2147,9 +2162,9 @@ the entry count and connects the parts below.
 =======================  ==========================================================
 module                   contents
 =======================  ==========================================================
-``rk_filter_pipe``       issue, the set RAM, the four-stage pipeline, pseudo-LRU
+``rk_filter_pipe``       issue, the set RAM, the five-stage pipeline, pseudo-LRU
                          and victim-queue flags per set, the victim queue
-``rk_recall_table``      the 32 recall trackers, the answer count, Recall output
+``rk_recall_table``      the 32 recall trackers, the answer counts, Recall output
                          and RecallAck intake
 ``rk_filter_walk``       the drain walk
 =======================  ==========================================================
@@ -2171,7 +2186,9 @@ state              41:40           0 invalid, 1 valid, 2 recalling
 =================  ==============  ================================================
 
 At full size a row is 336 bits and the RAM is one ``rk_ram_sp`` of 1,024 rows,
-which synthesis builds from 44 macros. The 64-entry loopback size has 8 sets
+which synthesis builds from 44 macros. Its enable, write enable and address
+come from eight copies of the port registers (one per 128 sets), and each
+copy drives five or six macros. The 64-entry loopback size has 8 sets
 with 39-bit tags. Per set we also keep, in flops, seven tree pseudo-LRU bits
 and two flags of the victim queue (queued, and starved: a request parked on
 the full set since its last recall completed). After reset the pipeline
@@ -2183,47 +2200,56 @@ when DeviceFlushDone came earlier.
 Pipeline
 ~~~~~~~~
 
-Every operation passes the same four stages. One operation enters per cycle,
+Every operation passes the same five stages. One operation enters per cycle,
 picked in this order: a recall completion, a host operation, a victim pick, a
 drain step, a lookup.
 
 =====  =====================================================================
 stage  work
 =====  =====================================================================
-0      pick the operation and read its set from the RAM
+pick   pick the operation and load the RAM port registers with its set
+0      read the set from the RAM
 1      register the row, compare it with the drain range, and compare the set
-       with the two operations ahead
+       with the three operations ahead
 2      decide: take the newest row, compare the eight tags, choose the action,
        update pseudo-LRU and the set flags, claim a recall tracker
-3      write the row back if it changed, and drive the results on
-       ``m_hop``, ``m_lookup``, ``m_wake`` and ``m_snap``
+3      hold the new row, and drive the results on ``m_hop``, ``m_lookup``,
+       ``m_wake`` and ``m_snap``
+4      write the row back if it changed
 =====  =====================================================================
 
-The RAM has a single port. A write-back takes the port for its cycle, and no
-operation enters in that cycle. Lookups, completions that find nothing to
-change, and host operations whose presence bit is already set do not write.
-Results therefore leave three cycles after an operation is taken, in the
-order operations were taken. Wakes leave from the same stage, and a wake
-therefore always follows the PARKED results that it releases. A request that parks
-after a wake of its set was decided after that completion, and the set then
-has a recall under way or queued that will wake it again.
+The RAM has a single port, and only registers drive it: the pick loads the
+port registers for the next cycle. A write-back takes the port for its cycle,
+so nothing is picked in the cycle before it, when the operation sits in
+stage 3. Lookups, completions that find nothing to change, and host
+operations whose presence bit is already set do not write. Results therefore
+leave four cycles after an operation is taken, in the order operations were
+taken. Wakes leave from the same stage, and a wake therefore always follows
+the PARKED results that it releases. A request that parks after a wake of its
+set was decided after that completion, and the set then has a recall under
+way or queued that will wake it again.
 
-An operation reads its row in stage 0, but two older operations may still
-change that set: the one in write-back while it decides, and the one that
-wrote back in the cycle before. Anything older had written back before the
-read, because no read shares a cycle with a write-back. At decide the row is
-taken from stage 3 when that operation changed the same set, else from a
-register holding the previous cycle's write-back when it was of the same
-set, else from the RAM. The set compares for both are done in stage 1, so
-decide only sees two select bits. Our depth is the protocol model's (read,
-data, decide, write-back), so its rule maps one to one: stage 3 is the
-model's write-back stage and the register is its previous write-back.
+The write-back waits a cycle in stage 3 because the pick must know whether
+the next cycle's port is free. Were the write in the cycle after decide, the
+pick would wait for the decision and the whole decide logic would sit in
+front of the 44 macros.
 
-For example, take a MemRead H of a new region R and lookups L1 and L2 of its
-line, entering in cycles 1, 2 and 3. H decides in cycle 3 and writes back in
-cycle 4, so nothing enters in cycle 4. L1 decides in cycle 4 with H's row from
-stage 3. L2 read the set in cycle 3, before H's write, and decides in cycle 5
-with H's row from the previous write-back. Both answer host-held.
+An operation reads its row in stage 0, but three older operations may still
+change that set: the one in stage 3 while it decides, the one writing back,
+and the one that wrote back in the cycle before. Anything older had written
+back before the read, because no read shares a cycle with a write-back. At
+decide the row is taken from the newest of these that changed the same set,
+else from the RAM. The set compares are done in stage 1, so decide only sees
+three select bits. Our depth is the protocol model's (read, data, decide,
+decided, write-back), so its rule maps one to one: stages 3 and 4 are the
+model's last two stages and the register is its previous write-back.
+
+For example, take a MemRead H of a new region R and lookups L1, L2 and L3 of
+its line, reading the set in cycles 1, 2, 3 and 4. H decides in cycle 3,
+waits in stage 3 in cycle 4 and writes back in cycle 5, so nothing reads in
+cycle 5. L1 decides in cycle 4 with H's row from stage 3 and L2 in cycle 5
+with the row being written. L3 read the set before the write and decides in
+cycle 6 with the previous write-back. All three answer host-held.
 
 Pseudo-LRU bits, the queued and starved flags and the tracker claim are read
 and written only at decide and need no bypass. Trust is sampled when an
@@ -2290,9 +2316,8 @@ mask is the entry's presence bits, which cannot change while it recalls.
 state         exit
 ============  ==============================================================
 SNAP          next cycle (``s_recall_blocked`` is not valid yet)
-BLOCKED       ``s_recall_blocked[r]`` low: READY if the link port holds no
-              answer, else DRAINING
-DRAINING      the link port holds no answer: READY
+BLOCKED       ``s_recall_blocked[r]`` low: DRAINING
+DRAINING      each channel has sent past the tracker's mark: READY
 READY         chosen by round robin for the Recall output register: OFFERED
 OFFERED       taken with the link up: SENT, taken while down: READY
 SENT          RecallAck: DONE. ``link_down``: READY, so it is sent again
@@ -2301,14 +2326,26 @@ COMPLETING    the completion decides: FREE
 ============  ==============================================================
 
 The Recall must leave after every answer that the blocking handler trackers
-handed to the link port. ``tx_answers_taken`` and ``tx_answers_sent`` count
-DAT and RSP answers together, and the packer can send an RSP answer taken
-later ahead of a DAT answer held back by DAT credits. A sent count that
-reaches the count taken at the unblock therefore does not prove that those
-answers left. We keep the number of answers held by the link port (taken
-minus sent, zero while the link is down) and wait for a cycle in which it is
-zero. Under an unbroken stream of handler answers a recall can wait for that
-cycle longer than it strictly needs to.
+handed to the link port. The packer can send an RSP answer taken later ahead
+of a DAT answer held back by DAT credits, but each channel keeps its own
+order. We therefore keep four free-running 6-bit counts, DAT and RSP answers
+taken and sent, and the sent counts jump to the taken counts while the link
+is down, since the packer then drops what it holds. In SNAP, and in every
+BLOCKED cycle with ``s_recall_blocked[r]`` high, the tracker copies the taken
+counts (including this cycle's) into its two marks. In DRAINING a channel is
+passed once its sent count minus the mark has a clear sign bit, which is
+exact while the link port holds fewer than 32 answers of a channel (its
+queues hold 8 headers and 4 data packets). A passed channel is latched in a
+flag, because its sent count runs on while the tracker waits for the other
+channel and would wrap past the mark after 32 more answers. A stream of
+answers to other regions taken after the marks never holds the Recall back.
+
+For example, a tracker unblocks with marks DAT 17 and RSP 40 while the sent
+counts are DAT 15 and RSP 40. RSP is passed at once, and DAT once two more
+DAT headers have gone, whatever else the handler sends meanwhile. The timing
+is fixed: a flit taken by the link layer in cycle *t* shows in the sent
+counts at *t* + 1, the tracker is READY at *t* + 2, and its Recall is offered
+at *t* + 3 if no other tracker is READY.
 
 A Recall is offered only while ``link_up`` is high, and once offered it stays
 until taken. A RecallAck for a tracker that is not SENT is counted in
@@ -2324,22 +2361,36 @@ Drain walk
 
 The walk visits the sets that the range maps to, starting at the set of
 ``first``, and sends one drain step at a time into the pipeline. A step takes
-four cycles and a pass over all 1,024 sets about 4,100. Comparing
+five cycles and a pass over all 1,024 sets about 5,100. Comparing
 42-bit region numbers in the pipeline would cost a stage. The walk turns
 the range into tag bounds for the set it visits: a region of set *s* with tag
 *t* lies in [first, limit) when *t* is at least first's tag (plus one if *s*
 is below first's set) and below limit's tag (plus one if *s* is below
 limit's set). Stage 1 compares the row's eight tags with these bounds.
 
-A pass that meets any entry of the range, recalling or not, or a set whose
-row came from a bypass, is followed by another pass. The drain ends with
-``m_drain_done`` after the first pass that finds nothing. A 4 KB range
-touches four sets and ends a few cycles after its last RecallAck, while a
-range of 1,024 regions or more visits every set each pass. A set recalls one
-entry at a time, so a range that fills a set needs at least eight passes and
-eight RecallAck round trips. Regions that a host request inserts into the
-range while the drain runs are recalled if a later pass sees them, and the
-driver should keep the host away from the range for the drain to end.
+The walk makes one pass and stays on a set until the set is done. A step
+carries a way mask (``m_walk_ways``), all ones at the first visit. Decide
+starts a recall on the lowest way of the mask that holds a valid entry of
+the range, if the set has no recall under way and a tracker is free, and
+returns in ``walk_result_ways`` the ways of the mask that still hold a valid
+entry of the range and got no recall. A way drops out of the mask once its
+entry is recalling (by this drain or by a victim pick), freed, or out of the
+range, so the set is left after at most eight recalls. An entry inserted
+after the first visit is recalled only if it lands in a way still in the
+mask. A step whose row came from a bypass returns its mask
+unchanged and is repeated. When the mask comes back empty the walk moves to
+the next set.
+
+After the last set the walk notes the recall trackers that are busy
+(``busy_trackers`` from the recall table) and waits until each of them has
+been FREE for a cycle, then pulses ``m_drain_done``. Every recall that the
+drain started or found under way is among them, since a recall started by
+the last step is claimed in the cycle its result arrives. Victim recalls
+under way at that point are waited for too, which costs at most one recall
+latency. A 4 KB range touches four sets and ends a few cycles after its last
+RecallAck, while a range of 1,024 regions or more visits every set once. A
+set recalls one entry at a time, so a set full of the range keeps the walk
+for seven RecallAck round trips and the wait at the end for the eighth.
 
 Checkers
 ~~~~~~~~
@@ -2349,7 +2400,7 @@ checker                         rules
 ==============================  ================================================
 ``rk_filter_checker``           handshakes of lookups, host operations, drains
                                 and Recall; no ready in reset; every lookup and
-                                host operation answered three cycles after it was
+                                host operation answered four cycles after it was
                                 taken, in order; lookups held while untrusted;
                                 MemWrite never parked, an insert never
                                 UNCOVERED; counts within their sizes; a protocol
@@ -2370,24 +2421,27 @@ checker                         rules
                                 a completing one; busy count; no two trackers on
                                 one set; a Recall offered only unblocked, while
                                 up and for the offered tracker; the link port
-                                never sends more answers than it took
+                                holds fewer answers than half the count range;
+                                the rules of the recall proofs (formal section
+                                of the verification document)
 ==============================  ================================================
 
 Timing
 ~~~~~~
 
 Synthesized alone at full size (``make synth-unit-rk_filter``), the filter
-is about 56,000 cells, 13,200 of them flops, with 44 RAM macros for the sets
-and 8 for the victim queue. It meets 2.5 ns at the slow corner by 88 ps in the
-synthesis estimate. Before the synthesis tool's repair the worst slack is
--1,179 ps, on the set RAM address, which the port select drives into all 44
-macros, and layout must buffer that net as the estimate assumes. The decide
-stage has about 600 ps to spare before repair. Its latest path runs from the
-set number through the pseudo-LRU read to the victim's tag. The latest path
-after repair is the drain walk's 43-bit range subtraction, which has a cycle
-of its own. At the layout size of 1,024 entries (``make pnr-rk_filter``) the
-routed filter has 298 ps of setup slack at the slow corner and 6.6 ps of hold
-slack at the fast corner, and its netlist was proved equal to the RTL.
+is about 60,000 cells, 14,300 of them flops, with 44 RAM macros for the sets
+and 8 for the victim queue. It meets 2.5 ns at the slow corner in the
+synthesis estimate, and before the synthesis tool's repair, where the
+pipeline has about 500 ps to spare. Its latest path runs from the set number
+through the pseudo-LRU read to the victim's tag, and each copy of the RAM
+port registers drives at most six macros. The drain walk subtracts the
+set-index and tag parts of its range apart and applies the borrow a cycle
+later, since the 43-bit subtraction in one cycle missed the clock before
+repair. At the layout size of 1,024 entries (``make pnr-rk_filter``) the routed filter
+had 298 ps of setup slack at the slow corner and 6.6 ps of hold slack at the
+fast corner, and its netlist was proved equal to the RTL. That layout was
+made before the set RAM port was registered and has not been run since.
 
 Maintenance engine (``rk_maint``)
 ---------------------------------
@@ -2720,9 +2774,11 @@ Link down
 
 At ``link_down`` every tracker that is not free is marked orphaned. It goes
 on through its steps, so an invalidation, read or write already started
-completes, and at the answer step it is freed without sending anything. An
-answer that was already in an output register or queue is taken and dropped
-by the link port.
+completes, and at the answer step it is freed without sending anything. The
+RSP pick moves it to SEND, and it is freed in the next cycle, so the free
+count only adds releases that are already registered. An answer that was
+already in an output register or queue is taken and dropped by the link
+port.
 
 Statistics and errors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2740,25 +2796,39 @@ Checkers
 that a MemRead or MemClaim never takes one of the last sixteen, and that
 every filter result, acknowledgement, R beat and B belongs to a tracker
 waiting for it. ``rk_host_handler_table_checker`` checks that a line chain
-has one tail and that no tracker is snapshot by two recalls. The handshakes
-towards the link port, the filter, the invalidation port and GPU memory have
-the common valid/ready checker.
+has one tail and that no tracker is snapshot by two recalls.
+``rk_host_handler_order_checker`` numbers the filter's grants and checks
+that every GPU memory access belongs to a granted operation, comes after the
+earlier grants of its line, and, for a MemRead, follows an invalidation of
+its line that was taken after the grant and acknowledged. A MemClaimDone
+must follow such an invalidation too. The handshakes towards the link port,
+the filter, the invalidation port and GPU memory have the common valid/ready
+checker.
 
 Timing
 ~~~~~~
 
-The longest paths are the picks: a 128-way round robin, the encoding of the
-grant and the table read of the line go into an output register in one
-cycle. The line compare at the chain step is 128 compares of 45 bits and an
+The longest paths are the picks: a 128-way round robin and the table read of
+the picked tracker go into an output register in one cycle. Each pick
+(``rk_host_handler_pick``) gives the same grant and pointer as the common
+round-robin arbiter, but in two levels. Every group of 16 trackers ORs its
+requests below each position, with and without the pointer's mask, and an
+8-way pick among the groups chooses, so there is no 128-bit carry chain. The
+table reads the picked row with the one-hot grant, and the grant's encoding
+only feeds the index registers. The line compare at the chain step is 128 compares of 45 bits and an
 encoder, with nothing else in that cycle. The next free tracker is found for
 both outcomes of the current allocation and kept one-hot as well, so the REQ
 opcode check only selects between two registered candidates.
 
+The tracker of the next invalidation acknowledgement waits in a register in
+front of the order FIFO, so the table compares a registered index with its
+rows. An invalidation taken while both are empty goes straight into that
+register, so an acknowledgement in the next cycle is still matched.
+
 Synthesized alone at full size (``make synth-unit-rk_host_handler``), the
-handler has about 141,000 cells, 20,500 flops and 34 register-file tiles, and
-meets the 2.5 ns clock by 51 ps in the synthesis tool's layout estimate. It
-misses by 128 ps before the tool's repair, on paths from the tracker states
-through the round-robin masks of the RSP, invalidation, DAT and AR picks.
+handler has about 141,000 cells, 20,500 flops and 34 register-file tiles. It
+meets the 2.5 ns clock before the synthesis tool's repair, and in the tool's
+layout estimate.
 
 Device agent top
 ----------------

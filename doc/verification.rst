@@ -1739,9 +1739,10 @@ Formal proofs
 
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
-of the remote filter, the client pipeline's answer to a snoop that meets a
-miss and, to a bounded depth, the link layer's replay and the response
-distributor's per-ID order and R and B channels. Each job in ``dv/formal/``
+and the recall trackers of the remote filter, the client pipeline's answer
+to a snoop that meets a miss and, to a bounded depth, the link layer's
+replay, the response distributor's per-ID order and R and B channels and the
+host-request handler's line order. Each job in ``dv/formal/``
 reads the unit's RTL and a small SystemVerilog wrapper that instantiates it at
 small parameters. The wrapper drives every input freely, holds reset low in
 the first cycle and, except in the link, distributor and client_snoop jobs,
@@ -1809,26 +1810,26 @@ credit                   ``rk_credit_counter``     WIDTH 9         with a sender
                                                                    to the initial credits, so neither the
                                                                    count nor the receiver exceeds them
 filter_order             ``rk_filter_pipe``        ENTRIES 16,     every lookup and host operation answered      smtbmc    k-induction,  PASS, 2 s
-                                                   TAG_W 4         exactly 3 cycles after it was taken, in       yices     depth 10
+                                                   TAG_W 4         exactly 4 cycles after it was taken, in       yices     depth 10
                                                                    order, with its ID or tracker, and no
                                                                    answer without one
-filter_sets              ``rk_filter_pipe``        ENTRIES 16,     the row at decide is the set's last           smtbmc    k-induction,  PASS, 15 s
-                                                   TAG_W 4         decided row at every distance (write-back,    yices     depth 10
-                                                                   previous write-back, RAM); no region in
-                                                                   two ways; at most one recall per set;
-                                                                   legal entries; a completion finds its
-                                                                   recall
-filter_insert            ``rk_filter_pipe``        ENTRIES 16,     as filter_sets, and: a granted read           smtbmc    k-induction,  PASS, 41 s
+filter_sets              ``rk_filter_pipe``        ENTRIES 16,     the row at decide is the set's last           smtbmc    k-induction,  PASS, 22 s
+                                                   TAG_W 4         decided row at every distance (decided,       yices     depth 10
+                                                                   write-back, previous write-back, RAM); no
+                                                                   region in two ways; at most one recall
+                                                                   per set; legal entries; a completion
+                                                                   finds its recall
+filter_insert            ``rk_filter_pipe``        ENTRIES 16,     as filter_sets, and: a granted read           smtbmc    k-induction,  PASS, 49 s
                                                    TAG_W 4         records its line; no entry loses its tag,     yices     depth 10
                                                                    lines or recall except by its own
                                                                    completion; a granted line stays in the
                                                                    set until the recall of its region
                                                                    completes, and lookups of it answer
                                                                    host-held meanwhile
-filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a row from the write-back and        smtbmc    cover,        PASS, 23 s
-                                                   TAG_W 4         from the previous write-back, a recall        yices     depth 16
-                                                                   started and a recall completed on the
-                                                                   followed set
+filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a row from stage 3, from the         smtbmc    cover,        PASS, 41 s
+                                                   TAG_W 4         write-back and from the previous              yices     depth 19
+                                                                   write-back, a recall started and a recall
+                                                                   completed on the followed set
 link                     two ``rk_link``           REPLAY_DEPTH    across a channel that flips one bit of        smtbmc    bounded,      PASS, 60 s
                                                    4,              any flit, the receiver delivers no more       yices     depth 18
                                                    REPLAY_TIMEOUT  flits than the sender took, and the tracked
@@ -1865,6 +1866,26 @@ client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a 
                                                    MSHRS 4         updates the line's miss entries and gets      yices     depth 4
                                                                    the SnpResp state and data that the
                                                                    design description gives under Snoops
+recall_order             ``rk_recall_table``       TRACKERS 2,     no Recall offered while an answer it must     abc pdr   full          PASS, 38 s
+                                                   ANSWER_W 4      follow is in the link port; offered within
+                                                                   TRACKERS + 2 cycles of the last one leaving
+                                                                   while the link is up and SNP ready
+recall_done              ``rk_recall_table``       TRACKERS 3,     every claim handed to the pipeline exactly    abc pdr   full          PASS, 1 s
+                                                   ANSWER_W 4      once before the tracker is claimed again;
+                                                                   a done tracker handed on within
+                                                                   TRACKERS + 1 cycles while the pipeline is
+                                                                   ready, and a completion offered in every
+                                                                   cycle one is due
+recall_stray             ``rk_recall_table``       TRACKERS 2,     a tracker becomes done only by a RecallAck    abc pdr   full          PASS, 0 s
+                                                   ANSWER_W 4      of its tag while SENT; a RecallAck for no
+                                                                   outstanding recall raises the protocol error
+                                                                   and is not counted as done
+handler_order            ``rk_host_handler``       TRACKERS 2,     a GPU memory access only for a granted        abc bmc3  bounded,      PASS, 39 s
+                                                   one of them     operation of its kind, never ahead of an                depth 22
+                                                   kept for        earlier grant of its line, and a MemRead's
+                                                   writes          read or a MemClaim's answer only after an
+                                                                   invalidation of its line taken after the
+                                                                   grant has been acknowledged
 =======================  ========================  ==============  ============================================  ========  ============  ==========
 
 The link job joins two link ports, each with its own transmitter and
@@ -1940,7 +1961,37 @@ so the proof covers every state entry a snoop can find.
 
 The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 5 minutes 55 seconds in all on a shared
-machine.
+machine. The recall and handler jobs were timed alone (``make
+formal-recall_order`` and so on), also on a shared machine.
+
+The recall wrapper models the units around the trackers. The pipeline
+claims only a free tracker, loads it the next cycle and releases only a
+completing tracker whose completion has been handed on. The link port holds
+up to 5 answers per channel (``HELD_MAX``), sends the oldest first and drops
+them all while the link is down. ``s_recall_blocked``, the link state,
+RecallAcks and both readies are free. For each tracker the wrapper keeps the
+number of answers it must follow that are still in the link port, set from
+the port's count in SNAP and while blocked and counted down by sends, which
+is how the specification defines them, independent of the RTL's wrapping
+counts. The bound is counted over cycles in DRAINING, READY or OFFERED with
+nothing ahead, restarting at any cycle with the link down or SNP not ready.
+A done tracker can only be passed over for a lower one, and at three
+trackers none can come round again within the bound, so the completion
+bound is a small-size result. The checker therefore runs the rule that a
+completion is offered in every cycle one is due. With 4-bit counts and 5
+answers held, the wrap of the counts is reached within a few cycles.
+
+The handler wrapper ties the link up and plays the filter (every operation
+answered three cycles after it was taken, a MemWrite never parked), the L1s
+(acknowledgements in order) and GPU memory (two R beats per read, B only
+once every write burst has its last beat). Requests use two lines, and data
+is left out: read data is zero and every WRT slot repeats a few free header
+fields. The wrapper numbers the grants of each line and checks that the
+accesses come in that order. The first GPU read can come at cycle 12 and a
+second access of one line at cycle 21, so depth 22 covers one pair of
+ordered accesses on a line, in its last cycle, and not more. A full proof
+would need invariants over the tracker table's line chains, which we have
+not written, and each further cycle roughly doubles the time.
 
 The filter_cover job shows that the filter's assertions are not met
 vacuously. It does not reach a victim recall of a full set, which needs about
@@ -1949,8 +2000,12 @@ their invariants, full sets included.
 
 Each property group was also seen to fail on a one-line fault planted in a
 copy of the RTL, for example the filter's previous-write-back bypass turned
-off or a FIFO read-ahead issued early. The faults of the link and distributor
-jobs are deliberate test bugs and never enter the product:
+off or a FIFO read-ahead issued early. The faults of the link, distributor,
+recall and handler jobs are deliberate test bugs and never enter the
+product. ``dv/formal/planted.sh``, run by hand, applies those of the recall
+and handler jobs to a copy of the RTL file and runs the job as a bounded
+search, which must fail (24 steps for the recall jobs, the job's own 22 for
+handler_order):
 
 =================  ==================================================  ===========================
 job                planted line                                        fails
@@ -1967,7 +2022,25 @@ distributor_write  ``rk_distributor_write.v``:                         ``served_
                    ``waiter_reg <= push_waiter_reg;``
 distributor_write  ``rk_distributor_write.v``:                         ``response_error``, step 6
                    ``bresp_reg <= `RK_AXI_RESP_OKAY;``
+recall_order       ``rk_recall_table.v``:                              ``recall_after_answers``
+                   ``if (dat_passed[tracker]) begin``
+recall_order       ``rk_recall_table.v``:                              ``mark_tracks_ahead``
+                   ``dat_clear_reg[tracker] <= 1'b0;``
+recall_done        ``rk_recall_table.v``: ``if (done_load) begin``     ``owed_tracks_state``
+recall_stray       ``rk_recall_table.v``:                              ``stray_ack_counted_as_error``
+                   ``... = state_reg[s_recall_ack_tag] != FREE;``
+handler_order      ``rk_host_handler_table.v``:                        ``read_invalidated_first``,
+                   ``state_next[entry] = MEMORY;`` (was INVAL_WAIT)    step 12
+handler_order      ``rk_host_handler_table.v``:                        ABC fails at step 16; the
+                   ``state_next[entry] = INVAL;`` (was the chain       rerun that names the
+                   wait)                                               assertion timed out
 =================  ==================================================  ===========================
+
+The fault that never latches a passed DAT channel shows why the latch is
+there: without it the recall of a tracker that waits for RSP answers while DAT answers stream past is held up
+by a full wrap of the DAT count. The recall_done fault lets every done
+tracker move on, not only the one handed to the pipeline, and needs three
+trackers to show, which is why that job runs at that size.
 
 Every proved property is also a concurrent assertion in a bound checker, so
 the simulator checks it in every test that holds the block:
@@ -1996,6 +2069,13 @@ distributor_read   ``rk_distributor_checker``: ``served_in_order``, ``read_burst
                    ``burst_length``, ``beat_data``
 distributor_write  ``rk_distributor_checker``: ``served_in_order``, ``write_response_attached``,
                    ``response_error``
+recall_order       ``rk_recall_table_checker``: ``recall_after_answers``, ``recall_within_bound``
+recall_done        ``rk_recall_table_checker``: ``claim_completed_first``, ``done_once``,
+                   ``done_handed_when_ready``
+recall_stray       ``rk_recall_table_checker``: ``done_only_by_ack``, ``stray_ack_is_error``
+handler_order      ``rk_host_handler_order_checker``: ``read_after_grant``,
+                   ``write_after_grant``, ``read_in_grant_order``, ``write_in_grant_order``,
+                   ``read_invalidated_first``, ``claim_invalidated_first``
 =================  ==============================================================================
 
 The distributor checker sits at the unit's ports, so it judges order per ID
@@ -2014,8 +2094,10 @@ and only the link closes a real credit loop. The filter's checkers are bound
 to ``rk_filter`` and ``rk_filter_pipe``, which no test group instantiates yet,
 so their rules run in no test today.
 
-The recall table and the drain walk are not proved, and the link layer's
-replay only to the depth above.
+The drain walk is not proved, and the link layer's replay and the
+handler's line order only to the depths above. The recall checker runs in
+the filter groups and the handler's order checker in the handler group, and
+both run in every group that holds the device agent.
 
 Remote filter unit testbench
 ----------------------------

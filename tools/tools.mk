@@ -18,6 +18,17 @@ sim_cocotb = env COCOTB_TEST_MODULES=$(4) COCOTB_TOPLEVEL=$(1) COCOTB_RANDOM_SEE
 	--seed $(3) --two-state=random:$(3) --two-state-module $(1) \
 	--threads 1 --build-threads 2 --stop-after-errors 1 $(2)
 
+# Gate netlists in the same testbenches. Registers start at X, with no
+# two-state draw, and the cells' specify blocks are off, so the run is
+# zero-delay. Only the tests named by the filter run.
+# $(call sim_gates,top,file arguments,seed,test module,python path,results file,test filter,top parameters NAME=VALUE)
+sim_gates = env COCOTB_TEST_MODULES=$(4) COCOTB_TEST_FILTER='$(7)' COCOTB_TOPLEVEL=$(1) COCOTB_RANDOM_SEED=$(3) \
+	COCOTB_RESULTS_FILE=$(6) PYGPI_PYTHON_BIN=$(PYTHON_BIN) \
+	GPI_USERS='$(COCOTB_LIBPYTHON);$(COCOTB_ENTRY)' PYTHONPATH=$(5) \
+	$(SIMULATOR) sim --top $(1) --timescale 1ns/1ps -vpi $(COCOTB_VPI) \
+	--seed $(3) -nospecify $(addprefix -G ,$(8)) \
+	--threads 1 --build-threads 2 --stop-after-errors 1 $(2)
+
 # Synthesis lint (elab): no latch, combinational loop, undriven or multiply
 # driven net. Macro models are trusted and kept as black boxes.
 # $(call elab_build,top,file list)

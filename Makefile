@@ -144,9 +144,11 @@ pnr-$(1):
 	@rm -rf $(BUILD)/pnr/$(1)
 	@mkdir -p $(BUILD)/pnr/$(1)/synth
 	$$(call synth_build,$($(1)_TOP),rtl/$(1).f,syn/rk_agent.sdc,$$(call pnr_params,$(1)),$$(call flow_var,$(1),LIB_FILES),$$(call flow_var,$(1),DONT_USE_CELLS),$(BUILD)/pnr/$(1)/synth)
-	$$(call pnr_build,$(CURDIR)/syn/$(1)/config.mk,$(CURDIR)/$(BUILD)/pnr/$(1)/flow,$(CURDIR)/$(BUILD)/pnr/$(1)/synth/netlist.v)
-	$(PYTHON) syn/report.py $(BUILD)/pnr/$(1)/flow $($(1)_TOP)
-	$$(call equiv_build,$($(1)_TOP),rtl/$(1).f,$$(call pnr_params,$(1)),$(BUILD)/pnr/$(1)/flow/results/asap7/$($(1)_TOP)/base/6_final.v,$(BUILD)/pnr/$(1)/synth/stages,$(BUILD)/pnr/$(1)/equiv,$$(call flow_var,$(1),LIB_FILES))
+	$$(call pnr_build,$(CURDIR)/syn/$(1)/config.mk,$(CURDIR)/$(BUILD)/pnr/$(1)/flow,$(CURDIR)/$(BUILD)/pnr/$(1)/synth/netlist.v) \
+		> $(BUILD)/pnr/$(1)/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$(1)/flow.log; false; }
+	( $$(call equiv_build,$($(1)_TOP),rtl/$(1).f,$$(call pnr_params,$(1)),$(BUILD)/pnr/$(1)/flow/results/asap7/$($(1)_TOP)/base/6_final.v,$(BUILD)/pnr/$(1)/synth/stages,$(BUILD)/pnr/$(1)/equiv,$$(call flow_var,$(1),LIB_FILES)) ) \
+		> $(BUILD)/pnr/$(1)/equiv.log 2>&1; echo $$$$? > $(BUILD)/pnr/$(1)/equiv.rc
+	$(PYTHON) syn/report.py $(BUILD)/pnr/$(1)/flow $($(1)_TOP) --synth $(BUILD)/pnr/$(1)/synth --equiv $(BUILD)/pnr/$(1)/equiv.rc
 endef
 
 $(foreach build,$(BUILDS),$(eval $(call layout_rules,$(build))))

@@ -4,4 +4,4 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../asap7.mk
 export DESIGN_NAME = rk_device_agent
 export DESIGN_NICKNAME = rk_device_agent
 export VERILOG_FILES := $(addprefix $(RK_ROOT)/,$(filter-out +incdir+%,$(shell cat $(RK_ROOT)/rtl/device_agent.f)))
-export VERILOG_TOP_PARAMS = FILTER_ENTRIES 1024
+export VERILOG_TOP_PARAMS = FILTER_ENTRIES 1024 MSHRS 64 WAITERS 256 HOST_TRACKERS 32

@@ -16,7 +16,7 @@ BUILDS := device_agent host_agent
 device_agent_TOP := rk_device_agent
 host_agent_TOP := rk_host_agent
 
-.PHONY: all ci lint lint-common lint-checkers test elab elab-common model formal coverage mutants synth pnr clean
+.PHONY: all ci lint lint-common lint-checkers test elab elab-common model formal coverage mutants synth pnr gates clean
 all: ci
 
 # Coverage first, since its Verilator builds are the longest path under -j
@@ -213,8 +213,47 @@ $(foreach unit,$(SYNTH_UNITS),$(eval $(call unit_synth_rules,$(unit))))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
+# Gate-level loopback (make gates, not part of ci). Both agents are
+# synthesized at the sizes of their layout config.mk and run in place of the
+# RTL in the first test of top_reads, from X and with zero delay. The run
+# fails on a failed test or on a control output that is unknown after reset.
+GATES_TEST := single_sector_reads
+GATES_SEED := 11
+GATES_WALL_SECONDS ?= 5400
+
+# A zero-delay gate run is some hundred times slower than the RTL, so the
+# test's read count is scaled down (RK_TEST_SCALE, 0.2 gives 60 reads)
+GATES_SCALE ?= 0.2
+GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+gate_size = $(filter $(2)=%,$(call pnr_params,$(1)))
+
+define gate_rules
+$(BUILD)/gates/$(1)/synth/netlist.v:
+	@rm -rf $(BUILD)/gates/$(1)
+	@mkdir -p $(BUILD)/gates/$(1)/synth
+	$$(call synth_build,$($(1)_TOP),rtl/$(1).f,syn/rk_agent.sdc,$$(call pnr_params,$(1)),$$(call flow_var,$(1),LIB_FILES),$$(call flow_var,$(1),DONT_USE_CELLS),$(BUILD)/gates/$(1)/synth)
+
+$(BUILD)/gates/$(1)/wrapper.sv: $(BUILD)/gates/$(1)/synth/netlist.v dv/gates/wrap.py
+	$(PYTHON) dv/gates/wrap.py $$< $($(1)_TOP) $(BUILD)/gates/$(1) $$(call pnr_params,$(1))
+endef
+
+$(foreach build,$(BUILDS),$(eval $(call gate_rules,$(build))))
+
+GATES_FILES = +incdir+rtl/include $(GATE_CELL_MODELS) -f dv/macros/macros.f \
+	$(foreach build,$(BUILDS),$(BUILD)/gates/$(build)/netlist.v $(BUILD)/gates/$(build)/wrapper.sv) -f dv/top/tb.f
+
+.PHONY: gates
+gates: $(foreach build,$(BUILDS),$(BUILD)/gates/$(build)/wrapper.sv)
+	@rm -rf $(BUILD)/gates/loopback
+	@mkdir -p $(BUILD)/gates/loopback
+	@echo "gates loopback $(GATES_TEST)"
+	@RK_TEST_SCALE=$(GATES_SCALE) timeout $(GATES_WALL_SECONDS) $(call sim_gates,tb_loopback,$(GATES_FILES),$(GATES_SEED),test_reads,$(CURDIR)/dv/top:$(CURDIR)/dv:$(CURDIR)/dv/scripts:$(CURDIR),$(BUILD)/gates/loopback/results.xml,$(GATES_TEST),$(call gate_size,device_agent,FILTER_ENTRIES) $(call gate_size,host_agent,CACHE_BYTES)) \
+		> $(BUILD)/gates/loopback/sim.log 2>&1; echo $$? > $(BUILD)/gates/loopback/sim.rc
+	@$(PYTHON) dv/scripts/results.py $(BUILD)/gates/loopback
+
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/vtest $(BUILD)/lint $(BUILD)/formal $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr
+	rm -rf $(BUILD)/test $(BUILD)/vtest $(BUILD)/lint $(BUILD)/formal $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr $(BUILD)/gates
 
 # Mutants of the enabled units, each run in a copy under build/mutants
 MUTANT_JOBS ?= 2

@@ -26,7 +26,7 @@ sim_gates = env COCOTB_TEST_MODULES=$(4) COCOTB_TEST_FILTER='$(7)' COCOTB_TOPLEV
 	COCOTB_RESULTS_FILE=$(6) PYGPI_PYTHON_BIN=$(PYTHON_BIN) \
 	GPI_USERS='$(COCOTB_LIBPYTHON);$(COCOTB_ENTRY)' PYTHONPATH=$(5) \
 	$(SIMULATOR) sim --top $(1) --timescale 1ns/1ps -vpi $(COCOTB_VPI) \
-	--seed $(3) -nospecify $(addprefix -G ,$(8)) \
+	--seed $(3) -nospecify --public-depth 1 $(addprefix -G ,$(8)) \
 	--threads 1 --build-threads 2 --stop-after-errors 1 $(2)
 
 # Synthesis lint (elab): no latch, combinational loop, undriven or multiply

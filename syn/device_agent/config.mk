@@ -1,7 +1,12 @@
-# Device agent layout at pnr size (1,024-entry remote filter)
+# Device agent layout at reduced size (1,024-entry remote filter, smaller tables)
 include $(dir $(lastword $(MAKEFILE_LIST)))../asap7.mk
 
 export DESIGN_NAME = rk_device_agent
 export DESIGN_NICKNAME = rk_device_agent
 export VERILOG_FILES := $(addprefix $(RK_ROOT)/,$(filter-out +incdir+%,$(shell cat $(RK_ROOT)/rtl/device_agent.f)))
 export VERILOG_TOP_PARAMS = FILTER_ENTRIES 1024 MSHRS 64 WAITERS 256 HOST_TRACKERS 32
+
+# The macro placer packs the 119 register files in rows along the die's edge.
+# With the units' 2 um halo the router could not reach their M4 pins and
+# stopped with 1,632 violations there, so the channels are widened.
+export MACRO_PLACE_HALO = 6 6

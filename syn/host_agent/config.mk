@@ -1,7 +1,10 @@
-# Host agent layout at pnr size (64 KB client cache)
+# Host agent layout at reduced size (64 KB client cache, smaller tables)
 include $(dir $(lastword $(MAKEFILE_LIST)))../asap7.mk
 
 export DESIGN_NAME = rk_host_agent
 export DESIGN_NICKNAME = rk_host_agent
 export VERILOG_FILES := $(addprefix $(RK_ROOT)/,$(filter-out +incdir+%,$(shell cat $(RK_ROOT)/rtl/host_agent.f)))
 export VERILOG_TOP_PARAMS = CACHE_BYTES 65536 CLIENT_MSHRS 64 WRITEBACK_ENTRIES 16
+
+# Wider channels between the register files, as in the device agent
+export MACRO_PLACE_HALO = 6 6

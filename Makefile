@@ -168,7 +168,20 @@ rk_agent_regs_LIST := host_agent
 rk_filter_LIST := device_agent
 rk_filter_PARAMS := ENTRIES 1024
 
-unit_flow_var = $(shell RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' \
+# Units of the device agent at the sizes of its whole-agent layout, which did
+# not route (syn/README.rst)
+PNR_UNITS += rk_maint rk_mem_arb rk_host_handler rk_coalescer rk_distributor
+rk_maint_LIST := device_agent
+rk_mem_arb_LIST := device_agent
+rk_mem_arb_UTILIZATION := 3
+rk_host_handler_LIST := device_agent
+rk_host_handler_PARAMS := TRACKERS 32 FILTER_ENTRIES 1024
+rk_coalescer_LIST := device_agent
+rk_coalescer_PARAMS := MSHRS 64 WAITERS 256
+rk_distributor_LIST := device_agent
+rk_distributor_PARAMS := MSHRS 64 WAITERS 256
+
+unit_flow_var = $(shell RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' RK_UNIT_UTILIZATION=$($(1)_UTILIZATION) \
 	$(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk print-$(2) 2>/dev/null | sed -n 's/^$(2): //p')
 unit_params = $(shell echo $($(1)_PARAMS) | \
@@ -180,7 +193,7 @@ pnr-$(1):
 	@rm -rf $(BUILD)/pnr/$(1)
 	@mkdir -p $(BUILD)/pnr/$(1)/synth
 	$$(call synth_build,$(1),rtl/$($(1)_LIST).f,syn/rk_agent.sdc,$$(call unit_params,$(1)),$$(call unit_flow_var,$(1),LIB_FILES),$$(call unit_flow_var,$(1),DONT_USE_CELLS),$(BUILD)/pnr/$(1)/synth)
-	RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' \
+	RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' RK_UNIT_UTILIZATION=$($(1)_UTILIZATION) \
 		$$(call pnr_build,$(CURDIR)/syn/unit/config.mk,$(CURDIR)/$(BUILD)/pnr/$(1)/flow,$(CURDIR)/$(BUILD)/pnr/$(1)/synth/netlist.v) \
 		> $(BUILD)/pnr/$(1)/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$(1)/flow.log; false; }
 	( $$(call equiv_build,$(1),rtl/$($(1)_LIST).f,$$(call unit_params,$(1)),$(BUILD)/pnr/$(1)/flow/results/asap7/$(1)/base/6_final.v,$(BUILD)/pnr/$(1)/synth/stages,$(BUILD)/pnr/$(1)/equiv,$$(call unit_flow_var,$(1),LIB_FILES)) ) \
@@ -192,12 +205,7 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call unit_layout_rules,$(unit))))
 
 # Synthesis of one unit alone at full size, with the library and SDC of the
 # layouts, for timing a unit apart from the rest of its build
-SYNTH_UNITS := $(PNR_UNITS) rk_coalescer rk_distributor rk_host_handler rk_maint rk_mem_arb rk_proxy
-rk_coalescer_LIST := device_agent
-rk_distributor_LIST := device_agent
-rk_host_handler_LIST := device_agent
-rk_maint_LIST := device_agent
-rk_mem_arb_LIST := device_agent
+SYNTH_UNITS := $(PNR_UNITS) rk_proxy
 rk_proxy_LIST := host_agent
 
 define unit_synth_rules

@@ -9,3 +9,9 @@ export DESIGN_NAME = $(RK_UNIT)
 export DESIGN_NICKNAME = $(RK_UNIT)
 export VERILOG_FILES := $(addprefix $(RK_ROOT)/,$(filter-out +incdir+%,$(shell cat $(RK_ROOT)/rtl/$(RK_UNIT_LIST).f)))
 export VERILOG_TOP_PARAMS = $(RK_UNIT_PARAMS)
+
+# A unit with many ports for its cells (RK_UNIT_UTILIZATION in percent) gets
+# a larger die, so its pins fit around the edge
+ifneq ($(RK_UNIT_UTILIZATION),)
+export CORE_UTILIZATION = $(RK_UNIT_UTILIZATION)
+endif

@@ -170,7 +170,8 @@ rk_filter_PARAMS := ENTRIES 1024
 
 # Units of the device agent at the sizes of its whole-agent layout, which did
 # not route (syn/README.rst)
-PNR_UNITS += rk_maint rk_mem_arb rk_host_handler rk_coalescer rk_distributor
+PNR_UNITS += rk_maint rk_mem_arb rk_host_handler rk_coalescer rk_distributor rk_link_port
+rk_link_port_LIST := device_agent
 rk_maint_LIST := device_agent
 rk_mem_arb_LIST := device_agent
 rk_mem_arb_UTILIZATION := 2

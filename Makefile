@@ -172,6 +172,11 @@ rk_filter_PARAMS := ENTRIES 1024
 # not route (syn/README.rst)
 PNR_UNITS += rk_maint rk_mem_arb rk_host_handler rk_coalescer rk_distributor rk_link_port
 rk_link_port_LIST := device_agent
+
+# Units of the host agent, which did not route whole either
+PNR_UNITS += rk_host_recall rk_proxy
+rk_host_recall_LIST := host_agent
+rk_proxy_LIST := host_agent
 rk_maint_LIST := device_agent
 rk_mem_arb_LIST := device_agent
 rk_mem_arb_UTILIZATION := 2
@@ -206,8 +211,7 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call unit_layout_rules,$(unit))))
 
 # Synthesis of one unit alone at full size, with the library and SDC of the
 # layouts, for timing a unit apart from the rest of its build
-SYNTH_UNITS := $(PNR_UNITS) rk_proxy
-rk_proxy_LIST := host_agent
+SYNTH_UNITS := $(PNR_UNITS)
 
 define unit_synth_rules
 .PHONY: synth-unit-$(1)

@@ -155,7 +155,7 @@ module rk_host_handler_formal #(
       .evt_memory_error  (),
       .evt_memory_code   (),
       .evt_memory_line   (),
-      .evt_protocol_error(),
+      .evt_protocol_count(),
       .evt_protocol_line ()
   );
 

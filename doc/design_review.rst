@@ -13,7 +13,8 @@ by case after it was written. Row T2 comes from a probe of the client's retry
 queue; its fix, parked reads in miss entries, went through the message model
 before its RTL. Rows T3 and T4 are deadlocks found while the handler and the
 proxy were built and tested, each shown by a failing case and fixed in the
-specification and the RTL. The protocol model runs are started by ``make model``, and the
+specification and the RTL. Rows U1 to U5 come from a code review of the
+complete design, each with a test that failed on the design as it stood. The protocol model runs are started by ``make model``, and the
 counterexample runs that reverse each settled rule by
 ``make -C dv/protocol counterexamples``.
 
@@ -306,3 +307,53 @@ counterexample runs that reverse each settled rule by
        at once, so a MemWr always reaches a tag.
      - proxy unit tests ``recall_writeback_behind_waiting_reads`` and
        ``credits_exhausted_each_channel``
+   * - U1
+     - A recall tracker counted the DAT and RSP answers in the link port as
+       one sum, so its Recall left only in a cycle with no answer held at
+       all. Handler answers to other regions in every cycle the link allows
+       hold the Recall, its filter way and every request parked on its set
+       without bound.
+     - starvation of the recall, the set and its parked requests
+     - Each tracker notes the free-running DAT and RSP counts taken at its
+       snapshot, and the Recall leaves once each channel's sent count has
+       passed its mark. The specification bounds the offer after the last
+       answer it follows has left.
+     - handler unit test ``recall_bound_under_answer_stream``; formal job
+       ``recall_order``
+   * - U2
+     - A FILTER_DRAIN ended only after a walk found no entry of its range.
+       CPU reads that keep inserting regions of the range keep it walking,
+       and a FENCE behind it never completes.
+     - hang of the command ring
+     - A drain makes one walk and then waits for the recalls it started or
+       found under way. Entries inserted after the walk passed their set may
+       remain, as the specification states.
+     - loopback test ``drain_bound_under_inserting_reads``; filter unit tests
+       ``drain_under_inserts`` and ``drain_under_inserts_small``
+   * - U3
+     - A full-line GPU write that misses with a dirty victim read all eight
+       data banks in stage 2, met the stage 4 merge of the write-miss
+       completion ahead of it and went round the client pipeline again with
+       every younger write, at 0.196 writes a cycle.
+     - throughput (the client, not the link, bounds GPU writes)
+     - A write-miss completion of whole sectors writes them in stage 2, so no
+       stage 4 write meets the bank reads behind it.
+     - ``make test-perf_writeback`` (host-bound link busy 1.000)
+   * - U4
+     - The host logged a poison error with line 0 and its protocol errors
+       without an address, and the device counted protocol errors of several
+       sources in one cycle once.
+     - wrong error logs
+     - Every error log records the line, tag or sequence number of the first
+       error, and COUNT counts every later error, several in one cycle
+       included.
+     - handler and proxy unit tests ``protocol_error_log``,
+       ``memory_error_log`` and ``poison_error_log``; loopback test
+       ``link_error_logs``; register unit tests
+   * - U5
+     - At the largest PHY delay of 24 cycles the DAT credit loop used 61 to
+       63 of the 64 cycles that 256 receive slots cover.
+     - no margin on the DAT credit loop, target (a) at risk
+     - The DAT receive buffer holds 512 slots, 64 cycles more than the loop
+       needs at the largest delay.
+     - ``make test-perf_stream`` (lowest DAT credits at a 24-cycle delay)

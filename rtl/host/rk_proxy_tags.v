@@ -115,8 +115,9 @@ module rk_proxy_tags #(
   integer                        index;
 
   // Lowest free tag, within each group of 32 and then the lowest group with
-  // one, so no carry runs across the whole table
-  localparam FREE_GROUP = 32;
+  // one, so no carry runs across the whole table. Below 64 tags the groups
+  // halve the table, so the formal job's small sizes build.
+  localparam FREE_GROUP = (TAGS >= 64) ? 32 : TAGS / 2;
   localparam FREE_GROUPS = TAGS / FREE_GROUP;
   localparam [FREE_GROUPS-1:0] GROUP_ONE = {{(FREE_GROUPS - 1) {1'b0}}, 1'b1};
 
@@ -182,7 +183,8 @@ module rk_proxy_tags #(
   wire wrt_pick = wrt_pick_enable && (wrt_ready != {TAGS{1'b0}});
 
   rk_proxy_pick #(
-      .TAGS(TAGS)
+      .TAGS (TAGS),
+      .GROUP(FREE_GROUP)
   ) u_req_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -193,7 +195,8 @@ module rk_proxy_tags #(
   );
 
   rk_proxy_pick #(
-      .TAGS(TAGS)
+      .TAGS (TAGS),
+      .GROUP(FREE_GROUP)
   ) u_wrt_arb (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -766,7 +766,7 @@ module rk_proxy #(
   // first in the order home request, RecallDone, SNP, RSP, DAT.
   wire recall_error = s_recall_done_valid && (s_recall_done_err != `RK_ERR_OK);
   wire rsp_error = rsp_take && !rsp_good;
-  wire [`RK_TAG_W-1:0] dat_full_tag = s_dat_header[`RK_HDR_TAG];
+  wire [`RK_TAG_W-1:0] dat_full_tag = dat_in_header_reg[`RK_HDR_TAG];
 
   reg [`RK_LOG_COUNT_W-1:0] protocol_count_reg;
   reg [`RK_LINE_ADDR_W-1:0] protocol_addr_reg;
@@ -786,7 +786,7 @@ module rk_proxy #(
     end else if (recall_error) begin
       protocol_addr_reg <= s_recall_done_line;
     end else if (recall_protocol_error) begin
-      protocol_addr_reg <= s_snp_header[`RK_HDR_LINE];
+      protocol_addr_reg <= snp_in_header_reg[`RK_HDR_LINE];
     end else if (rsp_error) begin
       protocol_addr_reg <= {{(`RK_LINE_ADDR_W - `RK_TAG_W) {1'b0}}, rsp_full_tag};
     end else begin

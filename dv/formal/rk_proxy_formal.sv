@@ -239,8 +239,8 @@ module rk_proxy_formal #(
         if ((m_req_valid && m_req_ready && req_tag == `RK_TAG_W'(tag)) ||
             (m_wrt_valid && m_wrt_ready && !wrt_second_reg && wrt_tag == `RK_TAG_W'(tag))) begin
           on_link_reg[tag] <= 1'b1;
-        end else if ((s_rsp_valid && rsp_tag == 2'(tag)) ||
-                     (s_dat_valid && s_dat_last && dat_tag == 2'(tag))) begin
+        end else if ((s_rsp_valid && int'(rsp_tag) == tag) ||
+                     (s_dat_valid && s_dat_last && int'(dat_tag) == tag)) begin
           on_link_reg[tag] <= 1'b0;
         end
       end

@@ -31,7 +31,7 @@ bind rk_proxy rk_proxy_order_checker u_order_checker (
     .dat_taken     (dat_taken),
     .dat_kept      (answer_dat_valid),
     .dat_line      (tag_line[answer_dat_tag*`RK_LINE_ADDR_W+:`RK_LINE_ADDR_W]),
-    .dat_data      (s_dat_data[15:0]),
+    .dat_data      (dat_in_data_reg[15:0]),
     .rsp_delivered (rsp_delivered),
     .prsp_line     (m_prsp_line),
     .prsp_op       (m_prsp_op),
@@ -41,10 +41,10 @@ bind rk_proxy rk_proxy_order_checker u_order_checker (
     .pdat_data     (m_pdat_data[15:0]),
     .rx_rsp_headers(rx_headers[`RK_CH_RSP*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
     .rx_dat_headers(rx_headers[`RK_CH_DAT*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W]),
-    .snp_valid     (s_snp_valid),
-    .snp_ready     (s_snp_ready),
-    .snp_opcode    (s_snp_header[`RK_HDR_OPCODE]),
-    .snp_tag       (s_snp_header[`RK_HDR_TAG]),
+    .snp_valid     (snp_in_valid_reg),
+    .snp_ready     (snp_in_ready),
+    .snp_opcode    (snp_in_header_reg[`RK_HDR_OPCODE]),
+    .snp_tag       (snp_in_header_reg[`RK_HDR_TAG]),
     .recall_valid  (m_recall_valid),
     .recall_tag    (m_recall_tag)
 );

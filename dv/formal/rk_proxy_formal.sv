@@ -257,7 +257,6 @@ module rk_proxy_formal #(
       assume (!s_fab_req_valid || s_fab_req_op != `RK_FAB_MEM_WR || s_fab_req_mask != '0);
       assume (!s_rsp_valid || rsp_waiting_reg != '0);
       assume (!dat_first || dat_waiting_reg != '0);
-      assume (!(s_rsp_valid && s_dat_valid && s_dat_last && rsp_tag == dat_tag));
       assume (!s_rsp_valid || on_link_reg[rsp_tag]);
       assume (!s_dat_valid || on_link_reg[dat_tag]);
       assume (rsp_waiting_reg < 2 ** COUNT_W - 2);

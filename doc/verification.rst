@@ -1741,12 +1741,13 @@ SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
 and the recall trackers of the remote filter, the client pipeline's answer
 to a snoop that meets a miss and, to a bounded depth, the link layer's
-replay, the response distributor's per-ID order and R and B channels and the
-host-request handler's line order. Each job in ``dv/formal/``
+replay, the response distributor's per-ID order and R and B channels, the
+host-request handler's line order and the device-range proxy's per-line
+order and recall waits. Each job in ``dv/formal/``
 reads the unit's RTL and a small SystemVerilog wrapper that instantiates it at
 small parameters. The wrapper drives every input freely, holds reset low in
-the first cycle and, except in the link, distributor and client_snoop jobs,
-lets it change at will afterwards. It checks immediate assertions in every
+the first cycle and, except in the link, distributor, client_snoop and proxy
+jobs, lets it change at will afterwards. It checks immediate assertions in every
 cycle out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
 cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN
 fails it. A job is stopped after ``FORMAL_SECONDS`` (280 by default).
@@ -1755,11 +1756,11 @@ The small blocks are proved with ABC's PDR, which finds its own invariant.
 The credit counter and the filter pipeline are proved by k-induction with
 Yices. There the wrapper also asserts the invariants that make the properties
 inductive, and those are proved with them. Every proof in the table below is
-complete except the link and distributor jobs, which are bounded like the
-cover jobs. The depth of a k-induction job is both the length of its base case
+complete except the link, distributor, handler_order and proxy_order jobs,
+which are bounded like the cover jobs. The depth of a k-induction job is both the length of its base case
 from reset and the length of its induction step.
 
-The distributor jobs run ABC's ``bmc3``, which gets several cycles deeper than
+The distributor and proxy_order jobs run ABC's ``bmc3``, which gets several cycles deeper than
 Yices on these units in the same time. Their scripts flatten and map the
 design and set undefined bits to zero before ABC reads it, because
 out-of-range selects leave x bits that the AIG writer rejects.
@@ -1886,6 +1887,19 @@ handler_order            ``rk_host_handler``       TRACKERS 2,     a GPU memory 
                                                    writes          read or a MemClaim's answer only after an
                                                                    invalidation of its line taken after the
                                                                    grant has been acknowledged
+proxy_order              ``rk_proxy``              TAGS 4,         requests of the followed line leave on each   abc bmc3  bounded,      PASS, 45 s
+                                                   WRITE_TAGS 1,   link channel in the home's order, and none              depth 14
+                                                   home buffer 2   behind a MemWrite of the line without its
+                                                                   MemWriteDone; answers reach the home in the
+                                                                   order they were kept, with their line, op,
+                                                                   ``ERR`` and data; a RecallLine is offered
+                                                                   only once every answer counted in before
+                                                                   its Recall was delivered or dropped
+proxy_cover              ``rk_proxy``              as proxy_order  reached: a MemClaimDone delivered and a       smtbmc    cover,        PASS, 76 s
+                                                                   RecallLine after a delivered answer (step     yices     depth 18
+                                                                   11), MEM_READ data delivered (step 14), a
+                                                                   MemRead sent behind a retired MemWrite of
+                                                                   its line (step 17)
 =======================  ========================  ==============  ============================================  ========  ============  ==========
 
 The link job joins two link ports, each with its own transmitter and
@@ -1959,10 +1973,42 @@ miss table and the writeback buffer, and no line is valid in two ways of a
 set. The state and data banks start from any contents in the induction step,
 so the proof covers every state entry a snoop can find.
 
+The proxy job holds one ``rk_proxy``, with its tag table, senders, answer
+delivery and ``rk_host_recall``, at 4 tags (one kept for MemWr) and a
+two-entry home request buffer. It reads the order checker through its bind
+file, so the proof and the simulator check the same five assertions. The
+home, the device and the fabric port are free within these rules: the home
+stays within its credits and gives every MemWr a sector; the device answers a
+request only from the cycle it has left on the link until the cycle of its
+first answer, and a header is counted on ``rx_headers`` before it is offered;
+the link stays up; the fabric sends no RecallDone or DevFlushDone. To keep the
+design small the home uses four lines of one region and four txns, Recalls
+use trackers 0 and 1, data carries 16 free bits, and the memories are mapped
+to flops that start at zero. The first home request after reset picks the
+followed line. The proxy registers its RSP, DAT and SNP inputs, so an answer
+reaches the home about 11 cycles after its request was taken. Depth 14
+therefore checks that nothing leaves behind a MemWrite that is not done, but
+a request sent behind a retired one first appears at step 17. Writes that
+pass reads waiting for a tag, resends after link_down and the device flush
+are not reached, and order across the REQ and WRT channels is checked only
+behind a MemWrite. Depth 15 took about 80 seconds more, and depth 17 did not
+finish in four minutes. The device's own rule that it answers one line's
+requests in the order it takes them is not part of the job. With it, the
+proxy's rules give what the specification asks, that home requests of one
+line are answered in order.
+
+The proxy job found a fault that only a faulty device reaches: a MemRead
+answered by MemReadData and MemError in the same cycle kept both, and its tag
+was freed under the data answer. The proxy now takes such a MemError as a
+protocol error, and the job checks that case too.
+
 The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 5 minutes 55 seconds in all on a shared
 machine. The recall and handler jobs were timed alone (``make
-formal-recall_order`` and so on), also on a shared machine.
+formal-recall_order`` and so on), also on a shared machine. The two proxy
+jobs were run together (``make -j2 formal-proxy_order formal-proxy_cover``)
+and took 1 minute 30 seconds, of which reading and mapping the design is
+about 40 seconds each.
 
 The recall wrapper models the units around the trackers. The pipeline
 claims only a free tracker, loads it the next cycle and releases only a
@@ -2001,8 +2047,11 @@ their invariants, full sets included.
 Each property group was also seen to fail on a one-line fault planted in a
 copy of the RTL, for example the filter's previous-write-back bypass turned
 off or a FIFO read-ahead issued early. The faults of the link, distributor,
-recall and handler jobs are deliberate test bugs and never enter the
-product. ``dv/formal/planted.sh``, run by hand, applies those of the recall
+recall, handler and proxy jobs are deliberate test bugs and never enter the
+product. The proxy faults were applied by hand to a copy of the tree under
+``build/``, and the job at its own depth had to fail. Both beats of a
+MEM_READ answer written to its first half was not found there, since such
+data reaches the home only at the job's last step. ``dv/formal/planted.sh``, run by hand, applies those of the recall
 and handler jobs to a copy of the RTL file and runs the job as a bounded
 search, which must fail (24 steps for the recall jobs, the job's own 22 for
 handler_order):
@@ -2034,6 +2083,14 @@ handler_order      ``rk_host_handler_table.v``:                        ``read_in
 handler_order      ``rk_host_handler_table.v``:                        ABC fails at step 16; the
                    ``state_next[entry] = INVAL;`` (was the chain       rerun that names the
                    wait)                                               assertion timed out
+proxy_order        ``rk_proxy_tags.v``: ``holding`` without its        ``req_in_line_order``,
+                   ``(~write_reg & ~sent_reg)`` term                   step 11
+proxy_order        ``rk_proxy_tags.v``: ``~answered_reg`` in           ``req_in_line_order``,
+                   ``holding`` as ``~sent_reg``                        step 13
+proxy_order        ``rk_proxy.v``: the answer queue keeps ERR OK       ``rsp_in_arrival_order``,
+                   instead of ``rsp_err``                              step 11
+proxy_order        ``rk_host_recall.v``: an entry leaves ANSWERS       ``recall_after_answers``,
+                   once ``rsp_wait_reg`` alone is zero                 step 6
 =================  ==================================================  ===========================
 
 The fault that never latches a passed DAT channel shows why the latch is
@@ -2076,6 +2133,8 @@ recall_stray       ``rk_recall_table_checker``: ``done_only_by_ack``, ``stray_ac
 handler_order      ``rk_host_handler_order_checker``: ``read_after_grant``,
                    ``write_after_grant``, ``read_in_grant_order``, ``write_in_grant_order``,
                    ``read_invalidated_first``, ``claim_invalidated_first``
+proxy_order        ``rk_proxy_order_checker``: ``req_in_line_order``, ``wrt_in_line_order``,
+                   ``rsp_in_arrival_order``, ``dat_in_arrival_order``, ``recall_after_answers``
 =================  ==============================================================================
 
 The distributor checker sits at the unit's ports, so it judges order per ID
@@ -2094,8 +2153,13 @@ and only the link closes a real credit loop. The filter's checkers are bound
 to ``rk_filter`` and ``rk_filter_pipe``, which no test group instantiates yet,
 so their rules run in no test today.
 
-The drain walk is not proved, and the link layer's replay and the
-handler's line order only to the depths above. The recall checker runs in
+In simulation the proxy checker follows a line from a cycle in which the
+proxy holds no request, drops it at link_down, and after a link_down counts
+answers in again from the count taken, as the recall path does. It runs in
+the proxy group and in every group that holds the host agent.
+
+The drain walk is not proved, and the link layer's replay, the handler's
+line order and the proxy's rules only to the depths above. The recall checker runs in
 the filter groups and the handler's order checker in the handler group, and
 both run in every group that holds the device agent.
 

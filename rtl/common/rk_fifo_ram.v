@@ -5,9 +5,15 @@
 // and one word in the queue we sustain a push and a pop every cycle. While the
 // RAM holds nothing and no read is in flight, a pushed word goes straight
 // into the queue, so an empty FIFO offers it on the next cycle.
+//
+// The RAM is read in every cycle it holds a word and written on every push,
+// so that its enables never wait for the pop. With COPIES above one it is cut
+// into that many column slices, each driven by its own copy of the pointers
+// and read enable.
 module rk_fifo_ram #(
-    parameter WIDTH = 64,
-    parameter DEPTH = 256
+    parameter WIDTH  = 64,
+    parameter DEPTH  = 256,
+    parameter COPIES = 1
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -55,6 +61,7 @@ module rk_fifo_ram #(
   wire [            WIDTH-1:0] ram_read_data;
   wire                         incoming;
   wire [            WIDTH-1:0] incoming_data;
+  wire                         stored_any;
 
   assign s_ready = (count_reg != FULL_COUNT);
   assign m_valid = (queue_count_reg != QUEUE_EMPTY);
@@ -73,18 +80,61 @@ module rk_fifo_ram #(
   assign incoming = in_flight_reg || bypass;
   assign incoming_data = in_flight_reg ? ram_read_data : s_data;
 
-  rk_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (ram_write),
-      .wr_addr(write_pointer_reg),
-      .wr_data(s_data),
-      .rd_en  (ram_read),
-      .rd_addr(read_pointer_reg),
-      .rd_data(ram_read_data)
-  );
+  // RAM slices. Only ram_read and ram_write move the pointers and counts. A
+  // read that is not taken re-reads the head word, and a bypassed push writes
+  // a free entry, so neither changes what the FIFO returns.
+  assign stored_any = (stored_reg != {COUNT_WIDTH{1'b0}});
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < COPIES; slice = slice + 1) begin : g_slice
+      localparam LOW = slice * WIDTH / COPIES;
+      localparam HIGH = (slice + 1) * WIDTH / COPIES;
+
+      wire [POINTER_WIDTH-1:0] slice_write_pointer;
+      wire [POINTER_WIDTH-1:0] slice_read_pointer;
+      wire                     slice_read;
+
+      if (slice == 0) begin : g_own
+        assign slice_write_pointer = write_pointer_reg;
+        assign slice_read_pointer  = read_pointer_reg;
+        assign slice_read          = stored_any;
+      end else begin : g_copy
+        (* keep *) reg [POINTER_WIDTH-1:0] write_pointer_copy_reg;
+        (* keep *) reg [POINTER_WIDTH-1:0] read_pointer_copy_reg;
+        (* keep *) reg                     read_copy_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            write_pointer_copy_reg <= {POINTER_WIDTH{1'b0}};
+            read_pointer_copy_reg  <= {POINTER_WIDTH{1'b0}};
+            read_copy_reg          <= 1'b0;
+          end else begin
+            write_pointer_copy_reg <= write_pointer_next;
+            read_pointer_copy_reg  <= read_pointer_next;
+            read_copy_reg          <= (stored_next != {COUNT_WIDTH{1'b0}});
+          end
+        end
+
+        assign slice_write_pointer = write_pointer_copy_reg;
+        assign slice_read_pointer  = read_pointer_copy_reg;
+        assign slice_read          = read_copy_reg;
+      end
+
+      rk_ram_1r1w #(
+          .WIDTH(HIGH - LOW),
+          .DEPTH(DEPTH)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (push),
+          .wr_addr(slice_write_pointer),
+          .wr_data(s_data[HIGH-1:LOW]),
+          .rd_en  (slice_read),
+          .rd_addr(slice_read_pointer),
+          .rd_data(ram_read_data[HIGH-1:LOW])
+      );
+    end
+  endgenerate
 
   // Pointers and counts
   always @(*) begin

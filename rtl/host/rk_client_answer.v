@@ -57,9 +57,12 @@ module rk_client_answer #(
   wire [4*`RK_LINK_EPOCH_W-1:0] head_epochs;
   wire [                   3:0] head_waiters;
 
+  // Two copies of the queue's pointers and read enable, each driving 13 of
+  // the 26 register files that hold an entry
   rk_fifo_ram #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(DEPTH)
+      .WIDTH (ENTRY_W),
+      .DEPTH (DEPTH),
+      .COPIES(2)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),

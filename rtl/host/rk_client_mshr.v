@@ -238,45 +238,132 @@ module rk_client_mshr #(
   wire               retire_followed = retire_valid && followed_reg[retire_index];
   wire [INDEX_W-1:0] retire_next = next_reg[retire_index];
 
-  // Free entries: the first two, so back-to-back allocations need no wait
-  reg  [INDEX_W-1:0] first_free;
-  reg                first_found;
-  reg  [INDEX_W-1:0] second_free;
-  reg                second_found;
-  reg  [INDEX_W-1:0] free_index_reg;
-  reg                free_any_reg;
+  // Free entries, picked in two steps to keep the pick short. Each group of
+  // GROUP_SIZE entries registers its first two free entries, leaving out the
+  // one allocated in that cycle. From these the next cycle registers the
+  // lowest, skipping the entry it allocates itself. A freed entry can
+  // therefore be allocated two cycles after it is seen free, one later than
+  // with a flat pick.
+  localparam GROUP_SIZE = 16;
+  localparam GROUPS = (ENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
+  localparam OFFSET_W = $clog2(GROUP_SIZE);
+
+  reg [GROUPS*GROUP_SIZE-1:0] free_vector;
+  reg [GROUPS*GROUP_SIZE-1:0] free_left_vector;
+  reg [         OFFSET_W-1:0] group_first_reg        [0:GROUPS-1];
+  reg [           GROUPS-1:0] group_first_found_reg;
+  reg [         OFFSET_W-1:0] group_second_reg       [0:GROUPS-1];
+  reg [           GROUPS-1:0] group_second_found_reg;
+  reg [          INDEX_W-1:0] free_index_reg;
+  reg                         free_any_reg;
 
   always @(*) begin
-    first_free   = {INDEX_W{1'b0}};
-    first_found  = 1'b0;
-    second_free  = {INDEX_W{1'b0}};
-    second_found = 1'b0;
-    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
-      if (!valid_reg[entry] && !acking_reg[entry]) begin
-        second_free  = first_free;
-        second_found = first_found;
-        first_free   = entry[INDEX_W-1:0];
-        first_found  = 1'b1;
+    free_vector      = {GROUPS * GROUP_SIZE{1'b0}};
+    free_left_vector = {GROUPS * GROUP_SIZE{1'b0}};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      free_vector[entry] = !valid_reg[entry] && !acking_reg[entry];
+      free_left_vector[entry] = free_vector[entry] && (free_index_reg != entry[INDEX_W-1:0]);
+    end
+  end
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_free_group
+      reg     [OFFSET_W-1:0] first;
+      reg                    first_found;
+      reg     [OFFSET_W-1:0] second;
+      reg                    second_found;
+      reg     [OFFSET_W-1:0] left_first;
+      reg                    left_first_found;
+      reg     [OFFSET_W-1:0] left_second;
+      reg                    left_second_found;
+      integer                offset;
+
+      always @(*) begin
+        first             = {OFFSET_W{1'b0}};
+        first_found       = 1'b0;
+        second            = {OFFSET_W{1'b0}};
+        second_found      = 1'b0;
+        left_first        = {OFFSET_W{1'b0}};
+        left_first_found  = 1'b0;
+        left_second       = {OFFSET_W{1'b0}};
+        left_second_found = 1'b0;
+        for (offset = GROUP_SIZE - 1; offset >= 0; offset = offset - 1) begin
+          if (free_vector[group*GROUP_SIZE+offset]) begin
+            second       = first;
+            second_found = first_found;
+            first        = offset[OFFSET_W-1:0];
+            first_found  = 1'b1;
+          end
+          if (free_left_vector[group*GROUP_SIZE+offset]) begin
+            left_second       = left_first;
+            left_second_found = left_first_found;
+            left_first        = offset[OFFSET_W-1:0];
+            left_first_found  = 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          group_first_found_reg[group]  <= 1'b0;
+          group_second_found_reg[group] <= 1'b0;
+        end else if (alloc_valid) begin
+          group_first_found_reg[group]  <= left_first_found;
+          group_second_found_reg[group] <= left_second_found;
+        end else begin
+          group_first_found_reg[group]  <= first_found;
+          group_second_found_reg[group] <= second_found;
+        end
+      end
+
+      always @(posedge clk) begin
+        group_first_reg[group]  <= alloc_valid ? left_first : first;
+        group_second_reg[group] <= alloc_valid ? left_second : second;
+      end
+    end
+  endgenerate
+
+  // Both picks are ready before alloc_valid chooses between them
+  reg     [INDEX_W-1:0] plain_pick;
+  reg                   plain_found;
+  reg     [INDEX_W-1:0] skip_pick;
+  reg                   skip_found;
+  reg     [INDEX_W-1:0] group_first_index;
+  reg     [INDEX_W-1:0] group_second_index;
+  reg                   group_skip;
+  integer               group_index;
+
+  always @(*) begin
+    plain_pick  = {INDEX_W{1'b0}};
+    plain_found = 1'b0;
+    skip_pick   = {INDEX_W{1'b0}};
+    skip_found  = 1'b0;
+    for (group_index = GROUPS - 1; group_index >= 0; group_index = group_index - 1) begin
+      group_first_index = {group_index[INDEX_W-OFFSET_W-1:0], group_first_reg[group_index]};
+      group_second_index = {group_index[INDEX_W-OFFSET_W-1:0], group_second_reg[group_index]};
+      group_skip = group_first_index == free_index_reg;
+      if (group_first_found_reg[group_index]) begin
+        plain_pick  = group_first_index;
+        plain_found = 1'b1;
+      end
+      if (group_skip ? group_second_found_reg[group_index] : group_first_found_reg[group_index]) begin
+        skip_pick  = group_skip ? group_second_index : group_first_index;
+        skip_found = 1'b1;
       end
     end
   end
 
-  // The registered pick skips the entry allocated this cycle
   always @(posedge clk) begin
     if (!rst_n) begin
       free_index_reg <= {INDEX_W{1'b0}};
       free_any_reg   <= 1'b0;
     end else if (alloc_valid) begin
-      if (first_free == free_index_reg) begin
-        free_index_reg <= second_free;
-        free_any_reg   <= second_found;
-      end else begin
-        free_index_reg <= first_free;
-        free_any_reg   <= first_found;
-      end
+      free_index_reg <= skip_pick;
+      free_any_reg   <= skip_found;
     end else begin
-      free_index_reg <= first_free;
-      free_any_reg   <= first_found;
+      free_index_reg <= plain_pick;
+      free_any_reg   <= plain_found;
     end
   end
 

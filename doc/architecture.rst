@@ -1228,9 +1228,35 @@ stage 2, one net of the decision drove the write pins of all 32 macros, and
 the path missed the clock by 832 ps in synthesis before repair. For the same
 reason a write-miss completion takes its slot's mask in stage 1, and the miss
 table selects the retiring entry by a copy of the stage 2 entry number of its
-own. Every path into the state banks now meets the clock by 630 ps before
-repair, and every path into the data banks by 490 ps (``make
+own. Every path into the state banks now meets the clock by 624.7 ps before
+repair, and every path into the data banks by 294.8 ps (``make
 synth-host_agent``).
+
+The answer queue decides its pop late in the cycle, from the head entry's
+live waiters and the link port's ready, so we keep that pop off the queue's
+RAM (26 register files at full size). Every RAM FIFO (``rk_fifo_ram``) now
+reads its RAM in every cycle the RAM holds an entry and writes it on every
+push. Only the pointers and counts follow the pop. A read that is not taken
+reads the head entry again, and a push that bypasses the RAM writes an entry
+that is free, so neither changes what the FIFO returns. The answer queue
+also cuts its RAM into two slices (``COPIES`` 2), each driven by its own
+copy of the pointers and read enable, so each copy drives 13 of the files.
+With the enables taken from the pop, one net drove 33 macro pins and the
+path missed the clock by 285.6 ps before repair.
+
+The miss table picks its next free entry in two steps. Each group of 16
+entries registers its first two free entries, leaving out the one allocated
+in that cycle. The next cycle registers the lowest of these group picks,
+skipping the entry it allocates itself, and both choices are ready before
+``alloc_valid`` selects one. A freed entry can therefore be allocated one
+cycle later than before. The flat pick over all 128 entries missed the
+clock by 158.6 ps before repair.
+
+Every path that ends in the client now meets the clock before repair, the
+closest by 42.0 ps in the write intake (``make synth-host_agent``). The path
+from the answer queue's sender into the link port's packer, which starts at
+the pipeline's epoch register and passes the waiter pick and the sector
+count of the answer, still misses there by 39.4 ps.
 
 A write hit, and the completion of a write miss that has sectors written in
 part, write merged data in stage 4, so stage 0 gives no slot to any other

@@ -53,6 +53,10 @@ module rk_client_owner_checker #(
   assign dirty   = s2_entry[VALID_HI:VALID_LO] & s2_entry[DIRTY_HI:DIRTY_LO];
   assign present = s2_hit && (state != `RK_MOESI_I);
 
+  // The entry's top bit plays no part in ownership
+  logic unused_ok;
+  assign unused_ok = &{1'b0, s2_entry[19]};
+
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       victim_in_miss[entry] = mshr_valid[entry] && !mshr_parked[entry] &&

@@ -1767,9 +1767,11 @@ Every proxy answer that arrived before the Recall must reach the home first
 DAT and RSP headers it receives each cycle (``stat_rx_headers``), and the proxy
 reports the answers it takes and those it delivers. The owed count is the sum
 of headers still in the link's receive buffers and answers held by the proxy.
-When a Recall is taken the entry copies both owed counts and counts them down
-with each delivery on that channel. Because each channel delivers in arrival
-order, the entry reaches zero exactly when every earlier answer is out. The
+Both sums are registered, so the adders after the link port's inputs never
+reach the 32 entries. The entry takes the registered counts in the cycle after
+its Recall, less that cycle's deliveries, and then counts them down with each
+delivery on that channel. Because each channel delivers in arrival order, the
+entry reaches zero exactly when every earlier answer is out. The
 count of the link's share is cleared in the ``link_down`` cycle and the one
 after, because those buffers are emptied then.
 
@@ -1789,9 +1791,18 @@ ORPHAN         abandoned at ``link_down`` with RecallLines still outstanding;
 =============  ==============================================================
 
 RecallLines go out one a cycle from an output register to the fabric port's
-``s_recall_*``, picked by round robin among the entries in LINES, with the
-entry number as the recall tag. Only one entry a cycle can take its copy of
-the region's writes, so the region compare over the tag table is built once.
+``s_recall_*``, with the entry number as the recall tag. The issue takes two
+stages. A two-level round robin (four groups of eight entries) picks an entry
+in LINES into a pick register, and in the next cycle the output register takes
+that entry's lowest line still to be sent. An entry whose last line sits in
+the pick register is not picked again, so one entry can still send a line
+every cycle. The pick register is cleared at ``link_down``.
+
+Only one entry a cycle can take its copy of the region's writes, so the region
+compare over the tag table is built once. The lowest entry whose lines are all
+done is picked into a register, and the copy is taken from the tag table in
+the next cycle. The load of the copy is held in four equal registers, each
+driving 32 of the 128 tag bits of every entry.
 The copy is conservative: it also holds writes accepted after the last
 RecallDone, which only delays the RecallAck.
 

@@ -155,8 +155,8 @@ module rk_host_recall #(
   wire [COUNT_W-1:0] link_rsp_next = link_clear ? ZERO_COUNT : count_down(link_rsp_sum, rsp_taken);
   wire [COUNT_W-1:0] held_dat_next = held_dat_reg + dat_kept - dat_delivered;
   wire [COUNT_W-1:0] held_rsp_next = held_rsp_reg + rsp_kept - rsp_delivered;
-  wire [COUNT_W-1:0] owed_dat = link_dat_next + held_dat_next;
-  wire [COUNT_W-1:0] owed_rsp = link_rsp_next + held_rsp_next;
+  reg [COUNT_W-1:0] owed_dat_reg;
+  reg [COUNT_W-1:0] owed_rsp_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -172,6 +172,13 @@ module rk_host_recall #(
     end
   end
 
+  // The owed counts reach a new entry a cycle after its Recall, together
+  // with that cycle's deliveries, to keep the input adders off the entries.
+  always @(posedge clk) begin
+    owed_dat_reg <= link_dat_next + held_dat_next;
+    owed_rsp_reg <= link_rsp_next + held_rsp_next;
+  end
+
   // Entries
   reg [STATE_W-1:0] state_reg[0:RECALLS-1];
   reg [`RK_REGION_ADDR_W-1:0] region_reg[0:RECALLS-1];
@@ -180,7 +187,9 @@ module rk_host_recall #(
   reg [COUNT_W-1:0] dat_wait_reg[0:RECALLS-1];
   reg [COUNT_W-1:0] rsp_wait_reg[0:RECALLS-1];
   reg [TAGS-1:0] writes_reg[0:RECALLS-1];
+  reg [RECALLS-1:0] complete_pick_reg;
   integer entry;
+  integer group;
 
   // Recall intake
   wire [`RK_TAG_W-1:0] snp_tag = s_snp_header[`RK_HDR_TAG];
@@ -202,40 +211,78 @@ module rk_host_recall #(
   assign stat_recall_rx = snp_take;
 
   // RecallLine issue
+  //
+  // The round robin picks an entry into a pick register, and the next cycle
+  // sends that entry's lowest line. An entry with one line left is kept out
+  // of the pick while it sits in the register, so it is never sent twice.
+  reg pick_valid_reg;
+  reg [RECALLS-1:0] pick_reg;
+  reg [LINES-1:0] first_line_bit[0:RECALLS-1];
+  reg [RECALLS-1:0] last_line;
   reg [RECALLS-1:0] issue_request;
   reg [RECALLS-1:0] complete_request;
   reg [RECALLS-1:0] ack_request;
   reg [RECALLS-1:0] busy_entries;
+  reg [LINES-1:0] issue_line_bit;
+  reg recall_valid_reg;
+  reg [ENTRY_W-1:0] recall_entry_reg;
+  reg [`RK_LINE_ADDR_W-1:0] recall_line_reg;
+  wire [RECALLS-1:0] issue_grant;
+  wire [ENTRY_W-1:0] issue_grant_entry;
+  reg [ENTRY_W-1:0] pick_entry_reg;
+  wire issue_any = (issue_request != {RECALLS{1'b0}});
+  wire issue_load = pick_valid_reg && (!recall_valid_reg || m_recall_ready);
+  wire pick_load = !pick_valid_reg || issue_load;
+  wire [ENTRY_W-1:0] issue_entry = pick_entry_reg;
+  wire [OFFSET_W-1:0] issue_offset = first_line(issue_line_bit);
+  wire [RECALLS-1:0] issue_sent = issue_load ? pick_reg : {RECALLS{1'b0}};
 
   always @(*) begin
+    issue_line_bit = {LINES{1'b0}};
     for (entry = 0; entry < RECALLS; entry = entry + 1) begin
-      issue_request[entry] = (state_reg[entry] == LINES_OUT) && (issue_reg[entry] != {LINES{1'b0}});
-      complete_request[entry] = (state_reg[entry] == LINES_OUT) &&
+      first_line_bit[entry] = issue_reg[entry] & (~issue_reg[entry] + 1'b1);
+      last_line[entry] = (issue_reg[entry] == first_line_bit[entry]);
+      issue_request[entry] = (state_reg[entry] == LINES_OUT) &&
+          (issue_reg[entry] != {LINES{1'b0}}) && !(pick_reg[entry] && last_line[entry]);
+      complete_request[entry] = (state_reg[entry] == LINES_OUT) && !complete_pick_reg[entry] &&
           (issue_reg[entry] == {LINES{1'b0}}) && (outstanding_reg[entry] == {LINES{1'b0}});
       ack_request[entry] = (state_reg[entry] == ACK);
       busy_entries[entry] = (state_reg[entry] != IDLE);
+      if (pick_reg[entry]) begin
+        issue_line_bit = issue_line_bit | first_line_bit[entry];
+      end
     end
   end
 
-  reg                        recall_valid_reg;
-  reg  [        ENTRY_W-1:0] recall_entry_reg;
-  reg  [`RK_LINE_ADDR_W-1:0] recall_line_reg;
-  wire [        RECALLS-1:0] issue_grant;
-  wire                       issue_any = (issue_request != {RECALLS{1'b0}});
-  wire                       issue_load = issue_any && (!recall_valid_reg || m_recall_ready);
-  wire [        ENTRY_W-1:0] issue_entry = encode(issue_grant);
-  wire [       OFFSET_W-1:0] issue_offset = first_line(issue_reg[issue_entry]);
-  wire [          LINES-1:0] issue_line_bit = {{(LINES - 1) {1'b0}}, 1'b1} << issue_offset;
-
-  rk_arb_rr #(
-      .N(RECALLS)
-  ) u_issue_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(issue_request),
-      .advance(issue_load),
-      .grant  (issue_grant)
+  // Two levels of eight entries, so no carry runs over all 32
+  rk_proxy_pick #(
+      .TAGS (RECALLS),
+      .GROUP(8)
+  ) u_issue_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (issue_request),
+      .advance    (issue_any && pick_load),
+      .grant      (issue_grant),
+      .grant_index(issue_grant_entry)
   );
+
+  // The pick register is cleared at link_down, with the lines it names
+  always @(posedge clk) begin
+    if (!rst_n || link_down) begin
+      pick_valid_reg <= 1'b0;
+      pick_reg <= {RECALLS{1'b0}};
+    end else if (pick_load) begin
+      pick_valid_reg <= issue_any;
+      pick_reg <= issue_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_load) begin
+      pick_entry_reg <= issue_grant_entry;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -259,12 +306,37 @@ module rk_host_recall #(
   assign m_recall_line = recall_line_reg;
   assign stat_recall_line = recall_valid_reg && m_recall_ready;
 
-  // Lines done: one entry a cycle looks up its region's writes
+  // Lines done
+  //
+  // One entry a cycle is picked into a register, and the next cycle it looks
+  // up its region's writes and takes the copy. The load of the copy is held
+  // in WRITE_GROUPS equal registers, each driving a quarter of the tags, and
+  // they are marked keep because synthesis would otherwise join them.
+  localparam WRITE_GROUPS = 4;
+  localparam GROUP_TAGS = TAGS / WRITE_GROUPS;
+  reg [ENTRY_W-1:0] complete_entry_reg;
+  (* keep *) reg [RECALLS-1:0] writes_load_reg[0:WRITE_GROUPS-1];
   wire [RECALLS-1:0] complete_grant = complete_request & (~complete_request + ONE);
-  wire               complete_any = (complete_request != {RECALLS{1'b0}});
-  wire [ENTRY_W-1:0] complete_entry = encode(complete_grant);
 
-  assign cam_region = region_reg[complete_entry];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      complete_pick_reg <= {RECALLS{1'b0}};
+      for (group = 0; group < WRITE_GROUPS; group = group + 1) begin
+        writes_load_reg[group] <= {RECALLS{1'b0}};
+      end
+    end else begin
+      complete_pick_reg <= complete_grant;
+      for (group = 0; group < WRITE_GROUPS; group = group + 1) begin
+        writes_load_reg[group] <= complete_grant;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    complete_entry_reg <= encode(complete_grant);
+  end
+
+  assign cam_region = region_reg[complete_entry_reg];
 
   // RecallAck and DeviceFlushDone
   reg [FLUSH_W-1:0] flush_state_reg;
@@ -313,6 +385,43 @@ module rk_host_recall #(
   wire [RECALLS-1:0] done_onehot = s_recall_done_valid ? (ONE << s_recall_done_tag) :
       {RECALLS{1'b0}};
   wire [LINES-1:0] done_line_bit = {{(LINES - 1) {1'b0}}, 1'b1} << s_recall_done_line[OFFSET_W-1:0];
+  wire [RECALLS-1:0] snp_onehot = snp_take ? (ONE << snp_entry) : {RECALLS{1'b0}};
+  reg [RECALLS-1:0] owed_load_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_load_reg <= {RECALLS{1'b0}};
+    end else begin
+      owed_load_reg <= snp_onehot;
+    end
+  end
+
+  // Entry data, without reset, since each state loads what it reads
+  always @(posedge clk) begin
+    for (entry = 0; entry < RECALLS; entry = entry + 1) begin
+      if (snp_onehot[entry]) begin
+        region_reg[entry] <= snp_line[`RK_LINE_ADDR_W-1:OFFSET_W];
+      end
+
+      if (owed_load_reg[entry]) begin
+        dat_wait_reg[entry] <= count_down(owed_dat_reg, dat_delivered);
+        rsp_wait_reg[entry] <= count_down(owed_rsp_reg, rsp_delivered);
+      end else begin
+        dat_wait_reg[entry] <= count_down(dat_wait_reg[entry], dat_delivered);
+        rsp_wait_reg[entry] <= count_down(rsp_wait_reg[entry], rsp_delivered);
+      end
+
+      for (group = 0; group < WRITE_GROUPS; group = group + 1) begin
+        if (writes_load_reg[group][entry]) begin
+          writes_reg[entry][group*GROUP_TAGS+:GROUP_TAGS] <= cam_writes[group*GROUP_TAGS+:GROUP_TAGS];
+        end else begin
+          writes_reg[entry][group*GROUP_TAGS+:GROUP_TAGS] <=
+              writes_reg[entry][group*GROUP_TAGS+:GROUP_TAGS] &
+              ~write_done_now[group*GROUP_TAGS+:GROUP_TAGS];
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     for (entry = 0; entry < RECALLS; entry = entry + 1) begin
@@ -322,29 +431,26 @@ module rk_host_recall #(
         outstanding_reg[entry] <= {LINES{1'b0}};
       end else begin
         // Lines sent and done
-        if (issue_load && issue_entry == entry[ENTRY_W-1:0]) begin
-          issue_reg[entry] <= issue_reg[entry] & ~issue_line_bit;
+        if (issue_sent[entry]) begin
+          issue_reg[entry] <= issue_reg[entry] & ~first_line_bit[entry];
         end
         outstanding_reg[entry] <= (outstanding_reg[entry] &
             ~(done_onehot[entry] ? done_line_bit : {LINES{1'b0}})) |
-            ((issue_load && issue_entry == entry[ENTRY_W-1:0]) ? issue_line_bit : {LINES{1'b0}});
+            (issue_sent[entry] ? first_line_bit[entry] : {LINES{1'b0}});
 
         case (state_reg[entry])
           ANSWERS: begin
-            dat_wait_reg[entry] <= count_down(dat_wait_reg[entry], dat_delivered);
-            rsp_wait_reg[entry] <= count_down(rsp_wait_reg[entry], rsp_delivered);
-            if (dat_wait_reg[entry] == ZERO_COUNT && rsp_wait_reg[entry] == ZERO_COUNT) begin
+            if (!owed_load_reg[entry] && dat_wait_reg[entry] == ZERO_COUNT &&
+                rsp_wait_reg[entry] == ZERO_COUNT) begin
               state_reg[entry] <= LINES_OUT;
             end
           end
           LINES_OUT: begin
-            if (complete_any && complete_entry == entry[ENTRY_W-1:0]) begin
-              writes_reg[entry] <= cam_writes;
-              state_reg[entry]  <= WRITES;
+            if (complete_pick_reg[entry]) begin
+              state_reg[entry] <= WRITES;
             end
           end
           WRITES: begin
-            writes_reg[entry] <= writes_reg[entry] & ~write_done_now;
             if (writes_reg[entry] == {TAGS{1'b0}}) begin
               state_reg[entry] <= ACK;
             end
@@ -360,12 +466,9 @@ module rk_host_recall #(
             end
           end
           default: begin
-            if (snp_take && snp_entry == entry[ENTRY_W-1:0]) begin
+            if (snp_onehot[entry]) begin
               state_reg[entry] <= ANSWERS;
-              region_reg[entry] <= snp_line[`RK_LINE_ADDR_W-1:OFFSET_W];
               issue_reg[entry] <= s_snp_header[`RK_HDR_MASK];
-              dat_wait_reg[entry] <= owed_dat;
-              rsp_wait_reg[entry] <= owed_rsp;
             end
           end
         endcase
@@ -374,8 +477,8 @@ module rk_host_recall #(
         if (link_down) begin
           issue_reg[entry] <= {LINES{1'b0}};
           if (state_reg[entry] != IDLE) begin
-            state_reg[entry] <= (outstanding_reg[entry] != {LINES{1'b0}} ||
-                                 (issue_load && issue_entry == entry[ENTRY_W-1:0])) ? ORPHAN : IDLE;
+            state_reg[entry] <= (outstanding_reg[entry] != {LINES{1'b0}} || issue_sent[entry]) ?
+                ORPHAN : IDLE;
           end
         end
       end

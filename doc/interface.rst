@@ -967,23 +967,56 @@ offset   name      contents
 +0x4     ADDR_LO   bits 31:0 of the first error's line address, or its tag,
                    sequence number or ring index
 +0x8     ADDR_HI   bits 12:0, line address bits 44:32
-+0xC     COUNT     errors after the first, saturating at 2^32 - 1
++0xC     COUNT     errors after the first, one for each, saturating at
+                   2^32 - 1
 =======  ========  ==========================================================
 
 =====  ========  =======  ===============================  ==========  ===========================
 class  name      build    errors                           code        ADDR_LO, ADDR_HI
 =====  ========  =======  ===============================  ==========  ===========================
-0      protocol  both     unexpected packets, MemWrite to  ``ERR``     line, or the tag of an
-                          an uncovered line, RecallAck     code        answer
-                          for no recall
+0      protocol  both     unexpected packets and           ``ERR``     line or tag, see below
+                          requests, below                  code
 1      link      both     flits with a bad CRC             4 (LINK)    sequence number expected
-2      memory    both     device: SLVERR or DECERR from    ``ERR``     line
-                          GPU memory for a host request.   code
+2      memory    both     device: SLVERR or DECERR from    ``ERR``     line of the host request
+                          GPU memory for a host request.   code        or of the proxy request
                           Host: error answers to proxy
                           requests.
 3      ring      device   the ring stopped at a command    cause       command index
-4      poison    host     error Comps with POISON          3 (POISON)  line
+4      poison    host     error Comps with POISON          3 (POISON)  line of the client miss
+                                                                       that the Comp answers
 =====  ========  =======  ===============================  ==========  ===========================
 
-An error in the cycle of a write to CODE is logged as the new first error.
-Errors of one class that the agent reports in the same cycle count as one.
+A log keeps the first error after reset or the last write to its CODE, and
+COUNT adds one for every later error. Several errors of one class in the
+same cycle each count, so three protocol errors in one cycle leave an empty
+log valid with COUNT at 2, and a valid log's COUNT 3 higher. An error in the
+cycle of a write to CODE is logged as the new first error, and the others of
+that cycle count after it. A tag, sequence number or index is placed in
+ADDR_LO with ADDR_HI zero. Only the protocol class can have more than one
+error in a cycle.
+
+Protocol errors are the packets and requests below, with the address that the
+log keeps for each. A packet counts when the agent takes it from the link, a
+data packet at its last beat, and a MemWrite to an uncovered line when the
+filter answers its lookup. Of the errors of one cycle, the log keeps the first
+in the order of the table.
+
+======  ==================================================  ====================
+build   protocol error                                      address kept
+======  ==================================================  ====================
+device  MemWrite to a line the filter does not cover        the MemWrite's LINE
+device  REQ other than MemRead and MemClaim                 header ``LINE``
+device  WRT other than MemWrite                             header ``LINE``
+device  any SNP                                             header ``LINE``
+device  RecallAck whose tag has no Recall outstanding       header ``TAG``
+device  RSP other than ReadError, WriteDone, RecallAck      header ``TAG``
+        and DeviceFlushDone
+host    home request on ``s_fab_req`` other than MemRd,     its ``line``
+        MemClaim and MemWr
+host    RecallDone with a non-zero ``err``                  its ``line``
+host    SNP other than Recall                               header ``LINE``
+host    RSP that answers no outstanding MemClaim, MemWrite  header ``TAG``
+        or MemRead of its tag, or of another opcode
+host    MemReadData that answers no outstanding MemRead     header ``TAG``
+        of its tag, or is not two beats of four slots
+======  ==================================================  ====================

@@ -72,8 +72,8 @@ module rk_agent_regs #(
     // Recall trackers busy, both builds
     input wire [`RK_RECALL_TAG_W:0] recalls_in_flight,
 
-    // Error events
-    input wire                       evt_protocol_error,
+    // Error events, protocol errors counted per cycle
+    input wire [`RK_LOG_COUNT_W-1:0] evt_protocol_count,
     input wire [      `RK_ERR_W-1:0] evt_protocol_code,
     input wire [`RK_LINE_ADDR_W-1:0] evt_protocol_addr,
     input wire                       evt_memory_error,
@@ -143,6 +143,7 @@ module rk_agent_regs #(
   reg error_logged_reg;
 
   wire [IRQ_W-1:0] irq_events;
+  wire evt_protocol_error = |evt_protocol_count;
 
   assign irq_events[`RK_IRQ_LINK_DOWN]      = evt_link_down;
   assign irq_events[`RK_IRQ_LINK_ERROR]     = stat_crc_error;
@@ -356,13 +357,17 @@ module rk_agent_regs #(
   wire [`RK_LOG_CLASS_W-1:0] log_class = s_apb_paddr[6:4];
   wire in_log_block = s_apb_paddr[ADDR_W-1:7] == 5'h02;
   wire log_code_write = write_access && in_log_block && s_apb_paddr[3:0] == 4'h0;
-  wire [CLASSES-1:0] log_valid;
+  wire [CLASSES*`RK_LOG_COUNT_W-1:0] log_count;
   wire [CLASSES*`RK_LOG_CODE_W-1:0] log_code;
   wire [CLASSES*`RK_LINE_ADDR_W-1:0] log_addr;
   wire [DATA_W-1:0] log_word[0:4*LOG_SLOTS-1];
 
-  assign log_valid = {
-    evt_poison_error, evt_ring_error, evt_memory_error, stat_crc_error, evt_protocol_error
+  assign log_count = {
+    {{(`RK_LOG_COUNT_W - 1) {1'b0}}, evt_poison_error},
+    {{(`RK_LOG_COUNT_W - 1) {1'b0}}, evt_ring_error},
+    {{(`RK_LOG_COUNT_W - 1) {1'b0}}, evt_memory_error},
+    {{(`RK_LOG_COUNT_W - 1) {1'b0}}, stat_crc_error},
+    evt_protocol_count
   };
   assign log_code = {
     {{(`RK_LOG_CODE_W - `RK_ERR_W) {1'b0}}, `RK_ERR_POISON},
@@ -387,7 +392,7 @@ module rk_agent_regs #(
         rk_agent_regs_log u_log (
             .clk         (clk),
             .rst_n       (rst_n),
-            .error_valid (log_valid[index]),
+            .error_count (log_count[index*`RK_LOG_COUNT_W+:`RK_LOG_COUNT_W]),
             .error_code  (log_code[index*`RK_LOG_CODE_W+:`RK_LOG_CODE_W]),
             .error_addr  (log_addr[index*`RK_LINE_ADDR_W+:`RK_LINE_ADDR_W]),
             .clear       (log_code_write && log_class == CLASS),

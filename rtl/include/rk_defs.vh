@@ -370,6 +370,8 @@
 `define RK_LOG_POISON 3'd4
 `define RK_LOG_CLASSES 5
 `define RK_LOG_CLASS_W 3
+// Errors of one class in one cycle, at most 5 on either build
+`define RK_LOG_COUNT_W 3
 // Counter snapshot: every counter also reads at its offset plus this
 `define RK_REG_SNAPSHOT_OFFSET 12'h200
 // Register fields

@@ -9,7 +9,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*s_apb_pwdata*"
 // take no increment, and the other build's error classes and filter gauges
 // are left without a reader
 lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*build_increment*"
-lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*log_valid*"
+lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*log_count*"
 lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*log_code*"
 lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*log_addr*"
 lint_off -rule UNUSEDSIGNAL -file "*/rk_agent_regs.v" -match "*filter_*_reg*"

@@ -34,7 +34,7 @@ IRQ_NAMES = {
 }
 IRQ_INPUTS = {
     H.IRQ_LINK_DOWN: "evt_link_down", H.IRQ_LINK_ERROR: "stat_crc_error",
-    H.IRQ_PROTOCOL_ERROR: "evt_protocol_error", H.IRQ_RING_COMPLETE: "evt_ring_complete",
+    H.IRQ_PROTOCOL_ERROR: "evt_protocol_count", H.IRQ_RING_COMPLETE: "evt_ring_complete",
     H.IRQ_RING_ERROR: "evt_ring_error", H.IRQ_MEMORY_ERROR: "evt_memory_error", H.IRQ_POISON: "evt_poison_error",
 }
 
@@ -63,7 +63,7 @@ def cycle_section(prefix):
                    rel=lambda value, bit: bool(value & bit), bins=bits, inj=False),
         CoverPoint(f"regs.{prefix}.granule", xf=lambda model, inputs: model.granule(), bins=list(range(4))),
         CoverPoint(f"regs.{prefix}.error_code",
-                   xf=lambda model, inputs: inputs["evt_protocol_code"] if inputs["evt_protocol_error"] else None,
+                   xf=lambda model, inputs: inputs["evt_protocol_code"] if inputs["evt_protocol_count"] else None,
                    bins=list(range(H.ERR_SLVERR, H.ERR_PROTOCOL + 1))),
         CoverPoint(f"regs.{prefix}.slots_tx", xf=lambda model, inputs: inputs["stat_slots_tx"], bins=list(range(8))),
         CoverPoint(f"regs.{prefix}.data_slots_tx", xf=lambda model, inputs: inputs["stat_data_slots_tx"],
@@ -102,7 +102,7 @@ def cycle(side, inputs, write, model):
     CYCLE[side.prefix](model, inputs)
     if write is not None:
         written(side, inputs, write, model)
-    if inputs["evt_protocol_error"]:
+    if inputs["evt_protocol_count"]:
         event("error_while_logged" if model.irq_status & H.IRQ_PROTOCOL_ERROR else "error_after_clear")
     for log_class, log in model.logs.items():
         name, valid = LOG_CLASSES[log_class][:2]

@@ -24,7 +24,7 @@ PULSES = ("stat_flit_tx", "stat_flit_rx", "stat_replay", "stat_idle_tx", "stat_r
           "stat_proxy_read", "stat_proxy_claim", "stat_proxy_write", "stat_recall_rx", "stat_recall_line")
 SLOT_COUNTS = ("stat_slots_tx", "stat_data_slots_tx", "stat_slots_rx", "stat_data_slots_rx")
 SECTOR_COUNTS = ("stat_sectors_req", "stat_sectors_rx", "stat_sectors_discarded")
-ERRORS = ("evt_protocol_error", "evt_memory_error", "evt_poison_error", "evt_ring_error")
+ERRORS = ("evt_protocol_count", "evt_memory_error", "evt_poison_error", "evt_ring_error")
 ERROR_FIELDS = ("evt_protocol_code", "evt_protocol_addr", "evt_memory_code", "evt_memory_line",
                 "evt_poison_line", "evt_ring_cause", "evt_ring_index", "stat_crc_seq")
 ONE_CYCLE = ("evt_link_down", "stat_crc_error", "evt_ring_complete") + ERRORS + PULSES + SLOT_COUNTS + SECTOR_COUNTS
@@ -136,8 +136,10 @@ class Side:
             values[name] = random.randint(1, 8) if random.random() < profile.slots else 0
         for name in ERRORS:
             values[name] = int(random.random() < profile.errors)
+        if values["evt_protocol_count"] and random.random() < 0.3:
+            values["evt_protocol_count"] = random.choice((2, 3, 5))
         values["evt_ring_complete"] = int(random.random() < profile.errors)
-        if values["evt_protocol_error"] or values["evt_memory_error"] or random.random() < 0.1:
+        if values["evt_protocol_count"] or values["evt_memory_error"] or random.random() < 0.1:
             values["evt_protocol_code"] = error_code()
             values["evt_memory_code"] = error_code()
             values["evt_ring_cause"] = random.choice((1, 2, random.getrandbits(4)))

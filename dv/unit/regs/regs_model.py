@@ -54,7 +54,7 @@ HOST_COUNTERS = (
 
 # Error-log classes: event input, code (an input name or a constant) and address input
 LOG_CLASSES = {
-    H.LOG_PROTOCOL: ("protocol", "evt_protocol_error", "evt_protocol_code", "evt_protocol_addr"),
+    H.LOG_PROTOCOL: ("protocol", "evt_protocol_count", "evt_protocol_code", "evt_protocol_addr"),
     H.LOG_LINK: ("link", "stat_crc_error", H.ERR_LINK, "stat_crc_seq"),
     H.LOG_MEMORY: ("memory", "evt_memory_error", "evt_memory_code", "evt_memory_line"),
     H.LOG_RING: ("ring", "evt_ring_error", "evt_ring_cause", "evt_ring_index"),
@@ -65,7 +65,7 @@ LOG_CLASSES = {
 IRQ_EVENTS = (
     (H.IRQ_LINK_DOWN, "evt_link_down"),
     (H.IRQ_LINK_ERROR, "stat_crc_error"),
-    (H.IRQ_PROTOCOL_ERROR, "evt_protocol_error"),
+    (H.IRQ_PROTOCOL_ERROR, "evt_protocol_count"),
     (H.IRQ_RING_COMPLETE, "evt_ring_complete"),
     (H.IRQ_RING_ERROR, "evt_ring_error"),
     (H.IRQ_MEMORY_ERROR, "evt_memory_error"),
@@ -85,7 +85,7 @@ INPUT_WIDTHS = {
     "stat_hit": 1, "stat_miss": 1, "stat_snoop": 1, "stat_writeback": 1, "stat_proxy_read": 1,
     "stat_proxy_claim": 1, "stat_proxy_write": 1, "stat_recall_rx": 1, "stat_recall_line": 1,
     "recalls_in_flight": 6,
-    "evt_protocol_error": 1, "evt_protocol_code": 3, "evt_protocol_addr": 45,
+    "evt_protocol_count": 3, "evt_protocol_code": 3, "evt_protocol_addr": 45,
     "evt_memory_error": 1, "evt_memory_code": 3, "evt_memory_line": 45,
     "evt_poison_error": 1, "evt_poison_line": 45,
     "ring_head": 16, "ring_done": 16, "ring_busy": 1, "ring_stopped": 1,
@@ -163,14 +163,15 @@ class Log:
         self.addr = 0
         self.count = 0
 
-    def step(self, event, code, addr, clear):
-        if clear or (event and not self.valid):
-            self.valid = event
-            self.code = code if event else 0
-            self.addr = addr if event else 0
-            self.count = 0
-        elif event and self.count != COUNT_MAX:
-            self.count += 1
+    def step(self, errors, code, addr, clear):
+        """errors is how many errors the class reports in this cycle; each one counts."""
+        if clear or (errors and not self.valid):
+            self.valid = int(bool(errors))
+            self.code = code if errors else 0
+            self.addr = addr if errors else 0
+            self.count = errors - 1 if errors else 0
+        elif errors:
+            self.count = min(COUNT_MAX, self.count + errors)
 
 
 class RegisterModel:
@@ -337,7 +338,7 @@ class RegisterModel:
         # Interrupts: the clear lands first, so an event in the clearing cycle stays set
         self.irq_status &= ~irq_clear
         protocol_clear = irq_clear & H.IRQ_PROTOCOL_ERROR
-        if inputs["evt_protocol_error"]:
+        if inputs["evt_protocol_count"]:
             if protocol_clear or not self.irq_status & H.IRQ_PROTOCOL_ERROR:
                 self.error_log = inputs["evt_protocol_code"]
         elif protocol_clear:

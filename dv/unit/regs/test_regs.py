@@ -152,14 +152,14 @@ async def error_log_directed(dut):
     results = {}
 
     async def run(side):
-        await pulse(side, {"evt_protocol_error": 1, "evt_protocol_code": H.ERR_POISON})
+        await pulse(side, {"evt_protocol_count": 1, "evt_protocol_code": H.ERR_POISON})
         await env.cycles(2)
         logged = as_int(await side.apb.read(H.REG_ERROR_LOG))
         await side.apb.write(H.REG_IRQ_STATUS, H.IRQ_PROTOCOL_ERROR)
         after_clear = as_int(await side.apb.read(H.REG_ERROR_LOG))
 
-        await pulse(side, {"evt_protocol_error": 1, "evt_protocol_code": H.ERR_SLVERR})
-        await clear_with_events(side, H.IRQ_PROTOCOL_ERROR, {"evt_protocol_error": 1, "evt_protocol_code": H.ERR_LINK})
+        await pulse(side, {"evt_protocol_count": 1, "evt_protocol_code": H.ERR_SLVERR})
+        await clear_with_events(side, H.IRQ_PROTOCOL_ERROR, {"evt_protocol_count": 1, "evt_protocol_code": H.ERR_LINK})
         await env.cycles(2)
         status = as_int(await side.apb.read(H.REG_IRQ_STATUS))
         clearing_cycle = as_int(await side.apb.read(H.REG_ERROR_LOG))
@@ -183,7 +183,7 @@ async def error_log_directed(dut):
 IRQ_SOURCES = (
     ("evt_link_down", H.IRQ_LINK_DOWN),
     ("stat_crc_error", H.IRQ_LINK_ERROR),
-    ("evt_protocol_error", H.IRQ_PROTOCOL_ERROR),
+    ("evt_protocol_count", H.IRQ_PROTOCOL_ERROR),
     ("evt_ring_complete", H.IRQ_RING_COMPLETE),
     ("evt_ring_error", H.IRQ_RING_ERROR),
     ("evt_memory_error", H.IRQ_MEMORY_ERROR),
@@ -386,6 +386,39 @@ async def error_logs_directed(dut):
         other = [log_class for log_class in LOG_CLASSES if log_class not in side.map.log_classes]
         for log_class in other:
             await side.read(H.log_code(log_class))
+    await both(env, run)
+    env.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def error_logs_count_every_error(dut):
+    """Protocol errors reported together in one cycle each count: into an empty log, into a valid
+    one and in the cycle of a write to CODE."""
+    env = RegsEnv(dut)
+    env.stimulus_on = False
+    await env.start()
+
+    async def run(side):
+        log_class = H.LOG_PROTOCOL
+        values, code, addr = log_inputs(log_class, H.ERR_PROTOCOL, 0x0_1357_9BDF_0246)
+        await pulse(side, {**values, "evt_protocol_count": 3})
+        words = await read_log(side, log_class)
+        assert words == log_words(code, addr, 2), f"{side.prefix} three errors into an empty log: {words}"
+
+        later, _, _ = log_inputs(log_class, H.ERR_SLVERR, 0x42)
+        await pulse(side, {**later, "evt_protocol_count": 5})
+        await pulse(side, {**later, "evt_protocol_count": 1})
+        words = await read_log(side, log_class)
+        assert words == log_words(code, addr, 8), f"{side.prefix} six more errors: {words}"
+
+        values, code, addr = log_inputs(log_class, H.ERR_DECERR, 0x1_0000_0000_0777)
+        await write_with_events(side, H.log_code(log_class), 0, {**values, "evt_protocol_count": 4})
+        words = await read_log(side, log_class)
+        assert words == log_words(code, addr, 3), f"{side.prefix} four errors in the clearing cycle: {words}"
+
+        await side.write(H.log_code(log_class), 0)
+        words = await read_log(side, log_class)
+        assert words == [0, 0, 0, 0], f"{side.prefix} protocol log after a clear: {words}"
     await both(env, run)
     env.finish()
 

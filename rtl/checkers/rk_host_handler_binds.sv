@@ -2,10 +2,9 @@
 `include "rk_defs.vh"
 
 bind rk_host_handler rk_host_handler_checker #(
-    .TRACKERS        (TRACKERS),
-    .WRITE_TRACKERS  (WRITE_TRACKERS),
-    .COUNT_W         (COUNT_W),
-    .PROTOCOL_COUNT_W(PROTOCOL_COUNT_W)
+    .TRACKERS      (TRACKERS),
+    .WRITE_TRACKERS(WRITE_TRACKERS),
+    .COUNT_W       (COUNT_W)
 ) u_host_handler_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -25,8 +24,7 @@ bind rk_host_handler rk_host_handler_checker #(
                       !u_table.write_reg[rbeat_index]),
     .bresp(m_axi_bvalid),
     .bresp_expected  ((u_table.state_reg[m_axi_bid[INDEX_W-1:0]] == u_table.MEMORY_WAIT) &&
-                      u_table.write_reg[m_axi_bid[INDEX_W-1:0]]),
-    .protocol_count(protocol_count_reg)
+                      u_table.write_reg[m_axi_bid[INDEX_W-1:0]])
 );
 
 bind rk_host_handler_table rk_host_handler_table_checker #(

@@ -2,27 +2,25 @@
 module rk_host_handler_checker #(
     parameter TRACKERS = 128,
     parameter WRITE_TRACKERS = 16,
-    parameter COUNT_W = 8,
-    parameter PROTOCOL_COUNT_W = 4
+    parameter COUNT_W = 8
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic [        TRACKERS-1:0] free_vector,
-    input logic [         COUNT_W-1:0] free_count,
-    input logic                        alloc,
-    input logic                        alloc_write,
-    input logic                        alloc_free,
-    input logic                        inval_ack,
-    input logic                        ack_expected,
-    input logic                        hop_result,
-    input logic                        result_in_filter,
-    input logic                        result_parked,
-    input logic                        result_write,
-    input logic                        rbeat,
-    input logic                        rbeat_expected,
-    input logic                        bresp,
-    input logic                        bresp_expected,
-    input logic [PROTOCOL_COUNT_W-1:0] protocol_count
+    input logic                clk,
+    input logic                rst_n,
+    input logic [TRACKERS-1:0] free_vector,
+    input logic [ COUNT_W-1:0] free_count,
+    input logic                alloc,
+    input logic                alloc_write,
+    input logic                alloc_free,
+    input logic                inval_ack,
+    input logic                ack_expected,
+    input logic                hop_result,
+    input logic                result_in_filter,
+    input logic                result_parked,
+    input logic                result_write,
+    input logic                rbeat,
+    input logic                rbeat_expected,
+    input logic                bresp,
+    input logic                bresp_expected
 );
 
   free_count_matches :
@@ -56,9 +54,5 @@ module rk_host_handler_checker #(
   write_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) bresp |-> bresp_expected)
   else $error("B for a tracker with no write outstanding");
-
-  protocol_count_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) !(&protocol_count))
-  else $error("protocol error events pile up");
 
 endmodule

@@ -318,9 +318,6 @@ module rk_device_agent #(
 
   // Packets no unit of this agent takes: any SNP, and RSP of other opcodes
   wire stray_rsp = rsp_rx_valid && !rsp_for_gpu && !rsp_recall_ack && !rsp_flush_done;
-  wire stray_packet = snp_rx_valid || stray_rsp;
-  wire [`RK_LINE_ADDR_W-1:0] stray_line = snp_rx_valid ? snp_rx_header[`RK_HDR_LINE] :
-      rsp_rx_header[`RK_HDR_LINE];
 
   // Request and sector counts of the link traffic
   wire [3:0] req_tx_sectors;
@@ -587,7 +584,7 @@ module rk_device_agent #(
   wire                        memory_error;
   wire [       `RK_ERR_W-1:0] memory_code;
   wire [ `RK_LINE_ADDR_W-1:0] memory_line;
-  wire                        handler_protocol_error;
+  wire [                 1:0] handler_protocol_count;
   wire [ `RK_LINE_ADDR_W-1:0] handler_protocol_line;
 
   rk_host_handler #(
@@ -669,7 +666,7 @@ module rk_device_agent #(
       .evt_memory_error  (memory_error),
       .evt_memory_code   (memory_code),
       .evt_memory_line   (memory_line),
-      .evt_protocol_error(handler_protocol_error),
+      .evt_protocol_count(handler_protocol_count),
       .evt_protocol_line (handler_protocol_line)
   );
 
@@ -864,10 +861,38 @@ module rk_device_agent #(
   assign m_inval_valid = inval_valid & active_reg;
 
   // Registers
-  wire apb_pready;
-  wire protocol_error = handler_protocol_error || filter_protocol_error || stray_packet;
-  wire [`RK_LINE_ADDR_W-1:0] protocol_line = handler_protocol_error ? handler_protocol_line :
-      (stray_packet ? stray_line : {`RK_LINE_ADDR_W{1'b0}});
+  wire                       apb_pready;
+
+  // Protocol errors. The handler and the filter report a packet one cycle
+  // after taking it, so stray packets are staged to the same cycle, and the
+  // RSP's tag is kept for the filter's RecallAck errors.
+  reg                        stray_snp_reg;
+  reg                        stray_rsp_reg;
+  reg  [`RK_LINE_ADDR_W-1:0] stray_snp_line_reg;
+  reg  [      `RK_TAG_W-1:0] rsp_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stray_snp_reg <= 1'b0;
+      stray_rsp_reg <= 1'b0;
+    end else begin
+      stray_snp_reg <= snp_rx_valid;
+      stray_rsp_reg <= stray_rsp;
+    end
+  end
+
+  always @(posedge clk) begin
+    stray_snp_line_reg <= snp_rx_header[`RK_HDR_LINE];
+    rsp_tag_reg        <= rsp_rx_header_tag;
+  end
+
+  wire rsp_protocol_error = stray_rsp_reg || filter_protocol_error;
+  wire [`RK_LOG_COUNT_W-1:0] protocol_count = {1'b0, handler_protocol_count} +
+      {2'd0, stray_snp_reg} + {2'd0, rsp_protocol_error};
+  wire [`RK_LINE_ADDR_W-1:0] protocol_addr =
+      (handler_protocol_count != 2'd0) ? handler_protocol_line :
+      stray_snp_reg ? stray_snp_line_reg :
+      {{(`RK_LINE_ADDR_W - `RK_TAG_W) {1'b0}}, rsp_tag_reg};
 
   rk_agent_regs #(
       .DEVICE        (1),
@@ -922,9 +947,9 @@ module rk_device_agent #(
       .stat_recall_rx        (1'b0),
       .stat_recall_line      (1'b0),
       .recalls_in_flight     (recalls_in_flight),
-      .evt_protocol_error    (protocol_error),
+      .evt_protocol_count    (protocol_count),
       .evt_protocol_code     (`RK_ERR_PROTOCOL),
-      .evt_protocol_addr     (protocol_line),
+      .evt_protocol_addr     (protocol_addr),
       .evt_memory_error      (memory_error),
       .evt_memory_code       (memory_code),
       .evt_memory_line       (memory_line),

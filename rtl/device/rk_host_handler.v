@@ -100,7 +100,7 @@ module rk_host_handler #(
     output wire                       evt_memory_error,
     output wire [      `RK_ERR_W-1:0] evt_memory_code,
     output wire [`RK_LINE_ADDR_W-1:0] evt_memory_line,
-    output wire                       evt_protocol_error,
+    output wire [                1:0] evt_protocol_count,
     output wire [`RK_LINE_ADDR_W-1:0] evt_protocol_line
 );
 
@@ -113,7 +113,6 @@ module rk_host_handler #(
   localparam [COUNT_W-1:0] ALL_FREE = TRACKERS;
   localparam [`RK_AXI_LEN_W-1:0] LINE_BURST_LEN = 1;
   localparam [`RK_MASK_W-1:0] FULL_MASK = {`RK_MASK_W{1'b1}};
-  localparam PROTOCOL_COUNT_W = 4;
 
   function [INDEX_W-1:0] index_of;
     input [TRACKERS-1:0] onehot;
@@ -674,21 +673,19 @@ module rk_host_handler #(
   reg [LINE_W-1:0] memory_line_reg;
   reg [`RK_ERR_W-1:0] memory_code_reg;
   reg [LINE_W-1:0] protocol_line_reg;
-  reg [PROTOCOL_COUNT_W-1:0] protocol_count_reg;
+  reg [1:0] protocol_count_reg;
 
   wire [1:0] protocol_events = {1'b0, bad_req} + {1'b0, bad_wrt} + {1'b0, result_uncovered_reg};
-  wire protocol_out = (protocol_count_reg != {PROTOCOL_COUNT_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stat_host_req_reg  <= 1'b0;
       memory_error_reg   <= 1'b0;
-      protocol_count_reg <= {PROTOCOL_COUNT_W{1'b0}};
+      protocol_count_reg <= 2'd0;
     end else begin
-      stat_host_req_reg <= new_valid;
-      memory_error_reg <= rsp_pick && (rsp_error != `RK_ERR_OK);
-      protocol_count_reg <= protocol_count_reg + {{(PROTOCOL_COUNT_W - 2) {1'b0}}, protocol_events} -
-          {{(PROTOCOL_COUNT_W - 1) {1'b0}}, protocol_out};
+      stat_host_req_reg  <= new_valid;
+      memory_error_reg   <= rsp_pick && (rsp_error != `RK_ERR_OK);
+      protocol_count_reg <= protocol_events;
     end
   end
 
@@ -714,7 +711,7 @@ module rk_host_handler #(
   assign evt_memory_error   = memory_error_reg;
   assign evt_memory_code    = memory_code_reg;
   assign evt_memory_line    = memory_line_reg;
-  assign evt_protocol_error = protocol_out;
+  assign evt_protocol_count = protocol_count_reg;
   assign evt_protocol_line  = protocol_line_reg;
 
 endmodule

@@ -101,7 +101,11 @@ module rk_client #(
     output wire stat_hit,
     output wire stat_miss,
     output wire stat_snoop,
-    output wire stat_writeback
+    output wire stat_writeback,
+
+    // Comps with POISON, a cycle after each, and the line of the miss
+    output wire                       evt_poison_error,
+    output wire [`RK_LINE_ADDR_W-1:0] evt_poison_line
 );
 
   localparam SETS = CACHE_BYTES / (`RK_LINE_BYTES * `RK_CLIENT_WAYS);
@@ -258,6 +262,19 @@ module rk_client #(
 
   assign s_crsp_ready = running_reg;
 
+  // Poisoned Comps
+  reg poison_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      poison_reg <= 1'b0;
+    end else begin
+      poison_reg <= comp_valid && (s_crsp_err == `RK_ERR_POISON);
+    end
+  end
+
+  assign evt_poison_error = poison_reg;
+
   // Fill beats; any other data kind is not for the client and is dropped
   wire fill_beat = (s_cdat_kind == `RK_FAB_DAT_FILL) && !s_cdat_txn[`RK_FAB_TXN_W-1];
   // A fill finds its MSHR by txn, so its line goes unread
@@ -338,6 +355,7 @@ module rk_client #(
       .comp_error            (comp_error),
       .comp_state            (comp_error ? s_crsp_err : s_crsp_state),
       .comp_mask             (s_crsp_mask),
+      .error_line            (evt_poison_line),
       .fill_in_valid         (s_cdat_valid && running_reg && fill_beat),
       .fill_in_ready         (fill_in_ready),
       .fill_in_index         (s_cdat_txn[MSHR_W-1:0]),

@@ -108,6 +108,9 @@ module rk_client_mshr #(
     input wire [      `RK_MOESI_W-1:0] comp_state,
     input wire [       `RK_MASK_W-1:0] comp_mask,
 
+    // Line of the last error Comp, from the cycle after it
+    output wire [`RK_LINE_ADDR_W-1:0] error_line,
+
     // Fill beats from the home
     input  wire                            fill_in_valid,
     output wire                            fill_in_ready,
@@ -440,6 +443,17 @@ module rk_client_mshr #(
       assign complete_waiter_valid[out_waiter] = (complete_count_reg > out_waiter);
     end
   endgenerate
+
+  // Error Comp line
+  reg [INDEX_W-1:0] error_index_reg;
+
+  always @(posedge clk) begin
+    if (comp_valid && comp_error) begin
+      error_index_reg <= comp_index;
+    end
+  end
+
+  assign error_line = line_reg[error_index_reg];
 
   assign retire_held_valid   = held_valid_reg[retire_index];
   assign retire_held_dirty   = held_dirty_reg[retire_index];

@@ -101,7 +101,8 @@ module rk_proxy #(
     output wire                       evt_memory_error,
     output wire [      `RK_ERR_W-1:0] evt_memory_code,
     output wire [`RK_LINE_ADDR_W-1:0] evt_memory_line,
-    output wire                       evt_protocol_error
+    output wire [`RK_LOG_COUNT_W-1:0] evt_protocol_count,
+    output wire [`RK_LINE_ADDR_W-1:0] evt_protocol_addr
 );
 
   localparam TAG_W = `RK_PROXY_TAG_W;
@@ -751,13 +752,42 @@ module rk_proxy #(
       .evt_protocol_error (recall_protocol_error)
   );
 
-  // Events
+  // Events. Protocol errors are staged for a cycle, with the address of the
+  // first in the order home request, RecallDone, SNP, RSP, DAT.
   wire recall_error = s_recall_done_valid && (s_recall_done_err != `RK_ERR_OK);
+  wire rsp_error = rsp_take && !rsp_good;
+  wire [`RK_TAG_W-1:0] dat_full_tag = s_dat_header[`RK_HDR_TAG];
+
+  reg [`RK_LOG_COUNT_W-1:0] protocol_count_reg;
+  reg [`RK_LINE_ADDR_W-1:0] protocol_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      protocol_count_reg <= {`RK_LOG_COUNT_W{1'b0}};
+    end else begin
+      protocol_count_reg <= {2'd0, request_dropped} + {2'd0, recall_error} +
+          {2'd0, recall_protocol_error} + {2'd0, rsp_error} + {2'd0, dat_protocol_error};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (request_dropped) begin
+      protocol_addr_reg <= request_line;
+    end else if (recall_error) begin
+      protocol_addr_reg <= s_recall_done_line;
+    end else if (recall_protocol_error) begin
+      protocol_addr_reg <= s_snp_header[`RK_HDR_LINE];
+    end else if (rsp_error) begin
+      protocol_addr_reg <= {{(`RK_LINE_ADDR_W - `RK_TAG_W) {1'b0}}, rsp_full_tag};
+    end else begin
+      protocol_addr_reg <= {{(`RK_LINE_ADDR_W - `RK_TAG_W) {1'b0}}, dat_full_tag};
+    end
+  end
 
   assign evt_memory_error = rsp_good && (rsp_err != `RK_ERR_OK);
   assign evt_memory_code = rsp_err;
   assign evt_memory_line = tag_line[rsp_tag*`RK_LINE_ADDR_W+:`RK_LINE_ADDR_W];
-  assign evt_protocol_error = (rsp_take && !rsp_good) || dat_protocol_error ||
-      recall_protocol_error || request_dropped || recall_error;
+  assign evt_protocol_count = protocol_count_reg;
+  assign evt_protocol_addr = protocol_addr_reg;
 
 endmodule

@@ -301,9 +301,10 @@ Registers (``rk_agent_regs``, unit 12)
                                                                  the receiver expects (link error log)
     ``recalls_in_flight[5:0]``                    in    both     busy recall trackers (device: filter;
                                                                  host: Recalls without RecallAck, proxy)
-    ``evt_protocol_error``,                       in    both     protocol error log and
-    ``evt_protocol_code[2:0]``,                                  ``IRQ_STATUS.PROTOCOL_ERROR``: ``ERR``
-    ``evt_protocol_addr[44:0]``                                  code and the line or tag of the packet
+    ``evt_protocol_count[2:0]``,                  in    both     protocol error log and
+    ``evt_protocol_code[2:0]``,                                  ``IRQ_STATUS.PROTOCOL_ERROR``: errors of
+    ``evt_protocol_addr[44:0]``                                  the cycle, ``ERR`` code and the line or tag
+                                                                 of the first (device: top; host: proxy)
     ``evt_memory_error``,                         in    both     memory error log and ``MEMORY_ERROR``
     ``evt_memory_code[2:0]``,                                    (device: handler; host: proxy)
     ``evt_memory_line[44:0]``
@@ -334,8 +335,8 @@ Registers (``rk_agent_regs``, unit 12)
     ``stat_proxy_read``, ``stat_proxy_claim``,    in    host     proxy statistics
     ``stat_proxy_write``, ``stat_recall_rx``,
     ``stat_recall_line``
-    ``evt_poison_error``,                         in    host     an error Comp with POISON and its line
-    ``evt_poison_line[44:0]``                                    (client)
+    ``evt_poison_error``,                         in    host     an error Comp with POISON, a cycle later,
+    ``evt_poison_line[44:0]``                                    and the line of its miss entry (client)
     ============================================  ====  =======  ============================================
 
 Inside the GPU port
@@ -2810,8 +2811,17 @@ Error logs and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Interrupt bits and error logs take their events without staging, at the edge
-that ends the event's cycle. A log keeps its first error while valid and
-counts later ones with a saturating 32-bit add. A write of ones to
+that ends the event's cycle. A log keeps its first error while valid and adds
+the errors of each later cycle to COUNT with a saturating 32-bit add. Only the
+protocol class can report more than one error in a cycle, so it alone comes
+in as a count. Its sources are staged so that every error of one cycle was
+taken in the same earlier cycle. In the device agent the handler and the
+filter's recall table register their errors, and the top registers the stray
+SNP and RSP packets and the RSP tag to match. In the host agent the proxy
+registers all five of its sources. The address of the first error follows
+the order of the specification's protocol error table. The host's poison
+events come from the client one cycle after the Comp, when the miss entry's
+line has been read by the registered index. A write of ones to
 ``IRQ_STATUS`` and an event in the same cycle leave the bit set, and a write
 to a class's CODE with an error in the same cycle makes that error the new
 first one. The legacy ``ERROR_LOG`` follows ``PROTOCOL_ERROR``: it takes the

@@ -53,3 +53,5 @@ rtl/checkers/rk_proxy_checker.sv
 rtl/checkers/rk_proxy_tags_checker.sv
 rtl/checkers/rk_host_recall_checker.sv
 rtl/checkers/rk_proxy_binds.sv
+rtl/checkers/rk_proxy_order_checker.sv
+rtl/checkers/rk_proxy_order_binds.sv

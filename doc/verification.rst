@@ -1616,7 +1616,8 @@ Formal proofs
 
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
-of the remote filter and, to a bounded depth, the link layer's replay. Each
+of the remote filter and, to a bounded depth, the link layer's replay and the
+order rules of the device-range proxy and its recall path. Each
 job in ``dv/formal/`` reads the unit's RTL and a small SystemVerilog wrapper
 that instantiates it at small parameters. The wrapper drives every input
 freely, holds reset low in the first cycle and, except in the link job, lets
@@ -1629,7 +1630,8 @@ The small blocks are proved with ABC's PDR, which finds its own invariant.
 The credit counter and the filter pipeline are proved by k-induction with
 Yices. There the wrapper also asserts the invariants that make the properties
 inductive, and those are proved with them. Every proof in the table below is
-complete except the link job, which is bounded like the two cover jobs. The
+complete except the link and proxy_order jobs, which are bounded like the
+cover jobs. The
 depth of a k-induction job is both the length of its base case from reset and
 the length of its induction step.
 
@@ -1707,6 +1709,18 @@ link           two ``rk_link``        REPLAY_DEPTH  across a channel that flips 
 link_cover     two ``rk_link``        REPLAY_DEPTH  reached: a flit delivered, and the tracked    smtbmc   cover,        PASS, 33 s
                                       4             flit delivered after a forward flit was       yices    depth 20
                                                     corrupted while it waited
+proxy_order    ``rk_proxy``           TAGS 4,       requests of the followed line leave on each   abc      bounded,      PASS, 53 s
+                                      WRITE_TAGS 1  link channel in the home's order, and none    bmc3     depth 14
+                                      and a home    behind a MemWrite of the line without its
+                                      buffer of 2   MemWriteDone; answers reach the home in the
+                                                    order they were kept, with their line, op,
+                                                    ``ERR`` and data; a RecallLine is offered
+                                                    only once every answer counted in before
+                                                    its Recall was delivered or dropped
+proxy_cover    ``rk_proxy``           as            reached: a MemClaimDone and a MEM_READ        smtbmc   cover,        PASS, 67 s
+                                      proxy_order   answer delivered, a RecallLine after a        yices    depth 16
+                                                    delivered answer, a MemRead sent behind a
+                                                    retired MemWrite of its line
 =============  =====================  ============  ============================================  =======  ============  ==========
 
 The link job joins two link ports, each with its own transmitter and
@@ -1722,9 +1736,56 @@ timeout (256 cycles) is far beyond that depth, so a replay started by the
 timeout is not reached. The job did find a planted fault in which a replay
 started one slot late.
 
+The proxy job holds one ``rk_proxy``, with its tag table, senders, answer
+delivery and ``rk_host_recall``, at 4 tags (one kept for MemWr) and a
+two-entry home request buffer, and reads the order checker through its bind
+file, so the proof and the simulator check the same five assertions. The
+home, the device and the fabric port are free within these rules: the home
+stays within its credits and gives every MemWr a sector; the device answers
+a request only after it has left on the link and at most once, and a header
+is counted on ``rx_headers`` before it is offered; the link stays up; the
+fabric sends no RecallDone or DevFlushDone. To keep the design small the
+home uses four lines of one region and four txns, Recalls use trackers 0 and
+1, data carries 16 free bits, and the memories are mapped to flops that start
+at zero. The first home request after reset picks the followed line. Depth
+14 reaches a request of each kind taken, sent, answered and delivered, and a
+RecallLine behind a delivered answer (proxy_cover). Writes that pass reads
+waiting for a tag, resends after link_down and the device flush are not
+reached, and order across the REQ and WRT channels is checked only behind a
+MemWrite. The device's own rule that it answers one line's requests in the
+order it takes them is not part of the job. With it, the two proxy rules
+give what the specification asks, that home requests of one line are
+answered in order.
+
+The proxy job found a fault that only a faulty device reaches: a MemRead
+answered by MemReadData and MemError in one cycle keeps both, and the tag is
+freed under the data answer. The job assumes no such pair.
+
+Each proxy property group was seen to fail on a one-line fault planted in a
+copy of the RTL under ``build/``. These are deliberate test bugs and are not
+in the mutant table:
+
+=====================  ==========================================  ========================  ====
+group                  deliberate test bug                         assertion that failed     step
+=====================  ==========================================  ========================  ====
+line order             ``rk_proxy_tags``: reads no longer hold     ``req_in_line_order``     11
+                       later requests of their line (``holding``
+                       without its read term)
+line order, writes     ``rk_proxy_tags``: a MemWrite holds later   ``req_in_line_order``     12
+                       requests only until it is sent
+                       (``~answered_reg`` as ``~sent_reg``)
+answer order           ``rk_proxy_deliver``: both beats of an      ``dat_in_arrival_order``  13
+                       answer written to the first half
+recall waits           ``rk_host_recall``: a recall leaves         ``recall_after_answers``  5
+                       ANSWERS once its RSP count is zero,
+                       ignoring DAT
+=====================  ==========================================  ========================  ====
+
 The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 2 minutes 24 seconds in all on a shared
-machine.
+machine before the two proxy jobs were added. Those two were run together
+(``make -j2 formal-proxy_order formal-proxy_cover``) and took 2 minutes 5
+seconds, of which reading and mapping the design is about a minute each.
 
 The filter_cover job shows that the filter's assertions are not met
 vacuously. It
@@ -1755,6 +1816,8 @@ filter_insert      ``rk_filter_pipe_checker``: ``grant_recorded``, ``entries_kep
                    ``lookup_held_when_present``
 link               ``rk_link_tx_checker``: ``replay_slot_matches``, ``resent_seq_matches``,
                    ``resent_entry_matches``; ``rk_link_rx_checker``: ``delivery_in_sequence``
+proxy_order        ``rk_proxy_order_checker``: ``req_in_line_order``, ``wrt_in_line_order``,
+                   ``rsp_in_arrival_order``, ``dat_in_arrival_order``, ``recall_after_answers``
 =================  ==============================================================================
 
 The filter's checkers judge every set where a proof follows one. The FIFO
@@ -1765,8 +1828,12 @@ and only the link closes a real credit loop. The filter's checkers are bound
 to ``rk_filter`` and ``rk_filter_pipe``, which no test group instantiates yet,
 so their rules run in no test today.
 
+In simulation the proxy checker follows a line from a cycle in which the
+proxy holds no request, drops it at link_down, and counts answers in again
+from the link's taken count after a link_down, as the recall path does.
+
 The recall table and the drain walk are not proved, and the link layer's
-replay only to the depth above.
+replay and the proxy only to the depths above.
 
 Remote filter unit testbench
 ----------------------------

@@ -8,7 +8,7 @@ from cocotb_coverage.coverage import CoverPoint, coverage_db, coverage_section
 EVENTS = [
     "gddr_rd", "gddr_wr", "mem_error", "write_error", "recall", "host_reset", "answer_before_recall_checked",
     "out_of_order_response", "parked_reads", "writes_past_parked", "partial_write", "orphan_finishes_locally",
-    "write_data_ahead",
+    "write_data_ahead", "command_fetch", "page_invalidation", "fetch_between_bursts",
 ]
 
 event_cover = coverage_section(

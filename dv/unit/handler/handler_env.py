@@ -67,6 +67,7 @@ class Access:
     resp: int = 0
     done: int = -1
     strobes: int = 0
+    length: int = 2
 
 
 class Gddr:
@@ -79,9 +80,14 @@ class Gddr:
         self.latency = (4, 60)
         self.ready_rate = 0.8
         self.error_lines = {}
+        self.ar_hold = False
+        self.ring_image = {}
         self.reset()
 
     def reset(self):
+        self.held = {}
+        self.ar_log = []
+        self.fetches = []
         self.reads = []
         self.writes = deque()
         self.pending_w = deque()
@@ -96,7 +102,7 @@ class Gddr:
 
     def drive(self, dut):
         rng = self.rng
-        dut.m_axi_arready.value = int(rng.random() < self.ready_rate)
+        dut.m_axi_arready.value = int(not self.ar_hold and rng.random() < self.ready_rate)
         dut.m_axi_awready.value = int(rng.random() < self.ready_rate)
         dut.m_axi_wready.value = int(rng.random() < self.ready_rate)
         cycle = self.env.cycle
@@ -110,7 +116,7 @@ class Gddr:
             dut.m_axi_rid.value = access.ident
             dut.m_axi_rdata.value = int.from_bytes(access.image[64 * beat:64 * beat + 64], "little")
             dut.m_axi_rresp.value = access.resp
-            dut.m_axi_rlast.value = int(beat == 1)
+            dut.m_axi_rlast.value = int(beat == access.length - 1)
         else:
             dut.m_axi_rvalid.value = 0
         if self.b_current is None:
@@ -149,9 +155,23 @@ class Gddr:
     def _older_read_open(self, access):
         return any(other.ident == access.ident and other.accepted < access.accepted for other in self.reads)
 
+    def _check_held(self, dut, channel):
+        """An address offered without ready must stay offered, unchanged, until it is taken."""
+        prefix = f"m_axi_{channel}"
+        valid = int(getattr(dut, prefix + "valid").value)
+        offer = tuple(int(getattr(dut, prefix + name).value) for name in ("id", "addr", "len", "size", "burst"))
+        previous = self.held.pop(channel, None)
+        if previous is not None and (not valid or offer != previous):
+            raise TestbenchError(f"{channel.upper()} offered without {channel.upper()}READY was dropped or changed "
+                                 f"before it was taken: {previous} then valid {valid} {offer}")
+        if valid and not int(getattr(dut, prefix + "ready").value):
+            self.held[channel] = offer
+
     def sample(self, dut, cycle):
         env = self.env
         progress = False
+        self._check_held(dut, "ar")
+        self._check_held(dut, "aw")
         if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
             self._address(dut, "ar", cycle)
             progress = True
@@ -167,7 +187,7 @@ class Gddr:
         self._match_w()
         if self.r_current is not None and int(dut.m_axi_rready.value):
             access, beat = self.r_current
-            if beat == 1:
+            if beat == access.length - 1:
                 self.reads.remove(access)
                 access.done = cycle
                 if any(other.accepted < access.accepted for other in self.reads):
@@ -190,8 +210,11 @@ class Gddr:
         length = int(getattr(dut, prefix + "len").value)
         size = int(getattr(dut, prefix + "size").value)
         burst = int(getattr(dut, prefix + "burst").value)
-        if ident >= 0x80:
-            raise TestbenchError(f"{channel.upper()} with ID {ident:#x} of the maintenance engine, which is idle")
+        if channel == "ar":
+            self.ar_log.append((cycle, ident))
+        if ident >= defs.MEM_ID_MAINT:
+            self._fetch(channel, ident, addr, length, size, burst, cycle)
+            return
         if addr % 128 or length != 1 or size != 6 or burst != defs.BURST_INCR:
             raise TestbenchError(f"{channel.upper()} of the handler is not a full-line INCR burst of two 64-byte "
                                  f"beats: addr {addr:#x} len {length} size {size} burst {burst}")
@@ -209,6 +232,22 @@ class Gddr:
             self.pending_w.append(access)
         self.accesses.append(access)
 
+    def _fetch(self, channel, ident, addr, length, size, burst, cycle):
+        """A command fetch of the maintenance engine: one 64-byte beat of the ring."""
+        if not self.ring_image:
+            raise TestbenchError(f"{channel.upper()} with ID {ident:#x} of the maintenance engine, which is idle")
+        if channel != "ar" or length != 0 or size != 6 or burst != defs.BURST_INCR or addr % 64:
+            raise TestbenchError(f"{channel.upper()} of the maintenance engine is not a single 64-byte read: "
+                                 f"addr {addr:#x} len {length} size {size} burst {burst}")
+        if addr not in self.ring_image:
+            raise TestbenchError(f"command fetch at {addr:#x}, outside the ring")
+        access = Access("fetch", ident, addr >> defs.LINE_SHIFT, cycle, length=1)
+        access.image = self.ring_image[addr]
+        access.due = cycle + self.rng.randint(*self.latency)
+        self.reads.append(access)
+        self.fetches.append(access)
+        handler_cover.event("command_fetch")
+
 
 class L1:
     """The GPU L1s: take invalidations and acknowledge each, in order, after a random delay."""
@@ -218,6 +257,8 @@ class L1:
         self.rng = env.rng
         self.delay = (1, 30)
         self.ready_rate = 0.8
+        self.pages_expected = deque()
+        self.page_acks = []
         self.reset()
 
     def reset(self):
@@ -229,10 +270,13 @@ class L1:
         dut.m_inval_ready.value = int(self.rng.random() < self.ready_rate)
         ack = 0
         if self.queue and self.queue[0][0] <= self.env.cycle and self.env.cycle > self.last_ack:
-            due, line = self.queue.popleft()
+            due, line, size = self.queue.popleft()
             ack = 1
             self.last_ack = self.env.cycle
-            self.env.inval_acked(line, self.env.cycle)
+            if size:
+                self.page_acks.append((line, self.env.cycle))
+            else:
+                self.env.inval_acked(line, self.env.cycle)
         dut.s_inval_ack.value = ack
 
     def sample(self, dut, cycle):
@@ -243,12 +287,25 @@ class L1:
         if not int(dut.m_inval_ready.value):
             return False
         size = int(dut.m_inval_size.value)
-        if size != 0:
-            raise TestbenchError(f"m_inval of line {line:#x} with size {size}; the handler invalidates single lines")
         start = max(cycle + 1, self.queue[-1][0] + 1 if self.queue else 0)
-        self.queue.append((start + self.rng.randint(*self.delay), line))
+        self.queue.append((start + self.rng.randint(*self.delay), line, size))
+        if size:
+            self._page_taken(line, size)
+            self.offered.pop(line, None)
+            return True
         self.env.inval_taken(line, self.offered.pop(line, cycle))
         return True
+
+    def _page_taken(self, line, size):
+        """Page flushes run in ring order, so their invalidations must come in the order they were posted."""
+        if not self.pages_expected:
+            raise TestbenchError(f"m_inval of line {line:#x} with size {size} and no page flush posted; the handler "
+                                 f"invalidates single lines")
+        expected = self.pages_expected.popleft()
+        if (line, size) != expected:
+            raise TestbenchError(f"m_inval of line {line:#x} size {size}, expected the page flush of line "
+                                 f"{expected[0]:#x} size {expected[1]}")
+        handler_cover.event("page_invalidation")
 
 
 class HandlerEnv:

@@ -4,11 +4,15 @@ import cocotb
 from cocotbext.apb import ApbBus, ApbMaster
 
 import handler_cover
+from dv.top.ring import RING_ENABLE, fence, page_flush
 from handler_env import HandlerEnv, TestbenchError
 from model import defs
 from model.regs import Registers
 
 SETS = 8
+RING_BASE = 0x100000
+RING_LOG_SIZE = 4
+FLUSH_PAGES = 0x400000
 
 
 async def started(dut):
@@ -19,6 +23,76 @@ async def started(dut):
 
 def region_line(region, index):
     return (region << 3) | index
+
+
+async def trusted_registers(dut):
+    regs = Registers(ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk))
+    trusted = regs.field("STATUS_FILTER_TRUSTED", 1 << 1)
+    for _ in range(100):
+        if await regs.read("STATUS") & trusted:
+            return regs
+    raise TestbenchError("STATUS.FILTER_TRUSTED still clear after DeviceFlushDone")
+
+
+class CommandRing:
+    """A command ring in GPU memory, written straight into the GDDR model by the driver."""
+
+    def __init__(self, env, regs, base=RING_BASE, log_size=RING_LOG_SIZE):
+        self.env = env
+        self.regs = regs
+        self.base = base
+        self.log_size = log_size
+        self.size = 1 << log_size
+        self.tail = 0
+        self.done = 0
+        self.slots = [bytes(defs.CMD_BYTES)] * self.size
+        self.flushes = []
+        self._store()
+
+    def _store(self):
+        for block in range(self.size // 2):
+            self.env.gddr.ring_image[self.base + 64 * block] = self.slots[2 * block] + self.slots[2 * block + 1]
+
+    async def setup(self):
+        await self.regs.write("RING_CONTROL", 0)
+        await self.regs.write("RING_BASE_LO", self.base & 0xFFFFFFC0)
+        await self.regs.write("RING_BASE_HI", self.base >> 32)
+        await self.regs.write("RING_SIZE", self.log_size)
+        await self.regs.write("RING_CONTROL", RING_ENABLE)
+
+    async def post(self, *commands):
+        for data in commands:
+            self.slots[self.tail] = data
+            self.tail = (self.tail + 1) % self.size
+        self._store()
+        await self.regs.write("RING_TAIL", self.tail)
+
+    async def post_flush(self, page, size_64k=False):
+        """A PAGE_FLUSH and a FENCE, so every post fills one 64-byte ring block."""
+        shift = 16 if size_64k else 12
+        address = FLUSH_PAGES + (page << shift)
+        self.env.l1.pages_expected.append((address >> defs.LINE_SHIFT, 3 if size_64k else 2))
+        self.flushes.append(self.tail)
+        await self.post(page_flush(address, defs.CMD_SIZE_64K if size_64k else defs.CMD_SIZE_4K, irq=False),
+                        fence(irq=False))
+
+    async def wait_done(self, limit=6000):
+        """Poll RING_DONE until it reaches the tail; a flush must not complete before its page is acknowledged."""
+        start = self.env.cycle
+        while self.env.cycle - start < limit:
+            done = await self.regs.read("RING_DONE") & 0xFFFF
+            passed = (done - self.done) % self.size
+            completed = sum(1 for index in self.flushes if (index - self.done) % self.size < passed)
+            if len(self.env.l1.page_acks) < completed:
+                raise TestbenchError(f"RING_DONE {done} passed a PAGE_FLUSH whose page invalidation was not "
+                                     f"acknowledged yet")
+            if done == self.tail:
+                self.done = done
+                self.flushes.clear()
+                self.env.l1.page_acks.clear()
+                return
+            await self.env.cycles(8)
+        raise TestbenchError(f"RING_DONE did not reach the tail {self.tail} in {limit} cycles")
 
 
 def random_requests(env, regions, count, write_share=0.35, claim_share=0.15):
@@ -236,13 +310,7 @@ async def counters_from_reset(dut):
     """Device counters read zero after bring-up, then count exactly the host requests sent, with no
     CNT_CONTROL write at any point."""
     env = await started(dut)
-    regs = Registers(ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk))
-    trusted = regs.field("STATUS_FILTER_TRUSTED", 1 << 1)
-    for _ in range(100):
-        if await regs.read("STATUS") & trusted:
-            break
-    else:
-        raise TestbenchError("STATUS.FILTER_TRUSTED still clear after DeviceFlushDone")
+    regs = await trusted_registers(dut)
 
     # Before any traffic
     await check_counters(regs, {}, "after bring-up")
@@ -282,3 +350,79 @@ async def counters_from_reset(dut):
     counts = {kind: sum(1 for request in answered if request.kind == kind) for kind in ("rd", "claim", "wr")}
     dut._log.info(f"counters match {counts} over {len(inserted)} regions")
     env.finish("counters_from_reset")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def command_fetch_between_host_reads(dut):
+    """A command fetch waits for GPU memory behind 64 MemReads: round robin lets it go next to their bursts."""
+    env = await started(dut)
+    regs = await trusted_registers(dut)
+    ring = CommandRing(env, regs)
+    await ring.setup()
+    env.gddr.latency = (20, 60)
+    for round_index in range(4):
+        env.gddr.ar_hold = True
+        regions = [0xA000 + 8 * round_index + index for index in range(8)]
+        reads = [env.read(region_line(region, index)) for region in regions for index in range(8)]
+        await env.wait_for(lambda: all(request.sent >= 0 for request in reads), 2000, "every MemRead sent")
+        await env.cycles(300)
+        await ring.post(fence(irq=False), fence(irq=False))
+        await env.cycles(60)
+        released = env.cycle
+        env.gddr.ar_hold = False
+        await env.wait_for(lambda: any(cycle >= released and ident >= defs.MEM_ID_MAINT
+                                       for cycle, ident in env.gddr.ar_log), 2000, "the command fetch")
+        await env.cycles(100)
+        order = [ident >= defs.MEM_ID_MAINT for cycle, ident in env.gddr.ar_log if cycle >= released]
+        ahead = order.index(True)
+        # The burst already offered when AR stalled must stay offered, so one handler burst may sit in front of
+        # the fetch besides the one round robin allows
+        if ahead > 2:
+            raise TestbenchError(f"round {round_index}: {ahead} handler bursts went ahead of a waiting command fetch")
+        if order.count(False) <= ahead + 4:
+            raise TestbenchError(f"round {round_index}: too few handler bursts were waiting to test the fetch")
+        handler_cover.event("fetch_between_bursts")
+        await ring.wait_done()
+        await env.settle()
+    env.finish("command_fetch_between_host_reads")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def page_flushes_with_host_traffic(dut):
+    """Page flushes from the command ring share GPU memory and the L1 invalidations with random host requests."""
+    env = await started(dut)
+    regs = await trusted_registers(dut)
+    ring = CommandRing(env, regs)
+    await ring.setup()
+    regions = [0xB000 + index for index in range(24)]
+    for round_index in range(8):
+        env.gddr.latency = env.rng.choice(((1, 8), (4, 60)))
+        env.l1.delay = env.rng.choice(((1, 4), (1, 30)))
+        random_requests(env, regions, 40)
+        for page in range(3):
+            await ring.post_flush(3 * round_index + page, size_64k=page == 2)
+        await env.cycles(env.rng.randrange(20, 200))
+        await ring.wait_done()
+    await env.settle()
+    if env.l1.pages_expected:
+        raise TestbenchError(f"{len(env.l1.pages_expected)} page flushes never invalidated their page")
+    env.finish("page_flushes_with_host_traffic")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def ring_alone_from_reset(dut):
+    """With no host request after reset, the engine's fetches and page invalidations are the first to use GPU
+    memory and the L1 port, and every command completes."""
+    env = await started(dut)
+    regs = await trusted_registers(dut)
+    ring = CommandRing(env, regs)
+    await ring.setup()
+    await ring.post(fence(irq=False), fence(irq=False))
+    await ring.wait_done(2000)
+    for page in range(4):
+        await ring.post_flush(page, size_64k=page % 2 == 1)
+        await ring.wait_done(2000)
+    if env.gddr.accesses or len(env.gddr.fetches) < 5:
+        raise TestbenchError(f"{len(env.gddr.accesses)} handler accesses and {len(env.gddr.fetches)} command "
+                             f"fetches, expected only fetches")
+    env.finish("ring_alone_from_reset")

@@ -1,9 +1,11 @@
 """Device-range proxy and recall path tests through the host agent."""
 
 import cocotb
+from cocotbext.apb import ApbBus, ApbMaster
 
 from model import defs
 from model.flit import Header
+from model.regs import Registers
 import proxy_cover
 from proxy_env import Packet, ProxyEnv, TestbenchError, line_image, sector_int
 
@@ -371,3 +373,98 @@ async def recall_writeback_behind_waiting_reads(dut):
     env.device.hold_reads = False
     await env.settle()
     env.finish("recall_writeback_behind_waiting_reads")
+
+
+HOST_COUNTERS = ("CNT_PROXY_READS", "CNT_PROXY_CLAIMS", "CNT_PROXY_WRITES", "CNT_RECALLS_RX", "CNT_RECALL_LINES",
+                 "HOST_RECALLS_IN_FLIGHT")
+
+
+async def check_counters(regs, expected, when):
+    wrong = []
+    for name in HOST_COUNTERS:
+        value = await regs.read(name)
+        if value != expected.get(name, 0):
+            wrong.append(f"{name} {value} (expected {expected.get(name, 0)})")
+    if wrong:
+        raise TestbenchError(f"{when}: " + ", ".join(wrong))
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def proxy_and_recall_counters(dut):
+    """The host's proxy and recall counters equal the home requests and the Recalls and RecallLines, and
+    HOST_RECALLS_IN_FLIGHT the Recalls still without RecallAck."""
+    env = await started(dut)
+    regs = Registers(ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk))
+    await check_counters(regs, {}, "after bring-up")
+
+    # Requests, then Recalls whose RecallDone the home holds back
+    lines = device_lines(32, 0x200)
+    issued = random_requests(env, lines, 60)
+    await env.settle()
+    env.home.recall_delay = (800, 900)
+    recalls = [env.device.recall(region, env.rng.randrange(1, 256)) for region in sorted({line >> 3 for line in lines})]
+    recall_lines = sum(bin(recall.mask).count("1") for recall in recalls)
+    await env.wait_for(lambda: sum(len(cycles) for cycles in env.home.recall_lines.values()) == recall_lines, 3000,
+                       "every RecallLine at the home")
+    requests = {kind: sum(1 for record in issued if record.kind == kind) for kind in ("rd", "claim", "wr")}
+    expected = {
+        "CNT_PROXY_READS": requests["rd"],
+        "CNT_PROXY_CLAIMS": requests["claim"],
+        "CNT_PROXY_WRITES": requests["wr"],
+        "CNT_RECALLS_RX": len(recalls),
+        "CNT_RECALL_LINES": recall_lines,
+        "HOST_RECALLS_IN_FLIGHT": len(recalls),
+    }
+    await check_counters(regs, expected, "with every Recall waiting for RecallDone")
+
+    # Every recall done
+    await env.settle()
+    if not all(recall.acked for recall in recalls):
+        raise TestbenchError("a Recall got no RecallAck")
+    expected["HOST_RECALLS_IN_FLIGHT"] = 0
+    await check_counters(regs, expected, "after every RecallAck")
+    env.finish("proxy_and_recall_counters")
+
+
+
+async def read_log(regs, log_class):
+    code = regs.values["REG_LOG_BASE"] + regs.values["REG_LOG_STRIDE"] * log_class
+    words = []
+    for offset in (0x0, 0x4, 0x8, 0xC):
+        value = await regs.apb.read(code + offset)
+        words.append(int.from_bytes(value, "little") if isinstance(value, (bytes, bytearray)) else int(value))
+    return words
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def snoop_protocol_error_logged(dut):
+    """Recall traffic logs no protocol error; an SNP other than Recall is logged once, with its line."""
+    env = await started(dut)
+    regs = Registers(ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk))
+    protocol = regs.values.get("LOG_PROTOCOL", 0)
+    protocol_bit = regs.field("IRQ_PROTOCOL_ERROR", 1 << 2)
+    valid = regs.field("LOG_CODE_VALID", 1 << 31)
+
+    # Good traffic with recalls
+    lines = device_lines(16, 0x300)
+    random_requests(env, lines, 30)
+    await env.settle()
+    for region in sorted({line >> 3 for line in lines}):
+        env.device.recall(region, env.rng.randrange(1, 256))
+    await env.settle()
+    words = await read_log(regs, protocol)
+    if any(words) or await regs.read("IRQ_STATUS") & protocol_bit:
+        raise TestbenchError(f"protocol error logged in good traffic: CODE, ADDR_LO, ADDR_HI, COUNT {words}")
+
+    # One SNP that is not a Recall
+    line = 0x15_1234_5678
+    env.sources["snp"].queue.append(Packet(Header(defs.OP_MEM_READ_DATA, tag=3, line=line).encode(), []))
+    await env.wait_for(lambda: not env.sources["snp"].queue, 500, "the bad SNP taken")
+    await env.cycles(100)
+    words = await read_log(regs, protocol)
+    expected = [valid | defs.ERR_PROTOCOL, line & 0xFFFF_FFFF, line >> 32, 0]
+    if words != expected:
+        raise TestbenchError(f"protocol log after one SNP other than Recall: {words}, expected {expected}")
+    if not await regs.read("IRQ_STATUS") & protocol_bit:
+        raise TestbenchError("IRQ_STATUS.PROTOCOL_ERROR clear after a protocol error")
+    env.finish("snoop_protocol_error_logged")

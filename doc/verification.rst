@@ -2115,6 +2115,18 @@ group          test                                      checks
 \              ``counters_from_reset``                   device counters are zero after bring-up and
                                                          then equal the requests and regions sent,
                                                          with no CNT_CONTROL write
+\              ``command_fetch_between_host_reads``      AR is held while 64 MemReads and a command
+                                                         fetch wait, four times; once AR moves, at
+                                                         most two handler bursts go ahead of the
+                                                         fetch (the one already offered and one by
+                                                         round robin)
+\              ``page_flushes_with_host_traffic``        24 PAGE_FLUSH and FENCE commands among 320
+                                                         random host requests; page invalidations
+                                                         in ring order, and no flush done before
+                                                         its page is acknowledged
+\              ``ring_alone_from_reset``                 with no host request, fetches and page
+                                                         invalidations are the first users of GPU
+                                                         memory and the L1 port after reset
 =============  ========================================  ==========================================
 
 Cover point ``handler.event`` records GDDR reads and writes, MemError and
@@ -2123,13 +2135,20 @@ its address, a MemWrite with byte enables, 112 reads parked and the writes
 that pass them, the host reset, an orphan finishing its GDDR access, and
 answers checked against a Recall.
 
+The three ring tests write commands straight into the GDDR model, which then
+also serves command fetches (one 64-byte INCR beat with an ID from 0x80,
+inside the ring) and takes page invalidations in the order the flushes were
+posted. In every test an AR or AW offered without ready must stay offered,
+unchanged, until it is taken. Cover point ``handler.event`` adds the command
+fetch, the page invalidation and a fetch between handler bursts.
+
 Results
 ~~~~~~~
 
-Seed 71. All 9 tests pass on the simulator (``make test-handler``), in about
-60 us of simulated time and 25 seconds, and under Verilator
+Seed 71. All 12 tests pass on the simulator (``make test-handler``), in about
+90 us of simulated time. The nine earlier ones also pass under Verilator
 (``make vtest-handler``), where the device agent takes about 8 minutes to
-build.
+build. The three ring tests were not run under Verilator.
 
 Proxy and recall unit testbench
 -------------------------------
@@ -2228,6 +2247,12 @@ group      test                                            checks
                                                            waiting at the home, then a Recall of a
                                                            line a CPU holds dirty, whose writeback
                                                            must reach GPU memory before RecallAck
+\          ``proxy_and_recall_counters``                   the host's proxy and recall counters over
+                                                           APB: zero after bring-up, then equal to the
+                                                           home requests, Recalls and RecallLines,
+                                                           with HOST_RECALLS_IN_FLIGHT at four while
+                                                           the home holds every RecallDone and zero
+                                                           after the RecallAcks
 \          ``recall_with_client_mshrs_busy``               140 ReadSectors of CPU lines fill the 128
                                                            client MSHRs, the home holds their fills
                                                            and the normal request credits, and a
@@ -2267,13 +2292,98 @@ Results
 
 Seed 61. All 11 tests pass on the simulator (``make test-proxy``), in about
 35 us of simulated time and 15 seconds, against the proxy that keeps waiting
-reads in a queue of their own. Before that queue, ``credits_exhausted_each_channel``
+reads in a queue of their own. The two register tests (``proxy_and_recall_counters``
+and ``snoop_protocol_error_logged``) pass on the proxy before the change that
+keeps a MemReadData and fails a MemError completing for one tag in one cycle.
+With that change and the proxy order checker together, ``proxy_random`` stops
+at 210 ns on the checker's ``dat_in_arrival_order``, and the simulator ends
+there, so every test of the group fails today. Before that queue, ``credits_exhausted_each_channel``
 and ``recall_writeback_behind_waiting_reads`` failed: with 112 MemRd at the
 device and 16 more in the proxy's request buffer, no ``s_fab_req`` credit came
 back, so a MemWr could not reach the proxy although tags were kept for it,
 and a recall whose dirty data the home had to write back never completed.
 Under Verilator (``make vtest-proxy``) the host agent takes about 5 minutes to
 build, and the results were the same as on the simulator.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line RTL faults. Each
+row gives the file, the line number, the old and the new text, the test group
+that must catch the fault and a state (open, equivalent or waived, with a
+reason for the last two). ``dv/mutants/draw.py`` draws the lines with shuf
+from a fixed random stream, half of them from control lines, and picks each
+fault from a fixed list of operators, so a draw can be repeated. Later draws
+only add rows. A row leaves the table only when its line is gone or it does
+not build, and a comment line in the table says which. The table is committed
+before its rows are run.
+
+``make mutants`` runs ``dv/mutants/run.py`` over every row of the units in
+``dv/mutants/enabled.txt``, two at a time (``MUTANT_JOBS``). Each row is
+applied to its own copy of the tree under ``build/mutants/``, elaborated in
+synthesis in every build whose file list holds the file, and run against its
+group. The row is killed when the group fails. An equivalent row runs its eqy
+proof from ``dv/mutants/equiv/`` instead, and a waived row may survive. At
+most two rows are waived. ``run.py --only ROW ...`` runs chosen rows.
+
+The table holds 53 rows (m001 to m060, seven having left it). In the last runs
+of every row with ``run.py --only`` at ``-j 2``, 48 were killed, m002 and m043
+were proved equivalent, m026 and m053 survived under their waivers, and m059
+survived without one, so ``make mutants`` fails on m059 today.
+
+The rows below were drawn last, two for each of the register block, the GPU
+memory arbiter, the proxy, the host recall path and the fabric port. m057
+(an endless loop) does not build and left the table, so one more row (m060)
+was drawn in the recall path.
+
+=====  ===========================  ============================  ==========  ===================================
+row    line                         fault                         outcome     caught by
+=====  ===========================  ============================  ==========  ===================================
+m050   ``rk_agent_regs.v`` 127      IRQ offset compare inverted   killed      regs, ``control_and_enable`` and
+                                                                              four more
+m051   ``rk_agent_regs.v`` 202      STATUS pad bit set            killed      regs, ``reset_values`` and more
+m052   ``rk_mem_arb.v`` 156         reset branch inverted         killed      handler,
+                                                                              ``command_fetch_between_host_reads``
+m053   ``rk_mem_arb.v`` 218         reset value of the            waived      none, see below
+                                    invalidation lock
+m054   ``rk_proxy.v`` 189           ``&&`` to ``||``              killed      proxy, every test
+m055   ``rk_proxy.v`` 779           pad bits of a recall path     killed      proxy,
+                                    error count                               ``snoop_protocol_error_logged``
+m056   ``rk_host_recall.v`` 162     reset branch inverted         killed      proxy, every test (recall checker)
+m060   ``rk_host_recall.v`` 192     opcode compare inverted       killed      proxy, watchdog with recalls
+                                                                              outstanding
+m058   ``rk_fabric_port.v`` 280     reset branch inverted         killed      client, ``hits_misses_partial``
+                                                                              and more
+m059   ``rk_fabric_port.v`` 258     tracker search starts two     survived    none, see below
+                                    past the last tracker
+=====  ===========================  ============================  ==========  ===================================
+
+The proxy group fails on the unchanged design today (see its results), so a
+proxy row run on this tree is killed whatever its fault. m054, m055, m056 and
+m060 were therefore run against the proxy as it was before the same-tag
+change, where their lines hold the same text (m055 stands at line 769 there)
+and the group passes, and the outcomes above come from that run.
+
+m053 sets the invalidation lock in reset. The lock counts only in the first
+cycle after a device-agent reset, and neither the handler nor the maintenance
+engine can offer an invalidation then, because both leave the same reset and
+need the link or a ring write first. It passes every handler test, the ring
+tests included, and is waived.
+
+m059 starts the free-tracker search two indices past the last tracker. In
+simulation those reads are unknown, so the search is unchanged, and the
+client and proxy groups both pass. Synthesis may read them as anything, and
+the eqy proof fails on the search's two outputs, so the row is neither killed
+nor proved equivalent. With two waivers in use it stays open. The draw of
+``rk_fabric_port.v`` did not land on a line of the recall path alone: m058 is
+a reset branch that the client group catches with the proxy side tied off,
+and m059 searches every tracker.
+
+Note that eqy's sat strategy, as the proof files use it, also passed m052 and
+m053 in a trial run, although m052 fails the handler group. A pass is
+therefore no proof for a line in a clocked block, which is why m053 is waived
+rather than marked equivalent. Whether this reaches the proofs of m002 and
+m043 was not checked.
 
 Line and branch coverage
 ------------------------

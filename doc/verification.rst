@@ -2120,10 +2120,10 @@ group          test                                      checks
                                                          most two handler bursts go ahead of the
                                                          fetch (the one already offered and one by
                                                          round robin)
-\              ``page_flushes_with_host_traffic``        24 PAGE_FLUSH and FENCE commands among 320
-                                                         random host requests; page invalidations
-                                                         in ring order, and no flush done before
-                                                         its page is acknowledged
+\              ``page_flushes_with_host_traffic``        24 PAGE_FLUSH commands, each with a FENCE,
+                                                         among 320 random host requests; page
+                                                         invalidations in ring order, and no flush
+                                                         done before its page is acknowledged
 \              ``ring_alone_from_reset``                 with no host request, fetches and page
                                                          invalidations are the first users of GPU
                                                          memory and the L1 port after reset
@@ -2145,10 +2145,10 @@ fetch, the page invalidation and a fetch between handler bursts.
 Results
 ~~~~~~~
 
-Seed 71. All 12 tests pass on the simulator (``make test-handler``), in about
-90 us of simulated time. The nine earlier ones also pass under Verilator
-(``make vtest-handler``), where the device agent takes about 8 minutes to
-build. The three ring tests were not run under Verilator.
+Seed 71. All 13 tests pass on the simulator (``make test-handler``), in about
+87 us of simulated time and 31 seconds. The tests before the three ring tests
+also pass under Verilator (``make vtest-handler``), where the device agent
+takes about 8 minutes to build. The ring tests were not run under Verilator.
 
 Proxy and recall unit testbench
 -------------------------------

@@ -6,7 +6,7 @@ depth 22
 abc bmc3
 
 [script]
-read_slang --top rk_host_handler_formal -G TRACKERS=2 -I . rk_arb_rr.v rk_fifo.v rk_ram_1r1w.v rk_ram_1r1w_tiles.v rk_ram_1r1w_macro.v rk_fakeregfile_model.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v rk_host_handler_intake.v rk_host_handler_read.v rk_host_handler_write.v rk_host_handler_table.v rk_host_handler.v rk_host_handler_formal.sv
+read_slang --top rk_host_handler_formal -G TRACKERS=2 -I . rk_arb_rr.v rk_fifo.v rk_ram_1r1w.v rk_ram_1r1w_tiles.v rk_ram_1r1w_macro.v rk_fakeregfile_model.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v rk_host_handler_intake.v rk_host_handler_read.v rk_host_handler_write.v rk_host_handler_table.v rk_host_handler_pick.v rk_host_handler.v rk_host_handler_formal.sv
 prep -top rk_host_handler_formal
 
 [files]
@@ -24,5 +24,6 @@ prep -top rk_host_handler_formal
 ../../rtl/device/rk_host_handler_read.v
 ../../rtl/device/rk_host_handler_write.v
 ../../rtl/device/rk_host_handler_table.v
+../../rtl/device/rk_host_handler_pick.v
 ../../rtl/device/rk_host_handler.v
 rk_host_handler_formal.sv

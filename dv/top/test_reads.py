@@ -215,18 +215,22 @@ async def peak_outstanding(env, peak):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def full_mshrs_and_waiters(dut):
-    """Reads past the 256 MSHRs, then past the 1,024 waiter slots; the AR channel stalls and drops nothing.
+    """Reads past the MSHRs, then past the waiter slots; the AR channel stalls and drops nothing.
 
-    First one sector read each of 300 lines at a DDR latency of 300. Then six
-    reads each of one sector of 200 lines at a DDR latency of 1,500, so every
-    read after the first of a line finds that line's request sent and not
-    answered, and must join it: exactly one ReadSectors a line.
+    At 256 MSHRs and 1,024 waiter slots: first one sector read each of 300
+    lines at a DDR latency of 300. Then six reads each of one sector of 200
+    lines at a DDR latency of 1,500, so every read after the first of a line
+    finds that line's request sent and not answered, and must join it: exactly
+    one ReadSectors a line. A top built with fewer MSHRs reads fewer lines, in
+    the same proportion to its MSHRs and waiter slots.
     """
+    mshrs = int(dut.MSHRS.value)
     env = Loopback(dut, ddr_latency=300, watchdog_cycles=8000)
     await env.start()
     rng = env.rng
     peaks = []
-    for count, rounds, latency, base in ((300, 1, 300, 0x1400), (200, 6, 1500, 0x1600)):
+    phases = ((300 * mshrs // 256, 1, 300, 0x1400), (200 * mshrs // 256, 6, 1500, 0x1600))
+    for count, rounds, latency, base in phases:
         env.home.ddr_latency = latency
         lines = env.cpu_lines(count, base=base)
         sectors = {line: rng.randrange(8) for line in lines}
@@ -242,7 +246,8 @@ async def full_mshrs_and_waiters(dut):
         requests = env.link.read_requests - requests
         assert requests == count, f"{count} lines read {rounds} times took {requests} ReadSectors"
     dut._log.info(f"most reads outstanding {peaks}; {env.summary()}")
-    assert env.gpu.reads_done == env.gpu.read_count == 1500
+    reads = sum(count * rounds for count, rounds, _, _ in phases)
+    assert env.gpu.reads_done == env.gpu.read_count == reads
     env.check_link_quiet()
     env.finish("full_mshrs_and_waiters")
 

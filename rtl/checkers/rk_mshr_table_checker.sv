@@ -11,6 +11,7 @@ module rk_mshr_table_checker (
     input logic [        `RK_MSHRS-1:0] latest,
     input logic [        `RK_MSHRS-1:0] done,
     input logic [  `RK_LINE_ADDR_W-1:0] line            [`RK_MSHRS],
+    input logic [       `RK_MASK_W-1:0] requested       [`RK_MSHRS],
     input logic [       `RK_MASK_W-1:0] pending         [`RK_MSHRS],
     input logic [       `RK_WAITER_W:0] waiters         [`RK_MSHRS],
     input logic [`RK_OUTSTANDING_W-1:0] outstanding     [`RK_MSHRS],
@@ -22,8 +23,16 @@ module rk_mshr_table_checker (
     input logic [       `RK_MSHR_W-1:0] alloc_hold_index,
     input logic                         attach_valid,
     input logic [       `RK_MSHR_W-1:0] attach_index,
+    input logic [       `RK_MASK_W-1:0] attach_add,
+    input logic                         close_valid,
+    input logic [       `RK_MSHR_W-1:0] close_index,
+    input logic                         unlatest_valid,
+    input logic [       `RK_MSHR_W-1:0] unlatest_index,
+    input logic [        `RK_MSHRS-1:0] issue_ready,
     input logic                         issue_valid,
     input logic [       `RK_MSHR_W-1:0] issue_index,
+    input logic                         send_valid,
+    input logic [       `RK_MSHR_W-1:0] send_index,
     input logic                         answer_valid,
     input logic [       `RK_MSHR_W-1:0] answer_index,
     input logic [       `RK_MASK_W-1:0] answer_mask,
@@ -74,6 +83,47 @@ module rk_mshr_table_checker (
     end
   end
 
+  // Rows of the line that a write allocation must close or demote
+  logic [MSHRS-1:0] unclosed_read;
+  logic [MSHRS-1:0] latest_left;
+
+  always_comb begin
+    for (int entry = 0; entry < MSHRS; entry++) begin
+      unclosed_read[entry] = valid[entry] && open[entry] && !write[entry] &&
+          line[entry] == alloc_line && !(close_valid && int'(close_index) == entry) &&
+          !(abort_valid && int'(walk_index) == entry);
+      latest_left[entry] = valid[entry] && latest[entry] && line[entry] == alloc_line &&
+          !(unlatest_valid && int'(unlatest_index) == entry);
+    end
+  end
+
+  // Reads opened before a write of their line, and reads held behind one
+  logic [MSHRS-1:0] before_write_reg;
+  logic [MSHRS-1:0] behind_write_reg;
+  logic [`RK_MSHR_W-1:0] behind_index_reg[MSHRS];
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < MSHRS; entry++) begin
+      if (!rst_n) begin
+        before_write_reg[entry] <= 1'b0;
+        behind_write_reg[entry] <= 1'b0;
+      end else if (alloc_valid && int'(alloc_index) == entry) begin
+        before_write_reg[entry] <= 1'b0;
+        behind_write_reg[entry] <= !alloc_write && epoch_write != '0;
+        behind_index_reg[entry] <= alloc_hold_index;
+      end else begin
+        if (alloc_valid && alloc_write && valid[entry] && !write[entry] &&
+            line[entry] == alloc_line) begin
+          before_write_reg[entry] <= 1'b1;
+        end
+        if ((done_valid && done_index == behind_index_reg[entry]) ||
+            (abort_valid && walk_index == behind_index_reg[entry])) begin
+          behind_write_reg[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Sectors asked by each MSHR's ReadSectors and answered since it was allocated
   logic [`RK_MASK_W-1:0] issued_reg  [MSHRS];
   logic [`RK_MASK_W-1:0] answered_reg[MSHRS];
@@ -101,6 +151,10 @@ module rk_mshr_table_checker (
   assign overlap = pending[issue_index] & issued_reg[issue_index];
   assign unexpected = answer_mask & ~(issued_reg[answer_index] & ~answered_reg[answer_index]);
 
+  alloc_or_attach :
+  assert property (@(posedge clk) disable iff (!rst_n) !(alloc_valid && attach_valid))
+  else $error("MSHR %0d allocated while a waiter attaches", alloc_index);
+
   one_open_read_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) opened_reg |-> !duplicate)
   else $error("two open read MSHRs for line %h", opened_line_reg);
@@ -112,7 +166,8 @@ module rk_mshr_table_checker (
 
   attach_only_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      attach_valid |-> valid[attach_index] && open[attach_index] && waiters[attach_index] != 0)
+      attach_valid |-> valid[attach_index] && open[attach_index] && waiters[attach_index] != 0 &&
+          waiters[attach_index] < `RK_WAITERS)
   else $error("waiter attached to MSHR %0d, which is not open", attach_index);
 
   // The coalescer drives the stage 3 line on alloc_line in every cycle
@@ -120,6 +175,31 @@ module rk_mshr_table_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       attach_valid |-> line[attach_index] == alloc_line)
   else $error("waiter of line %h attached to MSHR %0d of another line", alloc_line, attach_index);
+
+  attach_adds_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attach_valid |-> (attach_add & requested[attach_index]) == '0)
+  else $error("waiter adds sectors MSHR %0d has already requested", attach_index);
+
+  write_closes_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && alloc_write |-> unclosed_read == '0)
+  else $error("write of line %h leaves an older read MSHR open", alloc_line);
+
+  write_demotes_latest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && alloc_write |-> latest_left == '0)
+  else $error("write of line %h leaves an older write latest", alloc_line);
+
+  // Write epochs
+  older_read_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) (before_write_reg & valid & open) == '0)
+  else $error("read MSHR opened before a write of its line is still open");
+
+  held_read_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (behind_write_reg & ~stale & issue_ready) == '0)
+  else $error("read MSHR ready to issue before the write it follows is done");
 
   held_on_own_line_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -155,6 +235,15 @@ module rk_mshr_table_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid |-> valid[done_index] && outstanding[done_index] != '0)
   else $error("WriteDone for MSHR %0d with nothing outstanding", done_index);
+
+  issue_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> pending[issue_index] != '0)
+  else $error("MSHR %0d issues a request with no sector", issue_index);
+
+  send_only_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_valid |-> valid[send_index] && write[send_index] && outstanding[send_index] < MAX_REQUESTS)
+  else $error("WriteSectors for MSHR %0d, which is not a write", send_index);
 
   requests_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)

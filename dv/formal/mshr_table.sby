@@ -1,0 +1,19 @@
+[options]
+mode prove
+timeout 120
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top rk_mshr_table_formal -I . -G MSHRS=2 -G WAITERS=2 rk_mshr_table.v rk_mshr_table_formal.sv
+prep -top rk_mshr_table_formal
+flatten
+techmap
+opt -fast
+setundef -zero
+
+[files]
+../../rtl/include/rk_defs.vh
+../../rtl/device/rk_mshr_table.v
+rk_mshr_table_formal.sv

@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 12
+timeout 120
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top rk_mshr_table_formal -I . -G MSHRS=4 -G WAITERS=4 rk_mshr_table.v rk_mshr_table_formal.sv
+prep -top rk_mshr_table_formal
+flatten
+techmap
+opt -fast
+setundef -zero
+
+[files]
+../../rtl/include/rk_defs.vh
+../../rtl/device/rk_mshr_table.v
+rk_mshr_table_formal.sv

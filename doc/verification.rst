@@ -1854,6 +1854,20 @@ distributor_write        ``rk_distributor_write``  MSHRS 2,        B responses l
 distributor_write_cover  ``rk_distributor_write``  MSHRS 2,        reached: the third B taken as the marked      smtbmc    cover,        PASS, 0 s
                                                    WAITERS 4,      one (step 9)                                  yices     depth 20
                                                    AXI_ID_W 1
+mshr_table               ``rk_mshr_table``         MSHRS 2,        an MSHR retires only with every waiter        abc pdr   full          PASS, 2 s
+                                                   WAITERS 2       served and every request answered; no
+                                                                   ReadSectors asks a sector its MSHR has
+                                                                   asked since allocation; a read opened
+                                                                   before a write of its line is closed; a
+                                                                   read allocated behind a write is not
+                                                                   ready until that write is done
+mshr_table_bounded       ``rk_mshr_table``         MSHRS 4,        as mshr_table                                 abc bmc3  bounded,      PASS, 28 s
+                                                   WAITERS 4                                                               depth 12
+mshr_table_cover         ``rk_mshr_table``         MSHRS 2,        reached: a read retired after a waiter        smtbmc    cover,        PASS, 3 s
+                                                   WAITERS 2       joined it and its request was answered        yices     depth 16
+                                                                   (step 4), a read left behind by a write
+                                                                   (step 3) and a held read made ready
+                                                                   (step 4)
 client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a line with a miss in flight       smtbmc    k-induction,  PASS, 2 s
                                                    MSHRS 4         updates the line's miss entries and gets      yices     depth 4
                                                                    the SnpResp state and data that the
@@ -1910,19 +1924,49 @@ the data path out of the proof while a misplaced or stale sector still shows.
 Failed sectors, ``serve_room`` and R and B back-pressure are free inputs. The
 wrapper numbers the dispatched waiters and follows one marked burst or B.
 
-The coalescer has no job. Its smallest size is 32 MSHRs, set by the 16 groups
-of the issue picker and of the free list, and a bounded run with a model of
-the host and of the distributor did not get past step 7 in four minutes,
-which is about where a read's first request leaves. Its rules (no sector
-requested twice, retirement after the last waiter and answer, reads after a
-write kept out of older MSHRs) are checked in simulation only.
-``rk_mshr_table_checker`` checks them on the table's commands
-(``requests_disjoint``, ``answers_asked_once``, ``alloc_only_free``,
-``read_after_write_held``), and ``rk_coalescer_retire_checker`` checks them
-against the coalescer's ports: no ReadSectors asks a sector its MSHR has
-asked since allocation (``request_once``), and a retiring MSHR has no waiter
-left unserved (``retire_served``) and no ReadSectors or WriteSectors left
+The whole coalescer has no job. Its smallest size is 32 MSHRs, set by the 16
+groups of the issue picker and of the free list, and a bounded run with a
+model of the host and of the distributor did not get past step 7 in four
+minutes, which is about where a read's first request leaves. We prove its
+MSHR table alone instead, whose size is a free parameter. The mshr_table job
+is a full proof at 2 MSHRs with 2 waiters each, and mshr_table_bounded checks
+4 MSHRs with 4 waiters to depth 12, where two writes and a read of one line
+can meet.
+
+The table wrapper drives every command freely and ties the indices together
+as the coalescer does (attach, close and the open port share one index, the
+hold, unlatest and the write port another, and ``pick_index`` is the issue
+index). It keeps its own count of waiters and of requests outstanding for
+every MSHR (an abort clears the requests), the sectors asked since
+allocation, and two marks per read: opened before a write of its line, and
+allocated while a write of its line was pending. The properties are the ones
+in the table above.
+
+The commands are constrained by assumptions, and each of them is an
+assertion of ``rk_mshr_table_checker``, which is bound into the table in every
+simulation of the coalescer, so the split between proof and simulation is
+sound only as far as the tests reach. The wrapper assumes what these
+assertions check: ``alloc_or_attach``, ``alloc_only_free``,
+``attach_only_open`` (which also bounds the waiters of an MSHR by
+``WAITERS``), ``stale_never_attached``, ``attach_adds_new``,
+``write_closes_read``, ``write_demotes_latest``, ``held_on_own_line_write``,
+``read_after_write_held``, ``issue_nonempty``, ``stale_never_issued``,
+``requests_bounded``, ``send_only_write``, ``answer_expected``,
+``done_expected``, ``waiters_no_underflow`` and ``abort_only_stale``. Link
+down, the page flush, answer masks and the lookup line are free.
+
+The same rules run in simulation as concurrent assertions.
+``rk_mshr_table_checker`` holds ``requests_disjoint``, ``older_read_closed``
+and ``held_read_waits``, and ``rk_coalescer_retire_checker`` checks the
+coalescer's ports: no ReadSectors asks a sector its MSHR has asked since
+allocation (``request_once``), and a retiring MSHR has no waiter left
+unserved (``retire_served``) and no ReadSectors or WriteSectors left
 unanswered (``retire_answered``), where an abort answers everything.
+
+The proof counts requests, not sectors. That every requested sector of every
+waiter is delivered exactly once is not proved, because it needs the
+answers' masks tied to the requests they answer, and it is checked in
+simulation only (``answers_asked_once``).
 
 The client_snoop job holds the client pipeline alone, with the miss table,
 the writeback buffer, the write intake and the queues left as free inputs. It
@@ -1933,7 +1977,8 @@ so the proof covers every state entry a snoop can find.
 
 The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 5 minutes 55 seconds in all on a shared
-machine.
+machine. The three mshr_table jobs were timed alone, each by its own target
+(``make formal-mshr_table`` and so on).
 
 The filter_cover job shows that the filter's assertions are not met
 vacuously. It does not reach a victim recall of a full set, which needs about
@@ -1942,8 +1987,8 @@ their invariants, full sets included.
 
 Each property group was also seen to fail on a one-line fault planted in a
 copy of the RTL, for example the filter's previous-write-back bypass turned
-off or a FIFO read-ahead issued early. The faults of the link and distributor
-jobs are deliberate test bugs and never enter the product:
+off or a FIFO read-ahead issued early. The faults of the link, distributor and
+MSHR table jobs are deliberate test bugs and never enter the product:
 
 =================  ==================================================  ===========================
 job                planted line                                        fails
@@ -1960,6 +2005,16 @@ distributor_write  ``rk_distributor_write.v``:                         ``served_
                    ``waiter_reg <= push_waiter_reg;``
 distributor_write  ``rk_distributor_write.v``:                         ``response_error``, step 6
                    ``bresp_reg <= `RK_AXI_RESP_OKAY;``
+mshr_table         ``rk_mshr_table.v`` line 160, the waiter count      ``retire_served``, step 2
+                   compared ``<= 1`` in place of ``== 0``
+mshr_table         ``rk_mshr_table.v`` line 161, ``1'b1`` in place     ``retire_answered``, step 3
+                   of the outstanding test
+mshr_table         ``rk_mshr_table.v`` line 290, the issue no longer   ``request_once``, step 4
+                   clears ``pending_next[entry]``
+mshr_table         ``rk_mshr_table.v`` line 269, ``!close_hit``        ``older_read_closed``, step 3
+                   left out
+mshr_table         ``rk_mshr_table.v`` line 158, ``!held_reg[entry]``  ``held_read_waits``, step 3
+                   left out
 =================  ==================================================  ===========================
 
 Every proved property is also a concurrent assertion in a bound checker, so
@@ -1989,6 +2044,9 @@ distributor_read   ``rk_distributor_checker``: ``served_in_order``, ``read_burst
                    ``burst_length``, ``beat_data``
 distributor_write  ``rk_distributor_checker``: ``served_in_order``, ``write_response_attached``,
                    ``response_error``
+mshr_table         ``rk_mshr_table_checker``: ``requests_disjoint``, ``older_read_closed``,
+                   ``held_read_waits``; ``rk_coalescer_retire_checker``: ``retire_served``,
+                   ``retire_answered``, ``request_once``
 =================  ==============================================================================
 
 The distributor checker sits at the unit's ports, so it judges order per ID
@@ -2008,7 +2066,8 @@ to ``rk_filter`` and ``rk_filter_pipe``, which no test group instantiates yet,
 so their rules run in no test today.
 
 The recall table and the drain walk are not proved, and the link layer's
-replay only to the depth above.
+replay only to the depth above. The coalescer is proved only in its MSHR
+table, under the assumptions its checker asserts in simulation.
 
 Remote filter unit testbench
 ----------------------------

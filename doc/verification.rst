@@ -1962,6 +1962,10 @@ coalescer's ports: no ReadSectors asks a sector its MSHR has asked since
 allocation (``request_once``), and a retiring MSHR has no waiter left
 unserved (``retire_served``) and no ReadSectors or WriteSectors left
 unanswered (``retire_answered``), where an abort answers everything.
+The mshr_table faults listed at the end of this section were also run
+through the gpu_port group. The line 158 fault fails it on
+``held_read_waits``, and the line 269 fault on ``one_open_read_per_line``,
+which fires before ``older_read_closed`` does.
 
 The proof counts requests, not sectors. That every requested sector of every
 waiter is delivered exactly once is not proved, because it needs the

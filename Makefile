@@ -4,7 +4,10 @@
 SHELL := /bin/bash
 PYTHON ?= python3
 BUILD := build
-SIM_WALL_SECONDS ?= 300
+# A hang ends at the testbench's cycle watchdog. The wall-clock limit only stops a
+# simulator that no longer advances, and is long enough for the slowest
+# loopback group on a fully loaded machine.
+SIM_WALL_SECONDS ?= 900
 
 MACRO_MODELS := $(sort $(wildcard dv/macros/*.v))
 MACRO_NAMES := $(basename $(notdir $(wildcard dv/macros/fake*.v)))
@@ -16,7 +19,7 @@ BUILDS := device_agent host_agent
 device_agent_TOP := rk_device_agent
 host_agent_TOP := rk_host_agent
 
-.PHONY: all ci lint lint-common lint-checkers test elab elab-common model formal coverage mutants synth pnr clean
+.PHONY: all ci lint lint-common lint-checkers test elab elab-common model formal coverage mutants synth pnr gates clean
 all: ci
 
 # Coverage first, since its Verilator builds are the longest path under -j
@@ -156,15 +159,19 @@ pnr-$(1):
 	@rm -rf $(BUILD)/pnr/$(1)
 	@mkdir -p $(BUILD)/pnr/$(1)/synth
 	$$(call synth_build,$($(1)_TOP),rtl/$(1).f,syn/rk_agent.sdc,$$(call pnr_params,$(1)),$$(call flow_var,$(1),LIB_FILES),$$(call flow_var,$(1),DONT_USE_CELLS),$(BUILD)/pnr/$(1)/synth)
-	$$(call pnr_build,$(CURDIR)/syn/$(1)/config.mk,$(CURDIR)/$(BUILD)/pnr/$(1)/flow,$(CURDIR)/$(BUILD)/pnr/$(1)/synth/netlist.v)
-	$(PYTHON) syn/report.py $(BUILD)/pnr/$(1)/flow $($(1)_TOP)
-	$$(call equiv_build,$($(1)_TOP),rtl/$(1).f,$$(call pnr_params,$(1)),$(BUILD)/pnr/$(1)/flow/results/asap7/$($(1)_TOP)/base/6_final.v,$(BUILD)/pnr/$(1)/synth/stages,$(BUILD)/pnr/$(1)/equiv,$$(call flow_var,$(1),LIB_FILES))
+	$$(call pnr_build,$(CURDIR)/syn/$(1)/config.mk,$(CURDIR)/$(BUILD)/pnr/$(1)/flow,$(CURDIR)/$(BUILD)/pnr/$(1)/synth/netlist.v) \
+		> $(BUILD)/pnr/$(1)/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$(1)/flow.log; false; }
+	( $$(call equiv_build,$($(1)_TOP),rtl/$(1).f,$$(call pnr_params,$(1)),$(BUILD)/pnr/$(1)/flow/results/asap7/$($(1)_TOP)/base/6_final.v,$(BUILD)/pnr/$(1)/synth/stages,$(BUILD)/pnr/$(1)/equiv,$$(call flow_var,$(1),LIB_FILES)) ) \
+		> $(BUILD)/pnr/$(1)/equiv.log 2>&1; echo $$$$? > $(BUILD)/pnr/$(1)/equiv.rc
+	$(PYTHON) syn/report.py $(BUILD)/pnr/$(1)/flow $($(1)_TOP) --synth $(BUILD)/pnr/$(1)/synth --equiv $(BUILD)/pnr/$(1)/equiv.rc
 endef
 
 $(foreach build,$(BUILDS),$(eval $(call layout_rules,$(build))))
 
-# The host agent's synthesis also reports the paths of the client's write intake
+# The host agent's synthesis also reports the paths of the client's write intake,
+# and the device agent's the worst path into each unit
 synth-host_agent: SYNTH_EXTRA := syn/host_agent_paths.tcl
+synth-device_agent: SYNTH_EXTRA := syn/device_agent_paths.tcl
 
 synth: $(addprefix synth-,$(BUILDS))
 
@@ -178,7 +185,26 @@ rk_agent_regs_LIST := host_agent
 rk_filter_LIST := device_agent
 rk_filter_PARAMS := ENTRIES 1024
 
-unit_flow_var = $(shell RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' \
+# Units of the device agent at the sizes of its whole-agent layout, which did
+# not route (syn/README.rst)
+PNR_UNITS += rk_maint rk_mem_arb rk_host_handler rk_coalescer rk_distributor rk_link_port
+rk_link_port_LIST := device_agent
+
+# Units of the host agent, which did not route whole either
+PNR_UNITS += rk_host_recall rk_proxy
+rk_host_recall_LIST := host_agent
+rk_proxy_LIST := host_agent
+rk_maint_LIST := device_agent
+rk_mem_arb_LIST := device_agent
+rk_mem_arb_UTILIZATION := 2
+rk_host_handler_LIST := device_agent
+rk_host_handler_PARAMS := TRACKERS 32 FILTER_ENTRIES 1024
+rk_coalescer_LIST := device_agent
+rk_coalescer_PARAMS := MSHRS 64 WAITERS 256
+rk_distributor_LIST := device_agent
+rk_distributor_PARAMS := MSHRS 64 WAITERS 256
+
+unit_flow_var = $(shell RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' RK_UNIT_UTILIZATION=$($(1)_UTILIZATION) \
 	$(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk print-$(2) 2>/dev/null | sed -n 's/^$(2): //p')
 unit_params = $(shell echo $($(1)_PARAMS) | \
@@ -190,7 +216,7 @@ pnr-$(1):
 	@rm -rf $(BUILD)/pnr/$(1)
 	@mkdir -p $(BUILD)/pnr/$(1)/synth
 	$$(call synth_build,$(1),rtl/$($(1)_LIST).f,syn/rk_agent.sdc,$$(call unit_params,$(1)),$$(call unit_flow_var,$(1),LIB_FILES),$$(call unit_flow_var,$(1),DONT_USE_CELLS),$(BUILD)/pnr/$(1)/synth)
-	RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' \
+	RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' RK_UNIT_UTILIZATION=$($(1)_UTILIZATION) \
 		$$(call pnr_build,$(CURDIR)/syn/unit/config.mk,$(CURDIR)/$(BUILD)/pnr/$(1)/flow,$(CURDIR)/$(BUILD)/pnr/$(1)/synth/netlist.v) \
 		> $(BUILD)/pnr/$(1)/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$(1)/flow.log; false; }
 	( $$(call equiv_build,$(1),rtl/$($(1)_LIST).f,$$(call unit_params,$(1)),$(BUILD)/pnr/$(1)/flow/results/asap7/$(1)/base/6_final.v,$(BUILD)/pnr/$(1)/synth/stages,$(BUILD)/pnr/$(1)/equiv,$$(call unit_flow_var,$(1),LIB_FILES)) ) \
@@ -202,13 +228,7 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call unit_layout_rules,$(unit))))
 
 # Synthesis of one unit alone at full size, with the library and SDC of the
 # layouts, for timing a unit apart from the rest of its build
-SYNTH_UNITS := $(PNR_UNITS) rk_coalescer rk_distributor rk_host_handler rk_maint rk_mem_arb rk_proxy
-rk_coalescer_LIST := device_agent
-rk_distributor_LIST := device_agent
-rk_host_handler_LIST := device_agent
-rk_maint_LIST := device_agent
-rk_mem_arb_LIST := device_agent
-rk_proxy_LIST := host_agent
+SYNTH_UNITS := $(PNR_UNITS)
 
 define unit_synth_rules
 .PHONY: synth-unit-$(1)
@@ -223,8 +243,47 @@ $(foreach unit,$(SYNTH_UNITS),$(eval $(call unit_synth_rules,$(unit))))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
+# Gate-level loopback (make gates, not part of ci). Both agents are
+# synthesized at the sizes of their layout config.mk and run in place of the
+# RTL in the first test of top_reads, from X and with zero delay. The run
+# fails on a failed test or on a control output that is unknown after reset.
+GATES_TEST := single_sector_reads
+GATES_SEED := 11
+GATES_WALL_SECONDS ?= 5400
+
+# The gate run is slow and takes over 6 GB, so the test's read count is
+# scaled down (RK_TEST_SCALE 0.2 gives 60 reads in about 250 cycles)
+GATES_SCALE ?= 0.2
+GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+gate_size = $(filter $(2)=%,$(call pnr_params,$(1)))
+
+define gate_rules
+$(BUILD)/gates/$(1)/synth/netlist.v:
+	@rm -rf $(BUILD)/gates/$(1)
+	@mkdir -p $(BUILD)/gates/$(1)/synth
+	$$(call synth_build,$($(1)_TOP),rtl/$(1).f,syn/rk_agent.sdc,$$(call pnr_params,$(1)),$$(call flow_var,$(1),LIB_FILES),$$(call flow_var,$(1),DONT_USE_CELLS),$(BUILD)/gates/$(1)/synth)
+
+$(BUILD)/gates/$(1)/wrapper.sv: $(BUILD)/gates/$(1)/synth/netlist.v dv/gates/wrap.py
+	$(PYTHON) dv/gates/wrap.py $$< $($(1)_TOP) $(BUILD)/gates/$(1) $$(call pnr_params,$(1))
+endef
+
+$(foreach build,$(BUILDS),$(eval $(call gate_rules,$(build))))
+
+GATES_FILES = +incdir+rtl/include $(GATE_CELL_MODELS) -f dv/macros/macros.f \
+	$(foreach build,$(BUILDS),$(BUILD)/gates/$(build)/netlist.v $(BUILD)/gates/$(build)/wrapper.sv) -f dv/top/tb.f
+
+.PHONY: gates
+gates: $(foreach build,$(BUILDS),$(BUILD)/gates/$(build)/wrapper.sv)
+	@rm -rf $(BUILD)/gates/loopback
+	@mkdir -p $(BUILD)/gates/loopback
+	@echo "gates loopback $(GATES_TEST)"
+	@RK_TEST_SCALE=$(GATES_SCALE) timeout $(GATES_WALL_SECONDS) $(call sim_gates,tb_loopback,$(GATES_FILES),$(GATES_SEED),test_reads,$(CURDIR)/dv/top:$(CURDIR)/dv:$(CURDIR)/dv/scripts:$(CURDIR),$(BUILD)/gates/loopback/results.xml,$(GATES_TEST),$(call gate_size,device_agent,FILTER_ENTRIES) $(call gate_size,host_agent,CACHE_BYTES)) \
+		> $(BUILD)/gates/loopback/sim.log 2>&1; echo $$? > $(BUILD)/gates/loopback/sim.rc
+	@$(PYTHON) dv/scripts/results.py $(BUILD)/gates/loopback
+
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/regress $(BUILD)/vtest $(BUILD)/lint $(BUILD)/formal $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr
+	rm -rf $(BUILD)/test $(BUILD)/regress $(BUILD)/vtest $(BUILD)/lint $(BUILD)/formal $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr $(BUILD)/gates
 
 # Mutants of the enabled units, each run in a copy under build/mutants
 MUTANT_JOBS ?= 2

@@ -45,7 +45,7 @@ item                                      figure             basis
 link payload                              64 B a cycle       512-bit flit at 400 MHz
 full-line answer                          9 slots            header and eight sectors
 lines in flight for 90 % at 320 cycles    about 128          320 / 2.25 flits a line
-DAT credit loop                           64 cycles          256 slots at 4 a cycle; a credit
+DAT credit loop                           128 cycles         512 slots at 4 a cycle; a credit
                                                              comes back 61 to 63 cycles after
                                                              use at PHY delays of 24
 client-cache hit                          12 cycles          request flit in to first data
@@ -188,20 +188,20 @@ Remote filter (``rk_filter``, unit 5, with the recall trackers)
                                                         ``m_snap_valid``) has not yet handed its answer
                                                         to the link port; high from the cycle after
                                                         ``m_snap_valid``
-    ``tx_answers_taken[1:0]``                     in    DAT and RSP answer packets taken by the link port
+    ``tx_dat_taken``, ``tx_rsp_taken``            in    a DAT or RSP answer packet taken by the link port
                                                         this cycle (a data packet counts at its first
                                                         beat)
-    ``tx_answers_sent[2:0]``                      in    DAT and RSP headers in the new flit sent this
+    ``tx_dat_sent[2:0]``, ``tx_rsp_sent[2:0]``    in    DAT and RSP headers in the new flit sent this
                                                         cycle (from ``stat_tx_headers``)
     ``m_recall_valid/ready, header[127:0]``       out   Recall on SNP, offered only once the tracker is
-                                                        unblocked and every answer taken before that
-                                                        has been sent in a flit
+                                                        unblocked and, on each channel, every answer
+                                                        taken before that has been sent in a flit
     ``s_recall_ack_valid, tag[4:0]``              in    RecallAck, always taken
     ``s_flush_done_valid``                        in    DeviceFlushDone, always taken
     ``s_drain_valid/ready, first[41:0],``         in    maintenance: recall every entry whose region is
     ``limit[42:0]``                                     in [first, limit)
-    ``m_drain_done``                              out   pulse: the walk is over and no entry of the range
-                                                        is valid or recalling
+    ``m_drain_done``                              out   pulse: the walk is over and every recall under
+                                                        way at its end has been freed
     ``filter_trusted``                            out   level
     ``filter_valid_count[13:0]``,                 out   statistics: entries valid or recalling, busy
     ``recalls_in_flight[5:0]``, pulses                  recall trackers; pulses for a recall started,
@@ -664,7 +664,8 @@ macros have no write mask, and a fixed read and write schedule between two
 banks. The staging row would also need a bypass to the reader to keep the
 two-cycle budget. With one-slot-wide 1R1W banks, reads and writes never meet,
 and each bank of a 256-entry buffer is 64 x 128 bits, two of the PDK's 64 x 64
-register files.
+register files. The 512-entry DAT buffer has banks of 128 x 128 bits, two
+128 x 64 register files each.
 
 In front of the reader sits a flop stage (8 slots for header buffers, 16 for
 data buffers). While the banks hold nothing and no read is landing, incoming
@@ -678,7 +679,8 @@ buffer     entries  stage       banks                           read side
 =========  =======  ==========  ==============================  =====================
 REQ, RSP   256      8 slots     4 x 64 x 128, register files    one header per cycle
 SNP        64       8 slots     4 x 16 x 128, flops             one header per cycle
-WRT, DAT   256      16 slots    4 x 64 x 128, register files    one beat per cycle
+WRT        256      16 slots    4 x 64 x 128, register files    one beat per cycle
+DAT        512      16 slots    4 x 128 x 128, register files   one beat per cycle
 =========  =======  ==========  ==============================  =====================
 
 A header buffer (``rk_rx_header_buffer``) offers the head of its stage. A data
@@ -700,16 +702,25 @@ in that cycle and not taken is dropped and its valid falls without a transfer.
 Credit loop
 ~~~~~~~~~~~
 
-The DAT buffer has to cover the whole credit loop at full rate, and 256
-entries last 64 cycles at four slots a cycle. In the full-line stream of the
-loopback top, with both PHY delays at 24 cycles, the receiving buffer frees a
-slot 32 to 34 cycles after the sending packer took its credit (the later
-figures for slots whose beat waits for the next flit), and the credit reaches
-the sender's ``rx_credit_return`` 29 cycles after that. Credits therefore come
-back 61 to 63 cycles after they were taken and can be used one cycle later.
-That is inside the 64 cycles, but without margin. Every cycle added to this
-path, and every cycle that the receiving unit holds a beat, costs bandwidth
-directly.
+The DAT buffer has to cover the whole credit loop at full rate. In the
+full-line stream of the loopback top, with both PHY delays at 24 cycles, the
+receiving buffer frees a slot 32 to 34 cycles after the sending packer took
+its credit (the later figures for slots whose beat waits for the next flit),
+and the credit reaches the sender's ``rx_credit_return`` 29 cycles after
+that. Credits therefore come back 61 to 63 cycles after they were taken and
+can be used one cycle later, so at four slots a cycle up to 252 entries are
+on their way at once. With 256 entries that left no margin, and a cycle more
+on the path, or a beat held a cycle longer by the receiving unit, would have
+cost bandwidth directly.
+
+The buffer therefore has 512 entries, which last 128 cycles. That covers the
+64 cycles that the specification allows for the loop at the largest PHY delay
+(twice 24 in the PHYs and 16 in the two agents) with 64 cycles to spare,
+twice the 32 it requires. ``make test-perf_stream`` samples the host's DAT
+credits during the full-line stream at PHY delays of 24, and their lowest
+value is 260 (512 less 252 in flight, 65 cycles of margin). The banks stay
+one slot wide, each now 128 deep, and map to two 128 by 64 register files
+each, the same eight macros per buffer as the 64-deep banks took.
 
 Checkers
 ~~~~~~~~
@@ -790,6 +801,12 @@ write to line 0x40 on ID 3 are both taken. An AR of line 0x41 is then taken
 in the next cycle, while an AR of line 0x40 waits until the rejected write's
 last W beat has let the legal write into the intake.
 
+These compares and the page flush compare decide whether the AR is taken, so
+that decision comes late in the cycle. The intake register therefore loads
+the AR fields and the write fields into registers of their own in every
+cycle, and the choice between them is made after the registers from a
+registered flag. Only the valid bit and that flag depend on the handshake.
+
 Intake pipeline
 ~~~~~~~~~~~~~~~
 
@@ -815,7 +832,12 @@ The CAM in stage 1 cannot see what the two operations ahead are deciding, so
 each operation leaves its result (the open read MSHR of its line and the
 latest write) in a two-deep history that stage 3 uses in place of the CAM when
 the lines match. Stage 3 rechecks that the chosen MSHR is still valid and open,
-because a retirement, a link down or an answer may have changed it. An
+because a retirement, a link down or an answer may have changed it.
+
+The merge decision is the last thing stage 3 knows. The sectors that a
+widening adds are therefore formed in each row from its own requested mask
+and the rounded mask of the operation, so only the attach and widen bits
+cross the 256 rows late, not a mask read from the chosen MSHR. An
 MSHR freed by a retirement cannot be handed out again before an operation
 that matched it has passed stage 3, since a retired MSHR takes at least five
 cycles to come round the free list.
@@ -1515,7 +1537,11 @@ responses, data) has a credit counter that starts at zero and counts the
 home's credit pulses, and a beat leaves from an output register only with a
 credit. Inbound snoops, responses and data land in 16-entry buffers; after
 reset we return 16 credits on each, one pulse a cycle, and then one per entry
-taken. RecallDone and DeviceFlushDone are routed to the recall path and
+taken. The data buffer keeps its beats in register-file macros and hands them
+to a two-beat flop queue, from which the client or the proxy takes them, so
+the client's ready moves only that queue's pointers and never reaches the
+macros' read enables. The queue costs a fill beat one cycle, and the credit of
+a beat still goes back when it leaves the queue. RecallDone and DeviceFlushDone are routed to the recall path and
 always taken. Inbound data of kind MEM_WRITE goes to the device-range proxy,
 and the rest to the client. Outbound responses and data come from the client
 and the proxy, one beat a cycle by round robin. ``s_fab_req`` belongs to the
@@ -1614,10 +1640,13 @@ know which proxy answers and writes are still on their way.
 module                   contents
 =======================  =============================================================
 ``rk_proxy``             home request buffer (16, credits on ``s_fab_req``), intake,
-                         MEM_WRITE data intake, RSP answer intake, the queues and the
-                         output register towards the home
+                         MEM_WRITE data intake, the RSP and DAT input registers, RSP
+                         answer intake, the queues and the output register towards
+                         the home
 ``rk_proxy_tags``        tag table in flops, free-tag pick, line compare, the two
                          round-robin pickers for REQ and WRT
+``rk_proxy_pick``        one such picker, a round robin in each group of 32 tags and
+                         one among the groups
 ``rk_proxy_send``        MemRead and MemClaim header register; write data RAMs and
                          the MemWrite packer
 ``rk_proxy_deliver``     MemReadData intake, answer RAM and MEM_READ beats
@@ -1670,10 +1699,17 @@ Sending
 ^^^^^^^
 
 The REQ sender picks a sendable read or claim by round robin and loads the
-header register, one a cycle. The WRT sender picks a sendable write, reads its
-two halves from the write data RAMs in that cycle, packs the sectors of its
-mask in ascending order in the next, and offers one or two data beats of up
-to four slots. A write is sendable only after its MemWrAccept has gone to the
+header register, one a cycle. Both pickers work in two levels, a round robin
+within each group of 32 tags and one among the groups with a sendable tag,
+because a single round robin over 128 tags puts two 128-bit carry chains in
+series. The WRT sender picks a sendable write into a
+pick register, reads its two halves from the write data RAMs in the next
+cycle, packs the sectors of its mask in ascending order in the one after, and
+offers one or two data beats of up to four slots. The pick register holds a
+copy of the tag for each RAM, so the pick over 128 tags is not followed by the
+address fan-out to every tile in the same cycle. The write is marked sent when
+it is picked, so it cannot be picked twice, and a ``link_down`` empties the
+pick register with the rest of the sender. A write is sendable only after its MemWrAccept has gone to the
 fabric port, so MemWrRetired can never overtake it. Nothing is offered while
 the link is down, and ``link_down`` empties both senders.
 
@@ -1686,10 +1722,20 @@ data and the halves still missing. Beats first enter a two-entry buffer in
 the proxy, so the lookup is not on the path that pops the fabric port's data
 buffer. A beat whose MemWr has not been taken yet waits there, and the beats
 behind it, the client's fills among them, wait in the fabric port for a few
-cycles at most. When the last half is in, MemWrAccept is queued.
+cycles at most. When the last half is in, MemWrAccept is queued, and the tag
+table marks the data ready one cycle later. The write cannot be picked before
+its MemWrAccept has gone to the fabric port anyway, so that cycle costs
+nothing.
 
 Answers
 ^^^^^^^
+
+RSP and DAT beats from the link port first enter an input register each, and
+are checked in the next cycle. A beat in these registers is still counted as
+the link's by the recall path, which sees it taken only when it leaves them,
+and a ``link_down`` drops it together with the link's receive buffers. The
+registers cost every answer a cycle and change no order, since each channel
+passes its own register in arrival order.
 
 MemClaimDone, MemWriteDone and MemError are checked against the tag table
 (busy, sent, not answered, matching kind) and go into a 128-entry answer queue.
@@ -1697,7 +1743,8 @@ MemReadData beats are written to the answer RAM, one line per tag, and a
 complete answer puts its tag in a 128-entry delivery queue, which is read out
 as two MEM_READ beats. Both queues deliver in arrival order, which the recall
 path depends on. Anything that fails the check is dropped and raises
-``evt_protocol_error``.
+``evt_protocol_error``. When a MemReadData completes in the same cycle as a
+MemError for the same tag, the MemReadData is kept and the MemError fails.
 
 Towards the home one output register serves DevFlushReq first, then
 MemWrAccept and the answer queue by turns. The fabric port shares its
@@ -1721,7 +1768,9 @@ Recall path
 ^^^^^^^^^^^
 
 A Recall takes the entry named by its ``TAG`` (the device's recall tracker,
-0 to 31). A Recall whose entry is still busy waits at the head of the SNP
+0 to 31). It first spends a cycle in an input register of the proxy, and
+answers that arrive in that cycle are counted as owed too, which only makes
+the Recall wait for them. A Recall whose entry is still busy waits at the head of the SNP
 channel, which only happens behind a recall abandoned at a device-agent reset.
 
 Every proxy answer that arrived before the Recall must reach the home first
@@ -1958,7 +2007,11 @@ as address and returns the table as it stood before the cycle's writes, so
 an append to the same list in that cycle is registered as a bypass and
 replaces the RAM's data at attach. The busy bit is registered as the table
 will stand after the arrival cycle, with an append and any emptying dispatch
-of the same list forwarded into it.
+of the same list forwarded into it. The tail RAM's write address, the
+attach's list, comes from eight copies of a register loaded with the
+arriving list in every cycle (one copy per 256 lists, four of the 32 tiles
+each). Its value matters only in a cycle that appends, and that cycle's
+attach is always the previous cycle's arrival.
 
 Attach
     The waiter is compared with its MSHR's ``arrived`` mask (writes need all
@@ -2109,9 +2162,9 @@ the entry count and connects the parts below.
 =======================  ==========================================================
 module                   contents
 =======================  ==========================================================
-``rk_filter_pipe``       issue, the set RAM, the four-stage pipeline, pseudo-LRU
+``rk_filter_pipe``       issue, the set RAM, the five-stage pipeline, pseudo-LRU
                          and victim-queue flags per set, the victim queue
-``rk_recall_table``      the 32 recall trackers, the answer count, Recall output
+``rk_recall_table``      the 32 recall trackers, the answer counts, Recall output
                          and RecallAck intake
 ``rk_filter_walk``       the drain walk
 =======================  ==========================================================
@@ -2133,7 +2186,9 @@ state              41:40           0 invalid, 1 valid, 2 recalling
 =================  ==============  ================================================
 
 At full size a row is 336 bits and the RAM is one ``rk_ram_sp`` of 1,024 rows,
-which synthesis builds from 44 macros. The 64-entry loopback size has 8 sets
+which synthesis builds from 44 macros. Its enable, write enable and address
+come from eight copies of the port registers (one per 128 sets), and each
+copy drives five or six macros. The 64-entry loopback size has 8 sets
 with 39-bit tags. Per set we also keep, in flops, seven tree pseudo-LRU bits
 and two flags of the victim queue (queued, and starved: a request parked on
 the full set since its last recall completed). After reset the pipeline
@@ -2145,47 +2200,56 @@ when DeviceFlushDone came earlier.
 Pipeline
 ~~~~~~~~
 
-Every operation passes the same four stages. One operation enters per cycle,
+Every operation passes the same five stages. One operation enters per cycle,
 picked in this order: a recall completion, a host operation, a victim pick, a
 drain step, a lookup.
 
 =====  =====================================================================
 stage  work
 =====  =====================================================================
-0      pick the operation and read its set from the RAM
+pick   pick the operation and load the RAM port registers with its set
+0      read the set from the RAM
 1      register the row, compare it with the drain range, and compare the set
-       with the two operations ahead
+       with the three operations ahead
 2      decide: take the newest row, compare the eight tags, choose the action,
        update pseudo-LRU and the set flags, claim a recall tracker
-3      write the row back if it changed, and drive the results on
-       ``m_hop``, ``m_lookup``, ``m_wake`` and ``m_snap``
+3      hold the new row, and drive the results on ``m_hop``, ``m_lookup``,
+       ``m_wake`` and ``m_snap``
+4      write the row back if it changed
 =====  =====================================================================
 
-The RAM has a single port. A write-back takes the port for its cycle, and no
-operation enters in that cycle. Lookups, completions that find nothing to
-change, and host operations whose presence bit is already set do not write.
-Results therefore leave three cycles after an operation is taken, in the
-order operations were taken. Wakes leave from the same stage, and a wake
-therefore always follows the PARKED results that it releases. A request that parks
-after a wake of its set was decided after that completion, and the set then
-has a recall under way or queued that will wake it again.
+The RAM has a single port, and only registers drive it: the pick loads the
+port registers for the next cycle. A write-back takes the port for its cycle,
+so nothing is picked in the cycle before it, when the operation sits in
+stage 3. Lookups, completions that find nothing to change, and host
+operations whose presence bit is already set do not write. Results therefore
+leave four cycles after an operation is taken, in the order operations were
+taken. Wakes leave from the same stage, and a wake therefore always follows
+the PARKED results that it releases. A request that parks after a wake of its
+set was decided after that completion, and the set then has a recall under
+way or queued that will wake it again.
 
-An operation reads its row in stage 0, but two older operations may still
-change that set: the one in write-back while it decides, and the one that
-wrote back in the cycle before. Anything older had written back before the
-read, because no read shares a cycle with a write-back. At decide the row is
-taken from stage 3 when that operation changed the same set, else from a
-register holding the previous cycle's write-back when it was of the same
-set, else from the RAM. The set compares for both are done in stage 1, so
-decide only sees two select bits. Our depth is the protocol model's (read,
-data, decide, write-back), so its rule maps one to one: stage 3 is the
-model's write-back stage and the register is its previous write-back.
+The write-back waits a cycle in stage 3 because the pick must know whether
+the next cycle's port is free. Were the write in the cycle after decide, the
+pick would wait for the decision and the whole decide logic would sit in
+front of the 44 macros.
 
-For example, take a MemRead H of a new region R and lookups L1 and L2 of its
-line, entering in cycles 1, 2 and 3. H decides in cycle 3 and writes back in
-cycle 4, so nothing enters in cycle 4. L1 decides in cycle 4 with H's row from
-stage 3. L2 read the set in cycle 3, before H's write, and decides in cycle 5
-with H's row from the previous write-back. Both answer host-held.
+An operation reads its row in stage 0, but three older operations may still
+change that set: the one in stage 3 while it decides, the one writing back,
+and the one that wrote back in the cycle before. Anything older had written
+back before the read, because no read shares a cycle with a write-back. At
+decide the row is taken from the newest of these that changed the same set,
+else from the RAM. The set compares are done in stage 1, so decide only sees
+three select bits. Our depth is the protocol model's (read, data, decide,
+decided, write-back), so its rule maps one to one: stages 3 and 4 are the
+model's last two stages and the register is its previous write-back.
+
+For example, take a MemRead H of a new region R and lookups L1, L2 and L3 of
+its line, reading the set in cycles 1, 2, 3 and 4. H decides in cycle 3,
+waits in stage 3 in cycle 4 and writes back in cycle 5, so nothing reads in
+cycle 5. L1 decides in cycle 4 with H's row from stage 3 and L2 in cycle 5
+with the row being written. L3 read the set before the write and decides in
+cycle 6 with the previous write-back. All three answer host-held.
 
 Pseudo-LRU bits, the queued and starved flags and the tracker claim are read
 and written only at decide and need no bypass. Trust is sampled when an
@@ -2252,9 +2316,8 @@ mask is the entry's presence bits, which cannot change while it recalls.
 state         exit
 ============  ==============================================================
 SNAP          next cycle (``s_recall_blocked`` is not valid yet)
-BLOCKED       ``s_recall_blocked[r]`` low: READY if the link port holds no
-              answer, else DRAINING
-DRAINING      the link port holds no answer: READY
+BLOCKED       ``s_recall_blocked[r]`` low: DRAINING
+DRAINING      each channel has sent past the tracker's mark: READY
 READY         chosen by round robin for the Recall output register: OFFERED
 OFFERED       taken with the link up: SENT, taken while down: READY
 SENT          RecallAck: DONE. ``link_down``: READY, so it is sent again
@@ -2263,14 +2326,26 @@ COMPLETING    the completion decides: FREE
 ============  ==============================================================
 
 The Recall must leave after every answer that the blocking handler trackers
-handed to the link port. ``tx_answers_taken`` and ``tx_answers_sent`` count
-DAT and RSP answers together, and the packer can send an RSP answer taken
-later ahead of a DAT answer held back by DAT credits. A sent count that
-reaches the count taken at the unblock therefore does not prove that those
-answers left. We keep the number of answers held by the link port (taken
-minus sent, zero while the link is down) and wait for a cycle in which it is
-zero. Under an unbroken stream of handler answers a recall can wait for that
-cycle longer than it strictly needs to.
+handed to the link port. The packer can send an RSP answer taken later ahead
+of a DAT answer held back by DAT credits, but each channel keeps its own
+order. We therefore keep four free-running 6-bit counts, DAT and RSP answers
+taken and sent, and the sent counts jump to the taken counts while the link
+is down, since the packer then drops what it holds. In SNAP, and in every
+BLOCKED cycle with ``s_recall_blocked[r]`` high, the tracker copies the taken
+counts (including this cycle's) into its two marks. In DRAINING a channel is
+passed once its sent count minus the mark has a clear sign bit, which is
+exact while the link port holds fewer than 32 answers of a channel (its
+queues hold 8 headers and 4 data packets). A passed channel is latched in a
+flag, because its sent count runs on while the tracker waits for the other
+channel and would wrap past the mark after 32 more answers. A stream of
+answers to other regions taken after the marks never holds the Recall back.
+
+For example, a tracker unblocks with marks DAT 17 and RSP 40 while the sent
+counts are DAT 15 and RSP 40. RSP is passed at once, and DAT once two more
+DAT headers have gone, whatever else the handler sends meanwhile. The timing
+is fixed: a flit taken by the link layer in cycle *t* shows in the sent
+counts at *t* + 1, the tracker is READY at *t* + 2, and its Recall is offered
+at *t* + 3 if no other tracker is READY.
 
 A Recall is offered only while ``link_up`` is high, and once offered it stays
 until taken. A RecallAck for a tracker that is not SENT is counted in
@@ -2286,22 +2361,36 @@ Drain walk
 
 The walk visits the sets that the range maps to, starting at the set of
 ``first``, and sends one drain step at a time into the pipeline. A step takes
-four cycles and a pass over all 1,024 sets about 4,100. Comparing
+five cycles and a pass over all 1,024 sets about 5,100. Comparing
 42-bit region numbers in the pipeline would cost a stage. The walk turns
 the range into tag bounds for the set it visits: a region of set *s* with tag
 *t* lies in [first, limit) when *t* is at least first's tag (plus one if *s*
 is below first's set) and below limit's tag (plus one if *s* is below
 limit's set). Stage 1 compares the row's eight tags with these bounds.
 
-A pass that meets any entry of the range, recalling or not, or a set whose
-row came from a bypass, is followed by another pass. The drain ends with
-``m_drain_done`` after the first pass that finds nothing. A 4 KB range
-touches four sets and ends a few cycles after its last RecallAck, while a
-range of 1,024 regions or more visits every set each pass. A set recalls one
-entry at a time, so a range that fills a set needs at least eight passes and
-eight RecallAck round trips. Regions that a host request inserts into the
-range while the drain runs are recalled if a later pass sees them, and the
-driver should keep the host away from the range for the drain to end.
+The walk makes one pass and stays on a set until the set is done. A step
+carries a way mask (``m_walk_ways``), all ones at the first visit. Decide
+starts a recall on the lowest way of the mask that holds a valid entry of
+the range, if the set has no recall under way and a tracker is free, and
+returns in ``walk_result_ways`` the ways of the mask that still hold a valid
+entry of the range and got no recall. A way drops out of the mask once its
+entry is recalling (by this drain or by a victim pick), freed, or out of the
+range, so the set is left after at most eight recalls. An entry inserted
+after the first visit is recalled only if it lands in a way still in the
+mask. A step whose row came from a bypass returns its mask
+unchanged and is repeated. When the mask comes back empty the walk moves to
+the next set.
+
+After the last set the walk notes the recall trackers that are busy
+(``busy_trackers`` from the recall table) and waits until each of them has
+been FREE for a cycle, then pulses ``m_drain_done``. Every recall that the
+drain started or found under way is among them, since a recall started by
+the last step is claimed in the cycle its result arrives. Victim recalls
+under way at that point are waited for too, which costs at most one recall
+latency. A 4 KB range touches four sets and ends a few cycles after its last
+RecallAck, while a range of 1,024 regions or more visits every set once. A
+set recalls one entry at a time, so a set full of the range keeps the walk
+for seven RecallAck round trips and the wait at the end for the eighth.
 
 Checkers
 ~~~~~~~~
@@ -2311,7 +2400,7 @@ checker                         rules
 ==============================  ================================================
 ``rk_filter_checker``           handshakes of lookups, host operations, drains
                                 and Recall; no ready in reset; every lookup and
-                                host operation answered three cycles after it was
+                                host operation answered four cycles after it was
                                 taken, in order; lookups held while untrusted;
                                 MemWrite never parked, an insert never
                                 UNCOVERED; counts within their sizes; a protocol
@@ -2332,24 +2421,27 @@ checker                         rules
                                 a completing one; busy count; no two trackers on
                                 one set; a Recall offered only unblocked, while
                                 up and for the offered tracker; the link port
-                                never sends more answers than it took
+                                holds fewer answers than half the count range;
+                                the rules of the recall proofs (formal section
+                                of the verification document)
 ==============================  ================================================
 
 Timing
 ~~~~~~
 
 Synthesized alone at full size (``make synth-unit-rk_filter``), the filter
-is about 56,000 cells, 13,200 of them flops, with 44 RAM macros for the sets
-and 8 for the victim queue. It meets 2.5 ns at the slow corner by 88 ps in the
-synthesis estimate. Before the synthesis tool's repair the worst slack is
--1,179 ps, on the set RAM address, which the port select drives into all 44
-macros, and layout must buffer that net as the estimate assumes. The decide
-stage has about 600 ps to spare before repair. Its latest path runs from the
-set number through the pseudo-LRU read to the victim's tag. The latest path
-after repair is the drain walk's 43-bit range subtraction, which has a cycle
-of its own. At the layout size of 1,024 entries (``make pnr-rk_filter``) the
-routed filter has 298 ps of setup slack at the slow corner and 6.6 ps of hold
-slack at the fast corner, and its netlist was proved equal to the RTL.
+is about 60,000 cells, 14,300 of them flops, with 44 RAM macros for the sets
+and 8 for the victim queue. It meets 2.5 ns at the slow corner in the
+synthesis estimate, and before the synthesis tool's repair, where the
+pipeline has about 500 ps to spare. Its latest path runs from the set number
+through the pseudo-LRU read to the victim's tag, and each copy of the RAM
+port registers drives at most six macros. The drain walk subtracts the
+set-index and tag parts of its range apart and applies the borrow a cycle
+later, since the 43-bit subtraction in one cycle missed the clock before
+repair. At the layout size of 1,024 entries (``make pnr-rk_filter``) the routed filter
+had 298 ps of setup slack at the slow corner and 6.6 ps of hold slack at the
+fast corner, and its netlist was proved equal to the RTL. That layout was
+made before the set RAM port was registered and has not been run since.
 
 Maintenance engine (``rk_maint``)
 ---------------------------------
@@ -2682,9 +2774,11 @@ Link down
 
 At ``link_down`` every tracker that is not free is marked orphaned. It goes
 on through its steps, so an invalidation, read or write already started
-completes, and at the answer step it is freed without sending anything. An
-answer that was already in an output register or queue is taken and dropped
-by the link port.
+completes, and at the answer step it is freed without sending anything. The
+RSP pick moves it to SEND, and it is freed in the next cycle, so the free
+count only adds releases that are already registered. An answer that was
+already in an output register or queue is taken and dropped by the link
+port.
 
 Statistics and errors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2702,25 +2796,39 @@ Checkers
 that a MemRead or MemClaim never takes one of the last sixteen, and that
 every filter result, acknowledgement, R beat and B belongs to a tracker
 waiting for it. ``rk_host_handler_table_checker`` checks that a line chain
-has one tail and that no tracker is snapshot by two recalls. The handshakes
-towards the link port, the filter, the invalidation port and GPU memory have
-the common valid/ready checker.
+has one tail and that no tracker is snapshot by two recalls.
+``rk_host_handler_order_checker`` numbers the filter's grants and checks
+that every GPU memory access belongs to a granted operation, comes after the
+earlier grants of its line, and, for a MemRead, follows an invalidation of
+its line that was taken after the grant and acknowledged. A MemClaimDone
+must follow such an invalidation too. The handshakes towards the link port,
+the filter, the invalidation port and GPU memory have the common valid/ready
+checker.
 
 Timing
 ~~~~~~
 
-The longest paths are the picks: a 128-way round robin, the encoding of the
-grant and the table read of the line go into an output register in one
-cycle. The line compare at the chain step is 128 compares of 45 bits and an
+The longest paths are the picks: a 128-way round robin and the table read of
+the picked tracker go into an output register in one cycle. Each pick
+(``rk_host_handler_pick``) gives the same grant and pointer as the common
+round-robin arbiter, but in two levels. Every group of 16 trackers ORs its
+requests below each position, with and without the pointer's mask, and an
+8-way pick among the groups chooses, so there is no 128-bit carry chain. The
+table reads the picked row with the one-hot grant, and the grant's encoding
+only feeds the index registers. The line compare at the chain step is 128 compares of 45 bits and an
 encoder, with nothing else in that cycle. The next free tracker is found for
 both outcomes of the current allocation and kept one-hot as well, so the REQ
 opcode check only selects between two registered candidates.
 
+The tracker of the next invalidation acknowledgement waits in a register in
+front of the order FIFO, so the table compares a registered index with its
+rows. An invalidation taken while both are empty goes straight into that
+register, so an acknowledgement in the next cycle is still matched.
+
 Synthesized alone at full size (``make synth-unit-rk_host_handler``), the
-handler has about 141,000 cells, 20,500 flops and 34 register-file tiles, and
-meets the 2.5 ns clock by 51 ps in the synthesis tool's layout estimate. It
-misses by 128 ps before the tool's repair, on paths from the tracker states
-through the round-robin masks of the RSP, invalidation, DAT and AR picks.
+handler has about 141,000 cells, 20,500 flops and 34 register-file tiles. It
+meets the 2.5 ns clock before the synthesis tool's repair, and in the tool's
+layout estimate.
 
 Device agent top
 ----------------
@@ -2749,7 +2857,7 @@ parameter                default  range and reason
 ``WRT_RX_DEPTH``         256
 ``SNP_RX_DEPTH``         64
 ``RSP_RX_DEPTH``         256
-``DAT_RX_DEPTH``         256
+``DAT_RX_DEPTH``         512      power of two, since the bank pointers wrap
 ``FILTER_ENTRIES``       8,192    remote filter entries
 ``HOST_TRACKERS``        128      host-request handler trackers
 ``HOST_WRITE_TRACKERS``  16

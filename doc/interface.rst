@@ -173,16 +173,16 @@ filter became trusted.
 
 ``s_lookup_ready`` is low in a cycle that the filter pipeline gives to a
 recall completion, a host request, a victim pick or a drain step, in the
-write-back cycle of an operation that changed its set, and while a RecallAck
-waits to enter the pipeline. Otherwise lookups are taken one a cycle. A host
-request that sets a presence bit or inserts a region therefore takes two
+cycle before the write-back of an operation that changed its set, and while
+a RecallAck waits to enter the pipeline. Otherwise lookups are taken one a
+cycle. A host request that sets a presence bit or inserts a region therefore takes two
 cycles from lookups and one that changes nothing takes one. At one inserting
 host request every ten cycles, for example, lookups still run at 0.8 a cycle.
 Under host requests offered in every cycle lookups stall for as long as the
 stream lasts (an inserting stream runs at one request every two cycles), but
 each host request also needs a GDDR access and an invalidation
 acknowledgement, so a stream beyond a few per ten cycles is not expected in
-practice. A drain takes one cycle in four from lookups while it runs, and
+practice. A drain takes one cycle in five from lookups while it runs, and
 one more for each recall it starts. After a device-agent reset the filter
 clears its sets, one a cycle (1,024 cycles at the shipped size). Lookups are
 taken during the clear and answer host-held, and host requests wait until it
@@ -332,7 +332,7 @@ the range empty must first stop host accesses to it.
 
 A drain therefore takes one walk plus the recall latency (start to
 RecallAck) of its recalls. The walk issues one operation at a time, about
-one set in four cycles when no set waits (about 4,100 cycles for the 1,024
+one set in five cycles when no set waits (about 5,100 cycles for the 1,024
 sets of the shipped filter). A set that holds k entries of the range keeps
 the walk for at most k recall latencies, because its recalls run one at a
 time, and the wait at the end adds at most one more. FENCE completes when
@@ -472,7 +472,7 @@ WRT      WriteSectors; MemWrite                                  slot           
 SNP      Recall                                                  header             64
 RSP      MemClaimDone, MemWriteDone, MemError; ReadError,        header             256
          WriteDone, RecallAck, DeviceFlushDone
-DAT      MemReadData; ReadData                                   slot               256
+DAT      MemReadData; ReadData                                   slot               512
 =======  ======================================================  =================  ========
 
 Write packets (WRT) travel apart from answer data (DAT) because a write may
@@ -487,10 +487,16 @@ data packet one entry per slot, header included (a full line takes nine). A
 sender starts a packet only when it has credits for all of its slots. Each credit-return field returns up to 15
 entries; larger releases spread over later flits. When credits are to be
 returned and no packet is waiting, a credit-only sequenced flit is sent. The
-buffers cover the credit loop at full rate: at four slots per cycle, 256
-entries last 64 cycles, which covers twice the largest PHY delay (48 cycles)
-plus 16 cycles of link pipeline in the two agents. The SNP buffer is smaller
-because at most 32 recalls are outstanding.
+SNP buffer is smaller because at most 32 recalls are outstanding.
+
+A credit spends one loop away from its sender: twice the PHY delay plus up to
+16 cycles of link pipeline in the two agents, so 64 cycles at the largest PHY
+delay. At four slots per cycle that loop holds 256 entries, which the other
+buffers of 256 entries cover exactly. DAT carries the read answers that target
+(a) streams, so its buffer must cover the loop at the largest PHY delay with
+at least 32 cycles (128 entries) to spare. Its 512 entries last 128 cycles
+and leave 64. In a full-line read stream at PHY delays of 24 cycles, the
+sender of DAT packets must therefore never hold fewer than 128 DAT credits.
 
 Bring-up and link down
 ~~~~~~~~~~~~~~~~~~~~~~

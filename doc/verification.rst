@@ -316,7 +316,9 @@ group               test                                   checks
                                                            on DDR (latency 400), and new reads reuse the
                                                            tags at once: the orphaned trackers send
                                                            nothing, so no stale ReadData arrives
-``perf_stream``     ``full_line_stream``                   target (a), full-line read streaming
+``perf_stream``     ``full_line_stream``                   target (a), full-line read streaming at the
+                                                           largest PHY delay, and the DAT credit margin
+``perf_short_phy``  ``full_line_stream_short_phy``         target (a) at PHY delays of 6 cycles
 ``perf_pack``       ``packed_efficiency``                  target (b), packed data efficiency for n =
                                                            16 to 128
 ``perf_hit``        ``host_hit_latency``                   target (c), client-cache hit latency at the
@@ -525,7 +527,12 @@ and then raises the DDR latency by the difference to 320 cycles. A second
 measurement must give 320 cycles within two. A stream of full-line reads to
 distinct lines then runs, and the device-bound link must carry a non-empty
 flit in at least 90% of the cycles between the 250th read and the 250th from
-last.
+last. In the same window the host's DAT credit count is sampled every cycle,
+and its lowest value must be at least the 128 entries of margin that the
+specification requires at the largest PHY delay (Channels and credits).
+``perf_short_phy`` runs the same stream with both PHY delays at 6 cycles, the
+loopback's default, and the DDR latency raised to keep the round trip at 320
+cycles, and must meet the same 90%.
 
 ``perf_pack`` streams reads of n bytes (granule 16 bytes) for each n. The
 packed efficiency is the data slots divided by the data, header and in-packet
@@ -1732,13 +1739,15 @@ Formal proofs
 
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
-of the remote filter, the client pipeline's answer to a snoop that meets a
-miss and, to a bounded depth, the link layer's replay and the response
-distributor's per-ID order and R and B channels. Each job in ``dv/formal/``
+and the recall trackers of the remote filter, the client pipeline's answer
+to a snoop that meets a miss and, to a bounded depth, the link layer's
+replay, the response distributor's per-ID order and R and B channels, the
+host-request handler's line order and the device-range proxy's per-line
+order and recall waits. Each job in ``dv/formal/``
 reads the unit's RTL and a small SystemVerilog wrapper that instantiates it at
 small parameters. The wrapper drives every input freely, holds reset low in
-the first cycle and, except in the link, distributor and client_snoop jobs,
-lets it change at will afterwards. It checks immediate assertions in every
+the first cycle and, except in the link, distributor, client_snoop and proxy
+jobs, lets it change at will afterwards. It checks immediate assertions in every
 cycle out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
 cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN
 fails it. A job is stopped after ``FORMAL_SECONDS`` (280 by default).
@@ -1747,11 +1756,11 @@ The small blocks are proved with ABC's PDR, which finds its own invariant.
 The credit counter and the filter pipeline are proved by k-induction with
 Yices. There the wrapper also asserts the invariants that make the properties
 inductive, and those are proved with them. Every proof in the table below is
-complete except the link and distributor jobs, which are bounded like the
-cover jobs. The depth of a k-induction job is both the length of its base case
+complete except the link, distributor, handler_order and proxy_order jobs,
+which are bounded like the cover jobs. The depth of a k-induction job is both the length of its base case
 from reset and the length of its induction step.
 
-The distributor jobs run ABC's ``bmc3``, which gets several cycles deeper than
+The distributor and proxy_order jobs run ABC's ``bmc3``, which gets several cycles deeper than
 Yices on these units in the same time. Their scripts flatten and map the
 design and set undefined bits to zero before ABC reads it, because
 out-of-range selects leave x bits that the AIG writer rejects.
@@ -1802,26 +1811,26 @@ credit                   ``rk_credit_counter``     WIDTH 9         with a sender
                                                                    to the initial credits, so neither the
                                                                    count nor the receiver exceeds them
 filter_order             ``rk_filter_pipe``        ENTRIES 16,     every lookup and host operation answered      smtbmc    k-induction,  PASS, 2 s
-                                                   TAG_W 4         exactly 3 cycles after it was taken, in       yices     depth 10
+                                                   TAG_W 4         exactly 4 cycles after it was taken, in       yices     depth 10
                                                                    order, with its ID or tracker, and no
                                                                    answer without one
-filter_sets              ``rk_filter_pipe``        ENTRIES 16,     the row at decide is the set's last           smtbmc    k-induction,  PASS, 15 s
-                                                   TAG_W 4         decided row at every distance (write-back,    yices     depth 10
-                                                                   previous write-back, RAM); no region in
-                                                                   two ways; at most one recall per set;
-                                                                   legal entries; a completion finds its
-                                                                   recall
-filter_insert            ``rk_filter_pipe``        ENTRIES 16,     as filter_sets, and: a granted read           smtbmc    k-induction,  PASS, 41 s
+filter_sets              ``rk_filter_pipe``        ENTRIES 16,     the row at decide is the set's last           smtbmc    k-induction,  PASS, 22 s
+                                                   TAG_W 4         decided row at every distance (decided,       yices     depth 10
+                                                                   write-back, previous write-back, RAM); no
+                                                                   region in two ways; at most one recall
+                                                                   per set; legal entries; a completion
+                                                                   finds its recall
+filter_insert            ``rk_filter_pipe``        ENTRIES 16,     as filter_sets, and: a granted read           smtbmc    k-induction,  PASS, 49 s
                                                    TAG_W 4         records its line; no entry loses its tag,     yices     depth 10
                                                                    lines or recall except by its own
                                                                    completion; a granted line stays in the
                                                                    set until the recall of its region
                                                                    completes, and lookups of it answer
                                                                    host-held meanwhile
-filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a row from the write-back and        smtbmc    cover,        PASS, 23 s
-                                                   TAG_W 4         from the previous write-back, a recall        yices     depth 16
-                                                                   started and a recall completed on the
-                                                                   followed set
+filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a row from stage 3, from the         smtbmc    cover,        PASS, 41 s
+                                                   TAG_W 4         write-back and from the previous              yices     depth 19
+                                                                   write-back, a recall started and a recall
+                                                                   completed on the followed set
 link                     two ``rk_link``           REPLAY_DEPTH    across a channel that flips one bit of        smtbmc    bounded,      PASS, 60 s
                                                    4,              any flit, the receiver delivers no more       yices     depth 18
                                                    REPLAY_TIMEOUT  flits than the sender took, and the tracked
@@ -1854,16 +1863,16 @@ distributor_write        ``rk_distributor_write``  MSHRS 2,        B responses l
 distributor_write_cover  ``rk_distributor_write``  MSHRS 2,        reached: the third B taken as the marked      smtbmc    cover,        PASS, 0 s
                                                    WAITERS 4,      one (step 9)                                  yices     depth 20
                                                    AXI_ID_W 1
-mshr_table               ``rk_mshr_table``         MSHRS 2,        an MSHR retires only with every waiter        abc pdr   full          PASS, 2 s
+mshr_table               ``rk_mshr_table``         MSHRS 2,        an MSHR retires only with every waiter        abc pdr   full          PASS, 1 s
                                                    WAITERS 2       served and every request answered; no
                                                                    ReadSectors asks a sector its MSHR has
                                                                    asked since allocation; a read opened
                                                                    before a write of its line is closed; a
                                                                    read allocated behind a write is not
                                                                    ready until that write is done
-mshr_table_bounded       ``rk_mshr_table``         MSHRS 4,        as mshr_table                                 abc bmc3  bounded,      PASS, 28 s
+mshr_table_bounded       ``rk_mshr_table``         MSHRS 4,        as mshr_table                                 abc bmc3  bounded,      PASS, 30 s
                                                    WAITERS 4                                                               depth 12
-mshr_table_cover         ``rk_mshr_table``         MSHRS 2,        reached: a read retired after a waiter        smtbmc    cover,        PASS, 3 s
+mshr_table_cover         ``rk_mshr_table``         MSHRS 2,        reached: a read retired after a waiter        smtbmc    cover,        PASS, 2 s
                                                    WAITERS 2       joined it and its request was answered        yices     depth 16
                                                                    (step 4), a read left behind by a write
                                                                    (step 3) and a held read made ready
@@ -1872,6 +1881,39 @@ client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a 
                                                    MSHRS 4         updates the line's miss entries and gets      yices     depth 4
                                                                    the SnpResp state and data that the
                                                                    design description gives under Snoops
+recall_order             ``rk_recall_table``       TRACKERS 2,     no Recall offered while an answer it must     abc pdr   full          PASS, 38 s
+                                                   ANSWER_W 4      follow is in the link port; offered within
+                                                                   TRACKERS + 2 cycles of the last one leaving
+                                                                   while the link is up and SNP ready
+recall_done              ``rk_recall_table``       TRACKERS 3,     every claim handed to the pipeline exactly    abc pdr   full          PASS, 1 s
+                                                   ANSWER_W 4      once before the tracker is claimed again;
+                                                                   a done tracker handed on within
+                                                                   TRACKERS + 1 cycles while the pipeline is
+                                                                   ready, and a completion offered in every
+                                                                   cycle one is due
+recall_stray             ``rk_recall_table``       TRACKERS 2,     a tracker becomes done only by a RecallAck    abc pdr   full          PASS, 0 s
+                                                   ANSWER_W 4      of its tag while SENT; a RecallAck for no
+                                                                   outstanding recall raises the protocol error
+                                                                   and is not counted as done
+handler_order            ``rk_host_handler``       TRACKERS 2,     a GPU memory access only for a granted        abc bmc3  bounded,      PASS, 39 s
+                                                   one of them     operation of its kind, never ahead of an                depth 22
+                                                   kept for        earlier grant of its line, and a MemRead's
+                                                   writes          read or a MemClaim's answer only after an
+                                                                   invalidation of its line taken after the
+                                                                   grant has been acknowledged
+proxy_order              ``rk_proxy``              TAGS 4,         requests of the followed line leave on each   abc bmc3  bounded,      PASS, 45 s
+                                                   WRITE_TAGS 1,   link channel in the home's order, and none              depth 14
+                                                   home buffer 2   behind a MemWrite of the line without its
+                                                                   MemWriteDone; answers reach the home in the
+                                                                   order they were kept, with their line, op,
+                                                                   ``ERR`` and data; a RecallLine is offered
+                                                                   only once every answer counted in before
+                                                                   its Recall was delivered or dropped
+proxy_cover              ``rk_proxy``              as proxy_order  reached: a MemClaimDone delivered and a       smtbmc    cover,        PASS, 76 s
+                                                                   RecallLine after a delivered answer (step     yices     depth 18
+                                                                   11), MEM_READ data delivered (step 14), a
+                                                                   MemRead sent behind a retired MemWrite of
+                                                                   its line (step 17)
 =======================  ========================  ==============  ============================================  ========  ============  ==========
 
 The link job joins two link ports, each with its own transmitter and
@@ -1948,7 +1990,7 @@ simulation of the coalescer, so the split between proof and simulation is
 sound only as far as the tests reach. The wrapper assumes what these
 assertions check: ``alloc_or_attach``, ``alloc_only_free``,
 ``attach_only_open`` (which also bounds the waiters of an MSHR by
-``WAITERS``), ``stale_never_attached``, ``attach_adds_new``,
+``WAITERS``), ``stale_never_attached``,
 ``write_closes_read``, ``write_demotes_latest``, ``held_on_own_line_write``,
 ``read_after_write_held``, ``issue_nonempty``, ``stale_never_issued``,
 ``requests_bounded``, ``send_only_write``, ``answer_expected``,
@@ -1963,8 +2005,8 @@ allocation (``request_once``), and a retiring MSHR has no waiter left
 unserved (``retire_served``) and no ReadSectors or WriteSectors left
 unanswered (``retire_answered``), where an abort answers everything.
 The mshr_table faults listed at the end of this section were also run
-through the gpu_port group. The line 158 fault fails it on
-``held_read_waits``, and the line 269 fault on ``one_open_read_per_line``,
+through the gpu_port group. The line 159 fault fails it on
+``held_read_waits``, and the line 270 fault on ``one_open_read_per_line``,
 which fires before ``older_read_closed`` does.
 
 The proof counts requests, not sectors. That every requested sector of every
@@ -1979,10 +2021,71 @@ miss table and the writeback buffer, and no line is valid in two ways of a
 set. The state and data banks start from any contents in the induction step,
 so the proof covers every state entry a snoop can find.
 
+The proxy job holds one ``rk_proxy``, with its tag table, senders, answer
+delivery and ``rk_host_recall``, at 4 tags (one kept for MemWr) and a
+two-entry home request buffer. It reads the order checker through its bind
+file, so the proof and the simulator check the same five assertions. The
+home, the device and the fabric port are free within these rules: the home
+stays within its credits and gives every MemWr a sector; the device answers a
+request only from the cycle it has left on the link until the cycle of its
+first answer, and a header is counted on ``rx_headers`` before it is offered;
+the link stays up; the fabric sends no RecallDone or DevFlushDone. To keep the
+design small the home uses four lines of one region and four txns, Recalls
+use trackers 0 and 1, data carries 16 free bits, and the memories are mapped
+to flops that start at zero. The first home request after reset picks the
+followed line. The proxy registers its RSP, DAT and SNP inputs, so an answer
+reaches the home about 11 cycles after its request was taken. Depth 14
+therefore checks that nothing leaves behind a MemWrite that is not done, but
+a request sent behind a retired one first appears at step 17. Writes that
+pass reads waiting for a tag, resends after link_down and the device flush
+are not reached, and order across the REQ and WRT channels is checked only
+behind a MemWrite. Depth 15 took about 80 seconds more, and depth 17 did not
+finish in four minutes. The device's own rule that it answers one line's
+requests in the order it takes them is not part of the job. With it, the
+proxy's rules give what the specification asks, that home requests of one
+line are answered in order.
+
+The proxy job found a fault that only a faulty device reaches: a MemRead
+answered by MemReadData and MemError in the same cycle kept both, and its tag
+was freed under the data answer. The proxy now takes such a MemError as a
+protocol error, and the job checks that case too.
+
 The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 5 minutes 55 seconds in all on a shared
-machine. The three mshr_table jobs were timed alone, each by its own target
-(``make formal-mshr_table`` and so on).
+machine. The mshr_table, recall and handler jobs were timed alone (``make
+formal-recall_order`` and so on), also on a shared machine. The two proxy
+jobs were run together (``make -j2 formal-proxy_order formal-proxy_cover``)
+and took 1 minute 30 seconds, of which reading and mapping the design is
+about 40 seconds each.
+
+The recall wrapper models the units around the trackers. The pipeline
+claims only a free tracker, loads it the next cycle and releases only a
+completing tracker whose completion has been handed on. The link port holds
+up to 5 answers per channel (``HELD_MAX``), sends the oldest first and drops
+them all while the link is down. ``s_recall_blocked``, the link state,
+RecallAcks and both readies are free. For each tracker the wrapper keeps the
+number of answers it must follow that are still in the link port, set from
+the port's count in SNAP and while blocked and counted down by sends, which
+is how the specification defines them, independent of the RTL's wrapping
+counts. The bound is counted over cycles in DRAINING, READY or OFFERED with
+nothing ahead, restarting at any cycle with the link down or SNP not ready.
+A done tracker can only be passed over for a lower one, and at three
+trackers none can come round again within the bound, so the completion
+bound is a small-size result. The checker therefore runs the rule that a
+completion is offered in every cycle one is due. With 4-bit counts and 5
+answers held, the wrap of the counts is reached within a few cycles.
+
+The handler wrapper ties the link up and plays the filter (every operation
+answered three cycles after it was taken, a MemWrite never parked), the L1s
+(acknowledgements in order) and GPU memory (two R beats per read, B only
+once every write burst has its last beat). Requests use two lines, and data
+is left out: read data is zero and every WRT slot repeats a few free header
+fields. The wrapper numbers the grants of each line and checks that the
+accesses come in that order. The first GPU read can come at cycle 12 and a
+second access of one line at cycle 21, so depth 22 covers one pair of
+ordered accesses on a line, in its last cycle, and not more. A full proof
+would need invariants over the tracker table's line chains, which we have
+not written, and each further cycle roughly doubles the time.
 
 The filter_cover job shows that the filter's assertions are not met
 vacuously. It does not reach a victim recall of a full set, which needs about
@@ -1991,8 +2094,15 @@ their invariants, full sets included.
 
 Each property group was also seen to fail on a one-line fault planted in a
 copy of the RTL, for example the filter's previous-write-back bypass turned
-off or a FIFO read-ahead issued early. The faults of the link, distributor and
-MSHR table jobs are deliberate test bugs and never enter the product:
+off or a FIFO read-ahead issued early. The faults of the link, distributor,
+recall, handler, proxy and mshr_table jobs are deliberate test bugs and never
+enter the product. The proxy faults were applied by hand to a copy of the tree under
+``build/``, and the job at its own depth had to fail. Both beats of a
+MEM_READ answer written to its first half was not found there, since such
+data reaches the home only at the job's last step. ``dv/formal/planted.sh``, run by hand, applies those of the recall
+and handler jobs to a copy of the RTL file and runs the job as a bounded
+search, which must fail (24 steps for the recall jobs, the job's own 22 for
+handler_order):
 
 =================  ==================================================  ===========================
 job                planted line                                        fails
@@ -2009,17 +2119,43 @@ distributor_write  ``rk_distributor_write.v``:                         ``served_
                    ``waiter_reg <= push_waiter_reg;``
 distributor_write  ``rk_distributor_write.v``:                         ``response_error``, step 6
                    ``bresp_reg <= `RK_AXI_RESP_OKAY;``
-mshr_table         ``rk_mshr_table.v`` line 160, the waiter count      ``retire_served``, step 2
+recall_order       ``rk_recall_table.v``:                              ``recall_after_answers``
+                   ``if (dat_passed[tracker]) begin``
+recall_order       ``rk_recall_table.v``:                              ``mark_tracks_ahead``
+                   ``dat_clear_reg[tracker] <= 1'b0;``
+recall_done        ``rk_recall_table.v``: ``if (done_load) begin``     ``owed_tracks_state``
+recall_stray       ``rk_recall_table.v``:                              ``stray_ack_counted_as_error``
+                   ``... = state_reg[s_recall_ack_tag] != FREE;``
+handler_order      ``rk_host_handler_table.v``:                        ``read_invalidated_first``,
+                   ``state_next[entry] = MEMORY;`` (was INVAL_WAIT)    step 12
+handler_order      ``rk_host_handler_table.v``:                        ABC fails at step 16; the
+                   ``state_next[entry] = INVAL;`` (was the chain       rerun that names the
+                   wait)                                               assertion timed out
+proxy_order        ``rk_proxy_tags.v``: ``holding`` without its        ``req_in_line_order``,
+                   ``(~write_reg & ~sent_reg)`` term                   step 11
+proxy_order        ``rk_proxy_tags.v``: ``~answered_reg`` in           ``req_in_line_order``,
+                   ``holding`` as ``~sent_reg``                        step 13
+proxy_order        ``rk_proxy.v``: the answer queue keeps ERR OK       ``rsp_in_arrival_order``,
+                   instead of ``rsp_err``                              step 11
+proxy_order        ``rk_host_recall.v``: an entry leaves ANSWERS       ``recall_after_answers``,
+                   once ``rsp_wait_reg`` alone is zero                 step 6
+mshr_table         ``rk_mshr_table.v`` line 161, the waiter count      ``retire_served``, step 2
                    compared ``<= 1`` in place of ``== 0``
-mshr_table         ``rk_mshr_table.v`` line 161, ``1'b1`` in place     ``retire_answered``, step 3
+mshr_table         ``rk_mshr_table.v`` line 162, ``1'b1`` in place     ``retire_answered``, step 4
                    of the outstanding test
-mshr_table         ``rk_mshr_table.v`` line 290, the issue no longer   ``request_once``, step 4
+mshr_table         ``rk_mshr_table.v`` line 291, the issue no longer   ``request_once``, step 3
                    clears ``pending_next[entry]``
-mshr_table         ``rk_mshr_table.v`` line 269, ``!close_hit``        ``older_read_closed``, step 3
+mshr_table         ``rk_mshr_table.v`` line 270, ``!close_hit``        ``older_read_closed``, step 3
                    left out
-mshr_table         ``rk_mshr_table.v`` line 158, ``!held_reg[entry]``  ``held_read_waits``, step 3
+mshr_table         ``rk_mshr_table.v`` line 159, ``!held_reg[entry]``  ``held_read_waits``, step 3
                    left out
 =================  ==================================================  ===========================
+
+The fault that never latches a passed DAT channel shows why the latch is
+there: without it the recall of a tracker that waits for RSP answers while DAT answers stream past is held up
+by a full wrap of the DAT count. The recall_done fault lets every done
+tracker move on, not only the one handed to the pipeline, and needs three
+trackers to show, which is why that job runs at that size.
 
 Every proved property is also a concurrent assertion in a bound checker, so
 the simulator checks it in every test that holds the block:
@@ -2048,6 +2184,15 @@ distributor_read   ``rk_distributor_checker``: ``served_in_order``, ``read_burst
                    ``burst_length``, ``beat_data``
 distributor_write  ``rk_distributor_checker``: ``served_in_order``, ``write_response_attached``,
                    ``response_error``
+recall_order       ``rk_recall_table_checker``: ``recall_after_answers``, ``recall_within_bound``
+recall_done        ``rk_recall_table_checker``: ``claim_completed_first``, ``done_once``,
+                   ``done_handed_when_ready``
+recall_stray       ``rk_recall_table_checker``: ``done_only_by_ack``, ``stray_ack_is_error``
+handler_order      ``rk_host_handler_order_checker``: ``read_after_grant``,
+                   ``write_after_grant``, ``read_in_grant_order``, ``write_in_grant_order``,
+                   ``read_invalidated_first``, ``claim_invalidated_first``
+proxy_order        ``rk_proxy_order_checker``: ``req_in_line_order``, ``wrt_in_line_order``,
+                   ``rsp_in_arrival_order``, ``dat_in_arrival_order``, ``recall_after_answers``
 mshr_table         ``rk_mshr_table_checker``: ``requests_disjoint``, ``older_read_closed``,
                    ``held_read_waits``; ``rk_coalescer_retire_checker``: ``retire_served``,
                    ``retire_answered``, ``request_once``
@@ -2069,9 +2214,17 @@ and only the link closes a real credit loop. The filter's checkers are bound
 to ``rk_filter`` and ``rk_filter_pipe``, which no test group instantiates yet,
 so their rules run in no test today.
 
-The recall table and the drain walk are not proved, and the link layer's
-replay only to the depth above. The coalescer is proved only in its MSHR
-table, under the assumptions its checker asserts in simulation.
+In simulation the proxy checker follows a line from a cycle in which the
+proxy holds no request, drops it at link_down, and after a link_down counts
+answers in again from the count taken, as the recall path does. It runs in
+the proxy group and in every group that holds the host agent.
+
+The drain walk is not proved, and the link layer's replay, the handler's
+line order and the proxy's rules only to the depths above. The recall checker runs in
+the filter groups and the handler's order checker in the handler group, and
+both run in every group that holds the device agent.
+The coalescer is proved only in its MSHR table, under the assumptions that
+its checker asserts in simulation.
 
 Remote filter unit testbench
 ----------------------------

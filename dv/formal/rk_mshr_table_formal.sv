@@ -22,7 +22,8 @@ module rk_mshr_table_formal #(
     input logic [     `RK_MASK_W-1:0] alloc_need,
     input logic                       alloc_held,
     input logic                       attach_valid,
-    input logic [     `RK_MASK_W-1:0] attach_add,
+    input logic                       attach_widen,
+    input logic [     `RK_MASK_W-1:0] attach_round,
     input logic [     `RK_MASK_W-1:0] attach_need,
     input logic                       close_valid,
     input logic                       unlatest_valid,
@@ -118,7 +119,8 @@ module rk_mshr_table_formal #(
       .alloc_hold_index(write_index),
       .attach_valid    (attach_valid),
       .attach_index    (open_index),
-      .attach_add      (attach_add),
+      .attach_widen    (attach_widen),
+      .attach_round    (attach_round),
       .attach_need     (attach_need),
       .close_valid     (close_valid),
       .close_index     (open_index),
@@ -208,7 +210,6 @@ module rk_mshr_table_formal #(
         assume (valid[open_index] && open[open_index] && !stale[open_index]);
         assume (u_table.waiters_reg[open_index] != '0);
         assume (u_table.waiters_reg[open_index] < WAITERS);
-        assume ((attach_add & u_table.requested_reg[open_index]) == '0);
       end
       if (issue_valid) begin
         assume (valid[issue_index] && !stale[issue_index] && pick_pending != '0);

@@ -139,3 +139,11 @@ reduced_errors_FILES  := $(TOP_REDUCED_FILES)
 reduced_errors_MODULE := test_errors
 reduced_errors_DIR    := dv/top
 reduced_errors_SEED   := 45
+# Target (a) again at a short PHY delay, the DDR latency making up the round trip
+TEST_GROUPS += perf_short_phy
+
+perf_short_phy_TOP    := tb_loopback
+perf_short_phy_FILES  := $(TOP_FILES)
+perf_short_phy_MODULE := test_perf_short_phy
+perf_short_phy_DIR    := dv/top
+perf_short_phy_SEED   := 15

@@ -2099,10 +2099,10 @@ recall, handler, proxy and mshr_table jobs are deliberate test bugs and never
 enter the product. The proxy faults were applied by hand to a copy of the tree under
 ``build/``, and the job at its own depth had to fail. Both beats of a
 MEM_READ answer written to its first half was not found there, since such
-data reaches the home only at the job's last step. ``dv/formal/planted.sh``, run by hand, applies those of the recall
-and handler jobs to a copy of the RTL file and runs the job as a bounded
-search, which must fail (24 steps for the recall jobs, the job's own 22 for
-handler_order):
+data reaches the home only at the job's last step. ``dv/formal/planted.sh``, run by hand, applies those of the recall,
+handler and mshr_table jobs to a copy of the RTL file and runs the job as a
+bounded search, which must fail (24 steps for the recall and mshr_table jobs,
+the job's own 22 for handler_order):
 
 =================  ==================================================  ===========================
 job                planted line                                        fails

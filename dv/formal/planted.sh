@@ -67,4 +67,16 @@ plant handler_no_inval_wait handler_order rtl/device/rk_host_handler_table.v \
 plant handler_no_chain handler_order rtl/device/rk_host_handler_table.v \
     "state_next[entry] = chain_wait ? ORDER : INVAL;" "state_next[entry] = INVAL;"
 
+plant mshr_serve_early mshr_table rtl/device/rk_mshr_table.v \
+    "(waiters_reg[entry] == {WAITER_COUNT_W{1'b0}})" \
+    "(waiters_reg[entry] <= {{(WAITER_COUNT_W - 1) {1'b0}}, 1'b1})"
+plant mshr_answer_early mshr_table rtl/device/rk_mshr_table.v \
+    "(outstanding_reg[entry] == {OUTSTANDING_W{1'b0}}) &&" "1'b1 &&"
+plant mshr_ask_again mshr_table rtl/device/rk_mshr_table.v \
+    "(issue_hit ? {MASK_W{1'b0}} : pending_reg[entry]) | added;" "pending_reg[entry] | added;"
+plant mshr_no_close mshr_table rtl/device/rk_mshr_table.v \
+    "open_reg[entry] && !close_hit &&" "open_reg[entry] &&"
+plant mshr_no_hold mshr_table rtl/device/rk_mshr_table.v \
+    "!write_reg[entry] && !held_reg[entry] &&" "!write_reg[entry] &&"
+
 [ "$failures" -eq 0 ]

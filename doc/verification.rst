@@ -1863,6 +1863,20 @@ distributor_write        ``rk_distributor_write``  MSHRS 2,        B responses l
 distributor_write_cover  ``rk_distributor_write``  MSHRS 2,        reached: the third B taken as the marked      smtbmc    cover,        PASS, 0 s
                                                    WAITERS 4,      one (step 9)                                  yices     depth 20
                                                    AXI_ID_W 1
+mshr_table               ``rk_mshr_table``         MSHRS 2,        an MSHR retires only with every waiter        abc pdr   full          PASS, 1 s
+                                                   WAITERS 2       served and every request answered; no
+                                                                   ReadSectors asks a sector its MSHR has
+                                                                   asked since allocation; a read opened
+                                                                   before a write of its line is closed; a
+                                                                   read allocated behind a write is not
+                                                                   ready until that write is done
+mshr_table_bounded       ``rk_mshr_table``         MSHRS 4,        as mshr_table                                 abc bmc3  bounded,      PASS, 30 s
+                                                   WAITERS 4                                                               depth 12
+mshr_table_cover         ``rk_mshr_table``         MSHRS 2,        reached: a read retired after a waiter        smtbmc    cover,        PASS, 2 s
+                                                   WAITERS 2       joined it and its request was answered        yices     depth 16
+                                                                   (step 4), a read left behind by a write
+                                                                   (step 3) and a held read made ready
+                                                                   (step 4)
 client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a line with a miss in flight       smtbmc    k-induction,  PASS, 2 s
                                                    MSHRS 4         updates the line's miss entries and gets      yices     depth 4
                                                                    the SnpResp state and data that the
@@ -1952,19 +1966,53 @@ the data path out of the proof while a misplaced or stale sector still shows.
 Failed sectors, ``serve_room`` and R and B back-pressure are free inputs. The
 wrapper numbers the dispatched waiters and follows one marked burst or B.
 
-The coalescer has no job. Its smallest size is 32 MSHRs, set by the 16 groups
-of the issue picker and of the free list, and a bounded run with a model of
-the host and of the distributor did not get past step 7 in four minutes,
-which is about where a read's first request leaves. Its rules (no sector
-requested twice, retirement after the last waiter and answer, reads after a
-write kept out of older MSHRs) are checked in simulation only.
-``rk_mshr_table_checker`` checks them on the table's commands
-(``requests_disjoint``, ``answers_asked_once``, ``alloc_only_free``,
-``read_after_write_held``), and ``rk_coalescer_retire_checker`` checks them
-against the coalescer's ports: no ReadSectors asks a sector its MSHR has
-asked since allocation (``request_once``), and a retiring MSHR has no waiter
-left unserved (``retire_served``) and no ReadSectors or WriteSectors left
+The whole coalescer has no job. Its smallest size is 32 MSHRs, set by the 16
+groups of the issue picker and of the free list, and a bounded run with a
+model of the host and of the distributor did not get past step 7 in four
+minutes, which is about where a read's first request leaves. We prove its
+MSHR table alone instead, whose size is a free parameter. The mshr_table job
+is a full proof at 2 MSHRs with 2 waiters each, and mshr_table_bounded checks
+4 MSHRs with 4 waiters to depth 12, where two writes and a read of one line
+can meet.
+
+The table wrapper drives every command freely and ties the indices together
+as the coalescer does (attach, close and the open port share one index, the
+hold, unlatest and the write port another, and ``pick_index`` is the issue
+index). It keeps its own count of waiters and of requests outstanding for
+every MSHR (an abort clears the requests), the sectors asked since
+allocation, and two marks per read: opened before a write of its line, and
+allocated while a write of its line was pending. The properties are the ones
+in the table above.
+
+The commands are constrained by assumptions, and each of them is an
+assertion of ``rk_mshr_table_checker``, which is bound into the table in every
+simulation of the coalescer, so the split between proof and simulation is
+sound only as far as the tests reach. The wrapper assumes what these
+assertions check: ``alloc_or_attach``, ``alloc_only_free``,
+``attach_only_open`` (which also bounds the waiters of an MSHR by
+``WAITERS``), ``stale_never_attached``,
+``write_closes_read``, ``write_demotes_latest``, ``held_on_own_line_write``,
+``read_after_write_held``, ``issue_nonempty``, ``stale_never_issued``,
+``requests_bounded``, ``send_only_write``, ``answer_expected``,
+``done_expected``, ``waiters_no_underflow`` and ``abort_only_stale``. Link
+down, the page flush, answer masks and the lookup line are free.
+
+The same rules run in simulation as concurrent assertions.
+``rk_mshr_table_checker`` holds ``requests_disjoint``, ``older_read_closed``
+and ``held_read_waits``, and ``rk_coalescer_retire_checker`` checks the
+coalescer's ports: no ReadSectors asks a sector its MSHR has asked since
+allocation (``request_once``), and a retiring MSHR has no waiter left
+unserved (``retire_served``) and no ReadSectors or WriteSectors left
 unanswered (``retire_answered``), where an abort answers everything.
+The mshr_table faults listed at the end of this section were also run
+through the gpu_port group. The line 159 fault fails it on
+``held_read_waits``, and the line 270 fault on ``one_open_read_per_line``,
+which fires before ``older_read_closed`` does.
+
+The proof counts requests, not sectors. That every requested sector of every
+waiter is delivered exactly once is not proved, because it needs the
+answers' masks tied to the requests they answer, and it is checked in
+simulation only (``answers_asked_once``).
 
 The client_snoop job holds the client pipeline alone, with the miss table,
 the writeback buffer, the write intake and the queues left as free inputs. It
@@ -2049,7 +2097,7 @@ recall waits           ``rk_host_recall``: a recall leaves         ``recall_afte
 
 The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 5 minutes 55 seconds in all on a shared
-machine. The recall and handler jobs were timed alone (``make
+machine. The mshr_table, recall and handler jobs were timed alone (``make
 formal-recall_order`` and so on), also on a shared machine. The two proxy
 jobs were run together (``make -j2 formal-proxy_order formal-proxy_cover``)
 and took 1 minute 30 seconds, of which reading and mapping the design is
@@ -2092,14 +2140,14 @@ their invariants, full sets included.
 Each property group was also seen to fail on a one-line fault planted in a
 copy of the RTL, for example the filter's previous-write-back bypass turned
 off or a FIFO read-ahead issued early. The faults of the link, distributor,
-recall, handler and proxy jobs are deliberate test bugs and never enter the
-product. The proxy faults were applied by hand to a copy of the tree under
+recall, handler, proxy and mshr_table jobs are deliberate test bugs and never
+enter the product. The proxy faults were applied by hand to a copy of the tree under
 ``build/``, and the job at its own depth had to fail. Both beats of a
 MEM_READ answer written to its first half was not found there, since such
-data reaches the home only at the job's last step. ``dv/formal/planted.sh``, run by hand, applies those of the recall
-and handler jobs to a copy of the RTL file and runs the job as a bounded
-search, which must fail (24 steps for the recall jobs, the job's own 22 for
-handler_order):
+data reaches the home only at the job's last step. ``dv/formal/planted.sh``, run by hand, applies those of the recall,
+handler and mshr_table jobs to a copy of the RTL file and runs the job as a
+bounded search, which must fail (24 steps for the recall and mshr_table jobs,
+the job's own 22 for handler_order):
 
 =================  ==================================================  ===========================
 job                planted line                                        fails
@@ -2136,6 +2184,16 @@ proxy_order        ``rk_proxy.v``: the answer queue keeps ERR OK       ``rsp_in_
                    instead of ``rsp_err``                              step 11
 proxy_order        ``rk_host_recall.v``: an entry leaves ANSWERS       ``recall_after_answers``,
                    once ``rsp_wait_reg`` alone is zero                 step 6
+mshr_table         ``rk_mshr_table.v`` line 161, the waiter count      ``retire_served``, step 2
+                   compared ``<= 1`` in place of ``== 0``
+mshr_table         ``rk_mshr_table.v`` line 162, ``1'b1`` in place     ``retire_answered``, step 4
+                   of the outstanding test
+mshr_table         ``rk_mshr_table.v`` line 291, the issue no longer   ``request_once``, step 3
+                   clears ``pending_next[entry]``
+mshr_table         ``rk_mshr_table.v`` line 270, ``!close_hit``        ``older_read_closed``, step 3
+                   left out
+mshr_table         ``rk_mshr_table.v`` line 159, ``!held_reg[entry]``  ``held_read_waits``, step 3
+                   left out
 =================  ==================================================  ===========================
 
 The fault that never latches a passed DAT channel shows why the latch is
@@ -2180,6 +2238,9 @@ handler_order      ``rk_host_handler_order_checker``: ``read_after_grant``,
                    ``read_invalidated_first``, ``claim_invalidated_first``
 proxy_order        ``rk_proxy_order_checker``: ``req_in_line_order``, ``wrt_in_line_order``,
                    ``rsp_in_arrival_order``, ``dat_in_arrival_order``, ``recall_after_answers``
+mshr_table         ``rk_mshr_table_checker``: ``requests_disjoint``, ``older_read_closed``,
+                   ``held_read_waits``; ``rk_coalescer_retire_checker``: ``retire_served``,
+                   ``retire_answered``, ``request_once``
 =================  ==============================================================================
 
 The distributor checker sits at the unit's ports, so it judges order per ID
@@ -2207,6 +2268,8 @@ The drain walk is not proved, and the link layer's replay, the handler's
 line order and the proxy's rules only to the depths above. The recall checker runs in
 the filter groups and the handler's order checker in the handler group, and
 both run in every group that holds the device agent.
+The coalescer is proved only in its MSHR table, under the assumptions that
+its checker asserts in simulation.
 
 Remote filter unit testbench
 ----------------------------

@@ -49,8 +49,6 @@ module rk_client_owner_checker #(
   logic [    ENTRIES-1:0] victim_in_miss;
   logic [    ENTRIES-1:0] valid_and_written;
 
-  wire                    unused_entry_ok = &{1'b0, s2_entry[19]};
-
   assign state   = s2_entry[STATE_HI:STATE_LO];
   assign dirty   = s2_entry[VALID_HI:VALID_LO] & s2_entry[DIRTY_HI:DIRTY_LO];
   assign present = s2_hit && (state != `RK_MOESI_I);

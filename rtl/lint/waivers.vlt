@@ -39,7 +39,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/rk_host_handler_intake.v" -match "*s_wrt_he
 // maintenance engine, so the handler sees only tracker numbers
 lint_off -rule UNUSEDSIGNAL -file "*/rk_host_handler.v" -match "*m_axi_bid*"
 lint_off -rule UNUSEDSIGNAL -file "*/rk_host_handler.v" -match "*m_axi_rid*"
-
-// The ownership checker reads the state and sector fields of the stage 2
-// entry, not its busy bit
-lint_off -rule UNUSEDSIGNAL -file "*/rk_client_owner_checker.sv" -match "*s2_entry*"

@@ -4,9 +4,9 @@
 Every mutant is first elaborated in synthesis, in each build whose file list
 holds the mutated file, and one that does not elaborate is not built and never
 simulated. A mutant is killed when its test group fails, by a failed check or
-by the testbench's cycle watchdog. A row marked equivalent runs its eqy proof,
-named in the reason column, in place of the test group, and passes only if the
-proof passes. A build error or a wall-clock time-out is not a kill. The run
+by the testbench's cycle watchdog. A row marked equivalent runs its proof, an
+eqy or SymbiYosys file named in the reason column, in place of the test group,
+and passes only if the proof passes. A build error or a wall-clock time-out is not a kill. The run
 fails if an enabled row survives without a waiver, if a row cannot be applied
 or built, if a proof does not pass, or if more than two rows are waived.
 """
@@ -125,39 +125,40 @@ def elaborate(row, target):
 
 
 def proof_of(row, target):
-    names = [word for word in row["reason"].split() if word.endswith(".eqy")]
+    names = [word for word in row["reason"].split() if word.endswith((".eqy", ".sby"))]
     return target / EQUIV / names[0] if len(names) == 1 else None
 
 
 def prove(row, target):
-    """Run the row's eqy proof on the copy against the unchanged file."""
+    """Run the row's proof on the copy against the unchanged file."""
     config = proof_of(row, target)
     if config is None:
-        return "not-proved", "no .eqy file named in the reason column"
+        return "not-proved", "no .eqy or .sby file named in the reason column"
     if not config.exists():
         return "not-proved", "%s is missing" % config.name
     work = Path("build") / "equiv" / config.stem
+    tool = "sby" if config.suffix == ".sby" else "eqy"
     log = target / "equiv.log"
     try:
         with log.open("w") as handle:
-            process = subprocess.Popen(["eqy", "-f", "-j", str(PROOF_JOBS), "-d", str(work),
+            process = subprocess.Popen([tool, "-f", "-j", str(PROOF_JOBS), "-d", str(work),
                                         str(config.relative_to(target))],
                                        cwd=target, stdout=handle, stderr=subprocess.STDOUT,
                                        start_new_session=True)
             try:
                 returncode = process.wait(timeout=PROOF_WALL_SECONDS)
             except subprocess.TimeoutExpired:
-                # eqy leaves its solver processes behind, so end the whole group
+                # The solvers outlive their parent, so end the whole group
                 os.killpg(process.pid, signal.SIGTERM)
                 process.wait()
                 return "not-proved", "%s: wall-clock limit" % config.name
     except OSError as error:
         return "not-proved", "%s: %s" % (config.name, error)
-    # Only an exit of 0 with eqy's own PASS line counts
+    # Only an exit of 0 with the tool's own PASS line counts
     passed = re.search(r"DONE \(PASS, rc=0\)", log.read_text(errors="replace"))
     if returncode == 0 and passed:
         return "equivalent", "%s passed" % config.name
-    return "not-proved", "%s: eqy exit %d, see %s" % (config.name, returncode, log)
+    return "not-proved", "%s: %s exit %d, see %s" % (config.name, tool, returncode, log)
 
 
 def run_row(row, work):

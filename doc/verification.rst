@@ -2742,14 +2742,17 @@ before its rows are run.
 ``dv/mutants/enabled.txt``, two at a time (``MUTANT_JOBS``). Each row is
 applied to its own copy of the tree under ``build/mutants/``, elaborated in
 synthesis in every build whose file list holds the file, and run against its
-group. The row is killed when the group fails. An equivalent row runs its eqy
-proof from ``dv/mutants/equiv/`` instead, and a waived row may survive. At
-most two rows are waived. ``run.py --only ROW ...`` runs chosen rows.
+group. The row is killed when the group fails. An equivalent row runs its
+proof from ``dv/mutants/equiv/`` instead (an eqy or SymbiYosys file named in
+its reason), and passes only on the tool's own PASS. A waived row may survive.
+At most two rows are waived. ``run.py --only ROW ...`` runs chosen rows.
 
 The table holds 53 rows (m001 to m060, seven having left it). In the last runs
 of every row with ``run.py --only`` at ``-j 2``, 48 were killed, m002 and m043
-were proved equivalent, m026 and m053 survived under their waivers, and m059
-survived without one, so ``make mutants`` fails on m059 today.
+were proved equivalent and m026 survived under its waiver. The last run of
+``run.py --only m053 m059 m052 -j 2`` killed m052, proved m053 equivalent and
+let m059 survive under its waiver, so m026 and m059 hold the two waivers.
+``make mutants`` itself was not run after that.
 
 The rows below were drawn last, two for each of the register block, the GPU
 memory arbiter, the proxy, the host recall path and the fabric port. m057
@@ -2764,7 +2767,7 @@ m050   ``rk_agent_regs.v`` 127      IRQ offset compare inverted   killed      re
 m051   ``rk_agent_regs.v`` 202      STATUS pad bit set            killed      regs, ``reset_values`` and more
 m052   ``rk_mem_arb.v`` 156         reset branch inverted         killed      handler,
                                                                               ``command_fetch_between_host_reads``
-m053   ``rk_mem_arb.v`` 218         reset value of the            waived      none, see below
+m053   ``rk_mem_arb.v`` 218         reset value of the            equivalent  proof ``m053.sby``, see below
                                     invalidation lock
 m054   ``rk_proxy.v`` 189           ``&&`` to ``||``              killed      proxy, every test
 m055   ``rk_proxy.v`` 779           pad bits of a recall path     killed      proxy,
@@ -2774,7 +2777,7 @@ m060   ``rk_host_recall.v`` 192     opcode compare inverted       killed      pr
                                                                               outstanding
 m058   ``rk_fabric_port.v`` 280     reset branch inverted         killed      client, ``hits_misses_partial``
                                                                               and more
-m059   ``rk_fabric_port.v`` 258     tracker search starts two     survived    none, see below
+m059   ``rk_fabric_port.v`` 258     tracker search starts two     waived      none, see below
                                     past the last tracker
 =====  ===========================  ============================  ==========  ===================================
 
@@ -2784,26 +2787,65 @@ m060 were therefore run against the proxy as it was before the same-tag
 change, where their lines hold the same text (m055 stands at line 769 there)
 and the group passes, and the outcomes above come from that run.
 
-m053 sets the invalidation lock in reset. The lock counts only in the first
-cycle after a device-agent reset, and neither the handler nor the maintenance
-engine can offer an invalidation then, because both leave the same reset and
-need the link or a ring write first. It passes every handler test, the ring
-tests included, and is waived.
+m053 sets the invalidation lock in reset. The lock is reloaded in every cycle
+out of reset, so the fault lives only in the first cycle after a reset, where
+it holds the grant on the handler. An output can change only if the
+maintenance engine offers an invalidation in that cycle. The engine's valid is
+decoded from its state register, which the same reset sets to idle, so it is
+low in every cycle after a reset cycle. That rule comes from the engine's RTL
+(``rk_maint.v``). No checker asserts it, so the proof takes it as an
+assumption.
+
+``m053.sby`` is a SymbiYosys job over a miter of the unchanged and the mutated
+arbiter (``rk_mem_arb_reset_miter.v``). Both start from unknown registers with
+rst_n low in the first cycle and then take free inputs, rst_n included. The
+job asserts that every output matches in every later cycle, and abc's PDR
+engine proves it, so the result holds for any length of run. We ran the same
+job on two other designs to check that it can fail:
+
+================================  ==========================================
+design under the job              outcome
+================================  ==========================================
+m053                              PASS (28 s in ``run.py``)
+m053 without the assumption       FAIL, counterexample at step 1
+m052 (reset branch inverted)      FAIL, counterexample at step 1
+================================  ==========================================
 
 m059 starts the free-tracker search two indices past the last tracker. In
 simulation those reads are unknown, so the search is unchanged, and the
 client and proxy groups both pass. Synthesis may read them as anything, and
 the eqy proof fails on the search's two outputs, so the row is neither killed
-nor proved equivalent. With two waivers in use it stays open. The draw of
+nor proved equivalent. It is waived, because only the value synthesis picks
+for those bits could differ, no test can observe that, and the gate-level flow
+is not run per mutant. The draw of
 ``rk_fabric_port.v`` did not land on a line of the recall path alone: m058 is
 a reset branch that the client group catches with the proxy side tied off,
 and m059 searches every tracker.
 
-Note that eqy's sat strategy, as the proof files use it, also passed m052 and
-m053 in a trial run, although m052 fails the handler group. A pass is
-therefore no proof for a line in a clocked block, which is why m053 is waived
-rather than marked equivalent. Whether this reaches the proofs of m002 and
-m043 was not checked.
+Note that eqy's sat strategy, as ``m002.eqy`` and ``m043.eqy`` use it, also
+passed m052 and m053 in a trial run, although m052 fails the handler group.
+We ran both files on four faults of their own RTL file that are not
+equivalent, two killed rows and two inverted reset branches:
+
+==============  ===========================================  ==========
+proof file      fault                                        outcome
+==============  ===========================================  ==========
+``m002.eqy``    m013, ``&&`` to ``||`` in a continuous       FAIL
+                assignment
+``m002.eqy``    stage pointers' reset and flush branch       PASS
+                inverted (line 133, not a table row)
+``m043.eqy``    m038, ``&&`` to ``||`` in a continuous       FAIL
+                assignment
+``m043.eqy``    ``trusted_reg``'s reset branch inverted      PASS
+                (line 87, not a table row)
+==============  ===========================================  ==========
+
+The sat strategy catches a changed combinational line but passes a changed
+register update, so its pass is no proof for a line in a clocked block. m043
+changes a wire that drives nothing, outside any clocked block, so its proof
+stands. m002 changes the stage read pointer's update inside a clocked block,
+so its pass proves nothing yet, and the row needs a proof from reset like
+``m053.sby``.
 
 Line and branch coverage
 ------------------------

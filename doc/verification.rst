@@ -2844,11 +2844,9 @@ m059   ``rk_fabric_port.v`` 258     tracker search starts two     waived      no
                                     past the last tracker
 =====  ===========================  ============================  ==========  ===================================
 
-The proxy group fails on the unchanged design today (see its results), so a
-proxy row run on this tree is killed whatever its fault. m054, m055, m056 and
-m060 were therefore run against the proxy as it was before the same-tag
-change, where their lines hold the same text (m055 stands at line 769 there)
-and the group passes, and the outcomes above come from that run.
+m054, m055, m056 and m060 were first judged against the proxy as it stood
+before its input registers were added, where their lines hold the same text.
+On the merged design they run in ``make mutants`` like every other row.
 
 m053 sets the invalidation lock in reset. The lock is reloaded in every cycle
 out of reset, so the fault lives only in the first cycle after a reset, where
@@ -2897,18 +2895,21 @@ proof file      fault                                        outcome
                 assignment
 ``m002.eqy``    stage pointers' reset and flush branch       PASS
                 inverted (line 133, not a table row)
+``m002.eqy``    pop_count's top bit dropped on line 141      FAIL
+                (not a table row)
 ``m043.eqy``    m038, ``&&`` to ``||`` in a continuous       FAIL
                 assignment
 ``m043.eqy``    ``trusted_reg``'s reset branch inverted      PASS
                 (line 87, not a table row)
 ==============  ===========================================  ==========
 
-The sat strategy catches a changed combinational line but passes a changed
-register update, so its pass is no proof for a line in a clocked block. m043
-changes a wire that drives nothing, outside any clocked block, so its proof
-stands. m002 changes the stage read pointer's update inside a clocked block,
-so its pass proves nothing yet, and the row needs a proof from reset like
-``m053.sby``.
+The sat strategy misses an inverted synchronous reset, because it compares
+the value a register takes and not the polarity of its reset. A changed value
+is caught even inside a clocked block: with pop_count's top bit dropped on
+m002's own line (line 141, not a table row), ``m002.eqy`` ends FAIL. m002
+changes only the width of a zero extension in that value, and m043 a wire that
+drives nothing, so both proofs stand. An inverted reset branch must be proved
+from reset, as ``m053.sby`` does.
 
 Line and branch coverage
 ------------------------

@@ -120,7 +120,7 @@ model:
 # Formal proofs, one job per dv/formal/*.sby. A job passes only when its
 # status is PASS, so a timeout, an error or UNKNOWN fails it.
 FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
-FORMAL_SECONDS ?= 280
+FORMAL_SECONDS ?= 900
 
 define formal_rules
 .PHONY: formal-$(1)

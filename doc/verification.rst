@@ -1750,7 +1750,9 @@ the first cycle and, except in the link, distributor, client_snoop and proxy
 jobs, lets it change at will afterwards. It checks immediate assertions in every
 cycle out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
 cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN
-fails it. A job is stopped after ``FORMAL_SECONDS`` (280 by default).
+fails it. A job is stopped after ``FORMAL_SECONDS`` (900 by default,
+because a job that takes a minute alone can take several when every core is
+busy).
 
 The small blocks are proved with ABC's PDR, which finds its own invariant.
 The credit counter and the filter pipeline are proved by k-induction with

@@ -13,3 +13,5 @@ public_flat_rd -module "rk_filter" -var "m_snap_*"
 public_flat_rd -module "rk_filter" -var "s_drain_*"
 public_flat_rd -module "rk_filter" -var "m_drain_done"
 public_flat_rd -module "rk_filter" -var "s_recall_ack_*"
+// Credit counts of the host's packer, which the streaming targets sample
+public_flat_rd -module "rk_packer" -var "credit_count"

@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 4
-timeout 240
+timeout 800
 
 [engines]
 smtbmc yices

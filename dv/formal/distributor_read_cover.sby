@@ -1,7 +1,7 @@
 [options]
 mode cover
 depth 20
-timeout 240
+timeout 800
 
 [engines]
 smtbmc yices

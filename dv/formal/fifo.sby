@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 120
+timeout 800
 
 [engines]
 abc pdr

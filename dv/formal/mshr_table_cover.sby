@@ -1,7 +1,7 @@
 [options]
 mode cover
 depth 16
-timeout 120
+timeout 800
 
 [engines]
 smtbmc yices

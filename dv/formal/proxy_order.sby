@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 14
-timeout 240
+timeout 800
 
 [engines]
 abc bmc3

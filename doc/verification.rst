@@ -1833,8 +1833,8 @@ filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a ro
                                                    TAG_W 4         write-back and from the previous              yices     depth 19
                                                                    write-back, a recall started and a recall
                                                                    completed on the followed set
-link                     two ``rk_link``           REPLAY_DEPTH    across a channel that flips one bit of        smtbmc    bounded,      PASS, 60 s
-                                                   4,              any flit, the receiver delivers no more       yices     depth 18
+link                     two ``rk_link``           REPLAY_DEPTH    across a channel that flips one bit of        abc bmc3  bounded,      PASS, 51 s
+                                                   4,              any flit, the receiver delivers no more                 depth 18
                                                    REPLAY_TIMEOUT  flits than the sender took, and the tracked
                                                    4               flit is delivered in its place with its
                                                                    payload
@@ -1934,7 +1934,8 @@ request that the timer repeated (step 16), and the tracked flit delivered in
 its place both after such a replay and after two errors found while it
 waited, the second right after the receiver had recovered from the first
 (both step 17). A full proof would need invariants that tie the two replay
-buffers and sequence numbers together, which we have not written.
+buffers and sequence numbers together, which we have not written. The job runs on ABC's bmc3, because Yices at times spent more than ten
+minutes on step 17 of the same check, where bmc3 takes under a minute.
 
 The distributor is checked in two parts that meet at its R and B ready
 queues. Through the whole distributor, a read's first R beat comes about 16

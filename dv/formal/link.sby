@@ -4,7 +4,7 @@ depth 18
 timeout 800
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang --top rk_link_formal -I . rk_ram_sp.v rk_crc32.v rk_link_tx.v rk_link_rx.v rk_link.v rk_link_formal.sv

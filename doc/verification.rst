@@ -517,6 +517,13 @@ are left out, and so is ``common_macros``. Each run writes to
 ``REGRESS_SCALE`` and ``REGRESS_JOBS`` (2) narrow or widen the sweep. It is
 not part of CI, since the whole sweep takes hours on a shared machine.
 
+The full sweep of 20 seeds at scale 4 has not been run. It was run once on
+the first two of its seeds at scale 1 (``make regress REGRESS_SEEDS=2
+REGRESS_SCALE=1 REGRESS_JOBS=5``), over every group it names: 58 of 58 group
+runs passed. ``reduced_reads.full_mshrs_and_waiters`` failed on both seeds as
+it does on its CI seed (58 ReadSectors for 50 lines), and counts as the known
+issue it is.
+
 Targets
 ~~~~~~~
 

@@ -2985,10 +2985,10 @@ cover point                             bin                         reason
                                                                     snapshot before any later operation's
                                                                     result, so a PARKED region is already
                                                                     recalling when its result is seen
-``filter.lookup.latency``               ``1``                       a lookup answers three cycles after it is
-                                                                    taken, so only bin 3 is reached
+``filter.lookup.latency``               ``1``                       a lookup answers four cycles after it is
+                                                                    taken, so only bin 4 is reached
 ``filter.lookup.latency``               ``2``                       as for bin 1
-``filter.lookup.latency``               ``4``                       as for bin 1
+``filter.lookup.latency``               ``3``                       as for bin 1
 ``filter.lookup.latency``               ``5``                       as for bin 1
 ``filter.lookup.latency``               ``6``                       as for bin 1
 ``filter.lookup.latency``               ``7``                       as for bin 1
@@ -3001,6 +3001,25 @@ cover point                             bin                         reason
                                                                     one is offered, even with CompAck credits
                                                                     and answers held
                                                                     (``responses_with_acks_and_answers_held``)
+``top.hit.latency``                     ``0``                       a hit takes exactly 11 cycles at the host
+                                                                    PHY when no snoop meets it, and more when
+                                                                    one does, so no lower bin is reached
+``top.hit.latency``                     ``1``                       as for bin 0
+``top.hit.latency``                     ``2``                       as for bin 0
+``top.hit.latency``                     ``3``                       as for bin 0
+``top.hit.latency``                     ``4``                       as for bin 0
+``top.hit.latency``                     ``5``                       as for bin 0
+``top.hit.latency``                     ``6``                       as for bin 0
+``top.hit.latency``                     ``7``                       as for bin 0
+``top.hit.latency``                     ``8``                       as for bin 0
+``top.hit.latency``                     ``9``                       as for bin 0
+``top.hit.latency``                     ``10``                      as for bin 0
+``top.write.accepted``                  ``False``                   no loopback test sends a write burst that
+                                                                    the GPU port rejects; rejected writes are
+                                                                    tested in the GPU port groups
+                                                                    (``rejected_writes``,
+                                                                    ``rejected_write_late_data``,
+                                                                    ``rejected_writes_in_a_row``)
 ======================================  ==========================  ============================================
 
 Assertions

@@ -8,31 +8,47 @@ module rk_client_owner_checker #(
     input logic rst_n,
 
     // Stage 2 view of one line
-    input logic                       s2_lookup,
-    input logic                       s2_hit,
-    input logic [               19:0] s2_entry,
-    input logic                       s2_snoop,
-    input logic                       s2_snoop_invalid,
-    input logic                       mshr_match_any,
-    input logic                       wb_match_any,
-    input logic                       mshr_alloc,
-    input logic                       wb_alloc,
-    input logic [`RK_LINE_ADDR_W-1:0] wb_alloc_line,
-    input logic                       snoop_update,
-    input logic                       snoop_update_invalid,
+    input logic                         s2_lookup,
+    input logic                         s2_hit,
+    input logic [                 19:0] s2_entry,
+    input logic                         s2_snoop,
+    input logic                         s2_snoop_invalid,
+    input logic                         mshr_match_any,
+    input logic                         wb_match_any,
+    input logic [       `RK_MASK_W-1:0] wb_match_dirty,
+    input logic                         mshr_alloc,
+    input logic                         wb_alloc,
+    input logic [  `RK_LINE_ADDR_W-1:0] wb_alloc_line,
+    input logic                         snoop_update,
+    input logic                         snoop_update_invalid,
+    input logic                         s2_behind_snoop,
+    input logic [`RK_CLIENT_MSHR_W-1:0] mshr_match_index,
+    input logic                         complete_read,
+    input logic [`RK_CLIENT_MSHR_W-1:0] complete_index,
+    input logic                         state_write,
+    input logic [                 19:0] state_write_entry,
 
     // Stage 3 response
     input logic                    crsp_push,
     input logic [`RK_FAB_OP_W-1:0] crsp_op,
     input logic [ `RK_MOESI_W-1:0] crsp_state,
     input logic                    crsp_data,
+    input logic                    sdat_push,
+    input logic [  `RK_MASK_W-1:0] sdat_mask,
+
+    // Fill lanes
+    input logic [                  1:0] lane_valid,
+    input logic [`RK_CLIENT_MSHR_W-1:0] lane_index[0:1],
+    input logic [                  3:0] lane_banks[0:1],
 
     // Miss entries
     input logic [        ENTRIES-1:0] mshr_valid,
     input logic [        ENTRIES-1:0] mshr_parked,
     input logic [`RK_LINE_ADDR_W-1:0] mshr_lines     [0:ENTRIES-1],
     input logic [     `RK_MASK_W-1:0] mshr_held_valid[0:ENTRIES-1],
-    input logic [     `RK_MASK_W-1:0] mshr_written   [0:ENTRIES-1]
+    input logic [     `RK_MASK_W-1:0] mshr_held_dirty[0:ENTRIES-1],
+    input logic [     `RK_MASK_W-1:0] mshr_written   [0:ENTRIES-1],
+    input logic [    `RK_MOESI_W-1:0] mshr_comp_state[0:ENTRIES-1]
 );
 
   // State entry fields
@@ -67,7 +83,61 @@ module rk_client_owner_checker #(
   end
 
   // One owner of a line's dirty sectors: the cache, a miss entry or the
-  // writeback buffer
+  // writeback buffer. A miss entry holds the cache's own copy of its line, so
+  // it is no second owner.
+  logic [`RK_MASK_W-1:0] cache_valid;
+  logic [`RK_MASK_W-1:0] cache_dirty;
+  logic [`RK_MASK_W-1:0] held_valid;
+  logic [`RK_MASK_W-1:0] held_dirty;
+  logic [`RK_MASK_W-1:0] filled;
+  logic                  miss_seen;
+
+  assign cache_valid = present ? s2_entry[VALID_HI:VALID_LO] : '0;
+  assign cache_dirty = present ? dirty : '0;
+  assign held_valid  = mshr_held_valid[mshr_match_index];
+  assign held_dirty  = mshr_held_valid[mshr_match_index] & mshr_held_dirty[mshr_match_index];
+  assign filled      = mshr_written[mshr_match_index];
+  // A read right behind a snoop of its set decides on the state from before
+  // the snoop, which the miss entries have already left
+  assign miss_seen   = s2_lookup && mshr_match_any && !s2_behind_snoop;
+
+  logic [`RK_MOESI_W-1:0] written_state;
+  assign written_state = state_write_entry[STATE_HI:STATE_LO];
+
+  present_not_in_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_lookup && present |-> !wb_match_any)
+  else $error("line both present in the cache and in the writeback buffer");
+
+  miss_holds_cache_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      miss_seen |-> (held_valid == cache_valid) && (held_dirty == cache_dirty))
+  else $error("miss entry copy %b dirty %b, cache %b", held_valid, held_dirty, cache_valid);
+
+  // No sector of a line both valid and filled by its miss, nor written by a
+  // fill lane
+  logic [1:0] lane_over_valid;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_over_valid[lane] = lane_valid[lane] &&
+          ((lane_banks[lane] & mshr_held_valid[lane_index[lane]][lane*4+:4]) != '0);
+    end
+  end
+
+  fill_skips_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_over_valid == '0)
+  else $error("fill lanes %b write sectors their line holds valid", lane_over_valid);
+
+  valid_not_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_seen |-> (cache_valid & filled) == '0)
+  else $error("sectors %b valid in the cache and filled by the miss", cache_valid & filled);
+
+  // A read's fill lands in the state that the home gave
+  fill_keeps_home_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      complete_read |-> state_write && (written_state == mshr_comp_state[complete_index]))
+  else $error("read completion wrote state %0d", written_state);
+
   dirty_not_in_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
       s2_lookup && present && (dirty != '0) |-> !wb_match_any)
@@ -76,6 +146,15 @@ module rk_client_owner_checker #(
   miss_not_in_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) mshr_alloc |-> !wb_match_any)
   else $error("miss entry opened for a line in the writeback buffer");
+
+  // A dirty victim leaves its way in I, still busy for the miss that took it
+  logic [19:0] victim_entry;
+  assign victim_entry = {1'b1, `RK_MOESI_I, {(2 * `RK_MASK_W) {1'b0}}};
+
+  victim_leaves_cache :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_alloc |-> state_write && (state_write_entry == victim_entry))
+  else $error("victim %h moved to the writeback buffer and left in its way", wb_alloc_line);
 
   victim_not_in_miss :
   assert property (@(posedge clk) disable iff (!rst_n) wb_alloc |-> victim_in_miss == '0)
@@ -104,14 +183,21 @@ module rk_client_owner_checker #(
     end
   end
 
+  // Snoop that finds the line only in the writeback buffer
+  logic                  buffer_expect_reg;
+  logic [`RK_MASK_W-1:0] buffer_dirty_reg;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      expect_reg <= 1'b0;
+      expect_reg        <= 1'b0;
+      buffer_expect_reg <= 1'b0;
     end else begin
-      expect_reg <= s2_snoop && mshr_match_any;
+      expect_reg        <= s2_snoop && mshr_match_any;
+      buffer_expect_reg <= s2_snoop && !present && wb_match_any;
     end
     expect_state_reg <= state_after;
     expect_data_reg  <= present && (dirty != '0);
+    buffer_dirty_reg <= wb_match_dirty;
   end
 
   snoop_on_miss_clears :
@@ -124,5 +210,12 @@ module rk_client_owner_checker #(
       expect_reg |-> crsp_push && (crsp_op == `RK_FAB_SNP_RESP) &&
       (crsp_state == expect_state_reg) && (crsp_data == expect_data_reg))
   else $error("snoop of a line with a miss in flight answered %0d, data %b", crsp_state, crsp_data);
+
+  snoop_on_buffer_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_expect_reg |-> crsp_push && (crsp_op == `RK_FAB_SNP_RESP) &&
+      (crsp_state == `RK_MOESI_I) && crsp_data && sdat_push && (sdat_mask == buffer_dirty_reg))
+  else
+    $error("snoop of a line in the writeback buffer answered %0d, data %b", crsp_state, crsp_data);
 
 endmodule

@@ -1,5 +1,6 @@
 // Client pipeline, proved for the answer to a snoop that meets a miss in
-// flight, with every input free but for the two rules assumed below
+// flight or the writeback buffer and for the hand-over of a dirty victim, with
+// every input free but for the two rules assumed below
 `include "rk_defs.vh"
 
 module rk_client_pipe_formal #(
@@ -330,15 +331,25 @@ module rk_client_pipe_formal #(
     end
   end
 
+  wire snoop_on_buffer = u_pipe.is_snoop && !present && wb_match_any;
+  logic buffer_expect_reg;
+  logic [`RK_MASK_W-1:0] buffer_dirty_reg;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      expect_reg <= 1'b0;
+      expect_reg        <= 1'b0;
+      buffer_expect_reg <= 1'b0;
     end else begin
-      expect_reg <= snoop_on_miss;
+      expect_reg        <= snoop_on_miss;
+      buffer_expect_reg <= snoop_on_buffer;
     end
     expect_state_reg <= state_after;
     expect_data_reg  <= present && (dirty != '0);
+    buffer_dirty_reg <= wb_match_dirty;
   end
+
+  // A dirty victim leaves its way in I, still busy for the miss that took it
+  wire [19:0] victim_entry = {1'b1, `RK_MOESI_I, {`RK_MASK_W{1'b0}}, {`RK_MASK_W{1'b0}}};
 
   always_comb begin
     if (rst_n) begin
@@ -350,6 +361,19 @@ module rk_client_pipe_formal #(
       assert (!expect_reg ||
               (crsp_push_valid && (crsp_push_op == `RK_FAB_SNP_RESP) &&
                (crsp_push_state == expect_state_reg) && (crsp_push_data == expect_data_reg)));
+
+      // One owner for a dirty victim and for a line in the writeback buffer
+      victim_leaves_cache :
+      assert (!wb_alloc_valid ||
+              (u_pipe.state_write && (u_pipe.state_write_entry == victim_entry) &&
+               (wb_alloc_dirty == dirty) && (state != `RK_MOESI_I)));
+      miss_not_in_buffer : assert (!(mshr_alloc_valid && !mshr_alloc_park) || !wb_match_any);
+      snoop_on_buffer_answer :
+      assert (!buffer_expect_reg ||
+              (crsp_push_valid && (crsp_push_op == `RK_FAB_SNP_RESP) &&
+               (crsp_push_state == `RK_MOESI_I) && (crsp_push_data == (buffer_dirty_reg != '0)) &&
+               sdat_push_valid == (buffer_dirty_reg != '0) &&
+               (!sdat_push_valid || (sdat_push_mask == buffer_dirty_reg))));
     end
   end
 

@@ -197,7 +197,7 @@ bind rk_client rk_client_owner_checker #(
     .snoop_update        (u_pipe.mshr_snoop_update_valid),
     .snoop_update_invalid(u_pipe.mshr_snoop_update_invalid),
     .s2_behind_snoop     (u_pipe.s2_behind_snoop_reg),
-    .mshr_match_index    (u_mshr.match_index),
+    .mshr_front          (u_mshr.match_reg & ~u_mshr.behind_reg),
     .complete_read       (u_pipe.is_complete && !u_pipe.s2_write_reg && !u_pipe.s2_error_reg),
     .complete_index      (u_pipe.s2_retire_index_reg),
     .state_write         (u_pipe.state_write),

@@ -22,7 +22,7 @@ module rk_client_owner_checker #(
     input logic                         snoop_update,
     input logic                         snoop_update_invalid,
     input logic                         s2_behind_snoop,
-    input logic [`RK_CLIENT_MSHR_W-1:0] mshr_match_index,
+    input logic [          ENTRIES-1:0] mshr_front,
     input logic                         complete_read,
     input logic [`RK_CLIENT_MSHR_W-1:0] complete_index,
     input logic                         state_write,
@@ -83,8 +83,9 @@ module rk_client_owner_checker #(
   end
 
   // One owner of a line's dirty sectors: the cache, a miss entry or the
-  // writeback buffer. A miss entry holds the cache's own copy of its line, so
-  // it is no second owner.
+  // writeback buffer. The front miss entry of a line, the one not chained
+  // behind another, holds the cache's own copy, so it is no second owner.
+  // Entries behind it take the copy when it retires.
   logic [`RK_MASK_W-1:0] cache_valid;
   logic [`RK_MASK_W-1:0] cache_dirty;
   logic [`RK_MASK_W-1:0] held_valid;
@@ -94,15 +95,30 @@ module rk_client_owner_checker #(
 
   assign cache_valid = present ? s2_entry[VALID_HI:VALID_LO] : '0;
   assign cache_dirty = present ? dirty : '0;
-  assign held_valid  = mshr_held_valid[mshr_match_index];
-  assign held_dirty  = mshr_held_valid[mshr_match_index] & mshr_held_dirty[mshr_match_index];
-  assign filled      = mshr_written[mshr_match_index];
+
+  always_comb begin
+    held_valid = '0;
+    held_dirty = '0;
+    filled     = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (mshr_front[entry]) begin
+        held_valid = held_valid | mshr_held_valid[entry];
+        held_dirty = held_dirty | (mshr_held_valid[entry] & mshr_held_dirty[entry]);
+        filled     = filled | mshr_written[entry];
+      end
+    end
+  end
+
   // A read right behind a snoop of its set decides on the state from before
   // the snoop, which the miss entries have already left
-  assign miss_seen   = s2_lookup && mshr_match_any && !s2_behind_snoop;
+  assign miss_seen = s2_lookup && mshr_match_any && !s2_behind_snoop;
 
   logic [`RK_MOESI_W-1:0] written_state;
   assign written_state = state_write_entry[STATE_HI:STATE_LO];
+
+  one_front_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_seen |-> $onehot(mshr_front))
+  else $error("line with a miss in flight has front entries %b", $sampled(mshr_front));
 
   present_not_in_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) s2_lookup && present |-> !wb_match_any)
@@ -111,7 +127,7 @@ module rk_client_owner_checker #(
   miss_holds_cache_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       miss_seen |-> (held_valid == cache_valid) && (held_dirty == cache_dirty))
-  else $error("miss entry copy %b dirty %b, cache %b", held_valid, held_dirty, cache_valid);
+  else $error("front miss entry holds %b dirty %b", $sampled(held_valid), $sampled(held_dirty));
 
   // No sector of a line both valid and filled by its miss, nor written by a
   // fill lane

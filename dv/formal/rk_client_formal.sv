@@ -514,16 +514,17 @@ module rk_client_formal #(
     end
   end
 
-  // Miss entries of the line that hold the cache's copy, and that have filled
-  // a sector the line holds valid
+  // Miss entries of the line that hold the cache's copy, unless chained behind
+  // another, and that have filled a sector the line holds valid
   logic [MSHRS-1:0] mirrors_cache;
   logic [MSHRS-1:0] filled_valid;
 
   always_comb begin
     for (int entry = 0; entry < MSHRS; entry++) begin
-      mirrors_cache[entry] = (u_client.u_mshr.held_valid_reg[entry] == cache_valid) &&
-          ((u_client.u_mshr.held_valid_reg[entry] & u_client.u_mshr.held_dirty_reg[entry]) ==
-           cache_dirty);
+      mirrors_cache[entry] = u_client.u_mshr.behind_reg[entry] ||
+          ((u_client.u_mshr.held_valid_reg[entry] == cache_valid) &&
+           ((u_client.u_mshr.held_valid_reg[entry] & u_client.u_mshr.held_dirty_reg[entry]) ==
+            cache_dirty));
       filled_valid[entry] = ((cache_valid | u_client.u_mshr.held_valid_reg[entry]) &
                              u_client.u_mshr.written_reg[entry]) != '0;
     end

@@ -20,9 +20,11 @@ failed_assertion() {
     grep -o "failed assertion [^ ]*" "$dir/sby.log" | head -1
 }
 
-# name, job, file, old text, new text
+# name, job, file, old text, new text, and "induction" for a job whose base
+# case from reset cannot reach the fault, which must then fail its induction
+# step on a named assertion
 plant() {
-    name=$1 job=$2 file=$3 old=$4 new=$5
+    name=$1 job=$2 file=$3 old=$4 new=$5 check=${6:-bmc}
     case " ${PLANTS:-$name} " in *" $name "*) ;; *) return ;; esac
     dir=$build/$name
     rm -rf "$dir"
@@ -36,6 +38,22 @@ if text.count(old) != 1:
     sys.exit(1)
 open(copy, "w").write(text.replace(old, new))
 PY
+    if [ "$check" = induction ]; then
+        sed -e "s|^\.\./\.\./$file\$|$copy|" "$here/$job.sby" > "$dir/$job.sby"
+        (cd "$here" && timeout 280 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
+        status=$(cat "$dir/run/status" 2>/dev/null)
+        failed=$(grep -o "Assert failed in [^ ]*: [^ ]*" "$dir/sby.log" | head -1)
+        case "$status" in
+            PASS* | "") echo "planted $name ($job): not caught (${status:-no status})"; failures=$((failures + 1)) ;;
+            *) if grep -q "induction.*failed\|Assert failed" "$dir/sby.log"; then
+                   echo "planted $name ($job): caught in the induction step, ${failed#Assert failed in }"
+               else
+                   echo "planted $name ($job): not caught ($status)"; failures=$((failures + 1))
+               fi ;;
+        esac
+        return
+    fi
+
     # A bounded search with smtbmc in place of PDR, since its traces read back
     # where PDR's sometimes do not
     sed -e "s|^\.\./\.\./$file\$|$copy|" -e "s|^mode prove|mode bmc\ndepth 24|" \
@@ -78,5 +96,18 @@ plant mshr_no_close mshr_table rtl/device/rk_mshr_table.v \
     "open_reg[entry] && !close_hit &&" "open_reg[entry] &&"
 plant mshr_no_hold mshr_table rtl/device/rk_mshr_table.v \
     "!write_reg[entry] && !held_reg[entry] &&" "!write_reg[entry] &&"
+
+plant client_fill_cache_state client_owner rtl/host/rk_client_pipe.v \
+    "state_write_entry = {complete_busy, s2_state_reg, filled_valid, filled_dirty};" \
+    "state_write_entry = {complete_busy, entry_state, filled_valid, filled_dirty};"
+plant client_handover_held client_owner rtl/host/rk_client_mshr.v \
+    "handed_valid = held_valid_reg[retire_index] | written_reg[retire_index];" \
+    "handed_valid = held_valid_reg[retire_index];"
+plant client_fill_over_valid client_owner rtl/host/rk_client_mshr.v \
+    "~held_valid_reg[lane_index_reg[lane]][lane*HALF+:HALF];" "{HALF{1'b1}};"
+plant client_table_fill_over_valid client_mshr rtl/host/rk_client_mshr.v \
+    "~held_valid_reg[lane_index_reg[lane]][lane*HALF+:HALF];" "{HALF{1'b1}};"
+plant client_victim_kept client_snoop rtl/host/rk_client_pipe.v \
+    "      if (s2_hit_reg) begin" "      if (s2_hit_reg || victim_dirty) begin" induction
 
 [ "$failures" -eq 0 ]

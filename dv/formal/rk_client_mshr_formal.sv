@@ -47,6 +47,7 @@ module rk_client_mshr_formal #(
 );
 
   localparam HALF = `RK_FAB_HALF_SECTORS;
+  localparam ADDR_W = $clog2(ENTRIES);
 
   logic                         match_any;
   logic [`RK_CLIENT_MSHR_W-1:0] match_index;
@@ -189,10 +190,25 @@ module rk_client_mshr_formal #(
   end
 
   // The pipeline allocates only a free entry, takes only what is offered and
-  // retires only an entry whose completion it has taken. The set interlock
+  // retires only an entry whose completion it has taken. Stage 2 holds one
+  // operation, so allocation, attach, snoop update and retirement never meet,
+  // and each acts on the line compared in the cycle before.
+  // The set interlock
   // keeps an operation that matched an entry from acting on it once its
   // completion has been taken.
   wire [1:0] lane_valid = u_mshr.lane_valid_reg;
+  logic cam_valid_reg;
+  logic [`RK_LINE_ADDR_W-1:0] cam_line_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cam_valid_reg <= 1'b0;
+    end else begin
+      cam_valid_reg <= cam_valid;
+    end
+    cam_line_reg <= cam_line;
+  end
+
   logic [ENTRIES-1:0] matched_offered;
 
   assign matched_offered = u_mshr.match_reg & u_mshr.offered_reg;
@@ -203,17 +219,20 @@ module rk_client_mshr_formal #(
     assume (!complete_take || complete_valid);
     assume (!park_take || park_valid);
     assume (!retire_valid ||
-            ((retire_index < ENTRIES) && u_mshr.valid_reg[retire_index[0]] &&
-             u_mshr.offered_reg[retire_index[0]]));
+            ((retire_index < ENTRIES) && u_mshr.valid_reg[retire_index[ADDR_W-1:0]] &&
+             u_mshr.offered_reg[retire_index[ADDR_W-1:0]]));
     assume (!(alloc_valid || attach_valid || snoop_update_valid) || (matched_offered == '0));
+    assume ($countones({alloc_valid, attach_valid, snoop_update_valid, retire_valid}) <= 1);
+    assume (!(alloc_valid || attach_valid || snoop_update_valid) || cam_valid_reg);
+    assume (!alloc_valid || (alloc_line == cam_line_reg));
   end
 
   // The home sends Comp and fill beats only for a request it has received,
   // one beat for each half of the Comp's mask, and none with an error Comp
   wire [`RK_CLIENT_MSHR_W-1:0] lane_index_0 = u_mshr.lane_index_reg[0];
   wire [`RK_CLIENT_MSHR_W-1:0] lane_index_1 = u_mshr.lane_index_reg[1];
-  wire fill_entry = fill_in_index[0];
-  wire comp_entry = comp_index[0];
+  wire [ADDR_W-1:0] fill_entry = fill_in_index[ADDR_W-1:0];
+  wire [ADDR_W-1:0] comp_entry = comp_index[ADDR_W-1:0];
   wire [`RK_MASK_W-1:0] fill_comp_mask = u_mshr.comp_mask_reg[fill_entry];
   wire fill_lane_busy = fill_in_half ? (lane_valid[1] && (lane_index_1 == fill_in_index)) :
       (lane_valid[0] && (lane_index_0 == fill_in_index));

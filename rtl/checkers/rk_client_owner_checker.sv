@@ -142,7 +142,7 @@ module rk_client_owner_checker #(
 
   fill_skips_valid :
   assert property (@(posedge clk) disable iff (!rst_n) lane_over_valid == '0)
-  else $error("fill lanes %b write sectors their line holds valid", lane_over_valid);
+  else $error("fill lanes %b write sectors their line holds valid", $sampled(lane_over_valid));
 
   valid_not_filled :
   assert property (@(posedge clk) disable iff (!rst_n) miss_seen |-> (cache_valid & filled) == '0)

@@ -277,4 +277,28 @@ module rk_client_mshr_formal #(
     end
   end
 
+  // What the bounded depth reaches
+  wire handover_of_fill = retire_valid && u_mshr.followed_reg[retire_index[ADDR_W-1:0]] &&
+      (u_mshr.written_reg[retire_index[ADDR_W-1:0]] != '0);
+  logic handed_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handed_reg <= 1'b0;
+    end else if (handover_of_fill) begin
+      handed_reg <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      chain_of_three : cover ($countones(u_mshr.behind_reg & u_mshr.valid_reg) == 2);
+      filled_line_handed : cover (handover_of_fill);
+      middle_handed :
+      cover (handover_of_fill &&
+             u_mshr.followed_reg[u_mshr.next_reg[retire_index[ADDR_W-1:0]][ADDR_W-1:0]]);
+      fill_after_hand_over : cover (handed_reg && (fill_write_grant & fill_write_valid) != '0);
+    end
+  end
+
 endmodule

@@ -1637,9 +1637,14 @@ checker                               rules
                                       ``MASK`` plus ``PARTIAL``
 ``rk_client_owner_checker``           one owner of a line's dirty sectors among the
                                       cache, the miss entries and the writeback
-                                      buffer; no sector of a miss entry both held
-                                      valid and filled; a snoop that meets a miss
-                                      answered as under Snoops
+                                      buffer, the line's front miss entry holding
+                                      the cache's copy; a dirty victim left in I
+                                      as it moves to the buffer; no sector of a
+                                      miss entry both held valid and filled, nor
+                                      written by a fill lane; a snoop that meets a
+                                      miss or the writeback buffer answered as
+                                      under Snoops; a read's fill in the state of
+                                      the home's Comp
 ``rk_client_retry_checker``           a parked read with no budget only while a miss
                                       or writeback is in flight; with neither in
                                       flight, the head leaves within 8 cycles in

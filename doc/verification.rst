@@ -1270,21 +1270,34 @@ Ownership rules
 holds the client checks the rules that keep one owner for each dirty sector
 and the answer to a snoop that meets a miss:
 
-=========================  =====================================================================
-assertion                  rule
-=========================  =====================================================================
-``dirty_not_in_buffer``    a lookup that finds its line present with dirty sectors finds no
-                           writeback entry of the line
-``miss_not_in_buffer``     no miss entry is opened for a line in the writeback buffer
-``victim_not_in_miss``     a victim moves to the writeback buffer only while no miss entry holds
-                           its line
-``held_not_filled``        no sector of a miss entry is both held valid and written by its fill
-``snoop_on_miss_clears``   a snoop of a line with a miss in flight updates the line's miss
-                           entries, and a SnpInvalid clears their held sectors
-``snoop_on_miss_answer``   that snoop's SnpResp carries the state that the design description
-                           gives under Snoops, with data exactly when the line held dirty
-                           sectors
-=========================  =====================================================================
+===========================  =====================================================================
+assertion                    rule
+===========================  =====================================================================
+``dirty_not_in_buffer``      a lookup that finds its line present with dirty sectors finds no
+                             writeback entry of the line
+``miss_not_in_buffer``       no miss entry is opened for a line in the writeback buffer
+``victim_not_in_miss``       a victim moves to the writeback buffer only while no miss entry holds
+                             its line
+``held_not_filled``          no sector of a miss entry is both held valid and written by its fill
+``snoop_on_miss_clears``     a snoop of a line with a miss in flight updates the line's miss
+                             entries, and a SnpInvalid clears their held sectors
+``snoop_on_miss_answer``     that snoop's SnpResp carries the state that the design description
+                             gives under Snoops, with data exactly when the line held dirty
+                             sectors
+``present_not_in_buffer``    a lookup that finds its line present finds no writeback entry of it
+``victim_leaves_cache``      a dirty victim that moves to the writeback buffer leaves its way in
+                             I, still busy, with no valid or dirty sector
+``one_front_entry``          a line with a miss in flight has exactly one miss entry that is
+                             not chained behind another (its front entry)
+``miss_holds_cache_copy``    the front miss entry of a line holds the valid and dirty sectors
+                             that the cache holds for the line (none when it is not present).
+                             Entries behind it take the copy when it retires
+``valid_not_filled``         no sector valid in the cache is one the line's miss has filled
+``fill_skips_valid``         a fill lane writes no sector its entry holds valid
+``fill_keeps_home_state``    a read's completion writes the state of the home's Comp
+``snoop_on_buffer_answer``   a snoop that finds its line only in the writeback buffer gets
+                             SnpResp I and the buffered dirty sectors as snoop data
+===========================  =====================================================================
 
 Each group was seen to fail in ``make test-client`` on a one-line fault
 planted in a copy of the RTL. These are deliberate test bugs and never enter
@@ -1300,6 +1313,14 @@ the product:
   (``&& !mshr_match_any`` added to ``snoop_hit`` in ``rk_client_pipe``) fails
   ``snoop_on_miss_answer``.
 
+The newer rules were seen to fail the same way, each on a copy of the RTL with
+one of the deliberate test bugs listed under Formal proofs: a follow-up handed
+the line without the sectors the entry ahead filled fails
+``miss_holds_cache_copy``, a dirty victim's way only marked busy fails
+``victim_leaves_cache``, a read completion that writes the way's old state
+fails ``fill_keeps_home_state``, and fill lanes that write held sectors fail
+``fill_skips_valid``.
+
 The snoop group is also proved, on the client pipeline alone (the client_snoop
 job under Formal proofs). The snoop fault above, and one that leaves the miss
 entries alone when the line is present (``&& !s2_hit_reg`` added to
@@ -1307,8 +1328,10 @@ entries alone when the line is present (``&& !s2_hit_reg`` added to
 without a pass, its induction step failing on ``snoop_on_miss_answer`` and
 ``snoop_on_miss_clears``. A base case long enough to bring a snoop from reset
 into stage 2 (16 cycles) did not finish in the job's time limit. The
-dirty-owner and fill rules span the miss table and the writeback buffer, and
-no proof of them has been run.
+dirty-owner and fill rules are proved in full on the miss table (client_mshr)
+and to depth 20 on the whole client (client_owner), as Formal proofs
+describes. ``make test-client`` and ``make test-client_faults`` pass with the
+new assertions.
 
 GPU port unit testbench
 -----------------------
@@ -1747,7 +1770,8 @@ Formal proofs
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
 and the recall trackers of the remote filter, the client pipeline's answer
-to a snoop that meets a miss and, to a bounded depth, the link layer's
+to a snoop that meets a miss, the client miss table's fill and, to a bounded
+depth, the whole client's line ownership, the link layer's
 replay, the response distributor's per-ID order and R and B channels, the
 host-request handler's line order and the device-range proxy's per-line
 order and recall waits. Each job in ``dv/formal/``
@@ -1886,10 +1910,40 @@ mshr_table_cover         ``rk_mshr_table``         MSHRS 2,        reached: a re
                                                                    (step 4), a read left behind by a write
                                                                    (step 3) and a held read made ready
                                                                    (step 4)
-client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a line with a miss in flight       smtbmc    k-induction,  PASS, 2 s
+client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a line with a miss in flight       smtbmc    k-induction,  PASS, 5 s
                                                    MSHRS 4         updates the line's miss entries and gets      yices     depth 4
                                                                    the SnpResp state and data that the
-                                                                   design description gives under Snoops
+                                                                   design description gives under Snoops; a
+                                                                   snoop that finds the line only in the
+                                                                   writeback buffer gets I and the buffered
+                                                                   dirty sectors; a dirty victim leaves its
+                                                                   way in I, still busy; no miss entry opens
+                                                                   for a line in the writeback buffer
+client_mshr              ``rk_client_mshr``        MSHRS 2         no entry holds a sector valid that its fill   abc pdr   full          PASS, 35 s
+                                                                   has written
+client_mshr_bounded      ``rk_client_mshr``        MSHRS 3         as client_mshr                                abc bmc3  bounded,      PASS, 3 min
+                                                                                                                           depth 20
+client_mshr_cover        ``rk_client_mshr``        MSHRS 3         reached: three entries of one line chained    smtbmc    cover,        PASS, 3 s
+                                                                   (step 7), a filled line handed to the         yices     depth 24
+                                                                   middle one (step 9), a fill after a
+                                                                   hand-over (step 10)
+client_owner             ``rk_client``             CACHE_BYTES     for the followed line: at most one way and    abc bmc3  bounded,      PASS, 3 min
+                                                   2048 (2 sets),  one writeback entry hold it, and a                      depth 20
+                                                   MSHRS 2, 2      writeback entry only while no way and no
+                                                   writeback       miss entry does; every miss entry of the
+                                                   entries         line not chained behind another holds
+                                                                   the cache's valid and dirty sectors; no
+                                                                   sector valid in the line and
+                                                                   written by its fill or waiting in a fill
+                                                                   lane; every snoop answered as under Snoops
+                                                                   from the line's state; a read's fill lands
+                                                                   in the state of the home's Comp
+client_owner_cover       ``rk_client``             as              reached: a snoop of a line with a miss in     smtbmc    cover,        PASS, 2 min
+                                                   client_owner    flight and a dirty fill beat (step 9), a      yices     depth 18
+                                                                   follow-up entry (step 10), a fill
+                                                                   completed (step 14), also after a
+                                                                   SnpInvalid cleared its entry (step 15), a
+                                                                   write hit (step 17)
 recall_order             ``rk_recall_table``       TRACKERS 2,     no Recall offered while an answer it must     abc pdr   full          PASS, 38 s
                                                    ANSWER_W 4      follow is in the link port; offered within
                                                                    TRACKERS + 2 cycles of the last one leaving
@@ -2029,7 +2083,51 @@ the writeback buffer, the write intake and the queues left as free inputs. It
 assumes two rules that simulation asserts elsewhere: no line is in both the
 miss table and the writeback buffer, and no line is valid in two ways of a
 set. The state and data banks start from any contents in the induction step,
-so the proof covers every state entry a snoop can find.
+so the proof covers every state entry a snoop can find. The same holds for the
+dirty victim, whose way the job shows left in I, and for a snoop that finds
+its line only in the writeback buffer.
+
+The client_mshr job holds the miss table alone at two entries. The pipeline
+and the home are free within the rules that the pipeline and the fabric give
+them: allocation only of a free entry, retirement only of an entry whose
+completion was taken, one stage 2 operation a cycle acting on the line that
+stage 1 compared, no operation on an entry whose completion was taken after
+it matched (the set interlock), Comp and fill beats only for an issued
+request, one beat for each half of the Comp's mask, none with an error Comp,
+and a beat never in the cycle of its entry's Comp. PDR proves that no valid
+entry holds a sector valid that its own fill has written, through follow-ups,
+hand-overs and snoops. At three entries PDR did not finish in 13 minutes, so
+client_mshr_bounded checks that size to depth 20, which holds three entries of
+one line chained (step 7) and a filled line handed to the middle one (step 9).
+Only the front entry of a chain holds the line as the cache does. An entry
+behind it keeps the copy it took at allocation until the entry ahead retires
+and hands the line over, which ``top_reads`` showed on a chain of three.
+
+The client_owner job holds the whole ``rk_client`` at two sets of eight ways,
+two miss entries and two writeback entries, with the link up. Its wrapper
+plays the home. It answers each request with one Comp (S, E or O for
+RdShared, E or M for RdUnique, or an error with no mask), sends one fill beat
+for each half of the Comp's mask in half order, from the cycle of the Comp on,
+marks sectors dirty only for RdUnique and never a sector that the client holds
+dirty, and answers every WriteBack with WbAck. Snoops are SnpShared or
+SnpInvalid, one at a time, never of a line between its Comp and CompAck, and
+no Comp goes out while a snoop of its line is open. Requests, writes and
+snoops use four lines, two in each set. The solver picks one line to follow,
+and the wrapper keeps the tags and state entries of that line's set as stage 2
+decides them, so the properties read the line's state as the design left it.
+It also asserts that stage 1 reads those entries (``lookup_sees_banks``),
+except for a read that follows a snoop of its set. Data is left out, and the
+memories are mapped to flops so that synthesis removes it.
+
+A fill completes at step 14 and a write hit at step 17 (client_owner_cover),
+so depth 20 covers a fill, a write hit, a follow-up handed a filled line and
+snoops of a line whose miss is in flight. It does not reach an eviction, which
+needs the eight ways of a set filled first, nor a snoop of a present line
+whose miss is in flight, which needs a second miss after the first CompAck and
+first reaches stage 2 at about step 21. The snoop answer for such a line is
+proved for every state entry by client_snoop, and the victim's hand-over to
+the writeback buffer by client_snoop and in simulation. Depth 21 took about
+twice as long as depth 20.
 
 The proxy job holds one ``rk_proxy``, with its tag table, senders, answer
 delivery and ``rk_host_recall``, at 4 tags (one kept for MemWr) and a
@@ -2155,9 +2253,12 @@ enter the product. The proxy faults were applied by hand to a copy of the tree u
 ``build/``, and the job at its own depth had to fail. Both beats of a
 MEM_READ answer written to its first half was not found there, since such
 data reaches the home only at the job's last step. ``dv/formal/planted.sh``, run by hand, applies those of the recall,
-handler and mshr_table jobs to a copy of the RTL file and runs the job as a
-bounded search, which must fail (24 steps for the recall and mshr_table jobs,
-the job's own 22 for handler_order):
+handler, mshr_table and client jobs to a copy of the RTL file and runs the job as a
+bounded search, which must fail (24 steps for the recall, mshr_table and
+client_mshr jobs, the job's own 22 for handler_order and 20 for client_owner).
+The client faults are deliberate test bugs too. The victim fault cannot be
+reached from reset within a base case, so planted.sh runs client_snoop as it
+stands and requires its induction step to fail on the named assertion:
 
 =================  ==================================================  ===========================
 job                planted line                                        fails
@@ -2204,6 +2305,16 @@ mshr_table         ``rk_mshr_table.v`` line 270, ``!close_hit``        ``older_r
                    left out
 mshr_table         ``rk_mshr_table.v`` line 159, ``!held_reg[entry]``  ``held_read_waits``, step 3
                    left out
+client_owner       ``rk_client_pipe.v``: a read's completion writes    ``fill_keeps_home_state``,
+                   ``entry_state`` in place of ``s2_state_reg``        step 14
+client_owner       ``rk_client_mshr.v``: ``handed_valid`` without      ``miss_mirrors_cache``,
+                   ``written_reg[retire_index]``                       step 15
+client_owner       ``rk_client_mshr.v``: ``lane_banks`` without its    ``valid_not_pending``,
+                   ``~held_valid_reg`` term                            step 17
+client_mshr        ``rk_client_mshr.v``: the same ``lane_banks``       ``held_not_filled``, step 7
+                   fault
+client_snoop       ``rk_client_pipe.v``: a dirty victim's way only     ``victim_leaves_cache`` in
+                   marked busy (``if (s2_hit_reg || victim_dirty)``)   the induction step
 =================  ==================================================  ===========================
 
 The fault that never latches a passed DAT channel shows why the latch is
@@ -2233,7 +2344,15 @@ filter_insert      ``rk_filter_pipe_checker``: ``grant_recorded``, ``entries_kep
                    ``lookup_held_when_present``
 link               ``rk_link_tx_checker``: ``replay_slot_matches``, ``resent_seq_matches``,
                    ``resent_entry_matches``; ``rk_link_rx_checker``: ``delivery_in_sequence``
-client_snoop       ``rk_client_owner_checker``: ``snoop_on_miss_clears``, ``snoop_on_miss_answer``
+client_snoop       ``rk_client_owner_checker``: ``snoop_on_miss_clears``, ``snoop_on_miss_answer``,
+                   ``snoop_on_buffer_answer``, ``victim_leaves_cache``, ``miss_not_in_buffer``
+client_mshr        ``rk_client_owner_checker``: ``held_not_filled``, ``fill_skips_valid``
+client_owner       ``rk_client_owner_checker``: ``present_not_in_buffer``, ``miss_not_in_buffer``,
+                   ``victim_not_in_miss``, ``one_front_entry``, ``miss_holds_cache_copy``,
+                   ``valid_not_filled``,
+                   ``fill_skips_valid``, ``fill_keeps_home_state`` and the snoop rules;
+                   ``rk_client_pipe_checker``: ``single_owner``; ``rk_client_wbuf_checker``:
+                   ``one_entry_per_line``
 distributor_order  ``rk_distributor_checker``: ``dispatched_in_order``, ``dispatched_once``
 distributor_read   ``rk_distributor_checker``: ``served_in_order``, ``read_burst_attached``,
                    ``burst_length``, ``beat_data``

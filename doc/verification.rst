@@ -1910,7 +1910,7 @@ mshr_table_cover         ``rk_mshr_table``         MSHRS 2,        reached: a re
                                                                    (step 4), a read left behind by a write
                                                                    (step 3) and a held read made ready
                                                                    (step 4)
-client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a line with a miss in flight       smtbmc    k-induction,  PASS, 5 s
+client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a line with a miss in flight       smtbmc    k-induction,  PASS, 3 s
                                                    MSHRS 4         updates the line's miss entries and gets      yices     depth 4
                                                                    the SnpResp state and data that the
                                                                    design description gives under Snoops; a
@@ -1919,15 +1919,15 @@ client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a 
                                                                    dirty sectors; a dirty victim leaves its
                                                                    way in I, still busy; no miss entry opens
                                                                    for a line in the writeback buffer
-client_mshr              ``rk_client_mshr``        MSHRS 2         no entry holds a sector valid that its fill   abc pdr   full          PASS, 35 s
+client_mshr              ``rk_client_mshr``        MSHRS 2         no entry holds a sector valid that its fill   abc pdr   full          PASS, 34 s
                                                                    has written
-client_mshr_bounded      ``rk_client_mshr``        MSHRS 3         as client_mshr                                abc bmc3  bounded,      PASS, 3 min
+client_mshr_bounded      ``rk_client_mshr``        MSHRS 3         as client_mshr                                abc bmc3  bounded,      PASS, 148 s
                                                                                                                            depth 20
-client_mshr_cover        ``rk_client_mshr``        MSHRS 3         reached: three entries of one line chained    smtbmc    cover,        PASS, 3 s
+client_mshr_cover        ``rk_client_mshr``        MSHRS 3         reached: three entries of one line chained    smtbmc    cover,        PASS, 2 s
                                                                    (step 7), a filled line handed to the         yices     depth 24
                                                                    middle one (step 9), a fill after a
                                                                    hand-over (step 10)
-client_owner             ``rk_client``             CACHE_BYTES     for the followed line: at most one way and    abc bmc3  bounded,      PASS, 3 min
+client_owner             ``rk_client``             CACHE_BYTES     for the followed line: at most one way and    abc bmc3  bounded,      PASS, 118 s
                                                    2048 (2 sets),  one writeback entry hold it, and a                      depth 20
                                                    MSHRS 2, 2      writeback entry only while no way and no
                                                    writeback       miss entry does; every miss entry of the
@@ -1938,7 +1938,7 @@ client_owner             ``rk_client``             CACHE_BYTES     for the follo
                                                                    lane; every snoop answered as under Snoops
                                                                    from the line's state; a read's fill lands
                                                                    in the state of the home's Comp
-client_owner_cover       ``rk_client``             as              reached: a snoop of a line with a miss in     smtbmc    cover,        PASS, 2 min
+client_owner_cover       ``rk_client``             as              reached: a snoop of a line with a miss in     smtbmc    cover,        PASS, 139 s
                                                    client_owner    flight and a dirty fill beat (step 9), a      yices     depth 18
                                                                    follow-up entry (step 10), a fill
                                                                    completed (step 14), also after a
@@ -2126,8 +2126,9 @@ needs the eight ways of a set filled first, nor a snoop of a present line
 whose miss is in flight, which needs a second miss after the first CompAck and
 first reaches stage 2 at about step 21. The snoop answer for such a line is
 proved for every state entry by client_snoop, and the victim's hand-over to
-the writeback buffer by client_snoop and in simulation. Depth 21 took about
-twice as long as depth 20.
+the writeback buffer by client_snoop and in simulation. In the bmc3 log each
+step took 1.4 to 1.8 times as long as the one before, so depth 22 was not
+tried.
 
 The proxy job holds one ``rk_proxy``, with its tag table, senders, answer
 delivery and ``rk_host_recall``, at 4 tags (one kept for MemWr) and a

@@ -118,20 +118,12 @@ GPU port (``rk_gpu_port``, units 3 and 4)
     (ReadSectors out, header channel); ``m_wrt_*`` (WriteSectors out, data
     channel); ``s_dat_*`` (ReadData in, data channel); ``s_rsp_*`` (ReadError
     and WriteDone in, header channel; the top routes other RSP opcodes
-    elsewhere); ``link_up``, ``link_down``; ``cfg_granule[1:0]``; statistics
-    pulses ``stat_read``, ``stat_read_merged``, ``stat_followup``,
-    ``stat_write``, ``stat_sectors_discarded[3:0]``; ``mshr_count[8:0]``.
-    ``stat_read`` pulses once for every AR taken and ``stat_write`` once for
-    every AW taken, rejected bursts included. ``stat_read_merged`` pulses for
-    a read that attaches to an MSHR already open, and ``stat_followup`` for
-    every ReadSectors sent under a tag that already had one out.
-    ``stat_sectors_discarded`` gives, once for each ReadData received, the
-    number of its sectors that no waiter of the MSHR needed (sectors brought in
-    only by the granule). ``mshr_count`` is the number of MSHRs in use and may
-    lag a release by up to three cycles.
-    The request coalescer (``rk_coalescer``) and the response distributor
-    (``rk_distributor``) inside it meet at the interface described in their
-    section below.
+    elsewhere); ``link_up``, ``link_down``; ``cfg_granule[1:0]``; the page
+    flush port below; statistics pulses ``stat_read``, ``stat_read_merged``,
+    ``stat_followup``, ``stat_write``, ``stat_sectors_discarded[3:0]`` and
+    ``mshr_count[8:0]``, given under Request coalescer, Statistics. The
+    coalescer and the distributor inside it meet at the signals of Inside the
+    GPU port.
 
 Client (``rk_client``, units 8 and 9)
     ``clk``, ``rst_n``; ``link_up``, ``link_down``; ``s_req_*`` (ReadSectors
@@ -230,31 +222,19 @@ Host-request handler (``rk_host_handler``, unit 6)
     ``evt_protocol_line``.
 
 Maintenance engine (``rk_maint``, unit 7)
-    ``clk``, ``rst_n``, ``link_up``; from the registers ``cfg_ring_base[51:0]``,
-    ``cfg_ring_log_size[4:0]``, ``cfg_ring_tail[15:0]``, ``cfg_ring_enable``,
-    pulses ``ring_restart`` and ``ring_clear``; to the registers
-    ``ring_head[15:0]``, ``ring_done[15:0]``, ``ring_busy``,
-    ``ring_stopped``, pulses ``evt_ring_complete`` and ``evt_ring_error`` with
-    ``evt_ring_cause[3:0]`` and ``evt_ring_index[15:0]``; a read-only AXI4
-    master (AR and R, ID 0x80) and a page invalidation master ``m_inval_*``
-    to the GPU memory arbiter; the filter's drain port and
-    ``filter_trusted``; and the GPU port's page flush port, mirrored from
-    below.
+    ``clk``, ``rst_n``, ``link_up`` and the signals in the table of its
+    section.
 
 GPU memory arbiter (``rk_mem_arb``)
-    Shares ``m_axi`` and ``m_inval`` between the handler and the engine by
-    round robin, routes R and B by the ID's top bit, and routes each
-    ``s_inval_ack`` to the requester of the oldest outstanding invalidation
-    through a small order queue. The engine never writes, so W follows the
-    handler's AW alone.
+    Shares ``m_axi`` and ``m_inval`` between the handler and the engine (see
+    its section).
 
 Page flush port of the GPU port (``rk_gpu_port``)
     ``s_flush_valid/ready``, ``s_flush_line[44:0]`` (first line of the page),
-    ``s_flush_size`` (0 4 KB, 1 64 KB): start a flush; reads of the page are
-    held at the intake from the cycle after the transfer, and every open MSHR
-    of the page is marked and closed. ``m_flush_drained`` (level): every
-    marked read has delivered its data. ``s_flush_release`` (pulse): end the
-    flush and let held reads in.
+    ``s_flush_size`` (0 4 KB, 1 64 KB) start a flush, ``m_flush_drained``
+    (level) says every marked read has delivered its data, and
+    ``s_flush_release`` (pulse) ends the flush (Request coalescer, Page
+    flush).
 
 Device-range proxy and recall path (``rk_proxy``, units 10 and 11)
     In the host agent, behind ``s_fab_req`` (with ``s_fab_req_credit``) and
@@ -268,13 +248,10 @@ Device-range proxy and recall path (``rk_proxy``, units 10 and 11)
     ``m_flush_done_valid``) and sends RecallAck and DeviceFlushDone on the
     link's RSP channel, shared with the client's ReadError and WriteDone. It
     counts DAT and RSP headers received (``stat_rx_headers``) to know which
-    answers arrived before a Recall. Statistics pulses ``stat_proxy_read``,
-    ``stat_proxy_claim``, ``stat_proxy_write``, ``stat_recall_rx``,
-    ``stat_recall_line``; ``recalls_in_flight``; error pulses
-    ``evt_memory_error`` (with ``evt_memory_code`` and ``evt_memory_line``)
-    and ``evt_protocol_error``. The fabric port hands over MEM_WRITE beats on
-    ``m_pwdat_*`` and takes the proxy's answers on ``s_prsp_*`` and
-    ``s_pdat_*``.
+    answers arrived before a Recall. The fabric port hands over MEM_WRITE
+    beats on ``m_pwdat_*`` and takes the proxy's answers on ``s_prsp_*`` and
+    ``s_pdat_*``. Its statistics and error pulses are listed under
+    Statistics in its section, with ``evt_protocol_error`` beside them.
 
 Registers (``rk_agent_regs``, unit 12)
     Parameters ``DEVICE`` (1 for the device map, 0 for the host map) and
@@ -384,15 +361,16 @@ own ``rk_crc32``. The CRC is a plain XOR tree, one reduction per CRC bit over
 the 576 covered bits, with the taps worked out by a constant function from the
 polynomial. Both directions run one flit per cycle with no back-pressure
 towards the PHY. ``dv/common/rk_crc.py`` is the Python reference of the CRC
-that testbenches share.
+that testbenches share. The rules seen on the link (sequence numbers,
+acknowledgements, replay, credits and bring-up) are those of the interface
+specification, Link, and this section gives only how they are built.
 
 Transmit pipeline
 ~~~~~~~~~~~~~~~~~
 
-A new sequenced flit moves through three registers. We take it from the packer
-(or make a credit-only flit) in the intake cycle, hold it one cycle in the
-stage register while it is written to the replay RAM, and seal it in the
-output register, where the acknowledgement, replay request and CRC are added.
+A new sequenced flit moves through three registers: the intake, the stage
+register, which writes it to the replay RAM, and the output register, where
+the acknowledgement, replay request and CRC are added.
 
 =====  ==================================================================
 cycle  work
@@ -405,10 +383,9 @@ cycle  work
 2      flit on ``m_phy_flit``
 =====  ==================================================================
 
-So a packer flit reaches ``m_phy_flit`` two cycles after its transfer. An
-idle flit is sent whenever the stage register is empty, and it carries the
+An idle flit is sent whenever the stage register is empty, and it carries the
 next new sequence number in ``SEQ``. While the link is not up, INIT flits are
-sent instead, with ``JUST_RESET`` set only in the TRAIN state below.
+sent instead, with ``JUST_RESET`` set only in TRAIN (Bring-up below).
 
 ``s_flit_ready`` comes from a register and is high when the link is up, no
 replay is running and the replay buffer holds fewer than ``REPLAY_DEPTH``
@@ -424,21 +401,18 @@ link word. Sequence numbers wrap at 256 and slots at 192, so we keep the slot
 of the next new flit beside its sequence number and find the slot of number
 *R* as ``write_slot - (next_seq - R)``, adding 192 when that goes negative.
 
-The RAM port is either writing the stage register's new flit or reading for a
+The RAM port either writes the stage register's new flit or reads for a
 replay. Intake stops as soon as a replay starts, so the only write that can
 meet a replay is the flit taken in the cycle the request arrived, and it
-delays the first read by one cycle. After that a read is issued every cycle,
-its data enters the stage register the next cycle, and the replay runs at one
-flit per cycle. Intake reopens the cycle after the last read data has entered
-the stage register. A second request restarts the replay and drops the read
-issued in the same cycle.
+delays the first read by one cycle. After that a read is issued every cycle
+and the replay runs at one flit per cycle. Intake reopens the cycle after the
+last read data has entered the stage register. A second request restarts the
+replay and drops the read issued in the same cycle.
 
-An acknowledgement or replay request from the peer is used only when it falls
-inside the window of unacknowledged flits (``tail_seq`` to ``next_seq``).
-Anything outside is stale and ignored, which is safe because 192 leaves 64
-numbers of margin against the 8-bit wrap. For the same reason
-``REPLAY_DEPTH`` must stay well below 256 when it is changed. A request
-naming ``next_seq`` frees the buffer and starts nothing.
+An acknowledgement or replay request is used only when it falls inside the
+window of unacknowledged flits (``tail_seq`` to ``next_seq``), and anything
+outside is stale and ignored. That is safe because 192 leaves 64 numbers of
+margin against the 8-bit wrap, so ``REPLAY_DEPTH`` must stay well below 256.
 
 ==================================================  ======
 step                                                cycles
@@ -460,20 +434,19 @@ Each channel has a counter that adds ``rx_release`` every cycle and gives up
 to 15 entries to every new sequenced flit. The counter is at most the
 channel's receive-buffer size, because an entry cannot be released twice. When
 the packer has nothing to send and a counter is not zero, a credit-only flit is
-made. The returns live in the sequenced part of the word, so a replayed flit
-carries them again and a CRC error loses no credit. The counters are cleared
-and ``rx_release`` is ignored while the link is down, because the receive
-buffers are discarded and the next INIT advertises their full size.
+made. The counters are cleared and ``rx_release`` is ignored while the link is
+down, because the receive buffers are discarded and the next INIT advertises
+their full size.
 
 Receive pipeline
 ~~~~~~~~~~~~~~~~
 
 The flit from the PHY is registered, the CRC and the sequence number are
 checked in the next cycle, and the unpacker outputs come from registers, so
-``rx_flit_valid`` follows ``s_phy_flit`` by two cycles. A good flit is taken
-(its ``ACK`` and ``REPLAY`` fields passed to the transmitter) once an INIT has
-been seen, whether or not its number is the expected one. That is what lets
-errors in both directions within one round trip recover.
+``rx_flit_valid`` follows ``s_phy_flit`` by two cycles. A good flit passes its
+``ACK`` and ``REPLAY`` fields to the transmitter once an INIT has been seen,
+whether or not its number is the expected one. That is what lets errors in
+both directions within one round trip recover.
 
 ====================================  ===========================================
 flit                                  action
@@ -485,8 +458,6 @@ sequenced, other number               dropped (duplicate or after an error)
 idle, ``SEQ`` equals expected         wait over, because nothing was lost
 ====================================  ===========================================
 
-The replay request goes out in exactly one flit. If the expected flit has not
-arrived 256 cycles after that flit, the request is raised again.
 ``rx_credit_valid`` is asserted with ``rx_flit_valid`` when the flit returns
 any credit, and a credit-only flit is delivered with every slot empty.
 
@@ -522,8 +493,7 @@ sequenced flits and their non-empty and data slots at their first
 transmission, so resent flits are counted only by ``stat_replay`` (one pulse per
 replay started or restarted). ``stat_flit_rx`` pulses with every delivered
 flit and ``stat_crc_error`` with every flit that fails its CRC, while
-``stat_crc_seq`` gives the number the receiver expected at that flit (the
-replay request's number).
+``stat_crc_seq`` gives the number the receiver expected at that flit.
 
 Checkers
 ~~~~~~~~
@@ -550,7 +520,6 @@ went out and not earlier, and that the timer runs while the receiver waits.
 Timing
 ~~~~~~
 
-At the slow corner the synthesis estimate of ``rk_link`` alone meets 2.5 ns.
 The longest path runs from the bring-up state through the INIT, idle or
 sequenced word select and the CRC tree into ``m_phy_flit``.
 
@@ -571,8 +540,6 @@ cycle and shows the first three pending beats to the packer, each with its slot
 count and, for a first beat, the packet length. A header or beat that arrives
 in a cycle can be chosen in that same cycle.
 
-The packer has two stages.
-
 ============  ==================================================================
 stage         work
 ============  ==================================================================
@@ -586,9 +553,7 @@ flit          read the chosen headers and beats out of the queues through the
 A packet whose first transfer is in cycle *t* is therefore offered in cycle
 *t* + 1 when nothing is ahead of it. The select stage runs only when the flit
 stage is empty or its flit is taken, so an offered flit stays unchanged until
-the link takes it.
-
-The select stage fills a flit in this order:
+the link takes it. It fills a flit in this order:
 
 1. The data packet in progress, from its oldest beat at the slot offset where
    the last flit stopped, then from its next beat. It may finish the packet or
@@ -599,38 +564,32 @@ The select stage fills a flit in this order:
    of up to two of its packets. The first goes in only when the credits cover
    its whole length, 1 + ``PARTIAL`` + popcount(``MASK``) slots, and the
    second only when the first ends inside the flit and the credits cover both.
-   Four REQ headers therefore fit in one flit, and a channel without credits
-   is skipped while the others go on.
+   A channel without credits is skipped while the others go on.
 3. The last packet placed may run past slot 3. It becomes the packet in
    progress, and the flit has no empty slot.
 
 Slot offsets are prefix sums of what each channel could place, taken in
 round-robin order, so the stage has no chain longer than five three-bit adds.
-The round-robin pointer moves to the channel after the last one that started a
-packet in the flit, so a busy channel gets the flit head at most once in five
-flits. For a stream of full lines the flits are ``[H d d d] [d d d d]
-[d H d d] ...``: a line takes 2.25 flits and every slot is used.
+The run of two packets adds one four-bit add in front of them, and credits are
+compared in a five-bit view saturated at 31. The round-robin pointer moves to
+the channel after the last one that started a packet in the flit, so a busy
+channel gets the flit head at most once in five flits. For a stream of full
+lines the flits are ``[H d d d] [d d d d] [d H d d] ...``: a line takes 2.25
+flits and every slot is used.
 
-There is no separate slot staging register. The packer keeps the beat that a
-packet left half used at the head of its queue, with the offset of its first
-unused slot (``offset_reg``), and reads it again in the next flit. A beat is
-popped only when all its slots have left.
-
+The packer keeps the beat that a packet left half used at the head of its
+queue, with the offset of its first unused slot (``offset_reg``), and reads it
+again in the next flit. A beat is popped only when all its slots have left.
 Every data packet takes at least two slots, so no more than two packets of
 one channel can start in a flit, and the three beats a data queue shows are
 always enough. Without a packet in progress on the channel the run starts at
 beat index 0. On the channel of the packet in progress it starts at index 1,
 or at index 2 when the flit also used up the next beat, and then the flit has
-no room left for a second packet. A stream of single-sector answers queued on
-DAT therefore leaves as ``[H d H d]``, or as ``[d H d H]`` behind the tail of a
+no room left for a second packet. A stream of single-sector answers on DAT
+therefore leaves as ``[H d H d]``, or as ``[d H d H]`` behind the tail of a
 longer answer, and a flit can carry data of three packets. If the next beat of
 the packet in progress has not arrived, the flit leaves with what it has and
 the packet continues in the next flit.
-
-The run adds one four-bit add (the two lengths) in front of the prefix sums,
-and credits are compared in a five-bit view saturated at 31, so the stage
-stays within the budget. The synthesis estimate of the packer alone meets
-2.5 ns at the slow corner.
 
 While ``link_up`` is low every queue is flushed, the packet in progress is
 abandoned and every transmit channel is ready and drops what it takes. A data
@@ -646,26 +605,19 @@ The unpacker is combinational and takes one flit per cycle. Each header slot
 goes to the buffer of its kind, and a data slot goes to the data channel of the
 last WRT or DAT header, which is remembered across flits. The slots of each
 channel are packed to the low positions in flit order, so every buffer takes up
-to four slots per cycle as one run. Empty slots, and credit-only flits whose
-slots are all empty, are ignored.
+to four slots per cycle as one run. Empty slots are ignored.
 
 Receive buffers
 ~~~~~~~~~~~~~~~
 
 Both buffer kinds are built on ``rk_rx_slot_queue``, a ring of slot entries in
-four banks, one slot wide, where slot address modulo four picks the bank. A
-cycle writes up to four consecutive slots and reads up to four consecutive
-slots, so every bank sees at most one write and one read.
-
-We use one-read-one-write banks rather than single-port banks. Design-review
-finding R14 asks for single-port banks wide enough for four slots in and out
-per cycle. That means rows of four slots, a write staging row, because the
-macros have no write mask, and a fixed read and write schedule between two
-banks. The staging row would also need a bypass to the reader to keep the
-two-cycle budget. With one-slot-wide 1R1W banks, reads and writes never meet,
-and each bank of a 256-entry buffer is 64 x 128 bits, two of the PDK's 64 x 64
-register files. The 512-entry DAT buffer has banks of 128 x 128 bits, two
-128 x 64 register files each.
+four banks of one-read-one-write register files, one slot wide, where slot
+address modulo four picks the bank. A cycle writes up to four consecutive
+slots and reads up to four consecutive slots, so every bank sees at most one
+write and one read, and reads and writes never meet. We chose these over
+single-port banks because four-slot rows of single-port macros would need a
+write staging row (the macros have no write mask), a fixed schedule between
+two banks and a bypass to the reader.
 
 In front of the reader sits a flop stage (8 slots for header buffers, 16 for
 data buffers). While the banks hold nothing and no read is landing, incoming
@@ -683,11 +635,12 @@ WRT        256      16 slots    4 x 64 x 128, register files    one beat per cyc
 DAT        512      16 slots    4 x 128 x 128, register files   one beat per cycle
 =========  =======  ==========  ==============================  =====================
 
-A header buffer (``rk_rx_header_buffer``) offers the head of its stage. A data
-buffer (``rk_rx_data_buffer``) has a beat former that takes the header slot and
-then the data slots, four to a beat, into an output register, and holds the
-header for every beat of the packet. The beat former waits until all slots of
-the next beat are in the stage.
+A 64 x 128 bank is two of the PDK's 64 x 64 register files and a 128 x 128
+bank two 128 x 64 files. A header buffer (``rk_rx_header_buffer``) offers the
+head of its stage. A data buffer (``rk_rx_data_buffer``) has a beat former
+that takes the header slot and then the data slots, four to a beat, into an
+output register, and holds the header for every beat of the packet. The beat
+former waits until all slots of the next beat are in the stage.
 
 From ``rx_flit_valid`` in cycle *t* to the receive channel's valid, a header
 takes one cycle and a data beat two when the buffer is empty. A buffer returns
@@ -702,25 +655,17 @@ in that cycle and not taken is dropped and its valid falls without a transfer.
 Credit loop
 ~~~~~~~~~~~
 
-The DAT buffer has to cover the whole credit loop at full rate. In the
+The DAT buffer must cover the whole credit loop at full rate with the margin
+that the interface specification sets (Channels and credits). In the
 full-line stream of the loopback top, with both PHY delays at 24 cycles, the
 receiving buffer frees a slot 32 to 34 cycles after the sending packer took
 its credit (the later figures for slots whose beat waits for the next flit),
 and the credit reaches the sender's ``rx_credit_return`` 29 cycles after
 that. Credits therefore come back 61 to 63 cycles after they were taken and
 can be used one cycle later, so at four slots a cycle up to 252 entries are
-on their way at once. With 256 entries that left no margin, and a cycle more
-on the path, or a beat held a cycle longer by the receiving unit, would have
-cost bandwidth directly.
-
-The buffer therefore has 512 entries, which last 128 cycles. That covers the
-64 cycles that the specification allows for the loop at the largest PHY delay
-(twice 24 in the PHYs and 16 in the two agents) with 64 cycles to spare,
-twice the 32 it requires. ``make test-perf_stream`` samples the host's DAT
-credits during the full-line stream at PHY delays of 24, and their lowest
-value is 260 (512 less 252 in flight, 65 cycles of margin). The banks stay
-one slot wide, each now 128 deep, and map to two 128 by 64 register files
-each, the same eight macros per buffer as the 64-deep banks took.
+on their way at once. The 512 entries leave about 260 of them unused, and
+``make test-perf_stream`` checks that the sender's lowest DAT credit count
+stays at 128 or more.
 
 Checkers
 ~~~~~~~~
@@ -1208,14 +1153,11 @@ module                    stages  contents
 
 A ReadSectors that hits is on ``m_dat_valid`` five cycles after its transfer
 on ``s_req`` (the transfer cycle counts as cycle 0), the client's budget of
-five. The cycle spent in the issue register buys the timing of stage 0: the
-choice of operation reaches only registers, and the tag and state banks (48
-RAM macros at full size, so about 50 address pins on each set bit) take their
-address from a register. Without it the choice itself drove those pins, and
-the path missed the clock by 1,434 ps in synthesis before the tool's fan-out
-repair. The answer queue head drives ``m_dat`` directly, so
-the sector packing (the k-th sector of the mask into slot k) sits between the
-queue and the output.
+five. The cycle in the issue register keeps the choice of operation off the
+address pins of the tag and state banks (48 RAM macros at full size, about 50
+pins on each set bit), which take their address from that register. The
+answer queue head drives ``m_dat`` directly, so the sector packing (the k-th
+sector of the mask into slot k) sits between the queue and the output.
 
 Two operations on one set are never in stages 1 and 2 together: stage 0 holds
 an operation whose set matches the one in the issue register or in stage 1.
@@ -1224,51 +1166,36 @@ writeback buffer as the operation before it left them. Reads of different
 sets, as in streaming, never wait. The one exception is a read right behind a
 snoop of its set. It goes ahead and decides on the state from before the
 snoop, which is correct for a hit because a snoop never changes the data, and
-if it does not hit it parks, awake. Snoops therefore never stall
-hits. A completion reads its entry's waiter slots as stage 0 takes it, so it
-also waits while an operation of its set is in stage 2, where a read may still
+if it does not hit it parks, awake. Snoops therefore never stall hits. A
+completion reads its entry's waiter slots as stage 0 takes it, so it also
+waits while an operation of its set is in stage 2, where a read may still
 attach to the entry.
 
 The state bank is written in stage 3, from registers that stage 2 loads. An
-operation of the same set may then read the bank in stage i in the very cycle
-of the write, and a read of the address being written returns the old entry.
-So the lookup keeps one more copy of the last write, and stage 1 takes that
-entry in place of the one read when the sets matched in stage i. Each of the
-eight banks has its own copy of the write enable, set and entry registers,
-which drives only the four macros of its bank at full size. With the write in
-stage 2, one net of the decision drove the write pins of all 32 macros, and
-the path missed the clock by 832 ps in synthesis before repair. For the same
-reason a write-miss completion takes its slot's mask in stage 1, and the miss
-table selects the retiring entry by a copy of the stage 2 entry number of its
-own. Every path into the state banks now meets the clock by 624.7 ps before
-repair, and every path into the data banks by 294.8 ps (``make
-synth-host_agent``).
+operation of the same set may read the bank in stage i in the very cycle of
+the write and get the old entry, so the lookup keeps a copy of the last write,
+and stage 1 takes that entry in place of the one read when the sets matched in
+stage i. Each of the eight banks has its own copy of the write enable, set and
+entry registers, which drives only the four macros of its bank at full size.
+For the same reason a write-miss completion takes its slot's mask in stage 1,
+and the miss table selects the retiring entry by a copy of the stage 2 entry
+number of its own.
 
 The answer queue decides its pop late in the cycle, from the head entry's
 live waiters and the link port's ready, so we keep that pop off the queue's
-RAM (26 register files at full size). Every RAM FIFO (``rk_fifo_ram``) now
-reads its RAM in every cycle the RAM holds an entry and writes it on every
-push. Only the pointers and counts follow the pop. A read that is not taken
-reads the head entry again, and a push that bypasses the RAM writes an entry
-that is free, so neither changes what the FIFO returns. The answer queue
-also cuts its RAM into two slices (``COPIES`` 2), each driven by its own
-copy of the pointers and read enable, so each copy drives 13 of the files.
-With the enables taken from the pop, one net drove 33 macro pins and the
-path missed the clock by 285.6 ps before repair.
+RAM (26 register files at full size). Every RAM FIFO (``rk_fifo_ram``) reads
+its RAM in every cycle the RAM holds an entry and writes it on every push, and
+only the pointers and counts follow the pop. A read that is not taken reads
+the head entry again, and a push that bypasses the RAM writes an entry that
+is free, so neither changes what the FIFO returns. The answer queue also cuts
+its RAM into two slices (``COPIES`` 2), each driven by its own copy of the
+pointers and read enable, so each copy drives 13 of the files.
 
 The miss table picks its next free entry in two steps. Each group of 16
 entries registers its first two free entries, leaving out the one allocated
 in that cycle. The next cycle registers the lowest of these group picks,
 skipping the entry it allocates itself, and both choices are ready before
-``alloc_valid`` selects one. A freed entry can therefore be allocated one
-cycle later than before. The flat pick over all 128 entries missed the
-clock by 158.6 ps before repair.
-
-Every path that ends in the client now meets the clock before repair, the
-closest by 42.0 ps in the write intake (``make synth-host_agent``). The path
-from the answer queue's sender into the link port's packer, which starts at
-the pipeline's epoch register and passes the waiter pick and the sector
-count of the answer, still misses there by 39.4 ps.
+``alloc_valid`` selects one.
 
 A write hit, and the completion of a write miss that has sectors written in
 part, write merged data in stage 4, so stage 0 gives no slot to any other
@@ -1289,19 +1216,12 @@ and anything may follow it. A bit per miss entry, set as the write takes the
 entry, tells stage 0 which kind of completion it takes. The slot's read data
 must hold until the WriteDone is pushed in stage 3, and it does because stage
 0 never takes a completion right behind another. The pipeline checker asserts
-that no slot read follows another.
+that no slot read follows another. In a stream where every full-line write
+misses and evicts a dirty line, each write therefore passes stage 0 once, and
+the link, not the client, bounds the stream.
 
-Take the stream of ``perf_writeback``, where every full-line write misses and
-evicts a dirty line. The write reads the victim's eight banks in stage 2.
-While the completion of a write miss still merged in stage 4, the write met
-the completion two ahead of it there and went round again with every younger
-write, so stage 0 took each write about twice and the stream ran at 0.196
-writes a cycle. Now the completion writes in stage 2, each write passes stage
-0 once, and the stream runs at 0.443 writes a cycle with the host-bound link
-busy in every cycle, so the link bounds it (``make test-perf_writeback``).
-
-Left alone, writes back to back would keep a merge in stage 2 in every cycle
-and shut everything else out for as long as the stream lasts. So while another
+Writes back to back would keep a merge in stage 2 in every cycle and shut
+everything else out for as long as the stream lasts. So while another
 operation waits in stage 0 with room for its pushes, a write never follows a
 write. The waiting operation can be a completion, a snoop, a retried read, a
 read, or a fill lane that stage 4 merges kept off the data banks in the cycle
@@ -1311,32 +1231,22 @@ that operation back for two more cycles through the set interlock.
 
 With these rules a snoop that has room for its SnpResp and data waits at most
 five cycles, counted afresh after each completion, which goes first. In the
-worst case two merges in the issue register and stage 1 hold it, a read follows the snoop
-before it into its set, and a merge passes on either side of that read. The
-client checker asserts this bound. Against a stream of write hits alone the
-wait is two cycles, and each snoop costs the stream two slots, its own and the
-one left empty behind the last merge, plus up to two more when the next write
-falls in the snoop's set and waits out the set interlock. The rules act only
-behind a write, so the cost of snoops to read hits stays one slot each.
-
-In the client test of 1,200 one-sector write hits at one a cycle
-(``make test-client_faults``), with a miss, a hit and a snoop of other lines
-every 16 cycles, the longest snoop wait was 2 cycles and the longest read wait
-6 (5 before the issue register). Before these rules a snoop offered early in that stream waited 1,194 cycles,
-until the stream ended.
+worst case two merges in the issue register and stage 1 hold it, a read
+follows the snoop before it into its set, and a merge passes on either side
+of that read. The client checker asserts this bound. Against a stream of
+write hits alone the wait is two cycles, and each snoop costs the stream two
+slots, its own and the one left empty behind the last merge, plus up to two
+more when the next write falls in the snoop's set and waits out the set
+interlock. The rules act only behind a write, so the cost of snoops to read
+hits stays one slot each.
 
 A completion reads all eight data banks in stage 2, which keeps both fill
-lanes off them for that cycle. Two completions in a row can hold a lane's
-beat until the next beat of its half arrives, and then the fill channel
-stalls, so stage 0 never takes a completion right behind another; fills bring
-no more than one line every two cycles anyway. With the issue register in
-place, full-line read streams met that case often enough to leave 57 empty
-slots in 912 flits of ``perf_pack``'s full-line stream (link data fill 0.875,
-below its 0.879). With the rule it leaves 7 empty slots and 3 idle flits in
-904 cycles (0.884; 0.889 before the issue register).
-The answer queue has nine entries: stage 0 counts every operation in the
-issue register and stages 1 to 3 against its room, and the other five buffer
-answers for the link.
+lanes off them for that cycle. Two completions in a row could hold a lane's
+beat until the next beat of its half arrives and stall the fill channel, so
+stage 0 never takes a completion right behind another. Fills bring no more
+than one line every two cycles anyway. The answer queue has nine entries:
+stage 0 counts every operation in the issue register and stages 1 to 3
+against its room, and the other five buffer answers for the link.
 
 A snoop takes one slot, so snoops at one per 8 cycles cost 12.5% of hit
 throughput, within the 15% budget. State writes use the write port of the state

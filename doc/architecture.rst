@@ -1300,12 +1300,6 @@ state and even while a miss on the line is in flight. Otherwise:
   2, so with four queued
   reads, and every miss entry in use, new reads wait.
 
-In a client unit test with twelve misses of one set at a 300-cycle home
-(``parked_reads_hold_no_hit``), eight take the set's ways and four park; a hit
-of another set offered behind them has its first data 4 cycles after its
-request, as in an idle client. Run on the RTL before parked entries, with
-the four-entry retry queue alone, the same test measured 281 cycles.
-
 For example, eight 16-byte reads walking through a line that misses give
 three entries. The first read opens an entry whose RdShared leaves at once.
 The second opens a follow-up and the next three attach to it, and the last
@@ -1434,9 +1428,8 @@ buffer takes the RAM first, and the sender's read waits a cycle. The entry stays
 until WbAck has arrived and its data has left, in either order, and while it
 is there a read or write of the line waits in the retry queue or the write
 intake. The home may answer WbAck before the data (it drops a stale WriteBack
-at once, say, while DAT credits hold our beats back), and freeing the entry
-then would let a new victim take it while the sender still reads its line
-address and mask.
+at once, say, while DAT credits hold our beats back), and the entry must not
+be reused while the sender still reads its line address and mask.
 
 Statistics
 ~~~~~~~~~~
@@ -1475,9 +1468,8 @@ credit. Inbound snoops, responses and data land in 16-entry buffers; after
 reset we return 16 credits on each, one pulse a cycle, and then one per entry
 taken. The data buffer keeps its beats in register-file macros and hands them
 to a two-beat flop queue, from which the client or the proxy takes them, so
-the client's ready moves only that queue's pointers and never reaches the
-macros' read enables. The queue costs a fill beat one cycle, and the credit of
-a beat still goes back when it leaves the queue. RecallDone and DeviceFlushDone are routed to the recall path and
+the client's ready never reaches the macros' read enables. The queue costs a
+fill beat one cycle, and a beat's credit goes back when it leaves the queue. RecallDone and DeviceFlushDone are routed to the recall path and
 always taken. Inbound data of kind MEM_WRITE goes to the device-range proxy,
 and the rest to the client. Outbound responses and data come from the client
 and the proxy, one beat a cycle by round robin. ``s_fab_req`` belongs to the
@@ -1860,9 +1852,8 @@ from slot 0.
 
 A data-channel beat belongs to one packet and never carries a sector twice, so
 no bank sees two writes in a cycle and ``s_dat_ready`` stays high. The R side
-uses the separate read ports, so reads and writes never compete. The per-bank
-write queues of the plan are therefore not built. Two sectors for one bank in
-one flit arrive here as two beats on consecutive cycles.
+uses the separate read ports, so reads and writes never compete. Two sectors
+for one bank in one flit arrive here as two beats on consecutive cycles.
 
 Answer state
 ~~~~~~~~~~~~
@@ -1985,11 +1976,9 @@ promotion, then the walker. A promotion that loses holds. A walked write head
 that loses goes into the promotion queue and is dispatched from there, so the
 walker stalls only on a full promotion queue. The R ready queue takes two
 waiters per cycle, one from the attach or promotion and one from the walker,
-so a walked read head is never turned back. With one R port, eight one-sector
-reads per answer on eight IDs made nearly every walked head lose to a
-promotion. Each of them then took a second place in the promotion queue,
-which filled and stalled the walker while answers kept coming, and R ran at
-about half rate. Dispatches pass a register on their way to the ready queues.
+so a walked read head is never turned back and never takes a second place in
+the promotion queue. Dispatches pass a register on their way to the ready
+queues.
 The B ready queue is an ``rk_fifo_ram`` of 1,024 entries. The R ready queue is
 two of 512 entries, written and read in turn, which keeps the dispatch order.
 The two never differ by more than one waiter, so every waiter finds room and a
@@ -2001,16 +1990,14 @@ An answer, a ReadError or WriteDone and an abort can each mark an MSHR in one
 cycle, so the walk queue takes up to three MSHRs per cycle. An MSHR whose walk
 is still pending is not queued again, so the queue never holds more than the
 256 MSHRs. We walk in marking order because the MSHRs answered first usually
-hold the oldest waiters of their IDs. A round-robin pick by MSHR number would
-serve a reused low tag only after every higher marked MSHR, and while a stream
-of reads keeps the walker busy, the oldest read of every ID could wait there
-for hundreds of cycles with its data in. Marking order still differs from the
-age of the lines when answers overtake each other. In ``test-gpu_port_perf``
-(eight 16-byte reads per answer on eight IDs, one read a cycle) the oldest
-line's answer sometimes lands after four younger ones, waits behind their
-32 walk steps, and R pauses for up to 8 cycles. The walker steps one waiter a
-cycle, the rate the reads arrive, so R does not win that time back, and the
-test measures 0.989 beats a cycle.
+hold the oldest waiters of their IDs, where a pick by MSHR number could leave
+the oldest read of every ID waiting behind higher marked MSHRs for hundreds of
+cycles. Marking order still differs from the age of the lines when answers
+overtake each other. With eight 16-byte reads per answer on eight IDs, the
+oldest line's answer can land after four younger ones and wait behind their
+32 walk steps, so R pauses for up to 8 cycles. The walker steps one waiter a
+cycle, the rate the reads arrive, so R does not win that time back and runs
+slightly below one beat a cycle.
 
 Some operations meet on one list in one cycle, and each has a fixed outcome:
 
@@ -2059,9 +2046,8 @@ cycle  work
 =====  ====================================================================
 
 Every stage after the first overlaps with the next answer, so R runs at one
-beat per cycle. With 64-byte reads on one ID, answered one per cycle, the
-smoke test saw 200 beats in 200 cycles. A walk of an MSHR with *n* waiters
-takes *n* cycles, because the next detach shares the cycle of the last step.
+beat per cycle. A walk of an MSHR with *n* waiters takes *n* cycles, because
+the next detach shares the cycle of the last step.
 
 B channel and service
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2376,19 +2362,12 @@ checker                         rules
 Timing
 ~~~~~~
 
-Synthesized alone at full size (``make synth-unit-rk_filter``), the filter
-is about 60,000 cells, 14,300 of them flops, with 44 RAM macros for the sets
-and 8 for the victim queue. It meets 2.5 ns at the slow corner in the
-synthesis estimate, and before the synthesis tool's repair, where the
-pipeline has about 500 ps to spare. Its latest path runs from the set number
-through the pseudo-LRU read to the victim's tag, and each copy of the RAM
-port registers drives at most six macros. The drain walk subtracts the
-set-index and tag parts of its range apart and applies the borrow a cycle
-later, since the 43-bit subtraction in one cycle missed the clock before
-repair. At the layout size of 1,024 entries (``make pnr-rk_filter``) the routed filter
-had 298 ps of setup slack at the slow corner and 6.6 ps of hold slack at the
-fast corner, and its netlist was proved equal to the RTL. That layout was
-made before the set RAM port was registered and has not been run since.
+The filter's latest path runs from the set number through the pseudo-LRU
+read to the victim's tag, and each copy of the RAM port registers drives at
+most six macros. The drain walk subtracts the set-index and tag parts of its
+range apart and applies the borrow a cycle later, to keep a 43-bit
+subtraction out of one cycle. Synthesis and layout figures are in Synthesis
+and layout.
 
 Maintenance engine (``rk_maint``)
 ---------------------------------
@@ -2497,8 +2476,7 @@ A command is malformed when any of these holds:
   not above ``ADDR``.
 
 The decode, with its 53-bit compare of ``LIMIT`` and ``ADDR``, runs from the
-command register into the next state in one cycle. Synthesized alone, the
-engine meets the clock by 449 ps before repair, and its latest path runs from
+command register into the next state in one cycle. The latest path runs from
 ``cfg_ring_log_size`` through the count of published commands. The ring
 line's region is incremented in TRUST, a cycle after the fetch address is
 formed, to keep that adder off the path from the base register.
@@ -2771,11 +2749,6 @@ The tracker of the next invalidation acknowledgement waits in a register in
 front of the order FIFO, so the table compares a registered index with its
 rows. An invalidation taken while both are empty goes straight into that
 register, so an acknowledgement in the next cycle is still matched.
-
-Synthesized alone at full size (``make synth-unit-rk_host_handler``), the
-handler has about 141,000 cells, 20,500 flops and 34 register-file tiles. It
-meets the 2.5 ns clock before the synthesis tool's repair, and in the tool's
-layout estimate.
 
 Device agent top
 ----------------

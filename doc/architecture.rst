@@ -740,17 +740,17 @@ taken ahead of their W data.
 
 An AR must not pass a queued legal write of its line, or it would miss that
 write's epoch. The intake compares the AR's line with the queued legal writes
-and holds ``arready`` low on a match. Reads of other lines go ahead. For
-example, with W held back, the AWs of a rejected write on ID 3 and a legal
+and holds ``arready`` low on a match, while reads of other lines go ahead.
+For example, with W held back, the AWs of a rejected write on ID 3 and a legal
 write to line 0x40 on ID 3 are both taken. An AR of line 0x41 is then taken
 in the next cycle, while an AR of line 0x40 waits until the rejected write's
 last W beat has let the legal write into the intake.
 
-These compares and the page flush compare decide whether the AR is taken, so
-that decision comes late in the cycle. The intake register therefore loads
-the AR fields and the write fields into registers of their own in every
-cycle, and the choice between them is made after the registers from a
-registered flag. Only the valid bit and that flag depend on the handshake.
+These compares and the page flush compare decide late in the cycle whether
+the AR is taken. The intake register therefore loads the AR fields and the
+write fields into registers of their own in every cycle and chooses between
+them after the registers, from a registered flag. Only the valid bit and that
+flag depend on the handshake.
 
 Intake pipeline
 ~~~~~~~~~~~~~~~
@@ -779,11 +779,10 @@ latest write) in a two-deep history that stage 3 uses in place of the CAM when
 the lines match. Stage 3 rechecks that the chosen MSHR is still valid and open,
 because a retirement, a link down or an answer may have changed it.
 
-The merge decision is the last thing stage 3 knows. The sectors that a
-widening adds are therefore formed in each row from its own requested mask
-and the rounded mask of the operation, so only the attach and widen bits
-cross the 256 rows late, not a mask read from the chosen MSHR. An
-MSHR freed by a retirement cannot be handed out again before an operation
+The merge decision is the last thing stage 3 knows, so each row forms the
+sectors that a widening adds from its own requested mask and the rounded mask
+of the operation, and only the attach and widen bits cross the 256 rows late.
+An MSHR freed by a retirement cannot be handed out again before an operation
 that matched it has passed stage 3, since a retired MSHR takes at least five
 cycles to come round the free list.
 
@@ -801,20 +800,19 @@ never waits on the late allocate decision of stage 3.
 Retirements can come several to a cycle, so they are first set in a
 256-bit vector. Each group of 16 bits moves its lowest set bit into a group
 register, and a round-robin pick among the 16 group registers pushes one
-MSHR a cycle into the FIFO. For example, an MSHR that retires in cycle *t* is
-pushed in cycle *t* + 3 and can be handed out from *t* + 5 on. Since
-allocation takes at most one MSHR a cycle, the drain keeps up on average, and
-the vector can hold every MSHR at once, so nothing is lost in a burst.
+MSHR a cycle into the FIFO. An MSHR that retires in cycle *t* is pushed in
+cycle *t* + 3 and can be handed out from *t* + 5 on. Allocation takes at most
+one MSHR a cycle, so the drain keeps up on average, and the vector holds every
+MSHR at once, so nothing is lost in a burst.
 
 ``mshr_free`` counts the MSHRs in the counter, the FIFO and the two registers.
 It drops in the cycle after an allocation and rises in the cycle after a
 push, so it trails a retirement by four cycles when nothing waits in the
 vector. The intake admits an operation only while ``mshr_free`` exceeds the
 operations in flight, and an admitted operation reaches stage 3 three cycles
-later. A counted MSHR reaches the registers sooner than that, so the next
-number is valid whenever stage 3 allocates. Waiter slots come from a counter
-of fresh slots after reset and then from a FIFO of the slots the distributor
-has served, counted by ``waiter_free``.
+later, by which time a counted MSHR has reached the registers. Waiter slots
+come from a counter of fresh slots after reset and then from a FIFO of the
+slots the distributor has served, counted by ``waiter_free``.
 
 The waiter goes to the distributor (``wt_*``) the cycle after stage 3. A
 ReadSectors for a new MSHR is on ``m_req_valid`` six cycles after the AR
@@ -840,9 +838,10 @@ write       a write MSHR, never open. It sends its WriteSectors once the line
 ==========  =====================================================================
 
 Every MSHR, open or not, retires on its own in the cycle after it has no
-waiter, no outstanding request and nothing pending. A read MSHR with a write to
-its line still unanswered is allocated *held*, and it stays out of the issue
-picker until that write's WriteDone (or its abort) arrives.
+waiter, no outstanding request and nothing pending, so an answer can never
+land on a reused tag. A read MSHR with a write to its line still unanswered is
+allocated *held*, and it stays out of the issue picker until that write's
+WriteDone (or its abort) arrives.
 
 ===================  ==========================================================
 field                use
@@ -915,13 +914,10 @@ burst. Stage 3 queues the write MSHRs in AW order, and the WRT side pairs the
 heads of the two queues. The packet carries every sector with a byte enable
 set, and the byte-enable slot when one of those sectors is only partly written
 (or when no byte is written at all). A full line is two WRT beats and a partial
-write three.
-
-A rejected write is taken from W and dropped, and never gets an MSHR. Its AW
-goes into the burst queue at once and waits in the write address queue until
-its last W beat has been taken. For example, a FIXED write of four beats
-followed by a good write on the same ID gets its SLVERR first. Both AWs are
-taken at once, and the good write enters the intake after the fourth beat.
+write three. A rejected write is taken from W and dropped and never gets an
+MSHR. For example, a FIXED write of four beats followed by a good write on the
+same ID gets its SLVERR first. Both AWs are taken at once, and the good write
+enters the intake after the fourth beat.
 
 Link down
 ~~~~~~~~~
@@ -939,15 +935,15 @@ MSHR is closed at once, leaves the issue picker, and drops a pick it already
 won. Its answers will never come, so it waits for the walk. The walk starts 16
 cycles after ``link_down``, or later if a packet that was on the REQ or WRT
 output at ``link_down`` has not left yet, and visits the 256 MSHRs one per
-cycle. Packets loaded after ``link_down`` belong to fresh MSHRs and never hold
-the walk back, because the link can be up again within the 16 cycles and
-streaming reads would then keep REQ busy for as long as they last. The delay lets answers that the
-distributor took before the link went down reach the table first, so an abort
-never overtakes a real answer. A stale MSHR that is still busy when the walk
-reaches it gets ``abort_valid``. Its pending request is dropped, everything
-requested counts as answered, and the distributor fails every waiter of it that
-is not yet ready. A stale MSHR that was answered meanwhile is left alone and
-retires as usual.
+cycle. The delay lets answers that the distributor took before the link went
+down reach the table first, so an abort never overtakes a real answer.
+Packets loaded after ``link_down`` belong to fresh MSHRs and never hold the
+walk back, because the link can be up again within the 16 cycles and
+streaming reads would then keep REQ busy. A stale MSHR that is still busy when
+the walk reaches it gets ``abort_valid``. Its pending request is dropped,
+everything requested counts as answered, and the distributor fails every
+waiter of it that is not yet ready. A stale MSHR that was answered meanwhile
+is left alone and retires as usual.
 
 Issue resumes as soon as ``link_up`` rises, even during the walk. MSHRs opened
 after the link went down are never stale, so reads accepted once the link is
@@ -962,20 +958,16 @@ Page flush
 The maintenance engine flushes one page at a time through ``s_flush_*``.
 From the cycle after the transfer, the intake compares every offered AR with
 the page (the line address without its low 5 bits for 4 KB, 9 bits for
-64 KB) and holds ``arready`` low while a read of the page is offered. AR is
-in order, so reads of other pages offered behind it wait too, for as long as
-the flush lasts. We accept that because a flush follows a rare fault in the
-driver. Writes to the page are not held.
+64 KB) and holds ``arready`` low while a read of the page is offered, which
+also holds the reads of other pages behind it (interface specification,
+Command ring). Writes to the page are not held.
 
-While the flush is active, every MSHR row compares its line with the page
-and registers a mark when it is a valid read MSHR of the page, whether open,
-closed or held behind a write. The compare feeds the mark register directly,
-so it has the depth of the line CAM in stage 1. It costs a second set of 256
-comparators of 40 bits, which synthesis puts at about 9,200 cells (4 % of the
-coalescer). A mark closes an open MSHR in the next cycle, so
-later reads could not join it even if the hold let them in. A closed MSHR still
-sends its pending request, and a follow-up that was waiting for ``m_req`` at
-the flush goes out as usual.
+While the flush is active, every MSHR row compares its line with the page in a
+second set of 256 comparators of 40 bits, and registers a mark when it is a
+valid read MSHR of the page, whether open, closed or held behind a write. A
+mark closes an open MSHR in the next cycle, so later reads cannot join it. A
+closed MSHR still sends its pending request, and a follow-up that was waiting
+for ``m_req`` at the flush goes out as usual.
 
 No read of the page enters after the hold, so the marks can only fall as
 MSHRs retire, and an MSHR retires only after its last waiter has been served
@@ -991,11 +983,9 @@ link, three reads on other IDs have joined it and a read of sector 1 has sent
 a follow-up. A flush of page 0x201000 marks the MSHR and closes it, and a read
 of line 0x201005 offered next waits at AR. ``m_flush_drained`` rises a few
 cycles after the answer to the follow-up has come in and all five reads have
-returned their data.
-
-A link down during a flush needs nothing special: the walk aborts the marked
-MSHRs that wait on the link, they retire, and the flush drains. A reset ends
-the flush.
+returned their data. A link down during a flush needs nothing special: the
+walk aborts the marked MSHRs that wait on the link, they retire, and the flush
+drains. A reset ends the flush.
 
 Distributor timing
 ~~~~~~~~~~~~~~~~~~

@@ -1578,16 +1578,14 @@ Tags and intake
 ^^^^^^^^^^^^^^^
 
 A home request at the head of the buffer is taken in one cycle when a tag is
-free. The tag is the lowest free one. Reads and claims together may hold at
-most 112 tags, so the last 16 are left for MemWr. Without that, 128 MemReads
-parked at the device behind a recall would leave no tag for the dirty data
-that the recall itself writes back, and neither would finish. The device's
-handler keeps sixteen trackers for MemWrite for the same reason. A read or
-claim that finds no tag moves to a 256-entry waiting queue (``rk_fifo_ram``)
-and gives its buffer entry back, so the reads cannot fill the buffer in front
-of a MemWr. Waiting reads take tags in order and ahead of the buffer, and a
-new read goes to the queue while any read waits there. The buffer entry's
-credit goes back to the home two cycles after it is taken.
+free, and it takes the lowest free tag. Reads and claims together may hold at
+most 112 tags, so the last 16 are left for MemWr (interface specification,
+Home requests for GPU memory). A read or claim that finds no tag moves to a
+256-entry waiting queue (``rk_fifo_ram``) and gives its buffer entry back, so
+the reads cannot fill the buffer in front of a MemWr. Waiting reads take tags
+in order and ahead of the buffer, and a new read goes to the queue while any
+read waits there. The buffer entry's credit goes back to the home two cycles
+after it is taken.
 
 Each tag holds the request (kind, line, ``txn``, mask) and a few flags:
 ``sent``, ``answered``, and for a write ``data_ready`` (every beat in) and
@@ -1599,37 +1597,35 @@ Order of one line
 At intake the line is compared with the newest request of that line still in
 the table. If that request still holds followers, the new one records it as
 ``ahead`` and waits. A write holds its followers until its MemWriteDone, and a
-read or claim holds them only until it is sent. So requests of a line leave
-in the home's order, and nothing is sent past a write that is not done. For
-example, MemWr(A), MemRd(A), MemWr(A) leave as the first write, the read once
-that write is done, and the second write once the read has been sent. A MemWr
-that takes a tag while a read of its line still sits in the waiting queue
-goes first, and the read then waits for it.
+read or claim holds them only until it is sent. For example, MemWr(A),
+MemRd(A), MemWr(A) leave as the first write, the read once that write is done,
+and the second write once the read has been sent. A MemWr that takes a tag
+while a read of its line still sits in the waiting queue goes first, and the
+read then waits for it.
 
-The rule also survives a device-agent reset. Every unanswered request loses
-its ``sent`` flag and goes again, but a follower of a write that is not done
-still waits for it. Two requests that were both sent may go again in either
-order. That is harmless, because a read and a write of one line are only both
-outstanding while the device has the read parked behind a recall, which
-returns the new data anyway.
+After a device-agent reset every unanswered request loses its ``sent`` flag
+and goes again, but a follower of a write that is not done still waits for it.
+Two requests that were both sent may go again in either order. That is
+harmless, because a read and a write of one line are only both outstanding
+while the device has the read parked behind a recall, which returns the new
+data anyway.
 
 Sending
 ^^^^^^^
 
 The REQ sender picks a sendable read or claim by round robin and loads the
 header register, one a cycle. Both pickers work in two levels, a round robin
-within each group of 32 tags and one among the groups with a sendable tag,
-because a single round robin over 128 tags puts two 128-bit carry chains in
-series. The WRT sender picks a sendable write into a
-pick register, reads its two halves from the write data RAMs in the next
-cycle, packs the sectors of its mask in ascending order in the one after, and
-offers one or two data beats of up to four slots. The pick register holds a
-copy of the tag for each RAM, so the pick over 128 tags is not followed by the
-address fan-out to every tile in the same cycle. The write is marked sent when
-it is picked, so it cannot be picked twice, and a ``link_down`` empties the
-pick register with the rest of the sender. A write is sendable only after its MemWrAccept has gone to the
-fabric port, so MemWrRetired can never overtake it. Nothing is offered while
-the link is down, and ``link_down`` empties both senders.
+within each group of 32 tags and one among the groups with a sendable tag, to
+avoid two 128-bit carry chains in series. The WRT sender picks a sendable
+write into a pick register, reads its two halves from the write data RAMs in
+the next cycle, packs the sectors of its mask in ascending order in the one
+after, and offers one or two data beats of up to four slots. The pick register
+holds a copy of the tag for each RAM, to keep the address fan-out to every
+tile out of the pick's cycle. A write is marked sent when it is picked, so it
+cannot be picked twice, and it is sendable only after its MemWrAccept has
+gone to the fabric port, so MemWrRetired can never overtake it. Nothing is
+offered while the link is down, and ``link_down`` empties both senders and the
+pick register.
 
 Write data
 ^^^^^^^^^^
@@ -1641,19 +1637,16 @@ the proxy, so the lookup is not on the path that pops the fabric port's data
 buffer. A beat whose MemWr has not been taken yet waits there, and the beats
 behind it, the client's fills among them, wait in the fabric port for a few
 cycles at most. When the last half is in, MemWrAccept is queued, and the tag
-table marks the data ready one cycle later. The write cannot be picked before
-its MemWrAccept has gone to the fabric port anyway, so that cycle costs
-nothing.
+table marks the data ready one cycle later.
 
 Answers
 ^^^^^^^
 
 RSP and DAT beats from the link port first enter an input register each, and
-are checked in the next cycle. A beat in these registers is still counted as
-the link's by the recall path, which sees it taken only when it leaves them,
-and a ``link_down`` drops it together with the link's receive buffers. The
-registers cost every answer a cycle and change no order, since each channel
-passes its own register in arrival order.
+are checked in the next cycle. The recall path still counts a beat in these
+registers as the link's until it leaves them, and a ``link_down`` drops it
+together with the link's receive buffers. The registers cost every answer a
+cycle and change no order.
 
 MemClaimDone, MemWriteDone and MemError are checked against the tag table
 (busy, sent, not answered, matching kind) and go into a 128-entry answer queue.
@@ -1665,11 +1658,9 @@ path depends on. Anything that fails the check is dropped and raises
 MemError for the same tag, the MemReadData is kept and the MemError fails.
 
 Towards the home one output register serves DevFlushReq first, then
-MemWrAccept and the answer queue by turns. The fabric port shares its
-response and data channels between the client and the proxy by round robin
-per beat, and every beat still needs a home credit. A tag is freed when
-MemClaimDone, MemError, MemWrRetired or the second MEM_READ beat is taken by
-the fabric port.
+MemWrAccept and the answer queue by turns. A tag is freed when MemClaimDone,
+MemError, MemWrRetired or the second MEM_READ beat is taken by the fabric
+port.
 
 ======================================  =========================================
 storage                                 size
@@ -1688,21 +1679,23 @@ Recall path
 A Recall takes the entry named by its ``TAG`` (the device's recall tracker,
 0 to 31). It first spends a cycle in an input register of the proxy, and
 answers that arrive in that cycle are counted as owed too, which only makes
-the Recall wait for them. A Recall whose entry is still busy waits at the head of the SNP
-channel, which only happens behind a recall abandoned at a device-agent reset.
+the Recall wait for them. A Recall whose entry is still busy waits at the head
+of the SNP channel, which only happens behind a recall abandoned at a
+device-agent reset.
 
 Every proxy answer that arrived before the Recall must reach the home first
-(rule 5 on the protocol models page). We count them per channel. The link port reports the
-DAT and RSP headers it receives each cycle (``stat_rx_headers``), and the proxy
-reports the answers it takes and those it delivers. The owed count is the sum
-of headers still in the link's receive buffers and answers held by the proxy.
-Both sums are registered, so the adders after the link port's inputs never
-reach the 32 entries. The entry takes the registered counts in the cycle after
-its Recall, less that cycle's deliveries, and then counts them down with each
-delivery on that channel. Because each channel delivers in arrival order, the
-entry reaches zero exactly when every earlier answer is out. The
-count of the link's share is cleared in the ``link_down`` cycle and the one
-after, because those buffers are emptied then.
+(rule 5 on the protocol models page), and we count them per channel. The link
+port reports the DAT and RSP headers it receives each cycle
+(``stat_rx_headers``), and the proxy reports the answers it takes and those
+it delivers. The owed count is the sum of headers still in the link's receive
+buffers and answers held by the proxy. Both sums are registered, so the
+adders after the link port's inputs never reach the 32 entries. The entry
+takes the registered counts in the cycle after its Recall, less that cycle's
+deliveries, and then counts them down with each delivery on that channel.
+Because each channel delivers in arrival order, the entry reaches zero exactly
+when every earlier answer is out. The count of the link's share is cleared in
+the ``link_down`` cycle and the one after, because those buffers are emptied
+then.
 
 =============  ==============================================================
 entry state    meaning and exits
@@ -1720,26 +1713,25 @@ ORPHAN         abandoned at ``link_down`` with RecallLines still outstanding;
 =============  ==============================================================
 
 RecallLines go out one a cycle from an output register to the fabric port's
-``s_recall_*``, with the entry number as the recall tag. The issue takes two
-stages. A two-level round robin (four groups of eight entries) picks an entry
-in LINES into a pick register, and in the next cycle the output register takes
-that entry's lowest line still to be sent. An entry whose last line sits in
-the pick register is not picked again, so one entry can still send a line
-every cycle. The pick register is cleared at ``link_down``.
+``s_recall_*``, with the entry number as the recall tag. A two-level round
+robin (four groups of eight entries) picks an entry in LINES into a pick
+register, and in the next cycle the output register takes that entry's lowest
+line still to be sent. An entry whose last line sits in the pick register is
+not picked again, so one entry can still send a line every cycle. The pick
+register is cleared at ``link_down``.
 
 Only one entry a cycle can take its copy of the region's writes, so the region
 compare over the tag table is built once. The lowest entry whose lines are all
 done is picked into a register, and the copy is taken from the tag table in
-the next cycle. The load of the copy is held in four equal registers, each
-driving 32 of the 128 tag bits of every entry.
-The copy is conservative: it also holds writes accepted after the last
-RecallDone, which only delays the RecallAck.
+the next cycle, its load held in four equal registers that each drive 32 of
+the 128 tag bits of every entry. The copy is conservative: it also holds
+writes accepted after the last RecallDone, which only delays the RecallAck.
 
 RecallAck and DeviceFlushDone leave from one header register and reach the
 link through ``rk_header_arb``, which alternates with the client's ReadError
 and WriteDone and loads the winner into an output register. The register
-keeps the client's issue logic off the packer's path in the same cycle, at
-the cost of a cycle on ReadError and WriteDone.
+keeps the client's issue logic off the packer's path, at the cost of a cycle
+on ReadError and WriteDone.
 
 Device-agent reset
 ^^^^^^^^^^^^^^^^^^
@@ -2428,12 +2420,10 @@ untrusted every line counts as held, so we wait for ``filter_trusted`` first.
 Ring pointers
 ~~~~~~~~~~~~~
 
-``RING_HEAD`` and ``RING_DONE`` count modulo ``2^RING_SIZE`` and
-``RING_TAIL`` is masked the same way. ``RING_HEAD`` equals ``RING_DONE``
-while no command runs and is one ahead while one runs, because it moves in
-DECODE. Command *i* is read from ``RING_BASE | 32i``, rounded down to 64
-bytes, which needs the base aligned to the ring size as the specification
-requires.
+The pointers follow the interface specification (Command ring).
+``RING_HEAD`` moves in DECODE, which puts it one ahead of ``RING_DONE`` while
+a command runs. Command *i* is read from ``RING_BASE | 32i``, rounded down to
+64 bytes, which relies on the base being aligned to the ring size.
 
 The odd command of a beat is kept as a spare when the even one is fetched,
 but only if ``RING_TAIL`` was already past it when the fetch started. A
@@ -2443,9 +2433,8 @@ for command 0, and once the driver moves the tail to 4 it fetches beat 0 again
 for command 1 and then beat 1 once for commands 2 and 3.
 
 A stop leaves both pointers at the failed command, and ``ring_restart``
-clears ``ring_stopped`` so that IDLE fetches it again. Only a restart clears
-a stop. Clearing ``cfg_ring_enable`` drops the spare and lets the running
-command finish. ``ring_clear`` sets both pointers to zero at once, and a
+clears ``ring_stopped`` so that IDLE fetches it again. Clearing
+``cfg_ring_enable`` drops the spare and lets the running command finish. ``ring_clear`` sets both pointers to zero at once, and a
 command still running then completes without moving them. A device-agent
 reset clears everything. A link down changes nothing here, and a flush under
 way still completes because the GPU port aborts the MSHRs that were waiting
@@ -2454,19 +2443,9 @@ on the link.
 Decode
 ~~~~~~
 
-A command is malformed when any of these holds:
-
-* the opcode is not 1, 2 or 3;
-* a bit outside the fields of the command table is set, or a field that the
-  opcode does not use is not zero (``SIZE`` outside PAGE_FLUSH, ``ADDR`` in
-  FENCE, ``LIMIT`` outside FILTER_DRAIN);
-* a PAGE_FLUSH has ``SIZE`` above 1, or its ``ADDR`` is not aligned to the
-  page;
-* a FILTER_DRAIN has ``ADDR`` or ``LIMIT`` not aligned to 1 KB, or ``LIMIT``
-  not above ``ADDR``.
-
-The decode, with its 53-bit compare of ``LIMIT`` and ``ADDR``, runs from the
-command register into the next state in one cycle. The latest path runs from
+DECODE checks the command against the malformed cases of the interface
+specification (Command ring), with its 53-bit compare of ``LIMIT`` and
+``ADDR``, from the command register into the next state in one cycle. The latest path runs from
 ``cfg_ring_log_size`` through the count of published commands. The ring
 line's region is incremented in TRUST, a cycle after the fetch address is
 formed, to keep that adder off the path from the base register.
@@ -2801,9 +2780,8 @@ APB
 
 ``pready`` is always high, and the agent top gates it low during reset. The
 read mux is evaluated in the setup cycle and registered into ``prdata`` and
-``pslverr``, so a read returns what the registers and inputs held in its
-setup cycle, and a write takes effect at the edge that ends its access cycle.
-The mux is split by offset region (link counters, the build's block at 0x080,
+``pslverr``, which gives the read and write timing of the interface
+specification (Registers). The mux is split by offset region (link counters, the build's block at 0x080,
 the two shadow blocks, the error logs, and the rest by a case), which keeps it
 to a 16-to-1 word select plus a region select and fits the cycle with room.
 
@@ -2850,12 +2828,9 @@ SNP and RSP packets and the RSP tag to match. In the host agent the proxy
 registers all five of its sources. The address of the first error follows
 the order of the specification's protocol error table. The host's poison
 events come from the client one cycle after the Comp, when the miss entry's
-line has been read by the registered index. A write of ones to
-``IRQ_STATUS`` and an event in the same cycle leave the bit set, and a write
-to a class's CODE with an error in the same cycle makes that error the new
-first one. The legacy ``ERROR_LOG`` follows ``PROTOCOL_ERROR``: it takes the
-code of the protocol error that sets the bit and reads zero once the bit is
-cleared without a new error.
+line has been read by the registered index. ``ERROR_LOG`` takes the code of
+the protocol error that sets ``PROTOCOL_ERROR`` and reads zero once the bit
+is cleared without a new error.
 
 Ring registers
 ~~~~~~~~~~~~~~

@@ -1254,14 +1254,9 @@ cover point                           bins
 ``client.fill_race.after_comp_ack``   1 to 7 cycles from the CompAck to the snoop
 ====================================  ==================================================================
 
-The bin for a home that runs out of response credits into the client
-(``no_credit_rsp_in``) has never been hit, and we see no way to reach it
-from the ports. The client takes a response from the fabric port in every
-cycle one is offered (``s_crsp`` never waited in any client test, not even in
-``responses_with_acks_and_answers_held``, where neither CompAck nor answers
-can leave), so at most
-four responses were ever waiting for their credits and the home never used up
-its 16. A full response buffer is therefore not tested.
+A full response buffer in the fabric port is not tested, because the client
+takes a response in every cycle one is offered (``no_credit_rsp_in`` under
+Cover bins not hit).
 
 Ownership rules
 ~~~~~~~~~~~~~~~
@@ -2055,55 +2050,9 @@ requests in the order it takes them is not part of the job. With it, the
 proxy's rules give what the specification asks, that home requests of one
 line are answered in order.
 
-The proxy job found a fault that only a faulty device reaches: a MemRead
-answered by MemReadData and MemError in the same cycle kept both, and its tag
-was freed under the data answer. The proxy now takes such a MemError as a
+A MemRead answered by MemReadData and MemError in the same cycle, which only
+a faulty device sends, keeps the data answer and takes the MemError as a
 protocol error, and the job checks that case too.
-
-The proxy job holds one ``rk_proxy``, with its tag table, senders, answer
-delivery and ``rk_host_recall``, at 4 tags (one kept for MemWr) and a
-two-entry home request buffer, and reads the order checker through its bind
-file, so the proof and the simulator check the same five assertions. The
-home, the device and the fabric port are free within these rules: the home
-stays within its credits and gives every MemWr a sector; the device answers
-a request only after it has left on the link and at most once, and a header
-is counted on ``rx_headers`` before it is offered; the link stays up; the
-fabric sends no RecallDone or DevFlushDone. To keep the design small the
-home uses four lines of one region and four txns, Recalls use trackers 0 and
-1, data carries 16 free bits, and the memories are mapped to flops that start
-at zero. The first home request after reset picks the followed line. Depth
-14 reaches a request of each kind taken, sent, answered and delivered, and a
-RecallLine behind a delivered answer (proxy_cover). Writes that pass reads
-waiting for a tag, resends after link_down and the device flush are not
-reached, and order across the REQ and WRT channels is checked only behind a
-MemWrite. The device's own rule that it answers one line's requests in the
-order it takes them is not part of the job. With it, the two proxy rules
-give what the specification asks, that home requests of one line are
-answered in order.
-
-The proxy job found a fault that only a faulty device reaches: a MemRead
-answered by MemReadData and MemError in one cycle keeps both, and the tag is
-freed under the data answer. The job assumes no such pair.
-
-Each proxy property group was seen to fail on a one-line fault planted in a
-copy of the RTL under ``build/``. These are deliberate test bugs and are not
-in the mutant table:
-
-=====================  ==========================================  ========================  ====
-group                  deliberate test bug                         assertion that failed     step
-=====================  ==========================================  ========================  ====
-line order             ``rk_proxy_tags``: reads no longer hold     ``req_in_line_order``     11
-                       later requests of their line (``holding``
-                       without its read term)
-line order, writes     ``rk_proxy_tags``: a MemWrite holds later   ``req_in_line_order``     12
-                       requests only until it is sent
-                       (``~answered_reg`` as ``~sent_reg``)
-answer order           ``rk_proxy_deliver``: both beats of an      ``dat_in_arrival_order``  13
-                       answer written to the first half
-recall waits           ``rk_host_recall``: a recall leaves         ``recall_after_answers``  5
-                       ANSWERS once its RSP count is zero,
-                       ignoring DAT
-=====================  ==========================================  ========================  ====
 
 The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 5 minutes 55 seconds in all on a shared
@@ -2261,13 +2210,12 @@ or order error there (the ``burst_id`` and ``response_id`` rules of the
 proofs). It keeps the sector data of every MSHR as the ReadData beats wrote
 it and compares every byte lane of the followed burst.
 
-The filter's checkers judge every set where a proof follows one. The FIFO
-checker follows one word at a time, the first pushed while it follows none.
-The credit limit is checked in the packer rather than in the counter's own
-checker, because the common unit test drives the counter with arbitrary adds
-and only the link closes a real credit loop. The filter's checkers are bound
-to ``rk_filter`` and ``rk_filter_pipe``, which no test group instantiates yet,
-so their rules run in no test today.
+The filter's checkers judge every set where a proof follows one, and run in
+every group that holds the filter. The FIFO checker follows one word at a
+time, the first pushed while it follows none. The credit limit is checked in
+the packer rather than in the counter's own checker, because the common unit
+test drives the counter with arbitrary adds and only the link closes a real
+credit loop.
 
 In simulation the proxy checker follows a line from a cycle in which the
 proxy holds no request, drops it at link_down, and after a link_down counts
@@ -2469,21 +2417,10 @@ cover point                        bins
 Results
 ~~~~~~~
 
-Two bins of ``filter.event`` are races that the filter may never produce,
-and no run hit them: a grant in the cycle of the snap of its region, and a
-PARKED result on a valid region that a snap takes a few cycles later. Every
-other bin is hit by the ``filter`` group.
-
 Seeds 51 (``filter``) and 52 (``filter_small``). All 14 and all 6 tests pass
 on the simulator and under Verilator (``make vtest-filter``,
-``make vtest-filter_small``). On the simulator ``filter`` runs 356 us of
-simulated time in about 80 seconds and ``filter_small`` in 6 seconds. Under
-Verilator the full-size model builds in 72 seconds and runs in 82. Earlier
-versions of the filter failed three of these checks: ready outputs high in
-reset, lookups held after DeviceFlushDone while the sets were still being
-cleared, and a lookup one cycle after a freeing RecallAck answering
-host-held. The first and last were fixed in the RTL and the second in the
-specification.
+``make vtest-filter_small``). Every bin of ``filter.event`` is hit by the
+``filter`` group except the two races listed under Cover bins not hit.
 
 Host-request handler unit testbench
 -----------------------------------
@@ -2777,26 +2714,15 @@ DeviceFlushDone, each reset and link down, every tag for reads in use, full
 client MSHRs, and credits used up on each of the agent's outbound fabric
 channels and on ``s_fab_req`` and ``s_fab_dat``.
 
-Not covered yet: DeviceFlushDone with client misses of device lines in
-flight.
+DeviceFlushDone with client misses of device lines in flight is not covered
+in this group, only at the top level (``flush_done_with_client_misses``).
 
 Results
 ~~~~~~~
 
-Seed 61. All 11 tests pass on the simulator (``make test-proxy``), in about
-35 us of simulated time and 15 seconds, against the proxy that keeps waiting
-reads in a queue of their own. The two register tests (``proxy_and_recall_counters``
-and ``snoop_protocol_error_logged``) pass on the proxy before the change that
-keeps a MemReadData and fails a MemError completing for one tag in one cycle.
-With that change and the proxy order checker together, ``proxy_random`` stops
-at 210 ns on the checker's ``dat_in_arrival_order``, and the simulator ends
-there, so every test of the group fails today. Before that queue, ``credits_exhausted_each_channel``
-and ``recall_writeback_behind_waiting_reads`` failed: with 112 MemRd at the
-device and 16 more in the proxy's request buffer, no ``s_fab_req`` credit came
-back, so a MemWr could not reach the proxy although tags were kept for it,
-and a recall whose dirty data the home had to write back never completed.
-Under Verilator (``make vtest-proxy``) the host agent takes about 5 minutes to
-build, and the results were the same as on the simulator.
+Seed 61. All 16 tests pass on the simulator (``make test-proxy``). Under
+Verilator (``make vtest-proxy``) the host agent takes about 5 minutes to
+build.
 
 Mutants
 -------
@@ -2853,10 +2779,6 @@ m058   ``rk_fabric_port.v`` 280     reset branch inverted         killed      cl
 m059   ``rk_fabric_port.v`` 258     tracker search starts two     waived      none, see below
                                     past the last tracker
 =====  ===========================  ============================  ==========  ===================================
-
-m054, m055, m056 and m060 were first judged against the proxy as it stood
-before its input registers were added, where their lines hold the same text.
-On the merged design they run in ``make mutants`` like every other row.
 
 m053 sets the invalidation lock in reset. The lock is reloaded in every cycle
 out of reset, so the fault lives only in the first cycle after a reset, where
@@ -2946,7 +2868,7 @@ each ``if`` and ``else`` arm, each case item and each arm of a conditional
 operator. A line is covered when a point that spans it was hit, and an arm is
 covered when it was hit in any instance of its module. Continuous assignments
 without a conditional operator, declarations and instances carry no point, so
-the report counts 2,383 lines where the RTL files hold about 12,700.
+the report counts far fewer lines than the RTL files hold.
 
 ``dv/coverage/units.txt`` assigns every RTL file to one unit, and the report
 fails on a file that no unit holds. ``dv/coverage/exclusions.txt`` lists the
@@ -3037,41 +2959,18 @@ the simulation, which fails its group.
 Results
 ~~~~~~~
 
-Every group builds under Verilator, and in the last full run every test
-passed. The two target tests that sample client state inside the host agent
+Every group builds under Verilator. The two target tests that sample client state inside the host agent
 (``perf_writeback`` and ``parked_reads_hold_no_hit``) read it through
 ``dv/vtest_public.vlt``, which makes those few registers visible to the
 testbench. The same file exposes the device agent's link port and the
 filter's snapshot, drain and RecallAck ports, which
 ``recall_bound_under_answer_stream`` and ``drain_bound_under_inserting_reads``
-watch. ``make vtest-handler`` and ``make vtest-top_ring`` passed with them. The figures below were printed by ``make coverage`` in a full
-``.ci/run`` of the design as it stands.
-
-==============  ================  ================
-unit            lines             branches
-==============  ================  ================
-link            238/238 100 %     70/70 100 %
-packer          418/418 100 %     174/174 100 %
-coalescer       565/565 100 %     182/182 100 %
-distributor     355/355 100 %     190/190 100 %
-filter          384/388 99.0 %    126/128 98.4 %
-handler         345/346 99.7 %    145/148 98.0 %
-maintenance     157/160 98.1 %    75/80 93.8 %
-device agent    19/19 100 %       16/16 100 %
-client          790/790 100 %     342/342 100 %
-fabric port     76/76 100 %       26/26 100 %
-proxy           400/403 99.3 %    155/160 96.9 %
-host agent      5/5 100 %         2/2 100 %
-registers       156/156 100 %     64/64 100 %
-common          131/131 100 %     66/66 100 %
-total           4039/4050         1633/1648
-                99.7 %            99.1 %
-==============  ================  ================
+watch. The totals and the lowest unit of the last ``make coverage`` are in
+the README's Measured results, and ``make coverage-report`` prints every unit.
 
 The points not reached are listed in ``build/vtest/coverage_holes.txt`` by
-the report. The maintenance engine's missed points are the waits that never
-happened in a test (the filter untrusted when a fetch starts, and the
-filter's drain port or the GPU port's flush port not ready when asked), its
-state machine's default arm, and in the GPU memory arbiter an
-acknowledgement of an engine invalidation while handler invalidations were
-still ahead of it.
+the report. Those of the maintenance engine, its lowest unit, are waits that
+no test reaches (the filter untrusted when a fetch starts, and the filter's
+drain port or the GPU port's flush port not ready when asked), its state
+machine's default arm, and in the GPU memory arbiter an acknowledgement of an
+engine invalidation while handler invalidations are still ahead of it.

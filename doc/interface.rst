@@ -693,9 +693,7 @@ gave. A fill never overwrites a sector that the agent holds valid when the
 fill arrives, since no write can have happened while the agent held it. A GPU
 request waiting on a fill takes its answer from the fill and the sectors the
 line held at that moment; a snoop after the fill may change the line but not
-that answer. (The client reaches this by answering from the cache in the step
-that completes the fill, or, when a snoop got there first, by missing again
-and answering from the new copy.)
+that answer.
 
 Home requests for GPU memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

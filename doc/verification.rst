@@ -159,48 +159,36 @@ reads of the same line.
 Host fabric
 ~~~~~~~~~~~
 
-The home serializes each line. A transaction with the client holds its line
-until CompAck, so no snoop of that line reaches the agent between Comp and
-CompAck. RdShared is answered from memory after the DDR latency, or from the
-owner after a SnpShared, and sometimes carries extra sectors. RdUnique
-invalidates every other copy and returns every sector the previous owner held
-dirty, marked dirty. A read of a line poisoned by a host-agent reset gets a
-Comp with ``err`` POISON, a ``mask`` of zero and no fill beats, and still waits
-for CompAck. Snoop data ends with its half-1 beat, which may have no sector.
-The home fails a snoop whose data has no half-1 beat within 2,000 cycles, any
-beat after it, a half-0 beat with no sector, and data for a SnpResp that says
-none follows. A WriteBack whose line a snoop took first is dropped and
-still acknowledged. CPU caches hold whole lines with per-sector dirty bits and
-issue random loads, stores and evictions. When the host agent is reset, the
-home drops every transaction of the agent, queued or in progress, so no Comp,
-fill beat or WbAck follows the reset and no WriteBack data is waited for. It
-poisons the lines that the agent held in E, O or M. Each channel into the agent sends
-only with a credit, and the credits of each channel out of the agent are
-returned after a random hold. The fabric port counts the credits it has
-returned and fails any beat the agent sends without one (a credit pulsed in
-the same cycle as the beat does not count for it).
+The home plays the home agent of the interface specification (Host fabric
+interface): it serializes each line, holds a client transaction until CompAck,
+drops a stale WriteBack and still acknowledges it, answers a poisoned line
+with an error Comp, and at a host-agent reset drops every transaction of the
+agent and poisons the lines it held in E, O or M. RdShared is answered from
+memory after the DDR latency, or from the owner after a SnpShared, and
+sometimes carries extra sectors. The home fails a snoop whose data has no
+half-1 beat within 2,000 cycles, any beat after it, a half-0 beat with no
+sector, and data for a SnpResp that says none follows. CPU caches hold whole
+lines with per-sector dirty bits and issue random loads, stores and
+evictions. Each channel into the agent sends only with a credit, and the
+credits of each channel out of the agent are returned after a random hold.
+The fabric port counts the credits it has returned and fails any beat the
+agent sends without one (a credit pulsed in the same cycle as the beat does
+not count for it).
 
 The home is also the home of the device range (lines from 2^40). It has no
 copy of GPU memory. A read finds its data in a CPU cache that holds the line,
 which always holds all of it, or else sends MemRd on ``s_fab_req`` and lays
 the dirty sectors it took from snooped caches over the answer. A CPU store of
 a whole line takes ownership with MemClaim when no host cache holds the line.
-Dirty GPU-memory data leaves a CPU cache or the client only as a MemWr with
-``MEM_WRITE`` data, whose data beats follow the request beat, and the home
-treats the line as written at MemWrAccept. RecallLine and DevFlushReq remove
-lines from every host cache, the client included, writing dirty data through
-the proxy before RecallDone or DevFlushDone. They wait for the line's own
-transaction, unless that transaction waits on its MemRd or MemClaim, which the
-device may have parked behind the recall. The recall then goes ahead, writes
-back the dirty sectors that transaction took, and the transaction takes them
-from its MemRd answer instead. At a host-agent reset every MemRd and MemClaim
-without an answer is sent again, and so is every MemWr not yet accepted. A line
-whose MemWr was accepted and not retired is poisoned. CPU reads of a poisoned
-line fail, and a whole-line CPU store clears the poison. A directed CPU store
-(a ring command, or the stores a test makes at a flush's completion) is
-performed in the step that grants ownership, and stores waiting on one grant
-are merged in program order, so CPUs storing to one line cannot take it from
-each other forever.
+Dirty GPU-memory data leaves a CPU cache or the client only as a MemWr.
+RecallLine and DevFlushReq follow the specification, including a recall that
+meets a transaction waiting on its MemRd. At a host-agent reset every MemRd
+and MemClaim without an answer is sent again, and so is every MemWr not yet
+accepted, and a line whose MemWr was accepted and not retired is poisoned
+until a whole-line CPU store. A directed CPU store (a ring command, or the
+stores a test makes at a flush's completion) is performed in the step that
+grants ownership, and stores waiting on one grant are merged in program
+order, so CPUs storing to one line cannot take it from each other forever.
 
 Two switches let a test make requests meet. With the first, the CPU caches
 store to lines that the GPU also writes. A store to a line with a GPU write

@@ -1900,25 +1900,8 @@ needed sectors           1,024 x 19     RAM: sectors, channel and ID, read by th
 
 The needed sectors and the ID-list tails are in 1R1W RAMs, and the rest is
 in flops, so an attach, a walk step and a promotion each finish in one cycle.
-A table can only move to a RAM if it is read and written at most once a
-cycle and its read address is known a cycle before the data is needed. The
-tables left in flops each fail that test:
-
-====================  ===========================================================
-table                 accesses in one cycle
-====================  ===========================================================
-ID-list link          two reads (the promoted waiter and the walker's checked
-                      waiter), each at an address that is only known in that
-                      cycle
-wait-list link        the walker follows it one waiter a cycle, so a read
-                      latency of one cycle would halve the walk rate, and a
-                      re-append and an attach can both write it
-wait-list head, tail  the tail is read by a detach, a re-append and an attach,
-                      and two of them write it
-ID-list busy, data    several writes (the attach and two emptying dispatches
-ready, head           write the busy bits, the attach and a walk mark write data
-                      ready, the attach and a promotion write head)
-====================  ===========================================================
+The tables in flops are read or written more than once a cycle, or at an
+address known only in that cycle, so a RAM cannot hold them.
 
 The waiter fields and ``abort`` are registered on arrival, so an attach takes
 effect one cycle after ``wt_valid``. The ID list's tail and busy bit are read
@@ -2348,8 +2331,8 @@ The filter's latest path runs from the set number through the pseudo-LRU
 read to the victim's tag, and each copy of the RAM port registers drives at
 most six macros. The drain walk subtracts the set-index and tag parts of its
 range apart and applies the borrow a cycle later, to keep a 43-bit
-subtraction out of one cycle. Synthesis and layout figures are in Synthesis
-and layout.
+subtraction out of one cycle. The filter's figures after synthesis and
+layout are given in Synthesis and layout.
 
 Maintenance engine (``rk_maint``)
 ---------------------------------

@@ -1415,11 +1415,9 @@ two-line queue whose head sends its dirty halves, and reads ahead whenever
 the queue will have room, counting the head that leaves in that cycle, so
 back-to-back entries stream at one beat a cycle. A snoop's read of the
 buffer takes the RAM first, and the sender's read waits a cycle. The entry stays
-until WbAck has arrived and its data has left, in either order, and while it
-is there a read or write of the line waits in the retry queue or the write
-intake. The home may answer WbAck before the data (it drops a stale WriteBack
-at once, say, while DAT credits hold our beats back), and the entry must not
-be reused while the sender still reads its line address and mask.
+until WbAck has arrived and its data has left, in either order (interface
+specification, Requests from the agent), and while it is there a read or
+write of the line waits in the retry queue or the write intake.
 
 Statistics
 ~~~~~~~~~~
@@ -2258,9 +2256,10 @@ Drain walk
 ~~~~~~~~~~
 
 The walk visits the sets that the range maps to, starting at the set of
-``first``, and sends one drain step at a time into the pipeline. A step takes
-five cycles and a pass over all 1,024 sets about 5,100. Comparing
-42-bit region numbers in the pipeline would cost a stage. The walk turns
+``first``, and sends one drain step at a time into the pipeline, one every
+five cycles (the drain's length is given in the interface specification,
+Command ring). Comparing 42-bit region numbers in the pipeline would cost a
+stage, so the walk turns
 the range into tag bounds for the set it visits: a region of set *s* with tag
 *t* lies in [first, limit) when *t* is at least first's tag (plus one if *s*
 is below first's set) and below limit's tag (plus one if *s* is below
@@ -2284,11 +2283,9 @@ After the last set the walk notes the recall trackers that are busy
 been FREE for a cycle, then pulses ``m_drain_done``. Every recall that the
 drain started or found under way is among them, since a recall started by
 the last step is claimed in the cycle its result arrives. Victim recalls
-under way at that point are waited for too, which costs at most one recall
-latency. A 4 KB range touches four sets and ends a few cycles after its last
-RecallAck, while a range of 1,024 regions or more visits every set once. A
-set recalls one entry at a time, so a set full of the range keeps the walk
-for seven RecallAck round trips and the wait at the end for the eighth.
+under way at that point are waited for too. A 4 KB range touches four sets
+and ends a few cycles after its last RecallAck, while a range of 1,024
+regions or more visits every set once.
 
 Checkers
 ~~~~~~~~
@@ -2393,12 +2390,10 @@ COMPLETE             advances ``RING_DONE``, pulses ``m_flush_release`` after a
                      ``IRQ`` is set
 ===================  ===========================================================
 
-The drain before every fetch is how rule 17 of the protocol models is kept.
-The driver writes a command with CPU stores, which may leave the ring line
-dirty in a CPU cache, and the filter then holds the line's region. Draining
-the region recalls it, so the line is back in GPU memory before we read it.
-A region the filter does not hold drains in a few cycles. While the filter is
-untrusted every line counts as held, so we wait for ``filter_trusted`` first.
+The drain before every fetch keeps rule 17 of the protocol models: a ring
+line that CPU stores left dirty in a CPU cache is recalled to GPU memory
+before we read it (interface specification, Command ring). A region the
+filter does not hold drains in a few cycles.
 
 Ring pointers
 ~~~~~~~~~~~~~

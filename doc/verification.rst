@@ -1164,10 +1164,8 @@ group              test                                              checks
                                                                      must hit
 =================  ================================================  ==============================================
 
-``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect these requests.
-A write hits only in E or M with every partly written sector valid. Otherwise
-it sends one RdUnique, whose mask holds exactly the sectors the write covers
-only in part, valid or not, so a write of whole sectors sends an upgrade.
+``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect these requests,
+from the write rule of the interface specification (Requests from the agent).
 
 =================================  =============================  ===========
 client's copy                      write                          request

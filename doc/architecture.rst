@@ -2584,12 +2584,9 @@ does not hold it. For example, MemWrite A and MemWrite B of line 0x40 are
 granted in cycles 10 and 11. B links behind A in cycle 13 and offers its
 invalidation only after A's B response has come back.
 
-Since the order is taken at the grant, a request that parks loses its place.
-This is needed: while a MemRead of a line waits parked behind the recall of
-its region, the home writes the line's dirty data back through a MemWrite and
-waits for its MemWriteDone before it acknowledges the recall (rule 3 of the
-protocol models). The write must go ahead of the parked read, and the read
-then returns the written data.
+Since the order is taken at the grant, a request that parks loses its place,
+which lets the MemWrite of a recall's dirty data pass a MemRead parked behind
+that recall (rule 3 of the protocol models).
 
 Invalidation and GPU memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1718,9 +1718,8 @@ cover point                       bins
 Results
 ~~~~~~~
 
-Seed 41. All eighteen tests pass, on the simulator (``make test-regs``) and
-under Verilator (``make vtest-regs``). This group alone covers all 156 lines
-and 64 branches that Verilator counts in the register block's three files.
+Seed 41. All 19 tests pass on the simulator (``make test-regs``). The group
+also runs under Verilator (``make vtest-regs``) as part of ``make coverage``.
 
 Formal proofs
 -------------
@@ -2403,8 +2402,9 @@ cover point                        bins
 Results
 ~~~~~~~
 
-Seeds 51 (``filter``) and 52 (``filter_small``). All 14 and all 6 tests pass
-on the simulator and under Verilator (``make vtest-filter``,
+Seeds 51 (``filter``) and 52 (``filter_small``). All 17 and all 7 tests pass
+on the simulator (``make test-filter``, ``make test-filter_small``), and both
+groups also run under Verilator (``make vtest-filter``,
 ``make vtest-filter_small``). Every bin of ``filter.event`` is hit by the
 ``filter`` group except the two races listed under Cover bins not hit.
 
@@ -2550,10 +2550,9 @@ fetch, the page invalidation and a fetch between handler bursts.
 Results
 ~~~~~~~
 
-Seed 71. All 13 tests pass on the simulator (``make test-handler``), in about
-87 us of simulated time and 31 seconds. The tests before the three ring tests
-also pass under Verilator (``make vtest-handler``), where the device agent
-takes about 8 minutes to build. The ring tests were not run under Verilator.
+Seed 71. All 16 tests pass on the simulator (``make test-handler``). Under
+Verilator (``make vtest-handler``) the device agent takes about 8 minutes to
+build.
 
 Proxy and recall unit testbench
 -------------------------------

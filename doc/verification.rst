@@ -1645,40 +1645,43 @@ whose setup phase is the first cycle after reset completes normally.
 Test groups
 ~~~~~~~~~~~
 
-=====  ==========================  ==============================================================
-group  test                        checks
-=====  ==========================  ==============================================================
-regs   ``reset_values``            every register of both maps after reset, ID and VERSION
-\      ``control_and_enable``      random words written to CONTROL and IRQ_ENABLE and read back
-\      ``status_follows_inputs``   STATUS read while ``link_up``, ``filter_trusted`` and
-                                   ``ring_busy`` toggle
-\      ``interrupts``              events, clears and enables at three rates, ``irq`` every cycle
-\      ``error_log``               ERROR_LOG read around clears of PROTOCOL_ERROR at three rates
-\      ``error_log_directed``      ERROR_LOG after a clear with no new error, and an error in the
-                                   clearing cycle
-\      ``clear_in_event_cycle``    each IRQ_STATUS bit cleared in the cycle of its event, and the
-                                   other build's bits never set
-\      ``counters``                every counter and gauge in five phases of rates, read while
-                                   counting, and each counter equal to the events driven
-\      ``snapshot_and_clear``      13 snapshots with clears whose shadows add up to the events
-                                   driven, then random snapshots, clears and shadow reads
-\      ``filter_high_mark``        FILTER_HIGH over steps of FILTER_VALID, after a clear, at 8,192,
-                                   then random steps and clears
-\      ``error_logs_directed``     each class: first error kept with three later ones counted,
-                                   a clear with an error in its cycle, a clear alone
-\      ``error_logs``              every log register read and cleared at random under four error
-                                   rates
-\      ``ring_directed``           size, tail masking, base and size writes refused while enabled
-                                   or busy and sizes outside 1 to 16, ring error with RESTART,
-                                   STOPPED, HEAD and DONE, ring offsets undefined on the host
-\      ``ring_registers``          random ring register accesses while the ring inputs change
-\      ``undefined_offsets``       every undefined word offset of each map read, writes there and
-                                   to read-only registers change nothing
-\      ``random_traffic``          every kind of access under random rates
-\      ``reset_in_traffic``        16 resets of one to five cycles in traffic, writes of ones
-                                   offered in reset, a write and a read from the first cycle after
-\      ``cover_points``            every event bin below was hit
-=====  ==========================  ==============================================================
+=====  ================================  ==============================================================
+group  test                              checks
+=====  ================================  ==============================================================
+regs   ``reset_values``                  every register of both maps after reset, ID and VERSION
+\      ``control_and_enable``            random words written to CONTROL and IRQ_ENABLE and read back
+\      ``status_follows_inputs``         STATUS read while ``link_up``, ``filter_trusted`` and
+                                         ``ring_busy`` toggle
+\      ``interrupts``                    events, clears and enables at three rates, ``irq`` every cycle
+\      ``error_log``                     ERROR_LOG read around clears of PROTOCOL_ERROR at three rates
+\      ``error_log_directed``            ERROR_LOG after a clear with no new error, and an error in the
+                                         clearing cycle
+\      ``clear_in_event_cycle``          each IRQ_STATUS bit cleared in the cycle of its event, and the
+                                         other build's bits never set
+\      ``counters``                      every counter and gauge in five phases of rates, read while
+                                         counting, and each counter equal to the events driven
+\      ``snapshot_and_clear``            13 snapshots with clears whose shadows add up to the events
+                                         driven, then random snapshots, clears and shadow reads
+\      ``filter_high_mark``              FILTER_HIGH over steps of FILTER_VALID, after a clear, at 8,192,
+                                         then random steps and clears
+\      ``error_logs_directed``           each class: first error kept with three later ones counted,
+                                         a clear with an error in its cycle, a clear alone
+\      ``error_logs``                    every log register read and cleared at random under four error
+                                         rates
+\      ``error_logs_count_every_error``  three protocol errors of one cycle into an empty log (COUNT 2),
+                                         six more in two cycles (COUNT 8), four in the cycle of a write
+                                         to CODE (COUNT 3), on both maps
+\      ``ring_directed``                 size, tail masking, base and size writes refused while enabled
+                                         or busy and sizes outside 1 to 16, ring error with RESTART,
+                                         STOPPED, HEAD and DONE, ring offsets undefined on the host
+\      ``ring_registers``                random ring register accesses while the ring inputs change
+\      ``undefined_offsets``             every undefined word offset of each map read, writes there and
+                                         to read-only registers change nothing
+\      ``random_traffic``                every kind of access under random rates
+\      ``reset_in_traffic``              16 resets of one to five cycles in traffic, writes of ones
+                                         offered in reset, a write and a read from the first cycle after
+\      ``cover_points``                  every event bin below was hit
+=====  ================================  ==============================================================
 
 Counter wrap and a saturated error count are not reached, because they need
 at least 2^32 / 8 cycles. Unaligned offsets are not tested, because APB leaves
@@ -2365,6 +2368,11 @@ group             test                                 checks
                                                        drain: GRANTED with the line in the Recall's
                                                        mask, or PARKED and granted after the wake,
                                                        and both outcomes seen
+\                 ``drain_under_inserts``              four entries in each of 16 sets, then a drain
+                                                       of their range while host reads keep
+                                                       inserting regions of it: the drain ends within
+                                                       one walk and a recall latency for each entry
+                                                       of the range, plus one
 ``filter_small``  ``random_traffic_small``             40 rounds over all eight sets, 12 regions
                                                        each, so recalls never stop
 \                 ``bypass_at_every_distance_small``   as at full size
@@ -2372,6 +2380,7 @@ group             test                                 checks
 \                 ``lookups_around_recall_ack_small``  as at full size
 \                 ``reset_in_traffic_small``           as at full size, over all sets
 \                 ``link_down_resends_recalls_small``  eight Recalls resent, one per set
+\                 ``drain_under_inserts_small``        as at full size, over all sets
 ================  ===================================  =============================================
 
 The specification allows one recalling entry per set, and a drain step that

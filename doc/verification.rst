@@ -628,6 +628,37 @@ ways. In ``reset_device_flush_done_order`` the device is reset just after
 MemReadData reaches the host agent's PHY input, which usually but not always
 leaves the answer in its receive buffer.
 
+Common library testbench
+------------------------
+
+``rk_common_tb`` in ``dv/unit/common/`` holds one instance each of
+``rk_fifo``, ``rk_fifo_ram``, ``rk_arb_rr``, ``rk_credit_counter``,
+``rk_popcount8``, ``rk_ram_sp`` and ``rk_ram_1r1w``, and Python checks them
+against small models once per cycle. The ``common`` group builds the RAM
+wrappers on their plain array models. ``common_macros`` defines ``SYNTHESIS``,
+so the wrappers map to the PDK macro models of ``dv/macros/``, and widens the
+harness to 40-bit FIFO words, a 128-deep RAM FIFO and RAMs of 512 x 70 bits
+in three copies.
+
+==================  ===============================  ==============================================
+group               test                             checks
+==================  ===============================  ==============================================
+``common``,         ``fifo_random_backpressure``     both FIFOs under push and pop rates from
+``common_macros``                                    sparse to saturated, against a deque and the
+                                                     depth
+\                   ``fifo_ram_full_rate``           a steady stream through the RAM FIFO moves one
+                                                     word every cycle
+\                   ``arbiter_round_robin``          grants follow a round-robin pointer that moves
+                                                     only on advance
+\                   ``credit_counter_load_add_sub``  load wins, and an add and a subtract land in
+                                                     the same cycle
+\                   ``popcount_exhaustive``          every byte value
+\                   ``rams_random_access``           random reads and writes on both RAMs, with the
+                                                     read data held between reads
+\                   ``reset_in_mid_traffic``         a reset in mid-traffic empties both FIFOs, and
+                                                     a push in the first cycle after it goes through
+==================  ===============================  ==============================================
+
 Link port unit testbench
 ------------------------
 

@@ -1248,47 +1248,42 @@ Misses
 A read that finds every requested sector valid is a hit, whatever the line's
 state and even while a miss on the line is in flight. Otherwise:
 
-* If a miss entry for the line exists, is a read, has fewer than four waiters,
-  and either has not sent its request or asked for every sector the read
-  needs, the read attaches as a waiter. Before the request leaves, the read's
-  sectors widen its mask. Where the line has a chain of entries (below), the
-  read looks only at the last one.
-* If that entry is a read but has four waiters, or has sent a request that
-  lacks a sector the read needs, the read opens a follow-up entry for the
-  line, provided an entry is free. The follow-up takes the way of the entry
-  ahead and leaves the state banks alone. Its RdShared goes out when the entry
-  ahead retires, which is before that entry's CompAck and which the
-  specification allows, and until then later reads of the line attach to it
-  and widen its mask.
+* If the line's miss entry (the last one, where the line has a chain) is a
+  read with fewer than four waiters that has not sent its request or asked for
+  every sector the read needs, the read attaches as a waiter, and until the
+  request leaves its sectors widen the mask.
+* If that entry is a read with four waiters, or has sent a request that lacks
+  a sector the read needs, the read opens a follow-up entry for the line if
+  an entry is free. The follow-up takes the way of the entry ahead and leaves
+  the state banks alone. Its RdShared goes out when the entry ahead retires,
+  before that entry's CompAck, which the specification allows, and until then
+  later reads of the line attach to it and widen its mask.
 * If no entry exists and the line is not in the writeback buffer, a new entry
   is allocated, provided an entry, a way and (for a dirty victim) a writeback
-  entry are free. A present line keeps its way and is marked busy. A victim
-  with dirty sectors moves to the writeback buffer in stages 2 and 3. A clean
-  victim is dropped silently.
+  entry are free. A present line keeps its way and is marked busy. A dirty
+  victim moves to the writeback buffer in stages 2 and 3, and a clean one is
+  dropped silently.
 * Anything else (a read behind a snoop of its set, a line whose last entry is
   a write or that sits in the writeback buffer, no free way, no free
   writeback entry for a dirty victim) parks in a free miss entry of its own.
-  A parked entry holds the read's line, and its tag, mask and epoch in the
-  entry's first waiter slot. It is left out of the CAM, so it is no miss
-  entry of its line, and it never issues. Each retired miss or freed
-  writeback entry wakes every parked read, and the table offers the woken
-  ones to stage 0 one at a time (the line and waiter slot are read into an
-  offer register, after any completion's read of the slots). Stage 0 takes an
-  offered read like a new one, and the two take turns; the entry is freed as
-  it is taken, and the read decides again in stage 2, where it may park
-  again. A read parks awake when it followed a snoop of its set, which it
-  need not wait for, or when a miss retired or a writeback entry freed while
-  it went from stage 0 to stage 2, since its decision may predate that.
+  A parked entry holds the read's line, with its tag, mask and epoch in the
+  entry's first waiter slot. It is left out of the CAM and never issues. Each
+  retired miss or freed writeback entry wakes every parked read, and the
+  table offers the woken ones to stage 0 one at a time through an offer
+  register (read after any completion's read of the slots). Stage 0 takes an
+  offered read like a new one, the two taking turns, the entry is freed as it
+  is taken, and the read decides again in stage 2. A read parks awake when it
+  followed a snoop of its set, which it need not wait for, or when a miss
+  retired or a writeback entry freed while it went from stage 0 to stage 2.
   Parked reads therefore never hold back reads of other lines.
-* Only when every miss entry is in use does a read that must wait go to the
-  four-entry retry queue instead, and then also a read that lacks a free
-  entry to allocate. Each miss completion, freed writeback entry or parked
-  read leaving its entry lets the queued reads try again, six issues' worth,
-  and a read queued only because it followed a snoop of its set grants the
-  six issues at once. Stage 0 takes a new read only while the retry queue
-  has room for it and for the reads in the issue register and stages 1 and
-  2, so with four queued
-  reads, and every miss entry in use, new reads wait.
+* Only when every miss entry is in use does a read that must wait, or one
+  that lacks a free entry to allocate, go to the four-entry retry queue. Each
+  miss completion, freed writeback entry or parked read leaving its entry
+  grants the queued reads six more issues, and a read queued only because it
+  followed a snoop of its set grants them at once. Stage 0 takes a new read
+  only while the retry queue has room for it and for the reads in the issue
+  register and stages 1 and 2, so with four queued reads and every miss entry
+  in use new reads wait.
 
 For example, eight 16-byte reads walking through a line that misses give
 three entries. The first read opens an entry whose RdShared leaves at once.
@@ -1297,23 +1292,21 @@ three open a second follow-up behind the first. Each entry answers its own
 waiters when it completes.
 
 When an entry with a follow-up retires, it hands the sectors the line holds
-after its fill (valid and dirty) to the follow-up, which then counts the
-line as present. An entry whose Comp carried an error hands over the line as
-it was, because the follow-up's own view of the line may date from before an
-earlier entry's fill. The completion leaves the
-way busy, so no miss in the set can take it as a victim. The pipeline learns
-that a follow-up exists from the CAM, which leaves out the entry being
-completed. A follow-up is never offered for completion before the entry ahead
-retires. The home serializes the requests of a line behind our CompAck, so
-the follow-up's fill arrives only after the handover, and it skips the
-sectors handed over as it would skip any sector held valid.
+after its fill (valid and dirty) to the follow-up, which then counts the line
+as present. An entry whose Comp carried an error hands over the line as it
+was, because the follow-up's own view may date from before an earlier
+entry's fill. The completion leaves the way busy, so no miss in the set can
+take it as a victim. The pipeline learns that a follow-up exists from the
+CAM, which leaves out the entry being completed, and a follow-up is never
+offered for completion before the entry ahead retires. The home serializes
+the line's requests behind our CompAck, so the follow-up's fill arrives only
+after the handover and skips the sectors handed over like any sector held
+valid.
 
 RdShared asks for every sector the read needs, even those the line holds
-valid. The fill never overwrites a valid sector, so the answer is the line
-after the fill, and the sectors it holds are exactly those the home gave or
-those we kept while we held the line. This is what makes every sector of one
-answer come from one copy of the line, even when a snoop invalidates part of
-the line while the miss is in flight.
+valid, and the fill never overwrites a valid sector. The answer is the line
+after the fill, so every sector of one answer comes from one copy of the line,
+even when a snoop invalidates part of the line while the miss is in flight.
 
 A write hits when the line is present in M or E and every sector it writes in
 part is valid. Its byte enables merge into the sectors in stage 3 and the line
@@ -1322,22 +1315,21 @@ its data and byte enables wait in a RAM row of that entry, and RdUnique asks
 for every sector the write covers only in part (a zero mask is an upgrade).
 A write to a line with a miss or a writeback in flight waits for the next
 completion or freed writeback entry. WriteDone is sent once the bytes are
-merged. A write with no sector (``MASK`` zero) gets its WriteDone at once.
+merged, and at once for a write with no sector (``MASK`` zero).
 
 Writes are pipelined and stay in order. The write intake gathers each
 WriteSectors into one of eight entries, with the fields in flops and the bytes
 in a RAM that stage 2 reads for the merge in stage 3. Stage 0 issues the entry
 at the issue pointer, and stage 3 releases it once it has merged, taken a miss
 entry or finished empty. Whether an entry waits at the issue pointer, whether
-the intake has room (``s_wrt_ready``), and which entry the next push writes
-are registers of their own, loaded from the pointers' next values, so that
-neither the choice in stage 0 nor the entries' write enables wait for a
-compare, a subtraction or a decode of the pointers. A write that must wait in stage 2 sets the issue
-pointer back to itself and bumps a 2-bit generation count, so the younger
-writes already in stages 0 and 1 die in stage 2 and are issued again behind
-it. It then sleeps until the next completion or freed writeback entry, unless
-one came while it was in flight. A write that only met a bank conflict goes
-round again at once.
+the intake has room (``s_wrt_ready``) and which entry the next push writes are
+registers of their own, loaded from the pointers' next values, so neither
+stage 0 nor the entries' write enables wait for a compare or decode of the
+pointers. A write that must wait in stage 2 sets the issue pointer back to
+itself and bumps a 2-bit generation count, so the younger writes already in
+stages 0 and 1 die in stage 2 and are issued again behind it. It then sleeps
+until the next completion or freed writeback entry, unless one came while it
+was in flight. A write that only met a bank conflict goes round again at once.
 
 ================================================  ==================
 write stream into owned lines                     writes per cycle
@@ -1359,6 +1351,7 @@ A sector that comes dirty is kept dirty even where we held it valid, because
 the previous owner's dirty data now lives only with us. The home echoes only
 the txn of a request it holds, so Comp and fill beats always name a valid
 entry, and the miss table checker asserts that.
+
 Once Comp and every beat of the halves in Comp's mask are in, the entry offers
 a completion. The completion writes the tag, writes the state (below), reads
 the line for its waiters, pushes CompAck and frees the entry. Its tracker

@@ -180,7 +180,9 @@ copy of GPU memory. A read finds its data in a CPU cache that holds the line,
 which always holds all of it, or else sends MemRd on ``s_fab_req`` and lays
 the dirty sectors it took from snooped caches over the answer. A CPU store of
 a whole line takes ownership with MemClaim when no host cache holds the line.
-Dirty GPU-memory data leaves a CPU cache or the client only as a MemWr.
+Dirty GPU-memory data leaves a CPU cache or the client only as a MemWr, whose
+data beats follow the request beat, and the home treats the line as written
+at MemWrAccept.
 RecallLine and DevFlushReq follow the specification, including a recall that
 meets a transaction waiting on its MemRd. At a host-agent reset every MemRd
 and MemClaim without an answer is sent again, and so is every MemWr not yet

@@ -9,7 +9,8 @@
 
 module rk_coalescer_slots #(
     parameter MSHRS   = `RK_MSHRS,
-    parameter WAITERS = `RK_WAITERS
+    parameter WAITERS = `RK_WAITERS,
+    parameter GROUPS  = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -40,8 +41,7 @@ module rk_coalescer_slots #(
   localparam WAITER_W = $clog2(WAITERS);
   localparam MSHR_COUNT_W = INDEX_W + 1;
   localparam WAITER_COUNT_W = WAITER_W + 1;
-  localparam GROUPS = 16;
-  localparam GROUP_W = 4;
+  localparam GROUP_W = $clog2(GROUPS);
   localparam GROUP_SIZE = MSHRS / GROUPS;
   localparam MEMBER_W = INDEX_W - GROUP_W;
   localparam [MSHR_COUNT_W-1:0] ALL_MSHRS = MSHRS;

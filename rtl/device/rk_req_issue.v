@@ -2,7 +2,8 @@
 `include "rk_defs.vh"
 
 module rk_req_issue #(
-    parameter MSHRS = `RK_MSHRS
+    parameter MSHRS   = `RK_MSHRS,
+    parameter GROUP_W = 4
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -23,7 +24,6 @@ module rk_req_issue #(
 
   localparam INDEX_W = $clog2(MSHRS);
   localparam MASK_W = `RK_MASK_W;
-  localparam GROUP_W = 4;
   localparam GROUP = 1 << GROUP_W;
   localparam GROUPS = MSHRS / GROUP;
   localparam GROUP_INDEX_W = INDEX_W - GROUP_W;

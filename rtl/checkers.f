@@ -16,6 +16,8 @@ rtl/checkers/rk_mshr_table_checker.sv
 rtl/checkers/rk_write_buffer_checker.sv
 rtl/checkers/rk_flush_checker.sv
 rtl/checkers/rk_coalescer_retire_checker.sv
+rtl/checkers/rk_coalescer_sector_checker.sv
+rtl/checkers/rk_coalescer_epoch_checker.sv
 rtl/checkers/rk_coalescer_binds.sv
 rtl/checkers/rk_maint_checker.sv
 rtl/checkers/rk_mem_arb_checker.sv

@@ -189,3 +189,53 @@ bind rk_coalescer rk_coalescer_retire_checker u_coalescer_retire_checker (
     .abort_index  (u_table.walk_index),
     .retire_vector(u_table.retire_vector)
 );
+
+bind rk_coalescer rk_coalescer_sector_checker #(
+    .MSHRS  (MSHRS),
+    .WAITERS(WAITERS)
+) u_coalescer_sector_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_valid  (m_req_valid),
+    .req_ready  (m_req_ready),
+    .req_tag    (m_req_header[`RK_HDR_TAG]),
+    .req_mask   (m_req_header[`RK_HDR_MASK]),
+    .wt_valid   (wt_valid),
+    .wt_waiter  (wt_waiter),
+    .wt_write   (wt_write),
+    .wt_mshr    (wt_mshr),
+    .wt_sectors (wt_sectors),
+    .wt_error   (wt_error),
+    .ans_valid  (ans_valid),
+    .ans_mshr   (ans_mshr),
+    .ans_mask   (ans_mask),
+    .srv_valid  (srv_valid),
+    .srv_waiter (srv_waiter),
+    .abort_valid(u_table.abort_valid),
+    .abort_mshr (u_table.walk_index),
+    .pending    (u_table.pending_reg)
+);
+
+bind rk_coalescer rk_coalescer_epoch_checker #(
+    .MSHRS(MSHRS)
+) u_coalescer_epoch_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_valid  (m_req_valid),
+    .req_tag    (m_req_header[`RK_HDR_TAG]),
+    .wt_valid   (wt_valid),
+    .wt_write   (wt_write),
+    .wt_mshr    (wt_mshr),
+    .wt_error   (wt_error),
+    .wdone_valid(wdone_valid),
+    .wdone_mshr (wdone_mshr),
+    .abort_valid(u_table.abort_valid),
+    .abort_mshr (u_table.walk_index),
+    .alloc_valid(u_table.alloc_valid),
+    .alloc_index(u_table.alloc_index),
+    .alloc_write(u_table.alloc_write),
+    .alloc_line (u_table.alloc_line),
+    .valid      (u_table.valid_reg),
+    .write      (u_table.write_reg),
+    .line       (u_table.line_reg)
+);

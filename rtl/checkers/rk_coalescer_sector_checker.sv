@@ -1,0 +1,159 @@
+// Sector delivery and waiter slots seen at the coalescer's ports, bound into rk_coalescer
+`include "rk_defs.vh"
+
+module rk_coalescer_sector_checker #(
+    parameter MSHRS = `RK_MSHRS,
+    parameter WAITERS = `RK_WAITERS,
+    localparam INDEX_W = $clog2(MSHRS),
+    localparam WAITER_W = $clog2(WAITERS)
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  req_valid,
+    input logic                  req_ready,
+    input logic [ `RK_TAG_W-1:0] req_tag,
+    input logic [`RK_MASK_W-1:0] req_mask,
+    input logic                  wt_valid,
+    input logic [  WAITER_W-1:0] wt_waiter,
+    input logic                  wt_write,
+    input logic [   INDEX_W-1:0] wt_mshr,
+    input logic [`RK_MASK_W-1:0] wt_sectors,
+    input logic                  wt_error,
+    input logic                  ans_valid,
+    input logic [   INDEX_W-1:0] ans_mshr,
+    input logic [`RK_MASK_W-1:0] ans_mask,
+    input logic                  srv_valid,
+    input logic [  WAITER_W-1:0] srv_waiter,
+    input logic                  abort_valid,
+    input logic [   INDEX_W-1:0] abort_mshr,
+    input logic [`RK_MASK_W-1:0] pending    [MSHRS]
+);
+
+  localparam MASK_W = `RK_MASK_W;
+
+  logic [INDEX_W-1:0] req_mshr;
+  logic               req_take;
+
+  assign req_mshr = req_tag[INDEX_W-1:0];
+  assign req_take = req_valid && req_ready;
+
+  wire unused_tag_ok = &{1'b0, req_tag[`RK_TAG_W-1:INDEX_W]};
+
+  // Sectors asked and not yet answered, per MSHR
+  logic [MASK_W-1:0] asked_reg[MSHRS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int m = 0; m < MSHRS; m++) begin
+        asked_reg[m] <= '0;
+      end
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        automatic logic [MASK_W-1:0] added = (req_take && int'(req_mshr) == m) ? req_mask : '0;
+        automatic logic [MASK_W-1:0] gone = (ans_valid && int'(ans_mshr) == m) ? ans_mask : '0;
+
+        if (abort_valid && int'(abort_mshr) == m) begin
+          asked_reg[m] <= '0;
+        end else begin
+          asked_reg[m] <= (asked_reg[m] & ~gone) | added;
+        end
+      end
+    end
+  end
+
+  // Followed read: the first good read attached while none is followed. An
+  // abort of its MSHR fails it, and from then on it is not checked.
+  logic                following_reg;
+  logic                aborted_reg;
+  logic [WAITER_W-1:0] follow_waiter_reg;
+  logic [ INDEX_W-1:0] follow_mshr_reg;
+  logic [  MASK_W-1:0] follow_need_reg;
+  logic [  MASK_W-1:0] follow_got_reg;
+  logic                follow_start;
+  logic                follow_answer;
+  logic                follow_serve;
+  logic [  MASK_W-1:0] missing;
+  logic [  MASK_W-1:0] on_the_way;
+
+  assign follow_start = !following_reg && wt_valid && !wt_write && !wt_error;
+  assign follow_answer = following_reg && ans_valid && ans_mshr == follow_mshr_reg;
+  assign follow_serve = following_reg && srv_valid && srv_waiter == follow_waiter_reg;
+  assign missing = follow_need_reg & ~follow_got_reg;
+
+  always_comb begin
+    on_the_way = pending[follow_mshr_reg] | asked_reg[follow_mshr_reg];
+    if (req_valid && req_mshr == follow_mshr_reg) begin
+      on_the_way = on_the_way | req_mask;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      following_reg <= 1'b0;
+      aborted_reg   <= 1'b0;
+    end else if (follow_start) begin
+      following_reg     <= 1'b1;
+      aborted_reg       <= 1'b0;
+      follow_waiter_reg <= wt_waiter;
+      follow_mshr_reg   <= wt_mshr;
+      follow_need_reg   <= wt_sectors;
+      follow_got_reg    <= (ans_valid && ans_mshr == wt_mshr) ? (ans_mask & wt_sectors) : '0;
+    end else begin
+      if (follow_answer) begin
+        follow_got_reg <= follow_got_reg | (ans_mask & follow_need_reg);
+      end
+      if (following_reg && abort_valid && abort_mshr == follow_mshr_reg) begin
+        aborted_reg <= 1'b1;
+      end
+      if (follow_serve) begin
+        following_reg <= 1'b0;
+      end
+    end
+  end
+
+  sector_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      follow_answer && !aborted_reg |-> (ans_mask & follow_got_reg & follow_need_reg) == '0)
+  else
+    $error(
+        "sectors %h delivered twice to a waiter of MSHR %0d",
+        ans_mask & follow_got_reg & follow_need_reg,
+        follow_mshr_reg
+    );
+
+  sector_on_the_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      following_reg && !aborted_reg |-> (missing & ~on_the_way) == '0)
+  else
+    $error(
+        "sectors %h of a waiter of MSHR %0d are neither pending nor asked",
+        missing & ~on_the_way,
+        follow_mshr_reg
+    );
+
+  sector_before_serve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      follow_serve && !aborted_reg |-> missing == '0)
+  else $error("waiter of MSHR %0d served without sectors %h", follow_mshr_reg, missing);
+
+  // Waiter slots in use
+  logic [WAITERS-1:0] busy_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg <= '0;
+    end else begin
+      if (srv_valid) begin
+        busy_reg[srv_waiter] <= 1'b0;
+      end
+      if (wt_valid) begin
+        busy_reg[wt_waiter] <= 1'b1;
+      end
+    end
+  end
+
+  waiter_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wt_valid |-> !busy_reg[wt_waiter])
+  else $error("waiter slot %0d handed out while in use", wt_waiter);
+
+endmodule

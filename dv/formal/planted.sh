@@ -79,4 +79,17 @@ plant mshr_no_close mshr_table rtl/device/rk_mshr_table.v \
 plant mshr_no_hold mshr_table rtl/device/rk_mshr_table.v \
     "!write_reg[entry] && !held_reg[entry] &&" "!write_reg[entry] &&"
 
+plant coalescer_join_answered coalescer rtl/device/rk_coalescer_pipeline.v \
+    "((c_need_reg & answered_now) == {MASK_W{1'b0}});" "1'b1;"
+plant coalescer_requested_kept coalescer rtl/device/rk_mshr_table.v \
+    "requested_next[entry] = requested_reg[entry] | added;" \
+    "requested_next[entry] = requested_reg[entry];"
+plant coalescer_error_served coalescer rtl/device/rk_coalescer_slots.v \
+    "assign serve_valid = serve_valid_reg && attached_data;" "assign serve_valid = serve_valid_reg;"
+plant coalescer_write_leaves_open coalescer rtl/device/rk_coalescer.v \
+    ".close_valid     ((op_write || (op_read && !attach)) && open_ok)," \
+    ".close_valid     ((op_read && !attach) && open_ok),"
+plant coalescer_forward_no_write coalescer rtl/device/rk_coalescer_pipeline.v \
+    "first_write_valid_reg  <= c_write_reg || write_ok;" "first_write_valid_reg  <= write_ok;"
+
 [ "$failures" -eq 0 ]

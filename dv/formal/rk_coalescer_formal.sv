@@ -1,0 +1,551 @@
+// Request coalescer on two lines, with models of the host and the
+// distributor
+`include "rk_defs.vh"
+
+// Delivery, request, retire and epoch rules, one bit each, left out of the
+// cover job
+`ifndef COALESCER_RULES
+`ifdef COVER
+`define COALESCER_RULES 4'b0000
+`else
+`define COALESCER_RULES 4'b1111
+`endif
+`endif
+
+module rk_coalescer_formal #(
+    parameter MSHRS      = 4,
+    parameter WAITERS    = 4,
+    parameter HOST_SLOTS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [     `RK_GRANULE_W-1:0] granule,
+    input logic                          arvalid,
+    input logic                          arid,
+    input logic                          ar_line,
+    input logic [ `RK_LINE_OFFSET_W-1:0] ar_offset,
+    input logic                          arlen,
+    input logic [    `RK_AXI_SIZE_W-1:0] arsize,
+    input logic [   `RK_AXI_BURST_W-1:0] arburst,
+    input logic                          awvalid,
+    input logic                          awid,
+    input logic                          aw_line,
+    input logic [ `RK_LINE_OFFSET_W-1:0] aw_offset,
+    input logic [    `RK_AXI_SIZE_W-1:0] awsize,
+    input logic [   `RK_AXI_BURST_W-1:0] awburst,
+    input logic                          wvalid,
+    input logic                          req_ready,
+    input logic                          wrt_ready,
+    input logic                          ans_offer,
+    input logic [$clog2(HOST_SLOTS)-1:0] ans_slot,
+    input logic                          ans_error,
+    input logic                          wdone_offer,
+    input logic [     $clog2(MSHRS)-1:0] wdone_mshr,
+    input logic                          wdone_error,
+    input logic                          srv_valid,
+    input logic [   $clog2(WAITERS)-1:0] srv_waiter,
+    input logic                          track
+);
+
+  localparam logic [3:0] RULES = `COALESCER_RULES;
+  localparam INDEX_W = $clog2(MSHRS);
+  localparam WAITER_W = $clog2(WAITERS);
+  localparam SLOT_INDEX_W = $clog2(HOST_SLOTS);
+  localparam MASK_W = `RK_MASK_W;
+  localparam LINE_W = `RK_LINE_ADDR_W;
+  localparam COUNT_W = `RK_OUTSTANDING_W + 1;
+
+  logic [    `RK_GRANULE_W-1:0] cfg_granule;
+  logic                         m_req_valid;
+  logic                         m_req_ready;
+  logic [       `RK_SLOT_W-1:0] m_req_header;
+  logic                         arready;
+  logic                         awready;
+  logic                         wready;
+  logic [   `RK_AXI_ADDR_W-1:0] araddr;
+  logic [   `RK_AXI_ADDR_W-1:0] awaddr;
+  logic                         m_wrt_valid;
+  logic [       `RK_SLOT_W-1:0] m_wrt_header;
+  logic [    `RK_PAYLOAD_W-1:0] m_wrt_data;
+  logic [ `RK_SLOT_COUNT_W-1:0] m_wrt_count;
+  logic                         m_wrt_last;
+  logic                         s_flush_ready;
+  logic                         m_flush_drained;
+  logic                         wt_valid;
+  logic [         WAITER_W-1:0] wt_waiter;
+  logic                         wt_write;
+  logic [          INDEX_W-1:0] wt_mshr;
+  logic                         wt_id;
+  logic [           MASK_W-1:0] wt_sectors;
+  logic [`RK_LINE_OFFSET_W-1:0] wt_addr;
+  logic [    `RK_AXI_LEN_W-1:0] wt_len;
+  logic [   `RK_AXI_SIZE_W-1:0] wt_size;
+  logic [  `RK_AXI_BURST_W-1:0] wt_burst;
+  logic                         wt_error;
+  logic                         ans_valid;
+  logic [          INDEX_W-1:0] ans_mshr;
+  logic [           MASK_W-1:0] ans_mask;
+  logic                         wdone_valid;
+  logic [          INDEX_W-1:0] srv_mshr;
+  logic                         srv_write;
+  logic                         abort_valid;
+  logic [          INDEX_W-1:0] abort_mshr;
+  logic                         stat_read;
+  logic                         stat_read_merged;
+  logic                         stat_followup;
+  logic                         stat_write;
+  logic [                  3:0] stat_sectors_discarded;
+  logic [            INDEX_W:0] mshr_count;
+
+  // Reads are one or two beats and writes one beat, on lines 0 and 1. The
+  // link stays up and no page is flushed.
+  assign araddr = {{(`RK_AXI_ADDR_W - `RK_LINE_OFFSET_W - 1) {1'b0}}, ar_line, ar_offset};
+  assign awaddr = {{(`RK_AXI_ADDR_W - `RK_LINE_OFFSET_W - 1) {1'b0}}, aw_line, aw_offset};
+
+  rk_coalescer #(
+      .MSHRS   (MSHRS),
+      .WAITERS (WAITERS),
+      .AXI_ID_W(1)
+  ) u_coal (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_axi_arid            (arid),
+      .s_axi_araddr          (araddr),
+      .s_axi_arlen           (`RK_AXI_LEN_W'(arlen)),
+      .s_axi_arsize          (arsize),
+      .s_axi_arburst         (arburst),
+      .s_axi_arvalid         (arvalid),
+      .s_axi_arready         (arready),
+      .s_axi_awid            (awid),
+      .s_axi_awaddr          (awaddr),
+      .s_axi_awlen           ('0),
+      .s_axi_awsize          (awsize),
+      .s_axi_awburst         (awburst),
+      .s_axi_awvalid         (awvalid),
+      .s_axi_awready         (awready),
+      .s_axi_wdata           ('0),
+      .s_axi_wstrb           ('1),
+      .s_axi_wlast           (1'b1),
+      .s_axi_wvalid          (wvalid),
+      .s_axi_wready          (wready),
+      .m_req_valid           (m_req_valid),
+      .m_req_ready           (m_req_ready),
+      .m_req_header          (m_req_header),
+      .m_wrt_valid           (m_wrt_valid),
+      .m_wrt_ready           (wrt_ready),
+      .m_wrt_header          (m_wrt_header),
+      .m_wrt_data            (m_wrt_data),
+      .m_wrt_count           (m_wrt_count),
+      .m_wrt_last            (m_wrt_last),
+      .link_up               (1'b1),
+      .link_down             (1'b0),
+      .cfg_granule           (cfg_granule),
+      .s_flush_valid         (1'b0),
+      .s_flush_ready         (s_flush_ready),
+      .s_flush_line          ('0),
+      .s_flush_size          (1'b0),
+      .m_flush_drained       (m_flush_drained),
+      .s_flush_release       (1'b0),
+      .wt_valid              (wt_valid),
+      .wt_waiter             (wt_waiter),
+      .wt_write              (wt_write),
+      .wt_mshr               (wt_mshr),
+      .wt_id                 (wt_id),
+      .wt_sectors            (wt_sectors),
+      .wt_addr               (wt_addr),
+      .wt_len                (wt_len),
+      .wt_size               (wt_size),
+      .wt_burst              (wt_burst),
+      .wt_error              (wt_error),
+      .ans_valid             (ans_valid),
+      .ans_mshr              (ans_mshr),
+      .ans_mask              (ans_mask),
+      .ans_error             (ans_error),
+      .wdone_valid           (wdone_valid),
+      .wdone_mshr            (wdone_mshr),
+      .wdone_error           (wdone_error),
+      .srv_valid             (srv_valid),
+      .srv_waiter            (srv_waiter),
+      .srv_mshr              (srv_mshr),
+      .srv_write             (srv_write),
+      .abort_valid           (abort_valid),
+      .abort_mshr            (abort_mshr),
+      .stat_read             (stat_read),
+      .stat_read_merged      (stat_read_merged),
+      .stat_followup         (stat_followup),
+      .stat_write            (stat_write),
+      .stat_sectors_discarded(stat_sectors_discarded),
+      .mshr_count            (mshr_count)
+  );
+
+  defparam u_coal.u_req_issue.GROUP_W = 1; defparam u_coal.u_slots.GROUPS = 2;
+
+  // Reset in the first cycle only
+  logic started_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_n == started_reg);
+  end
+
+  // Granule set at reset
+  always_ff @(posedge clk) begin
+    if (!started_reg) begin
+      cfg_granule <= granule;
+    end
+  end
+
+  // Table state
+  logic [  MSHRS-1:0] valid;
+  logic [  MSHRS-1:0] write;
+  logic [  MSHRS-1:0] retire;
+  logic               alloc_valid;
+  logic [INDEX_W-1:0] alloc_index;
+
+  assign valid       = u_coal.u_table.valid_reg;
+  assign write       = u_coal.u_table.write_reg;
+  assign retire      = u_coal.u_table.retire_vector;
+  assign alloc_valid = u_coal.u_table.alloc_valid;
+  assign alloc_index = u_coal.u_table.alloc_index;
+
+  // AR and AW held with their payload until taken
+  logic        ar_held_reg;
+  logic        aw_held_reg;
+  logic [13:0] ar_payload_reg;
+  logic [12:0] aw_payload_reg;
+
+  always_ff @(posedge clk) begin
+    ar_held_reg    <= rst_n && arvalid && !arready;
+    aw_held_reg    <= rst_n && awvalid && !awready;
+    ar_payload_reg <= {arid, ar_line, ar_offset, arlen, arsize, arburst};
+    aw_payload_reg <= {awid, aw_line, aw_offset, awsize, awburst};
+  end
+
+`ifdef COVER
+  // Single-sector bursts at a 16-byte granule keep the cover search short
+  always_comb begin
+    if (started_reg) begin
+      assume (arburst == `RK_AXI_BURST_INCR && arsize == 3'd4 && !arlen && ar_offset[3:0] == '0);
+      assume (awburst == `RK_AXI_BURST_INCR && awsize == 3'd4 && aw_offset[3:0] == '0);
+      assume (!arid && !awid && cfg_granule == `RK_GRANULE_16);
+    end
+  end
+`endif
+
+  always_comb begin
+    if (started_reg && ar_held_reg) begin
+      assume (arvalid && {arid, ar_line, ar_offset, arlen, arsize, arburst} == ar_payload_reg);
+    end
+    if (started_reg && aw_held_reg) begin
+      assume (awvalid && {awid, aw_line, aw_offset, awsize, awburst} == aw_payload_reg);
+    end
+  end
+
+  // Line of the operation at the waiter output
+  logic [LINE_W-1:0] wt_line_reg;
+
+  always_ff @(posedge clk) begin
+    wt_line_reg <= u_coal.u_table.alloc_line;
+  end
+
+  // WriteDone once for every WriteSectors that has left
+  logic [  MSHRS-1:0] wrt_waiting_reg;
+  logic               wrt_take;
+  logic [INDEX_W-1:0] wrt_mshr;
+
+  assign wrt_take = m_wrt_valid && wrt_ready && m_wrt_last;
+  assign wrt_mshr = m_wrt_header[`RK_HDR_TAG] & INDEX_W'('1);
+  assign wdone_valid = wdone_offer && wrt_waiting_reg[wdone_mshr];
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < MSHRS; entry++) begin
+      if (!rst_n) begin
+        wrt_waiting_reg[entry] <= 1'b0;
+      end else if (wrt_take && int'(wrt_mshr) == entry) begin
+        wrt_waiting_reg[entry] <= 1'b1;
+      end else if (wdone_valid && int'(wdone_mshr) == entry) begin
+        wrt_waiting_reg[entry] <= 1'b0;
+      end
+    end
+  end
+
+  // Host: HOST_SLOTS ReadSectors held, each answered once in any order with
+  // its own mask
+  logic [  HOST_SLOTS-1:0] host_valid_reg;
+  logic [     INDEX_W-1:0] host_mshr_reg  [HOST_SLOTS];
+  logic [      MASK_W-1:0] host_mask_reg  [HOST_SLOTS];
+  logic                    req_take;
+  logic [     INDEX_W-1:0] req_mshr;
+  logic [      MASK_W-1:0] req_mask;
+  logic [SLOT_INDEX_W-1:0] host_free_slot;
+
+  assign m_req_ready = req_ready && (host_valid_reg != '1);
+  assign req_take = m_req_valid && m_req_ready;
+  assign req_mshr = m_req_header[`RK_HDR_TAG] & INDEX_W'('1);
+  assign req_mask = m_req_header[`RK_HDR_MASK];
+  assign ans_valid = ans_offer && host_valid_reg[ans_slot];
+  assign ans_mshr = host_mshr_reg[ans_slot];
+  assign ans_mask = host_mask_reg[ans_slot];
+
+  always_comb begin
+    host_free_slot = '0;
+    for (int slot = HOST_SLOTS - 1; slot >= 0; slot--) begin
+      if (!host_valid_reg[slot]) begin
+        host_free_slot = SLOT_INDEX_W'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_valid_reg <= '0;
+    end else begin
+      if (ans_valid) begin
+        host_valid_reg[ans_slot] <= 1'b0;
+      end
+      if (req_take) begin
+        host_valid_reg[host_free_slot] <= 1'b1;
+        host_mshr_reg[host_free_slot]  <= req_mshr;
+        host_mask_reg[host_free_slot]  <= req_mask;
+      end
+    end
+  end
+
+  // Distributor: a waiter slot is served once, a write only after its
+  // WriteDone, the followed read only once all its sectors have come
+  logic [ WAITERS-1:0] busy_reg;
+  logic [ INDEX_W-1:0] waiter_mshr_reg   [WAITERS];
+  logic [ WAITERS-1:0] waiter_write_reg;
+  logic [ WAITERS-1:0] waiter_error_reg;
+  logic [ WAITERS-1:0] waiter_done_reg;
+  logic                following_reg;
+  logic                followed_reg;
+  logic [WAITER_W-1:0] follow_waiter_reg;
+  logic [ INDEX_W-1:0] follow_mshr_reg;
+  logic [  MASK_W-1:0] follow_need_reg;
+  logic [  MASK_W-1:0] follow_got_reg;
+  logic                follow_start;
+  logic                follow_answer;
+  logic                follow_serve;
+  logic [  MASK_W-1:0] follow_missing;
+
+  assign srv_mshr = waiter_mshr_reg[srv_waiter];
+  assign srv_write = waiter_write_reg[srv_waiter];
+  assign follow_start = !following_reg && !followed_reg && track && wt_valid && !wt_write &&
+      !wt_error;
+  assign follow_answer = following_reg && ans_valid && ans_mshr == follow_mshr_reg;
+  assign follow_serve = following_reg && srv_valid && srv_waiter == follow_waiter_reg;
+  assign follow_missing = follow_need_reg & ~follow_got_reg;
+
+  always_comb begin
+    if (started_reg && srv_valid) begin
+      assume (busy_reg[srv_waiter]);
+      assume (waiter_error_reg[srv_waiter] || !waiter_write_reg[srv_waiter] ||
+              waiter_done_reg[srv_waiter]);
+      if (following_reg && srv_waiter == follow_waiter_reg) begin
+        assume (follow_missing == '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg      <= '0;
+      following_reg <= 1'b0;
+      followed_reg  <= 1'b0;
+    end else begin
+      for (int waiter = 0; waiter < WAITERS; waiter++) begin
+        if (wdone_valid && waiter_mshr_reg[waiter] == wdone_mshr) begin
+          waiter_done_reg[waiter] <= 1'b1;
+        end
+      end
+      if (srv_valid) begin
+        busy_reg[srv_waiter] <= 1'b0;
+      end
+      if (wt_valid) begin
+        busy_reg[wt_waiter]         <= 1'b1;
+        waiter_mshr_reg[wt_waiter]  <= wt_mshr;
+        waiter_write_reg[wt_waiter] <= wt_write;
+        waiter_error_reg[wt_waiter] <= wt_error;
+        waiter_done_reg[wt_waiter]  <= 1'b0;
+      end
+      if (follow_start) begin
+        following_reg     <= 1'b1;
+        followed_reg      <= 1'b1;
+        follow_waiter_reg <= wt_waiter;
+        follow_mshr_reg   <= wt_mshr;
+        follow_need_reg   <= wt_sectors;
+        follow_got_reg    <= (ans_valid && ans_mshr == wt_mshr) ? (ans_mask & wt_sectors) : '0;
+      end else begin
+        if (follow_answer) begin
+          follow_got_reg <= follow_got_reg | (ans_mask & follow_need_reg);
+        end
+        if (follow_serve) begin
+          following_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Port counts of every MSHR since its allocation
+  logic [ MASK_W-1:0] asked_reg        [MSHRS];
+  logic [COUNT_W-1:0] outstanding_reg  [MSHRS];
+  logic [COUNT_W-1:0] waiting_reg      [MSHRS];
+  logic [  MSHRS-1:0] before_write_reg;
+  logic [  MSHRS-1:0] behind_reg       [MSHRS];
+  logic               write_op;
+  logic               read_alloc;
+
+  assign write_op   = wt_valid && wt_write && !wt_error;
+  assign read_alloc = alloc_valid && !u_coal.u_table.alloc_write;
+
+  // Newest write of each line and whether its WriteDone has come. The host
+  // performs the writes of a line in AW order, so a read need wait only for
+  // the newest one.
+  logic [        1:0] newest_valid_reg;
+  logic [INDEX_W-1:0] newest_index_reg [2];
+  logic               alloc_line;
+  logic [  MSHRS-1:0] write_open;
+
+  assign alloc_line = u_coal.u_table.alloc_line[0];
+
+  always_comb begin
+    write_open = '0;
+    if (newest_valid_reg[alloc_line] &&
+        !(wdone_valid && wdone_mshr == newest_index_reg[alloc_line])) begin
+      write_open[newest_index_reg[alloc_line]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int line = 0; line < 2; line++) begin
+      if (!rst_n) begin
+        newest_valid_reg[line] <= 1'b0;
+      end else if (alloc_valid && !read_alloc && int'(alloc_line) == line) begin
+        newest_valid_reg[line] <= 1'b1;
+        newest_index_reg[line] <= alloc_index;
+      end else if (wdone_valid && wdone_mshr == newest_index_reg[line]) begin
+        newest_valid_reg[line] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < MSHRS; entry++) begin
+      if (!rst_n) begin
+        asked_reg[entry]        <= '0;
+        outstanding_reg[entry]  <= '0;
+        waiting_reg[entry]      <= '0;
+        before_write_reg[entry] <= 1'b0;
+        behind_reg[entry]       <= '0;
+      end else begin
+        if (alloc_valid && int'(alloc_index) == entry) begin
+          asked_reg[entry]        <= '0;
+          before_write_reg[entry] <= 1'b0;
+          behind_reg[entry]       <= read_alloc ? write_open : '0;
+        end else begin
+          if (req_take && int'(req_mshr) == entry) begin
+            asked_reg[entry] <= asked_reg[entry] | req_mask;
+          end
+          if (write_op && valid[entry] && !write[entry] &&
+              u_coal.u_table.line_reg[entry] == wt_line_reg) begin
+            before_write_reg[entry] <= 1'b1;
+          end
+          if (wdone_valid) begin
+            behind_reg[entry][wdone_mshr] <= 1'b0;
+          end
+        end
+        outstanding_reg[entry] <= outstanding_reg[entry] +
+            COUNT_W'((req_take && int'(req_mshr) == entry) ||
+                     (wrt_take && int'(wrt_mshr) == entry)) -
+            COUNT_W'((ans_valid && int'(ans_mshr) == entry) ||
+                     (wdone_valid && int'(wdone_mshr) == entry));
+        waiting_reg[entry] <= waiting_reg[entry] +
+            COUNT_W'(wt_valid && !wt_error && int'(wt_mshr) == entry) -
+            COUNT_W'(srv_valid && !waiter_error_reg[srv_waiter] && int'(srv_mshr) == entry);
+      end
+    end
+  end
+
+  // Rules
+  logic checking;
+  logic [MASK_W-1:0] on_the_way;
+
+  assign checking = started_reg && rst_n;
+
+  always_comb begin
+    on_the_way = u_coal.u_table.pending_reg[follow_mshr_reg];
+    if (m_req_valid && req_mshr == follow_mshr_reg) begin
+      on_the_way = on_the_way | req_mask;
+    end
+    for (int slot = 0; slot < HOST_SLOTS; slot++) begin
+      if (host_valid_reg[slot] && host_mshr_reg[slot] == follow_mshr_reg) begin
+        on_the_way = on_the_way | host_mask_reg[slot];
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      if (RULES[0] && follow_answer) begin
+        sector_once : assert ((ans_mask & follow_got_reg & follow_need_reg) == '0);
+      end
+      if (RULES[0] && following_reg) begin
+        sector_on_the_way : assert ((follow_missing & ~on_the_way) == '0);
+      end
+      if (RULES[1] && req_take) begin
+        request_once : assert ((req_mask & asked_reg[req_mshr]) == '0);
+      end
+      if (RULES[2] && wt_valid) begin
+        waiter_slot_free : assert (!busy_reg[wt_waiter]);
+      end
+      if (RULES[3] && wt_valid && !wt_write && !wt_error) begin
+        read_not_behind_write : assert (!before_write_reg[wt_mshr]);
+      end
+      if (RULES[3] && m_req_valid) begin
+        read_after_write_done : assert (behind_reg[req_mshr] == '0);
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < MSHRS; entry++) begin : g_rules
+    always_comb begin
+      if (RULES[2] && checking && retire[entry]) begin
+        retire_served : assert (waiting_reg[entry] == '0);
+        retire_answered : assert (outstanding_reg[entry] == '0);
+      end
+    end
+  end
+
+`ifdef COVER
+  // Reach
+  logic             follow_late_reg;
+  logic [MSHRS-1:0] was_behind_reg;
+
+  always_ff @(posedge clk) begin
+    if (follow_start) begin
+      follow_late_reg <= u_coal.u_table.answered_reg[wt_mshr] != '0;
+    end
+    for (int entry = 0; entry < MSHRS; entry++) begin
+      if (alloc_valid && int'(alloc_index) == entry) begin
+        was_behind_reg[entry] <= read_alloc && write_open != '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      followed_served : cover (follow_serve);
+      joined_after_answer_served : cover (follow_serve && follow_late_reg);
+      followup_sent : cover (stat_followup);
+      held_read_sent : cover (m_req_valid && was_behind_reg[req_mshr]);
+      older_read_retired : cover ((retire & before_write_reg) != '0);
+    end
+  end
+`endif
+
+endmodule

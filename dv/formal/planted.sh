@@ -7,12 +7,13 @@ build=$(cd "${1:-build}" && pwd)/formal/planted
 here=$(cd "$(dirname "$0")" && pwd)
 failures=0
 
-# The assertion named in the log. ABC's bounded search gives only the frame
-# of a failure, so the job is run again with smtbmc to that depth to name it.
+# The assertion named in the log. Where ABC's trace does not read back, its
+# bounded search gives only the frame of a failure, so the job is run again
+# with smtbmc to that depth to name it.
 failed_assertion() {
     dir=$1 job=$2
     frame=$(grep -o "was asserted in frame [0-9]*" "$dir/sby.log" | grep -o "[0-9]*$")
-    if [ -n "$frame" ]; then
+    if [ -n "$frame" ] && ! grep -q "failed assertion" "$dir/sby.log"; then
         sed -e "s|^abc bmc3|smtbmc yices|" -e "s|^depth .*|depth $((frame + 1))|" \
             "$dir/$job.sby" > "$dir/${job}_named.sby"
         (cd "$here" && timeout 280 sby -f -d "$dir/named" "$dir/${job}_named.sby" >> "$dir/sby.log" 2>&1)

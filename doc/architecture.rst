@@ -1051,6 +1051,15 @@ checker                          rules
                                  not yet done is held, and only on that write; the
                                  ReadSectors of one MSHR ask disjoint sectors, and
                                  each answer carries only sectors outstanding
+``rk_coalescer_sector_checker``  a followed read gets each sector it needs in
+                                 exactly one answer, every missing sector stays
+                                 pending or asked until then, and the read is
+                                 served only once all have come; no waiter slot
+                                 handed out while in use
+``rk_coalescer_epoch_checker``   no read joins a read MSHR opened before a write
+                                 of its line; no ReadSectors of a read MSHR
+                                 allocated behind a write leaves before the
+                                 WriteDone of the newest such write
 ``rk_write_buffer_checker``      the MSHR order queue never overflows; a line is
                                  sent only with its MSHR
 ``rk_flush_checker``             one flush at a time, held until taken; no read

@@ -1781,7 +1781,7 @@ The small blocks are proved with ABC's PDR, which finds its own invariant.
 The credit counter and the filter pipeline are proved by k-induction with
 Yices. There the wrapper also asserts the invariants that make the properties
 inductive, and those are proved with them. Every proof in the table below is
-complete except the link, distributor, handler_order and proxy_order jobs,
+complete except the link, distributor, handler_order, proxy_order and coalescer jobs,
 which are bounded like the cover jobs. The depth of a k-induction job is both the length of its base case
 from reset and the length of its induction step.
 
@@ -1902,6 +1902,23 @@ mshr_table_cover         ``rk_mshr_table``         MSHRS 2,        reached: a re
                                                                    (step 4), a read left behind by a write
                                                                    (step 3) and a held read made ready
                                                                    (step 4)
+coalescer                ``rk_coalescer``          MSHRS 4,        every sector a followed read needs comes in   abc bmc3  bounded,      PASS, 72 s
+                                                   WAITERS 4,      exactly one answer after it attaches, and               depth 16
+                                                   issue and       is pending, on REQ or at the host until
+                                                   free-list       then; no ReadSectors asks a sector its
+                                                   groups 2        MSHR has asked since allocation; an MSHR
+                                                                   retires only with every waiter served and
+                                                                   every request answered; no waiter slot
+                                                                   handed out twice; no read joins a read MSHR
+                                                                   opened before a write of its line, and a
+                                                                   read allocated behind a write sends nothing
+                                                                   before that write's WriteDone
+coalescer_cover          ``rk_coalescer``          as coalescer,   reached: a follow-up ReadSectors, a followed  smtbmc    cover,        PASS, 48 s
+                                                   single-sector   read served and a read MSHR opened before a   bitwuzla  depth 13
+                                                   bursts          write retired (step 10), a read held behind
+                                                                   a write sent after the WriteDone (step 11),
+                                                                   a read that joined its MSHR after an answer
+                                                                   served (step 12)
 client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a line with a miss in flight       smtbmc    k-induction,  PASS, 2 s
                                                    MSHRS 4         updates the line's miss entries and gets      yices     depth 4
                                                                    the SnpResp state and data that the
@@ -1992,14 +2009,51 @@ the data path out of the proof while a misplaced or stale sector still shows.
 Failed sectors, ``serve_room`` and R and B back-pressure are free inputs. The
 wrapper numbers the dispatched waiters and follows one marked burst or B.
 
-The whole coalescer has no job. Its smallest size is 32 MSHRs, set by the 16
-groups of the issue picker and of the free list, and a bounded run with a
-model of the host and of the distributor did not get past step 7 in four
-minutes, which is about where a read's first request leaves. We prove its
-MSHR table alone instead, whose size is a free parameter. The mshr_table job
-is a full proof at 2 MSHRs with 2 waiters each, and mshr_table_bounded checks
-4 MSHRs with 4 waiters to depth 12, where two writes and a read of one line
-can meet.
+The coalescer job holds the whole ``rk_coalescer`` at 4 MSHRs and 4 waiter
+slots. The issue picker and the free list, 16 groups each at full size, are
+cut to two groups of two through their ``GROUP_W`` and ``GROUPS`` parameters.
+AR and AW are free on two lines and held until taken, reads are one or two
+beats, writes are one beat with every strobe set, and the granule is picked at
+reset. The link stays up and no page is flushed, so the link-down walk and
+the flush marks are not part of this job. The host holds up to two
+ReadSectors and answers each once, in any order, with its own mask (ReadData
+or ReadError), and it answers a WriteSectors with WriteDone at any time after
+the packet has left. The distributor model serves a waiter slot once, a write
+only after its WriteDone and the followed read only once every sector it
+needs has come.
+
+The wrapper follows one read, picked by the solver at the waiter output. No
+answer to its MSHR may bring one of its sectors twice, and every sector still
+missing must be pending in the MSHR, on the REQ output or held by the host,
+so it will come. Per MSHR, the wrapper counts at the ports the sectors asked
+since allocation, the requests not yet answered and the waiters not yet
+served. It marks the read MSHRs that are valid when a write of their line
+reaches the waiter output, and for every read MSHR allocated later the newest
+write of its line still without WriteDone. The host performs one line's
+writes in AW order, so waiting for the newest one is enough. For example, a
+read of line 1, a write of line 1 and a second read of line 1 taken in three
+cycles give a closed MSHR for the first read and a held one for the second,
+whose ReadSectors may leave only after the write's WriteDone.
+
+A read's first ReadSectors is on REQ at step 8 and can be answered at step 9.
+Depth 16 checks every step up to 15, and coalescer_cover shows what that
+includes: a read that joins its MSHR after an answer and is served from a
+follow-up (step 12), a read held behind a write whose ReadSectors leaves after
+the WriteDone (step 11), and a read MSHR closed by a write that then retires
+(step 10). The cover job keeps every burst to one sector at a 16-byte granule
+to shorten its search, so its traces are also traces of the coalescer job.
+Depth 17 took 163 seconds alone, against 72 for depth 16. A full proof would need helper invariants over the table,
+the free list and the stage 3 forwarding, which we have not written.
+
+Two of the coalescer faults listed at the end of this section were also run
+through the gpu_port group. The ``fits_last`` fault fails it on
+``sector_on_the_way``, and the ``close_valid`` fault on ``write_closes_read``
+of the table checker, which fires first.
+
+We also prove the MSHR table alone, whose size is a free parameter. The
+mshr_table job is a full proof at 2 MSHRs with 2 waiters each, and
+mshr_table_bounded checks 4 MSHRs with 4 waiters to depth 12, where two writes
+and a read of one line can meet.
 
 The table wrapper drives every command freely and ties the indices together
 as the coalescer does (attach, close and the open port share one index, the
@@ -2035,10 +2089,10 @@ through the gpu_port group. The line 159 fault fails it on
 ``held_read_waits``, and the line 270 fault on ``one_open_read_per_line``,
 which fires before ``older_read_closed`` does.
 
-The proof counts requests, not sectors. That every requested sector of every
-waiter is delivered exactly once is not proved, because it needs the
-answers' masks tied to the requests they answer, and it is checked in
-simulation only (``answers_asked_once``).
+The table proof counts requests, not sectors. That every requested sector of
+every waiter is delivered exactly once is checked by the coalescer job to its
+depth and in simulation (``answers_asked_once`` and
+``rk_coalescer_sector_checker``).
 
 The client_snoop job holds the client pipeline alone, with the miss table,
 the writeback buffer, the write intake and the queues left as free inputs. It
@@ -2077,7 +2131,7 @@ protocol error, and the job checks that case too.
 
 The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 5 minutes 55 seconds in all on a shared
-machine. The mshr_table, recall and handler jobs were timed alone (``make
+machine. The mshr_table, recall, handler and coalescer jobs were timed alone (``make
 formal-recall_order`` and so on), also on a shared machine. The two proxy
 jobs were run together (``make -j2 formal-proxy_order formal-proxy_cover``)
 and took 1 minute 30 seconds, of which reading and mapping the design is
@@ -2120,14 +2174,14 @@ their invariants, full sets included.
 Each property group was also seen to fail on a one-line fault planted in a
 copy of the RTL, for example the filter's previous-write-back bypass turned
 off or a FIFO read-ahead issued early. The faults of the link, distributor,
-recall, handler, proxy and mshr_table jobs are deliberate test bugs and never
-enter the product. The proxy faults were applied by hand to a copy of the tree under
+recall, handler, proxy, mshr_table and coalescer jobs are deliberate test bugs
+and never enter the product. The proxy faults were applied by hand to a copy of the tree under
 ``build/``, and the job at its own depth had to fail. Both beats of a
 MEM_READ answer written to its first half was not found there, since such
 data reaches the home only at the job's last step. ``dv/formal/planted.sh``, run by hand, applies those of the recall,
-handler and mshr_table jobs to a copy of the RTL file and runs the job as a
-bounded search, which must fail (24 steps for the recall and mshr_table jobs,
-the job's own 22 for handler_order):
+handler, mshr_table and coalescer jobs to a copy of the RTL file and runs the
+job as a bounded search, which must fail (24 steps for the recall and
+mshr_table jobs, the job's own 22 for handler_order and 16 for coalescer):
 
 =================  ==================================================  ===========================
 job                planted line                                        fails
@@ -2174,6 +2228,20 @@ mshr_table         ``rk_mshr_table.v`` line 270, ``!close_hit``        ``older_r
                    left out
 mshr_table         ``rk_mshr_table.v`` line 159, ``!held_reg[entry]``  ``held_read_waits``, step 3
                    left out
+coalescer          ``rk_coalescer_pipeline.v``: a read joins the last  ``sector_on_the_way``,
+                   ReadSectors even when answered (``fits_last``       step 11
+                   without its ``answered_now`` term)
+coalescer          ``rk_mshr_table.v``: a widening no longer adds to   ``request_once``, step 10
+                   ``requested_next[entry]``
+coalescer          ``rk_coalescer_slots.v``: ``serve_valid`` without   ``retire_served``, step 9
+                   ``attached_data``, so a failed read's serve counts
+                   against MSHR 0
+coalescer          ``rk_coalescer.v``: a write no longer closes the    ``read_not_behind_write``,
+                   open read MSHR of its line (``close_valid``         step 10
+                   without ``op_write``)
+coalescer          ``rk_coalescer_pipeline.v``: a read right behind a  ``read_after_write_done``,
+                   write of its line misses it (``first_write_valid``  step 9
+                   without ``c_write_reg``)
 =================  ==================================================  ===========================
 
 The fault that never latches a passed DAT channel shows why the latch is
@@ -2221,6 +2289,11 @@ proxy_order        ``rk_proxy_order_checker``: ``req_in_line_order``, ``wrt_in_l
 mshr_table         ``rk_mshr_table_checker``: ``requests_disjoint``, ``older_read_closed``,
                    ``held_read_waits``; ``rk_coalescer_retire_checker``: ``retire_served``,
                    ``retire_answered``, ``request_once``
+coalescer          ``rk_coalescer_sector_checker``: ``sector_once``, ``sector_on_the_way``,
+                   ``sector_before_serve``, ``waiter_slot_free``; ``rk_coalescer_epoch_checker``:
+                   ``read_not_behind_write``, ``read_after_write_done``;
+                   ``rk_coalescer_retire_checker``: ``request_once``, ``retire_served``,
+                   ``retire_answered``
 =================  ==============================================================================
 
 The distributor checker sits at the unit's ports, so it judges order per ID
@@ -2247,8 +2320,9 @@ The drain walk is not proved, and the link layer's replay, the handler's
 line order and the proxy's rules only to the depths above. The recall checker runs in
 the filter groups and the handler's order checker in the handler group, and
 both run in every group that holds the device agent.
-The coalescer is proved only in its MSHR table, under the assumptions that
-its checker asserts in simulation.
+The coalescer is proved in full only in its MSHR table, under the assumptions
+that its checker asserts in simulation, and as a whole to depth 16 with the
+link up.
 
 Remote filter unit testbench
 ----------------------------

@@ -1765,12 +1765,13 @@ the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
 and the recall trackers of the remote filter, the client pipeline's answer
 to a snoop that meets a miss and, to a bounded depth, the link layer's
 replay, the response distributor's per-ID order and R and B channels, the
-host-request handler's line order and the device-range proxy's per-line
-order and recall waits. Each job in ``dv/formal/``
+host-request handler's line order, the device-range proxy's per-line order
+and recall waits, and the request coalescer's sector delivery, requests,
+retirement and write epochs. Each job in ``dv/formal/``
 reads the unit's RTL and a small SystemVerilog wrapper that instantiates it at
 small parameters. The wrapper drives every input freely, holds reset low in
-the first cycle and, except in the link, distributor, client_snoop and proxy
-jobs, lets it change at will afterwards. It checks immediate assertions in every
+the first cycle and, except in the link, distributor, client_snoop, proxy and
+coalescer jobs, lets it change at will afterwards. It checks immediate assertions in every
 cycle out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
 cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN
 fails it. A job is stopped after ``FORMAL_SECONDS`` (900 by default,

@@ -2235,14 +2235,14 @@ coalescer          ``rk_coalescer_pipeline.v``: a read joins the last  ``sector_
 coalescer          ``rk_mshr_table.v``: a widening no longer adds to   ``request_once``, step 10
                    ``requested_next[entry]``
 coalescer          ``rk_coalescer_slots.v``: ``serve_valid`` without   ``retire_served``, step 9
-                   ``attached_data``, so a failed read's serve counts
-                   against MSHR 0
+                   ``attached_data``, so the serve of a read that
+                   failed in the intake counts against an MSHR
 coalescer          ``rk_coalescer.v``: a write no longer closes the    ``read_not_behind_write``,
                    open read MSHR of its line (``close_valid``         step 10
                    without ``op_write``)
 coalescer          ``rk_coalescer_pipeline.v``: a read right behind a  ``read_after_write_done``,
-                   write of its line misses it (``first_write_valid``  step 9
-                   without ``c_write_reg``)
+                   write of its line misses it                         step 9
+                   (``first_write_valid_reg`` loses ``c_write_reg``)
 =================  ==================================================  ===========================
 
 The fault that never latches a passed DAT channel shows why the latch is

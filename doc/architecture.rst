@@ -2312,6 +2312,12 @@ checker                         rules
                                 holds fewer answers than half the count range;
                                 the rules of the recall proofs (formal section
                                 of the verification document)
+``rk_filter_walk_checker``      one done for every drain taken; every entry of
+                                the range held when the drain was taken is
+                                recalling when the walk leaves its set and has
+                                completed its recall by done; the walk recalls
+                                only entries of its range; the drain's length
+                                within the bound of the drain proofs
 ==============================  ================================================
 
 Timing

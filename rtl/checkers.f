@@ -51,6 +51,7 @@ rtl/checkers/rk_host_handler_binds.sv
 rtl/checkers/rk_filter_checker.sv
 rtl/checkers/rk_filter_pipe_checker.sv
 rtl/checkers/rk_recall_table_checker.sv
+rtl/checkers/rk_filter_walk_checker.sv
 rtl/checkers/rk_filter_binds.sv
 rtl/checkers/rk_proxy_checker.sv
 rtl/checkers/rk_proxy_tags_checker.sv

@@ -107,3 +107,39 @@ bind rk_recall_table rk_recall_table_checker #(
     .protocol_error  (evt_protocol_error),
     .busy_count      (busy_count_reg)
 );
+
+bind rk_filter rk_filter_walk_checker #(
+    .ENTRIES        (ENTRIES),
+    .RECALL_TRACKERS(RECALL_TRACKERS),
+    .SET_W          (SET_W),
+    .TAG_W          (TAG_W),
+    .TRACKER_W      (TRACKER_W)
+) u_filter_walk_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_drain_valid    (s_drain_valid),
+    .s_drain_ready    (s_drain_ready),
+    .s_drain_first    (s_drain_first),
+    .s_drain_limit    (s_drain_limit),
+    .m_drain_done     (m_drain_done),
+    .hop_taken        (s_hop_valid && s_hop_ready),
+    .init_busy        (init_busy),
+    .start_valid      (start_valid),
+    .start_tracker    (start_tracker),
+    .release_valid    (release_valid),
+    .release_tracker  (release_tracker),
+    .walk_result_valid(walk_result_valid),
+    .walk_result_ways (walk_result_ways),
+    .walk_set         (walk_set),
+    .decide           (u_pipe.s2_valid_reg),
+    .decide_kind      (u_pipe.s2_kind_reg),
+    .decide_set       (u_pipe.s2_set_reg),
+    .decide_way       (u_pipe.s2_way_reg),
+    .decide_tag       (u_pipe.s2_tag_reg),
+    .row              (u_pipe.row),
+    .new_row          (u_pipe.new_row),
+    .modifies         (u_pipe.modifies),
+    .start            (u_pipe.start),
+    .start_at         (u_pipe.start_at),
+    .insert           (u_pipe.insert)
+);

@@ -1769,7 +1769,7 @@ host-request handler's line order and the device-range proxy's per-line
 order and recall waits. Each job in ``dv/formal/``
 reads the unit's RTL and a small SystemVerilog wrapper that instantiates it at
 small parameters. The wrapper drives every input freely, holds reset low in
-the first cycle and, except in the link, distributor, client_snoop and proxy
+the first cycle and, except in the link, distributor, client_snoop, proxy and drain
 jobs, lets it change at will afterwards. It checks immediate assertions in every
 cycle out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
 cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN
@@ -1781,8 +1781,8 @@ The small blocks are proved with ABC's PDR, which finds its own invariant.
 The credit counter and the filter pipeline are proved by k-induction with
 Yices. There the wrapper also asserts the invariants that make the properties
 inductive, and those are proved with them. Every proof in the table below is
-complete except the link, distributor, handler_order and proxy_order jobs,
-which are bounded like the cover jobs. The depth of a k-induction job is both the length of its base case
+complete except the link, distributor, handler_order, proxy_order, drain_visit
+and drain_bound jobs, which are bounded like the cover jobs. The depth of a k-induction job is both the length of its base case
 from reset and the length of its induction step.
 
 The distributor and proxy_order jobs run ABC's ``bmc3``, which gets several cycles deeper than
@@ -1856,6 +1856,24 @@ filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a ro
                                                    TAG_W 4         write-back and from the previous              yices     depth 19
                                                                    write-back, a recall started and a recall
                                                                    completed on the followed set
+drain_once               ``rk_filter_walk``,       ENTRIES 16,     one ``m_drain_done`` for every drain taken    abc pdr   full          PASS, 6 s
+                         ``rk_filter_pipe``,       TAG_W 2,        and none without one; no drain taken while
+                         ``rk_recall_table``       TRACKERS 2      one runs
+drain_visit              ``rk_filter_walk``,       ENTRIES 16,     a region of the range that held an entry      abc bmc3  bounded,      PASS, 96 s
+                         ``rk_filter_pipe``,       TAG_W 2,        when the drain was taken has completed its              depth 30
+                         ``rk_recall_table``       TRACKERS 2      recall by done, and is recalling when the
+                                                                   walk leaves its set; the walk recalls only
+                                                                   entries of its range
+drain_bound              ``rk_filter_walk``,       ENTRIES 16,     done within 16 + 5 cycles a set walked +      abc bmc3  bounded,      PASS, 123 s
+                         ``rk_filter_pipe``,       TAG_W 2,        (k + 1) recall latencies + 7 cycles for                 depth 40
+                         ``rk_recall_table``       TRACKERS 2      each host operation or completion taken
+                                                                   meanwhile; never past that while running,
+                                                                   counting recalls under way; a recall
+                                                                   completes within 18 cycles of its snapshot
+drain_cover              ``rk_filter_walk``,       ENTRIES 16,     reached: a drain done (step 5), the           btor      cover,        PASS, 136 s
+                         ``rk_filter_pipe``,       TAG_W 2,        followed region recalled during a drain       btormc    depth 26
+                         ``rk_recall_table``       TRACKERS 2      (step 24), a drain done after a recall and
+                                                                   an insert of its range during it (step 24)
 link                     two ``rk_link``           REPLAY_DEPTH    across a channel that flips one bit of        abc bmc3  bounded,      PASS, 51 s
                                                    4,              any flit, the receiver delivers no more                 depth 18
                                                    REPLAY_TIMEOUT  flits than the sender took, and the tracked
@@ -2117,6 +2135,58 @@ vacuously. It does not reach a victim recall of a full set, which needs about
 22 cycles from reset, but the induction jobs cover every state that satisfies
 their invariants, full sets included.
 
+The drain jobs hold the filter's three parts, wired as ``rk_filter`` wires
+them, at 16 entries (two sets), 2-bit tags and two recall trackers. The solver
+picks one drain range and one region to follow, and every drain command uses
+that range. Host operations are free, but one is offered only ten cycles or
+more after the last was taken, and lookups are left out, since a lookup only
+takes a cycle that no other operation wants. The link stays up with no answers
+in the link port, the handler blocks a recall for at most two cycles after its
+snapshot, SNP takes a Recall by its second cycle, and RecallAck comes within
+three cycles of the Recall and only for a tracker that sent one. A recall then
+completes in the pipeline within 18 cycles of its snapshot, which drain_bound
+checks. Reset is held in the first cycle only.
+
+The wrapper keeps, as the pipeline last decided them, whether the followed
+region holds an entry and whether it is recalling, and the number of entries
+of the range in each set. A drain taken while the region holds an entry of
+the range owes its recall until the completion of that region decides.
+
+The bound is the specification's drain length (Command ring) at this size: 5
+cycles for every set walked, and one recall latency for every entry of the
+range that a set holds when the drain is taken or that is inserted during
+it, at most the set's ways, plus one. The latency is the longest of the
+recalls that completed during the drain, from snapshot to completion, and 16
+cycles cover the command's setup and the end. The specification leaves out
+two costs, which the bound adds. A host operation or recall completion taken
+during the drain can hold a walk step for two cycles and, when its row
+reaches the step through a bypass, make the step repeat, so each adds 7
+cycles. In a first run at 32 entries, a walk of three empty sets took 32
+cycles against 31, because host operations to the set being walked made two
+steps repeat. A drain taken during the set clear after reset starts its walk
+after the clear, so those cycles are not counted. While a drain runs,
+drain_ends checks the same bound counting the recalls still under way, so a
+walk that never ends fails within the depth.
+
+Depth 40 holds a drain of both sets in which the walk starts a recall and host
+operations insert regions of the range during the walk (drain_cover reaches
+one that ends at step 24), and a trial cover run reached a drain whose walk
+started recalls in both sets at step 34. Depth 30 holds the followed region
+recalled during a drain and the drain's end. We did not show that either depth
+holds a set whose two entries of the range are recalled one after the other,
+so such drains are checked in simulation only. drain_once is a full proof by
+PDR. The four drain jobs were timed in two pairs (``make -j2 formal-drain_once
+formal-drain_visit``, then drain_bound and drain_cover) on a shared machine,
+and took 6 minutes 25 seconds of process time in all. The same rules, except
+``drain_ends`` and ``recall_latency``, which depend on the wrapper's
+environment, run in ``rk_filter_walk_checker`` in every simulation that holds
+the filter. It keeps its own copy of every set, notes the entries of the range
+when a drain is taken and checks the length at the build's size. With the
+drain_visit fault below, the filter group fails on ``walk_leaves_recalled`` in
+its first test. The three drain faults in the table below are deliberate test
+bugs too, and ``dv/formal/planted.sh`` applies them, running drain_visit and
+drain_bound at their own depths and drain_once as a 24-step search.
+
 Each property group was also seen to fail on a one-line fault planted in a
 copy of the RTL, for example the filter's previous-write-back bypass turned
 off or a FIFO read-ahead issued early. The faults of the link, distributor,
@@ -2151,6 +2221,12 @@ recall_order       ``rk_recall_table.v``:                              ``mark_tr
 recall_done        ``rk_recall_table.v``: ``if (done_load) begin``     ``owed_tracks_state``
 recall_stray       ``rk_recall_table.v``:                              ``stray_ack_counted_as_error``
                    ``... = state_reg[s_recall_ack_tag] != FREE;``
+drain_visit        ``rk_filter_walk.v``: ``m_walk_low`` takes the      ``walk_leaves_recalled``,
+                   raised low tag also at the first set (``<=`` for    step 14
+                   ``<``)
+drain_bound        ``rk_filter_walk.v``: ``wire last_set = 1'b0;``     ``drain_ends``, step 25
+drain_once         ``rk_filter_walk.v``: ``done_reg <= done_reg;``     ``done_for_drain``, step 6
+                   (was ``1'b0``)
 handler_order      ``rk_host_handler_table.v``:                        ``read_invalidated_first``,
                    ``state_next[entry] = MEMORY;`` (was INVAL_WAIT)    step 12
 handler_order      ``rk_host_handler_table.v``:                        ABC fails at step 16; the
@@ -2213,6 +2289,10 @@ recall_order       ``rk_recall_table_checker``: ``recall_after_answers``, ``reca
 recall_done        ``rk_recall_table_checker``: ``claim_completed_first``, ``done_once``,
                    ``done_handed_when_ready``
 recall_stray       ``rk_recall_table_checker``: ``done_only_by_ack``, ``stray_ack_is_error``
+drain_once         ``rk_filter_walk_checker``: ``done_for_drain``, ``drain_taken_when_idle``
+drain_visit        ``rk_filter_walk_checker``: ``drain_recalls_held``, ``walk_leaves_recalled``,
+                   ``walk_recalls_range``
+drain_bound        ``rk_filter_walk_checker``: ``drain_within_bound``
 handler_order      ``rk_host_handler_order_checker``: ``read_after_grant``,
                    ``write_after_grant``, ``read_in_grant_order``, ``write_in_grant_order``,
                    ``read_invalidated_first``, ``claim_invalidated_first``
@@ -2243,8 +2323,8 @@ proxy holds no request, drops it at link_down, and after a link_down counts
 answers in again from the count taken, as the recall path does. It runs in
 the proxy group and in every group that holds the host agent.
 
-The drain walk is not proved, and the link layer's replay, the handler's
-line order and the proxy's rules only to the depths above. The recall checker runs in
+The drain walk's visits and length are proved, like the link layer's replay,
+the handler's line order and the proxy's rules, only to the depths above. The recall checker runs in
 the filter groups and the handler's order checker in the handler group, and
 both run in every group that holds the device agent.
 The coalescer is proved only in its MSHR table, under the assumptions that

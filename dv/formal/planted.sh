@@ -82,6 +82,9 @@ plant mshr_no_hold mshr_table rtl/device/rk_mshr_table.v \
 plant drain_low_bound drain_visit rtl/device/rk_filter_walk.v \
     "assign m_walk_low    = set_reg < first_reg[SET_W-1:0]" \
     "assign m_walk_low    = set_reg <= first_reg[SET_W-1:0]"
+plant drain_high_bound drain_range rtl/device/rk_filter_walk.v \
+    "assign m_walk_high   = set_reg < limit_reg[SET_W-1:0]" \
+    "assign m_walk_high   = set_reg <= limit_reg[SET_W-1:0]"
 plant drain_no_last_set drain_bound rtl/device/rk_filter_walk.v \
     "wire last_set = left_reg == {{SET_W{1'b0}}, 1'b1};" "wire last_set = 1'b0;"
 plant drain_done_held drain_once rtl/device/rk_filter_walk.v \

@@ -227,7 +227,8 @@ module rk_filter_walk_formal #(
       .busy_trackers    (busy_trackers)
   );
 
-  // Reset in the first cycle only, and the range and region fixed
+  // Reset in the first cycle, and at will afterwards except in the bounded
+  // jobs, and the range and region fixed
   logic                started_reg = 1'b0;
   logic [REGION_W-1:0] range_first_reg;
   logic [  REGION_W:0] range_limit_reg;
@@ -279,7 +280,9 @@ module rk_filter_walk_formal #(
     if (!started_reg) begin
       assume (!rst_n);
     end else begin
+`ifdef BOUNDED
       assume (rst_n);
+`endif
       assume (range_first == range_first_reg);
       assume (range_limit == range_limit_reg);
       assume (watched_set == watched_set_reg);
@@ -483,14 +486,22 @@ module rk_filter_walk_formal #(
 
 `ifdef VISIT
   // Every region of the range that held an entry at the start is recalled
-  // before done, the walk leaves its set only once it is recalling or freed,
-  // and the walk recalls nothing outside its range
+  // before done, and the walk leaves its set only once it is recalling or
+  // freed
   always_comb begin
     if (checking) begin
       drain_recalls_held : assert (!(m_drain_done && drain_pending_reg) || !watched_owed_reg);
       walk_leaves_recalled :
       assert (!(walk_result_valid && walk_result_ways == '0 && u_walk.set_reg == watched_set_reg &&
                 watched_owed_reg) || watched_recalling_reg);
+    end
+  end
+`endif
+
+`ifdef RANGE
+  // The walk recalls nothing outside its range
+  always_comb begin
+    if (checking) begin
       walk_recalls_range :
       assert (!(decide_walk && u_pipe.start) || in_range(walk_start_tag, u_pipe.s2_set_reg));
     end

@@ -1769,8 +1769,8 @@ host-request handler's line order and the device-range proxy's per-line
 order and recall waits. Each job in ``dv/formal/``
 reads the unit's RTL and a small SystemVerilog wrapper that instantiates it at
 small parameters. The wrapper drives every input freely, holds reset low in
-the first cycle and, except in the link, distributor, client_snoop, proxy and drain
-jobs, lets it change at will afterwards. It checks immediate assertions in every
+the first cycle and, except in the link, distributor, client_snoop, proxy,
+drain_visit, drain_bound and drain_cover jobs, lets it change at will afterwards. It checks immediate assertions in every
 cycle out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
 cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN
 fails it. A job is stopped after ``FORMAL_SECONDS`` (900 by default,
@@ -1859,18 +1859,20 @@ filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a ro
 drain_once               ``rk_filter_walk``,       ENTRIES 16,     one ``m_drain_done`` for every drain taken    abc pdr   full          PASS, 6 s
                          ``rk_filter_pipe``,       TAG_W 2,        and none without one; no drain taken while
                          ``rk_recall_table``       TRACKERS 2      one runs
-drain_visit              ``rk_filter_walk``,       ENTRIES 16,     a region of the range that held an entry      abc bmc3  bounded,      PASS, 96 s
+drain_range              ``rk_filter_walk``,       ENTRIES 16,     a walk step starts a recall only of an        abc pdr   full          PASS, 26 s
+                         ``rk_filter_pipe``,       TAG_W 2,        entry whose region lies in the drain's
+                         ``rk_recall_table``       TRACKERS 2      range
+drain_visit              ``rk_filter_walk``,       ENTRIES 16,     a region of the range that held an entry      abc bmc3  bounded,      PASS, 95 s
                          ``rk_filter_pipe``,       TAG_W 2,        when the drain was taken has completed its              depth 30
                          ``rk_recall_table``       TRACKERS 2      recall by done, and is recalling when the
-                                                                   walk leaves its set; the walk recalls only
-                                                                   entries of its range
-drain_bound              ``rk_filter_walk``,       ENTRIES 16,     done within 16 + 5 cycles a set walked +      abc bmc3  bounded,      PASS, 123 s
+                                                                   walk leaves its set
+drain_bound              ``rk_filter_walk``,       ENTRIES 16,     done within 16 + 5 cycles a set walked +      abc bmc3  bounded,      PASS, 102 s
                          ``rk_filter_pipe``,       TAG_W 2,        (k + 1) recall latencies + 7 cycles for                 depth 40
                          ``rk_recall_table``       TRACKERS 2      each host operation or completion taken
                                                                    meanwhile; never past that while running,
                                                                    counting recalls under way; a recall
                                                                    completes within 18 cycles of its snapshot
-drain_cover              ``rk_filter_walk``,       ENTRIES 16,     reached: a drain done (step 5), the           btor      cover,        PASS, 136 s
+drain_cover              ``rk_filter_walk``,       ENTRIES 16,     reached: a drain done (step 5), the           btor      cover,        PASS, 113 s
                          ``rk_filter_pipe``,       TAG_W 2,        followed region recalled during a drain       btormc    depth 26
                          ``rk_recall_table``       TRACKERS 2      (step 24), a drain done after a recall and
                                                                    an insert of its range during it (step 24)
@@ -2145,7 +2147,7 @@ in the link port, the handler blocks a recall for at most two cycles after its
 snapshot, SNP takes a Recall by its second cycle, and RecallAck comes within
 three cycles of the Recall and only for a tracker that sent one. A recall then
 completes in the pipeline within 18 cycles of its snapshot, which drain_bound
-checks. Reset is held in the first cycle only.
+checks.
 
 The wrapper keeps, as the pipeline last decided them, whether the followed
 region holds an entry and whether it is recalling, and the number of entries
@@ -2174,18 +2176,19 @@ one that ends at step 24), and a trial cover run reached a drain whose walk
 started recalls in both sets at step 34. Depth 30 holds the followed region
 recalled during a drain and the drain's end. We did not show that either depth
 holds a set whose two entries of the range are recalled one after the other,
-so such drains are checked in simulation only. drain_once is a full proof by
-PDR. The four drain jobs were timed in two pairs (``make -j2 formal-drain_once
-formal-drain_visit``, then drain_bound and drain_cover) on a shared machine,
-and took 6 minutes 25 seconds of process time in all. The same rules, except
-``drain_ends`` and ``recall_latency``, which depend on the wrapper's
-environment, run in ``rk_filter_walk_checker`` in every simulation that holds
-the filter. It keeps its own copy of every set, notes the entries of the range
-when a drain is taken and checks the length at the build's size. With the
-drain_visit fault below, the filter group fails on ``walk_leaves_recalled`` in
-its first test. The three drain faults in the table below are deliberate test
-bugs too, and ``dv/formal/planted.sh`` applies them, running drain_visit and
-drain_bound at their own depths and drain_once as a 24-step search.
+so such drains are checked in simulation only. drain_once and drain_range are
+full proofs by PDR, with reset free after the first cycle. The drain jobs were
+timed on a shared machine (drain_range with drain_once, then drain_visit with
+drain_bound under ``make -j2``, then drain_cover alone) and took 5 minutes 42
+seconds of process time in all. The same rules, except ``drain_ends`` and
+``recall_latency``, which depend on the wrapper's environment, run in
+``rk_filter_walk_checker`` in every simulation that holds the filter. It keeps
+its own copy of every set, notes the entries of the range when a drain is
+taken and checks the length at the build's size. With the drain_visit fault
+below, the filter group fails on ``walk_leaves_recalled`` in its first test.
+The four drain faults in the table below are deliberate test bugs too, and
+``dv/formal/planted.sh`` applies them, running drain_visit and drain_bound at
+their own depths and drain_once and drain_range as 24-step searches.
 
 Each property group was also seen to fail on a one-line fault planted in a
 copy of the RTL, for example the filter's previous-write-back bypass turned
@@ -2221,6 +2224,9 @@ recall_order       ``rk_recall_table.v``:                              ``mark_tr
 recall_done        ``rk_recall_table.v``: ``if (done_load) begin``     ``owed_tracks_state``
 recall_stray       ``rk_recall_table.v``:                              ``stray_ack_counted_as_error``
                    ``... = state_reg[s_recall_ack_tag] != FREE;``
+drain_range        ``rk_filter_walk.v``: ``m_walk_high`` takes the     ``walk_recalls_range``,
+                   raised high tag also at the limit's set (``<=``     step 11
+                   for ``<``)
 drain_visit        ``rk_filter_walk.v``: ``m_walk_low`` takes the      ``walk_leaves_recalled``,
                    raised low tag also at the first set (``<=`` for    step 14
                    ``<``)
@@ -2290,8 +2296,8 @@ recall_done        ``rk_recall_table_checker``: ``claim_completed_first``, ``don
                    ``done_handed_when_ready``
 recall_stray       ``rk_recall_table_checker``: ``done_only_by_ack``, ``stray_ack_is_error``
 drain_once         ``rk_filter_walk_checker``: ``done_for_drain``, ``drain_taken_when_idle``
-drain_visit        ``rk_filter_walk_checker``: ``drain_recalls_held``, ``walk_leaves_recalled``,
-                   ``walk_recalls_range``
+drain_range        ``rk_filter_walk_checker``: ``walk_recalls_range``
+drain_visit        ``rk_filter_walk_checker``: ``drain_recalls_held``, ``walk_leaves_recalled``
 drain_bound        ``rk_filter_walk_checker``: ``drain_within_bound``
 handler_order      ``rk_host_handler_order_checker``: ``read_after_grant``,
                    ``write_after_grant``, ``read_in_grant_order``, ``write_in_grant_order``,

@@ -92,5 +92,15 @@ plant coalescer_write_leaves_open coalescer rtl/device/rk_coalescer.v \
     ".close_valid     ((op_read && !attach) && open_ok),"
 plant coalescer_forward_no_write coalescer rtl/device/rk_coalescer_pipeline.v \
     "first_write_valid_reg  <= c_write_reg || write_ok;" "first_write_valid_reg  <= write_ok;"
+plant drain_low_bound drain_visit rtl/device/rk_filter_walk.v \
+    "assign m_walk_low    = set_reg < first_reg[SET_W-1:0]" \
+    "assign m_walk_low    = set_reg <= first_reg[SET_W-1:0]"
+plant drain_high_bound drain_range rtl/device/rk_filter_walk.v \
+    "assign m_walk_high   = set_reg < limit_reg[SET_W-1:0]" \
+    "assign m_walk_high   = set_reg <= limit_reg[SET_W-1:0]"
+plant drain_no_last_set drain_bound rtl/device/rk_filter_walk.v \
+    "wire last_set = left_reg == {{SET_W{1'b0}}, 1'b1};" "wire last_set = 1'b0;"
+plant drain_done_held drain_once rtl/device/rk_filter_walk.v \
+    "done_reg   <= 1'b0;" "done_reg   <= done_reg;"
 
 [ "$failures" -eq 0 ]

@@ -19,15 +19,21 @@ module rk_host_handler_order_checker #(
     input logic [`RK_HOST_TRACKER_W-1:0] ar_tracker,
     input logic                          aw_taken,
     input logic [`RK_HOST_TRACKER_W-1:0] aw_tracker,
-    input logic                          claim_answered,
-    input logic [`RK_HOST_TRACKER_W-1:0] claim_tracker
+    input logic                          rsp_taken,
+    input logic [`RK_HOST_TRACKER_W-1:0] rsp_tracker,
+    input logic                          dat_taken,
+    input logic [`RK_HOST_TRACKER_W-1:0] dat_tracker,
+    input logic                          orphan_released,
+    input logic [`RK_HOST_TRACKER_W-1:0] orphan_tracker
 );
 
   localparam INDEX_W = `RK_HOST_TRACKER_W;
 
-  // Per tracker: its granted operation, when it was granted, and the first
-  // invalidation of its line after that
+  // Per tracker: its granted operation, when it was granted, whether its
+  // GPU memory access was made, and the first invalidation of its line after
+  // the grant
   logic [       TRACKERS-1:0] granted_reg;
+  logic [       TRACKERS-1:0] accessed_reg;
   logic [`RK_LINE_ADDR_W-1:0] line_reg        [TRACKERS];
   logic [       TRACKERS-1:0] write_reg;
   logic [       TRACKERS-1:0] claim_reg;
@@ -38,12 +44,15 @@ module rk_host_handler_order_checker #(
   logic [               31:0] inval_count_reg;
   logic [               31:0] ack_count_reg;
   logic                       granted;
+  logic                       claim_answered;
 
   assign granted = hop_result && !hop_parked;
+  assign claim_answered = rsp_taken && claim_reg[rsp_tracker];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       granted_reg     <= '0;
+      accessed_reg    <= '0;
       inval_seen_reg  <= '0;
       grant_count_reg <= '0;
       inval_count_reg <= '0;
@@ -60,13 +69,26 @@ module rk_host_handler_order_checker #(
         end
       end
       if (ar_taken) begin
-        granted_reg[ar_tracker] <= 1'b0;
+        granted_reg[ar_tracker]  <= 1'b0;
+        accessed_reg[ar_tracker] <= 1'b1;
       end
       if (aw_taken) begin
-        granted_reg[aw_tracker] <= 1'b0;
+        granted_reg[aw_tracker]  <= 1'b0;
+        accessed_reg[aw_tracker] <= 1'b1;
       end
-      if (claim_answered) begin
-        granted_reg[claim_tracker] <= 1'b0;
+
+      // An orphan is released without an answer
+      if (rsp_taken) begin
+        granted_reg[rsp_tracker]  <= 1'b0;
+        accessed_reg[rsp_tracker] <= 1'b0;
+      end
+      if (dat_taken) begin
+        granted_reg[dat_tracker]  <= 1'b0;
+        accessed_reg[dat_tracker] <= 1'b0;
+      end
+      if (orphan_released) begin
+        granted_reg[orphan_tracker]  <= 1'b0;
+        accessed_reg[orphan_tracker] <= 1'b0;
       end
       if (granted) begin
         granted_reg[hop_tracker]    <= 1'b1;
@@ -107,6 +129,22 @@ module rk_host_handler_order_checker #(
   else
     $error("GPU memory write for handler tracker %0d, which has no granted MemWrite", aw_tracker);
 
+  grant_to_idle_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted |-> !granted_reg[hop_tracker] && !accessed_reg[hop_tracker])
+  else
+    $error("Filter grant for handler tracker %0d, whose last grant is not answered", hop_tracker);
+
+  answer_after_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_taken |-> accessed_reg[rsp_tracker] || (granted_reg[rsp_tracker] && claim_reg[rsp_tracker]))
+  else $error("RSP answer of handler tracker %0d before its GPU memory access", rsp_tracker);
+
+  data_after_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_taken |-> accessed_reg[dat_tracker] && !write_reg[dat_tracker])
+  else $error("MemReadData of handler tracker %0d before its GPU memory read", dat_tracker);
+
   read_in_grant_order :
   assert property (@(posedge clk) disable iff (!rst_n) ar_taken |-> !passes_earlier(ar_tracker))
   else $error("GPU memory read of tracker %0d passes an earlier grant of its line", ar_tracker);
@@ -125,13 +163,13 @@ module rk_host_handler_order_checker #(
 
   claim_invalidated_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      claim_answered && granted_reg[claim_tracker] |-> invalidated(
-      claim_tracker
+      claim_answered && granted_reg[rsp_tracker] |-> invalidated(
+      rsp_tracker
   ))
   else
     $error(
         "MemClaimDone of tracker %0d before the L1s acknowledged an invalidation of its line",
-        claim_tracker
+        rsp_tracker
     );
 
 endmodule

@@ -37,9 +37,10 @@ if text.count(old) != 1:
 open(copy, "w").write(text.replace(old, new))
 PY
     # A bounded search with smtbmc in place of PDR, since its traces read back
-    # where PDR's sometimes do not
-    sed -e "s|^\.\./\.\./$file\$|$copy|" -e "s|^mode prove|mode bmc\ndepth 24|" \
-        -e "s|^abc pdr|smtbmc yices|" "$here/$job.sby" > "$dir/$job.sby"
+    # where PDR's sometimes do not. The helper invariants of an induction
+    # proof are left out, so that the failure names a property.
+    sed -e "s|^\.\./\.\./$file\$|$copy|" -e "/^depth /d" -e "s|^mode prove|mode bmc\ndepth 24|" \
+        -e "s|^abc pdr|smtbmc yices|" -e "s|-G HELPERS=1|-G HELPERS=0|" "$here/$job.sby" > "$dir/$job.sby"
     (cd "$here" && timeout 280 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
     status=$(cat "$dir/run/status" 2>/dev/null)
     # ABC's bounded search finds a failure but its trace does not always
@@ -63,9 +64,18 @@ plant recall_ack_any recall_stray rtl/device/rk_recall_table.v \
     "wire ack_expected = state_reg[s_recall_ack_tag] == SENT;" \
     "wire ack_expected = state_reg[s_recall_ack_tag] != FREE;"
 plant handler_no_inval_wait handler_order rtl/device/rk_host_handler_table.v \
-    "state_next[entry] = INVAL_WAIT;" "state_next[entry] = MEMORY;"
+    "state_next[entry] = INVAL_WAIT;" "state_next[entry] = claim_reg[entry] ? INVAL_WAIT : MEMORY;"
+plant handler_claim_early handler_order rtl/device/rk_host_handler_table.v \
+    "state_next[entry] = LINK;" "state_next[entry] = claim_reg[entry] ? ANSWER : LINK;"
 plant handler_no_chain handler_order rtl/device/rk_host_handler_table.v \
     "state_next[entry] = chain_wait ? ORDER : INVAL;" "state_next[entry] = INVAL;"
+plant handler_access_twice handler_order rtl/device/rk_host_handler_table.v \
+    "state_next[entry] = MEMORY_WAIT;" "state_next[entry] = MEMORY;"
+plant handler_answer_early handler_order rtl/device/rk_host_handler_table.v \
+    "state_next[entry] = claim_reg[entry] ? ANSWER : MEMORY;" "state_next[entry] = ANSWER;"
+plant handler_replay_kept handler_order rtl/device/rk_host_handler_table.v \
+    "if (replay_valid && (replay_index == entry[INDEX_W-1:0])) begin" \
+    "if (replay_valid && (replay_index == entry[INDEX_W-1:0]) && 1'b0) begin"
 
 plant mshr_serve_early mshr_table rtl/device/rk_mshr_table.v \
     "(waiters_reg[entry] == {WAITER_COUNT_W{1'b0}})" \

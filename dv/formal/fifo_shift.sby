@@ -1,0 +1,15 @@
+[options]
+mode prove
+timeout 800
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top rk_fifo_shift_formal rk_fifo.v rk_fifo_shift.v rk_fifo_shift_formal.sv
+prep -top rk_fifo_shift_formal
+
+[files]
+../../rtl/common/rk_fifo.v
+rk_fifo_shift.v
+rk_fifo_shift_formal.sv

@@ -2838,7 +2838,11 @@ has one tail and that no tracker is snapshot by two recalls.
 that every GPU memory access belongs to a granted operation, comes after the
 earlier grants of its line, and, for a MemRead, follows an invalidation of
 its line that was taken after the grant and acknowledged. A MemClaimDone
-must follow such an invalidation too. The handshakes towards the link port,
+must follow such an invalidation too. The same checker follows each tracker
+from its grant through its access to its answer, so a grant must find the
+tracker's last operation answered (or released as an orphan), and an RSP
+answer or the first beat of MemReadData must come after the access, or for a
+MemClaim after the grant. The handshakes towards the link port,
 the filter, the invalidation port and GPU memory have the common valid/ready
 checker.
 

@@ -1747,10 +1747,10 @@ Formal proofs
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
 and the recall trackers of the remote filter, the client pipeline's answer
-to a snoop that meets a miss and, to a bounded depth, the link layer's
-replay, the response distributor's per-ID order and R and B channels, the
-host-request handler's line order and the device-range proxy's per-line
-order and recall waits. Each job in ``dv/formal/``
+to a snoop that meets a miss, the host-request handler's line order and
+invalidation and, to a bounded depth, the link layer's replay, the response
+distributor's per-ID order and R and B channels and the device-range proxy's
+per-line order and recall waits. Each job in ``dv/formal/``
 reads the unit's RTL and a small SystemVerilog wrapper that instantiates it at
 small parameters. The wrapper drives every input freely, holds reset low in
 the first cycle and, except in the link, distributor, client_snoop and proxy
@@ -1762,10 +1762,10 @@ because a job that takes a minute alone can take several when every core is
 busy).
 
 The small blocks are proved with ABC's PDR, which finds its own invariant.
-The credit counter and the filter pipeline are proved by k-induction with
-Yices. There the wrapper also asserts the invariants that make the properties
+The credit counter, the filter pipeline and the host-request handler are
+proved by k-induction with Yices. There the wrapper also asserts the invariants that make the properties
 inductive, and those are proved with them. Every proof in the table below is
-complete except the link, distributor, handler_order and proxy_order jobs,
+complete except the link, distributor and proxy_order jobs,
 which are bounded like the cover jobs. The depth of a k-induction job is both the length of its base case
 from reset and the length of its induction step.
 
@@ -1904,12 +1904,23 @@ recall_stray             ``rk_recall_table``       TRACKERS 2,     a tracker bec
                                                    ANSWER_W 4      of its tag while SENT; a RecallAck for no
                                                                    outstanding recall raises the protocol error
                                                                    and is not counted as done
-handler_order            ``rk_host_handler``       TRACKERS 2,     a GPU memory access only for a granted        abc bmc3  bounded,      PASS, 39 s
-                                                   one of them     operation of its kind, never ahead of an                depth 22
-                                                   kept for        earlier grant of its line, and a MemRead's
-                                                   writes          read or a MemClaim's answer only after an
-                                                                   invalidation of its line taken after the
-                                                                   grant has been acknowledged
+handler_order            ``rk_host_handler``       TRACKERS 2,     every grant finds its tracker idle and is     smtbmc    k-induction,  PASS, 12 s
+                                                   none kept for   followed by exactly one GPU memory access     yices     depth 4
+                                                   writes          of its kind (none for a MemClaim) before its
+                                                                   answer; the followed grant of the watched
+                                                                   line is accessed after every earlier grant
+                                                                   of that line and before every later one; a
+                                                                   MemRead's read or a MemClaim's answer comes
+                                                                   only after an invalidation of its line taken
+                                                                   after the grant has been acknowledged
+handler_cover            ``rk_host_handler``       as              reached: a followed MemRead, MemWrite and     smtbmc    cover,        PASS, 29 s
+                                                   handler_order   MemClaim each granted behind an access of     yices     depth 24
+                                                                   its line that was still to be made (all
+                                                                   step 21)
+fifo_shift               ``rk_fifo``               WIDTH 3,        equal to the shift-register FIFO that         abc pdr   full          PASS, 2 s
+                                                   DEPTH 2 and 4   stands in for it in handler_order: same
+                                                                   ``s_ready``, ``m_valid`` and ``count``, and
+                                                                   the same ``m_data`` while ``m_valid`` is high
 proxy_order              ``rk_proxy``              TAGS 4,         requests of the followed line leave on each   abc bmc3  bounded,      PASS, 45 s
                                                    WRITE_TAGS 1,   link channel in the home's order, and none              depth 14
                                                    home buffer 2   behind a MemWrite of the line without its
@@ -2107,8 +2118,10 @@ recall waits           ``rk_host_recall``: a recall leaves         ``recall_afte
 
 The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 5 minutes 55 seconds in all on a shared
-machine. The mshr_table, recall and handler jobs were timed alone (``make
-formal-recall_order`` and so on), also on a shared machine. The two proxy
+machine. The mshr_table and recall jobs were timed alone (``make
+formal-recall_order`` and so on), also on a shared machine. The handler and
+fifo_shift jobs were run together (``make -j2 formal-handler_order
+formal-handler_cover formal-fifo_shift``) and took 1 minute 47 seconds. The two proxy
 jobs were run together (``make -j2 formal-proxy_order formal-proxy_cover``)
 and took 1 minute 30 seconds, of which reading and mapping the design is
 about 40 seconds each.
@@ -2132,15 +2145,36 @@ answers held, the wrap of the counts is reached within a few cycles.
 
 The handler wrapper ties the link up and plays the filter (every operation
 answered three cycles after it was taken, a MemWrite never parked), the L1s
-(acknowledgements in order) and GPU memory (two R beats per read, B only
-once every write burst has its last beat). Requests use two lines, and data
-is left out: read data is zero and every WRT slot repeats a few free header
-fields. The wrapper numbers the grants of each line and checks that the
-accesses come in that order. The first GPU read can come at cycle 12 and a
-second access of one line at cycle 21, so depth 22 covers one pair of
-ordered accesses on a line, in its last cycle, and not more. A full proof
-would need invariants over the tracker table's line chains, which we have
-not written, and each further cycle roughly doubles the time.
+(one acknowledgement per invalidation, in order) and GPU memory (two R beats
+per read, B only once every write burst has its last beat). Requests use
+lines 0 and 1 and carry no data. No tracker is kept for MemWrite, so two
+MemReads can be in flight at two trackers. The wrapper follows every tracker
+from its grant through its access to its answer, which gives the
+exactly-once rules. For the order it follows one grant: the solver picks the
+watched line at reset and the grant with the ``mark`` input, and the wrapper
+notes the trackers of that line granted earlier and not yet accessed. The
+followed access must find that set empty, and while it waits no other access
+of the line may come unless it is in the set. Any grant can be the followed
+one, so this covers every pair of accesses to a line. For example, with
+MemWrite A and MemRead B of line 1 granted in that order and B followed, a
+read of B before A's write fails, and so does a later MemWrite that goes
+ahead of B. The followed grant also records the first invalidation of its
+line taken after it and counts the acknowledgements due until that one.
+
+The helper invariants place every tracker in the one register, queue slot
+or model stage that its state allows (the filter operation queue and model,
+the line order pipeline, the invalidation register and acknowledgement
+order, AR, AW, RSP, and the DAT beats in the order they leave), tie the
+wrapper's records to the tracker table, and give the line chain: a tracker
+in ORDER waits on the other tracker, which is chained on the same line and is
+no longer the tail. That chain invariant is written for two trackers, which
+is why the job stops there. The job reads ``dv/formal/rk_fifo_shift.v`` in
+place of ``rk_fifo``, because the slots of a shift register are easy to name
+in an invariant. The fifo_shift job proves the two equal at the handler's
+depths, comparing ``m_data`` only while ``m_valid`` is high, which is all the
+handler reads. Registers without a reset start free, so the proof relies on
+no initial value. handler_cover shows that the properties are not met
+vacuously.
 
 The filter_cover job shows that the filter's assertions are not met
 vacuously. It does not reach a victim recall of a full set, which needs about
@@ -2156,8 +2190,8 @@ enter the product. The proxy faults were applied by hand to a copy of the tree u
 MEM_READ answer written to its first half was not found there, since such
 data reaches the home only at the job's last step. ``dv/formal/planted.sh``, run by hand, applies those of the recall,
 handler and mshr_table jobs to a copy of the RTL file and runs the job as a
-bounded search, which must fail (24 steps for the recall and mshr_table jobs,
-the job's own 22 for handler_order):
+bounded search of 24 steps, which must fail. The helper invariants of
+handler_order are left out there, so that the failure names a property:
 
 =================  ==================================================  ===========================
 job                planted line                                        fails
@@ -2181,11 +2215,19 @@ recall_order       ``rk_recall_table.v``:                              ``mark_tr
 recall_done        ``rk_recall_table.v``: ``if (done_load) begin``     ``owed_tracks_state``
 recall_stray       ``rk_recall_table.v``:                              ``stray_ack_counted_as_error``
                    ``... = state_reg[s_recall_ack_tag] != FREE;``
-handler_order      ``rk_host_handler_table.v``:                        ``read_invalidated_first``,
-                   ``state_next[entry] = MEMORY;`` (was INVAL_WAIT)    step 12
-handler_order      ``rk_host_handler_table.v``:                        ABC fails at step 16; the
-                   ``state_next[entry] = INVAL;`` (was the chain       rerun that names the
-                   wait)                                               assertion timed out
+handler_order      ``rk_host_handler_table.v``: INVAL_WAIT only for a      ``read_invalidated_first``,
+                   MemClaim, MEMORY for the others                     step 12
+handler_order      ``rk_host_handler_table.v``: a MemClaim goes to     ``claim_invalidated_first``,
+                   ANSWER at its grant                                 step 9
+handler_order      ``rk_host_handler_table.v``:                        ``read_in_grant_order``,
+                   ``state_next[entry] = INVAL;`` (was the chain       step 15
+                   wait)
+handler_order      ``rk_host_handler_table.v``: the AR or AW pick      ``read_after_grant``,
+                   leaves the tracker in MEMORY                        step 15
+handler_order      ``rk_host_handler_table.v``: every acknowledgement  ``answer_after_access``,
+                   moves its tracker to ANSWER                         step 14
+handler_order      ``rk_host_handler_table.v``: a replay pick leaves   ``grant_to_idle_tracker``,
+                   the tracker in REPLAY                               step 13
 proxy_order        ``rk_proxy_tags.v``: ``holding`` without its        ``req_in_line_order``,
                    ``(~write_reg & ~sent_reg)`` term                   step 11
 proxy_order        ``rk_proxy_tags.v``: ``~answered_reg`` in           ``req_in_line_order``,
@@ -2244,7 +2286,8 @@ recall_done        ``rk_recall_table_checker``: ``claim_completed_first``, ``don
                    ``done_handed_when_ready``
 recall_stray       ``rk_recall_table_checker``: ``done_only_by_ack``, ``stray_ack_is_error``
 handler_order      ``rk_host_handler_order_checker``: ``read_after_grant``,
-                   ``write_after_grant``, ``read_in_grant_order``, ``write_in_grant_order``,
+                   ``write_after_grant``, ``grant_to_idle_tracker``, ``answer_after_access``,
+                   ``data_after_access``, ``read_in_grant_order``, ``write_in_grant_order``,
                    ``read_invalidated_first``, ``claim_invalidated_first``
 proxy_order        ``rk_proxy_order_checker``: ``req_in_line_order``, ``wrt_in_line_order``,
                    ``rsp_in_arrival_order``, ``dat_in_arrival_order``, ``recall_after_answers``
@@ -2274,8 +2317,8 @@ proxy holds no request, drops it at link_down, and after a link_down counts
 answers in again from the count taken, as the recall path does. It runs in
 the proxy group and in every group that holds the host agent.
 
-The drain walk is not proved, and the link layer's replay, the handler's
-line order and the proxy's rules only to the depths above. The recall checker runs in
+The drain walk is not proved, and the link layer's replay and the proxy's
+rules only to the depths above. The recall checker runs in
 the filter groups and the handler's order checker in the handler group, and
 both run in every group that holds the device agent.
 The coalescer is proved only in its MSHR table, under the assumptions that

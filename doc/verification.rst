@@ -1904,7 +1904,7 @@ recall_stray             ``rk_recall_table``       TRACKERS 2,     a tracker bec
                                                    ANSWER_W 4      of its tag while SENT; a RecallAck for no
                                                                    outstanding recall raises the protocol error
                                                                    and is not counted as done
-handler_order            ``rk_host_handler``       TRACKERS 2,     every grant finds its tracker idle and is     smtbmc    k-induction,  PASS, 12 s
+handler_order            ``rk_host_handler``       TRACKERS 4,     every grant finds its tracker idle and is     smtbmc    k-induction,  PASS, 36 s
                                                    none kept for   followed by exactly one GPU memory access     yices     depth 4
                                                    writes          of its kind (none for a MemClaim) before its
                                                                    answer; the followed grant of the watched
@@ -1913,14 +1913,15 @@ handler_order            ``rk_host_handler``       TRACKERS 2,     every grant f
                                                                    MemRead's read or a MemClaim's answer comes
                                                                    only after an invalidation of its line taken
                                                                    after the grant has been acknowledged
-handler_cover            ``rk_host_handler``       as              reached: a followed MemRead, MemWrite and     smtbmc    cover,        PASS, 29 s
+handler_cover            ``rk_host_handler``       as              reached: a followed MemRead, MemWrite and     smtbmc    cover,        PASS, 168 s
                                                    handler_order   MemClaim each granted behind an access of     yices     depth 24
                                                                    its line that was still to be made (all
                                                                    step 21)
-fifo_shift               ``rk_fifo``               WIDTH 3,        equal to the shift-register FIFO that         abc pdr   full          PASS, 2 s
-                                                   DEPTH 2 and 4   stands in for it in handler_order: same
+fifo_shift               ``rk_fifo``               WIDTH 3,        equal to the shift-register FIFO that         abc pdr   full          PASS, 1 s
+                                                   DEPTH 4         stands in for it in handler_order: same
                                                                    ``s_ready``, ``m_valid`` and ``count``, and
-                                                                   the same ``m_data`` while ``m_valid`` is high
+                                                                   the same ``m_data`` while ``m_valid`` is
+                                                                   high
 proxy_order              ``rk_proxy``              TAGS 4,         requests of the followed line leave on each   abc bmc3  bounded,      PASS, 45 s
                                                    WRITE_TAGS 1,   link channel in the home's order, and none              depth 14
                                                    home buffer 2   behind a MemWrite of the line without its
@@ -2120,8 +2121,9 @@ The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 5 minutes 55 seconds in all on a shared
 machine. The mshr_table and recall jobs were timed alone (``make
 formal-recall_order`` and so on), also on a shared machine. The handler and
-fifo_shift jobs were run together (``make -j2 formal-handler_order
-formal-handler_cover formal-fifo_shift``) and took 1 minute 47 seconds. The two proxy
+cover jobs were run together (``make -j2 formal-handler_order
+formal-handler_cover``) and took 8 minutes 40 seconds on a machine with
+every core busy, and fifo_shift alone. The two proxy
 jobs were run together (``make -j2 formal-proxy_order formal-proxy_cover``)
 and took 1 minute 30 seconds, of which reading and mapping the design is
 about 40 seconds each.
@@ -2147,10 +2149,9 @@ The handler wrapper ties the link up and plays the filter (every operation
 answered three cycles after it was taken, a MemWrite never parked), the L1s
 (one acknowledgement per invalidation, in order) and GPU memory (two R beats
 per read, B only once every write burst has its last beat). Requests use
-lines 0 and 1 and carry no data. No tracker is kept for MemWrite, so two
-MemReads can be in flight at two trackers. The wrapper follows every tracker
-from its grant through its access to its answer, which gives the
-exactly-once rules. For the order it follows one grant: the solver picks the
+lines 0 and 1 and carry no data. No tracker is kept for MemWrite, so four
+MemReads can be in flight. The wrapper follows every tracker from its grant
+through its access to its answer, which gives the exactly-once rules. For the order it follows one grant: the solver picks the
 watched line at reset and the grant with the ``mark`` input, and the wrapper
 notes the trackers of that line granted earlier and not yet accessed. The
 followed access must find that set empty, and while it waits no other access
@@ -2165,14 +2166,19 @@ The helper invariants place every tracker in the one register, queue slot
 or model stage that its state allows (the filter operation queue and model,
 the line order pipeline, the invalidation register and acknowledgement
 order, AR, AW, RSP, and the DAT beats in the order they leave), tie the
-wrapper's records to the tracker table, and give the line chain: a tracker
-in ORDER waits on the other tracker, which is chained on the same line and is
-no longer the tail. That chain invariant is written for two trackers, which
-is why the job stops there. The job reads ``dv/formal/rk_fifo_shift.v`` in
-place of ``rk_fifo``, because the slots of a shift register are easy to name
-in an invariant. The fifo_shift job proves the two equal at the handler's
-depths, comparing ``m_data`` only while ``m_valid`` is high, which is all the
-handler reads. Registers without a reset start free, so the proof relies on
+wrapper's records to the tracker table, and give the line chains: a tracker
+in ORDER waits on a tracker chained on the same line that is no longer the
+tail, a chained tracker is the tail exactly when no tracker waits on it, no
+tracker has two waiting on it, and no chain closes on itself. Each earlier
+grant of the watched line that is still to be accessed lies ahead of the
+followed one in its chain, and each later one behind it, unless the later
+of the two is still in the two cycles between its result and its place in
+the chain. The job reads ``dv/formal/rk_fifo_shift.v`` in place of
+``rk_fifo``, because the slots of a shift register are easy to name in an
+invariant. The fifo_shift job proves the two equal at depth 4, the depth of
+every handler FIFO at four trackers, comparing ``m_data`` only while
+``m_valid`` is high, which is all the handler reads. Every data bit takes
+the same path through both, so WIDTH 3 stands for the wider FIFOs. Registers without a reset start free, so the proof relies on
 no initial value. handler_cover shows that the properties are not met
 vacuously.
 
@@ -2215,8 +2221,8 @@ recall_order       ``rk_recall_table.v``:                              ``mark_tr
 recall_done        ``rk_recall_table.v``: ``if (done_load) begin``     ``owed_tracks_state``
 recall_stray       ``rk_recall_table.v``:                              ``stray_ack_counted_as_error``
                    ``... = state_reg[s_recall_ack_tag] != FREE;``
-handler_order      ``rk_host_handler_table.v``: INVAL_WAIT only for a      ``read_invalidated_first``,
-                   MemClaim, MEMORY for the others                     step 12
+handler_order      ``rk_host_handler_table.v``: INVAL_WAIT only for    ``read_invalidated_first``,
+                   a MemClaim, MEMORY for the others                   step 12
 handler_order      ``rk_host_handler_table.v``: a MemClaim goes to     ``claim_invalidated_first``,
                    ANSWER at its grant                                 step 9
 handler_order      ``rk_host_handler_table.v``:                        ``read_in_grant_order``,
@@ -2224,10 +2230,10 @@ handler_order      ``rk_host_handler_table.v``:                        ``read_in
                    wait)
 handler_order      ``rk_host_handler_table.v``: the AR or AW pick      ``read_after_grant``,
                    leaves the tracker in MEMORY                        step 15
-handler_order      ``rk_host_handler_table.v``: every acknowledgement  ``answer_after_access``,
-                   moves its tracker to ANSWER                         step 14
-handler_order      ``rk_host_handler_table.v``: a replay pick leaves   ``grant_to_idle_tracker``,
-                   the tracker in REPLAY                               step 13
+handler_order      ``rk_host_handler_table.v``: every                  ``answer_after_access``,
+                   acknowledgement moves its tracker to ANSWER         step 14
+handler_order      ``rk_host_handler_table.v``: a replay pick          ``grant_to_idle_tracker``,
+                   leaves the tracker in REPLAY                        step 13
 proxy_order        ``rk_proxy_tags.v``: ``holding`` without its        ``req_in_line_order``,
                    ``(~write_reg & ~sent_reg)`` term                   step 11
 proxy_order        ``rk_proxy_tags.v``: ``~answered_reg`` in           ``req_in_line_order``,

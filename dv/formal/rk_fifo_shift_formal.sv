@@ -1,41 +1,6 @@
 // rk_fifo against the shift-register FIFO that stands in for it in the
-// handler proof, from reset and with the same inputs, at the depths the
-// handler uses at two trackers
+// handler proof, from reset and with the same inputs
 module rk_fifo_shift_formal #(
-    parameter WIDTH = 3
-) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             s_valid,
-    input logic [WIDTH-1:0] s_data,
-    input logic             m_ready
-);
-
-  rk_fifo_shift_pair #(
-      .WIDTH(WIDTH),
-      .DEPTH(2)
-  ) u_depth_2 (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_valid),
-      .s_data (s_data),
-      .m_ready(m_ready)
-  );
-
-  rk_fifo_shift_pair #(
-      .WIDTH(WIDTH),
-      .DEPTH(4)
-  ) u_depth_4 (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_valid),
-      .s_data (s_data),
-      .m_ready(m_ready)
-  );
-
-endmodule
-
-module rk_fifo_shift_pair #(
     parameter WIDTH = 3,
     parameter DEPTH = 4
 ) (

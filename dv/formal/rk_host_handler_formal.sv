@@ -3,7 +3,7 @@
 `include "rk_defs.vh"
 
 module rk_host_handler_formal #(
-    parameter TRACKERS       = 2,
+    parameter TRACKERS       = 4,
     parameter WRITE_TRACKERS = 0,
     parameter FILTER_ENTRIES = 16,
     parameter HELPERS        = 1
@@ -382,11 +382,12 @@ module rk_host_handler_formal #(
     end
   end
 
-
   // Helper invariants. They place every tracker in the one register, queue
   // slot or model stage that its state allows, tie the wrapper's records to
-  // the tracker table, and describe the line chains at two trackers. They
-  // make the properties inductive and are proved with them.
+  // the tracker table, and describe the line chains. They make the
+  // properties inductive and are proved with them. The queue slots named
+  // here are those of rk_fifo_shift, which the job reads in place of
+  // rk_fifo. The tracker states are those of rk_host_handler_table.
   localparam STATE_W = 4;
   localparam [STATE_W-1:0] FREE = 4'd0;
   localparam [STATE_W-1:0] FILTER = 4'd1;
@@ -559,6 +560,67 @@ module rk_host_handler_formal #(
     end
   end
 
+  // Line chains: successors[p] holds the trackers waiting on p, and
+  // reach[t][p] is set when p lies ahead of t in its chain
+  logic [TRACKERS-1:0] successors[TRACKERS];
+  logic [TRACKERS-1:0] reach     [TRACKERS];
+
+  always_comb begin
+    for (int ahead = 0; ahead < TRACKERS; ahead++) begin
+      for (int waiting = 0; waiting < TRACKERS; waiting++) begin
+        successors[ahead][waiting] = u_handler.u_table.state_reg[waiting] == ORDER &&
+            u_handler.u_table.pred_reg[waiting] == INDEX_W'(ahead);
+        reach[waiting][ahead] = successors[ahead][waiting];
+      end
+    end
+    for (int step = 1; step < TRACKERS; step++) begin
+      for (int waiting = 0; waiting < TRACKERS; waiting++) begin
+        for (int middle = 0; middle < TRACKERS; middle++) begin
+          if (reach[waiting][middle]) begin
+            reach[waiting] = reach[waiting] | reach[middle];
+          end
+        end
+      end
+    end
+  end
+
+  // Every tracker number held in a register or queue is a tracker
+  logic indexes_ok;
+
+  always_comb begin
+    indexes_ok =
+        (!u_handler.hop_valid_reg || u_handler.hop_tracker_reg < TRACKERS) &&
+        (!u_handler.result_valid_reg || u_handler.result_index_reg < TRACKERS) &&
+        (!u_handler.link_valid_reg || u_handler.link_index_reg < TRACKERS) &&
+        (!u_handler.inval_valid_reg || u_handler.inval_index_reg < TRACKERS) &&
+        (!u_handler.ack_head_valid_reg || u_handler.ack_index_reg < TRACKERS) &&
+        (!u_handler.ar_valid_reg || u_handler.ar_index_reg < TRACKERS) &&
+        (!u_handler.aw_valid_reg || u_handler.aw_index_reg < TRACKERS) &&
+        (!u_handler.rsp_valid_reg || u_handler.rsp_index_reg < TRACKERS);
+    for (int slot = 0; slot < HOP_DEPTH; slot++) begin
+      if (u_handler.u_hop_queue.used_reg[slot] &&
+          u_handler.u_hop_queue.entry_reg[slot] >= TRACKERS) begin
+        indexes_ok = 1'b0;
+      end
+    end
+    for (int slot = 0; slot < TRACKERS; slot++) begin
+      if (u_handler.u_ack_order.used_reg[slot] &&
+          u_handler.u_ack_order.entry_reg[slot] >= TRACKERS) begin
+        indexes_ok = 1'b0;
+      end
+    end
+    for (int stage = 0; stage < 3; stage++) begin
+      if (hop_valid_reg[stage] && hop_tracker_reg[stage] >= TRACKERS) begin
+        indexes_ok = 1'b0;
+      end
+    end
+    for (int position = 0; position < SEQUENCE; position++) begin
+      if (beat_valid[position] && beat_index[position] >= TRACKERS) begin
+        indexes_ok = 1'b0;
+      end
+    end
+  end
+
   logic [TRACKERS-1:0] places_ok;
   logic [TRACKERS-1:0] records_ok;
   logic [TRACKERS-1:0] chain_ok;
@@ -616,18 +678,24 @@ module rk_host_handler_formal #(
            (line_reg[tracker] == table_line[tracker] && write_reg[tracker] == table_write[tracker] &&
             claim_reg[tracker] == table_claim[tracker]));
 
-      // Two trackers: a waiting tracker's predecessor is the other one, on its
-      // line, still chained, and no longer the tail
+      // A waiting tracker's predecessor is chained on its line and is not the
+      // tail, and a chained tracker is the tail exactly when none waits on it
       chain_ok[tracker] =
           (state[tracker] != ORDER ||
-           (u_handler.u_table.pred_reg[tracker] == INDEX_W'(1 - tracker) &&
-            chained[1-tracker] && state[1-tracker] != ORDER &&
-            table_line[1-tracker] == table_line[tracker] &&
-            !u_handler.u_table.tail_reg[1-tracker] && u_handler.u_table.tail_reg[tracker])) &&
-          (!(chained[tracker] && state[tracker] != ORDER) ||
-           u_handler.u_table.tail_reg[tracker] ||
-           (chained[1-tracker] && state[1-tracker] == ORDER &&
-            table_line[1-tracker] == table_line[tracker]));
+           (u_handler.u_table.pred_reg[tracker] < TRACKERS &&
+            u_handler.u_table.pred_reg[tracker] != INDEX_W'(tracker) &&
+            chained[u_handler.u_table.pred_reg[tracker]] &&
+            table_line[u_handler.u_table.pred_reg[tracker]] == table_line[tracker] &&
+            !u_handler.u_table.tail_reg[u_handler.u_table.pred_reg[tracker]])) &&
+          (!chained[tracker] || u_handler.u_table.tail_reg[tracker] == (successors[tracker] == 0)) &&
+          (successors[tracker] & (successors[tracker] - 1'b1)) == 0 && !reach[tracker][tracker];
+      for (int other = 0; other < TRACKERS; other++) begin
+        if (other != tracker && chained[tracker] && chained[other] &&
+            u_handler.u_table.tail_reg[tracker] && u_handler.u_table.tail_reg[other] &&
+            table_line[tracker] == table_line[other]) begin
+          chain_ok[tracker] = 1'b0;
+        end
+      end
 
       // The followed operation against the others of its line
       follow_ok[tracker] = 1'b1;
@@ -638,14 +706,12 @@ module rk_host_handler_formal #(
               !followed_onehot_reg[tracker] &&
               ((state[followed_index] == LINK &&
                 (chained[tracker] || (in_link[tracker] && in_result[followed_index]))) ||
-               (state[followed_index] == ORDER &&
-                u_handler.u_table.pred_reg[followed_index] == INDEX_W'(tracker)));
+               reach[followed_index][tracker]);
         end else if (watched[tracker] && !followed_onehot_reg[tracker]) begin
           follow_ok[tracker] =
               (state[tracker] == LINK &&
                (chained[followed_index] || (in_link[followed_index] && in_result[tracker]))) ||
-              (state[tracker] == ORDER &&
-               u_handler.u_table.pred_reg[tracker] == followed_index);
+              reach[tracker][followed_index];
         end
       end
     end
@@ -655,6 +721,7 @@ module rk_host_handler_formal #(
     if (HELPERS && started_reg && rst_n) begin
       tracker_places : assert (&places_ok);
       dat_beats_in_order : assert (beats_ok);
+      trackers_in_range : assert (indexes_ok);
       queues_packed :
       assert ((u_handler.u_hop_queue.used_reg & (u_handler.u_hop_queue.used_reg + 1'b1)) == 0 &&
               (u_handler.u_ack_order.used_reg & (u_handler.u_ack_order.used_reg + 1'b1)) == 0 &&

@@ -2833,7 +2833,9 @@ Checkers
 that a MemRead or MemClaim never takes one of the last sixteen, and that
 every filter result, acknowledgement, R beat and B belongs to a tracker
 waiting for it. ``rk_host_handler_table_checker`` checks that a line chain
-has one tail and that no tracker is snapshot by two recalls.
+has one tail, that a tracker waits in ORDER only on a predecessor whose
+memory access has not ended, and that no tracker is snapshot by two
+recalls.
 ``rk_host_handler_order_checker`` numbers the filter's grants and checks
 that every GPU memory access belongs to a granted operation, comes after the
 earlier grants of its line, and, for a MemRead, follows an invalidation of

@@ -1912,7 +1912,9 @@ handler_order            ``rk_host_handler``       TRACKERS 4,     every grant f
                                                                    of that line and before every later one; a
                                                                    MemRead's read or a MemClaim's answer comes
                                                                    only after an invalidation of its line taken
-                                                                   after the grant has been acknowledged
+                                                                   after the grant has been acknowledged; a
+                                                                   tracker waits in ORDER only on one whose
+                                                                   access has not ended, so no wake is lost
 handler_cover            ``rk_host_handler``       as              reached: a followed MemRead, MemWrite and     smtbmc    cover,        PASS, 168 s
                                                    handler_order   MemClaim each granted behind an access of     yices     depth 24
                                                                    its line that was still to be made (all
@@ -2228,6 +2230,8 @@ handler_order      ``rk_host_handler_table.v``: a MemClaim goes to     ``claim_i
 handler_order      ``rk_host_handler_table.v``:                        ``read_in_grant_order``,
                    ``state_next[entry] = INVAL;`` (was the chain       step 15
                    wait)
+handler_order      ``rk_host_handler_table.v``: the end of the         ``waits_on_chained``,
+                   predecessor's access never wakes a waiting tracker  step 13
 handler_order      ``rk_host_handler_table.v``: the AR or AW pick      ``read_after_grant``,
                    leaves the tracker in MEMORY                        step 15
 handler_order      ``rk_host_handler_table.v``: every                  ``answer_after_access``,
@@ -2294,7 +2298,8 @@ recall_stray       ``rk_recall_table_checker``: ``done_only_by_ack``, ``stray_ac
 handler_order      ``rk_host_handler_order_checker``: ``read_after_grant``,
                    ``write_after_grant``, ``grant_to_idle_tracker``, ``answer_after_access``,
                    ``data_after_access``, ``read_in_grant_order``, ``write_in_grant_order``,
-                   ``read_invalidated_first``, ``claim_invalidated_first``
+                   ``read_invalidated_first``, ``claim_invalidated_first``;
+                   ``rk_host_handler_table_checker``: ``order_waits_on_chained``
 proxy_order        ``rk_proxy_order_checker``: ``req_in_line_order``, ``wrt_in_line_order``,
                    ``rsp_in_arrival_order``, ``dat_in_arrival_order``, ``recall_after_answers``
 mshr_table         ``rk_mshr_table_checker``: ``requests_disjoint``, ``older_read_closed``,

@@ -69,6 +69,8 @@ plant handler_claim_early handler_order rtl/device/rk_host_handler_table.v \
     "state_next[entry] = LINK;" "state_next[entry] = claim_reg[entry] ? ANSWER : LINK;"
 plant handler_no_chain handler_order rtl/device/rk_host_handler_table.v \
     "state_next[entry] = chain_wait ? ORDER : INVAL;" "state_next[entry] = INVAL;"
+plant handler_wake_lost handler_order rtl/device/rk_host_handler_table.v \
+    "if (here) begin" "if (here && 1'b0) begin"
 plant handler_access_twice handler_order rtl/device/rk_host_handler_table.v \
     "state_next[entry] = MEMORY_WAIT;" "state_next[entry] = MEMORY;"
 plant handler_answer_early handler_order rtl/device/rk_host_handler_table.v \

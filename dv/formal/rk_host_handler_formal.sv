@@ -584,6 +584,19 @@ module rk_host_handler_formal #(
     end
   end
 
+  // A tracker waiting in ORDER is woken by its predecessor's end, so that
+  // predecessor must still have its chain bit
+  logic [TRACKERS-1:0] waits_ok;
+
+  always_comb begin
+    for (int tracker = 0; tracker < TRACKERS; tracker++) begin
+      waits_ok[tracker] = u_handler.u_table.state_reg[tracker] != ORDER ||
+          (u_handler.u_table.pred_reg[tracker] < TRACKERS &&
+           u_handler.u_table.pred_reg[tracker] != INDEX_W'(tracker) &&
+           u_handler.u_table.chain_reg[u_handler.u_table.pred_reg[tracker]]);
+    end
+  end
+
   // Every tracker number held in a register or queue is a tracker
   logic indexes_ok;
 
@@ -787,6 +800,7 @@ module rk_host_handler_formal #(
       answer_after_access :
       assert (!rsp_taken || |(rsp_onehot & (accessed_reg | (granted_reg & claim_reg))));
       data_after_access : assert (!dat_taken || |(dat_onehot & accessed_reg & ~write_reg));
+      waits_on_chained : assert (&waits_ok);
 
       // Order of the watched line
       read_in_grant_order :

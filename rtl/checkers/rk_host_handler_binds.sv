@@ -28,10 +28,15 @@ bind rk_host_handler rk_host_handler_checker #(
 );
 
 bind rk_host_handler_table rk_host_handler_table_checker #(
-    .TRACKERS(TRACKERS)
+    .TRACKERS(TRACKERS),
+    .STATE_W (STATE_W),
+    .ORDER   (ORDER)
 ) u_table_checker (
     .clk       (clk),
     .rst_n     (rst_n),
+    .state     (state_reg),
+    .pred      (pred_reg),
+    .chain     (chain_reg),
     .link_valid(link_valid),
     .chain_hit (chain_hit),
     .snap_valid(snap_valid),

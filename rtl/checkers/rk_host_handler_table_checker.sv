@@ -1,19 +1,41 @@
 // Line chain and recall snapshot rules of the handler's tracker table
+`include "rk_defs.vh"
+
 module rk_host_handler_table_checker #(
-    parameter TRACKERS = 128
+    parameter TRACKERS = 128,
+    parameter STATE_W = 4,
+    parameter [STATE_W-1:0] ORDER = 4'd5
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                link_valid,
-    input logic [TRACKERS-1:0] chain_hit,
-    input logic                snap_valid,
-    input logic [TRACKERS-1:0] snap_hit,
-    input logic [TRACKERS-1:0] block
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic [           STATE_W-1:0] state     [TRACKERS],
+    input logic [`RK_HOST_TRACKER_W-1:0] pred      [TRACKERS],
+    input logic [          TRACKERS-1:0] chain,
+    input logic                          link_valid,
+    input logic [          TRACKERS-1:0] chain_hit,
+    input logic                          snap_valid,
+    input logic [          TRACKERS-1:0] snap_hit,
+    input logic [          TRACKERS-1:0] block
 );
 
   one_predecessor :
   assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> $onehot0(chain_hit))
   else $error("a line chain has two tails");
+
+  // A waiting tracker is woken by the end of its predecessor's access
+  function automatic logic waits_on_chained();
+    waits_on_chained = 1'b1;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (state[entry] == ORDER &&
+          (pred[entry] >= TRACKERS || pred[entry] == entry || !chain[pred[entry]])) begin
+        waits_on_chained = 1'b0;
+      end
+    end
+  endfunction
+
+  order_waits_on_chained :
+  assert property (@(posedge clk) disable iff (!rst_n) waits_on_chained())
+  else $error("a tracker waits in ORDER on a predecessor whose access has ended");
 
   one_recall_per_tracker :
   assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> (snap_hit & block) == '0)

@@ -1763,7 +1763,8 @@ busy).
 
 The small blocks are proved with ABC's PDR, which finds its own invariant.
 The credit counter, the filter pipeline and the host-request handler are
-proved by k-induction with Yices. There the wrapper also asserts the invariants that make the properties
+proved by k-induction with Yices. There the wrapper also asserts the
+invariants that make the properties
 inductive, and those are proved with them. Every proof in the table below is
 complete except the link, distributor and proxy_order jobs,
 which are bounded like the cover jobs. The depth of a k-induction job is both the length of its base case
@@ -2153,36 +2154,37 @@ answered three cycles after it was taken, a MemWrite never parked), the L1s
 per read, B only once every write burst has its last beat). Requests use
 lines 0 and 1 and carry no data. No tracker is kept for MemWrite, so four
 MemReads can be in flight. The wrapper follows every tracker from its grant
-through its access to its answer, which gives the exactly-once rules. For the order it follows one grant: the solver picks the
-watched line at reset and the grant with the ``mark`` input, and the wrapper
-notes the trackers of that line granted earlier and not yet accessed. The
-followed access must find that set empty, and while it waits no other access
-of the line may come unless it is in the set. Any grant can be the followed
-one, so this covers every pair of accesses to a line. For example, with
-MemWrite A and MemRead B of line 1 granted in that order and B followed, a
-read of B before A's write fails, and so does a later MemWrite that goes
-ahead of B. The followed grant also records the first invalidation of its
-line taken after it and counts the acknowledgements due until that one.
+through its access to its answer, which gives the exactly-once rules. For
+the order it follows one grant: the solver picks the watched line at reset
+and the grant with the ``mark`` input, and the wrapper notes the trackers of
+that line granted earlier and not yet accessed. The followed access must
+find that set empty, and while it waits no other access of the line may come
+unless it is in the set. Any grant can be the followed one, so this covers
+every pair of accesses to a line. For example, with MemWrite A and MemRead B
+of line 1 granted in that order and B followed, a read of B before A's write
+fails, and so does a later MemWrite that goes ahead of B. The followed grant
+also records the first invalidation of its line taken after it and counts
+the acknowledgements due until that one.
 
-The helper invariants place every tracker in the one register, queue slot
-or model stage that its state allows (the filter operation queue and model,
-the line order pipeline, the invalidation register and acknowledgement
-order, AR, AW, RSP, and the DAT beats in the order they leave), tie the
-wrapper's records to the tracker table, and give the line chains: a tracker
-in ORDER waits on a tracker chained on the same line that is no longer the
-tail, a chained tracker is the tail exactly when no tracker waits on it, no
-tracker has two waiting on it, and no chain closes on itself. Each earlier
-grant of the watched line that is still to be accessed lies ahead of the
-followed one in its chain, and each later one behind it, unless the later
-of the two is still in the two cycles between its result and its place in
-the chain. The job reads ``dv/formal/rk_fifo_shift.v`` in place of
-``rk_fifo``, because the slots of a shift register are easy to name in an
-invariant. The fifo_shift job proves the two equal at depth 4, the depth of
-every handler FIFO at four trackers, comparing ``m_data`` only while
-``m_valid`` is high, which is all the handler reads. Every data bit takes
-the same path through both, so WIDTH 3 stands for the wider FIFOs. Registers without a reset start free, so the proof relies on
-no initial value. handler_cover shows that the properties are not met
-vacuously.
+The helper invariants place every tracker in the one register, queue slot or
+model stage that its state allows (the filter operation queue and model, the
+line order pipeline, the invalidation register and acknowledgement order,
+AR, AW, RSP, and the DAT beats in the order they leave), tie the wrapper's
+records to the tracker table, and give the line chains: a tracker in ORDER
+waits on a tracker chained on the same line that is no longer the tail, a
+chained tracker is the tail exactly when no tracker waits on it, no tracker
+has two waiting on it, and no chain closes on itself. Each earlier grant of
+the watched line that is still to be accessed lies ahead of the followed one
+in its chain, and each later one behind it, unless the later of the two is
+still in the two cycles between its result and its place in the chain. The
+job reads ``dv/formal/rk_fifo_shift.v`` in place of ``rk_fifo``, because the
+slots of a shift register are easy to name in an invariant. The fifo_shift
+job proves the two equal at depth 4, the depth of every handler FIFO at four
+trackers, comparing ``m_data`` only while ``m_valid`` is high, which is all
+the handler reads. Every data bit takes the same path through both, so WIDTH
+3 stands for the wider FIFOs. Registers without a reset start free, so the
+proof relies on no initial value. handler_cover shows that the properties
+are not met vacuously.
 
 The filter_cover job shows that the filter's assertions are not met
 vacuously. It does not reach a victim recall of a full set, which needs about

@@ -1905,7 +1905,7 @@ recall_stray             ``rk_recall_table``       TRACKERS 2,     a tracker bec
                                                    ANSWER_W 4      of its tag while SENT; a RecallAck for no
                                                                    outstanding recall raises the protocol error
                                                                    and is not counted as done
-handler_order            ``rk_host_handler``       TRACKERS 4,     every grant finds its tracker idle and is     smtbmc    k-induction,  PASS, 36 s
+handler_order            ``rk_host_handler``       TRACKERS 4,     every grant finds its tracker idle and is     smtbmc    k-induction,  PASS, 28 s
                                                    none kept for   followed by exactly one GPU memory access     yices     depth 4
                                                    writes          of its kind (none for a MemClaim) before its
                                                                    answer; the followed grant of the watched
@@ -1916,7 +1916,7 @@ handler_order            ``rk_host_handler``       TRACKERS 4,     every grant f
                                                                    after the grant has been acknowledged; a
                                                                    tracker waits in ORDER only on one whose
                                                                    access has not ended, so no wake is lost
-handler_cover            ``rk_host_handler``       as              reached: a followed MemRead, MemWrite and     smtbmc    cover,        PASS, 168 s
+handler_cover            ``rk_host_handler``       as              reached: a followed MemRead, MemWrite and     smtbmc    cover,        PASS, 144 s
                                                    handler_order   MemClaim each granted behind an access of     yices     depth 24
                                                                    its line that was still to be made (all
                                                                    step 21)
@@ -2125,8 +2125,8 @@ The times are the solver times reported by each job in one run of
 machine. The mshr_table and recall jobs were timed alone (``make
 formal-recall_order`` and so on), also on a shared machine. The handler and
 cover jobs were run together (``make -j2 formal-handler_order
-formal-handler_cover``) and took 8 minutes 40 seconds on a machine with
-every core busy, and fifo_shift alone. The two proxy
+formal-handler_cover``) and took 5 minutes 3 seconds on a shared machine,
+and fifo_shift alone. The two proxy
 jobs were run together (``make -j2 formal-proxy_order formal-proxy_cover``)
 and took 1 minute 30 seconds, of which reading and mapping the design is
 about 40 seconds each.

@@ -1905,10 +1905,11 @@ recall_stray             ``rk_recall_table``       TRACKERS 2,     a tracker bec
                                                    ANSWER_W 4      of its tag while SENT; a RecallAck for no
                                                                    outstanding recall raises the protocol error
                                                                    and is not counted as done
-handler_order            ``rk_host_handler``       TRACKERS 4,     every grant finds its tracker idle and is     smtbmc    k-induction,  PASS, 28 s
+handler_order            ``rk_host_handler``       TRACKERS 4,     every grant finds its tracker idle and is     smtbmc    k-induction,  PASS, 24 s
                                                    none kept for   followed by exactly one GPU memory access     yices     depth 4
                                                    writes          of its kind (none for a MemClaim) before its
-                                                                   answer; the followed grant of the watched
+                                                                   answer, or before its release after a link
+                                                                   down; the followed grant of the watched
                                                                    line is accessed after every earlier grant
                                                                    of that line and before every later one; a
                                                                    MemRead's read or a MemClaim's answer comes
@@ -1916,10 +1917,12 @@ handler_order            ``rk_host_handler``       TRACKERS 4,     every grant f
                                                                    after the grant has been acknowledged; a
                                                                    tracker waits in ORDER only on one whose
                                                                    access has not ended, so no wake is lost
-handler_cover            ``rk_host_handler``       as              reached: a followed MemRead, MemWrite and     smtbmc    cover,        PASS, 144 s
+handler_cover            ``rk_host_handler``       as              reached: a followed MemRead, MemWrite and     smtbmc    cover,        PASS, 136 s
                                                    handler_order   MemClaim each granted behind an access of     yices     depth 24
                                                                    its line that was still to be made (all
-                                                                   step 21)
+                                                                   step 21), a tracker released without an
+                                                                   answer after its access and a link down
+                                                                   (step 18)
 fifo_shift               ``rk_fifo``               WIDTH 3,        equal to the shift-register FIFO that         abc pdr   full          PASS, 1 s
                                                    DEPTH 4         stands in for it in handler_order: same
                                                                    ``s_ready``, ``m_valid`` and ``count``, and
@@ -2125,7 +2128,7 @@ The times are the solver times reported by each job in one run of
 machine. The mshr_table and recall jobs were timed alone (``make
 formal-recall_order`` and so on), also on a shared machine. The handler and
 cover jobs were run together (``make -j2 formal-handler_order
-formal-handler_cover``) and took 5 minutes 3 seconds on a shared machine,
+formal-handler_cover``) and took 2 minutes 21 seconds on a shared machine,
 and fifo_shift alone. The two proxy
 jobs were run together (``make -j2 formal-proxy_order formal-proxy_cover``)
 and took 1 minute 30 seconds, of which reading and mapping the design is
@@ -2148,23 +2151,25 @@ bound is a small-size result. The checker therefore runs the rule that a
 completion is offered in every cycle one is due. With 4-bit counts and 5
 answers held, the wrap of the counts is reached within a few cycles.
 
-The handler wrapper ties the link up and plays the filter (every operation
-answered three cycles after it was taken, a MemWrite never parked), the L1s
-(one acknowledgement per invalidation, in order) and GPU memory (two R beats
-per read, B only once every write burst has its last beat). Requests use
-lines 0 and 1 and carry no data. No tracker is kept for MemWrite, so four
-MemReads can be in flight. The wrapper follows every tracker from its grant
-through its access to its answer, which gives the exactly-once rules. For
-the order it follows one grant: the solver picks the watched line at reset
-and the grant with the ``mark`` input, and the wrapper notes the trackers of
-that line granted earlier and not yet accessed. The followed access must
-find that set empty, and while it waits no other access of the line may come
-unless it is in the set. Any grant can be the followed one, so this covers
-every pair of accesses to a line. For example, with MemWrite A and MemRead B
-of line 1 granted in that order and B followed, a read of B before A's write
-fails, and so does a later MemWrite that goes ahead of B. The followed grant
-also records the first invalidation of its line taken after it and counts
-the acknowledgements due until that one.
+The handler wrapper drives ``link_up`` and ``link_down`` freely, never both
+in one cycle, and plays the filter (every operation answered three cycles
+after it was taken, a MemWrite never parked), the L1s (one acknowledgement
+per invalidation, in order) and GPU memory (two R beats per read, B only
+once every write burst has its last beat). Requests use lines 0 and 1 and
+carry no data. No tracker is kept for MemWrite, so four MemReads can be in
+flight. The wrapper follows every tracker from its grant through its access
+to its answer, or to its release without an answer after a link down, which
+gives the exactly-once rules. For the order it follows one grant: the solver
+picks the watched line at reset and the grant with the ``mark`` input, and
+the wrapper notes the trackers of that line granted earlier and not yet
+accessed. The followed access must find that set empty, and while it waits
+no other access of the line may come unless it is in the set. Any grant can
+be the followed one, so this covers every pair of accesses to a line. For
+example, with MemWrite A and MemRead B of line 1 granted in that order and B
+followed, a read of B before A's write fails, and so does a later MemWrite
+that goes ahead of B. The followed grant also records the first invalidation
+of its line taken after it and counts the acknowledgements due until that
+one.
 
 The helper invariants place every tracker in the one register, queue slot or
 model stage that its state allows (the filter operation queue and model, the

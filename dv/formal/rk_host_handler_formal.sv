@@ -10,6 +10,8 @@ module rk_host_handler_formal #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic link_up,
+    input logic link_down,
 
     input logic                        s_req_valid,
     input logic [    `RK_OPCODE_W-1:0] req_opcode,
@@ -86,8 +88,8 @@ module rk_host_handler_formal #(
   ) u_handler (
       .clk               (clk),
       .rst_n             (rst_n),
-      .link_up           (1'b1),
-      .link_down         (1'b0),
+      .link_up           (link_up),
+      .link_down         (link_down),
       .s_req_valid       (s_req_valid),
       .s_req_ready       (s_req_ready),
       .s_req_header      (s_req_header),
@@ -204,6 +206,7 @@ module rk_host_handler_formal #(
   logic [TRACKERS-1:0] b_onehot;
   logic [TRACKERS-1:0] rsp_onehot;
   logic [TRACKERS-1:0] dat_onehot;
+  logic [TRACKERS-1:0] orphan_onehot;
 
   always_comb begin
     for (int tracker = 0; tracker < TRACKERS; tracker++) begin
@@ -214,6 +217,8 @@ module rk_host_handler_formal #(
       b_onehot[tracker] = m_axi_bid == `RK_MEM_ID_W'(tracker);
       rsp_onehot[tracker] = u_handler.rsp_index_reg == INDEX_W'(tracker);
       dat_onehot[tracker] = u_handler.dat_out_index == INDEX_W'(tracker);
+      orphan_onehot[tracker] = u_handler.orphan_release_reg &&
+          u_handler.orphan_index_reg == INDEX_W'(tracker);
     end
   end
 
@@ -273,6 +278,7 @@ module rk_host_handler_formal #(
       assume (!rst_n);
     end
     if (rst_n) begin
+      assume (!(link_up && link_down));
       assume (!s_hop_valid ||
               (hop_write_reg[2] ? hop_result != `RK_HOP_PARKED : hop_result != `RK_HOP_UNCOVERED));
       assume (hop_result <= `RK_HOP_UNCOVERED);
@@ -347,7 +353,8 @@ module rk_host_handler_formal #(
           granted_reg[tracker]  <= 1'b0;
           accessed_reg[tracker] <= 1'b1;
         end
-        if ((rsp_taken && rsp_onehot[tracker]) || (dat_taken && dat_onehot[tracker])) begin
+        if ((rsp_taken && rsp_onehot[tracker]) || (dat_taken && dat_onehot[tracker]) ||
+            orphan_onehot[tracker]) begin
           granted_reg[tracker]  <= 1'b0;
           accessed_reg[tracker] <= 1'b0;
         end
@@ -369,7 +376,8 @@ module rk_host_handler_formal #(
       if (followed_reg) begin
         ahead_reg <= ahead_reg & ~access_now;
       end
-      if (followed_access || followed_claim_answered) begin
+      if (followed_access || followed_claim_answered ||
+          (followed_reg && |(orphan_onehot & followed_onehot_reg))) begin
         followed_done_reg <= 1'b1;
       end
       if (followed_reg && !followed_done_reg && !inval_seen_reg && inval_taken &&
@@ -659,7 +667,8 @@ module rk_host_handler_formal #(
       state_accessed[tracker] = !table_claim[tracker] &&
           ((state[tracker] == MEMORY_WAIT && !in_ar[tracker] && !in_aw[tracker]) ||
            state[tracker] == ANSWER ||
-           (state[tracker] == SEND && (answer_rsp[tracker] || u_handler.u_table.granted_reg[tracker])));
+           (state[tracker] == SEND &&
+           (in_rsp[tracker] || orphan_onehot[tracker] || u_handler.u_table.granted_reg[tracker])));
 
       places_ok[tracker] =
           filter_places[tracker] == (state[tracker] == FILTER) &&
@@ -670,13 +679,18 @@ module rk_host_handler_formal #(
           (state[tracker] == MEMORY_WAIT && table_write[tracker] ?
                in_aw[tracker] + write_out_reg[tracker] == 1 : !in_aw[tracker] && !write_out_reg[tracker]) &&
           (!read_beat_reg[tracker] || read_out_reg[tracker]) &&
-          in_rsp[tracker] == (state[tracker] == SEND && answer_rsp[tracker]) &&
-          (state[tracker] == SEND && !answer_rsp[tracker] ?
-               dat_beats[tracker] == (u_handler.u_table.granted_reg[tracker] ? 2 : 1) &&
-               first_beat_out[tracker] == u_handler.u_table.granted_reg[tracker] :
-               dat_beats[tracker] == 0) &&
           (state[tracker] == SEND ?
-               (!answer_rsp[tracker] || u_handler.u_table.granted_reg[tracker] == !table_write[tracker]) :
+               in_rsp[tracker] + orphan_onehot[tracker] + (dat_beats[tracker] != 0) == 1 :
+               !in_rsp[tracker] && !orphan_onehot[tracker] && dat_beats[tracker] == 0) &&
+          (!in_rsp[tracker] || answer_rsp[tracker]) &&
+          (!orphan_onehot[tracker] || u_handler.u_table.orphan_reg[tracker]) &&
+          (dat_beats[tracker] == 0 ||
+           (!answer_rsp[tracker] &&
+            dat_beats[tracker] == (u_handler.u_table.granted_reg[tracker] ? 2 : 1) &&
+            first_beat_out[tracker] == u_handler.u_table.granted_reg[tracker])) &&
+          (state[tracker] == SEND ?
+               (dat_beats[tracker] != 0 ||
+                u_handler.u_table.granted_reg[tracker] == !table_write[tracker]) :
                u_handler.u_table.granted_reg[tracker] == (!table_write[tracker] &&
                    state[tracker] inside {LINK, ORDER, INVAL, INVAL_WAIT, MEMORY, MEMORY_WAIT, ANSWER})) &&
           !(table_write[tracker] && table_claim[tracker]) &&
@@ -749,7 +763,8 @@ module rk_host_handler_formal #(
                u_handler.next_free_onehot_reg == TRACKERS'(1) << u_handler.next_free_reg));
       next_free_none :
       assert (u_handler.next_free_valid_reg || u_handler.next_free_onehot_reg == 0);
-      no_orphans : assert (u_handler.u_table.orphan_reg == 0 && !u_handler.orphan_release_reg);
+      orphan_in_range :
+      assert (!u_handler.orphan_release_reg || u_handler.orphan_index_reg < TRACKERS);
       hop_kinds :
       assert (!u_handler.hop_valid_reg ||
               (u_handler.hop_line_reg == `RK_LINE_ADDR_W'(table_line[u_handler.hop_tracker_reg]) &&
@@ -821,7 +836,8 @@ module rk_host_handler_formal #(
   end
 
   // Reached by handler_cover: a followed read, write and claim that were
-  // granted behind another access of their line
+  // granted behind another access of their line, and a tracker released
+  // without an answer after a link down
   always_comb begin
     if (started_reg && rst_n) begin
       read_behind_access :
@@ -829,6 +845,7 @@ module rk_host_handler_formal #(
       write_behind_access :
       cover (followed_access && behind_reg && |(write_reg & followed_onehot_reg));
       claim_behind_access : cover (followed_claim_answered && behind_reg);
+      orphan_after_access : cover (|(orphan_onehot & accessed_reg));
     end
   end
 

@@ -2239,7 +2239,7 @@ handler_order      ``rk_host_handler_table.v``:                        ``read_in
                    wait)
 handler_order      ``rk_host_handler_table.v``: the end of the         ``waits_on_chained``,
                    predecessor's access never wakes a waiting tracker  step 13
-handler_order      ``rk_host_handler_table.v``: the AR or AW pick      ``read_after_grant``,
+handler_order      ``rk_host_handler_table.v``: the AR or AW pick      ``write_after_grant``,
                    leaves the tracker in MEMORY                        step 15
 handler_order      ``rk_host_handler_table.v``: every                  ``answer_after_access``,
                    acknowledgement moves its tracker to ANSWER         step 14

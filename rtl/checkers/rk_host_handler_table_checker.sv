@@ -27,7 +27,7 @@ module rk_host_handler_table_checker #(
     waits_on_chained = 1'b1;
     for (int entry = 0; entry < TRACKERS; entry++) begin
       if (state[entry] == ORDER &&
-          (pred[entry] >= TRACKERS || pred[entry] == entry || !chain[pred[entry]])) begin
+          (int'(pred[entry]) >= TRACKERS || int'(pred[entry]) == entry || !chain[pred[entry]])) begin
         waits_on_chained = 1'b0;
       end
     end

@@ -288,10 +288,10 @@ module rk_host_handler_formal #(
     end
   end
 
-  // Every tracker: granted, then accessed (a MemClaim's access is its
-  // invalidation), then answered. The followed operation is the grant of the
-  // watched line taken while mark is high, and ahead_reg holds the trackers
-  // of that line granted before it and not yet accessed.
+  // Every tracker: granted, then accessed, then answered or released as an
+  // orphan. A MemClaim makes no access. The followed operation is the grant
+  // of the watched line taken while mark is high, and ahead_reg holds the
+  // trackers of that line granted before it and not yet accessed.
   logic                     watch_line_reg;
   logic [     TRACKERS-1:0] granted_reg;
   logic [     TRACKERS-1:0] accessed_reg;

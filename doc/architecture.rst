@@ -2673,12 +2673,18 @@ Checkers
 that a MemRead or MemClaim never takes one of the last sixteen, and that
 every filter result, acknowledgement, R beat and B belongs to a tracker
 waiting for it. ``rk_host_handler_table_checker`` checks that a line chain
-has one tail and that no tracker is snapshot by two recalls.
+has one tail, that a tracker waits in ORDER only on a predecessor whose
+memory access has not ended, and that no tracker is snapshot by two
+recalls.
 ``rk_host_handler_order_checker`` numbers the filter's grants and checks
 that every GPU memory access belongs to a granted operation, comes after the
 earlier grants of its line, and, for a MemRead, follows an invalidation of
 its line that was taken after the grant and acknowledged. A MemClaimDone
-must follow such an invalidation too. The handshakes towards the link port,
+must follow such an invalidation too. The same checker follows each tracker
+from its grant through its access to its answer, so a grant must find the
+tracker's last operation answered (or released as an orphan), and an RSP
+answer or the first beat of MemReadData must come after the access, or for a
+MemClaim after the grant. The handshakes towards the link port,
 the filter, the invalidation port and GPU memory have the common valid/ready
 checker.
 

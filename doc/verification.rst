@@ -1763,11 +1763,11 @@ Formal proofs
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
 and the recall trackers of the remote filter, the client pipeline's answer
-to a snoop that meets a miss and, to a bounded depth, the link layer's
-replay, the response distributor's per-ID order and R and B channels, the
-host-request handler's line order, the device-range proxy's per-line order
-and recall waits, and the request coalescer's sector delivery, requests,
-retirement and write epochs. Each job in ``dv/formal/``
+to a snoop that meets a miss, the host-request handler's line order and
+invalidation and, to a bounded depth, the link layer's replay, the response
+distributor's per-ID order and R and B channels, the device-range proxy's
+per-line order and recall waits, the request coalescer's sector delivery,
+requests, retirement and write epochs, and the filter's drain walk. Each job in ``dv/formal/``
 reads the unit's RTL and a small SystemVerilog wrapper that instantiates it at
 small parameters. The wrapper drives every input freely, holds reset low in
 the first cycle and, except in the link, distributor, client_snoop, proxy,
@@ -1779,11 +1779,12 @@ because a job that takes a minute alone can take several when every core is
 busy).
 
 The small blocks are proved with ABC's PDR, which finds its own invariant.
-The credit counter and the filter pipeline are proved by k-induction with
-Yices. There the wrapper also asserts the invariants that make the properties
+The credit counter, the filter pipeline and the host-request handler are
+proved by k-induction with Yices. There the wrapper also asserts the
+invariants that make the properties
 inductive, and those are proved with them. Every proof in the table below is
-complete except the link, distributor, handler_order, proxy_order, coalescer,
-drain_visit and drain_bound jobs, which are bounded like the cover jobs. The depth of a k-induction job is both the length of its base case
+complete except the link, distributor, proxy_order, coalescer, drain_visit
+and drain_bound jobs, which are bounded like the cover jobs. The depth of a k-induction job is both the length of its base case
 from reset and the length of its induction step.
 
 The distributor and proxy_order jobs run ABC's ``bmc3``, which gets several cycles deeper than
@@ -1958,12 +1959,29 @@ recall_stray             ``rk_recall_table``       TRACKERS 2,     a tracker bec
                                                    ANSWER_W 4      of its tag while SENT; a RecallAck for no
                                                                    outstanding recall raises the protocol error
                                                                    and is not counted as done
-handler_order            ``rk_host_handler``       TRACKERS 2,     a GPU memory access only for a granted        abc bmc3  bounded,      PASS, 39 s
-                                                   one of them     operation of its kind, never ahead of an                depth 22
-                                                   kept for        earlier grant of its line, and a MemRead's
-                                                   writes          read or a MemClaim's answer only after an
-                                                                   invalidation of its line taken after the
-                                                                   grant has been acknowledged
+handler_order            ``rk_host_handler``       TRACKERS 4,     every grant finds its tracker idle and is     smtbmc    k-induction,  PASS, 24 s
+                                                   none kept for   followed by exactly one GPU memory access     yices     depth 4
+                                                   writes          of its kind (none for a MemClaim) before its
+                                                                   answer, or before its release after a link
+                                                                   down; the followed grant of the watched
+                                                                   line is accessed after every earlier grant
+                                                                   of that line and before every later one; a
+                                                                   MemRead's read or a MemClaim's answer comes
+                                                                   only after an invalidation of its line taken
+                                                                   after the grant has been acknowledged; a
+                                                                   tracker waits in ORDER only on one whose
+                                                                   access has not ended, so no wake is lost
+handler_cover            ``rk_host_handler``       as              reached: a followed MemRead, MemWrite and     smtbmc    cover,        PASS, 136 s
+                                                   handler_order   MemClaim each granted behind an access of     yices     depth 24
+                                                                   its line that was still to be made (all
+                                                                   step 21), a tracker released without an
+                                                                   answer after its access and a link down
+                                                                   (step 18)
+fifo_shift               ``rk_fifo``               WIDTH 3,        equal to the shift-register FIFO that         abc pdr   full          PASS, 1 s
+                                                   DEPTH 4         stands in for it in handler_order: same
+                                                                   ``s_ready``, ``m_valid`` and ``count``, and
+                                                                   the same ``m_data`` while ``m_valid`` is
+                                                                   high
 proxy_order              ``rk_proxy``              TAGS 4,         requests of the followed line leave on each   abc bmc3  bounded,      PASS, 45 s
                                                    WRITE_TAGS 1,   link channel in the home's order, and none              depth 14
                                                    home buffer 2   behind a MemWrite of the line without its
@@ -2152,8 +2170,11 @@ protocol error, and the job checks that case too.
 
 The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 5 minutes 55 seconds in all on a shared
-machine. The mshr_table, recall, handler and coalescer jobs were timed alone (``make
-formal-recall_order`` and so on), also on a shared machine. The two proxy
+machine. The mshr_table, recall and coalescer jobs were timed alone (``make
+formal-recall_order`` and so on), also on a shared machine. The handler and
+cover jobs were run together (``make -j2 formal-handler_order
+formal-handler_cover``) and took 2 minutes 21 seconds on a shared machine,
+and fifo_shift alone. The two proxy
 jobs were run together (``make -j2 formal-proxy_order formal-proxy_cover``)
 and took 1 minute 30 seconds, of which reading and mapping the design is
 about 40 seconds each.
@@ -2175,17 +2196,45 @@ bound is a small-size result. The checker therefore runs the rule that a
 completion is offered in every cycle one is due. With 4-bit counts and 5
 answers held, the wrap of the counts is reached within a few cycles.
 
-The handler wrapper ties the link up and plays the filter (every operation
-answered three cycles after it was taken, a MemWrite never parked), the L1s
-(acknowledgements in order) and GPU memory (two R beats per read, B only
-once every write burst has its last beat). Requests use two lines, and data
-is left out: read data is zero and every WRT slot repeats a few free header
-fields. The wrapper numbers the grants of each line and checks that the
-accesses come in that order. The first GPU read can come at cycle 12 and a
-second access of one line at cycle 21, so depth 22 covers one pair of
-ordered accesses on a line, in its last cycle, and not more. A full proof
-would need invariants over the tracker table's line chains, which we have
-not written, and each further cycle roughly doubles the time.
+The handler wrapper drives ``link_up`` and ``link_down`` freely, never both
+in one cycle, and plays the filter (every operation answered three cycles
+after it was taken, a MemWrite never parked), the L1s (one acknowledgement
+per invalidation, in order) and GPU memory (two R beats per read, B only
+once every write burst has its last beat). Requests use lines 0 and 1 and
+carry no data. No tracker is kept for MemWrite, so four MemReads can be in
+flight. The wrapper follows every tracker from its grant through its access
+to its answer, or to its release without an answer after a link down, which
+gives the exactly-once rules. For the order it follows one grant: the solver
+picks the watched line at reset and the grant with the ``mark`` input, and
+the wrapper notes the trackers of that line granted earlier and not yet
+accessed. The followed access must find that set empty, and while it waits
+no other access of the line may come unless it is in the set. Any grant can
+be the followed one, so this covers every pair of accesses to a line. For
+example, with MemWrite A and MemRead B of line 1 granted in that order and B
+followed, a read of B before A's write fails, and so does a later MemWrite
+that goes ahead of B. The followed grant also records the first invalidation
+of its line taken after it and counts the acknowledgements due until that
+one.
+
+The helper invariants place every tracker in the one register, queue slot or
+model stage that its state allows (the filter operation queue and model, the
+line order pipeline, the invalidation register and acknowledgement order,
+AR, AW, RSP, and the DAT beats in the order they leave), tie the wrapper's
+records to the tracker table, and give the line chains: a tracker in ORDER
+waits on a tracker chained on the same line that is no longer the tail, a
+chained tracker is the tail exactly when no tracker waits on it, no tracker
+has two waiting on it, and no chain closes on itself. Each earlier grant of
+the watched line that is still to be accessed lies ahead of the followed one
+in its chain, and each later one behind it, unless the later of the two is
+still in the two cycles between its result and its place in the chain. The
+job reads ``dv/formal/rk_fifo_shift.v`` in place of ``rk_fifo``, because the
+slots of a shift register are easy to name in an invariant. The fifo_shift
+job proves the two equal at depth 4, the depth of every handler FIFO at four
+trackers, comparing ``m_data`` only while ``m_valid`` is high, which is all
+the handler reads. Every data bit takes the same path through both, so WIDTH
+3 stands for the wider FIFOs. Registers without a reset start free, so the
+proof relies on no initial value. handler_cover shows that the properties
+are not met vacuously.
 
 The filter_cover job shows that the filter's assertions are not met
 vacuously. It does not reach a victim recall of a full set, which needs about
@@ -2254,8 +2303,9 @@ and never enter the product. The proxy faults were applied by hand to a copy of 
 MEM_READ answer written to its first half was not found there, since such
 data reaches the home only at the job's last step. ``dv/formal/planted.sh``, run by hand, applies those of the recall,
 handler, mshr_table and coalescer jobs to a copy of the RTL file and runs the
-job as a bounded search, which must fail (24 steps for the recall and
-mshr_table jobs, the job's own 22 for handler_order and 16 for coalescer):
+job as a bounded search, which must fail (24 steps for the recall, mshr_table
+and handler jobs, 16 for coalescer). The helper invariants of handler_order
+are left out there, so that the failure names a property:
 
 =================  ==================================================  ===========================
 job                planted line                                        fails
@@ -2288,11 +2338,21 @@ drain_visit        ``rk_filter_walk.v``: ``m_walk_low`` takes the      ``walk_le
 drain_bound        ``rk_filter_walk.v``: ``wire last_set = 1'b0;``     ``drain_ends``, step 25
 drain_once         ``rk_filter_walk.v``: ``done_reg <= done_reg;``     ``done_for_drain``, step 6
                    (was ``1'b0``)
-handler_order      ``rk_host_handler_table.v``:                        ``read_invalidated_first``,
-                   ``state_next[entry] = MEMORY;`` (was INVAL_WAIT)    step 12
-handler_order      ``rk_host_handler_table.v``:                        ABC fails at step 16; the
-                   ``state_next[entry] = INVAL;`` (was the chain       rerun that names the
-                   wait)                                               assertion timed out
+handler_order      ``rk_host_handler_table.v``: INVAL_WAIT only for    ``read_invalidated_first``,
+                   a MemClaim, MEMORY for the others                   step 12
+handler_order      ``rk_host_handler_table.v``: a MemClaim goes to     ``claim_invalidated_first``,
+                   ANSWER at its grant                                 step 9
+handler_order      ``rk_host_handler_table.v``:                        ``read_in_grant_order``,
+                   ``state_next[entry] = INVAL;`` (was the chain       step 15
+                   wait)
+handler_order      ``rk_host_handler_table.v``: the end of the         ``waits_on_chained``,
+                   predecessor's access never wakes a waiting tracker  step 13
+handler_order      ``rk_host_handler_table.v``: the AR or AW pick      ``write_after_grant``,
+                   leaves the tracker in MEMORY                        step 15
+handler_order      ``rk_host_handler_table.v``: every                  ``answer_after_access``,
+                   acknowledgement moves its tracker to ANSWER         step 14
+handler_order      ``rk_host_handler_table.v``: a replay pick          ``grant_to_idle_tracker``,
+                   leaves the tracker in REPLAY                        step 13
 proxy_order        ``rk_proxy_tags.v``: ``holding`` without its        ``req_in_line_order``,
                    ``(~write_reg & ~sent_reg)`` term                   step 11
 proxy_order        ``rk_proxy_tags.v``: ``~answered_reg`` in           ``req_in_line_order``,
@@ -2369,8 +2429,10 @@ drain_range        ``rk_filter_walk_checker``: ``walk_recalls_range``
 drain_visit        ``rk_filter_walk_checker``: ``drain_recalls_held``, ``walk_leaves_recalled``
 drain_bound        ``rk_filter_walk_checker``: ``drain_within_bound``
 handler_order      ``rk_host_handler_order_checker``: ``read_after_grant``,
-                   ``write_after_grant``, ``read_in_grant_order``, ``write_in_grant_order``,
-                   ``read_invalidated_first``, ``claim_invalidated_first``
+                   ``write_after_grant``, ``grant_to_idle_tracker``, ``answer_after_access``,
+                   ``data_after_access``, ``read_in_grant_order``, ``write_in_grant_order``,
+                   ``read_invalidated_first``, ``claim_invalidated_first``;
+                   ``rk_host_handler_table_checker``: ``order_waits_on_chained``
 proxy_order        ``rk_proxy_order_checker``: ``req_in_line_order``, ``wrt_in_line_order``,
                    ``rsp_in_arrival_order``, ``dat_in_arrival_order``, ``recall_after_answers``
 mshr_table         ``rk_mshr_table_checker``: ``requests_disjoint``, ``older_read_closed``,
@@ -2403,8 +2465,8 @@ proxy holds no request, drops it at link_down, and after a link_down counts
 answers in again from the count taken, as the recall path does. It runs in
 the proxy group and in every group that holds the host agent.
 
-The drain walk's visits and length are proved, like the link layer's replay,
-the handler's line order and the proxy's rules, only to the depths above. The recall checker runs in
+The drain walk's visits and length, the link layer's replay and the proxy's
+rules are proved only to the depths above. The recall checker runs in
 the filter groups and the handler's order checker in the handler group, and
 both run in every group that holds the device agent.
 The coalescer is proved in full only in its MSHR table, under the assumptions

@@ -778,7 +778,12 @@ reads merging into one MSHR             a read attaches to the line's open MSHR 
                                         unrequested sectors (which widen it), or all in the
                                         most recent request sent and not yet answered, or
                                         are all unrequested (a follow-up); otherwise the
-                                        MSHR closes and a new one opens
+                                        MSHR closes and a new one opens. A read taken at
+                                        AR three or more cycles before the answer's last
+                                        flit arrives finds the request unanswered. A read
+                                        taken after another read served by that answer
+                                        has had an R beat finds it answered. In between,
+                                        either outcome is allowed
 host request and recall of one region   the host request parks and replays after RecallAck
 MemWrite and recall of one region       the write is never parked; RecallAck waits for its
                                         MemWriteDone if the home accepted it first

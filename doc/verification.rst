@@ -242,7 +242,12 @@ group               test                                   checks
                                                            six reads each of 200 lines at a DDR latency
                                                            of 1,500 (past 1,024 waiter slots): AR
                                                            stalls, nothing is lost, and each line takes
-                                                           exactly one ReadSectors
+                                                           one ReadSectors, or two where a stalled read
+                                                           is taken near or after the answer as the
+                                                           merge rule allows
+                    ``read_after_data_returned``           four reads join one sector request with R
+                                                           held, one of them returns, and a fifth read
+                                                           of the sector must open a new MSHR
                     ``merge_rule_sequence``                reads of one line 50 cycles apart give
                                                            exactly the ReadSectors masks and tags of
                                                            the merge rule (new MSHR, follow-up, new
@@ -482,7 +487,8 @@ GPU read and write to one line          ``write_between_reads``, ``read_write_re
                                         ``write_epoch_on_the_link``
 two reads (or writes) on one AXI ID     ``reads_on_one_id``, ``writes_on_one_id``,
                                         ``host_reset_link_down_window``
-reads merging into one MSHR             ``merge_rule_sequence``, ``full_mshrs_and_waiters``
+reads merging into one MSHR             ``merge_rule_sequence``, ``full_mshrs_and_waiters``,
+                                        ``read_after_data_returned``
 snoop and client miss on one line       ``snoop_against_read_miss``,
                                         ``writes_and_cpu_stores_same_lines``
 snoop and writeback on one line         ``snoop_against_writeback``

@@ -1,5 +1,7 @@
 """GPU reads of CPU memory while the CPU caches write the same lines."""
 
+from collections import defaultdict
+
 import cocotb
 from cocotbext.axi import AxiLockType, AxiResp
 
@@ -213,29 +215,73 @@ async def peak_outstanding(env, peak):
         peak["reads"] = max(peak["reads"], sum(len(queue) for queue in env.gpu.reads.values()))
 
 
+def watch_line_timing(env):
+    """Per line: AR cycles, ReadSectors tags, the first answer's arrival and the first R beat."""
+    timing = {"ar": defaultdict(list), "requests": defaultdict(list), "answer": {}, "data": {}}
+    tag_lines = {}
+    id_lines = {}
+    take_ar, take_r = env.gpu.ar, env.gpu.r
+    take_request, take_answer = env.link.to_host, env.link.to_device
+
+    def ar(cycle, arid, burst):
+        timing["ar"][burst.line].append(cycle)
+        id_lines[arid] = burst.line
+        return take_ar(cycle, arid, burst)
+
+    def r(cycle, rid, rdata, rresp, rlast):
+        timing["data"].setdefault(id_lines.get(rid), cycle)
+        return take_r(cycle, rid, rdata, rresp, rlast)
+
+    def to_host(cycle, packet):
+        header = packet.header
+        if header.opcode == defs.OP_READ_SECTORS:
+            tag_lines[header.tag] = header.line
+            timing["requests"][header.line].append(header.tag)
+        take_request(cycle, packet)
+
+    def to_device(cycle, packet):
+        header = packet.header
+        if header.opcode in (defs.OP_READ_DATA, defs.OP_READ_ERROR) and header.tag in tag_lines:
+            timing["answer"].setdefault(tag_lines[header.tag], cycle)
+        take_answer(cycle, packet)
+
+    env.gpu.ar, env.gpu.r = ar, r
+    env.link.to_host, env.link.to_device = to_host, to_device
+    return timing
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def full_mshrs_and_waiters(dut):
     """Reads past the MSHRs, then past the waiter slots; the AR channel stalls and drops nothing.
 
     At 256 MSHRs and 1,024 waiter slots: first one sector read each of 300
-    lines at a DDR latency of 300. Then six reads each of one sector of 200
-    lines at a DDR latency of 1,500, so every read after the first of a line
-    finds that line's request sent and not answered, and must join it: exactly
-    one ReadSectors a line. A top built with fewer MSHRs reads fewer lines, in
-    the same proportion to its MSHRs and waiter slots.
+    lines at a DDR latency of 300, one ReadSectors a line. Then six reads each
+    of one sector of 200 lines at a DDR latency of 1,500. The reads that stall
+    at AR enter as R frees waiter slots. A top built with fewer MSHRs reads
+    fewer lines, in the same proportion to its MSHRs and waiter slots.
+
+    A stalled read may be taken near or after its line's answer, and the
+    specification (Interface, Requests that meet, reads merging into one MSHR)
+    then decides per read: taken at least three cycles before the answer
+    arrives it joins, taken after another read of that answer has had an R
+    beat it opens a new MSHR, and in between either is allowed. At 64 MSHRs
+    the intake resumes only a few lines ahead of the answers, so some reads
+    fall in between and their lines take a second ReadSectors.
     """
     mshrs = int(dut.MSHRS.value)
     env = Loopback(dut, ddr_latency=300, watchdog_cycles=8000)
     await env.start()
+    timing = watch_line_timing(env)
     rng = env.rng
     peaks = []
     phases = ((300 * mshrs // 256, 1, 300, 0x1400), (200 * mshrs // 256, 6, 1500, 0x1600))
+    late = []
+    between = 0
     for count, rounds, latency, base in phases:
         env.home.ddr_latency = latency
         lines = env.cpu_lines(count, base=base)
         sectors = {line: rng.randrange(8) for line in lines}
         peak = {"reads": 0}
-        requests = env.link.read_requests
         watch = cocotb.start_soon(peak_outstanding(env, peak))
         for _ in range(rounds):
             for line in lines:
@@ -243,9 +289,21 @@ async def full_mshrs_and_waiters(dut):
         await env.drain(limit=40000)
         watch.cancel()
         peaks.append(peak["reads"])
-        requests = env.link.read_requests - requests
-        assert requests == count, f"{count} lines read {rounds} times took {requests} ReadSectors"
-    dut._log.info(f"most reads outstanding {peaks}; {env.summary()}")
+        for line in lines:
+            answer, data = timing["answer"][line], timing["data"][line]
+            taken = timing["ar"][line]
+            must_join = [cycle for cycle in taken[1:] if cycle <= answer - 3]
+            must_open = [cycle for cycle in taken[1:] if cycle > data]
+            requests = len(timing["requests"][line])
+            between += len(taken) - 1 - len(must_join) - len(must_open)
+            what = (f"line {line:#x} read {rounds} times, AR at {taken}, answer at {answer}, "
+                    f"first data at {data}: {requests} ReadSectors")
+            assert requests <= len(taken) - len(must_join), what
+            assert requests >= 1 + bool(must_open), what
+            if requests > 1:
+                late.append(line)
+    dut._log.info(f"most reads outstanding {peaks}; {between} reads taken near their answer; "
+                  f"lines with a second ReadSectors {[hex(line) for line in late]}; {env.summary()}")
     reads = sum(count * rounds for count, rounds, _, _ in phases)
     assert env.gpu.reads_done == env.gpu.read_count == reads
     env.check_link_quiet()
@@ -298,3 +356,48 @@ async def merge_rule_sequence(dut):
     dut._log.info(env.summary())
     env.check_link_quiet()
     env.finish("merge_rule_sequence")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def read_after_data_returned(dut):
+    """A read of a sector whose request has already returned data on R opens a new MSHR.
+
+    Four reads on four IDs join one request for one sector while R is held.
+    Once the answer is in, R is let go until at least one of them has its
+    data and held again, so the MSHR still has waiters. A fifth read of the
+    same sector must then not join the answered request (Interface, Requests
+    that meet, reads merging into one MSHR), so the line takes a second
+    ReadSectors with another tag.
+    """
+    env = Loopback(dut, ddr_latency=100, backpressure=0)
+    await env.start()
+    timing = watch_line_timing(env)
+    r_channel = env.axi.read_if.r_channel
+    joined = 4
+    lines = env.cpu_lines(6, base=0x1900)
+    for line in lines:
+        sector = env.rng.randrange(8)
+        address = line_address(line, 16 * sector)
+        r_channel.pause = True
+        done = env.gpu.reads_done
+        for _ in range(joined):
+            env.read(address, 1, 4)
+        await env.wait_until(lambda: line in timing["answer"], 2000, f"answer for line {line:#x}")
+        await env.wait_until(lambda: int(dut.s_axi_rvalid.value), 200, f"R for line {line:#x}")
+        r_channel.pause = False
+        await env.wait_until(lambda: env.gpu.reads_done > done, 200, f"first R beat of line {line:#x}")
+        r_channel.pause = True
+        served = env.gpu.reads_done - done
+        assert served < joined, f"line {line:#x}: all {joined} reads served before the late read, so it tests nothing"
+        await env.wait_cycles(2)
+        env.read(address, 1, 4)
+        await env.wait_cycles(env.rng.randint(8, 40))
+        r_channel.pause = False
+        await env.drain()
+        tags = timing["requests"][line]
+        what = f"line {line:#x}: {served} of {joined} reads served first, then a late read; ReadSectors tags {tags}"
+        assert len(tags) == 2 and tags[0] != tags[1], what
+    dut._log.info(env.summary())
+    assert env.gpu.reads_done == env.gpu.read_count == len(lines) * (joined + 1)
+    env.check_link_quiet()
+    env.finish("read_after_data_returned")

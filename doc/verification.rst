@@ -1869,7 +1869,7 @@ distributor_read         ``rk_distributor_read``   MSHRS 2,        bursts leave 
                                                                    the last, and its MSHR's sectors in its
                                                                    byte lanes unless it failed
 distributor_read_cover   ``rk_distributor_read``   MSHRS 2,        reached: a marked burst of two or more        smtbmc    cover,        PASS, 8 s
-                                                   WAITERS 4,      beats behind another burst (step 9), three    yices     depth 20
+                                                   WAITERS 4,      beats behind another burst (step 10), three   yices     depth 20
                                                    AXI_ID_W 1      bursts served (step 10)
 distributor_write        ``rk_distributor_write``  MSHRS 2,        B responses leave in dispatch order and       abc bmc3  bounded,      PASS, 5 s
                                                    WAITERS 4,      none beyond those dispatched; the marked                depth 15
@@ -1981,6 +1981,9 @@ zeros elsewhere. Only those first bytes are compared, which keeps the rest of
 the data path out of the proof while a misplaced or stale sector still shows.
 Failed sectors, ``serve_room`` and R and B back-pressure are free inputs. The
 wrapper numbers the dispatched waiters and follows one marked burst or B.
+Both wrappers keep their waiters in ``rk_distributor_waiters_formal``, which
+holds the attach and dispatch assumptions, the dispatch numbers and
+``served_in_order``.
 
 The whole coalescer has no job. Its smallest size is 32 MSHRs, set by the 16
 groups of the issue picker and of the free list, and a bounded run with a
@@ -2161,9 +2164,9 @@ enter the product. The proxy faults were applied by hand to a copy of the tree u
 ``build/``, and the job at its own depth had to fail. Both beats of a
 MEM_READ answer written to its first half was not found there, since such
 data reaches the home only at the job's last step. ``dv/formal/planted.sh``, run by hand, applies those of the recall,
-handler and mshr_table jobs to a copy of the RTL file and runs the job as a
-bounded search, which must fail (24 steps for the recall and mshr_table jobs,
-the job's own 22 for handler_order):
+handler, distributor_read, distributor_write and mshr_table jobs to a copy of
+the RTL file and runs the job as a bounded search, which must fail (24 steps
+for the recall and mshr_table jobs, the job's own depth for the others):
 
 =================  ==================================================  ===========================
 job                planted line                                        fails
@@ -2172,8 +2175,8 @@ link               ``rk_link_rx.v``:                                   ``token_i
                    ``wire deliver = flit_taken && word_sequenced;``
 distributor_order  ``rk_distributor_order.v``:                         ``dispatched_in_order``, step 9
                    ``head_reg[wt_waiter] <= 1'b1;``
-distributor_read   ``rk_distributor_read.v``:                          ``served_in_order`` and
-                   ``pop_bank_reg <= pop_bank_reg;``                   ``beat_data``, step 9
+distributor_read   ``rk_distributor_read.v``:                          ``served_in_order``, step 10
+                   ``assign check_bank = push_bank_reg;``
 distributor_read   ``rk_distributor_read.v``:                          ``beat_data``, step 7
                    ``(data_half_reg ? low_half : high_half)``
 distributor_write  ``rk_distributor_write.v``:                         ``served_in_order``, step 6

@@ -7,7 +7,7 @@ timeout 800
 smtbmc yices
 
 [script]
-read_slang --top rk_distributor_write_formal -D COVER -I . rk_ram_1r1w.v rk_fifo.v rk_fifo_ram.v rk_distributor_write.v rk_distributor_write_formal.sv
+read_slang --top rk_distributor_write_formal -D COVER -I . rk_ram_1r1w.v rk_fifo.v rk_fifo_ram.v rk_distributor_write.v rk_distributor_waiters_formal.sv rk_distributor_write_formal.sv
 prep -top rk_distributor_write_formal
 
 [files]
@@ -16,4 +16,5 @@ prep -top rk_distributor_write_formal
 ../../rtl/common/rk_fifo.v
 ../../rtl/common/rk_fifo_ram.v
 ../../rtl/device/rk_distributor_write.v
+rk_distributor_waiters_formal.sv
 rk_distributor_write_formal.sv

@@ -67,6 +67,16 @@ plant handler_no_inval_wait handler_order rtl/device/rk_host_handler_table.v \
 plant handler_no_chain handler_order rtl/device/rk_host_handler_table.v \
     "state_next[entry] = chain_wait ? ORDER : INVAL;" "state_next[entry] = INVAL;"
 
+plant distributor_read_bank distributor_read rtl/device/rk_distributor_read.v \
+    "assign check_bank = push_valid_reg ? !push_bank_reg : push_bank_reg;" \
+    "assign check_bank = push_bank_reg;"
+plant distributor_read_half distributor_read rtl/device/rk_distributor_read.v \
+    "(data_half_reg ? high_half : low_half)" "(data_half_reg ? low_half : high_half)"
+plant distributor_write_waiter distributor_write rtl/device/rk_distributor_write.v \
+    "waiter_reg  <= entry_waiter;" "waiter_reg  <= push_waiter_reg;"
+plant distributor_write_okay distributor_write rtl/device/rk_distributor_write.v \
+    "bresp_reg   <= entry_resp;" "bresp_reg   <= \`RK_AXI_RESP_OKAY;"
+
 plant mshr_serve_early mshr_table rtl/device/rk_mshr_table.v \
     "(waiters_reg[entry] == {WAITER_COUNT_W{1'b0}})" \
     "(waiters_reg[entry] <= {{(WAITER_COUNT_W - 1) {1'b0}}, 1'b1})"

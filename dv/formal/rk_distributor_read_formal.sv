@@ -99,51 +99,11 @@ module rk_distributor_read_formal #(
   assign sectors = ({MASK_W{1'b1}} << attach_addr[6:4]) &
       ({MASK_W{1'b1}} >> (3'd7 - last_byte[6:4]));
 
-  // Waiters: attached while idle, then dispatched once, by the attach or
-  // promotion port or by the walker, and idle again when served
-  logic waiter_attached_reg[WAITERS];
-  logic waiter_pushed_reg  [WAITERS];
-
   always_comb begin
     assume (rst_n == started_reg);
     assume (attach_size >= 3'd4 && attach_size <= `RK_AXI_MAX_SIZE);
     assume ((attach_addr & ~(7'h7f << attach_size)) == '0);
     assume ({4'd0, attach_addr} + span <= 11'd128);
-    if (attach) begin
-      assume (!waiter_attached_reg[attach_waiter]);
-    end
-    if (push) begin
-      assume ((waiter_attached_reg[push_waiter] || (attach && attach_waiter == push_waiter)) &&
-              !waiter_pushed_reg[push_waiter]);
-    end
-    if (check) begin
-      assume (waiter_attached_reg[check_waiter] && !waiter_pushed_reg[check_waiter]);
-      assume (!(attach && attach_waiter == check_waiter));
-      assume (!(push && push_waiter == check_waiter));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int w = 0; w < WAITERS; w++) begin
-        waiter_attached_reg[w] <= 1'b0;
-        waiter_pushed_reg[w]   <= 1'b0;
-      end
-    end else begin
-      if (serve_valid) begin
-        waiter_attached_reg[serve_waiter] <= 1'b0;
-        waiter_pushed_reg[serve_waiter]   <= 1'b0;
-      end
-      if (attach) begin
-        waiter_attached_reg[attach_waiter] <= 1'b1;
-      end
-      if (push) begin
-        waiter_pushed_reg[push_waiter] <= 1'b1;
-      end
-      if (check) begin
-        waiter_pushed_reg[check_waiter] <= 1'b1;
-      end
-    end
   end
 
   // Sector banks. The first byte of each sector names its MSHR and sector,
@@ -170,46 +130,61 @@ module rk_distributor_read_formal #(
     end
   end
 
-  // Dispatch order, and one marked burst
-  logic                 dispatch_first;
-  logic                 dispatch_second;
-  logic [ORDINAL_W-1:0] dispatched_reg;
-  logic [ORDINAL_W-1:0] served_reg;
-  logic [ORDINAL_W-1:0] waiter_ordinal_reg [WAITERS];
+  // Waiters, dispatched by the attach port's push ahead of the walker's check
+  localparam FIELDS_W = AXI_ID_W + MSHR_W + 7 + 3 + 3;
+
+  logic [ORDINAL_W-1:0] dispatched;
+  logic [ORDINAL_W-1:0] served;
+  logic [ WAITER_W-1:0] marked_waiter;
+  logic [ FIELDS_W-1:0] marked_fields;
+
+  assign marked_waiter = push ? push_waiter : check_waiter;
+
+  rk_distributor_waiters_formal #(
+      .WAITERS  (WAITERS),
+      .ORDINAL_W(ORDINAL_W),
+      .FIELDS_W (FIELDS_W)
+  ) u_waiters (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check_enable (started_reg && rst_n),
+      .attach       (attach),
+      .attach_waiter(attach_waiter),
+      .attach_fields({attach_id, attach_mshr, attach_addr, attach_len, attach_size}),
+      .first        (push),
+      .first_waiter (push_waiter),
+      .second       (check),
+      .second_waiter(check_waiter),
+      .serve        (serve_valid),
+      .serve_waiter (serve_waiter),
+      .lookup_waiter(marked_waiter),
+      .lookup_fields(marked_fields),
+      .dispatched   (dispatched),
+      .served       (served)
+  );
+
+  // One marked burst
   logic [ORDINAL_W-1:0] bursts_reg;
   logic [          2:0] beat_reg;
-  logic [ AXI_ID_W-1:0] waiter_id_reg      [WAITERS];
-  logic [   MSHR_W-1:0] waiter_mshr_reg    [WAITERS];
-  logic [          6:0] waiter_addr_reg    [WAITERS];
-  logic [          2:0] waiter_len_reg     [WAITERS];
-  logic [          2:0] waiter_size_reg    [WAITERS];
   logic                 marked_reg;
   logic [ORDINAL_W-1:0] marked_ordinal_reg;
-  logic [ AXI_ID_W-1:0] marked_id_reg;
-  logic [   MSHR_W-1:0] marked_mshr_reg;
-  logic [          6:0] marked_addr_reg;
-  logic [          2:0] marked_len_reg;
-  logic [          2:0] marked_size_reg;
+  logic [ FIELDS_W-1:0] marked_fields_reg;
   logic                 marked_done_reg;
+  logic [ AXI_ID_W-1:0] marked_id;
+  logic [   MSHR_W-1:0] marked_mshr;
+  logic [          6:0] marked_addr;
+  logic [          2:0] marked_len;
+  logic [          2:0] marked_size;
 
-  logic [ WAITER_W-1:0] marked_waiter;
-
-  // The attach port's push is queued ahead of the walker's in one cycle
-  assign marked_waiter   = push ? push_waiter : check_waiter;
-  assign dispatch_first  = push;
-  assign dispatch_second = check;
+  assign {marked_id, marked_mshr, marked_addr, marked_len, marked_size} = marked_fields_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dispatched_reg  <= '0;
-      served_reg      <= '0;
       bursts_reg      <= '0;
       beat_reg        <= '0;
       marked_reg      <= 1'b0;
       marked_done_reg <= 1'b0;
     end else begin
-      dispatched_reg <= dispatched_reg + dispatch_first + dispatch_second;
-      served_reg     <= served_reg + serve_valid;
       if (rvalid && rready) begin
         beat_reg <= rlast ? '0 : beat_reg + 1'b1;
         if (rlast) begin
@@ -221,34 +196,9 @@ module rk_distributor_read_formal #(
       end
       if (!marked_reg && mark && (push || check)) begin
         marked_reg         <= 1'b1;
-        marked_ordinal_reg <= push ? dispatched_reg : dispatched_reg + dispatch_first;
-        if (attach && attach_waiter == marked_waiter) begin
-          marked_id_reg   <= attach_id;
-          marked_mshr_reg <= attach_mshr;
-          marked_addr_reg <= attach_addr;
-          marked_len_reg  <= attach_len;
-          marked_size_reg <= attach_size;
-        end else begin
-          marked_id_reg   <= waiter_id_reg[marked_waiter];
-          marked_mshr_reg <= waiter_mshr_reg[marked_waiter];
-          marked_addr_reg <= waiter_addr_reg[marked_waiter];
-          marked_len_reg  <= waiter_len_reg[marked_waiter];
-          marked_size_reg <= waiter_size_reg[marked_waiter];
-        end
+        marked_ordinal_reg <= dispatched;
+        marked_fields_reg  <= marked_fields;
       end
-    end
-    if (push) begin
-      waiter_ordinal_reg[push_waiter] <= dispatched_reg;
-    end
-    if (check) begin
-      waiter_ordinal_reg[check_waiter] <= dispatched_reg + dispatch_first;
-    end
-    if (attach) begin
-      waiter_id_reg[attach_waiter]   <= attach_id;
-      waiter_mshr_reg[attach_waiter] <= attach_mshr;
-      waiter_addr_reg[attach_waiter] <= attach_addr;
-      waiter_len_reg[attach_waiter]  <= attach_len;
-      waiter_size_reg[attach_waiter] <= attach_size;
     end
   end
 
@@ -259,24 +209,23 @@ module rk_distributor_read_formal #(
   logic [DATA_W-1:0] expected_data;
 
   assign marked_beat = marked_reg && rvalid && rready && bursts_reg == marked_ordinal_reg;
-  assign beat_offset = marked_addr_reg + (7'(beat_reg) << marked_size_reg);
+  assign beat_offset = marked_addr + (7'(beat_reg) << marked_size);
 
   always_comb begin
     lane_mask = '0;
     expected_data = '0;
     for (int lane = 0; lane < 64; lane += 16) begin
-      lane_mask[lane*8+:8] = (6'(lane) >> marked_size_reg) == (beat_offset[5:0] >> marked_size_reg) ?
+      lane_mask[lane*8+:8] = (6'(lane) >> marked_size) == (beat_offset[5:0] >> marked_size) ?
           8'hff : 8'h00;
-      expected_data[lane*8+:8] = sector_byte(marked_mshr_reg, {beat_offset[6], 2'(lane >> 4)});
+      expected_data[lane*8+:8] = sector_byte(marked_mshr, {beat_offset[6], 2'(lane >> 4)});
     end
   end
 
   always_comb begin
     if (started_reg && rst_n) begin
-      served_in_order : assert (!serve_valid || waiter_ordinal_reg[serve_waiter] == served_reg);
-      read_burst_attached : assert (!(rvalid && rready && rlast) || bursts_reg != dispatched_reg);
-      burst_id : assert (!marked_beat || rid == marked_id_reg);
-      burst_length : assert (!marked_beat || rlast == (beat_reg == marked_len_reg));
+      read_burst_attached : assert (!(rvalid && rready && rlast) || bursts_reg != dispatched);
+      burst_id : assert (!marked_beat || rid == marked_id);
+      burst_length : assert (!marked_beat || rlast == (beat_reg == marked_len));
       beat_data :
       assert (!marked_beat || rresp != `RK_AXI_RESP_OKAY || ((rdata ^ expected_data) & lane_mask) == '0);
     end
@@ -285,9 +234,8 @@ module rk_distributor_read_formal #(
 `ifdef COVER
   always_comb begin
     if (started_reg && rst_n) begin
-      marked_burst_done :
-      cover (marked_done_reg && marked_len_reg != '0 && marked_ordinal_reg != '0);
-      three_served : cover (served_reg == 4'd3);
+      marked_burst_done : cover (marked_done_reg && marked_len != '0 && marked_ordinal_reg != '0);
+      three_served : cover (served == 4'd3);
     end
   end
 `endif

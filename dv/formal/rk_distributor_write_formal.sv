@@ -65,48 +65,40 @@ module rk_distributor_write_formal #(
     started_reg <= 1'b1;
   end
 
-  // Waiters: attached while idle, dispatched once, idle again when served
-  logic waiter_attached_reg[WAITERS];
-  logic waiter_pushed_reg  [WAITERS];
-
   always_comb begin
     assume (rst_n == started_reg);
-    if (attach) begin
-      assume (!waiter_attached_reg[attach_waiter]);
-    end
-    if (push) begin
-      assume ((waiter_attached_reg[push_waiter] || (attach && attach_waiter == push_waiter)) &&
-              !waiter_pushed_reg[push_waiter]);
-    end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int w = 0; w < WAITERS; w++) begin
-        waiter_attached_reg[w] <= 1'b0;
-        waiter_pushed_reg[w]   <= 1'b0;
-      end
-    end else begin
-      if (serve_valid) begin
-        waiter_attached_reg[serve_waiter] <= 1'b0;
-        waiter_pushed_reg[serve_waiter]   <= 1'b0;
-      end
-      if (attach) begin
-        waiter_attached_reg[attach_waiter] <= 1'b1;
-      end
-      if (push) begin
-        waiter_pushed_reg[push_waiter] <= 1'b1;
-      end
-    end
-  end
+  // Waiters, dispatched by the attach port only
+  logic [ORDINAL_W-1:0] dispatched;
+  logic [ AXI_ID_W-1:0] push_id;
+  logic                 push_error;
 
-  // Dispatch order, and one marked response
-  logic [ORDINAL_W-1:0] dispatched_reg;
-  logic [ORDINAL_W-1:0] served_reg;
+  rk_distributor_waiters_formal #(
+      .WAITERS  (WAITERS),
+      .ORDINAL_W(ORDINAL_W),
+      .FIELDS_W (AXI_ID_W + 1)
+  ) u_waiters (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check_enable (started_reg && rst_n),
+      .attach       (attach),
+      .attach_waiter(attach_waiter),
+      .attach_fields({attach_id, attach_error}),
+      .first        (push),
+      .first_waiter (push_waiter),
+      .second       (1'b0),
+      .second_waiter('0),
+      .serve        (serve_valid),
+      .serve_waiter (serve_waiter),
+      .lookup_waiter(push_waiter),
+      .lookup_fields({push_id, push_error}),
+      .dispatched   (dispatched),
+      .served       ()
+  );
+
+  // One marked response
   logic [ORDINAL_W-1:0] responses_reg;
-  logic [ORDINAL_W-1:0] waiter_ordinal_reg [WAITERS];
-  logic [ AXI_ID_W-1:0] waiter_id_reg      [WAITERS];
-  logic                 waiter_error_reg   [WAITERS];
   logic                 marked_reg;
   logic [ORDINAL_W-1:0] marked_ordinal_reg;
   logic [ AXI_ID_W-1:0] marked_id_reg;
@@ -118,43 +110,26 @@ module rk_distributor_write_formal #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dispatched_reg  <= '0;
-      served_reg      <= '0;
       responses_reg   <= '0;
       marked_reg      <= 1'b0;
       marked_done_reg <= 1'b0;
     end else begin
-      dispatched_reg <= dispatched_reg + push;
-      served_reg     <= served_reg + serve_valid;
-      responses_reg  <= responses_reg + (bvalid && bready);
+      responses_reg <= responses_reg + (bvalid && bready);
       if (marked_response) begin
         marked_done_reg <= 1'b1;
       end
       if (!marked_reg && mark && push) begin
         marked_reg         <= 1'b1;
-        marked_ordinal_reg <= dispatched_reg;
-        if (attach && attach_waiter == push_waiter) begin
-          marked_id_reg    <= attach_id;
-          marked_error_reg <= attach_error;
-        end else begin
-          marked_id_reg    <= waiter_id_reg[push_waiter];
-          marked_error_reg <= waiter_error_reg[push_waiter];
-        end
+        marked_ordinal_reg <= dispatched;
+        marked_id_reg      <= push_id;
+        marked_error_reg   <= push_error;
       end
-    end
-    if (push) begin
-      waiter_ordinal_reg[push_waiter] <= dispatched_reg;
-    end
-    if (attach) begin
-      waiter_id_reg[attach_waiter]    <= attach_id;
-      waiter_error_reg[attach_waiter] <= attach_error;
     end
   end
 
   always_comb begin
     if (started_reg && rst_n) begin
-      served_in_order : assert (!serve_valid || waiter_ordinal_reg[serve_waiter] == served_reg);
-      write_response_attached : assert (!(bvalid && bready) || responses_reg != dispatched_reg);
+      write_response_attached : assert (!(bvalid && bready) || responses_reg != dispatched);
       response_id : assert (!marked_response || bid == marked_id_reg);
       response_error : assert (!marked_response || !marked_error_reg || bresp != `RK_AXI_RESP_OKAY);
     end

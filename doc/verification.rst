@@ -247,7 +247,10 @@ group               test                                   checks
                                                            merge rule allows
                     ``read_after_data_returned``           four reads join one sector request with R
                                                            held, one of them returns, and a fifth read
-                                                           of the sector must open a new MSHR
+                                                           of the sector must open a new MSHR (seen to
+                                                           fail on a copy of ``rk_coalescer_pipeline``
+                                                           whose ``fits_last`` ignores ``answered_now``,
+                                                           a deliberate test bug)
                     ``merge_rule_sequence``                reads of one line 50 cycles apart give
                                                            exactly the ReadSectors masks and tags of
                                                            the merge rule (new MSHR, follow-up, new
@@ -526,9 +529,10 @@ not part of CI, since the whole sweep takes hours on a shared machine.
 The full sweep of 20 seeds at scale 4 has not been run. It was run once on
 the first two of its seeds at scale 1 (``make regress REGRESS_SEEDS=2
 REGRESS_SCALE=1 REGRESS_JOBS=5``), over every group it names: 58 of 58 group
-runs passed. ``reduced_reads.full_mshrs_and_waiters`` failed on both seeds as
-it does on its CI seed (58 ReadSectors for 50 lines), and counts as the known
-issue it is.
+runs passed. ``reduced_reads.full_mshrs_and_waiters`` failed on both seeds
+(58 ReadSectors for 50 lines) while it still expected one ReadSectors a line.
+With its expectation following the merge rule, ``reduced_reads`` and
+``top_reads`` passed on the same two seeds.
 
 Targets
 ~~~~~~~

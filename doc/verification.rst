@@ -232,7 +232,15 @@ group               test                                   checks
                                                            six reads each of 200 lines at a DDR latency
                                                            of 1,500 (past 1,024 waiter slots): AR
                                                            stalls, nothing is lost, and each line takes
-                                                           exactly one ReadSectors
+                                                           one ReadSectors, or two where a stalled read
+                                                           is taken near or after the answer as the
+                                                           merge rule allows
+                    ``read_after_data_returned``           four reads join one sector request with R
+                                                           held, one of them returns, and a fifth read
+                                                           of the sector must open a new MSHR (seen to
+                                                           fail on a copy of ``rk_coalescer_pipeline``
+                                                           whose ``fits_last`` ignores ``answered_now``,
+                                                           a deliberate test bug)
                     ``merge_rule_sequence``                reads of one line 50 cycles apart give
                                                            exactly the ReadSectors masks and tags of
                                                            the merge rule (new MSHR, follow-up, new
@@ -472,7 +480,8 @@ GPU read and write to one line          ``write_between_reads``, ``read_write_re
                                         ``write_epoch_on_the_link``
 two reads (or writes) on one AXI ID     ``reads_on_one_id``, ``writes_on_one_id``,
                                         ``host_reset_link_down_window``
-reads merging into one MSHR             ``merge_rule_sequence``, ``full_mshrs_and_waiters``
+reads merging into one MSHR             ``merge_rule_sequence``, ``full_mshrs_and_waiters``,
+                                        ``read_after_data_returned``
 snoop and client miss on one line       ``snoop_against_read_miss``,
                                         ``writes_and_cpu_stores_same_lines``
 snoop and writeback on one line         ``snoop_against_writeback``
@@ -510,9 +519,10 @@ not part of CI, since the whole sweep takes hours on a shared machine.
 The full sweep of 20 seeds at scale 4 has not been run. It was run once on
 the first two of its seeds at scale 1 (``make regress REGRESS_SEEDS=2
 REGRESS_SCALE=1 REGRESS_JOBS=5``), over every group it names: 58 of 58 group
-runs passed. ``reduced_reads.full_mshrs_and_waiters`` failed on both seeds as
-it does on its CI seed (58 ReadSectors for 50 lines), and counts as the known
-issue it is.
+runs passed. ``reduced_reads.full_mshrs_and_waiters`` failed on both seeds
+(58 ReadSectors for 50 lines) while it still expected one ReadSectors a line.
+With its expectation following the merge rule, ``reduced_reads`` and
+``top_reads`` passed on the same two seeds.
 
 Targets
 ~~~~~~~
@@ -1901,7 +1911,7 @@ distributor_read         ``rk_distributor_read``   MSHRS 2,        bursts leave 
                                                                    the last, and its MSHR's sectors in its
                                                                    byte lanes unless it failed
 distributor_read_cover   ``rk_distributor_read``   MSHRS 2,        reached: a marked burst of two or more        smtbmc    cover,        PASS, 8 s
-                                                   WAITERS 4,      beats behind another burst (step 9), three    yices     depth 20
+                                                   WAITERS 4,      beats behind another burst (step 10), three   yices     depth 20
                                                    AXI_ID_W 1      bursts served (step 10)
 distributor_write        ``rk_distributor_write``  MSHRS 2,        B responses leave in dispatch order and       abc bmc3  bounded,      PASS, 5 s
                                                    WAITERS 4,      none beyond those dispatched; the marked                depth 15
@@ -2047,6 +2057,9 @@ zeros elsewhere. Only those first bytes are compared, which keeps the rest of
 the data path out of the proof while a misplaced or stale sector still shows.
 Failed sectors, ``serve_room`` and R and B back-pressure are free inputs. The
 wrapper numbers the dispatched waiters and follows one marked burst or B.
+Both wrappers keep their waiters in ``rk_distributor_waiters_formal``, which
+holds the attach and dispatch assumptions, the dispatch numbers and
+``served_in_order``.
 
 The coalescer job holds the whole ``rk_coalescer`` at 4 MSHRs and 4 waiter
 slots. The issue picker and the free list, 16 groups each at full size, are
@@ -2302,10 +2315,12 @@ and never enter the product. The proxy faults were applied by hand to a copy of 
 ``build/``, and the job at its own depth had to fail. Both beats of a
 MEM_READ answer written to its first half was not found there, since such
 data reaches the home only at the job's last step. ``dv/formal/planted.sh``, run by hand, applies those of the recall,
-handler, mshr_table and coalescer jobs to a copy of the RTL file and runs the
-job as a bounded search, which must fail (24 steps for the recall, mshr_table
-and handler jobs, 16 for coalescer). The helper invariants of handler_order
-are left out there, so that the failure names a property:
+handler, distributor_read, distributor_write, mshr_table, coalescer and drain
+jobs to a copy of the RTL file and runs the job as a bounded search, which
+must fail (24 steps for the recall, mshr_table and handler jobs and for
+drain_once and drain_range, the job's own depth for the others). The helper
+invariants of handler_order are left out there, so that the failure names a
+property:
 
 =================  ==================================================  ===========================
 job                planted line                                        fails
@@ -2314,8 +2329,8 @@ link               ``rk_link_rx.v``:                                   ``token_i
                    ``wire deliver = flit_taken && word_sequenced;``
 distributor_order  ``rk_distributor_order.v``:                         ``dispatched_in_order``, step 9
                    ``head_reg[wt_waiter] <= 1'b1;``
-distributor_read   ``rk_distributor_read.v``:                          ``served_in_order`` and
-                   ``pop_bank_reg <= pop_bank_reg;``                   ``beat_data``, step 9
+distributor_read   ``rk_distributor_read.v``:                          ``served_in_order``, step 10
+                   ``assign check_bank = push_bank_reg;``
 distributor_read   ``rk_distributor_read.v``:                          ``beat_data``, step 7
                    ``(data_half_reg ? low_half : high_half)``
 distributor_write  ``rk_distributor_write.v``:                         ``served_in_order``, step 6

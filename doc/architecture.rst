@@ -118,20 +118,12 @@ GPU port (``rk_gpu_port``, units 3 and 4)
     (ReadSectors out, header channel); ``m_wrt_*`` (WriteSectors out, data
     channel); ``s_dat_*`` (ReadData in, data channel); ``s_rsp_*`` (ReadError
     and WriteDone in, header channel; the top routes other RSP opcodes
-    elsewhere); ``link_up``, ``link_down``; ``cfg_granule[1:0]``; statistics
-    pulses ``stat_read``, ``stat_read_merged``, ``stat_followup``,
-    ``stat_write``, ``stat_sectors_discarded[3:0]``; ``mshr_count[8:0]``.
-    ``stat_read`` pulses once for every AR taken and ``stat_write`` once for
-    every AW taken, rejected bursts included. ``stat_read_merged`` pulses for
-    a read that attaches to an MSHR already open, and ``stat_followup`` for
-    every ReadSectors sent under a tag that already had one out.
-    ``stat_sectors_discarded`` gives, once for each ReadData received, the
-    number of its sectors that no waiter of the MSHR needed (sectors brought in
-    only by the granule). ``mshr_count`` is the number of MSHRs in use and may
-    lag a release by up to three cycles.
-    The request coalescer (``rk_coalescer``) and the response distributor
-    (``rk_distributor``) inside it meet at the interface described in their
-    section below.
+    elsewhere); ``link_up``, ``link_down``; ``cfg_granule[1:0]``; the page
+    flush port below; statistics pulses ``stat_read``, ``stat_read_merged``,
+    ``stat_followup``, ``stat_write``, ``stat_sectors_discarded[3:0]`` and
+    ``mshr_count[8:0]``, given under Request coalescer, Statistics. The
+    coalescer and the distributor inside it meet at the signals of Inside the
+    GPU port.
 
 Client (``rk_client``, units 8 and 9)
     ``clk``, ``rst_n``; ``link_up``, ``link_down``; ``s_req_*`` (ReadSectors
@@ -230,31 +222,19 @@ Host-request handler (``rk_host_handler``, unit 6)
     ``evt_protocol_line``.
 
 Maintenance engine (``rk_maint``, unit 7)
-    ``clk``, ``rst_n``, ``link_up``; from the registers ``cfg_ring_base[51:0]``,
-    ``cfg_ring_log_size[4:0]``, ``cfg_ring_tail[15:0]``, ``cfg_ring_enable``,
-    pulses ``ring_restart`` and ``ring_clear``; to the registers
-    ``ring_head[15:0]``, ``ring_done[15:0]``, ``ring_busy``,
-    ``ring_stopped``, pulses ``evt_ring_complete`` and ``evt_ring_error`` with
-    ``evt_ring_cause[3:0]`` and ``evt_ring_index[15:0]``; a read-only AXI4
-    master (AR and R, ID 0x80) and a page invalidation master ``m_inval_*``
-    to the GPU memory arbiter; the filter's drain port and
-    ``filter_trusted``; and the GPU port's page flush port, mirrored from
-    below.
+    ``clk``, ``rst_n``, ``link_up`` and the signals in the table of its
+    section.
 
 GPU memory arbiter (``rk_mem_arb``)
-    Shares ``m_axi`` and ``m_inval`` between the handler and the engine by
-    round robin, routes R and B by the ID's top bit, and routes each
-    ``s_inval_ack`` to the requester of the oldest outstanding invalidation
-    through a small order queue. The engine never writes, so W follows the
-    handler's AW alone.
+    Shares ``m_axi`` and ``m_inval`` between the handler and the engine (see
+    its section).
 
 Page flush port of the GPU port (``rk_gpu_port``)
     ``s_flush_valid/ready``, ``s_flush_line[44:0]`` (first line of the page),
-    ``s_flush_size`` (0 4 KB, 1 64 KB): start a flush; reads of the page are
-    held at the intake from the cycle after the transfer, and every open MSHR
-    of the page is marked and closed. ``m_flush_drained`` (level): every
-    marked read has delivered its data. ``s_flush_release`` (pulse): end the
-    flush and let held reads in.
+    ``s_flush_size`` (0 4 KB, 1 64 KB) start a flush, ``m_flush_drained``
+    (level) says every marked read has delivered its data, and
+    ``s_flush_release`` (pulse) ends the flush (Request coalescer, Page
+    flush).
 
 Device-range proxy and recall path (``rk_proxy``, units 10 and 11)
     In the host agent, behind ``s_fab_req`` (with ``s_fab_req_credit``) and
@@ -268,13 +248,10 @@ Device-range proxy and recall path (``rk_proxy``, units 10 and 11)
     ``m_flush_done_valid``) and sends RecallAck and DeviceFlushDone on the
     link's RSP channel, shared with the client's ReadError and WriteDone. It
     counts DAT and RSP headers received (``stat_rx_headers``) to know which
-    answers arrived before a Recall. Statistics pulses ``stat_proxy_read``,
-    ``stat_proxy_claim``, ``stat_proxy_write``, ``stat_recall_rx``,
-    ``stat_recall_line``; ``recalls_in_flight``; error pulses
-    ``evt_memory_error`` (with ``evt_memory_code`` and ``evt_memory_line``)
-    and ``evt_protocol_error``. The fabric port hands over MEM_WRITE beats on
-    ``m_pwdat_*`` and takes the proxy's answers on ``s_prsp_*`` and
-    ``s_pdat_*``.
+    answers arrived before a Recall. The fabric port hands over MEM_WRITE
+    beats on ``m_pwdat_*`` and takes the proxy's answers on ``s_prsp_*`` and
+    ``s_pdat_*``. Its statistics and error pulses are listed under
+    Statistics in its section, with ``evt_protocol_error`` beside them.
 
 Registers (``rk_agent_regs``, unit 12)
     Parameters ``DEVICE`` (1 for the device map, 0 for the host map) and
@@ -384,15 +361,16 @@ own ``rk_crc32``. The CRC is a plain XOR tree, one reduction per CRC bit over
 the 576 covered bits, with the taps worked out by a constant function from the
 polynomial. Both directions run one flit per cycle with no back-pressure
 towards the PHY. ``dv/common/rk_crc.py`` is the Python reference of the CRC
-that testbenches share.
+that testbenches share. The rules seen on the link (sequence numbers,
+acknowledgements, replay, credits and bring-up) are those of the interface
+specification, Link, and this section gives only how they are built.
 
 Transmit pipeline
 ~~~~~~~~~~~~~~~~~
 
-A new sequenced flit moves through three registers. We take it from the packer
-(or make a credit-only flit) in the intake cycle, hold it one cycle in the
-stage register while it is written to the replay RAM, and seal it in the
-output register, where the acknowledgement, replay request and CRC are added.
+A new sequenced flit moves through three registers: the intake, the stage
+register, which writes it to the replay RAM, and the output register, where
+the acknowledgement, replay request and CRC are added.
 
 =====  ==================================================================
 cycle  work
@@ -405,10 +383,9 @@ cycle  work
 2      flit on ``m_phy_flit``
 =====  ==================================================================
 
-So a packer flit reaches ``m_phy_flit`` two cycles after its transfer. An
-idle flit is sent whenever the stage register is empty, and it carries the
+An idle flit is sent whenever the stage register is empty, and it carries the
 next new sequence number in ``SEQ``. While the link is not up, INIT flits are
-sent instead, with ``JUST_RESET`` set only in the TRAIN state below.
+sent instead, with ``JUST_RESET`` set only in TRAIN (Bring-up below).
 
 ``s_flit_ready`` comes from a register and is high when the link is up, no
 replay is running and the replay buffer holds fewer than ``REPLAY_DEPTH``
@@ -424,21 +401,18 @@ link word. Sequence numbers wrap at 256 and slots at 192, so we keep the slot
 of the next new flit beside its sequence number and find the slot of number
 *R* as ``write_slot - (next_seq - R)``, adding 192 when that goes negative.
 
-The RAM port is either writing the stage register's new flit or reading for a
+The RAM port either writes the stage register's new flit or reads for a
 replay. Intake stops as soon as a replay starts, so the only write that can
 meet a replay is the flit taken in the cycle the request arrived, and it
-delays the first read by one cycle. After that a read is issued every cycle,
-its data enters the stage register the next cycle, and the replay runs at one
-flit per cycle. Intake reopens the cycle after the last read data has entered
-the stage register. A second request restarts the replay and drops the read
-issued in the same cycle.
+delays the first read by one cycle. After that a read is issued every cycle
+and the replay runs at one flit per cycle. Intake reopens the cycle after the
+last read data has entered the stage register. A second request restarts the
+replay and drops the read issued in the same cycle.
 
-An acknowledgement or replay request from the peer is used only when it falls
-inside the window of unacknowledged flits (``tail_seq`` to ``next_seq``).
-Anything outside is stale and ignored, which is safe because 192 leaves 64
-numbers of margin against the 8-bit wrap. For the same reason
-``REPLAY_DEPTH`` must stay well below 256 when it is changed. A request
-naming ``next_seq`` frees the buffer and starts nothing.
+An acknowledgement or replay request is used only when it falls inside the
+window of unacknowledged flits (``tail_seq`` to ``next_seq``), and anything
+outside is stale and ignored. That is safe because 192 leaves 64 numbers of
+margin against the 8-bit wrap, so ``REPLAY_DEPTH`` must stay well below 256.
 
 ==================================================  ======
 step                                                cycles
@@ -460,20 +434,19 @@ Each channel has a counter that adds ``rx_release`` every cycle and gives up
 to 15 entries to every new sequenced flit. The counter is at most the
 channel's receive-buffer size, because an entry cannot be released twice. When
 the packer has nothing to send and a counter is not zero, a credit-only flit is
-made. The returns live in the sequenced part of the word, so a replayed flit
-carries them again and a CRC error loses no credit. The counters are cleared
-and ``rx_release`` is ignored while the link is down, because the receive
-buffers are discarded and the next INIT advertises their full size.
+made. The counters are cleared and ``rx_release`` is ignored while the link is
+down, because the receive buffers are discarded and the next INIT advertises
+their full size.
 
 Receive pipeline
 ~~~~~~~~~~~~~~~~
 
 The flit from the PHY is registered, the CRC and the sequence number are
 checked in the next cycle, and the unpacker outputs come from registers, so
-``rx_flit_valid`` follows ``s_phy_flit`` by two cycles. A good flit is taken
-(its ``ACK`` and ``REPLAY`` fields passed to the transmitter) once an INIT has
-been seen, whether or not its number is the expected one. That is what lets
-errors in both directions within one round trip recover.
+``rx_flit_valid`` follows ``s_phy_flit`` by two cycles. A good flit passes its
+``ACK`` and ``REPLAY`` fields to the transmitter once an INIT has been seen,
+whether or not its number is the expected one. That is what lets errors in
+both directions within one round trip recover.
 
 ====================================  ===========================================
 flit                                  action
@@ -485,8 +458,6 @@ sequenced, other number               dropped (duplicate or after an error)
 idle, ``SEQ`` equals expected         wait over, because nothing was lost
 ====================================  ===========================================
 
-The replay request goes out in exactly one flit. If the expected flit has not
-arrived 256 cycles after that flit, the request is raised again.
 ``rx_credit_valid`` is asserted with ``rx_flit_valid`` when the flit returns
 any credit, and a credit-only flit is delivered with every slot empty.
 
@@ -522,8 +493,7 @@ sequenced flits and their non-empty and data slots at their first
 transmission, so resent flits are counted only by ``stat_replay`` (one pulse per
 replay started or restarted). ``stat_flit_rx`` pulses with every delivered
 flit and ``stat_crc_error`` with every flit that fails its CRC, while
-``stat_crc_seq`` gives the number the receiver expected at that flit (the
-replay request's number).
+``stat_crc_seq`` gives the number the receiver expected at that flit.
 
 Checkers
 ~~~~~~~~
@@ -550,7 +520,6 @@ went out and not earlier, and that the timer runs while the receiver waits.
 Timing
 ~~~~~~
 
-At the slow corner the synthesis estimate of ``rk_link`` alone meets 2.5 ns.
 The longest path runs from the bring-up state through the INIT, idle or
 sequenced word select and the CRC tree into ``m_phy_flit``.
 
@@ -571,8 +540,6 @@ cycle and shows the first three pending beats to the packer, each with its slot
 count and, for a first beat, the packet length. A header or beat that arrives
 in a cycle can be chosen in that same cycle.
 
-The packer has two stages.
-
 ============  ==================================================================
 stage         work
 ============  ==================================================================
@@ -586,9 +553,7 @@ flit          read the chosen headers and beats out of the queues through the
 A packet whose first transfer is in cycle *t* is therefore offered in cycle
 *t* + 1 when nothing is ahead of it. The select stage runs only when the flit
 stage is empty or its flit is taken, so an offered flit stays unchanged until
-the link takes it.
-
-The select stage fills a flit in this order:
+the link takes it. It fills a flit in this order:
 
 1. The data packet in progress, from its oldest beat at the slot offset where
    the last flit stopped, then from its next beat. It may finish the packet or
@@ -599,38 +564,32 @@ The select stage fills a flit in this order:
    of up to two of its packets. The first goes in only when the credits cover
    its whole length, 1 + ``PARTIAL`` + popcount(``MASK``) slots, and the
    second only when the first ends inside the flit and the credits cover both.
-   Four REQ headers therefore fit in one flit, and a channel without credits
-   is skipped while the others go on.
+   A channel without credits is skipped while the others go on.
 3. The last packet placed may run past slot 3. It becomes the packet in
    progress, and the flit has no empty slot.
 
 Slot offsets are prefix sums of what each channel could place, taken in
 round-robin order, so the stage has no chain longer than five three-bit adds.
-The round-robin pointer moves to the channel after the last one that started a
-packet in the flit, so a busy channel gets the flit head at most once in five
-flits. For a stream of full lines the flits are ``[H d d d] [d d d d]
-[d H d d] ...``: a line takes 2.25 flits and every slot is used.
+The run of two packets adds one four-bit add in front of them, and credits are
+compared in a five-bit view saturated at 31. The round-robin pointer moves to
+the channel after the last one that started a packet in the flit, so a busy
+channel gets the flit head at most once in five flits. For a stream of full
+lines the flits are ``[H d d d] [d d d d] [d H d d] ...``: a line takes 2.25
+flits and every slot is used.
 
-There is no separate slot staging register. The packer keeps the beat that a
-packet left half used at the head of its queue, with the offset of its first
-unused slot (``offset_reg``), and reads it again in the next flit. A beat is
-popped only when all its slots have left.
-
+The packer keeps the beat that a packet left half used at the head of its
+queue, with the offset of its first unused slot (``offset_reg``), and reads it
+again in the next flit. A beat is popped only when all its slots have left.
 Every data packet takes at least two slots, so no more than two packets of
 one channel can start in a flit, and the three beats a data queue shows are
 always enough. Without a packet in progress on the channel the run starts at
 beat index 0. On the channel of the packet in progress it starts at index 1,
 or at index 2 when the flit also used up the next beat, and then the flit has
-no room left for a second packet. A stream of single-sector answers queued on
-DAT therefore leaves as ``[H d H d]``, or as ``[d H d H]`` behind the tail of a
+no room left for a second packet. A stream of single-sector answers on DAT
+therefore leaves as ``[H d H d]``, or as ``[d H d H]`` behind the tail of a
 longer answer, and a flit can carry data of three packets. If the next beat of
 the packet in progress has not arrived, the flit leaves with what it has and
 the packet continues in the next flit.
-
-The run adds one four-bit add (the two lengths) in front of the prefix sums,
-and credits are compared in a five-bit view saturated at 31, so the stage
-stays within the budget. The synthesis estimate of the packer alone meets
-2.5 ns at the slow corner.
 
 While ``link_up`` is low every queue is flushed, the packet in progress is
 abandoned and every transmit channel is ready and drops what it takes. A data
@@ -646,26 +605,19 @@ The unpacker is combinational and takes one flit per cycle. Each header slot
 goes to the buffer of its kind, and a data slot goes to the data channel of the
 last WRT or DAT header, which is remembered across flits. The slots of each
 channel are packed to the low positions in flit order, so every buffer takes up
-to four slots per cycle as one run. Empty slots, and credit-only flits whose
-slots are all empty, are ignored.
+to four slots per cycle as one run. Empty slots are ignored.
 
 Receive buffers
 ~~~~~~~~~~~~~~~
 
 Both buffer kinds are built on ``rk_rx_slot_queue``, a ring of slot entries in
-four banks, one slot wide, where slot address modulo four picks the bank. A
-cycle writes up to four consecutive slots and reads up to four consecutive
-slots, so every bank sees at most one write and one read.
-
-We use one-read-one-write banks rather than single-port banks. Design-review
-finding R14 asks for single-port banks wide enough for four slots in and out
-per cycle. That means rows of four slots, a write staging row, because the
-macros have no write mask, and a fixed read and write schedule between two
-banks. The staging row would also need a bypass to the reader to keep the
-two-cycle budget. With one-slot-wide 1R1W banks, reads and writes never meet,
-and each bank of a 256-entry buffer is 64 x 128 bits, two of the PDK's 64 x 64
-register files. The 512-entry DAT buffer has banks of 128 x 128 bits, two
-128 x 64 register files each.
+four banks of one-read-one-write register files, one slot wide, where slot
+address modulo four picks the bank. A cycle writes up to four consecutive
+slots and reads up to four consecutive slots, so every bank sees at most one
+write and one read, and reads and writes never meet. We chose these over
+single-port banks because four-slot rows of single-port macros would need a
+write staging row (the macros have no write mask), a fixed schedule between
+two banks and a bypass to the reader.
 
 In front of the reader sits a flop stage (8 slots for header buffers, 16 for
 data buffers). While the banks hold nothing and no read is landing, incoming
@@ -683,11 +635,12 @@ WRT        256      16 slots    4 x 64 x 128, register files    one beat per cyc
 DAT        512      16 slots    4 x 128 x 128, register files   one beat per cycle
 =========  =======  ==========  ==============================  =====================
 
-A header buffer (``rk_rx_header_buffer``) offers the head of its stage. A data
-buffer (``rk_rx_data_buffer``) has a beat former that takes the header slot and
-then the data slots, four to a beat, into an output register, and holds the
-header for every beat of the packet. The beat former waits until all slots of
-the next beat are in the stage.
+A 64 x 128 bank is two of the PDK's 64 x 64 register files and a 128 x 128
+bank two 128 x 64 files. A header buffer (``rk_rx_header_buffer``) offers the
+head of its stage. A data buffer (``rk_rx_data_buffer``) has a beat former
+that takes the header slot and then the data slots, four to a beat, into an
+output register, and holds the header for every beat of the packet. The beat
+former waits until all slots of the next beat are in the stage.
 
 From ``rx_flit_valid`` in cycle *t* to the receive channel's valid, a header
 takes one cycle and a data beat two when the buffer is empty. A buffer returns
@@ -702,25 +655,17 @@ in that cycle and not taken is dropped and its valid falls without a transfer.
 Credit loop
 ~~~~~~~~~~~
 
-The DAT buffer has to cover the whole credit loop at full rate. In the
+The DAT buffer must cover the whole credit loop at full rate with the margin
+that the interface specification sets (Channels and credits). In the
 full-line stream of the loopback top, with both PHY delays at 24 cycles, the
 receiving buffer frees a slot 32 to 34 cycles after the sending packer took
 its credit (the later figures for slots whose beat waits for the next flit),
 and the credit reaches the sender's ``rx_credit_return`` 29 cycles after
 that. Credits therefore come back 61 to 63 cycles after they were taken and
 can be used one cycle later, so at four slots a cycle up to 252 entries are
-on their way at once. With 256 entries that left no margin, and a cycle more
-on the path, or a beat held a cycle longer by the receiving unit, would have
-cost bandwidth directly.
-
-The buffer therefore has 512 entries, which last 128 cycles. That covers the
-64 cycles that the specification allows for the loop at the largest PHY delay
-(twice 24 in the PHYs and 16 in the two agents) with 64 cycles to spare,
-twice the 32 it requires. ``make test-perf_stream`` samples the host's DAT
-credits during the full-line stream at PHY delays of 24, and their lowest
-value is 260 (512 less 252 in flight, 65 cycles of margin). The banks stay
-one slot wide, each now 128 deep, and map to two 128 by 64 register files
-each, the same eight macros per buffer as the 64-deep banks took.
+on their way at once. The 512 entries leave about 260 of them unused, and
+``make test-perf_stream`` checks that the sender's lowest DAT credit count
+stays at 128 or more.
 
 Checkers
 ~~~~~~~~
@@ -795,17 +740,17 @@ taken ahead of their W data.
 
 An AR must not pass a queued legal write of its line, or it would miss that
 write's epoch. The intake compares the AR's line with the queued legal writes
-and holds ``arready`` low on a match. Reads of other lines go ahead. For
-example, with W held back, the AWs of a rejected write on ID 3 and a legal
+and holds ``arready`` low on a match, while reads of other lines go ahead.
+For example, with W held back, the AWs of a rejected write on ID 3 and a legal
 write to line 0x40 on ID 3 are both taken. An AR of line 0x41 is then taken
 in the next cycle, while an AR of line 0x40 waits until the rejected write's
 last W beat has let the legal write into the intake.
 
-These compares and the page flush compare decide whether the AR is taken, so
-that decision comes late in the cycle. The intake register therefore loads
-the AR fields and the write fields into registers of their own in every
-cycle, and the choice between them is made after the registers from a
-registered flag. Only the valid bit and that flag depend on the handshake.
+These compares and the page flush compare decide late in the cycle whether
+the AR is taken. The intake register therefore loads the AR fields and the
+write fields into registers of their own in every cycle and chooses between
+them after the registers, from a registered flag. Only the valid bit and that
+flag depend on the handshake.
 
 Intake pipeline
 ~~~~~~~~~~~~~~~
@@ -834,11 +779,10 @@ latest write) in a two-deep history that stage 3 uses in place of the CAM when
 the lines match. Stage 3 rechecks that the chosen MSHR is still valid and open,
 because a retirement, a link down or an answer may have changed it.
 
-The merge decision is the last thing stage 3 knows. The sectors that a
-widening adds are therefore formed in each row from its own requested mask
-and the rounded mask of the operation, so only the attach and widen bits
-cross the 256 rows late, not a mask read from the chosen MSHR. An
-MSHR freed by a retirement cannot be handed out again before an operation
+The merge decision is the last thing stage 3 knows, so each row forms the
+sectors that a widening adds from its own requested mask and the rounded mask
+of the operation, and only the attach and widen bits cross the 256 rows late.
+An MSHR freed by a retirement cannot be handed out again before an operation
 that matched it has passed stage 3, since a retired MSHR takes at least five
 cycles to come round the free list.
 
@@ -856,20 +800,19 @@ never waits on the late allocate decision of stage 3.
 Retirements can come several to a cycle, so they are first set in a
 256-bit vector. Each group of 16 bits moves its lowest set bit into a group
 register, and a round-robin pick among the 16 group registers pushes one
-MSHR a cycle into the FIFO. For example, an MSHR that retires in cycle *t* is
-pushed in cycle *t* + 3 and can be handed out from *t* + 5 on. Since
-allocation takes at most one MSHR a cycle, the drain keeps up on average, and
-the vector can hold every MSHR at once, so nothing is lost in a burst.
+MSHR a cycle into the FIFO. An MSHR that retires in cycle *t* is pushed in
+cycle *t* + 3 and can be handed out from *t* + 5 on. Allocation takes at most
+one MSHR a cycle, so the drain keeps up on average, and the vector holds every
+MSHR at once, so nothing is lost in a burst.
 
 ``mshr_free`` counts the MSHRs in the counter, the FIFO and the two registers.
 It drops in the cycle after an allocation and rises in the cycle after a
 push, so it trails a retirement by four cycles when nothing waits in the
 vector. The intake admits an operation only while ``mshr_free`` exceeds the
 operations in flight, and an admitted operation reaches stage 3 three cycles
-later. A counted MSHR reaches the registers sooner than that, so the next
-number is valid whenever stage 3 allocates. Waiter slots come from a counter
-of fresh slots after reset and then from a FIFO of the slots the distributor
-has served, counted by ``waiter_free``.
+later, by which time a counted MSHR has reached the registers. Waiter slots
+come from a counter of fresh slots after reset and then from a FIFO of the
+slots the distributor has served, counted by ``waiter_free``.
 
 The waiter goes to the distributor (``wt_*``) the cycle after stage 3. A
 ReadSectors for a new MSHR is on ``m_req_valid`` six cycles after the AR
@@ -895,9 +838,10 @@ write       a write MSHR, never open. It sends its WriteSectors once the line
 ==========  =====================================================================
 
 Every MSHR, open or not, retires on its own in the cycle after it has no
-waiter, no outstanding request and nothing pending. A read MSHR with a write to
-its line still unanswered is allocated *held*, and it stays out of the issue
-picker until that write's WriteDone (or its abort) arrives.
+waiter, no outstanding request and nothing pending, so an answer can never
+land on a reused tag. A read MSHR with a write to its line still unanswered is
+allocated *held*, and it stays out of the issue picker until that write's
+WriteDone (or its abort) arrives.
 
 ===================  ==========================================================
 field                use
@@ -970,13 +914,10 @@ burst. Stage 3 queues the write MSHRs in AW order, and the WRT side pairs the
 heads of the two queues. The packet carries every sector with a byte enable
 set, and the byte-enable slot when one of those sectors is only partly written
 (or when no byte is written at all). A full line is two WRT beats and a partial
-write three.
-
-A rejected write is taken from W and dropped, and never gets an MSHR. Its AW
-goes into the burst queue at once and waits in the write address queue until
-its last W beat has been taken. For example, a FIXED write of four beats
-followed by a good write on the same ID gets its SLVERR first. Both AWs are
-taken at once, and the good write enters the intake after the fourth beat.
+write three. A rejected write is taken from W and dropped and never gets an
+MSHR. For example, a FIXED write of four beats followed by a good write on the
+same ID gets its SLVERR first. Both AWs are taken at once, and the good write
+enters the intake after the fourth beat.
 
 Link down
 ~~~~~~~~~
@@ -994,15 +935,15 @@ MSHR is closed at once, leaves the issue picker, and drops a pick it already
 won. Its answers will never come, so it waits for the walk. The walk starts 16
 cycles after ``link_down``, or later if a packet that was on the REQ or WRT
 output at ``link_down`` has not left yet, and visits the 256 MSHRs one per
-cycle. Packets loaded after ``link_down`` belong to fresh MSHRs and never hold
-the walk back, because the link can be up again within the 16 cycles and
-streaming reads would then keep REQ busy for as long as they last. The delay lets answers that the
-distributor took before the link went down reach the table first, so an abort
-never overtakes a real answer. A stale MSHR that is still busy when the walk
-reaches it gets ``abort_valid``. Its pending request is dropped, everything
-requested counts as answered, and the distributor fails every waiter of it that
-is not yet ready. A stale MSHR that was answered meanwhile is left alone and
-retires as usual.
+cycle. The delay lets answers that the distributor took before the link went
+down reach the table first, so an abort never overtakes a real answer.
+Packets loaded after ``link_down`` belong to fresh MSHRs and never hold the
+walk back, because the link can be up again within the 16 cycles and
+streaming reads would then keep REQ busy. A stale MSHR that is still busy when
+the walk reaches it gets ``abort_valid``. Its pending request is dropped,
+everything requested counts as answered, and the distributor fails every
+waiter of it that is not yet ready. A stale MSHR that was answered meanwhile
+is left alone and retires as usual.
 
 Issue resumes as soon as ``link_up`` rises, even during the walk. MSHRs opened
 after the link went down are never stale, so reads accepted once the link is
@@ -1017,20 +958,16 @@ Page flush
 The maintenance engine flushes one page at a time through ``s_flush_*``.
 From the cycle after the transfer, the intake compares every offered AR with
 the page (the line address without its low 5 bits for 4 KB, 9 bits for
-64 KB) and holds ``arready`` low while a read of the page is offered. AR is
-in order, so reads of other pages offered behind it wait too, for as long as
-the flush lasts. We accept that because a flush follows a rare fault in the
-driver. Writes to the page are not held.
+64 KB) and holds ``arready`` low while a read of the page is offered, which
+also holds the reads of other pages behind it (interface specification,
+Command ring). Writes to the page are not held.
 
-While the flush is active, every MSHR row compares its line with the page
-and registers a mark when it is a valid read MSHR of the page, whether open,
-closed or held behind a write. The compare feeds the mark register directly,
-so it has the depth of the line CAM in stage 1. It costs a second set of 256
-comparators of 40 bits, which synthesis puts at about 9,200 cells (4 % of the
-coalescer). A mark closes an open MSHR in the next cycle, so
-later reads could not join it even if the hold let them in. A closed MSHR still
-sends its pending request, and a follow-up that was waiting for ``m_req`` at
-the flush goes out as usual.
+While the flush is active, every MSHR row compares its line with the page in a
+second set of 256 comparators of 40 bits, and registers a mark when it is a
+valid read MSHR of the page, whether open, closed or held behind a write. A
+mark closes an open MSHR in the next cycle, so later reads cannot join it. A
+closed MSHR still sends its pending request, and a follow-up that was waiting
+for ``m_req`` at the flush goes out as usual.
 
 No read of the page enters after the hold, so the marks can only fall as
 MSHRs retire, and an MSHR retires only after its last waiter has been served
@@ -1046,11 +983,9 @@ link, three reads on other IDs have joined it and a read of sector 1 has sent
 a follow-up. A flush of page 0x201000 marks the MSHR and closes it, and a read
 of line 0x201005 offered next waits at AR. ``m_flush_drained`` rises a few
 cycles after the answer to the follow-up has come in and all five reads have
-returned their data.
-
-A link down during a flush needs nothing special: the walk aborts the marked
-MSHRs that wait on the link, they retire, and the flush drains. A reset ends
-the flush.
+returned their data. A link down during a flush needs nothing special: the
+walk aborts the marked MSHRs that wait on the link, they retire, and the flush
+drains. A reset ends the flush.
 
 Distributor timing
 ~~~~~~~~~~~~~~~~~~
@@ -1116,6 +1051,15 @@ checker                          rules
                                  not yet done is held, and only on that write; the
                                  ReadSectors of one MSHR ask disjoint sectors, and
                                  each answer carries only sectors outstanding
+``rk_coalescer_sector_checker``  a followed read gets each sector it needs in
+                                 exactly one answer, every missing sector stays
+                                 pending or asked until then, and the read is
+                                 served only once all have come; no waiter slot
+                                 handed out while in use
+``rk_coalescer_epoch_checker``   no read joins a read MSHR opened before a write
+                                 of its line; no ReadSectors of a read MSHR
+                                 allocated behind a write leaves before the
+                                 WriteDone of the newest such write
 ``rk_write_buffer_checker``      the MSHR order queue never overflows; a line is
                                  sent only with its MSHR
 ``rk_flush_checker``             one flush at a time, held until taken; no read
@@ -1208,14 +1152,11 @@ module                    stages  contents
 
 A ReadSectors that hits is on ``m_dat_valid`` five cycles after its transfer
 on ``s_req`` (the transfer cycle counts as cycle 0), the client's budget of
-five. The cycle spent in the issue register buys the timing of stage 0: the
-choice of operation reaches only registers, and the tag and state banks (48
-RAM macros at full size, so about 50 address pins on each set bit) take their
-address from a register. Without it the choice itself drove those pins, and
-the path missed the clock by 1,434 ps in synthesis before the tool's fan-out
-repair. The answer queue head drives ``m_dat`` directly, so
-the sector packing (the k-th sector of the mask into slot k) sits between the
-queue and the output.
+five. The cycle in the issue register keeps the choice of operation off the
+address pins of the tag and state banks (48 RAM macros at full size, about 50
+pins on each set bit), which take their address from that register. The
+answer queue head drives ``m_dat`` directly, so the sector packing (the k-th
+sector of the mask into slot k) sits between the queue and the output.
 
 Two operations on one set are never in stages 1 and 2 together: stage 0 holds
 an operation whose set matches the one in the issue register or in stage 1.
@@ -1224,51 +1165,36 @@ writeback buffer as the operation before it left them. Reads of different
 sets, as in streaming, never wait. The one exception is a read right behind a
 snoop of its set. It goes ahead and decides on the state from before the
 snoop, which is correct for a hit because a snoop never changes the data, and
-if it does not hit it parks, awake. Snoops therefore never stall
-hits. A completion reads its entry's waiter slots as stage 0 takes it, so it
-also waits while an operation of its set is in stage 2, where a read may still
+if it does not hit it parks, awake. Snoops therefore never stall hits. A
+completion reads its entry's waiter slots as stage 0 takes it, so it also
+waits while an operation of its set is in stage 2, where a read may still
 attach to the entry.
 
 The state bank is written in stage 3, from registers that stage 2 loads. An
-operation of the same set may then read the bank in stage i in the very cycle
-of the write, and a read of the address being written returns the old entry.
-So the lookup keeps one more copy of the last write, and stage 1 takes that
-entry in place of the one read when the sets matched in stage i. Each of the
-eight banks has its own copy of the write enable, set and entry registers,
-which drives only the four macros of its bank at full size. With the write in
-stage 2, one net of the decision drove the write pins of all 32 macros, and
-the path missed the clock by 832 ps in synthesis before repair. For the same
-reason a write-miss completion takes its slot's mask in stage 1, and the miss
-table selects the retiring entry by a copy of the stage 2 entry number of its
-own. Every path into the state banks now meets the clock by 624.7 ps before
-repair, and every path into the data banks by 294.8 ps (``make
-synth-host_agent``).
+operation of the same set may read the bank in stage i in the very cycle of
+the write and get the old entry, so the lookup keeps a copy of the last write,
+and stage 1 takes that entry in place of the one read when the sets matched in
+stage i. Each of the eight banks has its own copy of the write enable, set and
+entry registers, which drives only the four macros of its bank at full size.
+For the same reason a write-miss completion takes its slot's mask in stage 1,
+and the miss table selects the retiring entry by a copy of the stage 2 entry
+number of its own.
 
 The answer queue decides its pop late in the cycle, from the head entry's
 live waiters and the link port's ready, so we keep that pop off the queue's
-RAM (26 register files at full size). Every RAM FIFO (``rk_fifo_ram``) now
-reads its RAM in every cycle the RAM holds an entry and writes it on every
-push. Only the pointers and counts follow the pop. A read that is not taken
-reads the head entry again, and a push that bypasses the RAM writes an entry
-that is free, so neither changes what the FIFO returns. The answer queue
-also cuts its RAM into two slices (``COPIES`` 2), each driven by its own
-copy of the pointers and read enable, so each copy drives 13 of the files.
-With the enables taken from the pop, one net drove 33 macro pins and the
-path missed the clock by 285.6 ps before repair.
+RAM (26 register files at full size). Every RAM FIFO (``rk_fifo_ram``) reads
+its RAM in every cycle the RAM holds an entry and writes it on every push, and
+only the pointers and counts follow the pop. A read that is not taken reads
+the head entry again, and a push that bypasses the RAM writes an entry that
+is free, so neither changes what the FIFO returns. The answer queue also cuts
+its RAM into two slices (``COPIES`` 2), each driven by its own copy of the
+pointers and read enable, so each copy drives 13 of the files.
 
 The miss table picks its next free entry in two steps. Each group of 16
 entries registers its first two free entries, leaving out the one allocated
 in that cycle. The next cycle registers the lowest of these group picks,
 skipping the entry it allocates itself, and both choices are ready before
-``alloc_valid`` selects one. A freed entry can therefore be allocated one
-cycle later than before. The flat pick over all 128 entries missed the
-clock by 158.6 ps before repair.
-
-Every path that ends in the client now meets the clock before repair, the
-closest by 42.0 ps in the write intake (``make synth-host_agent``). The path
-from the answer queue's sender into the link port's packer, which starts at
-the pipeline's epoch register and passes the waiter pick and the sector
-count of the answer, still misses there by 39.4 ps.
+``alloc_valid`` selects one.
 
 A write hit, and the completion of a write miss that has sectors written in
 part, write merged data in stage 4, so stage 0 gives no slot to any other
@@ -1289,19 +1215,12 @@ and anything may follow it. A bit per miss entry, set as the write takes the
 entry, tells stage 0 which kind of completion it takes. The slot's read data
 must hold until the WriteDone is pushed in stage 3, and it does because stage
 0 never takes a completion right behind another. The pipeline checker asserts
-that no slot read follows another.
+that no slot read follows another. In a stream where every full-line write
+misses and evicts a dirty line, each write therefore passes stage 0 once, and
+the link, not the client, bounds the stream.
 
-Take the stream of ``perf_writeback``, where every full-line write misses and
-evicts a dirty line. The write reads the victim's eight banks in stage 2.
-While the completion of a write miss still merged in stage 4, the write met
-the completion two ahead of it there and went round again with every younger
-write, so stage 0 took each write about twice and the stream ran at 0.196
-writes a cycle. Now the completion writes in stage 2, each write passes stage
-0 once, and the stream runs at 0.443 writes a cycle with the host-bound link
-busy in every cycle, so the link bounds it (``make test-perf_writeback``).
-
-Left alone, writes back to back would keep a merge in stage 2 in every cycle
-and shut everything else out for as long as the stream lasts. So while another
+Writes back to back would keep a merge in stage 2 in every cycle and shut
+everything else out for as long as the stream lasts. So while another
 operation waits in stage 0 with room for its pushes, a write never follows a
 write. The waiting operation can be a completion, a snoop, a retried read, a
 read, or a fill lane that stage 4 merges kept off the data banks in the cycle
@@ -1311,32 +1230,22 @@ that operation back for two more cycles through the set interlock.
 
 With these rules a snoop that has room for its SnpResp and data waits at most
 five cycles, counted afresh after each completion, which goes first. In the
-worst case two merges in the issue register and stage 1 hold it, a read follows the snoop
-before it into its set, and a merge passes on either side of that read. The
-client checker asserts this bound. Against a stream of write hits alone the
-wait is two cycles, and each snoop costs the stream two slots, its own and the
-one left empty behind the last merge, plus up to two more when the next write
-falls in the snoop's set and waits out the set interlock. The rules act only
-behind a write, so the cost of snoops to read hits stays one slot each.
-
-In the client test of 1,200 one-sector write hits at one a cycle
-(``make test-client_faults``), with a miss, a hit and a snoop of other lines
-every 16 cycles, the longest snoop wait was 2 cycles and the longest read wait
-6 (5 before the issue register). Before these rules a snoop offered early in that stream waited 1,194 cycles,
-until the stream ended.
+worst case two merges in the issue register and stage 1 hold it, a read
+follows the snoop before it into its set, and a merge passes on either side
+of that read. The client checker asserts this bound. Against a stream of
+write hits alone the wait is two cycles, and each snoop costs the stream two
+slots, its own and the one left empty behind the last merge, plus up to two
+more when the next write falls in the snoop's set and waits out the set
+interlock. The rules act only behind a write, so the cost of snoops to read
+hits stays one slot each.
 
 A completion reads all eight data banks in stage 2, which keeps both fill
-lanes off them for that cycle. Two completions in a row can hold a lane's
-beat until the next beat of its half arrives, and then the fill channel
-stalls, so stage 0 never takes a completion right behind another; fills bring
-no more than one line every two cycles anyway. With the issue register in
-place, full-line read streams met that case often enough to leave 57 empty
-slots in 912 flits of ``perf_pack``'s full-line stream (link data fill 0.875,
-below its 0.879). With the rule it leaves 7 empty slots and 3 idle flits in
-904 cycles (0.884; 0.889 before the issue register).
-The answer queue has nine entries: stage 0 counts every operation in the
-issue register and stages 1 to 3 against its room, and the other five buffer
-answers for the link.
+lanes off them for that cycle. Two completions in a row could hold a lane's
+beat until the next beat of its half arrives and stall the fill channel, so
+stage 0 never takes a completion right behind another. Fills bring no more
+than one line every two cycles anyway. The answer queue has nine entries:
+stage 0 counts every operation in the issue register and stages 1 to 3
+against its room, and the other five buffer answers for the link.
 
 A snoop takes one slot, so snoops at one per 8 cycles cost 12.5% of hit
 throughput, within the 15% budget. State writes use the write port of the state
@@ -1348,53 +1257,42 @@ Misses
 A read that finds every requested sector valid is a hit, whatever the line's
 state and even while a miss on the line is in flight. Otherwise:
 
-* If a miss entry for the line exists, is a read, has fewer than four waiters,
-  and either has not sent its request or asked for every sector the read
-  needs, the read attaches as a waiter. Before the request leaves, the read's
-  sectors widen its mask. Where the line has a chain of entries (below), the
-  read looks only at the last one.
-* If that entry is a read but has four waiters, or has sent a request that
-  lacks a sector the read needs, the read opens a follow-up entry for the
-  line, provided an entry is free. The follow-up takes the way of the entry
-  ahead and leaves the state banks alone. Its RdShared goes out when the entry
-  ahead retires, which is before that entry's CompAck and which the
-  specification allows, and until then later reads of the line attach to it
-  and widen its mask.
+* If the line's miss entry (the last one, where the line has a chain) is a
+  read with fewer than four waiters that has not sent its request or asked for
+  every sector the read needs, the read attaches as a waiter, and until the
+  request leaves its sectors widen the mask.
+* If that entry is a read with four waiters, or has sent a request that lacks
+  a sector the read needs, the read opens a follow-up entry for the line if
+  an entry is free. The follow-up takes the way of the entry ahead and leaves
+  the state banks alone. Its RdShared goes out when the entry ahead retires,
+  before that entry's CompAck, which the specification allows, and until then
+  later reads of the line attach to it and widen its mask.
 * If no entry exists and the line is not in the writeback buffer, a new entry
   is allocated, provided an entry, a way and (for a dirty victim) a writeback
-  entry are free. A present line keeps its way and is marked busy. A victim
-  with dirty sectors moves to the writeback buffer in stages 2 and 3. A clean
-  victim is dropped silently.
+  entry are free. A present line keeps its way and is marked busy. A dirty
+  victim moves to the writeback buffer in stages 2 and 3, and a clean one is
+  dropped silently.
 * Anything else (a read behind a snoop of its set, a line whose last entry is
   a write or that sits in the writeback buffer, no free way, no free
   writeback entry for a dirty victim) parks in a free miss entry of its own.
-  A parked entry holds the read's line, and its tag, mask and epoch in the
-  entry's first waiter slot. It is left out of the CAM, so it is no miss
-  entry of its line, and it never issues. Each retired miss or freed
-  writeback entry wakes every parked read, and the table offers the woken
-  ones to stage 0 one at a time (the line and waiter slot are read into an
-  offer register, after any completion's read of the slots). Stage 0 takes an
-  offered read like a new one, and the two take turns; the entry is freed as
-  it is taken, and the read decides again in stage 2, where it may park
-  again. A read parks awake when it followed a snoop of its set, which it
-  need not wait for, or when a miss retired or a writeback entry freed while
-  it went from stage 0 to stage 2, since its decision may predate that.
+  A parked entry holds the read's line, with its tag, mask and epoch in the
+  entry's first waiter slot. It is left out of the CAM and never issues. Each
+  retired miss or freed writeback entry wakes every parked read, and the
+  table offers the woken ones to stage 0 one at a time through an offer
+  register (read after any completion's read of the slots). Stage 0 takes an
+  offered read like a new one, the two taking turns, the entry is freed as it
+  is taken, and the read decides again in stage 2. A read parks awake when it
+  followed a snoop of its set, which it need not wait for, or when a miss
+  retired or a writeback entry freed while it went from stage 0 to stage 2.
   Parked reads therefore never hold back reads of other lines.
-* Only when every miss entry is in use does a read that must wait go to the
-  four-entry retry queue instead, and then also a read that lacks a free
-  entry to allocate. Each miss completion, freed writeback entry or parked
-  read leaving its entry lets the queued reads try again, six issues' worth,
-  and a read queued only because it followed a snoop of its set grants the
-  six issues at once. Stage 0 takes a new read only while the retry queue
-  has room for it and for the reads in the issue register and stages 1 and
-  2, so with four queued
-  reads, and every miss entry in use, new reads wait.
-
-In a client unit test with twelve misses of one set at a 300-cycle home
-(``parked_reads_hold_no_hit``), eight take the set's ways and four park; a hit
-of another set offered behind them has its first data 4 cycles after its
-request, as in an idle client. Run on the RTL before parked entries, with
-the four-entry retry queue alone, the same test measured 281 cycles.
+* Only when every miss entry is in use does a read that must wait, or one
+  that lacks a free entry to allocate, go to the four-entry retry queue. Each
+  miss completion, freed writeback entry or parked read leaving its entry
+  grants the queued reads six more issues, and a read queued only because it
+  followed a snoop of its set grants them at once. Stage 0 takes a new read
+  only while the retry queue has room for it and for the reads in the issue
+  register and stages 1 and 2, so with four queued reads and every miss entry
+  in use new reads wait.
 
 For example, eight 16-byte reads walking through a line that misses give
 three entries. The first read opens an entry whose RdShared leaves at once.
@@ -1403,23 +1301,21 @@ three open a second follow-up behind the first. Each entry answers its own
 waiters when it completes.
 
 When an entry with a follow-up retires, it hands the sectors the line holds
-after its fill (valid and dirty) to the follow-up, which then counts the
-line as present. An entry whose Comp carried an error hands over the line as
-it was, because the follow-up's own view of the line may date from before an
-earlier entry's fill. The completion leaves the
-way busy, so no miss in the set can take it as a victim. The pipeline learns
-that a follow-up exists from the CAM, which leaves out the entry being
-completed. A follow-up is never offered for completion before the entry ahead
-retires. The home serializes the requests of a line behind our CompAck, so
-the follow-up's fill arrives only after the handover, and it skips the
-sectors handed over as it would skip any sector held valid.
+after its fill (valid and dirty) to the follow-up, which then counts the line
+as present. An entry whose Comp carried an error hands over the line as it
+was, because the follow-up's own view may date from before an earlier
+entry's fill. The completion leaves the way busy, so no miss in the set can
+take it as a victim. The pipeline learns that a follow-up exists from the
+CAM, which leaves out the entry being completed, and a follow-up is never
+offered for completion before the entry ahead retires. The home serializes
+the line's requests behind our CompAck, so the follow-up's fill arrives only
+after the handover and skips the sectors handed over like any sector held
+valid.
 
 RdShared asks for every sector the read needs, even those the line holds
-valid. The fill never overwrites a valid sector, so the answer is the line
-after the fill, and the sectors it holds are exactly those the home gave or
-those we kept while we held the line. This is what makes every sector of one
-answer come from one copy of the line, even when a snoop invalidates part of
-the line while the miss is in flight.
+valid, and the fill never overwrites a valid sector. The answer is the line
+after the fill, so every sector of one answer comes from one copy of the line,
+even when a snoop invalidates part of the line while the miss is in flight.
 
 A write hits when the line is present in M or E and every sector it writes in
 part is valid. Its byte enables merge into the sectors in stage 3 and the line
@@ -1428,22 +1324,21 @@ its data and byte enables wait in a RAM row of that entry, and RdUnique asks
 for every sector the write covers only in part (a zero mask is an upgrade).
 A write to a line with a miss or a writeback in flight waits for the next
 completion or freed writeback entry. WriteDone is sent once the bytes are
-merged. A write with no sector (``MASK`` zero) gets its WriteDone at once.
+merged, and at once for a write with no sector (``MASK`` zero).
 
 Writes are pipelined and stay in order. The write intake gathers each
 WriteSectors into one of eight entries, with the fields in flops and the bytes
 in a RAM that stage 2 reads for the merge in stage 3. Stage 0 issues the entry
 at the issue pointer, and stage 3 releases it once it has merged, taken a miss
 entry or finished empty. Whether an entry waits at the issue pointer, whether
-the intake has room (``s_wrt_ready``), and which entry the next push writes
-are registers of their own, loaded from the pointers' next values, so that
-neither the choice in stage 0 nor the entries' write enables wait for a
-compare, a subtraction or a decode of the pointers. A write that must wait in stage 2 sets the issue
-pointer back to itself and bumps a 2-bit generation count, so the younger
-writes already in stages 0 and 1 die in stage 2 and are issued again behind
-it. It then sleeps until the next completion or freed writeback entry, unless
-one came while it was in flight. A write that only met a bank conflict goes
-round again at once.
+the intake has room (``s_wrt_ready``) and which entry the next push writes are
+registers of their own, loaded from the pointers' next values, so neither
+stage 0 nor the entries' write enables wait for a compare or decode of the
+pointers. A write that must wait in stage 2 sets the issue pointer back to
+itself and bumps a 2-bit generation count, so the younger writes already in
+stages 0 and 1 die in stage 2 and are issued again behind it. It then sleeps
+until the next completion or freed writeback entry, unless one came while it
+was in flight. A write that only met a bank conflict goes round again at once.
 
 ================================================  ==================
 write stream into owned lines                     writes per cycle
@@ -1465,6 +1360,7 @@ A sector that comes dirty is kept dirty even where we held it valid, because
 the previous owner's dirty data now lives only with us. The home echoes only
 the txn of a request it holds, so Comp and fill beats always name a valid
 entry, and the miss table checker asserts that.
+
 Once Comp and every beat of the halves in Comp's mask are in, the entry offers
 a completion. The completion writes the tag, writes the state (below), reads
 the line for its waiters, pushes CompAck and frees the entry. Its tracker
@@ -1521,12 +1417,9 @@ two-line queue whose head sends its dirty halves, and reads ahead whenever
 the queue will have room, counting the head that leaves in that cycle, so
 back-to-back entries stream at one beat a cycle. A snoop's read of the
 buffer takes the RAM first, and the sender's read waits a cycle. The entry stays
-until WbAck has arrived and its data has left, in either order, and while it
-is there a read or write of the line waits in the retry queue or the write
-intake. The home may answer WbAck before the data (it drops a stale WriteBack
-at once, say, while DAT credits hold our beats back), and freeing the entry
-then would let a new victim take it while the sender still reads its line
-address and mask.
+until WbAck has arrived and its data has left, in either order (interface
+specification, Requests from the agent), and while it is there a read or
+write of the line waits in the retry queue or the write intake.
 
 Statistics
 ~~~~~~~~~~
@@ -1565,9 +1458,8 @@ credit. Inbound snoops, responses and data land in 16-entry buffers; after
 reset we return 16 credits on each, one pulse a cycle, and then one per entry
 taken. The data buffer keeps its beats in register-file macros and hands them
 to a two-beat flop queue, from which the client or the proxy takes them, so
-the client's ready moves only that queue's pointers and never reaches the
-macros' read enables. The queue costs a fill beat one cycle, and the credit of
-a beat still goes back when it leaves the queue. RecallDone and DeviceFlushDone are routed to the recall path and
+the client's ready never reaches the macros' read enables. The queue costs a
+fill beat one cycle, and a beat's credit goes back when it leaves the queue. RecallDone and DeviceFlushDone are routed to the recall path and
 always taken. Inbound data of kind MEM_WRITE goes to the device-range proxy,
 and the rest to the client. Outbound responses and data come from the client
 and the proxy, one beat a cycle by round robin. ``s_fab_req`` belongs to the
@@ -1691,16 +1583,14 @@ Tags and intake
 ^^^^^^^^^^^^^^^
 
 A home request at the head of the buffer is taken in one cycle when a tag is
-free. The tag is the lowest free one. Reads and claims together may hold at
-most 112 tags, so the last 16 are left for MemWr. Without that, 128 MemReads
-parked at the device behind a recall would leave no tag for the dirty data
-that the recall itself writes back, and neither would finish. The device's
-handler keeps sixteen trackers for MemWrite for the same reason. A read or
-claim that finds no tag moves to a 256-entry waiting queue (``rk_fifo_ram``)
-and gives its buffer entry back, so the reads cannot fill the buffer in front
-of a MemWr. Waiting reads take tags in order and ahead of the buffer, and a
-new read goes to the queue while any read waits there. The buffer entry's
-credit goes back to the home two cycles after it is taken.
+free, and it takes the lowest free tag. Reads and claims together may hold at
+most 112 tags, so the last 16 are left for MemWr (interface specification,
+Home requests for GPU memory). A read or claim that finds no tag moves to a
+256-entry waiting queue (``rk_fifo_ram``) and gives its buffer entry back, so
+the reads cannot fill the buffer in front of a MemWr. Waiting reads take tags
+in order and ahead of the buffer, and a new read goes to the queue while any
+read waits there. The buffer entry's credit goes back to the home two cycles
+after it is taken.
 
 Each tag holds the request (kind, line, ``txn``, mask) and a few flags:
 ``sent``, ``answered``, and for a write ``data_ready`` (every beat in) and
@@ -1712,37 +1602,35 @@ Order of one line
 At intake the line is compared with the newest request of that line still in
 the table. If that request still holds followers, the new one records it as
 ``ahead`` and waits. A write holds its followers until its MemWriteDone, and a
-read or claim holds them only until it is sent. So requests of a line leave
-in the home's order, and nothing is sent past a write that is not done. For
-example, MemWr(A), MemRd(A), MemWr(A) leave as the first write, the read once
-that write is done, and the second write once the read has been sent. A MemWr
-that takes a tag while a read of its line still sits in the waiting queue
-goes first, and the read then waits for it.
+read or claim holds them only until it is sent. For example, MemWr(A),
+MemRd(A), MemWr(A) leave as the first write, the read once that write is done,
+and the second write once the read has been sent. A MemWr that takes a tag
+while a read of its line still sits in the waiting queue goes first, and the
+read then waits for it.
 
-The rule also survives a device-agent reset. Every unanswered request loses
-its ``sent`` flag and goes again, but a follower of a write that is not done
-still waits for it. Two requests that were both sent may go again in either
-order. That is harmless, because a read and a write of one line are only both
-outstanding while the device has the read parked behind a recall, which
-returns the new data anyway.
+After a device-agent reset every unanswered request loses its ``sent`` flag
+and goes again, but a follower of a write that is not done still waits for it.
+Two requests that were both sent may go again in either order. That is
+harmless, because a read and a write of one line are only both outstanding
+while the device has the read parked behind a recall, which returns the new
+data anyway.
 
 Sending
 ^^^^^^^
 
 The REQ sender picks a sendable read or claim by round robin and loads the
 header register, one a cycle. Both pickers work in two levels, a round robin
-within each group of 32 tags and one among the groups with a sendable tag,
-because a single round robin over 128 tags puts two 128-bit carry chains in
-series. The WRT sender picks a sendable write into a
-pick register, reads its two halves from the write data RAMs in the next
-cycle, packs the sectors of its mask in ascending order in the one after, and
-offers one or two data beats of up to four slots. The pick register holds a
-copy of the tag for each RAM, so the pick over 128 tags is not followed by the
-address fan-out to every tile in the same cycle. The write is marked sent when
-it is picked, so it cannot be picked twice, and a ``link_down`` empties the
-pick register with the rest of the sender. A write is sendable only after its MemWrAccept has gone to the
-fabric port, so MemWrRetired can never overtake it. Nothing is offered while
-the link is down, and ``link_down`` empties both senders.
+within each group of 32 tags and one among the groups with a sendable tag, to
+avoid two 128-bit carry chains in series. The WRT sender picks a sendable
+write into a pick register, reads its two halves from the write data RAMs in
+the next cycle, packs the sectors of its mask in ascending order in the one
+after, and offers one or two data beats of up to four slots. The pick register
+holds a copy of the tag for each RAM, to keep the address fan-out to every
+tile out of the pick's cycle. A write is marked sent when it is picked, so it
+cannot be picked twice, and it is sendable only after its MemWrAccept has
+gone to the fabric port, so MemWrRetired can never overtake it. Nothing is
+offered while the link is down, and ``link_down`` empties both senders and the
+pick register.
 
 Write data
 ^^^^^^^^^^
@@ -1754,19 +1642,16 @@ the proxy, so the lookup is not on the path that pops the fabric port's data
 buffer. A beat whose MemWr has not been taken yet waits there, and the beats
 behind it, the client's fills among them, wait in the fabric port for a few
 cycles at most. When the last half is in, MemWrAccept is queued, and the tag
-table marks the data ready one cycle later. The write cannot be picked before
-its MemWrAccept has gone to the fabric port anyway, so that cycle costs
-nothing.
+table marks the data ready one cycle later.
 
 Answers
 ^^^^^^^
 
 RSP and DAT beats from the link port first enter an input register each, and
-are checked in the next cycle. A beat in these registers is still counted as
-the link's by the recall path, which sees it taken only when it leaves them,
-and a ``link_down`` drops it together with the link's receive buffers. The
-registers cost every answer a cycle and change no order, since each channel
-passes its own register in arrival order.
+are checked in the next cycle. The recall path still counts a beat in these
+registers as the link's until it leaves them, and a ``link_down`` drops it
+together with the link's receive buffers. The registers cost every answer a
+cycle and change no order.
 
 MemClaimDone, MemWriteDone and MemError are checked against the tag table
 (busy, sent, not answered, matching kind) and go into a 128-entry answer queue.
@@ -1778,11 +1663,9 @@ path depends on. Anything that fails the check is dropped and raises
 MemError for the same tag, the MemReadData is kept and the MemError fails.
 
 Towards the home one output register serves DevFlushReq first, then
-MemWrAccept and the answer queue by turns. The fabric port shares its
-response and data channels between the client and the proxy by round robin
-per beat, and every beat still needs a home credit. A tag is freed when
-MemClaimDone, MemError, MemWrRetired or the second MEM_READ beat is taken by
-the fabric port.
+MemWrAccept and the answer queue by turns. A tag is freed when MemClaimDone,
+MemError, MemWrRetired or the second MEM_READ beat is taken by the fabric
+port.
 
 ======================================  =========================================
 storage                                 size
@@ -1801,21 +1684,23 @@ Recall path
 A Recall takes the entry named by its ``TAG`` (the device's recall tracker,
 0 to 31). It first spends a cycle in an input register of the proxy, and
 answers that arrive in that cycle are counted as owed too, which only makes
-the Recall wait for them. A Recall whose entry is still busy waits at the head of the SNP
-channel, which only happens behind a recall abandoned at a device-agent reset.
+the Recall wait for them. A Recall whose entry is still busy waits at the head
+of the SNP channel, which only happens behind a recall abandoned at a
+device-agent reset.
 
 Every proxy answer that arrived before the Recall must reach the home first
-(rule 5 on the protocol models page). We count them per channel. The link port reports the
-DAT and RSP headers it receives each cycle (``stat_rx_headers``), and the proxy
-reports the answers it takes and those it delivers. The owed count is the sum
-of headers still in the link's receive buffers and answers held by the proxy.
-Both sums are registered, so the adders after the link port's inputs never
-reach the 32 entries. The entry takes the registered counts in the cycle after
-its Recall, less that cycle's deliveries, and then counts them down with each
-delivery on that channel. Because each channel delivers in arrival order, the
-entry reaches zero exactly when every earlier answer is out. The
-count of the link's share is cleared in the ``link_down`` cycle and the one
-after, because those buffers are emptied then.
+(rule 5 on the protocol models page), and we count them per channel. The link
+port reports the DAT and RSP headers it receives each cycle
+(``stat_rx_headers``), and the proxy reports the answers it takes and those
+it delivers. The owed count is the sum of headers still in the link's receive
+buffers and answers held by the proxy. Both sums are registered, so the
+adders after the link port's inputs never reach the 32 entries. The entry
+takes the registered counts in the cycle after its Recall, less that cycle's
+deliveries, and then counts them down with each delivery on that channel.
+Because each channel delivers in arrival order, the entry reaches zero exactly
+when every earlier answer is out. The count of the link's share is cleared in
+the ``link_down`` cycle and the one after, because those buffers are emptied
+then.
 
 =============  ==============================================================
 entry state    meaning and exits
@@ -1833,26 +1718,25 @@ ORPHAN         abandoned at ``link_down`` with RecallLines still outstanding;
 =============  ==============================================================
 
 RecallLines go out one a cycle from an output register to the fabric port's
-``s_recall_*``, with the entry number as the recall tag. The issue takes two
-stages. A two-level round robin (four groups of eight entries) picks an entry
-in LINES into a pick register, and in the next cycle the output register takes
-that entry's lowest line still to be sent. An entry whose last line sits in
-the pick register is not picked again, so one entry can still send a line
-every cycle. The pick register is cleared at ``link_down``.
+``s_recall_*``, with the entry number as the recall tag. A two-level round
+robin (four groups of eight entries) picks an entry in LINES into a pick
+register, and in the next cycle the output register takes that entry's lowest
+line still to be sent. An entry whose last line sits in the pick register is
+not picked again, so one entry can still send a line every cycle. The pick
+register is cleared at ``link_down``.
 
 Only one entry a cycle can take its copy of the region's writes, so the region
 compare over the tag table is built once. The lowest entry whose lines are all
 done is picked into a register, and the copy is taken from the tag table in
-the next cycle. The load of the copy is held in four equal registers, each
-driving 32 of the 128 tag bits of every entry.
-The copy is conservative: it also holds writes accepted after the last
-RecallDone, which only delays the RecallAck.
+the next cycle, its load held in four equal registers that each drive 32 of
+the 128 tag bits of every entry. The copy is conservative: it also holds
+writes accepted after the last RecallDone, which only delays the RecallAck.
 
 RecallAck and DeviceFlushDone leave from one header register and reach the
 link through ``rk_header_arb``, which alternates with the client's ReadError
 and WriteDone and loads the winner into an output register. The register
-keeps the client's issue logic off the packer's path in the same cycle, at
-the cost of a cycle on ReadError and WriteDone.
+keeps the client's issue logic off the packer's path, at the cost of a cycle
+on ReadError and WriteDone.
 
 Device-agent reset
 ^^^^^^^^^^^^^^^^^^
@@ -1955,9 +1839,8 @@ from slot 0.
 
 A data-channel beat belongs to one packet and never carries a sector twice, so
 no bank sees two writes in a cycle and ``s_dat_ready`` stays high. The R side
-uses the separate read ports, so reads and writes never compete. The per-bank
-write queues of the plan are therefore not built. Two sectors for one bank in
-one flit arrive here as two beats on consecutive cycles.
+uses the separate read ports, so reads and writes never compete. Two sectors
+for one bank in one flit arrive here as two beats on consecutive cycles.
 
 Answer state
 ~~~~~~~~~~~~
@@ -2022,25 +1905,8 @@ needed sectors           1,024 x 19     RAM: sectors, channel and ID, read by th
 
 The needed sectors and the ID-list tails are in 1R1W RAMs, and the rest is
 in flops, so an attach, a walk step and a promotion each finish in one cycle.
-A table can only move to a RAM if it is read and written at most once a
-cycle and its read address is known a cycle before the data is needed. The
-tables left in flops each fail that test:
-
-====================  ===========================================================
-table                 accesses in one cycle
-====================  ===========================================================
-ID-list link          two reads (the promoted waiter and the walker's checked
-                      waiter), each at an address that is only known in that
-                      cycle
-wait-list link        the walker follows it one waiter a cycle, so a read
-                      latency of one cycle would halve the walk rate, and a
-                      re-append and an attach can both write it
-wait-list head, tail  the tail is read by a detach, a re-append and an attach,
-                      and two of them write it
-ID-list busy, data    several writes (the attach and two emptying dispatches
-ready, head           write the busy bits, the attach and a walk mark write data
-                      ready, the attach and a promotion write head)
-====================  ===========================================================
+The tables in flops are read or written more than once a cycle, or at an
+address known only in that cycle, so a RAM cannot hold them.
 
 The waiter fields and ``abort`` are registered on arrival, so an attach takes
 effect one cycle after ``wt_valid``. The ID list's tail and busy bit are read
@@ -2080,11 +1946,9 @@ promotion, then the walker. A promotion that loses holds. A walked write head
 that loses goes into the promotion queue and is dispatched from there, so the
 walker stalls only on a full promotion queue. The R ready queue takes two
 waiters per cycle, one from the attach or promotion and one from the walker,
-so a walked read head is never turned back. With one R port, eight one-sector
-reads per answer on eight IDs made nearly every walked head lose to a
-promotion. Each of them then took a second place in the promotion queue,
-which filled and stalled the walker while answers kept coming, and R ran at
-about half rate. Dispatches pass a register on their way to the ready queues.
+so a walked read head is never turned back and never takes a second place in
+the promotion queue. Dispatches pass a register on their way to the ready
+queues.
 The B ready queue is an ``rk_fifo_ram`` of 1,024 entries. The R ready queue is
 two of 512 entries, written and read in turn, which keeps the dispatch order.
 The two never differ by more than one waiter, so every waiter finds room and a
@@ -2096,16 +1960,14 @@ An answer, a ReadError or WriteDone and an abort can each mark an MSHR in one
 cycle, so the walk queue takes up to three MSHRs per cycle. An MSHR whose walk
 is still pending is not queued again, so the queue never holds more than the
 256 MSHRs. We walk in marking order because the MSHRs answered first usually
-hold the oldest waiters of their IDs. A round-robin pick by MSHR number would
-serve a reused low tag only after every higher marked MSHR, and while a stream
-of reads keeps the walker busy, the oldest read of every ID could wait there
-for hundreds of cycles with its data in. Marking order still differs from the
-age of the lines when answers overtake each other. In ``test-gpu_port_perf``
-(eight 16-byte reads per answer on eight IDs, one read a cycle) the oldest
-line's answer sometimes lands after four younger ones, waits behind their
-32 walk steps, and R pauses for up to 8 cycles. The walker steps one waiter a
-cycle, the rate the reads arrive, so R does not win that time back, and the
-test measures 0.989 beats a cycle.
+hold the oldest waiters of their IDs, where a pick by MSHR number could leave
+the oldest read of every ID waiting behind higher marked MSHRs for hundreds of
+cycles. Marking order still differs from the age of the lines when answers
+overtake each other. With eight 16-byte reads per answer on eight IDs, the
+oldest line's answer can land after four younger ones and wait behind their
+32 walk steps, so R pauses for up to 8 cycles. The walker steps one waiter a
+cycle, the rate the reads arrive, so R does not win that time back and runs
+slightly below one beat a cycle.
 
 Some operations meet on one list in one cycle, and each has a fixed outcome:
 
@@ -2154,9 +2016,8 @@ cycle  work
 =====  ====================================================================
 
 Every stage after the first overlaps with the next answer, so R runs at one
-beat per cycle. With 64-byte reads on one ID, answered one per cycle, the
-smoke test saw 200 beats in 200 cycles. A walk of an MSHR with *n* waiters
-takes *n* cycles, because the next detach shares the cycle of the last step.
+beat per cycle. A walk of an MSHR with *n* waiters takes *n* cycles, because
+the next detach shares the cycle of the last step.
 
 B channel and service
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2402,9 +2263,10 @@ Drain walk
 ~~~~~~~~~~
 
 The walk visits the sets that the range maps to, starting at the set of
-``first``, and sends one drain step at a time into the pipeline. A step takes
-five cycles and a pass over all 1,024 sets about 5,100. Comparing
-42-bit region numbers in the pipeline would cost a stage. The walk turns
+``first``, and sends one drain step at a time into the pipeline, one every
+five cycles (the drain's length is given in the interface specification,
+Command ring). Comparing 42-bit region numbers in the pipeline would cost a
+stage, so the walk turns
 the range into tag bounds for the set it visits: a region of set *s* with tag
 *t* lies in [first, limit) when *t* is at least first's tag (plus one if *s*
 is below first's set) and below limit's tag (plus one if *s* is below
@@ -2428,11 +2290,9 @@ After the last set the walk notes the recall trackers that are busy
 been FREE for a cycle, then pulses ``m_drain_done``. Every recall that the
 drain started or found under way is among them, since a recall started by
 the last step is claimed in the cycle its result arrives. Victim recalls
-under way at that point are waited for too, which costs at most one recall
-latency. A 4 KB range touches four sets and ends a few cycles after its last
-RecallAck, while a range of 1,024 regions or more visits every set once. A
-set recalls one entry at a time, so a set full of the range keeps the walk
-for seven RecallAck round trips and the wait at the end for the eighth.
+under way at that point are waited for too. A 4 KB range touches four sets
+and ends a few cycles after its last RecallAck, while a range of 1,024
+regions or more visits every set once.
 
 Checkers
 ~~~~~~~~
@@ -2466,24 +2326,23 @@ checker                         rules
                                 holds fewer answers than half the count range;
                                 the rules of the recall proofs (formal section
                                 of the verification document)
+``rk_filter_walk_checker``      one done for every drain taken; every entry of
+                                the range held when the drain was taken is
+                                recalling when the walk leaves its set and has
+                                completed its recall by done; the walk recalls
+                                only entries of its range; the drain's length
+                                within the bound of the drain proofs
 ==============================  ================================================
 
 Timing
 ~~~~~~
 
-Synthesized alone at full size (``make synth-unit-rk_filter``), the filter
-is about 60,000 cells, 14,300 of them flops, with 44 RAM macros for the sets
-and 8 for the victim queue. It meets 2.5 ns at the slow corner in the
-synthesis estimate, and before the synthesis tool's repair, where the
-pipeline has about 500 ps to spare. Its latest path runs from the set number
-through the pseudo-LRU read to the victim's tag, and each copy of the RAM
-port registers drives at most six macros. The drain walk subtracts the
-set-index and tag parts of its range apart and applies the borrow a cycle
-later, since the 43-bit subtraction in one cycle missed the clock before
-repair. At the layout size of 1,024 entries (``make pnr-rk_filter``) the routed filter
-had 298 ps of setup slack at the slow corner and 6.6 ps of hold slack at the
-fast corner, and its netlist was proved equal to the RTL. That layout was
-made before the set RAM port was registered and has not been run since.
+The filter's latest path runs from the set number through the pseudo-LRU
+read to the victim's tag, and each copy of the RAM port registers drives at
+most six macros. The drain walk subtracts the set-index and tag parts of its
+range apart and applies the borrow a cycle later, to keep a 43-bit
+subtraction out of one cycle. The filter's figures after synthesis and
+layout are given in Synthesis and layout.
 
 Maintenance engine (``rk_maint``)
 ---------------------------------
@@ -2544,22 +2403,18 @@ COMPLETE             advances ``RING_DONE``, pulses ``m_flush_release`` after a
                      ``IRQ`` is set
 ===================  ===========================================================
 
-The drain before every fetch is how rule 17 of the protocol models is kept.
-The driver writes a command with CPU stores, which may leave the ring line
-dirty in a CPU cache, and the filter then holds the line's region. Draining
-the region recalls it, so the line is back in GPU memory before we read it.
-A region the filter does not hold drains in a few cycles. While the filter is
-untrusted every line counts as held, so we wait for ``filter_trusted`` first.
+The drain before every fetch keeps rule 17 of the protocol models: a ring
+line that CPU stores left dirty in a CPU cache is recalled to GPU memory
+before we read it (interface specification, Command ring). A region the
+filter does not hold drains in a few cycles.
 
 Ring pointers
 ~~~~~~~~~~~~~
 
-``RING_HEAD`` and ``RING_DONE`` count modulo ``2^RING_SIZE`` and
-``RING_TAIL`` is masked the same way. ``RING_HEAD`` equals ``RING_DONE``
-while no command runs and is one ahead while one runs, because it moves in
-DECODE. Command *i* is read from ``RING_BASE | 32i``, rounded down to 64
-bytes, which needs the base aligned to the ring size as the specification
-requires.
+The pointers follow the interface specification (Command ring).
+``RING_HEAD`` moves in DECODE, which puts it one ahead of ``RING_DONE`` while
+a command runs. Command *i* is read from ``RING_BASE | 32i``, rounded down to
+64 bytes, which relies on the base being aligned to the ring size.
 
 The odd command of a beat is kept as a spare when the even one is fetched,
 but only if ``RING_TAIL`` was already past it when the fetch started. A
@@ -2569,9 +2424,8 @@ for command 0, and once the driver moves the tail to 4 it fetches beat 0 again
 for command 1 and then beat 1 once for commands 2 and 3.
 
 A stop leaves both pointers at the failed command, and ``ring_restart``
-clears ``ring_stopped`` so that IDLE fetches it again. Only a restart clears
-a stop. Clearing ``cfg_ring_enable`` drops the spare and lets the running
-command finish. ``ring_clear`` sets both pointers to zero at once, and a
+clears ``ring_stopped`` so that IDLE fetches it again. Clearing
+``cfg_ring_enable`` drops the spare and lets the running command finish. ``ring_clear`` sets both pointers to zero at once, and a
 command still running then completes without moving them. A device-agent
 reset clears everything. A link down changes nothing here, and a flush under
 way still completes because the GPU port aborts the MSHRs that were waiting
@@ -2580,20 +2434,9 @@ on the link.
 Decode
 ~~~~~~
 
-A command is malformed when any of these holds:
-
-* the opcode is not 1, 2 or 3;
-* a bit outside the fields of the command table is set, or a field that the
-  opcode does not use is not zero (``SIZE`` outside PAGE_FLUSH, ``ADDR`` in
-  FENCE, ``LIMIT`` outside FILTER_DRAIN);
-* a PAGE_FLUSH has ``SIZE`` above 1, or its ``ADDR`` is not aligned to the
-  page;
-* a FILTER_DRAIN has ``ADDR`` or ``LIMIT`` not aligned to 1 KB, or ``LIMIT``
-  not above ``ADDR``.
-
-The decode, with its 53-bit compare of ``LIMIT`` and ``ADDR``, runs from the
-command register into the next state in one cycle. Synthesized alone, the
-engine meets the clock by 449 ps before repair, and its latest path runs from
+DECODE checks the command against the malformed cases of the interface
+specification (Command ring), with its 53-bit compare of ``LIMIT`` and
+``ADDR``, from the command register into the next state in one cycle. The latest path runs from
 ``cfg_ring_log_size`` through the count of published commands. The ring
 line's region is incremented in TRUST, a cycle after the fetch address is
 formed, to keep that adder off the path from the base register.
@@ -2754,12 +2597,9 @@ does not hold it. For example, MemWrite A and MemWrite B of line 0x40 are
 granted in cycles 10 and 11. B links behind A in cycle 13 and offers its
 invalidation only after A's B response has come back.
 
-Since the order is taken at the grant, a request that parks loses its place.
-This is needed: while a MemRead of a line waits parked behind the recall of
-its region, the home writes the line's dirty data back through a MemWrite and
-waits for its MemWriteDone before it acknowledges the recall (rule 3 of the
-protocol models). The write must go ahead of the parked read, and the read
-then returns the written data.
+Since the order is taken at the grant, a request that parks loses its place,
+which lets the MemWrite of a recall's dirty data pass a MemRead parked behind
+that recall (rule 3 of the protocol models).
 
 Invalidation and GPU memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2838,12 +2678,18 @@ Checkers
 that a MemRead or MemClaim never takes one of the last sixteen, and that
 every filter result, acknowledgement, R beat and B belongs to a tracker
 waiting for it. ``rk_host_handler_table_checker`` checks that a line chain
-has one tail and that no tracker is snapshot by two recalls.
+has one tail, that a tracker waits in ORDER only on a predecessor whose
+memory access has not ended, and that no tracker is snapshot by two
+recalls.
 ``rk_host_handler_order_checker`` numbers the filter's grants and checks
 that every GPU memory access belongs to a granted operation, comes after the
 earlier grants of its line, and, for a MemRead, follows an invalidation of
 its line that was taken after the grant and acknowledged. A MemClaimDone
-must follow such an invalidation too. The handshakes towards the link port,
+must follow such an invalidation too. The same checker follows each tracker
+from its grant through its access to its answer, so a grant must find the
+tracker's last operation answered (or released as an orphan), and an RSP
+answer or the first beat of MemReadData must come after the access, or for a
+MemClaim after the grant. The handshakes towards the link port,
 the filter, the invalidation port and GPU memory have the common valid/ready
 checker.
 
@@ -2866,11 +2712,6 @@ The tracker of the next invalidation acknowledgement waits in a register in
 front of the order FIFO, so the table compares a registered index with its
 rows. An invalidation taken while both are empty goes straight into that
 register, so an acknowledgement in the next cycle is still matched.
-
-Synthesized alone at full size (``make synth-unit-rk_host_handler``), the
-handler has about 141,000 cells, 20,500 flops and 34 register-file tiles. It
-meets the 2.5 ns clock before the synthesis tool's repair, and in the tool's
-layout estimate.
 
 Device agent top
 ----------------
@@ -2933,9 +2774,8 @@ APB
 
 ``pready`` is always high, and the agent top gates it low during reset. The
 read mux is evaluated in the setup cycle and registered into ``prdata`` and
-``pslverr``, so a read returns what the registers and inputs held in its
-setup cycle, and a write takes effect at the edge that ends its access cycle.
-The mux is split by offset region (link counters, the build's block at 0x080,
+``pslverr``, which gives the read and write timing of the interface
+specification (Registers). The mux is split by offset region (link counters, the build's block at 0x080,
 the two shadow blocks, the error logs, and the rest by a case), which keeps it
 to a 16-to-1 word select plus a region select and fits the cycle with room.
 
@@ -2982,12 +2822,9 @@ SNP and RSP packets and the RSP tag to match. In the host agent the proxy
 registers all five of its sources. The address of the first error follows
 the order of the specification's protocol error table. The host's poison
 events come from the client one cycle after the Comp, when the miss entry's
-line has been read by the registered index. A write of ones to
-``IRQ_STATUS`` and an event in the same cycle leave the bit set, and a write
-to a class's CODE with an error in the same cycle makes that error the new
-first one. The legacy ``ERROR_LOG`` follows ``PROTOCOL_ERROR``: it takes the
-code of the protocol error that sets the bit and reads zero once the bit is
-cleared without a new error.
+line has been read by the registered index. ``ERROR_LOG`` takes the code of
+the protocol error that sets ``PROTOCOL_ERROR`` and reads zero once the bit
+is cleared without a new error.
 
 Ring registers
 ~~~~~~~~~~~~~~

@@ -159,48 +159,38 @@ reads of the same line.
 Host fabric
 ~~~~~~~~~~~
 
-The home serializes each line. A transaction with the client holds its line
-until CompAck, so no snoop of that line reaches the agent between Comp and
-CompAck. RdShared is answered from memory after the DDR latency, or from the
-owner after a SnpShared, and sometimes carries extra sectors. RdUnique
-invalidates every other copy and returns every sector the previous owner held
-dirty, marked dirty. A read of a line poisoned by a host-agent reset gets a
-Comp with ``err`` POISON, a ``mask`` of zero and no fill beats, and still waits
-for CompAck. Snoop data ends with its half-1 beat, which may have no sector.
-The home fails a snoop whose data has no half-1 beat within 2,000 cycles, any
-beat after it, a half-0 beat with no sector, and data for a SnpResp that says
-none follows. A WriteBack whose line a snoop took first is dropped and
-still acknowledged. CPU caches hold whole lines with per-sector dirty bits and
-issue random loads, stores and evictions. When the host agent is reset, the
-home drops every transaction of the agent, queued or in progress, so no Comp,
-fill beat or WbAck follows the reset and no WriteBack data is waited for. It
-poisons the lines that the agent held in E, O or M. Each channel into the agent sends
-only with a credit, and the credits of each channel out of the agent are
-returned after a random hold. The fabric port counts the credits it has
-returned and fails any beat the agent sends without one (a credit pulsed in
-the same cycle as the beat does not count for it).
+The home plays the home agent of the interface specification (Host fabric
+interface): it serializes each line, holds a client transaction until CompAck,
+drops a stale WriteBack and still acknowledges it, answers a poisoned line
+with an error Comp, and at a host-agent reset drops every transaction of the
+agent and poisons the lines it held in E, O or M. RdShared is answered from
+memory after the DDR latency, or from the owner after a SnpShared, and
+sometimes carries extra sectors. The home fails a snoop whose data has no
+half-1 beat within 2,000 cycles, any beat after it, a half-0 beat with no
+sector, and data for a SnpResp that says none follows. CPU caches hold whole
+lines with per-sector dirty bits and issue random loads, stores and
+evictions. Each channel into the agent sends only with a credit, and the
+credits of each channel out of the agent are returned after a random hold.
+The fabric port counts the credits it has returned and fails any beat the
+agent sends without one (a credit pulsed in the same cycle as the beat does
+not count for it).
 
 The home is also the home of the device range (lines from 2^40). It has no
 copy of GPU memory. A read finds its data in a CPU cache that holds the line,
 which always holds all of it, or else sends MemRd on ``s_fab_req`` and lays
 the dirty sectors it took from snooped caches over the answer. A CPU store of
 a whole line takes ownership with MemClaim when no host cache holds the line.
-Dirty GPU-memory data leaves a CPU cache or the client only as a MemWr with
-``MEM_WRITE`` data, whose data beats follow the request beat, and the home
-treats the line as written at MemWrAccept. RecallLine and DevFlushReq remove
-lines from every host cache, the client included, writing dirty data through
-the proxy before RecallDone or DevFlushDone. They wait for the line's own
-transaction, unless that transaction waits on its MemRd or MemClaim, which the
-device may have parked behind the recall. The recall then goes ahead, writes
-back the dirty sectors that transaction took, and the transaction takes them
-from its MemRd answer instead. At a host-agent reset every MemRd and MemClaim
-without an answer is sent again, and so is every MemWr not yet accepted. A line
-whose MemWr was accepted and not retired is poisoned. CPU reads of a poisoned
-line fail, and a whole-line CPU store clears the poison. A directed CPU store
-(a ring command, or the stores a test makes at a flush's completion) is
-performed in the step that grants ownership, and stores waiting on one grant
-are merged in program order, so CPUs storing to one line cannot take it from
-each other forever.
+Dirty GPU-memory data leaves a CPU cache or the client only as a MemWr, whose
+data beats follow the request beat, and the home treats the line as written
+at MemWrAccept.
+RecallLine and DevFlushReq follow the specification, including a recall that
+meets a transaction waiting on its MemRd. At a host-agent reset every MemRd
+and MemClaim without an answer is sent again, and so is every MemWr not yet
+accepted, and a line whose MemWr was accepted and not retired is poisoned
+until a whole-line CPU store. A directed CPU store (a ring command, or the
+stores a test makes at a flush's completion) is performed in the step that
+grants ownership, and stores waiting on one grant are merged in program
+order, so CPUs storing to one line cannot take it from each other forever.
 
 Two switches let a test make requests meet. With the first, the CPU caches
 store to lines that the GPU also writes. A store to a line with a GPU write
@@ -242,7 +232,15 @@ group               test                                   checks
                                                            six reads each of 200 lines at a DDR latency
                                                            of 1,500 (past 1,024 waiter slots): AR
                                                            stalls, nothing is lost, and each line takes
-                                                           exactly one ReadSectors
+                                                           one ReadSectors, or two where a stalled read
+                                                           is taken near or after the answer as the
+                                                           merge rule allows
+                    ``read_after_data_returned``           four reads join one sector request with R
+                                                           held, one of them returns, and a fifth read
+                                                           of the sector must open a new MSHR (seen to
+                                                           fail on a copy of ``rk_coalescer_pipeline``
+                                                           whose ``fits_last`` ignores ``answered_now``,
+                                                           a deliberate test bug)
                     ``merge_rule_sequence``                reads of one line 50 cycles apart give
                                                            exactly the ReadSectors masks and tags of
                                                            the merge rule (new MSHR, follow-up, new
@@ -482,7 +480,8 @@ GPU read and write to one line          ``write_between_reads``, ``read_write_re
                                         ``write_epoch_on_the_link``
 two reads (or writes) on one AXI ID     ``reads_on_one_id``, ``writes_on_one_id``,
                                         ``host_reset_link_down_window``
-reads merging into one MSHR             ``merge_rule_sequence``, ``full_mshrs_and_waiters``
+reads merging into one MSHR             ``merge_rule_sequence``, ``full_mshrs_and_waiters``,
+                                        ``read_after_data_returned``
 snoop and client miss on one line       ``snoop_against_read_miss``,
                                         ``writes_and_cpu_stores_same_lines``
 snoop and writeback on one line         ``snoop_against_writeback``
@@ -520,9 +519,10 @@ not part of CI, since the whole sweep takes hours on a shared machine.
 The full sweep of 20 seeds at scale 4 has not been run. It was run once on
 the first two of its seeds at scale 1 (``make regress REGRESS_SEEDS=2
 REGRESS_SCALE=1 REGRESS_JOBS=5``), over every group it names: 58 of 58 group
-runs passed. ``reduced_reads.full_mshrs_and_waiters`` failed on both seeds as
-it does on its CI seed (58 ReadSectors for 50 lines), and counts as the known
-issue it is.
+runs passed. ``reduced_reads.full_mshrs_and_waiters`` failed on both seeds
+(58 ReadSectors for 50 lines) while it still expected one ReadSectors a line.
+With its expectation following the merge rule, ``reduced_reads`` and
+``top_reads`` passed on the same two seeds.
 
 Targets
 ~~~~~~~
@@ -639,6 +639,37 @@ The filter cannot be cut to one way, so the recall cases fill a set of eight
 ways. In ``reset_device_flush_done_order`` the device is reset just after
 MemReadData reaches the host agent's PHY input, which usually but not always
 leaves the answer in its receive buffer.
+
+Common library testbench
+------------------------
+
+``rk_common_tb`` in ``dv/unit/common/`` holds one instance each of
+``rk_fifo``, ``rk_fifo_ram``, ``rk_arb_rr``, ``rk_credit_counter``,
+``rk_popcount8``, ``rk_ram_sp`` and ``rk_ram_1r1w``, and Python checks them
+against small models once per cycle. The ``common`` group builds the RAM
+wrappers on their plain array models. ``common_macros`` defines ``SYNTHESIS``,
+so the wrappers map to the PDK macro models of ``dv/macros/``, and widens the
+harness to 40-bit FIFO words, a 128-deep RAM FIFO and RAMs of 512 x 70 bits
+in three copies.
+
+==================  ===============================  ==============================================
+group               test                             checks
+==================  ===============================  ==============================================
+``common``,         ``fifo_random_backpressure``     both FIFOs under push and pop rates from
+``common_macros``                                    sparse to saturated, against a deque and the
+                                                     depth
+\                   ``fifo_ram_full_rate``           a steady stream through the RAM FIFO moves one
+                                                     word every cycle
+\                   ``arbiter_round_robin``          grants follow a round-robin pointer that moves
+                                                     only on advance
+\                   ``credit_counter_load_add_sub``  load wins, and an add and a subtract land in
+                                                     the same cycle
+\                   ``popcount_exhaustive``          every byte value
+\                   ``rams_random_access``           random reads and writes on both RAMs, with the
+                                                     read data held between reads
+\                   ``reset_in_mid_traffic``         a reset in mid-traffic empties both FIFOs, and
+                                                     a push in the first cycle after it goes through
+==================  ===============================  ==============================================
 
 Link port unit testbench
 ------------------------
@@ -1176,10 +1207,8 @@ group              test                                              checks
                                                                      must hit
 =================  ================================================  ==============================================
 
-``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect these requests.
-A write hits only in E or M with every partly written sector valid. Otherwise
-it sends one RdUnique, whose mask holds exactly the sectors the write covers
-only in part, valid or not, so a write of whole sectors sends an upgrade.
+``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect these requests,
+from the write rule of the interface specification (Requests from the agent).
 
 =================================  =============================  ===========
 client's copy                      write                          request
@@ -1254,14 +1283,9 @@ cover point                           bins
 ``client.fill_race.after_comp_ack``   1 to 7 cycles from the CompAck to the snoop
 ====================================  ==================================================================
 
-The bin for a home that runs out of response credits into the client
-(``no_credit_rsp_in``) has never been hit, and we see no way to reach it
-from the ports. The client takes a response from the fabric port in every
-cycle one is offered (``s_crsp`` never waited in any client test, not even in
-``responses_with_acks_and_answers_held``, where neither CompAck nor answers
-can leave), so at most
-four responses were ever waiting for their credits and the home never used up
-its 16. A full response buffer is therefore not tested.
+A full response buffer in the fabric port is not tested, because the client
+takes a response in every cycle one is offered (``no_credit_rsp_in`` under
+Cover bins not hit).
 
 Ownership rules
 ~~~~~~~~~~~~~~~
@@ -1687,40 +1711,43 @@ whose setup phase is the first cycle after reset completes normally.
 Test groups
 ~~~~~~~~~~~
 
-=====  ==========================  ==============================================================
-group  test                        checks
-=====  ==========================  ==============================================================
-regs   ``reset_values``            every register of both maps after reset, ID and VERSION
-\      ``control_and_enable``      random words written to CONTROL and IRQ_ENABLE and read back
-\      ``status_follows_inputs``   STATUS read while ``link_up``, ``filter_trusted`` and
-                                   ``ring_busy`` toggle
-\      ``interrupts``              events, clears and enables at three rates, ``irq`` every cycle
-\      ``error_log``               ERROR_LOG read around clears of PROTOCOL_ERROR at three rates
-\      ``error_log_directed``      ERROR_LOG after a clear with no new error, and an error in the
-                                   clearing cycle
-\      ``clear_in_event_cycle``    each IRQ_STATUS bit cleared in the cycle of its event, and the
-                                   other build's bits never set
-\      ``counters``                every counter and gauge in five phases of rates, read while
-                                   counting, and each counter equal to the events driven
-\      ``snapshot_and_clear``      13 snapshots with clears whose shadows add up to the events
-                                   driven, then random snapshots, clears and shadow reads
-\      ``filter_high_mark``        FILTER_HIGH over steps of FILTER_VALID, after a clear, at 8,192,
-                                   then random steps and clears
-\      ``error_logs_directed``     each class: first error kept with three later ones counted,
-                                   a clear with an error in its cycle, a clear alone
-\      ``error_logs``              every log register read and cleared at random under four error
-                                   rates
-\      ``ring_directed``           size, tail masking, base and size writes refused while enabled
-                                   or busy and sizes outside 1 to 16, ring error with RESTART,
-                                   STOPPED, HEAD and DONE, ring offsets undefined on the host
-\      ``ring_registers``          random ring register accesses while the ring inputs change
-\      ``undefined_offsets``       every undefined word offset of each map read, writes there and
-                                   to read-only registers change nothing
-\      ``random_traffic``          every kind of access under random rates
-\      ``reset_in_traffic``        16 resets of one to five cycles in traffic, writes of ones
-                                   offered in reset, a write and a read from the first cycle after
-\      ``cover_points``            every event bin below was hit
-=====  ==========================  ==============================================================
+=====  ================================  ==============================================================
+group  test                              checks
+=====  ================================  ==============================================================
+regs   ``reset_values``                  every register of both maps after reset, ID and VERSION
+\      ``control_and_enable``            random words written to CONTROL and IRQ_ENABLE and read back
+\      ``status_follows_inputs``         STATUS read while ``link_up``, ``filter_trusted`` and
+                                         ``ring_busy`` toggle
+\      ``interrupts``                    events, clears and enables at three rates, ``irq`` every cycle
+\      ``error_log``                     ERROR_LOG read around clears of PROTOCOL_ERROR at three rates
+\      ``error_log_directed``            ERROR_LOG after a clear with no new error, and an error in the
+                                         clearing cycle
+\      ``clear_in_event_cycle``          each IRQ_STATUS bit cleared in the cycle of its event, and the
+                                         other build's bits never set
+\      ``counters``                      every counter and gauge in five phases of rates, read while
+                                         counting, and each counter equal to the events driven
+\      ``snapshot_and_clear``            13 snapshots with clears whose shadows add up to the events
+                                         driven, then random snapshots, clears and shadow reads
+\      ``filter_high_mark``              FILTER_HIGH over steps of FILTER_VALID, after a clear, at 8,192,
+                                         then random steps and clears
+\      ``error_logs_directed``           each class: first error kept with three later ones counted,
+                                         a clear with an error in its cycle, a clear alone
+\      ``error_logs``                    every log register read and cleared at random under four error
+                                         rates
+\      ``error_logs_count_every_error``  three protocol errors of one cycle into an empty log (COUNT 2),
+                                         six more in two cycles (COUNT 8), four in the cycle of a write
+                                         to CODE (COUNT 3), on both maps
+\      ``ring_directed``                 size, tail masking, base and size writes refused while enabled
+                                         or busy and sizes outside 1 to 16, ring error with RESTART,
+                                         STOPPED, HEAD and DONE, ring offsets undefined on the host
+\      ``ring_registers``                random ring register accesses while the ring inputs change
+\      ``undefined_offsets``             every undefined word offset of each map read, writes there and
+                                         to read-only registers change nothing
+\      ``random_traffic``                every kind of access under random rates
+\      ``reset_in_traffic``              16 resets of one to five cycles in traffic, writes of ones
+                                         offered in reset, a write and a read from the first cycle after
+\      ``cover_points``                  every event bin below was hit
+=====  ================================  ==============================================================
 
 Counter wrap and a saturated error count are not reached, because they need
 at least 2^32 / 8 cycles. Unaligned offsets are not tested, because APB leaves
@@ -1760,9 +1787,8 @@ cover point                       bins
 Results
 ~~~~~~~
 
-Seed 41. All eighteen tests pass, on the simulator (``make test-regs``) and
-under Verilator (``make vtest-regs``). This group alone covers all 156 lines
-and 64 branches that Verilator counts in the register block's three files.
+Seed 41. All 19 tests pass on the simulator (``make test-regs``). The group
+also runs under Verilator (``make vtest-regs``) as part of ``make coverage``.
 
 Formal proofs
 -------------
@@ -1770,15 +1796,16 @@ Formal proofs
 SymbiYosys proves the blocks whose faults simulation is least likely to find:
 the two FIFOs, the round-robin arbiter, the credit counter, the set pipeline
 and the recall trackers of the remote filter, the client pipeline's answer
-to a snoop that meets a miss, the client miss table's fill and, to a bounded
-depth, the whole client's line ownership, the link layer's
-replay, the response distributor's per-ID order and R and B channels, the
-host-request handler's line order and the device-range proxy's per-line
-order and recall waits. Each job in ``dv/formal/``
+to a snoop that meets a miss, the client miss table's fill, the host-request
+handler's line order and invalidation and, to a bounded depth, the whole
+client's line ownership, the link layer's replay, the response
+distributor's per-ID order and R and B channels, the device-range proxy's
+per-line order and recall waits, the request coalescer's sector delivery,
+requests, retirement and write epochs, and the filter's drain walk. Each job in ``dv/formal/``
 reads the unit's RTL and a small SystemVerilog wrapper that instantiates it at
 small parameters. The wrapper drives every input freely, holds reset low in
-the first cycle and, except in the link, distributor, client_snoop and proxy
-jobs, lets it change at will afterwards. It checks immediate assertions in every
+the first cycle and, except in the link, distributor, client_snoop, proxy,
+coalescer, drain_visit, drain_bound and drain_cover jobs, lets it change at will afterwards. It checks immediate assertions in every
 cycle out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
 cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN
 fails it. A job is stopped after ``FORMAL_SECONDS`` (900 by default,
@@ -1786,11 +1813,12 @@ because a job that takes a minute alone can take several when every core is
 busy).
 
 The small blocks are proved with ABC's PDR, which finds its own invariant.
-The credit counter and the filter pipeline are proved by k-induction with
-Yices. There the wrapper also asserts the invariants that make the properties
+The credit counter, the filter pipeline and the host-request handler are
+proved by k-induction with Yices. There the wrapper also asserts the
+invariants that make the properties
 inductive, and those are proved with them. Every proof in the table below is
-complete except the link, distributor, handler_order and proxy_order jobs,
-which are bounded like the cover jobs. The depth of a k-induction job is both the length of its base case
+complete except the link, distributor, proxy_order, coalescer, drain_visit
+and drain_bound jobs, which are bounded like the cover jobs. The depth of a k-induction job is both the length of its base case
 from reset and the length of its induction step.
 
 The distributor and proxy_order jobs run ABC's ``bmc3``, which gets several cycles deeper than
@@ -1864,6 +1892,26 @@ filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a ro
                                                    TAG_W 4         write-back and from the previous              yices     depth 19
                                                                    write-back, a recall started and a recall
                                                                    completed on the followed set
+drain_once               ``rk_filter_walk``,       ENTRIES 16,     one ``m_drain_done`` for every drain taken    abc pdr   full          PASS, 6 s
+                         ``rk_filter_pipe``,       TAG_W 2,        and none without one; no drain taken while
+                         ``rk_recall_table``       TRACKERS 2      one runs
+drain_range              ``rk_filter_walk``,       ENTRIES 16,     a walk step starts a recall only of an        abc pdr   full          PASS, 26 s
+                         ``rk_filter_pipe``,       TAG_W 2,        entry whose region lies in the drain's
+                         ``rk_recall_table``       TRACKERS 2      range
+drain_visit              ``rk_filter_walk``,       ENTRIES 16,     a region of the range that held an entry      abc bmc3  bounded,      PASS, 95 s
+                         ``rk_filter_pipe``,       TAG_W 2,        when the drain was taken has completed its              depth 30
+                         ``rk_recall_table``       TRACKERS 2      recall by done, and is recalling when the
+                                                                   walk leaves its set
+drain_bound              ``rk_filter_walk``,       ENTRIES 16,     done within 16 + 5 cycles a set walked +      abc bmc3  bounded,      PASS, 102 s
+                         ``rk_filter_pipe``,       TAG_W 2,        (k + 1) recall latencies + 7 cycles for                 depth 40
+                         ``rk_recall_table``       TRACKERS 2      each host operation or completion taken
+                                                                   meanwhile; never past that while running,
+                                                                   counting recalls under way; a recall
+                                                                   completes within 18 cycles of its snapshot
+drain_cover              ``rk_filter_walk``,       ENTRIES 16,     reached: a drain done (step 5), the           btor      cover,        PASS, 113 s
+                         ``rk_filter_pipe``,       TAG_W 2,        followed region recalled during a drain       btormc    depth 26
+                         ``rk_recall_table``       TRACKERS 2      (step 24), a drain done after a recall and
+                                                                   an insert of its range during it (step 24)
 link                     two ``rk_link``           REPLAY_DEPTH    across a channel that flips one bit of        abc bmc3  bounded,      PASS, 51 s
                                                    4,              any flit, the receiver delivers no more                 depth 18
                                                    REPLAY_TIMEOUT  flits than the sender took, and the tracked
@@ -1887,7 +1935,7 @@ distributor_read         ``rk_distributor_read``   MSHRS 2,        bursts leave 
                                                                    the last, and its MSHR's sectors in its
                                                                    byte lanes unless it failed
 distributor_read_cover   ``rk_distributor_read``   MSHRS 2,        reached: a marked burst of two or more        smtbmc    cover,        PASS, 8 s
-                                                   WAITERS 4,      beats behind another burst (step 9), three    yices     depth 20
+                                                   WAITERS 4,      beats behind another burst (step 10), three   yices     depth 20
                                                    AXI_ID_W 1      bursts served (step 10)
 distributor_write        ``rk_distributor_write``  MSHRS 2,        B responses leave in dispatch order and       abc bmc3  bounded,      PASS, 5 s
                                                    WAITERS 4,      none beyond those dispatched; the marked                depth 15
@@ -1910,6 +1958,23 @@ mshr_table_cover         ``rk_mshr_table``         MSHRS 2,        reached: a re
                                                                    (step 4), a read left behind by a write
                                                                    (step 3) and a held read made ready
                                                                    (step 4)
+coalescer                ``rk_coalescer``          MSHRS 4,        every sector a followed read needs comes in   abc bmc3  bounded,      PASS, 72 s
+                                                   WAITERS 4,      exactly one answer after it attaches, and               depth 16
+                                                   issue and       is pending, on REQ or at the host until
+                                                   free-list       then; no ReadSectors asks a sector its
+                                                   groups 2        MSHR has asked since allocation; an MSHR
+                                                                   retires only with every waiter served and
+                                                                   every request answered; no waiter slot
+                                                                   handed out twice; no read joins a read MSHR
+                                                                   opened before a write of its line, and a
+                                                                   read allocated behind a write sends nothing
+                                                                   before that write's WriteDone
+coalescer_cover          ``rk_coalescer``          as coalescer,   reached: a follow-up ReadSectors, a followed  smtbmc    cover,        PASS, 48 s
+                                                   single-sector   read served and a read MSHR opened before a   bitwuzla  depth 13
+                                                   bursts          write retired (step 10), a read held behind
+                                                                   a write sent after the WriteDone (step 11),
+                                                                   a read that joined its MSHR after an answer
+                                                                   served (step 12)
 client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a line with a miss in flight       smtbmc    k-induction,  PASS, 3 s
                                                    MSHRS 4         updates the line's miss entries and gets      yices     depth 4
                                                                    the SnpResp state and data that the
@@ -1958,12 +2023,29 @@ recall_stray             ``rk_recall_table``       TRACKERS 2,     a tracker bec
                                                    ANSWER_W 4      of its tag while SENT; a RecallAck for no
                                                                    outstanding recall raises the protocol error
                                                                    and is not counted as done
-handler_order            ``rk_host_handler``       TRACKERS 2,     a GPU memory access only for a granted        abc bmc3  bounded,      PASS, 39 s
-                                                   one of them     operation of its kind, never ahead of an                depth 22
-                                                   kept for        earlier grant of its line, and a MemRead's
-                                                   writes          read or a MemClaim's answer only after an
-                                                                   invalidation of its line taken after the
-                                                                   grant has been acknowledged
+handler_order            ``rk_host_handler``       TRACKERS 4,     every grant finds its tracker idle and is     smtbmc    k-induction,  PASS, 24 s
+                                                   none kept for   followed by exactly one GPU memory access     yices     depth 4
+                                                   writes          of its kind (none for a MemClaim) before its
+                                                                   answer, or before its release after a link
+                                                                   down; the followed grant of the watched
+                                                                   line is accessed after every earlier grant
+                                                                   of that line and before every later one; a
+                                                                   MemRead's read or a MemClaim's answer comes
+                                                                   only after an invalidation of its line taken
+                                                                   after the grant has been acknowledged; a
+                                                                   tracker waits in ORDER only on one whose
+                                                                   access has not ended, so no wake is lost
+handler_cover            ``rk_host_handler``       as              reached: a followed MemRead, MemWrite and     smtbmc    cover,        PASS, 136 s
+                                                   handler_order   MemClaim each granted behind an access of     yices     depth 24
+                                                                   its line that was still to be made (all
+                                                                   step 21), a tracker released without an
+                                                                   answer after its access and a link down
+                                                                   (step 18)
+fifo_shift               ``rk_fifo``               WIDTH 3,        equal to the shift-register FIFO that         abc pdr   full          PASS, 1 s
+                                                   DEPTH 4         stands in for it in handler_order: same
+                                                                   ``s_ready``, ``m_valid`` and ``count``, and
+                                                                   the same ``m_data`` while ``m_valid`` is
+                                                                   high
 proxy_order              ``rk_proxy``              TAGS 4,         requests of the followed line leave on each   abc bmc3  bounded,      PASS, 45 s
                                                    WRITE_TAGS 1,   link channel in the home's order, and none              depth 14
                                                    home buffer 2   behind a MemWrite of the line without its
@@ -2029,15 +2111,55 @@ zeros elsewhere. Only those first bytes are compared, which keeps the rest of
 the data path out of the proof while a misplaced or stale sector still shows.
 Failed sectors, ``serve_room`` and R and B back-pressure are free inputs. The
 wrapper numbers the dispatched waiters and follows one marked burst or B.
+Both wrappers keep their waiters in ``rk_distributor_waiters_formal``, which
+holds the attach and dispatch assumptions, the dispatch numbers and
+``served_in_order``.
 
-The whole coalescer has no job. Its smallest size is 32 MSHRs, set by the 16
-groups of the issue picker and of the free list, and a bounded run with a
-model of the host and of the distributor did not get past step 7 in four
-minutes, which is about where a read's first request leaves. We prove its
-MSHR table alone instead, whose size is a free parameter. The mshr_table job
-is a full proof at 2 MSHRs with 2 waiters each, and mshr_table_bounded checks
-4 MSHRs with 4 waiters to depth 12, where two writes and a read of one line
-can meet.
+The coalescer job holds the whole ``rk_coalescer`` at 4 MSHRs and 4 waiter
+slots. The issue picker and the free list, 16 groups each at full size, are
+cut to two groups of two through their ``GROUP_W`` and ``GROUPS`` parameters.
+AR and AW are free on two lines and held until taken, reads are one or two
+beats, writes are one beat with every strobe set, and the granule is picked at
+reset. The link stays up and no page is flushed, so the link-down walk and
+the flush marks are not part of this job. The host holds up to two
+ReadSectors and answers each once, in any order, with its own mask (ReadData
+or ReadError), and it answers a WriteSectors with WriteDone at any time after
+the packet has left. The distributor model serves a waiter slot once, a write
+only after its WriteDone and the followed read only once every sector it
+needs has come.
+
+The wrapper follows one read, picked by the solver at the waiter output. No
+answer to its MSHR may bring one of its sectors twice, and every sector still
+missing must be pending in the MSHR, on the REQ output or held by the host,
+so it will come. Per MSHR, the wrapper counts at the ports the sectors asked
+since allocation, the requests not yet answered and the waiters not yet
+served. It marks the read MSHRs that are valid when a write of their line
+reaches the waiter output, and for every read MSHR allocated later the newest
+write of its line still without WriteDone. The host performs one line's
+writes in AW order, so waiting for the newest one is enough. For example, a
+read of line 1, a write of line 1 and a second read of line 1 taken in three
+cycles give a closed MSHR for the first read and a held one for the second,
+whose ReadSectors may leave only after the write's WriteDone.
+
+A read's first ReadSectors is on REQ at step 8 and can be answered at step 9.
+Depth 16 checks every step up to 15, and coalescer_cover shows what that
+includes: a read that joins its MSHR after an answer and is served from a
+follow-up (step 12), a read held behind a write whose ReadSectors leaves after
+the WriteDone (step 11), and a read MSHR closed by a write that then retires
+(step 10). The cover job keeps every burst to one sector at a 16-byte granule
+to shorten its search, so its traces are also traces of the coalescer job.
+Depth 17 took 163 seconds alone, against 72 for depth 16. A full proof would need helper invariants over the table,
+the free list and the stage 3 forwarding, which we have not written.
+
+Two of the coalescer faults listed at the end of this section were also run
+through the gpu_port group. The ``fits_last`` fault fails it on
+``sector_on_the_way``, and the ``close_valid`` fault on ``write_closes_read``
+of the table checker, which fires first.
+
+We also prove the MSHR table alone, whose size is a free parameter. The
+mshr_table job is a full proof at 2 MSHRs with 2 waiters each, and
+mshr_table_bounded checks 4 MSHRs with 4 waiters to depth 12, where two writes
+and a read of one line can meet.
 
 The table wrapper drives every command freely and ties the indices together
 as the coalescer does (attach, close and the open port share one index, the
@@ -2073,10 +2195,10 @@ through the gpu_port group. The line 159 fault fails it on
 ``held_read_waits``, and the line 270 fault on ``one_open_read_per_line``,
 which fires before ``older_read_closed`` does.
 
-The proof counts requests, not sectors. That every requested sector of every
-waiter is delivered exactly once is not proved, because it needs the
-answers' masks tied to the requests they answer, and it is checked in
-simulation only (``answers_asked_once``).
+The table proof counts requests, not sectors. That every requested sector of
+every waiter is delivered exactly once is checked by the coalescer job to its
+depth and in simulation (``answers_asked_once`` and
+``rk_coalescer_sector_checker``).
 
 The client_snoop job holds the client pipeline alone, with the miss table,
 the writeback buffer, the write intake and the queues left as free inputs. It
@@ -2154,60 +2276,17 @@ requests in the order it takes them is not part of the job. With it, the
 proxy's rules give what the specification asks, that home requests of one
 line are answered in order.
 
-The proxy job found a fault that only a faulty device reaches: a MemRead
-answered by MemReadData and MemError in the same cycle kept both, and its tag
-was freed under the data answer. The proxy now takes such a MemError as a
+A MemRead answered by MemReadData and MemError in the same cycle, which only
+a faulty device sends, keeps the data answer and takes the MemError as a
 protocol error, and the job checks that case too.
-
-The proxy job holds one ``rk_proxy``, with its tag table, senders, answer
-delivery and ``rk_host_recall``, at 4 tags (one kept for MemWr) and a
-two-entry home request buffer, and reads the order checker through its bind
-file, so the proof and the simulator check the same five assertions. The
-home, the device and the fabric port are free within these rules: the home
-stays within its credits and gives every MemWr a sector; the device answers
-a request only after it has left on the link and at most once, and a header
-is counted on ``rx_headers`` before it is offered; the link stays up; the
-fabric sends no RecallDone or DevFlushDone. To keep the design small the
-home uses four lines of one region and four txns, Recalls use trackers 0 and
-1, data carries 16 free bits, and the memories are mapped to flops that start
-at zero. The first home request after reset picks the followed line. Depth
-14 reaches a request of each kind taken, sent, answered and delivered, and a
-RecallLine behind a delivered answer (proxy_cover). Writes that pass reads
-waiting for a tag, resends after link_down and the device flush are not
-reached, and order across the REQ and WRT channels is checked only behind a
-MemWrite. The device's own rule that it answers one line's requests in the
-order it takes them is not part of the job. With it, the two proxy rules
-give what the specification asks, that home requests of one line are
-answered in order.
-
-The proxy job found a fault that only a faulty device reaches: a MemRead
-answered by MemReadData and MemError in one cycle keeps both, and the tag is
-freed under the data answer. The job assumes no such pair.
-
-Each proxy property group was seen to fail on a one-line fault planted in a
-copy of the RTL under ``build/``. These are deliberate test bugs and are not
-in the mutant table:
-
-=====================  ==========================================  ========================  ====
-group                  deliberate test bug                         assertion that failed     step
-=====================  ==========================================  ========================  ====
-line order             ``rk_proxy_tags``: reads no longer hold     ``req_in_line_order``     11
-                       later requests of their line (``holding``
-                       without its read term)
-line order, writes     ``rk_proxy_tags``: a MemWrite holds later   ``req_in_line_order``     12
-                       requests only until it is sent
-                       (``~answered_reg`` as ``~sent_reg``)
-answer order           ``rk_proxy_deliver``: both beats of an      ``dat_in_arrival_order``  13
-                       answer written to the first half
-recall waits           ``rk_host_recall``: a recall leaves         ``recall_after_answers``  5
-                       ANSWERS once its RSP count is zero,
-                       ignoring DAT
-=====================  ==========================================  ========================  ====
 
 The times are the solver times reported by each job in one run of
 ``make -j2 formal``, which took 5 minutes 55 seconds in all on a shared
-machine. The mshr_table, recall and handler jobs were timed alone (``make
-formal-recall_order`` and so on), also on a shared machine. The two proxy
+machine. The mshr_table, recall and coalescer jobs were timed alone (``make
+formal-recall_order`` and so on), also on a shared machine. The handler and
+cover jobs were run together (``make -j2 formal-handler_order
+formal-handler_cover``) and took 2 minutes 21 seconds on a shared machine,
+and fifo_shift alone. The two proxy
 jobs were run together (``make -j2 formal-proxy_order formal-proxy_cover``)
 and took 1 minute 30 seconds, of which reading and mapping the design is
 about 40 seconds each.
@@ -2229,37 +2308,121 @@ bound is a small-size result. The checker therefore runs the rule that a
 completion is offered in every cycle one is due. With 4-bit counts and 5
 answers held, the wrap of the counts is reached within a few cycles.
 
-The handler wrapper ties the link up and plays the filter (every operation
-answered three cycles after it was taken, a MemWrite never parked), the L1s
-(acknowledgements in order) and GPU memory (two R beats per read, B only
-once every write burst has its last beat). Requests use two lines, and data
-is left out: read data is zero and every WRT slot repeats a few free header
-fields. The wrapper numbers the grants of each line and checks that the
-accesses come in that order. The first GPU read can come at cycle 12 and a
-second access of one line at cycle 21, so depth 22 covers one pair of
-ordered accesses on a line, in its last cycle, and not more. A full proof
-would need invariants over the tracker table's line chains, which we have
-not written, and each further cycle roughly doubles the time.
+The handler wrapper drives ``link_up`` and ``link_down`` freely, never both
+in one cycle, and plays the filter (every operation answered three cycles
+after it was taken, a MemWrite never parked), the L1s (one acknowledgement
+per invalidation, in order) and GPU memory (two R beats per read, B only
+once every write burst has its last beat). Requests use lines 0 and 1 and
+carry no data. No tracker is kept for MemWrite, so four MemReads can be in
+flight. The wrapper follows every tracker from its grant through its access
+to its answer, or to its release without an answer after a link down, which
+gives the exactly-once rules. For the order it follows one grant: the solver
+picks the watched line at reset and the grant with the ``mark`` input, and
+the wrapper notes the trackers of that line granted earlier and not yet
+accessed. The followed access must find that set empty, and while it waits
+no other access of the line may come unless it is in the set. Any grant can
+be the followed one, so this covers every pair of accesses to a line. For
+example, with MemWrite A and MemRead B of line 1 granted in that order and B
+followed, a read of B before A's write fails, and so does a later MemWrite
+that goes ahead of B. The followed grant also records the first invalidation
+of its line taken after it and counts the acknowledgements due until that
+one.
+
+The helper invariants place every tracker in the one register, queue slot or
+model stage that its state allows (the filter operation queue and model, the
+line order pipeline, the invalidation register and acknowledgement order,
+AR, AW, RSP, and the DAT beats in the order they leave), tie the wrapper's
+records to the tracker table, and give the line chains: a tracker in ORDER
+waits on a tracker chained on the same line that is no longer the tail, a
+chained tracker is the tail exactly when no tracker waits on it, no tracker
+has two waiting on it, and no chain closes on itself. Each earlier grant of
+the watched line that is still to be accessed lies ahead of the followed one
+in its chain, and each later one behind it, unless the later of the two is
+still in the two cycles between its result and its place in the chain. The
+job reads ``dv/formal/rk_fifo_shift.v`` in place of ``rk_fifo``, because the
+slots of a shift register are easy to name in an invariant. The fifo_shift
+job proves the two equal at depth 4, the depth of every handler FIFO at four
+trackers, comparing ``m_data`` only while ``m_valid`` is high, which is all
+the handler reads. Every data bit takes the same path through both, so WIDTH
+3 stands for the wider FIFOs. Registers without a reset start free, so the
+proof relies on no initial value. handler_cover shows that the properties
+are not met vacuously.
 
 The filter_cover job shows that the filter's assertions are not met
 vacuously. It does not reach a victim recall of a full set, which needs about
 22 cycles from reset, but the induction jobs cover every state that satisfies
 their invariants, full sets included.
 
+The drain jobs hold the filter's three parts, wired as ``rk_filter`` wires
+them, at 16 entries (two sets), 2-bit tags and two recall trackers. The solver
+picks one drain range and one region to follow, and every drain command uses
+that range. Host operations are free, but one is offered only ten cycles or
+more after the last was taken, and lookups are left out, since a lookup only
+takes a cycle that no other operation wants. The link stays up with no answers
+in the link port, the handler blocks a recall for at most two cycles after its
+snapshot, SNP takes a Recall by its second cycle, and RecallAck comes within
+three cycles of the Recall and only for a tracker that sent one. A recall then
+completes in the pipeline within 18 cycles of its snapshot, which drain_bound
+checks.
+
+The wrapper keeps, as the pipeline last decided them, whether the followed
+region holds an entry and whether it is recalling, and the number of entries
+of the range in each set. A drain taken while the region holds an entry of
+the range owes its recall until the completion of that region decides.
+
+The bound is the specification's drain length (Command ring) at this size: 5
+cycles for every set walked, and one recall latency for every entry of the
+range that a set holds when the drain is taken or that is inserted during
+it, at most the set's ways, plus one. The latency is the longest of the
+recalls that completed during the drain, from snapshot to completion, and 16
+cycles cover the command's setup and the end. The specification leaves out
+two costs, which the bound adds. A host operation or recall completion taken
+during the drain can hold a walk step for two cycles and, when its row
+reaches the step through a bypass, make the step repeat, so each adds 7
+cycles. In a first run at 32 entries, a walk of three empty sets took 32
+cycles against 31, because host operations to the set being walked made two
+steps repeat. A drain taken during the set clear after reset starts its walk
+after the clear, so those cycles are not counted. While a drain runs,
+drain_ends checks the same bound counting the recalls still under way, so a
+walk that never ends fails within the depth.
+
+Depth 40 holds a drain of both sets in which the walk starts a recall and host
+operations insert regions of the range during the walk (drain_cover reaches
+one that ends at step 24), and a trial cover run reached a drain whose walk
+started recalls in both sets at step 34. Depth 30 holds the followed region
+recalled during a drain and the drain's end. We did not show that either depth
+holds a set whose two entries of the range are recalled one after the other,
+so such drains are checked in simulation only. drain_once and drain_range are
+full proofs by PDR, with reset free after the first cycle. The drain jobs were
+timed on a shared machine (drain_range with drain_once, then drain_visit with
+drain_bound under ``make -j2``, then drain_cover alone) and took 5 minutes 42
+seconds of process time in all. The same rules, except ``drain_ends`` and
+``recall_latency``, which depend on the wrapper's environment, run in
+``rk_filter_walk_checker`` in every simulation that holds the filter. It keeps
+its own copy of every set, notes the entries of the range when a drain is
+taken and checks the length at the build's size. With the drain_visit fault
+below, the filter group fails on ``walk_leaves_recalled`` in its first test.
+The four drain faults in the table below are deliberate test bugs too, and
+``dv/formal/planted.sh`` applies them, running drain_visit and drain_bound at
+their own depths and drain_once and drain_range as 24-step searches.
+
 Each property group was also seen to fail on a one-line fault planted in a
 copy of the RTL, for example the filter's previous-write-back bypass turned
 off or a FIFO read-ahead issued early. The faults of the link, distributor,
-recall, handler, proxy and mshr_table jobs are deliberate test bugs and never
-enter the product. The proxy faults were applied by hand to a copy of the tree under
+recall, handler, proxy, mshr_table and coalescer jobs are deliberate test bugs
+and never enter the product. The proxy faults were applied by hand to a copy of the tree under
 ``build/``, and the job at its own depth had to fail. Both beats of a
 MEM_READ answer written to its first half was not found there, since such
 data reaches the home only at the job's last step. ``dv/formal/planted.sh``, run by hand, applies those of the recall,
-handler, mshr_table and client jobs to a copy of the RTL file and runs the job as a
-bounded search, which must fail (24 steps for the recall, mshr_table and
-client_mshr jobs, the job's own 22 for handler_order and 20 for client_owner).
-The client faults are deliberate test bugs too. The victim fault cannot be
-reached from reset within a base case, so planted.sh runs client_snoop as it
-stands and requires its induction step to fail on the named assertion:
+handler, distributor_read, distributor_write, mshr_table, coalescer, drain and
+client jobs to a copy of the RTL file and runs the job as a bounded search,
+which must fail (24 steps for the recall, mshr_table, handler and client_mshr
+jobs and for drain_once and drain_range, the job's own depth for the others).
+The helper invariants of handler_order are left out there, so that the
+failure names a property. The client faults are deliberate test bugs too. The
+victim fault cannot be reached from reset within a base case, so planted.sh
+runs client_snoop as it stands and requires its induction step to fail on the
+named assertion:
 
 =================  ==================================================  ===========================
 job                planted line                                        fails
@@ -2268,8 +2431,8 @@ link               ``rk_link_rx.v``:                                   ``token_i
                    ``wire deliver = flit_taken && word_sequenced;``
 distributor_order  ``rk_distributor_order.v``:                         ``dispatched_in_order``, step 9
                    ``head_reg[wt_waiter] <= 1'b1;``
-distributor_read   ``rk_distributor_read.v``:                          ``served_in_order`` and
-                   ``pop_bank_reg <= pop_bank_reg;``                   ``beat_data``, step 9
+distributor_read   ``rk_distributor_read.v``:                          ``served_in_order``, step 10
+                   ``assign check_bank = push_bank_reg;``
 distributor_read   ``rk_distributor_read.v``:                          ``beat_data``, step 7
                    ``(data_half_reg ? low_half : high_half)``
 distributor_write  ``rk_distributor_write.v``:                         ``served_in_order``, step 6
@@ -2283,11 +2446,30 @@ recall_order       ``rk_recall_table.v``:                              ``mark_tr
 recall_done        ``rk_recall_table.v``: ``if (done_load) begin``     ``owed_tracks_state``
 recall_stray       ``rk_recall_table.v``:                              ``stray_ack_counted_as_error``
                    ``... = state_reg[s_recall_ack_tag] != FREE;``
-handler_order      ``rk_host_handler_table.v``:                        ``read_invalidated_first``,
-                   ``state_next[entry] = MEMORY;`` (was INVAL_WAIT)    step 12
-handler_order      ``rk_host_handler_table.v``:                        ABC fails at step 16; the
-                   ``state_next[entry] = INVAL;`` (was the chain       rerun that names the
-                   wait)                                               assertion timed out
+drain_range        ``rk_filter_walk.v``: ``m_walk_high`` takes the     ``walk_recalls_range``,
+                   raised high tag also at the limit's set (``<=``     step 11
+                   for ``<``)
+drain_visit        ``rk_filter_walk.v``: ``m_walk_low`` takes the      ``walk_leaves_recalled``,
+                   raised low tag also at the first set (``<=`` for    step 14
+                   ``<``)
+drain_bound        ``rk_filter_walk.v``: ``wire last_set = 1'b0;``     ``drain_ends``, step 25
+drain_once         ``rk_filter_walk.v``: ``done_reg <= done_reg;``     ``done_for_drain``, step 6
+                   (was ``1'b0``)
+handler_order      ``rk_host_handler_table.v``: INVAL_WAIT only for    ``read_invalidated_first``,
+                   a MemClaim, MEMORY for the others                   step 12
+handler_order      ``rk_host_handler_table.v``: a MemClaim goes to     ``claim_invalidated_first``,
+                   ANSWER at its grant                                 step 9
+handler_order      ``rk_host_handler_table.v``:                        ``read_in_grant_order``,
+                   ``state_next[entry] = INVAL;`` (was the chain       step 15
+                   wait)
+handler_order      ``rk_host_handler_table.v``: the end of the         ``waits_on_chained``,
+                   predecessor's access never wakes a waiting tracker  step 13
+handler_order      ``rk_host_handler_table.v``: the AR or AW pick      ``write_after_grant``,
+                   leaves the tracker in MEMORY                        step 15
+handler_order      ``rk_host_handler_table.v``: every                  ``answer_after_access``,
+                   acknowledgement moves its tracker to ANSWER         step 14
+handler_order      ``rk_host_handler_table.v``: a replay pick          ``grant_to_idle_tracker``,
+                   leaves the tracker in REPLAY                        step 13
 proxy_order        ``rk_proxy_tags.v``: ``holding`` without its        ``req_in_line_order``,
                    ``(~write_reg & ~sent_reg)`` term                   step 11
 proxy_order        ``rk_proxy_tags.v``: ``~answered_reg`` in           ``req_in_line_order``,
@@ -2306,6 +2488,20 @@ mshr_table         ``rk_mshr_table.v`` line 270, ``!close_hit``        ``older_r
                    left out
 mshr_table         ``rk_mshr_table.v`` line 159, ``!held_reg[entry]``  ``held_read_waits``, step 3
                    left out
+coalescer          ``rk_coalescer_pipeline.v``: a read joins the last  ``sector_on_the_way``,
+                   ReadSectors even when answered (``fits_last``       step 11
+                   without its ``answered_now`` term)
+coalescer          ``rk_mshr_table.v``: a widening no longer adds to   ``request_once``, step 10
+                   ``requested_next[entry]``
+coalescer          ``rk_coalescer_slots.v``: ``serve_valid`` without   ``retire_served``, step 9
+                   ``attached_data``, so the serve of a read that
+                   failed in the intake counts against an MSHR
+coalescer          ``rk_coalescer.v``: a write no longer closes the    ``read_not_behind_write``,
+                   open read MSHR of its line (``close_valid``         step 10
+                   without ``op_write``)
+coalescer          ``rk_coalescer_pipeline.v``: a read right behind a  ``read_after_write_done``,
+                   write of its line misses it                         step 9
+                   (``first_write_valid_reg`` loses ``c_write_reg``)
 client_owner       ``rk_client_pipe.v``: a read's completion writes    ``fill_keeps_home_state``,
                    ``entry_state`` in place of ``s2_state_reg``        step 14
 client_owner       ``rk_client_mshr.v``: ``handed_valid`` without      ``miss_mirrors_cache``,
@@ -2363,14 +2559,25 @@ recall_order       ``rk_recall_table_checker``: ``recall_after_answers``, ``reca
 recall_done        ``rk_recall_table_checker``: ``claim_completed_first``, ``done_once``,
                    ``done_handed_when_ready``
 recall_stray       ``rk_recall_table_checker``: ``done_only_by_ack``, ``stray_ack_is_error``
+drain_once         ``rk_filter_walk_checker``: ``done_for_drain``, ``drain_taken_when_idle``
+drain_range        ``rk_filter_walk_checker``: ``walk_recalls_range``
+drain_visit        ``rk_filter_walk_checker``: ``drain_recalls_held``, ``walk_leaves_recalled``
+drain_bound        ``rk_filter_walk_checker``: ``drain_within_bound``
 handler_order      ``rk_host_handler_order_checker``: ``read_after_grant``,
-                   ``write_after_grant``, ``read_in_grant_order``, ``write_in_grant_order``,
-                   ``read_invalidated_first``, ``claim_invalidated_first``
+                   ``write_after_grant``, ``grant_to_idle_tracker``, ``answer_after_access``,
+                   ``data_after_access``, ``read_in_grant_order``, ``write_in_grant_order``,
+                   ``read_invalidated_first``, ``claim_invalidated_first``;
+                   ``rk_host_handler_table_checker``: ``order_waits_on_chained``
 proxy_order        ``rk_proxy_order_checker``: ``req_in_line_order``, ``wrt_in_line_order``,
                    ``rsp_in_arrival_order``, ``dat_in_arrival_order``, ``recall_after_answers``
 mshr_table         ``rk_mshr_table_checker``: ``requests_disjoint``, ``older_read_closed``,
                    ``held_read_waits``; ``rk_coalescer_retire_checker``: ``retire_served``,
                    ``retire_answered``, ``request_once``
+coalescer          ``rk_coalescer_sector_checker``: ``sector_once``, ``sector_on_the_way``,
+                   ``sector_before_serve``, ``waiter_slot_free``; ``rk_coalescer_epoch_checker``:
+                   ``read_not_behind_write``, ``read_after_write_done``;
+                   ``rk_coalescer_retire_checker``: ``request_once``, ``retire_served``,
+                   ``retire_answered``
 =================  ==============================================================================
 
 The distributor checker sits at the unit's ports, so it judges order per ID
@@ -2381,25 +2588,25 @@ or order error there (the ``burst_id`` and ``response_id`` rules of the
 proofs). It keeps the sector data of every MSHR as the ReadData beats wrote
 it and compares every byte lane of the followed burst.
 
-The filter's checkers judge every set where a proof follows one. The FIFO
-checker follows one word at a time, the first pushed while it follows none.
-The credit limit is checked in the packer rather than in the counter's own
-checker, because the common unit test drives the counter with arbitrary adds
-and only the link closes a real credit loop. The filter's checkers are bound
-to ``rk_filter`` and ``rk_filter_pipe``, which no test group instantiates yet,
-so their rules run in no test today.
+The filter's checkers judge every set where a proof follows one, and run in
+every group that holds the filter. The FIFO checker follows one word at a
+time, the first pushed while it follows none. The credit limit is checked in
+the packer rather than in the counter's own checker, because the common unit
+test drives the counter with arbitrary adds and only the link closes a real
+credit loop.
 
 In simulation the proxy checker follows a line from a cycle in which the
 proxy holds no request, drops it at link_down, and after a link_down counts
 answers in again from the count taken, as the recall path does. It runs in
 the proxy group and in every group that holds the host agent.
 
-The drain walk is not proved, and the link layer's replay, the handler's
-line order and the proxy's rules only to the depths above. The recall checker runs in
+The drain walk's visits and length, the link layer's replay and the proxy's
+rules are proved only to the depths above. The recall checker runs in
 the filter groups and the handler's order checker in the handler group, and
 both run in every group that holds the device agent.
-The coalescer is proved only in its MSHR table, under the assumptions that
-its checker asserts in simulation.
+The coalescer is proved in full only in its MSHR table, under the assumptions
+that its checker asserts in simulation, and as a whole to depth 16 with the
+link up.
 
 Remote filter unit testbench
 ----------------------------
@@ -2552,6 +2759,11 @@ group             test                                 checks
                                                        drain: GRANTED with the line in the Recall's
                                                        mask, or PARKED and granted after the wake,
                                                        and both outcomes seen
+\                 ``drain_under_inserts``              four entries in each of 16 sets, then a drain
+                                                       of their range while host reads keep
+                                                       inserting regions of it: the drain ends within
+                                                       one walk and a recall latency for each entry
+                                                       of the range, plus one
 ``filter_small``  ``random_traffic_small``             40 rounds over all eight sets, 12 regions
                                                        each, so recalls never stop
 \                 ``bypass_at_every_distance_small``   as at full size
@@ -2559,6 +2771,7 @@ group             test                                 checks
 \                 ``lookups_around_recall_ack_small``  as at full size
 \                 ``reset_in_traffic_small``           as at full size, over all sets
 \                 ``link_down_resends_recalls_small``  eight Recalls resent, one per set
+\                 ``drain_under_inserts_small``        as at full size, over all sets
 ================  ===================================  =============================================
 
 The specification allows one recalling entry per set, and a drain step that
@@ -2589,21 +2802,11 @@ cover point                        bins
 Results
 ~~~~~~~
 
-Two bins of ``filter.event`` are races that the filter may never produce,
-and no run hit them: a grant in the cycle of the snap of its region, and a
-PARKED result on a valid region that a snap takes a few cycles later. Every
-other bin is hit by the ``filter`` group.
-
-Seeds 51 (``filter``) and 52 (``filter_small``). All 14 and all 6 tests pass
-on the simulator and under Verilator (``make vtest-filter``,
-``make vtest-filter_small``). On the simulator ``filter`` runs 356 us of
-simulated time in about 80 seconds and ``filter_small`` in 6 seconds. Under
-Verilator the full-size model builds in 72 seconds and runs in 82. Earlier
-versions of the filter failed three of these checks: ready outputs high in
-reset, lookups held after DeviceFlushDone while the sets were still being
-cleared, and a lookup one cycle after a freeing RecallAck answering
-host-held. The first and last were fixed in the RTL and the second in the
-specification.
+Seeds 51 (``filter``) and 52 (``filter_small``). All 17 and all 7 tests pass
+on the simulator (``make test-filter``, ``make test-filter_small``), and both
+groups also run under Verilator (``make vtest-filter``,
+``make vtest-filter_small``). Every bin of ``filter.event`` is hit by the
+``filter`` group except the two races listed under Cover bins not hit.
 
 Host-request handler unit testbench
 -----------------------------------
@@ -2747,10 +2950,9 @@ fetch, the page invalidation and a fetch between handler bursts.
 Results
 ~~~~~~~
 
-Seed 71. All 13 tests pass on the simulator (``make test-handler``), in about
-87 us of simulated time and 31 seconds. The tests before the three ring tests
-also pass under Verilator (``make vtest-handler``), where the device agent
-takes about 8 minutes to build. The ring tests were not run under Verilator.
+Seed 71. All 16 tests pass on the simulator (``make test-handler``). Under
+Verilator (``make vtest-handler``) the device agent takes about 8 minutes to
+build.
 
 Proxy and recall unit testbench
 -------------------------------
@@ -2897,26 +3099,15 @@ DeviceFlushDone, each reset and link down, every tag for reads in use, full
 client MSHRs, and credits used up on each of the agent's outbound fabric
 channels and on ``s_fab_req`` and ``s_fab_dat``.
 
-Not covered yet: DeviceFlushDone with client misses of device lines in
-flight.
+DeviceFlushDone with client misses of device lines in flight is not covered
+in this group, only at the top level (``flush_done_with_client_misses``).
 
 Results
 ~~~~~~~
 
-Seed 61. All 11 tests pass on the simulator (``make test-proxy``), in about
-35 us of simulated time and 15 seconds, against the proxy that keeps waiting
-reads in a queue of their own. The two register tests (``proxy_and_recall_counters``
-and ``snoop_protocol_error_logged``) pass on the proxy before the change that
-keeps a MemReadData and fails a MemError completing for one tag in one cycle.
-With that change and the proxy order checker together, ``proxy_random`` stops
-at 210 ns on the checker's ``dat_in_arrival_order``, and the simulator ends
-there, so every test of the group fails today. Before that queue, ``credits_exhausted_each_channel``
-and ``recall_writeback_behind_waiting_reads`` failed: with 112 MemRd at the
-device and 16 more in the proxy's request buffer, no ``s_fab_req`` credit came
-back, so a MemWr could not reach the proxy although tags were kept for it,
-and a recall whose dirty data the home had to write back never completed.
-Under Verilator (``make vtest-proxy``) the host agent takes about 5 minutes to
-build, and the results were the same as on the simulator.
+Seed 61. All 16 tests pass on the simulator (``make test-proxy``). Under
+Verilator (``make vtest-proxy``) the host agent takes about 5 minutes to
+build.
 
 Mutants
 -------
@@ -2973,10 +3164,6 @@ m058   ``rk_fabric_port.v`` 280     reset branch inverted         killed      cl
 m059   ``rk_fabric_port.v`` 258     tracker search starts two     waived      none, see below
                                     past the last tracker
 =====  ===========================  ============================  ==========  ===================================
-
-m054, m055, m056 and m060 were first judged against the proxy as it stood
-before its input registers were added, where their lines hold the same text.
-On the merged design they run in ``make mutants`` like every other row.
 
 m053 sets the invalidation lock in reset. The lock is reloaded in every cycle
 out of reset, so the fault lives only in the first cycle after a reset, where
@@ -3066,7 +3253,7 @@ each ``if`` and ``else`` arm, each case item and each arm of a conditional
 operator. A line is covered when a point that spans it was hit, and an arm is
 covered when it was hit in any instance of its module. Continuous assignments
 without a conditional operator, declarations and instances carry no point, so
-the report counts 2,383 lines where the RTL files hold about 12,700.
+the report counts far fewer lines than the RTL files hold.
 
 ``dv/coverage/units.txt`` assigns every RTL file to one unit, and the report
 fails on a file that no unit holds. ``dv/coverage/exclusions.txt`` lists the
@@ -3157,41 +3344,18 @@ the simulation, which fails its group.
 Results
 ~~~~~~~
 
-Every group builds under Verilator, and in the last full run every test
-passed. The two target tests that sample client state inside the host agent
+Every group builds under Verilator. The two target tests that sample client state inside the host agent
 (``perf_writeback`` and ``parked_reads_hold_no_hit``) read it through
 ``dv/vtest_public.vlt``, which makes those few registers visible to the
 testbench. The same file exposes the device agent's link port and the
 filter's snapshot, drain and RecallAck ports, which
 ``recall_bound_under_answer_stream`` and ``drain_bound_under_inserting_reads``
-watch. ``make vtest-handler`` and ``make vtest-top_ring`` passed with them. The figures below were printed by ``make coverage`` in a full
-``.ci/run`` of the design as it stands.
-
-==============  ================  ================
-unit            lines             branches
-==============  ================  ================
-link            238/238 100 %     70/70 100 %
-packer          418/418 100 %     174/174 100 %
-coalescer       565/565 100 %     182/182 100 %
-distributor     355/355 100 %     190/190 100 %
-filter          384/388 99.0 %    126/128 98.4 %
-handler         345/346 99.7 %    145/148 98.0 %
-maintenance     157/160 98.1 %    75/80 93.8 %
-device agent    19/19 100 %       16/16 100 %
-client          790/790 100 %     342/342 100 %
-fabric port     76/76 100 %       26/26 100 %
-proxy           400/403 99.3 %    155/160 96.9 %
-host agent      5/5 100 %         2/2 100 %
-registers       156/156 100 %     64/64 100 %
-common          131/131 100 %     66/66 100 %
-total           4039/4050         1633/1648
-                99.7 %            99.1 %
-==============  ================  ================
+watch. The totals and the lowest unit of the last ``make coverage`` are in
+the README's Measured results, and ``make coverage-report`` prints every unit.
 
 The points not reached are listed in ``build/vtest/coverage_holes.txt`` by
-the report. The maintenance engine's missed points are the waits that never
-happened in a test (the filter untrusted when a fetch starts, and the
-filter's drain port or the GPU port's flush port not ready when asked), its
-state machine's default arm, and in the GPU memory arbiter an
-acknowledgement of an engine invalidation while handler invalidations were
-still ahead of it.
+the report. Those of the maintenance engine, its lowest unit, are waits that
+no test reaches (the filter untrusted when a fetch starts, and the filter's
+drain port or the GPU port's flush port not ready when asked), its state
+machine's default arm, and in the GPU memory arbiter an acknowledgement of an
+engine invalidation while handler invalidations are still ahead of it.

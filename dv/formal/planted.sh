@@ -7,12 +7,13 @@ build=$(cd "${1:-build}" && pwd)/formal/planted
 here=$(cd "$(dirname "$0")" && pwd)
 failures=0
 
-# The assertion named in the log. ABC's bounded search gives only the frame
-# of a failure, so the job is run again with smtbmc to that depth to name it.
+# The assertion named in the log. Where ABC's trace does not read back, its
+# bounded search gives only the frame of a failure, so the job is run again
+# with smtbmc to that depth to name it.
 failed_assertion() {
     dir=$1 job=$2
     frame=$(grep -o "was asserted in frame [0-9]*" "$dir/sby.log" | grep -o "[0-9]*$")
-    if [ -n "$frame" ]; then
+    if [ -n "$frame" ] && ! grep -q "failed assertion" "$dir/sby.log"; then
         sed -e "s|^abc bmc3|smtbmc yices|" -e "s|^depth .*|depth $((frame + 1))|" \
             "$dir/$job.sby" > "$dir/${job}_named.sby"
         (cd "$here" && timeout 280 sby -f -d "$dir/named" "$dir/${job}_named.sby" >> "$dir/sby.log" 2>&1)
@@ -55,9 +56,10 @@ PY
     fi
 
     # A bounded search with smtbmc in place of PDR, since its traces read back
-    # where PDR's sometimes do not
-    sed -e "s|^\.\./\.\./$file\$|$copy|" -e "s|^mode prove|mode bmc\ndepth 24|" \
-        -e "s|^abc pdr|smtbmc yices|" "$here/$job.sby" > "$dir/$job.sby"
+    # where PDR's sometimes do not. The helper invariants of an induction
+    # proof are left out, so that the failure names a property.
+    sed -e "s|^\.\./\.\./$file\$|$copy|" -e "/^depth /d" -e "s|^mode prove|mode bmc\ndepth 24|" \
+        -e "s|^abc pdr|smtbmc yices|" -e "s|-G HELPERS=1|-G HELPERS=0|" "$here/$job.sby" > "$dir/$job.sby"
     (cd "$here" && timeout 280 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
     status=$(cat "$dir/run/status" 2>/dev/null)
     # ABC's bounded search finds a failure but its trace does not always
@@ -81,9 +83,30 @@ plant recall_ack_any recall_stray rtl/device/rk_recall_table.v \
     "wire ack_expected = state_reg[s_recall_ack_tag] == SENT;" \
     "wire ack_expected = state_reg[s_recall_ack_tag] != FREE;"
 plant handler_no_inval_wait handler_order rtl/device/rk_host_handler_table.v \
-    "state_next[entry] = INVAL_WAIT;" "state_next[entry] = MEMORY;"
+    "state_next[entry] = INVAL_WAIT;" "state_next[entry] = claim_reg[entry] ? INVAL_WAIT : MEMORY;"
+plant handler_claim_early handler_order rtl/device/rk_host_handler_table.v \
+    "state_next[entry] = LINK;" "state_next[entry] = claim_reg[entry] ? ANSWER : LINK;"
 plant handler_no_chain handler_order rtl/device/rk_host_handler_table.v \
     "state_next[entry] = chain_wait ? ORDER : INVAL;" "state_next[entry] = INVAL;"
+plant handler_wake_lost handler_order rtl/device/rk_host_handler_table.v \
+    "if (here) begin" "if (here && 1'b0) begin"
+plant handler_access_twice handler_order rtl/device/rk_host_handler_table.v \
+    "state_next[entry] = MEMORY_WAIT;" "state_next[entry] = MEMORY;"
+plant handler_answer_early handler_order rtl/device/rk_host_handler_table.v \
+    "state_next[entry] = claim_reg[entry] ? ANSWER : MEMORY;" "state_next[entry] = ANSWER;"
+plant handler_replay_kept handler_order rtl/device/rk_host_handler_table.v \
+    "if (replay_valid && (replay_index == entry[INDEX_W-1:0])) begin" \
+    "if (replay_valid && (replay_index == entry[INDEX_W-1:0]) && 1'b0) begin"
+
+plant distributor_read_bank distributor_read rtl/device/rk_distributor_read.v \
+    "assign check_bank = push_valid_reg ? !push_bank_reg : push_bank_reg;" \
+    "assign check_bank = push_bank_reg;"
+plant distributor_read_half distributor_read rtl/device/rk_distributor_read.v \
+    "(data_half_reg ? high_half : low_half)" "(data_half_reg ? low_half : high_half)"
+plant distributor_write_waiter distributor_write rtl/device/rk_distributor_write.v \
+    "waiter_reg  <= entry_waiter;" "waiter_reg  <= push_waiter_reg;"
+plant distributor_write_okay distributor_write rtl/device/rk_distributor_write.v \
+    "bresp_reg   <= entry_resp;" "bresp_reg   <= \`RK_AXI_RESP_OKAY;"
 
 plant mshr_serve_early mshr_table rtl/device/rk_mshr_table.v \
     "(waiters_reg[entry] == {WAITER_COUNT_W{1'b0}})" \
@@ -96,6 +119,29 @@ plant mshr_no_close mshr_table rtl/device/rk_mshr_table.v \
     "open_reg[entry] && !close_hit &&" "open_reg[entry] &&"
 plant mshr_no_hold mshr_table rtl/device/rk_mshr_table.v \
     "!write_reg[entry] && !held_reg[entry] &&" "!write_reg[entry] &&"
+
+plant coalescer_join_answered coalescer rtl/device/rk_coalescer_pipeline.v \
+    "((c_need_reg & answered_now) == {MASK_W{1'b0}});" "1'b1;"
+plant coalescer_requested_kept coalescer rtl/device/rk_mshr_table.v \
+    "requested_next[entry] = requested_reg[entry] | added;" \
+    "requested_next[entry] = requested_reg[entry];"
+plant coalescer_error_served coalescer rtl/device/rk_coalescer_slots.v \
+    "assign serve_valid = serve_valid_reg && attached_data;" "assign serve_valid = serve_valid_reg;"
+plant coalescer_write_leaves_open coalescer rtl/device/rk_coalescer.v \
+    ".close_valid     ((op_write || (op_read && !attach)) && open_ok)," \
+    ".close_valid     ((op_read && !attach) && open_ok),"
+plant coalescer_forward_no_write coalescer rtl/device/rk_coalescer_pipeline.v \
+    "first_write_valid_reg  <= c_write_reg || write_ok;" "first_write_valid_reg  <= write_ok;"
+plant drain_low_bound drain_visit rtl/device/rk_filter_walk.v \
+    "assign m_walk_low    = set_reg < first_reg[SET_W-1:0]" \
+    "assign m_walk_low    = set_reg <= first_reg[SET_W-1:0]"
+plant drain_high_bound drain_range rtl/device/rk_filter_walk.v \
+    "assign m_walk_high   = set_reg < limit_reg[SET_W-1:0]" \
+    "assign m_walk_high   = set_reg <= limit_reg[SET_W-1:0]"
+plant drain_no_last_set drain_bound rtl/device/rk_filter_walk.v \
+    "wire last_set = left_reg == {{SET_W{1'b0}}, 1'b1};" "wire last_set = 1'b0;"
+plant drain_done_held drain_once rtl/device/rk_filter_walk.v \
+    "done_reg   <= 1'b0;" "done_reg   <= done_reg;"
 
 plant client_fill_cache_state client_owner rtl/host/rk_client_pipe.v \
     "state_write_entry = {complete_busy, s2_state_reg, filled_valid, filled_dirty};" \

@@ -2245,8 +2245,10 @@ A fill completes at step 14 and a write hit at step 17 (client_owner_cover),
 so depth 20 covers a fill, a write hit, a follow-up handed a filled line and
 snoops of a line whose miss is in flight. It does not reach an eviction, which
 needs the eight ways of a set filled first, nor a snoop of a present line
-whose miss is in flight, which needs a second miss after the first CompAck and
-first reaches stage 2 at about step 21. The snoop answer for such a line is
+whose miss is in flight. That snoop may come only after the first CompAck,
+which leaves at step 16 at the earliest, and it takes three more cycles to
+stage 2, so by this count it first comes at about step 20 and was not seen
+within depth 18 of the cover job. The snoop answer for such a line is
 proved for every state entry by client_snoop, and the victim's hand-over to
 the writeback buffer by client_snoop and in simulation. In the bmc3 log each
 step took 1.4 to 1.8 times as long as the one before, so depth 22 was not

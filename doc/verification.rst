@@ -1353,7 +1353,7 @@ without a pass, its induction step failing on ``snoop_on_miss_answer`` and
 ``snoop_on_miss_clears``. A base case long enough to bring a snoop from reset
 into stage 2 (16 cycles) did not finish in the job's time limit. The
 dirty-owner and fill rules are proved in full on the miss table (client_mshr)
-and to depth 20 on the whole client (client_owner), as Formal proofs
+and to depth 22 on the whole client (client_owner), as Formal proofs
 describes. ``make test-client`` and ``make test-client_faults`` pass with the
 new assertions.
 
@@ -1992,8 +1992,8 @@ client_mshr_cover        ``rk_client_mshr``        MSHRS 3         reached: thre
                                                                    (step 7), a filled line handed to the         yices     depth 24
                                                                    middle one (step 9), a fill after a
                                                                    hand-over (step 10)
-client_owner             ``rk_client``             CACHE_BYTES     for the followed line: at most one way and    abc bmc3  bounded,      PASS, 118 s
-                                                   2048 (2 sets),  one writeback entry hold it, and a                      depth 20
+client_owner             ``rk_client``             CACHE_BYTES     for the followed line: at most one way and    abc bmc3  bounded,      PASS, 289 s
+                                                   2048 (2 sets),  one writeback entry hold it, and a                      depth 22
                                                    MSHRS 2, 2      writeback entry only while no way and no
                                                    writeback       miss entry does; every miss entry of the
                                                    entries         line not chained behind another holds
@@ -2003,12 +2003,13 @@ client_owner             ``rk_client``             CACHE_BYTES     for the follo
                                                                    lane; every snoop answered as under Snoops
                                                                    from the line's state; a read's fill lands
                                                                    in the state of the home's Comp
-client_owner_cover       ``rk_client``             as              reached: a snoop of a line with a miss in     smtbmc    cover,        PASS, 139 s
-                                                   client_owner    flight and a dirty fill beat (step 9), a      yices     depth 18
+client_owner_cover       ``rk_client``             as              reached: a snoop of a line with a miss in     smtbmc    cover,        PASS, 254 s
+                                                   client_owner    flight and a dirty fill beat (step 9), a      yices     depth 21
                                                                    follow-up entry (step 10), a fill
                                                                    completed (step 14), also after a
                                                                    SnpInvalid cleared its entry (step 15), a
-                                                                   write hit (step 17)
+                                                                   write hit (step 17), a snoop of a present
+                                                                   line whose miss is in flight (step 20)
 recall_order             ``rk_recall_table``       TRACKERS 2,     no Recall offered while an answer it must     abc pdr   full          PASS, 38 s
                                                    ANSWER_W 4      follow is in the link port; offered within
                                                                    TRACKERS + 2 cycles of the last one leaving
@@ -2241,18 +2242,15 @@ It also asserts that stage 1 reads those entries (``lookup_sees_banks``),
 except for a read that follows a snoop of its set. Data is left out, and the
 memories are mapped to flops so that synthesis removes it.
 
-A fill completes at step 14 and a write hit at step 17 (client_owner_cover),
-so depth 20 covers a fill, a write hit, a follow-up handed a filled line and
-snoops of a line whose miss is in flight. It does not reach an eviction, which
-needs the eight ways of a set filled first, nor a snoop of a present line
-whose miss is in flight. That snoop may come only after the first CompAck,
-which leaves at step 16 at the earliest, and it takes three more cycles to
-stage 2, so by this count it first comes at about step 20 and was not seen
-within depth 18 of the cover job. The snoop answer for such a line is
-proved for every state entry by client_snoop, and the victim's hand-over to
-the writeback buffer by client_snoop and in simulation. In the bmc3 log each
-step took 1.4 to 1.8 times as long as the one before, so depth 22 was not
-tried.
+A fill completes at step 14, a write hit comes at step 17 and a snoop of a
+present line whose miss is in flight at step 20 (client_owner_cover). That
+snoop may come only after the first CompAck, so it needs a second miss of a
+filled line. Depth 22 therefore covers a fill, a write hit, a follow-up
+handed a filled line, snoops of a line whose miss is in flight, present or
+not, and the SnpResp of the last (step 21). It does not reach an eviction,
+which needs the eight ways of a set filled first. The victim's hand-over to
+the writeback buffer is proved by client_snoop and checked in simulation. In
+the bmc3 log each step took 1.4 to 1.8 times as long as the one before.
 
 The proxy job holds one ``rk_proxy``, with its tag table, senders, answer
 delivery and ``rk_host_recall``, at 4 tags (one kept for MemWr) and a
@@ -2420,6 +2418,8 @@ handler, distributor_read, distributor_write, mshr_table, coalescer, drain and
 client jobs to a copy of the RTL file and runs the job as a bounded search,
 which must fail (24 steps for the recall, mshr_table, handler and client_mshr
 jobs and for drain_once and drain_range, the job's own depth for the others).
+The script drops the depth line of a bounded job, so client_owner runs there
+at the default depth of 20.
 The helper invariants of handler_order are left out there, so that the
 failure names a property. The client faults are deliberate test bugs too. The
 victim fault cannot be reached from reset within a base case, so planted.sh

@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 18
+depth 21
 timeout 800
 
 [engines]

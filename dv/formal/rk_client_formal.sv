@@ -592,6 +592,7 @@ module rk_client_formal #(
       snoop_on_miss : cover (s2_followed_snoop && (in_miss != '0));
       fill_after_invalid_snoop : cover (s2_followed_complete && snoop_cleared_reg);
       write_hit : cover (s2_followed_write_hit);
+      snoop_on_present_miss : cover (s2_followed_snoop && present && (in_miss != '0));
       dirty_fill :
       cover ((in_miss != '0) && (lane_pending != '0) && (u_client.u_mshr.lane_dirty_reg[0] != '0));
       follow_up : cover (in_miss == '1);

@@ -1804,7 +1804,7 @@ per-line order and recall waits, the request coalescer's sector delivery,
 requests, retirement and write epochs, and the filter's drain walk. Each job in ``dv/formal/``
 reads the unit's RTL and a small SystemVerilog wrapper that instantiates it at
 small parameters. The wrapper drives every input freely, holds reset low in
-the first cycle and, except in the link, distributor, client_snoop, proxy,
+the first cycle and, except in the link, distributor, client jobs, proxy,
 coalescer, drain_visit, drain_bound and drain_cover jobs, lets it change at will afterwards. It checks immediate assertions in every
 cycle out of reset. ``make formal`` runs every job (``make -j2 formal`` on two
 cores) and fails unless each one ends PASS, so a timeout, an error or UNKNOWN

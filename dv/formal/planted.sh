@@ -55,11 +55,16 @@ PY
         return
     fi
 
-    # A bounded search with smtbmc in place of PDR, since its traces read back
-    # where PDR's sometimes do not. The helper invariants of an induction
-    # proof are left out, so that the failure names a property.
-    sed -e "s|^\.\./\.\./$file\$|$copy|" -e "/^depth /d" -e "s|^mode prove|mode bmc\ndepth 24|" \
-        -e "s|^abc pdr|smtbmc yices|" -e "s|-G HELPERS=1|-G HELPERS=0|" "$here/$job.sby" > "$dir/$job.sby"
+    # A proof job becomes a bounded search of 24 steps with smtbmc in place of
+    # PDR, since its traces read back where PDR's sometimes do not. The helper
+    # invariants of an induction proof are left out, so that the failure names
+    # a property. A bounded job keeps its own depth and engine.
+    if grep -q "^mode prove" "$here/$job.sby"; then
+        sed -e "s|^\.\./\.\./$file\$|$copy|" -e "/^depth /d" -e "s|^mode prove|mode bmc\ndepth 24|" \
+            -e "s|^abc pdr|smtbmc yices|" -e "s|-G HELPERS=1|-G HELPERS=0|" "$here/$job.sby" > "$dir/$job.sby"
+    else
+        sed -e "s|^\.\./\.\./$file\$|$copy|" "$here/$job.sby" > "$dir/$job.sby"
+    fi
     (cd "$here" && timeout 280 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
     status=$(cat "$dir/run/status" 2>/dev/null)
     # ABC's bounded search finds a failure but its trace does not always

@@ -97,6 +97,7 @@ module rk_host_handler_table #(
 );
 
   localparam INDEX_W = `RK_HOST_TRACKER_W;
+  localparam ROW_W = $clog2(TRACKERS);
   localparam LINE_W = `RK_LINE_ADDR_W;
   localparam TAG_W = `RK_TAG_W;
   localparam ERR_W = `RK_ERR_W;
@@ -153,8 +154,11 @@ module rk_host_handler_table #(
   integer                entry;
   integer                recall;
 
-  // Done events end a tracker's memory access and release its successor
-  wire                   claim_done = ack_valid && claim_reg[ack_index];
+  // Done events end a tracker's memory access and release its successor.
+  // Tracker numbers index the rows by the bits the rows need, because with
+  // fewer than 128 trackers a wider number reads past the end, which is x.
+  wire    [   ROW_W-1:0] ack_entry = ack_index[ROW_W-1:0];
+  wire                   claim_done = ack_valid && claim_reg[ack_entry];
   wire                   read_done = rbeat_valid && rbeat_last;
 
   // Flop CAMs and status vectors
@@ -272,9 +276,9 @@ module rk_host_handler_table #(
     end
   end
 
-  assign hop_line = hop_replay ? replay_line : line_reg[hop_head_index];
-  assign hop_write = hop_replay ? replay_write : write_reg[hop_head_index];
-  assign result_line = line_reg[result_index];
+  assign hop_line = hop_replay ? replay_line : line_reg[hop_head_index[ROW_W-1:0]];
+  assign hop_write = hop_replay ? replay_write : write_reg[hop_head_index[ROW_W-1:0]];
+  assign result_line = line_reg[result_index[ROW_W-1:0]];
   assign inval_line = inval_row_line;
   assign read_line = read_row_line;
   assign write_line = write_row_line;

@@ -198,6 +198,9 @@ module rk_client_mshr #(
   wire                         issue_fire;
   wire                         issue_queue_ready_unused;
   wire [          INDEX_W-1:0] issue_head;
+  // Entry numbers read the table by the bits it needs, because with fewer
+  // than 128 entries a wider number reads past the end, which is x.
+  wire [           ADDR_W-1:0] issue_entry = issue_head[ADDR_W-1:0];
   wire [$clog2(ENTRIES+1)-1:0] issue_count_unused;
 
   // Matched entry fields
@@ -231,15 +234,16 @@ module rk_client_mshr #(
   assign match_any    = |match_reg;
   assign match_fetch  = match_fetch_or;
   assign match_write  = match_write_or;
-  assign match_issued = match_issued_or || (issue_valid && last_match_reg[issue_head]);
+  assign match_issued = match_issued_or || (issue_valid && last_match_reg[issue_entry]);
   assign match_full   = match_full_or;
 
   // Both kinds of allocation need the line missing from the table, so one
   // that matches is a follow-up
   wire               alloc_miss = alloc_valid && !alloc_park;
   wire               alloc_follow = alloc_miss && match_any;
-  wire               retire_followed = retire_valid && followed_reg[retire_index];
-  wire [INDEX_W-1:0] retire_next = next_reg[retire_index];
+  wire [ ADDR_W-1:0] retire_entry = retire_index[ADDR_W-1:0];
+  wire               retire_followed = retire_valid && followed_reg[retire_entry];
+  wire [INDEX_W-1:0] retire_next = next_reg[retire_entry];
 
   // Free entries, picked in two steps to keep the pick short. Each group of
   // GROUP_SIZE entries registers its first two free entries, leaving out the
@@ -465,6 +469,7 @@ module rk_client_mshr #(
   reg                pick_found;
   reg                complete_valid_reg;
   reg  [INDEX_W-1:0] complete_index_reg;
+  wire [ ADDR_W-1:0] complete_entry = complete_index_reg[ADDR_W-1:0];
   reg  [        2:0] complete_count_reg;
   wire [ENTRIES-1:0] needed_half_0;
   wire [ENTRIES-1:0] needed_half_1;
@@ -508,18 +513,18 @@ module rk_client_mshr #(
     if (!rst_n) begin
       complete_count_reg <= 3'd0;
     end else if (complete_take) begin
-      complete_count_reg <= waiter_count_reg[complete_index_reg];
+      complete_count_reg <= waiter_count_reg[complete_entry];
     end
   end
 
   assign complete_valid   = complete_valid_reg;
   assign complete_index   = complete_index_reg;
-  assign complete_line    = line_reg[complete_index_reg];
-  assign complete_way     = way_reg[complete_index_reg];
-  assign complete_write   = write_reg[complete_index_reg];
-  assign complete_present = present_reg[complete_index_reg];
-  assign complete_error   = error_reg[complete_index_reg];
-  assign complete_state   = comp_state_reg[complete_index_reg];
+  assign complete_line    = line_reg[complete_entry];
+  assign complete_way     = way_reg[complete_entry];
+  assign complete_write   = write_reg[complete_entry];
+  assign complete_present = present_reg[complete_entry];
+  assign complete_error   = error_reg[complete_entry];
+  assign complete_state   = comp_state_reg[complete_entry];
 
   genvar out_waiter;
   generate
@@ -540,12 +545,12 @@ module rk_client_mshr #(
     end
   end
 
-  assign error_line = line_reg[error_index_reg];
+  assign error_line = line_reg[error_index_reg[ADDR_W-1:0]];
 
-  assign retire_held_valid   = held_valid_reg[retire_index];
-  assign retire_held_dirty   = held_dirty_reg[retire_index];
-  assign retire_fill_written = written_reg[retire_index];
-  assign retire_fill_dirty   = fill_dirty_reg[retire_index];
+  assign retire_held_valid   = held_valid_reg[retire_entry];
+  assign retire_held_dirty   = held_dirty_reg[retire_entry];
+  assign retire_fill_written = written_reg[retire_entry];
+  assign retire_fill_dirty   = fill_dirty_reg[retire_entry];
   assign retire_event        = retire_valid;
 
   // A retired entry keeps its tracker number until its CompAck has left, so
@@ -584,9 +589,9 @@ module rk_client_mshr #(
 
   assign issue_fire  = issue_valid && issue_ready;
   assign issue_index = issue_head;
-  assign issue_op    = write_reg[issue_head] ? `RK_FAB_RD_UNIQUE : `RK_FAB_RD_SHARED;
-  assign issue_line  = line_reg[issue_head];
-  assign issue_mask  = fetch_reg[issue_head];
+  assign issue_op    = write_reg[issue_entry] ? `RK_FAB_RD_UNIQUE : `RK_FAB_RD_SHARED;
+  assign issue_line  = line_reg[issue_entry];
+  assign issue_mask  = fetch_reg[issue_entry];
 
   // Fill lanes, one per half, so both halves of a line can land in one cycle
   reg  [               1:0] lane_valid_reg;
@@ -603,12 +608,12 @@ module rk_client_mshr #(
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
       // Sectors the line already holds valid are never overwritten
       assign lane_banks[lane] = lane_sectors_reg[lane] &
-          ~held_valid_reg[lane_index_reg[lane]][lane*HALF+:HALF];
+          ~held_valid_reg[lane_index_reg[lane][ADDR_W-1:0]][lane*HALF+:HALF];
       assign lane_done[lane] = lane_valid_reg[lane] && fill_write_grant[lane];
       assign lane_free[lane] = !lane_valid_reg[lane] || lane_done[lane];
       assign fill_write_valid[lane] = lane_valid_reg[lane];
-      assign fill_write_set[lane*SET_W+:SET_W] = line_reg[lane_index_reg[lane]][SET_W-1:0];
-      assign fill_write_way[lane*3+:3] = way_reg[lane_index_reg[lane]];
+      assign fill_write_set[lane*SET_W+:SET_W] = line_reg[lane_index_reg[lane][ADDR_W-1:0]][SET_W-1:0];
+      assign fill_write_way[lane*3+:3] = way_reg[lane_index_reg[lane][ADDR_W-1:0]];
       assign fill_write_banks[lane*HALF+:HALF] = lane_banks[lane];
       assign fill_write_data[lane*`RK_FAB_DATA_W+:`RK_FAB_DATA_W] = lane_data_reg[lane];
 
@@ -708,7 +713,7 @@ module rk_client_mshr #(
       end
       if (retire_followed) begin
         behind_reg[retire_next]  <= 1'b0;
-        present_reg[retire_next] <= present_reg[retire_index] || !error_reg[retire_index];
+        present_reg[retire_next] <= present_reg[retire_entry] || !error_reg[retire_entry];
       end
     end
   end
@@ -730,9 +735,9 @@ module rk_client_mshr #(
   // to the entry chained behind it. An entry whose Comp carried an error hands
   // over the line as it was, since the follower's own view may predate an
   // earlier fill.
-  wire [`RK_MASK_W-1:0] handed_valid = held_valid_reg[retire_index] | written_reg[retire_index];
-  wire [`RK_MASK_W-1:0] handed_dirty = (held_dirty_reg[retire_index] & held_valid_reg[retire_index]) |
-      fill_dirty_reg[retire_index];
+  wire [`RK_MASK_W-1:0] handed_valid = held_valid_reg[retire_entry] | written_reg[retire_entry];
+  wire [`RK_MASK_W-1:0] handed_dirty = (held_dirty_reg[retire_entry] & held_valid_reg[retire_entry]) |
+      fill_dirty_reg[retire_entry];
   wire hand_over = retire_followed;
 
   always @(posedge clk) begin

@@ -167,6 +167,7 @@ module rk_client_pipe #(
 );
 
   localparam SET_W = $clog2(SETS);
+  localparam MSHR_ADDR_W = $clog2(MSHRS);
   localparam TAG_W = `RK_LINE_ADDR_W - SET_W;
   localparam WAYS = `RK_CLIENT_WAYS;
   localparam ENTRY_W = 20;
@@ -427,8 +428,8 @@ module rk_client_pipe #(
       i_mshr_reg <= mshr_complete_index;
       i_way_reg <= mshr_complete_way;
       i_write_reg <= take_complete ? mshr_complete_write : take_write;
-      i_merge_reg <= take_complete ? (mshr_complete_write && slot_merge_reg[mshr_complete_index]) :
-          take_write;
+      i_merge_reg <= take_complete ?
+          (mshr_complete_write && slot_merge_reg[mshr_complete_index[MSHR_ADDR_W-1:0]]) : take_write;
       i_present_reg <= mshr_complete_present;
       // Only a completion may carry the error of the entry on offer
       i_error_reg <= take_complete && mshr_complete_error;

@@ -122,7 +122,7 @@ module rk_client_push #(
   reg [`RK_MASK_W-1:0] s2_slot_mask_reg;
 
   always @(posedge clk) begin
-    s2_slot_mask_reg <= slot_mask_reg[s1_mshr];
+    s2_slot_mask_reg <= slot_mask_reg[s1_mshr[SLOT_ADDR_W-1:0]];
   end
 
   assign slot_mask = s2_slot_mask_reg;

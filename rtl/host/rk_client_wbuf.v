@@ -135,13 +135,15 @@ module rk_client_wbuf #(
   assign free_index = free_index_reg;
 
   // The home may answer WbAck before the data has left, so an entry is
-  // freed only once both have happened
+  // freed only once both have happened. Entry numbers read the table by the
+  // bits it needs, because with fewer than 32 entries a wider number reads
+  // past the end, which is x.
   reg [ENTRIES-1:0] acked_reg;
   reg [ENTRIES-1:0] sent_reg;
   wire send_done;
   wire [INDEX_W-1:0] send_index;
-  wire ack_sent = sent_reg[ack_index] || (send_done && (send_index == ack_index));
-  wire sent_acked = acked_reg[send_index] || (ack_valid && (ack_index == send_index));
+  wire ack_sent = sent_reg[ack_index[ADDR_W-1:0]] || (send_done && (send_index == ack_index));
+  wire sent_acked = acked_reg[send_index[ADDR_W-1:0]] || (ack_valid && (ack_index == send_index));
   wire ack_frees = ack_valid && ack_sent;
   wire send_frees = send_done && sent_acked;
 
@@ -205,8 +207,8 @@ module rk_client_wbuf #(
   assign req_valid = req_queue_valid;
   assign req_fire = req_valid && req_ready;
   assign req_txn = TXN_BASE | {{(`RK_FAB_TXN_W - INDEX_W) {1'b0}}, req_head};
-  assign req_line = line_reg[req_head];
-  assign req_mask = dirty_reg[req_head];
+  assign req_line = line_reg[req_head[ADDR_W-1:0]];
+  assign req_mask = dirty_reg[req_head[ADDR_W-1:0]];
 
   // Data: entries whose request has gone, in the same order. An entry joins
   // this queue in the cycle after its request, so its read comes at least a
@@ -309,7 +311,7 @@ module rk_client_wbuf #(
   );
 
   assign send_index = line_index;
-  assign send_dirty = dirty_reg[line_index];
+  assign send_dirty = dirty_reg[line_index[ADDR_W-1:0]];
   assign send_low = |send_dirty[HALF-1:0];
   // An entry with no low dirty sector starts with its high half
   assign send_beat_half = send_half_reg || !send_low;
@@ -328,7 +330,7 @@ module rk_client_wbuf #(
   assign dat_valid = line_valid;
   assign dat_last = send_last;
   assign dat_txn = TXN_BASE | {{(`RK_FAB_TXN_W - INDEX_W) {1'b0}}, line_index};
-  assign dat_line = line_reg[line_index];
+  assign dat_line = line_reg[line_index[ADDR_W-1:0]];
   assign dat_half = send_beat_half;
   assign dat_sectors = send_beat_half ? send_dirty[2*HALF-1:HALF] : send_dirty[HALF-1:0];
   assign dat_data    = send_beat_half ? line_data[`RK_LINE_W-1:`RK_FAB_DATA_W] :

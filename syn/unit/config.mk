@@ -15,3 +15,10 @@ export VERILOG_TOP_PARAMS = $(RK_UNIT_PARAMS)
 ifneq ($(RK_UNIT_UTILIZATION),)
 export CORE_UTILIZATION = $(RK_UNIT_UTILIZATION)
 endif
+
+# Hold is repaired to a margin (RK_UNIT_HOLD_MARGIN in ps) in a unit whose
+# write pins of RAM macros missed hold at BC by a few picoseconds once the
+# routed wires replaced the estimates of global routing
+ifneq ($(RK_UNIT_HOLD_MARGIN),)
+export HOLD_SLACK_MARGIN = $(RK_UNIT_HOLD_MARGIN)
+endif

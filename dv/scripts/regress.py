@@ -5,6 +5,7 @@ import argparse
 import os
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -19,7 +20,25 @@ def seeds_of(ci_seed, count):
     return [ci_seed + SEED_STEP * index for index in range(1, count + 1)]
 
 
-def run_one(group, seed, args, known):
+class SeedGate:
+    """Let no seed start once the time limit has passed, and let a started seed finish."""
+
+    def __init__(self, hours):
+        self.deadline = time.time() + hours * 3600 if hours else None
+        self.started = set()
+        self.lock = threading.Lock()
+
+    def admit(self, index):
+        with self.lock:
+            if index not in self.started and self.deadline is not None and time.time() > self.deadline:
+                return False
+            self.started.add(index)
+            return True
+
+
+def run_one(index, group, seed, args, known, gate):
+    if not gate.admit(index):
+        return None
     folder = Path(args.build) / f"seed_{seed}"
     env = dict(os.environ, RK_TEST_SCALE=str(args.scale))
     command = ["make", "--no-print-directory", f"run-{group}", f"{group}_SEED={seed}", f"BUILD={folder}",
@@ -42,22 +61,33 @@ def main():
     parser.add_argument("--seeds", type=int, default=20)
     parser.add_argument("--scale", type=int, default=4)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--hours", type=float, default=0, help="start no further seed after this long (0: no limit)")
     parser.add_argument("--wall-seconds", type=int, default=1800)
     parser.add_argument("--build", default="build/regress")
     args = parser.parse_args()
 
     known = known_failures()
-    runs = []
+    sweeps = []
     for pair in args.groups:
         group, _, ci_seed = pair.partition(":")
-        runs.extend((group, seed) for seed in seeds_of(int(ci_seed or 1), args.seeds))
+        sweeps.append([(group, seed) for seed in seeds_of(int(ci_seed or 1), args.seeds)])
+
+    # Every group on its first seed before any on its second, so a sweep cut
+    # short still leaves whole seeds
+    runs = [(index, *sweep[index]) for index in range(args.seeds) for sweep in sweeps]
+    gate = SeedGate(args.hours)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda run: run_one(run[0], run[1], args, known), runs))
+        verdicts = list(pool.map(lambda run: run_one(*run, args, known, gate), runs))
 
-    failed = verdicts.count(False)
-    print(f"{len(verdicts) - failed} of {len(verdicts)} group runs passed")
-    return 1 if failed else 0
+    ran = [verdict for verdict in verdicts if verdict is not None]
+    failed = ran.count(False)
+    print(f"{len(ran) - failed} of {len(ran)} group runs passed")
+    skipped = len(verdicts) - len(ran)
+    if skipped:
+        seeds_run = len(gate.started)
+        print(f"time limit: {seeds_run} of {args.seeds} seeds ran, {skipped} group runs not started")
+    return 1 if failed or skipped else 0
 
 
 if __name__ == "__main__":

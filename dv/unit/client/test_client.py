@@ -61,9 +61,11 @@ async def hits_misses_partial(dut):
         client_cover.event("partial_hit")
         env.read(line, 0xFF)
     await env.drain()
-    for _ in range(150 * SCALE):
-        env.read(env.rng.choice(lines), env.rng.randint(1, 255))
-    await env.drain()
+    # batches of 150, since every queued read holds one of the 256 tags
+    for _ in range(SCALE):
+        for _ in range(150):
+            env.read(env.rng.choice(lines), env.rng.randint(1, 255))
+        await env.drain()
 
     # follow-ups: disjoint masks under one tag, answers in any order
     for line in lines[:8]:

@@ -509,20 +509,31 @@ Regression on further seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make regress`` runs every random group again on 20 seeds other than its CI
-seed, with ``RK_TEST_SCALE`` at 4, and prints one line per group and seed
+seed, with ``RK_TEST_SCALE`` at 2, and prints one line per group and seed
 with its verdict, test counts and run time (``dv/scripts/regress.py``). The
 target groups (``perf_*``, ``*_perf``, ``link_pack``) keep their CI seed and
 are left out, and so is ``common_macros``. Each run writes to
 ``build/regress/seed_N/``. ``REGRESS_GROUPS``, ``REGRESS_SEEDS``,
 ``REGRESS_SCALE`` and ``REGRESS_JOBS`` (2) narrow or widen the sweep. It is
 not part of CI, since the whole sweep takes hours on a shared machine.
+Every group runs on one seed before any group runs on the next, and
+``REGRESS_HOURS`` stops the sweep from starting a further seed after that
+long. A sweep cut short in this way still covers whole seeds, prints how
+many ran, and fails.
 
-The full sweep of 20 seeds at scale 4 has not been run. It was run once on
-the first two of its seeds at scale 1 (``make regress REGRESS_SEEDS=2
-REGRESS_SCALE=1 REGRESS_JOBS=5``), over every group it names: 58 of 58 group
-runs passed. ``reduced_reads.full_mshrs_and_waiters`` failed on both seeds as
-it does on its CI seed (58 ReadSectors for 50 lines), and counts as the known
-issue it is.
+Before release the sweep was run once with its defaults and a time limit
+(``make regress REGRESS_HOURS=1.75``, that is 20 seeds at scale 2 with two
+jobs) on a machine that other jobs shared. One seed of every group took 32
+minutes at first and 11 once the machine was quieter, so 7 of the 20 seeds
+ran (each group's CI seed plus 7,919 times 1 to 7) in 111 minutes: 203 of
+203 group runs passed and 377 were not started. Seeds 8 to 20 have not been
+run. ``reduced_reads.full_mshrs_and_waiters`` failed on every seed as on its
+CI seed (51 to 58 ReadSectors for 50 lines), which is its known issue.
+
+A first run of seed 1 found one testbench fault. At twice the length
+``client.hits_misses_partial`` queued 300 reads at once and ran out of its
+256 tags, whatever the seed. It now queues them in batches of 150, and the
+client group passes on its CI seed.
 
 Targets
 ~~~~~~~

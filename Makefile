@@ -53,13 +53,14 @@ test: $(addprefix run-,$(TEST_GROUPS))
 # measure a target run on their CI seed only.
 REGRESS_GROUPS ?= $(filter-out perf_% %_perf link_pack common_macros,$(TEST_GROUPS))
 REGRESS_SEEDS ?= 20
+REGRESS_FIRST ?= 1
 REGRESS_SCALE ?= 2
 REGRESS_JOBS ?= 2
 REGRESS_HOURS ?= 0
 
 .PHONY: regress
 regress:
-	$(PYTHON) dv/scripts/regress.py --seeds $(REGRESS_SEEDS) --scale $(REGRESS_SCALE) --jobs $(REGRESS_JOBS) --hours $(REGRESS_HOURS) \
+	$(PYTHON) dv/scripts/regress.py --seeds $(REGRESS_SEEDS) --first $(REGRESS_FIRST) --scale $(REGRESS_SCALE) --jobs $(REGRESS_JOBS) --hours $(REGRESS_HOURS) \
 		--build $(BUILD)/regress $(foreach group,$(REGRESS_GROUPS),$(group):$(or $($(group)_SEED),1))
 
 # The same groups under Verilator, for coverage (make vtest, make coverage-report)

@@ -16,8 +16,8 @@ from results import known_failures, read_group
 SEED_STEP = 7919
 
 
-def seeds_of(ci_seed, count):
-    return [ci_seed + SEED_STEP * index for index in range(1, count + 1)]
+def seeds_of(ci_seed, first, count):
+    return [ci_seed + SEED_STEP * index for index in range(first, count + 1)]
 
 
 class SeedGate:
@@ -59,6 +59,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("groups", nargs="+", help="GROUP:CI_SEED pairs")
     parser.add_argument("--seeds", type=int, default=20)
+    parser.add_argument("--first", type=int, default=1, help="first seed to run, to go on with a sweep cut short")
     parser.add_argument("--scale", type=int, default=4)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--hours", type=float, default=0, help="start no further seed after this long (0: no limit)")
@@ -70,11 +71,11 @@ def main():
     sweeps = []
     for pair in args.groups:
         group, _, ci_seed = pair.partition(":")
-        sweeps.append([(group, seed) for seed in seeds_of(int(ci_seed or 1), args.seeds)])
+        sweeps.append([(group, seed) for seed in seeds_of(int(ci_seed or 1), args.first, args.seeds)])
 
     # Every group on its first seed before any on its second, so a sweep cut
     # short still leaves whole seeds
-    runs = [(index, *sweep[index]) for index in range(args.seeds) for sweep in sweeps]
+    runs = [(index, *sweep[index]) for index in range(args.seeds - args.first + 1) for sweep in sweeps]
     gate = SeedGate(args.hours)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -86,7 +87,7 @@ def main():
     skipped = len(verdicts) - len(ran)
     if skipped:
         seeds_run = len(gate.started)
-        print(f"time limit: {seeds_run} of {args.seeds} seeds ran, {skipped} group runs not started")
+        print(f"time limit: {seeds_run} of {args.seeds - args.first + 1} seeds ran, {skipped} group runs not started")
     return 1 if failed or skipped else 0
 
 

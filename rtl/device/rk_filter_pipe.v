@@ -203,15 +203,18 @@ module rk_filter_pipe #(
   wire [SET_W-1:0] queue_set;
   wire queue_ready;
 
-  // Issue for the RAM port of the next cycle, which a decided write-back takes
+  // Issue for the RAM port of the next cycle, which a decided write-back takes.
+  // The walk goes first, so that host operations and completions at full rate
+  // cannot hold its step back. It has one step in flight and takes at most
+  // one slot in five.
   wire port_busy = s3_modifies_reg;
   wire issue_open = !port_busy && !init_reg;
-  wire issue_done = issue_open && s_done_valid;
-  wire issue_host = issue_open && !s_done_valid && s_hop_valid;
-  wire pick_wanted = queue_valid && tracker_free && !pick_busy_reg;
-  wire issue_pick = issue_open && !s_done_valid && !s_hop_valid && pick_wanted;
   wire walk_wanted = s_walk_valid;
-  wire issue_walk = issue_open && !s_done_valid && !s_hop_valid && !pick_wanted && walk_wanted;
+  wire issue_walk = issue_open && walk_wanted;
+  wire issue_done = issue_open && !walk_wanted && s_done_valid;
+  wire issue_host = issue_open && !walk_wanted && !s_done_valid && s_hop_valid;
+  wire pick_wanted = queue_valid && tracker_free && !pick_busy_reg;
+  wire issue_pick = issue_open && !walk_wanted && !s_done_valid && !s_hop_valid && pick_wanted;
 
   // A lookup also waits while a RecallAck has not reached the pipeline, so
   // that every lookup taken after the RecallAck sees the entry freed.
@@ -346,7 +349,8 @@ module rk_filter_pipe #(
       way_recalling[way] = row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_RECALLING;
       way_match[way] = !way_free[way] && row[way*ENTRY_W+TAG_LSB+:TAG_W] == s2_tag_reg;
       way_drain[way] = s2_in_range_reg[way] && s_walk_ways[way] &&
-          row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_VALID;
+          row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_VALID &&
+          s2_row_reg[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_VALID;
       if (way_match[way]) begin
         hit_present = hit_present | row[way*ENTRY_W+PRESENT_LSB+:`RK_MASK_W];
         hit_state   = hit_state | row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W];
@@ -369,7 +373,6 @@ module rk_filter_pipe #(
   wire line_present = hit && |(hit_present & line_bit);
   wire any_free = |way_free;
   wire set_recalling = |way_recalling;
-  wire walk_bypassed = use_s3 || use_port || use_written;
 
   // Pseudo-LRU victim and update
   wire [PLRU_W-1:0] plru = plru_reg[s2_set_reg];
@@ -471,11 +474,12 @@ module rk_filter_pipe #(
 
         KIND_WALK: begin
           // The walk holds its way mask until the result comes back, with
-          // one operation in flight, so decide reads it from the port.
-          if (!walk_bypassed) begin
-            walk_ways = way_drain;
-          end
-          if (!walk_bypassed && |way_drain && !set_recalling && tracker_free) begin
+          // one operation in flight, so decide reads it from the port. The
+          // range compare was made on the row as read, so a way counts only
+          // if it was valid there too. A newer row can then differ from it
+          // only in state, because freeing a valid entry takes a whole recall.
+          walk_ways = way_drain;
+          if (|way_drain && !set_recalling && tracker_free) begin
             start = 1'b1;
             start_at = drain_way;
             walk_ways[drain_way] = 1'b0;
@@ -674,14 +678,14 @@ module rk_filter_pipe #(
   assign m_lookup_id        = lookup_id_reg;
   assign m_lookup_host_held = lookup_held_reg;
 
-  assign s_hop_ready        = active_reg && issue_open && !s_done_valid;
+  assign s_hop_ready        = active_reg && issue_open && !walk_wanted && !s_done_valid;
   assign m_hop_valid        = hop_valid_reg;
   assign m_hop_tracker      = hop_tracker_reg;
   assign m_hop_result       = hop_result_reg;
   assign m_wake_valid       = wake_valid_reg;
   assign m_wake_set         = wake_set_reg;
 
-  assign s_done_ready       = issue_open;
+  assign s_done_ready       = issue_open && !walk_wanted;
 
   assign claim_valid        = start;
   assign claim_tracker      = tracker_free_index;

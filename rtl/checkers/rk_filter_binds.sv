@@ -122,7 +122,6 @@ bind rk_filter rk_filter_walk_checker #(
     .s_drain_first    (s_drain_first),
     .s_drain_limit    (s_drain_limit),
     .m_drain_done     (m_drain_done),
-    .hop_taken        (s_hop_valid && s_hop_ready),
     .init_busy        (init_busy),
     .start_valid      (start_valid),
     .start_tracker    (start_tracker),
@@ -135,11 +134,9 @@ bind rk_filter rk_filter_walk_checker #(
     .decide_kind      (u_pipe.s2_kind_reg),
     .decide_set       (u_pipe.s2_set_reg),
     .decide_way       (u_pipe.s2_way_reg),
-    .decide_tag       (u_pipe.s2_tag_reg),
     .row              (u_pipe.row),
     .new_row          (u_pipe.new_row),
     .modifies         (u_pipe.modifies),
     .start            (u_pipe.start),
-    .start_at         (u_pipe.start_at),
-    .insert           (u_pipe.insert)
+    .start_at         (u_pipe.start_at)
 );

@@ -15,7 +15,6 @@ module rk_filter_walk_checker #(
     input logic [`RK_REGION_ADDR_W-1:0] s_drain_first,
     input logic [  `RK_REGION_ADDR_W:0] s_drain_limit,
     input logic                         m_drain_done,
-    input logic                         hop_taken,
     input logic                         init_busy,
     input logic                         start_valid,
     input logic [        TRACKER_W-1:0] start_tracker,
@@ -30,13 +29,11 @@ module rk_filter_walk_checker #(
     input logic [                                                      2:0] decide_kind,
     input logic [                                                SET_W-1:0] decide_set,
     input logic [                                                      2:0] decide_way,
-    input logic [                                                TAG_W-1:0] decide_tag,
     input logic [`RK_FILTER_WAYS*(`RK_FILTER_STATE_W+TAG_W+`RK_MASK_W)-1:0] row,
     input logic [`RK_FILTER_WAYS*(`RK_FILTER_STATE_W+TAG_W+`RK_MASK_W)-1:0] new_row,
     input logic                                                             modifies,
     input logic                                                             start,
-    input logic [                                                      2:0] start_at,
-    input logic                                                             insert
+    input logic [                                                      2:0] start_at
 );
 
   localparam WAYS = `RK_FILTER_WAYS;
@@ -48,15 +45,13 @@ module rk_filter_walk_checker #(
   localparam [2:0] KIND_DONE = 3'd0;
   localparam [2:0] KIND_WALK = 3'd3;
 
-  // The specification's drain length: one walk at five cycles a set, and one
-  // recall latency (snapshot to completion) for every entry of the range that
-  // a set holds, plus one. Each host operation and completion taken during
-  // the drain may hold a walk step and make it repeat, and adds
-  // OPERATION_CYCLES. DRAIN_SLACK covers the command's setup and the end.
-  // A drain taken while the sets are cleared after reset starts its walk
-  // after the clear, so those cycles are not counted.
-  localparam CYCLES_PER_SET = 5;
-  localparam OPERATION_CYCLES = 7;
+  // The specification's drain length: DRAIN_SLACK, STEP_CYCLES for every set
+  // walked, and for every recall completed during the drain its latency and
+  // two steps, plus one latency more. The latency runs from the snapshot to
+  // the wake, the cycle after the completion decides. A drain taken while the
+  // sets are cleared after reset starts its walk after the clear, so those
+  // cycles are not counted.
+  localparam STEP_CYCLES = 9;
   localparam DRAIN_SLACK = 16;
 
   function automatic logic [`RK_FILTER_STATE_W-1:0] state_of(logic [ROW_W-1:0] bits, int way);
@@ -91,17 +86,16 @@ module rk_filter_walk_checker #(
   end
 
   // Entries of the range held at the drain's start, until their recall
-  // completes, and per set the entries of the range held or inserted since
+  // completes
   logic                         accept;
   logic                         pending_reg;
-  logic   [           WAYS-1:0] owed_reg       [           SETS];
+  logic   [           WAYS-1:0] owed_reg        [           SETS];
   int                           owed_count_reg;
-  int                           entries_reg    [           SETS];
   longint                       cycle_reg;
   longint                       accepted_reg;
-  longint                       snapshot_reg   [RECALL_TRACKERS];
+  longint                       snapshot_reg    [RECALL_TRACKERS];
   longint                       longest_reg;
-  longint                       operations_reg;
+  longint                       completions_reg;
   longint                       walked_reg;
   longint                       clear_reg;
   logic                         completion;
@@ -132,7 +126,6 @@ module rk_filter_walk_checker #(
         automatic int count = 0;
         for (int set = 0; set < SETS; set++) begin
           automatic logic [WAYS-1:0] owed = '0;
-          automatic int entries = 0;
           for (int way = 0; way < WAYS; way++) begin
             if (state_of(
                     shadow_reg[set], way
@@ -141,27 +134,15 @@ module rk_filter_walk_checker #(
                 ) && !(completion && int'(decide_set) == set && int'(decide_way) == way)) begin
               owed[way] = 1'b1;
               count++;
-              entries++;
             end
           end
-          if (insert && int'(decide_set) == set && in_range_of(
-                  s_drain_first, s_drain_limit, decide_tag, decide_set
-              )) begin
-            entries++;
-          end
-          owed_reg[set]    <= owed;
-          entries_reg[set] <= entries;
+          owed_reg[set] <= owed;
         end
         owed_count_reg <= count;
       end else begin
         if (completion && owed_reg[decide_set][decide_way]) begin
           owed_reg[decide_set][decide_way] <= 1'b0;
           owed_count_reg <= owed_count_reg - 1;
-        end
-        if (pending_reg && insert && in_range(
-                decide_tag, decide_set
-            ) && entries_reg[decide_set] < WAYS) begin
-          entries_reg[decide_set] <= entries_reg[decide_set] + 1;
         end
       end
     end
@@ -171,16 +152,16 @@ module rk_filter_walk_checker #(
       limit_reg <= s_drain_limit;
       accepted_reg <= cycle_reg;
       longest_reg <= 0;
-      operations_reg <= 0;
+      completions_reg <= 0;
       clear_reg <= longint'(init_busy);
       walked_reg     <= s_drain_limit <= {1'b0, s_drain_first} ? 0 :
           span >= SETS ? SETS : longint'(span);
     end else begin
-      if (release_valid && cycle_reg - snapshot_reg[release_tracker] > longest_reg) begin
-        longest_reg <= cycle_reg - snapshot_reg[release_tracker];
+      if (release_valid && cycle_reg + 1 - snapshot_reg[release_tracker] > longest_reg) begin
+        longest_reg <= cycle_reg + 1 - snapshot_reg[release_tracker];
       end
-      operations_reg <= operations_reg + longint'(hop_taken) + longint'(release_valid);
-      clear_reg      <= clear_reg + longint'(init_busy);
+      completions_reg <= completions_reg + longint'(release_valid);
+      clear_reg       <= clear_reg + longint'(init_busy);
     end
 
     if (start_valid) begin
@@ -197,17 +178,12 @@ module rk_filter_walk_checker #(
   endfunction
 
   // Drain length against the bound
-  longint entries;
   longint bound;
   longint length;
 
   always_comb begin
-    entries = 0;
-    for (int set = 0; set < SETS; set++) begin
-      entries += longint'(entries_reg[set]);
-    end
-    bound  = DRAIN_SLACK + CYCLES_PER_SET * walked_reg + (entries + 1) * longest_reg +
-        OPERATION_CYCLES * operations_reg;
+    bound  = DRAIN_SLACK + STEP_CYCLES * walked_reg +
+        completions_reg * (longest_reg + 2 * STEP_CYCLES) + longest_reg;
     length = cycle_reg - accepted_reg - clear_reg;
   end
 

@@ -421,3 +421,84 @@ async def lookups_behind_present_inserts(env, set_index, gaps=range(0, 7)):
         assert_results(request, [GRANTED], f"insert of present line {line:#x}")
         await env.cycles(12)
     await env.settle()
+
+
+# Drain length of the interface specification (Command ring): a fixed setup, nine cycles for every set
+# walked, and for every recall completed while the drain runs its latency and two steps, plus one more
+# latency for the wait at the end
+DRAIN_SETUP_CYCLES = 16
+DRAIN_STEP_CYCLES = 9
+
+
+class DrainClock:
+    """Drain start and end, and every recall completed in between with its latency (start to wake)."""
+
+    def __init__(self, env):
+        self.sets = env.model.sets
+        self.started = None
+        self.done = None
+        self.starts = {}
+        self.latencies = []
+        env.cycle_hooks.append(self.sample)
+
+    def sample(self, env):
+        dut = env.dut
+        if int(dut.s_drain_valid.value) and int(dut.s_drain_ready.value):
+            self.started = env.cycle
+            self.done = None
+            self.latencies = []
+        if int(dut.m_snap_valid.value):
+            self.starts[int(dut.m_snap_region.value) % self.sets] = env.cycle
+        if int(dut.m_wake_valid.value):
+            started = self.starts.pop(int(dut.m_wake_set.value), None)
+            if started is not None and self.started is not None and self.done is None:
+                self.latencies.append(env.cycle - started)
+        if int(dut.m_drain_done.value) and self.started is not None and self.done is None:
+            self.done = env.cycle
+
+    def bound(self, walked):
+        longest = max(self.latencies, default=0)
+        return (DRAIN_SETUP_CYCLES + DRAIN_STEP_CYCLES * walked
+                + len(self.latencies) * (longest + 2 * DRAIN_STEP_CYCLES) + longest)
+
+
+async def drain_under_hop_stream(env, span, in_range=2, outside=4, drains=3, hop_cycles=4000):
+    """Drains of [0, span) while the handler offers a MemRead in every cycle to the set the walk is on.
+    Each read is of a region outside the range, new lines first, so most of them write the set back while
+    the walk reads it. Every drain must end within the specification's length."""
+    model = env.model
+    sets = model.sets
+    walked = min(span, sets)
+    walk = env.dut.u_filter.u_walk
+    env.ack_delay = (4, 20)
+    clock = DrainClock(env)
+    lines = {}
+    for set_index in range(walked):
+        regions = env.set_regions(set_index, outside, in_range)
+        lines[set_index] = [env.region_line(region, line) for line in range(8) for region in regions]
+
+    for drain in range(drains):
+        for set_index in range(walked):
+            await fill_set(env, set_index, in_range)
+        await env.settle()
+        env.drain(0, span)
+        await env.wait_for(lambda: clock.started is not None and env.drain_offer is None, 200, "drain taken")
+        offered = 0
+        while clock.done is None and offered < hop_cycles:
+            if len(env.handler.requests) + len(env.handler.offers) < 2:
+                set_index = int(walk.set_reg.value) % walked
+                pool = lines[set_index]
+                env.request(pool[offered % len(pool)])
+            offered += 1
+            await env.cycles(1)
+        await env.wait_for(lambda: clock.done is not None, 20000, "the drain's end")
+        length = clock.done - clock.started
+        bound = clock.bound(walked)
+        env.dut._log.info(f"drain {drain} of [0, {span:#x}) under full-rate host reads took {length} cycles, "
+                          f"bound {bound} ({len(clock.latencies)} recalls, longest "
+                          f"{max(clock.latencies, default=0)} cycles)")
+        if length > bound:
+            raise TestbenchError(f"drain {drain} of [0, {span:#x}) took {length} cycles with host reads to the "
+                                 f"walked set in every cycle, the specification's bound is {bound}")
+        clock.started = None
+        await env.settle()

@@ -154,3 +154,11 @@ async def lookups_behind_present_inserts(dut):
     env = await started(dut)
     await scenarios.lookups_behind_present_inserts(env, 13)
     env.finish("lookups_behind_present_inserts")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def drain_under_hop_stream(dut):
+    """Host reads to the walked set in every cycle hold no drain past its bound."""
+    env = await started(dut)
+    await scenarios.drain_under_hop_stream(env, span=16, in_range=1)
+    env.finish("drain_under_hop_stream")

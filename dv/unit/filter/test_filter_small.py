@@ -66,3 +66,11 @@ async def drain_under_inserts_small(dut):
     env = await started(dut)
     await scenarios.drain_under_inserts(env)
     env.finish("drain_under_inserts_small")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def drain_under_hop_stream_small(dut):
+    """Host reads to the walked set in every cycle hold no drain past its bound."""
+    env = await started(dut)
+    await scenarios.drain_under_hop_stream(env, span=16)
+    env.finish("drain_under_hop_stream_small")

@@ -100,6 +100,10 @@ module rk_filter_pipe #(
   localparam [KIND_W-1:0] KIND_WALK = 3'd3;
   localparam [KIND_W-1:0] KIND_LOOKUP = 3'd4;
 
+  // Cycles between a bypassed walk step's result and its repeat, which cover
+  // the three write-backs that a decide can take its row from
+  localparam [1:0] HOLD_CYCLES = 2'd3;
+
   localparam integer LAST_SET_INDEX = SETS - 1;
   localparam [SET_W-1:0] LAST_SET = LAST_SET_INDEX[SET_W-1:0];
 
@@ -197,6 +201,8 @@ module rk_filter_pipe #(
   reg victim_wait_reg;
   reg parked_reg;
   reg pick_busy_reg;
+  reg walk_hold_reg;
+  reg [1:0] walk_hold_age_reg;
 
   // Victim queue
   wire queue_valid;
@@ -205,19 +211,22 @@ module rk_filter_pipe #(
 
   // Issue for the RAM port of the next cycle, which a decided write-back takes.
   // The walk goes first, so that host operations and completions at full rate
-  // cannot hold its step back. It has one step in flight and takes at most
-  // one slot in five.
+  // cannot hold its step back. A walk step that decided on a bypassed row is
+  // repeated. Until the repeat is picked, at least HOLD_CYCLES after the
+  // result, only lookups may enter, so the repeat meets no write-back.
   wire port_busy = s3_modifies_reg;
   wire issue_open = !port_busy && !init_reg;
-  wire walk_wanted = s_walk_valid;
+  wire walk_wanted = s_walk_valid && (!walk_hold_reg || walk_hold_age_reg == HOLD_CYCLES);
+  wire others_held = s_walk_valid || walk_hold_reg;
   wire issue_walk = issue_open && walk_wanted;
-  wire issue_done = issue_open && !walk_wanted && s_done_valid;
-  wire issue_host = issue_open && !walk_wanted && !s_done_valid && s_hop_valid;
+  wire issue_done = issue_open && !others_held && s_done_valid;
+  wire issue_host = issue_open && !others_held && !s_done_valid && s_hop_valid;
   wire pick_wanted = queue_valid && tracker_free && !pick_busy_reg;
-  wire issue_pick = issue_open && !walk_wanted && !s_done_valid && !s_hop_valid && pick_wanted;
+  wire issue_pick = issue_open && !others_held && !s_done_valid && !s_hop_valid && pick_wanted;
 
   // A lookup also waits while a RecallAck has not reached the pipeline, so
-  // that every lookup taken after the RecallAck sees the entry freed.
+  // that every lookup taken after the RecallAck sees the entry freed. Lookups
+  // never write, so they may enter during the hold.
   wire lookup_open = init_reg || (!port_busy && !s_done_valid && !done_pending && !s_hop_valid &&
       !pick_wanted && !walk_wanted);
   wire issue_lookup = active_reg && lookup_open && s_lookup_valid;
@@ -349,8 +358,7 @@ module rk_filter_pipe #(
       way_recalling[way] = row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_RECALLING;
       way_match[way] = !way_free[way] && row[way*ENTRY_W+TAG_LSB+:TAG_W] == s2_tag_reg;
       way_drain[way] = s2_in_range_reg[way] && s_walk_ways[way] &&
-          row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_VALID &&
-          s2_row_reg[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_VALID;
+          row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W] == `RK_FILTER_VALID;
       if (way_match[way]) begin
         hit_present = hit_present | row[way*ENTRY_W+PRESENT_LSB+:`RK_MASK_W];
         hit_state   = hit_state | row[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W];
@@ -373,6 +381,7 @@ module rk_filter_pipe #(
   wire line_present = hit && |(hit_present & line_bit);
   wire any_free = |way_free;
   wire set_recalling = |way_recalling;
+  wire walk_bypassed = use_s3 || use_port || use_written;
 
   // Pseudo-LRU victim and update
   wire [PLRU_W-1:0] plru = plru_reg[s2_set_reg];
@@ -474,12 +483,11 @@ module rk_filter_pipe #(
 
         KIND_WALK: begin
           // The walk holds its way mask until the result comes back, with
-          // one operation in flight, so decide reads it from the port. The
-          // range compare was made on the row as read, so a way counts only
-          // if it was valid there too. A newer row can then differ from it
-          // only in state, because freeing a valid entry takes a whole recall.
-          walk_ways = way_drain;
-          if (|way_drain && !set_recalling && tracker_free) begin
+          // one operation in flight, so decide reads it from the port.
+          if (!walk_bypassed) begin
+            walk_ways = way_drain;
+          end
+          if (!walk_bypassed && |way_drain && !set_recalling && tracker_free) begin
             start = 1'b1;
             start_at = drain_way;
             walk_ways[drain_way] = 1'b0;
@@ -525,6 +533,8 @@ module rk_filter_pipe #(
       victim_wait_reg       <= 1'b0;
       parked_reg            <= 1'b0;
       pick_busy_reg         <= 1'b0;
+      walk_hold_reg         <= 1'b0;
+      walk_hold_age_reg     <= HOLD_CYCLES;
     end else begin
       s0_valid_reg      <= issue_done || issue_host || issue_pick || issue_walk || issue_lookup;
       active_reg        <= 1'b1;
@@ -556,6 +566,18 @@ module rk_filter_pipe #(
         pick_busy_reg <= 1'b1;
       end else if (decide_pick) begin
         pick_busy_reg <= 1'b0;
+      end
+
+      if (decide_walk && walk_bypassed) begin
+        walk_hold_reg     <= 1'b1;
+        walk_hold_age_reg <= 2'd0;
+      end else begin
+        if (issue_walk) begin
+          walk_hold_reg <= 1'b0;
+        end
+        if (walk_hold_age_reg != HOLD_CYCLES) begin
+          walk_hold_age_reg <= walk_hold_age_reg + 1'b1;
+        end
       end
     end
 
@@ -678,14 +700,14 @@ module rk_filter_pipe #(
   assign m_lookup_id        = lookup_id_reg;
   assign m_lookup_host_held = lookup_held_reg;
 
-  assign s_hop_ready        = active_reg && issue_open && !walk_wanted && !s_done_valid;
+  assign s_hop_ready        = active_reg && issue_open && !others_held && !s_done_valid;
   assign m_hop_valid        = hop_valid_reg;
   assign m_hop_tracker      = hop_tracker_reg;
   assign m_hop_result       = hop_result_reg;
   assign m_wake_valid       = wake_valid_reg;
   assign m_wake_set         = wake_set_reg;
 
-  assign s_done_ready       = issue_open && !walk_wanted;
+  assign s_done_ready       = issue_open && !others_held;
 
   assign claim_valid        = start;
   assign claim_tracker      = tracker_free_index;

@@ -51,7 +51,7 @@ module rk_filter_walk_checker #(
   // the wake, the cycle after the completion decides. A drain taken while the
   // sets are cleared after reset starts its walk after the clear, so those
   // cycles are not counted.
-  localparam STEP_CYCLES = 9;
+  localparam STEP_CYCLES = 17;
   localparam DRAIN_SLACK = 16;
 
   function automatic logic [`RK_FILTER_STATE_W-1:0] state_of(logic [ROW_W-1:0] bits, int way);

@@ -52,7 +52,7 @@ module rk_filter_walk_checker #(
   // sets are cleared after reset starts its walk after the clear, so those
   // cycles are not counted.
   localparam STEP_CYCLES = 17;
-  localparam DRAIN_SLACK = 16;
+  localparam DRAIN_SLACK = 4;
 
   function automatic logic [`RK_FILTER_STATE_W-1:0] state_of(logic [ROW_W-1:0] bits, int way);
     return bits[way*ENTRY_W+STATE_LSB+:`RK_FILTER_STATE_W];

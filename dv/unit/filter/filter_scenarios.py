@@ -426,7 +426,7 @@ async def lookups_behind_present_inserts(env, set_index, gaps=range(0, 7)):
 # Drain length of the interface specification (Command ring): a fixed setup, 17 cycles for every set
 # walked, and for every recall completed while the drain runs its latency and two steps, plus one more
 # latency for the wait at the end
-DRAIN_SETUP_CYCLES = 16
+DRAIN_SETUP_CYCLES = 4
 DRAIN_STEP_CYCLES = 17
 
 

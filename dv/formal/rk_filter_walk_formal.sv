@@ -7,6 +7,7 @@ module rk_filter_walk_formal #(
     parameter TAG_W     = 3,
     parameter TRACKERS  = 2,
     parameter TRACKER_W = 1,
+    parameter HOP_GAP   = 10,
     parameter SET_W     = $clog2(ENTRIES / `RK_FILTER_WAYS)
 ) (
     input logic clk,
@@ -40,27 +41,25 @@ module rk_filter_walk_formal #(
   localparam [2:0] KIND_WALK = 3'd3;
   localparam [3:0] SENT = 4'd6;
 
-  // Environment bounds: a host operation at most once in HOP_GAP cycles, the
-  // handler blocks a recall for at most BLOCK_CYCLES after its snapshot, SNP
-  // takes an offered Recall by its READY_CYCLES-th cycle, and RecallAck comes
-  // at most ACK_CYCLES after the Recall was taken
-  localparam HOP_GAP = 10;
+  // Environment bounds: a host operation at most once in HOP_GAP cycles (1
+  // for every cycle), the handler blocks a recall for at most BLOCK_CYCLES
+  // after its snapshot, SNP takes an offered Recall by its READY_CYCLES-th
+  // cycle, and RecallAck comes at most ACK_CYCLES after the Recall was taken
   localparam BLOCK_CYCLES = 2;
   localparam READY_CYCLES = 2;
   localparam ACK_CYCLES = 3;
 
-  // The specification's drain length at this size: one walk at five cycles a
-  // set, and one recall latency for every entry of the range that a set
-  // holds, plus one. A recall's latency runs here from its snapshot to its
-  // completion in the pipeline. Every host operation and completion taken
-  // during the drain may hold a walk step for two cycles and make it repeat,
-  // which the specification does not count, so each adds OPERATION_CYCLES.
-  // DRAIN_SLACK covers the command's setup and the end. Cycles of the set
-  // clear after reset are not counted, since the walk starts after it.
-  localparam CYCLES_PER_SET = 5;
-  localparam OPERATION_CYCLES = 7;
-  localparam DRAIN_SLACK = 16;
-  localparam RECALL_LATENCY = 18;
+  // The specification's drain length: DRAIN_SLACK, STEP_CYCLES for every set
+  // walked, and for every recall completed during the drain its latency and
+  // two steps, plus one latency more. A recall's latency runs from its
+  // snapshot to its wake, the cycle after its completion decides. Cycles of
+  // the set clear after reset are not counted, since the walk starts after it.
+  localparam STEP_CYCLES = 17;
+  localparam DRAIN_SLACK = 4;
+  // A recall then wakes its set within RECALL_LATENCY of its snapshot. Its
+  // completion can wait behind write-backs of host operations, a walk step
+  // and the hold after it, and the other tracker's completion.
+  localparam RECALL_LATENCY = 25;
   localparam COUNT_W = 10;
 
   // Design under proof, wired as rk_filter wires it
@@ -366,50 +365,20 @@ module rk_filter_walk_formal #(
     end
   end
 
-  // Entries of the range per set as last decided
-  logic [3:0] range_count_reg  [SETS];
-  logic [3:0] range_count_next;
-
-  always_comb begin
-    range_count_next = '0;
-    for (int way = 0; way < WAYS; way++) begin
-      if (state_of(
-              u_pipe.new_row, way
-          ) != `RK_FILTER_INVALID && in_range(
-              tag_of(u_pipe.new_row, way), u_pipe.s2_set_reg
-          )) begin
-        range_count_next = range_count_next + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int set = 0; set < SETS; set++) begin
-      if (!rst_n) begin
-        range_count_reg[set] <= '0;
-      end else if (decide && u_pipe.modifies && u_pipe.s2_set_reg == set) begin
-        range_count_reg[set] <= range_count_next;
-      end
-    end
-  end
-
-  // The drain: command outstanding, cycles, sets walked, entries of the range
-  // per set (held at the start or inserted since, at most the ways) and the
-  // longest latency of a recall completed during it, with the host
-  // operations and completions taken meanwhile
+  // The drain: command outstanding, cycles, sets walked, and the recalls
+  // completed during it with the longest latency among them
   logic               accept;
   logic               drain_pending_reg;
   logic               watched_owed_reg;
   logic [COUNT_W-1:0] elapsed_reg;
   logic [COUNT_W-1:0] walked_reg;
-  logic [        3:0] entries_reg       [SETS];
   logic [COUNT_W-1:0] longest_reg;
-  logic [COUNT_W-1:0] operations_reg;
+  logic [COUNT_W-1:0] completions_reg;
   logic [COUNT_W-1:0] release_latency;
   logic [ REGION_W:0] range_span;
 
   assign accept = s_drain_valid && s_drain_ready;
-  assign release_latency = age_reg[release_tracker];
+  assign release_latency = age_reg[release_tracker] + 1'b1;
   assign range_span = range_limit_reg - {1'b0, range_first_reg};
 
   always_ff @(posedge clk) begin
@@ -435,7 +404,7 @@ module rk_filter_walk_formal #(
       walked_reg <= range_limit_reg <= {1'b0, range_first_reg} ? '0 :
           range_span >= SETS ? SETS : range_span;
       longest_reg <= '0;
-      operations_reg <= '0;
+      completions_reg <= '0;
     end else begin
       if (elapsed_reg != '1 && !u_pipe.init_reg) begin
         elapsed_reg <= elapsed_reg + 1'b1;
@@ -443,46 +412,35 @@ module rk_filter_walk_formal #(
       if (release_valid && release_latency > longest_reg) begin
         longest_reg <= release_latency;
       end
-      operations_reg <= operations_reg + (s_hop_valid && s_hop_ready) + release_valid;
-    end
-
-    for (int set = 0; set < SETS; set++) begin
-      if (accept) begin
-        entries_reg[set] <= range_count_reg[set] +
-            (insert_in_range && u_pipe.s2_set_reg == set ? 1'b1 : 1'b0);
-      end else if (insert_in_range && u_pipe.s2_set_reg == set && entries_reg[set] < WAYS) begin
-        entries_reg[set] <= entries_reg[set] + 1'b1;
-      end
+      completions_reg <= completions_reg + release_valid;
     end
   end
 
-  logic [COUNT_W-1:0] entries;
   logic [COUNT_W-1:0] drain_bound;
   logic [COUNT_W-1:0] drain_limit;
 
-  // The longest recall so far, including those still under way
+  // While the drain runs, every recall under way counts as if it completed
+  // now, with its age so far as its latency
   logic [COUNT_W-1:0] waited;
+  logic [COUNT_W-1:0] under_way;
 
   always_comb begin
-    waited = longest_reg;
+    waited    = longest_reg;
+    under_way = '0;
     for (int tracker = 0; tracker < TRACKERS; tracker++) begin
-      if (u_recalls.state_reg[tracker] != 4'd0 && age_reg[tracker] > waited) begin
-        waited = age_reg[tracker];
+      if (u_recalls.state_reg[tracker] != 4'd0) begin
+        under_way = under_way + 1'b1;
+        if (age_reg[tracker] + 1'b1 > waited) begin
+          waited = age_reg[tracker] + 1'b1;
+        end
       end
     end
   end
 
-  always_comb begin
-    entries = '0;
-    for (int set = 0; set < SETS; set++) begin
-      entries = entries + entries_reg[set];
-    end
-  end
-
-  assign drain_bound = DRAIN_SLACK + CYCLES_PER_SET * walked_reg + (entries + 1) * longest_reg +
-      OPERATION_CYCLES * operations_reg;
-  assign drain_limit = DRAIN_SLACK + CYCLES_PER_SET * walked_reg + (entries + 1) * waited +
-      OPERATION_CYCLES * operations_reg;
+  assign drain_bound = DRAIN_SLACK + STEP_CYCLES * walked_reg +
+      completions_reg * (longest_reg + 2 * STEP_CYCLES) + longest_reg;
+  assign drain_limit = DRAIN_SLACK + STEP_CYCLES * walked_reg +
+      (completions_reg + under_way) * (waited + 2 * STEP_CYCLES) + waited;
 
 `ifdef VISIT
   // Every region of the range that held an entry at the start is recalled

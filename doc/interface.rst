@@ -330,13 +330,35 @@ when the command started has been recalled. An entry of the range inserted
 after the walk's first visit to its set may remain, so a driver that needs
 the range empty must first stop host accesses to it.
 
-A drain therefore takes one walk plus the recall latency (start to
-RecallAck) of its recalls. The walk issues one operation at a time, about
-one set in five cycles when no set waits (about 5,100 cycles for the 1,024
-sets of the shipped filter). A set that holds k entries of the range keeps
-the walk for at most k recall latencies, because its recalls run one at a
-time, and the wait at the end adds at most one more. FENCE completes when
-every earlier command has completed.
+The walk sends one step at a time into the filter's pipeline, ahead of every
+other operation, so host operations and recall completions cannot hold it
+back at any rate. A step takes five cycles, or up to nine when write-backs of
+earlier operations hold the set RAM. A step whose set was written in the
+three cycles before it decided is repeated once, at most eight cycles later,
+and the filter takes no other operation that writes before the repeat. A step
+with its repeat therefore takes at most 17 cycles, and the 1,024 sets of the
+shipped filter take about 5,100 cycles when nothing else runs. A step leaves
+its set, starts a recall and is followed by another, or is repeated because
+the set has a recall under way or no recall tracker is free. Each such wait
+ends with the completion of a recall, at most one recall latency and one step
+later.
+
+Let S be the number of sets walked (the regions of the range, at most the
+number of sets), R the number of recalls that complete while the drain runs
+(its own and any other) and L the longest latency among them, from the
+recall's start to its completion in the filter, which is five cycles or more
+after its RecallAck. The filter then ends the drain within 4 + 17S +
+R(L + 34) + L cycles of taking it. A drain taken while the filter clears its
+sets after reset waits for the rest of the clear, up to one cycle per set, on
+top of this. For example, a drain of 16 regions at full size that recalls 16
+entries with a longest latency of 40 cycles ends within 4 + 272 + 16 · 74 +
+40 = 1,500 cycles.
+
+Note that R is not bounded by the range alone. While host accesses keep
+evicting regions of the set being walked, or keep every recall tracker busy,
+the walk also waits for those recalls, so a driver that needs a short drain
+must first stop host accesses to the range. FENCE completes when every
+earlier command has completed.
 
 A malformed command (unknown opcode, a non-zero reserved bit, a page or
 range not aligned to its size or 1 KB, or ``LIMIT`` not above ``ADDR``), or

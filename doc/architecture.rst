@@ -2099,8 +2099,12 @@ Pipeline
 ~~~~~~~~
 
 Every operation passes the same five stages. One operation enters per cycle,
-picked in this order: a recall completion, a host operation, a victim pick, a
-drain step, a lookup.
+picked in this order: a drain step, a recall completion, a host operation, a
+victim pick, a lookup. The drain step goes first because otherwise host
+operations offered in every cycle would hold the walk back for as long as they
+last. It has one step in flight and takes at most one cycle in five. After a
+drain step that decided on a bypassed row, the pick takes only lookups until
+the step's repeat (Drain walk).
 
 =====  =====================================================================
 stage  work
@@ -2276,9 +2280,19 @@ entry of the range and got no recall. A way drops out of the mask once its
 entry is recalling (by this drain or by a victim pick), freed, or out of the
 range, so the set is left after at most eight recalls. An entry inserted
 after the first visit is recalled only if it lands in a way still in the
-mask. A step whose row came from a bypass returns its mask
-unchanged and is repeated. When the mask comes back empty the walk moves to
-the next set.
+mask. A step whose row came from a bypass returns its mask unchanged and is
+repeated, because stage 1 compared the tags of the row as read. When the mask
+comes back empty the walk moves to the next set.
+
+Were nothing else done, writes to the walked set just ahead of every step
+could repeat it for as long as they last. After a bypassed step the pipeline
+therefore takes nothing but lookups until the repeat is picked, and the repeat
+waits three cycles after the result (``HOLD_CYCLES``). Every write that was
+already in the pipeline has then written back before the repeat reads the
+set, and no other write enters behind it, so the repeat decides on the row as
+read. A step and its repeat take at most 17 cycles, whatever the host
+operations do, and the hold costs host operations at most five cycles per
+bypassed step.
 
 After the last set the walk notes the recall trackers that are busy
 (``busy_trackers`` from the recall table) and waits until each of them has
@@ -2326,7 +2340,7 @@ checker                         rules
                                 recalling when the walk leaves its set and has
                                 completed its recall by done; the walk recalls
                                 only entries of its range; the drain's length
-                                within the bound of the drain proofs
+                                within the specification's bound
 ==============================  ================================================
 
 Timing

@@ -14,7 +14,9 @@ queue; its fix, parked reads in miss entries, went through the message model
 before its RTL. Rows T3 and T4 are deadlocks found while the handler and the
 proxy were built and tested, each shown by a failing case and fixed in the
 specification and the RTL. Rows U1 to U5 come from a code review of the
-complete design, each with a test that failed on the design as it stood. The protocol model runs are started by ``make model``, and the
+complete design, each with a test that failed on the design as it stood.
+Row U6 comes from the drain proofs and a filter unit test that failed on the
+design as it stood. The protocol model runs are started by ``make model``, and the
 counterexample runs that reverse each settled rule by
 ``make -C dv/protocol counterexamples``.
 
@@ -357,3 +359,17 @@ counterexample runs that reverse each settled rule by
      - The DAT receive buffer holds 512 slots, 64 cycles more than the loop
        needs at the largest delay.
      - ``make test-perf_stream`` (lowest DAT credits at a 24-cycle delay)
+   * - U6
+     - The drain's step had the lowest pick but one in the filter pipeline,
+       so host operations offered in every cycle held the walk back for as
+       long as they lasted (with reads offered for 4,000 cycles, a drain of
+       16 regions at 64 entries took 4,309 cycles against a bound of 920). A step whose row came from a bypass was
+       repeated, so writes to the walked set could repeat it again.
+     - hang of the command ring while host traffic lasts
+     - The drain step is picked first. After a bypassed step only lookups
+       enter until its repeat, which waits three cycles and so decides on the
+       row as read. A step and its repeat take at most 17 cycles, and the
+       specification's drain length names every cost.
+     - filter unit tests ``drain_under_hop_stream`` and
+       ``drain_under_hop_stream_small``; formal job ``drain_bound`` with
+       host operations in every cycle

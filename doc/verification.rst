@@ -1860,20 +1860,21 @@ filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a ro
 drain_once               ``rk_filter_walk``,       ENTRIES 16,     one ``m_drain_done`` for every drain taken    abc pdr   full          PASS, 6 s
                          ``rk_filter_pipe``,       TAG_W 2,        and none without one; no drain taken while
                          ``rk_recall_table``       TRACKERS 2      one runs
-drain_range              ``rk_filter_walk``,       ENTRIES 16,     a walk step starts a recall only of an        abc pdr   full          PASS, 26 s
+drain_range              ``rk_filter_walk``,       ENTRIES 16,     a walk step starts a recall only of an        abc pdr   full          PASS, 8 s
                          ``rk_filter_pipe``,       TAG_W 2,        entry whose region lies in the drain's
                          ``rk_recall_table``       TRACKERS 2      range
-drain_visit              ``rk_filter_walk``,       ENTRIES 16,     a region of the range that held an entry      abc bmc3  bounded,      PASS, 95 s
+drain_visit              ``rk_filter_walk``,       ENTRIES 16,     a region of the range that held an entry      abc bmc3  bounded,      PASS, 84 s
                          ``rk_filter_pipe``,       TAG_W 2,        when the drain was taken has completed its              depth 30
                          ``rk_recall_table``       TRACKERS 2      recall by done, and is recalling when the
                                                                    walk leaves its set
-drain_bound              ``rk_filter_walk``,       ENTRIES 16,     done within 16 + 5 cycles a set walked +      abc bmc3  bounded,      PASS, 102 s
-                         ``rk_filter_pipe``,       TAG_W 2,        (k + 1) recall latencies + 7 cycles for                 depth 40
-                         ``rk_recall_table``       TRACKERS 2      each host operation or completion taken
-                                                                   meanwhile; never past that while running,
-                                                                   counting recalls under way; a recall
-                                                                   completes within 18 cycles of its snapshot
-drain_cover              ``rk_filter_walk``,       ENTRIES 16,     reached: a drain done (step 5), the           btor      cover,        PASS, 113 s
+drain_bound              ``rk_filter_walk``,       ENTRIES 16,     under host operations in every cycle, done    abc bmc3  bounded,      PASS, 116 s
+                         ``rk_filter_pipe``,       TAG_W 2,        within 4 + 17S + R(L + 34) + L for S sets               depth 40
+                         ``rk_recall_table``       TRACKERS 2      walked and R recalls completed, L the
+                         HOP_GAP 1                                 longest latency; never past that while
+                                                                   running, counting recalls under way; a
+                                                                   recall wakes its set within 25 cycles of
+                                                                   its snapshot
+drain_cover              ``rk_filter_walk``,       ENTRIES 16,     reached: a drain done (step 5), the           btor      cover,        PASS, 130 s
                          ``rk_filter_pipe``,       TAG_W 2,        followed region recalled during a drain       btormc    depth 26
                          ``rk_recall_table``       TRACKERS 2      (step 24), a drain done after a recall and
                                                                    an insert of its range during it (step 24)
@@ -2195,33 +2196,32 @@ their invariants, full sets included.
 The drain jobs hold the filter's three parts, wired as ``rk_filter`` wires
 them, at 16 entries (two sets), 2-bit tags and two recall trackers. The solver
 picks one drain range and one region to follow, and every drain command uses
-that range. Host operations are free, but one is offered only ten cycles or
-more after the last was taken, and lookups are left out, since a lookup only
-takes a cycle that no other operation wants. The link stays up with no answers
+that range. Host operations are free. In drain_bound one can be offered in
+every cycle, and in the other drain jobs only ten cycles or more after the
+last was taken, which keeps drain_visit within its time. Lookups are left
+out, since a lookup only takes a cycle that no other operation wants. The link stays up with no answers
 in the link port, the handler blocks a recall for at most two cycles after its
 snapshot, SNP takes a Recall by its second cycle, and RecallAck comes within
 three cycles of the Recall and only for a tracker that sent one. A recall then
-completes in the pipeline within 18 cycles of its snapshot, which drain_bound
-checks.
+wakes its set within 25 cycles of its snapshot, which drain_bound checks. Its
+completion can wait behind write-backs of host operations, a walk step and
+the hold after it, and the other tracker's completion.
 
 The wrapper keeps, as the pipeline last decided them, whether the followed
-region holds an entry and whether it is recalling, and the number of entries
-of the range in each set. A drain taken while the region holds an entry of
+region holds an entry and whether it is recalling. A drain taken while the region holds an entry of
 the range owes its recall until the completion of that region decides.
 
-The bound is the specification's drain length (Command ring) at this size: 5
-cycles for every set walked, and one recall latency for every entry of the
-range that a set holds when the drain is taken or that is inserted during
-it, at most the set's ways, plus one. The latency is the longest of the
-recalls that completed during the drain, from snapshot to completion, and 16
-cycles cover the command's setup and the end. The specification leaves out
-two costs, which the bound adds. A host operation or recall completion taken
-during the drain can hold a walk step for two cycles and, when its row
-reaches the step through a bypass, make the step repeat, so each adds 7
-cycles. In a first run at 32 entries, a walk of three empty sets took 32
-cycles against 31, because host operations to the set being walked made two
-steps repeat. A drain taken during the set clear after reset starts its walk
-after the clear, so those cycles are not counted. While a drain runs,
+The bound is the specification's drain length (Command ring), 4 + 17S +
+R(L + 34) + L for S sets walked and R recalls completed during the drain,
+L being the longest of their latencies from snapshot to wake. A drain taken
+during the set clear after reset starts its walk after the clear, so those
+cycles are not counted. An earlier bound added 7 cycles for every host
+operation or completion taken during the drain. Under host operations in
+every cycle that term grows faster than any drain, so it showed no progress,
+and the walk was in fact held back for as long as they lasted (filter unit
+test ``drain_under_hop_stream``). The pick order and the hold after a
+bypassed step of the design description (Remote filter, Pipeline and Drain
+walk) come from that case. While a drain runs,
 drain_ends checks the same bound counting the recalls still under way, so a
 walk that never ends fails within the depth.
 
@@ -2233,9 +2233,9 @@ recalled during a drain and the drain's end. We did not show that either depth
 holds a set whose two entries of the range are recalled one after the other,
 so such drains are checked in simulation only. drain_once and drain_range are
 full proofs by PDR, with reset free after the first cycle. The drain jobs were
-timed on a shared machine (drain_range with drain_once, then drain_visit with
-drain_bound under ``make -j2``, then drain_cover alone) and took 5 minutes 42
-seconds of process time in all. The same rules, except ``drain_ends`` and
+timed on a shared machine (drain_bound alone, drain_visit with
+drain_range under ``make -j2``, then drain_once and drain_cover alone) and
+took 5 minutes 44 seconds in all. The same rules, except ``drain_ends`` and
 ``recall_latency``, which depend on the wrapper's environment, run in
 ``rk_filter_walk_checker`` in every simulation that holds the filter. It keeps
 its own copy of every set, notes the entries of the range when a drain is
@@ -2567,6 +2567,11 @@ group             test                                 checks
                                                        inserting regions of it: the drain ends within
                                                        one walk and a recall latency for each entry
                                                        of the range, plus one
+\                 ``drain_under_hop_stream``           three drains of 16 regions (one entry each)
+                                                       while a MemRead of a region outside the range
+                                                       is offered in every cycle to the set being
+                                                       walked: each ends within the specification's
+                                                       drain length
 ``filter_small``  ``random_traffic_small``             40 rounds over all eight sets, 12 regions
                                                        each, so recalls never stop
 \                 ``bypass_at_every_distance_small``   as at full size
@@ -2575,6 +2580,7 @@ group             test                                 checks
 \                 ``reset_in_traffic_small``           as at full size, over all sets
 \                 ``link_down_resends_recalls_small``  eight Recalls resent, one per set
 \                 ``drain_under_inserts_small``        as at full size, over all sets
+\                 ``drain_under_hop_stream_small``     as at full size, two entries in each set
 ================  ===================================  =============================================
 
 The specification allows one recalling entry per set, and a drain step that
@@ -2605,7 +2611,7 @@ cover point                        bins
 Results
 ~~~~~~~
 
-Seeds 51 (``filter``) and 52 (``filter_small``). All 17 and all 7 tests pass
+Seeds 51 (``filter``) and 52 (``filter_small``). All 18 and all 8 tests pass
 on the simulator (``make test-filter``, ``make test-filter_small``), and both
 groups also run under Verilator (``make vtest-filter``,
 ``make vtest-filter_small``). Every bin of ``filter.event`` is hit by the

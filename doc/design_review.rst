@@ -363,8 +363,9 @@ counterexample runs that reverse each settled rule by
      - The drain's step had the lowest pick but one in the filter pipeline,
        so host operations offered in every cycle held the walk back for as
        long as they lasted (with reads offered for 4,000 cycles, a drain of
-       16 regions at 64 entries took 4,309 cycles against a bound of 920). A step whose row came from a bypass was
-       repeated, so writes to the walked set could repeat it again.
+       16 regions at 64 entries took 4,302 cycles against a bound of 1,194).
+       A step whose row came from a bypass was repeated, so writes to the
+       walked set could repeat it again.
      - hang of the command ring while host traffic lasts
      - The drain step is picked first. After a bypassed step only lookups
        enter until its repeat, which waits three cycles and so decides on the

@@ -433,11 +433,13 @@ group                 test                                       checks
                                                                  (CNT_VICTIM_WAITS), and every read completes
 ====================  =========================================  ===============================================
 
-The drain bound follows the specification's length of a drain. The test
-watches the filter's own drain port (``s_drain``, ``m_drain_done``) and every
-recall's pick and RecallAck, and allows 4 cycles a set of the range plus 16,
-plus one recall latency for each entry of the range per set (at most eight)
-and one more, taking the longest recall latency seen in the drain.
+The drain bound is the specification's length of a drain, 4 + 17S + R(L +
+34) + L (interface, Command ring). The test watches the filter's own drain
+port (``s_drain``, ``m_drain_done``), every recall's pick and RecallAck and
+the filter's recall completions (``stat_recall_done``). R counts the
+completions while the drain runs, and L is the longest pick-to-RecallAck time
+plus the longest RecallAck-to-completion time seen, pairing completions with
+RecallAcks in order.
 
 Two more builds of the loopback testbench cut tables. ``dv/top/tb_victim_queue.f``
 keeps the 64-entry filter and gives the device four recall trackers

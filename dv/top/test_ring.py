@@ -365,6 +365,9 @@ class DrainWatch:
         self.inserted = set()
         self.picks = {}
         self.latencies = []
+        self.acks = []
+        self.completion_delays = []
+        self.completions = 0
 
     async def run(self):
         env = self.env
@@ -386,31 +389,40 @@ class DrainWatch:
                 self.picks[int(port.m_snap_recall.value)] = env.cycle
             if int(port.s_recall_ack_valid.value):
                 picked = self.picks.pop(int(port.s_recall_ack_tag.value), None)
+                self.acks.append(env.cycle)
                 if picked is not None and self.started is not None:
                     self.latencies.append(env.cycle - picked)
+            if int(port.stat_recall_done.value):
+                if self.acks:
+                    self.completion_delays.append(env.cycle - self.acks.pop(0))
+                if self.started is not None:
+                    self.completions += 1
             if self.started is not None and int(port.m_drain_done.value):
                 self.done = env.cycle
 
     def bound(self, sets):
-        """One walk plus, for every set, a recall latency per entry of the range, plus one more."""
-        per_set = {}
-        for region in self.present | self.inserted:
-            per_set[region % sets] = per_set.get(region % sets, 0) + 1
-        entries = sum(min(count, defs.FILTER_WAYS) for count in per_set.values())
+        """The specification's drain length (Command ring): 4 + 17S + R(L + 34) + L.
+
+        S is the sets walked, R the recalls completed while the drain ran, and L the longest latency
+        from a recall's pick to its completion. Completions are paired with RecallAcks in order, so L
+        is the longest pick-to-RecallAck time plus the longest RecallAck-to-completion time."""
         walked = min(sets, self.end - self.first)
-        return DRAIN_CYCLES_PER_SET * walked + DRAIN_SLACK + (entries + 1) * max(self.latencies, default=0)
+        latency = max(self.latencies, default=0) + max(self.completion_delays, default=0)
+        return DRAIN_SETUP + DRAIN_CYCLES_PER_SET * walked + self.completions * (latency + DRAIN_RECALL_SLACK) \
+            + latency
 
 
-DRAIN_CYCLES_PER_SET = 4
-DRAIN_SLACK = 16
+DRAIN_SETUP = 4
+DRAIN_CYCLES_PER_SET = 17
+DRAIN_RECALL_SLACK = 34
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def drain_bound_under_inserting_reads(dut):
     """FILTER_DRAIN of 40 regions while four CPUs keep reading lines of those regions, so new entries of
-    the range go in all through the walk. The drain completes within one walk plus the recall latency of
-    its recalls, every region that held an entry at its start was recalled before completion, and a
-    FENCE posted behind it completes."""
+    the range go in all through the walk. The drain completes within the specification's length, every
+    region that held an entry at its start was recalled before completion, and a FENCE posted behind it
+    completes."""
     env = Loopback(dut)
     await env.start()
     ring = await start_ring(env, log_size=3)

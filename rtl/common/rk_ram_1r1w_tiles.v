@@ -21,12 +21,15 @@ module rk_ram_1r1w_tiles #(
 );
 
   // Register-file shapes
-  localparam SHAPE_COUNT = 3;
+  //
+  // fakeregfile_128x64 is left out although it is the densest. Its M4 supply
+  // straps end 24 nm from the signal pins, where wide M4 needs 72 nm, so the
+  // router can't reach the pins beside a strap without a DRC violation.
+  localparam SHAPE_COUNT = 2;
 
   function integer shape_depth(input integer shape);
     case (shape)
-      0: shape_depth = 128;
-      1: shape_depth = 64;
+      0: shape_depth = 64;
       default: shape_depth = 32;
     endcase
   endfunction
@@ -34,7 +37,6 @@ module rk_ram_1r1w_tiles #(
   function integer shape_width(input integer shape);
     case (shape)
       0: shape_width = 64;
-      1: shape_width = 64;
       default: shape_width = 46;
     endcase
   endfunction
@@ -42,8 +44,7 @@ module rk_ram_1r1w_tiles #(
   // Footprint in units of 0.01 um^2, from the macro LEF sizes
   function integer shape_area(input integer shape);
     case (shape)
-      0: shape_area = 28090;
-      1: shape_area = 23408;
+      0: shape_area = 23408;
       default: shape_area = 10214;
     endcase
   endfunction

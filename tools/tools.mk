@@ -62,6 +62,8 @@ tools_space := $(tools_empty) $(tools_empty)
 # Equivalence (eqcheck) of a netlist against the RTL. The checker refuses
 # inputs in its working folder, so they sit one folder below it.
 # $(call equiv_build,top,file list,top parameters,netlist,stages folder,work folder,liberty files)
+# EQUIV_SECONDS is the checker's wall-clock budget, which a whole agent may need raised.
+EQUIV_SECONDS ?= 1200
 equiv_build = rm -rf $(6) && mkdir -p $(6)/in && \
 	gatesyn ref --top $(1) $(addprefix -G ,$(3)) $(addprefix --lib ,$(7)) \
 	--findings $(6)/in/ref.findings -o $(6)/in/ref.v -f $(2) && \
@@ -78,5 +80,5 @@ equiv_build = rm -rf $(6) && mkdir -p $(6)/in && \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
-	  echo "budget_wall_s: 1200"; } > $(6)/job.yaml && \
+	  echo "budget_wall_s: $(EQUIV_SECONDS)"; } > $(6)/job.yaml && \
 	cd $(6) && eqcheck --config job.yaml

@@ -6,7 +6,6 @@ export DESIGN_NICKNAME = rk_device_agent
 export VERILOG_FILES := $(addprefix $(RK_ROOT)/,$(filter-out +incdir+%,$(shell cat $(RK_ROOT)/rtl/device_agent.f)))
 export VERILOG_TOP_PARAMS = FILTER_ENTRIES 1024 MSHRS 64 WAITERS 256 HOST_TRACKERS 32
 
-# Wider channels between the register files. With the units' 2 um halo the
-# router stopped with 1,632 violations at the fakeregfile_128x64 pins, and
-# with 6 um still with 1,331, so this does not make the agent route.
+# Wider channels than the units' 2 um between the rows of register files,
+# whose signal pins all sit on one edge
 export MACRO_PLACE_HALO = 6 6

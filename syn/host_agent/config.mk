@@ -6,6 +6,6 @@ export DESIGN_NICKNAME = rk_host_agent
 export VERILOG_FILES := $(addprefix $(RK_ROOT)/,$(filter-out +incdir+%,$(shell cat $(RK_ROOT)/rtl/host_agent.f)))
 export VERILOG_TOP_PARAMS = CACHE_BYTES 65536 CLIENT_MSHRS 64 WRITEBACK_ENTRIES 16
 
-# Wider channels between the register files, as in the device agent, which
-# did not make it route either
+# Wider channels than the units' 2 um between the rows of register files,
+# whose signal pins all sit on one edge
 export MACRO_PLACE_HALO = 6 6

@@ -9,3 +9,9 @@ export VERILOG_TOP_PARAMS = CACHE_BYTES 65536 CLIENT_MSHRS 64 WRITEBACK_ENTRIES 
 # Wider channels than the units' 2 um between the rows of register files,
 # whose signal pins all sit on one edge
 export MACRO_PLACE_HALO = 6 6
+
+# Hold repair aims 15 ps above zero, because the detailed router's wires to
+# the register-file pins can be longer than global routing estimated. At a
+# margin of zero the device agent ended 6.2 ps short at BC on 9 paths into
+# those pins.
+export HOLD_SLACK_MARGIN = 15

@@ -10,8 +10,8 @@ export VERILOG_TOP_PARAMS = FILTER_ENTRIES 1024 MSHRS 64 WAITERS 256 HOST_TRACKE
 # whose signal pins all sit on one edge
 export MACRO_PLACE_HALO = 6 6
 
-# Hold repair aims 15 ps above zero, because the detailed router's wires to
-# the register-file pins can be longer than global routing estimated. At a
-# margin of zero the device agent ended 6.2 ps short at BC on 9 paths into
-# those pins.
+# Hold repair aims 15 ps above zero, to leave room for the detailed router's
+# wires to the register-file pins, which come out longer than global routing
+# estimated. A larger margin does not clear the paths into the tiles' read
+# address pins at BC, which the repair leaves short of its margin.
 export HOLD_SLACK_MARGIN = 15

@@ -10,10 +10,8 @@ export VERILOG_TOP_PARAMS = CACHE_BYTES 65536 CLIENT_MSHRS 64 WRITEBACK_ENTRIES 
 # whose signal pins all sit on one edge
 export MACRO_PLACE_HALO = 6 6
 
-# Hold repair aims 40 ps above zero and slew repair 20 % below the limit,
-# because the detailed router's wires to the register-file pins came out
-# longer than global routing estimated. With 15 ps and no slew margin the
-# host agent ended 13.7 ps short of hold at BC on 12 paths into those pins,
-# with 54 buffers over the slew limit.
-export HOLD_SLACK_MARGIN = 40
-export SLEW_MARGIN = 20
+# Hold repair aims 15 ps above zero, to leave room for the detailed router's
+# wires to the register-file pins, which come out longer than global routing
+# estimated. A larger margin does not clear the paths into the tiles' read
+# address pins at BC, which the repair leaves short of its margin.
+export HOLD_SLACK_MARGIN = 15

@@ -6,7 +6,12 @@ export DESIGN_NICKNAME = rk_device_agent
 export VERILOG_FILES := $(addprefix $(RK_ROOT)/,$(filter-out +incdir+%,$(shell cat $(RK_ROOT)/rtl/device_agent.f)))
 export VERILOG_TOP_PARAMS = FILTER_ENTRIES 1024 MSHRS 64 WAITERS 256 HOST_TRACKERS 32
 
-# Wider channels between the register files. With the units' 2 um halo the
-# router stopped with 1,632 violations at the fakeregfile_128x64 pins, and
-# with 6 um still with 1,331, so this does not make the agent route.
+# Wider channels than the units' 2 um between the rows of register files,
+# whose signal pins all sit on one edge
 export MACRO_PLACE_HALO = 6 6
+
+# Hold repair aims 15 ps above zero, to leave room for the detailed router's
+# wires to the register-file pins, which come out longer than global routing
+# estimated. A larger margin does not clear the paths into the tiles' read
+# address pins at BC, which the repair leaves short of its margin.
+export HOLD_SLACK_MARGIN = 15

@@ -262,7 +262,10 @@ GATES_WALL_SECONDS ?= 5400
 GATES_SCALE ?= 0.2
 GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-gate_size = $(filter $(2)=%,$(call pnr_params,$(1)))
+
+# Parameters the loopback testbench also sets, which the netlists keep at
+# their defaults
+device_agent_GATE_PARAMS := RECALL_TRACKERS=32
 
 define gate_rules
 $(BUILD)/gates/$(1)/synth/netlist.v:
@@ -271,7 +274,7 @@ $(BUILD)/gates/$(1)/synth/netlist.v:
 	$$(call synth_build,$($(1)_TOP),rtl/$(1).f,syn/rk_agent.sdc,$$(call pnr_params,$(1)),$$(call flow_var,$(1),LIB_FILES),$$(call flow_var,$(1),DONT_USE_CELLS),$(BUILD)/gates/$(1)/synth)
 
 $(BUILD)/gates/$(1)/wrapper.sv: $(BUILD)/gates/$(1)/synth/netlist.v dv/gates/wrap.py
-	$(PYTHON) dv/gates/wrap.py $$< $($(1)_TOP) $(BUILD)/gates/$(1) $$(call pnr_params,$(1))
+	$(PYTHON) dv/gates/wrap.py $$< $($(1)_TOP) $(BUILD)/gates/$(1) $$(call pnr_params,$(1)) $($(1)_GATE_PARAMS)
 endef
 
 $(foreach build,$(BUILDS),$(eval $(call gate_rules,$(build))))
@@ -284,7 +287,7 @@ gates: $(foreach build,$(BUILDS),$(BUILD)/gates/$(build)/wrapper.sv)
 	@rm -rf $(BUILD)/gates/loopback
 	@mkdir -p $(BUILD)/gates/loopback
 	@echo "gates loopback $(GATES_TEST)"
-	@RK_TEST_SCALE=$(GATES_SCALE) timeout $(GATES_WALL_SECONDS) $(call sim_gates,tb_loopback,$(GATES_FILES),$(GATES_SEED),test_reads,$(CURDIR)/dv/top:$(CURDIR)/dv:$(CURDIR)/dv/scripts:$(CURDIR),$(BUILD)/gates/loopback/results.xml,$(GATES_TEST),$(call gate_size,device_agent,FILTER_ENTRIES) $(call gate_size,host_agent,CACHE_BYTES)) \
+	@RK_TEST_SCALE=$(GATES_SCALE) timeout $(GATES_WALL_SECONDS) $(call sim_gates,tb_loopback,$(GATES_FILES),$(GATES_SEED),test_reads,$(CURDIR)/dv/top:$(CURDIR)/dv:$(CURDIR)/dv/scripts:$(CURDIR),$(BUILD)/gates/loopback/results.xml,$(GATES_TEST),$(call pnr_params,device_agent) $(call pnr_params,host_agent)) \
 		> $(BUILD)/gates/loopback/sim.log 2>&1; echo $$? > $(BUILD)/gates/loopback/sim.rc
 	@$(PYTHON) dv/scripts/results.py $(BUILD)/gates/loopback
 

@@ -9,7 +9,7 @@ export SDC_FILE = $(RK_ROOT)/syn/rk_agent.sdc
 # Macro shapes that the RAM wrappers may pick
 RK_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
 	fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39 \
-	fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+	fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(RK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -7,6 +7,5 @@ dv/macros/fakeram_256x64.v
 dv/macros/fakeram7_128x64.v
 dv/macros/fakeram7_256x32.v
 dv/macros/fakeram7_2048x39.v
-dv/macros/fakeregfile_128x64.v
 dv/macros/fakeregfile_64x64.v
 dv/macros/fakeregfile_32x46.v

@@ -1,7 +1,7 @@
 // One two-port PDK register file of the given shape
 module rk_ram_1r1w_macro #(
     parameter WIDTH = 64,
-    parameter DEPTH = 128
+    parameter DEPTH = 64
 ) (
     input  wire                     clk,
     input  wire                     wr_en,
@@ -16,19 +16,7 @@ module rk_ram_1r1w_macro #(
   wire [WIDTH-1:0] write_mask = {WIDTH{1'b1}};
 
   generate
-    if (DEPTH == 128 && WIDTH == 64) begin : g_128x64
-      fakeregfile_128x64 u_regfile (
-          .wclk     (clk),
-          .rclk     (clk),
-          .wen_in   (wr_en),
-          .waddr_in (wr_addr),
-          .wdata_in (wr_data),
-          .wmask_in (write_mask),
-          .ren_in   (rd_en),
-          .raddr_in (rd_addr),
-          .rdata_out(rd_data)
-      );
-    end else if (DEPTH == 64 && WIDTH == 64) begin : g_64x64
+    if (DEPTH == 64 && WIDTH == 64) begin : g_64x64
       fakeregfile_64x64 u_regfile (
           .wclk     (clk),
           .rclk     (clk),

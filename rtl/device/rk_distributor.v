@@ -142,6 +142,12 @@ module rk_distributor #(
   reg                         abort_valid_reg;
   reg  [          MSHR_W-1:0] abort_mshr_reg;
 
+  // Each unit decodes the MSHR number over its own rows, so each takes its
+  // own copy to keep the fan-out of any one flop bounded.
+  (* keep *)reg  [          MSHR_W-1:0] attach_order_mshr_reg;
+  (* keep *)reg  [          MSHR_W-1:0] attach_read_mshr_reg;
+  (* keep *)reg  [          MSHR_W-1:0] attach_write_mshr_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       attach_valid_reg <= 1'b0;
@@ -154,16 +160,19 @@ module rk_distributor #(
 
   always @(posedge clk) begin
     if (wt_valid) begin
-      attach_waiter_reg  <= wt_waiter;
-      attach_write_reg   <= wt_write;
-      attach_mshr_reg    <= wt_mshr;
-      attach_id_reg      <= wt_id;
-      attach_sectors_reg <= wt_sectors;
-      attach_addr_reg    <= wt_addr;
-      attach_len_reg     <= wt_len;
-      attach_size_reg    <= wt_size;
-      attach_burst_reg   <= wt_burst;
-      attach_error_reg   <= wt_error;
+      attach_waiter_reg     <= wt_waiter;
+      attach_write_reg      <= wt_write;
+      attach_mshr_reg       <= wt_mshr;
+      attach_order_mshr_reg <= wt_mshr;
+      attach_read_mshr_reg  <= wt_mshr;
+      attach_write_mshr_reg <= wt_mshr;
+      attach_id_reg         <= wt_id;
+      attach_sectors_reg    <= wt_sectors;
+      attach_addr_reg       <= wt_addr;
+      attach_len_reg        <= wt_len;
+      attach_size_reg       <= wt_size;
+      attach_burst_reg      <= wt_burst;
+      attach_error_reg      <= wt_error;
     end
     if (abort_valid) begin
       abort_mshr_reg <= abort_mshr;
@@ -247,13 +256,14 @@ module rk_distributor #(
       .wt_valid         (attach_valid_reg),
       .wt_waiter        (attach_waiter_reg),
       .wt_write         (attach_write_reg),
-      .wt_mshr          (attach_mshr_reg),
+      .wt_mshr          (attach_order_mshr_reg),
       .wt_id            (attach_id_reg),
       .wt_sectors       (attach_sectors_reg),
       .wt_error         (attach_error_reg),
       .attach_arrived   (attach_arrived),
       .lookup_write     (wt_write),
       .lookup_id        (wt_id),
+      .lookup_mshr      (wt_mshr),
       .walk_valid       (walk_valid),
       .walk_mshr        (walk_mshr),
       .walk_ready       (walk_ready),
@@ -281,7 +291,7 @@ module rk_distributor #(
       .attach_valid    (attach_valid_reg && !attach_write_reg),
       .attach_waiter   (attach_waiter_reg),
       .attach_id       (attach_id_reg),
-      .attach_mshr     (attach_mshr_reg),
+      .attach_mshr     (attach_read_mshr_reg),
       .attach_sectors  (attach_sectors_reg),
       .attach_addr     (attach_addr_reg),
       .attach_len      (attach_len_reg),
@@ -317,7 +327,7 @@ module rk_distributor #(
       .attach_valid (attach_valid_reg && attach_write_reg),
       .attach_waiter(attach_waiter_reg),
       .attach_id    (attach_id_reg),
-      .attach_mshr  (attach_mshr_reg),
+      .attach_mshr  (attach_write_mshr_reg),
       .attach_error (attach_error_reg),
       .query_mshr   (write_query_mshr),
       .query_errored(write_query_errored),

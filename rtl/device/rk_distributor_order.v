@@ -30,6 +30,7 @@ module rk_distributor_order #(
     // ID-list lookup, a cycle ahead of the attach
     input  wire                       lookup_write,
     input  wire [       AXI_ID_W-1:0] lookup_id,
+    input  wire [  $clog2(MSHRS)-1:0] lookup_mshr,
     // Walks
     input  wire                       walk_valid,
     input  wire [  $clog2(MSHRS)-1:0] walk_mshr,
@@ -76,6 +77,8 @@ module rk_distributor_order #(
   reg  [           MSHRS-1:0] wait_nonempty_reg;
   reg  [        WAITER_W-1:0] wait_head_reg          [0:MSHRS-1];
   reg  [        WAITER_W-1:0] wait_tail_reg          [0:MSHRS-1];
+  reg  [        WAITER_W-1:0] attach_tail_reg;
+  wire [        WAITER_W-1:0] attach_tail_next;
 
   // Walker
   reg                         step_active_reg;
@@ -399,6 +402,18 @@ module rk_distributor_order #(
   // A detached list starts again empty in the same cycle, and a walked
   // waiter that still waits goes back ahead of a waiter attached in that
   // cycle to the same MSHR.
+  //
+  // We read the tail of the next attach's list a cycle early and forward
+  // this cycle's tail writes into it, the attach's last as it wins. The MSHR
+  // number then never reaches the 1,024 link rows through the tail mux.
+  assign attach_tail_next = (attach_wait_append && (wt_mshr == lookup_mshr)) ? wt_waiter :
+      (check_reappend && (check_mshr_reg == lookup_mshr)) ? check_waiter_reg :
+      wait_tail_reg[lookup_mshr];
+
+  always @(posedge clk) begin
+    attach_tail_reg <= attach_tail_next;
+  end
+
   wire check_base_nonempty;
   wire attach_base_nonempty;
   wire append_same_mshr;
@@ -437,7 +452,7 @@ module rk_distributor_order #(
       if (append_same_mshr) begin
         wait_next_reg[check_waiter_reg*WAITER_W+:WAITER_W] <= wt_waiter;
       end else if (attach_base_nonempty) begin
-        wait_next_reg[(wait_tail_reg[wt_mshr])*WAITER_W+:WAITER_W] <= wt_waiter;
+        wait_next_reg[attach_tail_reg*WAITER_W+:WAITER_W] <= wt_waiter;
       end else begin
         wait_head_reg[wt_mshr] <= wt_waiter;
       end

@@ -91,6 +91,19 @@ bind rk_distributor_order rk_distributor_lookup_checker #(
     .table_tail  (u_id_tail.g_flop.memory[attach_list])
 );
 
+// The same check for the wait-list tail read a cycle ahead
+bind rk_distributor_order rk_distributor_lookup_checker #(
+    .WAITER_W(WAITER_W)
+) u_wait_lookup_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .attach_valid(attach_wait_append && !append_same_mshr),
+    .lookup_busy (attach_base_nonempty),
+    .lookup_tail (attach_tail_reg),
+    .table_busy  (attach_base_nonempty),
+    .table_tail  (wait_tail_reg[wt_mshr])
+);
+
 bind rk_distributor_arrival rk_distributor_arrival_checker #(
     .MASK_W (MASK_W),
     .COUNT_W(COUNT_W),

@@ -142,19 +142,33 @@ module rk_distributor #(
   reg                         abort_valid_reg;
   reg  [          MSHR_W-1:0] abort_mshr_reg;
 
-  // Each unit decodes the MSHR number over its own rows, so each takes its
-  // own copy to keep the fan-out of any one flop bounded.
+  // Every field that the read and write units store drives all tiles of
+  // their waiter RAMs, so those units take their own copies of the stage,
+  // and the order unit its own MSHR number for its 256-row decoders.
   (* keep *)reg  [          MSHR_W-1:0] attach_order_mshr_reg;
+  reg                         attach_read_valid_reg;
+  (* keep *)reg  [        WAITER_W-1:0] attach_read_waiter_reg;
+  (* keep *)reg  [            ID_W-1:0] attach_read_id_reg;
   (* keep *)reg  [          MSHR_W-1:0] attach_read_mshr_reg;
+  (* keep *)reg  [          MASK_W-1:0] attach_read_sectors_reg;
+  (* keep *)reg                         attach_read_error_reg;
+  reg                         attach_write_valid_reg;
+  (* keep *)reg  [        WAITER_W-1:0] attach_write_waiter_reg;
+  (* keep *)reg  [            ID_W-1:0] attach_write_id_reg;
   (* keep *)reg  [          MSHR_W-1:0] attach_write_mshr_reg;
+  (* keep *)reg                         attach_write_error_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      attach_valid_reg <= 1'b0;
-      abort_valid_reg  <= 1'b0;
+      attach_valid_reg       <= 1'b0;
+      attach_read_valid_reg  <= 1'b0;
+      attach_write_valid_reg <= 1'b0;
+      abort_valid_reg        <= 1'b0;
     end else begin
-      attach_valid_reg <= wt_valid;
-      abort_valid_reg  <= abort_valid;
+      attach_valid_reg       <= wt_valid;
+      attach_read_valid_reg  <= wt_valid && !wt_write;
+      attach_write_valid_reg <= wt_valid && wt_write;
+      abort_valid_reg        <= abort_valid;
     end
   end
 
@@ -163,9 +177,6 @@ module rk_distributor #(
       attach_waiter_reg     <= wt_waiter;
       attach_write_reg      <= wt_write;
       attach_mshr_reg       <= wt_mshr;
-      attach_order_mshr_reg <= wt_mshr;
-      attach_read_mshr_reg  <= wt_mshr;
-      attach_write_mshr_reg <= wt_mshr;
       attach_id_reg         <= wt_id;
       attach_sectors_reg    <= wt_sectors;
       attach_addr_reg       <= wt_addr;
@@ -173,9 +184,25 @@ module rk_distributor #(
       attach_size_reg       <= wt_size;
       attach_burst_reg      <= wt_burst;
       attach_error_reg      <= wt_error;
+      attach_order_mshr_reg <= wt_mshr;
     end
     if (abort_valid) begin
       abort_mshr_reg <= abort_mshr;
+    end
+  end
+
+  // Unit copies
+  always @(posedge clk) begin
+    if (wt_valid) begin
+      attach_read_waiter_reg  <= wt_waiter;
+      attach_read_id_reg      <= wt_id;
+      attach_read_mshr_reg    <= wt_mshr;
+      attach_read_sectors_reg <= wt_sectors;
+      attach_read_error_reg   <= wt_error;
+      attach_write_waiter_reg <= wt_waiter;
+      attach_write_id_reg     <= wt_id;
+      attach_write_mshr_reg   <= wt_mshr;
+      attach_write_error_reg  <= wt_error;
     end
   end
 
@@ -264,6 +291,7 @@ module rk_distributor #(
       .lookup_write     (wt_write),
       .lookup_id        (wt_id),
       .lookup_mshr      (wt_mshr),
+      .lookup_sectors   (wt_sectors),
       .walk_valid       (walk_valid),
       .walk_mshr        (walk_mshr),
       .walk_ready       (walk_ready),
@@ -288,16 +316,16 @@ module rk_distributor #(
       .push_waiter     (read_push_waiter),
       .check_valid     (read_check_valid),
       .check_waiter    (read_check_waiter),
-      .attach_valid    (attach_valid_reg && !attach_write_reg),
-      .attach_waiter   (attach_waiter_reg),
-      .attach_id       (attach_id_reg),
+      .attach_valid    (attach_read_valid_reg),
+      .attach_waiter   (attach_read_waiter_reg),
+      .attach_id       (attach_read_id_reg),
       .attach_mshr     (attach_read_mshr_reg),
-      .attach_sectors  (attach_sectors_reg),
+      .attach_sectors  (attach_read_sectors_reg),
       .attach_addr     (attach_addr_reg),
       .attach_len      (attach_len_reg),
       .attach_size     (attach_size_reg),
       .attach_burst    (attach_burst_reg),
-      .attach_error    (attach_error_reg),
+      .attach_error    (attach_read_error_reg),
       .query_mshr      (read_query_mshr),
       .query_errored   (read_query_errored),
       .bank_read_enable(bank_read_enable),
@@ -324,11 +352,11 @@ module rk_distributor #(
       .rst_n        (rst_n),
       .push_valid   (write_push_valid),
       .push_waiter  (write_push_waiter),
-      .attach_valid (attach_valid_reg && attach_write_reg),
-      .attach_waiter(attach_waiter_reg),
-      .attach_id    (attach_id_reg),
+      .attach_valid (attach_write_valid_reg),
+      .attach_waiter(attach_write_waiter_reg),
+      .attach_id    (attach_write_id_reg),
       .attach_mshr  (attach_write_mshr_reg),
-      .attach_error (attach_error_reg),
+      .attach_error (attach_write_error_reg),
       .query_mshr   (write_query_mshr),
       .query_errored(write_query_errored),
       .serve_room   (serve_room),

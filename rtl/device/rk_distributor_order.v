@@ -31,6 +31,7 @@ module rk_distributor_order #(
     input  wire                       lookup_write,
     input  wire [       AXI_ID_W-1:0] lookup_id,
     input  wire [  $clog2(MSHRS)-1:0] lookup_mshr,
+    input  wire [     `RK_MASK_W-1:0] lookup_sectors,
     // Walks
     input  wire                       walk_valid,
     input  wire [  $clog2(MSHRS)-1:0] walk_mshr,
@@ -124,6 +125,17 @@ module rk_distributor_order #(
   assign attach_write = attach_dispatch && wt_write;
 
   // Needed sectors, channel and ID of each waiter, read by the walker
+  //
+  // The write data is formed a cycle early from the lookup, so the attach's
+  // sectors drive only the ready decision and not the RAM's tiles.
+  reg [CHECK_W-1:0] check_write_data_reg;
+
+  always @(posedge clk) begin
+    check_write_data_reg <= {
+      lookup_write ? {MASK_W{1'b1}} : lookup_sectors, lookup_write, lookup_id
+    };
+  end
+
   rk_ram_1r1w #(
       .WIDTH(CHECK_W),
       .DEPTH(WAITERS)
@@ -131,7 +143,7 @@ module rk_distributor_order #(
       .clk    (clk),
       .wr_en  (wt_valid),
       .wr_addr(wt_waiter),
-      .wr_data({attach_need, wt_write, wt_id}),
+      .wr_data(check_write_data_reg),
       .rd_en  (step_advance),
       .rd_addr(step_waiter_reg),
       .rd_data(check_data)

@@ -84,6 +84,8 @@ module rk_distributor_order #(
   // Walker
   reg                         step_active_reg;
   reg  [        WAITER_W-1:0] step_waiter_reg;
+  // Copy of the step for the check RAM's tiles
+  (* keep *)reg  [        WAITER_W-1:0] step_read_waiter_reg;
   reg  [        WAITER_W-1:0] step_last_reg;
   reg  [          MSHR_W-1:0] step_mshr_reg;
   reg                         check_valid_reg;
@@ -145,7 +147,7 @@ module rk_distributor_order #(
       .wr_addr(wt_waiter),
       .wr_data(check_write_data_reg),
       .rd_en  (step_advance),
-      .rd_addr(step_waiter_reg),
+      .rd_addr(step_read_waiter_reg),
       .rd_data(check_data)
   );
 
@@ -177,11 +179,13 @@ module rk_distributor_order #(
 
   always @(posedge clk) begin
     if (detach) begin
-      step_waiter_reg <= wait_head_reg[walk_mshr];
-      step_last_reg   <= wait_tail_reg[walk_mshr];
-      step_mshr_reg   <= walk_mshr;
+      step_waiter_reg      <= wait_head_reg[walk_mshr];
+      step_read_waiter_reg <= wait_head_reg[walk_mshr];
+      step_last_reg        <= wait_tail_reg[walk_mshr];
+      step_mshr_reg        <= walk_mshr;
     end else if (step_advance) begin
-      step_waiter_reg <= wait_next_reg[step_waiter_reg*WAITER_W+:WAITER_W];
+      step_waiter_reg      <= wait_next_reg[step_waiter_reg*WAITER_W+:WAITER_W];
+      step_read_waiter_reg <= wait_next_reg[step_waiter_reg*WAITER_W+:WAITER_W];
     end
     if (!check_stall) begin
       check_waiter_reg <= step_waiter_reg;

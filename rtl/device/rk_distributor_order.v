@@ -129,8 +129,10 @@ module rk_distributor_order #(
   // Needed sectors, channel and ID of each waiter, read by the walker
   //
   // The write data is formed a cycle early from the lookup, so the attach's
-  // sectors drive only the ready decision and not the RAM's tiles.
-  reg [CHECK_W-1:0] check_write_data_reg;
+  // sectors drive only the ready decision and not the RAM's tiles. The
+  // register is kept apart, because synthesis otherwise drives ID-list logic
+  // from it behind the load of the tiles.
+  (* keep *) reg [CHECK_W-1:0] check_write_data_reg;
 
   always @(posedge clk) begin
     check_write_data_reg <= {

@@ -30,6 +30,8 @@ module rk_distributor_order #(
     // ID-list lookup, a cycle ahead of the attach
     input  wire                       lookup_write,
     input  wire [       AXI_ID_W-1:0] lookup_id,
+    input  wire [  $clog2(MSHRS)-1:0] lookup_mshr,
+    input  wire [     `RK_MASK_W-1:0] lookup_sectors,
     // Walks
     input  wire                       walk_valid,
     input  wire [  $clog2(MSHRS)-1:0] walk_mshr,
@@ -76,10 +78,14 @@ module rk_distributor_order #(
   reg  [           MSHRS-1:0] wait_nonempty_reg;
   reg  [        WAITER_W-1:0] wait_head_reg          [0:MSHRS-1];
   reg  [        WAITER_W-1:0] wait_tail_reg          [0:MSHRS-1];
+  reg  [        WAITER_W-1:0] attach_tail_reg;
+  wire [        WAITER_W-1:0] attach_tail_next;
 
   // Walker
   reg                         step_active_reg;
   reg  [        WAITER_W-1:0] step_waiter_reg;
+  // Copy of the step for the check RAM's tiles
+  (* keep *)reg  [        WAITER_W-1:0] step_read_waiter_reg;
   reg  [        WAITER_W-1:0] step_last_reg;
   reg  [          MSHR_W-1:0] step_mshr_reg;
   reg                         check_valid_reg;
@@ -121,6 +127,19 @@ module rk_distributor_order #(
   assign attach_write = attach_dispatch && wt_write;
 
   // Needed sectors, channel and ID of each waiter, read by the walker
+  //
+  // The write data is formed a cycle early from the lookup, so the attach's
+  // sectors drive only the ready decision and not the RAM's tiles. The
+  // register is kept apart, because synthesis otherwise drives ID-list logic
+  // from it behind the load of the tiles.
+  (* keep *) reg [CHECK_W-1:0] check_write_data_reg;
+
+  always @(posedge clk) begin
+    check_write_data_reg <= {
+      lookup_write ? {MASK_W{1'b1}} : lookup_sectors, lookup_write, lookup_id
+    };
+  end
+
   rk_ram_1r1w #(
       .WIDTH(CHECK_W),
       .DEPTH(WAITERS)
@@ -128,9 +147,9 @@ module rk_distributor_order #(
       .clk    (clk),
       .wr_en  (wt_valid),
       .wr_addr(wt_waiter),
-      .wr_data({attach_need, wt_write, wt_id}),
+      .wr_data(check_write_data_reg),
       .rd_en  (step_advance),
-      .rd_addr(step_waiter_reg),
+      .rd_addr(step_read_waiter_reg),
       .rd_data(check_data)
   );
 
@@ -162,11 +181,13 @@ module rk_distributor_order #(
 
   always @(posedge clk) begin
     if (detach) begin
-      step_waiter_reg <= wait_head_reg[walk_mshr];
-      step_last_reg   <= wait_tail_reg[walk_mshr];
-      step_mshr_reg   <= walk_mshr;
+      step_waiter_reg      <= wait_head_reg[walk_mshr];
+      step_read_waiter_reg <= wait_head_reg[walk_mshr];
+      step_last_reg        <= wait_tail_reg[walk_mshr];
+      step_mshr_reg        <= walk_mshr;
     end else if (step_advance) begin
-      step_waiter_reg <= wait_next_reg[step_waiter_reg*WAITER_W+:WAITER_W];
+      step_waiter_reg      <= wait_next_reg[step_waiter_reg*WAITER_W+:WAITER_W];
+      step_read_waiter_reg <= wait_next_reg[step_waiter_reg*WAITER_W+:WAITER_W];
     end
     if (!check_stall) begin
       check_waiter_reg <= step_waiter_reg;
@@ -399,6 +420,18 @@ module rk_distributor_order #(
   // A detached list starts again empty in the same cycle, and a walked
   // waiter that still waits goes back ahead of a waiter attached in that
   // cycle to the same MSHR.
+  //
+  // We read the tail of the next attach's list a cycle early and forward
+  // this cycle's tail writes into it, the attach's last as it wins. The MSHR
+  // number then never reaches the 1,024 link rows through the tail mux.
+  assign attach_tail_next = (attach_wait_append && (wt_mshr == lookup_mshr)) ? wt_waiter :
+      (check_reappend && (check_mshr_reg == lookup_mshr)) ? check_waiter_reg :
+      wait_tail_reg[lookup_mshr];
+
+  always @(posedge clk) begin
+    attach_tail_reg <= attach_tail_next;
+  end
+
   wire check_base_nonempty;
   wire attach_base_nonempty;
   wire append_same_mshr;
@@ -437,7 +470,7 @@ module rk_distributor_order #(
       if (append_same_mshr) begin
         wait_next_reg[check_waiter_reg*WAITER_W+:WAITER_W] <= wt_waiter;
       end else if (attach_base_nonempty) begin
-        wait_next_reg[(wait_tail_reg[wt_mshr])*WAITER_W+:WAITER_W] <= wt_waiter;
+        wait_next_reg[attach_tail_reg*WAITER_W+:WAITER_W] <= wt_waiter;
       end else begin
         wait_head_reg[wt_mshr] <= wt_waiter;
       end

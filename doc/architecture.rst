@@ -1370,14 +1370,21 @@ home never sees a number reused before its CompAck.
 =================  ===========================================================
 completion         new state entry
 =================  ===========================================================
-read               Comp's state; valid = held | filled; dirty = held dirty |
-                   filled dirty
+read               Comp's state, except M when Comp says E and the line still
+                   holds dirty sectors; valid = held | filled; dirty = held
+                   dirty | filled dirty
 write              M; the write's sectors also valid and dirty; the merged
                    bytes are written in stage 4, or whole sectors in stage 2
 error              the line is left as it was and a way taken for the miss goes
                    back to I; CompAck is still sent; answers are ReadError or
                    WriteDone with the home's error code
 =================  ===========================================================
+
+The home never sees a write turn our line from E to M (a write hit, or the
+completion of a RdUnique that the home answered with E), so a later read
+miss on that line may come back as E. We keep M in that case,
+because a SnpShared would otherwise take the line to S and hand the dirty
+sectors to a home that treats them as a clean copy.
 
 Snoops
 ~~~~~~

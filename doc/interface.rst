@@ -703,7 +703,9 @@ Snoops to the agent
 
 SnpShared leaves the agent with a readable copy at most: M becomes O, E becomes
 S, O and S stay. RdShared from an agent that holds the line in M or O leaves it
-in O. SnpInvalid leaves it with nothing. The agent answers every
+in O. The home may still grant E to a RdShared from an agent that took the
+line in E and has since written it, and the agent then keeps the line in M.
+SnpInvalid leaves it with nothing. The agent answers every
 snoop with SnpResp (``state`` = its new state, ``data`` = 1 when data follows),
 sending its dirty sectors as kind SNP data. A snoop may find the line in the
 cache, in a client MSHR with sectors in flight, or in the writeback buffer; it

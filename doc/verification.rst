@@ -346,6 +346,10 @@ group                 test                                       checks
                       ``cpu_and_gpu_mixed_crc_errors``           the same over 120 regions with random CRC
                                                                  errors both ways, then flit order and the CRC
                                                                  counters
+                      ``shared_fill_over_dirty_client_line``     the CRC error traffic under seed 142584 at
+                                                                 any run seed: a GPU write leaves the client's
+                                                                 line M, a GPU read gets E for it, and CPU
+                                                                 loads after a SnpShared see the write
                       ``proxy_order_on_one_line``                a CPU store, its eviction (MemWr) and a load
                                                                  by another CPU (MemRd) of one line, 24 times:
                                                                  the load sees the store
@@ -1333,7 +1337,9 @@ assertion                    rule
                              Entries behind it take the copy when it retires
 ``valid_not_filled``         no sector valid in the cache is one the line's miss has filled
 ``fill_skips_valid``         a fill lane writes no sector its entry holds valid
-``fill_keeps_home_state``    a read's completion writes the state of the home's Comp
+``fill_keeps_home_state``    a read's completion writes the state of the home's Comp, or M for
+                             an E Comp over dirty sectors
+``dirty_line_owned``         a state write that leaves dirty sectors in a line writes M or O
 ``snoop_on_buffer_answer``   a snoop that finds its line only in the writeback buffer gets
                              SnpResp I and the buffered dirty sectors as snoop data
 ===========================  =====================================================================
@@ -2520,7 +2526,7 @@ coalescer          ``rk_coalescer_pipeline.v``: a read right behind a  ``read_af
                    write of its line misses it                         step 9
                    (``first_write_valid_reg`` loses ``c_write_reg``)
 client_owner       ``rk_client_pipe.v``: a read's completion writes    ``fill_keeps_home_state``,
-                   ``entry_state`` in place of ``s2_state_reg``        step 14
+                   ``entry_state`` in place of ``filled_state``        step 14
 client_owner       ``rk_client_mshr.v``: ``handed_valid`` without      ``miss_mirrors_cache``,
                    ``written_reg[retire_index]``                       step 15
 client_owner       ``rk_client_mshr.v``: ``lane_banks`` without its    ``valid_not_pending``,

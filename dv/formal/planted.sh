@@ -149,7 +149,7 @@ plant drain_done_held drain_once rtl/device/rk_filter_walk.v \
     "done_reg   <= 1'b0;" "done_reg   <= done_reg;"
 
 plant client_fill_cache_state client_owner rtl/host/rk_client_pipe.v \
-    "state_write_entry = {complete_busy, s2_state_reg, filled_valid, filled_dirty};" \
+    "state_write_entry = {complete_busy, filled_state, filled_valid, filled_dirty};" \
     "state_write_entry = {complete_busy, entry_state, filled_valid, filled_dirty};"
 plant client_handover_held client_owner rtl/host/rk_client_mshr.v \
     "handed_valid = held_valid_reg[retire_index] | written_reg[retire_index];" \

@@ -83,6 +83,23 @@ async def cpu_and_gpu_mixed_crc_errors(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def shared_fill_over_dirty_client_line(dut):
+    """The mixed traffic with CRC errors under seed 142584, whatever the run's seed. A GPU write turns the
+    client's E copy of a GPU line into M, a GPU read of the line then gets E again from the home, and
+    a CPU load snoops the line. The client must keep the line's dirty bytes as owner."""
+    env = Loopback(dut, seed=142584, transmit_logs=True)
+    await env.start()
+    env.inject("to_host", INJECT_RATE, rate=600)
+    env.inject("to_device", INJECT_RATE, rate=600)
+    await run_mixed(env, regions=120, gpu_ops=800, cpu_ops=160)
+    env.inject("to_host", 0)
+    env.inject("to_device", 0)
+    await env.check_flit_delivery()
+    await env.check_crc_counters()
+    env.finish("shared_fill_over_dirty_client_line")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def proxy_order_on_one_line(dut):
     """Posted writes and reads of one line keep their order end to end: a CPU store, its eviction (MemWr),
     and at once a read by another CPU (MemRd), many times on a few lines, with GPU reads between."""

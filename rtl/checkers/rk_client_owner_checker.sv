@@ -148,11 +148,28 @@ module rk_client_owner_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) miss_seen |-> (cache_valid & filled) == '0)
   else $error("sectors %b valid in the cache and filled by the miss", cache_valid & filled);
 
-  // A read's fill lands in the state that the home gave
+  // A read's fill lands in the state that the home gave, but E over dirty
+  // sectors we held stays M, as the home never saw our silent upgrade
+  logic [`RK_MOESI_W-1:0] home_state;
+  logic [`RK_MOESI_W-1:0] fill_state;
+  logic [ `RK_MASK_W-1:0] written_dirty;
+
+  assign home_state = mshr_comp_state[complete_index];
+  assign written_dirty = state_write_entry[VALID_HI:VALID_LO] & state_write_entry[DIRTY_HI:DIRTY_LO];
+  assign fill_state = ((home_state == `RK_MOESI_E) && (written_dirty != '0)) ? `RK_MOESI_M :
+      home_state;
+
   fill_keeps_home_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      complete_read |-> state_write && (written_state == mshr_comp_state[complete_index]))
+      complete_read |-> state_write && (written_state == fill_state))
   else $error("read completion wrote state %0d", written_state);
+
+  // Dirty sectors need an owner, or a SnpShared hands them over for good
+  dirty_line_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_write && (written_state != `RK_MOESI_I) && (written_dirty != '0) |->
+      (written_state == `RK_MOESI_M) || (written_state == `RK_MOESI_O))
+  else $error("state %0d written with dirty sectors %b", written_state, written_dirty);
 
   dirty_not_in_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)

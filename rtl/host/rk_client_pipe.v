@@ -651,6 +651,12 @@ module rk_client_pipe #(
   wire complete_ok_fill = is_complete && !s2_error_reg;
   // The way stays busy while an entry chained behind the completing one is open
   wire complete_busy = is_complete && mshr_match_any;
+  // The home grants E to a read from a line it thinks we hold in E, since it
+  // never sees our silent E to M upgrade. Keep M while dirty sectors remain,
+  // or a later SnpShared would hand them over and leave no owner.
+  wire [`RK_MOESI_W-1:0] filled_state =
+      ((s2_state_reg == `RK_MOESI_E) && (filled_dirty != {`RK_MASK_W{1'b0}})) ?
+      `RK_MOESI_M : s2_state_reg;
   // After an error Comp the line keeps the state it had
   wire [`RK_MOESI_W-1:0] complete_line_state = !s2_error_reg ? s2_state_reg :
       (s2_present_reg ? entry_state : `RK_MOESI_I);
@@ -688,7 +694,7 @@ module rk_client_pipe #(
       end else if (s2_write_reg) begin
         state_write_entry = {1'b0, `RK_MOESI_M, filled_valid | slot_mask, filled_dirty | slot_mask};
       end else begin
-        state_write_entry = {complete_busy, s2_state_reg, filled_valid, filled_dirty};
+        state_write_entry = {complete_busy, filled_state, filled_valid, filled_dirty};
       end
     end
   end

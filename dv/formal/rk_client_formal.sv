@@ -500,6 +500,12 @@ module rk_client_formal #(
       (u_client.u_pipe.s2_line_reg == followed_line) && !u_client.u_pipe.s2_write_reg &&
       !u_client.u_pipe.s2_error_reg;
   wire [`RK_MOESI_W-1:0] home_state = given_state_reg[u_client.u_pipe.s2_retire_index_reg[0]];
+  // E over dirty sectors we held stays M, as the home never saw the write
+  wire [`RK_MASK_W-1:0] written_dirty =
+      u_client.u_pipe.state_write_entry[VALID_HI:VALID_LO] &
+      u_client.u_pipe.state_write_entry[DIRTY_HI:DIRTY_LO];
+  wire [`RK_MOESI_W-1:0] fill_state =
+      ((home_state == `RK_MOESI_E) && (written_dirty != '0)) ? `RK_MOESI_M : home_state;
 
   // Fill lanes holding a beat of the followed line
   logic [`RK_MASK_W-1:0] lane_pending;
@@ -568,7 +574,7 @@ module rk_client_formal #(
                (u_client.u_pipe.mshr_snoop_update_invalid == s2_snoop_invalid)));
       fill_keeps_home_state :
       assert (!s2_followed_complete ||
-              (u_client.u_pipe.state_write_entry[STATE_HI:STATE_LO] == home_state));
+              (u_client.u_pipe.state_write_entry[STATE_HI:STATE_LO] == fill_state));
     end
   end
 

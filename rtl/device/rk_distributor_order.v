@@ -85,7 +85,7 @@ module rk_distributor_order #(
   reg                         step_active_reg;
   reg  [        WAITER_W-1:0] step_waiter_reg;
   // Copy of the step for the check RAM's tiles
-  (* keep *)reg  [        WAITER_W-1:0] step_read_waiter_reg;
+  (* keep *) reg [WAITER_W-1:0] step_read_waiter_reg;
   reg  [        WAITER_W-1:0] step_last_reg;
   reg  [          MSHR_W-1:0] step_mshr_reg;
   reg                         check_valid_reg;

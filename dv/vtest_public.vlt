@@ -13,5 +13,8 @@ public_flat_rd -module "rk_filter" -var "m_snap_*"
 public_flat_rd -module "rk_filter" -var "s_drain_*"
 public_flat_rd -module "rk_filter" -var "m_drain_done"
 public_flat_rd -module "rk_filter" -var "s_recall_ack_*"
+public_flat_rd -module "rk_filter" -var "stat_recall_done"
+// The walk's set, which the drain tests of the filter groups follow
+public_flat_rd -module "rk_filter_walk" -var "set_reg"
 // Credit counts of the host's packer, which the streaming targets sample
 public_flat_rd -module "rk_packer" -var "credit_count"

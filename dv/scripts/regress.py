@@ -68,6 +68,7 @@ def main():
     args = parser.parse_args()
 
     known = known_failures()
+    seed_count = args.seeds - args.first + 1
     sweeps = []
     for pair in args.groups:
         group, _, ci_seed = pair.partition(":")
@@ -75,7 +76,7 @@ def main():
 
     # Every group on its first seed before any on its second, so a sweep cut
     # short still leaves whole seeds
-    runs = [(index, *sweep[index]) for index in range(args.seeds - args.first + 1) for sweep in sweeps]
+    runs = [(index, *sweep[index]) for index in range(seed_count) for sweep in sweeps]
     gate = SeedGate(args.hours)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -87,7 +88,7 @@ def main():
     skipped = len(verdicts) - len(ran)
     if skipped:
         seeds_run = len(gate.started)
-        print(f"time limit: {seeds_run} of {args.seeds - args.first + 1} seeds ran, {skipped} group runs not started")
+        print(f"time limit: {seeds_run} of {seed_count} seeds ran, {skipped} group runs not started")
     return 1 if failed or skipped else 0
 
 

@@ -15,3 +15,12 @@ export MACRO_PLACE_HALO = 6 6
 # estimated. A larger margin does not clear the paths into the tiles' read
 # address pins at BC, which the repair leaves short of its margin.
 export HOLD_SLACK_MARGIN = 15
+
+# Hold is repaired again on the extracted wires after detailed routing,
+# because paths into register-file pins lost up to 14 ps at BC against the
+# global routes that the earlier repairs timed
+export POST_DETAIL_ROUTE_TCL = $(RK_ROOT)/tools/routed_repair.tcl
+export ROUTED_HOLD_MARGIN = 5
+
+# Corner report with the hold buffers counted by the pins they lead to
+export POST_FINAL_REPORT_TCL = $(RK_ROOT)/syn/agent_report.tcl

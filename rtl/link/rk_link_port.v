@@ -210,8 +210,10 @@ module rk_link_port #(
       .release_count(rx_release[`RK_CH_SNP*`RK_SLOT_COUNT_W+:`RK_SLOT_COUNT_W])
   );
 
+  // Neither agent reads an RSP header above its TAG field
   rk_rx_header_buffer #(
-      .DEPTH(RSP_RX_DEPTH)
+      .DEPTH  (RSP_RX_DEPTH),
+      .FIELD_W(`RK_RSP_FIELD_W)
   ) u_rsp_buffer (
       .clk          (clk),
       .rst_n        (rst_n),

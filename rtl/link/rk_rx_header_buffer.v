@@ -2,7 +2,8 @@
 `include "rk_defs.vh"
 
 module rk_rx_header_buffer #(
-    parameter DEPTH = 256
+    parameter DEPTH   = 256,
+    parameter FIELD_W = `RK_SLOT_W
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -18,12 +19,14 @@ module rk_rx_header_buffer #(
   localparam STAGE_DEPTH = 8;
 
   wire [$clog2(STAGE_DEPTH+1)-1:0] stage_count;
+  wire [              FIELD_W-1:0] fields;
   wire                             pop;
 
   rk_rx_slot_queue #(
       .DEPTH      (DEPTH),
       .STAGE_DEPTH(STAGE_DEPTH),
-      .WINDOW     (1)
+      .WINDOW     (1),
+      .SLOT_W     (FIELD_W)
   ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -31,9 +34,18 @@ module rk_rx_header_buffer #(
       .in_count   (in_count),
       .in_slots   (in_slots),
       .stage_count(stage_count),
-      .window     (m_header),
+      .window     (fields),
       .pop_count  ({2'd0, pop})
   );
+
+  // Header bits above FIELD_W are not kept and read as zero
+  generate
+    if (FIELD_W < `RK_SLOT_W) begin : g_narrow
+      assign m_header = {{(`RK_SLOT_W - FIELD_W) {1'b0}}, fields};
+    end else begin : g_whole
+      assign m_header = fields;
+    end
+  endgenerate
 
   assign m_valid = (stage_count != {$clog2(STAGE_DEPTH + 1) {1'b0}});
   assign pop = m_valid && m_ready;

@@ -4,13 +4,15 @@
 // picking the bank, so the four consecutive slots of a write or a read touch
 // each bank once. A small flop stage in front of the reader holds the oldest
 // slots, and while the banks are empty incoming slots go straight into it,
-// which keeps an empty queue to one cycle from input to window.
+// which keeps an empty queue to one cycle from input to window. Only the low
+// SLOT_W bits of each slot are kept.
 `include "rk_defs.vh"
 
 module rk_rx_slot_queue #(
     parameter DEPTH       = 256,
     parameter STAGE_DEPTH = 8,
-    parameter WINDOW      = 1
+    parameter WINDOW      = 1,
+    parameter SLOT_W      = `RK_SLOT_W
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -18,7 +20,7 @@ module rk_rx_slot_queue #(
     input  wire [     `RK_SLOT_COUNT_W-1:0] in_count,
     input  wire [        `RK_PAYLOAD_W-1:0] in_slots,
     output wire [$clog2(STAGE_DEPTH+1)-1:0] stage_count,
-    output wire [    WINDOW*`RK_SLOT_W-1:0] window,
+    output wire [        WINDOW*SLOT_W-1:0] window,
     input  wire [     `RK_SLOT_COUNT_W-1:0] pop_count
 );
 
@@ -36,7 +38,7 @@ module rk_rx_slot_queue #(
   reg  [         COUNT_W-1:0] ram_count_reg;
   reg  [`RK_SLOT_COUNT_W-1:0] landing_count_reg;
   reg  [                 1:0] landing_rotation_reg;
-  reg  [      `RK_SLOT_W-1:0] stage                   [0:STAGE_DEPTH-1];
+  reg  [          SLOT_W-1:0] stage                   [0:STAGE_DEPTH-1];
   reg  [ STAGE_POINTER_W-1:0] stage_write_pointer_reg;
   reg  [ STAGE_POINTER_W-1:0] stage_read_pointer_reg;
   reg  [   STAGE_COUNT_W-1:0] stage_count_reg;
@@ -45,10 +47,11 @@ module rk_rx_slot_queue #(
   wire                        ram_write;
   wire                        ram_read;
   wire [`RK_SLOT_COUNT_W-1:0] read_count;
-  wire [   `RK_PAYLOAD_W-1:0] bank_read_data;
-  wire [   `RK_PAYLOAD_W-1:0] landing_slots;
+  wire [    BANKS*SLOT_W-1:0] in_fields;
+  wire [    BANKS*SLOT_W-1:0] bank_read_data;
+  wire [    BANKS*SLOT_W-1:0] landing_slots;
   wire [`RK_SLOT_COUNT_W-1:0] push_count;
-  wire [   `RK_PAYLOAD_W-1:0] push_slots;
+  wire [    BANKS*SLOT_W-1:0] push_slots;
   wire [         COUNT_W-1:0] write_count;
 
   // Straight into the stage while nothing older sits in the banks
@@ -88,23 +91,24 @@ module rk_rx_slot_queue #(
       assign read_row = ram_read_pointer_reg[ADDR_W-1:2] +
           {{(ADDR_W - 3) {1'b0}}, read_below[bank]};
 
+      assign in_fields[bank*SLOT_W+:SLOT_W] = in_slots[bank*`RK_SLOT_W+:SLOT_W];
+
       rk_ram_1r1w #(
-          .WIDTH(`RK_SLOT_W),
+          .WIDTH(SLOT_W),
           .DEPTH(BANK_DEPTH)
       ) u_bank (
           .clk    (clk),
           .wr_en  (ram_write && ({1'b0, write_index} < in_count)),
           .wr_addr(write_row),
-          .wr_data(in_slots[write_index*`RK_SLOT_W+:`RK_SLOT_W]),
+          .wr_data(in_fields[write_index*SLOT_W+:SLOT_W]),
           .rd_en  ({1'b0, read_index} < read_count),
           .rd_addr(read_row),
-          .rd_data(bank_read_data[bank*`RK_SLOT_W+:`RK_SLOT_W])
+          .rd_data(bank_read_data[bank*SLOT_W+:SLOT_W])
       );
 
       // Slot order of the reads landing now
       assign landing_index = landing_rotation_reg + bank[1:0];
-      assign landing_slots[bank*`RK_SLOT_W+:`RK_SLOT_W] =
-          bank_read_data[landing_index*`RK_SLOT_W+:`RK_SLOT_W];
+      assign landing_slots[bank*SLOT_W+:SLOT_W] = bank_read_data[landing_index*SLOT_W+:SLOT_W];
     end
   endgenerate
 
@@ -127,7 +131,7 @@ module rk_rx_slot_queue #(
 
   // Stage
   assign push_count = bypass ? in_count : landing_count_reg;
-  assign push_slots = bypass ? in_slots : landing_slots;
+  assign push_slots = bypass ? in_fields : landing_slots;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -151,7 +155,7 @@ module rk_rx_slot_queue #(
       assign push_index = entry[STAGE_POINTER_W-1:0] - stage_write_pointer_reg;
       always @(posedge clk) begin
         if (push_index < {{(STAGE_POINTER_W - 3) {1'b0}}, push_count}) begin
-          stage[entry] <= push_slots[push_index[1:0]*`RK_SLOT_W+:`RK_SLOT_W];
+          stage[entry] <= push_slots[push_index[1:0]*SLOT_W+:SLOT_W];
         end
       end
     end
@@ -162,10 +166,16 @@ module rk_rx_slot_queue #(
     for (slot = 0; slot < WINDOW; slot = slot + 1) begin : g_window
       wire [STAGE_POINTER_W-1:0] window_index;
       assign window_index = stage_read_pointer_reg + slot[STAGE_POINTER_W-1:0];
-      assign window[slot*`RK_SLOT_W+:`RK_SLOT_W] = stage[window_index];
+      assign window[slot*SLOT_W+:SLOT_W] = stage[window_index];
     end
   endgenerate
 
   assign stage_count = stage_count_reg;
+
+  generate
+    if (SLOT_W < `RK_SLOT_W) begin : g_dropped
+      wire unused_fields = &{1'b0, in_slots};
+    end
+  endgenerate
 
 endmodule

@@ -10,6 +10,9 @@ DATA_CHANNELS = (WRT, DAT)
 HEADER_CHANNELS = (REQ, SNP, RSP)
 BUFFER_ENTRIES = (256, 256, 64, 256, 512)
 
+# An RSP header arrives with OPCODE, ERR, MASK and TAG only, the rest zero
+RSP_FIELD_BITS = 28
+
 # Slot kinds
 KIND_EMPTY = 0
 KIND_DATA = 6
@@ -133,6 +136,12 @@ def make_header(opcode, mask=0, tag=0, line=0, err=0, partial=False):
             | ((line & ((1 << 45) - 1)) << 32) | (int(partial) << 77))
 
 
+def delivered_header(channel, header):
+    if channel == RSP:
+        return header & ((1 << RSP_FIELD_BITS) - 1)
+    return header
+
+
 def header_data_slots(header):
     return bin(bits(header, 15, 8)).count("1") + bits(header, 77, 77)
 
@@ -180,6 +189,9 @@ class PacketFactory:
         line = self.base | self.serial
         opcode = rng.choice(OPCODES[channel])
         tag = rng.getrandbits(12)
+        if channel == RSP:
+            # RSP keeps no LINE, so its TAG carries the serial number instead
+            tag = self.serial & 0xFFF
         err = rng.choice((0, 0, 0, rng.randrange(1, 6)))
         if channel in HEADER_CHANNELS:
             return Packet(channel, make_header(opcode, rng.getrandbits(8), tag, line, err))
@@ -231,7 +243,7 @@ class ChannelScoreboard:
     def received(self, packet):
         while self.expected:
             want, must = self.expected[0]
-            if want.header == packet.header and want.slots == packet.slots:
+            if delivered_header(want.channel, want.header) == packet.header and want.slots == packet.slots:
                 self.expected.popleft()
                 self.delivered += 1
                 return

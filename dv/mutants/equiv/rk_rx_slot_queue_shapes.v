@@ -5,12 +5,18 @@ module rk_rx_slot_queue_shapes (
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        flush,
-    // REQ and RSP
+    // REQ
     input  wire [`RK_SLOT_COUNT_W-1:0] header_in_count,
     input  wire [   `RK_PAYLOAD_W-1:0] header_in_slots,
     output wire [                 3:0] header_stage_count,
     output wire [      `RK_SLOT_W-1:0] header_window,
     input  wire [`RK_SLOT_COUNT_W-1:0] header_pop_count,
+    // RSP, with its kept fields only
+    input  wire [`RK_SLOT_COUNT_W-1:0] response_in_count,
+    input  wire [   `RK_PAYLOAD_W-1:0] response_in_slots,
+    output wire [                 3:0] response_stage_count,
+    output wire [ `RK_RSP_FIELD_W-1:0] response_window,
+    input  wire [`RK_SLOT_COUNT_W-1:0] response_pop_count,
     // SNP
     input  wire [`RK_SLOT_COUNT_W-1:0] snoop_in_count,
     input  wire [   `RK_PAYLOAD_W-1:0] snoop_in_slots,
@@ -34,6 +40,17 @@ module rk_rx_slot_queue_shapes (
       .stage_count(header_stage_count),
       .window     (header_window),
       .pop_count  (header_pop_count)
+  );
+
+  rk_rx_slot_queue_response u_response_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .in_count   (response_in_count),
+      .in_slots   (response_in_slots),
+      .stage_count(response_stage_count),
+      .window     (response_window),
+      .pop_count  (response_pop_count)
   );
 
   rk_rx_slot_queue_snoop u_snoop_queue (

@@ -16,6 +16,10 @@ export MACRO_PLACE_HALO = 6 6
 # address pins at BC, which the repair leaves short of its margin.
 export HOLD_SLACK_MARGIN = 15
 
+# Buffers are sized for 20 % below the slew limit, because the hold buffers'
+# wires gave 54 slews over it with no margin
+export SLEW_MARGIN = 20
+
 # Hold is repaired again on the extracted wires after detailed routing,
 # because paths into register-file pins lost up to 14 ps at BC against the
 # global routes that the earlier repairs timed

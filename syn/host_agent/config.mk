@@ -12,8 +12,7 @@ export MACRO_PLACE_HALO = 6 6
 
 # Hold repair aims 15 ps above zero, to leave room for the detailed router's
 # wires to the register-file pins, which come out longer than global routing
-# estimated. A larger margin does not clear the paths into the tiles' read
-# address pins at BC, which the repair leaves short of its margin.
+# estimated. The repair after detailed routing mends what is left.
 export HOLD_SLACK_MARGIN = 15
 
 # Buffers are sized for 20 % below the slew limit, because the hold buffers'
@@ -21,8 +20,9 @@ export HOLD_SLACK_MARGIN = 15
 export SLEW_MARGIN = 20
 
 # Hold is repaired again on the extracted wires after detailed routing,
-# because paths into register-file pins lost up to 14 ps at BC against the
-# global routes that the earlier repairs timed
+# because paths into register-file pins lose up to 17 ps at BC against the
+# global routes that the earlier repairs timed. The margin is small, since
+# these are the wires that the final report times.
 export POST_DETAIL_ROUTE_TCL = $(RK_ROOT)/tools/routed_repair.tcl
 export ROUTED_HOLD_MARGIN = 5
 

@@ -157,6 +157,10 @@ synth-$(1):
 	$$(call synth_build,$($(1)_TOP),rtl/$(1).f,syn/rk_agent.sdc,,$$(call flow_var,$(1),LIB_FILES),$$(call flow_var,$(1),DONT_USE_CELLS),$(BUILD)/synth/$(1))
 	$(PYTHON) syn/synth_report.py $(BUILD)/synth/$(1)
 
+# A whole agent's equivalence check searched for up to 11 minutes on a
+# loaded machine, over half the default budget
+pnr-$(1): EQUIV_SECONDS = 3600
+
 pnr-$(1):
 	@rm -rf $(BUILD)/pnr/$(1)
 	@mkdir -p $(BUILD)/pnr/$(1)/synth

@@ -18,3 +18,11 @@ public_flat_rd -module "rk_filter" -var "stat_recall_done"
 public_flat_rd -module "rk_filter_walk" -var "set_reg"
 // Credit counts of the host's packer, which the streaming targets sample
 public_flat_rd -module "rk_packer" -var "credit_count"
+// The order unit's re-append and attach, which a gpu_port cover point samples
+public_flat_rd -module "rk_distributor_order" -var "wt_mshr"
+public_flat_rd -module "rk_distributor_order" -var "lookup_mshr"
+public_flat_rd -module "rk_distributor_order" -var "check_reappend"
+public_flat_rd -module "rk_distributor_order" -var "check_mshr_reg"
+public_flat_rd -module "rk_distributor_order" -var "attach_wait_append"
+public_flat_rd -module "rk_distributor_order" -var "attach_base_nonempty"
+public_flat_rd -module "rk_distributor_order" -var "append_same_mshr"

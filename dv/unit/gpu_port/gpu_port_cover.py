@@ -3,6 +3,7 @@
 import os
 from pathlib import Path
 
+from cocotb.triggers import ReadOnly, RisingEdge
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db, coverage_section
 
 from dv.model import defs
@@ -16,6 +17,7 @@ EVENTS = [
     "sectors_discarded", "older_request_new_mshr", "write_held_link_down", "rejected_write_late_data",
     "rejected_write_then_write", "rejected_write_then_write_same_id", "write_closed_mshrs", "overlap_new_mshr",
     "error_with_followup_held", "mshrs_full_with_writes", "aw_ahead_of_w", "followup_after_granule_change",
+    "walker_reappend_then_attach",
 ]
 
 read_cover = coverage_section(
@@ -100,6 +102,48 @@ class Coverage:
 
     def epoch(self, pending):
         sample_epoch(pending)
+
+
+class ReappendThenAttach:
+    """Counts attaches that join a wait list behind the walker's re-append of the cycle before.
+
+    In the cycle of the re-append, the order unit reads the wait-list tail of
+    the next attach's MSHR and forwards the re-appended waiter into it, unless
+    an attach to that MSHR wins the forward. In the next cycle, the attach
+    appends through that tail when the list is still there and the walker is
+    not appending to the same MSHR again.
+    """
+
+    def __init__(self, dut, coverage):
+        self.dut = dut
+        self.order = dut.u_distributor.u_order
+        self.coverage = coverage
+        self.hits = 0
+
+    async def run(self):
+        order = self.order
+        forwarded = None
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            if not int(self.dut.rst_n.value):
+                forwarded = None
+                continue
+
+            # attach through the forwarded tail
+            attach_mshr = int(order.wt_mshr.value)
+            appends = int(order.attach_wait_append.value)
+            if (forwarded == attach_mshr and appends and int(order.attach_base_nonempty.value)
+                    and not int(order.append_same_mshr.value)):
+                self.hits += 1
+                self.coverage.event("walker_reappend_then_attach")
+
+            # re-append forwarded to the next attach
+            lookup_mshr = int(order.lookup_mshr.value)
+            forwarded = None
+            if (int(order.check_reappend.value) and int(order.check_mshr_reg.value) == lookup_mshr
+                    and not (appends and attach_mshr == lookup_mshr)):
+                forwarded = lookup_mshr
 
 
 def export(name):

@@ -8,7 +8,7 @@ from dv.model import defs
 from dv.model.axi import granule_mask
 from dv.model.memory import CheckError
 
-from gpu_port_cover import export
+from gpu_port_cover import ReappendThenAttach, export
 from gpu_port_env import GpuPortEnv
 from gpu_port_traffic import CPU_BASE_LINE, line_address, random_read, random_write, sector_read
 
@@ -527,6 +527,86 @@ async def reads_with_cpu_stores(dut):
     if stores == 0:
         raise CheckError("no CPU store was made")
     export("reads_with_cpu_stores")
+
+
+# Reads ready at a line's first answer, reads still waiting on its follow-up, and
+# whether the late read shares an ID with the waiting ones
+REAPPEND_SHAPES = [(1, 1, False), (1, 3, True), (2, 2, False), (1, 5, True), (3, 1, False), (2, 4, True)]
+
+
+def sector_run(rng, low, high):
+    """(first sector, count) of one or two sectors inside [low, high)."""
+    count = rng.randint(1, min(2, high - low))
+    return rng.randint(low, high - count), count
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def reappend_then_attach(dut):
+    """The answer to a line's first request walks its MSHR, and the walker re-appends the reads that wait
+    on the follow-up. A late read inside the follow-up is issued at swept times after the answer, so that
+    for each shape one attach comes in the cycle after the last re-append. Every read must return its data
+    in ID order.
+    The test fails if no attach ever follows a re-append to its MSHR in the cycle before."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(300)
+    rng = env.rng
+    monitor = ReappendThenAttach(dut, env.coverage)
+    cocotb.start_soon(monitor.run())
+    env.host.delay = (0, 0)
+    env.host.hold_all = True
+    reads = 0
+    number = 0
+    for ready, waiting, shared in REAPPEND_SHAPES:
+        for lead in range(ready + waiting + 6):
+            line = CPU_BASE_LINE + 0xD000 + 2 * number
+            base = 16 * number
+            number += 1
+            cut = rng.randint(2, 6)
+            first, first_count = sector_run(rng, 0, cut)
+            later, later_count = sector_run(rng, cut, defs.SECTORS)
+            if rng.random() < 0.5:
+                first, first_count, later, later_count = later, later_count, first, first_count
+
+            # the first request, and reads inside it
+            start = len(env.host.log)
+            env.read(*sector_read(line, first, first_count)[:2], arid=base, size=4)
+            reads += 1
+            await env.wait_for(lambda: len(env.host.log) > start, 1000, "first request")
+            for index in range(1, ready):
+                env.read(*sector_read(line, first + rng.randrange(first_count))[:2], arid=base + index, size=4)
+                reads += 1
+            await env.wait_cycles(10)
+
+            # the follow-up, and reads inside it
+            ids = [base + 4 + (index % 2 if shared else index) for index in range(waiting)]
+            env.read(*sector_read(line, later, later_count)[:2], arid=ids[0], size=4)
+            reads += 1
+            await env.wait_for(lambda: len(env.host.log) > start + 1, 1000, "follow-up request")
+            for arid in ids[1:]:
+                sector, count = sector_run(rng, later, later + later_count)
+                env.read(*sector_read(line, sector, count)[:2], arid=arid, size=4)
+                reads += 1
+            await env.wait_cycles(20)
+
+            # the first answer, and the late read
+            answer = env.host.log[start]
+            env.host.release(env.cycle, which=lambda request: request is answer)
+            await env.wait_cycles(lead)
+            sector, count = sector_run(rng, later, later + later_count)
+            env.read(*sector_read(line, sector, count)[:2], arid=ids[-1] if shared else base + 15, size=4)
+            reads += 1
+            await env.wait_cycles(30)
+            env.host.release(env.cycle)
+            await env.wait_for(lambda: env.model.outstanding() == 0, 2000, "reads of the line")
+
+    env.host.hold_all = False
+    await env.drain(reads, 0)
+    env.log.info(f"{monitor.hits} attaches followed a re-append to their MSHR, over {number} lines")
+    if not monitor.hits:
+        raise CheckError(f"no attach followed a re-append to its MSHR in the cycle before, over {number} lines")
+    export("reappend_then_attach")
+
 
 # AWs the port must take ahead of their W data, rejected writes among them (the interface specification,
 # Back-pressure)

@@ -65,7 +65,13 @@ Reads and writes share the 256 MSHRs and the 1,024 waiter slots. A read that
 attaches to an open MSHR takes only a waiter slot, and every write takes an
 MSHR of its own and a waiter slot.
 
-Reads. One AR is accepted per cycle when an MSHR and a waiter slot are free.
+Reads. One AR is accepted per cycle while the free MSHRs and the free waiter
+slots each outnumber the reads and writes accepted in the three cycles
+before. Each accepted read or write holds one MSHR and one waiter slot in
+reserve for those three cycles, even a read that then attaches to an open
+MSHR. A retired MSHR counts as free four cycles after it retires, and a
+waiter slot a few cycles after the last R beat or the B that it answered. At
+full intake ``arready`` is therefore low while 3 to 6 MSHRs are still unused.
 Each R beat carries the bytes of that beat in their address lanes; the other
 lanes are zero. R beats of one ID come in AR order; different IDs are
 interleaved freely but a burst's beats are not interleaved with another burst.
@@ -75,7 +81,8 @@ the last write to the line whose B was given before the AR was accepted, and
 no older than any write to the line whose AW was accepted before that AR (the
 write epoch below).
 
-Writes. One AW is accepted per cycle when a write MSHR is free; W beats follow
+Writes. An AW is accepted under the same rule as an AR, and AR and AW share
+one intake, so at most one of the two is accepted per cycle; W beats follow
 in AW order. Each write becomes one WriteSectors of the sectors it touches (a
 sector is touched when any of its strobe bits is set), with a byte-enable slot
 when any touched sector is not fully written. A write with no strobe bit set
@@ -123,14 +130,15 @@ either with OKAY (and its data) or with SLVERR; the order is free. A request
 counts as sent once it is offered to the link port, so a ReadSectors already
 offered is never widened and fails at link down. Per-ID order is kept.
 
-Back-pressure. Full MSHRs or waiter slots hold ``arready``/``awready`` low. At
-least four AWs, rejected ones included, are taken ahead of their W data. Beyond
-that ``awready`` may stay low until the W data of earlier writes has been
-taken. ``arready`` may stay low for a read of a line that a write taken before
-it will write, until the W data of earlier writes has been taken. ``wready``
-stays low until the AW of the write that the next W beat belongs to has been
-taken, so W data offered ahead of its AW waits, and it may stay low while
-accepted writes wait for the link to come up. Nothing is dropped.
+Back-pressure. ``arready`` and ``awready`` are low while the rule above leaves
+no MSHR or waiter slot. At least four AWs, rejected ones included, are taken
+ahead of their W data. Beyond that ``awready`` may stay low until the W data
+of earlier writes has been taken. ``arready`` may stay low for a read of a
+line that a write taken before it will write, until the W data of earlier
+writes has been taken. ``wready`` stays low until the AW of the write that the
+next W beat belongs to has been taken, so W data offered ahead of its AW
+waits, and it may stay low while accepted writes wait for the link to come up.
+Nothing is dropped.
 
 GPU memory AXI4 master
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -194,12 +202,15 @@ Remote filter
 The filter has ``FILTER_ENTRIES`` entries (8,192 shipped, a parameter of
 ``rk_device_agent``), eight ways per set, each covering one 1 KB region (set
 index from the low bits of the region number) with a presence bit per line.
-A MemRead or MemClaim sets its line's presence bit, inserting the region if
-it has no entry. A new entry takes a free way, or else the pseudo-LRU victim
-among valid entries that are not recalling; the victim becomes recalling and
-a recall tracker (32) sends Recall for its region with its present lines.
-An entry stays recalling, and its lines host-held, until its RecallAck
-returns; the way is then freed. Presence bits clear only then.
+A MemRead or MemClaim sets its line's presence bit, inserting the region
+into the lowest free way of its set if it has no entry. When the set has no
+free way, the request parks (below), and the pseudo-LRU victim among the
+valid entries that are not recalling becomes recalling. A recall tracker (32)
+then sends Recall for the victim's region with its present lines. An entry
+stays recalling, and its lines host-held, until its RecallAck returns. The
+way is then freed, and the parked request inserts its region when it is
+replayed, into the lowest free way. Presence bits clear only when the way is
+freed.
 
 A host request whose region is recalling, or whose set has no free way,
 parks and is replayed when a recall of that set completes. This is the retry
@@ -344,15 +355,16 @@ ends with the completion of a recall, at most one recall latency and one step
 later.
 
 Let S be the number of sets walked (the regions of the range, at most the
-number of sets), R the number of recalls that complete while the drain runs
-(its own and any other) and L the longest latency among them, from the
-recall's start to its completion in the filter, which is five cycles or more
-after its RecallAck. The filter then ends the drain within 4 + 17S +
-R(L + 34) + L cycles of taking it. A drain taken while the filter clears its
-sets after reset waits for the rest of the clear, up to one cycle per set, on
-top of this. For example, a drain of 16 regions at full size that recalls 16
-entries with a longest latency of 40 cycles ends within 4 + 272 + 16 · 74 +
-40 = 1,500 cycles.
+number of sets), R the number of recalls that complete in the filter while the
+drain runs (its own and any other) and L the longest latency among them. A
+recall's latency runs from the cycle its tracker is claimed, by a victim pick
+or a drain step, to the cycle the filter completes it and frees the way, which
+is five cycles or more after its RecallAck arrives. The filter then ends the
+drain within 4 + 17S + R(L + 34) + L cycles of taking it. A drain taken while
+the filter clears its sets after reset waits for the rest of the clear, up to
+one cycle per set, on top of this. For example, a drain of 16 regions at full
+size that recalls 16 entries with a longest latency of 40 cycles ends within 4
++ 272 + 16 · 74 + 40 = 1,500 cycles.
 
 Note that R is not bounded by the range alone. While host accesses keep
 evicting regions of the set being walked, or keep every recall tracker busy,
@@ -644,8 +656,9 @@ no dirty sector in that half.
 Requests from the agent
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``txn`` is the agent's tracker number (client MSHR or writeback entry or
-recall tracker); the home echoes it.
+``txn`` is the agent's tracker number, and the home echoes it. Client MSHRs
+use 0x00 to 0x7F (echoed in Comp, fill data and errors), writeback entries
+0x80 to 0x9F (WbAck) and recall trackers 0xA0 to 0xBF (RecallDone).
 
 RdShared (``RK_FAB_RD_SHARED``)
     asks for the sectors in ``mask``. The home answers Comp with the agent's
@@ -805,7 +818,15 @@ reads merging into one MSHR             a read attaches to the line's open MSHR 
                                         flit arrives finds the request unanswered. A read
                                         taken after another read served by that answer
                                         has had an R beat finds it answered. In between,
-                                        either outcome is allowed
+                                        either outcome is allowed. A request counts as
+                                        sent once it is offered to the link port, and a
+                                        read taken at AR within four cycles before that,
+                                        or while another ReadSectors waits for the link
+                                        port, may already find it sent, so it does not
+                                        widen it. A read taken at AR less than three
+                                        cycles before the last R beat of the MSHR's last
+                                        attached read, or later, may open a new MSHR
+                                        instead of joining
 host request and recall of one region   the host request parks and replays after RecallAck
 MemWrite and recall of one region       the write is never parked; RecallAck waits for its
                                         MemWriteDone if the home accepted it first

@@ -102,8 +102,8 @@ as default (the defines of ``rk_defs.vh``) and passes it down by name. The
 device agent's are listed under Device agent top. The host agent's are the
 link port's buffer depths, the fabric port's three inbound buffer depths (16
 each), ``CACHE_BYTES`` (524,288, or 65,536 for layout), ``CLIENT_MSHRS`` (128)
-and ``WRITEBACK_ENTRIES`` (32). Miss and writeback indices keep the widths of
-their fabric ``txn`` ranges, so the last two may not be raised.
+and ``WRITEBACK_ENTRIES`` (32). The last two may not be raised, because miss
+and writeback indices keep the widths of their ``txn`` ranges.
 
 Statistics outputs of the units give this cycle's count, zero when nothing
 happened, and ``evt_`` outputs are one-cycle pulses whose fields are valid in
@@ -128,10 +128,8 @@ The link layer is ``rk_link_tx`` and ``rk_link_rx`` side by side, each with its
 own ``rk_crc32``. The CRC is a plain XOR tree, one reduction per CRC bit over
 the 576 covered bits, with the taps worked out by a constant function from the
 polynomial. Both directions run one flit per cycle with no back-pressure
-towards the PHY. The rules seen on the link (sequence numbers,
-acknowledgements, replay, credits and bring-up) are those of the
-specification's Link section, and ``dv/common/rk_crc.py`` is the Python
-reference of the CRC that testbenches share.
+towards the PHY, and the rules seen on the link are those of the
+specification (Link).
 
 Transmit pipeline
 ~~~~~~~~~~~~~~~~~
@@ -193,11 +191,10 @@ Credit returns
 ~~~~~~~~~~~~~~
 
 Each channel has a counter that adds the receive buffer's releases every
-cycle and gives up to 15 entries to every new sequenced flit. When the packer
-has nothing to send and a counter is not zero, a credit-only flit is made. The
-counters are cleared and releases are ignored while the link is down, because
-the receive buffers are discarded and the next INIT advertises their full
-size.
+cycle and gives up to 15 entries to every new sequenced flit, and a
+credit-only flit is made when the packer has nothing to send. The counters are
+cleared while the link is down, because the next INIT advertises the full
+buffers.
 
 Receive pipeline and bring-up
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -210,9 +207,8 @@ delivered with every slot empty. A good flit passes its ``ACK`` and
 not its number is the expected one, which is what lets errors in both
 directions within one round trip recover.
 
-Bring-up follows the specification (Bring-up and link down) with three
-states: TRAIN after reset, INIT_SEEN once a good INIT has arrived, and UP.
-The INIT that takes an up link down counts as the first INIT of the new
+Bring-up has three states, TRAIN after reset, INIT_SEEN once a good INIT has
+arrived, and UP. The INIT that takes an up link down counts as the first INIT of the new
 bring-up, which is why we answer it with ``JUST_RESET`` = 0. Its credits are
 handed to the packer one cycle after the ``link_down`` pulse, so a unit that
 clears on ``link_down`` keeps them. A CRC error in INIT_SEEN also starts an
@@ -308,11 +304,18 @@ the stage is bypassed only while the banks are empty.
 =========  =======  ==========  ==============================  =====================
 buffer     entries  stage       banks                           read side
 =========  =======  ==========  ==============================  =====================
-REQ, RSP   256      8 slots     4 x 64 x 128, register files    one header per cycle
+REQ        256      8 slots     4 x 64 x 128, register files    one header per cycle
+RSP        256      8 slots     4 x 64 x 28, flops              one header per cycle
 SNP        64       8 slots     4 x 16 x 128, flops             one header per cycle
 WRT        256      16 slots    4 x 64 x 128, register files    one beat per cycle
 DAT        512      16 slots    4 x 128 x 128, register files   one beat per cycle
 =========  =======  ==========  ==============================  =====================
+
+The RSP buffer keeps only bits 27:0 of each header (``OPCODE``, ``ERR``,
+``MASK`` and ``TAG``, ``RK_RSP_FIELD_W``), because neither agent reads more
+of an RSP header, and the bits above read as zero at its output. Its banks
+of 64 x 28 bits are below the size that the RAM wrapper maps to macros, so
+they stay in flops.
 
 A header buffer offers the head of its stage. A data buffer has a beat former
 that waits until all slots of the next beat are in the stage and then moves
@@ -452,9 +455,10 @@ write's WriteDone or abort arrives.
 Merge rule
 ~~~~~~~~~~
 
-Let *S* be the sectors a read needs and *G* the same mask rounded out to the
-granule. The read joins the open MSHR of its line when the MSHR has at least
-one waiter and one of these holds:
+Stage 3 applies the rule of the specification (Requests that meet). Let *S*
+be the sectors a read needs and *G* the same mask rounded out to the granule.
+The read joins the open MSHR of its line when the MSHR has at least one waiter
+and one of these holds:
 
 * no sector of *S* has been requested (it becomes a follow-up, or widens the
   pending request);
@@ -466,9 +470,15 @@ one waiter and one of these holds:
 
 The sectors of *G* not yet requested are added to the pending request. In any
 other case the open MSHR is closed and a new one opens with *S* as its needs
-and *G* as its request. This is the rule of the specification (Requests that
-meet). Only the most recent request sent is tracked, never an older one, so a
-read is always served from exactly one ReadSectors.
+and *G* as its request. Only the most recent request sent is tracked, never an
+older one, so a read is always served from exactly one ReadSectors.
+
+The waiter condition and the request being sent are where the design is more
+exact than the port rule. An MSHR without a waiter has had every request
+answered and retires in the next cycle, so it takes no new read. A pending
+request counts as sent from the cycle after its pick (Issue). The
+specification allows both, as windows around the last R beat of the MSHR's
+reads and around the first offer of a request.
 
 For example, with a 16-byte granule, a read of sectors 0 and 1 opens MSHR 5
 and a read of sector 2 widens the pending mask to 0x07. Once ReadSectors(5,
@@ -481,11 +491,12 @@ Issue
 ~~~~~
 
 A round-robin picker chooses among MSHRs that have a pending mask and are not
-held, and the next cycle copies the pending mask into the REQ output register.
-The mask widens until then and is frozen from then on, because the header must
-not change while it waits for ``m_req_ready``. Stage 3 treats the picked MSHR
-as if its request were already sent, and a pick whose MSHR has nothing
-pending any more (it was aborted) is dropped. The picker works in two levels,
+held, into a pick register that copies the pending mask into the REQ output
+register as soon as that is free. Stage 3 treats the picked MSHR as if its
+request were already sent, so the mask is frozen from the cycle after the pick,
+one cycle before the request is offered or earlier when the output register
+still waits for ``m_req_ready``. A pick whose MSHR has nothing pending any more
+(it was aborted) is dropped. The picker works in two levels,
 16 groups of 16 with a pointer each and a round robin over the groups, and
 only the winning group's pointer moves. For example, with candidates 3 and 5
 in group 0 and 40 in group 2, the picks run 3, 40, 5, so an MSHR never waits
@@ -509,61 +520,49 @@ taken at once, and the good write enters the intake after the fourth beat.
 Link down
 ~~~~~~~~~
 
-While the link is down, no ReadSectors or WriteSectors is started. New reads
-get ``wt_error``, and so do reads still in the three intake stages when
-``link_down`` pulses. Writes accepted while the link is down take an MSHR as
-usual and wait in the write buffer.
+While the link is down no request is started, new reads and reads still in
+the intake stages at ``link_down`` get ``wt_error``, and new writes take an
+MSHR and wait in the write buffer. In the ``link_down`` cycle every MSHR that
+waits on the link (a read MSHR with a request outstanding or pending, or a
+write MSHR whose WriteSectors was sent) is marked stale. A stale MSHR is
+closed at once, leaves the issue picker and drops a pick it already won.
 
-In the ``link_down`` cycle every MSHR that waits on the link (a read MSHR with
-a request outstanding or pending, or a write MSHR whose WriteSectors was sent)
-is marked stale. A stale MSHR is closed at once, leaves the issue picker and
-drops a pick it already won. The walk starts 16 cycles after ``link_down``, or
-later if a packet that was on the REQ or WRT output at ``link_down`` has not
-left yet, and visits the 256 MSHRs one per cycle. The delay lets answers that
-the distributor took before the link went down reach the table first, so an
-abort never overtakes a real answer. Packets loaded after ``link_down`` never
-hold the walk back, because the link can be up again within the 16 cycles and
-streaming reads would then keep REQ busy. A stale MSHR still busy when the
-walk reaches it is aborted: its pending request is dropped, everything
-requested counts as answered, and the distributor fails every waiter of it
-that is not yet ready. A stale MSHR that was answered meanwhile retires as
-usual.
+The walk starts 16 cycles after ``link_down``, or later if a packet that was
+on the REQ or WRT output at ``link_down`` has not left yet, and visits the 256
+MSHRs one per cycle. The delay lets answers that the distributor took before
+the link went down reach the table first, so an abort never overtakes a real
+answer. Packets loaded after ``link_down`` never hold the walk back, because
+the link can be up again within the 16 cycles and streaming reads would then
+keep REQ busy. A stale MSHR still busy when the walk reaches it is aborted.
+Its pending request is dropped, everything requested counts as answered, and
+the distributor fails every waiter of it that is not yet ready. A stale MSHR
+that was answered meanwhile retires as usual.
 
 Issue resumes as soon as ``link_up`` rises, even during the walk, and MSHRs
 opened after the link went down are never stale. For example, if the link
-comes back 80 cycles after ``link_down``, a read accepted then opens a fresh
-MSHR and is on the REQ output six cycles later, while the walk is still
-failing the old ones.
+comes back 80 cycles after ``link_down``, a read accepted then is on the REQ
+output six cycles later while the walk is still failing the old MSHRs.
 
 Page flush
 ~~~~~~~~~~
 
 The maintenance engine flushes one page at a time through ``s_flush_*``
 (first line of the page, and 0 for 4 KB or 1 for 64 KB). From the cycle after
-the transfer, the intake compares every offered AR with the page and holds
-``arready`` low while a read of the page is offered. Writes to the page are
-not held. While the flush is active, every MSHR row compares its line with
-the page in a second set of 256 comparators of 40 bits and registers a mark
-when it is a valid read MSHR of the page, whether open, closed or held. A mark
-closes an open MSHR in the next cycle. A closed MSHR still sends its pending
-request, including a follow-up that was waiting for ``m_req`` at the flush.
+the transfer, the intake holds ``arready`` low while a read of the page is
+offered. While the flush is active, every MSHR row compares its line with the
+page in a second set of 256 comparators of 40 bits and registers a mark when
+it is a valid read MSHR of the page, whether open, closed or held. A mark
+closes an open MSHR in the next cycle, and a closed MSHR still sends its
+pending request, including a follow-up that was waiting for ``m_req``.
 
-The marks can only fall as MSHRs retire, after their last waiter has been
-served, and ``m_flush_drained`` is high when none is left. A read taken in the
-same cycle as the flush writes the table three cycles later and is marked a
-cycle after that, and the OR of the marks is registered once more, so
-``m_flush_drained`` stays low for the first ``SETTLE_CYCLES`` (5) cycles. It
-then stays high until ``s_flush_release``, after which reads of the page are
-taken again and open fresh MSHRs. A link down during a flush needs nothing
-special, because the walk aborts the marked MSHRs that wait on the link. A
-reset ends the flush.
-
-For example, a read of sector 0 of line 0x201007 has its ReadSectors on the
-link, three reads on other IDs have joined it and a read of sector 1 has sent
-a follow-up. A flush of page 0x201000 marks the MSHR and closes it, and a read
-of line 0x201005 offered next waits at AR. ``m_flush_drained`` rises a few
-cycles after the follow-up's answer has come in and all five reads have
-returned their data.
+The marks fall as MSHRs retire, and ``m_flush_drained`` is high when none is
+left. A read taken in the cycle of the flush writes the table three cycles
+later and is marked a cycle after that, and the OR of the marks is registered
+once more, so ``m_flush_drained`` stays low for the first ``SETTLE_CYCLES``
+(5) cycles. It then stays high until ``s_flush_release``, after which reads of
+the page are taken again and open fresh MSHRs. A link down during a flush
+needs nothing special, because the walk aborts the marked MSHRs that wait on
+the link, and a reset ends the flush.
 
 Answers and statistics
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1042,15 +1041,9 @@ which has its own buffer and returns its own credits.
 RecallLine has its own credit class and 32 trackers of its own, which hold the
 recall tag and line while the request is outstanding. A recall goes ahead of a
 client request in the same cycle, and a client request stalled for normal
-credits never holds a recall back.
-
-==================  ============  ===========================================
-``txn`` range       owner         echoed in
-==================  ============  ===========================================
-0x00 to 0x7F        miss entry    Comp, fill data, errors
-0x80 to 0x9F        writeback     WbAck
-0xA0 to 0xBF        recall        RecallDone
-==================  ============  ===========================================
+credits never holds a recall back. Miss entries, writeback entries and recall
+trackers each own a ``txn`` range of the specification (Requests from the
+agent).
 
 Device-range proxy and recall path (``rk_proxy``)
 -------------------------------------------------
@@ -1070,25 +1063,23 @@ senders are in ``rk_proxy_send`` and the MemReadData intake and answer RAM in
 Tags and line order
 ~~~~~~~~~~~~~~~~~~~
 
-A home request at the head of the 16-entry request buffer is taken in one
-cycle when a tag is free and takes the lowest free tag. A read or claim that
-finds none, or that finds reads already waiting, moves to the 256-entry
-waiting queue of the specification and gives its buffer entry back, and
-waiting reads take tags in order and ahead of the buffer. The buffer entry's
-credit goes back to the home two cycles after it is taken.
+A home request at the head of the 16-entry request buffer takes the lowest
+free tag in one cycle. A read or claim that finds none, or finds reads already
+waiting, moves to the specification's 256-entry waiting queue and gives its
+buffer entry back, and waiting reads take tags in order and ahead of the
+buffer. The buffer entry's credit goes back to the home two cycles after it is
+taken.
 
 At intake the line is compared with the newest request of that line still in
 the table. If that request still holds followers, the new one records it as
 ``ahead`` and waits. A write holds its followers until its MemWriteDone, and a
-read or claim holds them only until it is sent. For example, MemWr(A),
-MemRd(A), MemWr(A) leave as the first write, the read once that write is done,
-and the second write once the read has been sent. A MemWr that takes a tag
-while a read of its line still sits in the waiting queue goes first, and the
-read then waits for it.
+read or claim only until it is sent. For example, MemWr(A), MemRd(A), MemWr(A)
+leave as the first write, the read once that write is done, and the second
+write once the read has been sent.
 
 After a device-agent reset every unanswered request loses its ``sent`` flag
-and goes again, but a follower of a write that is not done still waits for
-it. Two requests that were both sent may go again in either order. That is
+and goes again, but a follower of a write that is not done still waits for it.
+Two requests that were both sent may go again in either order. That is
 harmless, because a read and a write of one line are only both outstanding
 while the device has the read parked behind a recall, which returns the new
 data anyway.
@@ -1097,31 +1088,28 @@ Sending and answers
 ~~~~~~~~~~~~~~~~~~~
 
 The REQ sender picks a sendable read or claim by round robin, one header a
-cycle. The WRT sender picks a sendable write into a pick register that holds a copy
-of the tag for each RAM, reads its two halves from the write data RAMs in the
-next cycle and packs the sectors of its mask in the one after, one data beat
-a cycle. Both
-pickers work in two levels (groups of 32 tags) to avoid two 128-bit carry
-chains in series. A write is sendable only after its MemWrAccept has gone to
-the fabric port, so MemWrRetired can never overtake it. Nothing is offered
-while the link is down. MEM_WRITE beats find their tag in a 256-entry table
-indexed by the home's ``txn``, after a two-entry buffer that keeps the lookup
-off the fabric port's pop. When the last half is in, MemWrAccept is queued,
-and the tag table marks the data ready one cycle later.
+cycle. The WRT sender picks a sendable write into a pick register that holds a
+copy of the tag for each RAM, reads its two halves from the write data RAMs in
+the next cycle and packs the sectors of its mask in the one after, one data
+beat a cycle. Both pickers work in two levels (groups of 32 tags) to avoid two
+128-bit carry chains in series. A write is sendable only after its MemWrAccept
+has gone to the fabric port, so MemWrRetired can never overtake it. MEM_WRITE
+beats find their tag in a 256-entry table indexed by the home's ``txn``, after
+a two-entry buffer that keeps the lookup off the fabric port's pop.
 
-RSP and DAT beats from the link port enter an input register each, which
-costs every answer a cycle and changes no order, and are checked in the next
-cycle against the tag table (busy, sent, not answered,
-matching kind). MemClaimDone, MemWriteDone and MemError go into a 128-entry
-answer queue. MemReadData is written to the answer RAM, one line per tag, and
-a complete answer puts its tag in a 128-entry delivery queue, read out as two
-MEM_READ beats. Both queues deliver in arrival order, which the recall path
-depends on. Anything that fails the check is dropped and raises a protocol
-error. When a MemReadData completes in the same cycle as a MemError for the
-same tag, the MemReadData is kept and the MemError fails. Towards the home one
-output register serves DevFlushReq first, then MemWrAccept and the answer
-queue by turns. A tag is freed when MemClaimDone, MemError, MemWrRetired or
-the second MEM_READ beat is taken by the fabric port.
+RSP and DAT beats from the link port enter an input register each, which costs
+every answer a cycle and changes no order, and are checked in the next cycle
+against the tag table (busy, sent, not answered, matching kind). Anything that
+fails the check is dropped and raises a protocol error, and when a
+MemReadData completes in the same cycle as a MemError for its tag, the
+MemReadData is kept. MemClaimDone, MemWriteDone and MemError go into a
+128-entry answer queue. MemReadData is written to the answer RAM, one line per
+tag, and a complete answer puts its tag in a 128-entry delivery queue, read
+out as two MEM_READ beats. Both queues deliver in arrival order, which the
+recall path depends on. Towards the home one output register serves
+DevFlushReq first, then MemWrAccept and the answer queue by turns. A tag is
+freed when the fabric port takes MemClaimDone, MemError, MemWrRetired or the
+second MEM_READ beat.
 
 Recall path
 ~~~~~~~~~~~
@@ -1145,42 +1133,28 @@ arrive in the Recall's input cycle are counted too, which only makes the
 Recall wait for them. The link's share is cleared in the ``link_down`` cycle
 and the one after, because those buffers are emptied then.
 
-=============  ==============================================================
-entry state    meaning and exits
-=============  ==============================================================
-IDLE           free; a Recall with this tag moves it to ANSWERS
-ANSWERS        waits for both owed counts to reach zero, then LINES
-LINES          sends one RecallLine per line of the mask; once every line
-               has its RecallDone, takes a copy of the proxy writes to the
-               region that are not done and goes to WRITES
-WRITES         clears a write from the copy at its MemWriteDone; when the
-               copy is empty, ACK
-ACK            sends RecallAck, then IDLE
-ORPHAN         abandoned at ``link_down`` with RecallLines still outstanding;
-               IDLE once their RecallDones are in
-=============  ==============================================================
-
-RecallLines go out one a cycle from an output register, with the entry number
-as the recall tag. A two-level round robin (four groups of eight entries)
-picks an entry in LINES into a pick register, and in the next cycle the output
-register takes that entry's lowest line still to be sent. Only one entry a
-cycle can take its copy of the region's writes, so the region compare over
-the tag table is built once. The copy is conservative: it also holds writes
-accepted after the last RecallDone, which only delays the RecallAck.
+An entry then goes through ``ANSWERS`` (waiting for both owed counts),
+``LINES`` (one RecallLine per line of the mask), ``WRITES`` and ``ACK``.
+Once every line has its RecallDone, the entry takes a copy of the proxy writes
+to the region that are not done, and clears each at its MemWriteDone. The copy
+is conservative, since it also holds writes accepted after the last
+RecallDone, which only delays the RecallAck. Only one entry a cycle can take
+its copy, so the region compare over the tag table is built once. RecallLines
+go out one a cycle from an output register, with the entry number as the
+recall tag, from a two-level round robin (four groups of eight entries).
 
 RecallAck and DeviceFlushDone leave from one header register and reach the
 link through ``rk_header_arb``, which alternates with the client's ReadError
-and WriteDone and loads the winner into an output register. The register costs
-ReadError and WriteDone a cycle.
+and WriteDone and costs them a cycle.
 
 A ``link_down`` means that the device was reset, or that we were, and the
 pulse at the end of our own reset is treated the same way, since at power-on
 the device's filter is untrusted too. Every unanswered request is then marked
-to be sent again, and every recall entry is dropped, or kept as ORPHAN until
-its outstanding RecallLines are done, and sends no RecallAck. The device-range
-flush of the specification (Reset of one agent alone) follows, and a second
-device reset during it starts it again, with DevFlushDone answers to an
-earlier DevFlushReq counted and skipped.
+to be sent again, and every recall entry is dropped, or kept as ``ORPHAN``
+until its outstanding RecallLines are done, and sends no RecallAck. The
+device-range flush of the specification (Reset of one agent alone) follows,
+and a second device reset during it starts it again, with DevFlushDone answers
+to an earlier DevFlushReq counted and skipped.
 
 Remote filter (``rk_filter``)
 -----------------------------
@@ -1195,26 +1169,16 @@ the entry count and connects the set pipeline with its victim queue
 drain walk (``rk_filter_walk``). What the lookup port and the recall order
 must show is given in the specification (Filter lookup port, Remote filter).
 
-The handler and the filter meet at these channels:
-
-======================  ====  ================================================================
-channel                 dir   meaning
-======================  ====  ================================================================
-``hop``                 in    a host operation: insert (MemRead, MemClaim) or, with ``write``,
-                              a coverage check (MemWrite), with its tracker and line
-``hop`` result          out   one result per operation, in operation order: GRANTED, PARKED
-                              or UNCOVERED (a MemWrite while trusted only)
-``wake``                out   a recall of that set completed, and every tracker parked on the
-                              set offers its operation again
-``snap``                out   recall tracker *r* took a region as its victim
-``recall_blocked``      in    bit *r*: a handler tracker granted in recall *r*'s region (before
-                              or in the cycle of ``snap``) has not yet handed its answer to the
-                              link port; valid from the cycle after ``snap``
-======================  ====  ================================================================
-
-Parked operations are held by the handler, not the filter. The set of a line
-is bits ``[3 +: log2(ENTRIES/8)]`` of the line address, the low bits of its
-region number.
+The handler offers each host operation on ``hop``, an insert for MemRead and
+MemClaim or a coverage check for MemWrite, and gets one result per operation
+in operation order (GRANTED, PARKED, or UNCOVERED for a MemWrite while
+trusted). The handler, not the filter, holds parked operations and offers
+them again on a ``wake`` of their set. ``snap`` shows the region that recall
+tracker *r* took as its victim, and from the next cycle the handler drives
+``recall_blocked[r]`` while a tracker it granted in that region has not yet
+handed its answer to the link port. The set of a line is bits
+``[3 +: log2(ENTRIES/8)]`` of the line address, the low bits of its region
+number.
 
 Sets and entries
 ~~~~~~~~~~~~~~~~
@@ -1388,8 +1352,8 @@ these bounds. The walk subtracts the set and tag parts of the range apart and
 applies the borrow a cycle later, to keep a 43-bit subtraction out of one
 cycle.
 
-The walk makes one pass and stays on a set until the set is done. A step
-carries a way mask, all ones at the first visit. Decide starts a recall on the
+The walk follows the specification (Command ring) and stays on a set until
+the set is done. A step carries a way mask, all ones at the first visit. Decide starts a recall on the
 lowest way of the mask that holds a valid entry of the range, if the set has
 no recall under way and a tracker is free, and returns the ways of the mask
 that still hold a valid entry of the range and got no recall. A way drops out
@@ -1405,17 +1369,16 @@ just ahead of every step cannot repeat it for as long as they last, the
 pipeline takes nothing but lookups after a bypassed step until the repeat is
 picked, and the repeat waits three cycles after the result (``HOLD_CYCLES``).
 Every write already in the pipeline has then written back, so the repeat
-decides on the row as read. A step and its repeat take at most 17 cycles, and
-the hold costs host operations at most five cycles per bypassed step.
+decides on the row as read. The hold costs host operations at most five cycles
+per bypassed step.
 
 After the last set the walk notes the recall trackers that are busy and waits
 until each of them has been FREE for a cycle, then pulses ``m_drain_done``.
 Every recall that the drain started or found under way is among them, since a
 recall started by the last step is claimed in the cycle its result arrives.
-Victim recalls under way at that point are waited for too. A 4 KB range
-touches four sets and ends a few cycles after its last RecallAck, while a
-range of 1,024 regions or more visits every set once. The drain's length is
-bounded in the specification (Command ring).
+The cycle in which a recall's tracker is claimed and the cycle in which its
+completion decides are the start and end of the latency L in the
+specification's drain length.
 
 The filter's latest path runs from the set number through the pseudo-LRU
 read to the victim's tag. Its figures after synthesis and layout are given in
@@ -1425,46 +1388,42 @@ Maintenance engine (``rk_maint``)
 ---------------------------------
 
 The engine runs the command ring of the specification (Command ring) one
-command at a time, in ring order, as a plain state machine, since commands
-are rare driver events. In IDLE it waits until the ring is enabled, not
-stopped and ``RING_DONE`` differs from ``RING_TAIL``. It then waits for
+command at a time as a plain state machine, since commands are rare driver
+events. In IDLE it waits until the ring is enabled, not stopped and
+``RING_DONE`` differs from ``RING_TAIL``. It then waits for
 ``filter_trusted``, drains the ring line's 1 KB region from the filter
-(``[region, region + 1)``), and fetches the line's 64-byte beat (two
-commands, one INCR beat of size 6, ID 0x80). DECODE checks the command, stops
-the ring on a malformed one (cause 1) and otherwise advances ``RING_HEAD``. A
-fetch error stops the ring with cause 2. A PAGE_FLUSH starts the GPU port's
-flush, waits until it has drained, invalidates the page (``m_inval_size`` 2
-or 3) and waits for the acknowledgement. A FILTER_DRAIN drains
-``[ADDR, LIMIT)`` by 1 KB regions and waits for the drain's done. COMPLETE
-advances ``RING_DONE``, releases the flush after a PAGE_FLUSH, and raises the
-completion event a cycle later when ``IRQ`` is set. The next fetch starts only
-after that, so a FENCE needs no state of its own.
+(``[region, region + 1)``), and fetches the line's 64-byte beat (two commands,
+one INCR beat of size 6, ID 0x80). DECODE checks the command and advances
+``RING_HEAD``, a PAGE_FLUSH starts the GPU port's flush, waits until it has
+drained, invalidates the page (``m_inval_size`` 2 or 3) and waits for the
+acknowledgement, and a FILTER_DRAIN waits for the drain's done. COMPLETE
+advances ``RING_DONE``, releases the flush and raises the completion event a
+cycle later when ``IRQ`` is set. The next fetch starts only after that, so a
+FENCE needs no state of its own.
 
 We drain the ring line's region before every fetch rather than look the line
 up first, so a ring line that CPU stores left dirty in a CPU cache reaches GPU
 memory before we read it. A region the filter does not hold drains in a few
 cycles.
 
-``RING_HEAD`` moves in DECODE, which puts it one ahead of ``RING_DONE`` while a
-command runs. Command *i* is read from ``RING_BASE | 32i``, rounded down to 64
-bytes, which relies on the base being aligned to the ring size. The odd
-command of a beat is kept as a spare when the even one is fetched, but only if
-``RING_TAIL`` was already past it when the fetch started, because a command
-published later may have been stored after our recall. For example, with
-``RING_TAIL`` at 1 the engine fetches beat 0 for command 0, and once the
-driver moves the tail to 4 it fetches beat 0 again for command 1 and then
-beat 1 once for commands 2 and 3.
+Command *i* is read from ``RING_BASE | 32i``, rounded down to 64 bytes, which
+relies on the base being aligned to the ring size. The odd command of a beat
+is kept as a spare when the even one is fetched, but only if ``RING_TAIL`` was
+already past it when the fetch started, because a command published later may
+have been stored after our recall. For example, with ``RING_TAIL`` at 1 the
+engine fetches beat 0 for command 0, and once the driver moves the tail to 4 it
+fetches beat 0 again for command 1 and then beat 1 once for commands 2 and 3.
 
 A stop leaves both pointers at the failed command, and RESTART lets IDLE fetch
-it again. Clearing the enable drops the spare and lets the running command
-finish. A pointer clear sets both pointers to zero at once, and a command
-still running then completes without moving them. A link down changes nothing
-here, and a flush under way still completes because the GPU port aborts the
-MSHRs that were waiting on the link. DECODE's 53-bit compare of ``LIMIT`` and
-``ADDR`` runs from the command register into the next state in one cycle. The
-latest path runs from the ring size through the count of published commands,
-and the ring line's region is incremented a cycle after the fetch address is
-formed to keep that adder off the path from the base register.
+it again. Clearing the enable drops the spare. A pointer clear sets both
+pointers to zero at once, and a command still running then completes without
+moving them. A link down changes nothing here, and a flush under way still
+completes because the GPU port aborts the MSHRs that were waiting on the
+link. DECODE's 53-bit compare of ``LIMIT`` and ``ADDR`` runs from the command
+register into the next state in one cycle. The latest path runs from the ring
+size through the count of published commands, and the ring line's region is
+incremented a cycle after the fetch address is formed to keep that adder off
+the path from the base register.
 
 GPU memory arbiter (``rk_mem_arb``)
 -----------------------------------
@@ -1496,34 +1455,18 @@ Host-request handler (``rk_host_handler``)
 The handler serves the host agent's MemRead, MemClaim and MemWrite with 128
 trackers, as the specification describes (Host-request handler). A request
 takes a tracker and walks it through a fixed series of steps: the filter
-operation, the line order, the GPU L1 invalidation, the GPU memory access and
-the answer. Each step waits in its own state of the tracker table, and each
-step picks one waiting tracker a cycle by round robin. A stream of full-line
+operation (``FILTER``, and ``PARKED`` and ``REPLAY`` when it parks), the line
+order (``LINK``, ``ORDER``), the GPU L1 invalidation (``INVAL``,
+``INVAL_WAIT``), the GPU memory access (``MEMORY``, ``MEMORY_WAIT``) and the
+answer (``ANSWER``, ``SEND``). Each step has a state that waits for a pick and
+often a second that waits for the outside, and each pick takes one waiting
+tracker a cycle by round robin. A stream of full-line
 MemReads to different lines is therefore bounded by the trackers and the GPU
 memory latency only, and a later request can overtake an earlier one that
 waits on another line. The tracker table is in flops
 (``rk_host_handler_table``), write data sits in a RAM of 128 x 1,152 bits with
 the W channel (``rk_host_handler_write``) and read data in a RAM of 256 x 512
-bits with the DAT channel (``rk_host_handler_read``).
-
-===============  ==========================================================
-state            the tracker waits for
-===============  ==========================================================
-``FILTER``       its filter operation to be offered and answered
-``PARKED``       a wake of its set
-``REPLAY``       the pick that offers its operation again
-``LINK``         its place in the line's order (two cycles after the result)
-``ORDER``        the request ahead of it on the line to finish its memory
-                 access
-``INVAL``        the pick that offers its line invalidation
-``INVAL_WAIT``   the invalidation acknowledgement
-``MEMORY``       the pick of its AR or AW
-``MEMORY_WAIT``  the last R beat or B
-``ANSWER``       the pick of its answer (RSP or DAT)
-``SEND``         the link port to take its answer
-===============  ==========================================================
-
-A MemClaim goes from ``INVAL_WAIT`` straight to ``ANSWER``. A tracker is free
+bits with the DAT channel (``rk_host_handler_read``). A MemClaim goes from ``INVAL_WAIT`` straight to ``ANSWER``. A tracker is free
 again when the link port takes its RSP answer or the last beat of its
 MemReadData.
 
@@ -1634,15 +1577,12 @@ parameter                default  range and reason
 ``RECALL_TRACKERS``      32       2 to 32 (the recall tag and the handler's
                                   blocked vector are sized for 32)
 ``REPLAY_DEPTH``         192      below 256, the sequence space
-``REQ_RX_DEPTH``         256      receive buffers of the link port
-``WRT_RX_DEPTH``         256
-``SNP_RX_DEPTH``         64
-``RSP_RX_DEPTH``         256
 ``DAT_RX_DEPTH``         512      power of two, since the bank pointers wrap
-``FILTER_ENTRIES``       8,192    remote filter entries
-``HOST_TRACKERS``        128      host-request handler trackers
-``HOST_WRITE_TRACKERS``  16
 =======================  =======  ================================================
+
+The other receive buffer depths (``REQ_RX_DEPTH``, ``WRT_RX_DEPTH``,
+``SNP_RX_DEPTH``, ``RSP_RX_DEPTH``), ``FILTER_ENTRIES``, ``HOST_TRACKERS`` and
+``HOST_WRITE_TRACKERS`` default to the specification's sizes.
 
 RSP packets are routed by opcode: ReadError and WriteDone to the GPU port,
 RecallAck and DeviceFlushDone to the filter, and any other opcode is taken and

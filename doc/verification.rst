@@ -276,11 +276,18 @@ group                 test                                       checks
                                                                  completes
 ====================  =========================================  ============================================================================================
 
-``drain_bound_under_inserting_reads`` watches the filter's own drain port,
-every recall's pick and RecallAck and the filter's recall completions. The
-bound is the specification's length of a drain (Command ring), where R counts
-the completions while the drain runs, and L is taken as the longest
-pick-to-RecallAck time plus the longest RecallAck-to-completion time seen.
+``drain_bound_under_inserting_reads`` checks the drain against the
+specification's length of a drain (Command ring). It watches the filter's
+drain port, every recall's snapshot (``m_snap_valid``) and RecallAck, and
+``stat_recall_done``, but not the cycle in which the filter completes a
+recall. R is taken as the ``stat_recall_done`` pulses while the drain runs,
+and L as the longest snapshot-to-RecallAck time plus the longest
+RecallAck-to-``stat_recall_done`` time. ``stat_recall_done`` pulses in the
+cycle after a RecallAck is taken, so this L is at least five cycles shorter
+than the specification's, which ends at the completion in the filter, and the
+bound the test checks is the tighter one, except that its R also counts a
+recall acknowledged during the drain that completes only after it. The
+drain_bound proof takes R and L as the specification defines them.
 
 ``dv/top/tb_victim_queue.f`` keeps the 64-entry filter and gives the device
 four recall trackers, so full sets wait in the victim queue. The reduced
@@ -427,37 +434,16 @@ Top-level cover points
 ----------------------
 
 The cover points are recorded with cocotb-coverage and written next to each
-group's results file as ``coverage_<test>.yml``.
-
-==================================  ================================================================================
-cover point                         bins
-==================================  ================================================================================
-``top.read.bytes``                  16, 32, ..., 128 bytes of sectors touched
-``top.read.burst``                  FIXED, INCR, WRAP
-``top.read.accepted``               taken to the link, rejected with SLVERR
-``top.read.granule``                16, 32, 64, 128 bytes
-``top.read.bytes_x_granule``        every size at every granule
-``top.read.after_write_same_line``  read accepted while a write of its line is pending, or not
-``top.write.bytes``                 16 to 128 bytes of sectors touched
-``top.write.partial``               a touched sector not fully written, or none
-``top.write.accepted``              taken to the link, rejected
-``top.link.followup``               ReadSectors while its tag has another outstanding, or not
-``top.hit.latency``,                each hit latency from 0 to 12 cycles (or over), and the phase it was seen in
-``top.hit.phase``
-``top.event``                       SLVERR at link down, CRC errors and replays in each direction, an error on a
-                                    three-packet flit, a snoop against a queued client miss, a stale write-back,
-                                    each agent's reset in traffic and an access in the first cycle after it, sectors
-                                    discarded at a granule
-``top.gpu_memory.event``            lookups held and not held, L1 hits, direct and linked GPU reads and writes, each
-                                    CPU request kind, recalls (with dirty data, beside a waiting MemRd), line and
-                                    page invalidations, device flush, posted write lost, proxy request resent,
-                                    poisoned read
-``top.ring.opcode_x_irq``           PAGE_FLUSH, FILTER_DRAIN and FENCE, each with and without IRQ
-``top.flush.granule_x_size``        page flush at each granule, 4 KB and 64 KB pages
-``top.ring.event``                  wrap-around, full ring, malformed command, fetch error, restart, completion
-                                    interrupt, drain under traffic, fence after a flush, each reset in mid-flush,
-                                    reads in flight at a flush, ring line recalled
-==================================  ================================================================================
+group's results file as ``coverage_<test>.yml``. Their bins are defined in
+``dv/top/cover.py``. The read and write points (``top.read.*`` and
+``top.write.*``) record the bursts the GPU offers by size in sectors, burst
+type and granule, whether the port took them, and whether a read met a pending
+write of its line. ``top.link.followup`` records follow-up requests, and
+``top.hit.latency`` and ``top.hit.phase`` record every hit latency of
+``perf_hit``. The event points ``top.event``, ``top.gpu_memory.event`` and
+``top.ring.event`` record that each error, reset, race and use-case step of
+the groups above happened at least once, and ``top.ring.opcode_x_irq`` and
+``top.flush.granule_x_size`` cross the ring commands with their options.
 
 Common library testbench
 ------------------------
@@ -622,20 +608,12 @@ specification allows (Packets).
 Cover points
 ~~~~~~~~~~~~
 
-===============================  ====================================================================================
-cover point                      bins
-===============================  ====================================================================================
-``link.packet.channel``          REQ, WRT, SNP, RSP, DAT
-``link.packet.data_slots``       0 to 9 slots after the header
-``link.packet.channel_x_slots``  every data channel with every legal slot count
-``link.packet.partial``          WRT with and without a byte-enable slot
-``link.event``                   each error case of ``link_errors`` (a lane, both within a round trip, a three-packet
-                                 flit, a credit return, an acknowledgement, a replay request, a lost resend), full
-                                 replay buffer, credits exhausted beside a moving channel, receive back-pressure,
-                                 link_down and a first-cycle offer on each port, packets dropped while down or cut by
-                                 a reset on either side, source pauses, acknowledgements and requests taken from
-                                 dropped flits, and the packing cases of ``link_pack``
-===============================  ====================================================================================
+The ``link.packet`` points record every channel with every legal slot count
+and WRT with and without a byte-enable slot. ``link.event`` records each error
+case of ``link_errors``, the full replay buffer, exhausted credits beside a
+moving channel, resets and first-cycle offers on each port, packets dropped or
+cut, source pauses, acknowledgements and requests taken from dropped flits,
+and the packing cases of ``link_pack``.
 
 Client unit testbench
 ---------------------
@@ -678,9 +656,10 @@ with requests outstanding and no handshake for 3,000 cycles fails.
 Protocol-model cases
 ~~~~~~~~~~~~~~~~~~~~
 
-``coherence_snoop_after_client_fill`` is a snoop that reaches the client
-after the fill of a GPU read miss and before its ReadData leaves, run on a
-CPU-memory line. The snoop arrives 1 to 7 cycles after the CompAck, for each
+The ``client`` group replays two cases of the client model, and
+``client_faults`` a third. ``coherence_snoop_after_client_fill`` is a snoop
+that reaches the client after the fill of a GPU read miss and before its
+ReadData leaves, run on a CPU-memory line. The snoop arrives 1 to 7 cycles after the CompAck, for each
 snoop kind (SnpInvalid, SnpInvalid and a whole-line store, SnpShared) and for
 eight reads of 1 to 8 sectors, once with ``m_dat_ready`` high and once with it
 held low until 4 cycles after the snoop. The ReadData must equal the line as
@@ -709,8 +688,6 @@ group              test                                              checks
 \                  ``snoops_against_misses``                         SnpShared and SnpInvalid while the client's RdShared or RdUnique waits behind them
 \                  ``snoops_against_writebacks``                     a snoop takes a line whose WriteBack is queued behind it; the WriteBack is stale
 \                  ``data_loss_case``                                a CPU holds the line M; a GPU write of one whole sector keeps the other seven
-\                  ``coherence_snoop_after_client_fill``             the case above
-\                  ``coherence_rdunique_keeps_other_dirty_sectors``  the case above
 \                  ``writeback_buffer_full``                         WbAck held 700 cycles; exactly 32 WriteBacks outstanding at the peak, nothing lost
 \                  ``random_backpressure``                           random reads, writes, CPU loads, stores and evictions over 96 lines, random ready and gaps
                                                                      on every channel and credit
@@ -761,7 +738,6 @@ group              test                                              checks
 \                  ``wb_ack_before_data``                            WbAck before the data of two victims; both carry their own line, sectors and data
 \                  ``snoops_through_write_hits``                     1,200 write hits at one a cycle with a miss, a hit and a snoop every 16 cycles: every snoop
                                                                      taken within 5 cycles plus one per completion, every read within 12
-\                  ``chain_middle_error``                            the case above
 =================  ================================================  ============================================================================================
 
 ``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect these requests,
@@ -799,61 +775,33 @@ most 15% for both (``snoop_hit_cost_percent`` and
 Cover points
 ~~~~~~~~~~~~
 
-====================================  ==================================================================================
-cover point                           bins
-====================================  ==================================================================================
-``client.read.sectors``               1 to 8 sectors asked
-``client.write.sectors_x_kind``       1 to 8 sectors, all whole or some partly written
-``client.fabric.request``             RdShared, RdUnique, RdUnique upgrade (mask 0), WriteBack
-``client.fabric.snoop_x_state``       SnpShared and SnpInvalid against the directory's I, S, E, O, M
-``client.event``                      each snoop kind against each request in flight, stale WriteBack, fills with dirty
-                                      or extra sectors, the data-loss case, full MSHRs and writeback buffer, back-
-                                      pressure and credits used up on every channel, ReadError, partial hit, follow-up,
-                                      reset and link down in traffic, a request as ``link_up`` first rises, write hit,
-                                      upgrade and RdUnique with a mask against snoops, request before CompAck, error
-                                      Comps and poison, snoops without credits or entries, each held channel, data
-                                      waiting on ``m_cdat``
-``client.fill_race.snoop_x_first``    each snoop kind after a fill, before and after its ReadData leaves
-``client.fill_race.after_comp_ack``   1 to 7 cycles from the CompAck to the snoop
-====================================  ==================================================================================
+The client's points record the sectors asked by reads and writes (whole or
+partly written), each fabric request kind, each snoop against each directory
+state, and, in ``client.fill_race``, the race of the protocol-model case
+above by snoop kind and distance from the CompAck. ``client.event`` records
+every snoop against every request in flight, the data-loss case, full
+MSHRs and writeback buffer, back-pressure and exhausted credits on every
+channel, errors and poison, resets and link downs in traffic, and each held
+channel.
 
 Ownership rules
 ~~~~~~~~~~~~~~~
 
 ``rk_client_owner_checker`` is bound into ``rk_client``, so every test that
-holds the client checks the rules that keep one owner for each dirty sector
-and the answer to a snoop that meets a miss:
+holds the client checks the rules that keep one owner for each dirty sector.
+A line is never in a way and in the writeback buffer at once, a miss entry is
+never opened beside the buffer, and a dirty victim leaves its way in I, still
+busy. A line with a miss in flight has one front entry, which holds the
+cache's valid and dirty sectors, and a fill never writes a sector that its
+entry or the cache holds valid. A read's completion writes the home's Comp
+state, or M for an E Comp over dirty sectors. A snoop that meets a miss
+updates the line's miss entries and gets the SnpResp of the design
+description (Snoops), and a snoop that finds the line only in the buffer gets
+I with the buffered dirty sectors.
 
-===========================  ==================================================================================
-assertion                    rule
-===========================  ==================================================================================
-``dirty_not_in_buffer``      a lookup that finds its line present with dirty sectors finds no writeback entry
-                             of the line
-``miss_not_in_buffer``       no miss entry is opened for a line in the writeback buffer
-``victim_not_in_miss``       a victim moves to the writeback buffer only while no miss entry holds its line
-``held_not_filled``          no sector of a miss entry is both held valid and written by its fill
-``snoop_on_miss_clears``     a snoop of a line with a miss in flight updates the line's miss entries, and a
-                             SnpInvalid clears their held sectors
-``snoop_on_miss_answer``     that snoop gets the SnpResp of the design description (Snoops), with data exactly
-                             when the line held dirty sectors
-``present_not_in_buffer``    a lookup that finds its line present finds no writeback entry of it
-``victim_leaves_cache``      a dirty victim moving to the writeback buffer leaves its way in I, still busy,
-                             with no valid or dirty sector
-``one_front_entry``          a line with a miss in flight has exactly one miss entry not chained behind another
-``miss_holds_cache_copy``    that front entry holds the valid and dirty sectors the cache holds for the line,
-                             and entries behind it take the copy when it retires
-``valid_not_filled``         no sector valid in the cache is one the line's miss has filled
-``fill_skips_valid``         a fill lane writes no sector its entry holds valid
-``fill_keeps_home_state``    a read's completion writes the state of the home's Comp, or M for an E Comp over
-                             dirty sectors
-``dirty_line_owned``         a state write that leaves dirty sectors in a line writes M or O
-``snoop_on_buffer_answer``   a snoop that finds its line only in the writeback buffer gets SnpResp I and the
-                             buffered dirty sectors
-===========================  ==================================================================================
-
-Each rule was seen to fail in ``make test-client`` on a one-line fault planted
-in a copy of the RTL. These are deliberate test bugs and never enter the
-product:
+The rules below were seen to fail in ``make test-client`` on a one-line fault
+planted in a copy of the RTL. These are deliberate test bugs and never enter
+the product:
 
 ===========================================================  ==========================
 planted fault                                                fails
@@ -1016,27 +964,12 @@ measured.
 Cover points
 ~~~~~~~~~~~~
 
-=======================================  ================================================================================
-cover point                              bins
-=======================================  ================================================================================
-``gpu_port.read.bytes``                  16 to 128 bytes of sectors touched
-``gpu_port.read.burst``                  FIXED, INCR, WRAP
-``gpu_port.read.size``                   1 to 128 bytes per beat
-``gpu_port.read.accepted``               taken, rejected
-``gpu_port.read.granule``                16, 32, 64, 128 bytes
-``gpu_port.read.bytes_x_granule``        every size at every granule
-``gpu_port.read.after_write_same_line``  a write of the line pending at AR, or not
-``gpu_port.write.bytes``                 16 to 128 bytes of sectors touched
-``gpu_port.write.partial``               a touched sector not fully written, or none
-``gpu_port.write.accepted``              taken, rejected
-``gpu_port.link.followup``               ReadSectors while its tag has another outstanding, or not
-``gpu_port.event``                       merge, follow-up, MSHRs or waiters full (also with writes), ReadError, answers
-                                         held or with a follow-up held, rejected reads and writes (with late W data,
-                                         followed by a write), SLVERR at link down, reads while down and writes held,
-                                         reset in traffic and a first-cycle access, back-pressure on R, B, ``m_req`` and
-                                         ``m_wrt``, read after write on one ID and line, sectors discarded, a write
-                                         closing open MSHRs, an overlapping read on a new MSHR
-=======================================  ================================================================================
+The ``gpu_port.read.*`` and ``gpu_port.write.*`` points are those of the
+top level plus the beat size, and ``gpu_port.link.followup`` records
+follow-ups. ``gpu_port.event`` records each branch of the merge rule, full
+MSHRs and waiters, ReadError and held answers, every rejected burst kind, the
+link-down cases, reset in traffic with a first-cycle access, back-pressure on
+every output, and writes that close open MSHRs.
 
 Register block unit testbench
 -----------------------------
@@ -1091,24 +1024,13 @@ Counter wrap and a saturated error count are not reached, because they need at
 least 2^32 / 8 cycles. Unaligned offsets are not tested, because APB leaves
 their result unpredictable.
 
-Each point except ``regs.event`` exists once for each map (``regs.dev.*``,
-``regs.host.*``).
-
-================================  ====================================================================================
-cover point                       bins
-================================  ====================================================================================
-``access.offset_x_write``         every defined offset of the map and undefined ones, read and written
-``irq_status``, ``irq_enable``    each bit of the map set
-``granule``                       16, 32, 64 and 128 bytes
-``error_code``                    codes 1 to 5 with a protocol error
-``slots_tx``, ``data_slots_tx``   0 to 7 slots in a cycle
-``sectors_rx``                    0 to 8 sectors in a cycle
-``regs.event``                    each IRQ_STATUS bit cleared in its event's cycle, errors while logged and after a
-                                  clear for each class, ``irq`` edges, counters and gauges read as they change,
-                                  snapshot and clear alone and together, FILTER_HIGH above and cleared below
-                                  FILTER_VALID, undefined, read-only and other-build offsets, accesses in reset and in
-                                  the first cycle after it, and every ring register case of ``ring_directed``
-================================  ====================================================================================
+The cover points (``regs.dev.*`` and ``regs.host.*``, one set for each map)
+record every offset read and written, each IRQ_STATUS and IRQ_ENABLE bit,
+each granule and error code, and the slot and sector counts per cycle.
+``regs.event``, shared by both maps, records the timing cases of the tests
+above: clears in an event's cycle, errors while logged, counters read as
+they change, snapshots with clears, accesses in reset and in the first cycle
+after it, and every ring register case of ``ring_directed``.
 
 Seed 41. All 19 tests pass on the simulator (``make test-regs``), and the
 group also runs under Verilator (``make vtest-regs``).
@@ -1205,34 +1127,26 @@ group             test                                 checks
 \                 ``drain_under_hop_stream``           three drains of 16 regions while a MemRead of the walked set is offered in every cycle: each
                                                        ends within the specification's length
 ``filter_small``  ``random_traffic_small``             40 rounds over all eight sets, 12 regions each, so recalls never stop
-\                 ``bypass_at_every_distance_small``   as at full size
-\                 ``full_set_recall_under_way_small``  as at full size
-\                 ``lookups_around_recall_ack_small``  as at full size
-\                 ``reset_in_traffic_small``           as at full size, over all sets
 \                 ``link_down_resends_recalls_small``  eight Recalls resent, one per set
-\                 ``drain_under_inserts_small``        as at full size, over all sets
 \                 ``drain_under_hop_stream_small``     as at full size, two entries in each set
 ================  ===================================  ============================================================================================
+
+``filter_small`` also runs ``bypass_at_every_distance_small``,
+``full_set_recall_under_way_small``, ``lookups_around_recall_ack_small``,
+``reset_in_traffic_small`` and ``drain_under_inserts_small``, the full-size
+tests of those names over all eight sets.
 
 A set holds one recalling entry at a time and a drain step that meets a set
 with a recall under way retries later, so a set whose every way is recalling
 cannot be reached, and ``full_set_recall_under_way`` covers the full set with
 its one victim recalling instead.
 
-=================================  ==================================================================================
-cover point                        bins
-=================================  ==================================================================================
-``filter.hop.write_x_result``      insert GRANTED or PARKED, MemWrite GRANTED or UNCOVERED
-``filter.lookup.latency``          1 to 8 cycles, and over
-``filter.lookup.held``             host-held, not held
-``filter.bypass.kind_x_distance``  a host operation or a lookup 1, 2, 3, 4 or more cycles behind a host operation of
-                                   the same set (same line for lookups)
-``filter.event``                   insert, victim and drain recalls, the victim queue, parks (recalling region, full
-                                   set, behind a snap), replay on a wake, grant in the snap cycle, a Recall blocked
-                                   or waiting for an answer, duplicate RecallAck, MemWrite untrusted, covered and
-                                   uncovered, untrusted lookup, reset in traffic and a first-cycle access, Recall
-                                   resent after a link down, drain done, lookup behind an insert
-=================================  ==================================================================================
+The filter's points record every host result (insert GRANTED or PARKED,
+MemWrite GRANTED or UNCOVERED), lookup latency and answer, and each bypass
+distance from 1 to 4 cycles for host operations and lookups.
+``filter.event`` records each kind of recall, park and replay, the victim
+queue, the races around a snapshot and a RecallAck, the untrusted cases,
+reset and link down in traffic, and drain completion.
 
 Seeds 51 (``filter``) and 52 (``filter_small``). All 18 and all 8 tests pass
 on the simulator (``make test-filter``, ``make test-filter_small``), and both
@@ -1431,11 +1345,10 @@ handler are proved by k-induction with Yices, where the wrapper also asserts
 the helper invariants that make the properties inductive, and the depth is
 both the length of the base case from reset and of the induction step. The
 jobs marked bounded, and the cover jobs, check every trace up to the stated
-depth and prove nothing beyond it. The bounded distributor and proxy_order
-jobs run ABC's ``bmc3``, which gets several cycles deeper than Yices on these
-units in the same time. Their scripts flatten and map the design and set
-undefined bits to zero first, because out-of-range selects leave x bits that
-the AIG writer rejects.
+depth and prove nothing beyond it. The bounded jobs run ABC's ``bmc3``, which
+gets several cycles deeper than Yices on these units in the same time. Their
+scripts flatten and map the design and set undefined bits to zero first,
+because out-of-range selects leave x bits that the AIG writer rejects.
 
 A FIFO is proved with a tracked token. The solver picks one push to follow
 (the wrapper's ``mark`` input), and the wrapper records the word and the number
@@ -1593,72 +1506,59 @@ Link. Two link ports are joined through a channel that can flip one bit of
 any flit in either direction. The receiver sends no packer flits, so its INIT
 and idle flits carry its acknowledgements and replay requests, and neither
 side returns credits. The wrapper cuts the replay timeout to 4 cycles with a
-``defparam`` (``REPLAY_TIMEOUT``), so a lost request is repeated within reach.
-The first flit is delivered at cycle 12, and depth 18 includes a replay started
-by a request that the timer repeated (step 16) and the tracked flit delivered
-after such a replay and after two errors found while it waited (step 17). A
-full proof would need invariants that tie the two replay buffers and sequence
-numbers together, which we have not written. Yices at times spent more than
-ten minutes on step 17, so the job runs on bmc3.
+``defparam``, so a lost request is repeated within reach. The first flit is
+delivered at cycle 12. A full proof would need invariants that tie the two
+replay buffers and sequence numbers together, which we have not written.
+Yices at times spent more than ten minutes on step 17, so the job runs on
+bmc3.
 
-Distributor. A read's first R beat comes about 16 cycles after its attach, and
-a bounded run of the whole unit did not get past step 14 in a job's time, so
-the unit is checked in two parts that meet at the R and B ready queues, which
-a dispatch reaches about 8 cycles after the attach. distributor_order leaves
-out waiters attached with an error and has every read ask one half of the
-line. Its depth 11 holds a dispatch of the followed ID while a younger waiter
-of the ID is attached, but not two dispatches of one ID, so the order of whole
-bursts per ID rests on simulation (``served_in_order``). The channel jobs'
-bank model returns only a first byte naming the MSHR and the sector, which
-keeps the data path out of the proof while a misplaced or stale sector still
-shows.
+Distributor. A read's first R beat comes about 16 cycles after its attach,
+and a bounded run of the whole unit did not get past step 14 in a job's time,
+so the unit is checked in two parts that meet at the R and B ready queues,
+which a dispatch reaches about 8 cycles after the attach. distributor_order
+leaves out waiters attached with an error and has every read ask one half of
+the line. Its depth holds a dispatch of the followed ID while a younger
+waiter of the ID is attached, but not two dispatches of one ID, so the order
+of whole bursts per ID rests on simulation (``served_in_order``). The channel
+jobs' bank model returns only a first byte naming the MSHR and the sector,
+which keeps the data path out of the proof while a misplaced or stale sector
+still shows.
 
 Coalescer. The issue picker and the free list are cut to two groups of two.
 Reads are one or two beats and writes one beat with every strobe set on two
 lines, and the granule is picked at reset. The link stays up and no page is
-flushed, so the link-down walk and the flush marks rest on simulation. A first
-ReadSectors is on REQ at step 8, so depth 16 includes a read served from a
-follow-up after joining behind an answer (step 12), a read held behind a write
-(step 11) and a read MSHR closed by a write that then retires (step 10).
-Depth 17 took 163 seconds alone, against 72 for depth 16. A full proof would
-need helper invariants over the table, the free list and the stage 3
-forwarding. The MSHR table alone is proved in full at 2 MSHRs, under
-assumptions that are each an assertion of ``rk_mshr_table_checker`` in every
-simulation of the coalescer (``alloc_or_attach``, ``alloc_only_free``,
-``attach_only_open``, ``stale_never_attached``, ``write_closes_read``,
-``write_demotes_latest``, ``held_on_own_line_write``,
-``read_after_write_held``, ``issue_nonempty``, ``stale_never_issued``,
-``requests_bounded``, ``send_only_write``, ``answer_expected``,
-``done_expected``, ``waiters_no_underflow`` and ``abort_only_stale``), so the
-split is sound only as far as the tests reach. The table proof counts
-requests, not sectors, and exactly-once delivery of sectors rests on the
-coalescer job and ``rk_coalescer_sector_checker``.
+flushed, so the link-down walk and the flush marks rest on simulation. A
+first ReadSectors is on REQ at step 8. Depth 17 took 163 seconds alone,
+against 72 for depth 16. A full proof would need helper invariants over the
+table, the free list and the stage 3 forwarding. The MSHR table alone is
+proved in full at 2 MSHRs, under assumptions that are each an assertion of
+``rk_mshr_table_checker`` in every simulation of the coalescer, so the split
+is sound only as far as the tests reach. The table proof counts requests, not
+sectors, and exactly-once delivery of sectors rests on the coalescer job and
+``rk_coalescer_sector_checker``.
 
 Client. client_snoop assumes two rules that simulation asserts elsewhere (no
 line in both the miss table and the writeback buffer, no line valid in two
 ways of a set), and its banks start from any contents in the induction step,
-so every state entry a snoop can find is covered. At three entries PDR did not
-finish client_mshr in 13 minutes, so client_mshr_bounded checks that size to
-depth 20, which holds three chained entries (step 7) and a filled line handed
-to the middle one (step 9). client_owner leaves data out and keeps the
-followed line's tags and states as stage 2 decides them, and it also asserts
-that stage 1 reads them (``lookup_sees_banks``) except for a read that
-follows a snoop of its set. Its depth 22 covers fills (step 14), write hits
-(step 17) and snoops of a present line whose miss is in flight (step 20), but
-no eviction, which needs the eight ways of a set filled first, so the victim's
-hand-over rests on client_snoop and simulation. Each bmc3 step took 1.4 to 1.8
-times as long as the one before.
+so every state entry a snoop can find is covered. At three entries PDR did
+not finish client_mshr in 13 minutes, so client_mshr_bounded checks that size
+to a depth. client_owner leaves data out and keeps the followed line's tags
+and states as stage 2 decides them, and it also asserts that stage 1 reads
+them (``lookup_sees_banks``) except for a read that follows a snoop of its
+set. Its depth reaches no eviction, which needs the eight ways of a set filled
+first, so the victim's hand-over rests on client_snoop and simulation. Each
+bmc3 step took 1.4 to 1.8 times as long as the one before.
 
 Proxy. The job reads the order checker through its bind file, so the proof
 and the simulator check the same five assertions. The link stays up with no
 RecallDone or DevFlushDone, the home uses four lines of one region, and
-Recalls use trackers 0 and 1. An answer reaches the home about 11 cycles after
-its request, so depth 14 checks that nothing leaves behind a MemWrite that is
-not done, but a request sent behind a retired one first appears at step 17.
-Writes that pass reads waiting for a tag, resends after a link down and the
-device flush are not reached, and order across REQ and WRT is checked only
-behind a MemWrite. Depth 15 took about 80 seconds more, and depth 17 did not
-finish in four minutes.
+Recalls use trackers 0 and 1. An answer reaches the home about 11 cycles
+after its request, so depth 14 checks that nothing leaves behind a MemWrite
+that is not done, but a request sent behind a retired one first appears at
+step 17. Writes that pass reads waiting for a tag, resends after a link down
+and the device flush are not reached, and order across REQ and WRT is checked
+only behind a MemWrite. Depth 15 took about 80 seconds more, and depth 17 did
+not finish in four minutes.
 
 Recall trackers. The wrapper's link port holds up to 5 answers per channel
 (``HELD_MAX``) and drops them all while the link is down, and the wrapper
@@ -1668,33 +1568,38 @@ reached within a few cycles. The completion bound is a small-size result, so
 the checker also asserts that a completion is offered in every cycle one is
 due.
 
-Handler. The wrapper plays a filter that answers every operation three cycles
-after it was taken, and keeps no tracker for MemWrite, so four MemReads can be
-in flight. For the order it follows one grant, picked with the ``mark`` input:
-the trackers of that line granted earlier must all have made their access
-first, and no later one may go ahead of it. For example, with MemWrite A and
-MemRead B of line 1 granted in that order and B followed, a read of B before
-A's write fails. The job reads ``dv/formal/rk_fifo_shift.v`` in place of
-``rk_fifo``, because the slots of a shift register are easy to name in a
-helper invariant, and fifo_shift proves the two equal at the depth of every
-handler FIFO.
+Handler. The wrapper plays a filter that answers every operation three
+cycles after it was taken, and keeps no tracker for MemWrite, so four
+MemReads can be in flight. For the order it follows one grant, picked with
+the ``mark`` input. The trackers of that line granted earlier must all have
+made their access first, and no later one may go ahead of it. For example,
+with MemWrite A and MemRead B of line 1 granted in that order and B followed,
+a read of B before A's write fails. The job reads ``dv/formal/rk_fifo_shift.v``
+in place of ``rk_fifo``, because the slots of a shift register are easy to
+name in a helper invariant, and fifo_shift proves the two equal at the depth
+of every handler FIFO.
 
 Filter and drain walk. filter_cover does not reach a victim recall of a full
 set, which needs about 22 cycles from reset, but the induction jobs cover
 every state that satisfies their invariants, full sets included. In the drain
-jobs host operations come in every cycle in drain_bound and ten cycles or more
-apart in the others, and lookups are left out. The handler blocks a recall for
-at most two cycles and RecallAck comes within three cycles of the Recall, so a
-recall wakes its set within 25 cycles of its snapshot. ``drain_ends`` checks
-the bound while a drain runs, counting the recalls under way, so a walk that
-never ends fails within the depth. Depth 40 holds a drain of both sets with
-host inserts in its range, and depth 30 the followed region recalled during a
-drain. Neither was shown to hold a set whose two entries of the range are
-recalled one after the other, so such drains rest on simulation, where
-``rk_filter_walk_checker`` runs the same rules except ``drain_ends`` and
-``recall_latency``.
+jobs host operations come in every cycle in drain_bound and ten cycles or
+more apart in the others, and lookups are left out. The handler blocks a
+recall for at most two cycles, SNP takes a Recall within two and RecallAck
+comes within three cycles of the Recall, so a recall wakes its set within 25
+cycles of its snapshot. ``drain_ends`` checks the bound while a drain runs,
+counting the recalls under way, so a walk that never ends fails within the
+depth. Depth 40 holds a drain of both sets with host inserts in its range,
+and depth 30 the followed region recalled during a drain. Neither was shown
+to hold a set whose two entries of the range are recalled one after the
+other, so such drains rest on simulation, where ``rk_filter_walk_checker``
+runs the same rules except ``drain_ends`` and ``recall_latency``.
 
-Planted faults
+In drain_bound, R counts the completions of recalls in the filter while the
+drain runs and L is the longest of their latencies, each counted from the
+cycle its tracker is claimed to the cycle its completion decides, as the
+specification defines them (Command ring). ``drain_ends`` also counts every
+recall still under way, with its age so far as its latency.
+
 ~~~~~~~~~~~~~~
 
 Each property group was seen to fail on a one-line fault planted in a copy of
@@ -1791,68 +1696,23 @@ on ``walk_leaves_recalled`` in its first test.
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every proved property is also a concurrent assertion in a bound checker, so
-the simulator checks it in every test that holds the block:
+Every proved property is also a concurrent assertion in a checker of
+``rtl/checkers/``, bound into its unit by the unit's bind file, so the
+simulator checks it in every test that holds the block. Where a proof follows
+one set, line, word or tracker, the checker judges every one of them. The
+drain jobs' ``drain_ends`` and ``recall_latency`` have no checker, because
+they hold only under the proof's bounds on the filter's environment, and
+fifo_shift proves only the stand-in FIFO of handler_order.
 
-=================  ====================================================================================================
-job                checker rules
-=================  ====================================================================================================
-fifo, fifo_ram     ``rk_fifo_checker``: ``token_held``, ``token_in_order``, ``count_tracks``, ``ready_when_room``,
-                   ``no_underflow``, ``valid_when_held`` (``VALID_DELAY`` is 0 for ``rk_fifo`` and 1 for
-                   ``rk_fifo_ram``)
-arb                ``rk_arb_checker``: ``grant_one_hot``, ``grant_requested``, ``grant_given``, ``wait_bound``
-credit             ``rk_credit_checker``: ``no_underflow``, ``no_wrap``; ``rk_packer_checker``:
-                   ``credit_covers_start``, ``credit_within_init``
-filter_order       ``rk_filter_checker``: ``lookup_answered``, ``lookup_asked``, ``hop_answered``, ``hop_asked``
-filter_sets        ``rk_filter_pipe_checker``: ``newest_row_at_decide``, ``one_region_per_set``,
-                   ``one_recall_per_set``, ``legal_entries``, ``completion_finds_recall``
-filter_insert      ``rk_filter_pipe_checker``: ``grant_recorded``, ``entries_kept``, ``lookup_held_when_present``
-link               ``rk_link_tx_checker``: ``replay_slot_matches``, ``resent_seq_matches``, ``resent_entry_matches``;
-                   ``rk_link_rx_checker``: ``delivery_in_sequence``
-client_snoop       ``rk_client_owner_checker``: ``snoop_on_miss_clears``, ``snoop_on_miss_answer``,
-                   ``snoop_on_buffer_answer``, ``victim_leaves_cache``, ``miss_not_in_buffer``
-client_mshr        ``rk_client_owner_checker``: ``held_not_filled``, ``fill_skips_valid``
-client_owner       ``rk_client_owner_checker``: ``present_not_in_buffer``, ``miss_not_in_buffer``,
-                   ``victim_not_in_miss``, ``one_front_entry``, ``miss_holds_cache_copy``, ``valid_not_filled``,
-                   ``fill_skips_valid``, ``fill_keeps_home_state`` and the snoop rules; ``rk_client_pipe_checker``:
-                   ``single_owner``; ``rk_client_wbuf_checker``: ``one_entry_per_line``
-distributor_order  ``rk_distributor_checker``: ``dispatched_in_order``, ``dispatched_once``
-distributor_read   ``rk_distributor_checker``: ``served_in_order``, ``read_burst_attached``, ``burst_length``,
-                   ``beat_data``
-distributor_write  ``rk_distributor_checker``: ``served_in_order``, ``write_response_attached``, ``response_error``
-recall_order       ``rk_recall_table_checker``: ``recall_after_answers``, ``recall_within_bound``
-recall_done        ``rk_recall_table_checker``: ``claim_completed_first``, ``done_once``, ``done_handed_when_ready``
-recall_stray       ``rk_recall_table_checker``: ``done_only_by_ack``, ``stray_ack_is_error``
-drain_once         ``rk_filter_walk_checker``: ``done_for_drain``, ``drain_taken_when_idle``
-drain_range        ``rk_filter_walk_checker``: ``walk_recalls_range``
-drain_visit        ``rk_filter_walk_checker``: ``drain_recalls_held``, ``walk_leaves_recalled``
-drain_bound        ``rk_filter_walk_checker``: ``drain_within_bound``
-handler_order      ``rk_host_handler_order_checker``: ``read_after_grant``, ``write_after_grant``,
-                   ``grant_to_idle_tracker``, ``answer_after_access``, ``data_after_access``, ``read_in_grant_order``,
-                   ``write_in_grant_order``, ``read_invalidated_first``, ``claim_invalidated_first``;
-                   ``rk_host_handler_table_checker``: ``order_waits_on_chained``
-proxy_order        ``rk_proxy_order_checker``: ``req_in_line_order``, ``wrt_in_line_order``, ``rsp_in_arrival_order``,
-                   ``dat_in_arrival_order``, ``recall_after_answers``
-mshr_table         ``rk_mshr_table_checker``: ``requests_disjoint``, ``older_read_closed``, ``held_read_waits``;
-                   ``rk_coalescer_retire_checker``: ``retire_served``, ``retire_answered``, ``request_once``
-coalescer          ``rk_coalescer_sector_checker``: ``sector_once``, ``sector_on_the_way``, ``sector_before_serve``,
-                   ``waiter_slot_free``; ``rk_coalescer_epoch_checker``: ``read_not_behind_write``,
-                   ``read_after_write_done``; ``rk_coalescer_retire_checker``: ``request_once``, ``retire_served``,
-                   ``retire_answered``
-=================  ====================================================================================================
-
-The distributor checker sits at the unit's ports, so it judges order per ID
-and channel rather than in dispatch order. It follows one read and one write
-at a time and finds its burst or B as the one of its place on its ID, so a
-beat on the wrong ID shows as a count or order error. The filter's checkers
-judge every set where a proof follows one. The FIFO checker follows one word
-at a time. The credit limit is checked in the packer rather than in the
-counter's own checker, because only the link closes a real credit loop. The
-proxy checker follows a line from a cycle in which the proxy holds no request,
-drops it at link down and afterwards counts answers in again from the count
-taken, as the recall path does, in every group that holds the host agent. The
-recall checker and the handler's order checker run in every group that holds
-the device agent.
+Three rules are checked elsewhere than in the proved unit. The credit limit
+is checked in the packer (``rk_packer_checker``), because only the link
+closes a real credit loop. The distributor checker sits at the unit's ports,
+so it judges order per ID and channel rather than in dispatch order, and it
+finds each burst or B as the one of its place on its ID, so a beat on the
+wrong ID shows as a count or order error. The proxy checker follows a line
+from a cycle in which the proxy holds no request, drops it at link down and
+afterwards counts answers in again from the count taken, as the recall path
+does.
 
 Mutants
 -------
@@ -1952,12 +1812,10 @@ reached). ``make coverage`` runs ``vtest`` and then the report. A full
 ``make -j8 vtest`` with ``VTEST_JOBS=2`` took about 13 minutes on a shared
 machine, most of it for the builds of the two loopback models.
 
-Verilator places a line point on each statement block and a branch point on
-each ``if`` and ``else`` arm, each case item and each arm of a conditional
-operator. A line is covered when a point that spans it was hit, and an arm
-when it was hit in any instance of its module. Continuous assignments without
-a conditional operator, declarations and instances carry no point.
-``dv/coverage/units.txt`` assigns every RTL file to one unit, and the report
+A line counts as covered when a Verilator point that spans it was hit, and a
+branch arm when it was hit in any instance of its module. Continuous
+assignments without a conditional operator, declarations and instances carry
+no point. ``dv/coverage/units.txt`` assigns every RTL file to one unit, and the report
 fails on a file that no unit holds. ``dv/coverage/exclusions.txt`` lists the
 excluded lines with their reasons, and the report fails on a row without a
 reason or one that matches no point. Only constant functions are excluded (the

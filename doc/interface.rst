@@ -66,20 +66,19 @@ attaches to an open MSHR takes only a waiter slot, and every write takes an
 MSHR of its own and a waiter slot.
 
 Reads. One AR is accepted per cycle while the free MSHRs and the free waiter
-slots each outnumber the reads and writes accepted in the three cycles
-before. Each accepted read or write holds one MSHR and one waiter slot in
-reserve for those three cycles, even a read that then attaches to an open
-MSHR. A retired MSHR counts as free four cycles after it retires, and a
-waiter slot a few cycles after the last R beat or the B that it answered. At
-full intake ``arready`` is therefore low while 3 to 6 MSHRs are still unused.
-Each R beat carries the bytes of that beat in their address lanes; the other
-lanes are zero. R beats of one ID come in AR order; different IDs are
-interleaved freely but a burst's beats are not interleaved with another burst.
-A read returns, for its line, the value at one point of that line's write
-order (all its bytes come from one copy of the line), which is no older than
-the last write to the line whose B was given before the AR was accepted, and
-no older than any write to the line whose AW was accepted before that AR (the
-write epoch below).
+slots each outnumber the reads and writes accepted in the three cycles before.
+Each accepted read or write holds one MSHR and one waiter slot in reserve for
+those three cycles, even a read that then attaches to an open MSHR. A retired
+MSHR counts as free four cycles after it retires, and a waiter slot two or
+more cycles after the last R beat or the B that it answered. At full intake
+``arready`` is therefore low while 3 to 6 MSHRs are still unused. Each R beat
+carries the bytes of that beat in their address lanes; the other lanes are
+zero. R beats of one ID come in AR order; different IDs are interleaved freely
+but a burst's beats are not interleaved with another burst. A read returns,
+for its line, the value at one point of that line's write order (all its bytes
+come from one copy of the line), which is no older than the last write to the
+line whose B was given before the AR was accepted, and no older than any write
+to the line whose AW was accepted before that AR (the write epoch below).
 
 Writes. An AW is accepted under the same rule as an AR, and AR and AW share
 one intake, so at most one of the two is accepted per cycle; W beats follow
@@ -819,13 +818,14 @@ reads merging into one MSHR             a read attaches to the line's open MSHR 
                                         taken after another read served by that answer
                                         has had an R beat finds it answered. In between,
                                         either outcome is allowed. A request counts as
-                                        sent once it is offered to the link port, and a
-                                        read taken at AR within four cycles before that,
-                                        or while another ReadSectors waits for the link
-                                        port, may already find it sent, so it does not
-                                        widen it. A read taken at AR less than three
-                                        cycles before the last R beat of the MSHR's last
-                                        attached read, or later, may open a new MSHR
+                                        sent once it is offered to the link port. A read
+                                        taken at AR in the four cycles before that may
+                                        already find it sent and not widen it, and so may
+                                        a read taken from three cycles before the
+                                        ReadSectors just ahead of it was offered, while
+                                        the link port holds that one. A read taken at AR
+                                        in or after the cycle of the last R beat of the
+                                        MSHR's last attached read may open a new MSHR
                                         instead of joining
 host request and recall of one region   the host request parks and replays after RecallAck
 MemWrite and recall of one region       the write is never parked; RecallAck waits for its

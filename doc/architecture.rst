@@ -416,8 +416,8 @@ cycle into the FIFO. An MSHR that retires in cycle *t* is pushed at *t* + 3
 and can be handed out from *t* + 5, so it never comes round again before an
 operation that matched it has passed stage 3. The free count trails a
 retirement by four cycles, and the intake admits an operation only while it
-exceeds the operations in flight, so at full intake 3 to 6 MSHRs stay unused.
-Waiter slots come from a counter after reset and then from a FIFO of the
+exceeds the operations in flight, which is the reservation that the
+specification states for ``arready`` (GPU AXI4 slave). Waiter slots come from a counter after reset and then from a FIFO of the
 slots the distributor has served.
 
 The waiter goes to the distributor the cycle after stage 3. A ReadSectors for

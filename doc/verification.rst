@@ -1696,16 +1696,17 @@ on ``walk_leaves_recalled`` in its first test.
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every proved property is also a concurrent assertion in a checker of
-``rtl/checkers/``, bound into its unit by the unit's bind file, so the
-simulator checks it in every test that holds the block. Where a proof follows
-one set, line, word or tracker, the checker judges every one of them. The
-drain jobs' ``drain_ends`` and ``recall_latency`` have no checker, because
-they hold only under the proof's bounds on the filter's environment, and
-fifo_shift proves only the stand-in FIFO of handler_order.
+The properties that each job proves are also written as concurrent
+assertions in the checkers of ``rtl/checkers/``, often under other names, and
+the units' bind files bind them, so the simulator checks them in every test
+that holds the block. The filter's checkers judge every set where the proof
+follows one, and the FIFO checker follows one word at a time, as the proof
+does. The helper invariants of the induction jobs have no checker, and
+neither have the drain jobs' ``drain_ends`` and ``recall_latency``, because
+they hold only under the proof's bounds on the filter's environment.
 
-Three rules are checked elsewhere than in the proved unit. The credit limit
-is checked in the packer (``rk_packer_checker``), because only the link
+Three checkers differ from their proofs. The credit limit is checked in the
+packer (``rk_packer_checker``) rather than the counter, because only the link
 closes a real credit loop. The distributor checker sits at the unit's ports,
 so it judges order per ID and channel rather than in dispatch order, and it
 finds each burst or B as the one of its place on its ID, so a beat on the

@@ -151,8 +151,8 @@ Top-level test groups
 ---------------------
 
 Every group runs with random back-pressure on every AXI channel and on the
-fabric credits, except the target groups, which measure the design at full
-rate. ``RK_TEST_SCALE`` multiplies the transaction counts for longer runs.
+fabric credits, except the target groups (``perf_*``, under Targets), which
+measure the design at full rate. ``RK_TEST_SCALE`` multiplies the transaction counts for longer runs.
 
 ==================  =====================================  ============================================================================================
 group               test                                   checks
@@ -206,12 +206,6 @@ group               test                                   checks
                                                            replaying, then flit order once they stop
 \                   ``device_reset_with_slow_host``        the device reset while 96 host misses wait on DDR (latency 400) and new reads reuse the tags
                                                            at once: no stale ReadData arrives
-``perf_stream``     ``full_line_stream``                   target (a) at the largest PHY delay, and the DAT credit margin
-``perf_short_phy``  ``full_line_stream_short_phy``         target (a) at PHY delays of 6 cycles
-``perf_pack``       ``packed_efficiency``                  target (b) for n = 16 to 128
-``perf_hit``        ``host_hit_latency``                   target (c) at the host PHY, and the hit throughput lost to snoops
-``perf_writeback``  ``dirty_eviction_stream``              full-line GPU writes that each evict a dirty line: host-bound link busy share, writeback
-                                                           buffer never full
 ==================  =====================================  ============================================================================================
 
 The groups of GPU memory, the ring, the corner cases, one-agent resets and
@@ -362,12 +356,14 @@ target                                      group, test                         
 ==========================================  ==================================  ==============================
 (a) device-bound link busy >= 90 % at a     ``perf_stream``,                    ``test-perf_stream``
 320-cycle round trip, PHY delays of 24      ``full_line_stream``
-(a) the same at PHY delays of 6             ``perf_short_phy``                  ``test-perf_short_phy``
+(a) the same at PHY delays of 6             ``perf_short_phy``,                 ``test-perf_short_phy``
+                                            ``full_line_stream_short_phy``
 lowest DAT credits at the host >= 128       ``perf_stream``                     ``test-perf_stream``
-(b) packed efficiency within one point of   ``perf_pack``; ``link_pack``,       ``test-perf_pack``;
-n/(n+16)                                    ``pack_efficiency``                 ``figures-link-pack``
-(c) hit latency <= 12 cycles at the host    ``perf_hit``                        ``test-perf_hit``
-PHY, snoop cost <= 15 %
+(b) packed efficiency within one point of   ``perf_pack``,                      ``test-perf_pack``;
+n/(n+16)                                    ``packed_efficiency``;              ``figures-link-pack``
+                                            ``link_pack``, ``pack_efficiency``
+(c) hit latency <= 12 cycles at the host    ``perf_hit``,                       ``test-perf_hit``
+PHY, snoop cost <= 15 %                     ``host_hit_latency``
 (c) the client's share <= 5 cycles, and     ``client_perf``                     ``figures-client``
 <= 12 with parked reads
 R beats per cycle >= 0.98                   ``gpu_port_perf``                   ``test-gpu_port_perf``
@@ -408,7 +404,7 @@ the ReadData headers leaving the host per cycle, without the first and last 80
 of each stream, and the snoops must cost at most 15% of it. The test also
 fails if the client asks the home for anything during the hits.
 
-``perf_writeback`` fills every way of the 512 KB client cache with dirty lines
+``perf_writeback`` (``dirty_eviction_stream``) fills every way of the 512 KB client cache with dirty lines
 by 4,096 full-line GPU writes, then writes 2,400 other lines whole, so each
 write misses and evicts a dirty line. Between the 300th and the 300th from
 last it measures the host-bound link's busy share and the writes completed

@@ -202,14 +202,14 @@ The filter has ``FILTER_ENTRIES`` entries (8,192 shipped, a parameter of
 ``rk_device_agent``), eight ways per set, each covering one 1 KB region (set
 index from the low bits of the region number) with a presence bit per line.
 A MemRead or MemClaim sets its line's presence bit, inserting the region
-into the lowest free way of its set if it has no entry. When the set has no
-free way, the request parks (below), and the pseudo-LRU victim among the
-valid entries that are not recalling becomes recalling. A recall tracker (32)
-then sends Recall for the victim's region with its present lines. An entry
-stays recalling, and its lines host-held, until its RecallAck returns. The
-way is then freed, and the parked request inserts its region when it is
-replayed, into the lowest free way. Presence bits clear only when the way is
-freed.
+into the lowest free way of its set if it has no entry. A request that finds
+no free way parks (below), and the set recalls its pseudo-LRU victim among the
+valid entries that are not recalling. The victim becomes recalling, and a
+recall tracker (32) sends Recall for its region with its present lines. An
+entry stays recalling, and its lines host-held, until its RecallAck returns,
+and only then is its way freed and are its presence bits cleared. The parked
+request is replayed after that and inserts its region into the lowest free
+way, or parks again if it finds none.
 
 A host request whose region is recalling, or whose set has no free way,
 parks and is replayed when a recall of that set completes. This is the retry

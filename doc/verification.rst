@@ -152,7 +152,8 @@ Top-level test groups
 
 Every group runs with random back-pressure on every AXI channel and on the
 fabric credits, except the target groups (``perf_*``, under Targets), which
-measure the design at full rate. ``RK_TEST_SCALE`` multiplies the transaction counts for longer runs.
+measure the design at full rate. ``RK_TEST_SCALE`` multiplies the transaction
+counts for longer runs.
 
 ==================  =====================================  ============================================================================================
 group               test                                   checks
@@ -404,14 +405,15 @@ the ReadData headers leaving the host per cycle, without the first and last 80
 of each stream, and the snoops must cost at most 15% of it. The test also
 fails if the client asks the home for anything during the hits.
 
-``perf_writeback`` (``dirty_eviction_stream``) fills every way of the 512 KB client cache with dirty lines
-by 4,096 full-line GPU writes, then writes 2,400 other lines whole, so each
-write misses and evicts a dirty line. Between the 300th and the 300th from
-last it measures the host-bound link's busy share and the writes completed
-per cycle, and samples the writeback buffer every 4 cycles. It fails if the
-buffer was ever full in a sample, if fewer WriteBacks than 90% of the writes
-in the window reached the home, or if a write failed. The link carries at most
-one full-line write every 2.25 cycles, and the busy share has no target.
+``perf_writeback`` (``dirty_eviction_stream``) fills every way of the 512 KB
+client cache with dirty lines by 4,096 full-line GPU writes, then writes 2,400
+other lines whole, so each write misses and evicts a dirty line. Between the
+300th and the 300th from last it measures the host-bound link's busy share and
+the writes completed per cycle, and samples the writeback buffer every 4
+cycles. It fails if the buffer was ever full in a sample, if fewer WriteBacks
+than 90% of the writes in the window reached the home, or if a write failed.
+The link carries at most one full-line write every 2.25 cycles, and the busy
+share has no target.
 
 ``perf_proxy`` streams 1,200 full-line CPU reads of distinct GPU-memory lines
 from the four CPU caches, with GDDR answering in 100 cycles and no
@@ -655,11 +657,12 @@ Protocol-model cases
 The ``client`` group replays two cases of the client model, and
 ``client_faults`` a third. ``coherence_snoop_after_client_fill`` is a snoop
 that reaches the client after the fill of a GPU read miss and before its
-ReadData leaves, run on a CPU-memory line. The snoop arrives 1 to 7 cycles after the CompAck, for each
-snoop kind (SnpInvalid, SnpInvalid and a whole-line store, SnpShared) and for
-eight reads of 1 to 8 sectors, once with ``m_dat_ready`` high and once with it
-held low until 4 cycles after the snoop. The ReadData must equal the line as
-filled, which is stricter than the model's rule (Snoops to the agent).
+ReadData leaves, run on a CPU-memory line. The snoop arrives 1 to 7 cycles
+after the CompAck, for each snoop kind (SnpInvalid, SnpInvalid and a
+whole-line store, SnpShared) and for eight reads of 1 to 8 sectors, once with
+``m_dat_ready`` high and once with it held low until 4 cycles after the snoop.
+The ReadData must equal the line as filled, which is stricter than the model's
+rule (Snoops to the agent).
 
 ``data_loss_case`` covers the second case only in part, because its GPU write
 covers whole sectors. ``coherence_rdunique_keeps_other_dirty_sectors`` adds the

@@ -65,30 +65,34 @@ Reads and writes share the 256 MSHRs and the 1,024 waiter slots. A read that
 attaches to an open MSHR takes only a waiter slot, and every write takes an
 MSHR of its own and a waiter slot.
 
-Reads. One AR is accepted per cycle while the free MSHRs and the free waiter
-slots each outnumber the reads and writes accepted in the three cycles before.
-Each accepted read or write holds one MSHR and one waiter slot in reserve for
-those three cycles, even a read that then attaches to an open MSHR. A retired
-MSHR counts as free four cycles after it retires, and a waiter slot two or
-more cycles after the last R beat or the B that it answered. At full intake
-``arready`` is therefore low while 3 to 6 MSHRs are still unused. Each R beat
-carries the bytes of that beat in their address lanes; the other lanes are
-zero. R beats of one ID come in AR order; different IDs are interleaved freely
-but a burst's beats are not interleaved with another burst. A read returns,
-for its line, the value at one point of that line's write order (all its bytes
-come from one copy of the line), which is no older than the last write to the
-line whose B was given before the AR was accepted, and no older than any write
-to the line whose AW was accepted before that AR (the write epoch below).
+Intake. AR and AW share one intake, which accepts at most one of the two per
+cycle, and only while the free MSHRs and the free waiter slots each outnumber
+the reads and writes placed in the three cycles before. A read or write is
+placed in the cycle it is accepted, or, when it was accepted behind a rejected
+write still waiting for its W data, once the writes ahead of it are placed.
+Each holds one MSHR and one waiter slot in reserve for three cycles, even a
+read that then attaches to an open MSHR. A retired MSHR counts as free four
+cycles after it retires, and a waiter slot two or more cycles after the last R
+beat or the B that it answered. At full intake ``arready`` and ``awready`` are
+therefore low while 3 to 6 MSHRs are still unused.
 
-Writes. An AW is accepted under the same rule as an AR, and AR and AW share
-one intake, so at most one of the two is accepted per cycle; W beats follow
-in AW order. Each write becomes one WriteSectors of the sectors it touches (a
-sector is touched when any of its strobe bits is set), with a byte-enable slot
-when any touched sector is not fully written. A write with no strobe bit set
-is sent with ``PARTIAL`` set, ``MASK`` zero and only the byte-enable slot. Writes
-never merge with each other or with reads. B of one ID come in AW order, and a
-B is given only after the host agent has reported the write done (WriteDone),
-at which point every later read of those bytes from any agent sees it.
+Reads. Each R beat carries the bytes of that beat in their address lanes; the
+other lanes are zero. R beats of one ID come in AR order; different IDs are
+interleaved freely but a burst's beats are not interleaved with another burst.
+A read returns, for its line, the value at one point of that line's write
+order (all its bytes come from one copy of the line), which is no older than
+the last write to the line whose B was given before the AR was accepted, and
+no older than any write to the line whose AW was accepted before that AR (the
+write epoch below).
+
+Writes. W beats follow in AW order. Each write becomes one WriteSectors of the
+sectors it touches (a sector is touched when any of its strobe bits is set),
+with a byte-enable slot when any touched sector is not fully written. A write
+with no strobe bit set is sent with ``PARTIAL`` set, ``MASK`` zero and only
+the byte-enable slot. Writes never merge with each other or with reads. B of
+one ID come in AW order, and a B is given only after the host agent has
+reported the write done (WriteDone), at which point every later read of those
+bytes from any agent sees it.
 
 Ordering on one line. A write's AW closes every read MSHR of its line (write
 epoch). A read accepted after that AW holds its request until the write's

@@ -208,12 +208,12 @@ not its number is the expected one, which is what lets errors in both
 directions within one round trip recover.
 
 Bring-up has three states, TRAIN after reset, INIT_SEEN once a good INIT has
-arrived, and UP. The INIT that takes an up link down counts as the first INIT of the new
-bring-up, which is why we answer it with ``JUST_RESET`` = 0. Its credits are
-handed to the packer one cycle after the ``link_down`` pulse, so a unit that
-clears on ``link_down`` keeps them. A CRC error in INIT_SEEN also starts an
-error wait, because the bad flit may have been the peer's first sequenced
-flit. ``link_down`` also pulses once at the end of reset.
+arrived, and UP. The INIT that takes an up link down counts as the first INIT
+of the new bring-up, which is why we answer it with ``JUST_RESET`` = 0. Its
+credits are handed to the packer one cycle after the ``link_down`` pulse, so a
+unit that clears on ``link_down`` keeps them. A CRC error in INIT_SEEN also
+starts an error wait, because the bad flit may have been the peer's first
+sequenced flit. ``link_down`` also pulses once at the end of reset.
 
 The statistics count new sequenced flits and their non-empty and data slots at
 their first transmission only. ``stat_replay`` pulses once per replay started
@@ -417,8 +417,9 @@ and can be handed out from *t* + 5, so it never comes round again before an
 operation that matched it has passed stage 3. The free count trails a
 retirement by four cycles, and the intake admits an operation only while it
 exceeds the operations in flight, which is the reservation that the
-specification states for ``arready`` (GPU AXI4 slave). Waiter slots come from a counter after reset and then from a FIFO of the
-slots the distributor has served.
+specification states for ``arready`` (GPU AXI4 slave). Waiter slots come from
+a counter after reset and then from a FIFO of the slots the distributor has
+served.
 
 The waiter goes to the distributor the cycle after stage 3. A ReadSectors for
 a new MSHR is on ``m_req_valid`` six cycles after the AR handshake (three
@@ -493,10 +494,10 @@ Issue
 A round-robin picker chooses among MSHRs that have a pending mask and are not
 held, into a pick register that copies the pending mask into the REQ output
 register as soon as that is free. Stage 3 treats the picked MSHR as if its
-request were already sent, so the mask is frozen from the cycle after the pick,
-one cycle before the request is offered or earlier when the output register
-still waits for ``m_req_ready``. A pick whose MSHR has nothing pending any more
-(it was aborted) is dropped. The picker works in two levels,
+request were already sent, so the mask is frozen from the cycle after the
+pick, one cycle before the request is offered or earlier when the output
+register still waits for ``m_req_ready``. A pick whose MSHR has nothing
+pending any more (it was aborted) is dropped. The picker works in two levels,
 16 groups of 16 with a pointer each and a round robin over the groups, and
 only the winning group's pointer moves. For example, with candidates 3 and 5
 in group 0 and 40 in group 2, the picks run 3, 40, 5, so an MSHR never waits

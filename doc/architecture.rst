@@ -1353,16 +1353,16 @@ these bounds. The walk subtracts the set and tag parts of the range apart and
 applies the borrow a cycle later, to keep a 43-bit subtraction out of one
 cycle.
 
-The walk follows the specification (Command ring) and stays on a set until
-the set is done. A step carries a way mask, all ones at the first visit. Decide starts a recall on the
-lowest way of the mask that holds a valid entry of the range, if the set has
-no recall under way and a tracker is free, and returns the ways of the mask
-that still hold a valid entry of the range and got no recall. A way drops out
-of the mask once its entry is recalling (by this drain or by a victim pick),
-freed, or out of the range, so the set is left after at most eight recalls.
-An entry inserted after the first visit is recalled only if it lands in a way
-still in the mask. When the mask comes back empty the walk moves to the next
-set.
+The walk follows the specification (Command ring) and stays on a set until the
+set is done. A step carries a way mask, all ones at the first visit. Decide
+starts a recall on the lowest way of the mask that holds a valid entry of the
+range, if the set has no recall under way and a tracker is free, and returns
+the ways of the mask that still hold a valid entry of the range and got no
+recall. A way drops out of the mask once its entry is recalling (by this drain
+or by a victim pick), freed, or out of the range, so the set is left after at
+most eight recalls. An entry inserted after the first visit is recalled only
+if it lands in a way still in the mask. When the mask comes back empty the
+walk moves to the next set.
 
 A step whose row came from a bypass returns its mask unchanged and is
 repeated, because stage 1 compared the tags of the row as read. So that writes
@@ -1461,15 +1461,15 @@ order (``LINK``, ``ORDER``), the GPU L1 invalidation (``INVAL``,
 ``INVAL_WAIT``), the GPU memory access (``MEMORY``, ``MEMORY_WAIT``) and the
 answer (``ANSWER``, ``SEND``). Each step has a state that waits for a pick and
 often a second that waits for the outside, and each pick takes one waiting
-tracker a cycle by round robin. A stream of full-line
-MemReads to different lines is therefore bounded by the trackers and the GPU
-memory latency only, and a later request can overtake an earlier one that
-waits on another line. The tracker table is in flops
-(``rk_host_handler_table``), write data sits in a RAM of 128 x 1,152 bits with
-the W channel (``rk_host_handler_write``) and read data in a RAM of 256 x 512
-bits with the DAT channel (``rk_host_handler_read``). A MemClaim goes from ``INVAL_WAIT`` straight to ``ANSWER``. A tracker is free
-again when the link port takes its RSP answer or the last beat of its
-MemReadData.
+tracker a cycle by round robin. A stream of full-line MemReads to different
+lines is therefore bounded by the trackers and the GPU memory latency only,
+and a later request can overtake an earlier one that waits on another line.
+The tracker table is in flops (``rk_host_handler_table``), write data sits in
+a RAM of 128 x 1,152 bits with the W channel (``rk_host_handler_write``) and
+read data in a RAM of 256 x 512 bits with the DAT channel
+(``rk_host_handler_read``). A MemClaim goes from ``INVAL_WAIT`` straight to
+``ANSWER``. A tracker is free again when the link port takes its RSP answer or
+the last beat of its MemReadData.
 
 Intake
 ~~~~~~

@@ -654,7 +654,7 @@ with requests outstanding and no handshake for 3,000 cycles fails.
 Protocol-model cases
 ~~~~~~~~~~~~~~~~~~~~
 
-The ``client`` group replays two cases of the client model, and
+The ``client`` group replays two cases of the protocol models, and
 ``client_faults`` a third. ``coherence_snoop_after_client_fill`` is a snoop
 that reaches the client after the fill of a GPU read miss and before its
 ReadData leaves, run on a CPU-memory line. The snoop arrives 1 to 7 cycles

@@ -43,6 +43,7 @@ rtl/checkers/rk_client_wbuf_checker.sv
 rtl/checkers/rk_client_write_intake_checker.sv
 rtl/checkers/rk_client_retry_checker.sv
 rtl/checkers/rk_client_owner_checker.sv
+rtl/checkers/rk_client_lookup_checker.sv
 rtl/checkers/rk_fabric_port_checker.sv
 rtl/checkers/rk_credit_return_checker.sv
 rtl/checkers/rk_client_binds.sv

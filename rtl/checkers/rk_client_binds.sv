@@ -219,3 +219,21 @@ bind rk_client rk_client_owner_checker #(
     .mshr_written        (u_mshr.written_reg),
     .mshr_comp_state     (u_mshr.comp_state_reg)
 );
+
+bind rk_client_pipe rk_client_lookup_checker #(
+    .SETS   (SETS),
+    .ENTRY_W(ENTRY_W)
+) u_lookup_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .init_active      (init_active),
+    .s1_valid         (s1_valid_reg),
+    .s1_behind_snoop  (s1_behind_snoop_reg),
+    .s1_set           (s1_set),
+    .chosen_way       (chosen_way),
+    .chosen_entry     (chosen_entry),
+    .state_write      (state_write),
+    .state_write_set  (s2_set),
+    .state_write_way  (s2_way_reg),
+    .state_write_entry(state_write_entry)
+);

@@ -244,6 +244,26 @@ module rk_client_owner_checker #(
       (crsp_state == expect_state_reg) && (crsp_data == expect_data_reg))
   else $error("snoop of a line with a miss in flight answered %0d, data %b", crsp_state, crsp_data);
 
+  // Every snoop of a line, answered from the cache entry and the writeback
+  // buffer as the snoop table gives
+  logic snoop_reg;
+  logic snoop_data_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snoop_reg <= 1'b0;
+    end else begin
+      snoop_reg <= s2_snoop;
+    end
+    snoop_data_reg <= (present && (dirty != '0)) || wb_match_any;
+  end
+
+  snoop_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snoop_reg |-> crsp_push && (crsp_op == `RK_FAB_SNP_RESP) &&
+      (crsp_state == expect_state_reg) && (crsp_data == snoop_data_reg))
+  else $error("snoop answered %0d, data %b", crsp_state, crsp_data);
+
   snoop_on_buffer_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
       buffer_expect_reg |-> crsp_push && (crsp_op == `RK_FAB_SNP_RESP) &&

@@ -1,0 +1,58 @@
+// Client state banks as stage 2 last decided them, bound into rk_client_pipe
+`include "rk_defs.vh"
+
+module rk_client_lookup_checker #(
+    parameter SETS = 512,
+    parameter ENTRY_W = 20
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    init_active,
+    input logic                    s1_valid,
+    input logic                    s1_behind_snoop,
+    input logic [$clog2(SETS)-1:0] s1_set,
+    input logic [             2:0] chosen_way,
+    input logic [     ENTRY_W-1:0] chosen_entry,
+    input logic                    state_write,
+    input logic [$clog2(SETS)-1:0] state_write_set,
+    input logic [             2:0] state_write_way,
+    input logic [     ENTRY_W-1:0] state_write_entry
+);
+
+  localparam WAYS = `RK_CLIENT_WAYS;
+
+  // Our own copy of every state entry. The walk after reset clears the banks,
+  // so the copy starts at zero.
+  logic [ENTRY_W-1:0] shadow_reg[SETS][WAYS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int set = 0; set < SETS; set++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          shadow_reg[set][way] <= '0;
+        end
+      end
+    end else if (state_write) begin
+      shadow_reg[state_write_set][state_write_way] <= state_write_entry;
+    end
+  end
+
+  // A read right behind a snoop of its set decides on the entry from before
+  // the snoop, so it is left out
+  logic [ENTRY_W-1:0] expected_entry;
+
+  assign expected_entry = shadow_reg[s1_set][chosen_way];
+
+  lookup_sees_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && !s1_behind_snoop && !init_active |-> chosen_entry == expected_entry)
+  else
+    $error(
+        "stage 1 read entry %h of set %0d way %0d, last written %h",
+        chosen_entry,
+        s1_set,
+        chosen_way,
+        expected_entry
+    );
+
+endmodule

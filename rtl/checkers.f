@@ -50,6 +50,7 @@ rtl/checkers/rk_client_binds.sv
 rtl/checkers/rk_host_handler_checker.sv
 rtl/checkers/rk_host_handler_table_checker.sv
 rtl/checkers/rk_host_handler_order_checker.sv
+rtl/checkers/rk_host_handler_index_checker.sv
 rtl/checkers/rk_host_handler_binds.sv
 rtl/checkers/rk_filter_checker.sv
 rtl/checkers/rk_filter_pipe_checker.sv

@@ -140,3 +140,43 @@ bind rk_host_handler rk_host_handler_order_checker #(
     .orphan_released(orphan_release_reg),
     .orphan_tracker (orphan_index_reg)
 );
+
+bind rk_host_handler rk_host_handler_index_checker #(
+    .TRACKERS(TRACKERS),
+    .INDEX_W (INDEX_W),
+    .LINE_W  (LINE_W)
+) u_host_handler_index_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .state           (u_table.state_reg),
+    .table_line      (u_table.line_reg),
+    .table_write     (u_table.write_reg),
+    .next_free_valid (next_free_valid_reg),
+    .next_free       (next_free_reg),
+    .next_free_onehot(next_free_onehot_reg),
+    .orphan_release  (orphan_release_reg),
+    .orphan_index    (orphan_index_reg),
+    .hop_valid       (hop_valid_reg),
+    .hop_tracker     (hop_tracker_reg),
+    .hop_line        (hop_line_reg),
+    .hop_write       (hop_write_reg),
+    .result_valid    (result_valid_reg),
+    .result_index    (result_index_reg),
+    .link_valid      (link_valid_reg),
+    .link_index      (link_index_reg),
+    .link_line       (link_line_reg),
+    .inval_valid     (inval_valid_reg),
+    .inval_index     (inval_index_reg),
+    .inval_line      (m_inval_line),
+    .ar_valid        (ar_valid_reg),
+    .ar_index        (ar_index_reg),
+    .aw_valid        (aw_valid_reg),
+    .aw_index        (aw_index_reg),
+    .rsp_valid       (rsp_valid_reg),
+    .rsp_index       (rsp_index_reg),
+    .inval_taken     (m_inval_valid && m_inval_ready),
+    .inval_ack       (s_inval_ack),
+    .ack_head_valid  (ack_head_valid_reg),
+    .ack_index       (ack_index_reg),
+    .ack_order_count (u_ack_order.count)
+);

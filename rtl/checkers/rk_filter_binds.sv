@@ -65,7 +65,13 @@ bind rk_filter_pipe rk_filter_pipe_checker #(
     .push_valid  (push_valid_reg),
     .push_ready  (queue_ready),
     .lookup_valid(lookup_valid_reg),
-    .lookup_held (lookup_held_reg)
+    .lookup_held (lookup_held_reg),
+    .s3_modifies (s3_modifies_reg),
+    .s3_set      (s3_set_reg),
+    .s3_row      (s3_row_reg),
+    .port_write  (port_write_reg),
+    .port_set    (port_set_reg),
+    .port_row    (port_row_reg)
 );
 
 bind rk_recall_table rk_recall_table_checker #(
@@ -105,7 +111,11 @@ bind rk_recall_table rk_recall_table_checker #(
     .ack_tag         (s_recall_ack_tag),
     .stat_recall_done(stat_recall_done),
     .protocol_error  (evt_protocol_error),
-    .busy_count      (busy_count_reg)
+    .busy_count      (busy_count_reg),
+    .dat_mark        (dat_mark_reg),
+    .rsp_mark        (rsp_mark_reg),
+    .dat_clear       (dat_clear_reg),
+    .rsp_clear       (rsp_clear_reg)
 );
 
 bind rk_filter rk_filter_walk_checker #(

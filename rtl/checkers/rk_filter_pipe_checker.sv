@@ -32,7 +32,13 @@ module rk_filter_pipe_checker #(
     input logic             push_valid,
     input logic             push_ready,
     input logic             lookup_valid,
-    input logic             lookup_held
+    input logic             lookup_held,
+    input logic             s3_modifies,
+    input logic [SET_W-1:0] s3_set,
+    input logic [ROW_W-1:0] s3_row,
+    input logic             port_write,
+    input logic [SET_W-1:0] port_set,
+    input logic [ROW_W-1:0] port_row
 );
 
   localparam WAYS = `RK_FILTER_WAYS;
@@ -151,6 +157,34 @@ module rk_filter_pipe_checker #(
       s2_valid && !s2_held |-> row == shadow_reg[s2_set])
   else $error("set %0d decided on a stale row", s2_set);
 
+  // Rows on their way to the set RAM are the sets as last decided. A row on
+  // the port is stale when stage 3 holds a newer decision of its set.
+  logic s3_row_fresh;
+  logic port_row_fresh;
+
+  assign s3_row_fresh = !s3_modifies || s3_row == shadow_reg[s3_set];
+  assign port_row_fresh = !port_write || (s3_modifies && s3_set == port_set) ||
+      port_row == shadow_reg[port_set];
+
+  write_back_holds_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_row_fresh && port_row_fresh)
+  else
+    $error(
+        "row written back other than the last decision: stage 3 set %0d %b, port set %0d %b",
+        $sampled(
+            s3_set
+        ),
+        $sampled(
+            s3_row_fresh
+        ),
+        $sampled(
+            port_set
+        ),
+        $sampled(
+            port_row_fresh
+        )
+    );
+
   one_issue :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issues))
   else $error("two operations issued in one cycle");
@@ -209,6 +243,134 @@ module rk_filter_pipe_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && s2_valid && s2_kind == KIND_LOOKUP && row_has_line |=> lookup_valid && lookup_held)
   else $error("lookup of a present line in set %0d answered not held", $past(s2_set));
+
+  // Recall trackers by set, as the decisions claim and release them
+  logic [ SETS-1:0] recall_busy_reg;
+  logic [      2:0] recall_way_reg  [SETS];
+  logic             decided_reg;
+  logic [SET_W-1:0] decided_set_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recall_busy_reg <= '0;
+    end else if (s2_valid && start) begin
+      recall_busy_reg[s2_set] <= 1'b1;
+      recall_way_reg[s2_set]  <= start_at;
+    end else if (s2_valid && release_now) begin
+      recall_busy_reg[s2_set] <= 1'b0;
+    end
+    decided_reg     <= rst_n && s2_valid;
+    decided_set_reg <= s2_set;
+  end
+
+  // Recalling entries of the set decided last
+  logic [ROW_W-1:0] decided_row;
+  int               decided_recalling;
+  logic [      2:0] decided_recall_way;
+
+  assign decided_row = shadow_reg[decided_set_reg];
+
+  always_comb begin
+    decided_recalling  = 0;
+    decided_recall_way = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (state_of(decided_row, way) == `RK_FILTER_RECALLING) begin
+        decided_recalling++;
+        decided_recall_way = way[2:0];
+      end
+    end
+  end
+
+  recall_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decided_reg |-> recall_busy_reg[decided_set_reg] == (decided_recalling != 0))
+  else
+    $error(
+        "set %0d has %0d recalling entries, recall tracker busy %b",
+        $sampled(
+            decided_set_reg
+        ),
+        $sampled(
+            decided_recalling
+        ),
+        $sampled(
+            recall_busy_reg[decided_set_reg]
+        )
+    );
+
+  recall_way_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decided_reg && recall_busy_reg[decided_set_reg] |->
+      recall_way_reg[decided_set_reg] == decided_recall_way)
+  else
+    $error(
+        "set %0d recalls way %0d, its tracker way %0d",
+        $sampled(
+            decided_set_reg
+        ),
+        $sampled(
+            decided_recall_way
+        ),
+        $sampled(
+            recall_way_reg[decided_set_reg]
+        )
+    );
+
+  // Lines granted to a host read, by the way that holds their region, until
+  // the recall of that way completes
+  logic [`RK_MASK_W-1:0] granted_reg    [SETS][WAYS];
+  logic [     TAG_W-1:0] granted_tag_reg[SETS][WAYS];
+  logic                  grant_now;
+  logic [           2:0] grant_way;
+
+  assign grant_now = s2_valid && s2_kind == KIND_HOST && !s2_write && result == `RK_HOP_GRANTED;
+
+  always_comb begin
+    grant_way = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (state_of(new_row, way) != `RK_FILTER_INVALID && tag_of(new_row, way) == s2_tag) begin
+        grant_way = way[2:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int set = 0; set < SETS; set++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          granted_reg[set][way] <= '0;
+        end
+      end
+    end else if (grant_now) begin
+      granted_reg[s2_set][grant_way] <= (granted_tag_reg[s2_set][grant_way] == s2_tag ?
+          granted_reg[s2_set][grant_way] : '0) | (`RK_MASK_W'(1) << s2_line);
+      granted_tag_reg[s2_set][grant_way] <= s2_tag;
+    end else if (s2_valid && s2_kind == KIND_DONE) begin
+      granted_reg[s2_set][s2_way] <= '0;
+    end
+  end
+
+  logic grant_lost;
+
+  always_comb begin
+    grant_lost = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      for (int line = 0; line < `RK_MASK_W; line++) begin
+        if (granted_reg[decided_set_reg][way][line] && !has_line(
+                decided_row, granted_tag_reg[decided_set_reg][way], line[2:0]
+            )) begin
+          grant_lost = 1'b1;
+        end
+      end
+    end
+  end
+
+  grant_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) decided_reg |-> !grant_lost)
+  else
+    $error(
+        "set %0d lost a line granted to a host read before its recall", $sampled(decided_set_reg)
+    );
 
   victim_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> push_ready)

@@ -38,7 +38,11 @@ module rk_recall_table_checker #(
     input logic                         ack_valid,
     input logic [ `RK_RECALL_TAG_W-1:0] ack_tag,
     input logic                         stat_recall_done,
-    input logic                         protocol_error
+    input logic                         protocol_error,
+    input logic [         ANSWER_W-1:0] dat_mark        [TRACKERS],
+    input logic [         ANSWER_W-1:0] rsp_mark        [TRACKERS],
+    input logic [         TRACKERS-1:0] dat_clear,
+    input logic [         TRACKERS-1:0] rsp_clear
 );
 
   localparam [3:0] FREE = 4'd0;
@@ -180,6 +184,72 @@ module rk_recall_table_checker #(
     ack_tag_before_reg   <= TRACKER_W'(ack_tag);
   end
 
+  // Answers the link port holds by our own count, emptied by a link down
+  logic [ANSWER_W-1:0] port_dat_reg;
+  logic [ANSWER_W-1:0] port_rsp_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_up) begin
+      port_dat_reg <= '0;
+      port_rsp_reg <= '0;
+    end else begin
+      port_dat_reg <= port_dat_reg + ANSWER_W'(tx_dat_taken) - dat_sent_now;
+      port_rsp_reg <= port_rsp_reg + ANSWER_W'(tx_rsp_taken) - rsp_sent_now;
+    end
+  end
+
+  counts_track_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_held == port_dat_reg && rsp_held == port_rsp_reg)
+  else
+    $error(
+        "counts say %0d DAT and %0d RSP answers held, the link port holds %0d and %0d",
+        $sampled(
+            dat_held
+        ),
+        $sampled(
+            rsp_held
+        ),
+        $sampled(
+            port_dat_reg
+        ),
+        $sampled(
+            port_rsp_reg
+        )
+    );
+
+  // While a tracker drains, its mark is the answers ahead of it beyond the
+  // sent count, or behind it once the channel has passed
+  logic [TRACKERS-1:0] mark_matches;
+  logic [TRACKERS-1:0] ahead_held;
+  logic [ANSWER_W-1:0] dat_gap;
+  logic [ANSWER_W-1:0] rsp_gap;
+
+  always_comb begin
+    for (int tracker = 0; tracker < TRACKERS; tracker++) begin
+      dat_gap = dat_sent - dat_mark[tracker];
+      rsp_gap = rsp_sent - rsp_mark[tracker];
+      mark_matches[tracker] = state[tracker] != DRAINING ||
+          ((dat_clear[tracker] ? dat_ahead_reg[tracker] == '0 :
+            dat_ahead_reg[tracker] != '0 ? dat_gap == -dat_ahead_reg[tracker] :
+            !dat_gap[ANSWER_W-1]) &&
+           (rsp_clear[tracker] ? rsp_ahead_reg[tracker] == '0 :
+            rsp_ahead_reg[tracker] != '0 ? rsp_gap == -rsp_ahead_reg[tracker] :
+            !rsp_gap[ANSWER_W-1]));
+      ahead_held[tracker] = dat_ahead_reg[tracker] <= port_dat_reg &&
+          rsp_ahead_reg[tracker] <= port_rsp_reg;
+    end
+  end
+
+  mark_tracks_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) &mark_matches)
+  else
+    $error("answer marks of draining trackers %b off their answers ahead", $sampled(~mark_matches));
+
+  ahead_within_held :
+  assert property (@(posedge clk) disable iff (!rst_n) &ahead_held)
+  else $error("trackers %b follow more answers than the link port holds", $sampled(~ahead_held));
+
   // Order and bound of Recall offers
   recall_after_answers :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -206,7 +276,41 @@ module rk_recall_table_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (!done_valid || done_ready) && any_done |=> done_valid)
   else $error("a recall tracker is done but no completion was offered");
 
+  // A claim is owed until its completion is handed on
+  logic [TRACKERS-1:0] owed_matches;
+
+  always_comb begin
+    for (int tracker = 0; tracker < TRACKERS; tracker++) begin
+      owed_matches[tracker] = owed_reg[tracker] == ((state[tracker] != FREE &&
+          state[tracker] != COMPLETING) || (state[tracker] == COMPLETING && done_valid &&
+          done_tracker == TRACKER_W'(tracker)));
+    end
+  end
+
+  owed_tracks_state :
+  assert property (@(posedge clk) disable iff (!rst_n) &owed_matches)
+  else $error("completions owed %b do not match the tracker states", $sampled(owed_reg));
+
   // A RecallAck for no outstanding recall
+  logic stray_before_reg;
+
+  always_ff @(posedge clk) begin
+    stray_before_reg <= rst_n && ack_valid && state[ack_tag] != SENT;
+  end
+
+  stray_ack_counted_as_error :
+  assert property (@(posedge clk) disable iff (!rst_n) protocol_error == stray_before_reg)
+  else
+    $error(
+        "protocol error %b after a stray RecallAck %b",
+        $sampled(
+            protocol_error
+        ),
+        $sampled(
+            stray_before_reg
+        )
+    );
+
   stray_ack_is_error :
   assert property (@(posedge clk) disable iff (!rst_n)
       ack_valid && state[ack_tag] != SENT |=> protocol_error && !stat_recall_done)

@@ -41,7 +41,9 @@ bind rk_host_handler_table rk_host_handler_table_checker #(
     .chain_hit (chain_hit),
     .snap_valid(snap_valid),
     .snap_hit  (region_match & (granted_reg | granted_now)),
-    .block     (block_reg)
+    .block     (block_reg),
+    .line      (line_reg),
+    .tail      (tail_reg)
 );
 
 // Handshakes the handler drives

@@ -3,16 +3,16 @@
 
 module rk_host_handler_index_checker #(
     parameter TRACKERS = 128,
-    parameter INDEX_W = 7,
-    parameter STATE_W = 4,
-    parameter LINE_W = 45
+    parameter INDEX_W  = 7,
+    parameter STATE_W  = 4,
+    parameter LINE_W   = 45
 ) (
     input logic clk,
     input logic rst_n,
 
     // Tracker table
-    input logic [ STATE_W-1:0] state     [TRACKERS],
-    input logic [  LINE_W-1:0] table_line[TRACKERS],
+    input logic [ STATE_W-1:0] state      [TRACKERS],
+    input logic [  LINE_W-1:0] table_line [TRACKERS],
     input logic [TRACKERS-1:0] table_write,
 
     // Next free tracker
@@ -43,10 +43,10 @@ module rk_host_handler_index_checker #(
     input logic [INDEX_W-1:0] rsp_index,
 
     // Invalidations and their acknowledgements
-    input logic                       inval_taken,
-    input logic                       inval_ack,
-    input logic                       ack_head_valid,
-    input logic [         INDEX_W-1:0] ack_index,
+    input logic                          inval_taken,
+    input logic                          inval_ack,
+    input logic                          ack_head_valid,
+    input logic [           INDEX_W-1:0] ack_index,
     input logic [$clog2(TRACKERS+1)-1:0] ack_order_count
 );
 
@@ -56,16 +56,25 @@ module rk_host_handler_index_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       next_free_valid |-> int'(next_free) < TRACKERS && state[next_free] == FREE &&
       next_free_onehot == TRACKERS'(1) << next_free)
-  else $error("next free tracker %0d is not free or not its one-hot %h", next_free, next_free_onehot);
+  else
+    $error(
+        "next free tracker %0d is not free or not its one-hot %h",
+        $sampled(
+            next_free
+        ),
+        $sampled(
+            next_free_onehot
+        )
+    );
 
   next_free_none :
   assert property (@(posedge clk) disable iff (!rst_n) !next_free_valid |-> next_free_onehot == '0)
-  else $error("no free tracker, but the one-hot is %h", next_free_onehot);
+  else $error("no free tracker, but the one-hot is %h", $sampled(next_free_onehot));
 
   orphan_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       orphan_release |-> int'(orphan_index) < TRACKERS)
-  else $error("orphan release of tracker %0d", orphan_index);
+  else $error("orphan release of tracker %0d", $sampled(orphan_index));
 
   // Tracker numbers in range wherever one is held
   logic indexes_ok;
@@ -85,17 +94,24 @@ module rk_host_handler_index_checker #(
   hop_kinds :
   assert property (@(posedge clk) disable iff (!rst_n)
       hop_valid |-> hop_line == table_line[hop_tracker] && hop_write == table_write[hop_tracker])
-  else $error("filter operation of tracker %0d carries line %h", hop_tracker, hop_line);
+  else
+    $error(
+        "filter operation of tracker %0d carries line %h", $sampled(hop_tracker), $sampled(hop_line)
+    );
 
   link_line_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_valid |-> link_line == table_line[link_index])
-  else $error("link stage of tracker %0d carries line %h", link_index, link_line);
+  else
+    $error("link stage of tracker %0d carries line %h", $sampled(link_index), $sampled(link_line));
 
   inval_line_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       inval_valid |-> inval_line == table_line[inval_index])
-  else $error("invalidation of tracker %0d carries line %h", inval_index, inval_line);
+  else
+    $error(
+        "invalidation of tracker %0d carries line %h", $sampled(inval_index), $sampled(inval_line)
+    );
 
   // One acknowledgement owed per invalidation taken, each waiting in the
   // head register or the order FIFO behind it
@@ -116,9 +132,15 @@ module rk_host_handler_index_checker #(
   else
     $error(
         "%0d acknowledgements owed, %0d queued behind head %b",
-        owed_reg,
-        ack_order_count,
-        ack_head_valid
+        $sampled(
+            owed_reg
+        ),
+        $sampled(
+            ack_order_count
+        ),
+        $sampled(
+            ack_head_valid
+        )
     );
 
 endmodule

@@ -15,7 +15,9 @@ module rk_host_handler_table_checker #(
     input logic [          TRACKERS-1:0] chain_hit,
     input logic                          snap_valid,
     input logic [          TRACKERS-1:0] snap_hit,
-    input logic [          TRACKERS-1:0] block
+    input logic [          TRACKERS-1:0] block,
+    input logic [   `RK_LINE_ADDR_W-1:0] line      [TRACKERS],
+    input logic [          TRACKERS-1:0] tail
 );
 
   one_predecessor :
@@ -36,6 +38,20 @@ module rk_host_handler_table_checker #(
   order_waits_on_chained :
   assert property (@(posedge clk) disable iff (!rst_n) waits_on_chained())
   else $error("a tracker waits in ORDER on a predecessor whose access has ended");
+
+  // A waiting tracker's predecessor holds its line and is not the tail
+  logic [TRACKERS-1:0] chain_ok;
+
+  always_comb begin
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      chain_ok[entry] = state[entry] != ORDER ||
+          (line[pred[entry]] == line[entry] && !tail[pred[entry]]);
+    end
+  end
+
+  line_chains :
+  assert property (@(posedge clk) disable iff (!rst_n) &chain_ok)
+  else $error("trackers %b wait on a tracker of another line or on a tail", $sampled(~chain_ok));
 
   one_recall_per_tracker :
   assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> (snap_hit & block) == '0)

@@ -49,10 +49,18 @@ module rk_client_lookup_checker #(
   else
     $error(
         "stage 1 read entry %h of set %0d way %0d, last written %h",
-        chosen_entry,
-        s1_set,
-        chosen_way,
-        expected_entry
+        $sampled(
+            chosen_entry
+        ),
+        $sampled(
+            s1_set
+        ),
+        $sampled(
+            chosen_way
+        ),
+        $sampled(
+            expected_entry
+        )
     );
 
 endmodule

@@ -262,7 +262,7 @@ module rk_client_owner_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       snoop_reg |-> crsp_push && (crsp_op == `RK_FAB_SNP_RESP) &&
       (crsp_state == expect_state_reg) && (crsp_data == snoop_data_reg))
-  else $error("snoop answered %0d, data %b", crsp_state, crsp_data);
+  else $error("snoop answered %0d, data %b", $sampled(crsp_state), $sampled(crsp_data));
 
   snoop_on_buffer_answer :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,6 +8,7 @@ rtl/checkers/rk_agent_regs_checker.sv
 rtl/checkers/rk_common_binds.sv
 rtl/checkers/rk_link_tx_checker.sv
 rtl/checkers/rk_link_rx_checker.sv
+rtl/checkers/rk_link_pair_checker.sv
 rtl/checkers/rk_link_binds.sv
 rtl/checkers/rk_coalescer_checker.sv
 rtl/checkers/rk_coalescer_intake_checker.sv

@@ -13,3 +13,4 @@ rtl/link/rk_rx_data_buffer.v
 rtl/link/rk_link_port.v
 dv/unit/link/rk_link_tb_lane.sv
 dv/unit/link/rk_link_tb.sv
+dv/unit/link/rk_link_tb_binds.sv

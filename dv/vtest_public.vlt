@@ -9,11 +9,11 @@ public_flat_rd -module "rk_device_agent" -var "m_phy_valid"
 public_flat_rd -module "rk_link_port" -var "s_snp_*"
 public_flat_rd -module "rk_link_port" -var "s_dat_*"
 public_flat_rd -module "rk_link_port" -var "s_rsp_*"
-public_flat_rd -module "rk_filter" -var "m_snap_*"
 public_flat_rd -module "rk_filter" -var "s_drain_*"
 public_flat_rd -module "rk_filter" -var "m_drain_done"
-public_flat_rd -module "rk_filter" -var "s_recall_ack_*"
-public_flat_rd -module "rk_filter" -var "stat_recall_done"
+// Tracker claims and releases, which time every recall for the drain bound
+public_flat_rd -module "rk_recall_table" -var "claim_*"
+public_flat_rd -module "rk_recall_table" -var "release_*"
 // The walk's set, which the drain tests of the filter groups follow
 public_flat_rd -module "rk_filter_walk" -var "set_reg"
 // Credit counts of the host's packer, which the streaming targets sample

@@ -351,8 +351,8 @@ async def filter_drain_under_traffic(dut):
 
 
 class DrainWatch:
-    """The drain's start and end at the filter's own ports, and the latency of every recall from its
-    pick to the RecallAck the filter takes."""
+    """The drain's start and end at the filter's drain port, and the latency of every recall from the
+    cycle its tracker is claimed to the cycle the filter releases it."""
 
     def __init__(self, env, first, end):
         self.env = env
@@ -362,53 +362,50 @@ class DrainWatch:
         self.started = None
         self.done = None
         self.present = set()
-        self.inserted = set()
-        self.picks = {}
+        self.claims = {}
         self.latencies = []
-        self.acks = []
-        self.completion_delays = []
-        self.completions = 0
 
     async def run(self):
         env = self.env
+        port = self.filter
+        recalls = port.u_recalls
         while self.done is None:
             await FallingEdge(env.dut.clk)
             await ReadOnly()
-            port = self.filter
+            cycle = env.cycle
+            running = self.started is not None and cycle > self.started
+
+            # Claims and releases at the recall table
+            if int(recalls.release_valid.value):
+                tracker = int(recalls.release_tracker.value)
+                claimed = self.claims.pop(tracker, None)
+                if running:
+                    assert claimed is not None, \
+                        f"cycle {cycle}: recall tracker {tracker} released with no claim seen"
+                    self.latencies.append(cycle - claimed)
+            if int(recalls.claim_valid.value):
+                tracker = int(recalls.claim_tracker.value)
+                assert tracker not in self.claims, f"cycle {cycle}: recall tracker {tracker} claimed twice"
+                self.claims[tracker] = cycle
+
             # the engine also drains a ring line's region before it fetches the line, so the range is matched
             taken = int(port.s_drain_valid.value) and int(port.s_drain_ready.value)
             if taken and self.started is None and int(port.s_drain_first.value) == self.first \
                     and int(port.s_drain_limit.value) == self.end:
-                self.started = env.cycle
+                self.started = cycle
                 self.present = {region for region, lines in env.filter.covered.items()
                                 if lines and self.first <= region < self.end}
-            if self.started is not None:
-                self.inserted |= {region for region, lines in env.filter.covered.items()
-                                  if lines and self.first <= region < self.end}
-            if int(port.m_snap_valid.value):
-                self.picks[int(port.m_snap_recall.value)] = env.cycle
-            if int(port.s_recall_ack_valid.value):
-                picked = self.picks.pop(int(port.s_recall_ack_tag.value), None)
-                self.acks.append(env.cycle)
-                if picked is not None and self.started is not None:
-                    self.latencies.append(env.cycle - picked)
-            if int(port.stat_recall_done.value):
-                if self.acks:
-                    self.completion_delays.append(env.cycle - self.acks.pop(0))
-                if self.started is not None:
-                    self.completions += 1
-            if self.started is not None and int(port.m_drain_done.value):
-                self.done = env.cycle
+            if running and int(port.m_drain_done.value):
+                self.done = cycle
 
     def bound(self, sets):
         """The specification's drain length (Command ring): 4 + 17S + R(L + 34) + L.
 
-        S is the sets walked, R the recalls completed while the drain ran, and L the longest latency
-        from a recall's pick to its completion. Completions are paired with RecallAcks in order, so L
-        is the longest pick-to-RecallAck time plus the longest RecallAck-to-completion time."""
+        S is the sets walked, R the recalls released in the cycles after the drain was taken up to its
+        done, and L the longest claim-to-release time among them."""
         walked = min(sets, self.end - self.first)
-        latency = max(self.latencies, default=0) + max(self.completion_delays, default=0)
-        return DRAIN_SETUP + DRAIN_CYCLES_PER_SET * walked + self.completions * (latency + DRAIN_RECALL_SLACK) \
+        latency = max(self.latencies, default=0)
+        return DRAIN_SETUP + DRAIN_CYCLES_PER_SET * walked + len(self.latencies) * (latency + DRAIN_RECALL_SLACK) \
             + latency
 
 
@@ -428,14 +425,16 @@ async def drain_bound_under_inserting_reads(dut):
     ring = await start_ring(env, log_size=3)
     lines = mixed_lines(env, regions=40)
     first, end = region_range(lines)
+
+    # Recalls of the first traffic may complete during the drain, so claims are followed from here
+    watch = DrainWatch(env, first, end)
+    watcher = cocotb.start_soon(watch.run())
     env.home.start_cpus(lines, operations=int(30 * scale()), store_lines=lines[::3], think=10)
     await env.wait_until(env.sched.idle, 60000, "first CPU traffic")
     assert sum(1 for region, held in env.filter.covered.items() if held and first <= region < end) >= 32, \
         "the range holds too few filter entries before the drain"
 
     env.home.start_cpus(lines, operations=int(200 * scale()), think=4)
-    watch = DrainWatch(env, first, end)
-    watcher = cocotb.start_soon(watch.run())
     await ring.post(filter_drain(first * defs.REGION_LINES << defs.LINE_SHIFT,
                                  end * defs.REGION_LINES << defs.LINE_SHIFT, irq=False), fence())
     await env.wait_until(lambda: watch.done is not None, 60000, "the drain's end at the filter")
@@ -450,8 +449,9 @@ async def drain_bound_under_inserting_reads(dut):
     sets = FILTER_ENTRIES_RING // defs.FILTER_WAYS
     length = watch.done - watch.started
     bound = watch.bound(sets)
-    dut._log.info(f"drain of {len(watch.present)} regions took {length} cycles, bound {bound} "
-                  f"({len(watch.latencies)} recalls, longest {max(watch.latencies, default=0)} cycles); "
+    dut._log.info(f"drain of [{first:#x}, {end:#x}), {end - first} regions of which {len(watch.present)} held "
+                  f"entries, took {length} cycles, bound {bound} (S {min(sets, end - first)}, "
+                  f"R {len(watch.latencies)}, L {max(watch.latencies, default=0)}); "
                   f"RING_DONE 1 at cycle {completed}, FENCE at {fenced}")
     assert length <= bound, f"the drain took {length} cycles, the bound is {bound}"
     assert env.cycle >= completed >= watch.done, "RING_DONE moved before the drain ended at the filter"

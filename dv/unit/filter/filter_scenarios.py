@@ -384,10 +384,12 @@ async def grant_around_drain_pick(env, set_index, offsets=range(-2, 14)):
 
 
 async def drain_under_inserts(env, busy_sets=16):
-    """A drain must end after one walk and its recalls while host reads keep inserting regions of its range."""
+    """A drain must end after one walk and its recalls while host reads keep inserting regions of its range,
+    and within the specification's length."""
     model = env.model
     sets = model.sets
     busy_sets = min(busy_sets, sets)
+    clock = DrainClock(env)
     for set_index in range(busy_sets):
         await fill_set(env, set_index, 4)
     regions = [s + k * sets for s in range(busy_sets) for k in range(6)]
@@ -403,6 +405,14 @@ async def drain_under_inserts(env, busy_sets=16):
                                  f"with host reads inserting regions of its range")
         random_traffic(env, 1, regions, write_share=0.1)
         await env.cycles(8)
+
+    length = clock.done - clock.started
+    bound = clock.bound(sets)
+    env.dut._log.info(f"drain of [0, {4 * sets:#x}) under inserting reads took {length} cycles, bound {bound} "
+                      f"(S {sets}, R {len(clock.latencies)}, L {max(clock.latencies, default=0)})")
+    if length > bound:
+        raise TestbenchError(f"drain of [0, {4 * sets:#x}) took {length} cycles with host reads inserting regions "
+                             f"of its range, the specification's bound is {bound}")
     await env.settle()
 
 
@@ -431,30 +441,42 @@ DRAIN_STEP_CYCLES = 17
 
 
 class DrainClock:
-    """Drain start and end, and every recall completed in between with its latency (start to wake)."""
+    """Drain start and end, and every recall the filter released in between with its latency from the
+    claim of its tracker."""
 
     def __init__(self, env):
-        self.sets = env.model.sets
+        self.recalls = env.dut.u_filter.u_recalls
         self.started = None
         self.done = None
-        self.starts = {}
+        self.claims = {}
         self.latencies = []
         env.cycle_hooks.append(self.sample)
 
     def sample(self, env):
         dut = env.dut
+        cycle = env.cycle
+        running = self.started is not None and self.done is None and cycle > self.started
+
+        # Claims and releases at the recall table
+        if int(self.recalls.release_valid.value):
+            tracker = int(self.recalls.release_tracker.value)
+            claimed = self.claims.pop(tracker, None)
+            if running:
+                if claimed is None:
+                    raise TestbenchError(f"cycle {cycle}: recall tracker {tracker} released with no claim seen")
+                self.latencies.append(cycle - claimed)
+        if int(self.recalls.claim_valid.value):
+            tracker = int(self.recalls.claim_tracker.value)
+            if tracker in self.claims:
+                raise TestbenchError(f"cycle {cycle}: recall tracker {tracker} claimed twice")
+            self.claims[tracker] = cycle
+
         if int(dut.s_drain_valid.value) and int(dut.s_drain_ready.value):
-            self.started = env.cycle
+            self.started = cycle
             self.done = None
             self.latencies = []
-        if int(dut.m_snap_valid.value):
-            self.starts[int(dut.m_snap_region.value) % self.sets] = env.cycle
-        if int(dut.m_wake_valid.value):
-            started = self.starts.pop(int(dut.m_wake_set.value), None)
-            if started is not None and self.started is not None and self.done is None:
-                self.latencies.append(env.cycle - started)
-        if int(dut.m_drain_done.value) and self.started is not None and self.done is None:
-            self.done = env.cycle
+        if int(dut.m_drain_done.value) and running:
+            self.done = cycle
 
     def bound(self, walked):
         longest = max(self.latencies, default=0)

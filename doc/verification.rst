@@ -273,16 +273,17 @@ group                 test                                       checks
 
 ``drain_bound_under_inserting_reads`` checks the drain against the
 specification's length of a drain (Command ring). It watches the filter's
-drain port, every recall's snapshot (``m_snap_valid``) and RecallAck, and
-``stat_recall_done``, but not the cycle in which the filter completes a
-recall. R is taken as the ``stat_recall_done`` pulses while the drain runs,
-and L as the longest snapshot-to-RecallAck time plus the longest
-RecallAck-to-``stat_recall_done`` time. ``stat_recall_done`` pulses in the
-cycle after a RecallAck is taken, so this L is at least five cycles shorter
-than the specification's, which ends at the completion in the filter, and the
-bound the test checks is the tighter one, except that its R also counts a
-recall acknowledged during the drain that completes only after it. The
-drain_bound proof takes R and L as the specification defines them.
+drain port and the claims and releases of the recall trackers
+(``claim_valid`` and ``release_valid`` of ``rk_recall_table``). A recall's
+latency runs from the cycle its tracker is claimed to the cycle the filter
+releases it, which is the completion the specification counts. R is the
+number of releases of any recall from the cycle after the drain is taken up
+to its done, and L is the longest latency among them. Claims are followed from
+before the first CPU traffic, and a release during the drain whose claim was
+not seen fails the test. Of the 40 regions of its range, 38 hold entries when
+the drain starts. The filter groups' ``drain_under_hop_stream`` and
+``drain_under_inserts`` measure the same way, and the drain_bound proof takes
+R and L as the specification defines them.
 
 ``dv/top/tb_victim_queue.f`` keeps the 64-entry filter and gives the device
 four recall trackers, so full sets wait in the victim queue. The reduced
@@ -880,6 +881,12 @@ group                test                           checks
 \                    ``one_request_per_read``       a CPU store between a request and a later overlapping read: the read attaches, follows up or
                                                     opens a new MSHR as the merge rule says, and sees one copy
 \                    ``reads_with_cpu_stores``      300 reads of 8 lines on 16 IDs while CPU stores rewrite whole lines
+\                    ``reappend_then_attach``       the answer to a line's first request makes the walker re-append the reads that wait on its
+                                                    follow-up, and a read inside the follow-up is issued 0 to n + 5 cycles after the answer (n
+                                                    reads on the MSHR), on a fresh line each time, in 6 shapes of 1 to 3 ready and 1 to 5
+                                                    waiting reads, half with the late read on a waiting read's ID: in each shape one attach
+                                                    comes in the cycle after the last re-append, every read returns its data in ID order, and
+                                                    the test fails if ``walker_reappend_then_attach`` is never hit
 \                    ``addresses_ahead_of_data``    groups of 4 AWs on 3 IDs, rejected writes among them, with W held back: every AW taken,
                                                     reads of other lines taken meanwhile, a read of the last line written sees the write
 ``gpu_port_limits``  ``full_mshrs``                 with answers held, exactly 256 reads of distinct lines are taken and AR then waits
@@ -968,7 +975,11 @@ top level plus the beat size, and ``gpu_port.link.followup`` records
 follow-ups. ``gpu_port.event`` records each branch of the merge rule, full
 MSHRs and waiters, ReadError and held answers, every rejected burst kind, the
 link-down cases, reset in traffic with a first-cycle access, back-pressure on
-every output, and writes that close open MSHRs.
+every output, writes that close open MSHRs, and an attach through the
+wait-list tail forwarded from the walker's re-append to its MSHR in the cycle
+before (``walker_reappend_then_attach``). That last bin is sampled from the
+distributor's order unit rather than the ports, and the Verilator builds make
+the signals it reads public. Random traffic on the CI seeds never reaches it.
 
 Register block unit testbench
 -----------------------------
@@ -1122,7 +1133,8 @@ group             test                                 checks
 \                 ``lookups_behind_present_inserts``   lookups 0 to 6 cycles behind inserts that write nothing back, all host-held
 \                 ``grant_and_park_around_snapshot``   an insert of a region offered from 2 cycles before to 13 after its drain: GRANTED with the
                                                        line in the Recall, or PARKED and granted after the wake, both seen
-\                 ``drain_under_inserts``              a drain of 16 sets of four entries while reads keep inserting regions of the range
+\                 ``drain_under_inserts``              a drain of 16 sets of four entries while reads keep inserting regions of the range: it
+                                                       ends within the specification's length
 \                 ``drain_under_hop_stream``           three drains of 16 regions while a MemRead of the walked set is offered in every cycle: each
                                                        ends within the specification's length
 ``filter_small``  ``random_traffic_small``             40 rounds over all eight sets, 12 regions each, so recalls never stop
@@ -1696,13 +1708,58 @@ Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The properties that each job proves are also written as concurrent
-assertions in the checkers of ``rtl/checkers/``, often under other names, and
-the units' bind files bind them, so the simulator checks them in every test
-that holds the block. The filter's checkers judge every set where the proof
-follows one, and the FIFO checker follows one word at a time, as the proof
-does. The helper invariants of the induction jobs have no checker, and
-neither have the drain jobs' ``drain_ends`` and ``recall_latency``, because
-they hold only under the proof's bounds on the filter's environment.
+assertions in the checkers of ``rtl/checkers/``, and the units' bind files
+bind them, so the simulator checks them in every test that holds the block.
+Most carry the proof's label, and the table below pairs the others. Where a
+proof follows one set, line or tracker, the checker judges every one. Where
+the proof's wrapper models the environment, the checker keeps its own count.
+For example, the client checker holds a copy of every state entry, the filter
+checker the recall tracker and granted lines of every set, and the recall
+checker the answers held in the link port. The link job joins two ports, so
+its checker (``rk_link_pair_checker``) is bound by the link testbench and not
+at the loopback top.
+
+==============  ===================================  ===================================================
+job             proof assertion                      checker assertion
+==============  ===================================  ===================================================
+arb             ``one_grant``                        ``grant_one_hot`` (``rk_arb_checker``)
+credit          ``count_within_initial``,            ``credit_within_init`` (``rk_packer_checker``),
+                ``receiver_within_initial``          ``no_overflow`` (``rk_rx_buffer_checker``)
+fifo, fifo_ram  ``count_exact``, ``ready_exact``,    ``count_tracks``, ``ready_when_room``,
+                ``valid_only_held``,                 ``no_underflow``, ``valid_when_held``
+                ``valid_exact``
+client_owner    ``one_way``, ``one_buffer_entry``,   ``single_owner``, ``one_entry_per_line``,
+                ``miss_mirrors_cache``,              ``miss_holds_cache_copy``, ``fill_skips_valid``
+                ``valid_not_pending``
+client_owner    ``buffer_alone``                     ``present_not_in_buffer``, ``miss_not_in_buffer``
+                                                     and ``victim_not_in_miss``, at the events that
+                                                     could make the overlap
+filter_order    ``lookup_in_order``,                 ``lookup_answered``, ``hop_answered``
+                ``hop_in_order``
+filter_insert   ``lookup_held``                      ``lookup_held_when_present``
+handler_order   ``waits_on_chained``                 ``order_waits_on_chained``
+handler_order   ``link_line``, ``inval_line``        ``link_line_matches``, ``inval_line_matches``
+handler_order   ``line_chains``                      the predecessor of each waiting tracker only
+                                                     (``rk_host_handler_table_checker``)
+recall_order    ``offer_matches_state``              ``offer_tracker_state``
+recall_stray    ``stray_ack_not_done``               ``stray_ack_is_error``, ``done_only_by_ack``
+distributor     ``burst_id``, ``response_id``        none by name: the checker finds each burst or B
+                                                     by its place on its ID
+==============  ===================================  ===================================================
+
+Some properties have no checker. The fifo_shift job compares ``rk_fifo``
+with a stand-in that only the handler job reads. ``credits_kept`` sums the
+counter and a modelled receiver. In the design the receiver is the peer
+agent and returned credits travel inside flits, so only its two bounds are
+checked. ``ram_holds_shadow`` reads the array inside the RAM wrapper, which
+is a macro at the shipped size, and what it supports is checked by
+``newest_row_at_decide`` and ``write_back_holds_shadow``. ``drain_ends`` and
+``recall_latency`` hold only under the proof's bounds on the filter's
+environment. Of the handler's helper invariants, ``tracker_places``,
+``tracker_records``, ``dat_beats_in_order``, ``filter_kinds`` and the
+``followed_*`` group relate the table to the wrapper's models of the filter,
+the link, GPU memory and one followed grant, and ``queues_packed`` relates to
+the stand-in FIFO. The order checker checks the properties they support.
 
 Three checkers differ from their proofs. The credit limit is checked in the
 packer (``rk_packer_checker``) rather than the counter, because only the link

@@ -17,8 +17,10 @@ module rk_client_owner_checker #(
     input logic                         wb_match_any,
     input logic [       `RK_MASK_W-1:0] wb_match_dirty,
     input logic                         mshr_alloc,
+    input logic                         fresh_alloc,
     input logic                         wb_alloc,
     input logic [  `RK_LINE_ADDR_W-1:0] wb_alloc_line,
+    input logic [       `RK_MASK_W-1:0] wb_alloc_dirty,
     input logic                         snoop_update,
     input logic                         snoop_update_invalid,
     input logic                         s2_behind_snoop,
@@ -188,6 +190,20 @@ module rk_client_owner_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       wb_alloc |-> state_write && (state_write_entry == victim_entry))
   else $error("victim %h moved to the writeback buffer and left in its way", wb_alloc_line);
+
+  // A new miss that takes a valid way moves its dirty sectors to the buffer,
+  // all of them, and a clean victim is dropped
+  logic victim_valid;
+  assign victim_valid = s2_lookup && fresh_alloc && !s2_hit && (state != `RK_MOESI_I);
+
+  dirty_victim_buffered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      victim_valid && (dirty != '0) |-> wb_alloc && (wb_alloc_dirty == dirty))
+  else $error("dirty victim %b left without its writeback", dirty);
+
+  clean_victim_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_alloc |-> victim_valid && (dirty != '0))
+  else $error("writeback buffer entry for a clean or missing victim");
 
   victim_not_in_miss :
   assert property (@(posedge clk) disable iff (!rst_n) wb_alloc |-> victim_in_miss == '0)

@@ -5,7 +5,9 @@
 module rk_client_formal #(
     parameter CACHE_BYTES = 2048,
     parameter MSHRS       = 2,
-    parameter WRITEBACKS  = 2
+    parameter WRITEBACKS  = 2,
+    // Requests use the lines below 2 ** LINE_BITS, two in each set by default
+    parameter LINE_BITS   = $clog2(CACHE_BYTES / (`RK_LINE_BYTES * `RK_CLIENT_WAYS)) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,8 +49,6 @@ module rk_client_formal #(
   localparam SET_W = $clog2(SETS);
   localparam WAYS = `RK_CLIENT_WAYS;
   localparam HALF = `RK_FAB_HALF_SECTORS;
-  // Requests use four lines, two in each set
-  localparam LINE_BITS = SET_W + 1;
 
   localparam BUSY_BIT = 19;
   localparam STATE_HI = 18;
@@ -471,6 +471,9 @@ module rk_client_formal #(
   logic [`RK_MOESI_W-1:0] expect_state_reg;
   logic expect_data_reg;
   logic expect_miss_reg;
+  // A snoop is answered from the buffer as its stage 1 compare saw it, so an
+  // entry freed while the snoop moves on to stage 2 still sends its data
+  logic buffered_reg;
 
   always_comb begin
     if (!present || s2_snoop_invalid) begin
@@ -492,7 +495,8 @@ module rk_client_formal #(
     end
     expect_miss_reg  <= in_miss != '0;
     expect_state_reg <= state_after;
-    expect_data_reg  <= (present && (cache_dirty != '0)) || (in_buffer != '0);
+    expect_data_reg  <= (present && (cache_dirty != '0)) || buffered_reg;
+    buffered_reg     <= in_buffer != '0;
   end
 
   // Completion of a read of the followed line

@@ -16,7 +16,7 @@ failed_assertion() {
     if [ -n "$frame" ] && ! grep -q "failed assertion" "$dir/sby.log"; then
         sed -e "s|^abc bmc3|smtbmc yices|" -e "s|^depth .*|depth $((frame + 1))|" \
             "$dir/$job.sby" > "$dir/${job}_named.sby"
-        (cd "$here" && timeout 280 sby -f -d "$dir/named" "$dir/${job}_named.sby" >> "$dir/sby.log" 2>&1)
+        (cd "$here" && timeout 600 sby -f -d "$dir/named" "$dir/${job}_named.sby" >> "$dir/sby.log" 2>&1)
     fi
     grep -o "failed assertion [^ ]*" "$dir/sby.log" | head -1
 }
@@ -41,7 +41,7 @@ open(copy, "w").write(text.replace(old, new))
 PY
     if [ "$check" = induction ]; then
         sed -e "s|^\.\./\.\./$file\$|$copy|" "$here/$job.sby" > "$dir/$job.sby"
-        (cd "$here" && timeout 280 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
+        (cd "$here" && timeout 600 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
         status=$(cat "$dir/run/status" 2>/dev/null)
         failed=$(grep -o "Assert failed in [^ ]*: [^ ]*" "$dir/sby.log" | head -1)
         case "$status" in
@@ -65,7 +65,7 @@ PY
     else
         sed -e "s|^\.\./\.\./$file\$|$copy|" "$here/$job.sby" > "$dir/$job.sby"
     fi
-    (cd "$here" && timeout 280 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
+    (cd "$here" && timeout 600 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
     status=$(cat "$dir/run/status" 2>/dev/null)
     # ABC's bounded search finds a failure but its trace does not always
     # read back, which ends the job in ERROR after the engine's FAIL

@@ -160,5 +160,12 @@ plant client_table_fill_over_valid client_mshr rtl/host/rk_client_mshr.v \
     "~held_valid_reg[lane_index_reg[lane]][lane*HALF+:HALF];" "{HALF{1'b1}};"
 plant client_victim_kept client_snoop rtl/host/rk_client_pipe.v \
     "      if (s2_hit_reg) begin" "      if (s2_hit_reg || victim_dirty) begin" induction
+plant client_evict_read_victim_lost client_evict rtl/host/rk_client_pipe.v \
+    "wire wb_alloc = fresh_alloc && victim_dirty;" "wire wb_alloc = write_alloc && victim_dirty;"
+plant client_evict_victim_stays client_evict rtl/host/rk_client_pipe.v \
+    "      if (s2_hit_reg) begin" "      if (s2_hit_reg || victim_dirty) begin"
+plant client_evict_snoop_misses_buffer client_evict rtl/host/rk_client_pipe.v \
+    "wire snoop_from_buffer = is_snoop && !s2_hit_reg && wb_match_any;" \
+    "wire snoop_from_buffer = is_snoop && !s2_hit_reg && wb_match_any && 1'b0;"
 
 [ "$failures" -eq 0 ]

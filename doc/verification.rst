@@ -1481,6 +1481,16 @@ client_owner_cover       ``rk_client``             as              reached: a sn
                                                    client_owner    follow-up entry (step 10), a fill completed (step 14), also after a SnpInvalid        yices     depth 21
                                                                    cleared its entry (step 15), a write hit (step 17), a snoop of a present line whose
                                                                    miss is in flight (step 20)
+client_evict             ``rk_client``             as              after a fixed warm-up that leaves lines 1 to 7 of set 0 dirty in M and its last way   abc bmc3  bounded,      PASS, 322 s
+                                                   client_owner,   taken by a read miss (steps 0 to 72): the client_owner properties, and for the                  depth 83
+                                                   LINE_BITS 5     followed line, a dirty victim moves whole to one writeback entry and a clean one
+                                                                   to none, the entry keeps those sectors, its WriteBack asks for exactly them, and a
+                                                                   snoop that finds it there is sent them
+client_evict_cover       ``rk_client``             as              reached: a dirty line evicted while a snoop of it and a miss of its set are under     smtbmc    cover,        PASS, 519 s
+                                                   client_evict,   way (step 76), that snoop answered from the writeback buffer (step 80)                yices     depth 83
+                                                   one new line
+                                                   read, snoops
+                                                   of line 1
 recall_order             ``rk_recall_table``       TRACKERS 2,     no Recall offered while an answer it must follow is in the link port; offered within  abc pdr   full          PASS, 38 s
                                                    ANSWER_W 4      TRACKERS + 2 cycles of the last one leaving while the link is up and SNP ready
 recall_done              ``rk_recall_table``       TRACKERS 3,     every claim handed to the pipeline exactly once before the tracker is claimed again;  abc pdr   full          PASS, 1 s

@@ -158,7 +158,17 @@ bind rk_coalescer rk_flush_checker #(
     .ar_line      (s_axi_araddr[OFFSET_W+LINE_W-1:OFFSET_W]),
     .alloc_read   (alloc && !c_write),
     .alloc_line   (c_line),
-    .page_rows    (u_table.valid_reg & ~u_table.write_reg & u_table.page_equal)
+    .page_rows    (u_table.valid_reg & ~u_table.write_reg & u_table.page_equal),
+    .marks        (u_table.flush_mark_reg),
+    .attach       (attach),
+    .attach_index (resolved_open_index),
+    .op_line      (c_line),
+    .wt_valid     (wt_valid),
+    .wt_waiter    (wt_waiter),
+    .wt_write     (wt_write),
+    .wt_error     (wt_error),
+    .srv_valid    (srv_valid),
+    .srv_waiter   (srv_waiter)
 );
 
 bind rk_coalescer rk_coalescer_retire_checker u_coalescer_retire_checker (
@@ -187,7 +197,12 @@ bind rk_coalescer rk_coalescer_retire_checker u_coalescer_retire_checker (
     .alloc_index  (u_table.alloc_index),
     .abort_valid  (u_table.abort_valid),
     .abort_index  (u_table.walk_index),
-    .retire_vector(u_table.retire_vector)
+    .retire_vector(u_table.retire_vector),
+    .valid        (u_table.valid_reg),
+    .busy         (u_table.busy),
+    .link_down    (link_down),
+    .walk_active  (walk_active_reg),
+    .walk_index   (walk_index_reg)
 );
 
 bind rk_coalescer rk_coalescer_sector_checker #(
@@ -213,7 +228,10 @@ bind rk_coalescer rk_coalescer_sector_checker #(
     .srv_waiter (srv_waiter),
     .abort_valid(u_table.abort_valid),
     .abort_mshr (u_table.walk_index),
-    .pending    (u_table.pending_reg)
+    .pending    (u_table.pending_reg),
+    .link_down  (link_down),
+    .walk_active(walk_active_reg),
+    .walk_index (walk_index_reg)
 );
 
 bind rk_coalescer rk_coalescer_epoch_checker #(

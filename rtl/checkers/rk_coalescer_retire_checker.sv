@@ -27,7 +27,12 @@ module rk_coalescer_retire_checker (
     input logic [  `RK_MSHR_W-1:0] alloc_index,
     input logic                    abort_valid,
     input logic [  `RK_MSHR_W-1:0] abort_index,
-    input logic [   `RK_MSHRS-1:0] retire_vector
+    input logic [   `RK_MSHRS-1:0] retire_vector,
+    input logic [   `RK_MSHRS-1:0] valid,
+    input logic [   `RK_MSHRS-1:0] busy,
+    input logic                    link_down,
+    input logic                    walk_active,
+    input logic [  `RK_MSHR_W-1:0] walk_index
 );
 
   localparam int MSHRS = `RK_MSHRS;
@@ -116,5 +121,83 @@ module rk_coalescer_retire_checker (
   retire_answered :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> retire_outstanding == '0)
   else $error("MSHR retires with requests not answered (%h)", retire_outstanding);
+
+  // Aborts since allocation, the MSHRs waiting on the link at the last
+  // link_down, and the end of the walk that followed it. The walk is done two
+  // cycles after its last visit, once that abort has reached every count.
+  logic [MSHRS-1:0] aborted_reg;
+  logic [MSHRS-1:0] owed_reg;
+  logic [MSHRS-1:0] idle_reg;
+  logic             walk_last_reg;
+  logic             walk_counted_reg;
+  logic             walk_done_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aborted_reg <= '0;
+      owed_reg    <= '0;
+      idle_reg    <= '0;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        if (alloc_valid && alloc_index == `RK_MSHR_W'(m)) begin
+          aborted_reg[m] <= 1'b0;
+          owed_reg[m]    <= 1'b0;
+        end else begin
+          if (abort_valid && abort_index == `RK_MSHR_W'(m)) begin
+            aborted_reg[m] <= 1'b1;
+          end
+          if (link_down) begin
+            owed_reg[m] <= busy[m];
+          end
+        end
+        idle_reg[m] <= valid[m] && waiting_reg[m] == 0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_down) begin
+      walk_last_reg    <= 1'b0;
+      walk_counted_reg <= 1'b0;
+      walk_done_reg    <= 1'b0;
+    end else begin
+      walk_last_reg    <= walk_active && walk_index == `RK_MSHR_W'(MSHRS - 1);
+      walk_counted_reg <= walk_last_reg;
+      walk_done_reg    <= walk_done_reg || walk_counted_reg;
+    end
+  end
+
+  abort_once :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |-> !aborted_reg[abort_index])
+  else $error("MSHR %0d aborted twice", abort_index);
+
+  answer_not_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) ans_valid |-> !aborted_reg[ans_mshr])
+  else $error("answer to MSHR %0d after its abort", ans_mshr);
+
+  done_not_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) wdone_valid |-> !aborted_reg[wdone_mshr])
+  else $error("WriteDone for MSHR %0d after its abort", wdone_mshr);
+
+  // After the walk no MSHR that waited on the link at link_down still does,
+  // and one whose waiters have all been served retires
+  logic [MSHRS-1:0] still_owed;
+  logic [MSHRS-1:0] not_freed;
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      still_owed[m] = owed_reg[m] && (busy[m] || outstanding_reg[m] != 0);
+      not_freed[m] = owed_reg[m] && valid[m] && idle_reg[m] && waiting_reg[m] == 0 &&
+          !retire_vector[m];
+    end
+  end
+
+  nothing_owed_after_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_done_reg |-> still_owed == '0)
+  else $error("MSHRs %h still wait on the link after the walk", still_owed);
+
+  freed_after_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_done_reg |-> not_freed == '0)
+  else $error("MSHRs %h served but not retired after the walk", not_freed);
 
 endmodule

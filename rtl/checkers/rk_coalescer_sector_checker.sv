@@ -26,7 +26,10 @@ module rk_coalescer_sector_checker #(
     input logic [  WAITER_W-1:0] srv_waiter,
     input logic                  abort_valid,
     input logic [   INDEX_W-1:0] abort_mshr,
-    input logic [`RK_MASK_W-1:0] pending    [MSHRS]
+    input logic [`RK_MASK_W-1:0] pending    [MSHRS],
+    input logic                  link_down,
+    input logic                  walk_active,
+    input logic [   INDEX_W-1:0] walk_index
 );
 
   localparam MASK_W = `RK_MASK_W;
@@ -65,6 +68,7 @@ module rk_coalescer_sector_checker #(
   // abort of its MSHR fails it, and from then on it is not checked.
   logic                following_reg;
   logic                aborted_reg;
+  logic                old_reg;
   logic [WAITER_W-1:0] follow_waiter_reg;
   logic [ INDEX_W-1:0] follow_mshr_reg;
   logic [  MASK_W-1:0] follow_need_reg;
@@ -94,6 +98,7 @@ module rk_coalescer_sector_checker #(
     end else if (follow_start) begin
       following_reg     <= 1'b1;
       aborted_reg       <= 1'b0;
+      old_reg           <= link_down;
       follow_waiter_reg <= wt_waiter;
       follow_mshr_reg   <= wt_mshr;
       follow_need_reg   <= wt_sectors;
@@ -104,6 +109,9 @@ module rk_coalescer_sector_checker #(
       end
       if (following_reg && abort_valid && abort_mshr == follow_mshr_reg) begin
         aborted_reg <= 1'b1;
+      end
+      if (link_down) begin
+        old_reg <= 1'b1;
       end
       if (follow_serve) begin
         following_reg <= 1'b0;
@@ -135,6 +143,31 @@ module rk_coalescer_sector_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       follow_serve && !aborted_reg |-> missing == '0)
   else $error("waiter of MSHR %0d served without sectors %h", follow_mshr_reg, missing);
+
+  // Once the walk is done, two cycles after its last visit, a followed read
+  // that waited at link_down has an abort, or nothing of its MSHR is pending
+  // or asked and unanswered
+  logic walk_last_reg;
+  logic walk_counted_reg;
+  logic walk_done_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_down) begin
+      walk_last_reg    <= 1'b0;
+      walk_counted_reg <= 1'b0;
+      walk_done_reg    <= 1'b0;
+    end else begin
+      walk_last_reg    <= walk_active && walk_index == INDEX_W'(MSHRS - 1);
+      walk_counted_reg <= walk_last_reg;
+      walk_done_reg    <= walk_done_reg || walk_counted_reg;
+    end
+  end
+
+  answered_after_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_done_reg && following_reg && old_reg |->
+      aborted_reg || (pending[follow_mshr_reg] == '0 && asked_reg[follow_mshr_reg] == '0))
+  else $error("waiter of MSHR %0d still waits on the link after the walk", follow_mshr_reg);
 
   // Waiter slots in use
   logic [WAITERS-1:0] busy_reg;

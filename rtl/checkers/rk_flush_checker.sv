@@ -20,11 +20,24 @@ module rk_flush_checker #(
     input logic [`RK_LINE_ADDR_W-1:0] ar_line,
     input logic                       alloc_read,
     input logic [`RK_LINE_ADDR_W-1:0] alloc_line,
-    input logic [      `RK_MSHRS-1:0] page_rows
+    input logic [      `RK_MSHRS-1:0] page_rows,
+    input logic [      `RK_MSHRS-1:0] marks,
+    input logic                       attach,
+    input logic [     `RK_MSHR_W-1:0] attach_index,
+    input logic [`RK_LINE_ADDR_W-1:0] op_line,
+    input logic                       wt_valid,
+    input logic [   `RK_WAITER_W-1:0] wt_waiter,
+    input logic                       wt_write,
+    input logic                       wt_error,
+    input logic                       srv_valid,
+    input logic [   `RK_WAITER_W-1:0] srv_waiter
 );
 
   localparam PAGE_LINES_W = `RK_PAGE_OFFSET_W - `RK_LINE_OFFSET_W;
   localparam BIG_PAGE_LINES_W = `RK_PAGE_64K_OFFSET_W - `RK_LINE_OFFSET_W;
+  localparam int WAITERS = `RK_WAITERS;
+  localparam int PIPE_DEPTH = 8;
+  localparam int PIPE_W = $clog2(PIPE_DEPTH);
 
   function automatic logic on_page(input logic [`RK_LINE_ADDR_W-1:0] line);
     if (page_big) begin
@@ -83,6 +96,88 @@ module rk_flush_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && flush_drained && !flush_release |=> flush_drained)
   else $error("m_flush_drained fell before the release");
+
+  // A mark closes its MSHR in the next cycle, so only a read already in
+  // stage 3 in the mark's first cycle may still join it
+  logic [`RK_MSHRS-1:0] marked_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marked_reg <= '0;
+    end else begin
+      marked_reg <= marks;
+    end
+  end
+
+  no_join_after_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) attach |-> !marked_reg[attach_index])
+  else $error("read joined MSHR %0d a cycle after its flush mark", attach_index);
+
+  // Reads between AR and the waiter output, in order, and the line of every
+  // read waiter not yet served
+  logic [`RK_LINE_ADDR_W-1:0] pipe_line_reg   [PIPE_DEPTH];
+  logic [         PIPE_W-1:0] pipe_head_reg;
+  logic [           PIPE_W:0] pipe_count_reg;
+  logic [`RK_LINE_ADDR_W-1:0] waiter_line_reg [   WAITERS];
+  logic [        WAITERS-1:0] waiter_read_reg;
+  logic [`RK_LINE_ADDR_W-1:0] op_line_reg;
+  logic                       wt_read;
+  logic                       pipe_on_page;
+  logic                       waiter_on_page;
+
+  assign wt_read = wt_valid && !wt_write;
+
+  always_ff @(posedge clk) begin
+    op_line_reg <= op_line;
+    if (!rst_n) begin
+      pipe_head_reg   <= '0;
+      pipe_count_reg  <= '0;
+      waiter_read_reg <= '0;
+    end else begin
+      if (ar_take) begin
+        pipe_line_reg[PIPE_W'(pipe_head_reg+pipe_count_reg)] <= ar_line;
+      end
+      if (wt_read) begin
+        pipe_head_reg <= pipe_head_reg + 1'b1;
+      end
+      pipe_count_reg <= pipe_count_reg + (PIPE_W + 1)'(ar_take) - (PIPE_W + 1)'(wt_read);
+      if (srv_valid) begin
+        waiter_read_reg[srv_waiter] <= 1'b0;
+      end
+      if (wt_valid) begin
+        waiter_read_reg[wt_waiter] <= wt_read && !wt_error;
+        waiter_line_reg[wt_waiter] <= op_line_reg;
+      end
+    end
+  end
+
+  always_comb begin
+    pipe_on_page = 1'b0;
+    for (int entry = 0; entry < PIPE_DEPTH; entry++) begin
+      if ((PIPE_W + 1)'(entry) < pipe_count_reg && on_page(
+              pipe_line_reg[PIPE_W'(pipe_head_reg+PIPE_W'(entry))]
+          )) begin
+        pipe_on_page = 1'b1;
+      end
+    end
+    waiter_on_page = 1'b0;
+    if (flush_drained) begin
+      for (int waiter = 0; waiter < WAITERS; waiter++) begin
+        if (waiter_read_reg[waiter] && on_page(waiter_line_reg[waiter])) begin
+          waiter_on_page = 1'b1;
+        end
+      end
+    end
+  end
+
+  read_pipe_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_count_reg <= (PIPE_W + 1)'(PIPE_DEPTH))
+  else $error("more than %0d reads between AR and the waiter output", PIPE_DEPTH);
+
+  drained_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_drained |-> !pipe_on_page && !waiter_on_page)
+  else $error("m_flush_drained with a read of page %h not yet served", page_line);
 
   release_after_drained :
   assert property (@(posedge clk) disable iff (!rst_n) flush_release |-> flush_drained)

@@ -137,6 +137,21 @@ plant coalescer_write_leaves_open coalescer rtl/device/rk_coalescer.v \
     ".close_valid     ((op_read && !attach) && open_ok),"
 plant coalescer_forward_no_write coalescer rtl/device/rk_coalescer_pipeline.v \
     "first_write_valid_reg  <= c_write_reg || write_ok;" "first_write_valid_reg  <= write_ok;"
+plant coalescer_flush_no_hold coalescer_flush rtl/device/rk_coalescer_intake.v \
+    "assign ar_blocked = (|line_hit) || ar_flushed;" "assign ar_blocked = (|line_hit);"
+plant coalescer_flush_open_only coalescer_flush rtl/device/rk_mshr_table.v \
+    "flush_mark_reg <= {MSHRS{flush_active}} & valid_reg & ~write_reg & page_equal;" \
+    "flush_mark_reg <= {MSHRS{flush_active}} & valid_reg & open_reg & page_equal;"
+plant coalescer_flush_no_close coalescer_flush rtl/device/rk_mshr_table.v \
+    "!flush_mark_reg[entry] && !retiring[entry];" "!retiring[entry];"
+plant coalescer_flush_no_settle coalescer_flush rtl/device/rk_coalescer.v \
+    "localparam [SETTLE_W-1:0] SETTLE_CYCLES = 5;" "localparam [SETTLE_W-1:0] SETTLE_CYCLES = 1;"
+plant coalescer_link_short_drain coalescer_link rtl/device/rk_coalescer.v \
+    "localparam [DRAIN_W-1:0] DRAIN_CYCLES = 15;" "localparam [DRAIN_W-1:0] DRAIN_CYCLES = 3;"
+plant coalescer_link_no_stale coalescer_link rtl/device/rk_mshr_table.v \
+    "down_hit = link_down && busy[entry];" "down_hit = 1'b0;"
+plant coalescer_link_walk_wraps coalescer_link rtl/device/rk_coalescer.v \
+    "walk_active_reg <= (walk_index_reg != LAST_MSHR);" "walk_active_reg <= 1'b1;"
 plant drain_low_bound drain_visit rtl/device/rk_filter_walk.v \
     "assign m_walk_low    = set_reg < first_reg[SET_W-1:0]" \
     "assign m_walk_low    = set_reg <= first_reg[SET_W-1:0]"

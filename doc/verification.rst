@@ -1461,6 +1461,31 @@ coalescer                ``rk_coalescer``          MSHRS 4,        every sector 
 coalescer_cover          ``rk_coalescer``          as coalescer,   reached: a follow-up ReadSectors, a followed read served and a read MSHR opened       smtbmc    cover,        PASS, 48 s
                                                    single-sector   before a write retired (step 10), a read held behind a write sent after the           bitwuzla  depth 13
                                                    bursts          WriteDone (step 11), a read that joined its MSHR after an answer served (step 12)
+coalescer_flush          ``rk_coalescer``          as coalescer,   no read of the page taken while its flush is active; no read joins an MSHR after the  abc bmc3  bounded,      PASS, 79 s
+                                                   lines on two    first cycle of its flush mark; ``m_flush_drained`` only with no read MSHR of the                depth 18
+                                                   4 KB pages,     page valid, no read of the page between AR and the waiter output, and every read of
+                                                   AR and AW       the page served
+                                                   starting in
+                                                   cycles 1 to 8
+coalescer_flush_cover    ``rk_coalescer``          as the          reached: a read of the page held at AR and taken after the release (step 9), the      smtbmc    cover,        PASS, 134 s
+                                                   flush job,      flush drained after a marked MSHR's ReadSectors was answered (step 15)                bitwuzla  depth 18
+                                                   single-sector
+                                                   bursts
+coalescer_link           ``rk_coalescer``          as coalescer,   no MSHR aborted twice, no answer or WriteDone after its MSHR's abort; the walk over   abc bmc3  bounded,      PASS, 137 s
+                                                   one link down   within 21 cycles of ``link_down``; once it is over, no MSHR that waited on the link             depth 34
+                                                   by cycle 10,    at ``link_down`` is busy or has a request unanswered, and the followed read that
+                                                   the link        waited then has its abort or nothing of its MSHR pending or unanswered; no sector
+                                                   staying down,   comes twice to the followed read
+                                                   AR and AW
+                                                   starting in
+                                                   cycles 1 to 6
+                                                   and not after
+                                                   ``link_down``
+coalescer_link_cover     ``rk_coalescer``          as the          reached: an answer received before ``link_down`` delivered after it (step 10), the    btor      cover,        PASS, 30 s
+                                                   link job,       walk over after aborting two MSHRs (step 30)                                          btormc    depth 34
+                                                   single-sector
+                                                   reads, no
+                                                   writes
 client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a line with a miss in flight updates the line's miss entries and gets the  smtbmc    k-induction,  PASS, 3 s
                                                    MSHRS 4         SnpResp state and data that the design description gives under Snoops; a snoop that   yices     depth 4
                                                                    finds the line only in the writeback buffer gets I and the buffered dirty sectors; a
@@ -1548,7 +1573,7 @@ still shows.
 Coalescer. The issue picker and the free list are cut to two groups of two.
 Reads are one or two beats and writes one beat with every strobe set on two
 lines, and the granule is picked at reset. The link stays up and no page is
-flushed, so the link-down walk and the flush marks rest on simulation. A
+flushed in this job. A
 first ReadSectors is on REQ at step 8. Depth 17 took 163 seconds alone,
 against 72 for depth 16. A full proof would need helper invariants over the
 table, the free list and the stage 3 forwarding. The MSHR table alone is
@@ -1557,6 +1582,22 @@ proved in full at 2 MSHRs, under assumptions that are each an assertion of
 is sound only as far as the tests reach. The table proof counts requests, not
 sectors, and exactly-once delivery of sectors rests on the coalescer job and
 ``rk_coalescer_sector_checker``.
+
+coalescer_flush and coalescer_link use the same wrapper with a page flush or a
+link down added. In the flush job the two lines lie on different 4 KB pages of
+one 64 KB page, so a flush can hold one line or both. The maintenance engine's
+side holds a flush until it is taken and releases it only once drained, and
+the distributor serves a read only after every sector it needs has come. The
+link job takes the link down once, by cycle 10, and keeps it down, and no AR
+or AW starts after that. While the link is down the link port takes every
+packet and drops it. Answers received before ``link_down`` may still reach
+the coalescer for 15 cycles and are then lost. The walk starts 16 cycles after
+``link_down``, so depth 34 reaches the end of the walk for every link down
+the job allows. Reads taken while the link is down, a link that comes back up
+during the walk, and exactly-once sector delivery under a flush are checked in
+simulation only, because adding sector delivery to the flush job cost about
+three times more for each further step. Depth 19 of the flush job took 113
+seconds against 47 for depth 18.
 
 Client. client_snoop assumes two rules that simulation asserts elsewhere (no
 line in both the miss table and the writeback buffer, no line valid in two
@@ -1567,8 +1608,25 @@ to a depth. client_owner leaves data out and keeps the followed line's tags
 and states as stage 2 decides them, and it also asserts that stage 1 reads
 them (``lookup_sees_banks``) except for a read that follows a snoop of its
 set. Its depth reaches no eviction, which needs the eight ways of a set filled
-first, so the victim's hand-over rests on client_snoop and simulation. Each
-bmc3 step took 1.4 to 1.8 times as long as the one before.
+first. Each bmc3 step took 1.4 to 1.8 times as long as the one before.
+
+client_evict covers the eviction. A new miss takes a dirty way only when all
+eight ways of its set are valid or busy. The way count is fixed by
+``RK_CLIENT_WAYS``, and the set index, the miss table and the writeback buffer
+each need an address bit, so 2048 bytes with two miss and two writeback
+entries is the smallest client. Filling a set through two miss entries takes
+72 steps, so ``rk_client_evict_formal`` writes one whole sector of each of
+lines 1 to 7 of set 0, with the home granting each RdUnique in M a cycle
+later, and then reads line 8. From step 73, when that read's RdShared is
+taken, the inputs are those of client_owner, limited to set 0, GPU reads and
+no error Comp. A read taken at step 73 evicts at step 76, so depth 83 holds
+the eviction, a snoop of the victim before, during or after it, the
+WriteBack, WbAck and the miss's fill, from this one warm state only. The cover
+job narrows the inputs further, so its traces are also traces of
+client_evict. A snoop is answered from the writeback buffer when its stage 1
+compare found the line there, even if WbAck and the last beat free the entry
+before it reaches stage 2. Either answer is safe once the home has taken the
+WriteBack, and the specification does not choose between them.
 
 Proxy. The job reads the order checker through its bind file, so the proof
 and the simulator check the same five assertions. The link stays up with no
@@ -1626,11 +1684,13 @@ recall still under way, with its age so far as its latency.
 Each property group was seen to fail on a one-line fault planted in a copy of
 the RTL. These are deliberate test bugs and never enter the product.
 ``dv/formal/planted.sh``, run by hand, applies those of the recall, handler,
-distributor, mshr_table, coalescer, drain and client jobs to a copy of the RTL
+distributor, mshr_table, coalescer, coalescer_flush, coalescer_link, drain and
+client jobs to a copy of the RTL
 file and runs the job as a bounded search, which must fail: 24 steps for the
 recall, mshr_table, handler and client_mshr jobs and for drain_once and
 drain_range, the job's own depth for the others (client_owner runs there at
-the default depth of 20). The helper invariants of handler_order are left out
+the default depth of 20, client_evict at its own 83). Each run is stopped
+after 600 seconds. The helper invariants of handler_order are left out
 there, so that the failure names a property. client_snoop runs as it stands
 and must fail its induction step on the named assertion, because the victim
 fault cannot be reached from reset within a base case. The proxy faults were
@@ -1694,12 +1754,30 @@ coalescer          ``rk_coalescer.v``: a write no longer closes the open read MS
                    (``close_valid`` without ``op_write``)                                                step 10
 coalescer          ``rk_coalescer_pipeline.v``: a read right behind a write of its line misses it        ``read_after_write_done``,
                    (``first_write_valid_reg`` loses ``c_write_reg``)                                     step 9
+coalescer_flush    ``rk_coalescer_intake.v``: ``ar_blocked`` without ``ar_flushed``                      ``read_of_page_held``, step
+                                                                                                         3
+coalescer_flush    ``rk_mshr_table.v``: flush marks taken with ``open_reg`` in place of ``~write_reg``   ``drained_after_marks``,
+                                                                                                         step 9
+coalescer_flush    ``rk_mshr_table.v``: a mark no longer closes its MSHR                                 ``no_join_after_mark``,
+                                                                                                         step 8
+coalescer_flush    ``rk_coalescer.v``: ``SETTLE_CYCLES`` 1                                               ``drained_reads_in_pipe``,
+                                                                                                         step 4
+coalescer_link     ``rk_coalescer.v``: ``DRAIN_CYCLES`` 3                                                ``done_not_after_abort``,
+                                                                                                         step 15
+coalescer_link     ``rk_mshr_table.v``: ``down_hit = 1'b0``                                              ``nothing_owed_after_walk``
+                                                                                                         , step 29
+coalescer_link     ``rk_coalescer.v``: the walk never stops                                              ``walk_in_bound``, step 22
 client_owner       ``rk_client_pipe.v``: a read's completion writes ``entry_state`` in place of          ``fill_keeps_home_state``,
                    ``filled_state``                                                                      step 14
 client_owner       ``rk_client_mshr.v``: ``handed_valid`` without ``written_reg[retire_index]``          ``miss_mirrors_cache``,
                                                                                                          step 15
 client_owner       ``rk_client_mshr.v``: ``lane_banks`` without its ``~held_valid_reg`` term             ``valid_not_pending``,
                                                                                                          step 17
+client_evict       ``rk_client_pipe.v``: only a write miss moves its dirty victim (``wb_alloc`` from     ``evict_to_buffer``, step
+                   ``write_alloc``)                                                                      76
+client_evict       ``rk_client_pipe.v``: the client_snoop victim fault (``if (s2_hit_reg ||              ``buffer_alone``, step 77
+                   victim_dirty)``)
+client_evict       ``rk_client_pipe.v``: ``snoop_from_buffer`` never set                                 ``snoop_answer``, step 80
 client_mshr        ``rk_client_mshr.v``: the same ``lane_banks`` fault                                   ``held_not_filled``, step 7
 client_snoop       ``rk_client_pipe.v``: a dirty victim's way only marked busy (``if (s2_hit_reg ||      ``victim_leaves_cache`` in
                    victim_dirty)``)                                                                      the induction step
@@ -1753,6 +1831,10 @@ handler_order   ``line_chains``                      the predecessor of each wai
                                                      (``rk_host_handler_table_checker``)
 recall_order    ``offer_matches_state``              ``offer_tracker_state``
 recall_stray    ``stray_ack_not_done``               ``stray_ack_is_error``, ``done_only_by_ack``
+coalescer_link  ``walk_in_bound``                    ``walk_starts_in_bound``,
+                                                     ``walk_one_mshr_per_cycle`` and
+                                                     ``walk_ends_after_last`` together, with the link
+                                                     port taking packets while the link is down
 distributor     ``burst_id``, ``response_id``        none by name: the checker finds each burst or B
                                                      by its place on its ID
 ==============  ===================================  ===================================================

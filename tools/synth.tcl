@@ -83,7 +83,7 @@ foreach parameter $parameters {
 read_rtl {*}$read_options $sources
 
 set_reset_inputs rst_n
-set_design_rules -same_polarity -keep_macros
+set_design_rules -same_polarity
 read_sdc $sdc
 
 # Build

@@ -8,6 +8,7 @@ rtl/checkers/rk_agent_regs_checker.sv
 rtl/checkers/rk_common_binds.sv
 rtl/checkers/rk_link_tx_checker.sv
 rtl/checkers/rk_link_rx_checker.sv
+rtl/checkers/rk_link_pair_checker.sv
 rtl/checkers/rk_link_binds.sv
 rtl/checkers/rk_coalescer_checker.sv
 rtl/checkers/rk_coalescer_intake_checker.sv
@@ -43,12 +44,14 @@ rtl/checkers/rk_client_wbuf_checker.sv
 rtl/checkers/rk_client_write_intake_checker.sv
 rtl/checkers/rk_client_retry_checker.sv
 rtl/checkers/rk_client_owner_checker.sv
+rtl/checkers/rk_client_lookup_checker.sv
 rtl/checkers/rk_fabric_port_checker.sv
 rtl/checkers/rk_credit_return_checker.sv
 rtl/checkers/rk_client_binds.sv
 rtl/checkers/rk_host_handler_checker.sv
 rtl/checkers/rk_host_handler_table_checker.sv
 rtl/checkers/rk_host_handler_order_checker.sv
+rtl/checkers/rk_host_handler_index_checker.sv
 rtl/checkers/rk_host_handler_binds.sv
 rtl/checkers/rk_filter_checker.sv
 rtl/checkers/rk_filter_pipe_checker.sv

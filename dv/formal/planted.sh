@@ -16,7 +16,7 @@ failed_assertion() {
     if [ -n "$frame" ] && ! grep -q "failed assertion" "$dir/sby.log"; then
         sed -e "s|^abc bmc3|smtbmc yices|" -e "s|^depth .*|depth $((frame + 1))|" \
             "$dir/$job.sby" > "$dir/${job}_named.sby"
-        (cd "$here" && timeout 280 sby -f -d "$dir/named" "$dir/${job}_named.sby" >> "$dir/sby.log" 2>&1)
+        (cd "$here" && timeout 600 sby -f -d "$dir/named" "$dir/${job}_named.sby" >> "$dir/sby.log" 2>&1)
     fi
     grep -o "failed assertion [^ ]*" "$dir/sby.log" | head -1
 }
@@ -41,7 +41,7 @@ open(copy, "w").write(text.replace(old, new))
 PY
     if [ "$check" = induction ]; then
         sed -e "s|^\.\./\.\./$file\$|$copy|" "$here/$job.sby" > "$dir/$job.sby"
-        (cd "$here" && timeout 280 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
+        (cd "$here" && timeout 600 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
         status=$(cat "$dir/run/status" 2>/dev/null)
         failed=$(grep -o "Assert failed in [^ ]*: [^ ]*" "$dir/sby.log" | head -1)
         case "$status" in
@@ -65,7 +65,7 @@ PY
     else
         sed -e "s|^\.\./\.\./$file\$|$copy|" "$here/$job.sby" > "$dir/$job.sby"
     fi
-    (cd "$here" && timeout 280 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
+    (cd "$here" && timeout 600 sby -f -d "$dir/run" "$dir/$job.sby" > "$dir/sby.log" 2>&1)
     status=$(cat "$dir/run/status" 2>/dev/null)
     # ABC's bounded search finds a failure but its trace does not always
     # read back, which ends the job in ERROR after the engine's FAIL
@@ -137,6 +137,21 @@ plant coalescer_write_leaves_open coalescer rtl/device/rk_coalescer.v \
     ".close_valid     ((op_read && !attach) && open_ok),"
 plant coalescer_forward_no_write coalescer rtl/device/rk_coalescer_pipeline.v \
     "first_write_valid_reg  <= c_write_reg || write_ok;" "first_write_valid_reg  <= write_ok;"
+plant coalescer_flush_no_hold coalescer_flush rtl/device/rk_coalescer_intake.v \
+    "assign ar_blocked = (|line_hit) || ar_flushed;" "assign ar_blocked = (|line_hit);"
+plant coalescer_flush_open_only coalescer_flush rtl/device/rk_mshr_table.v \
+    "flush_mark_reg <= {MSHRS{flush_active}} & valid_reg & ~write_reg & page_equal;" \
+    "flush_mark_reg <= {MSHRS{flush_active}} & valid_reg & open_reg & page_equal;"
+plant coalescer_flush_no_close coalescer_flush rtl/device/rk_mshr_table.v \
+    "!flush_mark_reg[entry] && !retiring[entry];" "!retiring[entry];"
+plant coalescer_flush_no_settle coalescer_flush rtl/device/rk_coalescer.v \
+    "localparam [SETTLE_W-1:0] SETTLE_CYCLES = 5;" "localparam [SETTLE_W-1:0] SETTLE_CYCLES = 1;"
+plant coalescer_link_short_drain coalescer_link rtl/device/rk_coalescer.v \
+    "localparam [DRAIN_W-1:0] DRAIN_CYCLES = 15;" "localparam [DRAIN_W-1:0] DRAIN_CYCLES = 3;"
+plant coalescer_link_no_stale coalescer_link rtl/device/rk_mshr_table.v \
+    "down_hit = link_down && busy[entry];" "down_hit = 1'b0;"
+plant coalescer_link_walk_wraps coalescer_link rtl/device/rk_coalescer.v \
+    "walk_active_reg <= (walk_index_reg != LAST_MSHR);" "walk_active_reg <= 1'b1;"
 plant drain_low_bound drain_visit rtl/device/rk_filter_walk.v \
     "assign m_walk_low    = set_reg < first_reg[SET_W-1:0]" \
     "assign m_walk_low    = set_reg <= first_reg[SET_W-1:0]"
@@ -160,5 +175,12 @@ plant client_table_fill_over_valid client_mshr rtl/host/rk_client_mshr.v \
     "~held_valid_reg[lane_index_reg[lane]][lane*HALF+:HALF];" "{HALF{1'b1}};"
 plant client_victim_kept client_snoop rtl/host/rk_client_pipe.v \
     "      if (s2_hit_reg) begin" "      if (s2_hit_reg || victim_dirty) begin" induction
+plant client_evict_read_victim_lost client_evict rtl/host/rk_client_pipe.v \
+    "wire wb_alloc = fresh_alloc && victim_dirty;" "wire wb_alloc = write_alloc && victim_dirty;"
+plant client_evict_victim_stays client_evict rtl/host/rk_client_pipe.v \
+    "      if (s2_hit_reg) begin" "      if (s2_hit_reg || victim_dirty) begin"
+plant client_evict_snoop_misses_buffer client_evict rtl/host/rk_client_pipe.v \
+    "wire snoop_from_buffer = is_snoop && !s2_hit_reg && wb_match_any;" \
+    "wire snoop_from_buffer = is_snoop && !s2_hit_reg && wb_match_any && 1'b0;"
 
 [ "$failures" -eq 0 ]

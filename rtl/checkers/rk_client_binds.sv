@@ -94,7 +94,13 @@ bind rk_client_wbuf rk_client_wbuf_checker #(
     .lines      (line_reg),
     .alloc_valid(alloc_valid),
     .alloc_line (alloc_line),
+    .alloc_dirty(alloc_dirty),
     .alloc_index(free_index_reg),
+    .dirty      (dirty_reg),
+    .req_valid  (req_valid),
+    .req_head   (req_head),
+    .req_line   (req_line),
+    .req_mask   (req_mask),
     .ack_valid  (ack_valid),
     .ack_index  (ack_index),
     .snoop_read (snoop_read_valid),
@@ -192,8 +198,10 @@ bind rk_client rk_client_owner_checker #(
     .wb_match_any        (u_pipe.wb_match_any),
     .wb_match_dirty      (u_pipe.wb_match_dirty),
     .mshr_alloc          (u_pipe.mshr_alloc_valid && !u_pipe.mshr_alloc_park),
+    .fresh_alloc         (u_pipe.fresh_alloc),
     .wb_alloc            (u_pipe.wb_alloc_valid),
     .wb_alloc_line       (u_pipe.wb_alloc_line),
+    .wb_alloc_dirty      (u_pipe.wb_alloc_dirty),
     .snoop_update        (u_pipe.mshr_snoop_update_valid),
     .snoop_update_invalid(u_pipe.mshr_snoop_update_invalid),
     .s2_behind_snoop     (u_pipe.s2_behind_snoop_reg),
@@ -218,4 +226,22 @@ bind rk_client rk_client_owner_checker #(
     .mshr_held_dirty     (u_mshr.held_dirty_reg),
     .mshr_written        (u_mshr.written_reg),
     .mshr_comp_state     (u_mshr.comp_state_reg)
+);
+
+bind rk_client_pipe rk_client_lookup_checker #(
+    .SETS   (SETS),
+    .ENTRY_W(ENTRY_W)
+) u_lookup_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .init_active      (init_active),
+    .s1_valid         (s1_valid_reg),
+    .s1_behind_snoop  (s1_behind_snoop_reg),
+    .s1_set           (s1_set),
+    .chosen_way       (chosen_way),
+    .chosen_entry     (chosen_entry),
+    .state_write      (state_write),
+    .state_write_set  (s2_set),
+    .state_write_way  (s2_way_reg),
+    .state_write_entry(state_write_entry)
 );

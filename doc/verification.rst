@@ -1380,170 +1380,147 @@ The times are the solver times reported by each job in one run of
 all, except that the mshr_table, recall, coalescer, handler, fifo_shift,
 proxy and drain jobs were timed alone or in pairs, also on a shared machine.
 
-=======================  ========================  ==============  ====================================================================================  ========  ============  ==========
-job                      block                     parameters      properties                                                                            engine    proof         result
-=======================  ========================  ==============  ====================================================================================  ========  ============  ==========
-fifo                     ``rk_fifo``               WIDTH 3,        tracked token delivered once and in order; ``count``, ``s_ready`` and ``m_valid``     abc pdr   full          PASS, 2 s
-                                                   DEPTH 5         exact
-fifo_ram                 ``rk_fifo_ram``           WIDTH 3,        tracked token; ``count`` and ``s_ready`` exact; ``m_valid`` only with a word held,    abc pdr   full          PASS, 9 s
-                                                   DEPTH 8         and at most one cycle after ``count`` shows one
-arb                      ``rk_arb_rr``             N 5             one grant at a time, only to a requester, and one whenever any requests; a held       abc pdr   full          PASS, 0 s
-                                                                   request is passed over at most N - 1 times before its grant is taken
-credit                   ``rk_credit_counter``     WIDTH 9         with a sender that takes at most ``count`` and a receiver that returns what it        smtbmc    k-induction,  PASS, 2 s
-                                                                   frees, count, items held and credits owed add up to the initial credits, so neither   yices     depth 4
-                                                                   the count nor the receiver exceeds them
-filter_order             ``rk_filter_pipe``        ENTRIES 16,     every lookup and host operation answered exactly 4 cycles after it was taken, in      smtbmc    k-induction,  PASS, 2 s
-                                                   TAG_W 4         order, with its ID or tracker, and no answer without one                              yices     depth 10
-filter_sets              ``rk_filter_pipe``        ENTRIES 16,     the row at decide is the set's last decided row at every distance (decided,           smtbmc    k-induction,  PASS, 22 s
-                                                   TAG_W 4         write-back, previous write-back, RAM); no region in two ways; at most one recall per  yices     depth 10
-                                                                   set; legal entries; a completion finds its recall
-filter_insert            ``rk_filter_pipe``        ENTRIES 16,     as filter_sets, and: a granted read records its line; no entry loses its tag, lines   smtbmc    k-induction,  PASS, 49 s
-                                                   TAG_W 4         or recall except by its own completion; a granted line stays in the set until the     yices     depth 10
-                                                                   recall of its region completes, and lookups of it answer host-held meanwhile
-filter_cover             ``rk_filter_pipe``        ENTRIES 16,     reached: a row from stage 3, from the write-back and from the previous write-back, a  smtbmc    cover,        PASS, 41 s
-                                                   TAG_W 4         recall started and a recall completed on the followed set                             yices     depth 19
-drain_once               ``rk_filter_walk``,       ENTRIES 16,     one ``m_drain_done`` for every drain taken and none without one; no drain taken       abc pdr   full          PASS, 6 s
-                         ``rk_filter_pipe``,       TAG_W 2,        while one runs
-                         ``rk_recall_table``       TRACKERS 2
-drain_range              ``rk_filter_walk``,       ENTRIES 16,     a walk step starts a recall only of an entry whose region lies in the drain's range   abc pdr   full          PASS, 8 s
-                         ``rk_filter_pipe``,       TAG_W 2,
-                         ``rk_recall_table``       TRACKERS 2
-drain_visit              ``rk_filter_walk``,       ENTRIES 16,     a region of the range that held an entry when the drain was taken has completed its   abc bmc3  bounded,      PASS, 84 s
-                         ``rk_filter_pipe``,       TAG_W 2,        recall by done, and is recalling when the walk leaves its set                                   depth 30
-                         ``rk_recall_table``       TRACKERS 2
-drain_bound              ``rk_filter_walk``,       ENTRIES 16,     under host operations in every cycle, done within 4 + 17S + R(L + 34) + L for S sets  abc bmc3  bounded,      PASS, 116 s
-                         ``rk_filter_pipe``,       TAG_W 2,        walked and R recalls completed, L the longest latency; never past that while                    depth 40
-                         ``rk_recall_table``       TRACKERS 2      running, counting recalls under way; a recall wakes its set within 25 cycles of its
-                         HOP_GAP 1                                 snapshot
-drain_cover              ``rk_filter_walk``,       ENTRIES 16,     reached: a drain done (step 5), the followed region recalled during a drain (step     btor      cover,        PASS, 130 s
-                         ``rk_filter_pipe``,       TAG_W 2,        24), a drain done after a recall and an insert of its range during it (step 24)       btormc    depth 26
-                         ``rk_recall_table``       TRACKERS 2
-link                     two ``rk_link``           REPLAY_DEPTH    across a channel that flips one bit of any flit, the receiver delivers no more flits  abc bmc3  bounded,      PASS, 51 s
-                                                   4,              than the sender took, and the tracked flit is delivered in its place with its                   depth 18
-                                                   REPLAY_TIMEOUT  payload
-                                                   4
-link_cover               two ``rk_link``           REPLAY_DEPTH    reached: the tracked flit delivered after a corrupted forward flit (step 12), after   smtbmc    cover,        PASS, 73 s
-                                                   4,              a replay the timer started (step 17) and after two errors found while it waited       yices     depth 20
-                                                   REPLAY_TIMEOUT  (step 17); a timer replay (step 16)
-                                                   4
-distributor_order        ``rk_distributor``        MSHRS 2,        every read and write reaches the R or B ready queue once, in attach order per ID and  abc bmc3  bounded,      PASS, 22 s
-                                                   WAITERS 4,      channel                                                                                         depth 11
-                                                   AXI_ID_W 1
-distributor_order_cover  ``rk_distributor``        MSHRS 2,        reached: a read dispatched by the walker, and a read and a write each dispatched      smtbmc    cover,        PASS, 10 s
-                                                   WAITERS 4,      with a younger one of its ID attached (all step 8)                                    yices     depth 12
-                                                   AXI_ID_W 1
-distributor_read         ``rk_distributor_read``   MSHRS 2,        bursts leave in dispatch order and none beyond those dispatched; the marked burst     abc bmc3  bounded,      PASS, 6 s
-                                                   WAITERS 4,      has its ID, LEN + 1 beats with RLAST on the last, and its MSHR's sectors in its byte            depth 12
-                                                   AXI_ID_W 1      lanes unless it failed
-distributor_read_cover   ``rk_distributor_read``   MSHRS 2,        reached: a marked burst of two or more beats behind another burst (step 10), three    smtbmc    cover,        PASS, 8 s
-                                                   WAITERS 4,      bursts served (step 10)                                                               yices     depth 20
-                                                   AXI_ID_W 1
-distributor_write        ``rk_distributor_write``  MSHRS 2,        B responses leave in dispatch order and none beyond those dispatched; the marked B    abc bmc3  bounded,      PASS, 5 s
-                                                   WAITERS 4,      has its ID, and fails when its write was attached with an error                                 depth 15
-                                                   AXI_ID_W 1
-distributor_write_cover  ``rk_distributor_write``  MSHRS 2,        reached: the third B taken as the marked one (step 9)                                 smtbmc    cover,        PASS, 0 s
-                                                   WAITERS 4,                                                                                            yices     depth 20
-                                                   AXI_ID_W 1
-mshr_table               ``rk_mshr_table``         MSHRS 2,        an MSHR retires only with every waiter served and every request answered; no          abc pdr   full          PASS, 1 s
-                                                   WAITERS 2       ReadSectors asks a sector its MSHR has asked since allocation; a read opened before
-                                                                   a write of its line is closed; a read allocated behind a write is not ready until
-                                                                   that write is done
-mshr_table_bounded       ``rk_mshr_table``         MSHRS 4,        as mshr_table                                                                         abc bmc3  bounded,      PASS, 30 s
-                                                   WAITERS 4                                                                                                       depth 12
-mshr_table_cover         ``rk_mshr_table``         MSHRS 2,        reached: a read retired after a waiter joined it and its request was answered (step   smtbmc    cover,        PASS, 2 s
-                                                   WAITERS 2       4), a read left behind by a write (step 3) and a held read made ready (step 4)        yices     depth 16
-coalescer                ``rk_coalescer``          MSHRS 4,        every sector a followed read needs comes in exactly one answer after it attaches,     abc bmc3  bounded,      PASS, 72 s
-                                                   WAITERS 4,      and is pending, on REQ or at the host until then; no ReadSectors asks a sector its              depth 16
-                                                   issue and       MSHR has asked since allocation; an MSHR retires only with every waiter served and
-                                                   free-list       every request answered; no waiter slot handed out twice; no read joins a read MSHR
-                                                   groups 2        opened before a write of its line, and a read allocated behind a write sends nothing
-                                                                   before that write's WriteDone
-coalescer_cover          ``rk_coalescer``          as coalescer,   reached: a follow-up ReadSectors, a followed read served and a read MSHR opened       smtbmc    cover,        PASS, 48 s
-                                                   single-sector   before a write retired (step 10), a read held behind a write sent after the           bitwuzla  depth 13
-                                                   bursts          WriteDone (step 11), a read that joined its MSHR after an answer served (step 12)
-coalescer_flush          ``rk_coalescer``          as coalescer,   no read of the page taken while its flush is active; no read joins an MSHR after the  abc bmc3  bounded,      PASS, 79 s
-                                                   lines on two    first cycle of its flush mark; ``m_flush_drained`` only with no read MSHR of the                depth 18
-                                                   4 KB pages,     page valid, no read of the page between AR and the waiter output, and every read of
-                                                   AR and AW       the page served
-                                                   starting in
-                                                   cycles 1 to 8
-coalescer_flush_cover    ``rk_coalescer``          as the          reached: a read of the page held at AR and taken after the release (step 9), the      smtbmc    cover,        PASS, 134 s
-                                                   flush job,      flush drained after a marked MSHR's ReadSectors was answered (step 15)                bitwuzla  depth 18
-                                                   single-sector
-                                                   bursts
-coalescer_link           ``rk_coalescer``          as coalescer,   no MSHR aborted twice, no answer or WriteDone after its MSHR's abort; the walk over   abc bmc3  bounded,      PASS, 137 s
-                                                   one link down   within 21 cycles of ``link_down``; once it is over, no MSHR that waited on the link             depth 34
-                                                   by cycle 10,    at ``link_down`` is busy or has a request unanswered, and the followed read that
-                                                   the link        waited then has its abort or nothing of its MSHR pending or unanswered; no sector
-                                                   staying down,   comes twice to the followed read
-                                                   AR and AW
-                                                   starting in
-                                                   cycles 1 to 6
-                                                   and not after
-                                                   ``link_down``
-coalescer_link_cover     ``rk_coalescer``          as the          reached: an answer received before ``link_down`` delivered after it (step 10), the    btor      cover,        PASS, 30 s
-                                                   link job,       walk over after aborting two MSHRs (step 30)                                          btormc    depth 34
-                                                   single-sector
-                                                   reads, no
-                                                   writes
-client_snoop             ``rk_client_pipe``        SETS 8,         a snoop of a line with a miss in flight updates the line's miss entries and gets the  smtbmc    k-induction,  PASS, 3 s
-                                                   MSHRS 4         SnpResp state and data that the design description gives under Snoops; a snoop that   yices     depth 4
-                                                                   finds the line only in the writeback buffer gets I and the buffered dirty sectors; a
-                                                                   dirty victim leaves its way in I, still busy; no miss entry opens for a line in the
-                                                                   writeback buffer
-client_mshr              ``rk_client_mshr``        MSHRS 2         no entry holds a sector valid that its fill has written                               abc pdr   full          PASS, 34 s
-client_mshr_bounded      ``rk_client_mshr``        MSHRS 3         as client_mshr                                                                        abc bmc3  bounded,      PASS, 148 s
-                                                                                                                                                                   depth 20
-client_mshr_cover        ``rk_client_mshr``        MSHRS 3         reached: three entries of one line chained (step 7), a filled line handed to the      smtbmc    cover,        PASS, 2 s
-                                                                   middle one (step 9), a fill after a hand-over (step 10)                               yices     depth 24
-client_owner             ``rk_client``             CACHE_BYTES     for the followed line: at most one way and one writeback entry hold it, and a         abc bmc3  bounded,      PASS, 289 s
-                                                   2048 (2 sets),  writeback entry only while no way and no miss entry does; every miss entry of the               depth 22
-                                                   MSHRS 2, 2      line not chained behind another holds the cache's valid and dirty sectors; no sector
-                                                   writeback       valid in the line and written by its fill or waiting in a fill lane; every snoop
-                                                   entries         answered as under Snoops from the line's state; a read's fill lands in the state of
-                                                                   the home's Comp
-client_owner_cover       ``rk_client``             as              reached: a snoop of a line with a miss in flight and a dirty fill beat (step 9), a    smtbmc    cover,        PASS, 254 s
-                                                   client_owner    follow-up entry (step 10), a fill completed (step 14), also after a SnpInvalid        yices     depth 21
-                                                                   cleared its entry (step 15), a write hit (step 17), a snoop of a present line whose
-                                                                   miss is in flight (step 20)
-client_evict             ``rk_client``             as              after a fixed warm-up that leaves lines 1 to 7 of set 0 dirty in M and its last way   abc bmc3  bounded,      PASS, 322 s
-                                                   client_owner,   taken by a read miss (steps 0 to 72): the client_owner properties, and for the                  depth 83
-                                                   LINE_BITS 5     followed line, a dirty victim moves whole to one writeback entry and a clean one
-                                                                   to none, the entry keeps those sectors, its WriteBack asks for exactly them, and a
-                                                                   snoop that finds it there is sent them
-client_evict_cover       ``rk_client``             as              reached: a dirty line evicted while a snoop of it and a miss of its set are under     smtbmc    cover,        PASS, 519 s
-                                                   client_evict,   way (step 76), that snoop answered from the writeback buffer (step 80)                yices     depth 83
-                                                   one new line
-                                                   read, snoops
+=======================  ========================  ======================  ====================================================================================  ========  ============  ==========
+job                      block                     parameters              properties                                                                            engine    proof         result
+=======================  ========================  ======================  ====================================================================================  ========  ============  ==========
+fifo                     ``rk_fifo``               WIDTH 3, DEPTH 5        tracked token delivered once and in order; ``count``, ``s_ready`` and ``m_valid``     abc pdr   full          PASS, 2 s
+                                                                           exact
+fifo_ram                 ``rk_fifo_ram``           WIDTH 3, DEPTH 8        tracked token; ``count`` and ``s_ready`` exact; ``m_valid`` only with a word held,    abc pdr   full          PASS, 9 s
+                                                                           and at most one cycle after ``count`` shows one
+arb                      ``rk_arb_rr``             N 5                     one grant at a time, only to a requester, and one whenever any requests; a held       abc pdr   full          PASS, 0 s
+                                                                           request is passed over at most N - 1 times before its grant is taken
+credit                   ``rk_credit_counter``     WIDTH 9                 with a sender that takes at most ``count`` and a receiver that returns what it        smtbmc    k-induction,  PASS, 2 s
+                                                                           frees, count, items held and credits owed add up to the initial credits, so neither   yices     depth 4
+                                                                           the count nor the receiver exceeds them
+filter_order             ``rk_filter_pipe``        ENTRIES 16, TAG_W 4     every lookup and host operation answered exactly 4 cycles after it was taken, in      smtbmc    k-induction,  PASS, 2 s
+                                                                           order, with its ID or tracker, and no answer without one                              yices     depth 10
+filter_sets              as filter_order           as filter_order         the row at decide is the set's last decided row at every distance (decided,           smtbmc    k-induction,  PASS, 22 s
+                                                                           write-back, previous write-back, RAM); no region in two ways; at most one recall per  yices     depth 10
+                                                                           set; legal entries; a completion finds its recall
+filter_insert            as filter_order           as filter_order         as filter_sets, and: a granted read records its line; no entry loses its tag, lines   smtbmc    k-induction,  PASS, 49 s
+                                                                           or recall except by its own completion; a granted line stays in the set until the     yices     depth 10
+                                                                           recall of its region completes, and lookups of it answer host-held meanwhile
+filter_cover             as filter_order           as filter_order         reached: a row from stage 3, from the write-back and from the previous write-back, a  smtbmc    cover,        PASS, 41 s
+                                                                           recall started and a recall completed on the followed set                             yices     depth 19
+drain_once               ``rk_filter_walk``,       ENTRIES 16, TAG_W 2,    one ``m_drain_done`` for every drain taken and none without one; no drain taken       abc pdr   full          PASS, 6 s
+                         ``rk_filter_pipe``,       TRACKERS 2              while one runs
+                         ``rk_recall_table``
+drain_range              as drain_once             as drain_once           a walk step starts a recall only of an entry whose region lies in the drain's range   abc pdr   full          PASS, 8 s
+drain_visit              as drain_once             as drain_once           a region of the range that held an entry when the drain was taken has completed its   abc bmc3  bounded,      PASS, 84 s
+                                                                           recall by done, and is recalling when the walk leaves its set                                   depth 30
+drain_bound              as drain_once             as drain_once, HOP_GAP  under host operations in every cycle, done within 4 + 17S + R(L + 34) + L for S sets  abc bmc3  bounded,      PASS, 116 s
+                                                   1                       walked and R recalls completed, L the longest latency; never past that while                    depth 40
+                                                                           running, counting recalls under way; a recall wakes its set within 25 cycles of its
+                                                                           snapshot
+drain_cover              as drain_once             as drain_once           reached: a drain done (step 5), the followed region recalled during a drain (step     btor      cover,        PASS, 130 s
+                                                                           24), a drain done after a recall and an insert of its range during it (step 24)       btormc    depth 26
+link                     two ``rk_link``           REPLAY_DEPTH 4,         across a channel that flips one bit of any flit, the receiver delivers no more flits  abc bmc3  bounded,      PASS, 51 s
+                                                   REPLAY_TIMEOUT 4        than the sender took, and the tracked flit is delivered in its place with its                   depth 18
+                                                                           payload
+link_cover               as link                   as link                 reached: the tracked flit delivered after a corrupted forward flit (step 12), after   smtbmc    cover,        PASS, 73 s
+                                                                           a replay the timer started (step 17) and after two errors found while it waited       yices     depth 20
+                                                                           (step 17); a timer replay (step 16)
+distributor_order        ``rk_distributor``        MSHRS 2, WAITERS 4,     every read and write reaches the R or B ready queue once, in attach order per ID and  abc bmc3  bounded,      PASS, 22 s
+                                                   AXI_ID_W 1              channel                                                                                         depth 11
+distributor_order_cover  as distributor_order      as distributor_order    reached: a read dispatched by the walker, and a read and a write each dispatched      smtbmc    cover,        PASS, 10 s
+                                                                           with a younger one of its ID attached (all step 8)                                    yices     depth 12
+distributor_read         ``rk_distributor_read``   MSHRS 2, WAITERS 4,     bursts leave in dispatch order and none beyond those dispatched; the marked burst     abc bmc3  bounded,      PASS, 6 s
+                                                   AXI_ID_W 1              has its ID, LEN + 1 beats with RLAST on the last, and its MSHR's sectors in its byte            depth 12
+                                                                           lanes unless it failed
+distributor_read_cover   as distributor_read       as distributor_read     reached: a marked burst of two or more beats behind another burst (step 10), three    smtbmc    cover,        PASS, 8 s
+                                                                           bursts served (step 10)                                                               yices     depth 20
+distributor_write        ``rk_distributor_write``  MSHRS 2, WAITERS 4,     B responses leave in dispatch order and none beyond those dispatched; the marked B    abc bmc3  bounded,      PASS, 5 s
+                                                   AXI_ID_W 1              has its ID, and fails when its write was attached with an error                                 depth 15
+distributor_write_cover  as distributor_write      as distributor_write    reached: the third B taken as the marked one (step 9)                                 smtbmc    cover,        PASS, 0 s
+                                                                                                                                                                 yices     depth 20
+mshr_table               ``rk_mshr_table``         MSHRS 2, WAITERS 2      an MSHR retires only with every waiter served and every request answered; no          abc pdr   full          PASS, 1 s
+                                                                           ReadSectors asks a sector its MSHR has asked since allocation; a read opened before
+                                                                           a write of its line is closed; a read allocated behind a write is not ready until
+                                                                           that write is done
+mshr_table_bounded       as mshr_table             MSHRS 4, WAITERS 4      as mshr_table                                                                         abc bmc3  bounded,      PASS, 30 s
+                                                                                                                                                                           depth 12
+mshr_table_cover         as mshr_table             as mshr_table           reached: a read retired after a waiter joined it and its request was answered (step   smtbmc    cover,        PASS, 2 s
+                                                                           4), a read left behind by a write (step 3) and a held read made ready (step 4)        yices     depth 16
+coalescer                ``rk_coalescer``          MSHRS 4, WAITERS 4,     every sector a followed read needs comes in exactly one answer after it attaches,     abc bmc3  bounded,      PASS, 72 s
+                                                   issue and free-list     and is pending, on REQ or at the host until then; no ReadSectors asks a sector its              depth 16
+                                                   groups 2                MSHR has asked since allocation; an MSHR retires only with every waiter served and
+                                                                           every request answered; no waiter slot handed out twice; no read joins a read MSHR
+                                                                           opened before a write of its line, and a read allocated behind a write sends nothing
+                                                                           before that write's WriteDone
+coalescer_cover          as coalescer              as coalescer, single-   reached: a follow-up ReadSectors, a followed read served and a read MSHR opened       smtbmc    cover,        PASS, 48 s
+                                                   sector bursts           before a write retired (step 10), a read held behind a write sent after the           bitwuzla  depth 13
+                                                                           WriteDone (step 11), a read that joined its MSHR after an answer served (step 12)
+coalescer_flush          as coalescer              as coalescer, lines on  no read of the page taken while its flush is active; no read joins an MSHR after the  abc bmc3  bounded,      PASS, 79 s
+                                                   two 4 KB pages, AR and  first cycle of its flush mark; ``m_flush_drained`` only with no read MSHR of the                depth 18
+                                                   AW starting in cycles   page valid, no read of the page between AR and the waiter output, and every read of
+                                                   1 to 8                  the page served
+coalescer_flush_cover    as coalescer              as the flush job,       reached: a read of the page held at AR and taken after the release (step 9), the      smtbmc    cover,        PASS, 134 s
+                                                   single-sector bursts    flush drained after a marked MSHR's ReadSectors was answered (step 15)                bitwuzla  depth 18
+coalescer_link           as coalescer              as coalescer, one link  no MSHR aborted twice, no answer or WriteDone after its MSHR's abort; the walk over   abc bmc3  bounded,      PASS, 137 s
+                                                   down by cycle 10, the   within 21 cycles of ``link_down``; once it is over, no MSHR that waited on the link             depth 34
+                                                   link staying down, AR   at ``link_down`` is busy or has a request unanswered, and the followed read that
+                                                   and AW starting in      waited then has its abort or nothing of its MSHR pending or unanswered; no sector
+                                                   cycles 1 to 6 and not   comes twice to the followed read
+                                                   after ``link_down``
+coalescer_link_cover     as coalescer              as the link job,        reached: an answer received before ``link_down`` delivered after it (step 10), the    btor      cover,        PASS, 30 s
+                                                   single-sector reads,    walk over after aborting two MSHRs (step 30)                                          btormc    depth 34
+                                                   no writes
+client_snoop             ``rk_client_pipe``        SETS 8, MSHRS 4         a snoop of a line with a miss in flight updates the line's miss entries and gets the  smtbmc    k-induction,  PASS, 3 s
+                                                                           SnpResp state and data that the design description gives under Snoops; a snoop that   yices     depth 4
+                                                                           finds the line only in the writeback buffer gets I and the buffered dirty sectors; a
+                                                                           dirty victim leaves its way in I, still busy; no miss entry opens for a line in the
+                                                                           writeback buffer
+client_mshr              ``rk_client_mshr``        MSHRS 2                 no entry holds a sector valid that its fill has written                               abc pdr   full          PASS, 34 s
+client_mshr_bounded      as client_mshr            MSHRS 3                 as client_mshr                                                                        abc bmc3  bounded,      PASS, 148 s
+                                                                                                                                                                           depth 20
+client_mshr_cover        as client_mshr            as client_mshr_bounded  reached: three entries of one line chained (step 7), a filled line handed to the      smtbmc    cover,        PASS, 2 s
+                                                                           middle one (step 9), a fill after a hand-over (step 10)                               yices     depth 24
+client_owner             ``rk_client``             CACHE_BYTES 2048 (2     for the followed line: at most one way and one writeback entry hold it, and a         abc bmc3  bounded,      PASS, 289 s
+                                                   sets), MSHRS 2, 2       writeback entry only while no way and no miss entry does; every miss entry of the               depth 22
+                                                   writeback entries       line not chained behind another holds the cache's valid and dirty sectors; no sector
+                                                                           valid in the line and written by its fill or waiting in a fill lane; every snoop
+                                                                           answered as under Snoops from the line's state; a read's fill lands in the state of
+                                                                           the home's Comp
+client_owner_cover       as client_owner           as client_owner         reached: a snoop of a line with a miss in flight and a dirty fill beat (step 9), a    smtbmc    cover,        PASS, 254 s
+                                                                           follow-up entry (step 10), a fill completed (step 14), also after a SnpInvalid        yices     depth 21
+                                                                           cleared its entry (step 15), a write hit (step 17), a snoop of a present line whose
+                                                                           miss is in flight (step 20)
+client_evict             as client_owner           as client_owner,        after a fixed warm-up that leaves lines 1 to 7 of set 0 dirty in M and its last way   abc bmc3  bounded,      PASS, 322 s
+                                                   LINE_BITS 5             taken by a read miss (steps 0 to 72): the client_owner properties, and for the                  depth 83
+                                                                           followed line, a dirty victim moves whole to one writeback entry and a clean one
+                                                                           to none, the entry keeps those sectors, its WriteBack asks for exactly them, and a
+                                                                           snoop that finds it there is sent them
+client_evict_cover       as client_owner           as client_evict, one    reached: a dirty line evicted while a snoop of it and a miss of its set are under     smtbmc    cover,        PASS, 519 s
+                                                   new line read, snoops   way (step 76), that snoop answered from the writeback buffer (step 80)                yices     depth 83
                                                    of line 1
-recall_order             ``rk_recall_table``       TRACKERS 2,     no Recall offered while an answer it must follow is in the link port; offered within  abc pdr   full          PASS, 38 s
-                                                   ANSWER_W 4      TRACKERS + 2 cycles of the last one leaving while the link is up and SNP ready
-recall_done              ``rk_recall_table``       TRACKERS 3,     every claim handed to the pipeline exactly once before the tracker is claimed again;  abc pdr   full          PASS, 1 s
-                                                   ANSWER_W 4      a done tracker handed on within TRACKERS + 1 cycles while the pipeline is ready, and
-                                                                   a completion offered in every cycle one is due
-recall_stray             ``rk_recall_table``       TRACKERS 2,     a tracker becomes done only by a RecallAck of its tag while SENT; a RecallAck for no  abc pdr   full          PASS, 0 s
-                                                   ANSWER_W 4      outstanding recall raises the protocol error and is not counted as done
-handler_order            ``rk_host_handler``       TRACKERS 4,     every grant finds its tracker idle and is followed by exactly one GPU memory access   smtbmc    k-induction,  PASS, 24 s
-                                                   none kept for   of its kind (none for a MemClaim) before its answer, or before its release after a    yices     depth 4
-                                                   writes          link down; the followed grant of the watched line is accessed after every earlier
-                                                                   grant of that line and before every later one; a MemRead's read or a MemClaim's
-                                                                   answer comes only after an invalidation of its line taken after the grant has been
-                                                                   acknowledged; a tracker waits in ORDER only on one whose access has not ended, so no
-                                                                   wake is lost
-handler_cover            ``rk_host_handler``       as              reached: a followed MemRead, MemWrite and MemClaim each granted behind an access of   smtbmc    cover,        PASS, 136 s
-                                                   handler_order   its line that was still to be made (all step 21), a tracker released without an       yices     depth 24
-                                                                   answer after its access and a link down (step 18)
-fifo_shift               ``rk_fifo``               WIDTH 3,        equal to the shift-register FIFO that stands in for it in handler_order: same         abc pdr   full          PASS, 1 s
-                                                   DEPTH 4         ``s_ready``, ``m_valid`` and ``count``, and the same ``m_data`` while ``m_valid`` is
-                                                                   high
-proxy_order              ``rk_proxy``              TAGS 4,         requests of the followed line leave on each link channel in the home's order, and     abc bmc3  bounded,      PASS, 45 s
-                                                   WRITE_TAGS 1,   none behind a MemWrite of the line without its MemWriteDone; answers reach the home             depth 14
-                                                   home buffer 2   in the order they were kept, with their line, op, ``ERR`` and data; a RecallLine is
-                                                                   offered only once every answer counted in before its Recall was delivered or dropped
-proxy_cover              ``rk_proxy``              as proxy_order  reached: a MemClaimDone delivered and a RecallLine after a delivered answer (step     smtbmc    cover,        PASS, 76 s
-                                                                   11), MEM_READ data delivered (step 14), a MemRead sent behind a retired MemWrite of   yices     depth 18
-                                                                   its line (step 17)
-=======================  ========================  ==============  ====================================================================================  ========  ============  ==========
+recall_order             ``rk_recall_table``       TRACKERS 2, ANSWER_W 4  no Recall offered while an answer it must follow is in the link port; offered within  abc pdr   full          PASS, 38 s
+                                                                           TRACKERS + 2 cycles of the last one leaving while the link is up and SNP ready
+recall_done              as recall_order           TRACKERS 3, ANSWER_W 4  every claim handed to the pipeline exactly once before the tracker is claimed again;  abc pdr   full          PASS, 1 s
+                                                                           a done tracker handed on within TRACKERS + 1 cycles while the pipeline is ready, and
+                                                                           a completion offered in every cycle one is due
+recall_stray             as recall_order           as recall_order         a tracker becomes done only by a RecallAck of its tag while SENT; a RecallAck for no  abc pdr   full          PASS, 0 s
+                                                                           outstanding recall raises the protocol error and is not counted as done
+handler_order            ``rk_host_handler``       TRACKERS 4, none kept   every grant finds its tracker idle and is followed by exactly one GPU memory access   smtbmc    k-induction,  PASS, 24 s
+                                                   for writes              of its kind (none for a MemClaim) before its answer, or before its release after a    yices     depth 4
+                                                                           link down; the followed grant of the watched line is accessed after every earlier
+                                                                           grant of that line and before every later one; a MemRead's read or a MemClaim's
+                                                                           answer comes only after an invalidation of its line taken after the grant has been
+                                                                           acknowledged; a tracker waits in ORDER only on one whose access has not ended, so no
+                                                                           wake is lost
+handler_cover            as handler_order          as handler_order        reached: a followed MemRead, MemWrite and MemClaim each granted behind an access of   smtbmc    cover,        PASS, 136 s
+                                                                           its line that was still to be made (all step 21), a tracker released without an       yices     depth 24
+                                                                           answer after its access and a link down (step 18)
+fifo_shift               as fifo                   WIDTH 3, DEPTH 4        equal to the shift-register FIFO that stands in for it in handler_order: same         abc pdr   full          PASS, 1 s
+                                                                           ``s_ready``, ``m_valid`` and ``count``, and the same ``m_data`` while ``m_valid`` is
+                                                                           high
+proxy_order              ``rk_proxy``              TAGS 4, WRITE_TAGS 1,   requests of the followed line leave on each link channel in the home's order, and     abc bmc3  bounded,      PASS, 45 s
+                                                   home buffer 2           none behind a MemWrite of the line without its MemWriteDone; answers reach the home             depth 14
+                                                                           in the order they were kept, with their line, op, ``ERR`` and data; a RecallLine is
+                                                                           offered only once every answer counted in before its Recall was delivered or dropped
+proxy_cover              as proxy_order            as proxy_order          reached: a MemClaimDone delivered and a RecallLine after a delivered answer (step     smtbmc    cover,        PASS, 76 s
+                                                                           11), MEM_READ data delivered (step 14), a MemRead sent behind a retired MemWrite of   yices     depth 18
+                                                                           its line (step 17)
+=======================  ========================  ======================  ====================================================================================  ========  ============  ==========
 
 Notes on the jobs
 ~~~~~~~~~~~~~~~~~
@@ -1679,6 +1656,7 @@ cycle its tracker is claimed to the cycle its completion decides, as the
 specification defines them (Command ring). ``drain_ends`` also counts every
 recall still under way, with its age so far as its latency.
 
+Planted faults
 ~~~~~~~~~~~~~~
 
 Each property group was seen to fail on a one-line fault planted in a copy of

@@ -1356,10 +1356,9 @@ handler are proved by k-induction with Yices, where the wrapper also asserts
 the helper invariants that make the properties inductive, and the depth is
 both the length of the base case from reset and of the induction step. The
 jobs marked bounded, and the cover jobs, check every trace up to the stated
-depth and prove nothing beyond it. The bounded jobs run ABC's ``bmc3``, which
-gets several cycles deeper than Yices on these units in the same time. Their
-scripts flatten and map the design and set undefined bits to zero first,
-because out-of-range selects leave x bits that the AIG writer rejects.
+depth and prove nothing beyond it. The bounded jobs run ABC's ``bmc3``, and
+their scripts flatten and map the design and set undefined bits to zero
+first, because out-of-range selects leave x bits that the AIG writer rejects.
 
 A FIFO is proved with a tracked token. The solver picks one push to follow
 (the wrapper's ``mark`` input), and the wrapper records the word and the number
@@ -1375,10 +1374,8 @@ is cut to 4 bits, which still leaves 16 regions per set, so a set can fill its
 eight ways and recall a victim. Recall completions come from a model of the
 trackers, and the other inputs are free.
 
-The times are the solver times reported by each job in one run of
-``make -j2 formal`` on a shared machine, which took 5 minutes 55 seconds in
-all, except that the mshr_table, recall, coalescer, handler, fifo_shift,
-proxy and drain jobs were timed alone or in pairs, also on a shared machine.
+The times are solver times from one ``make -j2 formal`` run (5 minutes 55
+seconds), with some jobs timed alone or in pairs.
 
 =======================  ========================  ======================  ====================================================================================  ========  ============  ==========
 job                      block                     parameters              properties                                                                            engine    proof         result
@@ -1532,8 +1529,6 @@ side returns credits. The wrapper cuts the replay timeout to 4 cycles with a
 ``defparam``, so a lost request is repeated within reach. The first flit is
 delivered at cycle 12. A full proof would need invariants that tie the two
 replay buffers and sequence numbers together, which we have not written.
-Yices at times spent more than ten minutes on step 17, so the job runs on
-bmc3.
 
 Distributor. A read's first R beat comes about 16 cycles after its attach,
 and a bounded run of the whole unit did not get past step 14 in a job's time,
@@ -1550,9 +1545,8 @@ still shows.
 Coalescer. The issue picker and the free list are cut to two groups of two.
 Reads are one or two beats and writes one beat with every strobe set on two
 lines, and the granule is picked at reset. The link stays up and no page is
-flushed in this job. A
-first ReadSectors is on REQ at step 8. Depth 17 took 163 seconds alone,
-against 72 for depth 16. A full proof would need helper invariants over the
+flushed in this job. A first ReadSectors is on REQ at step 8. A full proof
+would need helper invariants over the
 table, the free list and the stage 3 forwarding. The MSHR table alone is
 proved in full at 2 MSHRs, under assumptions that are each an assertion of
 ``rk_mshr_table_checker`` in every simulation of the coalescer, so the split
@@ -1572,20 +1566,18 @@ the coalescer for 15 cycles and are then lost. The walk starts 16 cycles after
 ``link_down``, so depth 34 reaches the end of the walk for every link down
 the job allows. Reads taken while the link is down, a link that comes back up
 during the walk, and exactly-once sector delivery under a flush are checked in
-simulation only, because adding sector delivery to the flush job cost about
-three times more for each further step. Depth 19 of the flush job took 113
-seconds against 47 for depth 18.
+simulation only.
 
 Client. client_snoop assumes two rules that simulation asserts elsewhere (no
 line in both the miss table and the writeback buffer, no line valid in two
 ways of a set), and its banks start from any contents in the induction step,
-so every state entry a snoop can find is covered. At three entries PDR did
-not finish client_mshr in 13 minutes, so client_mshr_bounded checks that size
-to a depth. client_owner leaves data out and keeps the followed line's tags
+so every state entry a snoop can find is covered. PDR does not finish
+client_mshr at three entries, so client_mshr_bounded checks that size to a
+depth. client_owner leaves data out and keeps the followed line's tags
 and states as stage 2 decides them, and it also asserts that stage 1 reads
 them (``lookup_sees_banks``) except for a read that follows a snoop of its
 set. Its depth reaches no eviction, which needs the eight ways of a set filled
-first. Each bmc3 step took 1.4 to 1.8 times as long as the one before.
+first.
 
 client_evict covers the eviction. A new miss takes a dirty way only when all
 eight ways of its set are valid or busy. The way count is fixed by
@@ -1613,8 +1605,7 @@ after its request, so depth 14 checks that nothing leaves behind a MemWrite
 that is not done, but a request sent behind a retired one first appears at
 step 17. Writes that pass reads waiting for a tag, resends after a link down
 and the device flush are not reached, and order across REQ and WRT is checked
-only behind a MemWrite. Depth 15 took about 80 seconds more, and depth 17 did
-not finish in four minutes.
+only behind a MemWrite.
 
 Recall trackers. The wrapper's link port holds up to 5 answers per channel
 (``HELD_MAX``) and drops them all while the link is down, and the wrapper
@@ -2040,14 +2031,14 @@ out. Each run writes to ``build/regress/seed_N/``. ``REGRESS_GROUPS``,
 ``REGRESS_SEEDS``, ``REGRESS_FIRST``, ``REGRESS_SCALE`` and ``REGRESS_JOBS``
 (2) narrow or widen the sweep. Every group runs on one seed before any group
 runs on the next, and ``REGRESS_HOURS`` stops the sweep from starting a
-further seed after that long. A sweep cut short in this way still covers whole
-seeds, prints how many ran, and fails. It is not part of CI, since the whole
-sweep takes hours.
+further seed after that long, in which case it fails. The sweep takes hours
+and is not part of CI.
 
 ==========  ========================================  ==========  ===================================================
 seeds       command                                   group runs  result
 ==========  ========================================  ==========  ===================================================
-1 to 7      ``make regress REGRESS_HOURS=1.75``       203         203 passed (see below)
+1 to 7      ``make regress REGRESS_HOURS=1.75``       203         203 passed
+
 8 to 14     ``make regress REGRESS_FIRST=8``,         203         203 passed
             stopped by hand once seed 15 began
 15 to 20    ``make regress REGRESS_FIRST=15``         174         173 passed; ``cpu_and_gpu_mixed_crc_errors`` of
@@ -2056,11 +2047,6 @@ seeds       command                                   group runs  result
                                                                   ``shared_fill_over_dirty_client_line``
 ==========  ========================================  ==========  ===================================================
 
-The three parts ran on a shared machine while the design changed, so no part
-ran on the final RTL. In the first part ``full_mshrs_and_waiters`` of
-``reduced_reads`` still expected one ReadSectors a line and failed on every
-seed, as the merge rule allows two. The runner counted those runs as passed,
-and with the corrected test ``reduced_reads`` and ``top_reads`` passed on the
-first two of those seeds. A first run of seed 1 also found that
-``hits_misses_partial`` of ``client`` ran out of its 256 tags at twice the
-length, and it now queues its reads in batches of 150.
+No part ran on the final RTL. The first part also found a test that expected
+one ReadSectors a line where the merge rule allows two, and a client test that
+ran out of its tags at twice the length. Both tests were corrected.

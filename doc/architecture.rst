@@ -218,8 +218,7 @@ sequenced flit. ``link_down`` also pulses once at the end of reset.
 The statistics count new sequenced flits and their non-empty and data slots at
 their first transmission only. ``stat_replay`` pulses once per replay started
 or restarted, and ``stat_crc_seq`` gives the number the receiver expected at a
-bad flit, which the link error log keeps. The longest path runs from the
-bring-up state through the word select and the CRC tree into ``m_phy_flit``.
+bad flit, which the link error log keeps.
 
 Packer, unpacker and receive buffers
 ------------------------------------
@@ -333,14 +332,11 @@ Credit loop
 ~~~~~~~~~~~
 
 The DAT buffer must cover the whole credit loop at full rate with the margin
-that the specification sets (Channels and credits). In the full-line stream of
-the loopback top, with both PHY delays at 24 cycles, the receiving buffer
-frees a slot 32 to 34 cycles after the sending packer took its credit (the
-later figures for slots whose beat waits for the next flit), and the credit
-reaches the sender 29 cycles after that. Credits therefore come back 61 to 63
-cycles after they were taken and can be used one cycle later, so at four slots
-a cycle up to 252 entries are on their way at once, and the 512 entries leave
-about 260 of them unused. ``make test-perf_stream`` checks the margin.
+that the specification sets (Channels and credits). With both PHY delays at
+24 cycles, the receiving buffer frees a slot 32 to 34 cycles after the packer
+took its credit, and the credit reaches the sender 29 cycles later. At four
+slots a cycle up to 252 entries are then on their way, and the 512 entries
+leave about 260 unused. ``make test-perf_stream`` checks the margin.
 
 Request coalescer (``rk_coalescer``)
 ------------------------------------
@@ -374,10 +370,7 @@ a queued legal write. Reads of other lines go ahead. For example, with W held
 back, the AWs of a rejected write on ID 3 and a legal write to line 0x40 on
 ID 3 are both taken. An AR of line 0x41 is then taken in the next cycle,
 while an AR of line 0x40 waits until the rejected write's last W beat has let
-the legal write into the intake. These compares and the page-flush compare
-decide late in the cycle, so the intake register loads the AR and the write
-fields into registers of their own in every cycle and chooses between them
-after the registers.
+the legal write into the intake.
 
 Intake pipeline
 ~~~~~~~~~~~~~~~
@@ -514,9 +507,7 @@ the WRT side pairs the heads of the two queues. The packet carries every
 sector with a byte enable set, and the byte-enable slot when one of those
 sectors is only partly written or when no byte is written at all. A full line
 is two WRT beats and a partial write three. A rejected write is taken from W
-and dropped and never gets an MSHR. For example, a FIXED write of four beats
-followed by a good write on the same ID gets its SLVERR first. Both AWs are
-taken at once, and the good write enters the intake after the fourth beat.
+and dropped and never gets an MSHR.
 
 Link down
 ~~~~~~~~~
@@ -540,9 +531,7 @@ the distributor fails every waiter of it that is not yet ready. A stale MSHR
 that was answered meanwhile retires as usual.
 
 Issue resumes as soon as ``link_up`` rises, even during the walk, and MSHRs
-opened after the link went down are never stale. For example, if the link
-comes back 80 cycles after ``link_down``, a read accepted then is on the REQ
-output six cycles later while the walk is still failing the old MSHRs.
+opened after the link went down are never stale.
 
 Page flush
 ~~~~~~~~~~
@@ -1381,10 +1370,6 @@ The cycle in which a recall's tracker is claimed and the cycle in which its
 completion decides are the start and end of the latency L in the
 specification's drain length.
 
-The filter's latest path runs from the set number through the pseudo-LRU
-read to the victim's tag. Its figures after synthesis and layout are given in
-Synthesis and layout.
-
 Maintenance engine (``rk_maint``)
 ---------------------------------
 
@@ -1420,11 +1405,7 @@ it again. Clearing the enable drops the spare. A pointer clear sets both
 pointers to zero at once, and a command still running then completes without
 moving them. A link down changes nothing here, and a flush under way still
 completes because the GPU port aborts the MSHRs that were waiting on the
-link. DECODE's 53-bit compare of ``LIMIT`` and ``ADDR`` runs from the command
-register into the next state in one cycle. The latest path runs from the ring
-size through the count of published commands, and the ring line's region is
-incremented a cycle after the fetch address is formed to keep that adder off
-the path from the base register.
+link.
 
 GPU memory arbiter (``rk_mem_arb``)
 -----------------------------------
@@ -1551,12 +1532,6 @@ completes, and at the answer step it is freed without sending anything. An
 answer that was already in an output register or queue is taken and dropped
 by the link port.
 
-The longest paths are the picks, a 128-way round robin and the table read of
-the picked tracker into an output register in one cycle. Each pick gives the
-same grant as the common round-robin arbiter, but in two levels (groups of 16
-and an 8-way pick among them), so there is no 128-bit carry chain, and the
-table reads the picked row with the one-hot grant.
-
 Device agent top
 ----------------
 
@@ -1601,8 +1576,8 @@ One module serves both agents, and ``DEVICE`` picks the map of the
 specification (Registers). A top ties the inputs that only the other build
 uses to zero, so synthesis removes that logic. ``pready`` is always high, and
 the agent top gates it low during reset. The read mux is evaluated in the
-setup cycle and registered into ``prdata`` and ``pslverr``, and it is split by
-offset region, which keeps it to a 16-to-1 word select plus a region select.
+setup cycle and registered into ``prdata`` and ``pslverr``.
+
 
 Counters and snapshots
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1646,7 +1621,4 @@ error.
 The ring registers drive the engine directly. A RESTART and a pointer clear
 are decoded from the APB access cycle, so the engine clears RING_HEAD and
 RING_DONE at the same edge at which the block clears RING_TAIL, and a read
-that follows sees all three at zero. This is a path from the APB port through
-one compare into the engine's pointer registers. The tail is masked with the
-index mask of the size, which is registered when RING_SIZE is written, so the
-tail write has no decoder in its path.
+that follows sees all three at zero.

@@ -311,10 +311,8 @@ DAT        512      16 slots    4 x 128 x 128, register files   one beat per cyc
 =========  =======  ==========  ==============================  =====================
 
 The RSP buffer keeps only bits 27:0 of each header (``OPCODE``, ``ERR``,
-``MASK`` and ``TAG``, ``RK_RSP_FIELD_W``), because neither agent reads more
-of an RSP header, and the bits above read as zero at its output. Its banks
-of 64 x 28 bits are below the size that the RAM wrapper maps to macros, so
-they stay in flops.
+``MASK`` and ``TAG``), because neither agent reads more of an RSP header, and
+the bits above read as zero at its output.
 
 A header buffer offers the head of its stage. A data buffer has a beat former
 that waits until all slots of the next beat are in the stage and then moves
@@ -782,8 +780,7 @@ i      read the tag and state banks of its set from the issue register; a
 
 A ReadSectors that hits is on ``m_dat_valid`` five cycles after its transfer
 on ``s_req`` (the transfer cycle counts as cycle 0), the client's share of the
-12-cycle hit budget. The issue register keeps the choice of operation off the
-address pins of the tag and state banks (48 RAM macros at full size).
+12-cycle hit budget.
 
 Two operations on one set are never in stages 1 and 2 together: stage 0 holds
 an operation whose set matches the one in the issue register or in stage 1.
@@ -801,16 +798,11 @@ The state bank is written in stage 3 from registers that stage 2 loads. An
 operation of the same set may read the bank in stage i in the very cycle of
 the write and get the old entry, so the lookup keeps a copy of the last write,
 and stage 1 takes that entry in place of the one read when the sets matched.
-Each of the eight banks has its own copy of the write enable, set and entry
-registers, which drives only the four macros of its bank.
 
-The answer queue (nine entries) decides its pop late in the cycle, from the
-head entry's live waiters and the link port's ready, so we keep that pop off
-its RAM: every RAM FIFO (``rk_fifo_ram``) reads its RAM in every cycle the RAM
-holds an entry, and only the pointers follow the pop. Stage 0 counts every
-operation in the issue register and stages 1 to 3 against the queue's room,
-and an operation enters stage 0 only if the queue it may push into in stage 3
-has room for it and for every operation ahead of it.
+Stage 0 counts every operation in the issue register and stages 1 to 3
+against the room of the answer queue (nine entries), and an operation enters
+stage 0 only if the queue it may push into in stage 3 has room for it and for
+every operation ahead of it.
 
 Write merges and snoop cost
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1019,10 +1011,8 @@ credited channels. Each outbound channel (requests, recall-class requests,
 responses, data) has a credit counter that starts at zero and counts the
 home's credit pulses, and a beat leaves from an output register only with a
 credit. Inbound snoops, responses and data land in 16-entry buffers. The data
-buffer keeps its beats in register-file macros and hands them to a two-beat
-flop queue, so the client's ready never reaches the macros' read enables. The
-queue costs a fill beat one cycle, and a beat's credit goes back when it
-leaves the queue. RecallDone and DeviceFlushDone are routed to the recall path
+buffer hands its beats to a two-beat flop queue, which costs a fill beat one
+cycle, and a beat's credit goes back when it leaves the queue. RecallDone and DeviceFlushDone are routed to the recall path
 and always taken. Inbound data of kind MEM_WRITE goes to the proxy and the
 rest to the client. Outbound responses and data come from the client and the
 proxy, one beat a cycle by round robin. ``s_fab_req`` belongs to the proxy,
@@ -1081,11 +1071,9 @@ The REQ sender picks a sendable read or claim by round robin, one header a
 cycle. The WRT sender picks a sendable write into a pick register that holds a
 copy of the tag for each RAM, reads its two halves from the write data RAMs in
 the next cycle and packs the sectors of its mask in the one after, one data
-beat a cycle. Both pickers work in two levels (groups of 32 tags) to avoid two
-128-bit carry chains in series. A write is sendable only after its MemWrAccept
-has gone to the fabric port, so MemWrRetired can never overtake it. MEM_WRITE
-beats find their tag in a 256-entry table indexed by the home's ``txn``, after
-a two-entry buffer that keeps the lookup off the fabric port's pop.
+beat a cycle. A write is sendable only after its MemWrAccept has gone to the
+fabric port, so MemWrRetired can never overtake it. MEM_WRITE beats find their
+tag in a 256-entry table indexed by the home's ``txn``.
 
 RSP and DAT beats from the link port enter an input register each, which costs
 every answer a cycle and changes no order, and are checked in the next cycle
@@ -1114,8 +1102,7 @@ Every proxy answer that arrived before the Recall must reach the home first
 channel. The link port reports the DAT and RSP headers it receives each cycle
 (``stat_rx_headers``), and the proxy reports the answers it takes and those it
 delivers. The owed count is the sum of headers still in the link's receive
-buffers and answers held by the proxy. Both sums are registered, so the adders
-never reach the 32 entries. The entry takes the registered counts in the cycle
+buffers and answers held by the proxy. The entry takes the registered counts in the cycle
 after its Recall, less that cycle's deliveries, and counts them down with each
 delivery on that channel. Because each channel delivers in arrival order, the
 entry reaches zero exactly when every earlier answer is out. Answers that
@@ -1128,8 +1115,7 @@ An entry then goes through ``ANSWERS`` (waiting for both owed counts),
 Once every line has its RecallDone, the entry takes a copy of the proxy writes
 to the region that are not done, and clears each at its MemWriteDone. The copy
 is conservative, since it also holds writes accepted after the last
-RecallDone, which only delays the RecallAck. Only one entry a cycle can take
-its copy, so the region compare over the tag table is built once. RecallLines
+RecallDone, which only delays the RecallAck. RecallLines
 go out one a cycle from an output register, with the entry number as the
 recall tag, from a two-level round robin (four groups of eight entries).
 
@@ -1177,10 +1163,7 @@ A set is one row of the set RAM, eight entries side by side, way 0 in the low
 bits. An entry holds the presence bits of its region's eight lines, the
 region's tag (the region number above the set bits, 32 bits at full size) and
 a state (0 invalid, 1 valid, 2 recalling). At full size a row is 336 bits and
-the RAM is one ``rk_ram_sp`` of 1,024 rows, which synthesis builds from 44
-macros. Its enable, write enable and address come from eight copies of the
-port registers (one per 128 sets), so each copy drives five or six macros.
-Per set we also keep, in flops, seven tree pseudo-LRU bits and two flags of
+the RAM is one ``rk_ram_sp`` of 1,024 rows. Per set we also keep, in flops, seven tree pseudo-LRU bits and two flags of
 the victim queue (queued, and starved: a request parked on the full set since
 its last recall completed).
 
@@ -1219,8 +1202,7 @@ operations whose presence bit is already set do not write. Results therefore
 leave four cycles after an operation is taken, in the order operations were
 taken, and a wake always follows the PARKED results that it releases. The
 write-back waits a cycle in stage 3 because the pick must know whether the
-next cycle's port is free, and were the write in the cycle after decide, the
-whole decide logic would sit in front of the 44 macros.
+next cycle's port is free.
 
 An operation reads its row in stage 0, but three older operations may still
 change that set: the one in stage 3, the one writing back, and the one that
@@ -1338,9 +1320,7 @@ stage, so the walk turns the range into tag bounds for the set it visits: a
 region of set *s* with tag *t* lies in [first, limit) when *t* is at least
 first's tag (plus one if *s* is below first's set) and below limit's tag (plus
 one if *s* is below limit's set). Stage 1 compares the row's eight tags with
-these bounds. The walk subtracts the set and tag parts of the range apart and
-applies the borrow a cycle later, to keep a 43-bit subtraction out of one
-cycle.
+these bounds.
 
 The walk follows the specification (Command ring) and stays on a set until the
 set is done. A step carries a way mask, all ones at the first visit. Decide
@@ -1446,9 +1426,8 @@ tracker a cycle by round robin. A stream of full-line MemReads to different
 lines is therefore bounded by the trackers and the GPU memory latency only,
 and a later request can overtake an earlier one that waits on another line.
 The tracker table is in flops (``rk_host_handler_table``), write data sits in
-a RAM of 128 x 1,152 bits with the W channel (``rk_host_handler_write``) and
-read data in a RAM of 256 x 512 bits with the DAT channel
-(``rk_host_handler_read``). A MemClaim goes from ``INVAL_WAIT`` straight to
+a RAM with the W channel (``rk_host_handler_write``) and read data in a RAM
+with the DAT channel (``rk_host_handler_read``). A MemClaim goes from ``INVAL_WAIT`` straight to
 ``ANSWER``. A tracker is free again when the link port takes its RSP answer or
 the last beat of its MemReadData.
 
@@ -1456,9 +1435,7 @@ Intake
 ~~~~~~
 
 A MemRead or MemClaim is taken from REQ only when it can have a tracker at
-once, and only while more than ``WRITE_TRACKERS`` (16) trackers are free. The
-lowest free tracker is found a cycle ahead, leaving out the one taken in that
-cycle.
+once, and only while more than ``WRITE_TRACKERS`` (16) trackers are free.
 
 MemWrite beats are gathered in a staging buffer of nine slots. On the last
 beat the write moves to a second register, where its sectors are put in line
@@ -1609,10 +1586,7 @@ that ends the event's cycle. A log keeps its first error while valid and adds
 the errors of each later cycle to COUNT with a saturating 32-bit add. Only the
 protocol class can report more than one error in a cycle, so it alone comes
 in as a count. Its sources are staged so that every error of one cycle was
-taken in the same earlier cycle. In the device agent the handler and the
-filter's recall table register their errors, and the top registers the stray
-SNP and RSP packets and the RSP tag to match. In the host agent the proxy
-registers all five of its sources. The host's poison events come from the
+taken in the same earlier cycle. The host's poison events come from the
 client one cycle after the Comp, when the miss entry's line has been read by
 the registered index. ``ERROR_LOG`` takes the code of the protocol error that
 sets ``PROTOCOL_ERROR`` and reads zero once the bit is cleared without a new

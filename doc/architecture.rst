@@ -1163,14 +1163,12 @@ A set is one row of the set RAM, eight entries side by side, way 0 in the low
 bits. An entry holds the presence bits of its region's eight lines, the
 region's tag (the region number above the set bits, 32 bits at full size) and
 a state (0 invalid, 1 valid, 2 recalling). At full size a row is 336 bits and
-the RAM is one ``rk_ram_sp`` of 1,024 rows. Per set we also keep, in flops, seven tree pseudo-LRU bits and two flags of
-the victim queue (queued, and starved: a request parked on the full set since
-its last recall completed).
-
-After reset the pipeline writes a zero row into every set, one a cycle, before
-it takes host operations (1,024 cycles at full size). Lookups are taken during
-that time and answer host-held, and ``filter_trusted`` rises only after the
-clear, even when DeviceFlushDone came earlier.
+the RAM is one ``rk_ram_sp`` of 1,024 rows. Per set we also keep, in flops,
+seven tree pseudo-LRU bits and two flags of the victim queue (queued, and
+starved: a request parked on the full set since its last recall completed).
+After reset the pipeline clears the sets as the specification describes
+(Filter lookup port), and ``filter_trusted`` rises only after the clear, even
+when DeviceFlushDone came earlier.
 
 Pipeline
 ~~~~~~~~
@@ -1255,11 +1253,9 @@ drain step               if the set has no recall and a tracker is free, start a
                          whether the range still has an entry in the set
 =======================  ===============================================================
 
-A set never has more than one entry recalling. A host operation on a full set
-with a recall under way parks and waits for that recall, and the drain leaves
-such a set for its next step. A victim is therefore only chosen when all
-eight entries are valid, and the pseudo-LRU way is always one of them.
-Pseudo-LRU is touched by a grant or insertion only.
+Because a set never has more than one entry recalling, a victim is only
+chosen when all eight entries are valid, and the pseudo-LRU way is always one
+of them. Pseudo-LRU is touched by a grant or insertion only.
 
 A starved set keeps at most one place in the victim queue, which has one entry
 per set (``rk_fifo_ram``) and cannot fill. A victim pick enters only while a
@@ -1380,12 +1376,10 @@ have been stored after our recall. For example, with ``RING_TAIL`` at 1 the
 engine fetches beat 0 for command 0, and once the driver moves the tail to 4 it
 fetches beat 0 again for command 1 and then beat 1 once for commands 2 and 3.
 
-A stop leaves both pointers at the failed command, and RESTART lets IDLE fetch
-it again. Clearing the enable drops the spare. A pointer clear sets both
-pointers to zero at once, and a command still running then completes without
-moving them. A link down changes nothing here, and a flush under way still
-completes because the GPU port aborts the MSHRs that were waiting on the
-link.
+Clearing the enable drops the spare. A pointer clear sets both pointers to
+zero at once, and a command still running then completes without moving them.
+A flush under way at a link down still completes because the GPU port aborts
+the MSHRs that were waiting on the link.
 
 GPU memory arbiter (``rk_mem_arb``)
 -----------------------------------
@@ -1445,9 +1439,6 @@ complete write is allocated ahead of a MemRead still waiting on REQ, because
 it was taken first. To keep REQ from starving behind a stream of writes, the
 two channels take turns at the last write beat instead. Packets with an opcode
 the handler does not serve are taken, dropped and logged as protocol errors.
-Requests are taken only while ``link_up`` is high, and at ``link_down`` a
-partly received or waiting MemWrite is dropped like the packets still in the
-receive buffers.
 
 Filter operations and line order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1471,9 +1462,7 @@ access (the last R beat, B, or for a MemClaim its invalidation
 acknowledgement). A predecessor that finishes in the cycle of the compare does
 not hold it. For example, MemWrite A and MemWrite B of line 0x40 are granted
 in cycles 10 and 11. B links behind A in cycle 13 and offers its invalidation
-only after A's B response has come back. Since the order is taken at the
-grant, a request that parks loses its place, which lets the MemWrite of a
-recall's dirty data pass a MemRead parked behind that recall.
+only after A's B response has come back.
 
 Invalidation, GPU memory and answers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1485,9 +1474,8 @@ or to ``ANSWER`` for a MemClaim. AR and AW have a pick each, with the tracker
 number as the AXI ID and a full-line INCR burst of two 64-byte beats. The W
 side reads the tracker's line and strobes a burst ahead, so W runs at one beat
 a cycle. R and B are always taken, and SLVERR and DECERR are kept as the
-tracker's error code. The answer (MemReadData on DAT, or MemError,
-MemClaimDone or MemWriteDone on RSP) carries the request's ``TAG`` and
-``LINE``. The DAT side reads its two beats into a four-beat output queue, so
+tracker's error code. The DAT side reads its two beats into a four-beat output queue, so
+
 MemReadData packets follow each other without a gap.
 
 Recall snapshot

@@ -1042,8 +1042,8 @@ above: clears in an event's cycle, errors while logged, counters read as
 they change, snapshots with clears, accesses in reset and in the first cycle
 after it, and every ring register case of ``ring_directed``.
 
-Seed 41. All 19 tests pass on the simulator (``make test-regs``), and the
-group also runs under Verilator (``make vtest-regs``).
+Seed 41. All 19 tests pass on the simulator, and the group also runs under
+Verilator.
 
 Remote filter unit testbench
 ----------------------------
@@ -1160,9 +1160,7 @@ queue, the races around a snapshot and a RecallAck, the untrusted cases,
 reset and link down in traffic, and drain completion.
 
 Seeds 51 (``filter``) and 52 (``filter_small``). All 18 and all 8 tests pass
-on the simulator (``make test-filter``, ``make test-filter_small``), and both
-groups also run under Verilator. Every bin of ``filter.event`` is hit except
-the two races listed under Cover bins not hit.
+on the simulator, and both groups also run under Verilator.
 
 Host-request handler unit testbench
 -----------------------------------
@@ -1248,8 +1246,7 @@ that pass them, the host reset, an orphan finishing its GDDR access, answers
 checked against a Recall, the command fetch, the page invalidation and a fetch
 between handler bursts.
 
-Seed 71. All 16 tests pass on the simulator (``make test-handler``). Under
-Verilator the device agent takes about 8 minutes to build.
+Seed 71. All 16 tests pass on the simulator.
 
 Proxy and recall unit testbench
 -------------------------------
@@ -1332,8 +1329,7 @@ outbound fabric channel and on ``s_fab_req`` and ``s_fab_dat``. DeviceFlushDone
 with client misses of device lines in flight is covered only at the top level
 (``flush_done_with_client_misses``).
 
-Seed 61. All 16 tests pass on the simulator (``make test-proxy``). Under
-Verilator the host agent takes about 5 minutes to build.
+Seed 61. All 16 tests pass on the simulator.
 
 Formal proofs
 -------------
@@ -1926,9 +1922,7 @@ test`` does. ``make vtest-GROUP`` runs one group. ``make coverage-report``
 merges the coverage data of every group and prints lines and branches per unit
 and in total, into ``build/vtest/`` (``coverage.dat``, ``coverage.info`` and
 ``coverage_holes.txt``, which lists each line and branch that no test
-reached). ``make coverage`` runs ``vtest`` and then the report. A full
-``make -j8 vtest`` with ``VTEST_JOBS=2`` took about 13 minutes on a shared
-machine, most of it for the builds of the two loopback models.
+reached). ``make coverage`` runs ``vtest`` and then the report.
 
 A line counts as covered when a Verilator point that spans it was hit, and a
 branch arm when it was hit in any instance of its module. Continuous

@@ -274,16 +274,11 @@ group                 test                                       checks
 ``drain_bound_under_inserting_reads`` checks the drain against the
 specification's length of a drain (Command ring). It watches the filter's
 drain port and the claims and releases of the recall trackers
-(``claim_valid`` and ``release_valid`` of ``rk_recall_table``). A recall's
-latency runs from the cycle its tracker is claimed to the cycle the filter
-releases it, which is the completion the specification counts. R is the
-number of releases of any recall from the cycle after the drain is taken up
-to its done, and L is the longest latency among them. Claims are followed from
+(``claim_valid`` and ``release_valid`` of ``rk_recall_table``), and takes R
+and L from them as the specification defines them. Claims are followed from
 before the first CPU traffic, and a release during the drain whose claim was
 not seen fails the test. Of the 40 regions of its range, 38 hold entries when
-the drain starts. The filter groups' ``drain_under_hop_stream`` and
-``drain_under_inserts`` measure the same way, and the drain_bound proof takes
-R and L as the specification defines them.
+the drain starts. The filter groups' drain tests measure the same way.
 
 ``dv/top/tb_victim_queue.f`` keeps the 64-entry filter and gives the device
 four recall trackers, so full sets wait in the victim queue. The reduced
@@ -373,8 +368,7 @@ host-bound DAT share >= 0.80, CPU reads     ``perf_proxy``                      
 of GPU memory
 ==========================================  ==================================  ==============================
 
-``perf_stream`` (``make test-perf_stream``) sets both PHY delays to 24 cycles.
-It measures the round trip at the device with the DDR latency at one cycle,
+``perf_stream`` sets both PHY delays to 24 cycles. It measures the round trip at the device with the DDR latency at one cycle,
 from the request flit leaving the device's PHY output to the first flit with a
 data header at its PHY input, raises the DDR latency by the difference to 320
 cycles, and checks that a second measurement gives 320 cycles within two. A
@@ -383,8 +377,7 @@ link must carry a non-empty flit in at least 90% of the cycles between the
 250th read and the 250th from last. In the same window the host's lowest DAT
 credit count must be at least the 128 entries of margin of the specification
 (Channels and credits). ``perf_short_phy`` runs the same stream at PHY delays
-of 6 cycles, the loopback's default, with the round trip kept at 320 cycles,
-and must meet the same 90%.
+of 6 cycles, the loopback's default, with the round trip kept at 320 cycles.
 
 ``perf_pack`` streams reads of n bytes (granule 16 bytes) for each n. The
 packed efficiency is the data slots divided by the data, header and in-packet
@@ -1637,11 +1630,9 @@ to hold a set whose two entries of the range are recalled one after the
 other, so such drains rest on simulation, where ``rk_filter_walk_checker``
 runs the same rules except ``drain_ends`` and ``recall_latency``.
 
-In drain_bound, R counts the completions of recalls in the filter while the
-drain runs and L is the longest of their latencies, each counted from the
-cycle its tracker is claimed to the cycle its completion decides, as the
-specification defines them (Command ring). ``drain_ends`` also counts every
-recall still under way, with its age so far as its latency.
+In drain_bound, R and L are as the specification defines them (Command ring),
+and ``drain_ends`` also counts every recall still under way, with its age so
+far as its latency.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -1806,17 +1797,14 @@ distributor     ``burst_id``, ``response_id``        none by name: the checker f
 
 Some properties have no checker. The fifo_shift job compares ``rk_fifo``
 with a stand-in that only the handler job reads. ``credits_kept`` sums the
-counter and a modelled receiver. In the design the receiver is the peer
-agent and returned credits travel inside flits, so only its two bounds are
-checked. ``ram_holds_shadow`` reads the array inside the RAM wrapper, which
-is a macro at the shipped size, and what it supports is checked by
-``newest_row_at_decide`` and ``write_back_holds_shadow``. ``drain_ends`` and
-``recall_latency`` hold only under the proof's bounds on the filter's
-environment. Of the handler's helper invariants, ``tracker_places``,
-``tracker_records``, ``dat_beats_in_order``, ``filter_kinds`` and the
-``followed_*`` group relate the table to the wrapper's models of the filter,
-the link, GPU memory and one followed grant, and ``queues_packed`` relates to
-the stand-in FIFO. The order checker checks the properties they support.
+counter and a modelled receiver, and in the design the receiver is the peer
+agent, so only its two bounds are checked. ``ram_holds_shadow`` reads the
+array inside the RAM wrapper, which is a macro at the shipped size, and what
+it supports is checked by ``newest_row_at_decide`` and
+``write_back_holds_shadow``. ``drain_ends`` and ``recall_latency`` hold only
+under the proof's bounds on the filter's environment. The handler's helper
+invariants relate the table to the wrapper's models, and the order checker
+checks the properties they support.
 
 Three checkers differ from their proofs. The credit limit is checked in the
 packer (``rk_packer_checker``) rather than the counter, because only the link
@@ -1878,17 +1866,15 @@ m059   ``rk_fabric_port.v`` 258     tracker search starts two     waived      no
 =====  ===========================  ============================  ==========  =========================================================
 
 m053 sets the invalidation lock in reset. The lock is reloaded in every cycle
-out of reset, so the fault lives only in the first cycle after a reset, where
-it holds the grant on the handler, and an output can change only if the
-maintenance engine offers an invalidation in that cycle. The engine's valid is
-decoded from its state register, which the same reset sets to idle, so it is
-low in the cycle after a reset. No checker asserts that rule, so the proof
-takes it as an assumption. ``m053.sby`` is a SymbiYosys job over a miter of
-the unchanged and the mutated arbiter (``rk_mem_arb_reset_miter.v``). Both
-start from unknown registers with ``rst_n`` low in the first cycle and then
-take free inputs, ``rst_n`` included, and PDR proves that every output matches
-in every later cycle. The job passes on m053 (28 s in ``run.py``) and fails
-with a counterexample at step 1 both without the assumption and on m052.
+out of reset, so the fault lives only in the first cycle after a reset, and
+an output can change only if the maintenance engine offers an invalidation in
+that cycle. The engine's valid is low then, because the same reset sets its
+state to idle, and the proof takes that as an assumption. ``m053.sby`` proves
+with PDR, over a miter of the unchanged and the mutated arbiter
+(``rk_mem_arb_reset_miter.v``) with free inputs and ``rst_n``, that every
+output matches. It passes on m053 and fails at step 1 both without the
+assumption and on m052.
+
 
 m059 starts the free-tracker search two indices past the last tracker. In
 simulation those reads are unknown, so the search is unchanged and the client

@@ -98,8 +98,8 @@ registers (``rk_agent_regs``)          12      APB, counters, error logs, ring r
 =====================================  ======  ==============================================
 
 Each top takes every table size as a parameter with the specification's value
-as default (the defines of ``rk_defs.vh``) and passes it down by name. The
-device agent's are listed under Device agent top. The host agent's are the
+as default and passes it down by name. The device agent's are listed under
+Device agent top. The host agent's are the
 link port's buffer depths, the fabric port's three inbound buffer depths (16
 each), ``CACHE_BYTES`` (524,288, or 65,536 for layout), ``CLIENT_MSHRS`` (128)
 and ``WRITEBACK_ENTRIES`` (32). The last two may not be raised, because miss
@@ -607,14 +607,12 @@ without back-pressure.
 Both masks of an MSHR are cleared when a waiter attaches while its waiter
 count is zero. Each request keeps at least one waiter until it is answered, so
 a count of zero means the tag may have been reused. The mask and the zero test
-are read in the arrival cycle, a cycle before the attach takes effect, to keep
-the 256-entry reads off the attach logic, and are registered as the tables
-will stand after that cycle: the previous attach's clear and any answer or
-abort of the same MSHR in that cycle are forwarded into the mask, and the
-previous attach and any R or B serve of the MSHR into the count. The serve
-matters most. When the last waiter of a request leaves in the arrival cycle,
-the new waiter is the first of a possibly reused tag, and a lookup that missed
-the serve would return the old request's stale sectors.
+are read in the arrival cycle, a cycle before the attach takes effect, so the
+previous attach, any answer or abort of the MSHR in that cycle, and any R or
+B serve of it are forwarded into them. The serve matters most. When the last
+waiter of a request leaves in the arrival cycle, the new waiter is the first
+of a possibly reused tag, and a lookup that missed the serve would return the
+old request's stale sectors.
 
 Readiness and per-ID order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -661,13 +659,9 @@ older mask is always in the list it detaches.
 An answer, a ReadError or WriteDone and an abort can each mark an MSHR in one
 cycle, so the walk queue takes up to three MSHRs per cycle, and an MSHR whose
 walk is pending is not queued again. We walk in marking order because the
-MSHRs answered first usually hold the oldest waiters of their IDs, where a
-pick by MSHR number could leave the oldest read of every ID waiting for
-hundreds of cycles. Marking order still differs from the age of the lines when
-answers overtake each other. With eight 16-byte reads per answer on eight
-IDs, the oldest line's answer can land after four younger ones and wait behind
-their 32 walk steps, so R pauses for up to 8 cycles and, since the walker
-steps at the rate the reads arrive, runs slightly below one beat a cycle.
+MSHRs answered first usually hold the oldest waiters of their IDs. When
+answers overtake each other, as with eight 16-byte reads per answer on eight
+IDs, R pauses for up to 8 cycles and runs slightly below one beat a cycle.
 
 Some operations meet on one list in one cycle, and each has a fixed outcome:
 
@@ -1297,10 +1291,7 @@ headers and 4 data packets). A passed channel is latched, because its sent
 count runs on and would wrap past the mark after 32 more answers. Answers to
 other regions taken after the marks never hold the Recall back.
 
-For example, a tracker unblocks with marks DAT 17 and RSP 40 while the sent
-counts are DAT 15 and RSP 40. RSP is passed at once, and DAT once two more DAT
-headers have gone, whatever else the handler sends meanwhile. A flit taken by
-the link layer in cycle *t* shows in the sent counts at *t* + 1, the tracker
+A flit taken by the link layer in cycle *t* shows in the sent counts at *t* + 1, the tracker
 is READY at *t* + 2, and its Recall is offered at *t* + 3 if no other tracker
 is READY. A Recall is offered only while ``link_up`` is high, and once offered
 it stays until taken. A RecallAck for a tracker that is not SENT is a protocol

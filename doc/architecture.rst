@@ -253,11 +253,9 @@ filled in this order:
 3. The last packet placed may run past slot 3. It becomes the packet in
    progress, and the flit has no empty slot.
 
-Slot offsets are prefix sums of what each channel could place, so the stage
-has no chain longer than five three-bit adds, and credits are compared in a
-five-bit view saturated at 31. The round-robin pointer moves to the channel
-after the last one that started a packet in the flit, so a busy channel gets
-the flit head at most once in five flits. For a stream of full lines the
+Credits are compared in a five-bit view saturated at 31. The round-robin
+pointer moves to the channel after the last one that started a packet in the
+flit, so a busy channel gets the flit head at most once in five flits. For a stream of full lines the
 flits are ``[H d d d] [d d d d] [d H d d] ...``: a line takes 2.25 flits and
 every slot is used. A stream of single-sector answers leaves as
 ``[H d H d]``, or as ``[d H d H]`` behind the tail of a longer answer, so a
@@ -1001,13 +999,11 @@ Fabric port (``rk_fabric_port``)
 --------------------------------
 
 The fabric port turns the client's valid/ready streams into the fabric's
-credited channels. Each outbound channel (requests, recall-class requests,
-responses, data) has a credit counter that starts at zero and counts the
-home's credit pulses, and a beat leaves from an output register only with a
-credit. Inbound snoops, responses and data land in 16-entry buffers. The data
+credited channels (Host fabric interface in the specification), with an
+output register per outbound channel and 16-entry inbound buffers. The data
 buffer hands its beats to a two-beat flop queue, which costs a fill beat one
-cycle, and a beat's credit goes back when it leaves the queue. RecallDone and DeviceFlushDone are routed to the recall path
-and always taken. Inbound data of kind MEM_WRITE goes to the proxy and the
+cycle, and a beat's credit goes back when it leaves the queue. RecallDone and
+DeviceFlushDone are routed to the recall path and always taken. Inbound data of kind MEM_WRITE goes to the proxy and the
 rest to the client. Outbound responses and data come from the client and the
 proxy, one beat a cycle by round robin. ``s_fab_req`` belongs to the proxy,
 which has its own buffer and returns its own credits.
@@ -1023,16 +1019,10 @@ Device-range proxy and recall path (``rk_proxy``)
 -------------------------------------------------
 
 The proxy is the home's memory controller for GPU memory, and its outside is
-given in the specification (Home requests for GPU memory). Every MemRd,
-MemClaim and MemWr takes one of 128 proxy tags at intake and keeps it until
-its last answer has been handed to the fabric port, and the tag is the
-``TAG`` of the link packet. We hold room for every answer, so the link's RSP
-and DAT channels are always ready and a device answer never waits behind
-fabric credits. The recall path (``rk_host_recall``) sits in the same block,
-because it has to know which proxy answers and writes are still on their way.
-The tag table is in flops (``rk_proxy_tags``), the MemRead and MemWrite
-senders are in ``rk_proxy_send`` and the MemReadData intake and answer RAM in
-``rk_proxy_deliver``.
+given in the specification (Home requests for GPU memory). The proxy tag is
+the ``TAG`` of the link packet. The recall path (``rk_host_recall``) sits in
+the same block, because it has to know which proxy answers and writes are
+still on their way.
 
 Tags and line order
 ~~~~~~~~~~~~~~~~~~~

@@ -255,11 +255,11 @@ filled in this order:
 
 Credits are compared in a five-bit view saturated at 31. The round-robin
 pointer moves to the channel after the last one that started a packet in the
-flit, so a busy channel gets the flit head at most once in five flits. For a stream of full lines the
-flits are ``[H d d d] [d d d d] [d H d d] ...``: a line takes 2.25 flits and
-every slot is used. A stream of single-sector answers leaves as
-``[H d H d]``, or as ``[d H d H]`` behind the tail of a longer answer, so a
-flit can carry data of three packets.
+flit, so a busy channel gets the flit head at most once in five flits. For a
+stream of full lines the flits are ``[H d d d] [d d d d] [d H d d] ...``: a
+line takes 2.25 flits and every slot is used. A stream of single-sector
+answers leaves as ``[H d H d]``, or as ``[d H d H]`` behind the tail of a
+longer answer, so a flit can carry data of three packets.
 
 The beat that a packet left half used stays at the head of its queue with the
 offset of its first unused slot, and a beat is popped only when all its slots
@@ -1003,9 +1003,10 @@ credited channels (Host fabric interface in the specification), with an
 output register per outbound channel and 16-entry inbound buffers. The data
 buffer hands its beats to a two-beat flop queue, which costs a fill beat one
 cycle, and a beat's credit goes back when it leaves the queue. RecallDone and
-DeviceFlushDone are routed to the recall path and always taken. Inbound data of kind MEM_WRITE goes to the proxy and the
-rest to the client. Outbound responses and data come from the client and the
-proxy, one beat a cycle by round robin. ``s_fab_req`` belongs to the proxy,
+DeviceFlushDone are routed to the recall path and always taken. Inbound data
+of kind MEM_WRITE goes to the proxy and the rest to the client. Outbound
+responses and data come from the client and the proxy, one beat a cycle by
+round robin. ``s_fab_req`` belongs to the proxy,
 which has its own buffer and returns its own credits.
 
 RecallLine has its own credit class and 32 trackers of its own, which hold the
@@ -1086,13 +1087,13 @@ Every proxy answer that arrived before the Recall must reach the home first
 channel. The link port reports the DAT and RSP headers it receives each cycle
 (``stat_rx_headers``), and the proxy reports the answers it takes and those it
 delivers. The owed count is the sum of headers still in the link's receive
-buffers and answers held by the proxy. The entry takes the registered counts in the cycle
-after its Recall, less that cycle's deliveries, and counts them down with each
-delivery on that channel. Because each channel delivers in arrival order, the
-entry reaches zero exactly when every earlier answer is out. Answers that
-arrive in the Recall's input cycle are counted too, which only makes the
-Recall wait for them. The link's share is cleared in the ``link_down`` cycle
-and the one after, because those buffers are emptied then.
+buffers and answers held by the proxy. The entry takes the registered counts
+in the cycle after its Recall, less that cycle's deliveries, and counts them
+down with each delivery on that channel. Because each channel delivers in
+arrival order, the entry reaches zero exactly when every earlier answer is
+out. Answers that arrive in the Recall's input cycle are counted too, which
+only makes the Recall wait for them. The link's share is cleared in the
+``link_down`` cycle and the one after, because those buffers are emptied then.
 
 An entry then goes through ``ANSWERS`` (waiting for both owed counts),
 ``LINES`` (one RecallLine per line of the mask), ``WRITES`` and ``ACK``.
@@ -1281,11 +1282,11 @@ headers and 4 data packets). A passed channel is latched, because its sent
 count runs on and would wrap past the mark after 32 more answers. Answers to
 other regions taken after the marks never hold the Recall back.
 
-A flit taken by the link layer in cycle *t* shows in the sent counts at *t* + 1, the tracker
-is READY at *t* + 2, and its Recall is offered at *t* + 3 if no other tracker
-is READY. A Recall is offered only while ``link_up`` is high, and once offered
-it stays until taken. A RecallAck for a tracker that is not SENT is a protocol
-error and changes nothing.
+A flit taken by the link layer in cycle *t* shows in the sent counts at *t* +
+1, the tracker is READY at *t* + 2, and its Recall is offered at *t* + 3 if no
+other tracker is READY. A Recall is offered only while ``link_up`` is high,
+and once offered it stays until taken. A RecallAck for a tracker that is not
+SENT is a protocol error and changes nothing.
 
 Drain walk
 ~~~~~~~~~~
@@ -1402,9 +1403,9 @@ lines is therefore bounded by the trackers and the GPU memory latency only,
 and a later request can overtake an earlier one that waits on another line.
 The tracker table is in flops (``rk_host_handler_table``), write data sits in
 a RAM with the W channel (``rk_host_handler_write``) and read data in a RAM
-with the DAT channel (``rk_host_handler_read``). A MemClaim goes from ``INVAL_WAIT`` straight to
-``ANSWER``. A tracker is free again when the link port takes its RSP answer or
-the last beat of its MemReadData.
+with the DAT channel (``rk_host_handler_read``). A MemClaim goes from
+``INVAL_WAIT`` straight to ``ANSWER``. A tracker is free again when the link
+port takes its RSP answer or the last beat of its MemReadData.
 
 Intake
 ~~~~~~
@@ -1450,12 +1451,13 @@ Invalidation, GPU memory and answers
 
 The invalidation pick sends ``m_inval`` with size 0, and the tracker number
 goes into an order queue as deep as the trackers, because acknowledgements
-come in request order. The acknowledgement moves the tracker to ``MEMORY``,
-or to ``ANSWER`` for a MemClaim. AR and AW have a pick each, with the tracker
+come in request order. The acknowledgement moves the tracker to ``MEMORY``, or
+to ``ANSWER`` for a MemClaim. AR and AW have a pick each, with the tracker
 number as the AXI ID and a full-line INCR burst of two 64-byte beats. The W
 side reads the tracker's line and strobes a burst ahead, so W runs at one beat
 a cycle. R and B are always taken, and SLVERR and DECERR are kept as the
-tracker's error code. The DAT side reads its two beats into a four-beat output queue, so
+tracker's error code. The DAT side reads its two beats into a four-beat output
+queue, so
 
 MemReadData packets follow each other without a gap.
 

@@ -368,16 +368,17 @@ host-bound DAT share >= 0.80, CPU reads     ``perf_proxy``                      
 of GPU memory
 ==========================================  ==================================  ==============================
 
-``perf_stream`` sets both PHY delays to 24 cycles. It measures the round trip at the device with the DDR latency at one cycle,
-from the request flit leaving the device's PHY output to the first flit with a
-data header at its PHY input, raises the DDR latency by the difference to 320
-cycles, and checks that a second measurement gives 320 cycles within two. A
-stream of full-line reads to distinct lines then runs, and the device-bound
-link must carry a non-empty flit in at least 90% of the cycles between the
-250th read and the 250th from last. In the same window the host's lowest DAT
-credit count must be at least the 128 entries of margin of the specification
-(Channels and credits). ``perf_short_phy`` runs the same stream at PHY delays
-of 6 cycles, the loopback's default, with the round trip kept at 320 cycles.
+``perf_stream`` sets both PHY delays to 24 cycles. It measures the round trip
+at the device with the DDR latency at one cycle, from the request flit leaving
+the device's PHY output to the first flit with a data header at its PHY input,
+raises the DDR latency by the difference to 320 cycles, and checks that a
+second measurement gives 320 cycles within two. A stream of full-line reads to
+distinct lines then runs, and the device-bound link must carry a non-empty
+flit in at least 90% of the cycles between the 250th read and the 250th from
+last. In the same window the host's lowest DAT credit count must be at least
+the 128 entries of margin of the specification (Channels and credits).
+``perf_short_phy`` runs the same stream at PHY delays of 6 cycles, the
+loopback's default, with the round trip kept at 320 cycles.
 
 ``perf_pack`` streams reads of n bytes (granule 16 bytes) for each n. The
 packed efficiency is the data slots divided by the data, header and in-packet
@@ -1913,13 +1914,13 @@ reached). ``make coverage`` runs ``vtest`` and then the report.
 A line counts as covered when a Verilator point that spans it was hit, and a
 branch arm when it was hit in any instance of its module. Continuous
 assignments without a conditional operator, declarations and instances carry
-no point. ``dv/coverage/units.txt`` assigns every RTL file to one unit, and the report
-fails on a file that no unit holds. ``dv/coverage/exclusions.txt`` lists the
-excluded lines with their reasons, and the report fails on a row without a
-reason or one that matches no point. Only constant functions are excluded (the
-CRC tap masks and the choice of macro shape in the two tile wrappers), because
-they run at elaboration. The report also fails when a group left no coverage
-data or a unit is below 90% of lines or branches.
+no point. ``dv/coverage/units.txt`` assigns every RTL file to one unit, and
+the report fails on a file that no unit holds. ``dv/coverage/exclusions.txt``
+lists the excluded lines with their reasons, and the report fails on a row
+without a reason or one that matches no point. Only constant functions are
+excluded (the CRC tap masks and the choice of macro shape in the two tile
+wrappers), because they run at elaboration. The report also fails when a group
+left no coverage data or a unit is below 90% of lines or branches.
 
 The two target tests that sample client state inside the host agent
 (``perf_writeback`` and ``parked_reads_hold_no_hit``) read it through

@@ -971,9 +971,8 @@ MSHRs and waiters, ReadError and held answers, every rejected burst kind, the
 link-down cases, reset in traffic with a first-cycle access, back-pressure on
 every output, writes that close open MSHRs, and an attach through the
 wait-list tail forwarded from the walker's re-append to its MSHR in the cycle
-before (``walker_reappend_then_attach``). That last bin is sampled from the
-distributor's order unit rather than the ports, and the Verilator builds make
-the signals it reads public. Random traffic on the CI seeds never reaches it.
+before (``walker_reappend_then_attach``). That last bin is sampled inside the
+distributor, and random traffic on the CI seeds never reaches it.
 
 Register block unit testbench
 -----------------------------
@@ -1336,9 +1335,8 @@ cycle out of reset. Except in the link, distributor, client, proxy, coalescer,
 drain_visit, drain_bound and drain_cover jobs, the wrapper also lets reset
 change at will afterwards. ``make formal`` runs every job (``make -j2 formal``
 on two cores) and fails unless each one ends PASS, so a timeout, an error or
-UNKNOWN fails it. A job is stopped after ``FORMAL_SECONDS`` (900 by default,
-because a job that takes a minute alone can take several when every core is
-busy). ``make formal-<job>`` runs one job.
+UNKNOWN fails it. A job is stopped after ``FORMAL_SECONDS`` (900 by default).
+``make formal-<job>`` runs one job.
 
 The small blocks are proved with ABC's PDR, which finds its own invariant. The
 credit counter, the filter pipeline, the client pipeline and the host-request
@@ -1561,7 +1559,7 @@ simulation only.
 Client. client_snoop assumes two rules that simulation asserts elsewhere (no
 line in both the miss table and the writeback buffer, no line valid in two
 ways of a set), and its banks start from any contents in the induction step,
-so every state entry a snoop can find is covered. PDR does not finish
+so every state entry a snoop can find is covered. PDR did not finish
 client_mshr at three entries, so client_mshr_bounded checks that size to a
 depth. client_owner leaves data out and keeps the followed line's tags
 and states as stage 2 decides them, and it also asserts that stage 1 reads
@@ -1622,14 +1620,14 @@ every state that satisfies their invariants, full sets included. In the drain
 jobs host operations come in every cycle in drain_bound and ten cycles or
 more apart in the others, and lookups are left out. The handler blocks a
 recall for at most two cycles, SNP takes a Recall within two and RecallAck
-comes within three cycles of the Recall, so a recall wakes its set within 25
-cycles of its snapshot. ``drain_ends`` checks the bound while a drain runs,
-counting the recalls under way, so a walk that never ends fails within the
-depth. Depth 40 holds a drain of both sets with host inserts in its range,
-and depth 30 the followed region recalled during a drain. Neither was shown
-to hold a set whose two entries of the range are recalled one after the
-other, so such drains rest on simulation, where ``rk_filter_walk_checker``
-runs the same rules except ``drain_ends`` and ``recall_latency``.
+comes within three cycles of the Recall. ``drain_ends`` checks the bound
+while a drain runs, so a walk that never ends fails within the depth. Depth
+40 holds a drain of both sets with host inserts in its range, and depth 30
+the followed region recalled during a drain. Neither depth holds a set whose
+two entries of the range are recalled one after the other, so such drains
+rest on simulation, where ``rk_filter_walk_checker`` runs the same rules
+except ``drain_ends`` and ``recall_latency``.
+
 
 In drain_bound, R and L are as the specification defines them (Command ring),
 and ``drain_ends`` also counts every recall still under way, with its age so

@@ -38,8 +38,7 @@ dies. Every RAM is an instance of ``rk_ram_sp`` or ``rk_ram_1r1w``. Their
 simulation model is a plain array, and synthesis maps arrays over 4,096 bits
 to the platform's RAM macros (the tiling is listed in Tools). Tables that must
 answer in one cycle, such as MSHR line compares and per-ID list tails, are
-flops. Every ready and valid of an agent's ports is held low until the cycle
-after reset ends.
+flops.
 
 Budgets
 -------

@@ -1393,8 +1393,8 @@ drain_once               ``rk_filter_walk``,       ENTRIES 16, TAG_W 2,    one `
 drain_range              as drain_once             as drain_once           a walk step starts a recall only of an entry whose region lies in the drain's range   abc pdr   full          PASS, 8 s
 drain_visit              as drain_once             as drain_once           a region of the range that held an entry when the drain was taken has completed its   abc bmc3  bounded,      PASS, 84 s
                                                                            recall by done, and is recalling when the walk leaves its set                                   depth 30
-drain_bound              as drain_once             as drain_once, HOP_GAP  under host operations in every cycle, done within 4 + 17S + R(L + 34) + L for S sets  abc bmc3  bounded,      PASS, 116 s
-                                                   1                       walked and R recalls completed, L the longest latency; never past that while                    depth 40
+drain_bound              as drain_once             as drain_once,          under host operations in every cycle, done within 4 + 17S + R(L + 34) + L for S sets  abc bmc3  bounded,      PASS, 116 s
+                                                   HOP_GAP 1               walked and R recalls completed, L the longest latency; never past that while                    depth 40
                                                                            running, counting recalls under way; a recall wakes its set within 25 cycles of its
                                                                            snapshot
 drain_cover              as drain_once             as drain_once           reached: a drain done (step 5), the followed region recalled during a drain (step     btor      cover,        PASS, 130 s

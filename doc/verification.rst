@@ -336,8 +336,7 @@ page flush and read                     ``page_flush_every_granule``, ``flush_ra
 two host requests on one filter set     ``recall_overtakes_proxy_answer``, ``cpu_and_gpu_mixed``
 ======================================  ======================================================================
 
-The filter cannot be cut to one way, so the recall cases fill a set of eight
-ways. In ``reset_device_flush_done_order`` the device is reset just after
+In ``reset_device_flush_done_order`` the device is reset just after
 MemReadData reaches the host agent's PHY input, which usually but not always
 leaves the answer in its receive buffer.
 
@@ -783,15 +782,8 @@ Ownership rules
 
 ``rk_client_owner_checker`` is bound into ``rk_client``, so every test that
 holds the client checks the rules that keep one owner for each dirty sector.
-A line is never in a way and in the writeback buffer at once, a miss entry is
-never opened beside the buffer, and a dirty victim leaves its way in I, still
-busy. A line with a miss in flight has one front entry, which holds the
-cache's valid and dirty sectors, and a fill never writes a sector that its
-entry or the cache holds valid. A read's completion writes the home's Comp
-state, or M for an E Comp over dirty sectors. A snoop that meets a miss
-updates the line's miss entries and gets the SnpResp of the design
-description (Snoops), and a snoop that finds the line only in the buffer gets
-I with the buffered dirty sectors.
+They are the rules that the client_snoop, client_mshr and client_owner jobs
+prove (Formal proofs).
 
 The rules below were seen to fail in ``make test-client`` on a one-line fault
 planted in a copy of the RTL. These are deliberate test bugs and never enter
@@ -811,10 +803,6 @@ ahead filled
 a dirty victim's way only marked busy                        ``victim_leaves_cache``
 a read completion that writes the way's old state            ``fill_keeps_home_state``
 ===========================================================  ==========================
-
-The snoop rules are also proved on the client pipeline alone, and the
-dirty-owner and fill rules on the miss table and to a depth on the whole
-client (Formal proofs).
 
 GPU port unit testbench
 -----------------------

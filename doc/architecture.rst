@@ -391,9 +391,7 @@ The CAM in stage 1 cannot see what the two operations ahead are deciding, so
 each leaves its result (the open read MSHR of its line and the latest write)
 in a two-deep history that stage 3 uses in place of the CAM when the lines
 match. Stage 3 rechecks that the chosen MSHR is still valid and open, because
-a retirement, a link down or an answer may have changed it. Each row forms
-the sectors that a widening would add from its own requested mask, so only
-the attach and widen bits cross the 256 rows late.
+a retirement, a link down or an answer may have changed it.
 
 Stage 3 takes its MSHR from a free list, so no cycle searches the 256 valid
 bits. After reset the list counts MSHRs 0 to 255 out in order, and from then
@@ -535,8 +533,9 @@ The maintenance engine flushes one page at a time through ``s_flush_*``
 (first line of the page, and 0 for 4 KB or 1 for 64 KB). From the cycle after
 the transfer, the intake holds ``arready`` low while a read of the page is
 offered. While the flush is active, every MSHR row compares its line with the
-page in a second set of 256 comparators of 40 bits and registers a mark when
-it is a valid read MSHR of the page, whether open, closed or held. A mark
+page and registers a mark when it is a valid read MSHR of the page, whether
+open, closed or held. A mark
+
 closes an open MSHR in the next cycle, and a closed MSHR still sends its
 pending request, including a follow-up that was waiting for ``m_req``.
 

@@ -529,15 +529,14 @@ opened after the link went down are never stale.
 Page flush
 ~~~~~~~~~~
 
-The maintenance engine flushes one page at a time through ``s_flush_*``
-(first line of the page, and 0 for 4 KB or 1 for 64 KB). From the cycle after
-the transfer, the intake holds ``arready`` low while a read of the page is
+The maintenance engine flushes one page at a time through ``s_flush_*`` (first
+line of the page, and 0 for 4 KB or 1 for 64 KB). From the cycle after the
+transfer, the intake holds ``arready`` low while a read of the page is
 offered. While the flush is active, every MSHR row compares its line with the
 page and registers a mark when it is a valid read MSHR of the page, whether
-open, closed or held. A mark
-
-closes an open MSHR in the next cycle, and a closed MSHR still sends its
-pending request, including a follow-up that was waiting for ``m_req``.
+open, closed or held. A mark closes an open MSHR in the next cycle, and a
+closed MSHR still sends its pending request, including a follow-up that was
+waiting for ``m_req``.
 
 The marks fall as MSHRs retire, and ``m_flush_drained`` is high when none is
 left. A read taken in the cycle of the flush writes the table three cycles
@@ -1455,9 +1454,7 @@ number as the AXI ID and a full-line INCR burst of two 64-byte beats. The W
 side reads the tracker's line and strobes a burst ahead, so W runs at one beat
 a cycle. R and B are always taken, and SLVERR and DECERR are kept as the
 tracker's error code. The DAT side reads its two beats into a four-beat output
-queue, so
-
-MemReadData packets follow each other without a gap.
+queue, so MemReadData packets follow each other without a gap.
 
 Recall snapshot
 ~~~~~~~~~~~~~~~
@@ -1523,7 +1520,6 @@ specification (Registers). A top ties the inputs that only the other build
 uses to zero, so synthesis removes that logic. ``pready`` is always high, and
 the agent top gates it low during reset. The read mux is evaluated in the
 setup cycle and registered into ``prdata`` and ``pslverr``.
-
 
 Counters and snapshots
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -1616,7 +1616,6 @@ two entries of the range are recalled one after the other, so such drains
 rest on simulation, where ``rk_filter_walk_checker`` runs the same rules
 except ``drain_ends`` and ``recall_latency``.
 
-
 In drain_bound, R and L are as the specification defines them (Command ring),
 and ``drain_ends`` also counts every recall still under way, with its age so
 far as its latency.
@@ -1862,7 +1861,6 @@ with PDR, over a miter of the unchanged and the mutated arbiter
 output matches. It passes on m053 and fails at step 1 both without the
 assumption and on m052.
 
-
 m059 starts the free-tracker search two indices past the last tracker. In
 simulation those reads are unknown, so the search is unchanged and the client
 and proxy groups pass. Synthesis may read them as anything, and the eqy proof
@@ -2005,7 +2003,6 @@ and is not part of CI.
 seeds       command                                   group runs  result
 ==========  ========================================  ==========  ===================================================
 1 to 7      ``make regress REGRESS_HOURS=1.75``       203         203 passed
-
 8 to 14     ``make regress REGRESS_FIRST=8``,         203         203 passed
             stopped by hand once seed 15 began
 15 to 20    ``make regress REGRESS_FIRST=15``         174         173 passed; ``cpu_and_gpu_mixed_crc_errors`` of

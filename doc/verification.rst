@@ -1906,17 +1906,14 @@ excluded (the CRC tap masks and the choice of macro shape in the two tile
 wrappers), because they run at elaboration. The report also fails when a group
 left no coverage data or a unit is below 90% of lines or branches.
 
-The two target tests that sample client state inside the host agent
-(``perf_writeback`` and ``parked_reads_hold_no_hit``) read it through
-``dv/vtest_public.vlt``, which also exposes the device agent's link port and
-the filter ports that ``recall_bound_under_answer_stream`` and
-``drain_bound_under_inserting_reads`` watch. The totals and the lowest unit of
-the last ``make coverage`` are in the README under Measured results. The
-points of the maintenance engine, the lowest unit, that no test reaches are
-waits (the filter untrusted when a fetch starts, the drain or flush port not
-ready when asked), its state machine's default arm, and in the GPU memory
-arbiter an acknowledgement of an engine invalidation while handler
-invalidations are still ahead of it.
+Tests that sample signals inside an agent read them under Verilator through
+``dv/vtest_public.vlt``. The totals and the lowest unit of the last ``make
+coverage`` are in the README under Measured results. The points of the
+maintenance engine, the lowest unit, that no test reaches are waits (the
+filter untrusted when a fetch starts, the drain or flush port not ready when
+asked), its state machine's default arm, and in the GPU memory arbiter an
+acknowledgement of an engine invalidation while handler invalidations are
+still ahead of it.
 
 Cover points of every group
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

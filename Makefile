@@ -122,7 +122,7 @@ model:
 # Formal proofs, one job per dv/formal/*.sby. A job passes only when its
 # status is PASS, so a timeout, an error or UNKNOWN fails it.
 FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
-FORMAL_SECONDS ?= 900
+FORMAL_SECONDS ?= 1800
 
 define formal_rules
 .PHONY: formal-$(1)

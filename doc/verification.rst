@@ -1323,7 +1323,7 @@ cycle out of reset. Except in the link, distributor, client, proxy, coalescer,
 drain_visit, drain_bound and drain_cover jobs, the wrapper also lets reset
 change at will afterwards. ``make formal`` runs every job (``make -j2 formal``
 on two cores) and fails unless each one ends PASS, so a timeout, an error or
-UNKNOWN fails it. A job is stopped after ``FORMAL_SECONDS`` (900 by default).
+UNKNOWN fails it. A job is stopped after ``FORMAL_SECONDS`` (1,800 by default), and most jobs stop themselves after 1,500 seconds (the ``timeout`` of their ``.sby`` file), since CI runs them beside the tests and mutants on a loaded machine.
 ``make formal-<job>`` runs one job.
 
 The small blocks are proved with ABC's PDR, which finds its own invariant. The

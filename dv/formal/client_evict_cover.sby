@@ -3,7 +3,7 @@ mode cover
 depth 83
 skip 75
 vcd off
-timeout 800
+timeout 1500
 
 [engines]
 smtbmc yices

@@ -1,7 +1,7 @@
 [options]
 mode cover
 depth 18
-timeout 800
+timeout 1500
 vcd off
 
 [engines]

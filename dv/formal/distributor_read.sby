@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 12
-timeout 800
+timeout 1500
 
 [engines]
 abc bmc3

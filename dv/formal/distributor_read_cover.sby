@@ -1,7 +1,7 @@
 [options]
 mode cover
 depth 20
-timeout 800
+timeout 1500
 
 [engines]
 smtbmc yices

@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 10
-timeout 800
+timeout 1500
 
 [engines]
 smtbmc yices

@@ -1996,18 +1996,29 @@ runs on the next, and ``REGRESS_HOURS`` stops the sweep from starting a
 further seed after that long, in which case it fails. The sweep takes hours
 and is not part of CI.
 
-==========  ========================================  ==========  ===================================================
-seeds       command                                   group runs  result
-==========  ========================================  ==========  ===================================================
-1 to 7      ``make regress REGRESS_HOURS=1.75``       203         203 passed
-8 to 14     ``make regress REGRESS_FIRST=8``,         203         203 passed
-            stopped by hand once seed 15 began
-15 to 20    ``make regress REGRESS_FIRST=15``         174         173 passed; ``cpu_and_gpu_mixed_crc_errors`` of
-                                                                  ``reduced_gpu_memory`` failed on seed 142584, a
-                                                                  client fault now replayed by
-                                                                  ``shared_fill_over_dirty_client_line``
-==========  ========================================  ==========  ===================================================
+The release design ran over seeds 1 to 10 at scale 2, four group runs at a
+time, on a machine that layouts and other jobs shared, where a seed took 12 to
+28 minutes. The design RTL was the same in every part. Seeds 8 to 10 also ran
+the checkers bound after seed 7 and the test added to ``gpu_port`` with them.
 
-No part ran on the final RTL. The first part also found a test that expected
-one ReadSectors a line where the merge rule allows two, and a client test that
-ran out of its tags at twice the length. Both tests were corrected.
+==========  ===============================================  ==========  ===========
+seeds       command                                          group runs  result
+==========  ===============================================  ==========  ===========
+1           ``make regress REGRESS_SEEDS=1 REGRESS_JOBS=4``  29          29 passed
+2 to 7      ``make regress REGRESS_FIRST=2 REGRESS_JOBS=4     174         174 passed
+            REGRESS_HOURS=1.9``, stopped after seed 7
+8 and 9     ``make regress REGRESS_FIRST=8 REGRESS_JOBS=4     58          58 passed
+            REGRESS_HOURS=0.4``
+10          ``make regress REGRESS_FIRST=10                   29          29 passed
+            REGRESS_SEEDS=10 REGRESS_JOBS=4``
+11 to 20    not run                                          0           none
+==========  ===============================================  ==========  ===========
+
+Earlier sweeps ran on earlier designs. They found one design fault, on seed
+142584 of ``reduced_gpu_memory``: a read fill that the home granted E over
+sectors a GPU write had made dirty left the line in E, so a SnpShared handed
+the dirty data to the home as a clean copy. The client now keeps such a line
+in M, and ``shared_fill_over_dirty_client_line`` replays the seed's traffic.
+They also found a test that expected one ReadSectors a line where the merge
+rule allows two, and a client test that ran out of its 256 tags at twice the
+length. Both tests were corrected.

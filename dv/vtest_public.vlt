@@ -9,6 +9,8 @@ public_flat_rd -module "rk_device_agent" -var "m_phy_valid"
 public_flat_rd -module "rk_link_port" -var "s_snp_*"
 public_flat_rd -module "rk_link_port" -var "s_dat_*"
 public_flat_rd -module "rk_link_port" -var "s_rsp_*"
+// Snapshots of recalls, which the handler's recall bound test follows
+public_flat_rd -module "rk_filter" -var "m_snap_*"
 public_flat_rd -module "rk_filter" -var "s_drain_*"
 public_flat_rd -module "rk_filter" -var "m_drain_done"
 // Tracker claims and releases, which time every recall for the drain bound

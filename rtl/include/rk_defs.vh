@@ -147,12 +147,12 @@
 `define RK_HDR_PARTIAL 77
 `define RK_HDR_ZERO_LOW 31:28
 `define RK_HDR_ZERO_HIGH 127:78
-
-// Bits of an RSP header the receive buffer keeps (OPCODE, ERR, MASK, TAG)
-`define RK_RSP_FIELD_W 28
 `define RK_OPCODE_W 5
 `define RK_ERR_W 3
 `define RK_TAG_W 12
+
+// Bits of an RSP header the receive buffer keeps (OPCODE, ERR, MASK, TAG)
+`define RK_RSP_FIELD_W 28
 
 // Opcodes, device to host
 `define RK_OP_READ_SECTORS 5'h01

@@ -1996,10 +1996,11 @@ runs on the next, and ``REGRESS_HOURS`` stops the sweep from starting a
 further seed after that long, in which case it fails. The sweep takes hours
 and is not part of CI.
 
-The release design ran over seeds 1 to 10 at scale 2, four group runs at a
+The release design ran over seeds 1 to 13 at scale 2, four group runs at a
 time, on a machine that layouts and other jobs shared, where a seed took 12 to
-28 minutes. The design RTL was the same in every part. Seeds 8 to 10 also ran
-the checkers bound after seed 7 and the test added to ``gpu_port`` with them.
+28 minutes. The design RTL was the same in every part. Seeds 8 to 13 also ran
+the checkers bound after seed 7 and the test added to ``gpu_port`` with them,
+and seeds 11 to 13 the longer formal timeouts, which no simulation reads.
 
 ==========  ===============================================  ==========  ===========
 seeds       command                                          group runs  result
@@ -2011,7 +2012,9 @@ seeds       command                                          group runs  result
             REGRESS_HOURS=0.4``
 10          ``make regress REGRESS_FIRST=10                   29          29 passed
             REGRESS_SEEDS=10 REGRESS_JOBS=4``
-11 to 20    not run                                          0           none
+11 to 13    ``make regress REGRESS_FIRST=11 REGRESS_JOBS=4    87          87 passed
+            REGRESS_HOURS=0.45``
+14 to 20    not run                                          0           none
 ==========  ===============================================  ==========  ===========
 
 Earlier sweeps ran on earlier designs. They found one design fault, on seed

@@ -1999,8 +1999,7 @@ and is not part of CI.
 The release design ran over seeds 1 to 13 at scale 2, four group runs at a
 time, on a machine that layouts and other jobs shared, where a seed took 12 to
 28 minutes. The design RTL was the same in every part. Seeds 8 to 13 also ran
-the checkers bound after seed 7 and the test added to ``gpu_port`` with them,
-and seeds 11 to 13 the longer formal timeouts, which no simulation reads.
+the checkers bound after seed 7 and the test added to ``gpu_port`` with them.
 
 ==========  ===============================================  ==========  ===========
 seeds       command                                          group runs  result

@@ -43,19 +43,12 @@ flops.
 Budgets
 -------
 
-========================================  =================  ==================================
-item                                      figure             basis
-========================================  =================  ==================================
-link payload                              64 B a cycle       512-bit flit at 400 MHz
-full-line answer                          9 slots            header and eight sectors
-lines in flight for 90 % at 320 cycles    about 128          0.9 x 320 / 2.25 flits a line
-DAT credit loop                           61 to 63 cycles    PHY delays of 24, against the
-                                                             128 cycles that 512 slots last
-client-cache hit                          12 cycles          request flit in to first data
-                                                             flit out at the host PHY
-logic per stage                           about two 32-bit   1.1 ns an add at the slow corner
-                                          adds
-========================================  =================  ==================================
+A full-line answer takes nine slots (a header and eight sectors), or 2.25
+flits of the 64-byte-per-cycle link. Keeping the device-bound link 90% busy
+at a 320-cycle round trip therefore needs about 128 lines in flight
+(0.9 x 320 / 2.25), and the DAT receive buffer must cover the credit loop
+of such a stream (Credit loop). Every pipeline stage holds at most about two
+32-bit adds, since one add takes 1.1 ns at the slow corner.
 
 Unit boundaries
 ---------------
@@ -77,9 +70,6 @@ Data channel
     to a beat except the last. ``header`` is repeated unchanged on every beat
     and ``last`` marks the final beat, so a full line is two beats.
 
-Channel numbers are REQ 0, WRT 1, SNP 2, RSP 3 and DAT 4 wherever a vector
-holds a field per channel.
-
 =====================================  ======  ==============================================
 block                                  units   contents
 =====================================  ======  ==============================================
@@ -96,13 +86,18 @@ device-range proxy (``rk_proxy``)      10, 11  proxy tags and the recall path
 registers (``rk_agent_regs``)          12      APB, counters, error logs, ring registers
 =====================================  ======  ==============================================
 
-Each top takes every table size as a parameter with the specification's value
-as default and passes it down by name. The device agent's are listed under
-Device agent top. The host agent's are the
-link port's buffer depths, the fabric port's three inbound buffer depths (16
-each), ``CACHE_BYTES`` (524,288, or 65,536 for layout), ``CLIENT_MSHRS`` (128)
-and ``WRITEBACK_ENTRIES`` (32). The last two may not be raised, because miss
-and writeback indices keep the widths of their ``txn`` ranges.
+Each top takes every table size as a parameter, with the specification's
+value as default, and passes it down by name. Index widths follow the counts,
+and elaboration stops with an error on a value the design cannot take. Most
+limits come from a field. ``MSHRS`` is a power of two from 32 to 2,048,
+because the MSHR number travels in the 12-bit ``TAG`` and the request pick
+works in groups of 16. ``RECALL_TRACKERS`` runs from 2 to 32, because the
+recall tag and the handler's blocked vector are sized for 32.
+``REPLAY_DEPTH`` stays below the 256 sequence numbers (Replay buffer).
+``WAITERS`` and ``DAT_RX_DEPTH`` are powers of two, the latter because its
+bank pointers wrap. ``CLIENT_MSHRS`` and ``WRITEBACK_ENTRIES`` may not be
+raised, because miss and writeback indices keep the widths of their ``txn``
+ranges.
 
 Statistics outputs of the units give this cycle's count, zero when nothing
 happened, and ``evt_`` outputs are one-cycle pulses whose fields are valid in
@@ -110,9 +105,8 @@ that cycle.
 
 Inside the GPU port, the coalescer owns AXI intake, the MSHRs, waiter-slot
 allocation, request issue and write epochs, and the distributor owns the
-answers, the read data buffer, per-ID order and the R and B channels. Every
-read and every write takes one of the 1,024 waiter slots. The coalescer
-attaches one waiter a cycle to the distributor (``wt_*``, with ``wt_error``
+answers, the read data buffer, per-ID order and the R and B channels. The
+coalescer attaches one waiter a cycle to the distributor (``wt_*``, with ``wt_error``
 for an SLVERR without data). The distributor reports each complete answer to
 a ReadSectors (``ans_*``), each WriteDone (``wdone_*``) and each waiter served
 (``srv_*``), and after a link down the coalescer aborts the MSHRs that waited
@@ -214,11 +208,6 @@ unit that clears on ``link_down`` keeps them. A CRC error in INIT_SEEN also
 starts an error wait, because the bad flit may have been the peer's first
 sequenced flit. ``link_down`` also pulses once at the end of reset.
 
-The statistics count new sequenced flits and their non-empty and data slots at
-their first transmission only. ``stat_replay`` pulses once per replay started
-or restarted, and ``stat_crc_seq`` gives the number the receiver expected at a
-bad flit, which the link error log keeps.
-
 Packer, unpacker and receive buffers
 ------------------------------------
 
@@ -252,7 +241,7 @@ filled in this order:
 3. The last packet placed may run past slot 3. It becomes the packet in
    progress, and the flit has no empty slot.
 
-Credits are compared in a five-bit view saturated at 31. The round-robin
+The round-robin
 pointer moves to the channel after the last one that started a packet in the
 flit, so a busy channel gets the flit head at most once in five flits. For a
 stream of full lines the flits are ``[H d d d] [d d d d] [d H d d] ...``: a
@@ -264,8 +253,7 @@ The beat that a packet left half used stays at the head of its queue with the
 offset of its first unused slot, and a beat is popped only when all its slots
 have left. Every data packet takes at least two slots, so no more than two
 packets of one channel start in a flit, and three visible beats are always
-enough. If the next beat of the packet in progress has not arrived, the flit
-leaves with what it has and the packet continues in the next flit.
+enough.
 
 While ``link_up`` is low every queue is flushed, the packet in progress is
 abandoned, and every transmit channel is ready and drops what it takes. A data
@@ -356,8 +344,7 @@ queue holds anything goes in behind it. Writes therefore still enter the
 intake in AW order, which keeps B in AW order within an ID and writes in AW
 order on a line. A rejected head enters once the write buffer has reported its
 last W beat. Every AW also goes into the write buffer's burst queue (8
-entries) when it is taken, so W beats are always taken in AW order, and at
-least four AWs are taken ahead of their W data.
+entries) when it is taken, so W beats are always taken in AW order.
 
 An AR must not pass a queued legal write of its line, or it would miss that
 write's epoch, so the intake holds ``arready`` low while the AR's line matches
@@ -400,12 +387,11 @@ spare in registers. Retirements can come several to a cycle, so they are set
 in a 256-bit vector, and a two-level round robin (groups of 16) pushes one a
 cycle into the FIFO. An MSHR that retires in cycle *t* is pushed at *t* + 3
 and can be handed out from *t* + 5, so it never comes round again before an
-operation that matched it has passed stage 3. The free count trails a
-retirement by four cycles, and the intake admits an operation only while it
-exceeds the operations in flight, which is the reservation that the
-specification states for ``arready`` (GPU AXI4 slave). Waiter slots come from
-a counter after reset and then from a FIFO of the slots the distributor has
-served.
+operation that matched it has passed stage 3. The intake admits an
+operation only while the free count, which trails the retirements, exceeds
+the operations in flight. This is the reservation that the specification
+states for ``arready`` (GPU AXI4 slave). Waiter slots come from a counter
+after reset and then from a FIFO of the slots the distributor has served.
 
 The waiter goes to the distributor the cycle after stage 3. A ReadSectors for
 a new MSHR is on ``m_req_valid`` six cycles after the AR handshake (three
@@ -442,30 +428,20 @@ write's WriteDone or abort arrives.
 Merge rule
 ~~~~~~~~~~
 
-Stage 3 applies the rule of the specification (Requests that meet). Let *S*
-be the sectors a read needs and *G* the same mask rounded out to the granule.
-The read joins the open MSHR of its line when the MSHR has at least one waiter
-and one of these holds:
+Stage 3 applies the merge rule of the specification (Requests that meet).
+Let *S* be the sectors a read needs and *G* the same mask rounded out to the
+granule. When the read joins the open MSHR of its line, the sectors of *G*
+not yet requested are added to the pending request. Otherwise the open MSHR
+is closed and a new one opens with *S* as its needs and *G* as its request.
+Only the most recent request sent is tracked, never an older one, so a read
+is always served from exactly one ReadSectors.
 
-* no sector of *S* has been requested (it becomes a follow-up, or widens the
-  pending request);
-* every sector of *S* is in the pending request;
-* every sector of *S* is either in the pending request or unrequested, and the
-  pending request is not being sent in this cycle;
-* every sector of *S* is in the most recent ReadSectors sent, and that request
-  has not been answered.
-
-The sectors of *G* not yet requested are added to the pending request. In any
-other case the open MSHR is closed and a new one opens with *S* as its needs
-and *G* as its request. Only the most recent request sent is tracked, never an
-older one, so a read is always served from exactly one ReadSectors.
-
-The waiter condition and the request being sent are where the design is more
-exact than the port rule. An MSHR without a waiter has had every request
-answered and retires in the next cycle, so it takes no new read. A pending
-request counts as sent from the cycle after its pick (Issue). The
-specification allows both, as windows around the last R beat of the MSHR's
-reads and around the first offer of a request.
+The design is more exact than the port rule in two places. An MSHR without a
+waiter has had every request answered and retires in the next cycle, so it
+takes no new read. A pending request counts as sent from the cycle after its
+pick (Issue), and a read that would widen it does not join in the cycle it is
+being sent. The specification allows both, as windows around the last R beat
+of the MSHR's reads and around the first offer of a request.
 
 For example, with a 16-byte granule, a read of sectors 0 and 1 opens MSHR 5
 and a read of sector 2 widens the pending mask to 0x07. Once ReadSectors(5,
@@ -496,11 +472,8 @@ W beats are merged into a line image of data and byte enables at one beat per
 cycle. The byte lanes of a beat follow its address, so a beat fills part of
 one half of the line. At ``wlast`` the image moves to a two-entry queue, and W
 goes on with the next burst. Stage 3 queues the write MSHRs in AW order, and
-the WRT side pairs the heads of the two queues. The packet carries every
-sector with a byte enable set, and the byte-enable slot when one of those
-sectors is only partly written or when no byte is written at all. A full line
-is two WRT beats and a partial write three. A rejected write is taken from W
-and dropped and never gets an MSHR.
+the WRT side pairs the heads of the two queues. A full line is two WRT
+beats, and a partial write three with its byte-enable slot.
 
 Link down
 ~~~~~~~~~
@@ -547,17 +520,14 @@ the page are taken again and open fresh MSHRs. A link down during a flush
 needs nothing special, because the walk aborts the marked MSHRs that wait on
 the link, and a reset ends the flush.
 
-Answers and statistics
-~~~~~~~~~~~~~~~~~~~~~~
+Answers
+~~~~~~~
 
 Stage 3 sees answers in the cycle they arrive, so a waiter never attaches to
 a request whose ``ans_valid`` came before its ``wt_valid``. The two can come
 in the same cycle, and the distributor must then count the waiter as attached
 before the answer. Every waiter of a ReadSectors needs only sectors of that
 request, so the answer mask alone tells whether a waiter is ready.
-``mshr_count`` lags a release by up to three cycles, and
-``stat_sectors_discarded`` counts the sectors of a good ReadData that no
-waiter needed.
 
 Response distributor (``rk_distributor``)
 -----------------------------------------
@@ -768,8 +738,8 @@ i      read the tag and state banks of its set from the issue register; a
 =====  ====================================================================
 
 A ReadSectors that hits is on ``m_dat_valid`` five cycles after its transfer
-on ``s_req`` (the transfer cycle counts as cycle 0), the client's share of the
-12-cycle hit budget.
+on ``s_req`` (the transfer cycle counts as cycle 0). That is the client's
+share of the hit latency of target (c), and the link port takes the rest.
 
 Two operations on one set are never in stages 1 and 2 together: stage 0 holds
 an operation whose set matches the one in the issue register or in stage 1.
@@ -818,7 +788,7 @@ its answer then waits at most five cycles, counted afresh after each
 completion, which goes first: two merges in the issue register and stage 1,
 a read that follows the snoop before it into its set, and a merge on either
 side of that read. A snoop costs read hits one slot, so snoops at one per 8
-cycles cost 12.5% of hit throughput, within the 15% budget. Against write hits
+cycles cost 12.5% of hit throughput. Against write hits
 alone each snoop costs two slots, plus up to two more when the next write
 falls in the snoop's set.
 
@@ -883,14 +853,13 @@ even when a snoop invalidates part of the line while the miss is in flight.
 Writes
 ~~~~~~
 
-A write hits when the line is present in M or E and every sector it writes in
-part is valid. Its byte enables merge into the sectors and the line becomes M
-with those sectors valid and dirty. Otherwise it takes a miss entry, its data
-and byte enables wait in a RAM row of that entry, and RdUnique asks for every
-sector the write covers only in part (a zero mask is an upgrade). A write to
-a line with a miss or a writeback in flight waits for the next completion or
-freed writeback entry. WriteDone is sent once the bytes are merged, and at
-once for a write with no sector.
+A write hits, and needs nothing from the home, in the case that the
+specification gives (Requests from the agent). Its byte enables merge into
+the sectors, and the line becomes M with those sectors valid and dirty.
+Otherwise it takes a miss entry, whose RAM row holds its data and byte
+enables while the RdUnique is out. A write to a line with a miss or a
+writeback in flight waits for the next completion or freed writeback entry.
+WriteDone is sent once the bytes are merged.
 
 Writes are pipelined and stay in order. The write intake gathers each
 WriteSectors into one of eight entries, with the fields in flops and the bytes
@@ -902,17 +871,10 @@ writes already in stages 0 and 1 die in stage 2 and are issued again behind
 it. It then sleeps until the next completion or freed writeback entry, unless
 one came while it was in flight.
 
-================================================  ==================
-write stream into owned lines                     writes per cycle
-================================================  ==================
-one beat, full sectors                            1.0
-one beat, a different sector written in part      1.0
-one beat, the same sector written in part         0.5
-full line (two beats each)                        0.5, the beat rate
-================================================  ==================
-
-Partial writes to one sector are held to one every two cycles because each
-needs a read and a write of the same single-port bank.
+Single-beat writes into owned lines run at one a cycle, and full-line writes
+at the beat rate, one every two cycles. Writes that each rewrite part of the
+same sector are held to one every two cycles, because each needs a read and
+a write of the same single-port bank.
 
 Fills and completions
 ~~~~~~~~~~~~~~~~~~~~~
@@ -925,49 +887,30 @@ A sector that comes dirty is kept dirty even where we held it valid, because
 the previous owner's dirty data now lives only with us.
 
 Once Comp and every beat of the halves in Comp's mask are in, the entry offers
-a completion. The completion writes the tag, writes the state (below), reads
-the line for its waiters, pushes CompAck and frees the entry. Its tracker
-number is not handed out again until the CompAck has left the client.
+a completion. The completion writes the tag, writes the state, reads the
+line for its waiters, pushes CompAck and frees the entry. Its tracker number
+is not handed out again until the CompAck has left the client. A read
+completion takes Comp's state. Its valid sectors are those held and those
+filled, and its dirty sectors those held dirty and those that came dirty. A
+write completion leaves M,
+with the write's sectors also valid and dirty. An error Comp leaves the line
+as the specification says (Requests from the agent), and a way taken for the
+miss goes back to I.
 
-=================  ===========================================================
-completion         new state entry
-=================  ===========================================================
-read               Comp's state, except M when Comp says E and the line still
-                   holds dirty sectors; valid = held | filled; dirty = held
-                   dirty | filled dirty
-write              M, with the write's sectors also valid and dirty
-error              the line is left as it was and a way taken for the miss goes
-                   back to I; CompAck is still sent; answers are ReadError or
-                   WriteDone with the home's error code
-=================  ===========================================================
-
-The home never sees a write turn our line from E to M, so a later read miss on
-that line may come back as E. We keep M in that case, because a SnpShared
-would otherwise take the line to S and hand the dirty sectors to a home that
-treats them as a clean copy.
+When Comp says E and the line still holds dirty sectors, we keep M. The home
+never sees a write turn our line from E to M, so a later read miss on that
+line may come back as E, and a SnpShared would then take the line to S and
+hand the dirty sectors to a home that treats them as a clean copy.
 
 Snoops
 ~~~~~~
 
-=====================================  =========================================
-snoop finds                            answer
-=====================================  =========================================
-the line present                       SnpResp with the new state, and the dirty
-                                       sectors as snoop data. SnpShared turns M
-                                       into O and E into S, and SnpInvalid
-                                       leaves I
-the line present with a miss in        as above; a SnpInvalid also clears the
-flight                                 sectors every miss entry of the line
-                                       holds, so the fill writes them
-a miss in flight and no copy           SnpResp I, no data
-the line in the writeback buffer       SnpResp I with the buffered dirty
-                                       sectors; the WriteBack still goes out and
-                                       the home drops it as stale
-nothing                                SnpResp I, no data
-=====================================  =========================================
-
-Snoop data goes out as the dirty halves in order and always ends with a
-half-1 beat, whose ``sectors`` are zero when no high sector is dirty.
+A snoop takes the line's state and data from the cache, the miss table and
+the writeback buffer, and its answer is the one that the specification gives
+(Snoops to the agent). A SnpInvalid of a present line with a miss in flight
+also clears the sectors that every miss entry of the line holds, so the fill
+writes them. A line found in the writeback buffer keeps its entry, and the
+WriteBack still goes out for the home to drop as stale.
 
 Writeback buffer
 ~~~~~~~~~~~~~~~~
@@ -1025,11 +968,10 @@ still on their way.
 Tags and line order
 ~~~~~~~~~~~~~~~~~~~
 
-A home request at the head of the 16-entry request buffer takes the lowest
-free tag in one cycle. A read or claim that finds none, or finds reads already
-waiting, moves to the specification's 256-entry waiting queue and gives its
-buffer entry back, and waiting reads take tags in order and ahead of the
-buffer. The buffer entry's credit goes back to the home two cycles after it is
+A home request at the head of the request buffer takes the lowest free tag
+in one cycle. A read or claim that finds none, or finds reads already
+waiting, moves to the specification's waiting queue and gives its buffer
+entry back, and waiting reads take tags in order and ahead of the buffer. The buffer entry's credit goes back to the home two cycles after it is
 taken.
 
 At intake the line is compared with the newest request of that line still in
@@ -1209,13 +1151,12 @@ request decided before the completion parks and is replayed by its wake.
 Operations
 ~~~~~~~~~~
 
+Lookups and MemWrite checks decide as the specification gives (Filter lookup
+port, Remote filter) and never write. The other operations decide as follows.
+
 =======================  ===============================================================
 operation                decision
 =======================  ===============================================================
-lookup                   host-held if the filter is untrusted, or if an entry of the
-                         region is valid or recalling with the line's presence bit set
-MemWrite check           GRANTED if the line is covered as above or the filter is
-                         untrusted, else UNCOVERED. It never parks or writes
 insert, region valid     set the presence bit, touch pseudo-LRU, GRANTED
 insert, recalling        PARKED
 insert, free way         new valid entry in the lowest free way with the line's bit,
@@ -1282,8 +1223,7 @@ other regions taken after the marks never hold the Recall back.
 A flit taken by the link layer in cycle *t* shows in the sent counts at *t* +
 1, the tracker is READY at *t* + 2, and its Recall is offered at *t* + 3 if no
 other tracker is READY. A Recall is offered only while ``link_up`` is high,
-and once offered it stays until taken. A RecallAck for a tracker that is not
-SENT is a protocol error and changes nothing.
+and once offered it stays until taken.
 
 Drain walk
 ~~~~~~~~~~
@@ -1333,8 +1273,7 @@ command at a time as a plain state machine, since commands are rare driver
 events. In IDLE it waits until the ring is enabled, not stopped and
 ``RING_DONE`` differs from ``RING_TAIL``. It then waits for
 ``filter_trusted``, drains the ring line's 1 KB region from the filter
-(``[region, region + 1)``), and fetches the line's 64-byte beat (two commands,
-one INCR beat of size 6, ID 0x80). DECODE checks the command and advances
+(``[region, region + 1)``), and fetches the line's 64-byte beat. DECODE checks the command and advances
 ``RING_HEAD``, a PAGE_FLUSH starts the GPU port's flush, waits until it has
 drained, invalidates the page (``m_inval_size`` 2 or 3) and waits for the
 acknowledgement, and a FILTER_DRAIN waits for the drain's done. COMPLETE
@@ -1408,7 +1347,8 @@ Intake
 ~~~~~~
 
 A MemRead or MemClaim is taken from REQ only when it can have a tracker at
-once, and only while more than ``WRITE_TRACKERS`` (16) trackers are free.
+once, and only while more than ``WRITE_TRACKERS`` trackers are free (the
+write reserve of the specification, Host-request handler).
 
 MemWrite beats are gathered in a staging buffer of nine slots. On the last
 beat the write moves to a second register, where its sectors are put in line
@@ -1416,8 +1356,7 @@ order and its 128 byte strobes are formed from ``MASK`` and the byte-enable
 slot. It waits there for a tracker and then goes into the write data RAM. A
 complete write is allocated ahead of a MemRead still waiting on REQ, because
 it was taken first. To keep REQ from starving behind a stream of writes, the
-two channels take turns at the last write beat instead. Packets with an opcode
-the handler does not serve are taken, dropped and logged as protocol errors.
+two channels take turns at the last write beat instead.
 
 Filter operations and line order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1427,8 +1366,7 @@ tracker woken from ``PARKED`` is offered again by a round-robin pick, which
 goes ahead of the queue. Both feed one output register towards the filter.
 Results come back in operation order, one a cycle, and are applied in the
 cycle they arrive. GRANTED, or UNCOVERED for a MemWrite, moves the tracker to
-``LINK``, and UNCOVERED is also logged as a protocol error while the write is
-performed all the same. PARKED moves it to ``PARKED``. Every parked tracker
+``LINK``, and PARKED moves it to ``PARKED``. Every parked tracker
 compares its set with the wake, and a wake in the same cycle as the PARKED
 result counts.
 
@@ -1446,12 +1384,11 @@ only after A's B response has come back.
 Invalidation, GPU memory and answers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The invalidation pick sends ``m_inval`` with size 0, and the tracker number
-goes into an order queue as deep as the trackers, because acknowledgements
-come in request order. The acknowledgement moves the tracker to ``MEMORY``, or
-to ``ANSWER`` for a MemClaim. AR and AW have a pick each, with the tracker
-number as the AXI ID and a full-line INCR burst of two 64-byte beats. The W
-side reads the tracker's line and strobes a burst ahead, so W runs at one beat
+The invalidation pick sends ``m_inval``, and the tracker number goes into an
+order queue as deep as the trackers, because acknowledgements come in request
+order. The acknowledgement moves the tracker to ``MEMORY``, or to ``ANSWER``
+for a MemClaim. AR and AW have a pick each, with the tracker number as the
+AXI ID. The W side reads the tracker's line and strobes a burst ahead, so W runs at one beat
 a cycle. R and B are always taken, and SLVERR and DECERR are kept as the
 tracker's error code. The DAT side reads its two beats into a four-beat output
 queue, so MemReadData packets follow each other without a gap.
@@ -1480,33 +1417,9 @@ Device agent top
 
 ``rk_device_agent`` connects the link port, the GPU port, the filter, the
 handler, the maintenance engine, the GPU memory arbiter and the registers.
-Every size that sets the depth of a device-side table is a parameter of the
-top, passed down by name. Index widths follow the counts, and elaboration
-stops with an error on a value outside the range below.
-
-=======================  =======  ================================================
-parameter                default  range and reason
-=======================  =======  ================================================
-``MSHRS``                256      power of two, 32 to 2,048 (the MSHR number is
-                                  sent in the 12-bit TAG field, and the request
-                                  pick works in groups of 16)
-``WAITERS``              1,024    power of two
-``AXI_ID_W``             10       the distributor keeps an R and a B list for
-                                  every ID
-``RECALL_TRACKERS``      32       2 to 32 (the recall tag and the handler's
-                                  blocked vector are sized for 32)
-``REPLAY_DEPTH``         192      below 256, the sequence space
-``DAT_RX_DEPTH``         512      power of two, since the bank pointers wrap
-=======================  =======  ================================================
-
-The other receive buffer depths (``REQ_RX_DEPTH``, ``WRT_RX_DEPTH``,
-``SNP_RX_DEPTH``, ``RSP_RX_DEPTH``), ``FILTER_ENTRIES``, ``HOST_TRACKERS`` and
-``HOST_WRITE_TRACKERS`` default to the specification's sizes.
-
 RSP packets are routed by opcode: ReadError and WriteDone to the GPU port,
-RecallAck and DeviceFlushDone to the filter, and any other opcode is taken and
-logged as a protocol error, like every SNP packet. REQ and WRT go to the
-handler, and SNP out comes from the filter. The handler alone sends on RSP and
+RecallAck and DeviceFlushDone to the filter, and the rest to the protocol
+error log. REQ and WRT go to the handler, and SNP out comes from the filter. The handler alone sends on RSP and
 DAT, so the filter's taken counts follow its RSP transfers and the first beats
 of its DAT packets, and the sent counts follow the RSP and DAT headers of each
 new flit. The top counts ReadSectors sent and the sectors they ask for, and
@@ -1547,15 +1460,11 @@ Error logs and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Interrupt bits and error logs take their events without staging, at the edge
-that ends the event's cycle. A log keeps its first error while valid and adds
-the errors of each later cycle to COUNT with a saturating 32-bit add. Only the
-protocol class can report more than one error in a cycle, so it alone comes
-in as a count. Its sources are staged so that every error of one cycle was
+that ends the event's cycle. Only the protocol class can report more than
+one error in a cycle, so it alone comes in as a count. Its sources are staged so that every error of one cycle was
 taken in the same earlier cycle. The host's poison events come from the
 client one cycle after the Comp, when the miss entry's line has been read by
-the registered index. ``ERROR_LOG`` takes the code of the protocol error that
-sets ``PROTOCOL_ERROR`` and reads zero once the bit is cleared without a new
-error.
+the registered index.
 
 The ring registers drive the engine directly. A RESTART and a pointer clear
 are decoded from the APB access cycle, so the engine clears RING_HEAD and

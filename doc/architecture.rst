@@ -31,44 +31,33 @@ specification, whose sections are cited below by title.
 Clocks, resets and memories
 ---------------------------
 
-Each agent has one clock (400 MHz at the ASAP7 slow corner) and one
-synchronous active-low reset. APB runs on the same clock, so there is no
-clock crossing inside an agent, and the PHY owns the crossing between the
-dies. Every RAM is an instance of ``rk_ram_sp`` or ``rk_ram_1r1w``. Their
-simulation model is a plain array, and synthesis maps arrays over 4,096 bits
-to the platform's RAM macros (the tiling is listed in Tools). Tables that must
-answer in one cycle, such as MSHR line compares and per-ID list tails, are
-flops.
+Each agent runs on one clock, APB included, so there is no clock crossing
+inside an agent, and the PHY owns the crossing between the dies. Every RAM is
+an instance of ``rk_ram_sp`` or ``rk_ram_1r1w``. Their simulation model is a
+plain array, and synthesis maps arrays over 4,096 bits to the platform's RAM
+macros (the tiling is listed in Tools). Tables that must answer in one cycle,
+such as the MSHR line compares, are flops.
 
 Budgets
 -------
 
-A full-line answer takes nine slots (a header and eight sectors), or 2.25
-flits of the 64-byte-per-cycle link. Keeping the device-bound link 90% busy
-at a 320-cycle round trip therefore needs about 128 lines in flight
-(0.9 x 320 / 2.25), and the DAT receive buffer must cover the credit loop
-of such a stream (Credit loop). Every pipeline stage holds at most about two
-32-bit adds, since one add takes 1.1 ns at the slow corner.
+A full-line answer takes nine slots (a header and eight sectors), or 2.25 flits
+of the 64-byte-per-cycle link. Keeping the device-bound link 90% busy at a
+320-cycle round trip therefore needs about 128 lines in flight (0.9 x 320 /
+2.25), and the DAT receive buffer must cover the credit loop of such a stream
+(Credit loop). Every pipeline stage holds at most about two 32-bit adds, since
+one add takes 1.1 ns at the slow corner.
 
 Unit boundaries
 ---------------
 
 The units talk over valid/ready channels that follow the AXI rules of the
-specification (Conventions). Two packet channel shapes are used everywhere
-between the link port and the agents' units.
-
-Header channel
-    ``valid``, ``ready`` and ``header[127:0]``, one packet header per
-    transfer (REQ, SNP and RSP packets).
-
-Data channel
-    ``valid``, ``ready``, ``header[127:0]``, ``data[511:0]``, ``count[2:0]``
-    and ``last``, one data packet as beats of up to four slots. Slot *j* of a
-    beat is ``data[128j+127:128j]`` for *j* below ``count``. The slots are
-    those after the header in packet order (the byte-enable slot first when
-    ``PARTIAL`` is set, then the sectors of ``MASK`` in ascending order), four
-    to a beat except the last. ``header`` is repeated unchanged on every beat
-    and ``last`` marks the final beat, so a full line is two beats.
+specification (Conventions). Between the link port and the agents' units,
+packets move on two channel shapes. A header channel carries one 128-bit header
+per transfer (REQ, SNP and RSP). A data channel carries a WRT or DAT packet as
+beats of up to four slots (``data``, with the slot ``count``), the header
+repeated on every beat and ``last`` on the final one, so a full line is two
+beats.
 
 =====================================  ======  ==============================================
 block                                  units   contents
@@ -76,7 +65,7 @@ block                                  units   contents
 link port (``rk_link_port``)           1, 2    link layer, packer, unpacker, receive buffers
 GPU port (``rk_gpu_port``)             3, 4    request coalescer and response distributor
 remote filter (``rk_filter``)          5       set pipeline, recall trackers, drain walk
-host-request handler                   6       128 trackers, GPU memory master
+host-request handler                   6       trackers, GPU memory master
 (``rk_host_handler``)
 maintenance engine (``rk_maint``)      7       command ring
 GPU memory arbiter (``rk_mem_arb``)    6, 7    shares ``m_axi`` and ``m_inval``
@@ -86,33 +75,25 @@ device-range proxy (``rk_proxy``)      10, 11  proxy tags and the recall path
 registers (``rk_agent_regs``)          12      APB, counters, error logs, ring registers
 =====================================  ======  ==============================================
 
-Each top takes every table size as a parameter, with the specification's
-value as default, and passes it down by name. Index widths follow the counts,
-and elaboration stops with an error on a value the design cannot take. Most
-limits come from a field. ``MSHRS`` is a power of two from 32 to 2,048,
-because the MSHR number travels in the 12-bit ``TAG`` and the request pick
-works in groups of 16. ``RECALL_TRACKERS`` runs from 2 to 32, because the
-recall tag and the handler's blocked vector are sized for 32.
-``REPLAY_DEPTH`` stays below the 256 sequence numbers (Replay buffer).
-``WAITERS`` and ``DAT_RX_DEPTH`` are powers of two, the latter because its
-bank pointers wrap. ``CLIENT_MSHRS`` and ``WRITEBACK_ENTRIES`` may not be
-raised, because miss and writeback indices keep the widths of their ``txn``
-ranges.
-
-Statistics outputs of the units give this cycle's count, zero when nothing
-happened, and ``evt_`` outputs are one-cycle pulses whose fields are valid in
-that cycle.
+Each top takes every table size as a parameter, with the specification's value
+as default, and passes it down by name. Index widths follow the counts, and
+elaboration stops with an error on a value the design cannot take. Most limits
+come from a field. ``MSHRS`` is a power of two from 32 to 2,048, because the
+MSHR number travels in the 12-bit ``TAG`` and the request pick works in groups
+of 16. ``RECALL_TRACKERS`` runs from 2 to 32, because the recall tag and the
+handler's blocked vector are sized for 32. ``REPLAY_DEPTH`` stays below the 256
+sequence numbers (Replay buffer). ``WAITERS`` and ``DAT_RX_DEPTH`` are powers
+of two, the latter because its bank pointers wrap. ``CLIENT_MSHRS`` and
+``WRITEBACK_ENTRIES`` may not be raised, because miss and writeback indices
+keep the widths of their ``txn`` ranges.
 
 Inside the GPU port, the coalescer owns AXI intake, the MSHRs, waiter-slot
 allocation, request issue and write epochs, and the distributor owns the
 answers, the read data buffer, per-ID order and the R and B channels. The
-coalescer attaches one waiter a cycle to the distributor (``wt_*``, with ``wt_error``
-for an SLVERR without data). The distributor reports each complete answer to
-a ReadSectors (``ans_*``), each WriteDone (``wdone_*``) and each waiter served
-(``srv_*``), and after a link down the coalescer aborts the MSHRs that waited
-on the link (``abort_*``). An MSHR retires only when it has no waiter left and
-every request it sent has been answered, so an answer can never land on a
-reused tag.
+coalescer attaches one waiter a cycle to the distributor (``wt_*``, with
+``wt_error`` for an SLVERR without data) and aborts MSHRs after a link down
+(``abort_*``). The distributor reports each complete answer to a ReadSectors
+(``ans_*``), each WriteDone (``wdone_*``) and each waiter served (``srv_*``).
 
 Link layer (``rk_link``)
 ------------------------
@@ -120,9 +101,7 @@ Link layer (``rk_link``)
 The link layer is ``rk_link_tx`` and ``rk_link_rx`` side by side, each with its
 own ``rk_crc32``. The CRC is a plain XOR tree, one reduction per CRC bit over
 the 576 covered bits, with the taps worked out by a constant function from the
-polynomial. Both directions run one flit per cycle with no back-pressure
-towards the PHY, and the rules seen on the link are those of the
-specification (Link).
+polynomial. The rules seen on the link are those of the specification (Link).
 
 Transmit pipeline
 ~~~~~~~~~~~~~~~~~
@@ -142,13 +121,15 @@ cycle  work
 2      flit on ``m_phy_flit``
 =====  ==================================================================
 
-An idle flit is sent whenever the stage register is empty, and it carries the
-next new sequence number. While the link is not up, INIT flits are sent
-instead. The packer's ready comes from a register and is high when the link is
-up, no replay is running and the replay buffer holds fewer than
-``REPLAY_DEPTH`` flits. Credit-only flits obey the same rule, so a full buffer
-stops every new sequenced flit while idle flits keep the acknowledgements
-flowing.
+An idle flit, or an INIT flit while the link is not up, is sent whenever the
+stage register is empty. The packer's ready comes from a register and is high
+when the link is up, no replay is running and the replay buffer holds fewer
+than ``REPLAY_DEPTH`` flits. Credit-only flits obey the same rule, so a full
+buffer stops every new sequenced flit while idle flits keep the
+acknowledgements flowing. Each channel's credit counter adds the receive
+buffer's releases every cycle and hands them out with the new sequenced flits.
+The counters are cleared while the link is down, because the next INIT
+advertises the full buffers.
 
 Replay buffer
 ~~~~~~~~~~~~~
@@ -179,15 +160,6 @@ cycles after the request arrives, or seven when the flit taken in the
 request's cycle holds the RAM port. From intake to the release of its entry a
 flit takes 2 + 24 + 3 + 24 + 3 = 56 cycles at the largest PHY delay, so 192
 entries never limit a full-rate stream.
-
-Credit returns
-~~~~~~~~~~~~~~
-
-Each channel has a counter that adds the receive buffer's releases every
-cycle and gives up to 15 entries to every new sequenced flit, and a
-credit-only flit is made when the packer has nothing to send. The counters are
-cleared while the link is down, because the next INIT advertises the full
-buffers.
 
 Receive pipeline and bring-up
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -241,13 +213,13 @@ filled in this order:
 3. The last packet placed may run past slot 3. It becomes the packet in
    progress, and the flit has no empty slot.
 
-The round-robin
-pointer moves to the channel after the last one that started a packet in the
-flit, so a busy channel gets the flit head at most once in five flits. For a
-stream of full lines the flits are ``[H d d d] [d d d d] [d H d d] ...``: a
-line takes 2.25 flits and every slot is used. A stream of single-sector
-answers leaves as ``[H d H d]``, or as ``[d H d H]`` behind the tail of a
-longer answer, so a flit can carry data of three packets.
+The round-robin pointer moves to the channel after the last one that started a
+packet in the flit, so a busy channel gets the flit head at most once in five
+flits. For a stream of full lines the flits are
+``[H d d d] [d d d d] [d H d d] ...``: a line takes 2.25 flits and every slot
+is used. A stream of single-sector answers leaves as ``[H d H d]``, or as
+``[d H d H]`` behind the tail of a longer answer, so a flit can carry data of
+three packets.
 
 The beat that a packet left half used stays at the head of its queue with the
 offset of its first unused slot, and a beat is popped only when all its slots
@@ -258,9 +230,7 @@ enough.
 While ``link_up`` is low every queue is flushed, the packet in progress is
 abandoned, and every transmit channel is ready and drops what it takes. A data
 channel caught in the middle of a packet keeps dropping until that packet's
-last beat, so a packet never starts halfway through. Credit counters are
-loaded by the peer's INIT, raised by credit returns and lowered by the whole
-length of each packet when it starts.
+last beat, so a packet never starts halfway through.
 
 Unpacker and receive buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -272,44 +242,33 @@ each channel are packed to the low positions in flit order, so every buffer
 takes up to four slots per cycle as one run. Empty slots are ignored.
 
 Both buffer kinds are built on ``rk_rx_slot_queue``, a ring of slot entries in
-four banks of one-read-one-write register files, one slot wide, where the slot
-address modulo four picks the bank. A cycle writes up to four consecutive
-slots and reads up to four consecutive slots, so every bank sees at most one
-write and one read. We chose these over single-port banks because four-slot
-rows of single-port macros would need a write staging row (the macros have no
-write mask), a fixed schedule between two banks and a bypass to the reader.
+four one-read-one-write banks, one slot wide, where the slot address modulo
+four picks the bank. The banks are register files for REQ, WRT and DAT, and
+flops for SNP and RSP. A cycle writes up to four consecutive slots and reads up
+to four consecutive slots, so every bank sees at most one write and one read.
+We chose these over single-port banks because four-slot rows of single-port
+macros would need a write staging row (the macros have no write mask), a fixed
+schedule between two banks and a bypass to the reader.
 
-In front of the reader sits a flop stage. While the banks hold nothing and no
-read is landing, incoming slots go straight into the stage. Otherwise they go
-to the banks, and the queue reads four slots ahead whenever the stage has room
-for them, counting the read already landing. Slots keep their order because
-the stage is bypassed only while the banks are empty.
+In front of the reader sits a flop stage, of 8 slots in a header buffer and 16
+in a data buffer. While the banks hold nothing and no read is landing, incoming
+slots go straight into the stage. Otherwise they go to the banks, and the queue
+reads four slots ahead whenever the stage has room for them, counting the read
+already landing. Slots keep their order because the stage is bypassed only
+while the banks are empty. The RSP buffer keeps only bits 27:0 of each header
+(``OPCODE``, ``ERR``, ``MASK`` and ``TAG``), because neither agent reads more
+of an RSP header, and the bits above read as zero at its output.
 
-=========  =======  ==========  ==============================  =====================
-buffer     entries  stage       banks                           read side
-=========  =======  ==========  ==============================  =====================
-REQ        256      8 slots     4 x 64 x 128, register files    one header per cycle
-RSP        256      8 slots     4 x 64 x 28, flops              one header per cycle
-SNP        64       8 slots     4 x 16 x 128, flops             one header per cycle
-WRT        256      16 slots    4 x 64 x 128, register files    one beat per cycle
-DAT        512      16 slots    4 x 128 x 128, register files   one beat per cycle
-=========  =======  ==========  ==============================  =====================
-
-The RSP buffer keeps only bits 27:0 of each header (``OPCODE``, ``ERR``,
-``MASK`` and ``TAG``), because neither agent reads more of an RSP header, and
-the bits above read as zero at its output.
-
-A header buffer offers the head of its stage. A data buffer has a beat former
-that waits until all slots of the next beat are in the stage and then moves
-them, four to a beat, into an output register with the header. From a
-delivered flit in cycle *t* to the receive channel's valid, a header takes one
-cycle and a data beat two when the buffer is empty. A buffer releases one
-entry per header, or the data slots of a beat plus the header slot with the
+A header buffer offers the head of its stage, one header a cycle. A data buffer
+has a beat former that waits until all slots of the next beat are in the stage
+and then moves them, four to a beat, into an output register with the header.
+From a delivered flit in cycle *t* to the receive channel's valid, a header
+takes one cycle and a data beat two when the buffer is empty. A buffer releases
+one entry per header, or the data slots of a beat plus the header slot with the
 first beat. It reports at most four a cycle and carries the rest, which the
 next cycles drain because the link fills a buffer at no more than four slots a
-cycle. A ``link_down`` pulse empties all five buffers and the unpacker, so a
-beat or header offered in that cycle and not taken is dropped and its valid
-falls without a transfer.
+cycle. A ``link_down`` pulse empties all five buffers and the unpacker, which
+is where a valid may fall without a transfer (Bring-up and link down).
 
 Credit loop
 ~~~~~~~~~~~
@@ -329,30 +288,23 @@ The coalescer turns AXI reads and writes into ReadSectors and WriteSectors.
 intake stages with the merge rule (``rk_coalescer_pipeline``), the free lists
 (``rk_coalescer_slots``), the 256 MSHRs in flops with their CAM
 (``rk_mshr_table``), the REQ side (``rk_req_issue``) and the W intake with the
-WRT side (``rk_write_buffer``), and keeps the link-down walk and the
-statistics itself. AR and AW share one intake, so the order in which they
-enter it is the order that write epochs follow. When both are offered they
-take turns.
+WRT side (``rk_write_buffer``), and keeps the link-down walk and the statistics
+itself. AR and AW share one intake and take turns when both are offered, so the
+order in which they enter it is the order that write epochs follow.
 
 Write address queue
 ~~~~~~~~~~~~~~~~~~~
 
 A legal AW normally enters the intake in the cycle it is taken. A rejected AW
-cannot, because its SLVERR must not come before its last W beat, so it waits
-in a queue of ``AW_QUEUE_DEPTH`` (4) entries, and every AW taken while the
-queue holds anything goes in behind it. Writes therefore still enter the
-intake in AW order, which keeps B in AW order within an ID and writes in AW
-order on a line. A rejected head enters once the write buffer has reported its
-last W beat. Every AW also goes into the write buffer's burst queue (8
-entries) when it is taken, so W beats are always taken in AW order.
-
-An AR must not pass a queued legal write of its line, or it would miss that
-write's epoch, so the intake holds ``arready`` low while the AR's line matches
-a queued legal write. Reads of other lines go ahead. For example, with W held
-back, the AWs of a rejected write on ID 3 and a legal write to line 0x40 on
-ID 3 are both taken. An AR of line 0x41 is then taken in the next cycle,
-while an AR of line 0x40 waits until the rejected write's last W beat has let
-the legal write into the intake.
+cannot, because its SLVERR must not come before its last W beat, so it waits in
+a queue of ``AW_QUEUE_DEPTH`` (4) entries until the write buffer reports that
+beat, and every AW taken while the queue holds anything goes in behind it.
+Writes therefore enter the intake in AW order, which keeps B in AW order within
+an ID and writes in AW order on a line. Every AW also goes into the write
+buffer's burst queue (8 entries) when it is taken, so W beats are always taken
+in AW order. An AR must not pass a queued legal write of its line, or it would
+miss that write's epoch, so the intake holds ``arready`` low while the AR's
+line matches a queued legal write. Reads of other lines go ahead.
 
 Intake pipeline
 ~~~~~~~~~~~~~~~
@@ -381,17 +333,17 @@ match. Stage 3 rechecks that the chosen MSHR is still valid and open, because
 a retirement, a link down or an answer may have changed it.
 
 Stage 3 takes its MSHR from a free list, so no cycle searches the 256 valid
-bits. After reset the list counts MSHRs 0 to 255 out in order, and from then
-on a 256-entry FIFO of retired MSHRs feeds it, with the next number and a
-spare in registers. Retirements can come several to a cycle, so they are set
-in a 256-bit vector, and a two-level round robin (groups of 16) pushes one a
-cycle into the FIFO. An MSHR that retires in cycle *t* is pushed at *t* + 3
-and can be handed out from *t* + 5, so it never comes round again before an
-operation that matched it has passed stage 3. The intake admits an
-operation only while the free count, which trails the retirements, exceeds
-the operations in flight. This is the reservation that the specification
-states for ``arready`` (GPU AXI4 slave). Waiter slots come from a counter
-after reset and then from a FIFO of the slots the distributor has served.
+bits. After reset the list counts MSHRs 0 to 255 out in order, and from then on
+a 256-entry FIFO of retired MSHRs feeds it, with the next number and a spare in
+registers. Retirements can come several to a cycle, so they are set in a
+256-bit vector, and a two-level round robin (groups of 16) pushes one a cycle
+into the FIFO. An MSHR that retires in cycle *t* is pushed at *t* + 3 and can
+be handed out from *t* + 5, so it never comes round again before an operation
+that matched it has passed stage 3. The intake admits an operation only while
+the free count, which trails the retirements, exceeds the operations in flight.
+This is the reservation that the specification states for ``arready`` (GPU AXI4
+slave). Waiter slots come from a counter after reset and then from a FIFO of
+the slots the distributor has served.
 
 The waiter goes to the distributor the cycle after stage 3. A ReadSectors for
 a new MSHR is on ``m_req_valid`` six cycles after the AR handshake (three
@@ -420,28 +372,28 @@ sectors of the request not yet sent (``pending``), the sectors of the most
 recent ReadSectors sent (``last``), the sectors answered, the sectors some
 waiter needs, its waiter count (0 to 1,024) and its outstanding requests (0 to
 8). Every MSHR retires on its own in the cycle after it has no waiter, no
-outstanding request and nothing pending. A read MSHR allocated while a write
-to its line is still unanswered is *held* on that write (the newest write of
-the line is marked ``latest``), and it stays out of the issue picker until the
-write's WriteDone or abort arrives.
+outstanding request and nothing pending, so an answer never lands on a reused
+tag. A read MSHR allocated while a write to its line is still unanswered is
+*held* on that write (the newest write of the line is marked ``latest``), and
+it stays out of the issue picker until the write's WriteDone or abort arrives.
 
 Merge rule
 ~~~~~~~~~~
 
-Stage 3 applies the merge rule of the specification (Requests that meet).
-Let *S* be the sectors a read needs and *G* the same mask rounded out to the
-granule. When the read joins the open MSHR of its line, the sectors of *G*
-not yet requested are added to the pending request. Otherwise the open MSHR
-is closed and a new one opens with *S* as its needs and *G* as its request.
-Only the most recent request sent is tracked, never an older one, so a read
-is always served from exactly one ReadSectors.
+Stage 3 applies the merge rule of the specification (Requests that meet). Let
+*S* be the sectors a read needs and *G* the same mask rounded out to the
+granule. When the read joins the open MSHR of its line, the sectors of *G* not
+yet requested are added to the pending request. Otherwise the open MSHR is
+closed and a new one opens with *S* as its needs and *G* as its request. Only
+the most recent request sent is tracked, never an older one, so a read is
+always served from exactly one ReadSectors.
 
 The design is more exact than the port rule in two places. An MSHR without a
 waiter has had every request answered and retires in the next cycle, so it
 takes no new read. A pending request counts as sent from the cycle after its
 pick (Issue), and a read that would widen it does not join in the cycle it is
-being sent. The specification allows both, as windows around the last R beat
-of the MSHR's reads and around the first offer of a request.
+being sent. The specification allows both, as windows around the last R beat of
+the MSHR's reads and around the first offer of a request.
 
 For example, with a 16-byte granule, a read of sectors 0 and 1 opens MSHR 5
 and a read of sector 2 widens the pending mask to 0x07. Once ReadSectors(5,
@@ -469,11 +421,10 @@ Write data buffer
 ~~~~~~~~~~~~~~~~~
 
 W beats are merged into a line image of data and byte enables at one beat per
-cycle. The byte lanes of a beat follow its address, so a beat fills part of
-one half of the line. At ``wlast`` the image moves to a two-entry queue, and W
-goes on with the next burst. Stage 3 queues the write MSHRs in AW order, and
-the WRT side pairs the heads of the two queues. A full line is two WRT
-beats, and a partial write three with its byte-enable slot.
+cycle. At ``wlast`` the image moves to a two-entry queue, and W goes on with
+the next burst. Stage 3 queues the write MSHRs in AW order, and the WRT side
+pairs the heads of the two queues. A full line is two WRT beats, and a partial
+write three with its byte-enable slot.
 
 Link down
 ~~~~~~~~~
@@ -485,31 +436,29 @@ waits on the link (a read MSHR with a request outstanding or pending, or a
 write MSHR whose WriteSectors was sent) is marked stale. A stale MSHR is
 closed at once, leaves the issue picker and drops a pick it already won.
 
-The walk starts 16 cycles after ``link_down``, or later if a packet that was
-on the REQ or WRT output at ``link_down`` has not left yet, and visits the 256
+The walk starts 16 cycles after ``link_down``, or later if a packet that was on
+the REQ or WRT output at ``link_down`` has not left yet, and visits the 256
 MSHRs one per cycle. The delay lets answers that the distributor took before
 the link went down reach the table first, so an abort never overtakes a real
 answer. Packets loaded after ``link_down`` never hold the walk back, because
 the link can be up again within the 16 cycles and streaming reads would then
-keep REQ busy. A stale MSHR still busy when the walk reaches it is aborted.
-Its pending request is dropped, everything requested counts as answered, and
-the distributor fails every waiter of it that is not yet ready. A stale MSHR
-that was answered meanwhile retires as usual.
-
-Issue resumes as soon as ``link_up`` rises, even during the walk, and MSHRs
-opened after the link went down are never stale.
+keep REQ busy. The walk aborts a stale MSHR that is still busy: its pending
+request is dropped, everything requested counts as answered, and the
+distributor fails every waiter of it that is not yet ready. A stale MSHR that
+was answered meanwhile retires as usual. Issue resumes as soon as ``link_up``
+rises, even during the walk, and MSHRs opened after the link went down are
+never stale.
 
 Page flush
 ~~~~~~~~~~
 
 The maintenance engine flushes one page at a time through ``s_flush_*`` (first
 line of the page, and 0 for 4 KB or 1 for 64 KB). From the cycle after the
-transfer, the intake holds ``arready`` low while a read of the page is
-offered. While the flush is active, every MSHR row compares its line with the
-page and registers a mark when it is a valid read MSHR of the page, whether
-open, closed or held. A mark closes an open MSHR in the next cycle, and a
-closed MSHR still sends its pending request, including a follow-up that was
-waiting for ``m_req``.
+transfer, the intake holds reads of the page. While the flush is active, every
+MSHR row compares its line with the page and registers a mark when it is a
+valid read MSHR of the page, whether open, closed or held. A mark closes an
+open MSHR in the next cycle, and a closed MSHR still sends its pending request,
+including a follow-up that was waiting for ``m_req``.
 
 The marks fall as MSHRs retire, and ``m_flush_drained`` is high when none is
 left. A read taken in the cycle of the flush writes the table three cycles
@@ -523,9 +472,9 @@ the link, and a reset ends the flush.
 Answers
 ~~~~~~~
 
-Stage 3 sees answers in the cycle they arrive, so a waiter never attaches to
-a request whose ``ans_valid`` came before its ``wt_valid``. The two can come
-in the same cycle, and the distributor must then count the waiter as attached
+Stage 3 sees answers in the cycle they arrive, so a waiter never attaches to a
+request whose ``ans_valid`` came before its ``wt_valid``. The two can come in
+the same cycle, and the distributor must then count the waiter as attached
 before the answer. Every waiter of a ReadSectors needs only sectors of that
 request, so the answer mask alone tells whether a waiter is ready.
 
@@ -547,12 +496,12 @@ Read data buffer
 
 Each MSHR owns one 128-byte slot, spread over eight ``rk_ram_1r1w`` banks of
 256 rows, and bank *k* holds sector *k* of every slot. A ReadData beat is
-registered on intake, and in the next cycle each of its slots is written to
-the bank of its sector, found from the sector's rank among the set bits of
+registered on intake, and in the next cycle each of its slots is written to the
+bank of its sector, found from the sector's rank among the set bits of
 ``MASK``. For ``MASK`` = 0xB6 (sectors 1, 2, 4, 5 and 7), beat 0 writes sectors
-1, 2, 4 and 5 from slots 0 to 3, and beat 1 writes sector 7 from slot 0. A
-beat never carries a sector twice, so no bank sees two writes in a cycle and
-``s_dat_ready`` stays high. The R side uses the separate read ports.
+1, 2, 4 and 5 from slots 0 to 3, and beat 1 writes sector 7 from slot 0. A beat
+never carries a sector twice, so no bank sees two writes in a cycle and
+``s_dat_ready`` stays high.
 
 Answer state
 ~~~~~~~~~~~~
@@ -626,18 +575,15 @@ cycle, so the walk queue takes up to three MSHRs per cycle, and an MSHR whose
 walk is pending is not queued again. We walk in marking order because the
 MSHRs answered first usually hold the oldest waiters of their IDs. When
 answers overtake each other, as with eight 16-byte reads per answer on eight
-IDs, R pauses for up to 8 cycles and runs slightly below one beat a cycle.
+IDs, the oldest waiter's walk waits behind younger ones, so R pauses and runs
+slightly below one beat a cycle (``make test-gpu_port_perf``).
 
-Some operations meet on one list in one cycle, and each has a fixed outcome:
-
-* A waiter attaches to an ID list while its tail is dispatched. The new waiter
-  is taken as the successor, and the list stays busy.
-* The walker marks ready the waiter that promotion is checking. Promotion
-  dispatches it.
-* The walker appends a waiter to a wait list that an attach also appends to.
-  The walked waiter goes first.
-* A wait list is detached while a waiter is appended to it. The waiter starts
-  the new, empty list.
+Some operations meet on one list in one cycle, and each has a fixed outcome. A
+waiter that attaches to an ID list while its tail is dispatched is taken as the
+successor, and the list stays busy. A waiter that the walker marks ready while
+promotion checks it is dispatched by promotion. When the walker and an attach
+append to one wait list, the walked waiter goes first, and a waiter appended to
+a wait list as it is detached starts the new, empty list.
 
 R and B channels
 ~~~~~~~~~~~~~~~~
@@ -645,14 +591,12 @@ R and B channels
 A dispatched read leaves the R ready queue, reads its burst fields from the
 read payload RAM (written at attach) and waits in a four-entry burst queue,
 where its error state is settled from ``wt_error`` and ``errored``. The beat
-generator works on the head burst one beat per cycle, reading the four banks
-of the beat's half-line at the MSHR's row. It keeps only the burst's lanes,
-from the beat address up to the end of its size container, and zeroes the
-rest. The next address is the aligned address plus the size, wrapped at
-``(len + 1) << size`` for WRAP. A failed waiter reads no bank and gives zero
-data with SLVERR on every beat. Beats are issued only against free places in
-the four-entry output queue that drives R, so back-pressure never loses a bank
-read in flight.
+generator works on the head burst one beat per cycle, reading the four banks of
+the beat's half-line at the MSHR's row. It keeps only the burst's lanes, from
+the beat address up to the end of its size container, and zeroes the rest. A
+failed waiter reads no bank and gives zero data with SLVERR on every beat.
+Beats are issued only against free places in the four-entry output queue that
+drives R, so back-pressure never loses a bank read in flight.
 
 Cycles from the last ReadData beat of an answer, for a waiter that is already
 the head of its ID:
@@ -689,14 +633,14 @@ Client cache and miss controller (``rk_client``)
 ------------------------------------------------
 
 The client is the host agent's caching member of the fabric. GPU reads and
-writes, snoops from the home and the completions of misses all pass through
-one lookup pipeline, ``rk_client_pipe``, which takes one operation a cycle.
-Around it sit the miss table (``rk_client_mshr``, 128 entries), the writeback
-buffer (``rk_client_wbuf``, 32 entries), the WriteSectors intake
-(``rk_client_write_intake``), the data banks with the write merge
-(``rk_client_data``) and the answer queue (``rk_client_answer``), which packs
-ReadData for the device. The rules of the fabric that the client follows are
-in the specification (Host fabric interface).
+writes, snoops from the home and the completions of misses all pass through one
+lookup pipeline, ``rk_client_pipe``, which takes one operation a cycle. Around
+it sit the miss table (``rk_client_mshr``), the writeback buffer
+(``rk_client_wbuf``), the WriteSectors intake (``rk_client_write_intake``), the
+data banks with the write merge (``rk_client_data``) and the answer queue
+(``rk_client_answer``), which packs ReadData for the device. The rules of the
+fabric that the client follows are in the specification (Host fabric
+interface).
 
 Arrays
 ~~~~~~
@@ -726,8 +670,7 @@ i      read the tag and state banks of its set from the issue register; a
        completion writes its tag
 1      compare the eight tags, pick the hit way or a victim (first way in I
        and not busy, else the first way not busy from a rotating pointer);
-       compare the line with the 128 miss entries and the 32 writeback
-       entries
+       compare the line with every miss entry and writeback entry
 2      decide the new state of the way; update the miss table or the
        writeback buffer; read the data banks the operation needs, or write
        the whole sectors of a write-miss completion
@@ -737,9 +680,9 @@ i      read the tag and state banks of its set from the issue register; a
 4      write merged sectors back to the data banks
 =====  ====================================================================
 
-A ReadSectors that hits is on ``m_dat_valid`` five cycles after its transfer
-on ``s_req`` (the transfer cycle counts as cycle 0). That is the client's
-share of the hit latency of target (c), and the link port takes the rest.
+A ReadSectors that hits is on ``m_dat_valid`` five cycles after its transfer on
+``s_req`` (the transfer cycle counts as cycle 0). That is the client's share of
+the hit latency of target (c), and the link port takes the rest.
 
 Two operations on one set are never in stages 1 and 2 together: stage 0 holds
 an operation whose set matches the one in the issue register or in stage 1.
@@ -780,17 +723,16 @@ write misses that each evict a dirty line is bounded by the link, not the
 client.
 
 Writes back to back would keep a merge in stage 2 in every cycle and shut out
-everything else. So while another operation waits in stage 0 with room for
-its pushes (a completion, a snoop, a retried or new read, or a fill lane that
+everything else. So while another operation waits in stage 0 with room for its
+pushes (a completion, a snoop, a retried or new read, or a fill lane that
 merges kept off the banks), a write never follows a write, and a write also
 waits while a snoop or completion of its set waits. A snoop that has room for
 its answer then waits at most five cycles, counted afresh after each
-completion, which goes first: two merges in the issue register and stage 1,
-a read that follows the snoop before it into its set, and a merge on either
-side of that read. A snoop costs read hits one slot, so snoops at one per 8
-cycles cost 12.5% of hit throughput. Against write hits
-alone each snoop costs two slots, plus up to two more when the next write
-falls in the snoop's set.
+completion, which goes first: two merges in the issue register and stage 1, a
+read that follows the snoop before it into its set, and a merge on either side
+of that read. A snoop costs read hits one slot, so snoops at one per 8 cycles
+cost 12.5% of hit throughput. Against write hits alone each snoop costs two
+slots, plus up to two more when the next write falls in the snoop's set.
 
 A completion reads all eight data banks in stage 2, which keeps both fill
 lanes off them for that cycle, so stage 0 never takes a completion right
@@ -845,21 +787,20 @@ a victim. The home serializes the line's requests behind our CompAck, so the
 follow-up's fill arrives only after the hand-over and skips the sectors handed
 over like any sector held valid.
 
-RdShared asks for every sector the read needs, even those the line holds
-valid, and the fill never overwrites a valid sector. The answer is the line
-after the fill, so every sector of one answer comes from one copy of the line,
-even when a snoop invalidates part of the line while the miss is in flight.
+RdShared asks for every sector the read needs, even those the line holds valid,
+so every sector of one answer comes from one copy of the line, even when a
+snoop invalidates part of the line while the miss is in flight.
 
 Writes
 ~~~~~~
 
 A write hits, and needs nothing from the home, in the case that the
-specification gives (Requests from the agent). Its byte enables merge into
-the sectors, and the line becomes M with those sectors valid and dirty.
-Otherwise it takes a miss entry, whose RAM row holds its data and byte
-enables while the RdUnique is out. A write to a line with a miss or a
-writeback in flight waits for the next completion or freed writeback entry.
-WriteDone is sent once the bytes are merged.
+specification gives (Requests from the agent). Its byte enables merge into the
+sectors, and the line becomes M with those sectors valid and dirty. Otherwise
+it takes a miss entry, whose RAM row holds its data and byte enables while the
+RdUnique is out. A write to a line with a miss or a writeback in flight waits
+for the next completion or freed writeback entry. WriteDone is sent once the
+bytes are merged.
 
 Writes are pipelined and stay in order. The write intake gathers each
 WriteSectors into one of eight entries, with the fields in flops and the bytes
@@ -871,10 +812,10 @@ writes already in stages 0 and 1 die in stage 2 and are issued again behind
 it. It then sleeps until the next completion or freed writeback entry, unless
 one came while it was in flight.
 
-Single-beat writes into owned lines run at one a cycle, and full-line writes
-at the beat rate, one every two cycles. Writes that each rewrite part of the
-same sector are held to one every two cycles, because each needs a read and
-a write of the same single-port bank.
+Single-beat writes into owned lines run at one a cycle, and full-line writes at
+the beat rate, one every two cycles. Writes that each rewrite part of the same
+sector are held to one every two cycles, because each needs a read and a write
+of the same single-port bank.
 
 Fills and completions
 ~~~~~~~~~~~~~~~~~~~~~
@@ -887,26 +828,25 @@ A sector that comes dirty is kept dirty even where we held it valid, because
 the previous owner's dirty data now lives only with us.
 
 Once Comp and every beat of the halves in Comp's mask are in, the entry offers
-a completion. The completion writes the tag, writes the state, reads the
-line for its waiters, pushes CompAck and frees the entry. Its tracker number
-is not handed out again until the CompAck has left the client. A read
-completion takes Comp's state. Its valid sectors are those held and those
-filled, and its dirty sectors those held dirty and those that came dirty. A
-write completion leaves M,
-with the write's sectors also valid and dirty. An error Comp leaves the line
+a completion. The completion writes the tag, writes the state, reads the line
+for its waiters, pushes CompAck and frees the entry. Its tracker number is not
+handed out again until the CompAck has left the client. A read completion takes
+Comp's state. Its valid sectors are those held and those filled, and its dirty
+sectors those held dirty and those that came dirty. A write completion leaves
+M, with the write's sectors also valid and dirty. An error Comp leaves the line
 as the specification says (Requests from the agent), and a way taken for the
 miss goes back to I.
 
 When Comp says E and the line still holds dirty sectors, we keep M. The home
-never sees a write turn our line from E to M, so a later read miss on that
-line may come back as E, and a SnpShared would then take the line to S and
-hand the dirty sectors to a home that treats them as a clean copy.
+never sees a write turn our line from E to M, so a later read miss on that line
+may come back as E, and a SnpShared would then take the line to S and hand the
+dirty sectors to a home that treats them as a clean copy.
 
 Snoops
 ~~~~~~
 
-A snoop takes the line's state and data from the cache, the miss table and
-the writeback buffer, and its answer is the one that the specification gives
+A snoop takes the line's state and data from the cache, the miss table and the
+writeback buffer, and its answer is the one that the specification gives
 (Snoops to the agent). A SnpInvalid of a present line with a miss in flight
 also clears the sectors that every miss entry of the line holds, so the fill
 writes them. A line found in the writeback buffer keeps its entry, and the
@@ -939,17 +879,17 @@ Fabric port (``rk_fabric_port``)
 --------------------------------
 
 The fabric port turns the client's valid/ready streams into the fabric's
-credited channels (Host fabric interface in the specification), with an
-output register per outbound channel and 16-entry inbound buffers. The data
+credited channels (Host fabric interface in the specification), with an output
+register per outbound channel and the specification's inbound buffers. The data
 buffer hands its beats to a two-beat flop queue, which costs a fill beat one
 cycle, and a beat's credit goes back when it leaves the queue. RecallDone and
-DeviceFlushDone are routed to the recall path and always taken. Inbound data
-of kind MEM_WRITE goes to the proxy and the rest to the client. Outbound
-responses and data come from the client and the proxy, one beat a cycle by
-round robin. ``s_fab_req`` belongs to the proxy,
-which has its own buffer and returns its own credits.
+DeviceFlushDone are routed to the recall path and always taken. Inbound data of
+kind MEM_WRITE goes to the proxy and the rest to the client. Outbound responses
+and data come from the client and the proxy, one beat a cycle by round robin.
+``s_fab_req`` belongs to the proxy, which has its own buffer and returns its
+own credits.
 
-RecallLine has its own credit class and 32 trackers of its own, which hold the
+RecallLine has its own credit class and trackers of its own, which hold the
 recall tag and line while the request is outstanding. A recall goes ahead of a
 client request in the same cycle, and a client request stalled for normal
 credits never holds a recall back. Miss entries, writeback entries and recall
@@ -968,11 +908,11 @@ still on their way.
 Tags and line order
 ~~~~~~~~~~~~~~~~~~~
 
-A home request at the head of the request buffer takes the lowest free tag
-in one cycle. A read or claim that finds none, or finds reads already
-waiting, moves to the specification's waiting queue and gives its buffer
-entry back, and waiting reads take tags in order and ahead of the buffer. The buffer entry's credit goes back to the home two cycles after it is
-taken.
+A home request at the head of the request buffer takes the lowest free tag in
+one cycle. A read or claim that finds none, or finds reads already waiting,
+moves to the specification's waiting queue and gives its buffer entry back, and
+waiting reads take tags in order and ahead of the buffer. The buffer entry's
+credit goes back to the home two cycles after it is taken.
 
 At intake the line is compared with the newest request of that line still in
 the table. If that request still holds followers, the new one records it as
@@ -1002,16 +942,14 @@ tag in a 256-entry table indexed by the home's ``txn``.
 RSP and DAT beats from the link port enter an input register each, which costs
 every answer a cycle and changes no order, and are checked in the next cycle
 against the tag table (busy, sent, not answered, matching kind). Anything that
-fails the check is dropped and raises a protocol error, and when a
+fails the check is dropped as a protocol error, and when a
 MemReadData completes in the same cycle as a MemError for its tag, the
 MemReadData is kept. MemClaimDone, MemWriteDone and MemError go into a
 128-entry answer queue. MemReadData is written to the answer RAM, one line per
 tag, and a complete answer puts its tag in a 128-entry delivery queue, read
 out as two MEM_READ beats. Both queues deliver in arrival order, which the
 recall path depends on. Towards the home one output register serves
-DevFlushReq first, then MemWrAccept and the answer queue by turns. A tag is
-freed when the fabric port takes MemClaimDone, MemError, MemWrRetired or the
-second MEM_READ beat.
+DevFlushReq first, then MemWrAccept and the answer queue by turns.
 
 Recall path
 ~~~~~~~~~~~
@@ -1047,27 +985,27 @@ RecallAck and DeviceFlushDone leave from one header register and reach the
 link through ``rk_header_arb``, which alternates with the client's ReadError
 and WriteDone and costs them a cycle.
 
-A ``link_down`` means that the device was reset, or that we were, and the
-pulse at the end of our own reset is treated the same way, since at power-on
-the device's filter is untrusted too. Every unanswered request is then marked
-to be sent again, and every recall entry is dropped, or kept as ``ORPHAN``
-until its outstanding RecallLines are done, and sends no RecallAck. The
-device-range flush of the specification (Reset of one agent alone) follows,
-and a second device reset during it starts it again, with DevFlushDone answers
-to an earlier DevFlushReq counted and skipped.
+A ``link_down`` means that the device was reset, or that we were, and the pulse
+at the end of our own reset counts the same, since at power-on the device's
+filter is untrusted too. Every unanswered request is marked to be sent again,
+and every recall entry is dropped, or kept as ``ORPHAN`` without a RecallAck
+until its outstanding RecallLines are done. The device-range flush of the
+specification (Reset of one agent alone) follows. A second device reset during
+it starts it again, and DevFlushDone answers to an earlier DevFlushReq are
+counted and skipped.
 
 Remote filter (``rk_filter``)
 -----------------------------
 
-The filter remembers, for every 1 KB region of GPU memory that a host cache
-may hold lines of, which of its eight lines were granted to the host. It sits
+The filter remembers, for every 1 KB region of GPU memory that a host cache may
+hold lines of, which of its eight lines were granted to the host. It sits
 between the host-request handler, which inserts lines, and the GPU L2, which
 looks lines up, and it evicts regions from the host with its own recall
 trackers when a set runs out of ways. ``rk_filter`` holds the trust flag and
 the entry count and connects the set pipeline with its victim queue
-(``rk_filter_pipe``), the 32 recall trackers (``rk_recall_table``) and the
-drain walk (``rk_filter_walk``). What the lookup port and the recall order
-must show is given in the specification (Filter lookup port, Remote filter).
+(``rk_filter_pipe``), the recall trackers (``rk_recall_table``) and the drain
+walk (``rk_filter_walk``). What the lookup port and the recall order must show
+is given in the specification (Filter lookup port, Remote filter).
 
 The handler offers each host operation on ``hop``, an insert for MemRead and
 MemClaim or a coverage check for MemWrite, and gets one result per operation
@@ -1085,14 +1023,12 @@ Sets and entries
 
 A set is one row of the set RAM, eight entries side by side, way 0 in the low
 bits. An entry holds the presence bits of its region's eight lines, the
-region's tag (the region number above the set bits, 32 bits at full size) and
-a state (0 invalid, 1 valid, 2 recalling). At full size a row is 336 bits and
-the RAM is one ``rk_ram_sp`` of 1,024 rows. Per set we also keep, in flops,
-seven tree pseudo-LRU bits and two flags of the victim queue (queued, and
-starved: a request parked on the full set since its last recall completed).
-After reset the pipeline clears the sets as the specification describes
-(Filter lookup port), and ``filter_trusted`` rises only after the clear, even
-when DeviceFlushDone came earlier.
+region's tag (the region number above the set bits, 32 bits at full size) and a
+state (invalid, valid or recalling). Per set we also keep, in flops, seven tree
+pseudo-LRU bits and two flags of the victim queue (queued, and starved: a
+request parked on the full set since its last recall completed). After reset
+the pipeline clears the sets (Filter lookup port), and ``filter_trusted`` rises
+only after the clear.
 
 Pipeline
 ~~~~~~~~
@@ -1207,23 +1143,22 @@ DONE          handed to the pipeline as a completion: COMPLETING
 COMPLETING    the completion decides: FREE
 ============  ==============================================================
 
-The Recall must leave after every answer that the blocking handler trackers
-handed to the link port. The packer can send an RSP answer taken later ahead
-of a DAT answer held back by DAT credits, but each channel keeps its own
-order, so we keep four free-running 6-bit counts, DAT and RSP answers taken
-and sent. The sent counts jump to the taken counts while the link is down. In
-SNAP, and in every BLOCKED cycle, the tracker copies the taken counts
-(including this cycle's) into its two marks. In DRAINING a channel is passed
-once its sent count minus the mark has a clear sign bit, which is exact while
-the link port holds fewer than 32 answers of a channel (its queues hold 8
-headers and 4 data packets). A passed channel is latched, because its sent
-count runs on and would wrap past the mark after 32 more answers. Answers to
-other regions taken after the marks never hold the Recall back.
+The Recall must follow the answers of the region per channel, as the
+specification gives it (Remote filter), so we keep four free-running 6-bit
+counts, DAT and RSP answers taken and sent. The sent counts jump to the taken
+counts while the link is down. In SNAP, and in every BLOCKED cycle, the tracker
+copies the taken counts (including this cycle's) into its two marks. In
+DRAINING a channel is passed once its sent count minus the mark has a clear
+sign bit, which is exact while the link port holds fewer than 32 answers of a
+channel (its queues hold 8 headers and 4 data packets). A passed channel is
+latched, because its sent count runs on and would wrap past the mark after 32
+more answers. Answers to other regions taken after the marks never hold the
+Recall back.
 
 A flit taken by the link layer in cycle *t* shows in the sent counts at *t* +
 1, the tracker is READY at *t* + 2, and its Recall is offered at *t* + 3 if no
-other tracker is READY. A Recall is offered only while ``link_up`` is high,
-and once offered it stays until taken.
+other tracker is READY. A Recall is offered only while ``link_up`` is high, and
+once offered it stays until taken.
 
 Drain walk
 ~~~~~~~~~~
@@ -1271,9 +1206,9 @@ Maintenance engine (``rk_maint``)
 The engine runs the command ring of the specification (Command ring) one
 command at a time as a plain state machine, since commands are rare driver
 events. In IDLE it waits until the ring is enabled, not stopped and
-``RING_DONE`` differs from ``RING_TAIL``. It then waits for
-``filter_trusted``, drains the ring line's 1 KB region from the filter
-(``[region, region + 1)``), and fetches the line's 64-byte beat. DECODE checks the command and advances
+``RING_DONE`` differs from ``RING_TAIL``. It then waits for ``filter_trusted``,
+drains the ring line's 1 KB region from the filter (``[region, region + 1)``),
+and fetches the line's 64-byte beat. DECODE checks the command and advances
 ``RING_HEAD``, a PAGE_FLUSH starts the GPU port's flush, waits until it has
 drained, invalidates the page (``m_inval_size`` 2 or 3) and waits for the
 acknowledgement, and a FILTER_DRAIN waits for the drain's done. COMPLETE
@@ -1294,24 +1229,21 @@ have been stored after our recall. For example, with ``RING_TAIL`` at 1 the
 engine fetches beat 0 for command 0, and once the driver moves the tail to 4 it
 fetches beat 0 again for command 1 and then beat 1 once for commands 2 and 3.
 
-Clearing the enable drops the spare. A pointer clear sets both pointers to
-zero at once, and a command still running then completes without moving them.
-A flush under way at a link down still completes because the GPU port aborts
-the MSHRs that were waiting on the link.
+Clearing the enable drops the spare. A pointer clear sets both pointers to zero
+at once, and a command still running then completes without moving them.
 
 GPU memory arbiter (``rk_mem_arb``)
 -----------------------------------
 
 The arbiter shares the GPU memory master and the L1 invalidation port between
-the host-request handler (IDs below 0x80) and the maintenance engine (ID
-0x80). Both arbitrations are round robin between the two, combinational from
-the request to ``m_axi_arvalid`` or ``m_inval_valid``. A grant that is not
-taken in its cycle is locked until it is, so the payload never changes under a
-waiting valid. The engine has at most one fetch outstanding and the grant
-alternates whenever both ask, so a handler read waits behind one fetch at
-most. AW and W pass straight through from the handler, and B goes back to it,
-since the engine never writes. R goes to the engine when bit 7 of
-``m_axi_rid`` is set and to the handler otherwise.
+the host-request handler and the maintenance engine, by round robin,
+combinational from the request to ``m_axi_arvalid`` or ``m_inval_valid``. A
+grant that is not taken in its cycle is locked until it is, so the payload
+never changes under a waiting valid. The engine has at most one fetch
+outstanding and the grant alternates whenever both ask, so a handler read waits
+behind one fetch at most. AW and W pass straight through from the handler, and
+B goes back to it, since the engine never writes. R goes to the engine when bit
+7 of ``m_axi_rid`` is set and to the handler otherwise.
 
 Invalidation acknowledgements come in request order, and the engine has at
 most one invalidation outstanding, so two 9-bit counts replace an order queue:
@@ -1326,7 +1258,7 @@ acknowledgement after that.
 Host-request handler (``rk_host_handler``)
 ------------------------------------------
 
-The handler serves the host agent's MemRead, MemClaim and MemWrite with 128
+The handler serves the host agent's MemRead, MemClaim and MemWrite with its
 trackers, as the specification describes (Host-request handler). A request
 takes a tracker and walks it through a fixed series of steps: the filter
 operation (``FILTER``, and ``PARKED`` and ``REPLAY`` when it parks), the line
@@ -1335,28 +1267,28 @@ order (``LINK``, ``ORDER``), the GPU L1 invalidation (``INVAL``,
 answer (``ANSWER``, ``SEND``). Each step has a state that waits for a pick and
 often a second that waits for the outside, and each pick takes one waiting
 tracker a cycle by round robin. A stream of full-line MemReads to different
-lines is therefore bounded by the trackers and the GPU memory latency only,
-and a later request can overtake an earlier one that waits on another line.
-The tracker table is in flops (``rk_host_handler_table``), write data sits in
-a RAM with the W channel (``rk_host_handler_write``) and read data in a RAM
-with the DAT channel (``rk_host_handler_read``). A MemClaim goes from
-``INVAL_WAIT`` straight to ``ANSWER``. A tracker is free again when the link
-port takes its RSP answer or the last beat of its MemReadData.
+lines is therefore bounded by the trackers and the GPU memory latency only, and
+a later request can overtake an earlier one that waits on another line. The
+tracker table is in flops (``rk_host_handler_table``), write data sits in a RAM
+with the W channel (``rk_host_handler_write``) and read data in a RAM with the
+DAT channel (``rk_host_handler_read``). A MemClaim goes from ``INVAL_WAIT``
+straight to ``ANSWER``. A tracker is free again when the link port takes its
+RSP answer or the last beat of its MemReadData.
 
 Intake
 ~~~~~~
 
 A MemRead or MemClaim is taken from REQ only when it can have a tracker at
-once, and only while more than ``WRITE_TRACKERS`` trackers are free (the
-write reserve of the specification, Host-request handler).
+once, and only while more than ``WRITE_TRACKERS`` trackers are free (the write
+reserve of the specification, Host-request handler).
 
-MemWrite beats are gathered in a staging buffer of nine slots. On the last
-beat the write moves to a second register, where its sectors are put in line
-order and its 128 byte strobes are formed from ``MASK`` and the byte-enable
-slot. It waits there for a tracker and then goes into the write data RAM. A
-complete write is allocated ahead of a MemRead still waiting on REQ, because
-it was taken first. To keep REQ from starving behind a stream of writes, the
-two channels take turns at the last write beat instead.
+MemWrite beats are gathered in a staging buffer of nine slots. On the last beat
+the write moves to a second register, where its sectors are put in line order
+and its 128 byte strobes are formed from ``MASK`` and the byte-enable slot. It
+waits there for a tracker and then goes into the write data RAM. A complete
+write is allocated ahead of a MemRead still waiting on REQ, because it was
+taken first. To keep REQ from starving behind a stream of writes, the two
+channels take turns at the last write beat instead.
 
 Filter operations and line order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1364,22 +1296,18 @@ Filter operations and line order
 New operations go through a four-entry queue in the order of allocation. A
 tracker woken from ``PARKED`` is offered again by a round-robin pick, which
 goes ahead of the queue. Both feed one output register towards the filter.
-Results come back in operation order, one a cycle, and are applied in the
-cycle they arrive. GRANTED, or UNCOVERED for a MemWrite, moves the tracker to
-``LINK``, and PARKED moves it to ``PARKED``. Every parked tracker
-compares its set with the wake, and a wake in the same cycle as the PARKED
-result counts.
+Results come back in operation order, one a cycle, and are applied in the cycle
+they arrive. GRANTED, or UNCOVERED for a MemWrite, moves the tracker to
+``LINK``, and PARKED moves it to ``PARKED``. Every parked tracker compares its
+set with the wake, and a wake in the same cycle as the PARKED result counts.
 
 Requests to one line form a chain in the order the filter grants them. Two
-cycles after a grant (the line is read from the table in between) the
-tracker's line is compared with every tracker that is the tail of a chain. A
-hit makes that tracker its predecessor and the new tracker the tail, and the
-new tracker waits in ``ORDER`` until the predecessor has finished its memory
-access (the last R beat, B, or for a MemClaim its invalidation
-acknowledgement). A predecessor that finishes in the cycle of the compare does
-not hold it. For example, MemWrite A and MemWrite B of line 0x40 are granted
-in cycles 10 and 11. B links behind A in cycle 13 and offers its invalidation
-only after A's B response has come back.
+cycles after a grant (the line is read from the table in between) the tracker's
+line is compared with every tracker that is the tail of a chain. A hit makes
+that tracker its predecessor and the new tracker the tail, and the new tracker
+waits in ``ORDER`` until the predecessor has finished its memory access (the
+last R beat, B, or for a MemClaim its invalidation acknowledgement). A
+predecessor that finishes in the cycle of the compare does not hold it.
 
 Invalidation, GPU memory and answers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1387,11 +1315,11 @@ Invalidation, GPU memory and answers
 The invalidation pick sends ``m_inval``, and the tracker number goes into an
 order queue as deep as the trackers, because acknowledgements come in request
 order. The acknowledgement moves the tracker to ``MEMORY``, or to ``ANSWER``
-for a MemClaim. AR and AW have a pick each, with the tracker number as the
-AXI ID. The W side reads the tracker's line and strobes a burst ahead, so W runs at one beat
-a cycle. R and B are always taken, and SLVERR and DECERR are kept as the
-tracker's error code. The DAT side reads its two beats into a four-beat output
-queue, so MemReadData packets follow each other without a gap.
+for a MemClaim. AR and AW have a pick each, with the tracker number as the AXI
+ID. The W side reads the tracker's line and strobes a burst ahead, so W runs at
+one beat a cycle. R and B are always taken, and SLVERR and DECERR are kept as
+the tracker's error code. The DAT side reads its two beats into a four-beat
+output queue, so MemReadData packets follow each other without a gap.
 
 Recall snapshot
 ~~~~~~~~~~~~~~~
@@ -1406,24 +1334,21 @@ marked, so the filter must count that answer among those taken before the
 snapshot. A tracker blocks at most one recall, since the recall waits for its
 answer before the region can be freed and recalled again.
 
-At ``link_down`` every tracker that is not free is marked orphaned. It goes on
-through its steps, so an invalidation, read or write already started
-completes, and at the answer step it is freed without sending anything. An
-answer that was already in an output register or queue is taken and dropped
-by the link port.
+At ``link_down`` every busy tracker is marked orphaned. It completes the steps
+it has started and is freed at the answer step without sending, and an answer
+already in an output register or queue is dropped by the link port.
 
 Device agent top
 ----------------
 
 ``rk_device_agent`` connects the link port, the GPU port, the filter, the
-handler, the maintenance engine, the GPU memory arbiter and the registers.
-RSP packets are routed by opcode: ReadError and WriteDone to the GPU port,
-RecallAck and DeviceFlushDone to the filter, and the rest to the protocol
-error log. REQ and WRT go to the handler, and SNP out comes from the filter. The handler alone sends on RSP and
-DAT, so the filter's taken counts follow its RSP transfers and the first beats
-of its DAT packets, and the sent counts follow the RSP and DAT headers of each
-new flit. The top counts ReadSectors sent and the sectors they ask for, and
-the sectors of each ReadData received, for the registers.
+handler, the maintenance engine, the GPU memory arbiter and the registers. RSP
+packets are routed by opcode: ReadError and WriteDone to the GPU port,
+RecallAck and DeviceFlushDone to the filter, and the rest to the protocol error
+log. REQ and WRT go to the handler, and SNP out comes from the filter. The
+handler alone sends on RSP and DAT, so the filter's taken counts follow its RSP
+transfers and the first beats of its DAT packets, and the sent counts follow
+the RSP and DAT headers of each new flit.
 
 Register block (``rk_agent_regs``)
 ----------------------------------
@@ -1460,11 +1385,11 @@ Error logs and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Interrupt bits and error logs take their events without staging, at the edge
-that ends the event's cycle. Only the protocol class can report more than
-one error in a cycle, so it alone comes in as a count. Its sources are staged so that every error of one cycle was
-taken in the same earlier cycle. The host's poison events come from the
-client one cycle after the Comp, when the miss entry's line has been read by
-the registered index.
+that ends the event's cycle. Only the protocol class can report more than one
+error in a cycle, so it alone comes in as a count. Its sources are staged so
+that every error of one cycle was taken in the same earlier cycle. The host's
+poison events come from the client one cycle after the Comp, when the miss
+entry's line has been read by the registered index.
 
 The ring registers drive the engine directly. A RESTART and a pointer clear
 are decoded from the APB access cycle, so the engine clears RING_HEAD and

@@ -94,6 +94,12 @@ coalescer attaches one waiter a cycle to the distributor (``wt_*``, with
 ``wt_error`` for an SLVERR without data) and aborts MSHRs after a link down
 (``abort_*``). The distributor reports each complete answer to a ReadSectors
 (``ans_*``), each WriteDone (``wdone_*``) and each waiter served (``srv_*``).
+The coalescer's last intake stage sees answers in the cycle they arrive, so a
+waiter never attaches to a request whose ``ans_valid`` came before its
+``wt_valid``. The two can come in the same cycle, and the distributor must then
+count the waiter as attached before the answer. Every waiter of a ReadSectors
+needs only sectors of that request, so the answer mask alone tells whether a
+waiter is ready.
 
 Link layer (``rk_link``)
 ------------------------
@@ -166,11 +172,10 @@ Receive pipeline and bring-up
 
 The flit from the PHY is registered, the CRC and the sequence number are
 checked in the next cycle, and the unpacker outputs come from registers, so a
-delivered flit follows ``s_phy_flit`` by two cycles. A credit-only flit is
-delivered with every slot empty. A good flit passes its ``ACK`` and
-``REPLAY`` fields to the transmitter once an INIT has been seen, whether or
-not its number is the expected one, which is what lets errors in both
-directions within one round trip recover.
+delivered flit follows ``s_phy_flit`` by two cycles. A good flit passes its
+``ACK`` and ``REPLAY`` fields to the transmitter once an INIT has been seen,
+whether or not its number is the expected one, which is what lets errors in
+both directions within one round trip recover.
 
 Bring-up has three states, TRAIN after reset, INIT_SEEN once a good INIT has
 arrived, and UP. The INIT that takes an up link down counts as the first INIT
@@ -268,7 +273,8 @@ one entry per header, or the data slots of a beat plus the header slot with the
 first beat. It reports at most four a cycle and carries the rest, which the
 next cycles drain because the link fills a buffer at no more than four slots a
 cycle. A ``link_down`` pulse empties all five buffers and the unpacker, which
-is where a valid may fall without a transfer (Bring-up and link down).
+is where a valid may fall without a transfer (Bring-up and link down in the
+specification).
 
 Credit loop
 ~~~~~~~~~~~
@@ -292,8 +298,8 @@ WRT side (``rk_write_buffer``), and keeps the link-down walk and the statistics
 itself. AR and AW share one intake and take turns when both are offered, so the
 order in which they enter it is the order that write epochs follow.
 
-Write address queue
-~~~~~~~~~~~~~~~~~~~
+Write queues
+~~~~~~~~~~~~
 
 A legal AW normally enters the intake in the cycle it is taken. A rejected AW
 cannot, because its SLVERR must not come before its last W beat, so it waits in
@@ -305,6 +311,12 @@ buffer's burst queue (8 entries) when it is taken, so W beats are always taken
 in AW order. An AR must not pass a queued legal write of its line, or it would
 miss that write's epoch, so the intake holds ``arready`` low while the AR's
 line matches a queued legal write. Reads of other lines go ahead.
+
+W beats are merged into a line image of data and byte enables at one beat per
+cycle. At ``wlast`` the image moves to a two-entry queue, and W goes on with
+the next burst. The last intake stage queues the write MSHRs in AW order, and
+the WRT side pairs the heads of the two queues. A full line is two WRT beats,
+and a partial write three with its byte-enable slot.
 
 Intake pipeline
 ~~~~~~~~~~~~~~~
@@ -417,15 +429,6 @@ only the winning group's pointer moves. For example, with candidates 3 and 5
 in group 0 and 40 in group 2, the picks run 3, 40, 5, so an MSHR never waits
 for more than 256 picks.
 
-Write data buffer
-~~~~~~~~~~~~~~~~~
-
-W beats are merged into a line image of data and byte enables at one beat per
-cycle. At ``wlast`` the image moves to a two-entry queue, and W goes on with
-the next burst. Stage 3 queues the write MSHRs in AW order, and the WRT side
-pairs the heads of the two queues. A full line is two WRT beats, and a partial
-write three with its byte-enable slot.
-
 Link down
 ~~~~~~~~~
 
@@ -468,15 +471,6 @@ once more, so ``m_flush_drained`` stays low for the first ``SETTLE_CYCLES``
 the page are taken again and open fresh MSHRs. A link down during a flush
 needs nothing special, because the walk aborts the marked MSHRs that wait on
 the link, and a reset ends the flush.
-
-Answers
-~~~~~~~
-
-Stage 3 sees answers in the cycle they arrive, so a waiter never attaches to a
-request whose ``ans_valid`` came before its ``wt_valid``. The two can come in
-the same cycle, and the distributor must then count the waiter as attached
-before the answer. Every waiter of a ReadSectors needs only sectors of that
-request, so the answer mask alone tells whether a waiter is ready.
 
 Response distributor (``rk_distributor``)
 -----------------------------------------
@@ -1027,8 +1021,8 @@ region's tag (the region number above the set bits, 32 bits at full size) and a
 state (invalid, valid or recalling). Per set we also keep, in flops, seven tree
 pseudo-LRU bits and two flags of the victim queue (queued, and starved: a
 request parked on the full set since its last recall completed). After reset
-the pipeline clears the sets (Filter lookup port), and ``filter_trusted`` rises
-only after the clear.
+the pipeline clears the sets as the specification gives (Filter lookup port),
+and ``filter_trusted`` rises only after the clear.
 
 Pipeline
 ~~~~~~~~
@@ -1112,9 +1106,8 @@ drain step               if the set has no recall and a tracker is free, start a
                          whether the range still has an entry in the set
 =======================  ===============================================================
 
-Because a set never has more than one entry recalling, a victim is only
-chosen when all eight entries are valid, and the pseudo-LRU way is always one
-of them. Pseudo-LRU is touched by a grant or insertion only.
+Because a set never has more than one entry recalling, a victim is only chosen
+when all eight entries are valid, and the pseudo-LRU way is always one of them.
 
 A starved set keeps at most one place in the victim queue, which has one entry
 per set (``rk_fifo_ram``) and cannot fill. A victim pick enters only while a
@@ -1152,8 +1145,7 @@ DRAINING a channel is passed once its sent count minus the mark has a clear
 sign bit, which is exact while the link port holds fewer than 32 answers of a
 channel (its queues hold 8 headers and 4 data packets). A passed channel is
 latched, because its sent count runs on and would wrap past the mark after 32
-more answers. Answers to other regions taken after the marks never hold the
-Recall back.
+more answers.
 
 A flit taken by the link layer in cycle *t* shows in the sent counts at *t* +
 1, the tracker is READY at *t* + 2, and its Recall is offered at *t* + 3 if no
@@ -1245,15 +1237,12 @@ behind one fetch at most. AW and W pass straight through from the handler, and
 B goes back to it, since the engine never writes. R goes to the engine when bit
 7 of ``m_axi_rid`` is set and to the handler otherwise.
 
-Invalidation acknowledgements come in request order, and the engine has at
-most one invalidation outstanding, so two 9-bit counts replace an order queue:
+Invalidation acknowledgements come in request order, and the engine has at most
+one invalidation outstanding, so two 9-bit counts replace an order queue:
 ``outstanding`` (taken and not yet acknowledged) and ``ahead`` (the
 acknowledgements still due before the engine's). The engine's request copies
 ``outstanding`` into ``ahead``, and every acknowledgement while ``ahead`` is
-not zero counts it down and goes to the handler. For example, with five line
-invalidations outstanding, a page invalidation taken in a cycle with one
-acknowledgement sets ``ahead`` to four, and the engine gets the fifth
-acknowledgement after that.
+not zero counts it down and goes to the handler.
 
 Host-request handler (``rk_host_handler``)
 ------------------------------------------
@@ -1271,9 +1260,8 @@ lines is therefore bounded by the trackers and the GPU memory latency only, and
 a later request can overtake an earlier one that waits on another line. The
 tracker table is in flops (``rk_host_handler_table``), write data sits in a RAM
 with the W channel (``rk_host_handler_write``) and read data in a RAM with the
-DAT channel (``rk_host_handler_read``). A MemClaim goes from ``INVAL_WAIT``
-straight to ``ANSWER``. A tracker is free again when the link port takes its
-RSP answer or the last beat of its MemReadData.
+DAT channel (``rk_host_handler_read``). A tracker is free again when the link
+port takes its RSP answer or the last beat of its MemReadData.
 
 Intake
 ~~~~~~

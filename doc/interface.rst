@@ -300,8 +300,9 @@ equals ``RING_TAIL``, and the driver must leave one slot free.
 
 The driver runs on the CPU, so the newest ring line may sit dirty in a CPU
 cache. Before fetching a ring line the engine waits until the filter is
-trusted, and if the filter reports the line host-held it recalls the line's
-region and waits for its RecallAck. Commands execute one at a time in ring
+trusted, and if the filter holds the line's region it recalls the region
+and waits for its RecallAck. The engine may also wait for recalls already
+under way. Commands execute one at a time in ring
 order. A completed command advances ``RING_DONE`` and, if its ``IRQ`` flag
 is set, sets ``IRQ_STATUS.RING_COMPLETE``.
 

@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it step by
+The plan was reviewed before design work from the requirements and the plan
+alone. The review worked concrete cases through it step by
 step (operations meeting on one line or set, full queues, errors and resets
 in mid-operation) and recomputed its budgets. Rows R1 to R14 come from that
 review and rows S1 to S6 from a second review of the revised plan. Every fault
@@ -10,7 +10,7 @@ below was shown with its failing case, and the plan was fixed before the RTL
 was written. Row T1 comes from the review of a later change, the chained
 follow-up miss entries of the client, which was worked through the RTL case
 by case after it was written. Row T2 comes from a probe of the client's retry
-queue; its fix, parked reads in miss entries, went through the message model
+queue. Its fix, parked reads in miss entries, went through the message model
 before its RTL. Rows T3 and T4 are deadlocks found while the handler and the
 proxy were built and tested, each shown by a failing case and fixed in the
 specification and the RTL. Rows U1 to U5 come from a code review of the
@@ -40,9 +40,9 @@ counterexample runs that reverse each settled rule by
        been delivered to the home.
      - message model ``messages`` (``make model``), counterexample
        ``recall_before_answers``; case
-       ``coherence_recall_overtakes_proxy_answer``; proxy unit tests
-       ``coherence_recall_overtakes_proxy_answer`` and
-       ``recall_behind_answer``, handler unit test
+       ``coherence_recall_overtakes_proxy_answer``; proxy unit test
+       ``coherence_recall_overtakes_proxy_answer`` (a MemReadData held on
+       DAT and a MemClaimDone held on RSP), handler unit test
        ``recall_bound_under_answer_stream``, loopback test
        ``recall_overtakes_proxy_answer``
    * - R2
@@ -336,7 +336,8 @@ counterexample runs that reverse each settled rule by
      - A full-line GPU write that misses with a dirty victim read all eight
        data banks in stage 2, met the stage 4 merge of the write-miss
        completion ahead of it and went round the client pipeline again with
-       every younger write, at 0.196 writes a cycle.
+       every younger write, at 0.196 writes a cycle (``make
+       test-perf_writeback`` on the design as it stood).
      - throughput (the client, not the link, bounds GPU writes)
      - A write-miss completion of whole sectors writes them in stage 2, so no
        stage 4 write meets the bank reads behind it.
@@ -363,7 +364,9 @@ counterexample runs that reverse each settled rule by
      - The drain's step had the lowest pick but one in the filter pipeline,
        so host operations offered in every cycle held the walk back for as
        long as they lasted (with reads offered for 4,000 cycles, a drain of
-       16 regions at 64 entries took 4,302 cycles against a bound of 1,194).
+       16 regions at 64 entries took 4,302 cycles against a bound of 1,194
+       in ``drain_under_hop_stream_small``, ``make test-filter_small`` on
+       the design as it stood).
        A step whose row came from a bypass was repeated, so writes to the
        walked set could repeat it again.
      - hang of the command ring while host traffic lasts

@@ -9,54 +9,41 @@ fabric, a GDDR model, GPU L1 models, cocotbext-axi and cocotbext-apb drivers,
 and one transaction-level reference model that gives every expected value.
 The hardest units also have testbenches of their own. Every test and model is
 written from the interface specification, never from the RTL, and every group
-runs on a fixed seed from a random initial state with the bound checkers and
+runs on its fixed seed from a random initial state with the bound checkers and
 assertions on.
 
 Loopback testbench
 ------------------
 
-=======================  ================================================================================
-part                     contents
-=======================  ================================================================================
-``dv/top/``              loopback top, PHY lane (``rk_tb_phy``), link meter (``rk_tb_link_meter``),
-                         environment, test groups, ``tests.mk``
-``dv/model/``            reference model: flits, CRC, link receiver, packets, AXI burst arithmetic,
-                         per-line write order, GPU slave and link scoreboards, remote filter and host
-                         requests as seen on the link, register offsets parsed from ``sw/rk_c2c_regs.h``
-``dv/fabric/``           home with directory and per-line serialization, four CPU caches, DDR latency,
-                         home requests for GPU memory, fabric port driver with credits, GDDR model, GPU
-                         model with SM L1s
-=======================  ================================================================================
-
-Per-cycle work stays in SystemVerilog (the PHY delay line, corruption and the
-slot counters), and Python drives transactions and samples handshakes once
-per cycle. The top uses no classes, so it also builds under Verilator for
-coverage.
+``dv/top/`` holds the top with its PHY lanes (``rk_tb_phy``) and link meter
+(``rk_tb_link_meter``), the environment, the test groups and ``tests.mk``.
+The reference model in ``dv/model/`` decodes flits and packets, keeps the
+per-line write order, scoreboards the GPU slave and the link, follows the
+remote filter and the host requests as the link shows them, and reads the
+register offsets from ``sw/rk_c2c_regs.h``. ``dv/fabric/`` holds the home with
+its directory, the four CPU caches, DDR latency, the fabric port driver with
+credits, and the GDDR and GPU models. Per-cycle work stays in SystemVerilog
+(the PHY delay line, corruption and the slot counters), and Python drives
+transactions and samples handshakes once per cycle. The top uses no classes,
+so it also builds under Verilator for coverage.
 
 PHY model
 ~~~~~~~~~
 
 Each direction has its own lane. ``<dir>_delay`` sets the delay, and
-``<dir>_inject_mode`` selects which flits get one bit flipped:
-
-====  ==========  ================================================================
-mode  name        corrupted flits
-====  ==========  ================================================================
-0     off         none
-1     index       the flit whose count since PHY reset equals ``inject_index``
-2     rate        each flit with probability ``inject_rate`` / 65536, from an LFSR
-                  seeded by ``inject_seed``, which also draws the bit
-3     predicate   flits matching ``inject_predicate``, at most ``inject_limit``
-====  ==========  ================================================================
-
-The predicates are 1 (data of three packets), 2 (any sequenced flit), 3
-(INIT), 4 (idle), 5 (any data header) and 6 (three data packets, or a random
-flit at the rate setting, whose replays build the backlog that packs three
-answers into one flit). The lane marks each corrupted flit, so the monitor
-also checks that every other flit left its sender with a good CRC. The link
-monitor reads the receive taps only while both agents are out of a reset it
-has seen, and each sender's transmit tap whenever that sender is, because the
-agents hold random state before their first reset.
+``<dir>_inject_mode`` picks the flits that get one bit flipped: none (0), the
+flit whose count since PHY reset equals ``inject_index`` (1), each flit with
+probability ``inject_rate`` / 65536 from an LFSR seeded by ``inject_seed``,
+which also draws the bit (2), or up to ``inject_limit`` flits that match
+``inject_predicate`` (3). The predicates are 1 (data of three packets), 2 (any
+sequenced flit), 3 (INIT), 4 (idle), 5 (any data header) and 6 (three data
+packets, or a random flit at the rate setting, whose replays build the
+backlog that packs three answers into one flit). The lane marks each
+corrupted flit, so the monitor also checks that every other flit left its
+sender with a good CRC. The link monitor reads the receive taps only while
+both agents are out of a reset it has seen, and each sender's transmit tap
+whenever that sender is, because the agents hold random state before their
+first reset.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -124,21 +111,18 @@ across IDs, and can fail chosen lines, a random share of bursts, or the
 engine's fetches (IDs from 0x80) alone, with SLVERR.
 
 The home plays the home agent of the specification (Host fabric interface),
-including stale WriteBacks, error Comps for poisoned lines and, at a
-host-agent reset, dropping the agent's transactions and poisoning its E, O and
-M lines. RdShared is answered from memory after the DDR latency or from the
+stale WriteBacks, error Comps and the poison after a host-agent reset
+included. RdShared is answered from memory after the DDR latency or from the
 owner after a SnpShared, and sometimes carries extra sectors. The home fails
 snoop data with no half-1 beat within 2,000 cycles, any beat after it, a
 half-0 beat with no sector, and data that a SnpResp said would not follow.
 Four CPU caches hold whole lines with per-sector dirty bits and issue random
-loads, stores and evictions. Each channel sends only with a credit, and a beat
-from the agent without a credit fails (a credit pulsed in the same cycle does
-not count for it). For the device range (lines from 2^40) the home sends MemRd
-when no CPU cache holds the line, laying snooped dirty sectors over the
-answer, takes ownership of a whole-line store with MemClaim, writes dirty data
-back as MemWr, and at a host-agent reset resends unanswered MemRd and MemClaim
-and unaccepted MemWr, and poisons lines with an accepted, unretired MemWr until
-a whole-line CPU store.
+loads, stores and evictions. A beat sent without a credit fails, and a credit
+pulsed in the same cycle does not count for it. For the device range (lines
+from 2^40) the home sends MemRd when no CPU cache holds the line, laying
+snooped dirty sectors over the answer, takes ownership of a whole-line store
+with MemClaim, writes dirty data back as MemWr, and after a host-agent reset
+resends unanswered MemRd and MemClaim and unaccepted MemWr.
 
 Two switches let a test make requests meet. With the first, the CPU caches
 store to lines that the GPU also writes (a store waits up to 100 cycles for a
@@ -155,59 +139,43 @@ fabric credits, except the target groups (``perf_*``, under Targets), which
 measure the design at full rate. ``RK_TEST_SCALE`` multiplies the transaction
 counts for longer runs.
 
-==================  =====================================  ============================================================================================
+==================  =====================================  ============================================================================================================================
 group               test                                   checks
-==================  =====================================  ============================================================================================
+==================  =====================================  ============================================================================================================================
 ``top_reads``       ``single_sector_reads``                16-byte reads of lines the CPU caches keep storing to
-\                   ``every_size_and_granule``             reads of 16 to 128 bytes, INCR and WRAP, aligned and not, at each granule, under CPU stores;
-                                                           line-crossing and FIXED bursts get SLVERR
-\                   ``reads_on_one_id``                    four IDs shared by client hits and by misses behind CPU stores (DDR latency 60, no PHY
-                                                           delay): R keeps AR order per ID
+\                   ``every_size_and_granule``             16- to 128-byte reads, INCR and WRAP, aligned or not, at each granule under CPU stores; line-crossing and FIXED get SLVERR
+\                   ``reads_on_one_id``                    four IDs shared by client hits and by misses behind CPU stores (DDR latency 60, no PHY delay): R keeps AR order per ID
 \                   ``snoop_against_read_miss``            CPU RdUniques put ahead of at least 8 client misses snoop the partly held lines
 \                   ``narrow_bursts``                      beats of 1 to 8 bytes, up to 128 one-byte beats, INCR and WRAP, at PHY delays of 24 and 13
 \                   ``exclusive_and_attributes``           lock, cache and protection fields set on reads and writes: all OKAY
-\                   ``full_mshrs_and_waiters``             300 lines read at once (past 256 MSHRs), then six reads each of 200 lines at a DDR latency
-                                                           of 1,500 (past 1,024 waiter slots): AR stalls, nothing is lost, and each line takes one
-                                                           ReadSectors, or two where the merge rule allows
-\                   ``read_after_data_returned``           four reads join one sector request with R held, one returns, and a fifth read of the sector
-                                                           must open a new MSHR
-\                   ``merge_rule_sequence``                reads of one line 50 cycles apart give exactly the masks and tags of the merge rule (new
-                                                           MSHR, follow-up, new MSHR, join, follow-up, new MSHR)
-``top_writes``      ``masked_writes_and_reads``            byte-masked writes, each followed by a read on the same ID and line, with CPU loads that
-                                                           snoop the client
+\                   ``full_mshrs_and_waiters``             300 lines read at once (past 256 MSHRs), then six reads each of 200 lines at a DDR latency of 1,500 (past 1,024 waiter
+                                                           slots): AR stalls, nothing is lost, and each line takes one ReadSectors, or two where the merge rule allows
+\                   ``read_after_data_returned``           four reads join one sector request with R held, one returns, and a fifth read of the sector must open a new MSHR
+\                   ``merge_rule_sequence``                reads of a line 50 cycles apart: the merge rule's masks and tags (new MSHR, follow-up, new MSHR, join, follow-up, new MSHR)
+``top_writes``      ``masked_writes_and_reads``            byte-masked writes, each followed by a read on the same ID and line, with CPU loads that snoop the client
 \                   ``write_between_reads``                read, write, read of one line at a 128-byte granule (write epoch)
-\                   ``read_write_read_one_id``             a full-line read waiting on DDR (latency 80), a write of new bytes and then a sector read
-                                                           inside the first read's request, on one ID: the second read returns the new bytes
-\                   ``write_epoch_on_the_link``            as above at a DDR latency of 300: the second read's ReadSectors has a new tag and leaves
-                                                           after the WriteDone
-\                   ``writes_and_cpu_stores_same_lines``   GPU writes and reads share lines with CPU stores, so fills carry CPU dirty sectors and
-                                                           snoops meet write misses
-\                   ``snoop_against_writeback``            writes to 12 lines of one client set evict dirty lines, and CPU requests snoop the writeback
-                                                           buffer; at least one WriteBack goes stale
+\                   ``read_write_read_one_id``             a full-line read waiting on DDR (latency 80), a write of new bytes and then a sector read inside the first read's request,
+                                                           on one ID: the second read returns the new bytes
+\                   ``write_epoch_on_the_link``            as above at a DDR latency of 300: the second read's ReadSectors has a new tag and leaves after the WriteDone
+\                   ``writes_and_cpu_stores_same_lines``   GPU writes and reads share lines with CPU stores, so fills carry CPU dirty sectors and snoops meet write misses
+\                   ``snoop_against_writeback``            writes to 12 lines of a client set evict dirty lines under snoops of the writeback buffer; at least one WriteBack goes stale
 \                   ``writes_on_one_id``                   two IDs shared by writes to owned lines and to lines CPUs hold dirty: B keeps AW order
 \                   ``narrow_writes``                      beats of 1 to 8 bytes, each read back on its ID
-\                   ``write_without_strobes``              single-beat writes with no strobe: WriteSectors with ``PARTIAL``, ``MASK`` zero and an empty
-                                                           byte-enable slot, B OKAY, line unchanged
+\                   ``write_without_strobes``              one-beat writes with no strobe: ``PARTIAL``, ``MASK`` zero and an empty byte-enable slot, B OKAY, line unchanged
 ``top_errors``      ``random_crc_errors``                  random errors both ways under mixed traffic, a replay each way
 \                   ``error_on_three_packet_flit``         errors on device-bound flits carrying data of three responses
-\                   ``crc_errors_on_chosen_flits``         each direction: three flits by index (a bit in the payload, the link word and the CRC), then
-                                                           data-header, sequenced and idle flits, at PHY delays of 24 and 0
+\                   ``crc_errors_on_chosen_flits``         each way, three flits by index (payload, link word and CRC bit), then data-header, sequenced and idle flits, delays 24 and 0
 \                   ``crc_errors_on_init_flits``           a device reset in traffic with three INIT flits corrupted each way during bring-up
-\                   ``link_error_logs``                    one corrupted flit logs the expected sequence number with COUNT 0, three more give COUNT 3,
-                                                           a write to CODE clears the log
+\                   ``link_error_logs``                    one corrupted flit logs the expected sequence number with COUNT 0, three more give COUNT 3, a write to CODE clears the log
 ``top_reset``       ``host_reset_in_traffic``              SLVERR for transactions on the link, success after bring-up
 \                   ``device_reset_in_traffic``            outstanding transactions vanish, success after bring-up
-\                   ``device_reset_first_cycle_access``    AR, AW, an APB read of ``ID`` and a lookup in the first cycle after the device reset: the
-                                                           read gets SLVERR, the write is held and gets OKAY, the APB read has no wait state, the
-                                                           lookup answers host-held
+\                   ``device_reset_first_cycle_access``    AR, AW, an APB read of ``ID`` and a lookup in the first cycle after the device reset: the read gets SLVERR, the write is
+                                                           held and gets OKAY, the APB read has no wait state, the lookup answers host-held
 \                   ``host_reset_first_cycle_access``      an APB read, fabric credits and a GPU AR in the first cycle after the host reset
-\                   ``host_reset_link_down_window``        reads and writes on two IDs while the link is down: reads get SLVERR, writes are held and
-                                                           get OKAY, ID order holds
-\                   ``resets_during_replays``              each agent reset in turn while CRC errors (INIT flits included) keep both directions
-                                                           replaying, then flit order once they stop
-\                   ``device_reset_with_slow_host``        the device reset while 96 host misses wait on DDR (latency 400) and new reads reuse the tags
-                                                           at once: no stale ReadData arrives
-==================  =====================================  ============================================================================================
+\                   ``host_reset_link_down_window``        reads and writes on two IDs while the link is down: reads get SLVERR, writes are held and get OKAY, ID order holds
+\                   ``resets_during_replays``              each agent reset in turn while CRC errors (INIT flits included) keep both ways replaying, then flit order once they stop
+\                   ``device_reset_with_slow_host``        device reset while 96 host misses wait on DDR (latency 400) and new reads reuse the tags at once: no stale ReadData arrives
+==================  =====================================  ============================================================================================================================
 
 The groups of GPU memory, the ring, the corner cases, one-agent resets and
 the filter figures run on a second build of the same top with
@@ -217,124 +185,86 @@ shipped size. A test named after a case of ``dv/tests/cases`` replays that
 case at the top, and where the case asks for a filter of one way, the test
 fills a set of eight ways instead.
 
-====================  =========================================  ============================================================================================
+====================  =========================================  ============================================================================================================================
 group                 test                                       checks
-====================  =========================================  ============================================================================================
-``top_gpu_memory``    ``cpu_and_gpu_mixed``                      use case 2: four CPU caches read, write, claim and evict lines of 160 regions while the GPU
-                                                                 uses the same lines directly, in its L1 and through the link; at least 20 recalls
+====================  =========================================  ============================================================================================================================
+``top_gpu_memory``    ``cpu_and_gpu_mixed``                      use case 2: four CPU caches read, write, claim and evict lines of 160 regions while the GPU uses the same lines directly, in
+                                                                 its L1 and through the link; at least 20 recalls
 \                     ``cpu_and_gpu_mixed_crc_errors``           the same over 120 regions with random CRC errors both ways
-\                     ``shared_fill_over_dirty_client_line``     the CRC error traffic under seed 142584 at any run seed: a GPU write leaves the client's
-                                                                 line M, a GPU read gets E for it, and CPU loads after a SnpShared see the write
-\                     ``proxy_order_on_one_line``                a CPU store, its eviction (MemWr) and a load by another CPU (MemRd) of one line, 24 times:
-                                                                 the load sees the store
-``top_ring``          ``ring_after_device_reset``                the device alone reset once the link is up, then a flush under reads, a FENCE, and a
-                                                                 malformed command with RESTART
-\                     ``page_flush_every_granule``               use case 4: PAGE_FLUSH of 4 KB and 64 KB pages at each granule, posted by CPU stores while
-                                                                 GPU reads of the page are in flight
+\                     ``shared_fill_over_dirty_client_line``     the CRC error traffic under seed 142584 at any run seed: a GPU write leaves the client's line M, a GPU read gets E for it,
+                                                                 and CPU loads after a SnpShared see the write
+\                     ``proxy_order_on_one_line``                a CPU store, its eviction (MemWr) and a load by another CPU (MemRd) of one line, 24 times: the load sees the store
+``top_ring``          ``ring_after_device_reset``                the device alone reset once the link is up, then a flush under reads, a FENCE, and a malformed command with RESTART
+\                     ``page_flush_every_granule``               use case 4: PAGE_FLUSH of 4 KB and 64 KB pages at each granule, posted by CPU stores during GPU reads of the page
 \                     ``ring_wrap_and_full``                     a ring of four commands posted full, then in batches until the indices wrap five times
 \                     ``malformed_commands``                     each malformed case stops the ring (cause 1) and logs its index with COUNT 0, then RESTART
 \                     ``fetch_error``                            SLVERR on a fetch stops the ring (cause 2), then RESTART
 \                     ``completion_interrupt``                   ``irq`` and RING_COMPLETE with and without the command's IRQ flag, clear and enable
 \                     ``filter_drain_under_traffic``             FILTER_DRAIN of 48 regions while CPU traffic keeps the 64 entries full elsewhere
 \                     ``fence_after_flush_and_drain``            PAGE_FLUSH, FILTER_DRAIN and FENCE posted together complete in order
-\                     ``drain_bound_under_inserting_reads``      FILTER_DRAIN of 40 regions while CPU reads insert regions of the range: the drain ends
-                                                                 within the specification's length, every region held at its start is recalled, and a FENCE
-                                                                 behind it completes
-\                     ``device_reset_mid_flush``                 device reset while a flush waits on reads, accesses in the first cycle after it, and a new
-                                                                 flush completes
-\                     ``ring_line_published_in_parts``           a command published alone, then the next two, from indices 0, 3 and 6, the second of each
-                                                                 pair malformed: the ring stops at its index
-``top_corners``       ``victim_being_written_back``              a full set whose lines CPU caches hold dirty and are evicting (MemWr) when a ninth region
-                                                                 makes the device recall
-\                     ``snoop_hits_client_line_in_flight``       sector reads of GPU-memory lines through the link, with CPU RdUniques put ahead of at least
-                                                                 8 client misses
-\                     ``flush_races_coalesced_read``             an MSHR with four waiters and a follow-up outstanding (DDR latency 1,500) when the flush of
-                                                                 its page starts
-\                     ``req_credits_exhausted_during_recall``    384 GPU reads of GPU-memory lines fill the client MSHRs and the device's REQ credits while
-                                                                 their MemRds wait behind recalls
+\                     ``drain_bound_under_inserting_reads``      FILTER_DRAIN of 40 regions while CPU reads insert regions of the range: the drain ends within the specification's length,
+                                                                 every region held at its start is recalled, and a FENCE behind it completes
+\                     ``device_reset_mid_flush``                 device reset while a flush waits on reads, accesses in the first cycle after it, and a new flush completes
+\                     ``ring_line_published_in_parts``           from indices 0, 3 and 6, one command published alone, then two with the second malformed: the ring stops at its index
+``top_corners``       ``victim_being_written_back``              a full set whose lines CPU caches hold dirty and are evicting (MemWr) when a ninth region makes the device recall
+\                     ``snoop_hits_client_line_in_flight``       sector reads of GPU-memory lines through the link, with CPU RdUniques put ahead of at least 8 client misses
+\                     ``flush_races_coalesced_read``             an MSHR with four waiters and a follow-up outstanding (DDR latency 1,500) when the flush of its page starts
+\                     ``req_credits_exhausted_during_recall``    384 GPU reads of GPU-memory lines fill the client MSHRs and the device's REQ credits while their MemRds wait behind recalls
 \                     ``recall_overtakes_proxy_answer``          CPUs read, claim and write lines of 12 regions of one set at once
 \                     ``recall_meets_home_forwarded_data``       the home holds RecallLine of X until the CPU's transaction waits on its MemRd, three rounds
 \                     ``gpu_write_order_through_client_cache``   W2 to the same bytes waits for W1's B and ends in the line
-``top_agent_reset``   ``device_reset_in_all_use_cases``          device reset under use cases 1 to 4, an access on every port in its first cycle, lookups
-                                                                 held until DeviceFlushDone
+``top_agent_reset``   ``device_reset_in_all_use_cases``          device reset under use cases 1 to 4, an access on every port in its first cycle, lookups held until DeviceFlushDone
 \                     ``host_reset_in_all_use_cases``            host reset under use cases 1 to 4 with a recall in flight; the flush still completes
 \                     ``reset_device_flush_done_order``          both parts of the case
-\                     ``flush_done_with_client_misses``          eight client misses wait on MemRd (GDDR 600 cycles) at a device reset and are open at
-                                                                 DevFlushReq; after DeviceFlushDone the filter covers every line a host cache holds
-\                     ``reset_host_while_device_holds_request``  the mirror part of ``reset_device_request_in_receive_buffer``: the tracker sends nothing and
-                                                                 the MemRd is resent
+\                     ``flush_done_with_client_misses``          8 client misses wait on MemRd (GDDR 600 cycles) over a device reset and DevFlushReq; the filter covers all host-held lines
+\                     ``reset_host_while_device_holds_request``  the mirror part of ``reset_device_request_in_receive_buffer``: the tracker sends nothing and the MemRd is resent
 \                     ``reset_host_loses_posted_write``          the case, then a whole-line store clears the poison
 ``perf_proxy``        ``cpu_reads_of_gpu_memory``                host-bound DAT load of full-line CPU reads of GPU memory
 ``perf_filter``       ``filter_occupancy_and_recalls``           filter occupancy and recall rate in use case 2, and the counters against the model
-``top_victim_queue``  ``victim_queue_under_mixed_traffic``       four recall trackers: at most four Recalls out, then with RecallLine held, new regions of
-                                                                 six full sets queue exactly the sets beyond four (CNT_VICTIM_WAITS), and every read
-                                                                 completes
-====================  =========================================  ============================================================================================
+``top_victim_queue``  ``victim_queue_under_mixed_traffic``       four recall trackers: at most four Recalls out, then with RecallLine held, new regions of six full sets queue exactly the
+                                                                 sets beyond four (CNT_VICTIM_WAITS), and every read completes
+====================  =========================================  ============================================================================================================================
 
 ``drain_bound_under_inserting_reads`` checks the drain against the
-specification's length of a drain (Command ring). It watches the filter's
-drain port and the claims and releases of the recall trackers
-(``claim_valid`` and ``release_valid`` of ``rk_recall_table``), and takes R
-and L from them as the specification defines them. Claims are followed from
-before the first CPU traffic, and a release during the drain whose claim was
-not seen fails the test. Of the 40 regions of its range, 38 hold entries when
-the drain starts. The filter groups' drain tests measure the same way.
+specification's length of a drain (Command ring), taking R and L from the
+filter's drain port and the claims and releases of the recall trackers
+(``claim_valid`` and ``release_valid`` of ``rk_recall_table``). Claims are
+followed from before the first CPU traffic, and a release during the drain
+whose claim was not seen fails the test. Of the 40 regions of its range, 38
+hold entries when the drain starts. The filter groups' drain tests measure
+the same way.
 
 ``dv/top/tb_victim_queue.f`` keeps the 64-entry filter and gives the device
 four recall trackers, so full sets wait in the victim queue. The reduced
-builds run the groups of use cases 1 to 5 at the sizes of the layout builds,
-given as parameters of ``tb_loopback`` by ``dv/top/tb_reduced.f``, or by
-``dv/top/tb_reduced_filter64.f`` with the 64-entry filter:
-
-=========================  ===========  =======
-parameter                  shipped      reduced
-=========================  ===========  =======
-``FILTER_ENTRIES``         8,192        1,024
-``MSHRS``                  256          64
-``WAITERS``                1,024        256
-``HOST_TRACKERS``          128          32
-``CACHE_BYTES``            524,288      65,536
-``CLIENT_MSHRS``           128          64
-``WRITEBACK_ENTRIES``      32           16
-=========================  ===========  =======
-
-==========================  ==================  ===========================
-group                       tests of            file list
-==========================  ==================  ===========================
-``reduced_reads``           ``top_reads``       ``tb_reduced.f``
-``reduced_gpu_memory``      ``top_gpu_memory``  ``tb_reduced_filter64.f``
-``reduced_writes``          ``top_writes``      ``tb_reduced.f``
-``reduced_ring``            ``top_ring``        ``tb_reduced_filter64.f``
-``reduced_errors``          ``top_errors``      ``tb_reduced.f``
-==========================  ==================  ===========================
+groups ``reduced_reads``, ``reduced_gpu_memory``, ``reduced_writes``,
+``reduced_ring`` and ``reduced_errors`` run the tests of ``top_reads``,
+``top_gpu_memory``, ``top_writes``, ``top_ring`` and ``top_errors`` at the
+sizes of the layout builds, which ``dv/top/tb_reduced.f`` gives as parameters
+of ``tb_loopback``: ``FILTER_ENTRIES`` 1,024, ``MSHRS`` 64, ``WAITERS`` 256,
+``HOST_TRACKERS`` 32, ``CACHE_BYTES`` 65,536, ``CLIENT_MSHRS`` 64 and
+``WRITEBACK_ENTRIES`` 16. The GPU memory and ring groups use
+``dv/top/tb_reduced_filter64.f``, the same with the 64-entry filter.
 
 The specification's requests that meet are covered as follows.
 
-======================================  ======================================================================
+======================================  ================================================================================================================
 case                                    tests
-======================================  ======================================================================
-GPU read and write to one line          ``write_between_reads``, ``read_write_read_one_id``,
-                                        ``write_epoch_on_the_link``
-two reads (or writes) on one AXI ID     ``reads_on_one_id``, ``writes_on_one_id``,
-                                        ``host_reset_link_down_window``
-reads merging into one MSHR             ``merge_rule_sequence``, ``full_mshrs_and_waiters``,
-                                        ``read_after_data_returned``
+======================================  ================================================================================================================
+GPU read and write to one line          ``write_between_reads``, ``read_write_read_one_id``, ``write_epoch_on_the_link``
+two reads (or writes) on one AXI ID     ``reads_on_one_id``, ``writes_on_one_id``, ``host_reset_link_down_window``
+reads merging into one MSHR             ``merge_rule_sequence``, ``full_mshrs_and_waiters``, ``read_after_data_returned``
 snoop and client miss on one line       ``snoop_against_read_miss``, ``writes_and_cpu_stores_same_lines``
 snoop and writeback on one line         ``snoop_against_writeback``
-host request and recall of one region   ``recall_overtakes_proxy_answer``,
-                                        ``recall_meets_home_forwarded_data``,
-                                        ``req_credits_exhausted_during_recall``
+host request and recall of one region   ``recall_overtakes_proxy_answer``, ``recall_meets_home_forwarded_data``, ``req_credits_exhausted_during_recall``
 MemWrite and recall of one region       ``victim_being_written_back``
 two host requests on one line           ``proxy_order_on_one_line``, ``cpu_and_gpu_mixed``
 recall and the writeback buffer         ``cpu_and_gpu_mixed``, ``victim_being_written_back``
-recall and a client miss in flight      ``recall_meets_home_forwarded_data``,
-                                        ``gpu_write_order_through_client_cache``
+recall and a client miss in flight      ``recall_meets_home_forwarded_data``, ``gpu_write_order_through_client_cache``
 device flush and a client miss          ``flush_done_with_client_misses``
 recall and a CPU request in flight      ``recall_overtakes_proxy_answer``
-page flush and read                     ``page_flush_every_granule``, ``flush_races_coalesced_read``,
-                                        ``fence_after_flush_and_drain``
+page flush and read                     ``page_flush_every_granule``, ``flush_races_coalesced_read``, ``fence_after_flush_and_drain``
 two host requests on one filter set     ``recall_overtakes_proxy_answer``, ``cpu_and_gpu_mixed``
-======================================  ======================================================================
+======================================  ================================================================================================================
 
 In ``reset_device_flush_done_order`` the device is reset just after
 MemReadData reaches the host agent's PHY input, which usually but not always
@@ -344,60 +274,46 @@ Targets
 -------
 
 Each target test prints ``FIGURE <name> <value> target <value>`` and fails
-when it misses its target. The measured figures are listed in the README
-under Measured results, each with the make target that printed it.
+when it misses its target. A group runs as ``make test-<group>``, and the
+README lists the measured figures under Measured results.
 
-==========================================  ==================================  ==============================
-target                                      group, test                         make target
-==========================================  ==================================  ==============================
-(a) device-bound link busy >= 90 % at a     ``perf_stream``,                    ``test-perf_stream``
-320-cycle round trip, PHY delays of 24      ``full_line_stream``
-(a) the same at PHY delays of 6             ``perf_short_phy``,                 ``test-perf_short_phy``
-                                            ``full_line_stream_short_phy``
-lowest DAT credits at the host >= 128       ``perf_stream``                     ``test-perf_stream``
-(b) packed efficiency within one point of   ``perf_pack``,                      ``test-perf_pack``;
-n/(n+16)                                    ``packed_efficiency``;              ``figures-link-pack``
-                                            ``link_pack``, ``pack_efficiency``
-(c) hit latency <= 12 cycles at the host    ``perf_hit``,                       ``test-perf_hit``
-PHY, snoop cost <= 15 %                     ``host_hit_latency``
-(c) the client's share <= 5 cycles, and     ``client_perf``                     ``figures-client``
-<= 12 with parked reads
-R beats per cycle >= 0.98                   ``gpu_port_perf``                   ``test-gpu_port_perf``
-host-bound DAT share >= 0.80, CPU reads     ``perf_proxy``                      ``test-perf_proxy``
-of GPU memory
-==========================================  ==================================  ==============================
-
-``perf_stream`` sets both PHY delays to 24 cycles. It measures the round trip
-at the device with the DDR latency at one cycle, from the request flit leaving
-the device's PHY output to the first flit with a data header at its PHY input,
-raises the DDR latency by the difference to 320 cycles, and checks that a
-second measurement gives 320 cycles within two. A stream of full-line reads to
-distinct lines then runs, and the device-bound link must carry a non-empty
-flit in at least 90% of the cycles between the 250th read and the 250th from
-last. In the same window the host's lowest DAT credit count must be at least
-the 128 entries of margin of the specification (Channels and credits).
-``perf_short_phy`` runs the same stream at PHY delays of 6 cycles, the
+``full_line_stream`` (``perf_stream``) checks target (a). Both PHY delays are
+24 cycles. The test measures the round trip at the device with the DDR latency
+at one cycle, from the request flit leaving the device's PHY output to the
+first flit with a data header at its PHY input, raises the DDR latency by the
+difference to 320 cycles, and checks that a second measurement gives 320
+cycles within two. A stream of full-line reads to distinct lines then runs,
+and the device-bound link must carry a non-empty flit in at least 90% of the
+cycles between the 250th read and the 250th from last. In the same window the
+host's lowest DAT credit count must be at least the 128 entries of margin of
+the specification (Channels and credits). ``full_line_stream_short_phy``
+(``perf_short_phy``) runs the same stream at PHY delays of 6 cycles, the
 loopback's default, with the round trip kept at 320 cycles.
 
-``perf_pack`` streams reads of n bytes (granule 16 bytes) for each n. The
-packed efficiency is the data slots divided by the data, header and in-packet
-empty slots, and must be within one point of n/(n+16). Any idle or empty slot
-inside a data packet fails. Below 64 bytes the host produces at most one
-answer per cycle, so only the packing is measured. For n = 128 the data slots
-must also fill the link to within one point of 128/144, and the other sizes
-log their fill.
+``packed_efficiency`` (``perf_pack``) checks target (b). It streams reads of n
+bytes (granule 16 bytes) for each n. The packed efficiency is the data slots
+divided by the data, header and in-packet empty slots, and must be within one
+point of n/(n+16). Any idle or empty slot inside a data packet fails. Below 64
+bytes the host produces at most one answer per cycle, so only the packing is
+measured. For n = 128 the data slots must also fill the link to within one
+point of 128/144, and the other sizes log their fill. ``link_pack`` checks the
+same target at the link port (``make figures-link-pack``).
 
-``perf_hit`` warms 64 hit lines and 16 snooped lines into the client cache,
-then sends single-sector reads of the hit lines at a granule of 16 bytes. A
-hit's latency runs from the cycle the flit with its ReadSectors header is at
-the host's ``s_phy_flit`` to the cycle the first flit with its ReadData header
-is at ``m_phy_flit``. It is measured for 32 hits sent one at a time into an
-idle link and for a stream of 480 hits offered at once, and the worst must be
-at most 12 cycles. A second stream of 480 hits runs with a SnpShared of a
-snooped line every 8 cycles from the home's own snoop path. Hit throughput is
-the ReadData headers leaving the host per cycle, without the first and last 80
-of each stream, and the snoops must cost at most 15% of it. The test also
-fails if the client asks the home for anything during the hits.
+``host_hit_latency`` (``perf_hit``) checks target (c). It warms 64 hit lines
+and 16 snooped lines into the client cache, then sends single-sector reads of
+the hit lines at a granule of 16 bytes. A hit's latency runs from the cycle
+the flit with its ReadSectors header is at the host's ``s_phy_flit`` to the
+cycle the first flit with its ReadData header is at ``m_phy_flit``. It is
+measured for 32 hits sent one at a time into an idle link and for a stream of
+480 hits offered at once, and the worst must be at most 12 cycles. A second
+stream of 480 hits runs with a SnpShared of a snooped line every 8 cycles from
+the home's own snoop path. Hit throughput is the ReadData headers leaving the
+host per cycle, without the first and last 80 of each stream, and the snoops
+must cost at most 15% of it. The test also fails if the client asks the home
+for anything during the hits. The client's share of the hit latency is
+measured by ``client_perf`` (``make figures-client``, at most 5 cycles, and 12
+with parked reads), and the R rate by ``gpu_port_perf`` (at least 0.98 beats a
+cycle), both described with their units below.
 
 ``perf_writeback`` (``dirty_eviction_stream``) fills every way of the 512 KB
 client cache with dirty lines by 4,096 full-line GPU writes, then writes 2,400
@@ -425,17 +341,16 @@ prints the mean occupancy, FILTER_HIGH, the recalls per host request and per
 Top-level cover points
 ----------------------
 
-The cover points are recorded with cocotb-coverage and written next to each
-group's results file as ``coverage_<test>.yml``. Their bins are defined in
-``dv/top/cover.py``. The read and write points (``top.read.*`` and
-``top.write.*``) record the bursts the GPU offers by size in sectors, burst
-type and granule, whether the port took them, and whether a read met a pending
-write of its line. ``top.link.followup`` records follow-up requests, and
-``top.hit.latency`` and ``top.hit.phase`` record every hit latency of
-``perf_hit``. The event points ``top.event``, ``top.gpu_memory.event`` and
-``top.ring.event`` record that each error, reset, race and use-case step of
-the groups above happened at least once, and ``top.ring.opcode_x_irq`` and
-``top.flush.granule_x_size`` cross the ring commands with their options.
+The cover points are written with cocotb-coverage next to each group's results
+as ``coverage_<test>.yml``, with bins defined in ``dv/top/cover.py``.
+``top.read.*`` and ``top.write.*`` record the bursts the GPU offers by size in
+sectors, burst type and granule, whether the port took them, and whether a
+read met a pending write of its line. ``top.link.followup`` records
+follow-ups, ``top.hit.latency`` and ``top.hit.phase`` the hit latencies of
+``perf_hit``, and ``top.event``, ``top.gpu_memory.event`` and
+``top.ring.event`` each error, reset, race and use-case step of the groups
+above. ``top.ring.opcode_x_irq`` and ``top.flush.granule_x_size`` cross the
+ring commands with their options.
 
 Common library testbench
 ------------------------
@@ -449,19 +364,17 @@ wrappers on their plain array models. ``common_macros`` defines
 and widens the harness to 40-bit FIFO words, a 128-deep RAM FIFO and RAMs of
 512 x 70 bits in three copies. Both groups run the same tests.
 
-===============================  ============================================================================
+===============================  ====================================================================================================
 test                             checks
-===============================  ============================================================================
-``fifo_random_backpressure``     both FIFOs under push and pop rates from sparse to saturated, against a
-                                 deque and the depth
+===============================  ====================================================================================================
+``fifo_random_backpressure``     both FIFOs under push and pop rates from sparse to saturated, against a deque and the depth
 ``fifo_ram_full_rate``           a steady stream through the RAM FIFO moves one word every cycle
 ``arbiter_round_robin``          grants follow a round-robin pointer that moves only on advance
 ``credit_counter_load_add_sub``  load wins, and an add and a subtract land in the same cycle
 ``popcount_exhaustive``          every byte value
 ``rams_random_access``           random reads and writes on both RAMs, with the read data held between reads
-``reset_in_mid_traffic``         a reset in mid-traffic empties both FIFOs, and a push in the first cycle
-                                 after it goes through
-===============================  ============================================================================
+``reset_in_mid_traffic``         a reset in mid-traffic empties both FIFOs, and a push in the first cycle after it goes through
+===============================  ====================================================================================================
 
 Link port unit testbench
 ------------------------
@@ -471,18 +384,10 @@ Two ``rk_link_port`` instances, A and B, are joined back to back in
 and each port has its own reset. Python drives every transmit channel and
 every receive ready once per cycle and reads the flits on both lanes. Each
 lane delays flits by 0 to 24 cycles (a delay of 0 is a wire) and flips one
-bit, chosen by an LFSR, in the flits it is told to corrupt, at most
-``<lane>_inject_limit`` since the lane's reset.
-
-====  =========  ==============================================================
-mode  name       corrupted flits
-====  =========  ==============================================================
-0     off        none
-1     rate       each flit with probability ``inject_rate`` / 65536
-2     predicate  flits with any feature bit of ``inject_predicate`` set
-3     sequence   as predicate, and only a flit whose ``SEQ`` is ``inject_seq``
-====  =========  ==============================================================
-
+LFSR-chosen bit in up to ``<lane>_inject_limit`` flits since the lane's reset.
+The mode picks them: none (0), each flit with probability ``inject_rate`` /
+65536 (1, rate), flits with any feature bit of ``inject_predicate`` set (2,
+predicate), or those of them whose ``SEQ`` is ``inject_seq`` (3, sequence).
 The feature bits are sequenced (0), data of three packets (1), a non-zero
 credit return (2), ``ACK_VALID`` (3), ``REPLAY_REQ`` (4), INIT (5), idle (6)
 and any data header (7).
@@ -518,20 +423,16 @@ nothing moves for 2,000 cycles while packets are outstanding.
 Test groups
 ~~~~~~~~~~~
 
-===============  ====================================  ============================================================================================
+===============  ====================================  ============================================================================================================================
 group            test                                  checks
-===============  ====================================  ============================================================================================
-``link``         ``random_traffic_backpressure``       all five channels both ways, 1 to 9 data slots with byte-enable slots, random gaps and
-                                                       back-pressure, delays 7 and 19
+===============  ====================================  ============================================================================================================================
+``link``         ``random_traffic_backpressure``       all five channels both ways, 1 to 9 data slots with byte-enable slots, random gaps and back-pressure, delays 7 and 19
 \                ``data_beat_gaps``                    sources that pause between beats; empty slots only in paused packets
-\                ``credits_balance_at_quiescence``     credits returned equal slots sent, and a stalled receiver takes exactly the whole packets
-                                                       that fit its buffer, every channel both ways
-\                ``full_req_while_snp_progresses``     REQ fills a receiver that never drains (exactly 256 headers cross), and SNP, RSP and DAT
-                                                       still get through
-\                ``full_wrt_while_dat_progresses``     WRT fills a receiver that never drains (the whole packets that fit 256 slots), and DAT and
-                                                       RSP still get through
-\                ``reset_a_in_traffic``,               one port reset under traffic: link_down on both ports, retrain, ready and valid low in
-                 ``reset_b_in_traffic``                reset, packets offered in the first cycle after reset taken and dropped, then full delivery
+\                ``credits_balance_at_quiescence``     every channel both ways: credits returned equal slots sent, a stalled receiver takes exactly the whole packets that fit
+\                ``full_req_while_snp_progresses``     REQ fills a receiver that never drains (exactly 256 headers cross), and SNP, RSP and DAT still get through
+\                ``full_wrt_while_dat_progresses``     WRT fills a receiver that never drains (the whole packets that fit 256 slots), and DAT and RSP still get through
+\                ``reset_a_in_traffic``,               one port reset under traffic: link_down on both ports, retrain, ready and valid low in reset, packets offered in the first
+                 ``reset_b_in_traffic``                cycle after reset taken and dropped, then full delivery
 \                ``reset_held_past_replay_timeout``    B held in reset for 612 cycles (over two replay timeouts) while A runs
 \                ``partial_write_byte_enable``         WRT with a byte-enable slot and 0 to 8 sectors, mixed with other traffic
 ``link_errors``  ``random_crc_errors``                 random errors both ways, a replay on each side
@@ -539,25 +440,18 @@ group            test                                  checks
 \                ``crc_error_credit_returns``          errors on flits with credit returns, then the buffer fill check
 \                ``crc_error_ack_and_replay_request``  errors on acknowledgements, then on the one flit carrying a replay request
 \                ``crc_error_both_directions``         one error each way within a round trip, four times
-\                ``replay_buffer_full``                delays of 24 and the replay request lost: the sender holds at 192 unacknowledged flits until
-                                                       the request is repeated
-\                ``link_replay_errors_both_ways``      A's credit-only flit 3 and B's flit 2 lost, so B's request reaches A only in a flit A drops,
-                                                       and both waits end
-\                ``link_replay_lost_request``          A's flit 1 and B's replay request lost: B repeats it 256 (within 8) cycles later and A
-                                                       resends flits 1 and 2
-\                ``link_replay_ack_during_replay``     an acknowledgement frees a flit that the replay then resends, and A drops it without a
-                                                       second request
+\                ``replay_buffer_full``                delays of 24 and the replay request lost: the sender holds at 192 unacknowledged flits until the request is repeated
+\                ``link_replay_errors_both_ways``      A's credit-only flit 3 and B's flit 2 lost, so B's request reaches A only in a flit A drops, and both waits end
+\                ``link_replay_lost_request``          A's flit 1 and B's replay request lost: B repeats it 256 (within 8) cycles later and A resends flits 1 and 2
+\                ``link_replay_ack_during_replay``     an acknowledgement frees a flit that the replay then resends, and A drops it without a second request
 \                ``crc_error_three_responses``         errors on three flits that hold the tail of one answer, a whole one and the head of a third
-\                ``ack_in_dropped_flits``              B's flit 0 and its resend lost: A must send a new flit in all but 8 of 230 cycles, which it
-                                                       can only by taking acknowledgements from flits it drops
-\                ``replay_repeated_until_it_arrives``  A's flit 6 and its first resend lost: B asks again 256 (within 8) cycles later and never a
-                                                       third time
+\                ``ack_in_dropped_flits``              B's flit 0 and its resend lost: A sends new flits in all but 8 of 230 cycles, so takes acknowledgements from dropped flits
+\                ``replay_repeated_until_it_arrives``  A's flit 6 and its first resend lost: B asks again 256 (within 8) cycles later and never a third time
 ``link_pack``    ``pack_efficiency``                   target (b) at the link port, below
 \                ``full_rate_at_max_delay``            128-byte DAT packets at delays of 24 leave no flit with an empty slot
 \                ``pack_four_request_headers``         200 REQ headers with one error: the backlog behind the replay leaves four to a flit
-\                ``pack_tail_whole_head``              the answer stream below: flits hold the tail of one answer, a whole one and the head of a
-                                                       third, and no flit but the last has an empty slot
-===============  ====================================  ============================================================================================
+\                ``pack_tail_whole_head``              the answer stream below: flits hold the tail of one answer, a whole one and a third's head; only the last has an empty slot
+===============  ====================================  ============================================================================================================================
 
 The three ``link_replay_`` tests replay the counterexamples of the link replay
 model, one per case file of the same name. They start from both ports up with
@@ -597,24 +491,17 @@ header waiting and fails the test. The first new flit after a replay is only
 counted, because the packer may have filled it before the replay began, as the
 specification allows (Packets).
 
-Cover points
-~~~~~~~~~~~~
-
 The ``link.packet`` points record every channel with every legal slot count
-and WRT with and without a byte-enable slot. ``link.event`` records each error
-case of ``link_errors``, the full replay buffer, exhausted credits beside a
-moving channel, resets and first-cycle offers on each port, packets dropped or
-cut, source pauses, acknowledgements and requests taken from dropped flits,
-and the packing cases of ``link_pack``.
+and WRT with and without a byte-enable slot, and ``link.event`` the cases of
+the three groups.
 
 Client unit testbench
 ---------------------
 
-The client and the fabric port are tested together in ``dv/unit/client/``.
-``rk_client_tb`` joins them by their client-side streams, ties off the recall
-port and sets ``CACHE_BYTES`` to 8,192 (8 sets of 8 ways), so evictions come
-after a handful of reads, and the ``client_large`` group builds it at 65,536
-bytes. Python drives the link side of the client and the credit fabric ports
+``rk_client_tb`` (``dv/unit/client/``) joins the client and the fabric port by
+their client-side streams, ties off the recall port and sets ``CACHE_BYTES``
+to 8,192 (8 sets of 8 ways), so evictions come after a handful of reads. The
+``client_large`` group builds it at 65,536 bytes. Python drives the link side of the client and the credit fabric ports
 once per cycle. The shared home of ``dv/fabric/`` runs around it, with delays
 that let a snoop meet a client miss or writeback queued behind it and a CPU
 store land before a client read, a snoop-only request, WbAcks that are held,
@@ -673,47 +560,40 @@ later read of sector 0 must hit without a request.
 Test groups
 ~~~~~~~~~~~
 
-=================  ================================================  ============================================================================================
+=================  ================================================  ============================================================================================================================
 group              test                                              checks
-=================  ================================================  ============================================================================================
+=================  ================================================  ============================================================================================================================
 ``client``         ``hits_misses_partial``                           credits returned after reset; misses, hits, partial hits, random masks, follow-ups
 \                  ``byte_masked_writes``                            full and partial sectors to held and absent lines, four writes of one line back to back
 \                  ``snoops_against_misses``                         SnpShared and SnpInvalid while the client's RdShared or RdUnique waits behind them
 \                  ``snoops_against_writebacks``                     a snoop takes a line whose WriteBack is queued behind it; the WriteBack is stale
 \                  ``data_loss_case``                                a CPU holds the line M; a GPU write of one whole sector keeps the other seven
 \                  ``writeback_buffer_full``                         WbAck held 700 cycles; exactly 32 WriteBacks outstanding at the peak, nothing lost
-\                  ``random_backpressure``                           random reads, writes, CPU loads, stores and evictions over 96 lines, random ready and gaps
-                                                                     on every channel and credit
+\                  ``random_backpressure``                           random reads, writes, CPU loads, stores and evictions over 96 lines, random ready and gaps on every channel and credit
 \                  ``scarce_credits``                                as above with one credit per fabric channel
 \                  ``reset_in_traffic``                              reset with misses and writes in flight, a read offered through reset, poisoned lines
 \                  ``link_down_orphans``                             no answer for requests taken before a link down, new requests served after it
-\                  ``write_hits_and_upgrades``                       writes to lines in E, S, O and I with the requests of the table below; a second write hits
-                                                                     in M; the WriteBack carries exactly the written sectors (at least them from O)
-\                  ``upgrade_meets_snoop``                           a write in S or O whose RdUnique waits behind a CPU load, store, or store and eviction; the
-                                                                     read and CPU load afterwards see the CPU's store with the GPU's bytes over it
-\                  ``partial_hit_one_copy``                          six partial hits, each met by a CPU load, store, or store and eviction queued ahead of its
-                                                                     RdShared: every answer is one copy
+\                  ``write_hits_and_upgrades``                       writes to lines in E, S, O and I with the requests of the table below; a second write hits in M; the WriteBack carries
+                                                                     exactly the written sectors (at least them from O)
+\                  ``upgrade_meets_snoop``                           a write in S or O whose RdUnique waits behind a CPU load, store, or store and eviction; the read and CPU load afterwards see
+                                                                     the CPU's store with the GPU's bytes over it
+\                  ``partial_hit_one_copy``                          six partial hits, each met by a CPU load, store, or store and eviction queued ahead of its RdShared: one copy each
 \                  ``next_request_before_comp_ack``                  no response credit, so CompAcks wait; a second read or write of each of five lines
-\                  ``error_completions``                             error Comps on reads, follow-ups, partial hits, upgrades and writes: one error answer each
-                                                                     with the Comp's code, the line as it was
-\                  ``poison_after_reset``                            after a reset every access to the E, O and M lines fails with POISON until a whole-line CPU
-                                                                     store; S lines are served
+\                  ``error_completions``                             error Comps on reads, follow-ups, partial hits, upgrades and writes: an error answer each with the Comp's code, line
+                                                                     unchanged
+\                  ``poison_after_reset``                            after a reset every access to the E, O and M lines fails with POISON until a whole-line CPU store; S lines are served
 \                  ``hold_each_channel``                             each channel in turn held 200 cycles with a burst of snoops and misses
-\                  ``snoops_without_request_credits``                request credits held with 13 misses queued; snoops of 16 held lines and of a partial hit are
-                                                                     answered
-\                  ``snoops_against_full_writeback_buffer``          31 WriteBacks held; a dirty line takes the last entry while a CPU request waits for it,
-                                                                     eight times
+\                  ``snoops_without_request_credits``                request credits held with 13 misses queued; snoops of 16 held lines and of a partial hit are answered
+\                  ``snoops_against_full_writeback_buffer``          31 WriteBacks held; a dirty line takes the last entry while a CPU request waits for it, eight times
 \                  ``empty_writes``                                  WriteSectors with no strobe to lines in I, E, S and O
 \                  ``random_errors``                                 random traffic while a changing quarter of the lines fails every client request
-\                  ``busy_sets_and_waiters``                         16 reads and writes of one set and eight reads of one absent line against a 300-cycle home,
-                                                                     with a snoop of each
+\                  ``busy_sets_and_waiters``                         16 reads and writes of one set and eight reads of one absent line against a 300-cycle home, with a snoop of each
 \                  ``contention``                                    four CPUs and the GPU on 30 lines of three sets, with back-pressure
 \                  ``upgrade_takes_owner_dirty_sectors``             an upgrade from S while a CPU holds the line O with dirty sectors, which come back dirty
 \                  ``error_completions_on_held_lines``               error Comps for an upgrade and for reads and partial writes of lines held S, O and M
 \                  ``snoop_data_waits_for_data_credits``             no data credit for 120 cycles while snoops of 12 lines held M wait on ``m_cdat`` unchanged
 \                  ``writeback_data_meets_snoops``                   eight dirty lines of one set evicted while a snoop of each is due, with two data credits
-\                  ``read_hits_hold_fills``                          120 low-half read hits, one a cycle, keep 24 misses' fill beats waiting; every miss
-                                                                     completes afterwards
+\                  ``read_hits_hold_fills``                          120 low-half read hits, one a cycle, keep 24 misses' fill beats waiting; every miss completes afterwards
 \                  ``responses_with_acks_and_answers_held``          96 misses with no response credit and no answer taken, then every miss completes
 \                  ``cover_points``                                  every ``client.event`` bin was hit, except the full-MSHR bins and ``no_credit_rsp_in``
 ``client_large``   ``mshrs_full_reads``                              160 misses against a 1,200-cycle home: exactly 128 RdShared outstanding
@@ -721,39 +601,24 @@ group              test                                              checks
 \                  ``mshrs_full_snoops``                             26 snoops answered while all 128 MSHRs wait
 ``client_perf``    ``hit_latency``                                   target (c), the client's share
 \                  ``snoop_hit_cost``                                target (c), snoops at one per 8 cycles
-\                  ``sequential_sector_misses``                      16-byte reads through 48 missing lines, one a cycle: no REQ stall over 8 cycles while miss
-                                                                     entries are free
-\                  ``parked_reads_hold_no_hit``                      twelve misses of one set, four parked for want of a way; a hit of another set has its first
-                                                                     data within 12 cycles of its request
-``client_faults``  ``write_cut_by_link_down``                        a write cut by a link down after its first beat is not performed, and the next write writes
-                                                                     only its own bytes
+\                  ``sequential_sector_misses``                      16-byte reads through 48 missing lines, one a cycle: no REQ stall over 8 cycles while miss entries are free
+\                  ``parked_reads_hold_no_hit``                      12 misses of one set, four parked for want of a way: a hit of another set has its first data within 12 cycles of its request
+``client_faults``  ``write_cut_by_link_down``                        a write cut by a link down after its first beat is not performed, and the next write writes only its own bytes
 \                  ``read_behind_snoop_after_reset``                 after reset a snoop and a miss of one set wait through the state walk, four times
 \                  ``wb_ack_before_data``                            WbAck before the data of two victims; both carry their own line, sectors and data
-\                  ``snoops_through_write_hits``                     1,200 write hits at one a cycle with a miss, a hit and a snoop every 16 cycles: every snoop
-                                                                     taken within 5 cycles plus one per completion, every read within 12
-=================  ================================================  ============================================================================================
+\                  ``snoops_through_write_hits``                     1,200 write hits at one a cycle with a miss, a hit and a snoop every 16 cycles: every snoop taken within 5 cycles plus one
+                                                                     per completion, every read within 12
+=================  ================================================  ============================================================================================================================
 
-``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect these requests,
-from the write rule of the specification (Requests from the agent). The store
-and eviction runs of ``upgrade_meets_snoop`` and ``partial_hit_one_copy`` make
-the CPU write the line back before the client's request is served, so a
-client that took a sector from the copy the snoop removed would return bytes
-from before the store.
-
-=================================  =============================  ===========
-client's copy                      write                          request
-=================================  =============================  ===========
-E, all sectors                     whole and partial sectors      none
-E, sectors 0 to 3                  whole 5, partial 1             none
-E, sectors 0 to 3                  partial 6                      RdUnique 0x40
-S, all sectors                     whole 0 and 3                  RdUnique 0
-S, all sectors                     whole 6, partial 2             RdUnique 0x04
-S, sectors 0 to 3                  whole 1, partial 6             RdUnique 0x40
-O                                  whole 4                        RdUnique 0
-O                                  partial 1 and 5                RdUnique 0x22
-none                               whole line                     RdUnique 0
-none                               whole 4, partial 3             RdUnique 0x08
-=================================  =============================  ===========
+``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect the requests
+of the specification's write rule (Requests from the agent) for ten pairs of
+the client's copy and the write. For example, a partial write of sector 6 to a
+line held E with sectors 0 to 3 sends RdUnique 0x40, and a whole write of
+sector 4 to a line held O sends RdUnique 0. The store and eviction runs of
+``upgrade_meets_snoop`` and ``partial_hit_one_copy`` make the CPU write the
+line back before the client's request is served, so a client that took a
+sector from the copy the snoop removed would return bytes from before the
+store.
 
 ``make figures-client`` runs ``client_perf``. The hit latency runs from the
 cycle a ReadSectors is taken to its first ``m_dat_valid``, for single-sector
@@ -765,17 +630,11 @@ random, with and without a SnpShared every 8 cycles, and the loss must be at
 most 15% for both (``snoop_hit_cost_percent`` and
 ``snoop_hit_cost_random_lines_percent``).
 
-Cover points
-~~~~~~~~~~~~
-
-The client's points record the sectors asked by reads and writes (whole or
-partly written), each fabric request kind, each snoop against each directory
-state, and, in ``client.fill_race``, the race of the protocol-model case
-above by snoop kind and distance from the CompAck. ``client.event`` records
-every snoop against every request in flight, the data-loss case, full
-MSHRs and writeback buffer, back-pressure and exhausted credits on every
-channel, errors and poison, resets and link downs in traffic, and each held
-channel.
+The client's points record the sectors that reads and writes ask, each fabric
+request kind and each snoop against each line state, and ``client.fill_race``
+the protocol-model race above by snoop kind and distance from the CompAck.
+``client.event`` records the cases of the tests above, every snoop against
+every request in flight included.
 
 Ownership rules
 ~~~~~~~~~~~~~~~
@@ -789,51 +648,42 @@ The rules below were seen to fail in ``make test-client`` on a one-line fault
 planted in a copy of the RTL. These are deliberate test bugs and never enter
 the product:
 
-===========================================================  ==========================
-planted fault                                                fails
-===========================================================  ==========================
-``read_alloc`` in ``rk_client_pipe`` without                 ``miss_not_in_buffer``
-``!wb_match_any`` (a miss opened beside the buffer)
-``lane_banks`` in ``rk_client_mshr`` without the             ``held_not_filled``,
-``~held_valid_reg`` term (fills write held sectors)          ``fill_skips_valid``
-``snoop_hit`` in ``rk_client_pipe`` with                     ``snoop_on_miss_answer``
-``&& !mshr_match_any`` added
-a follow-up handed the line without the sectors the entry    ``miss_holds_cache_copy``
-ahead filled
-a dirty victim's way only marked busy                        ``victim_leaves_cache``
-a read completion that writes the way's old state            ``fill_keeps_home_state``
-===========================================================  ==========================
+================================================================================================  =========================================
+planted fault                                                                                     fails
+================================================================================================  =========================================
+``read_alloc`` in ``rk_client_pipe`` without ``!wb_match_any`` (a miss opened beside the buffer)  ``miss_not_in_buffer``
+``lane_banks`` in ``rk_client_mshr`` without ``~held_valid_reg`` (fills write held sectors)       ``held_not_filled``, ``fill_skips_valid``
+``snoop_hit`` in ``rk_client_pipe`` with ``&& !mshr_match_any`` added                             ``snoop_on_miss_answer``
+a follow-up handed the line without the sectors the entry ahead filled                            ``miss_holds_cache_copy``
+a dirty victim's way only marked busy                                                             ``victim_leaves_cache``
+a read completion that writes the way's old state                                                 ``fill_keeps_home_state``
+================================================================================================  =========================================
 
 GPU port unit testbench
 -----------------------
 
-``rk_gpu_port`` runs alone in ``dv/unit/gpu_port/``. The cocotbext-axi
-``AxiMaster`` drives ``s_axi``, and a Python model of the host agent on the
-link side keeps an image of CPU memory, applies each WriteSectors when it
-arrives, and gives every ReadSectors exactly one answer after a random delay,
-in any order: ReadData with exactly the asked sectors, taken from the image
-when the answer is due or, in the epoch and attach tests, when the request
-arrives, or ReadError. Answers can be held and released by rule, and a test
-can change the image as a CPU store would. Monitors feed ``GpuPortModel`` and
-``LinkScoreboard`` of ``dv/model/agents.py``, which check both sides against
-the per-line write order as in the top-level tests. The unit testbench adds
-these checks:
-
-* A ReadSectors never reuses a tag with an outstanding request of another line
-  or an outstanding WriteSectors, never asks a sector twice under one tag, and
-  its mask is whole granules of a granule in force since the last idle point.
-* A WriteSectors has one slot per masked sector plus the byte-enable slot and
-  matches the oldest unsent write of its line exactly. None is sent while the
-  link is down, a write fails only if its WriteSectors was sent before a link
-  down, and B OKAY comes after its WriteDone and its last W beat.
-* Rejected bursts and reads accepted while the link is down never reach the
-  link, and the latter get SLVERR. A ReadError makes SLVERR legal for every
-  open read of its line that needs one of its sectors.
-* Every R beat belongs to the oldest open read of its ID, and a read gets
-  exactly its beats. Every output holds until taken and is low in reset.
-* ``mshr_count`` is zero at every idle point, never exceeds 256, and never
-  falls below the tags with a request outstanding, and ``stat_read`` and
-  ``stat_write`` have pulsed once for every AR and AW taken.
+``rk_gpu_port`` runs alone in ``dv/unit/gpu_port/``, with the cocotbext-axi
+``AxiMaster`` on ``s_axi``. On the link side a Python model of the host agent
+keeps an image of CPU memory, applies each WriteSectors when it arrives, and
+gives every ReadSectors one answer after a random delay, in any order:
+ReadData with exactly the asked sectors, taken from the image when the answer
+is due (in the epoch and attach tests, when the request arrives), or
+ReadError. Answers can be held and released by rule, and a test can change
+the image as a CPU store would. ``GpuPortModel`` and ``LinkScoreboard`` of
+``dv/model/agents.py`` check both sides against the per-line write order as in
+the top-level tests. The unit testbench also checks the port's rules of the
+specification (GPU AXI4 slave) at both sides. A ReadSectors never reuses a tag
+with an outstanding request of another line or an outstanding WriteSectors,
+never asks a sector twice under one tag, and asks whole granules of a granule
+in force since the last idle point. A WriteSectors has one slot per masked
+sector plus the byte-enable slot and matches the oldest unsent write of its
+line exactly. Rejected bursts and reads taken while the link is down never
+reach the link. A ReadError makes SLVERR legal for every open read of its line
+that needs one of its sectors, and a write fails only if its WriteSectors was
+sent before a link down. Every output holds until taken and is low in reset.
+``mshr_count`` is zero at every idle point, never exceeds 256, and never falls
+below the tags with a request outstanding, and ``stat_read`` and
+``stat_write`` have pulsed once for every AR and AW taken.
 
 A test fails when no transfer happens for 3,000 cycles (5,000 or 6,000 in
 tests that hold answers) while anything is outstanding. The port sends no
@@ -843,70 +693,56 @@ first cycle, so the directed tests wait 300 cycles first.
 Test groups
 ~~~~~~~~~~~
 
-===================  =============================  ============================================================================================
+===================  =============================  ============================================================================================================================
 group                test                           checks
-===================  =============================  ============================================================================================
-``gpu_port``         ``reads_few_ids``              300 random reads of 1 to 128 bytes (INCR and WRAP, sizes 4 to 64 bytes) on 4 IDs over 24
-                                                    lines, ``m_req`` ready 70%
+===================  =============================  ============================================================================================================================
+``gpu_port``         ``reads_few_ids``              300 random reads of 1 to 128 bytes (INCR and WRAP, sizes 4 to 64 bytes) on 4 IDs over 24 lines, ``m_req`` ready 70%
 \                    ``reads_many_ids``             300 reads on 147 IDs over 200 lines, answers 2 to 120 cycles late
-\                    ``merge_queued_and_followup``  every branch of the merge rule: two reads widen one queued request, a read inside the most
-                                                    recent unanswered request sends nothing, unrequested sectors follow up on the same tag, and
-                                                    a read inside an older request opens a new MSHR
+\                    ``merge_queued_and_followup``  every branch of the merge rule: two reads widen one queued request, a read inside the most recent unanswered request sends
+                                                    nothing, unrequested sectors follow up on the same tag, and a read inside an older request opens a new MSHR
 \                    ``granule_change_in_flight``   the granule grows while a read waits behind ``m_req`` and while a request is answered late
 \                    ``every_granule``              reads at each granule, masks rounded out
 \                    ``writes_and_epochs``          reads and partial writes on 6 lines and 8 IDs, many reads right after a write on its ID
 \                    ``epochs_old_answers``         as above, with answers taken when the request arrives and given 20 to 150 cycles later
 \                    ``back_pressure``              stalls on AR, AW, W (30%), R and B (60%), ``m_req``, ``m_wrt`` (60%) and answers (30%)
 \                    ``write_epoch``                a read after an AW sees the write while an older read of the line waits for its answer
-\                    ``write_closes_open_mshrs``    after a write's AW, reads inside two MSHRs' held requests and of an unrequested sector send
-                                                    nothing until WriteDone, then ask on a tag of neither MSHR
-\                    ``one_request_per_read``       a CPU store between a request and a later overlapping read: the read attaches, follows up or
-                                                    opens a new MSHR as the merge rule says, and sees one copy
+\                    ``write_closes_open_mshrs``    after an AW, reads inside two MSHRs' held requests and of an unrequested sector wait for WriteDone, then use a third tag
+\                    ``one_request_per_read``       a CPU store between a request and a later overlapping read: the read attaches, follows up or opens an MSHR by the merge rule
+                                                    and sees one copy
 \                    ``reads_with_cpu_stores``      300 reads of 8 lines on 16 IDs while CPU stores rewrite whole lines
-\                    ``reappend_then_attach``       the answer to a line's first request makes the walker re-append the reads that wait on its
-                                                    follow-up, and a read inside the follow-up is issued 0 to n + 5 cycles after the answer (n
-                                                    reads on the MSHR), on a fresh line each time, in 6 shapes of 1 to 3 ready and 1 to 5
-                                                    waiting reads, half with the late read on a waiting read's ID: in each shape one attach
-                                                    comes in the cycle after the last re-append, every read returns its data in ID order, and
-                                                    the test fails if ``walker_reappend_then_attach`` is never hit
-\                    ``addresses_ahead_of_data``    groups of 4 AWs on 3 IDs, rejected writes among them, with W held back: every AW taken,
-                                                    reads of other lines taken meanwhile, a read of the last line written sees the write
+\                    ``reappend_then_attach``       the answer to a line's first request makes the walker re-append the reads that wait on its follow-up, and a read inside the
+                                                    follow-up is issued 0 to n + 5 cycles after the answer (n reads on the MSHR), on a fresh line each time, in 6 shapes of 1 to
+                                                    3 ready and 1 to 5 waiting reads, half with the late read on a waiting read's ID: in each shape one attach comes in the
+                                                    cycle after the last re-append, every read returns its data in ID order, and the test fails if
+                                                    ``walker_reappend_then_attach`` is never hit
+\                    ``addresses_ahead_of_data``    groups of 4 AWs on 3 IDs, rejected writes among them, with W held back: every AW taken, reads of other lines taken
+                                                    meanwhile, a read of the last line written sees the write
 ``gpu_port_limits``  ``full_mshrs``                 with answers held, exactly 256 reads of distinct lines are taken and AR then waits
 \                    ``full_waiters``               with answers held at a 128-byte granule, exactly 1,024 reads of 32 lines are taken
 \                    ``full_mshrs_with_writes``     exactly 256 reads and writes of distinct lines are taken with answers and WriteDone held
 ``gpu_port_errors``  ``read_errors``                ReadError on every request of some lines and on 30% of the requests of others
-\                    ``late_answers``               one answer of an MSHR with a follow-up held while 700 other reads cycle every free MSHR: its
-                                                    tag is not reused
-\                    ``error_with_followup_held``   one of a request and its follow-up fails while the other is held: its waiters get SLVERR and
-                                                    the others OKAY after 300 other reads
-\                    ``rejected_reads``             FIXED, line crossing, WRAP of 3 beats and size 128 bytes, between legal reads on the same
-                                                    IDs
+\                    ``late_answers``               one answer of an MSHR with a follow-up held while 700 other reads cycle every free MSHR: its tag is not reused
+\                    ``error_with_followup_held``   one of a request and its follow-up fails while the other is held: its waiters get SLVERR, others OKAY after 300 other reads
+\                    ``rejected_reads``             FIXED, line crossing, WRAP of 3 beats and size 128 bytes, between legal reads on the same IDs
 \                    ``rejected_writes``            line crossing and FIXED writes with W stalls; B follows the last W beat
-\                    ``link_down``                  sent and queued reads and sent writes get SLVERR, as do reads taken while down; unsent
-                                                    writes go out once after bring-up and get OKAY
+\                    ``link_down``                  sent and queued reads, sent writes and reads taken while down get SLVERR; unsent writes go out after bring-up and get OKAY
 \                    ``link_down_in_traffic``       the link goes down three times in random traffic for 50 to 200 cycles
-\                    ``link_bounce_streaming``      64 reads lose their requests when the link goes down for 4 cycles while REQ never empties:
-                                                    every lost read gets SLVERR within 528 cycles
+\                    ``link_bounce_streaming``      64 reads lose their requests in a 4-cycle link down while REQ never empties: each gets SLVERR within 528 cycles
 \                    ``reset_in_traffic``           reset with reads and writes outstanding, an AR queued as reset ends
-\                    ``statistics_error_bursts``    ``stat_read`` and ``stat_write`` count rejected bursts, reads taken while down and an AR
-                                                    taken as reset ends
+\                    ``statistics_error_bursts``    ``stat_read`` and ``stat_write`` count rejected bursts, reads taken while down and an AR taken as reset ends
 ``gpu_port_perf``    ``r_throughput``               600 full-line reads on 64 IDs, no back-pressure
-\                    ``r_throughput_64b``           1,500 reads of sectors 0 to 3 of successive lines, every answer queued the cycle after its
-                                                    request
+\                    ``r_throughput_64b``           1,500 reads of sectors 0 to 3 of successive lines, every answer queued the cycle after its request
 \                    ``r_throughput_shared``        1,600 16-byte reads, one per sector of 200 lines on IDs 0 to 7, at a 128-byte granule
 \                    ``statistics``                 every statistics output checked exactly, below
-\                    ``rejected_write_late_data``   12 rejected writes with W 2 to 10 cycles behind AW, each followed by writes and reads that
-                                                    must complete within 2,000 cycles
+\                    ``rejected_write_late_data``   12 rejected writes with W 2 to 10 cycles behind AW, each followed by writes and reads that must complete within 2,000 cycles
 \                    ``rejected_writes_in_a_row``   runs of 2 to 5 rejected writes, each followed at once by a legal write; B in per-ID order
-``gpu_port_flush``   ``flush_reads_in_flight``      12 reads of a 4 KB page held on the link with old data: drained waits for all, and reads
-                                                    after the release see the CPU store
+``gpu_port_flush``   ``flush_reads_in_flight``      12 reads of a 4 KB page held on the link with old data: drained waits for all, and reads after the release see the CPU store
 \                    ``flush_coalesced_read``       a flush meets an MSHR with four waiters and a follow-up while 24 reads of the page stream in
 \                    ``flush_reads_in_intake``      one read of the page offered 0 to 7 cycles before the flush
 \                    ``flush_meets_followup``       a follow-up waiting for ``m_req`` when the flush closes its MSHR goes out and is waited for
-\                    ``flush_holds_new_reads``      reads of the page wait at AR until the release, reads offered ahead go on, a second flush
-                                                    follows at once
+\                    ``flush_holds_new_reads``      reads of the page wait at AR until the release, reads offered ahead go on, a second flush follows at once
 \                    ``flush_big_page``             a 64 KB flush under 400 random reads and writes of the page and its neighbours
-===================  =============================  ============================================================================================
+===================  =============================  ============================================================================================================================
 
 The flush tests drive ``s_flush_*`` as the maintenance engine would, with the
 release 12 cycles after ``m_flush_drained`` rises. A monitor fails the test
@@ -949,28 +785,22 @@ on eight IDs with every answer and prints ``FIGURE r_beats_per_cycle_shared``,
 failing below 0.98 and naming the longest pause of R. The rate of B is not
 measured.
 
-Cover points
-~~~~~~~~~~~~
-
-The ``gpu_port.read.*`` and ``gpu_port.write.*`` points are those of the
-top level plus the beat size, and ``gpu_port.link.followup`` records
-follow-ups. ``gpu_port.event`` records each branch of the merge rule, full
-MSHRs and waiters, ReadError and held answers, every rejected burst kind, the
-link-down cases, reset in traffic with a first-cycle access, back-pressure on
-every output, writes that close open MSHRs, and an attach through the
-wait-list tail forwarded from the walker's re-append to its MSHR in the cycle
-before (``walker_reappend_then_attach``). That last bin is sampled inside the
-distributor, and random traffic on the CI seeds never reaches it.
+``gpu_port.read.*`` and ``gpu_port.write.*`` are the top-level points plus
+the beat size, ``gpu_port.link.followup`` records follow-ups, and
+``gpu_port.event`` the cases of the tests above. Its bin
+``walker_reappend_then_attach``, an attach through the wait-list tail
+forwarded from the walker's re-append to its MSHR in the cycle before, is
+sampled inside the distributor, and random traffic on the CI seeds never
+reaches it.
 
 Register block unit testbench
 -----------------------------
 
-The wrapper ``rk_regs_tb`` (``dv/unit/regs/``) holds two ``rk_agent_regs``
-instances, one with each map, each with its own APB bus and every input of
-both builds, driven at rates from idle to a pulse on every input in every
-cycle. Offsets and fields come from ``sw/rk_c2c_regs.h`` (``regs_map.py``), so
-the tests check software's view of the map, and a missing or unparsable header
-fails every test. The model (``regs_model.py``) is the specification's map,
+``rk_regs_tb`` (``dv/unit/regs/``) holds two ``rk_agent_regs``, one with each
+map and its own APB bus, with every input of both builds driven at rates from
+idle to a pulse in every cycle. Offsets and fields come from
+``sw/rk_c2c_regs.h`` (``regs_map.py``), so the tests check software's view of
+the map, and a missing or unparsable header fails every test. The model (``regs_model.py``) is the specification's map,
 stepped once per clock edge, with the staging of the design description
 (Register block). A scoreboard checks ``cfg_granule``, ``irq`` and the ring
 outputs in every cycle, ``pready`` and ``pslverr`` of every access, and
@@ -982,9 +812,9 @@ reset changes nothing and that an access in the first cycle after reset
 completes normally. A test fails when no APB transfer completes for 200 cycles
 while an access waits.
 
-=====  ================================  ============================================================================================
+=====  ================================  ============================================================================================================================
 group  test                              checks
-=====  ================================  ============================================================================================
+=====  ================================  ============================================================================================================================
 regs   ``reset_values``                  every register of both maps after reset, ID and VERSION
 \      ``control_and_enable``            random words written to CONTROL and IRQ_ENABLE and read back
 \      ``status_follows_inputs``         STATUS while ``link_up``, ``filter_trusted`` and ``ring_busy`` toggle
@@ -993,38 +823,28 @@ regs   ``reset_values``                  every register of both maps after reset
 \      ``error_log_directed``            ERROR_LOG after a clear with no new error, and an error in the clearing cycle
 \      ``clear_in_event_cycle``          each IRQ_STATUS bit cleared in the cycle of its event, and the other build's bits never set
 \      ``counters``                      every counter and gauge in five phases of rates
-\      ``snapshot_and_clear``            13 snapshots with clears whose shadows add up to the events driven, then random snapshots,
-                                         clears and shadow reads
+\      ``snapshot_and_clear``            13 snapshots with clears whose shadows add up to the events driven, then random snapshots, clears and shadow reads
 \      ``filter_high_mark``              FILTER_HIGH over steps of FILTER_VALID, after a clear, at 8,192
-\      ``error_logs_directed``           each class: first error kept with three later ones counted, a clear with an error in its
-                                         cycle, a clear alone
+\      ``error_logs_directed``           each class: first error kept with three later ones counted, a clear with an error in its cycle, a clear alone
 \      ``error_logs``                    every log register read and cleared at random under four rates
-\      ``error_logs_count_every_error``  three protocol errors of one cycle into an empty log (COUNT 2), six more in two cycles
-                                         (COUNT 8), four in the cycle of a write to CODE (COUNT 3), on both maps
-\      ``ring_directed``                 size, tail masking, base and size writes refused while enabled or busy and sizes outside 1
-                                         to 16, ring error with RESTART
+\      ``error_logs_count_every_error``  on both maps, three protocol errors in a cycle into an empty log (COUNT 2), six in two cycles (COUNT 8), four as CODE is
+                                         written (COUNT 3)
+\      ``ring_directed``                 size, tail masking, base and size writes refused while enabled or busy and sizes outside 1 to 16, ring error with RESTART
 \      ``ring_registers``                random ring register accesses while the ring inputs change
 \      ``undefined_offsets``             every undefined word offset of each map, and writes to read-only registers
 \      ``random_traffic``                every kind of access under random rates
-\      ``reset_in_traffic``              16 resets of one to five cycles in traffic, writes offered in reset, a write and a read from
-                                         the first cycle after
+\      ``reset_in_traffic``              16 resets of one to five cycles in traffic, writes offered in reset, a write and a read from the first cycle after
 \      ``cover_points``                  every ``regs.event`` bin was hit
-=====  ================================  ============================================================================================
+=====  ================================  ============================================================================================================================
 
 Counter wrap and a saturated error count are not reached, because they need at
 least 2^32 / 8 cycles. Unaligned offsets are not tested, because APB leaves
 their result unpredictable.
 
-The cover points (``regs.dev.*`` and ``regs.host.*``, one set for each map)
-record every offset read and written, each IRQ_STATUS and IRQ_ENABLE bit,
-each granule and error code, and the slot and sector counts per cycle.
-``regs.event``, shared by both maps, records the timing cases of the tests
-above: clears in an event's cycle, errors while logged, counters read as
-they change, snapshots with clears, accesses in reset and in the first cycle
-after it, and every ring register case of ``ring_directed``.
-
-Seed 41. All 19 tests pass on the simulator, and the group also runs under
-Verilator.
+``regs.dev.*`` and ``regs.host.*`` record every offset read and written, each
+IRQ_STATUS and IRQ_ENABLE bit, each granule and error code, and the slot and
+sector counts per cycle, and ``regs.event``, shared by both maps, the timing
+cases of the tests above.
 
 Remote filter unit testbench
 ----------------------------
@@ -1035,20 +855,19 @@ into their corners from its own ports, so ``rk_filter_tb``
 ``filter`` group and 64 (eight sets) for ``filter_small``. Python plays the
 units around it:
 
-================  ============================================================================
+================  ================================================================================================================
 part              contents
-================  ============================================================================
-handler           128 trackers, the last sixteen for MemWrite, one host operation at a time,
-                  park on PARKED, replay on a wake of the set, answer 2 to 30 cycles after
-                  GRANTED or UNCOVERED; drives the blocked bits from its own snapshot of the
+================  ================================================================================================================
+handler           128 trackers, the last sixteen for MemWrite, one host operation at a time, park on PARKED, replay on a wake of
+                  the set, answer 2 to 30 cycles after GRANTED or UNCOVERED; drives the blocked bits from its own snapshot of the
                   trackers granted in the region
-link port         takes up to two answers a cycle and sends them in order 2 to 6 cycles later,
-                  up to four a cycle; takes and drops every Recall while the link is down
-host              takes Recall with random ready and answers RecallAck 4 to 60 cycles later,
-                  or holds it; can send DeviceFlushDone and stray RecallAcks
+link port         takes up to two answers a cycle and sends them in order 2 to 6 cycles later, up to four a cycle; takes and drops
+                  every Recall while the link is down
+host              takes Recall with random ready and answers RecallAck 4 to 60 cycles later, or holds it; can send DeviceFlushDone
+                  and stray RecallAcks
 GPU               lookups from a directed queue or at a random rate
 maintenance       one drain at a time
-================  ============================================================================
+================  ================================================================================================================
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -1091,16 +910,14 @@ Test groups
 Unless a test needs it sooner, DeviceFlushDone comes ``ENTRIES`` / 8 + 100
 cycles after reset.
 
-================  ===================================  ============================================================================================
+================  ===================================  ============================================================================================================================
 group             test                                 checks
-================  ===================================  ============================================================================================
-``filter``        ``random_traffic``                   30 rounds of 40 inserts and MemWrites over six sets of 11 regions, lookups in 80% of the
-                                                       cycles, a drain every fourth round
-\                 ``bypass_at_every_distance``         eight inserts of one set 1, 2, 3 and 4 cycles apart, each looked up one cycle and that
-                                                       distance behind; a ninth region takes a victim whose Recall carries both lines of a pair
+================  ===================================  ============================================================================================================================
+``filter``        ``random_traffic``                   30 rounds of 40 inserts and MemWrites over six sets of 11 regions, lookups in 80% of the cycles, a drain every fourth round
+\                 ``bypass_at_every_distance``         eight inserts of one set 1, 2, 3 and 4 cycles apart, each looked up one cycle and that distance behind; a ninth region takes
+                                                       a victim whose Recall carries both lines of a pair
 \                 ``filter_bypass_at_distance_two``    the case file: lookups one and two cycles behind an insert answer host-held
-\                 ``filter_victim_queue_progress``     the case file at full size: with all 32 trackers held by a drain, two MemReads of a full set
-                                                       park and queue it, and one RecallAck later both are granted
+\                 ``filter_victim_queue_progress``     the full-size case file: all 32 trackers in a drain, two MemReads of a full set park and queue it, a RecallAck grants both
 \                 ``victim_queue_all_trackers_busy``   32 victim recalls held and eight more full sets queued, all served once RecallAcks flow
 \                 ``full_set_recall_under_way``        three new regions park on a full set while its victim recalls, no second recall starts
 \                 ``lookups_around_recall_ack``        a lookup of the victim's lines in every cycle around its RecallAck, four times
@@ -1112,16 +929,13 @@ group             test                                 checks
 \                 ``link_down_resends_recalls``        six Recalls unacknowledged, the link down for 40 cycles, each sent once more
 \                 ``drain_with_traffic``               a drain of three ranges while host traffic runs outside them
 \                 ``lookups_behind_present_inserts``   lookups 0 to 6 cycles behind inserts that write nothing back, all host-held
-\                 ``grant_and_park_around_snapshot``   an insert of a region offered from 2 cycles before to 13 after its drain: GRANTED with the
-                                                       line in the Recall, or PARKED and granted after the wake, both seen
-\                 ``drain_under_inserts``              a drain of 16 sets of four entries while reads keep inserting regions of the range: it
-                                                       ends within the specification's length
-\                 ``drain_under_hop_stream``           three drains of 16 regions while a MemRead of the walked set is offered in every cycle: each
-                                                       ends within the specification's length
+\                 ``grant_and_park_around_snapshot``   an insert 2 cycles before to 13 after its region's drain: GRANTED with the line in the Recall, or PARKED and granted on wake
+\                 ``drain_under_inserts``              a drain of 16 sets of four entries, with reads inserting regions of the range, ends within the specification's length
+\                 ``drain_under_hop_stream``           three drains of 16 regions, a MemRead of the walked set in every cycle: each ends within the specification's length
 ``filter_small``  ``random_traffic_small``             40 rounds over all eight sets, 12 regions each, so recalls never stop
 \                 ``link_down_resends_recalls_small``  eight Recalls resent, one per set
 \                 ``drain_under_hop_stream_small``     as at full size, two entries in each set
-================  ===================================  ============================================================================================
+================  ===================================  ============================================================================================================================
 
 ``filter_small`` also runs ``bypass_at_every_distance_small``,
 ``full_set_recall_under_way_small``, ``lookups_around_recall_ack_small``,
@@ -1133,38 +947,29 @@ with a recall under way retries later, so a set whose every way is recalling
 cannot be reached, and ``full_set_recall_under_way`` covers the full set with
 its one victim recalling instead.
 
-The filter's points record every host result (insert GRANTED or PARKED,
-MemWrite GRANTED or UNCOVERED), lookup latency and answer, and each bypass
-distance from 1 to 4 cycles for host operations and lookups.
-``filter.event`` records each kind of recall, park and replay, the victim
-queue, the races around a snapshot and a RecallAck, the untrusted cases,
-reset and link down in traffic, and drain completion.
-
-Seeds 51 (``filter``) and 52 (``filter_small``). All 18 and all 8 tests pass
-on the simulator, and both groups also run under Verilator.
+The filter's points record every host result, lookup latency and answer, and
+each bypass distance from 1 to 4 cycles for host operations and lookups, and
+``filter.event`` the recall, park, race, untrusted, reset and drain cases of
+the tests above.
 
 Host-request handler unit testbench
 -----------------------------------
 
-The handler is tested through the device agent in ``dv/unit/handler/``, with a
-64-entry filter so that host requests park and recalls run all the time.
-``rk_handler_tb`` joins ``rk_device_agent`` to an ``rk_link_port`` that stands
-in for the host agent, through two PHY lanes at a delay of 4 cycles. The GPU
-AXI slave is tied off.
+``rk_handler_tb`` (``dv/unit/handler/``) joins ``rk_device_agent``, with a
+64-entry filter so that host requests park and recalls never stop, to an
+``rk_link_port`` that stands in for the host agent, through two PHY lanes at a
+delay of 4 cycles. The GPU AXI slave is tied off.
 
-=========  ================================================================================
+=========  ================================================================================================================
 part       contents
-=========  ================================================================================
-host       MemRead and MemClaim on REQ and MemWrite on WRT (one in five with a byte-enable
-           slot) under 128 tags; DeviceFlushDone once the link is up; RecallAck 10 to 80
-           cycles after each Recall, or held
-GDDR       ``m_axi`` slave with random ready, 4 to 60 cycles of latency (1 to 300 in some
-           tests), R and B in any order across IDs, SLVERR or DECERR for chosen lines,
-           write data possibly ahead of its AW
-GPU L1s    ``m_inval`` with random ready, one acknowledgement per invalidation in order, 1
-           to 30 cycles later
+=========  ================================================================================================================
+host       MemRead and MemClaim on REQ and MemWrite on WRT (one in five with a byte-enable slot) under 128 tags;
+           DeviceFlushDone once the link is up; RecallAck 10 to 80 cycles after each Recall, or held
+GDDR       ``m_axi`` slave with random ready, 4 to 60 cycles of latency (1 to 300 in some tests), R and B in any order
+           across IDs, SLVERR or DECERR for chosen lines, write data possibly ahead of its AW
+GPU L1s    ``m_inval`` with random ready, one acknowledgement per invalidation in order, 1 to 30 cycles later
 GPU L2     lookups of lines whose invalidation for a MemRead or MemClaim was offered
-=========  ================================================================================
+=========  ================================================================================================================
 
 GDDR is an image of the lines. Requests of one line are served in the order
 the filter grants them, which the ports do not show, so each answer is paired
@@ -1182,32 +987,26 @@ the flit that carries a Recall and the RecallAck no answer for a line of that
 region may leave the device. A test fails when nothing moves for 4,000 cycles
 while requests are outstanding.
 
-=============  ========================================  ============================================================================================
+=============  ========================================  ============================================================================================================================
 group          test                                      checks
-=============  ========================================  ============================================================================================
+=============  ========================================  ============================================================================================================================
 ``handler``    ``random_host_requests``                  500 requests over 96 regions, latencies changed every 50, lookups in half the cycles
 \              ``per_line_order``                        writes, reads and claims of eight lines in random order, five at a time per line
 \              ``gddr_errors``                           SLVERR and DECERR on reads, writes and claims of three lines
 \              ``out_of_order_gddr``                     200 requests at GDDR latencies of 1 to 300
 \              ``parking_and_replay``                    reads and claims of 40 regions in two sets, RecallAck 20 to 150 cycles late
 \              ``write_trackers_with_reads_parked``      112 MemReads park behind a held recall, and 16 MemWrites still complete
-\              ``orphans_at_link_down``                  the host's port reset while 40 reads wait on GDDR (design review, R7): 40 new requests reuse
-                                                         the tags and get only their own answers
+\              ``orphans_at_link_down``                  host port reset with 40 reads waiting on GDDR (design review, R7): 40 new requests reuse the tags, get only their answers
 \              ``recall_after_answers``                  every region of a full set has a read on slow GDDR when a ninth needs a victim, six times
-\              ``parked_read_sees_later_write``          a MemWrite of a line whose MemRead is parked is performed first, and the MemRead returns its
-                                                         data, four times
+\              ``parked_read_sees_later_write``          a MemWrite of a line whose MemRead is parked is performed first, and the MemRead returns its data, four times
 \              ``counters_from_reset``                   device counters zero after bring-up, then equal to the requests and regions sent
-\              ``protocol_error_log``                    each device protocol error logs its line or tag with COUNT 0, later ones add to COUNT, a
-                                                         write to CODE clears the log
+\              ``protocol_error_log``                    each device protocol error logs its line or tag with COUNT 0, later ones add to COUNT, a write to CODE clears the log
 \              ``memory_error_log``                      SLVERR and DECERR one at a time: the first one's code and line, COUNT of the rest
-\              ``recall_bound_under_answer_stream``      MemReadData of 42 regions at 0.9 of the link's rate while six victims are recalled: each
-                                                         Recall within the specification's bound
-\              ``command_fetch_between_host_reads``      AR held while 64 MemReads and a fetch wait: at most two handler bursts go ahead of the
-                                                         fetch, four times
-\              ``page_flushes_with_host_traffic``        24 PAGE_FLUSH commands with FENCEs among 320 host requests: page invalidations in ring
-                                                         order, no flush done before its page is acknowledged
+\              ``recall_bound_under_answer_stream``      MemReadData of 42 regions at 0.9 of link rate while six victims are recalled: each Recall within the specification's bound
+\              ``command_fetch_between_host_reads``      AR held while 64 MemReads and a fetch wait: at most two handler bursts go ahead of the fetch, four times
+\              ``page_flushes_with_host_traffic``        24 PAGE_FLUSH and FENCE among 320 host requests: invalidations in ring order, no flush done before its page is acknowledged
 \              ``ring_alone_from_reset``                 fetches and page invalidations as the first users of GPU memory and the L1 port
-=============  ========================================  ============================================================================================
+=============  ========================================  ============================================================================================================================
 
 The recall bound is checked at the device agent's own link port
 (``dv/unit/handler/recall_bound.py``). The monitor counts the answers the port
@@ -1220,46 +1019,35 @@ this group and of ``proxy`` use ``dv/model/error_logs.py``. The ring tests
 write commands straight into the GDDR model, which then also serves command
 fetches and takes page invalidations in the order the flushes were posted.
 
-Cover point ``handler.event`` records GDDR reads and writes, MemError and
-failed MemWriteDone, recalls, GDDR answers out of order, write data ahead of
-its address, a MemWrite with byte enables, 112 reads parked and the writes
-that pass them, the host reset, an orphan finishing its GDDR access, answers
-checked against a Recall, the command fetch, the page invalidation and a fetch
-between handler bursts.
-
-Seed 71. All 16 tests pass on the simulator.
+``handler.event`` records the cases of the tests above, among them 112 reads
+parked with the writes that pass them, an orphan finishing its GDDR access and
+a fetch between handler bursts.
 
 Proxy and recall unit testbench
 -------------------------------
 
-The device-range proxy and the recall path are tested through the host agent
-in ``dv/unit/proxy/``. ``rk_proxy_tb`` joins ``rk_host_agent`` (with a 64 KB
-client cache) to an ``rk_link_port`` that stands in for the device agent,
+``rk_proxy_tb`` (``dv/unit/proxy/``) joins ``rk_host_agent``, with a 64 KB
+client cache, to an ``rk_link_port`` that stands in for the device agent,
 through two PHY lanes at a delay of 4 cycles. Python plays the device and a
-home of its own that covers only the device range, recalls, snoops of device
-lines in the client and the flush.
+home that covers only the device range.
 
-=======  ================================================================================
+=======  ================================================================================================================
 part     contents
-=======  ================================================================================
-device   GDDR image; answers MemRead, MemClaim and MemWrite 4 to 40 cycles later (1 to 4
-         or 20 to 200 in some rounds), or holds them; sends Recalls, forgets its trackers
-         at a link down and sends its Recalls again
-home     issues MemRd, MemClaim and MemWr with MEM_WRITE data; answers RecallLine with
-         RecallDone 2 to 30 cycles later, first writing a dirty line back through the
-         proxy or snooping it out of the client; answers DevFlushReq after writing back
-         the dirty lines; fills client misses and takes WriteBacks, dropping a stale one
-fabric   credits on every channel both ways, 8 at first for the agent's outbound
-         channels; each class can be held back
-=======  ================================================================================
+=======  ================================================================================================================
+device   GDDR image; answers MemRead, MemClaim and MemWrite 4 to 40 cycles later (1 to 4 or 20 to 200 in some rounds), or
+         holds them; sends Recalls, forgets its trackers at a link down and sends its Recalls again
+home     issues MemRd, MemClaim and MemWr with MEM_WRITE data; answers RecallLine with RecallDone 2 to 30 cycles later,
+         first writing a dirty line back through the proxy or snooping it out of the client; answers DevFlushReq after
+         writing back the dirty lines; fills client misses and takes WriteBacks, dropping a stale one
+fabric   credits on every channel both ways, 8 at first for the agent's outbound channels; each class can be held back
+=======  ================================================================================================================
 
 Each home transaction is followed to the device and back, paired with the
-oldest home request of its line and kind not yet forwarded. A MemWrite carries
-the home's mask and bytes with no byte-enable slot, a MemRead or MemClaim
-never reaches the device before the MemWriteDone of every earlier MemWr of its
-line, MemWr of one line reach it in order, and tags stay below 128 and are not
-reused before their answer. The home's answers must match the device's, and
-MemWrRetired never comes before the device sent MemWriteDone. When RecallLine
+oldest home request of its line and kind not yet forwarded, and checked
+against the specification (Home requests for GPU memory): the MemWrite's mask
+and bytes, the order of one line's requests, tags below 128 and not reused
+before their answer, answers equal to the device's, and MemWrRetired only
+after the device sent MemWriteDone. When RecallLine
 of a line arrives, every answer for that line that reached the host in a flit
 before the Recall's flit must have been delivered to the home (design review,
 R1). A RecallAck must follow the RecallDone of every line of its mask and the
@@ -1270,47 +1058,33 @@ and DeviceFlushDone only after the home's DevFlushDone and the MemWriteDone of
 every MemWr accepted before it (design review, S5). A test fails when nothing
 moves for 4,000 cycles while anything is outstanding.
 
-=========  ==============================================  ============================================================================================
+=========  ==============================================  ============================================================================================================================
 group      test                                            checks
-=========  ==============================================  ============================================================================================
-``proxy``  ``proxy_random``                                20 rounds of 40 requests over 32 lines, device errors, three Recalls a round, a credit class
-                                                           held back per round, dirty lines in 30% of RecallLines
-\          ``coherence_recall_overtakes_proxy_answer``     the case file: with DAT (then RSP) credits used up, the answer of X waits in the host when
-                                                           Recall(X) arrives, no RecallLine leaves for 200 cycles, then both complete
-\          ``recall_ack_after_write_done``                 a MemWr accepted with its MemWriteDone held and a Recall of its line: no RecallAck for 300
-                                                           cycles
+=========  ==============================================  ============================================================================================================================
+``proxy``  ``proxy_random``                                20 rounds of 40 requests on 32 lines: device errors, three Recalls and a credit class held a round, 30% of RecallLines dirty
+\          ``coherence_recall_overtakes_proxy_answer``     the case file: with DAT (then RSP) credits used up, the answer of X waits in the host when Recall(X) arrives, no RecallLine
+                                                           leaves for 200 cycles, then both complete
+\          ``recall_ack_after_write_done``                 a MemWr accepted with its MemWriteDone held and a Recall of its line: no RecallAck for 300 cycles
 \          ``recall_races_proxy_write``                    24 Recalls 6 cycles before to 6 after a MemWr of their region, with a read behind
 \          ``device_error_answers``                        SLVERR and DECERR for reads, writes and claims of three lines
-\          ``credits_exhausted_each_channel``              RSP, DAT and recall credits held in turn, then 160 MemRd held, of which 112 reach the
-                                                           device, and 16 MemWr still find tags
+\          ``credits_exhausted_each_channel``              RSP, DAT and recall credits held in turn, then 160 MemRd held, of which 112 reach the device, and 16 MemWr still find tags
 \          ``recall_writeback_behind_waiting_reads``       112 MemRd held at the device and more at the home, then a Recall of a line a CPU holds dirty
 \          ``protocol_error_log``                          each host protocol error logs its line or tag with COUNT 0, later ones add to COUNT
 \          ``memory_error_log``                            DECERR and SLVERR answers one at a time
 \          ``poison_error_log``                            three error Comps with POISON: ReadError, the first line, COUNT 2, CNT_POISON 3
-\          ``proxy_and_recall_counters``                   the host's proxy and recall counters, with HOST_RECALLS_IN_FLIGHT at four while the home
-                                                           holds every RecallDone
-\          ``recall_with_client_mshrs_busy``               140 ReadSectors fill the 128 client MSHRs with fills and request credits held, and a Recall
-                                                           still completes
-\          ``recall_races_client_writeback``               Recalls of eight dirty client lines, one of them evicted with its WriteBack waiting for a
-                                                           credit: GPU memory holds every write at RecallAck
-\          ``snoop_protocol_error_logged``                 recall traffic logs no protocol error, and one SNP that is not a Recall is logged once with
-                                                           its line and sets PROTOCOL_ERROR
-\          ``reset_host_loses_posted_write``               design review, R8: a posted MemWr in the device's receive buffer at a host reset never
-                                                           reaches GDDR, and 16 credits come back
-\          ``reset_device_flush_done_order``               the case file, then a second reset with a CPU holding D dirty and the flush's MemWriteDone
-                                                           held 300 cycles
-=========  ==============================================  ============================================================================================
+\          ``proxy_and_recall_counters``                   the host's proxy and recall counters, with HOST_RECALLS_IN_FLIGHT at four while the home holds every RecallDone
+\          ``recall_with_client_mshrs_busy``               140 ReadSectors fill the 128 client MSHRs with fills and request credits held, and a Recall still completes
+\          ``recall_races_client_writeback``               Recalls of eight dirty client lines, one evicted, its WriteBack short of a credit: GPU memory holds every write at RecallAck
+\          ``snoop_protocol_error_logged``                 recall traffic logs no protocol error, and one SNP that is not a Recall is logged once with its line and sets PROTOCOL_ERROR
+\          ``reset_host_loses_posted_write``               design review, R8: a posted MemWr in the device's receive buffer at a host reset never reaches GDDR, 16 credits come back
+\          ``reset_device_flush_done_order``               the case file, then a second reset with a CPU holding D dirty and the flush's MemWriteDone held 300 cycles
+=========  ==============================================  ============================================================================================================================
 
-Cover point ``proxy.event`` records each kind of request at the device,
-device errors and their answers at the home, RecallAck, recall after answers,
-recall writeback, a recall that snoops the client, a stale WriteBack,
-RecallAck after a write's MemWriteDone, DeviceFlushDone, each reset and link
-down, every read tag in use, full client MSHRs, and credits used up on each
-outbound fabric channel and on ``s_fab_req`` and ``s_fab_dat``. DeviceFlushDone
-with client misses of device lines in flight is covered only at the top level
+``proxy.event`` records the cases of the tests above, among them every read
+tag in use and credits used up on each outbound fabric channel and on
+``s_fab_req`` and ``s_fab_dat``. DeviceFlushDone with client misses of device
+lines in flight is covered only at the top level
 (``flush_done_with_client_misses``).
-
-Seed 61. All 16 tests pass on the simulator.
 
 Formal proofs
 -------------

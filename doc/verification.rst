@@ -1095,20 +1095,20 @@ wrapper that instantiates it at small parameters, drives every input freely,
 holds reset low in the first cycle and checks immediate assertions in every
 cycle out of reset. Except in the link, distributor, client, proxy, coalescer,
 drain_visit, drain_bound and drain_cover jobs, the wrapper also lets reset
-change at will afterwards. ``make formal`` runs every job (``make -j2 formal``
-on two cores) and fails unless each one ends PASS, so a timeout, an error or
-UNKNOWN fails it. A job is stopped after ``FORMAL_SECONDS`` (1,800 by default), and most jobs stop themselves after 1,500 seconds (the ``timeout`` of their ``.sby`` file), since CI runs them beside the tests and mutants on a loaded machine.
-``make formal-<job>`` runs one job.
+change at will afterwards. ``make formal`` runs every job and fails unless each
+one ends PASS, so a timeout, an error or UNKNOWN fails it, and ``make
+formal-<job>`` runs one job. A job is stopped after ``FORMAL_SECONDS`` (1,800
+by default), and most jobs stop themselves after 1,500 seconds (the
+``timeout`` of their ``.sby`` file), since CI runs them beside the tests and
+mutants on a loaded machine.
 
-The small blocks are proved with ABC's PDR, which finds its own invariant. The
-credit counter, the filter pipeline, the client pipeline and the host-request
-handler are proved by k-induction with Yices, where the wrapper also asserts
-the helper invariants that make the properties inductive, and the depth is
-both the length of the base case from reset and of the induction step. The
-jobs marked bounded, and the cover jobs, check every trace up to the stated
-depth and prove nothing beyond it. The bounded jobs run ABC's ``bmc3``, and
-their scripts flatten and map the design and set undefined bits to zero
-first, because out-of-range selects leave x bits that the AIG writer rejects.
+The full proofs use ABC's PDR, which finds its own invariant. The k-induction
+jobs use Yices, and their wrappers also assert the helper invariants that
+make the properties inductive. Their depth is both the length of the base
+case from reset and of the induction step. Bounded and cover jobs check every
+trace up to the stated depth and prove nothing beyond it. The bounded jobs run
+ABC's ``bmc3`` on a flattened, mapped design with undefined bits set to zero,
+because out-of-range selects leave x bits that the AIG writer rejects.
 
 A FIFO is proved with a tracked token. The solver picks one push to follow
 (the wrapper's ``mark`` input), and the wrapper records the word and the number
@@ -1116,236 +1116,197 @@ of words ahead of it, counts that number down on each pop, and asserts that
 the word stays inside the FIFO and is offered with its data once nothing is
 ahead. Because any push can be the one followed, no word is lost, duplicated,
 corrupted or reordered. The arbiter wrapper follows one requester and counts
-the grants that others take while its request is held, at most N - 1. The
-filter wrapper follows one set, one region tag and one line, which the solver
-picks once, and keeps its own copy of that set as the last decision left it.
-``ENTRIES`` is 16 (two sets), the smallest size the RTL allows, and ``TAG_W``
-is cut to 4 bits, which still leaves 16 regions per set, so a set can fill its
-eight ways and recall a victim. Recall completions come from a model of the
-trackers, and the other inputs are free.
+the grants that others take while its request is held. The filter wrapper
+follows one set, one region tag and one line, which the solver picks once,
+and keeps its own copy of that set as the last decision left it. ``ENTRIES``
+is 16 (two sets), the smallest size the RTL allows, and a ``TAG_W`` of 4 bits
+still leaves 16 regions per set, so a set can fill its eight ways and recall
+a victim. Recall completions come from a model of the trackers, and the other
+inputs are free.
 
-The times are solver times from one ``make -j2 formal`` run (5 minutes 55
-seconds), with some jobs timed alone or in pairs.
+The times below are solver times from one ``make -j2 formal`` run (5 minutes
+55 seconds), with some jobs timed alone or in pairs.
 
-=======================  ========================  ======================  ====================================================================================  ========  ============  ==========
-job                      block                     parameters              properties                                                                            engine    proof         result
-=======================  ========================  ======================  ====================================================================================  ========  ============  ==========
-fifo                     ``rk_fifo``               WIDTH 3, DEPTH 5        tracked token delivered once and in order; ``count``, ``s_ready`` and ``m_valid``     abc pdr   full          PASS, 2 s
-                                                                           exact
-fifo_ram                 ``rk_fifo_ram``           WIDTH 3, DEPTH 8        tracked token; ``count`` and ``s_ready`` exact; ``m_valid`` only with a word held,    abc pdr   full          PASS, 9 s
-                                                                           and at most one cycle after ``count`` shows one
-arb                      ``rk_arb_rr``             N 5                     one grant at a time, only to a requester, and one whenever any requests; a held       abc pdr   full          PASS, 0 s
-                                                                           request is passed over at most N - 1 times before its grant is taken
-credit                   ``rk_credit_counter``     WIDTH 9                 with a sender that takes at most ``count`` and a receiver that returns what it        smtbmc    k-induction,  PASS, 2 s
-                                                                           frees, count, items held and credits owed add up to the initial credits, so neither   yices     depth 4
-                                                                           the count nor the receiver exceeds them
-filter_order             ``rk_filter_pipe``        ENTRIES 16, TAG_W 4     every lookup and host operation answered exactly 4 cycles after it was taken, in      smtbmc    k-induction,  PASS, 2 s
-                                                                           order, with its ID or tracker, and no answer without one                              yices     depth 10
-filter_sets              as filter_order           as filter_order         the row at decide is the set's last decided row at every distance (decided,           smtbmc    k-induction,  PASS, 22 s
-                                                                           write-back, previous write-back, RAM); no region in two ways; at most one recall per  yices     depth 10
-                                                                           set; legal entries; a completion finds its recall
-filter_insert            as filter_order           as filter_order         as filter_sets, and: a granted read records its line; no entry loses its tag, lines   smtbmc    k-induction,  PASS, 49 s
-                                                                           or recall except by its own completion; a granted line stays in the set until the     yices     depth 10
-                                                                           recall of its region completes, and lookups of it answer host-held meanwhile
-filter_cover             as filter_order           as filter_order         reached: a row from stage 3, from the write-back and from the previous write-back, a  smtbmc    cover,        PASS, 41 s
-                                                                           recall started and a recall completed on the followed set                             yices     depth 19
-drain_once               ``rk_filter_walk``,       ENTRIES 16, TAG_W 2,    one ``m_drain_done`` for every drain taken and none without one; no drain taken       abc pdr   full          PASS, 6 s
-                         ``rk_filter_pipe``,       TRACKERS 2              while one runs
-                         ``rk_recall_table``
-drain_range              as drain_once             as drain_once           a walk step starts a recall only of an entry whose region lies in the drain's range   abc pdr   full          PASS, 8 s
-drain_visit              as drain_once             as drain_once           a region of the range that held an entry when the drain was taken has completed its   abc bmc3  bounded,      PASS, 84 s
-                                                                           recall by done, and is recalling when the walk leaves its set                                   depth 30
-drain_bound              as drain_once             as drain_once,          under host operations in every cycle, done within 4 + 17S + R(L + 34) + L for S sets  abc bmc3  bounded,      PASS, 116 s
-                                                   HOP_GAP 1               walked and R recalls completed, L the longest latency; never past that while                    depth 40
-                                                                           running, counting recalls under way; a recall wakes its set within 25 cycles of its
-                                                                           snapshot
-drain_cover              as drain_once             as drain_once           reached: a drain done (step 5), the followed region recalled during a drain (step     btor      cover,        PASS, 130 s
-                                                                           24), a drain done after a recall and an insert of its range during it (step 24)       btormc    depth 26
-link                     two ``rk_link``           REPLAY_DEPTH 4,         across a channel that flips one bit of any flit, the receiver delivers no more flits  abc bmc3  bounded,      PASS, 51 s
-                                                   REPLAY_TIMEOUT 4        than the sender took, and the tracked flit is delivered in its place with its                   depth 18
-                                                                           payload
-link_cover               as link                   as link                 reached: the tracked flit delivered after a corrupted forward flit (step 12), after   smtbmc    cover,        PASS, 73 s
-                                                                           a replay the timer started (step 17) and after two errors found while it waited       yices     depth 20
-                                                                           (step 17); a timer replay (step 16)
-distributor_order        ``rk_distributor``        MSHRS 2, WAITERS 4,     every read and write reaches the R or B ready queue once, in attach order per ID and  abc bmc3  bounded,      PASS, 22 s
-                                                   AXI_ID_W 1              channel                                                                                         depth 11
-distributor_order_cover  as distributor_order      as distributor_order    reached: a read dispatched by the walker, and a read and a write each dispatched      smtbmc    cover,        PASS, 10 s
-                                                                           with a younger one of its ID attached (all step 8)                                    yices     depth 12
-distributor_read         ``rk_distributor_read``   MSHRS 2, WAITERS 4,     bursts leave in dispatch order and none beyond those dispatched; the marked burst     abc bmc3  bounded,      PASS, 6 s
-                                                   AXI_ID_W 1              has its ID, LEN + 1 beats with RLAST on the last, and its MSHR's sectors in its byte            depth 12
-                                                                           lanes unless it failed
-distributor_read_cover   as distributor_read       as distributor_read     reached: a marked burst of two or more beats behind another burst (step 10), three    smtbmc    cover,        PASS, 8 s
-                                                                           bursts served (step 10)                                                               yices     depth 20
-distributor_write        ``rk_distributor_write``  MSHRS 2, WAITERS 4,     B responses leave in dispatch order and none beyond those dispatched; the marked B    abc bmc3  bounded,      PASS, 5 s
-                                                   AXI_ID_W 1              has its ID, and fails when its write was attached with an error                                 depth 15
-distributor_write_cover  as distributor_write      as distributor_write    reached: the third B taken as the marked one (step 9)                                 smtbmc    cover,        PASS, 0 s
-                                                                                                                                                                 yices     depth 20
-mshr_table               ``rk_mshr_table``         MSHRS 2, WAITERS 2      an MSHR retires only with every waiter served and every request answered; no          abc pdr   full          PASS, 1 s
-                                                                           ReadSectors asks a sector its MSHR has asked since allocation; a read opened before
-                                                                           a write of its line is closed; a read allocated behind a write is not ready until
-                                                                           that write is done
-mshr_table_bounded       as mshr_table             MSHRS 4, WAITERS 4      as mshr_table                                                                         abc bmc3  bounded,      PASS, 30 s
-                                                                                                                                                                           depth 12
-mshr_table_cover         as mshr_table             as mshr_table           reached: a read retired after a waiter joined it and its request was answered (step   smtbmc    cover,        PASS, 2 s
-                                                                           4), a read left behind by a write (step 3) and a held read made ready (step 4)        yices     depth 16
-coalescer                ``rk_coalescer``          MSHRS 4, WAITERS 4,     every sector a followed read needs comes in exactly one answer after it attaches,     abc bmc3  bounded,      PASS, 72 s
-                                                   issue and free-list     and is pending, on REQ or at the host until then; no ReadSectors asks a sector its              depth 16
-                                                   groups 2                MSHR has asked since allocation; an MSHR retires only with every waiter served and
-                                                                           every request answered; no waiter slot handed out twice; no read joins a read MSHR
-                                                                           opened before a write of its line, and a read allocated behind a write sends nothing
-                                                                           before that write's WriteDone
-coalescer_cover          as coalescer              as coalescer, single-   reached: a follow-up ReadSectors, a followed read served and a read MSHR opened       smtbmc    cover,        PASS, 48 s
-                                                   sector bursts           before a write retired (step 10), a read held behind a write sent after the           bitwuzla  depth 13
-                                                                           WriteDone (step 11), a read that joined its MSHR after an answer served (step 12)
-coalescer_flush          as coalescer              as coalescer, lines on  no read of the page taken while its flush is active; no read joins an MSHR after the  abc bmc3  bounded,      PASS, 79 s
-                                                   two 4 KB pages, AR and  first cycle of its flush mark; ``m_flush_drained`` only with no read MSHR of the                depth 18
-                                                   AW starting in cycles   page valid, no read of the page between AR and the waiter output, and every read of
-                                                   1 to 8                  the page served
-coalescer_flush_cover    as coalescer              as the flush job,       reached: a read of the page held at AR and taken after the release (step 9), the      smtbmc    cover,        PASS, 134 s
-                                                   single-sector bursts    flush drained after a marked MSHR's ReadSectors was answered (step 15)                bitwuzla  depth 18
-coalescer_link           as coalescer              as coalescer, one link  no MSHR aborted twice, no answer or WriteDone after its MSHR's abort; the walk over   abc bmc3  bounded,      PASS, 137 s
-                                                   down by cycle 10, the   within 21 cycles of ``link_down``; once it is over, no MSHR that waited on the link             depth 34
-                                                   link staying down, AR   at ``link_down`` is busy or has a request unanswered, and the followed read that
-                                                   and AW starting in      waited then has its abort or nothing of its MSHR pending or unanswered; no sector
-                                                   cycles 1 to 6 and not   comes twice to the followed read
-                                                   after ``link_down``
-coalescer_link_cover     as coalescer              as the link job,        reached: an answer received before ``link_down`` delivered after it (step 10), the    btor      cover,        PASS, 30 s
-                                                   single-sector reads,    walk over after aborting two MSHRs (step 30)                                          btormc    depth 34
-                                                   no writes
-client_snoop             ``rk_client_pipe``        SETS 8, MSHRS 4         a snoop of a line with a miss in flight updates the line's miss entries and gets the  smtbmc    k-induction,  PASS, 3 s
-                                                                           SnpResp state and data that the design description gives under Snoops; a snoop that   yices     depth 4
-                                                                           finds the line only in the writeback buffer gets I and the buffered dirty sectors; a
-                                                                           dirty victim leaves its way in I, still busy; no miss entry opens for a line in the
-                                                                           writeback buffer
-client_mshr              ``rk_client_mshr``        MSHRS 2                 no entry holds a sector valid that its fill has written                               abc pdr   full          PASS, 34 s
-client_mshr_bounded      as client_mshr            MSHRS 3                 as client_mshr                                                                        abc bmc3  bounded,      PASS, 148 s
-                                                                                                                                                                           depth 20
-client_mshr_cover        as client_mshr            as client_mshr_bounded  reached: three entries of one line chained (step 7), a filled line handed to the      smtbmc    cover,        PASS, 2 s
-                                                                           middle one (step 9), a fill after a hand-over (step 10)                               yices     depth 24
-client_owner             ``rk_client``             CACHE_BYTES 2048 (2     for the followed line: at most one way and one writeback entry hold it, and a         abc bmc3  bounded,      PASS, 289 s
-                                                   sets), MSHRS 2, 2       writeback entry only while no way and no miss entry does; every miss entry of the               depth 22
-                                                   writeback entries       line not chained behind another holds the cache's valid and dirty sectors; no sector
-                                                                           valid in the line and written by its fill or waiting in a fill lane; every snoop
-                                                                           answered as under Snoops from the line's state; a read's fill lands in the state of
-                                                                           the home's Comp
-client_owner_cover       as client_owner           as client_owner         reached: a snoop of a line with a miss in flight and a dirty fill beat (step 9), a    smtbmc    cover,        PASS, 254 s
-                                                                           follow-up entry (step 10), a fill completed (step 14), also after a SnpInvalid        yices     depth 21
-                                                                           cleared its entry (step 15), a write hit (step 17), a snoop of a present line whose
-                                                                           miss is in flight (step 20)
-client_evict             as client_owner           as client_owner,        after a fixed warm-up that leaves lines 1 to 7 of set 0 dirty in M and its last way   abc bmc3  bounded,      PASS, 322 s
-                                                   LINE_BITS 5             taken by a read miss (steps 0 to 72): the client_owner properties, and for the                  depth 83
-                                                                           followed line, a dirty victim moves whole to one writeback entry and a clean one
-                                                                           to none, the entry keeps those sectors, its WriteBack asks for exactly them, and a
-                                                                           snoop that finds it there is sent them
-client_evict_cover       as client_owner           as client_evict, one    reached: a dirty line evicted while a snoop of it and a miss of its set are under     smtbmc    cover,        PASS, 519 s
-                                                   new line read, snoops   way (step 76), that snoop answered from the writeback buffer (step 80)                yices     depth 83
-                                                   of line 1
-recall_order             ``rk_recall_table``       TRACKERS 2, ANSWER_W 4  no Recall offered while an answer it must follow is in the link port; offered within  abc pdr   full          PASS, 38 s
-                                                                           TRACKERS + 2 cycles of the last one leaving while the link is up and SNP ready
-recall_done              as recall_order           TRACKERS 3, ANSWER_W 4  every claim handed to the pipeline exactly once before the tracker is claimed again;  abc pdr   full          PASS, 1 s
-                                                                           a done tracker handed on within TRACKERS + 1 cycles while the pipeline is ready, and
-                                                                           a completion offered in every cycle one is due
-recall_stray             as recall_order           as recall_order         a tracker becomes done only by a RecallAck of its tag while SENT; a RecallAck for no  abc pdr   full          PASS, 0 s
-                                                                           outstanding recall raises the protocol error and is not counted as done
-handler_order            ``rk_host_handler``       TRACKERS 4, none kept   every grant finds its tracker idle and is followed by exactly one GPU memory access   smtbmc    k-induction,  PASS, 24 s
-                                                   for writes              of its kind (none for a MemClaim) before its answer, or before its release after a    yices     depth 4
-                                                                           link down; the followed grant of the watched line is accessed after every earlier
-                                                                           grant of that line and before every later one; a MemRead's read or a MemClaim's
-                                                                           answer comes only after an invalidation of its line taken after the grant has been
-                                                                           acknowledged; a tracker waits in ORDER only on one whose access has not ended, so no
-                                                                           wake is lost
-handler_cover            as handler_order          as handler_order        reached: a followed MemRead, MemWrite and MemClaim each granted behind an access of   smtbmc    cover,        PASS, 136 s
-                                                                           its line that was still to be made (all step 21), a tracker released without an       yices     depth 24
-                                                                           answer after its access and a link down (step 18)
-fifo_shift               as fifo                   WIDTH 3, DEPTH 4        equal to the shift-register FIFO that stands in for it in handler_order: same         abc pdr   full          PASS, 1 s
-                                                                           ``s_ready``, ``m_valid`` and ``count``, and the same ``m_data`` while ``m_valid`` is
-                                                                           high
-proxy_order              ``rk_proxy``              TAGS 4, WRITE_TAGS 1,   requests of the followed line leave on each link channel in the home's order, and     abc bmc3  bounded,      PASS, 45 s
-                                                   home buffer 2           none behind a MemWrite of the line without its MemWriteDone; answers reach the home             depth 14
-                                                                           in the order they were kept, with their line, op, ``ERR`` and data; a RecallLine is
-                                                                           offered only once every answer counted in before its Recall was delivered or dropped
-proxy_cover              as proxy_order            as proxy_order          reached: a MemClaimDone delivered and a RecallLine after a delivered answer (step     smtbmc    cover,        PASS, 76 s
-                                                                           11), MEM_READ data delivered (step 14), a MemRead sent behind a retired MemWrite of   yices     depth 18
-                                                                           its line (step 17)
-=======================  ========================  ======================  ====================================================================================  ========  ============  ==========
+=======================  ========================================  ==================================================================================================================  ======================
+job                      block, parameters                         properties                                                                                                          proof, result
+=======================  ========================================  ==================================================================================================================  ======================
+fifo                     ``rk_fifo``, WIDTH 3, DEPTH 5             tracked token delivered once and in order; ``count``, ``s_ready`` and ``m_valid`` exact                             full: PASS 2 s
+fifo_ram                 ``rk_fifo_ram``, WIDTH 3, DEPTH 8         tracked token; ``count`` and ``s_ready`` exact; ``m_valid`` only with a word held, and at most one cycle after      full: PASS 9 s
+                                                                   ``count`` shows one
+fifo_shift               as fifo, DEPTH 4                          equal to the shift-register FIFO that stands in for it in handler_order: same ``s_ready``, ``m_valid`` and          full: PASS 1 s
+                                                                   ``count``, and the same ``m_data`` while ``m_valid`` is high
+arb                      ``rk_arb_rr``, N 5                        one grant at a time, only to a requester, and one whenever any requests; a held request is passed over at most N -  full: PASS 0 s
+                                                                   1 times before its grant is taken
+credit                   ``rk_credit_counter``, WIDTH 9            with a sender that takes at most ``count`` and a receiver that returns what it frees, count, items held and         k-induction, depth 4:
+                                                                   credits owed add up to the initial credits, so neither the count nor the receiver exceeds them                      PASS 2 s
+filter_order             ``rk_filter_pipe``, ENTRIES 16, TAG_W 4   every lookup and host operation answered exactly 4 cycles after it was taken, in order, with its ID or tracker,     k-induction, depth 10:
+                                                                   and no answer without one                                                                                           PASS 2 s
+filter_sets              as filter_order                           the row at decide is the set's last decided row at every distance (decided, write-back, previous write-back, RAM);  k-induction, depth 10:
+                                                                   no region in two ways; at most one recall per set; legal entries; a completion finds its recall                     PASS 22 s
+filter_insert            as filter_order                           as filter_sets, and: a granted read records its line; no entry loses its tag, lines or recall except by its own     k-induction, depth 10:
+                                                                   completion; a granted line stays in the set until the recall of its region completes, and lookups of it answer      PASS 49 s
+                                                                   host-held meanwhile
+filter_cover             as filter_order                           reached: a row from stage 3, from the write-back and from the previous write-back, a recall started and a recall    cover, depth 19: PASS
+                                                                   completed on the followed set                                                                                       41 s
+drain_once               ``rk_filter_walk``, ``rk_filter_pipe``,   one ``m_drain_done`` for every drain taken and none without one; no drain taken while one runs                      full: PASS 6 s
+                         ``rk_recall_table``, ENTRIES 16, TAG_W
+                         2, TRACKERS 2
+drain_range              as drain_once                             a walk step starts a recall only of an entry whose region lies in the drain's range                                 full: PASS 8 s
+drain_visit              as drain_once                             a region of the range that held an entry when the drain was taken has completed its recall by done, and is          bounded, depth 30:
+                                                                   recalling when the walk leaves its set                                                                              PASS 84 s
+drain_bound              as drain_once, HOP_GAP 1                  under host operations in every cycle, done within 4 + 17S + R(L + 34) + L for S sets walked and R recalls           bounded, depth 40:
+                                                                   completed, L the longest latency, and never past that while running, counting recalls under way; a recall wakes     PASS 116 s
+                                                                   its set within 25 cycles of its snapshot
+drain_cover              as drain_once                             reached: a drain done (step 5), the followed region recalled during a drain (step 24), a drain done after a recall  cover, depth 26: PASS
+                                                                   and an insert of its range during it (step 24)                                                                      130 s
+link                     two ``rk_link``, REPLAY_DEPTH 4,          across a channel that flips one bit of any flit, the receiver delivers no more flits than the sender took, and the  bounded, depth 18:
+                         REPLAY_TIMEOUT 4                          tracked flit is delivered in its place with its payload                                                             PASS 51 s
+link_cover               as link                                   reached: the tracked flit delivered after a corrupted forward flit (step 12), after a replay the timer started      cover, depth 20: PASS
+                                                                   (step 17) and after two errors found while it waited (step 17); a timer replay (step 16)                            73 s
+distributor_order        ``rk_distributor``, MSHRS 2, WAITERS 4,   every read and write reaches the R or B ready queue once, in attach order per ID and channel                        bounded, depth 11:
+                         AXI_ID_W 1                                                                                                                                                    PASS 22 s
+distributor_order_cover  as distributor_order                      reached: a read dispatched by the walker, and a read and a write each dispatched with a younger one of its ID       cover, depth 12: PASS
+                                                                   attached (all step 8)                                                                                               10 s
+distributor_read         ``rk_distributor_read``, MSHRS 2,         bursts leave in dispatch order and none beyond those dispatched; the marked burst has its ID, LEN + 1 beats with    bounded, depth 12:
+                         WAITERS 4, AXI_ID_W 1                     RLAST on the last, and its MSHR's sectors in its byte lanes unless it failed                                        PASS 6 s
+distributor_read_cover   as distributor_read                       reached: a marked burst of two or more beats behind another burst (step 10), three bursts served (step 10)          cover, depth 20: PASS
+                                                                                                                                                                                       8 s
+distributor_write        ``rk_distributor_write``, MSHRS 2,        B responses leave in dispatch order and none beyond those dispatched; the marked B has its ID, and fails when its   bounded, depth 15:
+                         WAITERS 4, AXI_ID_W 1                     write was attached with an error                                                                                    PASS 5 s
+distributor_write_cover  as distributor_write                      reached: the third B taken as the marked one (step 9)                                                               cover, depth 20: PASS
+                                                                                                                                                                                       0 s
+mshr_table               ``rk_mshr_table``, MSHRS 2, WAITERS 2     an MSHR retires only with every waiter served and every request answered; no ReadSectors asks a sector its MSHR     full: PASS 1 s
+                                                                   has asked since allocation; a read opened before a write of its line is closed; a read allocated behind a write is
+                                                                   not ready until that write is done
+mshr_table_bounded       as mshr_table, MSHRS 4, WAITERS 4         as mshr_table                                                                                                       bounded, depth 12:
+                                                                                                                                                                                       PASS 30 s
+mshr_table_cover         as mshr_table                             reached: a read retired after a waiter joined it and its request was answered (step 4), a read left behind by a     cover, depth 16: PASS
+                                                                   write (step 3) and a held read made ready (step 4)                                                                  2 s
+coalescer                ``rk_coalescer``, MSHRS 4, WAITERS 4,     every sector a followed read needs comes in exactly one answer after it attaches, and is pending, on REQ or at the  bounded, depth 16:
+                         issue and free-list groups 2              host until then; no ReadSectors asks a sector its MSHR has asked since allocation; an MSHR retires only with every  PASS 72 s
+                                                                   waiter served and every request answered; no waiter slot handed out twice; no read joins a read MSHR opened before
+                                                                   a write of its line, and a read allocated behind a write sends nothing before that write's WriteDone
+coalescer_cover          as coalescer, single-sector bursts        reached: a follow-up ReadSectors, a followed read served and a read MSHR opened before a write retired (step 10),   cover, depth 13: PASS
+                                                                   a read held behind a write sent after the WriteDone (step 11), a read that joined its MSHR after an answer served   48 s
+                                                                   (step 12)
+coalescer_flush          as coalescer, lines on two 4 KB pages,    no read of the page taken while its flush is active; no read joins an MSHR after the first cycle of its flush       bounded, depth 18:
+                         AR and AW starting in cycles 1 to 8       mark; ``m_flush_drained`` only with no read MSHR of the page valid, no read of the page between AR and the waiter   PASS 79 s
+                                                                   output, and every read of the page served
+coalescer_flush_cover    as coalescer_flush, single-sector bursts  reached: a read of the page held at AR and taken after the release (step 9), the flush drained after a marked       cover, depth 18: PASS
+                                                                   MSHR's ReadSectors was answered (step 15)                                                                           134 s
+coalescer_link           as coalescer, one link down by cycle 10   no MSHR aborted twice, no answer or WriteDone after its MSHR's abort; the walk over within 21 cycles of             bounded, depth 34:
+                         for good, AR and AW starting in cycles 1  ``link_down``; once it is over, no MSHR that waited on the link at ``link_down`` is busy or has a request           PASS 137 s
+                         to 6 and not after ``link_down``          unanswered, and the followed read that waited then has its abort or nothing of its MSHR pending or unanswered; no
+                                                                   sector comes twice to the followed read
+coalescer_link_cover     as coalescer_link, single-sector reads,   reached: an answer received before ``link_down`` delivered after it (step 10), the walk over after aborting two     cover, depth 34: PASS
+                         no writes                                 MSHRs (step 30)                                                                                                     30 s
+client_snoop             ``rk_client_pipe``, SETS 8, MSHRS 4       a snoop of a line with a miss in flight updates the line's miss entries and gets the SnpResp state and data of the  k-induction, depth 4:
+                                                                   design description (Snoops); a snoop that finds the line only in the writeback buffer gets I and the buffered       PASS 3 s
+                                                                   dirty sectors; a dirty victim leaves its way in I, still busy; no miss entry opens for a line in the writeback
+                                                                   buffer
+client_mshr              ``rk_client_mshr``, MSHRS 2               no entry holds a sector valid that its fill has written                                                             full: PASS 34 s
+client_mshr_bounded      as client_mshr, MSHRS 3                   as client_mshr                                                                                                      bounded, depth 20:
+                                                                                                                                                                                       PASS 148 s
+client_mshr_cover        as client_mshr_bounded                    reached: three entries of one line chained (step 7), a filled line handed to the middle one (step 9), a fill after  cover, depth 24: PASS
+                                                                   a hand-over (step 10)                                                                                               2 s
+client_owner             ``rk_client``, CACHE_BYTES 2048 (2        for the followed line: at most one way and one writeback entry hold it, and a writeback entry only while no way     bounded, depth 22:
+                         sets), MSHRS 2, 2 writeback entries       and no miss entry does; every miss entry of the line not chained behind another holds the cache's valid and dirty   PASS 289 s
+                                                                   sectors; no sector valid in the line and written by its fill or waiting in a fill lane; every snoop answered as
+                                                                   under Snoops from the line's state; a read's fill lands in the state of the home's Comp
+client_owner_cover       as client_owner                           reached: a snoop of a line with a miss in flight and a dirty fill beat (step 9), a follow-up entry (step 10), a     cover, depth 21: PASS
+                                                                   fill completed (step 14), also after a SnpInvalid cleared its entry (step 15), a write hit (step 17), a snoop of a  254 s
+                                                                   present line whose miss is in flight (step 20)
+client_evict             as client_owner, LINE_BITS 5              after a fixed warm-up (steps 0 to 72, below): the client_owner properties, and for the followed line, a dirty       bounded, depth 83:
+                                                                   victim moves whole to one writeback entry and a clean one to none, the entry keeps those sectors, its WriteBack     PASS 322 s
+                                                                   asks for exactly them, and a snoop that finds it there is sent them
+client_evict_cover       as client_evict, one new line read,       reached: a dirty line evicted while a snoop of it and a miss of its set are under way (step 76), that snoop         cover, depth 83: PASS
+                         snoops of line 1                          answered from the writeback buffer (step 80)                                                                        519 s
+recall_order             ``rk_recall_table``, TRACKERS 2,          no Recall offered while an answer it must follow is in the link port; offered within TRACKERS + 2 cycles of the     full: PASS 38 s
+                         ANSWER_W 4                                last one leaving while the link is up and SNP ready
+recall_done              as recall_order, TRACKERS 3               every claim handed to the pipeline exactly once before the tracker is claimed again; a done tracker handed on       full: PASS 1 s
+                                                                   within TRACKERS + 1 cycles while the pipeline is ready, and a completion offered in every cycle one is due
+recall_stray             as recall_order                           a tracker becomes done only by a RecallAck of its tag while SENT; a RecallAck for no outstanding recall raises the  full: PASS 0 s
+                                                                   protocol error and is not counted as done
+handler_order            ``rk_host_handler``, TRACKERS 4, none     every grant finds its tracker idle and is followed by exactly one GPU memory access of its kind (none for a         k-induction, depth 4:
+                         kept for writes                           MemClaim) before its answer, or before its release after a link down; the followed grant of the watched line is     PASS 24 s
+                                                                   accessed after every earlier grant of that line and before every later one; a MemRead's read or a MemClaim's
+                                                                   answer comes only after an invalidation of its line taken after the grant has been acknowledged; a tracker waits
+                                                                   in ORDER only on one whose access has not ended, so no wake is lost
+handler_cover            as handler_order                          reached: a followed MemRead, MemWrite and MemClaim each granted behind an access of its line that was still to be   cover, depth 24: PASS
+                                                                   made (all step 21), a tracker released without an answer after its access and a link down (step 18)                 136 s
+proxy_order              ``rk_proxy``, TAGS 4, WRITE_TAGS 1, home  requests of the followed line leave on each link channel in the home's order, and none behind a MemWrite of the     bounded, depth 14:
+                         buffer 2                                  line without its MemWriteDone; answers reach the home in the order they were kept, with their line, op, ``ERR``     PASS 45 s
+                                                                   and data; a RecallLine is offered only once every answer counted in before its Recall was delivered or dropped
+proxy_cover              as proxy_order                            reached: a MemClaimDone delivered and a RecallLine after a delivered answer (step 11), MEM_READ data delivered      cover, depth 18: PASS
+                                                                   (step 14), a MemRead sent behind a retired MemWrite of its line (step 17)                                           76 s
+=======================  ========================================  ==================================================================================================================  ======================
 
 Notes on the jobs
 ~~~~~~~~~~~~~~~~~
 
-Link. Two link ports are joined through a channel that can flip one bit of
-any flit in either direction. The receiver sends no packer flits, so its INIT
-and idle flits carry its acknowledgements and replay requests, and neither
-side returns credits. The wrapper cuts the replay timeout to 4 cycles with a
-``defparam``, so a lost request is repeated within reach. The first flit is
-delivered at cycle 12. A full proof would need invariants that tie the two
-replay buffers and sequence numbers together, which we have not written.
+Link. The receiver sends no packer flits, so its INIT and idle flits carry its
+acknowledgements and replay requests, and neither side returns credits. A
+``defparam`` cuts the replay timeout to 4 cycles, so a lost request is
+repeated within the depth. The first flit is delivered at cycle 12. A full
+proof would need invariants that tie the two replay buffers and sequence
+numbers together, which we have not written.
 
-Distributor. A read's first R beat comes about 16 cycles after its attach,
-and a bounded run of the whole unit did not get past step 14 in a job's time,
-so the unit is checked in two parts that meet at the R and B ready queues,
-which a dispatch reaches about 8 cycles after the attach. distributor_order
-leaves out waiters attached with an error and has every read ask one half of
-the line. Its depth holds a dispatch of the followed ID while a younger
-waiter of the ID is attached, but not two dispatches of one ID, so the order
-of whole bursts per ID rests on simulation (``served_in_order``). The channel
-jobs' bank model returns only a first byte naming the MSHR and the sector,
-which keeps the data path out of the proof while a misplaced or stale sector
-still shows.
+Distributor. A read's first R beat comes about 16 cycles after its attach, too
+deep for a bounded run of the whole unit, so the unit is checked in two parts
+that meet at the R and B ready queues, which a dispatch reaches about 8 cycles
+after the attach. distributor_order leaves out waiters attached with an error
+and has every read ask one half of the line. Its depth holds a dispatch of the
+followed ID while a younger waiter of the ID is attached, but not two
+dispatches of one ID, so the order of whole bursts per ID rests on simulation
+(``served_in_order``). In the channel jobs the bank returns only a first byte
+naming the MSHR and the sector, which keeps the data path out of the proof
+while a misplaced or stale sector still shows.
 
 Coalescer. The issue picker and the free list are cut to two groups of two.
 Reads are one or two beats and writes one beat with every strobe set on two
 lines, and the granule is picked at reset. The link stays up and no page is
-flushed in this job. A first ReadSectors is on REQ at step 8. A full proof
-would need helper invariants over the
-table, the free list and the stage 3 forwarding. The MSHR table alone is
-proved in full at 2 MSHRs, under assumptions that are each an assertion of
-``rk_mshr_table_checker`` in every simulation of the coalescer, so the split
-is sound only as far as the tests reach. The table proof counts requests, not
-sectors, and exactly-once delivery of sectors rests on the coalescer job and
-``rk_coalescer_sector_checker``.
+flushed. A first ReadSectors is on REQ at step 8. A full proof would need
+helper invariants over the table, the free list and the stage 3 forwarding.
+The MSHR table alone is proved in full at 2 MSHRs, under assumptions that are
+each an assertion of ``rk_mshr_table_checker`` in every simulation of the
+coalescer, so the split is sound only as far as the tests reach. The table
+proof counts requests, not sectors, and exactly-once delivery of sectors rests
+on the coalescer job and ``rk_coalescer_sector_checker``.
 
-coalescer_flush and coalescer_link use the same wrapper with a page flush or a
-link down added. In the flush job the two lines lie on different 4 KB pages of
-one 64 KB page, so a flush can hold one line or both. The maintenance engine's
-side holds a flush until it is taken and releases it only once drained, and
-the distributor serves a read only after every sector it needs has come. The
-link job takes the link down once, by cycle 10, and keeps it down, and no AR
-or AW starts after that. While the link is down the link port takes every
-packet and drops it. Answers received before ``link_down`` may still reach
-the coalescer for 15 cycles and are then lost. The walk starts 16 cycles after
-``link_down``, so depth 34 reaches the end of the walk for every link down
-the job allows. Reads taken while the link is down, a link that comes back up
-during the walk, and exactly-once sector delivery under a flush are checked in
-simulation only.
+coalescer_flush adds a page flush. Its two lines lie on different 4 KB pages
+of one 64 KB page, so a flush can hold one line or both, and the maintenance
+engine's side releases a flush only once drained. coalescer_link adds one link
+down, during which the link port takes every packet and drops it. Answers
+received before ``link_down`` may still reach the coalescer for 15 cycles and
+are then lost, and the walk starts 16 cycles after ``link_down``, so depth 34
+reaches the end of the walk for every link down the job allows. Reads taken
+while the link is down, a link that comes back up during the walk, and
+exactly-once sector delivery under a flush are checked in simulation only.
 
 Client. client_snoop assumes two rules that simulation asserts elsewhere (no
 line in both the miss table and the writeback buffer, no line valid in two
 ways of a set), and its banks start from any contents in the induction step,
-so every state entry a snoop can find is covered. PDR did not finish
-client_mshr at three entries, so client_mshr_bounded checks that size to a
-depth. client_owner leaves data out and keeps the followed line's tags
-and states as stage 2 decides them, and it also asserts that stage 1 reads
-them (``lookup_sees_banks``) except for a read that follows a snoop of its
-set. Its depth reaches no eviction, which needs the eight ways of a set filled
-first.
+so every state entry a snoop can find is covered. client_mshr did not finish
+with PDR at three entries, so client_mshr_bounded checks that size to a depth.
+client_owner leaves data out and keeps the followed line's tags and states as
+stage 2 decides them, and it also asserts that stage 1 reads them
+(``lookup_sees_banks``) except for a read that follows a snoop of its set. Its
+depth reaches no eviction, which needs the eight ways of a set filled first.
 
-client_evict covers the eviction. A new miss takes a dirty way only when all
-eight ways of its set are valid or busy. The way count is fixed by
-``RK_CLIENT_WAYS``, and the set index, the miss table and the writeback buffer
-each need an address bit, so 2048 bytes with two miss and two writeback
-entries is the smallest client. Filling a set through two miss entries takes
-72 steps, so ``rk_client_evict_formal`` writes one whole sector of each of
-lines 1 to 7 of set 0, with the home granting each RdUnique in M a cycle
-later, and then reads line 8. From step 73, when that read's RdShared is
-taken, the inputs are those of client_owner, limited to set 0, GPU reads and
-no error Comp. A read taken at step 73 evicts at step 76, so depth 83 holds
-the eviction, a snoop of the victim before, during or after it, the
-WriteBack, WbAck and the miss's fill, from this one warm state only. The cover
-job narrows the inputs further, so its traces are also traces of
-client_evict. A snoop is answered from the writeback buffer when its stage 1
-compare found the line there, even if WbAck and the last beat free the entry
-before it reaches stage 2. Either answer is safe once the home has taken the
-WriteBack, and the specification does not choose between them.
+client_evict covers the eviction, which needs all eight ways of a set
+(``RK_CLIENT_WAYS``) valid or busy. 2048 bytes with two miss and two writeback
+entries is the smallest client, because the set index, the miss table and the
+writeback buffer each need an address bit. ``rk_client_evict_formal`` warms
+up in 72 steps by writing one whole sector of each of lines 1 to 7 of set 0,
+with the home granting each RdUnique in M a cycle later, and then reads line
+8. From step 73, when that read's RdShared is taken, the inputs are those of
+client_owner, limited to set 0, GPU reads and no error Comp. The read evicts
+at step 76, so depth 83 holds the eviction, a snoop of the victim before,
+during or after it, the WriteBack, WbAck and the miss's fill, from this one
+warm state only. A snoop is answered from the writeback buffer when its stage
+1 compare found the line there, even if WbAck and the last beat free the
+entry before it reaches stage 2. Either answer is safe once the home has
+taken the WriteBack, and the specification does not choose between them.
 
 Proxy. The job reads the order checker through its bind file, so the proof
 and the simulator check the same five assertions. The link stays up with no
@@ -1358,146 +1319,120 @@ and the device flush are not reached, and order across REQ and WRT is checked
 only behind a MemWrite.
 
 Recall trackers. The wrapper's link port holds up to 5 answers per channel
-(``HELD_MAX``) and drops them all while the link is down, and the wrapper
-counts the answers each tracker must follow as the specification defines
-them, independent of the RTL's wrapping counts. With 4-bit counts the wrap is
-reached within a few cycles. The completion bound is a small-size result, so
-the checker also asserts that a completion is offered in every cycle one is
-due.
+(``HELD_MAX``) and drops them all while the link is down. The wrapper counts
+the answers each tracker must follow as the specification defines them,
+apart from the RTL's 4-bit counts, which wrap within a few cycles. The
+completion bound holds at the small size only, so the checker asserts
+instead that a completion is offered in every cycle one is due.
 
-Handler. The wrapper plays a filter that answers every operation three
-cycles after it was taken, and keeps no tracker for MemWrite, so four
-MemReads can be in flight. For the order it follows one grant, picked with
-the ``mark`` input. The trackers of that line granted earlier must all have
-made their access first, and no later one may go ahead of it. For example,
-with MemWrite A and MemRead B of line 1 granted in that order and B followed,
-a read of B before A's write fails. The job reads ``dv/formal/rk_fifo_shift.v``
-in place of ``rk_fifo``, because the slots of a shift register are easy to
-name in a helper invariant, and fifo_shift proves the two equal at the depth
-of every handler FIFO.
+Handler. The wrapper's filter answers every operation three cycles after it
+was taken, and no tracker is kept for MemWrite, so four MemReads can be in
+flight. The ``mark`` input picks the followed grant: with MemWrite A and
+MemRead B of line 1 granted in that order and B followed, a read of B before
+A's write fails. The job reads ``dv/formal/rk_fifo_shift.v`` in place of
+``rk_fifo``, because a shift register's slots are easy to name in a helper
+invariant.
 
 Filter and drain walk. filter_cover does not reach a victim recall of a full
-set, which needs about 22 cycles from reset, but the induction jobs cover
-every state that satisfies their invariants, full sets included. In the drain
-jobs host operations come in every cycle in drain_bound and ten cycles or
-more apart in the others, and lookups are left out. The handler blocks a
+set (about 22 cycles from reset), but the induction jobs cover every state
+that satisfies their invariants, full sets included. Host operations come in
+every cycle in drain_bound and at least ten cycles apart in the other drain
+jobs, which leave lookups out. The handler blocks a
 recall for at most two cycles, SNP takes a Recall within two and RecallAck
-comes within three cycles of the Recall. ``drain_ends`` checks the bound
-while a drain runs, so a walk that never ends fails within the depth. Depth
-40 holds a drain of both sets with host inserts in its range, and depth 30
-the followed region recalled during a drain. Neither depth holds a set whose
-two entries of the range are recalled one after the other, so such drains
-rest on simulation, where ``rk_filter_walk_checker`` runs the same rules
-except ``drain_ends`` and ``recall_latency``.
-
-In drain_bound, R and L are as the specification defines them (Command ring),
-and ``drain_ends`` also counts every recall still under way, with its age so
-far as its latency.
+comes within three cycles of the Recall. In drain_bound, R and L are as the
+specification defines them (Command ring), and ``drain_ends`` counts every
+recall still under way with its age so far as its latency and checks the
+bound while a drain runs, so a walk that never ends fails within the depth.
+Depth 40 holds a drain of both sets with host inserts in its range, and depth
+30 the followed region recalled during a drain. Neither holds a set whose two
+entries of the range are recalled one after the other, so such drains rest
+on simulation, where ``rk_filter_walk_checker`` runs the same rules except
+``drain_ends`` and ``recall_latency``.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
 Each property group was seen to fail on a one-line fault planted in a copy of
 the RTL. These are deliberate test bugs and never enter the product.
-``dv/formal/planted.sh``, run by hand, applies those of the recall, handler,
-distributor, mshr_table, coalescer, coalescer_flush, coalescer_link, drain and
-client jobs to a copy of the RTL
-file and runs the job as a bounded search, which must fail: 24 steps for the
+``dv/formal/planted.sh``, run by hand, applies the faults of the recall,
+handler, distributor, mshr_table, coalescer, coalescer_flush, coalescer_link,
+drain and client jobs to a copy of the RTL file and runs the job as a bounded
+search, which must fail within 600 seconds. The search runs 24 steps for the
 recall, mshr_table, handler and client_mshr jobs and for drain_once and
-drain_range, the job's own depth for the others (client_owner runs there at
-the default depth of 20, client_evict at its own 83). Each run is stopped
-after 600 seconds. The helper invariants of handler_order are left out
-there, so that the failure names a property. client_snoop runs as it stands
-and must fail its induction step on the named assertion, because the victim
-fault cannot be reached from reset within a base case. The proxy faults were
-applied by hand to a copy of the tree under ``build/`` and the job run at its
-own depth. Both beats of a MEM_READ answer written to its first half was not
-found there, since such data reaches the home only at the job's last step.
+drain_range, and the job's own depth for the others (client_owner at the
+default depth of 20, client_evict at its own 83). It leaves out the helper
+invariants of handler_order, so that the failure names a property.
+client_snoop runs as it stands and must fail its induction step on the named
+assertion, because the victim fault cannot be reached from reset within a
+base case. The proxy faults were applied by hand to a copy of the tree under
+``build/`` and the job run at its own depth. A MEM_READ answer with both beats
+written to its first half is not found there, since such data reaches the
+home only at the job's last step.
 
-=================  ====================================================================================  ===========================
-job                planted line                                                                          fails
-=================  ====================================================================================  ===========================
-link               ``rk_link_rx.v``: ``wire deliver = flit_taken && word_sequenced;``                    ``token_in_order``, step 13
-distributor_order  ``rk_distributor_order.v``: ``head_reg[wt_waiter] <= 1'b1;``                          ``dispatched_in_order``, step 9
-distributor_read   ``rk_distributor_read.v``: ``assign check_bank = push_bank_reg;``                     ``served_in_order``, step 10
-distributor_read   ``rk_distributor_read.v``: ``(data_half_reg ? low_half : high_half)``                 ``beat_data``, step 7
-distributor_write  ``rk_distributor_write.v``: ``waiter_reg <= push_waiter_reg;``                        ``served_in_order``, step 6
-distributor_write  ``rk_distributor_write.v``: ``bresp_reg <= `RK_AXI_RESP_OKAY;``                       ``response_error``, step 6
-recall_order       ``rk_recall_table.v``: ``if (dat_passed[tracker]) begin``                             ``recall_after_answers``
-recall_order       ``rk_recall_table.v``: ``dat_clear_reg[tracker] <= 1'b0;``                            ``mark_tracks_ahead``
-recall_done        ``rk_recall_table.v``: ``if (done_load) begin``                                       ``owed_tracks_state``
-recall_stray       ``rk_recall_table.v``: ``... = state_reg[s_recall_ack_tag] != FREE;``                 ``stray_ack_counted_as_error``
-drain_range        ``rk_filter_walk.v``: ``m_walk_high`` takes the raised high tag also at the limit's   ``walk_recalls_range``,
-                   set (``<=`` for ``<``)                                                                step 11
-drain_visit        ``rk_filter_walk.v``: ``m_walk_low`` takes the raised low tag also at the first set   ``walk_leaves_recalled``,
-                   (``<=`` for ``<``)                                                                    step 14
-drain_bound        ``rk_filter_walk.v``: ``wire last_set = 1'b0;``                                       ``drain_ends``, step 25
-drain_once         ``rk_filter_walk.v``: ``done_reg <= done_reg;`` (was ``1'b0``)                        ``done_for_drain``, step 6
-handler_order      ``rk_host_handler_table.v``: INVAL_WAIT only for a MemClaim, MEMORY for the others    ``read_invalidated_first``,
-                                                                                                         step 12
-handler_order      ``rk_host_handler_table.v``: a MemClaim goes to ANSWER at its grant                   ``claim_invalidated_first``,
-                                                                                                         step 9
-handler_order      ``rk_host_handler_table.v``: ``state_next[entry] = INVAL;`` (was the chain wait)      ``read_in_grant_order``,
-                                                                                                         step 15
-handler_order      ``rk_host_handler_table.v``: the end of the predecessor's access never wakes a        ``waits_on_chained``,
-                   waiting tracker                                                                       step 13
-handler_order      ``rk_host_handler_table.v``: the AR or AW pick leaves the tracker in MEMORY           ``write_after_grant``,
-                                                                                                         step 15
-handler_order      ``rk_host_handler_table.v``: every acknowledgement moves its tracker to ANSWER        ``answer_after_access``,
-                                                                                                         step 14
-handler_order      ``rk_host_handler_table.v``: a replay pick leaves the tracker in REPLAY               ``grant_to_idle_tracker``,
-                                                                                                         step 13
-proxy_order        ``rk_proxy_tags.v``: ``holding`` without its ``(~write_reg & ~sent_reg)`` term        ``req_in_line_order``,
-                                                                                                         step 11
-proxy_order        ``rk_proxy_tags.v``: ``~answered_reg`` in ``holding`` as ``~sent_reg``                ``req_in_line_order``,
-                                                                                                         step 13
-proxy_order        ``rk_proxy.v``: the answer queue keeps ERR OK instead of ``rsp_err``                  ``rsp_in_arrival_order``,
-                                                                                                         step 11
-proxy_order        ``rk_host_recall.v``: an entry leaves ANSWERS once ``rsp_wait_reg`` alone is zero     ``recall_after_answers``,
-                                                                                                         step 6
-mshr_table         ``rk_mshr_table.v`` line 161, the waiter count compared ``<= 1`` in place of ``==     ``retire_served``, step 2
-                   0``
-mshr_table         ``rk_mshr_table.v`` line 162, ``1'b1`` in place of the outstanding test               ``retire_answered``, step 4
-mshr_table         ``rk_mshr_table.v`` line 291, the issue no longer clears ``pending_next[entry]``      ``request_once``, step 3
-mshr_table         ``rk_mshr_table.v`` line 270, ``!close_hit`` left out                                 ``older_read_closed``, step 3
-mshr_table         ``rk_mshr_table.v`` line 159, ``!held_reg[entry]`` left out                           ``held_read_waits``, step 3
-coalescer          ``rk_coalescer_pipeline.v``: a read joins the last ReadSectors even when answered     ``sector_on_the_way``,
-                   (``fits_last`` without its ``answered_now`` term)                                     step 11
-coalescer          ``rk_mshr_table.v``: a widening no longer adds to ``requested_next[entry]``           ``request_once``, step 10
-coalescer          ``rk_coalescer_slots.v``: ``serve_valid`` without ``attached_data``, so the serve of  ``retire_served``, step 9
-                   a read that failed in the intake counts against an MSHR
-coalescer          ``rk_coalescer.v``: a write no longer closes the open read MSHR of its line           ``read_not_behind_write``,
-                   (``close_valid`` without ``op_write``)                                                step 10
-coalescer          ``rk_coalescer_pipeline.v``: a read right behind a write of its line misses it        ``read_after_write_done``,
-                   (``first_write_valid_reg`` loses ``c_write_reg``)                                     step 9
-coalescer_flush    ``rk_coalescer_intake.v``: ``ar_blocked`` without ``ar_flushed``                      ``read_of_page_held``, step
-                                                                                                         3
-coalescer_flush    ``rk_mshr_table.v``: flush marks taken with ``open_reg`` in place of ``~write_reg``   ``drained_after_marks``,
-                                                                                                         step 9
-coalescer_flush    ``rk_mshr_table.v``: a mark no longer closes its MSHR                                 ``no_join_after_mark``,
-                                                                                                         step 8
-coalescer_flush    ``rk_coalescer.v``: ``SETTLE_CYCLES`` 1                                               ``drained_reads_in_pipe``,
-                                                                                                         step 4
-coalescer_link     ``rk_coalescer.v``: ``DRAIN_CYCLES`` 3                                                ``done_not_after_abort``,
-                                                                                                         step 15
-coalescer_link     ``rk_mshr_table.v``: ``down_hit = 1'b0``                                              ``nothing_owed_after_walk``
-                                                                                                         , step 29
-coalescer_link     ``rk_coalescer.v``: the walk never stops                                              ``walk_in_bound``, step 22
-client_owner       ``rk_client_pipe.v``: a read's completion writes ``entry_state`` in place of          ``fill_keeps_home_state``,
-                   ``filled_state``                                                                      step 14
-client_owner       ``rk_client_mshr.v``: ``handed_valid`` without ``written_reg[retire_index]``          ``miss_mirrors_cache``,
-                                                                                                         step 15
-client_owner       ``rk_client_mshr.v``: ``lane_banks`` without its ``~held_valid_reg`` term             ``valid_not_pending``,
-                                                                                                         step 17
-client_evict       ``rk_client_pipe.v``: only a write miss moves its dirty victim (``wb_alloc`` from     ``evict_to_buffer``, step
-                   ``write_alloc``)                                                                      76
-client_evict       ``rk_client_pipe.v``: the client_snoop victim fault (``if (s2_hit_reg ||              ``buffer_alone``, step 77
-                   victim_dirty)``)
-client_evict       ``rk_client_pipe.v``: ``snoop_from_buffer`` never set                                 ``snoop_answer``, step 80
-client_mshr        ``rk_client_mshr.v``: the same ``lane_banks`` fault                                   ``held_not_filled``, step 7
-client_snoop       ``rk_client_pipe.v``: a dirty victim's way only marked busy (``if (s2_hit_reg ||      ``victim_leaves_cache`` in
-                   victim_dirty)``)                                                                      the induction step
-=================  ====================================================================================  ===========================
+=================  ==========================================================================================  ======================================
+job                planted line                                                                                fails
+=================  ==========================================================================================  ======================================
+link               ``rk_link_rx.v``: ``wire deliver = flit_taken && word_sequenced;``                          ``token_in_order``, step 13
+distributor_order  ``rk_distributor_order.v``: ``head_reg[wt_waiter] <= 1'b1;``                                ``dispatched_in_order``, step 9
+distributor_read   ``rk_distributor_read.v``: ``assign check_bank = push_bank_reg;``                           ``served_in_order``, step 10
+distributor_read   ``rk_distributor_read.v``: ``(data_half_reg ? low_half : high_half)``                       ``beat_data``, step 7
+distributor_write  ``rk_distributor_write.v``: ``waiter_reg <= push_waiter_reg;``                              ``served_in_order``, step 6
+distributor_write  ``rk_distributor_write.v``: ``bresp_reg <= `RK_AXI_RESP_OKAY;``                             ``response_error``, step 6
+recall_order       ``rk_recall_table.v``: ``if (dat_passed[tracker]) begin``                                   ``recall_after_answers``
+recall_order       ``rk_recall_table.v``: ``dat_clear_reg[tracker] <= 1'b0;``                                  ``mark_tracks_ahead``
+recall_done        ``rk_recall_table.v``: ``if (done_load) begin``                                             ``owed_tracks_state``
+recall_stray       ``rk_recall_table.v``: ``... = state_reg[s_recall_ack_tag] != FREE;``                       ``stray_ack_counted_as_error``
+drain_range        ``rk_filter_walk.v``: ``m_walk_high`` takes the raised high tag also at the limit's set     ``walk_recalls_range``, step 11
+                   (``<=`` for ``<``)
+drain_visit        ``rk_filter_walk.v``: ``m_walk_low`` takes the raised low tag also at the first set         ``walk_leaves_recalled``, step 14
+                   (``<=`` for ``<``)
+drain_bound        ``rk_filter_walk.v``: ``wire last_set = 1'b0;``                                             ``drain_ends``, step 25
+drain_once         ``rk_filter_walk.v``: ``done_reg <= done_reg;`` (was ``1'b0``)                              ``done_for_drain``, step 6
+handler_order      ``rk_host_handler_table.v``: INVAL_WAIT only for a MemClaim, MEMORY for the others          ``read_invalidated_first``, step 12
+handler_order      ``rk_host_handler_table.v``: a MemClaim goes to ANSWER at its grant                         ``claim_invalidated_first``, step 9
+handler_order      ``rk_host_handler_table.v``: ``state_next[entry] = INVAL;`` (was the chain wait)            ``read_in_grant_order``, step 15
+handler_order      ``rk_host_handler_table.v``: the end of the predecessor's access never wakes a waiting      ``waits_on_chained``, step 13
+                   tracker
+handler_order      ``rk_host_handler_table.v``: the AR or AW pick leaves the tracker in MEMORY                 ``write_after_grant``, step 15
+handler_order      ``rk_host_handler_table.v``: every acknowledgement moves its tracker to ANSWER              ``answer_after_access``, step 14
+handler_order      ``rk_host_handler_table.v``: a replay pick leaves the tracker in REPLAY                     ``grant_to_idle_tracker``, step 13
+proxy_order        ``rk_proxy_tags.v``: ``holding`` without its ``(~write_reg & ~sent_reg)`` term              ``req_in_line_order``, step 11
+proxy_order        ``rk_proxy_tags.v``: ``~answered_reg`` in ``holding`` as ``~sent_reg``                      ``req_in_line_order``, step 13
+proxy_order        ``rk_proxy.v``: the answer queue keeps ERR OK instead of ``rsp_err``                        ``rsp_in_arrival_order``, step 11
+proxy_order        ``rk_host_recall.v``: an entry leaves ANSWERS once ``rsp_wait_reg`` alone is zero           ``recall_after_answers``, step 6
+mshr_table         ``rk_mshr_table.v`` line 161, the waiter count compared ``<= 1`` in place of ``== 0``       ``retire_served``, step 2
+mshr_table         ``rk_mshr_table.v`` line 162, ``1'b1`` in place of the outstanding test                     ``retire_answered``, step 4
+mshr_table         ``rk_mshr_table.v`` line 291, the issue no longer clears ``pending_next[entry]``            ``request_once``, step 3
+mshr_table         ``rk_mshr_table.v`` line 270, ``!close_hit`` left out                                       ``older_read_closed``, step 3
+mshr_table         ``rk_mshr_table.v`` line 159, ``!held_reg[entry]`` left out                                 ``held_read_waits``, step 3
+coalescer          ``rk_coalescer_pipeline.v``: a read joins the last ReadSectors even when answered           ``sector_on_the_way``, step 11
+                   (``fits_last`` without its ``answered_now`` term)
+coalescer          ``rk_mshr_table.v``: a widening no longer adds to ``requested_next[entry]``                 ``request_once``, step 10
+coalescer          ``rk_coalescer_slots.v``: ``serve_valid`` without ``attached_data``, so the serve of a      ``retire_served``, step 9
+                   read that failed in the intake counts against an MSHR
+coalescer          ``rk_coalescer.v``: a write no longer closes the open read MSHR of its line                 ``read_not_behind_write``, step 10
+                   (``close_valid`` without ``op_write``)
+coalescer          ``rk_coalescer_pipeline.v``: a read right behind a write of its line misses it              ``read_after_write_done``, step 9
+                   (``first_write_valid_reg`` loses ``c_write_reg``)
+coalescer_flush    ``rk_coalescer_intake.v``: ``ar_blocked`` without ``ar_flushed``                            ``read_of_page_held``, step 3
+coalescer_flush    ``rk_mshr_table.v``: flush marks taken with ``open_reg`` in place of ``~write_reg``         ``drained_after_marks``, step 9
+coalescer_flush    ``rk_mshr_table.v``: a mark no longer closes its MSHR                                       ``no_join_after_mark``, step 8
+coalescer_flush    ``rk_coalescer.v``: ``SETTLE_CYCLES`` 1                                                     ``drained_reads_in_pipe``, step 4
+coalescer_link     ``rk_coalescer.v``: ``DRAIN_CYCLES`` 3                                                      ``done_not_after_abort``, step 15
+coalescer_link     ``rk_mshr_table.v``: ``down_hit = 1'b0``                                                    ``nothing_owed_after_walk``, step 29
+coalescer_link     ``rk_coalescer.v``: the walk never stops                                                    ``walk_in_bound``, step 22
+client_owner       ``rk_client_pipe.v``: a read's completion writes ``entry_state`` in place of                ``fill_keeps_home_state``, step 14
+                   ``filled_state``
+client_owner       ``rk_client_mshr.v``: ``handed_valid`` without ``written_reg[retire_index]``                ``miss_mirrors_cache``, step 15
+client_owner       ``rk_client_mshr.v``: ``lane_banks`` without its ``~held_valid_reg`` term                   ``valid_not_pending``, step 17
+client_evict       ``rk_client_pipe.v``: only a write miss moves its dirty victim (``wb_alloc`` from           ``evict_to_buffer``, step 76
+                   ``write_alloc``)
+client_evict       ``rk_client_pipe.v``: the client_snoop victim fault (``if (s2_hit_reg || victim_dirty)``)   ``buffer_alone``, step 77
+client_evict       ``rk_client_pipe.v``: ``snoop_from_buffer`` never set                                       ``snoop_answer``, step 80
+client_mshr        ``rk_client_mshr.v``: the same ``lane_banks`` fault                                         ``held_not_filled``, step 7
+client_snoop       ``rk_client_pipe.v``: a dirty victim's way only marked busy (``if (s2_hit_reg ||            ``victim_leaves_cache`` in the
+                   victim_dirty)``)                                                                            induction step
+=================  ==========================================================================================  ======================================
 
 The fault that never latches a passed DAT channel shows why the latch is
 there: without it a recall that waits for RSP answers while DAT answers stream
@@ -1511,49 +1446,37 @@ on ``walk_leaves_recalled`` in its first test.
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The properties that each job proves are also written as concurrent
-assertions in the checkers of ``rtl/checkers/``, and the units' bind files
-bind them, so the simulator checks them in every test that holds the block.
-Most carry the proof's label, and the table below pairs the others. Where a
-proof follows one set, line or tracker, the checker judges every one. Where
-the proof's wrapper models the environment, the checker keeps its own count.
-For example, the client checker holds a copy of every state entry, the filter
-checker the recall tracker and granted lines of every set, and the recall
-checker the answers held in the link port. The link job joins two ports, so
-its checker (``rk_link_pair_checker``) is bound by the link testbench and not
-at the loopback top.
+The properties of every job are also concurrent assertions in the checkers
+of ``rtl/checkers/``, bound by the units' bind files, so the simulator checks
+them in every test that holds the block. Most carry the proof's label, and
+the table below pairs the others. Where a proof follows one set, line or
+tracker, the checker judges every one, and where the proof's wrapper models
+the environment, the checker keeps its own count (for example, the recall
+checker counts the answers held in the link port). The link job's checker
+(``rk_link_pair_checker``) joins two ports, so only the link testbench binds
+it.
 
-==============  ===================================  ===================================================
-job             proof assertion                      checker assertion
-==============  ===================================  ===================================================
-arb             ``one_grant``                        ``grant_one_hot`` (``rk_arb_checker``)
-credit          ``count_within_initial``,            ``credit_within_init`` (``rk_packer_checker``),
-                ``receiver_within_initial``          ``no_overflow`` (``rk_rx_buffer_checker``)
-fifo, fifo_ram  ``count_exact``, ``ready_exact``,    ``count_tracks``, ``ready_when_room``,
-                ``valid_only_held``,                 ``no_underflow``, ``valid_when_held``
+==============  ============================================================  ======================================================================================================================
+job             proof assertion                                               checker assertion
+==============  ============================================================  ======================================================================================================================
+arb             ``one_grant``                                                 ``grant_one_hot`` (``rk_arb_checker``)
+credit          ``count_within_initial``, ``receiver_within_initial``         ``credit_within_init`` (``rk_packer_checker``), ``no_overflow`` (``rk_rx_buffer_checker``)
+fifo, fifo_ram  ``count_exact``, ``ready_exact``, ``valid_only_held``,        ``count_tracks``, ``ready_when_room``, ``no_underflow``, ``valid_when_held``
                 ``valid_exact``
-client_owner    ``one_way``, ``one_buffer_entry``,   ``single_owner``, ``one_entry_per_line``,
-                ``miss_mirrors_cache``,              ``miss_holds_cache_copy``, ``fill_skips_valid``
+client_owner    ``one_way``, ``one_buffer_entry``, ``miss_mirrors_cache``,    ``single_owner``, ``one_entry_per_line``, ``miss_holds_cache_copy``, ``fill_skips_valid``
                 ``valid_not_pending``
-client_owner    ``buffer_alone``                     ``present_not_in_buffer``, ``miss_not_in_buffer``
-                                                     and ``victim_not_in_miss``, at the events that
-                                                     could make the overlap
-filter_order    ``lookup_in_order``,                 ``lookup_answered``, ``hop_answered``
-                ``hop_in_order``
-filter_insert   ``lookup_held``                      ``lookup_held_when_present``
-handler_order   ``waits_on_chained``                 ``order_waits_on_chained``
-handler_order   ``link_line``, ``inval_line``        ``link_line_matches``, ``inval_line_matches``
-handler_order   ``line_chains``                      the predecessor of each waiting tracker only
-                                                     (``rk_host_handler_table_checker``)
-recall_order    ``offer_matches_state``              ``offer_tracker_state``
-recall_stray    ``stray_ack_not_done``               ``stray_ack_is_error``, ``done_only_by_ack``
-coalescer_link  ``walk_in_bound``                    ``walk_starts_in_bound``,
-                                                     ``walk_one_mshr_per_cycle`` and
-                                                     ``walk_ends_after_last`` together, with the link
-                                                     port taking packets while the link is down
-distributor     ``burst_id``, ``response_id``        none by name: the checker finds each burst or B
-                                                     by its place on its ID
-==============  ===================================  ===================================================
+client_owner    ``buffer_alone``                                              ``present_not_in_buffer``, ``miss_not_in_buffer`` and ``victim_not_in_miss``, at the events that could overlap
+filter_order    ``lookup_in_order``, ``hop_in_order``                         ``lookup_answered``, ``hop_answered``
+filter_insert   ``lookup_held``                                               ``lookup_held_when_present``
+handler_order   ``waits_on_chained``                                          ``order_waits_on_chained``
+handler_order   ``link_line``, ``inval_line``                                 ``link_line_matches``, ``inval_line_matches``
+handler_order   ``line_chains``                                               the predecessor of each waiting tracker only (``rk_host_handler_table_checker``)
+recall_order    ``offer_matches_state``                                       ``offer_tracker_state``
+recall_stray    ``stray_ack_not_done``                                        ``stray_ack_is_error``, ``done_only_by_ack``
+coalescer_link  ``walk_in_bound``                                             ``walk_starts_in_bound``, ``walk_one_mshr_per_cycle`` and ``walk_ends_after_last`` together, with the link port taking
+                                                                              packets while the link is down
+distributor     ``burst_id``, ``response_id``                                 none by name: the checker finds each burst or B by its place on its ID
+==============  ============================================================  ======================================================================================================================
 
 Some properties have no checker. The fifo_shift job compares ``rk_fifo``
 with a stand-in that only the handler job reads. ``credits_kept`` sums the
@@ -1569,26 +1492,24 @@ checks the properties they support.
 Three checkers differ from their proofs. The credit limit is checked in the
 packer (``rk_packer_checker``) rather than the counter, because only the link
 closes a real credit loop. The distributor checker sits at the unit's ports,
-so it judges order per ID and channel rather than in dispatch order, and it
-finds each burst or B as the one of its place on its ID, so a beat on the
-wrong ID shows as a count or order error. The proxy checker follows a line
-from a cycle in which the proxy holds no request, drops it at link down and
-afterwards counts answers in again from the count taken, as the recall path
-does.
+so it judges order per ID and channel rather than in dispatch order, and a
+beat on the wrong ID shows as a count or order error. The proxy checker
+follows a line from a cycle in which the proxy holds no request, drops it at
+link down and afterwards counts answers in again from the count taken, as the
+recall path does.
 
 Mutants
 -------
 
 The mutant table ``dv/mutants/mutants.tsv`` holds one-line RTL faults, which
 are deliberate test bugs applied only to a copy of the tree. Each row gives the
-file, the line number, the old and the new text, the test group that must
-catch the fault and a state (open, equivalent or waived, with a reason for the
-last two). ``dv/mutants/draw.py`` draws the lines with shuf from a fixed
-random stream, half of them from control lines, and picks each fault from a
-fixed list of operators, so a draw can be repeated. The table is committed
-before its rows are run, later draws only add rows, and a row leaves the table
-only when its line is gone or it does not build, with a comment line saying
-which.
+file, the line, the old and the new text, the group that must catch the fault
+and a state (open, equivalent or waived, the last two with a reason).
+``dv/mutants/draw.py`` draws the lines with shuf from a fixed random stream,
+half of them from control lines, and picks each fault from a fixed list of
+operators, so a draw can be repeated. The table is committed before its rows
+are run, and later draws only add rows. A row leaves the table only when its
+line is gone or it does not build, and a comment line says which.
 
 ``make mutants`` runs ``dv/mutants/run.py`` over every row of the units in
 ``dv/mutants/enabled.txt``, two at a time (``MUTANT_JOBS``). Each row is
@@ -1596,62 +1517,56 @@ applied to its own copy of the tree under ``build/mutants/``, elaborated in
 synthesis in every build whose file list holds the file, and run against its
 group, and it is killed when the group fails. An equivalent row runs its proof
 from ``dv/mutants/equiv/`` instead (an eqy or SymbiYosys file named in its
-reason) and passes only on the tool's own PASS. A waived row may survive, and
-at most two rows are waived. ``run.py --only ROW ...`` runs chosen rows.
+reason) and passes only on the tool's own PASS. At most two rows are waived,
+and only they may survive. ``run.py --only ROW ...`` runs chosen rows.
 
-The table holds 53 rows (m001 to m060, seven having left it). In the last runs
-of every row with ``run.py --only`` at ``-j 2``, 48 were killed, m002, m043
-and m053 were proved equivalent, and m026 and m059 survived under their
-waivers. ``make mutants`` itself was not run after those runs. The rows drawn
-last, two for each of the register block, the GPU memory arbiter, the proxy,
-the host recall path and the fabric port, are these (m057, an endless loop,
-does not build and left the table, so m060 was drawn in its place):
+The table holds 53 rows (m001 to m060, seven having left it, among them m057,
+which does not build). In the last runs of every row with ``run.py --only`` at
+``-j 2``, 48 were killed, m002, m043 and m053 were proved equivalent, and m026
+and m059 survived under their waivers. ``make mutants`` itself was not run
+after those runs. The rows of the register block, the GPU memory arbiter, the
+proxy, the host recall path and the fabric port are these:
 
-=====  ===========================  ============================  ==========  =========================================================
-row    line                         fault                         outcome     caught by
-=====  ===========================  ============================  ==========  =========================================================
-m050   ``rk_agent_regs.v`` 127      IRQ offset compare inverted   killed      regs, ``control_and_enable`` and four more
-m051   ``rk_agent_regs.v`` 202      STATUS pad bit set            killed      regs, ``reset_values`` and more
-m052   ``rk_mem_arb.v`` 156         reset branch inverted         killed      handler, ``command_fetch_between_host_reads``
-m053   ``rk_mem_arb.v`` 218         reset value of the            equivalent  proof ``m053.sby``, below
-                                    invalidation lock
-m054   ``rk_proxy.v`` 189           ``&&`` to ``||``              killed      proxy, every test
-m055   ``rk_proxy.v`` 779           pad bits of a recall path     killed      proxy, ``snoop_protocol_error_logged``
-                                    error count
-m056   ``rk_host_recall.v`` 162     reset branch inverted         killed      proxy, every test (recall checker)
-m060   ``rk_host_recall.v`` 192     opcode compare inverted       killed      proxy, watchdog with recalls outstanding
-m058   ``rk_fabric_port.v`` 280     reset branch inverted         killed      client, ``hits_misses_partial`` and more
-m059   ``rk_fabric_port.v`` 258     tracker search starts two     waived      none, below
-                                    past the last tracker
-=====  ===========================  ============================  ==========  =========================================================
+=====  ===================================================================  ==========================================================
+row    fault                                                                outcome
+=====  ===================================================================  ==========================================================
+m050   ``rk_agent_regs.v``: IRQ offset compare inverted                     killed by regs, ``control_and_enable`` and four more
+m051   ``rk_agent_regs.v``: STATUS pad bit set                              killed by regs, ``reset_values`` and more
+m052   ``rk_mem_arb.v``: reset branch inverted                              killed by handler, ``command_fetch_between_host_reads``
+m053   ``rk_mem_arb.v``: reset value of the invalidation lock               equivalent, proof ``m053.sby`` (below)
+m054   ``rk_proxy.v``: ``&&`` to ``||``                                     killed by every proxy test
+m055   ``rk_proxy.v``: pad bits of a recall path error count                killed by proxy, ``snoop_protocol_error_logged``
+m056   ``rk_host_recall.v``: reset branch inverted                          killed by every proxy test (recall checker)
+m060   ``rk_host_recall.v``: opcode compare inverted                        killed by the proxy watchdog with recalls outstanding
+m058   ``rk_fabric_port.v``: reset branch inverted                          killed by client, ``hits_misses_partial`` and more
+m059   ``rk_fabric_port.v``: tracker search starts two past the last one    waived (below)
+=====  ===================================================================  ==========================================================
 
 m053 sets the invalidation lock in reset. The lock is reloaded in every cycle
-out of reset, so the fault lives only in the first cycle after a reset, and
-an output can change only if the maintenance engine offers an invalidation in
-that cycle. The engine's valid is low then, because the same reset sets its
-state to idle, and the proof takes that as an assumption. ``m053.sby`` proves
-with PDR, over a miter of the unchanged and the mutated arbiter
-(``rk_mem_arb_reset_miter.v``) with free inputs and ``rst_n``, that every
-output matches. It passes on m053 and fails at step 1 both without the
+out of reset, so an output can change only if the maintenance engine offers
+an invalidation in the first cycle after a reset. The same reset sets the
+engine idle, so its valid is low then, and the proof takes that as an
+assumption. ``m053.sby`` proves with PDR, over a miter of the unchanged and
+the mutated arbiter (``rk_mem_arb_reset_miter.v``) with free inputs and
+``rst_n``, that every output matches. It fails at step 1 without the
 assumption and on m052.
 
-m059 starts the free-tracker search two indices past the last tracker. In
-simulation those reads are unknown, so the search is unchanged and the client
-and proxy groups pass. Synthesis may read them as anything, and the eqy proof
-fails on the search's two outputs. The row is waived, because only the value
-synthesis picks for those bits could differ, no test can observe that, and the
+m059 reads two indices past the tracker array. Simulation reads them as
+unknown, so the search is unchanged and the client and proxy groups pass,
+while synthesis may read them as anything, and the eqy proof fails on the
+search's two outputs. The row is waived, because only the value synthesis
+picks for those bits could differ, no test can observe that, and the
 gate-level flow is not run per mutant.
 
-eqy's sat strategy, as ``m002.eqy`` and ``m043.eqy`` use it, misses an
-inverted synchronous reset, because it compares the value a register takes and
-not the polarity of its reset. We ran both files on faults of their own RTL
-file that are not equivalent. ``m002.eqy`` ends FAIL on m013 (``&&`` to ``||``)
-and on pop_count's top bit dropped on line 141, and ``m043.eqy`` ends FAIL on
-m038, while both pass an inverted reset branch (``m002.eqy`` on line 133 and
-``m043.eqy`` on ``trusted_reg``, line 87, neither a table row). m002 changes
-only the width of a zero extension in a value and m043 a wire that drives
-nothing, so both proofs stand. An inverted reset branch must be proved from
-reset, as ``m053.sby`` does.
+eqy's sat strategy, which ``m002.eqy`` and ``m043.eqy`` use, compares the
+value a register takes and not the polarity of its reset, so it misses an
+inverted synchronous reset. Both files pass one on their own RTL file
+(``m002.eqy`` on line 133, ``m043.eqy`` on ``trusted_reg`` on line 87), and
+both fail on faults of that file that are not equivalent: ``m002.eqy`` on
+m013 (``&&`` to ``||``) and on pop_count's top bit dropped on line 141, and
+``m043.eqy`` on m038. m002 changes only the width of a zero extension in a
+value and m043 a wire that drives nothing, so both proofs stand. An inverted
+reset branch must be proved from reset, as ``m053.sby`` does.
 
 Coverage
 --------
@@ -1660,34 +1575,31 @@ Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The simulator counts no line or branch coverage, so every test group also
-runs under Verilator. ``make vtest`` builds one Verilator model for each top
-and file list, runs every group on its own seed from a random initial state
-with the checkers bound and assertions on, and judges the results as ``make
-test`` does. ``make vtest-GROUP`` runs one group. ``make coverage-report``
-merges the coverage data of every group and prints lines and branches per unit
-and in total, into ``build/vtest/`` (``coverage.dat``, ``coverage.info`` and
-``coverage_holes.txt``, which lists each line and branch that no test
-reached). ``make coverage`` runs ``vtest`` and then the report.
+runs under Verilator, on its own seed from a random initial state with the
+checkers bound and assertions on. ``make vtest`` (or ``make vtest-GROUP`` for
+one group) builds one Verilator model for each top and file list and judges
+the results as ``make test`` does. ``make coverage-report`` merges the data
+into ``build/vtest/`` and prints lines and branches per unit and in total, and
+``coverage_holes.txt`` there lists each line and branch that no test reached.
+``make coverage`` runs both. Tests that sample signals inside an agent read
+them under Verilator through ``dv/vtest_public.vlt``.
 
 A line counts as covered when a Verilator point that spans it was hit, and a
 branch arm when it was hit in any instance of its module. Continuous
 assignments without a conditional operator, declarations and instances carry
-no point. ``dv/coverage/units.txt`` assigns every RTL file to one unit, and
-the report fails on a file that no unit holds. ``dv/coverage/exclusions.txt``
-lists the excluded lines with their reasons, and the report fails on a row
-without a reason or one that matches no point. Only constant functions are
-excluded (the CRC tap masks and the choice of macro shape in the two tile
-wrappers), because they run at elaboration. The report also fails when a group
-left no coverage data or a unit is below 90% of lines or branches.
+no point. The report fails on an RTL file that ``dv/coverage/units.txt``
+assigns to no unit, on a row of ``dv/coverage/exclusions.txt`` without a
+reason or matching no point, on a group that left no data, and on a unit below
+90% of lines or branches. Only constant functions are excluded (the CRC tap
+masks and the choice of macro shape in the two tile wrappers), because they
+run at elaboration.
 
-Tests that sample signals inside an agent read them under Verilator through
-``dv/vtest_public.vlt``. The totals and the lowest unit of the last ``make
-coverage`` are in the README under Measured results. The points of the
-maintenance engine, the lowest unit, that no test reaches are waits (the
-filter untrusted when a fetch starts, the drain or flush port not ready when
-asked), its state machine's default arm, and in the GPU memory arbiter an
-acknowledgement of an engine invalidation while handler invalidations are
-still ahead of it.
+The README gives the totals and the lowest unit of the last ``make coverage``
+under Measured results. The points of the maintenance engine, the lowest
+unit, that no test reaches are waits (the filter untrusted when a fetch
+starts, the drain or flush port not ready when asked), its state machine's
+default arm, and in the GPU memory arbiter an acknowledgement of an engine
+invalidation while handler invalidations are still ahead of it.
 
 Cover points of every group
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1704,17 +1616,14 @@ passed over. Cross bins are named as the library writes them, for example
 Cover bins not hit
 ~~~~~~~~~~~~~~~~~~
 
-======================================  ==========================  ======================================================================
+======================================  ==========================  ========================================================================================================
 cover point                             bin                         reason
-======================================  ==========================  ======================================================================
-``filter.event``                        ``granted_in_snap_cycle``   results and snapshots both leave from stage 3, one operation a stage,
-                                                                    so no grant of a region shares the cycle of its snapshot;
-                                                                    ``grant_and_park_around_snapshot`` sweeps the offset and finds none
-``filter.event``                        ``parked_behind_snap``      for the same reason a pick shows its snapshot before any later
-                                                                    operation's result, so a PARKED region is already recalling when its
-                                                                    result is seen
-``filter.lookup.latency``               ``1``                       a lookup answers four cycles after it is taken, so only bin 4 is
-                                                                    reached
+======================================  ==========================  ========================================================================================================
+``filter.event``                        ``granted_in_snap_cycle``   results and snapshots both leave from stage 3, one operation a stage, so no grant of a region shares the
+                                                                    cycle of its snapshot; ``grant_and_park_around_snapshot`` sweeps the offset and finds none
+``filter.event``                        ``parked_behind_snap``      for the same reason a pick shows its snapshot before any later operation's result, so a PARKED region is
+                                                                    already recalling when its result is seen
+``filter.lookup.latency``               ``1``                       a lookup answers four cycles after it is taken, so only bin 4 is reached
 ``filter.lookup.latency``               ``2``                       as for bin 1
 ``filter.lookup.latency``               ``3``                       as for bin 1
 ``filter.lookup.latency``               ``5``                       as for bin 1
@@ -1722,13 +1631,12 @@ cover point                             bin                         reason
 ``filter.lookup.latency``               ``7``                       as for bin 1
 ``filter.lookup.latency``               ``8``                       as for bin 1
 ``filter.lookup.latency``               ``9``                       as for bin 1
-``proxy.event``                         ``in_req``                  the proxy returns a request credit at once for a MemRd that finds no
-                                                                    tag, so the home never runs out of ``s_fab_req`` credits
-``client.event``                        ``no_credit_rsp_in``        the client takes a response in every cycle one is offered, even with
-                                                                    CompAck credits and answers held
+``proxy.event``                         ``in_req``                  the proxy returns a request credit at once for a MemRd that finds no tag, so the home never runs out of
+                                                                    ``s_fab_req`` credits
+``client.event``                        ``no_credit_rsp_in``        the client takes a response in every cycle one is offered, even with CompAck credits and answers held
                                                                     (``responses_with_acks_and_answers_held``)
-``top.hit.latency``                     ``0``                       a hit takes exactly 11 cycles at the host PHY when no snoop meets it,
-                                                                    and more when one does, so no lower bin is reached
+``top.hit.latency``                     ``0``                       a hit takes exactly 11 cycles at the host PHY when no snoop meets it, and more when one does, so no
+                                                                    lower bin is reached
 ``top.hit.latency``                     ``1``                       as for bin 0
 ``top.hit.latency``                     ``2``                       as for bin 0
 ``top.hit.latency``                     ``3``                       as for bin 0
@@ -1739,11 +1647,9 @@ cover point                             bin                         reason
 ``top.hit.latency``                     ``8``                       as for bin 0
 ``top.hit.latency``                     ``9``                       as for bin 0
 ``top.hit.latency``                     ``10``                      as for bin 0
-``top.write.accepted``                  ``False``                   no loopback test sends a write burst that the GPU port rejects;
-                                                                    rejected writes are tested in the GPU port groups
-                                                                    (``rejected_writes``, ``rejected_write_late_data``,
-                                                                    ``rejected_writes_in_a_row``)
-======================================  ==========================  ======================================================================
+``top.write.accepted``                  ``False``                   no loopback test sends a write burst that the GPU port rejects; rejected writes are tested in the GPU
+                                                                    port groups (``rejected_writes``, ``rejected_write_late_data``, ``rejected_writes_in_a_row``)
+======================================  ==========================  ========================================================================================================
 
 Assertions
 ~~~~~~~~~~

@@ -215,7 +215,8 @@ group                 test                                       checks
 \                     ``gpu_write_order_through_client_cache``   W2 to the same bytes waits for W1's B and ends in the line
 ``top_agent_reset``   ``device_reset_in_all_use_cases``          device reset under use cases 1 to 4, an access on every port in its first cycle, lookups held until DeviceFlushDone
 \                     ``host_reset_in_all_use_cases``            host reset under use cases 1 to 4 with a recall in flight; the flush still completes
-\                     ``reset_device_flush_done_order``          both parts of the case
+\                     ``reset_device_flush_done_order``          both parts of the case, the device reset just after MemReadData reaches the host's PHY input, usually with the answer still
+                                                                 in its receive buffer
 \                     ``flush_done_with_client_misses``          8 client misses wait on MemRd (GDDR 600 cycles) over a device reset and DevFlushReq; the filter covers all host-held lines
 \                     ``reset_host_while_device_holds_request``  the mirror part of ``reset_device_request_in_receive_buffer``: the tracker sends nothing and the MemRd is resent
 \                     ``reset_host_loses_posted_write``          the case, then a whole-line store clears the poison
@@ -265,10 +266,6 @@ recall and a CPU request in flight      ``recall_overtakes_proxy_answer``
 page flush and read                     ``page_flush_every_granule``, ``flush_races_coalesced_read``, ``fence_after_flush_and_drain``
 two host requests on one filter set     ``recall_overtakes_proxy_answer``, ``cpu_and_gpu_mixed``
 ======================================  ================================================================================================================
-
-In ``reset_device_flush_done_order`` the device is reset just after
-MemReadData reaches the host agent's PHY input, which usually but not always
-leaves the answer in its receive buffer.
 
 Targets
 -------
@@ -465,6 +462,10 @@ R9) are covered by ``link_replay_errors_both_ways`` for the request and by
 ``ack_in_dropped_flits`` for the acknowledgement, which fails as not reached
 when A would not have filled its 192 entries in the stretch it measures.
 
+The ``link.packet`` points record every channel with every legal slot count
+and WRT with and without a byte-enable slot, and ``link.event`` the cases of
+the three groups.
+
 Packing efficiency
 ~~~~~~~~~~~~~~~~~~
 
@@ -490,10 +491,6 @@ with an empty slot followed by a new flit with two REQ headers or more left a
 header waiting and fails the test. The first new flit after a replay is only
 counted, because the packer may have filled it before the replay began, as the
 specification allows (Packets).
-
-The ``link.packet`` points record every channel with every legal slot count
-and WRT with and without a byte-enable slot, and ``link.event`` the cases of
-the three groups.
 
 Client unit testbench
 ---------------------
@@ -752,6 +749,14 @@ in or before the transfer cycle has data still to deliver. The rejected-write
 tests hold each write's W beats until a random number of cycles after its AW
 is first offered, and then let them through with random gaps.
 
+``gpu_port.read.*`` and ``gpu_port.write.*`` are the top-level points plus
+the beat size, ``gpu_port.link.followup`` records follow-ups, and
+``gpu_port.event`` the cases of the tests above. Its bin
+``walker_reappend_then_attach``, an attach through the wait-list tail
+forwarded from the walker's re-append to its MSHR in the cycle before, is
+sampled inside the distributor, and random traffic on the CI seeds never
+reaches it.
+
 Statistics and R rate
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -784,14 +789,6 @@ for more than 4 cycles in a row. ``r_throughput_shared`` serves eight waiters
 on eight IDs with every answer and prints ``FIGURE r_beats_per_cycle_shared``,
 failing below 0.98 and naming the longest pause of R. The rate of B is not
 measured.
-
-``gpu_port.read.*`` and ``gpu_port.write.*`` are the top-level points plus
-the beat size, ``gpu_port.link.followup`` records follow-ups, and
-``gpu_port.event`` the cases of the tests above. Its bin
-``walker_reappend_then_attach``, an attach through the wait-list tail
-forwarded from the walker's re-append to its MSHR in the cycle before, is
-sampled inside the distributor, and random traffic on the CI seeds never
-reaches it.
 
 Register block unit testbench
 -----------------------------
@@ -1131,12 +1128,12 @@ The times below are solver times from one ``make -j2 formal`` run (5 minutes
 job                      block, parameters                         properties                                                                                                          proof, result
 =======================  ========================================  ==================================================================================================================  ======================
 fifo                     ``rk_fifo``, WIDTH 3, DEPTH 5             tracked token delivered once and in order; ``count``, ``s_ready`` and ``m_valid`` exact                             full: PASS 2 s
-fifo_ram                 ``rk_fifo_ram``, WIDTH 3, DEPTH 8         tracked token; ``count`` and ``s_ready`` exact; ``m_valid`` only with a word held, and at most one cycle after      full: PASS 9 s
-                                                                   ``count`` shows one
+fifo_ram                 ``rk_fifo_ram``, WIDTH 3, DEPTH 8         tracked token; ``count`` and ``s_ready`` exact; ``m_valid`` only with a word held, at most a cycle after ``count``  full: PASS 9 s
+                                                                   shows one
 fifo_shift               as fifo, DEPTH 4                          equal to the shift-register FIFO that stands in for it in handler_order: same ``s_ready``, ``m_valid`` and          full: PASS 1 s
                                                                    ``count``, and the same ``m_data`` while ``m_valid`` is high
 arb                      ``rk_arb_rr``, N 5                        one grant at a time, only to a requester, and one whenever any requests; a held request is passed over at most N -  full: PASS 0 s
-                                                                   1 times before its grant is taken
+                                                                   1 times
 credit                   ``rk_credit_counter``, WIDTH 9            with a sender that takes at most ``count`` and a receiver that returns what it frees, count, items held and         k-induction, depth 4:
                                                                    credits owed add up to the initial credits, so neither the count nor the receiver exceeds them                      PASS 2 s
 filter_order             ``rk_filter_pipe``, ENTRIES 16, TAG_W 4   every lookup and host operation answered exactly 4 cycles after it was taken, in order, with its ID or tracker,     k-induction, depth 10:
@@ -1144,8 +1141,8 @@ filter_order             ``rk_filter_pipe``, ENTRIES 16, TAG_W 4   every lookup 
 filter_sets              as filter_order                           the row at decide is the set's last decided row at every distance (decided, write-back, previous write-back, RAM);  k-induction, depth 10:
                                                                    no region in two ways; at most one recall per set; legal entries; a completion finds its recall                     PASS 22 s
 filter_insert            as filter_order                           as filter_sets, and: a granted read records its line; no entry loses its tag, lines or recall except by its own     k-induction, depth 10:
-                                                                   completion; a granted line stays in the set until the recall of its region completes, and lookups of it answer      PASS 49 s
-                                                                   host-held meanwhile
+                                                                   completion; a granted line stays in the set until the recall of its region completes, with lookups of it answering  PASS 49 s
+                                                                   host-held
 filter_cover             as filter_order                           reached: a row from stage 3, from the write-back and from the previous write-back, a recall started and a recall    cover, depth 19: PASS
                                                                    completed on the followed set                                                                                       41 s
 drain_once               ``rk_filter_walk``, ``rk_filter_pipe``,   one ``m_drain_done`` for every drain taken and none without one; no drain taken while one runs                      full: PASS 6 s
@@ -1176,8 +1173,8 @@ distributor_write        ``rk_distributor_write``, MSHRS 2,        B responses l
 distributor_write_cover  as distributor_write                      reached: the third B taken as the marked one (step 9)                                                               cover, depth 20: PASS
                                                                                                                                                                                        0 s
 mshr_table               ``rk_mshr_table``, MSHRS 2, WAITERS 2     an MSHR retires only with every waiter served and every request answered; no ReadSectors asks a sector its MSHR     full: PASS 1 s
-                                                                   has asked since allocation; a read opened before a write of its line is closed; a read allocated behind a write is
-                                                                   not ready until that write is done
+                                                                   has asked since allocation; a read opened before a write of its line is closed; a read allocated behind a write
+                                                                   waits for that write to be done
 mshr_table_bounded       as mshr_table, MSHRS 4, WAITERS 4         as mshr_table                                                                                                       bounded, depth 12:
                                                                                                                                                                                        PASS 30 s
 mshr_table_cover         as mshr_table                             reached: a read retired after a waiter joined it and its request was answered (step 4), a read left behind by a     cover, depth 16: PASS
@@ -1200,10 +1197,9 @@ coalescer_link           as coalescer, one link down by cycle 10   no MSHR abort
                                                                    sector comes twice to the followed read
 coalescer_link_cover     as coalescer_link, single-sector reads,   reached: an answer received before ``link_down`` delivered after it (step 10), the walk over after aborting two     cover, depth 34: PASS
                          no writes                                 MSHRs (step 30)                                                                                                     30 s
-client_snoop             ``rk_client_pipe``, SETS 8, MSHRS 4       a snoop of a line with a miss in flight updates the line's miss entries and gets the SnpResp state and data of the  k-induction, depth 4:
-                                                                   design description (Snoops); a snoop that finds the line only in the writeback buffer gets I and the buffered       PASS 3 s
-                                                                   dirty sectors; a dirty victim leaves its way in I, still busy; no miss entry opens for a line in the writeback
-                                                                   buffer
+client_snoop             ``rk_client_pipe``, SETS 8, MSHRS 4       a snoop of a line with a miss in flight updates the line's miss entries and gets the SnpResp of the design          k-induction, depth 4:
+                                                                   description (Snoops); a snoop that finds the line only in the writeback buffer gets I and the buffered dirty        PASS 3 s
+                                                                   sectors; a dirty victim leaves its way in I, still busy; no miss entry opens for a line in the writeback buffer
 client_mshr              ``rk_client_mshr``, MSHRS 2               no entry holds a sector valid that its fill has written                                                             full: PASS 34 s
 client_mshr_bounded      as client_mshr, MSHRS 3                   as client_mshr                                                                                                      bounded, depth 20:
                                                                                                                                                                                        PASS 148 s

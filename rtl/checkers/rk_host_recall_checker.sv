@@ -21,7 +21,10 @@ module rk_host_recall_checker #(
     input logic [COUNT_W-1:0] held_dat,
     input logic               rsp_delivered,
     input logic               rsp_kept,
-    input logic [COUNT_W-1:0] held_rsp
+    input logic [COUNT_W-1:0] held_rsp,
+    input logic               flush_sent,
+    input logic               flush_answered,
+    input logic [        1:0] flush_owed
 );
 
   // RecallLine only after the answers that came before the Recall went out
@@ -47,13 +50,21 @@ module rk_host_recall_checker #(
 
   // Delivered answers were received first
   dat_count_floor :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_delivered |-> held_dat != '0 || dat_kept)
+  assert property (@(posedge clk) disable iff (!rst_n) dat_delivered |-> held_dat != '0 || dat_kept)
   else $error("MEM_READ delivered with no answer held");
 
   rsp_count_floor :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_delivered |-> held_rsp != '0 || rsp_kept)
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_delivered |-> held_rsp != '0 || rsp_kept)
   else $error("answer delivered with no answer held");
+
+  // DevFlushReq count
+  flush_owed_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_sent && !flush_answered |-> flush_owed != 2'd3)
+  else $error("DevFlushReq sent with three unanswered");
+
+  flush_answer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_answered |-> flush_owed != 2'd0)
+  else $error("DevFlushDone with no DevFlushReq unanswered");
 
 endmodule

@@ -83,5 +83,8 @@ bind rk_host_recall rk_host_recall_checker #(
     .held_dat         (held_dat_reg),
     .rsp_delivered    (rsp_delivered),
     .rsp_kept         (rsp_kept),
-    .held_rsp         (held_rsp_reg)
+    .held_rsp         (held_rsp_reg),
+    .flush_sent       (flush_req_sent),
+    .flush_answered   (s_flush_done_valid),
+    .flush_owed       (flush_owed_reg)
 );

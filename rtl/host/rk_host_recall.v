@@ -518,7 +518,11 @@ module rk_host_recall #(
   wire               device_reset = link_down;
   wire               flush_req_sent = flush_req_valid && flush_req_ready;
 
-  assign flush_req_valid = (flush_state_reg == FLUSH_REQUEST);
+  // With three DevFlushReq unanswered the next one waits for an answer.
+  // A fourth would wrap the count and take an old answer for its own.
+  localparam [1:0] OWED_FULL = 2'd3;
+
+  assign flush_req_valid = (flush_state_reg == FLUSH_REQUEST) && (flush_owed_reg != OWED_FULL);
   assign filter_flushing = (flush_state_reg != FLUSH_IDLE);
 
   always @(posedge clk) begin
@@ -542,7 +546,7 @@ module rk_host_recall #(
             end
           end
           FLUSH_REQUEST: begin
-            if (flush_req_ready) begin
+            if (flush_req_sent) begin
               flush_state_reg <= FLUSH_HOME;
             end
           end

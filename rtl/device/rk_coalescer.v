@@ -195,12 +195,12 @@ module rk_coalescer #(
 
   // Link-down walk
   //
-  // The walk starts DRAIN_CYCLES after link_down, once the packets that were
-  // on the REQ and WRT outputs at link_down have left. Answers the distributor
-  // had already taken can still come out of its pipeline for a few cycles, and
-  // an abort must never overtake them. Packets loaded after link_down belong
-  // to fresh MSHRs, so we never wait for them: with the link back up inside
-  // the drain, streaming reads keep REQ busy for as long as they last.
+  // The walk starts once DRAIN_CYCLES have passed after the link_down cycle
+  // and the packets that were on the REQ and WRT outputs at link_down have
+  // left. Answers the distributor had already taken can still come out of its
+  // pipeline for a few cycles, and an abort must never overtake them. Packets
+  // loaded after link_down belong to fresh MSHRs, and we never wait for them,
+  // as with the link back up in the drain, streaming reads keep REQ busy.
   reg                       walk_pending_reg;
   reg                       walk_active_reg;
   reg  [       INDEX_W-1:0] walk_index_reg;

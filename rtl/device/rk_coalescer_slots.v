@@ -276,7 +276,7 @@ module rk_coalescer_slots #(
     serve_index_reg <= srv_mshr;
   end
 
-  // Free counts; an MSHR counts as free once it enters the free list
+  // Free counts. An MSHR counts as free once it enters the free list.
   reg [  MSHR_COUNT_W-1:0] mshr_free_reg;
   reg [WAITER_COUNT_W-1:0] waiter_free_reg;
 

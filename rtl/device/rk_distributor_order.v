@@ -6,9 +6,9 @@
 // sectors at attach joins its MSHR's wait list, and when an answer lands, the
 // walker detaches that list and checks one waiter per cycle, putting back the
 // ones that still wait. When a waiter is dispatched, its successor in the ID
-// list is checked next through the promotion queue. List pointers and tails
-// are flops, so attach, walk step and promotion each cost no RAM access
-// beyond the walker's read of the waiter's needed sectors.
+// list is checked next through the promotion queue. The list links and wait
+// lists are flops, while the ID-list tails and the needed sectors sit in RAMs,
+// read a cycle ahead of the attach and by the walker.
 `include "rk_defs.vh"
 
 module rk_distributor_order #(

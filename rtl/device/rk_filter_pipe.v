@@ -4,8 +4,8 @@
 // single-port set RAM in the next cycle, decides two cycles after the read
 // and, if it changed the row, writes it back two cycles after deciding. The
 // RAM port is driven only by registers, in copies that each drive a share of
-// the macros. At decide the row comes from the newest of the three younger
-// write-backs of the set (decided, writing, just written), else from the RAM.
+// the macros. At decide the row comes from the newest write-back of the set
+// that its read missed (decided, writing, just written), else from the RAM.
 // Pseudo-LRU bits and the victim-queue flags of each set are flops, read and
 // written only at decide.
 `include "rk_defs.vh"
@@ -92,7 +92,7 @@ module rk_filter_pipe #(
   localparam TAG_LSB = `RK_MASK_W;
   localparam STATE_LSB = `RK_MASK_W + TAG_W;
 
-  // Operation kinds, in issue priority
+  // Operation kinds
   localparam KIND_W = 3;
   localparam [KIND_W-1:0] KIND_DONE = 3'd0;
   localparam [KIND_W-1:0] KIND_HOST = 3'd1;

@@ -389,7 +389,7 @@ module rk_host_handler #(
     link_line_reg <= result_line;
   end
 
-  // Line invalidation; acknowledgements come in request order
+  // Line invalidation, acknowledged in request order
   reg inval_valid_reg;
   reg [INDEX_W-1:0] inval_index_reg;
   reg [LINE_W-1:0] inval_line_reg;
@@ -576,7 +576,7 @@ module rk_host_handler #(
       .m_axi_wready(m_axi_wready)
   );
 
-  // RSP answers; an orphan is released here without an answer
+  // RSP answers, and orphans released without one
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid_reg <= 1'b0;

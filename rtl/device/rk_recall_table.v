@@ -104,7 +104,7 @@ module rk_recall_table #(
   // passed the taken count noted with it. The counts wrap, and a mark is
   // passed when the sent count minus the mark has a clear sign bit. That
   // holds while fewer than half the count range is held in the link port,
-  // far more than its queues (8 headers, 4 data packets) can hold. A channel
+  // far more than its queues (8 headers, 4 data beats) can hold. A channel
   // found passed is latched, because its sent count runs on while the other
   // channel is awaited and would wrap past the mark. A link down empties the
   // port, so every answer taken counts as sent.

@@ -1,4 +1,9 @@
-// ReadSectors issue: picks an MSHR with a pending mask and sends it on REQ
+// ReadSectors issue
+//
+// A two-level round robin picks an MSHR with a pending mask into the pick
+// register, and the pick moves into the REQ output register once that is
+// free. The header takes the pending mask in the cycle of that move, so a read
+// that adds unrequested sectors while the pick waits goes out in the request.
 `include "rk_defs.vh"
 
 module rk_req_issue #(

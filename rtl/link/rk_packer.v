@@ -4,7 +4,7 @@
 // transmit channels, densely and without gaps between packets. A select stage
 // finishes the data packet in progress and then starts packets of the other
 // channels in round-robin order, each only when its credits cover its whole
-// length; the next cycle reads the chosen slots out of the input queues and
+// length. The next cycle reads the chosen slots out of the input queues and
 // offers them as a flit. The round-robin pointer moves to the channel after the
 // last channel that started a packet in a flit.
 `include "rk_defs.vh"

@@ -238,8 +238,8 @@ module rk_client_issue #(
   wire set_busy_snoop = (p1_valid && (p1_set == s_csnp_line[SET_W-1:0])) ||
       (p2_valid && (p2_set == s_csnp_line[SET_W-1:0]));
   // A read may follow a snoop of its set closely. It then decides on the
-  // state from before the snoop, which is right for a hit, and any other
-  // outcome goes to the retry queue. This keeps snoops from stalling hits.
+  // state from before the snoop, which is right for a hit, and otherwise parks
+  // awake, in the retry queue if no miss entry is free. Snoops never stall hits.
   wire p1_not_snoop = p1_valid && (p1_op != OP_SNOOP);
   wire p2_not_snoop = p2_valid && (p2_op != OP_SNOOP);
   wire set_busy_retry = (p1_not_snoop && (p1_set == retry_line[SET_W-1:0])) ||

@@ -1,11 +1,11 @@
 // Client tag and state banks with the stage 1 way choice
 //
-// Stage 0 reads the tag and state banks of one set, one bank per way, and a
-// completion writes its tag in its own stage 0 slot. Stage 1 compares the
-// eight tags and picks the hit way, or a victim: the first way in I and not
-// busy, else the first way not busy from a rotating pointer. Stage 2 decides
-// the state of one way and stage 3 writes it from registers, which stage 1
-// bypasses. After reset we walk every set to zero first.
+// Stage i (the issue register) reads the tag and state banks of one set,
+// one bank per way, and a completion writes its tag in its own stage i slot.
+// Stage 1 compares the eight tags and picks the hit way, or a victim: the
+// first way in I and not busy, else the first way not busy from a rotating
+// pointer. Stage 2 decides the state of one way and stage 3 writes it from
+// registers, which stage 1 bypasses. After reset we walk every set to zero first.
 `include "rk_defs.vh"
 
 module rk_client_lookup #(
@@ -17,7 +17,7 @@ module rk_client_lookup #(
     input  wire rst_n,
     output wire init_active,
 
-    // Stage 0 read and tag write
+    // Stage i read and tag write
     input wire                    lookup_valid,
     input wire [$clog2(SETS)-1:0] lookup_set,
     input wire [$clog2(SETS)-1:0] lookup_compare_set,
@@ -93,9 +93,9 @@ module rk_client_lookup #(
     end
   endgenerate
 
-  // State banks: read in stage 0, written in stage 3 beside a later lookup.
+  // State banks: read in stage i, written in stage 3 beside a later lookup.
   // Every bank has its own copy of the write enable, set and entry registers,
-  // so that no net of the stage 2 decision drives the pins of all 32 macros.
+  // so that no net of the stage 2 decision drives the pins of every macro.
   // The walk after reset goes through the same registers.
   wire [ENTRY_W-1:0] state_read[0:WAYS-1];
   reg  [   WAYS-1:0] bank_write_reg;

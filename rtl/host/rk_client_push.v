@@ -190,6 +190,7 @@ module rk_client_push #(
       s3_merge_mask_reg       <= is_complete ? slot_mask : s2_mask;
       s3_slot_reg             <= is_complete ? s2_mshr : slot_free;
       s3_slot_answer_reg      <= is_complete && s2_write;
+      // An error completion carries the Comp's err code in its state field
       s3_ans_err_reg          <= s2_error ? s2_state : `RK_ERR_OK;
       if (is_complete) begin
         if (s2_write) begin

@@ -2,7 +2,7 @@
 //
 // We turn the client's valid/ready streams into the fabric's credited
 // channels and back. Outbound channels send a beat only while their credit
-// count is non-zero; inbound beats land in buffers whose size we return as
+// count is non-zero. Inbound beats land in buffers whose size we return as
 // credits after reset, one pulse a cycle, and then one credit per beat taken.
 // RecallLine has its own credit class and its own trackers, so a request queue
 // stalled on normal credits never holds up a recall. The device-range proxy
@@ -545,8 +545,8 @@ module rk_fabric_port #(
   );
 
   // Two beats in flops behind the RAM FIFO, so the client's ready only moves
-  // their pointers. Popping the RAM FIFO directly put that ready on the read
-  // enable of every macro and on both of its output words.
+  // their pointers. Popping the RAM FIFO directly would put that ready on the
+  // load of both of its output words and on its read pointer.
   rk_fifo #(
       .WIDTH(DAT_W),
       .DEPTH(2)

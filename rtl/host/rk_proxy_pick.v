@@ -1,6 +1,6 @@
-// Two-level round-robin pick over the proxy tags
+// Two-level round-robin pick over the proxy tags or the recall entries
 //
-// Tags are taken in groups of 32, each group with its own round-robin
+// Tags are taken in groups of GROUP, each group with its own round-robin
 // pointer, and a second round robin chooses among the groups that have a
 // request. Both levels move only when the pick is taken, so a waiting tag is
 // reached within two rounds, and no carry runs across all the tags.

@@ -135,7 +135,7 @@ module rk_agent_regs #(
 
   assign s_apb_pready = 1'b1;
 
-  // Control, interrupts and the legacy error log
+  // Control, interrupts and ERROR_LOG
   reg [`RK_GRANULE_W-1:0] control_reg;
   reg [IRQ_W-1:0] irq_status_reg;
   reg [IRQ_W-1:0] irq_enable_reg;
@@ -353,7 +353,7 @@ module rk_agent_regs #(
     end
   endgenerate
 
-  // Error logs. A write to a class's CODE clears it.
+  // Error logs at 0x100, 16 bytes a class. A write to a class's CODE clears it.
   wire [`RK_LOG_CLASS_W-1:0] log_class = s_apb_paddr[6:4];
   wire in_log_block = s_apb_paddr[ADDR_W-1:7] == 5'h02;
   wire log_code_write = write_access && in_log_block && s_apb_paddr[3:0] == 4'h0;
@@ -497,7 +497,7 @@ module rk_agent_regs #(
   assign ring_restart      = ring_restart_pulse;
   assign ring_clear        = ring_clear_pulse;
 
-  // Read mux
+  // Read mux, by 64-byte block: counters at 0x040 and 0x080, shadows at 0x240 and 0x280
   wire aligned = s_apb_paddr[1:0] == 2'b00;
   wire [3:0] word = s_apb_paddr[5:2];
   wire in_link = aligned && s_apb_paddr[ADDR_W-1:6] == 6'h01 && word < LINK_COUNTERS;

@@ -875,8 +875,12 @@ unsent writes are held), keeps its filter and resends outstanding recalls after
 bring-up. The client cache's contents and posted writes not yet retired are
 lost, and the home poisons those lines.
 
-When the device agent is reset, its filter comes up empty and untrusted. The
-host agent resends after bring-up the proxy requests that had no answer,
+When the device agent is reset, its filter comes up empty and untrusted.
+The GPU memory on ``m_axi`` and the L1 invalidation port are reset with it,
+so no response or acknowledgement of a request made before the reset reaches
+the device agent afterwards. If several device-agent resets come before the
+home has answered, the host agent keeps at most three DevFlushReq unanswered
+and sends the next when one is answered. The host agent resends after bring-up the proxy requests that had no answer,
 abandons outstanding recalls (it sends no RecallAck for them, and a Recall
 that reuses the tag of one whose RecallLines are still outstanding waits for
 their RecallDone), and delivers to the home the answers it received before

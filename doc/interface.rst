@@ -875,24 +875,25 @@ unsent writes are held), keeps its filter and resends outstanding recalls after
 bring-up. The client cache's contents and posted writes not yet retired are
 lost, and the home poisons those lines.
 
-When the device agent is reset, its filter comes up empty and untrusted.
-The GPU memory on ``m_axi`` and the L1 invalidation port are reset with it,
-so no response or acknowledgement of a request made before the reset reaches
-the device agent afterwards. The host agent resends after bring-up the proxy requests that had no answer,
-abandons outstanding recalls (it sends no RecallAck for them, and a Recall
-that reuses the tag of one whose RecallLines are still outstanding waits for
-their RecallDone), and delivers to the home the answers it received before
-the reset. An answer counts as received once the host agent has taken it from
-its link receive buffer (a MemReadData once both of its beats are in). An
-answer still in the receive buffers at link down is lost with them, and its
-request is sent again. Only then does it ask the home to flush every device-range
-line from the host caches, because a flush started earlier would miss the
-lines those answers grant. It sends DeviceFlushDone once the flush is complete
-and every proxy write accepted before that has its MemWriteDone. Lookups then
-use the filter again. After several device-agent resets the host agent keeps
-at most three DevFlushReq unanswered and sends the next once one is answered,
-and DeviceFlushDone waits for the answer to the last. The host agent does the same flush after its own reset
-and sends DeviceFlushDone once the link is up, because at power-on the
+When the device agent is reset, its filter comes up empty and untrusted. The
+GPU memory on ``m_axi`` and the L1 invalidation port are reset with it, so no
+response or acknowledgement of a request made before the reset reaches the
+device agent afterwards. The host agent resends after bring-up the proxy
+requests that had no answer, abandons outstanding recalls (it sends no
+RecallAck for them, and a Recall that reuses the tag of one whose RecallLines
+are still outstanding waits for their RecallDone), and delivers to the home
+the answers it received before the reset. An answer counts as received once
+the host agent has taken it from its link receive buffer (a MemReadData once
+both of its beats are in). An answer still in the receive buffers at link down
+is lost with them, and its request is sent again. Only then does it ask the
+home to flush every device-range line from the host caches, because a flush
+started earlier would miss the lines those answers grant. It sends
+DeviceFlushDone once the flush is complete and every proxy write accepted
+before that has its MemWriteDone. Lookups then use the filter again. After
+several device-agent resets the host agent keeps at most three DevFlushReq
+unanswered and sends the next once one is answered, and DeviceFlushDone waits
+for the answer to the last. The host agent does the same flush after its own
+reset and sends DeviceFlushDone once the link is up, because at power-on the
 device's filter is untrusted as well and the host agent cannot tell that from
 a reset of its own alone.
 

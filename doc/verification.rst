@@ -1121,8 +1121,8 @@ still leaves 16 regions per set, so a set can fill its eight ways and recall
 a victim. Recall completions come from a model of the trackers, and the other
 inputs are free.
 
-The times below are solver times from one ``make -j2 formal`` run (5 minutes
-55 seconds), with some jobs timed alone or in pairs.
+The times below are solver times from several runs on a shared machine, so
+they give each job's size rather than the length of a run.
 
 =======================  ========================================  ==================================================================================================================  ======================
 job                      block, parameters                         properties                                                                                                          proof, result
@@ -1519,8 +1519,8 @@ and only they may survive. ``run.py --only ROW ...`` runs chosen rows.
 The table holds 53 rows (m001 to m060, seven having left it, among them m057,
 which does not build). In the last runs of every row with ``run.py --only`` at
 ``-j 2``, 48 were killed, m002, m043 and m053 were proved equivalent, and m026
-and m059 survived under their waivers. ``make mutants`` itself was not run
-after those runs. The rows of the register block, the GPU memory arbiter, the
+and m059 survived under their waivers. ``make mutants`` in the last CI run
+(``make ci``) gave the same outcome for every row. The rows of the register block, the GPU memory arbiter, the
 proxy, the host recall path and the fabric port are these:
 
 =====  ===================================================================  ==========================================================

@@ -243,5 +243,6 @@ bind rk_client_pipe rk_client_lookup_checker #(
     .state_write      (state_write),
     .state_write_set  (s2_set),
     .state_write_way  (s2_way_reg),
-    .state_write_entry(state_write_entry)
+    .state_write_entry(state_write_entry),
+    .hit_vector       (hit_vector)
 );

@@ -5,18 +5,19 @@ module rk_client_lookup_checker #(
     parameter SETS = 512,
     parameter ENTRY_W = 20
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    init_active,
-    input logic                    s1_valid,
-    input logic                    s1_behind_snoop,
-    input logic [$clog2(SETS)-1:0] s1_set,
-    input logic [             2:0] chosen_way,
-    input logic [     ENTRY_W-1:0] chosen_entry,
-    input logic                    state_write,
-    input logic [$clog2(SETS)-1:0] state_write_set,
-    input logic [             2:0] state_write_way,
-    input logic [     ENTRY_W-1:0] state_write_entry
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       init_active,
+    input logic                       s1_valid,
+    input logic                       s1_behind_snoop,
+    input logic [   $clog2(SETS)-1:0] s1_set,
+    input logic [                2:0] chosen_way,
+    input logic [        ENTRY_W-1:0] chosen_entry,
+    input logic                       state_write,
+    input logic [   $clog2(SETS)-1:0] state_write_set,
+    input logic [                2:0] state_write_way,
+    input logic [        ENTRY_W-1:0] state_write_entry,
+    input logic [`RK_CLIENT_WAYS-1:0] hit_vector
 );
 
   localparam WAYS = `RK_CLIENT_WAYS;
@@ -62,5 +63,12 @@ module rk_client_lookup_checker #(
             expected_entry
         )
     );
+
+  // The hit way is the OR of the hitting ways' numbers
+  one_way_hits :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && !init_active |-> $onehot0(
+      hit_vector
+  ))
+  else $error("set %0d hits in ways %b", $sampled(s1_set), $sampled(hit_vector));
 
 endmodule

@@ -629,7 +629,8 @@ is a valid-only bus with credits: the sender keeps a credit count per channel,
 starts at zero after reset, sends a beat only with a credit, and the receiver
 returns one credit per one-cycle pulse of the channel's ``credit`` signal.
 Both sides return their buffer's worth of credits after reset, one pulse per
-cycle. The host agent's buffers on ``s_fab_snp``, ``s_fab_rsp`` and ``s_fab_dat``
+cycle, and no buffer holds more than 255 entries, the most a credit count
+holds. The host agent's buffers on ``s_fab_snp``, ``s_fab_rsp`` and ``s_fab_dat``
 hold 16 entries each (a data beat is one entry), so it returns 16 credits on
 each of them. A channel's beats stay in order; channels are unordered with each
 other.
@@ -742,7 +743,10 @@ Home requests for GPU memory
 MemRd, MemClaim and MemWr arrive on ``s_fab_req`` (``txn`` is the home's
 transaction number, echoed in every answer). A MemWr's data follows on
 ``s_fab_dat`` as kind MEM_WRITE with the same ``txn``, a beat for each half
-that holds a sector of its ``mask``, and writes whole sectors. The host agent
+that holds a sector of its ``mask``, and writes whole sectors. The home sends
+the MEM_WRITE beats of its MemWr requests in the order of the requests,
+because a beat whose MemWr has no tag yet holds up every beat behind it on
+``s_fab_dat``. The host agent
 returns 16 credits on ``s_fab_req`` after reset and one for each request its
 device-range proxy takes. The proxy takes one request a cycle while it has a
 free tag and forwards it across the link as MemRead, MemClaim or MemWrite
@@ -900,7 +904,8 @@ Registers
 
 Both agents have the same APB slave (``s_apb_psel``, ``penable``, ``pwrite``,
 ``paddr[11:0]``, ``pwdata[31:0]``, ``prdata[31:0]``, ``pready``,
-``pslverr``), with zero wait states. A read returns what the register held in
+``pslverr``), with zero wait states. ``psel`` must be low while ``rst_n``
+is low. A read returns what the register held in
 the transfer's setup cycle (``psel`` high, ``penable`` low), and a write takes
 effect at the edge that ends its access cycle. An access to an undefined
 offset gets ``pslverr``, a read there returns zero and a write changes

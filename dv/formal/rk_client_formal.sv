@@ -565,7 +565,7 @@ module rk_client_formal #(
       valid_not_filled : assert ((in_miss & filled_valid) == '0);
       valid_not_pending : assert ((lane_pending & cache_valid) == '0);
 
-      // Snoops of the line answered as the snoop table gives
+      // Snoops of the line answered as the specification gives (Snoops to the agent)
       snoop_answer :
       assert (!expect_reg ||
               (u_client.u_pipe.crsp_push_valid &&

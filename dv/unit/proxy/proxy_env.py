@@ -249,6 +249,8 @@ class Home:
         self.recall_delay = (2, 30)
         self.recall_writeback_rate = 0.0
         self.dirty_lines = {}
+        self.hold_flush_done = False
+        self.flush_releases = 0
 
     def reset(self):
         # requests of a reset host agent may still reach the device until it sees the link go down
@@ -262,8 +264,10 @@ class Home:
         self.delivered = {}
         self.recall_lines = {}
         self.recall_done = {}
-        self.flush_req = -1
-        self.flush_done_sent = -1
+        self.flushes = deque()
+        self.flush_reqs = []
+        self.flush_dones = []
+        self.most_flushes_unanswered = 0
         self.client_reads = deque()
         self.snp_out = deque()
         self.client_owned = set()
@@ -294,6 +298,7 @@ class Home:
         return record
 
     def step(self, cycle):
+        self._flush_step(cycle)
         while self.backlog:
             txn = self._txn()
             if txn is None:
@@ -544,7 +549,7 @@ class Home:
         if beat["op"] == defs.FAB_RECALL_DONE:
             self.recall_done.setdefault(beat["line"], []).append(cycle)
         elif beat["op"] == defs.FAB_DEV_FLUSH_DONE:
-            self.flush_done_sent = cycle
+            self.flush_dones.append(cycle)
 
     def check_recall_ack(self, record, cycle):
         for bit in range(8):
@@ -561,39 +566,56 @@ class Home:
                 if other.line == line and 0 <= other.accepted <= done[0]:
                     proxy_cover.event("recall_ack_after_write_done")
 
+    # Device flush
+
+    def flushes_unanswered(self):
+        return len(self.flush_reqs) - len(self.flush_dones)
+
+    def release_flush_done(self, count=1):
+        """Let count more DevFlushDone go while hold_flush_done is set."""
+        self.flush_releases += count
+
     def on_flush_req(self, cycle):
         env = self.env
-        if self.flush_req >= 0 and self.flush_done_sent < 0:
-            raise TestbenchError("second DevFlushReq before DevFlushDone")
         if not env.device.flush_expected:
             raise TestbenchError("DevFlushReq with no reset before it")
         for answer in env.answers_before_reset:
             if answer.home_txn.answered < 0 and answer.home_txn.txn in self.txns:
                 raise TestbenchError(f"DevFlushReq before the answer of txn {answer.home_txn.txn} (line "
                                      f"{answer.line:#x}), received before the device reset, reached the home")
-        self.flush_req = cycle
-        self.flush_done_sent = -1
+        self.flush_reqs.append(cycle)
+        unanswered = self.flushes_unanswered()
+        self.most_flushes_unanswered = max(self.most_flushes_unanswered, unanswered)
+        if unanswered == 3:
+            proxy_cover.event("three_flushes_unanswered")
         writes = [self.issue("wr", line, defs.FULL_MASK, data) for line, data in list(self.dirty_lines.items())]
         env.all_writes.extend(writes)
         self.dirty_lines.clear()
-        cocotb.start_soon(self._flush_done(writes))
+        self.flushes.append(dict(due=cycle + self.rng.randint(4, 40), writes=writes))
 
-    async def _flush_done(self, writes):
-        env = self.env
-        generation = env.host_generation
-        delay = self.rng.randint(4, 40)
-        while delay or any(write.accepted < 0 for write in writes):
-            await RisingEdge(env.dut.clk)
-            if env.host_generation != generation:
+    def _flush_step(self, cycle):
+        """Answer the oldest DevFlushReq once its delay has passed and its writebacks are accepted."""
+        if not self.flushes:
+            return
+        flush = self.flushes[0]
+        if cycle < flush["due"] or any(write.accepted < 0 for write in flush["writes"]):
+            return
+        if self.hold_flush_done:
+            if not self.flush_releases:
                 return
-            delay = max(delay - 1, 0)
+            self.flush_releases -= 1
+        self.flushes.popleft()
         self.rsp_out.append(dict(op=defs.FAB_DEV_FLUSH_DONE, txn=0, state=0, mask=0, err=0, line=0))
 
     def check_flush_done(self, cycle):
-        if self.flush_done_sent < 0:
-            raise TestbenchError("DeviceFlushDone before the home's DevFlushDone")
+        unanswered = self.flushes_unanswered()
+        if unanswered:
+            raise TestbenchError(f"DeviceFlushDone with {unanswered} of {len(self.flush_reqs)} DevFlushReq "
+                                 f"unanswered by the home")
+        if not self.flush_reqs or self.flush_reqs[-1] <= self.env.device_reset_cycle:
+            raise TestbenchError("DeviceFlushDone with no DevFlushReq since the last reset")
         for write in self.env.all_writes:
-            if 0 <= write.accepted <= self.flush_done_sent and write.done_sent < 0:
+            if 0 <= write.accepted <= self.flush_dones[-1] and write.done_sent < 0:
                 raise TestbenchError(f"DeviceFlushDone before the MemWriteDone of txn {write.txn} (line "
                                      f"{write.line:#x}), accepted before the flush completed")
 
@@ -741,6 +763,7 @@ class ProxyEnv:
         self.dev_reset_cycles = 0
         self.host_in_reset = True
         self.dev_in_reset = True
+        self.device_reset_cycle = -1
         self.host_generation = 0
         self.dev_up = False
         self.host_flits = 0
@@ -887,6 +910,7 @@ class ProxyEnv:
         # An answer counts as received once the host takes it from its receive buffer, which the ports do not
         # show, so only answers that arrived a while before the reset must reach the home before the flush.
         received = self.cycle - RECEIVE_CYCLES
+        self.device_reset_cycle = self.cycle
         if self.dev_up:
             self.answers_before_reset = [answer for answer in self.answers_seen
                                          if 0 <= answer.flit_cycle <= received and answer.home_txn.answered < 0]

@@ -279,7 +279,7 @@ async def reset_device_flush_done_order(dut):
     env.device.hold_writes = True
     before = env.device.flush_done
     env.reset_device(8)
-    await env.wait_for(lambda: env.home.flush_req >= 0 and env.home.flush_done_sent < 0, 8000, "DevFlushReq")
+    await env.wait_for(lambda: env.home.flushes_unanswered() > 0, 8000, "DevFlushReq")
     await env.cycles(300)
     if env.device.flush_done != before:
         raise TestbenchError("DeviceFlushDone before the flush's MemWriteDone")
@@ -290,6 +290,73 @@ async def reset_device_flush_done_order(dut):
     await env.settle()
     env.finish("reset_device_flush_done_order")
 
+
+
+async def reset_device_again(env, what):
+    env.reset_device(8)
+    await env.wait_for(lambda: not env.dev_up, 200, f"the link down at {what}")
+    await env.wait_for(lambda: env.dev_up, 4000, f"the link up after {what}")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def device_resets_with_flushes_unanswered(dut):
+    """Five device resets in a row, each once the DevFlushReq of the one before is at the home, with every
+    DevFlushDone held: at most three DevFlushReq unanswered, and one DeviceFlushDone once all are answered."""
+    env = await started(dut)
+    home = env.home
+    await env.wait_for(lambda: env.device.flush_done == 1, 8000, "DeviceFlushDone after power-on")
+    home.hold_flush_done = True
+    first = len(home.flush_reqs)
+    before = env.device.flush_done
+    wrong = []
+
+    # Three resets, each with its DevFlushReq at the home
+    for index in range(3):
+        requests = len(home.flush_reqs)
+        await reset_device_again(env, f"reset {index + 1}")
+        await env.wait_for(lambda: len(home.flush_reqs) > requests, 8000, f"DevFlushReq after reset {index + 1}")
+        await env.cycles(50)
+
+    # The fourth DevFlushReq waits for an answer, and a fifth reset comes while it waits
+    await reset_device_again(env, "reset 4")
+    await env.cycles(2000)
+    await reset_device_again(env, "reset 5")
+    await env.cycles(1000)
+    held_requests = len(home.flush_reqs) - first
+
+    # Answers one at a time
+    try:
+        for _ in range(6):
+            if not home.flushes_unanswered():
+                break
+            answers = len(home.flush_dones)
+            home.release_flush_done()
+            await env.wait_for(lambda: len(home.flush_dones) > answers, 2000, "the agent taking DevFlushDone")
+            await env.cycles(400)
+        if home.flushes_unanswered():
+            wrong.append(f"{home.flushes_unanswered()} DevFlushReq still unanswered after six DevFlushDone")
+        await env.wait_for(lambda: env.device.flush_done > before, 2000, "DeviceFlushDone after the last answer")
+        await env.cycles(500)
+    except TestbenchError as error:
+        wrong.append(str(error))
+
+    sent = len(home.flush_reqs) - first
+    dut._log.info(f"{sent} DevFlushReq for five resets, {held_requests} before the first answer, at most "
+                  f"{home.most_flushes_unanswered} unanswered, {env.device.flush_done - before} DeviceFlushDone")
+    if home.most_flushes_unanswered > 3:
+        wrong.append(f"{home.most_flushes_unanswered} DevFlushReq unanswered at once")
+    if home.most_flushes_unanswered < 3:
+        wrong.append(f"only {home.most_flushes_unanswered} DevFlushReq unanswered at once")
+    if sent < 4:
+        wrong.append(f"{sent} DevFlushReq for five resets, at least one after each of the first three and "
+                     f"one after the last expected")
+    if env.failure is None and env.device.flush_done - before != 1:
+        wrong.append(f"{env.device.flush_done - before} DeviceFlushDone after the last answer")
+    if wrong:
+        raise TestbenchError("; ".join(wrong))
+    home.hold_flush_done = False
+    await env.settle()
+    env.finish("device_resets_with_flushes_unanswered")
 
 def write_sectors(env, tag, line, image):
     header = Header(defs.OP_WRITE_SECTORS, mask=defs.FULL_MASK, tag=tag, line=line).encode()

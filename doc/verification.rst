@@ -1051,8 +1051,10 @@ R1). A RecallAck must follow the RecallDone of every line of its mask and the
 MemWriteDone of every MemWr of those lines accepted before that RecallDone.
 After a device reset, DevFlushReq comes only once every answer that reached
 the host's PHY input at least 16 cycles before the reset has been delivered,
-and DeviceFlushDone only after the home's DevFlushDone and the MemWriteDone of
-every MemWr accepted before it (design review, S5). A test fails when nothing
+and DeviceFlushDone only once the home has answered every DevFlushReq, one of
+them sent after the last reset, and after the MemWriteDone of every MemWr
+accepted before the last answer (design review, S5). The home answers
+DevFlushReq in order and can hold its answers. A test fails when nothing
 moves for 4,000 cycles while anything is outstanding.
 
 =========  ==============================================  ============================================================================================================================
@@ -1075,11 +1077,13 @@ group      test                                            checks
 \          ``snoop_protocol_error_logged``                 recall traffic logs no protocol error, and one SNP that is not a Recall is logged once with its line and sets PROTOCOL_ERROR
 \          ``reset_host_loses_posted_write``               design review, R8: a posted MemWr in the device's receive buffer at a host reset never reaches GDDR, 16 credits come back
 \          ``reset_device_flush_done_order``               the case file, then a second reset with a CPU holding D dirty and the flush's MemWriteDone held 300 cycles
+\          ``device_resets_with_flushes_unanswered``       five device resets, each once the previous DevFlushReq is at the home, with DevFlushDone held and released one at a time: at most three
+                                                           DevFlushReq unanswered, no DeviceFlushDone while any is, then exactly one
 =========  ==============================================  ============================================================================================================================
 
 ``proxy.event`` records the cases of the tests above, among them every read
-tag in use and credits used up on each outbound fabric channel and on
-``s_fab_req`` and ``s_fab_dat``. DeviceFlushDone with client misses of device
+tag in use, credits used up on each outbound fabric channel and on
+``s_fab_req`` and ``s_fab_dat``, and three DevFlushReq unanswered at once. DeviceFlushDone with client misses of device
 lines in flight is covered only at the top level
 (``flush_done_with_client_misses``).
 

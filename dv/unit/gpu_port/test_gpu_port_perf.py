@@ -1,9 +1,10 @@
-"""GPU port: sustained R rate, the statistics outputs, and rejected writes with late W data."""
+"""GPU port: sustained R and B rates, the statistics outputs, and rejected writes with late W data."""
 
 import os
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiBurstType
 
 from dv.model import defs
@@ -138,6 +139,129 @@ async def r_throughput_shared(dut):
         raise CheckError(f"R carried {rate:.3f} beats per cycle for reads sharing answers, below {FLOOR}; "
                          f"longest pause {idle} cycles after the beat at cycle {after}")
     export("r_throughput_shared")
+
+
+B_ROUNDS = 4
+B_WRITES = 240
+B_IDS = 4
+# B handshakes left out at each end of every round
+B_EDGE_BEATS = 24
+
+
+class ResponseMonitor:
+    """Cycles of B handshakes, of B ready low, and of WriteDone offers on s_rsp."""
+
+    def __init__(self, env):
+        self.env = env
+        self.b_beats = []
+        self.b_held = []
+        self.rsp_taken = []
+        self.rsp_held = []
+        self.rsp_idle = []
+
+    async def run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.env.cycle
+            if value(dut.s_axi_bvalid) and value(dut.s_axi_bready):
+                self.b_beats.append(cycle)
+            if not value(dut.s_axi_bready):
+                self.b_held.append(cycle)
+            if not value(dut.s_rsp_valid):
+                self.rsp_idle.append(cycle)
+            elif value(dut.s_rsp_ready):
+                self.rsp_taken.append(cycle)
+            else:
+                self.rsp_held.append(cycle)
+
+
+def between(cycles, first, last):
+    return sum(1 for cycle in cycles if first <= cycle <= last)
+
+
+def partial_write(rng, line):
+    """A write of part of a line, at least one touched sector not whole."""
+    while True:
+        address, data, size = random_write(rng, line)
+        if address % defs.SECTOR_BYTES or len(data) % defs.SECTOR_BYTES:
+            return address, data, size
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def b_throughput(dut):
+    """Rounds of 240 full-line and partial writes on four IDs, their WriteDones held until every
+    WriteSectors has gone out and then offered one per cycle in AW order: B keeps one beat per cycle."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.axi.write_if.b_channel.queue_occupancy_limit = 4 * B_WRITES
+    monitor = ResponseMonitor(env)
+    cocotb.start_soon(monitor.run())
+    writes = partial = 0
+    beats = cycles = 0
+    longest = (0, 0)
+    for round_index in range(B_ROUNDS):
+
+        # writes in, every WriteDone held
+        env.host.hold_writes = True
+        env.host.delay = (1, 1)
+        sent_before = env.host.write_requests
+        for index in range(B_WRITES):
+            line = CPU_BASE_LINE + 0xF000 + B_WRITES * round_index + index
+            awid = rng.randrange(B_IDS)
+            if index % 2:
+                address, data, size = partial_write(rng, line)
+                partial += 1
+            else:
+                address, data, size = line_address(line), bytes(rng.getrandbits(8) for _ in range(128)), 6
+            env.write(address, data, awid, size=size)
+        writes += B_WRITES
+        await env.wait_for(lambda: env.aw_accepted == writes and len(env.host.held) == B_WRITES
+                           and env.host.write_requests - sent_before == B_WRITES, 20000,
+                           f"round {round_index}: every WriteSectors sent")
+
+        # WriteDones released, all due in the next cycle
+        released = env.cycle
+        env.host.hold_writes = False
+        env.host.release(released)
+        await env.drain(0, writes)
+        round_beats = [cycle for cycle in monitor.b_beats if cycle > released]
+        if len(round_beats) != B_WRITES:
+            raise CheckError(f"round {round_index}: {len(round_beats)} B for {B_WRITES} writes")
+        taken = [cycle for cycle in monitor.rsp_taken if cycle > released]
+        first_offer, last_take = taken[0], taken[-1]
+        idle = between(monitor.rsp_idle, first_offer, last_take)
+        held = between(monitor.rsp_held, released, last_take)
+        window = round_beats[B_EDGE_BEATS:len(round_beats) - B_EDGE_BEATS]
+        b_low = between(monitor.b_held, window[0], window[-1])
+
+        # The window must see WriteDones offered in every cycle and B ready high throughout
+        if idle or b_low:
+            raise CheckError(f"round {round_index}: the testbench left s_rsp idle {idle} cycles between WriteDones "
+                             f"or B ready low {b_low} cycles in the window, so it measures the stimulus")
+        beats += len(window) - 1
+        cycles += window[-1] - window[0]
+        pause = max((later - earlier, earlier) for earlier, later in zip(window, window[1:]))
+        longest = max(longest, pause)
+        env.log.info(f"round {round_index}: {B_WRITES} WriteDones taken over {last_take - first_offer + 1} cycles "
+                     f"(s_rsp_ready low {held} cycles), first B {round_beats[0] - released} cycles after the release, "
+                     f"B {len(window) - 1} beats over {window[-1] - window[0]} cycles in the window")
+
+    rate = beats / cycles
+    line = f"FIGURE b_beats_per_cycle {rate:.3f} target {TARGET}"
+    env.log.info(line)
+    env.log.info(f"{writes} writes, {partial} of them partial, on IDs 0 to {B_IDS - 1}")
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    folder = Path(results).parent if results else Path(".")
+    with open(folder / "figures.txt", "a") as figures:
+        figures.write(line + "\n")
+    if rate < FLOOR:
+        raise CheckError(f"B carried {rate:.3f} beats per cycle with WriteDones offered every cycle, below {FLOOR}; "
+                         f"longest pause {longest[0]} cycles after the B at cycle {longest[1]}")
+    export("b_throughput")
 
 
 def burst_of(address, length, burst, size):

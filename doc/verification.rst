@@ -730,6 +730,7 @@ group                test                           checks
 ``gpu_port_perf``    ``r_throughput``               600 full-line reads on 64 IDs, no back-pressure
 \                    ``r_throughput_64b``           1,500 reads of sectors 0 to 3 of successive lines, every answer queued the cycle after its request
 \                    ``r_throughput_shared``        1,600 16-byte reads, one per sector of 200 lines on IDs 0 to 7, at a 128-byte granule
+\                    ``b_throughput``               4 rounds of 240 writes, full-line and partial on IDs 0 to 3, WriteDones held until all are sent, then offered one per cycle
 \                    ``statistics``                 every statistics output checked exactly, below
 \                    ``rejected_write_late_data``   12 rejected writes with W 2 to 10 cycles behind AW, each followed by writes and reads that must complete within 2,000 cycles
 \                    ``rejected_writes_in_a_row``   runs of 2 to 5 rejected writes, each followed at once by a legal write; B in per-ID order
@@ -787,8 +788,15 @@ answering 10 to 40 cycles after each request. ``r_throughput_64b`` prints
 ``FIGURE r_beats_per_cycle_64b`` and also fails when ``s_dat_ready`` is low
 for more than 4 cycles in a row. ``r_throughput_shared`` serves eight waiters
 on eight IDs with every answer and prints ``FIGURE r_beats_per_cycle_shared``,
-failing below 0.98 and naming the longest pause of R. The rate of B is not
-measured.
+failing below 0.98 and naming the longest pause of R. ``b_throughput`` runs
+four rounds of 240 writes to distinct lines, alternately full-line and
+partial, and holds every WriteDone until the round's WriteSectors have all
+gone out, so that the write intake (two W beats a full line) stays out of the
+figure. The WriteDones are then offered on ``s_rsp`` one per cycle with
+``bready`` high. It counts B handshakes without the first and last 24 of each
+round, prints ``FIGURE b_beats_per_cycle`` and fails below 0.98, or when
+``s_rsp_valid`` or ``bready`` falls inside the window. No reads run beside
+the writes.
 
 Register block unit testbench
 -----------------------------

@@ -147,3 +147,12 @@ perf_short_phy_FILES  := $(TOP_FILES)
 perf_short_phy_MODULE := test_perf_short_phy
 perf_short_phy_DIR    := dv/top
 perf_short_phy_SEED   := 15
+
+# Directed checks of specification rules that the other groups leave unchecked
+TEST_GROUPS += top_spec_rules
+
+top_spec_rules_TOP    := tb_loopback
+top_spec_rules_FILES  := $(TOP_FILES)
+top_spec_rules_MODULE := test_spec_rules
+top_spec_rules_DIR    := dv/top
+top_spec_rules_SEED   := 28

@@ -945,3 +945,60 @@ async def error_interrupts(dut):
     await error_logs.check_log(env.host_apb, error_logs.POISON, defs.ERR_POISON, cpu_line, 0, "host poison log")
     assert await env.dev_regs.read("IRQ_STATUS") & (memory_bit | poison_bit) == 0
     env.finish("error_interrupts")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def lookups_beside_host_requests(dut):
+    """With lookups offered in every cycle and CPU loads and stores of GPU memory in regions that never fill a
+    set, the filter takes a lookup in every cycle but at most two per host request, and none is refused
+    while no host request runs."""
+    env = Loopback(dut)
+    await env.start()
+    await wait_trusted(env)
+    await clear_counters(env, env.dev_regs)
+    refused = []
+    offered = {"count": 0}
+    running = {"on": True}
+
+    async def watch():
+        while running["on"]:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.dev_rst_n.value) and int(dut.s_lookup_valid.value):
+                offered["count"] += 1
+                if not int(dut.s_lookup_ready.value):
+                    refused.append(env.cycle)
+
+    # lookups alone
+    env.l1.lookup_rate = 1.0
+    cocotb.start_soon(watch())
+    await env.wait_cycles(400)
+    assert not refused, f"lookups refused with no host request: cycles {refused[:8]}"
+    assert offered["count"] > 300
+
+    # one CPU access of GPU memory every 10 to 20 cycles, one line per region and set
+    lines = [GPU_BASE_LINE + 0x4000 + defs.REGION_LINES * index for index in range(int(48 * scale()))]
+    events = []
+    for index, line in enumerate(lines):
+        cpu = env.home.cpus[index % 4].name
+        if index % 3 == 2:
+            events.append(env.home.cpu_write(cpu, line, {env.rng.randrange(128): index & 0xFF}))
+        else:
+            events.append(env.home.cpu_read(cpu, line, []))
+        await env.wait_cycles(env.rng.randint(10, 20))
+    await env.wait_until(lambda: all(event.fired for event in events), 20000, "the CPU accesses")
+    for line in lines[2::3]:
+        events.append(env.home.cpu_flush("cpu0", line))
+    await env.wait_cycles(400)
+    running["on"] = False
+    env.l1.lookup_rate = 0.05
+    await env.settle()
+    host_requests = await env.dev_regs.read("CNT_HOST_REQS")
+    recalls = await env.dev_regs.read("CNT_RECALLS")
+    dut._log.info(f"{offered['count']} lookups offered, {len(refused)} refused, {host_requests} host requests, "
+                  f"{recalls} recalls")
+    assert recalls == 0, "a recall ran, so the bound below does not hold"
+    assert host_requests >= len(lines), f"only {host_requests} host requests"
+    assert len(refused) <= 2 * host_requests, \
+        f"{len(refused)} lookup cycles refused for {host_requests} host requests"
+    env.finish("lookups_beside_host_requests")

@@ -224,6 +224,30 @@ group                 test                                       checks
 ``perf_filter``       ``filter_occupancy_and_recalls``           filter occupancy and recall rate in use case 2, and the counters against the model
 ``top_victim_queue``  ``victim_queue_under_mixed_traffic``       four recall trackers: at most four Recalls out, then with RecallLine held, new regions of six full sets queue exactly the
                                                                  sets beyond four (CNT_VICTIM_WAITS), and every read completes
+``top_spec_rules``    ``link_counters_against_flits``            after mixed traffic with two sequenced flits corrupted each way, each agent's link counters equal the new flits, slots and
+                                                                 data slots sent, the flits taken in order and the flits corrupted; a flit in every cycle out of reset
+\                     ``counter_snapshots``                      with the link quiet every shadow equals its counter after SNAPSHOT; under traffic CNT_CYCLES grows by exactly the cycles
+                                                                 between snapshots, and SNAPSHOT with CLEAR loses no cycle
+\                     ``gpu_counters_against_traffic``           lone one-sector reads at a 128-byte granule give exact counters; FIXED and line-crossing bursts get SLVERR, send nothing and
+                                                                 count in CNT_READS and CNT_WRITES; merging 16-byte reads match the link's sector counts
+\                     ``client_counters_against_fabric``         one full-line read of an absent line gives one miss and one RdShared, a second one hit; CNT_SNOOPS and CNT_WRITEBACKS equal
+                                                                 what the home saw
+\                     ``link_status_and_interrupts``             STATUS and LINK_DOWN after bring-up, IRQ_ENABLE keeping only the build's bits, LINK_ERROR only at the receiver of a bad
+                                                                 flit, LINK_DOWN across the peer's reset, FILTER_TRUSTED through a host reset, ``irq``
+\                     ``error_interrupts``                       a GDDR error under a CPU load sets MEMORY_ERROR and logs the line in both agents; a POISON error Comp after a host reset
+                                                                 sets POISON and its log
+\                     ``ring_reserved_fields``                   opcode 0, SIZE 2 and 3, unused SIZE, ADDR or LIMIT and a reserved flag bit each stop the ring with cause 1, and only RESTART
+                                                                 restarts it
+\                     ``ring_enable_cleared_while_running``      ENABLE cleared during a PAGE_FLUSH: the flush completes, the FENCEs behind it wait, base and size writes are refused while
+                                                                 busy, and enabling again runs on from RING_DONE
+\                     ``ring_fetch_waits_for_trusted_filter``    after a device reset the ring is disabled and its indices clear; a ring set up at once, its commands dirty in a CPU cache,
+                                                                 fetches nothing until DeviceFlushDone
+\                     ``fabric_credits_and_memory_bursts``       exactly 16 credits on each inbound fabric channel after bring-up, after a host reset and when idle; ``m_axi`` carries only
+                                                                 full-line INCR bursts below ID 0x80 and single 64-byte reads from 0x80
+\                     ``lookups_beside_host_requests``           lookups offered every cycle: none refused with no host request running, at most two refused for each host request when no
+                                                                 recall runs
+\                     ``outputs_low_in_reset``                   each agent reset in mixed traffic: every ready and valid output, ``pready`` and ``m_phy_valid`` low in every cycle while
+                                                                 ``rst_n`` is low
 ====================  =========================================  ============================================================================================================================
 
 ``drain_bound_under_inserting_reads`` checks the drain against the
@@ -234,6 +258,9 @@ followed from before the first CPU traffic, and a release during the drain
 whose claim was not seen fails the test. Of the 40 regions of its range, 38
 hold entries when the drain starts. The filter groups' drain tests measure
 the same way.
+
+``top_spec_rules`` runs on the shipped top and checks rules of the
+specification that no other group reaches at the agents' ports and registers.
 
 ``dv/top/tb_victim_queue.f`` keeps the 64-entry filter and gives the device
 four recall trackers, so full sets wait in the victim queue. The reduced
@@ -1655,8 +1682,6 @@ cover point                             bin                         reason
 ``top.hit.latency``                     ``8``                       as for bin 0
 ``top.hit.latency``                     ``9``                       as for bin 0
 ``top.hit.latency``                     ``10``                      as for bin 0
-``top.write.accepted``                  ``False``                   no loopback test sends a write burst that the GPU port rejects; rejected writes are tested in the GPU
-                                                                    port groups (``rejected_writes``, ``rejected_write_late_data``, ``rejected_writes_in_a_row``)
 ======================================  ==========================  ========================================================================================================
 
 Assertions

@@ -226,9 +226,11 @@ module rk_filter_pipe #(
 
   // A lookup also waits while a RecallAck has not reached the pipeline, so
   // that every lookup taken after the RecallAck sees the entry freed. Lookups
-  // never write, so they may enter during the hold.
-  wire lookup_open = init_reg || (!port_busy && !s_done_valid && !done_pending && !s_hop_valid &&
-      !pick_wanted && !walk_wanted);
+  // never write, so they may enter during the hold, ahead of the host
+  // operations and picks that it keeps back. None of those has touched its set
+  // yet, so the lookup answers as if it had come first.
+  wire lookup_open = init_reg || (!port_busy && !s_done_valid && !done_pending && !walk_wanted &&
+      (others_held || (!s_hop_valid && !pick_wanted)));
   wire issue_lookup = active_reg && lookup_open && s_lookup_valid;
   wire issue_read = issue_done || issue_host || issue_pick || issue_walk ||
       (issue_lookup && !init_reg);

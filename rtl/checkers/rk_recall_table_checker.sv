@@ -291,11 +291,14 @@ module rk_recall_table_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) &owed_matches)
   else $error("completions owed %b do not match the tracker states", $sampled(owed_reg));
 
-  // A RecallAck for no outstanding recall
+  // A RecallAck for no outstanding recall, or for a tracker that does not exist
+  logic stray_ack;
   logic stray_before_reg;
 
+  assign stray_ack = ack_valid && (int'(ack_tag) >= TRACKERS || state[ack_tag] != SENT);
+
   always_ff @(posedge clk) begin
-    stray_before_reg <= rst_n && ack_valid && state[ack_tag] != SENT;
+    stray_before_reg <= rst_n && stray_ack;
   end
 
   stray_ack_counted_as_error :
@@ -313,7 +316,7 @@ module rk_recall_table_checker #(
 
   stray_ack_is_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ack_valid && state[ack_tag] != SENT |=> protocol_error && !stat_recall_done)
+      stray_ack |=> protocol_error && !stat_recall_done)
   else
     $error(
         "RecallAck for tracker %0d, which has no outstanding recall, was not ignored",

@@ -74,6 +74,7 @@ module rk_recall_table #(
   localparam [STATE_W-1:0] COMPLETING = 4'd8;
 
   localparam COUNT_W = $clog2(TRACKERS) + 1;
+  localparam [TRACKER_W:0] TRACKER_COUNT = TRACKERS;
 
   reg [STATE_W-1:0] state_reg[0:TRACKERS-1];
   reg [`RK_REGION_ADDR_W-1:0] region_reg[0:TRACKERS-1];
@@ -191,8 +192,10 @@ module rk_recall_table #(
     offer_header[`RK_HDR_LINE] = {region_reg[offer_index], 3'b000};
   end
 
-  // RecallAck
-  wire ack_expected = state_reg[s_recall_ack_tag] == SENT;
+  // RecallAck. A tag past the last tracker names no recall, and the state
+  // read for it is ignored.
+  wire ack_known = {1'b0, s_recall_ack_tag} < TRACKER_COUNT;
+  wire ack_expected = ack_known && state_reg[s_recall_ack_tag] == SENT;
   wire ack_done = s_recall_ack_valid && ack_expected;
   wire ack_error = s_recall_ack_valid && !ack_expected;
 

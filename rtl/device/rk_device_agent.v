@@ -316,8 +316,14 @@ module rk_device_agent #(
 
   assign rsp_rx_ready = rsp_for_gpu ? gpu_rsp_ready : 1'b1;
 
-  // Packets no unit of this agent takes: any SNP, and RSP of other opcodes
-  wire stray_rsp = rsp_rx_valid && !rsp_for_gpu && !rsp_recall_ack && !rsp_flush_done;
+  // The filter sees only the tracker bits of a RecallAck's tag, so one with a
+  // higher bit set is refused here, as naming no recall.
+  wire rsp_recall_ack_high = |rsp_rx_header_tag[`RK_TAG_W-1:`RK_RECALL_TAG_W];
+  wire recall_ack_valid = rsp_rx_valid && rsp_recall_ack && !rsp_recall_ack_high;
+
+  // Packets no unit of this agent takes: any SNP, RSP of other opcodes and a
+  // RecallAck refused above
+  wire stray_rsp = rsp_rx_valid && !rsp_for_gpu && !recall_ack_valid && !rsp_flush_done;
 
   // Request and sector counts of the link traffic
   wire [3:0] req_tx_sectors;
@@ -523,7 +529,7 @@ module rk_device_agent #(
       .m_recall_valid    (snp_tx_valid),
       .m_recall_ready    (snp_tx_ready),
       .m_recall_header   (snp_tx_header),
-      .s_recall_ack_valid(rsp_rx_valid & rsp_recall_ack),
+      .s_recall_ack_valid(recall_ack_valid),
       .s_recall_ack_tag  (rsp_rx_header_tag[`RK_RECALL_TAG_W-1:0]),
       .s_flush_done_valid(rsp_rx_valid & rsp_flush_done),
       .s_drain_valid     (drain_valid),

@@ -1,5 +1,6 @@
 """Stimulus shared by the remote filter test groups."""
 
+import filter_cover
 from filter_env import TestbenchError, random_traffic
 from filter_model import GRANTED, PARKED, UNCOVERED, WAYS
 
@@ -524,3 +525,76 @@ async def drain_under_hop_stream(env, span, in_range=2, outside=4, drains=3, hop
                                  f"walked set in every cycle, the specification's bound is {bound}")
         clock.started = None
         await env.settle()
+
+
+# Lookup cycles a host request takes by the interface specification (Filter lookup port): its own cycle,
+# and the cycle before its write-back when it inserts a region or sets a presence bit
+INSERT_LOOKUP_CYCLES = 2
+
+# Cycles after the last result of a case before its refusals are totalled
+LOOKUP_CYCLES_AFTER = 12
+
+
+class LookupRefusals:
+    """Cycles in which a lookup is offered and s_lookup_ready is low, counted while `counting` is set."""
+
+    def __init__(self, env):
+        self.pipe = env.dut.u_filter.u_pipe
+        self.counting = False
+        self.cycles = []
+        self.in_hold = 0
+        env.cycle_hooks.append(self.sample)
+
+    def sample(self, env):
+        dut = env.dut
+        if not self.counting or not int(dut.s_lookup_valid.value):
+            return
+        if not int(dut.s_lookup_ready.value):
+            self.cycles.append(env.cycle)
+        elif int(self.pipe.walk_hold_reg.value) and int(dut.s_hop_valid.value):
+            self.in_hold += 1
+            filter_cover.event("lookup_in_walk_hold")
+
+
+async def lookups_through_walk_hold(env, offsets=range(1, 12)):
+    """A drain step that decides on a row bypassed from an insert, with a second insert offered at a swept
+    offset and a lookup offered in every cycle. The drained region has no entry, so no recall starts, and
+    the only operations are the two inserts, the step and its repeat. Lookups must lose no other cycle, so
+    the hold before the repeat, which keeps the second insert back, must take lookups."""
+    model = env.model
+    sets = model.sets
+    refusals = LookupRefusals(env)
+    counts = {}
+    env.lookup_pool = [env.region_line(region, line) for region in range(8 * sets) for line in (0, 5)]
+    for step, offset in enumerate(offsets):
+        walked = step % (sets // 2)
+        other = walked + sets // 2
+        drained = env.set_regions(walked, 1, WAYS + step)[0]
+        first = env.request(env.region_line(env.set_regions(walked, 1, 1 + step // (sets // 2))[0], 5))
+        env.drain(drained, drained + 1)
+        env.lookup_rate = 1.0
+        refusals.cycles = []
+        refusals.counting = True
+        await env.cycles(offset)
+        second = env.request(env.region_line(env.set_regions(other, 1, 1 + step // (sets // 2))[0], 0))
+        await wait_requests(env, [first, second], 400, "both inserts answered")
+        await env.wait_for(lambda: model.drain is None and env.drain_offer is None, 400, "the drain's end")
+        await env.cycles(LOOKUP_CYCLES_AFTER)
+        refusals.counting = False
+        assert_results(first, [GRANTED], f"insert ahead of the drain step (offset {offset})")
+        assert_results(second, [GRANTED], f"insert at offset {offset} from the drain")
+
+        # Two inserts, and a drain step with at most one repeat
+        budget = 2 * INSERT_LOOKUP_CYCLES + 2
+        counts[offset] = len(refusals.cycles)
+        if len(refusals.cycles) > budget:
+            raise TestbenchError(f"second insert at offset {offset}: lookups refused in cycles {refusals.cycles}, "
+                                 f"{len(refusals.cycles)} in all, but two inserts and a drain step with its "
+                                 f"repeat take at most {budget}")
+        await env.settle()
+    env.dut._log.info(f"lookup cycles refused by offset of the second insert: {counts}, "
+                      f"{refusals.in_hold} lookups taken in a hold")
+    if not refusals.in_hold:
+        raise TestbenchError("no lookup was taken while a drain step's repeat held a host operation back, so "
+                             "the sweep missed the hold")
+

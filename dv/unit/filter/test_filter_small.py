@@ -74,3 +74,12 @@ async def drain_under_hop_stream_small(dut):
     env = await started(dut)
     await scenarios.drain_under_hop_stream(env, span=16)
     env.finish("drain_under_hop_stream_small")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def lookups_through_walk_hold_small(dut):
+    """A lookup in every cycle through a bypassed drain step and its repeat, with an insert held back by the
+    hold: lookups lose only the cycles of the inserts and the steps."""
+    env = await started(dut)
+    await scenarios.lookups_through_walk_hold(env)
+    env.finish("lookups_through_walk_hold_small")

@@ -426,6 +426,61 @@ async def protocol_error_log(dut):
     env.finish("protocol_error_log")
 
 
+async def check_recall_counts(regs, done, in_flight, when):
+    seen = (await regs.read("CNT_RECALLS_DONE"), await regs.read("RECALLS_IN_FLIGHT"))
+    if seen != (done, in_flight):
+        raise TestbenchError(f"{when}: CNT_RECALLS_DONE {seen[0]}, RECALLS_IN_FLIGHT {seen[1]}, expected {done} "
+                             f"and {in_flight}")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def recall_ack_tag_above_trackers(dut):
+    """A RecallAck whose TAG has a bit set above the recall tracker index names no recall, even when its low
+    bits name a tracker waiting for its RecallAck: it is a protocol error with its whole TAG logged, and the
+    recall stays outstanding until its own RecallAck."""
+    env = await started(dut)
+    regs = device_regs(dut)
+    apb = regs.apb
+    victim_sets = range(6)
+    for set_index in victim_sets:
+        for step in range(8):
+            env.read(region_line(set_index + SETS * step, 0))
+    await env.settle()
+
+    # One victim recall per set, all held, so that trackers 0 to 5 wait for their RecallAcks
+    env.hold_acks = True
+    parked = [env.read(region_line(set_index + SETS * 8, 1)) for set_index in victim_sets]
+    await env.wait_for(lambda: len(env.recalls) == len(victim_sets), 4000, "a victim recall in each full set")
+    await env.cycles(40)
+    tracker = 5
+    if tracker not in env.recalls:
+        raise TestbenchError(f"recall trackers {sorted(env.recalls)} wait for RecallAck, tracker {tracker} is not "
+                             f"among them")
+    await error_logs.check_empty(apb, error_logs.PROTOCOL, "with six recalls outstanding")
+
+    # TAG 0x025 and 0x805 both end in tracker 5
+    strays = (0x020 | tracker, 0x800 | tracker)
+    for later, tag in enumerate(strays):
+        await send_and_wait(env, "rsp", Header(defs.OP_RECALL_ACK, tag=tag).encode())
+        await error_logs.check_log(apb, error_logs.PROTOCOL, defs.ERR_PROTOCOL, strays[0], later,
+                                   f"RecallAck with TAG {tag:#x} while tracker {tracker} waits")
+    answered = [request.line for request in parked if request.answered >= 0]
+    if answered:
+        raise TestbenchError(f"parked MemReads of lines {[hex(line) for line in answered]} answered before any "
+                             f"RecallAck of an outstanding recall")
+    await check_recall_counts(regs, 0, len(victim_sets), "after the RecallAcks with high TAG bits")
+
+    # The recalls' own RecallAcks complete them and are no errors
+    env.hold_acks = False
+    await env.wait_for(lambda: all(request.answered >= 0 for request in parked), 4000,
+                       "the parked MemReads after their RecallAcks")
+    await env.settle()
+    await check_recall_counts(regs, len(victim_sets), 0, "after every recall's own RecallAck")
+    await error_logs.check_log(apb, error_logs.PROTOCOL, defs.ERR_PROTOCOL, strays[0], len(strays) - 1,
+                               "after every recall's own RecallAck")
+    env.finish("recall_ack_tag_above_trackers")
+
+
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def memory_error_log(dut):
     """GPU memory errors for host requests log the first one's code and line and count the rest."""

@@ -967,6 +967,8 @@ group             test                                 checks
 ``filter_small``  ``random_traffic_small``             40 rounds over all eight sets, 12 regions each, so recalls never stop
 \                 ``link_down_resends_recalls_small``  eight Recalls resent, one per set
 \                 ``drain_under_hop_stream_small``     as at full size, two entries in each set
+\                 ``lookups_through_walk_hold_small``  a drain step decides on a row bypassed from an insert, a second insert comes 1 to 11 cycles later and a lookup is offered
+                                                       in every cycle: lookups lose only the two cycles of each insert and one for the step and its repeat
 ================  ===================================  ============================================================================================================================
 
 ``filter_small`` also runs ``bypass_at_every_distance_small``,
@@ -1033,6 +1035,8 @@ group          test                                      checks
 \              ``parked_read_sees_later_write``          a MemWrite of a line whose MemRead is parked is performed first, and the MemRead returns its data, four times
 \              ``counters_from_reset``                   device counters zero after bring-up, then equal to the requests and regions sent
 \              ``protocol_error_log``                    each device protocol error logs its line or tag with COUNT 0, later ones add to COUNT, a write to CODE clears the log
+\              ``recall_ack_tag_above_trackers``         RecallAcks with TAG 0x025 and 0x805 while tracker 5 waits: protocol errors with 0x025 logged and COUNT 1, and the recall
+                                                         completes on its own RecallAck
 \              ``memory_error_log``                      SLVERR and DECERR one at a time: the first one's code and line, COUNT of the rest
 \              ``recall_bound_under_answer_stream``      MemReadData of 42 regions at 0.9 of link rate while six victims are recalled: each Recall within the specification's bound
 \              ``command_fetch_between_host_reads``      AR held while 64 MemReads and a fetch wait: at most two handler bursts go ahead of the fetch, four times

@@ -16,10 +16,20 @@ VTEST_PYTHON_BIN = $(eval VTEST_PYTHON_BIN := $(call vtest_config,--python-bin))
 
 # Line coverage also counts each if, else and case arm, which gives the branches.
 # Only the top's ports are made public, so the rest of the design stays optimized.
-VTEST_FLAGS = --cc --exe --build --build-jobs $(VTEST_JOBS) --vpi --prefix Vtop -o Vtop \
+# Every C++ file is compiled on its own, with no grouping.
+VTEST_FLAGS = --cc --exe --vpi --prefix Vtop -o Vtop \
 	--timescale 1ns/1ps --assert --coverage-line \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	--output-groups 0 \
 	-LDFLAGS "-Wl,-rpath,$(VTEST_COCOTB_LIB) -L$(VTEST_COCOTB_LIB) -lcocotbvpi_verilator"
+
+# The model's hot code is compiled at -O1 rather than Verilator's -Os, under
+# which the link CRC's XOR trees took minutes a file
+VTEST_CXX_OPT := OPT_FAST=-O1
+
+# The C++ is compiled by a make of our own, which takes its job slots from the
+# calling make, or runs VTEST_JOBS compiles at a time when there are none
+vtest_make_jobs = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(VTEST_JOBS))
 
 # Groups with the same top and files share one model, named after the first of them
 vtest_empty :=
@@ -40,14 +50,19 @@ vtest_unique = $(if $(1),$(firstword $(1)) $(call vtest_unique,$(filter-out $(fi
 define vtest_model_rule
 $(2)/Vtop: FORCE
 	@mkdir -p $(2)
+	@rm -f $(2)/Vtop $(2)/Vtop.mk
 	@printf '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' $($(1)_TOP) > $(2)/public.vlt
 	@echo "verilate $($(1)_TOP) for $(1)"
-	@start=$$$$(date +%s); \
-		$(VERILATOR) $$(VTEST_FLAGS) -Mdir $(2) --top-module $($(1)_TOP) $(2)/public.vlt dv/vtest_public.vlt \
+	@date +%s > $(2)/build.start
+	@$(VERILATOR) $$(VTEST_FLAGS) -Mdir $(2) --top-module $($(1)_TOP) $(2)/public.vlt dv/vtest_public.vlt \
 		+define+RK_VTEST_TOP=$($(1)_TOP) dv/rk_vtest_start.sv \
-		$(call vtest_unique,$(call vtest_flatten,rtl/checkers.f $($(1)_FILES))) $$(VTEST_COCOTB_MAIN) > $(2)/build.log 2>&1; \
-		rc=$$$$?; echo $$$$(( $$$$(date +%s) - start )) > $(2)/build.seconds; \
-		if [ $$$$rc -ne 0 ]; then rm -f $(2)/Vtop; grep -m5 '%Error' $(2)/build.log; fi; true
+		$(call vtest_unique,$(call vtest_flatten,rtl/checkers.f $($(1)_FILES))) $$(VTEST_COCOTB_MAIN) > $(2)/build.log 2>&1 || \
+		rm -f $(2)/Vtop.mk
+	+@if [ -f $(2)/Vtop.mk ]; then \
+		$(MAKE) --no-print-directory $$(vtest_make_jobs) -C $(2) -f Vtop.mk $(VTEST_CXX_OPT) >> $(2)/build.log 2>&1 || rm -f $(2)/Vtop; \
+	fi
+	@echo $$$$(( $$$$(date +%s) - $$$$(cat $(2)/build.start) )) > $(2)/build.seconds
+	@[ -x $(2)/Vtop ] || grep -m5 -e '%Error' -e 'error:' $(2)/build.log; true
 endef
 
 define vtest_group_rules

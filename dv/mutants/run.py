@@ -4,7 +4,9 @@
 Every mutant is first elaborated in synthesis, in each build whose file list
 holds the mutated file, and one that does not elaborate is not built and never
 simulated. A mutant is killed when its test group fails, by a failed check or
-by the testbench's cycle watchdog. A row marked equivalent runs its proof, an
+by the testbench's cycle watchdog. The group stops at its first failed test,
+which is the test that would fail first in a whole run, unless the README
+lists a known failure in that group. A row marked equivalent runs its proof, an
 eqy or SymbiYosys file named in the reason column, in place of the test group,
 and passes only if the proof passes. A build error or a wall-clock time-out is not a kill. The run
 fails if an enabled row survives without a waiver, if a row cannot be applied
@@ -14,15 +16,20 @@ or built, if a proof does not pass, or if more than two rows are waived.
 import argparse
 import os
 import re
+import select
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+from results import known_failures  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 WORK = ROOT / "build" / "mutants"
@@ -58,6 +65,89 @@ def enabled_units():
         if line:
             units.add(line)
     return units
+
+
+def group_tops():
+    """The top module of every test group, from the tests.mk files."""
+    tops = {}
+    for listing in sorted((ROOT / "dv").rglob("tests.mk")):
+        for line in listing.read_text().splitlines():
+            match = re.match(r"(\w+)_TOP\s*:?=\s*(\S+)", line)
+            if match:
+                tops[match.group(1)] = match.group(2)
+    return tops
+
+
+def start_order(rows):
+    """Longest rows first: proofs, waived rows that run their whole group, then loopback groups."""
+    tops = group_tops()
+
+    def rank(row):
+        if row["state"] == "equivalent":
+            return 0
+        if row["state"] == "waived":
+            return 1
+        return 2 if tops.get(row["group"]) == "tb_loopback" else 3
+
+    return sorted(rows, key=rank)
+
+
+class Slots:
+    """Job slots shared with the calling make through its job server.
+
+    make holds one slot for this script, which the first row takes. Every
+    further row waits for a token from the job server, one thread at a time as
+    a make would, so the rows and the other CI targets together keep to make's
+    -j. Without a job server the rows run -j at a time, as before.
+    """
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.reading = threading.Lock()
+        self.own_free = True
+        self.read_fd, self.write_fd = self.job_server()
+
+    @staticmethod
+    def job_server():
+        auth = re.findall(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if not auth:
+            return None, None
+        try:
+            if auth[-1].startswith("fifo:"):
+                fd = os.open(auth[-1][len("fifo:"):], os.O_RDWR | os.O_NONBLOCK)
+                return fd, fd
+            read_fd, write_fd = (int(fd) for fd in auth[-1].split(","))
+            os.fstat(read_fd)
+            os.fstat(write_fd)
+            return read_fd, write_fd
+        except (OSError, ValueError):
+            return None, None
+
+    def take_own(self):
+        with self.lock:
+            if self.own_free or self.read_fd is None:
+                self.own_free = False
+                return True
+            return False
+
+    def acquire(self):
+        with self.reading:
+            while not self.take_own():
+                ready, _, _ = select.select([self.read_fd], [], [], 1.0)
+                if not ready:
+                    continue
+                try:
+                    return os.read(self.read_fd, 1)
+                except BlockingIOError:
+                    continue
+        return None
+
+    def release(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        elif token:
+            os.write(self.write_fd, token)
 
 
 def unit_of(row):
@@ -161,13 +251,17 @@ def prove(row, target):
     return "not-proved", "%s: %s exit %d, see %s" % (config.name, tool, returncode, log)
 
 
-def run_row(row, work):
-    start = time.monotonic()
-    row, verdict, detail = judge_row(row, work)
-    return row, verdict, detail, time.monotonic() - start
+def run_row(row, work, known, slots):
+    token = slots.acquire()
+    try:
+        start = time.monotonic()
+        row, verdict, detail = judge_row(row, work, known)
+        return row, verdict, detail, time.monotonic() - start
+    finally:
+        slots.release(token)
 
 
-def judge_row(row, work):
+def judge_row(row, work, known):
     target = work / row["id"]
     copy_tree(target)
     if row["state"] == "equivalent":
@@ -187,12 +281,19 @@ def judge_row(row, work):
         return row, verdict, detail
     if not row["group"]:
         return row, "not-run", "no test group named"
+    # A known failure must not end the group early and pass for a kill
+    group_known = row["group"] in known or any(name.startswith(row["group"] + ".") for name in known)
+    environment = dict(os.environ)
+    environment.pop("COCOTB_MAX_FAILURES", None)
+    if not group_known:
+        environment["COCOTB_MAX_FAILURES"] = "1"
     log = target / "make.log"
     try:
         with log.open("w") as handle:
             subprocess.run(["make", "-C", str(target), "test-" + row["group"],
                             "SIM_WALL_SECONDS=%d" % SIM_WALL_SECONDS],
-                           stdout=handle, stderr=subprocess.STDOUT, timeout=MAKE_WALL_SECONDS)
+                           stdout=handle, stderr=subprocess.STDOUT, timeout=MAKE_WALL_SECONDS,
+                           env=environment)
     except subprocess.TimeoutExpired:
         return row, "timeout", "wall-clock limit of make"
     status = subprocess.run(
@@ -228,12 +329,17 @@ def main():
 
     args.work.mkdir(parents=True, exist_ok=True)
     print("mutants: %d rows, %d chosen (units: %s)" % (len(rows), len(chosen), ", ".join(sorted(units)) or "none"))
+    known = known_failures()
+    slots = Slots()
     results = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, verdict, detail, seconds in pool.map(lambda row: run_row(row, args.work.resolve()), chosen):
+        futures = [pool.submit(run_row, row, args.work.resolve(), known, slots) for row in start_order(chosen)]
+        for future in as_completed(futures):
+            row, verdict, detail, seconds = future.result()
             results.append((row, verdict, detail, seconds))
             print("%-6s %-10s %4.0fs %s:%s  %s" % (row["id"], verdict, seconds, row["file"], row["line"], detail),
                   flush=True)
+    results.sort(key=lambda result: chosen.index(result[0]))
 
     counts = {}
     report = ["\t".join(["id", "file", "line", "group", "verdict", "seconds", "detail"])]

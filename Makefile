@@ -22,9 +22,6 @@ host_agent_TOP := rk_host_agent
 .PHONY: all ci lint lint-common lint-checkers test elab elab-common model formal coverage mutants synth pnr gates clean
 all: ci
 
-# Coverage first, since its Verilator builds are the longest path under -j
-ci: coverage lint test elab mutants formal
-
 # Test groups
 TEST_GROUPS :=
 include $(sort $(shell find dv -name tests.mk -not -path '*/build/*'))
@@ -46,7 +43,11 @@ endef
 
 $(foreach group,$(TEST_GROUPS),$(eval $(call group_rules,$(group))))
 
-test: $(addprefix run-,$(TEST_GROUPS))
+# Groups that ran longest, started first here and under Verilator
+TEST_FIRST := $(filter $(TEST_GROUPS),reduced_gpu_memory top_gpu_memory handler top_corners top_ring reduced_ring)
+TEST_ORDER := $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(TEST_GROUPS))
+
+test: $(addprefix run-,$(TEST_ORDER))
 	@$(PYTHON) dv/scripts/results.py --summary $(addprefix $(BUILD)/test/,$(TEST_GROUPS))
 
 # Random groups on further seeds with longer runs, outside CI. The groups that
@@ -138,7 +139,10 @@ endef
 
 $(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rules,$(job))))
 
-formal: $(addprefix formal-,$(FORMAL_JOBS))
+# Jobs that ran for about ten minutes each, started ahead of the rest
+FORMAL_FIRST := $(filter $(FORMAL_JOBS),client_evict_cover client_owner client_owner_cover client_mshr_bounded client_evict)
+
+formal: $(addprefix formal-,$(FORMAL_FIRST) $(filter-out $(FORMAL_FIRST),$(FORMAL_JOBS)))
 	@[ -n "$(FORMAL_JOBS)" ] || { echo "no formal jobs in dv/formal"; false; }
 
 # Synthesis at full size, and layout of a whole build at the reduced size of
@@ -298,7 +302,21 @@ gates: $(foreach build,$(BUILDS),$(BUILD)/gates/$(build)/wrapper.sv)
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/regress $(BUILD)/vtest $(BUILD)/lint $(BUILD)/formal $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr $(BUILD)/gates
 
-# Mutants of the enabled units, each run in a copy under build/mutants
+# Mutants of the enabled units, each run in a copy under build/mutants. Under
+# make -j the rows take their slots from make's job server.
 MUTANT_JOBS ?= 2
 mutants:
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS)
+
+# make comes back to a target whose prerequisite was still building only once
+# it has started every other target it can, so under one make the Verilator
+# groups would wait for all the other checks. We run those in a make of their
+# own, so this one starts the models and then each group as soon as its model
+# is built. The longest proofs go first, and the other make starts the mutants
+# and the longest groups next.
+.PHONY: ci-checks
+ci-checks:
+	+@$(MAKE) --no-print-directory mutants test $(addprefix formal-,$(filter-out $(FORMAL_FIRST),$(FORMAL_JOBS))) lint elab
+	@[ -n "$(FORMAL_JOBS)" ] || { echo "no formal jobs in dv/formal"; false; }
+
+ci: $(addprefix formal-,$(FORMAL_FIRST)) ci-checks coverage

@@ -96,7 +96,7 @@ $(foreach group,$(TEST_GROUPS),$(if $(filter $(VTEST)/model/$(group),$($(group)_
 .PHONY: vtest coverage-report coverage FORCE
 FORCE:
 
-vtest: $(addprefix vrun-,$(TEST_GROUPS))
+vtest: $(addprefix vrun-,$(TEST_ORDER))
 	@for group in $(TEST_GROUPS); do \
 		printf '%-16s build %4ss  run %4ss\n' $$group $$(cat $(VTEST)/$$group/build.seconds || echo -) $$(cat $(VTEST)/$$group/run.seconds || echo -); \
 	done 2> /dev/null

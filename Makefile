@@ -309,11 +309,10 @@ mutants:
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS)
 
 # make comes back to a target whose prerequisite was still building only once
-# it has started every other target it can, so under one make the Verilator
-# groups would wait for all the other checks. We run those in a make of their
-# own, so this one starts the models and then each group as soon as its model
-# is built. The longest proofs go first, and the other make starts the mutants
-# and the longest groups next.
+# it has started every other target it can. The checks other than coverage run
+# in a make of their own, so that neither side holds back the other, and the
+# longest proofs start first. That make starts the mutants and the longest
+# groups next.
 .PHONY: ci-checks
 ci-checks:
 	+@$(MAKE) --no-print-directory mutants test $(addprefix formal-,$(filter-out $(FORMAL_FIRST),$(FORMAL_JOBS))) lint elab

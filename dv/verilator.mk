@@ -67,7 +67,7 @@ endef
 
 define vtest_group_rules
 .PHONY: vrun-$(1) vtest-$(1)
-vrun-$(1): $($(1)_VMODEL)/Vtop
+vrun-$(1): $(if $(VTEST_BUILT),,$($(1)_VMODEL)/Vtop)
 	@rm -rf $(VTEST)/$(1)
 	@mkdir -p $(VTEST)/$(1)
 	@echo "vtest $(1)"
@@ -93,10 +93,27 @@ $(foreach group,$(TEST_GROUPS),$(eval $(call vtest_group_rules,$(group))))
 $(foreach group,$(TEST_GROUPS),$(if $(filter $(VTEST)/model/$(group),$($(group)_VMODEL)),\
 	$(eval $(call vtest_model_rule,$(group),$($(group)_VMODEL)))))
 
+# Each model is built and its groups then run by a make of their own, all in
+# one job, so the groups start as soon as their model is ready. As
+# prerequisites of vtest they would wait until make had started every other
+# model. Models go in the order of their longest groups.
+vtest_groups_of = $(foreach group,$(TEST_ORDER),$(if $(filter $(1),$($(group)_VMODEL)),$(group)))
+vtest_first = $(if $(1),$(firstword $(1)) $(call vtest_first,$(filter-out $(firstword $(1)),$(1))))
+VTEST_ORDER := $(call vtest_first,$(foreach group,$(TEST_ORDER),$($(group)_VMODEL)))
+
+define vtest_chain_rules
+.PHONY: vmodel-$(notdir $(1))
+vmodel-$(notdir $(1)):
+	+@$(MAKE) --no-print-directory $(1)/Vtop
+	+@$(MAKE) --no-print-directory VTEST_BUILT=1 $(addprefix vrun-,$(call vtest_groups_of,$(1)))
+endef
+
+$(foreach model,$(VTEST_MODELS),$(eval $(call vtest_chain_rules,$(model))))
+
 .PHONY: vtest coverage-report coverage FORCE
 FORCE:
 
-vtest: $(addprefix vrun-,$(TEST_ORDER))
+vtest: $(addprefix vmodel-,$(notdir $(VTEST_ORDER)))
 	@for group in $(TEST_GROUPS); do \
 		printf '%-16s build %4ss  run %4ss\n' $$group $$(cat $(VTEST)/$$group/build.seconds || echo -) $$(cat $(VTEST)/$$group/run.seconds || echo -); \
 	done 2> /dev/null

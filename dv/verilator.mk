@@ -16,10 +16,20 @@ VTEST_PYTHON_BIN = $(eval VTEST_PYTHON_BIN := $(call vtest_config,--python-bin))
 
 # Line coverage also counts each if, else and case arm, which gives the branches.
 # Only the top's ports are made public, so the rest of the design stays optimized.
-VTEST_FLAGS = --cc --exe --build --build-jobs $(VTEST_JOBS) --vpi --prefix Vtop -o Vtop \
+# Every C++ file is compiled on its own, with no grouping.
+VTEST_FLAGS = --cc --exe --vpi --prefix Vtop -o Vtop \
 	--timescale 1ns/1ps --assert --coverage-line \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	--output-groups 0 \
 	-LDFLAGS "-Wl,-rpath,$(VTEST_COCOTB_LIB) -L$(VTEST_COCOTB_LIB) -lcocotbvpi_verilator"
+
+# The model's hot code is compiled at -O1 rather than Verilator's -Os, under
+# which the link CRC's XOR trees took minutes a file
+VTEST_CXX_OPT := OPT_FAST=-O1
+
+# The C++ is compiled by a make of our own, which takes its job slots from the
+# calling make, or runs VTEST_JOBS compiles at a time when there are none
+vtest_make_jobs = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(VTEST_JOBS))
 
 # Groups with the same top and files share one model, named after the first of them
 vtest_empty :=
@@ -40,19 +50,24 @@ vtest_unique = $(if $(1),$(firstword $(1)) $(call vtest_unique,$(filter-out $(fi
 define vtest_model_rule
 $(2)/Vtop: FORCE
 	@mkdir -p $(2)
+	@rm -f $(2)/Vtop $(2)/Vtop.mk
 	@printf '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' $($(1)_TOP) > $(2)/public.vlt
 	@echo "verilate $($(1)_TOP) for $(1)"
-	@start=$$$$(date +%s); \
-		$(VERILATOR) $$(VTEST_FLAGS) -Mdir $(2) --top-module $($(1)_TOP) $(2)/public.vlt dv/vtest_public.vlt \
+	@date +%s > $(2)/build.start
+	@$(VERILATOR) $$(VTEST_FLAGS) -Mdir $(2) --top-module $($(1)_TOP) $(2)/public.vlt dv/vtest_public.vlt \
 		+define+RK_VTEST_TOP=$($(1)_TOP) dv/rk_vtest_start.sv \
-		$(call vtest_unique,$(call vtest_flatten,rtl/checkers.f $($(1)_FILES))) $$(VTEST_COCOTB_MAIN) > $(2)/build.log 2>&1; \
-		rc=$$$$?; echo $$$$(( $$$$(date +%s) - start )) > $(2)/build.seconds; \
-		if [ $$$$rc -ne 0 ]; then rm -f $(2)/Vtop; grep -m5 '%Error' $(2)/build.log; fi; true
+		$(call vtest_unique,$(call vtest_flatten,rtl/checkers.f $($(1)_FILES))) $$(VTEST_COCOTB_MAIN) > $(2)/build.log 2>&1 || \
+		rm -f $(2)/Vtop.mk
+	+@if [ -f $(2)/Vtop.mk ]; then \
+		$(MAKE) --no-print-directory $$(vtest_make_jobs) -C $(2) -f Vtop.mk $(VTEST_CXX_OPT) >> $(2)/build.log 2>&1 || rm -f $(2)/Vtop; \
+	fi
+	@echo $$$$(( $$$$(date +%s) - $$$$(cat $(2)/build.start) )) > $(2)/build.seconds
+	@[ -x $(2)/Vtop ] || grep -m5 -e '%Error' -e 'error:' $(2)/build.log; true
 endef
 
 define vtest_group_rules
 .PHONY: vrun-$(1) vtest-$(1)
-vrun-$(1): $($(1)_VMODEL)/Vtop
+vrun-$(1): $(if $(VTEST_BUILT),,$($(1)_VMODEL)/Vtop)
 	@rm -rf $(VTEST)/$(1)
 	@mkdir -p $(VTEST)/$(1)
 	@echo "vtest $(1)"
@@ -78,10 +93,27 @@ $(foreach group,$(TEST_GROUPS),$(eval $(call vtest_group_rules,$(group))))
 $(foreach group,$(TEST_GROUPS),$(if $(filter $(VTEST)/model/$(group),$($(group)_VMODEL)),\
 	$(eval $(call vtest_model_rule,$(group),$($(group)_VMODEL)))))
 
+# Each model is built and its groups then run by a make of their own, all in
+# one job, so the groups start as soon as their model is ready. As
+# prerequisites of vtest they would wait until make had started every other
+# model. Models go in the order of their longest groups.
+vtest_groups_of = $(foreach group,$(TEST_ORDER),$(if $(filter $(1),$($(group)_VMODEL)),$(group)))
+vtest_first = $(if $(1),$(firstword $(1)) $(call vtest_first,$(filter-out $(firstword $(1)),$(1))))
+VTEST_ORDER := $(call vtest_first,$(foreach group,$(TEST_ORDER),$($(group)_VMODEL)))
+
+define vtest_chain_rules
+.PHONY: vmodel-$(notdir $(1))
+vmodel-$(notdir $(1)):
+	+@$(MAKE) --no-print-directory $(1)/Vtop
+	+@$(MAKE) --no-print-directory VTEST_BUILT=1 $(addprefix vrun-,$(call vtest_groups_of,$(1)))
+endef
+
+$(foreach model,$(VTEST_MODELS),$(eval $(call vtest_chain_rules,$(model))))
+
 .PHONY: vtest coverage-report coverage FORCE
 FORCE:
 
-vtest: $(addprefix vrun-,$(TEST_GROUPS))
+vtest: $(addprefix vmodel-,$(notdir $(VTEST_ORDER)))
 	@for group in $(TEST_GROUPS); do \
 		printf '%-16s build %4ss  run %4ss\n' $$group $$(cat $(VTEST)/$$group/build.seconds || echo -) $$(cat $(VTEST)/$$group/run.seconds || echo -); \
 	done 2> /dev/null

@@ -1551,10 +1551,15 @@ are run, and later draws only add rows. A row leaves the table only when its
 line is gone or it does not build, and a comment line says which.
 
 ``make mutants`` runs ``dv/mutants/run.py`` over every row of the units in
-``dv/mutants/enabled.txt``, two at a time (``MUTANT_JOBS``). Each row is
-applied to its own copy of the tree under ``build/mutants/``, elaborated in
-synthesis in every build whose file list holds the file, and run against its
-group, and it is killed when the group fails. An equivalent row runs its proof
+``dv/mutants/enabled.txt``, two at a time (``MUTANT_JOBS``), or under ``make
+-j`` in the slots of make's job server, with the proofs and the rows that run
+a whole group first. Each row is applied to its own copy of the tree under
+``build/mutants/``, elaborated in synthesis in every build whose file list
+holds the file, and run against its group, which stops at its first failed
+test. The row is killed when the group fails. A group with a test listed
+under Known issues runs whole, so that a known failure is never taken for a
+kill, and the rows named in the table below were killed in runs of the whole
+group. An equivalent row runs its proof
 from ``dv/mutants/equiv/`` instead (an eqy or SymbiYosys file named in its
 reason) and passes only on the tool's own PASS. At most two rows are waived,
 and only they may survive. ``run.py --only ROW ...`` runs chosen rows.
@@ -1621,7 +1626,12 @@ the results as ``make test`` does. ``make coverage-report`` merges the data
 into ``build/vtest/`` and prints lines and branches per unit and in total, and
 ``coverage_holes.txt`` there lists each line and branch that no test reached.
 ``make coverage`` runs both. Tests that sample signals inside an agent read
-them under Verilator through ``dv/vtest_public.vlt``.
+them under Verilator through ``dv/vtest_public.vlt``. Each model's C++ is
+compiled at -O1 rather than Verilator's -Os, one file at a time, by a make
+that shares the slots of the calling make, because under -Os a few files of
+the loopback model (the link CRC's XOR trees) took minutes each. In ``make
+ci`` a model and its groups run in one job, so each group starts as soon as
+its model is built.
 
 A line counts as covered when a Verilator point that spans it was hit, and a
 branch arm when it was hit in any instance of its module. Continuous

@@ -174,11 +174,16 @@ module rk_device_agent #(
     end
   end
 
+  // Outputs close with rst_n itself. active_reg falls only at the first edge
+  // in reset, and a transfer at that edge would land in logic being reset.
+  wire                            ports_open = rst_n && active_reg;
+
   wire                            link_up;
   wire                            link_down;
   wire [       `RK_GRANULE_W-1:0] cfg_granule;
 
   // Link port channels
+  wire                            phy_valid;
   wire                            req_tx_valid;
   wire                            req_tx_ready;
   wire [          `RK_SLOT_W-1:0] req_tx_header;
@@ -245,7 +250,7 @@ module rk_device_agent #(
       .clk               (clk),
       .rst_n             (rst_n),
       .m_phy_flit        (m_phy_flit),
-      .m_phy_valid       (m_phy_valid),
+      .m_phy_valid       (phy_valid),
       .s_phy_flit        (s_phy_flit),
       .s_phy_valid       (s_phy_valid),
       .s_req_valid       (req_tx_valid),
@@ -305,6 +310,8 @@ module rk_device_agent #(
       .stat_tx_headers   (stat_tx_headers),
       .stat_rx_headers   ()
   );
+
+  assign m_phy_valid = phy_valid & ports_open;
 
   // RSP routing by opcode
   wire [`RK_OPCODE_W-1:0] rsp_opcode = rsp_rx_header[`RK_HDR_OPCODE];
@@ -449,11 +456,11 @@ module rk_device_agent #(
       .mshr_count            ()
   );
 
-  assign s_axi_awready = gpu_awready & active_reg;
-  assign s_axi_wready  = gpu_wready & active_reg;
-  assign s_axi_arready = gpu_arready & active_reg;
-  assign s_axi_rvalid  = gpu_rvalid & active_reg;
-  assign s_axi_bvalid  = gpu_bvalid & active_reg;
+  assign s_axi_awready = gpu_awready & ports_open;
+  assign s_axi_wready  = gpu_wready & ports_open;
+  assign s_axi_arready = gpu_arready & ports_open;
+  assign s_axi_rvalid  = gpu_rvalid & ports_open;
+  assign s_axi_bvalid  = gpu_bvalid & ports_open;
 
   // Remote filter
   wire                             hop_valid;
@@ -485,6 +492,7 @@ module rk_device_agent #(
   wire                             stat_parked;
   wire                             filter_protocol_error;
   wire                             lookup_ready;
+  wire                             lookup_valid;
 
   rk_filter #(
       .ENTRIES        (FILTER_ENTRIES),
@@ -499,7 +507,7 @@ module rk_device_agent #(
       .s_lookup_ready    (lookup_ready),
       .s_lookup_line     (s_lookup_line),
       .s_lookup_id       (s_lookup_id),
-      .m_lookup_valid    (m_lookup_valid),
+      .m_lookup_valid    (lookup_valid),
       .m_lookup_id       (m_lookup_id),
       .m_lookup_host_held(m_lookup_host_held),
       .s_hop_valid       (hop_valid),
@@ -544,7 +552,8 @@ module rk_device_agent #(
   // Zero-extended for the register block, which counts up to the default size
   assign recalls_in_flight = filter_recalls_in_flight | {RECALL_COUNT_W{1'b0}};
 
-  assign s_lookup_ready = lookup_ready & active_reg;
+  assign s_lookup_ready = lookup_ready & ports_open;
+  assign m_lookup_valid = lookup_valid & ports_open;
 
   // Host-request handler
   wire [    `RK_MEM_ID_W-1:0] handler_awid;
@@ -854,12 +863,12 @@ module rk_device_agent #(
       .s_inval_ack          (s_inval_ack & active_reg)
   );
 
-  assign m_axi_awvalid = mem_awvalid & active_reg;
-  assign m_axi_wvalid  = mem_wvalid & active_reg;
-  assign m_axi_bready  = mem_bready & active_reg;
-  assign m_axi_arvalid = mem_arvalid & active_reg;
-  assign m_axi_rready  = mem_rready & active_reg;
-  assign m_inval_valid = inval_valid & active_reg;
+  assign m_axi_awvalid = mem_awvalid & ports_open;
+  assign m_axi_wvalid  = mem_wvalid & ports_open;
+  assign m_axi_bready  = mem_bready & ports_open;
+  assign m_axi_arvalid = mem_arvalid & ports_open;
+  assign m_axi_rready  = mem_rready & ports_open;
+  assign m_inval_valid = inval_valid & ports_open;
 
   // Registers
   wire                       apb_pready;
@@ -972,6 +981,6 @@ module rk_device_agent #(
       .evt_ring_index        (evt_ring_index)
   );
 
-  assign s_apb_pready = apb_pready & active_reg;
+  assign s_apb_pready = apb_pready & ports_open;
 
 endmodule

@@ -111,7 +111,7 @@ module rk_host_agent #(
     output wire irq
 );
 
-  // APB opens one cycle after reset ends
+  // Ports open one cycle after reset ends
   reg active_reg;
 
   always @(posedge clk) begin
@@ -122,10 +122,16 @@ module rk_host_agent #(
     end
   end
 
+  // Outputs close with rst_n itself. active_reg falls only at the first edge
+  // in reset, and a transfer or credit at that edge would land in logic being
+  // reset.
+  wire                                     ports_open = rst_n && active_reg;
+
   wire                                     link_up;
   wire                                     link_down;
 
   // Link port channels
+  wire                                     phy_valid;
   wire                                     req_rx_valid;
   wire                                     req_rx_ready;
   wire [                   `RK_SLOT_W-1:0] req_rx_header;
@@ -202,7 +208,7 @@ module rk_host_agent #(
       .clk               (clk),
       .rst_n             (rst_n),
       .m_phy_flit        (m_phy_flit),
-      .m_phy_valid       (m_phy_valid),
+      .m_phy_valid       (phy_valid),
       .s_phy_flit        (s_phy_flit),
       .s_phy_valid       (s_phy_valid),
       .s_req_valid       (req_tx_valid),
@@ -262,6 +268,8 @@ module rk_host_agent #(
       .stat_tx_headers   (),
       .stat_rx_headers   (rx_headers)
   );
+
+  assign m_phy_valid = phy_valid & ports_open;
 
   // Link RSP: the client's ReadError and WriteDone, the proxy's RecallAck and DeviceFlushDone
   rk_header_arb u_rsp_tx_arb (
@@ -434,6 +442,15 @@ module rk_host_agent #(
   wire [           `RK_ERR_W-1:0] recall_done_err;
   wire                            flush_done_valid;
 
+  // Fabric valids and credit returns before gating
+  wire                            fab_req_valid;
+  wire                            fab_rsp_valid;
+  wire                            fab_dat_valid;
+  wire                            fab_snp_credit;
+  wire                            fab_rsp_credit;
+  wire                            fab_dat_credit;
+  wire                            fab_req_credit;
+
   rk_fabric_port #(
       .SNP_DEPTH(FAB_SNP_DEPTH),
       .RSP_DEPTH(FAB_RSP_DEPTH),
@@ -514,7 +531,7 @@ module rk_host_agent #(
       .m_recall_done_line     (recall_done_line),
       .m_recall_done_err      (recall_done_err),
       .m_flush_done_valid     (flush_done_valid),
-      .m_fab_req_valid        (m_fab_req_valid),
+      .m_fab_req_valid        (fab_req_valid),
       .m_fab_req_op           (m_fab_req_op),
       .m_fab_req_txn          (m_fab_req_txn),
       .m_fab_req_line         (m_fab_req_line),
@@ -522,7 +539,7 @@ module rk_host_agent #(
       .m_fab_req_recall       (m_fab_req_recall),
       .m_fab_req_credit       (m_fab_req_credit),
       .m_fab_req_recall_credit(m_fab_req_recall_credit),
-      .m_fab_rsp_valid        (m_fab_rsp_valid),
+      .m_fab_rsp_valid        (fab_rsp_valid),
       .m_fab_rsp_op           (m_fab_rsp_op),
       .m_fab_rsp_txn          (m_fab_rsp_txn),
       .m_fab_rsp_line         (m_fab_rsp_line),
@@ -530,7 +547,7 @@ module rk_host_agent #(
       .m_fab_rsp_data         (m_fab_rsp_data),
       .m_fab_rsp_err          (m_fab_rsp_err),
       .m_fab_rsp_credit       (m_fab_rsp_credit),
-      .m_fab_dat_valid        (m_fab_dat_valid),
+      .m_fab_dat_valid        (fab_dat_valid),
       .m_fab_dat_kind         (m_fab_dat_kind),
       .m_fab_dat_txn          (m_fab_dat_txn),
       .m_fab_dat_line         (m_fab_dat_line),
@@ -543,14 +560,14 @@ module rk_host_agent #(
       .s_fab_snp_op           (s_fab_snp_op),
       .s_fab_snp_txn          (s_fab_snp_txn),
       .s_fab_snp_line         (s_fab_snp_line),
-      .s_fab_snp_credit       (s_fab_snp_credit),
+      .s_fab_snp_credit       (fab_snp_credit),
       .s_fab_rsp_valid        (s_fab_rsp_valid),
       .s_fab_rsp_op           (s_fab_rsp_op),
       .s_fab_rsp_txn          (s_fab_rsp_txn),
       .s_fab_rsp_state        (s_fab_rsp_state),
       .s_fab_rsp_mask         (s_fab_rsp_mask),
       .s_fab_rsp_err          (s_fab_rsp_err),
-      .s_fab_rsp_credit       (s_fab_rsp_credit),
+      .s_fab_rsp_credit       (fab_rsp_credit),
       .s_fab_dat_valid        (s_fab_dat_valid),
       .s_fab_dat_kind         (s_fab_dat_kind),
       .s_fab_dat_txn          (s_fab_dat_txn),
@@ -559,7 +576,7 @@ module rk_host_agent #(
       .s_fab_dat_sectors      (s_fab_dat_sectors),
       .s_fab_dat_dirty        (s_fab_dat_dirty),
       .s_fab_dat_data         (s_fab_dat_data),
-      .s_fab_dat_credit       (s_fab_dat_credit)
+      .s_fab_dat_credit       (fab_dat_credit)
   );
 
   // Device-range proxy and recall path
@@ -585,7 +602,7 @@ module rk_host_agent #(
       .s_fab_req_txn      (s_fab_req_txn),
       .s_fab_req_line     (s_fab_req_line),
       .s_fab_req_mask     (s_fab_req_mask),
-      .s_fab_req_credit   (s_fab_req_credit),
+      .s_fab_req_credit   (fab_req_credit),
       .s_pwdat_valid      (pwdat_valid),
       .s_pwdat_ready      (pwdat_ready),
       .s_pwdat_txn        (pwdat_txn),
@@ -652,6 +669,15 @@ module rk_host_agent #(
       .evt_protocol_count (evt_protocol_count),
       .evt_protocol_addr  (evt_protocol_addr)
   );
+
+  // Fabric outputs closed in reset
+  assign m_fab_req_valid  = fab_req_valid & ports_open;
+  assign m_fab_rsp_valid  = fab_rsp_valid & ports_open;
+  assign m_fab_dat_valid  = fab_dat_valid & ports_open;
+  assign s_fab_snp_credit = fab_snp_credit & ports_open;
+  assign s_fab_rsp_credit = fab_rsp_credit & ports_open;
+  assign s_fab_dat_credit = fab_dat_credit & ports_open;
+  assign s_fab_req_credit = fab_req_credit & ports_open;
 
   // Registers
   wire apb_pready;
@@ -732,6 +758,6 @@ module rk_host_agent #(
       .evt_ring_index        ({`RK_RING_INDEX_W{1'b0}})
   );
 
-  assign s_apb_pready = apb_pready & active_reg;
+  assign s_apb_pready = apb_pready & ports_open;
 
 endmodule

@@ -18,8 +18,9 @@ active-low reset (``rst_n``). Every valid/ready channel follows the AXI rule:
 a transfer happens on a rising edge where both are high, a raised valid stays
 high with its payload stable until the transfer, and ready may depend on valid
 but not the reverse. While ``rst_n`` is low every ready and valid output of
-the agent is low, so no port accepts or offers a transfer while the logic
-behind it is in reset. Inputs may be offered in the first cycle after reset
+the agent is low, and so are the host agent's fabric credit returns, so no
+port accepts or offers a transfer or a credit while the logic behind it is in
+reset. Inputs may be offered in the first cycle after reset
 ends; they are taken when ready rises. A line is 128 bytes, split into
 eight 16-byte sectors numbered from the low address. A sector mask has bit *s*
 set for sector *s*. Line addresses are byte addresses shifted right by seven

@@ -152,6 +152,12 @@ plant coalescer_link_no_stale coalescer_link rtl/device/rk_mshr_table.v \
     "down_hit = link_down && busy[entry];" "down_hit = 1'b0;"
 plant coalescer_link_walk_wraps coalescer_link rtl/device/rk_coalescer.v \
     "walk_active_reg <= (walk_index_reg != LAST_MSHR);" "walk_active_reg <= 1'b1;"
+plant coalescer_return_abort_fresh coalescer_return rtl/device/rk_mshr_table.v \
+    "assign walk_abort = stale_reg[walk_index] && busy[walk_index];" \
+    "assign walk_abort = busy[walk_index];"
+plant coalescer_return_join_stale coalescer_return rtl/device/rk_mshr_table.v \
+    "open_next[entry] = open_reg[entry] && !close_hit && !abort_hit && !down_hit &&" \
+    "open_next[entry] = open_reg[entry] && !close_hit && !abort_hit &&"
 plant drain_low_bound drain_visit rtl/device/rk_filter_walk.v \
     "assign m_walk_low    = set_reg < first_reg[SET_W-1:0]" \
     "assign m_walk_low    = set_reg <= first_reg[SET_W-1:0]"

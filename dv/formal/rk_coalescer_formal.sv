@@ -19,7 +19,8 @@ module rk_coalescer_formal #(
     parameter FLUSH      = 0,
     parameter LINK       = 0,
     parameter TRAFFIC    = 0,
-    parameter DOWN_BY    = 0
+    parameter DOWN_BY    = 0,
+    parameter RETURN     = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -287,31 +288,68 @@ module rk_coalescer_formal #(
   // With TRAFFIC set, new AR and AW start only in cycles 1 to TRAFFIC. With
   // LINK the link goes down exactly once, at the latest in cycle DOWN_BY, and
   // stays down, and no AR or AW starts after that.
+  //
+  // With RETURN set the link may come back up from the second cycle after
+  // link_down and go down once more, every read is of one sector and there
+  // are no writes. Up to RETURN reads start while the link is up after its
+  // return.
   logic [5:0] step_reg;
   logic       link_went_down_reg;
+  logic       link_went_twice_reg;
+  logic       link_down_last_reg;
+  logic       link_returned_reg;
+  logic [1:0] returned_reads_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step_reg           <= '0;
-      link_went_down_reg <= 1'b0;
+      step_reg            <= '0;
+      link_went_down_reg  <= 1'b0;
+      link_went_twice_reg <= 1'b0;
+      link_down_last_reg  <= 1'b0;
+      link_returned_reg   <= 1'b0;
+      returned_reads_reg  <= '0;
     end else begin
       if (step_reg != '1) begin
         step_reg <= step_reg + 1'b1;
       end
       if (link_down) begin
-        link_went_down_reg <= 1'b1;
+        link_went_down_reg  <= 1'b1;
+        link_went_twice_reg <= link_went_down_reg;
+      end
+      link_down_last_reg <= link_down;
+      if (link_went_down_reg && link_up) begin
+        link_returned_reg <= 1'b1;
+      end
+      if (link_returned_reg && arvalid && arready) begin
+        returned_reads_reg <= returned_reads_reg + 1'b1;
       end
     end
   end
 
+  wire traffic_open = step_reg < 6'(TRAFFIC) && !link_went_down_reg;
+  wire read_open = traffic_open ||
+      (link_returned_reg && link_up && returned_reads_reg < 2'(RETURN));
+
   always_comb begin
-    if (started_reg && TRAFFIC != 0 && (step_reg >= 6'(TRAFFIC) || link_went_down_reg)) begin
+    if (started_reg && TRAFFIC != 0 && !read_open) begin
       assume (!arvalid || ar_held_reg);
+    end
+    if (started_reg && RETURN) begin
+      assume (!arvalid || (arburst == `RK_AXI_BURST_INCR && arsize == 3'd4 && !arlen &&
+                           ar_offset[3:0] == '0));
+      assume (!awvalid && !wvalid);
+    end
+    if (started_reg && TRAFFIC != 0 && !traffic_open) begin
       assume (!awvalid || aw_held_reg);
     end
     if (started_reg && LINK && DOWN_BY != 0) begin
-      assume (!(link_went_down_reg && link_down));
-      assume (!link_went_down_reg || !link_up);
+      if (RETURN) begin
+        assume (!(link_went_twice_reg && link_down));
+        assume (!(link_down_last_reg && link_up));
+      end else begin
+        assume (!(link_went_down_reg && link_down));
+        assume (!link_went_down_reg || !link_up);
+      end
       if (step_reg >= 6'(DOWN_BY - 1)) begin
         assume (link_went_down_reg || link_down);
       end
@@ -825,6 +863,12 @@ module rk_coalescer_formal #(
       if (LINK && RULES[5] && walk_done_reg && following_reg && follow_old_reg) begin
         answered_after_walk : assert (follow_aborted_reg || follow_settled);
       end
+      if (LINK && RETURN && RULES[5] && abort_valid) begin
+        abort_only_owed : assert (owed_at_down_reg[abort_mshr]);
+      end
+      if (LINK && RETURN && RULES[5] && abort_valid && following_reg && !follow_old_reg) begin
+        fresh_read_not_aborted : assert (abort_mshr != follow_mshr_reg);
+      end
     end
   end
 
@@ -861,10 +905,12 @@ module rk_coalescer_formal #(
   logic             marked_owed_reg;
   logic             page_read_held_reg;
   logic [      2:0] aborts_reg;
+  logic             follow_returned_reg;
 
   always_ff @(posedge clk) begin
     if (follow_start) begin
-      follow_late_reg <= u_coal.u_table.answered_reg[wt_mshr] != '0;
+      follow_late_reg     <= u_coal.u_table.answered_reg[wt_mshr] != '0;
+      follow_returned_reg <= link_returned_reg;
     end
     for (int entry = 0; entry < MSHRS; entry++) begin
       if (alloc_valid && int'(alloc_index) == entry) begin
@@ -906,9 +952,19 @@ module rk_coalescer_formal #(
         held_read_taken :
         cover (!page_active_reg && page_read_held_reg && ar_take && on_page(ar_line));
       end
-      if (LINK) begin
+      if (LINK && !RETURN) begin
         late_answer : cover (ans_valid && host_old_reg[ans_slot]);
         walk_two_aborts : cover (walk_done_reg && aborts_reg >= 3'd2);
+      end
+      if (LINK && RETURN) begin
+        read_after_return :
+        cover (follow_serve && follow_returned_reg && !follow_aborted_reg && follow_missing == '0);
+        walk_past_returned_read :
+        cover (abort_valid && following_reg && follow_returned_reg && !follow_aborted_reg);
+        returned_read_after_abort :
+        cover (follow_serve && follow_returned_reg && !follow_aborted_reg && follow_missing == '0 &&
+               aborts_reg != '0);
+        second_down : cover (link_down && link_went_down_reg);
       end
     end
   end

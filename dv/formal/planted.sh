@@ -188,5 +188,10 @@ plant client_evict_victim_stays client_evict rtl/host/rk_client_pipe.v \
 plant client_evict_snoop_misses_buffer client_evict rtl/host/rk_client_pipe.v \
     "wire snoop_from_buffer = is_snoop && !s2_hit_reg && wb_match_any;" \
     "wire snoop_from_buffer = is_snoop && !s2_hit_reg && wb_match_any && 1'b0;"
+plant client_evict_mix_owned_victim_dropped client_evict_mix rtl/host/rk_client_pipe.v \
+    "wire                   victim_dirty = !s2_hit_reg && (entry_state != \`RK_MOESI_I) &&" \
+    "wire                   victim_dirty = !s2_hit_reg && (entry_state == \`RK_MOESI_M) &&"
+plant client_evict_mix_clean_written_back client_evict_mix rtl/host/rk_client_pipe.v \
+    "assign wb_alloc_dirty = entry_dirty_valid;" "assign wb_alloc_dirty = entry_valid;"
 
 [ "$failures" -eq 0 ]

@@ -964,6 +964,7 @@ module rk_coalescer_formal #(
         returned_read_after_abort :
         cover (follow_serve && follow_returned_reg && !follow_aborted_reg && follow_missing == '0 &&
                aborts_reg != '0);
+        return_in_walk : cover (link_up && !link_was_up_reg && u_coal.walk_active_reg);
         second_down : cover (link_down && link_went_down_reg);
       end
     end

@@ -1240,9 +1240,19 @@ coalescer_link           as coalescer, one link down by cycle 10   no MSHR abort
                                                                    sector comes twice to the followed read
 coalescer_link_cover     as coalescer_link, single-sector reads,   reached: an answer received before ``link_down`` delivered after it (step 10), the walk over after aborting two     cover, depth 34: PASS
                          no writes                                 MSHRs (step 30)                                                                                                     30 s
-client_snoop             ``rk_client_pipe``, SETS 8, MSHRS 4       a snoop of a line with a miss in flight updates the line's miss entries and gets the SnpResp of the design          k-induction, depth 4:
-                                                                   description (Snoops); a snoop that finds the line only in the writeback buffer gets I and the buffered dirty        PASS 3 s
-                                                                   sectors; a dirty victim leaves its way in I, still busy; no miss entry opens for a line in the writeback buffer
+coalescer_return         as coalescer_link, single-sector reads,   as coalescer_link, and: an MSHR is aborted only if it was busy at the last ``link_down``; the MSHR of a followed    bounded, depth 34:
+                         no writes, AR starting in cycles 1 to 4,  read that has seen no ``link_down`` since the waiter output is not aborted                                          PASS 70 s
+                         one link down by cycle 7, the link back
+                         up from the second cycle after it and
+                         down once more at most, one read after
+                         the return
+coalescer_return_cover   as coalescer_return                       reached: a second link down (step 4), a read taken after the return served with all its sectors (step 12), the      cover, depth 34: PASS
+                                                                   link back up while the walk runs (step 18), the walk aborting an MSHR while a read taken after the return waits     40 s
+                                                                   (step 24) and that read served after it (step 25)
+client_snoop             ``rk_client_pipe``, SETS 8, MSHRS 4       a snoop of a line with a miss in flight updates the line's miss entries and gets the SnpResp the specification      k-induction, depth 4:
+                                                                   gives (Snoops to the agent); a snoop that finds the line only in the writeback buffer gets I and the buffered       PASS 3 s
+                                                                   dirty sectors; a dirty victim leaves its way in I, still busy; no miss entry opens for a line in the writeback
+                                                                   buffer
 client_mshr              ``rk_client_mshr``, MSHRS 2               no entry holds a sector valid that its fill has written                                                             full: PASS 34 s
 client_mshr_bounded      as client_mshr, MSHRS 3                   as client_mshr                                                                                                      bounded, depth 20:
                                                                                                                                                                                        PASS 148 s
@@ -1250,8 +1260,9 @@ client_mshr_cover        as client_mshr_bounded                    reached: thre
                                                                    a hand-over (step 10)                                                                                               2 s
 client_owner             ``rk_client``, CACHE_BYTES 2048 (2        for the followed line: at most one way and one writeback entry hold it, and a writeback entry only while no way     bounded, depth 22:
                          sets), MSHRS 2, 2 writeback entries       and no miss entry does; every miss entry of the line not chained behind another holds the cache's valid and dirty   PASS 289 s
-                                                                   sectors; no sector valid in the line and written by its fill or waiting in a fill lane; every snoop answered as
-                                                                   under Snoops from the line's state; a read's fill lands in the state of the home's Comp
+                                                                   sectors; no sector valid in the line and written by its fill or waiting in a fill lane; every snoop answered from
+                                                                   the line's state as the specification gives (Snoops to the agent); a read's fill lands in the state of the home's
+                                                                   Comp
 client_owner_cover       as client_owner                           reached: a snoop of a line with a miss in flight and a dirty fill beat (step 9), a follow-up entry (step 10), a     cover, depth 21: PASS
                                                                    fill completed (step 14), also after a SnpInvalid cleared its entry (step 15), a write hit (step 17), a snoop of a  254 s
                                                                    present line whose miss is in flight (step 20)
@@ -1260,6 +1271,12 @@ client_evict             as client_owner, LINE_BITS 5              after a fixed
                                                                    asks for exactly them, and a snoop that finds it there is sent them
 client_evict_cover       as client_evict, one new line read,       reached: a dirty line evicted while a snoop of it and a miss of its set are under way (step 76), that snoop         cover, depth 83: PASS
                          snoops of line 1                          answered from the writeback buffer (step 80)                                                                        519 s
+client_evict_mix         as client_evict                           after a fixed warm-up in which line 1 of set 0 is read (E), written in sector 1 by a hit (M) and taken to O by a    bounded, depth 84:
+                                                                   SnpShared, lines 2 to 7 are written dirty in M and the last way is taken by a read miss (steps 0 to 74): the        PASS 244 s
+                                                                   client_evict properties
+client_evict_mix_cover   as client_evict_mix, one new line read,   reached: line 1 evicted from O with sector 1 dirty while a SnpShared of it and a miss of its set are under way      cover, depth 84: PASS
+                         SnpShared of line 1 only, no home         (step 78, the first step the job checks)                                                                            204 s
+                         answers
 recall_order             ``rk_recall_table``, TRACKERS 2,          no Recall offered while an answer it must follow is in the link port; offered within TRACKERS + 2 cycles of the     full: PASS 38 s
                          ANSWER_W 4                                last one leaving while the link is up and SNP ready
 recall_done              as recall_order, TRACKERS 3               every claim handed to the pipeline exactly once before the tracker is claimed again; a done tracker handed on       full: PASS 1 s
@@ -1318,9 +1335,23 @@ engine's side releases a flush only once drained. coalescer_link adds one link
 down, during which the link port takes every packet and drops it. Answers
 received before ``link_down`` may still reach the coalescer for 15 cycles and
 are then lost, and the walk starts 16 cycles after ``link_down``, so depth 34
-reaches the end of the walk for every link down the job allows. Reads taken
-while the link is down, a link that comes back up during the walk, and
-exactly-once sector delivery under a flush are checked in simulation only.
+reaches the end of the walk for every link down the job allows.
+
+coalescer_return lets the link come back up from the second cycle after
+``link_down``, since bring-up needs an INIT from the peer, and go down once
+more. Every read is of one sector and there are no writes. AR starts in
+cycles 1 to 4 and the link goes down by cycle 7, so reads taken before it can
+hold MSHRs at ``link_down``, and one more read may start once the link is
+back up. The walk of a link down by cycle 7 is over by step 28, so depth 34
+holds that walk with a read taken after the return in flight, and the walk
+of a second link down that comes by step 12. For example, a read taken after
+the return may still wait for its answer when the walk aborts an older MSHR
+(step 24 in the cover job), and it must then be served, never aborted. Two
+reads after the return, or one read taken while the link is down, made each
+step of the search take about twice as long as the one before, so they are
+left out. Reads taken while the link is down, more reads or any writes after
+a return, and exactly-once sector delivery under a flush are checked in
+simulation only.
 
 Client. client_snoop assumes two rules that simulation asserts elsewhere (no
 line in both the miss table and the writeback buffer, no line valid in two
@@ -1346,6 +1377,19 @@ warm state only. A snoop is answered from the writeback buffer when its stage
 1 compare found the line there, even if WbAck and the last beat free the
 entry before it reaches stage 2. Either answer is safe once the home has
 taken the WriteBack, and the specification does not choose between them.
+
+client_evict_mix starts from a second warm state. Line 1 of set 0 is read
+first, with the home granting E and sending the one fill beat beside its
+Comp. Lines 2 and 3 are written as in client_evict, and a write hit on sector
+1 then makes line 1 M. Once that write is done, a SnpShared leaves line 1 in
+O with sector 1 dirty and sector 0 clean. Lines 4 to 7 are written next, and
+the warm-up ends when the RdShared of the read of line 8 is taken at step 74.
+From step 75 the inputs are those of client_evict, so a read taken at step 75
+evicts line 1 from O at step 78. Depth 84 holds the eviction, a snoop of the
+victim before, during or after it, and the WriteBack. Each step of the cover
+search past the warm-up takes about a minute, so the cover job also keeps the
+home silent, sends only SnpShared, checks from step 78 and covers only the
+eviction.
 
 Proxy. The job reads the order checker through its bind file, so the proof
 and the simulator check the same five assertions. The link stays up with no
@@ -1395,11 +1439,12 @@ Each property group was seen to fail on a one-line fault planted in a copy of
 the RTL. These are deliberate test bugs and never enter the product.
 ``dv/formal/planted.sh``, run by hand, applies the faults of the recall,
 handler, distributor, mshr_table, coalescer, coalescer_flush, coalescer_link,
-drain and client jobs to a copy of the RTL file and runs the job as a bounded
+coalescer_return, drain and client jobs to a copy of the RTL file and runs the job as a bounded
 search, which must fail within 600 seconds. The search runs 24 steps for the
 recall, mshr_table, handler and client_mshr jobs and for drain_once and
 drain_range, and the job's own depth for the others (client_owner at the
-default depth of 20, client_evict at its own 83). It leaves out the helper
+default depth of 20, client_evict and client_evict_mix at their own 83 and
+84). It leaves out the helper
 invariants of handler_order, so that the failure names a property.
 client_snoop runs as it stands and must fail its induction step on the named
 assertion, because the victim fault cannot be reached from reset within a
@@ -1460,6 +1505,10 @@ coalescer_flush    ``rk_coalescer.v``: ``SETTLE_CYCLES`` 1                      
 coalescer_link     ``rk_coalescer.v``: ``DRAIN_CYCLES`` 3                                                      ``done_not_after_abort``, step 15
 coalescer_link     ``rk_mshr_table.v``: ``down_hit = 1'b0``                                                    ``nothing_owed_after_walk``, step 29
 coalescer_link     ``rk_coalescer.v``: the walk never stops                                                    ``walk_in_bound``, step 22
+coalescer_return   ``rk_mshr_table.v``: ``walk_abort`` without its ``stale_reg`` term, so the walk aborts      ``abort_only_owed``, step 19
+                   every busy MSHR
+coalescer_return   ``rk_mshr_table.v``: ``open_next`` without ``!down_hit``, so an MSHR waiting on the link    ``fresh_read_not_aborted``, step 24
+                   at ``link_down`` stays open
 client_owner       ``rk_client_pipe.v``: a read's completion writes ``entry_state`` in place of                ``fill_keeps_home_state``, step 14
                    ``filled_state``
 client_owner       ``rk_client_mshr.v``: ``handed_valid`` without ``written_reg[retire_index]``                ``miss_mirrors_cache``, step 15
@@ -1468,10 +1517,20 @@ client_evict       ``rk_client_pipe.v``: only a write miss moves its dirty victi
                    ``write_alloc``)
 client_evict       ``rk_client_pipe.v``: the client_snoop victim fault (``if (s2_hit_reg || victim_dirty)``)   ``buffer_alone``, step 77
 client_evict       ``rk_client_pipe.v``: ``snoop_from_buffer`` never set                                       ``snoop_answer``, step 80
+client_evict_mix   ``rk_client_pipe.v``: only a victim in M counts as dirty (``victim_dirty`` compares with    ``evict_to_buffer``, step 78
+                   ``RK_MOESI_M``)
+client_evict_mix   ``rk_client_pipe.v``: ``wb_alloc_dirty = entry_valid``, so clean sectors of a dirty victim  ``evict_to_buffer``, step 78
+                   go to the writeback buffer too
 client_mshr        ``rk_client_mshr.v``: the same ``lane_banks`` fault                                         ``held_not_filled``, step 7
 client_snoop       ``rk_client_pipe.v``: a dirty victim's way only marked busy (``if (s2_hit_reg ||            ``victim_leaves_cache`` in the
                    victim_dirty)``)                                                                            induction step
 =================  ==========================================================================================  ======================================
+
+Neither coalescer_return fault fails coalescer_link, and the
+``wb_alloc_dirty`` fault does not fail client_evict, whose victim holds only
+dirty sectors. The ``victim_dirty`` fault also fails client_evict
+(``evict_to_buffer``, step 79), where a SnpShared in the free steps takes line
+1 to O first.
 
 The fault that never latches a passed DAT channel shows why the latch is
 there: without it a recall that waits for RSP answers while DAT answers stream
@@ -1526,7 +1585,8 @@ it supports is checked by ``newest_row_at_decide`` and
 ``write_back_holds_shadow``. ``drain_ends`` and ``recall_latency`` hold only
 under the proof's bounds on the filter's environment. The handler's helper
 invariants relate the table to the wrapper's models, and the order checker
-checks the properties they support.
+checks the properties they support. The two abort rules of coalescer_return
+(``abort_only_owed``, ``fresh_read_not_aborted``) have no checker yet.
 
 Three checkers differ from their proofs. The credit limit is checked in the
 packer (``rk_packer_checker``) rather than the counter, because only the link

@@ -171,6 +171,28 @@ module rk_coalescer_retire_checker (
   assert property (@(posedge clk) disable iff (!rst_n) abort_valid |-> !aborted_reg[abort_index])
   else $error("MSHR %0d aborted twice", abort_index);
 
+  // MSHRs that waited on the link at some link_down since their allocation,
+  // the only ones the walk may abort
+  logic [MSHRS-1:0] stale_seen_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_seen_reg <= '0;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        if (alloc_valid && alloc_index == `RK_MSHR_W'(m)) begin
+          stale_seen_reg[m] <= 1'b0;
+        end else if (link_down && busy[m]) begin
+          stale_seen_reg[m] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  abort_only_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |-> stale_seen_reg[abort_index])
+  else $error("MSHR %0d aborted without waiting on the link at a link_down", abort_index);
+
   answer_not_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n) ans_valid |-> !aborted_reg[ans_mshr])
   else $error("answer to MSHR %0d after its abort", ans_mshr);

@@ -1585,8 +1585,10 @@ it supports is checked by ``newest_row_at_decide`` and
 ``write_back_holds_shadow``. ``drain_ends`` and ``recall_latency`` hold only
 under the proof's bounds on the filter's environment. The handler's helper
 invariants relate the table to the wrapper's models, and the order checker
-checks the properties they support. The two abort rules of coalescer_return
-(``abort_only_owed``, ``fresh_read_not_aborted``) have no checker yet.
+checks the properties they support. Of the two abort rules of
+coalescer_return, ``abort_only_owed`` is checked by
+``rk_coalescer_retire_checker``, and ``fresh_read_not_aborted``, which
+follows one read across the link's return, has no checker.
 
 Three checkers differ from their proofs. The credit limit is checked in the
 packer (``rk_packer_checker``) rather than the counter, because only the link

@@ -185,8 +185,9 @@ synth-device_agent: SYNTH_EXTRA := syn/device_agent_paths.tcl
 
 synth: $(addprefix synth-,$(BUILDS))
 
-# Layout unit by unit, since both builds are far above what one layout run
-# takes. Every unit is laid out from syn/unit/config.mk and the agents' SDC.
+# Layout unit by unit at full size or near it, beside the whole agents at
+# reduced sizes. Every unit is laid out from syn/unit/config.mk and the
+# agents' SDC.
 PNR_UNITS := rk_link rk_packer rk_fabric_port rk_agent_regs rk_filter
 rk_link_LIST := host_agent
 rk_packer_LIST := host_agent
@@ -195,12 +196,11 @@ rk_agent_regs_LIST := host_agent
 rk_filter_LIST := device_agent
 rk_filter_PARAMS := ENTRIES 1024
 
-# Units of the device agent at the sizes of its whole-agent layout, which did
-# not route (syn/README.rst)
+# Units of the device agent, at the sizes of its whole-agent layout
 PNR_UNITS += rk_maint rk_mem_arb rk_host_handler rk_coalescer rk_distributor rk_link_port
 rk_link_port_LIST := device_agent
 
-# Units of the host agent, which did not route whole either
+# Units of the host agent
 PNR_UNITS += rk_host_recall rk_proxy
 rk_host_recall_LIST := host_agent
 rk_proxy_LIST := host_agent

@@ -964,6 +964,8 @@ group             test                                 checks
 \                 ``grant_and_park_around_snapshot``   an insert 2 cycles before to 13 after its region's drain: GRANTED with the line in the Recall, or PARKED and granted on wake
 \                 ``drain_under_inserts``              a drain of 16 sets of four entries, with reads inserting regions of the range, ends within the specification's length
 \                 ``drain_under_hop_stream``           three drains of 16 regions, a MemRead of the walked set in every cycle: each ends within the specification's length
+\                 ``lookups_through_drain``            a lookup in every cycle through drains of 64 sets, one with no entry of its range and one that recalls 16 entries with
+                                                       RecallAcks held: lookups lose at most one cycle in five and one for each recall started
 ``filter_small``  ``random_traffic_small``             40 rounds over all eight sets, 12 regions each, so recalls never stop
 \                 ``link_down_resends_recalls_small``  eight Recalls resent, one per set
 \                 ``drain_under_hop_stream_small``     as at full size, two entries in each set
@@ -984,7 +986,8 @@ its one victim recalling instead.
 The filter's points record every host result, lookup latency and answer, and
 each bypass distance from 1 to 4 cycles for host operations and lookups, and
 ``filter.event`` the recall, park, race, untrusted, reset and drain cases of
-the tests above.
+the tests above, among them a drain with a lookup offered in every cycle
+(``lookups_through_drain``).
 
 Host-request handler unit testbench
 -----------------------------------

@@ -11,6 +11,7 @@ EVENTS = [
     "recall_blocked", "recall_waits_for_sent", "duplicate_ack", "write_untrusted", "write_uncovered",
     "write_covered", "untrusted_lookup", "reset_in_traffic", "access_first_cycle_after_reset",
     "link_down_resend", "drain_done", "lookup_behind_insert", "lookup_in_walk_hold",
+    "lookups_through_drain",
 ]
 
 DISTANCES = [1, 2, 3, 4, "more"]

@@ -598,3 +598,141 @@ async def lookups_through_walk_hold(env, offsets=range(1, 12)):
         raise TestbenchError("no lookup was taken while a drain step's repeat held a host operation back, so "
                              "the sweep missed the hold")
 
+
+# Lookup cycles a drain takes by the interface specification (Filter lookup port): one cycle in five while
+# it runs, and one more for each recall it starts
+DRAIN_LOOKUP_PERIOD = 5
+
+
+class DrainLookups:
+    """Lookups offered and refused and recalls started from a drain's acceptance to its done, in windows
+    that close `split` cycles after the acceptance and at the done."""
+
+    def __init__(self, env, split=None):
+        self.split = split
+        self.taken = None
+        self.done = None
+        self.windows = []
+        env.cycle_hooks.append(self.sample)
+
+    def _open(self, cycle):
+        self.start = cycle
+        self.offered = 0
+        self.refused = []
+        self.snaps = 0
+
+    def _close(self, cycle):
+        self.windows.append(dict(start=self.start, cycles=cycle - self.start, offered=self.offered,
+                                 refused=self.refused, snaps=self.snaps))
+        self._open(cycle)
+
+    def sample(self, env):
+        dut = env.dut
+        cycle = env.cycle
+        if int(dut.s_drain_valid.value) and int(dut.s_drain_ready.value):
+            self.taken = cycle
+            self.done = None
+            self.windows = []
+            self._open(cycle)
+        if self.taken is None or self.done is not None:
+            return
+        if self.split is not None and cycle == self.taken + self.split:
+            self._close(cycle)
+        if int(dut.s_lookup_valid.value):
+            self.offered += 1
+            if not int(dut.s_lookup_ready.value):
+                self.refused.append(cycle)
+        self.snaps += int(dut.m_snap_valid.value)
+        if int(dut.m_drain_done.value):
+            self.done = cycle
+            self._close(cycle + 1)
+
+
+def drain_lookup_budget(window):
+    """Refusals allowed from a window's start to its last refused cycle: one in five, one per recall."""
+    if not window["refused"]:
+        return 0
+    span = window["refused"][-1] - window["start"] + 1
+    return -(-span // DRAIN_LOOKUP_PERIOD) + window["snaps"]
+
+
+def check_drain_window(window, what):
+    if window["offered"] != window["cycles"]:
+        raise TestbenchError(f"{what}: a lookup offered in {window['offered']} of {window['cycles']} cycles, "
+                             f"expected every cycle")
+    budget = drain_lookup_budget(window)
+    refused = window["refused"]
+    if len(refused) > budget:
+        span = refused[-1] - window["start"] + 1
+        raise TestbenchError(f"{what}: {len(refused)} lookups refused in the {span} cycles from cycle "
+                             f"{window['start']} to the last refusal, with {window['snaps']} recalls started, "
+                             f"but a drain takes one cycle in five and one for each recall it starts "
+                             f"(at most {budget}); refused in cycles {refused[:24]}")
+
+
+async def lookups_through_drain(env, base=0x2000, walked=64, spacing=4):
+    """A lookup offered in every cycle through two drains of `walked` sets with no host operation running.
+    The first drain's range holds no entry, so the drain alone takes lookup cycles until its done. The
+    second range holds one entry in every `spacing`-th set, and the RecallAcks are held until the walk must
+    have ended (a setup and 17 cycles a set), so up to then only the walk and its recall starts take them."""
+    model = env.model
+    sets = model.sets
+    empty_range = base
+    recall_range = base + sets
+    outside = base + 2 * sets
+    env.lookup_pool = [env.region_line(region + offset, line)
+                       for region in (empty_range, recall_range, outside) for offset in range(walked)
+                       for line in (0, 3)]
+    env.held_share = 0.3
+
+    # Entries of other regions in the walked sets, and entries of the second range in every fourth set
+    for set_index in range(0, walked, 2):
+        await fill_set(env, set_index, 1, start=outside // sets)
+    in_range = [recall_range + set_index for set_index in range(0, walked, spacing)]
+    requests = [env.request(env.region_line(region, 1 + index % 7)) for index, region in enumerate(in_range)]
+    await wait_requests(env, requests)
+    for request in requests:
+        assert_results(request, [GRANTED], f"insert of line {request.line:#x}")
+    await env.settle()
+
+    # Drain of a range with no entry
+    counter = DrainLookups(env)
+    env.lookup_rate = 1.0
+    env.drain(empty_range, empty_range + walked)
+    await env.wait_for(lambda: counter.done is not None, 20 * walked + 400, "the first drain's done")
+    await env.cycles(2)
+    env.lookup_rate = 0.0
+    whole = counter.windows[0]
+    check_drain_window(whole, f"drain of {walked} sets with no entry in range")
+    if whole["snaps"]:
+        raise TestbenchError(f"the drain of a range with no entry started {whole['snaps']} recalls")
+    env.dut._log.info(f"drain of {walked} sets with no entry in range: {len(whole['refused'])} lookups refused "
+                      f"in {whole['cycles']} cycles (budget {drain_lookup_budget(whole)})")
+    await env.settle()
+
+    # Drain of a range with entries, RecallAcks held through the walk
+    walk_cycles = DRAIN_SETUP_CYCLES + DRAIN_STEP_CYCLES * walked
+    env.cycle_hooks.remove(counter.sample)
+    counter = DrainLookups(env, split=walk_cycles)
+    env.hold_acks = True
+    env.lookup_rate = 1.0
+    env.drain(recall_range, recall_range + walked)
+    await env.wait_for(lambda: len(counter.windows) == 1, walk_cycles + 200, "the end of the walk's window")
+    walk = counter.windows[0]
+    if walk["snaps"] != len(in_range):
+        raise TestbenchError(f"the drain started {walk['snaps']} recalls before any RecallAck, expected one for "
+                             f"each of the {len(in_range)} entries of its range")
+    check_drain_window(walk, f"drain of {walked} sets recalling {len(in_range)} entries, RecallAcks held")
+    filter_cover.event("lookups_through_drain")
+    env.release_acks()
+    await env.wait_for(lambda: counter.done is not None, 20000, "the second drain's done")
+    await env.cycles(2)
+    env.lookup_rate = 0.0
+    acks = counter.windows[1]
+    env.dut._log.info(f"drain recalling {len(in_range)} entries: {len(walk['refused'])} lookups refused in the "
+                      f"first {walk['cycles']} cycles (budget {drain_lookup_budget(walk)}), then "
+                      f"{len(acks['refused'])} in {acks['cycles']} cycles while the RecallAcks came")
+    left = [region for region in model.regions if recall_range <= region < recall_range + walked]
+    if left:
+        raise TestbenchError(f"regions {left[:4]} of the drained range still have entries")
+    await env.settle()

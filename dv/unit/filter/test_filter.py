@@ -162,3 +162,12 @@ async def drain_under_hop_stream(dut):
     env = await started(dut)
     await scenarios.drain_under_hop_stream(env, span=16, in_range=1)
     env.finish("drain_under_hop_stream")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def lookups_through_drain(dut):
+    """A lookup in every cycle through a drain of an empty range and one that recalls an entry in every
+    fourth set: the drain takes one lookup cycle in five and one more for each recall it starts."""
+    env = await started(dut)
+    await scenarios.lookups_through_drain(env)
+    env.finish("lookups_through_drain")

@@ -8,7 +8,8 @@ import link_cover
 from link_env import (FEATURE_ACK, FEATURE_CREDIT, FEATURE_IDLE, FEATURE_REPLAY_REQ, FEATURE_SEQUENCED,
                       FEATURE_THREE_PACKETS, MODE_PREDICATE, MODE_RATE, MODE_SEQ, LinkEnv, TestbenchError,
                       check_buffer_fill, queue_answer_stream, random_traffic)
-from link_model import CHANNELS, DAT, REPLAY_DEPTH, REPLAY_TIMEOUT, REQ, RSP, SNP, WRT, three_responses
+from link_model import (CHANNELS, DAT, REPLAY_DEPTH, REPLAY_TIMEOUT, REQ, RSP, SEQ_MODULO, SNP, WRT, Flit,
+                        three_responses)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 SCALE = int(os.environ.get("RK_TEST_SCALE", "1"))
@@ -457,3 +458,93 @@ async def replay_repeated_until_it_arrives(dut):
     if ba.monitor.rx_waiting:
         raise TestbenchError("B still waits after the second replay")
     await finish(env, "replay_repeated_until_it_arrives")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def second_request_restarts_replay(dut):
+    """A second replay request that arrives during a replay restarts it.
+
+    A's flit k and B's replay request are lost, so A fills its replay buffer
+    before B repeats the request, and the replay that follows resends 192
+    flits. The first resend of k + 4 is lost as well, so B asks again from
+    k + 4 while A is early in that replay. A must go back to k + 4 without
+    finishing the replay, resend from there in order, and B must need no
+    further request.
+    """
+    delay = 24
+    skip = 4
+    env = LinkEnv(dut, SEED + 12)
+    await env.start(delay_ab=delay, delay_ba=delay)
+    env.watchdog = 3000
+    ab, ba = env.lanes["ab"], env.lanes["ba"]
+    resends = []
+
+    def follow(env):
+        if env.cycle in ab.monitor.resend_cycles:
+            resends.append((env.cycle, Flit.decode(int(ab.tx_flit.value)).seq))
+
+    env.cycle_hooks.append(follow)
+    for _ in range(700):
+        channel = env.rng.choice(range(5))
+        sectors = 8 if channel in (WRT, DAT) else None
+        if channel == SNP and env.rng.random() < 0.5:
+            channel = REQ
+        env.send_random("a", channel, sectors=sectors)
+    await env.cycles(40)
+
+    # Flit k and the request for it are lost; A runs until its replay buffer is full
+    env.inject("ba", MODE_PREDICATE, count=1, predicate=FEATURE_REPLAY_REQ)
+    env.inject("ab", MODE_PREDICATE, count=1, predicate=FEATURE_SEQUENCED)
+    await wait_corrupted(env, "ba", 1, limit=400)
+    first = ba.monitor.replay_requests[0][1]
+    restart = (first + skip) % SEQ_MODULO
+    last = (first + REPLAY_DEPTH - 1) % SEQ_MODULO
+    await env.wait_for(lambda: ab.monitor.outstanding >= REPLAY_DEPTH, 600, "a full replay buffer")
+
+    # The first resend of k + 4 is lost too
+    env.inject("ab", MODE_SEQ, count=1, predicate=FEATURE_SEQUENCED, seq=restart)
+    await env.wait_for(lambda: len(ba.monitor.replay_requests) >= 2, REPLAY_TIMEOUT + 100,
+                       "B's repeated replay request")
+    await wait_corrupted(env, "ab", 2, limit=200)
+    await env.wait_for(lambda: len(ba.monitor.replay_requests) >= 3, 200, "B's request for the lost resend")
+    requests = ba.monitor.replay_requests
+    if [seq for _, seq in requests[:3]] != [first, first, restart]:
+        raise TestbenchError(f"B's replay requests {requests[:3]}, expected {first}, {first} and {restart}")
+    arrival = requests[2][0] + delay
+    await env.wait_for(lambda: any(cycle > arrival and seq == restart for cycle, seq in resends), 400,
+                       f"A resending {restart} after the second request arrived")
+    if ba.corrupted_arrivals != 1:
+        raise TestbenchError(f"{ba.corrupted_arrivals} flits of B corrupted, so the second request was lost")
+
+    # The first replay was under way when the request arrived, and A went back without finishing it
+    lost_resend = next(cycle for cycle, seq in resends if seq == restart)
+    again = next(cycle for cycle, seq in resends if cycle > arrival and seq == restart)
+    before = [seq for cycle, seq in resends if lost_resend < cycle <= arrival]
+    between = [seq for cycle, seq in resends if arrival < cycle < again]
+    if not before or before[-1] == last:
+        raise TestbenchError(f"case not reached: the replay from {first} had ended when B's second request "
+                             f"arrived at cycle {arrival}")
+    if last in between:
+        raise TestbenchError(f"A finished the replay from {first} (resent {last}) after B's request for "
+                             f"{restart} arrived at cycle {arrival}, and only then went back")
+    expected = [(before[-1] + 1 + index) % SEQ_MODULO for index in range(len(between))]
+    if between != expected:
+        raise TestbenchError(f"resends between the second request and its restart: {between}, expected "
+                             f"{expected}")
+    link_cover.event("replay_restarted")
+    dut._log.info(f"replay from {first}: request for {restart} arrived at A at cycle {arrival} while it resent "
+                  f"{before[-1]}; {len(between)} more resends, then {restart} again at cycle {again}")
+
+    # The restarted replay resends every flit from k + 4 in order
+    await env.drain()
+    after = [seq for cycle, seq in resends if cycle >= again]
+    expected = [(restart + index) % SEQ_MODULO for index in range(REPLAY_DEPTH - skip)]
+    if after[:len(expected)] != expected or len(after) != len(expected):
+        raise TestbenchError(f"the restarted replay resent {len(after)} flits, {after[:8]} ... {after[-4:]}, "
+                             f"expected {restart} to {last} in order")
+    await env.cycles(REPLAY_TIMEOUT + 50)
+    if len(ba.monitor.replay_requests) != 3 or ba.monitor.rx_waiting:
+        raise TestbenchError(f"B sent {len(ba.monitor.replay_requests)} replay requests, expected 3, and is "
+                             f"{'still' if ba.monitor.rx_waiting else 'no longer'} waiting")
+    env.cycle_hooks.remove(follow)
+    await finish(env, "second_request_restarts_replay")

@@ -1124,11 +1124,14 @@ group      test                                            checks
 \          ``reset_device_flush_done_order``               the case file, then a second reset with a CPU holding D dirty and the flush's MemWriteDone held 300 cycles
 \          ``device_resets_with_flushes_unanswered``       five device resets, each once the previous DevFlushReq is at the home, with DevFlushDone held and released one at a time: at most three
                                                            DevFlushReq unanswered, no DeviceFlushDone while any is, then exactly one
+\          ``recall_tag_reused_after_device_reset``        a device reset while the home holds the RecallDones of a Recall, then a Recall of another region on its tag: its RecallLines
+                                                           only after those RecallDones, and one RecallAck of the tag
 =========  ==============================================  ============================================================================================================================
 
 ``proxy.event`` records the cases of the tests above, among them every read
 tag in use, credits used up on each outbound fabric channel and on
-``s_fab_req`` and ``s_fab_dat``, and three DevFlushReq unanswered at once. DeviceFlushDone with client misses of device
+``s_fab_req`` and ``s_fab_dat``, three DevFlushReq unanswered at once, and a
+Recall on the tag of one abandoned at a device reset (``recall_tag_reused``). DeviceFlushDone with client misses of device
 lines in flight is covered only at the top level
 (``flush_done_with_client_misses``).
 

@@ -10,6 +10,7 @@ EVENTS = [
     "home_write_error", "recall_ack", "recall_after_answers", "recall_writeback", "recall_ack_after_write_done",
     "device_flush_done", "three_flushes_unanswered", "host_reset", "device_reset", "device_link_down", "tags_exhausted",
     "out_req", "out_recall", "out_rsp", "out_dat", "in_req", "in_dat", "client_mshrs_full", "recall_snoops_client", "stale_write_back",
+    "recall_tag_reused",
 ]
 
 event_cover = coverage_section(

@@ -193,9 +193,9 @@ class Device:
 
     # Recalls
 
-    def recall(self, region, mask):
-        free = [tag for tag in range(RECALL_TAGS) if tag not in self.recalls]
-        tag = self.rng.choice(free)
+    def recall(self, region, mask, tag=None):
+        if tag is None:
+            tag = self.rng.choice([tag for tag in range(RECALL_TAGS) if tag not in self.recalls])
         record = SentAnswer(defs.OP_RECALL, tag, region << 3)
         record.mask = mask
         record.region = region

@@ -471,6 +471,8 @@ group            test                                  checks
 \                ``crc_error_three_responses``         errors on three flits that hold the tail of one answer, a whole one and the head of a third
 \                ``ack_in_dropped_flits``              B's flit 0 and its resend lost: A sends new flits in all but 8 of 230 cycles, so takes acknowledgements from dropped flits
 \                ``replay_repeated_until_it_arrives``  A's flit 6 and its first resend lost: B asks again 256 (within 8) cycles later and never a third time
+\                ``second_request_restarts_replay``    delays of 24, A's flit k and B's request lost, then the first resend of k + 4 in the 192-flit replay: A goes back to k + 4
+                                                       before the replay ends, resends from there in order, and B asks no more
 ``link_pack``    ``pack_efficiency``                   target (b) at the link port, below
 \                ``full_rate_at_max_delay``            128-byte DAT packets at delays of 24 leave no flit with an empty slot
 \                ``pack_four_request_headers``         200 REQ headers with one error: the backlog behind the replay leaves four to a flit
@@ -491,7 +493,8 @@ when A would not have filled its 192 entries in the stretch it measures.
 
 The ``link.packet`` points record every channel with every legal slot count
 and WRT with and without a byte-enable slot, and ``link.event`` the cases of
-the three groups.
+the three groups, among them a replay restarted by a second request
+(``replay_restarted``).
 
 Packing efficiency
 ~~~~~~~~~~~~~~~~~~
@@ -964,6 +967,8 @@ group             test                                 checks
 \                 ``grant_and_park_around_snapshot``   an insert 2 cycles before to 13 after its region's drain: GRANTED with the line in the Recall, or PARKED and granted on wake
 \                 ``drain_under_inserts``              a drain of 16 sets of four entries, with reads inserting regions of the range, ends within the specification's length
 \                 ``drain_under_hop_stream``           three drains of 16 regions, a MemRead of the walked set in every cycle: each ends within the specification's length
+\                 ``lookups_through_drain``            a lookup in every cycle through drains of 64 sets, one with no entry of its range and one that recalls 16 entries with
+                                                       RecallAcks held: lookups lose at most one cycle in five and one for each recall started
 ``filter_small``  ``random_traffic_small``             40 rounds over all eight sets, 12 regions each, so recalls never stop
 \                 ``link_down_resends_recalls_small``  eight Recalls resent, one per set
 \                 ``drain_under_hop_stream_small``     as at full size, two entries in each set
@@ -984,7 +989,8 @@ its one victim recalling instead.
 The filter's points record every host result, lookup latency and answer, and
 each bypass distance from 1 to 4 cycles for host operations and lookups, and
 ``filter.event`` the recall, park, race, untrusted, reset and drain cases of
-the tests above.
+the tests above, among them a drain with a lookup offered in every cycle
+(``lookups_through_drain``).
 
 Host-request handler unit testbench
 -----------------------------------
@@ -1118,11 +1124,14 @@ group      test                                            checks
 \          ``reset_device_flush_done_order``               the case file, then a second reset with a CPU holding D dirty and the flush's MemWriteDone held 300 cycles
 \          ``device_resets_with_flushes_unanswered``       five device resets, each once the previous DevFlushReq is at the home, with DevFlushDone held and released one at a time: at most three
                                                            DevFlushReq unanswered, no DeviceFlushDone while any is, then exactly one
+\          ``recall_tag_reused_after_device_reset``        a device reset while the home holds the RecallDones of a Recall, then a Recall of another region on its tag: its RecallLines
+                                                           only after those RecallDones, and one RecallAck of the tag
 =========  ==============================================  ============================================================================================================================
 
 ``proxy.event`` records the cases of the tests above, among them every read
 tag in use, credits used up on each outbound fabric channel and on
-``s_fab_req`` and ``s_fab_dat``, and three DevFlushReq unanswered at once. DeviceFlushDone with client misses of device
+``s_fab_req`` and ``s_fab_dat``, three DevFlushReq unanswered at once, and a
+Recall on the tag of one abandoned at a device reset (``recall_tag_reused``). DeviceFlushDone with client misses of device
 lines in flight is covered only at the top level
 (``flush_done_with_client_misses``).
 

@@ -882,7 +882,8 @@ response or acknowledgement of a request made before the reset reaches the
 device agent afterwards. The host agent resends after bring-up the proxy
 requests that had no answer, abandons outstanding recalls (it sends no
 RecallAck for them, and a Recall that reuses the tag of one whose RecallLines
-are still outstanding waits for their RecallDone), and delivers to the home
+are still outstanding waits for their RecallDone, holding the SNP channel, so
+the Recalls behind it wait too), and delivers to the home
 the answers it received before the reset. An answer counts as received once
 the host agent has taken it from its link receive buffer (a MemReadData once
 both of its beats are in). An answer still in the receive buffers at link down

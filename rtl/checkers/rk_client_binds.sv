@@ -237,6 +237,7 @@ bind rk_client_pipe rk_client_lookup_checker #(
     .init_active      (init_active),
     .s1_valid         (s1_valid_reg),
     .s1_behind_snoop  (s1_behind_snoop_reg),
+    .s1_complete      (s1_op_reg == OP_COMPLETE),
     .s1_set           (s1_set),
     .chosen_way       (chosen_way),
     .chosen_entry     (chosen_entry),

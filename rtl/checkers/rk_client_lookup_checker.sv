@@ -10,6 +10,7 @@ module rk_client_lookup_checker #(
     input logic                       init_active,
     input logic                       s1_valid,
     input logic                       s1_behind_snoop,
+    input logic                       s1_complete,
     input logic [   $clog2(SETS)-1:0] s1_set,
     input logic [                2:0] chosen_way,
     input logic [        ENTRY_W-1:0] chosen_entry,
@@ -64,11 +65,12 @@ module rk_client_lookup_checker #(
         )
     );
 
-  // The hit way is the OR of the hitting ways' numbers
+  // The hit way is the OR of the hitting ways' numbers. A completion reads
+  // only the tag bank it writes, so the other banks still hold the tags of an
+  // earlier set and are left out.
   one_way_hits :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && !init_active |-> $onehot0(
-      hit_vector
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && !s1_complete && !init_active |-> $onehot0(hit_vector))
   else $error("set %0d hits in ways %b", $sampled(s1_set), $sampled(hit_vector));
 
 endmodule

@@ -2,7 +2,8 @@
 //
 // The filter records, per 1 KB region of GPU memory, which lines a host cache
 // may hold. One set pipeline serves drain steps, recall completions, host
-// operations, victim picks and GPU lookups in that order, and 32 recall
+// operations, victim picks and GPU lookups in that order of priority, and a
+// lookup may also take a cycle in which a drain step is held. 32 recall
 // trackers evict victims from the host. The filter is untrusted, and every
 // lookup answers host-held, from reset until DeviceFlushDone has arrived and
 // the sets have been cleared.

@@ -874,17 +874,20 @@ When the host agent is reset, the device fails GPU transactions as the GPU
 AXI4 slave's link-down paragraph says (reads get SLVERR until the link is up,
 unsent writes are held), keeps its filter and resends outstanding recalls after
 bring-up. The client cache's contents and posted writes not yet retired are
-lost, and the home poisons those lines.
+lost, and the home poisons those lines. The home must drop the host agent's
+fabric requests still open at the reset, DevFlushReq among them, so that no
+answer to one arrives after it.
 
 When the device agent is reset, its filter comes up empty and untrusted. The
 GPU memory on ``m_axi`` and the L1 invalidation port are reset with it, so no
 response or acknowledgement of a request made before the reset reaches the
-device agent afterwards. The host agent resends after bring-up the proxy
-requests that had no answer, abandons outstanding recalls (it sends no
-RecallAck for them, and a Recall that reuses the tag of one whose RecallLines
-are still outstanding waits for their RecallDone, holding the SNP channel, so
-the Recalls behind it wait too), and delivers to the home
-the answers it received before the reset. An answer counts as received once
+device agent afterwards. Lookups accepted before the reset get no answer, so
+the GPU's L2 must not wait for them across the reset. The host agent resends
+after bring-up the proxy requests that had no answer, abandons outstanding
+recalls (it sends no RecallAck for them, and a Recall that reuses the tag of
+one whose RecallLines are still outstanding waits for their RecallDone,
+holding the SNP channel, so the Recalls behind it wait too), and delivers to
+the home the answers it received before the reset. An answer counts as received once
 the host agent has taken it from its link receive buffer (a MemReadData once
 both of its beats are in). An answer still in the receive buffers at link down
 is lost with them, and its request is sent again. Only then does it ask the

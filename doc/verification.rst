@@ -1595,9 +1595,13 @@ it supports is checked by ``newest_row_at_decide`` and
 under the proof's bounds on the filter's environment. The handler's helper
 invariants relate the table to the wrapper's models, and the order checker
 checks the properties they support. Of the two abort rules of
-coalescer_return, ``abort_only_owed`` is checked by
-``rk_coalescer_retire_checker``, and ``fresh_read_not_aborted``, which
-follows one read across the link's return, has no checker.
+coalescer_return, ``abort_only_owed`` is checked at the coalescer's ports by
+``rk_coalescer_retire_checker`` and against the table's own marks by
+``abort_only_stale`` (``rk_mshr_table_checker``). ``fresh_read_not_aborted``
+has no checker of its own. ``stale_never_attached`` asserts the table's side
+of it, but with the job's planted fault on ``open_next`` applied to a copy,
+the gpu_port_errors group still passed (no other group was run with it), so
+its tests do not reach the case.
 
 Three checkers differ from their proofs. The credit limit is checked in the
 packer (``rk_packer_checker``) rather than the counter, because only the link

@@ -1,6 +1,8 @@
-"""GPU port: sustained R and B rates, the statistics outputs, and rejected writes with late W data."""
+"""GPU port: sustained R and B rates, alone and together, the statistics outputs, and rejected writes with late W data."""
 
 import os
+from collections import defaultdict, deque, namedtuple
+from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
@@ -9,6 +11,7 @@ from cocotbext.axi import AxiBurstType
 
 from dv.model import defs
 from dv.model.axi import Burst, granule_mask
+from dv.model.flit import Header
 from dv.model.memory import CheckError
 
 from gpu_port_cover import export
@@ -262,6 +265,166 @@ async def b_throughput(dut):
         raise CheckError(f"B carried {rate:.3f} beats per cycle with WriteDones offered every cycle, below {FLOOR}; "
                          f"longest pause {longest[0]} cycles after the B at cycle {longest[1]}")
     export("b_throughput")
+
+
+RB_WRITES = 128
+RB_IDS = 8
+# R beats seen before the WriteDones are released, so the read stream is steady
+RB_LEAD_BEATS = 300
+RB_SHAPES = (("_64b", 64, 1500), ("", 128, 800))
+
+
+@dataclass
+class StreamRead:
+    arid: int
+    line: int
+    beats: int
+    answered: bool = False
+
+
+CycleWork = namedtuple("CycleWork", "cycle r_work b_work r_beat b_beat ready")
+
+
+class StreamWork:
+    """Per cycle: whether R and B had work waiting at the clock edge, and what they carried in it.
+
+    R has work when the oldest open read of some ID had its answer offered on s_dat in an earlier
+    cycle and still owes R beats. B has work while a released WriteDone has no B yet.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.reads = defaultdict(deque)
+        self.by_line = {}
+        self.heads_answered = 0
+        self.b_owed = 0
+        self.recording = False
+        self.cycles = []
+
+    async def run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            r_beat = bool(value(dut.s_axi_rvalid) and value(dut.s_axi_rready))
+            b_beat = bool(value(dut.s_axi_bvalid) and value(dut.s_axi_bready))
+            if self.recording:
+                ready = bool(value(dut.s_axi_rready) and value(dut.s_axi_bready))
+                self.cycles.append(CycleWork(self.env.cycle, self.heads_answered > 0, self.b_owed > 0,
+                                             r_beat, b_beat, ready))
+
+            # reads taken
+            if value(dut.s_axi_arvalid) and value(dut.s_axi_arready):
+                burst = Burst(value(dut.s_axi_araddr), value(dut.s_axi_arlen), value(dut.s_axi_arsize),
+                              value(dut.s_axi_arburst))
+                read = StreamRead(value(dut.s_axi_arid), burst.line, burst.beats)
+                self.reads[read.arid].append(read)
+                self.by_line[read.line] = read
+
+            # answers offered
+            if value(dut.s_dat_valid):
+                read = self.by_line.get(Header.decode(value(dut.s_dat_header)).line)
+                if read is not None and not read.answered:
+                    read.answered = True
+                    if self.reads[read.arid][0] is read:
+                        self.heads_answered += 1
+
+            # beats given
+            if r_beat:
+                queue = self.reads[value(dut.s_axi_rid)]
+                head = queue[0]
+                head.beats -= 1
+                if not head.beats:
+                    queue.popleft()
+                    del self.by_line[head.line]
+                    self.heads_answered -= int(head.answered)
+                    if queue and queue[0].answered:
+                        self.heads_answered += 1
+            if b_beat:
+                self.b_owed -= 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def r_and_b_throughput(dut):
+    """128 writes with their WriteDones held, then a stream of reads on eight IDs taken as fast as the
+    port allows, answered the cycle after each request; the WriteDones are released at once mid-stream.
+    While both have work, R and B each keep one beat per cycle. Runs with 64-byte and full-line reads."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.host.delay = (1, 1)
+    env.axi.write_if.b_channel.queue_occupancy_limit = 4 * RB_WRITES
+    work = StreamWork(env)
+    cocotb.start_soon(work.run())
+    reads = writes = 0
+    figures = []
+    failures = []
+    for shape, (suffix, length, stream) in enumerate(RB_SHAPES):
+        what = f"{length}-byte reads"
+
+        # writes in, every WriteDone held
+        env.host.hold_writes = True
+        sent_before = env.host.write_requests
+        for index in range(RB_WRITES):
+            line = CPU_BASE_LINE + 0x10000 + 0x1000 * shape + index
+            awid = rng.randrange(B_IDS)
+            if index % 2:
+                address, data, size = partial_write(rng, line)
+            else:
+                address, data, size = line_address(line), bytes(rng.getrandbits(8) for _ in range(128)), 6
+            env.write(address, data, awid, size=size)
+        writes += RB_WRITES
+        await env.wait_for(lambda: env.aw_accepted == writes and len(env.host.held) == RB_WRITES
+                           and env.host.write_requests - sent_before == RB_WRITES, 20000,
+                           f"{what}: every WriteSectors sent")
+
+        # read stream, then the WriteDones released under it
+        env.axi.read_if.r_channel.queue_occupancy_limit = 4 * stream * (length // 64)
+        beats_before = len(env.r_beats)
+        for index in range(stream):
+            env.read(line_address(CPU_BASE_LINE + 0x18000 + 0x1000 * shape + index), length, index % RB_IDS, size=6)
+        reads += stream
+        await env.wait_for(lambda: len(env.r_beats) - beats_before >= RB_LEAD_BEATS, 20000,
+                           f"{what}: {RB_LEAD_BEATS} R beats of the stream")
+        work.cycles = []
+        work.recording = True
+        work.b_owed = RB_WRITES
+        env.host.hold_writes = False
+        env.host.release(env.cycle)
+        released = env.cycle
+        await env.wait_for(lambda: work.b_owed == 0, 20000, f"{what}: every B of the batch")
+        work.recording = False
+        await env.drain(reads, writes, limit=40000)
+
+        # window: from the batch's first B, every cycle in which both had work
+        first_b = next(record.cycle for record in work.cycles if record.b_beat)
+        span = [record for record in work.cycles if record.cycle >= first_b and record.b_work]
+        window = [record for record in span if record.r_work]
+        if not window:
+            raise CheckError(f"{what}: R had no work waiting while B did, so the stream ended too soon")
+        held = sum(1 for record in window if not record.ready)
+        if held:
+            raise CheckError(f"{what}: R or B ready low in {held} window cycles, so the figures measure the master")
+        r_rate = sum(record.r_beat for record in window) / len(window)
+        b_rate = sum(record.b_beat for record in window) / len(window)
+        env.log.info(f"{what}: first B {first_b - released} cycles after the release, B owed over {len(span)} "
+                     f"cycles from it, R without work in {len(span) - len(window)} of them, window {len(window)} "
+                     f"cycles ({window[0].cycle} to {window[-1].cycle})")
+        for name, rate in ((f"r_beats_per_cycle_with_b{suffix}", r_rate), (f"b_beats_per_cycle_with_r{suffix}", b_rate)):
+            figures.append(f"FIGURE {name} {rate:.3f} target {TARGET}")
+            if rate < FLOOR:
+                failures.append(f"{name} {rate:.3f} over a {len(window)}-cycle window, below {FLOOR}")
+
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    folder = Path(results).parent if results else Path(".")
+    with open(folder / "figures.txt", "a") as handle:
+        for line in figures:
+            env.log.info(line)
+            handle.write(line + "\n")
+    if failures:
+        raise CheckError("R and B below one beat per cycle while both had work: " + "; ".join(failures))
+    export("r_and_b_throughput")
 
 
 def burst_of(address, length, burst, size):

@@ -31,22 +31,22 @@ specification, whose sections are cited below by title.
 Clocks, resets and memories
 ---------------------------
 
-Each agent runs on one clock, APB included, so there is no clock crossing
-inside an agent, and the PHY owns the crossing between the dies. Every RAM is
-an instance of ``rk_ram_sp`` or ``rk_ram_1r1w``. Their simulation model is a
+Each agent runs on one clock, APB included. There is no clock crossing inside
+an agent, and the PHY owns the crossing between the dies. Every RAM is an
+instance of ``rk_ram_sp`` or ``rk_ram_1r1w``. Their simulation model is a
 plain array, and synthesis maps arrays over 4,096 bits to the platform's RAM
-macros (the tiling is listed in Tools). Tables that must answer in one cycle,
-such as the MSHR line compares, are flops.
+macros (the tiling is given in Tools, Notes, RAM mapping). Tables that must
+answer in one cycle, such as the MSHR line compares, are flops.
 
 Budgets
 -------
 
-A full-line answer takes nine slots (a header and eight sectors), or 2.25 flits
-of the 64-byte-per-cycle link. Keeping the device-bound link 90% busy at a
-320-cycle round trip therefore needs about 128 lines in flight (0.9 x 320 /
+A full-line answer takes nine slots (a header and eight sectors), or 2.25
+flits of the 64-byte-per-cycle link. Keeping the device-bound link 90% busy at
+a 320-cycle round trip therefore needs about 128 lines in flight (0.9 x 320 /
 2.25), and the DAT receive buffer must cover the credit loop of such a stream
-(Credit loop). Every pipeline stage holds at most about two 32-bit adds, since
-one add takes 1.1 ns at the slow corner.
+(Credit loop, below). Every pipeline stage holds at most about two 32-bit
+adds, since one add takes 1.1 ns at the slow corner.
 
 Unit boundaries
 ---------------
@@ -81,9 +81,9 @@ elaboration stops with an error on a value the design cannot take. Most limits
 come from a field. ``MSHRS`` is a power of two from 32 to 2,048, because the
 MSHR number travels in the 12-bit ``TAG`` and the request pick works in groups
 of 16. ``RECALL_TRACKERS`` runs from 2 to 32, because the recall tag and the
-handler's blocked vector are sized for 32. ``REPLAY_DEPTH`` stays below the 256
-sequence numbers (Replay buffer). ``WAITERS`` and ``DAT_RX_DEPTH`` are powers
-of two, the latter because its bank pointers wrap. ``CLIENT_MSHRS`` and
+handler's blocked vector are sized for 32. The limit of ``REPLAY_DEPTH`` is
+given under Replay buffer. ``WAITERS`` and ``DAT_RX_DEPTH`` are powers of two,
+the latter because its bank pointers wrap. ``CLIENT_MSHRS`` and
 ``WRITEBACK_ENTRIES`` may not be raised, because miss and writeback indices
 keep the widths of their ``txn`` ranges.
 
@@ -142,13 +142,13 @@ Replay buffer
 
 The buffer is one ``rk_ram_sp`` of ``REPLAY_DEPTH`` (192) entries, each the
 payload with the 42-bit sequenced part of the link word. Sequence numbers wrap
-at 256 and slots at 192, so we keep the slot of the next new flit beside its
+at 256 and slots at 192. We keep the slot of the next new flit beside its
 sequence number and find the slot of number *R* as
 ``write_slot - (next_seq - R)``, adding 192 when that goes negative.
 
 The RAM port either writes the stage register's new flit or reads for a
-replay. Intake stops as soon as a replay starts, so the only write that can
-meet a replay is the flit taken in the cycle the request arrived, and it
+replay. Intake stops as soon as a replay starts. The only write that can meet
+a replay is then the flit taken in the cycle the request arrived, and it
 delays the first read by one cycle. After that a read is issued every cycle
 and the replay runs at one flit per cycle. Intake reopens the cycle after the
 last read data has entered the stage register. A second request restarts the
@@ -156,26 +156,28 @@ replay and drops the read issued in the same cycle.
 
 An acknowledgement or replay request is used only when it falls inside the
 window of unacknowledged flits (``tail_seq`` to ``next_seq``), and anything
-outside is stale and ignored. That is safe because 192 leaves 64 numbers of
-margin against the 8-bit wrap, so ``REPLAY_DEPTH`` must stay well below 256.
+outside is stale and ignored. That is safe only while ``REPLAY_DEPTH`` leaves
+the window a margin against the 8-bit wrap of the sequence numbers, as the
+default of 192 does with 64 numbers to spare. Elaboration refuses only values
+of 256 and above.
 
 A replay request at ``s_phy_flit`` starts the replay two cycles later, the
-first RAM read follows a cycle after that, and the read reaches
-``m_phy_flit`` three cycles later. The first resent flit therefore leaves six
-cycles after the request arrives, or seven when the flit taken in the
-request's cycle holds the RAM port. From intake to the release of its entry a
-flit takes 2 + 24 + 3 + 24 + 3 = 56 cycles at the largest PHY delay, so 192
-entries never limit a full-rate stream.
+first RAM read follows a cycle after that, and the read reaches ``m_phy_flit``
+three cycles later. The first resent flit therefore leaves six cycles after
+the request arrives, or seven when the flit taken in the request's cycle holds
+the RAM port. Because a flit takes 2 + 24 + 3 + 24 + 3 = 56 cycles from intake
+to the release of its entry at the largest PHY delay, 192 entries never limit
+a full-rate stream.
 
 Receive pipeline and bring-up
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The flit from the PHY is registered, the CRC and the sequence number are
-checked in the next cycle, and the unpacker outputs come from registers, so a
-delivered flit follows ``s_phy_flit`` by two cycles. A good flit passes its
-``ACK`` and ``REPLAY`` fields to the transmitter once an INIT has been seen,
-whether or not its number is the expected one, which is what lets errors in
-both directions within one round trip recover.
+A delivered flit follows ``s_phy_flit`` by two cycles. The flit from the PHY
+is registered, the CRC and the sequence number are checked in the next cycle,
+and the unpacker outputs come from registers. A good flit passes its ``ACK``
+and ``REPLAY`` fields to the transmitter once an INIT has been seen, whether
+or not its number is the expected one, which is what lets errors in both
+directions within one round trip recover.
 
 Bring-up has three states, TRAIN after reset, INIT_SEEN once a good INIT has
 arrived, and UP. The INIT that takes an up link down counts as the first INIT
@@ -228,9 +230,9 @@ three packets.
 
 The beat that a packet left half used stays at the head of its queue with the
 offset of its first unused slot, and a beat is popped only when all its slots
-have left. Every data packet takes at least two slots, so no more than two
-packets of one channel start in a flit, and three visible beats are always
-enough.
+have left. Every data packet takes at least two slots. No more than two
+packets of one channel therefore start in a flit, and three visible beats are
+always enough.
 
 While ``link_up`` is low every queue is flushed, the packet in progress is
 abandoned, and every transmit channel is ready and drops what it takes. A data
@@ -302,14 +304,14 @@ Write queues
 ~~~~~~~~~~~~
 
 A legal AW normally enters the intake in the cycle it is taken. A rejected AW
-cannot, because its SLVERR must not come before its last W beat, so it waits in
-a queue of ``AW_QUEUE_DEPTH`` (4) entries until the write buffer reports that
+cannot, because its SLVERR must not come before its last W beat. It waits in a
+queue of ``AW_QUEUE_DEPTH`` (4) entries until the write buffer reports that
 beat, and every AW taken while the queue holds anything goes in behind it.
-Writes therefore enter the intake in AW order, which keeps B in AW order within
-an ID and writes in AW order on a line. Every AW also goes into the write
-buffer's burst queue (8 entries) when it is taken, so W beats are always taken
-in AW order. An AR must not pass a queued legal write of its line, or it would
-miss that write's epoch, so the intake holds ``arready`` low while the AR's
+Writes therefore enter the intake in AW order, which keeps B in AW order
+within an ID and writes in AW order on a line. Every AW also goes into the
+write buffer's burst queue (8 entries) when it is taken, so W beats are always
+taken in AW order. An AR must not pass a queued legal write of its line, or it
+would miss that write's epoch. The intake holds ``arready`` low while the AR's
 line matches a queued legal write. Reads of other lines go ahead.
 
 W beats are merged into a line image of data and byte enables at one beat per
@@ -338,29 +340,29 @@ stage  work
        write the table and take a waiter slot
 =====  ===========================================================================
 
-The CAM in stage 1 cannot see what the two operations ahead are deciding, so
-each leaves its result (the open read MSHR of its line and the latest write)
-in a two-deep history that stage 3 uses in place of the CAM when the lines
-match. Stage 3 rechecks that the chosen MSHR is still valid and open, because
-a retirement, a link down or an answer may have changed it.
+The CAM in stage 1 cannot see what the two operations ahead are deciding. Each
+of them leaves its result (the open read MSHR of its line and the latest
+write) in a two-deep history that stage 3 uses in place of the CAM when the
+lines match. Stage 3 rechecks that the chosen MSHR is still valid and open,
+because a retirement, a link down or an answer may have changed it.
 
 Stage 3 takes its MSHR from a free list, so no cycle searches the 256 valid
-bits. After reset the list counts MSHRs 0 to 255 out in order, and from then on
-a 256-entry FIFO of retired MSHRs feeds it, with the next number and a spare in
-registers. Retirements can come several to a cycle, so they are set in a
+bits. After reset the list counts MSHRs 0 to 255 out in order, and from then
+on a 256-entry FIFO of retired MSHRs feeds it, with the next number and a
+spare in registers. Retirements can come several to a cycle. They are set in a
 256-bit vector, and a two-level round robin (groups of 16) pushes one a cycle
 into the FIFO. An MSHR that retires in cycle *t* is pushed at *t* + 3 and can
 be handed out from *t* + 5, so it never comes round again before an operation
 that matched it has passed stage 3. The intake admits an operation only while
-the free count, which trails the retirements, exceeds the operations in flight.
-This is the reservation that the specification states for ``arready`` (GPU AXI4
-slave). Waiter slots come from a counter after reset and then from a FIFO of
-the slots the distributor has served.
+the free count, which trails the retirements, exceeds the operations in
+flight. This is the reservation that the specification states for ``arready``
+(GPU AXI4 slave). Waiter slots come from a counter after reset and then from a
+FIFO of the slots the distributor has served.
 
 The waiter goes to the distributor the cycle after stage 3. A ReadSectors for
 a new MSHR is on ``m_req_valid`` six cycles after the AR handshake (three
-intake stages, the pick and the output register), and the intake takes one AR
-per cycle, so full-line streaming issues one ReadSectors per cycle.
+intake stages, the pick and the output register). Because the intake takes one
+AR per cycle, full-line streaming issues one ReadSectors per cycle.
 
 MSHR states
 ~~~~~~~~~~~
@@ -403,9 +405,9 @@ always served from exactly one ReadSectors.
 The design is more exact than the port rule in two places. An MSHR without a
 waiter has had every request answered and retires in the next cycle, so it
 takes no new read. A pending request counts as sent from the cycle after its
-pick (Issue), and a read that would widen it does not join in the cycle it is
-being sent. The specification allows both, as windows around the last R beat of
-the MSHR's reads and around the first offer of a request.
+pick (Issue, below), and a read that would widen it does not join in the cycle
+it is being sent. The specification allows both, as windows around the last R
+beat of the MSHR's reads and around the first offer of a request.
 
 For example, with a 16-byte granule, a read of sectors 0 and 1 opens MSHR 5
 and a read of sector 2 widens the pending mask to 0x07. Once ReadSectors(5,
@@ -420,14 +422,14 @@ Issue
 A round-robin picker chooses among MSHRs that have a pending mask and are not
 held, into a pick register that copies the pending mask into the REQ output
 register as soon as that is free. Stage 3 treats the picked MSHR as if its
-request were already sent, so the mask is frozen from the cycle after the
-pick, one cycle before the request is offered or earlier when the output
-register still waits for ``m_req_ready``. A pick whose MSHR has nothing
-pending any more (it was aborted) is dropped. The picker works in two levels,
-16 groups of 16 with a pointer each and a round robin over the groups, and
-only the winning group's pointer moves. For example, with candidates 3 and 5
-in group 0 and 40 in group 2, the picks run 3, 40, 5, so an MSHR never waits
-for more than 256 picks.
+request were already sent. The mask is frozen from the cycle after the pick,
+one cycle before the request is offered or earlier when the output register
+still waits for ``m_req_ready``. A pick whose MSHR has nothing pending any
+more (it was aborted) is dropped. The picker works in two levels, 16 groups of
+16 with a pointer each and a round robin over the groups, and only the winning
+group's pointer moves. For example, with candidates 3 and 5 in group 0 and 40
+in group 2, the picks run 3, 40, 5, so an MSHR never waits for more than 256
+picks.
 
 Link down
 ~~~~~~~~~
@@ -466,11 +468,11 @@ including a follow-up that was waiting for ``m_req``.
 The marks fall as MSHRs retire, and ``m_flush_drained`` is high when none is
 left. A read taken in the cycle of the flush writes the table three cycles
 later and is marked a cycle after that, and the OR of the marks is registered
-once more, so ``m_flush_drained`` stays low for the first ``SETTLE_CYCLES``
-(5) cycles. It then stays high until ``s_flush_release``, after which reads of
-the page are taken again and open fresh MSHRs. A link down during a flush
-needs nothing special, because the walk aborts the marked MSHRs that wait on
-the link, and a reset ends the flush.
+once more. For this reason ``m_flush_drained`` stays low for the first
+``SETTLE_CYCLES`` (5) cycles. It then stays high until ``s_flush_release``,
+after which reads of the page are taken again and open fresh MSHRs. A link
+down during a flush needs nothing special, because the walk aborts the marked
+MSHRs that wait on the link, and a reset ends the flush.
 
 Response distributor (``rk_distributor``)
 -----------------------------------------
@@ -515,12 +517,12 @@ without back-pressure.
 Both masks of an MSHR are cleared when a waiter attaches while its waiter
 count is zero. Each request keeps at least one waiter until it is answered, so
 a count of zero means the tag may have been reused. The mask and the zero test
-are read in the arrival cycle, a cycle before the attach takes effect, so the
-previous attach, any answer or abort of the MSHR in that cycle, and any R or
-B serve of it are forwarded into them. The serve matters most. When the last
-waiter of a request leaves in the arrival cycle, the new waiter is the first
-of a possibly reused tag, and a lookup that missed the serve would return the
-old request's stale sectors.
+are read in the arrival cycle, a cycle before the attach takes effect. The
+previous attach, any answer or abort of the MSHR in that cycle, and any R or B
+serve of it are therefore forwarded into them. The serve matters most. When
+the last waiter of a request leaves in the arrival cycle, the new waiter is
+the first of a possibly reused tag, and a lookup that missed the serve would
+return the old request's stale sectors.
 
 Readiness and per-ID order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -528,13 +530,13 @@ Readiness and per-ID order
 Each waiter has a data-ready bit, a head bit (it is the oldest undispatched
 waiter of its ID), a link to the next waiter of its ID and channel, and a link
 to the next waiter still waiting on its MSHR. Each ID has an R list and a B
-list with a tail and a busy bit, and each MSHR a wait list. The needed
-sectors and the ID-list tails are in 1R1W RAMs and the rest is in flops,
-because those tables are read or written more than once a cycle. An attach
-takes effect one cycle after ``wt_valid``. The tail RAM is read in the arrival
-cycle and returns the table from before that cycle's writes, so an append to
-the same list in that cycle replaces the RAM's data at attach, and the busy
-bit is forwarded the same way.
+list with a tail and a busy bit, and each MSHR a wait list. The needed sectors
+and the ID-list tails are in 1R1W RAMs and the rest is in flops, because those
+tables are read or written more than once a cycle. An attach takes effect one
+cycle after ``wt_valid``. The tail RAM is read in the arrival cycle and
+returns the table from before that cycle's writes. An append to the same list
+in that cycle replaces the RAM's data at attach, and the busy bit is forwarded
+the same way.
 
 Attach
     The waiter is compared with its MSHR's ``arrived`` mask (writes need all
@@ -560,17 +562,17 @@ promotion, then the walker, and a walked write head that loses goes into the
 promotion queue. The R ready queue takes two per cycle, one from the attach or
 promotion and one from the walker. The B ready queue holds 1,024 entries and
 the R ready queue is two of 512 written and read in turn, so a dispatch never
-waits. The walk bit is set in the same edge as the ``arrived`` mask and a
-detach comes at least a cycle later, so a waiter that compared against an
+waits. Because the walk bit is set in the same edge as the ``arrived`` mask
+and a detach comes at least a cycle later, a waiter that compared against an
 older mask is always in the list it detaches.
 
 An answer, a ReadError or WriteDone and an abort can each mark an MSHR in one
-cycle, so the walk queue takes up to three MSHRs per cycle, and an MSHR whose
-walk is pending is not queued again. We walk in marking order because the
-MSHRs answered first usually hold the oldest waiters of their IDs. When
+cycle. The walk queue therefore takes up to three MSHRs per cycle, and an MSHR
+whose walk is pending is not queued again. We walk in marking order because
+the MSHRs answered first usually hold the oldest waiters of their IDs. When
 answers overtake each other, as with eight 16-byte reads per answer on eight
-IDs, the oldest waiter's walk waits behind younger ones, so R pauses and runs
-slightly below one beat a cycle (``make test-gpu_port_perf``).
+IDs, the oldest waiter's walk waits behind younger ones. R then pauses and
+runs slightly below one beat a cycle (``make test-gpu_port_perf``).
 
 Some operations meet on one list in one cycle, and each has a fixed outcome. A
 waiter that attaches to an ID list while its tail is dispatched is taken as the
@@ -620,8 +622,8 @@ A dispatched write reads its ID and MSHR from the write payload RAM, settles
 SLVERR from ``wt_error`` or the MSHR's ``errored`` mask, and moves into the B
 register. A waiter is served when its last R beat or its B is taken, and
 ``srv_*`` reports it through a four-entry queue. R and B can both finish in
-one cycle while ``srv`` carries one, and R cannot be held, so a B is raised
-only while that queue holds at most one entry.
+one cycle while ``srv`` carries one, and R cannot be held. A B is raised only
+while that queue holds at most one entry.
 
 Client cache and miss controller (``rk_client``)
 ------------------------------------------------
@@ -648,8 +650,8 @@ per way of 20 bits a set, walked to zero after reset. The data is one
 and write-miss completions. A state entry holds ``busy`` (the way belongs to a
 miss in flight), the MOESI state, and a valid and a dirty bit per sector. A
 line is present when its tag matches and its state is not I. The tag of a way
-taken for a miss is written only when the miss completes, so until then the
-old tag stays, with state I, and no lookup can hit it.
+taken for a miss is written only when the miss completes. Until then the old
+tag stays, with state I, and no lookup can hit it.
 
 Pipeline
 ~~~~~~~~
@@ -692,8 +694,9 @@ attach to the entry.
 
 The state bank is written in stage 3 from registers that stage 2 loads. An
 operation of the same set may read the bank in stage i in the very cycle of
-the write and get the old entry, so the lookup keeps a copy of the last write,
-and stage 1 takes that entry in place of the one read when the sets matched.
+the write and get the old entry. The lookup therefore keeps a copy of the last
+write, and stage 1 takes that entry in place of the one read when the sets
+matched.
 
 Stage 0 counts every operation in the issue register and stages 1 to 3
 against the room of the answer queue (nine entries), and an operation enters
@@ -704,17 +707,17 @@ Write merges and snoop cost
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A write hit, and the completion of a write miss that has sectors written in
-part, write merged data in stage 4, so stage 0 gives no slot to any other
-operation two cycles after issuing one, and the stage 4 write never meets a
-stage 2 read. Writes may follow a merge closely, because a write hit reads
-only the sectors it writes in part. Stage 0 holds a write for a cycle when its
-partial sectors are among those the merge two ahead of it writes back, and a
-write that still meets a stage 4 conflict in stage 2 goes round again. Stage 0
-cannot tell a write hit from a miss, so it counts every write as a merge. A
-write-miss completion whose sectors are all written whole writes them in
-stage 2 instead, in the slot a bank read would take, so a stream of full-line
-write misses that each evict a dirty line is bounded by the link, not the
-client.
+part, write merged data in stage 4. Stage 0 therefore gives no slot to any
+other operation two cycles after issuing one, and the stage 4 write never
+meets a stage 2 read. Writes may follow a merge closely, because a write hit
+reads only the sectors it writes in part. Stage 0 holds a write for a cycle
+when its partial sectors are among those the merge two ahead of it writes
+back, and a write that still meets a stage 4 conflict in stage 2 goes round
+again. Stage 0 cannot tell a write hit from a miss, so it counts every write
+as a merge. A write-miss completion whose sectors are all written whole writes
+them in stage 2 instead, in the slot a bank read would take. A stream of
+full-line write misses that each evict a dirty line is then bounded by the
+link, not the client.
 
 Writes back to back would keep a merge in stage 2 in every cycle and shut out
 everything else. So while another operation waits in stage 0 with room for its
@@ -729,8 +732,9 @@ cost 12.5% of hit throughput. Against write hits alone each snoop costs two
 slots, plus up to two more when the next write falls in the snoop's set.
 
 A completion reads all eight data banks in stage 2, which keeps both fill
-lanes off them for that cycle, so stage 0 never takes a completion right
-behind another, or a lane could hold its beat and stall the fill channel.
+lanes off them for that cycle. Stage 0 never takes a completion right behind
+another, because a lane could otherwise hold its beat and stall the fill
+channel.
 
 Misses
 ~~~~~~
@@ -777,13 +781,13 @@ after its fill (valid and dirty) to the follow-up, which then counts the line
 as present. An entry whose Comp carried an error hands over the line as it
 was, because the follow-up's own view may date from before an earlier entry's
 fill. The completion leaves the way busy, so no miss in the set can take it as
-a victim. The home serializes the line's requests behind our CompAck, so the
-follow-up's fill arrives only after the hand-over and skips the sectors handed
-over like any sector held valid.
+a victim. Because the home serializes the line's requests behind our CompAck,
+the follow-up's fill arrives only after the hand-over and skips the sectors
+handed over like any sector held valid.
 
-RdShared asks for every sector the read needs, even those the line holds valid,
-so every sector of one answer comes from one copy of the line, even when a
-snoop invalidates part of the line while the miss is in flight.
+RdShared asks for every sector the read needs, even those the line holds
+valid. All sectors of one answer then come from one copy of the line, even
+when a snoop invalidates part of the line while the miss is in flight.
 
 Writes
 ~~~~~~
@@ -801,10 +805,10 @@ WriteSectors into one of eight entries, with the fields in flops and the bytes
 in a RAM that stage 2 reads for the merge in stage 3. Stage 0 issues the entry
 at the issue pointer, and stage 3 releases it once it has merged, taken a miss
 entry or finished empty. A write that must wait in stage 2 sets the issue
-pointer back to itself and bumps a 2-bit generation count, so the younger
-writes already in stages 0 and 1 die in stage 2 and are issued again behind
-it. It then sleeps until the next completion or freed writeback entry, unless
-one came while it was in flight.
+pointer back to itself and bumps a 2-bit generation count. The younger writes
+already in stages 0 and 1 then die in stage 2 and are issued again behind it.
+It then sleeps until the next completion or freed writeback entry, unless one
+came while it was in flight.
 
 Single-beat writes into owned lines run at one a cycle, and full-line writes at
 the beat rate, one every two cycles. Writes that each rewrite part of the same
@@ -832,9 +836,9 @@ as the specification says (Requests from the agent), and a way taken for the
 miss goes back to I.
 
 When Comp says E and the line still holds dirty sectors, we keep M. The home
-never sees a write turn our line from E to M, so a later read miss on that line
-may come back as E, and a SnpShared would then take the line to S and hand the
-dirty sectors to a home that treats them as a clean copy.
+never sees a write turn our line from E to M. A later read miss on that line
+may therefore come back as E, and a SnpShared would then take the line to S
+and hand the dirty sectors to a home that treats them as a clean copy.
 
 Snoops
 ~~~~~~
@@ -849,13 +853,13 @@ WriteBack still goes out for the home to drop as stale.
 Writeback buffer
 ~~~~~~~~~~~~~~~~
 
-An entry holds the line address and dirty mask in flops and the line in a
-1R1W RAM. The sender takes entries in allocation order, WriteBack requests one
-a cycle and then the dirty halves as WRITE_BACK data through a two-line read
-queue, so back-to-back entries stream at one beat a cycle. A snoop's read of
-the buffer takes the RAM first. The entry stays until WbAck has arrived and
-its data has left, in either order, and while it is there a read or write of
-the line waits.
+An entry holds the line address and dirty mask in flops and the line in a 1R1W
+RAM. The sender takes entries in allocation order. It sends the WriteBack
+requests one a cycle and then the dirty halves as WRITE_BACK data through a
+two-line read queue, which lets back-to-back entries stream at one beat a
+cycle. A snoop's read of the buffer takes the RAM first. The entry stays until
+WbAck has arrived and its data has left, in either order, and while it is
+there a read or write of the line waits.
 
 Link down
 ~~~~~~~~~
@@ -991,15 +995,15 @@ counted and skipped.
 Remote filter (``rk_filter``)
 -----------------------------
 
-The filter remembers, for every 1 KB region of GPU memory that a host cache may
-hold lines of, which of its eight lines were granted to the host. It sits
+The filter remembers, for every 1 KB region of GPU memory that a host cache
+may hold lines of, which of its eight lines were granted to the host. It sits
 between the host-request handler, which inserts lines, and the GPU L2, which
 looks lines up, and it evicts regions from the host with its own recall
 trackers when a set runs out of ways. ``rk_filter`` holds the trust flag and
 the entry count and connects the set pipeline with its victim queue
 (``rk_filter_pipe``), the recall trackers (``rk_recall_table``) and the drain
 walk (``rk_filter_walk``). What the lookup port and the recall order must show
-is given in the specification (Filter lookup port, Remote filter).
+is given in the specification (Filter lookup port and Remote filter).
 
 The handler offers each host operation on ``hop``, an insert for MemRead and
 MemClaim or a coverage check for MemWrite, and gets one result per operation
@@ -1017,21 +1021,23 @@ Sets and entries
 
 A set is one row of the set RAM, eight entries side by side, way 0 in the low
 bits. An entry holds the presence bits of its region's eight lines, the
-region's tag (the region number above the set bits, 32 bits at full size) and a
-state (invalid, valid or recalling). Per set we also keep, in flops, seven tree
-pseudo-LRU bits and two flags of the victim queue (queued, and starved: a
-request parked on the full set since its last recall completed). After reset
-the pipeline clears the sets as the specification gives (Filter lookup port),
-and ``filter_trusted`` rises only after the clear.
+region's tag (the region number above the set bits, 32 bits at full size) and
+a state (invalid, valid or recalling). Per set we also keep, in flops, seven
+tree pseudo-LRU bits and two flags of the victim queue. One marks the set as
+queued, and the other marks it as starved, which means that a request has
+parked on the full set since its last recall completed. After reset the
+pipeline clears the sets as the specification gives (Filter lookup port), and
+``filter_trusted`` rises only after the clear.
 
 Pipeline
 ~~~~~~~~
 
-Every operation passes the same five stages. One operation enters per cycle,
-picked in this order: a drain step, a recall completion, a host operation, a
-victim pick, a lookup. The drain step goes first because otherwise host
-operations offered in every cycle would hold the walk back for as long as they
-last. It has one step in flight and takes at most one cycle in five.
+Each operation is picked in one cycle and then passes five stages, 0 to 4, one
+a cycle. The pick takes one operation per cycle, in this order: a drain step,
+a recall completion, a host operation, a victim pick, a lookup. The drain step
+goes first because otherwise host operations offered in every cycle would hold
+the walk back for as long as they last. It has one step in flight and takes at
+most one cycle in five.
 
 =====  =====================================================================
 stage  work
@@ -1051,17 +1057,17 @@ The RAM has a single port, driven only by registers. A write-back takes the
 port for its cycle, so nothing is picked in the cycle before it, when the
 operation sits in stage 3. Lookups, completions that change nothing, and host
 operations whose presence bit is already set do not write. Results therefore
-leave four cycles after an operation is taken, in the order operations were
-taken, and a wake always follows the PARKED results that it releases. The
-write-back waits a cycle in stage 3 because the pick must know whether the
-next cycle's port is free.
+leave four cycles after an operation is picked, from stage 3, in the order
+operations were picked, and a wake always follows the PARKED results that it
+releases. The write-back waits a cycle in stage 3 because the pick must know
+whether the next cycle's port is free.
 
 An operation reads its row in stage 0, but three older operations may still
 change that set: the one in stage 3, the one writing back, and the one that
 wrote back in the cycle before. At decide the row is taken from the newest of
-these that changed the same set, else from the RAM, and the set compares are
-done in stage 1, so decide only sees three select bits. The depth is that of
-the pipeline model (Protocol models).
+these that changed the same set, else from the RAM. The set compares are done
+in stage 1, so decide only sees three select bits. The depth is that of the
+pipeline model (Protocol models, Filter pipeline model).
 
 For example, take a MemRead H of a new region R and lookups L1, L2 and L3 of
 its line, reading the set in cycles 1, 2, 3 and 4. H decides in cycle 3,
@@ -1082,7 +1088,8 @@ Operations
 ~~~~~~~~~~
 
 Lookups and MemWrite checks decide as the specification gives (Filter lookup
-port, Remote filter) and never write. The other operations decide as follows.
+port and Remote filter) and never write. The other operations decide as
+follows.
 
 =======================  ===============================================================
 operation                decision
@@ -1137,15 +1144,15 @@ COMPLETING    the completion decides: FREE
 ============  ==============================================================
 
 The Recall must follow the answers of the region per channel, as the
-specification gives it (Remote filter), so we keep four free-running 6-bit
-counts, DAT and RSP answers taken and sent. The sent counts jump to the taken
-counts while the link is down. In SNAP, and in every BLOCKED cycle, the tracker
-copies the taken counts (including this cycle's) into its two marks. In
-DRAINING a channel is passed once its sent count minus the mark has a clear
+specification gives it (Remote filter). We keep four free-running 6-bit counts
+for this, DAT and RSP answers taken and sent. The sent counts jump to the
+taken counts while the link is down. In SNAP, and in every BLOCKED cycle, the
+tracker copies the taken counts (including this cycle's) into its two marks.
+In DRAINING a channel is passed once its sent count minus the mark has a clear
 sign bit, which is exact while the link port holds fewer than 32 answers of a
-channel (its queues hold 8 headers and 4 data packets). A passed channel is
-latched, because its sent count runs on and would wrap past the mark after 32
-more answers.
+channel (its packer queues hold 8 headers and 4 data beats). A passed channel
+is latched, because its sent count runs on and would wrap past the mark after
+32 more answers.
 
 A flit taken by the link layer in cycle *t* shows in the sent counts at *t* +
 1, the tracker is READY at *t* + 2, and its Recall is offered at *t* + 3 if no
@@ -1158,11 +1165,11 @@ Drain walk
 The walk visits the sets that the range maps to, starting at the set of
 ``first``, and sends one drain step at a time into the pipeline, one every
 five cycles. Comparing 42-bit region numbers in the pipeline would cost a
-stage, so the walk turns the range into tag bounds for the set it visits: a
-region of set *s* with tag *t* lies in [first, limit) when *t* is at least
-first's tag (plus one if *s* is below first's set) and below limit's tag (plus
-one if *s* is below limit's set). Stage 1 compares the row's eight tags with
-these bounds.
+stage. Instead, the walk turns the range into tag bounds for the set it
+visits: a region of set *s* with tag *t* lies in [first, limit) when *t* is at
+least first's tag (plus one if *s* is below first's set) and below limit's tag
+(plus one if *s* is below limit's set). Stage 1 compares the row's eight tags
+with these bounds.
 
 The walk follows the specification (Command ring) and stays on a set until the
 set is done. A step carries a way mask, all ones at the first visit. Decide
@@ -1209,9 +1216,9 @@ cycle later when ``IRQ`` is set. The next fetch starts only after that, so a
 FENCE needs no state of its own.
 
 We drain the ring line's region before every fetch rather than look the line
-up first, so a ring line that CPU stores left dirty in a CPU cache reaches GPU
-memory before we read it. A region the filter does not hold drains in a few
-cycles.
+up first. A ring line that CPU stores left dirty in a CPU cache then reaches
+GPU memory before we read it. A region the filter does not hold drains in a
+few cycles.
 
 Command *i* is read from ``RING_BASE | 32i``, rounded down to 64 bytes, which
 relies on the base being aligned to the ring size. The odd command of a beat
@@ -1237,8 +1244,8 @@ behind one fetch at most. AW and W pass straight through from the handler, and
 B goes back to it, since the engine never writes. R goes to the engine when bit
 7 of ``m_axi_rid`` is set and to the handler otherwise.
 
-Invalidation acknowledgements come in request order, and the engine has at most
-one invalidation outstanding, so two 9-bit counts replace an order queue:
+Invalidation acknowledgements come in request order, and the engine has at
+most one invalidation outstanding. Two 9-bit counts replace an order queue:
 ``outstanding`` (taken and not yet acknowledged) and ``ahead`` (the
 acknowledgements still due before the engine's). The engine's request copies
 ``outstanding`` into ``ahead``, and every acknowledgement while ``ahead`` is
@@ -1332,11 +1339,11 @@ Device agent top
 ``rk_device_agent`` connects the link port, the GPU port, the filter, the
 handler, the maintenance engine, the GPU memory arbiter and the registers. RSP
 packets are routed by opcode: ReadError and WriteDone to the GPU port,
-RecallAck and DeviceFlushDone to the filter, and the rest to the protocol error
-log. REQ and WRT go to the handler, and SNP out comes from the filter. The
-handler alone sends on RSP and DAT, so the filter's taken counts follow its RSP
-transfers and the first beats of its DAT packets, and the sent counts follow
-the RSP and DAT headers of each new flit.
+RecallAck and DeviceFlushDone to the filter, and the rest to the protocol
+error log. REQ and WRT go to the handler, and SNP out comes from the filter.
+The handler alone sends on RSP and DAT. The filter's taken counts therefore
+follow its RSP transfers and the first beats of its DAT packets, and the sent
+counts follow the RSP and DAT headers of each new flit.
 
 Register block (``rk_agent_regs``)
 ----------------------------------
@@ -1350,24 +1357,25 @@ setup cycle and registered into ``prdata`` and ``pslverr``.
 Counters and snapshots
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Statistics inputs come from deep logic in the units, so every increment is
-registered first and added at the next edge, and no stage has more than one
-32-bit add. An event reported in cycle *t* is staged at edge *t* + 1 and added
-at *t* + 2, so it is in a read whose setup cycle is *t* + 2 or later.
+Statistics inputs come from deep logic in the units. Every increment is
+therefore registered first and added at the next edge, and no stage has more
+than one 32-bit add. An event reported in cycle *t* is staged at edge *t* + 1
+and added at *t* + 2, so it is in a read whose setup cycle is *t* + 2 or
+later.
 
 A write of ``CNT_CONTROL`` in access cycle *a* acts at the edge that ends it.
 SNAPSHOT copies counter plus staged increment into the shadow, so the shadow
-holds every event up to cycle *a* - 1. CLEAR loads zero instead of that sum,
-and the increment of cycle *a* is staged as usual, so it lands in the new
-interval. With both bits set no event is lost or counted twice. For example,
-take one event in every cycle from cycle 0, the first after reset. A snapshot
-and clear with setup cycle 99 gives a shadow of 100 (events 0 to 99), and a
-counter read with setup cycle 102 returns 1 (event 100).
+holds every event up to cycle *a* - 1. CLEAR loads zero instead of that sum.
+The increment of cycle *a* is staged as usual and lands in the new interval.
+With both bits set no event is lost or counted twice. For example, take one
+event in every cycle from cycle 0, the first after reset. A snapshot and clear
+with setup cycle 99 gives a shadow of 100 (events 0 to 99), and a counter read
+with setup cycle 102 returns 1 (event 100).
 
 The gauges FILTER_VALID and RECALLS_IN_FLIGHT are the staged inputs.
-FILTER_HIGH compares the input itself rather than the staged gauge, so it
-moves in the same cycle as FILTER_VALID and never reads below it, and a clear
-loads it with the input. The snapshot takes each gauge's value after the edge.
+FILTER_HIGH compares the input itself rather than the staged gauge. It moves
+in the same cycle as FILTER_VALID and never reads below it, and a clear loads
+it with the input. The snapshot takes each gauge's value after the edge.
 
 Error logs and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1380,6 +1388,6 @@ poison events come from the client one cycle after the Comp, when the miss
 entry's line has been read by the registered index.
 
 The ring registers drive the engine directly. A RESTART and a pointer clear
-are decoded from the APB access cycle, so the engine clears RING_HEAD and
+are decoded from the APB access cycle. The engine then clears RING_HEAD and
 RING_DONE at the same edge at which the block clears RING_TAIL, and a read
 that follows sees all three at zero.

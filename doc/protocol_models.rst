@@ -264,35 +264,40 @@ Agent reset model
 smallest size that shows the orphan, poison and flush rules. It has the link
 with five channels, one GPU read tag reused after reset for host-memory lines
 A and B, two client MSHRs, one device-range line D with a CPU cache, the
-home's poison flag, the proxy with one read or claim and one posted write,
-one host-request tracker, and the filter's presence bit for D with the
-trusted flag. Each agent is reset at most once per run, and the link comes
-back up in a later step. A link down drops what is on the wire, and the
-surviving agent keeps what it has received. The model checks that a GPU read
-gets data of its own line, that a CPU read returns the last write or poison,
-that a GPU read of GDDR with the filter trusted returns the last write or
-hits a poisoned line, that the filter covers the CPU's copy, and that every
-request can complete. It leaves out the filter's sets and recalls (the
-message model covers them), sectors, and more than one reset of each agent.
+home's poison flag, the proxy with one read or claim and one posted write, one
+host-request tracker, and the filter's presence bit for D with the trusted
+flag. Each agent is reset at most once per run, and the link comes back up in
+a later step. A link down drops what is on the wire, and the surviving agent
+keeps what it has received. The model checks that a GPU read gets data of its
+own line, that a CPU read returns the last write or poison, that a GPU read of
+GDDR with the filter trusted returns the last write or hits a poisoned line,
+that the filter covers the CPU's copy, and that every request can complete. It
+leaves out the filter's sets and recalls (the message model covers them),
+sectors, and more than one reset of each agent. Because poison lives at the
+home and not in GDDR, a GPU read of a line whose posted write was lost in a
+host-agent reset returns the data from before the write once the filter no
+longer covers it. The model accepts such a read, and the interface
+specification states it as a limit (Reset of one agent alone).
 
 Filter pipeline model
 ---------------------
 
-``dv/protocol/filter_pipeline.m`` models the remote filter cycle by cycle.
-The set RAM is single-port, pseudo-LRU is in flops, and lookups only read.
-An operation reads the set at stage 0, gets the data at stage 1, decides at
-stage 2, holds the decided row at stage 3 and writes the set back at stage 4
-if it modified it (the constants ``DECIDE_STAGE`` and ``LAST_STAGE`` set
-this). A write-back takes the port for its cycle, so no operation enters the
-pipeline to read in that cycle, and the issue sees that from stage 3. At
-decide an operation takes its row from stage 3, else from the write-back at
-stage 4, else from the write-back of the previous cycle. One operation enters per cycle, in the order recall
-completions, host-request operations (new or replayed), victim picks,
-maintenance walks and GPU lookups. A host request that finds its region
-recalling, or its set full, parks. A full set with no recall under way starts
-one recall if the recall tracker is free, and otherwise joins the victim
-queue, which the next free tracker serves through a victim-pick operation.
-A recall completion frees the way and replays the requests parked on its set.
+``dv/protocol/filter_pipeline.m`` models the remote filter cycle by cycle. The
+set RAM is single-port, pseudo-LRU is in flops, and lookups only read. An
+operation reads the set at stage 0, gets the data at stage 1, decides at stage
+2, holds the decided row at stage 3 and writes the set back at stage 4 if it
+modified it (the constants ``DECIDE_STAGE`` and ``LAST_STAGE`` set this). A
+write-back takes the port for its cycle, so no operation enters the pipeline
+to read in that cycle, and the issue sees that from stage 3. At decide an
+operation takes its row from stage 3, else from the write-back at stage 4,
+else from the write-back of the previous cycle. One operation enters per
+cycle, in the order recall completions, host-request operations (new or
+replayed), victim picks, maintenance walks and GPU lookups. A host request
+that finds its region recalling, or its set full, parks. A full set with no
+recall under way starts one recall if the recall tracker is free, and
+otherwise joins the victim queue, which the next free tracker serves through a
+victim-pick operation. A recall completion frees the way and replays the
+requests parked on its set.
 
 Each clock is one rule, with the GPU lookup of that cycle as its parameter.
 The model checks at every GPU lookup that a region the host was granted, and
@@ -321,7 +326,8 @@ an untrusted filter, and the L1 invalidation and GDDR access of the handler.
 Runs
 ----
 
-The run times below are measured by ``make -C dv/protocol`` on two threads.
+The run times below are measured by ``make -C dv/protocol`` on two threads,
+some of them on a machine shared with other builds.
 
 =========================  ======================  ==========  ============
 run                        model file              states      run time
@@ -335,14 +341,8 @@ run                        model file              states      run time
 ``agent_reset``            ``agent_reset.m``       7,723       1 s
 =========================  ======================  ==========  ============
 
-Every run reports no error, liveness included. The two filter runs were
-measured again, alone, after the write-back moved to stage 4. Before that,
-the whole ``make model``, with generation and compilation of each model, took 8 minutes 13 seconds on a
-machine shared with other builds (4 minutes 44 seconds before the run
-``messages_follow_ups`` was added, on a quieter machine). Compiling a message
-model takes about 30 seconds of that. ``messages_follow_ups`` was measured
-again after parked client reads joined it, on a machine shared with other
-builds; the other runs are unchanged by them (1,152,418 states before).
+Every run reports no error, liveness included. Generating and compiling a
+message model takes about 30 seconds on top of its run.
 
 Rules settled by the models
 ---------------------------
@@ -387,11 +387,12 @@ in the link replay section above.
    client cache therefore stays ordered before later GPU writes of the line,
    even when a recall frees the region in between.
 10. In the filter pipeline, an operation at decide takes its set's row from
-    the operation in write-back (stage 3) and otherwise from the write-back
-    of the previous cycle. No operation reads the set RAM in a cycle in
-    which a write-back uses the port. Together this covers every operation
-    on the same set still in flight. With a deeper pipeline, one write-back
-    register is needed for each cycle between read and decide.
+    the operation at stage 3, else from the write-back at stage 4, else from
+    the write-back of the previous cycle. No operation reads the set RAM in
+    a cycle in which a write-back uses the port. Together this covers every
+    operation on the same set still in flight. Each cycle added between read
+    and decide, or between decide and write-back, needs one more bypass
+    source.
 11. A set starts at most one victim recall at a time. A host request that
     needs a victim while no recall tracker is free parks and puts its set in
     the victim queue once. When a recall tracker frees, the head of the
@@ -423,17 +424,7 @@ in the link replay section above.
     it the line's presence and valid and dirty sectors, as they are after its
     fill on a good Comp and as they were on an error Comp. A SnpInvalid or
     a recall of the line clears the held sectors of every entry of the line.
-    The reversed handover after an error is the T1 case of the design review.
-
-Open point
-~~~~~~~~~~
-
-Poison lives at the home, not in GDDR. After a host-agent reset loses a
-posted write, CPU reads of the line return poison, but a GPU read of the
-line from GDDR, once the filter no longer covers it, returns the data from
-before the write without an error. The reset model accepts such a read, and
-the specification has to decide whether the home writes poison to GDDR
-through the proxy after bring-up.
+    The reversed handover after an error is row T1 of the Design review.
 
 Counterexamples
 ---------------

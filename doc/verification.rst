@@ -6,11 +6,11 @@ The top-level tests run both agents in one loopback testbench
 resets, and their PHY ports meet in a PHY model with a programmable delay per
 direction (0 to 24 cycles) and flit corruption. Around them sit a Python host
 fabric, a GDDR model, GPU L1 models, cocotbext-axi and cocotbext-apb drivers,
-and one transaction-level reference model that gives every expected value.
-The hardest units also have testbenches of their own. Every test and model is
-written from the interface specification, never from the RTL, and every group
-runs on its fixed seed from a random initial state with the bound checkers and
-assertions on.
+and one transaction-level reference model that gives every expected value. The
+hardest units also have testbenches of their own. Tests and models are written
+from the interface specification, never from the RTL. Each group runs on its
+fixed seed from a random initial state with the bound checkers and assertions
+on.
 
 Loopback testbench
 ------------------
@@ -37,18 +37,17 @@ probability ``inject_rate`` / 65536 from an LFSR seeded by ``inject_seed``,
 which also draws the bit (2), or up to ``inject_limit`` flits that match
 ``inject_predicate`` (3). The predicates are 1 (data of three packets), 2 (any
 sequenced flit), 3 (INIT), 4 (idle), 5 (any data header) and 6 (three data
-packets, or a random flit at the rate setting, whose replays build the
-backlog that packs three answers into one flit). The lane marks each
-corrupted flit, so the monitor also checks that every other flit left its
-sender with a good CRC. The link monitor reads the receive taps only while
-both agents are out of a reset it has seen, and each sender's transmit tap
-whenever that sender is, because the agents hold random state before their
-first reset.
+packets, or a random flit at the rate setting, whose replays build the backlog
+that packs three answers into one flit). Because the lane marks each corrupted
+flit, the monitor also checks that all other flits left their sender with a
+good CRC. The link monitor reads the receive taps only while both agents are
+out of a reset it has seen, and each sender's transmit tap whenever that
+sender is, because the agents hold random state before their first reset.
 
 Reference model
 ~~~~~~~~~~~~~~~
 
-The memory model keeps the write order of every line. A CPU store adds a
+The memory model keeps the write order of each line. A CPU store adds a
 version when it is performed at its cache. A GPU write enters a pending list
 at AW and is placed in the order at its B, and because the host performs two
 writes to one line in AW order, the writes performed at any moment are a
@@ -56,43 +55,43 @@ prefix of that list. A read may return any version from its lower bound to the
 newest, with any prefix of the pending writes, and all bytes of one AXI read
 must come from one version. Its lower bound is the newest version when it was
 accepted, lowered to that of any older unanswered read of the line accepted
-after the line's last AW, and it must include every write whose AW was
-accepted before it. The home checks every CPU load, every fill it gives the
-client and every dirty sector the client returns against the same model, and
-GPU-memory lines live in it too, so GDDR reads, L1 hits and CPU loads of GPU
-memory are all checked against the line's write order.
+after the line's last AW, and it must include all writes whose AW was accepted
+before it. The home checks each CPU load, each fill it gives the client and
+each dirty sector the client returns against the same model. GPU-memory lines
+live in it too, so GDDR reads, L1 hits and CPU loads of GPU memory are all
+checked against the line's write order.
 
-The GPU slave scoreboard checks every R beat: per-ID order, no interleaving
+The GPU slave scoreboard checks each R beat: per-ID order, no interleaving
 inside a burst, RLAST, zero lanes outside the beat, and SLVERR exactly for
 rejected bursts and otherwise only around a link down. The link scoreboard
-decodes the flits that a correct receiver accepts and pairs every ReadSectors
+decodes the flits that a correct receiver accepts and pairs each ReadSectors
 with exactly one ReadData or ReadError of the same tag and mask. Follow-ups of
 one tag must have disjoint masks, ReadData must hold one version no older than
 the request, and until the first reset the Bs with OKAY may never outnumber
 the WriteDones that have reached the device's PHY input. Once a test has
 drained, no ReadSectors or WriteSectors may be left without its answer. A
-transmit log checks that every resent flit repeats its first transmission,
-and the error tests check that in each direction a correct receiver took the
+transmit log checks that each resent flit repeats its first transmission, and
+the error tests check that in each direction a correct receiver took the
 sender's first transmissions in order, that each agent's ``CNT_CRC_ERR``
 equals the flits its lane corrupted, and that the sender's ``CNT_REPLAY`` is
-not zero. A test that makes no AXI progress for 6,000 cycles with
-transactions outstanding fails.
+not zero. A test that makes no AXI progress for 6,000 cycles with transactions
+outstanding fails.
 
 The filter model follows the specification's level, which lines must be
 covered, and not the filter pipeline. A line becomes covered when an answer to
 a MemRead or MemClaim of it reaches the host agent's PHY input, and stays
 covered until the RecallAck that frees its region reaches the device's PHY
-input. Every Recall must name all covered lines of its region. A device-agent
+input. Each Recall must name all covered lines of its region. A device-agent
 reset clears the lines and makes the filter untrusted until DeviceFlushDone
 reaches the device, and a host-agent reset keeps the lines and lets each
-outstanding recall be sent again. The same model pairs every MemRead,
-MemClaim and MemWrite with its one answer, fails a proxy tag reused while
-open, and fails a MemRead or MemClaim that reaches the device while an earlier
-MemWrite of its line has no MemWriteDone at the host, except a read the home
-sent before that write. In every cycle while the link monitor runs, and except
-between a device-agent reset and its DeviceFlushDone, every GPU-memory line
-that the directory shows in any host cache must be covered, and no such line
-may be in a GPU L1 or answerable from one.
+outstanding recall be sent again. The same model pairs each MemRead, MemClaim
+and MemWrite with its one answer, fails a proxy tag reused while open, and
+fails a MemRead or MemClaim that reaches the device while an earlier MemWrite
+of its line has no MemWriteDone at the host, except a read the home sent
+before that write. In each cycle while the link monitor runs, except between a
+device-agent reset and its DeviceFlushDone, each GPU-memory line that the
+directory shows in a host cache must be covered, and no such line may be in a
+GPU L1 or answerable from one.
 
 GPU, GDDR and fabric models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -102,7 +101,7 @@ answered not held is used in GDDR directly and may be filled into the
 write-through L1 until an invalidation covering it is offered. A line answered
 host-held is accessed through ``s_axi``, and later accesses of the line wait
 for its response. Invalidations are acknowledged 1 to 6 cycles later, never
-before every lookup accepted before them has been answered. A lookup accepted
+before all lookups accepted before them have been answered. A lookup accepted
 more than two cycles after its line became covered, or while the filter is
 untrusted, must answer host-held, and lookups must be answered in order within
 eight cycles. The GDDR model answers ``m_axi`` after a set latency (40 cycles
@@ -128,16 +127,16 @@ Two switches let a test make requests meet. With the first, the CPU caches
 store to lines that the GPU also writes (a store waits up to 100 cycles for a
 pending GPU write's B and becomes a load if none comes). With the second, the
 home puts a CPU RdUnique or RdShared ahead of some client requests for lines
-the client holds, so the client is snooped while its own miss or WriteBack
+the client holds. The client is then snooped while its own miss or WriteBack
 waits at the home.
 
 Top-level test groups
 ---------------------
 
-Every group runs with random back-pressure on every AXI channel and on the
-fabric credits, except the target groups (``perf_*``, under Targets), which
-measure the design at full rate. ``RK_TEST_SCALE`` multiplies the transaction
-counts for longer runs.
+All groups run with random back-pressure on each AXI channel and on the fabric
+credits, except the target groups (``perf_*``, under Targets), which measure
+the design at full rate. ``RK_TEST_SCALE`` multiplies the transaction counts
+for longer runs.
 
 ==================  =====================================  ============================================================================================================================
 group               test                                   checks
@@ -177,10 +176,10 @@ group               test                                   checks
 \                   ``device_reset_with_slow_host``        device reset while 96 host misses wait on DDR (latency 400) and new reads reuse the tags at once: no stale ReadData arrives
 ==================  =====================================  ============================================================================================================================
 
-The groups of GPU memory, the ring, the corner cases, one-agent resets and
-the filter figures run on a second build of the same top with
-``RK_TB_FILTER_ENTRIES=64`` (``dv/top/tb_filter64.f``), so the filter has 64
-entries in eight sets and recalls never stop. ``perf_proxy`` runs at the
+The groups of GPU memory, the ring, the corner cases, one-agent resets and the
+filter figures run on a second build of the same top with
+``RK_TB_FILTER_ENTRIES=64`` (``dv/top/tb_filter64.f``). The filter then has 64
+entries in eight sets, and recalls never stop. ``perf_proxy`` runs at the
 shipped size. A test named after a case of ``dv/tests/cases`` replays that
 case at the top, and where the case asks for a filter of one way, the test
 fills a set of eight ways instead.
@@ -339,15 +338,15 @@ measured by ``client_perf`` (``make figures-client``, at most 5 cycles, and 12
 with parked reads), and the R rate by ``gpu_port_perf`` (at least 0.98 beats a
 cycle), both described with their units below.
 
-``perf_writeback`` (``dirty_eviction_stream``) fills every way of the 512 KB
+``dirty_eviction_stream`` (``perf_writeback``) fills every way of the 512 KB
 client cache with dirty lines by 4,096 full-line GPU writes, then writes 2,400
-other lines whole, so each write misses and evicts a dirty line. Between the
-300th and the 300th from last it measures the host-bound link's busy share and
-the writes completed per cycle, and samples the writeback buffer every 4
-cycles. It fails if the buffer was ever full in a sample, if fewer WriteBacks
-than 90% of the writes in the window reached the home, or if a write failed.
-The link carries at most one full-line write every 2.25 cycles, and the busy
-share has no target.
+other lines whole. Each of these writes misses and evicts a dirty line.
+Between the 300th and the 300th from last it measures the host-bound link's
+busy share and the writes completed per cycle, and samples the writeback
+buffer every 4 cycles. It fails if the buffer was ever full in a sample, if
+fewer WriteBacks than 90% of the writes in the window reached the home, or if
+a write failed. The link carries at most one full-line write every 2.25
+cycles, and the busy share has no target.
 
 ``perf_proxy`` streams 1,200 full-line CPU reads of distinct GPU-memory lines
 from the four CPU caches, with GDDR answering in 100 cycles and no
@@ -383,10 +382,10 @@ Common library testbench
 ``rk_fifo``, ``rk_fifo_ram``, ``rk_arb_rr``, ``rk_credit_counter``,
 ``rk_popcount8``, ``rk_ram_sp`` and ``rk_ram_1r1w``, and Python checks them
 against small models once per cycle. The ``common`` group builds the RAM
-wrappers on their plain array models. ``common_macros`` defines
-``SYNTHESIS``, so the wrappers map to the PDK macro models of ``dv/macros/``,
-and widens the harness to 40-bit FIFO words, a 128-deep RAM FIFO and RAMs of
-512 x 70 bits in three copies. Both groups run the same tests.
+wrappers on their plain array models. ``common_macros`` defines ``SYNTHESIS``,
+which maps the wrappers to the PDK macro models of ``dv/macros/``, and widens
+the harness to 40-bit FIFO words, a 128-deep RAM FIFO and RAMs of 512 x 70
+bits in three copies. Both groups run the same tests.
 
 ===============================  ====================================================================================================
 test                             checks
@@ -405,9 +404,9 @@ Link port unit testbench
 
 Two ``rk_link_port`` instances, A and B, are joined back to back in
 ``rk_link_tb`` (``dv/unit/link/``) through two PHY lanes, one per direction,
-and each port has its own reset. Python drives every transmit channel and
-every receive ready once per cycle and reads the flits on both lanes. Each
-lane delays flits by 0 to 24 cycles (a delay of 0 is a wire) and flips one
+and each port has its own reset. Python drives each transmit channel and each
+receive ready once per cycle and reads the flits on both lanes. Each lane
+delays flits by 0 to 24 cycles (a delay of 0 is a wire) and flips one
 LFSR-chosen bit in up to ``<lane>_inject_limit`` flits since the lane's reset.
 The mode picks them: none (0), each flit with probability ``inject_rate`` /
 65536 (1, rate), flits with any feature bit of ``inject_predicate`` set (2,
@@ -420,7 +419,7 @@ Reference model
 ~~~~~~~~~~~~~~~
 
 The model (``link_model.py``) keeps one queue of expected packets per channel
-and direction. Every packet taken while the sending port's ``link_up`` is high
+and direction. Each packet taken while the sending port's ``link_up`` is high
 must arrive once, unchanged and in order on its channel, and a packet with any
 beat taken while the link is down must never arrive. Across a reset, packets
 in flight and packets taken before both ports are up again may be lost, but
@@ -435,11 +434,11 @@ source gave in that place, that a replay resends in order before any new flit,
 and that at most 192 sequenced flits are unacknowledged. Empty slots inside a
 data packet are allowed only as the rest of a flit in a packet whose source
 paused. The monitor also follows the receiver's expected number and error
-wait, so the directed replay cases can show they reached their state, and the
-receive monitors check the beat format and that no packet is offered while
+wait, which lets the directed replay cases show that they reached their state.
+The receive monitors check the beat format and that no packet is offered while
 the link is down. Until a test first arms a lane, no flit may carry
 ``REPLAY_REQ`` and neither port may pulse ``stat_crc_error`` or
-``stat_replay``, through resets of one port included. Every test without a
+``stat_replay``, through resets of one port included. Each test without a
 reset also checks that ``stat_crc_error`` pulsed once per corrupted flit that
 arrived and ``stat_flit_rx`` once per sequenced flit sent. A test fails when
 nothing moves for 2,000 cycles while packets are outstanding.
@@ -484,16 +483,17 @@ model, one per case file of the same name. They start from both ports up with
 no traffic, stall the REQ receivers so that credit-only flits leave only when
 a test frees an entry, and corrupt the named flits with the sequence mode. A
 test whose case state is not reached fails. The acknowledgement case depends
-on the port's replay start latency, so it sweeps the offset of B's packet over
-ten values and needs the case at one at least. Acknowledgements and replay
-requests taken from flits dropped for their sequence number (design review,
-R9) are covered by ``link_replay_errors_both_ways`` for the request and by
-``ack_in_dropped_flits`` for the acknowledgement, which fails as not reached
-when A would not have filled its 192 entries in the stretch it measures.
+on the port's replay start latency. It therefore sweeps the offset of B's
+packet over ten values and needs the case at one at least. Acknowledgements
+and replay requests taken from flits dropped for their sequence number (Design
+review, R9) are covered by ``link_replay_errors_both_ways`` for the request
+and by ``ack_in_dropped_flits`` for the acknowledgement, which fails as not
+reached when A would not have filled its 192 entries in the stretch it
+measures.
 
-The ``link.packet`` points record every channel with every legal slot count
-and WRT with and without a byte-enable slot, and ``link.event`` the cases of
-the three groups, among them a replay restarted by a second request
+The ``link.packet`` points record each channel with each legal slot count and
+WRT with and without a byte-enable slot, and ``link.event`` the cases of the
+three groups, among them a replay restarted by a second request
 (``replay_restarted``).
 
 Packing efficiency
@@ -506,21 +506,21 @@ every credit available and a PHY delay of 0. The efficiency is the data bytes
 divided by 64 bytes per flit, over the flits from the first header to the last
 data slot, and must be within 0.01 of n/(n+16). Any idle flit or flit with an
 empty slot in that span before the last fails the test, and so does a stream
-in which a source paused. A data channel takes one beat per cycle, which
-holds fewer than four slots for n below 48, so the packets alternate between
-DAT and WRT to keep one waiting at the packer in every cycle.
+in which a source paused. A data channel takes one beat per cycle, which holds
+fewer than four slots for n below 48. The packets therefore alternate between
+DAT and WRT, to keep one waiting at the packer in each cycle.
 
-The answer stream is DAT answers of 4, 4, 4 and 1 sectors over and over, one
-beat each, so it offers 17 slots in four cycles and keeps the packer
-backlogged. Its period of 17 slots moves the one-sector answer through every
-slot offset, so once every four periods it lands between the tail of one
-answer and the head of the next. A REQ source gives one header a cycle and
-never fills a flit alone, so ``pack_four_request_headers`` builds its backlog
-with one CRC error, and 200 headers never exhaust the 256 credits. A new flit
-with an empty slot followed by a new flit with two REQ headers or more left a
-header waiting and fails the test. The first new flit after a replay is only
-counted, because the packer may have filled it before the replay began, as the
-specification allows (Packets).
+The answer stream repeats DAT answers of 4, 4, 4 and 1 sectors, one beat each.
+It offers 17 slots in four cycles and keeps the packer backlogged. Its period
+of 17 slots moves the one-sector answer through every slot offset, so once
+every four periods it lands between the tail of one answer and the head of the
+next. A REQ source gives one header a cycle and never fills a flit alone.
+``pack_four_request_headers`` builds its backlog with one CRC error, and 200
+headers never exhaust the 256 credits. A new flit with an empty slot followed
+by a new flit with two REQ headers or more left a header waiting and fails the
+test. The first new flit after a replay is only counted, because the packer
+may have filled it before the replay began, as the specification allows
+(Packets).
 
 Client unit testbench
 ---------------------
@@ -528,36 +528,37 @@ Client unit testbench
 ``rk_client_tb`` (``dv/unit/client/``) joins the client and the fabric port by
 their client-side streams, ties off the recall port and sets ``CACHE_BYTES``
 to 8,192 (8 sets of 8 ways), so evictions come after a handful of reads. The
-``client_large`` group builds it at 65,536 bytes. Python drives the link side of the client and the credit fabric ports
-once per cycle. The shared home of ``dv/fabric/`` runs around it, with delays
-that let a snoop meet a client miss or writeback queued behind it and a CPU
-store land before a client read, a snoop-only request, WbAcks that are held,
-delayed or sent ahead of the data, error Comps for chosen lines with a chosen
-code, and the end of poison by a whole-line CPU store. The fabric driver
-returns credits from a configurable count (8, or 1 for the scarce-credit test)
-after a random hold, can hold any channel in either direction, fails a beat
-sent without a credit, and checks the ``txn`` ranges of the specification. A
-beat offered on the client's data output to the fabric port (``m_cdat``) and
-not taken must stay unchanged, and the waits are counted by kind. The link
-driver can hold back the beats of a write after its first, and at a link down
-drop the packets on offer, including a write cut after its first beat.
+``client_large`` group builds it at 65,536 bytes. Python drives the link side
+of the client and the credit fabric ports once per cycle. The shared home of
+``dv/fabric/`` runs around it, with delays that let a snoop meet a client miss
+or writeback queued behind it and a CPU store land before a client read, a
+snoop-only request, WbAcks that are held, delayed or sent ahead of the data,
+error Comps for chosen lines with a chosen code, and the end of poison by a
+whole-line CPU store. The fabric driver returns credits from a configurable
+count (8, or 1 for the scarce-credit test) after a random hold, can hold any
+channel in either direction, fails a beat sent without a credit, and checks
+the ``txn`` ranges of the specification. A beat offered on the client's data
+output to the fabric port (``m_cdat``) and not taken must stay unchanged, and
+the waits are counted by kind. The link driver can hold back the beats of a
+write after its first, and at a link down drop the packets on offer, including
+a write cut after its first beat.
 
-The per-line write order gives every expected value. A WriteSectors enters the
+The per-line write order gives all expected values. A WriteSectors enters the
 pending list of its line at its first beat and is placed at its WriteDone, and
-a CPU store is placed when it is performed, or skipped while a GPU write of its
-line is pending. A ReadSectors taken at cycle *t* must return one version, no
-older than the newest placed at *t*, or that version with a prefix of the
+a CPU store is placed when it is performed, or skipped while a GPU write of
+its line is pending. A ReadSectors taken at cycle *t* must return one version,
+no older than the newest placed at *t*, or that version with a prefix of the
 pending writes. Each ReadSectors is paired with exactly one ReadData or
 ReadError of its tag and mask, and each WriteSectors with one WriteDone.
 ReadError and a failed WriteDone are accepted only on lines that the home
 poisoned or was told to fail, and a failed WriteDone takes the write out of
 the order. The fabric side also keeps, per line, the sectors the client may
 hold dirty (``client_dirty.py``), from WriteSectors taken and RdUnique fill
-sectors marked dirty, until a WriteBack or a SnpResp I gives the line up.
-Every WriteBack mask and every dirty sector of snoop data must lie in that set
-(or in the set at an earlier give-up, until the next Comp), so clean sectors
-never come back as dirty, a fault that data values alone cannot show. A test
-with requests outstanding and no handshake for 3,000 cycles fails.
+sectors marked dirty, until a WriteBack or a SnpResp I gives the line up. Each
+WriteBack mask and each dirty sector of snoop data must lie in that set (or in
+the set at an earlier give-up, until the next Comp). This catches clean
+sectors that come back as dirty, a fault that data values alone cannot show. A
+test with requests outstanding and no handshake for 3,000 cycles fails.
 
 Protocol-model cases
 ~~~~~~~~~~~~~~~~~~~~
@@ -573,13 +574,13 @@ The ReadData must equal the line as filled, which is stricter than the model's
 rule (Snoops to the agent).
 
 ``data_loss_case`` covers the second case only in part, because its GPU write
-covers whole sectors. ``coherence_rdunique_keeps_other_dirty_sectors`` adds the
-missing steps: a CPU dirties whole sectors, the GPU writes part of one or two,
-the client's RdUnique asks for every partly written sector and gets the CPU's
-sectors marked dirty, and when another CPU takes the line (or the client
-evicts it) every moved and every written sector comes back dirty. The home
-keeps its old copy of the moved sectors here, so a sector that the client
-dropped cannot hide behind memory. ``chain_middle_error`` replays
+covers whole sectors. ``coherence_rdunique_keeps_other_dirty_sectors`` adds
+the missing steps: a CPU dirties whole sectors, the GPU writes part of one or
+two, the client's RdUnique asks for every partly written sector and gets the
+CPU's sectors marked dirty, and when another CPU takes the line (or the client
+evicts it) each moved and each written sector comes back dirty. The home keeps
+its old copy of the moved sectors here, so a sector that the client dropped
+cannot hide behind memory. ``chain_middle_error`` replays
 ``coherence_chain_middle_error``: eight 16-byte reads of an absent line open
 three chained entries, the first Comp is good and the other two fail, and a
 later read of sector 0 must hit without a request.
@@ -637,15 +638,14 @@ group              test                                              checks
                                                                      per completion, every read within 12
 =================  ================================================  ============================================================================================================================
 
-``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect the requests
-of the specification's write rule (Requests from the agent) for ten pairs of
-the client's copy and the write. For example, a partial write of sector 6 to a
+``write_hits_and_upgrades`` and ``upgrade_meets_snoop`` expect the requests of
+the specification's write rule (Requests from the agent) for ten pairs of the
+client's copy and the write. For example, a partial write of sector 6 to a
 line held E with sectors 0 to 3 sends RdUnique 0x40, and a whole write of
 sector 4 to a line held O sends RdUnique 0. The store and eviction runs of
 ``upgrade_meets_snoop`` and ``partial_hit_one_copy`` make the CPU write the
-line back before the client's request is served, so a client that took a
-sector from the copy the snoop removed would return bytes from before the
-store.
+line back before the client's request is served. A client that took a sector
+from the copy the snoop removed would then return bytes from before the store.
 
 ``make figures-client`` runs ``client_perf``. The hit latency runs from the
 cycle a ReadSectors is taken to its first ``m_dat_valid``, for single-sector
@@ -660,13 +660,13 @@ most 15% for both (``snoop_hit_cost_percent`` and
 The client's points record the sectors that reads and writes ask, each fabric
 request kind and each snoop against each line state, and ``client.fill_race``
 the protocol-model race above by snoop kind and distance from the CompAck.
-``client.event`` records the cases of the tests above, every snoop against
-every request in flight included.
+``client.event`` records the cases of the tests above, each snoop against each
+request in flight included.
 
 Ownership rules
 ~~~~~~~~~~~~~~~
 
-``rk_client_owner_checker`` is bound into ``rk_client``, so every test that
+``rk_client_owner_checker`` is bound into ``rk_client``, so each test that
 holds the client checks the rules that keep one owner for each dirty sector.
 They are the rules that the client_snoop, client_mshr and client_owner jobs
 prove (Formal proofs).
@@ -692,11 +692,11 @@ GPU port unit testbench
 ``rk_gpu_port`` runs alone in ``dv/unit/gpu_port/``, with the cocotbext-axi
 ``AxiMaster`` on ``s_axi``. On the link side a Python model of the host agent
 keeps an image of CPU memory, applies each WriteSectors when it arrives, and
-gives every ReadSectors one answer after a random delay, in any order:
-ReadData with exactly the asked sectors, taken from the image when the answer
-is due (in the epoch and attach tests, when the request arrives), or
-ReadError. Answers can be held and released by rule, and a test can change
-the image as a CPU store would. ``GpuPortModel`` and ``LinkScoreboard`` of
+gives each ReadSectors one answer after a random delay, in any order: ReadData
+with exactly the asked sectors, taken from the image when the answer is due
+(in the epoch and attach tests, when the request arrives), or ReadError.
+Answers can be held and released by rule, and a test can change the image as a
+CPU store would. ``GpuPortModel`` and ``LinkScoreboard`` of
 ``dv/model/agents.py`` check both sides against the per-line write order as in
 the top-level tests. The unit testbench also checks the port's rules of the
 specification (GPU AXI4 slave) at both sides. A ReadSectors never reuses a tag
@@ -705,17 +705,17 @@ never asks a sector twice under one tag, and asks whole granules of a granule
 in force since the last idle point. A WriteSectors has one slot per masked
 sector plus the byte-enable slot and matches the oldest unsent write of its
 line exactly. Rejected bursts and reads taken while the link is down never
-reach the link. A ReadError makes SLVERR legal for every open read of its line
+reach the link. A ReadError makes SLVERR legal for each open read of its line
 that needs one of its sectors, and a write fails only if its WriteSectors was
-sent before a link down. Every output holds until taken and is low in reset.
+sent before a link down. Each output holds until taken and is low in reset.
 ``mshr_count`` is zero at every idle point, never exceeds 256, and never falls
 below the tags with a request outstanding, and ``stat_read`` and
-``stat_write`` have pulsed once for every AR and AW taken.
+``stat_write`` have pulsed once for each AR and AW taken.
 
 A test fails when no transfer happens for 3,000 cycles (5,000 or 6,000 in
 tests that hold answers) while anything is outstanding. The port sends no
 ReadSectors for about 260 cycles after reset, although it takes AR from the
-first cycle, so the directed tests wait 300 cycles first.
+first cycle. The directed tests therefore wait 300 cycles first.
 
 Test groups
 ~~~~~~~~~~~
@@ -820,32 +820,33 @@ for more than 4 cycles in a row. ``r_throughput_shared`` serves eight waiters
 on eight IDs with every answer and prints ``FIGURE r_beats_per_cycle_shared``,
 failing below 0.98 and naming the longest pause of R. ``b_throughput`` runs
 four rounds of 240 writes to distinct lines, alternately full-line and
-partial, and holds every WriteDone until the round's WriteSectors have all
-gone out, so that the write intake (two W beats a full line) stays out of the
+partial, and holds all WriteDones until the round's WriteSectors have all gone
+out, so that the write intake (two W beats a full line) stays out of the
 figure. The WriteDones are then offered on ``s_rsp`` one per cycle with
 ``bready`` high. It counts B handshakes without the first and last 24 of each
 round, prints ``FIGURE b_beats_per_cycle`` and fails below 0.98, or when
-``s_rsp_valid`` or ``bready`` falls inside the window. No reads run beside
-the writes.
+``s_rsp_valid`` or ``bready`` falls inside the window. No reads run beside the
+writes.
 
 Register block unit testbench
 -----------------------------
 
 ``rk_regs_tb`` (``dv/unit/regs/``) holds two ``rk_agent_regs``, one with each
-map and its own APB bus, with every input of both builds driven at rates from
+map and its own APB bus, with all inputs of both builds driven at rates from
 idle to a pulse in every cycle. Offsets and fields come from
 ``sw/rk_c2c_regs.h`` (``regs_map.py``), so the tests check software's view of
-the map, and a missing or unparsable header fails every test. The model (``regs_model.py``) is the specification's map,
-stepped once per clock edge, with the staging of the design description
-(Register block). A scoreboard checks ``cfg_granule``, ``irq`` and the ring
-outputs in every cycle, ``pready`` and ``pslverr`` of every access, and
-``prdata`` against the model's state in the setup cycle. A counter must also
-equal the events driven once the streams stop, and so must the sum of the
-shadows of a series of snapshots with clears. The block holds ``pready`` high
-in reset, which the agent top gates, so the tests check only that a write in
-reset changes nothing and that an access in the first cycle after reset
-completes normally. A test fails when no APB transfer completes for 200 cycles
-while an access waits.
+the map, and a missing or unparsable header fails every test. The model
+(``regs_model.py``) is the specification's map, stepped once per clock edge,
+with the staging given in Rapakivi-C2C architecture (Register block). A
+scoreboard checks ``cfg_granule``, ``irq`` and the ring outputs in every
+cycle, ``pready`` and ``pslverr`` of each access, and ``prdata`` against the
+model's state in the setup cycle. A counter must also equal the events driven
+once the streams stop, and so must the sum of the shadows of a series of
+snapshots with clears. The block holds ``pready`` high in reset, which the
+agent top gates. The tests therefore check only that a write in reset changes
+nothing and that an access in the first cycle after reset completes normally.
+A test fails when no APB transfer completes for 200 cycles while an access
+waits.
 
 =====  ================================  ============================================================================================================================
 group  test                              checks
@@ -876,7 +877,7 @@ Counter wrap and a saturated error count are not reached, because they need at
 least 2^32 / 8 cycles. Unaligned offsets are not tested, because APB leaves
 their result unpredictable.
 
-``regs.dev.*`` and ``regs.host.*`` record every offset read and written, each
+``regs.dev.*`` and ``regs.host.*`` record each offset read and written, each
 IRQ_STATUS and IRQ_ENABLE bit, each granule and error code, and the slot and
 sector counts per cycle, and ``regs.event``, shared by both maps, the timing
 cases of the tests above.
@@ -885,10 +886,9 @@ Remote filter unit testbench
 ----------------------------
 
 The filter's pipeline, recall trackers and victim queue can only be pushed
-into their corners from its own ports, so ``rk_filter_tb``
-(``dv/unit/filter/``) holds one ``rk_filter`` with 8,192 entries for the
-``filter`` group and 64 (eight sets) for ``filter_small``. Python plays the
-units around it:
+into their corners from its own ports. ``rk_filter_tb`` (``dv/unit/filter/``)
+holds one ``rk_filter`` with 8,192 entries for the ``filter`` group and 64
+(eight sets) for ``filter_small``. Python plays the units around it:
 
 ================  ================================================================================================================
 part              contents
@@ -929,15 +929,15 @@ each result is legal:
 A result may lag a way freed or a victim picked by up to eight cycles, and no
 other race is forgiven. A line is host-held from the cycle after the
 acceptance of the operation that was granted until the cycle after the
-RecallAck that freed its entry, and a lookup in the cycle of that RecallAck may
-answer either way. The model takes the set clear to end ``ENTRIES`` / 8 cycles
-after reset, give or take eight. Lookups must be answered in order, with their
-ID, within 8 cycles, and the statistics must match the model at the end. When
-a Recall is first offered, every answer granted in its region up to the
-snapshot must have been sent in a flit, a Recall is never sent twice between
-two link downs, and after a link down every unacknowledged recall is sent
-again. A test fails when nothing moves for 3,000 cycles while the handler or a
-lookup waits.
+RecallAck that freed its entry, and a lookup in the cycle of that RecallAck
+may answer either way. The model takes the set clear to end ``ENTRIES`` / 8
+cycles after reset, give or take eight. Lookups must be answered in order,
+with their ID, within 8 cycles, and the statistics must match the model at the
+end. When a Recall is first offered, each answer granted in its region up to
+the snapshot must have been sent in a flit, a Recall is never sent twice
+between two link downs, and after a link down each unacknowledged recall is
+sent again. A test fails when nothing moves for 3,000 cycles while the handler
+or a lookup waits.
 
 Test groups
 ~~~~~~~~~~~
@@ -981,12 +981,12 @@ group             test                                 checks
 ``reset_in_traffic_small`` and ``drain_under_inserts_small``, the full-size
 tests of those names over all eight sets.
 
-A set holds one recalling entry at a time and a drain step that meets a set
-with a recall under way retries later, so a set whose every way is recalling
-cannot be reached, and ``full_set_recall_under_way`` covers the full set with
-its one victim recalling instead.
+A set holds one recalling entry at a time, and a drain step that meets a set
+with a recall under way retries later. A set whose ways are all recalling
+therefore cannot be reached, and ``full_set_recall_under_way`` covers the full
+set with its one victim recalling instead.
 
-The filter's points record every host result, lookup latency and answer, and
+The filter's points record each host result, lookup latency and answer, and
 each bypass distance from 1 to 4 cycles for host operations and lookups, and
 ``filter.event`` the recall, park, race, untrusted, reset and drain cases of
 the tests above, among them a drain with a lookup offered in every cycle
@@ -1012,14 +1012,14 @@ GPU L2     lookups of lines whose invalidation for a MemRead or MemClaim was off
 =========  ================================================================================================================
 
 GDDR is an image of the lines. Requests of one line are served in the order
-the filter grants them, which the ports do not show, so each answer is paired
-with its GDDR access when it arrives: a MemReadData must equal a completed
-GDDR read of its line taken after the request was sent, and a MemWriteDone
-needs a completed GDDR write with exactly the strobes and bytes of its mask
-and byte enables. Every such access, and every MemClaimDone, needs an
-invalidation of the line acknowledged after the request was sent and before
+the filter grants them, which the ports do not show. Each answer is therefore
+paired with its GDDR access when it arrives: a MemReadData must equal a
+completed GDDR read of its line taken after the request was sent, and a
+MemWriteDone needs a completed GDDR write with exactly the strobes and bytes
+of its mask and byte enables. Each such access, and each MemClaimDone, needs
+an invalidation of the line acknowledged after the request was sent and before
 the access. Two GDDR accesses of one line are never open together when one
-writes, and every burst is a full-line INCR with an ID below 0x80. A failed
+writes, and each burst is a full-line INCR with an ID below 0x80. A failed
 read gets MemError with ``ERR`` 1 for SLVERR and 2 for DECERR, and a write
 MemWriteDone with the same code. A lookup taken after a line's invalidation
 was offered must answer host-held until the region's RecallAck, and between
@@ -1036,7 +1036,7 @@ group          test                                      checks
 \              ``out_of_order_gddr``                     200 requests at GDDR latencies of 1 to 300
 \              ``parking_and_replay``                    reads and claims of 40 regions in two sets, RecallAck 20 to 150 cycles late
 \              ``write_trackers_with_reads_parked``      112 MemReads park behind a held recall, and 16 MemWrites still complete
-\              ``orphans_at_link_down``                  host port reset with 40 reads waiting on GDDR (design review, R7): 40 new requests reuse the tags, get only their answers
+\              ``orphans_at_link_down``                  host port reset with 40 reads waiting on GDDR (Design review, R7): 40 new requests reuse the tags, get only their answers
 \              ``recall_after_answers``                  every region of a full set has a read on slow GDDR when a ninth needs a victim, six times
 \              ``parked_read_sees_later_write``          a MemWrite of a line whose MemRead is parked is performed first, and the MemRead returns its data, four times
 \              ``counters_from_reset``                   device counters zero after bring-up, then equal to the requests and regions sent
@@ -1089,18 +1089,18 @@ oldest home request of its line and kind not yet forwarded, and checked
 against the specification (Home requests for GPU memory): the MemWrite's mask
 and bytes, the order of one line's requests, tags below 128 and not reused
 before their answer, answers equal to the device's, and MemWrRetired only
-after the device sent MemWriteDone. When RecallLine
-of a line arrives, every answer for that line that reached the host in a flit
-before the Recall's flit must have been delivered to the home (design review,
-R1). A RecallAck must follow the RecallDone of every line of its mask and the
-MemWriteDone of every MemWr of those lines accepted before that RecallDone.
-After a device reset, DevFlushReq comes only once every answer that reached
-the host's PHY input at least 16 cycles before the reset has been delivered,
-and DeviceFlushDone only once the home has answered every DevFlushReq, one of
-them sent after the last reset, and after the MemWriteDone of every MemWr
-accepted before the last answer (design review, S5). The home answers
-DevFlushReq in order and can hold its answers. A test fails when nothing
-moves for 4,000 cycles while anything is outstanding.
+after the device sent MemWriteDone. When RecallLine of a line arrives, each
+answer for that line that reached the host in a flit before the Recall's flit
+must have been delivered to the home (Design review, R1). A RecallAck must
+follow the RecallDone of each line of its mask and the MemWriteDone of each
+MemWr of those lines accepted before that RecallDone. After a device reset,
+DevFlushReq comes only once each answer that reached the host's PHY input at
+least 16 cycles before the reset has been delivered, and DeviceFlushDone only
+once the home has answered each DevFlushReq, one of them sent after the last
+reset, and after the MemWriteDone of each MemWr accepted before the last
+answer (Design review, S5). The home answers DevFlushReq in order and can hold
+its answers. A test fails when nothing moves for 4,000 cycles while anything
+is outstanding.
 
 =========  ==============================================  ============================================================================================================================
 group      test                                            checks
@@ -1120,7 +1120,7 @@ group      test                                            checks
 \          ``recall_with_client_mshrs_busy``               140 ReadSectors fill the 128 client MSHRs with fills and request credits held, and a Recall still completes
 \          ``recall_races_client_writeback``               Recalls of eight dirty client lines, one evicted, its WriteBack short of a credit: GPU memory holds every write at RecallAck
 \          ``snoop_protocol_error_logged``                 recall traffic logs no protocol error, and one SNP that is not a Recall is logged once with its line and sets PROTOCOL_ERROR
-\          ``reset_host_loses_posted_write``               design review, R8: a posted MemWr in the device's receive buffer at a host reset never reaches GDDR, 16 credits come back
+\          ``reset_host_loses_posted_write``               Design review, R8: a posted MemWr in the device's receive buffer at a host reset never reaches GDDR, 16 credits come back
 \          ``reset_device_flush_done_order``               the case file, then a second reset with a CPU holding D dirty and the flush's MemWriteDone held 300 cycles
 \          ``device_resets_with_flushes_unanswered``       five device resets, each once the previous DevFlushReq is at the home, with DevFlushDone held and released one at a time: at most three
                                                            DevFlushReq unanswered, no DeviceFlushDone while any is, then exactly one
@@ -1128,35 +1128,35 @@ group      test                                            checks
                                                            only after those RecallDones, and one RecallAck of the tag
 =========  ==============================================  ============================================================================================================================
 
-``proxy.event`` records the cases of the tests above, among them every read
-tag in use, credits used up on each outbound fabric channel and on
-``s_fab_req`` and ``s_fab_dat``, three DevFlushReq unanswered at once, and a
-Recall on the tag of one abandoned at a device reset (``recall_tag_reused``). DeviceFlushDone with client misses of device
-lines in flight is covered only at the top level
-(``flush_done_with_client_misses``).
+``proxy.event`` records the cases of the tests above, among them all read tags
+in use, credits used up on each outbound fabric channel and on ``s_fab_req``
+and ``s_fab_dat``, three DevFlushReq unanswered at once, and a Recall on the
+tag of one abandoned at a device reset (``recall_tag_reused``).
+DeviceFlushDone with client misses of device lines in flight is covered only
+at the top level (``flush_done_with_client_misses``).
 
 Formal proofs
 -------------
 
 SymbiYosys proves the blocks whose faults simulation is least likely to find.
 Each job in ``dv/formal/`` reads the unit's RTL and a small SystemVerilog
-wrapper that instantiates it at small parameters, drives every input freely,
+wrapper that instantiates it at small parameters, drives all inputs freely,
 holds reset low in the first cycle and checks immediate assertions in every
 cycle out of reset. Except in the link, distributor, client, proxy, coalescer,
 drain_visit, drain_bound and drain_cover jobs, the wrapper also lets reset
-change at will afterwards. ``make formal`` runs every job and fails unless each
-one ends PASS, so a timeout, an error or UNKNOWN fails it, and ``make
-formal-<job>`` runs one job. A job is stopped after ``FORMAL_SECONDS`` (1,800
-by default), and most jobs stop themselves after 1,500 seconds (the
+change at will afterwards. ``make formal`` runs all jobs and fails unless each
+one ends PASS. A timeout, an error or UNKNOWN fails it, and
+``make formal-<job>`` runs one job. A job is stopped after ``FORMAL_SECONDS``
+(1,800 by default), and most jobs stop themselves after 1,500 seconds (the
 ``timeout`` of their ``.sby`` file), since CI runs them beside the tests and
 mutants on a loaded machine.
 
 The full proofs use ABC's PDR, which finds its own invariant. The k-induction
-jobs use Yices, and their wrappers also assert the helper invariants that
-make the properties inductive. Their depth is both the length of the base
-case from reset and of the induction step. Bounded and cover jobs check every
-trace up to the stated depth and prove nothing beyond it. The bounded jobs run
-ABC's ``bmc3`` on a flattened, mapped design with undefined bits set to zero,
+jobs use Yices, and their wrappers also assert the helper invariants that make
+the properties inductive. Their depth is both the length of the base case from
+reset and of the induction step. Bounded and cover jobs check all traces up to
+the stated depth and prove nothing beyond it. The bounded jobs run ABC's
+``bmc3`` on a flattened, mapped design with undefined bits set to zero,
 because out-of-range selects leave x bits that the AIG writer rejects.
 
 A FIFO is proved with a tracked token. The solver picks one push to follow
@@ -1309,7 +1309,7 @@ proxy_cover              as proxy_order                            reached: a Me
 Notes on the jobs
 ~~~~~~~~~~~~~~~~~
 
-Link. The receiver sends no packer flits, so its INIT and idle flits carry its
+Link. The receiver sends no packer flits. Its INIT and idle flits carry its
 acknowledgements and replay requests, and neither side returns credits. A
 ``defparam`` cuts the replay timeout to 4 cycles, so a lost request is
 repeated within the depth. The first flit is delivered at cycle 12. A full
@@ -1317,12 +1317,12 @@ proof would need invariants that tie the two replay buffers and sequence
 numbers together, which we have not written.
 
 Distributor. A read's first R beat comes about 16 cycles after its attach, too
-deep for a bounded run of the whole unit, so the unit is checked in two parts
-that meet at the R and B ready queues, which a dispatch reaches about 8 cycles
-after the attach. distributor_order leaves out waiters attached with an error
-and has every read ask one half of the line. Its depth holds a dispatch of the
-followed ID while a younger waiter of the ID is attached, but not two
-dispatches of one ID, so the order of whole bursts per ID rests on simulation
+deep for a bounded run of the whole unit. The unit is therefore checked in two
+parts that meet at the R and B ready queues, which a dispatch reaches about 8
+cycles after the attach. distributor_order leaves out waiters attached with an
+error and has each read ask one half of the line. Its depth holds a dispatch
+of the followed ID while a younger waiter of the ID is attached, but not two
+dispatches of one ID. The order of whole bursts per ID rests on simulation
 (``served_in_order``). In the channel jobs the bank returns only a first byte
 naming the MSHR and the sector, which keeps the data path out of the proof
 while a misplaced or stale sector still shows.
@@ -1334,41 +1334,41 @@ flushed. A first ReadSectors is on REQ at step 8. A full proof would need
 helper invariants over the table, the free list and the stage 3 forwarding.
 The MSHR table alone is proved in full at 2 MSHRs, under assumptions that are
 each an assertion of ``rk_mshr_table_checker`` in every simulation of the
-coalescer, so the split is sound only as far as the tests reach. The table
-proof counts requests, not sectors, and exactly-once delivery of sectors rests
-on the coalescer job and ``rk_coalescer_sector_checker``.
+coalescer. The split is therefore sound only as far as the tests reach. The
+table proof counts requests, not sectors, and exactly-once delivery of sectors
+rests on the coalescer job and ``rk_coalescer_sector_checker``.
 
 coalescer_flush adds a page flush. Its two lines lie on different 4 KB pages
-of one 64 KB page, so a flush can hold one line or both, and the maintenance
+of one 64 KB page, which lets a flush hold one line or both. The maintenance
 engine's side releases a flush only once drained. coalescer_link adds one link
-down, during which the link port takes every packet and drops it. Answers
+down, during which the link port takes each packet and drops it. Answers
 received before ``link_down`` may still reach the coalescer for 15 cycles and
-are then lost, and the walk starts 16 cycles after ``link_down``, so depth 34
-reaches the end of the walk for every link down the job allows.
+are then lost. The walk starts 16 cycles after ``link_down``, so depth 34
+reaches the end of the walk for each link down the job allows.
 
 coalescer_return lets the link come back up from the second cycle after
 ``link_down``, since bring-up needs an INIT from the peer, and go down once
-more. Every read is of one sector and there are no writes. AR starts in
-cycles 1 to 4 and the link goes down by cycle 7, so reads taken before it can
-hold MSHRs at ``link_down``, and one more read may start once the link is
-back up. The walk of a link down by cycle 7 is over by step 28, so depth 34
-holds that walk with a read taken after the return in flight, and the walk
-of a second link down that comes by step 12. For example, a read taken after
-the return may still wait for its answer when the walk aborts an older MSHR
-(step 24 in the cover job), and it must then be served, never aborted. Two
-reads after the return, or one read taken while the link is down, made each
-step of the search take about twice as long as the one before, so they are
-left out. Reads taken while the link is down, more reads or any writes after
-a return, and exactly-once sector delivery under a flush are checked in
+more. Each read is of one sector and there are no writes. AR starts in cycles
+1 to 4 and the link goes down by cycle 7. Reads taken before it can then hold
+MSHRs at ``link_down``, and one more read may start once the link is back up.
+The walk of a link down by cycle 7 is over by step 28, so depth 34 holds that
+walk with a read taken after the return in flight, and the walk of a second
+link down that comes by step 12. For example, a read taken after the return
+may still wait for its answer when the walk aborts an older MSHR (step 24 in
+the cover job), and it must then be served, never aborted. Two reads after the
+return, or one read taken while the link is down, are left out, because with
+either of them each step of the search took about twice as long as the one
+before. Reads taken while the link is down, more reads or any writes after a
+return, and exactly-once sector delivery under a flush are checked in
 simulation only.
 
 Client. client_snoop assumes two rules that simulation asserts elsewhere (no
 line in both the miss table and the writeback buffer, no line valid in two
-ways of a set), and its banks start from any contents in the induction step,
-so every state entry a snoop can find is covered. client_mshr did not finish
-with PDR at three entries, so client_mshr_bounded checks that size to a depth.
-client_owner leaves data out and keeps the followed line's tags and states as
-stage 2 decides them, and it also asserts that stage 1 reads them
+ways of a set). Its banks start from any contents in the induction step, so
+every state entry a snoop can find is covered. Because client_mshr did not
+finish with PDR at three entries, client_mshr_bounded checks that size to a
+depth. client_owner leaves data out and keeps the followed line's tags and
+states as stage 2 decides them, and it also asserts that stage 1 reads them
 (``lookup_sees_banks``) except for a read that follows a snoop of its set. Its
 depth reaches no eviction, which needs the eight ways of a set filled first.
 
@@ -1388,23 +1388,23 @@ entry before it reaches stage 2. Either answer is safe once the home has
 taken the WriteBack, and the specification does not choose between them.
 
 client_evict_mix starts from a second warm state. Line 1 of set 0 is read
-first, with the home granting E and sending the one fill beat beside its
-Comp. Lines 2 and 3 are written as in client_evict, and a write hit on sector
-1 then makes line 1 M. Once that write is done, a SnpShared leaves line 1 in
-O with sector 1 dirty and sector 0 clean. Lines 4 to 7 are written next, and
-the warm-up ends when the RdShared of the read of line 8 is taken at step 74.
-From step 75 the inputs are those of client_evict, so a read taken at step 75
+first, with the home granting E and sending the one fill beat beside its Comp.
+Lines 2 and 3 are written as in client_evict, and a write hit on sector 1 then
+makes line 1 M. Once that write is done, a SnpShared leaves line 1 in O with
+sector 1 dirty and sector 0 clean. Lines 4 to 7 are written next, and the
+warm-up ends when the RdShared of the read of line 8 is taken at step 74. From
+step 75 the inputs are those of client_evict, so a read taken at step 75
 evicts line 1 from O at step 78. Depth 84 holds the eviction, a snoop of the
 victim before, during or after it, and the WriteBack. Each step of the cover
-search past the warm-up takes about a minute, so the cover job also keeps the
+search past the warm-up takes about a minute. The cover job also keeps the
 home silent, sends only SnpShared, checks from step 78 and covers only the
 eviction.
 
-Proxy. The job reads the order checker through its bind file, so the proof
-and the simulator check the same five assertions. The link stays up with no
+Proxy. The job reads the order checker through its bind file, so the proof and
+the simulator check the same five assertions. The link stays up with no
 RecallDone or DevFlushDone, the home uses four lines of one region, and
-Recalls use trackers 0 and 1. An answer reaches the home about 11 cycles
-after its request, so depth 14 checks that nothing leaves behind a MemWrite
+Recalls use trackers 0 and 1. An answer reaches the home about 11 cycles after
+its request. Depth 14 therefore checks that nothing leaves behind a MemWrite
 that is not done, but a request sent behind a retired one first appears at
 step 17. Writes that pass reads waiting for a tag, resends after a link down
 and the device flush are not reached, and order across REQ and WRT is checked
@@ -1412,55 +1412,56 @@ only behind a MemWrite.
 
 Recall trackers. The wrapper's link port holds up to 5 answers per channel
 (``HELD_MAX``) and drops them all while the link is down. The wrapper counts
-the answers each tracker must follow as the specification defines them,
-apart from the RTL's 4-bit counts, which wrap within a few cycles. The
-completion bound holds at the small size only, so the checker asserts
-instead that a completion is offered in every cycle one is due.
+the answers each tracker must follow as the specification defines them, rather
+than with the RTL's counts, which the job cuts to 4 bits (``ANSWER_W`` 4,
+against 6 in the design) and which then wrap within a few cycles. The
+completion bound holds at the small size only. The checker asserts instead
+that a completion is offered in every cycle one is due.
 
-Handler. The wrapper's filter answers every operation three cycles after it
-was taken, and no tracker is kept for MemWrite, so four MemReads can be in
-flight. The ``mark`` input picks the followed grant: with MemWrite A and
-MemRead B of line 1 granted in that order and B followed, a read of B before
-A's write fails. The job reads ``dv/formal/rk_fifo_shift.v`` in place of
-``rk_fifo``, because a shift register's slots are easy to name in a helper
-invariant.
+Handler. The wrapper's filter answers each operation three cycles after it was
+taken. No tracker is kept for MemWrite, so four MemReads can be in flight. The
+``mark`` input picks the followed grant: with MemWrite A and MemRead B of line
+1 granted in that order and B followed, a read of B before A's write fails.
+The job reads ``dv/formal/rk_fifo_shift.v`` in place of ``rk_fifo``, because a
+shift register's slots are easy to name in a helper invariant.
 
 Filter and drain walk. filter_cover does not reach a victim recall of a full
 set (about 22 cycles from reset), but the induction jobs cover every state
 that satisfies their invariants, full sets included. Host operations come in
 every cycle in drain_bound and at least ten cycles apart in the other drain
-jobs, which leave lookups out. The handler blocks a
-recall for at most two cycles, SNP takes a Recall within two and RecallAck
-comes within three cycles of the Recall. In drain_bound, R and L are as the
-specification defines them (Command ring), and ``drain_ends`` counts every
-recall still under way with its age so far as its latency and checks the
-bound while a drain runs, so a walk that never ends fails within the depth.
-Depth 40 holds a drain of both sets with host inserts in its range, and depth
-30 the followed region recalled during a drain. Neither holds a set whose two
-entries of the range are recalled one after the other, so such drains rest
-on simulation, where ``rk_filter_walk_checker`` runs the same rules except
-``drain_ends`` and ``recall_latency``.
+jobs, which leave lookups out. The handler blocks a recall for at most two
+cycles, SNP takes a Recall within two and RecallAck comes within three cycles
+of the Recall. In drain_bound, R and L are as the specification defines them
+(Command ring), and ``drain_ends`` counts each recall still under way with its
+age so far as its latency and checks the bound while a drain runs. A walk that
+never ends therefore fails within the depth. Depth 40 holds a drain of both
+sets with host inserts in its range, and depth 30 the followed region recalled
+during a drain. Neither holds a set whose two entries of the range are
+recalled one after the other. Such drains rest on simulation, where
+``rk_filter_walk_checker`` runs the same rules except ``drain_ends`` and
+``recall_latency``.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
 Each property group was seen to fail on a one-line fault planted in a copy of
 the RTL. These are deliberate test bugs and never enter the product.
-``dv/formal/planted.sh``, run by hand, applies the faults of the recall,
-handler, distributor, mshr_table, coalescer, coalescer_flush, coalescer_link,
-coalescer_return, drain and client jobs to a copy of the RTL file and runs the job as a bounded
-search, which must fail within 600 seconds. The search runs 24 steps for the
-recall, mshr_table, handler and client_mshr jobs and for drain_once and
-drain_range, and the job's own depth for the others (client_owner at the
-default depth of 20, client_evict and client_evict_mix at their own 83 and
-84). It leaves out the helper
-invariants of handler_order, so that the failure names a property.
+``dv/formal/planted.sh`` (outside make) applies each fault of the recall,
+handler, distributor_read, distributor_write, mshr_table, coalescer,
+coalescer_flush, coalescer_link, coalescer_return, drain and client jobs to a
+copy of its RTL file and runs the job as a bounded search, which must fail
+within 600 seconds. The search runs 24 steps for the recall, mshr_table,
+handler and client_mshr jobs and for drain_once and drain_range, and the job's
+own depth for the others (client_owner at the default depth of 20,
+client_evict and client_evict_mix at their own 83 and 84). It leaves out the
+helper invariants of handler_order, so that the failure names a property.
 client_snoop runs as it stands and must fail its induction step on the named
-assertion, because the victim fault cannot be reached from reset within a
-base case. The proxy faults were applied by hand to a copy of the tree under
-``build/`` and the job run at its own depth. A MEM_READ answer with both beats
-written to its first half is not found there, since such data reaches the
-home only at the job's last step.
+assertion, because the victim fault cannot be reached from reset within a base
+case. The link, distributor_order and proxy_order faults are not in the
+script. The proxy faults were applied to a copy of the tree under ``build/``
+and the job run at its own depth. A MEM_READ answer with both beats written to
+its first half is not found there, since such data reaches the home only at
+the job's last step.
 
 =================  ==========================================================================================  ======================================
 job                planted line                                                                                fails
@@ -1493,11 +1494,11 @@ proxy_order        ``rk_proxy_tags.v``: ``holding`` without its ``(~write_reg & 
 proxy_order        ``rk_proxy_tags.v``: ``~answered_reg`` in ``holding`` as ``~sent_reg``                      ``req_in_line_order``, step 13
 proxy_order        ``rk_proxy.v``: the answer queue keeps ERR OK instead of ``rsp_err``                        ``rsp_in_arrival_order``, step 11
 proxy_order        ``rk_host_recall.v``: an entry leaves ANSWERS once ``rsp_wait_reg`` alone is zero           ``recall_after_answers``, step 6
-mshr_table         ``rk_mshr_table.v`` line 161, the waiter count compared ``<= 1`` in place of ``== 0``       ``retire_served``, step 2
-mshr_table         ``rk_mshr_table.v`` line 162, ``1'b1`` in place of the outstanding test                     ``retire_answered``, step 4
-mshr_table         ``rk_mshr_table.v`` line 291, the issue no longer clears ``pending_next[entry]``            ``request_once``, step 3
-mshr_table         ``rk_mshr_table.v`` line 270, ``!close_hit`` left out                                       ``older_read_closed``, step 3
-mshr_table         ``rk_mshr_table.v`` line 159, ``!held_reg[entry]`` left out                                 ``held_read_waits``, step 3
+mshr_table         ``rk_mshr_table.v``: ``retiring`` compares the waiter count ``<= 1`` in place of ``== 0``   ``retire_served``, step 2
+mshr_table         ``rk_mshr_table.v``: ``retiring`` takes ``1'b1`` in place of the outstanding test           ``retire_answered``, step 4
+mshr_table         ``rk_mshr_table.v``: an issue no longer clears ``pending_next[entry]``                      ``request_once``, step 3
+mshr_table         ``rk_mshr_table.v``: ``open_next`` without ``!close_hit``                                   ``older_read_closed``, step 3
+mshr_table         ``rk_mshr_table.v``: ``ready_vector`` without ``!held_reg[entry]``                          ``held_read_waits``, step 3
 coalescer          ``rk_coalescer_pipeline.v``: a read joins the last ReadSectors even when answered           ``sector_on_the_way``, step 11
                    (``fits_last`` without its ``answered_now`` term)
 coalescer          ``rk_mshr_table.v``: a widening no longer adds to ``requested_next[entry]``                 ``request_once``, step 10
@@ -1546,17 +1547,17 @@ there: without it a recall that waits for RSP answers while DAT answers stream
 past is held up by a full wrap of the DAT count. Two coalescer faults also
 fail the gpu_port group, ``fits_last`` on ``sector_on_the_way`` and
 ``close_valid`` on ``write_closes_read``. Two mshr_table faults fail it too,
-the line 159 fault on ``held_read_waits`` and the line 270 fault on
-``one_open_read_per_line``. With the drain_visit fault the filter group fails
-on ``walk_leaves_recalled`` in its first test.
+the ``ready_vector`` fault on ``held_read_waits`` and the ``!close_hit`` fault
+on ``one_open_read_per_line``. With the drain_visit fault the filter group
+fails on ``walk_leaves_recalled`` in its first test.
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The properties of every job are also concurrent assertions in the checkers
-of ``rtl/checkers/``, bound by the units' bind files, so the simulator checks
-them in every test that holds the block. Most carry the proof's label, and
-the table below pairs the others. Where a proof follows one set, line or
+The properties of all jobs are also concurrent assertions in the checkers of
+``rtl/checkers/``, bound by the units' bind files. The simulator therefore
+checks them in each test that holds the block. Most carry the proof's label,
+and the table below pairs the others. Where a proof follows one set, line or
 tracker, the checker judges every one, and where the proof's wrapper models
 the environment, the checker keeps its own count (for example, the recall
 checker counts the answers held in the link port). The link job's checker
@@ -1585,32 +1586,32 @@ coalescer_link  ``walk_in_bound``                                             ``
 distributor     ``burst_id``, ``response_id``                                 none by name: the checker finds each burst or B by its place on its ID
 ==============  ============================================================  ======================================================================================================================
 
-Some properties have no checker. The fifo_shift job compares ``rk_fifo``
-with a stand-in that only the handler job reads. ``credits_kept`` sums the
-counter and a modelled receiver, and in the design the receiver is the peer
-agent, so only its two bounds are checked. ``ram_holds_shadow`` reads the
-array inside the RAM wrapper, which is a macro at the shipped size, and what
-it supports is checked by ``newest_row_at_decide`` and
-``write_back_holds_shadow``. ``drain_ends`` and ``recall_latency`` hold only
-under the proof's bounds on the filter's environment. The handler's helper
-invariants relate the table to the wrapper's models, and the order checker
-checks the properties they support. Of the two abort rules of
-coalescer_return, ``abort_only_owed`` is checked at the coalescer's ports by
-``rk_coalescer_retire_checker`` and against the table's own marks by
-``abort_only_stale`` (``rk_mshr_table_checker``). ``fresh_read_not_aborted``
-has no checker of its own. ``stale_never_attached`` asserts the table's side
-of it, but with the job's planted fault on ``open_next`` applied to a copy,
-the gpu_port_errors group still passed (no other group was run with it), so
-its tests do not reach the case.
+Some properties have no checker. The fifo_shift job compares ``rk_fifo`` with
+a stand-in that only the handler job reads. ``credits_kept`` sums the counter
+and a modelled receiver, and in the design the receiver is the peer agent, so
+only its two bounds are checked. ``ram_holds_shadow`` reads the array inside
+the RAM wrapper, which is a macro at the shipped size, and what it supports is
+checked by ``newest_row_at_decide`` and ``write_back_holds_shadow``.
+``drain_ends`` and ``recall_latency`` hold only under the proof's bounds on
+the filter's environment. The handler's helper invariants relate the table to
+the wrapper's models, and the order checker checks the properties they
+support. Of the two abort rules of coalescer_return, ``abort_only_owed`` is
+checked at the coalescer's ports by ``rk_coalescer_retire_checker`` and
+against the table's own marks by ``abort_only_stale``
+(``rk_mshr_table_checker``). ``fresh_read_not_aborted`` has no checker of its
+own. ``stale_never_attached`` asserts the table's side of it. With the job's
+planted fault on ``open_next`` applied to a copy, the gpu_port_errors group
+still passed (no other group was run with it), which shows that its tests do
+not reach the case.
 
 Three checkers differ from their proofs. The credit limit is checked in the
 packer (``rk_packer_checker``) rather than the counter, because only the link
-closes a real credit loop. The distributor checker sits at the unit's ports,
-so it judges order per ID and channel rather than in dispatch order, and a
-beat on the wrong ID shows as a count or order error. The proxy checker
-follows a line from a cycle in which the proxy holds no request, drops it at
-link down and afterwards counts answers in again from the count taken, as the
-recall path does.
+closes a real credit loop. The distributor checker sits at the unit's ports.
+It judges order per ID and channel rather than in dispatch order, and a beat
+on the wrong ID shows as a count or order error. The proxy checker follows a
+line from a cycle in which the proxy holds no request, drops it at link down
+and afterwards counts answers in again from the count taken, as the recall
+path does.
 
 Mutants
 -------
@@ -1625,26 +1626,27 @@ operators, so a draw can be repeated. The table is committed before its rows
 are run, and later draws only add rows. A row leaves the table only when its
 line is gone or it does not build, and a comment line says which.
 
-``make mutants`` runs ``dv/mutants/run.py`` over every row of the units in
-``dv/mutants/enabled.txt``, two at a time (``MUTANT_JOBS``), or under ``make
--j`` in the slots of make's job server, with the proofs and the rows that run
-a whole group first. Each row is applied to its own copy of the tree under
-``build/mutants/``, elaborated in synthesis in every build whose file list
-holds the file, and run against its group, which stops at its first failed
-test. The row is killed when the group fails. A group with a test listed
-under Known issues runs whole, so that a known failure is never taken for a
-kill, and the rows named in the table below were killed in runs of the whole
-group. An equivalent row runs its proof
-from ``dv/mutants/equiv/`` instead (an eqy or SymbiYosys file named in its
-reason) and passes only on the tool's own PASS. At most two rows are waived,
-and only they may survive. ``run.py --only ROW ...`` runs chosen rows.
+``make mutants`` runs ``dv/mutants/run.py`` over all rows of the units in
+``dv/mutants/enabled.txt``, two at a time (``MUTANT_JOBS``), or under
+``make -j`` in the slots of make's job server, with the proofs and the rows
+that run a whole group first. Each row is applied to its own copy of the tree
+under ``build/mutants/``, elaborated in synthesis in each build whose file
+list holds the file, and run against its group, which stops at its first
+failed test. The row is killed when the group fails. A group with a test
+listed under Known issues runs whole, so that a known failure is never taken
+for a kill. The rows named in the table below were killed in runs of the whole
+group. An equivalent row runs its proof from ``dv/mutants/equiv/`` instead (an
+eqy or SymbiYosys file named in its reason) and passes only on the tool's own
+PASS. At most two rows are waived, and only they may survive.
+``run.py --only ROW ...`` runs chosen rows.
 
 The table holds 53 rows (m001 to m060, seven having left it, among them m057,
-which does not build). In the last runs of every row with ``run.py --only`` at
+which does not build). In the last runs of all rows with ``run.py --only`` at
 ``-j 2``, 48 were killed, m002, m043 and m053 were proved equivalent, and m026
 and m059 survived under their waivers. ``make mutants`` in the last CI run
-(``make ci``) gave the same outcome for every row. The rows of the register block, the GPU memory arbiter, the
-proxy, the host recall path and the fabric port are these:
+(``make ci``) gave the same outcome for each row. The rows of the register
+block, the GPU memory arbiter, the proxy, the host recall path and the fabric
+port are these:
 
 =====  ===================================================================  ==========================================================
 row    fault                                                                outcome
@@ -1662,27 +1664,27 @@ m059   ``rk_fabric_port.v``: tracker search starts two past the last one    waiv
 =====  ===================================================================  ==========================================================
 
 m053 sets the invalidation lock in reset. The lock is reloaded in every cycle
-out of reset, so an output can change only if the maintenance engine offers
-an invalidation in the first cycle after a reset. The same reset sets the
-engine idle, so its valid is low then, and the proof takes that as an
+out of reset, so an output can change only if the maintenance engine offers an
+invalidation in the first cycle after a reset. The same reset sets the engine
+idle, which keeps its valid low then, and the proof takes that as an
 assumption. ``m053.sby`` proves with PDR, over a miter of the unchanged and
 the mutated arbiter (``rk_mem_arb_reset_miter.v``) with free inputs and
-``rst_n``, that every output matches. It fails at step 1 without the
-assumption and on m052.
+``rst_n``, that all outputs match. It fails at step 1 without the assumption
+and on m052.
 
 m059 reads two indices past the tracker array. Simulation reads them as
-unknown, so the search is unchanged and the client and proxy groups pass,
-while synthesis may read them as anything, and the eqy proof fails on the
-search's two outputs. The row is waived, because only the value synthesis
-picks for those bits could differ, no test can observe that, and the
-gate-level flow is not run per mutant.
+unknown, so the search is unchanged and the client and proxy groups pass.
+Synthesis may read them as anything, and the eqy proof fails on the search's
+two outputs. The row is waived, because only the value synthesis picks for
+those bits could differ, no test can observe that, and the gate-level flow is
+not run per mutant.
 
 eqy's sat strategy, which ``m002.eqy`` and ``m043.eqy`` use, compares the
-value a register takes and not the polarity of its reset, so it misses an
-inverted synchronous reset. Both files pass one on their own RTL file
+value a register takes and not the polarity of its reset. It therefore misses
+an inverted synchronous reset. Both files pass one on their own RTL file
 (``m002.eqy`` on line 133, ``m043.eqy`` on ``trusted_reg`` on line 87), and
-both fail on faults of that file that are not equivalent: ``m002.eqy`` on
-m013 (``&&`` to ``||``) and on pop_count's top bit dropped on line 141, and
+both fail on faults of that file that are not equivalent: ``m002.eqy`` on m013
+(``&&`` to ``||``) and on pop_count's top bit dropped on line 141, and
 ``m043.eqy`` on m038. m002 changes only the width of a zero extension in a
 value and m043 a wire that drives nothing, so both proofs stand. An inverted
 reset branch must be proved from reset, as ``m053.sby`` does.
@@ -1693,20 +1695,20 @@ Coverage
 Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The simulator counts no line or branch coverage, so every test group also
-runs under Verilator, on its own seed from a random initial state with the
-checkers bound and assertions on. ``make vtest`` (or ``make vtest-GROUP`` for
-one group) builds one Verilator model for each top and file list and judges
-the results as ``make test`` does. ``make coverage-report`` merges the data
-into ``build/vtest/`` and prints lines and branches per unit and in total, and
-``coverage_holes.txt`` there lists each line and branch that no test reached.
-``make coverage`` runs both. Tests that sample signals inside an agent read
-them under Verilator through ``dv/vtest_public.vlt``. Each model's C++ is
-compiled at -O1 rather than Verilator's -Os, one file at a time, by a make
-that shares the slots of the calling make, because under -Os a few files of
-the loopback model (the link CRC's XOR trees) took minutes each. In ``make
-ci`` a model and its groups run in one job, so each group starts as soon as
-its model is built.
+The simulator counts no line or branch coverage. Each test group therefore
+also runs under Verilator, on its own seed from a random initial state with
+the checkers bound and assertions on. ``make vtest`` (or ``make vtest-GROUP``
+for one group) builds one Verilator model for each top and file list and
+judges the results as ``make test`` does. ``make coverage-report`` merges the
+data into ``build/vtest/`` and prints lines and branches per unit and in
+total, and ``coverage_holes.txt`` there lists each line and branch that no
+test reached. ``make coverage`` runs both. Tests that sample signals inside an
+agent read them under Verilator through ``dv/vtest_public.vlt``. Each model's
+C++ is compiled at -O1 rather than Verilator's -Os, one file at a time, by a
+make that shares the slots of the calling make, because under -Os a few files
+of the loopback model (the link CRC's XOR trees) took minutes each. In
+``make ci`` a model and its groups run in one job, so each group starts as
+soon as its model is built.
 
 A line counts as covered when a Verilator point that spans it was hit, and a
 branch arm when it was hit in any instance of its module. Continuous

@@ -1459,11 +1459,12 @@ client_evict and client_evict_mix at their own 83 and 84). It leaves out the
 helper invariants of handler_order, so that the failure names a property.
 client_snoop runs as it stands and must fail its induction step on the named
 assertion, because the victim fault cannot be reached from reset within a base
-case. The link, distributor_order and proxy_order faults are not in the
-script. The proxy faults were applied to a copy of the tree under ``build/``
-and the job run at its own depth. A MEM_READ answer with both beats written to
-its first half is not found there, since such data reaches the home only at
-the job's last step.
+case. The script plants the link and distributor_order faults and the
+``rk_proxy_tags.v`` and ``rk_proxy.v`` faults of proxy_order in the same way,
+each job at its own depth. The ``rk_host_recall.v`` fault of proxy_order is not
+in the script and was applied to a copy of the tree under ``build/``. A
+MEM_READ answer with both beats written to its first half is not found by
+proxy_order, since such data reaches the home only at the job's last step.
 
 =================  ==========================================================================================  ======================================
 job                planted line                                                                                fails

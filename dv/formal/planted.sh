@@ -78,6 +78,10 @@ PY
     esac
 }
 
+plant link_deliver_any_seq link rtl/link/rk_link_rx.v \
+    "wire deliver = flit_taken && word_sequenced && seq_expected;" \
+    "wire deliver = flit_taken && word_sequenced;"
+
 plant recall_rsp_ignored recall_order rtl/device/rk_recall_table.v \
     "if (passed_vector[tracker]) begin" "if (dat_passed[tracker]) begin"
 plant recall_no_latch recall_order rtl/device/rk_recall_table.v \
@@ -103,6 +107,8 @@ plant handler_replay_kept handler_order rtl/device/rk_host_handler_table.v \
     "if (replay_valid && (replay_index == entry[INDEX_W-1:0])) begin" \
     "if (replay_valid && (replay_index == entry[INDEX_W-1:0]) && 1'b0) begin"
 
+plant distributor_order_head_always distributor_order rtl/device/rk_distributor_order.v \
+    "head_reg[wt_waiter]       <= !attach_list_busy;" "head_reg[wt_waiter]       <= 1'b1;"
 plant distributor_read_bank distributor_read rtl/device/rk_distributor_read.v \
     "assign check_bank = push_valid_reg ? !push_bank_reg : push_bank_reg;" \
     "assign check_bank = push_bank_reg;"
@@ -168,6 +174,15 @@ plant drain_no_last_set drain_bound rtl/device/rk_filter_walk.v \
     "wire last_set = left_reg == {{SET_W{1'b0}}, 1'b1};" "wire last_set = 1'b0;"
 plant drain_done_held drain_once rtl/device/rk_filter_walk.v \
     "done_reg   <= 1'b0;" "done_reg   <= done_reg;"
+
+plant proxy_read_not_held proxy_order rtl/host/rk_proxy_tags.v \
+    "wire [TAGS-1:0] holding = (write_reg & ~answered_reg & ~write_done_now) | (~write_reg & ~sent_reg);" \
+    "wire [TAGS-1:0] holding = (write_reg & ~answered_reg & ~write_done_now);"
+plant proxy_write_held_until_sent proxy_order rtl/host/rk_proxy_tags.v \
+    "wire [TAGS-1:0] holding = (write_reg & ~answered_reg & ~write_done_now) | (~write_reg & ~sent_reg);" \
+    "wire [TAGS-1:0] holding = (write_reg & ~sent_reg & ~write_done_now) | (~write_reg & ~sent_reg);"
+plant proxy_answer_error_dropped proxy_order rtl/host/rk_proxy.v \
+    ".s_data ({rsp_tag, rsp_fab_op, rsp_err})," ".s_data ({rsp_tag, rsp_fab_op, \`RK_ERR_OK}),"
 
 plant client_fill_cache_state client_owner rtl/host/rk_client_pipe.v \
     "state_write_entry = {complete_busy, filled_state, filled_valid, filled_dirty};" \

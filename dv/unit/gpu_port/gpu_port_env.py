@@ -195,6 +195,12 @@ class GpuPortEnv:
         self.link_up = 0
         self.link_up_changed = 0
         self.link_down_pulse = False
+        # cycles in which the port last saw link_down and a rising link_up
+        self.link_down_seen = None
+        self.link_up_seen = None
+        self.link_up_before = 0
+        # per line, the reads open at the last link down while a request of the line was on the link
+        self.stale_reads = {}
         self.quiesce = False
         self.granule = 0
         self.req_ready_rate = 1.0
@@ -292,6 +298,7 @@ class GpuPortEnv:
         self.granules_since_idle = {self.granule}
         self.aw_offer_open = False
         self.b_valid_since = None
+        self.stale_reads = {}
         if first_read is not None:
             self._offer_first_read(*first_read)
         self.dut.rst_n.value = 1
@@ -316,6 +323,8 @@ class GpuPortEnv:
         self.model.link_disrupted()
         self.model.link_state = "down"
         self._writes_at_link_down()
+        waiting = {request.line for requests in self.host.read_tags.values() for request in requests}
+        self.stale_reads = {line: list(self.model.open_reads.get(line, ())) for line in waiting}
         self.links.link_down()
         self.host.link_down()
         self.quiesce = False
@@ -530,6 +539,11 @@ class GpuPortEnv:
         self.in_reset = False
         self.reset_cycles = 0
         progress = False
+        if value(dut.link_down):
+            self.link_down_seen = cycle
+        if value(dut.link_up) and not self.link_up_before:
+            self.link_up_seen = cycle
+        self.link_up_before = value(dut.link_up)
 
         self._sample_statistics(cycle)
 
@@ -713,6 +727,8 @@ class GpuPortEnv:
             record.must_fail = must_fail
             if must_fail:
                 self.coverage.event("read_while_link_down")
+            if not may_fail and any(not other.done for other in self.stale_reads.get(burst.line, ())):
+                self.coverage.event("read_after_return_stale_mshr")
             if burst.line in self.host.error_lines:
                 record.may_fail = True
                 record.must_fail = True

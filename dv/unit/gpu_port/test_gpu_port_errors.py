@@ -611,3 +611,160 @@ async def link_bounce_streaming(dut):
     if env.model.slverr_reads != slverr:
         raise CheckError(f"{env.model.slverr_reads - slverr} reads failed with the link up")
     export("link_bounce_streaming")
+
+
+# The earliest return is the second cycle after link_down, because bring-up needs an INIT from the
+# peer. The walk starts 16 cycles after link_down and visits one MSHR a cycle.
+RETURN_EARLIEST = 2
+RETURN_IN_WALK = 24
+WALK_END = 16 + 256
+STALE_LINES = 6
+STALE_QUEUED_LINES = 2
+STALE_OTHER_LINES = 6
+STALE_CHURN_READS = 170
+
+
+def sectors_requested(env, line, since):
+    mask = 0
+    for request in env.host.log:
+        if request.line == line and request.cycle >= since:
+            mask |= request.mask
+    return mask
+
+
+async def stale_line_round(env, base_line, first_id, link_return, reads):
+    """One link down with reads of a few lines waiting on the link, then reads of those lines and of
+    others offered as soon as the link is back. `link_return` counts cycles from link_down to
+    link_up, or is None for a return once the walk is over. Returns the reads issued so far."""
+    rng = env.rng
+    ids = iter(range(first_id, first_id + 0x80))
+    stale_lines = [base_line + 2 * index for index in range(STALE_LINES)]
+    queued_lines = [base_line + 0x40 + index for index in range(STALE_QUEUED_LINES)]
+    other_lines = [base_line + 0x80 + index for index in range(STALE_OTHER_LINES)]
+
+    # two reads a line, requests sent and answers held
+    round_start = len(env.host.log)
+    env.host.hold_match = lambda request: request.line in stale_lines
+    shapes = {}
+    for line in stale_lines:
+        first = rng.randrange(7)
+        shapes[line] = sector_read(line, first, rng.randint(1, 8 - first))
+        env.read(*shapes[line][:2], arid=next(ids), size=4)
+        address, length, burst, size = random_read(rng, line)
+        env.read(address, length, next(ids), burst, size)
+        reads += 2
+    await env.wait_for(lambda: env.ar_accepted == reads, 1000, "stale reads accepted")
+    await env.wait_for(lambda: all(
+        sectors_requested(env, line, 0) & record.burst.sector_mask() == record.burst.sector_mask()
+        for line in stale_lines for record in env.model.open_reads.get(line, ())), 1000, "stale reads sent")
+
+    # reads whose requests wait behind m_req
+    env.req_ready_rate = 0.0
+    sent_before = len(env.host.log)
+    for line in queued_lines:
+        address, length, burst, size = random_read(rng, line)
+        env.read(address, length, next(ids), burst, size)
+        reads += 1
+    await env.wait_for(lambda: env.ar_accepted == reads, 1000, "queued reads accepted")
+    await env.wait_cycles(12)
+    if len(env.host.log) != sent_before:
+        raise CheckError(f"{len(env.host.log) - sent_before} ReadSectors taken while m_req was not ready")
+    stale = [record for queue in env.model.reads.values() for record in queue]
+    if len(stale) != 2 * STALE_LINES + STALE_QUEUED_LINES:
+        raise CheckError(f"{len(stale)} reads open before the link down, expected "
+                         f"{2 * STALE_LINES + STALE_QUEUED_LINES}")
+    tags = sorted({request.tag for request in env.host.log[round_start:] if request.line in stale_lines})
+
+    await env.take_link_down()
+    env.req_ready_rate = 1.0
+    env.host.hold_match = None
+    for record in stale:
+        record.must_fail = True
+    env.coverage.event("read_slverr_link_down")
+    if link_return is None:
+        await env.wait_for(lambda: all(record.done for record in stale), WALK_END + 200, "stale reads failed")
+        while env.link_down_seen is None or env.cycle < env.link_down_seen + WALK_END + 20:
+            await env.wait_cycles(1)
+        await env.bring_up()
+    else:
+        await env.bring_up(cycles=link_return)
+        gap = env.link_up_seen - env.link_down_seen
+        if gap != link_return:
+            raise CheckError(f"link_up rose {gap} cycles after link_down, the test meant {link_return}")
+    up_cycle = env.link_up_seen
+
+    # Reads of the stale lines go first, so that they reach the intake before the walk aborts the
+    # MSHRs of those lines
+    first_fresh = env.model.read_count + 1
+    fresh_count = 0
+    for line in stale_lines:
+        env.read(*shapes[line][:2], arid=next(ids), size=4)
+        env.read(line_address(line), 128, next(ids))
+        fresh_count += 2
+    for line in queued_lines + other_lines:
+        address, length, burst, size = random_read(rng, line)
+        env.read(address, length, next(ids), burst, size)
+        fresh_count += 1
+    # behind a stale read on its ID
+    env.read(*sector_read(stale_lines[0], 0)[:2], arid=stale[0].id, size=4)
+    fresh_count += 1
+    reads += fresh_count
+    await env.drain(reads, 0)
+
+    failures = []
+    for record in stale:
+        if {resp for _, resp in record.beats} != {defs.RESP_SLVERR}:
+            failures.append(f"stale read {record.number} line {record.burst.line:#x} answered "
+                            f"{sorted({resp for _, resp in record.beats})}")
+    fresh = [record for record in env.model.finished_reads if record.number >= first_fresh]
+    if len(fresh) != fresh_count:
+        failures.append(f"{len(fresh)} reads taken after the return finished, {fresh_count} were issued")
+    for record in fresh:
+        what = f"read {record.number} ID {record.id:#x} line {record.burst.line:#x}"
+        if record.may_fail:
+            failures.append(f"{what} taken at cycle {record.cycle}, before the link was seen up")
+        if {resp for _, resp in record.beats} != {defs.RESP_OKAY}:
+            failures.append(f"{what} answered {sorted({resp for _, resp in record.beats})}")
+        needed = record.burst.sector_mask()
+        if sectors_requested(env, record.burst.line, up_cycle) & needed != needed:
+            failures.append(f"{what}: sectors {needed:#04x} not all requested after the return at cycle {up_cycle}")
+
+    # the case itself: a read of each stale line offered while that line's stale MSHR was still busy
+    joined = []
+    for line in stale_lines + queued_lines:
+        last_stale = max(record.done_cycle for record in stale if record.burst.line == line)
+        if any(record.burst.line == line and record.cycle < last_stale for record in fresh):
+            joined.append(line)
+    if link_return is None:
+        if joined:
+            failures.append(f"reads of lines {[hex(line) for line in joined]} taken before the walk was over")
+    elif sorted(joined) != sorted(stale_lines + queued_lines):
+        missed = sorted(set(stale_lines + queued_lines) - set(joined))
+        failures.append(f"lines {[hex(line) for line in missed]} had no read taken after the return while "
+                        f"their stale reads were open")
+    env.log.info(f"link down at cycle {env.link_down_seen}, up at {up_cycle}, stale tags {tags}, "
+                 f"{len(joined)} lines read while their stale MSHR was busy")
+    if failures:
+        raise CheckError("; ".join(failures))
+    return reads
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def link_return_stale_lines(dut):
+    """Reads of lines whose MSHRs wait on the link at a link down get SLVERR, and reads of those lines
+    and of others taken once the link is back get their data: with the link back in the second cycle,
+    inside the walk and after it."""
+    env = GpuPortEnv(dut, watchdog_cycles=5000)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    reads = await stale_line_round(env, CPU_BASE_LINE + 0xB000, 0x000, RETURN_EARLIEST, 0)
+
+    # Push the free list on, so that the walk reaches the next stale MSHRs well after the return
+    for index in range(STALE_CHURN_READS):
+        env.read(line_address(CPU_BASE_LINE + 0xB400 + index), 128, 0x380 + rng.randrange(64))
+        reads += 1
+    await env.drain(reads, 0)
+    reads = await stale_line_round(env, CPU_BASE_LINE + 0xB800, 0x100, RETURN_IN_WALK, reads)
+    reads = await stale_line_round(env, CPU_BASE_LINE + 0xBC00, 0x200, None, reads)
+    export("link_return_stale_lines")

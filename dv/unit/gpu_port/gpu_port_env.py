@@ -25,6 +25,10 @@ MSHRS = 256
 WAITERS = 1024
 # A link_up edge may take this many cycles to reach the intake
 LINK_SETTLE_CYCLES = 3
+# The walk after a link down starts this many cycles after link_down and visits one MSHR a cycle,
+# and a read reaches the MSHR table three cycles after it is taken
+WALK_DELAY_CYCLES = 16
+INTAKE_CYCLES = 3
 
 
 def test_seed():
@@ -199,8 +203,10 @@ class GpuPortEnv:
         self.link_down_seen = None
         self.link_up_seen = None
         self.link_up_before = 0
-        # per line, the reads open at the last link down while a request of the line was on the link
+        # per line with a request on the link at the last link down: the newest such request's tag
+        # and the reads of the line then open, and the lines read since before the walk reached that tag
         self.stale_reads = {}
+        self.stale_lines_read = set()
         self.quiesce = False
         self.granule = 0
         self.req_ready_rate = 1.0
@@ -299,6 +305,7 @@ class GpuPortEnv:
         self.aw_offer_open = False
         self.b_valid_since = None
         self.stale_reads = {}
+        self.stale_lines_read = set()
         if first_read is not None:
             self._offer_first_read(*first_read)
         self.dut.rst_n.value = 1
@@ -308,7 +315,7 @@ class GpuPortEnv:
         await ClockCycles(self.dut.clk, cycles)
         self.link_up = 1
         self.link_up_changed = self.cycle
-        self.model.link_restored()
+        self.model.link_restored(self.cycle)
         await ClockCycles(self.dut.clk, LINK_SETTLE_CYCLES)
 
     async def take_link_down(self):
@@ -323,8 +330,14 @@ class GpuPortEnv:
         self.model.link_disrupted()
         self.model.link_state = "down"
         self._writes_at_link_down()
-        waiting = {request.line for requests in self.host.read_tags.values() for request in requests}
-        self.stale_reads = {line: list(self.model.open_reads.get(line, ())) for line in waiting}
+        newest = {}
+        for requests in self.host.read_tags.values():
+            for request in requests:
+                if request.line not in newest or request.cycle > newest[request.line].cycle:
+                    newest[request.line] = request
+        self.stale_reads = {line: (request.tag, list(self.model.open_reads.get(line, ())))
+                            for line, request in newest.items()}
+        self.stale_lines_read = set()
         self.links.link_down()
         self.host.link_down()
         self.quiesce = False
@@ -727,8 +740,11 @@ class GpuPortEnv:
             record.must_fail = must_fail
             if must_fail:
                 self.coverage.event("read_while_link_down")
-            if not may_fail and any(not other.done for other in self.stale_reads.get(burst.line, ())):
+            stale = self.stale_reads.get(burst.line)
+            if (not may_fail and stale is not None and any(not other.done for other in stale[1])
+                    and cycle + INTAKE_CYCLES < self.link_down_seen + WALK_DELAY_CYCLES + stale[0]):
                 self.coverage.event("read_after_return_stale_mshr")
+                self.stale_lines_read.add(burst.line)
             if burst.line in self.host.error_lines:
                 record.may_fail = True
                 record.must_fail = True

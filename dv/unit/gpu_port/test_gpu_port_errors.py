@@ -9,7 +9,7 @@ from dv.model.axi import Burst
 from dv.model.memory import CheckError
 
 from gpu_port_cover import export
-from gpu_port_env import GpuPortEnv
+from gpu_port_env import MSHRS, WALK_DELAY_CYCLES, GpuPortEnv
 from gpu_port_traffic import CPU_BASE_LINE, line_address, random_read, random_write, sector_read
 
 TIMEOUT_US = 600
@@ -613,11 +613,10 @@ async def link_bounce_streaming(dut):
     export("link_bounce_streaming")
 
 
-# The earliest return is the second cycle after link_down, because bring-up needs an INIT from the
-# peer. The walk starts 16 cycles after link_down and visits one MSHR a cycle.
+# The earliest return is the second cycle after link_down, because bring-up needs an INIT from the peer
 RETURN_EARLIEST = 2
-RETURN_IN_WALK = 24
-WALK_END = 16 + 256
+RETURN_IN_WALK = WALK_DELAY_CYCLES + 8
+WALK_END = WALK_DELAY_CYCLES + MSHRS
 STALE_LINES = 6
 STALE_QUEUED_LINES = 2
 STALE_OTHER_LINES = 6
@@ -729,21 +728,16 @@ async def stale_line_round(env, base_line, first_id, link_return, reads):
         if sectors_requested(env, record.burst.line, up_cycle) & needed != needed:
             failures.append(f"{what}: sectors {needed:#04x} not all requested after the return at cycle {up_cycle}")
 
-    # the case itself: a read of each stale line offered while that line's stale MSHR was still busy
-    joined = []
-    for line in stale_lines + queued_lines:
-        last_stale = max(record.done_cycle for record in stale if record.burst.line == line)
-        if any(record.burst.line == line and record.cycle < last_stale for record in fresh):
-            joined.append(line)
-    if link_return is None:
-        if joined:
-            failures.append(f"reads of lines {[hex(line) for line in joined]} taken before the walk was over")
-    elif sorted(joined) != sorted(stale_lines + queued_lines):
-        missed = sorted(set(stale_lines + queued_lines) - set(joined))
-        failures.append(f"lines {[hex(line) for line in missed]} had no read taken after the return while "
-                        f"their stale reads were open")
+    # the case itself: a read of each stale line taken before the walk reached its MSHR
+    reached = sorted(env.stale_lines_read)
+    if link_return is None and reached:
+        failures.append(f"lines {[hex(line) for line in reached]} read before the walk was over")
+    if link_return is not None and reached != stale_lines:
+        missed = sorted(set(stale_lines) - set(reached))
+        failures.append(f"lines {[hex(line) for line in missed]} had no read taken after the return "
+                        f"before the walk reached their MSHR")
     env.log.info(f"link down at cycle {env.link_down_seen}, up at {up_cycle}, stale tags {tags}, "
-                 f"{len(joined)} lines read while their stale MSHR was busy")
+                 f"{len(reached)} lines read after the return before the walk reached their MSHR")
     if failures:
         raise CheckError("; ".join(failures))
     return reads

@@ -755,6 +755,9 @@ group                test                           checks
 \                    ``link_down``                  sent and queued reads, sent writes and reads taken while down get SLVERR; unsent writes go out after bring-up and get OKAY
 \                    ``link_down_in_traffic``       the link goes down three times in random traffic for 50 to 200 cycles
 \                    ``link_bounce_streaming``      64 reads lose their requests in a 4-cycle link down while REQ never empties: each gets SLVERR within 528 cycles
+\                    ``link_return_stale_lines``    14 reads of 8 lines wait on the link at a link down, their answers held or their requests behind ``m_req``, and get SLVERR.
+                                                    21 reads of those lines and of 6 others, taken once the link is back, get their data from requests sent after the return,
+                                                    with the link back in the second cycle, inside the walk and after it
 \                    ``reset_in_traffic``           reset with reads and writes outstanding, an AR queued as reset ends
 \                    ``statistics_error_bursts``    ``stat_read`` and ``stat_write`` count rejected bursts, reads taken while down and an AR taken as reset ends
 ``gpu_port_perf``    ``r_throughput``               600 full-line reads on 64 IDs, no back-pressure
@@ -782,13 +785,30 @@ in or before the transfer cycle has data still to deliver. The rejected-write
 tests hold each write's W beats until a random number of cycles after its AW
 is first offered, and then let them through with random gaps.
 
+An MSHR that waits on the link at ``link_down`` is stale, and the walk that
+visits one MSHR a cycle from 16 cycles after ``link_down`` aborts it, so a
+read that joined it after the return would fail. ``link_return_stale_lines`` runs three rounds. In the first the
+link is back two cycles after ``link_down``, before the walk starts. Before
+the second round 170 reads pass through the MSHRs, so that the stale MSHRs
+are numbered near 200 and the walk reaches them long after the link is back
+(24 cycles after ``link_down``). In the third the link comes back once every
+stale read has its SLVERR and the walk is over. The test fails if, in one of
+the first two rounds, a stale line gets no read that the bin
+``read_after_return_stale_mshr`` below counts, or if the third round has one.
+
 ``gpu_port.read.*`` and ``gpu_port.write.*`` are the top-level points plus
 the beat size, ``gpu_port.link.followup`` records follow-ups, and
 ``gpu_port.event`` the cases of the tests above. Its bin
 ``walker_reappend_then_attach``, an attach through the wait-list tail
 forwarded from the walker's re-append to its MSHR in the cycle before, is
 sampled inside the distributor, and random traffic on the CI seeds never
-reaches it.
+reaches it. Its bin ``read_after_return_stale_mshr`` counts reads taken once
+the link is back up, of a line whose newest ReadSectors was on the link at the
+last link down, while a read of the line from before it is still open and
+early enough to reach the MSHR table before the walk reaches that request's
+tag. For example, a read of a line whose stale request has tag 192, taken 30
+cycles after ``link_down``, is counted, because the walk cannot visit MSHR
+192 until 208 cycles after ``link_down``.
 
 Statistics and R rate
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1601,9 +1621,10 @@ coalescer_return, ``abort_only_owed`` is checked at the coalescer's ports by
 ``rk_coalescer_retire_checker`` and against the table's own marks by
 ``abort_only_stale`` (``rk_mshr_table_checker``). ``fresh_read_not_aborted``
 has no checker of its own. ``stale_never_attached`` asserts the table's side
-of it, but with the job's planted fault on ``open_next`` applied to a copy,
-the gpu_port_errors group still passed (no other group was run with it), so
-its tests do not reach the case.
+of it, and ``link_return_stale_lines`` checks at the ports that reads taken
+after the return are served. With the job's planted fault on ``open_next``
+applied to a copy, that test fails at ``stale_never_attached``, and with the
+assertion also taken out, at a read taken after the return that gets SLVERR.
 
 Three checkers differ from their proofs. The credit limit is checked in the
 packer (``rk_packer_checker``) rather than the counter, because only the link

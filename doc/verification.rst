@@ -1480,11 +1480,10 @@ helper invariants of handler_order, so that the failure names a property.
 client_snoop runs as it stands and must fail its induction step on the named
 assertion, because the victim fault cannot be reached from reset within a base
 case. The script plants the link and distributor_order faults and the
-``rk_proxy_tags.v`` and ``rk_proxy.v`` faults of proxy_order in the same way,
-each job at its own depth. The ``rk_host_recall.v`` fault of proxy_order is not
-in the script and was applied to a copy of the tree under ``build/``. A
-MEM_READ answer with both beats written to its first half is not found by
-proxy_order, since such data reaches the home only at the job's last step.
+proxy_order faults in ``rk_proxy_tags.v``, ``rk_proxy.v`` and
+``rk_host_recall.v`` in the same way, and runs each of these jobs at its own
+depth. A MEM_READ answer with both beats written to its first half is not found
+by proxy_order, since such data reaches the home only at the job's last step.
 
 =================  ==========================================================================================  ======================================
 job                planted line                                                                                fails
@@ -1516,7 +1515,7 @@ handler_order      ``rk_host_handler_table.v``: a replay pick leaves the tracker
 proxy_order        ``rk_proxy_tags.v``: ``holding`` without its ``(~write_reg & ~sent_reg)`` term              ``req_in_line_order``, step 11
 proxy_order        ``rk_proxy_tags.v``: ``~answered_reg`` in ``holding`` as ``~sent_reg``                      ``req_in_line_order``, step 13
 proxy_order        ``rk_proxy.v``: the answer queue keeps ERR OK instead of ``rsp_err``                        ``rsp_in_arrival_order``, step 11
-proxy_order        ``rk_host_recall.v``: an entry leaves ANSWERS once ``rsp_wait_reg`` alone is zero           ``recall_after_answers``, step 6
+proxy_order        ``rk_host_recall.v``: an entry leaves ANSWERS once ``rsp_wait_reg`` alone is zero           ``recall_after_answers``, step 7
 mshr_table         ``rk_mshr_table.v``: ``retiring`` compares the waiter count ``<= 1`` in place of ``== 0``   ``retire_served``, step 2
 mshr_table         ``rk_mshr_table.v``: ``retiring`` takes ``1'b1`` in place of the outstanding test           ``retire_answered``, step 4
 mshr_table         ``rk_mshr_table.v``: an issue no longer clears ``pending_next[entry]``                      ``request_once``, step 3

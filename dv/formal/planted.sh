@@ -183,6 +183,8 @@ plant proxy_write_held_until_sent proxy_order rtl/host/rk_proxy_tags.v \
     "wire [TAGS-1:0] holding = (write_reg & ~sent_reg & ~write_done_now) | (~write_reg & ~sent_reg);"
 plant proxy_answer_error_dropped proxy_order rtl/host/rk_proxy.v \
     ".s_data ({rsp_tag, rsp_fab_op, rsp_err})," ".s_data ({rsp_tag, rsp_fab_op, \`RK_ERR_OK}),"
+plant proxy_recall_data_ignored proxy_order rtl/host/rk_host_recall.v \
+    "if (!owed_load_reg[entry] && dat_wait_reg[entry] == ZERO_COUNT &&" "if ("
 
 plant client_fill_cache_state client_owner rtl/host/rk_client_pipe.v \
     "state_write_entry = {complete_busy, filled_state, filled_valid, filled_dirty};" \

@@ -761,8 +761,8 @@ group                test                           checks
 \                    ``r_throughput_64b``           1,500 reads of sectors 0 to 3 of successive lines, every answer queued the cycle after its request
 \                    ``r_throughput_shared``        1,600 16-byte reads, one per sector of 200 lines on IDs 0 to 7, at a 128-byte granule
 \                    ``b_throughput``               4 rounds of 240 writes, full-line and partial on IDs 0 to 3, WriteDones held until all are sent, then offered one per cycle
-\                    ``r_and_b_throughput``         128 writes on IDs 0 to 3 with WriteDones held, released at once under 1,500 64-byte reads, then 800 full-line reads,
-                                                    on IDs 0 to 7: R beats and B handshakes per cycle from the first B, over the cycles in which both have work
+\                    ``r_and_b_throughput``         128 writes on IDs 0 to 3 with WriteDones held, released at once under 1,500 64-byte reads on IDs 0 to 7, and 128 more
+                                                    under 800 full-line reads: R beats and B handshakes per cycle from the first B, over the cycles in which both have work
 \                    ``statistics``                 every statistics output checked exactly, below
 \                    ``rejected_write_late_data``   12 rejected writes with W 2 to 10 cycles behind AW, each followed by writes and reads that must complete within 2,000 cycles
 \                    ``rejected_writes_in_a_row``   runs of 2 to 5 rejected writes, each followed at once by a legal write; B in per-ID order
@@ -829,6 +829,19 @@ figure. The WriteDones are then offered on ``s_rsp`` one per cycle with
 round, prints ``FIGURE b_beats_per_cycle`` and fails below 0.98, or when
 ``s_rsp_valid`` or ``bready`` falls inside the window. No reads run beside the
 writes.
+
+``r_and_b_throughput`` releases each batch of 128 WriteDones, offered on
+``s_rsp`` one per cycle, once its read stream has delivered 300 R beats, and
+from the first B counts R beats and B handshakes over the cycles in which both
+channels have work (R has work while the oldest open read of some ID has had
+its answer offered and still owes beats). It prints
+``FIGURE r_beats_per_cycle_with_b_64b`` and
+``FIGURE b_beats_per_cycle_with_r_64b`` for the 64-byte reads,
+``FIGURE r_beats_per_cycle_with_b`` and ``FIGURE b_beats_per_cycle_with_r``
+for the full-line reads, and fails when any is below 0.98. As in
+``b_throughput`` it also fails when ``s_rsp_valid`` falls between the
+WriteDones or a ready falls inside the window, and it reports the case as not
+reached when R has no work in more than 4 cycles of the B burst.
 
 Register block unit testbench
 -----------------------------

@@ -272,6 +272,8 @@ RB_IDS = 8
 # R beats seen before the WriteDones are released, so the read stream is steady
 RB_LEAD_BEATS = 300
 RB_SHAPES = (("_64b", 64, 1500), ("", 128, 800))
+# Cycles of the B burst in which R may have had no work before the case counts as not reached
+RB_R_IDLE_LIMIT = 4
 
 
 @dataclass
@@ -357,6 +359,8 @@ async def r_and_b_throughput(dut):
     env.axi.write_if.b_channel.queue_occupancy_limit = 4 * RB_WRITES
     work = StreamWork(env)
     cocotb.start_soon(work.run())
+    monitor = ResponseMonitor(env)
+    cocotb.start_soon(monitor.run())
     reads = writes = 0
     figures = []
     failures = []
@@ -401,15 +405,23 @@ async def r_and_b_throughput(dut):
         first_b = next(record.cycle for record in work.cycles if record.b_beat)
         span = [record for record in work.cycles if record.cycle >= first_b and record.b_work]
         window = [record for record in span if record.r_work]
-        if not window:
-            raise CheckError(f"{what}: R had no work waiting while B did, so the stream ended too soon")
+        r_idle = len(span) - len(window)
+        if not window or r_idle > RB_R_IDLE_LIMIT:
+            raise CheckError(f"case not reached: {what}: R had no work waiting in {r_idle} of the {len(span)} cycles "
+                             f"of the B burst, over {RB_R_IDLE_LIMIT}")
+        taken = [cycle for cycle in monitor.rsp_taken if cycle > released]
+        rsp_idle = between(monitor.rsp_idle, taken[0], taken[-1])
+        if len(taken) != RB_WRITES or rsp_idle:
+            raise CheckError(f"{what}: the testbench left s_rsp idle {rsp_idle} cycles between the {len(taken)} "
+                             f"WriteDones of the batch, so it measures the stimulus")
         held = sum(1 for record in window if not record.ready)
         if held:
             raise CheckError(f"{what}: R or B ready low in {held} window cycles, so the figures measure the master")
         r_rate = sum(record.r_beat for record in window) / len(window)
         b_rate = sum(record.b_beat for record in window) / len(window)
-        env.log.info(f"{what}: first B {first_b - released} cycles after the release, B owed over {len(span)} "
-                     f"cycles from it, R without work in {len(span) - len(window)} of them, window {len(window)} "
+        env.log.info(f"{what}: {RB_WRITES} WriteDones taken over {taken[-1] - taken[0] + 1} cycles, "
+                     f"first B {first_b - released} cycles after the release, B owed over {len(span)} "
+                     f"cycles from it, R without work in {r_idle} of them, window {len(window)} "
                      f"cycles ({window[0].cycle} to {window[-1].cycle})")
         for name, rate in ((f"r_beats_per_cycle_with_b{suffix}", r_rate), (f"b_beats_per_cycle_with_r{suffix}", b_rate)):
             figures.append(f"FIGURE {name} {rate:.3f} target {TARGET}")

@@ -1139,8 +1139,8 @@ group      test                                            checks
 \          ``reset_device_flush_done_order``               the case file, then a second reset with a CPU holding D dirty and the flush's MemWriteDone held 300 cycles
 \          ``device_resets_with_flushes_unanswered``       five device resets, each once the previous DevFlushReq is at the home, with DevFlushDone held and released one at a time: at most three
                                                            DevFlushReq unanswered, no DeviceFlushDone while any is, then exactly one
-\          ``recall_tag_reused_after_device_reset``        a device reset while the home holds the RecallDones of a Recall, then a Recall of another region on its tag: its RecallLines
-                                                           only after those RecallDones, and one RecallAck of the tag
+\          ``recall_tag_reused_after_device_reset``        a device reset while the home holds the RecallDones of a Recall, then a Recall of another region on its tag and one on a
+                                                           free tag right behind it: RecallLines of both only after those RecallDones, and one RecallAck each
 =========  ==============================================  ============================================================================================================================
 
 ``proxy.event`` records the cases of the tests above, among them all read tags

@@ -196,6 +196,8 @@ class Device:
     def recall(self, region, mask, tag=None):
         if tag is None:
             tag = self.rng.choice([tag for tag in range(RECALL_TAGS) if tag not in self.recalls])
+        if tag in self.recalls:
+            raise TestbenchError(f"Recall on tag {tag}, whose recall is still outstanding")
         record = SentAnswer(defs.OP_RECALL, tag, region << 3)
         record.mask = mask
         record.region = region

@@ -366,50 +366,58 @@ def region_lines(region, mask):
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def recall_tag_reused_after_device_reset(dut):
     """A device reset abandons a Recall whose RecallLines wait at the home. A Recall of another region that
-    reuses its tag after bring-up waits for their RecallDone before its own RecallLines, and gets the only
-    RecallAck of that tag."""
+    reuses its tag after bring-up waits for their RecallDone before its own RecallLines, and so does a Recall
+    on a free tag queued right behind it on SNP. Each gets its RecallAck, and the reused tag only one."""
     env = await started(dut)
     home = env.home
     await env.wait_for(lambda: env.device.flush_done == 1, 8000, "DeviceFlushDone after power-on")
-    tag = 7
+    tag, behind_tag = 7, 12
     old_region, old_mask = (DEVICE_BASE + 0x900) >> 3, 0x29
     new_region, new_mask = (DEVICE_BASE + 0x948) >> 3, 0x86
+    behind_region, behind_mask = (DEVICE_BASE + 0x990) >> 3, 0x41
     old_lines = region_lines(old_region, old_mask)
     new_lines = region_lines(new_region, new_mask)
+    behind_lines = region_lines(behind_region, behind_mask)
 
     # The home holds back the first Recall's RecallDones across the reset
     home.recall_delay = (700, 700)
-    old = env.device.recall(old_region, old_mask, tag=tag)
+    env.device.recall(old_region, old_mask, tag=tag)
     await env.wait_for(lambda: all(home.recall_lines.get(line) for line in old_lines), 2000,
                        "every RecallLine of the first Recall at the home")
     home.recall_delay = (2, 30)
     acks = env.device.acks
     await reset_device_again(env, "the device reset")
     reused = env.device.recall(new_region, new_mask, tag=tag)
-    await env.wait_for(lambda: reused.flit >= 0, 2000, "the second Recall at the host")
-    arrived = reused.flit_cycle
+    behind = env.device.recall(behind_region, behind_mask, tag=behind_tag)
+    await env.wait_for(lambda: reused.flit >= 0 and behind.flit >= 0, 2000, "the second and third Recalls at the host")
+    arrived = max(reused.flit_cycle, behind.flit_cycle)
     await env.wait_for(lambda: all(home.recall_done.get(line) for line in old_lines), 2000,
                        "the RecallDones of the abandoned Recall")
     old_done = max(home.recall_done[line][0] for line in old_lines)
     if arrived >= old_done:
-        raise TestbenchError(f"case not reached: the second Recall of tag {tag} reached the host at cycle "
-                             f"{arrived}, after the last RecallDone of the abandoned one (cycle {old_done})")
+        raise TestbenchError(f"case not reached: the second Recall of tag {tag} and the third on tag {behind_tag} "
+                             f"were both at the host only at cycle {arrived}, after the last RecallDone of the "
+                             f"abandoned one (cycle {old_done})")
     proxy_cover.event("recall_tag_reused")
     await env.settle()
 
-    # Its RecallLines only after every RecallDone of the abandoned one, and one RecallAck of the tag
-    missing = [hex(line) for line in new_lines if not home.recall_lines.get(line)]
-    if missing:
-        raise TestbenchError(f"no RecallLine of lines {missing} of the second Recall")
-    new_first = min(home.recall_lines[line][0] for line in new_lines)
-    if new_first <= old_done:
-        raise TestbenchError(f"RecallLine of the second Recall of tag {tag} at cycle {new_first}, before the last "
-                             f"RecallDone of the abandoned one at cycle {old_done}")
-    if old.acked or not reused.acked or env.device.acks != acks + 1:
-        raise TestbenchError(f"{env.device.acks - acks} RecallAcks after the reset, expected exactly one, for "
-                             f"the second Recall (abandoned acked {old.acked}, second acked {reused.acked})")
-    dut._log.info(f"second Recall of tag {tag} at the host at cycle {arrived}, abandoned RecallDones by cycle "
-                  f"{old_done}, its first RecallLine at cycle {new_first}")
+    # RecallLines of both only after every RecallDone of the abandoned one, and one RecallAck each
+    firsts = {}
+    for name, lines in (("second", new_lines), ("third", behind_lines)):
+        missing = [hex(line) for line in lines if not home.recall_lines.get(line)]
+        if missing:
+            raise TestbenchError(f"no RecallLine of lines {missing} of the {name} Recall")
+        firsts[name] = min(home.recall_lines[line][0] for line in lines)
+        if firsts[name] <= old_done:
+            raise TestbenchError(f"RecallLine of the {name} Recall at cycle {firsts[name]}, before the last "
+                                 f"RecallDone of the Recall abandoned on tag {tag} at cycle {old_done}")
+    if not reused.acked or not behind.acked or env.device.acks != acks + 2:
+        raise TestbenchError(f"{env.device.acks - acks} RecallAcks after the reset, expected exactly one each for "
+                             f"the second and third Recalls (second acked {reused.acked}, third acked "
+                             f"{behind.acked})")
+    dut._log.info(f"second Recall of tag {tag} and third on tag {behind_tag} at the host by cycle {arrived}, "
+                  f"abandoned RecallDones by cycle {old_done}, first RecallLines at cycles {firsts['second']} "
+                  f"and {firsts['third']}")
     env.finish("recall_tag_reused_after_device_reset")
 
 def write_sectors(env, tag, line, image):

@@ -983,7 +983,8 @@ group             test                                 checks
 \                 ``drain_under_inserts``              a drain of 16 sets of four entries, with reads inserting regions of the range, ends within the specification's length
 \                 ``drain_under_hop_stream``           three drains of 16 regions, a MemRead of the walked set in every cycle: each ends within the specification's length
 \                 ``lookups_through_drain``            a lookup in every cycle through drains of 64 sets, one with no entry of its range and one that recalls 16 entries with
-                                                       RecallAcks held: lookups lose at most one cycle in five and one for each recall started
+                                                       RecallAcks held: up to their release, lookups lose at most one cycle in five and one for each recall started, and every
+                                                       refusal not charged to a recall start comes 5 cycles or more after the previous such refusal
 ``filter_small``  ``random_traffic_small``             40 rounds over all eight sets, 12 regions each, so recalls never stop
 \                 ``link_down_resends_recalls_small``  eight Recalls resent, one per set
 \                 ``drain_under_hop_stream_small``     as at full size, two entries in each set

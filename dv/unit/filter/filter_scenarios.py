@@ -1,5 +1,7 @@
 """Stimulus shared by the remote filter test groups."""
 
+from collections import deque
+
 import filter_cover
 from filter_env import TestbenchError, random_traffic
 from filter_model import GRANTED, PARKED, UNCOVERED, WAYS
@@ -603,6 +605,9 @@ async def lookups_through_walk_hold(env, offsets=range(1, 12)):
 # it runs, and one more for each recall it starts
 DRAIN_LOOKUP_PERIOD = 5
 
+# A recall's snapshot shows the cycle after its tracker is claimed, and the claim is the recall's start
+SNAP_AFTER_START = 1
+
 
 class DrainLookups:
     """Lookups offered and refused and recalls started from a drain's acceptance to its done, in windows
@@ -619,11 +624,11 @@ class DrainLookups:
         self.start = cycle
         self.offered = 0
         self.refused = []
-        self.snaps = 0
+        self.snaps = []
 
     def _close(self, cycle):
         self.windows.append(dict(start=self.start, cycles=cycle - self.start, offered=self.offered,
-                                 refused=self.refused, snaps=self.snaps))
+                                 refused=self.refused, snaps=len(self.snaps), snap_cycles=self.snaps))
         self._open(cycle)
 
     def sample(self, env):
@@ -642,7 +647,8 @@ class DrainLookups:
             self.offered += 1
             if not int(dut.s_lookup_ready.value):
                 self.refused.append(cycle)
-        self.snaps += int(dut.m_snap_valid.value)
+        if int(dut.m_snap_valid.value):
+            self.snaps.append(cycle)
         if int(dut.m_drain_done.value):
             self.done = cycle
             self._close(cycle + 1)
@@ -668,6 +674,28 @@ def check_drain_window(window, what):
                              f"{window['start']} to the last refusal, with {window['snaps']} recalls started, "
                              f"but a drain takes one cycle in five and one for each recall it starts "
                              f"(at most {budget}); refused in cycles {refused[:24]}")
+
+    # Every refusal not charged to a recall started by then comes a period or more after the previous such one
+    starts = deque(window["snap_cycles"])
+    unused = charged = 0
+    previous = None
+    for cycle in refused:
+        while starts and starts[0] <= cycle + SNAP_AFTER_START:
+            starts.popleft()
+            unused += 1
+        if previous is None or cycle - previous >= DRAIN_LOOKUP_PERIOD:
+            previous = cycle
+        elif unused:
+            unused -= 1
+            charged += 1
+        else:
+            near = [other for other in refused if cycle - 4 * DRAIN_LOOKUP_PERIOD <= other <= cycle]
+            raise TestbenchError(f"{what}: lookup refused in cycle {cycle}, within {DRAIN_LOOKUP_PERIOD} cycles of "
+                                 f"the refusal in cycle {previous}, with every recall started by then already "
+                                 f"charged, but a drain takes one cycle in five and one for each recall it starts; "
+                                 f"refused in cycles {near} and recalls started at snapshots "
+                                 f"{window['snap_cycles'][:24]}")
+    return charged
 
 
 async def lookups_through_drain(env, base=0x2000, walked=64, spacing=4):
@@ -722,7 +750,7 @@ async def lookups_through_drain(env, base=0x2000, walked=64, spacing=4):
     if walk["snaps"] != len(in_range):
         raise TestbenchError(f"the drain started {walk['snaps']} recalls before any RecallAck, expected one for "
                              f"each of the {len(in_range)} entries of its range")
-    check_drain_window(walk, f"drain of {walked} sets recalling {len(in_range)} entries, RecallAcks held")
+    charged = check_drain_window(walk, f"drain of {walked} sets recalling {len(in_range)} entries, RecallAcks held")
     filter_cover.event("lookups_through_drain")
     env.release_acks()
     await env.wait_for(lambda: counter.done is not None, 20000, "the second drain's done")
@@ -730,7 +758,8 @@ async def lookups_through_drain(env, base=0x2000, walked=64, spacing=4):
     env.lookup_rate = 0.0
     acks = counter.windows[1]
     env.dut._log.info(f"drain recalling {len(in_range)} entries: {len(walk['refused'])} lookups refused in the "
-                      f"first {walk['cycles']} cycles (budget {drain_lookup_budget(walk)}), then "
+                      f"first {walk['cycles']} cycles (budget {drain_lookup_budget(walk)}, {charged} of them within "
+                      f"{DRAIN_LOOKUP_PERIOD} cycles of the one before and charged to recall starts), then "
                       f"{len(acks['refused'])} in {acks['cycles']} cycles while the RecallAcks came")
     left = [region for region in model.regions if recall_range <= region < recall_range + walked]
     if left:

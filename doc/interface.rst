@@ -485,7 +485,10 @@ including one dropped for its sequence number. An acknowledgement frees every
 replay-buffer entry up to and including ``ACK_SEQ``. A replay request frees the
 entries before ``REPLAY_SEQ`` and makes the transmitter resend from
 ``REPLAY_SEQ`` (go-back-N), in order, before any new flit; a second request
-during a replay restarts it. A request naming the next new number still frees the entries before it, and
+during a replay restarts it. After the cycle in which the flit carrying that
+second request arrives on ``s_phy_flit``, at most four more flits of the
+running replay are sent on ``m_phy_flit`` before the resend from the new
+``REPLAY_SEQ`` begins. A request naming the next new number still frees the entries before it, and
 neither starts nor stops a replay. An acknowledgement may free entries that a
 running replay has not yet resent; the replay carries on from its pointer and
 the receiver drops those flits as duplicates, which is safe because no new flit

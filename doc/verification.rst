@@ -470,8 +470,8 @@ group            test                                  checks
 \                ``crc_error_three_responses``         errors on three flits that hold the tail of one answer, a whole one and the head of a third
 \                ``ack_in_dropped_flits``              B's flit 0 and its resend lost: A sends new flits in all but 8 of 230 cycles, so takes acknowledgements from dropped flits
 \                ``replay_repeated_until_it_arrives``  A's flit 6 and its first resend lost: B asks again 256 (within 8) cycles later and never a third time
-\                ``second_request_restarts_replay``    delays of 24, A's flit k and B's request lost, then the first resend of k + 4 in the 192-flit replay: A goes back to k + 4
-                                                       before the replay ends, resends from there in order, and B asks no more
+\                ``second_request_restarts_replay``    delays of 24, A's flit k and B's request lost, then the first resend of k + 4 in the 192-flit replay: A sends at most four
+                                                       more flits of that replay after B's second request arrives, then resends in order from k + 4, and B asks no more
 ``link_pack``    ``pack_efficiency``                   target (b) at the link port, below
 \                ``full_rate_at_max_delay``            128-byte DAT packets at delays of 24 leave no flit with an empty slot
 \                ``pack_four_request_headers``         200 REQ headers with one error: the backlog behind the replay leaves four to a flit

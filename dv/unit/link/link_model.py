@@ -34,6 +34,8 @@ SLOT_MASK = (1 << SLOT_BITS) - 1
 SEQ_MODULO = 256
 REPLAY_DEPTH = 192
 REPLAY_TIMEOUT = 256
+# flits of a running replay still sent after a second request arrives
+RESTART_RESENDS = 4
 CRC_POLY = 0x04C11DB7
 CRC_BITS = 576
 

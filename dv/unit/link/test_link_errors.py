@@ -8,8 +8,8 @@ import link_cover
 from link_env import (FEATURE_ACK, FEATURE_CREDIT, FEATURE_IDLE, FEATURE_REPLAY_REQ, FEATURE_SEQUENCED,
                       FEATURE_THREE_PACKETS, MODE_PREDICATE, MODE_RATE, MODE_SEQ, LinkEnv, TestbenchError,
                       check_buffer_fill, queue_answer_stream, random_traffic)
-from link_model import (CHANNELS, DAT, REPLAY_DEPTH, REPLAY_TIMEOUT, REQ, RSP, SEQ_MODULO, SNP, WRT, Flit,
-                        three_responses)
+from link_model import (CHANNELS, DAT, REPLAY_DEPTH, REPLAY_TIMEOUT, REQ, RESTART_RESENDS, RSP, SEQ_MODULO, SNP,
+                        WRT, Flit, three_responses)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 SCALE = int(os.environ.get("RK_TEST_SCALE", "1"))
@@ -467,9 +467,9 @@ async def second_request_restarts_replay(dut):
     A's flit k and B's replay request are lost, so A fills its replay buffer
     before B repeats the request, and the replay that follows resends 192
     flits. The first resend of k + 4 is lost as well, so B asks again from
-    k + 4 while A is early in that replay. A must go back to k + 4 without
-    finishing the replay, resend from there in order, and B must need no
-    further request.
+    k + 4 while A is early in that replay. A may send at most four more
+    flits of that replay after the request arrives, must then go back to
+    k + 4 and resend from there in order, and B must need no further request.
     """
     delay = 24
     skip = 4
@@ -516,7 +516,7 @@ async def second_request_restarts_replay(dut):
     if ba.corrupted_arrivals != 1:
         raise TestbenchError(f"{ba.corrupted_arrivals} flits of B corrupted, so the second request was lost")
 
-    # The first replay was under way when the request arrived, and A went back without finishing it
+    # The first replay was under way when the request arrived, and A went back within four resends
     lost_resend = next(cycle for cycle, seq in resends if seq == restart)
     again = next(cycle for cycle, seq in resends if cycle > arrival and seq == restart)
     before = [seq for cycle, seq in resends if lost_resend < cycle <= arrival]
@@ -527,6 +527,9 @@ async def second_request_restarts_replay(dut):
     if last in between:
         raise TestbenchError(f"A finished the replay from {first} (resent {last}) after B's request for "
                              f"{restart} arrived at cycle {arrival}, and only then went back")
+    if len(between) > RESTART_RESENDS:
+        raise TestbenchError(f"A sent {len(between)} more flits of the replay from {first} after B's request for "
+                             f"{restart} arrived at cycle {arrival}, expected at most {RESTART_RESENDS}")
     expected = [(before[-1] + 1 + index) % SEQ_MODULO for index in range(len(between))]
     if between != expected:
         raise TestbenchError(f"resends between the second request and its restart: {between}, expected "

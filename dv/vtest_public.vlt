@@ -18,6 +18,8 @@ public_flat_rd -module "rk_recall_table" -var "claim_*"
 public_flat_rd -module "rk_recall_table" -var "release_*"
 // The walk's set, which the drain tests of the filter groups follow
 public_flat_rd -module "rk_filter_walk" -var "set_reg"
+// The drain step's hold, in which the small filter group counts lookups
+public_flat_rd -module "rk_filter_pipe" -var "walk_hold_reg"
 // Credit counts of the host's packer, which the streaming targets sample
 public_flat_rd -module "rk_packer" -var "credit_count"
 // The order unit's re-append and attach, which a gpu_port cover point samples

@@ -1719,7 +1719,7 @@ not run per mutant.
 eqy's sat strategy, which ``m002.eqy`` and ``m043.eqy`` use, compares the
 value a register takes and not the polarity of its reset. It therefore misses
 an inverted synchronous reset. Both files pass one on their own RTL file
-(``m002.eqy`` on line 133, ``m043.eqy`` on ``trusted_reg`` on line 87), and
+(``m002.eqy`` on line 133, ``m043.eqy`` on the reset of ``trusted_reg``), and
 both fail on faults of that file that are not equivalent: ``m002.eqy`` on m013
 (``&&`` to ``||``) and on pop_count's top bit dropped on line 141, and
 ``m043.eqy`` on m038. m002 changes only the width of a zero extension in a

@@ -265,7 +265,7 @@ GATES_TEST := single_sector_reads
 GATES_SEED := 11
 GATES_WALL_SECONDS ?= 5400
 
-# The gate run is slow and takes over 6 GB, so the test's read count is
+# The gate run is slow and its memory grows with the run, so the read count is
 # scaled down (RK_TEST_SCALE 0.2 gives 60 reads in about 250 cycles)
 GATES_SCALE ?= 0.2
 GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \

@@ -104,14 +104,18 @@ for its response. Invalidations are acknowledged 1 to 6 cycles later, never
 before all lookups accepted before them have been answered. A lookup accepted
 more than two cycles after its line became covered, or while the filter is
 untrusted, must answer host-held, and lookups must be answered in order within
-eight cycles. The GDDR model answers ``m_axi`` after a set latency (40 cycles
+eight cycles. A device-agent reset clears the lookups still waiting, because
+they get no answer (Rapakivi-C2C interface specification, Reset of one agent
+alone). The GDDR model answers ``m_axi`` after a set latency (40 cycles
 unless a test says otherwise) plus up to 8 cycles of jitter, in any order
 across IDs, and can fail chosen lines, a random share of bursts, or the
 engine's fetches (IDs from 0x80) alone, with SLVERR.
 
 The home plays the home agent of the specification (Host fabric interface),
 stale WriteBacks, error Comps and the poison after a host-agent reset
-included. RdShared is answered from memory after the DDR latency or from the
+included. At that reset it drops the agent's requests still open, so none is
+answered afterwards (Rapakivi-C2C interface specification, Reset of one agent
+alone). RdShared is answered from memory after the DDR latency or from the
 owner after a SnpShared, and sometimes carries extra sectors. The home fails
 snoop data with no half-1 beat within 2,000 cycles, any beat after it, a
 half-0 beat with no sector, and data that a SnpResp said would not follow.
@@ -967,12 +971,12 @@ acceptance of the operation that was granted until the cycle after the
 RecallAck that freed its entry, and a lookup in the cycle of that RecallAck
 may answer either way. The model takes the set clear to end ``ENTRIES`` / 8
 cycles after reset, give or take eight. Lookups must be answered in order,
-with their ID, within 8 cycles, and the statistics must match the model at the
-end. When a Recall is first offered, each answer granted in its region up to
-the snapshot must have been sent in a flit, a Recall is never sent twice
-between two link downs, and after a link down each unacknowledged recall is
-sent again. A test fails when nothing moves for 3,000 cycles while the handler
-or a lookup waits.
+with their ID, within 8 cycles, except those a reset cuts off, which get no
+answer. The statistics must match the model at the end. When a Recall is first
+offered, each answer granted in its region up to the snapshot must have been
+sent in a flit, a Recall is never sent twice between two link downs, and after
+a link down each unacknowledged recall is sent again. A test fails when
+nothing moves for 3,000 cycles while the handler or a lookup waits.
 
 Test groups
 ~~~~~~~~~~~

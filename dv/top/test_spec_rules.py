@@ -107,6 +107,18 @@ def link_marks(env):
             for direction in ("to_host", "to_device")}
 
 
+async def mixed_traffic(env, lines, running):
+    """Reads of `lines`, with a quarter of them followed by a write to a line past the first eight, until
+    running["on"] is cleared."""
+    rng = env.rng
+    while running["on"]:
+        random_read(env, rng, lines)
+        if rng.random() < 0.25:
+            line = rng.choice(lines[8:])
+            env.write(line_address(line, rng.randrange(96)), bytes(rng.getrandbits(8) for _ in range(24)))
+        await env.wait_cycles(rng.randint(1, 6))
+
+
 async def timed_snapshot(env, data):
     """One CNT_CONTROL write on both agents at once, driven by hand; returns the cycle its access ended."""
     offset = env.dev_regs.offset("CNT_CONTROL")
@@ -144,16 +156,7 @@ async def link_counters_against_flits(dut):
     env.home.start_cpus(lines, operations=int(40 * scale()), store_lines=lines[:8], think=40)
     running = {"on": True}
 
-    async def traffic():
-        rng = env.rng
-        while running["on"]:
-            random_read(env, rng, lines)
-            if rng.random() < 0.25:
-                line = rng.choice(lines[8:])
-                env.write(line_address(line, rng.randrange(96)), bytes(rng.getrandbits(8) for _ in range(24)))
-            await env.wait_cycles(rng.randint(1, 6))
-
-    task = cocotb.start_soon(traffic())
+    task = cocotb.start_soon(mixed_traffic(env, lines, running))
     rng = env.rng
     for direction in ("to_host", "to_device", "to_host", "to_device"):
         await env.wait_cycles(rng.randint(100, 300))
@@ -204,17 +207,8 @@ async def counter_snapshots(dut):
     lines = env.cpu_lines(32, base=0x1280)
     running = {"on": True}
 
-    async def traffic():
-        rng = env.rng
-        while running["on"]:
-            random_read(env, rng, lines)
-            if rng.random() < 0.25:
-                line = rng.choice(lines[8:])
-                env.write(line_address(line, rng.randrange(96)), bytes(rng.getrandbits(8) for _ in range(24)))
-            await env.wait_cycles(rng.randint(1, 6))
-
     # shadows against counters with the link quiet
-    task = cocotb.start_soon(traffic())
+    task = cocotb.start_soon(mixed_traffic(env, lines, running))
     await env.wait_cycles(600)
     running["on"] = False
     await task
@@ -236,7 +230,7 @@ async def counter_snapshots(dut):
 
     # windows between snapshots under traffic without errors
     running["on"] = True
-    task = cocotb.start_soon(traffic())
+    task = cocotb.start_soon(mixed_traffic(env, lines, running))
     rng = env.rng
     await env.wait_cycles(100)
     start = await timed_snapshot(env, clear)

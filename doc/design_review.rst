@@ -43,8 +43,11 @@ counterexample runs that reverse each settled rule by
        ``coherence_recall_overtakes_proxy_answer``; proxy unit test
        ``coherence_recall_overtakes_proxy_answer`` (a MemReadData held on
        DAT and a MemClaimDone held on RSP), handler unit test
-       ``recall_bound_under_answer_stream``, loopback test
-       ``recall_overtakes_proxy_answer``
+       ``recall_bound_under_answer_stream``; loopback stress test
+       ``recall_overtakes_proxy_answer`` (``make test-top_corners``), random
+       CPU reads, claims and writes of twelve regions of one filter set with
+       checker ``rk_proxy_order_checker`` bound to the proxy. No loopback
+       cover point counts a Recall that arrives while an answer is held.
    * - R2
      - With a 128-byte granule the host answers sectors 0-3 and later 4-7.
        The only waiter is served, the MSHR retires, its tag is reused, and
@@ -55,7 +58,12 @@ counterexample runs that reverse each settled rule by
        MSHR retires only after its last waiter is served and every request it
        sent is answered.
      - GPU port unit tests ``late_answers``, ``read_errors`` and
-       ``error_with_followup_held``
+       ``error_with_followup_held``; client unit tests
+       ``hits_misses_partial`` (follow-ups under one tag) and
+       ``error_completions`` (a ReadError for a tag with a follow-up)
+       (``make test-client``). Their scoreboard fails on an answer whose
+       mask matches no ReadSectors outstanding on its tag, and the tests
+       fail if a ReadSectors is left unanswered.
    * - R3
      - Read A of sectors 0-1 is in flight with old data when a CPU write
        completes. Read B of sectors 1-2 attaches to sector 1 and sends a
@@ -65,8 +73,13 @@ counterexample runs that reverse each settled rule by
        request or are all unrequested. The host answers each request from
        one copy of the line.
      - GPU port unit tests ``merge_queued_and_followup``,
-       ``one_request_per_read`` and ``reads_with_cpu_stores``, loopback test
-       ``write_between_reads``, client unit test ``partial_hit_one_copy``
+       ``one_request_per_read`` and ``reads_with_cpu_stores``; loopback
+       tests ``merge_rule_sequence`` (the masks and tags of the ReadSectors
+       that the rule gives, without CPU stores) and
+       ``snoop_against_read_miss`` (single-sector and random reads of eight
+       lines that the CPUs keep storing to) (``make test-top_reads``);
+       client unit test ``partial_hit_one_copy``. No cover point counts a
+       CPU store between two overlapping reads.
    * - R4
      - PAGE_FLUSH marks MSHR 9. A late L1 miss opens unmarked MSHR 40, the
        flush completes after MSHR 9 drains, and MSHR 40 then returns data
@@ -140,9 +153,11 @@ counterexample runs that reverse each settled rule by
      - deadlock
      - Acknowledgement and replay request are taken from every flit with a
        good CRC, including one dropped for its sequence number.
-     - link replay model ``link_replay`` (``make model``); link unit tests
-       ``crc_error_both_directions``, ``link_replay_errors_both_ways`` (replay
-       request) and ``ack_in_dropped_flits`` (acknowledgement)
+     - link replay model ``link_replay`` (``make model``), counterexample
+       ``link_fields_in_order_only``; case ``link_replay_errors_both_ways``;
+       link unit tests ``crc_error_both_directions``,
+       ``link_replay_errors_both_ways`` (replay request) and
+       ``ack_in_dropped_flits`` (acknowledgement) (``make test-link_errors``)
    * - R10
      - Streaming at a 320-cycle round trip counted at the DDR would hold each
        line in a host MSHR for over 320 cycles, so 128 MSHRs give at most
@@ -150,7 +165,11 @@ counterexample runs that reverse each settled rule by
      - target (a) missed
      - The round trip is measured at the device, from request flit out to
        first answer flit in. Host MSHRs then hold about 110 of 128 lines.
-     - loopback test ``full_line_stream``
+       This figure is derived from the round trip, less the link and host
+       pipeline cycles, at the full line rate. It is not measured.
+     - loopback test ``full_line_stream`` (``make test-perf_stream``), which
+       checks the 320-cycle round trip measured at the device and the share
+       of busy cycles on the device-bound link
    * - R11
      - A read data buffer of eight single-port sector banks collides with R
        beats on five of nine flits of a full-line stream (about 69% link
@@ -173,11 +192,16 @@ counterexample runs that reverse each settled rule by
    * - R13
      - Client-cache tag and state in one single-port RAM. A snoop hit needs
        a read and a state write, costing 25% of hit slots at one snoop per
-       8 cycles.
+       8 cycles. Write hits lose slots in the same way.
      - target (c) missed
      - MOESI state and sector bits in a separate banked array written beside
        a lookup. Tags are written only on fills.
-     - client unit test ``snoop_hit_cost``
+     - client unit test ``snoop_hit_cost`` (``make test-client_perf``),
+       which measures read hits against a SnpShared every 8 cycles. No test
+       measures what snoops cost write hits. The client unit test
+       ``snoops_through_write_hits`` (``make test-client_faults``) only
+       bounds the waits of snoops and reads, and the SnpResp delay, during a
+       stream of write hits.
    * - R14
      - The DAT receive buffer must take and release four slots per cycle and
        exceeds 4,096 bits, so it would become one single-port macro.
@@ -318,8 +342,9 @@ counterexample runs that reverse each settled rule by
      - starvation of the recall, the set and its parked requests
      - Each tracker notes the free-running DAT and RSP counts taken at its
        snapshot, and the Recall leaves once each channel's sent count has
-       passed its mark. The specification bounds the offer after the last
-       answer it follows has left.
+       passed its mark. The Recall is offered within a bound after the last
+       answer it follows has left (Rapakivi-C2C interface specification,
+       Remote filter).
      - handler unit test ``recall_bound_under_answer_stream``; formal job
        ``recall_order``
    * - U2
@@ -329,7 +354,7 @@ counterexample runs that reverse each settled rule by
      - hang of the command ring
      - A drain makes one walk and then waits for the recalls it started or
        found under way. Entries inserted after the walk passed their set may
-       remain, as the specification states.
+       remain (Rapakivi-C2C interface specification, Command ring).
      - loopback test ``drain_bound_under_inserting_reads``; filter unit tests
        ``drain_under_inserts`` and ``drain_under_inserts_small``
    * - U3
@@ -350,9 +375,12 @@ counterexample runs that reverse each settled rule by
      - Every error log records the line, tag or sequence number of the first
        error, and COUNT counts every later error, several in one cycle
        included.
-     - handler and proxy unit tests ``protocol_error_log``,
-       ``memory_error_log`` and ``poison_error_log``; loopback test
-       ``link_error_logs``; register unit tests
+     - handler unit tests ``protocol_error_log`` and ``memory_error_log``
+       (``make test-handler``); proxy unit tests ``protocol_error_log``,
+       ``memory_error_log`` and ``poison_error_log`` (``make test-proxy``);
+       loopback test ``link_error_logs``; register unit tests, among them
+       ``error_logs_count_every_error`` (several errors in one cycle)
+       (``make test-regs``)
    * - U5
      - At the largest PHY delay of 24 cycles the DAT credit loop used 61 to
        63 of the 64 cycles that 256 receive slots cover.
@@ -373,7 +401,8 @@ counterexample runs that reverse each settled rule by
      - The drain step is picked first. After a bypassed step only lookups
        enter until its repeat, which waits three cycles and so decides on the
        row as read. A step and its repeat take at most 17 cycles, and the
-       specification's drain length names every cost.
+       drain length names every cost (Rapakivi-C2C interface specification,
+       Command ring).
      - filter unit tests ``drain_under_hop_stream`` and
        ``drain_under_hop_stream_small``; formal job ``drain_bound`` with
        host operations in every cycle

@@ -1841,31 +1841,27 @@ runs on the next, and ``REGRESS_HOURS`` stops the sweep from starting a
 further seed after that long, in which case it fails. The sweep takes hours
 and is not part of CI.
 
-The release design ran over seeds 1 to 13 at scale 2, four group runs at a
-time, on a machine that layouts and other jobs shared, where a seed took 12 to
-28 minutes. The design RTL was the same in every part. Seeds 8 to 13 also ran
-the checkers bound after seed 7 and the test added to ``gpu_port`` with them.
+The RTL of this release, with its checkers, ran over all 20 seeds at scale
+2, as two runs of two group runs at a time on one machine, in 1 hour and 45
+minutes. Every group run passed.
 
-==========  ===============================================  ==========  ===========
-seeds       command                                          group runs  result
-==========  ===============================================  ==========  ===========
-1           ``make regress REGRESS_SEEDS=1 REGRESS_JOBS=4``  29          29 passed
-2 to 7      ``make regress REGRESS_FIRST=2 REGRESS_JOBS=4     174         174 passed
-            REGRESS_HOURS=1.9``, stopped after seed 7
-8 and 9     ``make regress REGRESS_FIRST=8 REGRESS_JOBS=4     58          58 passed
-            REGRESS_HOURS=0.4``
-10          ``make regress REGRESS_FIRST=10                   29          29 passed
-            REGRESS_SEEDS=10 REGRESS_JOBS=4``
-11 to 13    ``make regress REGRESS_FIRST=11 REGRESS_JOBS=4    87          87 passed
-            REGRESS_HOURS=0.45``
-14 to 20    not run                                          0           none
-==========  ===============================================  ==========  ===========
+==========  ===================================================================  ==========  ===========
+seeds       command                                                              group runs  result
+==========  ===================================================================  ==========  ===========
+1 to 10     ``make regress REGRESS_SEEDS=10 REGRESS_JOBS=2 REGRESS_HOURS=2.3``   300         300 passed
+11 to 20    ``make regress REGRESS_FIRST=11 REGRESS_JOBS=2 REGRESS_HOURS=2.3``   300         300 passed
+==========  ===================================================================  ==========  ===========
 
-Earlier sweeps ran on earlier designs. They found one design fault, on seed
-142584 of ``reduced_gpu_memory``: a read fill that the home granted E over
-sectors a GPU write had made dirty left the line in E, so a SnpShared handed
-the dirty data to the home as a clean copy. The client now keeps such a line
-in M, and ``shared_fill_over_dirty_client_line`` replays the seed's traffic.
-They also found a test that expected one ReadSectors a line where the merge
-rule allows two, and a client test that ran out of its 256 tags at twice the
-length. Both tests were corrected.
+The tests ran as they stood before the last test changes. After the sweep
+the test ``link_return_stale_lines`` of gpu_port_errors was added, checks
+were tightened in ``recall_tag_reused_after_device_reset`` (proxy),
+``lookups_through_drain`` (filter) and ``second_request_restarts_replay``
+(link_errors), and two tests of top_spec_rules came to share one traffic
+task. The RTL and checkers are the same. The four groups with new or
+tighter checks ran again on the 20 seeds from the release tree:
+
+``shared_fill_over_dirty_client_line`` replays seed 142584 of
+``reduced_gpu_memory``, on which an earlier sweep found a read fill that the
+home granted E over GPU-dirty sectors left the line in E, so a SnpShared
+handed the dirty data to the home as a clean copy. The client now keeps such
+a line in M.

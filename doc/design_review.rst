@@ -119,8 +119,10 @@ counterexample runs that reverse each settled rule by
        ``no_orphans``; case ``reset_device_request_in_receive_buffer``;
        client unit test ``link_down_orphans``, handler unit test
        ``orphans_at_link_down``, loopback tests ``device_reset_in_traffic``,
-       ``device_reset_in_all_use_cases`` and
-       ``reset_host_while_device_holds_request``
+       ``device_reset_in_all_use_cases``,
+       ``reset_host_while_device_holds_request`` and
+       ``reset_device_request_in_receive_buffer`` (ReadSectors held in the
+       host's REQ receive buffer at the device reset are dropped)
    * - R8
      - The host agent is reset after the home was acknowledged for a posted
        device-range write that had not reached the device. A later CPU read

@@ -39,6 +39,7 @@ event_cover = coverage_section(
         "crc_error_three_packets", "replay_to_host", "replay_to_device", "snoop_with_client_request_queued",
         "stale_writeback", "device_reset_in_traffic", "host_reset_in_traffic",
         "access_first_cycle_after_device_reset", "access_first_cycle_after_host_reset",
+        "request_in_receive_buffer_at_link_down",
         "sectors_discarded_granule",
     ]),
 )

@@ -1,7 +1,7 @@
 """One agent reset alone in the middle of every use case, with an access on every port right after."""
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from env import CPU_BASE_LINE, Loopback, scale
 from ring import Ring, page_flush
@@ -10,6 +10,7 @@ from test_gpu_memory import gpu_traffic, mixed_lines
 from test_reads import random_read
 from test_ring import RING_LINE, PageReads, wait_trusted
 from dv.model import defs
+from dv.model.flit import Flit, Header, crc_good
 
 TIMEOUT_US = 4000
 RESET_CYCLES = 12
@@ -239,3 +240,131 @@ async def reset_host_loses_posted_write(dut):
     await env.settle()
     env.filter.check_quiet()
     env.finish("reset_host_loses_posted_write")
+
+
+class HostRequestBuffer:
+    """Counts the ReadSectors in the host agent's REQ receive buffer from the flits at its PHY.
+
+    A header is in the buffer from its arrival until the host returns its REQ
+    credit. The count is taken when the peer's INIT with JUST_RESET reaches
+    the host, which is when the host's link goes down. No flit is corrupted
+    here, so every sequenced flit is taken in order.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.arrived = []
+        self.returned = 0
+        self.changed = 0
+        self.link_up = True
+        self.at_link_down = None
+        self.running = True
+
+    @property
+    def held(self):
+        return len(self.arrived) - self.returned
+
+    async def run(self):
+        env = self.env
+        dut = env.dut
+        while self.running:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.host_rst_n.value):
+                continue
+
+            # REQ credits the host returns
+            if int(dut.host_tx_valid.value):
+                word = Flit.decode(int(dut.host_tx_flit.value)).word
+                if word.sequenced and not word.init and word.credits[defs.CH_REQ]:
+                    self.returned += word.credits[defs.CH_REQ]
+                    self.changed = env.cycle
+
+            # REQ headers the host receives
+            if not int(dut.host_rx_valid.value):
+                continue
+            raw = int(dut.host_rx_flit.value)
+            if not crc_good(raw):
+                continue
+            flit = Flit.decode(raw)
+            if flit.word.init:
+                if flit.word.just_reset and self.link_up:
+                    self.at_link_down = self.arrived[self.returned:]
+                    self.arrived = []
+                    self.returned = 0
+                self.link_up = False
+                continue
+            self.link_up = True
+            if not flit.word.sequenced:
+                continue
+            for index, kind in enumerate(flit.word.kinds):
+                if kind == defs.KIND_REQ:
+                    self.arrived.append(Header.decode(flit.slot(index)))
+                    self.changed = env.cycle
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def reset_device_request_in_receive_buffer(dut):
+    """GPU sector reads of 240 lines at a DDR latency of 3,000 fill the 128 client MSHRs, so the rest of
+    their ReadSectors wait in the host's REQ receive buffer when the device agent is reset. The host drops
+    them: no RdShared for their lines reaches the home, the orphaned misses finish with CompAck, and reads
+    after bring-up that reuse the tags, those lines included, return their own data."""
+    env = await start(dut, ddr_latency=3000, watchdog_cycles=20000)
+    count = 240
+    lines = env.cpu_lines(count, base=0x2800)
+    env.read(env.cpu_lines(1, base=0x27F0)[0] << defs.LINE_SHIFT, 1, 4)
+    await env.drain()
+    buffer = HostRequestBuffer(env)
+    monitor = cocotb.start_soon(buffer.run())
+    asked = []
+    take = env.home.on_req
+
+    def on_req(req):
+        asked.append((env.cycle, req.op, req.line))
+        take(req)
+
+    env.home.on_req = on_req
+    for line in lines:
+        env.read(line << defs.LINE_SHIFT, 1, 4)
+
+    # wait for the host to stop taking requests
+    await env.wait_until(lambda: buffer.held > 0 and env.cycle - buffer.changed > 200, 4000,
+                         "ReadSectors held in the host's REQ receive buffer")
+    held = buffer.held
+    await reset_agent(env, "dev")
+    await env.wait_until(lambda: buffer.at_link_down is not None, 200, "the host's link down")
+    dropped = buffer.at_link_down
+    down_cycle = env.cycle
+    assert len(dropped) == held, f"{held} ReadSectors held before the reset, {len(dropped)} at link down"
+    assert held >= 64, f"only {held} ReadSectors waited in the host's REQ receive buffer"
+    assert all(header.opcode == defs.OP_READ_SECTORS for header in dropped)
+    dropped_lines = {header.line for header in dropped}
+    assert dropped_lines <= set(lines), "a request in the receive buffer is not one of the stalled reads"
+    env.coverage.event("request_in_receive_buffer_at_link_down")
+    dut._log.info(f"{len(dropped)} ReadSectors in the host's REQ receive buffer at link down, "
+                  f"{sum(1 for _, op, _ in asked if op == defs.FAB_RD_SHARED)} RdShared sent before it")
+
+    # orphaned misses finish at the home; nothing from the buffer is served
+    await env.wait_until(lambda: env.filter.trusted, 60000, "DeviceFlushDone after the device reset")
+    env.home.ddr_latency = 20
+    await env.wait_until(lambda: not env.home.comp_acks and env.sched.idle(), 12000,
+                         "CompAck of every orphaned client miss")
+    served = [(cycle, line) for cycle, op, line in asked if line in dropped_lines]
+    assert not served, f"requests dropped at link down (cycle {down_cycle}) reached the home: {served[:4]}"
+    await env.drain(limit=40000)
+    env.check_link_quiet()
+
+    # tags reused after bring-up, on new lines and on the dropped ones
+    before = env.failed_reads()
+    new_lines = env.cpu_lines(count, base=0x2A00)
+    for index, line in enumerate(new_lines):
+        env.read(line << defs.LINE_SHIFT, 1, 4)
+        if index < len(dropped):
+            env.read(dropped[index].line << defs.LINE_SHIFT, 2, 6)
+    await env.drain(limit=40000)
+    assert env.failed_reads() == before, "SLVERR on reads after bring-up"
+    await env.settle()
+    env.check_link_quiet()
+    buffer.running = False
+    await monitor
+    env.finish("reset_device_request_in_receive_buffer")

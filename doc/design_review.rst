@@ -162,7 +162,10 @@ counterexample runs that reverse each settled rule by
        meet writes. A data beat carries each sector once, so no bank is
        written twice in a cycle and the planned write queues proved
        unnecessary. A sector counts as arrived only once written.
-     - GPU port unit test ``r_throughput``, loopback test
+     - GPU port unit tests ``r_throughput`` and
+       ``sector_zero_back_to_back`` (one-sector answers for sector 0 of
+       different lines in consecutive cycles, which is how the link port
+       hands on a flit of two such packets), loopback test
        ``full_line_stream``
    * - R12
      - Waiter store and per-ID order lists in single-port RAM need about two

@@ -773,6 +773,8 @@ group                test                           checks
 ``gpu_port_perf``    ``r_throughput``               600 full-line reads on 64 IDs, no back-pressure
 \                    ``r_throughput_64b``           1,500 reads of sectors 0 to 3 of successive lines, every answer queued the cycle after its request
 \                    ``r_throughput_shared``        1,600 16-byte reads, one per sector of 200 lines on IDs 0 to 7, at a 128-byte granule
+\                    ``sector_zero_back_to_back``   1,500 reads of sector 0 of successive lines, each answered by one sector the cycle after its request, so at least 90% of
+                                                    the answers follow the one before in the next cycle, as from flits [H, s0, H, s0]: data, R rate and ``s_dat_ready``
 \                    ``b_throughput``               4 rounds of 240 writes, full-line and partial on IDs 0 to 3, WriteDones held until all are sent, then offered one per cycle
 \                    ``r_and_b_throughput``         128 writes on IDs 0 to 3 with WriteDones held, released at once under 1,500 64-byte reads on IDs 0 to 7, and 128 more
                                                     under 800 full-line reads: R beats and B handshakes per cycle from the first B, over the cycles in which both have work
@@ -818,7 +820,9 @@ last link down, while a read of the line from before it is still open and
 early enough to reach the MSHR table before the walk reaches that request's
 tag. For example, a read of a line whose stale request has tag 192, taken 30
 cycles after ``link_down``, is counted, because the walk cannot visit MSHR
-192 until 208 cycles after ``link_down``.
+192 until 208 cycles after ``link_down``. The bin ``sector_zero_back_to_back``
+counts a run in which ``s_dat`` takes one-sector answers for sector 0 of two
+lines in consecutive cycles.
 
 Statistics and R rate
 ~~~~~~~~~~~~~~~~~~~~~
@@ -850,7 +854,13 @@ answering 10 to 40 cycles after each request. ``r_throughput_64b`` prints
 ``FIGURE r_beats_per_cycle_64b`` and also fails when ``s_dat_ready`` is low
 for more than 4 cycles in a row. ``r_throughput_shared`` serves eight waiters
 on eight IDs with every answer and prints ``FIGURE r_beats_per_cycle_shared``,
-failing below 0.98 and naming the longest pause of R. ``b_throughput`` runs
+failing below 0.98 and naming the longest pause of R.
+``sector_zero_back_to_back`` prints ``FIGURE r_beats_per_cycle_sector_zero``
+and fails below 0.98, when ``s_dat_ready`` is low for more than 4 cycles in a
+row, or when fewer than 90% of the answers follow the one before in the next
+cycle. Each ``s_dat`` beat carries one packet, so the link port hands on a
+flit of two packets as two beats in consecutive cycles, which is what the test
+drives. ``b_throughput`` runs
 four rounds of 240 writes to distinct lines, alternately full-line and
 partial, and holds all WriteDones until the round's WriteSectors have all gone
 out, so that the write intake (two W beats a full line) stays out of the

@@ -17,7 +17,7 @@ EVENTS = [
     "sectors_discarded", "older_request_new_mshr", "write_held_link_down", "rejected_write_late_data",
     "rejected_write_then_write", "rejected_write_then_write_same_id", "write_closed_mshrs", "overlap_new_mshr",
     "error_with_followup_held", "mshrs_full_with_writes", "aw_ahead_of_w", "followup_after_granule_change",
-    "walker_reappend_then_attach", "read_after_return_stale_mshr",
+    "walker_reappend_then_attach", "read_after_return_stale_mshr", "sector_zero_back_to_back",
 ]
 
 read_cover = coverage_section(

@@ -144,6 +144,73 @@ async def r_throughput_shared(dut):
     export("r_throughput_shared")
 
 
+SECTOR_ZERO_READS = 1500
+# Answers taken by s_dat in the cycle after the previous one, of all but the edges
+SECTOR_ZERO_PAIRS = 0.9
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def sector_zero_back_to_back(dut):
+    """16-byte reads of sector 0 of successive lines, each answered by a one-sector ReadData the cycle
+    after its request, so s_dat takes answers for sector 0 of two lines in consecutive cycles, as the
+    link port delivers a flit [H, s0, H, s0]. Every read returns its line's bytes and R keeps one beat
+    per cycle."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    env.host.delay = (1, 1)
+    env.axi.read_if.r_channel.queue_occupancy_limit = 4 * SECTOR_ZERO_READS
+    env.dat_stalls = []
+    answers = []
+
+    async def watch_answers():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if value(dut.s_dat_valid) and value(dut.s_dat_ready):
+                header = Header.decode(value(dut.s_dat_header))
+                answers.append((env.cycle, header.mask, value(dut.s_dat_count)))
+
+    watcher = cocotb.start_soon(watch_answers())
+    for index in range(SECTOR_ZERO_READS):
+        env.read(*sector_read(CPU_BASE_LINE + 0xE000 + index, 0)[:2], arid=index % 64, size=4)
+    await env.drain(SECTOR_ZERO_READS, 0, limit=40000)
+    watcher.kill()
+
+    if env.host.read_requests != SECTOR_ZERO_READS or any(r.mask != 0x01 for r in env.host.log):
+        raise CheckError(f"{env.host.read_requests} ReadSectors for {SECTOR_ZERO_READS} reads of sector 0, "
+                         f"masks {sorted({hex(r.mask) for r in env.host.log})}")
+    if len(answers) != SECTOR_ZERO_READS or any((mask, count) != (0x01, 1) for _, mask, count in answers):
+        raise CheckError(f"{len(answers)} s_dat beats for {SECTOR_ZERO_READS} one-sector answers")
+    beats = env.r_beats
+    if len(beats) != SECTOR_ZERO_READS:
+        raise CheckError(f"{len(beats)} R beats for {SECTOR_ZERO_READS} single-beat reads")
+
+    # answers in consecutive cycles, and R over the same window
+    window = beats[EDGE_BEATS:len(beats) - EDGE_BEATS]
+    taken = [cycle for cycle, _, _ in answers[EDGE_BEATS:len(answers) - EDGE_BEATS]]
+    pairs = sum(1 for earlier, later in zip(taken, taken[1:]) if later == earlier + 1)
+    if pairs:
+        env.coverage.event("sector_zero_back_to_back")
+    rate = (len(window) - 1) / (window[-1] - window[0])
+    held = longest_run(env.dat_stalls, window[0], window[-1])
+    line = f"FIGURE r_beats_per_cycle_sector_zero {rate:.3f} target {TARGET}"
+    env.log.info(line)
+    env.log.info(f"{pairs} of {len(taken) - 1} answers taken the cycle after the one before, "
+                 f"s_dat held back at most {held} cycles in a row")
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    folder = Path(results).parent if results else Path(".")
+    with open(folder / "figures.txt", "a") as figures:
+        figures.write(line + "\n")
+    if pairs < SECTOR_ZERO_PAIRS * (len(taken) - 1):
+        raise CheckError(f"only {pairs} of {len(taken) - 1} sector-0 answers followed the one before in the next cycle")
+    if rate < FLOOR:
+        raise CheckError(f"R carried {rate:.3f} beats per cycle for sector-0 reads, below {FLOOR}")
+    if held > DAT_STALL_LIMIT:
+        raise CheckError(f"s_dat held back {held} cycles in a row, over {DAT_STALL_LIMIT}")
+    export("sector_zero_back_to_back")
+
+
 B_ROUNDS = 4
 B_WRITES = 240
 B_IDS = 4

@@ -132,8 +132,10 @@ counterexample runs that reverse each settled rule by
        ``no_orphans``; case ``reset_device_request_in_receive_buffer``;
        client unit test ``link_down_orphans``, handler unit test
        ``orphans_at_link_down``, loopback tests ``device_reset_in_traffic``,
-       ``device_reset_in_all_use_cases`` and
-       ``reset_host_while_device_holds_request``
+       ``device_reset_in_all_use_cases``,
+       ``reset_host_while_device_holds_request`` and
+       ``reset_device_request_in_receive_buffer`` (ReadSectors held in the
+       host's REQ receive buffer at the device reset are dropped)
    * - R8
      - The host agent is reset after the home was acknowledged for a posted
        device-range write that had not reached the device. A later CPU read
@@ -179,7 +181,10 @@ counterexample runs that reverse each settled rule by
        meet writes. A data beat carries each sector once, so no bank is
        written twice in a cycle and the planned write queues proved
        unnecessary. A sector counts as arrived only once written.
-     - GPU port unit test ``r_throughput``, loopback test
+     - GPU port unit tests ``r_throughput`` and
+       ``sector_zero_back_to_back`` (one-sector answers for sector 0 of
+       different lines in consecutive cycles, which is how the link port
+       hands on a flit of two such packets), loopback test
        ``full_line_stream``
    * - R12
      - Waiter store and per-ID order lists in single-port RAM need about two

@@ -56,8 +56,8 @@ and 4 is the smallest modulus a window of 3 allows. With 3 sequence numbers
 the model fails at once (an acknowledgement of a full window frees nothing
 or everything), which shows that the check is sensitive to the modulus.
 
-The run explores about 1.6 million states, liveness included, in about 90
-seconds on two threads. The model leaves out the following:
+The run explores about 1.6 million states, liveness included, in about a
+minute on two threads. The model leaves out the following:
 
 * INIT bring-up and the reset of one end, so sequence numbers always start
   from zero on a link that is up.
@@ -336,13 +336,13 @@ run                        model file              states      run time
 ``messages``               ``messages.m``          407,588     34 s
 ``messages_channels``      ``messages.m``          2,030,424   146 s
 ``messages_follow_ups``    ``messages.m``          2,412,612   176 s
-``filter_pipeline``        ``filter_pipeline.m``   2,609,560   223 s
-``filter_pipeline_sets``   ``filter_pipeline.m``   792,304     28 s
+``filter_pipeline``        ``filter_pipeline.m``   2,609,560   67 s
+``filter_pipeline_sets``   ``filter_pipeline.m``   792,304     8 s
 ``agent_reset``            ``agent_reset.m``       7,723       1 s
 =========================  ======================  ==========  ============
 
 Every run reports no error, liveness included. Generating and compiling a
-message model takes about 30 seconds on top of its run.
+message model takes about 15 seconds on top of its run.
 
 Rules settled by the models
 ---------------------------

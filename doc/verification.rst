@@ -1873,8 +1873,18 @@ the test ``link_return_stale_lines`` of gpu_port_errors was added, checks
 were tightened in ``recall_tag_reused_after_device_reset`` (proxy),
 ``lookups_through_drain`` (filter) and ``second_request_restarts_replay``
 (link_errors), and two tests of top_spec_rules came to share one traffic
-task. The RTL and checkers are the same. The four groups with new or
-tighter checks ran again on the 20 seeds from the release tree:
+task, and top_agent_reset gained ``reset_device_request_in_receive_buffer``.
+The RTL and checkers are the same. The five groups with new or tighter
+checks ran again on the 20 seeds from the release tree:
+
+=========  ==================================================================  ==========  ===========
+seeds      command                                                             group runs  result
+=========  ==================================================================  ==========  ===========
+1 to 20    ``make regress REGRESS_GROUPS="gpu_port_errors proxy filter         80          80 passed
+           link_errors" REGRESS_JOBS=4 REGRESS_HOURS=0.7``
+1 to 20    ``make regress REGRESS_GROUPS=top_agent_reset REGRESS_JOBS=3        20          20 passed
+           REGRESS_HOURS=0.6``
+=========  ==================================================================  ==========  ===========
 
 ``shared_fill_over_dirty_client_line`` replays seed 142584 of
 ``reduced_gpu_memory``, on which an earlier sweep found a read fill that the

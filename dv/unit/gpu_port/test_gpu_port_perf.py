@@ -29,6 +29,14 @@ HALF_READS = 1500
 DAT_STALL_LIMIT = 4
 
 
+def write_figures(lines):
+    """Appends FIGURE lines to figures.txt beside the group's results."""
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    folder = Path(results).parent if results else Path(".")
+    with open(folder / "figures.txt", "a") as figures:
+        figures.writelines(line + "\n" for line in lines)
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def r_throughput(dut):
     """Full-line reads of distinct lines keep R at one beat per cycle."""
@@ -47,10 +55,7 @@ async def r_throughput(dut):
     rate = (len(window) - 1) / (window[-1] - window[0])
     line = f"FIGURE r_beats_per_cycle {rate:.3f} target {TARGET}"
     env.log.info(line)
-    results = os.environ.get("COCOTB_RESULTS_FILE")
-    folder = Path(results).parent if results else Path(".")
-    with open(folder / "figures.txt", "a") as figures:
-        figures.write(line + "\n")
+    write_figures([line])
     if rate < FLOOR:
         raise CheckError(f"R carried {rate:.3f} beats per cycle, below {FLOOR}")
     export("r_throughput")
@@ -95,10 +100,7 @@ async def r_throughput_64b(dut):
     line = f"FIGURE r_beats_per_cycle_64b {rate:.3f} target {TARGET}"
     env.log.info(line)
     env.log.info(f"s_dat held back {stalled} cycles in the window, longest run {held}")
-    results = os.environ.get("COCOTB_RESULTS_FILE")
-    folder = Path(results).parent if results else Path(".")
-    with open(folder / "figures.txt", "a") as figures:
-        figures.write(line + "\n")
+    write_figures([line])
     if rate < FLOOR:
         raise CheckError(f"R carried {rate:.3f} beats per cycle for 64-byte reads, below {FLOOR}")
     if held > DAT_STALL_LIMIT:
@@ -133,10 +135,7 @@ async def r_throughput_shared(dut):
     rate = (len(window) - 1) / (window[-1] - window[0])
     line = f"FIGURE r_beats_per_cycle_shared {rate:.3f} target {TARGET}"
     env.log.info(line)
-    results = os.environ.get("COCOTB_RESULTS_FILE")
-    folder = Path(results).parent if results else Path(".")
-    with open(folder / "figures.txt", "a") as figures:
-        figures.write(line + "\n")
+    write_figures([line])
     if rate < FLOOR:
         idle, after = max((later - earlier, earlier) for earlier, later in zip(window, window[1:]))
         raise CheckError(f"R carried {rate:.3f} beats per cycle for reads sharing answers, below {FLOOR}; "
@@ -198,10 +197,7 @@ async def sector_zero_back_to_back(dut):
     env.log.info(line)
     env.log.info(f"{pairs} of {len(taken) - 1} answers taken the cycle after the one before, "
                  f"s_dat held back at most {held} cycles in a row")
-    results = os.environ.get("COCOTB_RESULTS_FILE")
-    folder = Path(results).parent if results else Path(".")
-    with open(folder / "figures.txt", "a") as figures:
-        figures.write(line + "\n")
+    write_figures([line])
     if pairs < SECTOR_ZERO_PAIRS * (len(taken) - 1):
         raise CheckError(f"only {pairs} of {len(taken) - 1} sector-0 answers followed the one before in the next cycle")
     if rate < FLOOR:
@@ -324,10 +320,7 @@ async def b_throughput(dut):
     line = f"FIGURE b_beats_per_cycle {rate:.3f} target {TARGET}"
     env.log.info(line)
     env.log.info(f"{writes} writes, {partial} of them partial, on IDs 0 to {B_IDS - 1}")
-    results = os.environ.get("COCOTB_RESULTS_FILE")
-    folder = Path(results).parent if results else Path(".")
-    with open(folder / "figures.txt", "a") as figures:
-        figures.write(line + "\n")
+    write_figures([line])
     if rate < FLOOR:
         raise CheckError(f"B carried {rate:.3f} beats per cycle with WriteDones offered every cycle, below {FLOOR}; "
                          f"longest pause {longest[0]} cycles after the B at cycle {longest[1]}")
@@ -495,12 +488,9 @@ async def r_and_b_throughput(dut):
             if rate < FLOOR:
                 failures.append(f"{name} {rate:.3f} over a {len(window)}-cycle window, below {FLOOR}")
 
-    results = os.environ.get("COCOTB_RESULTS_FILE")
-    folder = Path(results).parent if results else Path(".")
-    with open(folder / "figures.txt", "a") as handle:
-        for line in figures:
-            env.log.info(line)
-            handle.write(line + "\n")
+    for line in figures:
+        env.log.info(line)
+    write_figures(figures)
     if failures:
         raise CheckError("R and B below one beat per cycle while both had work: " + "; ".join(failures))
     export("r_and_b_throughput")

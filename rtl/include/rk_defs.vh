@@ -131,6 +131,9 @@
 `define RK_REPLAY_DEPTH 192
 `define RK_REPLAY_TIMEOUT 256
 `define RK_PHY_MAX_DELAY 24
+// After its reset an agent ignores received flits for this many cycles, so
+// every flit its peer sent before seeing its first INIT has arrived
+`define RK_LINK_QUIET 64
 
 // Link bring-up states
 `define RK_LINK_STATE_W 2

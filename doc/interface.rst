@@ -14,7 +14,10 @@ Conventions
 -----------
 
 Each agent has one clock (``clk``, 400 MHz target) and one synchronous,
-active-low reset (``rst_n``). Every valid/ready channel follows the AXI rule:
+active-low reset (``rst_n``). The two agents' clocks must be
+frequency-locked, with the PHY absorbing only the phase between them, because
+each agent sends a flit in every cycle of its own clock and the PHY neither
+drops nor adds one. Every valid/ready channel follows the AXI rule:
 a transfer happens on a rising edge where both are high, a raised valid stays
 high with its payload stable until the transfer, and ready may depend on valid
 but not the reverse. While ``rst_n`` is low every ready and valid output of

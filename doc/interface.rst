@@ -336,7 +336,8 @@ return after it with data older than the flush, and every read accepted
 after completion sees every CPU store made before it was accepted.
 
 FILTER_DRAIN recalls the filter entries whose region lies in
-``[ADDR, LIMIT)``, through the normal recall trackers and victim queue. The
+``[ADDR, LIMIT)``, through the normal recall trackers and victim queue. A
+``LIMIT`` above 2^52 drains to the top of the address space. The
 drain walks the sets of the range once, in order. At its first visit to a
 set it notes the ways that hold a valid entry of the range, and it stays on
 the set until each of those ways has had its recall started, by the drain or
@@ -1056,10 +1057,12 @@ Enabling the ring starts fetching at ``RING_DONE``. RING_BASE_LO,
 RING_BASE_HI and RING_SIZE can be written only while the ring is idle, that
 is with ENABLE clear and ``STATUS.RING_BUSY`` clear. Such a write clears
 ``RING_HEAD``, ``RING_DONE`` and ``RING_TAIL``. A write while the ring is not
-idle, or of a RING_SIZE outside 1 to 16, changes nothing. RING_TAIL keeps
+idle, or of a RING_SIZE outside 1 to 16, changes nothing. Only bits 4:0 of
+a RING_SIZE write count, so writing 35 sets 3. RING_TAIL keeps
 only the index bits below RING_SIZE, so a tail written as 2^RING_SIZE reads
 back as zero. RING_ERROR keeps the error that stopped the ring until
 ``RESTART`` is written, and an error in the same cycle as that write is kept.
+``RESTART`` has no effect unless ``STOPPED`` is set.
 
 Error logs. Each class has four registers at 0x100 + 0x10 x class:
 

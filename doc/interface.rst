@@ -991,7 +991,7 @@ offset   name                      counts
 =======  ========================  ===================================================
 0x080    CNT_READS                 AR taken, rejected bursts included
 0x084    CNT_READS_MERGED          reads that attached to an MSHR already open
-0x088    CNT_FOLLOWUPS             ReadSectors sent under a tag that had one out
+0x088    CNT_FOLLOWUPS             ReadSectors sent by an MSHR after its first
 0x08C    CNT_READ_REQS             ReadSectors sent
 0x090    CNT_SECTORS_REQ           sectors asked for by ReadSectors
 0x094    CNT_SECTORS_RX            sectors received in ReadData
@@ -1004,7 +1004,8 @@ offset   name                      counts
 0x0B0    RECALLS_IN_FLIGHT         recall trackers busy now
 0x0B4    CNT_VICTIM_WAITS          sets put in the victim queue
 0x0B8    CNT_HOST_REQS             host requests taken by the handler
-0x0BC    CNT_HOST_PARKED           host requests parked by the filter
+0x0BC    CNT_HOST_PARKED           parkings of host requests by the filter (a request
+                                   that parks again on replay counts again)
 =======  ========================  ===================================================
 
 Host agent:
@@ -1021,7 +1022,9 @@ offset   name                      counts
 0x098    CNT_PROXY_WRITES          MemWr taken
 0x09C    CNT_RECALLS_RX            Recall received from the device
 0x0A0    CNT_RECALL_LINES          RecallLine sent to the home
-0x0A4    HOST_RECALLS_IN_FLIGHT    Recalls without RecallAck now
+0x0A4    HOST_RECALLS_IN_FLIGHT    Recalls taken from the link without RecallAck now,
+                                   not counting recalls abandoned at a device-agent
+                                   reset
 0x0A8    CNT_POISON                error Comps with POISON
 =======  ========================  ===================================================
 
@@ -1081,8 +1084,8 @@ offset   name      contents
 =====  ========  =======  ===============================  ==========  ===========================
 class  name      build    errors                           code        ADDR_LO, ADDR_HI
 =====  ========  =======  ===============================  ==========  ===========================
-0      protocol  both     unexpected packets and           ``ERR``     line or tag, see below
-                          requests, below                  code
+0      protocol  both     unexpected packets and           5           line or tag, see below
+                          requests, below                  (PROTOCOL)
 1      link      both     flits with a bad CRC             4 (LINK)    sequence number expected
 2      memory    both     device: SLVERR or DECERR from    ``ERR``     line of the host request
                           GPU memory for a host request.   code        or of the proxy request
@@ -1106,7 +1109,9 @@ Protocol errors are the packets and requests below, with the address that the
 log keeps for each. A packet counts when the agent takes it from the link, a
 data packet at its last beat, and a MemWrite to an uncovered line when the
 filter answers its lookup. Of the errors of one cycle, the log keeps the first
-in the order of the table.
+in the order of the table. A packet logged as a protocol error is dropped and
+changes nothing else, except a MemWrite to a line the filter does not cover,
+which is still performed.
 
 ======  ==================================================  ====================
 build   protocol error                                      address kept

@@ -649,13 +649,23 @@ Channels
 =================  ===============================================================================
 channel            fields (each prefixed by the channel name)
 =================  ===============================================================================
-``m_fab_req``      ``valid, op[3:0], txn[7:0], line[44:0], mask[7:0], recall``; credits ``credit`` (normal class) and ``recall_credit`` (recall class)
-``m_fab_rsp``      ``valid, op[3:0], txn[7:0], line[44:0], state[2:0], data, err[2:0]``; ``credit``
-``m_fab_dat``      ``valid, kind[3:0], txn[7:0], line[44:0], half, sectors[3:0], dirty[3:0], data[511:0]``; ``credit``
-``s_fab_snp``      ``valid, op[3:0], txn[7:0], line[44:0]``; ``credit``
-``s_fab_rsp``      ``valid, op[3:0], txn[7:0], state[2:0], mask[7:0], err[2:0]``; ``credit``
-``s_fab_dat``      ``valid, kind[3:0], txn[7:0], line[44:0], half, sectors[3:0], dirty[3:0], data[511:0]``; ``credit``
-``s_fab_req``      ``valid, op[3:0], txn[7:0], line[44:0], mask[7:0]``; ``credit``
+``m_fab_req``      ``valid, op[3:0], txn[7:0], line[44:0], mask[7:0], recall``; credits ``credit`` (normal class) and ``recall_credit`` (recall class).
+                   ``op`` 1 RdShared, 2 RdUnique, 3 WriteBack, 5 RecallLine (4, Evict, is never sent)
+``m_fab_rsp``      ``valid, op[3:0], txn[7:0], line[44:0], state[2:0], data, err[2:0]``; ``credit``.
+                   ``op`` 1 SnpResp, 2 CompAck, 3 MemClaimDone, 4 MemWrAccept, 5 MemWrRetired,
+                   6 MemError, 7 DevFlushReq. ``state`` 0 I, 1 S, 2 E, 3 O, 4 M.
+                   ``err`` as the link header's ``ERR``
+``m_fab_dat``      ``valid, kind[3:0], txn[7:0], line[44:0], half, sectors[3:0], dirty[3:0], data[511:0]``; ``credit``.
+                   ``kind`` 2 WRITE_BACK, 3 SNP, 4 MEM_READ
+``s_fab_snp``      ``valid, op[3:0], txn[7:0], line[44:0]``; ``credit``.
+                   ``op`` 1 SnpShared, 2 SnpInvalid
+``s_fab_rsp``      ``valid, op[3:0], txn[7:0], state[2:0], mask[7:0], err[2:0]``; ``credit``.
+                   ``op`` 1 Comp, 2 WbAck, 3 RecallDone, 4 DevFlushDone. ``state`` and ``err`` as on
+                   ``m_fab_rsp``
+``s_fab_dat``      ``valid, kind[3:0], txn[7:0], line[44:0], half, sectors[3:0], dirty[3:0], data[511:0]``; ``credit``.
+                   ``kind`` 1 FILL, 5 MEM_WRITE
+``s_fab_req``      ``valid, op[3:0], txn[7:0], line[44:0], mask[7:0]``; ``credit``.
+                   ``op`` 8 MemRd, 9 MemClaim, 0xA MemWr (0xB is reserved)
 =================  ===============================================================================
 
 A data beat carries one half of a line (``half`` = 0 for sectors 0 to 3), with
@@ -694,8 +704,14 @@ traffic.
 
 WriteBack (``RK_FAB_WRITE_BACK``)
     gives up a line with dirty sectors (``mask``), whose data follows as kind
-    WRITE_BACK. The home answers WbAck. If a snoop took the line first, the
-    home drops the stale data and still answers WbAck. The home may send
+    WRITE_BACK. The home answers WbAck. If a snoop left the agent in I
+    before the WriteBack arrived, the home drops the stale data and still
+    answers WbAck. A WriteBack that arrives while the home's snoop of its line
+    is open is ordered after that snoop, and is stale only if the SnpResp
+    leaves the agent in I. For example, a SnpShared answered from the cache
+    leaves the line in O, and if the line is evicted while that SnpResp waits
+    for an ``m_fab_rsp`` credit, the WriteBack leaves first and carries the
+    only dirty copy. The home may send
     WbAck before all of the data has arrived, so the agent keeps the
     writeback entry and its ``txn`` until it has both received WbAck and
     sent the last data beat.
@@ -721,8 +737,9 @@ may send its next request of the same line before that CompAck; the home
 serializes it behind the open transaction. A Comp with
 a non-zero ``err`` (for example POISON, for a line lost in a host-agent reset)
 carries no fill data and a ``mask`` of zero. The agent leaves the line as it
-was, still sends CompAck, and answers the GPU requests waiting on it with
-ReadError or an erroring WriteDone, each carrying the Comp's ``err``.
+was, still sends CompAck, and answers with ReadError or an erroring
+WriteDone, each carrying the Comp's ``err``, the GPU requests waiting on it
+and every request that attaches to the miss entry before its CompAck leaves.
 
 Snoops to the agent
 ~~~~~~~~~~~~~~~~~~~

@@ -874,12 +874,21 @@ recall and a client line in the         the home's snoop is answered from the wr
 writeback buffer                        buffer, the data reaches GPU memory as a proxy write
                                         and the WriteBack is stale
 recall and a client miss in flight      the home finishes the miss (Comp, CompAck) first,
-                                        then snoops the line out of the client
-recall and a CPU request in flight      the home finishes the request first, then recalls
+                                        then snoops the line out of the client, unless the
+                                        miss waits for the home's own MemRead or MemClaim
+                                        of the line, which the home does not wait for
+                                        (RecallLine)
+recall and a CPU request in flight      the home finishes the request first, then recalls,
+                                        unless the request waits for the home's own
+                                        MemRead or MemClaim of the line, which the home
+                                        does not wait for (RecallLine)
 snoop and client miss on one line       answered from what is held; the fill keeps the
                                         home's state
-snoop and writeback on one line         answered from the writeback buffer; the WriteBack is
-                                        then stale and dropped by the home
+snoop and writeback on one line         answered from the writeback buffer with state I, and
+                                        the WriteBack is then stale and dropped by the home.
+                                        A WriteBack that reaches the home while its snoop
+                                        is open is ordered after the snoop and is stale only
+                                        if the SnpResp leaves the agent in I
 page flush and read                     reads of the page are held at the intake from the
                                         flush's start; reads accepted before complete first
 two host requests on one filter set     bypassed or stalled in the filter pipeline, never lost

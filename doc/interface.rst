@@ -898,7 +898,9 @@ Reset of one agent alone
 ------------------------
 
 Either agent may be reset while the other runs. The reset takes the link down
-and the survivor retrains as above. At link down each agent marks every
+and the survivor retrains as above. A survivor sees its peer's reset when the
+peer's first INIT arrives after the reset ends, so traffic to the peer waits
+for the whole reset. At link down each agent marks every
 tracker that holds a request from its peer as orphaned: it finishes its local
 work and sends nothing. The peer's requests still in the receive buffers (REQ,
 WRT and SNP) are dropped; answers already received are delivered.
@@ -909,13 +911,22 @@ unsent writes are held), keeps its filter and resends outstanding recalls after
 bring-up. The client cache's contents and posted writes not yet retired are
 lost, and the home poisons those lines. The home must drop the host agent's
 fabric requests still open at the reset, DevFlushReq among them, so that no
-answer to one arrives after it.
+answer to one arrives after it. It must also zero its credit counts for the
+host agent's buffers and drop the beats it has in flight to the agent,
+because the agent returns 16 credits on each channel again after the reset.
+The agent's own credit counts start at zero, so the home returns its
+buffers' worth of credits again. After its reset the host agent clears the client's
+sets, one a cycle (512 cycles at the shipped size), and takes ReadSectors
+and WriteSectors from its receive buffers only once the clear is over.
 
 When the device agent is reset, its filter comes up empty and untrusted. The
 GPU memory on ``m_axi`` and the L1 invalidation port are reset with it, so no
 response or acknowledgement of a request made before the reset reaches the
 device agent afterwards. Lookups accepted before the reset get no answer, so
-the GPU's L2 must not wait for them across the reset. The host agent resends
+the GPU's L2 must not wait for them across the reset. The GPU's master on
+``s_axi`` must be reset with the device agent, or abandon every transaction
+outstanding at the reset, because those get no answer and it would otherwise
+take the R of a new read for that of an old one. The host agent resends
 after bring-up the proxy requests that had no answer, abandons outstanding
 recalls (it sends no RecallAck for them, and a Recall that reuses the tag of
 one whose RecallLines are still outstanding waits for their RecallDone,
@@ -930,7 +941,8 @@ DeviceFlushDone once the flush is complete and every proxy write accepted
 before that has its MemWriteDone. Lookups then use the filter again. After
 several device-agent resets the host agent keeps at most three DevFlushReq
 unanswered and sends the next once one is answered, and DeviceFlushDone waits
-for the answer to the last. The host agent does the same flush after its own
+for the answer to the last. Resets that come while three are unanswered share
+the next DevFlushReq. The host agent does the same flush after its own
 reset and sends DeviceFlushDone once the link is up, because at power-on the
 device's filter is untrusted as well and the host agent cannot tell that from
 a reset of its own alone.

@@ -811,9 +811,9 @@ It then sleeps until the next completion or freed writeback entry, unless one
 came while it was in flight.
 
 Single-beat writes into owned lines run at one a cycle, and full-line writes at
-the beat rate, one every two cycles. Writes that each rewrite part of the same
-sector are held to one every two cycles, because each needs a read and a write
-of the same single-port bank.
+the beat rate, one every two cycles. Writes that each rewrite part of a sector
+with the same number, in any line, are held to one every two cycles, because
+each needs a read and a write of that sector number's single-port bank.
 
 Fills and completions
 ~~~~~~~~~~~~~~~~~~~~~

@@ -181,8 +181,16 @@ A lookup answers host-held when the line's presence bit is set in a valid or
 recalling filter entry of its region. A lookup accepted after a host request
 has set a line's presence bit (the cycle that request's invalidation is
 offered on ``m_inval``, or earlier) answers host-held for that line. A lookup
-accepted after the RecallAck that frees an entry answers not held for its
-lines, unless a later host request set them again. A lookup taken while the
+accepted four or more cycles after the flit carrying the RecallAck that frees
+an entry was on ``s_phy_flit`` answers not held for the entry's lines, unless
+a later host request set them again. Each RSP header ahead of the RecallAck
+in the RSP receive buffer or in its flit adds a cycle to this, and a
+ReadError or WriteDone ahead of it adds every cycle it waits to be taken,
+which it can do while ReadData answers are queued for the GPU. For example,
+with nothing ahead of it, a RecallAck whose flit is on ``s_phy_flit`` in
+cycle 100 frees its lines for every lookup accepted from cycle 104, and
+``s_lookup_ready`` is low from cycle 104 through the cycle in which the filter
+takes the recall completion (105 at the earliest). A lookup taken while the
 filter is untrusted answers host-held even if it is answered after the
 filter became trusted.
 
@@ -250,9 +258,11 @@ After a device-agent reset the filter is empty and untrusted: every lookup
 answers host-held until DeviceFlushDone has arrived and the sets have been
 cleared (``STATUS.FILTER_TRUSTED``). A DeviceFlushDone while the filter is
 trusted changes nothing.
-A MemWrite to a line the filter does not cover is performed in any case; it
-is normal while the filter is untrusted and is logged as a protocol error
-otherwise. After a host-agent reset the filter is kept, and recalls that had
+A MemWrite to a line the filter does not cover is performed in any case. It
+is logged as a protocol error if the filter is trusted when it takes the
+write's lookup. A MemWrite that arrived while the filter was untrusted is
+therefore still logged when its lookup comes after the filter became
+trusted. After a host-agent reset the filter is kept, and recalls that had
 no RecallAck are sent again once the link is up. A RecallAck for no
 outstanding recall is a protocol error and changes nothing.
 

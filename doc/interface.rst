@@ -925,9 +925,10 @@ answer to one arrives after it. It must also zero its credit counts for the
 host agent's buffers and drop the beats it has in flight to the agent,
 because the agent returns 16 credits on each channel again after the reset.
 The agent's own credit counts start at zero, so the home returns its
-buffers' worth of credits again. After its reset the host agent clears the client's
-sets, one a cycle (512 cycles at the shipped size), and takes ReadSectors
-and WriteSectors from its receive buffers only once the clear is over.
+buffers' worth of credits again. After its reset the host agent clears the
+client's sets, one a cycle (512 cycles at the shipped size), and takes
+ReadSectors and WriteSectors from its receive buffers only once the clear is
+over.
 
 When the device agent is reset, its filter comes up empty and untrusted. The
 GPU memory on ``m_axi`` and the L1 invalidation port are reset with it, so no

@@ -14,7 +14,10 @@ Conventions
 -----------
 
 Each agent has one clock (``clk``, 400 MHz target) and one synchronous,
-active-low reset (``rst_n``). Every valid/ready channel follows the AXI rule:
+active-low reset (``rst_n``). The two agents' clocks must be
+frequency-locked, with the PHY absorbing only the phase between them, because
+each agent sends a flit in every cycle of its own clock and the PHY neither
+drops nor adds one. Every valid/ready channel follows the AXI rule:
 a transfer happens on a rising edge where both are high, a raised valid stays
 high with its payload stable until the transfer, and ready may depend on valid
 but not the reverse. While ``rst_n`` is low every ready and valid output of
@@ -178,8 +181,16 @@ A lookup answers host-held when the line's presence bit is set in a valid or
 recalling filter entry of its region. A lookup accepted after a host request
 has set a line's presence bit (the cycle that request's invalidation is
 offered on ``m_inval``, or earlier) answers host-held for that line. A lookup
-accepted after the RecallAck that frees an entry answers not held for its
-lines, unless a later host request set them again. A lookup taken while the
+accepted four or more cycles after the flit carrying the RecallAck that frees
+an entry was on ``s_phy_flit`` answers not held for the entry's lines, unless
+a later host request set them again. Each RSP header ahead of the RecallAck
+in the RSP receive buffer or in its flit adds a cycle to this, and a
+ReadError or WriteDone ahead of it adds every cycle it waits to be taken,
+which it can do while ReadData answers are queued for the GPU. For example,
+with nothing ahead of it, a RecallAck whose flit is on ``s_phy_flit`` in
+cycle 100 frees its lines for every lookup accepted from cycle 104, and
+``s_lookup_ready`` is low from cycle 104 through the cycle in which the filter
+takes the recall completion (105 at the earliest). A lookup taken while the
 filter is untrusted answers host-held even if it is answered after the
 filter became trusted.
 
@@ -247,9 +258,11 @@ After a device-agent reset the filter is empty and untrusted: every lookup
 answers host-held until DeviceFlushDone has arrived and the sets have been
 cleared (``STATUS.FILTER_TRUSTED``). A DeviceFlushDone while the filter is
 trusted changes nothing.
-A MemWrite to a line the filter does not cover is performed in any case; it
-is normal while the filter is untrusted and is logged as a protocol error
-otherwise. After a host-agent reset the filter is kept, and recalls that had
+A MemWrite to a line the filter does not cover is performed in any case. It
+is logged as a protocol error if the filter is trusted when it takes the
+write's lookup. A MemWrite that arrived while the filter was untrusted is
+therefore still logged when its lookup comes after the filter became
+trusted. After a host-agent reset the filter is kept, and recalls that had
 no RecallAck are sent again once the link is up. A RecallAck for no
 outstanding recall is a protocol error and changes nothing.
 
@@ -333,7 +346,8 @@ return after it with data older than the flush, and every read accepted
 after completion sees every CPU store made before it was accepted.
 
 FILTER_DRAIN recalls the filter entries whose region lies in
-``[ADDR, LIMIT)``, through the normal recall trackers and victim queue. The
+``[ADDR, LIMIT)``, through the normal recall trackers and victim queue. A
+``LIMIT`` above 2^52 drains to the top of the address space. The
 drain walks the sets of the range once, in order. At its first visit to a
 set it notes the ways that hold a valid entry of the range, and it stays on
 the set until each of those ways has had its recall started, by the drain or
@@ -645,13 +659,23 @@ Channels
 =================  ===============================================================================
 channel            fields (each prefixed by the channel name)
 =================  ===============================================================================
-``m_fab_req``      ``valid, op[3:0], txn[7:0], line[44:0], mask[7:0], recall``; credits ``credit`` (normal class) and ``recall_credit`` (recall class)
-``m_fab_rsp``      ``valid, op[3:0], txn[7:0], line[44:0], state[2:0], data, err[2:0]``; ``credit``
-``m_fab_dat``      ``valid, kind[3:0], txn[7:0], line[44:0], half, sectors[3:0], dirty[3:0], data[511:0]``; ``credit``
-``s_fab_snp``      ``valid, op[3:0], txn[7:0], line[44:0]``; ``credit``
-``s_fab_rsp``      ``valid, op[3:0], txn[7:0], state[2:0], mask[7:0], err[2:0]``; ``credit``
-``s_fab_dat``      ``valid, kind[3:0], txn[7:0], line[44:0], half, sectors[3:0], dirty[3:0], data[511:0]``; ``credit``
-``s_fab_req``      ``valid, op[3:0], txn[7:0], line[44:0], mask[7:0]``; ``credit``
+``m_fab_req``      ``valid, op[3:0], txn[7:0], line[44:0], mask[7:0], recall``; credits ``credit`` (normal class) and ``recall_credit`` (recall class).
+                   ``op`` 1 RdShared, 2 RdUnique, 3 WriteBack, 5 RecallLine (4, Evict, is never sent)
+``m_fab_rsp``      ``valid, op[3:0], txn[7:0], line[44:0], state[2:0], data, err[2:0]``; ``credit``.
+                   ``op`` 1 SnpResp, 2 CompAck, 3 MemClaimDone, 4 MemWrAccept, 5 MemWrRetired,
+                   6 MemError, 7 DevFlushReq. ``state`` 0 I, 1 S, 2 E, 3 O, 4 M.
+                   ``err`` as the link header's ``ERR``
+``m_fab_dat``      ``valid, kind[3:0], txn[7:0], line[44:0], half, sectors[3:0], dirty[3:0], data[511:0]``; ``credit``.
+                   ``kind`` 2 WRITE_BACK, 3 SNP, 4 MEM_READ
+``s_fab_snp``      ``valid, op[3:0], txn[7:0], line[44:0]``; ``credit``.
+                   ``op`` 1 SnpShared, 2 SnpInvalid
+``s_fab_rsp``      ``valid, op[3:0], txn[7:0], state[2:0], mask[7:0], err[2:0]``; ``credit``.
+                   ``op`` 1 Comp, 2 WbAck, 3 RecallDone, 4 DevFlushDone. ``state`` and ``err`` as on
+                   ``m_fab_rsp``
+``s_fab_dat``      ``valid, kind[3:0], txn[7:0], line[44:0], half, sectors[3:0], dirty[3:0], data[511:0]``; ``credit``.
+                   ``kind`` 1 FILL, 5 MEM_WRITE
+``s_fab_req``      ``valid, op[3:0], txn[7:0], line[44:0], mask[7:0]``; ``credit``.
+                   ``op`` 8 MemRd, 9 MemClaim, 0xA MemWr (0xB is reserved)
 =================  ===============================================================================
 
 A data beat carries one half of a line (``half`` = 0 for sectors 0 to 3), with
@@ -690,8 +714,14 @@ traffic.
 
 WriteBack (``RK_FAB_WRITE_BACK``)
     gives up a line with dirty sectors (``mask``), whose data follows as kind
-    WRITE_BACK. The home answers WbAck. If a snoop took the line first, the
-    home drops the stale data and still answers WbAck. The home may send
+    WRITE_BACK. The home answers WbAck. If a snoop left the agent in I
+    before the WriteBack arrived, the home drops the stale data and still
+    answers WbAck. A WriteBack that arrives while the home's snoop of its line
+    is open is ordered after that snoop, and is stale only if the SnpResp
+    leaves the agent in I. For example, a SnpShared answered from the cache
+    leaves the line in O, and if the line is evicted while that SnpResp waits
+    for an ``m_fab_rsp`` credit, the WriteBack leaves first and carries the
+    only dirty copy. The home may send
     WbAck before all of the data has arrived, so the agent keeps the
     writeback entry and its ``txn`` until it has both received WbAck and
     sent the last data beat.
@@ -717,8 +747,9 @@ may send its next request of the same line before that CompAck; the home
 serializes it behind the open transaction. A Comp with
 a non-zero ``err`` (for example POISON, for a line lost in a host-agent reset)
 carries no fill data and a ``mask`` of zero. The agent leaves the line as it
-was, still sends CompAck, and answers the GPU requests waiting on it with
-ReadError or an erroring WriteDone, each carrying the Comp's ``err``.
+was, still sends CompAck, and answers with ReadError or an erroring
+WriteDone, each carrying the Comp's ``err``, the GPU requests waiting on it
+and every request that attaches to the miss entry before its CompAck leaves.
 
 Snoops to the agent
 ~~~~~~~~~~~~~~~~~~~
@@ -853,12 +884,21 @@ recall and a client line in the         the home's snoop is answered from the wr
 writeback buffer                        buffer, the data reaches GPU memory as a proxy write
                                         and the WriteBack is stale
 recall and a client miss in flight      the home finishes the miss (Comp, CompAck) first,
-                                        then snoops the line out of the client
-recall and a CPU request in flight      the home finishes the request first, then recalls
+                                        then snoops the line out of the client, unless the
+                                        miss waits for the home's own MemRead or MemClaim
+                                        of the line, which the home does not wait for
+                                        (RecallLine)
+recall and a CPU request in flight      the home finishes the request first, then recalls,
+                                        unless the request waits for the home's own
+                                        MemRead or MemClaim of the line, which the home
+                                        does not wait for (RecallLine)
 snoop and client miss on one line       answered from what is held; the fill keeps the
                                         home's state
-snoop and writeback on one line         answered from the writeback buffer; the WriteBack is
-                                        then stale and dropped by the home
+snoop and writeback on one line         answered from the writeback buffer with state I, and
+                                        the WriteBack is then stale and dropped by the home.
+                                        A WriteBack that reaches the home while its snoop
+                                        is open is ordered after the snoop and is stale only
+                                        if the SnpResp leaves the agent in I
 page flush and read                     reads of the page are held at the intake from the
                                         flush's start; reads accepted before complete first
 two host requests on one filter set     bypassed or stalled in the filter pipeline, never lost
@@ -868,7 +908,9 @@ Reset of one agent alone
 ------------------------
 
 Either agent may be reset while the other runs. The reset takes the link down
-and the survivor retrains as above. At link down each agent marks every
+and the survivor retrains as above. A survivor sees its peer's reset when the
+peer's first INIT arrives after the reset ends, so traffic to the peer waits
+for the whole reset. At link down each agent marks every
 tracker that holds a request from its peer as orphaned: it finishes its local
 work and sends nothing. The peer's requests still in the receive buffers (REQ,
 WRT and SNP) are dropped; answers already received are delivered.
@@ -879,13 +921,23 @@ unsent writes are held), keeps its filter and resends outstanding recalls after
 bring-up. The client cache's contents and posted writes not yet retired are
 lost, and the home poisons those lines. The home must drop the host agent's
 fabric requests still open at the reset, DevFlushReq among them, so that no
-answer to one arrives after it.
+answer to one arrives after it. It must also zero its credit counts for the
+host agent's buffers and drop the beats it has in flight to the agent,
+because the agent returns 16 credits on each channel again after the reset.
+The agent's own credit counts start at zero, so the home returns its
+buffers' worth of credits again. After its reset the host agent clears the
+client's sets, one a cycle (512 cycles at the shipped size), and takes
+ReadSectors and WriteSectors from its receive buffers only once the clear is
+over.
 
 When the device agent is reset, its filter comes up empty and untrusted. The
 GPU memory on ``m_axi`` and the L1 invalidation port are reset with it, so no
 response or acknowledgement of a request made before the reset reaches the
 device agent afterwards. Lookups accepted before the reset get no answer, so
-the GPU's L2 must not wait for them across the reset. The host agent resends
+the GPU's L2 must not wait for them across the reset. The GPU's master on
+``s_axi`` must be reset with the device agent, or abandon every transaction
+outstanding at the reset, because those get no answer and it would otherwise
+take the R of a new read for that of an old one. The host agent resends
 after bring-up the proxy requests that had no answer, abandons outstanding
 recalls (it sends no RecallAck for them, and a Recall that reuses the tag of
 one whose RecallLines are still outstanding waits for their RecallDone,
@@ -900,7 +952,8 @@ DeviceFlushDone once the flush is complete and every proxy write accepted
 before that has its MemWriteDone. Lookups then use the filter again. After
 several device-agent resets the host agent keeps at most three DevFlushReq
 unanswered and sends the next once one is answered, and DeviceFlushDone waits
-for the answer to the last. The host agent does the same flush after its own
+for the answer to the last. Resets that come while three are unanswered share
+the next DevFlushReq. The host agent does the same flush after its own
 reset and sends DeviceFlushDone once the link is up, because at power-on the
 device's filter is untrusted as well and the host agent cannot tell that from
 a reset of its own alone.
@@ -987,7 +1040,7 @@ offset   name                      counts
 =======  ========================  ===================================================
 0x080    CNT_READS                 AR taken, rejected bursts included
 0x084    CNT_READS_MERGED          reads that attached to an MSHR already open
-0x088    CNT_FOLLOWUPS             ReadSectors sent under a tag that had one out
+0x088    CNT_FOLLOWUPS             ReadSectors sent by an MSHR after its first
 0x08C    CNT_READ_REQS             ReadSectors sent
 0x090    CNT_SECTORS_REQ           sectors asked for by ReadSectors
 0x094    CNT_SECTORS_RX            sectors received in ReadData
@@ -1000,7 +1053,8 @@ offset   name                      counts
 0x0B0    RECALLS_IN_FLIGHT         recall trackers busy now
 0x0B4    CNT_VICTIM_WAITS          sets put in the victim queue
 0x0B8    CNT_HOST_REQS             host requests taken by the handler
-0x0BC    CNT_HOST_PARKED           host requests parked by the filter
+0x0BC    CNT_HOST_PARKED           parkings of host requests by the filter (a request
+                                   that parks again on replay counts again)
 =======  ========================  ===================================================
 
 Host agent:
@@ -1017,7 +1071,9 @@ offset   name                      counts
 0x098    CNT_PROXY_WRITES          MemWr taken
 0x09C    CNT_RECALLS_RX            Recall received from the device
 0x0A0    CNT_RECALL_LINES          RecallLine sent to the home
-0x0A4    HOST_RECALLS_IN_FLIGHT    Recalls without RecallAck now
+0x0A4    HOST_RECALLS_IN_FLIGHT    Recalls taken from the link without RecallAck now,
+                                   not counting recalls abandoned at a device-agent
+                                   reset
 0x0A8    CNT_POISON                error Comps with POISON
 =======  ========================  ===================================================
 
@@ -1053,10 +1109,12 @@ Enabling the ring starts fetching at ``RING_DONE``. RING_BASE_LO,
 RING_BASE_HI and RING_SIZE can be written only while the ring is idle, that
 is with ENABLE clear and ``STATUS.RING_BUSY`` clear. Such a write clears
 ``RING_HEAD``, ``RING_DONE`` and ``RING_TAIL``. A write while the ring is not
-idle, or of a RING_SIZE outside 1 to 16, changes nothing. RING_TAIL keeps
+idle, or of a RING_SIZE outside 1 to 16, changes nothing. Only bits 4:0 of
+a RING_SIZE write count, so writing 35 sets 3. RING_TAIL keeps
 only the index bits below RING_SIZE, so a tail written as 2^RING_SIZE reads
 back as zero. RING_ERROR keeps the error that stopped the ring until
 ``RESTART`` is written, and an error in the same cycle as that write is kept.
+``RESTART`` has no effect unless ``STOPPED`` is set.
 
 Error logs. Each class has four registers at 0x100 + 0x10 x class:
 
@@ -1075,8 +1133,8 @@ offset   name      contents
 =====  ========  =======  ===============================  ==========  ===========================
 class  name      build    errors                           code        ADDR_LO, ADDR_HI
 =====  ========  =======  ===============================  ==========  ===========================
-0      protocol  both     unexpected packets and           ``ERR``     line or tag, see below
-                          requests, below                  code
+0      protocol  both     unexpected packets and           5           line or tag, see below
+                          requests, below                  (PROTOCOL)
 1      link      both     flits with a bad CRC             4 (LINK)    sequence number expected
 2      memory    both     device: SLVERR or DECERR from    ``ERR``     line of the host request
                           GPU memory for a host request.   code        or of the proxy request
@@ -1100,7 +1158,9 @@ Protocol errors are the packets and requests below, with the address that the
 log keeps for each. A packet counts when the agent takes it from the link, a
 data packet at its last beat, and a MemWrite to an uncovered line when the
 filter answers its lookup. Of the errors of one cycle, the log keeps the first
-in the order of the table.
+in the order of the table. A packet logged as a protocol error is dropped and
+changes nothing else, except a MemWrite to a line the filter does not cover,
+which is still performed.
 
 ======  ==================================================  ====================
 build   protocol error                                      address kept

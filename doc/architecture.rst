@@ -625,6 +625,23 @@ register. A waiter is served when its last R beat or its B is taken, and
 one cycle while ``srv`` carries one, and R cannot be held. A B is raised only
 while that queue holds at most one entry.
 
+R and B take turns for that queue. While the B register could take a response
+from its queue, the beat generator does not issue the last beat of a burst in
+the cycle after it issued one, so R finishes at most one burst every two
+cycles and leaves every other slot to B. Full-line reads are not slowed by
+this, because their bursts finish every other cycle anyway. A B waits at most
+16 cycles for room (the distributor checker's ``room_wait_bound``), since up
+to six beats already past the beat generator can still finish bursts back to
+back. The hold comes from a register, and under it the next beat is known to
+start its burst, so the beat generator tests a single-beat bit stored in the
+burst queue rather than its own ``beat_last``. That keeps the bank read
+enables as short as before.
+
+For example, with 64-byte reads of one line on four IDs, each answer gives R
+four single-beat bursts, so R alone would fill the queue every cycle. With
+WriteDones arriving under such a stream, B now runs at 0.42 beats a cycle
+and R at 0.57, where before the last B waited until the reads stopped.
+
 Client cache and miss controller (``rk_client``)
 ------------------------------------------------
 

@@ -39,7 +39,11 @@ bind rk_distributor rk_distributor_checker u_distributor_checker (
     .write_push_waiter(write_push_waiter),
     .srv_valid        (srv_valid),
     .srv_waiter       (srv_waiter),
-    .srv_write        (srv_write)
+    .srv_write        (srv_write),
+    .serve_wanted     (serve_wanted),
+    .serve_room       (serve_room),
+    .finish_hold      (finish_hold_reg),
+    .read_finish      (u_read.burst_pop)
 );
 
 bind rk_distributor_queue rk_distributor_queue_checker #(

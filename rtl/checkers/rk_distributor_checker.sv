@@ -41,7 +41,11 @@ module rk_distributor_checker (
     input logic [     `RK_WAITER_W-1:0] write_push_waiter,
     input logic                         srv_valid,
     input logic [     `RK_WAITER_W-1:0] srv_waiter,
-    input logic                         srv_write
+    input logic                         srv_write,
+    input logic                         serve_wanted,
+    input logic                         serve_room,
+    input logic                         finish_hold,
+    input logic                         read_finish
 );
 
   localparam int WAITERS = `RK_WAITERS;
@@ -49,6 +53,7 @@ module rk_distributor_checker (
   localparam int LIST_W = `RK_AXI_ID_W + 1;
   localparam int MSHRS = `RK_MSHRS;
   localparam int SECTORS = `RK_SECTORS;
+  localparam int ROOM_WAIT_LIMIT = 16;
 
   // Handshakes
   rk_valid_ready_checker #(
@@ -379,6 +384,29 @@ module rk_distributor_checker (
       follow_write_error_reg <= wt_error;
     end
   end
+
+  // R and B take turns for the served-waiter queue
+  int unsigned room_wait_reg;
+  logic        read_finish_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room_wait_reg   <= 0;
+      read_finish_reg <= 1'b0;
+    end else begin
+      room_wait_reg   <= (serve_wanted && !serve_room) ? room_wait_reg + 1 : 0;
+      read_finish_reg <= read_finish;
+    end
+  end
+
+  room_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) room_wait_reg <= ROOM_WAIT_LIMIT)
+  else $error("B waited %0d cycles for the served-waiter queue", room_wait_reg);
+
+  finish_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && finish_hold && read_finish_reg |-> !read_finish)
+  else $error("R bursts finished in consecutive cycles while B had a response");
 
   response_error :
   assert property (@(posedge clk) disable iff (!rst_n)

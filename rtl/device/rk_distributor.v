@@ -122,6 +122,8 @@ module rk_distributor #(
   wire                        write_serve_counted;
   wire                        serve_room;
   wire [   SERVE_COUNT_W-1:0] serve_count;
+  wire                        serve_wanted;
+  reg                         finish_hold_reg;
 
   // Attach and abort stage
   //
@@ -337,6 +339,7 @@ module rk_distributor #(
       .s_axi_rlast     (s_axi_rlast),
       .s_axi_rvalid    (s_axi_rvalid),
       .s_axi_rready    (s_axi_rready),
+      .finish_hold     (finish_hold_reg),
       .serve_valid     (read_serve_valid),
       .serve_waiter    (read_serve_waiter),
       .serve_mshr      (read_serve_mshr),
@@ -360,6 +363,7 @@ module rk_distributor #(
       .query_mshr   (write_query_mshr),
       .query_errored(write_query_errored),
       .serve_room   (serve_room),
+      .serve_wanted (serve_wanted),
       .s_axi_bid    (s_axi_bid),
       .s_axi_bresp  (s_axi_bresp),
       .s_axi_bvalid (s_axi_bvalid),
@@ -374,7 +378,17 @@ module rk_distributor #(
   //
   // An R burst and a B can both finish in one cycle. R cannot be held, so a
   // B is raised only while the queue has room for both, which bounds it.
+  // While B has a response to raise, R finishes at most one burst every two
+  // cycles, so the two take turns for the queue's one slot a cycle.
   assign serve_room = (serve_count <= SERVE_ROOM_LIMIT);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      finish_hold_reg <= 1'b0;
+    end else begin
+      finish_hold_reg <= serve_wanted;
+    end
+  end
 
   rk_distributor_queue #(
       .WIDTH(SERVE_W),

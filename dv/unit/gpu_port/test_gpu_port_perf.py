@@ -496,6 +496,72 @@ async def r_and_b_throughput(dut):
     export("r_and_b_throughput")
 
 
+SHARED_B_WRITES = 32
+SHARED_B_LINES = 1200
+SHARED_B_READERS = 4
+SHARED_B_FIRST_ID = 600
+# R beats seen before the WriteDones are released
+SHARED_B_LEAD_BEATS = 300
+# Cycles from the release to the batch's last B, and the batch's B rate
+SHARED_B_WAIT_LIMIT = 160
+SHARED_B_RATE_FLOOR = 0.335
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def b_wait_under_shared_reads(dut):
+    """32 full-line writes on IDs 600 to 631 with their WriteDones held, then 64-byte reads of
+    successive lines, four of each line on four other IDs, so each answer gives R four bursts. The
+    WriteDones are released at once under the stream: every B comes within a bound while R still
+    has work, and B runs at least at 0.335 beats a cycle."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.host.delay = (1, 1)
+    env.axi.write_if.b_channel.queue_occupancy_limit = 4 * SHARED_B_WRITES
+    monitor = ResponseMonitor(env)
+    cocotb.start_soon(monitor.run())
+
+    # writes in, every WriteDone held
+    env.host.hold_writes = True
+    for index in range(SHARED_B_WRITES):
+        data = bytes(rng.getrandbits(8) for _ in range(128))
+        env.write(line_address(CPU_BASE_LINE + 0x14000 + index), data, SHARED_B_FIRST_ID + index, size=6)
+    await env.wait_for(lambda: env.aw_accepted == SHARED_B_WRITES and len(env.host.held) == SHARED_B_WRITES,
+                       20000, "every WriteSectors sent")
+
+    # read stream, then the WriteDones released under it
+    reads = SHARED_B_LINES * SHARED_B_READERS
+    env.axi.read_if.r_channel.queue_occupancy_limit = 4 * reads
+    for index in range(SHARED_B_LINES):
+        for reader in range(SHARED_B_READERS):
+            env.read(line_address(CPU_BASE_LINE + 0x16000 + index), 64, reader, size=6)
+    await env.wait_for(lambda: len(env.r_beats) >= SHARED_B_LEAD_BEATS, 20000,
+                       f"{SHARED_B_LEAD_BEATS} R beats of the stream")
+    released = env.cycle
+    env.host.hold_writes = False
+    env.host.release(released)
+    await env.wait_for(lambda: len([cycle for cycle in monitor.b_beats if cycle > released]) == SHARED_B_WRITES,
+                       20000, "every B of the batch")
+    batch = [cycle for cycle in monitor.b_beats if cycle > released]
+    await env.drain(reads, SHARED_B_WRITES, limit=40000)
+
+    # the stream must outlast the bound, or the case is not reached
+    r_after = sum(1 for cycle in env.r_beats if cycle > released + SHARED_B_WAIT_LIMIT)
+    if r_after < SHARED_B_LEAD_BEATS:
+        raise CheckError(f"case not reached: only {r_after} R beats after the bound on the batch's last B")
+    window = [cycle for cycle in env.r_beats if batch[0] <= cycle <= batch[-1]]
+    span = batch[-1] - batch[0] + 1
+    b_rate = len(batch) / span
+    r_rate = len(window) / span
+    env.log.info(f"first B {batch[0] - released} and last B {batch[-1] - released} cycles after the release, "
+                 f"B {b_rate:.3f} and R {r_rate:.3f} beats a cycle over {span} cycles")
+    if batch[-1] - released > SHARED_B_WAIT_LIMIT:
+        raise CheckError(f"last B {batch[-1] - released} cycles after the release, over {SHARED_B_WAIT_LIMIT}")
+    if b_rate < SHARED_B_RATE_FLOOR:
+        raise CheckError(f"B ran at {b_rate:.3f} beats a cycle under the read stream, below {SHARED_B_RATE_FLOOR}")
+
+
 def burst_of(address, length, burst, size):
     beats = (length + address % (1 << size) + (1 << size) - 1) >> size
     return Burst(address, beats - 1, size, int(burst))

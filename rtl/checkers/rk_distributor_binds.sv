@@ -21,6 +21,8 @@ bind rk_distributor rk_distributor_checker u_distributor_checker (
     .s_dat_count      (s_dat_count),
     .s_dat_last       (s_dat_last),
     .s_rsp_ready      (s_rsp_ready),
+    .link_up          (link_up),
+    .link_down        (link_down),
     .wt_valid         (wt_valid),
     .wt_waiter        (wt_waiter),
     .wt_write         (wt_write),

@@ -23,6 +23,8 @@ module rk_distributor_checker (
     input logic [ `RK_SLOT_COUNT_W-1:0] s_dat_count,
     input logic                         s_dat_last,
     input logic                         s_rsp_ready,
+    input logic                         link_up,
+    input logic                         link_down,
     input logic                         wt_valid,
     input logic [     `RK_WAITER_W-1:0] wt_waiter,
     input logic                         wt_write,
@@ -269,6 +271,11 @@ module rk_distributor_checker (
         end
       end
       dat_slots_reg <= s_dat_last ? 0 : dat_slots_reg + int'(s_dat_count);
+    end
+    // A beat taken in the link_down cycle is recorded above and the packet
+    // then ends, as in the buffer
+    if (rst_n && (link_down || !link_up)) begin
+      dat_slots_reg <= 0;
     end
   end
 

@@ -762,3 +762,57 @@ async def link_return_stale_lines(dut):
     reads = await stale_line_round(env, CPU_BASE_LINE + 0xB800, 0x100, RETURN_IN_WALK, reads)
     reads = await stale_line_round(env, CPU_BASE_LINE + 0xBC00, 0x200, None, reads)
     export("link_return_stale_lines")
+
+
+def cut_read_data_at_link_down(env):
+    """Arms the ReadData channel so that the link goes down in the cycle the port takes the first
+    beat of the next ReadData, and the rest of that packet is never offered. Returns a list that
+    receives the cycle of the cut."""
+    channel = env.dat
+    offer = channel.drive
+    cuts = []
+    dropped = []
+
+    def drive(rng, queue, hold):
+        if cuts and not dropped:
+            dropped.append(env.cycle)
+            channel.clear()
+        offer(rng, queue, hold)
+        if cuts or not channel.offering or channel.beat or channel.current[0].opcode != defs.OP_READ_DATA:
+            return
+        cuts.append(env.cycle)
+        env.dut.link_up.value = 0
+        env.dut.link_down.value = 1
+        env.link_up = 0
+        env.link_up_changed = env.cycle
+        env.model.link_disrupted()
+        env.model.link_state = "down"
+        env._writes_at_link_down()
+        env.stale_reads = {}
+        env.stale_lines_read = set()
+        env.links.link_down()
+        env.host.link_down()
+        for records in env.model.reads.values():
+            for record in records:
+                record.must_fail = True
+
+    channel.drive = drive
+    return cuts
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def link_down_in_read_data(dut):
+    """The link goes down in the cycle the port takes the first four-slot beat of a full-line
+    ReadData: that read ends SLVERR, and the next full-line read returns its data."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    env.host.delay = (20, 20)
+    cuts = cut_read_data_at_link_down(env)
+    env.read(line_address(CPU_BASE_LINE + 0x9400), 128, 1, size=6)
+    await env.wait_for(lambda: cuts, 2000, "the ReadData cut by the link down")
+    await env.wait_cycles(4)
+    await env.bring_up()
+    await env.drain(1, 0)
+    env.read(line_address(CPU_BASE_LINE + 0x9401), 128, 2, size=6)
+    await env.drain(2, 0)

@@ -21,6 +21,8 @@ bind rk_distributor rk_distributor_checker u_distributor_checker (
     .s_dat_count      (s_dat_count),
     .s_dat_last       (s_dat_last),
     .s_rsp_ready      (s_rsp_ready),
+    .link_up          (link_up),
+    .link_down        (link_down),
     .wt_valid         (wt_valid),
     .wt_waiter        (wt_waiter),
     .wt_write         (wt_write),
@@ -39,7 +41,11 @@ bind rk_distributor rk_distributor_checker u_distributor_checker (
     .write_push_waiter(write_push_waiter),
     .srv_valid        (srv_valid),
     .srv_waiter       (srv_waiter),
-    .srv_write        (srv_write)
+    .srv_write        (srv_write),
+    .serve_wanted     (serve_wanted),
+    .serve_room       (serve_room),
+    .finish_hold      (finish_hold_reg),
+    .read_finish      (u_read.burst_pop)
 );
 
 bind rk_distributor_queue rk_distributor_queue_checker #(

@@ -777,7 +777,10 @@ group                test                           checks
                                                     the answers follow the one before in the next cycle, as from flits [H, s0, H, s0]: data, R rate and ``s_dat_ready``
 \                    ``b_throughput``               4 rounds of 240 writes, full-line and partial on IDs 0 to 3, WriteDones held until all are sent, then offered one per cycle
 \                    ``r_and_b_throughput``         128 writes on IDs 0 to 3 with WriteDones held, released at once under 1,500 64-byte reads on IDs 0 to 7, and 128 more
-                                                    under 800 full-line reads: R beats and B handshakes per cycle from the first B, over the cycles in which both have work
+                                                    under 800 full-line reads, then the same under 4,000 64-byte and 1,600 full-line reads that read each line four times on
+                                                    IDs 0 to 3: R beats and B handshakes per cycle from the first B, over the cycles in which both have work
+\                    ``b_bounded_under_reads``      32 full-line writes on IDs 600 to 631, their WriteDones released together under 6,000 64-byte reads, four of each line on
+                                                    IDs 0 to 3: every B within 64 cycles of its WriteDone while R is busy
 \                    ``statistics``                 every statistics output checked exactly, below
 \                    ``rejected_write_late_data``   12 rejected writes with W 2 to 10 cycles behind AW, each followed by writes and reads that must complete within 2,000 cycles
 \                    ``rejected_writes_in_a_row``   runs of 2 to 5 rejected writes, each followed at once by a legal write; B in per-ID order
@@ -878,10 +881,22 @@ its answer offered and still owes beats). It prints
 ``FIGURE r_beats_per_cycle_with_b_64b`` and
 ``FIGURE b_beats_per_cycle_with_r_64b`` for the 64-byte reads,
 ``FIGURE r_beats_per_cycle_with_b`` and ``FIGURE b_beats_per_cycle_with_r``
-for the full-line reads, and fails when any is below 0.98. As in
-``b_throughput`` it also fails when ``s_rsp_valid`` falls between the
-WriteDones or a ready falls inside the window, and it reports the case as not
-reached when R has no work in more than 4 cycles of the B burst.
+for the full-line reads, the same names ending ``_64b_four_per_line`` and
+``_four_per_line`` for the streams that read each line four times, and fails
+when any is below 0.98. In those streams one answer offers R four bursts, so
+R always has work. As in ``b_throughput`` it also fails when ``s_rsp_valid``
+falls between the WriteDones or a ready falls inside the window, and it
+reports the case as not reached when R has no work in more than 4 cycles of
+the B burst before the stream ends. B still owed after the stream has ended
+only lowers the B figure.
+
+``b_bounded_under_reads`` takes its bound from the requirements' one beat a
+cycle on R and on B. B has its own channel, so 32 WriteDones taken one a
+cycle owe their last B about 32 cycles after the release, and each B must
+come within 64 cycles of its own WriteDone. The stream must still be running
+64 cycles after the last WriteDone, or the case is reported as not reached.
+The test names each late B with its ID, the cycles of its WriteDone and its B,
+and the R beats in between.
 
 Register block unit testbench
 -----------------------------

@@ -331,7 +331,9 @@ RB_WRITES = 128
 RB_IDS = 8
 # R beats seen before the WriteDones are released, so the read stream is steady
 RB_LEAD_BEATS = 300
-RB_SHAPES = (("_64b", 64, 1500), ("", 128, 800))
+# suffix, read length, reads in the stream, reads of each line (one ID each)
+RB_SHAPES = (("_64b", 64, 1500, 1), ("", 128, 800, 1),
+             ("_64b_four_per_line", 64, 4000, 4), ("_four_per_line", 128, 1600, 4))
 # Cycles of the B burst in which R may have had no work before the case counts as not reached
 RB_R_IDLE_LIMIT = 4
 
@@ -357,7 +359,7 @@ class StreamWork:
     def __init__(self, env):
         self.env = env
         self.reads = defaultdict(deque)
-        self.by_line = {}
+        self.by_line = defaultdict(list)
         self.heads_answered = 0
         self.b_owed = 0
         self.recording = False
@@ -381,15 +383,15 @@ class StreamWork:
                               value(dut.s_axi_arburst))
                 read = StreamRead(value(dut.s_axi_arid), burst.line, burst.beats)
                 self.reads[read.arid].append(read)
-                self.by_line[read.line] = read
+                self.by_line[read.line].append(read)
 
             # answers offered
             if value(dut.s_dat_valid):
-                read = self.by_line.get(Header.decode(value(dut.s_dat_header)).line)
-                if read is not None and not read.answered:
-                    read.answered = True
-                    if self.reads[read.arid][0] is read:
-                        self.heads_answered += 1
+                for read in self.by_line.get(Header.decode(value(dut.s_dat_header)).line, ()):
+                    if not read.answered:
+                        read.answered = True
+                        if self.reads[read.arid][0] is read:
+                            self.heads_answered += 1
 
             # beats given
             if r_beat:
@@ -398,7 +400,9 @@ class StreamWork:
                 head.beats -= 1
                 if not head.beats:
                     queue.popleft()
-                    del self.by_line[head.line]
+                    self.by_line[head.line].remove(head)
+                    if not self.by_line[head.line]:
+                        del self.by_line[head.line]
                     self.heads_answered -= int(head.answered)
                     if queue and queue[0].answered:
                         self.heads_answered += 1
@@ -408,9 +412,11 @@ class StreamWork:
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def r_and_b_throughput(dut):
-    """128 writes with their WriteDones held, then a stream of reads on eight IDs taken as fast as the
-    port allows, answered the cycle after each request; the WriteDones are released at once mid-stream.
-    While both have work, R and B each keep one beat per cycle. Runs with 64-byte and full-line reads."""
+    """128 writes with their WriteDones held, then a stream of reads taken as fast as the port allows,
+    answered the cycle after each request; the WriteDones are released at once mid-stream. While both
+    have work, R and B each keep one beat per cycle. Runs with 64-byte and full-line reads of successive
+    lines on eight IDs, and with each line read four times on IDs 0 to 3, so that one answer offers R
+    four bursts at once."""
     env = GpuPortEnv(dut)
     await env.start()
     await env.wait_cycles(STARTUP_CYCLES)
@@ -424,8 +430,8 @@ async def r_and_b_throughput(dut):
     reads = writes = 0
     figures = []
     failures = []
-    for shape, (suffix, length, stream) in enumerate(RB_SHAPES):
-        what = f"{length}-byte reads"
+    for shape, (suffix, length, stream, per_line) in enumerate(RB_SHAPES):
+        what = f"{length}-byte reads, {per_line} of each line"
 
         # writes in, every WriteDone held
         env.host.hold_writes = True
@@ -447,7 +453,9 @@ async def r_and_b_throughput(dut):
         env.axi.read_if.r_channel.queue_occupancy_limit = 4 * stream * (length // 64)
         beats_before = len(env.r_beats)
         for index in range(stream):
-            env.read(line_address(CPU_BASE_LINE + 0x18000 + 0x1000 * shape + index), length, index % RB_IDS, size=6)
+            line = CPU_BASE_LINE + 0x18000 + 0x1000 * shape + index // per_line
+            arid = index % per_line if per_line > 1 else index % RB_IDS
+            env.read(line_address(line), length, arid, size=6)
         reads += stream
         await env.wait_for(lambda: len(env.r_beats) - beats_before >= RB_LEAD_BEATS, 20000,
                            f"{what}: {RB_LEAD_BEATS} R beats of the stream")
@@ -465,7 +473,10 @@ async def r_and_b_throughput(dut):
         first_b = next(record.cycle for record in work.cycles if record.b_beat)
         span = [record for record in work.cycles if record.cycle >= first_b and record.b_work]
         window = [record for record in span if record.r_work]
-        r_idle = len(span) - len(window)
+        # B still owed once the stream is over counts as B waiting, not as a thin stream
+        stream_end = max((record.cycle for record in work.cycles if record.r_work), default=0)
+        tail = sum(1 for record in span if record.cycle > stream_end)
+        r_idle = len(span) - len(window) - tail
         if not window or r_idle > RB_R_IDLE_LIMIT:
             raise CheckError(f"case not reached: {what}: R had no work waiting in {r_idle} of the {len(span)} cycles "
                              f"of the B burst, over {RB_R_IDLE_LIMIT}")
@@ -481,8 +492,8 @@ async def r_and_b_throughput(dut):
         b_rate = sum(record.b_beat for record in window) / len(window)
         env.log.info(f"{what}: {RB_WRITES} WriteDones taken over {taken[-1] - taken[0] + 1} cycles, "
                      f"first B {first_b - released} cycles after the release, B owed over {len(span)} "
-                     f"cycles from it, R without work in {r_idle} of them, window {len(window)} "
-                     f"cycles ({window[0].cycle} to {window[-1].cycle})")
+                     f"cycles from it ({tail} after the stream ended), R without work in {r_idle} of them, "
+                     f"window {len(window)} cycles ({window[0].cycle} to {window[-1].cycle})")
         for name, rate in ((f"r_beats_per_cycle_with_b{suffix}", r_rate), (f"b_beats_per_cycle_with_r{suffix}", b_rate)):
             figures.append(f"FIGURE {name} {rate:.3f} target {TARGET}")
             if rate < FLOOR:
@@ -494,6 +505,94 @@ async def r_and_b_throughput(dut):
     if failures:
         raise CheckError("R and B below one beat per cycle while both had work: " + "; ".join(failures))
     export("r_and_b_throughput")
+
+
+BOUND_WRITES = 32
+BOUND_FIRST_ID = 600
+BOUND_LINES = 1500
+BOUND_READS_PER_LINE = 4
+BOUND_CYCLES = 64
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def b_bounded_under_reads(dut):
+    """32 full-line writes on IDs 600 to 631 with their WriteDones held, then 64-byte reads of 1,500
+    lines, each line read four times on IDs 0 to 3, so every answer offers R four beats; the WriteDones
+    are released together once R is busy. Every B must follow its WriteDone within 64 cycles while R
+    keeps running.
+
+    The bound comes from the requirements' R and B channels at one beat per cycle each: B does not share
+    its channel with R, so 32 WriteDones taken one a cycle owe their last B about 32 cycles after the
+    release, and 64 cycles from its own WriteDone leaves room for the port's latency."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.host.delay = (1, 1)
+    env.axi.write_if.b_channel.queue_occupancy_limit = 4 * BOUND_WRITES
+    reads = BOUND_LINES * BOUND_READS_PER_LINE
+    env.axi.read_if.r_channel.queue_occupancy_limit = 4 * reads
+
+    # writes in, every WriteDone held
+    env.host.hold_writes = True
+    for index in range(BOUND_WRITES):
+        data = bytes(rng.getrandbits(8) for _ in range(defs.LINE_BYTES))
+        env.write(line_address(CPU_BASE_LINE + 0x20000 + index), data, BOUND_FIRST_ID + index, size=6)
+    await env.wait_for(lambda: env.aw_accepted == BOUND_WRITES and len(env.host.held) == BOUND_WRITES,
+                       20000, "every WriteSectors sent")
+    write_ids = {tag: record.id for tag, record in env.writes_on_link.items()}
+
+    done_taken = {}
+    b_given = {}
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if value(dut.s_rsp_valid) and value(dut.s_rsp_ready):
+                header = Header.decode(value(dut.s_rsp_header))
+                if header.opcode == defs.OP_WRITE_DONE and header.tag in write_ids:
+                    done_taken[write_ids[header.tag]] = env.cycle
+            if value(dut.s_axi_bvalid) and value(dut.s_axi_bready):
+                b_given[value(dut.s_axi_bid)] = env.cycle
+
+    watcher = cocotb.start_soon(watch())
+
+    # read stream, then the WriteDones released under it
+    for index in range(reads):
+        line = CPU_BASE_LINE + 0x21000 + index // BOUND_READS_PER_LINE
+        env.read(line_address(line), 64, index % BOUND_READS_PER_LINE, size=6)
+    await env.wait_for(lambda: len(env.r_beats) >= RB_LEAD_BEATS, 20000, f"{RB_LEAD_BEATS} R beats of the stream")
+    env.host.hold_writes = False
+    env.host.release(env.cycle)
+    released = env.cycle
+    await env.drain(reads, BOUND_WRITES, limit=60000)
+    watcher.kill()
+
+    if len(done_taken) != BOUND_WRITES or len(b_given) != BOUND_WRITES:
+        raise CheckError(f"{len(done_taken)} WriteDones taken and {len(b_given)} B seen for {BOUND_WRITES} writes")
+    r_end = env.r_beats[-1]
+    latest = max(done_taken.values()) + BOUND_CYCLES
+    if r_end <= latest:
+        raise CheckError(f"case not reached: the read stream ended at cycle {r_end}, before the last B was due "
+                         f"at cycle {latest}")
+    late = []
+    for awid in sorted(done_taken, key=lambda awid: b_given[awid] - done_taken[awid], reverse=True):
+        wait = b_given[awid] - done_taken[awid]
+        if wait <= BOUND_CYCLES:
+            break
+        beats = between(env.r_beats, done_taken[awid], b_given[awid])
+        late.append(f"ID {awid}: WriteDone taken at cycle {done_taken[awid]}, B at cycle {b_given[awid]}, "
+                    f"{wait} cycles, R carried {beats} beats meanwhile")
+    last_b = max(b_given.values())
+    waits = sorted(b_given[awid] - done_taken[awid] for awid in done_taken)
+    env.log.info(f"WriteDones released at cycle {released}, taken from cycle {min(done_taken.values())} to "
+                 f"{max(done_taken.values())}, last B at cycle {last_b}, read stream ended at cycle {r_end}; "
+                 f"B waits from {waits[0]} to {waits[-1]} cycles, median {waits[len(waits) // 2]}")
+    if late:
+        raise CheckError(f"{len(late)} of {BOUND_WRITES} B came over {BOUND_CYCLES} cycles after their WriteDone "
+                         f"while R was busy: " + "; ".join(late[:4]))
+    export("b_bounded_under_reads")
 
 
 def burst_of(address, length, burst, size):

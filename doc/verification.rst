@@ -641,6 +641,10 @@ group              test                                              checks
 \                  ``snoop_hit_cost``                                target (c), snoops at one per 8 cycles
 \                  ``sequential_sector_misses``                      16-byte reads through 48 missing lines, one a cycle: no REQ stall over 8 cycles while miss entries are free
 \                  ``parked_reads_hold_no_hit``                      12 misses of one set, four parked for want of a way: a hit of another set has its first data within 12 cycles of its request
+\                  ``rates_to_one_line``                             1,200 each of read hits, whole-sector writes, partial rewrites of one sector and partial writes of the sectors in turn, to
+                                                                     one line held M and offered every cycle: one a cycle, and one every two cycles for the rewrites of one sector
+\                  ``rates_to_one_set``                              the same over the eight lines of one set in turn
+\                  ``rates_to_lines_in_turn``                        the same over 64 lines of eight sets in turn, as the reference
 ``client_faults``  ``write_cut_by_link_down``                        a write cut by a link down after its first beat is not performed, and the next write writes only its own bytes
 \                  ``read_behind_snoop_after_reset``                 after reset a snoop and a miss of one set wait through the state walk, four times
 \                  ``wb_ack_before_data``                            WbAck before the data of two victims; both carry their own line, sectors and data
@@ -666,6 +670,17 @@ single-sector hits offered every cycle to 32 resident lines, in turn and at
 random, with and without a SnpShared every 8 cycles, and the loss must be at
 most 15% for both (``snoop_hit_cost_percent`` and
 ``snoop_hit_cost_random_lines_percent``).
+
+The ``rates_to_*`` tests first write 64 whole lines, eight in each set of the
+8 KB testbench cache, so every line is M and every request hits. Each then
+offers 1,200 requests of each kind with the queue kept full and measures
+from the first offer to the last answer. Read hits, whole-sector writes of
+sector 2 and partial writes of sectors 0 to 7 in turn must reach one a cycle,
+and partial rewrites of sector 2 one every two cycles, as the architecture
+gives for writes that read and write the same bank. Each fails below 0.95 of
+its rate and prints ``FIGURE client_<kind>_per_cycle_<target>``, where the
+target is ``one_line``, ``one_set`` or ``lines_in_turn``. A request that
+misses fails the test, since it would measure the miss path.
 
 The client's points record the sectors that reads and writes ask, each fabric
 request kind and each snoop against each line state, and ``client.fill_race``

@@ -7,6 +7,7 @@ import cocotb
 
 import client_cover
 from client_env import ClientEnv, TestbenchError, value_of
+from dv.model import defs
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 HIT_LATENCY_TARGET = 5
@@ -207,3 +208,101 @@ async def parked_reads_hold_no_hit(dut):
     client_cover.export("parked_reads_hold_no_hit")
     if latency > PARK_HIT_TARGET:
         raise TestbenchError(f"a hit behind parked reads took {latency} cycles, target {PARK_HIT_TARGET}")
+
+
+RATE_REQUESTS = 1200
+RATE_WAYS = 8
+# Lines that share every index bit below 64 meet in one set at any size up to 64 sets
+RATE_SET_STRIDE = 64
+RATE_BASE = BASE + 0x6000
+RATE_SECTOR = 2
+# Share of the expected rate that the run must reach, for the start-up
+RATE_FLOOR = 0.95
+
+
+def rate_lines():
+    """64 lines, eight in each of eight sets, listed so that consecutive lines fall in different sets."""
+    return [RATE_BASE + index + RATE_SET_STRIDE * way for way in range(RATE_WAYS) for index in range(8)]
+
+
+def sector_bytes(env, sector, partial):
+    offsets = env.rng.sample(range(16), env.rng.randint(1, 15)) if partial else range(16)
+    return {16 * sector + offset: env.rng.getrandbits(8) for offset in offsets}
+
+
+def completions(env):
+    return env.home.stats["comp_unique"] + env.home.stats["comp_shared"]
+
+
+# name, expected requests per cycle, nth request of the stream to a line
+RATE_KINDS = (
+    ("read_hits", 1.0, lambda env, line, n: env.read(line, 1 << (n % 8), hit_candidate=True)),
+    ("whole_sector_writes", 1.0, lambda env, line, n: env.write(line, sector_bytes(env, RATE_SECTOR, False))),
+    ("sector_rewrites", 0.5, lambda env, line, n: env.write(line, sector_bytes(env, RATE_SECTOR, True))),
+    ("partial_writes_in_turn", 1.0, lambda env, line, n: env.write(line, sector_bytes(env, n % 8, True))),
+)
+
+
+async def request_rates(dut, seed, targets, where):
+    """Every kind of request in RATE_KINDS, 1,200 of each over `targets` in turn, queued ahead so that one is
+    always offered. Writes FIGURE lines and fails below RATE_FLOOR of the expected rate."""
+    env = ClientEnv(dut, seed, extra_sector_rate=0.0)
+    await env.start()
+    for line in rate_lines():
+        env.write(line, {offset: env.rng.getrandbits(8) for offset in range(defs.LINE_BYTES)})
+    await env.drain()
+    comps_before = completions(env)
+
+    failures = []
+    for name, expected, request in RATE_KINDS:
+        answered = env.board.answered_reads + env.board.answered_writes + RATE_REQUESTS
+        done = {}
+
+        def watch(env):
+            if "last" not in done and env.board.answered_reads + env.board.answered_writes >= answered:
+                done["last"] = env.cycle
+
+        env.hooks.append(watch)
+        first = env.cycle
+        sent = 0
+        while sent < RATE_REQUESTS:
+            while sent < RATE_REQUESTS and env.link_outstanding() < 64:
+                request(env, targets[sent % len(targets)], sent)
+                sent += 1
+            await env.cycles(1)
+        await env.drain()
+        env.hooks.pop()
+        rate = RATE_REQUESTS / (done["last"] - first)
+        figure(dut, f"client_{name}_per_cycle_{where}", round(rate, 3), expected)
+        if rate < RATE_FLOOR * expected:
+            failures.append(f"{name} {rate:.3f} a cycle, expected {expected}")
+
+    if completions(env) != comps_before:
+        raise TestbenchError(f"testbench: {completions(env) - comps_before} requests missed, so the streams "
+                             f"measure misses")
+    dut._log.info(env.summary())
+    if failures:
+        raise TestbenchError(f"requests to {where.replace('_', ' ')} below {RATE_FLOOR} of the expected rate "
+                             f"over {RATE_REQUESTS}: " + "; ".join(failures))
+
+
+@cocotb.test()
+async def rates_to_one_line(dut):
+    """Read hits and single-sector writes into one line held M, offered every cycle: one a cycle, and one
+    every two cycles for writes that each rewrite part of the same sector."""
+    await request_rates(dut, SEED + 4, rate_lines()[:1], "one_line")
+    client_cover.export("rates_to_one_line")
+
+
+@cocotb.test()
+async def rates_to_one_set(dut):
+    """The same requests over the eight lines of one set in turn, at the same rates."""
+    await request_rates(dut, SEED + 5, rate_lines()[::8], "one_set")
+    client_cover.export("rates_to_one_set")
+
+
+@cocotb.test()
+async def rates_to_lines_in_turn(dut):
+    """The same requests over 64 lines of eight sets in turn, at the same rates."""
+    await request_rates(dut, SEED + 6, rate_lines(), "lines_in_turn")
+    client_cover.export("rates_to_lines_in_turn")

@@ -237,6 +237,8 @@ group                 test                                         checks
                                                                    count in CNT_READS and CNT_WRITES; merging 16-byte reads match the link's sector counts
 \                     ``client_counters_against_fabric``           one full-line read of an absent line gives one miss and one RdShared, a second one hit; CNT_SNOOPS and CNT_WRITEBACKS equal
                                                                    what the home saw
+\                     ``client_hits_and_misses_per_request``       300 GPU reads and writes of 17 lines, 11 in one client set, one at a time with CPU loads and stores between: each moves
+                                                                   CNT_CLIENT_HITS (read and write hits) or CNT_CLIENT_MISSES by exactly one, as the fabric traffic before it predicts
 \                     ``link_status_and_interrupts``               STATUS and LINK_DOWN after bring-up, IRQ_ENABLE keeping only the build's bits, LINK_ERROR only at the receiver of a bad
                                                                    flit, LINK_DOWN across the peer's reset, FILTER_TRUSTED through a host reset, ``irq``
 \                     ``error_interrupts``                         a GDDR error under a CPU load sets MEMORY_ERROR and logs the line in both agents; a POISON error Comp after a host reset
@@ -266,6 +268,15 @@ the same way.
 
 ``top_spec_rules`` runs on the shipped top and checks rules of the
 specification that no other group reaches at the agents' ports and registers.
+
+``client_hits_and_misses_per_request`` predicts each request from a view of
+the client (``dv/top/client_view.py``) kept from the fabric alone: the
+requests and their Comps, WriteBacks and every SnpResp state. A clean victim
+leaves no trace, so after a miss of a full set takes a way and no WriteBack
+follows, the clean lines of the set become unknown. A request that the view
+cannot predict is counted as a miss when the client sends RdShared or
+RdUnique for it and as a hit otherwise, and a request that goes against a
+prediction fails the test.
 
 ``dv/top/tb_victim_queue.f`` keeps the 64-entry filter and gives the device
 four recall trackers, so full sets wait in the victim queue. The reduced

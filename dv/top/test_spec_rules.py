@@ -4,8 +4,10 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBurstType, AxiResp
 
+from client_view import ClientView
 from env import GPU_BASE_LINE, INJECT_INDEX, INJECT_PREDICATE, PRED_SEQUENCED, Loopback, scale
 from ring import Ring, command, fence, page_flush
+from test_corners import cpu_read, cpu_write, random_bytes
 from test_errors import corrupt_until
 from test_reads import line_address, random_read
 from test_ring import PageReads, expect_stopped, restart, wait_trusted
@@ -428,6 +430,114 @@ async def client_counters_against_fabric(dut):
     compare(seen, {"CNT_SNOOPS": snoops, "CNT_WRITEBACKS": writebacks}, "snoops and evictions")
     env.check_link_quiet()
     env.finish("client_counters_against_fabric")
+
+
+CLIENT_SETS = 512
+HIT_REQUESTS = 300
+HIT_CPU_RATE = 0.35
+
+
+def gpu_write_shape(rng):
+    """(first byte, length) of a GPU write inside one line, whole sectors or loose bytes."""
+    if rng.random() < 0.4:
+        first = rng.randrange(8)
+        return 16 * first, 16 * rng.randint(1, min(3, 8 - first))
+    start = rng.randrange(defs.LINE_BYTES)
+    return start, rng.randint(1, min(40, defs.LINE_BYTES - start))
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def client_hits_and_misses_per_request(dut):
+    """GPU reads and writes of 17 lines, 11 of them in one client set, one at a time with CPU loads and stores
+    between them: after each, CNT_CLIENT_HITS has moved by one for a read hit or a write hit (a write to a
+    line held E or M whose partly written sectors are valid) and CNT_CLIENT_MISSES by one for a miss.
+
+    Each request is predicted from what the client's fabric traffic showed it to hold. A request to a clean
+    line that a miss of its full set may have dropped is taken as a miss if the client sent RdShared or
+    RdUnique for it, and as a hit if not."""
+    env = Loopback(dut)
+    await env.start()
+    await wait_trusted(env)
+    await env.set_granule(0)
+    view = ClientView(env, CLIENT_SETS)
+    rng = env.rng
+    first = env.cpu_lines(1, base=0x1900)[0]
+    lines = [first + CLIENT_SETS * index for index in range(11)] + [first + 1 + index for index in range(6)]
+    counters = ("CNT_CLIENT_HITS", "CNT_CLIENT_MISSES")
+    await env.settle()
+    await clear_counters(env, env.host_regs)
+    before = await read_counters(env.host_regs, counters)
+
+    outcomes = {"read_hit": 0, "write_hit": 0, "miss": 0}
+    predicted = 0
+    disagreements = []
+    wrong = []
+    wrong_kinds = {kind: 0 for kind in outcomes}
+    for index in range(HIT_REQUESTS):
+
+        # a CPU load or store first, now and then
+        if rng.random() < HIT_CPU_RATE:
+            cpu = rng.choice(env.home.cpus).name
+            line = rng.choice(lines)
+            if rng.random() < 0.5:
+                await cpu_read(env, cpu, line)
+            else:
+                offset = rng.randrange(defs.LINE_BYTES - 16)
+                await cpu_write(env, cpu, line, random_bytes(env, rng.randint(1, 16), offset))
+            await env.settle()
+
+        # one GPU request, predicted
+        line = rng.choice(lines)
+        view.start()
+        if rng.random() < 0.5:
+            sector = rng.randrange(8)
+            count = rng.randint(1, min(2, 8 - sector)) if rng.random() < 0.7 else rng.randint(1, 8 - sector)
+            mask = ((1 << count) - 1) << sector
+            guess = view.predict_read(line, mask)
+            env.read(line_address(line, 16 * sector), count, 4)
+            write = False
+            what = f"read of sectors {mask:#04x}"
+        else:
+            start, length = gpu_write_shape(rng)
+            end = start + length
+            mask = sum(1 << sector for sector in range(start // 16, (end + 15) // 16))
+            partial = (mask & (1 << (start // 16)) if start % 16 else 0) | (
+                mask & (1 << ((end - 1) // 16)) if end % 16 else 0)
+            guess = view.predict_write(line, partial)
+            env.write(line_address(line, start), bytes(rng.getrandbits(8) for _ in range(length)))
+            write = True
+            what = f"write of bytes {start} to {end - 1} (sectors {mask:#04x}, partial {partial:#04x})"
+        state = view.line(line)
+        held = f"line {line:#x} seen {state.present}, {'E/M' if state.exclusive else 'S/O'}, valid {state.low:#04x}"
+        await env.drain()
+        await env.settle()
+        outcome = view.finish(line, mask, write)
+        outcomes[outcome] += 1
+        if guess is not None:
+            predicted += 1
+            if guess != outcome:
+                disagreements.append(f"request {index}, {what} with {held}: predicted {guess}, the client "
+                                     f"{'sent ' + str(view.requests) if outcome == 'miss' else 'sent nothing'}")
+
+        # the counters, exactly one step
+        after = await read_counters(env.host_regs, counters)
+        moved = tuple(after[name] - before[name] for name in counters)
+        if moved != ((0, 1) if outcome == "miss" else (1, 0)):
+            wrong.append(f"request {index} at cycle {env.cycle}, {what} with {held}, a {outcome}: "
+                         f"CNT_CLIENT_HITS +{moved[0]}, CNT_CLIENT_MISSES +{moved[1]}")
+            wrong_kinds[outcome] += 1
+        before = after
+
+    dut._log.info(f"{HIT_REQUESTS} requests: {outcomes}, {predicted} predicted; counters wrong for "
+                  f"{wrong_kinds}; CPU loads {sum(c.loads for c in env.home.cpus)} stores "
+                  f"{sum(c.stores for c in env.home.cpus)}, home {dict(env.home.stats)}")
+    assert not disagreements, (f"{len(disagreements)} requests went against the prediction: "
+                               + "; ".join(disagreements[:4]))
+    assert outcomes["write_hit"] and outcomes["read_hit"] and outcomes["miss"], f"a kind is missing: {outcomes}"
+    assert not wrong, (f"the client counters moved wrongly for {wrong_kinds} of {outcomes}: "
+                       + "; ".join(wrong[:4]))
+    env.check_link_quiet()
+    env.finish("client_hits_and_misses_per_request")
 
 
 async def poll_status(env, regs, until, limit=4000):

@@ -237,6 +237,8 @@ group                 test                                         checks
                                                                    count in CNT_READS and CNT_WRITES; merging 16-byte reads match the link's sector counts
 \                     ``client_counters_against_fabric``           one full-line read of an absent line gives one miss and one RdShared, a second one hit; CNT_SNOOPS and CNT_WRITEBACKS equal
                                                                    what the home saw
+\                     ``client_hits_and_misses_per_request``       300 GPU reads and writes of 17 lines, 11 in one client set, one at a time with CPU loads and stores between: each moves
+                                                                   CNT_CLIENT_HITS (read and write hits) or CNT_CLIENT_MISSES by exactly one, as the fabric traffic before it predicts
 \                     ``link_status_and_interrupts``               STATUS and LINK_DOWN after bring-up, IRQ_ENABLE keeping only the build's bits, LINK_ERROR only at the receiver of a bad
                                                                    flit, LINK_DOWN across the peer's reset, FILTER_TRUSTED through a host reset, ``irq``
 \                     ``error_interrupts``                         a GDDR error under a CPU load sets MEMORY_ERROR and logs the line in both agents; a POISON error Comp after a host reset
@@ -266,6 +268,15 @@ the same way.
 
 ``top_spec_rules`` runs on the shipped top and checks rules of the
 specification that no other group reaches at the agents' ports and registers.
+
+``client_hits_and_misses_per_request`` predicts each request from a view of
+the client (``dv/top/client_view.py``) kept from the fabric alone: the
+requests and their Comps, WriteBacks and every SnpResp state. A clean victim
+leaves no trace, so after a miss of a full set takes a way and no WriteBack
+follows, the clean lines of the set become unknown. A request that the view
+cannot predict is counted as a miss when the client sends RdShared or
+RdUnique for it and as a hit otherwise, and a request that goes against a
+prediction fails the test.
 
 ``dv/top/tb_victim_queue.f`` keeps the 64-entry filter and gives the device
 four recall trackers, so full sets wait in the victim queue. The reduced
@@ -641,6 +652,10 @@ group              test                                              checks
 \                  ``snoop_hit_cost``                                target (c), snoops at one per 8 cycles
 \                  ``sequential_sector_misses``                      16-byte reads through 48 missing lines, one a cycle: no REQ stall over 8 cycles while miss entries are free
 \                  ``parked_reads_hold_no_hit``                      12 misses of one set, four parked for want of a way: a hit of another set has its first data within 12 cycles of its request
+\                  ``rates_to_one_line``                             1,200 each of read hits, whole-sector writes, partial rewrites of one sector and partial writes of the sectors in turn, to
+                                                                     one line held M and offered every cycle: one a cycle, and one every two cycles for the rewrites of one sector
+\                  ``rates_to_one_set``                              the same over the eight lines of one set in turn
+\                  ``rates_to_lines_in_turn``                        the same over 64 lines of eight sets in turn, as the reference
 ``client_faults``  ``write_cut_by_link_down``                        a write cut by a link down after its first beat is not performed, and the next write writes only its own bytes
 \                  ``read_behind_snoop_after_reset``                 after reset a snoop and a miss of one set wait through the state walk, four times
 \                  ``wb_ack_before_data``                            WbAck before the data of two victims; both carry their own line, sectors and data
@@ -666,6 +681,17 @@ single-sector hits offered every cycle to 32 resident lines, in turn and at
 random, with and without a SnpShared every 8 cycles, and the loss must be at
 most 15% for both (``snoop_hit_cost_percent`` and
 ``snoop_hit_cost_random_lines_percent``).
+
+The ``rates_to_*`` tests first write 64 whole lines, eight in each set of the
+8 KB testbench cache, so every line is M and every request hits. Each then
+offers 1,200 requests of each kind with the queue kept full and measures
+from the first offer to the last answer. Read hits, whole-sector writes of
+sector 2 and partial writes of sectors 0 to 7 in turn must reach one a cycle,
+and partial rewrites of sector 2 one every two cycles, as the architecture
+gives for writes that read and write the same bank. Each fails below 0.95 of
+its rate and prints ``FIGURE client_<kind>_per_cycle_<target>``, where the
+target is ``one_line``, ``one_set`` or ``lines_in_turn``. A request that
+misses fails the test, since it would measure the miss path.
 
 The client's points record the sectors that reads and writes ask, each fabric
 request kind and each snoop against each line state, and ``client.fill_race``
@@ -777,7 +803,10 @@ group                test                           checks
                                                     the answers follow the one before in the next cycle, as from flits [H, s0, H, s0]: data, R rate and ``s_dat_ready``
 \                    ``b_throughput``               4 rounds of 240 writes, full-line and partial on IDs 0 to 3, WriteDones held until all are sent, then offered one per cycle
 \                    ``r_and_b_throughput``         128 writes on IDs 0 to 3 with WriteDones held, released at once under 1,500 64-byte reads on IDs 0 to 7, and 128 more
-                                                    under 800 full-line reads: R beats and B handshakes per cycle from the first B, over the cycles in which both have work
+                                                    under 800 full-line reads, then the same under 4,000 64-byte and 1,600 full-line reads that read each line four times on
+                                                    IDs 0 to 3: R beats and B handshakes per cycle from the first B, over the cycles in which both have work
+\                    ``b_bounded_under_reads``      32 full-line writes on IDs 600 to 631, their WriteDones released together under 6,000 64-byte reads, four of each line on
+                                                    IDs 0 to 3: every B within 64 cycles of its WriteDone while R is busy
 \                    ``statistics``                 every statistics output checked exactly, below
 \                    ``rejected_write_late_data``   12 rejected writes with W 2 to 10 cycles behind AW, each followed by writes and reads that must complete within 2,000 cycles
 \                    ``rejected_writes_in_a_row``   runs of 2 to 5 rejected writes, each followed at once by a legal write; B in per-ID order
@@ -878,10 +907,22 @@ its answer offered and still owes beats). It prints
 ``FIGURE r_beats_per_cycle_with_b_64b`` and
 ``FIGURE b_beats_per_cycle_with_r_64b`` for the 64-byte reads,
 ``FIGURE r_beats_per_cycle_with_b`` and ``FIGURE b_beats_per_cycle_with_r``
-for the full-line reads, and fails when any is below 0.98. As in
-``b_throughput`` it also fails when ``s_rsp_valid`` falls between the
-WriteDones or a ready falls inside the window, and it reports the case as not
-reached when R has no work in more than 4 cycles of the B burst.
+for the full-line reads, the same names ending ``_64b_four_per_line`` and
+``_four_per_line`` for the streams that read each line four times, and fails
+when any is below 0.98. In those streams one answer offers R four bursts, so
+R always has work. As in ``b_throughput`` it also fails when ``s_rsp_valid``
+falls between the WriteDones or a ready falls inside the window, and it
+reports the case as not reached when R has no work in more than 4 cycles of
+the B burst before the stream ends. B still owed after the stream has ended
+only lowers the B figure.
+
+``b_bounded_under_reads`` takes its bound from the requirements' one beat a
+cycle on R and on B. B has its own channel, so 32 WriteDones taken one a
+cycle owe their last B about 32 cycles after the release, and each B must
+come within 64 cycles of its own WriteDone. The stream must still be running
+64 cycles after the last WriteDone, or the case is reported as not reached.
+The test names each late B with its ID, the cycles of its WriteDone and its B,
+and the R beats in between.
 
 Register block unit testbench
 -----------------------------

@@ -467,6 +467,7 @@ group            test                                  checks
 \                ``reset_a_in_traffic``,               one port reset under traffic: link_down on both ports, retrain, ready and valid low in reset, packets offered in the first
                  ``reset_b_in_traffic``                cycle after reset taken and dropped, then full delivery
 \                ``reset_held_past_replay_timeout``    B held in reset for 612 cycles (over two replay timeouts) while A runs
+\                ``one_cycle_reset_in_traffic``        either port held in reset for exactly one rising edge, six times under traffic: link_down after it, retrain, full delivery
 \                ``partial_write_byte_enable``         WRT with a byte-enable slot and 0 to 8 sectors, mixed with other traffic
 ``link_errors``  ``random_crc_errors``                 random errors both ways, a replay on each side
 \                ``crc_error_three_packets``           errors on flits carrying data of three packets

@@ -42,7 +42,8 @@ module rk_link_rx_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) rx_flit_valid |-> link_up)
   else $error("flit delivered while the link is not up");
 
-  // Bring-up states
+  // Bring-up states. An attempt that starts in a reset cycle may still be
+  // judged in the cycle after it, so the antecedents also test rst_n.
   state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_reg inside {`RK_LINK_TRAIN, `RK_LINK_INIT_SEEN, `RK_LINK_UP})
@@ -50,20 +51,24 @@ module rk_link_rx_checker #(
 
   train_leaves_on_init :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_reg == `RK_LINK_TRAIN && !init_good |=> state_reg == `RK_LINK_TRAIN)
+      rst_n && state_reg == `RK_LINK_TRAIN && !init_good |=> state_reg == `RK_LINK_TRAIN)
   else $error("bring-up left TRAIN without an INIT");
 
   up_never_to_train :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_reg == `RK_LINK_UP |=> state_reg != `RK_LINK_TRAIN)
+      rst_n && state_reg == `RK_LINK_UP |=> state_reg != `RK_LINK_TRAIN)
   else $error("link fell back to TRAIN without a reset");
 
   down_is_pulsed :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(link_up) |-> link_down)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $fell(link_up) |-> link_down)
   else $error("link went down without a link_down pulse");
 
+  down_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !$past(rst_n) |=> link_down)
+  else $error("no link_down pulse after reset");
+
   down_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) link_down |=> !link_down)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && link_down |=> !link_down)
   else $error("link_down held for more than one cycle");
 
   init_after_down :
@@ -76,7 +81,7 @@ module rk_link_rx_checker #(
   else $error("replay request without a pending error");
 
   request_one_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) request_sent |=> !request_pending_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && request_sent |=> !request_pending_reg)
   else $error("replay request sent in more than one flit");
 
   // While the expected flit is missing, the request is repeated exactly

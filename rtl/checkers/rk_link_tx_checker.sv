@@ -68,7 +68,7 @@ module rk_link_tx_checker #(
 
   new_flit_seq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept_new |=> staged_seq == `RK_SEQ_W'(next_seq_reg - 1'b1))
+      rst_n && accept_new |=> staged_seq == `RK_SEQ_W'(next_seq_reg - 1'b1))
   else $error("new flit staged as %0d", $sampled(staged_seq));
 
   // Replay pointer: behind the next new number by at most a full buffer, and

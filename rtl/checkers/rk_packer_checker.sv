@@ -148,7 +148,7 @@ module rk_packer_checker (
 
   flit_held :
   assert property (@(posedge clk) disable iff (!rst_n || !link_up)
-      flit_valid && !flit_ready |=> flit_valid && $stable(
+      rst_n && link_up && flit_valid && !flit_ready |=> flit_valid && $stable(
       flit_kinds
   ) && $stable(
       flit_payload

@@ -43,10 +43,11 @@ module rk_rx_buffer_checker #(
       (release_count <= 3'd4) && (leaving <= held_reg + arriving))
   else $error("more entries released than held");
 
-  // A beat offered in the link_down cycle is dropped, so valid may fall after it
+  // A beat offered in the link_down cycle or in a reset cycle is dropped, so
+  // valid may fall after it
   output_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      m_valid && !m_ready && !flush |=> m_valid && $stable(
+      rst_n && m_valid && !m_ready && !flush |=> m_valid && $stable(
       m_beat
   ))
   else $error("receive channel changed before it was taken");

@@ -221,6 +221,50 @@ async def reset_held_past_replay_timeout(dut):
     dut._log.info(env.summary())
 
 
+def keep_queues_filled(env):
+    """Cycle hook: a packet or two waits on every channel of both ports."""
+    for name in ("a", "b"):
+        for channel in range(5):
+            if len(env.sides[name].tx[channel].queue) < 2:
+                env.send_random(name, channel)
+
+
+async def recover_and_drain(env, packets=40):
+    """After resets: bring-up, then everything sent from then on must arrive."""
+    await env.wait_for(lambda: not any(side.reset_cycles for side in env.sides.values()), 100, "end of reset")
+    await env.wait_up()
+    env.close_lossy_window()
+    for name in ("a", "b"):
+        for board in env.boards[name]:
+            board.drop_lossy()
+    random_traffic(env, packets)
+    await env.drain()
+    env.assert_credits_balanced()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def one_cycle_reset_in_traffic(dut):
+    """Either port held in reset for exactly one rising edge while the link is up and busy.
+
+    The specification gives no shortest reset, so link_down must follow a
+    single reset cycle as it follows a long one.
+    """
+    env = LinkEnv(dut, SEED + 8)
+    await env.start(delay_ab=4, delay_ba=9)
+    env.set_rx_ready(0.8)
+    for victim in ("a", "b", "b", "a", "a", "b"):
+        side = env.sides[victim]
+        env.cycle_hooks.append(keep_queues_filled)
+        await env.cycles(env.rng.randint(20, 80))
+        pulses = side.link_down_pulses
+        env.reset(victim, 1)
+        await env.wait_for(lambda: side.link_down_pulses > pulses, 20, f"link_down at port {victim}")
+        env.cycle_hooks.remove(keep_queues_filled)
+        await recover_and_drain(env)
+    link_cover.export("one_cycle_reset_in_traffic")
+    dut._log.info(env.summary())
+
+
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def partial_write_byte_enable(dut):
     """Writes with a byte-enable slot: none to eight sectors after it, both ways.

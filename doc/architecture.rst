@@ -187,6 +187,24 @@ unit that clears on ``link_down`` keeps them. A CRC error in INIT_SEEN also
 starts an error wait, because the bad flit may have been the peer's first
 sequenced flit. ``link_down`` also pulses once at the end of reset.
 
+For the quiet time after reset a 7-bit counter starts at ``RK_LINK_QUIET``
+(64) and counts down to zero, and while it is not zero the valid bit of the
+input register is held low. Every later stage therefore sees no flit at all,
+so nothing else in the receiver has to know about the quiet time, and a
+corrupted flit in it is not counted either. We stay in TRAIN throughout, which
+keeps ``JUST_RESET`` = 1 in our INITs. The count of 64 covers the 52 cycles
+that the peer's stale flits can take at delays of 24 (one cycle to our first
+INIT, two to the peer's link state, one to its ``m_phy_flit`` and 24 each
+way), with 12 to spare for a few of our first INITs lost to CRC errors.
+
+The credits of an INIT go to the packer one cycle after the receiver takes
+the INIT. An INIT that brings the link up from INIT_SEEN hands over no
+credits, because the load would fall in the first up cycle and overwrite the
+credits the packer takes in that cycle. The INIT that led to INIT_SEEN has
+already loaded the same sizes, and nothing is sent or returned in INIT_SEEN.
+From TRAIN the load in the first up cycle is harmless, because the counters
+are still zero from reset and the packer cannot start a packet.
+
 Packer, unpacker and receive buffers
 ------------------------------------
 

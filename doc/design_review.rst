@@ -16,7 +16,9 @@ proxy were built and tested, each shown by a failing case and fixed in the
 specification and the RTL. Rows U1 to U5 come from a code review of the
 complete design, each with a test that failed on the design as it stood.
 Row U6 comes from the drain proofs and a filter unit test that failed on the
-design as it stood. The protocol model runs are started by ``make model``, and the
+design as it stood. Row U7 comes from a fault found after the release, worked
+through the RTL by hand for both orders of the two resets, and its link tests
+failed on the design as it stood. The protocol model runs are started by ``make model``, and the
 counterexample runs that reverse each settled rule by
 ``make -C dv/protocol counterexamples``.
 
@@ -411,3 +413,24 @@ counterexample runs that reverse each settled rule by
      - filter unit tests ``drain_under_hop_stream`` and
        ``drain_under_hop_stream_small``; formal job ``drain_bound`` with
        host operations in every cycle
+   * - U7
+     - The host agent is reset, and the device agent 16 to 30 cycles later,
+       at PHY delays of 2 to 12. The device leaves reset while the host's
+       INITs and its first sequenced flits 0 to 2 are still in the PHY, comes
+       up on them expecting 3, and then drops the host's new flits 0 to 2 as
+       duplicates. Packets are lost or spliced, and with the device reset
+       first the host does the same.
+     - packet loss, data corruption
+     - For ``RK_LINK_QUIET`` (64) cycles after its reset an agent ignores
+       every flit it receives, which covers every flit its peer sent before
+       it saw the agent's first INIT at the largest PHY delay (Rapakivi-C2C
+       interface specification, Bring-up and link down). An INIT that brings
+       the link up from INIT_SEEN loads no credits, because that load fell in
+       the first up cycle and lost the packer's first take when both agents
+       were reset together.
+     - link unit tests ``reset_a_then_b``, ``reset_b_then_a``,
+       ``reset_again_in_quiet_time`` and ``reset_both_in_traffic`` (``make
+       test-link``) and ``crc_errors_in_quiet_time`` (``make
+       test-link_errors``), with checkers ``rk_link_rx_checker`` (quiet time)
+       and ``rk_link_pair_checker`` (no flit of an earlier session
+       delivered); link replay model ``link_replay`` (``make model``)

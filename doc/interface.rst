@@ -399,7 +399,9 @@ PHY flit interface
 ``s_phy_flit[607:0]`` and ``s_phy_valid`` receive one. The PHY has no
 back-pressure. ``m_phy_valid`` is low only in reset. The PHY may delay flits
 by up to ``RK_PHY_MAX_DELAY`` (24) cycles in each direction, keeps their order,
-and may corrupt bits, which the CRC finds.
+and may corrupt bits, which the CRC finds. Bring-up after a reset is correct
+only within this delay bound (Bring-up and link down), and the receive buffers
+are sized for it (Channels and credits).
 
 Host agent ports
 ----------------
@@ -552,6 +554,24 @@ any error wait and cancels a replay request that is owed. The
 link is up once the agent has received an INIT with ``JUST_RESET`` = 0 or any
 good non-INIT flit after having received an INIT. It then stops sending INIT
 flits.
+
+For ``RK_LINK_QUIET`` (64) cycles after its reset an agent ignores every flit
+it receives. Counting the first cycle with ``rst_n`` high as cycle 0, a flit
+that arrives on ``s_phy_flit`` in cycles 0 to 63 changes no bring-up state, is
+neither delivered nor acknowledged, and its acknowledgement, replay request and
+credits are not taken. A bad CRC in such a flit is no link error either
+(``CNT_CRC_ERR``, ``LINK_ERROR`` and the link error log do not see it). The
+quiet time is there because the peer may still be sending INITs and sequenced
+flits of the session before the reset, and those must not bring the agent up.
+The agent sends its first INIT in cycle 1. The peer's flits change three
+cycles after that INIT arrives (two register stages to its link state and one
+to ``m_phy_flit``), so at the largest PHY delay the last flit the peer sent
+before it reacted arrives by cycle 1 + 24 + 2 + 24 = 51, 12 cycles inside the
+quiet time. A peer that is in its own quiet time does not react yet, but it
+sends only INITs with ``JUST_RESET`` = 1, which hold nothing of an earlier
+session. Only the agent that was reset waits. Its peer needs no quiet time,
+because every flit behind the reset agent's first INIT belongs to the new
+session.
 
 An up link goes down when a good INIT with ``JUST_RESET`` = 1 arrives (the peer
 was reset). The agent discards its transmit and replay state and its receive

@@ -434,7 +434,9 @@ must arrive once, unchanged and in order on its channel, and a packet with any
 beat taken while the link is down must never arrive. Across a reset, packets
 in flight and packets taken before both ports are up again may be lost, but
 only whole and never out of order, and a data packet cut off by a reset of its
-own port counts as dropped.
+own port counts as dropped. A packet taken before a reset of the receiving
+port, or taken by a sender that has stayed up since that reset, belongs to a
+session the receiver has left and must never arrive.
 
 A lane monitor checks each flit at the sender's PHY output: the CRC (our own
 table-driven CRC-32, checked against a bit-serial one), the buffer sizes in an
@@ -468,6 +470,10 @@ group            test                                  checks
                  ``reset_b_in_traffic``                cycle after reset taken and dropped, then full delivery
 \                ``reset_held_past_replay_timeout``    B held in reset for 612 cycles (over two replay timeouts) while A runs
 \                ``one_cycle_reset_in_traffic``        either port held in reset for exactly one rising edge, six times under traffic: link_down after it, retrain, full delivery
+\                ``reset_both_in_traffic``             both ports reset in one cycle with packets always waiting, twice at each delay of 2 to 12: both come up on an INIT
+\                ``reset_a_then_b``,                   A reset, then B 16 to 30 cycles later (or B, then A 0 to 60 later), 1 to 8 cycles each, twice at each delay of 2 to
+                 ``reset_b_then_a``                    12 with packets always waiting: no flit of an earlier session arrives, then full delivery
+\                ``reset_again_in_quiet_time``         A reset twice, 10 to 60 cycles apart, so the second reset falls in A's quiet time, at delays of 2 to 12
 \                ``partial_write_byte_enable``         WRT with a byte-enable slot and 0 to 8 sectors, mixed with other traffic
 ``link_errors``  ``random_crc_errors``                 random errors both ways, a replay on each side
 \                ``crc_error_three_packets``           errors on flits carrying data of three packets
@@ -483,6 +489,7 @@ group            test                                  checks
 \                ``replay_repeated_until_it_arrives``  A's flit 6 and its first resend lost: B asks again 256 (within 8) cycles later and never a third time
 \                ``second_request_restarts_replay``    delays of 24, A's flit k and B's request lost, then the first resend of k + 4 in the 192-flit replay: A sends at most four
                                                        more flits of that replay after B's second request arrives, then resends in order from k + 4, and B asks no more
+\                ``crc_errors_in_quiet_time``          20 flits corrupted on their way into A in its quiet time after reset: no CRC error counted, A not up, then full delivery
 ``link_pack``    ``pack_efficiency``                   target (b) at the link port, below
 \                ``full_rate_at_max_delay``            128-byte DAT packets at delays of 24 leave no flit with an empty slot
 \                ``pack_four_request_headers``         200 REQ headers with one error: the backlog behind the replay leaves four to a flit

@@ -5,6 +5,7 @@
 module rk_link_formal #(
     parameter REPLAY_DEPTH   = 4,
     parameter REPLAY_TIMEOUT = 4,
+    parameter QUIET          = 1,
     parameter DATA_W         = 3
 ) (
     input logic              clk,
@@ -90,10 +91,12 @@ module rk_link_formal #(
       .stat_replay         ()
   );
 
-  // The timeout is cut so that a repeated replay request falls inside the
-  // bounded depth.
+  // The timeout and the quiet time after reset are cut so that a repeated
+  // replay request falls inside the bounded depth.
   defparam u_sender.u_rx.REPLAY_TIMEOUT = REPLAY_TIMEOUT;
   defparam u_receiver.u_rx.REPLAY_TIMEOUT = REPLAY_TIMEOUT;
+  defparam u_sender.u_rx.QUIET = QUIET;
+  defparam u_receiver.u_rx.QUIET = QUIET;
 
   // Reset in the first cycle only, and one flipped bit at most per flit
   logic started_reg = 1'b0;

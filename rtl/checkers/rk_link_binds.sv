@@ -47,10 +47,13 @@ bind rk_link_tx rk_valid_ready_checker #(
 );
 
 bind rk_link_rx rk_link_rx_checker #(
-    .REPLAY_TIMEOUT(REPLAY_TIMEOUT)
+    .REPLAY_TIMEOUT(REPLAY_TIMEOUT),
+    .QUIET         (QUIET)
 ) u_link_rx_checker (
     .clk                (clk),
     .rst_n              (rst_n),
+    .s_phy_valid        (s_phy_valid),
+    .flit_valid_reg     (flit_valid_reg),
     .state_reg          (state_reg),
     .link_up            (link_up),
     .link_down          (link_down),
@@ -59,7 +62,11 @@ bind rk_link_rx rk_link_rx_checker #(
     .deliver            (deliver),
     .word_seq           (word_seq),
     .rx_flit_valid      (rx_flit_valid),
+    .rx_credit_valid    (rx_credit_valid),
     .rx_credit_init     (rx_credit_init),
+    .peer_ack_valid     (peer_ack_valid),
+    .peer_replay_valid  (peer_replay_valid),
+    .stat_crc_error     (stat_crc_error),
     .error_pending_reg  (error_pending_reg),
     .request_pending_reg(request_pending_reg),
     .request_sent       (request_sent),

@@ -19,9 +19,15 @@ module rk_link_pair_checker #(
   // ends are up must arrive. A reset or link down at either end marks every
   // flit still expected as one that may be lost, and a delivery skips such
   // flits only up to the one it matches.
+  //
+  // A flit taken before a reset of the receiver belongs to a session the
+  // receiver has left and must never arrive, and neither may one the sender
+  // takes before its link goes down for that reset. Such flits are not
+  // followed, so their delivery is reported as extra or out of order.
   logic [WIDTH-1:0] expected_q   [$];
   bit               must_q       [$];
   logic             both_up;
+  logic             stale_reg;
   logic             extra_reg;
   logic             mismatch_reg;
   logic [WIDTH-1:0] wanted_reg;
@@ -31,6 +37,13 @@ module rk_link_pair_checker #(
   always @(posedge clk) begin
     extra_reg    <= 1'b0;
     mismatch_reg <= 1'b0;
+    if (!receiver_rst_n) begin
+      expected_q.delete();
+      must_q.delete();
+      stale_reg <= 1'b1;
+    end else if (!sender_rst_n || !sender_up) begin
+      stale_reg <= 1'b0;
+    end
     if (!both_up) begin
       foreach (must_q[index]) must_q[index] = 1'b0;
     end
@@ -49,7 +62,7 @@ module rk_link_pair_checker #(
         void'(must_q.pop_front());
       end
     end
-    if (taken && sender_rst_n) begin
+    if (taken && sender_rst_n && receiver_rst_n && !stale_reg) begin
       expected_q.push_back(taken_payload);
       must_q.push_back(both_up);
     end

@@ -1,11 +1,14 @@
-// Delivery order, bring-up and replay-request rules, bound into rk_link_rx
+// Delivery order, bring-up, quiet time and replay-request rules, bound into rk_link_rx
 `include "rk_defs.vh"
 
 module rk_link_rx_checker #(
-    parameter REPLAY_TIMEOUT = `RK_REPLAY_TIMEOUT
+    parameter REPLAY_TIMEOUT = `RK_REPLAY_TIMEOUT,
+    parameter QUIET          = `RK_LINK_QUIET
 ) (
     input logic                              clk,
     input logic                              rst_n,
+    input logic                              s_phy_valid,
+    input logic                              flit_valid_reg,
     input logic [      `RK_LINK_STATE_W-1:0] state_reg,
     input logic                              link_up,
     input logic                              link_down,
@@ -14,7 +17,11 @@ module rk_link_rx_checker #(
     input logic                              deliver,
     input logic [             `RK_SEQ_W-1:0] word_seq,
     input logic                              rx_flit_valid,
+    input logic                              rx_credit_valid,
     input logic                              rx_credit_init,
+    input logic                              peer_ack_valid,
+    input logic                              peer_replay_valid,
+    input logic                              stat_crc_error,
     input logic                              error_pending_reg,
     input logic                              request_pending_reg,
     input logic                              request_sent,
@@ -74,6 +81,49 @@ module rk_link_rx_checker #(
   init_after_down :
   assert property (@(posedge clk) disable iff (!rst_n) !(link_down && rx_credit_init))
   else $error("INIT credits handed over in the link_down cycle");
+
+  // In an up cycle the packer may take credits, so a load then is safe only
+  // on the way up from TRAIN, where no credits have been granted yet
+  credit_init_up_from_train :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && rx_credit_init && link_up |-> $past(state_reg) == `RK_LINK_TRAIN)
+  else $error("INIT credits handed over in an up cycle");
+
+  // Quiet time. Cycle 0 is the first after reset. A flit that arrives on
+  // s_phy before cycle QUIET is ignored whole, and its earliest effect would
+  // show two cycles after it arrived. Every later flit is taken.
+  localparam SINCE_W = $clog2(QUIET + 3);
+  localparam logic [SINCE_W-1:0] SINCE_LAST = SINCE_W'(QUIET + 2);
+
+  logic [SINCE_W-1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset <= '0;
+    end else if (since_reset != SINCE_LAST) begin
+      since_reset <= since_reset + 1'b1;
+    end
+  end
+
+  quiet_flits_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset <= QUIET |-> !flit_valid_reg)
+  else $error("flit taken %0d cycles after reset", $sampled(since_reset));
+
+  quiet_stays_train :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset <= QUIET + 1 |-> state_reg == `RK_LINK_TRAIN)
+  else $error("bring-up state changed in the quiet time");
+
+  quiet_nothing_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset <= QUIET + 1 |-> !rx_flit_valid && !rx_credit_valid && !rx_credit_init &&
+          !peer_ack_valid && !peer_replay_valid && !stat_crc_error)
+  else $error("flit of the quiet time delivered, counted or passed to the transmitter");
+
+  quiet_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && since_reset >= QUIET && s_phy_valid |=> flit_valid_reg)
+  else $error("flit ignored after the quiet time");
 
   // Replay requests
   request_needs_error :

@@ -6,10 +6,13 @@
 // of the peer are taken from every good flit once an INIT has been seen, even
 // when the flit itself is dropped. The bring-up state machine follows INIT
 // flits and takes the link down when the peer says it has just been reset.
+// For RK_LINK_QUIET cycles after reset every received flit is ignored, so a
+// flit the peer sent before it saw our first INIT cannot bring us up.
 `include "rk_defs.vh"
 
 module rk_link_rx #(
-    parameter REPLAY_TIMEOUT = `RK_REPLAY_TIMEOUT
+    parameter REPLAY_TIMEOUT = `RK_REPLAY_TIMEOUT,
+    parameter QUIET          = `RK_LINK_QUIET
 ) (
     input wire clk,
     input wire rst_n,
@@ -57,6 +60,20 @@ module rk_link_rx #(
   localparam integer TIMER_LAST_VALUE = REPLAY_TIMEOUT - 1;
   localparam [TIMER_W-1:0] TIMER_LAST = TIMER_LAST_VALUE[TIMER_W-1:0];
   localparam [TIMER_W-1:0] TIMER_FIRST = 1;
+  localparam QUIET_W = $clog2(QUIET + 1);
+  localparam [QUIET_W-1:0] QUIET_COUNT = QUIET;
+
+  // Quiet time after reset
+  reg [QUIET_W-1:0] quiet_count_reg;
+  wire quiet = quiet_count_reg != {QUIET_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_count_reg <= QUIET_COUNT;
+    end else if (quiet) begin
+      quiet_count_reg <= quiet_count_reg - 1'b1;
+    end
+  end
 
   // Input register
   reg [`RK_FLIT_W-1:0] flit_reg;
@@ -66,7 +83,7 @@ module rk_link_rx #(
     if (!rst_n) begin
       flit_valid_reg <= 1'b0;
     end else begin
-      flit_valid_reg <= s_phy_valid;
+      flit_valid_reg <= s_phy_valid && !quiet;
     end
   end
 
@@ -114,6 +131,7 @@ module rk_link_rx #(
   wire state_train = state_reg == `RK_LINK_TRAIN;
   wire init_good = flit_good && word_init;
   wire init_load = init_good && !state_up;
+  wire init_credits = init_load && (state_train || word_just_reset);
   wire going_down = init_good && word_just_reset && state_up;
   wire counters_clear = init_load || going_down;
   wire flit_taken = flit_good && !word_init && !state_train;
@@ -242,7 +260,10 @@ module rk_link_rx #(
   reg                     stat_crc_error_reg;
 
   // The credits of the INIT that took the link down are handed over a cycle
-  // after link_down, so a unit that clears on link_down cannot lose them.
+  // after link_down, so a unit that clears on link_down cannot lose them. An
+  // INIT that brings the link up from INIT_SEEN hands over none, because the
+  // load would land in the first up cycle and overwrite the credits the packer
+  // takes in it. The INIT that led to INIT_SEEN has loaded the same values.
   always @(posedge clk) begin
     if (!rst_n) begin
       rx_flit_valid_reg <= 1'b0;
@@ -253,7 +274,7 @@ module rk_link_rx #(
     end else begin
       rx_flit_valid_reg <= deliver;
       rx_credit_valid_reg <= deliver && |word[`RK_LW_CRD];
-      rx_credit_init_reg <= init_load || init_after_down_reg;
+      rx_credit_init_reg <= init_credits || init_after_down_reg;
       stat_flit_rx_reg <= deliver;
       stat_crc_error_reg <= flit_bad;
     end

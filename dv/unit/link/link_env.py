@@ -202,6 +202,8 @@ class Side:
         self.dropped = set()
         self.rst_seen_low = False
         self.released = False
+        # up since before a reset of the peer, so what it takes now is stale
+        self.stale = False
 
 
 class Lane:
@@ -417,11 +419,14 @@ class LinkEnv:
                 raise TestbenchError(f"watchdog: no progress for {self.watchdog} cycles with "
                                      f"{self.outstanding(include_stalled=False)} packets outstanding")
 
-        for side in self.sides.values():
+        for name, side in self.sides.items():
             if side.reset_cycles:
                 side.reset_cycles -= 1
                 if not side.reset_cycles:
                     side.released = True
+                    for board in self.boards[PEER[name]]:
+                        board.mark_stale()
+                    self.sides[PEER[name]].stale = True
 
     def _sample_side(self, name, side):
         progress = False
@@ -435,6 +440,8 @@ class LinkEnv:
             side.link_down_pulses += 1
             link_cover.event(f"link_down_{name}")
         side.up = up and not in_reset
+        if not side.up:
+            side.stale = False
         if not in_reset:
             crc_error = int(side.stat_crc_error.value)
             replay = int(side.stat_replay.value)
@@ -480,7 +487,7 @@ class LinkEnv:
                 link_cover.event("dropped_while_down")
                 continue
             board = self.boards[name][packet.channel]
-            board.sent(packet)
+            board.sent(packet, stale=side.stale)
             if self.lossy:
                 board.mark_lossy()
 

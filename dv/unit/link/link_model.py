@@ -34,6 +34,8 @@ SLOT_MASK = (1 << SLOT_BITS) - 1
 SEQ_MODULO = 256
 REPLAY_DEPTH = 192
 REPLAY_TIMEOUT = 256
+# cycles after reset in which a port ignores every flit it receives
+QUIET = 64
 # flits of a running replay still sent after a second request arrives
 RESTART_RESENDS = 4
 CRC_POLY = 0x04C11DB7
@@ -217,26 +219,36 @@ class ChannelScoreboard:
 
     Every packet taken by the transmitter while the link is up arrives exactly
     once, unchanged, in order. A packet caught by a reset may be lost, but only
-    as a whole and never out of order.
+    as a whole and never out of order. A packet taken before a reset of the
+    receiver is stale and must never arrive after it.
     """
 
     def __init__(self, name):
         self.name = name
         self.expected = deque()
+        self.stale = set()
         self.delivered = 0
         self.lost = 0
 
-    def sent(self, packet):
-        self.expected.append([packet, True])
+    def sent(self, packet, stale=False):
+        self.expected.append([packet, not stale])
+        if stale:
+            self.stale.add(id(packet))
 
     def mark_lossy(self):
         for entry in self.expected:
             entry[1] = False
 
+    def mark_stale(self):
+        for entry in self.expected:
+            entry[1] = False
+            self.stale.add(id(entry[0]))
+
     def drop_lossy(self):
         """At the end of a reset window: whatever is still expected from before can no longer come."""
         while self.expected and not self.expected[0][1]:
-            self.expected.popleft()
+            want, _ = self.expected.popleft()
+            self.stale.discard(id(want))
             self.lost += 1
 
     def outstanding(self):
@@ -246,12 +258,16 @@ class ChannelScoreboard:
         while self.expected:
             want, must = self.expected[0]
             if delivered_header(want.channel, want.header) == packet.header and want.slots == packet.slots:
+                if id(want) in self.stale:
+                    raise DeliveryError(f"{self.name}: received {packet.describe()}, taken before the receiver's "
+                                        f"last reset")
                 self.expected.popleft()
                 self.delivered += 1
                 return
             if must:
                 raise DeliveryError(f"{self.name}: received {packet.describe()}, expected {want.describe()}")
             self.expected.popleft()
+            self.stale.discard(id(want))
             self.lost += 1
         raise DeliveryError(f"{self.name}: received {packet.describe()} with nothing expected")
 

@@ -234,11 +234,11 @@ async def recover_and_drain(env, packets=40):
     await env.wait_for(lambda: not any(side.reset_cycles for side in env.sides.values()), 100, "end of reset")
     await env.wait_up()
     env.close_lossy_window()
+    random_traffic(env, packets)
+    await env.drain()
     for name in ("a", "b"):
         for board in env.boards[name]:
             board.drop_lossy()
-    random_traffic(env, packets)
-    await env.drain()
     env.assert_credits_balanced()
 
 
@@ -263,6 +263,78 @@ async def one_cycle_reset_in_traffic(dut):
         await recover_and_drain(env)
     link_cover.export("one_cycle_reset_in_traffic")
     dut._log.info(env.summary())
+
+
+async def set_delays(env, delay_ab, delay_ba):
+    """Hold both ports in reset until the lanes are empty, change the delays and bring the link up."""
+    env.reset("a", 40)
+    env.reset("b", 40)
+    await env.cycles(30)
+    for lane, delay in (("ab", delay_ab), ("ba", delay_ba)):
+        env.lanes[lane].delay = delay
+        env.write(env.lanes[lane].controls["delay"], delay)
+    await recover_and_drain(env, packets=10)
+
+
+async def two_resets(env, first, second, gap):
+    """Reset `first`, then `second` `gap` cycles later, each for 1 to 8 cycles, with packets always waiting.
+
+    Both ports must then restart from sequence 0 together, so every packet
+    sent after bring-up arrives once and in order.
+    """
+    env.cycle_hooks.append(keep_queues_filled)
+    await env.cycles(env.rng.randint(30, 60))
+    env.reset(first, env.rng.randint(1, 8))
+    await env.cycles(gap)
+    env.reset(second, env.rng.randint(1, 8))
+    await env.wait_for(lambda: not any(side.reset_cycles for side in env.sides.values()), 100, "end of reset")
+    await env.wait_up()
+    env.cycle_hooks.remove(keep_queues_filled)
+    await recover_and_drain(env)
+
+
+async def two_resets_at_delays(dut, seed, first, second, gaps, name):
+    env = LinkEnv(dut, seed)
+    await env.start(delay_ab=2, delay_ba=2)
+    for delay in range(2, 13):
+        await set_delays(env, delay, env.rng.randint(2, 12))
+        for _ in range(2):
+            await two_resets(env, first, second, env.rng.randint(*gaps))
+    link_cover.export(name)
+    dut._log.info(env.summary())
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def reset_both_in_traffic(dut):
+    """Both ports reset in the same cycle, for 1 to 8 cycles each, at delays of 2 to 12 each way.
+
+    Both then see INITs in INIT_SEEN and come up on an INIT with packets
+    waiting, so a credit load in the first up cycle would meet the packer's
+    first take.
+    """
+    await two_resets_at_delays(dut, SEED + 12, "a", "b", (0, 0), "reset_both_in_traffic")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def reset_a_then_b(dut):
+    """A reset, then B 16 to 30 cycles later, at delays of 2 to 12 each way.
+
+    B comes out of reset while A's INITs and first sequenced flits of the
+    session A started are still on the lane, and must not come up on them.
+    """
+    await two_resets_at_delays(dut, SEED + 9, "a", "b", (16, 30), "reset_a_then_b")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def reset_b_then_a(dut):
+    """B reset, then A 0 to 60 cycles later, at delays of 2 to 12 each way."""
+    await two_resets_at_delays(dut, SEED + 10, "b", "a", (0, 60), "reset_b_then_a")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def reset_again_in_quiet_time(dut):
+    """A reset twice, the second time 10 to 60 cycles after the first, at delays of 2 to 12 each way."""
+    await two_resets_at_delays(dut, SEED + 11, "a", "a", (10, 60), "reset_again_in_quiet_time")
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")

@@ -5,11 +5,11 @@ import os
 import cocotb
 
 import link_cover
-from link_env import (FEATURE_ACK, FEATURE_CREDIT, FEATURE_IDLE, FEATURE_REPLAY_REQ, FEATURE_SEQUENCED,
+from link_env import (FEATURE_ACK, FEATURE_CREDIT, FEATURE_IDLE, FEATURE_INIT, FEATURE_REPLAY_REQ, FEATURE_SEQUENCED,
                       FEATURE_THREE_PACKETS, MODE_PREDICATE, MODE_RATE, MODE_SEQ, LinkEnv, TestbenchError,
                       check_buffer_fill, queue_answer_stream, random_traffic)
-from link_model import (CHANNELS, DAT, REPLAY_DEPTH, REPLAY_TIMEOUT, REQ, RESTART_RESENDS, RSP, SEQ_MODULO, SNP,
-                        WRT, Flit, three_responses)
+from link_model import (CHANNELS, DAT, QUIET, REPLAY_DEPTH, REPLAY_TIMEOUT, REQ, RESTART_RESENDS, RSP, SEQ_MODULO,
+                        SNP, WRT, Flit, three_responses)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 SCALE = int(os.environ.get("RK_TEST_SCALE", "1"))
@@ -551,3 +551,47 @@ async def second_request_restarts_replay(dut):
                              f"{'still' if ba.monitor.rx_waiting else 'no longer'} waiting")
     env.cycle_hooks.remove(follow)
     await finish(env, "second_request_restarts_replay")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def crc_errors_in_quiet_time(dut):
+    """Flits corrupted on their way into A while A is quiet after its reset.
+
+    A ignores every flit of its quiet time, so these count as no CRC error and
+    start no error wait, and the link comes up as after a clean reset.
+    """
+    env = LinkEnv(dut, SEED + 13)
+    await env.start(delay_ab=6, delay_ba=10)
+    env.set_rx_ready(0.8)
+    random_traffic(env, 300)
+    await env.cycles(80)
+
+    side = env.sides["a"]
+    lane = env.lanes["ba"]
+    errors = side.crc_errors
+    arrived = lane.corrupted_arrivals
+    env.reset("a", 3)
+    await env.wait_for(lambda: side.released or not side.reset_cycles, 20, "end of reset")
+    env.inject("ba", MODE_PREDICATE, count=20, predicate=FEATURE_INIT | FEATURE_SEQUENCED | FEATURE_IDLE)
+    await env.cycles(QUIET - 2)
+    corrupted = lane.corrupted_arrivals - arrived
+    if corrupted < 20:
+        raise TestbenchError(f"{corrupted} corrupted flits reached A in its quiet time, expected 20")
+    if side.crc_errors != errors:
+        raise TestbenchError(f"A counted {side.crc_errors - errors} CRC errors in its quiet time")
+    if side.up:
+        raise TestbenchError("A came up in its quiet time")
+    env.inject_off("ba")
+
+    await env.wait_up()
+    env.close_lossy_window()
+    random_traffic(env, 200)
+    await env.drain()
+    for name in ("a", "b"):
+        for board in env.boards[name]:
+            board.drop_lossy()
+    env.assert_credits_balanced()
+    if side.crc_errors != errors:
+        raise TestbenchError(f"A counted {side.crc_errors - errors} CRC errors after its reset")
+    link_cover.export("crc_errors_in_quiet_time")
+    dut._log.info(env.summary())

@@ -43,6 +43,12 @@ flit, the monitor also checks that all other flits left their sender with a
 good CRC. The link monitor reads the receive taps only while both agents are
 out of a reset it has seen, and each sender's transmit tap whenever that
 sender is, because the agents hold random state before their first reset.
+After a reset of an agent the monitor takes no flit at that agent's receive
+tap until the peer's first INIT sent after the agent's first new flit has
+reached the peer. Flits the peer sent before then, INIT flits of its own
+bring-up included, belong to the session before the reset, and a correct
+receiver neither comes up on them nor delivers them. Because the PHY delays
+are fixed, the monitor finds that cycle from the two transmit taps.
 
 Reference model
 ~~~~~~~~~~~~~~~

@@ -39,6 +39,8 @@ class FabricPort:
         self.sched = scheduler
         self.rng = random.Random(seed + 5)
         self.hold_rate = hold_rate
+        # hold rates of single channels, in place of hold_rate
+        self.channel_hold = {}
         self.send_gap_rate = send_gap_rate
         self.queues = {"snp": home.snp_out, "rsp": home.rsp_out, "dat": home.dat_out, "req": home.req_out}
         self.in_reset = True
@@ -101,7 +103,7 @@ class FabricPort:
         self.pulsed = []
         for name, signal in (("req", dut.m_fab_req_credit), ("recall", dut.m_fab_req_recall_credit),
                              ("rsp", dut.m_fab_rsp_credit), ("dat", dut.m_fab_dat_credit)):
-            if self.owed[name] > 0 and self.rng.random() >= self.hold_rate:
+            if self.owed[name] > 0 and self.rng.random() >= self.channel_hold.get(name, self.hold_rate):
                 self.owed[name] -= 1
                 self.pulsed.append(name)
                 signal.value = 1

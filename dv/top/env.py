@@ -25,7 +25,7 @@ from dv.model import defs  # noqa: E402
 from dv.model.agents import GpuPortModel, LinkScoreboard  # noqa: E402
 from dv.model.axi import Burst  # noqa: E402
 from dv.model.filter import FilterModel  # noqa: E402
-from dv.model.flit import Flit, LinkReceiver, crc_good, LinkTransmitLog, PacketAssembler  # noqa: E402
+from dv.model.flit import LINK_WORD_LSB, Flit, LinkReceiver, crc_good, LinkTransmitLog, PacketAssembler  # noqa: E402
 from dv.model.memory import MemoryModel  # noqa: E402
 from dv.model.regs import Registers  # noqa: E402
 
@@ -86,6 +86,9 @@ class Loopback:
         self.reset_seen = {"dev": False, "host": False}
         # flits entering each PHY lane since its reset, near the lane's own count
         self.lane_flits = {"to_host": 0, "to_device": 0}
+        # sessions after a reset, see track_sessions
+        self.first_flit = {"dev": None, "host": None}
+        self.session_open = {"to_host": None, "to_device": None}
         # B OKAY only after a WriteDone, checked until the first reset after bring-up
         self.b_after_write_done = False
         self.okay_writes = 0
@@ -183,6 +186,7 @@ class Loopback:
             self.note_resets()
             running = self.agents_running()
             if self.link_monitor and int(dut.phy_rst_n.value):
+                self.track_sessions()
                 self.sample_transmit()
                 if running:
                     self.sample_link()
@@ -239,6 +243,27 @@ class Loopback:
                 running = False
         return running
 
+    def track_sessions(self):
+        """After an agent's reset, the cycle at its receive tap from which the peer's flits belong to the new
+        session: that of the peer's first INIT sent once the agent's first new flit has reached it."""
+        dut = self.dut
+        for side, peer, tx, peer_tx, into, out_delay, back_delay in (
+                ("dev", "host", "device_tx", "host_tx", "to_device", self.to_host_delay, self.to_device_delay),
+                ("host", "dev", "host_tx", "device_tx", "to_host", self.to_device_delay, self.to_host_delay)):
+            if not int(getattr(dut, f"{side}_rst_n").value):
+                self.first_flit[side] = None
+                self.session_open[into] = None
+                continue
+            if self.first_flit[side] is None:
+                if not int(getattr(dut, f"{tx}_valid").value):
+                    continue
+                self.first_flit[side] = self.cycle
+            if self.session_open[into] is not None or self.cycle < self.first_flit[side] + out_delay:
+                continue
+            if int(getattr(dut, f"{peer}_rst_n").value) and int(getattr(dut, f"{peer_tx}_valid").value):
+                if Flit.decode(int(getattr(dut, f"{peer_tx}_flit").value)).word.init:
+                    self.session_open[into] = self.cycle + back_delay
+
     def sample_axi(self):
         dut = self.dut
         cycle = self.cycle
@@ -285,12 +310,18 @@ class Loopback:
             if not int(getattr(dut, f"{tap}_valid").value):
                 continue
             raw = int(getattr(dut, f"{tap}_flit").value)
+            if not int(getattr(dut, f"{tap}_corrupted").value) and not crc_good(raw):
+                raise AssertionError(f"cycle {self.cycle}: {direction} flit left its sender with a bad CRC")
+            opened = self.session_open[direction]
+            if opened is None or self.cycle < opened:
+                continue
             receiver = self.receivers[direction]
             was_up = receiver.up
             flit = receiver.take(raw)
-            if not int(getattr(dut, f"{tap}_corrupted").value) and not crc_good(raw):
-                raise AssertionError(f"cycle {self.cycle}: {direction} flit left its sender with a bad CRC")
-            if was_up and not receiver.up:
+            # An INIT with JUST_RESET that finds this end already down (its own agent was reset as well)
+            # still ends the peer's old session
+            peer_reset = flit is None and crc_good(raw) and (raw >> (LINK_WORD_LSB + 40)) & 3 == 3
+            if (was_up or peer_reset) and not receiver.up:
                 self.assemblers[direction].reset()
                 self.link.link_down()
             if flit is None:

@@ -184,6 +184,10 @@ group               test                                   checks
 \                   ``host_reset_link_down_window``        reads and writes on two IDs while the link is down: reads get SLVERR, writes are held and get OKAY, ID order holds
 \                   ``resets_during_replays``              each agent reset in turn while CRC errors (INIT flits included) keep both ways replaying, then flit order once they stop
 \                   ``device_reset_with_slow_host``        device reset while 96 host misses wait on DDR (latency 400) and new reads reuse the tags at once: no stale ReadData arrives
+\                   ``one_edge_resets_in_traffic``         each agent in turn held in reset over exactly one rising edge under reads and writes: every port check holds, reads succeed
+                                                           after bring-up
+\                   ``link_down_at_first_data_beat``       a host reset 0 to 6 cycles after a full-line read's ReadData header leaves, held two cycles and then one, so the device's link
+                                                           goes down as it takes the first four-slot beat: the read may get SLVERR, every later read returns its data
 ==================  =====================================  ============================================================================================================================
 
 The groups of GPU memory, the ring, the corner cases, one-agent resets and the
@@ -231,6 +235,11 @@ group                 test                                         checks
 \                     ``reset_device_request_in_receive_buffer``   240 sector reads at a DDR latency of 3,000 fill the client MSHRs, so at least 64 ReadSectors wait in the host's REQ receive
                                                                    buffer at the device reset: none reaches the home, the orphaned misses finish, and reads after bring-up reuse the tags
 \                     ``reset_host_loses_posted_write``            the case, then a whole-line store clears the poison
+\                     ``device_reset_soon_after_host_reset``       PHY delays of 2 to 12, traffic both ways and dirty GPU-memory lines in CPU caches; a host reset, then a device reset 16
+                                                                   to 30 cycles later (one round a cycle): every flit taken once and in order, reads right or SLVERR, the run ends clean
+\                     ``host_reset_soon_after_device_reset``       the same with the device reset first and the host 0 to 60 cycles later, every third cycle
+\                     ``proxy_answer_taken_at_link_down``          PHY delays 2 and no m_fab_dat credit: a device reset 0 to 5 cycles after MemReadData(X) leaves, held two cycles and then
+                                                                   one, and a MemWr of X 40 cycles later: the MemWrite is sent at once and MemWrRetired comes once the credits return
 ``perf_proxy``        ``cpu_reads_of_gpu_memory``                  host-bound DAT load of full-line CPU reads of GPU memory
 ``perf_filter``       ``filter_occupancy_and_recalls``             filter occupancy and recall rate in use case 2, and the counters against the model
 ``top_victim_queue``  ``victim_queue_under_mixed_traffic``         four recall trackers: at most four Recalls out, then with RecallLine held, new regions of six full sets queue exactly the

@@ -1,13 +1,16 @@
 """One agent reset alone in the middle of every use case, with an access on every port right after."""
 
+import random
+
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from env import CPU_BASE_LINE, Loopback, scale
+from env import CPU_BASE_LINE, Loopback, scale, test_seed
 from ring import Ring, page_flush
 from test_corners import cpu_flush, cpu_read, cpu_write, gpu_op_done, random_bytes, start
 from test_gpu_memory import gpu_traffic, mixed_lines
 from test_reads import random_read
+from test_reset import packet_on_tap, reads_after_bring_up, reset_agent as hold_reset
 from test_ring import RING_LINE, PageReads, wait_trusted
 from dv.model import defs
 from dv.model.flit import Flit, Header, crc_good
@@ -368,3 +371,162 @@ async def reset_device_request_in_receive_buffer(dut):
     buffer.running = False
     await monitor
     env.finish("reset_device_request_in_receive_buffer")
+
+
+async def two_resets(env, first, first_hold, gap, second_hold):
+    """Reset `first` over `first_hold` rising edges and the other agent over `second_hold`, starting
+    `gap` cycles after the first (0: in the same cycle)."""
+    dut = env.dut
+    second = "host" if first == "dev" else "dev"
+    schedule = {}
+    for name, start, hold in ((first, 0, first_hold), (second, gap, second_hold)):
+        schedule.setdefault(start, []).append((name, 0))
+        schedule.setdefault(start + hold, []).append((name, 1))
+    for cycle in range(max(schedule) + 1):
+        await FallingEdge(dut.clk)
+        for name, level in schedule.get(cycle, []):
+            getattr(dut, f"{name}_rst_n").value = level
+            if level:
+                continue
+            if name == "dev":
+                env.gpu.device_reset()
+            env.gpu.link_disrupted()
+
+
+async def close_resets(dut, first, gaps):
+    """Traffic both ways with CPU caches holding dirty GPU-memory lines, and one round of two resets for
+    each gap. The PHY delays and reset lengths are drawn from the seed.
+
+    The first reset of the last round is held over one rising edge. The others last 2 to 8 cycles, so a
+    fault of the one-edge reset alone does not hide the rest of the sweep.
+    """
+    draw = random.Random(test_seed() * 7 + len(first))
+    delays = {"to_host_delay": draw.randint(2, 12), "to_device_delay": draw.randint(2, 12)}
+    dut._log.info(f"PHY delays {delays}")
+    env = await start(dut, transmit_logs=True, **delays)
+    await wait_trusted(env)
+    gpu_lines = mixed_lines(env, regions=24, lines_per_region=2)
+    cpu_lines = env.cpu_lines(32, base=0x2600)
+    env.home.start_cpus(gpu_lines, operations=int(40 * len(gaps) * scale()), store_lines=gpu_lines, think=20,
+                        skip_gpu_writes=True)
+    rounds = []
+    for index, gap in enumerate(gaps):
+        holds = (1 if index == len(gaps) - 1 else draw.randint(2, 8), draw.randint(2, 8))
+        tasks = [cocotb.start_soon(gpu_traffic(env, gpu_lines, int(40 * scale()))),
+                 cocotb.start_soon(cpu_memory_traffic(env, cpu_lines, int(30 * scale())))]
+        await env.wait_cycles(draw.randint(100, 200))
+        rounds.append((env.cycle, gap, holds))
+        dut._log.info(f"{first} reset in cycle {env.cycle}, the other {gap} cycles later, held {holds}")
+        await two_resets(env, first, holds[0], gap, holds[1])
+        await env.wait_link_up()
+        for task in tasks:
+            await task
+        await env.drain(limit=40000)
+        await env.wait_until(lambda: env.filter.trusted, 40000, "DeviceFlushDone after the resets")
+    dut._log.info(f"PHY delays {delays}; {first} reset first at (cycle, gap, holds) {rounds}")
+    await env.settle(limit=60000)
+    env.filter.check_quiet()
+    env.check_link_quiet()
+    await env.check_flit_delivery()
+    await reads_after_bring_up(env, cpu_lines, int(40 * scale()))
+    dut._log.info(env.summary())
+    return env
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def device_reset_soon_after_host_reset(dut):
+    """The host agent is reset, and the device agent 16 to 30 cycles after, while the host's INIT flits and
+    its first sequenced flits may still be in the PHY. Every packet arrives once and in order, both links
+    come up, reads return the model's data or SLVERR across the resets, and the run ends clean."""
+    env = await close_resets(dut, "host", list(range(16, 31)))
+    env.finish("device_reset_soon_after_host_reset")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def host_reset_soon_after_device_reset(dut):
+    """The device agent is reset, and the host agent 0 to 60 cycles after, with the same checks."""
+    env = await close_resets(dut, "dev", list(range(0, 61, 3)))
+    env.finish("host_reset_soon_after_device_reset")
+
+
+def note_packets(env, opcode, seen):
+    """Append (cycle, line, mask) of every device-bound packet of `opcode` the link monitor sees."""
+    take = env.link.to_device
+
+    def on_device(cycle, packet):
+        if packet.header.opcode == opcode:
+            seen.append((cycle, packet.header.line, packet.header.mask))
+        take(cycle, packet)
+
+    env.link.to_device = on_device
+
+
+async def home_proxy_request(env, generator, line, op):
+    """Start one of the home's proxy requests and return its record once the home has queued it."""
+    env.sched.spawn(generator)
+    found = []
+
+    def queued():
+        found.extend(r for r in env.home.proxy.values() if r.line == line and r.op == op and not r.sent)
+        return bool(found)
+
+    await env.wait_until(queued, 100, f"proxy request {op:#x} of line {line:#x}")
+    return found[0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def proxy_answer_taken_at_link_down(dut):
+    """At PHY delays of 2, with the home holding every m_fab_dat credit, the device answers the home's MemRd
+    of X and is reset just after the MemReadData's last flit, so that the host's link goes down about when
+    its proxy takes the answer's second beat. 40 cycles later the home sends MemWr of X (mask 0x0F). The
+    read was answered, so the MemWrite must go out on the link at once, and MemWrRetired must reach the
+    home once the credits return.
+
+    The proxy's take is not seen at the ports, so the reset is swept over the cycles after the last flit,
+    held over two rising edges and then one.
+    """
+    env = await start(dut, to_host_delay=2, to_device_delay=2)
+    await wait_trusted(env)
+    writes = []
+    note_packets(env, defs.OP_MEM_WRITE, writes)
+    home = env.home
+    rounds = []
+    for index, (hold, offset) in enumerate([(2, offset) for offset in range(6)] + [(1, offset) for offset in range(4)]):
+        region = env.gpu_lines(1, base=0x4000 + 16 * index)[0]
+        fillers, line = [region + offset_line for offset_line in range(8)], region + 8
+
+        # spend the agent's m_fab_dat credits on answers to other reads, until answers wait in the proxy
+        await env.wait_until(lambda: not home.proxy and not env.fabric.owed["dat"], 4000, "m_fab_dat credits back")
+        env.fabric.channel_hold["dat"] = 1.0
+        for filler in fillers:
+            env.sched.spawn(home._proxy_read(filler))
+        await env.wait_cycles(300)
+        waiting = sum(1 for request in home.proxy.values() if request.line in fillers)
+        assert waiting, "every filler was answered, so the answer of X would not wait for a credit"
+
+        # MemRd of X, and the device reset just after its answer
+        last_flit = cocotb.start_soon(packet_on_tap(env, "device_tx", defs.OP_MEM_READ_DATA, whole=True))
+        read = await home_proxy_request(env, home._proxy_read(line), line, defs.FAB_MEM_RD)
+        sent = await last_flit
+        dut._log.info(f"MemReadData of X ended at device_tx in cycle {sent}, device reset {offset} cycles later, "
+                      f"held {hold}")
+        await env.wait_cycles(offset)
+        await hold_reset(env, "dev", hold=hold)
+        await env.wait_cycles(40 - hold)
+        write = await home_proxy_request(env, home._proxy_write(line, {s: bytes([index] * 16) for s in range(4)}),
+                                         line, defs.FAB_MEM_WR)
+        written = env.cycle
+        await env.wait_until(lambda: any(seen[1] == line for seen in writes), 400,
+                             f"MemWrite of X ({line:#x}) on the link, round {index}")
+        rounds.append((sent, offset, hold, written, next(seen[0] for seen in writes if seen[1] == line)))
+
+        # the answer and MemWrRetired once the credits return
+        del env.fabric.channel_hold["dat"]
+        await env.wait_until(lambda: read.answered and write.retired, 4000,
+                             f"MemRd answer and MemWrRetired of X ({line:#x}), round {index}")
+        assert write.err == defs.ERR_OK, f"MemWrRetired of X with err {write.err}"
+        await env.wait_until(lambda: env.filter.trusted, 20000, "DeviceFlushDone after the device reset")
+    dut._log.info(f"MemReadData last flit, reset offset, hold, MemWr at the home, MemWrite on the link: {rounds}")
+    await env.settle()
+    env.filter.check_quiet()
+    env.finish("proxy_answer_taken_at_link_down")

@@ -6,7 +6,7 @@ from cocotbext.axi import AxiResp
 
 from env import INJECT_OFF, INJECT_RATE, Loopback, scale
 from dv.model import defs
-from dv.model.flit import Flit
+from dv.model.flit import Flit, Header, PacketAssembler
 from test_reads import random_read
 
 TIMEOUT_US = 3000
@@ -362,7 +362,8 @@ async def host_reset_link_down_window(dut):
     env.finish("host_reset_link_down_window")
 
 
-async def reset_agent(env, name):
+async def reset_agent(env, name, hold=RESET_CYCLES):
+    """Hold one agent's rst_n low over `hold` rising edges, from the next falling edge."""
     dut = env.dut
     signal = getattr(dut, f"{name}_rst_n")
     await FallingEdge(dut.clk)
@@ -370,7 +371,7 @@ async def reset_agent(env, name):
     if name == "dev":
         env.gpu.device_reset()
     env.gpu.link_disrupted()
-    await env.wait_cycles(RESET_CYCLES)
+    await env.wait_cycles(hold)
     await FallingEdge(dut.clk)
     signal.value = 1
 
@@ -443,3 +444,103 @@ async def device_reset_with_slow_host(dut):
     await env.wait_cycles(600)
     env.check_link_quiet()
     env.finish("device_reset_with_slow_host")
+
+
+async def packet_on_tap(env, tap, opcode, whole=False):
+    """Wait for a packet of `opcode` on a PHY tap (``device_tx``, ``host_tx``) and return the cycle of its
+    header flit, or with `whole` of its last flit. It returns just after the rising edge that presents the
+    flit, so a reset driven at the next falling edge keeps the agent from sending the flit after it.
+
+    Start it with no data packet in flight on the tap and no CRC error injected.
+    """
+    dut = env.dut
+    assembler = PacketAssembler(tap)
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if not int(getattr(dut, f"{tap}_valid").value):
+            continue
+        flit = Flit.decode(int(getattr(dut, f"{tap}_flit").value))
+        if flit.word.init or not flit.word.sequenced:
+            continue
+        if whole:
+            if any(packet.header.opcode == opcode for packet in assembler.take(flit)):
+                return env.cycle
+            continue
+        for index, kind in enumerate(flit.word.kinds):
+            if kind in defs.HEADER_KINDS and Header.decode(flit.slot(index)).opcode == opcode:
+                return env.cycle
+
+
+async def reads_after_bring_up(env, lines, count):
+    """Reads of lines no reset poisoned must all succeed."""
+    clean = [line for line in lines if not env.memory.order(line).poisoned]
+    before = env.failed_reads()
+    for _ in range(count):
+        random_read(env, env.rng, clean)
+    await env.drain()
+    assert env.failed_reads() == before, "SLVERR after the link came back up"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def one_edge_resets_in_traffic(dut):
+    """Each agent in turn is held in reset over exactly one rising edge, with the link up and reads and
+    writes running. Every port check holds, the link comes up again and reads after bring-up succeed."""
+    env = Loopback(dut)
+    await env.start()
+    lines = env.cpu_lines(32, base=0x1400)
+    env.home.start_cpus(lines, operations=int(40 * scale()), store_lines=lines[:8], think=60)
+    for name in ("host", "dev"):
+        task = cocotb.start_soon(traffic(env, lines, int(100 * scale())))
+        await env.wait_cycles(250)
+        if name == "dev":
+            task.cancel()
+        env.coverage.event("host_reset_in_traffic" if name == "host" else "device_reset_in_traffic")
+        await reset_agent(env, name, hold=1)
+        await env.wait_link_up()
+        task.cancel()
+        await env.drain(limit=40000)
+    await reads_after_bring_up(env, lines, int(60 * scale()))
+    dut._log.info(env.summary())
+    env.check_link_quiet()
+    env.finish("one_edge_resets_in_traffic")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def link_down_at_first_data_beat(dut):
+    """A full-line read of CPU memory is answered about 20 cycles after its ReadSectors, and the host agent
+    is reset just after its ReadData leaves, so that the device's link goes down around the cycle it takes
+    the ReadData's first four-slot beat. The cycle of that take is not seen at the ports, so the reset is
+    swept over a window after the header flit, held over two rising edges and then one.
+
+    The read may end SLVERR, and every later read must return its data.
+    """
+    env = Loopback(dut)
+    await env.start()
+    lines = env.cpu_lines(64, base=0x1500)
+    fresh = iter(lines)
+    rounds = []
+    for hold in (2, 1):
+        for offset in range(7):
+            line = next(fresh)
+            await env.drain()
+            await env.wait_cycles(40)
+            header = cocotb.start_soon(packet_on_tap(env, "host_tx", defs.OP_READ_DATA))
+            env.read(line << defs.LINE_SHIFT, 2, 6)
+            sent = await header
+            dut._log.info(f"ReadData header at host_tx in cycle {sent}, host reset {offset} cycles later, held {hold}")
+            await env.wait_cycles(offset)
+            await reset_agent(env, "host", hold=hold)
+            await env.wait_link_up()
+            await env.drain(limit=20000)
+            rounds.append((sent, offset, hold))
+            # the next read, on a line the reset left clean
+            before = env.failed_reads()
+            env.read(next(fresh) << defs.LINE_SHIFT, 2, 6)
+            await env.drain()
+            assert env.failed_reads() == before, \
+                f"SLVERR on the read after a host reset {offset} cycles after the ReadData header (held {hold})"
+    dut._log.info(f"ReadData header at host_tx, reset offset and hold: {rounds}; {env.summary()}")
+    await reads_after_bring_up(env, list(fresh), int(40 * scale()))
+    env.check_link_quiet()
+    env.finish("link_down_at_first_data_beat")

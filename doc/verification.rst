@@ -1178,6 +1178,8 @@ group      test                                            checks
 \          ``snoop_protocol_error_logged``                 recall traffic logs no protocol error, and one SNP that is not a Recall is logged once with its line and sets PROTOCOL_ERROR
 \          ``reset_host_loses_posted_write``               Design review, R8: a posted MemWr in the device's receive buffer at a host reset never reaches GDDR, 16 credits come back
 \          ``reset_device_flush_done_order``               the case file, then a second reset with a CPU holding D dirty and the flush's MemWriteDone held 300 cycles
+\          ``answer_taken_at_link_down``                   a MemReadData whose second beat the proxy takes in its link_down cycle, with DAT credits used up: a MemWr of its
+                                                           line 40 cycles later reaches the device within 500 cycles of bring-up
 \          ``device_resets_with_flushes_unanswered``       five device resets, each once the previous DevFlushReq is at the home, with DevFlushDone held and released one at a time: at most three
                                                            DevFlushReq unanswered, no DeviceFlushDone while any is, then exactly one
 \          ``recall_tag_reused_after_device_reset``        a device reset while the home holds the RecallDones of a Recall, then a Recall of another region on its tag and one on a

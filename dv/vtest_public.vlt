@@ -30,3 +30,6 @@ public_flat_rd -module "rk_distributor_order" -var "check_mshr_reg"
 public_flat_rd -module "rk_distributor_order" -var "attach_wait_append"
 public_flat_rd -module "rk_distributor_order" -var "attach_base_nonempty"
 public_flat_rd -module "rk_distributor_order" -var "append_same_mshr"
+// The proxy tag table's answer and link_down, which a proxy reset test lines up
+public_flat_rd -module "rk_proxy_tags" -var "link_down"
+public_flat_rd -module "rk_proxy_tags" -var "answer_dat_valid"

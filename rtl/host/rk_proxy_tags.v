@@ -279,9 +279,10 @@ module rk_proxy_tags #(
           (intake_write ? {TAGS{1'b0}} : allocated);
       answered_reg <= (answered_reg & ~allocated) | answered_now;
 
-      // An unanswered request is sent again after bring-up
+      // An unanswered request is sent again after bring-up. An answer taken
+      // in the link_down cycle itself counts as received, so its tag stays sent.
       if (link_down) begin
-        sent_reg <= sent_reg & answered_reg & ~allocated;
+        sent_reg <= sent_reg & (answered_reg | answered_now) & ~allocated;
       end else begin
         sent_reg <= (sent_reg & ~allocated) | picked;
       end

@@ -62,7 +62,11 @@ class HomeTxn:
     device_err: int = -1
     answer_flit: int = -1
     answer_cycle: int = -1
+    answer_taken: int = -1
     recall_writeback: bool = False
+    # an answer that left the device just before a device reset, which the host may or may not have taken
+    unsure_done: int = -1
+    unsure_err: int = -1
 
 
 @dataclass
@@ -188,6 +192,8 @@ class Device:
             return
         self.sent[channel].append(record)
         record.taken = cycle
+        if getattr(record, "home_txn", None) is not None:
+            record.home_txn.answer_taken = cycle
         if isinstance(record, SentAnswer) and record.opcode == defs.OP_MEM_WRITE_DONE:
             record.home_txn.done_sent = cycle
 
@@ -373,8 +379,9 @@ class Home:
             self._expect(record, "rd", op)
             if record.beats:
                 raise TestbenchError(f"MemError for txn {txn} after read data")
-            if err != record.device_err or not err:
-                raise TestbenchError(f"MemError for txn {txn} has err {err}, the device gave {record.device_err}")
+            _, device_err = self._device_answer(record)
+            if err != device_err or not err:
+                raise TestbenchError(f"MemError for txn {txn} has err {err}, the device gave {device_err}")
             self._answered(record, cycle)
             proxy_cover.event("home_mem_error")
         elif op == defs.FAB_MEM_WR_ACCEPT:
@@ -386,10 +393,11 @@ class Home:
             self._expect(record, "wr", op)
             if record.accepted < 0:
                 raise TestbenchError(f"MemWrRetired for txn {txn} before its MemWrAccept")
-            if record.done_sent < 0:
+            done_sent, device_err = self._device_answer(record)
+            if done_sent < 0:
                 raise TestbenchError(f"MemWrRetired for txn {txn} before the device sent MemWriteDone")
-            if err != record.device_err:
-                raise TestbenchError(f"MemWrRetired for txn {txn} has err {err}, MemWriteDone had {record.device_err}")
+            if err != device_err:
+                raise TestbenchError(f"MemWrRetired for txn {txn} has err {err}, MemWriteDone had {device_err}")
             record.retired = cycle
             self._finish(record)
             if err:
@@ -397,6 +405,11 @@ class Home:
         else:
             raise TestbenchError(f"unexpected fabric response {op:#x} for txn {txn}")
         env.progress = True
+
+    def _device_answer(self, record):
+        if record.device_err < 0 and record.unsure_err >= 0:
+            return record.unsure_done, record.unsure_err
+        return record.done_sent, record.device_err
 
     def _expect(self, record, kind, op):
         if record.kind != kind:
@@ -435,7 +448,7 @@ class Home:
         if half != record.beats or sectors != 0xF or line != record.line:
             raise TestbenchError(f"MEM_READ beat of txn {txn}: half {half}, sectors {sectors:#x}, line {line:#x}; "
                                  f"expected half {record.beats}, sectors 0xf, line {record.line:#x}")
-        if record.device_err:
+        if self._device_answer(record)[1] != 0:
             raise TestbenchError(f"MEM_READ data for txn {txn}, whose MemRead failed")
         expected = half_int(record.data, half)
         if data != expected:
@@ -918,6 +931,10 @@ class ProxyEnv:
                                          if 0 <= answer.flit_cycle <= received and answer.home_txn.answered < 0]
         for record in self.home.txns.values():
             if record.answer_flit < 0 or record.answer_cycle > received:
+                if record.answer_taken >= 0 and record.device_err >= 0:
+                    record.unsure_done = record.done_sent
+                    record.unsure_err = record.device_err
+                record.answer_taken = -1
                 record.device_tag = -1
                 record.done_sent = -1
                 record.device_err = -1

@@ -1,6 +1,7 @@
 """Device-range proxy and recall path tests through the host agent."""
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 from model import defs, error_logs
@@ -290,6 +291,83 @@ async def reset_device_flush_done_order(dut):
     await env.settle()
     env.finish("reset_device_flush_done_order")
 
+
+
+async def use_up_dat_credits(env, base):
+    """Hold the fabric's data credits and spend the agent's on reads, so the next answer waits in the proxy."""
+    env.fabric.hold["dat"] = True
+    fillers = []
+    while env.fabric.agent_credits["dat"] > 0:
+        fillers.append(env.read(base + len(fillers)))
+        await env.wait_for(lambda: fillers[-1].answered >= 0, 2000, "a filler read answered")
+
+
+async def reset_device_one_edge(env):
+    """Reset the device as a reset held for one edge would show at the host.
+
+    The device port is held in reset for two edges, so its own link checkers see an ordinary reset, and one of
+    its two idle cycles is taken out of the lane to the host. The PHY delay is one lower for two cycles, in which
+    the device sends nothing and then INIT flits, and the device in training ignores what the host sends."""
+    dut = env.dut
+    delay = int(dut.phy_delay.value)
+    env.reset_device(3)
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if not int(dut.host_rx_valid.value):
+            break
+    await RisingEdge(dut.clk)
+    dut.phy_delay.value = delay - 1
+    await env.cycles(2)
+    dut.phy_delay.value = delay
+
+
+async def watch_answer_at_link_down(env, cycles):
+    """Note the cycles in which the proxy takes a whole MemReadData while its link goes down."""
+    tags = env.dut.u_host.u_proxy.u_tags
+    while True:
+        await RisingEdge(env.dut.clk)
+        await ReadOnly()
+        if int(tags.link_down.value) and int(tags.answer_dat_valid.value):
+            cycles.append(env.cycle)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def answer_taken_at_link_down(dut):
+    """The device is reset right after its MemReadData leaves, so the proxy takes the answer's second beat in the
+    cycle its link goes down, while the home holds its data credits. That answer counts as received, and a MemWr
+    of the line 40 cycles later leaves at once. The reset is moved a cycle at a time until it lands there."""
+    env = await started(dut, phy_delay=2)
+    await env.wait_for(lambda: env.device.flush_done == 1, 8000, "DeviceFlushDone after power-on")
+    coincident = []
+    cocotb.start_soon(watch_answer_at_link_down(env, coincident))
+    env.device.answer_delay = (2, 2)
+
+    for offset in range(16):
+        line = DEVICE_BASE + 0xA40 + offset
+        await use_up_dat_credits(env, DEVICE_BASE + 0xB00 + 8 * offset)
+        read = env.read(line)
+        await env.wait_for(lambda: read.device_tag >= 0, 2000, "the MemRead at the device")
+        await env.cycles(offset)
+        before = env.device.flush_done
+        await reset_device_one_edge(env)
+        await env.wait_for(lambda: not env.dev_up, 200, "the link down after the device reset")
+        await env.cycles(40)
+        write = env.write(line, 0x0F)
+        await env.wait_for(lambda: env.dev_up, 4000, "the link up after the device reset")
+        await env.wait_for(lambda: write.device_tag >= 0, 500,
+                           f"the MemWrite of line {line:#x} at the device, with the read's answer held in the proxy")
+        env.fabric.hold["dat"] = False
+        await env.wait_for(lambda: env.device.flush_done == before + 1, 8000, "DeviceFlushDone after the reset")
+        await env.settle()
+        if read.answered < 0 or write.retired < 0:
+            raise TestbenchError(f"the MemRd or the MemWr of line {line:#x} has no answer")
+        if coincident:
+            break
+    if not coincident:
+        raise TestbenchError("case not reached: no MemReadData was taken in the link_down cycle")
+    dut._log.info(f"answer taken at link_down with the reset {offset} cycles after the MemRead reached the device")
+    env.finish("answer_taken_at_link_down")
 
 
 async def reset_device_again(env, what):

@@ -343,7 +343,7 @@ class Home:
         earlier = queue[:queue.index(record)]
         if kind in ("rd", "claim"):
             for other in earlier:
-                if other.kind == "wr" and other.done_sent < 0:
+                if other.kind == "wr" and self._device_answer(other)[0] < 0:
                     raise TestbenchError(f"{kind} of line {line:#x} reached the device before the MemWriteDone of "
                                          f"the home's earlier MemWr (txn {other.txn})")
         else:
@@ -575,7 +575,7 @@ class Home:
             if not done:
                 raise TestbenchError(f"RecallAck tag {record.tag} before the home's RecallDone of line {line:#x}")
             for other in self.env.all_writes:
-                if other.line == line and 0 <= other.accepted <= done[0] and other.done_sent < 0:
+                if other.line == line and 0 <= other.accepted <= done[0] and self._device_answer(other)[0] < 0:
                     raise TestbenchError(f"RecallAck tag {record.tag} before the MemWriteDone of txn {other.txn} "
                                          f"(line {line:#x}), accepted before the line's RecallDone")
                 if other.line == line and 0 <= other.accepted <= done[0]:
@@ -630,7 +630,7 @@ class Home:
         if not self.flush_reqs or self.flush_reqs[-1] <= self.env.device_reset_cycle:
             raise TestbenchError("DeviceFlushDone with no DevFlushReq since the last reset")
         for write in self.env.all_writes:
-            if 0 <= write.accepted <= self.flush_dones[-1] and write.done_sent < 0:
+            if 0 <= write.accepted <= self.flush_dones[-1] and self._device_answer(write)[0] < 0:
                 raise TestbenchError(f"DeviceFlushDone before the MemWriteDone of txn {write.txn} (line "
                                      f"{write.line:#x}), accepted before the flush completed")
 

@@ -1015,6 +1015,9 @@ group             test                                 checks
 \                 ``flush_done_at_once``               DeviceFlushDone during the set clear
 \                 ``lookup_latency_and_order``         a lookup in every cycle among 300 host operations
 \                 ``reset_in_traffic``                 reset in mid-traffic, then a lookup, an insert and a drain in the first cycle after it
+\                 ``reset_one_edge_in_traffic``        the same with ``rst_n`` low for exactly one rising edge
+\                 ``reset_around_recall_ack``          ``rst_n`` low for one rising edge right after a RecallAck is taken, with its tracker done, and again with a RecallAck
+                                                       for no recall offered in the reset cycle
 \                 ``duplicate_recall_ack``             three RecallAcks with no recall outstanding change no entry
 \                 ``link_down_resends_recalls``        six Recalls unacknowledged, the link down for 40 cycles, each sent once more
 \                 ``drain_with_traffic``               a drain of three ranges while host traffic runs outside them

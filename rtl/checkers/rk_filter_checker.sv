@@ -142,7 +142,7 @@ module rk_filter_checker #(
   else $error("lookup answered not held while untrusted");
 
   trust_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) filter_trusted |=> filter_trusted)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && filter_trusted |=> filter_trusted)
   else $error("filter lost trust without a reset");
 
   // Counts and errors

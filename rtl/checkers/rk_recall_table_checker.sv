@@ -273,7 +273,8 @@ module rk_recall_table_checker #(
   else $error("completion of recall tracker %0d handed on twice or unclaimed", done_tracker);
 
   done_handed_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (!done_valid || done_ready) && any_done |=> done_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && (!done_valid || done_ready) && any_done |=> done_valid)
   else $error("a recall tracker is done but no completion was offered");
 
   // A claim is owed until its completion is handed on
@@ -316,7 +317,7 @@ module rk_recall_table_checker #(
 
   stray_ack_is_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stray_ack |=> protocol_error && !stat_recall_done)
+      rst_n && stray_ack |=> protocol_error && !stat_recall_done)
   else
     $error(
         "RecallAck for tracker %0d, which has no outstanding recall, was not ignored",

@@ -242,6 +242,9 @@ class FilterEnv:
         self.acks = []
         self.ack_now = None
         self.extra_acks = deque()
+        # one-edge resets timed on a RecallAck, and a RecallAck offered in a reset cycle
+        self.reset_after_ack = False
+        self.ack_in_reset = None
         self.recall_offer = None
         self.flush_pulse = 0
 
@@ -439,6 +442,10 @@ class FilterEnv:
             dut.link_up.value = 0
             dut.link_down.value = 0
             self._drive_idle_inputs()
+            if self.ack_in_reset is not None:
+                dut.s_recall_ack_valid.value = 1
+                dut.s_recall_ack_tag.value = self.ack_in_reset
+                self.ack_in_reset = None
             return
         first_cycle = False
         if self.in_reset:
@@ -672,6 +679,9 @@ class FilterEnv:
                                                    for tracker in self.handler.trackers)
             if parked:
                 self.wakes_due.append((cycle + WAKE_LIMIT, set_index))
+            if self.reset_after_ack:
+                self.reset_after_ack = False
+                self.reset(1)
             progress = True
         if self.flush_pulse:
             model.flush_done(cycle)

@@ -264,15 +264,15 @@ async def lookup_stream(env, count):
     await env.settle()
 
 
-async def reset_in_traffic(env, sets=4):
+async def reset_in_traffic(env, sets=4, reset_cycles=6):
     model = env.model
     regions = [s + k * model.sets for s in range(sets) for k in range(10)]
     env.lookup_pool = [env.region_line(region, line) for region in regions for line in range(8)]
     env.lookup_rate = 0.5
     random_traffic(env, 120, regions)
     await env.cycles(300)
-    env.reset(6)
-    await env.cycles(3)
+    env.reset(reset_cycles)
+    await env.cycles(min(3, reset_cycles))
 
     # Offered in the first cycle after reset: a lookup, a host operation and a drain
     probe = env.region_line(regions[0], 0)
@@ -295,6 +295,29 @@ async def reset_in_traffic(env, sets=4):
     env.flush_done()
     env.lookup_rate = 0.5
     random_traffic(env, 120, regions)
+    await env.settle()
+
+
+async def reset_around_recall_ack(env, set_index=2):
+    """One-edge resets on the edge after a RecallAck, while its tracker is done, and on a stray RecallAck."""
+    model = env.model
+    await fill_set(env, set_index)
+    env.hold_acks = True
+    env.request(env.region_line(env.set_regions(set_index, 1, WAYS)[0], 0))
+    await env.wait_for(lambda: model.recalls and all(recall.delivered for recall in model.recalls.values()), 5000,
+                       "the victim Recall sent")
+    env.reset_after_ack = True
+    env.release_acks()
+    await env.wait_for(lambda: env.in_reset, 2000, "the reset after the RecallAck")
+    await env.wait_for(lambda: not env.in_reset, 100, "the end of the reset after the RecallAck")
+    await env.cycles(40)
+
+    # A RecallAck for no recall, offered in the reset cycle
+    env.ack_in_reset = 5
+    env.reset(1)
+    await env.wait_for(lambda: env.in_reset, 100, "the reset with a stray RecallAck")
+    await env.wait_for(lambda: not env.in_reset, 100, "the end of the reset with a stray RecallAck")
+    await env.cycles(40)
     await env.settle()
 
 

@@ -106,6 +106,22 @@ async def reset_in_traffic(dut):
     env.finish("reset_in_traffic")
 
 
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def reset_around_recall_ack(dut):
+    """One-edge resets on the edge after a RecallAck is taken and on a stray RecallAck."""
+    env = await started(dut)
+    await scenarios.reset_around_recall_ack(env)
+    env.finish("reset_around_recall_ack")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def reset_one_edge_in_traffic(dut):
+    """The same with rst_n low for exactly one rising edge."""
+    env = await started(dut)
+    await scenarios.reset_in_traffic(env, reset_cycles=1)
+    env.finish("reset_one_edge_in_traffic")
+
+
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def duplicate_recall_ack(dut):
     """RecallAcks with no recall outstanding are protocol errors and change nothing."""

@@ -10,10 +10,13 @@ CFLAGS := -std=c11 -O2 -mcx16
 set = -e 's/^  $(1): [^;]*;/  $(1): $(2);/'
 
 # runs that must pass
-CHECKS := link_replay messages messages_channels messages_follow_ups filter_pipeline \
-  filter_pipeline_sets agent_reset
+CHECKS := link_replay link_reset messages messages_channels messages_follow_ups \
+  filter_pipeline filter_pipeline_sets agent_reset
 
 SOURCE_link_replay := link_replay.m
+SOURCE_link_reset := link_replay.m
+EDIT_link_reset := $(call set,PHY_DEPTH,2) $(call set,PACKETS,1) $(call set,ERRORS,1) \
+  $(call set,RESETS,3)
 SOURCE_messages := messages.m
 SOURCE_messages_channels := messages.m
 EDIT_messages_channels := $(call set,GPU_LINES,2) $(call set,NUM_CPUS,1) $(call set,BUSY_LINES,0)
@@ -32,7 +35,7 @@ SOURCE_agent_reset := agent_reset.m
 COUNTEREXAMPLES := four_channels recall_before_answers rdunique_drops_dirty \
   recall_skips_home_data gpu_does_not_hold bypass_back_to_back_only no_victim_queue \
   no_orphans no_poison early_flush_done link_fields_in_order_only no_request_timeout \
-  follow_up_keeps_view
+  no_link_quiet follow_up_keeps_view
 
 SOURCE_four_channels := messages.m
 EDIT_four_channels := $(EDIT_messages_channels) $(call set,FIVE_CHANNELS,false)
@@ -54,6 +57,9 @@ SOURCE_link_fields_in_order_only := link_replay.m
 EDIT_link_fields_in_order_only := $(call set,LINK_FIELDS_FROM_DROPPED,false)
 SOURCE_no_request_timeout := link_replay.m
 EDIT_no_request_timeout := $(call set,REQUEST_TIMEOUT,false)
+SOURCE_no_link_quiet := link_replay.m
+EDIT_no_link_quiet := $(call set,PACKETS,1) $(call set,ERRORS,0) $(call set,RESETS,2) \
+  $(call set,END_RESETS,1) $(call set,LINK_QUIET,false)
 SOURCE_no_orphans := agent_reset.m
 EDIT_no_orphans := $(call set,ORPHAN_RULE,false)
 SOURCE_no_poison := agent_reset.m

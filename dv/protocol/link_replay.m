@@ -1,4 +1,4 @@
--- Link replay, acknowledgement and credit return between two link ends
+-- Link replay, acknowledgement, credit return and bring-up between two link ends
 
 const
   -- Sequence numbers run modulo 4 against a replay window of 3, the same
@@ -11,12 +11,16 @@ const
   RX_BUFFER: 2;
   RETURN_MAX: 1;
   ERRORS: 2;
-  -- every packet flit and every credit-only flit of one direction
+  -- resets in one run, and of each end
+  RESETS: 0;
+  END_RESETS: RESETS;
+  -- every packet flit and every credit-only flit of one stream
   FLITS_MAX: 2 * PACKETS;
 
   -- decisions under test (false reproduces the failing case)
   LINK_FIELDS_FROM_DROPPED: true;
   REQUEST_TIMEOUT: true;
+  LINK_QUIET: true;
 
 type
   Side: scalarset(2);
@@ -31,6 +35,12 @@ type
   PhyCount: 0..PHY_DEPTH;
   PhySlot: 0..PHY_DEPTH - 1;
   ErrorCount: 0..ERRORS;
+  ResetCount: 0..RESETS;
+  EndResetCount: 0..END_RESETS;
+  -- An end leaves UP at most once for each reset of either end, so it
+  -- starts at most RESETS streams after the first.
+  Stream: 0..RESETS;
+  LinkState: enum { TRAIN, INIT_SEEN, UP };
 
   -- sequenced part, kept in the replay buffer
   Body: record
@@ -40,6 +50,8 @@ type
   end;
 
   Flit: record
+    init: boolean;
+    just_reset: boolean;
     sequenced: boolean;
     seq: Seq;
     body: Body;
@@ -47,11 +59,21 @@ type
     ack_seq: Seq;
     replay_request: boolean;
     replay_seq: Seq;
-    -- checker only: place of a sequenced flit in the sent stream
+    -- checker only: stream of a non-INIT flit, and place of a sequenced
+    -- flit in it
+    stream: Stream;
     position: FlitCount;
+    -- Stands in for the quiet time. A stale flit was sent before the
+    -- receiver's last reset, or after it but before the sender took an
+    -- INIT the receiver sent since.
+    stale: boolean;
+    -- INIT sent before its sender's last reset
+    before_reset: boolean;
   end;
 
   Agent: record
+    state: LinkState;
+
     -- transmitter
     next_seq: Seq;
     occupancy: Occupancy;
@@ -70,9 +92,17 @@ type
     credit_owed: Credit;
     packets_delivered: PacketCount;
 
+    -- Quiet time stand-in. The peer was reset, and no INIT it sent since
+    -- has been taken, so flits sent now are stale.
+    marking: boolean;
+    resets: EndResetCount;
+
     -- checker only
+    stream: Stream;
     flits_sent: FlitCount;
     flits_accepted: FlitCount;
+    -- peer stream the accepted flits came from, undefined before the first
+    source: Stream;
   end;
 
   Phy: record
@@ -85,6 +115,7 @@ var
   -- phys[e] carries the flits that agent e sends
   phys: array [Side] of Phy;
   errors: ErrorCount;
+  resets: ResetCount;
 
 function peer(e: Side): Side;
 begin
@@ -159,6 +190,9 @@ end;
 -- Acknowledgement and replay request are filled in at every transmission
 procedure seal(e: Side; var flit: Flit);
 begin
+  flit.init := false;
+  flit.stream := agents[e].stream;
+  flit.stale := agents[e].marking;
   flit.ack_valid := agents[e].ack_valid;
   if agents[e].ack_valid then
     flit.ack_seq := (agents[e].expected + SEQ_COUNT - 1) % SEQ_COUNT;
@@ -230,6 +264,11 @@ end;
 
 procedure accept(e: Side; flit: Flit);
 begin
+  assert !flit.stale "flit sent before the reset delivered";
+  if isundefined(agents[e].source) then
+    agents[e].source := flit.stream;
+  end;
+  assert flit.stream = agents[e].source "flit of another session delivered";
   assert flit.position = agents[e].flits_accepted "old flit taken as new";
 
   if flit.body.has_packet then
@@ -263,6 +302,84 @@ begin
   return sum;
 end;
 
+-- Bring-up
+procedure clear_receiver(e: Side);
+begin
+  agents[e].expected := 0;
+  agents[e].ack_valid := false;
+  end_wait(e);
+  agents[e].packets_delivered := 0;
+  agents[e].flits_accepted := 0;
+  undefine agents[e].source;
+end;
+
+-- The transmitter and the receive buffers are held clear while the link is
+-- not up, so a stream ends when the link leaves UP.
+procedure leave_up(e: Side);
+begin
+  if agents[e].state = UP then
+    assert agents[e].stream < RESETS "more streams than resets";
+    agents[e].stream := agents[e].stream + 1;
+  end;
+  agents[e].next_seq := 0;
+  agents[e].occupancy := 0;
+  undefine agents[e].replay_buffer;
+  agents[e].replay_active := false;
+  undefine agents[e].replay_seq;
+  agents[e].packets_sent := 0;
+  agents[e].flits_sent := 0;
+  agents[e].held := 0;
+  agents[e].credit_owed := 0;
+end;
+
+-- counters and credits from a good INIT
+procedure load(e: Side);
+begin
+  clear_receiver(e);
+  agents[e].credits := RX_BUFFER;
+end;
+
+procedure come_up(e: Side; flit: Flit);
+begin
+  assert !flit.stale "flit sent before the reset brings the link up";
+  agents[e].state := UP;
+end;
+
+procedure take_init(e: Side; flit: Flit);
+begin
+  if !flit.before_reset then
+    agents[e].marking := false;
+  end;
+
+  switch agents[e].state
+  case TRAIN:
+    load(e);
+    if flit.just_reset then
+      agents[e].state := INIT_SEEN;
+    else
+      come_up(e, flit);
+    end;
+  case INIT_SEEN:
+    load(e);
+    if !flit.just_reset then
+      come_up(e, flit);
+    end;
+  case UP:
+    -- an INIT without JUST_RESET is ignored on an up link
+    if flit.just_reset then
+      leave_up(e);
+      load(e);
+      agents[e].state := INIT_SEEN;
+    end;
+  end;
+end;
+
+-- receive side of the quiet time
+function quiet(flit: Flit): boolean;
+begin
+  return LINK_QUIET & flit.stale;
+end;
+
 function request_on_lane(e: Side): boolean;
 begin
   for i: PhySlot do
@@ -278,6 +395,11 @@ end;
 startstate "link up"
   for e: Side do
     undefine agents[e];
+    agents[e].state := UP;
+    agents[e].marking := false;
+    agents[e].resets := 0;
+    agents[e].stream := 0;
+    agents[e].source := 0;
     agents[e].next_seq := 0;
     agents[e].occupancy := 0;
     agents[e].replay_active := false;
@@ -296,6 +418,7 @@ startstate "link up"
     phys[e].count := 0;
   end;
   errors := 0;
+  resets := 0;
 end;
 
 ruleset e: Side do
@@ -325,7 +448,7 @@ ruleset e: Side do
   end;
 
   rule "send a packet"
-    !agents[e].replay_active & phys[e].count < PHY_DEPTH
+    agents[e].state = UP & !agents[e].replay_active & phys[e].count < PHY_DEPTH
     & agents[e].occupancy < REPLAY_DEPTH
     & agents[e].packets_sent < PACKETS & agents[e].credits > 0
   ==>
@@ -342,7 +465,7 @@ ruleset e: Side do
   end;
 
   rule "send a credit-only flit"
-    !agents[e].replay_active & phys[e].count < PHY_DEPTH
+    agents[e].state = UP & !agents[e].replay_active & phys[e].count < PHY_DEPTH
     & agents[e].occupancy < REPLAY_DEPTH & agents[e].credit_owed > 0
   ==>
   var
@@ -357,7 +480,7 @@ ruleset e: Side do
 
   -- The idle flit names the next new number even during a replay.
   rule "send an idle flit"
-    phys[e].count < PHY_DEPTH
+    agents[e].state = UP & phys[e].count < PHY_DEPTH
   ==>
   var
     flit: Flit;
@@ -368,17 +491,64 @@ ruleset e: Side do
     seal(e, flit);
   end;
 
+  rule "send an INIT flit"
+    agents[e].state != UP & phys[e].count < PHY_DEPTH
+  ==>
+  var
+    flit: Flit;
+  begin
+    undefine flit;
+    flit.init := true;
+    flit.just_reset := agents[e].state = TRAIN;
+    flit.sequenced := false;
+    flit.ack_valid := false;
+    flit.replay_request := false;
+    flit.stale := agents[e].marking;
+    flit.before_reset := false;
+    push(e, flit);
+  end;
+
   -- PHY errors
   rule "corrupt a flit"
     phys[e].count > 0 & errors < ERRORS
   ==>
+  var
+    r: Side;
   begin
     errors := errors + 1;
-    pop(e);
-    if !agents[peer(e)].error_pending then
-      agents[peer(e)].error_pending := true;
-      agents[peer(e)].request_pending := true;
+    r := peer(e);
+    if !quiet(phys[e].flits[0]) & agents[r].state != TRAIN
+       & !agents[r].error_pending then
+      agents[r].error_pending := true;
+      agents[r].request_pending := true;
     end;
+    pop(e);
+  end;
+
+  -- Resets
+  rule "reset"
+    resets < RESETS & agents[e].resets < END_RESETS
+  ==>
+  begin
+    resets := resets + 1;
+    agents[e].resets := agents[e].resets + 1;
+    for i: PhySlot do
+      if i < phys[peer(e)].count then
+        phys[peer(e)].flits[i].stale := true;
+      end;
+      if i < phys[e].count then
+        if phys[e].flits[i].init then
+          phys[e].flits[i].before_reset := true;
+        end;
+      end;
+    end;
+    agents[peer(e)].marking := true;
+    agents[e].marking := false;
+
+    leave_up(e);
+    clear_receiver(e);
+    agents[e].credits := 0;
+    agents[e].state := TRAIN;
   end;
 
   -- Receiver
@@ -393,23 +563,33 @@ ruleset e: Side do
     flit := phys[e].flits[0];
     pop(e);
     r := peer(e);
-    in_order := flit.seq = agents[r].expected;
 
-    if LINK_FIELDS_FROM_DROPPED | in_order then
-      take_link_fields(r, flit);
-    end;
-
-    if flit.sequenced then
-      if in_order then
-        accept(r, flit);
-      else
-        assert flit.position != agents[r].flits_accepted "expected flit dropped";
-        if !agents[r].error_pending then
-          assert flit.position < agents[r].flits_accepted "new flit dropped as a duplicate";
-        end;
+    if quiet(flit) then
+      -- dropped unseen
+    elsif flit.init then
+      take_init(r, flit);
+    elsif agents[r].state != TRAIN then
+      if agents[r].state = INIT_SEEN then
+        come_up(r, flit);
       end;
-    elsif in_order & agents[r].error_pending then
-      end_wait(r);
+      in_order := flit.seq = agents[r].expected;
+
+      if LINK_FIELDS_FROM_DROPPED | in_order then
+        take_link_fields(r, flit);
+      end;
+
+      if flit.sequenced then
+        if in_order then
+          accept(r, flit);
+        elsif !isundefined(agents[r].source) & flit.stream = agents[r].source then
+          assert flit.position != agents[r].flits_accepted "expected flit dropped";
+          if !agents[r].error_pending then
+            assert flit.position < agents[r].flits_accepted "new flit dropped as a duplicate";
+          end;
+        end;
+      elsif in_order & agents[r].error_pending then
+        end_wait(r);
+      end;
     end;
   end;
 
@@ -434,13 +614,45 @@ ruleset e: Side do
 end;
 
 -- Checks
+function bound(r: Side; s: Side): boolean;
+begin
+  if isundefined(agents[r].source) then
+    return false;
+  end;
+  return agents[r].source = agents[s].stream;
+end;
+
+-- both ends up in one session, with only its flits on the lanes
+function settled(): boolean;
+begin
+  for e: Side do
+    if agents[e].state != UP then
+      return false;
+    end;
+    if !isundefined(agents[e].source) & !bound(e, peer(e)) then
+      return false;
+    end;
+    for i: PhySlot do
+      if i < phys[e].count then
+        if phys[e].flits[i].init | phys[e].flits[i].stale
+           | phys[e].flits[i].stream != agents[e].stream then
+          return false;
+        end;
+      end;
+    end;
+  end;
+  return true;
+end;
+
 invariant "acknowledged flits were taken"
   forall e: Side do
-    agents[e].flits_sent - agents[e].occupancy <= agents[peer(e)].flits_accepted
-    & agents[peer(e)].flits_accepted <= agents[e].flits_sent
+    bound(peer(e), e)
+    -> agents[e].flits_sent - agents[e].occupancy <= agents[peer(e)].flits_accepted
+       & agents[peer(e)].flits_accepted <= agents[e].flits_sent
   end;
 
 invariant "credits conserved"
+  settled() ->
   forall e: Side do
     agents[e].credits
     + (agents[e].packets_sent - agents[peer(e)].packets_delivered)
@@ -450,6 +662,7 @@ invariant "credits conserved"
   end;
 
 invariant "credits restored at quiescence"
+  settled() ->
   forall e: Side do
     (phys[e].count = 0 & phys[peer(e)].count = 0
      & agents[e].occupancy = 0 & agents[peer(e)].occupancy = 0
@@ -458,7 +671,8 @@ invariant "credits restored at quiescence"
     -> agents[e].credits = RX_BUFFER
   end;
 
-liveness "every packet delivered and every credit returned"
+liveness "the link comes up and every packet is delivered"
   forall e: Side do
-    agents[e].packets_delivered = PACKETS & agents[e].credits = RX_BUFFER
+    agents[e].state = UP & agents[e].packets_delivered = PACKETS
+    & agents[e].credits = RX_BUFFER
   end;

@@ -16,16 +16,17 @@ Link replay model
 -----------------
 
 ``dv/protocol/link_replay.m`` models the link's sequence numbers,
-acknowledgements, go-back-N replay, replay-request timeout and credit returns
-between two identical link ends. Each end has a transmitter with a next
-sequence number, a replay buffer, a replay pointer and transmit credits for
-one channel, and a receiver with an expected number, the error wait, a pending
+acknowledgements, go-back-N replay, replay-request timeout, credit returns,
+INIT bring-up and resets between two identical link ends. Each end has a
+bring-up state (TRAIN, INIT_SEEN or UP), a transmitter with a next sequence
+number, a replay buffer, a replay pointer and transmit credits for one
+channel, and a receiver with an expected number, the error wait, a pending
 replay request, a receive buffer and the credits it owes. Each direction has a
-PHY lane that may corrupt any flit, and a corrupted flit is dropped by the CRC
-check. Packets and credit returns travel in sequenced flits. Idle flits carry
-the acknowledgement, the replay request and the next new sequence number.
-The rules follow the Link sections of the interface specification together
-with the corrected rules below.
+PHY lane that keeps order and may corrupt any flit, and a corrupted flit is
+dropped by the CRC check. Packets and credit returns travel in sequenced
+flits. Idle flits carry the acknowledgement, the replay request and the next
+new sequence number. The rules follow the Link sections of the interface
+specification together with the corrected rules below.
 
 The model checks that every packet is delivered exactly once and in order,
 that the receiver never takes an old flit as a new one (each flit carries its
@@ -33,21 +34,25 @@ place in the sent stream as a checker field, so the accepted stream must be a
 prefix of the sent stream), that credits are conserved at every step and
 restored at quiescence, that the transmitter never frees an entry the peer has
 not taken and never resends an entry it no longer holds, and that from every
-state there is a path on which every packet is delivered and every credit
-returns. Fields that mean nothing in a state (freed replay entries, the body
-of an idle flit, an empty lane slot) are undefined.
+state there is a path on which both ends are up, every packet is delivered
+and every credit returns. Fields that mean nothing in a state (freed replay
+entries, the body of an idle flit, an empty lane slot) are undefined.
 
-========================  =====  ==========================================
-parameter                 model  design
-========================  =====  ==========================================
-sequence numbers          4      256
-replay buffer             3      192
-PHY lane                  1      up to 48 cycles of flits
-packets each way          2      unbounded
-receive buffer            2      64 to 256
-credit return per flit    1      15
-flit errors in a run      2      unbounded
-========================  =====  ==========================================
+The run ``link_replay`` starts with the link up and has no resets. The run
+``link_reset`` adds resets of either end and is described below.
+
+========================  ===============  ==============  ==========================================
+parameter                 ``link_replay``  ``link_reset``  design
+========================  ===============  ==============  ==========================================
+sequence numbers          4                4               256
+replay buffer             3                3               192
+PHY lane                  1                2               up to 48 cycles of flits
+packets each way          2                1 per bring-up  unbounded
+receive buffer            2                2               64 to 256
+credit return per flit    1                1               15
+flit errors in a run      2                1               unbounded
+resets in a run           0                3               unbounded
+========================  ===============  ==============  ==========================================
 
 The 4 to 3 ratio of sequence numbers to replay entries is the ratio of 256 to
 192. Go-back-N is safe when the modulus exceeds the window, because every
@@ -56,11 +61,10 @@ and 4 is the smallest modulus a window of 3 allows. With 3 sequence numbers
 the model fails at once (an acknowledgement of a full window frees nothing
 or everything), which shows that the check is sensitive to the modulus.
 
-The run explores about 1.6 million states, liveness included, in about a
-minute on two threads. The model leaves out the following:
+The run ``link_replay`` explores about 1.6 million states, liveness
+included, in about a minute and a half on two threads. It leaves out the
+following:
 
-* INIT bring-up and the reset of one end, so sequence numbers always start
-  from zero on a link that is up.
 * More than one flit on a PHY lane. Several flits are still in flight
   around the loop (one per lane, plus the replay buffers), but a deeper lane
   with two errors did not finish within five minutes.
@@ -79,6 +83,89 @@ round trip leave both ends waiting forever. With ``REQUEST_TIMEOUT`` false, a
 lost replay request is never repeated. Both traces are kept as test cases in
 ``dv/tests/cases/link_replay_errors_both_ways.txt`` and
 ``dv/tests/cases/link_replay_lost_request.txt``.
+
+Bring-up and reset
+~~~~~~~~~~~~~~~~~~
+
+In ``link_reset`` either end can be reset at any step, up to three resets in
+a run, so one end can be reset twice and either end can be reset while the
+other is still in bring-up. A reset puts the end in TRAIN and clears its
+transmitter, receiver and credits. The PHY is not reset, so flits of both
+directions stay on the lanes: INIT flits with and without ``JUST_RESET``,
+sequenced flits and idle flits. An end that is not up sends only INIT flits,
+with ``JUST_RESET`` = 1 in TRAIN. A good INIT taken in TRAIN or INIT_SEEN
+loads the credits and clears the receiver, and the state moves as in the
+interface specification (Bring-up and link down). A good INIT with
+``JUST_RESET`` = 1 takes an up end down, and the end starts a new stream of
+sequence numbers from 0 when it next comes up.
+
+The model checks the quiet time after reset, under which a receiver ignores
+every flit for ``RK_LINK_QUIET`` (64) cycles after its own reset ends. The
+rule rests on a timing assumption: the PHY keeps order and delays a flit at
+most ``RK_PHY_MAX_DELAY`` (24) cycles each way, so every flit that the peer
+sent before it saw the end's first INIT has arrived by then. The model has no
+cycles, so it takes the assumption itself in place of the count. At a reset,
+every flit on the lane toward the reset end is marked stale, and the peer
+marks each flit it sends as stale until it takes an INIT that the reset end
+sent after its reset. A reset of the peer itself ends its marking, because
+its later flits belong to a session that began after the first reset. The
+reset end drops stale flits unseen (no state change, no delivery, no
+acknowledgement or replay request taken) and takes every other flit. A
+survivor has nothing stale to drop, so it needs no quiet time.
+
+The checks are those above, with these additions. Each non-INIT flit carries
+the number of its sender's stream as a checker field, and the flits that a
+receiver accepts after its last INIT must be a prefix of one stream, so a
+packet is delivered once and in order within one session. A stale flit must
+never be delivered or bring a receiver up. From every state both ends must
+come up and finish the session, so a reset never leaves the link stuck.
+Credit conservation is checked while both ends are up in one session with
+only its flits on the lanes, and the acknowledgement check while the
+receiver has taken flits of the sender's current stream.
+
+``link_reset`` explores about 1.6 million states in about 75 seconds on two
+threads. It leaves out the following:
+
+* Cycle timing of the quiet time. The model's quiet time ends when the last
+  stale flit has arrived. The design's runs for 64 cycles and also ignores
+  the INIT flits that the peer repeats every cycle until it comes up, which
+  only delays the bring-up.
+* Two resets close enough together that the peer is still in its own quiet
+  time when the reset end's first INIT arrives. The peer's INIT flits with
+  ``JUST_RESET`` = 1 sent during its quiet time can then arrive after the
+  reset end's quiet time. The model drops them as stale. They carry no
+  sequence state, and taking one moves the end to INIT_SEEN, as the same
+  INIT sent after the peer's quiet time does.
+* More than one packet in each session, a second error and a fourth reset.
+  The fault below needs one packet, no error and two resets. With two
+  packets, one flit per lane and three resets the run did not finish within
+  five minutes. With one packet, one flit per lane and four resets it found
+  no error in 20 seconds.
+* The flits lost while an end is in reset. The reset takes one step, and a
+  flit that would arrive during it arrives just after it, stale.
+
+With ``LINK_QUIET`` false the reset end takes every flit, as the bring-up
+rules did before the quiet time. The run ``no_link_quiet`` (one flit per lane,
+one packet, no errors and one reset of each end) finds this trace:
+
+1. The host agent is reset and sends an INIT with ``JUST_RESET`` = 1.
+2. The device agent takes it, goes down and sends an INIT with
+   ``JUST_RESET`` = 0. The host sends another INIT with ``JUST_RESET`` = 1.
+3. The device agent is reset, with the host's second INIT still on the
+   lane.
+4. The host takes the device's INIT from step 2, comes up and sends a
+   packet in sequenced flit 0.
+5. The device takes the host's stale INIT (INIT_SEEN) and then flit 0, and
+   comes up on it.
+
+The device is now up in a session that began before its reset. With more
+flits in flight it comes up expecting 3 after the host's flits 0, 1 and 2.
+When the device's INIT with ``JUST_RESET`` = 1 reaches the host, the host
+restarts from 0, and the device drops the new flits 0 to 2 as duplicates and
+takes flit 3 onward as if they followed. With the two stale-flit assertions
+taken out, the same run fails a few steps later on an acknowledgement outside
+the window. The trace is kept in
+``dv/tests/cases/link_reset_stale_bring_up.txt``.
 
 Rules the model settled
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -267,7 +354,8 @@ A and B, two client MSHRs, one device-range line D with a CPU cache, the
 home's poison flag, the proxy with one read or claim and one posted write, one
 host-request tracker, and the filter's presence bit for D with the trusted
 flag. Each agent is reset at most once per run, and the link comes back up in
-a later step. A link down drops what is on the wire, and the surviving agent
+a later step. The link's own bring-up after resets is checked in the link
+replay model. A link down drops what is on the wire, and the surviving agent
 keeps what it has received. The model checks that a GPU read gets data of its
 own line, that a CPU read returns the last write or poison, that a GPU read of
 GDDR with the filter trusted returns the last write or hits a poisoned line,
@@ -332,7 +420,8 @@ some of them on a machine shared with other builds.
 =========================  ======================  ==========  ============
 run                        model file              states      run time
 =========================  ======================  ==========  ============
-``link_replay``            ``link_replay.m``       1,562,864   66 s
+``link_replay``            ``link_replay.m``       1,562,864   95 s
+``link_reset``             ``link_replay.m``       1,570,406   76 s
 ``messages``               ``messages.m``          407,588     34 s
 ``messages_channels``      ``messages.m``          2,030,424   146 s
 ``messages_follow_ups``    ``messages.m``          2,412,612   176 s
@@ -447,6 +536,7 @@ counterexample run            constant set to false         case file
 ``no_poison``                 ``POISON_RULE``               ``reset_host_loses_posted_write.txt``
 ``early_flush_done``          ``FLUSH_DONE_WAITS``          ``reset_device_flush_done_order.txt``
 ``follow_up_keeps_view``      ``ERROR_HANDS_OVER``          ``coherence_chain_middle_error.txt``
+``no_link_quiet``             ``LINK_QUIET``                ``link_reset_stale_bring_up.txt``
 ============================  ============================  ======================================================
 
 The four-channel deadlock and the starved set appear as liveness failures,
@@ -457,4 +547,6 @@ clean, so the data property cannot see this, and the run stops at the check
 that a completion keeps every sector the line holds. The snoop between a
 client fill and its answer (``coherence_snoop_after_client_fill.txt``) has no
 constant, because the old behaviour was a modelling error fixed in the model
-itself. The two link replay runs are described in the link replay section.
+itself. The link runs ``link_fields_in_order_only`` and
+``no_request_timeout`` are described in the link replay section, and
+``no_link_quiet`` in its section on bring-up and reset.

@@ -138,9 +138,9 @@ threads. It leaves out the following:
   INIT sent after the peer's quiet time does.
 * More than one packet in each session, a second error and a fourth reset.
   The fault below needs one packet, no error and two resets. With two
-  packets, one flit per lane and three resets the run did not finish within
-  five minutes. With one packet, one flit per lane and four resets it found
-  no error in 20 seconds.
+  packets, one flit per lane, one error and three resets the run did not
+  finish within five minutes. With one packet, one flit per lane, one error
+  and four resets it found no error in 20 seconds.
 * The flits lost while an end is in reset. The reset takes one step, and a
   flit that would arrive during it arrives just after it, stale.
 

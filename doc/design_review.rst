@@ -433,4 +433,7 @@ counterexample runs that reverse each settled rule by
        test-link``) and ``crc_errors_in_quiet_time`` (``make
        test-link_errors``), with checkers ``rk_link_rx_checker`` (quiet time)
        and ``rk_link_pair_checker`` (no flit of an earlier session
-       delivered); link replay model ``link_replay`` (``make model``)
+       delivered); loopback tests ``device_reset_soon_after_host_reset``
+       and ``host_reset_soon_after_device_reset`` (``make
+       test-top_agent_reset``); link model run ``link_reset`` and its
+       counterexample ``no_link_quiet`` (``make model``)

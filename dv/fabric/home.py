@@ -353,7 +353,7 @@ class Home:
             if not self.is_device(req.line):
                 raise FabricError(f"RecallLine of line {req.line:#x} outside the device range")
             self.stats["recall_lines"] += 1
-            self.sched.spawn(self._until_client_reset(self._recall_line(req.line, req.txn)))
+            self.sched.spawn(self._recall_line(req.line, req.txn))
         else:
             raise FabricError(f"undefined request op {req.op}")
 
@@ -799,23 +799,35 @@ class Home:
             yield from self._proxy_write(line, dirty)
 
     def _recall_line(self, line, txn):
+        count = self.client_reset_count
         # a test can hold RecallLine at the home, as a busy home would
         if not self.recall_gate(line):
-            yield lambda: self.recall_gate(line)
-        yield from self._remove_line(line)
+            yield lambda: self.recall_gate(line) or self.client_reset_count != count
+        yield from self._remove_line(line, count)
+        if self.client_reset_count != count:
+            self.stats["client_transactions_dropped"] += 1
+            return
         self.rsp_out.append(HomeRsp(defs.FAB_RECALL_DONE, txn, I, 0, 0))
         self.stats["recall_done"] += 1
 
-    def _remove_line(self, line):
+    def _remove_line(self, line, count):
         """Take a GPU-memory line out of every host cache, its dirty data to GPU memory.
 
         The line's own transaction finishes first, unless it waits on its
         MemRd or MemClaim, which the device may have parked behind this very
         recall. Then we go ahead, and dirty data that transaction took from
         a snooped cache is written back here and dropped there.
+
+        A host-agent reset drops the request that asked for the removal. If
+        that comes before we start, nothing is done. Once we have started,
+        we finish, because dirty data taken from a CPU cache has no other
+        way back to GPU memory, and the line is not poisoned.
         """
         entry = self.entry(line)
-        yield lambda: not entry.removing and (not entry.busy or entry.proxy_wait is not None)
+        yield lambda: ((not entry.removing and (not entry.busy or entry.proxy_wait is not None))
+                       or self.client_reset_count != count)
+        if self.client_reset_count != count:
+            return
         owner = not entry.busy
         entry.busy = True
         entry.removing = True
@@ -826,8 +838,9 @@ class Home:
                 entry.proxy_wait["moved"].clear()
                 entry.proxy_wait["taken"].clear()
                 self.stats["recalls_beside_proxy_wait"] += 1
-            for holder, state in list(entry.holders.items()):
-                if state == I:
+            for holder in list(entry.holders):
+                # a host-agent reset takes the client out of the holders
+                if entry.holders.get(holder, I) == I:
                     entry.holders.pop(holder, None)
                     continue
                 _, dirty = yield from self._collect_from(holder, line, True)
@@ -846,19 +859,25 @@ class Home:
                     entry.busy = False
 
     def _device_flush(self, txn):
-        """DevFlushReq: every GPU-memory line out of every host cache, then DevFlushDone."""
+        """DevFlushReq: every GPU-memory line out of every host cache, then DevFlushDone.
+
+        Lines still being removed for a request that a host-agent reset dropped
+        are taken too, so DevFlushDone waits for their write-back.
+        """
+        count = self.client_reset_count
+        removing = {line for line, entry in self.entries.items() if entry.removing}
         done = []
-        for line in sorted(self.device_lines_held()):
+        for line in sorted(self.device_lines_held() | removing):
             event = Event()
             done.append(event)
-            self.sched.spawn(self._signal_when_done(self._remove_line(line), event))
+            self.sched.spawn(self._signal_when_done(self._remove_line(line, count), event))
         yield lambda: all(event.fired for event in done)
         self.rsp_out.append(HomeRsp(defs.FAB_DEV_FLUSH_DONE, txn, I, 0, 0))
         self.flushes_done += 1
 
     def _signal_when_done(self, generator, event):
         count = self.client_reset_count
-        yield from self._until_client_reset(generator)
+        yield from generator
         if self.client_reset_count == count:
             event.set()
 

@@ -428,7 +428,18 @@ async def close_resets(dut, first, gaps):
     env.filter.check_quiet()
     env.check_link_quiet()
     await env.check_flit_delivery()
-    await reads_after_bring_up(env, cpu_lines, int(40 * scale()))
+
+    # Host resets poison every CPU line the client held, which after many rounds can be all of
+    # them, so the reads after bring-up also cover lines first written after the last reset.
+    fresh = env.cpu_lines(16, base=0x2680)
+    failed_writes = env.gpu.slverr_writes
+    for line in fresh:
+        env.write((line << defs.LINE_SHIFT) + env.rng.randrange(96), bytes(env.rng.getrandbits(8) for _ in range(32)))
+    await env.drain()
+    assert env.gpu.slverr_writes == failed_writes, "SLVERR on writes after the last reset"
+    poisoned = sum(1 for line in cpu_lines if env.memory.order(line).poisoned)
+    dut._log.info(f"{poisoned} of {len(cpu_lines)} CPU lines poisoned by the host resets")
+    await reads_after_bring_up(env, cpu_lines + fresh, int(40 * scale()))
     dut._log.info(env.summary())
     return env
 

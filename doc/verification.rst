@@ -633,6 +633,8 @@ group              test                                              checks
 \                  ``writeback_data_meets_snoops``                   eight dirty lines of one set evicted while a snoop of each is due, with two data credits
 \                  ``read_hits_hold_fills``                          120 low-half read hits, one a cycle, keep 24 misses' fill beats waiting; every miss completes afterwards
 \                  ``responses_with_acks_and_answers_held``          96 misses with no response credit and no answer taken, then every miss completes
+\                  ``hit_counter_counts_writes``                     96 read and write hits to four M lines of one set move ``stat_hit`` 96 times and ``stat_miss`` never; 72 writes,
+                                                                     some behind misses of their line, move the two by 72 together
 \                  ``cover_points``                                  every ``client.event`` bin was hit, except the full-MSHR bins and ``no_credit_rsp_in``
 ``client_large``   ``mshrs_full_reads``                              160 misses against a 1,200-cycle home: exactly 128 RdShared outstanding
 \                  ``mshrs_full_writes``                             the same with partial writes and RdUnique

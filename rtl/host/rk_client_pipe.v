@@ -849,7 +849,7 @@ module rk_client_pipe #(
   assign wr_read_pointer = s2_wr_pointer_reg;
 
   // Statistics
-  assign stat_hit = read_hit;
+  assign stat_hit = read_hit || write_merge;
   assign stat_miss = fresh_alloc || read_follow;
   assign stat_snoop = is_snoop;
   assign stat_writeback = wb_alloc;

@@ -5,7 +5,7 @@ import os
 import cocotb
 
 import client_cover
-from client_env import ClientEnv, TestbenchError
+from client_env import ClientEnv, TestbenchError, value_of
 from dv.model import defs
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -1939,6 +1939,64 @@ async def responses_with_acks_and_answers_held(dut):
     await env.drain()
     dut._log.info(f"at most {deepest} responses waited in the fabric port, s_crsp waited {waits} cycles")
     await finish(env, "responses_with_acks_and_answers_held")
+
+
+@cocotb.test()
+async def hit_counter_counts_writes(dut):
+    """The hit counter moves once for every ReadSectors and WriteSectors that hits.
+
+    Four lines of one set are made M and then read and written by hits, whole
+    sectors and parts of sectors back to back. Then writes to those lines
+    take turns with writes to two lines of the set that miss, so that writes
+    wait for a miss of their line or go round again before they hit. Every
+    write then counts once, as a hit or as a miss.
+    """
+    env = ClientEnv(dut, SEED + 40, extra_sector_rate=0.0)
+    await env.start()
+    counts = {"hit": 0, "miss": 0}
+
+    def watch(env):
+        counts["hit"] += value_of(dut.stat_hit)
+        counts["miss"] += value_of(dut.stat_miss)
+
+    env.hooks.append(watch)
+    owned = [BASE + 0xC000 + SET_STRIDE * index for index in range(4)]
+    for line in owned:
+        env.write(line, whole_line(env))
+    await env.drain()
+
+    before = dict(counts)
+    requests = 96
+    for index in range(requests):
+        line = owned[index % len(owned)]
+        sector = (index // len(owned)) % 8
+        if index % 3 == 0:
+            env.read(line, 1 << sector, hit_candidate=True)
+        else:
+            length = 16 if index % 3 == 1 else 5
+            env.write(line, {16 * sector + offset: env.rng.getrandbits(8) for offset in range(length)})
+    await env.drain()
+    hits = counts["hit"] - before["hit"]
+    misses = counts["miss"] - before["miss"]
+    dut._log.info(f"{requests} hits to owned lines counted {hits} hits and {misses} misses")
+    if hits != requests or misses != 0:
+        raise TestbenchError(f"{requests} hits counted as {hits} hits and {misses} misses")
+
+    before = dict(counts)
+    missing = [BASE + 0xC000 + SET_STRIDE * (4 + index) for index in range(2)]
+    lines = owned + missing
+    writes = 72
+    for index in range(writes):
+        sector = index % 8
+        env.write(lines[index % len(lines)], {16 * sector + offset: env.rng.getrandbits(8) for offset in range(16)})
+    await env.drain()
+    hits = counts["hit"] - before["hit"]
+    misses = counts["miss"] - before["miss"]
+    env.hooks.remove(watch)
+    dut._log.info(f"{writes} writes, some behind misses of their line, counted {hits} hits and {misses} misses")
+    if hits + misses != writes or misses < len(missing):
+        raise TestbenchError(f"{writes} writes counted as {hits} hits and {misses} misses")
+    await finish(env, "hit_counter_counts_writes")
 
 
 @cocotb.test()

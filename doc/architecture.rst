@@ -680,23 +680,61 @@ A ReadSectors that hits is on ``m_dat_valid`` five cycles after its transfer on
 ``s_req`` (the transfer cycle counts as cycle 0). That is the client's share of
 the hit latency of target (c), and the link port takes the rest.
 
-Two operations on one set are never in stages 1 and 2 together: stage 0 holds
-an operation whose set matches the one in the issue register or in stage 1.
-Every decision in stage 2 then sees the state banks, the miss table and the
-writeback buffer as the operation before it left them. Reads of different
-sets, as in streaming, never wait. The one exception is a read right behind a
-snoop of its set. It goes ahead and decides on the state from before the
-snoop, which is correct for a hit because a snoop never changes the data, and
-if it does not hit it parks, awake. Snoops therefore never stall hits. A
-completion reads its entry's waiter slots as stage 0 takes it, so it also
-waits while an operation of its set is in stage 2, where a read may still
-attach to the entry.
+An operation reads the tag and state banks in stage i, but the operation one
+ahead of it writes the state in stage 3 two cycles later, and the one two
+ahead a cycle later. The miss table and the writeback buffer compare in stage
+1, so they show the changes of the operation two ahead but not those of the
+one right ahead. Stage 0 therefore holds an operation (the rows below) back
+according to the operation of its set one cycle ahead, in the issue register
+(the columns):
 
-The state bank is written in stage 3 from registers that stage 2 loads. An
-operation of the same set may read the bank in stage i in the very cycle of
-the write and get the old entry. The lookup therefore keeps a copy of the last
-write, and stage 1 takes that entry in place of the one read when the sets
-matched.
+==========  ======  =======  ======  ==========
+behind      read    write    snoop   completion
+==========  ======  =======  ======  ==========
+read        goes    waits    goes    waits
+write       goes    goes     waits   waits
+snoop       waits   waits    waits   waits
+completion  waits   waits    waits   waits
+==========  ======  =======  ======  ==========
+
+Two cycles ahead (in stage 1), only snoops and completions wait for an
+operation of their set. The lookup bypasses the state write of the operation
+two ahead, which lands in the cycle after the bank read, and that of the one
+three ahead, which lands beside it. A completion reads its entry's waiter
+slots as stage 0 takes it, so it also waits while an operation of its set is
+in stage 2, where a read may still attach to the entry. Parked and retried
+reads count as reads, and an eviction belongs to the read or write miss that
+takes the victim. Fill beats write no state, and only sectors the line does
+not hold valid, so no lookup waits for them. A read never follows a write one cycle behind, because the
+write's merged data lands in stage 4, after the read's stage 2 bank read.
+Reads and writes of a set also wait while a snoop or completion of that set
+waits, or a stream to one set would keep them out for as long as it lasts.
+
+A read or write one cycle behind a read or write of its set has decided in
+stage 1 on the entry and the tables from before the one ahead. The two are
+compared while they sit in stages 2 and 1, and in stage 2 the one behind acts
+on what the one ahead did:
+
+* A write behind a write hit of the same line takes the entry that the hit
+  wrote, and its merge takes the sectors the hit merged from stage 4 in place
+  of those read from the banks.
+* If the one ahead wrote the state of the way that the one behind chose (a
+  miss that took the way or marked it busy, or a write hit of another line),
+  or opened or joined a miss of the same line, a read parks awake, as behind
+  a snoop, and a write goes round again at once. A read hit stands when only
+  the miss table changed, because no read changes a line's data.
+* Anything else (a read hit, a parked read, a write with no bytes) changed
+  nothing the one behind decides on.
+
+For example, read hits to one line and writes into one line held M run at
+one a cycle. A read right behind a snoop of its set goes ahead too. It
+decides on the state from before the snoop, which is correct for a hit
+because a snoop never changes the data, and if it does not hit it parks,
+awake. Snoops therefore never stall hits.
+
+The state bank is written in stage 3 from registers that stage 2 loads. Both
+bypasses compare the sets a cycle early, from copies of the set registers, so
+the bank address and the way choice see no compare.
 
 Stage 0 counts every operation in the issue register and stages 1 to 3
 against the room of the answer queue (nine entries), and an operation enters
@@ -757,24 +795,28 @@ state and even while a miss on the line is in flight. Otherwise:
   entry are free. A present line keeps its way and is marked busy. A dirty
   victim moves to the writeback buffer in stages 2 and 3, and a clean one is
   dropped silently.
-* Anything else (a read behind a snoop of its set, a line whose last entry is
+* Anything else (a read behind a snoop of its set or right behind a read that
+  changed its way or its line's miss, a line whose last entry is
   a write or that sits in the writeback buffer, no free way, no free
   writeback entry for a dirty victim) parks in a free miss entry of its own,
   which is left out of the CAM and never issues. Each retired miss or freed
   writeback entry wakes every parked read, and the table offers the woken
   ones to stage 0 one at a time. A read parks awake when it followed a snoop
-  of its set, or when a miss retired or a writeback entry freed while it went
-  from stage 0 to stage 2. Parked reads never hold back reads of other lines.
+  of its set or a read that changed what it decided on, or when a miss
+  retired or a writeback entry freed while it went from stage 0 to stage 2.
+  Parked reads never hold back reads of other lines.
 * Only when every miss entry is in use does a read that must wait go to the
   four-entry retry queue. Each completion, freed writeback entry or parked
   read leaving its entry grants the queued reads six more issues, and a new
   read is taken only while the queue has room for it and the reads ahead.
 
-For example, eight 16-byte reads walking through a line that misses give
-three entries. The first read opens an entry whose RdShared leaves at once.
-The second opens a follow-up and the next three attach to it, and the last
-three open a second follow-up behind the first. Each entry answers its own
-waiters when it completes.
+For example, eight 16-byte reads walking through a line that misses, a few
+cycles apart, give three entries. The first read opens an entry whose
+RdShared leaves at once. The second opens a follow-up and the next three
+attach to it, and the last three open a second follow-up behind the first.
+Each entry answers its own waiters when it completes. When the reads come one
+a cycle, each read right behind one that opened or joined an entry of the
+line parks awake first and joins when it comes back.
 
 When an entry with a follow-up retires, it hands the sectors the line holds
 after its fill (valid and dirty) to the follow-up, which then counts the line
@@ -808,12 +850,15 @@ entry or finished empty. A write that must wait in stage 2 sets the issue
 pointer back to itself and bumps a 2-bit generation count. The younger writes
 already in stages 0 and 1 then die in stage 2 and are issued again behind it.
 It then sleeps until the next completion or freed writeback entry, unless one
-came while it was in flight.
+came while it was in flight. A write that goes round only because the
+operation right ahead changed its way or opened a miss of its line, or
+because its bank read met a merge, does not sleep.
 
 Single-beat writes into owned lines run at one a cycle, and full-line writes at
-the beat rate, one every two cycles. Writes that each rewrite part of the same
-sector are held to one every two cycles, because each needs a read and a write
-of the same single-port bank.
+the beat rate, one every two cycles. Writes that each rewrite part of a sector
+with the same number, in any line, are held to one every two cycles. The
+write right behind such a write takes the sector from stage 4, but the next
+one would read the bank in the cycle that stage 4 writes it.
 
 Fills and completions
 ~~~~~~~~~~~~~~~~~~~~~

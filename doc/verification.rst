@@ -643,6 +643,9 @@ group              test                                              checks
 \                  ``snoop_hit_cost``                                target (c), snoops at one per 8 cycles
 \                  ``sequential_sector_misses``                      16-byte reads through 48 missing lines, one a cycle: no REQ stall over 8 cycles while miss entries are free
 \                  ``parked_reads_hold_no_hit``                      12 misses of one set, four parked for want of a way: a hit of another set has its first data within 12 cycles of its request
+\                  ``one_line_rates``                                1,200 each of read hits, whole-sector writes, partial rewrites of sector 3 and partial writes of the sectors in
+                                                                     turn to one M line: at least 0.95 a cycle, and 0.48 for the rewrites
+\                  ``one_set_rates``                                 the same over the eight lines of one set in turn
 ``client_faults``  ``write_cut_by_link_down``                        a write cut by a link down after its first beat is not performed, and the next write writes only its own bytes
 \                  ``read_behind_snoop_after_reset``                 after reset a snoop and a miss of one set wait through the state walk, four times
 \                  ``wb_ack_before_data``                            WbAck before the data of two victims; both carry their own line, sectors and data
@@ -667,7 +670,9 @@ is offered and must be at most 12. Hit throughput is measured over 1,000
 single-sector hits offered every cycle to 32 resident lines, in turn and at
 random, with and without a SnpShared every 8 cycles, and the loss must be at
 most 15% for both (``snoop_hit_cost_percent`` and
-``snoop_hit_cost_random_lines_percent``).
+``snoop_hit_cost_random_lines_percent``). The rates into one line and into one
+set count answers per cycle over 1,000 of 1,200 requests offered faster than
+the client takes them (``one_line_read_hits_per_cycle`` and the like).
 
 The client's points record the sectors that reads and writes ask, each fabric
 request kind and each snoop against each line state, and ``client.fill_race``
@@ -1427,7 +1432,9 @@ every state entry a snoop can find is covered. Because client_mshr did not
 finish with PDR at three entries, client_mshr_bounded checks that size to a
 depth. client_owner leaves data out and keeps the followed line's tags and
 states as stage 2 decides them, and it also asserts that stage 1 reads them
-(``lookup_sees_banks``) except for a read that follows a snoop of its set. Its
+(``lookup_sees_banks``) except for a read that follows a snoop of its set, and
+that a hit, a write merge or a new miss in stage 2 decides on them
+(``decision_sees_banks``), even right behind an operation of its set. Its
 depth reaches no eviction, which needs the eight ways of a set filled first.
 
 client_evict covers the eviction, which needs all eight ways of a set

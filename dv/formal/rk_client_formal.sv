@@ -461,6 +461,12 @@ module rk_client_formal #(
       (u_client.u_pipe.s1_line_reg[SET_W-1:0] == followed_set);
   wire [2:0] s1_way = u_client.u_pipe.chosen_way;
 
+  // Stage 2 decides a hit, a write merge or a new miss on the banks as the
+  // operation right ahead left them
+  wire s2_followed_decides = (u_client.u_pipe.s2_set == followed_set) &&
+      ((u_client.u_pipe.read_hit && !u_client.u_pipe.s2_behind_snoop_reg) ||
+       u_client.u_pipe.write_merge || u_client.u_pipe.fresh_alloc);
+
   // Snoop of the followed line in stage 2, and the answer the table gives
   wire s2_followed_snoop = u_client.u_pipe.is_snoop &&
       (u_client.u_pipe.s2_line_reg == followed_line);
@@ -554,6 +560,9 @@ module rk_client_formal #(
     if (rst_n && running_reg) begin
       lookup_sees_banks :
       assert (!s1_followed || (u_client.u_pipe.chosen_entry == shadow_state[s1_way]));
+      decision_sees_banks :
+      assert (!s2_followed_decides ||
+              (u_client.u_pipe.s2_entry == shadow_state[u_client.u_pipe.s2_way_reg]));
 
       // One owner of the line's dirty sectors
       one_way : assert ((present_way & (present_way - 1'b1)) == '0);

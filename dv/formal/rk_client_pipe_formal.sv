@@ -314,8 +314,8 @@ module rk_client_pipe_formal #(
   logic [`RK_MOESI_W-1:0] expect_state_reg;
   logic                   expect_data_reg;
 
-  assign state = u_pipe.s2_entry_reg[18:16];
-  assign dirty = u_pipe.s2_entry_reg[15:8] & u_pipe.s2_entry_reg[7:0];
+  assign state = u_pipe.s2_entry[18:16];
+  assign dirty = u_pipe.s2_entry[15:8] & u_pipe.s2_entry[7:0];
   assign present = u_pipe.s2_hit_reg && (state != `RK_MOESI_I);
   assign snoop_on_miss = u_pipe.is_snoop && mshr_match_any;
 

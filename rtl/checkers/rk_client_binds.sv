@@ -50,8 +50,9 @@ bind rk_client_pipe rk_client_pipe_checker u_pipe_checker (
     .mshr_free_any(mshr_free_any),
     .wb_alloc(wb_alloc_valid),
     .wb_free_any(wb_free_any),
-    .s2_set_match_s1(s1_valid_reg && s2_valid_reg && (s1_set == s2_set) &&
-                     !((s2_op_reg == OP_SNOOP) && (s1_op_reg == OP_READ))),
+    .s2_set_match_s1(s1_valid_reg && s2_valid_reg && (s1_set == s2_set)),
+    .s1_op(s1_op_reg),
+    .s2_op(s2_op_reg),
     .snoop_waiting(s_csnp_valid && !init_active && u_issue.crsp_room && u_issue.sdat_room),
     .snoop_taken(s_csnp_ready),
     .complete_taken(mshr_complete_take),
@@ -245,5 +246,9 @@ bind rk_client_pipe rk_client_lookup_checker #(
     .state_write_set  (s2_set),
     .state_write_way  (s2_way_reg),
     .state_write_entry(state_write_entry),
-    .hit_vector       (hit_vector)
+    .hit_vector       (hit_vector),
+    .s2_decides       ((read_hit && !s2_behind_snoop_reg) || write_merge || fresh_alloc),
+    .s2_set           (s2_set),
+    .s2_way           (s2_way_reg),
+    .s2_entry         (s2_entry)
 );

@@ -18,7 +18,11 @@ module rk_client_lookup_checker #(
     input logic [   $clog2(SETS)-1:0] state_write_set,
     input logic [                2:0] state_write_way,
     input logic [        ENTRY_W-1:0] state_write_entry,
-    input logic [`RK_CLIENT_WAYS-1:0] hit_vector
+    input logic [`RK_CLIENT_WAYS-1:0] hit_vector,
+    input logic                       s2_decides,
+    input logic [   $clog2(SETS)-1:0] s2_set,
+    input logic [                2:0] s2_way,
+    input logic [        ENTRY_W-1:0] s2_entry
 );
 
   localparam WAYS = `RK_CLIENT_WAYS;
@@ -72,5 +76,28 @@ module rk_client_lookup_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_valid && !s1_complete && !init_active |-> $onehot0(hit_vector))
   else $error("set %0d hits in ways %b", $sampled(s1_set), $sampled(hit_vector));
+
+  // A read that hits, a write that merges and a new miss decide on the entry
+  // as the operation one ahead left it, even when that one read the banks
+  // too late to see it
+  decision_sees_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_decides && !init_active |-> s2_entry == shadow_reg[s2_set][s2_way])
+  else
+    $error(
+        "stage 2 decided on entry %h of set %0d way %0d, last written %h",
+        $sampled(
+            s2_entry
+        ),
+        $sampled(
+            s2_set
+        ),
+        $sampled(
+            s2_way
+        ),
+        $sampled(
+            shadow_reg[s2_set][s2_way]
+        )
+    );
 
 endmodule

@@ -19,6 +19,8 @@ module rk_client_pipe_checker (
     input logic       wb_alloc,
     input logic       wb_free_any,
     input logic       s2_set_match_s1,
+    input logic [2:0] s1_op,
+    input logic [2:0] s2_op,
     input logic       snoop_waiting,
     input logic       snoop_taken,
     input logic       complete_taken,
@@ -56,11 +58,20 @@ module rk_client_pipe_checker (
   assert property (@(posedge clk) disable iff (!rst_n) wb_alloc |-> wb_free_any)
   else $error("victim moved to a full writeback buffer");
 
-  // Two operations on one set are never in stages 1 and 2 together, except a
-  // read right behind a snoop
+  localparam [2:0] OP_READ = 3'd1;
+  localparam [2:0] OP_WRITE = 3'd2;
+  localparam [2:0] OP_SNOOP = 3'd3;
+
+  // Operations of one set in stages 1 and 2: a read behind a read or a snoop,
+  // or a write behind a read or a write
+  logic pair_allowed;
+
+  assign pair_allowed = ((s1_op == OP_READ) && (s2_op inside {OP_READ, OP_SNOOP})) ||
+      ((s1_op == OP_WRITE) && (s2_op inside {OP_READ, OP_WRITE}));
+
   set_interlock :
-  assert property (@(posedge clk) disable iff (!rst_n) !s2_set_match_s1)
-  else $error("two operations on one set in stages 1 and 2");
+  assert property (@(posedge clk) disable iff (!rst_n) s2_set_match_s1 |-> pair_allowed)
+  else $error("operations %0d and %0d of one set in stages 1 and 2", $sampled(s1_op), $sampled(s2_op));
 
   // A write-miss completion reads its slot in stage 1 and uses the data until
   // stage 3, so no slot read may follow it in the next cycle

@@ -2,6 +2,8 @@
 //
 // Stage 2 of the pipeline reads the banks of one way, stage 3 merges write
 // bytes into what was read, and stage 4 writes the merged sectors back. A
+// write one cycle behind a merge of its line takes the sectors that merge
+// wrote from stage 4, since it read them before they landed. A
 // write-miss completion with whole sectors only writes them in stage 2
 // instead. The two fill lanes write their four banks in any cycle that
 // stages 2 and 4 leave them free.
@@ -30,6 +32,7 @@ module rk_client_data #(
     input wire [               2:0] merge_way,
     input wire [`RK_LINE_BYTES-1:0] merge_enables,
     input wire [    `RK_LINE_W-1:0] merge_data,
+    input wire [    `RK_MASK_W-1:0] merge_forward,
 
     // Banks written back in this cycle
     output wire [`RK_MASK_W-1:0] write_banks,
@@ -90,14 +93,21 @@ module rk_client_data #(
     end
   endgenerate
 
-  // Stage 3: byte merge into the sectors just read
+  // Stage 3: byte merge into the sectors just read, or into those of the
+  // merge ahead
+  reg     [`RK_LINE_W-1:0] merge_base;
   reg     [`RK_LINE_W-1:0] merged;
+  integer                  sector_index;
   integer                  byte_index;
 
   always @(*) begin
+    for (sector_index = 0; sector_index < SECTORS; sector_index = sector_index + 1) begin
+      merge_base[sector_index*SECTOR_W+:SECTOR_W] = merge_forward[sector_index] ?
+          s4_data_reg[sector_index*SECTOR_W+:SECTOR_W] : read_data[sector_index*SECTOR_W+:SECTOR_W];
+    end
     for (byte_index = 0; byte_index < `RK_LINE_BYTES; byte_index = byte_index + 1) begin
       merged[byte_index*8+:8] = merge_enables[byte_index] ? merge_data[byte_index*8+:8] :
-          read_data[byte_index*8+:8];
+          merge_base[byte_index*8+:8];
     end
   end
 

@@ -7,13 +7,14 @@
 // their address comes from a register. Operations chosen one and two cycles
 // before (p1, in the issue register, and p2, in stage 1) are the ones whose
 // state writes a new lookup would miss, and p3 and p4 are in stages 2 and 3.
-// An operation goes only when its set is clear of p1 and p2 and the
-// queues it may push into in stage 3 have room for it and for everything
-// ahead of it, and while anything else waits a write never follows a write.
+// Snoops and completions go only when their set is clear of p1 and p2, reads
+// and writes may follow reads and writes of their set closely, and every
+// operation needs room for its pushes in the queues of stage 3. While anything
+// else waits a write never follows a write.
 // Reads parked in the retry queue, which only a full miss table sends there,
 // come back after a miss retires, a writeback entry frees or a parked read
 // leaves its entry, six issues' worth each time, or at once when a read was
-// parked only for following a snoop of its set.
+// parked only for following a snoop, or a read that changed its set.
 `include "rk_defs.vh"
 
 module rk_client_issue #(
@@ -240,20 +241,21 @@ module rk_client_issue #(
   // A read may follow a snoop of its set closely. It then decides on the
   // state from before the snoop, which is right for a hit, and otherwise parks
   // awake, in the retry queue if no miss entry is free. Snoops never stall hits.
-  wire p1_not_snoop = p1_valid && (p1_op != OP_SNOOP);
-  wire p2_not_snoop = p2_valid && (p2_op != OP_SNOOP);
-  wire set_busy_retry = (p1_not_snoop && (p1_set == retry_line[SET_W-1:0])) ||
-      (p2_not_snoop && (p2_set == retry_line[SET_W-1:0]));
+  // Reads and writes may follow a read or write of their set one cycle
+  // behind, where stage 2 checks what the one ahead changed, and two behind,
+  // where the lookup bypasses its state write. A read never follows a write or
+  // a completion one cycle behind, because the merge data and the state land
+  // after its stage 2 read.
+  wire p1_held_read = p1_valid && ((p1_op == OP_WRITE) || (p1_op == OP_COMPLETE));
+  wire p1_held_write = p1_valid && ((p1_op == OP_SNOOP) || (p1_op == OP_COMPLETE));
+  wire set_busy_retry = p1_held_read && (p1_set == retry_line[SET_W-1:0]);
   wire behind_snoop_retry = (p1_snoop && (p1_set == retry_line[SET_W-1:0])) ||
       (p2_snoop && (p2_set == retry_line[SET_W-1:0]));
-  wire set_busy_write = (p1_valid && (p1_set == wr_line[SET_W-1:0])) ||
-      (p2_valid && (p2_set == wr_line[SET_W-1:0]));
-  wire set_busy_read = (p1_not_snoop && (p1_set == req_line[SET_W-1:0])) ||
-      (p2_not_snoop && (p2_set == req_line[SET_W-1:0]));
+  wire set_busy_write = p1_held_write && (p1_set == wr_line[SET_W-1:0]);
+  wire set_busy_read = p1_held_read && (p1_set == req_line[SET_W-1:0]);
   wire behind_snoop_read = (p1_snoop && (p1_set == req_line[SET_W-1:0])) ||
       (p2_snoop && (p2_set == req_line[SET_W-1:0]));
-  wire set_busy_park = (p1_not_snoop && (p1_set == park_line[SET_W-1:0])) ||
-      (p2_not_snoop && (p2_set == park_line[SET_W-1:0]));
+  wire set_busy_park = p1_held_read && (p1_set == park_line[SET_W-1:0]);
   wire behind_snoop_park = (p1_snoop && (p1_set == park_line[SET_W-1:0])) ||
       (p2_snoop && (p2_set == park_line[SET_W-1:0]));
 
@@ -294,6 +296,14 @@ module rk_client_issue #(
   wire write_meets_complete = complete_waiting &&
       (wr_line[SET_W-1:0] == mshr_complete_line[SET_W-1:0]);
   wire write_yield = (others_waiting && p1_merge_op) || write_meets_snoop || write_meets_complete;
+  // Reads of one set could follow each other for as long as they come, so a
+  // read waits too while a snoop or completion of its set waits
+  wire read_meets = (snoop_waiting && (req_line[SET_W-1:0] == s_csnp_line[SET_W-1:0])) ||
+      (complete_waiting && (req_line[SET_W-1:0] == mshr_complete_line[SET_W-1:0]));
+  wire park_meets = (snoop_waiting && (park_line[SET_W-1:0] == s_csnp_line[SET_W-1:0])) ||
+      (complete_waiting && (park_line[SET_W-1:0] == mshr_complete_line[SET_W-1:0]));
+  wire retry_meets = (snoop_waiting && (retry_line[SET_W-1:0] == s_csnp_line[SET_W-1:0])) ||
+      (complete_waiting && (retry_line[SET_W-1:0] == mshr_complete_line[SET_W-1:0]));
 
   // A completion reads all eight data banks in stage 2, and so keeps both
   // fill lanes off them for that cycle. Two in a row could keep a lane's beat
@@ -307,7 +317,7 @@ module rk_client_issue #(
   // A retried read frees its own entry, so it needs one place less
   wire retry_ok = open_slot && retry_valid && (retry_budget_reg != 4'd0) && ans_room &&
       (({1'b0, retry_count} + {1'b0, reads_in_flight}) <= RETRY_DEPTH) &&
-      !set_busy_retry;
+      !set_busy_retry && !retry_meets;
   // A write whose partial sectors the merge two ahead (p2) will write back waits
   // a cycle here rather than go round again from stage 2
   wire p2_write_op = p2_valid && (p2_op == OP_WRITE);
@@ -316,9 +326,11 @@ module rk_client_issue #(
       (p2_complete_merge && (wr_partial != {`RK_MASK_W{1'b0}}));
   wire write_ok = write_slot && wr_valid && !write_wait_reg && ans_room && !set_busy_write &&
       !write_bank_busy && !write_yield;
-  wire read_ok = open_slot && s_req_valid && ans_room && retry_room && !set_busy_read;
+  wire read_ok = open_slot && s_req_valid && ans_room && retry_room && !set_busy_read &&
+      !read_meets;
   // A parked read may park again, so it needs the room of a new read
-  wire park_ok = open_slot && park_valid && ans_room && retry_room && !set_busy_park;
+  wire park_ok = open_slot && park_valid && ans_room && retry_room && !set_busy_park &&
+      !park_meets;
 
   // Writes and reads take turns when both can go, and among the reads a
   // parked one and a new one take turns

@@ -5,7 +5,8 @@
 // Stage 1 compares the eight tags and picks the hit way, or a victim: the
 // first way in I and not busy, else the first way not busy from a rotating
 // pointer. Stage 2 decides the state of one way and stage 3 writes it from
-// registers, which stage 1 bypasses. After reset we walk every set to zero first.
+// registers, which stage 1 bypasses for the lookups one and two cycles behind.
+// After reset we walk every set to zero first.
 `include "rk_defs.vh"
 
 module rk_client_lookup #(
@@ -139,26 +140,31 @@ module rk_client_lookup #(
     end
   endgenerate
 
-  // Bypass of the stage 3 write. A lookup of the same set reads the banks in
-  // the cycle the write lands and gets the old entry, so stage 1 takes the
-  // written one instead. The compare takes copies of both sets, because the
-  // banks' address pins load the others.
+  // Bypass of the stage 3 write. A lookup of the same set that reads the banks
+  // in the cycle the write lands, or in the cycle before, gets the old entry,
+  // so stage 1 takes the written one instead. Both compares are made a cycle
+  // early on copies of the sets, because the banks' address pins load the
+  // others and the way choice must not wait for a compare.
   reg               write_valid_reg;
   reg [        2:0] write_way_reg;
   reg [  SET_W-1:0] write_set_reg;
   reg [ENTRY_W-1:0] write_entry_reg;
   reg               bypass_reg;
+  reg               early_bypass_reg;
   reg [        2:0] bypass_way_reg;
   reg [ENTRY_W-1:0] bypass_entry_reg;
   reg [ENTRY_W-1:0] state_view       [0:WAYS-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_valid_reg <= 1'b0;
-      bypass_reg      <= 1'b0;
+      write_valid_reg  <= 1'b0;
+      bypass_reg       <= 1'b0;
+      early_bypass_reg <= 1'b0;
     end else begin
-      write_valid_reg <= state_write && !init_active_reg;
-      bypass_reg      <= lookup_valid && write_valid_reg && (write_set_reg == lookup_compare_set);
+      write_valid_reg  <= state_write && !init_active_reg;
+      bypass_reg       <= lookup_valid && write_valid_reg && (write_set_reg == lookup_compare_set);
+      early_bypass_reg <= lookup_valid && state_write && !init_active_reg &&
+          (state_write_set == lookup_compare_set);
     end
   end
 
@@ -174,8 +180,13 @@ module rk_client_lookup #(
 
   always @(*) begin
     for (way = 0; way < WAYS; way = way + 1) begin
-      state_view[way] = (bypass_reg && (bypass_way_reg == way[2:0])) ? bypass_entry_reg :
-          state_read[way];
+      if (early_bypass_reg && (write_way_reg == way[2:0])) begin
+        state_view[way] = write_entry_reg;
+      end else if (bypass_reg && (bypass_way_reg == way[2:0])) begin
+        state_view[way] = bypass_entry_reg;
+      end else begin
+        state_view[way] = state_read[way];
+      end
     end
   end
 

@@ -6,9 +6,9 @@
 // compares tags and picks the way, stage 2 decides and reads the data banks,
 // stage 3 writes the state banks and takes the data to the answer, snoop or
 // writeback queues, and stage 4 writes merged write data back.
-// Apart from a read right behind a snoop, two operations on one set never sit
-// in stages 1 and 2 together, so every decision sees the state and miss table
-// left by the one before it.
+// Reads and writes may sit in stages 1 and 2 beside a read or write of their
+// set. Stage 2 then forwards a write hit's entry to a write of its line, and
+// sends anything else that the operation ahead changed round again.
 `include "rk_defs.vh"
 
 module rk_client_pipe #(
@@ -559,12 +559,48 @@ module rk_client_pipe #(
     end
   end
 
+  // Operation one ahead. A read or write one cycle behind a read or write of
+  // its set read the banks and the miss and writeback tables before that one
+  // changed them. The compares are made while the two sit in stages 2 and 1.
+  wire ahead_touch;
+  wire ahead_table;
+  reg ahead_set_reg;
+  reg ahead_line_reg;
+  reg ahead_touch_reg;
+  reg ahead_table_reg;
+  reg ahead_forward_reg;
+  reg [`RK_CLIENT_WAY_W-1:0] ahead_way_reg;
+  reg [ENTRY_W-1:0] ahead_entry_reg;
+  reg [`RK_MASK_W-1:0] ahead_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_set_reg <= 1'b0;
+    end else begin
+      ahead_set_reg <= s1_valid_reg && s2_valid_reg && (s1_set == s2_set);
+    end
+  end
+
+  // A write hit's entry goes on to a write of its line, which then merges
+  // into it. Any other entry the one ahead wrote, or a miss of the line it
+  // opened or joined, sends a read to park awake and a write round again. A
+  // read hit stands unless its own way was written.
+  wire ahead_forward = ahead_set_reg && ahead_forward_reg;
+  wire ahead_way_changed = ahead_set_reg && !ahead_forward && ahead_touch_reg &&
+      (ahead_way_reg == s2_way_reg);
+  wire ahead_changed = ahead_way_changed ||
+      (ahead_set_reg && !ahead_forward && ahead_table_reg && ahead_line_reg);
+  wire [ENTRY_W-1:0] s2_entry = ahead_forward ? ahead_entry_reg : s2_entry_reg;
+  // Partial sectors of a write that the merge ahead writes come from stage 4
+  wire [`RK_MASK_W-1:0] merge_forward = ahead_forward ? (s2_partial_reg & ahead_mask_reg) :
+      {`RK_MASK_W{1'b0}};
+
   // Stage 2: decision
   wire [`RK_MASK_W-1:0] data_write_banks;
-  wire [`RK_MOESI_W-1:0] entry_state = s2_entry_reg[STATE_HI:STATE_LO];
-  wire [`RK_MASK_W-1:0] entry_valid = s2_entry_reg[VALID_HI:VALID_LO];
-  wire [`RK_MASK_W-1:0] entry_dirty = s2_entry_reg[DIRTY_HI:DIRTY_LO];
-  wire entry_busy = s2_entry_reg[BUSY_BIT];
+  wire [`RK_MOESI_W-1:0] entry_state = s2_entry[STATE_HI:STATE_LO];
+  wire [`RK_MASK_W-1:0] entry_valid = s2_entry[VALID_HI:VALID_LO];
+  wire [`RK_MASK_W-1:0] entry_dirty = s2_entry[DIRTY_HI:DIRTY_LO];
+  wire entry_busy = s2_entry[BUSY_BIT];
   wire [`RK_MASK_W-1:0] entry_dirty_valid = entry_valid & entry_dirty;
   wire                   victim_dirty = !s2_hit_reg && (entry_state != `RK_MOESI_I) &&
       (entry_dirty_valid != {`RK_MASK_W{1'b0}});
@@ -581,17 +617,19 @@ module rk_client_pipe #(
   // Room for a new miss: an entry, a way, and a buffer slot for a dirty victim
   wire miss_room = mshr_free_any && s2_way_found_reg && (!victim_dirty || wb_free_any);
 
-  wire read_hit = is_read && s2_hit_reg && ((s2_mask_reg & ~entry_valid) == {`RK_MASK_W{1'b0}});
-  wire read_attach = is_read && !read_hit && !s2_behind_snoop_reg && mshr_match_any &&
+  wire read_behind = s2_behind_snoop_reg || ahead_changed;
+  wire read_hit = is_read && !ahead_way_changed && s2_hit_reg &&
+      ((s2_mask_reg & ~entry_valid) == {`RK_MASK_W{1'b0}});
+  wire read_attach = is_read && !read_hit && !read_behind && mshr_match_any &&
       !mshr_match_write &&
       !mshr_match_full &&
       (!mshr_match_issued || ((s2_mask_reg & ~mshr_match_fetch) == {`RK_MASK_W{1'b0}}));
-  wire read_alloc = is_read && !read_hit && !s2_behind_snoop_reg && !mshr_match_any &&
+  wire read_alloc = is_read && !read_hit && !read_behind && !mshr_match_any &&
       !wb_match_any && miss_room;
   // A read that cannot join the line's last entry opens a follow-up entry
   // chained behind it. The home serializes the two requests, and the new
   // entry keeps the way of the one ahead.
-  wire read_follow = is_read && !read_hit && !s2_behind_snoop_reg && mshr_match_any &&
+  wire read_follow = is_read && !read_hit && !read_behind && mshr_match_any &&
       !mshr_match_write && !wb_match_any && mshr_free_any &&
       (mshr_match_full ||
        (mshr_match_issued && ((s2_mask_reg & ~mshr_match_fetch) != {`RK_MASK_W{1'b0}})));
@@ -599,10 +637,11 @@ module rk_client_pipe #(
   // A read that must wait parks in a free miss entry of its own, out of the
   // way of the reads behind it. Only with every entry in use does it go to the
   // retry queue, whose room every read needs before stage 0 takes it. A read
-  // parks awake if it followed a snoop of its set, or if a miss retired or a
-  // writeback entry freed since stage 0 read the state it decided on.
+  // parks awake if it followed a snoop of its set or a read that changed what
+  // it decided on, or if a miss retired or a writeback entry freed since stage
+  // 0 read the state it decided on.
   wire read_park = read_retry && mshr_free_any;
-  assign snoop_retry = is_read && !read_hit && s2_behind_snoop_reg;
+  assign snoop_retry = is_read && !read_hit && read_behind;
 
   // A write with no byte to write is done at once
   wire write_empty = is_write && (s2_mask_reg == {`RK_MASK_W{1'b0}});
@@ -611,7 +650,8 @@ module rk_client_pipe #(
   // meets the stage 4 write of the merge two ahead, it goes round again.
   wire [`RK_MASK_W-1:0] write_read_banks = s2_partial_reg |
       (victim_dirty ? entry_dirty_valid : {`RK_MASK_W{1'b0}});
-  wire write_conflict = (write_read_banks & data_write_banks) != {`RK_MASK_W{1'b0}};
+  wire write_conflict = ((write_read_banks & data_write_banks) != {`RK_MASK_W{1'b0}}) ||
+      ahead_changed;
   wire write_merge = is_write && !write_blocked && !write_conflict && s2_hit_reg && owned &&
       ((s2_partial_reg & ~entry_valid) == {`RK_MASK_W{1'b0}});
   wire write_alloc = is_write && !write_blocked && !write_conflict && !write_merge && miss_room;
@@ -661,9 +701,22 @@ module rk_client_pipe #(
   wire [`RK_MOESI_W-1:0] complete_line_state = !s2_error_reg ? s2_state_reg :
       (s2_present_reg ? entry_state : `RK_MOESI_I);
 
+  assign ahead_touch = read_alloc || write_alloc || write_merge;
+  assign ahead_table = read_alloc || read_follow || read_attach || write_alloc;
+
+  always @(posedge clk) begin
+    ahead_line_reg    <= (s1_line_reg == s2_line_reg);
+    ahead_touch_reg   <= ahead_touch;
+    ahead_table_reg   <= ahead_table;
+    ahead_forward_reg <= write_merge && (s1_op_reg == OP_WRITE) && (s1_line_reg == s2_line_reg);
+    ahead_way_reg     <= s2_way_reg;
+    ahead_entry_reg   <= state_write_entry;
+    ahead_mask_reg    <= s2_mask_reg;
+  end
+
   always @(*) begin
     state_write = 1'b0;
-    state_write_entry = s2_entry_reg;
+    state_write_entry = s2_entry;
     if (read_alloc || write_alloc) begin
       state_write = 1'b1;
       if (s2_hit_reg) begin
@@ -708,7 +761,7 @@ module rk_client_pipe #(
   // Miss table updates
   assign mshr_alloc_valid = alloc;
   assign mshr_alloc_park = read_park;
-  assign mshr_alloc_wake = s2_behind_snoop_reg || s2_progress_reg || progress_event;
+  assign mshr_alloc_wake = read_behind || s2_progress_reg || progress_event;
   assign mshr_park_progress = mshr_retire_event || wb_free_event;
   assign mshr_alloc_write = is_write;
   assign mshr_alloc_line = s2_line_reg;
@@ -804,6 +857,7 @@ module rk_client_pipe #(
       .slot_free          (slot_free),
       .wb_free_index      (wb_free_index),
       .bank_read          (bank_read),
+      .merge_forward      (merge_forward),
       .slot_mask          (slot_mask),
       .data_write_banks   (data_write_banks),
       .wr_enables         (wr_enables),

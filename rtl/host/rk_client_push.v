@@ -55,6 +55,7 @@ module rk_client_push #(
     input wire [`RK_CLIENT_MSHR_W-1:0] slot_free,
     input wire [                  4:0] wb_free_index,
     input wire [       `RK_MASK_W-1:0] bank_read,
+    input wire [       `RK_MASK_W-1:0] merge_forward,
 
     // Write slot and data bank state seen by stage 2
     output wire [`RK_MASK_W-1:0] slot_mask,
@@ -147,6 +148,7 @@ module rk_client_push #(
   reg [                  4:0] s3_wb_index_reg;
   reg                         s3_merge_reg;
   reg                         s3_merge_from_slot_reg;
+  reg [       `RK_MASK_W-1:0] s3_merge_forward_reg;
   reg [       `RK_MASK_W-1:0] s3_merge_mask_reg;
   reg [            SET_W-1:0] s3_set_reg;
   reg [                  2:0] s3_way_reg;
@@ -188,6 +190,7 @@ module rk_client_push #(
       s3_wb_index_reg         <= wb_free_index;
       s3_merge_from_slot_reg  <= is_complete;
       s3_merge_mask_reg       <= is_complete ? slot_mask : s2_mask;
+      s3_merge_forward_reg    <= merge_forward;
       s3_slot_reg             <= is_complete ? s2_mshr : slot_free;
       s3_slot_answer_reg      <= is_complete && s2_write;
       // An error completion carries the Comp's err code in its state field
@@ -274,6 +277,7 @@ module rk_client_push #(
       .merge_way    (s3_way_reg),
       .merge_enables(s3_merge_from_slot_reg ? slot_enables : wr_enables),
       .merge_data   (s3_merge_from_slot_reg ? slot_data : wr_data),
+      .merge_forward(s3_merge_forward_reg),
       .write_banks  (data_write_banks),
       .fill_valid   (fill_write_valid),
       .fill_grant   (fill_write_grant),

@@ -1,4 +1,4 @@
-"""Target (c), the client's share: hit latency and hit throughput under snoops."""
+"""Target (c), the client's share, and request rates into one line or one set."""
 
 import os
 from pathlib import Path
@@ -207,3 +207,98 @@ async def parked_reads_hold_no_hit(dut):
     client_cover.export("parked_reads_hold_no_hit")
     if latency > PARK_HIT_TARGET:
         raise TestbenchError(f"a hit behind parked reads took {latency} cycles, target {PARK_HIT_TARGET}")
+
+
+SET_STRIDE = 64
+OWNED_LINES = [BASE + 0x2000 + index for index in range(64)]
+ONE_SET_LINES = [BASE + 0x2000 + SET_STRIDE * index for index in range(8)]
+STREAM = 1200
+STREAM_SKIP = 100
+FULL_RATE = 0.95
+REWRITE_RATE = 0.48
+
+
+async def own_lines(env, lines):
+    for line in lines:
+        env.write(line, {offset: env.rng.getrandbits(8) for offset in range(128)})
+    await env.drain()
+
+
+async def request_stream(env, request, count=STREAM):
+    """Offers `count` requests as fast as the client takes them; returns answers per cycle."""
+    board = env.board
+    answers = []
+    base = board.answered_reads + board.answered_writes
+
+    def watch(env):
+        while board.answered_reads + board.answered_writes - base > len(answers):
+            answers.append(env.cycle)
+
+    env.hooks.append(watch)
+    sent = 0
+    while sent < count:
+        while sent < count and len(env.link.req_queue) < 4 and len(env.link.wrt_queue) < 4:
+            request(sent)
+            sent += 1
+        await env.cycles(1)
+    await env.drain()
+    env.hooks.pop()
+    measured = answers[STREAM_SKIP:count - STREAM_SKIP]
+    return (len(measured) - 1) / (measured[-1] - measured[0])
+
+
+def sector_write(env, line, sector, length=16, offset=0):
+    return env.write(line, {16 * sector + offset + index: env.rng.getrandbits(8) for index in range(length)})
+
+
+async def measure_streams(env, lines):
+    """Read hits, whole-sector writes, rewrites of part of one sector and partial writes of the sectors
+    in turn, over `lines` in turn."""
+    rng = env.rng
+    rates = {}
+    rates["read_hits"] = await request_stream(
+        env, lambda index: env.read(lines[index % len(lines)], 1 << rng.randrange(8), hit_candidate=True))
+    rates["whole_sector_writes"] = await request_stream(
+        env, lambda index: sector_write(env, lines[index % len(lines)], rng.randrange(8)))
+    rates["sector_rewrites"] = await request_stream(
+        env, lambda index: sector_write(env, lines[index % len(lines)], 3, length=4, offset=4 * (index % 4)))
+    rates["partial_sectors_in_turn"] = await request_stream(
+        env, lambda index: sector_write(env, lines[index % len(lines)], index % 8, length=8))
+    return rates
+
+
+def check_rates(dut, where, rates):
+    targets = {"read_hits": FULL_RATE, "whole_sector_writes": FULL_RATE, "sector_rewrites": REWRITE_RATE,
+               "partial_sectors_in_turn": FULL_RATE}
+    for name, rate in rates.items():
+        figure(dut, f"{where}_{name}_per_cycle", round(rate, 3), targets[name])
+    low = [f"{name} {rate:.3f} (target {targets[name]})" for name, rate in rates.items() if rate < targets[name]]
+    if low:
+        raise TestbenchError(f"requests to {where.replace('_', ' ')} too slow: " + ", ".join(low))
+
+
+@cocotb.test()
+async def one_line_rates(dut):
+    """Read hits and single-sector writes into one owned line, offered faster than the client takes them.
+
+    The client does one lookup a cycle, so read hits and writes into owned
+    lines run at one a cycle, and writes that rewrite part of one sector at
+    one every two, because each reads and writes the same single-port bank.
+    """
+    env = ClientEnv(dut, SEED + 4, extra_sector_rate=0.0)
+    await env.start()
+    await own_lines(env, OWNED_LINES)
+    rates = await measure_streams(env, OWNED_LINES[:1])
+    client_cover.export("one_line_rates")
+    check_rates(dut, "one_line", rates)
+
+
+@cocotb.test()
+async def one_set_rates(dut):
+    """The same streams over the eight lines of one set in turn."""
+    env = ClientEnv(dut, SEED + 5, extra_sector_rate=0.0)
+    await env.start()
+    await own_lines(env, ONE_SET_LINES)
+    rates = await measure_streams(env, ONE_SET_LINES)
+    client_cover.export("one_set_rates")
+    check_rates(dut, "one_set", rates)

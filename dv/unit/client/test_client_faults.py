@@ -329,3 +329,46 @@ async def chain_middle_error(dut):
     await env.drain(5000)
     again = [(beat.op, beat.txn, beat.mask) for beat in log.requests(line)]
     assert not again, f"line lost after the error Comps: a read of sector 0 sent {again}"
+
+
+@cocotb.test()
+async def read_through_write_stream_of_its_set(dut):
+    """A read of a set gets a slot while one-sector write hits stream into that set.
+
+    Two lines of one set are made M, then 400 one-sector writes of whole
+    sectors hit the first line back to back. A write may follow a write of its
+    set two cycles behind, and with a read waiting it takes every other
+    cycle. In the cycle between, the write one ahead holds a read of its set,
+    and in the cycle of the next write the merge two ahead holds every read.
+    A read of the second line, offered once the stream runs, must still be
+    taken within the limit that reads have against write streams.
+    """
+    env = ClientEnv(dut, SEED + 78, extra_sector_rate=0.0)
+    await env.start()
+    written = BASE + 0x7400
+    other = written + SET_STRIDE
+    for line in (written, other):
+        env.write(line, whole_line(env))
+    await env.drain()
+
+    read_port = PortWait(dut.s_req_valid, dut.s_req_ready)
+    env.hooks.append(lambda env: read_port.sample(env.cycle))
+    writes = 400
+    sent = 0
+    first_cycle = env.cycle
+    while sent < writes:
+        while sent < writes and len(env.link.wrt_queue) < 4:
+            sector = sent % 4
+            env.write(written, {16 * sector + offset: env.rng.getrandbits(8) for offset in range(16)})
+            sent += 1
+        if sent == 20:
+            env.read(other, 0x10, hit_candidate=True)
+        await env.cycles(1)
+    stream_cycles = env.cycle - first_cycle
+    await finish(env)
+
+    worst_read = max(wait for _, wait in read_port.waits)
+    dut._log.info(f"{writes} writes offered over {stream_cycles} cycles, the read waited {worst_read} cycles")
+    if worst_read > READ_WAIT_LIMIT:
+        raise TestbenchError(f"the read waited {worst_read} cycles behind writes of its set, "
+                             f"limit {READ_WAIT_LIMIT}")

@@ -744,6 +744,11 @@ not hold valid, so no lookup waits for them. A read never follows a write one cy
 write's merged data lands in stage 4, after the read's stage 2 bank read.
 Reads and writes of a set also wait while a snoop or completion of that set
 waits, or a stream to one set would keep them out for as long as it lasts.
+For the same reason a write waits while a read of its set (new, parked or
+retried) waits and it is the reads' turn. Write hits streaming into one set
+take every other cycle, and in the cycles between the write one ahead and
+then the merge two ahead hold the read, so without this the read would wait
+until the stream ends.
 
 A read or write one cycle behind a read or write of its set has decided in
 stage 1 on the entry and the tables from before the one ahead. The two are

@@ -329,8 +329,7 @@ module rk_client_issue #(
   wire read_ok = open_slot && s_req_valid && ans_room && retry_room && !set_busy_read &&
       !read_meets;
   // A parked read may park again, so it needs the room of a new read
-  wire park_ok = open_slot && park_valid && ans_room && retry_room && !set_busy_park &&
-      !park_meets;
+  wire park_ok = open_slot && park_valid && ans_room && retry_room && !set_busy_park && !park_meets;
 
   // Writes and reads take turns when both can go, and among the reads a
   // parked one and a new one take turns
@@ -339,10 +338,15 @@ module rk_client_issue #(
   wire take_retry = !take_complete && !take_snoop && retry_ok;
   wire fresh_slot = !take_complete && !take_snoop && !take_retry;
   wire any_read_ok = read_ok || park_ok;
+  // A read of the write's set that waits keeps its turn, because the write
+  // stream itself can hold it off in every other cycle (p1, then p2's merge)
+  wire read_wants_set = (read_waiting && (req_line[SET_W-1:0] == wr_line[SET_W-1:0])) ||
+      (park_waiting && (park_line[SET_W-1:0] == wr_line[SET_W-1:0])) ||
+      (retry_waiting && (retry_line[SET_W-1:0] == wr_line[SET_W-1:0]));
 
   assign take_complete = complete_ok;
   assign take_snoop = !take_complete && snoop_ok;
-  assign take_write = fresh_slot && write_ok && (write_turn_reg || !any_read_ok);
+  assign take_write = fresh_slot && write_ok && (write_turn_reg || (!any_read_ok && !read_wants_set));
   assign park_take = fresh_slot && park_ok && !take_write && (park_turn_reg || !read_ok);
   assign take_read = fresh_slot && read_ok && !take_write && !park_take;
 
@@ -353,7 +357,7 @@ module rk_client_issue #(
     end else begin
       if (take_write) begin
         write_turn_reg <= 1'b0;
-      end else if (take_read || park_take) begin
+      end else if (take_read || park_take || take_retry) begin
         write_turn_reg <= 1'b1;
       end
       if (park_take) begin

@@ -1926,9 +1926,11 @@ runs on the next, and ``REGRESS_HOURS`` stops the sweep from starting a
 further seed after that long, in which case it fails. The sweep takes hours
 and is not part of CI.
 
-The RTL of this release, with its checkers, ran over all 20 seeds at scale
+The RTL of release 1.0, with its checkers, ran over all 20 seeds at scale
 2, as two runs of two group runs at a time on one machine, in 1 hour and 45
-minutes. Every group run passed.
+minutes. Every group run passed. The mends after release 1.0 (the link
+receiver's quiet time, the proxy tags at link down, the distributor's R and
+B turns and the client's same-set issue rule) have not been swept.
 
 ==========  ===================================================================  ==========  ===========
 seeds       command                                                              group runs  result

@@ -74,6 +74,9 @@ class FilterModel:
         self.complete = False
         self.recalls.clear()
         self.resend_allowed.clear()
+
+    def device_requests_lost(self):
+        # answers the device sent before its reset still reach the host, up to the device's first INIT
         self.requests.clear()
         self.writes.clear()
         self.open_writes.clear()

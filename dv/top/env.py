@@ -72,6 +72,7 @@ class Loopback:
         self.gddr_latency = gddr_latency
         self.invariant_checks = 0
         self.resets_in_progress = {"dev": False, "host": False}
+        self.device_requests_pending = False
         self.link_monitor = link_monitor
         self.transmit_logs = transmit_logs
         self.backpressure = backpressure
@@ -199,8 +200,13 @@ class Loopback:
             if low and not self.resets_in_progress[name] and self.reset_seen[name]:
                 if name == "dev":
                     self.filter.device_reset()
+                    if self.link_monitor:
+                        self.device_requests_pending = True
+                    else:
+                        self.filter.device_requests_lost()
                 else:
                     self.filter.host_reset()
+                    self.device_requests_pending = False
             self.resets_in_progress[name] = low
 
     def check_invariants(self):
@@ -324,6 +330,9 @@ class Loopback:
             if (was_up or peer_reset) and not receiver.up:
                 self.assemblers[direction].reset()
                 self.link.link_down()
+                if direction == "to_host" and self.device_requests_pending:
+                    self.filter.device_requests_lost()
+                    self.device_requests_pending = False
             if flit is None:
                 continue
             for packet in self.assemblers[direction].take(flit):

@@ -208,6 +208,8 @@ PNR_UNITS += rk_client
 rk_client_LIST := host_agent
 rk_client_PARAMS := CACHE_BYTES 65536 MSHRS 64 WRITEBACK_ENTRIES 16
 rk_client_HOLD_MARGIN := 20
+# Hold into the client's tiles is repaired again on the routed wires, as in the whole agents
+rk_client_ROUTED_REPAIR := 1
 rk_maint_LIST := device_agent
 rk_mem_arb_LIST := device_agent
 rk_mem_arb_UTILIZATION := 2
@@ -218,7 +220,7 @@ rk_coalescer_PARAMS := MSHRS 64 WAITERS 256
 rk_distributor_LIST := device_agent
 rk_distributor_PARAMS := MSHRS 64 WAITERS 256
 
-unit_flow_var = $(shell RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' RK_UNIT_UTILIZATION=$($(1)_UTILIZATION) RK_UNIT_HOLD_MARGIN=$($(1)_HOLD_MARGIN) \
+unit_flow_var = $(shell RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' RK_UNIT_UTILIZATION=$($(1)_UTILIZATION) RK_UNIT_HOLD_MARGIN=$($(1)_HOLD_MARGIN) RK_UNIT_ROUTED_REPAIR=$($(1)_ROUTED_REPAIR) \
 	$(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk print-$(2) 2>/dev/null | sed -n 's/^$(2): //p')
 unit_params = $(shell echo $($(1)_PARAMS) | \
@@ -230,7 +232,7 @@ pnr-$(1):
 	@rm -rf $(BUILD)/pnr/$(1)
 	@mkdir -p $(BUILD)/pnr/$(1)/synth
 	$$(call synth_build,$(1),rtl/$($(1)_LIST).f,syn/rk_agent.sdc,$$(call unit_params,$(1)),$$(call unit_flow_var,$(1),LIB_FILES),$$(call unit_flow_var,$(1),DONT_USE_CELLS),$(BUILD)/pnr/$(1)/synth)
-	RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' RK_UNIT_UTILIZATION=$($(1)_UTILIZATION) RK_UNIT_HOLD_MARGIN=$($(1)_HOLD_MARGIN) \
+	RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' RK_UNIT_UTILIZATION=$($(1)_UTILIZATION) RK_UNIT_HOLD_MARGIN=$($(1)_HOLD_MARGIN) RK_UNIT_ROUTED_REPAIR=$($(1)_ROUTED_REPAIR) \
 		$$(call pnr_build,$(CURDIR)/syn/unit/config.mk,$(CURDIR)/$(BUILD)/pnr/$(1)/flow,$(CURDIR)/$(BUILD)/pnr/$(1)/synth/netlist.v) \
 		> $(BUILD)/pnr/$(1)/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$(1)/flow.log; false; }
 	( $$(call equiv_build,$(1),rtl/$($(1)_LIST).f,$$(call unit_params,$(1)),$(BUILD)/pnr/$(1)/flow/results/asap7/$(1)/base/6_final.v,$(BUILD)/pnr/$(1)/synth/stages,$(BUILD)/pnr/$(1)/equiv,$$(call unit_flow_var,$(1),LIB_FILES)) ) \

@@ -22,3 +22,7 @@ endif
 ifneq ($(RK_UNIT_HOLD_MARGIN),)
 export HOLD_SLACK_MARGIN = $(RK_UNIT_HOLD_MARGIN)
 endif
+ifneq ($(RK_UNIT_ROUTED_REPAIR),)
+export POST_DETAIL_ROUTE_TCL = $(RK_ROOT)/tools/routed_repair.tcl
+export ROUTED_HOLD_MARGIN = 5
+endif

@@ -830,6 +830,9 @@ group                test                           checks
                                                     IDs 0 to 3: R beats and B handshakes per cycle from the first B, over the cycles in which both have work
 \                    ``b_bounded_under_reads``      32 full-line writes on IDs 600 to 631, their WriteDones released together under 6,000 64-byte reads, four of each line on
                                                     IDs 0 to 3: every B within 64 cycles of its WriteDone while R is busy
+\                    ``b_wait_under_streams``       27 read streams in turn (16, 64 and 128 bytes, on ID 0, on IDs 0 to 63 and four of each line on IDs 0 to 3), each with 32
+                                                    and with 128 WriteDones released at once and with 128 released 4 to 16 cycles apart: every B within 64 cycles of its
+                                                    WriteDone, none lost, reads checked by the scoreboard
 \                    ``statistics``                 every statistics output checked exactly, below
 \                    ``rejected_write_late_data``   12 rejected writes with W 2 to 10 cycles behind AW, each followed by writes and reads that must complete within 2,000 cycles
 \                    ``rejected_writes_in_a_row``   runs of 2 to 5 rejected writes, each followed at once by a legal write; B in per-ID order
@@ -946,6 +949,18 @@ come within 64 cycles of its own WriteDone. The stream must still be running
 64 cycles after the last WriteDone, or the case is reported as not reached.
 The test names each late B with its ID, the cycles of its WriteDone and its B,
 and the R beats in between.
+
+``b_wait_under_streams`` applies the same 64-cycle budget to more streams.
+The specification bounds no B wait in cycles, and the architecture bounds
+only the wait for the served-waiter queue, so the budget is the one the
+README gives for the longest B wait. Here a wait runs from the first cycle
+the WriteDone is offered on ``s_rsp``, and every write has an ID of its own
+(600 upwards), so each B is matched to its WriteDone by ID. Reads are kept
+96 ahead of the intake until the last B plus 100 cycles, so R always has
+work, and a stream in which R gives no beat for more than 64 cycles while
+a B is owed counts as not reached. The test writes
+``FIGURE b_wait_longest_<stream>`` for each stream and logs the median wait
+and the longest run of cycles in which a B was owed and none was given.
 
 Register block unit testbench
 -----------------------------

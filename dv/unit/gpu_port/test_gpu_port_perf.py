@@ -1,7 +1,7 @@
 """GPU port: sustained R and B rates, alone and together, the statistics outputs, and rejected writes with late W data."""
 
 import os
-from collections import defaultdict, deque, namedtuple
+from collections import Counter, defaultdict, deque, namedtuple
 from dataclasses import dataclass
 from pathlib import Path
 
@@ -593,6 +593,230 @@ async def b_bounded_under_reads(dut):
         raise CheckError(f"{len(late)} of {BOUND_WRITES} B came over {BOUND_CYCLES} cycles after their WriteDone "
                          f"while R was busy: " + "; ".join(late[:4]))
     export("b_bounded_under_reads")
+
+
+@dataclass(frozen=True)
+class WaitStream:
+    length: int
+    per_line: int
+    ids: int
+    writes: int
+    together: bool
+
+    @property
+    def name(self):
+        reads = "four_per_line" if self.per_line > 1 else ("one_id" if self.ids == 1 else "many_ids")
+        release = f"{self.writes}_at_once" if self.together else "one_at_a_time"
+        return f"{self.length}b_{reads}_{release}"
+
+    def describe(self):
+        if self.per_line > 1:
+            reads = f"{self.length}-byte reads, {self.per_line} of each line on IDs 0 to {self.ids - 1}"
+        elif self.ids == 1:
+            reads = f"{self.length}-byte reads on ID 0"
+        else:
+            reads = f"{self.length}-byte reads on IDs 0 to {self.ids - 1}"
+        release = f"{self.writes} WriteDones at once" if self.together else f"{self.writes} WriteDones one at a time"
+        return f"{reads}, {release}"
+
+    def read(self, index, base):
+        line = base + index // self.per_line
+        arid = index % self.ids
+        if self.length == defs.SECTOR_BYTES:
+            return line_address(line) + defs.SECTOR_BYTES * (line % defs.SECTORS), arid, 4
+        if self.length == 64:
+            return line_address(line) + 64 * (line % 2), arid, 6
+        return line_address(line), arid, 6
+
+
+WAIT_STREAMS = tuple(WaitStream(length, per_line, ids, writes, together)
+                     for length in (16, 64, 128)
+                     for per_line, ids in ((1, 1), (1, 64), (4, 4))
+                     for writes, together in ((32, True), (128, True), (128, False)))
+WAIT_BOUND = 64
+WAIT_FIRST_ID = 600
+WAIT_LEAD_BEATS = 200
+# Reads kept offered ahead of the intake, so R never runs dry while B is owed
+WAIT_READS_AHEAD = 96
+WAIT_TAIL_CYCLES = 100
+# The stream stops this long after the release even if a B is still owed
+WAIT_STREAM_LIMIT = 4000
+WAIT_RELEASE_GAP = (4, 16)
+WAIT_WINDOW_LINES = 0x4000
+
+
+def longest_gap(offers, answers, first, last):
+    """Longest run of cycles from first to last in which a B was owed and none was given, and its start."""
+    offers = Counter(offers)
+    answers = Counter(answers)
+    owed = run = 0
+    longest = (0, None)
+    for cycle in range(first, last + 1):
+        owed += offers[cycle]
+        if answers[cycle]:
+            owed -= answers[cycle]
+            run = 0
+        elif owed:
+            run += 1
+            longest = max(longest, (run, cycle - run + 1))
+    return longest
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def b_wait_under_streams(dut):
+    """Longest B wait under 27 read streams run one after another: 16-, 64- and full-line reads on ID 0,
+    on IDs 0 to 63, and four of each line on IDs 0 to 3, each with 32 and with 128 WriteDones released
+    at once and with 128 released one at a time, 4 to 16 cycles apart. The WriteDones belong to full-line
+    writes on IDs from 600, sent before the stream starts. Reads are offered as fast as the intake takes
+    them and answered the cycle after their request, so R stays busy until the last B. A B waits from the
+    first cycle its WriteDone is offered on s_rsp to its handshake, with B ready held high. Every B must
+    come within 64 cycles, none may be lost, and every read must return its data in per-ID order.
+
+    The specification promises only that a read stream never holds a B back for long, and the
+    architecture bounds just the wait for the served-waiter queue (16 cycles), not the whole path from
+    the WriteDone. The 64 cycles are therefore the budget that the README gives for the longest B wait."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.host.delay = (1, 1)
+    env.axi.write_if.b_channel.queue_occupancy_limit = 1 << 16
+    env.axi.read_if.r_channel.queue_occupancy_limit = 1 << 16
+    offered = {}
+    taken = {}
+    given = {}
+    b_low = []
+    write_ids = {}
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = env.cycle
+            if value(dut.s_rsp_valid):
+                header = Header.decode(value(dut.s_rsp_header))
+                awid = write_ids.get(header.tag) if header.opcode == defs.OP_WRITE_DONE else None
+                if awid is not None:
+                    offered.setdefault(awid, cycle)
+                    if value(dut.s_rsp_ready):
+                        taken[awid] = cycle
+                        del write_ids[header.tag]
+            if value(dut.s_axi_bvalid) and value(dut.s_axi_bready):
+                given[value(dut.s_axi_bid)] = cycle
+            if not value(dut.s_axi_bready):
+                b_low.append(cycle)
+
+    cocotb.start_soon(watch())
+    reads = writes = 0
+    figures = []
+    failures = []
+    for index, stream in enumerate(WAIT_STREAMS):
+        what = stream.describe()
+        window = CPU_BASE_LINE + 0x30000 + WAIT_WINDOW_LINES * index
+        ids = range(WAIT_FIRST_ID, WAIT_FIRST_ID + stream.writes)
+
+        # writes in, every WriteDone held
+        env.host.hold_writes = True
+        sent_before = env.host.write_requests
+        for number, awid in enumerate(ids):
+            data = bytes(rng.getrandbits(8) for _ in range(defs.LINE_BYTES))
+            env.write(line_address(window + WAIT_WINDOW_LINES - stream.writes + number), data, awid, size=6)
+        writes += stream.writes
+        await env.wait_for(lambda: env.aw_accepted == writes and len(env.host.held) == stream.writes
+                           and env.host.write_requests - sent_before == stream.writes, 20000,
+                           f"{what}: every WriteSectors sent")
+        offered.clear()
+        taken.clear()
+        given.clear()
+        write_ids.clear()
+        write_ids.update({tag: record.id for tag, record in env.writes_on_link.items()})
+
+        # read stream, kept ahead of the intake until the last B
+        beats_before = len(env.r_beats)
+        running = [True]
+
+        async def feed(stream, first, window):
+            nonlocal reads
+            while running[0]:
+                while reads - env.ar_accepted < WAIT_READS_AHEAD:
+                    address, arid, size = stream.read(reads - first, window)
+                    env.read(address, stream.length, arid, size=size)
+                    reads += 1
+                await RisingEdge(dut.clk)
+
+        feeder = cocotb.start_soon(feed(stream, reads, window))
+        await env.wait_for(lambda: len(env.r_beats) - beats_before >= WAIT_LEAD_BEATS, 20000,
+                           f"{what}: {WAIT_LEAD_BEATS} R beats of the stream")
+
+        # WriteDones released
+        released = env.cycle
+        if stream.together:
+            env.host.release(released)
+        else:
+            for request in list(env.host.held):
+                env.host.release(env.cycle, lambda held, request=request: held is request)
+                await env.wait_cycles(rng.randint(*WAIT_RELEASE_GAP))
+        env.host.hold_writes = False
+        while len(given) < stream.writes and env.cycle - released < WAIT_STREAM_LIMIT:
+            await env.wait_cycles(1)
+        await env.wait_cycles(WAIT_TAIL_CYCLES)
+        running[0] = False
+        await feeder
+        r_end = env.r_beats[-1]
+        await env.wait_for(lambda: len(given) == stream.writes, 5000,
+                           f"{what}: B for IDs {sorted(set(ids) - set(given))[:8]} after the stream")
+        await env.drain(reads, writes, limit=40000)
+
+        # every WriteDone offered, taken and answered
+        if set(offered) != set(ids) or set(taken) != set(ids) or set(given) != set(ids):
+            raise CheckError(f"{what}: {len(offered)} WriteDones offered, {len(taken)} taken and {len(given)} B "
+                             f"for {stream.writes} writes")
+        first_offer = min(offered.values())
+        last_offer = max(offered.values())
+        last_b = max(given.values())
+        if r_end <= last_offer + WAIT_BOUND:
+            raise CheckError(f"case not reached: {what}: the stream ended at cycle {r_end}, before the last B "
+                             f"was due at cycle {last_offer + WAIT_BOUND}")
+        low = between(b_low, first_offer, last_b)
+        if low:
+            raise CheckError(f"{what}: B ready low in {low} cycles while B was owed, so the waits measure the master")
+        busy_end = min(last_b, r_end)
+        span_beats = [cycle for cycle in env.r_beats[beats_before:] if first_offer <= cycle <= busy_end]
+        edges = [first_offer] + span_beats + [busy_end]
+        r_pause = max(later - earlier for earlier, later in zip(edges, edges[1:]))
+        if r_pause > WAIT_BOUND:
+            raise CheckError(f"case not reached: {what}: R gave no beat for {r_pause} cycles while B was owed")
+
+        # waits
+        waits = {awid: given[awid] - offered[awid] for awid in ids}
+        worst = max(ids, key=lambda awid: waits[awid])
+        median = sorted(waits.values())[len(waits) // 2]
+        worst_taken = max(given[awid] - taken[awid] for awid in ids)
+        gap, _ = longest_gap(offered.values(), given.values(), first_offer, last_b)
+        r_rate = len(span_beats) / (busy_end - first_offer + 1)
+        env.log.info(f"{what}: released at cycle {released}, WriteDones offered from {first_offer} to "
+                     f"{last_offer}, last B at {last_b}, stream ended at {r_end}; longest B wait {waits[worst]} "
+                     f"cycles (ID {worst}, median {median}), {worst_taken} from the WriteDone's handshake; "
+                     f"longest run without a B while one was owed {gap} cycles; R {r_rate:.3f} beats a cycle "
+                     f"until the last B")
+        figures.append(f"FIGURE b_wait_longest_{stream.name} {waits[worst]} target {WAIT_BOUND}")
+        late = sum(1 for awid in ids if waits[awid] > WAIT_BOUND)
+        if late:
+            beats = between(env.r_beats, offered[worst], given[worst])
+            failures.append(f"{what}: {late} of {stream.writes} B over {WAIT_BOUND} cycles, longest ID "
+                            f"{worst} offered at cycle {offered[worst]} and answered at {given[worst]} "
+                            f"({waits[worst]} cycles, {beats} R beats meanwhile)")
+
+    for line in figures:
+        env.log.info(line)
+    write_figures(figures)
+    model = env.model
+    if model.slverr_reads or model.slverr_writes or model.reads_done != reads or model.writes_done != writes:
+        raise CheckError(f"{model.reads_done} of {reads} reads and {model.writes_done} of {writes} writes done, "
+                         f"{model.slverr_reads} and {model.slverr_writes} with SLVERR")
+    if failures:
+        raise CheckError(f"{len(failures)} of {len(WAIT_STREAMS)} streams held a B back: " + "; ".join(failures))
+    export("b_wait_under_streams")
 
 
 def burst_of(address, length, burst, size):

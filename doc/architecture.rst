@@ -192,10 +192,9 @@ For the quiet time after reset a 7-bit counter starts at ``RK_LINK_QUIET``
 input register is held low. Every later stage therefore sees no flit at all,
 so nothing else in the receiver has to know about the quiet time, and a
 corrupted flit in it is not counted either. We stay in TRAIN throughout, which
-keeps ``JUST_RESET`` = 1 in our INITs. The count of 64 covers the 52 cycles
-that the peer's stale flits can take at delays of 24 (one cycle to our first
-INIT, two to the peer's link state, one to its ``m_phy_flit`` and 24 each
-way), with 12 to spare for a few of our first INITs lost to CRC errors.
+keeps ``JUST_RESET`` = 1 in our INITs. The specification derives the count
+of 64 (Bring-up and link down), and its 12 cycles to spare allow for a few of
+our first INITs lost to CRC errors.
 
 The credits of an INIT go to the packer one cycle after the receiver takes
 the INIT. An INIT that brings the link up from INIT_SEEN hands over no
@@ -652,13 +651,13 @@ this, because their bursts finish every other cycle anyway. A B waits at most
 to six beats already past the beat generator can still finish bursts back to
 back. The hold comes from a register, and under it the next beat is known to
 start its burst, so the beat generator tests a single-beat bit stored in the
-burst queue rather than its own ``beat_last``. That keeps the bank read
-enables as short as before.
+burst queue rather than its own ``beat_last``, which keeps the bank read
+enables short.
 
 For example, with 64-byte reads of one line on four IDs, each answer gives R
 four single-beat bursts, so R alone would fill the queue every cycle. With
-WriteDones arriving under such a stream, B now runs at 0.42 beats a cycle
-and R at 0.57, where before the last B waited until the reads stopped.
+WriteDones arriving under such a stream, R and B take turns, and neither
+waits for the other's stream to end.
 
 Client cache and miss controller (``rk_client``)
 ------------------------------------------------
@@ -896,9 +895,8 @@ because its bank read met a merge, does not sleep.
 
 Single-beat writes into owned lines run at one a cycle, and full-line writes at
 the beat rate, one every two cycles. Writes that each rewrite part of a sector
-with the same number, in any line, are held to one every two cycles. The
-write right behind such a write takes the sector from stage 4, but the next
-one would read the bank in the cycle that stage 4 writes it.
+with the same number, in any line, are held to one every two cycles (Write
+merges and snoop cost).
 
 Fills and completions
 ~~~~~~~~~~~~~~~~~~~~~

@@ -270,8 +270,7 @@ is logged as a protocol error if the filter is trusted when it takes the
 write's lookup. A MemWrite that arrived while the filter was untrusted is
 therefore still logged when its lookup comes after the filter became
 trusted. After a host-agent reset the filter is kept, and recalls that had
-no RecallAck are sent again once the link is up. A RecallAck for no
-outstanding recall is a protocol error and changes nothing.
+no RecallAck are sent again once the link is up.
 
 Host-request handler
 ~~~~~~~~~~~~~~~~~~~~
@@ -921,11 +920,8 @@ recall and a CPU request in flight      the home finishes the request first, the
                                         does not wait for (RecallLine)
 snoop and client miss on one line       answered from what is held; the fill keeps the
                                         home's state
-snoop and writeback on one line         answered from the writeback buffer with state I, and
-                                        the WriteBack is then stale and dropped by the home.
-                                        A WriteBack that reaches the home while its snoop
-                                        is open is ordered after the snoop and is stale only
-                                        if the SnpResp leaves the agent in I
+snoop and writeback on one line         the snoop is answered from what is held, and the
+                                        home orders the WriteBack after it (WriteBack)
 page flush and read                     reads of the page are held at the intake from the
                                         flush's start; reads accepted before complete first
 two host requests on one filter set     bypassed or stalled in the filter pipeline, never lost
@@ -953,9 +949,8 @@ host agent's buffers and drop the beats it has in flight to the agent,
 because the agent returns 16 credits on each channel again after the reset.
 The agent's own credit counts start at zero, so the home returns its
 buffers' worth of credits again. After its reset the host agent clears the
-client's sets, one a cycle (512 cycles at the shipped size), and takes
-ReadSectors and WriteSectors from its receive buffers only once the clear is
-over.
+client's sets, one a cycle (512 cycles at the shipped size), and serves
+ReadSectors and WriteSectors only once the clear is over.
 
 When the device agent is reset, its filter comes up empty and untrusted. The
 GPU memory on ``m_axi`` and the L1 invalidation port are reset with it, so no
@@ -1098,9 +1093,9 @@ offset   name                      counts
 0x098    CNT_PROXY_WRITES          MemWr taken
 0x09C    CNT_RECALLS_RX            Recall received from the device
 0x0A0    CNT_RECALL_LINES          RecallLine sent to the home
-0x0A4    HOST_RECALLS_IN_FLIGHT    Recalls taken from the link without RecallAck now,
-                                   not counting recalls abandoned at a device-agent
-                                   reset
+0x0A4    HOST_RECALLS_IN_FLIGHT    Recalls taken from the link without RecallAck now.
+                                   One abandoned at a device-agent reset counts until
+                                   each RecallLine it sent has its RecallDone
 0x0A8    CNT_POISON                error Comps with POISON
 =======  ========================  ===================================================
 
@@ -1186,8 +1181,8 @@ log keeps for each. A packet counts when the agent takes it from the link, a
 data packet at its last beat, and a MemWrite to an uncovered line when the
 filter answers its lookup. Of the errors of one cycle, the log keeps the first
 in the order of the table. A packet logged as a protocol error is dropped and
-changes nothing else, except a MemWrite to a line the filter does not cover,
-which is still performed.
+changes nothing else. The one exception is a MemWrite to a line the filter
+does not cover (Remote filter).
 
 ======  ==================================================  ====================
 build   protocol error                                      address kept

@@ -1928,9 +1928,9 @@ and is not part of CI.
 
 The RTL of release 1.0, with its checkers, ran over all 20 seeds at scale
 2, as two runs of two group runs at a time on one machine, in 1 hour and 45
-minutes. Every group run passed. The mends after release 1.0 (the link
-receiver's quiet time, the proxy tags at link down, the distributor's R and
-B turns and the client's same-set issue rule) have not been swept.
+minutes. Every group run passed. The link receiver's quiet time, the proxy
+tags at link down, the distributor's R and B turns and the client's same-set
+issue rule have changed since and have not been swept.
 
 ==========  ===================================================================  ==========  ===========
 seeds       command                                                              group runs  result
@@ -1960,5 +1960,5 @@ seeds      command                                                             g
 ``shared_fill_over_dirty_client_line`` replays seed 142584 of
 ``reduced_gpu_memory``, on which an earlier sweep found a read fill that the
 home granted E over GPU-dirty sectors left the line in E, so a SnpShared
-handed the dirty data to the home as a clean copy. The client now keeps such
-a line in M.
+handed the dirty data to the home as a clean copy. The client keeps such a
+line in M.

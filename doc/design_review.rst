@@ -425,9 +425,9 @@ counterexample runs that reverse each settled rule by
        every flit it receives, which covers every flit its peer sent before
        it saw the agent's first INIT at the largest PHY delay (Rapakivi-C2C
        interface specification, Bring-up and link down). An INIT that brings
-       the link up from INIT_SEEN loads no credits, because that load fell in
-       the first up cycle and lost the packer's first take when both agents
-       were reset together.
+       the link up from INIT_SEEN loads no credits, because with both agents
+       reset together that load would fall in the first up cycle and
+       overwrite the credits the packer takes there.
      - link unit tests ``reset_a_then_b``, ``reset_b_then_a``,
        ``reset_again_in_quiet_time`` and ``reset_both_in_traffic`` (``make
        test-link``) and ``crc_errors_in_quiet_time`` (``make

@@ -818,6 +818,8 @@ group                test                           checks
                                                     21 reads of those lines and of 6 others, taken once the link is back, get their data from requests sent after the return,
                                                     with the link back in the second cycle, inside the walk and after it
 \                    ``reset_in_traffic``           reset with reads and writes outstanding, an AR queued as reset ends
+\                    ``one_edge_reset_in_walk``     ``rst_n`` low for exactly one rising edge half way through the walk after a link down with 48 reads outstanding,
+                                                    then random traffic to completion
 \                    ``statistics_error_bursts``    ``stat_read`` and ``stat_write`` count rejected bursts, reads taken while down and an AR taken as reset ends
 ``gpu_port_perf``    ``r_throughput``               600 full-line reads on 64 IDs, no back-pressure
 \                    ``r_throughput_64b``           1,500 reads of sectors 0 to 3 of successive lines, every answer queued the cycle after its request

@@ -127,7 +127,8 @@ module rk_coalescer_checker #(
       req_header[`RK_HDR_MASK] != 8'd0)
   else $error("malformed ReadSectors");
 
-  // Link-down walk progress
+  // Link-down walk progress. A walk may be cut by a reset of one edge, so the
+  // step properties also test rst_n.
   walk_starts_in_bound :
   assert property (@(posedge clk) disable iff (!rst_n) walk_wait_reg <= WALK_START_BOUND)
   else $error("link-down walk still waiting %0d cycles after the old packets left", walk_wait_reg);
@@ -138,12 +139,12 @@ module rk_coalescer_checker #(
 
   walk_one_mshr_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_active && !link_down |=> walk_index == walk_next_index)
+      rst_n && walk_active && !link_down |=> walk_index == walk_next_index)
   else $error("link-down walk stalled before MSHR %0d", walk_next_index);
 
   walk_ends_after_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_active && walk_index == LAST_MSHR && !link_down |=> !walk_active && !walk_pending)
+      rst_n && walk_active && walk_index == LAST_MSHR && !link_down |=> !walk_active && !walk_pending)
   else $error("link-down walk runs past the last MSHR");
 
 endmodule

@@ -816,3 +816,47 @@ async def link_down_in_read_data(dut):
     await env.drain(1, 0)
     env.read(line_address(CPU_BASE_LINE + 0x9401), 128, 2, size=6)
     await env.drain(2, 0)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def one_edge_reset_in_walk(dut):
+    """The link goes down with reads outstanding, and the port is held in reset for exactly one
+    rising edge while the walk that follows is half way through the MSHRs. Traffic after the
+    next bring-up completes."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.host.hold_all = True
+    lines = [CPU_BASE_LINE + 0x9600 + index for index in range(24)]
+    reads = 0
+    for _ in range(48):
+        address, length, burst, size = random_read(rng, rng.choice(lines))
+        env.read(address, length, rng.randrange(16), burst, size)
+        reads += 1
+    await env.wait_for(lambda: env.ar_accepted == reads, 2000, "reads accepted")
+    await env.wait_cycles(100)
+    await env.take_link_down()
+    for queue in env.model.reads.values():
+        for record in queue:
+            record.must_fail = True
+    coalescer = dut.u_coalescer
+    await env.wait_for(lambda: int(coalescer.walk_active_reg.value)
+                       and int(coalescer.walk_index_reg.value) >= MSHRS // 2, 2000, "the walk half way")
+    env.host.hold_all = False
+    await env.reset(cycles=1)
+    await env.bring_up()
+    reads = writes = 0
+    fresh = [CPU_BASE_LINE + 0x9680 + index for index in range(16)]
+    for _ in range(80):
+        line = rng.choice(fresh)
+        if rng.random() < 0.2:
+            address, data, size = random_write(rng, line)
+            env.write(address, data, rng.randrange(16), size=size)
+            writes += 1
+        else:
+            address, length, burst, size = random_read(rng, line)
+            env.read(address, length, rng.randrange(16), burst, size)
+            reads += 1
+    await env.drain(reads, writes)
+

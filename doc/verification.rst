@@ -820,6 +820,8 @@ group                test                           checks
 \                    ``reset_in_traffic``           reset with reads and writes outstanding, an AR queued as reset ends
 \                    ``one_edge_reset_in_walk``     ``rst_n`` low for exactly one rising edge half way through the walk after a link down with 48 reads outstanding,
                                                     then random traffic to completion
+\                    ``one_edge_reset_aw_queued``   ``rst_n`` low for exactly one rising edge while a rejected write waits at AW queue entry 1 for its W beats, then
+                                                    random traffic to completion
 \                    ``statistics_error_bursts``    ``stat_read`` and ``stat_write`` count rejected bursts, reads taken while down and an AR taken as reset ends
 ``gpu_port_perf``    ``r_throughput``               600 full-line reads on 64 IDs, no back-pressure
 \                    ``r_throughput_64b``           1,500 reads of sectors 0 to 3 of successive lines, every answer queued the cycle after its request

@@ -52,8 +52,9 @@ module rk_coalescer_intake_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $countones(queue_legal) <= queue_count)
   else $error("more queued writes marked than entries");
 
+  // A reset of one edge empties the queue, so the attempt at that edge is skipped
   head_held_until_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) head_waits |=> $stable(head_state))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && head_waits |=> $stable(head_state))
   else $error("AW queue head changed before it was taken");
 
   released_within_rejected :

@@ -860,3 +860,40 @@ async def one_edge_reset_in_walk(dut):
             reads += 1
     await env.drain(reads, writes)
 
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def one_edge_reset_aw_queued(dut):
+    """A rejected write waits in the AW queue for its W beats, at an entry other than the first,
+    when the port is held in reset for exactly one rising edge. Writes and reads after the next
+    bring-up complete."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    reject_lines = [CPU_BASE_LINE + 0x9700, CPU_BASE_LINE + 0x9710]
+    for line in reject_lines:
+        env.host.forbidden_lines.update((line, line + 1))
+    env.write(line_address(reject_lines[0]) + 100, bytes(rng.getrandbits(8) for _ in range(60)), 5, size=4)
+    await env.drain(0, 1)
+    env.axi_pauses(w=1.0)
+    env.write(line_address(reject_lines[1]) + 80, bytes(rng.getrandbits(8) for _ in range(64)), 6, size=4)
+    intake = dut.u_coalescer.u_intake
+    await env.wait_for(lambda: int(intake.queue_count_reg.value) == 1 and int(intake.queue_head_reg.value) == 1,
+                       1000, "the second rejected write queued at entry 1")
+    await env.wait_cycles(10)
+    env.axi_pauses()
+    await env.reset(cycles=1)
+    await env.bring_up()
+    reads = writes = 0
+    fresh = [CPU_BASE_LINE + 0x9780 + index for index in range(16)]
+    for _ in range(60):
+        line = rng.choice(fresh)
+        if rng.random() < 0.3:
+            address, data, size = random_write(rng, line)
+            env.write(address, data, rng.randrange(16), size=size)
+            writes += 1
+        else:
+            address, length, burst, size = random_read(rng, line)
+            env.read(address, length, rng.randrange(16), burst, size)
+            reads += 1
+    await env.drain(reads, writes)

@@ -1257,6 +1257,13 @@ group      test                                            checks
                                                            free tag right behind it: RecallLines of both only after those RecallDones, and one RecallAck each
 =========  ==============================================  ============================================================================================================================
 
+The ``proxy_faults`` group holds ``write_cut_at_link_down``. The device is
+reset 0 to 23 cycles before a full-line MemWr, a cycle later each round, until
+the host's link goes down between the two beats of its MemWrite. The MemWrite
+must then be sent again after bring-up and retire, and GPU memory must hold
+its data. The group is kept apart because the packer checker stops the
+simulator when the test fails.
+
 ``proxy.event`` records the cases of the tests above, among them all read tags
 in use, credits used up on each outbound fabric channel and on ``s_fab_req``
 and ``s_fab_dat``, three DevFlushReq unanswered at once, and a Recall on the

@@ -7,3 +7,11 @@ proxy_FILES  := $(PROXY_FILES)
 proxy_MODULE := test_proxy
 proxy_DIR    := dv/unit/proxy
 proxy_SEED   := 61
+
+TEST_GROUPS += proxy_faults
+
+proxy_faults_TOP    := rk_proxy_tb
+proxy_faults_FILES  := $(PROXY_FILES)
+proxy_faults_MODULE := test_proxy_faults
+proxy_faults_DIR    := dv/unit/proxy
+proxy_faults_SEED   := 62

@@ -818,6 +818,10 @@ group                test                           checks
                                                     21 reads of those lines and of 6 others, taken once the link is back, get their data from requests sent after the return,
                                                     with the link back in the second cycle, inside the walk and after it
 \                    ``reset_in_traffic``           reset with reads and writes outstanding, an AR queued as reset ends
+\                    ``one_edge_reset_in_walk``     ``rst_n`` low for exactly one rising edge half way through the walk after a link down with 48 reads outstanding,
+                                                    then random traffic to completion
+\                    ``one_edge_reset_aw_queued``   ``rst_n`` low for exactly one rising edge while a rejected write waits at AW queue entry 1 for its W beats, then
+                                                    random traffic to completion
 \                    ``statistics_error_bursts``    ``stat_read`` and ``stat_write`` count rejected bursts, reads taken while down and an AR taken as reset ends
 ``gpu_port_perf``    ``r_throughput``               600 full-line reads on 64 IDs, no back-pressure
 \                    ``r_throughput_64b``           1,500 reads of sectors 0 to 3 of successive lines, every answer queued the cycle after its request
@@ -1267,6 +1271,13 @@ group      test                                            checks
 \          ``recall_tag_reused_after_device_reset``        a device reset while the home holds the RecallDones of a Recall, then a Recall of another region on its tag and one on a
                                                            free tag right behind it: RecallLines of both only after those RecallDones, and one RecallAck each
 =========  ==============================================  ============================================================================================================================
+
+The ``proxy_faults`` group holds ``write_cut_at_link_down``. The device is
+reset 0 to 23 cycles before a full-line MemWr, a cycle later each round, until
+the host's link goes down between the two beats of its MemWrite. The MemWrite
+must then be sent again after bring-up and retire, and GPU memory must hold
+its data. The group is kept apart because the packer checker stops the
+simulator when the test fails.
 
 ``proxy.event`` records the cases of the tests above, among them all read tags
 in use, credits used up on each outbound fabric channel and on ``s_fab_req``

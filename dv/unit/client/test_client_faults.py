@@ -372,3 +372,70 @@ async def read_through_write_stream_of_its_set(dut):
     if worst_read > READ_WAIT_LIMIT:
         raise TestbenchError(f"the read waited {worst_read} cycles behind writes of its set, "
                              f"limit {READ_WAIT_LIMIT}")
+
+
+SNOOP_STREAM = 400
+# A ReadSectors that hits has its one-beat ReadData on m_dat five cycles after
+# it is taken, and the link side offers it a cycle after it is queued
+HIT_ANSWER_CYCLES = 6
+
+
+@cocotb.test()
+async def completion_under_snoops_of_its_set(dut):
+    """A miss completes, and a hit of its set is answered, while snoops of that set come every three cycles.
+
+    A line is read while it misses, and 400 snoops of other lines in its set
+    are queued at the home, which sends them as fast as the client takes
+    them, one every three cycles. A completion waits while an operation of
+    its set is in stages i to 2, so it must still find a slot between the
+    snoops. Reads of the set wait while the completion waits, so a read hit
+    of another line in the set, offered while the snoops run, must be
+    answered within the limit that reads have to be taken plus the hit
+    latency.
+    """
+    env = ClientEnv(dut, SEED + 79, extra_sector_rate=0.0)
+    await env.start()
+    line = BASE + 0x7511
+    held = line + SET_STRIDE * (SNOOP_STREAM + 1)
+    others = same_set(line, SNOOP_STREAM)
+    env.read(held, 0xFF)
+    await env.drain()
+
+    answered = {}
+    snoops_taken = []
+
+    def observe(cycle, record, slots):
+        answered[record.line] = cycle
+
+    def watch(env):
+        if value_of(dut.csnp_valid) and value_of(dut.csnp_ready):
+            snoops_taken.append(env.cycle)
+
+    env.answer_observers.append(observe)
+    env.hooks.append(watch)
+    env.home.client_read_delay = 60
+    env.read(line, 0xFF)
+    await env.cycles(20)
+    for index, other in enumerate(others):
+        env.home.probe(other, index % 2 == 0)
+    await env.cycles(200)
+    answered.pop(held, None)
+    hit_offered = env.cycle
+    env.read(held, 0x01, hit_candidate=True)
+    await env.wait_for(lambda: len(snoops_taken) == SNOOP_STREAM, 5000, "every snoop taken")
+    last_snoop = snoops_taken[-1]
+    env.home.client_read_delay = 0
+    await finish(env)
+
+    hit_wait = answered[held] - hit_offered
+    dut._log.info(f"{SNOOP_STREAM} snoops taken from cycle {snoops_taken[0]} to {last_snoop}; the miss was answered "
+                  f"at cycle {answered.get(line)}, the hit {hit_wait} cycles after it was offered")
+    late = []
+    if answered[line] > last_snoop:
+        late.append(f"the miss was answered at cycle {answered[line]}, only after the snoops of its set stopped "
+                    f"at cycle {last_snoop}")
+    if hit_wait > READ_WAIT_LIMIT + HIT_ANSWER_CYCLES:
+        late.append(f"a read hit of the set was answered {hit_wait} cycles after it was offered, limit "
+                    f"{READ_WAIT_LIMIT + HIT_ANSWER_CYCLES}")
+    if late:
+        raise TestbenchError("; ".join(late))

@@ -598,6 +598,8 @@ was reset). The agent discards its transmit and replay state and its receive
 buffers, pulses ``link_down`` to every unit, and starts bring-up again. While
 the link is down the transmit channels take and drop every packet, and the
 receive channels offer none, so units need no flush logic of their own. A
+sender still finishes a data packet whose first beat was taken, because the
+transmit channel drops beats up to the end of a packet caught mid-way. A
 receive channel's valid may therefore fall without a transfer in the cycle of
 ``link_down`` or the cycle after it; the packet it offered is dropped. This is the only exception to
 the valid-hold rule inside an agent. A unit that must not lose a packet across

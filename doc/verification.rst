@@ -1277,7 +1277,7 @@ reset 0 to 23 cycles before a full-line MemWr, a cycle later each round, until
 the host's link goes down between the two beats of its MemWrite. The MemWrite
 must then be sent again after bring-up and retire, and GPU memory must hold
 its data. The group is kept apart because the packer checker stops the
-simulator when the test fails.
+simulator on such a fault and would cut the proxy group short.
 
 ``proxy.event`` records the cases of the tests above, among them all read tags
 in use, credits used up on each outbound fabric channel and on ``s_fab_req``

@@ -3,9 +3,9 @@
 // MemRead and MemClaim headers leave from a one-entry output register. A
 // MemWrite reads its line from the write data RAMs (one per half) in the
 // cycle after it is picked, packs the sectors of its mask in ascending order
-// the cycle after that, and leaves as one or two data beats. Nothing is offered while
-// the link is down, and link_down empties both senders, because the tag
-// table marks every unanswered request for sending again.
+// the cycle after that, and leaves as one or two data beats. Nothing new is
+// offered while the link is down, and link_down empties both senders, because
+// the tag table marks every unanswered request for sending again.
 `include "rk_defs.vh"
 
 module rk_proxy_send #(
@@ -228,14 +228,19 @@ module rk_proxy_send #(
   reg  [`RK_SLOT_COUNT_W-1:0] out_first_count_reg;
   reg  [`RK_SLOT_COUNT_W-1:0] out_second_count_reg;
   wire                        out_last = !out_two_beats_reg || out_second_reg;
-  // Taken as seen without link_down, which resets every stage behind it
-  wire                        out_take = out_valid_reg && link_up && m_wrt_ready;
+  wire                        out_offer;
+  wire                        out_take = out_offer && m_wrt_ready;
   wire                        out_done = out_take && out_last;
 
-  assign out_load = read_valid_reg && (!out_valid_reg || out_done);
+  // A MemWrite cut by link_down after its first beat still offers its second,
+  // which the packer takes and drops while the link is down. The packer drops
+  // beats up to the end of a packet caught mid-way, so a withdrawn second beat
+  // would cost it the first packet after bring-up.
+  assign out_offer = out_valid_reg && !link_down && (link_up || out_second_reg);
+  assign out_load  = read_valid_reg && (!out_valid_reg || out_done);
 
   always @(posedge clk) begin
-    if (!rst_n || link_down) begin
+    if (!rst_n || (link_down && !out_second_reg)) begin
       out_valid_reg  <= 1'b0;
       out_second_reg <= 1'b0;
     end else if (out_load) begin
@@ -270,7 +275,7 @@ module rk_proxy_send #(
   end
 
 
-  assign m_wrt_valid = out_valid_reg && link_open;
+  assign m_wrt_valid = out_offer;
   assign m_wrt_header = out_header_reg;
   assign m_wrt_data = out_second_reg ? out_sectors_reg[`RK_LINE_W-1:`RK_PAYLOAD_W] :
       out_sectors_reg[`RK_PAYLOAD_W-1:0];

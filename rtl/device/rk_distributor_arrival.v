@@ -2,12 +2,13 @@
 //
 // Every MSHR has an arrived mask and an error mask, set by ReadData beats as
 // they are written, by ReadError and WriteDone, and by abort. A complete
-// answer marks its MSHR for a walk of the waiters that still wait on it, and
-// the marked MSHRs go to the walker one per cycle in the order they were
-// marked. The masks of an MSHR are cleared when a waiter attaches while the
-// MSHR has no waiter left, because only then can the coalescer have reused its
-// tag. The arrived mask and that fresh state are looked up a cycle before the
-// attach, with the updates of the lookup cycle forwarded.
+// answer marks its MSHR for a walk of the waiters that still wait on it. The
+// marked MSHRs go to the walker one per cycle from two queues, WriteDones and
+// other answers, which share the walker's cycles. The masks of an MSHR are
+// cleared when a waiter attaches while the MSHR has no waiter left, because
+// only then can the coalescer have reused its tag. The arrived mask and that
+// fresh state are looked up a cycle before the attach, with the updates of
+// the lookup cycle forwarded.
 `include "rk_defs.vh"
 
 module rk_distributor_arrival #(
@@ -284,33 +285,66 @@ module rk_distributor_arrival #(
 
   // Walk requests
   //
-  // Marked MSHRs are walked in the order they were marked, not by number,
-  // because a busy walker would otherwise leave a reused low tag behind every
-  // higher one while its waiters are the oldest of their IDs. The pending bit
-  // keeps an MSHR in the walk queue at most once, so MSHRS places suffice.
+  // Marked MSHRs wait in two queues in the order they were marked, WriteDones
+  // in the write queue and every other answer in the read queue. While both
+  // queues hold MSHRs the walker's cycles are shared equally between them, so
+  // a WriteDone never waits behind every read answer marked before it. Within
+  // a queue we keep marking order, not MSHR number, because a busy walker
+  // would otherwise leave a reused low tag behind every higher one while its
+  // waiters are the oldest of their IDs. The shared pending bit keeps an MSHR
+  // in at most one place of either queue, so MSHRS places each suffice.
   localparam WALK_POINTER_W = MSHR_W + 1;
+  localparam BALANCE_W = 6;
+  localparam signed [BALANCE_W-1:0] BALANCE_MAX = {1'b0, {(BALANCE_W - 1) {1'b1}}};
+  localparam signed [BALANCE_W-1:0] BALANCE_MIN = {1'b1, {(BALANCE_W - 1) {1'b0}}};
+  localparam signed [BALANCE_W-1:0] BALANCE_ONE = 1;
 
-  reg  [        MSHR_W-1:0] walk_queue_reg  [0:MSHRS-1];
-  reg  [WALK_POINTER_W-1:0] walk_write_reg;
-  reg  [WALK_POINTER_W-1:0] walk_read_reg;
-  wire [        MSHR_W-1:0] walk_head;
-  wire                      walk_load;
-  wire                      response_walk;
-  wire                      data_queued;
-  wire                      response_queued;
-  wire                      abort_queued;
-  wire                      data_push;
-  wire                      response_push;
-  wire                      abort_push;
-  wire [WALK_POINTER_W-1:0] response_place;
-  wire [WALK_POINTER_W-1:0] abort_place;
-  wire [WALK_POINTER_W-1:0] walk_write_next;
+  reg        [        MSHR_W-1:0] read_walks_reg       [0:MSHRS-1];
+  reg        [        MSHR_W-1:0] write_walks_reg      [0:MSHRS-1];
+  reg        [WALK_POINTER_W-1:0] read_walk_write_reg;
+  reg        [WALK_POINTER_W-1:0] read_walk_read_reg;
+  reg        [WALK_POINTER_W-1:0] write_walk_write_reg;
+  reg        [WALK_POINTER_W-1:0] write_walk_read_reg;
+  reg signed [     BALANCE_W-1:0] balance_reg;
+  reg                             walk_write_reg;
+  reg                             walker_write_reg;
+  wire       [        MSHR_W-1:0] read_walk_head;
+  wire       [        MSHR_W-1:0] write_walk_head;
+  wire                            read_walk_waiting;
+  wire                            write_walk_waiting;
+  wire                            walk_from_write;
+  wire       [        MSHR_W-1:0] walk_head;
+  wire                            walk_load;
+  wire                            read_walk_load;
+  wire                            write_walk_load;
+  wire                            response_walk;
+  wire                            data_queued;
+  wire                            response_queued;
+  wire                            abort_queued;
+  wire                            data_push;
+  wire                            response_push;
+  wire                            error_push;
+  wire                            done_push;
+  wire                            abort_push;
+  wire       [WALK_POINTER_W-1:0] error_place;
+  wire       [WALK_POINTER_W-1:0] abort_place;
+  wire       [WALK_POINTER_W-1:0] read_walk_write_next;
+  wire                            walk_detach;
+  wire                            cycle_write;
 
-  assign walk_head = walk_queue_reg[walk_read_reg[MSHR_W-1:0]];
-  assign walk_load = (!walk_valid_reg || walk_ready) && (walk_write_reg != walk_read_reg);
+  // Pick
+  assign read_walk_head = read_walks_reg[read_walk_read_reg[MSHR_W-1:0]];
+  assign write_walk_head = write_walks_reg[write_walk_read_reg[MSHR_W-1:0]];
+  assign read_walk_waiting = (read_walk_write_reg != read_walk_read_reg);
+  assign write_walk_waiting = (write_walk_write_reg != write_walk_read_reg);
+  assign walk_from_write = write_walk_waiting && (!balance_reg[BALANCE_W-1] || !read_walk_waiting);
+  assign walk_head = walk_from_write ? write_walk_head : read_walk_head;
+  assign walk_load = (!walk_valid_reg || walk_ready) && (read_walk_waiting || write_walk_waiting);
+  assign read_walk_load = walk_load && !walk_from_write;
+  assign write_walk_load = walk_load && walk_from_write;
   assign response_walk = read_error || write_done;
 
-  // An MSHR leaving the queue in this cycle is queued again by a new event
+  // An MSHR leaving a queue in this cycle is queued again by a new event
   assign data_queued = pending_reg[beat_mshr] && !(walk_load && (walk_head == beat_mshr));
   assign response_queued = pending_reg[response_mshr_reg] &&
       !(walk_load && (walk_head == response_mshr_reg));
@@ -320,23 +354,28 @@ module rk_distributor_arrival #(
   assign data_push = answer_from_data && !data_queued;
   assign response_push = response_walk && !response_queued &&
       !(answer_from_data && (beat_mshr == response_mshr_reg));
+  assign error_push = response_push && read_error;
+  assign done_push = response_push && write_done;
   assign abort_push = abort_valid && !abort_queued &&
       !(answer_from_data && (beat_mshr == abort_mshr)) &&
       !(response_walk && (response_mshr_reg == abort_mshr));
 
-  assign response_place = walk_write_reg + {{(WALK_POINTER_W - 1) {1'b0}}, data_push};
-  assign abort_place = response_place + {{(WALK_POINTER_W - 1) {1'b0}}, response_push};
-  assign walk_write_next = abort_place + {{(WALK_POINTER_W - 1) {1'b0}}, abort_push};
+  assign error_place = read_walk_write_reg + {{(WALK_POINTER_W - 1) {1'b0}}, data_push};
+  assign abort_place = error_place + {{(WALK_POINTER_W - 1) {1'b0}}, error_push};
+  assign read_walk_write_next = abort_place + {{(WALK_POINTER_W - 1) {1'b0}}, abort_push};
 
   always @(posedge clk) begin
     if (data_push) begin
-      walk_queue_reg[walk_write_reg[MSHR_W-1:0]] <= beat_mshr;
+      read_walks_reg[read_walk_write_reg[MSHR_W-1:0]] <= beat_mshr;
     end
-    if (response_push) begin
-      walk_queue_reg[response_place[MSHR_W-1:0]] <= response_mshr_reg;
+    if (error_push) begin
+      read_walks_reg[error_place[MSHR_W-1:0]] <= response_mshr_reg;
     end
     if (abort_push) begin
-      walk_queue_reg[abort_place[MSHR_W-1:0]] <= abort_mshr;
+      read_walks_reg[abort_place[MSHR_W-1:0]] <= abort_mshr;
+    end
+    if (done_push) begin
+      write_walks_reg[write_walk_write_reg[MSHR_W-1:0]] <= response_mshr_reg;
     end
   end
 
@@ -359,14 +398,18 @@ module rk_distributor_arrival #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pending_reg    <= {MSHRS{1'b0}};
-      walk_write_reg <= {WALK_POINTER_W{1'b0}};
-      walk_read_reg  <= {WALK_POINTER_W{1'b0}};
-      walk_valid_reg <= 1'b0;
+      pending_reg          <= {MSHRS{1'b0}};
+      read_walk_write_reg  <= {WALK_POINTER_W{1'b0}};
+      read_walk_read_reg   <= {WALK_POINTER_W{1'b0}};
+      write_walk_write_reg <= {WALK_POINTER_W{1'b0}};
+      write_walk_read_reg  <= {WALK_POINTER_W{1'b0}};
+      walk_valid_reg       <= 1'b0;
     end else begin
-      pending_reg    <= pending_next;
-      walk_write_reg <= walk_write_next;
-      walk_read_reg  <= walk_read_reg + {{(WALK_POINTER_W - 1) {1'b0}}, walk_load};
+      pending_reg <= pending_next;
+      read_walk_write_reg <= read_walk_write_next;
+      read_walk_read_reg <= read_walk_read_reg + {{(WALK_POINTER_W - 1) {1'b0}}, read_walk_load};
+      write_walk_write_reg <= write_walk_write_reg + {{(WALK_POINTER_W - 1) {1'b0}}, done_push};
+      write_walk_read_reg <= write_walk_read_reg + {{(WALK_POINTER_W - 1) {1'b0}}, write_walk_load};
       if (walk_load) begin
         walk_valid_reg <= 1'b1;
       end else if (walk_ready) begin
@@ -377,7 +420,37 @@ module rk_distributor_arrival #(
 
   always @(posedge clk) begin
     if (walk_load) begin
-      walk_mshr_reg <= walk_head;
+      walk_mshr_reg  <= walk_head;
+      walk_write_reg <= walk_from_write;
+    end
+  end
+
+  // Walker share
+  //
+  // The balance counts the walker's cycles on read walks less those on write
+  // walks, saturating, and the write queue has the pick while it is not
+  // negative. A detach cycle counts for the new walk, and every other cycle
+  // for the walk last detached. The balance starts again at zero whenever a
+  // queue is empty, so a WriteDone that arrives under a read stream is picked
+  // next.
+  assign walk_detach = walk_valid_reg && walk_ready;
+  assign cycle_write = walk_detach ? walk_write_reg : walker_write_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walker_write_reg <= 1'b0;
+      balance_reg      <= {BALANCE_W{1'b0}};
+    end else begin
+      if (walk_detach) begin
+        walker_write_reg <= walk_write_reg;
+      end
+      if (!read_walk_waiting || !write_walk_waiting) begin
+        balance_reg <= {BALANCE_W{1'b0}};
+      end else if (cycle_write && (balance_reg != BALANCE_MIN)) begin
+        balance_reg <= balance_reg - BALANCE_ONE;
+      end else if (!cycle_write && (balance_reg != BALANCE_MAX)) begin
+        balance_reg <= balance_reg + BALANCE_ONE;
+      end
     end
   end
 

@@ -111,10 +111,11 @@ bind rk_distributor_order rk_distributor_lookup_checker #(
 );
 
 bind rk_distributor_arrival rk_distributor_arrival_checker #(
-    .MASK_W (MASK_W),
-    .COUNT_W(COUNT_W),
-    .MSHRS  (MSHRS),
-    .MSHR_W (MSHR_W)
+    .MASK_W   (MASK_W),
+    .COUNT_W  (COUNT_W),
+    .MSHRS    (MSHRS),
+    .MSHR_W   (MSHR_W),
+    .BALANCE_W(BALANCE_W)
 ) u_arrival_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -126,9 +127,12 @@ bind rk_distributor_arrival rk_distributor_arrival_checker #(
     .data_event    (answer_from_data),
     .data_mshr     (beat_mshr),
     .response_event(read_error || write_done),
+    .response_done (write_done),
     .response_mshr (response_mshr_reg),
     .abort_event   (abort_valid),
     .abort_mshr    (abort_mshr),
     .walk_load     (walk_load),
-    .walk_head     (walk_head)
+    .walk_head     (walk_head),
+    .walk_valid    (walk_valid_reg),
+    .walk_ready    (walk_ready)
 );

@@ -563,10 +563,11 @@ Attach
     list, and a waiter that is not ready also joins its MSHR's wait list.
 
 Walk
-    Marked MSHRs go to the walker one per cycle in the order they were
-    marked. The walker detaches the MSHR's whole wait list and steps through
-    it, one waiter per cycle, reading its needed sectors and comparing them
-    with ``arrived`` in the next cycle. A ready waiter is marked data ready,
+    Marked MSHRs go to the walker one per cycle from two queues, one for
+    WriteDones and one for every other answer, each in the order its MSHRs
+    were marked. The walker detaches the MSHR's whole wait list and steps
+    through it, one waiter per cycle, reading its needed sectors and
+    comparing them with ``arrived`` in the next cycle. A ready waiter is marked data ready,
     and dispatched if it is the head of its ID. A waiter whose sectors belong
     to another request of the MSHR is appended again.
 
@@ -585,12 +586,31 @@ and a detach comes at least a cycle later, a waiter that compared against an
 older mask is always in the list it detaches.
 
 An answer, a ReadError or WriteDone and an abort can each mark an MSHR in one
-cycle. The walk queue therefore takes up to three MSHRs per cycle, and an MSHR
-whose walk is pending is not queued again. We walk in marking order because
-the MSHRs answered first usually hold the oldest waiters of their IDs. When
-answers overtake each other, as with eight 16-byte reads per answer on eight
-IDs, the oldest waiter's walk waits behind younger ones. R then pauses and
-runs slightly below one beat a cycle (``make test-gpu_port_perf``).
+cycle. The read queue therefore takes up to three MSHRs per cycle and the
+write queue one. An MSHR whose walk is pending in either queue is not queued
+again, so each queue holds 256 places. Within a queue we walk in marking
+order, because the MSHRs answered first usually hold the oldest waiters of
+their IDs. When answers overtake each other, as with eight 16-byte reads per
+answer on eight IDs, the oldest waiter's walk waits behind younger ones. R
+then pauses and runs slightly below one beat a cycle (``make
+test-gpu_port_perf``).
+
+While both queues hold MSHRs, the walker's cycles are shared equally between
+them. A balance counts the walker's cycles on read walks less its cycles on
+WriteDone walks and saturates at +31 and -32. The write queue has the pick
+while the balance is not negative, and the read queue otherwise. A detach
+cycle counts for the walk it starts, and every other cycle for the walk last
+detached. The balance is cleared whenever either queue is empty, so a
+WriteDone that arrives under a read stream is walked right after the walk in
+progress and the one already picked. We share cycles rather than
+walks because a read walk takes a cycle per waiter and a WriteDone walk
+usually one. For example, with 64-byte reads four to a line and 128
+WriteDones released at once, the walker takes about four WriteDone walks of
+one cycle for each read walk of four cycles. Taking the queues walk by walk
+would leave WriteDones a fifth of the walker there, well below the rate at
+which they arrive. A WriteDone waits behind at most 33 read walks in a row
+(the distributor checker's ``write_walk_wait_bound``), since each read walk
+adds at least one to the balance.
 
 Some operations meet on one list in one cycle, and each has a fixed outcome. A
 waiter that attaches to an ID list while its tail is dispatched is taken as the
@@ -657,8 +677,12 @@ enables as short as before.
 
 For example, with 64-byte reads of one line on four IDs, each answer gives R
 four single-beat bursts, so R alone would fill the queue every cycle. With
-WriteDones arriving under such a stream, B now runs at 0.42 beats a cycle
-and R at 0.57, where before the last B waited until the reads stopped.
+WriteDones arriving under such a stream, B runs at 0.49 beats a cycle and R
+at 0.50. While R always has work, B is given at most every other slot, so
+WriteDones that arrive faster than one every two cycles queue up and their
+Bs wait longer the more of them come. With 128 WriteDones released
+at once under that stream, which arrive at about 0.75 a cycle, the last B
+comes about 100 cycles after its WriteDone.
 
 Client cache and miss controller (``rk_client``)
 ------------------------------------------------

@@ -89,6 +89,17 @@ module rk_link_rx_checker #(
       rst_n && $past(rst_n) && rx_credit_init && link_up |-> $past(state_reg) == `RK_LINK_TRAIN)
   else $error("INIT credits handed over in an up cycle");
 
+  // Quiet time bound. We send our first INIT in cycle 1, and the peer's
+  // flits change three cycles after it arrives, so the last flit the peer
+  // sent before it reacted arrives by cycle 2 * RK_PHY_MAX_DELAY + 3. The
+  // quiet time must outlast it.
+  localparam QUIET_LEAST = 2 * `RK_PHY_MAX_DELAY + 4;
+
+  if (QUIET < QUIET_LEAST) begin : g_quiet_too_short
+    $fatal(1, "quiet time of %0d cycles, below the %0d needed at the largest PHY delay of %0d", QUIET,
+           QUIET_LEAST, `RK_PHY_MAX_DELAY);
+  end
+
   // Quiet time. Cycle 0 is the first after reset. A flit that arrives on
   // s_phy before cycle QUIET is ignored whole, and its earliest effect would
   // show two cycles after it arrived. Every later flit is taken.

@@ -500,6 +500,13 @@ group            test                                  checks
 \                ``reset_a_then_b``,                   A reset, then B 16 to 30 cycles later (or B, then A 0 to 60 later), 1 to 8 cycles each, twice at each delay of 2 to
                  ``reset_b_then_a``                    12 with packets always waiting: no flit of an earlier session arrives, then full delivery
 \                ``reset_again_in_quiet_time``         A reset twice, 10 to 60 cycles apart, so the second reset falls in A's quiet time, at delays of 2 to 12
+\                ``reset_sweep_delays_24_24``,         A reset, then B 0 to 149 cycles later at every gap under traffic, and the same with B first, at delays of 24 and 24,
+                 ``reset_sweep_delays_24_0``,          24 and 0, or 0 and 24 (one test each), with the first port's next 16 or 40 INITs corrupted in turn by gap (both at
+                 ``reset_sweep_delays_0_24``           every gap at ``RK_TEST_SCALE`` 2): no flit of an earlier session arrives, flits of it reach the first port after its
+                                                       quiet time and are ignored, then full delivery
+\                ``reset_stress_largest_delays``,      60 rounds of 1 to 4 resets of either port, 1 to 20 cycles long and 0 to 130 apart, with stalled receivers and CRC errors
+                 ``reset_stress_random_delays``        at random, on INITs only or on any flit, at delays of 24 (or 0 to 24 each way, drawn every five rounds): full delivery
+                                                       after each round
 \                ``partial_write_byte_enable``         WRT with a byte-enable slot and 0 to 8 sectors, mixed with other traffic
 ``link_errors``  ``random_crc_errors``                 random errors both ways, a replay on each side
 \                ``crc_error_three_packets``           errors on flits carrying data of three packets

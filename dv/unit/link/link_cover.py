@@ -15,7 +15,7 @@ EVENTS = [
     "source_pause_in_packet", "empty_slot_after_pause", "packet_cut_by_reset", "rx_packet_cut",
     "ack_during_replay", "crc_error_three_responses", "ack_in_dropped_flit", "replay_request_in_dropped_flit",
     "replay_resend_corrupted", "replay_request_repeated", "four_request_headers", "tail_whole_head",
-    "partial_without_sectors", "replay_restarted",
+    "partial_without_sectors", "replay_restarted", "flit_after_quiet_time",
 ]
 
 packet_cover = coverage_section(

@@ -5,8 +5,9 @@ import os
 import cocotb
 
 import link_cover
-from link_env import LinkEnv, TestbenchError, check_buffer_fill, random_traffic
-from link_model import BUFFER_ENTRIES, CHANNELS as CHANNEL_NAMES, DAT, REPLAY_TIMEOUT, REQ, RSP, SNP, WRT
+from link_env import (FEATURE_IDLE, FEATURE_INIT, FEATURE_SEQUENCED, LANE_FROM, MODE_PREDICATE, MODE_RATE, PEER,
+                      LinkEnv, TestbenchError, check_buffer_fill, random_traffic)
+from link_model import BUFFER_ENTRIES, CHANNELS as CHANNEL_NAMES, DAT, QUIET, REPLAY_TIMEOUT, REQ, RSP, SNP, WRT, Flit
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 SCALE = int(os.environ.get("RK_TEST_SCALE", "1"))
@@ -335,6 +336,158 @@ async def reset_b_then_a(dut):
 async def reset_again_in_quiet_time(dut):
     """A reset twice, the second time 10 to 60 cycles after the first, at delays of 2 to 12 each way."""
     await two_resets_at_delays(dut, SEED + 11, "a", "a", (10, 60), "reset_again_in_quiet_time")
+
+
+class LateFlitWatch:
+    """Cycle hook: count good non-INIT flits that reach a reset port after its quiet time and before any INIT.
+
+    Until an INIT arrives, every such flit was sent in the session from
+    before the reset, and the port must ignore it.
+    """
+
+    def __init__(self, env, name):
+        self.side = env.sides[name]
+        self.lane = env.lanes[LANE_FROM[PEER[name]]]
+        self.since_reset = None
+        self.late = 0
+
+    def __call__(self, env):
+        if self.side.reset_cycles:
+            self.since_reset = -1
+            return
+        if self.since_reset is None:
+            return
+        self.since_reset += 1
+
+        # Two cycles of margin each way around the end of the quiet time, so
+        # no flit of the quiet time is counted and no INIT taken is missed.
+        if self.since_reset < QUIET - 2 or not int(self.lane.rx_valid.value) or int(self.lane.rx_corrupted.value):
+            return
+        if Flit.decode(int(self.lane.rx_flit.value)).init:
+            self.since_reset = None
+        elif self.since_reset >= QUIET + 2:
+            self.late += 1
+
+
+INIT_ERRORS = (16, 40)
+
+
+async def reset_sweep(dut, seed, delay_ab, delay_ba, name):
+    """Reset one port, then the other 0 to 149 cycles later, with the first port's early INITs corrupted.
+
+    The number of corrupted INITs alternates from gap to gap and swaps in
+    the next pass, so two passes (scale 2) give every gap both counts.
+    """
+    env = LinkEnv(dut, seed)
+    await env.start(delay_ab=2, delay_ba=2)
+    await set_delays(env, delay_ab, delay_ba)
+    late = {count: 0 for count in INIT_ERRORS}
+    for first in ("a", "b"):
+        watch = LateFlitWatch(env, first)
+        env.cycle_hooks.append(watch)
+        for sweep in range(SCALE):
+            for gap in range(150):
+                count = INIT_ERRORS[(gap + sweep) % 2]
+                env.cycle_hooks.append(keep_queues_filled)
+                await env.cycles(60 + gap % 7)
+                env.inject(LANE_FROM[first], MODE_PREDICATE, count=count, predicate=FEATURE_INIT)
+                before = watch.late
+                env.reset(first, 1 + gap % 3)
+                await env.cycles(gap)
+                env.reset(PEER[first], 1 + (gap // 3) % 2)
+                await env.cycles(100)
+                env.cycle_hooks.remove(keep_queues_filled)
+                for lane in ("ab", "ba"):
+                    env.inject_off(lane)
+                await recover_and_drain(env)
+                late[count] += watch.late - before
+        env.cycle_hooks.remove(watch)
+
+    # With 40 INITs lost the peer answers after the quiet time, so its last
+    # flits of the earlier session must have reached the reset port late.
+    if not late[INIT_ERRORS[-1]]:
+        raise TestbenchError(f"no flit of the earlier session arrived after the quiet time with "
+                             f"{INIT_ERRORS[-1]} INITs corrupted")
+    link_cover.event("flit_after_quiet_time")
+    link_cover.export(name)
+    dut._log.info(f"{env.summary()}; late flits by corrupted INITs {late}")
+
+
+@cocotb.test(timeout_time=600 * SCALE, timeout_unit="us")
+async def reset_sweep_delays_24_24(dut):
+    """A reset, then B 0 to 149 cycles later, and the other way round, at delays of 24 both ways."""
+    await reset_sweep(dut, SEED + 13, 24, 24, "reset_sweep_delays_24_24")
+
+
+@cocotb.test(timeout_time=600 * SCALE, timeout_unit="us")
+async def reset_sweep_delays_24_0(dut):
+    """The same sweep at a delay of 24 from A to B and none back."""
+    await reset_sweep(dut, SEED + 14, 24, 0, "reset_sweep_delays_24_0")
+
+
+@cocotb.test(timeout_time=600 * SCALE, timeout_unit="us")
+async def reset_sweep_delays_0_24(dut):
+    """The same sweep at no delay from A to B and 24 back."""
+    await reset_sweep(dut, SEED + 15, 0, 24, "reset_sweep_delays_0_24")
+
+
+async def stress_round(env, rng):
+    """One to four resets of either port under traffic, with random lengths, spacings, stalls and CRC errors."""
+    events = []
+    for _ in range(rng.choice((1, 2, 2, 3, 4))):
+        events.append((rng.choice("ab"), rng.choice((1, 1, 2, 3, 8, 20)),
+                       rng.choice((0, 1, 5, 20, 40, 50, 60, 64, 70, 90, 130))))
+    stall = rng.random() < 0.3
+    errors = rng.choice(("none", "none", "rate", "init", "all"))
+    env.dut._log.info(f"resets {events}, stalled receivers {stall}, errors {errors}, "
+                      f"delays {env.lanes['ab'].delay}/{env.lanes['ba'].delay}")
+
+    env.cycle_hooks.append(keep_queues_filled)
+    if stall:
+        env.set_rx_ready(0.05)
+    await env.cycles(rng.randint(20, 200))
+    for name, length, gap in events:
+        lane = rng.choice(("ab", "ba"))
+        if errors == "rate":
+            env.inject(lane, MODE_RATE, count=rng.randint(1, 6), rate=3000)
+        elif errors == "init":
+            env.inject(lane, MODE_PREDICATE, count=rng.randint(1, 30), predicate=FEATURE_INIT)
+        elif errors == "all":
+            env.inject(lane, MODE_PREDICATE, count=rng.randint(1, 30),
+                       predicate=FEATURE_INIT | FEATURE_SEQUENCED | FEATURE_IDLE)
+        env.reset(name, length)
+        await env.cycles(max(gap, 1))
+    await env.cycles(rng.randint(0, 100))
+
+    env.cycle_hooks.remove(keep_queues_filled)
+    for lane in ("ab", "ba"):
+        env.inject_off(lane)
+    env.set_rx_ready(1.0)
+    await recover_and_drain(env)
+
+
+async def reset_stress(dut, seed, delays, name):
+    env = LinkEnv(dut, seed)
+    await env.start(delay_ab=2, delay_ba=2)
+    for index in range(60 * SCALE):
+        if index % 5 == 0:
+            await set_delays(env, *delays(env.rng))
+        await stress_round(env, env.rng)
+    link_cover.export(name)
+    dut._log.info(env.summary())
+
+
+@cocotb.test(timeout_time=400 * SCALE, timeout_unit="us")
+async def reset_stress_largest_delays(dut):
+    """Random reset rounds at delays of 24 both ways."""
+    await reset_stress(dut, SEED + 16, lambda rng: (24, 24), "reset_stress_largest_delays")
+
+
+@cocotb.test(timeout_time=400 * SCALE, timeout_unit="us")
+async def reset_stress_random_delays(dut):
+    """Random reset rounds at delays of 0 to 24 each way, new every five rounds."""
+    await reset_stress(dut, SEED + 17, lambda rng: (rng.randint(0, 24), rng.randint(0, 24)),
+                       "reset_stress_random_delays")
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")

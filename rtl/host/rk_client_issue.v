@@ -313,7 +313,12 @@ module rk_client_issue #(
   wire p1_complete = p1_valid && (p1_op == OP_COMPLETE);
   wire complete_ok = open_slot && mshr_complete_valid && ans_room && crsp_room && !set_busy_complete &&
       !p1_complete;
-  wire snoop_ok = open_slot && s_csnp_valid && crsp_room && sdat_room && !set_busy_snoop;
+  // A snoop of the set of a waiting completion waits too, or snoops taken
+  // every three cycles would keep the completion out for as long as they came
+  wire snoop_meets_complete = complete_waiting &&
+      (s_csnp_line[SET_W-1:0] == mshr_complete_line[SET_W-1:0]);
+  wire snoop_ok = open_slot && s_csnp_valid && crsp_room && sdat_room && !set_busy_snoop &&
+      !snoop_meets_complete;
   // A retried read frees its own entry, so it needs one place less
   wire retry_ok = open_slot && retry_valid && (retry_budget_reg != 4'd0) && ans_room &&
       (({1'b0, retry_count} + {1'b0, reads_in_flight}) <= RETRY_DEPTH) &&

@@ -69,7 +69,9 @@ checked against the line's write order.
 
 The GPU slave scoreboard checks each R beat: per-ID order, no interleaving
 inside a burst, RLAST, zero lanes outside the beat, and SLVERR exactly for
-rejected bursts and otherwise only around a link down. The link scoreboard
+rejected bursts and otherwise only around a link down or on a line that was
+poisoned at some time between the AR or AW and its answer, because a CPU store
+may clear the poison after the home has answered with POISON. The link scoreboard
 decodes the flits that a correct receiver accepts and pairs each ReadSectors
 with exactly one ReadData or ReadError of the same tag and mask. Follow-ups of
 one tag must have disjoint masks, ReadData must hold one version no older than

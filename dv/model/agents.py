@@ -22,6 +22,7 @@ class ReadRecord:
     beats: list = field(default_factory=list)
     done: bool = False
     done_cycle: int = None
+    poison_mark: tuple = (False, 0)
 
 
 @dataclass
@@ -36,6 +37,7 @@ class WriteRecord:
     may_fail: bool = False
     must_fail: bool = False
     done: bool = False
+    poison_mark: tuple = (False, 0)
 
 
 class GpuPortModel:
@@ -109,6 +111,7 @@ class GpuPortModel:
                 if other.cycle > entry.last_write_open:
                     bound.low_index = min(bound.low_index, other.bound.low_index)
             record.bound = bound
+            record.poison_mark = self.memory.poison_mark(line)
             self.open_reads[line].append(record)
             if granule_mask(burst.sector_mask(), self.granule) != burst.sector_mask():
                 self.sectors_beyond_need += 1
@@ -157,7 +160,7 @@ class GpuPortModel:
         if failed:
             if responses != {defs.RESP_SLVERR}:
                 raise CheckError(f"{what}: responses {sorted(responses)}")
-            if self.memory.order(record.burst.line).poisoned:
+            if self.memory.poisoned_since(record.burst.line, record.poison_mark):
                 self.slverr_reads += 1
                 return
             if not record.may_fail:
@@ -191,6 +194,7 @@ class GpuPortModel:
         record = WriteRecord(self.write_count, awid, burst, cycle, burst.accepted())
         if record.accepted:
             record.handle = self.memory.open_write(record, burst.line, cycle)
+            record.poison_mark = self.memory.poison_mark(burst.line)
             if self.link_state != "up":
                 record.may_fail = True
         self.writes[awid].append(record)
@@ -231,7 +235,7 @@ class GpuPortModel:
                 raise CheckError(f"{what}: OKAY where SLVERR was required")
             self.memory.commit_write(record.handle)
             return
-        poisoned = self.memory.order(record.burst.line).poisoned
+        poisoned = self.memory.poisoned_since(record.burst.line, record.poison_mark)
         if bresp != defs.RESP_SLVERR or not (record.may_fail or poisoned):
             raise CheckError(f"{what}: response {bresp} with the link up")
         self.slverr_writes += 1

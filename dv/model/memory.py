@@ -38,6 +38,7 @@ class LineOrder:
     pending: list = field(default_factory=list)
     uncertain: bool = False
     poisoned: bool = False
+    poisonings: int = 0
     last_write_open: int = -1
 
     @property
@@ -126,7 +127,21 @@ class MemoryModel:
         write.failed = True
 
     def poison(self, line):
-        self.order(line).poisoned = True
+        entry = self.order(line)
+        entry.poisoned = True
+        entry.poisonings += 1
+
+    def poison_mark(self, line):
+        entry = self.order(line)
+        return entry.poisoned, entry.poisonings
+
+    def poisoned_since(self, line, mark):
+        """Whether the line was poisoned at any time since `mark` was taken. The
+        home may answer a GPU request with POISON and have the poison cleared by a
+        CPU store before the R or B reaches the slave."""
+        entry = self.order(line)
+        was_poisoned, poisonings = mark
+        return was_poisoned or entry.poisoned or entry.poisonings != poisonings
 
     def bound_now(self, line, include_pending=True):
         """Bound of a read that starts now. A GPU read must see every write whose

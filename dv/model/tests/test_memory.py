@@ -104,3 +104,34 @@ def test_gpu_port_write_then_read_same_id():
     port.ar(61, 7, stale)
     with pytest.raises(CheckError):
         port.r(70, 7, expected[0] ^ 0xFF, 0, 1)
+
+
+def test_poison_cleared_before_answer():
+    memory = MemoryModel(seed=6)
+    port = GpuPortModel(memory)
+    burst = Burst(0x4000, 0, 4, defs.BURST_INCR)
+    memory.poison(burst.line)
+    port.aw(1, 2, burst)
+    port.w(2, 0xCD, 0x1, 1)
+    port.ar(3, 4, burst)
+    memory.order(burst.line).poisoned = False
+    port.b(40, 2, defs.RESP_SLVERR)
+    port.r(41, 4, 0, defs.RESP_SLVERR, 1)
+    assert port.slverr_writes == 1 and port.slverr_reads == 1
+
+    # never poisoned while open
+    port.aw(50, 2, burst)
+    port.w(51, 0xCD, 0x1, 1)
+    with pytest.raises(CheckError):
+        port.b(60, 2, defs.RESP_SLVERR)
+
+
+def test_poison_set_and_cleared_while_open():
+    memory = MemoryModel(seed=7)
+    port = GpuPortModel(memory)
+    burst = Burst(0x5000, 0, 4, defs.BURST_INCR)
+    port.ar(1, 4, burst)
+    memory.poison(burst.line)
+    memory.order(burst.line).poisoned = False
+    port.r(30, 4, 0, defs.RESP_SLVERR, 1)
+    assert port.slverr_reads == 1

@@ -810,13 +810,17 @@ class Home:
         self.rsp_out.append(HomeRsp(defs.FAB_RECALL_DONE, txn, I, 0, 0))
         self.stats["recall_done"] += 1
 
-    def _remove_line(self, line, count):
+    def _remove_line(self, line, count, recall=True):
         """Take a GPU-memory line out of every host cache, its dirty data to GPU memory.
 
         The line's own transaction finishes first, unless it waits on its
         MemRd or MemClaim, which the device may have parked behind this very
         recall. Then we go ahead, and dirty data that transaction took from
-        a snooped cache is written back here and dropped there.
+        a snooped cache is written back here. A recall drops it there,
+        because the parked read returns the write. A device flush keeps it
+        there, because the device parks nothing behind a flush, so the read
+        may leave the proxy ahead of the write (a MemRd resent after a reset
+        is older than the flush's MemWr) and return the line without it.
 
         A host-agent reset drops the request that asked for the removal. If
         that comes before we start, nothing is done. Once we have started,
@@ -835,9 +839,12 @@ class Home:
             dirty_all = {}
             if not owner and entry.proxy_wait is not None:
                 dirty_all.update(entry.proxy_wait["moved"])
-                entry.proxy_wait["moved"].clear()
-                entry.proxy_wait["taken"].clear()
-                self.stats["recalls_beside_proxy_wait"] += 1
+                if recall:
+                    entry.proxy_wait["moved"].clear()
+                    entry.proxy_wait["taken"].clear()
+                    self.stats["recalls_beside_proxy_wait"] += 1
+                else:
+                    self.stats["flushes_beside_proxy_wait"] += 1
             for holder in list(entry.holders):
                 # a host-agent reset takes the client out of the holders
                 if entry.holders.get(holder, I) == I:
@@ -870,7 +877,7 @@ class Home:
         for line in sorted(self.device_lines_held() | removing):
             event = Event()
             done.append(event)
-            self.sched.spawn(self._signal_when_done(self._remove_line(line, count), event))
+            self.sched.spawn(self._signal_when_done(self._remove_line(line, count, recall=False), event))
         yield lambda: all(event.fired for event in done)
         self.rsp_out.append(HomeRsp(defs.FAB_DEV_FLUSH_DONE, txn, I, 0, 0))
         self.flushes_done += 1

@@ -2,7 +2,7 @@
 
 import pytest
 
-from dv.fabric.home import CLIENT, SNOOP_DATA_LIMIT, AgentReq, AgentRsp, DataBeat, FabricError, Home
+from dv.fabric.home import CLIENT, DEVICE_FIRST_LINE, SNOOP_DATA_LIMIT, AgentReq, AgentRsp, DataBeat, FabricError, Home
 from dv.fabric.sched import Scheduler
 from dv.model import defs
 from dv.model.memory import MemoryModel
@@ -202,3 +202,44 @@ def test_client_reset_drops_its_transactions():
     home.on_req(AgentReq(defs.FAB_RD_SHARED, 3, wb_line, 0xFF))
     run_until(sched, client, lambda: client.fills == 1 and len(client.errors) == 1)
     assert client.errors[0].txn == 3
+
+
+def test_device_flush_beside_a_read_keeps_its_snooped_data():
+    """A CPU read snoops the client's dirty data and waits on its MemRd when a device flush takes
+    the line. The MemRd was sent first, so its answer lacks the flush's write, and the CPU must
+    still get the snooped data."""
+    sched = Scheduler()
+    model = MemoryModel(seed=6)
+    home = Home(sched, model, seed=6, ddr_latency=5, extra_sector_rate=0.0)
+    client = SimpleClient(home)
+    line = DEVICE_FIRST_LINE + 0x94
+    stale = bytes(model.image(line))
+    written = {offset: stale[offset] ^ 0x5A for offset in range(16, 32)}
+    model.store(line, written)
+    client.lines[line] = (defs.MOESI_M, bytearray(model.image(line)))
+    home.entry(line).holders[CLIENT] = defs.MOESI_M
+    done = home.request("cpu1", defs.FAB_RD_SHARED, line, defs.FULL_MASK)
+
+    sent = []
+
+    def proxy_step():
+        while home.req_out:
+            request = home.req_out.popleft()
+            home.on_req_sent(request)
+            sent.append(request)
+            if request.op == defs.FAB_MEM_WR:
+                home.on_rsp(AgentRsp(defs.FAB_MEM_WR_ACCEPT, request.txn, line, 0, 0, 0))
+        home.dat_out.clear()
+
+    run_until(sched, client, lambda: (proxy_step(), any(r.op == defs.FAB_MEM_RD for r in sent))[1])
+    home.on_rsp(AgentRsp(defs.FAB_DEV_FLUSH_REQ, 0, 0, 0, 0, 0))
+    run_until(sched, client, lambda: (proxy_step(), any(r.op == defs.FAB_MEM_WR for r in sent))[1])
+
+    # the MemRd left the proxy ahead of the MemWr and returns GPU memory without it
+    read = next(r for r in sent if r.op == defs.FAB_MEM_RD)
+    for half in (0, 1):
+        data = int.from_bytes(stale[64 * half:64 * half + 64], "little")
+        home.on_dat(DataBeat(defs.FAB_DAT_MEM_READ, read.txn, line, half, 0xF, 0, data))
+    run_until(sched, client, lambda: (proxy_step(), done.fired)[1])
+    home.cpu_by_name["cpu1"].load_now(line)
+    assert home.stats["flushes_beside_proxy_wait"] == 1

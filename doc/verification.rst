@@ -83,7 +83,11 @@ the error tests check that in each direction a correct receiver took the
 sender's first transmissions in order, that each agent's ``CNT_CRC_ERR``
 equals the flits its lane corrupted, and that the sender's ``CNT_REPLAY`` is
 not zero. A test that makes no AXI progress for 6,000 cycles with transactions
-outstanding fails.
+outstanding fails. The two tests of close resets in top_agent_reset wait for
+the CPU caches' random operations to end before they wait for the whole
+testbench to go idle, and fail when no CPU operation starts for 20,000 cycles,
+because at RK_TEST_SCALE 2 those operations can outlast the reset rounds by
+tens of thousands of cycles.
 
 The filter model follows the specification's level, which lines must be
 covered, and not the filter pipeline. A line becomes covered when an answer to

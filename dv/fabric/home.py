@@ -137,6 +137,8 @@ class CpuCache:
         self.loads = 0
         self.stores = 0
         self.stores_held = 0
+        self.running = False
+        self.operations_started = 0
         self.misses = 0
         self.claims = 0
         self.claim_data = {}
@@ -169,8 +171,10 @@ class CpuCache:
 
     def run(self, lines, operations, store_lines, think):
         model = self.home.model
+        self.running = True
         for _ in range(operations):
             yield self.rng.randint(1, think)
+            self.operations_started += 1
             line = self.rng.choice(lines)
             store = bool(store_lines) and line in store_lines and self.rng.random() < 0.5
             if self.rng.random() < 0.1 and line in self.lines and not self.home.entry(line).busy:
@@ -208,6 +212,7 @@ class CpuCache:
                 self.store_now(line, {offset + i: self.rng.getrandbits(8) for i in range(length)})
             else:
                 self.load_now(line)
+        self.running = False
 
     def store_now(self, line, written):
         entry = self.lines[line]

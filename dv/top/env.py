@@ -391,6 +391,16 @@ class Loopback:
             await ClockCycles(self.dut.clk, 1)
         raise AssertionError(f"{what} not seen within {limit} cycles ({self.summary()})")
 
+    async def cpus_finish(self, stall_limit=20000):
+        """Wait for the CPU caches' random operations, however long they run, failing once none has
+        started for `stall_limit` cycles."""
+        cpus = self.home.cpus
+        while any(cpu.running for cpu in cpus):
+            started = sum(cpu.operations_started for cpu in cpus)
+            await self.wait_until(lambda: (not any(cpu.running for cpu in cpus)
+                                           or sum(cpu.operations_started for cpu in cpus) != started),
+                                  stall_limit, "a CPU operation")
+
     async def settle(self, limit=40000):
         """GPU model, CPU caches, home and proxy all idle, and every GPU transaction answered."""
         await self.wait_until(lambda: (self.l1.idle() and self.axi.idle() and self.gpu.outstanding() == 0

@@ -424,6 +424,8 @@ async def close_resets(dut, first, gaps):
         await env.drain(limit=40000)
         await env.wait_until(lambda: env.filter.trusted, 40000, "DeviceFlushDone after the resets")
     dut._log.info(f"PHY delays {delays}; {first} reset first at (cycle, gap, holds) {rounds}")
+    # at RK_TEST_SCALE 2 the CPU operations can outlast the rounds by tens of thousands of cycles
+    await env.cpus_finish()
     await env.settle(limit=60000)
     env.filter.check_quiet()
     env.check_link_quiet()

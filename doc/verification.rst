@@ -69,7 +69,9 @@ checked against the line's write order.
 
 The GPU slave scoreboard checks each R beat: per-ID order, no interleaving
 inside a burst, RLAST, zero lanes outside the beat, and SLVERR exactly for
-rejected bursts and otherwise only around a link down. The link scoreboard
+rejected bursts and otherwise only around a link down or on a line that was
+poisoned at some time between the AR or AW and its answer, because a CPU store
+may clear the poison after the home has answered with POISON. The link scoreboard
 decodes the flits that a correct receiver accepts and pairs each ReadSectors
 with exactly one ReadData or ReadError of the same tag and mask. Follow-ups of
 one tag must have disjoint masks, ReadData must hold one version no older than
@@ -81,7 +83,11 @@ the error tests check that in each direction a correct receiver took the
 sender's first transmissions in order, that each agent's ``CNT_CRC_ERR``
 equals the flits its lane corrupted, and that the sender's ``CNT_REPLAY`` is
 not zero. A test that makes no AXI progress for 6,000 cycles with transactions
-outstanding fails.
+outstanding fails. The two tests of close resets in top_agent_reset wait for
+the CPU caches' random operations to end before they wait for the whole
+testbench to go idle, and fail when no CPU operation starts for 20,000 cycles,
+because at RK_TEST_SCALE 2 those operations can outlast the reset rounds by
+tens of thousands of cycles.
 
 The filter model follows the specification's level, which lines must be
 covered, and not the filter pipeline. A line becomes covered when an answer to

@@ -312,6 +312,11 @@ MUTANT_JOBS ?= 2
 mutants:
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS)
 
+# Self-tests of the Python models of the agents and the host fabric
+.PHONY: model-tests
+model-tests:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests dv/fabric/tests
+
 # make comes back to a target whose prerequisite was still building only once
 # it has started every other target it can. The checks other than coverage run
 # in a make of their own, so that neither side holds back the other, and the
@@ -319,7 +324,7 @@ mutants:
 # groups next.
 .PHONY: ci-checks
 ci-checks:
-	+@$(MAKE) --no-print-directory mutants test $(addprefix formal-,$(filter-out $(FORMAL_FIRST),$(FORMAL_JOBS))) lint elab
+	+@$(MAKE) --no-print-directory mutants test $(addprefix formal-,$(filter-out $(FORMAL_FIRST),$(FORMAL_JOBS))) lint elab model-tests
 	@[ -n "$(FORMAL_JOBS)" ] || { echo "no formal jobs in dv/formal"; false; }
 
 ci: $(addprefix formal-,$(FORMAL_FIRST)) ci-checks coverage

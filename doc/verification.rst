@@ -240,6 +240,11 @@ group                 test                                         checks
 \                     ``host_reset_soon_after_device_reset``       the same with the device reset first and the host 0 to 60 cycles later, every third cycle
 \                     ``proxy_answer_taken_at_link_down``          PHY delays 2 and no m_fab_dat credit: a device reset 0 to 5 cycles after MemReadData(X) leaves, held two cycles and then
                                                                    one, and a MemWr of X 40 cycles later: the MemWrite is sent at once and MemWrRetired comes once the credits return
+\                     ``random_reset_pairs_any_timing``            56 trials, each with new PHY delays (0 to 24 each way), traffic both ways, dirty GPU-memory lines in CPU caches and in half
+                                                                   the trials a recall in flight, then a reset of either agent (1 to 8 cycles, often one edge) and of the other 0 to 60 cycles
+                                                                   later or not at all: each trial drains clean with its last session's flits taken in order
+\                     ``random_reset_pairs_at_delay_limits``       40 such trials at delays of 0 to 2 and 22 to 24, half of the gaps set so that the second reset ends the INITs its agent
+                                                                   sends in answer just as they would reach the first agent after its quiet time
 ``perf_proxy``        ``cpu_reads_of_gpu_memory``                  host-bound DAT load of full-line CPU reads of GPU memory
 ``perf_filter``       ``filter_occupancy_and_recalls``             filter occupancy and recall rate in use case 2, and the counters against the model
 ``top_victim_queue``  ``victim_queue_under_mixed_traffic``         four recall trackers: at most four Recalls out, then with RecallLine held, new regions of six full sets queue exactly the
@@ -271,6 +276,18 @@ group                 test                                         checks
 \                     ``outputs_low_in_reset``                     each agent reset in mixed traffic: every ready and valid output, ``pready`` and ``m_phy_valid`` low in every cycle while
                                                                    ``rst_n`` is low
 ====================  ===========================================  ============================================================================================================================
+
+The random reset-pair tests draw each trial from the seed and log it before
+its resets, so a failing trial can be read from the log and run again on the
+same seed. A trial starts with both agents held in reset for 26 cycles, which
+empties both PHY lanes. The new delays are set inside that window, because a
+lane is a shift register tapped at its delay and moving the tap with flits in
+it would drop or repeat them. The trial then waits for DeviceFlushDone and
+for at least two dirty GPU-memory lines in the CPU caches, helped by four CPU
+whole-line stores to lines that nothing else touches. In a recall trial, CPU loads of 72
+regions overfill the filter and the resets wait for a recall in flight. The
+gap counts from the cycle in which the first reset is asserted, so a gap
+shorter than the first reset's length overlaps the two.
 
 ``drain_bound_under_inserting_reads`` checks the drain against the
 specification's length of a drain (Command ring), taking R and L from the

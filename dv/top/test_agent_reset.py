@@ -1,6 +1,7 @@
 """One agent reset alone in the middle of every use case, with an access on every port right after."""
 
 import random
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
@@ -17,6 +18,7 @@ from dv.model.flit import Flit, Header, crc_good
 
 TIMEOUT_US = 4000
 RESET_CYCLES = 12
+LINK_QUIET = 64
 
 
 async def cpu_memory_traffic(env, lines, count):
@@ -375,11 +377,12 @@ async def reset_device_request_in_receive_buffer(dut):
 
 async def two_resets(env, first, first_hold, gap, second_hold):
     """Reset `first` over `first_hold` rising edges and the other agent over `second_hold`, starting
-    `gap` cycles after the first (0: in the same cycle)."""
+    `gap` cycles after the first (0: in the same cycle, None: never)."""
     dut = env.dut
     second = "host" if first == "dev" else "dev"
+    resets = [(first, 0, first_hold)] + ([] if gap is None else [(second, gap, second_hold)])
     schedule = {}
-    for name, start, hold in ((first, 0, first_hold), (second, gap, second_hold)):
+    for name, start, hold in resets:
         schedule.setdefault(start, []).append((name, 0))
         schedule.setdefault(start + hold, []).append((name, 1))
     for cycle in range(max(schedule) + 1):
@@ -424,6 +427,14 @@ async def close_resets(dut, first, gaps):
         await env.drain(limit=40000)
         await env.wait_until(lambda: env.filter.trusted, 40000, "DeviceFlushDone after the resets")
     dut._log.info(f"PHY delays {delays}; {first} reset first at (cycle, gap, holds) {rounds}")
+    await check_after_resets(env, cpu_lines)
+    return env
+
+
+async def check_after_resets(env, cpu_lines):
+    """Everything settles with every request answered and every flit of the last session taken in order,
+    and writes and reads of CPU memory after the last reset succeed."""
+    dut = env.dut
     await env.settle(limit=60000)
     env.filter.check_quiet()
     env.check_link_quiet()
@@ -441,7 +452,6 @@ async def close_resets(dut, first, gaps):
     dut._log.info(f"{poisoned} of {len(cpu_lines)} CPU lines poisoned by the host resets")
     await reads_after_bring_up(env, cpu_lines + fresh, int(40 * scale()))
     dut._log.info(env.summary())
-    return env
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -541,3 +551,144 @@ async def proxy_answer_taken_at_link_down(dut):
     await env.settle()
     env.filter.check_quiet()
     env.finish("proxy_answer_taken_at_link_down")
+
+
+# Random reset pairs
+
+@dataclass
+class ResetTrial:
+    to_host_delay: int
+    to_device_delay: int
+    first: str
+    first_hold: int
+    gap: int
+    second_hold: int
+    recall: bool
+
+    def __str__(self):
+        second = "host" if self.first == "dev" else "dev"
+        then = (f"{second} not reset" if self.gap is None
+                else f"{second} {self.gap} cycles after it held {self.second_hold}")
+        return (f"PHY delays to host {self.to_host_delay} to device {self.to_device_delay}, "
+                f"{self.first} reset first held {self.first_hold}, {then}{', recall in flight' if self.recall else ''}")
+
+
+def reset_hold(draw):
+    return 1 if draw.random() < 0.3 else draw.randint(1, 8)
+
+
+def draw_any_timing(draw):
+    if draw.random() < 0.15:
+        gap = 0
+    elif draw.random() < 0.08:
+        gap = None
+    else:
+        gap = draw.randint(0, 60)
+    return ResetTrial(draw.randint(0, defs.PHY_MAX_DELAY), draw.randint(0, defs.PHY_MAX_DELAY),
+                      draw.choice(("dev", "host")), reset_hold(draw), gap, reset_hold(draw), draw.random() < 0.5)
+
+
+def draw_delay_limits(draw):
+    """Delays near the ends of the range, and half the gaps placed so that the second agent's reset cuts
+    off the INITs it sends in answer to the first agent's, just as the first agent's quiet time ends."""
+    ends = (0, 1, 2, defs.PHY_MAX_DELAY - 2, defs.PHY_MAX_DELAY - 1, defs.PHY_MAX_DELAY)
+    trial = ResetTrial(draw.choice(ends), draw.choice(ends), draw.choice(("dev", "host")), reset_hold(draw), 0,
+                       reset_hold(draw), draw.random() < 0.5)
+    back = trial.to_host_delay if trial.first == "host" else trial.to_device_delay
+    if draw.random() < 0.5:
+        trial.gap = draw.randint(0, 60)
+    else:
+        trial.gap = min(60, max(0, trial.first_hold + LINK_QUIET - back + draw.randint(-8, 4)))
+    return trial
+
+
+def dirty_device_lines(env):
+    home = env.home
+    return sum(1 for cpu in home.cpus for line, (state, _, dirty) in cpu.lines.items()
+               if home.is_device(line) and state in (defs.MOESI_M, defs.MOESI_O) and dirty)
+
+
+async def change_delays(env, trial):
+    """Both agents are held in reset until neither PHY lane holds a flit, and the delays change then.
+
+    A lane is a shift register tapped at its delay, so moving the tap with flits in it would drop or
+    repeat them. Both agents start again together, as after power-on.
+    """
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    dut.dev_rst_n.value = 0
+    dut.host_rst_n.value = 0
+    env.gpu.device_reset()
+    env.gpu.link_disrupted()
+    await env.wait_cycles(defs.PHY_MAX_DELAY + 2)
+    await FallingEdge(dut.clk)
+    env.to_host_delay = trial.to_host_delay
+    env.to_device_delay = trial.to_device_delay
+    dut.to_host_delay.value = trial.to_host_delay
+    dut.to_device_delay.value = trial.to_device_delay
+    await env.wait_cycles(2)
+    await FallingEdge(dut.clk)
+    dut.dev_rst_n.value = 1
+    dut.host_rst_n.value = 1
+    await env.wait_link_up()
+    await env.wait_until(lambda: env.filter.trusted, 40000, "DeviceFlushDone after the delays changed")
+
+
+async def random_reset_pairs(dut, name, draw_trial, trials):
+    """Per trial: new PHY delays, traffic both ways with CPU caches holding dirty GPU-memory lines, and the
+    drawn pair of resets. Each trial ends drained, with the filter trusted and the last session's flits
+    taken in order."""
+    draw = random.Random(test_seed() * 13 + len(name))
+    env = await start(dut, transmit_logs=True)
+    await wait_trusted(env)
+    gpu_lines = mixed_lines(env, regions=96, lines_per_region=1)
+    store_lines = env.gpu_lines(32, base=0x6000)
+    fill_base = env.gpu_lines(1, base=0x8000)[0]
+    fill_lines = [fill_base + region * defs.REGION_LINES + env.rng.randrange(defs.REGION_LINES) for region in range(72)]
+    cpu_lines = env.cpu_lines(32, base=0x2600)
+    cpus = [cpu.name for cpu in env.home.cpus]
+    env.home.start_cpus(gpu_lines, operations=5 * trials, store_lines=gpu_lines, think=20, skip_gpu_writes=True)
+    for index in range(trials):
+        trial = draw_trial(draw)
+        await change_delays(env, trial)
+        tasks = [cocotb.start_soon(gpu_traffic(env, gpu_lines, 40)),
+                 cocotb.start_soon(cpu_memory_traffic(env, cpu_lines, 30))]
+        # Whole-line stores clear the poison that host resets leave on these lines, where a partial
+        # store would fail. Trials take the lines in turn, so a claim still open is not repeated.
+        for number, line in enumerate(store_lines[4 * index % len(store_lines):][:4]):
+            env.home.cpu_store_line(cpus[number], line)
+        await env.wait_until(lambda: dirty_device_lines(env) >= 2, 4000, "dirty GPU-memory lines in CPU caches")
+        if trial.recall:
+            # CPU loads of 72 regions overfill the 64-entry filter
+            for number, line in enumerate(fill_lines):
+                env.home.cpu_read(cpus[number % len(cpus)], line, [])
+            await env.wait_until(lambda: env.filter.recalls, 4000, "a recall in flight")
+            await env.wait_cycles(env.rng.randint(0, 60))
+        else:
+            await env.wait_cycles(env.rng.randint(20, 150))
+        dut._log.info(f"trial {index} in cycle {env.cycle}: {trial}, {dirty_device_lines(env)} dirty GPU-memory "
+                      f"lines in CPU caches")
+        await two_resets(env, trial.first, trial.first_hold, trial.gap, trial.second_hold)
+        await env.wait_link_up()
+        for task in tasks:
+            await task
+        await env.drain(limit=40000)
+        await env.wait_until(lambda: env.filter.trusted, 40000, f"DeviceFlushDone after trial {index}")
+        await env.check_flit_delivery()
+    dut._log.info(f"{trials} trials passed by cycle {env.cycle}, {env.filter.recalls_done} recalls")
+    await check_after_resets(env, cpu_lines)
+    env.finish(name)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def random_reset_pairs_any_timing(dut):
+    """Trials of two resets with the PHY delays, the agent reset first, both lengths and the gap drawn
+    over their whole ranges. Both links restart from sequence 0 together, every packet arrives once and in
+    order, and every read returns the model's data or SLVERR."""
+    await random_reset_pairs(dut, "random_reset_pairs_any_timing", draw_any_timing, int(56 * scale()))
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def random_reset_pairs_at_delay_limits(dut):
+    """The same with PHY delays near 0 and 24 and gaps around the end of the first agent's quiet time."""
+    await random_reset_pairs(dut, "random_reset_pairs_at_delay_limits", draw_delay_limits, int(40 * scale()))

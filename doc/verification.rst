@@ -1974,6 +1974,12 @@ seeds      command                                                             g
            REGRESS_HOURS=0.6``
 =========  ==================================================================  ==========  ===========
 
+The two random reset-pair tests of top_agent_reset were run alone
+(``COCOTB_TEST_FILTER=random_reset_pairs``) at scale 1 on seeds 3, 5, 7, 11,
+13, 17, 19, 42 and 101 as well as on the CI seed. Seeds 7, 17, 19 and 101
+failed, as the README's known issues say, and the others passed. They have
+not been through ``make regress``.
+
 ``shared_fill_over_dirty_client_line`` replays seed 142584 of
 ``reduced_gpu_memory``, on which an earlier sweep found a read fill that the
 home granted E over GPU-dirty sectors left the line in E, so a SnpShared

@@ -835,6 +835,10 @@ group                test                           checks
                                                     21 reads of those lines and of 6 others, taken once the link is back, get their data from requests sent after the return,
                                                     with the link back in the second cycle, inside the walk and after it
 \                    ``reset_in_traffic``           reset with reads and writes outstanding, an AR queued as reset ends
+\                    ``one_edge_reset_in_walk``     ``rst_n`` low for exactly one rising edge half way through the walk after a link down with 48 reads outstanding,
+                                                    then random traffic to completion
+\                    ``one_edge_reset_aw_queued``   ``rst_n`` low for exactly one rising edge while a rejected write waits at AW queue entry 1 for its W beats, then
+                                                    random traffic to completion
 \                    ``statistics_error_bursts``    ``stat_read`` and ``stat_write`` count rejected bursts, reads taken while down and an AR taken as reset ends
 ``gpu_port_perf``    ``r_throughput``               600 full-line reads on 64 IDs, no back-pressure
 \                    ``r_throughput_64b``           1,500 reads of sectors 0 to 3 of successive lines, every answer queued the cycle after its request
@@ -847,6 +851,9 @@ group                test                           checks
                                                     IDs 0 to 3: R beats and B handshakes per cycle from the first B, over the cycles in which both have work
 \                    ``b_bounded_under_reads``      32 full-line writes on IDs 600 to 631, their WriteDones released together under 6,000 64-byte reads, four of each line on
                                                     IDs 0 to 3: every B within 64 cycles of its WriteDone while R is busy
+\                    ``b_wait_under_streams``       27 read streams in turn (16, 64 and 128 bytes, on ID 0, on IDs 0 to 63 and four of each line on IDs 0 to 3), each with 32
+                                                    and with 128 WriteDones released at once and with 128 released 4 to 16 cycles apart: every B within 64 cycles of its
+                                                    WriteDone, none lost, reads checked by the scoreboard
 \                    ``statistics``                 every statistics output checked exactly, below
 \                    ``rejected_write_late_data``   12 rejected writes with W 2 to 10 cycles behind AW, each followed by writes and reads that must complete within 2,000 cycles
 \                    ``rejected_writes_in_a_row``   runs of 2 to 5 rejected writes, each followed at once by a legal write; B in per-ID order
@@ -963,6 +970,18 @@ come within 64 cycles of its own WriteDone. The stream must still be running
 64 cycles after the last WriteDone, or the case is reported as not reached.
 The test names each late B with its ID, the cycles of its WriteDone and its B,
 and the R beats in between.
+
+``b_wait_under_streams`` applies the same 64-cycle budget to more streams.
+The specification bounds no B wait in cycles, and the architecture bounds
+only the wait for the served-waiter queue, so the budget is the one the
+README gives for the longest B wait. Here a wait runs from the first cycle
+the WriteDone is offered on ``s_rsp``, and every write has an ID of its own
+(600 upwards), so each B is matched to its WriteDone by ID. Reads are kept
+96 ahead of the intake until the last B plus 100 cycles, so R always has
+work, and a stream in which R gives no beat for more than 64 cycles while
+a B is owed counts as not reached. The test writes
+``FIGURE b_wait_longest_<stream>`` for each stream and logs the median wait
+and the longest run of cycles in which a B was owed and none was given.
 
 Register block unit testbench
 -----------------------------
@@ -1269,6 +1288,13 @@ group      test                                            checks
 \          ``recall_tag_reused_after_device_reset``        a device reset while the home holds the RecallDones of a Recall, then a Recall of another region on its tag and one on a
                                                            free tag right behind it: RecallLines of both only after those RecallDones, and one RecallAck each
 =========  ==============================================  ============================================================================================================================
+
+The ``proxy_faults`` group holds ``write_cut_at_link_down``. The device is
+reset 0 to 23 cycles before a full-line MemWr, a cycle later each round, until
+the host's link goes down between the two beats of its MemWrite. The MemWrite
+must then be sent again after bring-up and retire, and GPU memory must hold
+its data. The group is kept apart because the packer checker stops the
+simulator on such a fault and would cut the proxy group short.
 
 ``proxy.event`` records the cases of the tests above, among them all read tags
 in use, credits used up on each outbound fabric channel and on ``s_fab_req``
@@ -1945,9 +1971,9 @@ and is not part of CI.
 
 The RTL of release 1.0, with its checkers, ran over all 20 seeds at scale
 2, as two runs of two group runs at a time on one machine, in 1 hour and 45
-minutes. Every group run passed. The mends after release 1.0 (the link
-receiver's quiet time, the proxy tags at link down, the distributor's R and
-B turns and the client's same-set issue rule) have not been swept.
+minutes. Every group run passed. The link receiver's quiet time, the proxy
+tags at link down, the distributor's R and B turns and the client's same-set
+issue rule have changed since and have not been swept.
 
 ==========  ===================================================================  ==========  ===========
 seeds       command                                                              group runs  result
@@ -1983,5 +2009,5 @@ not been through ``make regress``.
 ``shared_fill_over_dirty_client_line`` replays seed 142584 of
 ``reduced_gpu_memory``, on which an earlier sweep found a read fill that the
 home granted E over GPU-dirty sectors left the line in E, so a SnpShared
-handed the dirty data to the home as a clean copy. The client now keeps such
-a line in M.
+handed the dirty data to the home as a clean copy. The client keeps such a
+line in M.

@@ -40,9 +40,12 @@ sequenced flit), 3 (INIT), 4 (idle), 5 (any data header) and 6 (three data
 packets, or a random flit at the rate setting, whose replays build the backlog
 that packs three answers into one flit). Because the lane marks each corrupted
 flit, the monitor also checks that all other flits left their sender with a
-good CRC. The link monitor reads the receive taps only while both agents are
-out of a reset it has seen, and each sender's transmit tap whenever that
-sender is, because the agents hold random state before their first reset.
+good CRC. The agents hold random state before their first reset, so the link
+monitor reads nothing until both have been reset once. From then on it reads
+each receive tap while the agent behind it is out of reset, and each sender's
+transmit tap while that sender is. While one agent is in reset the other
+still takes the flits sent before that reset, and so does the monitor, up to
+the reset agent's first INIT, which takes the survivor's link down.
 After a reset of an agent the monitor takes no flit at that agent's receive
 tap until the peer's first INIT sent after the agent's first new flit has
 reached the peer. Flits the peer sent before then, INIT flits of its own
@@ -88,9 +91,15 @@ covered, and not the filter pipeline. A line becomes covered when an answer to
 a MemRead or MemClaim of it reaches the host agent's PHY input, and stays
 covered until the RecallAck that frees its region reaches the device's PHY
 input. Each Recall must name all covered lines of its region. A device-agent
-reset clears the lines and makes the filter untrusted until DeviceFlushDone
-reaches the device, and a host-agent reset keeps the lines and lets each
-outstanding recall be sent again. The same model pairs each MemRead, MemClaim
+reset makes the filter untrusted until DeviceFlushDone reaches the device.
+The lines, the outstanding recalls and the open proxy requests of the
+session before that reset end only when the host's link goes down on the
+device's first INIT, or at a reset of the host before then, because until then the
+host still takes what the device sent before its reset. A Recall that arrives
+in that window is therefore outstanding until the link goes down, after which
+the device may reuse its tag. A host-agent reset keeps the lines, and when
+the device's link goes down the proxy requests end and each outstanding
+recall may be sent again. The same model pairs each MemRead, MemClaim
 and MemWrite with its one answer, fails a proxy tag reused while open, and
 fails a MemRead or MemClaim that reaches the device while an earlier MemWrite
 of its line has no MemWriteDone at the host, except a read the home sent

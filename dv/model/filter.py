@@ -18,8 +18,9 @@ class FilterModel:
     A line is covered from the moment an answer to a MemRead or MemClaim of
     it reaches the host agent, because the device sets the presence bit before
     it answers. It stays covered until the RecallAck that frees its region
-    reaches the device. After a device-agent reset the filter is empty and
-    untrusted until DeviceFlushDone reaches the device.
+    reaches the device. After a device-agent reset the filter is untrusted
+    until DeviceFlushDone reaches the device, and it is empty once the host
+    has seen the reset.
     """
 
     def __init__(self):
@@ -69,19 +70,20 @@ class FilterModel:
     # resets
 
     def device_reset(self):
-        self.covered.clear()
         self.trusted = False
         self.complete = False
+
+    def device_session_ended(self):
+        # The host takes the device's flits from before its reset, Recalls included, until its own link
+        # goes down, and only then abandons the recalls. So the old session's state ends here.
+        self.covered.clear()
         self.recalls.clear()
         self.resend_allowed.clear()
-
-    def device_requests_lost(self):
-        # answers the device sent before its reset still reach the host, up to the device's first INIT
         self.requests.clear()
         self.writes.clear()
         self.open_writes.clear()
 
-    def host_reset(self):
+    def host_session_ended(self):
         # trackers holding host requests are orphaned, and recalls are sent again after bring-up
         self.requests.clear()
         self.writes.clear()

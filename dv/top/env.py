@@ -72,7 +72,8 @@ class Loopback:
         self.gddr_latency = gddr_latency
         self.invariant_checks = 0
         self.resets_in_progress = {"dev": False, "host": False}
-        self.device_requests_pending = False
+        # an agent's reset whose session its peer has not yet ended
+        self.session_ending = {"dev": False, "host": False}
         self.link_monitor = link_monitor
         self.transmit_logs = transmit_logs
         self.backpressure = backpressure
@@ -185,29 +186,36 @@ class Loopback:
                 self.lane_flits["to_host"] += int(dut.device_tx_valid.value)
                 self.lane_flits["to_device"] += int(dut.host_tx_valid.value)
             self.note_resets()
-            running = self.agents_running()
+            receiving = self.receivers_running()
             if self.link_monitor and int(dut.phy_rst_n.value):
                 self.track_sessions()
                 self.sample_transmit()
-                if running:
-                    self.sample_link()
+                self.sample_link(receiving)
             if self.link_monitor:
                 self.check_invariants()
 
     def note_resets(self):
-        for name in ("dev", "host"):
+        for name, peer in (("dev", "host"), ("host", "dev")):
             low = not int(getattr(self.dut, f"{name}_rst_n").value)
             if low and not self.resets_in_progress[name] and self.reset_seen[name]:
                 if name == "dev":
                     self.filter.device_reset()
-                    if self.link_monitor:
-                        self.device_requests_pending = True
-                    else:
-                        self.filter.device_requests_lost()
-                else:
-                    self.filter.host_reset()
-                    self.device_requests_pending = False
+                # the agent takes nothing more of the peer's session before its reset
+                self.end_session(peer)
+                self.session_ending[name] = True
+                if not self.link_monitor:
+                    self.end_session(name)
             self.resets_in_progress[name] = low
+
+    def end_session(self, name):
+        """The session before `name`'s reset ends once its peer's link goes down or the peer is reset."""
+        if not self.session_ending[name]:
+            return
+        self.session_ending[name] = False
+        if name == "dev":
+            self.filter.device_session_ended()
+        else:
+            self.filter.host_session_ended()
 
     def check_invariants(self):
         """Every cycle: the filter covers each GPU-memory line a host cache may hold (except between a
@@ -228,26 +236,27 @@ class Loopback:
             raise AssertionError(f"cycle {self.cycle}: GPU-memory line {line:#x} sits in a host cache "
                                  f"({self.home.entry(line).holders}) while a GPU L1 may cache it")
 
-    def agents_running(self):
-        """Both agents out of a reset seen by the monitor.
+    def receivers_running(self):
+        """The directions whose receiving agent is out of reset, once both agents have been reset.
 
         Flits before the first reset come from a random start state, and a
         PHY delay of zero passes them straight to the taps, so they are not
-        checked. Flits while either agent is in reset are not checked either.
+        checked. While one agent is in reset the other still takes the flits
+        sent before that reset, up to the reset agent's first INIT.
         """
-        running = True
-        for name in ("dev", "host"):
+        running = {}
+        for name, into in (("dev", "to_device"), ("host", "to_host")):
             if not int(getattr(self.dut, f"{name}_rst_n").value):
                 self.reset_seen[name] = True
                 self.b_after_write_done = False
-                running = False
+                running[into] = False
                 # the agent's own receiver starts afresh, whatever INIT it hears next
-                into = "to_device" if name == "dev" else "to_host"
                 self.receivers[into].reset()
                 self.assemblers[into].reset()
-            elif not self.reset_seen[name]:
-                running = False
-        return running
+            else:
+                running[into] = True
+        seen = all(self.reset_seen.values())
+        return {into: up and seen for into, up in running.items()}
 
     def track_sessions(self):
         """After an agent's reset, the cycle at its receive tap from which the peer's flits belong to the new
@@ -310,10 +319,10 @@ class Loopback:
             if self.reset_seen[side] and sending:
                 self.tx_logs[direction].take(int(getattr(dut, f"{tx}_flit").value))
 
-    def sample_link(self):
+    def sample_link(self, receiving):
         dut = self.dut
-        for direction, tap in (("to_host", "host_rx"), ("to_device", "device_rx")):
-            if not int(getattr(dut, f"{tap}_valid").value):
+        for direction, tap, sender in (("to_host", "host_rx", "dev"), ("to_device", "device_rx", "host")):
+            if not receiving[direction] or not int(getattr(dut, f"{tap}_valid").value):
                 continue
             raw = int(getattr(dut, f"{tap}_flit").value)
             if not int(getattr(dut, f"{tap}_corrupted").value) and not crc_good(raw):
@@ -330,9 +339,7 @@ class Loopback:
             if (was_up or peer_reset) and not receiver.up:
                 self.assemblers[direction].reset()
                 self.link.link_down()
-                if direction == "to_host" and self.device_requests_pending:
-                    self.filter.device_requests_lost()
-                    self.device_requests_pending = False
+                self.end_session(sender)
             if flit is None:
                 continue
             for packet in self.assemblers[direction].take(flit):

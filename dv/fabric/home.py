@@ -810,13 +810,16 @@ class Home:
         self.rsp_out.append(HomeRsp(defs.FAB_RECALL_DONE, txn, I, 0, 0))
         self.stats["recall_done"] += 1
 
-    def _remove_line(self, line, count):
+    def _remove_line(self, line, count, recall=True):
         """Take a GPU-memory line out of every host cache, its dirty data to GPU memory.
 
         The line's own transaction finishes first, unless it waits on its
         MemRd or MemClaim, which the device may have parked behind this very
         recall. Then we go ahead, and dirty data that transaction took from
-        a snooped cache is written back here and dropped there.
+        a snooped cache is written back here and dropped there. A device
+        flush parks nothing, so the MemRd may be answered before our write
+        lands. The flush therefore writes that data back and leaves it with
+        the transaction too.
 
         A host-agent reset drops the request that asked for the removal. If
         that comes before we start, nothing is done. Once we have started,
@@ -835,8 +838,9 @@ class Home:
             dirty_all = {}
             if not owner and entry.proxy_wait is not None:
                 dirty_all.update(entry.proxy_wait["moved"])
-                entry.proxy_wait["moved"].clear()
-                entry.proxy_wait["taken"].clear()
+                if recall:
+                    entry.proxy_wait["moved"].clear()
+                    entry.proxy_wait["taken"].clear()
                 self.stats["recalls_beside_proxy_wait"] += 1
             for holder in list(entry.holders):
                 # a host-agent reset takes the client out of the holders
@@ -870,7 +874,7 @@ class Home:
         for line in sorted(self.device_lines_held() | removing):
             event = Event()
             done.append(event)
-            self.sched.spawn(self._signal_when_done(self._remove_line(line, count), event))
+            self.sched.spawn(self._signal_when_done(self._remove_line(line, count, recall=False), event))
         yield lambda: all(event.fired for event in done)
         self.rsp_out.append(HomeRsp(defs.FAB_DEV_FLUSH_DONE, txn, I, 0, 0))
         self.flushes_done += 1

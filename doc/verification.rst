@@ -128,7 +128,12 @@ engine's fetches (IDs from 0x80) alone, with SLVERR.
 
 The home plays the home agent of the specification (Host fabric interface),
 stale WriteBacks, error Comps and the poison after a host-agent reset
-included. At that reset it drops the agent's requests still open, so none is
+included. When a recall meets a transaction of its line that waits on its
+MemRd, the home writes back the dirty data that the transaction took and
+drops it there, as the specification allows, because the device parks that
+MemRd behind the recall. A device flush does the same write-back but leaves
+the data with the transaction, because nothing parks the MemRd then and its
+answer may come from GPU memory before the write lands. At that reset it drops the agent's requests still open, so none is
 answered afterwards (Rapakivi-C2C interface specification, Reset of one agent
 alone). RdShared is answered from memory after the DDR latency or from the
 owner after a SnpShared, and sometimes carries extra sectors. The home fails
@@ -2009,11 +2014,17 @@ seeds      command                                                             g
            REGRESS_HOURS=0.6``
 =========  ==================================================================  ==========  ===========
 
-The two random reset-pair tests of top_agent_reset were run alone
-(``COCOTB_TEST_FILTER=random_reset_pairs``) at scale 1 on seeds 3, 5, 7, 11,
-13, 17, 19, 42 and 101 as well as on the CI seed. Seeds 7, 17, 19 and 101
-failed, as the README's known issues say, and the others passed. They have
-not been through ``make regress``.
+The whole top_agent_reset group ran at scale 1 on seeds 3, 5, 7, 11, 17,
+19 and 101 and at scale 2 on seeds 7 and 24, and every test passed. Seeds 7,
+17, 19 and 101 had failed the random reset-pair tests before the proxy's
+MemWrite at link down and the loopback model's end of a reset agent's
+session were mended. Seed 42 then failed
+``host_reset_soon_after_device_reset``, because the home dropped the dirty
+data of a read waiting on its MemRd when a device flush wrote that data back
+(GPU, GDDR and fabric models). With the home mended, the group passed on
+seeds 24 and 42, and top_reset, top_ring and top_gpu_memory passed on their
+CI seeds. The other seeds were not run again after that change, and the
+group has not been through ``make regress``.
 
 ``shared_fill_over_dirty_client_line`` replays seed 142584 of
 ``reduced_gpu_memory``, on which an earlier sweep found a read fill that the

@@ -40,9 +40,12 @@ sequenced flit), 3 (INIT), 4 (idle), 5 (any data header) and 6 (three data
 packets, or a random flit at the rate setting, whose replays build the backlog
 that packs three answers into one flit). Because the lane marks each corrupted
 flit, the monitor also checks that all other flits left their sender with a
-good CRC. The link monitor reads the receive taps only while both agents are
-out of a reset it has seen, and each sender's transmit tap whenever that
-sender is, because the agents hold random state before their first reset.
+good CRC. The agents hold random state before their first reset, so the link
+monitor reads nothing until both have been reset once. From then on it reads
+each receive tap while the agent behind it is out of reset, and each sender's
+transmit tap while that sender is. While one agent is in reset the other
+still takes the flits sent before that reset, and so does the monitor, up to
+the reset agent's first INIT, which takes the survivor's link down.
 After a reset of an agent the monitor takes no flit at that agent's receive
 tap until the peer's first INIT sent after the agent's first new flit has
 reached the peer. Flits the peer sent before then, INIT flits of its own
@@ -94,9 +97,15 @@ covered, and not the filter pipeline. A line becomes covered when an answer to
 a MemRead or MemClaim of it reaches the host agent's PHY input, and stays
 covered until the RecallAck that frees its region reaches the device's PHY
 input. Each Recall must name all covered lines of its region. A device-agent
-reset clears the lines and makes the filter untrusted until DeviceFlushDone
-reaches the device, and a host-agent reset keeps the lines and lets each
-outstanding recall be sent again. The same model pairs each MemRead, MemClaim
+reset makes the filter untrusted until DeviceFlushDone reaches the device.
+The lines, the outstanding recalls and the open proxy requests of the
+session before that reset end only when the host's link goes down on the
+device's first INIT, or at a reset of the host before then, because until then the
+host still takes what the device sent before its reset. A Recall that arrives
+in that window is therefore outstanding until the link goes down, after which
+the device may reuse its tag. A host-agent reset keeps the lines, and when
+the device's link goes down the proxy requests end and each outstanding
+recall may be sent again. The same model pairs each MemRead, MemClaim
 and MemWrite with its one answer, fails a proxy tag reused while open, and
 fails a MemRead or MemClaim that reaches the device while an earlier MemWrite
 of its line has no MemWriteDone at the host, except a read the home sent
@@ -125,7 +134,12 @@ engine's fetches (IDs from 0x80) alone, with SLVERR.
 
 The home plays the home agent of the specification (Host fabric interface),
 stale WriteBacks, error Comps and the poison after a host-agent reset
-included. At that reset it drops the agent's requests still open, so none is
+included. When a recall meets a transaction of its line that waits on its
+MemRd, the home writes back the dirty data that the transaction took and
+drops it there, as the specification allows, because the device parks that
+MemRd behind the recall. A device flush does the same write-back but leaves
+the data with the transaction, because nothing parks the MemRd then and its
+answer may come from GPU memory before the write lands. At that reset it drops the agent's requests still open, so none is
 answered afterwards (Rapakivi-C2C interface specification, Reset of one agent
 alone). RdShared is answered from memory after the DDR latency or from the
 owner after a SnpShared, and sometimes carries extra sectors. The home fails
@@ -246,6 +260,11 @@ group                 test                                         checks
 \                     ``host_reset_soon_after_device_reset``       the same with the device reset first and the host 0 to 60 cycles later, every third cycle
 \                     ``proxy_answer_taken_at_link_down``          PHY delays 2 and no m_fab_dat credit: a device reset 0 to 5 cycles after MemReadData(X) leaves, held two cycles and then
                                                                    one, and a MemWr of X 40 cycles later: the MemWrite is sent at once and MemWrRetired comes once the credits return
+\                     ``random_reset_pairs_any_timing``            56 trials, each with new PHY delays (0 to 24 each way), traffic both ways, dirty GPU-memory lines in CPU caches and in half
+                                                                   the trials a recall in flight, then a reset of either agent (1 to 8 cycles, often one edge) and of the other 0 to 60 cycles
+                                                                   later or not at all: each trial drains clean with its last session's flits taken in order
+\                     ``random_reset_pairs_at_delay_limits``       40 such trials at delays of 0 to 2 and 22 to 24, half of the gaps set so that the second reset ends the INITs its agent
+                                                                   sends in answer just as they would reach the first agent after its quiet time
 ``perf_proxy``        ``cpu_reads_of_gpu_memory``                  host-bound DAT load of full-line CPU reads of GPU memory
 ``perf_filter``       ``filter_occupancy_and_recalls``             filter occupancy and recall rate in use case 2, and the counters against the model
 ``top_victim_queue``  ``victim_queue_under_mixed_traffic``         four recall trackers: at most four Recalls out, then with RecallLine held, new regions of six full sets queue exactly the
@@ -277,6 +296,18 @@ group                 test                                         checks
 \                     ``outputs_low_in_reset``                     each agent reset in mixed traffic: every ready and valid output, ``pready`` and ``m_phy_valid`` low in every cycle while
                                                                    ``rst_n`` is low
 ====================  ===========================================  ============================================================================================================================
+
+The random reset-pair tests draw each trial from the seed and log it before
+its resets, so a failing trial can be read from the log and run again on the
+same seed. A trial starts with both agents held in reset for 26 cycles, which
+empties both PHY lanes. The new delays are set inside that window, because a
+lane is a shift register tapped at its delay and moving the tap with flits in
+it would drop or repeat them. The trial then waits for DeviceFlushDone and
+for at least two dirty GPU-memory lines in the CPU caches, helped by four CPU
+whole-line stores to lines that nothing else touches. In a recall trial, CPU loads of 72
+regions overfill the filter and the resets wait for a recall in flight. The
+gap counts from the cycle in which the first reset is asserted, so a gap
+shorter than the first reset's length overlaps the two.
 
 ``drain_bound_under_inserting_reads`` checks the drain against the
 specification's length of a drain (Command ring), taking R and L from the
@@ -1995,6 +2026,18 @@ seeds      command                                                             g
 1 to 20    ``make regress REGRESS_GROUPS=top_agent_reset REGRESS_JOBS=3        20          20 passed
            REGRESS_HOURS=0.6``
 =========  ==================================================================  ==========  ===========
+
+The whole top_agent_reset group ran at scale 1 on seeds 3, 5, 7, 11, 17,
+19 and 101 and at scale 2 on seeds 7 and 24, and every test passed. Seeds 7,
+17, 19 and 101 had failed the random reset-pair tests before the proxy's
+MemWrite at link down and the loopback model's end of a reset agent's
+session were mended. Seed 42 then failed
+``host_reset_soon_after_device_reset``, because the home dropped the dirty
+data of a read waiting on its MemRd when a device flush wrote that data back
+(GPU, GDDR and fabric models). With the home mended, the group passed on
+seeds 24 and 42, and top_reset, top_ring and top_gpu_memory passed on their
+CI seeds. The other seeds were not run again after that change, and the
+group has not been through ``make regress``.
 
 ``shared_fill_over_dirty_client_line`` replays seed 142584 of
 ``reduced_gpu_memory``, on which an earlier sweep found a read fill that the

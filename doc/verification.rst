@@ -139,8 +139,9 @@ MemRd, the home writes back the dirty data that the transaction took and
 drops it there, as the specification allows, because the device parks that
 MemRd behind the recall. A device flush does the same write-back but leaves
 the data with the transaction, because nothing parks the MemRd then and its
-answer may come from GPU memory before the write lands. At that reset it drops the agent's requests still open, so none is
-answered afterwards (Rapakivi-C2C interface specification, Reset of one agent
+answer may come from GPU memory before the write lands. At a host-agent
+reset the home drops the agent's requests still open, so none is answered
+afterwards (Rapakivi-C2C interface specification, Reset of one agent
 alone). RdShared is answered from memory after the DDR latency or from the
 owner after a SnpShared, and sometimes carries extra sectors. The home fails
 snoop data with no half-1 beat within 2,000 cycles, any beat after it, a

@@ -846,18 +846,8 @@ async def one_edge_reset_in_walk(dut):
     env.host.hold_all = False
     await env.reset(cycles=1)
     await env.bring_up()
-    reads = writes = 0
     fresh = [CPU_BASE_LINE + 0x9680 + index for index in range(16)]
-    for _ in range(80):
-        line = rng.choice(fresh)
-        if rng.random() < 0.2:
-            address, data, size = random_write(rng, line)
-            env.write(address, data, rng.randrange(16), size=size)
-            writes += 1
-        else:
-            address, length, burst, size = random_read(rng, line)
-            env.read(address, length, rng.randrange(16), burst, size)
-            reads += 1
+    reads, writes = await random_traffic(env, fresh, 80)
     await env.drain(reads, writes)
 
 
@@ -884,16 +874,6 @@ async def one_edge_reset_aw_queued(dut):
     env.axi_pauses()
     await env.reset(cycles=1)
     await env.bring_up()
-    reads = writes = 0
     fresh = [CPU_BASE_LINE + 0x9780 + index for index in range(16)]
-    for _ in range(60):
-        line = rng.choice(fresh)
-        if rng.random() < 0.3:
-            address, data, size = random_write(rng, line)
-            env.write(address, data, rng.randrange(16), size=size)
-            writes += 1
-        else:
-            address, length, burst, size = random_read(rng, line)
-            env.read(address, length, rng.randrange(16), burst, size)
-            reads += 1
+    reads, writes = await random_traffic(env, fresh, 60, write_rate=0.3)
     await env.drain(reads, writes)

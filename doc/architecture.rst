@@ -765,6 +765,9 @@ not hold valid, so no lookup waits for them. A read never follows a write one cy
 write's merged data lands in stage 4, after the read's stage 2 bank read.
 Reads and writes of a set also wait while a snoop or completion of that set
 waits, or a stream to one set would keep them out for as long as it lasts.
+A snoop likewise waits while a completion of its set waits, because snoops
+taken every three cycles would otherwise keep a stage of that set busy in
+every cycle the completion looks.
 For the same reason a write waits while a read of its set (new, parked or
 retried) waits and it is the reads' turn. Write hits streaming into one set
 take every other cycle, and in the cycles between the write one ahead and

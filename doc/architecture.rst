@@ -1042,7 +1042,10 @@ cycle. The WRT sender picks a sendable write into a pick register that holds a
 copy of the tag for each RAM, reads its two halves from the write data RAMs in
 the next cycle and packs the sectors of its mask in the one after, one data
 beat a cycle. A write is sendable only after its MemWrAccept has gone to the
-fabric port, so MemWrRetired can never overtake it. MEM_WRITE beats find their
+fabric port, so MemWrRetired can never overtake it. At ``link_down`` the
+senders are emptied and the tag table resends every unanswered request after
+bring-up, but a MemWrite whose first beat was taken still offers its second,
+which the link port takes and drops. MEM_WRITE beats find their
 tag in a 256-entry table indexed by the home's ``txn``.
 
 RSP and DAT beats from the link port enter an input register each, which costs

@@ -646,8 +646,12 @@ hold dirty (``client_dirty.py``), from WriteSectors taken and RdUnique fill
 sectors marked dirty, until a WriteBack or a SnpResp I gives the line up. Each
 WriteBack mask and each dirty sector of snoop data must lie in that set (or in
 the set at an earlier give-up, until the next Comp). This catches clean
-sectors that come back as dirty, a fault that data values alone cannot show. A
-test with requests outstanding and no handshake for 3,000 cycles fails.
+sectors that come back as dirty, a fault that data values alone cannot show.
+The snoop-only request merges snoop data only while the directory shows the
+client in E, O or M. Otherwise the client has given the line up and may still
+answer from its writeback buffer, so the data is dropped and must match the
+line as it was when the client last gave the home dirty data, or a later
+version. A test with requests outstanding and no handshake for 3,000 cycles fails.
 
 Protocol-model cases
 ~~~~~~~~~~~~~~~~~~~~

@@ -50,6 +50,7 @@ class UnitHome(Home):
         self.fail_lines = {}
         self.wb_hold_lines = set()
         self.wb_ack_early = False
+        self.handed_over = {}
 
     def probe(self, line, invalidate):
         op = defs.FAB_RD_UNIQUE if invalidate else defs.FAB_RD_SHARED
@@ -98,13 +99,36 @@ class UnitHome(Home):
             return result
         entry = self.entry(line)
         invalidate = op == defs.FAB_RD_UNIQUE
+        owner = entry.holders.get(CLIENT, I) in (M, O, E)
         new_state, dirty = yield from self._snoop_client(line, invalidate)
         if new_state == I:
             entry.holders.pop(CLIENT, None)
         else:
             entry.holders[CLIENT] = new_state
-        self._merge(line, dirty, "client snoop")
+        if owner:
+            self._merge(line, dirty, "client snoop")
+        elif dirty:
+            self._check_stale_snoop(line, dirty)
         return None
+
+    def _check_stale_snoop(self, line, dirty):
+        """Snoop data of a line the client no longer owns, which the home drops.
+
+        The probe snoops without asking the directory. A client that gave the
+        line up while its WriteBack is still queued answers from the writeback
+        buffer, so the data must be the copy it last handed over or newer.
+        """
+        bound = self.handed_over.get(line)
+        if bound is None:
+            raise FabricError(f"probe of line {line:#x}: dirty data from a client that never gave the line up")
+        observed = {16 * sector + index: value for sector, data in dirty.items() for index, value in enumerate(data)}
+        self.model.check(bound, observed, f"stale snoop data of line {line:#x}")
+        self.stats["probes_stale"] += 1
+
+    def _check_dirty(self, line, dirty, source):
+        super()._check_dirty(line, dirty, source)
+        if dirty and source in (CLIENT, "client snoop", "client write-back"):
+            self.handed_over[line] = self.model.bound_now(line, include_pending=False)
 
     def _fail_read(self, line, txn):
         """An error Comp with no fill; the directory keeps the client's state as it was."""

@@ -85,7 +85,8 @@ transmit log checks that each resent flit repeats its first transmission, and
 the error tests check that in each direction a correct receiver took the
 sender's first transmissions in order, that each agent's ``CNT_CRC_ERR``
 equals the flits its lane corrupted, and that the sender's ``CNT_REPLAY`` is
-not zero. A test that makes no AXI progress for 6,000 cycles with transactions
+not zero once a sequenced flit was corrupted. A lost idle flit needs no
+replay. A test that makes no AXI progress for 6,000 cycles with transactions
 outstanding fails. The two tests of close resets in top_agent_reset wait for
 the CPU caches' random operations to end before they wait for the whole
 testbench to go idle, and fail when no CPU operation starts for 20,000 cycles,
@@ -192,7 +193,7 @@ group               test                                   checks
 \                   ``writes_on_one_id``                   two IDs shared by writes to owned lines and to lines CPUs hold dirty: B keeps AW order
 \                   ``narrow_writes``                      beats of 1 to 8 bytes, each read back on its ID
 \                   ``write_without_strobes``              one-beat writes with no strobe: ``PARTIAL``, ``MASK`` zero and an empty byte-enable slot, B OKAY, line unchanged
-``top_errors``      ``random_crc_errors``                  random errors both ways under mixed traffic, a replay each way
+``top_errors``      ``random_crc_errors``                  random errors both ways under mixed traffic, at least one on a sequenced flit and a replay each way
 \                   ``error_on_three_packet_flit``         errors on device-bound flits carrying data of three responses
 \                   ``crc_errors_on_chosen_flits``         each way, three flits by index (payload, link word and CRC bit), then data-header, sequenced and idle flits, delays 24 and 0
 \                   ``crc_errors_on_init_flits``           a device reset in traffic with three INIT flits corrupted each way during bring-up

@@ -502,16 +502,19 @@ class Loopback:
         return int.from_bytes(value, "little") if isinstance(value, (bytes, bytearray)) else int(value)
 
     async def check_crc_counters(self):
-        """Each agent counts exactly the flits its PHY lane corrupted, and their sender replayed."""
+        """Each agent counts exactly the flits its PHY lane corrupted, and their sender replayed
+        once a sequenced flit was lost. A lost idle flit needs no replay."""
         dut = self.dut
         for receiver, sender, direction in ((self.dev_apb, self.host_apb, "to_device"),
                                             (self.host_apb, self.dev_apb, "to_host")):
             corrupted = int(getattr(dut, f"{direction}_corrupted_count").value)
+            sequenced = int(getattr(dut, f"{direction}_sequenced_corrupted_count").value)
             errors = await self.register(receiver, defs.REG_CNT_CRC_ERR)
             if errors != corrupted:
                 raise AssertionError(f"{direction}: CNT_CRC_ERR {errors}, the lane corrupted {corrupted} flits")
-            if corrupted and not await self.register(sender, defs.REG_CNT_REPLAY):
-                raise AssertionError(f"{direction}: {corrupted} flits corrupted and the sender's CNT_REPLAY is 0")
+            if sequenced and not await self.register(sender, defs.REG_CNT_REPLAY):
+                raise AssertionError(f"{direction}: {sequenced} sequenced flits corrupted and the sender's "
+                                     f"CNT_REPLAY is 0")
 
     # hand-driven accesses, for the first cycle after a reset
 

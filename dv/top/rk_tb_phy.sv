@@ -19,6 +19,7 @@ module rk_tb_phy (
     output logic                  m_corrupted,
     output logic [          31:0] flit_count,
     output logic [          15:0] corrupted_count,
+    output logic [          15:0] sequenced_corrupted_count,
     output logic [          15:0] three_packet_count
 );
 
@@ -96,6 +97,7 @@ module rk_tb_phy (
       lfsr_reg <= inject_seed | 32'd1;
       flit_count <= '0;
       corrupted_count <= '0;
+      sequenced_corrupted_count <= '0;
       three_packet_count <= '0;
       for (int i = 0; i < STAGES; i++) begin
         stage_valid[i] <= 1'b0;
@@ -106,6 +108,7 @@ module rk_tb_phy (
       lfsr_reg <= {lfsr_reg[30:0], lfsr_reg[31] ^ lfsr_reg[21] ^ lfsr_reg[1] ^ lfsr_reg[0]};
       if (s_valid) flit_count <= flit_count + 32'd1;
       if (hit) corrupted_count <= corrupted_count + 16'd1;
+      if (hit && sequenced) sequenced_corrupted_count <= sequenced_corrupted_count + 16'd1;
       if (hit && data_packets >= 3'd3) three_packet_count <= three_packet_count + 16'd1;
       stage_flit[0] <= flit_in;
       stage_valid[0] <= s_valid;

@@ -232,6 +232,8 @@ module tb_loopback #(
     output logic                  host_rx_corrupted,
     output logic [          15:0] to_host_corrupted_count,
     output logic [          15:0] to_device_corrupted_count,
+    output logic [          15:0] to_host_sequenced_corrupted_count,
+    output logic [          15:0] to_device_sequenced_corrupted_count,
     output logic [          15:0] to_device_three_packet_count,
     input  logic                  meter_enable,
     input  logic                  wstrb_clear,
@@ -446,6 +448,7 @@ module tb_loopback #(
       .m_corrupted(host_rx_corrupted),
       .flit_count(to_host_flit_count),
       .corrupted_count(to_host_corrupted_count),
+      .sequenced_corrupted_count(to_host_sequenced_corrupted_count),
       .three_packet_count()
   );
 
@@ -467,6 +470,7 @@ module tb_loopback #(
       .m_corrupted(device_rx_corrupted),
       .flit_count(to_device_flit_count),
       .corrupted_count(to_device_corrupted_count),
+      .sequenced_corrupted_count(to_device_sequenced_corrupted_count),
       .three_packet_count(to_device_three_packet_count)
   );
 

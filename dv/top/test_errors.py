@@ -28,14 +28,33 @@ async def random_crc_errors(dut):
             env.write((line << defs.LINE_SHIFT) + rng.randrange(96), bytes(rng.getrandbits(8) for _ in range(16)))
         if rng.random() < 0.3:
             await env.wait_cycles(rng.randint(1, 6))
+
+    # A lost idle flit needs no replay, so a lane whose random errors all hit idle flits
+    # also corrupts one sequenced flit.
+    for direction in ("to_host", "to_device"):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(getattr(dut, f"{direction}_sequenced_corrupted_count").value):
+            continue
+        done = int(getattr(dut, f"{direction}_corrupted_count").value) + 1
+        await RisingEdge(dut.clk)
+        env.inject(direction, INJECT_PREDICATE, predicate=PRED_SEQUENCED, limit=done, bit=rng.randrange(608))
+        for _ in range(8):
+            random_read(env, rng, lines)
+        await corrupt_until(env, direction, done)
+        env.inject(direction, INJECT_RATE, rate=600)
+
     await env.drain(limit=40000)
     env.inject("to_host", 0)
     env.inject("to_device", 0)
     to_host = int(dut.to_host_corrupted_count.value)
     to_device = int(dut.to_device_corrupted_count.value)
-    dut._log.info(f"corrupted flits: to host {to_host}, to device {to_device}; replays "
+    sequenced = {direction: int(getattr(dut, f"{direction}_sequenced_corrupted_count").value)
+                 for direction in ("to_host", "to_device")}
+    dut._log.info(f"corrupted flits: to host {to_host}, to device {to_device}, sequenced {sequenced}; replays "
                   f"{env.tx_logs['to_host'].resends} and {env.tx_logs['to_device'].resends} flits resent; {env.summary()}")
     assert to_host > 0 and to_device > 0, "no flit was corrupted"
+    assert all(sequenced.values()), f"no sequenced flit was corrupted in a direction: {sequenced}"
     if env.tx_logs["to_host"].resends:
         env.coverage.event("replay_to_host")
     if env.tx_logs["to_device"].resends:

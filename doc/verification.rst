@@ -2002,48 +2002,33 @@ runs on the next, and ``REGRESS_HOURS`` stops the sweep from starting a
 further seed after that long, in which case it fails. The sweep takes hours
 and is not part of CI.
 
-The RTL of release 1.0, with its checkers, ran over all 20 seeds at scale
-2, as two runs of two group runs at a time on one machine, in 1 hour and 45
-minutes. Every group run passed. The link receiver's quiet time, the proxy
-tags at link down, the distributor's R and B turns and the client's same-set
-issue rule have changed since and have not been swept.
+The present RTL, with its checkers, ran over seeds 1 to 10 at scale 2, six
+group runs at a time on one machine, in 1 hour and 28 minutes. Every group
+run passed. The sweep was stopped by hand once seed 10 was complete, so
+seeds 11 to 20 have not run on this RTL. The tests then changed in three
+places only: two gpu_port_errors tests draw their traffic from the group's
+``random_traffic``, the client probe merges snoop data only from a holder,
+and ``random_crc_errors`` corrupts a flit that carries packets when the
+random errors hit none.
 
-==========  ===================================================================  ==========  ===========
-seeds       command                                                              group runs  result
-==========  ===================================================================  ==========  ===========
-1 to 10     ``make regress REGRESS_SEEDS=10 REGRESS_JOBS=2 REGRESS_HOURS=2.3``   300         300 passed
-11 to 20    ``make regress REGRESS_FIRST=11 REGRESS_JOBS=2 REGRESS_HOURS=2.3``   300         300 passed
-==========  ===================================================================  ==========  ===========
+==========  ==========================================================  ==========  ===========
+seeds       command                                                     group runs  result
+==========  ==========================================================  ==========  ===========
+1 to 10     ``make regress REGRESS_JOBS=6 REGRESS_HOURS=3``, stopped    310         310 passed
+            after seed 10
+==========  ==========================================================  ==========  ===========
 
-The tests ran as they stood before the last test changes. After the sweep
-the test ``link_return_stale_lines`` of gpu_port_errors was added, checks
-were tightened in ``recall_tag_reused_after_device_reset`` (proxy),
-``lookups_through_drain`` (filter) and ``second_request_restarts_replay``
-(link_errors), and two tests of top_spec_rules came to share one traffic
-task, and top_agent_reset gained ``reset_device_request_in_receive_buffer``.
-The RTL and checkers are the same. The five groups with new or tighter
-checks ran again on the 20 seeds from the release tree:
-
-=========  ==================================================================  ==========  ===========
-seeds      command                                                             group runs  result
-=========  ==================================================================  ==========  ===========
-1 to 20    ``make regress REGRESS_GROUPS="gpu_port_errors proxy filter         80          80 passed
-           link_errors" REGRESS_JOBS=4 REGRESS_HOURS=0.7``
-1 to 20    ``make regress REGRESS_GROUPS=top_agent_reset REGRESS_JOBS=3        20          20 passed
-           REGRESS_HOURS=0.6``
-=========  ==================================================================  ==========  ===========
-
-The whole top_agent_reset group ran at scale 1 on seeds 3, 5, 7, 11, 17,
-19 and 101 and at scale 2 on seeds 7 and 24, and every test passed. Seeds 7,
-17, 19 and 101 had failed the random reset-pair tests before the proxy's
-MemWrite at link down and the loopback model's end of a reset agent's
-session were mended. Seed 42 then failed
-``host_reset_soon_after_device_reset``, because the home dropped the dirty
-data of a read waiting on its MemRd when a device flush wrote that data back
-(GPU, GDDR and fabric models). With the home mended, the group passed on
-seeds 24 and 42, and top_reset, top_ring and top_gpu_memory passed on their
-CI seeds. The other seeds were not run again after that change, and the
-group has not been through ``make regress``.
+An earlier sweep of all 20 seeds, on the RTL before the last fixes to the
+proxy at link down, the distributor's walk and the client's snoops, passed
+584 of 600 group runs. The 16 failures came from five testbench faults,
+each since mended: the GPU scoreboard judged poison only when the answer
+arrived, the home model dropped a waiting read's dirty data when a device
+flush wrote it back, the close-reset tests gave the CPU traffic a fixed time
+limit, the client probe merged a stale snoop answer, and
+``random_crc_errors`` required a replay when every corrupted flit was idle.
+Seed 142555 of top_errors passes on the present tree with the mended test.
+Seed 142573 of client passes on the present tree with the probe as it was,
+and on the earlier tree with the mended probe.
 
 ``shared_fill_over_dirty_client_line`` replays seed 142584 of
 ``reduced_gpu_memory``, on which an earlier sweep found a read fill that the

@@ -33,3 +33,12 @@ public_flat_rd -module "rk_distributor_order" -var "append_same_mshr"
 // The proxy tag table's answer and link_down, which a proxy reset test lines up
 public_flat_rd -module "rk_proxy_tags" -var "link_down"
 public_flat_rd -module "rk_proxy_tags" -var "answer_dat_valid"
+// The link-down walk and the AW queue, which the one-edge reset tests of gpu_port_errors wait for
+public_flat_rd -module "rk_coalescer" -var "walk_active_reg"
+public_flat_rd -module "rk_coalescer" -var "walk_index_reg"
+public_flat_rd -module "rk_coalescer_intake" -var "queue_count_reg"
+public_flat_rd -module "rk_coalescer_intake" -var "queue_head_reg"
+// The WRT sender's beat state at link_down, which the proxy fault test watches
+public_flat_rd -module "rk_proxy_send" -var "link_down"
+public_flat_rd -module "rk_proxy_send" -var "out_valid_reg"
+public_flat_rd -module "rk_proxy_send" -var "out_second_reg"

@@ -93,8 +93,11 @@ answers, the read data buffer, per-ID order and the R and B channels. The
 coalescer attaches one waiter a cycle to the distributor (``wt_*``, with
 ``wt_error`` for an SLVERR without data) and aborts MSHRs after a link down
 (``abort_*``). The distributor reports each complete answer to a ReadSectors
-(``ans_*``), each WriteDone (``wdone_*``) and each waiter served (``srv_*``).
-The coalescer's last intake stage sees answers in the cycle they arrive, so a
+(``ans_*``) and each WriteDone (``wdone_*``). It reports each waiter served
+on one of two paths, ``srv_read_*`` for a read whose last R beat was taken and
+``srv_write_*`` for a write whose B was taken. Both can be valid in one cycle,
+the coalescer takes both without back-pressure, and the two never name the same
+MSHR, because a write MSHR holds exactly one waiter, a write. The coalescer's last intake stage sees answers in the cycle they arrive, so a
 waiter never attaches to a request whose ``ans_valid`` came before its
 ``wt_valid``. The two can come in the same cycle, and the distributor must then
 count the waiter as attached before the answer. Every waiter of a ReadSectors

@@ -6,9 +6,9 @@
 // sectors at attach joins its MSHR's wait list, and when an answer lands, the
 // walker detaches that list and checks one waiter per cycle, putting back the
 // ones that still wait. When a waiter is dispatched, its successor in the ID
-// list is checked next through the promotion queue. The list links and wait
-// lists are flops, while the ID-list tails and the needed sectors sit in RAMs,
-// read a cycle ahead of the attach and by the walker.
+// list is checked next through the promotion queue of its channel. The list
+// links and wait lists are flops, while the ID-list tails and the needed
+// sectors sit in RAMs, read a cycle ahead of the attach and by the walker.
 `include "rk_defs.vh"
 
 module rk_distributor_order #(
@@ -54,7 +54,7 @@ module rk_distributor_order #(
   localparam LIST_W = ID_W + 1;
   localparam LISTS = 2 * (1 << AXI_ID_W);
   localparam CHECK_W = MASK_W + 1 + ID_W;
-  localparam PROMOTION_W = WAITER_W + 1 + ID_W;
+  localparam PROMOTION_W = WAITER_W + ID_W;
   localparam PROMOTION_DEPTH = 8;
   localparam PROMOTION_COUNT_W = $clog2(PROMOTION_DEPTH + 1);
   localparam [PROMOTION_COUNT_W-1:0] PROMOTION_FULL = PROMOTION_DEPTH;
@@ -197,19 +197,25 @@ module rk_distributor_order #(
 
   assign check_mshr = check_mshr_reg;
 
-  // Promotion queue: successors that just became the head of their ID
-  wire                         promotion_valid;
-  wire [         WAITER_W-1:0] promotion_waiter;
-  wire                         promotion_write;
-  wire [             ID_W-1:0] promotion_id;
-  wire [PROMOTION_COUNT_W-1:0] promotion_count;
-  wire                         promotion_pop;
-  wire                         promotion_room;
+  // Promotion queues: successors that just became the head of their ID
+  wire                         read_promotion_valid;
+  wire [         WAITER_W-1:0] read_promotion_waiter;
+  wire [             ID_W-1:0] read_promotion_id;
+  wire [PROMOTION_COUNT_W-1:0] read_promotion_count;
+  wire                         read_promotion_pop;
+  wire                         read_promotion_room;
+  wire                         write_promotion_valid;
+  wire [         WAITER_W-1:0] write_promotion_waiter;
+  wire [             ID_W-1:0] write_promotion_id;
+  wire [PROMOTION_COUNT_W-1:0] write_promotion_count;
+  wire                         write_promotion_pop;
+  wire                         write_promotion_room;
 
   // Check of a walked waiter
   wire                         check_ready;
   wire                         check_reappend;
   wire                         check_wants_dispatch;
+  wire                         check_room;
   wire                         check_port_free;
   wire                         check_dispatch;
   wire                         check_defer;
@@ -218,50 +224,70 @@ module rk_distributor_order #(
   wire                         check_has_successor;
   wire [         WAITER_W-1:0] check_successor;
 
-  // Check of a promoted waiter
-  wire                         promotion_ready;
-  wire                         promotion_dispatch;
-  wire                         promotion_park;
-  wire                         promotion_port_free;
-  wire                         promotion_append_same;
-  wire                         promotion_has_successor;
-  wire [         WAITER_W-1:0] promotion_successor;
-  wire                         promotion_read;
-  wire                         promotion_written;
+  // Checks of the promoted waiters
+  wire                         read_promotion_ready;
+  wire                         read_promotion_dispatch;
+  wire                         read_promotion_park;
+  wire                         read_promotion_append_same;
+  wire                         read_promotion_has_successor;
+  wire [         WAITER_W-1:0] read_promotion_successor;
+  wire                         write_promotion_ready;
+  wire                         write_promotion_dispatch;
+  wire                         write_promotion_park;
+  wire                         write_promotion_append_same;
+  wire                         write_promotion_has_successor;
+  wire [         WAITER_W-1:0] write_promotion_successor;
+  wire                         write_port_late_free;
 
   assign check_ready = check_valid_reg && ((check_need & ~check_arrived) == {MASK_W{1'b0}});
   assign check_reappend = check_valid_reg && !check_ready;
   assign check_wants_dispatch = check_ready && head_reg[check_waiter_reg];
+  assign check_mark = check_ready && !check_stall;
 
   // A promoted waiter that the walker marks ready in the same cycle is not
   // yet a head, so the promotion path dispatches it and the walker does not
-  assign promotion_ready = data_ready_reg[promotion_waiter] ||
-      (check_ready && (check_waiter_reg == promotion_waiter));
-  assign promotion_port_free = promotion_write ? !attach_write : !attach_read;
-  assign promotion_dispatch = promotion_valid && promotion_ready && promotion_port_free;
-  assign promotion_park = promotion_valid && !promotion_ready;
-  assign promotion_pop = promotion_dispatch || promotion_park;
-  assign promotion_read = promotion_dispatch && !promotion_write;
-  assign promotion_written = promotion_dispatch && promotion_write;
+  assign read_promotion_ready = data_ready_reg[read_promotion_waiter] ||
+      (check_ready && (check_waiter_reg == read_promotion_waiter));
+  assign read_promotion_dispatch = read_promotion_valid && read_promotion_ready && !attach_read;
+  assign read_promotion_park = read_promotion_valid && !read_promotion_ready;
+  assign read_promotion_pop = read_promotion_dispatch || read_promotion_park;
 
-  assign promotion_room = (promotion_count != PROMOTION_FULL);
-  assign check_port_free = !check_write || !(attach_write || promotion_written);
+  assign write_promotion_ready = data_ready_reg[write_promotion_waiter] ||
+      (check_ready && (check_waiter_reg == write_promotion_waiter));
+  assign write_promotion_dispatch = write_promotion_valid && write_promotion_ready && !attach_write;
+  assign write_promotion_park = write_promotion_valid && !write_promotion_ready;
+  assign write_promotion_pop = write_promotion_dispatch || write_promotion_park;
+
+  assign read_promotion_room = (read_promotion_count != PROMOTION_FULL);
+  assign write_promotion_room = (write_promotion_count != PROMOTION_FULL);
+  assign write_port_late_free = !(attach_write || write_promotion_dispatch);
+
   // The R ready queue takes the walker's dispatch on a port of its own. When
   // one answer serves reads on many IDs, walked read heads would otherwise
   // lose to promotions nearly every cycle, fill the promotion queue and stall
-  // the walker. A walked write that loses its port goes through the promotion
-  // queue, so the walker stalls only on a full promotion queue and its detach
-  // never waits on the attach decision of the same cycle.
-  assign check_stall = check_wants_dispatch && !promotion_room;
-  assign check_dispatch = check_wants_dispatch && promotion_room && check_port_free;
-  assign check_defer = check_wants_dispatch && promotion_room && !check_port_free;
-  assign check_mark = check_ready && !check_stall;
+  // the walker. A walked write that loses its port goes through the write
+  // promotion queue, so the walker stalls only on a full promotion queue and
+  // its detach never waits on the attach decision of the same cycle.
+  assign check_room = check_write ? write_promotion_room : read_promotion_room;
+  assign check_port_free = !check_write || write_port_late_free;
+  assign check_stall = check_wants_dispatch && !check_room;
+  assign check_dispatch = check_wants_dispatch && check_room && check_port_free;
+  assign check_defer = check_wants_dispatch && check_room && !check_port_free;
 
   // Successors, including a waiter that attaches to the same list this cycle
-  assign promotion_append_same = attach_id_append && (attach_list == {promotion_write, promotion_id});
-  assign promotion_has_successor = has_next_reg[promotion_waiter] || promotion_append_same;
-  assign promotion_successor = has_next_reg[promotion_waiter] ? id_next_reg[promotion_waiter*WAITER_W+:WAITER_W] :
-      wt_waiter;
+  assign read_promotion_append_same = attach_id_append &&
+      (attach_list == {1'b0, read_promotion_id});
+  assign read_promotion_has_successor = has_next_reg[read_promotion_waiter] ||
+      read_promotion_append_same;
+  assign read_promotion_successor = has_next_reg[read_promotion_waiter] ?
+      id_next_reg[read_promotion_waiter*WAITER_W+:WAITER_W] : wt_waiter;
+
+  assign write_promotion_append_same = attach_id_append &&
+      (attach_list == {1'b1, write_promotion_id});
+  assign write_promotion_has_successor = has_next_reg[write_promotion_waiter] ||
+      write_promotion_append_same;
+  assign write_promotion_successor = has_next_reg[write_promotion_waiter] ?
+      id_next_reg[write_promotion_waiter*WAITER_W+:WAITER_W] : wt_waiter;
 
   assign check_append_same = attach_id_append && (attach_list == {check_write, check_id});
   assign check_has_successor = has_next_reg[check_waiter_reg] || check_append_same;
@@ -271,27 +297,43 @@ module rk_distributor_order #(
   rk_distributor_queue #(
       .WIDTH(PROMOTION_W),
       .DEPTH(PROMOTION_DEPTH)
-  ) u_promotion (
+  ) u_read_promotion (
       .clk         (clk),
       .rst_n       (rst_n),
-      .first_valid (promotion_dispatch && promotion_has_successor),
-      .first_data  ({promotion_successor, promotion_write, promotion_id}),
-      .second_valid((check_dispatch && check_has_successor) || check_defer),
-      .second_data ({check_defer ? check_waiter_reg : check_successor, check_write, check_id}),
-      .m_valid     (promotion_valid),
-      .m_ready     (promotion_pop),
-      .m_data      ({promotion_waiter, promotion_write, promotion_id}),
-      .count       (promotion_count)
+      .first_valid (read_promotion_dispatch && read_promotion_has_successor),
+      .first_data  ({read_promotion_successor, read_promotion_id}),
+      .second_valid(check_dispatch && !check_write && check_has_successor),
+      .second_data ({check_successor, check_id}),
+      .m_valid     (read_promotion_valid),
+      .m_ready     (read_promotion_pop),
+      .m_data      ({read_promotion_waiter, read_promotion_id}),
+      .count       (read_promotion_count)
+  );
+
+  rk_distributor_queue #(
+      .WIDTH(PROMOTION_W),
+      .DEPTH(PROMOTION_DEPTH)
+  ) u_write_promotion (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (write_promotion_dispatch && write_promotion_has_successor),
+      .first_data  ({write_promotion_successor, write_promotion_id}),
+      .second_valid((check_dispatch && check_write && check_has_successor) || check_defer),
+      .second_data ({check_defer ? check_waiter_reg : check_successor, check_id}),
+      .m_valid     (write_promotion_valid),
+      .m_ready     (write_promotion_pop),
+      .m_data      ({write_promotion_waiter, write_promotion_id}),
+      .count       (write_promotion_count)
   );
 
   // Ready queue pushes, attach first
-  assign read_push_valid = attach_read || promotion_read;
-  assign read_push_waiter = attach_read ? wt_waiter : promotion_waiter;
+  assign read_push_valid = attach_read || read_promotion_dispatch;
+  assign read_push_waiter = attach_read ? wt_waiter : read_promotion_waiter;
   assign read_check_valid = check_dispatch && !check_write;
   assign read_check_waiter = check_waiter_reg;
-  assign write_push_valid = attach_write || promotion_written || (check_dispatch && check_write);
+  assign write_push_valid = attach_write || write_promotion_dispatch || (check_dispatch && check_write);
   assign write_push_waiter = attach_write ? wt_waiter :
-      promotion_written ? promotion_waiter : check_waiter_reg;
+      write_promotion_dispatch ? write_promotion_waiter : check_waiter_reg;
 
   // Per-waiter flags
   always @(posedge clk) begin
@@ -303,8 +345,11 @@ module rk_distributor_order #(
       if (check_mark) begin
         data_ready_reg[check_waiter_reg] <= 1'b1;
       end
-      if (promotion_park) begin
-        head_reg[promotion_waiter] <= 1'b1;
+      if (read_promotion_park) begin
+        head_reg[read_promotion_waiter] <= 1'b1;
+      end
+      if (write_promotion_park) begin
+        head_reg[write_promotion_waiter] <= 1'b1;
       end
       if (wt_valid) begin
         data_ready_reg[wt_waiter] <= attach_ready;
@@ -325,18 +370,23 @@ module rk_distributor_order #(
   end
 
   // The attach comes last so that it wins over an emptying dispatch
-  wire promotion_empties;
+  wire read_promotion_empties;
+  wire write_promotion_empties;
   wire check_empties;
 
-  assign promotion_empties = promotion_dispatch && !promotion_has_successor;
+  assign read_promotion_empties = read_promotion_dispatch && !read_promotion_has_successor;
+  assign write_promotion_empties = write_promotion_dispatch && !write_promotion_has_successor;
   assign check_empties = check_dispatch && !check_has_successor;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       id_tail_valid_reg <= {LISTS{1'b0}};
     end else begin
-      if (promotion_empties) begin
-        id_tail_valid_reg[{promotion_write, promotion_id}] <= 1'b0;
+      if (read_promotion_empties) begin
+        id_tail_valid_reg[{1'b0, read_promotion_id}] <= 1'b0;
+      end
+      if (write_promotion_empties) begin
+        id_tail_valid_reg[{1'b1, write_promotion_id}] <= 1'b0;
       end
       if (check_empties) begin
         id_tail_valid_reg[{check_write, check_id}] <= 1'b0;
@@ -353,7 +403,7 @@ module rk_distributor_order #(
   // cycle before its attach. The tail table is a 1R1W RAM read in this cycle,
   // and an append to the same list in this cycle is not yet in the RAM's read
   // data, so we register a bypass for it. The busy bit stays in flops because
-  // an attach and two emptying dispatches can write it in one cycle.
+  // an attach and three emptying dispatches can write it in one cycle.
   wire [LIST_W-1:0] lookup_list;
   wire              lookup_appended;
   wire              lookup_emptied;
@@ -361,7 +411,9 @@ module rk_distributor_order #(
 
   assign lookup_list = {lookup_write, lookup_id};
   assign lookup_appended = attach_id_append && (attach_list == lookup_list);
-  assign lookup_emptied = (promotion_empties && ({promotion_write, promotion_id} == lookup_list)) ||
+  assign lookup_emptied =
+      (read_promotion_empties && ({1'b0, read_promotion_id} == lookup_list)) ||
+      (write_promotion_empties && ({1'b1, write_promotion_id} == lookup_list)) ||
       (check_empties && ({check_write, check_id} == lookup_list));
   assign lookup_busy_next = lookup_appended || (id_tail_valid_reg[lookup_list] && !lookup_emptied);
 

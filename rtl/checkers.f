@@ -29,6 +29,7 @@ rtl/checkers/rk_distributor_bank_checker.sv
 rtl/checkers/rk_distributor_ready_checker.sv
 rtl/checkers/rk_distributor_lookup_checker.sv
 rtl/checkers/rk_distributor_arrival_checker.sv
+rtl/checkers/rk_distributor_order_checker.sv
 rtl/checkers/rk_distributor_binds.sv
 rtl/checkers/rk_packer_checker.sv
 rtl/checkers/rk_packer_queue_checker.sv

@@ -1,12 +1,11 @@
 // Arrived and fresh lookup taken a cycle ahead of the attach agrees with the
-// tables, and walks start in marking order, WriteDones and the rest sharing
-// the walker
+// tables, and walks start in marking order, the walker's and the lane's each
+// on their own
 module rk_distributor_arrival_checker #(
-    parameter int MASK_W = 8,
+    parameter int MASK_W  = 8,
     parameter int COUNT_W = 11,
-    parameter int MSHRS = 256,
-    parameter int MSHR_W = 8,
-    parameter int BALANCE_W = 6
+    parameter int MSHRS   = 256,
+    parameter int MSHR_W  = 8
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -17,15 +16,17 @@ module rk_distributor_arrival_checker #(
     input logic [COUNT_W-1:0] table_count,
     input logic               data_event,
     input logic [ MSHR_W-1:0] data_mshr,
-    input logic               response_event,
-    input logic               response_done,
+    input logic               error_event,
+    input logic               done_event,
     input logic [ MSHR_W-1:0] response_mshr,
     input logic               abort_event,
     input logic [ MSHR_W-1:0] abort_mshr,
     input logic               walk_load,
     input logic [ MSHR_W-1:0] walk_head,
-    input logic               walk_valid,
-    input logic               walk_ready
+    input logic               lane_load,
+    input logic [ MSHR_W-1:0] lane_head,
+    input logic               lane_valid,
+    input logic               lane_ready
 );
 
   localparam int EVENTS = 3;
@@ -46,160 +47,118 @@ module rk_distributor_arrival_checker #(
 
   // Marks kept from the answer events
   //
-  // An event on an MSHR that is already marked keeps the older mark and its
-  // kind, unless the walk of that mark starts in the same cycle. A mark made
-  // by a WriteDone alone is a write mark, and any other is a read mark.
+  // ReadData, ReadError and abort mark an MSHR for the walker, and WriteDone
+  // for the lane. An event on an MSHR that already holds a mark of its kind
+  // keeps the older mark, unless the walk of that mark starts in the same
+  // cycle.
   int unsigned              cycle_reg;
-  logic        [ MSHRS-1:0] marked_reg;
-  logic        [ MSHRS-1:0] write_mark_reg;
-  int unsigned              since_reg      [ MSHRS];
+  logic        [ MSHRS-1:0] read_marked_reg;
+  logic        [ MSHRS-1:0] write_marked_reg;
+  int unsigned              read_since_reg   [ MSHRS];
+  int unsigned              write_since_reg  [ MSHRS];
   int unsigned              oldest_read;
   int unsigned              oldest_write;
-  logic                     read_waits;
   logic                     write_waits;
-  logic                     head_write;
   logic        [EVENTS-1:0] event_valid;
-  logic        [EVENTS-1:0] event_write;
-  logic        [MSHR_W-1:0] event_mshr     [EVENTS];
+  logic        [MSHR_W-1:0] event_mshr       [EVENTS];
 
-  assign event_valid   = {abort_event, response_event, data_event};
-  assign event_write   = {1'b0, response_done, 1'b0};
+  assign event_valid   = {abort_event, error_event, data_event};
   assign event_mshr[0] = data_mshr;
   assign event_mshr[1] = response_mshr;
   assign event_mshr[2] = abort_mshr;
-  assign head_write    = write_mark_reg[walk_head];
 
   always_comb begin
     oldest_read  = '1;
     oldest_write = '1;
     for (int entry = 0; entry < MSHRS; entry++) begin
-      if (marked_reg[entry] && write_mark_reg[entry]) begin
-        if (since_reg[entry] < oldest_write) begin
-          oldest_write = since_reg[entry];
-        end
-      end else if (marked_reg[entry] && since_reg[entry] < oldest_read) begin
-        oldest_read = since_reg[entry];
+      if (read_marked_reg[entry] && read_since_reg[entry] < oldest_read) begin
+        oldest_read = read_since_reg[entry];
+      end
+      if (write_marked_reg[entry] && write_since_reg[entry] < oldest_write) begin
+        oldest_write = write_since_reg[entry];
       end
     end
-    read_waits  = |(marked_reg & ~write_mark_reg);
-    write_waits = |(marked_reg & write_mark_reg);
+    write_waits = |write_marked_reg;
   end
 
-  // The first event of a cycle on an unmarked MSHR sets the kind of its mark,
-  // so the events are visited last to first.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cycle_reg  <= 0;
-      marked_reg <= '0;
+      cycle_reg        <= 0;
+      read_marked_reg  <= '0;
+      write_marked_reg <= '0;
     end else begin
       cycle_reg <= cycle_reg + 1;
       if (walk_load) begin
-        marked_reg[walk_head] <= 1'b0;
+        read_marked_reg[walk_head] <= 1'b0;
       end
-      for (int index = EVENTS - 1; index >= 0; index--) begin
+      if (lane_load) begin
+        write_marked_reg[lane_head] <= 1'b0;
+      end
+      for (int index = 0; index < EVENTS; index++) begin
         if (event_valid[index]) begin
-          if (!marked_reg[event_mshr[index]] || (walk_load && walk_head == event_mshr[index])) begin
-            since_reg[event_mshr[index]]      <= cycle_reg;
-            write_mark_reg[event_mshr[index]] <= event_write[index];
+          if (!read_marked_reg[event_mshr[index]] ||
+              (walk_load && walk_head == event_mshr[index])) begin
+            read_since_reg[event_mshr[index]] <= cycle_reg;
           end
-          marked_reg[event_mshr[index]] <= 1'b1;
+          read_marked_reg[event_mshr[index]] <= 1'b1;
         end
+      end
+      if (done_event) begin
+        if (!write_marked_reg[response_mshr] || (lane_load && lane_head == response_mshr)) begin
+          write_since_reg[response_mshr] <= cycle_reg;
+        end
+        write_marked_reg[response_mshr] <= 1'b1;
       end
     end
   end
 
   walk_of_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && walk_load |-> marked_reg[walk_head])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && walk_load |-> read_marked_reg[walk_head])
   else $error("walk of MSHR %0d, which is not marked", $sampled(walk_head));
 
   walk_oldest_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && walk_load |-> since_reg[walk_head] == (head_write ? oldest_write : oldest_read))
+      rst_n && walk_load |-> read_since_reg[walk_head] == oldest_read)
   else
     $error(
-        "walk of MSHR %0d marked at cycle %0d while a mark of its kind of cycle %0d waits",
+        "walk of MSHR %0d marked at cycle %0d while a mark of cycle %0d waits",
         $sampled(
             walk_head
         ),
         $sampled(
-            since_reg[walk_head]
+            read_since_reg[walk_head]
         ),
         $sampled(
-            head_write ? oldest_write : oldest_read
+            oldest_read
         )
     );
 
-  // Walker share
-  //
-  // Read cycles less write cycles of the walker, as the architecture defines
-  // them, while both kinds of mark wait. The pick goes to the write marks
-  // while that balance is not negative.
-  localparam int BALANCE_MAX = 2 ** (BALANCE_W - 1) - 1;
-  localparam int BALANCE_MIN = -(2 ** (BALANCE_W - 1));
-  localparam int READS_IN_A_ROW = 2 ** (BALANCE_W - 1) + 1;
+  lane_of_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && lane_load |-> write_marked_reg[lane_head])
+  else $error("lane walk of MSHR %0d, which has no WriteDone mark", $sampled(lane_head));
 
-  logic picked_write_reg;
-  logic walker_write_reg;
-  logic cycle_write;
-  int   balance_reg;
-  int   reads_in_a_row_reg;
-
-  assign cycle_write = (walk_valid && walk_ready) ? picked_write_reg : walker_write_reg;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walker_write_reg   <= 1'b0;
-      balance_reg        <= 0;
-      reads_in_a_row_reg <= 0;
-    end else begin
-      if (walk_load) begin
-        picked_write_reg   <= head_write;
-        reads_in_a_row_reg <= (head_write || !write_waits) ? 0 : reads_in_a_row_reg + 1;
-      end
-      if (walk_valid && walk_ready) begin
-        walker_write_reg <= picked_write_reg;
-      end
-      if (!read_waits || !write_waits) begin
-        balance_reg <= 0;
-      end else if (cycle_write) begin
-        balance_reg <= (balance_reg > BALANCE_MIN) ? balance_reg - 1 : balance_reg;
-      end else begin
-        balance_reg <= (balance_reg < BALANCE_MAX) ? balance_reg + 1 : balance_reg;
-      end
-    end
-  end
-
-  walk_shares_walker :
+  lane_oldest_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && walk_load && read_waits && write_waits |-> head_write == (balance_reg >= 0))
+      rst_n && lane_load |-> write_since_reg[lane_head] == oldest_write)
   else
     $error(
-        "walk of MSHR %0d (write %0b) with balance %0d",
+        "lane walk of MSHR %0d marked at cycle %0d while a WriteDone mark of cycle %0d waits",
         $sampled(
-            walk_head
+            lane_head
         ),
         $sampled(
-            head_write
+            write_since_reg[lane_head]
         ),
         $sampled(
-            balance_reg
+            oldest_write
         )
     );
 
-  // Each read walk adds at least one cycle to the balance, so a WriteDone
-  // waits behind a bounded number of read walks.
-  write_walk_wait_bound :
+  // A WriteDone walk waits only behind older WriteDone walks and while the
+  // lane holds its last one, never for the walker
+  write_walk_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && walk_load && !head_write && write_waits |-> reads_in_a_row_reg < READS_IN_A_ROW)
-  else
-    $error(
-        "read walk of MSHR %0d after %0d in a row while a WriteDone waits",
-        $sampled(
-            walk_head
-        ),
-        $sampled(
-            reads_in_a_row_reg
-        )
-    );
+      rst_n && write_waits && !(lane_valid && !lane_ready) |-> lane_load)
+  else $error("a WriteDone walk waits while the lane is free");
 
 endmodule

@@ -111,11 +111,10 @@ bind rk_distributor_order rk_distributor_lookup_checker #(
 );
 
 bind rk_distributor_arrival rk_distributor_arrival_checker #(
-    .MASK_W   (MASK_W),
-    .COUNT_W  (COUNT_W),
-    .MSHRS    (MSHRS),
-    .MSHR_W   (MSHR_W),
-    .BALANCE_W(BALANCE_W)
+    .MASK_W (MASK_W),
+    .COUNT_W(COUNT_W),
+    .MSHRS  (MSHRS),
+    .MSHR_W (MSHR_W)
 ) u_arrival_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -126,13 +125,70 @@ bind rk_distributor_arrival rk_distributor_arrival_checker #(
     .table_count   (waiter_count_reg[attach_mshr]),
     .data_event    (answer_from_data),
     .data_mshr     (beat_mshr),
-    .response_event(read_error || write_done),
-    .response_done (write_done),
+    .error_event   (read_error),
+    .done_event    (write_done),
     .response_mshr (response_mshr_reg),
     .abort_event   (abort_valid),
     .abort_mshr    (abort_mshr),
     .walk_load     (walk_load),
-    .walk_head     (walk_head),
-    .walk_valid    (walk_valid_reg),
-    .walk_ready    (walk_ready)
+    .walk_head     (read_walk_head),
+    .lane_load     (lane_load),
+    .lane_head     (write_walk_head),
+    .lane_valid    (lane_valid_reg),
+    .lane_ready    (lane_ready)
 );
+
+bind rk_distributor_order rk_distributor_order_checker #(
+    .WAITERS (WAITERS),
+    .WAITER_W(WAITER_W),
+    .ID_W    (ID_W),
+    .MSHR_W  (MSHR_W)
+) u_order_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .attach_valid        (wt_valid),
+    .attach_counted      (wt_valid && !wt_error),
+    .attach_waiter       (wt_waiter),
+    .attach_write        (wt_write),
+    .attach_mshr         (wt_mshr),
+    .attach_id           (wt_id),
+    .lane_take           (lane_take),
+    .lane_mshr           (lane_mshr),
+    .lane_list_head      (wait_head_reg[lane_mshr]),
+    .lane_list_tail      (wait_tail_reg[lane_mshr]),
+    .lane_check          (lane_check_valid_reg),
+    .lane_waiter         (lane_waiter_reg),
+    .lane_id             (lane_id),
+    .lane_ready          (lane_ready),
+    .lane_head           (lane_head),
+    .lane_waiter_ready   (data_ready_reg[lane_waiter_reg]),
+    .write_promotion_room(write_promotion_room),
+    .check_holds_write   (check_holds_write),
+    .check_valid         (check_valid_reg),
+    .check_waiter        (check_waiter_reg),
+    .check_write_push    (check_write_push),
+    .check_write_dispatch(check_dispatch && check_write),
+    .lane_push           (lane_push),
+    .lane_dispatch       (lane_dispatch),
+    .head                (head_reg),
+    .data_ready          (data_ready_reg),
+    .read_push_valid     (read_push_valid),
+    .read_push_waiter    (read_push_waiter),
+    .read_check_valid    (read_check_valid),
+    .read_check_waiter   (read_check_waiter),
+    .write_push_valid    (write_push_valid),
+    .write_push_waiter   (write_push_waiter),
+    .read_first_valid    (u_read_promotion.first_valid),
+    .read_first_waiter   (u_read_promotion.first_data[PROMOTION_W-1-:WAITER_W]),
+    .read_second_valid   (u_read_promotion.second_valid),
+    .read_second_waiter  (u_read_promotion.second_data[PROMOTION_W-1-:WAITER_W]),
+    .read_pop            (read_promotion_pop),
+    .read_pop_waiter     (read_promotion_waiter),
+    .write_first_valid   (u_write_promotion.first_valid),
+    .write_first_waiter  (u_write_promotion.first_data[PROMOTION_W-1-:WAITER_W]),
+    .write_second_valid  (u_write_promotion.second_valid),
+    .write_second_waiter (u_write_promotion.second_data[PROMOTION_W-1-:WAITER_W]),
+    .write_pop           (write_promotion_pop),
+    .write_pop_waiter    (write_promotion_waiter)
+);
+

@@ -98,6 +98,10 @@ module rk_distributor #(
   wire                        walk_valid;
   wire [          MSHR_W-1:0] walk_mshr;
   wire                        walk_ready;
+  wire                        lane_valid;
+  wire [          MSHR_W-1:0] lane_mshr;
+  wire                        lane_complete;
+  wire                        lane_ready;
   wire [          MSHR_W-1:0] check_mshr;
   wire [          MASK_W-1:0] check_arrived;
   wire [          MSHR_W-1:0] read_query_mshr;
@@ -267,6 +271,10 @@ module rk_distributor #(
       .walk_valid         (walk_valid),
       .walk_mshr          (walk_mshr),
       .walk_ready         (walk_ready),
+      .lane_valid         (lane_valid),
+      .lane_mshr          (lane_mshr),
+      .lane_complete      (lane_complete),
+      .lane_ready         (lane_ready),
       .check_mshr         (check_mshr),
       .check_arrived      (check_arrived),
       .read_query_mshr    (read_query_mshr),
@@ -299,6 +307,10 @@ module rk_distributor #(
       .walk_ready       (walk_ready),
       .check_mshr       (check_mshr),
       .check_arrived    (check_arrived),
+      .lane_valid       (lane_valid),
+      .lane_mshr        (lane_mshr),
+      .lane_complete    (lane_complete),
+      .lane_ready       (lane_ready),
       .read_push_valid  (read_push_valid),
       .read_push_waiter (read_push_waiter),
       .read_check_valid (read_check_valid),

@@ -3,8 +3,8 @@
 // Every MSHR has an arrived mask and an error mask, set by ReadData beats as
 // they are written, by ReadError and WriteDone, and by abort. A complete
 // answer marks its MSHR for a walk of the waiters that still wait on it. The
-// marked MSHRs go to the walker one per cycle from two queues, WriteDones and
-// other answers, which share the walker's cycles. The masks of an MSHR are
+// marked MSHRs go one per cycle from one queue to the walker and from a
+// queue of WriteDones to the lane beside it. The masks of an MSHR are
 // cleared when a waiter attaches while the MSHR has no waiter left, because
 // only then can the coalescer have reused its tag. The arrived mask and that
 // fresh state are looked up a cycle before the attach, with the updates of
@@ -51,6 +51,10 @@ module rk_distributor_arrival #(
     output wire                     walk_valid,
     output wire [$clog2(MSHRS)-1:0] walk_mshr,
     input  wire                     walk_ready,
+    output wire                     lane_valid,
+    output wire [$clog2(MSHRS)-1:0] lane_mshr,
+    output wire                     lane_complete,
+    input  wire                     lane_ready,
     input  wire [$clog2(MSHRS)-1:0] check_mshr,
     output wire [   `RK_MASK_W-1:0] check_arrived,
     input  wire [$clog2(MSHRS)-1:0] read_query_mshr,
@@ -73,8 +77,10 @@ module rk_distributor_arrival #(
   reg  [        MASK_W-1:0] arrived_reg         [0:MSHRS-1];
   reg  [        MASK_W-1:0] errored_reg         [0:MSHRS-1];
   reg  [       COUNT_W-1:0] waiter_count_reg    [0:MSHRS-1];
-  reg  [         MSHRS-1:0] pending_reg;
-  reg  [         MSHRS-1:0] pending_next;
+  reg  [         MSHRS-1:0] read_pending_reg;
+  reg  [         MSHRS-1:0] read_pending_next;
+  reg  [         MSHRS-1:0] write_pending_reg;
+  reg  [         MSHRS-1:0] write_pending_next;
 
   reg                       enable_reg;
   reg                       response_valid_reg;
@@ -87,6 +93,8 @@ module rk_distributor_arrival #(
   reg                       wdone_error_reg;
   reg                       walk_valid_reg;
   reg  [        MSHR_W-1:0] walk_mshr_reg;
+  reg                       lane_valid_reg;
+  reg  [        MSHR_W-1:0] lane_mshr_reg;
   reg  [        MASK_W-1:0] attach_arrived_reg;
   reg                       attach_fresh_reg;
 
@@ -286,79 +294,62 @@ module rk_distributor_arrival #(
   // Walk requests
   //
   // Marked MSHRs wait in two queues in the order they were marked, WriteDones
-  // in the write queue and every other answer in the read queue. While both
-  // queues hold MSHRs the walker's cycles are shared equally between them, so
-  // a WriteDone never waits behind every read answer marked before it. Within
-  // a queue we keep marking order, not MSHR number, because a busy walker
-  // would otherwise leave a reused low tag behind every higher one while its
-  // waiters are the oldest of their IDs. The shared pending bit keeps an MSHR
-  // in at most one place of either queue, so MSHRS places each suffice.
+  // in the write queue for the lane and every other answer in the read queue
+  // for the walker, so the two kinds of walk never wait for each other.
+  // Within a queue we keep marking order, not MSHR number, because a busy
+  // walker would otherwise leave a reused low tag behind every higher one
+  // while its waiters are the oldest of their IDs. A pending bit per queue
+  // keeps an MSHR in at most one place of it, so MSHRS places each suffice.
   localparam WALK_POINTER_W = MSHR_W + 1;
-  localparam BALANCE_W = 6;
-  localparam signed [BALANCE_W-1:0] BALANCE_MAX = {1'b0, {(BALANCE_W - 1) {1'b1}}};
-  localparam signed [BALANCE_W-1:0] BALANCE_MIN = {1'b1, {(BALANCE_W - 1) {1'b0}}};
-  localparam signed [BALANCE_W-1:0] BALANCE_ONE = 1;
 
-  reg        [        MSHR_W-1:0] read_walks_reg       [0:MSHRS-1];
-  reg        [        MSHR_W-1:0] write_walks_reg      [0:MSHRS-1];
-  reg        [WALK_POINTER_W-1:0] read_walk_write_reg;
-  reg        [WALK_POINTER_W-1:0] read_walk_read_reg;
-  reg        [WALK_POINTER_W-1:0] write_walk_write_reg;
-  reg        [WALK_POINTER_W-1:0] write_walk_read_reg;
-  reg signed [     BALANCE_W-1:0] balance_reg;
-  reg                             walk_write_reg;
-  reg                             walker_write_reg;
-  wire       [        MSHR_W-1:0] read_walk_head;
-  wire       [        MSHR_W-1:0] write_walk_head;
-  wire                            read_walk_waiting;
-  wire                            write_walk_waiting;
-  wire                            walk_from_write;
-  wire       [        MSHR_W-1:0] walk_head;
-  wire                            walk_load;
-  wire                            read_walk_load;
-  wire                            write_walk_load;
-  wire                            response_walk;
-  wire                            data_queued;
-  wire                            response_queued;
-  wire                            abort_queued;
-  wire                            data_push;
-  wire                            response_push;
-  wire                            error_push;
-  wire                            done_push;
-  wire                            abort_push;
-  wire       [WALK_POINTER_W-1:0] error_place;
-  wire       [WALK_POINTER_W-1:0] abort_place;
-  wire       [WALK_POINTER_W-1:0] read_walk_write_next;
-  wire                            walk_detach;
-  wire                            cycle_write;
+  reg  [        MSHR_W-1:0] read_walks_reg       [0:MSHRS-1];
+  reg  [        MSHR_W-1:0] write_walks_reg      [0:MSHRS-1];
+  reg  [WALK_POINTER_W-1:0] read_walk_write_reg;
+  reg  [WALK_POINTER_W-1:0] read_walk_read_reg;
+  reg  [WALK_POINTER_W-1:0] write_walk_write_reg;
+  reg  [WALK_POINTER_W-1:0] write_walk_read_reg;
+  wire [        MSHR_W-1:0] read_walk_head;
+  wire [        MSHR_W-1:0] write_walk_head;
+  wire                      read_walk_waiting;
+  wire                      write_walk_waiting;
+  wire                      walk_load;
+  wire                      lane_load;
+  wire                      data_queued;
+  wire                      error_queued;
+  wire                      done_queued;
+  wire                      abort_queued;
+  wire                      data_push;
+  wire                      error_push;
+  wire                      done_push;
+  wire                      abort_push;
+  wire [WALK_POINTER_W-1:0] error_place;
+  wire [WALK_POINTER_W-1:0] abort_place;
+  wire [WALK_POINTER_W-1:0] read_walk_write_next;
 
-  // Pick
+  // Picks
   assign read_walk_head = read_walks_reg[read_walk_read_reg[MSHR_W-1:0]];
   assign write_walk_head = write_walks_reg[write_walk_read_reg[MSHR_W-1:0]];
   assign read_walk_waiting = (read_walk_write_reg != read_walk_read_reg);
   assign write_walk_waiting = (write_walk_write_reg != write_walk_read_reg);
-  assign walk_from_write = write_walk_waiting && (!balance_reg[BALANCE_W-1] || !read_walk_waiting);
-  assign walk_head = walk_from_write ? write_walk_head : read_walk_head;
-  assign walk_load = (!walk_valid_reg || walk_ready) && (read_walk_waiting || write_walk_waiting);
-  assign read_walk_load = walk_load && !walk_from_write;
-  assign write_walk_load = walk_load && walk_from_write;
-  assign response_walk = read_error || write_done;
+  assign walk_load = (!walk_valid_reg || walk_ready) && read_walk_waiting;
+  assign lane_load = (!lane_valid_reg || lane_ready) && write_walk_waiting;
 
   // An MSHR leaving a queue in this cycle is queued again by a new event
-  assign data_queued = pending_reg[beat_mshr] && !(walk_load && (walk_head == beat_mshr));
-  assign response_queued = pending_reg[response_mshr_reg] &&
-      !(walk_load && (walk_head == response_mshr_reg));
-  assign abort_queued = pending_reg[abort_mshr] && !(walk_load && (walk_head == abort_mshr));
+  assign data_queued = read_pending_reg[beat_mshr] && !(walk_load && (read_walk_head == beat_mshr));
+  assign error_queued = read_pending_reg[response_mshr_reg] &&
+      !(walk_load && (read_walk_head == response_mshr_reg));
+  assign abort_queued = read_pending_reg[abort_mshr] && !(walk_load && (read_walk_head == abort_mshr));
+  assign done_queued = write_pending_reg[response_mshr_reg] &&
+      !(lane_load && (write_walk_head == response_mshr_reg));
 
-  // Events of one cycle on the same MSHR take one place
+  // Events of one cycle on the same MSHR take one place of the read queue
   assign data_push = answer_from_data && !data_queued;
-  assign response_push = response_walk && !response_queued &&
+  assign error_push = read_error && !error_queued &&
       !(answer_from_data && (beat_mshr == response_mshr_reg));
-  assign error_push = response_push && read_error;
-  assign done_push = response_push && write_done;
   assign abort_push = abort_valid && !abort_queued &&
       !(answer_from_data && (beat_mshr == abort_mshr)) &&
-      !(response_walk && (response_mshr_reg == abort_mshr));
+      !(read_error && (response_mshr_reg == abort_mshr));
+  assign done_push = write_done && !done_queued;
 
   assign error_place = read_walk_write_reg + {{(WALK_POINTER_W - 1) {1'b0}}, data_push};
   assign abort_place = error_place + {{(WALK_POINTER_W - 1) {1'b0}}, error_push};
@@ -381,81 +372,83 @@ module rk_distributor_arrival #(
 
   // A new event sets the bit after the pick clears it, so a walk is never lost
   always @(*) begin
-    pending_next = pending_reg;
+    read_pending_next = read_pending_reg;
     if (walk_load) begin
-      pending_next[walk_head] = 1'b0;
+      read_pending_next[read_walk_head] = 1'b0;
     end
     if (answer_from_data) begin
-      pending_next[beat_mshr] = 1'b1;
+      read_pending_next[beat_mshr] = 1'b1;
     end
-    if (response_walk) begin
-      pending_next[response_mshr_reg] = 1'b1;
+    if (read_error) begin
+      read_pending_next[response_mshr_reg] = 1'b1;
     end
     if (abort_valid) begin
-      pending_next[abort_mshr] = 1'b1;
+      read_pending_next[abort_mshr] = 1'b1;
+    end
+
+    write_pending_next = write_pending_reg;
+    if (lane_load) begin
+      write_pending_next[write_walk_head] = 1'b0;
+    end
+    if (write_done) begin
+      write_pending_next[response_mshr_reg] = 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pending_reg          <= {MSHRS{1'b0}};
+      read_pending_reg     <= {MSHRS{1'b0}};
+      write_pending_reg    <= {MSHRS{1'b0}};
       read_walk_write_reg  <= {WALK_POINTER_W{1'b0}};
       read_walk_read_reg   <= {WALK_POINTER_W{1'b0}};
       write_walk_write_reg <= {WALK_POINTER_W{1'b0}};
       write_walk_read_reg  <= {WALK_POINTER_W{1'b0}};
       walk_valid_reg       <= 1'b0;
+      lane_valid_reg       <= 1'b0;
     end else begin
-      pending_reg <= pending_next;
+      read_pending_reg <= read_pending_next;
+      write_pending_reg <= write_pending_next;
       read_walk_write_reg <= read_walk_write_next;
-      read_walk_read_reg <= read_walk_read_reg + {{(WALK_POINTER_W - 1) {1'b0}}, read_walk_load};
+      read_walk_read_reg <= read_walk_read_reg + {{(WALK_POINTER_W - 1) {1'b0}}, walk_load};
       write_walk_write_reg <= write_walk_write_reg + {{(WALK_POINTER_W - 1) {1'b0}}, done_push};
-      write_walk_read_reg <= write_walk_read_reg + {{(WALK_POINTER_W - 1) {1'b0}}, write_walk_load};
+      write_walk_read_reg <= write_walk_read_reg + {{(WALK_POINTER_W - 1) {1'b0}}, lane_load};
       if (walk_load) begin
         walk_valid_reg <= 1'b1;
       end else if (walk_ready) begin
         walk_valid_reg <= 1'b0;
+      end
+      if (lane_load) begin
+        lane_valid_reg <= 1'b1;
+      end else if (lane_ready) begin
+        lane_valid_reg <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
     if (walk_load) begin
-      walk_mshr_reg  <= walk_head;
-      walk_write_reg <= walk_from_write;
+      walk_mshr_reg <= read_walk_head;
     end
-  end
-
-  // Walker share
-  //
-  // The balance counts the walker's cycles on read walks less those on write
-  // walks, saturating, and the write queue has the pick while it is not
-  // negative. A detach cycle counts for the new walk, and every other cycle
-  // for the walk last detached. The balance starts again at zero whenever a
-  // queue is empty, so a WriteDone that arrives under a read stream is picked
-  // next.
-  assign walk_detach = walk_valid_reg && walk_ready;
-  assign cycle_write = walk_detach ? walk_write_reg : walker_write_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      walker_write_reg <= 1'b0;
-      balance_reg      <= {BALANCE_W{1'b0}};
-    end else begin
-      if (walk_detach) begin
-        walker_write_reg <= walk_write_reg;
-      end
-      if (!read_walk_waiting || !write_walk_waiting) begin
-        balance_reg <= {BALANCE_W{1'b0}};
-      end else if (cycle_write && (balance_reg != BALANCE_MIN)) begin
-        balance_reg <= balance_reg - BALANCE_ONE;
-      end else if (!cycle_write && (balance_reg != BALANCE_MAX)) begin
-        balance_reg <= balance_reg + BALANCE_ONE;
-      end
+    if (lane_load) begin
+      lane_mshr_reg <= write_walk_head;
     end
   end
 
   assign walk_valid = walk_valid_reg;
   assign walk_mshr  = walk_mshr_reg;
+  assign lane_valid = lane_valid_reg;
+  assign lane_mshr  = lane_mshr_reg;
+
+  // All eight sectors of the lane's MSHR arrived
+  wire [MSHRS-1:0] complete;
+
+  generate
+    for (entry = 0; entry < MSHRS; entry = entry + 1) begin : g_complete
+      assign complete[entry] = (arrived_reg[entry] == ALL_SECTORS);
+    end
+  endgenerate
+
+  assign lane_complete = complete[lane_mshr_reg];
 
   // Header fields a response does not use here
   wire unused_response = &{1'b0, s_rsp_header[`RK_SLOT_W-1:TAG_TOP+1], response_tag[TAG_W-1:MSHR_W]};

@@ -2,13 +2,12 @@
 //
 // A waiter is dispatched to the R or B ready queue once it is data-ready and
 // the head of its ID list, which holds the waiters of one AXI ID and channel
-// not yet dispatched. Readiness is event-driven: a waiter that still lacks
-// sectors at attach joins its MSHR's wait list, and when an answer lands, the
-// walker detaches that list and checks one waiter per cycle, putting back the
-// ones that still wait. When a waiter is dispatched, its successor in the ID
-// list is checked next through the promotion queue of its channel. The list
-// links and wait lists are flops, while the ID-list tails and the needed
-// sectors sit in RAMs, read a cycle ahead of the attach and by the walker.
+// not yet dispatched. A waiter that still lacks sectors at attach joins its
+// MSHR's wait list. When a ReadData, ReadError or abort lands, the walker
+// detaches that list and checks one waiter per cycle, and when a WriteDone
+// lands, the lane beside it takes the write MSHR's one waiter. A dispatched
+// waiter's successor is checked next through the promotion queue of its
+// channel.
 `include "rk_defs.vh"
 
 module rk_distributor_order #(
@@ -38,6 +37,11 @@ module rk_distributor_order #(
     output wire                       walk_ready,
     output wire [  $clog2(MSHRS)-1:0] check_mshr,
     input  wire [     `RK_MASK_W-1:0] check_arrived,
+    // WriteDone lane
+    input  wire                       lane_valid,
+    input  wire [  $clog2(MSHRS)-1:0] lane_mshr,
+    input  wire                       lane_complete,
+    output wire                       lane_ready,
     // Ready queues
     output wire                       read_push_valid,
     output wire [$clog2(WAITERS)-1:0] read_push_waiter,
@@ -74,12 +78,13 @@ module rk_distributor_order #(
   wire [        WAITER_W-1:0] lookup_table_tail;
   wire [        WAITER_W-1:0] lookup_tail;
 
-  // MSHR wait lists
+  // MSHR wait lists, and whether an MSHR's present waiters are a write
   reg  [           MSHRS-1:0] wait_nonempty_reg;
   reg  [        WAITER_W-1:0] wait_head_reg          [0:MSHRS-1];
   reg  [        WAITER_W-1:0] wait_tail_reg          [0:MSHRS-1];
   reg  [        WAITER_W-1:0] attach_tail_reg;
   wire [        WAITER_W-1:0] attach_tail_next;
+  reg  [           MSHRS-1:0] mshr_write_reg;
 
   // Walker
   reg                         step_active_reg;
@@ -102,6 +107,15 @@ module rk_distributor_order #(
   wire                        walker_free;
   wire                        detach;
   wire                        detach_nonempty;
+
+  // Lane
+  reg                         lane_check_valid_reg;
+  reg  [        WAITER_W-1:0] lane_waiter_reg;
+  wire [            ID_W-1:0] lane_id;
+  wire                        lane_stall;
+  wire                        lane_free;
+  wire                        lane_detach;
+  wire                        lane_take;
 
   // Attach decisions
   wire [          MASK_W-1:0] attach_need;
@@ -156,12 +170,15 @@ module rk_distributor_order #(
   assign {check_need, check_write, check_id} = check_data;
 
   // Walker steps
+  //
+  // When the lane takes the list that the walker detaches in the same cycle,
+  // the walker gets an empty list.
   assign step_advance = step_active_reg && !check_stall;
   assign step_final = (step_waiter_reg == step_last_reg);
   assign walker_free = !step_active_reg || (step_advance && step_final);
   assign walk_ready = walker_free;
   assign detach = walk_valid && walker_free;
-  assign detach_nonempty = wait_nonempty_reg[walk_mshr];
+  assign detach_nonempty = wait_nonempty_reg[walk_mshr] && !(lane_take && (lane_mshr == walk_mshr));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -197,6 +214,55 @@ module rk_distributor_order #(
 
   assign check_mshr = check_mshr_reg;
 
+  // Lane
+  //
+  // A write MSHR holds exactly one waiter, and a WriteDone makes it ready, so
+  // the lane needs no check of sectors. It takes the list only while the
+  // MSHR's present waiter is a write and all eight sectors have arrived.
+  // Otherwise the walk is left over from an older use of the MSHR, and the
+  // list stays for the walk of the event that completes it.
+  assign lane_free = !lane_check_valid_reg || !lane_stall;
+  assign lane_ready = lane_free;
+  assign lane_detach = lane_valid && lane_free;
+  assign lane_take = lane_detach && wait_nonempty_reg[lane_mshr] && mshr_write_reg[lane_mshr] &&
+      lane_complete;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane_check_valid_reg <= 1'b0;
+    end else if (lane_free) begin
+      lane_check_valid_reg <= lane_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lane_take) begin
+      lane_waiter_reg <= wait_head_reg[lane_mshr];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_write_reg <= {MSHRS{1'b0}};
+    end else if (wt_valid && !wt_error) begin
+      mshr_write_reg[wt_mshr] <= wt_write;
+    end
+  end
+
+  // ID of each write MSHR's write, read at the lane's take
+  rk_ram_1r1w #(
+      .WIDTH(ID_W),
+      .DEPTH(MSHRS)
+  ) u_write_id (
+      .clk    (clk),
+      .wr_en  (wt_valid && wt_write && !wt_error),
+      .wr_addr(wt_mshr),
+      .wr_data(wt_id),
+      .rd_en  (lane_take),
+      .rd_addr(lane_mshr),
+      .rd_data(lane_id)
+  );
+
   // Promotion queues: successors that just became the head of their ID
   wire                         read_promotion_valid;
   wire [         WAITER_W-1:0] read_promotion_waiter;
@@ -223,6 +289,18 @@ module rk_distributor_order #(
   wire                         check_append_same;
   wire                         check_has_successor;
   wire [         WAITER_W-1:0] check_successor;
+  wire                         check_holds_write;
+  wire                         check_write_push;
+
+  // Check of the lane's waiter
+  wire                         lane_head;
+  wire                         lane_mark;
+  wire                         lane_dispatch;
+  wire                         lane_defer;
+  wire                         lane_append_same;
+  wire                         lane_has_successor;
+  wire [         WAITER_W-1:0] lane_successor;
+  wire                         lane_push;
 
   // Checks of the promoted waiters
   wire                         read_promotion_ready;
@@ -243,9 +321,11 @@ module rk_distributor_order #(
   assign check_reappend = check_valid_reg && !check_ready;
   assign check_wants_dispatch = check_ready && head_reg[check_waiter_reg];
   assign check_mark = check_ready && !check_stall;
+  assign lane_mark = lane_check_valid_reg;
 
-  // A promoted waiter that the walker marks ready in the same cycle is not
-  // yet a head, so the promotion path dispatches it and the walker does not
+  // A promoted waiter that the walker or the lane marks ready in the same
+  // cycle is not yet a head, so the promotion path dispatches it and the
+  // walker or lane does not
   assign read_promotion_ready = data_ready_reg[read_promotion_waiter] ||
       (check_ready && (check_waiter_reg == read_promotion_waiter));
   assign read_promotion_dispatch = read_promotion_valid && read_promotion_ready && !attach_read;
@@ -253,7 +333,8 @@ module rk_distributor_order #(
   assign read_promotion_pop = read_promotion_dispatch || read_promotion_park;
 
   assign write_promotion_ready = data_ready_reg[write_promotion_waiter] ||
-      (check_ready && (check_waiter_reg == write_promotion_waiter));
+      (check_ready && (check_waiter_reg == write_promotion_waiter)) ||
+      (lane_mark && (lane_waiter_reg == write_promotion_waiter));
   assign write_promotion_dispatch = write_promotion_valid && write_promotion_ready && !attach_write;
   assign write_promotion_park = write_promotion_valid && !write_promotion_ready;
   assign write_promotion_pop = write_promotion_dispatch || write_promotion_park;
@@ -273,6 +354,19 @@ module rk_distributor_order #(
   assign check_stall = check_wants_dispatch && !check_room;
   assign check_dispatch = check_wants_dispatch && check_room && check_port_free;
   assign check_defer = check_wants_dispatch && check_room && !check_port_free;
+  assign check_write_push = (check_dispatch && check_write && check_has_successor) || check_defer;
+
+  // The lane's head goes out like a walked write. The walker and the lane
+  // share the last B port and the write promotion queue's second place, and
+  // the lane waits while the walker checks a write. Only abort walks and
+  // walks left over from an older use of an MSHR bring the walker a write,
+  // so this never holds the lane for long.
+  assign check_holds_write = check_valid_reg && check_write;
+  assign lane_head = lane_check_valid_reg && head_reg[lane_waiter_reg];
+  assign lane_stall = lane_head && (!write_promotion_room || check_holds_write);
+  assign lane_dispatch = lane_head && !lane_stall && write_port_late_free;
+  assign lane_defer = lane_head && !lane_stall && !write_port_late_free;
+  assign lane_push = (lane_dispatch && lane_has_successor) || lane_defer;
 
   // Successors, including a waiter that attaches to the same list this cycle
   assign read_promotion_append_same = attach_id_append &&
@@ -294,6 +388,11 @@ module rk_distributor_order #(
   assign check_successor = has_next_reg[check_waiter_reg] ? id_next_reg[check_waiter_reg*WAITER_W+:WAITER_W] :
       wt_waiter;
 
+  assign lane_append_same = attach_id_append && (attach_list == {1'b1, lane_id});
+  assign lane_has_successor = has_next_reg[lane_waiter_reg] || lane_append_same;
+  assign lane_successor = has_next_reg[lane_waiter_reg] ? id_next_reg[lane_waiter_reg*WAITER_W+:WAITER_W] :
+      wt_waiter;
+
   rk_distributor_queue #(
       .WIDTH(PROMOTION_W),
       .DEPTH(PROMOTION_DEPTH)
@@ -310,6 +409,19 @@ module rk_distributor_order #(
       .count       (read_promotion_count)
   );
 
+  // The walker and the lane never push here in one cycle, so the word is
+  // picked by whether the walker holds a write, and the late port decision
+  // only picks between a successor and a deferred head at the end.
+  wire [PROMOTION_W-1:0] write_promotion_second;
+  wire [   WAITER_W-1:0] late_waiter;
+  wire [   WAITER_W-1:0] late_successor;
+  wire [       ID_W-1:0] late_id;
+
+  assign late_waiter = check_holds_write ? check_waiter_reg : lane_waiter_reg;
+  assign late_successor = check_holds_write ? check_successor : lane_successor;
+  assign late_id = check_holds_write ? check_id : lane_id;
+  assign write_promotion_second = {write_port_late_free ? late_successor : late_waiter, late_id};
+
   rk_distributor_queue #(
       .WIDTH(PROMOTION_W),
       .DEPTH(PROMOTION_DEPTH)
@@ -318,8 +430,8 @@ module rk_distributor_order #(
       .rst_n       (rst_n),
       .first_valid (write_promotion_dispatch && write_promotion_has_successor),
       .first_data  ({write_promotion_successor, write_promotion_id}),
-      .second_valid((check_dispatch && check_write && check_has_successor) || check_defer),
-      .second_data ({check_defer ? check_waiter_reg : check_successor, check_id}),
+      .second_valid(check_write_push || lane_push),
+      .second_data (write_promotion_second),
       .m_valid     (write_promotion_valid),
       .m_ready     (write_promotion_pop),
       .m_data      ({write_promotion_waiter, write_promotion_id}),
@@ -331,9 +443,11 @@ module rk_distributor_order #(
   assign read_push_waiter = attach_read ? wt_waiter : read_promotion_waiter;
   assign read_check_valid = check_dispatch && !check_write;
   assign read_check_waiter = check_waiter_reg;
-  assign write_push_valid = attach_write || write_promotion_dispatch || (check_dispatch && check_write);
+  assign write_push_valid = attach_write || write_promotion_dispatch ||
+      (check_dispatch && check_write) || lane_dispatch;
   assign write_push_waiter = attach_write ? wt_waiter :
-      write_promotion_dispatch ? write_promotion_waiter : check_waiter_reg;
+      write_promotion_dispatch ? write_promotion_waiter :
+      lane_dispatch ? lane_waiter_reg : check_waiter_reg;
 
   // Per-waiter flags
   always @(posedge clk) begin
@@ -344,6 +458,9 @@ module rk_distributor_order #(
     end else begin
       if (check_mark) begin
         data_ready_reg[check_waiter_reg] <= 1'b1;
+      end
+      if (lane_mark) begin
+        data_ready_reg[lane_waiter_reg] <= 1'b1;
       end
       if (read_promotion_park) begin
         head_reg[read_promotion_waiter] <= 1'b1;
@@ -373,10 +490,12 @@ module rk_distributor_order #(
   wire read_promotion_empties;
   wire write_promotion_empties;
   wire check_empties;
+  wire lane_empties;
 
   assign read_promotion_empties = read_promotion_dispatch && !read_promotion_has_successor;
   assign write_promotion_empties = write_promotion_dispatch && !write_promotion_has_successor;
   assign check_empties = check_dispatch && !check_has_successor;
+  assign lane_empties = lane_dispatch && !lane_has_successor;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -391,6 +510,9 @@ module rk_distributor_order #(
       if (check_empties) begin
         id_tail_valid_reg[{check_write, check_id}] <= 1'b0;
       end
+      if (lane_empties) begin
+        id_tail_valid_reg[{1'b1, lane_id}] <= 1'b0;
+      end
       if (attach_id_append) begin
         id_tail_valid_reg[attach_list] <= 1'b1;
       end
@@ -403,7 +525,7 @@ module rk_distributor_order #(
   // cycle before its attach. The tail table is a 1R1W RAM read in this cycle,
   // and an append to the same list in this cycle is not yet in the RAM's read
   // data, so we register a bypass for it. The busy bit stays in flops because
-  // an attach and three emptying dispatches can write it in one cycle.
+  // an attach and four emptying dispatches can write it in one cycle.
   wire [LIST_W-1:0] lookup_list;
   wire              lookup_appended;
   wire              lookup_emptied;
@@ -414,7 +536,8 @@ module rk_distributor_order #(
   assign lookup_emptied =
       (read_promotion_empties && ({1'b0, read_promotion_id} == lookup_list)) ||
       (write_promotion_empties && ({1'b1, write_promotion_id} == lookup_list)) ||
-      (check_empties && ({check_write, check_id} == lookup_list));
+      (check_empties && ({check_write, check_id} == lookup_list)) ||
+      (lane_empties && ({1'b1, lane_id} == lookup_list));
   assign lookup_busy_next = lookup_appended || (id_tail_valid_reg[lookup_list] && !lookup_emptied);
 
   // Copies of the list number for the tail RAM's write address, each driving
@@ -489,8 +612,9 @@ module rk_distributor_order #(
   wire append_same_mshr;
 
   assign check_base_nonempty = wait_nonempty_reg[check_mshr_reg] &&
-      !(detach && (walk_mshr == check_mshr_reg));
-  assign attach_base_nonempty = wait_nonempty_reg[wt_mshr] && !(detach && (walk_mshr == wt_mshr));
+      !(detach && (walk_mshr == check_mshr_reg)) && !(lane_take && (lane_mshr == check_mshr_reg));
+  assign attach_base_nonempty = wait_nonempty_reg[wt_mshr] && !(detach && (walk_mshr == wt_mshr)) &&
+      !(lane_take && (lane_mshr == wt_mshr));
   assign append_same_mshr = check_reappend && attach_wait_append && (check_mshr_reg == wt_mshr);
 
   always @(posedge clk) begin
@@ -499,6 +623,9 @@ module rk_distributor_order #(
     end else begin
       if (detach) begin
         wait_nonempty_reg[walk_mshr] <= 1'b0;
+      end
+      if (lane_take) begin
+        wait_nonempty_reg[lane_mshr] <= 1'b0;
       end
       if (check_reappend) begin
         wait_nonempty_reg[check_mshr_reg] <= 1'b1;

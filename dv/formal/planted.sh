@@ -109,6 +109,12 @@ plant handler_replay_kept handler_order rtl/device/rk_host_handler_table.v \
 
 plant distributor_order_head_always distributor_order rtl/device/rk_distributor_order.v \
     "head_reg[wt_waiter]       <= !attach_list_busy;" "head_reg[wt_waiter]       <= 1'b1;"
+plant distributor_order_lane_promotion distributor_order rtl/device/rk_distributor_order.v \
+    "(lane_mark && (lane_waiter_reg == write_promotion_waiter));" "1'b0;"
+plant distributor_order_lane_walker distributor_order rtl/device/rk_distributor_order.v \
+    "!(lane_take && (lane_mshr == walk_mshr));" "1'b1;"
+plant distributor_order_lane_stall distributor_order rtl/device/rk_distributor_order.v \
+    "(!write_promotion_room || check_holds_write);" "!write_promotion_room;"
 plant distributor_read_bank distributor_read rtl/device/rk_distributor_read.v \
     "assign check_bank = push_valid_reg ? !push_bank_reg : push_bank_reg;" \
     "assign check_bank = push_bank_reg;"

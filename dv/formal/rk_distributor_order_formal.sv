@@ -1,5 +1,5 @@
 // Per-ID dispatch order of the distributor, between a model of the
-// coalescer and of the host
+// coalescer and of the host, with aborts
 `include "rk_defs.vh"
 
 module rk_distributor_order_formal #(
@@ -25,6 +25,9 @@ module rk_distributor_order_formal #(
     input logic                         rsp_start,
     input logic [    $clog2(MSHRS)-1:0] rsp_pick,
     input logic                         rsp_fail,
+    // Coalescer aborts
+    input logic                         abort_start,
+    input logic [    $clog2(MSHRS)-1:0] abort_pick,
     // AXI master
     input logic                         rready,
     input logic                         bready,
@@ -37,6 +40,8 @@ module rk_distributor_order_formal #(
   localparam MASK_W = `RK_MASK_W;
   localparam ORDINAL_W = 4;
   localparam DATA_W = `RK_AXI_DATA_W;
+  localparam PROMOTION_DEPTH = 8;
+  localparam PLACE_W = $clog2(PROMOTION_DEPTH);
 
   logic [        AXI_ID_W-1:0] rid;
   logic [          DATA_W-1:0] rdata;
@@ -60,6 +65,7 @@ module rk_distributor_order_formal #(
   logic [          MSHR_W-1:0] srv_mshr;
   logic                        srv_write;
   logic [          MASK_W-1:0] sectors;
+  logic                        abort;
 
   rk_distributor #(
       .MSHRS   (MSHRS),
@@ -100,8 +106,8 @@ module rk_distributor_order_formal #(
       .wt_size     (size),
       .wt_burst    (`RK_AXI_BURST_INCR),
       .wt_error    (error),
-      .abort_valid (1'b0),
-      .abort_mshr  ('0),
+      .abort_valid (abort),
+      .abort_mshr  (abort_pick),
       .ans_valid   (),
       .ans_mshr    (),
       .ans_mask    (),
@@ -133,9 +139,14 @@ module rk_distributor_order_formal #(
   // Coalescer model. An MSHR opens with its first waiter and sends one
   // request for that waiter's sectors. Later reads join it only with sectors
   // of that request and before its answer has started, and it closes once
-  // it is answered and its last waiter is served.
+  // it is answered or aborted and its last waiter is served. An abort comes
+  // at most once in an MSHR's life and never while its answer is on the way,
+  // but it may follow the answer closely, as in the coalescer, whose table
+  // learns of an answer a few cycles after the distributor has taken it.
   logic              waiter_busy_reg  [WAITERS];
   logic              waiter_error_reg [WAITERS];
+  logic [MSHR_W-1:0] waiter_mshr_reg  [WAITERS];
+  logic              mshr_aborted_reg [  MSHRS];
   logic              mshr_busy_reg    [  MSHRS];
   logic              mshr_write_reg   [  MSHRS];
   logic              mshr_pending_reg [  MSHRS];
@@ -187,10 +198,14 @@ module rk_distributor_order_formal #(
 
   assign dat_load = !dat_busy_reg && dat_start && mshr_pending_reg[dat_pick] &&
       !mshr_write_reg[dat_pick];
-  assign rsp_load = !rsp_busy_reg && rsp_start && mshr_pending_reg[rsp_pick] &&
+  assign rsp_load = (!rsp_busy_reg || rsp_done) && rsp_start && mshr_pending_reg[rsp_pick] &&
       (mshr_write_reg[rsp_pick] || rsp_fail) && !(dat_load && dat_pick == rsp_pick);
   assign dat_done = s_dat_valid && s_dat_ready && s_dat_last;
   assign rsp_done = s_rsp_valid && s_rsp_ready;
+  assign abort = abort_start && mshr_busy_reg[abort_pick] && !mshr_aborted_reg[abort_pick] &&
+      !(dat_busy_reg && dat_mshr_reg == abort_pick && !dat_done) &&
+      !(rsp_busy_reg && rsp_mshr_reg == abort_pick && !rsp_done) &&
+      !(dat_load && dat_pick == abort_pick) && !(rsp_load && rsp_pick == abort_pick);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -203,6 +218,7 @@ module rk_distributor_order_formal #(
         mshr_answered_reg[m] <= 1'b0;
         mshr_waiters_reg[m]  <= '0;
         mshr_epoch_reg[m]    <= '0;
+        mshr_aborted_reg[m]  <= 1'b0;
       end
       dat_busy_reg <= 1'b0;
       rsp_busy_reg <= 1'b0;
@@ -226,6 +242,11 @@ module rk_distributor_order_formal #(
         if ((dat_load && dat_pick == MSHR_W'(m)) || (rsp_load && rsp_pick == MSHR_W'(m))) begin
           mshr_pending_reg[m] <= 1'b0;
         end
+        if (abort && abort_pick == MSHR_W'(m)) begin
+          mshr_pending_reg[m]  <= 1'b0;
+          mshr_answered_reg[m] <= 1'b1;
+          mshr_aborted_reg[m]  <= 1'b1;
+        end
       end
       if (opening) begin
         mshr_busy_reg[mshr]     <= 1'b1;
@@ -234,6 +255,7 @@ module rk_distributor_order_formal #(
         mshr_answered_reg[mshr] <= 1'b0;
         mshr_mask_reg[mshr]     <= write ? {MASK_W{1'b1}} : sectors;
         mshr_epoch_reg[mshr]    <= mshr_epoch_reg[mshr] + 1'b1;
+        mshr_aborted_reg[mshr]  <= 1'b0;
       end
 
       if (dat_load) begin
@@ -250,6 +272,7 @@ module rk_distributor_order_formal #(
 
     if (attach) begin
       waiter_error_reg[waiter] <= error;
+      waiter_mshr_reg[waiter]  <= mshr;
     end
     if (dat_load) begin
       dat_mshr_reg <= dat_pick;
@@ -406,6 +429,39 @@ module rk_distributor_order_formal #(
     end
   end
 
+  // A waiter that is data-ready at the head of its ID and not yet dispatched
+  // must still be on its way: in the lane's check or in a promotion queue. One
+  // left anywhere else would never be dispatched. The flags of a waiter are
+  // those of its last use until the order unit sees its attach.
+  logic [WAITERS-1:0] on_the_way;
+  logic [PLACE_W-1:0] read_place;
+  logic [PLACE_W-1:0] write_place;
+  logic               parked_ready_head;
+
+  always_comb begin
+    on_the_way = '0;
+    if (u_distributor.u_order.lane_check_valid_reg) begin
+      on_the_way[u_distributor.u_order.lane_waiter_reg] = 1'b1;
+    end
+    for (int place = 0; place < PROMOTION_DEPTH; place++) begin
+      read_place  = PLACE_W'(u_distributor.u_order.u_read_promotion.read_pointer_reg + place);
+      write_place = PLACE_W'(u_distributor.u_order.u_write_promotion.read_pointer_reg + place);
+      if (place < u_distributor.u_order.u_read_promotion.count_reg) begin
+        on_the_way[u_distributor.u_order.u_read_promotion.storage[read_place][AXI_ID_W+:WAITER_W]] = 1'b1;
+      end
+      if (place < u_distributor.u_order.u_write_promotion.count_reg) begin
+        on_the_way[u_distributor.u_order.u_write_promotion.storage[write_place][AXI_ID_W+:WAITER_W]] = 1'b1;
+      end
+    end
+    parked_ready_head = 1'b0;
+    for (int w = 0; w < WAITERS; w++) begin
+      parked_ready_head = parked_ready_head || (waiter_busy_reg[w] && !waiter_dispatched_reg[w] &&
+          !(u_distributor.attach_valid_reg && u_distributor.attach_waiter_reg == WAITER_W'(w)) &&
+          u_distributor.u_order.head_reg[w] && u_distributor.u_order.data_ready_reg[w] &&
+          !on_the_way[w]);
+    end
+  end
+
   // The attach registers the waiter a cycle before the order unit sees it,
   // so a dispatch is judged against the waiters attached up to then.
   always_comb begin
@@ -422,6 +478,11 @@ module rk_distributor_order_formal #(
                                !waiter_dispatched_reg[read_check_waiter])) &&
               (!write_push || (waiter_busy_reg[write_push_waiter] &&
                                !waiter_dispatched_reg[write_push_waiter])));
+      ready_head_on_its_way : assert (!parked_ready_head);
+      dispatched_after_answer :
+      assert ((!read_push || mshr_answered_reg[waiter_mshr_reg[read_push_waiter]]) &&
+              (!read_check || mshr_answered_reg[waiter_mshr_reg[read_check_waiter]]) &&
+              (!write_push || mshr_answered_reg[waiter_mshr_reg[write_push_waiter]]));
     end
   end
 
@@ -431,6 +492,12 @@ module rk_distributor_order_formal #(
       read_by_walker : cover (check_tracked);
       read_before_younger : cover ((push_tracked || check_tracked) && read_attached_reg >= 4'd2);
       write_before_younger : cover (write_tracked && write_attached_reg >= 4'd2);
+      lane_meets_walker :
+      cover (u_distributor.u_order.lane_take && u_distributor.u_order.detach &&
+             u_distributor.u_order.walk_mshr == u_distributor.u_order.lane_mshr);
+      lane_ready_at_promotion :
+      cover (u_distributor.u_order.lane_mark && u_distributor.u_order.write_promotion_valid &&
+             u_distributor.u_order.lane_waiter_reg == u_distributor.u_order.write_promotion_waiter);
     end
   end
 `endif

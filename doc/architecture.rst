@@ -524,15 +524,15 @@ Answer state
 
 Per MSHR the distributor keeps the ``arrived`` sectors (written, answered by
 ReadError or WriteDone, or given up by abort), the ``errored`` ones among them,
-the waiter count, and a walk bit. A beat sets its sectors in ``arrived`` in
-the cycle it is written, and in ``errored`` too when ``ERR`` is not zero. The
-last beat completes the answer, which raises ``ans_valid`` a cycle later and
-marks the MSHR for a walk. A ReadError sets its ``MASK`` in both masks, a
-WriteDone sets all eight sectors (and all eight failed on an error), and an
-abort fails every sector not yet arrived and then marks all eight arrived.
-``ans_valid`` leaves through a four-entry queue, and ``s_rsp_ready`` is low
-while that queue holds more than one answer, because ReadData answers enter it
-without back-pressure.
+the waiter count, and a walk bit each for the walker and the lane. A beat sets
+its sectors in ``arrived`` in the cycle it is written, and in ``errored`` too
+when ``ERR`` is not zero. The last beat completes the answer, which raises
+``ans_valid`` a cycle later and marks the MSHR for a walk. A ReadError sets its
+``MASK`` in both masks, a WriteDone sets all eight sectors (and all eight
+failed on an error), and an abort fails every sector not yet arrived and then
+marks all eight arrived. ``ans_valid`` leaves through a four-entry queue, and
+``s_rsp_ready`` is low while that queue holds more than one answer, because
+ReadData answers enter it without back-pressure.
 
 Both masks of an MSHR are cleared when a waiter attaches while its waiter
 count is zero. Each request keeps at least one waiter until it is answered, so
@@ -550,13 +550,14 @@ Readiness and per-ID order
 Each waiter has a data-ready bit, a head bit (it is the oldest undispatched
 waiter of its ID), a link to the next waiter of its ID and channel, and a link
 to the next waiter still waiting on its MSHR. Each ID has an R list and a B
-list with a tail and a busy bit, and each MSHR a wait list. The needed sectors
-and the ID-list tails are in 1R1W RAMs and the rest is in flops, because those
-tables are read or written more than once a cycle. An attach takes effect one
-cycle after ``wt_valid``. The tail RAM is read in the arrival cycle and
-returns the table from before that cycle's writes. An append to the same list
-in that cycle replaces the RAM's data at attach, and the busy bit is forwarded
-the same way.
+list with a tail and a busy bit. Each MSHR has a wait list and a bit that
+tells whether its present waiters are a write. The needed sectors, the ID-list
+tails and the ID of each write MSHR's write are in 1R1W RAMs and the rest is
+in flops, because those tables are read or written more than once a cycle. An
+attach takes effect one cycle after ``wt_valid``. The tail RAM is read in the
+arrival cycle and returns the table from before that cycle's writes. An
+append to the same list in that cycle replaces the RAM's data at attach, and
+the busy bit is forwarded the same way.
 
 Attach
     The waiter is compared with its MSHR's ``arrived`` mask (writes need all
@@ -565,61 +566,81 @@ Attach
     list, and a waiter that is not ready also joins its MSHR's wait list.
 
 Walk
-    Marked MSHRs go to the walker one per cycle from two queues, one for
-    WriteDones and one for every other answer, each in the order its MSHRs
-    were marked. The walker detaches the MSHR's whole wait list and steps
-    through it, one waiter per cycle, reading its needed sectors and
-    comparing them with ``arrived`` in the next cycle. A ready waiter is marked data ready,
-    and dispatched if it is the head of its ID. A waiter whose sectors belong
-    to another request of the MSHR is appended again.
+    ReadData answers, ReadErrors and aborts mark their MSHRs for the walker,
+    which takes them one per cycle in the order they were marked. The walker
+    detaches the MSHR's whole wait list and steps through it, one waiter per
+    cycle, reading its needed sectors and comparing them with ``arrived`` in
+    the next cycle. A ready waiter is marked data ready, and dispatched if it
+    is the head of its ID. A waiter whose sectors belong to another request of
+    the MSHR is appended again.
+
+Lane
+    WriteDones mark their MSHRs for the lane beside the walker, in a queue of
+    their own. A write MSHR holds exactly one waiter, and a WriteDone makes it
+    ready (after an error WriteDone the B unit settles SLVERR from
+    ``errored``), so the lane compares no sectors. In one cycle it takes the
+    MSHR's wait list, registers the waiter and reads the write's ID. In the
+    next it marks the waiter data ready and dispatches it if it is the head of
+    its ID. The lane takes a list only while the MSHR's present waiter is a
+    write and all eight sectors have arrived. A walk left over from an older
+    use of the MSHR thus leaves a newer waiter alone, and the walk of the
+    event that completes that waiter takes it later.
 
 Promotion
-    Dispatching a waiter puts its successor on the ID list in an eight-entry
-    promotion queue. In the next cycle the successor is dispatched if it is
-    data ready, or marked as head so that the walker dispatches it later.
+    Dispatching a waiter puts its successor on the ID list into the promotion
+    queue of its channel (eight entries each). Each queue checks one
+    successor a cycle, and the two work in the same cycle. The successor is
+    dispatched if it is data ready, or marked as head so that the walker or
+    the lane dispatches it later.
 
-The B ready queue takes one waiter per cycle, from the attach first, then
-promotion, then the walker, and a walked write head that loses goes into the
-promotion queue. The R ready queue takes two per cycle, one from the attach or
-promotion and one from the walker. The B ready queue holds 1,024 entries and
-the R ready queue is two of 512 written and read in turn, so a dispatch never
-waits. Because the walk bit is set in the same edge as the ``arrived`` mask
-and a detach comes at least a cycle later, a waiter that compared against an
-older mask is always in the list it detaches.
+The R ready queue takes two waiters per cycle, one from the attach or R
+promotion and one from the walker. The B ready queue takes one, from the attach
+first, then B promotion, then the walker or the lane. A write head of the
+walker or the lane that loses this port goes into the B promotion queue, which
+dispatches it when it comes up. The walker and the lane share the last B port
+and the B promotion queue's second place. The walker has them while it checks a
+write, which only abort walks and walks left over from an older use of the MSHR
+bring, and the lane's head waits meanwhile. The B ready queue holds 1,024
+entries and the R ready queue is two of 512 written and read in turn, so a
+dispatch never waits. Because a mark is set in the same edge as the ``arrived``
+mask and a detach comes at least a cycle later, a waiter that compared against
+an older mask is always in the list that the next walk detaches.
 
-An answer, a ReadError or WriteDone and an abort can each mark an MSHR in one
-cycle. The read queue therefore takes up to three MSHRs per cycle and the
-write queue one. An MSHR whose walk is pending in either queue is not queued
-again, so each queue holds 256 places. Within a queue we walk in marking
-order, because the MSHRs answered first usually hold the oldest waiters of
-their IDs. When answers overtake each other, as with eight 16-byte reads per
-answer on eight IDs, the oldest waiter's walk waits behind younger ones. R
-then pauses and runs slightly below one beat a cycle (``make
-test-gpu_port_perf``).
+An answer, a ReadError and an abort can each mark an MSHR for the walker in
+one cycle, and a WriteDone one for the lane. The walker's queue therefore
+takes up to three MSHRs per cycle and the lane's one. Each queue has its own
+pending bit per MSHR, so an MSHR is queued at most once in each, and each
+queue holds 256 places. Within a queue we walk in marking order, because the
+MSHRs answered first usually hold the oldest waiters of their IDs. When
+answers overtake each other, as with eight 16-byte reads per answer on eight
+IDs, the oldest waiter's walk waits behind younger ones. R then pauses and
+runs slightly below one beat a cycle (``make test-gpu_port_perf``).
 
-While both queues hold MSHRs, the walker's cycles are shared equally between
-them. A balance counts the walker's cycles on read walks less its cycles on
-WriteDone walks and saturates at +31 and -32. The write queue has the pick
-while the balance is not negative, and the read queue otherwise. A detach
-cycle counts for the walk it starts, and every other cycle for the walk last
-detached. The balance is cleared whenever either queue is empty, so a
-WriteDone that arrives under a read stream is walked right after the walk in
-progress and the one already picked. We share cycles rather than
-walks because a read walk takes a cycle per waiter and a WriteDone walk
-usually one. For example, with 64-byte reads four to a line and 128
-WriteDones released at once, the walker takes about four WriteDone walks of
-one cycle for each read walk of four cycles. Taking the queues walk by walk
-would leave WriteDones a fifth of the walker there, well below the rate at
-which they arrive. A WriteDone waits behind at most 33 read walks in a row
-(the distributor checker's ``write_walk_wait_bound``), since each read walk
-adds at least one to the balance.
+Read walks and WriteDone walks share only the last B port. The lane takes a
+WriteDone walk in every cycle one waits, unless its check holds a head that
+waits for room in the B promotion queue or for a walked write (the arrival
+checker's ``write_walk_taken`` and the order checker's
+``lane_held_by_writes``). Reads never hold it. For example, with 64-byte
+reads four to a line the walker spends a cycle on each read, while 128
+WriteDones released at once pass through the lane at the rate they arrive.
 
-Some operations meet on one list in one cycle, and each has a fixed outcome. A
-waiter that attaches to an ID list while its tail is dispatched is taken as the
-successor, and the list stays busy. A waiter that the walker marks ready while
-promotion checks it is dispatched by promotion. When the walker and an attach
-append to one wait list, the walked waiter goes first, and a waiter appended to
-a wait list as it is detached starts the new, empty list.
+Some operations meet on one list in one cycle, and each has a fixed outcome:
+
+* A waiter that attaches to an ID list while its tail is dispatched is taken
+  as the successor, and the list stays busy.
+* A waiter that the walker or the lane marks ready while promotion checks it
+  is dispatched by promotion, which would otherwise park it as a head that
+  nothing dispatches.
+* When the walker and an attach append to one wait list, the walked waiter
+  goes first.
+* A waiter appended to a wait list as the walker or the lane detaches it
+  starts the new, empty list.
+* When the walker and the lane detach one MSHR in a cycle, the lane takes the
+  list and the walker finds it empty. An abort close behind a WriteDone can
+  bring this.
+* R promotion, B promotion, the walker and the lane can each empty an ID
+  list in one cycle. An attach to that list in the same cycle keeps it busy,
+  and every emptying is forwarded into the lookup of the next attach.
 
 R and B channels
 ~~~~~~~~~~~~~~~~

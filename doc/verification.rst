@@ -1413,10 +1413,12 @@ link                     two ``rk_link``, REPLAY_DEPTH 4,          across a chan
                          REPLAY_TIMEOUT 4                          tracked flit is delivered in its place with its payload                                                             PASS 51 s
 link_cover               as link                                   reached: the tracked flit delivered after a corrupted forward flit (step 12), after a replay the timer started      cover, depth 20: PASS
                                                                    (step 17) and after two errors found while it waited (step 17); a timer replay (step 16)                            73 s
-distributor_order        ``rk_distributor``, MSHRS 2, WAITERS 4,   every read and write reaches the R or B ready queue once, in attach order per ID and channel                        bounded, depth 11:
-                         AXI_ID_W 1                                                                                                                                                    PASS 22 s
+distributor_order        ``rk_distributor``, MSHRS 2, WAITERS 4,   every read and write reaches the R or B ready queue once, in attach order per ID and channel, and only after        bounded, depth 11:
+                         AXI_ID_W 1                                its MSHR was answered or aborted; a data-ready head not yet dispatched is in the lane's check or in a               PASS 49 s
+                                                                   promotion queue
 distributor_order_cover  as distributor_order                      reached: a read dispatched by the walker, and a read and a write each dispatched with a younger one of its ID       cover, depth 12: PASS
-                                                                   attached (all step 8)                                                                                               10 s
+                                                                   attached (all step 7); the walker and the lane detaching one MSHR (step 6); the lane marking ready a waiter         15 s
+                                                                   that B promotion checks (step 8)
 distributor_read         ``rk_distributor_read``, MSHRS 2,         bursts leave in dispatch order and none beyond those dispatched; the marked burst has its ID, LEN + 1 beats with    bounded, depth 12:
                          WAITERS 4, AXI_ID_W 1                     RLAST on the last, and its MSHR's sectors in its byte lanes unless it failed                                        PASS 6 s
 distributor_read_cover   as distributor_read                       reached: a marked burst of two or more beats behind another burst (step 10), three bursts served (step 10)          cover, depth 20: PASS
@@ -1521,12 +1523,16 @@ Distributor. A read's first R beat comes about 16 cycles after its attach, too
 deep for a bounded run of the whole unit. The unit is therefore checked in two
 parts that meet at the R and B ready queues, which a dispatch reaches about 8
 cycles after the attach. distributor_order leaves out waiters attached with an
-error and has each read ask one half of the line. Its depth holds a dispatch
-of the followed ID while a younger waiter of the ID is attached, but not two
-dispatches of one ID. The order of whole bursts per ID rests on simulation
-(``served_in_order``). In the channel jobs the bank returns only a first byte
-naming the MSHR and the sector, which keeps the data path out of the proof
-while a misplaced or stale sector still shows.
+error and has each read ask one half of the line. Its coalescer model aborts an
+MSHR at most once, possibly just after the distributor took its answer, as the
+link-down walk can, and its host may offer a WriteDone in the cycle after the
+last one was taken. Within the depth the lane then meets the walker on one MSHR
+and meets B promotion on one waiter. The depth holds a dispatch of the followed
+ID while a younger waiter of the ID is attached, but not two dispatches of one
+ID. The order of whole bursts per ID rests on simulation (``served_in_order``).
+In the channel jobs the bank returns only a first byte naming the MSHR and the
+sector, which keeps the data path out of the proof while a misplaced or stale
+sector still shows.
 
 Coalescer. The issue picker and the free list are cut to two groups of two.
 Reads are one or two beats and writes one beat with every strobe set on two
@@ -1669,6 +1675,9 @@ job                planted line                                                 
 =================  ==========================================================================================  ======================================
 link               ``rk_link_rx.v``: ``wire deliver = flit_taken && word_sequenced;``                          ``token_in_order``, step 13
 distributor_order  ``rk_distributor_order.v``: ``head_reg[wt_waiter] <= 1'b1;``                                ``dispatched_in_order``, step 9
+distributor_order  ``rk_distributor_order.v``: B promotion blind to the lane's mark                            ``ready_head_on_its_way``, step 10
+distributor_order  ``rk_distributor_order.v``: the walker takes the list the lane takes                        ``dispatched_in_order``, step 9
+distributor_order  ``rk_distributor_order.v``: the lane does not wait for a walked write                       ``ready_head_on_its_way``, step 10
 distributor_read   ``rk_distributor_read.v``: ``assign check_bank = push_bank_reg;``                           ``served_in_order``, step 10
 distributor_read   ``rk_distributor_read.v``: ``(data_half_reg ? low_half : high_half)``                       ``beat_data``, step 7
 distributor_write  ``rk_distributor_write.v``: ``waiter_reg <= push_waiter_reg;``                              ``served_in_order``, step 6
@@ -1787,7 +1796,10 @@ coalescer_link  ``walk_in_bound``                                             ``
 distributor     ``burst_id``, ``response_id``                                 none by name: the checker finds each burst or B by its place on its ID
 ==============  ============================================================  ======================================================================================================================
 
-Some properties have no checker. The fifo_shift job compares ``rk_fifo``
+Some properties have no checker. ``dispatched_after_answer`` of
+distributor_order compares with the wrapper's host model, and at the ports the
+distributor checker's ``beat_data`` and the testbench, which fails a B OKAY
+before its WriteDone, check the same. The fifo_shift job compares ``rk_fifo``
 with a stand-in that only the handler job reads. ``credits_kept`` sums the
 counter and a modelled receiver, and in the design the receiver is the peer
 agent, so only its two bounds are checked. ``ram_holds_shadow`` reads the

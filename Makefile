@@ -70,10 +70,11 @@ include dv/verilator.mk
 # Lint
 VERILATOR_LINT := verilator --lint-only --quiet -Wall --assert rtl/lint/waivers.vlt
 COMMON_CHECKERS := rtl/checkers/rk_valid_ready_checker.sv rtl/checkers/rk_fifo_checker.sv \
+	rtl/checkers/rk_fifo_pair_checker.sv \
 	rtl/checkers/rk_credit_checker.sv rtl/checkers/rk_arb_checker.sv rtl/checkers/rk_apb_checker.sv \
 	rtl/checkers/rk_agent_regs_checker.sv \
 	rtl/checkers/rk_common_binds.sv
-COMMON_TOPS := rk_ram_sp rk_ram_1r1w rk_fifo rk_fifo_ram rk_arb_rr rk_credit_counter rk_popcount8 rk_agent_regs
+COMMON_TOPS := rk_ram_sp rk_ram_1r1w rk_fifo rk_fifo_ram rk_fifo_ram_pair rk_arb_rr rk_credit_counter rk_popcount8 rk_agent_regs
 
 lint-common:
 	@set -e; for top in $(COMMON_TOPS); do \

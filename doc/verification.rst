@@ -1383,6 +1383,8 @@ job                      block, parameters                         properties   
 fifo                     ``rk_fifo``, WIDTH 3, DEPTH 5             tracked token delivered once and in order; ``count``, ``s_ready`` and ``m_valid`` exact                             full: PASS 2 s
 fifo_ram                 ``rk_fifo_ram``, WIDTH 3, DEPTH 8         tracked token; ``count`` and ``s_ready`` exact; ``m_valid`` only with a word held, at most a cycle after ``count``  full: PASS 9 s
                                                                    shows one
+fifo_ram_pair            ``rk_fifo_ram_pair``, WIDTH 3, DEPTH 8    either word of a cycle tracked in order; ``count`` and ``s_ready`` exact; no word pushed into a full bank;          full: PASS 4 s
+                                                                   ``m_valid`` at most a cycle after ``count``
 fifo_shift               as fifo, DEPTH 4                          equal to the shift-register FIFO that stands in for it in handler_order: same ``s_ready``, ``m_valid`` and          full: PASS 1 s
                                                                    ``count``, and the same ``m_data`` while ``m_valid`` is high
 arb                      ``rk_arb_rr``, N 5                        one grant at a time, only to a requester, and one whenever any requests; a held request is passed over at most N -  full: PASS 0 s
@@ -1648,11 +1650,11 @@ Planted faults
 Each property group was seen to fail on a one-line fault planted in a copy of
 the RTL. These are deliberate test bugs and never enter the product.
 ``dv/formal/planted.sh`` (outside make) applies each fault of the recall,
-handler, distributor_read, distributor_write, mshr_table, coalescer,
+handler, fifo_ram_pair, distributor_read, distributor_write, mshr_table, coalescer,
 coalescer_flush, coalescer_link, coalescer_return, drain and client jobs to a
 copy of its RTL file and runs the job as a bounded search, which must fail
-within 600 seconds. The search runs 24 steps for the recall, mshr_table,
-handler and client_mshr jobs and for drain_once and drain_range, and the job's
+within 600 seconds. The search runs 24 steps for the recall, fifo_ram_pair,
+mshr_table, handler and client_mshr jobs and for drain_once and drain_range, and the job's
 own depth for the others (client_owner at the default depth of 20,
 client_evict and client_evict_mix at their own 83 and 84). It leaves out the
 helper invariants of handler_order, so that the failure names a property.
@@ -1668,6 +1670,7 @@ by proxy_order, since such data reaches the home only at the job's last step.
 job                planted line                                                                                fails
 =================  ==========================================================================================  ======================================
 link               ``rk_link_rx.v``: ``wire deliver = flit_taken && word_sequenced;``                          ``token_in_order``, step 13
+fifo_ram_pair      ``rk_fifo_ram_pair.v``: ``pop_bank_reg`` never changes banks                                ``token_in_order``, step 3
 distributor_order  ``rk_distributor_order.v``: ``head_reg[wt_waiter] <= 1'b1;``                                ``dispatched_in_order``, step 9
 distributor_read   ``rk_distributor_read.v``: ``assign check_bank = push_bank_reg;``                           ``served_in_order``, step 10
 distributor_read   ``rk_distributor_read.v``: ``(data_half_reg ? low_half : high_half)``                       ``beat_data``, step 7
@@ -1772,6 +1775,7 @@ arb             ``one_grant``                                                 ``
 credit          ``count_within_initial``, ``receiver_within_initial``         ``credit_within_init`` (``rk_packer_checker``), ``no_overflow`` (``rk_rx_buffer_checker``)
 fifo, fifo_ram  ``count_exact``, ``ready_exact``, ``valid_only_held``,        ``count_tracks``, ``ready_when_room``, ``no_underflow``, ``valid_when_held``
                 ``valid_exact``
+fifo_ram_pair   ``count_exact``, ``ready_exact``, ``valid_next_cycle``        ``count_bound``, ``ready_when_both_have_room``, ``held_word_offered`` (``rk_fifo_pair_checker``)
 client_owner    ``one_way``, ``one_buffer_entry``, ``miss_mirrors_cache``,    ``single_owner``, ``one_entry_per_line``, ``miss_holds_cache_copy``, ``fill_skips_valid``
                 ``valid_not_pending``
 client_owner    ``buffer_alone``                                              ``present_not_in_buffer``, ``miss_not_in_buffer`` and ``victim_not_in_miss``, at the events that could overlap

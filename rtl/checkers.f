@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/checkers/rk_valid_ready_checker.sv
 rtl/checkers/rk_fifo_checker.sv
+rtl/checkers/rk_fifo_pair_checker.sv
 rtl/checkers/rk_credit_checker.sv
 rtl/checkers/rk_arb_checker.sv
 rtl/checkers/rk_apb_checker.sv

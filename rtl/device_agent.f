@@ -7,6 +7,7 @@ rtl/common/rk_ram_1r1w_tiles.v
 rtl/common/rk_ram_1r1w_macro.v
 rtl/common/rk_fifo.v
 rtl/common/rk_fifo_ram.v
+rtl/common/rk_fifo_ram_pair.v
 rtl/common/rk_arb_rr.v
 rtl/common/rk_credit_counter.v
 rtl/common/rk_popcount8.v

@@ -112,6 +112,8 @@ plant distributor_order_head_always distributor_order rtl/device/rk_distributor_
 plant distributor_read_bank distributor_read rtl/device/rk_distributor_read.v \
     "assign check_bank = push_valid_reg ? !push_bank_reg : push_bank_reg;" \
     "assign check_bank = push_bank_reg;"
+plant fifo_ram_pair_pop_turn fifo_ram_pair rtl/common/rk_fifo_ram_pair.v \
+    "pop_bank_reg  <= pop_bank_reg ^ pop;" "pop_bank_reg  <= pop_bank_reg;"
 plant distributor_read_half distributor_read rtl/device/rk_distributor_read.v \
     "(data_half_reg ? high_half : low_half)" "(data_half_reg ? low_half : high_half)"
 plant distributor_write_waiter distributor_write rtl/device/rk_distributor_write.v \

@@ -33,6 +33,29 @@ bind rk_fifo_ram rk_fifo_checker #(
     .count  (count)
 );
 
+bind rk_fifo_ram_pair rk_fifo_pair_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_pair_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .first_valid (first_valid),
+    .first_data  (first_data),
+    .second_valid(second_valid),
+    .second_data (second_data),
+    .s_ready     (s_ready),
+    .m_valid     (m_valid),
+    .m_ready     (m_ready),
+    .m_data      (m_data),
+    .count       (count),
+    .push_bank   (push_bank_reg),
+    .pop_bank    (pop_bank_reg),
+    .bank_push   (bank_push),
+    .bank_ready  (bank_ready),
+    .bank_count_0(bank_count[0+:BANK_COUNT_W]),
+    .bank_count_1(bank_count[BANK_COUNT_W+:BANK_COUNT_W])
+);
+
 bind rk_credit_counter rk_credit_checker #(
     .WIDTH(WIDTH)
 ) u_credit_checker (

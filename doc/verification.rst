@@ -1672,7 +1672,7 @@ job                planted line                                                 
 link               ``rk_link_rx.v``: ``wire deliver = flit_taken && word_sequenced;``                          ``token_in_order``, step 13
 fifo_ram_pair      ``rk_fifo_ram_pair.v``: ``pop_bank_reg`` never changes banks                                ``token_in_order``, step 3
 distributor_order  ``rk_distributor_order.v``: ``head_reg[wt_waiter] <= 1'b1;``                                ``dispatched_in_order``, step 9
-distributor_read   ``rk_distributor_read.v``: ``assign check_bank = push_bank_reg;``                           ``served_in_order``, step 10
+distributor_read   ``rk_fifo_ram_pair.v``: ``assign second_bank = push_bank_reg;``                             ``served_in_order``, step 10
 distributor_read   ``rk_distributor_read.v``: ``(data_half_reg ? low_half : high_half)``                       ``beat_data``, step 7
 distributor_write  ``rk_distributor_write.v``: ``waiter_reg <= push_waiter_reg;``                              ``served_in_order``, step 6
 distributor_write  ``rk_distributor_write.v``: ``bresp_reg <= `RK_AXI_RESP_OKAY;``                             ``response_error``, step 6

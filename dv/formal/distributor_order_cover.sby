@@ -7,7 +7,7 @@ timeout 1500
 smtbmc yices
 
 [script]
-read_slang --top rk_distributor_order_formal -G MSHRS=2 -D COVER -I . rk_ram_1r1w.v rk_fifo.v rk_fifo_ram.v rk_distributor_queue.v rk_distributor_buffer.v rk_distributor_arrival.v rk_distributor_order.v rk_distributor_read.v rk_distributor_write.v rk_distributor.v rk_distributor_order_formal.sv
+read_slang --top rk_distributor_order_formal -G MSHRS=2 -D COVER -I . rk_ram_1r1w.v rk_fifo.v rk_fifo_ram.v rk_fifo_ram_pair.v rk_distributor_queue.v rk_distributor_buffer.v rk_distributor_arrival.v rk_distributor_order.v rk_distributor_read.v rk_distributor_write.v rk_distributor.v rk_distributor_order_formal.sv
 prep -top rk_distributor_order_formal
 
 [files]
@@ -15,6 +15,7 @@ prep -top rk_distributor_order_formal
 ../../rtl/common/rk_ram_1r1w.v
 ../../rtl/common/rk_fifo.v
 ../../rtl/common/rk_fifo_ram.v
+../../rtl/common/rk_fifo_ram_pair.v
 ../../rtl/device/rk_distributor_queue.v
 ../../rtl/device/rk_distributor_buffer.v
 ../../rtl/device/rk_distributor_arrival.v

@@ -109,9 +109,9 @@ plant handler_replay_kept handler_order rtl/device/rk_host_handler_table.v \
 
 plant distributor_order_head_always distributor_order rtl/device/rk_distributor_order.v \
     "head_reg[wt_waiter]       <= !attach_list_busy;" "head_reg[wt_waiter]       <= 1'b1;"
-plant distributor_read_bank distributor_read rtl/device/rk_distributor_read.v \
-    "assign check_bank = push_valid_reg ? !push_bank_reg : push_bank_reg;" \
-    "assign check_bank = push_bank_reg;"
+plant distributor_read_bank distributor_read rtl/common/rk_fifo_ram_pair.v \
+    "assign second_bank = first_valid ? !push_bank_reg : push_bank_reg;" \
+    "assign second_bank = push_bank_reg;"
 plant fifo_ram_pair_pop_turn fifo_ram_pair rtl/common/rk_fifo_ram_pair.v \
     "pop_bank_reg  <= pop_bank_reg ^ pop;" "pop_bank_reg  <= pop_bank_reg;"
 plant distributor_read_half distributor_read rtl/device/rk_distributor_read.v \

@@ -79,9 +79,6 @@ module rk_distributor_read #(
   localparam [BURST_COUNT_W:0] BURST_LIMIT = BURST_DEPTH;
   localparam [OUT_COUNT_W:0] OUT_LIMIT = OUT_DEPTH;
 
-  localparam integer BANK_DEPTH = WAITERS / 2;
-  localparam BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
-
   // Dispatch registers, which keep the list decisions off the queue counters
   reg                push_valid_reg;
   reg [WAITER_W-1:0] push_waiter_reg;
@@ -107,76 +104,29 @@ module rk_distributor_read #(
     end
   end
 
-  // Ready queue in two banks
-  //
-  // Up to two waiters arrive per cycle, so words go to the banks in turn and
-  // are taken back in the same turn, which keeps the dispatch order. The
-  // banks never differ by more than one word, so each holds half the waiters.
-  reg                       push_bank_reg;
-  reg                       pop_bank_reg;
-  wire                      check_bank;
-  wire [               1:0] bank_push;
-  wire [    2*WAITER_W-1:0] bank_data;
-  wire [               1:0] bank_ready;
-  wire [               1:0] bank_valid;
-  wire [               1:0] bank_pop;
-  wire [    2*WAITER_W-1:0] bank_head;
-  wire [2*BANK_COUNT_W-1:0] bank_count;
-  wire                      queue_valid;
-  wire                      queue_pop;
-  wire [      WAITER_W-1:0] queue_waiter;
-  wire                      queue_ready;
+  // Ready queue in two banks, written and read in turn, so that two waiters
+  // can enter in one cycle and leave in dispatch order
+  wire                         queue_valid;
+  wire                         queue_pop;
+  wire [         WAITER_W-1:0] queue_waiter;
+  wire                         queue_ready;
+  wire [$clog2(WAITERS+1)-1:0] queue_count;
 
-  assign check_bank = push_valid_reg ? !push_bank_reg : push_bank_reg;
-  assign bank_push[0] = (push_valid_reg && !push_bank_reg) || (check_valid_reg && !check_bank);
-  assign bank_push[1] = (push_valid_reg && push_bank_reg) || (check_valid_reg && check_bank);
-  assign bank_data[0+:WAITER_W] = (push_valid_reg && !push_bank_reg) ? push_waiter_reg :
-      check_waiter_reg;
-  assign bank_data[WAITER_W+:WAITER_W] = (push_valid_reg && push_bank_reg) ? push_waiter_reg :
-      check_waiter_reg;
-  assign bank_pop = {queue_pop && pop_bank_reg, queue_pop && !pop_bank_reg};
-  assign queue_valid = bank_valid[pop_bank_reg];
-  assign queue_waiter = pop_bank_reg ? bank_head[WAITER_W+:WAITER_W] : bank_head[0+:WAITER_W];
-  assign queue_ready = &bank_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      push_bank_reg <= 1'b0;
-      pop_bank_reg  <= 1'b0;
-    end else begin
-      push_bank_reg <= push_bank_reg ^ push_valid_reg ^ check_valid_reg;
-      pop_bank_reg  <= pop_bank_reg ^ queue_pop;
-    end
-  end
-
-  rk_fifo_ram #(
+  rk_fifo_ram_pair #(
       .WIDTH(WAITER_W),
-      .DEPTH(BANK_DEPTH)
-  ) u_ready_0 (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(bank_push[0]),
-      .s_ready(bank_ready[0]),
-      .s_data (bank_data[0*WAITER_W+:WAITER_W]),
-      .m_valid(bank_valid[0]),
-      .m_ready(bank_pop[0]),
-      .m_data (bank_head[0*WAITER_W+:WAITER_W]),
-      .count  (bank_count[0*BANK_COUNT_W+:BANK_COUNT_W])
-  );
-
-  rk_fifo_ram #(
-      .WIDTH(WAITER_W),
-      .DEPTH(BANK_DEPTH)
-  ) u_ready_1 (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(bank_push[1]),
-      .s_ready(bank_ready[1]),
-      .s_data (bank_data[1*WAITER_W+:WAITER_W]),
-      .m_valid(bank_valid[1]),
-      .m_ready(bank_pop[1]),
-      .m_data (bank_head[1*WAITER_W+:WAITER_W]),
-      .count  (bank_count[1*BANK_COUNT_W+:BANK_COUNT_W])
+      .DEPTH(WAITERS)
+  ) u_ready (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (push_valid_reg),
+      .first_data  (push_waiter_reg),
+      .second_valid(check_valid_reg),
+      .second_data (check_waiter_reg),
+      .s_ready     (queue_ready),
+      .m_valid     (queue_valid),
+      .m_ready     (queue_pop),
+      .m_data      (queue_waiter),
+      .count       (queue_count)
   );
 
   // Burst fields
@@ -448,7 +398,7 @@ module rk_distributor_read #(
   assign serve_counted = out_counted;
 
   // Checked by the bound checker
-  wire unused_ready = &{1'b0, queue_ready, bank_count, burst_ready, out_ready};
+  wire unused_ready = &{1'b0, queue_ready, queue_count, burst_ready, out_ready};
 
   // Only valid wrap bursts use the beat count, and they have at most 16 beats
   wire unused_beats = &{1'b0, burst_beats[LEN_W:ADDR_W]};

@@ -1526,18 +1526,22 @@ cycles after the attach. distributor_order leaves out waiters attached with an
 error and has each read ask one half of the line. Its depth holds a dispatch
 of the followed ID while a younger waiter of the ID is attached, but not two
 dispatches of one ID. The order of whole bursts per ID rests on simulation
-(``served_in_order``). In the channel jobs the bank returns only a first byte
+(``read_served_in_order``). In the channel jobs the bank returns only a first byte
 naming the MSHR and the sector, which keeps the data path out of the proof
 while a misplaced or stale sector still shows.
 
 Coalescer. The issue picker and the free list are cut to two groups of two.
+The distributor model serves reads and writes on their own paths, both in one
+cycle where it chooses.
 Reads are one or two beats and writes one beat with every strobe set on two
 lines, and the granule is picked at reset. The link stays up and no page is
 flushed. A first ReadSectors is on REQ at step 8. A full proof would need
 helper invariants over the table, the free list and the stage 3 forwarding.
 The MSHR table alone is proved in full at 2 MSHRs, under assumptions that are
 each an assertion of ``rk_mshr_table_checker`` in every simulation of the
-coalescer. The split is therefore sound only as far as the tests reach. The
+coalescer. It takes a read serve and a write serve in one cycle, each on a
+valid row of its own kind. The split is therefore sound only as far as the
+tests reach. The
 table proof counts requests, not sectors, and exactly-once delivery of sectors
 rests on the coalescer job and ``rk_coalescer_sector_checker``.
 
@@ -1706,8 +1710,10 @@ mshr_table         ``rk_mshr_table.v``: ``ready_vector`` without ``!held_reg[ent
 coalescer          ``rk_coalescer_pipeline.v``: a read joins the last ReadSectors even when answered           ``sector_on_the_way``, step 11
                    (``fits_last`` without its ``answered_now`` term)
 coalescer          ``rk_mshr_table.v``: a widening no longer adds to ``requested_next[entry]``                 ``request_once``, step 10
-coalescer          ``rk_coalescer_slots.v``: ``serve_valid`` without ``attached_data``, so the serve of a      ``retire_served``, step 9
-                   read that failed in the intake counts against an MSHR
+coalescer          ``rk_coalescer_slots.v``: ``serve_read_valid`` without ``attached_read``, so the serve of   ``retire_served``, step 9
+                   a read that failed in the intake counts against an MSHR
+coalescer          ``rk_coalescer_slots.v``: ``serve_write_valid`` without ``attached_write``, so the serve    ``retire_served``, step 11
+                   of a write that failed in the intake counts against an MSHR
 coalescer          ``rk_coalescer.v``: a write no longer closes the open read MSHR of its line                 ``read_not_behind_write``, step 10
                    (``close_valid`` without ``op_write``)
 coalescer          ``rk_coalescer_pipeline.v``: a read right behind a write of its line misses it              ``read_after_write_done``, step 9

@@ -7,7 +7,7 @@ timeout 1500
 abc bmc3
 
 [script]
-read_slang --top rk_coalescer_formal -U SYNTHESIS -G LINK=1 -G TRAFFIC=6 -G DOWN_BY=10 -D COALESCER_RULES=6'b100000 -I . rk_ram_1r1w.v rk_fifo.v rk_fifo_ram.v rk_arb_rr.v rk_popcount8.v rk_axi_burst_decode.v rk_coalescer_intake.v rk_coalescer_pipeline.v rk_coalescer_slots.v rk_mshr_table.v rk_req_issue.v rk_write_buffer.v rk_coalescer.v rk_coalescer_formal.sv
+read_slang --top rk_coalescer_formal -U SYNTHESIS -G LINK=1 -G TRAFFIC=6 -G DOWN_BY=10 -D COALESCER_RULES=6'b100000 -I . rk_ram_1r1w.v rk_fifo.v rk_fifo_ram.v rk_fifo_ram_pair.v rk_arb_rr.v rk_popcount8.v rk_axi_burst_decode.v rk_coalescer_intake.v rk_coalescer_pipeline.v rk_coalescer_slots.v rk_mshr_table.v rk_req_issue.v rk_write_buffer.v rk_coalescer.v rk_coalescer_formal.sv
 prep -top rk_coalescer_formal
 flatten
 techmap
@@ -19,6 +19,7 @@ setundef -zero
 ../../rtl/common/rk_ram_1r1w.v
 ../../rtl/common/rk_fifo.v
 ../../rtl/common/rk_fifo_ram.v
+../../rtl/common/rk_fifo_ram_pair.v
 ../../rtl/common/rk_arb_rr.v
 ../../rtl/common/rk_popcount8.v
 ../../rtl/device/rk_axi_burst_decode.v

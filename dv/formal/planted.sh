@@ -139,7 +139,11 @@ plant coalescer_requested_kept coalescer rtl/device/rk_mshr_table.v \
     "requested_next[entry] = requested_reg[entry] | added;" \
     "requested_next[entry] = requested_reg[entry];"
 plant coalescer_error_served coalescer rtl/device/rk_coalescer_slots.v \
-    "assign serve_valid = serve_valid_reg && attached_data;" "assign serve_valid = serve_valid_reg;"
+    "assign serve_read_valid  = serve_read_valid_reg && attached_read;" \
+    "assign serve_read_valid  = serve_read_valid_reg;"
+plant coalescer_error_write_served coalescer rtl/device/rk_coalescer_slots.v \
+    "assign serve_write_valid = serve_write_valid_reg && attached_write;" \
+    "assign serve_write_valid = serve_write_valid_reg;"
 plant coalescer_write_leaves_open coalescer rtl/device/rk_coalescer.v \
     ".close_valid     ((op_write || (op_read && !attach)) && open_ok)," \
     ".close_valid     ((op_read && !attach) && open_ok),"

@@ -48,8 +48,10 @@ module rk_coalescer_formal #(
     input logic                          wdone_offer,
     input logic [     $clog2(MSHRS)-1:0] wdone_mshr,
     input logic                          wdone_error,
-    input logic                          srv_valid,
-    input logic [   $clog2(WAITERS)-1:0] srv_waiter,
+    input logic                          srv_read_valid,
+    input logic [   $clog2(WAITERS)-1:0] srv_read_waiter,
+    input logic                          srv_write_valid,
+    input logic [   $clog2(WAITERS)-1:0] srv_write_waiter,
     input logic                          track,
     input logic                          flush_offer,
     input logic                          flush_page,
@@ -108,8 +110,8 @@ module rk_coalescer_formal #(
   logic [          INDEX_W-1:0] ans_mshr;
   logic [           MASK_W-1:0] ans_mask;
   logic                         wdone_valid;
-  logic [          INDEX_W-1:0] srv_mshr;
-  logic                         srv_write;
+  logic [          INDEX_W-1:0] srv_read_mshr;
+  logic [          INDEX_W-1:0] srv_write_mshr;
   logic                         abort_valid;
   logic [          INDEX_W-1:0] abort_mshr;
   logic                         stat_read;
@@ -212,10 +214,12 @@ module rk_coalescer_formal #(
       .wdone_valid           (wdone_valid),
       .wdone_mshr            (wdone_mshr),
       .wdone_error           (wdone_error),
-      .srv_valid             (srv_valid),
-      .srv_waiter            (srv_waiter),
-      .srv_mshr              (srv_mshr),
-      .srv_write             (srv_write),
+      .srv_read_valid        (srv_read_valid),
+      .srv_read_waiter       (srv_read_waiter),
+      .srv_read_mshr         (srv_read_mshr),
+      .srv_write_valid       (srv_write_valid),
+      .srv_write_waiter      (srv_write_waiter),
+      .srv_write_mshr        (srv_write_mshr),
       .abort_valid           (abort_valid),
       .abort_mshr            (abort_mshr),
       .stat_read             (stat_read),
@@ -517,9 +521,11 @@ module rk_coalescer_formal #(
     end
   end
 
-  // Distributor: a waiter slot is served once, a write only after its
-  // WriteDone or abort, the followed read only once all its sectors have
-  // come or its MSHR was aborted. With LINK or FLUSH every read waits so.
+  // Distributor: a waiter slot is served once, a read on the read path and
+  // a write on the write path, both possibly in one cycle. A write is served
+  // only after its WriteDone or abort, the followed read only once all its
+  // sectors have come or its MSHR was aborted. With LINK or FLUSH every read
+  // waits so.
   logic [ WAITERS-1:0] busy_reg;
   logic [ INDEX_W-1:0] waiter_mshr_reg    [WAITERS];
   logic [ WAITERS-1:0] waiter_write_reg;
@@ -543,12 +549,12 @@ module rk_coalescer_formal #(
   logic                follow_serve;
   logic [  MASK_W-1:0] follow_missing;
 
-  assign srv_mshr = waiter_mshr_reg[srv_waiter];
-  assign srv_write = waiter_write_reg[srv_waiter];
+  assign srv_read_mshr = waiter_mshr_reg[srv_read_waiter];
+  assign srv_write_mshr = waiter_mshr_reg[srv_write_waiter];
   assign follow_start = !following_reg && !followed_reg && track && wt_valid && !wt_write &&
       !wt_error;
   assign follow_answer = following_reg && ans_valid && ans_mshr == follow_mshr_reg;
-  assign follow_serve = following_reg && srv_valid && srv_waiter == follow_waiter_reg;
+  assign follow_serve = following_reg && srv_read_valid && srv_read_waiter == follow_waiter_reg;
   assign follow_missing = follow_need_reg & ~follow_got_reg;
 
   always_comb begin
@@ -559,17 +565,18 @@ module rk_coalescer_formal #(
   end
 
   always_comb begin
-    if (started_reg && srv_valid) begin
-      assume (busy_reg[srv_waiter]);
-      assume (waiter_error_reg[srv_waiter] || !waiter_write_reg[srv_waiter] ||
-              waiter_done_reg[srv_waiter]);
+    if (started_reg && srv_read_valid) begin
+      assume (busy_reg[srv_read_waiter] && !waiter_write_reg[srv_read_waiter]);
       if (LINK || FLUSH) begin
-        assume (waiter_error_reg[srv_waiter] || waiter_write_reg[srv_waiter] ||
-                waiter_complete[srv_waiter]);
+        assume (waiter_error_reg[srv_read_waiter] || waiter_complete[srv_read_waiter]);
       end
-      if (following_reg && srv_waiter == follow_waiter_reg) begin
+      if (following_reg && srv_read_waiter == follow_waiter_reg) begin
         assume (follow_missing == '0 || follow_aborted_reg);
       end
+    end
+    if (started_reg && srv_write_valid) begin
+      assume (busy_reg[srv_write_waiter] && waiter_write_reg[srv_write_waiter]);
+      assume (waiter_error_reg[srv_write_waiter] || waiter_done_reg[srv_write_waiter]);
     end
   end
 
@@ -591,8 +598,11 @@ module rk_coalescer_formal #(
           waiter_aborted_reg[waiter] <= 1'b1;
         end
       end
-      if (srv_valid) begin
-        busy_reg[srv_waiter] <= 1'b0;
+      if (srv_read_valid) begin
+        busy_reg[srv_read_waiter] <= 1'b0;
+      end
+      if (srv_write_valid) begin
+        busy_reg[srv_write_waiter] <= 1'b0;
       end
       if (wt_valid) begin
         busy_reg[wt_waiter] <= 1'b1;
@@ -729,7 +739,10 @@ module rk_coalescer_formal #(
         end
         waiting_reg[entry] <= waiting_reg[entry] +
             COUNT_W'(wt_valid && !wt_error && int'(wt_mshr) == entry) -
-            COUNT_W'(srv_valid && !waiter_error_reg[srv_waiter] && int'(srv_mshr) == entry);
+            COUNT_W'(srv_read_valid && !waiter_error_reg[srv_read_waiter] &&
+                     int'(srv_read_mshr) == entry) -
+            COUNT_W'(srv_write_valid && !waiter_error_reg[srv_write_waiter] &&
+                     int'(srv_write_mshr) == entry);
       end
     end
   end

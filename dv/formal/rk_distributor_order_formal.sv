@@ -55,10 +55,12 @@ module rk_distributor_order_formal #(
   logic                        s_rsp_valid;
   logic                        s_rsp_ready;
   logic [      `RK_SLOT_W-1:0] s_rsp_header;
-  logic                        srv_valid;
-  logic [        WAITER_W-1:0] srv_waiter;
-  logic [          MSHR_W-1:0] srv_mshr;
-  logic                        srv_write;
+  logic                        srv_read_valid;
+  logic [        WAITER_W-1:0] srv_read_waiter;
+  logic [          MSHR_W-1:0] srv_read_mshr;
+  logic                        srv_write_valid;
+  logic [        WAITER_W-1:0] srv_write_waiter;
+  logic [          MSHR_W-1:0] srv_write_mshr;
   logic [          MASK_W-1:0] sectors;
 
   rk_distributor #(
@@ -109,10 +111,12 @@ module rk_distributor_order_formal #(
       .wdone_valid (),
       .wdone_mshr  (),
       .wdone_error (),
-      .srv_valid   (srv_valid),
-      .srv_waiter  (srv_waiter),
-      .srv_mshr    (srv_mshr),
-      .srv_write   (srv_write)
+      .srv_read_valid  (srv_read_valid),
+      .srv_read_waiter (srv_read_waiter),
+      .srv_read_mshr   (srv_read_mshr),
+      .srv_write_valid (srv_write_valid),
+      .srv_write_waiter(srv_write_waiter),
+      .srv_write_mshr  (srv_write_mshr)
   );
 
   // Reset in the first cycle only
@@ -144,11 +148,13 @@ module rk_distributor_order_formal #(
   logic [       1:0] mshr_epoch_reg   [  MSHRS];
   logic [WAITER_W:0] mshr_waiters_reg [  MSHRS];
   logic              counted_attach;
-  logic              counted_serve;
+  logic              counted_read_serve;
+  logic              counted_write_serve;
   logic              opening;
 
   assign counted_attach = attach && !error;
-  assign counted_serve = srv_valid && !waiter_error_reg[srv_waiter];
+  assign counted_read_serve = srv_read_valid && !waiter_error_reg[srv_read_waiter];
+  assign counted_write_serve = srv_write_valid && !waiter_error_reg[srv_write_waiter];
   assign opening = counted_attach && !mshr_busy_reg[mshr];
 
   always_comb begin
@@ -207,8 +213,11 @@ module rk_distributor_order_formal #(
       dat_busy_reg <= 1'b0;
       rsp_busy_reg <= 1'b0;
     end else begin
-      if (srv_valid) begin
-        waiter_busy_reg[srv_waiter] <= 1'b0;
+      if (srv_read_valid) begin
+        waiter_busy_reg[srv_read_waiter] <= 1'b0;
+      end
+      if (srv_write_valid) begin
+        waiter_busy_reg[srv_write_waiter] <= 1'b0;
       end
       if (attach) begin
         waiter_busy_reg[waiter] <= 1'b1;
@@ -216,7 +225,9 @@ module rk_distributor_order_formal #(
 
       for (int m = 0; m < MSHRS; m++) begin
         mshr_waiters_reg[m] <= mshr_waiters_reg[m] +
-            (counted_attach && mshr == MSHR_W'(m)) - (counted_serve && srv_mshr == MSHR_W'(m));
+            (counted_attach && mshr == MSHR_W'(m)) -
+            (counted_read_serve && srv_read_mshr == MSHR_W'(m)) -
+            (counted_write_serve && srv_write_mshr == MSHR_W'(m));
         if (mshr_busy_reg[m] && mshr_answered_reg[m] && mshr_waiters_reg[m] == '0) begin
           mshr_busy_reg[m] <= 1'b0;
         end

@@ -24,7 +24,6 @@ module rk_distributor_read_formal #(
     input logic [  $clog2(WAITERS)-1:0] check_waiter,
     input logic [       `RK_MASK_W-1:0] errored,
     input logic                         rready,
-    input logic                         finish_hold,
     input logic                         mark
 );
 
@@ -78,7 +77,6 @@ module rk_distributor_read_formal #(
       .s_axi_rlast     (rlast),
       .s_axi_rvalid    (rvalid),
       .s_axi_rready    (rready),
-      .finish_hold     (finish_hold),
       .serve_valid     (serve_valid),
       .serve_waiter    (serve_waiter),
       .serve_mshr      (),

@@ -17,7 +17,6 @@ module rk_distributor_write_formal #(
     input logic                       push,
     input logic [$clog2(WAITERS)-1:0] push_waiter,
     input logic [     `RK_MASK_W-1:0] errored,
-    input logic                       serve_room,
     input logic                       bready,
     input logic                       mark
 );
@@ -47,7 +46,6 @@ module rk_distributor_write_formal #(
       .attach_error (attach_error),
       .query_mshr   (),
       .query_errored(errored),
-      .serve_room   (serve_room),
       .s_axi_bid    (bid),
       .s_axi_bresp  (bresp),
       .s_axi_bvalid (bvalid),

@@ -33,8 +33,10 @@ module rk_mshr_table_formal #(
     input logic [     `RK_MASK_W-1:0] answer_mask,
     input logic                       done_valid,
     input logic [  $clog2(MSHRS)-1:0] done_index,
-    input logic                       serve_valid,
-    input logic [  $clog2(MSHRS)-1:0] serve_index,
+    input logic                       serve_read_valid,
+    input logic [  $clog2(MSHRS)-1:0] serve_read_index,
+    input logic                       serve_write_valid,
+    input logic [  $clog2(MSHRS)-1:0] serve_write_index,
     input logic                       abort_valid,
     input logic                       link_down,
     input logic                       flush_active,
@@ -133,8 +135,10 @@ module rk_mshr_table_formal #(
       .answer_mask     (answer_mask),
       .done_valid      (done_valid),
       .done_index      (done_index),
-      .serve_valid     (serve_valid),
-      .serve_index     (serve_index),
+      .serve_read_valid (serve_read_valid),
+      .serve_read_index (serve_read_index),
+      .serve_write_valid(serve_write_valid),
+      .serve_write_index(serve_write_index),
       .abort_valid     (abort_valid),
       .abort_write     (walk_write),
       .link_down       (link_down),
@@ -225,8 +229,13 @@ module rk_mshr_table_formal #(
       if (done_valid) begin
         assume (valid[done_index] && u_table.outstanding_reg[done_index] != '0);
       end
-      if (serve_valid) begin
-        assume (valid[serve_index] && u_table.waiters_reg[serve_index] != '0);
+      if (serve_read_valid) begin
+        assume (valid[serve_read_index] && !write[serve_read_index]);
+        assume (u_table.waiters_reg[serve_read_index] != '0);
+      end
+      if (serve_write_valid) begin
+        assume (valid[serve_write_index] && write[serve_write_index]);
+        assume (u_table.waiters_reg[serve_write_index] != '0);
       end
       if (abort_valid) begin
         assume (stale[walk_index]);
@@ -278,7 +287,8 @@ module rk_mshr_table_formal #(
         end
         waiters_reg[entry] <= waiters_reg[entry] +
             COUNT_W'(attach_valid && int'(open_index) == entry) -
-            COUNT_W'(serve_valid && int'(serve_index) == entry);
+            COUNT_W'(serve_read_valid && int'(serve_read_index) == entry) -
+            COUNT_W'(serve_write_valid && int'(serve_write_index) == entry);
         if (abort_valid && int'(walk_index) == entry) begin
           requests_reg[entry] <= '0;
         end else begin

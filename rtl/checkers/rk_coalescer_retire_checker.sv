@@ -20,9 +20,12 @@ module rk_coalescer_retire_checker (
     input logic [  `RK_MSHR_W-1:0] ans_mshr,
     input logic                    wdone_valid,
     input logic [  `RK_MSHR_W-1:0] wdone_mshr,
-    input logic                    srv_valid,
-    input logic [`RK_WAITER_W-1:0] srv_waiter,
-    input logic [  `RK_MSHR_W-1:0] srv_mshr,
+    input logic                    srv_read_valid,
+    input logic [`RK_WAITER_W-1:0] srv_read_waiter,
+    input logic [  `RK_MSHR_W-1:0] srv_read_mshr,
+    input logic                    srv_write_valid,
+    input logic [`RK_WAITER_W-1:0] srv_write_waiter,
+    input logic [  `RK_MSHR_W-1:0] srv_write_mshr,
     input logic                    alloc_valid,
     input logic [  `RK_MSHR_W-1:0] alloc_index,
     input logic                    abort_valid,
@@ -42,7 +45,8 @@ module rk_coalescer_retire_checker (
   logic [`RK_MSHR_W-1:0] wrt_mshr;
   logic                  req_take;
   logic                  wrt_take;
-  logic                  counted_serve;
+  logic                  counted_read_serve;
+  logic                  counted_write_serve;
 
   assign req_mshr = req_tag[`RK_MSHR_W-1:0];
   assign wrt_mshr = wrt_tag[`RK_MSHR_W-1:0];
@@ -59,7 +63,8 @@ module rk_coalescer_retire_checker (
   int waiting_reg[MSHRS];
   logic error_reg[WAITERS];
 
-  assign counted_serve = srv_valid && !error_reg[srv_waiter];
+  assign counted_read_serve  = srv_read_valid && !error_reg[srv_read_waiter];
+  assign counted_write_serve = srv_write_valid && !error_reg[srv_write_waiter];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -75,7 +80,10 @@ module rk_coalescer_retire_checker (
         automatic int read_answered = int'(ans_valid && ans_mshr == row);
         automatic int write_answered = int'(wdone_valid && wdone_mshr == row);
         automatic int attached = int'(wt_valid && !wt_error && wt_mshr == row);
-        automatic int served = int'(counted_serve && srv_mshr == row);
+        automatic
+        int
+        served = int'(counted_read_serve && srv_read_mshr == row) +
+            int'(counted_write_serve && srv_write_mshr == row);
 
         if (alloc_valid && alloc_index == row) begin
           asked_reg[m] <= '0;

@@ -22,11 +22,13 @@ module rk_coalescer_sector_checker #(
     input logic                  ans_valid,
     input logic [   INDEX_W-1:0] ans_mshr,
     input logic [`RK_MASK_W-1:0] ans_mask,
-    input logic                  srv_valid,
-    input logic [  WAITER_W-1:0] srv_waiter,
+    input logic                  srv_read_valid,
+    input logic [  WAITER_W-1:0] srv_read_waiter,
+    input logic                  srv_write_valid,
+    input logic [  WAITER_W-1:0] srv_write_waiter,
     input logic                  abort_valid,
     input logic [   INDEX_W-1:0] abort_mshr,
-    input logic [`RK_MASK_W-1:0] pending    [MSHRS],
+    input logic [`RK_MASK_W-1:0] pending         [MSHRS],
     input logic                  link_down,
     input logic                  walk_active,
     input logic [   INDEX_W-1:0] walk_index
@@ -81,7 +83,7 @@ module rk_coalescer_sector_checker #(
 
   assign follow_start = !following_reg && wt_valid && !wt_write && !wt_error;
   assign follow_answer = following_reg && ans_valid && ans_mshr == follow_mshr_reg;
-  assign follow_serve = following_reg && srv_valid && srv_waiter == follow_waiter_reg;
+  assign follow_serve = following_reg && srv_read_valid && srv_read_waiter == follow_waiter_reg;
   assign missing = follow_need_reg & ~follow_got_reg;
 
   always_comb begin
@@ -176,8 +178,11 @@ module rk_coalescer_sector_checker #(
     if (!rst_n) begin
       busy_reg <= '0;
     end else begin
-      if (srv_valid) begin
-        busy_reg[srv_waiter] <= 1'b0;
+      if (srv_read_valid) begin
+        busy_reg[srv_read_waiter] <= 1'b0;
+      end
+      if (srv_write_valid) begin
+        busy_reg[srv_write_waiter] <= 1'b0;
       end
       if (wt_valid) begin
         busy_reg[wt_waiter] <= 1'b1;

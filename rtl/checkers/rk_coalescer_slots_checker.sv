@@ -29,9 +29,10 @@ module rk_coalescer_slots_checker #(
     input logic [INDEX_W-1:0] spare_index,
     input logic                  take_waiter,
     input logic                  fresh_left,
+    input logic [  WAITER_W:0] fresh,
+    input logic [  WAITER_W:0] free_count,
     input logic                  free_valid,
-    input logic                  free_push,
-    input logic                  free_push_ready,
+    input logic [           1:0] free_pushes,
     input logic [  INDEX_W:0] mshr_free,
     input logic [WAITER_W:0] waiter_free
 );
@@ -139,8 +140,15 @@ module rk_coalescer_slots_checker #(
   else $error("waiter slot taken from an empty free queue");
 
   waiter_free_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) free_push |-> free_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(free_count) + int'(free_pushes) <= WAITERS)
   else $error("freed waiter slot lost");
+
+  // A served read and a served write of one cycle both count
+  waiter_free_counts_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(waiter_free) == (fresh_left ? WAITERS - int'(fresh) : 0) + int'(free_count))
+  else $error("waiter free count %0d off the free queue (%0d)", waiter_free, free_count);
 
   free_counts_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -39,13 +39,17 @@ bind rk_distributor rk_distributor_checker u_distributor_checker (
     .read_check_waiter(read_check_waiter),
     .write_push_valid (write_push_valid),
     .write_push_waiter(write_push_waiter),
-    .srv_valid        (srv_valid),
-    .srv_waiter       (srv_waiter),
-    .srv_write        (srv_write),
-    .serve_wanted     (serve_wanted),
-    .serve_room       (serve_room),
-    .finish_hold      (finish_hold_reg),
-    .read_finish      (u_read.burst_pop)
+    .srv_read_valid   (srv_read_valid),
+    .srv_read_waiter  (srv_read_waiter),
+    .srv_read_mshr    (srv_read_mshr),
+    .srv_write_valid  (srv_write_valid),
+    .srv_write_waiter (srv_write_waiter),
+    .srv_write_mshr   (srv_write_mshr),
+    .burst_valid      (u_read.burst_valid),
+    .beat_room        ({1'b0, u_read.out_count} + {3'd0, u_read.out_pending_reg} < 4'd4),
+    .beat_issue       (u_read.beat_issue),
+    .response_valid   (u_write.entry_valid),
+    .response_pop     (u_write.entry_pop)
 );
 
 bind rk_distributor_queue rk_distributor_queue_checker #(

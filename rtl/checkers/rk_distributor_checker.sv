@@ -41,13 +41,17 @@ module rk_distributor_checker (
     input logic [     `RK_WAITER_W-1:0] read_check_waiter,
     input logic                         write_push_valid,
     input logic [     `RK_WAITER_W-1:0] write_push_waiter,
-    input logic                         srv_valid,
-    input logic [     `RK_WAITER_W-1:0] srv_waiter,
-    input logic                         srv_write,
-    input logic                         serve_wanted,
-    input logic                         serve_room,
-    input logic                         finish_hold,
-    input logic                         read_finish
+    input logic                         srv_read_valid,
+    input logic [     `RK_WAITER_W-1:0] srv_read_waiter,
+    input logic [       `RK_MSHR_W-1:0] srv_read_mshr,
+    input logic                         srv_write_valid,
+    input logic [     `RK_WAITER_W-1:0] srv_write_waiter,
+    input logic [       `RK_MSHR_W-1:0] srv_write_mshr,
+    input logic                         burst_valid,
+    input logic                         beat_room,
+    input logic                         beat_issue,
+    input logic                         response_valid,
+    input logic                         response_pop
 );
 
   localparam int WAITERS = `RK_WAITERS;
@@ -55,7 +59,6 @@ module rk_distributor_checker (
   localparam int LIST_W = `RK_AXI_ID_W + 1;
   localparam int MSHRS = `RK_MSHRS;
   localparam int SECTORS = `RK_SECTORS;
-  localparam int ROOM_WAIT_LIMIT = 16;
 
   // Handshakes
   rk_valid_ready_checker #(
@@ -82,7 +85,8 @@ module rk_distributor_checker (
   // first reset edge, since the state before it is unknown
   quiet_after_reset :
   assert property (@(posedge clk) !rst_n |=>
-      !s_axi_rvalid && !s_axi_bvalid && !s_dat_ready && !s_rsp_ready && !srv_valid)
+      !s_axi_rvalid && !s_axi_bvalid && !s_dat_ready && !s_rsp_ready && !srv_read_valid &&
+      !srv_write_valid)
   else $error("a port is active in reset or in the cycle after");
 
   // A burst keeps its ID until its last beat
@@ -103,12 +107,15 @@ module rk_distributor_checker (
       rst_n && s_axi_rvalid && in_burst_reg |-> s_axi_rid == burst_id_reg)
   else $error("R beat of ID %0d inside a burst of ID %0d", s_axi_rid, burst_id_reg);
 
-  // Served once, in attach order per ID and channel
-  logic        [WAITERS-1:0] live_reg;
-  logic        [ LIST_W-1:0] list_of_reg [WAITERS];
-  int unsigned               place_reg   [WAITERS];
-  int unsigned               attached_reg[  LISTS];
-  int unsigned               served_reg  [  LISTS];
+  // Served once, in attach order per ID and channel. A read and a write
+  // serve of one cycle count on lists of different channels.
+  logic        [   WAITERS-1:0] live_reg;
+  logic        [    LIST_W-1:0] list_of_reg  [WAITERS];
+  logic        [`RK_MSHR_W-1:0] mshr_of_reg  [WAITERS];
+  logic        [   WAITERS-1:0] error_of_reg;
+  int unsigned                  place_reg    [WAITERS];
+  int unsigned                  attached_reg [  LISTS];
+  int unsigned                  served_reg   [  LISTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -118,14 +125,20 @@ module rk_distributor_checker (
         served_reg[list]   <= 0;
       end
     end else begin
-      if (srv_valid) begin
-        live_reg[srv_waiter] <= 1'b0;
-        served_reg[list_of_reg[srv_waiter]] <= served_reg[list_of_reg[srv_waiter]] + 1;
+      if (srv_read_valid) begin
+        live_reg[srv_read_waiter] <= 1'b0;
+        served_reg[list_of_reg[srv_read_waiter]] <= served_reg[list_of_reg[srv_read_waiter]] + 1;
+      end
+      if (srv_write_valid) begin
+        live_reg[srv_write_waiter] <= 1'b0;
+        served_reg[list_of_reg[srv_write_waiter]] <= served_reg[list_of_reg[srv_write_waiter]] + 1;
       end
       if (wt_valid) begin
-        live_reg[wt_waiter]    <= 1'b1;
-        list_of_reg[wt_waiter] <= {wt_write, wt_id};
-        place_reg[wt_waiter]   <= attached_reg[{wt_write, wt_id}];
+        live_reg[wt_waiter]             <= 1'b1;
+        list_of_reg[wt_waiter]          <= {wt_write, wt_id};
+        mshr_of_reg[wt_waiter]          <= wt_mshr;
+        error_of_reg[wt_waiter]         <= wt_error;
+        place_reg[wt_waiter]            <= attached_reg[{wt_write, wt_id}];
         attached_reg[{wt_write, wt_id}] <= attached_reg[{wt_write, wt_id}] + 1;
       end
     end
@@ -135,19 +148,79 @@ module rk_distributor_checker (
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && wt_valid |-> !live_reg[wt_waiter])
   else $error("waiter %0d attached while still live", wt_waiter);
 
-  served_once :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && srv_valid |-> live_reg[srv_waiter])
-  else $error("waiter %0d served but not live", srv_waiter);
-
-  served_channel :
+  read_served_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && srv_valid |-> srv_write == list_of_reg[srv_waiter][LIST_W-1])
-  else $error("waiter %0d served on the wrong channel", srv_waiter);
+      rst_n && srv_read_valid |-> live_reg[srv_read_waiter])
+  else $error("read waiter %0d served but not live", srv_read_waiter);
 
-  served_in_order :
+  write_served_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && srv_valid |-> place_reg[srv_waiter] == served_reg[list_of_reg[srv_waiter]])
-  else $error("waiter %0d served out of order on its ID", srv_waiter);
+      rst_n && srv_write_valid |-> live_reg[srv_write_waiter])
+  else $error("write waiter %0d served but not live", srv_write_waiter);
+
+  read_served_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && srv_read_valid |-> !list_of_reg[srv_read_waiter][LIST_W-1])
+  else $error("write waiter %0d served on the read path", srv_read_waiter);
+
+  write_served_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && srv_write_valid |-> list_of_reg[srv_write_waiter][LIST_W-1])
+  else $error("read waiter %0d served on the write path", srv_write_waiter);
+
+  read_served_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && srv_read_valid |->
+      place_reg[srv_read_waiter] == served_reg[list_of_reg[srv_read_waiter]])
+  else $error("read waiter %0d served out of order on its ID", srv_read_waiter);
+
+  write_served_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && srv_write_valid |->
+      place_reg[srv_write_waiter] == served_reg[list_of_reg[srv_write_waiter]])
+  else $error("write waiter %0d served out of order on its ID", srv_write_waiter);
+
+  // Each path names the waiter's own MSHR. A waiter attached with an error
+  // belongs to no MSHR, so its number is not checked.
+  read_served_mshr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && srv_read_valid && !error_of_reg[srv_read_waiter] |->
+      srv_read_mshr == mshr_of_reg[srv_read_waiter])
+  else $error("read waiter %0d served with MSHR %0d", srv_read_waiter, srv_read_mshr);
+
+  write_served_mshr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && srv_write_valid && !error_of_reg[srv_write_waiter] |->
+      srv_write_mshr == mshr_of_reg[srv_write_waiter])
+  else $error("write waiter %0d served with MSHR %0d", srv_write_waiter, srv_write_mshr);
+
+  served_mshrs_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && srv_read_valid && srv_write_valid && !error_of_reg[srv_read_waiter] &&
+      !error_of_reg[srv_write_waiter] |-> srv_read_mshr != srv_write_mshr)
+  else $error("a read and a write of MSHR %0d served in one cycle", srv_read_mshr);
+
+  // Each path reports its handshake in the next cycle
+  logic read_taken_reg;
+  logic write_taken_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_taken_reg  <= 1'b0;
+      write_taken_reg <= 1'b0;
+    end else begin
+      read_taken_reg  <= s_axi_rvalid && s_axi_rready && s_axi_rlast;
+      write_taken_reg <= s_axi_bvalid && s_axi_bready;
+    end
+  end
+
+  read_served_after_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) srv_read_valid == read_taken_reg)
+  else $error("read serve does not follow the last R beat by one cycle");
+
+  write_served_after_response :
+  assert property (@(posedge clk) disable iff (!rst_n) srv_write_valid == write_taken_reg)
+  else $error("write serve does not follow the B handshake by one cycle");
 
   // Dispatch to the R and B ready queues, in attach order per ID and
   // channel. The attach port's read is queued ahead of the walker's.
@@ -392,28 +465,17 @@ module rk_distributor_checker (
     end
   end
 
-  // R and B take turns for the served-waiter queue
-  int unsigned room_wait_reg;
-  logic        read_finish_reg;
+  // Neither channel waits for the other. A beat is issued whenever a burst
+  // waits and the R output queue has room, and a B is raised whenever one
+  // waits and the B register is free or being taken.
+  beat_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid && beat_room |-> beat_issue)
+  else $error("R beat held back with a burst waiting and room for it");
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      room_wait_reg   <= 0;
-      read_finish_reg <= 1'b0;
-    end else begin
-      room_wait_reg   <= (serve_wanted && !serve_room) ? room_wait_reg + 1 : 0;
-      read_finish_reg <= read_finish;
-    end
-  end
-
-  room_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) room_wait_reg <= ROOM_WAIT_LIMIT)
-  else $error("B waited %0d cycles for the served-waiter queue", room_wait_reg);
-
-  finish_spacing :
+  response_not_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && finish_hold && read_finish_reg |-> !read_finish)
-  else $error("R bursts finished in consecutive cycles while B had a response");
+      response_valid && (!s_axi_bvalid || s_axi_bready) |-> response_pop)
+  else $error("B held back with a response waiting and the B register free");
 
   response_error :
   assert property (@(posedge clk) disable iff (!rst_n)

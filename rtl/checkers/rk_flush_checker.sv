@@ -29,8 +29,8 @@ module rk_flush_checker #(
     input logic [   `RK_WAITER_W-1:0] wt_waiter,
     input logic                       wt_write,
     input logic                       wt_error,
-    input logic                       srv_valid,
-    input logic [   `RK_WAITER_W-1:0] srv_waiter
+    input logic                       srv_read_valid,
+    input logic [   `RK_WAITER_W-1:0] srv_read_waiter
 );
 
   localparam PAGE_LINES_W = `RK_PAGE_OFFSET_W - `RK_LINE_OFFSET_W;
@@ -141,8 +141,8 @@ module rk_flush_checker #(
         pipe_head_reg <= pipe_head_reg + 1'b1;
       end
       pipe_count_reg <= pipe_count_reg + (PIPE_W + 1)'(ar_take) - (PIPE_W + 1)'(wt_read);
-      if (srv_valid) begin
-        waiter_read_reg[srv_waiter] <= 1'b0;
+      if (srv_read_valid) begin
+        waiter_read_reg[srv_read_waiter] <= 1'b0;
       end
       if (wt_valid) begin
         waiter_read_reg[wt_waiter] <= wt_read && !wt_error;

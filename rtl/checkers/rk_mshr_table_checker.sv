@@ -15,10 +15,10 @@ module rk_mshr_table_checker #(
     input logic [            MSHRS-1:0] write,
     input logic [            MSHRS-1:0] latest,
     input logic [            MSHRS-1:0] done,
-    input logic [  `RK_LINE_ADDR_W-1:0] line            [MSHRS],
-    input logic [       `RK_MASK_W-1:0] pending         [MSHRS],
-    input logic [           WAITER_W:0] waiters         [MSHRS],
-    input logic [`RK_OUTSTANDING_W-1:0] outstanding     [MSHRS],
+    input logic [  `RK_LINE_ADDR_W-1:0] line             [MSHRS],
+    input logic [       `RK_MASK_W-1:0] pending          [MSHRS],
+    input logic [           WAITER_W:0] waiters          [MSHRS],
+    input logic [`RK_OUTSTANDING_W-1:0] outstanding      [MSHRS],
     input logic                         alloc_valid,
     input logic [          INDEX_W-1:0] alloc_index,
     input logic                         alloc_write,
@@ -41,8 +41,10 @@ module rk_mshr_table_checker #(
     input logic [       `RK_MASK_W-1:0] answer_mask,
     input logic                         done_valid,
     input logic [          INDEX_W-1:0] done_index,
-    input logic                         serve_valid,
-    input logic [          INDEX_W-1:0] serve_index,
+    input logic                         serve_read_valid,
+    input logic [          INDEX_W-1:0] serve_read_index,
+    input logic                         serve_write_valid,
+    input logic [          INDEX_W-1:0] serve_write_index,
     input logic                         abort_valid,
     input logic [          INDEX_W-1:0] walk_index
 );
@@ -218,10 +220,23 @@ module rk_mshr_table_checker #(
       answer_valid && !write[answer_index] |-> unexpected == '0)
   else $error("MSHR %0d answered sectors %h not outstanding", answer_index, $sampled(unexpected));
 
-  waiters_no_underflow :
+  read_waiters_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      serve_valid |-> valid[serve_index] && waiters[serve_index] != 0)
-  else $error("waiter count of MSHR %0d underflows", serve_index);
+      serve_read_valid |-> valid[serve_read_index] && !write[serve_read_index] &&
+      waiters[serve_read_index] != 0)
+  else $error("waiter count of read MSHR %0d underflows", serve_read_index);
+
+  write_waiters_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      serve_write_valid |-> valid[serve_write_index] && write[serve_write_index] &&
+      waiters[serve_write_index] != 0)
+  else $error("waiter count of write MSHR %0d underflows", serve_write_index);
+
+  // The row takes one serve a cycle
+  serves_on_different_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      serve_read_valid && serve_write_valid |-> serve_read_index != serve_write_index)
+  else $error("a read and a write serve of MSHR %0d in one cycle", serve_read_index);
 
   answer_expected :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -4,7 +4,8 @@
 // After reset the list is a counter that gives MSHRs 0 to 255 in turn, and
 // after that a FIFO of retired MSHRs, which a round-robin pick over groups of
 // 16 fills with one retirement a cycle. Waiter slots come from a count of
-// fresh slots and then from a queue of slots the distributor has served.
+// fresh slots and then from a queue of slots the distributor has served,
+// which takes a served read and a served write in one cycle.
 `include "rk_defs.vh"
 
 module rk_coalescer_slots #(
@@ -25,14 +26,19 @@ module rk_coalescer_slots #(
     input wire c_fail,
 
     // Service from the distributor
-    input wire                       srv_valid,
-    input wire [$clog2(WAITERS)-1:0] srv_waiter,
-    input wire [  $clog2(MSHRS)-1:0] srv_mshr,
+    input wire                       srv_read_valid,
+    input wire [$clog2(WAITERS)-1:0] srv_read_waiter,
+    input wire [  $clog2(MSHRS)-1:0] srv_read_mshr,
+    input wire                       srv_write_valid,
+    input wire [$clog2(WAITERS)-1:0] srv_write_waiter,
+    input wire [  $clog2(MSHRS)-1:0] srv_write_mshr,
 
     output wire [  $clog2(MSHRS)-1:0] alloc_index,
     output wire [$clog2(WAITERS)-1:0] waiter_slot,
-    output wire                       serve_valid,
-    output wire [  $clog2(MSHRS)-1:0] serve_index,
+    output wire                       serve_read_valid,
+    output wire [  $clog2(MSHRS)-1:0] serve_read_index,
+    output wire                       serve_write_valid,
+    output wire [  $clog2(MSHRS)-1:0] serve_write_index,
     output wire [    $clog2(MSHRS):0] mshr_free,
     output wire [  $clog2(WAITERS):0] waiter_free
 );
@@ -223,19 +229,21 @@ module rk_coalescer_slots #(
   assign take_waiter = c_valid;
   assign waiter_slot = fresh_left ? fresh_reg[WAITER_W-1:0] : free_m_data;
 
-  rk_fifo_ram #(
+  rk_fifo_ram_pair #(
       .WIDTH(WAITER_W),
       .DEPTH(WAITERS)
   ) u_waiter_free (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(srv_valid),
-      .s_ready(free_s_ready),
-      .s_data (srv_waiter),
-      .m_valid(free_m_valid),
-      .m_ready(take_waiter && !fresh_left),
-      .m_data (free_m_data),
-      .count  (free_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (srv_read_valid),
+      .first_data  (srv_read_waiter),
+      .second_valid(srv_write_valid),
+      .second_data (srv_write_waiter),
+      .s_ready     (free_s_ready),
+      .m_valid     (free_m_valid),
+      .m_ready     (take_waiter && !fresh_left),
+      .m_data      (free_m_data),
+      .count       (free_count)
   );
 
   always @(posedge clk) begin
@@ -247,33 +255,54 @@ module rk_coalescer_slots #(
   end
 
   // Waiters with an MSHR, looked up when served
-  wire attached_data;
-  reg serve_valid_reg;
-  reg [INDEX_W-1:0] serve_index_reg;
+  //
+  // Both paths look up their waiter in one cycle, so the bit is kept twice.
+  wire               attached_read;
+  wire               attached_write;
+  reg                serve_read_valid_reg;
+  reg  [INDEX_W-1:0] serve_read_index_reg;
+  reg                serve_write_valid_reg;
+  reg  [INDEX_W-1:0] serve_write_index_reg;
 
   rk_ram_1r1w #(
       .WIDTH(1),
       .DEPTH(WAITERS)
-  ) u_attached (
+  ) u_attached_read (
       .clk    (clk),
       .wr_en  (take_waiter),
       .wr_addr(waiter_slot),
       .wr_data(!c_fail),
-      .rd_en  (srv_valid),
-      .rd_addr(srv_waiter),
-      .rd_data(attached_data)
+      .rd_en  (srv_read_valid),
+      .rd_addr(srv_read_waiter),
+      .rd_data(attached_read)
+  );
+
+  rk_ram_1r1w #(
+      .WIDTH(1),
+      .DEPTH(WAITERS)
+  ) u_attached_write (
+      .clk    (clk),
+      .wr_en  (take_waiter),
+      .wr_addr(waiter_slot),
+      .wr_data(!c_fail),
+      .rd_en  (srv_write_valid),
+      .rd_addr(srv_write_waiter),
+      .rd_data(attached_write)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      serve_valid_reg <= 1'b0;
+      serve_read_valid_reg  <= 1'b0;
+      serve_write_valid_reg <= 1'b0;
     end else begin
-      serve_valid_reg <= srv_valid;
+      serve_read_valid_reg  <= srv_read_valid;
+      serve_write_valid_reg <= srv_write_valid;
     end
   end
 
   always @(posedge clk) begin
-    serve_index_reg <= srv_mshr;
+    serve_read_index_reg  <= srv_read_mshr;
+    serve_write_index_reg <= srv_write_mshr;
   end
 
   // Free counts. An MSHR counts as free once it enters the free list.
@@ -287,16 +316,19 @@ module rk_coalescer_slots #(
     end else begin
       mshr_free_reg <= mshr_free_reg + {{(MSHR_COUNT_W - 1) {1'b0}}, push_valid_reg} -
           {{(MSHR_COUNT_W - 1) {1'b0}}, alloc};
-      waiter_free_reg <= waiter_free_reg + {{(WAITER_COUNT_W - 1) {1'b0}}, srv_valid} -
+      waiter_free_reg <= waiter_free_reg + {{(WAITER_COUNT_W - 1) {1'b0}}, srv_read_valid} +
+          {{(WAITER_COUNT_W - 1) {1'b0}}, srv_write_valid} -
           {{(WAITER_COUNT_W - 1) {1'b0}}, take_waiter};
     end
   end
 
-  assign alloc_index = alloc_index_reg;
-  assign serve_valid = serve_valid_reg && attached_data;
-  assign serve_index = serve_index_reg;
-  assign mshr_free   = mshr_free_reg;
-  assign waiter_free = waiter_free_reg;
+  assign alloc_index       = alloc_index_reg;
+  assign serve_read_valid  = serve_read_valid_reg && attached_read;
+  assign serve_read_index  = serve_read_index_reg;
+  assign serve_write_valid = serve_write_valid_reg && attached_write;
+  assign serve_write_index = serve_write_index_reg;
+  assign mshr_free         = mshr_free_reg;
+  assign waiter_free       = waiter_free_reg;
 
   wire unused_ok = &{1'b0, valid_vector, list_ready, list_count, free_m_valid, free_s_ready,
       free_count};

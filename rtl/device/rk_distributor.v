@@ -61,10 +61,12 @@ module rk_distributor #(
     output wire                         wdone_valid,
     output wire [    $clog2(MSHRS)-1:0] wdone_mshr,
     output wire                         wdone_error,
-    output wire                         srv_valid,
-    output wire [  $clog2(WAITERS)-1:0] srv_waiter,
-    output wire [    $clog2(MSHRS)-1:0] srv_mshr,
-    output wire                         srv_write
+    output wire                         srv_read_valid,
+    output wire [  $clog2(WAITERS)-1:0] srv_read_waiter,
+    output wire [    $clog2(MSHRS)-1:0] srv_read_mshr,
+    output wire                         srv_write_valid,
+    output wire [  $clog2(WAITERS)-1:0] srv_write_waiter,
+    output wire [    $clog2(MSHRS)-1:0] srv_write_mshr
 );
 
   localparam WAITER_W = $clog2(WAITERS);
@@ -77,10 +79,6 @@ module rk_distributor #(
   localparam LEN_W = `RK_AXI_LEN_W;
   localparam SIZE_W = `RK_AXI_SIZE_W;
   localparam BURST_W = `RK_AXI_BURST_W;
-  localparam SERVE_W = WAITER_W + MSHR_W + 1;
-  localparam SERVE_DEPTH = 4;
-  localparam SERVE_COUNT_W = $clog2(SERVE_DEPTH + 1);
-  localparam [SERVE_COUNT_W-1:0] SERVE_ROOM_LIMIT = SERVE_DEPTH - 3;
 
   // Buffer to arrival state
   wire                        beat_valid;
@@ -120,10 +118,6 @@ module rk_distributor #(
   wire [        WAITER_W-1:0] write_serve_waiter;
   wire [          MSHR_W-1:0] write_serve_mshr;
   wire                        write_serve_counted;
-  wire                        serve_room;
-  wire [   SERVE_COUNT_W-1:0] serve_count;
-  wire                        serve_wanted;
-  reg                         finish_hold_reg;
 
   // Attach and abort stage
   //
@@ -339,7 +333,6 @@ module rk_distributor #(
       .s_axi_rlast     (s_axi_rlast),
       .s_axi_rvalid    (s_axi_rvalid),
       .s_axi_rready    (s_axi_rready),
-      .finish_hold     (finish_hold_reg),
       .serve_valid     (read_serve_valid),
       .serve_waiter    (read_serve_waiter),
       .serve_mshr      (read_serve_mshr),
@@ -362,8 +355,6 @@ module rk_distributor #(
       .attach_error (attach_write_error_reg),
       .query_mshr   (write_query_mshr),
       .query_errored(write_query_errored),
-      .serve_room   (serve_room),
-      .serve_wanted (serve_wanted),
       .s_axi_bid    (s_axi_bid),
       .s_axi_bresp  (s_axi_bresp),
       .s_axi_bvalid (s_axi_bvalid),
@@ -376,34 +367,38 @@ module rk_distributor #(
 
   // Served waiters
   //
-  // An R burst and a B can both finish in one cycle. R cannot be held, so a
-  // B is raised only while the queue has room for both, which bounds it.
-  // While B has a response to raise, R finishes at most one burst every two
-  // cycles, so the two take turns for the queue's one slot a cycle.
-  assign serve_room = (serve_count <= SERVE_ROOM_LIMIT);
+  // A read and a write can be served in one cycle, and the coalescer takes
+  // both. They are reported from flops, which keeps R and B ready off the
+  // coalescer's free list and MSHR table.
+  reg                srv_read_valid_reg;
+  reg [WAITER_W-1:0] srv_read_waiter_reg;
+  reg [  MSHR_W-1:0] srv_read_mshr_reg;
+  reg                srv_write_valid_reg;
+  reg [WAITER_W-1:0] srv_write_waiter_reg;
+  reg [  MSHR_W-1:0] srv_write_mshr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      finish_hold_reg <= 1'b0;
+      srv_read_valid_reg  <= 1'b0;
+      srv_write_valid_reg <= 1'b0;
     end else begin
-      finish_hold_reg <= serve_wanted;
+      srv_read_valid_reg  <= read_serve_valid;
+      srv_write_valid_reg <= write_serve_valid;
     end
   end
 
-  rk_distributor_queue #(
-      .WIDTH(SERVE_W),
-      .DEPTH(SERVE_DEPTH)
-  ) u_served (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .first_valid (read_serve_valid),
-      .first_data  ({read_serve_waiter, read_serve_mshr, 1'b0}),
-      .second_valid(write_serve_valid),
-      .second_data ({write_serve_waiter, write_serve_mshr, 1'b1}),
-      .m_valid     (srv_valid),
-      .m_ready     (1'b1),
-      .m_data      ({srv_waiter, srv_mshr, srv_write}),
-      .count       (serve_count)
-  );
+  always @(posedge clk) begin
+    srv_read_waiter_reg  <= read_serve_waiter;
+    srv_read_mshr_reg    <= read_serve_mshr;
+    srv_write_waiter_reg <= write_serve_waiter;
+    srv_write_mshr_reg   <= write_serve_mshr;
+  end
+
+  assign srv_read_valid   = srv_read_valid_reg;
+  assign srv_read_waiter  = srv_read_waiter_reg;
+  assign srv_read_mshr    = srv_read_mshr_reg;
+  assign srv_write_valid  = srv_write_valid_reg;
+  assign srv_write_waiter = srv_write_waiter_reg;
+  assign srv_write_mshr   = srv_write_mshr_reg;
 
 endmodule

@@ -45,8 +45,6 @@ module rk_distributor_read #(
     output wire                                s_axi_rlast,
     output wire                                s_axi_rvalid,
     input  wire                                s_axi_rready,
-    // B has a response for the served-waiter queue
-    input  wire                                finish_hold,
     // Last beat taken
     output wire                                serve_valid,
     output wire [         $clog2(WAITERS)-1:0] serve_waiter,
@@ -70,7 +68,7 @@ module rk_distributor_read #(
   localparam SECTOR_BYTES = `RK_SECTOR_BYTES;
   localparam HALF_SECTORS = `RK_SECTORS / 2;
   localparam PAYLOAD_W = ID_W + MSHR_W + MASK_W + ADDR_W + LEN_W + SIZE_W + BURST_W + 1;
-  localparam BURST_ENTRY_W = WAITER_W + ID_W + MSHR_W + ADDR_W + LEN_W + SIZE_W + BURST_W + 3;
+  localparam BURST_ENTRY_W = WAITER_W + ID_W + MSHR_W + ADDR_W + LEN_W + SIZE_W + BURST_W + 2;
   localparam BURST_DEPTH = 4;
   localparam BURST_COUNT_W = $clog2(BURST_DEPTH + 1);
   localparam OUT_W = ID_W + DATA_W + RESP_W + 1 + WAITER_W + MSHR_W + 1;
@@ -198,7 +196,6 @@ module rk_distributor_read #(
   wire [   LEN_W-1:0] burst_len;
   wire [  SIZE_W-1:0] burst_size;
   wire [ BURST_W-1:0] burst_type;
-  wire                burst_single;
   wire                burst_failed;
   wire                burst_counted;
   wire                burst_ready;
@@ -219,7 +216,6 @@ module rk_distributor_read #(
         payload_len,
         payload_size,
         payload_burst,
-        payload_len == {LEN_W{1'b0}},
         payload_failed,
         !payload_error
       }),
@@ -233,7 +229,6 @@ module rk_distributor_read #(
         burst_len,
         burst_size,
         burst_type,
-        burst_single,
         burst_failed,
         burst_counted
       }),
@@ -260,12 +255,11 @@ module rk_distributor_read #(
   wire [     LANE_W-1:0] lane_first;
   wire [     LANE_W-1:0] lane_final;
   wire [      LANES-1:0] beat_lanes;
-  wire                   finish_block;
 
   assign beat_addr = active_reg ? next_addr_reg : burst_addr;
   assign beat_left = active_reg ? left_reg : burst_len;
   assign beat_last = (beat_left == {LEN_W{1'b0}});
-  assign beat_issue = burst_valid && !(finish_block && burst_single) &&
+  assign beat_issue = burst_valid &&
       ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, out_pending_reg} < OUT_LIMIT);
   assign burst_pop = beat_issue && beat_last;
 
@@ -337,12 +331,6 @@ module rk_distributor_read #(
       data_counted_reg <= burst_counted;
     end
   end
-
-  // While B has a response to raise, no two bursts finish in consecutive
-  // cycles, so every other served-waiter slot is left to B. Right after a
-  // burst finishes, the next beat starts a burst, so its stored single-beat
-  // bit stands in for beat_last and keeps the bank read enables short.
-  assign finish_block = finish_hold && out_pending_reg && data_last_reg;
 
   genvar lane;
   generate

@@ -20,9 +20,6 @@ module rk_distributor_write #(
     // Failed sectors of the fetched waiter's MSHR
     output wire [  $clog2(MSHRS)-1:0] query_mshr,
     input  wire [     `RK_MASK_W-1:0] query_errored,
-    // Room in the served-waiter queue, and a response that could use it
-    input  wire                       serve_room,
-    output wire                       serve_wanted,
     // B channel
     output wire [       AXI_ID_W-1:0] s_axi_bid,
     output wire [ `RK_AXI_RESP_W-1:0] s_axi_bresp,
@@ -162,9 +159,6 @@ module rk_distributor_write #(
   );
 
   // B register
-  //
-  // A response is raised only while the served-waiter queue has room for
-  // it, because the valid cannot be lowered again once raised.
   reg                bvalid_reg;
   reg [    ID_W-1:0] bid_reg;
   reg [  RESP_W-1:0] bresp_reg;
@@ -172,8 +166,7 @@ module rk_distributor_write #(
   reg [  MSHR_W-1:0] mshr_reg;
   reg                counted_reg;
 
-  assign serve_wanted = entry_valid && (!bvalid_reg || s_axi_bready);
-  assign entry_pop = serve_wanted && serve_room;
+  assign entry_pop = entry_valid && (!bvalid_reg || s_axi_bready);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -85,8 +85,10 @@ module rk_mshr_table #(
     input wire [     `RK_MASK_W-1:0] answer_mask,
     input wire                       done_valid,
     input wire [  $clog2(MSHRS)-1:0] done_index,
-    input wire                       serve_valid,
-    input wire [  $clog2(MSHRS)-1:0] serve_index,
+    input wire                       serve_read_valid,
+    input wire [  $clog2(MSHRS)-1:0] serve_read_index,
+    input wire                       serve_write_valid,
+    input wire [  $clog2(MSHRS)-1:0] serve_write_index,
     input wire                       abort_valid,
     input wire                       abort_write,
     input wire                       link_down,
@@ -240,7 +242,9 @@ module rk_mshr_table #(
       send_hit = send_valid && (send_index == entry[INDEX_W-1:0]);
       answer_hit = answer_valid && (answer_index == entry[INDEX_W-1:0]);
       done_hit = done_valid && (done_index == entry[INDEX_W-1:0]);
-      serve_hit = serve_valid && (serve_index == entry[INDEX_W-1:0]);
+      // A read and a write serve never meet on one row
+      serve_hit = (serve_read_valid && (serve_read_index == entry[INDEX_W-1:0])) ||
+          (serve_write_valid && (serve_write_index == entry[INDEX_W-1:0]));
       abort_hit = abort_valid && (walk_index == entry[INDEX_W-1:0]);
       release_hit = (done_valid && (hold_reg[entry] == done_index)) ||
           (abort_valid && abort_write && (hold_reg[entry] == walk_index));

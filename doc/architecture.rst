@@ -377,7 +377,19 @@ that matched it has passed stage 3. The intake admits an operation only while
 the free count, which trails the retirements, exceeds the operations in
 flight. This is the reservation that the specification states for ``arready``
 (GPU AXI4 slave). Waiter slots come from a counter after reset and then from a
-FIFO of the slots the distributor has served.
+free list of the slots the distributor has served.
+
+The distributor can serve a read and a write in the same cycle, so the waiter
+side takes two serves a cycle. The free list is two RAM FIFOs of 512 entries
+(``rk_fifo_ram_pair``), written in turn and read in the same turn, which keeps
+the slots in the order they were served. Stage 3 takes its slot from a two-way
+mux of the two registered heads. The free count of slots adds both serves, and
+the intake admits an operation only while that count exceeds the operations in
+flight, as it does for MSHRs. Each serve reads its own copy of a one-bit RAM
+that records whether the slot went to an MSHR (a waiter that failed in the
+intake holds none), and one cycle later decrements its MSHR's waiter count. A
+read serve and a write serve never name the same MSHR, so each table row takes
+at most one of them.
 
 The waiter goes to the distributor the cycle after stage 3. A ReadSectors for
 a new MSHR is on ``m_req_valid`` six cycles after the AR handshake (three
@@ -660,29 +672,17 @@ the next detach shares the cycle of the last step.
 
 A dispatched write reads its ID and MSHR from the write payload RAM, settles
 SLVERR from ``wt_error`` or the MSHR's ``errored`` mask, and moves into the B
-register. A waiter is served when its last R beat or its B is taken, and
-``srv_*`` reports it through a four-entry queue. R and B can both finish in
-one cycle while ``srv`` carries one, and R cannot be held. A B is raised only
-while that queue holds at most one entry.
+register. The B register loads whenever it is empty or its response is being
+taken, so B gives one response a cycle.
 
-R and B take turns for that queue. While the B register could take a response
-from its queue, the beat generator does not issue the last beat of a burst in
-the cycle after it issued one, so R finishes at most one burst every two
-cycles and leaves every other slot to B. Full-line reads are not slowed by
-this, because their bursts finish every other cycle anyway. A B waits at most
-16 cycles for room (the distributor checker's ``room_wait_bound``), since up
-to six beats already past the beat generator can still finish bursts back to
-back. The hold comes from a register, and under it the next beat is known to
-start its burst, so the beat generator tests a single-beat bit stored in the
-burst queue rather than its own ``beat_last``, which keeps the bank read
-enables short.
-
-For example, with 64-byte reads of one line on four IDs, each answer gives R
-four single-beat bursts, so R alone would fill the queue every cycle. With
-WriteDones arriving under such a stream, R and B take turns, and neither
-waits for the other's stream to end. While R always has work, B is given at
-most every other slot, so WriteDones that arrive faster than one every two
-cycles queue up, and their Bs wait longer the more of them come.
+A waiter is served when its last R beat or its B is taken. The distributor
+reports it to the coalescer in the next cycle from a register of its channel,
+``srv_read_*`` or ``srv_write_*``, and the coalescer frees its slot. The two
+channels never wait for each other. For example, with 64-byte reads in the R
+ready queue and writes in the B ready queue, R finishes a single-beat burst
+and B gives a response in every cycle, and the coalescer takes both serves.
+How fast waiters reach the two ready queues is set by the walker (Readiness
+and per-ID order).
 
 Client cache and miss controller (``rk_client``)
 ------------------------------------------------

@@ -98,12 +98,12 @@ one ID come in AW order, and a B is given only after the host agent has
 reported the write done (WriteDone), at which point every later read of those
 bytes from any agent sees it.
 
-R and B rates. Each channel alone carries one beat a cycle. R bursts and B
-responses together end at most once a cycle, and while both have work they
-take turns. R then ends at most one burst every two cycles, once the beats
-already queued for R have gone, so a stream of single-beat reads slows to
-about half a beat a cycle and never holds a B back for long. Full-line reads
-keep one beat a cycle beside B.
+R and B rates. Each channel alone carries one beat a cycle, and an R burst and
+a B response can end in the same cycle. While reads and WriteDones both wait,
+the read and write waiters they release are made ready in turns, so a stream
+of single-beat reads slows to about half a beat a cycle and B gives about one
+response every two cycles, and a read stream never holds a B back for long.
+Full-line reads keep one beat a cycle beside B.
 
 Ordering on one line. A write's AW closes every read MSHR of its line (write
 epoch). A read accepted after that AW holds its request until the write's

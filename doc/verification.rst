@@ -1005,11 +1005,11 @@ The test names each late B with its ID, the cycles of its WriteDone and its B,
 and the R beats in between.
 
 ``b_wait_under_streams`` applies the same 64-cycle budget to more streams.
-The specification bounds no B wait in cycles, and the architecture bounds
-only the wait for the served-waiter queue, so the budget is the one the
-README gives for the longest B wait. Here a wait runs from the first cycle
-the WriteDone is offered on ``s_rsp``, and every write has an ID of its own
-(600 upwards), so each B is matched to its WriteDone by ID. Reads are kept
+Neither the specification nor the architecture bounds a B wait in cycles, so
+the budget is the one the README gives for the longest B wait. Here a wait
+runs from the first cycle the WriteDone is offered on ``s_rsp``, and every
+write has an ID of its own (600 upwards), so each B is matched to its
+WriteDone by ID. Reads are kept
 96 ahead of the intake until the last B plus 100 cycles, so R always has
 work, and a stream in which R gives no beat for more than 64 cycles while
 a B is owed counts as not reached. The test writes

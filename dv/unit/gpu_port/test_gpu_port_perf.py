@@ -673,8 +673,8 @@ async def b_wait_under_streams(dut):
     come within 64 cycles, none may be lost, and every read must return its data in per-ID order.
 
     The specification promises only that a read stream never holds a B back for long, and the
-    architecture bounds just the wait for the served-waiter queue (16 cycles), not the whole path from
-    the WriteDone. The 64 cycles are therefore the budget that the README gives for the longest B wait."""
+    architecture gives no bound in cycles for the path from the WriteDone. The 64 cycles are therefore
+    the budget that the README gives for the longest B wait."""
     env = GpuPortEnv(dut)
     await env.start()
     await env.wait_cycles(STARTUP_CYCLES)

@@ -1005,11 +1005,11 @@ The test names each late B with its ID, the cycles of its WriteDone and its B,
 and the R beats in between.
 
 ``b_wait_under_streams`` applies the same 64-cycle budget to more streams.
-The specification bounds no B wait in cycles, and the architecture bounds
-only the wait for the served-waiter queue, so the budget is the one the
-README gives for the longest B wait. Here a wait runs from the first cycle
-the WriteDone is offered on ``s_rsp``, and every write has an ID of its own
-(600 upwards), so each B is matched to its WriteDone by ID. Reads are kept
+Neither the specification nor the architecture bounds a B wait in cycles, so
+the budget is the one the README gives for the longest B wait. Here a wait
+runs from the first cycle the WriteDone is offered on ``s_rsp``, and every
+write has an ID of its own (600 upwards), so each B is matched to its
+WriteDone by ID. Reads are kept
 96 ahead of the intake until the last B plus 100 cycles, so R always has
 work, and a stream in which R gives no beat for more than 64 cycles while
 a B is owed counts as not reached. The test writes
@@ -1383,6 +1383,8 @@ job                      block, parameters                         properties   
 fifo                     ``rk_fifo``, WIDTH 3, DEPTH 5             tracked token delivered once and in order; ``count``, ``s_ready`` and ``m_valid`` exact                             full: PASS 2 s
 fifo_ram                 ``rk_fifo_ram``, WIDTH 3, DEPTH 8         tracked token; ``count`` and ``s_ready`` exact; ``m_valid`` only with a word held, at most a cycle after ``count``  full: PASS 9 s
                                                                    shows one
+fifo_ram_pair            ``rk_fifo_ram_pair``, WIDTH 3, DEPTH 8    either word of a cycle tracked in order; ``count`` and ``s_ready`` exact; no word pushed into a full bank;          full: PASS 4 s
+                                                                   ``m_valid`` at most a cycle after ``count``
 fifo_shift               as fifo, DEPTH 4                          equal to the shift-register FIFO that stands in for it in handler_order: same ``s_ready``, ``m_valid`` and          full: PASS 1 s
                                                                    ``count``, and the same ``m_data`` while ``m_valid`` is high
 arb                      ``rk_arb_rr``, N 5                        one grant at a time, only to a requester, and one whenever any requests; a held request is passed over at most N -  full: PASS 0 s
@@ -1524,18 +1526,22 @@ cycles after the attach. distributor_order leaves out waiters attached with an
 error and has each read ask one half of the line. Its depth holds a dispatch
 of the followed ID while a younger waiter of the ID is attached, but not two
 dispatches of one ID. The order of whole bursts per ID rests on simulation
-(``served_in_order``). In the channel jobs the bank returns only a first byte
+(``read_served_in_order``). In the channel jobs the bank returns only a first byte
 naming the MSHR and the sector, which keeps the data path out of the proof
 while a misplaced or stale sector still shows.
 
 Coalescer. The issue picker and the free list are cut to two groups of two.
+The distributor model serves reads and writes on their own paths, both in one
+cycle where it chooses.
 Reads are one or two beats and writes one beat with every strobe set on two
 lines, and the granule is picked at reset. The link stays up and no page is
 flushed. A first ReadSectors is on REQ at step 8. A full proof would need
 helper invariants over the table, the free list and the stage 3 forwarding.
 The MSHR table alone is proved in full at 2 MSHRs, under assumptions that are
 each an assertion of ``rk_mshr_table_checker`` in every simulation of the
-coalescer. The split is therefore sound only as far as the tests reach. The
+coalescer. It takes a read serve and a write serve in one cycle, each on a
+valid row of its own kind. The split is therefore sound only as far as the
+tests reach. The
 table proof counts requests, not sectors, and exactly-once delivery of sectors
 rests on the coalescer job and ``rk_coalescer_sector_checker``.
 
@@ -1648,11 +1654,11 @@ Planted faults
 Each property group was seen to fail on a one-line fault planted in a copy of
 the RTL. These are deliberate test bugs and never enter the product.
 ``dv/formal/planted.sh`` (outside make) applies each fault of the recall,
-handler, distributor_read, distributor_write, mshr_table, coalescer,
+handler, fifo_ram_pair, distributor_read, distributor_write, mshr_table, coalescer,
 coalescer_flush, coalescer_link, coalescer_return, drain and client jobs to a
 copy of its RTL file and runs the job as a bounded search, which must fail
-within 600 seconds. The search runs 24 steps for the recall, mshr_table,
-handler and client_mshr jobs and for drain_once and drain_range, and the job's
+within 600 seconds. The search runs 24 steps for the recall, fifo_ram_pair,
+mshr_table, handler and client_mshr jobs and for drain_once and drain_range, and the job's
 own depth for the others (client_owner at the default depth of 20,
 client_evict and client_evict_mix at their own 83 and 84). It leaves out the
 helper invariants of handler_order, so that the failure names a property.
@@ -1668,8 +1674,9 @@ by proxy_order, since such data reaches the home only at the job's last step.
 job                planted line                                                                                fails
 =================  ==========================================================================================  ======================================
 link               ``rk_link_rx.v``: ``wire deliver = flit_taken && word_sequenced;``                          ``token_in_order``, step 13
+fifo_ram_pair      ``rk_fifo_ram_pair.v``: ``pop_bank_reg`` never changes banks                                ``token_in_order``, step 3
 distributor_order  ``rk_distributor_order.v``: ``head_reg[wt_waiter] <= 1'b1;``                                ``dispatched_in_order``, step 9
-distributor_read   ``rk_distributor_read.v``: ``assign check_bank = push_bank_reg;``                           ``served_in_order``, step 10
+distributor_read   ``rk_fifo_ram_pair.v``: ``assign second_bank = push_bank_reg;``                             ``served_in_order``, step 10
 distributor_read   ``rk_distributor_read.v``: ``(data_half_reg ? low_half : high_half)``                       ``beat_data``, step 7
 distributor_write  ``rk_distributor_write.v``: ``waiter_reg <= push_waiter_reg;``                              ``served_in_order``, step 6
 distributor_write  ``rk_distributor_write.v``: ``bresp_reg <= `RK_AXI_RESP_OKAY;``                             ``response_error``, step 6
@@ -1703,8 +1710,10 @@ mshr_table         ``rk_mshr_table.v``: ``ready_vector`` without ``!held_reg[ent
 coalescer          ``rk_coalescer_pipeline.v``: a read joins the last ReadSectors even when answered           ``sector_on_the_way``, step 11
                    (``fits_last`` without its ``answered_now`` term)
 coalescer          ``rk_mshr_table.v``: a widening no longer adds to ``requested_next[entry]``                 ``request_once``, step 10
-coalescer          ``rk_coalescer_slots.v``: ``serve_valid`` without ``attached_data``, so the serve of a      ``retire_served``, step 9
-                   read that failed in the intake counts against an MSHR
+coalescer          ``rk_coalescer_slots.v``: ``serve_read_valid`` without ``attached_read``, so the serve of   ``retire_served``, step 9
+                   a read that failed in the intake counts against an MSHR
+coalescer          ``rk_coalescer_slots.v``: ``serve_write_valid`` without ``attached_write``, so the serve    ``retire_served``, step 11
+                   of a write that failed in the intake counts against an MSHR
 coalescer          ``rk_coalescer.v``: a write no longer closes the open read MSHR of its line                 ``read_not_behind_write``, step 10
                    (``close_valid`` without ``op_write``)
 coalescer          ``rk_coalescer_pipeline.v``: a read right behind a write of its line misses it              ``read_after_write_done``, step 9
@@ -1772,6 +1781,7 @@ arb             ``one_grant``                                                 ``
 credit          ``count_within_initial``, ``receiver_within_initial``         ``credit_within_init`` (``rk_packer_checker``), ``no_overflow`` (``rk_rx_buffer_checker``)
 fifo, fifo_ram  ``count_exact``, ``ready_exact``, ``valid_only_held``,        ``count_tracks``, ``ready_when_room``, ``no_underflow``, ``valid_when_held``
                 ``valid_exact``
+fifo_ram_pair   ``count_exact``, ``ready_exact``, ``valid_next_cycle``        ``count_bound``, ``ready_when_both_have_room``, ``held_word_offered`` (``rk_fifo_pair_checker``)
 client_owner    ``one_way``, ``one_buffer_entry``, ``miss_mirrors_cache``,    ``single_owner``, ``one_entry_per_line``, ``miss_holds_cache_copy``, ``fill_skips_valid``
                 ``valid_not_pending``
 client_owner    ``buffer_alone``                                              ``present_not_in_buffer``, ``miss_not_in_buffer`` and ``victim_not_in_miss``, at the events that could overlap

@@ -542,9 +542,11 @@ when ``ERR`` is not zero. The last beat completes the answer, which raises
 ``ans_valid`` a cycle later and marks the MSHR for a walk. A ReadError sets its
 ``MASK`` in both masks, a WriteDone sets all eight sectors (and all eight
 failed on an error), and an abort fails every sector not yet arrived and then
-marks all eight arrived. ``ans_valid`` leaves through a four-entry queue, and
-``s_rsp_ready`` is low while that queue holds more than one answer, because
-ReadData answers enter it without back-pressure.
+marks all eight arrived. ``ans_valid`` leaves through a four-entry queue.
+ReadData answers enter it without back-pressure, so a ReadError is taken only
+while the queue holds at most one answer and no ReadError is entering it. A
+WriteDone never enters it and is taken in any cycle, so a stream of read
+answers never holds a WriteDone back.
 
 Both masks of an MSHR are cleared when a waiter attaches while its waiter
 count is zero. Each request keeps at least one waiter until it is answered, so

@@ -100,6 +100,7 @@ module rk_distributor_arrival #(
 
   wire [         TAG_W-1:0] response_tag;
   wire                      response_accept;
+  wire                      offered_done;
   wire                      read_error;
   wire                      write_done;
   wire                      attach_fresh;
@@ -118,10 +119,13 @@ module rk_distributor_arrival #(
   // Response intake
   //
   // A ReadData answer can enter the answer queue every cycle without a
-  // ready, so a response is taken only while the queue holds at most one
-  // word, which keeps the queue within its depth.
-  assign s_rsp_ready = enable_reg && ((answer_count == {ANSWER_COUNT_W{1'b0}}) ||
-      ((answer_count == ANSWER_ONE) && !response_valid_reg));
+  // ready, so a ReadError is taken only while the queue holds at most one
+  // word and no ReadError is entering it, which keeps the queue within its
+  // depth. A WriteDone never enters the queue and is taken in any cycle, so
+  // a stream of read answers cannot hold it back.
+  assign offered_done = (s_rsp_header[`RK_HDR_OPCODE] == `RK_OP_WRITE_DONE);
+  assign s_rsp_ready = enable_reg && (offered_done || (answer_count == {ANSWER_COUNT_W{1'b0}}) ||
+      ((answer_count == ANSWER_ONE) && !read_error));
   assign response_accept = s_rsp_valid && s_rsp_ready;
   assign response_tag = s_rsp_header[`RK_HDR_TAG];
 

@@ -36,6 +36,7 @@ class WriteRecord:
     beats: list = field(default_factory=list)
     may_fail: bool = False
     must_fail: bool = False
+    refused: bool = False
     done: bool = False
     poison_mark: tuple = (False, 0)
 
@@ -214,6 +215,14 @@ class GpuPortModel:
             if self.coverage:
                 self.coverage.write(record.burst, record.accepted, written)
 
+    def write_refused(self, record):
+        """A write that the host refuses: it is never performed, and its B must be SLVERR."""
+        record.refused = True
+        record.may_fail = True
+        record.must_fail = True
+        if record.handle is not None:
+            self.memory.drop_write(record.handle)
+
     def b(self, cycle, bid, bresp):
         self.last_progress = cycle
         queue = self.writes.get(bid)
@@ -239,7 +248,8 @@ class GpuPortModel:
         if bresp != defs.RESP_SLVERR or not (record.may_fail or poisoned):
             raise CheckError(f"{what}: response {bresp} with the link up")
         self.slverr_writes += 1
-        self.memory.fail_write(record.handle)
+        if not record.refused:
+            self.memory.fail_write(record.handle)
 
     def outstanding(self):
         return sum(len(q) for q in self.reads.values()) + sum(len(q) for q in self.writes.values())

@@ -208,6 +208,10 @@ class GpuPortEnv:
         self.stale_reads = {}
         self.stale_lines_read = set()
         self.quiesce = False
+        # a link drop armed by drop_link, and the cycle of the last one
+        self.drop_when = None
+        self.drop_cycle = None
+        self.drop_channels = False
         self.granule = 0
         self.req_ready_rate = 1.0
         self.wrt_ready_rate = 1.0
@@ -327,6 +331,17 @@ class GpuPortEnv:
         self.link_up = 0
         self.link_up_changed = self.cycle
         self.link_down_pulse = True
+        self._link_fell()
+        self.quiesce = False
+
+    def drop_link(self, when=None):
+        """Take the link down in the first cycle, once the answer channels are driven, in which `when()`
+        holds (the next cycle without it), with no wait for a packet boundary. An answer offered in that
+        cycle may be taken, and the rest of a packet still offered is dropped in the next cycle, as the
+        link port does."""
+        self.drop_when = when or (lambda: True)
+
+    def _link_fell(self):
         self.model.link_disrupted()
         self.model.link_state = "down"
         self._writes_at_link_down()
@@ -340,7 +355,6 @@ class GpuPortEnv:
         self.stale_lines_read = set()
         self.links.link_down()
         self.host.link_down()
-        self.quiesce = False
 
     def set_granule(self, code):
         self.granule = code
@@ -531,9 +545,20 @@ class GpuPortEnv:
         dut.m_wrt_ready.value = int(self.wrt_ready_rate >= 1.0 or self.rng.random() < self.wrt_ready_rate)
         if self.in_reset:
             return
+        if self.drop_channels:
+            self.dat.clear()
+            self.rsp.clear()
+            self.drop_channels = False
         self.host.due(self.cycle)
         self.dat.drive(self.rng, self.host.dat_queue, self.quiesce)
         self.rsp.drive(self.rng, self.host.rsp_queue, self.quiesce)
+        if self.drop_when is not None and self.link_up and self.drop_when():
+            self.drop_when = None
+            self.drop_cycle = self.cycle
+            self.link_up = 0
+            self.link_up_changed = self.cycle
+            dut.link_up.value = 0
+            dut.link_down.value = 1
 
     def _sample(self):
         dut = self.dut
@@ -661,6 +686,9 @@ class GpuPortEnv:
                 if record is not None:
                     record.write_done = True
             progress = True
+        if self.drop_cycle == cycle:
+            self._link_fell()
+            self.drop_channels = True
         if b_record is not None and not b_record.write_done:
             raise CheckError(f"cycle {cycle}: write {b_record.number} ID {b_record.id:#x} got B OKAY before its WriteDone")
 
@@ -775,9 +803,10 @@ class GpuPortEnv:
                 if not record.accepted:
                     continue
                 sent = record.sent_cycle is not None
-                # A write whose WriteDone came back before the link fell may be answered either way
-                record.must_fail = sent and not record.write_done
-                record.may_fail = sent
+                # A write whose WriteDone came back before the link fell may be answered either way,
+                # unless the WriteDone carried an error
+                record.must_fail = record.refused or (sent and not record.write_done)
+                record.may_fail = record.refused or sent
         self.writes_on_link.clear()
 
     def _match_write(self, cycle, header, slots):
@@ -849,6 +878,9 @@ class GpuPortEnv:
         if request is not None:
             self.links.to_host(cycle, Packet(decoded, slots, kind=defs.KIND_WRT))
             self.writes_on_link[decoded.tag] = record
+            # A write that the host refuses is never performed, even before its WriteDone comes back
+            if request.err:
+                self.model.write_refused(record)
 
     def _read_error(self, cycle, request):
         """Every open read of the line that needs a sector of the failed request may now fail."""

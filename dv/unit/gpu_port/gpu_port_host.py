@@ -21,6 +21,7 @@ class Request:
     write: bool = False
     partial: bool = False
     slots: list = field(default_factory=list)
+    err: int = 0
 
 
 @dataclass(order=True)
@@ -33,7 +34,8 @@ class Scheduled:
 class LinkHost:
     """Memory image of CPU memory and the answers of the host agent.
 
-    Writes are applied when their WriteSectors arrives. Each ReadSectors gets
+    Writes are applied when their WriteSectors arrives, except those answered
+    by an erroring WriteDone, which are not performed. Each ReadSectors gets
     exactly one answer after a random delay, in any order across requests,
     with the sectors asked for taken from the image when the answer is sent,
     or, with `answer_at_request`, when the request arrives.
@@ -48,6 +50,8 @@ class LinkHost:
         self.error_lines = set()
         self.random_error_lines = set()
         self.error_match = None
+        self.write_error_match = None
+        self.write_error_codes = (defs.ERR_SLVERR,)
         self.answer_at_request = False
         self.hold_all = False
         self.hold_writes = False
@@ -136,6 +140,18 @@ class LinkHost:
             raise CheckError(f"cycle {cycle}: WriteSectors tag {header.tag} beyond the MSHRs")
         if header.tag in self.write_tags or self.read_tags.get(header.tag):
             raise CheckError(f"cycle {cycle}: WriteSectors on tag {header.tag}, which is still outstanding")
+        request = Request(header.tag, header.line, header.mask, cycle, write=True, partial=header.partial, slots=slots)
+        if self.write_error_match is not None and self.write_error_match(request):
+            request.err = self.rng.choice(self.write_error_codes)
+        else:
+            self._apply(header, slots)
+        self.write_tags.add(header.tag)
+        self.peak_tags = max(self.peak_tags, len(self.read_tags) + len(self.write_tags))
+        self.write_requests += 1
+        self._plan(cycle, request)
+        return request
+
+    def _apply(self, header, slots):
         enables = slots[0] if header.partial else (1 << defs.LINE_BYTES) - 1
         data = slots[1:] if header.partial else slots
         image = self.image(header.line)
@@ -145,12 +161,6 @@ class LinkHost:
                 byte = sector * defs.SECTOR_BYTES + offset
                 if (enables >> byte) & 1:
                     image[byte] = sector_bytes[offset]
-        request = Request(header.tag, header.line, header.mask, cycle, write=True, partial=header.partial, slots=slots)
-        self.write_tags.add(header.tag)
-        self.peak_tags = max(self.peak_tags, len(self.read_tags) + len(self.write_tags))
-        self.write_requests += 1
-        self._plan(cycle, request)
-        return request
 
     def _plan(self, cycle, request):
         held = self.hold_writes if request.write else self.hold_all or (self.hold_match and self.hold_match(request))
@@ -172,6 +182,13 @@ class LinkHost:
                 keep.append(request)
         self.held = keep
 
+    def release_in_order(self, cycle, requests, spacing=1):
+        """Schedule the held answers `requests` in the order given, `spacing` cycles apart from the next cycle."""
+        for position, request in enumerate(requests):
+            self.held.remove(request)
+            self.order += 1
+            heapq.heappush(self.schedule, Scheduled(cycle + 1 + position * spacing, self.order, request))
+
     # answers to the device
 
     def due(self, cycle):
@@ -179,7 +196,8 @@ class LinkHost:
         while self.schedule and self.schedule[0].due <= cycle:
             request = heapq.heappop(self.schedule).request
             if request.write:
-                header = Header(opcode=defs.OP_WRITE_DONE, tag=request.tag, line=request.line, mask=request.mask)
+                header = Header(opcode=defs.OP_WRITE_DONE, err=request.err, tag=request.tag, line=request.line,
+                                mask=request.mask)
                 self.rsp_queue.append((header, request))
                 continue
             failed = request.line in self.error_lines or (

@@ -20,6 +20,14 @@ EVENTS = [
     "walker_reappend_then_attach", "read_after_return_stale_mshr", "sector_zero_back_to_back",
 ]
 
+# Meetings of WriteDones, reads, error answers and link downs, as the ports show them
+MEETINGS = [
+    "r_last_with_b", "r_last_with_b_same_id", "r_successor_near_last_beat", "b_successor_near_b",
+    "write_done_pair_in_order", "write_done_pair_reversed", "write_done_overtakes_same_id", "write_done_burst",
+    "write_done_error", "write_done_in_link_down_cycle", "write_done_cycle_before_link_down",
+    "write_done_b_owed_at_abort", "waiters_full", "waiter_reused_after_r_and_b",
+]
+
 read_cover = coverage_section(
     CoverPoint("gpu_port.read.bytes", xf=lambda burst, accepted, granule: 16 * defs.popcount(burst.sector_mask()),
                bins=SIZE_BINS),
@@ -50,6 +58,11 @@ event_cover = coverage_section(
 )
 
 
+meeting_cover = coverage_section(
+    CoverPoint("gpu_port.meeting", xf=lambda name: name, bins=MEETINGS),
+)
+
+
 @read_cover
 def sample_read(burst, accepted, granule):
     pass
@@ -72,6 +85,11 @@ def sample_epoch(pending):
 
 @event_cover
 def sample_event(name):
+    pass
+
+
+@meeting_cover
+def sample_meeting(name):
     pass
 
 
@@ -99,6 +117,9 @@ class Coverage:
 
     def event(self, name):
         sample_event(name)
+
+    def meeting(self, name):
+        sample_meeting(name)
 
     def epoch(self, pending):
         sample_epoch(pending)

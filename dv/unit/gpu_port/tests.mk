@@ -35,3 +35,11 @@ gpu_port_flush_FILES  := $(GPU_PORT_FILES)
 gpu_port_flush_MODULE := test_gpu_port_flush
 gpu_port_flush_DIR    := dv/unit/gpu_port
 gpu_port_flush_SEED   := 35
+
+TEST_GROUPS += gpu_port_order
+
+gpu_port_order_TOP    := rk_gpu_port
+gpu_port_order_FILES  := $(GPU_PORT_FILES)
+gpu_port_order_MODULE := test_gpu_port_order
+gpu_port_order_DIR    := dv/unit/gpu_port
+gpu_port_order_SEED   := 36

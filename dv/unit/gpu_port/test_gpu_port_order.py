@@ -1,0 +1,464 @@
+"""GPU port: per-ID order and completeness of R and B where WriteDones, reads, error answers and link downs meet."""
+
+import os
+from collections import Counter
+
+import cocotb
+
+from dv.model import defs
+from dv.model.flit import Header
+from dv.model.memory import CheckError
+
+from gpu_port_cover import MEETINGS, export
+from gpu_port_env import WAITERS, WALK_DELAY_CYCLES, GpuPortEnv, value
+from gpu_port_traffic import CPU_BASE_LINE, random_read, random_write, sector_read
+
+SCALE = int(os.environ.get("RK_TEST_SCALE", "1"))
+TIMEOUT_US = 2000 * SCALE
+STARTUP_CYCLES = 300
+
+# Meeting windows, in cycles
+SUCCESSOR_WINDOW = 8
+PAIR_WINDOW = 3
+BURST_RUN = 8
+REUSE_WINDOW = 4
+REUSE_SLACK = 4
+
+FEW_IDS = (0, 1, 2, 3)
+# 93 IDs across the whole range, few enough that an ID often gets a new read as its last one is served
+MANY_IDS = tuple(range(5, 1024, 11))
+WRITE_IDS = (0, 1, 2, 3)
+STREAMS = ((FEW_IDS, 4), (FEW_IDS, 1), (MANY_IDS, 4), (MANY_IDS, 1))
+WRITE_LINES = [CPU_BASE_LINE + 0x3F000 + index for index in range(48)]
+READ_BASE = CPU_BASE_LINE + 0x40000
+ERR_CODES = (defs.ERR_SLVERR, defs.ERR_DECERR, defs.ERR_POISON, defs.ERR_LINK, defs.ERR_PROTOCOL)
+
+
+class OrderEnv(GpuPortEnv):
+    """The GPU port testbench, counting the meetings of R, B, WriteDones and link downs that the ports show."""
+
+    def __init__(self, dut, **kwargs):
+        super().__init__(dut, **kwargs)
+        self.meetings = Counter()
+        self.write_position = {}
+        self.next_position = Counter()
+        self.r_successor = {}
+        self.b_successor = {}
+        self.last_done = {}
+        self.done_run = (None, 0)
+        self.recent_done = []
+        self.owed_at_abort = {}
+        self.last_r_last = None
+        self.last_b = None
+        self.last_done_cycle = None
+        self.done_count = 0
+        self.peak_waiters = 0
+        self.axi.read_if.r_channel.queue_occupancy_limit = 1 << 16
+        self.axi.write_if.b_channel.queue_occupancy_limit = 1 << 16
+
+    def hit(self, name):
+        self.meetings[name] += 1
+        self.coverage.meeting(name)
+
+    def report(self, names):
+        self.log.info("meetings: " + ", ".join(f"{name} {self.meetings[name]}" for name in MEETINGS)
+                      + f"; peak {self.peak_waiters} bursts open")
+        missed = [name for name in names if not self.meetings[name]]
+        if missed:
+            raise CheckError(f"case not reached: no {', '.join(missed)}")
+
+    def _sample(self):
+        heads = self._heads() if value(self.dut.rst_n) else None
+        super()._sample()
+        if heads is not None and not self.in_reset:
+            self._meet(*heads)
+
+    def _heads(self):
+        """The bursts that this cycle's last R beat and B belong to, and the write of a WriteDone taken,
+        looked up before the scoreboards retire them."""
+        dut = self.dut
+        r_last = b = done = None
+        if value(dut.s_axi_rvalid) and value(dut.s_axi_rready) and value(dut.s_axi_rlast):
+            rid = value(dut.s_axi_rid)
+            queue = self.model.reads.get(rid)
+            r_last = (rid, queue[0].number if queue else None)
+        if value(dut.s_axi_bvalid) and value(dut.s_axi_bready):
+            bid = value(dut.s_axi_bid)
+            queue = self.model.writes.get(bid)
+            b = (bid, queue[0].number if queue else None)
+        if value(dut.s_rsp_valid) and value(dut.s_rsp_ready):
+            header = Header.decode(value(dut.s_rsp_header))
+            if header.opcode == defs.OP_WRITE_DONE:
+                done = (header, self.writes_on_link.get(header.tag))
+        return r_last, b, done
+
+    def _meet(self, r_last, b, done):
+        dut = self.dut
+        cycle = self.cycle
+        model = self.model
+
+        # R and B serves
+        if r_last:
+            self.last_r_last = cycle
+            rid, number = r_last
+            armed = self.r_successor.pop(rid, None)
+            if armed and armed[0] == number and cycle - armed[1] <= SUCCESSOR_WINDOW:
+                self.hit("r_successor_near_last_beat")
+        if b:
+            self.last_b = cycle
+            bid, number = b
+            armed = self.b_successor.pop(bid, None)
+            if armed and armed[0] == number and cycle - armed[1] <= SUCCESSOR_WINDOW:
+                self.hit("b_successor_near_b")
+            due = self.owed_at_abort.pop(number, None)
+            if due is not None and cycle > due:
+                self.hit("write_done_b_owed_at_abort")
+        if r_last and b:
+            self.hit("r_last_with_b")
+            if r_last[0] == b[0]:
+                self.hit("r_last_with_b_same_id")
+
+        # new waiters behind a single one of their ID
+        taken = False
+        if value(dut.s_axi_arvalid) and value(dut.s_axi_arready):
+            taken = True
+            arid = value(dut.s_axi_arid)
+            queue = model.reads[arid]
+            if len(queue) == 2:
+                self.r_successor[arid] = (queue[0].number, cycle)
+            elif len(queue) == 1 and r_last and r_last[0] == arid:
+                self.hit("r_successor_near_last_beat")
+        if value(dut.s_axi_awvalid) and value(dut.s_axi_awready):
+            taken = True
+            awid = value(dut.s_axi_awid)
+            queue = model.writes[awid]
+            self.write_position[queue[-1].number] = self.next_position[awid]
+            self.next_position[awid] += 1
+            if len(queue) == 2:
+                self.b_successor[awid] = (queue[0].number, cycle)
+            elif len(queue) == 1 and b and b[0] == awid:
+                self.hit("b_successor_near_b")
+
+        # WriteDones
+        if done:
+            header, record = done
+            self.last_done_cycle = cycle
+            self.done_count += 1
+            if header.err:
+                self.hit("write_done_error")
+            previous, run = self.done_run
+            run = run + 1 if previous == cycle - 1 else 1
+            self.done_run = (cycle, run)
+            if run == BURST_RUN:
+                self.hit("write_done_burst")
+            if record is not None:
+                position = self.write_position.get(record.number)
+                last = self.last_done.get(record.id)
+                if last is not None and position is not None and cycle - last[1] <= PAIR_WINDOW:
+                    if last[0] == position - 1:
+                        self.hit("write_done_pair_in_order")
+                    elif last[0] == position + 1:
+                        self.hit("write_done_pair_reversed")
+                self.last_done[record.id] = (position, cycle)
+                if any(other.number < record.number and other.sent_cycle is not None and not other.write_done
+                       for other in model.writes[record.id] if other.accepted):
+                    self.hit("write_done_overtakes_same_id")
+                self.recent_done.append((cycle, record.number, header.tag))
+
+        # link down among WriteDones: the walk reaches MSHR t no earlier than 16 + t cycles later
+        if value(dut.link_down):
+            for when, number, tag in self.recent_done:
+                if when == cycle:
+                    self.hit("write_done_in_link_down_cycle")
+                elif when == cycle - 1:
+                    self.hit("write_done_cycle_before_link_down")
+                self.owed_at_abort[number] = cycle + WALK_DELAY_CYCLES + tag
+        self.recent_done = [entry for entry in self.recent_done if entry[0] > cycle - 3]
+
+        # waiter slots
+        open_bursts = model.outstanding()
+        if open_bursts > WAITERS:
+            raise CheckError(f"cycle {cycle}: {open_bursts} bursts taken and not yet answered, "
+                             f"more than the {WAITERS} waiter slots")
+        self.peak_waiters = max(self.peak_waiters, open_bursts)
+        if open_bursts == WAITERS:
+            self.hit("waiters_full")
+        if (taken and open_bursts >= WAITERS - REUSE_SLACK
+                and self.last_r_last is not None and cycle - self.last_r_last <= REUSE_WINDOW
+                and self.last_b is not None and cycle - self.last_b <= REUSE_WINDOW):
+            self.hit("waiter_reused_after_r_and_b")
+
+
+class Traffic:
+    """Read and write streams fed from coroutines, with held WriteDones let go in shuffled bursts."""
+
+    def __init__(self, env, write_ids=WRITE_IDS, write_lines=WRITE_LINES):
+        self.env = env
+        self.rng = env.rng
+        self.write_ids = write_ids
+        self.write_lines = write_lines
+        self.next_line = READ_BASE
+        self.reads = 0
+        self.writes = 0
+        self.releasing = False
+
+    async def read_stream(self, count, ids, per_line, ahead=32, overlap=0.03):
+        """`count` random reads, `per_line` of each fresh line, a few of them of the written lines."""
+        env = self.env
+        rng = self.rng
+        first = self.next_line
+        self.next_line += (count + per_line - 1) // per_line
+        for index in range(count):
+            line = rng.choice(self.write_lines) if rng.random() < overlap else first + index // per_line
+            address, length, burst, size = random_read(rng, line)
+            env.read(address, length, rng.choice(ids), burst, size)
+            self.reads += 1
+            while self.reads - env.ar_accepted > ahead:
+                await env.wait_cycles(1)
+
+    async def write_stream(self, count, cap, gaps=(0, 12)):
+        """`count` random writes on the write IDs, at most `cap` of them unanswered at a time."""
+        env = self.env
+        rng = self.rng
+        for _ in range(count):
+            while self.writes - env.model.writes_done >= cap:
+                await env.wait_cycles(1)
+            address, data, size = random_write(rng, rng.choice(self.write_lines))
+            env.write(address, data, rng.choice(self.write_ids), size=size)
+            self.writes += 1
+            await env.wait_cycles(rng.randint(*gaps))
+
+    def release_burst(self, sizes=(1, 40), oldest=600):
+        """Let a random set of held WriteDones go in shuffled order, with every one held longer than `oldest`
+        cycles. Most bursts land back to back, the rest a few cycles apart."""
+        env = self.env
+        rng = self.rng
+        held = [request for request in env.host.held if request.write]
+        if not held:
+            return 0
+        chosen = rng.sample(held, min(len(held), rng.randint(*sizes)))
+        picked = {id(request) for request in chosen}
+        chosen += [request for request in held if id(request) not in picked and env.cycle - request.cycle > oldest]
+        rng.shuffle(chosen)
+        spacing = 1 if rng.random() < 0.7 else rng.randint(2, 6)
+        env.host.release_in_order(env.cycle, chosen, spacing)
+        return len(chosen)
+
+    async def release_bursts(self, gaps=(20, 200), sizes=(1, 40)):
+        while self.releasing:
+            await self.env.wait_cycles(self.rng.randint(*gaps))
+            if self.releasing:
+                self.release_burst(sizes)
+
+    async def run_round(self, reads, ids, per_line, writes, cap, gaps=(20, 200)):
+        """Both streams with bursts of WriteDones let go under them, then every WriteDone let go and the port
+        drained."""
+        env = self.env
+        env.host.hold_writes = True
+        self.releasing = True
+        releaser = cocotb.start_soon(self.release_bursts(gaps))
+        streams = [cocotb.start_soon(self.read_stream(reads, ids, per_line)),
+                   cocotb.start_soon(self.write_stream(writes, cap))]
+        for stream in streams:
+            await stream
+        await self.finish(releaser)
+
+    async def finish(self, releaser):
+        env = self.env
+        self.releasing = False
+        await releaser
+        env.host.hold_writes = False
+        env.host.release(env.cycle)
+        await env.drain(self.reads, self.writes, limit=40000)
+
+
+BACK_PRESSURE = {"r": 0.2, "b": 0.3}
+ROUND_READS = 1200 * SCALE
+ROUND_WRITES = 120 * SCALE
+ROUND_CAP = 96
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def write_dones_under_reads(dut):
+    """Writes on IDs 0 to 3 keep up to 96 WriteDones held, which are let go in shuffled bursts under four read
+    streams in turn: on IDs 0 to 3 and on 93 IDs spread over the 1,024, four reads of each line and one. Every
+    read returns its data in ID order, and every write gets one B OKAY in ID order after its WriteDone."""
+    env = OrderEnv(dut, watchdog_cycles=5000)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    env.host.delay = (2, 40)
+    traffic = Traffic(env)
+    for index, (ids, per_line) in enumerate(STREAMS):
+        env.axi_pauses(**(BACK_PRESSURE if index % 2 else {}))
+        await traffic.run_round(ROUND_READS, ids, per_line, ROUND_WRITES, ROUND_CAP)
+    if env.model.slverr_reads or env.model.slverr_writes:
+        raise CheckError(f"{env.model.slverr_reads} reads and {env.model.slverr_writes} writes got SLVERR")
+    env.report(["r_last_with_b", "r_last_with_b_same_id", "write_done_pair_in_order", "write_done_pair_reversed",
+                "write_done_overtakes_same_id", "write_done_burst"])
+    export("write_dones_under_reads")
+
+
+DROP_MODES = ("offered", "after_taken", "random") * 3 * SCALE
+DROP_READS = 500
+DROP_WRITES = 60
+DROP_CAP = 64
+DROP_HELD = 16
+WRITE_ERROR_RATE = 0.15
+
+
+def drop_rule(env, mode):
+    """When a link drop armed now comes: in the cycle the k-th WriteDone from now is offered, in the cycle after
+    the k-th is taken, or 0 to 30 cycles from now."""
+    rng = env.rng
+    count = rng.randint(1, 8)
+    if mode == "random":
+        due = env.cycle + rng.randint(0, 30)
+        return lambda: env.cycle >= due
+    if mode == "offered":
+        offers = []
+
+        def offered():
+            current = env.rsp.current
+            if env.rsp.offering and current is not None and current[0].opcode == defs.OP_WRITE_DONE:
+                offers.append(env.cycle)
+            return len(offers) >= count
+        return offered
+    start = env.done_count
+
+    def after_taken():
+        return env.done_count - start >= count and env.last_done_cycle == env.cycle - 1
+    return after_taken
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def write_dones_link_down(dut):
+    """As write_dones_under_reads, with 15% of the WriteDones carrying an error, and a link down in each of 9
+    rounds while a burst of 8 to 40 WriteDones lands: in the cycle a WriteDone is offered, in the cycle after
+    one is taken, or at a random cycle. The link is back 2 to 300 cycles later. Every write gets exactly one
+    B in ID order, SLVERR for an erroring WriteDone or a WriteDone lost with the link, either answer for a
+    WriteDone taken before the link fell, and OKAY otherwise."""
+    env = OrderEnv(dut, watchdog_cycles=5000)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.host.delay = (2, 40)
+    env.host.write_error_match = lambda request: rng.random() < WRITE_ERROR_RATE
+    env.host.write_error_codes = ERR_CODES
+    traffic = Traffic(env)
+    drops = []
+    for index, mode in enumerate(DROP_MODES):
+        ids, per_line = STREAMS[index % len(STREAMS)]
+        env.axi_pauses(**(BACK_PRESSURE if index % 2 else {}))
+        env.host.hold_writes = True
+        streams = [cocotb.start_soon(traffic.read_stream(DROP_READS, ids, per_line)),
+                   cocotb.start_soon(traffic.write_stream(DROP_WRITES, DROP_CAP, gaps=(0, 6)))]
+        await env.wait_for(lambda: sum(1 for request in env.host.held if request.write) >= DROP_HELD, 20000,
+                           f"round {index}: {DROP_HELD} WriteDones held")
+
+        # a burst lands, and the link falls among it
+        traffic.release_burst(sizes=(8, 40))
+        before = env.drop_cycle
+        env.drop_link(drop_rule(env, mode))
+        await env.wait_for(lambda: env.drop_cycle != before, 2000, f"round {index}: link drop ({mode})")
+        down = rng.randint(2, 300)
+        drops.append((mode, env.drop_cycle, down))
+        await env.bring_up(cycles=down)
+
+        # the rest of the round with bursts let go under the reads
+        traffic.releasing = True
+        releaser = cocotb.start_soon(traffic.release_bursts(gaps=(40, 160)))
+        for stream in streams:
+            await stream
+        await traffic.finish(releaser)
+    env.log.info("link drops (rule, cycle, cycles down): " + ", ".join(f"{m} {c} {d}" for m, c, d in drops))
+    if not env.model.slverr_writes:
+        raise CheckError("no write got SLVERR")
+    env.report(["write_done_error", "write_done_in_link_down_cycle", "write_done_cycle_before_link_down",
+                "write_done_b_owed_at_abort", "write_done_overtakes_same_id"])
+    export("write_dones_link_down")
+
+
+PRESSURE_READS = 6000 * SCALE
+PRESSURE_WRITE_RATE = 0.1
+PRESSURE_WRITE_IDS = tuple(range(8))
+PRESSURE_WRITE_LINES = [CPU_BASE_LINE + 0x3E000 + index for index in range(256)]
+PRESSURE_AHEAD = 48
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def waiter_slots_reused(dut):
+    """At a 128-byte granule, reads of one or two sectors, eight to a line, on all IDs, with one write in ten
+    on IDs 0 to 7. With every answer held, exactly 1,024 bursts are taken. Then answers and WriteDones are
+    let go at random, about one a cycle, while reads keep the intake full and R and B ready toggle, so the
+    waiter slots are reused as both channels serve. No more than 1,024 bursts are ever open."""
+    env = OrderEnv(dut, watchdog_cycles=5000)
+    await env.start()
+    env.set_granule(3)
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.host.delay = (1, 8)
+    env.host.hold_all = True
+    env.host.hold_writes = True
+    reads = writes = 0
+
+    def issue():
+        nonlocal reads, writes
+        if rng.random() < PRESSURE_WRITE_RATE:
+            address, data, size = random_write(rng, rng.choice(PRESSURE_WRITE_LINES))
+            env.write(address, data, rng.choice(PRESSURE_WRITE_IDS), size=size)
+            writes += 1
+            return
+        line = READ_BASE + 0x8000 + reads // 8
+        first = rng.randrange(8)
+        address, length, burst, size = sector_read(line, first, rng.randint(1, min(2, 8 - first)))
+        arid = rng.choice(PRESSURE_WRITE_IDS) if rng.random() < 0.2 else rng.randrange(1024)
+        env.read(address, length, arid, burst, size)
+        reads += 1
+
+    # every answer held: the intake stops at the waiter slots
+    for _ in range(WAITERS + 64):
+        issue()
+    quiet = 0
+    taken = env.ar_accepted + env.aw_accepted
+    while quiet < 150:
+        await env.wait_cycles(1)
+        now = env.ar_accepted + env.aw_accepted
+        quiet = quiet + 1 if now == taken else 0
+        taken = now
+    if env.model.outstanding() != WAITERS:
+        raise CheckError(f"with every answer held, {env.model.outstanding()} bursts open, expected {WAITERS} "
+                         f"(mshr_count {value(dut.mshr_count)})")
+
+    # answers let go at random under a full intake
+    running = [True]
+
+    async def let_go():
+        while running[0]:
+            await env.wait_cycles(rng.randint(1, 12))
+            held = env.host.held
+            if held:
+                env.host.release_in_order(env.cycle, rng.sample(held, min(len(held), rng.randint(1, 12))))
+
+    async def toggle_ready():
+        while running[0]:
+            env.axi_pauses(r=rng.choice((0.0, 0.3, 0.6)), b=rng.choice((0.0, 0.3, 0.6)))
+            await env.wait_cycles(rng.randint(200, 600))
+
+    tasks = [cocotb.start_soon(let_go()), cocotb.start_soon(toggle_ready())]
+    while reads < PRESSURE_READS:
+        while reads + writes - env.ar_accepted - env.aw_accepted < PRESSURE_AHEAD:
+            issue()
+        await env.wait_cycles(1)
+    running[0] = False
+    for task in tasks:
+        await task
+    env.axi_pauses()
+    env.host.hold_all = False
+    env.host.hold_writes = False
+    env.host.release(env.cycle)
+    await env.drain(reads, writes, limit=40000)
+    if env.model.slverr_reads or env.model.slverr_writes:
+        raise CheckError(f"{env.model.slverr_reads} reads and {env.model.slverr_writes} writes got SLVERR")
+    env.report(["waiters_full", "waiter_reused_after_r_and_b", "r_last_with_b", "r_successor_near_last_beat",
+                "b_successor_near_b"])
+    export("waiter_slots_reused")

@@ -815,11 +815,11 @@ in force since the last idle point. A WriteSectors has one slot per masked
 sector plus the byte-enable slot and matches the oldest unsent write of its
 line exactly. Rejected bursts and reads taken while the link is down never
 reach the link. A ReadError makes SLVERR legal for each open read of its line
-that needs one of its sectors, and a write fails only if its WriteSectors was
-sent before a link down. Each output holds until taken and is low in reset.
-``mshr_count`` is zero at every idle point, never exceeds 256, and never falls
-below the tags with a request outstanding, and ``stat_read`` and
-``stat_write`` have pulsed once for each AR and AW taken.
+that needs one of its sectors. A write fails only if its WriteSectors was
+sent before a link down or its WriteDone carries an error. Each output holds
+until taken and is low in reset. ``mshr_count`` is zero at every idle point,
+never exceeds 256, and never falls below the tags with a request outstanding,
+and ``stat_read`` and ``stat_write`` have pulsed once for each AR and AW taken.
 
 A test fails when no transfer happens for 3,000 cycles (5,000 or 6,000 in
 tests that hold answers) while anything is outstanding. The port sends no
@@ -896,6 +896,15 @@ group                test                           checks
 \                    ``flush_meets_followup``       a follow-up waiting for ``m_req`` when the flush closes its MSHR goes out and is waited for
 \                    ``flush_holds_new_reads``      reads of the page wait at AR until the release, reads offered ahead go on, a second flush follows at once
 \                    ``flush_big_page``             a 64 KB flush under 400 random reads and writes of the page and its neighbours
+``gpu_port_order``   ``write_dones_under_reads``    writes on IDs 0 to 3 with up to 96 WriteDones held and let go in shuffled bursts of 1 to 40, under four read streams in
+                                                    turn (on IDs 0 to 3 and on 93 IDs over the 1,024, four reads of each line and one), R and B ready 80% and 70% in two of
+                                                    them: every read's data, per-ID order on R and B, and one B OKAY after each WriteDone
+\                    ``write_dones_link_down``      as above with 15% of the WriteDones erroring, and in each of 9 rounds a link down while 8 to 40 WriteDones land, in the
+                                                    cycle the k-th is offered, in the cycle after the k-th is taken (k from 1 to 8) or 0 to 30 cycles after the burst starts,
+                                                    with the link back 2 to 300 cycles later: one B per write, with the BRESP below
+\                    ``waiter_slots_reused``        at a 128-byte granule, reads of one or two sectors eight to a line on all IDs and one write in ten on IDs 0 to 7: with
+                                                    every answer held exactly 1,024 bursts are taken, then answers are let go at about one a cycle while 6,000 reads keep the
+                                                    intake full and R and B ready toggle between 100%, 70% and 40%, and no more than 1,024 bursts are ever open
 ===================  =============================  ============================================================================================================================
 
 The flush tests drive ``s_flush_*`` as the maintenance engine would, with the
@@ -916,6 +925,40 @@ are numbered near 200 and the walk reaches them long after the link is back
 stale read has its SLVERR and the walk is over. The test fails if, in one of
 the first two rounds, a stale line gets no read that the bin
 ``read_after_return_stale_mshr`` below counts, or if the third round has one.
+
+The ``gpu_port_order`` tests take the link down without waiting for a packet
+boundary on ``s_dat`` and ``s_rsp``, so a WriteDone can be taken in the cycle
+of ``link_down``. A write whose WriteSectors was sent and whose WriteDone had
+not been taken by then must get SLVERR, and one whose WriteDone was taken may
+get OKAY or SLVERR. The host model performs no write that it answers with an
+erroring WriteDone, and that write must get SLVERR whatever the link does.
+
+The meetings these tests aim at happen inside the distributor, between a
+WriteDone walk and an abort walk of one MSHR, a promotion and a walk, or a
+dispatch and an attach on one ID list. We count the nearest events that the
+ports show in the cover point ``gpu_port.meeting``, whose bins are hit only by
+``gpu_port_order``. The group's tests fail when a bin that they aim at is not
+hit.
+
+=====================================  ========================================================================================================
+bin                                    counted when
+=====================================  ========================================================================================================
+``r_last_with_b``                      an R last beat and a B are taken in one cycle
+``r_last_with_b_same_id``              the same, with ``rid`` equal to ``bid``
+``r_successor_near_last_beat``         an AR is taken while one read of its ID is open, at most 8 cycles before that read's last beat
+``b_successor_near_b``                 an AW is taken while one write of its ID is open, at most 8 cycles before that write's B
+``write_done_pair_in_order``           the WriteDones of two neighbouring writes of one ID are taken 1 to 3 cycles apart, the older first
+``write_done_pair_reversed``           the same, the younger first
+``write_done_overtakes_same_id``       a WriteDone is taken while an older write of its ID has sent its WriteSectors and has no WriteDone
+``write_done_burst``                   WriteDones are taken in 8 cycles in a row
+``write_done_error``                   a WriteDone with a non-zero ``ERR`` is taken
+``write_done_in_link_down_cycle``      a WriteDone is taken in the cycle of ``link_down``
+``write_done_cycle_before_link_down``  a WriteDone is taken in the cycle before ``link_down``
+``write_done_b_owed_at_abort``         the B of a write whose WriteDone was taken 0 to 2 cycles before ``link_down`` comes more than 16 + *t*
+                                       cycles after ``link_down`` (*t* the write's tag), when the walk has reached its MSHR
+``waiters_full``                       1,024 bursts are open (taken and not yet answered), counted once a cycle
+``waiter_reused_after_r_and_b``        an AR or AW is taken with 1,020 or more bursts open, within 4 cycles of both an R last beat and a B
+=====================================  ========================================================================================================
 
 ``gpu_port.read.*`` and ``gpu_port.write.*`` are the top-level points plus
 the beat size, ``gpu_port.link.followup`` records follow-ups, and

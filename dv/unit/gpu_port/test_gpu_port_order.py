@@ -1,7 +1,7 @@
 """GPU port: per-ID order and completeness of R and B where WriteDones, reads, error answers and link downs meet."""
 
 import os
-from collections import Counter
+from collections import Counter, defaultdict
 
 import cocotb
 
@@ -53,6 +53,9 @@ class OrderEnv(GpuPortEnv):
         self.last_done_cycle = None
         self.done_count = 0
         self.peak_waiters = 0
+        self.read_data = defaultdict(list)
+        self.doom_at_drop = True
+        self.doomed_reads = 0
         self.axi.read_if.r_channel.queue_occupancy_limit = 1 << 16
         self.axi.write_if.b_channel.queue_occupancy_limit = 1 << 16
 
@@ -72,6 +75,21 @@ class OrderEnv(GpuPortEnv):
         super()._sample()
         if heads is not None and not self.in_reset:
             self._meet(*heads)
+            if self.drop_cycle == self.cycle and self.doom_at_drop:
+                self._doom_reads()
+
+    def _doom_reads(self):
+        """At a link drop, every open read that no ReadData beat of its sectors has reached since its AR must
+        fail. A read never takes data that arrived before it was taken, so its request is still on the link."""
+        for queue in self.model.reads.values():
+            for record in queue:
+                if not record.accepted or record.must_fail:
+                    continue
+                needed = record.burst.sector_mask()
+                if not any(cycle >= record.cycle and mask & needed
+                           for cycle, mask in self.read_data.get(record.burst.line, ())):
+                    record.must_fail = True
+                    self.doomed_reads += 1
 
     def _heads(self):
         """The bursts that this cycle's last R beat and B belong to, and the write of a WriteDone taken,
@@ -90,6 +108,10 @@ class OrderEnv(GpuPortEnv):
             header = Header.decode(value(dut.s_rsp_header))
             if header.opcode == defs.OP_WRITE_DONE:
                 done = (header, self.writes_on_link.get(header.tag))
+        # Every beat counts, also one that a link down cuts off, which link_down_cuts_answer checks
+        if value(dut.s_dat_valid) and value(dut.s_dat_ready):
+            header = Header.decode(value(dut.s_dat_header))
+            self.read_data[header.line].append((self.cycle, header.mask))
         return r_last, b, done
 
     def _meet(self, r_last, b, done):
@@ -336,7 +358,8 @@ async def write_dones_link_down(dut):
     rounds while a burst of 8 to 40 WriteDones lands: in the cycle a WriteDone is offered, in the cycle after
     one is taken, or at a random cycle. The link is back 2 to 300 cycles later. Every write gets exactly one
     B in ID order, SLVERR for an erroring WriteDone or a WriteDone lost with the link, either answer for a
-    WriteDone taken before the link fell, and OKAY otherwise."""
+    WriteDone taken before the link fell, and OKAY otherwise. A read open at the link down with no data of its
+    sectors taken since its AR gets SLVERR."""
     env = OrderEnv(dut, watchdog_cycles=5000)
     await env.start()
     await env.wait_cycles(STARTUP_CYCLES)
@@ -370,9 +393,11 @@ async def write_dones_link_down(dut):
         for stream in streams:
             await stream
         await traffic.finish(releaser)
-    env.log.info("link drops (rule, cycle, cycles down): " + ", ".join(f"{m} {c} {d}" for m, c, d in drops))
-    if not env.model.slverr_writes:
-        raise CheckError("no write got SLVERR")
+    env.log.info("link drops (rule, cycle, cycles down): " + ", ".join(f"{m} {c} {d}" for m, c, d in drops)
+                 + f"; {env.doomed_reads} reads open at a drop had no data and must fail")
+    if not env.model.slverr_writes or not env.doomed_reads:
+        raise CheckError(f"case not reached: {env.model.slverr_writes} writes got SLVERR and {env.doomed_reads} "
+                         f"reads had to")
     env.report(["write_done_error", "write_done_in_link_down_cycle", "write_done_cycle_before_link_down",
                 "write_done_b_owed_at_abort", "write_done_overtakes_same_id"])
     export("write_dones_link_down")
@@ -462,3 +487,59 @@ async def waiter_slots_reused(dut):
     env.report(["waiters_full", "waiter_reused_after_r_and_b", "r_last_with_b", "r_successor_near_last_beat",
                 "b_successor_near_b"])
     export("waiter_slots_reused")
+
+
+CUT_LINE = READ_BASE + 0xC000
+CUT_READS = ((0, 4, 1), (0, 2, 2), (0, 8, 3))
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def link_down_cuts_answer(dut):
+    """At a 128-byte granule, reads of sectors 0 to 3, 0 and 1, and the whole line share one ReadSectors. The
+    link goes down in the cycle the port takes the first four-slot beat of its ReadData, and the rest of the
+    packet is never offered. The answer had not arrived, so every read gets SLVERR. A read of the line after
+    the return gets its data."""
+    env = OrderEnv(dut)
+    # the reads are checked below, all three at once
+    env.doom_at_drop = False
+    env.set_granule(3)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    env.host.hold_all = True
+    for first, count, arid in CUT_READS:
+        address, length, burst, size = sector_read(CUT_LINE, first, count)
+        env.read(address, length, arid, burst, size)
+    reads = len(CUT_READS)
+    await env.wait_for(lambda: env.ar_accepted == reads and len(env.host.held) == 1, 1000, "one ReadSectors held")
+    request = env.host.held[0]
+    if request.mask != 0xFF:
+        raise CheckError(f"ReadSectors mask {request.mask:#04x} for reads at a 128-byte granule")
+    records = [queue[-1] for queue in (env.model.reads[arid] for _, _, arid in CUT_READS)]
+
+    def first_beat_offered():
+        current = env.dat.current
+        return (env.dat.offering and env.dat.beat == 0 and current is not None
+                and current[0].opcode == defs.OP_READ_DATA and current[0].line == CUT_LINE)
+
+    env.host.hold_all = False
+    env.drop_link(first_beat_offered)
+    env.host.release(env.cycle)
+    await env.wait_for(lambda: env.drop_cycle is not None, 1000, "link drop at the first ReadData beat")
+    if not any(cycle == env.drop_cycle for cycle, _ in env.read_data[CUT_LINE]):
+        raise CheckError(f"case not reached: the first ReadData beat was not taken in the link_down cycle "
+                         f"{env.drop_cycle}")
+    await env.bring_up()
+    await env.drain(reads, 0)
+    address, length, burst, size = sector_read(CUT_LINE, 0, 8)
+    env.read(address, length, 4, burst, size)
+    await env.drain(reads + 1, 0)
+
+    answered = [f"read of {count} sectors from sector {first} on ID {arid}: "
+                f"{'OKAY' if {resp for _, resp in record.beats} == {defs.RESP_OKAY} else 'SLVERR'}"
+                for (first, count, arid), record in zip(CUT_READS, records)]
+    env.log.info("; ".join(answered))
+    wrong = [text for text, record in zip(answered, records)
+             if {resp for _, resp in record.beats} != {defs.RESP_SLVERR}]
+    if wrong:
+        raise CheckError("OKAY for a read whose ReadData was cut by the link down: " + "; ".join(wrong))
+    export("link_down_cuts_answer")

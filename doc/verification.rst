@@ -901,10 +901,13 @@ group                test                           checks
                                                     them: every read's data, per-ID order on R and B, and one B OKAY after each WriteDone
 \                    ``write_dones_link_down``      as above with 15% of the WriteDones erroring, and in each of 9 rounds a link down while 8 to 40 WriteDones land, in the
                                                     cycle the k-th is offered, in the cycle after the k-th is taken (k from 1 to 8) or 0 to 30 cycles after the burst starts,
-                                                    with the link back 2 to 300 cycles later: one B per write, with the BRESP below
+                                                    with the link back 2 to 300 cycles later: one B per write, with the BRESP below, and SLVERR for every read open at the
+                                                    link down that no ReadData beat of its sectors had reached since its AR
 \                    ``waiter_slots_reused``        at a 128-byte granule, reads of one or two sectors eight to a line on all IDs and one write in ten on IDs 0 to 7: with
                                                     every answer held exactly 1,024 bursts are taken, then answers are let go at about one a cycle while 6,000 reads keep the
                                                     intake full and R and B ready toggle between 100%, 70% and 40%, and no more than 1,024 bursts are ever open
+\                    ``link_down_cuts_answer``      at a 128-byte granule, reads of sectors 0 to 3, 0 and 1, and the whole line share one ReadSectors, and the link goes down in
+                                                    the cycle the port takes the first four-slot beat of its ReadData: the answer has not arrived, so all three get SLVERR
 ===================  =============================  ============================================================================================================================
 
 The flush tests drive ``s_flush_*`` as the maintenance engine would, with the

@@ -887,6 +887,9 @@ group                test                           checks
 \                    ``b_wait_under_streams``       27 read streams in turn (16, 64 and 128 bytes, on ID 0, on IDs 0 to 63 and four of each line on IDs 0 to 3), each with 32
                                                     and with 128 WriteDones released at once and with 128 released 4 to 16 cycles apart: every B within 64 cycles of its
                                                     WriteDone, none lost, reads checked by the scoreboard
+\                    ``r_and_b_under_write_burst``  128 full-line writes on IDs 512 to 639, their WriteDones released together 600 cycles into 2,400 64-byte reads offered
+                                                    one a cycle, once reading 600 lines four times (offsets 0, 64, 0, 64 on IDs 4i to 4i+3) and once 2,400 lines once each:
+                                                    R and B rates from the first B to the last, every B within 64 cycles of its WriteDone
 \                    ``statistics``                 every statistics output checked exactly, below
 \                    ``rejected_write_late_data``   12 rejected writes with W 2 to 10 cycles behind AW, each followed by writes and reads that must complete within 2,000 cycles
 \                    ``rejected_writes_in_a_row``   runs of 2 to 5 rejected writes, each followed at once by a legal write; B in per-ID order
@@ -1015,6 +1018,29 @@ work, and a stream in which R gives no beat for more than 64 cycles while
 a B is owed counts as not reached. The test writes
 ``FIGURE b_wait_longest_<stream>`` for each stream and logs the median wait
 and the longest run of cycles in which a B was owed and none was given.
+
+``r_and_b_under_write_burst`` runs two batches of 128 full-line writes on IDs
+512 to 639, each under 2,400 64-byte reads offered one a cycle, read *n* on
+ID *n* modulo 1,024. The first stream reads 600 lines four times at offsets
+0, 64, 0 and 64, and the second reads 2,400 lines once each, so both last as
+long. The WriteDones are held until every WriteSectors is out and released
+together 600 cycles after the stream's first AR. The host model answers each
+ReadSectors 19 cycles after ``m_req`` takes it, which is the latency a device
+agent sees at this port with both PHY delays at 2 cycles and a far side that
+answers 8 cycles after a ReadSectors reaches it (3 cycles from ``m_req`` to
+``m_phy_flit``, 2 + 8 + 2 beyond it, and 4 from ``s_phy_flit`` to
+``s_dat_valid``). From the first B of a batch to its last, R must carry at
+least 0.668 beats a cycle and B at least 0.335, the rates given earlier for
+64-byte reads under 128 WriteDones released at once, and every B must come
+within 64 cycles of the first cycle its WriteDone is offered. The test prints
+``FIGURE r_beats_per_cycle_under_write_burst_<stream>``,
+``FIGURE b_beats_per_cycle_under_write_burst_<stream>`` and
+``FIGURE b_wait_longest_under_write_burst_<stream>`` for ``four_per_line`` and
+``one_per_line``. As in ``r_and_b_throughput``, it fails as measuring the
+testbench when a ready falls between the first and last B or ``s_rsp_valid``
+falls between the WriteDones, and it reports the case as not reached when R
+has no work in more than 4 of those cycles or the stream ends before the last
+B is due.
 
 Register block unit testbench
 -----------------------------

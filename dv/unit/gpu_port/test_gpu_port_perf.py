@@ -819,6 +819,188 @@ async def b_wait_under_streams(dut):
     export("b_wait_under_streams")
 
 
+BURST_WRITES = 128
+BURST_FIRST_ID = 512
+BURST_STREAM_READS = 2400
+# name and reads of each line, each shape with a batch of writes of its own
+BURST_SHAPES = (("four_per_line", 4), ("one_per_line", 1))
+BURST_RELEASE_CYCLES = 600
+# 3 cycles from m_req to m_phy_flit, 2 + 8 + 2 beyond the PHY, 4 from s_phy_flit to s_dat_valid
+BURST_ANSWER_DELAY = 19
+BURST_R_FLOOR = 0.668
+BURST_B_FLOOR = 0.335
+BURST_BASE_LINE = CPU_BASE_LINE + 0xA0000
+BURST_SHAPE_LINES = 0x2000
+BURST_READ_OFFSET = 0x100
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def r_and_b_under_write_burst(dut):
+    """128 full-line writes (two 64-byte beats, AWSIZE 6) on IDs 512 to 639 to 128 lines, offered one a
+    cycle, with every WriteDone held until all 128 WriteSectors are out. Then 2,400 64-byte reads (ARLEN 0,
+    ARSIZE 6) are offered one a cycle, read n on ID n modulo 1,024. In the first batch they read 600 lines
+    four times each at offsets 0, 64, 0 and 64, so line i is read on IDs 4i to 4i + 3. In the second,
+    with a batch of writes of its own, they read 2,400 lines once each at offsets 0 and 64 in turn, so the
+    stream lasts as long. 600 cycles after the stream's first AR the WriteDones are released together and
+    offered on s_rsp one a cycle.
+
+    From the first B of a batch to its last, R must carry at least 0.668 beats a cycle and B at least
+    0.335, the rates given earlier for 64-byte reads under 128 WriteDones released at once. One beat a
+    cycle each is checked by r_and_b_throughput. Every B must come within 64 cycles of the first cycle
+    its WriteDone is offered on s_rsp (the budget of b_wait_under_streams), no B may be lost, and the
+    scoreboard checks every read's data and the per-ID order. R and B ready stay high, and a batch whose
+    WriteDones leave s_rsp idle between them fails as measuring the testbench. The case counts as not
+    reached when R has no work waiting in more than 4 cycles from the first B to the last, or when the
+    stream ends before the last B is due.
+
+    The host model answers every ReadSectors 19 cycles after the m_req handshake. That is the answer
+    latency at this port in a device agent with both PHY delays at 2 cycles and a far side that answers
+    8 cycles after a ReadSectors flit reaches it: 3 cycles from m_req to m_phy_flit (1 in the packer,
+    2 in the transmit pipeline), 2 through the PHY, 8 at the far side, 2 back, and 4 from s_phy_flit to
+    s_dat_valid (2 in the receive pipeline and 2 in the DAT buffer), as the architecture gives them."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.host.delay = (BURST_ANSWER_DELAY, BURST_ANSWER_DELAY)
+    env.axi.write_if.b_channel.queue_occupancy_limit = 1 << 16
+    env.axi.read_if.r_channel.queue_occupancy_limit = 1 << 16
+    work = StreamWork(env)
+    cocotb.start_soon(work.run())
+    monitor = ResponseMonitor(env)
+    cocotb.start_soon(monitor.run())
+    ids = range(BURST_FIRST_ID, BURST_FIRST_ID + BURST_WRITES)
+    write_ids = {}
+    offered = {}
+    taken = {}
+    given = {}
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = env.cycle
+            if value(dut.s_rsp_valid):
+                header = Header.decode(value(dut.s_rsp_header))
+                awid = write_ids.get(header.tag) if header.opcode == defs.OP_WRITE_DONE else None
+                if awid is not None:
+                    offered.setdefault(awid, cycle)
+                    if value(dut.s_rsp_ready):
+                        taken[awid] = cycle
+                        del write_ids[header.tag]
+            if value(dut.s_axi_bvalid) and value(dut.s_axi_bready) and value(dut.s_axi_bid) in ids:
+                given[value(dut.s_axi_bid)] = cycle
+
+    cocotb.start_soon(watch())
+    reads = writes = 0
+    figures = []
+    failures = []
+    for shape, (name, per_line) in enumerate(BURST_SHAPES):
+        what = f"64-byte reads, {per_line} of each line"
+        base = BURST_BASE_LINE + BURST_SHAPE_LINES * shape
+
+        # writes in, every WriteDone held
+        env.host.hold_writes = True
+        sent_before = env.host.write_requests
+        for number, awid in enumerate(ids):
+            data = bytes(rng.getrandbits(8) for _ in range(defs.LINE_BYTES))
+            env.write(line_address(base + number), data, awid, size=6)
+        writes += BURST_WRITES
+        await env.wait_for(lambda: env.aw_accepted == writes and len(env.host.held) == BURST_WRITES
+                           and env.host.write_requests - sent_before == BURST_WRITES, 20000,
+                           f"{what}: every WriteSectors sent")
+        offered.clear()
+        taken.clear()
+        given.clear()
+        write_ids.clear()
+        write_ids.update({tag: record.id for tag, record in env.writes_on_link.items()})
+
+        # read stream, the WriteDones released 600 cycles into it
+        accepted_before = env.ar_accepted
+        for index in range(BURST_STREAM_READS):
+            line = base + BURST_READ_OFFSET + index // per_line
+            env.read(line_address(line) + 64 * (index % 2), 64, index % (1 << defs.AXI_ID_W), size=6)
+        reads += BURST_STREAM_READS
+        await env.wait_for(lambda: env.ar_accepted > accepted_before, 1000, f"{what}: first AR of the stream")
+        stream_start = env.cycle
+        while env.cycle - stream_start < BURST_RELEASE_CYCLES:
+            await env.wait_cycles(1)
+        work.cycles = []
+        work.recording = True
+        work.b_owed = BURST_WRITES
+        env.host.hold_writes = False
+        released = env.cycle
+        env.host.release(released)
+        await env.wait_for(lambda: len(given) == BURST_WRITES, 20000,
+                           f"{what}: every B of the batch")
+        work.recording = False
+        await env.drain(reads, writes, limit=40000)
+
+        # every WriteDone offered, taken and answered
+        if set(offered) != set(ids) or set(taken) != set(ids) or set(given) != set(ids):
+            raise CheckError(f"{what}: {len(offered)} WriteDones offered, {len(taken)} taken and {len(given)} B "
+                             f"for {BURST_WRITES} writes")
+        first_b = min(given.values())
+        last_b = max(given.values())
+        last_offer = max(offered.values())
+        r_end = env.r_beats[-1]
+        if r_end <= last_offer + WAIT_BOUND:
+            raise CheckError(f"case not reached: {what}: the stream ended at cycle {r_end}, before the last B "
+                             f"was due at cycle {last_offer + WAIT_BOUND}")
+        window = [record for record in work.cycles if first_b <= record.cycle <= last_b]
+        r_idle = sum(1 for record in window if not record.r_work)
+        if r_idle > RB_R_IDLE_LIMIT:
+            raise CheckError(f"case not reached: {what}: R had no work waiting in {r_idle} of the "
+                             f"{last_b - first_b + 1} cycles from the first B to the last, over {RB_R_IDLE_LIMIT}")
+        held = sum(1 for record in window if not record.ready)
+        if held:
+            raise CheckError(f"{what}: R or B ready low in {held} cycles from the first B to the last, "
+                             f"so the figures measure the master")
+        done_taken = sorted(taken.values())
+        rsp_idle = between(monitor.rsp_idle, done_taken[0], done_taken[-1])
+        if rsp_idle:
+            raise CheckError(f"{what}: the testbench left s_rsp idle {rsp_idle} cycles between the WriteDones "
+                             f"of the batch, so it measures the stimulus")
+
+        # rates from the first B to the last, and the B waits
+        span = last_b - first_b + 1
+        r_rate = between(env.r_beats, first_b, last_b) / span
+        b_rate = between(monitor.b_beats, first_b, last_b) / span
+        waits = {awid: given[awid] - offered[awid] for awid in ids}
+        worst = max(ids, key=lambda awid: waits[awid])
+        gap, gap_start = longest_gap(offered.values(), given.values(), min(offered.values()), last_b)
+        env.log.info(f"{what}: released at cycle {released}, {released - stream_start} "
+                     f"cycles after the first AR at {stream_start}; WriteDones offered from {min(offered.values())} "
+                     f"to {last_offer} (s_rsp_ready low {between(monitor.rsp_held, released, done_taken[-1])} "
+                     f"cycles), B from {first_b} to {last_b} with R idle for want of work in {r_idle} of them, stream "
+                     f"ended at {r_end}; longest B wait "
+                     f"{waits[worst]} cycles (ID {worst}), longest run without a B while one was owed {gap} "
+                     f"cycles from {gap_start}")
+        figures += [f"FIGURE r_beats_per_cycle_under_write_burst_{name} {r_rate:.3f} target {TARGET}",
+                    f"FIGURE b_beats_per_cycle_under_write_burst_{name} {b_rate:.3f} target {TARGET}",
+                    f"FIGURE b_wait_longest_under_write_burst_{name} {waits[worst]} target {WAIT_BOUND}"]
+        if r_rate < BURST_R_FLOOR or b_rate < BURST_B_FLOOR:
+            failures.append(f"{what}: R {r_rate:.3f} and B {b_rate:.3f} beats a cycle over the {span} cycles "
+                            f"from the first B at {first_b} to the last at {last_b}, floors {BURST_R_FLOOR} "
+                            f"and {BURST_B_FLOOR}")
+        late = sum(1 for awid in ids if waits[awid] > WAIT_BOUND)
+        if late:
+            failures.append(f"{what}: {late} of {BURST_WRITES} B over {WAIT_BOUND} cycles, longest ID {worst} "
+                            f"offered at cycle {offered[worst]} and answered at {given[worst]} ({waits[worst]} "
+                            f"cycles, {between(env.r_beats, offered[worst], given[worst])} R beats meanwhile)")
+
+    for line in figures:
+        env.log.info(line)
+    write_figures(figures)
+    model = env.model
+    if model.slverr_reads or model.slverr_writes or model.reads_done != reads or model.writes_done != writes:
+        raise CheckError(f"{model.reads_done} of {reads} reads and {model.writes_done} of {writes} writes done, "
+                         f"{model.slverr_reads} and {model.slverr_writes} with SLVERR")
+    if failures:
+        raise CheckError(f"{len(failures)} checks failed over {len(BURST_SHAPES)} batches: " + "; ".join(failures))
+    export("r_and_b_under_write_burst")
+
+
 def burst_of(address, length, burst, size):
     beats = (length + address % (1 << size) + (1 << size) - 1) >> size
     return Burst(address, beats - 1, size, int(burst))

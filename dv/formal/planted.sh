@@ -109,9 +109,11 @@ plant handler_replay_kept handler_order rtl/device/rk_host_handler_table.v \
 
 plant distributor_order_head_always distributor_order rtl/device/rk_distributor_order.v \
     "head_reg[wt_waiter]       <= !attach_list_busy;" "head_reg[wt_waiter]       <= 1'b1;"
-plant distributor_read_bank distributor_read rtl/device/rk_distributor_read.v \
-    "assign check_bank = push_valid_reg ? !push_bank_reg : push_bank_reg;" \
-    "assign check_bank = push_bank_reg;"
+plant distributor_read_bank distributor_read rtl/common/rk_fifo_ram_pair.v \
+    "assign second_bank = first_valid ? !push_bank_reg : push_bank_reg;" \
+    "assign second_bank = push_bank_reg;"
+plant fifo_ram_pair_pop_turn fifo_ram_pair rtl/common/rk_fifo_ram_pair.v \
+    "pop_bank_reg  <= pop_bank_reg ^ pop;" "pop_bank_reg  <= pop_bank_reg;"
 plant distributor_read_half distributor_read rtl/device/rk_distributor_read.v \
     "(data_half_reg ? high_half : low_half)" "(data_half_reg ? low_half : high_half)"
 plant distributor_write_waiter distributor_write rtl/device/rk_distributor_write.v \
@@ -137,7 +139,11 @@ plant coalescer_requested_kept coalescer rtl/device/rk_mshr_table.v \
     "requested_next[entry] = requested_reg[entry] | added;" \
     "requested_next[entry] = requested_reg[entry];"
 plant coalescer_error_served coalescer rtl/device/rk_coalescer_slots.v \
-    "assign serve_valid = serve_valid_reg && attached_data;" "assign serve_valid = serve_valid_reg;"
+    "assign serve_read_valid  = serve_read_valid_reg && attached_read;" \
+    "assign serve_read_valid  = serve_read_valid_reg;"
+plant coalescer_error_write_served coalescer rtl/device/rk_coalescer_slots.v \
+    "assign serve_write_valid = serve_write_valid_reg && attached_write;" \
+    "assign serve_write_valid = serve_write_valid_reg;"
 plant coalescer_write_leaves_open coalescer rtl/device/rk_coalescer.v \
     ".close_valid     ((op_write || (op_read && !attach)) && open_ok)," \
     ".close_valid     ((op_read && !attach) && open_ok),"

@@ -140,7 +140,9 @@ without using the link. These SLVERR answers never wait for traffic accepted
 after the link is up again to pause. Reads and writes accepted after the link
 is up again are served normally, whatever the state of the earlier ones. A read
 or write whose answer had already arrived when the link went down may complete
-either with OKAY (and its data) or with SLVERR; the order is free. A request
+either with OKAY (and its data) or with SLVERR; the order is free. A read
+counts as answered once every sector it needs has arrived, also when the
+ReadData packet that carried them is cut off by the link down. A request
 counts as sent once it is offered to the link port, so a ReadSectors already
 offered is never widened and fails at link down. Per-ID order is kept.
 

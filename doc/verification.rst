@@ -910,7 +910,8 @@ group                test                           checks
                                                     every answer held exactly 1,024 bursts are taken, then answers are let go at about one a cycle while 6,000 reads keep the
                                                     intake full and R and B ready toggle between 100%, 70% and 40%, and no more than 1,024 bursts are ever open
 \                    ``link_down_cuts_answer``      at a 128-byte granule, reads of sectors 0 to 3, 0 and 1, and the whole line share one ReadSectors, and the link goes down in
-                                                    the cycle the port takes the first four-slot beat of its ReadData: the answer has not arrived, so all three get SLVERR
+                                                    the cycle the port takes the first four-slot beat of its ReadData: the whole-line read gets SLVERR, and the other two, whose
+                                                    sectors all came in that beat, get OKAY with their data or SLVERR
 ===================  =============================  ============================================================================================================================
 
 The flush tests drive ``s_flush_*`` as the maintenance engine would, with the

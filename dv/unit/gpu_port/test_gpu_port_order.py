@@ -497,8 +497,9 @@ CUT_READS = ((0, 4, 1), (0, 2, 2), (0, 8, 3))
 async def link_down_cuts_answer(dut):
     """At a 128-byte granule, reads of sectors 0 to 3, 0 and 1, and the whole line share one ReadSectors. The
     link goes down in the cycle the port takes the first four-slot beat of its ReadData, and the rest of the
-    packet is never offered. The answer had not arrived, so every read gets SLVERR. A read of the line after
-    the return gets its data."""
+    packet is never offered. The whole-line read lacks sectors of the cut beats, so it gets SLVERR. The two
+    reads whose sectors all came in the taken beat count as answered and may complete with OKAY and their
+    data, which the model checks, or with SLVERR. A read of the line after the return gets its data."""
     env = OrderEnv(dut)
     # the reads are checked below, all three at once
     env.doom_at_drop = False
@@ -538,8 +539,18 @@ async def link_down_cuts_answer(dut):
                 f"{'OKAY' if {resp for _, resp in record.beats} == {defs.RESP_OKAY} else 'SLVERR'}"
                 for (first, count, arid), record in zip(CUT_READS, records)]
     env.log.info("; ".join(answered))
-    wrong = [text for text, record in zip(answered, records)
-             if {resp for _, resp in record.beats} != {defs.RESP_SLVERR}]
+    # a beat carries up to SLOTS sectors, the next set bits of the packet's mask
+    taken = [mask for cycle, mask in env.read_data[CUT_LINE] if cycle <= env.drop_cycle]
+    sectors = [sector for sector in range(defs.SECTORS) if request.mask >> sector & 1]
+    arrived = sum(1 << sector for sector in sectors[:defs.SLOTS * len(taken)])
+    wrong = []
+    for text, (first, count, _), record in zip(answered, CUT_READS, records):
+        needed = ((1 << count) - 1) << first
+        responses = {resp for _, resp in record.beats}
+        if needed & ~arrived and responses != {defs.RESP_SLVERR}:
+            wrong.append(f"{text}, with sectors {needed & ~arrived:#04x} cut off")
+        elif len(responses) != 1:
+            wrong.append(f"{text}, with OKAY and SLVERR beats mixed")
     if wrong:
-        raise CheckError("OKAY for a read whose ReadData was cut by the link down: " + "; ".join(wrong))
+        raise CheckError("wrong answer for a read whose ReadData was cut by the link down: " + "; ".join(wrong))
     export("link_down_cuts_answer")

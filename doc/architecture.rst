@@ -704,8 +704,8 @@ reports it to the coalescer in the next cycle from a register of its channel,
 channels never wait for each other. For example, with 64-byte reads in the R
 ready queue and writes in the B ready queue, R finishes a single-beat burst
 and B gives a response in every cycle, and the coalescer takes both serves.
-How fast waiters reach the two ready queues is set by the walker (Readiness
-and per-ID order).
+How fast waiters reach the two ready queues is set by the walker and the lane
+(Readiness and per-ID order).
 
 Client cache and miss controller (``rk_client``)
 ------------------------------------------------

@@ -1489,11 +1489,15 @@ link                     two ``rk_link``, REPLAY_DEPTH 4,          across a chan
 link_cover               as link                                   reached: the tracked flit delivered after a corrupted forward flit (step 12), after a replay the timer started      cover, depth 20: PASS
                                                                    (step 17) and after two errors found while it waited (step 17); a timer replay (step 16)                            73 s
 distributor_order        ``rk_distributor``, MSHRS 2, WAITERS 4,   every read and write reaches the R or B ready queue once, in attach order per ID and channel, and only after        bounded, depth 11:
-                         AXI_ID_W 1                                its MSHR was answered or aborted; a data-ready head not yet dispatched is in the lane's check or in a               PASS 49 s
-                                                                   promotion queue
+                         AXI_ID_W 1                                its MSHR was answered or aborted; a data-ready head not yet dispatched is in the lane's check or in a               PASS 62 s
+                                                                   promotion queue; a waiter whose sectors have all arrived and that is not yet data-ready is in the walker or the
+                                                                   lane, or its MSHR still has a walk or a WriteDone walk to come
 distributor_order_cover  as distributor_order                      reached: a read dispatched by the walker, and a read and a write each dispatched with a younger one of its ID       cover, depth 12: PASS
-                                                                   attached (all step 7); the walker and the lane detaching one MSHR (step 6); the lane marking ready a waiter         15 s
-                                                                   that B promotion checks (step 8)
+                                                                   attached (all step 7); the walker and the lane detaching one MSHR (step 6); the lane marking ready a waiter         36 s
+                                                                   that B promotion checks (step 8); the lane's head held by a walked write (step 8); the lane dispatching the
+                                                                   tail of a list that the next attach looks up, and a successor attaching as the lane dispatches (step 7); an
+                                                                   abort of a write MSHR whose WriteDone walk is in the lane's register (step 6) or whose waiter is in the lane's
+                                                                   check (step 7)
 distributor_read         ``rk_distributor_read``, MSHRS 2,         bursts leave in dispatch order and none beyond those dispatched; the marked burst has its ID, LEN + 1 beats with    bounded, depth 12:
                          WAITERS 4, AXI_ID_W 1                     RLAST on the last, and its MSHR's sectors in its byte lanes unless it failed                                        PASS 6 s
 distributor_read_cover   as distributor_read                       reached: a marked burst of two or more beats behind another burst (step 10), three bursts served (step 10)          cover, depth 20: PASS
@@ -1758,6 +1762,7 @@ distributor_order  ``rk_distributor_order.v``: ``head_reg[wt_waiter] <= 1'b1;`` 
 distributor_order  ``rk_distributor_order.v``: B promotion blind to the lane's mark                            ``ready_head_on_its_way``, step 10
 distributor_order  ``rk_distributor_order.v``: the walker takes the list the lane takes                        ``dispatched_in_order``, step 9
 distributor_order  ``rk_distributor_order.v``: the lane does not wait for a walked write                       ``ready_head_on_its_way``, step 10
+distributor_order  ``rk_distributor_order.v``: the walker drops its list when the lane takes another MSHR      ``answered_waiter_walked``, step 7
 distributor_read   ``rk_fifo_ram_pair.v``: ``assign second_bank = push_bank_reg;``                             ``served_in_order``, step 10
 distributor_read   ``rk_distributor_read.v``: ``(data_half_reg ? low_half : high_half)``                       ``beat_data``, step 7
 distributor_write  ``rk_distributor_write.v``: ``waiter_reg <= push_waiter_reg;``                              ``served_in_order``, step 6

@@ -115,6 +115,8 @@ plant distributor_order_lane_walker distributor_order rtl/device/rk_distributor_
     "!(lane_take && (lane_mshr == walk_mshr));" "1'b1;"
 plant distributor_order_lane_stall distributor_order rtl/device/rk_distributor_order.v \
     "(!write_promotion_room || check_holds_write);" "!write_promotion_room;"
+plant distributor_order_walker_drops distributor_order rtl/device/rk_distributor_order.v \
+    "!(lane_take && (lane_mshr == walk_mshr));" "!lane_take;"
 plant distributor_read_bank distributor_read rtl/common/rk_fifo_ram_pair.v \
     "assign second_bank = first_valid ? !push_bank_reg : push_bank_reg;" \
     "assign second_bank = push_bank_reg;"

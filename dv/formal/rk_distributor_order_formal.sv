@@ -150,6 +150,7 @@ module rk_distributor_order_formal #(
   logic              waiter_busy_reg  [WAITERS];
   logic              waiter_error_reg [WAITERS];
   logic [MSHR_W-1:0] waiter_mshr_reg  [WAITERS];
+  logic [MASK_W-1:0] waiter_need_reg  [WAITERS];
   logic              mshr_aborted_reg [  MSHRS];
   logic              mshr_busy_reg    [  MSHRS];
   logic              mshr_write_reg   [  MSHRS];
@@ -284,6 +285,7 @@ module rk_distributor_order_formal #(
     if (attach) begin
       waiter_error_reg[waiter] <= error;
       waiter_mshr_reg[waiter]  <= mshr;
+      waiter_need_reg[waiter]  <= write ? {MASK_W{1'b1}} : sectors;
     end
     if (dat_load) begin
       dat_mshr_reg <= dat_pick;
@@ -473,6 +475,32 @@ module rk_distributor_order_formal #(
     end
   end
 
+  // A waiter whose sectors have all arrived, that is not yet data-ready and
+  // not in the walker or the lane, must sit on a wait list that a walk or the
+  // lane will still come to. The walker's MSHRs count as owed too, because
+  // a waiter in its steps is on no list.
+  logic [WAITERS-1:0] left_unwalked;
+  logic [ MASK_W-1:0] arrived_of   [MSHRS];
+  logic [  MSHRS-1:0] walk_owed;
+
+  for (genvar m = 0; m < MSHRS; m++) begin : g_owed
+    assign arrived_of[m] = u_distributor.u_arrival.arrived_reg[m];
+    assign walk_owed[m] = u_distributor.u_arrival.read_pending_reg[m] ||
+        u_distributor.u_arrival.write_pending_reg[m] ||
+        (u_distributor.u_arrival.walk_valid_reg && u_distributor.u_arrival.walk_mshr_reg == MSHR_W'(m)) ||
+        (u_distributor.u_arrival.lane_valid_reg && u_distributor.u_arrival.lane_mshr_reg == MSHR_W'(m)) ||
+        (u_distributor.u_order.step_active_reg && u_distributor.u_order.step_mshr_reg == MSHR_W'(m)) ||
+        (u_distributor.u_order.check_valid_reg && u_distributor.u_order.check_mshr_reg == MSHR_W'(m));
+  end
+
+  for (genvar w = 0; w < WAITERS; w++) begin : g_unwalked
+    assign left_unwalked[w] = waiter_busy_reg[w] && !waiter_error_reg[w] && !waiter_dispatched_reg[w] &&
+        !(u_distributor.attach_valid_reg && u_distributor.attach_waiter_reg == WAITER_W'(w)) &&
+        !u_distributor.u_order.data_ready_reg[w] &&
+        !(u_distributor.u_order.lane_check_valid_reg && u_distributor.u_order.lane_waiter_reg == WAITER_W'(w)) &&
+        ((waiter_need_reg[w] & ~arrived_of[waiter_mshr_reg[w]]) == '0) && !walk_owed[waiter_mshr_reg[w]];
+  end
+
   // The attach registers the waiter a cycle before the order unit sees it,
   // so a dispatch is judged against the waiters attached up to then.
   always_comb begin
@@ -490,6 +518,7 @@ module rk_distributor_order_formal #(
               (!write_push || (waiter_busy_reg[write_push_waiter] &&
                                !waiter_dispatched_reg[write_push_waiter])));
       ready_head_on_its_way : assert (!parked_ready_head);
+      answered_waiter_walked : assert (left_unwalked == '0);
       dispatched_after_answer :
       assert ((!read_push || mshr_answered_reg[waiter_mshr_reg[read_push_waiter]]) &&
               (!read_check || mshr_answered_reg[waiter_mshr_reg[read_check_waiter]]) &&
@@ -509,6 +538,18 @@ module rk_distributor_order_formal #(
       lane_ready_at_promotion :
       cover (u_distributor.u_order.lane_mark && u_distributor.u_order.write_promotion_valid &&
              u_distributor.u_order.lane_waiter_reg == u_distributor.u_order.write_promotion_waiter);
+      lane_stalled_by_walker :
+      cover (u_distributor.u_order.lane_head && u_distributor.u_order.check_holds_write);
+      lane_takes_emptied_list :
+      cover (u_distributor.u_order.lane_empties && u_distributor.u_order.lookup_emptied && attach);
+      lane_successor_attaching :
+      cover (u_distributor.u_order.lane_dispatch && u_distributor.u_order.lane_append_same);
+      abort_behind_lane_walk :
+      cover (u_distributor.u_arrival.abort_valid && u_distributor.u_arrival.lane_valid_reg &&
+             u_distributor.u_arrival.lane_mshr_reg == u_distributor.u_arrival.abort_mshr);
+      abort_behind_lane_check :
+      cover (u_distributor.u_arrival.abort_valid && u_distributor.u_order.lane_check_valid_reg &&
+             waiter_mshr_reg[u_distributor.u_order.lane_waiter_reg] == u_distributor.u_arrival.abort_mshr);
     end
   end
 `endif

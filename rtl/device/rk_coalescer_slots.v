@@ -2,10 +2,10 @@
 //
 // Free MSHRs come from a free list, so no cycle searches the valid vector.
 // After reset the list is a counter that gives MSHRs 0 to 255 in turn, and
-// after that a FIFO of retired MSHRs, which a round-robin pick over groups of
-// 16 fills with one retirement a cycle. Waiter slots come from a count of
-// fresh slots and then from a queue of slots the distributor has served,
-// which takes a served read and a served write in one cycle.
+// after that a FIFO of retired MSHRs, which two round-robin picks over groups
+// of 16 fill with up to two retirements a cycle. Waiter slots come from a
+// count of fresh slots and then from a queue of slots the distributor has
+// served, which takes a served read and a served write in one cycle.
 `include "rk_defs.vh"
 
 module rk_coalescer_slots #(
@@ -72,13 +72,14 @@ module rk_coalescer_slots #(
   reg  [  GROUPS-1:0] group_valid_reg;
   reg  [MEMBER_W-1:0] group_member_reg[0:GROUPS-1];
   reg  [  GROUPS-1:0] group_load;
-  wire [  GROUPS-1:0] group_grant;
+  wire [  GROUPS-1:0] first_grant;
+  wire [  GROUPS-1:0] second_grant;
 
   integer group;
 
   always @(*) begin
     for (group = 0; group < GROUPS; group = group + 1) begin
-      group_load[group] = !group_valid_reg[group] || group_grant[group];
+      group_load[group] = !group_valid_reg[group] || first_grant[group] || second_grant[group];
       drained[GROUP_SIZE*group+:GROUP_SIZE] = {GROUP_SIZE{group_load[group]}} &
           retired_reg[GROUP_SIZE*group+:GROUP_SIZE] &
           (~retired_reg[GROUP_SIZE*group+:GROUP_SIZE] + 1'b1);
@@ -107,41 +108,66 @@ module rk_coalescer_slots #(
     end
   end
 
-  // One group a cycle into the free list
-  reg                push_valid_reg;
-  reg [ INDEX_W-1:0] push_index_reg;
-  reg [ GROUP_W-1:0] grant_group;
-  reg [MEMBER_W-1:0] grant_member;
+  // Two groups a cycle into the free list
+  //
+  // With a read and a write served every cycle, MSHRs retire up to two a
+  // cycle in steady traffic. The second pick takes the groups the first one
+  // left, so the two never name one MSHR.
+  reg                push_first_valid_reg;
+  reg [ INDEX_W-1:0] push_first_index_reg;
+  reg                push_second_valid_reg;
+  reg [ INDEX_W-1:0] push_second_index_reg;
+  reg [ GROUP_W-1:0] first_group;
+  reg [MEMBER_W-1:0] first_member;
+  reg [ GROUP_W-1:0] second_group;
+  reg [MEMBER_W-1:0] second_member;
 
   rk_arb_rr #(
       .N(GROUPS)
-  ) u_group_arb (
+  ) u_first_arb (
       .clk    (clk),
       .rst_n  (rst_n),
       .request(group_valid_reg),
       .advance(1'b1),
-      .grant  (group_grant)
+      .grant  (first_grant)
+  );
+
+  rk_arb_rr #(
+      .N(GROUPS)
+  ) u_second_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(group_valid_reg & ~first_grant),
+      .advance(1'b1),
+      .grant  (second_grant)
   );
 
   always @(*) begin
-    grant_group  = {GROUP_W{1'b0}};
-    grant_member = {MEMBER_W{1'b0}};
+    first_group   = {GROUP_W{1'b0}};
+    first_member  = {MEMBER_W{1'b0}};
+    second_group  = {GROUP_W{1'b0}};
+    second_member = {MEMBER_W{1'b0}};
     for (group = 0; group < GROUPS; group = group + 1) begin
-      grant_group  = grant_group | ({GROUP_W{group_grant[group]}} & group[GROUP_W-1:0]);
-      grant_member = grant_member | ({MEMBER_W{group_grant[group]}} & group_member_reg[group]);
+      first_group   = first_group | ({GROUP_W{first_grant[group]}} & group[GROUP_W-1:0]);
+      first_member  = first_member | ({MEMBER_W{first_grant[group]}} & group_member_reg[group]);
+      second_group  = second_group | ({GROUP_W{second_grant[group]}} & group[GROUP_W-1:0]);
+      second_member = second_member | ({MEMBER_W{second_grant[group]}} & group_member_reg[group]);
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      push_valid_reg <= 1'b0;
+      push_first_valid_reg  <= 1'b0;
+      push_second_valid_reg <= 1'b0;
     end else begin
-      push_valid_reg <= |group_valid_reg;
+      push_first_valid_reg  <= |group_valid_reg;
+      push_second_valid_reg <= |second_grant;
     end
   end
 
   always @(posedge clk) begin
-    push_index_reg <= {grant_group, grant_member};
+    push_first_index_reg  <= {first_group, first_member};
+    push_second_index_reg <= {second_group, second_member};
   end
 
   // Free list: fresh MSHRs after reset, then the FIFO
@@ -157,20 +183,23 @@ module rk_coalescer_slots #(
 
   assign mshr_fresh_left = !mshr_fresh_reg[INDEX_W];
 
-  // The list never fills, since it holds only free MSHRs
-  rk_fifo_ram #(
+  // The list never overflows, since it holds only free MSHRs. Its s_ready
+  // drops a word early (one bank full) and is not used.
+  rk_fifo_ram_pair #(
       .WIDTH(INDEX_W),
       .DEPTH(MSHRS)
   ) u_mshr_list (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(push_valid_reg),
-      .s_ready(list_ready),
-      .s_data (push_index_reg),
-      .m_valid(list_valid),
-      .m_ready(list_take),
-      .m_data (list_data),
-      .count  (list_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (push_first_valid_reg),
+      .first_data  (push_first_index_reg),
+      .second_valid(push_second_valid_reg),
+      .second_data (push_second_index_reg),
+      .s_ready     (list_ready),
+      .m_valid     (list_valid),
+      .m_ready     (list_take),
+      .m_data      (list_data),
+      .count       (list_count)
   );
 
   always @(posedge clk) begin
@@ -314,7 +343,8 @@ module rk_coalescer_slots #(
       mshr_free_reg   <= ALL_MSHRS;
       waiter_free_reg <= ALL_WAITERS;
     end else begin
-      mshr_free_reg <= mshr_free_reg + {{(MSHR_COUNT_W - 1) {1'b0}}, push_valid_reg} -
+      mshr_free_reg <= mshr_free_reg + {{(MSHR_COUNT_W - 1) {1'b0}}, push_first_valid_reg} +
+          {{(MSHR_COUNT_W - 1) {1'b0}}, push_second_valid_reg} -
           {{(MSHR_COUNT_W - 1) {1'b0}}, alloc};
       waiter_free_reg <= waiter_free_reg + {{(WAITER_COUNT_W - 1) {1'b0}}, srv_read_valid} +
           {{(WAITER_COUNT_W - 1) {1'b0}}, srv_write_valid} -

@@ -369,15 +369,21 @@ because a retirement, a link down or an answer may have changed it.
 Stage 3 takes its MSHR from a free list, so no cycle searches the 256 valid
 bits. After reset the list counts MSHRs 0 to 255 out in order, and from then
 on a 256-entry FIFO of retired MSHRs feeds it, with the next number and a
-spare in registers. Retirements can come several to a cycle. They are set in a
-256-bit vector, and a two-level round robin (groups of 16) pushes one a cycle
-into the FIFO. An MSHR that retires in cycle *t* is pushed at *t* + 3 and can
-be handed out from *t* + 5, so it never comes round again before an operation
-that matched it has passed stage 3. The intake admits an operation only while
-the free count, which trails the retirements, exceeds the operations in
-flight. This is the reservation that the specification states for ``arready``
-(GPU AXI4 slave). Waiter slots come from a counter after reset and then from a
-free list of the slots the distributor has served.
+spare in registers. Retirements can come several to a cycle, and with a read
+and a write served every cycle they come two a cycle in steady traffic. They
+are set in a 256-bit vector, and each group of 16 MSHRs offers its lowest
+retired one in a register. Two round-robin picks take up to two groups a
+cycle, the second from the groups the first left, and push their MSHRs into
+the FIFO. Like the waiter list below, the FIFO is a pair of RAM FIFOs
+(``rk_fifo_ram_pair``, 128 entries each), and its head is a two-way mux of
+registered heads. An MSHR that retires in cycle *t* is pushed at *t* + 3 at
+the earliest and can be handed out from *t* + 5, so it never comes round again
+before an operation that matched it has passed stage 3. The free count adds
+both pushes of a cycle and so trails the retirements. The intake admits an
+operation only while that count exceeds the operations in flight. This is the
+reservation that the specification states for ``arready`` (GPU AXI4 slave).
+Waiter slots come from a counter after reset and then from a free list of the
+slots the distributor has served.
 
 The distributor can serve a read and a write in the same cycle, so the waiter
 side takes two serves a cycle. The free list is two RAM FIFOs of 512 entries

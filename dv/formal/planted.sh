@@ -151,8 +151,8 @@ plant coalescer_error_write_served coalescer rtl/device/rk_coalescer_slots.v \
     "assign serve_write_valid = serve_write_valid_reg && attached_write;" \
     "assign serve_write_valid = serve_write_valid_reg;"
 plant coalescer_write_leaves_open coalescer rtl/device/rk_coalescer.v \
-    ".close_valid     ((op_write || (op_read && !attach)) && open_ok)," \
-    ".close_valid     ((op_read && !attach) && open_ok),"
+    ".close_valid      ((op_write || (op_read && !attach)) && open_ok)," \
+    ".close_valid      ((op_read && !attach) && open_ok),"
 plant coalescer_forward_no_write coalescer rtl/device/rk_coalescer_pipeline.v \
     "first_write_valid_reg  <= c_write_reg || write_ok;" "first_write_valid_reg  <= write_ok;"
 plant coalescer_flush_no_hold coalescer_flush rtl/device/rk_coalescer_intake.v \

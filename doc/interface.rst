@@ -76,7 +76,8 @@ placed in the cycle it is accepted, or, when it was accepted behind a rejected
 write still waiting for its W data, once the writes ahead of it are placed.
 Each holds one MSHR and one waiter slot in reserve for three cycles, even a
 read that then attaches to an open MSHR. A retired MSHR counts as free four
-cycles after it retires, and a waiter slot two or more cycles after the last R
+or more cycles after it retires, since retired MSHRs become free at up to two
+a cycle, and a waiter slot two or more cycles after the last R
 beat or the B that it answered. At full intake ``arready`` and ``awready`` are
 therefore low while 3 to 6 MSHRs are still unused.
 
@@ -98,12 +99,10 @@ one ID come in AW order, and a B is given only after the host agent has
 reported the write done (WriteDone), at which point every later read of those
 bytes from any agent sees it.
 
-R and B rates. Each channel alone carries one beat a cycle, and an R burst and
-a B response can end in the same cycle. While reads and WriteDones both wait,
-the read and write waiters they release are made ready in turns, so a stream
-of single-beat reads slows to about half a beat a cycle and B gives about one
-response every two cycles, and a read stream never holds a B back for long.
-Full-line reads keep one beat a cycle beside B.
+R and B rates. Each channel carries one beat a cycle, also while the other is
+busy, and an R burst and a B response can end in the same cycle. Reads never
+hold a B back, since a WriteDone makes its write ready apart from the answers
+of reads.
 
 Ordering on one line. A write's AW closes every read MSHR of its line (write
 epoch). A read accepted after that AW holds its request until the write's

@@ -1077,8 +1077,9 @@ agent sees at this port with both PHY delays at 2 cycles and a far side that
 answers 8 cycles after a ReadSectors reaches it (3 cycles from ``m_req`` to
 ``m_phy_flit``, 2 + 8 + 2 beyond it, and 4 from ``s_phy_flit`` to
 ``s_dat_valid``). From the first B of a batch to its last, R must carry at
-least 0.668 beats a cycle and B at least 0.335, the rates given earlier for
-64-byte reads under 128 WriteDones released at once, and every B must come
+least 0.668 beats a cycle and B at least 0.335, which are the test's own
+floors (the README judges the figures against one beat a cycle each), and
+every B must come
 within 64 cycles of the first cycle its WriteDone is offered. The test prints
 ``FIGURE r_beats_per_cycle_under_write_burst_<stream>``,
 ``FIGURE b_beats_per_cycle_under_write_burst_<stream>`` and

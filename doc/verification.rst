@@ -1888,7 +1888,18 @@ distributor     ``burst_id``, ``response_id``                                 no
 Some properties have no checker. ``dispatched_after_answer`` of
 distributor_order compares with the wrapper's host model, and at the ports the
 distributor checker's ``beat_data`` and the testbench, which fails a B OKAY
-before its WriteDone, check the same. The fifo_shift job compares ``rk_fifo``
+before its WriteDone, check the same. ``answered_waiter_walked`` of
+distributor_order has no checker either. In the whole design a waiter's
+sectors can all have arrived with no walk owed, between the beats of a
+two-beat ReadData and after a packet cut by a link down until its abort walk,
+so a checker would need the buffer's packet state. The tests' watchdogs and
+per-ID checks catch a waiter that is never dispatched. The job's MSHRS of 2
+also leaves a deferred dispatch of the lane or of a walked write unreached
+(three live write MSHRs are needed), and its environment attaches no error
+waiter, so an attached write never takes the B port from promotion, the lane
+or the walker there. The gpu_port_order tests reach both defers (GPU port
+unit testbench), but no test meets an error write's attach with a ready
+B head in one cycle. The fifo_shift job compares ``rk_fifo``
 with a stand-in that only the handler job reads. ``credits_kept`` sums the
 counter and a modelled receiver, and in the design the receiver is the peer
 agent, so only its two bounds are checked. ``ram_holds_shadow`` reads the

@@ -220,7 +220,7 @@ rk_coalescer_LIST := device_agent
 rk_coalescer_PARAMS := MSHRS 64 WAITERS 256
 rk_distributor_LIST := device_agent
 rk_distributor_PARAMS := MSHRS 64 WAITERS 256
-# One endpoint missed hold at BC by 0.8 ps on the routed wires without it
+# Three endpoints miss hold at BC by up to 4.6 ps on the routed wires without it
 rk_distributor_ROUTED_REPAIR := 1
 
 unit_flow_var = $(shell RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' RK_UNIT_UTILIZATION=$($(1)_UTILIZATION) RK_UNIT_HOLD_MARGIN=$($(1)_HOLD_MARGIN) RK_UNIT_ROUTED_REPAIR=$($(1)_ROUTED_REPAIR) \

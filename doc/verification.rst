@@ -1954,11 +1954,10 @@ eqy or SymbiYosys file named in its reason) and passes only on the tool's own
 PASS. At most two rows are waived, and only they may survive.
 ``run.py --only ROW ...`` runs chosen rows.
 
-The table holds 53 rows (m001 to m060, seven having left it, among them m057,
-which does not build). In the last runs of all rows with ``run.py --only`` at
-``-j 2``, 48 were killed, m002, m043 and m053 were proved equivalent, and m026
-and m059 survived under their waivers. ``make mutants`` in the last CI run
-(``make ci``) gave the same outcome for each row. The rows of the register
+The table holds 52 rows (m001 to m060, eight having left it, among them m057,
+which does not build). In the last CI run (``make ci``), ``make mutants``
+killed 47, m002, m043 and m053 were proved equivalent, and m026 and m059
+survived under their waivers. The rows of the register
 block, the GPU memory arbiter, the proxy, the host recall path and the fabric
 port are these:
 

@@ -2113,21 +2113,22 @@ runs on the next, and ``REGRESS_HOURS`` stops the sweep from starting a
 further seed after that long, in which case it fails. The sweep takes hours
 and is not part of CI.
 
-The present RTL, with its checkers, ran over seeds 1 to 10 at scale 2, six
-group runs at a time on one machine, in 1 hour and 28 minutes. Every group
-run passed. The sweep was stopped by hand once seed 10 was complete, so
-seeds 11 to 20 have not run on this RTL. The tests then changed in three
-places only: two gpu_port_errors tests draw their traffic from the group's
-``random_traffic``, the client probe merges snoop data only from a holder,
-and ``random_crc_errors`` corrupts a flit that carries packets when the
-random errors hit none.
+The present RTL, with its checkers, ran over seeds 1 to 3 at scale 2, four
+group runs at a time on a machine shared with a layout run, and every group
+run passed. The sweep was stopped by hand while seed 4 ran, so seeds 4 to 20
+have not run on this RTL. Of seed 4, 30 group runs had passed, and link and
+top_agent_reset had not finished. Of seed 5, 7 had passed.
 
 ==========  ==========================================================  ==========  ===========
 seeds       command                                                     group runs  result
 ==========  ==========================================================  ==========  ===========
-1 to 10     ``make regress REGRESS_JOBS=6 REGRESS_HOURS=3``, stopped    310         310 passed
-            after seed 10
+1 to 3      ``make regress REGRESS_JOBS=4 REGRESS_HOURS=2``, stopped    96          96 passed
+            during seed 4
 ==========  ==========================================================  ==========  ===========
+
+The RTL before the GPU port's two served paths, its WriteDone lane and its
+MSHR free list of two pushes a cycle ran over seeds 1 to 10, six group runs
+at a time, and all 310 group runs passed.
 
 An earlier sweep of all 20 seeds, on the RTL before the last fixes to the
 proxy at link down, the distributor's walk and the client's snoops, passed

@@ -645,6 +645,49 @@ WAIT_RELEASE_GAP = (4, 16)
 WAIT_WINDOW_LINES = 0x4000
 
 
+class WriteDoneWatch:
+    """Per write ID of the present batch: the first cycle its WriteDone is offered on s_rsp, the cycle it
+    is taken and the cycle of its B, with every cycle in which B ready is low. A B counts only for an ID
+    in ids, when ids is given."""
+
+    def __init__(self, env, ids=None):
+        self.env = env
+        self.ids = ids
+        self.write_ids = {}
+        self.offered = {}
+        self.taken = {}
+        self.given = {}
+        self.b_low = []
+
+    def start_batch(self):
+        """Forgets the last batch and takes the WriteSectors on the link as the new one."""
+        self.offered.clear()
+        self.taken.clear()
+        self.given.clear()
+        self.write_ids.clear()
+        self.write_ids.update({tag: record.id for tag, record in self.env.writes_on_link.items()})
+
+    async def run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.env.cycle
+            if value(dut.s_rsp_valid):
+                header = Header.decode(value(dut.s_rsp_header))
+                awid = self.write_ids.get(header.tag) if header.opcode == defs.OP_WRITE_DONE else None
+                if awid is not None:
+                    self.offered.setdefault(awid, cycle)
+                    if value(dut.s_rsp_ready):
+                        self.taken[awid] = cycle
+                        del self.write_ids[header.tag]
+            if value(dut.s_axi_bvalid) and value(dut.s_axi_bready):
+                if self.ids is None or value(dut.s_axi_bid) in self.ids:
+                    self.given[value(dut.s_axi_bid)] = cycle
+            if not value(dut.s_axi_bready):
+                self.b_low.append(cycle)
+
+
 def longest_gap(offers, answers, first, last):
     """Longest run of cycles from first to last in which a B was owed and none was given, and its start."""
     offers = Counter(offers)
@@ -682,31 +725,9 @@ async def b_wait_under_streams(dut):
     env.host.delay = (1, 1)
     env.axi.write_if.b_channel.queue_occupancy_limit = 1 << 16
     env.axi.read_if.r_channel.queue_occupancy_limit = 1 << 16
-    offered = {}
-    taken = {}
-    given = {}
-    b_low = []
-    write_ids = {}
-
-    async def watch():
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            cycle = env.cycle
-            if value(dut.s_rsp_valid):
-                header = Header.decode(value(dut.s_rsp_header))
-                awid = write_ids.get(header.tag) if header.opcode == defs.OP_WRITE_DONE else None
-                if awid is not None:
-                    offered.setdefault(awid, cycle)
-                    if value(dut.s_rsp_ready):
-                        taken[awid] = cycle
-                        del write_ids[header.tag]
-            if value(dut.s_axi_bvalid) and value(dut.s_axi_bready):
-                given[value(dut.s_axi_bid)] = cycle
-            if not value(dut.s_axi_bready):
-                b_low.append(cycle)
-
-    cocotb.start_soon(watch())
+    watch = WriteDoneWatch(env)
+    offered, taken, given, b_low = watch.offered, watch.taken, watch.given, watch.b_low
+    cocotb.start_soon(watch.run())
     reads = writes = 0
     figures = []
     failures = []
@@ -725,11 +746,7 @@ async def b_wait_under_streams(dut):
         await env.wait_for(lambda: env.aw_accepted == writes and len(env.host.held) == stream.writes
                            and env.host.write_requests - sent_before == stream.writes, 20000,
                            f"{what}: every WriteSectors sent")
-        offered.clear()
-        taken.clear()
-        given.clear()
-        write_ids.clear()
-        write_ids.update({tag: record.id for tag, record in env.writes_on_link.items()})
+        watch.start_batch()
 
         # read stream, kept ahead of the intake until the last B
         beats_before = len(env.r_beats)
@@ -870,28 +887,9 @@ async def r_and_b_under_write_burst(dut):
     monitor = ResponseMonitor(env)
     cocotb.start_soon(monitor.run())
     ids = range(BURST_FIRST_ID, BURST_FIRST_ID + BURST_WRITES)
-    write_ids = {}
-    offered = {}
-    taken = {}
-    given = {}
-
-    async def watch():
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            cycle = env.cycle
-            if value(dut.s_rsp_valid):
-                header = Header.decode(value(dut.s_rsp_header))
-                awid = write_ids.get(header.tag) if header.opcode == defs.OP_WRITE_DONE else None
-                if awid is not None:
-                    offered.setdefault(awid, cycle)
-                    if value(dut.s_rsp_ready):
-                        taken[awid] = cycle
-                        del write_ids[header.tag]
-            if value(dut.s_axi_bvalid) and value(dut.s_axi_bready) and value(dut.s_axi_bid) in ids:
-                given[value(dut.s_axi_bid)] = cycle
-
-    cocotb.start_soon(watch())
+    watch = WriteDoneWatch(env, ids)
+    offered, taken, given = watch.offered, watch.taken, watch.given
+    cocotb.start_soon(watch.run())
     reads = writes = 0
     figures = []
     failures = []
@@ -909,11 +907,7 @@ async def r_and_b_under_write_burst(dut):
         await env.wait_for(lambda: env.aw_accepted == writes and len(env.host.held) == BURST_WRITES
                            and env.host.write_requests - sent_before == BURST_WRITES, 20000,
                            f"{what}: every WriteSectors sent")
-        offered.clear()
-        taken.clear()
-        given.clear()
-        write_ids.clear()
-        write_ids.update({tag: record.id for tag, record in env.writes_on_link.items()})
+        watch.start_batch()
 
         # read stream, the WriteDones released 600 cycles into it
         accepted_before = env.ar_accepted

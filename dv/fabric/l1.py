@@ -79,6 +79,9 @@ class GpuL1:
         self.dut.s_inval_ack.value = 0
 
     def reset(self):
+        # Lookups taken before a device reset are never answered. Count them as settled, or every
+        # later invalidation would wait for that many further lookups before it is acknowledged.
+        self.lookups_answered = self.lookups_accepted
         self.asked = deque()
         self.cached = {}
         self.may_cache = set()

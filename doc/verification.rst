@@ -2113,18 +2113,25 @@ runs on the next, and ``REGRESS_HOURS`` stops the sweep from starting a
 further seed after that long, in which case it fails. The sweep takes hours
 and is not part of CI.
 
-The present RTL, with its checkers, ran over seeds 1 to 3 at scale 2, four
-group runs at a time on a machine shared with a layout run, and every group
-run passed. The sweep was stopped by hand while seed 4 ran, so seeds 4 to 20
-have not run on this RTL. Of seed 4, 30 group runs had passed, and link and
-top_agent_reset had not finished. Of seed 5, 7 had passed.
+The present RTL, with its checkers, ran over seeds 1 to 4 at scale 2, four
+group runs at a time on a machine shared with a layout run. The sweep was
+stopped by hand during seed 4, so seeds 5 to 20 have not run on this RTL (7
+group runs of seed 5 had passed). Seed 4's link and top_agent_reset were then
+run alone. One group run failed, top_agent_reset on seed 4
+(``random_reset_pairs_any_timing``, group seed 31700). It was a testbench
+fault: the GPU L1 model still counted the lookups that a device reset leaves
+unanswered, so after each reset every invalidation waited for that many
+further lookups before its acknowledgement, and the 111th reset trial ran into
+the watchdog. The model now counts those lookups as settled, and that seed
+passes. Seeds 1 to 3 ran with the model as it was.
 
-==========  ==========================================================  ==========  ===========
+==========  ==========================================================  ==========  ============
 seeds       command                                                     group runs  result
-==========  ==========================================================  ==========  ===========
-1 to 3      ``make regress REGRESS_JOBS=4 REGRESS_HOURS=2``, stopped    96          96 passed
-            during seed 4
-==========  ==========================================================  ==========  ===========
+==========  ==========================================================  ==========  ============
+1 to 4      ``make regress REGRESS_JOBS=4 REGRESS_HOURS=2``, stopped    128         127 passed,
+            during seed 4, and its last two groups alone                            1 testbench
+                                                                                    fault, mended
+==========  ==========================================================  ==========  ============
 
 The RTL before the GPU port's two served paths, its WriteDone lane and its
 MSHR free list of two pushes a cycle ran over seeds 1 to 10, six group runs

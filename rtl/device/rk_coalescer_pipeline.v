@@ -49,6 +49,9 @@ module rk_coalescer_pipeline #(
     input wire                     ans_valid,
     input wire [$clog2(MSHRS)-1:0] ans_mshr,
     input wire [   `RK_MASK_W-1:0] ans_mask,
+    input wire                     err_valid,
+    input wire [$clog2(MSHRS)-1:0] err_mshr,
+    input wire [   `RK_MASK_W-1:0] err_mask,
     input wire                     wdone_valid,
     input wire [$clog2(MSHRS)-1:0] wdone_mshr,
     input wire                     abort_now,
@@ -290,7 +293,8 @@ module rk_coalescer_pipeline #(
       !(abort_now && (walk_index == resolved_write_index));
 
   assign answered_now = open_answered |
-      ((ans_valid && (ans_mshr == resolved_open_index)) ? ans_mask : {MASK_W{1'b0}});
+      ((ans_valid && (ans_mshr == resolved_open_index)) ? ans_mask : {MASK_W{1'b0}}) |
+      ((err_valid && (err_mshr == resolved_open_index)) ? err_mask : {MASK_W{1'b0}});
   assign frozen = pick_valid && (pick_index == resolved_open_index);
   assign attachable = open_ok && open_has_waiter;
 

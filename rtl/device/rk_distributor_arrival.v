@@ -2,7 +2,9 @@
 //
 // Every MSHR has an arrived mask and an error mask, set by ReadData beats as
 // they are written, by ReadError and WriteDone, and by abort. A complete
-// answer marks its MSHR for a walk of the waiters that still wait on it. The
+// answer marks its MSHR for a walk of the waiters that still wait on it, and
+// goes to the coalescer on a port of its kind, so every RSP packet is taken in
+// any cycle. The
 // marked MSHRs go one per cycle from one queue to the walker and from a
 // queue of WriteDones to the lane beside it. The masks of an MSHR are
 // cleared when a waiter attaches while the MSHR has no waiter left, because
@@ -35,6 +37,9 @@ module rk_distributor_arrival #(
     output wire [$clog2(MSHRS)-1:0] ans_mshr,
     output wire [   `RK_MASK_W-1:0] ans_mask,
     output wire                     ans_error,
+    output wire                     err_valid,
+    output wire [$clog2(MSHRS)-1:0] err_mshr,
+    output wire [   `RK_MASK_W-1:0] err_mask,
     output wire                     wdone_valid,
     output wire [$clog2(MSHRS)-1:0] wdone_mshr,
     output wire                     wdone_error,
@@ -68,10 +73,6 @@ module rk_distributor_arrival #(
   localparam TAG_W = `RK_TAG_W;
   localparam COUNT_W = $clog2(WAITERS) + 1;
   localparam TAG_TOP = 27;
-  localparam ANSWER_W = MSHR_W + MASK_W + 1;
-  localparam ANSWER_DEPTH = 4;
-  localparam ANSWER_COUNT_W = $clog2(ANSWER_DEPTH + 1);
-  localparam [ANSWER_COUNT_W-1:0] ANSWER_ONE = 1;
   localparam [MASK_W-1:0] ALL_SECTORS = {MASK_W{1'b1}};
 
   reg  [        MASK_W-1:0] arrived_reg         [0:MSHRS-1];
@@ -88,6 +89,13 @@ module rk_distributor_arrival #(
   reg  [        MSHR_W-1:0] response_mshr_reg;
   reg  [        MASK_W-1:0] response_mask_reg;
   reg                       response_error_reg;
+  reg                       ans_valid_reg;
+  reg  [        MSHR_W-1:0] ans_mshr_reg;
+  reg  [        MASK_W-1:0] ans_mask_reg;
+  reg                       ans_error_reg;
+  reg                       err_valid_reg;
+  reg  [        MSHR_W-1:0] err_mshr_reg;
+  reg  [        MASK_W-1:0] err_mask_reg;
   reg                       wdone_valid_reg;
   reg  [        MSHR_W-1:0] wdone_mshr_reg;
   reg                       wdone_error_reg;
@@ -100,11 +108,9 @@ module rk_distributor_arrival #(
 
   wire [         TAG_W-1:0] response_tag;
   wire                      response_accept;
-  wire                      offered_done;
   wire                      read_error;
   wire                      write_done;
   wire                      attach_fresh;
-  wire [ANSWER_COUNT_W-1:0] answer_count;
   wire                      answer_from_data;
 
   // Intake enable, low in reset and the cycle after
@@ -118,14 +124,9 @@ module rk_distributor_arrival #(
 
   // Response intake
   //
-  // A ReadData answer can enter the answer queue every cycle without a
-  // ready, so a ReadError is taken only while the queue holds at most one
-  // word and no ReadError is entering it, which keeps the queue within its
-  // depth. A WriteDone never enters the queue and is taken in any cycle, so
-  // a stream of read answers cannot hold it back.
-  assign offered_done = (s_rsp_header[`RK_HDR_OPCODE] == `RK_OP_WRITE_DONE);
-  assign s_rsp_ready = enable_reg && (offered_done || (answer_count == {ANSWER_COUNT_W{1'b0}}) ||
-      ((answer_count == ANSWER_ONE) && !read_error));
+  // A ReadError and a WriteDone each leave on a port of their own, beside the
+  // ReadData answers, so neither waits for a stream of read answers.
+  assign s_rsp_ready = enable_reg;
   assign response_accept = s_rsp_valid && s_rsp_ready;
   assign response_tag = s_rsp_header[`RK_HDR_TAG];
 
@@ -152,37 +153,41 @@ module rk_distributor_arrival #(
   // Answers to the coalescer
   assign answer_from_data = beat_valid && beat_last;
 
-  rk_distributor_queue #(
-      .WIDTH(ANSWER_W),
-      .DEPTH(ANSWER_DEPTH)
-  ) u_answers (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .first_valid (answer_from_data),
-      .first_data  ({beat_mshr, beat_mask, beat_error}),
-      .second_valid(read_error),
-      .second_data ({response_mshr_reg, response_mask_reg, 1'b1}),
-      .m_valid     (ans_valid),
-      .m_ready     (1'b1),
-      .m_data      ({ans_mshr, ans_mask, ans_error}),
-      .count       (answer_count)
-  );
-
   always @(posedge clk) begin
     if (!rst_n) begin
+      ans_valid_reg   <= 1'b0;
+      err_valid_reg   <= 1'b0;
       wdone_valid_reg <= 1'b0;
     end else begin
+      ans_valid_reg   <= answer_from_data;
+      err_valid_reg   <= read_error;
       wdone_valid_reg <= write_done;
     end
   end
 
   always @(posedge clk) begin
+    if (answer_from_data) begin
+      ans_mshr_reg  <= beat_mshr;
+      ans_mask_reg  <= beat_mask;
+      ans_error_reg <= beat_error;
+    end
+    if (read_error) begin
+      err_mshr_reg <= response_mshr_reg;
+      err_mask_reg <= response_mask_reg;
+    end
     if (write_done) begin
       wdone_mshr_reg  <= response_mshr_reg;
       wdone_error_reg <= response_error_reg;
     end
   end
 
+  assign ans_valid   = ans_valid_reg;
+  assign ans_mshr    = ans_mshr_reg;
+  assign ans_mask    = ans_mask_reg;
+  assign ans_error   = ans_error_reg;
+  assign err_valid   = err_valid_reg;
+  assign err_mshr    = err_mshr_reg;
+  assign err_mask    = err_mask_reg;
   assign wdone_valid = wdone_valid_reg;
   assign wdone_mshr  = wdone_mshr_reg;
   assign wdone_error = wdone_error_reg;

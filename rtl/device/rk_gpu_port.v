@@ -102,6 +102,9 @@ module rk_gpu_port #(
   wire [    $clog2(MSHRS)-1:0] ans_mshr;
   wire [       `RK_MASK_W-1:0] ans_mask;
   wire                         ans_error;
+  wire                         err_valid;
+  wire [    $clog2(MSHRS)-1:0] err_mshr;
+  wire [       `RK_MASK_W-1:0] err_mask;
   wire                         wdone_valid;
   wire [    $clog2(MSHRS)-1:0] wdone_mshr;
   wire                         wdone_error;
@@ -173,6 +176,9 @@ module rk_gpu_port #(
       .ans_mshr              (ans_mshr),
       .ans_mask              (ans_mask),
       .ans_error             (ans_error),
+      .err_valid             (err_valid),
+      .err_mshr              (err_mshr),
+      .err_mask              (err_mask),
       .wdone_valid           (wdone_valid),
       .wdone_mshr            (wdone_mshr),
       .wdone_error           (wdone_error),
@@ -235,6 +241,9 @@ module rk_gpu_port #(
       .ans_mshr        (ans_mshr),
       .ans_mask        (ans_mask),
       .ans_error       (ans_error),
+      .err_valid       (err_valid),
+      .err_mshr        (err_mshr),
+      .err_mask        (err_mask),
       .wdone_valid     (wdone_valid),
       .wdone_mshr      (wdone_mshr),
       .wdone_error     (wdone_error),

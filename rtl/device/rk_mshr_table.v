@@ -83,6 +83,9 @@ module rk_mshr_table #(
     input wire                       send_valid,
     input wire                       answer_valid,
     input wire [     `RK_MASK_W-1:0] answer_mask,
+    input wire                       error_valid,
+    input wire [  $clog2(MSHRS)-1:0] error_index,
+    input wire [     `RK_MASK_W-1:0] error_mask,
     input wire                       done_valid,
     input wire [  $clog2(MSHRS)-1:0] done_index,
     input wire                       serve_read_valid,
@@ -226,6 +229,7 @@ module rk_mshr_table #(
     reg issue_hit;
     reg send_hit;
     reg answer_hit;
+    reg error_hit;
     reg done_hit;
     reg serve_hit;
     reg abort_hit;
@@ -241,6 +245,7 @@ module rk_mshr_table #(
       issue_hit = issue_valid && (issue_index == entry[INDEX_W-1:0]);
       send_hit = send_valid && (send_index == entry[INDEX_W-1:0]);
       answer_hit = answer_valid && (answer_index == entry[INDEX_W-1:0]);
+      error_hit = error_valid && (error_index == entry[INDEX_W-1:0]);
       done_hit = done_valid && (done_index == entry[INDEX_W-1:0]);
       // A read and a write serve never meet on one row
       serve_hit = (serve_read_valid && (serve_read_index == entry[INDEX_W-1:0])) ||
@@ -293,10 +298,12 @@ module rk_mshr_table #(
           outstanding_next[entry] = {OUTSTANDING_W{1'b0}};
         end else begin
           pending_next[entry] = (issue_hit ? {MASK_W{1'b0}} : pending_reg[entry]) | added;
-          answered_next[entry] = answered_reg[entry] | (answer_hit ? answer_mask : {MASK_W{1'b0}});
+          answered_next[entry] = answered_reg[entry] | (answer_hit ? answer_mask : {MASK_W{1'b0}}) |
+              (error_hit ? error_mask : {MASK_W{1'b0}});
           outstanding_next[entry] = outstanding_reg[entry] +
               {{(OUTSTANDING_W - 1) {1'b0}}, issue_hit || send_hit} -
-              {{(OUTSTANDING_W - 1) {1'b0}}, answer_hit || done_hit};
+              {{(OUTSTANDING_W - 1) {1'b0}}, answer_hit || done_hit} -
+              {{(OUTSTANDING_W - 1) {1'b0}}, error_hit};
         end
       end
     end

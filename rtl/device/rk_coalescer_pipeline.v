@@ -273,6 +273,35 @@ module rk_coalescer_pipeline #(
     end
   end
 
+  // Answers of this cycle to each candidate MSHR
+  //
+  // The compares run on the three candidate indices before the select, so
+  // none follows the index mux on the path to the MSHR rows.
+  wire [MASK_W-1:0] first_answered;
+  wire [MASK_W-1:0] second_answered;
+  wire [MASK_W-1:0] cam_answered;
+  reg  [MASK_W-1:0] resolved_answered;
+
+  assign first_answered =
+      ((ans_valid && (ans_mshr == first_open_index_reg)) ? ans_mask : {MASK_W{1'b0}}) |
+      ((err_valid && (err_mshr == first_open_index_reg)) ? err_mask : {MASK_W{1'b0}});
+  assign second_answered =
+      ((ans_valid && (ans_mshr == second_open_index_reg)) ? ans_mask : {MASK_W{1'b0}}) |
+      ((err_valid && (err_mshr == second_open_index_reg)) ? err_mask : {MASK_W{1'b0}});
+  assign cam_answered =
+      ((ans_valid && (ans_mshr == c_cam_open_index_reg)) ? ans_mask : {MASK_W{1'b0}}) |
+      ((err_valid && (err_mshr == c_cam_open_index_reg)) ? err_mask : {MASK_W{1'b0}});
+
+  always @(*) begin
+    if (c_after_first_reg) begin
+      resolved_answered = first_answered;
+    end else if (c_after_second_reg) begin
+      resolved_answered = second_answered;
+    end else begin
+      resolved_answered = cam_answered;
+    end
+  end
+
   // Merge rule
   wire [MASK_W-1:0] answered_now;
   wire              frozen;
@@ -292,9 +321,7 @@ module rk_coalescer_pipeline #(
       !(wdone_valid && (wdone_mshr == resolved_write_index)) &&
       !(abort_now && (walk_index == resolved_write_index));
 
-  assign answered_now = open_answered |
-      ((ans_valid && (ans_mshr == resolved_open_index)) ? ans_mask : {MASK_W{1'b0}}) |
-      ((err_valid && (err_mshr == resolved_open_index)) ? err_mask : {MASK_W{1'b0}});
+  assign answered_now = open_answered | resolved_answered;
   assign frozen = pick_valid && (pick_index == resolved_open_index);
   assign attachable = open_ok && open_has_waiter;
 

@@ -2,15 +2,13 @@
 //
 // Every MSHR has an arrived mask and an error mask, set by ReadData beats as
 // they are written, by ReadError and WriteDone, and by abort. A complete
-// answer marks its MSHR for a walk of the waiters that still wait on it, and
-// goes to the coalescer on a port of its kind, so every RSP packet is taken in
-// any cycle. The
-// marked MSHRs go one per cycle from one queue to the walker and from a
-// queue of WriteDones to the lane beside it. The masks of an MSHR are
-// cleared when a waiter attaches while the MSHR has no waiter left, because
-// only then can the coalescer have reused its tag. The arrived mask and that
-// fresh state are looked up a cycle before the attach, with the updates of
-// the lookup cycle forwarded.
+// answer marks its MSHR for a walk of the waiters that still wait on it and
+// goes to the coalescer on a port of its kind. The marked MSHRs go one per
+// cycle from one queue to the walker and from a queue of WriteDones to the
+// lane beside it. The masks of an MSHR are cleared when a waiter attaches
+// while the MSHR has no waiter left, because only then can the coalescer
+// have reused its tag. The arrived mask and that fresh state are looked up a
+// cycle before the attach, with the updates of the lookup cycle forwarded.
 `include "rk_defs.vh"
 
 module rk_distributor_arrival #(
@@ -75,43 +73,43 @@ module rk_distributor_arrival #(
   localparam TAG_TOP = 27;
   localparam [MASK_W-1:0] ALL_SECTORS = {MASK_W{1'b1}};
 
-  reg  [        MASK_W-1:0] arrived_reg         [0:MSHRS-1];
-  reg  [        MASK_W-1:0] errored_reg         [0:MSHRS-1];
-  reg  [       COUNT_W-1:0] waiter_count_reg    [0:MSHRS-1];
-  reg  [         MSHRS-1:0] read_pending_reg;
-  reg  [         MSHRS-1:0] read_pending_next;
-  reg  [         MSHRS-1:0] write_pending_reg;
-  reg  [         MSHRS-1:0] write_pending_next;
+  reg  [      MASK_W-1:0] arrived_reg         [0:MSHRS-1];
+  reg  [      MASK_W-1:0] errored_reg         [0:MSHRS-1];
+  reg  [     COUNT_W-1:0] waiter_count_reg    [0:MSHRS-1];
+  reg  [       MSHRS-1:0] read_pending_reg;
+  reg  [       MSHRS-1:0] read_pending_next;
+  reg  [       MSHRS-1:0] write_pending_reg;
+  reg  [       MSHRS-1:0] write_pending_next;
 
-  reg                       enable_reg;
-  reg                       response_valid_reg;
-  reg  [  `RK_OPCODE_W-1:0] response_opcode_reg;
-  reg  [        MSHR_W-1:0] response_mshr_reg;
-  reg  [        MASK_W-1:0] response_mask_reg;
-  reg                       response_error_reg;
-  reg                       ans_valid_reg;
-  reg  [        MSHR_W-1:0] ans_mshr_reg;
-  reg  [        MASK_W-1:0] ans_mask_reg;
-  reg                       ans_error_reg;
-  reg                       err_valid_reg;
-  reg  [        MSHR_W-1:0] err_mshr_reg;
-  reg  [        MASK_W-1:0] err_mask_reg;
-  reg                       wdone_valid_reg;
-  reg  [        MSHR_W-1:0] wdone_mshr_reg;
-  reg                       wdone_error_reg;
-  reg                       walk_valid_reg;
-  reg  [        MSHR_W-1:0] walk_mshr_reg;
-  reg                       lane_valid_reg;
-  reg  [        MSHR_W-1:0] lane_mshr_reg;
-  reg  [        MASK_W-1:0] attach_arrived_reg;
-  reg                       attach_fresh_reg;
+  reg                     enable_reg;
+  reg                     response_valid_reg;
+  reg  [`RK_OPCODE_W-1:0] response_opcode_reg;
+  reg  [      MSHR_W-1:0] response_mshr_reg;
+  reg  [      MASK_W-1:0] response_mask_reg;
+  reg                     response_error_reg;
+  reg                     ans_valid_reg;
+  reg  [      MSHR_W-1:0] ans_mshr_reg;
+  reg  [      MASK_W-1:0] ans_mask_reg;
+  reg                     ans_error_reg;
+  reg                     err_valid_reg;
+  reg  [      MSHR_W-1:0] err_mshr_reg;
+  reg  [      MASK_W-1:0] err_mask_reg;
+  reg                     wdone_valid_reg;
+  reg  [      MSHR_W-1:0] wdone_mshr_reg;
+  reg                     wdone_error_reg;
+  reg                     walk_valid_reg;
+  reg  [      MSHR_W-1:0] walk_mshr_reg;
+  reg                     lane_valid_reg;
+  reg  [      MSHR_W-1:0] lane_mshr_reg;
+  reg  [      MASK_W-1:0] attach_arrived_reg;
+  reg                     attach_fresh_reg;
 
-  wire [         TAG_W-1:0] response_tag;
-  wire                      response_accept;
-  wire                      read_error;
-  wire                      write_done;
-  wire                      attach_fresh;
-  wire                      answer_from_data;
+  wire [       TAG_W-1:0] response_tag;
+  wire                    response_accept;
+  wire                    read_error;
+  wire                    write_done;
+  wire                    attach_fresh;
+  wire                    answer_from_data;
 
   // Intake enable, low in reset and the cycle after
   always @(posedge clk) begin

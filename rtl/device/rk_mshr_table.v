@@ -236,6 +236,7 @@ module rk_mshr_table #(
     reg release_hit;
     reg down_hit;
     reg [MASK_W-1:0] added;
+    reg [1:0] answers;
 
     for (entry = 0; entry < MSHRS; entry = entry + 1) begin
       alloc_hit = alloc_valid && (alloc_index == entry[INDEX_W-1:0]);
@@ -255,6 +256,7 @@ module rk_mshr_table #(
           (abort_valid && abort_write && (hold_reg[entry] == walk_index));
       down_hit = link_down && busy[entry];
       added = (attach_hit && attach_widen) ? (attach_round & ~requested_reg[entry]) : {MASK_W{1'b0}};
+      answers = {1'b0, answer_hit || done_hit} + {1'b0, error_hit};
 
       if (alloc_hit) begin
         valid_next[entry]       = 1'b1;
@@ -301,9 +303,7 @@ module rk_mshr_table #(
           answered_next[entry] = answered_reg[entry] | (answer_hit ? answer_mask : {MASK_W{1'b0}}) |
               (error_hit ? error_mask : {MASK_W{1'b0}});
           outstanding_next[entry] = outstanding_reg[entry] +
-              {{(OUTSTANDING_W - 1) {1'b0}}, issue_hit || send_hit} -
-              {{(OUTSTANDING_W - 1) {1'b0}}, answer_hit || done_hit} -
-              {{(OUTSTANDING_W - 1) {1'b0}}, error_hit};
+              {{(OUTSTANDING_W - 1) {1'b0}}, issue_hit || send_hit} - {{(OUTSTANDING_W - 2) {1'b0}}, answers};
         end
       end
     end

@@ -102,7 +102,8 @@ bytes from any agent sees it.
 R and B rates. Each channel carries one beat a cycle, also while the other is
 busy, and an R burst and a B response can end in the same cycle. Reads never
 hold a B back, since a WriteDone makes its write ready apart from the answers
-of reads.
+of reads, and the GPU port takes a ReadError or a WriteDone from the link in
+every cycle, whatever the ReadData answers do.
 
 Ordering on one line. A write's AW closes every read MSHR of its line (write
 epoch). A read accepted after that AW holds its request until the write's
@@ -192,9 +193,7 @@ offered on ``m_inval``, or earlier) answers host-held for that line. A lookup
 accepted four or more cycles after the flit carrying the RecallAck that frees
 an entry was on ``s_phy_flit`` answers not held for the entry's lines, unless
 a later host request set them again. Each RSP header ahead of the RecallAck
-in the RSP receive buffer or in its flit adds a cycle to this, and a
-ReadError or WriteDone ahead of it adds every cycle it waits to be taken,
-which it can do while ReadData answers are queued for the GPU. For example,
+in the RSP receive buffer or in its flit adds a cycle to this. For example,
 with nothing ahead of it, a RecallAck whose flit is on ``s_phy_flit`` in
 cycle 100 frees its lines for every lookup accepted from cycle 104, and
 ``s_lookup_ready`` is low from cycle 104 through the cycle in which the filter

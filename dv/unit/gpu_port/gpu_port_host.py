@@ -22,6 +22,8 @@ class Request:
     partial: bool = False
     slots: list = field(default_factory=list)
     err: int = 0
+    # cycle the answer joined the DAT or RSP queue
+    queued: int = None
 
 
 @dataclass(order=True)
@@ -183,7 +185,8 @@ class LinkHost:
         self.held = keep
 
     def release_in_order(self, cycle, requests, spacing=1):
-        """Schedule the held answers `requests` in the order given, `spacing` cycles apart from the next cycle."""
+        """Schedule the held answers `requests` in the order given, `spacing` cycles apart from the next cycle.
+        With `spacing` 0 they all join their queues in the next cycle, still in that order."""
         for position, request in enumerate(requests):
             self.held.remove(request)
             self.order += 1
@@ -195,6 +198,7 @@ class LinkHost:
         """Move answers whose time has come to the DAT and RSP queues."""
         while self.schedule and self.schedule[0].due <= cycle:
             request = heapq.heappop(self.schedule).request
+            request.queued = cycle
             if request.write:
                 header = Header(opcode=defs.OP_WRITE_DONE, err=request.err, tag=request.tag, line=request.line,
                                 mask=request.mask)

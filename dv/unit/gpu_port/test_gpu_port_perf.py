@@ -836,6 +836,228 @@ async def b_wait_under_streams(dut):
     export("b_wait_under_streams")
 
 
+ERROR_WRITES = 32
+ERROR_FIRST_ID = 600
+ERROR_READS = 200
+# name and ReadErrors among the 200 answers, each shape with writes and reads of its own
+ERROR_SHAPES = (("19_errors", 19), ("2_errors", 2), ("60_errors", 60))
+ERROR_BASE_LINE = CPU_BASE_LINE + 0xC0000
+ERROR_SHAPE_LINES = 0x1000
+ERROR_WRITE_OFFSET = 0x800
+ERROR_LEAD_CYCLES = 4
+
+
+def error_positions(count):
+    """Reads answered by ReadError: the second and fourth, then the rest spread over the others."""
+    positions = [1, 3][:count]
+    if count > 2:
+        step = (ERROR_READS - 4) / (count - 2)
+        positions += [4 + int(step * index) for index in range(count - 2)]
+    return positions
+
+
+class AnswerWatch:
+    """Per line, the cycle its read's answer is taken on s_dat or as a ReadError on s_rsp; per ID, the
+    cycle of its last R beat; and the cycles with s_dat idle or R ready low."""
+
+    def __init__(self, env):
+        self.env = env
+        self.answered = {}
+        self.given = {}
+        self.dat_idle = []
+        self.r_low = []
+
+    def clear(self):
+        self.answered.clear()
+        self.given.clear()
+
+    async def run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.env.cycle
+            if not value(dut.s_dat_valid):
+                self.dat_idle.append(cycle)
+            elif value(dut.s_dat_ready) and value(dut.s_dat_last):
+                self.answered[Header.decode(value(dut.s_dat_header)).line] = cycle
+            if value(dut.s_rsp_valid) and value(dut.s_rsp_ready):
+                header = Header.decode(value(dut.s_rsp_header))
+                if header.opcode == defs.OP_READ_ERROR:
+                    self.answered[header.line] = cycle
+            if value(dut.s_axi_rvalid) and value(dut.s_axi_rready) and value(dut.s_axi_rlast):
+                self.given[value(dut.s_axi_rid)] = cycle
+            if not value(dut.s_axi_rready):
+                self.r_low.append(cycle)
+
+
+def busy_rate(starts, ends):
+    """Beats per cycle from the first end to the last, counting only the cycles in which some job started
+    in an earlier cycle has not ended yet. Each job ends with one beat, in a cycle after its start."""
+    first, last = min(ends), max(ends)
+    started = Counter(starts)
+    ended = Counter(ends)
+    owed = sum(1 for cycle in starts if cycle < first)
+    busy = beats = 0
+    for cycle in range(first, last + 1):
+        if owed:
+            busy += 1
+            beats += ended[cycle]
+        owed += started[cycle] - ended[cycle]
+    return beats / busy, busy
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def b_wait_behind_read_errors(dut):
+    """32 full-line writes (two 64-byte beats) on IDs 600 to 631 to 32 lines, their WriteDones held, then
+    200 16-byte reads (ARSIZE 4, ARLEN 0) of 200 other lines on IDs 0 to 199, one AR a cycle, their
+    answers held. The 200 answers are then released together: the ReadData on s_dat back to back, one
+    sector each, and the ReadErrors on s_rsp in read order. Four cycles later the 32 WriteDones join s_rsp
+    behind the ReadErrors. Nothing else runs, so the answers are the only traffic ahead of the WriteDones.
+    Shapes of 19, 2 and 60 ReadErrors among the 200 answers, with the first two ReadErrors close together
+    under the run of ReadData.
+
+    A B waits from the earliest cycle its WriteDone could be offered with s_rsp taken one a cycle from
+    when the WriteDone joined s_rsp, which is where b_wait_under_streams starts counting when nothing
+    holds s_rsp. Every B must come within 64 cycles (the budget of b_wait_under_streams), R and B must
+    each carry one beat a cycle while they have work, and every read must return its data with OKAY, or
+    SLVERR where its answer was a ReadError."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    env.host.delay = (1, 1)
+    env.axi.write_if.b_channel.queue_occupancy_limit = 1 << 16
+    env.axi.read_if.r_channel.queue_occupancy_limit = 1 << 16
+    ids = range(ERROR_FIRST_ID, ERROR_FIRST_ID + ERROR_WRITES)
+    watch = WriteDoneWatch(env, ids)
+    offered, taken, given = watch.offered, watch.taken, watch.given
+    cocotb.start_soon(watch.run())
+    monitor = ResponseMonitor(env)
+    cocotb.start_soon(monitor.run())
+    answers = AnswerWatch(env)
+    cocotb.start_soon(answers.run())
+    reads = writes = errors = 0
+    figures = []
+    failures = []
+    for shape, (name, error_count) in enumerate(ERROR_SHAPES):
+        what = f"{error_count} ReadErrors among {ERROR_READS} answers"
+        base = ERROR_BASE_LINE + ERROR_SHAPE_LINES * shape
+        read_lines = [base + index for index in range(ERROR_READS)]
+        failing = {read_lines[position] for position in error_positions(error_count)}
+        env.host.error_lines.update(failing)
+        errors += error_count
+        answers.clear()
+
+        # writes in, every WriteDone held
+        env.host.hold_writes = True
+        sent_before = env.host.write_requests
+        for number, awid in enumerate(ids):
+            data = bytes(rng.getrandbits(8) for _ in range(defs.LINE_BYTES))
+            env.write(line_address(base + ERROR_WRITE_OFFSET + number), data, awid, size=6)
+        writes += ERROR_WRITES
+        await env.wait_for(lambda: env.aw_accepted == writes and len(env.host.held) == ERROR_WRITES
+                           and env.host.write_requests - sent_before == ERROR_WRITES, 20000,
+                           f"{what}: every WriteSectors sent")
+        watch.start_batch()
+        write_ids = dict(watch.write_ids)
+
+        # reads in, every answer held
+        env.host.hold_all = True
+        requested_before = env.host.read_requests
+        for index, line in enumerate(read_lines):
+            env.read(*sector_read(line, index % defs.SECTORS)[:2], arid=index, size=4)
+        reads += ERROR_READS
+        await env.wait_for(lambda: env.ar_accepted == reads
+                           and env.host.read_requests - requested_before == ERROR_READS
+                           and len(env.host.held) == ERROR_WRITES + ERROR_READS, 20000,
+                           f"{what}: every ReadSectors sent")
+        held = {request.line: request for request in env.host.held if not request.write}
+        order = [held[line] for line in read_lines]
+        dones = sorted((request for request in env.host.held if request.write),
+                       key=lambda request: write_ids[request.tag])
+
+        # answers released together, the WriteDones four cycles behind them
+        env.host.hold_all = False
+        env.host.hold_writes = False
+        released = env.cycle + 2
+        env.host.release_in_order(released - 1, order, spacing=0)
+        env.host.release_in_order(released + ERROR_LEAD_CYCLES - 1, dones, spacing=0)
+        await env.drain(reads, writes, limit=20000)
+
+        # every answer taken and every burst answered
+        if set(taken) != set(ids) or set(given) != set(ids):
+            raise CheckError(f"{what}: {len(taken)} WriteDones taken and {len(given)} B for {ERROR_WRITES} writes")
+        if set(answers.answered) != set(read_lines) or set(answers.given) != set(range(ERROR_READS)):
+            raise CheckError(f"{what}: {len(answers.answered)} answers taken and {len(answers.given)} R bursts "
+                             f"for {ERROR_READS} reads")
+        arrived = dones[0].queued
+        if any(request.queued != released for request in order) or any(r.queued != arrived for r in dones):
+            raise CheckError(f"{what}: answers joined their queues over several cycles, so the case is not the one meant")
+
+        # the stimulus: ReadData back to back, s_rsp never idle, R and B ready high
+        data_taken = sorted(answers.answered[line] for line in read_lines if line not in failing)
+        error_last = max(answers.answered[line] for line in failing)
+        rsp_last = max(taken.values())
+        dat_idle = between(answers.dat_idle, released, data_taken[-1])
+        rsp_idle = sum(1 for cycle in monitor.rsp_idle
+                       if released <= cycle <= error_last or arrived <= cycle <= rsp_last)
+        if dat_idle or rsp_idle:
+            raise CheckError(f"{what}: the testbench left s_dat idle {dat_idle} cycles or s_rsp idle {rsp_idle} "
+                             f"cycles while answers waited, so it measures the stimulus")
+        last_b = max(given.values())
+        ready_low = between(answers.r_low, released, last_b) + between(watch.b_low, released, last_b)
+        if ready_low:
+            raise CheckError(f"{what}: R or B ready low in {ready_low} cycles, so the figures measure the master")
+        if data_taken[-1] <= arrived:
+            raise CheckError(f"case not reached: {what}: the ReadData ended at cycle {data_taken[-1]}, before "
+                             f"the WriteDones joined s_rsp at {arrived}")
+
+        # waits from the earliest offer that s_rsp at one a cycle allows
+        earliest = {}
+        offer = None
+        for request in [request for request in order if request.line in failing] + dones:
+            offer = request.queued if offer is None else max(request.queued, offer + 1)
+            if request.write:
+                earliest[write_ids[request.tag]] = offer
+        waits = {awid: given[awid] - earliest[awid] for awid in ids}
+        worst = max(ids, key=lambda awid: waits[awid])
+        from_offer = max(given[awid] - offered[awid] for awid in ids)
+        r_rate, r_busy = busy_rate([answers.answered[line] for line in read_lines], answers.given.values())
+        b_rate, b_busy = busy_rate(taken.values(), given.values())
+        env.log.info(f"{what}: answers joined their queues at cycle {released}, WriteDones at {arrived}; "
+                     f"ReadData taken from {data_taken[0]} to {data_taken[-1]}, WriteDones from "
+                     f"{min(taken.values())} to {rsp_last} (s_rsp_ready low {between(monitor.rsp_held, released, rsp_last)} "
+                     f"cycles), B from {min(given.values())} to {last_b} (first {min(given.values()) - arrived} "
+                     f"cycles after the WriteDones joined s_rsp); longest B wait {waits[worst]} cycles (ID {worst}, "
+                     f"earliest offer {earliest[worst]}), {from_offer} from the WriteDone's own first offer; "
+                     f"R {r_rate:.3f} beats a cycle over {r_busy} cycles with work, B {b_rate:.3f} over {b_busy}")
+        figures += [f"FIGURE b_wait_longest_behind_read_errors_{name} {waits[worst]} target {WAIT_BOUND}",
+                    f"FIGURE r_beats_per_cycle_behind_read_errors_{name} {r_rate:.3f} target {TARGET}",
+                    f"FIGURE b_beats_per_cycle_behind_read_errors_{name} {b_rate:.3f} target {TARGET}"]
+        late = sum(1 for awid in ids if waits[awid] > WAIT_BOUND)
+        if late:
+            failures.append(f"{what}: {late} of {ERROR_WRITES} B over {WAIT_BOUND} cycles, longest ID {worst} "
+                            f"could be offered at cycle {earliest[worst]} and was answered at {given[worst]} "
+                            f"({waits[worst]} cycles, ReadData taken until {data_taken[-1]})")
+        for channel, rate in (("R", r_rate), ("B", b_rate)):
+            if rate < FLOOR:
+                failures.append(f"{what}: {channel} carried {rate:.3f} beats a cycle while it had work, below {FLOOR}")
+
+    for line in figures:
+        env.log.info(line)
+    write_figures(figures)
+    model = env.model
+    if (model.slverr_reads != errors or model.slverr_writes or model.reads_done != reads
+            or model.writes_done != writes):
+        raise CheckError(f"{model.reads_done} of {reads} reads and {model.writes_done} of {writes} writes done, "
+                         f"{model.slverr_reads} reads with SLVERR for {errors} ReadErrors and "
+                         f"{model.slverr_writes} writes with SLVERR")
+    if failures:
+        raise CheckError(f"{len(failures)} checks failed over {len(ERROR_SHAPES)} shapes: " + "; ".join(failures))
+    export("b_wait_behind_read_errors")
+
+
 BURST_WRITES = 128
 BURST_FIRST_ID = 512
 BURST_STREAM_READS = 2400

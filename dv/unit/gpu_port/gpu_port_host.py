@@ -52,6 +52,7 @@ class LinkHost:
         self.error_match = None
         self.write_error_match = None
         self.write_error_codes = (defs.ERR_SLVERR,)
+        self.read_error_codes = (defs.ERR_SLVERR,)
         self.answer_at_request = False
         self.hold_all = False
         self.hold_writes = False
@@ -189,6 +190,14 @@ class LinkHost:
             self.order += 1
             heapq.heappush(self.schedule, Scheduled(cycle + 1 + position * spacing, self.order, request))
 
+    def release_at(self, dues):
+        """Schedule held answers at the cycles given, as (cycle, request) pairs; answers due in one cycle
+        are queued in the order given."""
+        for due, request in dues:
+            self.held.remove(request)
+            self.order += 1
+            heapq.heappush(self.schedule, Scheduled(due, self.order, request))
+
     # answers to the device
 
     def due(self, cycle):
@@ -204,8 +213,10 @@ class LinkHost:
                 request.line in self.random_error_lines and self.rng.random() < self.error_rate) or (
                 self.error_match is not None and self.error_match(request))
             if failed:
-                header = Header(opcode=defs.OP_READ_ERROR, err=defs.ERR_SLVERR, tag=request.tag,
-                                line=request.line, mask=request.mask)
+                codes = self.read_error_codes
+                err = codes[0] if len(codes) == 1 else self.rng.choice(codes)
+                header = Header(opcode=defs.OP_READ_ERROR, err=err, tag=request.tag, line=request.line,
+                                mask=request.mask)
                 self.rsp_queue.append((header, request))
                 continue
             header = Header(opcode=defs.OP_READ_DATA, tag=request.tag, line=request.line, mask=request.mask)

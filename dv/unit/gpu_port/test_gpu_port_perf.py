@@ -648,9 +648,13 @@ WAIT_WINDOW_LINES = 0x4000
 class WriteDoneWatch:
     """Per write ID of the present batch: the first cycle its WriteDone is offered on s_rsp, the cycle it
     is taken and the cycle of its B, with every cycle in which B ready is low. A B counts only for an ID
-    in ids, when ids is given."""
+    in ids, when ids is given.
 
-    def __init__(self, env, ids=None):
+    With follow set, the watch also takes every write as its WriteSectors goes out, for traffic with
+    several writes of one ID open: the WriteDone's first offer and its handshake by write number, and
+    the B cycles of each ID in order, which pair with that ID's writes in AW order."""
+
+    def __init__(self, env, ids=None, follow=False):
         self.env = env
         self.ids = ids
         self.write_ids = {}
@@ -658,6 +662,11 @@ class WriteDoneWatch:
         self.taken = {}
         self.given = {}
         self.b_low = []
+        self.follow = follow
+        self.records = {}
+        self.done_offered = {}
+        self.done_taken = {}
+        self.b_cycles = defaultdict(list)
 
     def start_batch(self):
         """Forgets the last batch and takes the WriteSectors on the link as the new one."""
@@ -673,6 +682,10 @@ class WriteDoneWatch:
             await RisingEdge(dut.clk)
             await ReadOnly()
             cycle = self.env.cycle
+            # The testbench forgets a write once its WriteDone is taken, so the copy is taken a cycle
+            # ahead. A WriteDone offered in the cycle after its WriteSectors can therefore be missed.
+            if self.follow:
+                self.records.update(self.env.writes_on_link)
             if value(dut.s_rsp_valid):
                 header = Header.decode(value(dut.s_rsp_header))
                 awid = self.write_ids.get(header.tag) if header.opcode == defs.OP_WRITE_DONE else None
@@ -681,9 +694,17 @@ class WriteDoneWatch:
                     if value(dut.s_rsp_ready):
                         self.taken[awid] = cycle
                         del self.write_ids[header.tag]
+                record = self.records.get(header.tag) if header.opcode == defs.OP_WRITE_DONE else None
+                if record is not None:
+                    self.done_offered.setdefault(record.number, cycle)
+                    if value(dut.s_rsp_ready):
+                        self.done_taken[record.number] = cycle
+                        del self.records[header.tag]
             if value(dut.s_axi_bvalid) and value(dut.s_axi_bready):
                 if self.ids is None or value(dut.s_axi_bid) in self.ids:
                     self.given[value(dut.s_axi_bid)] = cycle
+                if self.follow:
+                    self.b_cycles[value(dut.s_axi_bid)].append(cycle)
             if not value(dut.s_axi_bready):
                 self.b_low.append(cycle)
 

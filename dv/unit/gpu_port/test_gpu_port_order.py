@@ -1,9 +1,11 @@
 """GPU port: per-ID order and completeness of R and B where WriteDones, reads, error answers and link downs meet."""
 
 import os
-from collections import Counter, defaultdict
+from collections import Counter, defaultdict, deque
+from dataclasses import dataclass
 
 import cocotb
+from cocotbext.axi import AxiBurstType
 
 from dv.model import defs
 from dv.model.flit import Header
@@ -11,7 +13,8 @@ from dv.model.memory import CheckError
 
 from gpu_port_cover import MEETINGS, export
 from gpu_port_env import WAITERS, WALK_DELAY_CYCLES, GpuPortEnv, value
-from gpu_port_traffic import CPU_BASE_LINE, random_read, random_write, sector_read
+from gpu_port_traffic import CPU_BASE_LINE, line_address, random_read, random_write, sector_read
+from test_gpu_port_perf import WriteDoneWatch, write_figures
 
 SCALE = int(os.environ.get("RK_TEST_SCALE", "1"))
 TIMEOUT_US = 2000 * SCALE
@@ -554,3 +557,463 @@ async def link_down_cuts_answer(dut):
     if wrong:
         raise CheckError("wrong answer for a read whose ReadData was cut by the link down: " + "; ".join(wrong))
     export("link_down_cuts_answer")
+
+
+ANSWER_ROUNDS = ((0, 0.0), (0, 0.2), (1, 0.0), (0, 0.2))
+ANSWER_READS = 800 * SCALE
+ANSWER_WRITES = 100 * SCALE
+ANSWER_READ_IDS = tuple(range(12)) + tuple(range(100, 1024, 101))
+ANSWER_WRITE_IDS = tuple(range(6))
+ANSWER_WRITE_CAP = 48
+ANSWER_WRITE_GAPS = (0, 16)
+ANSWER_LINES_OPEN = 6
+ANSWER_AHEAD = 24
+ANSWER_HOLD_RATE = 0.85
+ANSWER_ERROR_RATE = 0.35
+ANSWER_WRITE_ERROR_RATE = 0.2
+ANSWER_BURSTS = (4, 128)
+ANSWER_BURST_GAPS = (10, 150)
+ANSWER_OLDEST = 800
+ANSWER_TOGETHER = 0.6
+ANSWER_ACROSS_RATE = 0.15
+ANSWER_RAGGED_RATE = 0.3
+ANSWER_WRITE_LINE_READS = 0.04
+B_WAIT_BOUND = 64
+
+
+@dataclass
+class Answer:
+    request: object
+    error: bool
+    first: int
+    last: int
+
+
+class AnswerEnv(OrderEnv):
+    """The order testbench, also noting the cycles in which each read answer is taken, ReadErrors met
+    inside runs of ReadData, and every cycle out of reset with s_rsp_ready low.
+
+    It also gives each WriteDone the cycle it would have been offered in had the port taken every RSP
+    packet ahead of it on offer, one a cycle from the cycle each fell due. A WriteDone queued behind a
+    ReadError that the port does not take is offered late, and its B wait counts from that cycle."""
+
+    def __init__(self, dut, **kwargs):
+        super().__init__(dut, **kwargs)
+        self.answers = defaultdict(list)
+        self.answer_of = {}
+        self.rsp_low = []
+        self.rsp_low_offered = 0
+        self.dat_run = 0
+        self.longest_dat_run = 0
+        self.errors_in_data_runs = 0
+        self.errors_held_in_data_runs = 0
+        self.rsp_seen = set()
+        self.rsp_slot = 0
+        self.done_due = {}
+        self.reset_seen = False
+
+    def _sample(self):
+        # rst_n rises after a clock edge, so the port leaves reset at the edge after the one where it is
+        # first seen high
+        out_of_reset = self.reset_seen
+        self.reset_seen = bool(value(self.dut.rst_n))
+        if self.reset_seen:
+            self._watch_answers(out_of_reset)
+        super()._sample()
+
+    def _note(self, request, error, cycle):
+        seen = self.answer_of.get(id(request))
+        if seen is None:
+            seen = Answer(request, error, cycle, cycle)
+            self.answer_of[id(request)] = seen
+            self.answers[request.line].append(seen)
+        seen.last = cycle
+
+    def _watch_answers(self, out_of_reset):
+        dut = self.dut
+        cycle = self.cycle
+        rsp_ready = value(dut.s_rsp_ready)
+        if not rsp_ready and out_of_reset:
+            self.rsp_low.append((cycle, self.link_up))
+            self.rsp_low_offered += value(dut.s_rsp_valid)
+
+        # RSP packets in the order they fell due
+        queued = ([self.rsp.current] if self.rsp.current is not None else []) + self.host.rsp_queue
+        seen = self.rsp_seen
+        self.rsp_seen = {id(request) for _, request in queued}
+        for header, request in queued:
+            if id(request) in seen:
+                continue
+            self.rsp_slot = max(cycle, self.rsp_slot + 1)
+            record = self.writes_on_link.get(header.tag) if header.opcode == defs.OP_WRITE_DONE else None
+            if record is not None:
+                self.done_due[record.number] = self.rsp_slot
+
+        dat_beat = bool(value(dut.s_dat_valid) and value(dut.s_dat_ready))
+        if dat_beat and self.dat.current is not None:
+            header, request, _ = self.dat.current
+            if header.opcode == defs.OP_READ_DATA:
+                self._note(request, False, cycle)
+        run_before = self.dat_run
+        self.dat_run = self.dat_run + 1 if dat_beat else 0
+        self.longest_dat_run = max(self.longest_dat_run, self.dat_run)
+
+        if value(dut.s_rsp_valid) and self.rsp.current is not None:
+            header, request = self.rsp.current
+            if header.opcode == defs.OP_READ_ERROR:
+                # the case of the fault: a ReadError at the head of RSP, with a WriteDone behind it, while
+                # ReadData answers are taken back to back
+                if dat_beat and run_before and any(waiting.opcode == defs.OP_WRITE_DONE
+                                                   for waiting, _ in self.host.rsp_queue):
+                    self.errors_in_data_runs += 1
+                    self.errors_held_in_data_runs += int(not rsp_ready)
+                if rsp_ready:
+                    self._note(request, True, cycle)
+
+
+class ErrorChoice:
+    """Picks ReadError for a read request at random, except that a request sharing a sector with one
+    already decided on its line gets the same answer.
+
+    The ports do not show which of two requests of one sector served a read, so this keeps each read's
+    response fixed all the same. A request that overlaps two decided ones with different answers gets
+    a random one and is counted as a conflict."""
+
+    def __init__(self, rng, rate, clean_lines):
+        self.rng = rng
+        self.rate = rate
+        self.clean_lines = set(clean_lines)
+        self.decided = defaultdict(list)
+        self.choice = {}
+        self.conflicts = 0
+
+    def __call__(self, request):
+        key = id(request)
+        if key not in self.choice:
+            self.choice[key] = self._decide(request)
+        return self.choice[key]
+
+    def _decide(self, request):
+        if request.line in self.clean_lines:
+            return False
+        seen = {error for mask, error in self.decided[request.line] if mask & request.mask}
+        if len(seen) == 1:
+            error = seen.pop()
+        else:
+            self.conflicts += len(seen) > 1
+            error = self.rng.random() < self.rate
+        self.decided[request.line].append((request.mask, error))
+        return error
+
+
+def sectors_read(rng, line, first, end):
+    """(address, length, burst, size) of a read of 16 to 128 bytes over sectors first to end - 1, now and
+    then starting and ending inside its first and last sector."""
+    start = first * defs.SECTOR_BYTES
+    stop = end * defs.SECTOR_BYTES
+    if end - first > 1 and rng.random() < ANSWER_RAGGED_RATE:
+        start += rng.randrange(defs.SECTOR_BYTES)
+        stop = max(stop - rng.randrange(defs.SECTOR_BYTES), start + defs.SECTOR_BYTES)
+    return line_address(line) + start, stop - start, AxiBurstType.INCR, rng.choice((4, 4, 5, 6))
+
+
+def line_reads(rng, line, ids):
+    """Reads of one line that mostly follow up on each other: the line is cut into two to four runs of
+    sectors and each run is read once, with up to three more reads inside a run and now and then one
+    across two runs, all in random order on random IDs."""
+    cuts = sorted(rng.sample(range(1, defs.SECTORS), rng.randint(1, 3)))
+    edges = [0] + cuts + [defs.SECTORS]
+    runs = list(zip(edges, edges[1:]))
+    spans = list(runs)
+    for _ in range(rng.randint(0, 3)):
+        first, end = rng.choice(runs)
+        low = rng.randrange(first, end)
+        spans.append((low, rng.randrange(low, end) + 1))
+    if rng.random() < ANSWER_ACROSS_RATE:
+        index = rng.randrange(len(runs) - 1)
+        spans.append((rng.randrange(*runs[index]), rng.randrange(*runs[index + 1]) + 1))
+    rng.shuffle(spans)
+    return deque(sectors_read(rng, line, first, end) + (rng.choice(ids),) for first, end in spans)
+
+
+class AnswerTraffic(Traffic):
+    """Reads that follow up on each other over a few open lines, writes on IDs 0 to 5, and held answers
+    let go in bursts in which a ReadData and a ReadError of one MSHR come together or a cycle apart."""
+
+    def __init__(self, env, policy):
+        super().__init__(env, write_ids=ANSWER_WRITE_IDS)
+        self.policy = policy
+        self.pairs = 0
+
+    async def line_stream(self, count, ids):
+        env = self.env
+        rng = self.rng
+        open_lines = []
+        for _ in range(count):
+            while len(open_lines) < ANSWER_LINES_OPEN:
+                open_lines.append(line_reads(rng, self.next_line, ids))
+                self.next_line += 1
+            if rng.random() < ANSWER_WRITE_LINE_READS:
+                first = rng.randrange(defs.SECTORS)
+                read = sectors_read(rng, rng.choice(self.write_lines), first,
+                                    rng.randint(first + 1, defs.SECTORS)) + (rng.choice(ids),)
+            else:
+                plan = rng.choice(open_lines)
+                read = plan.popleft()
+                if not plan:
+                    open_lines.remove(plan)
+            address, length, burst, size, arid = read
+            env.read(address, length, arid, burst, size)
+            self.reads += 1
+            while self.reads - env.ar_accepted > ANSWER_AHEAD:
+                await env.wait_cycles(1)
+
+    def release_burst(self, sizes=ANSWER_BURSTS, oldest=ANSWER_OLDEST):
+        """A random set of held answers, every one held longer than `oldest` cycles, and the held
+        requests of the same MSHR as a chosen read. A ReadData and a ReadError of one MSHR among them
+        are due in one cycle or adjacent ones. Most bursts fall due at once, the rest spread out."""
+        env = self.env
+        rng = self.rng
+        held = list(env.host.held)
+        if not held:
+            return 0
+        chosen = rng.sample(held, min(len(held), rng.randint(*sizes)))
+        picked = {id(request) for request in chosen}
+        for request in held:
+            if id(request) in picked:
+                continue
+            if env.cycle - request.cycle > oldest or (not request.write and any(
+                    not other.write and other.tag == request.tag and other.line == request.line
+                    for other in chosen)):
+                chosen.append(request)
+                picked.add(id(request))
+
+        # pairs of one MSHR answered both ways
+        groups = defaultdict(list)
+        for request in chosen:
+            if not request.write:
+                groups[(request.tag, request.line)].append(request)
+        pairs = []
+        paired = set()
+        for requests in groups.values():
+            data = [request for request in requests if not self.policy(request)]
+            errors = [request for request in requests if self.policy(request)]
+            if data and errors:
+                pairs.append((data[0], errors[0]))
+                paired.update((id(data[0]), id(errors[0])))
+        rest = [request for request in chosen if id(request) not in paired]
+        rng.shuffle(rest)
+        self.pairs += len(pairs)
+
+        # two cycles ahead, so that no WriteDone falls due in the cycle after its WriteSectors
+        start = env.cycle + 2
+        dues = []
+        if rng.random() < ANSWER_TOGETHER:
+            for data, error in pairs:
+                dues += [(start, data), (start, error)]
+            dues += [(start, request) for request in rest]
+        else:
+            span = rng.randint(len(chosen) // 4, len(chosen))
+            for data, error in pairs:
+                due = start + 1 + rng.randint(0, span)
+                dues += [(due, data), (due + rng.choice((-1, 0, 1)), error)]
+            dues += [(start + rng.randint(0, span), request) for request in rest]
+        env.host.release_at(dues)
+        return len(chosen)
+
+    async def run_answers(self, reads, ids, writes):
+        env = self.env
+        env.host.hold_writes = True
+        self.releasing = True
+        releaser = cocotb.start_soon(self.release_bursts(ANSWER_BURST_GAPS, ANSWER_BURSTS))
+        streams = [cocotb.start_soon(self.line_stream(reads, ids)),
+                   cocotb.start_soon(self.write_stream(writes, ANSWER_WRITE_CAP, ANSWER_WRITE_GAPS))]
+        for stream in streams:
+            await stream
+        env.host.hold_match = None
+        await self.finish(releaser)
+
+
+def read_verdicts(env, records):
+    """Checks each finished read's response against the answers that can have served it: every answer
+    of its line begun before its last R beat. A read must fail when every such answer of one of its
+    sectors is a ReadError, and must pass when none of them is. Returns the count of each verdict and
+    the reads answered wrongly."""
+    counts = Counter()
+    wrong = []
+    for record in records:
+        if not record.accepted:
+            continue
+        line = record.burst.line
+        answers = [answer for answer in env.answers[line] if answer.first < record.done_cycle]
+        kinds = []
+        for sector in defs.mask_sectors(record.burst.sector_mask()):
+            kind = {answer.error for answer in answers if answer.request.mask >> sector & 1}
+            if not kind:
+                wrong.append(f"read {record.number} ID {record.id:#x} of line {line:#x} ended at cycle "
+                             f"{record.done_cycle} with no answer of sector {sector} taken before")
+            kinds.append(kind)
+        failed = {resp for _, resp in record.beats} != {defs.RESP_OKAY}
+        what = (f"read {record.number} ID {record.id:#x} addr {record.burst.addr:#x} (sectors "
+                f"{record.burst.sector_mask():#04x}, AR at cycle {record.cycle}, last beat at {record.done_cycle})")
+        if any(kind == {True} for kind in kinds):
+            counts["failed"] += 1
+            if not failed:
+                wrong.append(f"{what}: OKAY, but a sector was answered only by ReadError")
+        elif all(kind == {False} for kind in kinds):
+            counts["passed"] += 1
+            if any(answer.error for answer in env.answers[line]):
+                counts["passed_beside_error"] += 1
+            if failed:
+                wrong.append(f"{what}: SLVERR, but every sector was answered by ReadData")
+        else:
+            counts["either"] += 1
+    return counts, wrong
+
+
+def answer_meetings(env):
+    """Requests of one MSHR in flight together, those answered both ways, and their ReadData and
+    ReadError taken in one cycle or in adjacent cycles."""
+    counts = Counter()
+    by_mshr = defaultdict(list)
+    for request in env.host.log:
+        if id(request) in env.answer_of:
+            by_mshr[(request.tag, request.line)].append(request)
+    for requests in by_mshr.values():
+        for index, later in enumerate(requests):
+            for earlier in requests[:index]:
+                if later.cycle > env.answer_of[id(earlier)].last:
+                    continue
+                counts["followups_in_flight"] += 1
+                data, error = (env.answer_of[id(earlier)], env.answer_of[id(later)])
+                if data.error == error.error:
+                    continue
+                counts["split_mshrs"] += 1
+                if data.error:
+                    data, error = error, data
+                if data.first <= error.first <= data.last:
+                    counts["split_same_cycle"] += 1
+                elif error.first in (data.first - 1, data.last + 1):
+                    counts["split_adjacent_cycles"] += 1
+    return counts
+
+
+def b_waits(records, b_cycles, starts):
+    """(wait, write number, ID, start, B cycle) of every write, sorted, each wait counted from its
+    WriteDone's start, or from the B before it on its ID when that came later."""
+    waits = []
+    for awid, writes in records.items():
+        previous = None
+        for record, cycle in zip(writes, b_cycles[awid]):
+            start = starts[record.number] if previous is None else max(starts[record.number], previous)
+            waits.append((cycle - start, record.number, awid, start, cycle))
+            previous = cycle
+    return sorted(waits)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def answers_in_any_order(dut):
+    """Four rounds of 800 reads of 16 to 128 bytes on 22 IDs, over six open lines at a time whose reads
+    mostly follow up on each other, and 100 writes on IDs 0 to 5 of 48 other lines, which 4% of the reads
+    also read. 85% of the read answers and every WriteDone are held and let go in bursts of 4 to 128, in
+    which a ReadData and a ReadError of one MSHR fall due in one cycle or a cycle apart. ReadError comes
+    at random on 35% of the requests with every error code, and 20% of the WriteDones carry an error.
+    The rounds run at a 16-byte granule, at 16 bytes with R ready 80%, at 32 bytes, and at 16 bytes with
+    R ready 80% again, with B ready high.
+
+    Every read returns its latest data with OKAY, or SLVERR where a sector of it was answered only by
+    ReadError, in per-ID order; every write gets one B in ID order, SLVERR exactly for an erroring
+    WriteDone; and s_rsp_ready is high in every cycle out of reset. Every B comes within 64 cycles of its
+    WriteDone's first offer on s_rsp, and of the cycle it would have been offered in had every RSP packet
+    ahead of it been taken on offer, or of the B before it on its ID when that is later."""
+    env = AnswerEnv(dut, watchdog_cycles=5000)
+    await env.start()
+    watch = WriteDoneWatch(env, follow=True)
+    cocotb.start_soon(watch.run())
+    await env.wait_cycles(STARTUP_CYCLES)
+    rng = env.rng
+    host = env.host
+    host.delay = (2, 40)
+    host.read_error_codes = ERR_CODES
+    host.write_error_codes = ERR_CODES
+    host.write_error_match = lambda request: rng.random() < ANSWER_WRITE_ERROR_RATE
+    policy = ErrorChoice(rng, ANSWER_ERROR_RATE, WRITE_LINES)
+    host.error_match = policy
+    traffic = AnswerTraffic(env, policy)
+    verdicts = Counter()
+    wrong = []
+    finished = 0
+    for granule, r_pause in ANSWER_ROUNDS:
+        env.set_granule(granule)
+        env.axi_pauses(r=r_pause)
+        host.hold_match = lambda request: rng.random() < ANSWER_HOLD_RATE
+        await traffic.run_answers(ANSWER_READS, ANSWER_READ_IDS, ANSWER_WRITES)
+        counts, round_wrong = read_verdicts(env, env.model.finished_reads[finished:])
+        finished = len(env.model.finished_reads)
+        verdicts.update(counts)
+        wrong += round_wrong
+    meetings = answer_meetings(env)
+    model = env.model
+    failures = []
+    if wrong:
+        failures.append(f"{len(wrong)} reads with the wrong response: " + "; ".join(wrong[:4]))
+
+    # B waits, each write paired with its ID's B in AW order
+    if watch.b_low:
+        raise CheckError(f"B ready low in {len(watch.b_low)} cycles, so the waits measure the master")
+    records = defaultdict(list)
+    for record in env.write_records:
+        records[record.id].append(record)
+    for awid, writes in records.items():
+        if len(watch.b_cycles[awid]) != len(writes):
+            raise CheckError(f"ID {awid}: {len(watch.b_cycles[awid])} B for {len(writes)} writes")
+        for record in writes:
+            if record.number not in watch.done_taken or record.number not in env.done_due:
+                raise CheckError(f"write {record.number} ID {awid}: its WriteDone was not seen due, offered and taken")
+    worst = {}
+    for name, starts in (("offer", watch.done_offered), ("due", env.done_due)):
+        waits = b_waits(records, watch.b_cycles, starts)
+        late = [wait for wait in waits if wait[0] > B_WAIT_BOUND]
+        worst[name] = waits[-1]
+        env.log.info(f"B waits from the WriteDone's {name}: median {waits[len(waits) // 2][0]}, longest "
+                     f"{waits[-1][0]} cycles, {len(late)} over {B_WAIT_BOUND}")
+        if late:
+            wait, number, awid, start, cycle = waits[-1]
+            failures.append(f"{len(late)} of {len(waits)} B over {B_WAIT_BOUND} cycles from the WriteDone's {name}, "
+                            f"longest write {number} ID {awid}: from cycle {start} to B at {cycle} ({wait} cycles)")
+    if env.rsp_low:
+        link_up = sum(1 for _, up in env.rsp_low if up)
+        failures.append(f"s_rsp_ready low in {len(env.rsp_low)} cycles out of reset ({link_up} with the link up, "
+                        f"{env.rsp_low_offered} with s_rsp_valid high), first at cycle {env.rsp_low[0][0]}, where "
+                        f"every RSP packet must be taken in the cycle it is offered")
+
+    figures = [f"FIGURE b_wait_longest_answers_in_any_order {worst['offer'][0]} target {B_WAIT_BOUND}",
+               f"FIGURE b_wait_from_due_longest_answers_in_any_order {worst['due'][0]} target {B_WAIT_BOUND}",
+               f"FIGURE rsp_ready_low_cycles_answers_in_any_order {len(env.rsp_low)} target 0"]
+    for line in figures:
+        env.log.info(line)
+    write_figures(figures)
+    env.log.info(f"{model.reads_done} reads ({model.slverr_reads} SLVERR), {model.writes_done} writes "
+                 f"({model.slverr_writes} SLVERR); reads that had to fail {verdicts['failed']}, to pass "
+                 f"{verdicts['passed']} ({verdicts['passed_beside_error']} on a line with a ReadError), either "
+                 f"{verdicts['either']}; {policy.conflicts} requests overlapped answers of both kinds")
+    env.log.info(f"longest ReadData run {env.longest_dat_run} beats; ReadError offered inside a run with a "
+                 f"WriteDone behind it in {env.errors_in_data_runs} cycles, not taken in "
+                 f"{env.errors_held_in_data_runs}")
+    env.log.info("answers: " + ", ".join(f"{name} {meetings[name]}" for name in
+                                         ("followups_in_flight", "split_mshrs", "split_same_cycle",
+                                          "split_adjacent_cycles")) + f"; {traffic.pairs} pairs released")
+    env.report([])
+
+    missed = [name for name in ("followups_in_flight", "split_mshrs", "split_same_cycle", "split_adjacent_cycles")
+              if not meetings[name]]
+    missed += [name for name in ("failed", "passed_beside_error") if not verdicts[name]]
+    if not env.errors_in_data_runs:
+        missed.append("ReadError inside a ReadData run")
+    if not model.slverr_writes or model.slverr_writes == model.writes_done:
+        missed.append("writes answered both ways")
+    if missed:
+        failures.append(f"case not reached: {', '.join(missed)}")
+    if failures:
+        raise CheckError("; ".join(failures))
+    export("answers_in_any_order")

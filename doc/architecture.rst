@@ -964,7 +964,9 @@ Fills and completions
 Fill beats go through two lanes, one per half, so both halves of a line can
 be written in the same cycle. A lane writes its four banks in any cycle where
 stages 2 and 4 leave them free, and writes only sectors the entry does not
-hold valid. The entry records the sectors written and those that came dirty.
+hold valid. Writes give way to a waiting lane and reads do not, so read hits
+that take one of its banks in every cycle hold the fill back for as long as
+they come. The entry records the sectors written and those that came dirty.
 A sector that comes dirty is kept dirty even where we held it valid, because
 the previous owner's dirty data now lives only with us.
 
@@ -1429,7 +1431,10 @@ and its 128 byte strobes are formed from ``MASK`` and the byte-enable slot. It
 waits there for a tracker and then goes into the write data RAM. A complete
 write is allocated ahead of a MemRead still waiting on REQ, because it was
 taken first. To keep REQ from starving behind a stream of writes, the two
-channels take turns at the last write beat instead.
+channels take turns at the last write beat instead. The turn goes to REQ only
+while more than sixteen trackers are free. At the reserve a tracker freed goes
+to the complete write, so a stream of writes that keeps sixteen or fewer
+trackers free holds a MemRead back for as long as it lasts.
 
 Filter operations and line order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

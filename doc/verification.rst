@@ -890,6 +890,10 @@ group                test                           checks
 \                    ``r_and_b_under_write_burst``  128 full-line writes on IDs 512 to 639, their WriteDones released together 600 cycles into 2,400 64-byte reads offered
                                                     one a cycle, once reading 600 lines four times (offsets 0, 64, 0, 64 on IDs 4i to 4i+3) and once 2,400 lines once each:
                                                     R and B rates from the first B to the last, every B within 64 cycles of its WriteDone
+\                    ``b_wait_behind_read_errors``  32 full-line writes on IDs 600 to 631 with WriteDones held, then 200 16-byte reads of 200 lines on IDs 0 to 199 with
+                                                    answers held; the 200 answers are let go together, ReadData back to back on ``s_dat`` and 19, 2 or 60 ReadErrors on
+                                                    ``s_rsp``, and the WriteDones join ``s_rsp`` 4 cycles later: every B within 64 cycles, R and B rates, SLVERR exactly
+                                                    for the reads answered by ReadError
 \                    ``statistics``                 every statistics output checked exactly, below
 \                    ``rejected_write_late_data``   12 rejected writes with W 2 to 10 cycles behind AW, each followed by writes and reads that must complete within 2,000 cycles
 \                    ``rejected_writes_in_a_row``   runs of 2 to 5 rejected writes, each followed at once by a legal write; B in per-ID order
@@ -912,6 +916,11 @@ group                test                           checks
 \                    ``link_down_cuts_answer``      at a 128-byte granule, reads of sectors 0 to 3, 0 and 1, and the whole line share one ReadSectors, and the link goes down in
                                                     the cycle the port takes the first four-slot beat of its ReadData: the whole-line read gets SLVERR, and the other two, whose
                                                     sectors all came in that beat, get OKAY with their data or SLVERR
+\                    ``answers_in_any_order``       3,200 reads of 16 to 128 bytes that follow up on each other in few lines and 400 writes, in four rounds; 35% of the
+                                                    ReadSectors answered by ReadError, so that ReadData and ReadError of one MSHR come in one cycle or the next, and answers
+                                                    held and let go in bursts of 4 to 128 so that ReadData comes back to back beside ReadErrors and WriteDones: every
+                                                    read's data or SLVERR, BRESP, per-ID order, ``s_rsp_ready`` high in every cycle out of reset, every B within 64
+                                                    cycles of the cycle its WriteDone would be offered with every RSP packet ahead of it taken at once
 ===================  =============================  ============================================================================================================================
 
 The flush tests drive ``s_flush_*`` as the maintenance engine would, with the

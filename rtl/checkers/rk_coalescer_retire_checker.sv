@@ -18,6 +18,8 @@ module rk_coalescer_retire_checker (
     input logic                    wt_error,
     input logic                    ans_valid,
     input logic [  `RK_MSHR_W-1:0] ans_mshr,
+    input logic                    err_valid,
+    input logic [  `RK_MSHR_W-1:0] err_mshr,
     input logic                    wdone_valid,
     input logic [  `RK_MSHR_W-1:0] wdone_mshr,
     input logic                    srv_read_valid,
@@ -56,7 +58,8 @@ module rk_coalescer_retire_checker (
   wire unused_tag_ok = &{1'b0, req_tag[`RK_TAG_W-1:`RK_MSHR_W], wrt_tag[`RK_TAG_W-1:`RK_MSHR_W]};
 
   // Per MSHR: sectors asked since allocation, requests not yet answered and
-  // waiters not yet served. A waiter attached with an error belongs to no
+  // waiters not yet served. A ReadData and a ReadError of one MSHR in one
+  // cycle answer two requests. A waiter attached with an error belongs to no
   // MSHR, so its serve is not counted.
   logic [`RK_MASK_W-1:0] asked_reg[MSHRS];
   int outstanding_reg[MSHRS];
@@ -77,7 +80,9 @@ module rk_coalescer_retire_checker (
       for (int m = 0; m < MSHRS; m++) begin
         automatic logic [`RK_MSHR_W-1:0] row = `RK_MSHR_W'(m);
         automatic int sent = int'(req_take && req_mshr == row) + int'(wrt_take && wrt_mshr == row);
-        automatic int read_answered = int'(ans_valid && ans_mshr == row);
+        automatic
+        int
+        read_answered = int'(ans_valid && ans_mshr == row) + int'(err_valid && err_mshr == row);
         automatic int write_answered = int'(wdone_valid && wdone_mshr == row);
         automatic int attached = int'(wt_valid && !wt_error && wt_mshr == row);
         automatic
@@ -204,6 +209,21 @@ module rk_coalescer_retire_checker (
   answer_not_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n) ans_valid |-> !aborted_reg[ans_mshr])
   else $error("answer to MSHR %0d after its abort", ans_mshr);
+
+  error_not_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> !aborted_reg[err_mshr])
+  else $error("ReadError for MSHR %0d after its abort", err_mshr);
+
+  // Each answer on either port ends a request of its MSHR taken on REQ
+  answer_of_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && ans_valid |-> outstanding_reg[ans_mshr] > 0)
+  else $error("ReadData answer for MSHR %0d with no request unanswered", ans_mshr);
+
+  error_of_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && err_valid |-> outstanding_reg[err_mshr] > int'(ans_valid && ans_mshr == err_mshr))
+  else $error("ReadError for MSHR %0d with no request unanswered", err_mshr);
 
   done_not_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n) wdone_valid |-> !aborted_reg[wdone_mshr])

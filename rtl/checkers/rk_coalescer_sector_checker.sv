@@ -22,6 +22,9 @@ module rk_coalescer_sector_checker #(
     input logic                  ans_valid,
     input logic [   INDEX_W-1:0] ans_mshr,
     input logic [`RK_MASK_W-1:0] ans_mask,
+    input logic                  err_valid,
+    input logic [   INDEX_W-1:0] err_mshr,
+    input logic [`RK_MASK_W-1:0] err_mask,
     input logic                  srv_read_valid,
     input logic [  WAITER_W-1:0] srv_read_waiter,
     input logic                  srv_write_valid,
@@ -44,8 +47,14 @@ module rk_coalescer_sector_checker #(
 
   wire unused_tag_ok = &{1'b0, req_tag[`RK_TAG_W-1:INDEX_W]};
 
-  // Sectors asked and not yet answered, per MSHR
+  // Sectors asked and not yet answered, per MSHR. A ReadData and a ReadError
+  // may answer one MSHR in the same cycle.
   logic [MASK_W-1:0] asked_reg[MSHRS];
+
+  function automatic logic [MASK_W-1:0] answered(input logic [INDEX_W-1:0] mshr);
+    return ((ans_valid && ans_mshr == mshr) ? ans_mask : '0) |
+        ((err_valid && err_mshr == mshr) ? err_mask : '0);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -55,7 +64,7 @@ module rk_coalescer_sector_checker #(
     end else begin
       for (int m = 0; m < MSHRS; m++) begin
         automatic logic [MASK_W-1:0] added = (req_take && int'(req_mshr) == m) ? req_mask : '0;
-        automatic logic [MASK_W-1:0] gone = (ans_valid && int'(ans_mshr) == m) ? ans_mask : '0;
+        automatic logic [MASK_W-1:0] gone = answered(INDEX_W'(m));
 
         if (abort_valid && int'(abort_mshr) == m) begin
           asked_reg[m] <= '0;
@@ -65,6 +74,28 @@ module rk_coalescer_sector_checker #(
       end
     end
   end
+
+  // Answers carry only sectors asked and not yet answered, and the two
+  // ports never carry one sector of an MSHR in the same cycle
+  logic [MASK_W-1:0] data_stray;
+  logic [MASK_W-1:0] error_stray;
+  logic [MASK_W-1:0] both_ports;
+
+  assign data_stray = ans_valid ? (ans_mask & ~asked_reg[ans_mshr]) : '0;
+  assign error_stray = err_valid ? (err_mask & ~asked_reg[err_mshr]) : '0;
+  assign both_ports = (ans_valid && err_valid && ans_mshr == err_mshr) ? (ans_mask & err_mask) : '0;
+
+  data_answer_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) data_stray == '0)
+  else $error("ReadData answer of MSHR %0d carries sectors %h not asked", ans_mshr, data_stray);
+
+  error_answer_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) error_stray == '0)
+  else $error("ReadError of MSHR %0d carries sectors %h not asked", err_mshr, error_stray);
+
+  answer_ports_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) both_ports == '0)
+  else $error("sectors %h of MSHR %0d answered on both ports at once", both_ports, ans_mshr);
 
   // Followed read: the first good read attached while none is followed. An
   // abort of its MSHR fails it, and from then on it is not checked.
@@ -77,12 +108,14 @@ module rk_coalescer_sector_checker #(
   logic [  MASK_W-1:0] follow_got_reg;
   logic                follow_start;
   logic                follow_answer;
+  logic [  MASK_W-1:0] follow_now;
   logic                follow_serve;
   logic [  MASK_W-1:0] missing;
   logic [  MASK_W-1:0] on_the_way;
 
   assign follow_start = !following_reg && wt_valid && !wt_write && !wt_error;
-  assign follow_answer = following_reg && ans_valid && ans_mshr == follow_mshr_reg;
+  assign follow_now = answered(follow_mshr_reg);
+  assign follow_answer = following_reg && follow_now != '0;
   assign follow_serve = following_reg && srv_read_valid && srv_read_waiter == follow_waiter_reg;
   assign missing = follow_need_reg & ~follow_got_reg;
 
@@ -104,10 +137,10 @@ module rk_coalescer_sector_checker #(
       follow_waiter_reg <= wt_waiter;
       follow_mshr_reg   <= wt_mshr;
       follow_need_reg   <= wt_sectors;
-      follow_got_reg    <= (ans_valid && ans_mshr == wt_mshr) ? (ans_mask & wt_sectors) : '0;
+      follow_got_reg    <= answered(wt_mshr) & wt_sectors;
     end else begin
       if (follow_answer) begin
-        follow_got_reg <= follow_got_reg | (ans_mask & follow_need_reg);
+        follow_got_reg <= follow_got_reg | (follow_now & follow_need_reg);
       end
       if (following_reg && abort_valid && abort_mshr == follow_mshr_reg) begin
         aborted_reg <= 1'b1;
@@ -123,11 +156,11 @@ module rk_coalescer_sector_checker #(
 
   sector_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      follow_answer && !aborted_reg |-> (ans_mask & follow_got_reg & follow_need_reg) == '0)
+      follow_answer && !aborted_reg |-> (follow_now & follow_got_reg & follow_need_reg) == '0)
   else
     $error(
         "sectors %h delivered twice to a waiter of MSHR %0d",
-        ans_mask & follow_got_reg & follow_need_reg,
+        follow_now & follow_got_reg & follow_need_reg,
         follow_mshr_reg
     );
 

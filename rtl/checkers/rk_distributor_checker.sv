@@ -22,7 +22,18 @@ module rk_distributor_checker (
     input logic [    `RK_PAYLOAD_W-1:0] s_dat_data,
     input logic [ `RK_SLOT_COUNT_W-1:0] s_dat_count,
     input logic                         s_dat_last,
+    input logic                         s_rsp_valid,
     input logic                         s_rsp_ready,
+    input logic [     `RK_OPCODE_W-1:0] s_rsp_opcode,
+    input logic [        `RK_TAG_W-1:0] s_rsp_tag,
+    input logic [       `RK_MASK_W-1:0] s_rsp_mask,
+    input logic [        `RK_ERR_W-1:0] s_rsp_err,
+    input logic                         err_valid,
+    input logic [       `RK_MSHR_W-1:0] err_mshr,
+    input logic [       `RK_MASK_W-1:0] err_mask,
+    input logic                         wdone_valid,
+    input logic [       `RK_MSHR_W-1:0] wdone_mshr,
+    input logic                         wdone_error,
     input logic                         link_up,
     input logic                         link_down,
     input logic                         wt_valid,
@@ -88,6 +99,55 @@ module rk_distributor_checker (
       !s_axi_rvalid && !s_axi_bvalid && !s_dat_ready && !s_rsp_ready && !srv_read_valid &&
       !srv_write_valid)
   else $error("a port is active in reset or in the cycle after");
+
+  // RSP is taken in every cycle but those of reset and the one after
+  rsp_always_ready :
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> s_rsp_ready)
+  else $error("RSP not taken out of reset");
+
+  // ReadError and WriteDone reach the coalescer exactly two cycles after RSP
+  // took them, each on its own port, with the tag and mask or error of the
+  // packet, and neither port is valid otherwise
+  logic                  error_taken;
+  logic                  done_taken;
+  logic [           1:0] error_seen_reg;
+  logic [           1:0] done_seen_reg;
+  logic [`RK_MSHR_W-1:0] seen_mshr_reg   [2];
+  logic [`RK_MASK_W-1:0] seen_mask_reg   [2];
+  logic [           1:0] seen_failed_reg;
+
+  assign error_taken = s_rsp_valid && s_rsp_ready && s_rsp_opcode == `RK_OP_READ_ERROR;
+  assign done_taken  = s_rsp_valid && s_rsp_ready && s_rsp_opcode == `RK_OP_WRITE_DONE;
+
+  wire unused_rsp_tag = &{1'b0, s_rsp_tag[`RK_TAG_W-1:`RK_MSHR_W]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_seen_reg <= '0;
+      done_seen_reg  <= '0;
+    end else begin
+      error_seen_reg <= {error_seen_reg[0], error_taken};
+      done_seen_reg  <= {done_seen_reg[0], done_taken};
+    end
+    seen_mshr_reg[0]   <= s_rsp_tag[`RK_MSHR_W-1:0];
+    seen_mshr_reg[1]   <= seen_mshr_reg[0];
+    seen_mask_reg[0]   <= s_rsp_mask;
+    seen_mask_reg[1]   <= seen_mask_reg[0];
+    seen_failed_reg[0] <= s_rsp_err != `RK_ERR_OK;
+    seen_failed_reg[1] <= seen_failed_reg[0];
+  end
+
+  error_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_valid == error_seen_reg[1] &&
+      (!err_valid || (err_mshr == seen_mshr_reg[1] && err_mask == seen_mask_reg[1])))
+  else $error("error port off the ReadError taken on RSP two cycles before");
+
+  done_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wdone_valid == done_seen_reg[1] &&
+      (!wdone_valid || (wdone_mshr == seen_mshr_reg[1] && wdone_error == seen_failed_reg[1])))
+  else $error("WriteDone port off the WriteDone taken on RSP two cycles before");
 
   // A burst keeps its ID until its last beat
   logic                    in_burst_reg;

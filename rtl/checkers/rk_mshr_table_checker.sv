@@ -39,6 +39,9 @@ module rk_mshr_table_checker #(
     input logic                         answer_valid,
     input logic [          INDEX_W-1:0] answer_index,
     input logic [       `RK_MASK_W-1:0] answer_mask,
+    input logic                         error_valid,
+    input logic [          INDEX_W-1:0] error_index,
+    input logic [       `RK_MASK_W-1:0] error_mask,
     input logic                         done_valid,
     input logic [          INDEX_W-1:0] done_index,
     input logic                         serve_read_valid,
@@ -128,7 +131,8 @@ module rk_mshr_table_checker #(
     end
   end
 
-  // Sectors asked by each MSHR's ReadSectors and answered since it was allocated
+  // Sectors asked by each MSHR's ReadSectors and answered on either port since
+  // it was allocated
   logic [`RK_MASK_W-1:0] issued_reg  [MSHRS];
   logic [`RK_MASK_W-1:0] answered_reg[MSHRS];
 
@@ -141,9 +145,9 @@ module rk_mshr_table_checker #(
         if (issue_valid && int'(issue_index) == entry) begin
           issued_reg[entry] <= issued_reg[entry] | pending[entry];
         end
-        if (answer_valid && int'(answer_index) == entry && !write[entry]) begin
-          answered_reg[entry] <= answered_reg[entry] | answer_mask;
-        end
+        answered_reg[entry] <= answered_reg[entry] |
+            ((answer_valid && int'(answer_index) == entry && !write[entry]) ? answer_mask : '0) |
+            ((error_valid && int'(error_index) == entry && !write[entry]) ? error_mask : '0);
       end
     end
   end
@@ -151,9 +155,15 @@ module rk_mshr_table_checker #(
   // Sectors asked again, and sectors answered that are not outstanding
   logic [`RK_MASK_W-1:0] overlap;
   logic [`RK_MASK_W-1:0] unexpected;
+  logic [`RK_MASK_W-1:0] error_unexpected;
+  logic [`RK_MASK_W-1:0] both_answered;
+  logic                  same_row;
 
   assign overlap = pending[issue_index] & issued_reg[issue_index];
   assign unexpected = answer_mask & ~(issued_reg[answer_index] & ~answered_reg[answer_index]);
+  assign error_unexpected = error_mask & ~(issued_reg[error_index] & ~answered_reg[error_index]);
+  assign same_row = answer_valid && error_valid && answer_index == error_index;
+  assign both_answered = same_row ? (answer_mask & error_mask) : '0;
 
   alloc_or_attach :
   assert property (@(posedge clk) disable iff (!rst_n) !(alloc_valid && attach_valid))
@@ -220,6 +230,16 @@ module rk_mshr_table_checker #(
       answer_valid && !write[answer_index] |-> unexpected == '0)
   else $error("MSHR %0d answered sectors %h not outstanding", answer_index, $sampled(unexpected));
 
+  errors_asked_once :
+  assert property (@(posedge clk) disable iff (!rst_n) error_valid |-> error_unexpected == '0)
+  else
+    $error("MSHR %0d failed sectors %h not outstanding", error_index, $sampled(error_unexpected));
+
+  // A ReadData and a ReadError of one MSHR in one cycle answer two requests
+  answers_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) both_answered == '0)
+  else $error("MSHR %0d answered sectors %h on both ports", answer_index, $sampled(both_answered));
+
   read_waiters_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       serve_read_valid |-> valid[serve_read_index] && !write[serve_read_index] &&
@@ -243,10 +263,19 @@ module rk_mshr_table_checker #(
       answer_valid |-> valid[answer_index] && outstanding[answer_index] != '0)
   else $error("answer for MSHR %0d with nothing outstanding", answer_index);
 
+  error_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      error_valid |-> valid[error_index] && !write[error_index] && outstanding[error_index] != '0)
+  else $error("ReadError for MSHR %0d with no ReadSectors outstanding", error_index);
+
+  two_answers_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) same_row |-> outstanding[answer_index] > 1)
+  else $error("two answers for MSHR %0d with one request outstanding", answer_index);
+
   done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> valid[done_index] && outstanding[done_index] != '0)
-  else $error("WriteDone for MSHR %0d with nothing outstanding", done_index);
+      done_valid |-> valid[done_index] && write[done_index] && outstanding[done_index] != '0)
+  else $error("WriteDone for MSHR %0d with no WriteSectors outstanding", done_index);
 
   issue_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> pending[issue_index] != '0)

@@ -117,6 +117,8 @@ plant distributor_order_lane_stall distributor_order rtl/device/rk_distributor_o
     "(!write_promotion_room || check_holds_write);" "!write_promotion_room;"
 plant distributor_order_walker_drops distributor_order rtl/device/rk_distributor_order.v \
     "!(lane_take && (lane_mshr == walk_mshr));" "!lane_take;"
+plant distributor_order_split_pushed_twice distributor_order rtl/device/rk_distributor_arrival.v \
+    "!(answer_from_data && (beat_mshr == response_mshr_reg));" "1'b1;"
 plant distributor_read_bank distributor_read rtl/common/rk_fifo_ram_pair.v \
     "assign second_bank = first_valid ? !push_bank_reg : push_bank_reg;" \
     "assign second_bank = push_bank_reg;"
@@ -140,9 +142,14 @@ plant mshr_no_close mshr_table rtl/device/rk_mshr_table.v \
     "open_reg[entry] && !close_hit &&" "open_reg[entry] &&"
 plant mshr_no_hold mshr_table rtl/device/rk_mshr_table.v \
     "!write_reg[entry] && !held_reg[entry] &&" "!write_reg[entry] &&"
+plant mshr_error_any_row mshr_table rtl/device/rk_mshr_table.v \
+    "error_hit = error_valid && (error_index == entry[INDEX_W-1:0]);" "error_hit = error_valid;"
 
 plant coalescer_join_answered coalescer rtl/device/rk_coalescer_pipeline.v \
     "((c_need_reg & answered_now) == {MASK_W{1'b0}});" "1'b1;"
+plant coalescer_join_failed coalescer rtl/device/rk_coalescer_pipeline.v \
+    "((err_valid && (err_mshr == resolved_open_index)) ? err_mask : {MASK_W{1'b0}});" \
+    "{MASK_W{1'b0}};"
 plant coalescer_requested_kept coalescer rtl/device/rk_mshr_table.v \
     "requested_next[entry] = requested_reg[entry] | added;" \
     "requested_next[entry] = requested_reg[entry];"

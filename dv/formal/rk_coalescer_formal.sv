@@ -45,6 +45,8 @@ module rk_coalescer_formal #(
     input logic                          ans_offer,
     input logic [$clog2(HOST_SLOTS)-1:0] ans_slot,
     input logic                          ans_error,
+    input logic                          err_offer,
+    input logic [$clog2(HOST_SLOTS)-1:0] err_slot,
     input logic                          wdone_offer,
     input logic [     $clog2(MSHRS)-1:0] wdone_mshr,
     input logic                          wdone_error,
@@ -109,6 +111,9 @@ module rk_coalescer_formal #(
   logic                         ans_valid;
   logic [          INDEX_W-1:0] ans_mshr;
   logic [           MASK_W-1:0] ans_mask;
+  logic                         err_valid;
+  logic [          INDEX_W-1:0] err_mshr;
+  logic [           MASK_W-1:0] err_mask;
   logic                         wdone_valid;
   logic [          INDEX_W-1:0] srv_read_mshr;
   logic [          INDEX_W-1:0] srv_write_mshr;
@@ -211,6 +216,9 @@ module rk_coalescer_formal #(
       .ans_mshr              (ans_mshr),
       .ans_mask              (ans_mask),
       .ans_error             (ans_error),
+      .err_valid             (err_valid),
+      .err_mshr              (err_mshr),
+      .err_mask              (err_mask),
       .wdone_valid           (wdone_valid),
       .wdone_mshr            (wdone_mshr),
       .wdone_error           (wdone_error),
@@ -469,8 +477,10 @@ module rk_coalescer_formal #(
   end
 
   // Host: HOST_SLOTS ReadSectors held, each answered once in any order with
-  // its own mask. The slots held at link_down are old: they may still be
-  // answered for LATE_CYCLES and are then lost.
+  // its own mask, by a ReadData on ans_* or a ReadError on err_*. Two slots
+  // may be answered in one cycle, one on each port, also for one MSHR. The
+  // slots held at link_down are old: they may still be answered for
+  // LATE_CYCLES and are then lost.
   logic [  HOST_SLOTS-1:0] host_valid_reg;
   logic [  HOST_SLOTS-1:0] host_old_reg;
   logic [     INDEX_W-1:0] host_mshr_reg  [HOST_SLOTS];
@@ -490,6 +500,16 @@ module rk_coalescer_formal #(
       (!host_old_reg[ans_slot] || late_open);
   assign ans_mshr = host_mshr_reg[ans_slot];
   assign ans_mask = host_mask_reg[ans_slot];
+  assign err_valid = err_offer && host_valid_reg[err_slot] &&
+      (!host_old_reg[err_slot] || late_open) && !(ans_valid && ans_slot == err_slot);
+  assign err_mshr = host_mshr_reg[err_slot];
+  assign err_mask = host_mask_reg[err_slot];
+
+  // Sectors of an MSHR answered on either port in this cycle
+  function automatic logic [MASK_W-1:0] answered(input logic [INDEX_W-1:0] mshr);
+    return ((ans_valid && ans_mshr == mshr) ? ans_mask : '0) |
+        ((err_valid && err_mshr == mshr) ? err_mask : '0);
+  endfunction
 
   always_comb begin
     host_free_slot = '0;
@@ -511,6 +531,9 @@ module rk_coalescer_formal #(
       end
       if (ans_valid) begin
         host_valid_reg[ans_slot] <= 1'b0;
+      end
+      if (err_valid) begin
+        host_valid_reg[err_slot] <= 1'b0;
       end
       if (req_kept) begin
         host_valid_reg[host_free_slot] <= 1'b1;
@@ -546,6 +569,7 @@ module rk_coalescer_formal #(
   logic [  MASK_W-1:0] follow_got_reg;
   logic                follow_start;
   logic                follow_answer;
+  logic [  MASK_W-1:0] follow_now;
   logic                follow_serve;
   logic [  MASK_W-1:0] follow_missing;
 
@@ -553,9 +577,16 @@ module rk_coalescer_formal #(
   assign srv_write_mshr = waiter_mshr_reg[srv_write_waiter];
   assign follow_start = !following_reg && !followed_reg && track && wt_valid && !wt_write &&
       !wt_error;
-  assign follow_answer = following_reg && ans_valid && ans_mshr == follow_mshr_reg;
+  assign follow_now = answered(follow_mshr_reg);
+  assign follow_answer = following_reg && follow_now != '0;
   assign follow_serve = following_reg && srv_read_valid && srv_read_waiter == follow_waiter_reg;
   assign follow_missing = follow_need_reg & ~follow_got_reg;
+
+  // A slot taken again gets its sectors from the attach alone. Two writes of
+  // one slot in a cycle made the trace simulation after a cover hang.
+  logic [WAITERS-1:0] retaken;
+
+  assign retaken = wt_valid ? (WAITERS'(1) << wt_waiter) : '0;
 
   always_comb begin
     for (int waiter = 0; waiter < WAITERS; waiter++) begin
@@ -590,8 +621,9 @@ module rk_coalescer_formal #(
         if (wdone_valid && waiter_mshr_reg[waiter] == wdone_mshr) begin
           waiter_done_reg[waiter] <= 1'b1;
         end
-        if (ans_valid && waiter_mshr_reg[waiter] == ans_mshr) begin
-          waiter_got_reg[waiter] <= waiter_got_reg[waiter] | (ans_mask & waiter_need_reg[waiter]);
+        if (!retaken[waiter] && answered(waiter_mshr_reg[waiter]) != '0) begin
+          waiter_got_reg[waiter] <= waiter_got_reg[waiter] |
+              (answered(waiter_mshr_reg[waiter]) & waiter_need_reg[waiter]);
         end
         if (abort_valid && waiter_mshr_reg[waiter] == abort_mshr) begin
           waiter_done_reg[waiter]    <= 1'b1;
@@ -605,16 +637,15 @@ module rk_coalescer_formal #(
         busy_reg[srv_write_waiter] <= 1'b0;
       end
       if (wt_valid) begin
-        busy_reg[wt_waiter] <= 1'b1;
-        waiter_mshr_reg[wt_waiter] <= wt_mshr;
-        waiter_write_reg[wt_waiter] <= wt_write;
-        waiter_error_reg[wt_waiter] <= wt_error;
-        waiter_done_reg[wt_waiter] <= 1'b0;
-        waiter_need_reg[wt_waiter] <= wt_write ? '0 : wt_sectors;
-        waiter_got_reg[wt_waiter]     <= (ans_valid && ans_mshr == wt_mshr) ?
-            (ans_mask & wt_sectors) : '0;
+        busy_reg[wt_waiter]           <= 1'b1;
+        waiter_mshr_reg[wt_waiter]    <= wt_mshr;
+        waiter_write_reg[wt_waiter]   <= wt_write;
+        waiter_error_reg[wt_waiter]   <= wt_error;
+        waiter_done_reg[wt_waiter]    <= 1'b0;
+        waiter_need_reg[wt_waiter]    <= wt_write ? '0 : wt_sectors;
+        waiter_got_reg[wt_waiter]     <= answered(wt_mshr) & wt_sectors;
         waiter_aborted_reg[wt_waiter] <= 1'b0;
-        waiter_page_reg[wt_waiter] <= wt_line_reg[LINE_BIT];
+        waiter_page_reg[wt_waiter]    <= wt_line_reg[LINE_BIT];
       end
       if (follow_start) begin
         following_reg      <= 1'b1;
@@ -624,10 +655,10 @@ module rk_coalescer_formal #(
         follow_waiter_reg  <= wt_waiter;
         follow_mshr_reg    <= wt_mshr;
         follow_need_reg    <= wt_sectors;
-        follow_got_reg     <= (ans_valid && ans_mshr == wt_mshr) ? (ans_mask & wt_sectors) : '0;
+        follow_got_reg     <= answered(wt_mshr) & wt_sectors;
       end else begin
         if (follow_answer) begin
-          follow_got_reg <= follow_got_reg | (ans_mask & follow_need_reg);
+          follow_got_reg <= follow_got_reg | (follow_now & follow_need_reg);
         end
         if (following_reg && abort_valid && abort_mshr == follow_mshr_reg) begin
           follow_aborted_reg <= 1'b1;
@@ -735,7 +766,8 @@ module rk_coalescer_formal #(
               COUNT_W'((req_take && int'(req_mshr) == entry) ||
                        (wrt_take && int'(wrt_mshr) == entry)) -
               COUNT_W'((ans_valid && int'(ans_mshr) == entry) ||
-                       (wdone_valid && int'(wdone_mshr) == entry));
+                       (wdone_valid && int'(wdone_mshr) == entry)) -
+              COUNT_W'(err_valid && int'(err_mshr) == entry);
         end
         waiting_reg[entry] <= waiting_reg[entry] +
             COUNT_W'(wt_valid && !wt_error && int'(wt_mshr) == entry) -
@@ -835,7 +867,7 @@ module rk_coalescer_formal #(
   always_comb begin
     if (checking) begin
       if ((RULES[0] || (LINK && RULES[5])) && follow_answer) begin
-        sector_once : assert ((ans_mask & follow_got_reg & follow_need_reg) == '0);
+        sector_once : assert ((follow_now & follow_got_reg & follow_need_reg) == '0);
       end
       if (RULES[0] && following_reg && !follow_stale) begin
         sector_on_the_way : assert ((follow_missing & ~on_the_way) == '0);
@@ -866,6 +898,9 @@ module rk_coalescer_formal #(
       end
       if (LINK && RULES[5] && ans_valid) begin
         answer_not_after_abort : assert (!aborted_reg[ans_mshr]);
+      end
+      if (LINK && RULES[5] && err_valid) begin
+        error_not_after_abort : assert (!aborted_reg[err_mshr]);
       end
       if (LINK && RULES[5] && wdone_valid) begin
         done_not_after_abort : assert (!aborted_reg[wdone_mshr]);
@@ -957,6 +992,7 @@ module rk_coalescer_formal #(
         followed_served : cover (follow_serve);
         joined_after_answer_served : cover (follow_serve && follow_late_reg);
         followup_sent : cover (stat_followup);
+        both_ports_one_mshr : cover (ans_valid && err_valid && ans_mshr == err_mshr);
         held_read_sent : cover (m_req_valid && was_behind_reg[req_mshr]);
         older_read_retired : cover ((retire & before_write_reg) != '0);
       end

@@ -24,7 +24,7 @@ module rk_distributor_order_formal #(
     input logic [    $clog2(MSHRS)-1:0] dat_pick,
     input logic                         rsp_start,
     input logic [    $clog2(MSHRS)-1:0] rsp_pick,
-    input logic                         rsp_fail,
+    input logic [       `RK_MASK_W-1:0] fail_sectors,
     // Coalescer aborts
     input logic                         abort_start,
     input logic [    $clog2(MSHRS)-1:0] abort_pick,
@@ -114,6 +114,9 @@ module rk_distributor_order_formal #(
       .ans_mshr    (),
       .ans_mask    (),
       .ans_error   (),
+      .err_valid   (),
+      .err_mshr    (),
+      .err_mask    (),
       .wdone_valid (),
       .wdone_mshr  (),
       .wdone_error (),
@@ -140,13 +143,16 @@ module rk_distributor_order_formal #(
   assign last_byte = addr + 7'(span - 8'd1);
   assign sectors = ({MASK_W{1'b1}} << addr[6:4]) & ({MASK_W{1'b1}} >> (3'd7 - last_byte[6:4]));
 
-  // Coalescer model. An MSHR opens with its first waiter and sends one
-  // request for that waiter's sectors. Later reads join it only with sectors
-  // of that request and before its answer has started, and it closes once
-  // it is answered or aborted and its last waiter is served. An abort comes
-  // at most once in an MSHR's life and never while its answer is on the way,
-  // but it may follow the answer closely, as in the coalescer, whose table
-  // learns of an answer a few cycles after the distributor has taken it.
+  // Coalescer model. An MSHR opens with its first waiter and sends requests
+  // for that waiter's sectors: a write one, a read one or two, of which the
+  // host answers the sectors of fail_sectors with a ReadError and the others
+  // with a ReadData, in any order or in one cycle. Later reads join it only
+  // with sectors of those requests and before any answer has started, and it
+  // closes once it is answered or aborted and its last waiter is served. An
+  // abort comes at most once in an MSHR's life and never while an answer is
+  // on the way, but it may follow an answer closely, as in the coalescer,
+  // whose table learns of an answer a few cycles after the distributor has
+  // taken it.
   logic              waiter_busy_reg  [WAITERS];
   logic              waiter_error_reg [WAITERS];
   logic [MSHR_W-1:0] waiter_mshr_reg  [WAITERS];
@@ -155,8 +161,13 @@ module rk_distributor_order_formal #(
   logic              mshr_busy_reg    [  MSHRS];
   logic              mshr_write_reg   [  MSHRS];
   logic              mshr_pending_reg [  MSHRS];
-  logic              mshr_answered_reg[  MSHRS];
+  logic              mshr_dat_owed_reg[  MSHRS];
+  logic              mshr_rsp_owed_reg[  MSHRS];
+  logic              mshr_answered    [  MSHRS];
   logic [MASK_W-1:0] mshr_mask_reg    [  MSHRS];
+  logic [MASK_W-1:0] mshr_data_reg    [  MSHRS];
+  logic [MASK_W-1:0] mshr_failed_reg  [  MSHRS];
+  logic [MASK_W-1:0] mshr_got_reg     [  MSHRS];
   logic [       1:0] mshr_epoch_reg   [  MSHRS];
   logic [WAITER_W:0] mshr_waiters_reg [  MSHRS];
   logic              counted_attach;
@@ -203,16 +214,24 @@ module rk_distributor_order_formal #(
   logic              dat_done;
   logic              rsp_done;
 
-  assign dat_load = !dat_busy_reg && dat_start && mshr_pending_reg[dat_pick] &&
-      !mshr_write_reg[dat_pick];
-  assign rsp_load = (!rsp_busy_reg || rsp_done) && rsp_start && mshr_pending_reg[rsp_pick] &&
-      (mshr_write_reg[rsp_pick] || rsp_fail) && !(dat_load && dat_pick == rsp_pick);
+  assign dat_load = !dat_busy_reg && dat_start && mshr_dat_owed_reg[dat_pick];
+  assign rsp_load = (!rsp_busy_reg || rsp_done) && rsp_start && mshr_rsp_owed_reg[rsp_pick];
   assign dat_done = s_dat_valid && s_dat_ready && s_dat_last;
   assign rsp_done = s_rsp_valid && s_rsp_ready;
   assign abort = abort_start && mshr_busy_reg[abort_pick] && !mshr_aborted_reg[abort_pick] &&
       !(dat_busy_reg && dat_mshr_reg == abort_pick && !dat_done) &&
       !(rsp_busy_reg && rsp_mshr_reg == abort_pick && !rsp_done) &&
       !(dat_load && dat_pick == abort_pick) && !(rsp_load && rsp_pick == abort_pick);
+
+  // Answered once no request is owed or on the way
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      mshr_answered[m] = mshr_aborted_reg[m] ||
+          (!mshr_dat_owed_reg[m] && !mshr_rsp_owed_reg[m] &&
+           !(dat_busy_reg && dat_mshr_reg == MSHR_W'(m)) &&
+           !(rsp_busy_reg && rsp_mshr_reg == MSHR_W'(m)));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -222,7 +241,8 @@ module rk_distributor_order_formal #(
       for (int m = 0; m < MSHRS; m++) begin
         mshr_busy_reg[m]     <= 1'b0;
         mshr_pending_reg[m]  <= 1'b0;
-        mshr_answered_reg[m] <= 1'b0;
+        mshr_dat_owed_reg[m] <= 1'b0;
+        mshr_rsp_owed_reg[m] <= 1'b0;
         mshr_waiters_reg[m]  <= '0;
         mshr_epoch_reg[m]    <= '0;
         mshr_aborted_reg[m]  <= 1'b0;
@@ -245,18 +265,28 @@ module rk_distributor_order_formal #(
             (counted_attach && mshr == MSHR_W'(m)) -
             (counted_read_serve && srv_read_mshr == MSHR_W'(m)) -
             (counted_write_serve && srv_write_mshr == MSHR_W'(m));
-        if (mshr_busy_reg[m] && mshr_answered_reg[m] && mshr_waiters_reg[m] == '0) begin
+        if (mshr_busy_reg[m] && mshr_answered[m] && mshr_waiters_reg[m] == '0) begin
           mshr_busy_reg[m] <= 1'b0;
         end
-        if ((dat_done && dat_mshr_reg == MSHR_W'(m)) || (rsp_done && rsp_mshr_reg == MSHR_W'(m))) begin
-          mshr_answered_reg[m] <= 1'b1;
+        if (dat_load && dat_pick == MSHR_W'(m)) begin
+          mshr_pending_reg[m]  <= 1'b0;
+          mshr_dat_owed_reg[m] <= 1'b0;
         end
-        if ((dat_load && dat_pick == MSHR_W'(m)) || (rsp_load && rsp_pick == MSHR_W'(m))) begin
-          mshr_pending_reg[m] <= 1'b0;
+        if (rsp_load && rsp_pick == MSHR_W'(m)) begin
+          mshr_pending_reg[m]  <= 1'b0;
+          mshr_rsp_owed_reg[m] <= 1'b0;
+        end
+        if ((dat_done && dat_mshr_reg == MSHR_W'(m)) || (rsp_done && rsp_mshr_reg == MSHR_W'(m)) ||
+            (abort && abort_pick == MSHR_W'(m))) begin
+          mshr_got_reg[m] <= mshr_got_reg[m] |
+              ((dat_done && dat_mshr_reg == MSHR_W'(m)) ? mshr_data_reg[m] : '0) |
+              ((rsp_done && rsp_mshr_reg == MSHR_W'(m)) ? mshr_failed_reg[m] : '0) |
+              ((abort && abort_pick == MSHR_W'(m)) ? {MASK_W{1'b1}} : '0);
         end
         if (abort && abort_pick == MSHR_W'(m)) begin
           mshr_pending_reg[m]  <= 1'b0;
-          mshr_answered_reg[m] <= 1'b1;
+          mshr_dat_owed_reg[m] <= 1'b0;
+          mshr_rsp_owed_reg[m] <= 1'b0;
           mshr_aborted_reg[m]  <= 1'b1;
         end
       end
@@ -264,8 +294,12 @@ module rk_distributor_order_formal #(
         mshr_busy_reg[mshr]     <= 1'b1;
         mshr_write_reg[mshr]    <= write;
         mshr_pending_reg[mshr]  <= 1'b1;
-        mshr_answered_reg[mshr] <= 1'b0;
+        mshr_dat_owed_reg[mshr] <= !write && (sectors & ~fail_sectors) != '0;
+        mshr_rsp_owed_reg[mshr] <= write || (sectors & fail_sectors) != '0;
         mshr_mask_reg[mshr]     <= write ? {MASK_W{1'b1}} : sectors;
+        mshr_data_reg[mshr]     <= write ? '0 : (sectors & ~fail_sectors);
+        mshr_failed_reg[mshr]   <= write ? {MASK_W{1'b1}} : (sectors & fail_sectors);
+        mshr_got_reg[mshr]      <= '0;
         mshr_epoch_reg[mshr]    <= mshr_epoch_reg[mshr] + 1'b1;
         mshr_aborted_reg[mshr]  <= 1'b0;
       end
@@ -311,7 +345,7 @@ module rk_distributor_order_formal #(
   logic [       2:0] rank_sector [8];
   logic [       3:0] dat_sectors;
 
-  assign dat_mask = mshr_mask_reg[dat_mshr_reg];
+  assign dat_mask = mshr_data_reg[dat_mshr_reg];
 
   // Sector of each slot rank, from the set bits below each sector
   logic [2:0] below[8];
@@ -359,7 +393,7 @@ module rk_distributor_order_formal #(
     s_rsp_header = '0;
     s_rsp_header[`RK_HDR_OPCODE] = rsp_error_reg ? `RK_OP_READ_ERROR : `RK_OP_WRITE_DONE;
     s_rsp_header[`RK_HDR_ERR] = rsp_error_reg ? `RK_ERR_SLVERR : `RK_ERR_OK;
-    s_rsp_header[`RK_HDR_MASK] = mshr_mask_reg[rsp_mshr_reg];
+    s_rsp_header[`RK_HDR_MASK] = mshr_failed_reg[rsp_mshr_reg];
     s_rsp_header[16+:MSHR_W] = rsp_mshr_reg;
   end
 
@@ -501,6 +535,34 @@ module rk_distributor_order_formal #(
         ((waiter_need_reg[w] & ~arrived_of[waiter_mshr_reg[w]]) == '0) && !walk_owed[waiter_mshr_reg[w]];
   end
 
+  // An MSHR is walked only once for the answers and aborts that marked it
+  // since its last walk, also when a ReadData and a ReadError come together
+  logic [MSHRS-1:0] marked_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marked_reg <= '0;
+    end else begin
+      if (u_distributor.u_arrival.walk_load) begin
+        marked_reg[u_distributor.u_arrival.read_walk_head] <= 1'b0;
+      end
+      if (u_distributor.u_arrival.answer_from_data) begin
+        marked_reg[u_distributor.u_arrival.beat_mshr] <= 1'b1;
+      end
+      if (u_distributor.u_arrival.read_error) begin
+        marked_reg[u_distributor.u_arrival.response_mshr_reg] <= 1'b1;
+      end
+      if (u_distributor.u_arrival.abort_valid) begin
+        marked_reg[u_distributor.u_arrival.abort_mshr] <= 1'b1;
+      end
+    end
+  end
+
+  // Every sector of the waiter answered, or its MSHR aborted
+  function automatic logic waiter_answered(input logic [WAITER_W-1:0] w);
+    return (waiter_need_reg[w] & ~mshr_got_reg[waiter_mshr_reg[w]]) == '0;
+  endfunction
+
   // The attach registers the waiter a cycle before the order unit sees it,
   // so a dispatch is judged against the waiters attached up to then.
   always_comb begin
@@ -519,10 +581,13 @@ module rk_distributor_order_formal #(
                                !waiter_dispatched_reg[write_push_waiter])));
       ready_head_on_its_way : assert (!parked_ready_head);
       answered_waiter_walked : assert (left_unwalked == '0);
+      walk_of_marked :
+      assert (!u_distributor.u_arrival.walk_load ||
+              marked_reg[u_distributor.u_arrival.read_walk_head]);
       dispatched_after_answer :
-      assert ((!read_push || mshr_answered_reg[waiter_mshr_reg[read_push_waiter]]) &&
-              (!read_check || mshr_answered_reg[waiter_mshr_reg[read_check_waiter]]) &&
-              (!write_push || mshr_answered_reg[waiter_mshr_reg[write_push_waiter]]));
+      assert ((!read_push || waiter_answered(read_push_waiter)) &&
+              (!read_check || waiter_answered(read_check_waiter)) &&
+              (!write_push || waiter_answered(write_push_waiter)));
     end
   end
 
@@ -547,6 +612,13 @@ module rk_distributor_order_formal #(
       abort_behind_lane_walk :
       cover (u_distributor.u_arrival.abort_valid && u_distributor.u_arrival.lane_valid_reg &&
              u_distributor.u_arrival.lane_mshr_reg == u_distributor.u_arrival.abort_mshr);
+      both_ports_one_mshr :
+      cover (u_distributor.ans_valid && u_distributor.err_valid &&
+             u_distributor.ans_mshr == u_distributor.err_mshr);
+      read_after_split_answer :
+      cover ((push_tracked || check_tracked) &&
+             mshr_data_reg[waiter_mshr_reg[push_tracked ? read_push_waiter : read_check_waiter]] != '0 &&
+             mshr_failed_reg[waiter_mshr_reg[push_tracked ? read_push_waiter : read_check_waiter]] != '0);
       abort_behind_lane_check :
       cover (u_distributor.u_arrival.abort_valid && u_distributor.u_order.lane_check_valid_reg &&
              waiter_mshr_reg[u_distributor.u_order.lane_waiter_reg] == u_distributor.u_arrival.abort_mshr);

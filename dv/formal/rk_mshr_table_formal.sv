@@ -31,6 +31,9 @@ module rk_mshr_table_formal #(
     input logic                       send_valid,
     input logic                       answer_valid,
     input logic [     `RK_MASK_W-1:0] answer_mask,
+    input logic                       error_valid,
+    input logic [  $clog2(MSHRS)-1:0] error_index,
+    input logic [     `RK_MASK_W-1:0] error_mask,
     input logic                       done_valid,
     input logic [  $clog2(MSHRS)-1:0] done_index,
     input logic                       serve_read_valid,
@@ -133,6 +136,9 @@ module rk_mshr_table_formal #(
       .send_valid      (send_valid),
       .answer_valid    (answer_valid),
       .answer_mask     (answer_mask),
+      .error_valid     (error_valid),
+      .error_index     (error_index),
+      .error_mask      (error_mask),
       .done_valid      (done_valid),
       .done_index      (done_index),
       .serve_read_valid (serve_read_valid),
@@ -226,8 +232,17 @@ module rk_mshr_table_formal #(
       if (answer_valid) begin
         assume (valid[answer_index] && u_table.outstanding_reg[answer_index] != '0);
       end
+      if (error_valid) begin
+        assume (valid[error_index] && !write[error_index] &&
+                u_table.outstanding_reg[error_index] != '0);
+      end
+      if (answer_valid && error_valid && answer_index == error_index) begin
+        assume (u_table.outstanding_reg[answer_index] > 1);
+        assume ((answer_mask & error_mask) == '0);
+      end
       if (done_valid) begin
-        assume (valid[done_index] && u_table.outstanding_reg[done_index] != '0);
+        assume (valid[done_index] && write[done_index] &&
+                u_table.outstanding_reg[done_index] != '0);
       end
       if (serve_read_valid) begin
         assume (valid[serve_read_index] && !write[serve_read_index]);
@@ -262,6 +277,7 @@ module rk_mshr_table_formal #(
   logic [  MSHRS-1:0] after_write_reg  [MSHRS];
   logic [  MSHRS-1:0] held_seen_reg;
   logic [  MSHRS-1:0] joined_reg;
+  logic [  MSHRS-1:0] both_ports_reg;
 
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < MSHRS; entry++) begin
@@ -273,6 +289,7 @@ module rk_mshr_table_formal #(
         after_write_reg[entry]  <= '0;
         held_seen_reg[entry]    <= 1'b0;
         joined_reg[entry]       <= 1'b0;
+        both_ports_reg[entry]   <= 1'b0;
       end else if (alloc_valid && int'(alloc_index) == entry) begin
         waiters_reg[entry]      <= 1;
         requests_reg[entry]     <= '0;
@@ -281,9 +298,14 @@ module rk_mshr_table_formal #(
         after_write_reg[entry]  <= alloc_write ? '0 : epoch_write;
         held_seen_reg[entry]    <= !alloc_write && epoch_write != '0;
         joined_reg[entry]       <= 1'b0;
+        both_ports_reg[entry]   <= 1'b0;
       end else begin
         if (attach_valid && int'(open_index) == entry) begin
           joined_reg[entry] <= 1'b1;
+        end
+        if (answer_valid && error_valid && int'(answer_index) == entry &&
+            int'(error_index) == entry) begin
+          both_ports_reg[entry] <= 1'b1;
         end
         waiters_reg[entry] <= waiters_reg[entry] +
             COUNT_W'(attach_valid && int'(open_index) == entry) -
@@ -296,7 +318,8 @@ module rk_mshr_table_formal #(
               COUNT_W'((issue_valid && int'(issue_index) == entry) ||
                        (send_valid && int'(send_index) == entry)) -
               COUNT_W'((answer_valid && int'(answer_index) == entry) ||
-                       (done_valid && int'(done_index) == entry));
+                       (done_valid && int'(done_index) == entry)) -
+              COUNT_W'(error_valid && int'(error_index) == entry);
         end
         if (issue_valid && int'(issue_index) == entry) begin
           asked_reg[entry] <= asked_reg[entry] | pick_pending;
@@ -330,6 +353,7 @@ module rk_mshr_table_formal #(
         end
         retire_joined_answered :
         cover (retire_vector[entry] && joined_reg[entry] && asked_reg[entry] != '0);
+        retire_after_both_ports : cover (retire_vector[entry] && both_ports_reg[entry]);
         older_read_left : cover (before_write_reg[entry] && valid[entry]);
         held_read_ready : cover (issue_ready[entry] && held_seen_reg[entry]);
       end

@@ -1489,16 +1489,18 @@ link                     two ``rk_link``, REPLAY_DEPTH 4,          across a chan
                          REPLAY_TIMEOUT 4                          tracked flit is delivered in its place with its payload                                                             PASS 51 s
 link_cover               as link                                   reached: the tracked flit delivered after a corrupted forward flit (step 12), after a replay the timer started      cover, depth 20: PASS
                                                                    (step 17) and after two errors found while it waited (step 17); a timer replay (step 16)                            73 s
-distributor_order        ``rk_distributor``, MSHRS 2, WAITERS 4,   every read and write reaches the R or B ready queue once, in attach order per ID and channel, and only after        bounded, depth 11:
-                         AXI_ID_W 1                                its MSHR was answered or aborted; a data-ready head not yet dispatched is in the lane's check or in a               PASS 62 s
-                                                                   promotion queue; a waiter whose sectors have all arrived and that is not yet data-ready is in the walker or the
-                                                                   lane, or its MSHR still has a walk or a WriteDone walk to come
+distributor_order        ``rk_distributor``, MSHRS 2, WAITERS 4,   every read and write reaches the R or B ready queue once, in attach order per ID and channel, and only after each   bounded, depth 11:
+                         AXI_ID_W 1                                sector it needs was answered or its MSHR aborted; a data-ready head not yet dispatched is in the lane's check or    PASS 102 s
+                                                                   in a promotion queue; a waiter whose sectors have all arrived and that is not yet data-ready is in the walker or
+                                                                   the lane, or its MSHR still has a walk or a WriteDone walk to come; the walker takes an MSHR only for an answer or
+                                                                   abort that marked it since its last walk
 distributor_order_cover  as distributor_order                      reached: a read dispatched by the walker, and a read and a write each dispatched with a younger one of its ID       cover, depth 12: PASS
-                                                                   attached (all step 7); the walker and the lane detaching one MSHR (step 6); the lane marking ready a waiter         36 s
-                                                                   that B promotion checks (step 8); the lane's head held by a walked write (step 8); the lane dispatching the
-                                                                   tail of a list that the next attach looks up, and a successor attaching as the lane dispatches (step 7); an
-                                                                   abort of a write MSHR whose WriteDone walk is in the lane's register (step 6) or whose waiter is in the lane's
-                                                                   check (step 7)
+                                                                   attached (all step 7); the walker and the lane detaching one MSHR (step 6); the lane marking ready a waiter that B  36 s
+                                                                   promotion checks (step 8); the lane's head held by a walked write (step 8); the lane dispatching the tail of a
+                                                                   list that the next attach looks up, and a successor attaching as the lane dispatches (step 7); an abort of a write
+                                                                   MSHR whose WriteDone walk is in the lane's register (step 6) or whose waiter is in the lane's check (step 7); a
+                                                                   ReadData and a ReadError of one MSHR passed on in one cycle (step 5), and a read dispatched after its MSHR was
+                                                                   answered partly by each (step 7)
 distributor_read         ``rk_distributor_read``, MSHRS 2,         bursts leave in dispatch order and none beyond those dispatched; the marked burst has its ID, LEN + 1 beats with    bounded, depth 12:
                          WAITERS 4, AXI_ID_W 1                     RLAST on the last, and its MSHR's sectors in its byte lanes unless it failed                                        PASS 6 s
 distributor_read_cover   as distributor_read                       reached: a marked burst of two or more beats behind another burst (step 10), three bursts served (step 10)          cover, depth 20: PASS
@@ -1511,35 +1513,36 @@ mshr_table               ``rk_mshr_table``, MSHRS 2, WAITERS 2     an MSHR retir
                                                                    has asked since allocation; a read opened before a write of its line is closed; a read allocated behind a write
                                                                    waits for that write to be done
 mshr_table_bounded       as mshr_table, MSHRS 4, WAITERS 4         as mshr_table                                                                                                       bounded, depth 12:
-                                                                                                                                                                                       PASS 30 s
+                                                                                                                                                                                       PASS 22 s
 mshr_table_cover         as mshr_table                             reached: a read retired after a waiter joined it and its request was answered (step 4), a read left behind by a     cover, depth 16: PASS
-                                                                   write (step 3) and a held read made ready (step 4)                                                                  2 s
+                                                                   write (step 3), a held read made ready (step 4), and a read retired after a ReadData and a ReadError answered it    3 s
+                                                                   in one cycle (step 5)
 coalescer                ``rk_coalescer``, MSHRS 4, WAITERS 4,     every sector a followed read needs comes in exactly one answer after it attaches, and is pending, on REQ or at the  bounded, depth 16:
-                         issue and free-list groups 2              host until then; no ReadSectors asks a sector its MSHR has asked since allocation; an MSHR retires only with every  PASS 72 s
+                         issue and free-list groups 2              host until then; no ReadSectors asks a sector its MSHR has asked since allocation; an MSHR retires only with every  PASS 101 s
                                                                    waiter served and every request answered; no waiter slot handed out twice; no read joins a read MSHR opened before
                                                                    a write of its line, and a read allocated behind a write sends nothing before that write's WriteDone
 coalescer_cover          as coalescer, single-sector bursts        reached: a follow-up ReadSectors, a followed read served and a read MSHR opened before a write retired (step 10),   cover, depth 13: PASS
-                                                                   a read held behind a write sent after the WriteDone (step 11), a read that joined its MSHR after an answer served   48 s
-                                                                   (step 12)
+                                                                   a read held behind a write sent after the WriteDone and a ReadData and a ReadError of one MSHR in one cycle         71 s
+                                                                   (step 11), a read that joined its MSHR after an answer served (step 12)
 coalescer_flush          as coalescer, lines on two 4 KB pages,    no read of the page taken while its flush is active; no read joins an MSHR after the first cycle of its flush       bounded, depth 18:
-                         AR and AW starting in cycles 1 to 8       mark; ``m_flush_drained`` only with no read MSHR of the page valid, no read of the page between AR and the waiter   PASS 79 s
+                         AR and AW starting in cycles 1 to 8       mark; ``m_flush_drained`` only with no read MSHR of the page valid, no read of the page between AR and the waiter   PASS 25 s
                                                                    output, and every read of the page served
 coalescer_flush_cover    as coalescer_flush, single-sector bursts  reached: a read of the page held at AR and taken after the release (step 9), the flush drained after a marked       cover, depth 18: PASS
-                                                                   MSHR's ReadSectors was answered (step 15)                                                                           134 s
-coalescer_link           as coalescer, one link down by cycle 10   no MSHR aborted twice, no answer or WriteDone after its MSHR's abort; the walk over within 21 cycles of             bounded, depth 34:
-                         for good, AR and AW starting in cycles 1  ``link_down``; once it is over, no MSHR that waited on the link at ``link_down`` is busy or has a request           PASS 137 s
+                                                                   MSHR's ReadSectors was answered (step 15)                                                                           69 s
+coalescer_link           as coalescer, one link down by cycle 10   no MSHR aborted twice, no ReadData, ReadError or WriteDone after its MSHR's abort; the walk over within 21 cycles   bounded, depth 34:
+                         for good, AR and AW starting in cycles 1  of ``link_down``; once it is over, no MSHR that waited on the link at ``link_down`` is busy or has a request        PASS 66 s
                          to 6 and not after ``link_down``          unanswered, and the followed read that waited then has its abort or nothing of its MSHR pending or unanswered; no
                                                                    sector comes twice to the followed read
 coalescer_link_cover     as coalescer_link, single-sector reads,   reached: an answer received before ``link_down`` delivered after it (step 10), the walk over after aborting two     cover, depth 34: PASS
-                         no writes                                 MSHRs (step 30)                                                                                                     30 s
+                         no writes                                 MSHRs (step 30)                                                                                                     12 s
 coalescer_return         as coalescer_link, single-sector reads,   as coalescer_link, and: an MSHR is aborted only if it was busy at the last ``link_down``; the MSHR of a followed    bounded, depth 34:
-                         no writes, AR starting in cycles 1 to 4,  read that has seen no ``link_down`` since the waiter output is not aborted                                          PASS 70 s
+                         no writes, AR starting in cycles 1 to 4,  read that has seen no ``link_down`` since the waiter output is not aborted                                          PASS 33 s
                          one link down by cycle 7, the link back
                          up from the second cycle after it and
                          down once more at most, one read after
                          the return
 coalescer_return_cover   as coalescer_return                       reached: a second link down (step 4), a read taken after the return served with all its sectors (step 12), the      cover, depth 34: PASS
-                                                                   link back up while the walk runs (step 18), the walk aborting an MSHR while a read taken after the return waits     40 s
+                                                                   link back up while the walk runs (step 18), the walk aborting an MSHR while a read taken after the return waits     16 s
                                                                    (step 24) and that read served after it (step 25)
 client_snoop             ``rk_client_pipe``, SETS 8, MSHRS 4       a snoop of a line with a miss in flight updates the line's miss entries and gets the SnpResp the specification      k-induction, depth 4:
                                                                    gives (Snoops to the agent); a snoop that finds the line only in the writeback buffer gets I and the buffered       PASS 3 s
@@ -1603,20 +1606,24 @@ Distributor. A read's first R beat comes about 16 cycles after its attach, too
 deep for a bounded run of the whole unit. The unit is therefore checked in two
 parts that meet at the R and B ready queues, which a dispatch reaches about 8
 cycles after the attach. distributor_order leaves out waiters attached with an
-error and has each read ask one half of the line. Its coalescer model aborts an
-MSHR at most once, possibly just after the distributor took its answer, as the
-link-down walk can, and its host may offer a WriteDone in the cycle after the
-last one was taken. Within the depth the lane then meets the walker on one MSHR
-and meets B promotion on one waiter. The depth holds a dispatch of the followed
-ID while a younger waiter of the ID is attached, but not two dispatches of one
-ID. The order of whole bursts per ID rests on simulation
-(``read_served_in_order``). In the channel jobs the bank returns only a first
-byte naming the MSHR and the sector, which keeps the data path out of the proof
-while a misplaced or stale sector still shows.
+error and has each read ask one half of the line. Its host answers a read with
+a ReadData, a ReadError or one of each for two parts of its sectors, as for a
+request and its follow-up, in either order or in the same cycle. Its coalescer
+model aborts an MSHR at most once, possibly just after the distributor took its
+answer, as the link-down walk can, and its host may offer a WriteDone in the
+cycle after the last one was taken. Within the depth the lane then meets the
+walker on one MSHR and meets B promotion on one waiter. The depth holds a
+dispatch of the followed ID while a younger waiter of the ID is attached, but
+not two dispatches of one ID. The order of whole bursts per ID rests on
+simulation (``read_served_in_order``). In the channel jobs the bank returns
+only a first byte naming the MSHR and the sector, which keeps the data path out
+of the proof while a misplaced or stale sector still shows.
 
 Coalescer. The issue picker and the free list are cut to two groups of two.
 The distributor model serves reads and writes on their own paths, both in one
-cycle where it chooses.
+cycle where it chooses. The host answers each ReadSectors with a ReadData on
+``ans_*`` or a ReadError on ``err_*``, and it may answer two in one cycle, one
+on each port, also of one MSHR.
 Reads are one or two beats and writes one beat with every strobe set on two
 lines, and the granule is picked at reset. The link stays up and no page is
 flushed. A first ReadSectors is on REQ at step 8. A full proof would need
@@ -1624,7 +1631,9 @@ helper invariants over the table, the free list and the stage 3 forwarding.
 The MSHR table alone is proved in full at 2 MSHRs, under assumptions that are
 each an assertion of ``rk_mshr_table_checker`` in every simulation of the
 coalescer. It takes a read serve and a write serve in one cycle, each on a
-valid row of its own kind. The split is therefore sound only as far as the
+valid row of its own kind, and a ReadData and a ReadError in one cycle, also
+on one read row, which must then have two requests outstanding. A WriteDone
+comes only to a write row. The split is therefore sound only as far as the
 tests reach. The
 table proof counts requests, not sectors, and exactly-once delivery of sectors
 rests on the coalescer job and ``rk_coalescer_sector_checker``.
@@ -1759,11 +1768,13 @@ job                planted line                                                 
 =================  ==========================================================================================  ======================================
 link               ``rk_link_rx.v``: ``wire deliver = flit_taken && word_sequenced;``                          ``token_in_order``, step 13
 fifo_ram_pair      ``rk_fifo_ram_pair.v``: ``pop_bank_reg`` never changes banks                                ``token_in_order``, step 3
-distributor_order  ``rk_distributor_order.v``: ``head_reg[wt_waiter] <= 1'b1;``                                ``dispatched_in_order``, step 9
-distributor_order  ``rk_distributor_order.v``: B promotion blind to the lane's mark                            ``ready_head_on_its_way``, step 10
-distributor_order  ``rk_distributor_order.v``: the walker takes the list the lane takes                        ``dispatched_in_order``, step 9
-distributor_order  ``rk_distributor_order.v``: the lane does not wait for a walked write                       ``ready_head_on_its_way``, step 10
+distributor_order  ``rk_distributor_order.v``: ``head_reg[wt_waiter] <= 1'b1;``                                ``dispatched_in_order``, step 8
+distributor_order  ``rk_distributor_order.v``: B promotion blind to the lane's mark                            ``ready_head_on_its_way``, step 9
+distributor_order  ``rk_distributor_order.v``: the walker takes the list the lane takes                        ``dispatched_in_order``, step 8
+distributor_order  ``rk_distributor_order.v``: the lane does not wait for a walked write                       ``ready_head_on_its_way``, step 9
 distributor_order  ``rk_distributor_order.v``: the walker drops its list when the lane takes another MSHR      ``answered_waiter_walked``, step 7
+distributor_order  ``rk_distributor_arrival.v``: a ReadData and a ReadError of one MSHR in one cycle take two  ``walk_of_marked``, step 6
+                   places of the walk queue (``error_push`` without its ``answer_from_data`` term)
 distributor_read   ``rk_fifo_ram_pair.v``: ``assign second_bank = push_bank_reg;``                             ``served_in_order``, step 10
 distributor_read   ``rk_distributor_read.v``: ``(data_half_reg ? low_half : high_half)``                       ``beat_data``, step 7
 distributor_write  ``rk_distributor_write.v``: ``waiter_reg <= push_waiter_reg;``                              ``served_in_order``, step 6
@@ -1791,12 +1802,15 @@ proxy_order        ``rk_proxy_tags.v``: ``~answered_reg`` in ``holding`` as ``~s
 proxy_order        ``rk_proxy.v``: the answer queue keeps ERR OK instead of ``rsp_err``                        ``rsp_in_arrival_order``, step 11
 proxy_order        ``rk_host_recall.v``: an entry leaves ANSWERS once ``rsp_wait_reg`` alone is zero           ``recall_after_answers``, step 7
 mshr_table         ``rk_mshr_table.v``: ``retiring`` compares the waiter count ``<= 1`` in place of ``== 0``   ``retire_served``, step 2
-mshr_table         ``rk_mshr_table.v``: ``retiring`` takes ``1'b1`` in place of the outstanding test           ``retire_answered``, step 4
+mshr_table         ``rk_mshr_table.v``: ``retiring`` takes ``1'b1`` in place of the outstanding test           ``retire_answered``, step 3
 mshr_table         ``rk_mshr_table.v``: an issue no longer clears ``pending_next[entry]``                      ``request_once``, step 3
 mshr_table         ``rk_mshr_table.v``: ``open_next`` without ``!close_hit``                                   ``older_read_closed``, step 3
 mshr_table         ``rk_mshr_table.v``: ``ready_vector`` without ``!held_reg[entry]``                          ``held_read_waits``, step 3
+mshr_table         ``rk_mshr_table.v``: ``error_hit = error_valid;``, so a ReadError counts on every row       ``retire_answered``, step 4
 coalescer          ``rk_coalescer_pipeline.v``: a read joins the last ReadSectors even when answered           ``sector_on_the_way``, step 11
                    (``fits_last`` without its ``answered_now`` term)
+coalescer          ``rk_coalescer_pipeline.v``: ``answered_now`` without its ``err_mask`` term, so a read      ``sector_on_the_way``, step 11
+                   joins a ReadSectors that a ReadError answers in that cycle
 coalescer          ``rk_mshr_table.v``: a widening no longer adds to ``requested_next[entry]``                 ``request_once``, step 10
 coalescer          ``rk_coalescer_slots.v``: ``serve_read_valid`` without ``attached_read``, so the serve of   ``retire_served``, step 9
                    a read that failed in the intake counts against an MSHR

@@ -18,7 +18,14 @@ complete design, each with a test that failed on the design as it stood.
 Row U6 comes from the drain proofs and a filter unit test that failed on the
 design as it stood. Row U7 comes from a fault found after the release, worked
 through the RTL by hand for both orders of the two resets, and its link tests
-failed on the design as it stood. The protocol model runs are started by ``make model``, and the
+failed on the design as it stood. Row U8 comes from a measurement of the GPU
+port after the release. Its fix changed the interface between the
+distributor and the coalescer, and that change was worked through the RTL
+case by case (one MSHR answered by ReadData and ReadError in one cycle, with
+an attach, a serve, an abort step, a link down and a reused tag) after it was
+written. The same review looked for other channel heads that a stream holds
+without a bound and found three, which the README lists as known issues.
+The protocol model runs are started by ``make model``, and the
 counterexample runs that reverse each settled rule by
 ``make -C dv/protocol counterexamples``.
 
@@ -437,3 +444,24 @@ counterexample runs that reverse each settled rule by
        and ``host_reset_soon_after_device_reset`` (``make
        test-top_agent_reset``); link model run ``link_reset`` and its
        counterexample ``no_link_quiet`` (``make model``)
+   * - U8
+     - 181 one-sector ReadData answers and 19 ReadErrors are released
+       together, with 32 WriteDones on RSP behind the ReadErrors. The
+       distributor passed both kinds of answer to the coalescer through one
+       four-entry queue that gives one a cycle, and ReadData enters it every
+       cycle without a ready, so once a ReadError had raised its count to two
+       the next one waited at the head of RSP until the ReadData paused, with
+       every RSP packet behind it. A B waited 199 cycles after the earliest
+       cycle its WriteDone could be offered, against a budget of 64
+       (``b_wait_behind_read_errors``, ``make test-gpu_port_perf`` on the
+       design as it stood).
+     - B and RecallAck delayed without a bound while read answers stream
+     - The queue is gone. ReadData answers and ReadErrors reach the coalescer
+       on ports of their own, whose MSHR table takes both in one cycle, and
+       RSP is taken in every cycle after reset (Rapakivi-C2C interface
+       specification, GPU AXI4 slave).
+     - GPU port tests ``b_wait_behind_read_errors`` (``make
+       test-gpu_port_perf``) and ``answers_in_any_order`` (``make
+       test-gpu_port_order``), with checkers ``rk_distributor_checker``
+       (``rsp_always_ready``, ``error_forwarded``) and
+       ``rk_coalescer_sector_checker`` (``answer_ports_disjoint``)

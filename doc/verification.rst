@@ -1818,8 +1818,8 @@ mshr_table         ``rk_mshr_table.v``: ``ready_vector`` without ``!held_reg[ent
 mshr_table         ``rk_mshr_table.v``: ``error_hit = error_valid;``, so a ReadError counts on every row       ``retire_answered``, step 4
 coalescer          ``rk_coalescer_pipeline.v``: a read joins the last ReadSectors even when answered           ``sector_on_the_way``, step 11
                    (``fits_last`` without its ``answered_now`` term)
-coalescer          ``rk_coalescer_pipeline.v``: ``answered_now`` without its ``err_mask`` term, so a read      ``sector_on_the_way``, step 11
-                   joins a ReadSectors that a ReadError answers in that cycle
+coalescer          ``rk_coalescer_pipeline.v``: ``cam_answered`` without its ``err_mask`` term, so a read      ``sector_on_the_way``, step 11
+                   found by the line compare joins a ReadSectors that a ReadError answers in that cycle
 coalescer          ``rk_mshr_table.v``: a widening no longer adds to ``requested_next[entry]``                 ``request_once``, step 10
 coalescer          ``rk_coalescer_slots.v``: ``serve_read_valid`` without ``attached_read``, so the serve of   ``retire_served``, step 9
                    a read that failed in the intake counts against an MSHR

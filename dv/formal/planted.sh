@@ -148,7 +148,7 @@ plant mshr_error_any_row mshr_table rtl/device/rk_mshr_table.v \
 plant coalescer_join_answered coalescer rtl/device/rk_coalescer_pipeline.v \
     "((c_need_reg & answered_now) == {MASK_W{1'b0}});" "1'b1;"
 plant coalescer_join_failed coalescer rtl/device/rk_coalescer_pipeline.v \
-    "((err_valid && (err_mshr == resolved_open_index)) ? err_mask : {MASK_W{1'b0}});" \
+    "((err_valid && (err_mshr == c_cam_open_index_reg)) ? err_mask : {MASK_W{1'b0}});" \
     "{MASK_W{1'b0}};"
 plant coalescer_requested_kept coalescer rtl/device/rk_mshr_table.v \
     "requested_next[entry] = requested_reg[entry] | added;" \

@@ -220,7 +220,7 @@ rk_coalescer_LIST := device_agent
 rk_coalescer_PARAMS := MSHRS 64 WAITERS 256
 rk_distributor_LIST := device_agent
 rk_distributor_PARAMS := MSHRS 64 WAITERS 256
-# Three endpoints miss hold at BC by up to 4.6 ps on the routed wires without it
+# The routed wires to the register files can cost a write pin a few ps of hold at BC
 rk_distributor_ROUTED_REPAIR := 1
 
 unit_flow_var = $(shell RK_UNIT=$(1) RK_UNIT_LIST=$($(1)_LIST) RK_UNIT_PARAMS='$($(1)_PARAMS)' RK_UNIT_UTILIZATION=$($(1)_UTILIZATION) RK_UNIT_HOLD_MARGIN=$($(1)_HOLD_MARGIN) RK_UNIT_ROUTED_REPAIR=$($(1)_ROUTED_REPAIR) \

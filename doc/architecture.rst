@@ -94,15 +94,17 @@ coalescer attaches one waiter a cycle to the distributor (``wt_*``, with
 ``wt_error`` for an SLVERR without data) and aborts MSHRs after a link down
 (``abort_*``). The distributor reports each complete answer to a ReadSectors,
 on ``ans_*`` for ReadData and on ``err_*`` for ReadError, and each WriteDone
-on ``wdone_*``. A ReadData answer and a ReadError can come in one cycle, also
-for one MSHR, whose count of requests outstanding then falls by two. It reports each waiter served
-on one of two paths, ``srv_read_*`` for a read whose last R beat was taken and
-``srv_write_*`` for a write whose B was taken. Both can be valid in one cycle,
-the coalescer takes both without back-pressure, and the two never name the same
-MSHR, because a write MSHR holds exactly one waiter, a write. The coalescer's last intake stage sees answers in the cycle they arrive, so a
-waiter never attaches to a request whose ``ans_valid`` or ``err_valid`` came
-before its ``wt_valid``. The two can come in the same cycle, and the distributor must then
-count the waiter as attached before the answer. Every waiter of a ReadSectors
+on ``wdone_*``. A ReadData answer and a ReadError can come in the same cycle,
+even for one MSHR, and that MSHR's count of outstanding requests then drops
+by two. The distributor reports each waiter served on one of two paths,
+``srv_read_*`` for a read whose last R beat was taken and ``srv_write_*`` for
+a write whose B was taken. Both can be valid in one cycle, the coalescer takes
+both without back-pressure, and the two never name the same MSHR, because a
+write MSHR holds exactly one waiter, a write. The coalescer's last intake
+stage sees answers in the cycle they arrive, so a waiter never attaches to a
+request whose ``ans_valid`` or ``err_valid`` came before its ``wt_valid``.
+An answer and the attach can come in the same cycle, and the distributor must
+then count the waiter as attached before the answer. Every waiter of a ReadSectors
 needs only sectors of that request, so the answer mask alone tells whether a
 waiter is ready.
 
@@ -554,8 +556,8 @@ marks all eight arrived. A ReadError raises ``err_valid`` a cycle after it
 is written into the masks, as a last beat raises ``ans_valid``. The two have
 ports of their own because ReadData answers come without back-pressure, up to
 one a cycle, and the coalescer takes one of each a cycle. ``s_rsp_ready`` is
-therefore high in every cycle after reset, and a run of read answers never
-holds an RSP packet back.
+therefore low only in reset and the cycle after, and a run of read answers
+never holds an RSP packet back.
 
 Both masks of an MSHR are cleared when a waiter attaches while its waiter
 count is zero. Each request keeps at least one waiter until it is answered, so

@@ -456,9 +456,9 @@ counterexample runs that reverse each settled rule by
        (``b_wait_behind_read_errors``, ``make test-gpu_port_perf`` on the
        design as it stood).
      - B and RecallAck delayed without a bound while read answers stream
-     - The queue is gone. ReadData answers and ReadErrors reach the coalescer
-       on ports of their own, whose MSHR table takes both in one cycle, and
-       RSP is taken in every cycle after reset (Rapakivi-C2C interface
+     - ReadData answers and ReadErrors reach the coalescer on ports of their
+       own, and its MSHR table takes both in one cycle. The distributor takes
+       RSP in every cycle but reset and the one after (Rapakivi-C2C interface
        specification, GPU AXI4 slave).
      - GPU port tests ``b_wait_behind_read_errors`` (``make
        test-gpu_port_perf``) and ``answers_in_any_order`` (``make

@@ -919,7 +919,7 @@ group                test                           checks
 \                    ``answers_in_any_order``       3,200 reads of 16 to 128 bytes that follow up on each other in few lines and 400 writes, in four rounds; 35% of the
                                                     ReadSectors answered by ReadError, so that ReadData and ReadError of one MSHR come in one cycle or the next, and answers
                                                     held and let go in bursts of 4 to 128 so that ReadData comes back to back beside ReadErrors and WriteDones: every
-                                                    read's data or SLVERR, BRESP, per-ID order, ``s_rsp_ready`` high in every cycle out of reset, every B within 64
+                                                    read's data or SLVERR, BRESP, per-ID order, ``s_rsp_ready`` high from the second cycle after reset, every B within 64
                                                     cycles of the cycle its WriteDone would be offered with every RSP packet ahead of it taken at once
 ===================  =============================  ============================================================================================================================
 
@@ -1632,7 +1632,7 @@ Coalescer. The issue picker and the free list are cut to two groups of two.
 The distributor model serves reads and writes on their own paths, both in one
 cycle where it chooses. The host answers each ReadSectors with a ReadData on
 ``ans_*`` or a ReadError on ``err_*``, and it may answer two in one cycle, one
-on each port, also of one MSHR.
+on each port, even of one MSHR.
 Reads are one or two beats and writes one beat with every strobe set on two
 lines, and the granule is picked at reset. The link stays up and no page is
 flushed. A first ReadSectors is on REQ at step 8. A full proof would need
@@ -1640,7 +1640,7 @@ helper invariants over the table, the free list and the stage 3 forwarding.
 The MSHR table alone is proved in full at 2 MSHRs, under assumptions that are
 each an assertion of ``rk_mshr_table_checker`` in every simulation of the
 coalescer. It takes a read serve and a write serve in one cycle, each on a
-valid row of its own kind, and a ReadData and a ReadError in one cycle, also
+valid row of its own kind, and a ReadData and a ReadError in one cycle, even
 on one read row, which must then have two requests outstanding. A WriteDone
 comes only to a write row. The split is therefore sound only as far as the
 tests reach. The

@@ -661,8 +661,8 @@ class AnswerEnv(OrderEnv):
         if value(dut.s_rsp_valid) and self.rsp.current is not None:
             header, request = self.rsp.current
             if header.opcode == defs.OP_READ_ERROR:
-                # the case of the fault: a ReadError at the head of RSP, with a WriteDone behind it, while
-                # ReadData answers are taken back to back
+                # a ReadError at the head of RSP, with a WriteDone behind it, while ReadData answers are
+                # taken back to back
                 if dat_beat and run_before and any(waiting.opcode == defs.OP_WRITE_DONE
                                                    for waiting, _ in self.host.rsp_queue):
                     self.errors_in_data_runs += 1

@@ -235,7 +235,8 @@ module rk_mshr_table_checker #(
   else
     $error("MSHR %0d failed sectors %h not outstanding", error_index, $sampled(error_unexpected));
 
-  // A ReadData and a ReadError of one MSHR in one cycle answer two requests
+  // A ReadData and a ReadError of one MSHR in one cycle answer two requests,
+  // whose sectors never overlap
   answers_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) both_answered == '0)
   else $error("MSHR %0d answered sectors %h on both ports", answer_index, $sampled(both_answered));

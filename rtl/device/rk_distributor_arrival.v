@@ -122,8 +122,8 @@ module rk_distributor_arrival #(
 
   // Response intake
   //
-  // A ReadError and a WriteDone each leave on a port of their own, beside the
-  // ReadData answers, so neither waits for a stream of read answers.
+  // RSP needs no back-pressure, because ReadError and WriteDone each leave on
+  // a port of their own beside the ReadData answers.
   assign s_rsp_ready = enable_reg;
   assign response_accept = s_rsp_valid && s_rsp_ready;
   assign response_tag = s_rsp_header[`RK_HDR_TAG];

@@ -859,6 +859,9 @@ group                test                           checks
 ``gpu_port_errors``  ``read_errors``                ReadError on every request of some lines and on 30% of the requests of others
 \                    ``late_answers``               one answer of an MSHR with a follow-up held while 700 other reads cycle every free MSHR: its tag is not reused
 \                    ``error_with_followup_held``   one of a request and its follow-up fails while the other is held: its waiters get SLVERR, others OKAY after 300 other reads
+\                    ``read_error_meets_data``      a request and its follow-up on one tag get a ReadData and a ReadError 0 to 8 cycles apart either way, then ReadErrors
+                                                    of 8 requests come every 4 cycles inside 32 ReadData taken one a cycle: SLVERR exactly for the reads of failed requests, and
+                                                    the test fails if ``read_data_and_error_one_mshr`` or ``read_error_in_data_stream`` is never hit
 \                    ``rejected_reads``             FIXED, line crossing, WRAP of 3 beats and size 128 bytes, between legal reads on the same IDs
 \                    ``rejected_writes``            line crossing and FIXED writes with W stalls; B follows the last W beat
 \                    ``link_down``                  sent and queued reads, sent writes and reads taken while down get SLVERR; unsent writes go out after bring-up and get OKAY
@@ -982,6 +985,16 @@ cycles after ``link_down``, is counted, because the walk cannot visit MSHR
 192 until 208 cycles after ``link_down``. The bin ``sector_zero_back_to_back``
 counts a run in which ``s_dat`` takes one-sector answers for sector 0 of two
 lines in consecutive cycles.
+
+ReadData answers and ReadErrors reach the coalescer on two ports of their
+own, and both can carry one MSHR in one cycle. The bins
+``read_data_and_error_one_mshr`` and ``read_error_in_data_stream`` are
+sampled on those ports inside the GPU port. The first counts a cycle in which
+both ports answer the same MSHR, for example the ReadData of a request and the
+ReadError of its follow-up. Only one offset between the two answers at
+``s_dat`` and ``s_rsp`` gives that cycle, so ``read_error_meets_data`` sweeps
+the offset. The second counts a ReadError that arrives while ReadData answers
+come in that cycle and the one before.
 
 Statistics and R rate
 ~~~~~~~~~~~~~~~~~~~~~

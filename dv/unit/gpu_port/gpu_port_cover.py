@@ -18,6 +18,7 @@ EVENTS = [
     "rejected_write_then_write", "rejected_write_then_write_same_id", "write_closed_mshrs", "overlap_new_mshr",
     "error_with_followup_held", "mshrs_full_with_writes", "aw_ahead_of_w", "followup_after_granule_change",
     "walker_reappend_then_attach", "read_after_return_stale_mshr", "sector_zero_back_to_back",
+    "read_data_and_error_one_mshr", "read_error_in_data_stream",
 ]
 
 # Meetings of WriteDones, reads, error answers and link downs, as the ports show them

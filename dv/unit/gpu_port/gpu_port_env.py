@@ -3,7 +3,7 @@
 import logging
 import os
 import random
-from collections import defaultdict, deque
+from collections import Counter, defaultdict, deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -239,6 +239,8 @@ class GpuPortEnv:
         self.w_gate = None
         self.aw_offer_open = False
         self.b_valid_since = None
+        self.answer_before = False
+        self.answer_meetings = Counter()
 
         bus = AxiBus.from_prefix(dut, "s_axi")
         self.axi = AxiMaster(bus, dut.clk, dut.rst_n, reset_active_level=False)
@@ -571,6 +573,7 @@ class GpuPortEnv:
                              "m_req_valid", "m_wrt_valid", "s_dat_ready", "s_rsp_ready"):
                     if value(getattr(dut, name)):
                         raise CheckError(f"cycle {cycle}: {name} high in reset")
+            self.answer_before = False
             return
         if self.in_reset and value(dut.s_axi_arvalid):
             self.coverage.event("access_first_cycle_after_reset")
@@ -584,6 +587,7 @@ class GpuPortEnv:
         self.link_up_before = value(dut.link_up)
 
         self._sample_statistics(cycle)
+        self._sample_answers()
 
         # AXI address channels
         if self.outputs["ar"].sample(cycle):
@@ -700,6 +704,19 @@ class GpuPortEnv:
                 self.model.outstanding() or self.host.outstanding()):
             raise CheckError(f"cycle {cycle}: watchdog, no progress for {self.watchdog_cycles} cycles with "
                              f"{self.model.outstanding()} AXI bursts and {self.host.outstanding()} link requests open")
+
+    def _sample_answers(self):
+        """ReadData and ReadError answers as the coalescer takes them, on its two answer ports."""
+        dut = self.dut
+        data = value(dut.ans_valid)
+        if value(dut.err_valid):
+            if data and value(dut.ans_mshr) == value(dut.err_mshr):
+                self.answer_meetings["read_data_and_error_one_mshr"] += 1
+                self.coverage.event("read_data_and_error_one_mshr")
+            if data and self.answer_before:
+                self.answer_meetings["read_error_in_data_stream"] += 1
+                self.coverage.event("read_error_in_data_stream")
+        self.answer_before = data
 
     def _sample_statistics(self, cycle):
         dut = self.dut

@@ -877,3 +877,77 @@ async def one_edge_reset_aw_queued(dut):
     fresh = [CPU_BASE_LINE + 0x9780 + index for index in range(16)]
     reads, writes = await random_traffic(env, fresh, 60, write_rate=0.3)
     await env.drain(reads, writes)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def read_error_meets_data(dut):
+    """ReadData and ReadError answers meet at the coalescer. A request and its follow-up on one tag get
+    one of each, let go up to 8 cycles apart either way, and a stream of ReadData one a cycle carries
+    ReadErrors of other MSHRs. Failed requests' reads get SLVERR, the others their data."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    env.set_granule(1)
+    held = set()
+    failing = {}
+    env.host.hold_match = lambda request: request.line in held
+    env.host.error_match = lambda request: failing.get(request.line) == request.mask
+    reads = 0
+    doomed = 0
+
+    # one MSHR, its two requests answered at every offset
+    for index, offset in enumerate(range(-8, 9)):
+        line = CPU_BASE_LINE + 0xA000 + 2 * index
+        held.add(line)
+        records = []
+        for sector in (0, 2):
+            arid = 2 * index + sector // 2
+            env.read(*sector_read(line, sector)[:2], arid=arid, size=4)
+            reads += 1
+            await env.wait_for(lambda: env.ar_accepted == reads, 1000, "read accepted")
+            records.append(env.model.reads[arid][-1])
+            await env.wait_for(lambda: sum(1 for request in env.host.held if request.line == line) == len(records),
+                               1000, "request held")
+        first, follow = [request for request in env.host.held if request.line == line]
+        if first.tag != follow.tag or (first.mask, follow.mask) != (0x03, 0x0C):
+            raise CheckError(f"line {line:#x}: requests {first.mask:#x} on tag {first.tag} and {follow.mask:#x} "
+                             f"on tag {follow.tag}, expected 0x3 and 0xc on one tag")
+        failed, answered = (first, follow) if index % 2 == 0 else (follow, first)
+        failing[line] = failed.mask
+        record = records[0] if failed is first else records[1]
+        record.must_fail = True
+        record.may_fail = True
+        doomed += 1
+        env.host.release_in_order(env.cycle + max(0, -offset), [answered])
+        env.host.release_in_order(env.cycle + max(0, offset), [failed])
+        await env.wait_for(lambda: all(record.done for record in records), 2000, "both reads answered")
+
+    # ReadErrors inside a ReadData stream
+    lines = [CPU_BASE_LINE + 0xA100 + index for index in range(40)]
+    held.update(lines)
+    for index, line in enumerate(lines):
+        env.read(*sector_read(line, 0)[:2], arid=64 + index, size=4)
+        reads += 1
+    await env.wait_for(lambda: env.ar_accepted == reads and len(env.host.held) == len(lines), 2000,
+                       "stream requests held")
+    for index, line in enumerate(lines):
+        if index % 5 == 2:
+            failing[line] = 0x03
+            record = env.model.reads[64 + index][-1]
+            record.must_fail = True
+            record.may_fail = True
+            doomed += 1
+    errors = [request for request in env.host.held if request.line in failing]
+    answers = [request for request in env.host.held if request.line not in failing]
+    env.host.release_in_order(env.cycle, answers)
+    env.host.release_in_order(env.cycle + 3, errors, spacing=4)
+    await env.drain(reads, 0)
+
+    if env.model.slverr_reads != doomed:
+        raise CheckError(f"{env.model.slverr_reads} reads got SLVERR, expected the {doomed} reads of failed requests")
+    missed = [name for name in ("read_data_and_error_one_mshr", "read_error_in_data_stream")
+              if not env.answer_meetings[name]]
+    if missed:
+        raise CheckError(f"case not reached: no {', '.join(missed)}")
+    env.log.info("answer meetings: " + ", ".join(f"{name} {count}" for name, count in env.answer_meetings.items()))
+    export("read_error_meets_data")

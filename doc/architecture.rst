@@ -103,10 +103,10 @@ both without back-pressure, and the two never name the same MSHR, because a
 write MSHR holds exactly one waiter, a write. The coalescer's last intake
 stage sees answers in the cycle they arrive, so a waiter never attaches to a
 request whose ``ans_valid`` or ``err_valid`` came before its ``wt_valid``.
-An answer and the attach can come in the same cycle, and the distributor must
-then count the waiter as attached before the answer. Every waiter of a ReadSectors
-needs only sectors of that request, so the answer mask alone tells whether a
-waiter is ready.
+An answer and the attach can come in the same cycle, and the distributor
+must then count the waiter as attached before the answer. Every waiter of a
+ReadSectors needs only sectors of that request, so the answer mask alone tells
+whether a waiter is ready.
 
 Link layer (``rk_link``)
 ------------------------

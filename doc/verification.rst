@@ -2149,29 +2149,31 @@ runs on the next, and ``REGRESS_HOURS`` stops the sweep from starting a
 further seed after that long, in which case it fails. The sweep takes hours
 and is not part of CI.
 
-The present RTL, with its checkers, ran over seeds 1 to 4 at scale 2, four
-group runs at a time on a machine shared with a layout run. The sweep was
-stopped by hand during seed 4, so seeds 5 to 20 have not run on this RTL (7
-group runs of seed 5 had passed). Seed 4's link and top_agent_reset were then
-run alone. One group run failed, top_agent_reset on seed 4
-(``random_reset_pairs_any_timing``, group seed 31700). It was a testbench
-fault: the GPU L1 model still counted the lookups that a device reset leaves
-unanswered, so after each reset every invalidation waited for that many
-further lookups before its acknowledgement, and the 111th reset trial ran into
-the watchdog. The model now counts those lookups as settled, and that seed
-passes. Seeds 1 to 3 ran with the model as it was.
+The present RTL, with its checkers, ran over seeds 1 to 7 in full at scale
+2, three group runs at a time on a machine shared with other jobs. The sweep
+was stopped by hand after 1 hour 58 minutes, with 31 of the 32 groups of seed
+8 and 10 of seed 9 done, so the rest of seeds 8 and 9 and seeds 10 to 20 have
+not run on this RTL. The three group runs in flight at the stop have no
+verdict. One group run failed, top_agent_reset on seed 1
+(``random_reset_pairs_any_timing``, group seed 7943), on the packer's intake
+checker. It is a fault of the host agent's proxy, older than this RTL: in the
+cycle of a link down the proxy withdrew a MemWrite beat offered to a full WRT
+queue, against the valid-hold rule. It loses no write and is listed in the
+README's known issues. The run has not been repeated alone.
 
 ==========  ==========================================================  ==========  ============
 seeds       command                                                     group runs  result
 ==========  ==========================================================  ==========  ============
-1 to 4      ``make regress REGRESS_JOBS=4 REGRESS_HOURS=2``, stopped    128         127 passed,
-            during seed 4, and its last two groups alone                            1 testbench
-                                                                                    fault, mended
+1 to 9      ``make regress REGRESS_JOBS=3 REGRESS_HOURS=3``, stopped    265         264 passed,
+            with 31 groups of seed 8 and 10 of seed 9 done                          1 design
+                                                                                    fault, listed
 ==========  ==========================================================  ==========  ============
 
-The RTL before the GPU port's two served paths, its WriteDone lane and its
-MSHR free list of two pushes a cycle ran over seeds 1 to 10, six group runs
-at a time, and all 310 group runs passed.
+The RTL before the ReadError answer port ran over seeds 1 to 4, and its one
+failure was a testbench fault of the GPU L1 model, since mended. The RTL
+before the GPU port's two served paths, its WriteDone lane and its MSHR free
+list of two pushes a cycle ran over seeds 1 to 10, six group runs at a time,
+and all 310 group runs passed.
 
 An earlier sweep of all 20 seeds, on the RTL before the last fixes to the
 proxy at link down, the distributor's walk and the client's snoops, passed

@@ -645,6 +645,18 @@ WAIT_RELEASE_GAP = (4, 16)
 WAIT_WINDOW_LINES = 0x4000
 
 
+async def unbounded_env(dut, delay):
+    """The port out of reset with answers `delay` cycles after each request, and the R and B queues of
+    the master model unbounded, so that no figure measures the testbench."""
+    env = GpuPortEnv(dut)
+    await env.start()
+    await env.wait_cycles(STARTUP_CYCLES)
+    env.host.delay = delay
+    env.axi.write_if.b_channel.queue_occupancy_limit = 1 << 16
+    env.axi.read_if.r_channel.queue_occupancy_limit = 1 << 16
+    return env
+
+
 class WriteDoneWatch:
     """Per write ID of the present batch: the first cycle its WriteDone is offered on s_rsp, the cycle it
     is taken and the cycle of its B, with every cycle in which B ready is low. A B counts only for an ID
@@ -739,13 +751,8 @@ async def b_wait_under_streams(dut):
     The specification promises only that a read stream never holds a B back for long, and the
     architecture gives no bound in cycles for the path from the WriteDone. The 64 cycles are therefore
     the budget that the README gives for the longest B wait."""
-    env = GpuPortEnv(dut)
-    await env.start()
-    await env.wait_cycles(STARTUP_CYCLES)
+    env = await unbounded_env(dut, (1, 1))
     rng = env.rng
-    env.host.delay = (1, 1)
-    env.axi.write_if.b_channel.queue_occupancy_limit = 1 << 16
-    env.axi.read_if.r_channel.queue_occupancy_limit = 1 << 16
     watch = WriteDoneWatch(env)
     offered, taken, given, b_low = watch.offered, watch.taken, watch.given, watch.b_low
     cocotb.start_soon(watch.run())
@@ -943,13 +950,8 @@ async def b_wait_behind_read_errors(dut):
     holds s_rsp. Every B must come within 64 cycles (the budget of b_wait_under_streams), R and B must
     each carry one beat a cycle while they have work, and every read must return its data with OKAY, or
     SLVERR where its answer was a ReadError."""
-    env = GpuPortEnv(dut)
-    await env.start()
-    await env.wait_cycles(STARTUP_CYCLES)
+    env = await unbounded_env(dut, (1, 1))
     rng = env.rng
-    env.host.delay = (1, 1)
-    env.axi.write_if.b_channel.queue_occupancy_limit = 1 << 16
-    env.axi.read_if.r_channel.queue_occupancy_limit = 1 << 16
     ids = range(ERROR_FIRST_ID, ERROR_FIRST_ID + ERROR_WRITES)
     watch = WriteDoneWatch(env, ids)
     offered, taken, given = watch.offered, watch.taken, watch.given
@@ -1118,13 +1120,8 @@ async def r_and_b_under_write_burst(dut):
     8 cycles after a ReadSectors flit reaches it: 3 cycles from m_req to m_phy_flit (1 in the packer,
     2 in the transmit pipeline), 2 through the PHY, 8 at the far side, 2 back, and 4 from s_phy_flit to
     s_dat_valid (2 in the receive pipeline and 2 in the DAT buffer), as the architecture gives them."""
-    env = GpuPortEnv(dut)
-    await env.start()
-    await env.wait_cycles(STARTUP_CYCLES)
+    env = await unbounded_env(dut, (BURST_ANSWER_DELAY, BURST_ANSWER_DELAY))
     rng = env.rng
-    env.host.delay = (BURST_ANSWER_DELAY, BURST_ANSWER_DELAY)
-    env.axi.write_if.b_channel.queue_occupancy_limit = 1 << 16
-    env.axi.read_if.r_channel.queue_occupancy_limit = 1 << 16
     work = StreamWork(env)
     cocotb.start_soon(work.run())
     monitor = ResponseMonitor(env)

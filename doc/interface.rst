@@ -1028,7 +1028,10 @@ reset, when bring-up starts. LINK_ERROR is set by a flit with a bad CRC,
 RING_COMPLETE by a completed command with its ``IRQ`` flag, and the other
 bits by an error of the error-log class of the same name (RING_ERROR by the
 ring class). Writing one to a bit clears it, and an event in the same cycle
-leaves it set.
+leaves it set. A reset sets every register to zero, except where its row
+gives another reset value, so IRQ_STATUS after a reset holds only events of
+the new session. An event raised in the last cycle before the reset, such as
+the completion of a command with its ``IRQ`` flag, is lost with the rest.
 
 Counters. Every counter is 32 bits and counts events since reset or the last
 ``CNT_CONTROL.CLEAR``, wrapping at 2^32. The gauges (FILTER_VALID and the two

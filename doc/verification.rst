@@ -241,6 +241,10 @@ group                 test                                         checks
                                                                    every region held at its start is recalled, and a FENCE behind it completes
 \                     ``device_reset_mid_flush``                   device reset while a flush waits on reads, accesses in the first cycle after it, and a new flush completes
 \                     ``ring_line_published_in_parts``             from indices 0, 3 and 6, one command published alone, then two with the second malformed: the ring stops at its index
+\                     ``reset_at_ring_completion``                 a FENCE with IRQ, then a device reset at each edge from the one that takes its fetch beat to three past its ``irq``,
+                                                                   measured first in a run without reset, so some resets come before the completion and some after: after each the ring
+                                                                   bits of IRQ_STATUS, the ring registers and the ring error log read 0, and ``irq`` stays low with the ring bits enabled
+\                     ``reset_at_ring_error``                      the same sweep around a malformed command that stops the ring, for RING_ERROR in IRQ_STATUS, STOPPED and RING_ERROR
 ``top_corners``       ``victim_being_written_back``                a full set whose lines CPU caches hold dirty and are evicting (MemWr) when a ninth region makes the device recall
 \                     ``snoop_hits_client_line_in_flight``         sector reads of GPU-memory lines through the link, with CPU RdUniques put ahead of at least 8 client misses
 \                     ``flush_races_coalesced_read``               an MSHR with four waiters and a follow-up outstanding (DDR latency 1,500) when the flush of its page starts

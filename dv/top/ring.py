@@ -93,6 +93,18 @@ class Ring:
                              f"(RING_DONE {await self.done_index()}, RING_HEAD {await self.regs.read('RING_HEAD')}, "
                              f"RING_CONTROL {control:#x}; {self.env.summary()})")
 
+    async def fetch_beat(self, limit=20000):
+        """Return in the read-only phase of the cycle in which a command fetch's data beat is offered and
+        taken on m_axi, so the edge that ends this cycle takes it."""
+        dut = self.env.dut
+        for _ in range(limit):
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if (int(dut.dev_rst_n.value) and int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value)
+                    and int(dut.m_axi_rid.value) >= defs.MEM_ID_MAINT):
+                return
+        raise AssertionError(f"no command fetch answered on m_axi within {limit} cycles ({self.env.summary()})")
+
     async def clear_irq(self):
         await self.regs.write("IRQ_STATUS", self.complete_bit | self.error_bit)
 

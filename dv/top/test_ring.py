@@ -1,7 +1,7 @@
 """Maintenance ring at the loopback top: page flushes under GPU reads, drains, fences and ring errors."""
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from env import CPU_BASE_LINE, GPU_BASE_LINE, Loopback, scale
 from ring import Ring, fence, filter_drain, page_flush, command, STATUS_RING_BUSY
@@ -641,3 +641,120 @@ async def ring_line_published_in_parts(dut):
     env.coverage.ring_event("malformed")
     env.coverage.ring_event("wrap_around")
     env.finish("ring_line_published_in_parts")
+
+
+# Resets around a command's completion or stop
+SWEEP_EDGES_PAST_IRQ = 3
+IRQ_QUIET_CYCLES = 32
+
+
+async def irq_rise_after_fetch(env, ring, data, event_bit, limit=400):
+    """Post one command with no reset, and count the edges from the one that takes its fetch beat up to
+    the first that leaves irq high, which must be for `event_bit` alone."""
+    dut = env.dut
+    await ring.post(data)
+    await ring.fetch_beat()
+    assert not int(dut.dev_irq.value), "irq already high when the command's fetch beat was taken"
+    for edges in range(1, limit):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.dev_irq.value):
+            break
+    else:
+        raise AssertionError(f"irq not raised within {limit} cycles of the command's fetch beat")
+    await RisingEdge(dut.clk)
+    status = await ring.regs.read("IRQ_STATUS") & (ring.complete_bit | ring.error_bit)
+    assert status == event_bit, f"IRQ_STATUS ring bits {status:#x} at the irq, expected {event_bit:#x}"
+    return edges
+
+
+async def reset_after_fetch(env, ring, data, offset, hold=12):
+    """Post one command and reset the device agent alone, its first reset edge `offset` edges after the
+    edge that takes the command's fetch beat. At offset 0 that edge itself is in reset, so the beat is
+    lost. Returns whether irq was high in any cycle before the reset."""
+    dut = env.dut
+    await ring.post(data)
+    await ring.fetch_beat()
+    irq_before = False
+    for _ in range(offset):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        irq_before = irq_before or bool(int(dut.dev_irq.value))
+
+    # The reset is driven just after the read-only phase, still half a cycle ahead of its first edge
+    await Timer(1, "ps")
+    dut.dev_rst_n.value = 0
+    env.gpu.device_reset()
+    env.gpu.link_disrupted()
+    await env.wait_cycles(hold)
+    await FallingEdge(dut.clk)
+    dut.dev_rst_n.value = 1
+    await env.wait_link_up()
+    return irq_before
+
+
+async def check_ring_after_reset(env, ring, when):
+    """The ring registers and both ring interrupt bits read zero after a device reset, and irq stays low
+    once the ring bits are enabled. IRQ_STATUS is read before anything writes it."""
+    dut = env.dut
+    ring_bits = ring.complete_bit | ring.error_bit
+    status = await ring.regs.read("IRQ_STATUS") & ring_bits
+    assert status == 0, f"{when}: IRQ_STATUS ring bits {status:#x} after the reset, expected 0"
+    names = ("RING_HEAD", "RING_DONE", "RING_CONTROL", "RING_ERROR")
+    values = {name: await ring.regs.read(name) for name in names}
+    nonzero = {name: hex(value) for name, value in values.items() if value}
+    assert not nonzero, f"{when}: {nonzero} after the reset, expected 0"
+    await error_logs.check_empty(env.dev_apb, error_logs.RING, when)
+
+    await ring.regs.write("IRQ_ENABLE", ring_bits)
+    for cycle in range(IRQ_QUIET_CYCLES):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        assert not int(dut.dev_irq.value), f"{when}: irq high {cycle} cycles after IRQ_ENABLE took the ring bits"
+    await RisingEdge(dut.clk)
+
+
+async def sweep_resets(env, data, stops, what):
+    """Calibrate the edges from a command's fetch beat to its irq in a run without reset, then reset the
+    device agent at every edge from the one that takes the beat to a few past the irq."""
+    dut = env.dut
+    await check_ring_after_reset(env, Ring(env, RING_LINE, 3), f"{what}, power-on reset")
+    ring = await start_ring(env, log_size=3)
+    rise = await irq_rise_after_fetch(env, ring, data, ring.error_bit if stops else ring.complete_bit)
+    await reset_device_alone(env)
+
+    outcomes = []
+    for offset in range(rise + SWEEP_EDGES_PAST_IRQ + 1):
+        await wait_trusted(env, limit=20000)
+        await ring.setup()
+        irq_before = await reset_after_fetch(env, ring, data, offset)
+        outcomes.append((offset, irq_before))
+        await check_ring_after_reset(env, ring, f"{what}, reset {offset} edges after the fetch beat")
+
+    dut._log.info(f"{what}: irq {rise} edges after the fetch beat; irq before the reset at offsets "
+                  f"{[offset for offset, seen in outcomes if seen]} of 0 to {outcomes[-1][0]}")
+
+    # Both sides of the event must have been reset into, or the sweep proves nothing
+    assert any(seen for _, seen in outcomes), f"{what}: no reset of the sweep came after the irq"
+    assert not all(seen for _, seen in outcomes), f"{what}: every reset of the sweep came after the irq"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def reset_at_ring_completion(dut):
+    """A FENCE with IRQ, and a device-agent reset whose first edge lands at each edge from the one that
+    takes the FENCE's fetch beat to a few past its completion interrupt. After each reset RING_COMPLETE
+    reads 0, irq stays low with the ring bits enabled, and RING_HEAD and RING_DONE read 0."""
+    env = Loopback(dut)
+    await env.start()
+    await sweep_resets(env, fence(irq=True), False, "FENCE with IRQ")
+    env.finish("reset_at_ring_completion")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def reset_at_ring_error(dut):
+    """The same sweep around a malformed command that stops the ring: after each reset RING_ERROR in
+    IRQ_STATUS reads 0, irq stays low, and RING_ERROR, STOPPED and the ring error log read 0."""
+    env = Loopback(dut)
+    await env.start()
+    await sweep_resets(env, command(7), True, "malformed command")
+    env.finish("reset_at_ring_error")

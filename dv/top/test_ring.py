@@ -129,9 +129,14 @@ async def start_ring(env, log_size=3, watch=None):
     return ring
 
 
-async def reset_device_alone(env, cycles=12):
+async def reset_device_alone(env, cycles=12, now=False):
+    """With `now` the caller is in the read-only phase after a falling edge, and the reset's first edge is
+    the next rising one."""
     dut = env.dut
-    await FallingEdge(dut.clk)
+    if now:
+        await Timer(1, "ps")
+    else:
+        await FallingEdge(dut.clk)
     dut.dev_rst_n.value = 0
     env.gpu.device_reset()
     env.gpu.link_disrupted()
@@ -680,16 +685,7 @@ async def reset_after_fetch(env, ring, data, offset, hold=12):
         await FallingEdge(dut.clk)
         await ReadOnly()
         irq_before = irq_before or bool(int(dut.dev_irq.value))
-
-    # The reset is driven just after the read-only phase, still half a cycle ahead of its first edge
-    await Timer(1, "ps")
-    dut.dev_rst_n.value = 0
-    env.gpu.device_reset()
-    env.gpu.link_disrupted()
-    await env.wait_cycles(hold)
-    await FallingEdge(dut.clk)
-    dut.dev_rst_n.value = 1
-    await env.wait_link_up()
+    await reset_device_alone(env, hold, now=True)
     return irq_before
 
 
@@ -718,7 +714,7 @@ async def sweep_resets(env, data, stops, what):
     """Calibrate the edges from a command's fetch beat to its irq in a run without reset, then reset the
     device agent at every edge from the one that takes the beat to a few past the irq."""
     dut = env.dut
-    await check_ring_after_reset(env, Ring(env, RING_LINE, 3), f"{what}, power-on reset")
+    await check_ring_after_reset(env, Ring(env, RING_LINE, 3), f"{what}, reset at the start of the test")
     ring = await start_ring(env, log_size=3)
     rise = await irq_rise_after_fetch(env, ring, data, ring.error_bit if stops else ring.complete_bit)
     await reset_device_alone(env)

@@ -27,6 +27,18 @@ credits, and the GDDR and GPU models. Per-cycle work stays in SystemVerilog
 transactions and samples handshakes once per cycle. The top uses no classes,
 so it also builds under Verilator for coverage.
 
+The first test of every group also checks the registers after power-up. As
+the resets end, the environment reads every defined register of both agents,
+one APB master per agent in parallel, and compares each with its reset value
+in the interface specification (Registers). STATUS, IRQ_STATUS, the link
+counters and the link error log are read first and all fall inside the
+64-cycle quiet time, so the link cannot be up yet. The check fails if they
+do not. LINK_DOWN is not compared, because it is set once when bring-up
+starts. The other registers change only with test traffic, which waits for
+the check. An event register that keeps its random power-up value through
+reset would set a status bit, a log or a counter in the first cycle after
+reset, and no later test reads those before writing them.
+
 PHY model
 ~~~~~~~~~
 

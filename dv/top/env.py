@@ -13,6 +13,7 @@ if str(ROOT) not in sys.path:
 import cocotb  # noqa: E402
 from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge  # noqa: E402
+from cocotb.utils import get_sim_time  # noqa: E402
 from cocotbext.apb import ApbBus, ApbMaster  # noqa: E402
 from cocotbext.axi import AxiBus, AxiMaster  # noqa: E402
 
@@ -30,6 +31,7 @@ from dv.model.memory import MemoryModel  # noqa: E402
 from dv.model.regs import Registers  # noqa: E402
 
 from cover import Coverage, export  # noqa: E402
+from power_up import check_reset_values  # noqa: E402
 
 CLOCK_NS = 2.5
 CPU_BASE_LINE = 0x10000
@@ -53,6 +55,9 @@ def pause_generator(rng, rate):
 
 
 class Loopback:
+    # the first start of a simulation is its power-up
+    powered_up = False
+
     def __init__(self, dut, seed=None, link_monitor=True, transmit_logs=False, backpressure=0.2,
                  ddr_latency=20, to_host_delay=6, to_device_delay=6, watchdog_cycles=6000,
                  fabric_hold=0.2, gddr_latency=40):
@@ -150,7 +155,15 @@ class Loopback:
         dut.dev_rst_n.value = 1
         dut.host_rst_n.value = 1
         cocotb.start_soon(self.watchdog())
+        power_up = None
+        if not Loopback.powered_up:
+            Loopback.powered_up = True
+            power_up = cocotb.start_soon(check_reset_values(self.dev_regs, self.host_regs, get_sim_time("ps"),
+                                                            int(CLOCK_NS * 1000)))
         await self.wait_link_up()
+        if power_up is not None:
+            await power_up
+            await RisingEdge(dut.clk)
         self.b_after_write_done = self.link_monitor
         self.okay_writes = 0
         self.link.write_answers = 0

@@ -1990,7 +1990,10 @@ and a state (open, equivalent or waived, the last two with a reason).
 half of them from control lines, and picks each fault from a fixed list of
 operators, so a draw can be repeated. The table is committed before its rows
 are run, and later draws only add rows. A row leaves the table only when its
-line is gone or it does not build, and a comment line says which.
+line is gone or it does not build, and a comment line says which. Rows m061
+and m062 are written by hand rather than drawn. Each deletes the reset
+assignment of one of the maintenance engine's event registers, a fault that no
+operator of the draw makes.
 
 ``make mutants`` runs ``dv/mutants/run.py`` over all rows of the units in
 ``dv/mutants/enabled.txt``, two at a time (``MUTANT_JOBS``), or under
@@ -2006,12 +2009,12 @@ eqy or SymbiYosys file named in its reason) and passes only on the tool's own
 PASS. At most two rows are waived, and only they may survive.
 ``run.py --only ROW ...`` runs chosen rows.
 
-The table holds 52 rows (m001 to m060, eight having left it, among them m057,
+The table holds 54 rows (m001 to m062, eight having left it, among them m057,
 which does not build). In the last CI run (``make ci``), ``make mutants``
 killed 47, m002, m043 and m053 were proved equivalent, and m026 and m059
 survived under their waivers. The rows of the register
-block, the GPU memory arbiter, the proxy, the host recall path and the fabric
-port are these:
+block, the GPU memory arbiter, the proxy, the host recall path, the fabric
+port and the maintenance engine's reset are these:
 
 =====  ===================================================================  ==========================================================
 row    fault                                                                outcome
@@ -2026,6 +2029,8 @@ m056   ``rk_host_recall.v``: reset branch inverted                          kill
 m060   ``rk_host_recall.v``: opcode compare inverted                        killed by the proxy watchdog with recalls outstanding
 m058   ``rk_fabric_port.v``: reset branch inverted                          killed by client, ``hits_misses_partial`` and more
 m059   ``rk_fabric_port.v``: tracker search starts two past the last one    waived (below)
+m061   ``rk_maint.v``: reset assignment of the completion event deleted     killed by top_ring, ``reset_at_ring_completion``
+m062   ``rk_maint.v``: reset assignment of the error event deleted          killed by top_ring, checker ``error_stops`` at power-up
 =====  ===================================================================  ==========================================================
 
 m053 sets the invalidation lock in reset. The lock is reloaded in every cycle

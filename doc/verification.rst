@@ -2011,7 +2011,7 @@ PASS. At most two rows are waived, and only they may survive.
 
 The table holds 54 rows (m001 to m062, eight having left it, among them m057,
 which does not build). In the last CI run (``make ci``), ``make mutants``
-killed 47, m002, m043 and m053 were proved equivalent, and m026 and m059
+killed 49, m002, m043 and m053 were proved equivalent, and m026 and m059
 survived under their waivers. The rows of the register
 block, the GPU memory arbiter, the proxy, the host recall path, the fabric
 port and the maintenance engine's reset are these:
@@ -2058,6 +2058,83 @@ both fail on faults of that file that are not equivalent: ``m002.eqy`` on m013
 ``m043.eqy`` on m038. m002 changes only the width of a zero extension in a
 value and m043 a wire that drives nothing, so both proofs stand. An inverted
 reset branch must be proved from reset, as ``m053.sby`` does.
+
+Reset assignments
+~~~~~~~~~~~~~~~~~
+
+No operator of the draw deletes a reset assignment, so the reset
+assignments of both builds were audited on their own. Each was read, and
+each that a test might miss was deleted in a copy (the line replaced by an
+empty statement) and run on the simulator against the groups of its unit at
+their CI seeds, stopping at the first failed group. That was 67 deletions in
+the filter, handler, recall, request, maintenance and register units, 113 in
+the GPU port, all 144 of the host agent and 20 in the link, the others being
+judged from the RTL. Most were killed, by a checker or scoreboard at the
+random start value, by a test that resets in traffic, or by the watchdog. Many
+others only clear state that is written again before it is read. About fifteen
+one-cycle valids of the GPU port are killed only by their start
+value, so they are caught on some seeds and not others.
+
+Most of the survivors are one-cycle event registers. Without its reset such
+a register keeps its value through the reset, and in the first cycle after it
+the register block takes that value into IRQ_STATUS, a log or a counter.
+This shows only at a reset in the cycle of the event, or at power-up when the
+seed draws a one. The loopback environment reads every register after the
+power-up reset, so the second way fails the first test of a loopback group
+whose seed draws it. Only the maintenance engine's two event registers also
+have a test that resets the agent in the cycle of the event
+(``reset_at_ring_completion``, ``reset_at_ring_error``, and mutant rows m061
+and m062). For the rows below the power-up check was run on perf_hit,
+perf_short_phy, perf_stream, perf_proxy, reduced_errors and reduced_reads, in
+that order, until a group failed.
+
+=========================  ====================================  ====================================================  ========================
+unit                       register                              stale value after the reset                           power-up check
+=========================  ====================================  ====================================================  ========================
+``rk_device_agent``        ``stray_snp_reg``, ``stray_rsp_reg``  PROTOCOL_ERROR and a protocol log entry               perf_proxy, perf_hit
+``rk_host_handler``        ``result_uncovered_reg``,             PROTOCOL_ERROR and a protocol log entry               perf_proxy, perf_hit
+                           ``protocol_count_reg``
+``rk_host_handler``        ``memory_error_reg``                  MEMORY_ERROR and a memory log entry                   perf_hit
+``rk_host_handler``        ``stat_host_req_reg``                 CNT_HOST_REQS one high                                perf_short_phy
+``rk_filter_pipe``         ``start_valid_reg``,                  CNT_RECALLS, CNT_VICTIM_WAITS or CNT_HOST_PARKED      perf_short_phy, perf_hit
+                           ``victim_wait_reg``, ``parked_reg``   one high
+``rk_recall_table``        ``ack_done_reg``                      CNT_RECALLS_DONE one high                             perf_short_phy
+``rk_req_issue``           ``followup_reg``                      CNT_FOLLOWUPS one high                                perf_hit
+``rk_link_tx``             ``stat_flit_tx_reg``,                 CNT_FLITS_TX, CNT_SLOTS_TX, CNT_DATA_TX or            perf_hit
+                           ``stat_slots_tx_reg``,                CNT_REPLAY high
+                           ``stat_data_slots_tx_reg``,
+                           ``stat_replay_reg``
+``rk_link_rx``             ``stat_flit_rx_reg``                  CNT_FLITS_RX one high                                 perf_proxy
+``rk_client``              ``poison_reg``                        POISON, a poison log entry and CNT_POISON one high    perf_short_phy
+``rk_proxy``               ``protocol_count_reg``,               PROTOCOL_ERROR and a protocol log entry               perf_hit, reduced_errors
+                           ``rsp_in_valid_reg``,
+                           ``snp_in_valid_reg``
+``rk_agent_regs``          ``recalls_reg``                       RECALLS_IN_FLIGHT read in the first cycle after the   not in six groups
+                                                                 reset shows the count from before it
+``rk_host_recall``         ``in_flight_reg``                     HOST_RECALLS_IN_FLIGHT the same, a cycle later        not in six groups
+``rk_link_rx``             ``expected_reg``                      a link log entry of a bad flit before the first good  not in six groups
+                                                                 INIT holds the sequence number from before the reset
+``rk_coalescer_slots``     ``push_second_valid_reg``             an MSHR put on the free list twice and given to two   reaches no register
+                                                                 lines (killed only by top_reset's start value)
+``rk_coalescer``           ``flush_active_reg``                  a page flush running at the reset holds page 0's      reaches no register
+                                                                 reads and the next flush for good (killed in
+                                                                 top_agent_reset only by state its first test left)
+``rk_host_handler_table``  ``granted_reg``                       a recall waits for a tracker granted before the       reaches no register
+                                                                 reset, and can hang (reasoned, not run)
+``rk_host_recall``         ``flush_state_reg``                   a second DevFlushReq to the home                      reaches no register
+``rk_client``              ``sdat_half_reg``                     the first snoop data after the reset starts at the    reaches no register
+                                                                 upper half and loses the lower half's dirty sectors
+=========================  ====================================  ====================================================  ========================
+
+Two more deletions change behaviour without breaking the interface
+specification. Without ``active_reg`` in ``rk_device_agent`` the ports open
+in the first cycle after reset rather than the second, which the
+specification allows. In ``rk_proxy_send`` the reset of ``pick_valid_reg``
+and ``read_valid_reg`` shares its line with the clear at link down, and
+deleting it makes a MemWrite picked at a link down go out twice (reasoned,
+not run). The audit ran no Verilator and no top-level group on most rows,
+and none of the rows above has a test that resets the agent in the cycle of
+its event.
 
 Coverage
 --------

@@ -18,7 +18,6 @@ from dv.model.flit import Flit, Header, crc_good
 
 TIMEOUT_US = 4000
 RESET_CYCLES = 12
-LINK_QUIET = 64
 
 
 async def cpu_memory_traffic(env, lines, count):
@@ -600,7 +599,7 @@ def draw_delay_limits(draw):
     if draw.random() < 0.5:
         trial.gap = draw.randint(0, 60)
     else:
-        trial.gap = min(60, max(0, trial.first_hold + LINK_QUIET - back + draw.randint(-8, 4)))
+        trial.gap = min(60, max(0, trial.first_hold + defs.LINK_QUIET - back + draw.randint(-8, 4)))
     return trial
 
 

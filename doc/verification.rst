@@ -2126,13 +2126,13 @@ unit                       register                              stale value aft
                                                                  upper half and loses the lower half's dirty sectors
 =========================  ====================================  ====================================================  ========================
 
-Two more deletions change behaviour without breaking the interface
-specification. Without ``active_reg`` in ``rk_device_agent`` the ports open
-in the first cycle after reset rather than the second, which the
-specification allows. In ``rk_proxy_send`` the reset of ``pick_valid_reg``
-and ``read_valid_reg`` shares its line with the clear at link down, and
-deleting it makes a MemWrite picked at a link down go out twice (reasoned,
-not run). The audit ran no Verilator and no top-level group on most rows,
+Two more survivors are left out of the table. Without ``active_reg`` in
+``rk_device_agent`` the ports open in the first cycle after reset rather
+than the second, which the interface specification allows. In
+``rk_proxy_send`` the reset of ``pick_valid_reg`` and ``read_valid_reg``
+shares its line with the clear at link down, so deleting it is more than a
+reset fault. It makes a MemWrite picked at a link down go out twice
+(reasoned, not run). The audit ran no Verilator and no top-level group on most rows,
 and none of the rows above has a test that resets the agent in the cycle of
 its event.
 

@@ -45,7 +45,10 @@ class Registers:
         return self.values.get(name, specified)
 
     async def read(self, name):
-        value = await self.apb.read(self.offset(name))
+        return await self.read_offset(self.offset(name))
+
+    async def read_offset(self, offset):
+        value = await self.apb.read(offset)
         return int.from_bytes(value, "little") if isinstance(value, (bytes, bytearray)) else int(value)
 
     async def write(self, name, value):

@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.utils import get_sim_time
 
-from dv.model import defs
+from dv.model import defs, error_logs
 
 LINK_COUNTERS = ("CNT_FLITS_TX", "CNT_SLOTS_TX", "CNT_DATA_TX", "CNT_FLITS_RX", "CNT_CRC_ERR", "CNT_REPLAY",
                  "CNT_IDLE_TX", "CNT_CYCLES", "CNT_SLOTS_RX", "CNT_DATA_RX")
@@ -16,7 +16,8 @@ HOST_COUNTERS = ("CNT_CLIENT_HITS", "CNT_CLIENT_MISSES", "CNT_SNOOPS", "CNT_WRIT
                  "HOST_RECALLS_IN_FLIGHT", "CNT_POISON")
 RING_REGISTERS = ("RING_BASE_LO", "RING_BASE_HI", "RING_SIZE", "RING_TAIL", "RING_HEAD", "RING_DONE",
                   "RING_CONTROL", "RING_ERROR")
-LOG_CLASSES = {"device": ("PROTOCOL", "LINK", "MEMORY", "RING"), "host": ("PROTOCOL", "LINK", "MEMORY", "POISON")}
+LOG_CLASSES = {"device": (error_logs.PROTOCOL, error_logs.LINK, error_logs.MEMORY, error_logs.RING),
+               "host": (error_logs.PROTOCOL, error_logs.LINK, error_logs.MEMORY, error_logs.POISON)}
 LOG_REGISTERS = ("CODE", "ADDR_LO", "ADDR_HI", "COUNT")
 ALL_BITS = 0xFFFFFFFF
 
@@ -28,14 +29,15 @@ def reset_values(regs, agent):
     def named(names, value=0):
         return [(name, regs.offset(name), value, ALL_BITS) for name in names]
 
-    def log(name):
-        code = regs.values["REG_LOG_BASE"] + regs.values["REG_LOG_STRIDE"] * regs.values[f"LOG_{name}"]
-        return [(f"{name} log {field}", code + 4 * index, 0, ALL_BITS) for index, field in enumerate(LOG_REGISTERS)]
+    def log(log_class):
+        code = error_logs.LOG_BASE + error_logs.LOG_STRIDE * log_class
+        return [(f"{error_logs.NAMES[log_class]} log {field}", code + 4 * index, 0, ALL_BITS)
+                for index, field in enumerate(LOG_REGISTERS)]
 
     # LINK_DOWN is set once after reset when bring-up starts, so it may or may not be set yet
     irq_bits = ALL_BITS & ~regs.field("IRQ_LINK_DOWN", 1)
     early = named(["STATUS"]) + [("IRQ_STATUS", regs.offset("IRQ_STATUS"), 0, irq_bits)]
-    early += named(LINK_COUNTERS) + log("LINK")
+    early += named(LINK_COUNTERS) + log(error_logs.LINK)
 
     counters = LINK_COUNTERS + (DEVICE_COUNTERS if agent == "device" else HOST_COUNTERS)
     shadow = regs.values["REG_SNAPSHOT_OFFSET"]
@@ -46,9 +48,9 @@ def reset_values(regs, agent):
     if agent == "device":
         late += named(name for name in RING_REGISTERS if name != "RING_SIZE")
         late += named(["RING_SIZE"], 1)
-    for name in LOG_CLASSES[agent]:
-        if name != "LINK":
-            late += log(name)
+    for log_class in LOG_CLASSES[agent]:
+        if log_class != error_logs.LINK:
+            late += log(log_class)
     return early, late
 
 
@@ -59,8 +61,7 @@ async def read_agent(agent, regs, released_ps, clock_ps):
 
     async def compare(registers):
         for name, offset, expected, bits in registers:
-            value = await regs.apb.read(offset)
-            value = int.from_bytes(value, "little") if isinstance(value, (bytes, bytearray)) else int(value)
+            value = await regs.read_offset(offset)
             if value & bits != expected & bits:
                 masked = "" if bits == ALL_BITS else f" in bits {bits:#010x}"
                 mismatches.append(f"{agent} {name} ({offset:#05x}) read {value:#010x}, "

@@ -25,10 +25,13 @@ module rk_packer_checker (
     // Header channel intake
     input logic                                   req_valid,
     input logic                                   req_ready,
+    input logic [                 `RK_SLOT_W-1:0] req_header,
     input logic                                   snp_valid,
     input logic                                   snp_ready,
+    input logic [                 `RK_SLOT_W-1:0] snp_header,
     input logic                                   rsp_valid,
     input logic                                   rsp_ready,
+    input logic [                 `RK_SLOT_W-1:0] rsp_header,
     // Selection of the cycle
     input logic [                `RK_KINDS_W-1:0] kinds_next,
     input logic [`RK_CHANNELS*`RK_INIT_CRD_W-1:0] credit_count,
@@ -330,6 +333,36 @@ module rk_packer_checker (
   else $error("flit left with an empty slot while a packet with credits waited");
 
   // Intake handshakes
+  rk_valid_ready_checker #(
+      .WIDTH(`RK_SLOT_W)
+  ) u_req_intake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(req_valid),
+      .ready(req_ready),
+      .data (req_header)
+  );
+
+  rk_valid_ready_checker #(
+      .WIDTH(`RK_SLOT_W)
+  ) u_snp_intake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(snp_valid),
+      .ready(snp_ready),
+      .data (snp_header)
+  );
+
+  rk_valid_ready_checker #(
+      .WIDTH(`RK_SLOT_W)
+  ) u_rsp_intake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(rsp_valid),
+      .ready(rsp_ready),
+      .data (rsp_header)
+  );
+
   rk_valid_ready_checker #(
       .WIDTH(`RK_SLOT_W + `RK_SLOT_COUNT_W + 1)
   ) u_wrt_intake (

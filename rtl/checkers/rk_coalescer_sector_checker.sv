@@ -180,8 +180,9 @@ module rk_coalescer_sector_checker #(
   else $error("waiter of MSHR %0d served without sectors %h", follow_mshr_reg, missing);
 
   // Once the walk is done, two cycles after its last visit, a followed read
-  // that waited at link_down has an abort, or nothing of its MSHR is pending
-  // or asked and unanswered
+  // that waited at link_down has an abort or every sector it needs. Only its
+  // own sectors are judged, because an MSHR answered before link_down stays
+  // open, and a read taken after the link is up again may add a follow-up.
   logic walk_last_reg;
   logic walk_counted_reg;
   logic walk_done_reg;
@@ -200,9 +201,8 @@ module rk_coalescer_sector_checker #(
 
   answered_after_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_done_reg && following_reg && old_reg |->
-      aborted_reg || (pending[follow_mshr_reg] == '0 && asked_reg[follow_mshr_reg] == '0))
-  else $error("waiter of MSHR %0d still waits on the link after the walk", follow_mshr_reg);
+      walk_done_reg && following_reg && old_reg |-> aborted_reg || missing == '0)
+  else $error("waiter of MSHR %0d still lacks sectors %h after the walk", follow_mshr_reg, missing);
 
   // Waiter slots in use
   logic [WAITERS-1:0] busy_reg;

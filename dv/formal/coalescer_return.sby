@@ -7,7 +7,7 @@ timeout 1500
 abc bmc3
 
 [script]
-read_slang --top rk_coalescer_formal -U SYNTHESIS -G LINK=1 -G TRAFFIC=4 -G DOWN_BY=7 -G RETURN=1 -D COALESCER_RULES=6'b100000 -I . rk_ram_1r1w.v rk_fifo.v rk_fifo_ram.v rk_fifo_ram_pair.v rk_arb_rr.v rk_popcount8.v rk_axi_burst_decode.v rk_coalescer_intake.v rk_coalescer_pipeline.v rk_coalescer_slots.v rk_mshr_table.v rk_req_issue.v rk_write_buffer.v rk_coalescer.v rk_coalescer_formal.sv
+read_slang --top rk_coalescer_formal -U SYNTHESIS -G LINK=1 -G TRAFFIC=4 -G DOWN_BY=11 -G RETURN=1 -D COALESCER_RULES=6'b100000 -I . rk_ram_1r1w.v rk_fifo.v rk_fifo_ram.v rk_fifo_ram_pair.v rk_arb_rr.v rk_popcount8.v rk_axi_burst_decode.v rk_coalescer_intake.v rk_coalescer_pipeline.v rk_coalescer_slots.v rk_mshr_table.v rk_req_issue.v rk_write_buffer.v rk_coalescer.v rk_coalescer_formal.sv
 prep -top rk_coalescer_formal
 flatten
 techmap

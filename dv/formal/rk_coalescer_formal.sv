@@ -834,14 +834,11 @@ module rk_coalescer_formal #(
   logic checking;
   logic [MASK_W-1:0] on_the_way;
   logic follow_stale;
-  logic follow_settled;
   logic pipe_clear;
   logic [MSHRS-1:0] page_read_rows;
 
   assign checking = started_reg && rst_n;
   assign follow_stale = u_coal.u_table.stale_reg[follow_mshr_reg] || follow_aborted_reg;
-  assign follow_settled = outstanding_reg[follow_mshr_reg] == '0 &&
-      u_coal.u_table.pending_reg[follow_mshr_reg] == '0;
   assign pipe_clear = reads_in_pipe_reg[page_line_reg] == '0 &&
       (!page_big_reg || reads_in_pipe_reg[!page_line_reg] == '0);
 
@@ -909,7 +906,7 @@ module rk_coalescer_formal #(
         walk_in_bound : assert (walk_idle);
       end
       if (LINK && RULES[5] && walk_done_reg && following_reg && follow_old_reg) begin
-        answered_after_walk : assert (follow_aborted_reg || follow_settled);
+        answered_after_walk : assert (follow_aborted_reg || follow_missing == '0);
       end
       if (LINK && RETURN && RULES[5] && abort_valid) begin
         abort_only_owed : assert (owed_at_down_reg[abort_mshr]);
@@ -1014,6 +1011,10 @@ module rk_coalescer_formal #(
         cover (follow_serve && follow_returned_reg && !follow_aborted_reg && follow_missing == '0 &&
                aborts_reg != '0);
         return_in_walk : cover (link_up && !link_was_up_reg && u_coal.walk_active_reg);
+        joined_answered_after_return :
+        cover (walk_done_reg && following_reg && follow_old_reg && !follow_aborted_reg &&
+               follow_missing == '0 && (outstanding_reg[follow_mshr_reg] != '0 ||
+               u_coal.u_table.pending_reg[follow_mshr_reg] != '0));
         second_down : cover (link_down && link_went_down_reg);
       end
     end

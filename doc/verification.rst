@@ -1569,19 +1569,20 @@ coalescer_flush_cover    as coalescer_flush, single-sector bursts  reached: a re
                                                                    MSHR's ReadSectors was answered (step 15)                                                                           69 s
 coalescer_link           as coalescer, one link down by cycle 10   no MSHR aborted twice, no ReadData, ReadError or WriteDone after its MSHR's abort; the walk over within 21 cycles   bounded, depth 34:
                          for good, AR and AW starting in cycles 1  of ``link_down``; once it is over, no MSHR that waited on the link at ``link_down`` is busy or has a request        PASS 66 s
-                         to 6 and not after ``link_down``          unanswered, and the followed read that waited then has its abort or nothing of its MSHR pending or unanswered; no
-                                                                   sector comes twice to the followed read
+                         to 6 and not after ``link_down``          unanswered, and the followed read that waited then has its abort or every sector it needs; no sector comes twice
+                                                                   to the followed read
 coalescer_link_cover     as coalescer_link, single-sector reads,   reached: an answer received before ``link_down`` delivered after it (step 10), the walk over after aborting two     cover, depth 34: PASS
                          no writes                                 MSHRs (step 30)                                                                                                     12 s
 coalescer_return         as coalescer_link, single-sector reads,   as coalescer_link, and: an MSHR is aborted only if it was busy at the last ``link_down``; the MSHR of a followed    bounded, depth 34:
-                         no writes, AR starting in cycles 1 to 4,  read that has seen no ``link_down`` since the waiter output is not aborted                                          PASS 33 s
-                         one link down by cycle 7, the link back
+                         no writes, AR starting in cycles 1 to 4,  read that has seen no ``link_down`` since the waiter output is not aborted                                          PASS 299 s
+                         one link down by cycle 11, the link back
                          up from the second cycle after it and
                          down once more at most, one read after
                          the return
 coalescer_return_cover   as coalescer_return                       reached: a second link down (step 4), a read taken after the return served with all its sectors (step 12), the      cover, depth 34: PASS
-                                                                   link back up while the walk runs (step 18), the walk aborting an MSHR while a read taken after the return waits     16 s
-                                                                   (step 24) and that read served after it (step 25)
+                                                                   link back up while the walk runs (step 18), the walk aborting an MSHR while a read taken after the return waits     180 s
+                                                                   (step 24) and that read served after it (step 25), and a read answered before ``link_down`` still waiting when the
+                                                                   walk is over while the follow-up that the read taken after the return added to its MSHR is unanswered (step 33)
 client_snoop             ``rk_client_pipe``, SETS 8, MSHRS 4       a snoop of a line with a miss in flight updates the line's miss entries and gets the SnpResp the specification      k-induction, depth 4:
                                                                    gives (Snoops to the agent); a snoop that finds the line only in the writeback buffer gets I and the buffered       PASS 3 s
                                                                    dirty sectors; a dirty victim leaves its way in I, still busy; no miss entry opens for a line in the writeback
@@ -1687,13 +1688,20 @@ reaches the end of the walk for each link down the job allows.
 coalescer_return lets the link come back up from the second cycle after
 ``link_down``, since bring-up needs an INIT from the peer, and go down once
 more. Each read is of one sector and there are no writes. AR starts in cycles
-1 to 4 and the link goes down by cycle 7. Reads taken before it can then hold
+1 to 4 and the link goes down by cycle 11. Reads taken before it can then hold
 MSHRs at ``link_down``, and one more read may start once the link is back up.
-The walk of a link down by cycle 7 is over by step 28, so depth 34 holds that
-walk with a read taken after the return in flight, and the walk of a second
-link down that comes by step 12. For example, a read taken after the return
-may still wait for its answer when the walk aborts an older MSHR (step 24 in
-the cover job), and it must then be served, never aborted. Two reads after the
+The first ReadData reaches the coalescer at step 9, so a read can be answered
+before the first link down. Its MSHR is not busy then and stays open, and the
+read taken after the return may join it with a follow-up that is still on the
+link when the walk is over (step 33 in the cover job). This is why
+``answered_after_walk`` judges only the sectors that the followed read itself
+needs. A link down by cycle 7 would leave this case out, because no read can
+be answered by then, and would make the job about seven times faster. The walk
+of a link down by cycle 11 is over by step 32, so depth 34 holds that walk
+with a read taken after the return in flight, and the walk of a second link
+down that comes by step 12. For example, a read taken after the return may
+still wait for its answer when the walk aborts an older MSHR (step 24 in the
+cover job), and it must then be served, never aborted. Two reads after the
 return, or one read taken while the link is down, are left out, because with
 either of them each step of the search took about twice as long as the one
 before. Reads taken while the link is down, more reads or any writes after a

@@ -4,8 +4,10 @@
 // MemWrite reads its line from the write data RAMs (one per half) in the
 // cycle after it is picked, packs the sectors of its mask in ascending order
 // the cycle after that, and leaves as one or two data beats. Nothing new is
-// offered while the link is down, and link_down empties both senders, because
-// the tag table marks every unanswered request for sending again.
+// offered while the link is down, and link_down drops whatever the senders
+// hold but have not offered yet, because the tag table marks every unanswered
+// request for sending again. A beat already offered stays offered until the
+// packer takes it, which it does at once while the link is down.
 `include "rk_defs.vh"
 
 module rk_proxy_send #(
@@ -100,11 +102,28 @@ module rk_proxy_send #(
   // unsent, which keeps link_down off the picks' long paths.
   assign req_pick_enable = link_up && (!req_valid_reg || m_req_ready);
 
+  // Offered and not taken
+  reg  req_held_reg;
+  wire req_held_next = m_req_valid && !m_req_ready;
+
   always @(posedge clk) begin
-    if (!rst_n || link_down) begin
+    if (!rst_n) begin
+      req_held_reg <= 1'b0;
+    end else begin
+      req_held_reg <= req_held_next;
+    end
+  end
+
+  // At link_down only a header that waits on the packer is kept
+  always @(posedge clk) begin
+    if (!rst_n) begin
       req_valid_reg <= 1'b0;
+    end else if (link_down) begin
+      req_valid_reg <= req_held_next;
     end else if (req_pick_enable) begin
       req_valid_reg <= req_pick_valid;
+    end else if (m_req_valid && m_req_ready) begin
+      req_valid_reg <= 1'b0;
     end
   end
 
@@ -115,7 +134,7 @@ module rk_proxy_send #(
     end
   end
 
-  assign m_req_valid  = req_valid_reg && link_open;
+  assign m_req_valid  = req_valid_reg && (link_open || req_held_reg);
   assign m_req_header = req_header_reg;
 
   // Write data RAMs
@@ -222,6 +241,7 @@ module rk_proxy_send #(
   // Output beats
   reg                         out_valid_reg;
   reg                         out_second_reg;
+  reg                         out_held_reg;
   reg                         out_two_beats_reg;
   reg  [      `RK_SLOT_W-1:0] out_header_reg;
   reg  [      `RK_LINE_W-1:0] out_sectors_reg;
@@ -232,15 +252,28 @@ module rk_proxy_send #(
   wire                        out_take = out_offer && m_wrt_ready;
   wire                        out_done = out_take && out_last;
 
-  // A MemWrite cut by link_down after its first beat still offers its second,
-  // which the packer takes and drops while the link is down. The packer drops
-  // beats up to the end of a packet caught mid-way, so a withdrawn second beat
-  // would cost it the first packet after bring-up.
-  assign out_offer = out_valid_reg && !link_down && (link_up || out_second_reg);
+  // A beat that waits on the packer stays offered across link_down, and a
+  // MemWrite whose first beat was taken still offers its second, which the
+  // packer takes and drops while the link is down. The packer drops beats up
+  // to the end of a packet caught mid-way, so a withdrawn second beat would
+  // cost it the first packet after bring-up.
+  wire                        out_keep = out_held_reg || out_second_reg;
+
+  assign out_offer = out_valid_reg && (link_open || out_keep);
   assign out_load  = read_valid_reg && (!out_valid_reg || out_done);
 
   always @(posedge clk) begin
-    if (!rst_n || (link_down && !out_second_reg)) begin
+    if (!rst_n) begin
+      out_held_reg <= 1'b0;
+    end else begin
+      out_held_reg <= out_offer && !m_wrt_ready;
+    end
+  end
+
+  // A kept beat that ends its MemWrite in the link_down cycle leaves the
+  // register empty, since the read stage's beat behind it is dropped too
+  always @(posedge clk) begin
+    if (!rst_n || (link_down && (!out_keep || out_done))) begin
       out_valid_reg  <= 1'b0;
       out_second_reg <= 1'b0;
     end else if (out_load) begin

@@ -362,9 +362,25 @@ module rk_host_recall #(
     end
   end
 
+  // A header offered to the link port stays offered across link_down until
+  // it is taken, and the link port drops it. One loaded but not yet offered
+  // is dropped here.
+  reg  rsp_held_reg;
+  wire rsp_held_next = m_rsp_valid && !m_rsp_ready;
+
   always @(posedge clk) begin
-    if (!rst_n || link_down) begin
+    if (!rst_n) begin
+      rsp_held_reg <= 1'b0;
+    end else begin
+      rsp_held_reg <= rsp_held_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       rsp_valid_reg <= 1'b0;
+    end else if (link_down) begin
+      rsp_valid_reg <= rsp_held_next;
     end else if (rsp_load) begin
       rsp_valid_reg <= 1'b1;
     end else if (m_rsp_valid && m_rsp_ready) begin
@@ -378,7 +394,7 @@ module rk_host_recall #(
     end
   end
 
-  assign m_rsp_valid  = rsp_valid_reg && link_open;
+  assign m_rsp_valid  = rsp_valid_reg && (link_open || rsp_held_reg);
   assign m_rsp_header = rsp_header_reg;
 
   // Entry updates

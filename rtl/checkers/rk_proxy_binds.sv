@@ -2,7 +2,7 @@
 bind rk_proxy rk_proxy_checker u_proxy_checker (
     .clk            (clk),
     .rst_n          (rst_n),
-    .link_down      (link_down),
+    .link_up        (link_up),
     .home_request   (s_fab_req_valid),
     .request_room   (request_ready_unused),
     .accept_push    (data_complete),

@@ -4,7 +4,7 @@
 module rk_proxy_checker (
     input logic                        clk,
     input logic                        rst_n,
-    input logic                        link_down,
+    input logic                        link_up,
     input logic                        home_request,
     input logic                        request_room,
     input logic                        accept_push,
@@ -49,17 +49,38 @@ module rk_proxy_checker (
   assert property (@(posedge clk) disable iff (!rst_n) answer_push |-> answer_room)
   else $error("answer queue overflow");
 
-  // Link channels hold until taken, except across link_down
+  // Link channels hold until taken, across link_down too
   req_held :
-  assert property (@(posedge clk) disable iff (!rst_n || link_down)
-      rst_n && req_valid && !req_ready |=> link_down || (req_valid && $stable(req_header)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && req_valid && !req_ready |=> req_valid && $stable(req_header))
   else $error("MemRead or MemClaim changed before it was taken");
 
   wrt_held :
-  assert property (@(posedge clk) disable iff (!rst_n || link_down)
-      rst_n && wrt_valid && !wrt_ready |=>
-      link_down || (wrt_valid && $stable({wrt_header, wrt_count, wrt_last})))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && wrt_valid && !wrt_ready |=> wrt_valid && $stable({wrt_header, wrt_count, wrt_last}))
   else $error("MemWrite beat changed before it was taken");
+
+  // While the link is down only a beat offered before, or the second beat of
+  // a MemWrite whose first has left, may be offered
+  req_none_new_while_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !(req_valid && !req_ready) |=> link_up || !req_valid)
+  else $error("MemRead or MemClaim offered while the link is down");
+
+  wrt_none_new_while_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !(wrt_valid && (!wrt_ready || !wrt_last)) |=> link_up || !wrt_valid)
+  else $error("MemWrite offered while the link is down");
+
+  // The tag table sends an unanswered request again after bring-up, so a
+  // beat kept across link_down must be taken, and dropped, before then
+  req_taken_while_down :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !link_up |-> req_ready)
+  else $error("MemRead or MemClaim not taken while the link is down");
+
+  wrt_taken_while_down :
+  assert property (@(posedge clk) disable iff (!rst_n) wrt_valid && !link_up |-> wrt_ready)
+  else $error("MemWrite beat not taken while the link is down");
 
   wrt_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -67,10 +88,14 @@ module rk_proxy_checker (
   else $error("MemWrite beat with a bad slot count");
 
   link_rsp_held :
-  assert property (@(posedge clk) disable iff (!rst_n || link_down)
-      rst_n && link_rsp_valid && !link_rsp_ready |=>
-      link_down || (link_rsp_valid && $stable(link_rsp_header)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && link_rsp_valid && !link_rsp_ready |=> link_rsp_valid && $stable(link_rsp_header))
   else $error("RecallAck or DeviceFlushDone changed before it was taken");
+
+  link_rsp_none_new_while_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !(link_rsp_valid && !link_rsp_ready) |=> link_up || !link_rsp_valid)
+  else $error("RecallAck or DeviceFlushDone offered while the link is down");
 
   // Fabric port sides hold until taken
   prsp_held :

@@ -73,7 +73,8 @@ module rk_proxy_order_checker #(
   localparam ENTRY_W = $clog2(RECALLS);
   localparam COUNT_W = 16;
 
-  // Link sends. A MemWrite leaves with its first beat.
+  // Link sends. A MemWrite leaves with its first beat, and its second beat
+  // follows even across link_down.
   logic wrt_second_reg;
 
   wire req_send = req_valid && req_ready &&
@@ -81,7 +82,7 @@ module rk_proxy_order_checker #(
   wire wrt_send = wrt_valid && wrt_ready && !wrt_second_reg && (wrt_opcode == `RK_OP_MEM_WRITE);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || link_down) begin
+    if (!rst_n) begin
       wrt_second_reg <= 1'b0;
     end else if (wrt_valid && wrt_ready) begin
       wrt_second_reg <= !wrt_last;

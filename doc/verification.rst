@@ -1438,8 +1438,13 @@ The ``proxy_faults`` group holds ``write_cut_at_link_down``. The device is
 reset 0 to 23 cycles before a full-line MemWr, a cycle later each round, until
 the host's link goes down between the two beats of its MemWrite. The MemWrite
 must then be sent again after bring-up and retire, and GPU memory must hold
-its data. The group is kept apart because the packer checker stops the
-simulator on such a fault and would cut the proxy group short.
+its data. In ``write_waiting_at_link_down`` the home sends 40 full-line MemWr
+with a MemRd after each, faster than flits carry them, and the device is reset
+20 to 82 cycles into the stream, two cycles later each round, until the link
+goes down while a MemWrite beat waits on the packer's full WRT queue. Every
+request must be answered after bring-up and GPU memory must hold every write.
+The group is kept apart because the packer checker stops the simulator on
+such a fault and would cut the proxy group short.
 
 ``proxy.event`` records the cases of the tests above, among them all read tags
 in use, credits used up on each outbound fabric channel and on ``s_fab_req``

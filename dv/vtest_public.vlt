@@ -38,7 +38,9 @@ public_flat_rd -module "rk_coalescer" -var "walk_active_reg"
 public_flat_rd -module "rk_coalescer" -var "walk_index_reg"
 public_flat_rd -module "rk_coalescer_intake" -var "queue_count_reg"
 public_flat_rd -module "rk_coalescer_intake" -var "queue_head_reg"
-// The WRT sender's beat state at link_down, which the proxy fault test watches
+// The senders' beat state and offers at link_down, which the proxy fault tests watch
 public_flat_rd -module "rk_proxy_send" -var "link_down"
 public_flat_rd -module "rk_proxy_send" -var "out_valid_reg"
 public_flat_rd -module "rk_proxy_send" -var "out_second_reg"
+public_flat_rd -module "rk_proxy_send" -var "m_req_*"
+public_flat_rd -module "rk_proxy_send" -var "m_wrt_*"

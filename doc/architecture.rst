@@ -1082,9 +1082,11 @@ copy of the tag for each RAM, reads its two halves from the write data RAMs in
 the next cycle and packs the sectors of its mask in the one after, one data
 beat a cycle. A write is sendable only after its MemWrAccept has gone to the
 fabric port, so MemWrRetired can never overtake it. At ``link_down`` the
-senders are emptied and the tag table resends every unanswered request after
-bring-up, but a MemWrite whose first beat was taken still offers its second,
-which the link port takes and drops. MEM_WRITE beats find their
+senders drop what they have not yet offered, and the tag table resends every
+unanswered request after bring-up. A header or beat already offered stays
+offered until the link port takes it, and a MemWrite whose first beat was
+taken still offers its second. The link port drops both, because the link is
+down. MEM_WRITE beats find their
 tag in a 256-entry table indexed by the home's ``txn``.
 
 RSP and DAT beats from the link port enter an input register each, which costs

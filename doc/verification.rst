@@ -1634,6 +1634,12 @@ proxy_order              ``rk_proxy``, TAGS 4, WRITE_TAGS 1, home  requests of t
                                                                    and data; a RecallLine is offered only once every answer counted in before its Recall was delivered or dropped
 proxy_cover              as proxy_order                            reached: a MemClaimDone delivered and a RecallLine after a delivered answer (step 11), MEM_READ data delivered      cover, depth 18: PASS
                                                                    (step 14), a MemRead sent behind a retired MemWrite of its line (step 17)                                           76 s
+proxy_send               ``rk_proxy_send``, TAGS 4, free tag       an offered header or beat stays offered with its payload until it is taken, across ``link_down`` too; the second    full: PASS 76 s
+                         table, link state and packer ready        beat of a MemWrite follows its first at once; nothing new is offered while the link is down; once the packer has
+                                                                   taken every beat offered while the link was down, no request picked before the last ``link_down`` is offered on an
+                                                                   up link
+proxy_send_cover         as proxy_send                             reached: a header kept across ``link_down`` (step 3), a first MemWrite beat kept across it (step 5), and the        cover, depth 8: PASS
+                                                                   second beat offered after a first taken in the ``link_down`` cycle (step 6)                                         24 s
 =======================  ========================================  ==================================================================================================================  ======================
 
 Notes on the jobs
@@ -1761,6 +1767,15 @@ step 17. Writes that pass reads waiting for a tag, resends after a link down
 and the device flush are not reached, and order across REQ and WRT is checked
 only behind a MemWrite.
 
+proxy_send takes the senders alone, with the tag table's picks and contents,
+the link state and the packer's ready free. The link state follows the link
+port's rule that ``link_up`` falls only in the ``link_down`` cycle. Every line
+in the tag table carries the count of link downs so far in its lowest bit, so
+a header or first beat on an up link that was picked before the last link down
+shows as a stale bit. That property holds only while the packer takes what is
+offered on a down link, as the link port does, so it stops being checked once
+the free ready has refused such an offer.
+
 Recall trackers. The wrapper's link port holds up to 5 answers per channel
 (``HELD_MAX``) and drops them all while the link is down. The wrapper counts
 the answers each tracker must follow as the specification defines them, rather
@@ -1799,10 +1814,10 @@ Each property group was seen to fail on a one-line fault planted in a copy of
 the RTL. These are deliberate test bugs and never enter the product.
 ``dv/formal/planted.sh`` (outside make) applies each fault of the recall,
 handler, fifo_ram_pair, distributor_read, distributor_write, mshr_table, coalescer,
-coalescer_flush, coalescer_link, coalescer_return, drain and client jobs to a
+coalescer_flush, coalescer_link, coalescer_return, drain, proxy_send and client jobs to a
 copy of its RTL file and runs the job as a bounded search, which must fail
 within 600 seconds. The search runs 24 steps for the recall, fifo_ram_pair,
-mshr_table, handler and client_mshr jobs and for drain_once and drain_range, and the job's
+mshr_table, handler, client_mshr and proxy_send jobs and for drain_once and drain_range, and the job's
 own depth for the others (client_owner at the default depth of 20,
 client_evict and client_evict_mix at their own 83 and 84). It leaves out the
 helper invariants of handler_order, so that the failure names a property.
@@ -1852,6 +1867,11 @@ proxy_order        ``rk_proxy_tags.v``: ``holding`` without its ``(~write_reg & 
 proxy_order        ``rk_proxy_tags.v``: ``~answered_reg`` in ``holding`` as ``~sent_reg``                      ``req_in_line_order``, step 13
 proxy_order        ``rk_proxy.v``: the answer queue keeps ERR OK instead of ``rsp_err``                        ``rsp_in_arrival_order``, step 11
 proxy_order        ``rk_host_recall.v``: an entry leaves ANSWERS once ``rsp_wait_reg`` alone is zero           ``recall_after_answers``, step 7
+proxy_send         ``rk_proxy_send.v``: the REQ valid gated by ``link_open`` alone                             ``req_held``, step 3
+proxy_send         ``rk_proxy_send.v``: ``link_down`` keeps a header not yet offered                           ``req_none_stale``, step 3
+proxy_send         ``rk_proxy_send.v``: a MemWrite that ends in the ``link_down`` cycle lets the read stage    ``wrt_none_stale``, step 6
+                   load in its place (the output clear without ``out_done``)
+proxy_send         ``rk_proxy_send.v``: ``out_keep`` without ``out_second_reg``                                ``wrt_second_follows``, step 5
 mshr_table         ``rk_mshr_table.v``: ``retiring`` compares the waiter count ``<= 1`` in place of ``== 0``   ``retire_served``, step 2
 mshr_table         ``rk_mshr_table.v``: ``retiring`` takes ``1'b1`` in place of the outstanding test           ``retire_answered``, step 3
 mshr_table         ``rk_mshr_table.v``: an issue no longer clears ``pending_next[entry]``                      ``request_once``, step 3

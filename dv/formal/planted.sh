@@ -206,6 +206,15 @@ plant proxy_answer_error_dropped proxy_order rtl/host/rk_proxy.v \
     ".s_data ({rsp_tag, rsp_fab_op, rsp_err})," ".s_data ({rsp_tag, rsp_fab_op, \`RK_ERR_OK}),"
 plant proxy_recall_data_ignored proxy_order rtl/host/rk_host_recall.v \
     "if (!owed_load_reg[entry] && dat_wait_reg[entry] == ZERO_COUNT &&" "if ("
+plant proxy_send_header_withdrawn proxy_send rtl/host/rk_proxy_send.v \
+    "assign m_req_valid  = req_valid_reg && (link_open || req_held_reg);" \
+    "assign m_req_valid  = req_valid_reg && link_open;"
+plant proxy_send_header_kept_unoffered proxy_send rtl/host/rk_proxy_send.v \
+    "req_valid_reg <= req_held_next;" "req_valid_reg <= req_valid_reg;"
+plant proxy_send_write_loaded_at_link_down proxy_send rtl/host/rk_proxy_send.v \
+    "(link_down && (!out_keep || out_done))" "(link_down && !out_keep)"
+plant proxy_send_second_beat_dropped proxy_send rtl/host/rk_proxy_send.v \
+    "out_keep = out_held_reg || out_second_reg;" "out_keep = out_held_reg;"
 
 plant client_fill_cache_state client_owner rtl/host/rk_client_pipe.v \
     "state_write_entry = {complete_busy, filled_state, filled_valid, filled_dirty};" \

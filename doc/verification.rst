@@ -2289,8 +2289,9 @@ verdict. One group run failed, top_agent_reset on seed 1
 (``random_reset_pairs_any_timing``, group seed 7943), on the packer's intake
 checker. It is a fault of the host agent's proxy, older than this RTL: in the
 cycle of a link down the proxy withdrew a MemWrite beat offered to a full WRT
-queue, against the valid-hold rule. It loses no write and is listed in the
-README's known issues. The run has not been repeated alone.
+queue, against the valid-hold rule. It lost no write. The proxy's senders now
+keep an offered beat across the link down, and that group run, repeated alone
+at scale 2, passes on them and still fails on the senders before the change.
 
 ==========  ==========================================================  ==========  ============
 seeds       command                                                     group runs  result

@@ -83,6 +83,7 @@ module rk_client_answer #(
   // Waiter walk
   reg  [3:0] sent_reg;
   reg        beat_reg;
+  reg        waiting_reg;
   reg  [3:0] hold_reg;
   wire [3:0] fresh;
   wire [3:0] live;
@@ -101,8 +102,10 @@ module rk_client_answer #(
   assign live = fresh & ~sent_reg;
 
   // A packet whose first beat has left is finished even if a link down made
-  // it stale, so the link port never sees half a packet.
-  assign current = beat_reg ? hold_reg : (live & (~live + 4'd1));
+  // it stale, so the link port never sees half a packet. A beat offered and
+  // not yet taken stays offered the same way, because the RSP arbiter may
+  // serve the proxy first in the link_down cycle.
+  assign current = (beat_reg || waiting_reg) ? hold_reg : (live & (~live + 4'd1));
   assign current_index = {current[3] | current[2], current[3] | current[1]};
 
   wire [`RK_TAG_W-1:0] current_tag = head_tags[current_index*`RK_TAG_W+:`RK_TAG_W];
@@ -191,8 +194,16 @@ module rk_client_answer #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      waiting_reg <= 1'b0;
+    end else begin
+      waiting_reg <= offer && !send_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       hold_reg <= 4'd0;
-    end else if (send_fire && !packet_done) begin
+    end else if ((send_fire && !packet_done) || (offer && !send_fire)) begin
       hold_reg <= current;
     end
   end

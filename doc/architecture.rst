@@ -1011,14 +1011,16 @@ there a read or write of the line waits.
 Link down
 ~~~~~~~~~
 
-Every request carries the link epoch, a 4-bit count of ``link_down`` pulses.
-A request from before a link down finishes its local work (its miss completes
-and fills the cache), and the answer queue drops its answer. A request would
-be answered wrongly only if it lived through sixteen link downs. The link port
-drops the rest of a packet at link down, so a WriteSectors may be cut after
-its first beat. The write intake drops such a write and takes the next beat
-as a new packet. A write whose last beat was taken is whole and is performed
-like any other request from before the link down.
+Every request carries the link epoch, a 4-bit count of ``link_down`` pulses. A
+request from before a link down finishes its local work (its miss completes
+and fills the cache), and the answer queue drops its answer. An answer that is
+already offered to the link port, or has a beat taken, is still handed over,
+and the link port drops it. A request would be answered wrongly only if it
+lived through sixteen link downs. The link port drops the rest of a packet at
+link down, so a WriteSectors may be cut after its first beat. The write intake
+drops such a write and takes the next beat as a new packet. A write whose last
+beat was taken is whole and is performed like any other request from before
+the link down.
 
 Fabric port (``rk_fabric_port``)
 --------------------------------

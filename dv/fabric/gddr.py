@@ -31,6 +31,7 @@ class Gddr:
     a random share of bursts at `error_rate`, are answered SLVERR, and an
     erroring write leaves memory unchanged. `write_error_lines` fails writes alone, and
     `fetch_error_lines` fails only reads by the maintenance engine (IDs from 0x80).
+    While `write_hold` is set, AW and W are not ready.
     """
 
     def __init__(self, dut, seed, latency=40, jitter=8, ready_rate=0.8, valid_rate=0.85, prefix="m_axi",
@@ -49,6 +50,7 @@ class Gddr:
         self.write_error_lines = set()
         self.fetch_error_lines = set()
         self.error_rate = 0.0
+        self.write_hold = False
         self.cycle = 0
         self.reads_done = 0
         self.writes_done = 0
@@ -134,8 +136,10 @@ class Gddr:
     def drive(self):
         rng = self.rng
         self.signal("arready").value = int(rng.random() < self.ready_rate)
-        self.signal("awready").value = int(rng.random() < self.ready_rate)
-        self.signal("wready").value = int(bool(self.write_addresses) and rng.random() < self.ready_rate)
+        # the draws are made while writes are held too, so holding them leaves the random sequence alone
+        self.signal("awready").value = int(rng.random() < self.ready_rate and not self.write_hold)
+        self.signal("wready").value = int(bool(self.write_addresses) and rng.random() < self.ready_rate
+                                          and not self.write_hold)
 
         # a burst, once started, runs to its last beat
         if self.current_read is None and rng.random() < self.valid_rate:

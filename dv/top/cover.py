@@ -40,6 +40,7 @@ event_cover = coverage_section(
         "stale_writeback", "device_reset_in_traffic", "host_reset_in_traffic",
         "access_first_cycle_after_device_reset", "access_first_cycle_after_host_reset",
         "request_in_receive_buffer_at_link_down",
+        "memwrite_waiting_at_link_down",
         "sectors_discarded_granule",
     ]),
 )

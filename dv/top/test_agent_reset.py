@@ -554,6 +554,203 @@ async def proxy_answer_taken_at_link_down(dut):
     env.finish("proxy_answer_taken_at_link_down")
 
 
+# MemWrite waiting for WRT credits at a device reset
+
+FILLER_WRITES = 128
+BURST_WRITES = 64
+# Device resets relative to the run-out of credits that the first round measures. The INIT with
+# JUST_RESET reaches the host 9 cycles after the reset starts, so its link goes down from 13 cycles before
+# the run-out to 13 after.
+WAITING_RESET_OFFSETS = (-22, -16, -12, -9, -6, -3, 0, 4)
+
+
+class HostWrtCredits:
+    """The host agent's WRT credits and the MemWrites it sends, from the flits at its PHY.
+
+    The credits load from each INIT the host receives while its own link is
+    down, or from an INIT with JUST_RESET, which also takes the host's link
+    down. No flit is corrupted here, so every sequenced flit the host receives
+    is taken in order. A MemWrite waits while the oldest write of `watched` that
+    has had its MemWrAccept is not on the link and needs more slots than the
+    credits left.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.credits = None
+        self.host_up = False
+        self.next_seq = 0
+        self.sent = {}
+        self.watched = set()
+        self.waiting_since = None
+        self.link_downs = []
+
+    def waiting(self):
+        if self.credits is None:
+            return False
+        unsent = [request for request in self.env.home.proxy.values()
+                  if request.op == defs.FAB_MEM_WR and request.accepted and request.line in self.watched
+                  and request.line not in self.sent]
+        if not unsent:
+            return False
+        oldest = min(unsent, key=lambda request: request.number)
+        return self.credits < defs.popcount(oldest.mask) + 1
+
+    async def run(self):
+        env = self.env
+        dut = env.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.host_rst_n.value):
+                self.credits = None
+                self.host_up = False
+                continue
+
+            # credits the device gives and returns
+            if int(dut.host_rx_valid.value) and crc_good(int(dut.host_rx_flit.value)):
+                flit = Flit.decode(int(dut.host_rx_flit.value))
+                if flit.word.init:
+                    if flit.word.just_reset and self.host_up:
+                        self.link_downs.append((env.cycle, self.waiting()))
+                    if flit.word.just_reset or not self.host_up:
+                        self.credits = (flit.slot(0) >> 16) & 0xFFFF
+                elif flit.word.sequenced and self.credits is not None:
+                    self.credits += flit.word.credits[defs.CH_WRT]
+
+            # WRT packets the host starts
+            if int(dut.host_tx_valid.value):
+                flit = Flit.decode(int(dut.host_tx_flit.value))
+                self.host_up = not flit.word.init
+                if flit.word.init:
+                    self.next_seq = 0
+                elif flit.word.sequenced and flit.word.seq == self.next_seq:
+                    self.next_seq = (self.next_seq + 1) % defs.SEQ_MOD
+                    for index, kind in enumerate(flit.word.kinds):
+                        if kind == defs.KIND_WRT:
+                            header = Header.decode(flit.slot(index))
+                            self.credits -= header.data_slots + 1
+                            self.sent.setdefault(header.line, env.cycle)
+
+            if self.waiting_since is None and self.waiting():
+                self.waiting_since = env.cycle
+
+
+def posted_write(home, line, sectors, requests):
+    request = yield from home._proxy_write(line, sectors)
+    requests.append(request)
+
+
+async def memwrite_at_full_wrt_round(env, credits, number, offset):
+    """One round of device_reset_with_memwrite_at_full_wrt. With `offset` None the reset follows the run-out
+    of credits as it is seen, and otherwise comes `offset` cycles into the burst. Returns the cycles from
+    the burst's start to the run-out, to the reset and to the host's link down, and whether a MemWrite
+    waited at that link down."""
+    home = env.home
+    gddr = env.gddr
+    base = 0x9000 + 0x100 * number
+    lines = env.gpu_lines(BURST_WRITES, base=base)
+    fillers = env.gpu_lines(FILLER_WRITES, base=base + 0x40)
+
+    # claim every line, so that the filter covers the writes
+    claims = [home._directed(home._proxy_read(line, claim=True)) for line in lines + fillers]
+    await env.wait_until(lambda: all(claim.fired for claim in claims), 4000, "MemClaimDone of every line")
+    images = {line: bytearray(gddr.read_line(line)) for line in lines}
+
+    # orphaned MemWrites hold every tracker of the device's handler
+    gddr.write_hold = True
+    for line in fillers:
+        home._directed(home._proxy_write(line, {0: bytes(env.rng.getrandbits(8) for _ in range(16))}))
+    await env.wait_until(lambda: all(line in credits.sent for line in fillers)
+                         and credits.credits == defs.RX_DEPTH[defs.CH_WRT], 4000,
+                         "the filler MemWrites taken from the device's WRT receive buffer")
+    await hold_reset(env, "host", hold=4)
+    await env.wait_link_up()
+
+    # the burst, one MemWr a cycle
+    credits.watched = set(lines)
+    credits.waiting_since = None
+    downs = len(credits.link_downs)
+    requests = []
+    start = env.cycle
+    for index, line in enumerate(lines):
+        mask = defs.FULL_MASK if index % 2 == 0 else env.rng.randrange(1, defs.FULL_MASK)
+        sectors = {sector: bytes(env.rng.getrandbits(8) for _ in range(16)) for sector in defs.mask_sectors(mask)}
+        for sector, data in sectors.items():
+            images[line][16 * sector:16 * sector + 16] = data
+        env.sched.spawn(posted_write(home, line, sectors, requests))
+        await env.wait_cycles(1)
+
+    # the device reset, then GPU memory takes writes again
+    if offset is None:
+        await env.wait_until(lambda: credits.waiting_since is not None, 2000, "a MemWrite waiting for WRT credits")
+        await env.wait_cycles(4)
+    elif start + offset > env.cycle:
+        await env.wait_cycles(start + offset - env.cycle)
+    reset = env.cycle
+    gddr.write_hold = False
+    await hold_reset(env, "dev", hold=2)
+    await env.wait_until(lambda: len(credits.link_downs) > downs, 200, "the host's link down")
+    down, waiting = credits.link_downs[-1]
+    if waiting:
+        env.coverage.event("memwrite_waiting_at_link_down")
+
+    # every write done and in GPU memory
+    await env.wait_link_up()
+    await env.wait_until(lambda: env.filter.trusted, 20000, "DeviceFlushDone after the device reset")
+    assert not env.filter.writes_open_at_flush_done, \
+        f"DeviceFlushDone reached the device with MemWrites {env.filter.writes_open_at_flush_done} open"
+    await env.wait_until(lambda: len(requests) == len(lines) and all(request.retired for request in requests), 4000,
+                         f"MemWrRetired of all {len(lines)} writes, round {number}")
+    failed = [hex(request.line) for request in requests if request.err != defs.ERR_OK]
+    assert not failed, f"MemWrRetired with an error for lines {failed}"
+    for line in lines:
+        assert gddr.read_line(line) == bytes(images[line]), f"GPU memory line {line:#x} differs from the home's write"
+    run_out = None if credits.waiting_since is None else credits.waiting_since - start
+    env.dut._log.info(f"round {number}: burst from cycle {start}, credits ran out {run_out} cycles into it, "
+                      f"device reset at {reset - start}, host link down at {down - start}, MemWrite waiting {waiting}")
+    return run_out, reset - start, down - start, waiting
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def device_reset_with_memwrite_at_full_wrt(dut):
+    """GPU memory takes no writes, and the home sends 64 MemWr to distinct lines, one a cycle, half of them
+    full lines and half with random masks, until the host agent's WRT credits run out and its proxy has
+    MemWrites waiting. The device agent is then reset. Every write is sent again, MemWrRetired comes
+    without error, DeviceFlushDone comes after the last MemWriteDone, and GPU memory holds each line as
+    the home wrote it.
+
+    The proxy has as many tags as the handler has trackers, so within one session the handler takes every
+    MemWrite off the WRT receive buffer. Each round therefore first leaves 128 MemWrites in the trackers
+    and resets the host agent, and the orphaned trackers, which wait for GPU memory, leave the burst in the
+    buffer. The burst is larger than the credits by about 200 slots, so the proxy still has writes to offer
+    once the packer's WRT queue is full. The first round resets the device a few cycles after the credits
+    are seen to run out, and the others at offsets around that moment, so that the host's link goes down
+    before it in some rounds and while a MemWrite waits in others.
+    """
+    env = Loopback(dut, fabric_hold=0.0)
+    credits = HostWrtCredits(env)
+    cocotb.start_soon(credits.run())
+    await env.start()
+    env.fabric.send_gap_rate = 0.0
+    await wait_trusted(env)
+
+    first = await memwrite_at_full_wrt_round(env, credits, 0, None)
+    rounds = [first]
+    run_out = first[0]
+    for number, offset in enumerate(WAITING_RESET_OFFSETS, start=1):
+        rounds.append(await memwrite_at_full_wrt_round(env, credits, number, run_out + offset))
+    dut._log.info(f"run-out, reset, host link down (cycles into the burst), MemWrite waiting: {rounds}")
+
+    early = [down for run_out, _, down, waiting in rounds if not waiting and (run_out is None or run_out > down)]
+    waited = [down for _, _, down, waiting in rounds if waiting]
+    assert waited, f"no link down came while a MemWrite waited for WRT credits: {rounds}"
+    assert early, f"every link down came after the WRT credits ran out: {rounds}"
+    await env.settle()
+    env.filter.check_quiet()
+    env.finish("device_reset_with_memwrite_at_full_wrt")
+
+
 # Random reset pairs
 
 @dataclass

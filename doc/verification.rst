@@ -278,6 +278,10 @@ group                 test                                         checks
 \                     ``host_reset_soon_after_device_reset``       the same with the device reset first and the host 0 to 60 cycles later, every third cycle
 \                     ``proxy_answer_taken_at_link_down``          PHY delays 2 and no m_fab_dat credit: a device reset 0 to 5 cycles after MemReadData(X) leaves, held two cycles and then
                                                                    one, and a MemWr of X 40 cycles later: the MemWrite is sent at once and MemWrRetired comes once the credits return
+\                     ``device_reset_with_memwrite_at_full_wrt``   a burst of 64 MemWr (full and random masks) runs out the host's WRT credits while orphaned trackers of a host reset fill the
+                                                                   handler and GPU memory takes no writes, and the device is reset at offsets around that moment, so that the host's link goes
+                                                                   down before it and while a MemWrite waits: every write is sent again and lands in GPU memory, and DeviceFlushDone follows
+                                                                   the last MemWriteDone
 \                     ``random_reset_pairs_any_timing``            56 trials, each with new PHY delays (0 to 24 each way), traffic both ways, dirty GPU-memory lines in CPU caches and in half
                                                                    the trials a recall in flight, then a reset of either agent (1 to 8 cycles, often one edge) and of the other 0 to 60 cycles
                                                                    later or not at all: each trial drains clean with its last session's flits taken in order
@@ -463,6 +467,10 @@ above. The ``top.event`` bin ``request_in_receive_buffer_at_link_down`` counts
 a device reset that finds ReadSectors in the host's REQ receive buffer when
 the host's link goes down. The testbench counts them at the host's PHY, as
 the REQ headers that arrived less the REQ credits the host returned.
+The bin ``memwrite_waiting_at_link_down`` counts a device reset whose INIT
+reaches the host while a MemWrite that the home has had MemWrAccept for
+waits for WRT credits, with the credits taken from the flits at the host's
+PHY.
 ``top.ring.opcode_x_irq`` and ``top.flush.granule_x_size`` cross the
 ring commands with their options.
 

@@ -156,3 +156,12 @@ top_spec_rules_FILES  := $(TOP_FILES)
 top_spec_rules_MODULE := test_spec_rules
 top_spec_rules_DIR    := dv/top
 top_spec_rules_SEED   := 28
+
+# One agent reset while the other offers packets at transmit channels with no credit left
+TEST_GROUPS += top_reset_full_queues
+
+top_reset_full_queues_TOP    := tb_loopback
+top_reset_full_queues_FILES  := $(TOP_FILTER64_FILES)
+top_reset_full_queues_MODULE := test_reset_full_queues
+top_reset_full_queues_DIR    := dv/top
+top_reset_full_queues_SEED   := 29

@@ -224,100 +224,112 @@ group               test                                   checks
                                                            goes down as it takes the first four-slot beat: the read may get SLVERR, every later read returns its data
 ==================  =====================================  ============================================================================================================================
 
-The groups of GPU memory, the ring, the corner cases, one-agent resets and the
-filter figures run on a second build of the same top with
-``RK_TB_FILTER_ENTRIES=64`` (``dv/top/tb_filter64.f``). The filter then has 64
-entries in eight sets, and recalls never stop. ``perf_proxy`` runs at the
+The groups of GPU memory, the ring, the corner cases, one-agent resets, resets
+at full transmit queues and the filter figures run on a second build of the
+same top with ``RK_TB_FILTER_ENTRIES=64`` (``dv/top/tb_filter64.f``). The
+filter then has 64 entries in eight sets, and recalls never stop. ``perf_proxy`` runs at the
 shipped size. A test named after a case of ``dv/tests/cases`` replays that
 case at the top, and where the case asks for a filter of one way, the test
 fills a set of eight ways instead.
 
-====================  ===========================================  ============================================================================================================================
-group                 test                                         checks
-====================  ===========================================  ============================================================================================================================
-``top_gpu_memory``    ``cpu_and_gpu_mixed``                        use case 2: four CPU caches read, write, claim and evict lines of 160 regions while the GPU uses the same lines directly, in
-                                                                   its L1 and through the link; at least 20 recalls
-\                     ``cpu_and_gpu_mixed_crc_errors``             the same over 120 regions with random CRC errors both ways
-\                     ``shared_fill_over_dirty_client_line``       the CRC error traffic under seed 142584 at any run seed: a GPU write leaves the client's line M, a GPU read gets E for it,
-                                                                   and CPU loads after a SnpShared see the write
-\                     ``proxy_order_on_one_line``                  a CPU store, its eviction (MemWr) and a load by another CPU (MemRd) of one line, 24 times: the load sees the store
-``top_ring``          ``ring_after_device_reset``                  the device alone reset once the link is up, then a flush under reads, a FENCE, and a malformed command with RESTART
-\                     ``page_flush_every_granule``                 use case 4: PAGE_FLUSH of 4 KB and 64 KB pages at each granule, posted by CPU stores during GPU reads of the page
-\                     ``ring_wrap_and_full``                       a ring of four commands posted full, then in batches until the indices wrap five times
-\                     ``malformed_commands``                       each malformed case stops the ring (cause 1) and logs its index with COUNT 0, then RESTART
-\                     ``fetch_error``                              SLVERR on a fetch stops the ring (cause 2), then RESTART
-\                     ``completion_interrupt``                     ``irq`` and RING_COMPLETE with and without the command's IRQ flag, clear and enable
-\                     ``filter_drain_under_traffic``               FILTER_DRAIN of 48 regions while CPU traffic keeps the 64 entries full elsewhere
-\                     ``fence_after_flush_and_drain``              PAGE_FLUSH, FILTER_DRAIN and FENCE posted together complete in order
-\                     ``drain_bound_under_inserting_reads``        FILTER_DRAIN of 40 regions while CPU reads insert regions of the range: the drain ends within the specification's length,
-                                                                   every region held at its start is recalled, and a FENCE behind it completes
-\                     ``device_reset_mid_flush``                   device reset while a flush waits on reads, accesses in the first cycle after it, and a new flush completes
-\                     ``ring_line_published_in_parts``             from indices 0, 3 and 6, one command published alone, then two with the second malformed: the ring stops at its index
-\                     ``reset_at_ring_completion``                 a FENCE with IRQ, then a device reset at each edge from the one that takes its fetch beat to three past its ``irq``,
-                                                                   measured first in a run without reset, so some resets come before the completion and some after: after each the ring
-                                                                   bits of IRQ_STATUS, the ring registers and the ring error log read 0, and ``irq`` stays low with the ring bits enabled
-\                     ``reset_at_ring_error``                      the same sweep around a malformed command that stops the ring, for RING_ERROR in IRQ_STATUS, STOPPED and RING_ERROR
-``top_corners``       ``victim_being_written_back``                a full set whose lines CPU caches hold dirty and are evicting (MemWr) when a ninth region makes the device recall
-\                     ``snoop_hits_client_line_in_flight``         sector reads of GPU-memory lines through the link, with CPU RdUniques put ahead of at least 8 client misses
-\                     ``flush_races_coalesced_read``               an MSHR with four waiters and a follow-up outstanding (DDR latency 1,500) when the flush of its page starts
-\                     ``req_credits_exhausted_during_recall``      384 GPU reads of GPU-memory lines fill the client MSHRs and the device's REQ credits while their MemRds wait behind recalls
-\                     ``recall_overtakes_proxy_answer``            CPUs read, claim and write lines of 12 regions of one set at once
-\                     ``recall_meets_home_forwarded_data``         the home holds RecallLine of X until the CPU's transaction waits on its MemRd, three rounds
-\                     ``gpu_write_order_through_client_cache``     W2 to the same bytes waits for W1's B and ends in the line
-``top_agent_reset``   ``device_reset_in_all_use_cases``            device reset under use cases 1 to 4, an access on every port in its first cycle, lookups held until DeviceFlushDone
-\                     ``host_reset_in_all_use_cases``              host reset under use cases 1 to 4 with a recall in flight; the flush still completes
-\                     ``reset_device_flush_done_order``            both parts of the case, the device reset just after MemReadData reaches the host's PHY input, usually with the answer still
-                                                                   in its receive buffer
-\                     ``flush_done_with_client_misses``            8 client misses wait on MemRd (GDDR 600 cycles) over a device reset and DevFlushReq; the filter covers all host-held lines
-\                     ``reset_host_while_device_holds_request``    the mirror part of ``reset_device_request_in_receive_buffer``: the tracker sends nothing and the MemRd is resent
-\                     ``reset_device_request_in_receive_buffer``   240 sector reads at a DDR latency of 3,000 fill the client MSHRs, so at least 64 ReadSectors wait in the host's REQ receive
-                                                                   buffer at the device reset: none reaches the home, the orphaned misses finish, and reads after bring-up reuse the tags
-\                     ``reset_host_loses_posted_write``            the case, then a whole-line store clears the poison
-\                     ``device_reset_soon_after_host_reset``       PHY delays of 2 to 12, traffic both ways and dirty GPU-memory lines in CPU caches; a host reset, then a device reset 16
-                                                                   to 30 cycles later (one round a cycle): every flit taken once and in order, reads right or SLVERR, the run ends clean
-\                     ``host_reset_soon_after_device_reset``       the same with the device reset first and the host 0 to 60 cycles later, every third cycle
-\                     ``proxy_answer_taken_at_link_down``          PHY delays 2 and no m_fab_dat credit: a device reset 0 to 5 cycles after MemReadData(X) leaves, held two cycles and then
-                                                                   one, and a MemWr of X 40 cycles later: the MemWrite is sent at once and MemWrRetired comes once the credits return
-\                     ``device_reset_with_memwrite_at_full_wrt``   a burst of 64 MemWr (full and random masks) runs out the host's WRT credits while orphaned trackers of a host reset fill the
-                                                                   handler and GPU memory takes no writes, and the device is reset at offsets around that moment, so that the host's link goes
-                                                                   down before it and while a MemWrite waits: every write is sent again and lands in GPU memory, and DeviceFlushDone follows
-                                                                   the last MemWriteDone
-\                     ``random_reset_pairs_any_timing``            56 trials, each with new PHY delays (0 to 24 each way), traffic both ways, dirty GPU-memory lines in CPU caches and in half
-                                                                   the trials a recall in flight, then a reset of either agent (1 to 8 cycles, often one edge) and of the other 0 to 60 cycles
-                                                                   later or not at all: each trial drains clean with its last session's flits taken in order
-\                     ``random_reset_pairs_at_delay_limits``       40 such trials at delays of 0 to 2 and 22 to 24, half of the gaps set so that the second reset ends the INITs its agent
-                                                                   sends in answer just as they would reach the first agent after its quiet time
-``perf_proxy``        ``cpu_reads_of_gpu_memory``                  host-bound DAT load of full-line CPU reads of GPU memory
-``perf_filter``       ``filter_occupancy_and_recalls``             filter occupancy and recall rate in use case 2, and the counters against the model
-``top_victim_queue``  ``victim_queue_under_mixed_traffic``         four recall trackers: at most four Recalls out, then with RecallLine held, new regions of six full sets queue exactly the
-                                                                   sets beyond four (CNT_VICTIM_WAITS), and every read completes
-``top_spec_rules``    ``link_counters_against_flits``              after mixed traffic with two sequenced flits corrupted each way, each agent's link counters equal the new flits, slots and
-                                                                   data slots sent, the flits taken in order and the flits corrupted; a flit in every cycle out of reset
-\                     ``counter_snapshots``                        with the link quiet every shadow equals its counter after SNAPSHOT; under traffic CNT_CYCLES grows by exactly the cycles
-                                                                   between snapshots, and SNAPSHOT with CLEAR loses no cycle
-\                     ``gpu_counters_against_traffic``             lone one-sector reads at a 128-byte granule give exact counters; FIXED and line-crossing bursts get SLVERR, send nothing and
-                                                                   count in CNT_READS and CNT_WRITES; merging 16-byte reads match the link's sector counts
-\                     ``client_counters_against_fabric``           one full-line read of an absent line gives one miss and one RdShared, a second one hit; CNT_SNOOPS and CNT_WRITEBACKS equal
-                                                                   what the home saw
-\                     ``client_hits_and_misses_per_request``       300 GPU reads and writes of 17 lines, 11 in one client set, one at a time with CPU loads and stores between: each moves
-                                                                   CNT_CLIENT_HITS (read and write hits) or CNT_CLIENT_MISSES by exactly one, as the fabric traffic before it predicts
-\                     ``link_status_and_interrupts``               STATUS and LINK_DOWN after bring-up, IRQ_ENABLE keeping only the build's bits, LINK_ERROR only at the receiver of a bad
-                                                                   flit, LINK_DOWN across the peer's reset, FILTER_TRUSTED through a host reset, ``irq``
-\                     ``error_interrupts``                         a GDDR error under a CPU load sets MEMORY_ERROR and logs the line in both agents; a POISON error Comp after a host reset
-                                                                   sets POISON and its log
-\                     ``ring_reserved_fields``                     opcode 0, SIZE 2 and 3, unused SIZE, ADDR or LIMIT and a reserved flag bit each stop the ring with cause 1, and only RESTART
-                                                                   restarts it
-\                     ``ring_enable_cleared_while_running``        ENABLE cleared during a PAGE_FLUSH: the flush completes, the FENCEs behind it wait, base and size writes are refused while
-                                                                   busy, and enabling again runs on from RING_DONE
-\                     ``ring_fetch_waits_for_trusted_filter``      after a device reset the ring is disabled and its indices clear; a ring set up at once, its commands dirty in a CPU cache,
-                                                                   fetches nothing until DeviceFlushDone
-\                     ``fabric_credits_and_memory_bursts``         exactly 16 credits on each inbound fabric channel after bring-up, after a host reset and when idle; ``m_axi`` carries only
-                                                                   full-line INCR bursts below ID 0x80 and single 64-byte reads from 0x80
-\                     ``lookups_beside_host_requests``             lookups offered every cycle: none refused with no host request running, at most two refused for each host request when no
-                                                                   recall runs
-\                     ``outputs_low_in_reset``                     each agent reset in mixed traffic: every ready and valid output, ``pready`` and ``m_phy_valid`` low in every cycle while
-                                                                   ``rst_n`` is low
-====================  ===========================================  ============================================================================================================================
+==========================  ===========================================  ============================================================================================================================
+group                       test                                         checks
+==========================  ===========================================  ============================================================================================================================
+``top_gpu_memory``          ``cpu_and_gpu_mixed``                        use case 2: four CPU caches read, write, claim and evict lines of 160 regions while the GPU uses the same lines directly, in
+                                                                         its L1 and through the link; at least 20 recalls
+\                           ``cpu_and_gpu_mixed_crc_errors``             the same over 120 regions with random CRC errors both ways
+\                           ``shared_fill_over_dirty_client_line``       the CRC error traffic under seed 142584 at any run seed: a GPU write leaves the client's line M, a GPU read gets E for it,
+                                                                         and CPU loads after a SnpShared see the write
+\                           ``proxy_order_on_one_line``                  a CPU store, its eviction (MemWr) and a load by another CPU (MemRd) of one line, 24 times: the load sees the store
+``top_ring``                ``ring_after_device_reset``                  the device alone reset once the link is up, then a flush under reads, a FENCE, and a malformed command with RESTART
+\                           ``page_flush_every_granule``                 use case 4: PAGE_FLUSH of 4 KB and 64 KB pages at each granule, posted by CPU stores during GPU reads of the page
+\                           ``ring_wrap_and_full``                       a ring of four commands posted full, then in batches until the indices wrap five times
+\                           ``malformed_commands``                       each malformed case stops the ring (cause 1) and logs its index with COUNT 0, then RESTART
+\                           ``fetch_error``                              SLVERR on a fetch stops the ring (cause 2), then RESTART
+\                           ``completion_interrupt``                     ``irq`` and RING_COMPLETE with and without the command's IRQ flag, clear and enable
+\                           ``filter_drain_under_traffic``               FILTER_DRAIN of 48 regions while CPU traffic keeps the 64 entries full elsewhere
+\                           ``fence_after_flush_and_drain``              PAGE_FLUSH, FILTER_DRAIN and FENCE posted together complete in order
+\                           ``drain_bound_under_inserting_reads``        FILTER_DRAIN of 40 regions while CPU reads insert regions of the range: the drain ends within the specification's length,
+                                                                         every region held at its start is recalled, and a FENCE behind it completes
+\                           ``device_reset_mid_flush``                   device reset while a flush waits on reads, accesses in the first cycle after it, and a new flush completes
+\                           ``ring_line_published_in_parts``             from indices 0, 3 and 6, one command published alone, then two with the second malformed: the ring stops at its index
+\                           ``reset_at_ring_completion``                 a FENCE with IRQ, then a device reset at each edge from the one that takes its fetch beat to three past its ``irq``,
+                                                                         measured first in a run without reset, so some resets come before the completion and some after: after each the ring
+                                                                         bits of IRQ_STATUS, the ring registers and the ring error log read 0, and ``irq`` stays low with the ring bits enabled
+\                           ``reset_at_ring_error``                      the same sweep around a malformed command that stops the ring, for RING_ERROR in IRQ_STATUS, STOPPED and RING_ERROR
+``top_corners``             ``victim_being_written_back``                a full set whose lines CPU caches hold dirty and are evicting (MemWr) when a ninth region makes the device recall
+\                           ``snoop_hits_client_line_in_flight``         sector reads of GPU-memory lines through the link, with CPU RdUniques put ahead of at least 8 client misses
+\                           ``flush_races_coalesced_read``               an MSHR with four waiters and a follow-up outstanding (DDR latency 1,500) when the flush of its page starts
+\                           ``req_credits_exhausted_during_recall``      384 GPU reads of GPU-memory lines fill the client MSHRs and the device's REQ credits while their MemRds wait behind recalls
+\                           ``recall_overtakes_proxy_answer``            CPUs read, claim and write lines of 12 regions of one set at once
+\                           ``recall_meets_home_forwarded_data``         the home holds RecallLine of X until the CPU's transaction waits on its MemRd, three rounds
+\                           ``gpu_write_order_through_client_cache``     W2 to the same bytes waits for W1's B and ends in the line
+``top_agent_reset``         ``device_reset_in_all_use_cases``            device reset under use cases 1 to 4, an access on every port in its first cycle, lookups held until DeviceFlushDone
+\                           ``host_reset_in_all_use_cases``              host reset under use cases 1 to 4 with a recall in flight; the flush still completes
+\                           ``reset_device_flush_done_order``            both parts of the case, the device reset just after MemReadData reaches the host's PHY input, usually with the answer still
+                                                                         in its receive buffer
+\                           ``flush_done_with_client_misses``            8 client misses wait on MemRd (GDDR 600 cycles) over a device reset and DevFlushReq; the filter covers all host-held lines
+\                           ``reset_host_while_device_holds_request``    the mirror part of ``reset_device_request_in_receive_buffer``: the tracker sends nothing and the MemRd is resent
+\                           ``reset_device_request_in_receive_buffer``   240 sector reads at a DDR latency of 3,000 fill the client MSHRs, so at least 64 ReadSectors wait in the host's REQ receive
+                                                                         buffer at the device reset: none reaches the home, the orphaned misses finish, and reads after bring-up reuse the tags
+\                           ``reset_host_loses_posted_write``            the case, then a whole-line store clears the poison
+\                           ``device_reset_soon_after_host_reset``       PHY delays of 2 to 12, traffic both ways and dirty GPU-memory lines in CPU caches; a host reset, then a device reset 16
+                                                                         to 30 cycles later (one round a cycle): every flit taken once and in order, reads right or SLVERR, the run ends clean
+\                           ``host_reset_soon_after_device_reset``       the same with the device reset first and the host 0 to 60 cycles later, every third cycle
+\                           ``proxy_answer_taken_at_link_down``          PHY delays 2 and no m_fab_dat credit: a device reset 0 to 5 cycles after MemReadData(X) leaves, held two cycles and then
+                                                                         one, and a MemWr of X 40 cycles later: the MemWrite is sent at once and MemWrRetired comes once the credits return
+\                           ``device_reset_with_memwrite_at_full_wrt``   a burst of 64 MemWr (full and random masks) runs out the host's WRT credits while orphaned trackers of a host reset fill the
+                                                                         handler and GPU memory takes no writes, and the device is reset at offsets around that moment, so that the host's link goes
+                                                                         down before it and while a MemWrite waits: every write is sent again and lands in GPU memory, and DeviceFlushDone follows
+                                                                         the last MemWriteDone
+\                           ``random_reset_pairs_any_timing``            56 trials, each with new PHY delays (0 to 24 each way), traffic both ways, dirty GPU-memory lines in CPU caches and in half
+                                                                         the trials a recall in flight, then a reset of either agent (1 to 8 cycles, often one edge) and of the other 0 to 60 cycles
+                                                                         later or not at all: each trial drains clean with its last session's flits taken in order
+\                           ``random_reset_pairs_at_delay_limits``       40 such trials at delays of 0 to 2 and 22 to 24, half of the gaps set so that the second reset ends the INITs its agent
+                                                                         sends in answer just as they would reach the first agent after its quiet time
+``perf_proxy``              ``cpu_reads_of_gpu_memory``                  host-bound DAT load of full-line CPU reads of GPU memory
+``perf_filter``             ``filter_occupancy_and_recalls``             filter occupancy and recall rate in use case 2, and the counters against the model
+``top_victim_queue``        ``victim_queue_under_mixed_traffic``         four recall trackers: at most four Recalls out, then with RecallLine held, new regions of six full sets queue exactly the
+                                                                         sets beyond four (CNT_VICTIM_WAITS), and every read completes
+``top_spec_rules``          ``link_counters_against_flits``              after mixed traffic with two sequenced flits corrupted each way, each agent's link counters equal the new flits, slots and
+                                                                         data slots sent, the flits taken in order and the flits corrupted; a flit in every cycle out of reset
+\                           ``counter_snapshots``                        with the link quiet every shadow equals its counter after SNAPSHOT; under traffic CNT_CYCLES grows by exactly the cycles
+                                                                         between snapshots, and SNAPSHOT with CLEAR loses no cycle
+\                           ``gpu_counters_against_traffic``             lone one-sector reads at a 128-byte granule give exact counters; FIXED and line-crossing bursts get SLVERR, send nothing and
+                                                                         count in CNT_READS and CNT_WRITES; merging 16-byte reads match the link's sector counts
+\                           ``client_counters_against_fabric``           one full-line read of an absent line gives one miss and one RdShared, a second one hit; CNT_SNOOPS and CNT_WRITEBACKS equal
+                                                                         what the home saw
+\                           ``client_hits_and_misses_per_request``       300 GPU reads and writes of 17 lines, 11 in one client set, one at a time with CPU loads and stores between: each moves
+                                                                         CNT_CLIENT_HITS (read and write hits) or CNT_CLIENT_MISSES by exactly one, as the fabric traffic before it predicts
+\                           ``link_status_and_interrupts``               STATUS and LINK_DOWN after bring-up, IRQ_ENABLE keeping only the build's bits, LINK_ERROR only at the receiver of a bad
+                                                                         flit, LINK_DOWN across the peer's reset, FILTER_TRUSTED through a host reset, ``irq``
+\                           ``error_interrupts``                         a GDDR error under a CPU load sets MEMORY_ERROR and logs the line in both agents; a POISON error Comp after a host reset
+                                                                         sets POISON and its log
+\                           ``ring_reserved_fields``                     opcode 0, SIZE 2 and 3, unused SIZE, ADDR or LIMIT and a reserved flag bit each stop the ring with cause 1, and only RESTART
+                                                                         restarts it
+\                           ``ring_enable_cleared_while_running``        ENABLE cleared during a PAGE_FLUSH: the flush completes, the FENCEs behind it wait, base and size writes are refused while
+                                                                         busy, and enabling again runs on from RING_DONE
+\                           ``ring_fetch_waits_for_trusted_filter``      after a device reset the ring is disabled and its indices clear; a ring set up at once, its commands dirty in a CPU cache,
+                                                                         fetches nothing until DeviceFlushDone
+\                           ``fabric_credits_and_memory_bursts``         exactly 16 credits on each inbound fabric channel after bring-up, after a host reset and when idle; ``m_axi`` carries only
+                                                                         full-line INCR bursts below ID 0x80 and single 64-byte reads from 0x80
+\                           ``lookups_beside_host_requests``             lookups offered every cycle: none refused with no host request running, at most two refused for each host request when no
+                                                                         recall runs
+\                           ``outputs_low_in_reset``                     each agent reset in mixed traffic: every ready and valid output, ``pready`` and ``m_phy_valid`` low in every cycle while
+                                                                         ``rst_n`` is low
+``top_reset_full_queues``   ``host_reset_with_device_queues_full``       the home returns no m_fab_req credit, so the host stops taking ReadSectors and WriteSectors while 600 sector reads and 80
+                                                                         full-line writes wait: the host alone is reset 0, 3 and 40 cycles after the device's last REQ and WRT credits went, held 1,
+                                                                         2 and 12 cycles, and every read whose ReadSectors never reached the home gets SLVERR
+\                           ``host_reset_with_device_answers_waiting``   96 MemRead held at the device by GDDR, which answers once the host is in reset: the device spends its DAT credits on
+                                                                         MemReadData, and the host's reset ends 0, 2 and 9 cycles after, every CPU load then returning data
+\                           ``host_reset_with_write_dones_waiting``      16 MemWrite held at the device by GDDR, and GPU traffic during a host reset until 192 flits wait unacknowledged: the
+                                                                         MemWriteDone answers wait behind the full replay buffer when the reset ends 0 and 3 cycles after
+\                           ``device_reset_with_host_answers_waiting``   the home holds its answers, the device is reset and the home lets them go: ReadData of 64 full-line reads runs out of DAT
+                                                                         credits, or ReadError of 48 poisoned lines (384 sector reads) fills the replay buffer, and the device's reset ends 0 to 5
+                                                                         cycles after
+\                           ``device_reset_with_proxy_reads_waiting``    the ReadError rounds with CPU loads of 12 GPU-memory lines offered by the proxy on REQ while the replay buffer is full. It
+                                                                         fails on the present RTL, where the proxy drops its REQ valid at the link down
+==========================  ===========================================  ============================================================================================================================
 
 The random reset-pair tests draw each trial from the seed and log it before
 its resets, so a failing trial can be read from the log and run again on the
@@ -342,6 +354,26 @@ the same way.
 
 ``top_spec_rules`` runs on the shipped top and checks rules of the
 specification that no other group reaches at the agents' ports and registers.
+
+``top_reset_full_queues`` resets one agent while the other offers packets
+that its link cannot take, and checks at the survivor's link down that the
+case was not empty. A tap on the survivor's PHY ports counts its transmit
+credits (loaded by the peer's INIT, spent by the slots it sends and returned
+by the peer's credit fields) and its flits not yet acknowledged. A channel
+counts as held when it has fewer credits than its next packet needs, or the
+replay buffer holds 192 flits, and more of its packets wait than the packer's
+queue holds (eight headers or four beats, Rapakivi-C2C architecture, Packer).
+For the answer channels the peer's reset itself is the stall, because the
+survivor sees the link up until the peer's first INIT arrives.
+
+Some channels cannot run out of credits at all. The device has at most 32
+Recalls outstanding against 64 SNP entries, the proxy's 128 tags bound the
+device's RSP answers against 256 entries, and the proxy holds at most 112
+reads and claims against 256 REQ entries. The host agent sends no SNP. The
+group holds RSP of both agents and REQ of the host through a full replay
+buffer instead. SNP of the device is not covered, since no test builds a
+Recall waiting behind a full replay buffer, and WRT of the host is not
+covered by this group.
 
 ``client_hits_and_misses_per_request`` predicts each request from a view of
 the client (``dv/top/client_view.py``) kept from the fabric alone: the

@@ -25,6 +25,12 @@ case by case (one MSHR answered by ReadData and ReadError in one cycle, with
 an attach, a serve, an abort step, a link down and a reused tag) after it was
 written. The same review looked for other channel heads that a stream holds
 without a bound and found three, which the README lists as known issues.
+Rows U9 and U10 come from runs after the release, U9 from the seed sweep and
+U10 from long random runs of GPU traffic with host resets. Each has a test
+that failed on the design as it stood. U10 is a fault of a bound checker,
+not of the design. The fix of U9 was followed to every unit that offers to
+a transmit channel of either packer, and the fix of U10 to every coalescer
+property that judges an MSHR after a link down.
 The protocol model runs are started by ``make model``, and the
 counterexample runs that reverse each settled rule by
 ``make -C dv/protocol counterexamples``.
@@ -465,3 +471,41 @@ counterexample runs that reverse each settled rule by
        test-gpu_port_order``), with checkers ``rk_distributor_checker``
        (``rsp_always_ready``, ``error_forwarded``) and
        ``rk_coalescer_sector_checker`` (``answer_ports_disjoint``)
+   * - U9
+     - The device agent returns no WRT credits for a while, so the host
+       agent runs out of them and its packer's WRT queue fills while the
+       proxy offers a MemWrite beat. The device agent is reset. In the cycle of
+       the host's ``link_down`` the proxy drops the offered beat without a
+       transfer. The proxy's REQ sender, the recall path's RSP header and
+       the client's answers did the same. The seed sweep met it in
+       ``random_reset_pairs_any_timing`` (group seed 7943), and
+       ``device_reset_with_memwrite_at_full_wrt`` stops on the packer's
+       intake checker on the design as it stood.
+     - valid-hold rule broken inside an agent (no write was lost, because
+       the tag table sends every unanswered request again)
+     - An offered header or beat stays offered with its payload until the
+       packer takes it, which it does at once while the link is down. A
+       packet that was loaded and not yet offered is dropped at
+       ``link_down``, and nothing new is offered while the link is down
+       (Rapakivi-C2C interface specification, Bring-up and link down).
+     - loopback tests ``device_reset_with_memwrite_at_full_wrt`` (``make
+       test-top_agent_reset``) and ``device_reset_with_proxy_reads_waiting``
+       (``make test-top_reset_full_queues``), proxy unit test
+       ``write_waiting_at_link_down`` (``make test-proxy_faults``), formal
+       job ``proxy_send``, and the valid-hold rules on all five intakes of
+       each packer (``rk_packer_checker``)
+   * - U10
+     - A GPU read of sectors 0 to 3 has its ReadData in while its R beats
+       wait. The host agent is reset, and the walk leaves the read's MSHR
+       open, because nothing of it waits on the link. Once the link is up
+       again a read of sector 7 attaches to that MSHR as a follow-up. The
+       sector checker's ``answered_after_walk`` required the whole MSHR to
+       have nothing pending or asked once the walk was done, and stopped the
+       run although both reads complete correctly.
+     - legal traffic stopped by a checker
+     - The property judges only the sectors the followed read itself still
+       needs, in the sector checker and in the coalescer's proof.
+     - loopback test ``follow_up_after_link_return`` (``make
+       test-top_agent_reset``), formal job ``coalescer_return`` with the
+       first link down as late as cycle 11 and its cover
+       ``joined_answered_after_return``

@@ -20,9 +20,9 @@ export HOLD_SLACK_MARGIN = 15
 export SLEW_MARGIN = 20
 
 # Hold is repaired again on the extracted wires after detailed routing,
-# because paths into register-file pins lose up to 17 ps at BC against the
-# global routes that the earlier repairs timed. The margin is small, since
-# these are the wires that the final report times.
+# because the routed wires cost paths into register-file and RAM pins some
+# hold at BC against the global routes that the earlier repairs timed. The
+# margin is small, since these are the wires that the final report times.
 export POST_DETAIL_ROUTE_TCL = $(RK_ROOT)/tools/routed_repair.tcl
 export ROUTED_HOLD_MARGIN = 5
 

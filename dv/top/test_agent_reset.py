@@ -890,3 +890,187 @@ async def random_reset_pairs_any_timing(dut):
 async def random_reset_pairs_at_delay_limits(dut):
     """The same with PHY delays near 0 and 24 and gaps around the end of the first agent's quiet time."""
     await random_reset_pairs(dut, "random_reset_pairs_at_delay_limits", draw_delay_limits, int(40 * scale()))
+
+
+# Follow-up read after the link returns
+
+FIRST_ID = 514
+SECOND_ID = 607
+
+
+@dataclass
+class FollowUpShape:
+    """Two reads of one CPU-memory line: the first opens the MSHR and has its answer in before the host
+    reset, the second asks only for sectors the first did not and comes once the link is up again.
+    A read is (offset, beats, size, burst). The holder is the CPU access made to the line beforehand;
+    without one the client alone holds the line, so the host reset poisons it."""
+    first: tuple
+    second: tuple
+    holder: str
+    after_walk: bool
+    other_reads: int = 0
+    second_id: int = SECOND_ID
+
+    def __str__(self):
+        holder = {"cpu_load": "loaded by a CPU", "cpu_store": "stored by a CPU", None: "held by the client alone"}
+        return (f"sectors {sector_span(*self.first[:3]):#04x} on ID {FIRST_ID}, then {sector_span(*self.second[:3]):#04x} "
+                f"on ID {self.second_id} {'after' if self.after_walk else 'during'} the walk, line {holder[self.holder]}, "
+                f"{self.other_reads} other reads")
+
+
+FOLLOW_UP_SHAPES = [
+    FollowUpShape((0, 2, 5, defs.BURST_WRAP), (112, 1, 4, defs.BURST_INCR), "cpu_load", True),
+    FollowUpShape((32, 1, 4, defs.BURST_INCR), (64, 1, 6, defs.BURST_INCR), "cpu_store", False),
+    FollowUpShape((64, 1, 6, defs.BURST_INCR), (0, 1, 5, defs.BURST_INCR), "cpu_load", True, other_reads=6),
+    FollowUpShape((16, 2, 4, defs.BURST_INCR), (96, 2, 4, defs.BURST_WRAP), "cpu_store", True, second_id=FIRST_ID),
+    FollowUpShape((0, 2, 5, defs.BURST_WRAP), (112, 1, 4, defs.BURST_INCR), None, True),
+]
+
+
+def sector_span(offset, beats, size):
+    first = offset // defs.SECTOR_BYTES
+    count = max(1, (beats << size) // defs.SECTOR_BYTES)
+    return sum(1 << (first + index) for index in range(count))
+
+
+class LineRequests:
+    """ReadSectors of one line and their answers, as the link monitor takes them at the PHY taps."""
+
+    def __init__(self, env):
+        self.line = None
+        self.requests = []
+        take_request, take_answer = env.link.to_host, env.link.to_device
+
+        def to_host(cycle, packet):
+            header = packet.header
+            if header.opcode == defs.OP_READ_SECTORS and header.line == self.line:
+                self.requests.append({"cycle": cycle, "tag": header.tag, "mask": header.mask, "answer": None})
+            take_request(cycle, packet)
+
+        def to_device(cycle, packet):
+            header = packet.header
+            if header.opcode in (defs.OP_READ_DATA, defs.OP_READ_ERROR):
+                for request in self.requests:
+                    if request["answer"] is None and (request["tag"], request["mask"]) == (header.tag, header.mask):
+                        request["answer"] = (cycle, header.opcode)
+                        break
+            take_answer(cycle, packet)
+
+        env.link.to_host, env.link.to_device = to_host, to_device
+
+    def follow(self, line):
+        self.line = line
+        self.requests = []
+
+    def asking(self, mask, after):
+        return [request for request in self.requests if request["mask"] & mask and request["cycle"] >= after]
+
+
+async def device_link_down(env):
+    """The cycle in which the next good INIT with JUST_RESET reaches the device's PHY input."""
+    dut = env.dut
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if not int(dut.dev_rst_n.value) or not int(dut.device_rx_valid.value):
+            continue
+        raw = int(dut.device_rx_flit.value)
+        if crc_good(raw):
+            word = Flit.decode(raw).word
+            if word.init and word.just_reset:
+                return env.cycle
+
+
+def shape_read(env, line, read, arid):
+    offset, beats, size, burst = read
+    return env.read((line << defs.LINE_SHIFT) + offset, beats, size, burst=burst, arid=arid)
+
+
+async def follow_up_round(env, taps, index, shape):
+    dut = env.dut
+    r_channel = env.axi.read_if.r_channel
+    line = env.cpu_lines(1, base=0x2C00 + 16 * index)[0]
+    first_mask, second_mask = sector_span(*shape.first[:3]), sector_span(*shape.second[:3])
+    what = f"round {index} ({shape}), line {line:#x}"
+    taps.follow(line)
+
+    # line state at the home
+    if shape.holder == "cpu_load":
+        await cpu_read(env, "cpu0", line)
+    elif shape.holder == "cpu_store":
+        await cpu_write(env, "cpu1", line, random_bytes(env, 40, 8))
+
+    # first read, its answer in while R is held
+    r_channel.pause = True
+    first = shape_read(env, line, shape.first, FIRST_ID)
+    await env.wait_until(lambda: taps.requests, 400, f"ReadSectors of the first read, {what}")
+    opened = taps.requests[0]
+    assert opened["mask"] == first_mask, f"{what}: the first read asked for {opened['mask']:#04x}"
+    others = [shape_read(env, other, (16 * env.rng.randrange(8), 1, 4, defs.BURST_INCR), None)
+              for other in env.cpu_lines(shape.other_reads, base=0x2C08 + 16 * index)]
+    await env.wait_until(lambda: opened["answer"] is not None, 4000, f"answer to the first read, {what}")
+    answered, opcode = opened["answer"]
+    assert opcode == defs.OP_READ_DATA, f"{what}: the first read was answered by {opcode:#x}"
+    await env.wait_cycles(8)
+    record = next(r for r in env.gpu.reads[FIRST_ID] if r.burst.line == line)
+    assert not record.beats, f"{what}: the first read had R beats before the reset"
+
+    # host reset, and the link back
+    link_down = cocotb.start_soon(device_link_down(env))
+    await hold_reset(env, "host")
+    await env.wait_link_up()
+    down = await link_down
+    assert answered < down, f"{what}: ReadData in cycle {answered}, the device's link down in {down}"
+    if shape.after_walk:
+        # The walk starts 16 cycles after link_down, later while an older packet leaves, and visits one
+        # MSHR a cycle. The 64 cycles on top cover that late start.
+        walk_end = down + 16 + int(dut.MSHRS.value) + 64
+        await env.wait_until(lambda: env.cycle >= walk_end, 2000, "the end of the link-down walk")
+    poisoned = env.memory.order(line).poisoned
+    assert poisoned == (shape.holder is None), f"{what}: poisoned {poisoned} after the host reset"
+
+    # the follow-up, and other IDs' reads of fresh lines
+    asked = env.cycle
+    dut._log.info(f"{what}: ReadData in cycle {answered}, the device's link down in {down}, second read from {asked}")
+    second = shape_read(env, line, shape.second, shape.second_id)
+    fresh = [shape_read(env, other, (16 * env.rng.randrange(8), 1, 4, defs.BURST_INCR), None)
+             for other in env.cpu_lines(shape.other_reads, base=0x3C00 + 16 * index)]
+    await env.wait_until(lambda: taps.asking(second_mask, asked), 400, f"ReadSectors of the second read, {what}")
+    follow_up = taps.asking(second_mask, asked)[0]
+    assert (follow_up["tag"], follow_up["mask"]) == (opened["tag"], second_mask), \
+        (f"{what}: the second read sent tag {follow_up['tag']} mask {follow_up['mask']:#04x}, not a follow-up "
+         f"of tag {opened['tag']}")
+    await env.wait_until(lambda: follow_up["answer"] is not None, 4000, f"answer to the follow-up, {what}")
+    await env.wait_cycles(16)
+    r_channel.pause = False
+    await env.drain(limit=20000)
+
+    # the first read may fail, the second is served normally
+    first_resp = int(first.data.resp)
+    assert first_resp in (defs.RESP_OKAY, defs.RESP_SLVERR), f"{what}: first read answered {first_resp}"
+    second_resp = int(second.data.resp)
+    expected = defs.RESP_SLVERR if poisoned else defs.RESP_OKAY
+    assert second_resp == expected, f"{what}: second read answered {second_resp}, expected {expected}"
+    failed = [read for read in fresh if int(read.data.resp) != defs.RESP_OKAY]
+    assert not failed, f"{what}: {len(failed)} reads of fresh lines failed after the link came back"
+    env.check_link_quiet()
+    dut._log.info(f"{what}: follow-up sent in cycle {follow_up['cycle']}, "
+                  f"first read {'OKAY' if first_resp == defs.RESP_OKAY else 'SLVERR'}, "
+                  f"{sum(int(read.data.resp) == defs.RESP_OKAY for read in others)} of {len(others)} others OKAY")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def follow_up_after_link_return(dut):
+    """A read's answer arrives while its R is held, the host agent is reset and the link comes up again.
+    A read of sectors the first did not ask for then follows up on its MSHR. Both complete: the first
+    with OKAY and its data or SLVERR, the second normally (SLVERR only where the reset poisoned the line).
+    Five shapes: the second read during or after the link-down walk, on another ID or the same one, and
+    with other IDs' reads outstanding across the reset."""
+    env = Loopback(dut, backpressure=0)
+    await env.start()
+    taps = LineRequests(env)
+    for index, shape in enumerate(FOLLOW_UP_SHAPES):
+        await follow_up_round(env, taps, index, shape)
+        await env.wait_until(lambda: env.filter.trusted, 40000, "DeviceFlushDone after the host reset")
+    await env.settle()
+    env.finish("follow_up_after_link_return")

@@ -287,6 +287,7 @@ group                       test                                         checks
                                                                          later or not at all: each trial drains clean with its last session's flits taken in order
 \                           ``random_reset_pairs_at_delay_limits``       40 such trials at delays of 0 to 2 and 22 to 24, half of the gaps set so that the second reset ends the INITs its agent
                                                                          sends in answer just as they would reach the first agent after its quiet time
+\                           ``follow_up_after_link_return``              a read's answer is in with R held before a host reset, then a read of its other sectors follows up on the MSHR and is served
 ``perf_proxy``              ``cpu_reads_of_gpu_memory``                  host-bound DAT load of full-line CPU reads of GPU memory
 ``perf_filter``             ``filter_occupancy_and_recalls``             filter occupancy and recall rate in use case 2, and the counters against the model
 ``top_victim_queue``        ``victim_queue_under_mixed_traffic``         four recall trackers: at most four Recalls out, then with RecallLine held, new regions of six full sets queue exactly the

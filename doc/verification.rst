@@ -2248,6 +2248,14 @@ starts, the drain or flush port not ready when asked), its state machine's
 default arm, and in the GPU memory arbiter an acknowledgement of an engine
 invalidation while handler invalidations are still ahead of it.
 
+In the proxy's senders (``rk_proxy_send.v``) two points are never reached,
+because the link port takes every header and beat in the ``link_down`` cycle
+itself. The REQ sender's clear of a header taken while the link is down
+after that cycle keeps the sender from offering the header again at
+bring-up if the link port ever took it later. The WRT picker's clear on a
+read without a new pick needs ``link_up`` low with a pick held, which
+``link_down`` empties in the same cycle.
+
 Cover points of every group
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

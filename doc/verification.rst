@@ -2329,26 +2329,37 @@ runs on the next, and ``REGRESS_HOURS`` stops the sweep from starting a
 further seed after that long, in which case it fails. The sweep takes hours
 and is not part of CI.
 
-The present RTL, with its checkers, ran over seeds 1 to 7 in full at scale
-2, three group runs at a time on a machine shared with other jobs. The sweep
-was stopped by hand after 1 hour 58 minutes, with 31 of the 32 groups of seed
-8 and 10 of seed 9 done, so the rest of seeds 8 and 9 and seeds 10 to 20 have
-not run on this RTL. The three group runs in flight at the stop have no
-verdict. One group run failed, top_agent_reset on seed 1
-(``random_reset_pairs_any_timing``, group seed 7943), on the packer's intake
-checker. It is a fault of the host agent's proxy, older than this RTL: in the
-cycle of a link down the proxy withdrew a MemWrite beat offered to a full WRT
-queue, against the valid-hold rule. It lost no write. The proxy's senders now
-keep an offered beat across the link down, and that group run, repeated alone
-at scale 2, passes on them and still fails on the senders before the change.
+The present RTL ran the seven groups that its last change touches
+(top_agent_reset, top_reset_full_queues, top_reset, proxy, proxy_faults,
+client and client_faults) over all 20 seeds at scale 2, five group runs at a
+time, in 41 minutes. One of the 140 group runs failed: top_agent_reset on
+seed 11 (group seed 87133), in ``device_reset_in_all_use_cases``, where a
+ReadData after the device agent's reset carried a line without the bytes of
+an earlier GPU write that the memory model expected. The same run fails the
+same way on the RTL before that change, so the change did not cause it. It
+is listed in the README's known issues. The other groups have not run on
+further seeds on this RTL.
 
-==========  ==========================================================  ==========  ============
-seeds       command                                                     group runs  result
-==========  ==========================================================  ==========  ============
-1 to 9      ``make regress REGRESS_JOBS=3 REGRESS_HOURS=3``, stopped    265         264 passed,
-            with 31 groups of seed 8 and 10 of seed 9 done                          1 design
-                                                                                    fault, listed
-==========  ==========================================================  ==========  ============
+The RTL before the host agent's senders kept an offered valid across a link
+down ran every group over seeds 1 to 7 in full at scale 2, three group runs
+at a time on a machine shared with other jobs. That sweep was stopped by
+hand after 1 hour 58 minutes, with 31 of the 32 groups of seed 8 and 10 of
+seed 9 done. One group run failed, top_agent_reset on seed 1
+(``random_reset_pairs_any_timing``, group seed 7943), on the packer's intake
+checker. In the cycle of a link down the proxy withdrew a MemWrite beat
+offered to a full WRT queue, against the valid-hold rule (Design review,
+U9). That group run passes on the present RTL, on which it is seed 1 of the
+sweep above.
+
+==========  ==============================================================  ==========  ============
+seeds       command                                                         group runs  result
+==========  ==============================================================  ==========  ============
+1 to 20     ``make regress REGRESS_JOBS=5 REGRESS_HOURS=0.6``, with         140         139 passed,
+            ``REGRESS_GROUPS`` set to the seven groups above                            1 listed
+1 to 9      ``make regress REGRESS_JOBS=3 REGRESS_HOURS=3`` on the RTL      265         264 passed,
+            before, stopped with 31 groups of seed 8 and 10 of seed 9 done              1 design
+                                                                                        fault, mended
+==========  ==============================================================  ==========  ============
 
 The RTL before the ReadError answer port ran over seeds 1 to 4, and its one
 failure was a testbench fault of the GPU L1 model, since mended. The RTL

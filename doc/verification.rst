@@ -2332,14 +2332,14 @@ and is not part of CI.
 The present RTL ran the seven groups that its last change touches
 (top_agent_reset, top_reset_full_queues, top_reset, proxy, proxy_faults,
 client and client_faults) over all 20 seeds at scale 2, five group runs at a
-time, in 41 minutes. One of the 140 group runs failed: top_agent_reset on
-seed 11 (group seed 87133), in ``device_reset_in_all_use_cases``, where a
-ReadData after the device agent's reset carried a line without the bytes of
-an earlier GPU write. The same run fails the same way on the RTL before that
-change. It is a fault of the home model, which fills a client read waiting
-on its own MemRd without the dirty sector that the device flush has just
-snooped out of that client, and it is listed in the README's known issues. The other groups have not run on
-further seeds on this RTL.
+time, in 41 minutes. One of the 140 group runs failed: top_agent_reset on seed
+11 (group seed 87133), in ``device_reset_in_all_use_cases``, where a ReadData
+after the device agent's reset carried a line without the bytes of an earlier
+GPU write. The same run fails the same way on the RTL before that change. It
+is a fault of the home model, which fills a client read waiting on its own
+MemRd without the dirty sector that the device flush has just snooped out of
+that client, and it is listed in the README's known issues. The other groups
+have not run on further seeds on this RTL.
 
 The RTL before the host agent's senders kept an offered valid across a link
 down ran every group over seeds 1 to 7 in full at scale 2, three group runs

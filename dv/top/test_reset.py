@@ -362,18 +362,22 @@ async def host_reset_link_down_window(dut):
     env.finish("host_reset_link_down_window")
 
 
-async def reset_agent(env, name, hold=RESET_CYCLES):
-    """Hold one agent's rst_n low over `hold` rising edges, from the next falling edge."""
-    dut = env.dut
-    signal = getattr(dut, f"{name}_rst_n")
-    await FallingEdge(dut.clk)
-    signal.value = 0
+async def reset_edge(env, name, level):
+    """Drive one agent's rst_n at the next falling edge."""
+    await FallingEdge(env.dut.clk)
+    getattr(env.dut, f"{name}_rst_n").value = level
+    if level:
+        return
     if name == "dev":
         env.gpu.device_reset()
     env.gpu.link_disrupted()
+
+
+async def reset_agent(env, name, hold=RESET_CYCLES):
+    """Hold one agent's rst_n low over `hold` rising edges, from the next falling edge."""
+    await reset_edge(env, name, 0)
     await env.wait_cycles(hold)
-    await FallingEdge(dut.clk)
-    signal.value = 1
+    await reset_edge(env, name, 1)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")

@@ -7,6 +7,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from env import Loopback
 from test_gpu_memory import FILTER_ENTRIES, filter_entries
+from test_reset import reset_edge
 from test_ring import wait_trusted
 from dv.model import defs
 from dv.model.flit import Flit, Header, crc_good
@@ -155,17 +156,6 @@ async def start(dut, side, **options):
     assert filter_entries(dut) == FILTER_ENTRIES, f"top built with {filter_entries(dut)} filter entries"
     await wait_trusted(env)
     return env, tap
-
-
-async def reset_edge(env, name, level):
-    """Drive one agent's reset at the next falling edge."""
-    await FallingEdge(env.dut.clk)
-    getattr(env.dut, f"{name}_rst_n").value = level
-    if level:
-        return
-    if name == "dev":
-        env.gpu.device_reset()
-    env.gpu.link_disrupted()
 
 
 async def wait_link_down(env, tap, limit=400):
